@@ -1,0 +1,30 @@
+# =============================================================================
+# Makefile : lint, test, elab and sign-off targets
+# =============================================================================
+
+SHELL       := /bin/bash
+ROOT        := $(abspath .)
+BUILD       ?= $(ROOT)/build
+VERILATOR   ?= verilator
+JOBS        ?= $(shell nproc)
+VFLAGS      := --binary --assert --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+               --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
+               -Irtl/common $(ROOT)/lint/verilator.vlt
+
+.PHONY: all lint test elab unit model formal mutants coverage perf synth pnr clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Unit testbench: dv/unit/NAME/tb.f lists sources, top module is tb_NAME
+# -----------------------------------------------------------------------------
+unit:
+	@test -n "$(T)" || { echo "usage: make unit T=name"; exit 2; }
+	mkdir -p $(BUILD)/unit/$(T)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/unit/$(T) --top-module tb_$(T) \
+	  -F dv/unit/$(T)/tb.f -o sim > $(BUILD)/unit/$(T)/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/unit/$(T)/build.log; exit 1; }
+	$(BUILD)/unit/$(T)/sim +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) $(ARGS)
+
+clean:
+	rm -rf $(BUILD)

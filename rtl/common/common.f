@@ -1,0 +1,9 @@
++incdir+.
+ctm_secded_pkg.sv
+ctm_ram_1r1w.sv
+ctm_ram_1rw.sv
+ctm_secded_enc.sv
+ctm_secded_dec.sv
+ctm_fifo.sv
+ctm_rr_arb.sv
+ctm_rst_sync.sv

@@ -1,0 +1,28 @@
+// =============================================================================
+// ctm_secded_enc.sv : extended Hamming encoder
+// =============================================================================
+
+module ctm_secded_enc #(
+  parameter int unsigned DataWidth = 64,
+  localparam int unsigned ParityWidth = ctm_secded_pkg::parity_width(DataWidth),
+  localparam int unsigned CodeWidth = DataWidth + ParityWidth + 1
+) (
+  input  logic [DataWidth-1:0] data_i,
+  output logic [CodeWidth-1:0] code_o
+);
+
+  logic [ParityWidth-1:0] parity;
+  logic                   overall;
+
+  always_comb begin
+    parity = '0;
+    for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
+      parity ^= data_i[bit_index] ?
+                ParityWidth'(ctm_secded_pkg::data_position(bit_index)) : '0;
+    end
+    overall = ^{data_i, parity};
+  end
+
+  assign code_o = {overall, parity, data_i};
+
+endmodule

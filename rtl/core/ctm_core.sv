@@ -1,0 +1,490 @@
+// =============================================================================
+// ctm_core.sv : traffic manager core, all units
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_core
+  import ctm_pkg::*;
+(
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  output logic                                        partner_rst_no,
+
+  // Ingress pipes
+  input  logic [NumPipes-1:0]                         s_axis_tvalid_i,
+  output logic [NumPipes-1:0]                         s_axis_tready_o,
+  input  logic [NumPipes-1:0][LineBits-1:0]           s_axis_tdata_i,
+  input  logic [NumPipes-1:0][TkeepWidth-1:0]         s_axis_tkeep_i,
+  input  logic [NumPipes-1:0]                         s_axis_tlast_i,
+  input  logic [NumPipes-1:0][TuserInWidth-1:0]       s_axis_tuser_i,
+
+  // Egress pipes
+  output logic [NumPipes-1:0]                         m_axis_tvalid_o,
+  input  logic [NumPipes-1:0]                         m_axis_tready_i,
+  output logic [NumPipes-1:0][LineBits-1:0]           m_axis_tdata_o,
+  output logic [NumPipes-1:0][TkeepWidth-1:0]         m_axis_tkeep_o,
+  output logic [NumPipes-1:0]                         m_axis_tlast_o,
+  output logic [NumPipes-1:0][PortWidth-1:0]          m_axis_tdest_o,
+  output logic [NumPipes-1:0][TuserOutWidth-1:0]      m_axis_tuser_o,
+  input  logic [NumPorts-1:0]                         port_credit_i,
+
+  // Memory channels
+  output logic [NumChannels-1:0]                      aw_valid_o,
+  output axi_a_t [NumChannels-1:0]                    aw_o,
+  input  logic [NumChannels-1:0]                      aw_ready_i,
+  output logic [NumChannels-1:0]                      w_valid_o,
+  output axi_w_t [NumChannels-1:0]                    w_o,
+  input  logic [NumChannels-1:0]                      w_ready_i,
+  input  logic [NumChannels-1:0]                      b_valid_i,
+  input  axi_b_t [NumChannels-1:0]                    b_i,
+  output logic [NumChannels-1:0]                      b_ready_o,
+  output logic [NumChannels-1:0]                      ar_valid_o,
+  output axi_a_t [NumChannels-1:0]                    ar_o,
+  input  logic [NumChannels-1:0]                      ar_ready_i,
+  input  logic [NumChannels-1:0]                      r_valid_i,
+  input  axi_r_t [NumChannels-1:0]                    r_i,
+  output logic [NumChannels-1:0]                      r_ready_o,
+
+  // Priority flow control
+  output logic [NumGroups-1:0]                        pfc_xoff_o,
+  input  logic [NumGroups-1:0]                        pfc_pause_i,
+
+  // Control
+  input  logic                                        psel_i,
+  input  logic                                        penable_i,
+  input  logic                                        pwrite_i,
+  input  logic [ApbAddrWidth-1:0]                     paddr_i,
+  input  logic [31:0]                                 pwdata_i,
+  output logic [31:0]                                 prdata_o,
+  output logic                                        pready_o,
+  output logic                                        pslverr_o,
+  output logic                                        irq_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Interconnect
+  // ---------------------------------------------------------------------------
+  cfg_t         cfg;
+  logic         init_done;
+  logic         adm_init_done;
+  logic         bufm_init_done;
+  logic         qm_init_done;
+  logic         sch_init_done;
+
+  logic         [NumPipes-1:0] adm_req_valid;
+  adm_req_t     [NumPipes-1:0] adm_req;
+  logic                        adm_ready;
+  logic         [NumPipes-1:0] adm_res_valid;
+  adm_res_t     [NumPipes-1:0] adm_res;
+  logic         [NumPipes-1:0] adm_rel_valid;
+  adm_rel_t     [NumPipes-1:0] adm_rel;
+
+  logic         [NumPipes-1:0] node_ret_valid;
+  node_res_t    [NumPipes-1:0] node_ret;
+  node_count_t                 free_nodes;
+
+  logic         [NumPipes-1:0] alloc_valid;
+  node_t        [NumPipes-1:0] alloc_node;
+  logic         [NumPipes-1:0] alloc_take;
+  logic         [NumPipes-1:0] free_valid;
+  node_t        [NumPipes-1:0] free_node;
+  logic      [NumChannels-1:0] chan_busy;
+
+  logic                        lnk_aux_req_valid;
+  lnk_aux_req_t                lnk_aux_req;
+  logic                        lnk_aux_req_ready;
+  logic                        lnk_aux_rsp_valid;
+  lnk_aux_rsp_t                lnk_aux_rsp;
+
+  logic         [NumPipes-1:0] plan_valid;
+  wr_plan_t     [NumPipes-1:0] plan;
+  logic         [NumPipes-1:0] plan_ready;
+  logic         [NumPipes-1:0] stg_rd_en;
+  stg_line_t    [NumPipes-1:0] stg_rd_line;
+  line_t        [NumPipes-1:0] stg_rd_data;
+  logic         [NumPipes-1:0] stg_done;
+  logic         [NumPipes-1:0] commit_valid;
+  commit_t      [NumPipes-1:0] commit;
+  logic                        poison_valid;
+  poison_t                     poison;
+
+  logic         [NumPipes-1:0] bl_valid;
+  queue_t       [NumPipes-1:0] bl_queue;
+  logic         [NumPipes-1:0] op_valid;
+  deq_op_t      [NumPipes-1:0] op;
+  logic         [NumPipes-1:0] op_ready;
+  logic         [NumPipes-1:0] rsp_valid;
+  deq_rsp_t     [NumPipes-1:0] rsp;
+  logic         [NumPipes-1:0] cor_valid;
+  deficit_cor_t [NumPipes-1:0] cor;
+
+  logic         [NumPipes-1:0] seg_valid;
+  seg_t         [NumPipes-1:0] seg;
+  logic         [NumPipes-1:0] seg_ready;
+  logic         [NumPipes-1:0] rec_valid;
+  seg_t         [NumPipes-1:0] rec;
+  logic         [NumPipes-1:0] rec_ready;
+  logic         [NumPipes-1:0] line_valid;
+  rd_line_t     [NumPipes-1:0] line;
+  logic         [NumPipes-1:0] line_ready;
+
+  logic [NumPipes-1:0][NumChannels-1:0] rd_ar_valid;
+  axi_a_t [NumPipes-1:0][NumChannels-1:0] rd_ar;
+  logic [NumPipes-1:0][NumChannels-1:0] rd_ar_ready;
+  logic [NumPipes-1:0][NumChannels-1:0] rd_r_valid;
+  logic [NumPipes-1:0][NumChannels-1:0] rd_r_ready;
+
+  logic                        scrub_req_valid;
+  node_t                       scrub_req_node;
+  logic                        scrub_req_ready;
+
+  logic                        tab_req_valid;
+  tab_req_t                    tab_req;
+  logic                        tab_req_ready;
+  logic                        tab_rsp_valid;
+  logic [31:0]                 tab_rsp;
+
+  logic [NumErrSources-1:0]    err_valid;
+  err_evt_t [NumErrSources-1:0] err;
+
+  logic                        log_pop;
+  logic [7:0]                  log_count;
+  err_evt_t                    log_head;
+  logic [31:0]                 irq_status;
+  logic [31:0]                 irq_clear;
+  logic [31:0]                 irq_enable;
+  logic [31:0]                 ecc_corrected;
+
+  // ---------------------------------------------------------------------------
+  // Initialization and partner reset
+  // ---------------------------------------------------------------------------
+  logic partner_rst_nq;
+
+  assign init_done = adm_init_done && bufm_init_done && qm_init_done && sch_init_done;
+
+  // Partners leave reset with the block's initialization, so no transfer from
+  // before the reset can meet the reinitialized state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partner_rst_nq <= 1'b0;
+    end else begin
+      partner_rst_nq <= init_done;
+    end
+  end
+
+  assign partner_rst_no = partner_rst_nq;
+
+  // ---------------------------------------------------------------------------
+  // Ingress
+  // ---------------------------------------------------------------------------
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_ing
+    ctm_ing #(
+      .Pipe (pipe)
+    ) u_ing (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done),
+      .s_tvalid_i      (s_axis_tvalid_i[pipe]),
+      .s_tready_o      (s_axis_tready_o[pipe]),
+      .s_tdata_i       (s_axis_tdata_i[pipe]),
+      .s_tkeep_i       (s_axis_tkeep_i[pipe]),
+      .s_tlast_i       (s_axis_tlast_i[pipe]),
+      .s_tuser_i       (s_axis_tuser_i[pipe]),
+      .adm_req_valid_o (adm_req_valid[pipe]),
+      .adm_req_o       (adm_req[pipe]),
+      .adm_ready_i     (adm_ready),
+      .adm_res_valid_i (adm_res_valid[pipe]),
+      .adm_res_i       (adm_res[pipe]),
+      .stg_rd_en_i     (stg_rd_en[pipe]),
+      .stg_rd_line_i   (stg_rd_line[pipe]),
+      .stg_rd_data_o   (stg_rd_data[pipe]),
+      .stg_done_i      (stg_done[pipe]),
+      .err_valid_o     (err_valid[UnitIng0 + pipe]),
+      .err_o           (err[UnitIng0 + pipe])
+    );
+  end
+
+  ctm_adm u_adm (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg),
+    .req_valid_i      (adm_req_valid),
+    .req_i            (adm_req),
+    .res_valid_o      (adm_res_valid),
+    .res_o            (adm_res),
+    .rel_valid_i      (adm_rel_valid),
+    .rel_i            (adm_rel),
+    .node_ret_valid_i (node_ret_valid),
+    .node_ret_i       (node_ret),
+    .free_nodes_i     (free_nodes),
+    .pfc_xoff_o       (pfc_xoff_o),
+    .init_done_o      (adm_init_done),
+    .err_valid_o      (err_valid[UnitAdm]),
+    .err_o            (err[UnitAdm])
+  );
+
+  ctm_bufm u_bufm (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .alloc_valid_o     (alloc_valid),
+    .alloc_node_o      (alloc_node),
+    .alloc_take_i      (alloc_take),
+    .free_valid_i      (free_valid),
+    .free_node_i       (free_node),
+    .chan_busy_i       (chan_busy),
+    .free_nodes_o      (free_nodes),
+    .lnk_req_valid_o   (lnk_aux_req_valid),
+    .lnk_req_o         (lnk_aux_req),
+    .lnk_req_ready_i   (lnk_aux_req_ready),
+    .lnk_rsp_valid_i   (lnk_aux_rsp_valid),
+    .lnk_rsp_i         (lnk_aux_rsp),
+    .init_done_o       (bufm_init_done),
+    .err_valid_o       (err_valid[UnitBufm]),
+    .err_o             (err[UnitBufm])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Queue management
+  // ---------------------------------------------------------------------------
+  ctm_qm u_qm (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .enq_valid_i         (adm_res_valid),
+    .enq_i               (adm_res),
+    .enq_ready_o         (adm_ready),
+    .node_ret_valid_o    (node_ret_valid),
+    .node_ret_o          (node_ret),
+    .alloc_valid_i       (alloc_valid),
+    .alloc_node_i        (alloc_node),
+    .alloc_take_o        (alloc_take),
+    .plan_valid_o        (plan_valid),
+    .plan_o              (plan),
+    .plan_ready_i        (plan_ready),
+    .commit_valid_i      (commit_valid),
+    .commit_i            (commit),
+    .bl_valid_o          (bl_valid),
+    .bl_queue_o          (bl_queue),
+    .op_valid_i          (op_valid),
+    .op_i                (op),
+    .op_ready_o          (op_ready),
+    .rsp_valid_o         (rsp_valid),
+    .rsp_o               (rsp),
+    .seg_valid_o         (seg_valid),
+    .seg_o               (seg),
+    .seg_ready_i         (seg_ready),
+    .lnk_aux_req_valid_i (lnk_aux_req_valid),
+    .lnk_aux_req_i       (lnk_aux_req),
+    .lnk_aux_req_ready_o (lnk_aux_req_ready),
+    .lnk_aux_rsp_valid_o (lnk_aux_rsp_valid),
+    .lnk_aux_rsp_o       (lnk_aux_rsp),
+    .scrub_req_valid_i   (scrub_req_valid),
+    .scrub_req_node_i    (scrub_req_node),
+    .scrub_req_ready_o   (scrub_req_ready),
+    .init_done_o         (qm_init_done),
+    .err_valid_o         (err_valid[UnitQm]),
+    .err_o               (err[UnitQm])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write path
+  // ---------------------------------------------------------------------------
+  ctm_wr u_wr (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .plan_valid_i   (plan_valid),
+    .plan_i         (plan),
+    .plan_ready_o   (plan_ready),
+    .stg_rd_en_o    (stg_rd_en),
+    .stg_rd_line_o  (stg_rd_line),
+    .stg_rd_data_i  (stg_rd_data),
+    .stg_done_o     (stg_done),
+    .commit_valid_o (commit_valid),
+    .commit_o       (commit),
+    .poison_valid_o (poison_valid),
+    .poison_o       (poison),
+    .chan_busy_o    (chan_busy),
+    .aw_valid_o     (aw_valid_o),
+    .aw_o           (aw_o),
+    .aw_ready_i     (aw_ready_i),
+    .w_valid_o      (w_valid_o),
+    .w_o            (w_o),
+    .w_ready_i      (w_ready_i),
+    .b_valid_i      (b_valid_i),
+    .b_i            (b_i),
+    .b_ready_o      (b_ready_o),
+    .err_valid_o    (err_valid[UnitWr]),
+    .err_o          (err[UnitWr])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scheduler
+  // ---------------------------------------------------------------------------
+  ctm_sch u_sch (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg),
+    .bl_valid_i      (bl_valid),
+    .bl_queue_i      (bl_queue),
+    .op_valid_o      (op_valid),
+    .op_o            (op),
+    .op_ready_i      (op_ready),
+    .rsp_valid_i     (rsp_valid),
+    .rsp_i           (rsp),
+    .cor_valid_i     (cor_valid),
+    .cor_i           (cor),
+    .pfc_pause_i     (pfc_pause_i),
+    .port_credit_i   (port_credit_i),
+    .tab_req_valid_i (tab_req_valid),
+    .tab_req_i       (tab_req),
+    .tab_req_ready_o (tab_req_ready),
+    .tab_rsp_valid_o (tab_rsp_valid),
+    .tab_rsp_o       (tab_rsp),
+    .init_done_o     (sch_init_done),
+    .err_valid_o     (err_valid[UnitSch]),
+    .err_o           (err[UnitSch])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read path and egress
+  // ---------------------------------------------------------------------------
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_egress
+    ctm_rd #(
+      .Pipe (pipe)
+    ) u_rd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .seg_valid_i  (seg_valid[pipe]),
+      .seg_i        (seg[pipe]),
+      .seg_ready_o  (seg_ready[pipe]),
+      .ar_valid_o   (rd_ar_valid[pipe]),
+      .ar_o         (rd_ar[pipe]),
+      .ar_ready_i   (rd_ar_ready[pipe]),
+      .r_valid_i    (rd_r_valid[pipe]),
+      .r_i          (r_i),
+      .r_ready_o    (rd_r_ready[pipe]),
+      .rec_valid_o  (rec_valid[pipe]),
+      .rec_o        (rec[pipe]),
+      .rec_ready_i  (rec_ready[pipe]),
+      .line_valid_o (line_valid[pipe]),
+      .line_o       (line[pipe]),
+      .line_ready_i (line_ready[pipe]),
+      .err_valid_o  (err_valid[UnitRd0 + pipe]),
+      .err_o        (err[UnitRd0 + pipe])
+    );
+
+    ctm_egr #(
+      .Pipe (pipe)
+    ) u_egr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rec_valid_i    (rec_valid[pipe]),
+      .rec_i          (rec[pipe]),
+      .rec_ready_o    (rec_ready[pipe]),
+      .line_valid_i   (line_valid[pipe]),
+      .line_i         (line[pipe]),
+      .line_ready_o   (line_ready[pipe]),
+      .m_tvalid_o     (m_axis_tvalid_o[pipe]),
+      .m_tready_i     (m_axis_tready_i[pipe]),
+      .m_tdata_o      (m_axis_tdata_o[pipe]),
+      .m_tkeep_o      (m_axis_tkeep_o[pipe]),
+      .m_tlast_o      (m_axis_tlast_o[pipe]),
+      .m_tdest_o      (m_axis_tdest_o[pipe]),
+      .m_tuser_o      (m_axis_tuser_o[pipe]),
+      .poison_valid_i (poison_valid && (queue_pipe(poison.queue) == pipe_t'(pipe))),
+      .poison_i       (poison),
+      .cor_valid_o    (cor_valid[pipe]),
+      .cor_o          (cor[pipe]),
+      .rel_valid_o    (adm_rel_valid[pipe]),
+      .rel_o          (adm_rel[pipe]),
+      .free_valid_o   (free_valid[pipe]),
+      .free_node_o    (free_node[pipe]),
+      .err_valid_o    (err_valid[UnitEgr0 + pipe]),
+      .err_o          (err[UnitEgr0 + pipe])
+    );
+  end
+
+  // Read address arbitration and read data return by the pipe bit of the ID
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_rd_chan
+    logic [NumPipes-1:0] ar_grant;
+    logic                ar_grant_idx;
+    logic                ar_grant_valid;
+    pipe_t               r_pipe;
+
+    ctm_rr_arb #(
+      .NumReq (NumPipes)
+    ) u_ar_arb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_i         ({rd_ar_valid[1][chan], rd_ar_valid[0][chan]}),
+      .advance_i     (ar_ready_i[chan]),
+      .grant_o       (ar_grant),
+      .grant_idx_o   (ar_grant_idx),
+      .grant_valid_o (ar_grant_valid)
+    );
+
+    assign ar_valid_o[chan]     = ar_grant_valid;
+    assign ar_o[chan]           = rd_ar[ar_grant_idx][chan];
+    assign rd_ar_ready[0][chan] = ar_grant[0] && ar_ready_i[chan];
+    assign rd_ar_ready[1][chan] = ar_grant[1] && ar_ready_i[chan];
+
+    assign r_pipe               = r_i[chan].id[AxiIdWidth-1];
+    assign rd_r_valid[0][chan]  = r_valid_i[chan] && (r_pipe == 1'b0);
+    assign rd_r_valid[1][chan]  = r_valid_i[chan] && (r_pipe == 1'b1);
+    assign r_ready_o[chan]      = rd_r_ready[r_pipe][chan];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers and reliability
+  // ---------------------------------------------------------------------------
+  ctm_csr u_csr (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .psel_i          (psel_i),
+    .penable_i       (penable_i),
+    .pwrite_i        (pwrite_i),
+    .paddr_i         (paddr_i),
+    .pwdata_i        (pwdata_i),
+    .prdata_o        (prdata_o),
+    .pready_o        (pready_o),
+    .pslverr_o       (pslverr_o),
+    .cfg_o           (cfg),
+    .init_done_i     (init_done),
+    .free_nodes_i    (free_nodes),
+    .tab_req_valid_o (tab_req_valid),
+    .tab_req_o       (tab_req),
+    .tab_req_ready_i (tab_req_ready),
+    .tab_rsp_valid_i (tab_rsp_valid),
+    .tab_rsp_i       (tab_rsp),
+    .log_count_i     (log_count),
+    .log_head_i      (log_head),
+    .log_pop_o       (log_pop),
+    .irq_status_i    (irq_status),
+    .irq_clear_o     (irq_clear),
+    .irq_enable_o    (irq_enable),
+    .ecc_corrected_i (ecc_corrected)
+  );
+
+  ctm_ras u_ras (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg),
+    .init_done_i       (init_done),
+    .err_valid_i       (err_valid),
+    .err_i             (err),
+    .scrub_req_valid_o (scrub_req_valid),
+    .scrub_req_node_o  (scrub_req_node),
+    .scrub_req_ready_i (scrub_req_ready),
+    .log_count_o       (log_count),
+    .log_head_o        (log_head),
+    .log_pop_i         (log_pop),
+    .irq_status_o      (irq_status),
+    .irq_clear_i       (irq_clear),
+    .irq_enable_i      (irq_enable),
+    .ecc_corrected_o   (ecc_corrected),
+    .irq_o             (irq_o)
+  );
+
+  `CTM_ASSERT(core_no_ingress_before_init, !init_done |-> (s_axis_tready_o == '0))
+
+endmodule

@@ -1,0 +1,1 @@
+ctm_csr.sv

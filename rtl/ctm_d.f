@@ -1,0 +1,6 @@
++incdir+common
+pkg/ctm_cfg_pkg_d.sv
+pkg/ctm_pkg.sv
+-F common/common.f
+-F units.f
+top/ctm_top_d.sv

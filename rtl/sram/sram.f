@@ -1,0 +1,1 @@
+ctm_sram_chan.sv
