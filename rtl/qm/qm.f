@@ -1,1 +1,2 @@
+ctm_qm_pkg.sv
 ctm_qm.sv
