@@ -2,22 +2,40 @@
 # Makefile : lint, test, elab and sign-off targets
 # =============================================================================
 
-SHELL       := /bin/bash
-ROOT        := $(abspath .)
-BUILD       ?= $(ROOT)/build
-VERILATOR   ?= verilator
-JOBS        ?= $(shell nproc)
-VFLAGS      := --binary --assert --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
-               -Irtl/common $(ROOT)/lint/verilator.vlt
+SHELL     := /bin/bash
+ROOT      := $(abspath .)
+BUILD     ?= $(ROOT)/build
+VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
+VFLAGS    := --binary --assert --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+             --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
+             -I$(ROOT)/rtl/common $(ROOT)/lint/verilator.vlt
+
+export ROOT BUILD VERILATOR JOBS
 
 .PHONY: all lint test elab unit model formal mutants coverage perf synth pnr clean
 
 all: lint test elab
 
-# -----------------------------------------------------------------------------
+lint:
+	scripts/lint.sh
+
+test:
+	scripts/run_tests.sh dv/tests.list
+
+elab:
+	scripts/elab.sh
+
+model:
+	scripts/run_model.sh
+
+perf:
+	scripts/run_tests.sh dv/perf.list
+
+mutants:
+	scripts/mutants.py run
+
 # Unit testbench: dv/unit/NAME/tb.f lists sources, top module is tb_NAME
-# -----------------------------------------------------------------------------
 unit:
 	@test -n "$(T)" || { echo "usage: make unit T=name"; exit 2; }
 	mkdir -p $(BUILD)/unit/$(T)

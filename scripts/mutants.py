@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw, apply and run one-line RTL mutants
+# =============================================================================
+"""Draw lines with shuf, apply one operator per line to a copy, run the test."""
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "result"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])>=(?!=)", ">"),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"(?<![<])<(?![<=])", "<="),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<=[\s(])!(?=[a-z(])", ""),
+    (r"\|(?![|=])", "&"),
+]
+
+CONTROL = re.compile(r"\b(if|case|valid|ready|state|full|empty|busy|stall|grant|take|accept|drain|last|first)\b")
+SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|input|output|module|endmodule|logic\s|assert|\w+\s*:\s*assert)")
+
+
+def candidate_lines(path):
+    lines = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if SKIP.search(text) or "CTM_ASSERT" in text or "CTM_COVER" in text:
+                continue
+            code = text.split("//")[0]
+            for pattern, _ in OPERATORS:
+                if re.search(pattern, code):
+                    lines.append((number, text.rstrip("\n")))
+                    break
+    return lines
+
+
+def mutate(text):
+    code, _, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new = code[:match.start()] + replacement + code[match.end():]
+            return new + ("//" + comment if comment else "")
+    return None
+
+
+def shuf(items, seed):
+    source = f"/tmp/ctm_mutant_seed_{seed}"
+    with open(source, "wb") as handle:
+        handle.write(random.Random(seed).randbytes(1 << 16))
+    data = "\n".join(items) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=data,
+                         capture_output=True, text=True, check=True).stdout
+    return [line for line in out.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")),
+                                   delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of\n")
+        handle.write("# the RTL, never to the product. Columns are tab separated.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow({key: row.get(key, "") for key in FIELDS})
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = len(rows) + 1
+    for spec in args.unit:
+        unit, count, test = spec.split(":")
+        count = int(count)
+        files = sorted(f for f in os.listdir(os.path.join(ROOT, "rtl", unit)) if f.endswith(".sv"))
+        pool = {"control": [], "data": []}
+        for name in files:
+            rel = os.path.join("rtl", unit, name)
+            for number, text in candidate_lines(os.path.join(ROOT, rel)):
+                kind = "control" if CONTROL.search(text) else "data"
+                pool[kind].append(f"{rel}:{number}")
+        want = {"control": (count + 1) // 2, "data": count // 2}
+        for kind in ("control", "data"):
+            picked = 0
+            for entry in shuf(pool[kind], args.seed + next_id):
+                if picked == want[kind]:
+                    break
+                rel, number = entry.rsplit(":", 1)
+                if (rel, number) in taken:
+                    continue
+                with open(os.path.join(ROOT, rel)) as handle:
+                    text = handle.read().splitlines()[int(number) - 1]
+                new = mutate(text)
+                if new is None or new == text:
+                    continue
+                rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": rel, "line": number,
+                             "kind": kind, "old": text.strip(), "new": new.strip(), "test": test,
+                             "result": "not run"})
+                taken.add((rel, number))
+                next_id += 1
+                picked += 1
+    write_table(rows)
+
+
+def run(args):
+    rows = read_table()
+    build = os.environ.get("BUILD", os.path.join(ROOT, "build"))
+    killed = survived = broken = 0
+    for row in rows:
+        if args.only and row["id"] not in args.only:
+            continue
+        work = os.path.join(build, "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        for part in ("rtl", "dv", "scripts", "lint", "Makefile"):
+            source = os.path.join(ROOT, part)
+            target = os.path.join(work, part)
+            if os.path.isdir(source):
+                shutil.copytree(source, target)
+            else:
+                shutil.copy(source, target)
+        path = os.path.join(work, row["file"])
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            print(f"{row['id']} line gone: {row['file']}:{row['line']}")
+            row["result"] = "line gone"
+            broken += 1
+            continue
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"]
+        with open(path, "w") as handle:
+            handle.write("\n".join(lines))
+        listing = os.path.join(work, "test.list")
+        with open(listing, "w") as handle:
+            handle.write(row["test"].replace(",", " ") + "\n")
+        env = dict(os.environ, BUILD=os.path.join(work, "build"))
+        result = subprocess.run([os.path.join(work, "scripts", "run_tests.sh"), listing],
+                                cwd=work, env=env, capture_output=True, text=True)
+        logs = os.path.join(work, "build", "logs")
+        text = ""
+        if os.path.isdir(logs):
+            for name in os.listdir(logs):
+                with open(os.path.join(logs, name), errors="replace") as handle:
+                    text += handle.read()
+        if "TEST FAILED" in text or ("%Error" in text and "Assertion" in text) or "watchdog" in text.lower():
+            row["result"] = "killed"
+            killed += 1
+        elif result.returncode == 0:
+            row["result"] = "survived"
+            survived += 1
+        else:
+            row["result"] = "no build or time-out"
+            broken += 1
+        print(f"{row['id']} {row['unit']:5s} {row['result']}")
+    write_table(rows)
+    print(f"mutants: {killed} killed, {survived} survived, {broken} not decided")
+    return 0 if survived == 0 and broken == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--seed", type=int, default=20261220)
+    draw_parser.add_argument("unit", nargs="+", help="unit:count:test (test as a list line with commas)")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("only", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
