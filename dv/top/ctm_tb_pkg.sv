@@ -1,0 +1,661 @@
+// =============================================================================
+// ctm_tb_pkg.sv : top-level packets, reference model and scoreboard
+// =============================================================================
+
+package ctm_tb_pkg;
+
+  import ctm_pkg::*;
+  import ctm_cfg_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam real         ClockNs           = 2.604;
+  localparam real         PortBytesPerClock = 100.0 * ClockNs / 8.0;
+  localparam int unsigned TotalNodes        = NumNodes;
+  localparam int unsigned TotalBuffers      = NumNodes * SlotsPerNode;
+  localparam int unsigned WordMagic         = 8'hD7;
+  localparam int unsigned ReleaseLag        = 64;
+  localparam int unsigned NodeMargin        = 48;
+  localparam int unsigned ErrLogDepth       = 32;
+
+  typedef enum int {
+    ErrKindNone,
+    ErrKindFlag,
+    ErrKindKeepHole,
+    ErrKindKeepTail,
+    ErrKindEmpty,
+    ErrKindLong
+  } err_kind_e;
+
+  typedef enum int {
+    VerdictAdmit,
+    VerdictMaybe,
+    VerdictDrop
+  } verdict_e;
+
+  // ---------------------------------------------------------------------------
+  // Packet content and storage arithmetic
+  // ---------------------------------------------------------------------------
+  // Every 8-byte word of a packet carries its packet and word number, so a
+  // buffer seen on a memory channel can be traced back to its packet.
+  function automatic logic [63:0] pkt_word(int unsigned id, int unsigned index);
+    logic [31:0] mix;
+    mix = (id * 32'h9E37_79B1) ^ (index * 32'h85EB_CA77) ^ 32'h5BD1_E995;
+    mix = mix ^ (mix >> 15);
+    mix = mix * 32'h2C1B_3C6D;
+    return {8'(WordMagic), id[19:0], index[11:0], mix[23:0]};
+  endfunction
+
+  function automatic bit word_decode(logic [63:0] word, output int unsigned id,
+                                     output int unsigned index);
+    id    = word[55:36];
+    index = word[35:24];
+    return word == pkt_word(id, index);
+  endfunction
+
+  function automatic int unsigned cells_of(int unsigned length);
+    return (length + HeaderBytes + BufferBytes - 1) / BufferBytes;
+  endfunction
+
+  function automatic int unsigned nodes_of(int unsigned length);
+    return (cells_of(length) + SlotsPerNode - 1) / SlotsPerNode + 1;
+  endfunction
+
+  function automatic int unsigned beats_of(int unsigned length, int unsigned buffer);
+    int unsigned stored;
+    int unsigned rest;
+    stored = length + HeaderBytes;
+    if (buffer + 1 < cells_of(length)) return BeatsPerBuffer;
+    rest = stored % BufferBytes;
+    if (rest == 0) return BeatsPerBuffer;
+    return (rest + BeatBytes - 1) / BeatBytes;
+  endfunction
+
+  function automatic int unsigned lines_of(int unsigned length);
+    if (length == 0) return 1;
+    return (length + LineBytes - 1) / LineBytes;
+  endfunction
+
+  function automatic logic [LineBytes-1:0] tail_keep(int unsigned count);
+    logic [LineBytes-1:0] keep;
+    keep = '0;
+    for (int i = 0; i < LineBytes; i++) keep[i] = (i < count);
+    return keep;
+  endfunction
+
+  function automatic int unsigned scale_alpha(longint unsigned value, int alpha_log2);
+    longint unsigned scaled;
+    if (alpha_log2 >= 0) scaled = value << alpha_log2;
+    else scaled = value >> (-alpha_log2);
+    if (scaled > 32'hFFFF_FFFF) scaled = 32'hFFFF_FFFF;
+    return int'(scaled);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Packet
+  // ---------------------------------------------------------------------------
+  class tb_pkt;
+    int unsigned id;
+    int unsigned length;
+    int unsigned queue;
+    int unsigned in_port;
+    int unsigned pipe;
+    int unsigned cells;
+    err_kind_e   err_kind;
+    longint      due;
+    longint      eop_cycle;
+    longint      left_cycle;
+    verdict_e    verdict;
+    bit          expect_err;
+    bit          left;
+    bit          in_block;
+    int unsigned chan_mask;
+    int unsigned node_keys[$];
+
+    function new(int unsigned id, int unsigned length, int unsigned queue,
+                 int unsigned in_port, err_kind_e err_kind);
+      this.id       = id;
+      this.length   = length;
+      this.queue    = queue;
+      this.in_port  = in_port;
+      this.err_kind = err_kind;
+      this.cells    = cells_of(length);
+    endfunction
+
+    function int unsigned port();
+      return queue >> (QueueWidth - PortWidth);
+    endfunction
+
+    function int unsigned group();
+      return queue >> QueueIndexWidth;
+    endfunction
+
+    function int unsigned num_lines();
+      return lines_of(length);
+    endfunction
+
+    // One ingress line with its keep and error bit
+    function void line(int unsigned index, output line_t data, output logic [LineBytes-1:0] keep,
+                       output logic last, output logic err);
+      int unsigned base;
+      int unsigned count;
+      data = '0;
+      base = index * LineBytes;
+      last = (index + 1 == num_lines());
+      count = (length > base) ? length - base : 0;
+      if (count > LineBytes) count = LineBytes;
+      for (int w = 0; w < LineBytes / 8; w++) data[64*w+:64] = pkt_word(id, base / 8 + w);
+      keep = tail_keep(count);
+      err  = 1'b0;
+      case (err_kind)
+        ErrKindFlag:     err = last;
+        ErrKindKeepHole: if (index == 0) keep[37] = 1'b0;
+        ErrKindKeepTail: if (last) keep[0] = 1'b0;
+        ErrKindEmpty:    keep = '0;
+        default: ;
+      endcase
+    endfunction
+
+    function string describe();
+      return $sformatf("pkt %0d (len %0d queue 0x%04h in_port %0d pipe %0d eop %0d)", id, length,
+                       queue, in_port, pipe, eop_cycle);
+    endfunction
+  endclass
+
+  class tb_list;
+    tb_pkt items[$];
+  endclass
+
+  // Packet as seen at an egress pipe
+  class tb_rx;
+    int unsigned      pipe;
+    int unsigned      tdest;
+    int unsigned      queue;
+    bit               ecn;
+    bit               err;
+    int unsigned      length;
+    longint           first_cycle;
+    longint           last_cycle;
+    line_t            lines[$];
+    logic [LineBytes-1:0] last_keep;
+  endclass
+
+  // Ingress generator settings of one port
+  class tb_gen;
+    bit          enable;
+    real         load;
+    int unsigned sizes[$];
+    int unsigned queues[$];
+    int unsigned count;
+    int unsigned made;
+    longint      stop_cycle;
+    real         next_due;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Reference model and scoreboard
+  // ---------------------------------------------------------------------------
+  class tb_model;
+    longint          now;
+    int unsigned     next_id;
+    tb_pkt           by_id[int unsigned];
+    tb_list          expect_q[int unsigned];
+    tb_pkt           txq[NumPorts][$];
+    tb_gen           gen[NumPorts];
+
+    // Register mirror
+    int              alpha_log2[NumGroups];
+    int unsigned     class_min[NumGroups];
+    int unsigned     node_reserve;
+    int unsigned     lossless;
+
+    // Occupancy bounds for admission
+    longint          depth_hi[int unsigned];
+    longint          depth_lo[int unsigned];
+    longint          used_hi;
+    longint          used_lo;
+    longint          nodes_hi;
+    tb_pkt           lagging[$];
+
+    // Environment settings
+    int unsigned     sink_stall_pct;
+    bit              credit_enable;
+    int unsigned     credit_delay;
+    int unsigned     rd_latency;
+    int unsigned     wr_latency;
+    int unsigned     max_outstanding;
+    int unsigned     ooo_jitter;
+    bit              interleave;
+    int unsigned     mem_stall_pct;
+    int unsigned     stalled_chans;
+    bit              slverr_arm;
+    int unsigned     slverr_count;
+    bit              pfc_react;
+
+    // Buffer owners seen on the write channels, {chan, buffer} to {id, index}
+    longint unsigned buf_owner[longint unsigned];
+
+    // Results
+    int unsigned     fail_count;
+    string           first_fail;
+    int unsigned     sent;
+    int unsigned     accepted;
+    int unsigned     maybe;
+    int unsigned     bad_sent;
+    int unsigned     received;
+    int unsigned     dropped;
+    int unsigned     err_eops;
+    int unsigned     lost_by_reset;
+    int unsigned     expected_errors[$];
+    longint          meas_start;
+    longint          meas_stop;
+    longint          port_bytes[NumPorts];
+    longint          port_pkts[NumPorts];
+    longint          in_bytes[NumPorts];
+    longint          in_pkts[NumPorts];
+
+    function new();
+      next_id         = 1;
+      node_reserve    = 64;
+      lossless        = 0;
+      rd_latency      = 300;
+      wr_latency      = 20;
+      max_outstanding = 16;
+      ooo_jitter      = 32;
+      interleave      = 1;
+      meas_stop       = -1;
+      credit_delay    = 8;
+      pfc_react       = 1;
+      for (int g = 0; g < NumGroups; g++) begin
+        alpha_log2[g] = 0;
+        class_min[g]  = 16;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        gen[p]            = new();
+        gen[p].load       = 1.0;
+        gen[p].stop_cycle = -1;
+      end
+    endfunction
+
+    function void fail(string message);
+      if (fail_count < 12) $display("[%0d] ERROR %s", now, message);
+      if (fail_count == 0) first_fail = message;
+      fail_count++;
+    endfunction
+
+    // Register writes that the model mirrors
+    function void apb_written(logic [11:0] addr, logic [31:0] data);
+      int unsigned g;
+      g = (addr & 12'h07F) >> 2;
+      if (addr >= RegClassCfg && addr < RegClassMin) begin
+        alpha_log2[g] = int'($signed(data[3:0]));
+      end else if (addr >= RegClassMin && addr < RegHeadroom) begin
+        class_min[g] = data[15:0];
+      end else if (addr == RegNodeReserve) begin
+        node_reserve = data;
+      end else if (addr == RegLossless) begin
+        lossless = data[7:0];
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Packet creation
+    // -------------------------------------------------------------------------
+    function tb_pkt make(int unsigned length, int unsigned queue, int unsigned in_port,
+                         err_kind_e err_kind = ErrKindNone);
+      tb_pkt pkt;
+      pkt = new(next_id, length, queue, in_port, err_kind);
+      by_id[next_id] = pkt;
+      next_id++;
+      return pkt;
+    endfunction
+
+    function void push(tb_pkt pkt, longint due = 0);
+      pkt.due = due;
+      txq[pkt.in_port].push_back(pkt);
+    endfunction
+
+    function void send(int unsigned length, int unsigned queue, int unsigned in_port,
+                       err_kind_e err_kind = ErrKindNone, longint due = 0);
+      push(make(length, queue, in_port, err_kind), due);
+    endfunction
+
+    // Refill a port's transmit queue from its generator
+    function void generate_for(int unsigned port);
+      tb_gen  g;
+      tb_pkt  pkt;
+      int unsigned length;
+      int unsigned queue;
+      g = gen[port];
+      while (g.enable && txq[port].size() < 4 && (g.count == 0 || g.made < g.count) &&
+             (g.stop_cycle < 0 || longint'(g.next_due) < g.stop_cycle)) begin
+        length = g.sizes[$urandom % g.sizes.size()];
+        queue  = g.queues[$urandom % g.queues.size()];
+        pkt    = make(length, queue, port);
+        if (g.next_due < real'(now)) g.next_due = real'(now);
+        push(pkt, longint'(g.next_due));
+        g.next_due += real'(length + WireOverhead) / (PortBytesPerClock * g.load);
+        g.made++;
+      end
+    endfunction
+
+    function bit generators_done();
+      for (int p = 0; p < NumPorts; p++) begin
+        if (txq[p].size() != 0) return 0;
+        if (gen[p].enable && (gen[p].count == 0 || gen[p].made < gen[p].count) &&
+            (gen[p].stop_cycle < 0 || longint'(gen[p].next_due) < gen[p].stop_cycle))
+          return 0;
+      end
+      return 1;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Admission bounds
+    // -------------------------------------------------------------------------
+    // The block releases a packet's charge at or shortly after its last
+    // egress beat, and places nodes at a time the ports do not show, so the
+    // model keeps an upper and a lower bound and calls only clear cases.
+    function verdict_e decide(tb_pkt pkt);
+      int unsigned g;
+      longint      free_lo;
+      longint      free_hi;
+      longint      avail_lo;
+      longint      avail_hi;
+      longint      limit_lo;
+      longint      limit_hi;
+      longint      need;
+      longint      dhi;
+      longint      dlo;
+      g        = pkt.group();
+      need     = nodes_of(pkt.length) + ((lossless >> (g % NumClasses)) & 1 ? 0 : node_reserve);
+      free_lo  = TotalBuffers - used_hi;
+      free_hi  = TotalBuffers - used_lo;
+      avail_lo = TotalNodes - nodes_hi - NodeMargin;
+      avail_hi = TotalNodes - (used_lo + SlotsPerNode - 1) / SlotsPerNode;
+      if (avail_lo < 0) avail_lo = 0;
+      limit_lo = scale_alpha((free_lo < 8 * avail_lo) ? free_lo : 8 * avail_lo, alpha_log2[g]);
+      limit_hi = scale_alpha((free_hi < 8 * avail_hi) ? free_hi : 8 * avail_hi, alpha_log2[g]);
+      if (limit_lo < class_min[g]) limit_lo = class_min[g];
+      if (limit_hi < class_min[g]) limit_hi = class_min[g];
+      dhi = depth_hi.exists(pkt.queue) ? depth_hi[pkt.queue] : 0;
+      dlo = depth_lo.exists(pkt.queue) ? depth_lo[pkt.queue] : 0;
+      if (dhi + pkt.cells <= limit_lo && avail_lo >= need) return VerdictAdmit;
+      if (dlo + pkt.cells > limit_hi || avail_hi < need) return VerdictDrop;
+      return VerdictMaybe;
+    endfunction
+
+    function void charge(tb_pkt pkt);
+      if (!depth_hi.exists(pkt.queue)) depth_hi[pkt.queue] = 0;
+      if (!depth_lo.exists(pkt.queue)) depth_lo[pkt.queue] = 0;
+      depth_hi[pkt.queue] += pkt.cells;
+      used_hi  += pkt.cells;
+      nodes_hi += nodes_of(pkt.length);
+      if (pkt.verdict == VerdictAdmit) begin
+        depth_lo[pkt.queue] += pkt.cells;
+        used_lo += pkt.cells;
+      end
+      pkt.in_block = 1;
+    endfunction
+
+    function void uncharge_lo(tb_pkt pkt);
+      if (pkt.verdict == VerdictAdmit) begin
+        depth_lo[pkt.queue] -= pkt.cells;
+        used_lo -= pkt.cells;
+      end
+    endfunction
+
+    function void uncharge_hi(tb_pkt pkt);
+      depth_hi[pkt.queue] -= pkt.cells;
+      used_hi  -= pkt.cells;
+      nodes_hi -= nodes_of(pkt.length);
+      pkt.in_block = 0;
+    endfunction
+
+    // Called once per clock
+    function void tick(longint cycle);
+      now = cycle;
+      while (lagging.size() != 0 && lagging[0].left_cycle + ReleaseLag <= now) begin
+        uncharge_hi(lagging.pop_front());
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Ingress: last beat of a packet accepted
+    // -------------------------------------------------------------------------
+    function void on_eop(tb_pkt pkt, int unsigned pipe);
+      tb_list list;
+      int     pos;
+      pkt.pipe      = pipe;
+      pkt.eop_cycle = now;
+      sent++;
+      if (pkt.err_kind != ErrKindNone) begin
+        bad_sent++;
+        expected_errors.push_back(ErrPktFormat);
+        return;
+      end
+      if (now >= meas_start && (meas_stop < 0 || now < meas_stop)) begin
+        in_bytes[pkt.in_port] += pkt.length;
+        in_pkts[pkt.in_port]++;
+      end
+      pkt.verdict = decide(pkt);
+      if (pkt.verdict == VerdictDrop) begin
+        dropped++;
+        return;
+      end
+      if (pkt.verdict == VerdictMaybe) maybe++;
+      accepted++;
+      charge(pkt);
+      if (!expect_q.exists(pkt.queue)) expect_q[pkt.queue] = new();
+      list = expect_q[pkt.queue];
+      list.items.push_back(pkt);
+
+      // Same-clock ends: pipe 0 is first
+      pos = list.items.size() - 1;
+      while (pos > 0 && list.items[pos-1].eop_cycle == pkt.eop_cycle &&
+             list.items[pos-1].pipe > pipe) begin
+        list.items[pos]   = list.items[pos-1];
+        list.items[pos-1] = pkt;
+        pos--;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Egress: a whole packet taken from a pipe
+    // -------------------------------------------------------------------------
+    function void on_packet(tb_rx rx);
+      tb_list      list;
+      tb_pkt       pkt;
+      int unsigned seen_id;
+      int unsigned seen_index;
+      bit          known;
+      string       where;
+
+      where = $sformatf("egress pipe %0d queue 0x%04h len %0d", rx.pipe, rx.queue, rx.length);
+      known = word_decode(rx.lines[0][63:0], seen_id, seen_index) && seen_index == 0;
+      if (rx.tdest != (rx.queue >> (QueueWidth - PortWidth)))
+        fail($sformatf("%s: tdest %0d is not the queue's port", where, rx.tdest));
+      if ((rx.tdest >> 1) != rx.pipe)
+        fail($sformatf("%s: port %0d on the wrong pipe", where, rx.tdest));
+      if (rx.ecn) fail($sformatf("%s: ECN set, marking is not built", where));
+      if (!expect_q.exists(rx.queue) || expect_q[rx.queue].items.size() == 0) begin
+        fail($sformatf("%s: no packet expected on this queue (data names pkt %0d)", where,
+                       known ? seen_id : 0));
+        return;
+      end
+      list = expect_q[rx.queue];
+
+      // Skip packets the model could not call and the block dropped
+      while (list.items.size() > 1 && list.items[0].verdict == VerdictMaybe && known &&
+             seen_id != list.items[0].id) begin
+        pkt = list.items.pop_front();
+        dropped++;
+        accepted--;
+        retire(pkt);
+      end
+
+      pkt = list.items.pop_front();
+      received++;
+      if (rx.err) err_eops++;
+      if (rx.err != pkt.expect_err)
+        fail($sformatf("%s: error bit %0d, expected %0d for %s", where, rx.err, pkt.expect_err,
+                       pkt.describe()));
+      if (rx.length != pkt.length) begin
+        fail($sformatf("%s: length differs from %s%s", where, pkt.describe(),
+                       known ? $sformatf(" (data names pkt %0d)", seen_id) : ""));
+      end else if (!rx.err) begin
+        check_content(rx, pkt, where);
+      end
+      if (rx.first_cycle >= meas_start && (meas_stop < 0 || rx.last_cycle < meas_stop)) begin
+        port_bytes[rx.tdest] += rx.length;
+        port_pkts[rx.tdest]++;
+      end
+      retire(pkt);
+    endfunction
+
+    function void check_content(tb_rx rx, tb_pkt pkt, string where);
+      int unsigned bytes;
+      logic [63:0] want;
+      logic [63:0] got;
+      logic [63:0] mask;
+      for (int unsigned l = 0; l < rx.lines.size(); l++) begin
+        for (int unsigned w = 0; w < LineBytes / 8; w++) begin
+          int unsigned base;
+          base = l * LineBytes + w * 8;
+          if (base >= pkt.length) break;
+          bytes = pkt.length - base;
+          mask  = (bytes >= 8) ? '1 : ((64'd1 << (8 * bytes)) - 1);
+          want  = pkt_word(pkt.id, base / 8) & mask;
+          got   = rx.lines[l][64*w+:64] & mask;
+          if (want != got) begin
+            fail($sformatf("%s: %s byte %0d is %016h, expected %016h", where, pkt.describe(),
+                           base, got, want));
+            return;
+          end
+        end
+      end
+    endfunction
+
+    function void retire(tb_pkt pkt);
+      pkt.left = 1;
+      uncharge_lo(pkt);
+      pkt.left_cycle = now;
+      lagging.push_back(pkt);
+    endfunction
+
+    // Packets the block holds that the model still expects
+    function int unsigned outstanding(bit admit_only = 1);
+      int unsigned count;
+      count = 0;
+      foreach (expect_q[q]) begin
+        foreach (expect_q[q].items[i]) begin
+          if (!admit_only || expect_q[q].items[i].verdict == VerdictAdmit) count++;
+        end
+      end
+      return count;
+    endfunction
+
+    // Unsent expectations at the end are drops if the model allowed them
+    function void finish_queues();
+      foreach (expect_q[q]) begin
+        while (expect_q[q].items.size() != 0) begin
+          tb_pkt pkt;
+          pkt = expect_q[q].items.pop_front();
+          if (pkt.verdict == VerdictAdmit) begin
+            fail($sformatf("%s never left the block", pkt.describe()));
+          end else begin
+            dropped++;
+            accepted--;
+          end
+          retire(pkt);
+        end
+      end
+    endfunction
+
+    // A reset loses every packet the block holds
+    function void on_reset();
+      foreach (expect_q[q]) begin
+        while (expect_q[q].items.size() != 0) begin
+          tb_pkt pkt;
+          pkt = expect_q[q].items.pop_front();
+          lost_by_reset++;
+          accepted--;
+          uncharge_lo(pkt);
+          uncharge_hi(pkt);
+        end
+      end
+      while (lagging.size() != 0) uncharge_hi(lagging.pop_front());
+      buf_owner.delete();
+      expected_errors.delete();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Memory channel bookkeeping
+    // -------------------------------------------------------------------------
+    function void note_write(int unsigned chan, longint unsigned buffer, int unsigned id,
+                             int unsigned index, longint unsigned node);
+      longint unsigned key;
+      longint unsigned node_key;
+      key = (longint'(chan) << 40) | buffer;
+      buf_owner[key] = (longint'(id) << 16) | index;
+      if (by_id.exists(id)) begin
+        node_key = (longint'(chan) << 40) | node;
+        by_id[id].chan_mask |= (1 << chan);
+        if (!(node_key inside {by_id[id].node_keys})) by_id[id].node_keys.push_back(node_key);
+      end
+    endfunction
+
+    function bit owner_of(int unsigned chan, longint unsigned buffer, output int unsigned id,
+                          output int unsigned index);
+      longint unsigned key;
+      key = (longint'(chan) << 40) | buffer;
+      if (!buf_owner.exists(key)) return 0;
+      id    = buf_owner[key] >> 16;
+      index = buf_owner[key] & 16'hFFFF;
+      return id != 0;
+    endfunction
+
+    // A read returned an error response: the owning packet leaves with error EOP
+    function void on_read_error(int unsigned chan, longint unsigned buffer);
+      int unsigned id;
+      int unsigned index;
+      if (owner_of(chan, buffer, id, index) && by_id.exists(id)) begin
+        if (!by_id[id].expect_err) begin
+          by_id[id].expect_err = 1;
+          expected_errors.push_back(ErrReadResp);
+        end
+        $display("[%0d] read error injected on channel %0d buffer 0x%0h, %s buffer %0d", now,
+                 chan, buffer, by_id[id].describe(), index);
+      end else begin
+        fail($sformatf("read error injected on channel %0d buffer 0x%0h with no known owner",
+                       chan, buffer));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reports
+    // -------------------------------------------------------------------------
+    function void report_rates(longint clocks);
+      real data_gbps;
+      real wire_gbps;
+      real offered;
+      for (int p = 0; p < NumPorts; p++) begin
+        data_gbps = real'(port_bytes[p]) * 8.0 / (real'(clocks) * ClockNs);
+        wire_gbps = real'(port_bytes[p] + WireOverhead * port_pkts[p]) * 8.0 /
+                    (real'(clocks) * ClockNs);
+        offered   = real'(in_bytes[p] + WireOverhead * in_pkts[p]) * 8.0 /
+                    (real'(clocks) * ClockNs);
+        $display("port %0d: %0d packets, %0d bytes in %0d clocks: %6.2f Gb/s data, %6.2f Gb/s wire (offered in %6.2f Gb/s wire)",
+                 p, port_pkts[p], port_bytes[p], clocks, data_gbps, wire_gbps, offered);
+      end
+    endfunction
+
+    function real wire_rate(int unsigned port, longint clocks);
+      return real'(port_bytes[port] + WireOverhead * port_pkts[port]) * 8.0 /
+             (real'(clocks) * ClockNs);
+    endfunction
+  endclass
+
+  tb_model model;
+
+endpackage

@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : build and run one top-level test
+# =============================================================================
+#
+# Usage: dv/top/run.sh <S|D|L> <test> [seed] [plusargs...]
+#
+# S and D build ctm_top_s and ctm_top_d. L builds the testbench around its
+# own behavioral loopback (ctm_tb_loop) with build D sizes, which checks the
+# models and the scoreboard without the design. The build goes to
+# $BUILD_TOP/<build> (default build_top in the repository root). Every test
+# ends with one line, TEST PASSED <name> or TEST FAILED <name>: reason.
+#
+# Tests:
+#   smoke          fifteen sizes from 1 to 9,216 bytes on every port
+#   uc1_64         line rate on all four ports, 64-byte frames
+#   uc1_65         the same with 65-byte frames
+#   uc1_257        the same with 257-byte frames
+#   uc1_1500       the same with 1,500-byte frames
+#   uc1_9216       the same with 9,216-byte frames
+#   uc1_mix        the same with the five sizes mixed
+#   backpressure   egress stalls, port credits and memory stalls
+#   err_eop        errored ingress packets between good ones on one queue
+#   reset          reset under traffic, Id read in the first clock after it
+#   node_boundary  packets ending exactly on a node boundary
+#   jumbo          9,216-byte frames into empty queues, five nodes each
+#   slverr         one read SLVERR, one packet with error EOP (build D)
+#   stall          fifteen channels stalled under traffic (build D)
+#
+# The uc1 tests run 10,000 clocks of traffic. +long runs 100,000 clocks and
+# +perf_check fails a port below 99 Gb/s on the wire, where
+# Gb/s = (bytes + 20 x packets) x 8 / (clocks x 2.604 ns).
+
+set -euo pipefail
+
+build=${1:?usage: run.sh <S|D|L> <test> [seed] [plusargs...]}
+test=${2:?usage: run.sh <S|D|L> <test> [seed] [plusargs...]}
+seed=${3:-1}
+shift $(( $# < 3 ? $# : 3 ))
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=${BUILD_TOP:-$root/build_top}/$build
+dv=$root/dv/top
+
+case $build in
+  S) sources=(-F "$root/rtl/ctm_s.f") define=TOP_S ;;
+  D) sources=(-F "$root/rtl/ctm_d.f") define=TOP_D ;;
+  L) sources=("$root/rtl/pkg/ctm_cfg_pkg_d.sv" "$root/rtl/pkg/ctm_pkg.sv" "$dv/ctm_tb_loop.sv")
+     define=TOP_LOOP ;;
+  *) echo "unknown build $build" >&2; exit 2 ;;
+esac
+
+# Rebuild when any source is newer than the binary
+mkdir -p "$out"
+if [[ ! -x $out/sim ]] || [[ -n $(find "$root/rtl" "$dv" -newer "$out/sim" -name '*.sv*' -print -quit) ]] \
+   || [[ -n $(find "$root/rtl" -newer "$out/sim" -name '*.f' -print -quit) ]]; then
+  verilator --binary --timing --assert -j "$(nproc)" -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --timescale 1ps/1ps -O2 -CFLAGS -O1 \
+    -I"$root/rtl/common" "$root/lint/verilator.vlt" -D$define \
+    --top-module tb_top --Mdir "$out" -o sim \
+    "${sources[@]}" "$dv/ctm_tb_pkg.sv" "$dv/ctm_tb_src.sv" "$dv/ctm_tb_sink.sv" \
+    "$dv/ctm_tb_axi_mem.sv" "$dv/ctm_tb_axi_check.sv" "$dv/tb_top.sv" \
+    > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
+fi
+
+"$out/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" "$@"

@@ -1,0 +1,747 @@
+// =============================================================================
+// tb_top.sv : top-level testbench and test scenarios
+// =============================================================================
+
+module tb_top;
+
+  import ctm_pkg::*;
+  import ctm_cfg_pkg::*;
+  import ctm_tb_pkg::*;
+
+  localparam int unsigned ClockPs      = 2604;
+  localparam int unsigned InitLimit    = 4096;
+  localparam int unsigned DrainLimit   = 200000;
+  localparam int unsigned FreeSettle   = 4000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and ports
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic partner_rst_n;
+  longint cycle;
+
+  logic [NumPipes-1:0]                    s_tvalid;
+  logic [NumPipes-1:0]                    s_tready;
+  logic [NumPipes-1:0][LineBits-1:0]      s_tdata;
+  logic [NumPipes-1:0][TkeepWidth-1:0]    s_tkeep;
+  logic [NumPipes-1:0]                    s_tlast;
+  logic [NumPipes-1:0][TuserInWidth-1:0]  s_tuser;
+  logic [NumPipes-1:0]                    m_tvalid;
+  logic [NumPipes-1:0]                    m_tready;
+  logic [NumPipes-1:0][LineBits-1:0]      m_tdata;
+  logic [NumPipes-1:0][TkeepWidth-1:0]    m_tkeep;
+  logic [NumPipes-1:0]                    m_tlast;
+  logic [NumPipes-1:0][PortWidth-1:0]     m_tdest;
+  logic [NumPipes-1:0][TuserOutWidth-1:0] m_tuser;
+  logic [NumPorts-1:0]                    port_credit;
+  logic [NumGroups-1:0]                   pfc_xoff;
+  logic [NumGroups-1:0]                   pfc_pause;
+  logic                                   psel;
+  logic                                   penable;
+  logic                                   pwrite;
+  logic [ApbAddrWidth-1:0]                paddr;
+  logic [31:0]                            pwdata;
+  logic [31:0]                            prdata;
+  logic                                   pready;
+  logic                                   pslverr;
+  logic                                   irq;
+
+  logic [NumChannels-1:0]                    awvalid;
+  logic [NumChannels-1:0]                    awready;
+  logic [NumChannels-1:0][AxiIdWidth-1:0]    awid;
+  logic [NumChannels-1:0][ChanAddrWidth-1:0] awaddr;
+  logic [NumChannels-1:0][AxiLenWidth-1:0]   awlen;
+  logic [NumChannels-1:0][2:0]               awsize;
+  logic [NumChannels-1:0][1:0]               awburst;
+  logic [NumChannels-1:0]                    wvalid;
+  logic [NumChannels-1:0]                    wready;
+  logic [NumChannels-1:0][AxiDataWidth-1:0]  wdata;
+  logic [NumChannels-1:0][AxiStrbWidth-1:0]  wstrb;
+  logic [NumChannels-1:0]                    wlast;
+  logic [NumChannels-1:0]                    bvalid;
+  logic [NumChannels-1:0]                    bready;
+  logic [NumChannels-1:0][AxiIdWidth-1:0]    bid;
+  logic [NumChannels-1:0][1:0]               bresp;
+  logic [NumChannels-1:0]                    arvalid;
+  logic [NumChannels-1:0]                    arready;
+  logic [NumChannels-1:0][AxiIdWidth-1:0]    arid;
+  logic [NumChannels-1:0][ChanAddrWidth-1:0] araddr;
+  logic [NumChannels-1:0][AxiLenWidth-1:0]   arlen;
+  logic [NumChannels-1:0][2:0]               arsize;
+  logic [NumChannels-1:0][1:0]               arburst;
+  logic [NumChannels-1:0]                    rvalid;
+  logic [NumChannels-1:0]                    rready;
+  logic [NumChannels-1:0][AxiIdWidth-1:0]    rid;
+  logic [NumChannels-1:0][AxiDataWidth-1:0]  rdata;
+  logic [NumChannels-1:0][1:0]               rresp;
+  logic [NumChannels-1:0]                    rlast;
+
+  initial clk = 1'b0;
+  always #(ClockPs / 2) clk = ~clk;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (model != null) model.tick(cycle);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+`ifdef TOP_S
+  ctm_top_s dut (
+`elsif TOP_D
+  ctm_top_d dut (
+`else
+  ctm_tb_loop dut (
+`endif
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .partner_rst_no  (partner_rst_n),
+    .s_axis_tvalid_i (s_tvalid),
+    .s_axis_tready_o (s_tready),
+    .s_axis_tdata_i  (s_tdata),
+    .s_axis_tkeep_i  (s_tkeep),
+    .s_axis_tlast_i  (s_tlast),
+    .s_axis_tuser_i  (s_tuser),
+    .m_axis_tvalid_o (m_tvalid),
+    .m_axis_tready_i (m_tready),
+    .m_axis_tdata_o  (m_tdata),
+    .m_axis_tkeep_o  (m_tkeep),
+    .m_axis_tlast_o  (m_tlast),
+    .m_axis_tdest_o  (m_tdest),
+    .m_axis_tuser_o  (m_tuser),
+    .port_credit_i   (port_credit),
+`ifndef TOP_S
+    .m_axi_awvalid_o (awvalid),
+    .m_axi_awready_i (awready),
+    .m_axi_awid_o    (awid),
+    .m_axi_awaddr_o  (awaddr),
+    .m_axi_awlen_o   (awlen),
+    .m_axi_awsize_o  (awsize),
+    .m_axi_awburst_o (awburst),
+    .m_axi_wvalid_o  (wvalid),
+    .m_axi_wready_i  (wready),
+    .m_axi_wdata_o   (wdata),
+    .m_axi_wstrb_o   (wstrb),
+    .m_axi_wlast_o   (wlast),
+    .m_axi_bvalid_i  (bvalid),
+    .m_axi_bready_o  (bready),
+    .m_axi_bid_i     (bid),
+    .m_axi_bresp_i   (bresp),
+    .m_axi_arvalid_o (arvalid),
+    .m_axi_arready_i (arready),
+    .m_axi_arid_o    (arid),
+    .m_axi_araddr_o  (araddr),
+    .m_axi_arlen_o   (arlen),
+    .m_axi_arsize_o  (arsize),
+    .m_axi_arburst_o (arburst),
+    .m_axi_rvalid_i  (rvalid),
+    .m_axi_rready_o  (rready),
+    .m_axi_rid_i     (rid),
+    .m_axi_rdata_i   (rdata),
+    .m_axi_rresp_i   (rresp),
+    .m_axi_rlast_i   (rlast),
+`endif
+    .pfc_xoff_o      (pfc_xoff),
+    .pfc_pause_i     (pfc_pause),
+    .psel_i          (psel),
+    .penable_i       (penable),
+    .pwrite_i        (pwrite),
+    .paddr_i         (paddr),
+    .pwdata_i        (pwdata),
+    .prdata_o        (prdata),
+    .pready_o        (pready),
+    .pslverr_o       (pslverr),
+    .irq_o           (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stream partners
+  // ---------------------------------------------------------------------------
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
+    ctm_tb_src #(
+      .Pipe (pipe)
+    ) u_src (
+      .clk_i      (clk),
+      .rst_ni     (partner_rst_n),
+      .tvalid_o   (s_tvalid[pipe]),
+      .tready_i   (s_tready[pipe]),
+      .tdata_o    (s_tdata[pipe]),
+      .tkeep_o    (s_tkeep[pipe]),
+      .tlast_o    (s_tlast[pipe]),
+      .tuser_o    (s_tuser[pipe]),
+      .pfc_xoff_i (pfc_xoff)
+    );
+
+    ctm_tb_sink #(
+      .Pipe (pipe)
+    ) u_sink (
+      .clk_i    (clk),
+      .rst_ni   (partner_rst_n),
+      .tvalid_i (m_tvalid[pipe]),
+      .tready_o (m_tready[pipe]),
+      .tdata_i  (m_tdata[pipe]),
+      .tkeep_i  (m_tkeep[pipe]),
+      .tlast_i  (m_tlast[pipe]),
+      .tdest_i  (m_tdest[pipe]),
+      .tuser_i  (m_tuser[pipe]),
+      .credit_o (port_credit[2*pipe+:2])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory channels
+  // ---------------------------------------------------------------------------
+`ifdef TOP_S
+  // Build S keeps its channels inside, so they are only watched
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
+    ctm_tb_axi_check #(
+      .Chan (chan)
+    ) u_check (
+      .clk_i     (clk),
+      .rst_ni    (partner_rst_n),
+      .awvalid_i (dut.aw_valid[chan]),
+      .awready_i (dut.aw_ready[chan]),
+      .awid_i    (dut.aw[chan].id),
+      .awaddr_i  (dut.aw[chan].addr),
+      .awlen_i   (dut.aw[chan].len),
+      .awsize_i  (AxiSize32),
+      .awburst_i (AxiBurstIncr),
+      .wvalid_i  (dut.w_valid[chan]),
+      .wready_i  (dut.w_ready[chan]),
+      .wdata_i   (dut.w[chan].data),
+      .wstrb_i   (dut.w[chan].strb),
+      .wlast_i   (dut.w[chan].last),
+      .bvalid_i  (dut.b_valid[chan]),
+      .bready_i  (dut.b_ready[chan]),
+      .bid_i     (dut.b[chan].id),
+      .bresp_i   (dut.b[chan].resp),
+      .arvalid_i (dut.ar_valid[chan]),
+      .arready_i (dut.ar_ready[chan]),
+      .arid_i    (dut.ar[chan].id),
+      .araddr_i  (dut.ar[chan].addr),
+      .arlen_i   (dut.ar[chan].len),
+      .arsize_i  (AxiSize32),
+      .arburst_i (AxiBurstIncr),
+      .rvalid_i  (dut.r_valid[chan]),
+      .rready_i  (dut.r_ready[chan]),
+      .rid_i     (dut.r[chan].id),
+      .rresp_i   (dut.r[chan].resp),
+      .rlast_i   (dut.r[chan].last)
+    );
+  end
+`else
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
+    ctm_tb_axi_mem #(
+      .Chan (chan)
+    ) u_mem (
+      .clk_i     (clk),
+      .rst_ni    (partner_rst_n),
+      .awvalid_i (awvalid[chan]),
+      .awready_o (awready[chan]),
+      .awid_i    (awid[chan]),
+      .awaddr_i  (awaddr[chan]),
+      .awlen_i   (awlen[chan]),
+      .wvalid_i  (wvalid[chan]),
+      .wready_o  (wready[chan]),
+      .wdata_i   (wdata[chan]),
+      .wlast_i   (wlast[chan]),
+      .bvalid_o  (bvalid[chan]),
+      .bready_i  (bready[chan]),
+      .bid_o     (bid[chan]),
+      .bresp_o   (bresp[chan]),
+      .arvalid_i (arvalid[chan]),
+      .arready_o (arready[chan]),
+      .arid_i    (arid[chan]),
+      .araddr_i  (araddr[chan]),
+      .arlen_i   (arlen[chan]),
+      .rvalid_o  (rvalid[chan]),
+      .rready_i  (rready[chan]),
+      .rid_o     (rid[chan]),
+      .rdata_o   (rdata[chan]),
+      .rresp_o   (rresp[chan]),
+      .rlast_o   (rlast[chan])
+    );
+
+    ctm_tb_axi_check #(
+      .Chan (chan)
+    ) u_check (
+      .clk_i     (clk),
+      .rst_ni    (partner_rst_n),
+      .awvalid_i (awvalid[chan]),
+      .awready_i (awready[chan]),
+      .awid_i    (awid[chan]),
+      .awaddr_i  (awaddr[chan]),
+      .awlen_i   (awlen[chan]),
+      .awsize_i  (awsize[chan]),
+      .awburst_i (awburst[chan]),
+      .wvalid_i  (wvalid[chan]),
+      .wready_i  (wready[chan]),
+      .wdata_i   (wdata[chan]),
+      .wstrb_i   (wstrb[chan]),
+      .wlast_i   (wlast[chan]),
+      .bvalid_i  (bvalid[chan]),
+      .bready_i  (bready[chan]),
+      .bid_i     (bid[chan]),
+      .bresp_i   (bresp[chan]),
+      .arvalid_i (arvalid[chan]),
+      .arready_i (arready[chan]),
+      .arid_i    (arid[chan]),
+      .araddr_i  (araddr[chan]),
+      .arlen_i   (arlen[chan]),
+      .arsize_i  (arsize[chan]),
+      .arburst_i (arburst[chan]),
+      .rvalid_i  (rvalid[chan]),
+      .rready_i  (rready[chan]),
+      .rid_i     (rid[chan]),
+      .rresp_i   (rresp[chan]),
+      .rlast_i   (rlast[chan])
+    );
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Port rules checked every clock
+  // ---------------------------------------------------------------------------
+  // Outputs are judged from the second edge, because the simulation starts
+  // with rst_ni already low and random state.
+  always @(posedge clk) begin
+    if (model != null && cycle > 1) begin
+      if (pfc_xoff !== '0)
+        model.fail($sformatf("pfc_xoff_o is 0x%08h, XOFF is held low in this release", pfc_xoff));
+      if (!rst_n) begin
+        if (s_tready !== '0 || m_tvalid !== '0 || pready !== 1'b0 || irq !== 1'b0 ||
+            partner_rst_n !== 1'b0)
+          model.fail("an output is active while rst_ni is low");
+`ifndef TOP_S
+        if (awvalid !== '0 || wvalid !== '0 || arvalid !== '0)
+          model.fail("an AXI valid is high while rst_ni is low");
+`endif
+      end
+      if (!partner_rst_n && s_tready !== '0)
+        model.fail("s_axis_tready_o is high before initialization has completed");
+`ifndef TOP_S
+      if (!partner_rst_n && (awvalid !== '0 || arvalid !== '0))
+        model.fail("an AXI request is issued before initialization has completed");
+`endif
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB driver
+  // ---------------------------------------------------------------------------
+  // Requests are driven after a rising edge and pready is sampled at the
+  // falling edge before the edge that completes the transfer.
+  task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                            output logic [31:0] rdata, output logic err);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= data;
+    @(posedge clk);
+    penable <= 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    if (write && !err) model.apb_written(addr, data);
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    logic        err;
+    apb_access(1'b1, addr, data, unused, err);
+    if (err) model.fail($sformatf("APB write to 0x%03h returned pslverr", addr));
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    logic err;
+    apb_access(1'b0, addr, '0, data, err);
+    if (err) model.fail($sformatf("APB read of 0x%03h returned pslverr", addr));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test control
+  // ---------------------------------------------------------------------------
+  string  test_name;
+  bit     long_run;
+  longint watchdog;
+  bit     perf_check;
+
+  always @(negedge clk) begin
+    if (watchdog > 0 && cycle > watchdog) begin
+      $display("TEST FAILED %s: watchdog at cycle %0d, %0d packets still expected", test_name,
+               cycle, model.outstanding(0));
+      $finish;
+    end
+  end
+
+  function automatic int unsigned make_queue(int unsigned port, int unsigned cls,
+                                             int unsigned index);
+    return (port << (ClassWidth + QueueIndexWidth)) | (cls << QueueIndexWidth) |
+           (index % (1 << QueueIndexWidth));
+  endfunction
+
+  task automatic wait_clocks(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_block(int unsigned clocks);
+    rst_n <= 1'b0;
+    wait_clocks(clocks);
+    rst_n <= 1'b1;
+  endtask
+
+  // Initialization time and the flop registers after it
+  task automatic wait_init();
+    longint start;
+    logic [31:0] data;
+    start = cycle;
+    while (!partner_rst_n) begin
+      @(posedge clk);
+      if (cycle - start > InitLimit + 8) begin
+        model.fail("initialization did not complete within 4,096 clocks");
+        return;
+      end
+    end
+    $display("[%0d] initialization took %0d clocks", cycle, cycle - start);
+    apb_read(RegStatus, data);
+    if (data[0] !== 1'b1) model.fail($sformatf("Status is 0x%08h after initialization", data));
+  endtask
+
+  // Sources idle, every admitted packet seen, then the maybes given time
+  task automatic drain();
+    longint start;
+    start = cycle;
+    while (!model.generators_done() || g_pipe[0].u_src.current != null ||
+           g_pipe[1].u_src.current != null || model.outstanding(1) != 0) begin
+      @(posedge clk);
+      if (cycle - start > DrainLimit) break;
+    end
+    wait_clocks(model.outstanding(0) != 0 ? 3000 : 200);
+    model.finish_queues();
+  endtask
+
+  // Free count, error log and interrupt status against the model
+  task automatic end_checks();
+    logic [31:0] data;
+    logic [31:0] free_nodes;
+    int unsigned count;
+    int unsigned expected[$];
+    int          found[$];
+    longint      start;
+
+    start = cycle;
+    forever begin
+      apb_read(RegFreeNodes, free_nodes);
+      if (free_nodes == TotalNodes || cycle - start > FreeSettle) break;
+      wait_clocks(50);
+    end
+    if (free_nodes != TotalNodes)
+      model.fail($sformatf("FreeNodes reads %0d after drain, %0d nodes exist", free_nodes,
+                           TotalNodes));
+
+    apb_read(RegErrCount, data);
+    count    = data[7:0];
+    expected = model.expected_errors;
+    if (count != ((expected.size() > ErrLogDepth) ? ErrLogDepth : expected.size()))
+      model.fail($sformatf("ErrCount reads %0d, %0d errors expected", count, expected.size()));
+    for (int i = 0; i < count; i++) begin
+      apb_read(RegErrLog0, data);
+      found = expected.find_first_index(x) with (x == data[31:28]);
+      if (found.size() == 0)
+        model.fail($sformatf("unexpected error log entry 0x%08h", data));
+      else
+        expected.delete(found[0]);
+      apb_write(RegErrPop, 32'd1);
+    end
+    apb_read(RegIrqStatus, data);
+    foreach (model.expected_errors[i])
+      if (!data[model.expected_errors[i]])
+        model.fail($sformatf("IrqStatus 0x%08h lacks code %0d", data, model.expected_errors[i]));
+  endtask
+
+  function automatic void finish_test();
+    $display("sent %0d, accepted %0d, undecided %0d, dropped %0d, received %0d, error EOPs %0d, errored ingress %0d, lost by reset %0d",
+             model.sent, model.accepted, model.maybe, model.dropped, model.received,
+             model.err_eops, model.bad_sent, model.lost_by_reset);
+    if (model.fail_count == 0)
+      $display("TEST PASSED %s", test_name);
+    else
+      $display("TEST FAILED %s: %s (%0d errors)", test_name, model.first_fail, model.fail_count);
+    $finish;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  task automatic run_smoke();
+    int unsigned sizes[$] = '{1, 8, 64, 65, 127, 128, 129, 240, 255, 256, 257, 1500, 2032,
+                              4096, 9216};
+    foreach (sizes[s]) begin
+      for (int p = 0; p < NumPorts; p++)
+        model.send(sizes[s], make_queue((p + s) % NumPorts, s % NumClasses, p), p);
+    end
+    drain();
+  endtask
+
+  // Use case 1: each ingress port at 100 Gb/s to the opposite pipe
+  task automatic run_line_rate(int unsigned sizes[$]);
+    longint start;
+    longint clocks;
+    clocks = long_run ? 100000 : 10000;
+    start  = cycle;
+    model.meas_start = start + 2000;
+    model.meas_stop  = start + clocks;
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 1.0;
+      model.gen[p].sizes      = sizes;
+      model.gen[p].stop_cycle = start + clocks;
+      model.gen[p].next_due   = real'(start);
+      for (int i = 0; i < 8; i++) model.gen[p].queues.push_back(make_queue(p ^ 2, i, 17 * i + p));
+    end
+    drain();
+    model.report_rates(clocks - 2000);
+    $display("Gb/s = bytes x 8 / (clocks x 2.604 ns); wire adds 20 bytes per packet");
+    if (perf_check) begin
+      for (int p = 0; p < NumPorts; p++)
+        if (model.wire_rate(p, clocks - 2000) < 99.0)
+          model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, target 100", p,
+                               model.wire_rate(p, clocks - 2000)));
+    end
+  endtask
+
+  task automatic run_backpressure();
+    model.sink_stall_pct = 30;
+    model.mem_stall_pct  = 10;
+    model.credit_enable  = 1;
+    for (int p = 0; p < NumPorts; p++) apb_write(RegPortCredit + 4 * p, 48);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.35;
+      model.gen[p].sizes      = '{64, 65, 200, 257, 600, 1500, 2032, 9216};
+      model.gen[p].stop_cycle = cycle + (long_run ? 60000 : 8000);
+      model.gen[p].next_due   = real'(cycle);
+      for (int i = 0; i < 6; i++) model.gen[p].queues.push_back(make_queue(p, i, 3 * i));
+      model.gen[p].queues.push_back(make_queue(p ^ 1, 7, 5));
+    end
+    drain();
+  endtask
+
+  // Errored packets between good ones on the same queues
+  task automatic run_err_eop();
+    logic [31:0] data;
+    err_kind_e kinds[5] = '{ErrKindFlag, ErrKindKeepHole, ErrKindKeepTail, ErrKindEmpty,
+                            ErrKindLong};
+    int unsigned q;
+    apb_write(RegIrqEnable, 32'h1 << ErrPktFormat);
+    for (int p = 0; p < NumPorts; p++) begin
+      q = make_queue(p ^ 1, p, 9);
+      for (int k = 0; k < 5; k++) begin
+        model.send(64, q, p);
+        model.send(100, q, p);
+        model.send(kinds[k] == ErrKindLong ? MaxPacketBytes + 1 + k :
+                   kinds[k] == ErrKindEmpty ? 0 : 300 + 60 * k, q, p, kinds[k]);
+        model.send(65, q, p);
+        model.send(1500, q, p);
+      end
+    end
+    drain();
+    wait_clocks(20);
+    if (irq !== 1'b1) model.fail("irq_o is low with PktFormat enabled and logged");
+    apb_read(RegIrqStatus, data);
+    apb_write(RegIrqStatus, data);
+    wait_clocks(4);
+    if (irq !== 1'b0) model.fail("irq_o stays high after IrqStatus was cleared");
+    model.expected_errors.delete();
+    for (int i = 0; i < model.bad_sent; i++) model.expected_errors.push_back(ErrPktFormat);
+    apb_write(RegIrqStatus, 32'hFFFF_FFFF);
+    apb_write(RegIrqStatus, 32'h0);
+  endtask
+
+  // Reset under traffic, then an access in the first clock after it
+  task automatic run_reset();
+    logic [31:0] data;
+    logic        err;
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.6;
+      model.gen[p].sizes      = '{64, 257, 1500, 9216};
+      model.gen[p].stop_cycle = cycle + 9000;
+      model.gen[p].next_due   = real'(cycle);
+      for (int i = 0; i < 4; i++) model.gen[p].queues.push_back(make_queue(p ^ 3, i, i));
+    end
+    wait_clocks(3000);
+    @(negedge clk);
+    #(ClockPs / 5);
+    rst_n = 1'b0;
+    model.on_reset();
+    $display("[%0d] reset asserted with %0d packets received so far", cycle, model.received);
+    wait_clocks(16);
+
+    // Setup phase on the first edge with rst_ni high
+    rst_n   <= 1'b1;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= RegId;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b1)
+      model.fail("Id access in the first clock after reset is not completed at once");
+    data = prdata;
+    err  = pslverr;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    if (data !== BlockId || err)
+      model.fail($sformatf("Id reads 0x%08h (pslverr %0b) in the first clock after reset", data,
+                           err));
+    apb_read(RegStatus, data);
+    if (data[0] !== 1'b0 && !partner_rst_n)
+      model.fail("Status reports initialization done while partner_rst_no is low");
+    wait_init();
+    drain();
+  endtask
+
+  // Packets that end exactly on a node boundary
+  task automatic run_node_boundary();
+    int unsigned q0;
+    int unsigned q1;
+    longint      due;
+    q0  = make_queue(1, 2, 100);
+    q1  = make_queue(2, 5, 200);
+    due = cycle;
+    for (int i = 0; i < 6; i++) model.send(8 * 256 - 16, q0, 0, ErrKindNone, due);
+    for (int i = 0; i < 8; i++) model.send(240, q0, 0, ErrKindNone, due);
+    model.send(7 * 256 - 16, q0, 0, ErrKindNone, due);
+    model.send(240, q0, 0, ErrKindNone, due);
+
+    // The queue drains between packets, then a packet arrives during the drain
+    for (int i = 0; i < 6; i++) begin
+      due += 3000;
+      model.send(8 * 256 - 16, q1, 3, ErrKindNone, due);
+      model.send(64, q1, 3, ErrKindNone, due + 40 * i);
+    end
+    for (int i = 0; i < 16; i++) model.send(i % 2 ? 240 : 8 * 256 - 16, q1, 2, ErrKindNone, due);
+    drain();
+  endtask
+
+  // Jumbo frames, each into an empty queue: 37 buffers in five nodes
+  task automatic run_jumbo();
+    tb_pkt jumbo[$];
+    tb_pkt pkt;
+    int unsigned chans;
+    for (int i = 0; i < 8; i++) begin
+      pkt = model.make(MaxPacketBytes, make_queue(i % NumPorts, i % NumClasses, 300 + i),
+                       (i + 1) % NumPorts);
+      model.push(pkt, cycle + 600 * i);
+      jumbo.push_back(pkt);
+    end
+    drain();
+    foreach (jumbo[i]) begin
+      chans = $countones(jumbo[i].chan_mask);
+      $display("jumbo %0d: %0d nodes in %0d channels", jumbo[i].id, jumbo[i].node_keys.size(),
+               chans);
+      if (jumbo[i].node_keys.size() != 5)
+        model.fail($sformatf("jumbo %0d was stored in %0d nodes, 5 expected", jumbo[i].id,
+                             jumbo[i].node_keys.size()));
+    end
+  endtask
+
+  // A read error response gives exactly one packet with error EOP
+  task automatic run_slverr();
+`ifdef TOP_S
+    model.fail("slverr needs the memory ports of build D");
+`else
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.3;
+      model.gen[p].sizes      = '{64, 257, 1500};
+      model.gen[p].stop_cycle = cycle + 6000;
+      model.gen[p].next_due   = real'(cycle);
+      for (int i = 0; i < 4; i++) model.gen[p].queues.push_back(make_queue(p, i, 40 + i));
+    end
+    wait_clocks(2500);
+    model.slverr_arm = 1;
+    drain();
+    if (model.slverr_count != 1 || model.err_eops != 1)
+      model.fail($sformatf("%0d read errors injected, %0d error EOPs seen, one each expected",
+                           model.slverr_count, model.err_eops));
+`endif
+  endtask
+
+  // Fifteen channels stalled for a while under traffic
+  task automatic run_stall();
+`ifndef TOP_S
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.25;
+      model.gen[p].sizes      = '{64, 257, 1500, 9216};
+      model.gen[p].stop_cycle = cycle + 8000;
+      model.gen[p].next_due   = real'(cycle);
+      for (int i = 0; i < 4; i++) model.gen[p].queues.push_back(make_queue(p ^ 2, i, 60 + i));
+    end
+    wait_clocks(1500);
+    model.stalled_chans = NumChannels - 1;
+    wait_clocks(3000);
+    model.stalled_chans = 0;
+    drain();
+`else
+    model.fail("stall needs the memory ports of build D");
+`endif
+  endtask
+
+  initial begin
+    string size_arg;
+    int unsigned size;
+    model      = new();
+    rst_n      = 1'b0;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    pwrite     = 1'b0;
+    paddr      = '0;
+    pwdata     = '0;
+    pfc_pause  = '0;
+    cycle      = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    long_run   = $test$plusargs("long");
+    perf_check = $test$plusargs("perf_check");
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = long_run ? 2000000 : 400000;
+    $display("test %s, build %s, %0d nodes", test_name, BuildName, TotalNodes);
+
+    wait_clocks(8);
+    rst_n <= 1'b1;
+    wait_init();
+
+    case (test_name)
+      "smoke":         run_smoke();
+      "uc1_64":        run_line_rate('{64});
+      "uc1_65":        run_line_rate('{65});
+      "uc1_257":       run_line_rate('{257});
+      "uc1_1500":      run_line_rate('{1500});
+      "uc1_9216":      run_line_rate('{9216});
+      "uc1_mix":       run_line_rate('{64, 65, 257, 1500, 9216});
+      "backpressure":  run_backpressure();
+      "err_eop":       run_err_eop();
+      "reset":         run_reset();
+      "node_boundary": run_node_boundary();
+      "jumbo":         run_jumbo();
+      "slverr":        run_slverr();
+      "stall":         run_stall();
+      default:         model.fail($sformatf("unknown test %s", test_name));
+    endcase
+    end_checks();
+    finish_test();
+  end
+
+endmodule
