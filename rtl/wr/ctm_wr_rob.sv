@@ -1,0 +1,246 @@
+// =============================================================================
+// ctm_wr_rob.sv : commit reorder buffer in EOP order
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_wr_rob
+  import ctm_pkg::*;
+  import ctm_wr_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic         [NumPipes-1:0]  init_valid_i,
+  input  wr_rob_init_t [NumPipes-1:0]  init_i,
+  input  logic         [RespLanes-1:0] rsp_valid_i,
+  input  wr_bresp_t    [RespLanes-1:0] rsp_i,
+  output logic         [NumPipes-1:0]  commit_valid_o,
+  output commit_t      [NumPipes-1:0]  commit_o,
+  output logic                         poison_valid_o,
+  output poison_t                      poison_o,
+  output logic                         err_valid_o,
+  output err_evt_t                     err_o
+);
+
+  localparam int unsigned CommitLanes = NumPipes;
+  localparam int unsigned BankDepth   = CommitTags / 2;
+  localparam int unsigned BankAddrWidth = CommitTagWidth - 1;
+
+  typedef logic [BankAddrWidth-1:0] bank_addr_t;
+
+  typedef struct packed {
+    queue_t     queue;
+    pkt_count_t seq;
+    node_t      node;
+    slot_t      slot;
+  } rob_info_t;
+
+  // ---------------------------------------------------------------------------
+  // Per-tag state
+  // ---------------------------------------------------------------------------
+  // Every tag has a count of bursts still unanswered, set from the packet's
+  // cell count when its first burst is granted. The counts are flops because
+  // two responses and two registrations land on arbitrary tags every clock.
+  logic   [CommitTags-1:0] armed_q;
+  cells_t [CommitTags-1:0] remain_q;
+  logic   [CommitTags-1:0] poison_q;
+  pipe_t  [CommitTags-1:0] owner_q;
+  logic   [CommitTags-1:0] done;
+
+  logic   [NumPipes-1:0][CommitTags-1:0]  init_hit;
+  logic   [RespLanes-1:0][CommitTags-1:0] rsp_hit;
+  logic   [CommitTags-1:0]                retire_hit;
+
+  commit_tag_t retire_q;
+  commit_tag_t tag0;
+  commit_tag_t tag1;
+  logic        go0;
+  logic        go1;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      init_hit[pipe] = '0;
+      init_hit[pipe][init_i[pipe].tag] = init_valid_i[pipe];
+    end
+    for (int unsigned lane = 0; lane < RespLanes; lane++) begin
+      rsp_hit[lane] = '0;
+      rsp_hit[lane][rsp_i[lane].tag] = rsp_valid_i[lane];
+    end
+    retire_hit       = '0;
+    retire_hit[tag0] = go0;
+    retire_hit[tag1] = go1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q  <= '0;
+      remain_q <= '0;
+      poison_q <= '0;
+      owner_q  <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < CommitTags; tag++) begin
+        if (init_hit[0][tag] || init_hit[1][tag]) begin
+          armed_q[tag]  <= 1'b1;
+          remain_q[tag] <= init_hit[1][tag] ? init_i[1].cells : init_i[0].cells;
+          poison_q[tag] <= 1'b0;
+          owner_q[tag]  <= pipe_t'(init_hit[1][tag]);
+        end else begin
+          if (retire_hit[tag]) begin
+            armed_q[tag] <= 1'b0;
+          end
+          remain_q[tag] <= remain_q[tag] - cells_t'(rsp_hit[0][tag]) -
+                           cells_t'(rsp_hit[1][tag]);
+          poison_q[tag] <= poison_q[tag] || (rsp_hit[0][tag] && rsp_i[0].err) ||
+                           (rsp_hit[1][tag] && rsp_i[1].err);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < CommitTags; tag++) begin
+      done[tag] = armed_q[tag] && (remain_q[tag] == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Retire, two tags per clock
+  // ---------------------------------------------------------------------------
+  // Only one poisoned packet leaves per clock, because poison_o is single.
+  assign tag0 = retire_q;
+  assign tag1 = retire_q + commit_tag_t'(1);
+  assign go0  = done[tag0];
+  assign go1  = go0 && done[tag1] && !(poison_q[tag0] && poison_q[tag1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q <= '0;
+    end else begin
+      retire_q <= retire_q + commit_tag_t'(go0) + commit_tag_t'(go1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packet information, banked by pipe and tag parity
+  // ---------------------------------------------------------------------------
+  // Lane 0 and lane 1 always hold tags of opposite parity, so each bank is
+  // read once per clock.
+  bank_addr_t even_addr;
+  bank_addr_t odd_addr;
+  rob_info_t [NumPipes-1:0][1:0] bank_rd;
+
+  assign even_addr = tag0[0] ? tag1[CommitTagWidth-1:1] : tag0[CommitTagWidth-1:1];
+  assign odd_addr  = tag0[0] ? tag0[CommitTagWidth-1:1] : tag1[CommitTagWidth-1:1];
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
+    for (genvar parity = 0; parity < 2; parity++) begin : g_parity
+      rob_info_t  wr_info;
+      logic       wr_en;
+      bank_addr_t rd_addr;
+
+      assign wr_en         = init_valid_i[pipe] && (init_i[pipe].tag[0] == 1'(parity));
+      assign wr_info.queue = init_i[pipe].queue;
+      assign wr_info.seq   = init_i[pipe].seq;
+      assign wr_info.node  = init_i[pipe].node;
+      assign wr_info.slot  = init_i[pipe].slot;
+      assign rd_addr       = (parity == 0) ? even_addr : odd_addr;
+
+      ctm_ram_1r1w #(
+        .Depth (BankDepth),
+        .Width ($bits(rob_info_t))
+      ) u_info (
+        .clk_i     (clk_i),
+        .wr_en_i   (wr_en),
+        .wr_addr_i (init_i[pipe].tag[CommitTagWidth-1:1]),
+        .wr_data_i (wr_info),
+        .rd_en_i   (go0),
+        .rd_addr_i (rd_addr),
+        .rd_data_o (bank_rd[pipe][parity])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit, poison and error outputs
+  // ---------------------------------------------------------------------------
+  logic      [CommitLanes-1:0] lane_valid_q;
+  pipe_t     [CommitLanes-1:0] lane_owner_q;
+  logic      [CommitLanes-1:0] lane_parity_q;
+  logic      [CommitLanes-1:0] lane_poison_q;
+  rob_info_t [CommitLanes-1:0] lane_info;
+  logic                        poison_lane;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q  <= '0;
+      lane_owner_q  <= '0;
+      lane_parity_q <= '0;
+      lane_poison_q <= '0;
+    end else begin
+      lane_valid_q  <= {go1, go0};
+      lane_owner_q  <= {owner_q[tag1], owner_q[tag0]};
+      lane_parity_q <= {tag1[0], tag0[0]};
+      lane_poison_q <= {go1 && poison_q[tag1], go0 && poison_q[tag0]};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < CommitLanes; lane++) begin
+      lane_info[lane] = bank_rd[lane_owner_q[lane]][lane_parity_q[lane]];
+    end
+  end
+
+  assign poison_lane = lane_poison_q[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_o <= '0;
+      commit_o       <= '0;
+      poison_valid_o <= 1'b0;
+      poison_o       <= '0;
+      err_valid_o    <= 1'b0;
+      err_o          <= '0;
+    end else begin
+      commit_valid_o <= lane_valid_q;
+      for (int unsigned lane = 0; lane < CommitLanes; lane++) begin
+        if (lane_valid_q[lane]) begin
+          commit_o[lane].queue <= lane_info[lane].queue;
+          commit_o[lane].seq   <= lane_info[lane].seq;
+        end
+      end
+      poison_valid_o <= |lane_poison_q;
+      err_valid_o    <= |lane_poison_q;
+      if (|lane_poison_q) begin
+        poison_o.queue <= lane_info[poison_lane].queue;
+        poison_o.node  <= lane_info[poison_lane].node;
+        poison_o.slot  <= lane_info[poison_lane].slot;
+        err_o.code     <= ErrWriteResp;
+        err_o.unit     <= UnitWr;
+        err_o.queue    <= lane_info[poison_lane].queue;
+        err_o.node     <= lane_info[poison_lane].node;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(rob_init_free_tag, init_valid_i[0] |-> !armed_q[init_i[0].tag])
+  `CTM_ASSERT(rob_init_free_tag1, init_valid_i[1] |-> !armed_q[init_i[1].tag])
+  `CTM_ASSERT(rob_init_distinct, &init_valid_i |-> (init_i[0].tag != init_i[1].tag))
+  `CTM_ASSERT(rob_init_cells, init_valid_i[0] |-> (init_i[0].cells != '0))
+  `CTM_ASSERT(rob_init_cells1, init_valid_i[1] |-> (init_i[1].cells != '0))
+  `CTM_ASSERT(rob_rsp_armed, rsp_valid_i[0] |-> armed_q[rsp_i[0].tag] &&
+              (remain_q[rsp_i[0].tag] != '0))
+  `CTM_ASSERT(rob_rsp_armed1, rsp_valid_i[1] |-> armed_q[rsp_i[1].tag] &&
+              (remain_q[rsp_i[1].tag] != '0))
+  `CTM_ASSERT(rob_rsp_no_underflow, &rsp_valid_i && (rsp_i[0].tag == rsp_i[1].tag) |->
+              (remain_q[rsp_i[0].tag] >= cells_t'(2)))
+  `CTM_ASSERT(rob_rsp_not_init, rsp_valid_i[0] && init_valid_i[0] |->
+              (rsp_i[0].tag != init_i[0].tag))
+  `CTM_ASSERT(rob_one_poison, $onehot0(lane_poison_q))
+  `CTM_ASSERT(rob_lanes_in_order, commit_valid_o[1] |-> commit_valid_o[0])
+  `CTM_ASSERT_KNOWN(rob_commit_known, commit_valid_o)
+  `CTM_ASSERT_KNOWN(rob_poison_known, poison_valid_o)
+
+endmodule
