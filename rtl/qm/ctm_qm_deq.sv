@@ -1,0 +1,890 @@
+// =============================================================================
+// ctm_qm_deq.sv : dequeue side of the queue manager, one egress pipe
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_qm_deq
+  import ctm_pkg::*;
+  import ctm_qm_pkg::*;
+  import ctm_qm_deq_pkg::*;
+#(
+  parameter int unsigned Pipe = 0
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+
+  // Commits and linked counts from the enqueue side
+  input  logic [NumPipes-1:0]           commit_valid_i,
+  input  commit_t [NumPipes-1:0]        commit_i,
+  input  logic [NumPipes-1:0]           lnk_cnt_valid_i,
+  input  qm_lnk_cnt_t [NumPipes-1:0]    lnk_cnt_i,
+  input  qm_inflight_t [QmInflight-1:0] enq_inflight_i,
+  output logic                          drain_valid_o,
+  output qm_drain_t                     drain_o,
+
+  // Link memory reads
+  output logic                          lnk_rd_valid_o,
+  output node_t                         lnk_rd_node_o,
+  input  logic                          lnk_rd_ready_i,
+  input  logic                          lnk_rsp_valid_i,
+  input  qm_lnk_rsp_t                   lnk_rsp_i,
+
+  // Scheduler
+  output logic                          bl_valid_o,
+  output queue_t                        bl_queue_o,
+  input  logic                          op_valid_i,
+  input  deq_op_t                       op_i,
+  output logic                          op_ready_o,
+  output logic                          rsp_valid_o,
+  output deq_rsp_t                      rsp_o,
+
+  // Read path
+  output logic                          seg_valid_o,
+  output seg_t                          seg_o,
+  input  logic                          seg_ready_i,
+
+  output logic                          init_done_o,
+  output logic                          err_valid_o,
+  output err_evt_t                      err_o
+);
+
+  localparam int unsigned HeadCodeWidth = HeadStateWidth + 1 +
+                                          ctm_secded_pkg::parity_width(HeadStateWidth);
+  localparam int unsigned FreshWidth    = PktCountWidth + NodeWidth;
+  localparam int unsigned XqCountWidth  = $clog2(XqDepth + 1);
+
+  typedef logic [HeadCodeWidth-1:0] head_code_t;
+
+  typedef struct packed {
+    pkt_count_t seq;
+    node_t      node;
+  } fresh_copy_t;
+
+  // ---------------------------------------------------------------------------
+  // Inputs of this pipe
+  // ---------------------------------------------------------------------------
+  logic [NumPipes-1:0] cm_valid;
+  logic [NumPipes-1:0] lc_valid;
+  logic [NumPipes-1:0] fr_valid;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      cm_valid[lane] = commit_valid_i[lane] && (queue_pipe(commit_i[lane].queue) == pipe_t'(Pipe));
+      lc_valid[lane] = lnk_cnt_valid_i[lane] &&
+                       (queue_pipe(lnk_cnt_i[lane].queue) == pipe_t'(Pipe));
+      fr_valid[lane] = lc_valid[lane] && lnk_cnt_i[lane].fresh;
+    end
+  end
+
+  // Lane copies written this clock for the queue of a stage
+  function automatic logic queue_hit(logic valid, queue_t written, queue_t queue);
+    return valid && (written == queue);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-queue RAMs
+  // ---------------------------------------------------------------------------
+  logic [6:0]   ram_init_done;
+  logic         init_done;
+  head_state_t  head_init;
+  head_code_t   head_init_code;
+
+  logic         f0_fire;
+  pipe_queue_t  f0_index;
+  logic         w_valid_q;
+  deq_done_t    w_done_q;
+  head_code_t   w_code;
+  head_code_t   head_rd_code;
+
+  pkt_count_t [NumPipes-1:0]  commit_rd;
+  fresh_copy_t [NumPipes-1:0] fresh_rd;
+  pkt_count_t [NumPipes-1:0]  linked_rd;
+  logic                       p_pop;
+  pipe_queue_t                p_index;
+
+  always_comb begin
+    head_init         = '0;
+    head_init.drained = 1'b1;
+  end
+
+  ctm_secded_enc #(
+    .DataWidth (HeadStateWidth)
+  ) u_head_init_enc (
+    .data_i (head_init),
+    .code_o (head_init_code)
+  );
+
+  ctm_secded_enc #(
+    .DataWidth (HeadStateWidth)
+  ) u_head_enc (
+    .data_i (w_done_q.head),
+    .code_o (w_code)
+  );
+
+  ctm_qm_deq_ram #(
+    .Depth (PipeQueues),
+    .Width (HeadCodeWidth)
+  ) u_head_ram (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .init_data_i (head_init_code),
+    .init_done_o (ram_init_done[0]),
+    .wr_en_i     (w_valid_q),
+    .wr_addr_i   (pipe_queue(w_done_q.rsp.queue)),
+    .wr_data_i   (w_code),
+    .rd_en_i     (f0_fire),
+    .rd_addr_i   (f0_index),
+    .rd_data_o   (head_rd_code)
+  );
+
+  for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
+    fresh_copy_t fresh_wr;
+
+    assign fresh_wr.seq  = lnk_cnt_i[lane].seq;
+    assign fresh_wr.node = lnk_cnt_i[lane].first_node;
+
+    ctm_qm_deq_ram #(
+      .Depth (PipeQueues),
+      .Width (PktCountWidth)
+    ) u_commit_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_data_i ('0),
+      .init_done_o (ram_init_done[1 + lane]),
+      .wr_en_i     (cm_valid[lane]),
+      .wr_addr_i   (pipe_queue(commit_i[lane].queue)),
+      .wr_data_i   (commit_i[lane].seq),
+      .rd_en_i     (f0_fire),
+      .rd_addr_i   (f0_index),
+      .rd_data_o   (commit_rd[lane])
+    );
+
+    ctm_qm_deq_ram #(
+      .Depth (PipeQueues),
+      .Width (FreshWidth)
+    ) u_fresh_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_data_i ('0),
+      .init_done_o (ram_init_done[3 + lane]),
+      .wr_en_i     (fr_valid[lane]),
+      .wr_addr_i   (pipe_queue(lnk_cnt_i[lane].queue)),
+      .wr_data_i   (fresh_wr),
+      .rd_en_i     (f0_fire),
+      .rd_addr_i   (f0_index),
+      .rd_data_o   (fresh_rd[lane])
+    );
+
+    ctm_qm_deq_ram #(
+      .Depth (PipeQueues),
+      .Width (PktCountWidth)
+    ) u_linked_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_data_i ('0),
+      .init_done_o (ram_init_done[5 + lane]),
+      .wr_en_i     (lc_valid[lane]),
+      .wr_addr_i   (pipe_queue(lnk_cnt_i[lane].queue)),
+      .wr_data_i   (lnk_cnt_i[lane].seq),
+      .rd_en_i     (p_pop),
+      .rd_addr_i   (p_index),
+      .rd_data_o   (linked_rd[lane])
+    );
+  end
+
+  assign init_done   = &ram_init_done;
+  assign init_done_o = init_done;
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage 0: accept, read head state and counts
+  // ---------------------------------------------------------------------------
+  logic                  f1_valid_q, f2_valid_q, f3_valid_q;
+  deq_op_t               f1_op_q, f2_op_q, f3_op_q;
+  logic                  f1_bypass_q, f2_bypass_q;
+  head_state_t           f1_bypass_head_q, f2_bypass_head_q;
+  logic [NumPipes-1:0]   f1_commit_ov_q;
+  pkt_count_t [NumPipes-1:0] f1_commit_val_q;
+  logic [NumPipes-1:0]   f1_fresh_ov_q;
+  fresh_copy_t [NumPipes-1:0] f1_fresh_val_q;
+  head_code_t            f2_code_q;
+  pkt_count_t [NumPipes-1:0] f2_commit_q;
+  fresh_copy_t [NumPipes-1:0] f2_fresh_q;
+  logic [XqCountWidth-1:0] xq_count;
+  logic [XqCountWidth+1:0] xq_claim;
+
+  assign xq_claim   = (XqCountWidth + 2)'(xq_count) + (XqCountWidth + 2)'(f1_valid_q) +
+                      (XqCountWidth + 2)'(f2_valid_q) + (XqCountWidth + 2)'(f3_valid_q);
+  assign op_ready_o = init_done && (xq_claim < (XqCountWidth + 2)'(XqDepth));
+  assign f0_fire    = op_valid_i && op_ready_o;
+  assign f0_index   = pipe_queue(op_i.queue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_valid_q <= 1'b0;
+      f2_valid_q <= 1'b0;
+      f3_valid_q <= 1'b0;
+    end else begin
+      f1_valid_q <= f0_fire;
+      f2_valid_q <= f1_valid_q;
+      f3_valid_q <= f2_valid_q;
+    end
+  end
+
+  // Writes in the read clock miss the RAM data, so they are caught here
+  always_ff @(posedge clk_i) begin
+    f1_op_q          <= op_i;
+    f1_bypass_q      <= w_valid_q && (w_done_q.rsp.queue == op_i.queue);
+    f1_bypass_head_q <= w_done_q.head;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      f1_commit_ov_q[lane]  <= queue_hit(cm_valid[lane], commit_i[lane].queue, op_i.queue);
+      f1_commit_val_q[lane] <= commit_i[lane].seq;
+      f1_fresh_ov_q[lane]   <= queue_hit(fr_valid[lane], lnk_cnt_i[lane].queue, op_i.queue);
+      f1_fresh_val_q[lane]  <= '{seq: lnk_cnt_i[lane].seq, node: lnk_cnt_i[lane].first_node};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage 1: register RAM data
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    f2_op_q          <= f1_op_q;
+    f2_code_q        <= head_rd_code;
+    f2_bypass_q      <= f1_bypass_q;
+    f2_bypass_head_q <= f1_bypass_head_q;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      if (queue_hit(cm_valid[lane], commit_i[lane].queue, f1_op_q.queue)) begin
+        f2_commit_q[lane] <= commit_i[lane].seq;
+      end else if (f1_commit_ov_q[lane]) begin
+        f2_commit_q[lane] <= f1_commit_val_q[lane];
+      end else begin
+        f2_commit_q[lane] <= commit_rd[lane];
+      end
+      if (queue_hit(fr_valid[lane], lnk_cnt_i[lane].queue, f1_op_q.queue)) begin
+        f2_fresh_q[lane] <= '{seq: lnk_cnt_i[lane].seq, node: lnk_cnt_i[lane].first_node};
+      end else if (f1_fresh_ov_q[lane]) begin
+        f2_fresh_q[lane] <= f1_fresh_val_q[lane];
+      end else begin
+        f2_fresh_q[lane] <= fresh_rd[lane];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage 2: decode head state, newest committed count
+  // ---------------------------------------------------------------------------
+  head_state_t                f2_head_raw;
+  logic                       f2_single;
+  logic                       f2_double;
+  pkt_count_t [NumPipes-1:0]  f2_commit;
+  fresh_copy_t [NumPipes-1:0] f2_fresh;
+  deq_tag_t                   tag_q;
+  head_state_t                f3_head_q;
+  logic                       f3_single_q;
+  logic                       f3_double_q;
+  pkt_count_t                 f3_committed_q;
+  fresh_copy_t [NumPipes-1:0] f3_fresh_q;
+  deq_tag_t                   f3_tag_q;
+
+  ctm_secded_dec #(
+    .DataWidth (HeadStateWidth)
+  ) u_head_dec (
+    .code_i       (f2_code_q),
+    .data_o       (f2_head_raw),
+    .err_single_o (f2_single),
+    .err_double_o (f2_double)
+  );
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      f2_commit[lane] = queue_hit(cm_valid[lane], commit_i[lane].queue, f2_op_q.queue) ?
+                        commit_i[lane].seq : f2_commit_q[lane];
+      f2_fresh[lane]  = f2_fresh_q[lane];
+      if (queue_hit(fr_valid[lane], lnk_cnt_i[lane].queue, f2_op_q.queue)) begin
+        f2_fresh[lane].seq  = lnk_cnt_i[lane].seq;
+        f2_fresh[lane].node = lnk_cnt_i[lane].first_node;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else if (f2_valid_q) begin
+      tag_q <= tag_q + deq_tag_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    f3_op_q        <= f2_op_q;
+    f3_tag_q       <= tag_q;
+    f3_head_q      <= f2_bypass_q ? f2_bypass_head_q : f2_head_raw;
+    f3_single_q    <= !f2_bypass_q && f2_single;
+    f3_double_q    <= !f2_bypass_q && f2_double;
+    f3_committed_q <= count_newest(f2_commit[0], f2_commit[1]);
+    f3_fresh_q     <= f2_fresh;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage 3: head decision and read of the head entry
+  // ---------------------------------------------------------------------------
+  deq_xop_t    f3_xop;
+  logic        f3_fresh_found;
+  node_t       f3_fresh_node;
+  pkt_count_t  f3_first_seq;
+  logic        f3_avail;
+  logic        f3_err_valid;
+  err_evt_t    f3_err;
+
+  always_comb begin
+    f3_first_seq   = f3_head_q.consumed + pkt_count_t'(1);
+    f3_fresh_found = 1'b0;
+    f3_fresh_node  = f3_fresh_q[0].node;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      if (f3_fresh_q[lane].seq == f3_first_seq) begin
+        f3_fresh_found = 1'b1;
+        f3_fresh_node  = f3_fresh_q[lane].node;
+      end
+    end
+    f3_avail = (f3_committed_q != f3_head_q.consumed);
+
+    f3_xop           = '0;
+    f3_xop.queue     = f3_op_q.queue;
+    f3_xop.tag       = f3_tag_q;
+    f3_xop.deficit   = f3_op_q.deficit;
+    f3_xop.committed = f3_committed_q;
+    f3_xop.head      = f3_head_q;
+    f3_xop.fault     = f3_double_q;
+
+    f3_err_valid = 1'b0;
+    f3_err       = '0;
+    f3_err.unit  = UnitQm;
+    f3_err.queue = f3_op_q.queue;
+    f3_err.node  = f3_head_q.node;
+
+    if (f3_double_q) begin
+      f3_err_valid = 1'b1;
+      f3_err.code  = ErrEccDouble;
+    end else if (!f3_head_q.broken && f3_avail) begin
+      if (f3_head_q.drained) begin
+        // First packet after a drain starts a fresh chain at slot 0
+        f3_xop.head.drained = 1'b0;
+        f3_xop.head.node    = f3_fresh_node;
+        f3_xop.head.slot    = '0;
+        f3_xop.head.base    = '0;
+        f3_xop.head.cached  = 1'b0;
+        f3_xop.need_read    = f3_fresh_found;
+        f3_xop.fault        = !f3_fresh_found;
+        if (!f3_fresh_found) begin
+          f3_err_valid = 1'b1;
+          f3_err.code  = ErrCountRange;
+        end
+      end else begin
+        f3_xop.need_read = !f3_head_q.cached || (f3_head_q.cov != f3_committed_q);
+      end
+      if (f3_single_q && !f3_err_valid) begin
+        f3_err_valid = 1'b1;
+        f3_err.code  = ErrEccSingle;
+      end
+    end else if (f3_single_q) begin
+      f3_err_valid = 1'b1;
+      f3_err.code  = ErrEccSingle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Op queue, link requests and responses
+  // ---------------------------------------------------------------------------
+  logic        xq_full, xq_empty;
+  deq_xop_t    xq_head;
+  logic        freq_full, freq_empty;
+  node_t       freq_head;
+  logic        freq_pop;
+  logic        req_valid_q;
+  node_t       req_node_q;
+  logic        req_exec_q;
+  logic        req_load;
+  logic        x_req_valid;
+  node_t       x_req_node;
+  logic        x_req_taken;
+  logic        ltag_full, ltag_empty;
+  link_tag_t   ltag_head;
+  link_tag_t   ltag_push;
+  logic        frsp_full, frsp_empty;
+  link_hold_t  frsp_head;
+  link_hold_t  frsp_push;
+  logic [$clog2(LinkTags+1)-1:0] ltag_count;
+  logic [$clog2(XqDepth+1)-1:0]  freq_count;
+  logic [$clog2(XqDepth+1)-1:0]  frsp_count;
+
+  ctm_fifo #(
+    .Depth (XqDepth),
+    .Width ($bits(deq_xop_t))
+  ) u_xq (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (f3_valid_q),
+    .push_data_i (f3_xop),
+    .full_o      (xq_full),
+    .pop_i       (p_pop),
+    .pop_data_o  (xq_head),
+    .empty_o     (xq_empty),
+    .count_o     (xq_count)
+  );
+
+  ctm_fifo #(
+    .Depth (XqDepth),
+    .Width (NodeWidth)
+  ) u_freq (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (f3_valid_q && f3_xop.need_read),
+    .push_data_i (f3_xop.head.node),
+    .full_o      (freq_full),
+    .pop_i       (freq_pop),
+    .pop_data_o  (freq_head),
+    .empty_o     (freq_empty),
+    .count_o     (freq_count)
+  );
+
+  // Executor reads go first: the executor waits on them, lookups only prefetch
+  assign req_load    = !req_valid_q || lnk_rd_ready_i;
+  assign x_req_taken = req_load && x_req_valid;
+  assign freq_pop    = req_load && !x_req_valid && !freq_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_exec_q  <= 1'b0;
+    end else if (req_load) begin
+      req_valid_q <= x_req_valid || !freq_empty;
+      req_exec_q  <= x_req_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_load) begin
+      req_node_q <= x_req_valid ? x_req_node : freq_head;
+    end
+  end
+
+  assign lnk_rd_valid_o = req_valid_q;
+  assign lnk_rd_node_o  = req_node_q;
+  assign ltag_push.exec = req_exec_q;
+  assign ltag_push.node = req_node_q;
+
+  ctm_fifo #(
+    .Depth (LinkTags),
+    .Width ($bits(link_tag_t))
+  ) u_ltag (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (lnk_rd_valid_o && lnk_rd_ready_i),
+    .push_data_i (ltag_push),
+    .full_o      (ltag_full),
+    .pop_i       (lnk_rsp_valid_i),
+    .pop_data_o  (ltag_head),
+    .empty_o     (ltag_empty),
+    .count_o     (ltag_count)
+  );
+
+  // Responses are registered, then split between prefetches and the executor
+  logic        r_valid_q;
+  qm_lnk_rsp_t r_rsp_q;
+  link_tag_t   r_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= lnk_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    r_rsp_q <= lnk_rsp_i;
+    r_tag_q <= ltag_head;
+  end
+
+  assign frsp_push.entry      = r_rsp_q.entry;
+  assign frsp_push.err_double = r_rsp_q.err_double;
+
+  ctm_fifo #(
+    .Depth (XqDepth),
+    .Width ($bits(link_hold_t))
+  ) u_frsp (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (r_valid_q && !r_tag_q.exec),
+    .push_data_i (frsp_push),
+    .full_o      (frsp_full),
+    .pop_i       (p_pop && xq_head.need_read),
+    .pop_data_o  (frsp_head),
+    .empty_o     (frsp_empty),
+    .count_o     (frsp_count)
+  );
+
+  logic     r_err_valid;
+  err_evt_t r_err;
+
+  always_comb begin
+    r_err_valid = r_valid_q && r_rsp_q.err_single;
+    r_err       = '0;
+    r_err.code  = ErrEccSingle;
+    r_err.unit  = UnitQm;
+    r_err.queue = r_rsp_q.entry.owner;
+    r_err.node  = r_tag_q.node;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Executor read path: layout and charges of the successor entry
+  // ---------------------------------------------------------------------------
+  slot_pos_t x_rd_base;
+  queue_t    x_rd_queue;
+  logic      b_load;
+  logic      b_fault;
+  err_code_e b_code;
+  logic      b1_valid_q, b2_valid_q;
+  logic      b1_fault_q, b2_fault_q;
+  err_code_e b1_code_q, b2_code_q;
+  node_ctx_t b_ctx;
+
+  assign b_load  = r_valid_q && r_tag_q.exec;
+  assign b_fault = r_rsp_q.err_double || !r_rsp_q.entry.owner_valid ||
+                   (r_rsp_q.entry.owner != x_rd_queue);
+  assign b_code  = r_rsp_q.err_double ? ErrEccDouble : ErrOwner;
+
+  ctm_qm_deq_expand u_b_expand (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .valid_i   (!b_fault),
+    .load_i    (b_load),
+    .node_i    (r_tag_q.node),
+    .base_i    (x_rd_base),
+    .entry_i   (entry_from_link(r_rsp_q.entry)),
+    .advance_i (b1_valid_q),
+    .ctx_o     (b_ctx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b1_valid_q <= 1'b0;
+      b2_valid_q <= 1'b0;
+    end else begin
+      b1_valid_q <= b_load;
+      b2_valid_q <= b1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_load) begin
+      b1_fault_q <= b_fault;
+      b1_code_q  <= b_code;
+    end
+    if (b1_valid_q) begin
+      b2_fault_q <= b1_fault_q;
+      b2_code_q  <= b1_code_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Prepare stages: head entry layout, linked counts
+  // ---------------------------------------------------------------------------
+  logic                      p0_valid_q, p1_valid_q;
+  deq_xop_t                  p0_op_q, p1_op_q;
+  logic                      p0_ctx_ok_q, p1_ctx_ok_q;
+  logic [NumPipes-1:0]       p0_linked_ov_q;
+  pkt_count_t [NumPipes-1:0] p0_linked_val_q;
+  pkt_count_t [NumPipes-1:0] p1_linked_q;
+  logic                      p0_advance;
+  logic                      p1_free;
+  logic                      p0_free;
+  logic                      x_take;
+  logic                      p_fault;
+  err_code_e                 p_code;
+  head_entry_t               p_entry;
+  node_ctx_t                 p_ctx;
+  logic                      p_err_valid;
+  err_evt_t                  p_err;
+
+  assign p1_free    = !p1_valid_q || x_take;
+  assign p0_advance = p0_valid_q && p1_free;
+  assign p0_free    = !p0_valid_q || p0_advance;
+  assign p_pop      = p0_free && !xq_empty && (!xq_head.need_read || !frsp_empty);
+  assign p_index    = pipe_queue(xq_head.queue);
+  assign p_entry    = xq_head.need_read ? entry_from_link(frsp_head.entry) : xq_head.head.entry;
+  assign p_fault    = xq_head.need_read &&
+                      (frsp_head.err_double || !frsp_head.entry.owner_valid ||
+                       (frsp_head.entry.owner != xq_head.queue));
+  assign p_code     = frsp_head.err_double ? ErrEccDouble : ErrOwner;
+
+  always_comb begin
+    p_err_valid = p_pop && p_fault;
+    p_err       = '0;
+    p_err.code  = p_code;
+    p_err.unit  = UnitQm;
+    p_err.queue = xq_head.queue;
+    p_err.node  = xq_head.head.node;
+  end
+
+  ctm_qm_deq_expand u_p_expand (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .valid_i   (xq_head.need_read ? !p_fault : xq_head.head.cached),
+    .load_i    (p_pop),
+    .node_i    (xq_head.head.node),
+    .base_i    (xq_head.head.base),
+    .entry_i   (p_entry),
+    .advance_i (p0_advance),
+    .ctx_o     (p_ctx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p0_valid_q <= 1'b0;
+      p1_valid_q <= 1'b0;
+    end else begin
+      if (p0_free) begin
+        p0_valid_q <= p_pop;
+      end
+      if (p1_free) begin
+        p1_valid_q <= p0_advance;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p_pop) begin
+      p0_op_q       <= xq_head;
+      p0_op_q.fault <= xq_head.fault || p_fault;
+      p0_ctx_ok_q   <= xq_head.need_read ? !p_fault : xq_head.head.cached;
+    end
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      if (p_pop) begin
+        p0_linked_ov_q[lane]  <= queue_hit(lc_valid[lane], lnk_cnt_i[lane].queue, xq_head.queue);
+        p0_linked_val_q[lane] <= lnk_cnt_i[lane].seq;
+      end else if (queue_hit(lc_valid[lane], lnk_cnt_i[lane].queue, p0_op_q.queue)) begin
+        p0_linked_ov_q[lane]  <= 1'b1;
+        p0_linked_val_q[lane] <= lnk_cnt_i[lane].seq;
+      end
+    end
+    if (p0_advance) begin
+      p1_op_q     <= p0_op_q;
+      p1_ctx_ok_q <= p0_ctx_ok_q;
+    end
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      if (p0_advance) begin
+        if (queue_hit(lc_valid[lane], lnk_cnt_i[lane].queue, p0_op_q.queue)) begin
+          p1_linked_q[lane] <= lnk_cnt_i[lane].seq;
+        end else if (p0_linked_ov_q[lane]) begin
+          p1_linked_q[lane] <= p0_linked_val_q[lane];
+        end else begin
+          p1_linked_q[lane] <= linked_rd[lane];
+        end
+      end else if (queue_hit(lc_valid[lane], lnk_cnt_i[lane].queue, p1_op_q.queue)) begin
+        p1_linked_q[lane] <= lnk_cnt_i[lane].seq;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Executor
+  // ---------------------------------------------------------------------------
+  logic      seg_full, seg_empty;
+  logic      seg_push;
+  seg_t      seg_push_data;
+  logic      x_rd_rsp_valid;
+  logic      x_done_valid;
+  deq_done_t x_done;
+  logic      x_err_valid;
+  err_evt_t  x_err;
+  logic [$clog2(SegDepth+1)-1:0] seg_count;
+
+  assign x_rd_rsp_valid = b2_valid_q;
+
+  ctm_qm_deq_exec u_exec (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .in_valid_i      (p1_valid_q),
+    .in_op_i         (p1_op_q),
+    .in_ctx_i        (p_ctx),
+    .in_ctx_ok_i     (p1_ctx_ok_q),
+    .in_linked_i     (p1_linked_q),
+    .in_take_o       (x_take),
+    .lnk_cnt_valid_i (lc_valid),
+    .lnk_cnt_i       (lnk_cnt_i),
+    .enq_inflight_i  (enq_inflight_i),
+    .rd_req_valid_o  (x_req_valid),
+    .rd_req_node_o   (x_req_node),
+    .rd_req_taken_i  (x_req_taken),
+    .rd_base_o       (x_rd_base),
+    .rd_queue_o      (x_rd_queue),
+    .rd_rsp_valid_i  (x_rd_rsp_valid),
+    .rd_rsp_ctx_i    (b_ctx),
+    .rd_rsp_fault_i  (b2_fault_q),
+    .rd_rsp_code_i   (b2_code_q),
+    .seg_room_i      (!seg_full),
+    .seg_push_o      (seg_push),
+    .seg_o           (seg_push_data),
+    .drain_valid_o   (drain_valid_o),
+    .drain_o         (drain_o),
+    .done_valid_o    (x_done_valid),
+    .done_o          (x_done),
+    .err_valid_o     (x_err_valid),
+    .err_o           (x_err)
+  );
+
+  ctm_fifo #(
+    .Depth (SegDepth),
+    .Width ($bits(seg_t))
+  ) u_seg (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (seg_push),
+    .push_data_i (seg_push_data),
+    .full_o      (seg_full),
+    .pop_i       (seg_valid_o && seg_ready_i),
+    .pop_data_o  (seg_o),
+    .empty_o     (seg_empty),
+    .count_o     (seg_count)
+  );
+
+  assign seg_valid_o = !seg_empty;
+
+  // ---------------------------------------------------------------------------
+  // Write-back and response
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+    end else begin
+      w_valid_q <= x_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (x_done_valid) begin
+      w_done_q <= x_done;
+    end
+  end
+
+  assign rsp_valid_o = w_valid_q;
+  assign rsp_o       = w_done_q.rsp;
+
+  // ---------------------------------------------------------------------------
+  // Backlog events
+  // ---------------------------------------------------------------------------
+  queue_t [NumPipes-1:0] bl_push_queue;
+  logic                  op_queue_busy;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      bl_push_queue[lane] = commit_i[lane].queue;
+    end
+  end
+
+  ctm_qm_deq_bl u_bl (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .push_valid_i   (cm_valid),
+    .push_queue_i   (bl_push_queue),
+    .track_valid_i  (f2_valid_q),
+    .track_tag_i    (tag_q),
+    .track_queue_i  (f2_op_q.queue),
+    .retire_valid_i (w_valid_q),
+    .retire_tag_i   (w_done_q.tag),
+    .query_queue_i  (op_i.queue),
+    .query_busy_o   (op_queue_busy),
+    .bl_valid_o     (bl_valid_o),
+    .bl_queue_o     (bl_queue_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error events
+  // ---------------------------------------------------------------------------
+  logic [ErrSources-1:0] err_pend_q;
+  err_evt_t              err_pend_evt_q [ErrSources];
+  logic [ErrSources-1:0] err_new;
+  err_evt_t              err_new_evt [ErrSources];
+  logic [ErrSources-1:0] err_grant;
+  logic [1:0]            err_grant_idx;
+  logic                  err_grant_valid;
+
+  assign err_new        = {x_err_valid, p_err_valid, r_err_valid, f3_valid_q && f3_err_valid};
+  assign err_new_evt[0] = f3_err;
+  assign err_new_evt[1] = r_err;
+  assign err_new_evt[2] = p_err;
+  assign err_new_evt[3] = x_err;
+
+  ctm_rr_arb #(
+    .NumReq (ErrSources)
+  ) u_err_arb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .req_i         (err_pend_q),
+    .advance_i     (1'b1),
+    .grant_o       (err_grant),
+    .grant_idx_o   (err_grant_idx),
+    .grant_valid_o (err_grant_valid)
+  );
+
+  // An event that finds its source's slot still full is dropped; sources
+  // report at most one event per op or response, so this needs four faults
+  // within a few clocks.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_pend_q  <= '0;
+      err_valid_o <= 1'b0;
+    end else begin
+      for (int unsigned src = 0; src < ErrSources; src++) begin
+        if (err_new[src] && (!err_pend_q[src] || err_grant[src])) begin
+          err_pend_q[src] <= 1'b1;
+        end else if (err_grant[src]) begin
+          err_pend_q[src] <= 1'b0;
+        end
+      end
+      err_valid_o <= err_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned src = 0; src < ErrSources; src++) begin
+      if (err_new[src] && (!err_pend_q[src] || err_grant[src])) begin
+        err_pend_evt_q[src] <= err_new_evt[src];
+      end
+    end
+    err_o <= err_pend_evt_q[err_grant_idx];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  logic f_busy;
+
+  assign f_busy = (f1_valid_q && (f1_op_q.queue == op_i.queue)) ||
+                  (f2_valid_q && (f2_op_q.queue == op_i.queue)) || op_queue_busy;
+
+  `CTM_ASSERT(deq_op_queue_of_pipe, op_valid_i |-> (queue_pipe(op_i.queue) == pipe_t'(Pipe)))
+  `CTM_ASSERT(deq_one_op_per_queue, f0_fire |-> !f_busy)
+  `CTM_ASSERT(deq_op_stable, (op_valid_i && !op_ready_o) |=> (op_valid_i && $stable(op_i)))
+  `CTM_ASSERT(deq_seg_stable, (seg_valid_o && !seg_ready_i) |=> (seg_valid_o && $stable(seg_o)))
+  `CTM_ASSERT(deq_lnk_rd_stable, (lnk_rd_valid_o && !lnk_rd_ready_i) |=>
+                                 (lnk_rd_valid_o && $stable(lnk_rd_node_o)))
+  `CTM_ASSERT(deq_xq_never_full, f3_valid_q |-> !xq_full)
+  `CTM_ASSERT(deq_freq_never_full, (f3_valid_q && f3_xop.need_read) |-> !freq_full)
+  `CTM_ASSERT(deq_frsp_never_full, (r_valid_q && !r_tag_q.exec) |-> !frsp_full)
+  `CTM_ASSERT(deq_ltag_never_full, (lnk_rd_valid_o && lnk_rd_ready_i) |-> !ltag_full)
+  `CTM_ASSERT(deq_rsp_expected, lnk_rsp_valid_i |-> !ltag_empty)
+  `CTM_ASSERT(deq_reads_bounded, ltag_count <= ($bits(ltag_count))'(XqDepth + 1))
+  `CTM_ASSERT(deq_prefetch_per_op, (freq_count <= xq_count) && (frsp_count <= xq_count))
+  `CTM_ASSERT(deq_seg_count, seg_count <= ($bits(seg_count))'(SegDepth))
+  `CTM_ASSERT(deq_nothing_before_init, !init_done |-> !(|cm_valid || |lc_valid))
+  `CTM_ASSERT(deq_seg_release_frees, (seg_valid_o && (seg_o.kind == SegRelease)) |-> seg_o.free_node)
+  `CTM_ASSERT_KNOWN(deq_rsp_valid_known, rsp_valid_o)
+  `CTM_ASSERT_KNOWN(deq_seg_valid_known, seg_valid_o)
+  `CTM_ASSERT_KNOWN(deq_drain_valid_known, drain_valid_o)
+  `CTM_COVER(deq_head_bypass, f1_valid_q && f1_bypass_q)
+  `CTM_COVER(deq_head_reread, f3_valid_q && f3_xop.need_read && !f3_head_q.drained)
+  `CTM_COVER(deq_fresh_head, f3_valid_q && f3_head_q.drained && f3_xop.need_read)
+
+endmodule

@@ -1,0 +1,508 @@
+// =============================================================================
+// ctm_qm_deq_exec.sv : dequeue executor, one segment record per clock
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_qm_deq_exec
+  import ctm_pkg::*;
+  import ctm_qm_pkg::*;
+  import ctm_qm_deq_pkg::*;
+(
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+
+  // Next op with its head node context
+  input  logic                               in_valid_i,
+  input  deq_xop_t                           in_op_i,
+  input  node_ctx_t                          in_ctx_i,
+  input  logic                               in_ctx_ok_i,
+  input  pkt_count_t [NumPipes-1:0]          in_linked_i,
+  output logic                               in_take_o,
+
+  // Linked count broadcasts and enqueues in flight
+  input  logic [NumPipes-1:0]                lnk_cnt_valid_i,
+  input  qm_lnk_cnt_t [NumPipes-1:0]         lnk_cnt_i,
+  input  qm_inflight_t [QmInflight-1:0]      enq_inflight_i,
+
+  // Successor reads
+  output logic                               rd_req_valid_o,
+  output node_t                              rd_req_node_o,
+  input  logic                               rd_req_taken_i,
+  output slot_pos_t                          rd_base_o,
+  output queue_t                             rd_queue_o,
+  input  logic                               rd_rsp_valid_i,
+  input  node_ctx_t                          rd_rsp_ctx_i,
+  input  logic                               rd_rsp_fault_i,
+  input  err_code_e                          rd_rsp_code_i,
+
+  // Segment records
+  input  logic                               seg_room_i,
+  output logic                               seg_push_o,
+  output seg_t                               seg_o,
+
+  output logic                               drain_valid_o,
+  output qm_drain_t                          drain_o,
+  output logic                               done_valid_o,
+  output deq_done_t                          done_o,
+  output logic                               err_valid_o,
+  output err_evt_t                           err_o
+);
+
+  localparam slot_pos_t   SlotEnd     = slot_pos_t'(SlotsPerNode);
+  localparam logic [3:0]  TakenMax    = 4'(MaxPktsPerOp);
+  localparam cells_t      CellsInNode = cells_t'(SlotsPerNode);
+
+  // ---------------------------------------------------------------------------
+  // Op state
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic        valid;
+    queue_t      queue;
+    deq_tag_t    tag;
+    deficit_t    deficit;
+    deficit_t    rem;
+    op_charge_t  sum;
+    logic [3:0]  taken;
+    pkt_count_t  committed;
+    pkt_count_t  consumed;
+    pkt_count_t  linked0;
+    pkt_count_t  linked1;
+    logic [1:0]  epoch;
+    logic        drained;
+    logic        broken;
+    node_t       node;
+    slot_pos_t   slot;
+    slot_pos_t   base;
+    logic        ctx_ok;
+    pkt_count_t  cov;
+    logic        mid;
+    cells_t      rem_cells;
+    cells_t      pkt_cells;
+    charge_t     pkt_charge;
+    port_t       pkt_port;
+    logic        wait_rsp;
+    logic        req;
+    slot_pos_t   rd_base;
+    logic        abort;
+  } exec_state_t;
+
+  exec_state_t state_q, state_d;
+  node_ctx_t   ctx_q, ctx_d;
+
+  // ---------------------------------------------------------------------------
+  // Decision inputs
+  // ---------------------------------------------------------------------------
+  pkt_count_t   newest_linked;
+  logic         enq_busy;
+  logic         avail;
+  logic [2:0]   head;
+  node_layout_t layout;
+  charge_t      head_charge;
+
+  always_comb begin
+    newest_linked = count_newest(state_q.linked0, state_q.linked1);
+    enq_busy      = 1'b0;
+    for (int unsigned idx = 0; idx < QmInflight; idx++) begin
+      if (enq_inflight_i[idx].valid && (enq_inflight_i[idx].queue == state_q.queue)) begin
+        enq_busy = 1'b1;
+      end
+    end
+    avail       = (state_q.consumed != state_q.committed);
+    head        = state_q.slot[2:0];
+    layout      = ctx_q.layout;
+    head_charge = ctx_q.charge[head];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Action of this clock
+  // ---------------------------------------------------------------------------
+  logic       finish;
+  logic       empty;
+  logic       fit_stop;
+  charge_t    next_charge;
+  logic       drain;
+  logic       fault;
+  err_code_e  fault_code;
+
+  // Working values for the packet at the head
+  slot_pos_t  end_slot;
+  slot_pos_t  after_slot;
+  pkt_count_t done_count;
+  logic       more;
+  logic       ends_node;
+  logic       pkt_done;
+  logic       room_for_more;
+  cells_t     rem_cells;
+  logic       last_part;
+  slot_count_t part_slots;
+  cells_t     left_cells;
+
+  always_comb begin
+    state_d       = state_q;
+    ctx_d         = ctx_q;
+    finish        = 1'b0;
+    empty         = 1'b0;
+    fit_stop      = 1'b0;
+    next_charge   = '0;
+    drain         = 1'b0;
+    fault         = 1'b0;
+    fault_code    = ErrNone;
+    seg_push_o    = 1'b0;
+    seg_o         = '0;
+    seg_o.queue   = state_q.queue;
+    end_slot      = '0;
+    after_slot    = '0;
+    done_count    = state_q.consumed;
+    more          = 1'b0;
+    ends_node     = 1'b0;
+    pkt_done      = 1'b0;
+    room_for_more = 1'b0;
+    rem_cells     = state_q.rem_cells;
+    last_part     = 1'b0;
+    part_slots    = '0;
+    left_cells    = '0;
+
+    if (!state_q.valid || state_q.wait_rsp) begin
+      // idle or waiting for a successor entry
+    end else if (state_q.abort) begin
+      // Chain broke after the packet's first record: close it for egress
+      if (seg_room_i) begin
+        seg_push_o     = 1'b1;
+        seg_o.kind     = SegAbort;
+        seg_o.node     = state_q.node;
+        seg_o.pkt_last = 1'b1;
+        seg_o.in_port  = state_q.pkt_port;
+        seg_o.cells    = state_q.pkt_cells;
+        seg_o.charge   = state_q.pkt_charge;
+        state_d.abort  = 1'b0;
+        finish         = 1'b1;
+        empty          = 1'b1;
+      end
+    end else if (state_q.broken) begin
+      finish = 1'b1;
+      empty  = 1'b1;
+    end else if (state_q.mid) begin
+      // Continuation of a packet into the node just read
+      last_part  = (rem_cells <= CellsInNode);
+      part_slots = last_part ? slot_count_t'(rem_cells) : slot_count_t'(SlotsPerNode);
+      left_cells = rem_cells - CellsInNode;
+      done_count = state_q.consumed + pkt_count_t'(last_part);
+      more       = (done_count != state_q.committed);
+      drain      = last_part && (done_count == newest_linked) && !enq_busy;
+      if (seg_room_i) begin
+        seg_push_o       = 1'b1;
+        seg_o.kind       = SegData;
+        seg_o.node       = state_q.node;
+        seg_o.first_slot = '0;
+        seg_o.slots      = part_slots;
+        seg_o.last_beats = last_part ?
+                           beats_t'(ctx_q.entry.last_beats[3'(rem_cells - cells_t'(1))]) + beats_t'(1) :
+                           beats_t'(BeatsPerBuffer);
+        seg_o.pkt_last   = last_part;
+        seg_o.free_node  = !last_part || ((rem_cells == CellsInNode) && more) || drain;
+        seg_o.in_port    = state_q.pkt_port;
+        seg_o.cells      = state_q.pkt_cells;
+        seg_o.charge     = state_q.pkt_charge;
+        if (!last_part) begin
+          state_d.rem_cells = left_cells;
+          state_d.req       = 1'b1;
+          state_d.wait_rsp  = 1'b1;
+          state_d.ctx_ok    = 1'b0;
+          state_d.node      = ctx_q.entry.next;
+          state_d.rd_base   = (left_cells >= CellsInNode) ? SlotEnd : slot_pos_t'(left_cells);
+          state_d.base      = state_d.rd_base;
+        end else begin
+          state_d.mid      = 1'b0;
+          state_d.consumed = done_count;
+          if (rem_cells != CellsInNode) begin
+            state_d.slot = slot_pos_t'(rem_cells);
+          end else if (more && (state_q.taken != TakenMax)) begin
+            state_d.req      = 1'b1;
+            state_d.wait_rsp = 1'b1;
+            state_d.ctx_ok   = 1'b0;
+            state_d.node     = ctx_q.entry.next;
+            state_d.slot     = '0;
+            state_d.base     = '0;
+            state_d.rd_base  = '0;
+          end else if (more) begin
+            state_d.ctx_ok = 1'b0;
+            state_d.node   = ctx_q.entry.next;
+            state_d.slot   = '0;
+            state_d.base   = '0;
+          end else begin
+            state_d.slot = SlotEnd;
+          end
+          finish      = !more || (state_q.taken == TakenMax);
+          empty       = !more;
+          next_charge = (more && (rem_cells < CellsInNode) &&
+                         layout.start[3'(rem_cells)]) ? ctx_q.charge[3'(rem_cells)] : '0;
+        end
+      end
+    end else if (!avail) begin
+      // Nothing visible: the queue may drain, releasing its tail node
+      drain = !state_q.drained && (state_q.consumed == newest_linked) && !enq_busy;
+      if (!drain) begin
+        finish = 1'b1;
+        empty  = 1'b1;
+      end else if (seg_room_i) begin
+        seg_push_o      = 1'b1;
+        seg_o.kind      = SegRelease;
+        seg_o.node      = state_q.node;
+        seg_o.free_node = 1'b1;
+        finish          = 1'b1;
+        empty           = 1'b1;
+      end else begin
+        drain = 1'b0;
+      end
+    end else if (state_q.taken == TakenMax) begin
+      finish      = 1'b1;
+      next_charge = (state_q.ctx_ok && (state_q.slot != SlotEnd) && layout.start[head]) ?
+                    head_charge : '0;
+    end else if (!state_q.ctx_ok) begin
+      fault      = 1'b1;
+      fault_code = ErrCountRange;
+      finish     = 1'b1;
+      empty      = 1'b1;
+    end else if (state_q.slot == SlotEnd) begin
+      // Parked head: the successor is known now, so the old node is released
+      if (seg_room_i) begin
+        seg_push_o       = 1'b1;
+        seg_o.kind       = SegRelease;
+        seg_o.node       = state_q.node;
+        seg_o.free_node  = 1'b1;
+        state_d.req      = 1'b1;
+        state_d.wait_rsp = 1'b1;
+        state_d.ctx_ok   = 1'b0;
+        state_d.node     = ctx_q.entry.next;
+        state_d.slot     = '0;
+        state_d.base     = '0;
+        state_d.rd_base  = '0;
+      end
+    end else if (!layout.start[head] || (layout.slots[head] == '0)) begin
+      fault      = 1'b1;
+      fault_code = ErrCountRange;
+      finish     = 1'b1;
+      empty      = 1'b1;
+    end else if (deficit_t'(head_charge) > state_q.rem) begin
+      finish      = 1'b1;
+      fit_stop    = 1'b1;
+      next_charge = head_charge;
+    end else if (seg_room_i) begin
+      // Take the packet at the head
+      end_slot      = state_q.slot + slot_pos_t'(layout.slots[head]) - slot_pos_t'(1);
+      after_slot    = end_slot + slot_pos_t'(1);
+      pkt_done      = !layout.cont[head];
+      done_count    = state_q.consumed + pkt_count_t'(pkt_done);
+      more          = (done_count != state_q.committed);
+      ends_node     = (after_slot == SlotEnd);
+      room_for_more = (state_q.taken + 4'd1) != TakenMax;
+      drain         = pkt_done && (done_count == newest_linked) && !enq_busy;
+
+      seg_push_o       = 1'b1;
+      seg_o.kind       = SegData;
+      seg_o.node       = state_q.node;
+      seg_o.first_slot = head;
+      seg_o.slots      = layout.slots[head];
+      seg_o.last_beats = pkt_done ? layout.beats[head] : beats_t'(BeatsPerBuffer);
+      seg_o.pkt_first  = 1'b1;
+      seg_o.pkt_last   = pkt_done;
+      seg_o.free_node  = !pkt_done || (ends_node && more) || drain;
+      seg_o.in_port    = ctx_q.entry.in_port[head];
+      seg_o.cells      = layout.cells[head];
+      seg_o.charge     = head_charge;
+
+      state_d.taken = state_q.taken + 4'd1;
+      state_d.rem   = state_q.rem - deficit_t'(head_charge);
+      state_d.sum   = state_q.sum + op_charge_t'(head_charge);
+
+      if (!pkt_done) begin
+        state_d.mid        = 1'b1;
+        state_d.rem_cells  = layout.cells[head] - cells_t'(layout.slots[head]);
+        state_d.pkt_cells  = layout.cells[head];
+        state_d.pkt_charge = head_charge;
+        state_d.pkt_port   = ctx_q.entry.in_port[head];
+        state_d.req        = 1'b1;
+        state_d.wait_rsp   = 1'b1;
+        state_d.ctx_ok     = 1'b0;
+        state_d.node       = ctx_q.entry.next;
+        state_d.slot       = '0;
+        state_d.rd_base    = (state_d.rem_cells >= CellsInNode) ? SlotEnd :
+                             slot_pos_t'(state_d.rem_cells);
+        state_d.base       = state_d.rd_base;
+      end else begin
+        state_d.consumed = done_count;
+        if (!ends_node) begin
+          state_d.slot = after_slot;
+        end else if (more && room_for_more) begin
+          state_d.req      = 1'b1;
+          state_d.wait_rsp = 1'b1;
+          state_d.ctx_ok   = 1'b0;
+          state_d.node     = ctx_q.entry.next;
+          state_d.slot     = '0;
+          state_d.base     = '0;
+          state_d.rd_base  = '0;
+        end else if (more) begin
+          state_d.ctx_ok = 1'b0;
+          state_d.node   = ctx_q.entry.next;
+          state_d.slot   = '0;
+          state_d.base   = '0;
+        end else begin
+          state_d.slot = SlotEnd;
+        end
+        finish      = !more || !room_for_more;
+        empty       = !more;
+        next_charge = (more && !ends_node && layout.start[after_slot[2:0]]) ?
+                      ctx_q.charge[after_slot[2:0]] : '0;
+      end
+    end
+
+    if (drain && (seg_push_o || finish)) begin
+      state_d.drained = 1'b1;
+      state_d.ctx_ok  = 1'b0;
+      state_d.epoch   = state_q.epoch + 2'd1;
+    end
+    if (fault) begin
+      state_d.broken = 1'b1;
+    end
+
+    // Successor entry arrives
+    if (state_q.valid && state_q.wait_rsp && rd_rsp_valid_i) begin
+      state_d.wait_rsp = 1'b0;
+      if (rd_rsp_fault_i) begin
+        state_d.broken = 1'b1;
+        state_d.abort  = state_q.mid;
+      end else begin
+        ctx_d          = rd_rsp_ctx_i;
+        state_d.ctx_ok = 1'b1;
+        state_d.cov    = state_q.committed;
+      end
+    end
+    if (rd_req_taken_i) begin
+      state_d.req = 1'b0;
+    end
+
+    // Linked count broadcasts for the op's queue
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      if (lnk_cnt_valid_i[lane] && (lnk_cnt_i[lane].queue == state_q.queue)) begin
+        if (lane == 0) begin
+          state_d.linked0 = lnk_cnt_i[lane].seq;
+        end else begin
+          state_d.linked1 = lnk_cnt_i[lane].seq;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Op load, response and new head state
+  // ---------------------------------------------------------------------------
+  assign in_take_o = in_valid_i && (!state_q.valid || finish);
+
+  exec_state_t load_state;
+
+  always_comb begin
+    load_state           = '0;
+    load_state.valid     = 1'b1;
+    load_state.queue     = in_op_i.queue;
+    load_state.tag       = in_op_i.tag;
+    load_state.deficit   = in_op_i.deficit;
+    load_state.rem       = in_op_i.deficit;
+    load_state.committed = in_op_i.committed;
+    load_state.consumed  = in_op_i.head.consumed;
+    load_state.linked0   = in_linked_i[0];
+    load_state.linked1   = in_linked_i[1];
+    load_state.epoch     = in_op_i.head.epoch;
+    load_state.drained   = in_op_i.head.drained;
+    load_state.broken    = in_op_i.head.broken || in_op_i.fault;
+    load_state.node      = in_op_i.head.node;
+    load_state.slot      = in_op_i.head.slot;
+    load_state.base      = in_op_i.head.base;
+    load_state.ctx_ok    = in_ctx_ok_i;
+    load_state.cov       = in_op_i.need_read ? in_op_i.committed : in_op_i.head.cov;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      if (lnk_cnt_valid_i[lane] && (lnk_cnt_i[lane].queue == in_op_i.queue)) begin
+        if (lane == 0) begin
+          load_state.linked0 = lnk_cnt_i[lane].seq;
+        end else begin
+          load_state.linked1 = lnk_cnt_i[lane].seq;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+    end else if (in_take_o) begin
+      state_q <= load_state;
+    end else if (finish) begin
+      state_q       <= state_d;
+      state_q.valid <= 1'b0;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_take_o) begin
+      ctx_q <= in_ctx_i;
+    end else begin
+      ctx_q <= ctx_d;
+    end
+  end
+
+  always_comb begin
+    done_valid_o                 = state_q.valid && finish;
+    done_o.tag                   = state_q.tag;
+    done_o.rsp.queue             = state_q.queue;
+    done_o.rsp.packets           = state_d.taken;
+    done_o.rsp.charge            = state_d.sum;
+    done_o.rsp.empty             = empty;
+    done_o.rsp.fit_stop          = fit_stop;
+    done_o.rsp.head_charge       = next_charge;
+    done_o.head.drained          = state_d.drained;
+    done_o.head.broken           = state_d.broken;
+    done_o.head.epoch            = state_d.epoch;
+    done_o.head.consumed         = state_d.consumed;
+    done_o.head.node             = state_d.node;
+    done_o.head.slot             = state_d.slot;
+    done_o.head.base             = state_d.base;
+    done_o.head.cached           = state_d.ctx_ok && !state_d.drained;
+    done_o.head.cov              = state_d.cov;
+    done_o.head.entry            = ctx_q.entry;
+
+    drain_valid_o = state_q.valid && drain && (seg_push_o || finish);
+    drain_o.queue = state_q.queue;
+    drain_o.epoch = state_q.epoch + 2'd1;
+
+    rd_req_valid_o = state_q.valid && state_q.req;
+    rd_req_node_o  = state_q.node;
+    rd_base_o      = state_q.rd_base;
+    rd_queue_o     = state_q.queue;
+
+    err_valid_o = (state_q.valid && fault) ||
+                  (state_q.valid && state_q.wait_rsp && rd_rsp_valid_i && rd_rsp_fault_i);
+    err_o.code  = fault ? fault_code : rd_rsp_code_i;
+    err_o.unit  = UnitQm;
+    err_o.queue = state_q.queue;
+    err_o.node  = state_q.node;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(exec_rsp_only_when_waiting, rd_rsp_valid_i |-> (state_q.valid && state_q.wait_rsp))
+  `CTM_ASSERT(exec_never_past_committed,
+              state_q.valid |-> count_newer(state_q.committed, state_q.consumed))
+  `CTM_ASSERT(exec_taken_bound, state_q.valid |-> (state_q.taken <= TakenMax))
+  `CTM_ASSERT(exec_seg_has_room, seg_push_o |-> seg_room_i)
+  `CTM_ASSERT(exec_charge_fits,
+              state_q.valid |-> ((op_charge_t'(state_q.rem) + state_q.sum) == op_charge_t'(state_q.deficit)))
+  `CTM_ASSERT(exec_no_drain_with_enqueue, drain_valid_o |-> !enq_busy)
+  `CTM_COVER(exec_parked_release, seg_push_o && (seg_o.kind == SegRelease) && !drain)
+  `CTM_COVER(exec_drain_release, seg_push_o && (seg_o.kind == SegRelease) && drain)
+  `CTM_COVER(exec_drain_on_data, seg_push_o && (seg_o.kind == SegData) && drain)
+  `CTM_COVER(exec_fit_stop, done_valid_o && fit_stop)
+
+endmodule

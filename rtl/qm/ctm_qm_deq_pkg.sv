@@ -1,0 +1,199 @@
+// =============================================================================
+// ctm_qm_deq_pkg.sv : dequeue pipeline types and helpers
+// =============================================================================
+
+package ctm_qm_deq_pkg;
+
+  import ctm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PipeQueues   = NumQueues / NumPipes;
+  localparam int unsigned DeqTags      = 16;
+  localparam int unsigned DeqTagWidth  = 4;
+  localparam int unsigned XqDepth      = 8;
+  localparam int unsigned LinkTags     = XqDepth + 2;
+  localparam int unsigned SegDepth     = 8;
+  localparam int unsigned BlDepth      = 16;
+  localparam int unsigned RecipWidth   = 16;
+  localparam int unsigned RatioWidth   = 16;
+  localparam int unsigned RatioFrac    = 8;
+  localparam int unsigned TableCells   = 64;
+  localparam int unsigned SlotPosWidth = 4;
+  localparam int unsigned ErrSources   = 4;
+
+  typedef logic [PipeQueueWidth-1:0] pipe_queue_t;
+  typedef logic [DeqTagWidth-1:0]    deq_tag_t;
+  typedef logic [SlotPosWidth-1:0]   slot_pos_t;
+  typedef logic [RatioWidth-1:0]     ratio_t;
+
+  // ---------------------------------------------------------------------------
+  // Cached head link entry (owner dropped, checked on every read)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    node_t                        next;
+    logic [SlotsPerNode-1:0]      ami;
+    slot_count_t                  fill;
+    logic [CumBytesWidth-1:0]     cum_bytes;
+    logic [CumCellsWidth-1:0]     cum_cells;
+    logic [SlotsPerNode-1:0][2:0] last_beats;
+    port_t [SlotsPerNode-1:0]     in_port;
+  } head_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Head state, one word per queue of the pipe
+  // ---------------------------------------------------------------------------
+  // slot 8 is a head parked after slot 7; base is the first packet start of
+  // the node (8 when no packet starts there); cov is the committed count the
+  // cached entry is known to describe.
+  typedef struct packed {
+    logic        drained;
+    logic        broken;
+    logic [1:0]  epoch;
+    pkt_count_t  consumed;
+    node_t       node;
+    slot_pos_t   slot;
+    slot_pos_t   base;
+    logic        cached;
+    pkt_count_t  cov;
+    head_entry_t entry;
+  } head_state_t;
+
+  localparam int unsigned HeadStateWidth = $bits(head_state_t);
+
+  // ---------------------------------------------------------------------------
+  // Node layout and context
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SlotsPerNode-1:0]       start;
+    logic [SlotsPerNode-1:0]       cont;
+    slot_count_t [SlotsPerNode-1:0] slots;
+    cells_t [SlotsPerNode-1:0]     cells;
+    beats_t [SlotsPerNode-1:0]     beats;
+  } node_layout_t;
+
+  typedef struct packed {
+    node_t                     node;
+    slot_pos_t                 base;
+    head_entry_t               entry;
+    node_layout_t              layout;
+    charge_t [SlotsPerNode-1:0] charge;
+  } node_ctx_t;
+
+  // ---------------------------------------------------------------------------
+  // Op on its way from the head lookup to the executor
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    queue_t      queue;
+    deq_tag_t    tag;
+    deficit_t    deficit;
+    pkt_count_t  committed;
+    head_state_t head;
+    logic        need_read;
+    logic        fault;
+  } deq_xop_t;
+
+  // Executor result: response, new head state and tag
+  typedef struct packed {
+    deq_tag_t    tag;
+    deq_rsp_t    rsp;
+    head_state_t head;
+  } deq_done_t;
+
+  // Link read bookkeeping, in request order
+  typedef struct packed {
+    logic  exec;
+    node_t node;
+  } link_tag_t;
+
+  // Link response held for the lookup path
+  typedef struct packed {
+    link_entry_t entry;
+    logic        err_double;
+  } link_hold_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic pipe_queue_t pipe_queue(queue_t queue);
+    pipe_t pipe_unused;
+    pipe_unused = queue_pipe(queue);
+    return queue[PipeQueueWidth-1:0];
+  endfunction
+
+  // Counts are modular: a is newer than or equal to b when a - b is not negative
+  function automatic logic count_newer(pkt_count_t a, pkt_count_t b);
+    pkt_count_t diff;
+    diff = a - b;
+    return !diff[PktCountWidth-1];
+  endfunction
+
+  function automatic pkt_count_t count_newest(pkt_count_t a, pkt_count_t b);
+    return count_newer(a, b) ? a : b;
+  endfunction
+
+  function automatic head_entry_t entry_from_link(link_entry_t entry);
+    head_entry_t            head;
+    logic [QueueWidth:0]    owner_unused;
+    owner_unused    = {entry.owner_valid, entry.owner};
+    head.next       = entry.next;
+    head.ami        = entry.ami;
+    head.fill       = entry.fill;
+    head.cum_bytes  = entry.cum_bytes;
+    head.cum_cells  = entry.cum_cells;
+    head.last_beats = entry.last_beats;
+    head.in_port    = entry.in_port;
+    return head;
+  endfunction
+
+  // Packets starting in a node: boundaries from the AMI mask, the cell count
+  // of the last one from the cumulative count, so it may run into the next node.
+  function automatic node_layout_t node_layout(logic [SlotsPerNode-1:0] ami, slot_count_t fill,
+                                               logic [CumCellsWidth-1:0] cum_cells,
+                                               logic [SlotsPerNode-1:0][2:0] last_beats,
+                                               slot_pos_t base);
+    node_layout_t layout;
+    logic [SlotsPerNode-1:0] start;
+    slot_pos_t               next_start;
+    logic [CumCellsWidth:0]  last_cells;
+    logic [2:0]              end_slot;
+    slot_pos_t               span;
+
+    for (int unsigned slot = 0; slot < SlotsPerNode; slot++) begin
+      start[slot] = (slot_pos_t'(slot) >= base) && (slot_pos_t'(slot) < slot_pos_t'(fill)) &&
+                    ((slot_pos_t'(slot) == base) ||
+                     ((slot > 0) && (ami[slot] != ami[(slot + 7) % 8])));
+    end
+
+    layout = '0;
+    layout.start = start;
+    for (int unsigned slot = 0; slot < SlotsPerNode; slot++) begin
+      next_start = slot_pos_t'(SlotsPerNode);
+      for (int unsigned later = SlotsPerNode - 1; later > slot; later--) begin
+        if (start[later]) begin
+          next_start = slot_pos_t'(later);
+        end
+      end
+      last_cells = {1'b0, cum_cells} - (CumCellsWidth + 1)'(slot_pos_t'(slot) - base);
+      span = next_start - slot_pos_t'(slot);
+      if (next_start != slot_pos_t'(SlotsPerNode)) begin
+        layout.slots[slot] = slot_count_t'(span);
+        layout.cells[slot] = cells_t'(span);
+        layout.cont[slot]  = 1'b0;
+      end else if (last_cells > (CumCellsWidth + 1)'(SlotsPerNode - slot)) begin
+        layout.slots[slot] = slot_count_t'(SlotsPerNode - slot);
+        layout.cells[slot] = cells_t'(last_cells);
+        layout.cont[slot]  = 1'b1;
+      end else begin
+        layout.slots[slot] = slot_count_t'(last_cells);
+        layout.cells[slot] = cells_t'(last_cells);
+        layout.cont[slot]  = 1'b0;
+      end
+      end_slot = 3'(slot_pos_t'(slot) + slot_pos_t'(layout.slots[slot]) - slot_pos_t'(1));
+      layout.beats[slot] = beats_t'(last_beats[end_slot]) + beats_t'(1);
+    end
+    return layout;
+  endfunction
+
+endpackage
