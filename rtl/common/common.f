@@ -7,3 +7,4 @@ ctm_secded_dec.sv
 ctm_fifo.sv
 ctm_rr_arb.sv
 ctm_rst_sync.sv
+ctm_ram_2r2w_lvt.sv

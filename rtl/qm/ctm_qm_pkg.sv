@@ -6,7 +6,7 @@ package ctm_qm_pkg;
 
   import ctm_pkg::*;
 
-  localparam int unsigned QmInflight = 8;
+  localparam int unsigned QmInflight = 12;
 
   typedef struct packed {
     queue_t     queue;

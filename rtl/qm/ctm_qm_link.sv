@@ -1,0 +1,354 @@
+// =============================================================================
+// ctm_qm_link.sv : link memory, sixteen banks with SECDED
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_qm_link
+  import ctm_pkg::*;
+  import ctm_qm_pkg::*;
+  import ctm_qm_enq_pkg::*;
+(
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+
+  // Enqueue writes
+  input  logic        [EnqLanes-1:0]        wr_valid_i,
+  input  qm_link_wr_t [EnqLanes-1:0]        wr_i,
+  output logic                              wr_ready_o,
+
+  // Dequeue reads
+  input  logic        [NumPipes-1:0]        rd_valid_i,
+  input  node_t       [NumPipes-1:0]        rd_node_i,
+  output logic        [NumPipes-1:0]        rd_ready_o,
+  output logic        [NumPipes-1:0]        rsp_valid_o,
+  output qm_lnk_rsp_t [NumPipes-1:0]        rsp_o,
+
+  // Free stack access
+  input  logic                              aux_req_valid_i,
+  input  lnk_aux_req_t                      aux_req_i,
+  output logic                              aux_req_ready_o,
+  output logic                              aux_rsp_valid_o,
+  output lnk_aux_rsp_t                      aux_rsp_o,
+
+  // Scrub
+  input  logic                              scrub_req_valid_i,
+  input  node_t                             scrub_req_node_i,
+  output logic                              scrub_req_ready_o,
+
+  // Errors: scrub, free stack
+  output logic        [LinkErrSources-1:0]  err_valid_o,
+  output err_evt_t    [LinkErrSources-1:0]  err_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Geometry
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NumReq     = 4;
+  localparam int unsigned ReqAux     = 2;
+  localparam int unsigned ReqScrub   = 3;
+  localparam int unsigned PushPorts  = EnqLanes + 1;
+  localparam int unsigned PushMaint  = EnqLanes;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned FreeWidth  = $clog2(QueueDepth + 1);
+  localparam int unsigned CodeWidth  = LinkEntryWidth +
+                                       ctm_secded_pkg::parity_width(LinkEntryWidth) + 1;
+
+  typedef logic [CodeWidth-1:0] code_t;
+  typedef logic [FreeWidth-1:0] free_t;
+
+  // ---------------------------------------------------------------------------
+  // Read requests
+  // ---------------------------------------------------------------------------
+  logic  [NumReq-1:0] req_valid;
+  node_t [NumReq-1:0] req_node;
+  logic  [NumReq-1:0] req_grant;
+  logic               scrub_busy_q;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      req_valid[pipe] = rd_valid_i[pipe];
+      req_node[pipe]  = rd_node_i[pipe];
+    end
+    req_valid[ReqAux]   = aux_req_valid_i && !aux_req_i.write;
+    req_node[ReqAux]    = aux_req_i.node;
+    req_valid[ReqScrub] = scrub_req_valid_i && !scrub_busy_q;
+    req_node[ReqScrub]  = scrub_req_node_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  logic        [NumChannels-1:0]                 bank_rd_en;
+  logic        [NumChannels-1:0][NumReq-1:0]     bank_grant;
+  logic        [NumChannels-1:0]                 bank_fwd_hit;
+  link_entry_t [NumChannels-1:0]                 bank_fwd_entry;
+  code_t       [NumChannels-1:0]                 bank_code;
+  free_t       [NumChannels-1:0]                 bank_free;
+  logic        [NumChannels-1:0][PushPorts-1:0]  bank_push;
+  logic        [NumChannels-1:0]                 bank_room;
+  logic        [NumChannels-1:0]                 prio_q;
+
+  logic        aux_wr_go;
+  logic        scrub_wr_go;
+  node_t       scrub_node_q;
+  link_entry_t scrub_entry_q;
+  link_entry_t aux_wr_entry;
+
+  always_comb begin
+    aux_wr_entry      = '0;
+    aux_wr_entry.next = aux_req_i.next;
+  end
+
+  for (genvar bank = 0; bank < NumChannels; bank++) begin : g_bank
+    logic        [NumReq-1:0]    want;
+    node_index_t                 rd_index;
+    node_index_t [PushPorts-1:0] push_index;
+    link_entry_t [PushPorts-1:0] push_entry;
+
+    always_comb begin
+      for (int unsigned req = 0; req < NumReq; req++) begin
+        want[req] = req_valid[req] && (node_chan(req_node[req]) == chan_t'(bank));
+      end
+    end
+
+    // Dequeue pipes alternate on a shared bank, then free stack, then scrub
+    always_comb begin
+      bank_grant[bank] = '0;
+      if (want[0] && want[1]) begin
+        bank_grant[bank][0] = !prio_q[bank];
+        bank_grant[bank][1] = prio_q[bank];
+      end else if (want[0]) begin
+        bank_grant[bank][0] = 1'b1;
+      end else if (want[1]) begin
+        bank_grant[bank][1] = 1'b1;
+      end else if (want[ReqAux]) begin
+        bank_grant[bank][ReqAux] = 1'b1;
+      end else if (want[ReqScrub]) begin
+        bank_grant[bank][ReqScrub] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        prio_q[bank] <= 1'b0;
+      end else if (want[0] && want[1]) begin
+        prio_q[bank] <= !prio_q[bank];
+      end
+    end
+
+    always_comb begin
+      rd_index = '0;
+      for (int unsigned req = 0; req < NumReq; req++) begin
+        if (bank_grant[bank][req]) begin
+          rd_index = node_index(req_node[req]);
+        end
+      end
+    end
+
+    assign bank_rd_en[bank] = |bank_grant[bank];
+    assign bank_room[bank]  = (bank_free[bank] >= free_t'(PushPorts));
+
+    // Push ports: two enqueue lanes, then free stack or scrub rewrite
+    always_comb begin
+      for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
+        bank_push[bank][lane] = wr_valid_i[lane] && (node_chan(wr_i[lane].node) == chan_t'(bank));
+        push_index[lane]      = node_index(wr_i[lane].node);
+        push_entry[lane]      = wr_i[lane].entry;
+      end
+      bank_push[bank][PushMaint] = 1'b0;
+      push_index[PushMaint]      = node_index(aux_req_i.node);
+      push_entry[PushMaint]      = aux_wr_entry;
+      if (aux_wr_go && (node_chan(aux_req_i.node) == chan_t'(bank))) begin
+        bank_push[bank][PushMaint] = 1'b1;
+      end else if (scrub_wr_go && (node_chan(scrub_node_q) == chan_t'(bank))) begin
+        bank_push[bank][PushMaint] = 1'b1;
+        push_index[PushMaint]      = node_index(scrub_node_q);
+        push_entry[PushMaint]      = scrub_entry_q;
+      end
+    end
+
+    ctm_qm_link_bank #(
+      .PushPorts  (PushPorts),
+      .QueueDepth (QueueDepth)
+    ) u_bank (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (bank_push[bank]),
+      .push_index_i (push_index),
+      .push_entry_i (push_entry),
+      .free_o       (bank_free[bank]),
+      .rd_en_i      (bank_rd_en[bank]),
+      .rd_index_i   (rd_index),
+      .fwd_hit_o    (bank_fwd_hit[bank]),
+      .fwd_entry_o  (bank_fwd_entry[bank]),
+      .rd_code_o    (bank_code[bank])
+    );
+  end
+
+  always_comb begin
+    req_grant = '0;
+    for (int unsigned bank = 0; bank < NumChannels; bank++) begin
+      req_grant |= bank_grant[bank];
+    end
+  end
+
+  assign wr_ready_o        = &bank_room;
+  assign aux_wr_go         = aux_req_valid_i && aux_req_i.write && bank_room[node_chan(aux_req_i.node)];
+  assign aux_req_ready_o   = aux_req_i.write ? bank_room[node_chan(aux_req_i.node)] :
+                                               req_grant[ReqAux];
+  assign rd_ready_o        = req_grant[NumPipes-1:0];
+  assign scrub_req_ready_o = req_grant[ReqScrub];
+
+  // ---------------------------------------------------------------------------
+  // Read return, fixed latency, one decoder per requester
+  // ---------------------------------------------------------------------------
+  logic        [NumReq-1:0] s1_valid_q;
+  logic        [NumReq-1:0] s2_valid_q;
+  logic        [NumReq-1:0] s3_valid_q;
+  node_t       [NumReq-1:0] s3_node_q;
+  link_entry_t [NumReq-1:0] s3_entry_q;
+  logic        [NumReq-1:0] s3_single_q;
+  logic        [NumReq-1:0] s3_double_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= '0;
+      s2_valid_q <= '0;
+      s3_valid_q <= '0;
+    end else begin
+      s1_valid_q <= req_grant;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  for (genvar req = 0; req < NumReq; req++) begin : g_req
+    node_t       s1_node_q;
+    logic        s1_hit_q;
+    link_entry_t s1_entry_q;
+    node_t       s2_node_q;
+    logic        s2_hit_q;
+    link_entry_t s2_entry_q;
+    link_entry_t dec_entry;
+    logic        dec_single;
+    logic        dec_double;
+
+    always_ff @(posedge clk_i) begin
+      s1_node_q       <= req_node[req];
+      s1_hit_q        <= bank_fwd_hit[node_chan(req_node[req])];
+      s1_entry_q      <= bank_fwd_entry[node_chan(req_node[req])];
+      s2_node_q       <= s1_node_q;
+      s2_hit_q        <= s1_hit_q;
+      s2_entry_q      <= s1_entry_q;
+      s3_node_q[req]  <= s2_node_q;
+      s3_entry_q[req] <= s2_hit_q ? s2_entry_q : dec_entry;
+      s3_single_q[req] <= !s2_hit_q && dec_single;
+      s3_double_q[req] <= !s2_hit_q && dec_double;
+    end
+
+    ctm_secded_dec #(
+      .DataWidth (LinkEntryWidth)
+    ) u_dec (
+      .code_i       (bank_code[node_chan(s2_node_q)]),
+      .data_o       (dec_entry),
+      .err_single_o (dec_single),
+      .err_double_o (dec_double)
+    );
+  end
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_rsp
+    assign rsp_valid_o[pipe]      = s3_valid_q[pipe];
+    assign rsp_o[pipe].entry      = s3_entry_q[pipe];
+    assign rsp_o[pipe].err_single = s3_single_q[pipe];
+    assign rsp_o[pipe].err_double = s3_double_q[pipe];
+  end
+
+  assign aux_rsp_valid_o      = s3_valid_q[ReqAux];
+  assign aux_rsp_o.next       = s3_entry_q[ReqAux].next;
+  assign aux_rsp_o.err_double = s3_double_q[ReqAux];
+
+  // ---------------------------------------------------------------------------
+  // Scrub
+  // ---------------------------------------------------------------------------
+  // A corrected word is written back only if no other write to the node was
+  // queued since the scrub read, so a newer entry is never overwritten.
+  logic  scrub_dirty_q;
+  logic  scrub_pending_q;
+  logic  watch_on;
+  node_t watch_node;
+  logic  watch_hit;
+  logic  dirty_now;
+
+  assign watch_on   = scrub_busy_q || req_grant[ReqScrub];
+  assign watch_node = scrub_busy_q ? scrub_node_q : scrub_req_node_i;
+
+  always_comb begin
+    watch_hit = aux_wr_go && (aux_req_i.node == watch_node);
+    for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
+      watch_hit |= wr_valid_i[lane] && (wr_i[lane].node == watch_node);
+    end
+  end
+
+  assign dirty_now   = scrub_dirty_q || (watch_on && watch_hit);
+  assign scrub_wr_go = scrub_pending_q && !dirty_now && bank_room[node_chan(scrub_node_q)] &&
+                       !(aux_wr_go && (node_chan(aux_req_i.node) == node_chan(scrub_node_q)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_busy_q    <= 1'b0;
+      scrub_dirty_q   <= 1'b0;
+      scrub_pending_q <= 1'b0;
+      scrub_node_q    <= '0;
+    end else if (req_grant[ReqScrub]) begin
+      scrub_busy_q    <= 1'b1;
+      scrub_dirty_q   <= watch_hit;
+      scrub_pending_q <= 1'b0;
+      scrub_node_q    <= scrub_req_node_i;
+    end else if (scrub_busy_q) begin
+      scrub_dirty_q <= dirty_now;
+      if (s3_valid_q[ReqScrub]) begin
+        if (s3_single_q[ReqScrub] && !dirty_now) begin
+          scrub_pending_q <= 1'b1;
+        end else begin
+          scrub_busy_q <= 1'b0;
+        end
+      end else if (scrub_pending_q && (dirty_now || scrub_wr_go)) begin
+        scrub_busy_q    <= 1'b0;
+        scrub_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q[ReqScrub]) begin
+      scrub_entry_q <= s3_entry_q[ReqScrub];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+  for (genvar source = 0; source < LinkErrSources; source++) begin : g_err
+    localparam int unsigned Req = (source == 0) ? ReqScrub : ReqAux;
+
+    assign err_valid_o[source] = s3_valid_q[Req] && (s3_single_q[Req] || s3_double_q[Req]);
+    assign err_o[source].code  = s3_double_q[Req] ? ErrEccDouble : ErrEccSingle;
+    assign err_o[source].unit  = UnitQm;
+    assign err_o[source].queue = (!s3_double_q[Req] && s3_entry_q[Req].owner_valid) ?
+                                 s3_entry_q[Req].owner : '0;
+    assign err_o[source].node  = s3_node_q[Req];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(link_enq_write_ready, (wr_valid_i != '0) |-> wr_ready_o)
+  `CTM_ASSERT(link_rd_hold, (rd_valid_i[0] && !rd_ready_o[0]) |=> rd_valid_i[0])
+  `CTM_ASSERT(link_one_grant_per_bank, $onehot0(bank_grant[node_chan(rd_node_i[0])]))
+  `CTM_ASSERT(link_scrub_one, (req_grant[ReqScrub] |-> !scrub_busy_q))
+  `CTM_ASSERT_KNOWN(link_wr_valid_known, wr_valid_i)
+  `CTM_ASSERT_KNOWN(link_rd_valid_known, rd_valid_i)
+  `CTM_ASSERT_KNOWN(link_aux_valid_known, aux_req_valid_i)
+
+endmodule
