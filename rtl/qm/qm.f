@@ -1,4 +1,13 @@
 ctm_qm_pkg.sv
+ctm_qm_enq_pkg.sv
+ctm_qm_link_bank.sv
+ctm_qm_link.sv
+ctm_qm_tail_epoch.sv
+ctm_qm_tail.sv
+ctm_qm_enq_fifo.sv
+ctm_qm_enq_calc.sv
+ctm_qm_enq_step.sv
+ctm_qm_enq.sv
 ctm_qm.sv
 ctm_qm_deq_pkg.sv
 ctm_qm_charge_table.sv

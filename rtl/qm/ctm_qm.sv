@@ -1,0 +1,302 @@
+// =============================================================================
+// ctm_qm.sv : queue manager, link memory and queue pipelines
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_qm
+  import ctm_pkg::*;
+  import ctm_qm_pkg::*;
+  import ctm_qm_enq_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+
+  // Admission results
+  input  logic      [NumPipes-1:0]     enq_valid_i,
+  input  adm_res_t  [NumPipes-1:0]     enq_i,
+  output logic                         enq_ready_o,
+  output logic      [NumPipes-1:0]     node_ret_valid_o,
+  output node_res_t [NumPipes-1:0]     node_ret_o,
+
+  // Node allocation
+  input  logic      [NumPipes-1:0]     alloc_valid_i,
+  input  node_t     [NumPipes-1:0]     alloc_node_i,
+  output logic      [NumPipes-1:0]     alloc_take_o,
+
+  // Write path
+  output logic      [NumPipes-1:0]     plan_valid_o,
+  output wr_plan_t  [NumPipes-1:0]     plan_o,
+  input  logic      [NumPipes-1:0]     plan_ready_i,
+  input  logic      [NumPipes-1:0]     commit_valid_i,
+  input  commit_t   [NumPipes-1:0]     commit_i,
+
+  // Scheduler
+  output logic      [NumPipes-1:0]     bl_valid_o,
+  output queue_t    [NumPipes-1:0]     bl_queue_o,
+  input  logic      [NumPipes-1:0]     op_valid_i,
+  input  deq_op_t   [NumPipes-1:0]     op_i,
+  output logic      [NumPipes-1:0]     op_ready_o,
+  output logic      [NumPipes-1:0]     rsp_valid_o,
+  output deq_rsp_t  [NumPipes-1:0]     rsp_o,
+
+  // Read path
+  output logic      [NumPipes-1:0]     seg_valid_o,
+  output seg_t      [NumPipes-1:0]     seg_o,
+  input  logic      [NumPipes-1:0]     seg_ready_i,
+
+  // Free stack access to the link memory
+  input  logic                         lnk_aux_req_valid_i,
+  input  lnk_aux_req_t                 lnk_aux_req_i,
+  output logic                         lnk_aux_req_ready_o,
+  output logic                         lnk_aux_rsp_valid_o,
+  output lnk_aux_rsp_t                 lnk_aux_rsp_o,
+
+  // Scrub
+  input  logic                         scrub_req_valid_i,
+  input  node_t                        scrub_req_node_i,
+  output logic                         scrub_req_ready_o,
+
+  output logic                         init_done_o,
+  output logic                         err_valid_o,
+  output err_evt_t                     err_o
+);
+
+  localparam int unsigned ErrSources = LinkErrSources + TailErrSources + NumPipes;
+  localparam int unsigned ErrDepth   = 2;
+  localparam int unsigned ErrIdWidth = $clog2(ErrSources);
+  localparam int unsigned LostWidth  = 16;
+
+  // ---------------------------------------------------------------------------
+  // Interconnect
+  // ---------------------------------------------------------------------------
+  logic         tail_init_done;
+  logic         [NumPipes-1:0]     deq_init_done;
+
+  logic         [EnqLanes-1:0]     tail_rd_en;
+  queue_t       [EnqLanes-1:0]     tail_rd_queue;
+  logic         [EnqLanes-1:0]     tail_rd_valid;
+  qm_tail_t     [EnqLanes-1:0]     tail_rd_tail;
+  epoch_t       [EnqLanes-1:0]     tail_rd_epoch;
+  logic         [EnqLanes-1:0]     tail_rd_bad;
+  logic         [EnqLanes-1:0]     tail_wr_en;
+  queue_t       [EnqLanes-1:0]     tail_wr_queue;
+  qm_tail_t     [EnqLanes-1:0]     tail_wr_tail;
+
+  logic         [EnqLanes-1:0]     link_wr_valid;
+  qm_link_wr_t  [EnqLanes-1:0]     link_wr;
+  logic                            link_wr_ready;
+
+  logic         [EnqLanes-1:0]     lnk_cnt_valid;
+  qm_lnk_cnt_t  [EnqLanes-1:0]     lnk_cnt;
+  qm_inflight_t [QmInflight-1:0]   inflight;
+
+  logic         [NumPipes-1:0]     drain_valid;
+  qm_drain_t    [NumPipes-1:0]     drain;
+  logic         [NumPipes-1:0]     lnk_rd_valid;
+  node_t        [NumPipes-1:0]     lnk_rd_node;
+  logic         [NumPipes-1:0]     lnk_rd_ready;
+  logic         [NumPipes-1:0]     lnk_rsp_valid;
+  qm_lnk_rsp_t  [NumPipes-1:0]     lnk_rsp;
+
+  logic         [ErrSources-1:0]   src_err_valid;
+  err_evt_t     [ErrSources-1:0]   src_err;
+
+  assign init_done_o = tail_init_done && (&deq_init_done);
+
+  // ---------------------------------------------------------------------------
+  // Enqueue side
+  // ---------------------------------------------------------------------------
+  ctm_qm_enq u_enq (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .init_done_i      (init_done_o),
+    .enq_valid_i      (enq_valid_i),
+    .enq_i            (enq_i),
+    .enq_ready_o      (enq_ready_o),
+    .node_ret_valid_o (node_ret_valid_o),
+    .node_ret_o       (node_ret_o),
+    .alloc_valid_i    (alloc_valid_i),
+    .alloc_node_i     (alloc_node_i),
+    .alloc_take_o     (alloc_take_o),
+    .plan_valid_o     (plan_valid_o),
+    .plan_o           (plan_o),
+    .plan_ready_i     (plan_ready_i),
+    .commit_valid_i   (commit_valid_i),
+    .tail_rd_en_o     (tail_rd_en),
+    .tail_rd_queue_o  (tail_rd_queue),
+    .tail_rd_valid_i  (tail_rd_valid),
+    .tail_rd_tail_i   (tail_rd_tail),
+    .tail_rd_epoch_i  (tail_rd_epoch),
+    .tail_rd_bad_i    (tail_rd_bad),
+    .tail_wr_en_o     (tail_wr_en),
+    .tail_wr_queue_o  (tail_wr_queue),
+    .tail_wr_tail_o   (tail_wr_tail),
+    .link_wr_valid_o  (link_wr_valid),
+    .link_wr_o        (link_wr),
+    .link_wr_ready_i  (link_wr_ready),
+    .lnk_cnt_valid_o  (lnk_cnt_valid),
+    .lnk_cnt_o        (lnk_cnt),
+    .inflight_o       (inflight)
+  );
+
+  ctm_qm_tail u_tail (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .init_done_o   (tail_init_done),
+    .rd_en_i       (tail_rd_en),
+    .rd_queue_i    (tail_rd_queue),
+    .rd_valid_o    (tail_rd_valid),
+    .rd_tail_o     (tail_rd_tail),
+    .rd_epoch_o    (tail_rd_epoch),
+    .rd_bad_o      (tail_rd_bad),
+    .wr_en_i       (tail_wr_en),
+    .wr_queue_i    (tail_wr_queue),
+    .wr_tail_i     (tail_wr_tail),
+    .drain_valid_i (drain_valid),
+    .drain_i       (drain),
+    .err_valid_o   (src_err_valid[LinkErrSources +: TailErrSources]),
+    .err_o         (src_err[LinkErrSources +: TailErrSources])
+  );
+
+  ctm_qm_link u_link (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .wr_valid_i        (link_wr_valid),
+    .wr_i              (link_wr),
+    .wr_ready_o        (link_wr_ready),
+    .rd_valid_i        (lnk_rd_valid),
+    .rd_node_i         (lnk_rd_node),
+    .rd_ready_o        (lnk_rd_ready),
+    .rsp_valid_o       (lnk_rsp_valid),
+    .rsp_o             (lnk_rsp),
+    .aux_req_valid_i   (lnk_aux_req_valid_i),
+    .aux_req_i         (lnk_aux_req_i),
+    .aux_req_ready_o   (lnk_aux_req_ready_o),
+    .aux_rsp_valid_o   (lnk_aux_rsp_valid_o),
+    .aux_rsp_o         (lnk_aux_rsp_o),
+    .scrub_req_valid_i (scrub_req_valid_i),
+    .scrub_req_node_i  (scrub_req_node_i),
+    .scrub_req_ready_o (scrub_req_ready_o),
+    .err_valid_o       (src_err_valid[0 +: LinkErrSources]),
+    .err_o             (src_err[0 +: LinkErrSources])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Dequeue side, one per egress pipe
+  // ---------------------------------------------------------------------------
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_deq
+    ctm_qm_deq #(
+      .Pipe (pipe)
+    ) u_deq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .commit_valid_i  (commit_valid_i),
+      .commit_i        (commit_i),
+      .lnk_cnt_valid_i (lnk_cnt_valid),
+      .lnk_cnt_i       (lnk_cnt),
+      .enq_inflight_i  (inflight),
+      .drain_valid_o   (drain_valid[pipe]),
+      .drain_o         (drain[pipe]),
+      .lnk_rd_valid_o  (lnk_rd_valid[pipe]),
+      .lnk_rd_node_o   (lnk_rd_node[pipe]),
+      .lnk_rd_ready_i  (lnk_rd_ready[pipe]),
+      .lnk_rsp_valid_i (lnk_rsp_valid[pipe]),
+      .lnk_rsp_i       (lnk_rsp[pipe]),
+      .bl_valid_o      (bl_valid_o[pipe]),
+      .bl_queue_o      (bl_queue_o[pipe]),
+      .op_valid_i      (op_valid_i[pipe]),
+      .op_i            (op_i[pipe]),
+      .op_ready_o      (op_ready_o[pipe]),
+      .rsp_valid_o     (rsp_valid_o[pipe]),
+      .rsp_o           (rsp_o[pipe]),
+      .seg_valid_o     (seg_valid_o[pipe]),
+      .seg_o           (seg_o[pipe]),
+      .seg_ready_i     (seg_ready_i[pipe]),
+      .init_done_o     (deq_init_done[pipe]),
+      .err_valid_o     (src_err_valid[LinkErrSources + TailErrSources + pipe]),
+      .err_o           (src_err[LinkErrSources + TailErrSources + pipe])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error events, one per clock
+  // ---------------------------------------------------------------------------
+  // Each source has a short queue; an event that finds it full is counted
+  // as lost.
+  logic     [ErrSources-1:0] err_full;
+  logic     [ErrSources-1:0] err_empty;
+  logic     [ErrSources-1:0] err_push;
+  logic     [ErrSources-1:0] err_pop;
+  logic     [ErrSources-1:0] err_lost;
+  err_evt_t [ErrSources-1:0] err_head;
+  logic     [ErrSources-1:0] err_grant;
+  logic     [ErrIdWidth-1:0] err_grant_idx;
+  logic                      err_grant_valid;
+  logic                      err_valid_q;
+  err_evt_t                  err_q;
+  logic     [LostWidth-1:0]  err_lost_q;
+
+  for (genvar source = 0; source < ErrSources; source++) begin : g_err
+    // verilator lint_off UNUSEDSIGNAL
+    logic [$clog2(ErrDepth + 1)-1:0] count;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign err_pop[source]  = err_grant[source];
+    assign err_push[source] = src_err_valid[source] && (!err_full[source] || err_pop[source]);
+    assign err_lost[source] = src_err_valid[source] && !err_push[source];
+
+    ctm_fifo #(
+      .Depth (ErrDepth),
+      .Width ($bits(err_evt_t))
+    ) u_err_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (err_push[source]),
+      .push_data_i (src_err[source]),
+      .full_o      (err_full[source]),
+      .pop_i       (err_pop[source]),
+      .pop_data_o  (err_head[source]),
+      .empty_o     (err_empty[source]),
+      .count_o     (count)
+    );
+  end
+
+  ctm_rr_arb #(
+    .NumReq (ErrSources)
+  ) u_err_arb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .req_i         (~err_empty),
+    .advance_i     (1'b1),
+    .grant_o       (err_grant),
+    .grant_idx_o   (err_grant_idx),
+    .grant_valid_o (err_grant_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+      err_lost_q  <= '0;
+    end else begin
+      err_valid_q <= err_grant_valid;
+      err_q       <= err_head[err_grant_idx];
+      if ((err_lost != '0) && (err_lost_q != '1)) begin
+        err_lost_q <= err_lost_q + LostWidth'(1);
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(qm_no_enq_before_init, !init_done_o |-> (enq_valid_i == '0))
+  `CTM_ASSERT(qm_no_lost_error, err_lost == '0)
+  `CTM_ASSERT_KNOWN(qm_err_valid_known, err_valid_o)
+  `CTM_ASSERT_KNOWN(qm_init_done_known, init_done_o)
+
+endmodule
