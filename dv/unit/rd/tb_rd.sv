@@ -1,0 +1,608 @@
+// =============================================================================
+// tb_rd.sv : read path testbench with reordering memory models
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_rd;
+
+  import ctm_pkg::*;
+
+  localparam int unsigned Pipe = 1;
+  localparam int unsigned MaxBursts = 16;
+  localparam int unsigned WatchdogIdle = 20000;
+  localparam int unsigned RateWindow = 64;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  logic                     seg_valid;
+  seg_t                     seg;
+  logic                     seg_ready;
+  logic   [NumChannels-1:0] ar_valid;
+  axi_a_t [NumChannels-1:0] ar;
+  logic   [NumChannels-1:0] ar_ready;
+  logic   [NumChannels-1:0] r_valid;
+  axi_r_t [NumChannels-1:0] r;
+  logic   [NumChannels-1:0] r_ready;
+  logic                     rec_valid;
+  seg_t                     rec;
+  logic                     rec_ready;
+  logic                     line_valid;
+  rd_line_t                 line;
+  logic                     line_ready;
+  logic                     err_valid;
+  err_evt_t                 err;
+
+  ctm_rd #(
+    .Pipe(Pipe)
+  ) u_dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .seg_valid_i  (seg_valid),
+    .seg_i        (seg),
+    .seg_ready_o  (seg_ready),
+    .ar_valid_o   (ar_valid),
+    .ar_o         (ar),
+    .ar_ready_i   (ar_ready),
+    .r_valid_i    (r_valid),
+    .r_i          (r),
+    .r_ready_o    (r_ready),
+    .rec_valid_o  (rec_valid),
+    .rec_o        (rec),
+    .rec_ready_i  (rec_ready),
+    .line_valid_o (line_valid),
+    .line_o       (line),
+    .line_ready_i (line_ready),
+    .err_valid_o  (err_valid),
+    .err_o        (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test knobs, set per phase
+  // ---------------------------------------------------------------------------
+  int unsigned lat_min [NumChannels];
+  int unsigned lat_max [NumChannels];
+  int unsigned ar_ready_pct;
+  int unsigned r_valid_pct;
+  int unsigned seg_valid_pct;
+  int unsigned rec_ready_pct;
+  int unsigned line_ready_pct;
+  int unsigned err_pct;
+  bit          interleave;
+  int unsigned salt;
+  longint      cycle;
+  int unsigned failures;
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  task automatic fail(string msg);
+    if (failures == 0) begin
+      $display("TEST FAILED rd: %s", msg);
+    end
+    failures++;
+    $finish;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Memory model
+  // ---------------------------------------------------------------------------
+  function automatic logic [31:0] mix(logic [31:0] value);
+    logic [31:0] x;
+    x = value;
+    x = x ^ (x >> 16);
+    x = x * 32'h7feb_352d;
+    x = x ^ (x >> 15);
+    x = x * 32'h846c_a68b;
+    x = x ^ (x >> 16);
+    return x;
+  endfunction
+
+  function automatic logic [BeatBits-1:0] mem_beat(int unsigned chan, chan_addr_t addr,
+                                                   int unsigned beat);
+    logic [BeatBits-1:0] data;
+    for (int unsigned word = 0; word < 8; word++) begin
+      data[word*32+:32] =
+          mix(mix(32'(addr) + 32'(beat * 32)) ^ ((chan * 8 + word) * 32'h9e37_79b9));
+    end
+    return data;
+  endfunction
+
+  function automatic logic [1:0] mem_resp(int unsigned chan, chan_addr_t addr, int unsigned beat);
+    logic [31:0] key;
+    key = mix(32'(addr) ^ (chan << 27) ^ (beat << 24) ^ salt);
+    if ((key % 1000) < err_pct * 10) begin
+      return key[20] ? AxiRespSlverr : AxiRespDecerr;
+    end
+    return AxiRespOkay;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // AXI slaves, one per channel
+  // ---------------------------------------------------------------------------
+  int unsigned ar_count    [NumChannels];
+  int unsigned beats_taken [NumChannels];
+  int unsigned done_count  [NumChannels];
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_slave
+    typedef struct {
+      axi_id_t     id;
+      chan_addr_t  addr;
+      int unsigned len;
+      int unsigned beat;
+      longint      due;
+    } burst_t;
+
+    burst_t pend[$];
+    int     active;
+    int     shown;
+    logic   slave_ar_ready;
+    logic   slave_r_valid;
+    axi_r_t slave_r;
+
+    assign ar_ready[chan] = slave_ar_ready;
+    assign r_valid[chan]  = slave_r_valid;
+    assign r[chan]        = slave_r;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        pend.delete();
+        active = -1;
+        shown = -1;
+        slave_ar_ready <= 1'b0;
+        slave_r_valid <= 1'b0;
+      end else begin
+        if (r_valid[chan] && r_ready[chan]) begin
+          beats_taken[chan]++;
+          pend[shown].beat++;
+          if (pend[shown].beat > pend[shown].len) begin
+            done_count[chan]++;
+            pend.delete(shown);
+            active = -1;
+          end else begin
+            active = shown;
+          end
+          shown = -1;
+        end
+
+        if (ar_valid[chan] && ar_ready[chan]) begin
+          burst_t burst;
+          if (ar[chan].id[AxiIdWidth-1] != pipe_t'(Pipe)) begin
+            fail("AR with the wrong pipe bit");
+          end
+          if (ar[chan].addr[7:0] != 8'h00) begin
+            fail("AR not aligned to a buffer");
+          end
+          burst.id   = ar[chan].id;
+          burst.addr = ar[chan].addr;
+          burst.len  = int'(ar[chan].len);
+          burst.beat = 0;
+          burst.due  = cycle + longint'($urandom_range(lat_max[chan], lat_min[chan]));
+          pend.push_back(burst);
+          ar_count[chan]++;
+        end
+
+        if (shown < 0) begin
+          int eligible[$];
+          eligible.delete();
+          for (int index = 0; index < pend.size(); index++) begin
+            if (pend[index].due <= cycle) begin
+              eligible.push_back(index);
+            end
+          end
+          if (!interleave && active >= 0) begin
+            eligible.delete();
+            eligible.push_back(active);
+          end
+          if (eligible.size() != 0 && chance(r_valid_pct)) begin
+            burst_t burst;
+            logic [1:0] resp;
+            shown = eligible[$urandom_range(eligible.size() - 1)];
+            burst = pend[shown];
+            resp  = mem_resp(chan, burst.addr, burst.beat);
+            slave_r.id <= burst.id;
+            slave_r.resp <= resp;
+            slave_r.last <= (burst.beat == burst.len);
+            slave_r.data <= (resp == AxiRespOkay) ? mem_beat(chan, burst.addr, burst.beat) :
+                            {8{$urandom()}};
+            slave_r_valid <= 1'b1;
+          end else begin
+            slave_r_valid <= 1'b0;
+          end
+        end
+
+        slave_ar_ready <= (pend.size() < MaxBursts - 1) && chance(ar_ready_pct);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Segment source and expected streams
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    line_t       data;
+    bit          err;
+    bit          buf_last;
+    int unsigned rec_index;
+  } exp_line_t;
+
+  seg_t        seg_q[$];
+  seg_t        exp_recs[$];
+  exp_line_t   exp_lines[$];
+  err_evt_t    exp_errs[$];
+  int unsigned recs_made;
+  int unsigned recs_seen;
+
+  function automatic seg_t make_record(seg_kind_e kind, chan_t chan, int unsigned slots,
+                                       int unsigned last_beats);
+    seg_t record;
+    record            = '0;
+    record.kind       = kind;
+    record.node       = {chan, node_index_t'($urandom())};
+    record.first_slot = slot_t'($urandom_range(SlotsPerNode - slots));
+    record.slots      = slot_count_t'(slots);
+    record.last_beats = beats_t'(last_beats);
+    record.pkt_first  = 1'($urandom());
+    record.pkt_last   = 1'($urandom());
+    record.free_node  = 1'($urandom());
+    record.queue      = queue_t'($urandom());
+    record.in_port    = port_t'($urandom());
+    record.cells      = cells_t'($urandom());
+    record.charge     = charge_t'($urandom());
+    return record;
+  endfunction
+
+  task automatic add_record(seg_t record);
+    seg_q.push_back(record);
+    exp_recs.push_back(record);
+    if (record.kind == SegData) begin
+      for (int unsigned buffer = 0; buffer < record.slots; buffer++) begin
+        int unsigned beats;
+        chan_addr_t  addr;
+        chan_t       chan;
+        bit          buf_err;
+        line_t       lines [2];
+        chan  = node_chan(record.node);
+        addr  = buffer_addr(record.node, slot_t'(record.first_slot + buffer));
+        beats = (buffer == record.slots - 1) ? int'(record.last_beats) : BeatsPerBuffer;
+        buf_err = 1'b0;
+        lines[0] = '0;
+        lines[1] = '0;
+        for (int unsigned beat = 0; beat < beats; beat++) begin
+          if (mem_resp(chan, addr, beat) != AxiRespOkay) begin
+            buf_err = 1'b1;
+          end
+          lines[beat/4][(beat%4)*BeatBits+:BeatBits] = mem_beat(chan, addr, beat);
+        end
+        for (int unsigned half = 0; half < ((beats > 4) ? 2 : 1); half++) begin
+          exp_line_t expected;
+          expected.data      = lines[half];
+          expected.err       = buf_err;
+          expected.buf_last  = (half == ((beats > 4) ? 1 : 0));
+          expected.rec_index = recs_made;
+          exp_lines.push_back(expected);
+        end
+        if (buf_err) begin
+          err_evt_t event_expected;
+          event_expected.code  = ErrReadResp;
+          event_expected.unit  = err_unit_e'(32'(UnitRd0) + Pipe);
+          event_expected.queue = record.queue;
+          event_expected.node  = record.node;
+          exp_errs.push_back(event_expected);
+        end
+      end
+    end
+    recs_made++;
+  endtask
+
+  task automatic add_random_records(int unsigned count, int unsigned data_pct);
+    for (int unsigned index = 0; index < count; index++) begin
+      int unsigned pick;
+      pick = $urandom_range(99);
+      if (pick < data_pct) begin
+        int unsigned slots;
+        slots = $urandom_range(SlotsPerNode, 1);
+        add_record(make_record(SegData, chan_t'($urandom()), slots, $urandom_range(8, 1)));
+      end else begin
+        add_record(make_record((pick % 2 == 0) ? SegRelease : SegAbort, chan_t'($urandom()), 1, 8));
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_valid <= 1'b0;
+    end else begin
+      if (seg_valid && seg_ready) begin
+        void'(seg_q.pop_front());
+      end
+      if (!(seg_valid && !seg_ready)) begin
+        if (seg_q.size() > (seg_valid && seg_ready ? 0 : 0) && chance(seg_valid_pct)) begin
+          seg       <= seg_q[0];
+          seg_valid <= 1'b1;
+        end else begin
+          seg_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sinks and checkers
+  // ---------------------------------------------------------------------------
+  int unsigned inflight;
+  int unsigned inflight_max;
+  int unsigned idle;
+  int unsigned beats_now;
+  int unsigned lines_seen;
+  int unsigned errs_seen;
+  int unsigned window [$];
+  int unsigned window_sum;
+  int unsigned window_best;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      rec_ready  <= 1'b0;
+      line_ready <= 1'b0;
+    end else begin
+      beats_now = 0;
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (ar_valid[chan] && ar_ready[chan]) begin
+          inflight++;
+        end
+        if (r_valid[chan] && r_ready[chan]) begin
+          beats_now++;
+          if (r[chan].last) begin
+            inflight--;
+          end
+        end
+      end
+      if (inflight > inflight_max) begin
+        inflight_max = inflight;
+      end
+      if (inflight > ReadsInFlight) begin
+        fail($sformatf("%0d reads in flight", inflight));
+      end
+
+      window.push_back(beats_now);
+      window_sum += beats_now;
+      if (window.size() > RateWindow) begin
+        window_sum -= window.pop_front();
+      end
+      if (window_sum > window_best) begin
+        window_best = window_sum;
+      end
+
+      idle++;
+      if (rec_valid && rec_ready) begin
+        idle = 0;
+        if (exp_recs.size() == 0) begin
+          fail("record with none expected");
+        end else if (rec != exp_recs[0]) begin
+          fail($sformatf("record %0d differs", recs_seen));
+        end
+        void'(exp_recs.pop_front());
+        recs_seen++;
+      end
+
+      if (line_valid && line_ready) begin
+        exp_line_t expected;
+        idle = 0;
+        if (exp_lines.size() == 0) begin
+          fail("line with none expected");
+        end
+        expected = exp_lines.pop_front();
+        if (line.err != expected.err || line.buf_last != expected.buf_last) begin
+          fail($sformatf(
+               "line %0d flags err %0b last %0b, expected %0b %0b",
+               lines_seen,
+               line.err,
+               line.buf_last,
+               expected.err,
+               expected.buf_last
+               ));
+        end
+        if (!expected.err && line.data != expected.data) begin
+          fail($sformatf("line %0d data differs", lines_seen));
+        end
+        if (!(expected.rec_index < recs_seen ||
+              (expected.rec_index == recs_seen && rec_valid))) begin
+          fail($sformatf("line of record %0d before the record was offered", expected.rec_index));
+        end
+        lines_seen++;
+      end
+
+      if (err_valid) begin
+        if (exp_errs.size() == 0) begin
+          fail("error event with none expected");
+        end else if (err != exp_errs[0]) begin
+          fail("error event differs");
+        end
+        void'(exp_errs.pop_front());
+        errs_seen++;
+      end
+
+      if (idle > WatchdogIdle && (exp_recs.size() != 0 || exp_lines.size() != 0)) begin
+        fail($sformatf("no progress for %0d clocks", idle));
+      end
+
+      rec_ready  <= chance(rec_ready_pct);
+      line_ready <= chance(line_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  task automatic set_latency(int unsigned low, int unsigned high);
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      lat_min[chan] = low;
+      lat_max[chan] = high;
+    end
+  endtask
+
+  task automatic reset_dut(int unsigned clocks);
+    rst_n = 1'b0;
+    repeat (clocks) @(posedge clk);
+    seg_q.delete();
+    exp_recs.delete();
+    exp_lines.delete();
+    exp_errs.delete();
+    recs_made = 0;
+    recs_seen = 0;
+    inflight  = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_drained(string phase);
+    while (exp_recs.size() != 0 || exp_lines.size() != 0 || seg_q.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (exp_errs.size() != 0) begin
+      fail($sformatf("%s: %0d error events missing", phase, exp_errs.size()));
+    end
+    if (inflight != 0) begin
+      fail($sformatf("%s: %0d reads left in flight", phase, inflight));
+    end
+  endtask
+
+  task automatic clear_rates();
+    window.delete();
+    window_sum   = 0;
+    window_best  = 0;
+    inflight_max = 0;
+  endtask
+
+  initial begin
+    longint start;
+    int unsigned lines_start;
+    int unsigned ar_before;
+    real burst_rate;
+    real line_rate;
+
+    rst_n          = 1'b0;
+    failures       = 0;
+    cycle          = 0;
+    salt           = 32'h1234_5678;
+    interleave     = 1'b1;
+    ar_ready_pct   = 80;
+    r_valid_pct    = 80;
+    seg_valid_pct  = 70;
+    rec_ready_pct  = 70;
+    line_ready_pct = 70;
+    err_pct        = 2;
+    set_latency(1, 300);
+    clear_rates();
+    reset_dut(5);
+
+    // Random traffic with errors, interleaving and stalls
+    add_random_records(1500, 85);
+    wait_drained("random");
+    $display("rd: random phase done, %0d records, %0d lines, %0d read errors, in flight max %0d",
+             recs_seen, lines_seen, errs_seen, inflight_max);
+
+    // Reset under traffic, then a record in the first clock after reset
+    add_random_records(400, 85);
+    repeat (700) @(posedge clk);
+    reset_dut(3);
+    seg_valid_pct = 100;
+    add_random_records(300, 85);
+    wait_drained("reset");
+    $display("rd: reset phase done");
+
+    // Burst acceptance and the in-flight limit at 300 clocks of latency
+    err_pct        = 0;
+    ar_ready_pct   = 100;
+    r_valid_pct    = 100;
+    rec_ready_pct  = 100;
+    line_ready_pct = 0;
+    set_latency(300, 300);
+    clear_rates();
+    for (int unsigned index = 0; index < 120; index++) begin
+      add_record(make_record(SegData, chan_t'(index % NumChannels), 8, 8));
+    end
+    repeat (900) @(posedge clk);
+    burst_rate = real'(window_best) / real'(RateWindow);
+    $display("rd: burst phase, in flight max %0d, best %0d-clock window %0.2f beats per clock",
+             inflight_max, RateWindow, burst_rate);
+    if (inflight_max != ReadsInFlight) begin
+      fail($sformatf("in flight reached %0d, expected %0d", inflight_max, ReadsInFlight));
+    end
+    if (burst_rate < 4.0) begin
+      fail($sformatf("burst acceptance %0.2f beats per clock", burst_rate));
+    end
+    line_ready_pct = 100;
+    wait_drained("burst");
+
+    // Streaming at short latency: 3-beat buffers (64-byte frames) and 8-beat buffers
+    set_latency(4, 8);
+    seg_valid_pct = 100;
+    for (int unsigned size = 0; size < 2; size++) begin
+      for (int unsigned index = 0; index < 2000; index++) begin
+        add_record(make_record(SegData, chan_t'($urandom()), 1, (size == 0) ? 3 : 8));
+      end
+      repeat (200) @(posedge clk);
+      start       = cycle;
+      lines_start = lines_seen;
+      repeat (1000) @(posedge clk);
+      line_rate = real'(lines_seen - lines_start) / real'(cycle - start);
+      $display("rd: streaming %0d-beat buffers, %0.3f lines per clock", (size == 0) ? 3 : 8,
+               line_rate);
+      if (line_rate < ((size == 0) ? 0.80 : 0.95)) begin
+        fail($sformatf("streaming rate %0.3f lines per clock", line_rate));
+      end
+      wait_drained("stream");
+    end
+
+    // Fifteen channels stalled, channel 0 keeps issuing
+    set_latency(3000, 3000);
+    lat_min[0] = 5;
+    lat_max[0] = 20;
+    seg_valid_pct = 100;
+    ar_before = ar_count[0];
+    for (int unsigned index = 0; index < 200; index++) begin
+      add_record(make_record(
+                 SegData,
+                 chan_t'((index % 4 == 0) ? $urandom_range(
+                     15, 1
+                 ) : 0),
+                 $urandom_range(
+                     8, 1
+                 ),
+                 $urandom_range(
+                     8, 1)
+                 ));
+    end
+    repeat (1500) @(posedge clk);
+    $display("rd: stall phase, channel 0 took %0d reads while fifteen channels stalled",
+             ar_count[0] - ar_before);
+    if (ar_count[0] - ar_before < 8) begin
+      fail("channel 0 blocked behind stalled channels");
+    end
+    wait_drained("stall");
+
+    if (failures == 0) begin
+      $display("TEST PASSED rd");
+    end
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    fail("cycle limit");
+  end
+
+endmodule

@@ -1,0 +1,395 @@
+// =============================================================================
+// ctm_rd.sv : buffer reads and reorder into segment order
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_rd
+  import ctm_pkg::*;
+  import ctm_rd_pkg::*;
+#(
+  parameter int unsigned Pipe = 0
+) (
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+
+  // Segment records from the dequeue pipeline
+  input  logic                      seg_valid_i,
+  input  seg_t                      seg_i,
+  output logic                      seg_ready_o,
+
+  // AXI4 read channels
+  output logic   [NumChannels-1:0]  ar_valid_o,
+  output axi_a_t [NumChannels-1:0]  ar_o,
+  input  logic   [NumChannels-1:0]  ar_ready_i,
+  input  logic   [NumChannels-1:0]  r_valid_i,
+  input  axi_r_t [NumChannels-1:0]  r_i,
+  output logic   [NumChannels-1:0]  r_ready_o,
+
+  // Records and lines to egress
+  output logic                      rec_valid_o,
+  output seg_t                      rec_o,
+  input  logic                      rec_ready_i,
+  output logic                      line_valid_o,
+  output rd_line_t                  line_o,
+  input  logic                      line_ready_i,
+
+  // Errors
+  output logic                      err_valid_o,
+  output err_evt_t                  err_o
+);
+
+  typedef logic [$clog2(NumChannels+1)-1:0] done_count_t;
+  typedef logic [InflightWidth-1:0] inflight_t;
+
+  // ---------------------------------------------------------------------------
+  // Intake
+  // ---------------------------------------------------------------------------
+  logic         seg_take;
+  logic         recq_full;
+  logic         data_full;
+  logic         data_empty;
+  rec_seq_t     intake_seq_q;
+  rd_data_rec_t data_in;
+  rd_data_rec_t data_head;
+  logic         data_pop;
+  logic [$clog2(DataRecDepth+1)-1:0] data_count;
+
+  assign seg_ready_o = !recq_full && !data_full;
+  assign seg_take    = seg_valid_i && seg_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intake_seq_q <= '0;
+    end else if (seg_take) begin
+      intake_seq_q <= intake_seq_q + rec_seq_t'(1);
+    end
+  end
+
+  ctm_rd_recq #(
+    .Depth    (RecQueueDepth),
+    .Width    ($bits(seg_t)),
+    .OutDepth (3)
+  ) u_recq (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (seg_take),
+    .push_data_i (seg_i),
+    .full_o      (recq_full),
+    .valid_o     (rec_valid_o),
+    .data_o      (rec_o),
+    .ready_i     (rec_ready_i)
+  );
+
+  assign data_in.node       = seg_i.node;
+  assign data_in.first_slot = seg_i.first_slot;
+  assign data_in.slots      = seg_i.slots;
+  assign data_in.last_beats = seg_i.last_beats;
+  assign data_in.queue      = seg_i.queue;
+  assign data_in.seq        = intake_seq_q;
+
+  ctm_fifo #(
+    .Depth (DataRecDepth),
+    .Width ($bits(rd_data_rec_t))
+  ) u_data_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (seg_take && (seg_i.kind == SegData)),
+    .push_data_i (data_in),
+    .full_o      (data_full),
+    .pop_i       (data_pop),
+    .pop_data_o  (data_head),
+    .empty_o     (data_empty),
+    .count_o     (data_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot allocation, one buffer per clock
+  // ---------------------------------------------------------------------------
+  logic        [NumChannels-1:0] req_push;
+  logic        [NumChannels-1:0] req_full;
+  rd_req_t                       req;
+  slot_t                         buf_index_q;
+  chan_t                         buf_chan;
+  logic                          buf_final;
+  beat_index_t                   buf_last_beat;
+  logic                          alloc;
+  logic                          rob_alloc_ready;
+  rob_slot_t                     rob_alloc_slot;
+  rd_desc_t                      alloc_desc;
+
+  assign buf_chan      = node_chan(data_head.node);
+  assign buf_final     = (slot_count_t'(buf_index_q) + slot_count_t'(1) == data_head.slots);
+  assign buf_last_beat = buf_final ? beat_index_t'(data_head.last_beats - beats_t'(1)) :
+                                     beat_index_t'(BeatsPerBuffer - 1);
+  assign alloc         = !data_empty && rob_alloc_ready && !req_full[buf_chan];
+  assign data_pop      = alloc && buf_final;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_index_q <= '0;
+    end else if (alloc) begin
+      buf_index_q <= buf_final ? '0 : buf_index_q + slot_t'(1);
+    end
+  end
+
+  assign req.slot      = rob_alloc_slot;
+  assign req.index     = node_index(data_head.node);
+  assign req.buffer    = data_head.first_slot + buf_index_q;
+  assign req.last_beat = buf_last_beat;
+
+  always_comb begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      req_push[chan] = alloc && (buf_chan == chan_t'(chan));
+    end
+  end
+
+  assign alloc_desc.queue = data_head.queue;
+  assign alloc_desc.node  = data_head.node;
+
+  // ---------------------------------------------------------------------------
+  // Channels
+  // ---------------------------------------------------------------------------
+  logic        [NumChannels-1:0]               issue_req;
+  logic        [NumChannels-1:0]               issue_grant;
+  rob_slot_t   [NumChannels-1:0]               issue_slot;
+  logic        [NumChannels-1:0]               done;
+  rob_slot_t   [NumChannels-1:0]               done_slot;
+  logic        [NumChannels-1:0]               beat_valid;
+  rob_slot_t   [NumChannels-1:0]               beat_slot;
+  beat_index_t [NumChannels-1:0]               beat_index;
+  logic        [NumChannels-1:0]               beat_err;
+  logic        [NumChannels-1:0][BeatBits-1:0] beat_data;
+  logic        [NumChannels-1:0]               beat_pop;
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
+    ctm_rd_chan #(
+      .Pipe (Pipe),
+      .Chan (chan)
+    ) u_chan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_push_i    (req_push[chan]),
+      .req_i         (req),
+      .req_full_o    (req_full[chan]),
+      .issue_req_o   (issue_req[chan]),
+      .issue_grant_i (issue_grant[chan]),
+      .issue_slot_o  (issue_slot[chan]),
+      .ar_valid_o    (ar_valid_o[chan]),
+      .ar_o          (ar_o[chan]),
+      .ar_ready_i    (ar_ready_i[chan]),
+      .r_valid_i     (r_valid_i[chan]),
+      .r_i           (r_i[chan]),
+      .r_ready_o     (r_ready_o[chan]),
+      .done_o        (done[chan]),
+      .done_slot_o   (done_slot[chan]),
+      .beat_valid_o  (beat_valid[chan]),
+      .beat_slot_o   (beat_slot[chan]),
+      .beat_index_o  (beat_index[chan]),
+      .beat_err_o    (beat_err[chan]),
+      .beat_data_o   (beat_data[chan]),
+      .beat_pop_i    (beat_pop[chan])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read issue under the in-flight limit
+  // ---------------------------------------------------------------------------
+  // A read counts from its AR until its last R beat. Completions are summed a
+  // clock late, so the count errs high for one clock. Far from the limit every
+  // waiting channel issues at once, so the oldest read never waits for the
+  // arbiter behind younger reads of other channels. Near the limit one
+  // channel issues per clock.
+  inflight_t                 inflight_q;
+  done_count_t               done_count_q;
+  logic                      inflight_ok;
+  logic                      bulk_ok;
+  logic [NumChannels-1:0]    single_grant;
+  logic                      single_valid;
+  logic [$clog2(NumChannels)-1:0] single_chan;
+
+  assign inflight_ok = (inflight_q < inflight_t'(ReadsInFlight));
+  assign bulk_ok     = (inflight_q <= inflight_t'(ReadsInFlight - NumChannels));
+
+  ctm_rr_arb #(
+    .NumReq(NumChannels)
+  ) u_issue_arb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .req_i         (issue_req),
+    .advance_i     (inflight_ok && !bulk_ok),
+    .grant_o       (single_grant),
+    .grant_idx_o   (single_chan),
+    .grant_valid_o (single_valid)
+  );
+
+  always_comb begin
+    if (bulk_ok) begin
+      issue_grant = issue_req;
+    end else if (inflight_ok) begin
+      issue_grant = single_grant;
+    end else begin
+      issue_grant = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q   <= '0;
+      done_count_q <= '0;
+    end else begin
+      inflight_q   <= inflight_q + inflight_t'(count_done(issue_grant)) -
+                      inflight_t'(done_count_q);
+      done_count_q <= count_done(done);
+    end
+  end
+
+  function automatic done_count_t count_done(logic [NumChannels-1:0] flags);
+    done_count_t total;
+    total = '0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      total += done_count_t'(flags[chan]);
+    end
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reorder buffer
+  // ---------------------------------------------------------------------------
+  logic                 rob_line_valid;
+  logic [LineBits-1:0]  rob_line_data;
+  logic                 rob_line_err;
+  logic                 rob_line_buf_last;
+  rec_seq_t             rob_line_seq;
+  logic                 rob_err_valid;
+  rd_desc_t             rob_err_desc;
+
+  ctm_rd_rob #(
+    .NumSlots  (ReorderSlots),
+    .NumChans  (NumChannels),
+    .BeatWidth (BeatBits),
+    .TagBits   (RecSeqWidth),
+    .DescBits  ($bits(rd_desc_t)),
+    .LineDepth (LineQueueDepth)
+  ) u_rob (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .alloc_valid_i     (alloc),
+    .alloc_last_beat_i (buf_last_beat),
+    .alloc_tag_i       (data_head.seq),
+    .alloc_desc_i      (alloc_desc),
+    .alloc_ready_o     (rob_alloc_ready),
+    .alloc_slot_o      (rob_alloc_slot),
+    .beat_valid_i      (beat_valid),
+    .beat_slot_i       (beat_slot),
+    .beat_index_i      (beat_index),
+    .beat_err_i        (beat_err),
+    .beat_data_i       (beat_data),
+    .beat_pop_o        (beat_pop),
+    .line_valid_o      (rob_line_valid),
+    .line_data_o       (rob_line_data),
+    .line_err_o        (rob_line_err),
+    .line_buf_last_o   (rob_line_buf_last),
+    .line_tag_o        (rob_line_seq),
+    .line_pop_i        (line_valid_o && line_ready_i),
+    .err_valid_o       (rob_err_valid),
+    .err_desc_o        (rob_err_desc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Line release behind the record stream
+  // ---------------------------------------------------------------------------
+  // A record's lines are shown only once the record itself has been offered on
+  // rec_o, while the drain may already have moved them into the line queue.
+  rec_seq_t rec_seq_q;
+  rec_seq_t seq_behind;
+  logic     line_offered;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_seq_q <= '0;
+    end else if (rec_valid_o && rec_ready_i) begin
+      rec_seq_q <= rec_seq_q + rec_seq_t'(1);
+    end
+  end
+
+  assign seq_behind   = rec_seq_q - rob_line_seq;
+  assign line_offered = (seq_behind == '0) ? rec_valid_o : !seq_behind[RecSeqWidth-1];
+
+  assign line_valid_o    = rob_line_valid && line_offered;
+  assign line_o.data     = rob_line_data;
+  assign line_o.err      = rob_line_err;
+  assign line_o.buf_last = rob_line_buf_last;
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+  assign err_valid_o = rob_err_valid;
+  assign err_o.code  = ErrReadResp;
+  assign err_o.unit  = err_unit_e'(32'(UnitRd0) + Pipe);
+  assign err_o.queue = rob_err_desc.queue;
+  assign err_o.node  = rob_err_desc.node;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(
+      rd_seg_slots,
+      seg_valid_i && (seg_i.kind == SegData) |-> (seg_i.slots != '0) && (32'(seg_i.slots) <= SlotsPerNode) && (32'(seg_i.first_slot) + 32'(seg_i.slots) <= SlotsPerNode))
+  `CTM_ASSERT(
+      rd_seg_beats,
+      seg_valid_i && (seg_i.kind == SegData) |-> (seg_i.last_beats != '0) && (32'(seg_i.last_beats) <= BeatsPerBuffer))
+  `CTM_ASSERT(rd_rec_hold, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
+  `CTM_ASSERT(rd_line_hold, line_valid_o && !line_ready_i |=> line_valid_o && $stable(line_o))
+  `CTM_ASSERT(rd_data_fifo_bound, 32'(data_count) <= DataRecDepth)
+  `CTM_ASSERT(rd_inflight_limit, inflight_q <= inflight_t'(ReadsInFlight))
+  `CTM_ASSERT(rd_issue_single, !bulk_ok |-> $onehot0(issue_grant))
+  `CTM_ASSERT(rd_issue_arb_index, single_valid |-> single_grant[single_chan])
+  `CTM_ASSERT(rd_line_after_record, line_valid_o |-> (seq_behind < rec_seq_t'(RecQueueDepth + 8)))
+  `CTM_ASSERT_KNOWN(rd_seg_ready_known, seg_ready_o)
+  `CTM_ASSERT_KNOWN(rd_rec_valid_known, rec_valid_o)
+  `CTM_ASSERT_KNOWN(rd_line_valid_known, line_valid_o)
+  `CTM_ASSERT_KNOWN(rd_err_valid_known, err_valid_o)
+  `CTM_COVER(rd_inflight_full, inflight_q == inflight_t'(ReadsInFlight))
+
+`ifndef SYNTHESIS
+  // Reads in flight by slot, from AR to last R beat
+  logic [ReorderSlots-1:0] slot_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+    end else begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (done[chan]) begin
+          slot_busy_q[done_slot[chan]] <= 1'b0;
+        end
+      end
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (issue_grant[chan]) begin
+          slot_busy_q[issue_slot[chan]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  rd_slot_reuse :
+  assert property (@(posedge clk_i) !(rst_ni && alloc) || !slot_busy_q[rob_alloc_slot])
+  else $error("%m: rd_slot_reuse");
+
+  rd_r_to_busy_slot :
+  assert property (@(posedge clk_i) !(rst_ni && |done) || ((done & ~busy_of(done_slot)) == '0))
+  else $error("%m: rd_r_to_busy_slot");
+
+  rd_inflight_count :
+  assert property (@(posedge clk_i) !rst_ni || ($countones(slot_busy_q) <= ReadsInFlight))
+  else $error("%m: rd_inflight_count");
+
+  function automatic logic [NumChannels-1:0] busy_of(rob_slot_t [NumChannels-1:0] slots);
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      busy_of[chan] = slot_busy_q[slots[chan]];
+    end
+  endfunction
+`endif
+
+endmodule

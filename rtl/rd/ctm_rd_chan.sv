@@ -1,0 +1,264 @@
+// =============================================================================
+// ctm_rd_chan.sv : read requests and returns of one channel
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_rd_chan
+  import ctm_pkg::*;
+  import ctm_rd_pkg::*;
+#(
+  parameter int unsigned Pipe      = 0,
+  parameter int unsigned Chan      = 0,
+  parameter int unsigned ReadLimit = ChanReadLimit
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+
+  // Buffer reads from the slot allocator
+  input  logic                req_push_i,
+  input  rd_req_t             req_i,
+  output logic                req_full_o,
+
+  // Issue arbitration
+  output logic                issue_req_o,
+  input  logic                issue_grant_i,
+  output rob_slot_t           issue_slot_o,
+
+  // AXI read address
+  output logic                ar_valid_o,
+  output axi_a_t              ar_o,
+  input  logic                ar_ready_i,
+
+  // AXI read data
+  input  logic                r_valid_i,
+  input  axi_r_t              r_i,
+  output logic                r_ready_o,
+  output logic                done_o,
+  output rob_slot_t           done_slot_o,
+
+  // Skid head to the reorder buffer
+  output logic                beat_valid_o,
+  output rob_slot_t           beat_slot_o,
+  output beat_index_t         beat_index_o,
+  output logic                beat_err_o,
+  output logic [BeatBits-1:0] beat_data_o,
+  input  logic                beat_pop_i
+);
+
+  localparam int unsigned EntryWidth = (ReadLimit > 1) ? $clog2(ReadLimit) : 1;
+  localparam int unsigned SkidDepth = 2;
+
+  typedef logic [EntryWidth-1:0] entry_t;
+
+  typedef struct packed {
+    rob_slot_t             slot;
+    beat_index_t           beat;
+    logic                  err;
+    logic [BeatBits-1:0]   data;
+  } skid_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Request queue
+  // ---------------------------------------------------------------------------
+  rd_req_t                           req_head;
+  logic                              req_empty;
+  logic [$clog2(ArQueueDepth+1)-1:0] req_count;
+
+  ctm_fifo #(
+    .Depth (ArQueueDepth),
+    .Width ($bits(rd_req_t))
+  ) u_req_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (req_push_i),
+    .push_data_i (req_i),
+    .full_o      (req_full_o),
+    .pop_i       (issue_grant_i),
+    .pop_data_o  (req_head),
+    .empty_o     (req_empty),
+    .count_o     (req_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outstanding read table
+  // ---------------------------------------------------------------------------
+  // One entry per read between AR and its last R beat. R beats of different
+  // IDs interleave, so the beat index is counted per entry, found by ID.
+  logic        [ReadLimit-1:0] entry_valid_q;
+  rob_slot_t   [ReadLimit-1:0] entry_slot_q;
+  beat_index_t [ReadLimit-1:0] entry_count_q;
+  beat_index_t [ReadLimit-1:0] entry_last_q;
+
+  logic                        table_full;
+  entry_t                      free_entry;
+  logic        [ReadLimit-1:0] match;
+  logic                        hit;
+  entry_t                      hit_entry;
+  beat_index_t                 hit_count;
+  logic                        hit_last;
+  rob_slot_t                   r_slot;
+  logic                        r_take;
+  logic                        beat_push;
+
+  assign table_full = &entry_valid_q;
+
+  always_comb begin
+    free_entry = '0;
+    for (int entry = ReadLimit - 1; entry >= 0; entry--) begin
+      if (!entry_valid_q[entry]) begin
+        free_entry = entry_t'(entry);
+      end
+    end
+  end
+
+  assign r_slot = r_i.id[ReorderSlotWidth-1:0];
+
+  always_comb begin
+    hit_entry = '0;
+    for (int entry = 0; entry < ReadLimit; entry++) begin
+      match[entry] = entry_valid_q[entry] && (entry_slot_q[entry] == r_slot);
+      if (match[entry]) begin
+        hit_entry = entry_t'(entry);
+      end
+    end
+  end
+
+  assign hit       = |match;
+  assign hit_count = entry_count_q[hit_entry];
+  assign hit_last  = (hit_count == entry_last_q[hit_entry]);
+  assign r_take    = r_valid_i && r_ready_o;
+  assign beat_push = r_take && hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      entry_slot_q  <= '0;
+      entry_count_q <= '0;
+      entry_last_q  <= '0;
+    end else begin
+      for (int entry = 0; entry < ReadLimit; entry++) begin
+        if (issue_grant_i && (free_entry == entry_t'(entry))) begin
+          entry_valid_q[entry] <= 1'b1;
+          entry_slot_q[entry]  <= req_head.slot;
+          entry_count_q[entry] <= '0;
+          entry_last_q[entry]  <= req_head.last_beat;
+        end else if (beat_push && match[entry]) begin
+          if (hit_last) begin
+            entry_valid_q[entry] <= 1'b0;
+          end else begin
+            entry_count_q[entry] <= entry_count_q[entry] + beat_index_t'(1);
+          end
+        end
+      end
+    end
+  end
+
+  assign done_o      = beat_push && hit_last;
+  assign done_slot_o = r_slot;
+
+  // ---------------------------------------------------------------------------
+  // Address register
+  // ---------------------------------------------------------------------------
+  logic   ar_valid_q;
+  axi_a_t ar_q;
+
+  assign issue_req_o  = !req_empty && !ar_valid_q && !table_full;
+  assign issue_slot_o = req_head.slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (issue_grant_i) begin
+      ar_valid_q <= 1'b1;
+    end else if (ar_ready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_grant_i) begin
+      ar_q.id   <= axi_id_t'({pipe_t'(Pipe), req_head.slot});
+      ar_q.addr <= buffer_addr({chan_t'(Chan), req_head.index}, req_head.buffer);
+      ar_q.len  <= AxiLenWidth'(req_head.last_beat);
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o       = ar_q;
+
+  // ---------------------------------------------------------------------------
+  // Skid buffer
+  // ---------------------------------------------------------------------------
+  skid_beat_t                     skid_in;
+  skid_beat_t                     skid_head;
+  logic                           skid_full;
+  logic                           skid_empty;
+  logic [$clog2(SkidDepth+1)-1:0] skid_count;
+
+  assign skid_in.slot = r_slot;
+  assign skid_in.beat = hit_count;
+  assign skid_in.err  = (r_i.resp != AxiRespOkay);
+  assign skid_in.data = r_i.data;
+
+  ctm_fifo #(
+    .Depth (SkidDepth),
+    .Width ($bits(skid_beat_t))
+  ) u_skid_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (beat_push),
+    .push_data_i (skid_in),
+    .full_o      (skid_full),
+    .pop_i       (beat_pop_i),
+    .pop_data_o  (skid_head),
+    .empty_o     (skid_empty),
+    .count_o     (skid_count)
+  );
+
+  assign r_ready_o    = !skid_full;
+  assign beat_valid_o = !skid_empty;
+  assign beat_slot_o  = skid_head.slot;
+  assign beat_index_o = skid_head.beat;
+  assign beat_err_o   = skid_head.err;
+  assign beat_data_o  = skid_head.data;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(chan_grant_requested, issue_grant_i |-> issue_req_o)
+  `CTM_ASSERT(chan_req_no_overflow, req_push_i |-> (32'(req_count) < ArQueueDepth))
+  `CTM_ASSERT(chan_ar_stable, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o))
+  `CTM_ASSERT(chan_r_pipe, r_valid_i |-> (r_i.id[AxiIdWidth-1] == pipe_t'(Pipe)))
+  `CTM_ASSERT(chan_r_one_entry, $onehot0(match))
+
+`ifndef SYNTHESIS
+  // R checks on flopped flags, so the sampled inputs and the table agree
+  logic r_miss_q;
+  logic r_last_bad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_miss_q     <= 1'b0;
+      r_last_bad_q <= 1'b0;
+    end else begin
+      r_miss_q     <= r_take && !hit;
+      r_last_bad_q <= beat_push && (r_i.last != hit_last);
+    end
+  end
+
+  `CTM_ASSERT(chan_r_in_flight, !r_miss_q)
+  `CTM_ASSERT(chan_r_last, !r_last_bad_q)
+`endif
+  `CTM_ASSERT(chan_skid_bound, 32'(skid_count) <= SkidDepth)
+  `CTM_ASSERT(chan_slot_unique, issue_grant_i |-> !(|(entry_valid_q & slot_hits(req_head.slot))))
+  `CTM_ASSERT_KNOWN(chan_ar_valid_known, ar_valid_o)
+  `CTM_ASSERT_KNOWN(chan_r_ready_known, r_ready_o)
+
+  function automatic logic [ReadLimit-1:0] slot_hits(rob_slot_t slot);
+    for (int entry = 0; entry < ReadLimit; entry++) begin
+      slot_hits[entry] = (entry_slot_q[entry] == slot);
+    end
+  endfunction
+
+endmodule

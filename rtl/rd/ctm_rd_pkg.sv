@@ -1,0 +1,52 @@
+// =============================================================================
+// ctm_rd_pkg.sv : read path sizes and internal records
+// =============================================================================
+
+package ctm_rd_pkg;
+
+  import ctm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ChanReadLimit = 8;
+  localparam int unsigned ArQueueDepth = 8;
+  localparam int unsigned DataRecDepth = 2;
+  localparam int unsigned RecQueueDepth = 256;
+  localparam int unsigned RecSeqWidth = 10;
+  localparam int unsigned LineQueueDepth = 3;
+  localparam int unsigned BeatIndexWidth = 3;
+  localparam int unsigned InflightWidth = 8;
+
+  typedef logic [ReorderSlotWidth-1:0] rob_slot_t;
+  typedef logic [BeatIndexWidth-1:0] beat_index_t;
+  typedef logic [RecSeqWidth-1:0] rec_seq_t;
+
+  // ---------------------------------------------------------------------------
+  // Internal records
+  // ---------------------------------------------------------------------------
+  // Data record waiting for slot allocation
+  typedef struct packed {
+    node_t       node;
+    slot_t       first_slot;
+    slot_count_t slots;
+    beats_t      last_beats;
+    queue_t      queue;
+    rec_seq_t    seq;
+  } rd_data_rec_t;
+
+  // One buffer read waiting in its channel
+  typedef struct packed {
+    rob_slot_t   slot;
+    node_index_t index;
+    slot_t       buffer;
+    beat_index_t last_beat;
+  } rd_req_t;
+
+  // Slot descriptor for error reports
+  typedef struct packed {
+    queue_t queue;
+    node_t  node;
+  } rd_desc_t;
+
+endpackage
