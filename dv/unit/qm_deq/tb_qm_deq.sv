@@ -1,0 +1,1044 @@
+// =============================================================================
+// tb_qm_deq.sv : dequeue pipelines against an enqueue and scheduler model
+// =============================================================================
+
+module tb_qm_deq;
+
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+  import ctm_qm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Test constants
+  // ---------------------------------------------------------------------------
+  localparam int QueuesPerPipe = 6;
+  localparam int TestQueues    = QueuesPerPipe * NumPipes;
+  localparam int EnqStages     = QmInflight / 2;
+  localparam int CycleLimit    = 400000;
+  localparam int PhaseLimit    = 60000;
+
+  typedef struct packed {
+    int node;
+    int first_slot;
+    int slots;
+    int last_beats;
+    bit first;
+    bit last;
+  } rec_exp_t;
+
+  class packet_c;
+    int       qi;
+    int       seq;
+    int       len;
+    int       cells;
+    int       port;
+    rec_exp_t recs[$];
+    int       rec_idx;
+    int       first_node;
+    int       first_version;
+    bit       committed;
+    int       charge;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the two pipes
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic [NumPipes-1:0]           commit_valid;
+  commit_t [NumPipes-1:0]        commit;
+  logic [NumPipes-1:0]           lnk_cnt_valid;
+  qm_lnk_cnt_t [NumPipes-1:0]    lnk_cnt;
+  qm_inflight_t [QmInflight-1:0] enq_inflight;
+
+  logic [NumPipes-1:0]           drain_valid;
+  qm_drain_t [NumPipes-1:0]      drain;
+  logic [NumPipes-1:0]           lnk_rd_valid;
+  node_t [NumPipes-1:0]          lnk_rd_node;
+  logic [NumPipes-1:0]           lnk_rd_ready;
+  logic [NumPipes-1:0]           lnk_rsp_valid;
+  qm_lnk_rsp_t [NumPipes-1:0]    lnk_rsp;
+  logic [NumPipes-1:0]           bl_valid;
+  queue_t [NumPipes-1:0]         bl_queue;
+  logic [NumPipes-1:0]           op_valid;
+  deq_op_t [NumPipes-1:0]        op;
+  logic [NumPipes-1:0]           op_ready;
+  logic [NumPipes-1:0]           rsp_valid;
+  deq_rsp_t [NumPipes-1:0]       rsp;
+  logic [NumPipes-1:0]           seg_valid;
+  seg_t [NumPipes-1:0]           seg;
+  logic [NumPipes-1:0]           seg_ready;
+  logic [NumPipes-1:0]           init_done;
+  logic [NumPipes-1:0]           err_valid;
+  err_evt_t [NumPipes-1:0]       err;
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_dut
+    ctm_qm_deq #(
+      .Pipe (pipe)
+    ) u_deq (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .commit_valid_i  (commit_valid),
+      .commit_i        (commit),
+      .lnk_cnt_valid_i (lnk_cnt_valid),
+      .lnk_cnt_i       (lnk_cnt),
+      .enq_inflight_i  (enq_inflight),
+      .drain_valid_o   (drain_valid[pipe]),
+      .drain_o         (drain[pipe]),
+      .lnk_rd_valid_o  (lnk_rd_valid[pipe]),
+      .lnk_rd_node_o   (lnk_rd_node[pipe]),
+      .lnk_rd_ready_i  (lnk_rd_ready[pipe]),
+      .lnk_rsp_valid_i (lnk_rsp_valid[pipe]),
+      .lnk_rsp_i       (lnk_rsp[pipe]),
+      .bl_valid_o      (bl_valid[pipe]),
+      .bl_queue_o      (bl_queue[pipe]),
+      .op_valid_i      (op_valid[pipe]),
+      .op_i            (op[pipe]),
+      .op_ready_o      (op_ready[pipe]),
+      .rsp_valid_o     (rsp_valid[pipe]),
+      .rsp_o           (rsp[pipe]),
+      .seg_valid_o     (seg_valid[pipe]),
+      .seg_o           (seg[pipe]),
+      .seg_ready_i     (seg_ready[pipe]),
+      .init_done_o     (init_done[pipe]),
+      .err_valid_o     (err_valid[pipe]),
+      .err_o           (err[pipe])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+  int          cycle;
+  int          failures;
+  string       first_failure;
+
+  queue_t      queue_id [TestQueues];
+
+  // Enqueue side: tail state, drain epochs, linked and committed counts
+  bit          tail_valid [TestQueues];
+  int          tail_node [TestQueues];
+  int          tail_slot [TestQueues];
+  bit          tail_pol [TestQueues];
+  int          tail_epoch [TestQueues];
+  int          epoch [TestQueues];
+  int          linked [TestQueues];
+  int          committed [TestQueues];
+
+  // Expected packets in link order, not yet fully dequeued
+  packet_c     expect_q [TestQueues][$];
+  int          dequeued [TestQueues];
+
+  // Link memory as read by the dequeue side, the enqueue model's own copy,
+  // and node ownership
+  link_entry_t lmem [NumNodes];
+  link_entry_t ment [NumNodes];
+  int          node_owner [NumNodes];
+  int          node_pending [NumNodes];
+  int          node_cum_bytes [NumNodes][$];
+  int          node_cum_cells [NumNodes][$];
+  int          pool [$];
+  int          limbo_node [$];
+  int          limbo_time [$];
+  int          freed_total;
+  int          alloc_total;
+
+  // Enqueue pipeline: stage 0 is the tail read, the last stage broadcasts
+  bit          stage_valid [EnqStages][NumPipes];
+  packet_c     stage_pkt [EnqStages][NumPipes];
+  bit          stage_fresh [EnqStages][NumPipes];
+  link_entry_t stage_writes_entry [EnqStages][NumPipes][$];
+  int          stage_writes_node [EnqStages][NumPipes][$];
+
+  // Commit order is link order over all queues
+  packet_c     rob [$];
+  int          rob_time [$];
+
+  // Link read responses per pipe
+  link_entry_t lrsp_entry [NumPipes][$];
+  int          lrsp_due [NumPipes][$];
+  int          lrsp_last_due [NumPipes];
+
+  // Scheduler model
+  bit          active [TestQueues];
+  bit          outstanding [TestQueues];
+  int          deficit [TestQueues];
+  bit          new_round [TestQueues];
+  int          quantum [TestQueues];
+  int          op_fifo_qi [NumPipes][$];
+  int          op_fifo_deficit [NumPipes][$];
+  int          op_fifo_committed [NumPipes][$];
+  int          taken_by_rsp [TestQueues];
+  int          rsp_packets [TestQueues][$];
+  int          rsp_charge [TestQueues][$];
+  int          rec_charge [TestQueues][$];
+  bit          op_hold [NumPipes];
+
+  // Segment consumer
+  int          open_qi [NumPipes];
+  int          seg_ready_pct [NumPipes];
+  int          records_seen;
+  int          releases_seen;
+  int          drains_seen;
+  int          reads_seen;
+  int          ops_seen;
+  int          fit_stops_seen;
+  int          spans_seen;
+  int          boundary_seen;
+
+  // Traffic control
+  int          enq_pct;
+  int          len_mode;
+  int          queue_mask;
+  int          lnk_ready_pct;
+  int          lnk_latency_max;
+  int          commit_latency_max;
+  int          op_pct;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic void fail(string message);
+    failures++;
+    if (failures == 1) begin
+      first_failure = message;
+    end
+    if (failures <= 10) begin
+      $display("[%0d] ERROR %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int queue_index(queue_t queue);
+    for (int qi = 0; qi < TestQueues; qi++) begin
+      if (queue_id[qi] == queue) begin
+        return qi;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int rnd(int limit);
+    return (limit <= 0) ? 0 : int'($urandom_range(0, limit - 1));
+  endfunction
+
+  function automatic int cells_of(int len);
+    return (len + HeaderBytes + BufferBytes - 1) / BufferBytes;
+  endfunction
+
+  function automatic int last_beats_of(int len);
+    int stored_tail;
+    stored_tail = (len + HeaderBytes) % BufferBytes;
+    if (stored_tail == 0) begin
+      stored_tail = BufferBytes;
+    end
+    return (stored_tail + BeatBytes - 1) / BeatBytes;
+  endfunction
+
+  function automatic int alloc_node(int qi);
+    int node;
+    if (pool.size() == 0) begin
+      fail("node pool empty");
+      return 0;
+    end
+    node = pool.pop_front();
+    node_owner[node] = qi;
+    node_pending[node] = 0;
+    node_cum_bytes[node].delete();
+    node_cum_cells[node].delete();
+    alloc_total++;
+    return node;
+  endfunction
+
+  function automatic link_entry_t new_entry(int qi);
+    link_entry_t entry;
+    entry             = '0;
+    entry.owner_valid = 1'b1;
+    entry.owner       = queue_id[qi];
+    return entry;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Enqueue placement at the tail read
+  // ---------------------------------------------------------------------------
+  // The placement follows the storage format; the entries it touches are
+  // written to the dequeue side's link memory at the broadcast.
+  link_entry_t shadow [int];
+
+  function automatic link_entry_t shadow_get(int node);
+    if (!shadow.exists(node)) begin
+      shadow[node] = ment[node];
+    end
+    return shadow[node];
+  endfunction
+
+  function automatic void enqueue(int lane, int qi, int len);
+    packet_c     pkt;
+    bit          fresh;
+    int          node;
+    int          slot;
+    int          left;
+    int          take;
+    bit          pol;
+    link_entry_t entry;
+
+    pkt = new();
+    pkt.qi    = qi;
+    pkt.len   = len;
+    pkt.cells = cells_of(len);
+    pkt.port  = rnd(NumPorts);
+
+    fresh = !tail_valid[qi] || (tail_epoch[qi] != epoch[qi]);
+    pol   = !tail_pol[qi];
+    if (fresh) begin
+      node = alloc_node(qi);
+      slot = 0;
+      shadow[node] = new_entry(qi);
+    end else begin
+      node = tail_node[qi];
+      slot = tail_slot[qi];
+      if (node_owner[node] != qi) begin
+        fail($sformatf("enqueue to q%0d touches node %0d that was released", qi, node));
+      end
+      if (slot == SlotsPerNode) begin
+        int next_node;
+        next_node = alloc_node(qi);
+        entry = shadow_get(node);
+        entry.next = node_t'(next_node);
+        shadow[node] = entry;
+        shadow[next_node] = new_entry(qi);
+        node = next_node;
+        slot = 0;
+      end
+    end
+
+    pkt.first_node = node;
+    left = pkt.cells;
+    while (left > 0) begin
+      rec_exp_t rec;
+      take = (left < SlotsPerNode - slot) ? left : SlotsPerNode - slot;
+      entry = shadow_get(node);
+      for (int s = slot; s < slot + take; s++) begin
+        entry.ami[s] = pol;
+      end
+      if (left == pkt.cells) begin
+        entry.in_port[slot] = port_t'(pkt.port);
+        entry.cum_bytes += 17'(len);
+        entry.cum_cells += 9'(pkt.cells);
+      end
+      entry.fill = slot_count_t'(slot + take);
+      if (take == left) begin
+        entry.last_beats[slot + take - 1] = 3'(last_beats_of(len) - 1);
+      end
+      rec.node       = node;
+      rec.first_slot = slot;
+      rec.slots      = take;
+      rec.last_beats = (take == left) ? last_beats_of(len) : BeatsPerBuffer;
+      rec.first      = (left == pkt.cells);
+      rec.last       = (take == left);
+      pkt.recs.push_back(rec);
+      node_pending[node]++;
+      left -= take;
+      slot += take;
+      if (left > 0) begin
+        int next_node;
+        next_node = alloc_node(qi);
+        entry.next = node_t'(next_node);
+        shadow[node] = entry;
+        shadow[next_node] = new_entry(qi);
+        node = next_node;
+        slot = 0;
+      end else begin
+        shadow[node] = entry;
+      end
+    end
+    if (pkt.recs.size() > 1) begin
+      spans_seen++;
+    end
+    if (slot == SlotsPerNode) begin
+      boundary_seen++;
+    end
+
+    tail_valid[qi] = 1'b1;
+    tail_node[qi]  = node;
+    tail_slot[qi]  = slot;
+    tail_pol[qi]   = pol;
+    tail_epoch[qi] = epoch[qi];
+    linked[qi]++;
+    pkt.seq = linked[qi];
+    expect_q[qi].push_back(pkt);
+
+    stage_valid[0][lane] = 1'b1;
+    stage_pkt[0][lane]   = pkt;
+    stage_fresh[0][lane] = fresh;
+    stage_writes_entry[0][lane].delete();
+    stage_writes_node[0][lane].delete();
+    foreach (shadow[n]) begin
+      ment[n] = shadow[n];
+      stage_writes_node[0][lane].push_back(n);
+      stage_writes_entry[0][lane].push_back(shadow[n]);
+    end
+    shadow.delete();
+  endfunction
+
+  // Lengths per traffic mode
+  function automatic int pick_len(int qi);
+    int cells;
+    case (len_mode)
+      0: return 1 + rnd(240);
+      1: return 1 + rnd(2000);
+      2: return (rnd(3) == 0) ? 2000 + rnd(MaxPacketBytes - 1999) : 1 + rnd(600);
+      3: begin
+        // End exactly on a node boundary
+        if (!tail_valid[qi] || (tail_epoch[qi] != epoch[qi]) ||
+            (tail_slot[qi] == SlotsPerNode)) begin
+          cells = SlotsPerNode * (1 + rnd(2));
+        end else begin
+          cells = SlotsPerNode - tail_slot[qi];
+        end
+        return BufferBytes * cells - HeaderBytes - rnd(200);
+      end
+      default: return (rnd(4) == 0) ? 1 + rnd(MaxPacketBytes) : 1 + rnd(1500);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drive phase, at the falling edge
+  // ---------------------------------------------------------------------------
+  task automatic drive_inputs();
+    // Enqueue pipeline advances; the last stage broadcasts now
+    for (int s = EnqStages - 1; s > 0; s--) begin
+      for (int lane = 0; lane < NumPipes; lane++) begin
+        stage_valid[s][lane]        = stage_valid[s-1][lane];
+        stage_pkt[s][lane]          = stage_pkt[s-1][lane];
+        stage_fresh[s][lane]        = stage_fresh[s-1][lane];
+        stage_writes_entry[s][lane] = stage_writes_entry[s-1][lane];
+        stage_writes_node[s][lane]  = stage_writes_node[s-1][lane];
+      end
+    end
+    for (int lane = 0; lane < NumPipes; lane++) begin
+      stage_valid[0][lane] = 1'b0;
+    end
+
+    lnk_cnt_valid = '0;
+    lnk_cnt       = '0;
+    for (int lane = 0; lane < NumPipes; lane++) begin
+      if (stage_valid[EnqStages-1][lane]) begin
+        packet_c pkt;
+        pkt = stage_pkt[EnqStages-1][lane];
+        foreach (stage_writes_node[EnqStages-1][lane][idx]) begin
+          int node;
+          node = stage_writes_node[EnqStages-1][lane][idx];
+          lmem[node] = stage_writes_entry[EnqStages-1][lane][idx];
+          node_cum_bytes[node].push_back(int'(lmem[node].cum_bytes));
+          node_cum_cells[node].push_back(int'(lmem[node].cum_cells));
+        end
+        pkt.first_version        = node_cum_bytes[pkt.first_node].size() - 1;
+        lnk_cnt_valid[lane]      = 1'b1;
+        lnk_cnt[lane].queue      = queue_id[pkt.qi];
+        lnk_cnt[lane].seq        = pkt_count_t'(pkt.seq);
+        lnk_cnt[lane].fresh      = stage_fresh[EnqStages-1][lane];
+        lnk_cnt[lane].first_node = node_t'(pkt.first_node);
+        rob.push_back(pkt);
+        rob_time.push_back(cycle + 2 + rnd(commit_latency_max));
+      end
+    end
+
+    // New enqueues: tail read now, lane 0 first
+    if (&init_done) begin
+      for (int lane = 0; lane < NumPipes; lane++) begin
+        if (rnd(100) < enq_pct) begin
+          int qi;
+          qi = rnd(TestQueues);
+          if (queue_mask[qi]) begin
+            enqueue(lane, qi, pick_len(qi));
+          end
+        end
+      end
+    end
+
+    enq_inflight = '0;
+    for (int s = 0; s < EnqStages; s++) begin
+      for (int lane = 0; lane < NumPipes; lane++) begin
+        if (stage_valid[s][lane]) begin
+          enq_inflight[s * NumPipes + lane].valid = 1'b1;
+          enq_inflight[s * NumPipes + lane].queue = queue_id[stage_pkt[s][lane].qi];
+        end
+      end
+    end
+
+    // Commits in link order, up to two per clock
+    commit_valid = '0;
+    commit       = '0;
+    for (int lane = 0; lane < NumPipes; lane++) begin
+      if ((rob.size() > 0) && (rob_time[0] <= cycle)) begin
+        packet_c pkt;
+        pkt = rob.pop_front();
+        void'(rob_time.pop_front());
+        pkt.committed      = 1'b1;
+        committed[pkt.qi]  = pkt.seq;
+        commit_valid[lane] = 1'b1;
+        commit[lane].queue = queue_id[pkt.qi];
+        commit[lane].seq   = pkt_count_t'(pkt.seq);
+      end
+    end
+
+    // Link read responses in request order, request ready, sink ready
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      lnk_rsp_valid[pipe] = 1'b0;
+      lnk_rsp[pipe]       = '0;
+      if ((lrsp_due[pipe].size() > 0) && (lrsp_due[pipe][0] <= cycle)) begin
+        void'(lrsp_due[pipe].pop_front());
+        lnk_rsp_valid[pipe] = 1'b1;
+        lnk_rsp[pipe].entry = lrsp_entry[pipe].pop_front();
+      end
+      lnk_rd_ready[pipe] = (rnd(100) < lnk_ready_pct);
+      seg_ready[pipe]    = (rnd(100) < seg_ready_pct[pipe]);
+    end
+
+    // Scheduler: one op per clock per pipe, never two of one queue
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (!op_hold[pipe]) begin
+        op_valid[pipe] = 1'b0;
+        if ((&init_done) && (rnd(100) < op_pct)) begin
+          int start;
+          start = rnd(QueuesPerPipe);
+          for (int k = 0; k < QueuesPerPipe; k++) begin
+            int qi;
+            qi = pipe * QueuesPerPipe + (start + k) % QueuesPerPipe;
+            if (!op_valid[pipe] && active[qi] && !outstanding[qi]) begin
+              if (new_round[qi]) begin
+                deficit[qi]   += quantum[qi];
+                new_round[qi] = 1'b0;
+              end
+              op_valid[pipe]   = 1'b1;
+              op[pipe].queue   = queue_id[qi];
+              op[pipe].deficit = deficit_t'(deficit[qi]);
+              outstanding[qi]  = 1'b1;
+              op_hold[pipe]    = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // Released nodes return to the pool after their data has left
+    while ((limbo_time.size() > 0) && (limbo_time[0] <= cycle)) begin
+      void'(limbo_time.pop_front());
+      pool.push_back(limbo_node.pop_front());
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sample phase, at the rising edge
+  // ---------------------------------------------------------------------------
+  function automatic void release_node(int pipe, int node, int qi, string kind);
+    if (node_owner[node] != qi) begin
+      fail($sformatf("pipe %0d %s frees node %0d owned by %0d, not q%0d", pipe, kind, node,
+                     node_owner[node], qi));
+      return;
+    end
+    if (node_pending[node] != 0) begin
+      fail($sformatf("pipe %0d %s frees node %0d with %0d records still due", pipe, kind, node,
+                     node_pending[node]));
+    end
+    node_owner[node] = -1;
+    freed_total++;
+    limbo_node.push_back(node);
+    limbo_time.push_back(cycle + 5 + rnd(40));
+  endfunction
+
+  // Cells times bytes over cells of any version of the first node's entry
+  // from the packet's own link write on
+  function automatic bit charge_ok(packet_c pkt, int charge);
+    int first;
+    first = pkt.first_node;
+    for (int v = pkt.first_version; v < node_cum_bytes[first].size(); v++) begin
+      real exact;
+      real tolerance;
+      exact     = real'(pkt.cells) * real'(node_cum_bytes[first][v]) /
+                  real'(node_cum_cells[first][v]);
+      tolerance = 1.0 + real'(pkt.cells) / 8.0;
+      if ((real'(charge) >= exact - tolerance) && (real'(charge) <= exact + tolerance)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_sums(int qi);
+    while ((rsp_packets[qi].size() > 0) && (rec_charge[qi].size() >= rsp_packets[qi][0])) begin
+      int packets;
+      int sum;
+      int expected;
+      packets  = rsp_packets[qi].pop_front();
+      expected = rsp_charge[qi].pop_front();
+      sum = 0;
+      for (int k = 0; k < packets; k++) begin
+        sum += rec_charge[qi].pop_front();
+      end
+      if (sum != expected) begin
+        fail($sformatf("q%0d response charge %0d, records carry %0d", qi, expected, sum));
+      end
+    end
+  endfunction
+
+  function automatic void check_record(int pipe, seg_t rec);
+    int       qi;
+    packet_c  pkt;
+    rec_exp_t exp;
+
+    qi = queue_index(rec.queue);
+    records_seen++;
+    if ((qi < 0) || (queue_pipe(rec.queue) != pipe_t'(pipe))) begin
+      fail($sformatf("pipe %0d record for foreign queue %0h", pipe, rec.queue));
+      return;
+    end
+    if (rec.kind == SegRelease) begin
+      releases_seen++;
+      if (open_qi[pipe] >= 0) begin
+        fail($sformatf("pipe %0d release inside a packet", pipe));
+      end
+      if (!rec.free_node) begin
+        fail("release without free_node");
+      end
+      release_node(pipe, int'(rec.node), qi, "release");
+      return;
+    end
+    if (rec.kind != SegData) begin
+      fail($sformatf("pipe %0d unexpected record kind %0d", pipe, rec.kind));
+      return;
+    end
+    if ((open_qi[pipe] >= 0) && ((open_qi[pipe] != qi) || rec.pkt_first)) begin
+      fail($sformatf("pipe %0d packets interleaved", pipe));
+    end
+    if (expect_q[qi].size() == 0) begin
+      fail($sformatf("q%0d record with no packet expected", qi));
+      return;
+    end
+
+    pkt = expect_q[qi][0];
+    exp = pkt.recs[pkt.rec_idx];
+    if (!pkt.committed) begin
+      fail($sformatf("q%0d packet %0d dequeued before its commit", qi, pkt.seq));
+    end
+    if ((int'(rec.node) != exp.node) || (int'(rec.first_slot) != exp.first_slot) ||
+        (int'(rec.slots) != exp.slots) || (int'(rec.last_beats) != exp.last_beats) ||
+        (rec.pkt_first != exp.first) || (rec.pkt_last != exp.last) ||
+        (int'(rec.cells) != pkt.cells) || (int'(rec.in_port) != pkt.port)) begin
+      fail($sformatf({"q%0d packet %0d record %0d: got node %0d slot %0d slots %0d beats %0d ",
+                      "first %0d last %0d cells %0d port %0d, expected node %0d slot %0d ",
+                      "slots %0d beats %0d first %0d last %0d cells %0d port %0d"},
+                     qi, pkt.seq, pkt.rec_idx, rec.node, rec.first_slot, rec.slots,
+                     rec.last_beats, rec.pkt_first, rec.pkt_last, rec.cells, rec.in_port,
+                     exp.node, exp.first_slot, exp.slots, exp.last_beats, exp.first, exp.last,
+                     pkt.cells, pkt.port));
+    end
+    if (node_owner[exp.node] != qi) begin
+      fail($sformatf("q%0d record on node %0d after its release", qi, exp.node));
+    end
+    if (rec.pkt_first) begin
+      if (!charge_ok(pkt, int'(rec.charge))) begin
+        fail($sformatf("q%0d packet %0d charge %0d off (cells %0d len %0d)", qi, pkt.seq,
+                       rec.charge, pkt.cells, pkt.len));
+      end
+      pkt.charge = int'(rec.charge);
+      rec_charge[qi].push_back(int'(rec.charge));
+      check_sums(qi);
+    end else if (int'(rec.charge) != pkt.charge) begin
+      fail($sformatf("q%0d packet %0d charge changed between records", qi, pkt.seq));
+    end
+    node_pending[exp.node]--;
+    pkt.rec_idx++;
+    open_qi[pipe] = rec.pkt_last ? -1 : qi;
+    if (rec.pkt_last) begin
+      void'(expect_q[qi].pop_front());
+      dequeued[qi]++;
+    end
+    if (rec.free_node) begin
+      release_node(pipe, exp.node, qi, "record");
+    end
+  endfunction
+
+  function automatic void check_response(int pipe, deq_rsp_t response);
+    int qi;
+    int expected_qi;
+    int op_deficit;
+    int op_committed;
+
+    qi = queue_index(response.queue);
+    if (op_fifo_qi[pipe].size() == 0) begin
+      fail($sformatf("pipe %0d response with no op", pipe));
+      return;
+    end
+    expected_qi  = op_fifo_qi[pipe].pop_front();
+    op_deficit   = op_fifo_deficit[pipe].pop_front();
+    op_committed = op_fifo_committed[pipe].pop_front();
+    if (expected_qi != qi) begin
+      fail($sformatf("pipe %0d response for q%0d, oldest op is q%0d", pipe, qi, expected_qi));
+      return;
+    end
+    if ((response.packets > MaxPktsPerOp) || (int'(response.charge) > op_deficit)) begin
+      fail($sformatf("q%0d took %0d packets charging %0d of deficit %0d", qi, response.packets,
+                     response.charge, op_deficit));
+    end
+    if (!response.empty && !response.fit_stop && (response.packets != MaxPktsPerOp)) begin
+      fail($sformatf("q%0d stopped early after %0d packets", qi, response.packets));
+    end
+    if (response.fit_stop) begin
+      fit_stops_seen++;
+      if ((response.head_charge == '0) ||
+          (int'(response.head_charge) <= op_deficit - int'(response.charge))) begin
+        fail($sformatf("q%0d fit stop with head charge %0d, deficit left %0d", qi,
+                       response.head_charge, op_deficit - int'(response.charge)));
+      end
+    end
+    taken_by_rsp[qi] += int'(response.packets);
+    if (taken_by_rsp[qi] > committed[qi]) begin
+      fail($sformatf("q%0d dequeued past its committed count", qi));
+    end
+    if (response.empty && (taken_by_rsp[qi] < op_committed)) begin
+      fail($sformatf("q%0d reported empty with %0d of %0d committed taken", qi, taken_by_rsp[qi],
+                     op_committed));
+    end
+    rsp_packets[qi].push_back(int'(response.packets));
+    rsp_charge[qi].push_back(int'(response.charge));
+    check_sums(qi);
+
+    // Scheduler bookkeeping: a response that says empty ends the activation
+    outstanding[qi] = 1'b0;
+    deficit[qi] -= int'(response.charge);
+    if (response.empty) begin
+      active[qi]    = 1'b0;
+      deficit[qi]   = 0;
+      new_round[qi] = 1'b1;
+    end else if (response.fit_stop) begin
+      new_round[qi] = 1'b1;
+    end
+  endfunction
+
+  task automatic sample_outputs();
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (lnk_rd_valid[pipe] && lnk_rd_ready[pipe]) begin
+        int due;
+        reads_seen++;
+        due = cycle + 1 + rnd(lnk_latency_max);
+        if (due < lrsp_last_due[pipe]) begin
+          due = lrsp_last_due[pipe];
+        end
+        lrsp_last_due[pipe] = due;
+        lrsp_due[pipe].push_back(due);
+        lrsp_entry[pipe].push_back(lmem[lnk_rd_node[pipe]]);
+      end
+
+      if (op_valid[pipe] && op_ready[pipe]) begin
+        int qi;
+        qi = queue_index(op[pipe].queue);
+        op_fifo_qi[pipe].push_back(qi);
+        op_fifo_deficit[pipe].push_back(int'(op[pipe].deficit));
+        op_fifo_committed[pipe].push_back(committed[qi]);
+        op_hold[pipe] = 1'b0;
+        ops_seen++;
+      end
+
+      // A backlog event in the clock of the response wins over its empty flag
+      if (rsp_valid[pipe]) begin
+        check_response(pipe, rsp[pipe]);
+      end
+      if (bl_valid[pipe]) begin
+        int qi;
+        qi = queue_index(bl_queue[pipe]);
+        if ((qi < 0) || (queue_pipe(bl_queue[pipe]) != pipe_t'(pipe))) begin
+          fail($sformatf("pipe %0d backlog event for foreign queue", pipe));
+        end else begin
+          active[qi] = 1'b1;
+        end
+      end
+
+      if (seg_valid[pipe] && seg_ready[pipe]) begin
+        check_record(pipe, seg[pipe]);
+      end
+
+      if (drain_valid[pipe]) begin
+        int qi;
+        qi = queue_index(drain[pipe].queue);
+        drains_seen++;
+        if (qi < 0) begin
+          fail("drain of a foreign queue");
+        end else begin
+          for (int s = 0; s < EnqStages; s++) begin
+            for (int lane = 0; lane < NumPipes; lane++) begin
+              if (stage_valid[s][lane] && (stage_pkt[s][lane].qi == qi)) begin
+                fail($sformatf("q%0d drained with an enqueue in flight", qi));
+              end
+            end
+          end
+          if (linked[qi] > committed[qi]) begin
+            fail($sformatf("q%0d drained with linked packets not committed", qi));
+          end
+          if (int'(drain[pipe].epoch) != ((epoch[qi] + 1) % 4)) begin
+            fail($sformatf("q%0d drain epoch %0d after %0d", qi, drain[pipe].epoch, epoch[qi]));
+          end
+          epoch[qi] = int'(drain[pipe].epoch);
+        end
+      end
+
+      if (err_valid[pipe]) begin
+        fail($sformatf("pipe %0d error event code %0d queue %0h node %0d", pipe, err[pipe].code,
+                       err[pipe].queue, err[pipe].node));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Model reset, with the design's
+  // ---------------------------------------------------------------------------
+  task automatic reset_model();
+    pool.delete();
+    for (int node = 0; node < NumNodes; node++) begin
+      node_owner[node]   = -1;
+      node_pending[node] = 0;
+      lmem[node]         = '0;
+      ment[node]         = '0;
+    end
+    for (int k = 0; k < NumNodes; k++) begin
+      pool.push_back((k * 37 + 11) % NumNodes);
+    end
+    limbo_node.delete();
+    limbo_time.delete();
+    rob.delete();
+    rob_time.delete();
+    for (int qi = 0; qi < TestQueues; qi++) begin
+      tail_valid[qi]   = 1'b0;
+      tail_pol[qi]     = 1'b0;
+      epoch[qi]        = 0;
+      tail_epoch[qi]   = 0;
+      linked[qi]       = 0;
+      committed[qi]    = 0;
+      dequeued[qi]     = 0;
+      expect_q[qi].delete();
+      active[qi]       = 1'b0;
+      outstanding[qi]  = 1'b0;
+      deficit[qi]      = 0;
+      new_round[qi]    = 1'b1;
+      taken_by_rsp[qi] = 0;
+      rsp_packets[qi].delete();
+      rsp_charge[qi].delete();
+      rec_charge[qi].delete();
+    end
+    for (int s = 0; s < EnqStages; s++) begin
+      for (int lane = 0; lane < NumPipes; lane++) begin
+        stage_valid[s][lane] = 1'b0;
+      end
+    end
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      lrsp_entry[pipe].delete();
+      lrsp_due[pipe].delete();
+      lrsp_last_due[pipe] = 0;
+      op_fifo_qi[pipe].delete();
+      op_fifo_deficit[pipe].delete();
+      op_fifo_committed[pipe].delete();
+      op_hold[pipe]       = 1'b0;
+      open_qi[pipe]       = -1;
+    end
+    alloc_total   = 0;
+    freed_total   = 0;
+    commit_valid  = '0;
+    commit        = '0;
+    lnk_cnt_valid = '0;
+    lnk_cnt       = '0;
+    enq_inflight  = '0;
+    op_valid      = '0;
+    op            = '0;
+    lnk_rsp_valid = '0;
+    lnk_rsp       = '0;
+    lnk_rd_ready  = '0;
+    seg_ready     = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clocked model
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      sample_outputs();
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      drive_inputs();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  function automatic bit quiet();
+    if (rob.size() != 0) return 1'b0;
+    for (int s = 0; s < EnqStages; s++) begin
+      for (int lane = 0; lane < NumPipes; lane++) begin
+        if (stage_valid[s][lane]) return 1'b0;
+      end
+    end
+    for (int qi = 0; qi < TestQueues; qi++) begin
+      if (expect_q[qi].size() != 0) return 1'b0;
+      if (outstanding[qi]) return 1'b0;
+    end
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (seg_valid[pipe]) return 1'b0;
+    end
+    return (limbo_node.size() == 0) && (pool.size() == NumNodes);
+  endfunction
+
+  task automatic run_phase(string name, int clocks);
+    int start;
+    start = cycle;
+    $display("[%0d] phase %s", cycle, name);
+    repeat (clocks) @(posedge clk);
+
+    // Traffic stops, the sinks open, and everything must come out
+    enq_pct = 0;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (seg_ready_pct[pipe] < 50) begin
+        seg_ready_pct[pipe] = 50;
+      end
+    end
+    while (!quiet() && (cycle - start < PhaseLimit)) begin
+      @(posedge clk);
+    end
+    if (!quiet()) begin
+      int pending;
+      pending = 0;
+      for (int qi = 0; qi < TestQueues; qi++) begin
+        pending += expect_q[qi].size();
+      end
+      fail($sformatf("phase %s did not settle: %0d packets left, %0d nodes out of the pool",
+                     name, pending, NumNodes - pool.size() - limbo_node.size()));
+      for (int qi = 0; qi < TestQueues; qi++) begin
+        $display("[%0d] q%0d linked %0d committed %0d taken %0d dequeued %0d active %0d op %0d",
+                 cycle, qi, linked[qi], committed[qi], taken_by_rsp[qi], dequeued[qi],
+                 active[qi], outstanding[qi]);
+      end
+    end
+    for (int qi = 0; qi < TestQueues; qi++) begin
+      if ((rsp_packets[qi].size() != 0) || (rec_charge[qi].size() != 0)) begin
+        fail($sformatf("q%0d responses and records disagree on packet count", qi));
+      end
+    end
+    if (alloc_total != freed_total) begin
+      fail($sformatf("phase %s allocated %0d nodes, freed %0d", name, alloc_total, freed_total));
+    end
+  endtask
+
+  task automatic set_traffic(int enq, int mode, int mask, int seg0, int seg1);
+    enq_pct          = enq;
+    len_mode         = mode;
+    queue_mask       = mask;
+    seg_ready_pct[0] = seg0;
+    seg_ready_pct[1] = seg1;
+  endtask
+
+  initial begin
+    cycle              = 0;
+    failures           = 0;
+    records_seen       = 0;
+    releases_seen      = 0;
+    drains_seen        = 0;
+    reads_seen         = 0;
+    ops_seen           = 0;
+    fit_stops_seen     = 0;
+    spans_seen         = 0;
+    boundary_seen      = 0;
+    lnk_ready_pct      = 80;
+    lnk_latency_max    = 6;
+    commit_latency_max = 30;
+    op_pct             = 90;
+    for (int qi = 0; qi < TestQueues; qi++) begin
+      int pipe;
+      int local_index;
+      pipe         = qi / QueuesPerPipe;
+      local_index  = qi % QueuesPerPipe;
+      queue_id[qi] = {port_t'(2 * pipe + local_index % 2), class_t'(local_index),
+                      QueueIndexWidth'(17 * local_index + 3)};
+      quantum[qi]  = (local_index == 0) ? 1024 : (local_index == 1) ? 300 :
+                     (local_index == 2) ? 2048 : (local_index == 3) ? 9300 : 1500;
+    end
+    reset_model();
+    set_traffic(0, 0, 0, 100, 100);
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    wait (&init_done);
+    @(posedge clk);
+
+    // Head re-read: one queue trickled while its previous packet sits at the head
+    set_traffic(3, 1, 12'h001, 100, 100);
+    commit_latency_max = 4;
+    run_phase("trickle", 6000);
+
+    // Multi-node packets mixed with small ones over several queues
+    commit_latency_max = 30;
+    set_traffic(25, 2, 12'hfff, 90, 90);
+    run_phase("jumbo", 8000);
+
+    // Packets ending on node boundaries, slow enough to race the drain
+    set_traffic(6, 3, 12'h041, 100, 100);
+    commit_latency_max = 3;
+    run_phase("boundary slow", 8000);
+    set_traffic(40, 3, 12'h0c3, 70, 70);
+    commit_latency_max = 20;
+    run_phase("boundary busy", 6000);
+
+    // Short queues that drain while enqueues arrive
+    set_traffic(30, 0, 12'hfff, 100, 100);
+    commit_latency_max = 8;
+    run_phase("drain race", 8000);
+
+    // Pipe 0 sink stalled while pipe 1 runs, then released
+    set_traffic(30, 4, 12'hfff, 0, 100);
+    run_phase("pipe 0 stalled", 4000);
+
+    // Random everything
+    lnk_ready_pct   = 50;
+    lnk_latency_max = 12;
+    set_traffic(35, 4, 12'hfff, 60, 60);
+    run_phase("random", 10000);
+
+    // Reset under traffic, then traffic again from the cleared state
+    set_traffic(35, 4, 12'hfff, 60, 60);
+    repeat (3000) @(posedge clk);
+    $display("[%0d] reset under traffic", cycle);
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_model();
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait (&init_done);
+    @(posedge clk);
+    set_traffic(35, 4, 12'hfff, 80, 80);
+    run_phase("after reset", 6000);
+
+    $display("records %0d releases %0d drains %0d link reads %0d ops %0d fit stops %0d",
+             records_seen, releases_seen, drains_seen, reads_seen, ops_seen, fit_stops_seen);
+    $display("packets spanning nodes %0d, ending on a node boundary %0d", spans_seen,
+             boundary_seen);
+    if (failures == 0) begin
+      $display("TEST PASSED qm_deq");
+    end else begin
+      $display("TEST FAILED qm_deq: %s", first_failure);
+    end
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    wait (cycle >= CycleLimit);
+    $display("TEST FAILED qm_deq: watchdog at cycle %0d", cycle);
+    $finish;
+  end
+
+endmodule
