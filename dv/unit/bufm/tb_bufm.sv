@@ -1,0 +1,696 @@
+// =============================================================================
+// tb_bufm.sv : free-node manager unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_bufm;
+
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+
+  localparam int unsigned Watchdog    = 200_000;
+  localparam int unsigned ChoiceSlack = 4;
+  localparam int unsigned ReserveSpan = 16;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic [NumPipes-1:0]    alloc_valid;
+  node_t [NumPipes-1:0]   alloc_node;
+  logic [NumPipes-1:0]    alloc_take;
+  logic [NumPipes-1:0]    free_valid;
+  node_t [NumPipes-1:0]   free_node;
+  logic [NumChannels-1:0] chan_busy;
+  node_count_t            free_nodes;
+  logic                   lnk_req_valid;
+  lnk_aux_req_t           lnk_req;
+  logic                   lnk_req_ready;
+  logic                   lnk_rsp_valid;
+  lnk_aux_rsp_t           lnk_rsp;
+  logic                   init_done;
+  logic                   err_valid;
+  err_evt_t               err;
+
+  ctm_bufm dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .alloc_valid_o   (alloc_valid),
+    .alloc_node_o    (alloc_node),
+    .alloc_take_i    (alloc_take),
+    .free_valid_i    (free_valid),
+    .free_node_i     (free_node),
+    .chan_busy_i     (chan_busy),
+    .free_nodes_o    (free_nodes),
+    .lnk_req_valid_o (lnk_req_valid),
+    .lnk_req_o       (lnk_req),
+    .lnk_req_ready_i (lnk_req_ready),
+    .lnk_rsp_valid_i (lnk_rsp_valid),
+    .lnk_rsp_i       (lnk_rsp),
+    .init_done_o     (init_done),
+    .err_valid_o     (err_valid),
+    .err_o           (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model state, from the specification
+  // ---------------------------------------------------------------------------
+  bit          owned [NumNodes];
+  bit          freed_once [NumNodes];
+  node_t       owned_list [NumNodes];
+  int          owned_pos [NumNodes];
+  int          owned_count;
+  int          owned_in_chan [NumChannels];
+  int          parked_in_chan [NumChannels];
+  int          max_index [NumChannels];
+  bit          chan_lost [NumChannels];
+  int          errors;
+  int          cycle;
+  string       first_error;
+
+  // Test knobs, set by the phases
+  int          take_percent;
+  int          free_percent;
+  int          free_lanes;
+  bit          use_busy_pattern;
+  logic [NumChannels-1:0] busy_pattern;
+  int          link_ready_percent;
+  int          link_latency_max;
+  bit          inject_double;
+  int          injected_chan;
+
+  // Statistics
+  longint      stat_takes;
+  longint      stat_frees;
+  int          stat_parks;
+  int          stat_losses;
+  int          stat_spills;
+  int          stat_refills;
+  int          stat_choice_checks;
+
+  // A refused free to drive on lane 0 in the next clock
+  bit          bad_pending;
+  node_t       bad_node;
+  bit          check_choice;
+
+  // Bad frees waiting for their event
+  typedef struct {
+    node_t node;
+    bit    allow_double;
+    bit    allow_range;
+  } expect_t;
+  expect_t     expected [$];
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors == 1) begin
+      first_error = message;
+    end
+    if (errors <= 10) begin
+      $display("[%0d] ERROR %s", cycle, message);
+    end
+  endfunction
+
+  function automatic void model_reset();
+    for (int node = 0; node < NumNodes; node++) begin
+      owned[node]      = 1'b0;
+      freed_once[node] = 1'b0;
+    end
+    owned_count = 0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      owned_in_chan[chan]  = 0;
+      parked_in_chan[chan] = 0;
+      max_index[chan]      = -1;
+      chan_lost[chan]      = 1'b0;
+    end
+    expected.delete();
+  endfunction
+
+  function automatic void own(node_t node);
+    owned[node]              = 1'b1;
+    owned_pos[node]          = owned_count;
+    owned_list[owned_count]  = node;
+    owned_count++;
+    owned_in_chan[node_chan(node)]++;
+    if (int'(node_index(node)) > max_index[node_chan(node)]) begin
+      max_index[node_chan(node)] = int'(node_index(node));
+    end
+  endfunction
+
+  function automatic void disown(node_t node);
+    int    pos;
+    node_t last;
+    pos                  = owned_pos[node];
+    last                 = owned_list[owned_count - 1];
+    owned_list[pos]      = last;
+    owned_pos[last]      = pos;
+    owned_count--;
+    owned[node]          = 1'b0;
+    freed_once[node]     = 1'b1;
+    owned_in_chan[node_chan(node)]--;
+  endfunction
+
+  // Free nodes the model expects in the channel, slots included
+  function automatic int model_free(int chan);
+    if (chan_lost[chan]) begin
+      return 0;
+    end
+    return int'(NodesPerChan) - owned_in_chan[chan] - parked_in_chan[chan];
+  endfunction
+
+  function automatic int model_free_total();
+    int total;
+    total = 0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      total += model_free(chan);
+    end
+    for (int slot = 0; slot < NumPipes; slot++) begin
+      if (alloc_valid[slot] && chan_lost[node_chan(alloc_node[slot])]) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Link memory model: next fields, in-order responses with latency
+  // ---------------------------------------------------------------------------
+  node_t next_mem [NumNodes];
+  typedef struct {
+    int    due;
+    node_t next;
+    node_t node;
+  } pending_t;
+  pending_t link_pending [$];
+  int       last_due;
+
+  // ---------------------------------------------------------------------------
+  // Cycle process: sample at the falling edge, drive for the next rising edge
+  // ---------------------------------------------------------------------------
+  logic [NumPipes-1:0]    prev_valid;
+  node_t [NumPipes-1:0]   prev_node;
+  logic [NumPipes-1:0]    prev_take;
+  logic [NumChannels-1:0] busy_hist [3];
+  logic [NumChannels-1:0] ready_hist [2];
+  int                     free_hist [3][NumChannels];
+  int                     recent_frees [5][NumChannels];
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) begin
+      $display("TEST FAILED bufm: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+
+    if (!rst_n) begin
+      alloc_take    <= '0;
+      free_valid    <= '0;
+      lnk_rsp_valid <= 1'b0;
+      lnk_req_ready <= 1'b0;
+      prev_valid    = '0;
+      prev_take     = '0;
+      link_pending.delete();
+    end else begin
+      logic [NumPipes-1:0] take;
+      logic [NumPipes-1:0] fvalid;
+      node_t [NumPipes-1:0] fnode;
+      logic                 ready;
+
+      // Slot checks
+      if (&alloc_valid && node_chan(alloc_node[0]) == node_chan(alloc_node[1])) begin
+        fail("both slots in one channel");
+      end
+      for (int slot = 0; slot < NumPipes; slot++) begin
+        if (prev_valid[slot] && !prev_take[slot]) begin
+          if (!alloc_valid[slot] || alloc_node[slot] != prev_node[slot]) begin
+            fail($sformatf("slot %0d dropped or changed a node losses_before take", slot));
+          end
+        end else if (alloc_valid[slot]) begin
+          int chan;
+          chan = node_chan(alloc_node[slot]);
+          if (owned[alloc_node[slot]]) begin
+            fail($sformatf("node %0h presented while allocated", alloc_node[slot]));
+          end
+          if (chan_lost[chan]) begin
+            fail($sformatf("lost channel %0d presented a node", chan));
+          end
+          if (busy_hist[0][chan]) begin
+            fail($sformatf("busy channel %0d chosen", chan));
+          end
+          // The chosen channel has about the most free nodes of the channels
+          // that were not busy and not shown in a slot
+          for (int other = 0; other < NumChannels; other++) begin
+            bit shown;
+            shown = 1'b0;
+            for (int s = 0; s < NumPipes; s++) begin
+              shown |= prev_valid[s] && node_chan(prev_node[s]) == other;
+              shown |= alloc_valid[s] && node_chan(alloc_node[s]) == other;
+            end
+            if (check_choice && !shown && !busy_hist[0][other] && !chan_lost[other] &&
+                ready_hist[0][other] &&
+                free_hist[1][other] > free_hist[1][chan] + int'(ChoiceSlack)) begin
+              fail($sformatf("chose channel %0d (%0d free) over %0d (%0d free)", chan,
+                             free_hist[1][chan], other, free_hist[1][other]));
+            end
+          end
+          stat_choice_checks++;
+        end
+      end
+
+      // Takes
+      take = '0;
+      for (int slot = 0; slot < NumPipes; slot++) begin
+        if (alloc_valid[slot] && ($urandom_range(99) < take_percent)) begin
+          take[slot] = 1'b1;
+          own(alloc_node[slot]);
+          stat_takes++;
+        end
+      end
+
+      // Frees of owned nodes
+      fvalid = '0;
+      fnode  = '0;
+      if (bad_pending) begin
+        fvalid[0]   = 1'b1;
+        fnode[0]    = bad_node;
+        bad_pending = 1'b0;
+      end
+      for (int lane = 0; lane < free_lanes; lane++) begin
+        if (fvalid[lane]) begin
+          continue;
+        end
+        if (owned_count > 0 && ($urandom_range(99) < free_percent)) begin
+          node_t node;
+          node = owned_list[$urandom_range(owned_count - 1)];
+          // A node taken in this clock is freed later
+          if (!(take[0] && alloc_node[0] == node) && !(take[1] && alloc_node[1] == node)) begin
+            fvalid[lane] = 1'b1;
+            fnode[lane]  = node;
+            disown(node);
+            recent_frees[0][node_chan(node)]++;
+            stat_frees++;
+          end
+        end
+      end
+
+      prev_valid = alloc_valid;
+      prev_node  = alloc_node;
+      prev_take  = take;
+      alloc_take <= take;
+      free_valid <= fvalid;
+      free_node  <= fnode;
+
+      // Link memory
+      ready = ($urandom_range(99) < link_ready_percent);
+      if (lnk_req_valid && ready) begin
+        if (lnk_req.write) begin
+          next_mem[lnk_req.node] = lnk_req.next;
+          stat_spills++;
+          if (owned[lnk_req.node]) begin
+            fail($sformatf("spill of allocated node %0h", lnk_req.node));
+          end
+        end else begin
+          pending_t entry;
+          entry.due  = cycle + 1 + $urandom_range(link_latency_max);
+          if (entry.due <= last_due) begin
+            entry.due = last_due + 1;
+          end
+          last_due   = entry.due;
+          entry.next = next_mem[lnk_req.node];
+          entry.node = lnk_req.node;
+          link_pending.push_back(entry);
+          stat_refills++;
+        end
+      end
+      lnk_req_ready <= ready;
+      lnk_rsp_valid <= 1'b0;
+      if (link_pending.size() > 0 && link_pending[0].due <= cycle) begin
+        pending_t entry;
+        entry = link_pending.pop_front();
+        lnk_rsp_valid         <= 1'b1;
+        lnk_rsp.next          <= entry.next;
+        lnk_rsp.err_double    <= inject_double;
+        if (inject_double) begin
+          injected_chan = node_chan(entry.node);
+          inject_double = 1'b0;
+        end
+      end
+
+      // Busy channels
+      if (use_busy_pattern) begin
+        chan_busy <= busy_pattern;
+      end else if (cycle % 16 == 0) begin
+        for (int chan = 0; chan < NumChannels; chan++) begin
+          chan_busy[chan] <= ($urandom_range(99) < 15);
+        end
+      end
+
+      // Events
+      if (err_valid) begin
+        check_event(err);
+      end
+    end
+
+    for (int age = 4; age > 0; age--) begin
+      recent_frees[age] = recent_frees[age - 1];
+    end
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      recent_frees[0][chan] = 0;
+    end
+    ready_hist[1] = ready_hist[0];
+    ready_hist[0] = dut.chan_ready_valid;
+    busy_hist[2] = busy_hist[1];
+    busy_hist[1] = busy_hist[0];
+    busy_hist[0] = chan_busy;
+    free_hist[2] = free_hist[1];
+    free_hist[1] = free_hist[0];
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      free_hist[0][chan] = model_free(chan);
+      for (int age = 0; age < 5; age++) begin
+        free_hist[0][chan] -= recent_frees[age][chan];
+      end
+      for (int s = 0; s < NumPipes; s++) begin
+        if (alloc_valid[s] && node_chan(alloc_node[s]) == chan) begin
+          free_hist[0][chan]--;
+        end
+      end
+    end
+  end
+
+  function automatic void check_event(err_evt_t event_in);
+    int chan;
+    chan = node_chan(event_in.node);
+    if (event_in.unit != UnitBufm) begin
+      fail("event with a wrong unit");
+    end
+    if (event_in.code == ErrStackLost) begin
+      if (stat_parks < 5) begin
+        $display("[%0d] stack event node %0h", cycle, event_in.node);
+      end
+      if (owned[event_in.node]) begin
+        fail("stack event names an allocated node");
+      end
+      if (chan == injected_chan && !chan_lost[chan] && injected_chan >= 0) begin
+        chan_lost[chan] = 1'b1;
+        injected_chan   = -1;
+        stat_losses++;
+      end else begin
+        parked_in_chan[chan]++;
+        stat_parks++;
+      end
+      return;
+    end
+    foreach (expected[entry]) begin
+      if (expected[entry].node == event_in.node) begin
+        if ((event_in.code == ErrDoubleFree && expected[entry].allow_double) ||
+            (event_in.code == ErrNodeRange && expected[entry].allow_range)) begin
+          expected.delete(entry);
+          return;
+        end
+      end
+    end
+    fail($sformatf("unexpected event code %0d node %0h", event_in.code, event_in.node));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  task automatic idle(int clocks);
+    repeat (clocks) @(negedge clk);
+  endtask
+
+  task automatic quiet_check(string where);
+    int saved_take;
+    int saved_free;
+    $display("[%0d] check: %s", cycle, where);
+    saved_take   = take_percent;
+    saved_free   = free_percent;
+    take_percent = 0;
+    free_percent = 0;
+    idle(40);
+    if (int'(free_nodes) != model_free_total()) begin
+      fail($sformatf("%s: free_nodes_o %0d, model %0d", where, free_nodes, model_free_total()));
+      $display("parks %0d dropped events %0d lost %0d", stat_parks, dut.evt_drop_q,
+               dut.lost_total_q);
+    end
+    if (expected.size() != 0) begin
+      fail($sformatf("%s: %0d bad frees without an event", where, expected.size()));
+      expected.delete();
+    end
+    take_percent = saved_take;
+    free_percent = saved_free;
+  endtask
+
+  // One refused free on lane 0 in the next clock, of a node not owned
+  task automatic bad_free(node_t node);
+    int chan;
+    expect_t entry;
+    chan = node_chan(node);
+    while (bad_pending) begin
+      @(negedge clk);
+    end
+    entry.node         = node;
+    entry.allow_double = (int'(node_index(node)) <= max_index[chan] + int'(ReserveSpan));
+    entry.allow_range  = (int'(node_index(node)) > max_index[chan]) && !freed_once[node];
+    expected.push_back(entry);
+    bad_node    = node;
+    bad_pending = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    while (!init_done) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    model_reset();
+    idle(3);
+    #0.2;
+    rst_n = 1'b1;
+    wait_init();
+  endtask
+
+  // Take every node of the build, then show nothing more
+  task automatic phase_exhaust();
+    int idle_clocks;
+    take_percent = 100;
+    free_percent = 0;
+    idle_clocks  = 0;
+    while (idle_clocks < 64) begin
+      @(negedge clk);
+      idle_clocks = (alloc_valid == '0) ? idle_clocks + 1 : 0;
+    end
+    if (model_free_total() != 0) begin
+      fail($sformatf("exhaust: %0d nodes allocated, %0d expected free", owned_count,
+                     model_free_total()));
+    end
+    if (free_nodes != '0) begin
+      fail($sformatf("exhaust: free_nodes_o %0d", free_nodes));
+    end
+  endtask
+
+  // Free everything at one per clock (spills), then take everything again
+  // (refills from the stacks)
+  task automatic phase_spill_refill();
+    take_percent = 0;
+    free_percent = 100;
+    free_lanes   = 1;
+    while (owned_count > 0) begin
+      @(negedge clk);
+    end
+    free_lanes = 2;
+    quiet_check("after spill");
+    phase_exhaust();
+    take_percent = 0;
+    free_percent = 100;
+    free_lanes   = 1;
+    while (owned_count > 0) begin
+      @(negedge clk);
+    end
+    free_lanes = 2;
+    quiet_check("after second spill");
+  endtask
+
+  task automatic phase_random(int clocks, int take_pct, int free_pct);
+    take_percent = take_pct;
+    free_percent = free_pct;
+    for (int step = 0; step < clocks; step++) begin
+      @(negedge clk);
+      if (step % 97 == 50) begin
+        node_t node;
+        node = {4'($urandom_range(NumChannels - 1)), node_index_t'($urandom())};
+        if (!owned[node]) begin
+          bad_free(node);
+        end
+      end
+    end
+  endtask
+
+  task automatic phase_busy();
+    logic [NumChannels-1:0] pattern;
+    use_busy_pattern = 1'b1;
+    pattern          = '1;
+    pattern[5]       = 1'b0;
+    busy_pattern     = pattern;
+    phase_random(400, 80, 40);
+    busy_pattern = '1;
+    take_percent = 100;
+    idle(8);
+    for (int step = 0; step < 100; step++) begin
+      @(negedge clk);
+      if (alloc_valid != '0) begin
+        fail("allocation while every channel is busy");
+      end
+    end
+    use_busy_pattern = 1'b0;
+    busy_pattern     = '0;
+    quiet_check("after busy");
+  endtask
+
+  task automatic phase_throughput();
+    longint takes_before;
+    longint frees_before;
+    int     clocks;
+    // Fill half the nodes, then hold the count at 2 takes and 2 frees per clock
+    take_percent = 100;
+    free_percent = 0;
+    while (owned_count < int'(NumNodes) / 2) begin
+      @(negedge clk);
+    end
+    free_percent = 100;
+    idle(100);
+    takes_before = stat_takes;
+    frees_before = stat_frees;
+    clocks       = 2000;
+    idle(clocks);
+    $display("throughput: %0.3f allocations and %0.3f frees per clock over %0d clocks",
+             real'(stat_takes - takes_before) / clocks,
+             real'(stat_frees - frees_before) / clocks, clocks);
+    if (stat_takes - takes_before < longint'(clocks) * 195 / 100) begin
+      fail("allocation rate below 1.95 per clock");
+    end
+    if (stat_frees - frees_before < longint'(clocks) * 195 / 100) begin
+      fail("free rate below 1.95 per clock");
+    end
+    quiet_check("after throughput");
+  endtask
+
+  // Free at two per clock with no allocation: the caches absorb what the
+  // single spill port cannot, and the rest is parked and reported
+  task automatic phase_drain_burst();
+    int parks_before;
+    int drops_before;
+    take_percent = 0;
+    free_percent = 100;
+    parks_before = stat_parks;
+    drops_before = int'(dut.evt_drop_q);
+    while (owned_count > 0) begin
+      @(negedge clk);
+    end
+    idle(10);
+    // Parks beyond one event per clock are counted by the manager, not logged
+    parked_in_chan[0] += int'(dut.evt_drop_q) - drops_before;
+    stat_parks        += int'(dut.evt_drop_q) - drops_before;
+    quiet_check("after drain burst");
+    // The channels of unlogged parks are unknown until the next reset
+    check_choice = 1'b0;
+    $display("drain burst: %0d frees at 2 per clock parked", stat_parks - parks_before);
+  endtask
+
+  task automatic phase_stack_loss();
+    int losses_before;
+    // Put nodes in the stacks, then fail the next pop
+    phase_exhaust();
+    take_percent = 0;
+    free_percent = 100;
+    free_lanes   = 1;
+    while (owned_count > 0) begin
+      @(negedge clk);
+    end
+    free_lanes    = 2;
+    idle(20);
+    inject_double = 1'b1;
+    losses_before        = stat_losses;
+    take_percent  = 100;
+    free_percent  = 0;
+    for (int step = 0; step < 4000 && stat_losses == losses_before; step++) begin
+      @(negedge clk);
+    end
+    if (stat_losses == losses_before) begin
+      fail("no stack loss reported after a double error");
+    end
+    phase_random(1500, 70, 60);
+    quiet_check("after stack loss");
+  endtask
+
+  initial begin
+    cycle              = 0;
+    errors             = 0;
+    take_percent       = 0;
+    free_percent       = 0;
+    free_lanes         = 2;
+    use_busy_pattern   = 1'b0;
+    busy_pattern       = '0;
+    link_ready_percent = 70;
+    link_latency_max   = 6;
+    inject_double      = 1'b0;
+    injected_chan      = -1;
+    bad_pending        = 1'b0;
+    check_choice       = 1'b1;
+    last_due           = 0;
+    chan_busy          = '0;
+    alloc_take         = '0;
+    free_valid         = '0;
+    free_node          = '0;
+    lnk_req_ready      = 1'b0;
+    lnk_rsp_valid      = 1'b0;
+    lnk_rsp            = '0;
+    model_reset();
+    idle(2);
+    rst_n = 1'b1;
+    wait_init();
+    $display("init: %0d clocks", cycle);
+
+    // Out-of-range and double frees on an empty manager
+    bad_free({4'd3, node_index_t'(NodesPerChan - 1)});
+    bad_free({4'd7, node_index_t'(0)});
+    idle(2);
+    bad_free({4'd7, node_index_t'(0)});
+    quiet_check("directed bad frees");
+
+    phase_random(3000, 70, 60);
+    quiet_check("random");
+    phase_exhaust();
+    phase_spill_refill();
+    phase_busy();
+    phase_throughput();
+    phase_drain_burst();
+
+    // Reset in the middle of traffic
+    phase_random(500, 70, 50);
+    do_reset();
+    check_choice = 1'b1;
+    phase_random(2000, 70, 60);
+    quiet_check("after reset");
+
+    phase_stack_loss();
+
+    $display("takes %0d frees %0d spills %0d pops %0d parks %0d choices checked %0d",
+             stat_takes, stat_frees, stat_spills, stat_refills, stat_parks,
+             stat_choice_checks);
+    if (errors == 0) begin
+      $display("TEST PASSED bufm");
+    end else begin
+      $display("TEST FAILED bufm: %s", first_error);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,564 @@
+// =============================================================================
+// ctm_bufm.sv : free-node manager, channel choice and free bitmap
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_bufm
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+  import ctm_bufm_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+
+  // Allocation
+  output logic         [NumPipes-1:0]  alloc_valid_o,
+  output node_t        [NumPipes-1:0]  alloc_node_o,
+  input  logic         [NumPipes-1:0]  alloc_take_i,
+
+  // Release
+  input  logic         [NumPipes-1:0]  free_valid_i,
+  input  node_t        [NumPipes-1:0]  free_node_i,
+
+  // Channel state
+  input  logic      [NumChannels-1:0]  chan_busy_i,
+  output node_count_t                  free_nodes_o,
+
+  // Free stacks in link memory
+  output logic                         lnk_req_valid_o,
+  output lnk_aux_req_t                 lnk_req_o,
+  input  logic                         lnk_req_ready_i,
+  input  logic                         lnk_rsp_valid_i,
+  input  lnk_aux_rsp_t                 lnk_rsp_i,
+
+  output logic                         init_done_o,
+  output logic                         err_valid_o,
+  output err_evt_t                     err_o
+);
+
+  localparam int unsigned EventDepth      = 8;
+  localparam int unsigned EventPtrWidth   = 3;
+  localparam int unsigned EventCountWidth = 4;
+  localparam int unsigned EventSources    = 4;
+  localparam int unsigned DropCountWidth  = 16;
+
+  // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+  logic [NumPipes-1:0]    free_valid_q;
+  node_t [NumPipes-1:0]   free_node_q;
+  logic [NumChannels-1:0] busy_q;
+  logic                   init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= '0;
+      busy_q       <= '0;
+    end else begin
+      free_valid_q <= free_valid_i;
+      busy_q       <= chan_busy_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    free_node_q <= free_node_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channels
+  // ---------------------------------------------------------------------------
+  logic        [NumPipes-1:0]    slot_valid_q;
+  node_t       [NumPipes-1:0]    slot_node_q;
+
+  logic        [NumChannels-1:0] chan_init_done;
+  bitmap_res_t [NumChannels-1:0][NumPipes-1:0] chan_free_res;
+  logic        [NumChannels-1:0][NumPipes-1:0] chan_free_keep;
+  logic        [NumChannels-1:0][NumPipes-1:0] chan_free_park;
+  logic        [NumChannels-1:0] chan_ready_valid;
+  node_index_t [NumChannels-1:0] chan_ready_index;
+  logic        [NumChannels-1:0] chan_ready_pop;
+  logic        [NumChannels-1:0] chan_check_fail;
+  node_index_t [NumChannels-1:0] chan_check_fail_index;
+  logic        [NumChannels-1:0] chan_spill_req;
+  logic        [NumChannels-1:0] chan_refill_req;
+  node_index_t [NumChannels-1:0] chan_top;
+  node_index_t [NumChannels-1:0] chan_spill_index;
+  logic        [NumChannels-1:0] chan_grant;
+  logic        [NumChannels-1:0] chan_rsp_valid;
+  logic        [NumChannels-1:0] chan_lost;
+  logic        [NumChannels-1:0] chan_loss;
+  node_index_t [NumChannels-1:0] chan_loss_index;
+  chan_count_t [NumChannels-1:0] chan_loss_count;
+  chan_count_t [NumChannels-1:0] chan_free_count;
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
+    logic        [NumPipes-1:0] free_valid;
+    node_index_t [NumPipes-1:0] free_index;
+    logic        [NumPipes-1:0] slot_valid;
+    node_index_t [NumPipes-1:0] slot_index;
+
+    for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
+      assign free_valid[lane] = free_valid_q[lane] &&
+                                (node_chan(free_node_q[lane]) == chan_t'(chan));
+      assign free_index[lane] = node_index(free_node_q[lane]);
+      assign slot_valid[lane] = slot_valid_q[lane] &&
+                                (node_chan(slot_node_q[lane]) == chan_t'(chan));
+      assign slot_index[lane] = node_index(slot_node_q[lane]);
+    end
+
+    ctm_bufm_chan #(
+      .Chan (chan)
+    ) u_chan (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_o        (chan_init_done[chan]),
+      .free_valid_i       (free_valid),
+      .free_index_i       (free_index),
+      .free_res_o         (chan_free_res[chan]),
+      .free_keep_o        (chan_free_keep[chan]),
+      .free_park_o        (chan_free_park[chan]),
+      .ready_valid_o      (chan_ready_valid[chan]),
+      .ready_index_o      (chan_ready_index[chan]),
+      .ready_pop_i        (chan_ready_pop[chan]),
+      .slot_valid_i       (slot_valid),
+      .slot_index_i       (slot_index),
+      .check_fail_o       (chan_check_fail[chan]),
+      .check_fail_index_o (chan_check_fail_index[chan]),
+      .spill_req_o        (chan_spill_req[chan]),
+      .refill_req_o       (chan_refill_req[chan]),
+      .stack_top_o        (chan_top[chan]),
+      .spill_index_o      (chan_spill_index[chan]),
+      .stack_grant_i      (chan_grant[chan]),
+      .refill_rsp_valid_i (chan_rsp_valid[chan]),
+      .refill_rsp_i       (lnk_rsp_i),
+      .lost_o             (chan_lost[chan]),
+      .loss_o             (chan_loss[chan]),
+      .loss_index_o       (chan_loss_index[chan]),
+      .loss_count_o       (chan_loss_count[chan]),
+      .free_count_o       (chan_free_count[chan])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= &chan_init_done;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // ---------------------------------------------------------------------------
+  // Channel choice and allocation slots
+  // ---------------------------------------------------------------------------
+  // A channel already shown in a slot is skipped even when that slot is taken
+  // in this clock, so the two slots never show one channel and the choice
+  // does not wait on alloc_take_i.
+  logic [NumChannels-1:0] presented;
+  logic [NumChannels-1:0] eligible;
+  logic                   first_valid;
+  chan_t                  first;
+  logic                   second_valid;
+  chan_t                  second;
+  logic [NumPipes-1:0]    slot_need;
+  logic [NumPipes-1:0]    slot_load;
+  chan_t [NumPipes-1:0]   slot_chan;
+
+  always_comb begin
+    presented = '0;
+    for (int unsigned slot = 0; slot < NumPipes; slot++) begin
+      if (slot_valid_q[slot]) begin
+        presented[node_chan(slot_node_q[slot])] = 1'b1;
+      end
+    end
+  end
+
+  assign eligible = {NumChannels{init_done_q}} & chan_ready_valid & ~busy_q & ~presented;
+
+  ctm_bufm_pick u_pick (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .count_i        (chan_free_count),
+    .eligible_i     (eligible),
+    .first_valid_o  (first_valid),
+    .first_o        (first),
+    .second_valid_o (second_valid),
+    .second_o       (second)
+  );
+
+  always_comb begin
+    slot_need = ~slot_valid_q | alloc_take_i;
+    slot_load = '0;
+    slot_chan = {first, first};
+    if (slot_need[0]) begin
+      slot_load[0] = first_valid;
+      if (slot_need[1]) begin
+        slot_load[1] = second_valid;
+        slot_chan[1] = second;
+      end
+    end else if (slot_need[1]) begin
+      slot_load[1] = first_valid;
+    end
+
+    chan_ready_pop = '0;
+    for (int unsigned slot = 0; slot < NumPipes; slot++) begin
+      if (slot_load[slot]) begin
+        chan_ready_pop[slot_chan[slot]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumPipes; slot++) begin
+        if (slot_need[slot]) begin
+          slot_valid_q[slot] <= slot_load[slot];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < NumPipes; slot++) begin
+      if (slot_load[slot]) begin
+        slot_node_q[slot] <= {slot_chan[slot], chan_ready_index[slot_chan[slot]]};
+      end
+    end
+  end
+
+  assign alloc_valid_o = slot_valid_q;
+  assign alloc_node_o  = slot_node_q;
+
+  // ---------------------------------------------------------------------------
+  // Free stack requests, one per clock over all channels
+  // ---------------------------------------------------------------------------
+  logic [NumChannels-1:0] stack_req;
+  logic [NumChannels-1:0] stack_grant;
+  chan_t                  stack_chan;
+  logic                   stack_grant_valid;
+  logic                   lnk_load;
+  logic                   lnk_req_valid_q;
+  lnk_aux_req_t           lnk_req_q;
+  logic                   pend_full;
+  logic [ChanWidth:0]     pend_count;
+  logic                   pend_empty;
+  chan_t                  pend_chan;
+
+  assign stack_req = chan_spill_req | chan_refill_req;
+  assign lnk_load  = !lnk_req_valid_q || lnk_req_ready_i;
+
+  // Round robin from the channel after the last grant
+  chan_t stack_last_q;
+
+  always_comb begin
+    stack_grant       = '0;
+    stack_chan        = '0;
+    stack_grant_valid = 1'b0;
+    for (int unsigned offset = 1; offset <= NumChannels; offset++) begin
+      chan_t candidate;
+      candidate = stack_last_q + chan_t'(offset);
+      if (!stack_grant_valid && stack_req[candidate]) begin
+        stack_grant_valid     = 1'b1;
+        stack_chan            = candidate;
+        stack_grant[candidate] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stack_last_q <= chan_t'(NumChannels - 1);
+    end else if (lnk_load && stack_grant_valid) begin
+      stack_last_q <= stack_chan;
+    end
+  end
+
+  assign chan_grant = lnk_load ? stack_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lnk_req_valid_q <= 1'b0;
+    end else if (lnk_load) begin
+      lnk_req_valid_q <= stack_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lnk_load && stack_grant_valid) begin
+      lnk_req_q.write <= chan_spill_req[stack_chan];
+      if (chan_spill_req[stack_chan]) begin
+        lnk_req_q.node <= {stack_chan, chan_spill_index[stack_chan]};
+        lnk_req_q.next <= {stack_chan, chan_top[stack_chan]};
+      end else begin
+        lnk_req_q.node <= {stack_chan, chan_top[stack_chan]};
+        lnk_req_q.next <= '0;
+      end
+    end
+  end
+
+  assign lnk_req_valid_o = lnk_req_valid_q;
+  assign lnk_req_o       = lnk_req_q;
+
+  // Pop reads in flight, in request order. A channel has at most one, so the
+  // queue never fills.
+  ctm_fifo #(
+    .Depth (NumChannels),
+    .Width (ChanWidth)
+  ) u_pend (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (stack_grant_valid && lnk_load && chan_refill_req[stack_chan]),
+    .push_data_i (stack_chan),
+    .full_o      (pend_full),
+    .pop_i       (lnk_rsp_valid_i),
+    .pop_data_o  (pend_chan),
+    .empty_o     (pend_empty),
+    .count_o     (pend_count)
+  );
+
+  always_comb begin
+    chan_rsp_valid = '0;
+    chan_rsp_valid[pend_chan] = lnk_rsp_valid_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free count
+  // ---------------------------------------------------------------------------
+  node_count_t free_total_q;
+  node_count_t free_total_d;
+  logic [2:0]  taken;
+
+  assign taken = 3'(alloc_take_i[0]) + 3'(alloc_take_i[1]);
+
+  always_comb begin
+    free_total_d = free_total_q - node_count_t'(taken);
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      free_total_d = free_total_d + node_count_t'(chan_free_keep[chan][0]) +
+                     node_count_t'(chan_free_keep[chan][1]) -
+                     node_count_t'(chan_check_fail[chan]) -
+                     (chan_loss[chan] ? node_count_t'(chan_loss_count[chan]) : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_total_q <= node_count_t'(NumNodes);
+    end else begin
+      free_total_q <= free_total_d;
+    end
+  end
+
+  assign free_nodes_o = free_total_q;
+
+  // ---------------------------------------------------------------------------
+  // Error events: lane 0, lane 1, failed check, lost stack
+  // ---------------------------------------------------------------------------
+  logic     [EventSources-1:0] evt_valid;
+  err_evt_t [EventSources-1:0] evt;
+
+  always_comb begin
+    evt_valid = '0;
+    for (int unsigned source = 0; source < EventSources; source++) begin
+      evt[source]      = '0;
+      evt[source].unit = UnitBufm;
+    end
+
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+        if (chan_free_res[chan][lane].valid && !chan_free_res[chan][lane].ok) begin
+          evt_valid[lane] = 1'b1;
+          evt[lane].code  = chan_free_res[chan][lane].code;
+          evt[lane].node  = {chan_t'(chan), chan_free_res[chan][lane].index};
+        end else if (chan_free_park[chan][lane]) begin
+          evt_valid[lane] = 1'b1;
+          evt[lane].code  = ErrStackLost;
+          evt[lane].node  = {chan_t'(chan), chan_free_res[chan][lane].index};
+        end
+      end
+    end
+
+    for (int chan = NumChannels - 1; chan >= 0; chan--) begin
+      if (chan_check_fail[chan]) begin
+        evt_valid[2] = 1'b1;
+        evt[2].code  = ErrDoubleFree;
+        evt[2].node  = {chan_t'(chan), chan_check_fail_index[chan]};
+      end
+      if (chan_loss[chan]) begin
+        evt_valid[3] = 1'b1;
+        evt[3].code  = ErrStackLost;
+        evt[3].node  = {chan_t'(chan), chan_loss_index[chan]};
+      end
+    end
+  end
+
+  // Event queue, several pushes and one pop per clock
+  err_evt_t [EventDepth-1:0]  evq_q;
+  logic [EventPtrWidth-1:0]   evq_head_q;
+  logic [EventCountWidth-1:0] evq_count_q;
+  logic [EventCountWidth-1:0] evq_pushes;
+  logic [EventCountWidth-1:0] evq_space;
+  logic [EventSources-1:0]    evq_take;
+  logic                       evq_pop;
+  logic [DropCountWidth-1:0]  evt_drop_q;
+  logic                       evt_drop;
+
+  assign evq_pop   = (evq_count_q != '0);
+  assign evq_space = EventCountWidth'(EventDepth) - evq_count_q +
+                     EventCountWidth'(evq_pop);
+
+  always_comb begin
+    evq_pushes = '0;
+    evq_take   = '0;
+    evt_drop   = 1'b0;
+    for (int unsigned source = 0; source < EventSources; source++) begin
+      if (evt_valid[source]) begin
+        if (evq_pushes < evq_space) begin
+          evq_take[source] = 1'b1;
+          evq_pushes       = evq_pushes + EventCountWidth'(1);
+        end else begin
+          evt_drop = 1'b1;
+        end
+      end
+    end
+    // Further failed checks in the same clock are counted, not logged
+    if ($countones(chan_check_fail) > 1) begin
+      evt_drop = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evq_head_q  <= '0;
+      evq_count_q <= '0;
+      evt_drop_q  <= '0;
+    end else begin
+      evq_head_q  <= evq_head_q + EventPtrWidth'(evq_pop);
+      evq_count_q <= evq_count_q + evq_pushes - EventCountWidth'(evq_pop);
+      if (evt_drop && evt_drop_q != '1) begin
+        evt_drop_q <= evt_drop_q + DropCountWidth'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned source = 0; source < EventSources; source++) begin
+      if (evq_take[source]) begin
+        logic [EventCountWidth-1:0] offset;
+        offset = evq_count_q;
+        for (int unsigned prior = 0; prior < source; prior++) begin
+          offset = offset + EventCountWidth'(evq_take[prior]);
+        end
+        evq_q[evq_head_q + EventPtrWidth'(offset)] <= evt[source];
+      end
+    end
+  end
+
+  assign err_valid_o = evq_pop;
+  assign err_o       = evq_q[evq_head_q];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(bufm_lost_idle, (chan_lost & chan_ready_pop) == '0)
+  `CTM_ASSERT(bufm_take_valid, (alloc_take_i & ~alloc_valid_o) == '0)
+  `CTM_ASSERT(bufm_slot_hold, alloc_valid_o[0] && !alloc_take_i[0] |=>
+                              alloc_valid_o[0] && $stable(alloc_node_o[0]))
+  `CTM_ASSERT(bufm_slot_hold_1, alloc_valid_o[1] && !alloc_take_i[1] |=>
+                                alloc_valid_o[1] && $stable(alloc_node_o[1]))
+  `CTM_ASSERT(bufm_slots_distinct, &alloc_valid_o |->
+                                   node_chan(alloc_node_o[0]) != node_chan(alloc_node_o[1]))
+  `CTM_ASSERT(bufm_no_alloc_in_init, !init_done_q |-> alloc_valid_o == '0)
+  `CTM_ASSERT(bufm_no_free_in_init, !init_done_q |-> free_valid_i == '0)
+  `CTM_ASSERT(bufm_lnk_hold, lnk_req_valid_o && !lnk_req_ready_i |=>
+                             lnk_req_valid_o && $stable(lnk_req_o))
+  `CTM_ASSERT(bufm_rsp_expected, lnk_rsp_valid_i |-> !pend_empty)
+  `CTM_ASSERT(bufm_pend_room, !pend_full || !lnk_load || !stack_grant_valid ||
+                              !chan_refill_req[stack_chan])
+  `CTM_COVER(bufm_pend_many, pend_count > (ChanWidth + 1)'(1))
+  `CTM_ASSERT(bufm_free_bound, free_total_q <= node_count_t'(NumNodes))
+  `CTM_ASSERT_KNOWN(bufm_alloc_valid_known, alloc_valid_o)
+  `CTM_ASSERT_KNOWN(bufm_err_valid_known, err_valid_o)
+  `CTM_COVER(bufm_event_dropped, evt_drop)
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Conservation model
+  // ---------------------------------------------------------------------------
+  // Every node is free, allocated or lost, and the free count equals the
+  // nodes listed in the channels plus those shown in the slots.
+  node_count_t alloc_total_q;
+  node_count_t lost_total_q;
+  node_count_t listed_total;
+  logic                owned_q [NumNodes];
+  logic [NumPipes-1:0] free_accept;
+  node_t [NumPipes-1:0] free_accept_node;
+
+  always_comb begin
+    listed_total = node_count_t'(slot_valid_q[0]) + node_count_t'(slot_valid_q[1]);
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      listed_total = listed_total + node_count_t'(chan_free_count[chan]);
+    end
+    free_accept      = '0;
+    free_accept_node = '0;
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+        if (chan_free_res[chan][lane].valid && chan_free_res[chan][lane].ok) begin
+          free_accept[lane]      = 1'b1;
+          free_accept_node[lane] = {chan_t'(chan), chan_free_res[chan][lane].index};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_total_q <= '0;
+      lost_total_q  <= '0;
+      for (int unsigned node = 0; node < NumNodes; node++) begin
+        owned_q[node] <= 1'b0;
+      end
+    end else begin
+      node_count_t lost_add;
+      lost_add = '0;
+      for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+        lost_add = lost_add + node_count_t'(chan_check_fail[chan]) +
+                   (chan_loss[chan] ? node_count_t'(chan_loss_count[chan]) : '0);
+        for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+          lost_add = lost_add + node_count_t'(chan_free_res[chan][lane].valid &&
+                                              chan_free_res[chan][lane].ok &&
+                                              !chan_free_keep[chan][lane]);
+        end
+      end
+      lost_total_q  <= lost_total_q + lost_add;
+      alloc_total_q <= alloc_total_q + node_count_t'(taken) -
+                       node_count_t'(free_accept[0]) - node_count_t'(free_accept[1]);
+      for (int unsigned slot = 0; slot < NumPipes; slot++) begin
+        if (alloc_take_i[slot]) begin
+          owned_q[alloc_node_o[slot]] <= 1'b1;
+        end
+        if (free_accept[slot]) begin
+          owned_q[free_accept_node[slot]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  bufm_conservation : assert property (@(posedge clk_i)
+    !rst_ni || (free_total_q + alloc_total_q + lost_total_q == node_count_t'(NumNodes)));
+  bufm_free_listed : assert property (@(posedge clk_i)
+    !rst_ni || (free_total_q == listed_total));
+  bufm_alloc_once_0 : assert property (@(posedge clk_i)
+    !rst_ni || !(alloc_take_i[0] && owned_q[alloc_node_o[0]]));
+  bufm_alloc_once_1 : assert property (@(posedge clk_i)
+    !rst_ni || !(alloc_take_i[1] && owned_q[alloc_node_o[1]]));
+  bufm_free_owned_0 : assert property (@(posedge clk_i)
+    !rst_ni || !free_accept[0] || owned_q[free_accept_node[0]]);
+  bufm_free_owned_1 : assert property (@(posedge clk_i)
+    !rst_ni || !free_accept[1] || owned_q[free_accept_node[1]]);
+`endif
+
+endmodule

@@ -1,0 +1,52 @@
+// =============================================================================
+// ctm_bufm_pkg.sv : free-node manager sizes and types
+// =============================================================================
+
+package ctm_bufm_pkg;
+
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Per-channel lists
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CacheDepth      = 32;
+  localparam int unsigned CachePtrWidth   = 5;
+  localparam int unsigned CacheCountWidth = 6;
+  localparam int unsigned SpillMark       = 16;
+  localparam int unsigned RefillMark      = 4;
+  localparam int unsigned ReadyDepth      = 4;
+  localparam int unsigned ReadyPtrWidth   = 2;
+  localparam int unsigned ReadyCountWidth = 3;
+  localparam int unsigned HoldCount       = ReadyDepth + NumPipes;
+
+  // ---------------------------------------------------------------------------
+  // Free bitmap, one bit per node, set while allocated or held for allocation
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WordBits       = 64;
+  localparam int unsigned WordBitWidth   = 6;
+  localparam int unsigned WordAddrWidth  = NodeIndexWidth - WordBitWidth;
+  localparam int unsigned BitmapWords    = NodesPerChan / WordBits;
+  localparam int unsigned ChanCountWidth = NodeIndexWidth + 1;
+
+  typedef logic [ChanCountWidth-1:0] chan_count_t;
+  typedef logic [WordAddrWidth-1:0]  word_addr_t;
+  typedef logic [WordBits-1:0]       word_t;
+
+  // One bitmap operation: a free to check and clear, or a node to check and set
+  typedef struct packed {
+    logic        valid;
+    logic        check;
+    logic        range_err;
+    node_index_t index;
+  } bitmap_op_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic        check;
+    logic        ok;
+    err_code_e   code;
+    node_index_t index;
+  } bitmap_res_t;
+
+endpackage
