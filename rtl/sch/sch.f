@@ -1,1 +1,6 @@
+ctm_sch_pkg.sv
+ctm_sch_list.sv
+ctm_sch_inflight.sv
+ctm_sch_arb.sv
+ctm_sch_pipe.sv
 ctm_sch.sv

@@ -1,0 +1,804 @@
+// =============================================================================
+// tb_sch.sv : scheduler unit test with a queue manager model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_sch;
+
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MaxInitClocks = 4096 + 16;
+  localparam int unsigned Watchdog      = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.302 clk = ~clk;
+
+  cfg_t                          cfg;
+  logic         [NumPipes-1:0]   bl_valid;
+  queue_t       [NumPipes-1:0]   bl_queue;
+  logic         [NumPipes-1:0]   op_valid;
+  deq_op_t      [NumPipes-1:0]   op;
+  logic         [NumPipes-1:0]   op_ready;
+  logic         [NumPipes-1:0]   rsp_valid;
+  deq_rsp_t     [NumPipes-1:0]   rsp;
+  logic         [NumPipes-1:0]   cor_valid;
+  deficit_cor_t [NumPipes-1:0]   cor;
+  logic         [NumGroups-1:0]  pause;
+  logic         [NumPorts-1:0]   credit_pulse;
+  logic                          tab_req_valid;
+  tab_req_t                      tab_req;
+  logic                          tab_req_ready;
+  logic                          tab_rsp_valid;
+  logic         [31:0]           tab_rsp;
+  logic                          init_done;
+  logic                          err_valid;
+  err_evt_t                      err;
+
+  ctm_sch u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg),
+    .bl_valid_i      (bl_valid),
+    .bl_queue_i      (bl_queue),
+    .op_valid_o      (op_valid),
+    .op_o            (op),
+    .op_ready_i      (op_ready),
+    .rsp_valid_i     (rsp_valid),
+    .rsp_i           (rsp),
+    .cor_valid_i     (cor_valid),
+    .cor_i           (cor),
+    .pfc_pause_i     (pause),
+    .port_credit_i   (credit_pulse),
+    .tab_req_valid_i (tab_req_valid),
+    .tab_req_i       (tab_req),
+    .tab_req_ready_o (tab_req_ready),
+    .tab_rsp_valid_o (tab_rsp_valid),
+    .tab_rsp_o       (tab_rsp),
+    .init_done_o     (init_done),
+    .err_valid_o     (err_valid),
+    .err_o           (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Failure reporting
+  // ---------------------------------------------------------------------------
+  int unsigned errors = 0;
+  string       first_error = "";
+  longint      cycle = 0;
+
+  function automatic void fail(string msg);
+    if (errors == 0) begin
+      first_error = msg;
+    end
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, msg);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("TEST FAILED sch: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+    if (rst_n && err_valid) begin
+      fail($sformatf("unexpected error event code %0d queue %0h", err.code, err.queue));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue manager model state
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int     queue;
+    int     packets;
+    int     charge;
+    bit     empty;
+    bit     fit_stop;
+    int     head_charge;
+    longint due;
+  } model_rsp_t;
+
+  typedef struct {
+    int     queue;
+    int     delta;
+    longint due;
+  } model_cor_t;
+
+  int unsigned pkt_len    [NumQueues][$];
+  int unsigned pkt_charge [NumQueues][$];
+  bit          outstanding[NumQueues];
+  bit          bl_hold    [NumQueues];
+  bit          bl_queued  [NumQueues];
+  longint      bytes      [NumQueues];
+  longint      served     [NumQueues];
+  int          backlog    [NumQueues];
+  int          len_min    [NumQueues];
+  int          len_max    [NumQueues];
+  int          arrive_pct [NumQueues];
+  int          charge_noise;
+  int          trace_queue = -1;
+  int          active_list[$];
+
+  int          bl_fifo    [NumPipes][$];
+  model_rsp_t  rsp_fifo   [NumPipes][$];
+  model_cor_t  cor_fifo   [NumPipes][$];
+  longint      last_due   [NumPipes];
+  int          ready_pct  [NumPipes];
+  int          lat_min;
+  int          lat_max;
+  bit          commits_on;
+  bit          measuring;
+  longint      op_count   [NumGroups];
+  longint      group_bytes[NumGroups];
+  longint      pause_since[NumGroups];
+  int          credit_count[NumPorts];
+  int          credit_debt [NumPorts];
+  int          credit_rate_pct;
+  int          credit_min  [NumPorts];
+  longint      consumed    [NumPorts];
+
+  function automatic int group_of(int queue);
+    return queue >> QueueIndexWidth;
+  endfunction
+
+  function automatic int port_of(int queue);
+    return queue >> (QueueIndexWidth + ClassWidth);
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % unsigned'(high - low + 1));
+  endfunction
+
+  task automatic model_clear();
+    for (int q = 0; q < NumQueues; q++) begin
+      pkt_len[q].delete();
+      pkt_charge[q].delete();
+      outstanding[q] = 1'b0;
+      bl_hold[q]     = 1'b0;
+      bl_queued[q]   = 1'b0;
+      bytes[q]       = 0;
+      served[q]      = 0;
+      backlog[q]     = 0;
+      arrive_pct[q]  = 0;
+    end
+    for (int p = 0; p < NumPipes; p++) begin
+      bl_fifo[p].delete();
+      rsp_fifo[p].delete();
+      cor_fifo[p].delete();
+      last_due[p]  = 0;
+      ready_pct[p] = 100;
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      op_count[g]    = 0;
+      group_bytes[g] = 0;
+      pause_since[g] = -1;
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      credit_count[port] = 0;
+      credit_debt[port]  = 0;
+      credit_min[port]   = 0;
+      consumed[port]     = 0;
+    end
+    active_list.delete();
+    charge_noise    = 0;
+    credit_rate_pct = 100;
+    lat_min         = 8;
+    lat_max         = 12;
+    commits_on      = 1'b0;
+    measuring       = 1'b0;
+  endtask
+
+  // Add a queue to the traffic: backlog > 0 keeps it that deep, otherwise
+  // packets arrive with the given per-mille chance per clock.
+  task automatic add_queue(int queue, int low, int high, int depth, int pct);
+    active_list.push_back(queue);
+    len_min[queue]    = low;
+    len_max[queue]    = high;
+    backlog[queue]    = depth;
+    arrive_pct[queue] = pct;
+  endtask
+
+  function automatic void commit_packet(int queue);
+    int length;
+    int charge;
+    int pipe;
+    length = rand_range(len_min[queue], len_max[queue]);
+    charge = length;
+    if (charge_noise != 0) begin
+      charge = length + rand_range(-charge_noise, charge_noise);
+      if (charge < 1) charge = 1;
+    end
+    pkt_len[queue].push_back(length);
+    pkt_charge[queue].push_back(charge);
+    pipe = queue >> (QueueWidth - 1);
+    // A commit after the outstanding operation sampled the queue signals
+    // only at or after that operation's response.
+    if (outstanding[queue]) begin
+      bl_hold[queue] = 1'b1;
+    end else if (!bl_queued[queue]) begin
+      bl_queued[queue] = 1'b1;
+      bl_fifo[pipe].push_back(queue);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Queue manager model
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bl_valid     <= '0;
+      rsp_valid    <= '0;
+      cor_valid    <= '0;
+      op_ready     <= '0;
+      credit_pulse <= '0;
+    end else begin
+      // Commits
+      if (commits_on) begin
+        foreach (active_list[i]) begin
+          int q;
+          q = active_list[i];
+          if (backlog[q] > 0) begin
+            if (pkt_len[q].size() < backlog[q]) commit_packet(q);
+          end else if (int'($urandom % 1000) < arrive_pct[q]) begin
+            commit_packet(q);
+          end
+        end
+      end
+
+      for (int p = 0; p < NumPipes; p++) begin
+        // Operation taken this clock
+        if (op_valid[p] && op_ready[p]) begin
+          model_rsp_t r;
+          int q;
+          int deficit;
+          int g;
+          q       = int'(op[p].queue);
+          deficit = int'(op[p].deficit);
+          g       = group_of(q);
+          if (int'(queue_pipe(op[p].queue)) != p) fail($sformatf("op for queue %0h on pipe %0d", q, p));
+          if (outstanding[q]) fail($sformatf("two operations outstanding for queue %0h", q));
+          if (pause_since[g] >= 0 && cycle - pause_since[g] > 24) begin
+            fail($sformatf("operation for paused group %0d", g));
+          end
+          outstanding[q] = 1'b1;
+          op_count[g]++;
+          if (q == trace_queue) begin
+            $display("[%0d] trace: operation queue %0h deficit %0d committed %0d", cycle, q,
+                     deficit, pkt_len[q].size());
+          end
+          r.queue       = q;
+          r.packets     = 0;
+          r.charge      = 0;
+          r.fit_stop    = 1'b0;
+          r.head_charge = 0;
+          while (r.packets < MaxPktsPerOp && pkt_len[q].size() > 0) begin
+            if (r.charge + int'(pkt_charge[q][0]) > deficit) begin
+              r.fit_stop = 1'b1;
+              break;
+            end
+            r.charge += int'(pkt_charge[q][0]);
+            if (measuring) begin
+              bytes[q]       += pkt_len[q][0];
+              group_bytes[g] += pkt_len[q][0];
+              served[q]++;
+            end
+            if (charge_noise != 0) begin
+              model_cor_t c;
+              c.queue = q;
+              c.delta = int'(pkt_len[q][0]) - int'(pkt_charge[q][0]);
+              c.due   = cycle + rand_range(20, 200);
+              cor_fifo[p].push_back(c);
+            end
+            void'(pkt_len[q].pop_front());
+            void'(pkt_charge[q].pop_front());
+            r.packets++;
+          end
+          r.empty = (pkt_len[q].size() == 0);
+          if (!r.empty && !r.fit_stop && ($urandom % 2 == 0)) begin
+            r.head_charge = int'(pkt_charge[q][0]);
+          end
+          if (r.fit_stop) r.head_charge = int'(pkt_charge[q][0]);
+          r.due = cycle + rand_range(lat_min, lat_max);
+          if (r.due <= last_due[p]) r.due = last_due[p] + 1;
+          last_due[p] = r.due;
+          rsp_fifo[p].push_back(r);
+        end
+
+        // Response
+        rsp_valid[p] <= 1'b0;
+        if (rsp_fifo[p].size() > 0 && rsp_fifo[p][0].due <= cycle) begin
+          model_rsp_t r;
+          deq_rsp_t   d;
+          int         port;
+          int         credits_used;
+          r = rsp_fifo[p].pop_front();
+          d.queue       = queue_t'(r.queue);
+          d.packets     = 4'(r.packets);
+          d.charge      = op_charge_t'(r.charge);
+          d.empty       = r.empty;
+          d.fit_stop    = r.fit_stop;
+          d.head_charge = charge_t'(r.head_charge);
+          rsp_valid[p] <= 1'b1;
+          rsp[p]       <= d;
+          outstanding[r.queue] = 1'b0;
+          port = port_of(r.queue);
+          credits_used  = (r.charge + 20 * r.packets + 63) / 64;
+          consumed[port] += credits_used;
+          if (cfg.port_credit[port] != 0) begin
+            credit_count[port] -= credits_used;
+            credit_debt[port]  += credits_used;
+            if (credit_count[port] < credit_min[port]) credit_min[port] = credit_count[port];
+          end
+          if (bl_hold[r.queue]) begin
+            bl_hold[r.queue] = 1'b0;
+            if (!bl_queued[r.queue]) begin
+              bl_queued[r.queue] = 1'b1;
+              if ($urandom % 2 == 0) bl_fifo[p].push_front(r.queue);
+              else bl_fifo[p].push_back(r.queue);
+            end
+          end
+        end
+
+        // Backlog event
+        bl_valid[p] <= 1'b0;
+        if (bl_fifo[p].size() > 0) begin
+          int q;
+          q = bl_fifo[p].pop_front();
+          bl_queued[q] = 1'b0;
+          bl_valid[p] <= 1'b1;
+          bl_queue[p] <= queue_t'(q);
+        end
+
+        // Correction
+        cor_valid[p] <= 1'b0;
+        if (cor_fifo[p].size() > 0 && cor_fifo[p][0].due <= cycle) begin
+          model_cor_t c;
+          c = cor_fifo[p].pop_front();
+          cor_valid[p]    <= 1'b1;
+          cor[p].queue    <= queue_t'(c.queue);
+          cor[p].delta    <= CorrWidth'(c.delta);
+        end
+
+        op_ready[p] <= (int'($urandom % 100) < ready_pct[p]);
+      end
+
+      // Credit returns from the port model
+      for (int port = 0; port < NumPorts; port++) begin
+        credit_pulse[port] <= 1'b0;
+        if (credit_debt[port] > 0 && int'($urandom % 100) < credit_rate_pct) begin
+          credit_debt[port]--;
+          credit_count[port]++;
+          credit_pulse[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Race coverage, counted on the design's own stage signals
+  longint cover_rejoin = 0;
+  longint cover_fwd_leave = 0;
+  longint cover_bl_hit = 0;
+  longint cover_same_clock = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.g_pipe[0].u_pipe.r1_valid_q && u_dut.g_pipe[0].u_pipe.r1_outcome_q == 2'd2) cover_rejoin++;
+      if (u_dut.g_pipe[0].u_pipe.b1_valid_q && u_dut.g_pipe[0].u_pipe.b1_fwd_leave) cover_fwd_leave++;
+      if (u_dut.g_pipe[0].u_pipe.b1_valid_q && u_dut.g_pipe[0].u_pipe.b1_hit) cover_bl_hit++;
+      if (bl_valid[0] && rsp_valid[0] && bl_queue[0] == rsp[0].queue) cover_same_clock++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic queue_t make_queue(int port, int cls, int index);
+    return queue_t'((port << (ClassWidth + QueueIndexWidth)) | (cls << QueueIndexWidth) | index);
+  endfunction
+
+  task automatic do_reset(int hold);
+    rst_n = 1'b0;
+    repeat (hold) @(posedge clk);
+    model_clear();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    int clocks;
+    clocks = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      clocks++;
+      if (clocks > MaxInitClocks) begin
+        fail("initialization did not finish in 4,096 clocks");
+        return;
+      end
+    end
+    $display("[%0d] init done after %0d clocks", cycle, clocks);
+  endtask
+
+  task automatic tab_access(bit write, int queue, int value, output int rdata);
+    @(negedge clk);
+    tab_req_valid     = 1'b1;
+    tab_req.write     = write;
+    tab_req.table_id  = TabQuantum;
+    tab_req.index     = 16'(queue);
+    tab_req.wdata     = 32'(value);
+    do @(posedge clk); while (!tab_req_ready);
+    @(negedge clk);
+    tab_req_valid = 1'b0;
+    while (!tab_rsp_valid) @(posedge clk);
+    rdata = int'(tab_rsp);
+  endtask
+
+  task automatic set_quantum(int queue, int value);
+    int unused;
+    tab_access(1'b1, queue, value, unused);
+  endtask
+
+  task automatic default_cfg();
+    cfg = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      cfg.cls[g].weight = 8'd1;
+    end
+    pause = '0;
+  endtask
+
+  task automatic debug_queue(int q);
+    int lc;
+    lc = (q >> QueueIndexWidth) & 15;
+    if ((q >> (QueueWidth - 1)) == 1) begin
+      $display("pipe1 class %0d: round %0b inflight %0d def %0d a_ne %0b a_pend %0b a_tag %0b b_ne %0b b_pend %0b b_tag %0b pause %0b",
+        lc, u_dut.g_pipe[1].u_pipe.u_arb.round_q[lc], u_dut.g_pipe[1].u_pipe.u_arb.inflight_q[lc],
+        $signed(u_dut.g_pipe[1].u_pipe.u_arb.class_def_q[lc]),
+        u_dut.g_pipe[1].u_pipe.a_nonempty[lc], u_dut.g_pipe[1].u_pipe.a_pending[lc], u_dut.g_pipe[1].u_pipe.a_tag[lc],
+        u_dut.g_pipe[1].u_pipe.b_nonempty[lc], u_dut.g_pipe[1].u_pipe.b_pending[lc], u_dut.g_pipe[1].u_pipe.b_tag[lc],
+        u_dut.g_pipe[1].u_pipe.u_arb.pause_q[lc]);
+      $display("  iss_ok %0b inflight_count %0d op_count %0d op_valid %0b port_has %b credit_ok %b issue %0b rsp_fifo %0d",
+        u_dut.g_pipe[1].u_pipe.iss_ok, u_dut.g_pipe[1].u_pipe.inflight_count, u_dut.g_pipe[1].u_pipe.op_count,
+        op_valid[1], u_dut.g_pipe[1].u_pipe.u_arb.port_has, u_dut.g_pipe[1].u_pipe.u_arb.credit_ok,
+        u_dut.g_pipe[1].u_pipe.iss_pop, rsp_fifo[1].size());
+      for (int c = 0; c < 16; c++)
+        $display("  class %0d strict %0b ready %0b backlogged %0b positive %0b def %0d", c,
+          u_dut.g_pipe[1].u_pipe.u_arb.strict[c], u_dut.g_pipe[1].u_pipe.u_arb.ready[c],
+          u_dut.g_pipe[1].u_pipe.u_arb.backlogged[c], u_dut.g_pipe[1].u_pipe.u_arb.positive[c],
+          $signed(u_dut.g_pipe[1].u_pipe.u_arb.class_def_q[c]));
+    end
+  endtask
+
+  // Wait until every queue of the traffic is empty with nothing in flight
+  task automatic drain(int limit, string name);
+    int clocks;
+    bit busy;
+    commits_on = 1'b0;
+    clocks = 0;
+    do begin
+      @(posedge clk);
+      clocks++;
+      busy = 1'b0;
+      foreach (active_list[i]) begin
+        if (pkt_len[active_list[i]].size() != 0 || outstanding[active_list[i]]) busy = 1'b1;
+      end
+    end while (busy && clocks < limit);
+    if (busy) begin
+      foreach (active_list[i]) begin
+        if (pkt_len[active_list[i]].size() != 0) begin
+          fail($sformatf("%s: queue %0h left with %0d packets (lost activation)", name,
+                         active_list[i], pkt_len[active_list[i]].size()));
+          debug_queue(active_list[i]);
+          break;
+        end
+      end
+    end
+  endtask
+
+  function automatic void check_share(string name, longint got, longint total, real expect_share);
+    real share;
+    real error;
+    share = real'(got) / real'(total);
+    error = (share - expect_share) / expect_share;
+    $display("  %s: share %0.4f expected %0.4f error %0.2f%%", name, share, expect_share,
+             error * 100.0);
+    if (error > 0.02 || error < -0.02) begin
+      fail($sformatf("%s share %0.4f off expected %0.4f by more than 2%%", name, share,
+                     expect_share));
+    end
+  endfunction
+
+  function automatic longint total_served(int from_port, int to_port);
+    longint sum;
+    sum = 0;
+    foreach (active_list[i]) begin
+      if (port_of(active_list[i]) >= from_port && port_of(active_list[i]) <= to_port) begin
+        sum += served[active_list[i]];
+      end
+    end
+    return sum;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test phases
+  // ---------------------------------------------------------------------------
+  task automatic phase_table();
+    int rdata;
+    $display("[%0d] phase: quantum table", cycle);
+    tab_access(1'b0, int'(make_queue(3, 5, 7)), 0, rdata);
+    if (rdata != 0) fail($sformatf("quantum reset value %0d, expected 0", rdata));
+    set_quantum(int'(make_queue(3, 5, 7)), 12345);
+    set_quantum(int'(make_queue(0, 1, 2)), 262143);
+    tab_access(1'b0, int'(make_queue(3, 5, 7)), 0, rdata);
+    if (rdata != 12345) fail($sformatf("quantum read %0d, expected 12345", rdata));
+    tab_access(1'b0, int'(make_queue(0, 1, 2)), 0, rdata);
+    if (rdata != 262143) fail($sformatf("quantum read %0d, expected 262143", rdata));
+    set_quantum(int'(make_queue(3, 5, 7)), 0);
+    set_quantum(int'(make_queue(0, 1, 2)), 0);
+  endtask
+
+  task automatic phase_single_queue();
+    longint start_pkts;
+    real    rate;
+    queue_t q;
+    $display("[%0d] phase: one backlogged queue, 64-byte packets", cycle);
+    q = make_queue(0, 0, 5);
+    add_queue(int'(q), 64, 64, 64, 0);
+    commits_on = 1'b1;
+    repeat (200) @(posedge clk);
+    measuring  = 1'b1;
+    start_pkts = served[q];
+    repeat (5000) @(posedge clk);
+    measuring = 1'b0;
+    rate = real'(served[q] - start_pkts) / 5000.0;
+    $display("  packets per clock %0.3f (100 Gb/s of 64-byte frames needs 0.388)", rate);
+    if (rate < 0.388) fail($sformatf("single queue rate %0.3f below 0.388", rate));
+    drain(2000, "single");
+  endtask
+
+  task automatic phase_fairness(bit noise);
+    queue_t qa, qb, q1, q4, q16;
+    longint sum;
+    longint class_sum;
+    $display("[%0d] phase: fairness%s", cycle, noise ? " with corrections" : "");
+    charge_noise = noise ? 24 : 0;
+    // Port 0: equal quanta, 65-byte against 128-byte packets
+    qa = make_queue(0, 0, 10);
+    qb = make_queue(0, 0, 11);
+    add_queue(int'(qa), 65, 65, 48, 0);
+    add_queue(int'(qb), 128, 128, 48, 0);
+    // Port 1: quanta 1:4:16, mixed lengths
+    q1  = make_queue(1, 2, 0);
+    q4  = make_queue(1, 2, 1);
+    q16 = make_queue(1, 2, 2);
+    set_quantum(int'(q1), 2048);
+    set_quantum(int'(q4), 8192);
+    set_quantum(int'(q16), 32768);
+    add_queue(int'(q1), 64, 1500, 48, 0);
+    add_queue(int'(q4), 64, 1500, 48, 0);
+    add_queue(int'(q16), 64, 1500, 48, 0);
+    // Port 2: class weights 1:4:16, four queues each
+    cfg.cls[2 * NumClasses + 0].weight = 8'd1;
+    cfg.cls[2 * NumClasses + 1].weight = 8'd4;
+    cfg.cls[2 * NumClasses + 2].weight = 8'd16;
+    for (int c = 0; c < 3; c++) begin
+      for (int i = 0; i < 4; i++) begin
+        add_queue(int'(make_queue(2, c, 20 + i)), 64, 1024, 32, 0);
+      end
+    end
+    commits_on = 1'b1;
+    repeat (500) @(posedge clk);
+    for (int q = 0; q < NumQueues; q++) begin
+      served[q] = 0;
+      bytes[q]  = 0;
+    end
+    for (int g = 0; g < NumGroups; g++) group_bytes[g] = 0;
+    measuring = 1'b1;
+    while (served[qa] + served[qb] < 20000 || served[q1] + served[q4] + served[q16] < 20000 ||
+           total_served(2, 2) < 20000) begin
+      @(posedge clk);
+    end
+    measuring = 1'b0;
+    $display("  packets: port0 %0d port1 %0d port2 %0d", served[qa] + served[qb],
+             served[q1] + served[q4] + served[q16], total_served(2, 2));
+    sum = bytes[qa] + bytes[qb];
+    check_share("65-byte queue", bytes[qa], sum, 0.5);
+    check_share("128-byte queue", bytes[qb], sum, 0.5);
+    sum = bytes[q1] + bytes[q4] + bytes[q16];
+    check_share("quantum 1", bytes[q1], sum, 1.0 / 21.0);
+    check_share("quantum 4", bytes[q4], sum, 4.0 / 21.0);
+    check_share("quantum 16", bytes[q16], sum, 16.0 / 21.0);
+    class_sum = group_bytes[16] + group_bytes[17] + group_bytes[18];
+    check_share("class weight 1", group_bytes[16], class_sum, 1.0 / 21.0);
+    check_share("class weight 4", group_bytes[17], class_sum, 4.0 / 21.0);
+    check_share("class weight 16", group_bytes[18], class_sum, 16.0 / 21.0);
+    drain(20000, "fairness");
+  endtask
+
+  task automatic phase_strict();
+    longint low;
+    longint high;
+    $display("[%0d] phase: strict priority", cycle);
+    cfg.cls[3 * NumClasses + 7].strict = 1'b1;
+    cfg.cls[3 * NumClasses + 6].strict = 1'b1;
+    // Enough queues that the strict classes always have one that is not in
+    // flight: about 24 clocks pass between a queue's selection and its return.
+    for (int i = 0; i < 28; i++) begin
+      add_queue(int'(make_queue(3, 7, i)), 64, 512, 16, 0);
+      add_queue(int'(make_queue(3, 6, i)), 64, 512, 16, 0);
+    end
+    for (int i = 0; i < 4; i++) add_queue(int'(make_queue(3, 0, i)), 64, 512, 16, 0);
+    ready_pct[1] = 40;
+    commits_on   = 1'b1;
+    repeat (300) @(posedge clk);
+    for (int g = 0; g < NumGroups; g++) group_bytes[g] = 0;
+    measuring = 1'b1;
+    repeat (20000) @(posedge clk);
+    measuring = 1'b0;
+    high = group_bytes[31];
+    low  = group_bytes[30] + group_bytes[24];
+    $display("  class 7 bytes %0d, classes 6 and 0 bytes %0d", high, low);
+    if (real'(low) > 0.02 * real'(high + low)) begin
+      fail("lower classes served while strict class 7 was backlogged");
+    end
+    // Class 7 stops: class 6 (strict) must then win over class 0
+    for (int i = 0; i < 28; i++) backlog[int'(make_queue(3, 7, i))] = 0;
+    repeat (2000) @(posedge clk);
+    for (int g = 0; g < NumGroups; g++) group_bytes[g] = 0;
+    measuring = 1'b1;
+    repeat (10000) @(posedge clk);
+    measuring = 1'b0;
+    $display("  class 6 bytes %0d, class 0 bytes %0d", group_bytes[30], group_bytes[24]);
+    if (group_bytes[30] == 0 || real'(group_bytes[24]) > 0.02 * real'(group_bytes[30])) begin
+      fail("strict class 6 not ahead of weighted class 0");
+    end
+    ready_pct[1] = 100;
+    drain(20000, "strict");
+  endtask
+
+  task automatic phase_pause();
+    int g;
+    longint ops_before;
+    $display("[%0d] phase: pause", cycle);
+    for (int c = 0; c < 4; c++) begin
+      for (int i = 0; i < 3; i++) add_queue(int'(make_queue(0, c, 40 + i)), 64, 700, 16, 0);
+    end
+    commits_on = 1'b1;
+    repeat (500) @(posedge clk);
+    g = 1;
+    @(negedge clk);
+    pause[g] = 1'b1;
+    pause_since[g] = cycle;
+    repeat (3000) @(posedge clk);
+    @(negedge clk);
+    pause[g] = 1'b0;
+    pause_since[g] = -1;
+    ops_before = op_count[g];
+    repeat (1000) @(posedge clk);
+    if (op_count[g] == ops_before) fail("paused class not served after the pause ended");
+    drain(20000, "pause");
+  endtask
+
+  task automatic phase_credits();
+    int limit;
+    longint start;
+    real rate;
+    $display("[%0d] phase: port credits", cycle);
+    limit = 40;
+    cfg.port_credit[1] = 16'(limit);
+    credit_count[1] = limit;
+    credit_rate_pct = 30;
+    for (int i = 0; i < 4; i++) add_queue(int'(make_queue(1, 0, 60 + i)), 64, 1500, 16, 0);
+    for (int i = 0; i < 4; i++) add_queue(int'(make_queue(0, 0, 60 + i)), 64, 1500, 16, 0);
+    commits_on = 1'b1;
+    repeat (1000) @(posedge clk);
+    start = consumed[1];
+    repeat (10000) @(posedge clk);
+    rate = real'(consumed[1] - start) / 10000.0;
+    $display("  port 1 credits per clock %0.3f with returns at 0.30, lowest count %0d",
+             rate, credit_min[1]);
+    // Reservation covers every operation, so the count can fall below zero by at
+    // most the two operations still in the issue pipeline. An operation's
+    // deficit is below the quantum plus one packet.
+    if (credit_min[1] < -2 * ((2048 + 1500 + 160 + 63) / 64)) begin
+      fail($sformatf("port credit count fell to %0d", credit_min[1]));
+    end
+    if (rate > 0.31 || rate < 0.25) fail($sformatf("credit consumption rate %0.3f", rate));
+    cfg.port_credit[1] = '0;
+    drain(40000, "credits");
+  endtask
+
+  task automatic phase_random(int clocks, bit reset_mid);
+    $display("[%0d] phase: random traffic%s", cycle, reset_mid ? " with reset" : "");
+    for (int i = 0; i < 300; i++) begin
+      int port;
+      int cls;
+      int q;
+      port = rand_range(0, 3);
+      cls  = rand_range(0, 7);
+      q    = int'(make_queue(port, cls, rand_range(0, (1 << QueueIndexWidth) - 1)));
+      if (backlog[q] == 0 && arrive_pct[q] == 0) begin
+        add_queue(q, 64, 2000, (i % 10 == 0) ? 8 : 0, (i % 15 == 0) ? 20 : rand_range(1, 3));
+      end
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      cfg.cls[g].weight = 8'(rand_range(1, 8));
+      cfg.cls[g].strict = ($urandom % 6 == 0);
+    end
+    lat_min      = 2;
+    lat_max      = 30;
+    ready_pct[0] = 70;
+    ready_pct[1] = 85;
+    commits_on   = 1'b1;
+    if (reset_mid) begin
+      repeat (clocks / 2) @(posedge clk);
+      do_reset(3);
+      wait_init();
+      return;
+    end
+    repeat (clocks) @(posedge clk);
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(200000, "random");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    tab_req_valid = 1'b0;
+    tab_req       = '0;
+    default_cfg();
+    model_clear();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_init();
+
+    void'($value$plusargs("trace=%h", trace_queue));
+    if ($test$plusargs("strict_only")) begin
+      phase_strict();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
+    if ($test$plusargs("random_only")) begin
+      phase_random(30000, 1'b0);
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
+    phase_table();
+    phase_single_queue();
+    do_reset(2); wait_init(); default_cfg();
+    phase_fairness(1'b0);
+    do_reset(2); wait_init(); default_cfg();
+    phase_fairness(1'b1);
+    do_reset(2); wait_init(); default_cfg();
+    phase_strict();
+    do_reset(2); wait_init(); default_cfg();
+    phase_pause();
+    do_reset(2); wait_init(); default_cfg();
+    phase_credits();
+    do_reset(2); wait_init(); default_cfg();
+    phase_random(30000, 1'b1);
+    default_cfg();
+    phase_random(30000, 1'b0);
+
+    $display("race coverage: rejoin %0d, forwarded leave %0d, backlog during operation %0d, backlog with response %0d",
+             cover_rejoin, cover_fwd_leave, cover_bl_hit, cover_same_clock);
+    if (cover_rejoin == 0 || cover_fwd_leave == 0 || cover_bl_hit == 0 || cover_same_clock == 0) begin
+      fail("a backlog race was not exercised");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED sch");
+    end else begin
+      $display("TEST FAILED sch: %0d errors, first: %s", errors, first_error);
+    end
+    $finish;
+  end
+
+endmodule

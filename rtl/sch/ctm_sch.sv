@@ -1,0 +1,201 @@
+// =============================================================================
+// ctm_sch.sv : dequeue scheduler, DWRR per port and class
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_sch
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+  import ctm_sch_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  // Only the class and port credit fields of the configuration are used here
+  // verilator lint_off UNUSEDSIGNAL
+  input cfg_t cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  input  logic         [NumPipes-1:0] bl_valid_i,
+  input  queue_t       [NumPipes-1:0] bl_queue_i,
+  output logic         [NumPipes-1:0] op_valid_o,
+  output deq_op_t      [NumPipes-1:0] op_o,
+  input  logic         [NumPipes-1:0] op_ready_i,
+  input  logic         [NumPipes-1:0] rsp_valid_i,
+  input  deq_rsp_t     [NumPipes-1:0] rsp_i,
+  input  logic         [NumPipes-1:0] cor_valid_i,
+  input  deficit_cor_t [NumPipes-1:0] cor_i,
+
+  input logic [NumGroups-1:0] pfc_pause_i,
+  input logic [ NumPorts-1:0] port_credit_i,
+
+  input  logic            tab_req_valid_i,
+  input  tab_req_t        tab_req_i,
+  output logic            tab_req_ready_o,
+  output logic            tab_rsp_valid_o,
+  output logic     [31:0] tab_rsp_o,
+
+  output logic     init_done_o,
+  output logic     err_valid_o,
+  output err_evt_t err_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Table access
+  // ---------------------------------------------------------------------------
+  // One request at a time: the RAM access runs the clock after acceptance, the
+  // read word is captured the clock after that, and the response follows.
+  typedef enum logic [1:0] {
+    TabIdle    = 2'd0,
+    TabAccess  = 2'd1,
+    TabCapture = 2'd2,
+    TabRespond = 2'd3
+  } tab_state_e;
+
+  tab_state_e                     tab_state_q;
+  logic                           tab_write_q;
+  logic                           tab_hit_q;
+  pipe_t                          tab_pipe_q;
+  logic                           tab_port_q;
+  sch_port_queue_t                tab_addr_q;
+  quantum_t                       tab_wdata_q;
+  logic            [        31:0] tab_rsp_q;
+  logic                           tab_accept;
+  logic                           tab_hit;
+  queue_t                         tab_queue;
+
+  logic            [NumPipes-1:0] pipe_init_done;
+  quantum_t        [NumPipes-1:0] pipe_tab_rdata;
+
+  assign tab_req_ready_o = (&pipe_init_done) && (tab_state_q == TabIdle);
+  assign tab_accept      = tab_req_valid_i && tab_req_ready_o;
+  assign tab_queue       = queue_t'(tab_req_i.index);
+  assign tab_hit         = (tab_req_i.table_id == TabQuantum) && (32'(tab_req_i.index) < NumQueues);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tab_state_q <= TabIdle;
+      tab_rsp_q   <= '0;
+    end else begin
+      case (tab_state_q)
+        TabIdle:   if (tab_accept) tab_state_q <= TabAccess;
+        TabAccess: tab_state_q <= TabCapture;
+        TabCapture: begin
+          tab_state_q <= TabRespond;
+          tab_rsp_q   <= (tab_hit_q && !tab_write_q) ? 32'(pipe_tab_rdata[tab_pipe_q]) : '0;
+        end
+        default:   tab_state_q <= TabIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tab_accept) begin
+      tab_write_q <= tab_req_i.write;
+      tab_hit_q   <= tab_hit;
+      tab_pipe_q  <= queue_pipe(tab_queue);
+      tab_port_q  <= tab_queue[QueueWidth-2];
+      tab_addr_q  <= tab_queue[PortQueueWidth-1:0];
+      tab_wdata_q <= quantum_t'(tab_req_i.wdata);
+    end
+  end
+
+  assign tab_rsp_valid_o = (tab_state_q == TabRespond);
+  assign tab_rsp_o       = tab_rsp_q;
+
+  // ---------------------------------------------------------------------------
+  // Pipes
+  // ---------------------------------------------------------------------------
+  logic     [NumPipes-1:0] pipe_err_valid;
+  err_evt_t [NumPipes-1:0] pipe_err;
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
+    logic tab_mine;
+
+    assign tab_mine = (tab_state_q == TabAccess) && tab_hit_q && (tab_pipe_q == pipe_t'(pipe));
+
+    ctm_sch_pipe #(
+      .Pipe(pipe)
+    ) u_pipe (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cls_cfg_i        (cfg_i.cls[pipe*PipeClasses+:PipeClasses]),
+      .port_credit_cfg_i(cfg_i.port_credit[pipe*PortsPerPipe+:PortsPerPipe]),
+      .pause_i          (pfc_pause_i[pipe*PipeClasses+:PipeClasses]),
+      .credit_pulse_i   (port_credit_i[pipe*PortsPerPipe+:PortsPerPipe]),
+      .bl_valid_i       (bl_valid_i[pipe]),
+      .bl_queue_i       (bl_queue_i[pipe]),
+      .op_valid_o       (op_valid_o[pipe]),
+      .op_o             (op_o[pipe]),
+      .op_ready_i       (op_ready_i[pipe]),
+      .rsp_valid_i      (rsp_valid_i[pipe]),
+      .rsp_i            (rsp_i[pipe]),
+      .cor_valid_i      (cor_valid_i[pipe]),
+      .cor_i            (cor_i[pipe]),
+      .tab_write_i      (tab_mine && tab_write_q),
+      .tab_read_i       (tab_mine && !tab_write_q),
+      .tab_port_i       (tab_port_q),
+      .tab_addr_i       (tab_addr_q),
+      .tab_wdata_i      (tab_wdata_q),
+      .tab_rdata_o      (pipe_tab_rdata[pipe]),
+      .init_done_o      (pipe_init_done[pipe]),
+      .err_valid_o      (pipe_err_valid[pipe]),
+      .err_o            (pipe_err[pipe])
+    );
+  end
+
+  assign init_done_o = &pipe_init_done;
+
+  // ---------------------------------------------------------------------------
+  // Error events
+  // ---------------------------------------------------------------------------
+  // Pipe 1's event waits one clock when both pipes report together; a second
+  // collision while it waits is counted as lost.
+  logic            err_hold_q;
+  err_evt_t        err_hold_evt_q;
+  logic            err_valid_q;
+  err_evt_t        err_q;
+  logic     [15:0] err_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_hold_q     <= 1'b0;
+      err_hold_evt_q <= '0;
+      err_valid_q    <= 1'b0;
+      err_q          <= '0;
+      err_lost_q     <= '0;
+    end else begin
+      err_valid_q <= err_hold_q || (|pipe_err_valid);
+      if (err_hold_q) begin
+        err_q <= err_hold_evt_q;
+      end else if (pipe_err_valid[0]) begin
+        err_q <= pipe_err[0];
+      end else begin
+        err_q <= pipe_err[1];
+      end
+      if (err_hold_q) begin
+        err_hold_q     <= |pipe_err_valid;
+        err_hold_evt_q <= pipe_err_valid[0] ? pipe_err[0] : pipe_err[1];
+        if (&pipe_err_valid && (err_lost_q != '1)) begin
+          err_lost_q <= err_lost_q + 16'd1;
+        end
+      end else begin
+        err_hold_q     <= &pipe_err_valid;
+        err_hold_evt_q <= pipe_err[1];
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(sch_tab_rsp_one_clock, tab_rsp_valid_o |=> !tab_rsp_valid_o)
+  `CTM_ASSERT(sch_no_tab_before_init, !init_done_o |-> !tab_req_ready_o)
+  `CTM_ASSERT(sch_err_none_lost, err_lost_q == '0)
+  `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
+  `CTM_ASSERT_KNOWN(sch_init_known, init_done_o)
+
+endmodule

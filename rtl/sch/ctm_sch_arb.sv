@@ -1,0 +1,311 @@
+// =============================================================================
+// ctm_sch_arb.sv : class and port selection for one pipe
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_sch_arb
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+  import ctm_sch_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input class_cfg_t [ PipeClasses-1:0]       cls_cfg_i,
+  input logic       [PortsPerPipe-1:0][15:0] port_credit_cfg_i,
+  input logic       [ PipeClasses-1:0]       pause_i,
+  input logic       [PortsPerPipe-1:0]       credit_pulse_i,
+
+  input logic       [PipeClasses-1:0] a_nonempty_i,
+  input logic       [PipeClasses-1:0] a_pending_i,
+  input sch_round_t [PipeClasses-1:0] a_tag_i,
+  input logic       [PipeClasses-1:0] b_nonempty_i,
+  input logic       [PipeClasses-1:0] b_pending_i,
+  input sch_round_t [PipeClasses-1:0] b_tag_i,
+  input logic                         front_valid_i,
+  input sch_class_t                   front_class_i,
+
+  input  logic                         issue_ok_i,
+  output logic                         issue_o,
+  output sch_class_t                   issue_class_o,
+  output logic                         issue_from_b_o,
+  output sch_round_t [PipeClasses-1:0] round_o,
+
+  input logic         reserve_valid_i,
+  input logic         reserve_port_i,
+  input sch_reserve_t reserve_i,
+
+  input logic         done_valid_i,
+  input sch_class_t   done_class_i,
+  input sch_round_t   done_tag_i,
+  input op_charge_t   done_charge_i,
+  input sch_reserve_t done_reserve_i,
+  input sch_reserve_t done_consumed_i,
+
+  input logic                        cor_valid_i,
+  input sch_class_t                  cor_class_i,
+  input logic signed [CorrWidth-1:0] cor_delta_i
+);
+
+  typedef logic [ClassWidth-1:0] class_idx_t;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  sch_round_t          [ PipeClasses-1:0]      round_q;
+  sch_inflight_count_t [ PipeClasses-1:0][1:0] inflight_q;
+  sch_class_def_t      [ PipeClasses-1:0]      class_def_q;
+  sch_balance_t        [PortsPerPipe-1:0]      balance_q;
+  class_idx_t          [PortsPerPipe-1:0]      wrr_ptr_q;
+  logic                                        last_port_q;
+  logic                [ PipeClasses-1:0]      pause_q;
+  logic                [PortsPerPipe-1:0]      credit_pulse_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_q        <= '0;
+      credit_pulse_q <= '0;
+    end else begin
+      pause_q        <= pause_i;
+      credit_pulse_q <= credit_pulse_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Class readiness
+  // ---------------------------------------------------------------------------
+  // Each class counts rounds modulo four. List elements of the current round
+  // and of the previous one (queues still finishing their round) can be taken.
+  // The class moves to the next round only when no operation of the previous
+  // round is in flight, so no queue runs more than one round ahead of another.
+  logic [PipeClasses-1:0] avail_a;
+  logic [PipeClasses-1:0] avail_b;
+  logic [PipeClasses-1:0] settled;
+  logic [PipeClasses-1:0] ready;
+  logic [PipeClasses-1:0] flip;
+  logic [PipeClasses-1:0] backlogged;
+  logic [PipeClasses-1:0] positive;
+  logic [PipeClasses-1:0] strict;
+
+  function automatic logic tag_open(sch_round_t tag, sch_round_t round);
+    return (tag == round) || (tag == round - sch_round_t'(1));
+  endfunction
+
+  // A class may move to the next round and take an element of it in the same
+  // clock, so a round boundary costs no issue slot.
+  sch_round_t [PipeClasses-1:0] round_eff;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      logic open_a;
+      logic open_b;
+      logic previous_parity;
+      previous_parity = !round_q[cls][0];
+      open_a = a_nonempty_i[cls] && tag_open(a_tag_i[cls], round_q[cls]);
+      open_b = b_nonempty_i[cls] && tag_open(b_tag_i[cls], round_q[cls]);
+      settled[cls] = !a_pending_i[cls] && !b_pending_i[cls];
+      flip[cls]       = settled[cls] && !open_a && !open_b &&
+                        (a_nonempty_i[cls] || b_nonempty_i[cls]) &&
+                        (inflight_q[cls][previous_parity] == '0);
+      round_eff[cls] = round_q[cls] + sch_round_t'(flip[cls]);
+      avail_a[cls] = a_nonempty_i[cls] && tag_open(a_tag_i[cls], round_eff[cls]);
+      avail_b[cls] = b_nonempty_i[cls] && tag_open(b_tag_i[cls], round_eff[cls]);
+      ready[cls]      = settled[cls] && (avail_a[cls] || avail_b[cls]) && !pause_q[cls] &&
+                        !(front_valid_i && (front_class_i == sch_class_t'(cls)));
+      backlogged[cls] = a_nonempty_i[cls] || b_nonempty_i[cls] ||
+                        (inflight_q[cls][0] != '0) || (inflight_q[cls][1] != '0);
+      positive[cls] = !class_def_q[cls][ClassDefWidth-1] && (class_def_q[cls] != '0);
+      strict[cls] = cls_cfg_i[cls].strict;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port credits
+  // ---------------------------------------------------------------------------
+  logic [PortsPerPipe-1:0] credit_ok;
+
+  always_comb begin
+    for (int unsigned port = 0; port < PortsPerPipe; port++) begin
+      sch_balance_t left;
+      left            = sch_balance_t'(port_credit_cfg_i[port]) - balance_q[port];
+      credit_ok[port] = (port_credit_cfg_i[port] == '0) || (!left[BalanceWidth-1] && (left != '0));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Class choice per port
+  // ---------------------------------------------------------------------------
+  // Strict classes go first, highest number first. A strict class that only
+  // waits for its head to reload holds off every lower class for that clock.
+  // Weighted classes with a positive deficit are taken round robin; when none
+  // is positive but one is ready, every backlogged weighted class is refilled.
+  logic       [PortsPerPipe-1:0] port_has;
+  logic       [PortsPerPipe-1:0] port_weighted;
+  class_idx_t [PortsPerPipe-1:0] port_class;
+  logic       [PortsPerPipe-1:0] refill;
+
+  always_comb begin
+    for (int unsigned port = 0; port < PortsPerPipe; port++) begin
+      logic found_strict;
+      logic found_wrr;
+      logic any_wrr_ready;
+      logic any_blocking;
+      logic held;
+      held                = 1'b0;
+      found_strict        = 1'b0;
+      found_wrr           = 1'b0;
+      any_wrr_ready       = 1'b0;
+      any_blocking        = 1'b0;
+      port_class[port]    = '0;
+      port_weighted[port] = 1'b0;
+
+      for (int cls = NumClasses - 1; cls >= 0; cls--) begin
+        sch_class_t idx;
+        idx = sch_class_t'(port * NumClasses + unsigned'(cls));
+        if (!found_strict && !held && ready[idx] && strict[idx]) begin
+          found_strict     = 1'b1;
+          port_class[port] = class_idx_t'(cls);
+        end
+        if (!found_strict && strict[idx] && !ready[idx] && !pause_q[idx] && (!settled[idx] ||
+            (front_valid_i && (front_class_i == idx))) && (a_nonempty_i[idx] || b_nonempty_i[idx])) begin
+          held = 1'b1;
+        end
+        if (ready[idx] && !strict[idx]) begin
+          any_wrr_ready = 1'b1;
+        end
+        if (!strict[idx] && backlogged[idx] && !pause_q[idx] && positive[idx]) begin
+          any_blocking = 1'b1;
+        end
+      end
+
+      for (int unsigned offset = 1; offset <= NumClasses; offset++) begin
+        class_idx_t cls;
+        sch_class_t idx;
+        cls = wrr_ptr_q[port] + class_idx_t'(offset);
+        idx = {port[0], cls};
+        if (!found_strict && !held && !found_wrr && ready[idx] && !strict[idx] &&
+            positive[idx]) begin
+          found_wrr           = 1'b1;
+          port_class[port]    = cls;
+          port_weighted[port] = 1'b1;
+        end
+      end
+
+      port_has[port] = issue_ok_i && credit_ok[port] && (found_strict || found_wrr);
+      refill[port]   = any_wrr_ready && !any_blocking;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port choice
+  // ---------------------------------------------------------------------------
+  logic issue_port;
+  logic issue_parity;
+
+  always_comb begin
+    if (port_has[0] && port_has[1]) begin
+      issue_port = !last_port_q;
+    end else begin
+      issue_port = port_has[1];
+    end
+  end
+
+  assign issue_o        = |port_has;
+  assign issue_class_o  = {issue_port, port_class[issue_port]};
+  assign issue_from_b_o = avail_b[issue_class_o];
+  assign issue_parity   = issue_from_b_o ? b_tag_i[issue_class_o][0] : a_tag_i[issue_class_o][0];
+  assign round_o        = round_q;
+
+  // ---------------------------------------------------------------------------
+  // Class state update
+  // ---------------------------------------------------------------------------
+  sch_round_t          [PipeClasses-1:0]      round_d;
+  sch_inflight_count_t [PipeClasses-1:0][1:0] inflight_d;
+  sch_class_def_t      [PipeClasses-1:0]      class_def_d;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      logic           port;
+      sch_class_def_t charge;
+      sch_class_def_t delta;
+      sch_class_def_t grant;
+      port = cls >= NumClasses;
+      charge = (done_valid_i && (done_class_i == sch_class_t'(cls))) ?
+               sch_class_def_t'(done_charge_i) : '0;
+      delta  = (cor_valid_i && (cor_class_i == sch_class_t'(cls))) ?
+               sch_class_def_t'(cor_delta_i) : '0;
+      grant = sch_class_def_t'({
+        (cls_cfg_i[cls].weight == '0) ? 8'd1 : cls_cfg_i[cls].weight, ClassUnitShift'(0)
+      });
+
+      round_d[cls] = round_eff[cls];
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        inflight_d[cls][parity] = inflight_q[cls][parity] +
+            sch_inflight_count_t'(issue_o && (issue_class_o == sch_class_t'(cls)) &&
+                                  (issue_parity == parity[0])) -
+            sch_inflight_count_t'(done_valid_i && (done_class_i == sch_class_t'(cls)) &&
+                                  (done_tag_i[0] == parity[0]));
+      end
+      class_def_d[cls] = class_def_q[cls] - charge - delta;
+      if (refill[port] && !strict[cls]) begin
+        if (backlogged[cls] && !pause_q[cls]) begin
+          class_def_d[cls] = class_def_d[cls] + grant;
+        end else if (!class_def_d[cls][ClassDefWidth-1]) begin
+          class_def_d[cls] = '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port state update
+  // ---------------------------------------------------------------------------
+  sch_balance_t [PortsPerPipe-1:0] balance_d;
+
+  always_comb begin
+    for (int unsigned port = 0; port < PortsPerPipe; port++) begin
+      balance_d[port] = balance_q[port] - sch_balance_t'(credit_pulse_q[port]);
+      if (reserve_valid_i && (reserve_port_i == port[0])) begin
+        balance_d[port] = balance_d[port] + sch_balance_t'(reserve_i);
+      end
+      if (done_valid_i && (done_class_i[PipeClassWidth-1] == port[0])) begin
+        balance_d[port] = balance_d[port] + sch_balance_t'(done_consumed_i) -
+                          sch_balance_t'(done_reserve_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q     <= '0;
+      inflight_q  <= '0;
+      class_def_q <= '0;
+      balance_q   <= '0;
+      wrr_ptr_q   <= '0;
+      last_port_q <= 1'b0;
+    end else begin
+      round_q     <= round_d;
+      inflight_q  <= inflight_d;
+      class_def_q <= class_def_d;
+      balance_q   <= balance_d;
+      if (issue_o) begin
+        last_port_q <= issue_port;
+        if (port_weighted[issue_port]) begin
+          wrr_ptr_q[issue_port] <= port_class[issue_port];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(arb_issue_ready, issue_o |-> ready[issue_class_o])
+  `CTM_ASSERT(arb_done_has_inflight,
+              done_valid_i |-> (inflight_q[done_class_i][done_tag_i[0]] != '0))
+  `CTM_ASSERT(arb_done_tag_open, done_valid_i |-> tag_open(done_tag_i, round_q[done_class_i]))
+  `CTM_ASSERT(arb_no_flip_with_inflight, (flip & ~settled) == '0)
+  `CTM_ASSERT_KNOWN(arb_issue_known, issue_o)
+
+endmodule

@@ -1,0 +1,150 @@
+// =============================================================================
+// ctm_sch_list.sv : per-class linked lists of active queues
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_sch_list
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+  import ctm_sch_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic       pop_i,
+  input sch_class_t pop_class_i,
+
+  input logic       push_i,
+  input logic       push_front_i,
+  input sch_class_t push_class_i,
+  input sch_elem_t  push_elem_i,
+
+  output logic      [PipeClasses-1:0] nonempty_o,
+  output logic      [PipeClasses-1:0] pending_o,
+  output sch_elem_t [PipeClasses-1:0] head_o
+);
+
+  localparam int unsigned NextDepth = PipeClasses << QueueIndexWidth;
+  localparam int unsigned NextAddrWidth = PipeClassWidth + QueueIndexWidth;
+
+  // ---------------------------------------------------------------------------
+  // Per-class state
+  // ---------------------------------------------------------------------------
+  sch_list_count_t [PipeClasses-1:0] count_d, count_q;
+  sch_elem_t [PipeClasses-1:0] head_d, head_q;
+  sch_index_t [PipeClasses-1:0] tail_d, tail_q;
+  logic [PipeClasses-1:0] pending_d, pending_q;
+
+  logic                          next_rd_en;
+  logic      [NextAddrWidth-1:0] next_rd_addr;
+  sch_elem_t                     next_rd_data;
+  logic                          next_wr_en;
+  logic      [NextAddrWidth-1:0] next_wr_addr;
+  sch_elem_t                     next_wr_data;
+
+  // ---------------------------------------------------------------------------
+  // Pop, push and head reload
+  // ---------------------------------------------------------------------------
+  // A pop of a list with more than one element reads the successor, which
+  // becomes the head one clock later. The class is pending meanwhile and is not
+  // popped again; a front push in that clock links to the word being read.
+  always_comb begin
+    count_d      = count_q;
+    head_d       = head_q;
+    tail_d       = tail_q;
+    pending_d    = '0;
+    next_rd_en   = 1'b0;
+    next_rd_addr = {pop_class_i, head_q[pop_class_i].index};
+    next_wr_en   = 1'b0;
+    next_wr_addr = {push_class_i, tail_q[push_class_i]};
+    next_wr_data = push_elem_i;
+
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      if (pending_q[cls]) begin
+        head_d[cls] = next_rd_data;
+      end
+    end
+
+    if (pop_i) begin
+      count_d[pop_class_i] = count_q[pop_class_i] - sch_list_count_t'(1);
+      if (count_q[pop_class_i] > sch_list_count_t'(1)) begin
+        next_rd_en             = 1'b1;
+        pending_d[pop_class_i] = 1'b1;
+      end
+    end
+
+    if (push_i) begin
+      count_d[push_class_i] = count_d[push_class_i] + sch_list_count_t'(1);
+      if (count_d[push_class_i] == sch_list_count_t'(1)) begin
+        head_d[push_class_i] = push_elem_i;
+        tail_d[push_class_i] = push_elem_i.index;
+      end else if (push_front_i) begin
+        head_d[push_class_i] = push_elem_i;
+        next_wr_en           = 1'b1;
+        next_wr_addr         = {push_class_i, push_elem_i.index};
+        next_wr_data         = pending_q[push_class_i] ? next_rd_data : head_q[push_class_i];
+      end else begin
+        tail_d[push_class_i] = push_elem_i.index;
+        next_wr_en           = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q   <= '0;
+      pending_q <= '0;
+    end else begin
+      count_q   <= count_d;
+      pending_q <= pending_d;
+    end
+  end
+
+  // Head and tail words are only read while the count says they are valid
+  always_ff @(posedge clk_i) begin
+    head_q <= head_d;
+    tail_q <= tail_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Successor words
+  // ---------------------------------------------------------------------------
+  ctm_ram_1r1w #(
+    .Depth(NextDepth),
+    .Width($bits(sch_elem_t))
+  ) u_next (
+    .clk_i    (clk_i),
+    .wr_en_i  (next_wr_en),
+    .wr_addr_i(next_wr_addr),
+    .wr_data_i(next_wr_data),
+    .rd_en_i  (next_rd_en),
+    .rd_addr_i(next_rd_addr),
+    .rd_data_o(next_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      nonempty_o[cls] = (count_q[cls] != '0);
+    end
+  end
+
+  assign pending_o = pending_q;
+  assign head_o    = head_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(list_pop_nonempty, pop_i |-> (count_q[pop_class_i] != '0))
+  `CTM_ASSERT(list_pop_not_pending, pop_i |-> !pending_q[pop_class_i])
+  `CTM_ASSERT(list_front_not_popped,
+              (pop_i && push_i && push_front_i) |-> (pop_class_i != push_class_i))
+  `CTM_ASSERT(list_no_overflow,
+              push_i |-> (count_q[push_class_i] < sch_list_count_t'(1 << QueueIndexWidth)))
+  `CTM_ASSERT_KNOWN(list_pop_known, pop_i)
+  `CTM_ASSERT_KNOWN(list_push_known, push_i)
+
+endmodule

@@ -1,0 +1,733 @@
+// =============================================================================
+// ctm_sch_pipe.sv : scheduler for the two ports of one pipe
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_sch_pipe
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+  import ctm_sch_pkg::*;
+#(
+  parameter int unsigned Pipe = 0
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input class_cfg_t [ PipeClasses-1:0]       cls_cfg_i,
+  input logic       [PortsPerPipe-1:0][15:0] port_credit_cfg_i,
+  input logic       [ PipeClasses-1:0]       pause_i,
+  input logic       [PortsPerPipe-1:0]       credit_pulse_i,
+
+  input  logic         bl_valid_i,
+  input  queue_t       bl_queue_i,
+  output logic         op_valid_o,
+  output deq_op_t      op_o,
+  input  logic         op_ready_i,
+  input  logic         rsp_valid_i,
+  input  deq_rsp_t     rsp_i,
+  input  logic         cor_valid_i,
+  input  deficit_cor_t cor_i,
+
+  input  logic            tab_write_i,
+  input  logic            tab_read_i,
+  input  logic            tab_port_i,
+  input  sch_port_queue_t tab_addr_i,
+  input  quantum_t        tab_wdata_i,
+  output quantum_t        tab_rdata_o,
+
+  output logic     init_done_o,
+  output logic     err_valid_o,
+  output err_evt_t err_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Initialization sweep
+  // ---------------------------------------------------------------------------
+  logic            init_busy_q;
+  sch_port_queue_t init_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_busy_q) begin
+      init_addr_q <= init_addr_q + sch_port_queue_t'(1);
+      if (init_addr_q == sch_port_queue_t'(PortQueues - 1)) begin
+        init_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_busy_q;
+
+  // ---------------------------------------------------------------------------
+  // Per-port RAM bank signals
+  // ---------------------------------------------------------------------------
+  logic            [PortsPerPipe-1:0] quantum_wr_en;
+  sch_port_queue_t [PortsPerPipe-1:0] quantum_wr_addr;
+  quantum_t        [PortsPerPipe-1:0] quantum_wr_data;
+  logic            [PortsPerPipe-1:0] quantum_rd_en;
+  sch_port_queue_t [PortsPerPipe-1:0] quantum_rd_addr;
+  quantum_t        [PortsPerPipe-1:0] quantum_rd_data;
+
+  logic            [PortsPerPipe-1:0] dq_wr_en;
+  deficit_t        [PortsPerPipe-1:0] dq_rd_data;
+  logic            [PortsPerPipe-1:0] iss_rd_en;
+
+  logic            [PortsPerPipe-1:0] dc_wr_en;
+  sch_port_queue_t [PortsPerPipe-1:0] dc_wr_addr;
+  deficit_t        [PortsPerPipe-1:0] dc_wr_data;
+  logic            [PortsPerPipe-1:0] dc_cor_rd_en;
+  deficit_t        [PortsPerPipe-1:0] dc_cor_rd_data;
+  deficit_t        [PortsPerPipe-1:0] dc_iss_rd_data;
+
+  logic            [PortsPerPipe-1:0] set_wr_en;
+  sch_port_queue_t [PortsPerPipe-1:0] set_wr_addr;
+  logic            [PortsPerPipe-1:0] set_wr_data;
+  logic            [PortsPerPipe-1:0] clr_wr_en;
+  sch_port_queue_t [PortsPerPipe-1:0] clr_wr_addr;
+  logic            [PortsPerPipe-1:0] clr_wr_data;
+  logic            [PortsPerPipe-1:0] bl_rd_en;
+  logic            [PortsPerPipe-1:0] set_rd_data;
+  logic            [PortsPerPipe-1:0] clr_rd_data;
+
+  // ---------------------------------------------------------------------------
+  // Lists and selection
+  // ---------------------------------------------------------------------------
+  logic                               iss_pop;
+  sch_class_t                         iss_class;
+  logic                               iss_from_b;
+  logic                               iss_ok;
+  sch_round_t      [ PipeClasses-1:0] round;
+
+  logic                               a_push;
+  sch_class_t                         a_push_class;
+  sch_elem_t                          a_push_elem;
+  logic            [ PipeClasses-1:0] a_nonempty;
+  logic            [ PipeClasses-1:0] a_pending;
+  sch_elem_t       [ PipeClasses-1:0] a_head;
+  sch_round_t      [ PipeClasses-1:0] a_tag;
+
+  logic                               b_push;
+  logic                               b_push_front;
+  sch_class_t                         b_push_class;
+  sch_elem_t                          b_push_elem;
+  logic            [ PipeClasses-1:0] b_nonempty;
+  logic            [ PipeClasses-1:0] b_pending;
+  sch_elem_t       [ PipeClasses-1:0] b_head;
+  sch_round_t      [ PipeClasses-1:0] b_tag;
+
+  ctm_sch_list u_list_a (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pop_i       (iss_pop && !iss_from_b),
+    .pop_class_i (iss_class),
+    .push_i      (a_push),
+    .push_front_i(1'b0),
+    .push_class_i(a_push_class),
+    .push_elem_i (a_push_elem),
+    .nonempty_o  (a_nonempty),
+    .pending_o   (a_pending),
+    .head_o      (a_head)
+  );
+
+  ctm_sch_list u_list_b (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pop_i       (iss_pop && iss_from_b),
+    .pop_class_i (iss_class),
+    .push_i      (b_push),
+    .push_front_i(b_push_front),
+    .push_class_i(b_push_class),
+    .push_elem_i (b_push_elem),
+    .nonempty_o  (b_nonempty),
+    .pending_o   (b_pending),
+    .head_o      (b_head)
+  );
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      a_tag[cls] = a_head[cls].meta.tag;
+      b_tag[cls] = b_head[cls].meta.tag;
+    end
+  end
+
+  // Response stage 1 signals used by selection
+  logic                            r1_valid_q;
+  sch_outcome_e                    r1_outcome_q;
+  sch_pipe_queue_t                 r1_queue_q;
+  deficit_t                        r1_dq_q;
+  logic                            r1_epoch_q;
+  sch_round_t                      r1_tag_q;
+  op_charge_t                      r1_charge_q;
+  sch_reserve_t                    r1_reserve_q;
+  sch_reserve_t                    r1_consumed_q;
+
+  // Issue stage 2 signals used by selection
+  logic                            i1_valid_q;
+  logic                            i2_valid_q;
+  logic                            i2_port_q;
+  sch_pipe_queue_t                 i2_queue_q;
+  deficit_t                        i2_deficit_q;
+  deficit_t                        i2_base_q;
+  logic                            i2_epoch_q;
+  sch_round_t                      i2_tag_q;
+  deficit_t                        i2_op_deficit;
+  sch_reserve_t                    i2_reserve;
+
+  // Correction stage 1 signals used by selection
+  logic                            c1_valid_q;
+  sch_pipe_queue_t                 c1_queue_q;
+  logic signed     [CorrWidth-1:0] c1_delta_q;
+
+  ctm_sch_arb u_arb (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cls_cfg_i        (cls_cfg_i),
+    .port_credit_cfg_i(port_credit_cfg_i),
+    .pause_i          (pause_i),
+    .credit_pulse_i   (credit_pulse_i),
+    .a_nonempty_i     (a_nonempty),
+    .a_pending_i      (a_pending),
+    .a_tag_i          (a_tag),
+    .b_nonempty_i     (b_nonempty),
+    .b_pending_i      (b_pending),
+    .b_tag_i          (b_tag),
+    .front_valid_i    (b_push && b_push_front),
+    .front_class_i    ({r1_queue_q.port, r1_queue_q.cls}),
+    .issue_ok_i       (iss_ok),
+    .issue_o          (iss_pop),
+    .issue_class_o    (iss_class),
+    .issue_from_b_o   (iss_from_b),
+    .round_o          (round),
+    .reserve_valid_i  (i2_valid_q),
+    .reserve_port_i   (i2_port_q),
+    .reserve_i        (i2_reserve),
+    .done_valid_i     (r1_valid_q),
+    .done_class_i     ({r1_queue_q.port, r1_queue_q.cls}),
+    .done_tag_i       (r1_tag_q),
+    .done_charge_i    (r1_charge_q),
+    .done_reserve_i   (r1_reserve_q),
+    .done_consumed_i  (r1_consumed_q),
+    .cor_valid_i      (c1_valid_q),
+    .cor_class_i      ({c1_queue_q.port, c1_queue_q.cls}),
+    .cor_delta_i      (c1_delta_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Issue stage 0: pop and read deficit state
+  // ---------------------------------------------------------------------------
+  sch_inflight_count_t                             inflight_count;
+  logic                [$clog2(OpFifoDepth+1)-1:0] op_count;
+  sch_elem_t                                       iss_elem;
+  sch_port_queue_t                                 iss_addr;
+  logic                                            iss_port;
+  logic                [                      2:0] iss_pending;
+
+  assign iss_pending = 3'(i1_valid_q) + 3'(i2_valid_q);
+  assign iss_ok      = !init_busy_q && !tab_read_i &&
+                       (32'(inflight_count) + 32'(iss_pending) < InflightDepth) &&
+                       (32'(op_count) + 32'(iss_pending) < OpFifoDepth);
+  assign iss_elem = iss_from_b ? b_head[iss_class] : a_head[iss_class];
+  assign iss_port = iss_class[PipeClassWidth-1];
+  assign iss_addr = {iss_class[ClassWidth-1:0], iss_elem.index};
+
+  logic            i1_port_q;
+  sch_pipe_queue_t i1_queue_q;
+  sch_mode_e       i1_mode_q;
+  logic            i1_epoch_q;
+  sch_round_t      i1_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i1_valid_q <= 1'b0;
+    end else begin
+      i1_valid_q <= iss_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (iss_pop) begin
+      i1_port_q  <= iss_port;
+      i1_queue_q <= {iss_class, iss_elem.index};
+      i1_mode_q  <= iss_elem.meta.mode;
+      i1_epoch_q <= iss_elem.meta.epoch;
+      i1_tag_q   <= iss_elem.meta.tag;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage 1: deficit of the operation
+  // ---------------------------------------------------------------------------
+  // The stored deficit is split in two: dq is written by responses and dc sums
+  // corrections. A response stores dq so that dq + dc equals its result with
+  // the dc seen at issue, so corrections that land meanwhile still count.
+  quantum_t i1_quantum;
+  deficit_t i1_quantum_eff;
+  deficit_t i1_dq;
+  deficit_t i1_dc;
+  deficit_t i1_base;
+  deficit_t i1_deficit;
+
+  always_comb begin
+    i1_quantum     = quantum_rd_data[i1_port_q];
+    i1_dq          = dq_rd_data[i1_port_q];
+    i1_dc          = dc_iss_rd_data[i1_port_q];
+    i1_quantum_eff = (i1_quantum == '0) ? deficit_t'(DefaultQuantum) : deficit_t'(i1_quantum);
+    if (i1_mode_q == ModeFresh) begin
+      i1_deficit = i1_quantum_eff;
+      i1_base    = i1_quantum_eff - i1_dc;
+    end else begin
+      i1_base    = i1_dq + ((i1_mode_q == ModeNewRound) ? i1_quantum_eff : '0);
+      i1_deficit = i1_base + i1_dc;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i2_valid_q <= 1'b0;
+    end else begin
+      i2_valid_q <= i1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (i1_valid_q) begin
+      i2_port_q    <= i1_port_q;
+      i2_queue_q   <= i1_queue_q;
+      i2_deficit_q <= i1_deficit;
+      i2_base_q    <= i1_base;
+      i2_epoch_q   <= i1_epoch_q;
+      i2_tag_q     <= i1_tag_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage 2: operation out, entry in flight
+  // ---------------------------------------------------------------------------
+  // The credit reservation bounds what the response can consume: the charge
+  // never exceeds the deficit and an operation takes at most eight packets.
+  logic [DeficitWidth:0] i2_reserve_sum;
+
+  assign i2_op_deficit  = i2_deficit_q[DeficitWidth-1] ? '0 : i2_deficit_q;
+  assign i2_reserve_sum = {1'b0, i2_op_deficit} + (DeficitWidth + 1)'(OpWireBytes + 63);
+  assign i2_reserve     = sch_reserve_t'(i2_reserve_sum >> 6);
+
+  deq_op_t       op_push_data;
+  deq_op_t       op_pop_data;
+  logic          op_empty;
+  logic          op_full;
+  sch_inflight_t inflight_push;
+
+  assign op_push_data.queue   = {pipe_t'(Pipe), i2_queue_q};
+  assign op_push_data.deficit = i2_op_deficit;
+
+  ctm_fifo #(
+    .Depth(OpFifoDepth),
+    .Width($bits(deq_op_t))
+  ) u_op_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (i2_valid_q),
+    .push_data_i(op_push_data),
+    .full_o     (op_full),
+    .pop_i      (op_valid_o && op_ready_i),
+    .pop_data_o (op_pop_data),
+    .empty_o    (op_empty),
+    .count_o    (op_count)
+  );
+
+  assign op_valid_o            = !op_empty;
+  assign op_o                  = op_pop_data;
+
+  assign inflight_push.queue   = i2_queue_q;
+  assign inflight_push.deficit = i2_deficit_q;
+  assign inflight_push.base    = i2_base_q;
+  assign inflight_push.reserve = i2_reserve;
+  assign inflight_push.epoch   = i2_epoch_q;
+  assign inflight_push.tag     = i2_tag_q;
+
+  // ---------------------------------------------------------------------------
+  // In-flight operations
+  // ---------------------------------------------------------------------------
+  logic            fl_head_valid;
+  sch_inflight_t   fl_head;
+  logic            fl_head_recheck;
+  logic            b1_valid_q;
+  sch_pipe_queue_t b1_queue_q;
+  logic            b1_hit;
+
+  ctm_sch_inflight u_inflight (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .push_i        (i2_valid_q),
+    .push_entry_i  (inflight_push),
+    .pop_i         (rsp_valid_i && fl_head_valid),
+    .head_valid_o  (fl_head_valid),
+    .head_o        (fl_head),
+    .head_recheck_o(fl_head_recheck),
+    .count_o       (inflight_count),
+    .lookup_i      (b1_valid_q),
+    .lookup_queue_i(b1_queue_q),
+    .lookup_hit_o  (b1_hit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Response stage 0: outcome
+  // ---------------------------------------------------------------------------
+  deficit_t                         r0_deficit;
+  deficit_t                         r0_dq;
+  logic                             r0_head_stop;
+  sch_outcome_e                     r0_outcome;
+  logic         [OpChargeWidth+1:0] r0_wire;
+  sch_reserve_t                     r0_consumed;
+
+  always_comb begin
+    r0_deficit = fl_head.deficit - deficit_t'(rsp_i.charge);
+    r0_dq = fl_head.base - deficit_t'(rsp_i.charge);
+    r0_head_stop = (rsp_i.head_charge != '0) && ($signed({1'b0, deficit_t'(rsp_i.head_charge)}) >
+                                                 $signed({r0_deficit[DeficitWidth-1], r0_deficit}));
+    if (rsp_i.empty) begin
+      r0_outcome = fl_head_recheck ? OutRejoin : OutLeave;
+    end else if (rsp_i.fit_stop || (rsp_i.packets == '0) || r0_head_stop) begin
+      r0_outcome = OutBack;
+    end else begin
+      r0_outcome = OutStay;
+    end
+    r0_wire     = (OpChargeWidth + 2)'(rsp_i.charge) +
+                  (OpChargeWidth + 2)'({rsp_i.packets, 4'b0000}) +
+                  (OpChargeWidth + 2)'({rsp_i.packets, 2'b00}) +
+                  (OpChargeWidth + 2)'(63);
+    r0_consumed = sch_reserve_t'(r0_wire >> 6);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r1_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= rsp_valid_i && fl_head_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_i) begin
+      r1_outcome_q  <= r0_outcome;
+      r1_queue_q    <= fl_head.queue;
+      r1_dq_q       <= r0_dq;
+      r1_epoch_q    <= fl_head.epoch;
+      r1_tag_q      <= fl_head.tag;
+      r1_charge_q   <= rsp_i.charge;
+      r1_reserve_q  <= fl_head.reserve;
+      r1_consumed_q <= r0_consumed;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response stage 1: list and state update
+  // ---------------------------------------------------------------------------
+  // A queue that stays keeps its round and goes to the front. A queue whose
+  // next packet does not fit moves one round on: to the front when that is the
+  // current round (it was finishing the previous one), else to the back.
+  logic       r1_leave;
+  sch_round_t r1_next_tag;
+
+  assign r1_leave = r1_valid_q && (r1_outcome_q == OutLeave);
+  assign r1_next_tag = r1_tag_q + sch_round_t'(1);
+  assign b_push = r1_valid_q && (r1_outcome_q != OutLeave);
+  assign b_push_class = {r1_queue_q.port, r1_queue_q.cls};
+  assign b_push_front = (r1_outcome_q == OutStay) ||
+                        ((r1_outcome_q == OutBack) && (r1_next_tag == round[b_push_class]));
+
+  always_comb begin
+    b_push_elem.index      = r1_queue_q.index;
+    b_push_elem.meta.epoch = r1_epoch_q;
+    b_push_elem.meta.tag   = r1_next_tag;
+    b_push_elem.meta.mode  = ModeNewRound;
+    case (r1_outcome_q)
+      OutStay: begin
+        b_push_elem.meta.tag  = r1_tag_q;
+        b_push_elem.meta.mode = ModeContinue;
+      end
+      OutRejoin: begin
+        b_push_elem.meta.tag  = round[b_push_class] + sch_round_t'(1);
+        b_push_elem.meta.mode = ModeFresh;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  logic            r2_leave_q;
+  sch_pipe_queue_t r2_queue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r2_leave_q <= 1'b0;
+    end else begin
+      r2_leave_q <= r1_leave;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r1_leave) begin
+      r2_queue_q <= r1_queue_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Backlog stage 0 and 1: activation
+  // ---------------------------------------------------------------------------
+  // The active flag is act_set xor act_clr, with act_set written by activation
+  // and act_clr by a response that leaves, so each RAM has one writer. Writes
+  // of the last two clocks are forwarded because the read was issued earlier.
+  sch_pipe_queue_t bl_queue;
+  logic            b1_set;
+  logic            b1_active;
+  logic            b1_fwd_leave;
+  logic            b1_activate;
+  logic            b2_valid_q;
+  sch_pipe_queue_t b2_queue_q;
+
+  assign bl_queue = bl_queue_i[PipeQueueWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b1_valid_q <= 1'b0;
+      b2_valid_q <= 1'b0;
+    end else begin
+      b1_valid_q <= bl_valid_i;
+      b2_valid_q <= b1_activate;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bl_valid_i) begin
+      b1_queue_q <= bl_queue;
+    end
+    if (b1_activate) begin
+      b2_queue_q <= b1_queue_q;
+    end
+  end
+
+  always_comb begin
+    b1_set = set_rd_data[b1_queue_q.port];
+    b1_fwd_leave = (r1_leave && (r1_queue_q == b1_queue_q)) ||
+                   (r2_leave_q && (r2_queue_q == b1_queue_q));
+    if (b2_valid_q && (b2_queue_q == b1_queue_q)) begin
+      b1_active = 1'b1;
+    end else if (b1_fwd_leave) begin
+      b1_active = 1'b0;
+    end else begin
+      b1_active = b1_set ^ clr_rd_data[b1_queue_q.port];
+    end
+    b1_activate = b1_valid_q && !b1_hit && !b1_active;
+  end
+
+  assign a_push                 = b1_activate;
+  assign a_push_class           = {b1_queue_q.port, b1_queue_q.cls};
+  assign a_push_elem.index      = b1_queue_q.index;
+  assign a_push_elem.meta.tag   = round[a_push_class] + sch_round_t'(1);
+  assign a_push_elem.meta.mode  = ModeFresh;
+  assign a_push_elem.meta.epoch = !b1_set;
+
+  // ---------------------------------------------------------------------------
+  // Correction stage 0 and 1
+  // ---------------------------------------------------------------------------
+  sch_pipe_queue_t cor_queue;
+  logic            c2_valid_q;
+  sch_pipe_queue_t c2_queue_q;
+  deficit_t        c2_value_q;
+  deficit_t        c1_old;
+  deficit_t        c1_new;
+
+  assign cor_queue = cor_i.queue[PipeQueueWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_valid_q <= 1'b0;
+      c2_valid_q <= 1'b0;
+    end else begin
+      c1_valid_q <= cor_valid_i;
+      c2_valid_q <= c1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cor_valid_i) begin
+      c1_queue_q <= cor_queue;
+      c1_delta_q <= cor_i.delta;
+    end
+    if (c1_valid_q) begin
+      c2_queue_q <= c1_queue_q;
+      c2_value_q <= c1_new;
+    end
+  end
+
+  assign c1_old = (c2_valid_q && (c2_queue_q == c1_queue_q)) ?
+                  c2_value_q : dc_cor_rd_data[c1_queue_q.port];
+  assign c1_new = c1_old - deficit_t'(c1_delta_q);
+
+  // ---------------------------------------------------------------------------
+  // Per-port RAM banks
+  // ---------------------------------------------------------------------------
+  for (genvar port = 0; port < PortsPerPipe; port++) begin : g_bank
+    logic mine_iss;
+    logic mine_tab;
+
+    assign mine_iss              = iss_pop && (iss_port == 1'(port));
+    assign mine_tab              = tab_port_i == 1'(port);
+
+    // Quantum: table writes and reads, issue reads
+    assign quantum_wr_en[port]   = init_busy_q || (tab_write_i && mine_tab);
+    assign quantum_wr_addr[port] = init_busy_q ? init_addr_q : tab_addr_i;
+    assign quantum_wr_data[port] = init_busy_q ? '0 : tab_wdata_i;
+    assign quantum_rd_en[port]   = mine_iss || (tab_read_i && mine_tab);
+    assign quantum_rd_addr[port] = (tab_read_i && mine_tab) ? tab_addr_i : iss_addr;
+    assign iss_rd_en[port]       = mine_iss;
+
+    ctm_ram_1r1w #(
+      .Depth(PortQueues),
+      .Width($bits(quantum_t))
+    ) u_quantum (
+      .clk_i    (clk_i),
+      .wr_en_i  (quantum_wr_en[port]),
+      .wr_addr_i(quantum_wr_addr[port]),
+      .wr_data_i(quantum_wr_data[port]),
+      .rd_en_i  (quantum_rd_en[port]),
+      .rd_addr_i(quantum_rd_addr[port]),
+      .rd_data_o(quantum_rd_data[port])
+    );
+
+    // Response lane of the deficit
+    assign dq_wr_en[port] = r1_valid_q && (r1_queue_q.port == 1'(port)) &&
+                            ((r1_outcome_q == OutStay) || (r1_outcome_q == OutBack));
+
+    ctm_ram_1r1w #(
+      .Depth(PortQueues),
+      .Width($bits(deficit_t))
+    ) u_dq (
+      .clk_i    (clk_i),
+      .wr_en_i  (dq_wr_en[port]),
+      .wr_addr_i({r1_queue_q.cls, r1_queue_q.index}),
+      .wr_data_i(r1_dq_q),
+      .rd_en_i  (iss_rd_en[port]),
+      .rd_addr_i(iss_addr),
+      .rd_data_o(dq_rd_data[port])
+    );
+
+    // Correction lane of the deficit, one copy per reader
+    assign dc_wr_en[port]     = init_busy_q || (c1_valid_q && (c1_queue_q.port == 1'(port)));
+    assign dc_wr_addr[port]   = init_busy_q ? init_addr_q : {c1_queue_q.cls, c1_queue_q.index};
+    assign dc_wr_data[port]   = init_busy_q ? '0 : c1_new;
+    assign dc_cor_rd_en[port] = cor_valid_i && (cor_queue.port == 1'(port));
+
+    ctm_ram_1r1w #(
+      .Depth(PortQueues),
+      .Width($bits(deficit_t))
+    ) u_dc_cor (
+      .clk_i    (clk_i),
+      .wr_en_i  (dc_wr_en[port]),
+      .wr_addr_i(dc_wr_addr[port]),
+      .wr_data_i(dc_wr_data[port]),
+      .rd_en_i  (dc_cor_rd_en[port]),
+      .rd_addr_i({cor_queue.cls, cor_queue.index}),
+      .rd_data_o(dc_cor_rd_data[port])
+    );
+
+    ctm_ram_1r1w #(
+      .Depth(PortQueues),
+      .Width($bits(deficit_t))
+    ) u_dc_iss (
+      .clk_i    (clk_i),
+      .wr_en_i  (dc_wr_en[port]),
+      .wr_addr_i(dc_wr_addr[port]),
+      .wr_data_i(dc_wr_data[port]),
+      .rd_en_i  (iss_rd_en[port]),
+      .rd_addr_i(iss_addr),
+      .rd_data_o(dc_iss_rd_data[port])
+    );
+
+    // Active flag lanes
+    assign bl_rd_en[port]    = bl_valid_i && (bl_queue.port == 1'(port));
+    assign set_wr_en[port]   = init_busy_q || (b1_activate && (b1_queue_q.port == 1'(port)));
+    assign set_wr_addr[port] = init_busy_q ? init_addr_q : {b1_queue_q.cls, b1_queue_q.index};
+    assign set_wr_data[port] = init_busy_q ? 1'b0 : !b1_set;
+    assign clr_wr_en[port]   = init_busy_q || (r1_leave && (r1_queue_q.port == 1'(port)));
+    assign clr_wr_addr[port] = init_busy_q ? init_addr_q : {r1_queue_q.cls, r1_queue_q.index};
+    assign clr_wr_data[port] = init_busy_q ? 1'b0 : r1_epoch_q;
+
+    ctm_ram_1r1w #(
+      .Depth(PortQueues),
+      .Width(1)
+    ) u_act_set (
+      .clk_i    (clk_i),
+      .wr_en_i  (set_wr_en[port]),
+      .wr_addr_i(set_wr_addr[port]),
+      .wr_data_i(set_wr_data[port]),
+      .rd_en_i  (bl_rd_en[port]),
+      .rd_addr_i({bl_queue.cls, bl_queue.index}),
+      .rd_data_o(set_rd_data[port])
+    );
+
+    ctm_ram_1r1w #(
+      .Depth(PortQueues),
+      .Width(1)
+    ) u_act_clr (
+      .clk_i    (clk_i),
+      .wr_en_i  (clr_wr_en[port]),
+      .wr_addr_i(clr_wr_addr[port]),
+      .wr_data_i(clr_wr_data[port]),
+      .rd_en_i  (bl_rd_en[port]),
+      .rd_addr_i({bl_queue.cls, bl_queue.index}),
+      .rd_data_o(clr_rd_data[port])
+    );
+  end
+
+  assign tab_rdata_o = quantum_rd_data[tab_port_i];
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+  // A response with no operation in flight, or for another queue, breaks the
+  // dequeue protocol; it is reported and the in-flight head is used as is.
+  logic     err_valid_q;
+  err_evt_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+    end else begin
+      err_valid_q <= rsp_valid_i &&
+                     (!fl_head_valid || (rsp_i.queue != {pipe_t'(Pipe), fl_head.queue}));
+      if (rsp_valid_i) begin
+        err_q.code  <= ErrCountRange;
+        err_q.unit  <= UnitSch;
+        err_q.queue <= rsp_i.queue;
+        err_q.node  <= '0;
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(sch_op_valid_stable, (op_valid_o && !op_ready_i) |=> op_valid_o)
+  `CTM_ASSERT(sch_op_data_stable, (op_valid_o && !op_ready_i) |=> $stable(op_o))
+  `CTM_ASSERT(sch_op_fifo_room, i2_valid_q |-> !op_full)
+  `CTM_ASSERT(sch_bl_own_pipe, bl_valid_i |-> (queue_pipe(bl_queue_i) == pipe_t'(Pipe)))
+  `CTM_ASSERT(sch_cor_own_pipe, cor_valid_i |-> (queue_pipe(cor_i.queue) == pipe_t'(Pipe)))
+  `CTM_ASSERT(sch_rsp_matches_op,
+              rsp_valid_i |-> (fl_head_valid && (rsp_i.queue == {pipe_t'(Pipe), fl_head.queue})))
+  `CTM_ASSERT(sch_rsp_took_or_stopped,
+              rsp_valid_i |-> ((rsp_i.packets != '0) || rsp_i.fit_stop || rsp_i.empty))
+  `CTM_ASSERT(
+    sch_quiet_during_init,
+    init_busy_q |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
+  `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
+
+endmodule

@@ -1,0 +1,87 @@
+// =============================================================================
+// ctm_sch_pkg.sv : scheduler internal types
+// =============================================================================
+
+package ctm_sch_pkg;
+
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PortsPerPipe = NumPorts / NumPipes;
+  localparam int unsigned PipeClasses = PortsPerPipe * NumClasses;
+  localparam int unsigned PipeClassWidth = 1 + ClassWidth;
+  localparam int unsigned PortQueueWidth = ClassWidth + QueueIndexWidth;
+  localparam int unsigned PortQueues = 1 << PortQueueWidth;
+  localparam int unsigned ListCountWidth = QueueIndexWidth + 1;
+  localparam int unsigned InflightDepth = 32;
+  localparam int unsigned InflightWidth = 5;
+  localparam int unsigned InflightCntWidth = InflightWidth + 1;
+  localparam int unsigned OpFifoDepth = 4;
+  localparam int unsigned ReserveWidth = 15;
+  localparam int unsigned BalanceWidth = 24;
+  localparam int unsigned ClassDefWidth = 24;
+  localparam int unsigned ClassUnitShift = 10;
+  localparam int unsigned DefaultQuantum = 2048;
+  localparam int unsigned OpWireBytes = WireOverhead * MaxPktsPerOp;
+
+  // ---------------------------------------------------------------------------
+  // Scalar types
+  // ---------------------------------------------------------------------------
+  typedef logic [PipeClassWidth-1:0] sch_class_t;
+  typedef logic [QueueIndexWidth-1:0] sch_index_t;
+  typedef logic [PortQueueWidth-1:0] sch_port_queue_t;
+  typedef logic [ListCountWidth-1:0] sch_list_count_t;
+  typedef logic [InflightCntWidth-1:0] sch_inflight_count_t;
+  typedef logic [ReserveWidth-1:0] sch_reserve_t;
+  typedef logic [BalanceWidth-1:0] sch_balance_t;
+  typedef logic [ClassDefWidth-1:0] sch_class_def_t;
+  typedef logic [1:0] sch_round_t;
+
+  // How the deficit is formed when a list element is issued
+  typedef enum logic [1:0] {
+    ModeContinue = 2'd0,
+    ModeNewRound = 2'd1,
+    ModeFresh    = 2'd2
+  } sch_mode_e;
+
+  // Outcome of a dequeue response
+  typedef enum logic [1:0] {
+    OutStay   = 2'd0,
+    OutBack   = 2'd1,
+    OutRejoin = 2'd2,
+    OutLeave  = 2'd3
+  } sch_outcome_e;
+
+  // ---------------------------------------------------------------------------
+  // Active list element and in-flight operation
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    sch_round_t tag;
+    sch_mode_e  mode;
+    logic       epoch;
+  } sch_meta_t;
+
+  typedef struct packed {
+    logic       port;
+    class_t     cls;
+    sch_index_t index;
+  } sch_pipe_queue_t;
+
+  typedef struct packed {
+    sch_meta_t  meta;
+    sch_index_t index;
+  } sch_elem_t;
+
+  typedef struct packed {
+    sch_pipe_queue_t queue;
+    deficit_t        deficit;
+    deficit_t        base;
+    sch_reserve_t    reserve;
+    sch_round_t      tag;
+    logic            epoch;
+  } sch_inflight_t;
+
+endpackage
