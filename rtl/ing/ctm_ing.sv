@@ -102,6 +102,7 @@ module ctm_ing
   cells_t    eop_cells;
 
   logic [TailCntWidth-1:0] tail_cnt_q;
+  logic                    release_wait;
 
   assign beat_go    = s_tvalid_i && s_tready_o;
   assign first_beat = !in_pkt_q;
@@ -188,7 +189,7 @@ module ctm_ing
   assign eop_sent   = eop_valid_q && adm_ready_i;
 
   assign s_tready_o = init_done_i && room && (tail_cnt_q != TailCntWidth'(TailEntries)) &&
-                      !(eop_valid_q && !adm_ready_i);
+                      !(eop_valid_q && !adm_ready_i) && !release_wait;
 
   // ---------------------------------------------------------------------------
   // Line write stage
@@ -369,6 +370,7 @@ module ctm_ing
   logic                    verdict_empty;
   logic                    verdict_full;
   logic                    release_go;
+  logic                    release_due;
   logic                    release_blocked;
   logic [PktCntWidth-1:0]  done_cnt_q;
   logic [PktCntWidth-1:0]  accept_wait_q;
@@ -411,10 +413,12 @@ module ctm_ing
   );
 
   // A pending tail line of the head packet must reach the RAM before the
-  // packet's lines can be reused.
+  // packet's lines can be reused. Holding tready for a clock frees the write
+  // port for it, because an unbroken beat stream would otherwise never do so.
+  assign release_due     = !pend_empty && !verdict_empty && (!verdict_head || (done_cnt_q != '0));
   assign release_blocked = (tail_cnt_q != '0) && (tail_start_q[tail_rd_q] == pend_head.start);
-  assign release_go      = !pend_empty && !verdict_empty && !release_blocked &&
-                           (!verdict_head || (done_cnt_q != '0));
+  assign release_wait    = release_due && release_blocked;
+  assign release_go      = release_due && !release_blocked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

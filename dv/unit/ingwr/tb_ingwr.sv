@@ -1,0 +1,1013 @@
+// =============================================================================
+// tb_ingwr.sv : ingress staging and write path unit testbench
+// =============================================================================
+
+module tb_ingwr;
+
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+  import tb_ingwr_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Limits
+  // ---------------------------------------------------------------------------
+  localparam longint ClockLimit      = 4_000_000;
+  localparam longint StallLimit      = 40_000;
+  localparam int     AdmLatency      = 4;
+  localparam int     SmallPackets    = 2000;
+  localparam int     LargePackets    = 300;
+  localparam int     LargeLength     = 1500;
+  localparam real    SmallRateTarget = 0.8;
+  localparam real    LargeRateTarget = 2.1;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT nets
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n;
+  logic init_done;
+
+  always #1 clk = ~clk;
+
+  logic      [NumPipes-1:0]                   s_tvalid;
+  logic      [NumPipes-1:0]                   s_tready;
+  logic      [NumPipes-1:0][LineBits-1:0]     s_tdata;
+  logic      [NumPipes-1:0][TkeepWidth-1:0]   s_tkeep;
+  logic      [NumPipes-1:0]                   s_tlast;
+  logic      [NumPipes-1:0][TuserInWidth-1:0] s_tuser;
+  logic      [NumPipes-1:0]                   adm_req_valid;
+  adm_req_t  [NumPipes-1:0]                   adm_req;
+  logic                                       adm_ready;
+  logic      [NumPipes-1:0]                   adm_res_valid;
+  adm_res_t  [NumPipes-1:0]                   adm_res;
+  logic      [NumPipes-1:0]                   stg_rd_en;
+  stg_line_t [NumPipes-1:0]                   stg_rd_line;
+  line_t     [NumPipes-1:0]                   stg_rd_data;
+  logic      [NumPipes-1:0]                   stg_done;
+  logic      [NumPipes-1:0]                   ing_err_valid;
+  err_evt_t  [NumPipes-1:0]                   ing_err;
+
+  logic      [NumPipes-1:0]                   plan_valid;
+  wr_plan_t  [NumPipes-1:0]                   plan;
+  logic      [NumPipes-1:0]                   plan_ready;
+  logic      [NumPipes-1:0]                   commit_valid;
+  commit_t   [NumPipes-1:0]                   commit;
+  logic                                       poison_valid;
+  poison_t                                    poison;
+  logic      [NumChannels-1:0]                chan_busy;
+  logic      [NumChannels-1:0]                aw_valid;
+  axi_a_t    [NumChannels-1:0]                aw;
+  logic      [NumChannels-1:0]                aw_ready;
+  logic      [NumChannels-1:0]                w_valid;
+  axi_w_t    [NumChannels-1:0]                w;
+  logic      [NumChannels-1:0]                w_ready;
+  logic      [NumChannels-1:0]                b_valid;
+  axi_b_t    [NumChannels-1:0]                b;
+  logic      [NumChannels-1:0]                b_ready;
+  logic                                       wr_err_valid;
+  err_evt_t                                   wr_err;
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_ing
+    ctm_ing #(
+      .Pipe (pipe)
+    ) u_ing (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .init_done_i     (init_done),
+      .s_tvalid_i      (s_tvalid[pipe]),
+      .s_tready_o      (s_tready[pipe]),
+      .s_tdata_i       (s_tdata[pipe]),
+      .s_tkeep_i       (s_tkeep[pipe]),
+      .s_tlast_i       (s_tlast[pipe]),
+      .s_tuser_i       (s_tuser[pipe]),
+      .adm_req_valid_o (adm_req_valid[pipe]),
+      .adm_req_o       (adm_req[pipe]),
+      .adm_ready_i     (adm_ready),
+      .adm_res_valid_i (adm_res_valid[pipe]),
+      .adm_res_i       (adm_res[pipe]),
+      .stg_rd_en_i     (stg_rd_en[pipe]),
+      .stg_rd_line_i   (stg_rd_line[pipe]),
+      .stg_rd_data_o   (stg_rd_data[pipe]),
+      .stg_done_i      (stg_done[pipe]),
+      .err_valid_o     (ing_err_valid[pipe]),
+      .err_o           (ing_err[pipe])
+    );
+  end
+
+  ctm_wr u_wr (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .plan_valid_i   (plan_valid),
+    .plan_i         (plan),
+    .plan_ready_o   (plan_ready),
+    .stg_rd_en_o    (stg_rd_en),
+    .stg_rd_line_o  (stg_rd_line),
+    .stg_rd_data_i  (stg_rd_data),
+    .stg_done_o     (stg_done),
+    .commit_valid_o (commit_valid),
+    .commit_o       (commit),
+    .poison_valid_o (poison_valid),
+    .poison_o       (poison),
+    .chan_busy_o    (chan_busy),
+    .aw_valid_o     (aw_valid),
+    .aw_o           (aw),
+    .aw_ready_i     (aw_ready),
+    .w_valid_o      (w_valid),
+    .w_o            (w),
+    .w_ready_i      (w_ready),
+    .b_valid_i      (b_valid),
+    .b_i            (b),
+    .b_ready_o      (b_ready),
+    .err_valid_o    (wr_err_valid),
+    .err_o          (wr_err)
+  );
+
+  tb_ingwr_mem u_mem (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .aw_valid_i (aw_valid),
+    .aw_i       (aw),
+    .aw_ready_o (aw_ready),
+    .w_valid_i  (w_valid),
+    .w_i        (w),
+    .w_ready_o  (w_ready),
+    .b_valid_o  (b_valid),
+    .b_o        (b),
+    .b_ready_i  (b_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+  int unsigned errors      = 0;
+  string       first_error = "";
+  longint      cycle       = 0;
+  longint      last_progress = 0;
+  string       phase_name  = "reset";
+
+  // Knobs
+  int unsigned src_pct       = 100;
+  int unsigned accept_pct    = 100;
+  int unsigned adm_ready_pct = 100;
+  int unsigned plan_pct      = 100;
+  int unsigned drain_pct     = 20;
+  bit          spread_queues = 1'b0;
+
+  // Traffic
+  tb_packet send_q [NumPipes][$];
+  tb_packet good_q [NumPipes][$];
+  tb_packet bad_q [NumPipes][$];
+  tb_packet adm_pkt [$];
+  longint   adm_due [$];
+  tb_packet commit_q [$];
+  wr_plan_t plan_q [NumPipes][$];
+  int       plan_order [NumPipes][$];
+  string    poison_expect [$];
+  string    poison_seen [$];
+
+  int       next_id = 0;
+  int       next_order = 0;
+  int       committed = 0;
+  int       sent_pkts [NumPipes];
+  int       accepted_pkts [NumPipes];
+  int       dropped_pkts [NumPipes];
+  int       planned_last [NumPipes];
+  int       done_pulses [NumPipes];
+  int       fmt_errors [NumPipes];
+  int       wr_errors = 0;
+  longint   first_beat [NumPipes];
+  longint   last_beat [NumPipes];
+  longint   last_commit = 0;
+  longint   ready_low_clocks [NumPipes];
+
+  // Queue manager model state
+  int       linked [int];
+  int       tail_node [int];
+  int       tail_slot [int];
+  bit       tail_valid [int];
+  int       node_refs [int];
+  bit       node_open [int];
+  int       free_nodes [NumChannels][$];
+  int       alloc_ptr = 0;
+
+  function automatic void fail(string msg);
+    if (errors == 0) begin
+      first_error = $sformatf("[%s, clock %0d] %s", phase_name, cycle, msg);
+      $display("ERROR %s", first_error);
+    end
+    errors++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Packet generation
+  // ---------------------------------------------------------------------------
+  function automatic tb_packet make_packet(int pipe, pkt_kind_e kind, int length, int queue,
+                                           int in_port);
+    tb_packet pkt;
+    pkt         = new();
+    pkt.id      = next_id++;
+    pkt.pipe    = pipe;
+    pkt.kind    = kind;
+    pkt.length  = length;
+    pkt.queue   = queue;
+    pkt.in_port = in_port;
+    pkt.ecn     = 1'($urandom_range(1));
+    pkt.data    = new[(length > 0) ? length : 1];
+    foreach (pkt.data[idx]) begin
+      pkt.data[idx] = byte'($urandom_range(255));
+    end
+    pkt.beats = (length == 0) ? 1 : (length + LineBytes - 1) / LineBytes;
+    return pkt;
+  endfunction
+
+  function automatic int random_length();
+    int pick;
+    int edges [20] = '{1, 64, 65, 111, 112, 113, 127, 128, 129, 239, 240, 241, 255, 256, 257,
+                       496, 497, 1500, 9215, 9216};
+    pick = $urandom_range(99);
+    if (pick < 30) return $urandom_range(128, 1);
+    if (pick < 60) return $urandom_range(600, 129);
+    if (pick < 85) return $urandom_range(2000, 601);
+    if (pick < 92) return $urandom_range(9216, 2001);
+    return edges[$urandom_range(19)];
+  endfunction
+
+  function automatic void queue_packet(tb_packet pkt);
+    send_q[pkt.pipe].push_back(pkt);
+    if (pkt.kind == PktGood) begin
+      good_q[pkt.pipe].push_back(pkt);
+    end else begin
+      bad_q[pkt.pipe].push_back(pkt);
+    end
+  endfunction
+
+  function automatic void gen_mixed(int count, int error_pct);
+    for (int idx = 0; idx < count; idx++) begin
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        pkt_kind_e kind;
+        int        length;
+        int        queue;
+        kind   = PktGood;
+        length = random_length();
+        if ($urandom_range(99) < error_pct) begin
+          case ($urandom_range(4))
+            0: kind = PktUserErr;
+            1: begin
+              kind   = PktPartialKeep;
+              length = $urandom_range(3000, 129);
+            end
+            2: begin
+              kind   = PktZeroLen;
+              length = 0;
+            end
+            3: begin
+              kind   = PktHoleKeep;
+              length = 128 * $urandom_range(20) + $urandom_range(128, 3);
+            end
+            default: begin
+              kind   = PktOversize;
+              length = $urandom_range(9600, 9217);
+            end
+          endcase
+        end
+        queue = (pipe << 12) | $urandom_range(11);
+        queue_packet(make_packet(pipe, kind, length, queue, $urandom_range(3)));
+      end
+    end
+  endfunction
+
+  // Back-to-back 64-byte packets with some that need a tail line
+  function automatic void gen_tail(int count);
+    int tails [6] = '{113, 120, 128, 241, 256, 384};
+    for (int idx = 0; idx < count; idx++) begin
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        int length;
+        length = ($urandom_range(99) < 8) ? tails[$urandom_range(5)] : 64;
+        queue_packet(make_packet(pipe, PktGood, length, (pipe << 12) | (idx % 16), pipe * 2 + 1));
+      end
+    end
+  endfunction
+
+  function automatic void gen_fixed(int count, int length);
+    for (int idx = 0; idx < count; idx++) begin
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        queue_packet(make_packet(pipe, PktGood, length, (pipe << 12) | (idx % 16), pipe * 2));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stream sources
+  // ---------------------------------------------------------------------------
+  tb_packet src_pkt [NumPipes];
+  int       src_beat [NumPipes];
+
+  task automatic drive_beat(int pipe);
+    tb_packet              pkt;
+    logic [LineBits-1:0]   data;
+    logic [TkeepWidth-1:0] keep;
+    logic                  last;
+    int                    beat;
+    int                    tail;
+    pkt  = src_pkt[pipe];
+    beat = src_beat[pipe];
+    last = (beat == pkt.beats - 1);
+    for (int byte_idx = 0; byte_idx < LineBytes; byte_idx++) begin
+      int offset;
+      offset = LineBytes * beat + byte_idx;
+      data[8*byte_idx+:8] = (offset < pkt.length) ? pkt.data[offset] : 8'($urandom_range(255));
+    end
+    keep = '1;
+    if (last) begin
+      tail = pkt.length - LineBytes * beat;
+      keep = (tail >= LineBytes) ? '1 : ((TkeepWidth'(1) << tail) - TkeepWidth'(1));
+      if (pkt.kind == PktHoleKeep) begin
+        keep[$urandom_range(tail - 2)] = 1'b0;
+      end
+    end else if ((pkt.kind == PktPartialKeep) && (beat == 0)) begin
+      keep[$urandom_range(TkeepWidth - 1)] = 1'b0;
+    end
+    s_tdata[pipe] <= data;
+    s_tkeep[pipe] <= keep;
+    s_tlast[pipe] <= last;
+    if (beat == 0) begin
+      s_tuser[pipe] <= {last ? (pkt.kind == PktUserErr) : 1'($urandom_range(1)), 2'(pkt.in_port),
+                        QueueWidth'(pkt.queue)};
+    end else begin
+      s_tuser[pipe] <= {last ? (pkt.kind == PktUserErr) : 1'($urandom_range(1)),
+                        2'($urandom_range(3)), QueueWidth'($urandom)};
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_tvalid <= '0;
+      s_tdata  <= '0;
+      s_tkeep  <= '0;
+      s_tlast  <= '0;
+      s_tuser  <= '0;
+    end else begin
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        bit fired;
+        fired = s_tvalid[pipe] && s_tready[pipe];
+        if (s_tvalid[pipe] && !s_tready[pipe]) begin
+          ready_low_clocks[pipe]++;
+        end
+        if (fired) begin
+          last_progress = cycle;
+          if (first_beat[pipe] < 0) begin
+            first_beat[pipe] = cycle;
+          end
+          last_beat[pipe] = cycle;
+          if (s_tlast[pipe]) begin
+            src_pkt[pipe] = null;
+            sent_pkts[pipe]++;
+          end else begin
+            src_beat[pipe]++;
+          end
+        end
+        if (!s_tvalid[pipe] || fired) begin
+          if ((src_pkt[pipe] == null) && (send_q[pipe].size() != 0)) begin
+            src_pkt[pipe]  = send_q[pipe].pop_front();
+            src_beat[pipe] = 0;
+          end
+          if ((src_pkt[pipe] != null) && ($urandom_range(99) < src_pct)) begin
+            s_tvalid[pipe] <= 1'b1;
+            drive_beat(pipe);
+          end else begin
+            s_tvalid[pipe] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Admission and queue manager model
+  // ---------------------------------------------------------------------------
+  function automatic int alloc_node();
+    int chan;
+    int index;
+    chan = -1;
+    for (int step = 0; step < NumChannels; step++) begin
+      int cand;
+      cand = (alloc_ptr + step) % NumChannels;
+      if ((chan < 0) && !chan_busy[cand] && (free_nodes[cand].size() != 0)) begin
+        chan = cand;
+      end
+    end
+    if (chan < 0) begin
+      for (int step = 0; step < NumChannels; step++) begin
+        if ((chan < 0) && (free_nodes[step].size() != 0)) begin
+          chan = step;
+        end
+      end
+    end
+    if (chan < 0) begin
+      fail("testbench ran out of nodes");
+      return 0;
+    end
+    alloc_ptr = (chan + 1) % NumChannels;
+    if (!spread_queues) begin
+      alloc_ptr = $urandom_range(NumChannels - 1);
+    end
+    index = free_nodes[chan].pop_front();
+    return (chan << NodeIndexWidth) | index;
+  endfunction
+
+  function automatic void release_node(int node);
+    if (!node_open[node] && (node_refs[node] == 0)) begin
+      free_nodes[node >> NodeIndexWidth].push_back(node & (NodesPerChan - 1));
+      node_refs.delete(node);
+      node_open.delete(node);
+    end
+  endfunction
+
+  function automatic void close_tail(int queue);
+    if (tail_valid.exists(queue) && tail_valid[queue]) begin
+      node_open[tail_node[queue]] = 1'b0;
+      release_node(tail_node[queue]);
+      tail_valid[queue] = 1'b0;
+    end
+  endfunction
+
+  function automatic void plan_packet(tb_packet pkt);
+    int remaining;
+    int buffers;
+    int queue;
+    queue     = pkt.queue;
+    remaining = cells_of(pkt.length);
+    buffers   = 0;
+    pkt.order = next_order++;
+    pkt.tag   = pkt.order % CommitTags;
+    if (!linked.exists(queue)) begin
+      linked[queue] = 0;
+    end
+    linked[queue]++;
+    pkt.seq = linked[queue];
+    while (remaining > 0) begin
+      wr_plan_t rec;
+      int       slots;
+      if (!tail_valid.exists(queue) || !tail_valid[queue] || (tail_slot[queue] == SlotsPerNode)) begin
+        close_tail(queue);
+        tail_node[queue]            = alloc_node();
+        tail_slot[queue]            = 0;
+        tail_valid[queue]           = 1'b1;
+        node_open[tail_node[queue]] = 1'b1;
+        node_refs[tail_node[queue]] = 0;
+      end
+      slots           = (remaining < SlotsPerNode - tail_slot[queue]) ? remaining :
+                        SlotsPerNode - tail_slot[queue];
+      rec             = '0;
+      rec.node        = node_t'(tail_node[queue]);
+      rec.first_slot  = slot_t'(tail_slot[queue]);
+      rec.slots       = slot_count_t'(slots);
+      rec.pkt_first   = (buffers == 0);
+      rec.pkt_last    = (remaining == slots);
+      rec.last_beats  = rec.pkt_last ? beats_t'(last_beats_of(pkt.length)) : beats_t'(8);
+      rec.stg_line    = stg_line_t'(pkt.stg_line + 2 * buffers);
+      rec.tag         = commit_tag_t'(pkt.tag);
+      rec.queue       = queue_t'(queue);
+      rec.in_port     = port_t'(pkt.in_port);
+      rec.length      = len_t'(pkt.length);
+      rec.ecn         = pkt.ecn;
+      rec.seq         = pkt_count_t'(pkt.seq);
+      if (buffers == 0) begin
+        pkt.first_node = tail_node[queue];
+        pkt.first_slot = tail_slot[queue];
+      end
+      for (int slot = 0; slot < slots; slot++) begin
+        pkt.buf_chan.push_back(tail_node[queue] >> NodeIndexWidth);
+        pkt.buf_addr.push_back(longint'(buffer_addr(node_t'(tail_node[queue]),
+                                                     slot_t'(tail_slot[queue] + slot))));
+      end
+      pkt.nodes.push_back(tail_node[queue]);
+      node_refs[tail_node[queue]]++;
+      plan_q[pkt.pipe].push_back(rec);
+      plan_order[pkt.pipe].push_back(pkt.order);
+      tail_slot[queue] += slots;
+      buffers          += slots;
+      remaining        -= slots;
+    end
+    if ($urandom_range(99) < drain_pct) begin
+      close_tail(queue);
+    end
+    commit_q.push_back(pkt);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_ready     <= 1'b0;
+      adm_res_valid <= '0;
+      adm_res       <= '0;
+    end else begin
+      // Requests, pipe 0 first
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        if (adm_req_valid[pipe]) begin
+          tb_packet pkt;
+          last_progress = cycle;
+          if (!adm_ready) begin
+            fail($sformatf("pipe %0d: admission request while adm_ready is low", pipe));
+          end
+          if (good_q[pipe].size() == 0) begin
+            fail($sformatf("pipe %0d: admission request with no good packet sent", pipe));
+          end else begin
+            pkt = good_q[pipe].pop_front();
+            if ((int'(adm_req[pipe].length) != pkt.length) ||
+                (int'(adm_req[pipe].queue) != pkt.queue) ||
+                (int'(adm_req[pipe].in_port) != pkt.in_port) ||
+                (int'(adm_req[pipe].cells) != cells_of(pkt.length))) begin
+              fail($sformatf("pipe %0d: request len %0d queue %0h port %0d cells %0d, expected packet %0d len %0d queue %0h port %0d cells %0d",
+                             pipe, adm_req[pipe].length, adm_req[pipe].queue,
+                             adm_req[pipe].in_port, adm_req[pipe].cells, pkt.id, pkt.length,
+                             pkt.queue, pkt.in_port, cells_of(pkt.length)));
+            end
+            if (adm_req[pipe].stg_line[0] != 1'b0) begin
+              fail($sformatf("pipe %0d: packet starts at odd staging line", pipe));
+            end
+            pkt.stg_line = int'(adm_req[pipe].stg_line);
+            pkt.accepted = ($urandom_range(99) < accept_pct);
+            adm_pkt.push_back(pkt);
+            adm_due.push_back(cycle + AdmLatency);
+          end
+        end
+      end
+
+      // Results after a fixed latency, in request order
+      adm_res_valid <= '0;
+      while ((adm_due.size() != 0) && (adm_due[0] <= cycle)) begin
+        tb_packet pkt;
+        adm_res_t res;
+        void'(adm_due.pop_front());
+        pkt          = adm_pkt.pop_front();
+        res          = '0;
+        res.accept   = pkt.accepted;
+        res.reason   = pkt.accepted ? DropNone : DropShared;
+        res.pipe     = pipe_t'(pkt.pipe);
+        res.queue    = queue_t'(pkt.queue);
+        res.in_port  = port_t'(pkt.in_port);
+        res.length   = len_t'(pkt.length);
+        res.cells    = cells_t'(cells_of(pkt.length));
+        res.nodes    = pkt_node_reserve(res.cells);
+        res.stg_line = stg_line_t'(pkt.stg_line);
+        adm_res_valid[pkt.pipe] <= 1'b1;
+        adm_res[pkt.pipe]       <= res;
+        if (pkt.accepted) begin
+          accepted_pkts[pkt.pipe]++;
+          plan_packet(pkt);
+        end else begin
+          dropped_pkts[pkt.pipe]++;
+        end
+      end
+
+      adm_ready <= ($urandom_range(99) < adm_ready_pct);
+    end
+  end
+
+  // Plans, at most 512 packets between plan and commit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_valid <= '0;
+      plan       <= '0;
+    end else begin
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        bit fired;
+        fired = plan_valid[pipe] && plan_ready[pipe];
+        if (fired) begin
+          if (plan[pipe].pkt_last) begin
+            planned_last[pipe]++;
+          end
+          void'(plan_q[pipe].pop_front());
+          void'(plan_order[pipe].pop_front());
+        end
+        if (!plan_valid[pipe] || fired) begin
+          if ((plan_q[pipe].size() != 0) && (plan_order[pipe][0] < committed + CommitTags) &&
+              ($urandom_range(99) < plan_pct)) begin
+            plan_valid[pipe] <= 1'b1;
+            plan[pipe]       <= plan_q[pipe][0];
+          end else begin
+            plan_valid[pipe] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checkers
+  // ---------------------------------------------------------------------------
+  function automatic void check_storage(tb_packet pkt);
+    int cells;
+    bit poisoned;
+    cells    = cells_of(pkt.length);
+    poisoned = 1'b0;
+    if (pkt.buf_chan.size() != cells) begin
+      fail($sformatf("packet %0d: model holds %0d buffers for %0d cells", pkt.id,
+                     pkt.buf_chan.size(), cells));
+      return;
+    end
+    for (int buffer = 0; buffer < cells; buffer++) begin
+      int beats;
+      int len;
+      beats = (buffer == cells - 1) ? last_beats_of(pkt.length) : BeatsPerBuffer;
+      len   = u_mem.take_burst_len(pkt.buf_chan[buffer], pkt.buf_addr[buffer]);
+      if (len != beats - 1) begin
+        fail($sformatf("packet %0d buffer %0d: burst len %0d, expected %0d", pkt.id, buffer,
+                       len, beats - 1));
+      end
+      poisoned |= u_mem.take_burst_err(pkt.buf_chan[buffer], pkt.buf_addr[buffer]);
+      for (int beat = 0; beat < beats; beat++) begin
+        logic [AxiDataWidth-1:0] data;
+        data = u_mem.read_beat(pkt.buf_chan[buffer], pkt.buf_addr[buffer] + BeatBytes * beat);
+        for (int byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
+          int offset;
+          offset = BufferBytes * buffer + BeatBytes * beat + byte_idx;
+          if ((offset < pkt.length + HeaderBytes) &&
+              (data[8*byte_idx+:8] !== stored_byte(pkt, offset))) begin
+            fail($sformatf("packet %0d (pipe %0d len %0d): stored byte %0d is %02h, expected %02h",
+                           pkt.id, pkt.pipe, pkt.length, offset, data[8*byte_idx+:8],
+                           stored_byte(pkt, offset)));
+            return;
+          end
+        end
+      end
+    end
+    if (poisoned) begin
+      poison_expect.push_back($sformatf("%0h/%0h/%0d", pkt.queue, pkt.first_node,
+                                        pkt.first_slot));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // Commits in EOP order, lane 0 first
+      if (commit_valid[1] && !commit_valid[0]) begin
+        fail("commit lane 1 without lane 0");
+      end
+      for (int lane = 0; lane < NumPipes; lane++) begin
+        if (commit_valid[lane]) begin
+          tb_packet pkt;
+          last_progress = cycle;
+          last_commit   = cycle;
+          if (commit_q.size() == 0) begin
+            fail("commit with no accepted packet outstanding");
+          end else begin
+            pkt = commit_q.pop_front();
+            if ((int'(commit[lane].queue) != pkt.queue) || (int'(commit[lane].seq) != pkt.seq)) begin
+              fail($sformatf("commit lane %0d: queue %0h seq %0d, expected packet %0d queue %0h seq %0d",
+                             lane, commit[lane].queue, commit[lane].seq, pkt.id, pkt.queue,
+                             pkt.seq));
+            end
+            check_storage(pkt);
+            committed++;
+            foreach (pkt.nodes[idx]) begin
+              node_refs[pkt.nodes[idx]]--;
+              release_node(pkt.nodes[idx]);
+            end
+          end
+        end
+      end
+
+      if (poison_valid) begin
+        poison_seen.push_back($sformatf("%0h/%0h/%0d", poison.queue, poison.node, poison.slot));
+      end
+
+      // Error events
+      if (wr_err_valid) begin
+        if (wr_err.code != ErrWriteResp || wr_err.unit != UnitWr) begin
+          fail($sformatf("write path error event code %0d unit %0d", wr_err.code, wr_err.unit));
+        end
+        wr_errors++;
+      end
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        if (ing_err_valid[pipe]) begin
+          tb_packet pkt;
+          fmt_errors[pipe]++;
+          if (bad_q[pipe].size() == 0) begin
+            fail($sformatf("pipe %0d: format error with no errored packet sent", pipe));
+          end else begin
+            pkt = bad_q[pipe].pop_front();
+            if ((ing_err[pipe].code != ErrPktFormat) ||
+                (ing_err[pipe].unit != err_unit_e'(int'(UnitIng0) + pipe)) ||
+                (int'(ing_err[pipe].queue) != pkt.queue)) begin
+              fail($sformatf("pipe %0d: format error code %0d queue %0h, expected queue %0h",
+                             pipe, ing_err[pipe].code, ing_err[pipe].queue, pkt.queue));
+            end
+          end
+        end
+        if (stg_done[pipe]) begin
+          done_pulses[pipe]++;
+          if (done_pulses[pipe] > planned_last[pipe]) begin
+            fail($sformatf("pipe %0d: stg_done before the packet's last plan record", pipe));
+          end
+        end
+        if (!init_done && s_tready[pipe]) begin
+          fail($sformatf("pipe %0d: tready before init_done", pipe));
+        end
+      end
+
+      if (u_mem.errors != 0) begin
+        fail({"memory model: ", u_mem.first_error});
+        u_mem.errors = 0;
+      end
+
+      if (cycle > ClockLimit) begin
+        fail("clock limit reached");
+        finish_test();
+      end
+      if (cycle - last_progress > StallLimit) begin
+        fail("no progress");
+        finish_test();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coverage of internal corner states
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    CovTailBypass,
+    CovTailFull,
+    CovReleaseWait,
+    CovStageFull,
+    CovCreditStall,
+    CovIdsExhausted,
+    CovChanLock,
+    CovChanBusy,
+    CovTwoCommits,
+    CovPoison,
+    CovCount
+  } cov_e;
+
+  longint cov [CovCount];
+  longint cov_chan [NumChannels][CovCount];
+  string  cov_name [CovCount] = '{"tail-line read bypass", "tail-line queue full",
+                                  "release waits for tail line", "staging full",
+                                  "burst waits for W FIFO space", "write IDs exhausted",
+                                  "channel locked for second line", "channel busy",
+                                  "two commits in a clock", "poisoned commit"};
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_cov_ing
+    always @(posedge clk) begin
+      if (rst_n) begin
+        cov[CovTailBypass]  += longint'(g_ing[pipe].u_ing.rd_valid_q && g_ing[pipe].u_ing.rd_hit_q);
+        cov[CovTailFull]    += longint'(g_ing[pipe].u_ing.tail_cnt_q == 4);
+        cov[CovReleaseWait] += longint'(g_ing[pipe].u_ing.release_wait);
+        cov[CovStageFull]   += longint'(!g_ing[pipe].u_ing.room);
+      end
+    end
+  end
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_cov_chan
+    always @(posedge clk) begin
+      if (rst_n) begin
+        cov_chan[chan][CovCreditStall] += longint'((|u_wr.g_chan[chan].u_chan.req_valid_i) &&
+                                                   !u_wr.g_chan[chan].u_chan.lock_q &&
+                                                   (u_wr.g_chan[chan].u_chan.credit_q <
+                                                    u_wr.g_chan[chan].u_chan.need));
+        cov_chan[chan][CovIdsExhausted] += longint'(!u_wr.g_chan[chan].u_chan.free_any);
+        cov_chan[chan][CovChanLock] += longint'(u_wr.g_chan[chan].u_chan.lock_q);
+        cov_chan[chan][CovChanBusy] += longint'(chan_busy[chan]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cov[CovTwoCommits] += longint'(commit_valid[1]);
+      cov[CovPoison]     += longint'(poison_valid);
+    end
+  end
+
+  task automatic report_coverage();
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      for (int item = CovCreditStall; item <= CovChanBusy; item++) begin
+        cov[item] += cov_chan[chan][item];
+      end
+    end
+    for (int item = 0; item < CovCount; item++) begin
+      $display("coverage: %-32s %0d clocks", cov_name[item], cov[item]);
+      if (cov[item] == 0) begin
+        fail($sformatf("corner state never reached: %s", cov_name[item]));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  function automatic bit traffic_idle();
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if ((send_q[pipe].size() != 0) || (src_pkt[pipe] != null) || s_tvalid[pipe] ||
+          (plan_q[pipe].size() != 0) || plan_valid[pipe] ||
+          (done_pulses[pipe] != accepted_pkts[pipe]) ||
+          (good_q[pipe].size() != 0) || (bad_q[pipe].size() != 0)) begin
+        return 1'b0;
+      end
+    end
+    return (adm_pkt.size() == 0) && (commit_q.size() == 0) && u_mem.idle();
+  endfunction
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 50) begin
+      @(posedge clk);
+      quiet = traffic_idle() ? quiet + 1 : 0;
+    end
+  endtask
+
+  task automatic start_phase(string name);
+    phase_name = name;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      first_beat[pipe] = -1;
+      last_beat[pipe]  = -1;
+    end
+  endtask
+
+  task automatic check_staging_empty();
+    if (g_ing[0].u_ing.used_lines != 0 || g_ing[1].u_ing.used_lines != 0) begin
+      fail($sformatf("staging not released: %0d and %0d lines in use",
+                     g_ing[0].u_ing.used_lines, g_ing[1].u_ing.used_lines));
+    end
+  endtask
+
+  task automatic finish_test();
+    if (poison_expect.size() != poison_seen.size()) begin
+      fail($sformatf("%0d poisoned packets expected, %0d poison events seen",
+                     poison_expect.size(), poison_seen.size()));
+    end else begin
+      poison_expect.sort();
+      poison_seen.sort();
+      foreach (poison_expect[idx]) begin
+        if (poison_expect[idx] != poison_seen[idx]) begin
+          fail($sformatf("poison %s expected, %s seen", poison_expect[idx], poison_seen[idx]));
+          break;
+        end
+      end
+    end
+    if (wr_errors != poison_seen.size()) begin
+      fail($sformatf("%0d write response errors for %0d poisoned packets", wr_errors,
+                     poison_seen.size()));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED ingwr");
+    end else begin
+      $display("TEST FAILED ingwr: %s (%0d errors)", first_error, errors);
+    end
+    $finish;
+  endtask
+
+  initial begin
+    real small_rate [NumPipes];
+    real large_rate [NumPipes];
+    real commit_rate;
+    longint start;
+
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      for (int index = 0; index < NodesPerChan; index++) begin
+        free_nodes[chan].push_back(index);
+      end
+    end
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      src_pkt[pipe] = null;
+    end
+
+    rst_n     = 1'b0;
+    init_done = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) @(posedge clk);
+    init_done <= 1'b1;
+
+    // Mixed traffic with back-pressure everywhere and errors
+    start_phase("mixed");
+    src_pct             = 70;
+    accept_pct          = 80;
+    adm_ready_pct       = 85;
+    plan_pct            = 70;
+    drain_pct           = 25;
+    u_mem.ready_pct     = 80;
+    u_mem.lat_min       = 2;
+    u_mem.lat_max       = 40;
+    u_mem.err_per_mille = 10;
+    gen_mixed(700, 8);
+    wait_idle();
+    check_staging_empty();
+
+    // Slow memory, so W FIFOs, IDs and staging fill
+    start_phase("slow-memory");
+    src_pct             = 100;
+    accept_pct          = 95;
+    adm_ready_pct       = 100;
+    plan_pct            = 100;
+    u_mem.ready_pct     = 25;
+    u_mem.lat_min       = 20;
+    u_mem.lat_max       = 120;
+    u_mem.err_per_mille = 5;
+    gen_mixed(300, 4);
+    wait_idle();
+    check_staging_empty();
+    $display("slow-memory: tready low for %0d and %0d clocks", ready_low_clocks[0],
+             ready_low_clocks[1]);
+
+    // Write latency long enough to use every write ID of a channel
+    start_phase("long-latency");
+    src_pct             = 100;
+    accept_pct          = 100;
+    u_mem.ready_pct     = 100;
+    u_mem.lat_min       = 200;
+    u_mem.lat_max       = 400;
+    u_mem.err_per_mille = 5;
+    gen_mixed(150, 0);
+    wait_idle();
+    check_staging_empty();
+
+    // Admission back-pressure and heavy drops
+    start_phase("admission-stall");
+    src_pct             = 100;
+    accept_pct          = 40;
+    adm_ready_pct       = 30;
+    u_mem.ready_pct     = 90;
+    u_mem.lat_min       = 2;
+    u_mem.lat_max       = 10;
+    u_mem.err_per_mille = 0;
+    gen_mixed(300, 6);
+    wait_idle();
+    check_staging_empty();
+
+    // Unbroken beat stream with tail lines, so they wait for a free write clock
+    start_phase("tail-lines");
+    src_pct             = 100;
+    accept_pct          = 90;
+    adm_ready_pct       = 100;
+    plan_pct            = 100;
+    u_mem.ready_pct     = 100;
+    u_mem.lat_min       = 3;
+    u_mem.lat_max       = 6;
+    u_mem.err_per_mille = 2;
+    gen_tail(1500);
+    wait_idle();
+    check_staging_empty();
+
+    // 64-byte packets back to back
+    start_phase("small-rate");
+    u_mem.err_per_mille = 0;
+    src_pct             = 100;
+    accept_pct          = 100;
+    adm_ready_pct       = 100;
+    plan_pct            = 100;
+    drain_pct           = 0;
+    spread_queues       = 1'b1;
+    u_mem.ready_pct     = 100;
+    u_mem.lat_min       = 3;
+    u_mem.lat_max       = 6;
+    start               = cycle;
+    gen_fixed(SmallPackets, 64);
+    wait_idle();
+    check_staging_empty();
+    commit_rate = real'(2 * SmallPackets) / real'(last_commit - start);
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      small_rate[pipe] = real'(SmallPackets) / real'(last_beat[pipe] - first_beat[pipe] + 1);
+      $display("small-rate: pipe %0d accepted %0d packets of 64 bytes in %0d clocks, %0.3f per clock",
+               pipe, SmallPackets, last_beat[pipe] - first_beat[pipe] + 1, small_rate[pipe]);
+      if (small_rate[pipe] < SmallRateTarget) begin
+        fail($sformatf("pipe %0d: %0.3f packets per clock, target %0.2f", pipe,
+                       small_rate[pipe], SmallRateTarget));
+      end
+    end
+    $display("small-rate: %0.3f commits per clock over both pipes", commit_rate);
+    if (commit_rate < 2 * SmallRateTarget) begin
+      fail($sformatf("%0.3f commits per clock, target %0.2f", commit_rate, 2 * SmallRateTarget));
+    end
+
+    // Large packets, write beats per clock
+    start_phase("large-rate");
+    start = cycle;
+    gen_fixed(LargePackets, LargeLength);
+    wait_idle();
+    check_staging_empty();
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      int beats;
+      beats = LargePackets * ((cells_of(LargeLength) - 1) * BeatsPerBuffer +
+                              last_beats_of(LargeLength));
+      large_rate[pipe] = real'(beats) / real'(last_commit - first_beat[pipe]);
+      $display("large-rate: pipe %0d wrote %0d beats of %0d-byte packets in %0d clocks, %0.3f per clock",
+               pipe, beats, LargeLength, last_commit - first_beat[pipe], large_rate[pipe]);
+      if (large_rate[pipe] < LargeRateTarget) begin
+        fail($sformatf("pipe %0d: %0.3f write beats per clock, target %0.2f", pipe,
+                       large_rate[pipe], LargeRateTarget));
+      end
+    end
+
+    $display("packets: pipe 0 sent %0d accepted %0d dropped %0d errored %0d, pipe 1 sent %0d accepted %0d dropped %0d errored %0d, poisoned %0d",
+             sent_pkts[0], accepted_pkts[0], dropped_pkts[0], fmt_errors[0], sent_pkts[1],
+             accepted_pkts[1], dropped_pkts[1], fmt_errors[1], poison_seen.size());
+    $display("clocks: %0d", cycle);
+    report_coverage();
+    finish_test();
+  end
+
+endmodule
