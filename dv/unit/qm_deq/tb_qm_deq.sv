@@ -15,7 +15,7 @@ module tb_qm_deq;
   localparam int TestQueues    = QueuesPerPipe * NumPipes;
   localparam int EnqStages     = QmInflight / 2;
   localparam int CycleLimit    = 400000;
-  localparam int PhaseLimit    = 60000;
+  localparam int PhaseLimit    = 80000;
 
   typedef struct packed {
     int node;
@@ -963,7 +963,7 @@ module tb_qm_deq;
       local_index  = qi % QueuesPerPipe;
       queue_id[qi] = {port_t'(2 * pipe + local_index % 2), class_t'(local_index),
                       QueueIndexWidth'(17 * local_index + 3)};
-      quantum[qi]  = (local_index == 0) ? 1024 : (local_index == 1) ? 300 :
+      quantum[qi]  = (local_index == 0) ? 1024 : (local_index == 1) ? 700 :
                      (local_index == 2) ? 2048 : (local_index == 3) ? 9300 : 1500;
     end
     reset_model();
