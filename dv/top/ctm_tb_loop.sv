@@ -124,7 +124,7 @@ module ctm_tb_loop
   loop_pkt      read_q[NumPipes][$];
   int unsigned  turn[NumPipes];
   int unsigned  in_flight[NumPipes];
-  int unsigned  next_slot[NumPipes];
+  int unsigned  free_slots[NumPipes][$];
   areq_t        aw_q[NumChannels][$];
   wbeat_t       w_q[NumChannels][$];
   areq_t        ar_q[NumChannels][$];
@@ -302,7 +302,8 @@ module ctm_tb_loop
         read_q[p].delete();
         tx_pkt[p]    = null;
         in_flight[p] = 0;
-        next_slot[p] = 0;
+        free_slots[p].delete();
+        for (int i = 0; i < 128; i++) free_slots[p].push_back(i);
         turn[p]      = 0;
       end
       for (int p = 0; p < NumPorts; p++) port_q[p].delete();
@@ -402,6 +403,7 @@ module ctm_tb_loop
           if (m_axi_rlast_i[c]) begin
             pkt.returned++;
             in_flight[id>>7]--;
+            free_slots[id>>7].push_back(id % 128);
             rd_owner[c].delete(id);
           end
         end
@@ -424,8 +426,7 @@ module ctm_tb_loop
         foreach (read_q[p][i]) begin
           pkt = read_q[p][i];
           while (pkt.issued < pkt.cells && in_flight[p] < ReadWindow) begin
-            req.id   = (p << 7) | next_slot[p];
-            next_slot[p] = (next_slot[p] + 1) % 128;
+            req.id   = (p << 7) | free_slots[p].pop_front();
             req.addr = pkt.addrs[pkt.issued];
             req.len  = ((pkt.issued + 1 < pkt.cells) ? BeatsPerBuffer :
                         pkt.image.size() - pkt.issued * BeatsPerBuffer) - 1;
@@ -468,35 +469,34 @@ module ctm_tb_loop
         end
       end
 
-      // Registers
-      pready_o  <= 1'b0;
+      // Registers, answered in the access phase without wait states
+      pready_o  <= psel_i && !penable_i;
       pslverr_o <= 1'b0;
-      if (psel_i && penable_i && !pready_o) begin
-        pready_o <= 1'b1;
-        prdata_o <= '0;
-        if (pwrite_i) begin
-          case (paddr_i)
-            RegIrqStatus: irq_status &= ~pwdata_i;
-            RegIrqEnable: irq_enable = pwdata_i;
-            RegErrPop: if (err_log0.size() != 0) begin
+      if (psel_i && !penable_i && !pwrite_i) begin
+        case (paddr_i)
+          RegId:        prdata_o <= BlockId;
+          RegStatus:    prdata_o <= {31'd0, init_done};
+          RegIrqStatus: prdata_o <= irq_status;
+          RegIrqEnable: prdata_o <= irq_enable;
+          RegErrCount:  prdata_o <= err_log0.size();
+          RegErrLog0:   prdata_o <= err_log0.size() != 0 ? err_log0[0] : '0;
+          RegErrLog1:   prdata_o <= err_log1.size() != 0 ? err_log1[0] : '0;
+          RegFreeNodes: prdata_o <= free_nodes;
+          default:      prdata_o <= regs.exists(paddr_i) ? regs[paddr_i] : '0;
+        endcase
+      end
+      if (psel_i && penable_i && pready_o && pwrite_i) begin
+        case (paddr_i)
+          RegIrqStatus: irq_status &= ~pwdata_i;
+          RegIrqEnable: irq_enable = pwdata_i;
+          RegErrPop: begin
+            if (err_log0.size() != 0) begin
               void'(err_log0.pop_front());
               void'(err_log1.pop_front());
             end
-            default: regs[paddr_i] = pwdata_i;
-          endcase
-        end else begin
-          case (paddr_i)
-            RegId:        prdata_o <= BlockId;
-            RegStatus:    prdata_o <= {31'd0, init_done};
-            RegIrqStatus: prdata_o <= irq_status;
-            RegIrqEnable: prdata_o <= irq_enable;
-            RegErrCount:  prdata_o <= err_log0.size();
-            RegErrLog0:   prdata_o <= err_log0.size() != 0 ? err_log0[0] : '0;
-            RegErrLog1:   prdata_o <= err_log1.size() != 0 ? err_log1[0] : '0;
-            RegFreeNodes: prdata_o <= free_nodes;
-            default:      prdata_o <= regs.exists(paddr_i) ? regs[paddr_i] : '0;
-          endcase
-        end
+          end
+          default: regs[paddr_i] = pwdata_i;
+        endcase
       end
       irq_o <= (irq_status & irq_enable) != 0;
     end

@@ -111,7 +111,7 @@ package ctm_tb_pkg;
     bit          left;
     bit          in_block;
     int unsigned chan_mask;
-    int unsigned node_keys[$];
+    longint unsigned node_keys[$];
 
     function new(int unsigned id, int unsigned length, int unsigned queue,
                  int unsigned in_port, err_kind_e err_kind);
@@ -599,9 +599,14 @@ package ctm_tb_pkg;
       key = (longint'(chan) << 40) | buffer;
       buf_owner[key] = (longint'(id) << 16) | index;
       if (by_id.exists(id)) begin
+        tb_pkt pkt;
+        bit    seen;
+        pkt      = by_id[id];
         node_key = (longint'(chan) << 40) | node;
-        by_id[id].chan_mask |= (1 << chan);
-        if (!(node_key inside {by_id[id].node_keys})) by_id[id].node_keys.push_back(node_key);
+        pkt.chan_mask |= (1 << chan);
+        seen = 0;
+        foreach (pkt.node_keys[i]) if (pkt.node_keys[i] == node_key) seen = 1;
+        if (!seen) pkt.node_keys.push_back(node_key);
       end
     endfunction
 

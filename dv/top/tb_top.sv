@@ -331,26 +331,29 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // APB driver
   // ---------------------------------------------------------------------------
-  // Requests are driven after a rising edge and pready is sampled at the
-  // falling edge before the edge that completes the transfer.
+  // Requests change at the falling edge and pready is looked at one
+  // picosecond later, so neither side of the rising edge races the other.
   task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
                             output logic [31:0] rdata, output logic err);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= data;
-    @(posedge clk);
-    penable <= 1'b1;
-    forever begin
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    while (!pready) begin
       @(negedge clk);
-      if (pready) break;
+      #1;
     end
     rdata = prdata;
     err   = pslverr;
     @(posedge clk);
-    psel    <= 1'b0;
-    penable <= 1'b0;
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
     if (write && !err) model.apb_written(addr, data);
   endtask
 
@@ -377,6 +380,9 @@ module tb_top;
 
   always @(negedge clk) begin
     if (watchdog > 0 && cycle > watchdog) begin
+      $display("sent %0d, received %0d, waiting to send %0d %0d %0d %0d", model.sent,
+               model.received, model.txq[0].size(), model.txq[1].size(), model.txq[2].size(),
+               model.txq[3].size());
       $display("TEST FAILED %s: watchdog at cycle %0d, %0d packets still expected", test_name,
                cycle, model.outstanding(0));
       $finish;
@@ -391,12 +397,6 @@ module tb_top;
 
   task automatic wait_clocks(int unsigned count);
     repeat (count) @(posedge clk);
-  endtask
-
-  task automatic reset_block(int unsigned clocks);
-    rst_n <= 1'b0;
-    wait_clocks(clocks);
-    rst_n <= 1'b1;
   endtask
 
   // Initialization time and the flop registers after it
@@ -435,7 +435,7 @@ module tb_top;
     logic [31:0] free_nodes;
     int unsigned count;
     int unsigned expected[$];
-    int          found[$];
+    int          found;
     longint      start;
 
     start = cycle;
@@ -450,16 +450,16 @@ module tb_top;
 
     apb_read(RegErrCount, data);
     count    = data[7:0];
+    $display("[%0d] free nodes %0d, error log holds %0d", cycle, free_nodes, count);
     expected = model.expected_errors;
     if (count != ((expected.size() > ErrLogDepth) ? ErrLogDepth : expected.size()))
       model.fail($sformatf("ErrCount reads %0d, %0d errors expected", count, expected.size()));
     for (int i = 0; i < count; i++) begin
       apb_read(RegErrLog0, data);
-      found = expected.find_first_index(x) with (x == data[31:28]);
-      if (found.size() == 0)
-        model.fail($sformatf("unexpected error log entry 0x%08h", data));
-      else
-        expected.delete(found[0]);
+      found = -1;
+      foreach (expected[e]) if (found < 0 && expected[e] == data[31:28]) found = e;
+      if (found < 0) model.fail($sformatf("unexpected error log entry 0x%08h", data));
+      else expected.delete(found);
       apb_write(RegErrPop, 32'd1);
     end
     apb_read(RegIrqStatus, data);
@@ -561,10 +561,11 @@ module tb_top;
     apb_write(RegIrqStatus, data);
     wait_clocks(4);
     if (irq !== 1'b0) model.fail("irq_o stays high after IrqStatus was cleared");
-    model.expected_errors.delete();
-    for (int i = 0; i < model.bad_sent; i++) model.expected_errors.push_back(ErrPktFormat);
-    apb_write(RegIrqStatus, 32'hFFFF_FFFF);
-    apb_write(RegIrqStatus, 32'h0);
+
+    // One more, so the status bit is set again for the end checks
+    model.send(200, make_queue(3, 3, 3), 2, ErrKindFlag);
+    model.send(200, make_queue(3, 3, 3), 2);
+    drain();
   endtask
 
   // Reset under traffic, then an access in the first clock after it
@@ -588,21 +589,27 @@ module tb_top;
     wait_clocks(16);
 
     // Setup phase on the first edge with rst_ni high
-    rst_n   <= 1'b1;
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
-    paddr   <= RegId;
-    @(posedge clk);
-    penable <= 1'b1;
     @(negedge clk);
+    rst_n   = 1'b1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = RegId;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
     if (pready !== 1'b1)
       model.fail("Id access in the first clock after reset is not completed at once");
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+    end
     data = prdata;
     err  = pslverr;
     @(posedge clk);
-    psel    <= 1'b0;
-    penable <= 1'b0;
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
     if (data !== BlockId || err)
       model.fail($sformatf("Id reads 0x%08h (pslverr %0b) in the first clock after reset", data,
                            err));
