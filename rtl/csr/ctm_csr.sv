@@ -1,0 +1,310 @@
+// =============================================================================
+// ctm_csr.sv : APB register file and configuration
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_csr
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+(
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+
+  // APB
+  input  logic                    psel_i,
+  input  logic                    penable_i,
+  input  logic                    pwrite_i,
+  input  logic [ApbAddrWidth-1:0] paddr_i,
+  input  logic [31:0]             pwdata_i,
+  output logic [31:0]             prdata_o,
+  output logic                    pready_o,
+  output logic                    pslverr_o,
+
+  // Configuration and status
+  output cfg_t                    cfg_o,
+  input  logic                    init_done_i,
+  input  node_count_t             free_nodes_i,
+
+  // Indirect table access
+  output logic                    tab_req_valid_o,
+  output tab_req_t                tab_req_o,
+  input  logic                    tab_req_ready_i,
+  input  logic                    tab_rsp_valid_i,
+  input  logic [31:0]             tab_rsp_i,
+
+  // Error log and interrupt
+  input  logic [7:0]              log_count_i,
+  input  err_evt_t                log_head_i,
+  output logic                    log_pop_o,
+  input  logic [31:0]             irq_status_i,
+  output logic [31:0]             irq_clear_o,
+  output logic [31:0]             irq_enable_o,
+  input  logic [31:0]             ecc_corrected_i
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset values
+  // ---------------------------------------------------------------------------
+  localparam logic [7:0]  WeightReset      = 8'd1;
+  localparam logic [15:0] ReservedMinReset = 16'd16;
+  localparam int unsigned NodeReserveReset = 64;
+  localparam int unsigned GroupWidth       = 5;
+  localparam int unsigned PortFieldWidth   = 2;
+
+  // ---------------------------------------------------------------------------
+  // Access decode
+  // ---------------------------------------------------------------------------
+  // Registers answer in the access phase with no wait state. TabCtrl waits
+  // for the end of initialization because it reaches a RAM.
+  typedef enum logic [4:0] {
+    SelNone,
+    SelId,
+    SelCtrl,
+    SelStatus,
+    SelIrqStatus,
+    SelIrqEnable,
+    SelErrCount,
+    SelErrLog0,
+    SelErrLog1,
+    SelErrPop,
+    SelEccCorrected,
+    SelFreeNodes,
+    SelScrub,
+    SelLossless,
+    SelNodeReserve,
+    SelNodeWater,
+    SelTabCtrl,
+    SelTabWdata,
+    SelTabRdata,
+    SelPortCredit,
+    SelClassCfg,
+    SelClassMin,
+    SelHeadroom,
+    SelXoff,
+    SelXon
+  } sel_e;
+
+  sel_e                      sel;
+  logic [GroupWidth-1:0]     group;
+  logic [PortFieldWidth-1:0] port;
+  logic                      access;
+  logic                      write;
+
+  assign group = paddr_i[GroupWidth+1:2];
+  assign port  = paddr_i[PortFieldWidth+1:2];
+
+  always_comb begin
+    sel = SelNone;
+    case (paddr_i)
+      RegId:           sel = SelId;
+      RegCtrl:         sel = SelCtrl;
+      RegStatus:       sel = SelStatus;
+      RegIrqStatus:    sel = SelIrqStatus;
+      RegIrqEnable:    sel = SelIrqEnable;
+      RegErrCount:     sel = SelErrCount;
+      RegErrLog0:      sel = SelErrLog0;
+      RegErrLog1:      sel = SelErrLog1;
+      RegErrPop:       sel = SelErrPop;
+      RegEccCorrected: sel = SelEccCorrected;
+      RegFreeNodes:    sel = SelFreeNodes;
+      RegScrub:        sel = SelScrub;
+      RegLossless:     sel = SelLossless;
+      RegNodeReserve:  sel = SelNodeReserve;
+      RegNodeWater:    sel = SelNodeWater;
+      RegTabCtrl:      sel = SelTabCtrl;
+      RegTabWdata:     sel = SelTabWdata;
+      RegTabRdata:     sel = SelTabRdata;
+      default: begin
+        if (paddr_i[1:0] == 2'b00) begin
+          if (paddr_i[11:4] == RegPortCredit[11:4]) begin
+            sel = SelPortCredit;
+          end else if (paddr_i[11:7] == RegClassCfg[11:7]) begin
+            sel = SelClassCfg;
+          end else if (paddr_i[11:7] == RegClassMin[11:7]) begin
+            sel = SelClassMin;
+          end else if (paddr_i[11:7] == RegHeadroom[11:7]) begin
+            sel = SelHeadroom;
+          end else if (paddr_i[11:7] == RegXoff[11:7]) begin
+            sel = SelXoff;
+          end else if (paddr_i[11:7] == RegXon[11:7]) begin
+            sel = SelXon;
+          end
+        end
+      end
+    endcase
+  end
+
+  assign pready_o  = psel_i && penable_i && ((sel != SelTabCtrl) || init_done_i);
+  assign pslverr_o = pready_o && (sel == SelNone);
+  assign access    = pready_o && (sel != SelNone);
+  assign write     = access && pwrite_i;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  logic                      scrub_enable_q;
+  logic [15:0]               scrub_interval_q;
+  logic [31:0]               irq_enable_q;
+  logic [NumClasses-1:0]     lossless_q;
+  logic [NodeCountWidth-1:0] node_reserve_q;
+  logic [NodeCountWidth-1:0] node_water_q;
+  logic [NumPorts-1:0][15:0] port_credit_q;
+  class_cfg_t [NumGroups-1:0] class_q;
+  logic [NumGroups-1:0][15:0] headroom_q;
+  logic [NumGroups-1:0][15:0] xoff_q;
+  logic [NumGroups-1:0][15:0] xon_q;
+
+  // Indirect access
+  logic                      tab_busy_q;
+  logic                      tab_valid_q;
+  tab_req_t                  tab_req_q;
+  logic [31:0]               tab_wdata_q;
+  logic [31:0]               tab_rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_enable_q   <= 1'b0;
+      scrub_interval_q <= '0;
+      irq_enable_q     <= '0;
+      lossless_q       <= '0;
+      node_reserve_q   <= NodeCountWidth'(NodeReserveReset);
+      node_water_q     <= '0;
+      port_credit_q    <= '0;
+      headroom_q       <= '0;
+      xoff_q           <= '0;
+      xon_q            <= '0;
+      for (int unsigned index = 0; index < NumGroups; index++) begin
+        class_q[index].reserved_min <= ReservedMinReset;
+        class_q[index].weight       <= WeightReset;
+        class_q[index].strict       <= 1'b0;
+        class_q[index].alpha_log2   <= '0;
+      end
+    end else if (write) begin
+      case (sel)
+        SelCtrl:        scrub_enable_q          <= pwdata_i[0];
+        SelIrqEnable:   irq_enable_q            <= pwdata_i;
+        SelScrub:       scrub_interval_q        <= pwdata_i[15:0];
+        SelLossless:    lossless_q              <= pwdata_i[NumClasses-1:0];
+        SelNodeReserve: node_reserve_q          <= pwdata_i[NodeCountWidth-1:0];
+        SelNodeWater:   node_water_q            <= pwdata_i[NodeCountWidth-1:0];
+        SelPortCredit:  port_credit_q[port]     <= pwdata_i[15:0];
+        SelClassCfg: begin
+          class_q[group].alpha_log2 <= pwdata_i[3:0];
+          class_q[group].strict     <= pwdata_i[4];
+          class_q[group].weight     <= pwdata_i[15:8];
+        end
+        SelClassMin:    class_q[group].reserved_min <= pwdata_i[15:0];
+        SelHeadroom:    headroom_q[group]           <= pwdata_i[15:0];
+        SelXoff:        xoff_q[group]               <= pwdata_i[15:0];
+        SelXon:         xon_q[group]                <= pwdata_i[15:0];
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // A go write starts one table access; the scheduler answers every access
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tab_busy_q  <= 1'b0;
+      tab_valid_q <= 1'b0;
+      tab_req_q   <= '0;
+      tab_wdata_q <= '0;
+      tab_rdata_q <= '0;
+    end else begin
+      if (write && sel == SelTabWdata) begin
+        tab_wdata_q <= pwdata_i;
+      end
+      if (write && sel == SelTabCtrl && pwdata_i[31] && !tab_busy_q) begin
+        tab_busy_q          <= 1'b1;
+        tab_valid_q         <= 1'b1;
+        tab_req_q.write     <= pwdata_i[30];
+        tab_req_q.table_id  <= tab_id_e'(pwdata_i[27:24]);
+        tab_req_q.index     <= pwdata_i[15:0];
+        tab_req_q.wdata     <= tab_wdata_q;
+      end
+      if (tab_valid_q && tab_req_ready_i) begin
+        tab_valid_q <= 1'b0;
+      end
+      if (tab_busy_q && !tab_valid_q && tab_rsp_valid_i) begin
+        tab_busy_q  <= 1'b0;
+        tab_rdata_q <= tab_rsp_i;
+      end
+    end
+  end
+
+  assign tab_req_valid_o = tab_valid_q;
+  assign tab_req_o       = tab_req_q;
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    prdata_o = '0;
+    if (access && !pwrite_i) begin
+      case (sel)
+        SelId:           prdata_o = BlockId;
+        SelCtrl:         prdata_o = {31'd0, scrub_enable_q};
+        SelStatus:       prdata_o = {31'd0, init_done_i};
+        SelIrqStatus:    prdata_o = irq_status_i;
+        SelIrqEnable:    prdata_o = irq_enable_q;
+        SelErrCount:     prdata_o = {24'd0, log_count_i};
+        SelErrLog0:      prdata_o = {log_head_i.code, log_head_i.unit, 8'd0,
+                                     16'(log_head_i.queue)};
+        SelErrLog1:      prdata_o = 32'(log_head_i.node);
+        SelEccCorrected: prdata_o = ecc_corrected_i;
+        SelFreeNodes:    prdata_o = 32'(free_nodes_i);
+        SelScrub:        prdata_o = {16'd0, scrub_interval_q};
+        SelLossless:     prdata_o = 32'(lossless_q);
+        SelNodeReserve:  prdata_o = 32'(node_reserve_q);
+        SelNodeWater:    prdata_o = 32'(node_water_q);
+        SelTabCtrl:      prdata_o = {tab_busy_q, tab_req_q.write, 2'd0, tab_req_q.table_id,
+                                     8'd0, tab_req_q.index};
+        SelTabWdata:     prdata_o = tab_wdata_q;
+        SelTabRdata:     prdata_o = tab_rdata_q;
+        SelPortCredit:   prdata_o = {16'd0, port_credit_q[port]};
+        SelClassCfg:     prdata_o = {16'd0, class_q[group].weight, 3'd0, class_q[group].strict,
+                                     class_q[group].alpha_log2};
+        SelClassMin:     prdata_o = {16'd0, class_q[group].reserved_min};
+        SelHeadroom:     prdata_o = {16'd0, headroom_q[group]};
+        SelXoff:         prdata_o = {16'd0, xoff_q[group]};
+        SelXon:          prdata_o = {16'd0, xon_q[group]};
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pulses and configuration
+  // ---------------------------------------------------------------------------
+  assign irq_clear_o  = (write && sel == SelIrqStatus) ? pwdata_i : '0;
+  assign log_pop_o    = write && (sel == SelErrPop);
+  assign irq_enable_o = irq_enable_q;
+
+  always_comb begin
+    cfg_o                = '0;
+    cfg_o.cls            = class_q;
+    cfg_o.lossless       = lossless_q;
+    cfg_o.port_credit    = port_credit_q;
+    cfg_o.node_reserve   = node_reserve_q;
+    cfg_o.headroom       = headroom_q;
+    cfg_o.xoff_thresh    = xoff_q;
+    cfg_o.xon_thresh     = xon_q;
+    cfg_o.node_watermark = node_water_q;
+    cfg_o.scrub_enable   = scrub_enable_q;
+    cfg_o.scrub_interval = scrub_interval_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `CTM_ASSERT(csr_apb_stable, psel_i && penable_i && !pready_o |=>
+                              psel_i && penable_i && $stable(paddr_i) && $stable(pwrite_i))
+  `CTM_ASSERT(csr_tab_hold, tab_req_valid_o && !tab_req_ready_i |=>
+                            tab_req_valid_o && $stable(tab_req_o))
+  `CTM_ASSERT(csr_tab_rsp_expected, tab_rsp_valid_i |-> tab_busy_q && !tab_req_valid_o)
+  `CTM_ASSERT_KNOWN(csr_pready_known, pready_o)
+
+endmodule
