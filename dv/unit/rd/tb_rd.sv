@@ -2,8 +2,6 @@
 // tb_rd.sv : read path testbench with reordering memory models
 // =============================================================================
 
-`timescale 1ns / 1ps
-
 module tb_rd;
 
   import ctm_pkg::*;
@@ -513,6 +511,15 @@ module tb_rd;
     wait_drained("random");
     $display("rd: random phase done, %0d records, %0d lines, %0d read errors, in flight max %0d",
              recs_seen, lines_seen, errs_seen, inflight_max);
+
+    // Records taken slowly while lines are always taken
+    rec_ready_pct  = 3;
+    line_ready_pct = 100;
+    add_random_records(300, 70);
+    wait_drained("record stall");
+    rec_ready_pct  = 70;
+    line_ready_pct = 70;
+    $display("rd: record stall phase done");
 
     // Reset under traffic, then a record in the first clock after reset
     add_random_records(400, 85);
