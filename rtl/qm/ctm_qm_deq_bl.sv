@@ -77,7 +77,8 @@ module ctm_qm_deq_bl
           fly_tag[lane] = deq_tag_t'(tag);
         end
       end
-      if (fly_valid_q[tag] && (fly_queue_q[tag] == query_queue_i)) begin
+      if (fly_valid_q[tag] && (fly_queue_q[tag] == query_queue_i) &&
+          !(retire_valid_i && (retire_tag_i == deq_tag_t'(tag)))) begin
         query_busy_o = 1'b1;
       end
     end
