@@ -91,7 +91,8 @@ module ctm_qm_enq
 
   // Room for every result that admission may still deliver
   assign enq_ready_o = init_done_i &&
-                       ((EnqCountWidth'(EnqFifoDepth) - fifo_count) >= EnqCountWidth'(EnqReadyRoom));
+                       ((EnqCountWidth'(EnqFifoDepth) - fifo_count) >=
+                        EnqCountWidth'(EnqReadyRoom));
 
   // ---------------------------------------------------------------------------
   // Tail read issue into read slots
@@ -211,14 +212,21 @@ module ctm_qm_enq
     end
   end
 
+  logic [EnqLanes-1:0] fwd_from_stage;
+  logic [EnqLanes-1:0] fwd_from_oldest;
+
   always_comb begin
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
-      calc_tail[lane] = s3_tail[lane];
-      calc_bad[lane]  = s3_bad[lane];
+      calc_tail[lane]       = s3_tail[lane];
+      calc_bad[lane]        = s3_bad[lane];
+      fwd_from_stage[lane]  = 1'b0;
+      fwd_from_oldest[lane] = 1'b0;
       for (int source = int'(FwdSources) - 1; source >= 0; source--) begin
         if (fwd_source[source].valid && (fwd_source[source].queue == s3_pkt[lane].queue)) begin
-          calc_tail[lane] = fwd_source[source].tail;
-          calc_bad[lane]  = 1'b0;
+          calc_tail[lane]       = fwd_source[source].tail;
+          calc_bad[lane]        = 1'b0;
+          fwd_from_stage[lane]  = (source < int'(EnqLanes));
+          fwd_from_oldest[lane] = (source >= int'(FwdSources - EnqLanes));
         end
       end
     end
@@ -528,8 +536,13 @@ module ctm_qm_enq
   end
 
   // ---------------------------------------------------------------------------
-  // Assertions
+  // Assertions and cover points
   // ---------------------------------------------------------------------------
+  `CTM_COVER(enq_cover_chained, s3_take && chained)
+  `CTM_COVER(enq_cover_fwd_node_stage, s3_take && (fwd_from_stage != '0))
+  `CTM_COVER(enq_cover_fwd_oldest, s3_take && (fwd_from_oldest != '0))
+  `CTM_COVER(enq_cover_tag_stall, s3_ready && s4_free && !tag_room)
+  `CTM_COVER(enq_cover_append_both, lane_go[0] && lane_go[1] && (lane_write_need[0] == 2'd2))
   `CTM_ASSERT(enq_inflight_size, QmInflight == EnqLanes * (ReadSlots + 2))
   `CTM_ASSERT(enq_no_push_before_init, !init_done_i |-> (fifo_push == '0))
   `CTM_ASSERT(enq_tail_return, tail_rd_valid_i[0] == ret_valid_q[TailReadLatency-1])

@@ -194,7 +194,8 @@ module ctm_qm_link
   end
 
   assign wr_ready_o        = &bank_room;
-  assign aux_wr_go         = aux_req_valid_i && aux_req_i.write && bank_room[node_chan(aux_req_i.node)];
+  assign aux_wr_go         = aux_req_valid_i && aux_req_i.write &&
+                             bank_room[node_chan(aux_req_i.node)];
   assign aux_req_ready_o   = aux_req_i.write ? bank_room[node_chan(aux_req_i.node)] :
                                                req_grant[ReqAux];
   assign rd_ready_o        = req_grant[NumPipes-1:0];

@@ -74,8 +74,19 @@ module ctm_qm_tail_epoch
   // ---------------------------------------------------------------------------
   // Storage: per pipe, one copy per lane, banked for the sweep
   // ---------------------------------------------------------------------------
-  code_t [NumPipes-1:0] drain_code;
-  code_t [NumPipes-1:0][EnqLanes-1:0][Banks-1:0] rd_code;
+  code_t       [NumPipes-1:0]                        drain_code;
+  pipe_queue_t [NumPipes-1:0]                        drain_row;
+  pipe_queue_t [EnqLanes-1:0]                        rd_row;
+  code_t       [NumPipes-1:0][EnqLanes-1:0][Banks-1:0] rd_code;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      drain_row[pipe] = drain_i[pipe].queue[PipeQueueWidth-1:0];
+    end
+    for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
+      rd_row[lane] = rd_queue_i[lane][PipeQueueWidth-1:0];
+    end
+  end
 
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
     ctm_secded_enc #(
@@ -91,9 +102,9 @@ module ctm_qm_tail_epoch
         logic rd_en;
 
         assign wr_en = init_busy_q ||
-                       (drain_valid_i[pipe] && (bank_of(drain_i[pipe].queue[PipeQueueWidth-1:0]) == bank_t'(bank)));
+                       (drain_valid_i[pipe] && (bank_of(drain_row[pipe]) == bank_t'(bank)));
         assign rd_en = rd_en_i[lane] && (queue_pipe(rd_queue_i[lane]) == pipe_t'(pipe)) &&
-                       (bank_of(rd_queue_i[lane][PipeQueueWidth-1:0]) == bank_t'(bank));
+                       (bank_of(rd_row[lane]) == bank_t'(bank));
 
         ctm_ram_1r1w #(
           .Depth (BankDepth),
@@ -101,10 +112,10 @@ module ctm_qm_tail_epoch
         ) u_ram (
           .clk_i     (clk_i),
           .wr_en_i   (wr_en),
-          .wr_addr_i (init_busy_q ? init_index_q : index_of(drain_i[pipe].queue[PipeQueueWidth-1:0])),
+          .wr_addr_i (init_busy_q ? init_index_q : index_of(drain_row[pipe])),
           .wr_data_i (init_busy_q ? '0 : drain_code[pipe]),
           .rd_en_i   (rd_en),
-          .rd_addr_i (index_of(rd_queue_i[lane][PipeQueueWidth-1:0])),
+          .rd_addr_i (index_of(rd_row[lane])),
           .rd_data_o (rd_code[pipe][lane][bank])
         );
       end
@@ -142,7 +153,7 @@ module ctm_qm_tail_epoch
 
     always_ff @(posedge clk_i) begin
       r1_pipe_q               <= queue_pipe(rd_queue_i[lane]);
-      r1_bank_q               <= bank_of(rd_queue_i[lane][PipeQueueWidth-1:0]);
+      r1_bank_q               <= bank_of(rd_row[lane]);
       r2_code_q               <= rd_code[r1_pipe_q][lane][r1_bank_q];
       rd_epoch_o[lane]        <= dec_epoch;
       rd_err_single_o[lane]   <= r2_valid_q[lane] && dec_single;
