@@ -238,7 +238,18 @@ module ctm_wr_chan
   logic                   b_empty;
   logic [BCountWidth-1:0] b_count;
 
-  assign b_ready_o    = !b_full;
+  // No response is taken while the channel is in reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign b_ready_o    = active_q && !b_full;
   assign b_push.tag   = id_tag_q[b_id];
   assign b_push.err   = (b_i.resp != AxiRespOkay);
 

@@ -53,7 +53,18 @@ module ctm_wr_front
   logic                      plan_pop;
   logic [PlanCountWidth-1:0] plan_count;
 
-  assign plan_ready_o = !plan_full;
+  // No plan is taken while the front end is in reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign plan_ready_o = active_q && !plan_full;
 
   ctm_fifo #(
     .Depth (PlanFifoDepth),
@@ -112,8 +123,16 @@ module ctm_wr_front
     end
   end
 
-  assign stg_rd_en_o   = step;
-  assign stg_rd_line_o = head.stg_line + stg_line_t'({buf_q, half_q});
+  // The staging read is issued from a register, so the grant path ends here
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stg_rd_en_o   <= 1'b0;
+      stg_rd_line_o <= '0;
+    end else begin
+      stg_rd_en_o   <= step;
+      stg_rd_line_o <= head.stg_line + stg_line_t'({buf_q, half_q});
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Staging read pipeline and header overlay
@@ -121,6 +140,7 @@ module ctm_wr_front
   rd_stage_t   stage0;
   rd_stage_t   stage1_q;
   rd_stage_t   stage2_q;
+  rd_stage_t   stage3_q;
   pkt_header_t header;
 
   always_comb begin
@@ -145,35 +165,41 @@ module ctm_wr_front
     if (!rst_ni) begin
       stage1_q <= '0;
       stage2_q <= '0;
+      stage3_q <= '0;
     end else begin
       stage1_q <= stage0;
       stage2_q <= stage1_q;
+      stage3_q <= stage2_q;
     end
   end
 
-  assign header = make_header(stage2_q.length, stage2_q.queue, stage2_q.in_port, stage2_q.ecn);
+  assign header = make_header(stage3_q.length, stage3_q.queue, stage3_q.in_port, stage3_q.ecn);
 
-  assign line_valid_o      = stage2_q.valid;
-  assign line_chan_o       = stage2_q.chan;
-  assign line_o.data       = stage2_q.overlay ?
+  assign line_valid_o      = stage3_q.valid;
+  assign line_chan_o       = stage3_q.chan;
+  assign line_o.data       = stage3_q.overlay ?
                              {stg_rd_data_i[LineBits-1:HeaderBits], header} : stg_rd_data_i;
-  assign line_o.last_beat  = stage2_q.last_beat;
-  assign line_o.burst_last = stage2_q.burst_last;
+  assign line_o.last_beat  = stage3_q.last_beat;
+  assign line_o.burst_last = stage3_q.burst_last;
 
   // ---------------------------------------------------------------------------
   // Staging release and ROB registration
   // ---------------------------------------------------------------------------
+  // Staging is released a clock after the last read has reached the RAM
   logic init_go;
+  logic done_q;
 
   assign init_go = req_valid_o && grant_i && head.pkt_first && (buf_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      done_q       <= 1'b0;
       stg_done_o   <= 1'b0;
       init_valid_o <= 1'b0;
       init_o       <= '0;
     end else begin
-      stg_done_o   <= plan_pop && head.pkt_last;
+      done_q       <= plan_pop && head.pkt_last;
+      stg_done_o   <= done_q;
       init_valid_o <= init_go;
       if (init_go) begin
         init_o.tag   <= head.tag;

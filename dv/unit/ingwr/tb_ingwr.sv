@@ -834,6 +834,42 @@ module tb_ingwr;
     end
   endtask
 
+  // Models restart with the DUT, as the rest of the block would
+  task automatic reset_models();
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      send_q[pipe].delete();
+      good_q[pipe].delete();
+      bad_q[pipe].delete();
+      plan_q[pipe].delete();
+      plan_order[pipe].delete();
+      src_pkt[pipe]       = null;
+      planned_last[pipe]  = 0;
+      done_pulses[pipe]   = 0;
+      accepted_pkts[pipe] = 0;
+    end
+    adm_pkt.delete();
+    adm_due.delete();
+    commit_q.delete();
+    poison_expect.delete();
+    poison_seen.delete();
+    linked.delete();
+    tail_node.delete();
+    tail_slot.delete();
+    tail_valid.delete();
+    node_refs.delete();
+    node_open.delete();
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      free_nodes[chan].delete();
+      for (int index = 0; index < NodesPerChan; index++) begin
+        free_nodes[chan].push_back(index);
+      end
+    end
+    wr_errors  = 0;
+    next_order = 0;
+    committed  = 0;
+    u_mem.reset_state();
+  endtask
+
   task automatic finish_test();
     if (poison_expect.size() != poison_seen.size()) begin
       fail($sformatf("%0d poisoned packets expected, %0d poison events seen",
@@ -922,6 +958,30 @@ module tb_ingwr;
     u_mem.lat_max       = 400;
     u_mem.err_per_mille = 5;
     gen_mixed(150, 0);
+    wait_idle();
+    check_staging_empty();
+
+    // Reset in mid-traffic, then traffic from the first clock after it
+    start_phase("reset");
+    src_pct             = 90;
+    accept_pct          = 90;
+    u_mem.ready_pct     = 70;
+    u_mem.lat_min       = 5;
+    u_mem.lat_max       = 60;
+    u_mem.err_per_mille = 5;
+    gen_mixed(200, 5);
+    repeat (1500) @(posedge clk);
+    $display("reset: asserted with %0d packets unsent and %0d awaiting commit",
+             send_q[0].size() + send_q[1].size(), commit_q.size());
+    rst_n     <= 1'b0;
+    init_done <= 1'b0;
+    @(posedge clk);
+    reset_models();
+    repeat (4) @(posedge clk);
+    gen_mixed(150, 5);
+    rst_n <= 1'b1;
+    repeat (12) @(posedge clk);
+    init_done <= 1'b1;
     wait_idle();
     check_staging_empty();
 

@@ -96,6 +96,21 @@ module tb_ingwr_mem
     return err;
   endfunction
 
+  function automatic void reset_state();
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      aw_q[chan].delete();
+      w_q[chan].delete();
+      b_q[chan].delete();
+      outstanding[chan] = 0;
+      for (int id = 0; id < (1 << AxiIdWidth); id++) begin
+        id_busy[chan][id] = 1'b0;
+      end
+    end
+    mem.delete();
+    burst_len.delete();
+    burst_err.delete();
+  endfunction
+
   function automatic bit idle();
     for (int chan = 0; chan < NumChannels; chan++) begin
       if ((aw_q[chan].size() != 0) || (w_q[chan].size() != 0) || (b_q[chan].size() != 0) ||
