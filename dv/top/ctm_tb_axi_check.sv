@@ -64,6 +64,11 @@ module ctm_tb_axi_check
   longint unsigned writes;
   longint unsigned reads;
 
+  function automatic string kind_name(int unsigned kind);
+    if (kind == 1) return "write";
+    return "read";
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Expected beats of a written buffer, from its header or payload words
   // ---------------------------------------------------------------------------
@@ -152,7 +157,7 @@ module ctm_tb_axi_check
                                Chan, awaddr_i, awlen_i, awsize_i, awburst_i));
         if (busy.exists(a.buffer))
           model.fail($sformatf("channel %0d: write to buffer 0x%0h while a %s is outstanding",
-                               Chan, a.buffer, busy[a.buffer] == 1 ? "write" : "read"));
+                               Chan, a.buffer, kind_name(busy[a.buffer])));
         busy[a.buffer] = 1;
         aw_wait.push_back(a);
         b_wait[awid_i].push_back(a);
@@ -193,7 +198,7 @@ module ctm_tb_axi_check
                                Chan, araddr_i, arlen_i, arsize_i, arburst_i));
         if (busy.exists(a.buffer))
           model.fail($sformatf("channel %0d: read of buffer 0x%0h while a %s is outstanding",
-                               Chan, a.buffer, busy[a.buffer] == 1 ? "write" : "read"));
+                               Chan, a.buffer, kind_name(busy[a.buffer])));
         else if (!stored_beats.exists(a.buffer))
           model.fail($sformatf("channel %0d: read of buffer 0x%0h never written", Chan,
                                a.buffer));

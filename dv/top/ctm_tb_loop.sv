@@ -84,6 +84,7 @@ module ctm_tb_loop
   // Packet record
   // ---------------------------------------------------------------------------
   class loop_pkt;
+    int unsigned serial;
     int unsigned queue;
     int unsigned in_port;
     int unsigned length;
@@ -109,6 +110,15 @@ module ctm_tb_loop
     logic [AxiDataWidth-1:0] data;
     logic                    last;
   } wbeat_t;
+
+  // Deliberate faults for checking the bench itself
+  localparam int unsigned FaultSerial = 20;
+  int unsigned  fault;
+  int unsigned  serial;
+  int unsigned  last_chan;
+  int unsigned  last_index;
+
+  initial if (!$value$plusargs("loop_fault=%d", fault)) fault = 0;
 
   int unsigned  init_count;
   logic         init_done;
@@ -201,6 +211,8 @@ module ctm_tb_loop
     end
 
     pkt         = new();
+    serial++;
+    pkt.serial  = serial;
     pkt.queue   = rx_user[pipe][QueueWidth-1:0];
     pkt.in_port = rx_user[pipe][QueueWidth+:PortWidth];
     pkt.length  = length;
@@ -222,10 +234,21 @@ module ctm_tb_loop
     for (int c = 0; c < pkt.cells; c++) begin
       slot = c % SlotsPerNode;
       if (slot == 0) begin
-        index = alloc_node(chan);
-        pkt.nodes.push_back(chan * NodesPerChan + index);
+        if (fault == 4 && pkt.serial == FaultSerial) begin
+          chan  = last_chan;
+          index = last_index;
+        end else begin
+          index = alloc_node(chan);
+          pkt.nodes.push_back(chan * NodesPerChan + index);
+        end
+        last_chan  = chan;
+        last_index = index;
       end
       count   = (c + 1 < pkt.cells) ? BeatsPerBuffer : total - c * BeatsPerBuffer;
+      if (fault == 3 && pkt.serial == FaultSerial && c + 1 == pkt.cells && count < 8) begin
+        count++;
+        pkt.image.push_back('0);
+      end
       aw.id   = wr_id[chan];
       aw.addr = index * 2048 + slot * 256;
       aw.len  = count - 1;
@@ -258,6 +281,7 @@ module ctm_tb_loop
       end
     end
     last = ((index + 1) * LineBytes >= pkt.length);
+    if (fault == 1 && pkt.serial == FaultSerial && index == 0) data[43] = !data[43];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -275,6 +299,7 @@ module ctm_tb_loop
 
     if (!rst_ni) begin
       init_count = 0;
+      serial     = 0;
       init_done  = 1'b0;
       free_nodes = NumNodes;
       alloc_chan = 0;
@@ -375,7 +400,8 @@ module ctm_tb_loop
       // In-order commit
       while (commit_q.size() != 0 && commit_q[0].pending_b == 0) begin
         pkt = commit_q.pop_front();
-        port_q[pkt.queue >> (QueueWidth - PortWidth)].push_back(pkt);
+        if (!(fault == 2 && pkt.serial == FaultSerial))
+          port_q[pkt.queue >> (QueueWidth - PortWidth)].push_back(pkt);
       end
 
       // Reads

@@ -232,6 +232,10 @@ package ctm_tb_pkg;
     bit              slverr_arm;
     int unsigned     slverr_count;
     bit              pfc_react;
+    logic [NumGroups-1:0] pause;
+    bit              exact;
+    longint          last_reserve;
+    longint          pause_since[NumGroups];
 
     // Buffer owners seen on the write channels, {chan, buffer} to {id, index}
     longint unsigned buf_owner[longint unsigned];
@@ -266,6 +270,7 @@ package ctm_tb_pkg;
       interleave      = 1;
       meas_stop       = -1;
       credit_delay    = 8;
+      pause           = '0;
       pfc_react       = 1;
       for (int g = 0; g < NumGroups; g++) begin
         alpha_log2[g] = 0;
@@ -282,6 +287,12 @@ package ctm_tb_pkg;
       if (fail_count < 12) $display("[%0d] ERROR %s", now, message);
       if (fail_count == 0) first_fail = message;
       fail_count++;
+    endfunction
+
+    function void set_pause(logic [NumGroups-1:0] value);
+      for (int g = 0; g < NumGroups; g++)
+        if (value[g] && !pause[g]) pause_since[g] = now;
+      pause = value;
     endfunction
 
     // Register writes that the model mirrors
@@ -369,6 +380,7 @@ package ctm_tb_pkg;
       longint      dlo;
       g        = pkt.group();
       need     = nodes_of(pkt.length) + ((lossless >> (g % NumClasses)) & 1 ? 0 : node_reserve);
+      if (exact) return decide_exact(pkt, need);
       free_lo  = TotalBuffers - used_hi;
       free_hi  = TotalBuffers - used_lo;
       avail_lo = TotalNodes - nodes_hi - NodeMargin;
@@ -383,6 +395,34 @@ package ctm_tb_pkg;
       if (dhi + pkt.cells <= limit_lo && avail_lo >= need) return VerdictAdmit;
       if (dlo + pkt.cells > limit_hi || avail_hi < need) return VerdictDrop;
       return VerdictMaybe;
+    endfunction
+
+    // With the block quiet between packets, every queue filled from slot 0
+    // and nothing leaving, node use is exact. The previous packet may still
+    // hold its node reserve, so both cases must agree.
+    function verdict_e decide_exact(tb_pkt pkt, longint need);
+      longint nodes;
+      longint avail;
+      longint shared;
+      longint limit;
+      longint depth;
+      bit     admit[2];
+      int unsigned g;
+      g     = pkt.group();
+      nodes = 0;
+      foreach (depth_hi[q]) nodes += (depth_hi[q] + SlotsPerNode - 1) / SlotsPerNode;
+      depth = depth_hi.exists(pkt.queue) ? depth_hi[pkt.queue] : 0;
+      for (int r = 0; r < 2; r++) begin
+        avail  = TotalNodes - nodes - (r ? last_reserve : 0);
+        shared = TotalBuffers - used_hi;
+        if (8 * avail < shared) shared = 8 * avail;
+        limit  = scale_alpha(shared, alpha_log2[g]);
+        if (limit < class_min[g]) limit = class_min[g];
+        admit[r] = depth + pkt.cells <= limit && avail >= need;
+      end
+      last_reserve = nodes_of(pkt.length);
+      if (admit[0] != admit[1]) return VerdictMaybe;
+      return admit[0] ? VerdictAdmit : VerdictDrop;
     endfunction
 
     function void charge(tb_pkt pkt);
@@ -478,6 +518,10 @@ package ctm_tb_pkg;
       if ((rx.tdest >> 1) != rx.pipe)
         fail($sformatf("%s: port %0d on the wrong pipe", where, rx.tdest));
       if (rx.ecn) fail($sformatf("%s: ECN set, marking is not built", where));
+      if (pause[rx.queue >> QueueIndexWidth] &&
+          expect_q.exists(rx.queue) && expect_q[rx.queue].items.size() != 0 &&
+          expect_q[rx.queue].items[0].eop_cycle > pause_since[rx.queue >> QueueIndexWidth])
+        fail($sformatf("%s: class served while its pfc_pause_i bit is high", where));
       if (!expect_q.exists(rx.queue) || expect_q[rx.queue].items.size() == 0) begin
         fail($sformatf("%s: no packet expected on this queue (data names pkt %0d)", where,
                        known ? seen_id : 0));

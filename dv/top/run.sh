@@ -26,6 +26,11 @@
 #   jumbo          9,216-byte frames into empty queues, five nodes each
 #   slverr         one read SLVERR, one packet with error EOP (build D)
 #   stall          fifteen channels stalled under traffic (build D)
+#   pause          two egress classes paused by pfc_pause_i, then released
+#   admission      dynamic threshold drops on a paused queue
+#
+# Build L also takes +loop_fault=N, which breaks its loopback on purpose
+# (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.
 #
 # The uc1 tests run 10,000 clocks of traffic. +long runs 100,000 clocks and
 # +perf_check fails a port below 99 Gb/s on the wire, where

@@ -687,6 +687,59 @@ module tb_top;
 `endif
   endtask
 
+  // A paused class is not served, and the others keep flowing
+  task automatic run_pause();
+    logic [NumGroups-1:0] pause;
+    pause = '0;
+    pause[2*NumClasses+1] = 1'b1;
+    pause[1*NumClasses+6] = 1'b1;
+    pfc_pause = pause;
+    model.set_pause(pause);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.3;
+      model.gen[p].sizes      = '{64, 257, 1500};
+      model.gen[p].stop_cycle = cycle + 4000;
+      model.gen[p].next_due   = real'(cycle);
+      model.gen[p].queues     = '{make_queue(2, 1, p), make_queue(2, 2, p), make_queue(1, 6, p),
+                                  make_queue(1, 7, p)};
+    end
+    wait_clocks(5000);
+    pfc_pause = '0;
+    model.set_pause('0);
+    drain();
+  endtask
+
+  // Dynamic threshold on a paused queue: the model calls each packet from
+  // the admission rules, and the undecided band is a packet or two wide.
+  task automatic run_admission();
+    int unsigned q;
+    int unsigned g;
+    int unsigned count;
+    logic [NumGroups-1:0] pause;
+    q = make_queue(3, 4, 77);
+    g = 3 * NumClasses + 4;
+    pause = '0;
+    pause[g] = 1'b1;
+    pfc_pause = pause;
+    model.set_pause(pause);
+    apb_write(RegClassCfg + 4 * g, 32'h0000_0108);
+    model.exact = 1;
+    count = (TotalBuffers >> 8) / cells_of(MaxPacketBytes) + 12;
+    for (int i = 0; i < count; i++) model.send(MaxPacketBytes, q, 0);
+    while (!model.generators_done()) @(posedge clk);
+    wait_clocks(2000);
+    $display("[%0d] %0d admitted, %0d dropped, %0d undecided while paused", cycle,
+             model.accepted, model.dropped, model.maybe);
+    if (model.dropped < 8 || model.maybe > 1)
+      model.fail($sformatf("%0d drops and %0d undecided packets called by the model",
+                           model.dropped, model.maybe));
+    model.exact = 0;
+    pfc_pause = '0;
+    model.set_pause('0);
+    drain();
+  endtask
+
   // Fifteen channels stalled for a while under traffic
   task automatic run_stall();
 `ifndef TOP_S
@@ -745,6 +798,8 @@ module tb_top;
       "jumbo":         run_jumbo();
       "slverr":        run_slverr();
       "stall":         run_stall();
+      "pause":         run_pause();
+      "admission":     run_admission();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
