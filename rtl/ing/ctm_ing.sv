@@ -36,18 +36,20 @@ module ctm_ing
   // ---------------------------------------------------------------------------
   localparam int unsigned PtrWidth      = StageLineWidth + 1;
   localparam int unsigned BeatIdxWidth  = 7;
+  localparam int unsigned ByteIdxWidth  = $clog2(LineBytes);
   localparam int unsigned MaxBeats      = MaxPacketBytes / LineBytes;
   localparam int unsigned CarryBits     = HeaderBytes * 8;
   localparam int unsigned TailByte      = LineBytes - HeaderBytes;
   localparam int unsigned TailEntries   = 4;
   localparam int unsigned TailPtrWidth  = 2;
-  localparam int unsigned TailCntWidth  = 3;
+  localparam int unsigned TailCountWidth  = 3;
   localparam int unsigned StagePackets  = StageLines / 2;
-  localparam int unsigned PktCntWidth   = $clog2(StagePackets + 1);
+  localparam int unsigned PacketCountWidth   = $clog2(StagePackets + 1);
   localparam int unsigned LinesPerBeat  = 3;
 
   typedef logic [PtrWidth-1:0]     stg_ptr_t;
   typedef logic [BeatIdxWidth-1:0] beat_idx_t;
+  typedef logic [ByteIdxWidth-1:0] byte_idx_t;
   typedef logic [CarryBits-1:0]    carry_t;
 
   typedef struct packed {
@@ -73,7 +75,7 @@ module ctm_ing
   logic      write_line;
   logic      tail_line;
   line_t     beat_data;
-  beat_idx_t last_byte;
+  byte_idx_t last_byte;
 
   logic      in_pkt_q;
   beat_idx_t beat_idx_q;
@@ -95,13 +97,13 @@ module ctm_ing
   queue_t    eop_queue_q;
   port_t     eop_port_q;
   beat_idx_t eop_beat_q;
-  beat_idx_t eop_byte_q;
+  byte_idx_t eop_byte_q;
   stg_line_t eop_start_q;
   stg_ptr_t  eop_lines_q;
   len_t      eop_length;
   cells_t    eop_cells;
 
-  logic [TailCntWidth-1:0] tail_cnt_q;
+  logic [TailCountWidth-1:0] tail_count_q;
   logic                    release_wait;
 
   assign beat_go    = s_tvalid_i && s_tready_o;
@@ -134,7 +136,7 @@ module ctm_ing
     edge_bits = s_tkeep_i & ~{1'b0, s_tkeep_i[TkeepWidth-1:1]};
     last_byte = '0;
     for (int unsigned byte_idx = 0; byte_idx < TkeepWidth; byte_idx++) begin
-      last_byte = last_byte | (edge_bits[byte_idx] ? beat_idx_t'(byte_idx) : '0);
+      last_byte = last_byte | (edge_bits[byte_idx] ? byte_idx_t'(byte_idx) : '0);
     end
   end
 
@@ -188,7 +190,7 @@ module ctm_ing
   assign room       = (used_lines <= stg_ptr_t'(StageLines - LinesPerBeat));
   assign eop_sent   = eop_valid_q && adm_ready_i;
 
-  assign s_tready_o = init_done_i && room && (tail_cnt_q != TailCntWidth'(TailEntries)) &&
+  assign s_tready_o = init_done_i && room && (tail_count_q != TailCountWidth'(TailEntries)) &&
                       !(eop_valid_q && !adm_ready_i) && !release_wait;
 
   // ---------------------------------------------------------------------------
@@ -228,7 +230,7 @@ module ctm_ing
   logic      [TailPtrWidth-1:0] tail_rd_q;
   logic                         tail_pop;
 
-  assign tail_pop = !line_valid_q && (tail_cnt_q != '0);
+  assign tail_pop = !line_valid_q && (tail_count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,7 +239,7 @@ module ctm_ing
       tail_start_q <= '0;
       tail_wr_q    <= '0;
       tail_rd_q    <= '0;
-      tail_cnt_q   <= '0;
+      tail_count_q   <= '0;
     end else begin
       if (tail_line) begin
         tail_valid_q[tail_wr_q] <= 1'b1;
@@ -249,7 +251,7 @@ module ctm_ing
         tail_valid_q[tail_rd_q] <= 1'b0;
         tail_rd_q               <= tail_rd_q + TailPtrWidth'(1);
       end
-      tail_cnt_q <= tail_cnt_q + TailCntWidth'(tail_line) - TailCntWidth'(tail_pop);
+      tail_count_q <= tail_count_q + TailCountWidth'(tail_line) - TailCountWidth'(tail_pop);
     end
   end
 
@@ -372,8 +374,8 @@ module ctm_ing
   logic                    release_go;
   logic                    release_due;
   logic                    release_blocked;
-  logic [PktCntWidth-1:0]  done_cnt_q;
-  logic [PktCntWidth-1:0]  accept_wait_q;
+  logic [PacketCountWidth-1:0]  done_count_q;
+  logic [PacketCountWidth-1:0]  accept_wait_q;
   stg_line_t               res_line_q;
 
   logic [$clog2(StagePackets + 1)-1:0] pend_count;
@@ -415,8 +417,8 @@ module ctm_ing
   // A pending tail line of the head packet must reach the RAM before the
   // packet's lines can be reused. Holding tready for a clock frees the write
   // port for it, because an unbroken beat stream would otherwise never do so.
-  assign release_due     = !pend_empty && !verdict_empty && (!verdict_head || (done_cnt_q != '0));
-  assign release_blocked = (tail_cnt_q != '0) && (tail_start_q[tail_rd_q] == pend_head.start);
+  assign release_due     = !pend_empty && !verdict_empty && (!verdict_head || (done_count_q != '0));
+  assign release_blocked = (tail_count_q != '0) && (tail_start_q[tail_rd_q] == pend_head.start);
   assign release_wait    = release_due && release_blocked;
   assign release_go      = release_due && !release_blocked;
 
@@ -425,7 +427,7 @@ module ctm_ing
       wr_ptr_q      <= '0;
       pkt_start_q   <= '0;
       free_ptr_q    <= '0;
-      done_cnt_q    <= '0;
+      done_count_q    <= '0;
       accept_wait_q <= '0;
       res_line_q    <= '0;
     end else begin
@@ -434,10 +436,10 @@ module ctm_ing
       if (release_go) begin
         free_ptr_q <= free_ptr_q + stg_ptr_t'({pend_head.cells, 1'b0});
       end
-      done_cnt_q <= done_cnt_q + PktCntWidth'(stg_done_i) -
-                    PktCntWidth'(release_go && verdict_head);
-      accept_wait_q <= accept_wait_q + PktCntWidth'(adm_res_valid_i && adm_res_i.accept) -
-                       PktCntWidth'(release_go && verdict_head);
+      done_count_q <= done_count_q + PacketCountWidth'(stg_done_i) -
+                    PacketCountWidth'(release_go && verdict_head);
+      accept_wait_q <= accept_wait_q + PacketCountWidth'(adm_res_valid_i && adm_res_i.accept) -
+                       PacketCountWidth'(release_go && verdict_head);
       if (adm_res_valid_i) begin
         res_line_q <= adm_res_i.stg_line + stg_line_t'({adm_res_i.cells, 1'b0});
       end
@@ -486,8 +488,8 @@ module ctm_ing
   `CTM_ASSERT(ing_res_has_request, adm_res_valid_i |-> (verdict_count < pend_count))
   `CTM_ASSERT(ing_release_at_head, release_go |-> (pend_head.start ==
               free_ptr_q[StageLineWidth-1:0]))
-  `CTM_ASSERT(ing_done_has_packet, done_cnt_q <= accept_wait_q)
-  `CTM_ASSERT(ing_tail_no_overflow, !(tail_line && (tail_cnt_q == TailCntWidth'(TailEntries))))
+  `CTM_ASSERT(ing_done_has_packet, done_count_q <= accept_wait_q)
+  `CTM_ASSERT(ing_tail_no_overflow, !(tail_line && (tail_count_q == TailCountWidth'(TailEntries))))
   `CTM_ASSERT(ing_tail_hit_onehot, $onehot0(tail_hit))
   `CTM_ASSERT(ing_read_not_in_write, stg_rd_en_i && line_valid_q |->
               (stg_rd_line_i != line_addr_q))

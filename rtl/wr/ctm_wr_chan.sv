@@ -88,7 +88,7 @@ module ctm_wr_chan
   axi_a_t                  aw_q;
   logic [NumIds-1:0]       id_busy_q;
   commit_tag_t [NumIds-1:0] id_tag_q;
-  logic [IdCountWidth-1:0] out_cnt_q;
+  logic [IdCountWidth-1:0] outstanding_q;
   write_id_t               free_id;
   logic                    free_any;
   logic                    b_fire;
@@ -131,7 +131,7 @@ module ctm_wr_chan
       aw_q       <= '0;
       id_busy_q  <= '0;
       id_tag_q   <= '0;
-      out_cnt_q  <= '0;
+      outstanding_q  <= '0;
     end else begin
       if (aw_pop) begin
         aw_valid_q        <= 1'b1;
@@ -149,7 +149,7 @@ module ctm_wr_chan
           id_busy_q[id] <= 1'b0;
         end
       end
-      out_cnt_q <= out_cnt_q + IdCountWidth'(aw_pop) - IdCountWidth'(b_fire);
+      outstanding_q <= outstanding_q + IdCountWidth'(aw_pop) - IdCountWidth'(b_fire);
     end
   end
 
@@ -234,6 +234,7 @@ module ctm_wr_chan
   // B capture
   // ---------------------------------------------------------------------------
   wr_bresp_t              b_push;
+  logic                   b_known;
   logic                   b_full;
   logic                   b_empty;
   logic [BCountWidth-1:0] b_count;
@@ -250,6 +251,9 @@ module ctm_wr_chan
   end
 
   assign b_ready_o    = active_q && !b_full;
+
+  // A response for an ID that is not outstanding is dropped, not counted
+  assign b_known      = id_busy_q[b_id];
   assign b_push.tag   = id_tag_q[b_id];
   assign b_push.err   = (b_i.resp != AxiRespOkay);
 
@@ -259,7 +263,7 @@ module ctm_wr_chan
   ) u_b_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_i      (b_fire),
+    .push_i      (b_fire && b_known),
     .push_data_i (b_push),
     .full_o      (b_full),
     .pop_i       (rsp_pop_i),
@@ -278,7 +282,7 @@ module ctm_wr_chan
       busy_o <= 1'b0;
     end else begin
       busy_o <= (credit_d < w_count_t'(BusyFreeLines)) ||
-                (out_cnt_q >= IdCountWidth'(BusyOutstanding)) ||
+                (outstanding_q >= IdCountWidth'(BusyOutstanding)) ||
                 (aw_count >= AwCountWidth'(BusyAwCount));
     end
   end
@@ -300,9 +304,9 @@ module ctm_wr_chan
               (WCountWidth + 1)'(WFifoLines))
   `CTM_ASSERT(chan_aw_held, aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_o))
   `CTM_ASSERT(chan_w_held, w_valid_o && !w_ready_i |=> w_valid_o && $stable(w_o))
-  `CTM_ASSERT(chan_b_known_id, b_fire |-> id_busy_q[b_id])
+  `CTM_ASSERT(chan_b_known_id, b_fire |-> b_known)
   `CTM_ASSERT(chan_b_id_upper_zero, b_fire |-> (b_i.id[AxiIdWidth-1:WriteIdWidth] == '0))
-  `CTM_ASSERT(chan_outstanding_limit, out_cnt_q <= IdCountWidth'(WriteOutstanding))
+  `CTM_ASSERT(chan_outstanding_limit, outstanding_q <= IdCountWidth'(WriteOutstanding))
   `CTM_ASSERT(chan_rsp_pop_valid, rsp_pop_i |-> rsp_valid_o)
   `CTM_ASSERT_KNOWN(chan_aw_valid_known, aw_valid_o)
   `CTM_ASSERT_KNOWN(chan_w_valid_known, w_valid_o)

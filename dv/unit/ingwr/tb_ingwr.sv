@@ -448,7 +448,8 @@ module tb_ingwr;
     while (remaining > 0) begin
       wr_plan_t rec;
       int       slots;
-      if (!tail_valid.exists(queue) || !tail_valid[queue] || (tail_slot[queue] == SlotsPerNode)) begin
+      if (!tail_valid.exists(queue) || !tail_valid[queue] ||
+          (tail_slot[queue] == SlotsPerNode)) begin
         close_tail(queue);
         tail_node[queue]            = alloc_node();
         tail_slot[queue]            = 0;
@@ -517,7 +518,8 @@ module tb_ingwr;
                 (int'(adm_req[pipe].queue) != pkt.queue) ||
                 (int'(adm_req[pipe].in_port) != pkt.in_port) ||
                 (int'(adm_req[pipe].cells) != cells_of(pkt.length))) begin
-              fail($sformatf("pipe %0d: request len %0d queue %0h port %0d cells %0d, expected packet %0d len %0d queue %0h port %0d cells %0d",
+              fail($sformatf({"pipe %0d: request len %0d queue %0h port %0d cells %0d, ",
+                              "expected packet %0d len %0d queue %0h port %0d cells %0d"},
                              pipe, adm_req[pipe].length, adm_req[pipe].queue,
                              adm_req[pipe].in_port, adm_req[pipe].cells, pkt.id, pkt.length,
                              pkt.queue, pkt.in_port, cells_of(pkt.length)));
@@ -655,8 +657,10 @@ module tb_ingwr;
             fail("commit with no accepted packet outstanding");
           end else begin
             pkt = commit_q.pop_front();
-            if ((int'(commit[lane].queue) != pkt.queue) || (int'(commit[lane].seq) != pkt.seq)) begin
-              fail($sformatf("commit lane %0d: queue %0h seq %0d, expected packet %0d queue %0h seq %0d",
+            if ((int'(commit[lane].queue) != pkt.queue) ||
+                (int'(commit[lane].seq) != pkt.seq)) begin
+              fail($sformatf({"commit lane %0d: queue %0h seq %0d, ",
+                              "expected packet %0d queue %0h seq %0d"},
                              lane, commit[lane].queue, commit[lane].seq, pkt.id, pkt.queue,
                              pkt.seq));
             end
@@ -753,7 +757,7 @@ module tb_ingwr;
     always @(posedge clk) begin
       if (rst_n) begin
         cov[CovTailBypass]  += longint'(g_ing[pipe].u_ing.rd_valid_q && g_ing[pipe].u_ing.rd_hit_q);
-        cov[CovTailFull]    += longint'(g_ing[pipe].u_ing.tail_cnt_q == 4);
+        cov[CovTailFull]    += longint'(g_ing[pipe].u_ing.tail_count_q == 4);
         cov[CovReleaseWait] += longint'(g_ing[pipe].u_ing.release_wait);
         cov[CovStageFull]   += longint'(!g_ing[pipe].u_ing.room);
       end
@@ -1031,7 +1035,8 @@ module tb_ingwr;
     commit_rate = real'(2 * SmallPackets) / real'(last_commit - start);
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       small_rate[pipe] = real'(SmallPackets) / real'(last_beat[pipe] - first_beat[pipe] + 1);
-      $display("small-rate: pipe %0d accepted %0d packets of 64 bytes in %0d clocks, %0.3f per clock",
+      $display({"small-rate: pipe %0d accepted %0d packets of 64 bytes in %0d clocks, ",
+                "%0.3f per clock"},
                pipe, SmallPackets, last_beat[pipe] - first_beat[pipe] + 1, small_rate[pipe]);
       if (small_rate[pipe] < SmallRateTarget) begin
         fail($sformatf("pipe %0d: %0.3f packets per clock, target %0.2f", pipe,
@@ -1054,7 +1059,8 @@ module tb_ingwr;
       beats = LargePackets * ((cells_of(LargeLength) - 1) * BeatsPerBuffer +
                               last_beats_of(LargeLength));
       large_rate[pipe] = real'(beats) / real'(last_commit - first_beat[pipe]);
-      $display("large-rate: pipe %0d wrote %0d beats of %0d-byte packets in %0d clocks, %0.3f per clock",
+      $display({"large-rate: pipe %0d wrote %0d beats of %0d-byte packets in %0d clocks, ",
+                "%0.3f per clock"},
                pipe, beats, LargeLength, last_commit - first_beat[pipe], large_rate[pipe]);
       if (large_rate[pipe] < LargeRateTarget) begin
         fail($sformatf("pipe %0d: %0.3f write beats per clock, target %0.2f", pipe,
@@ -1062,7 +1068,8 @@ module tb_ingwr;
       end
     end
 
-    $display("packets: pipe 0 sent %0d accepted %0d dropped %0d errored %0d, pipe 1 sent %0d accepted %0d dropped %0d errored %0d, poisoned %0d",
+    $display({"packets: pipe 0 sent %0d accepted %0d dropped %0d errored %0d, ",
+              "pipe 1 sent %0d accepted %0d dropped %0d errored %0d, poisoned %0d"},
              sent_pkts[0], accepted_pkts[0], dropped_pkts[0], fmt_errors[0], sent_pkts[1],
              accepted_pkts[1], dropped_pkts[1], fmt_errors[1], poison_seen.size());
     $display("clocks: %0d", cycle);
