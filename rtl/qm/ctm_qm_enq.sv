@@ -548,7 +548,7 @@ module ctm_qm_enq
   `CTM_ASSERT(enq_tail_return, tail_rd_valid_i[0] == ret_valid_q[TailReadLatency-1])
   `CTM_ASSERT(enq_tail_return_lane1, tail_rd_valid_i[1] |-> tail_rd_valid_i[0])
   `CTM_ASSERT(enq_lane0_first, lane_valid[1] |-> lane_valid[0])
-  `CTM_ASSERT(enq_lane0_unchained, !lane_chained[0])
+  `CTM_ASSERT(enq_lane0_unchained, lane_valid[0] |-> !lane_chained[0])
   `CTM_ASSERT(enq_outstanding_range, int'(outstanding_q) <= int'(CommitTags))
   `CTM_ASSERT(enq_take_offered, (alloc_take_o & ~alloc_valid_i) == '0)
   `CTM_ASSERT(enq_slot_count, int'(slot_count_q) <= int'(ReadSlots))

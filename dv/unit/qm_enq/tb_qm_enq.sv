@@ -1180,6 +1180,7 @@ module tb_qm_enq;
     run_boundary();
     run_throughput("two queues, shared banks", queue_t'(16'h0045), queue_t'(16'h0145), 4000);
     run_throughput("two queues, two pipes", queue_t'(16'h0045), queue_t'(16'h2145), 2000);
+    run_throughput("one queue from both pipes", queue_t'(16'h1c45), queue_t'(16'h1c45), 2000);
     plan_ready_rate  = 80;
     alloc_rate       = 85;
     commit_delay_max = 40;
