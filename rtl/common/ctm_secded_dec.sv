@@ -15,11 +15,11 @@ module ctm_secded_dec #(
 
   logic [DataWidth-1:0]   data_raw;
   logic [ParityWidth-1:0] parity_raw;
-  logic                   overall_raw;
   logic [ParityWidth-1:0] syndrome;
   logic                   overall_bad;
 
-  assign {overall_raw, parity_raw, data_raw} = code_i;
+  assign data_raw   = code_i[DataWidth-1:0];
+  assign parity_raw = code_i[DataWidth+:ParityWidth];
 
   always_comb begin
     syndrome = parity_raw;
