@@ -496,4 +496,13 @@ module ctm_ing
   `CTM_ASSERT_KNOWN(ing_ready_known, s_tready_o)
   `CTM_ASSERT_KNOWN(ing_req_valid_known, adm_req_valid_o)
 
+  `CTM_COVER(ing_cover_tail_bypass, rd_valid_q && rd_hit_q)
+  `CTM_COVER(ing_cover_tail_full, tail_count_q == TailCountWidth'(TailEntries))
+  `CTM_COVER(ing_cover_release_wait, release_wait)
+  `CTM_COVER(ing_cover_stage_full, !room)
+  `CTM_COVER(ing_cover_eop_held, eop_valid_q && !adm_ready_i)
+  `CTM_COVER(ing_cover_over_length, beat_go && over_len)
+  `CTM_COVER(ing_cover_max_packet, good_eop && (beat_idx == beat_idx_t'(MaxBeats - 1)) &&
+             keep_full)
+
 endmodule

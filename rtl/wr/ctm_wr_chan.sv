@@ -312,4 +312,10 @@ module ctm_wr_chan
   `CTM_ASSERT_KNOWN(chan_w_valid_known, w_valid_o)
   `CTM_ASSERT_KNOWN(chan_b_ready_known, b_ready_o)
 
+  `CTM_COVER(chan_cover_both_pipes, &req_valid_i)
+  `CTM_COVER(chan_cover_lock, lock_q && (|req_valid_i))
+  `CTM_COVER(chan_cover_credit_stall, (|req_valid_i) && !lock_q && (credit_q < need))
+  `CTM_COVER(chan_cover_ids_exhausted, !aw_empty && !free_any)
+  `CTM_COVER(chan_cover_w_before_aw, w_valid_o && !aw_valid_o && !free_any)
+
 endmodule

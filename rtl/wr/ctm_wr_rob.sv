@@ -243,4 +243,8 @@ module ctm_wr_rob
   `CTM_ASSERT_KNOWN(rob_commit_known, commit_valid_o)
   `CTM_ASSERT_KNOWN(rob_poison_known, poison_valid_o)
 
+  `CTM_COVER(rob_cover_two_commits, go1)
+  `CTM_COVER(rob_cover_poison_pair_split, go0 && done[tag1] && poison_q[tag0] && poison_q[tag1])
+  `CTM_COVER(rob_cover_same_tag_rsp, &rsp_valid_i && (rsp_i[0].tag == rsp_i[1].tag))
+
 endmodule

@@ -479,8 +479,8 @@ module tb_ingwr;
       end
       for (int slot = 0; slot < slots; slot++) begin
         pkt.buf_chan.push_back(tail_node[queue] >> NodeIndexWidth);
-        pkt.buf_addr.push_back(longint'(buffer_addr(node_t'(tail_node[queue]),
-                                                     slot_t'(tail_slot[queue] + slot))));
+        pkt.buf_addr.push_back(longint'(tail_node[queue] & (NodesPerChan - 1)) * 2048 +
+                               longint'(tail_slot[queue] + slot) * BufferBytes);
       end
       pkt.nodes.push_back(tail_node[queue]);
       node_refs[tail_node[queue]]++;
