@@ -1,1 +1,2 @@
+ctm_egr_poison.sv
 ctm_egr.sv

@@ -13,57 +13,57 @@ module tb_sch;
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
   localparam int unsigned MaxInitClocks = 4096 + 16;
-  localparam int unsigned Watchdog      = 2_000_000;
+  localparam int unsigned Watchdog = 2_000_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
   always #1.302 clk = ~clk;
 
-  cfg_t                          cfg;
-  logic         [NumPipes-1:0]   bl_valid;
-  queue_t       [NumPipes-1:0]   bl_queue;
-  logic         [NumPipes-1:0]   op_valid;
-  deq_op_t      [NumPipes-1:0]   op;
-  logic         [NumPipes-1:0]   op_ready;
-  logic         [NumPipes-1:0]   rsp_valid;
-  deq_rsp_t     [NumPipes-1:0]   rsp;
-  logic         [NumPipes-1:0]   cor_valid;
-  deficit_cor_t [NumPipes-1:0]   cor;
-  logic         [NumGroups-1:0]  pause;
-  logic         [NumPorts-1:0]   credit_pulse;
-  logic                          tab_req_valid;
-  tab_req_t                      tab_req;
-  logic                          tab_req_ready;
-  logic                          tab_rsp_valid;
-  logic         [31:0]           tab_rsp;
-  logic                          init_done;
-  logic                          err_valid;
-  err_evt_t                      err;
+  cfg_t                         cfg;
+  logic         [ NumPipes-1:0] bl_valid;
+  queue_t       [ NumPipes-1:0] bl_queue;
+  logic         [ NumPipes-1:0] op_valid;
+  deq_op_t      [ NumPipes-1:0] op;
+  logic         [ NumPipes-1:0] op_ready;
+  logic         [ NumPipes-1:0] rsp_valid;
+  deq_rsp_t     [ NumPipes-1:0] rsp;
+  logic         [ NumPipes-1:0] cor_valid;
+  deficit_cor_t [ NumPipes-1:0] cor;
+  logic         [NumGroups-1:0] pause;
+  logic         [ NumPorts-1:0] credit_pulse;
+  logic                         tab_req_valid;
+  tab_req_t                     tab_req;
+  logic                         tab_req_ready;
+  logic                         tab_rsp_valid;
+  logic         [         31:0] tab_rsp;
+  logic                         init_done;
+  logic                         err_valid;
+  err_evt_t                     err;
 
   ctm_sch u_dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .cfg_i           (cfg),
-    .bl_valid_i      (bl_valid),
-    .bl_queue_i      (bl_queue),
-    .op_valid_o      (op_valid),
-    .op_o            (op),
-    .op_ready_i      (op_ready),
-    .rsp_valid_i     (rsp_valid),
-    .rsp_i           (rsp),
-    .cor_valid_i     (cor_valid),
-    .cor_i           (cor),
-    .pfc_pause_i     (pause),
-    .port_credit_i   (credit_pulse),
-    .tab_req_valid_i (tab_req_valid),
-    .tab_req_i       (tab_req),
-    .tab_req_ready_o (tab_req_ready),
-    .tab_rsp_valid_o (tab_rsp_valid),
-    .tab_rsp_o       (tab_rsp),
-    .init_done_o     (init_done),
-    .err_valid_o     (err_valid),
-    .err_o           (err)
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .cfg_i          (cfg),
+    .bl_valid_i     (bl_valid),
+    .bl_queue_i     (bl_queue),
+    .op_valid_o     (op_valid),
+    .op_o           (op),
+    .op_ready_i     (op_ready),
+    .rsp_valid_i    (rsp_valid),
+    .rsp_i          (rsp),
+    .cor_valid_i    (cor_valid),
+    .cor_i          (cor),
+    .pfc_pause_i    (pause),
+    .port_credit_i  (credit_pulse),
+    .tab_req_valid_i(tab_req_valid),
+    .tab_req_i      (tab_req),
+    .tab_req_ready_o(tab_req_ready),
+    .tab_rsp_valid_o(tab_rsp_valid),
+    .tab_rsp_o      (tab_rsp),
+    .init_done_o    (init_done),
+    .err_valid_o    (err_valid),
+    .err_o          (err)
   );
 
   // ---------------------------------------------------------------------------
@@ -111,38 +111,38 @@ module tb_sch;
     longint due;
   } model_cor_t;
 
-  int unsigned pkt_len    [NumQueues][$];
-  int unsigned pkt_charge [NumQueues][$];
-  bit          outstanding[NumQueues];
-  bit          bl_hold    [NumQueues];
-  bit          bl_queued  [NumQueues];
-  longint      bytes      [NumQueues];
-  longint      served     [NumQueues];
-  int          backlog    [NumQueues];
-  int          len_min    [NumQueues];
-  int          len_max    [NumQueues];
-  int          arrive_pct [NumQueues];
+  int unsigned pkt_len          [NumQueues] [$];
+  int unsigned pkt_charge       [NumQueues] [$];
+  bit          outstanding      [NumQueues];
+  bit          bl_hold          [NumQueues];
+  bit          bl_queued        [NumQueues];
+  longint      bytes            [NumQueues];
+  longint      served           [NumQueues];
+  int          backlog          [NumQueues];
+  int          len_min          [NumQueues];
+  int          len_max          [NumQueues];
+  int          arrive_pct       [NumQueues];
   int          charge_noise;
   int          trace_queue = -1;
-  int          active_list[$];
+  int          active_list      [        $];
 
-  int          bl_fifo    [NumPipes][$];
-  model_rsp_t  rsp_fifo   [NumPipes][$];
-  model_cor_t  cor_fifo   [NumPipes][$];
-  longint      last_due   [NumPipes];
-  int          ready_pct  [NumPipes];
+  int          bl_fifo          [ NumPipes] [$];
+  model_rsp_t  rsp_fifo         [ NumPipes] [$];
+  model_cor_t  cor_fifo         [ NumPipes] [$];
+  longint      last_due         [ NumPipes];
+  int          ready_pct        [ NumPipes];
   int          lat_min;
   int          lat_max;
   bit          commits_on;
   bit          measuring;
-  longint      op_count   [NumGroups];
-  longint      group_bytes[NumGroups];
-  longint      pause_since[NumGroups];
-  int          credit_count[NumPorts];
-  int          credit_debt [NumPorts];
+  longint      op_count         [NumGroups];
+  longint      group_bytes      [NumGroups];
+  longint      pause_since      [NumGroups];
+  int          credit_count     [ NumPorts];
+  int          credit_debt      [ NumPorts];
   int          credit_rate_pct;
-  int          credit_min  [NumPorts];
-  longint      consumed    [NumPorts];
+  int          credit_min       [ NumPorts];
+  longint      consumed         [ NumPorts];
 
   function automatic int group_of(int queue);
     return queue >> QueueIndexWidth;
@@ -256,13 +256,14 @@ module tb_sch;
         // Operation taken this clock
         if (op_valid[p] && op_ready[p]) begin
           model_rsp_t r;
-          int q;
-          int deficit;
-          int g;
+          int         q;
+          int         deficit;
+          int         g;
           q       = int'(op[p].queue);
           deficit = int'(op[p].deficit);
           g       = group_of(q);
-          if (int'(queue_pipe(op[p].queue)) != p) fail($sformatf("op for queue %0h on pipe %0d", q, p));
+          if (int'(queue_pipe(op[p].queue)) != p)
+            fail($sformatf("op for queue %0h on pipe %0d", q, p));
           if (outstanding[q]) fail($sformatf("two operations outstanding for queue %0h", q));
           if (pause_since[g] >= 0 && cycle - pause_since[g] > 24) begin
             fail($sformatf("operation for paused group %0d", g));
@@ -285,7 +286,7 @@ module tb_sch;
             end
             r.charge += int'(pkt_charge[q][0]);
             if (measuring) begin
-              bytes[q]       += pkt_len[q][0];
+              bytes[q] += pkt_len[q][0];
               group_bytes[g] += pkt_len[q][0];
               served[q]++;
             end
@@ -318,7 +319,7 @@ module tb_sch;
           deq_rsp_t   d;
           int         port;
           int         credits_used;
-          r = rsp_fifo[p].pop_front();
+          r             = rsp_fifo[p].pop_front();
           d.queue       = queue_t'(r.queue);
           d.packets     = 4'(r.packets);
           d.charge      = op_charge_t'(r.charge);
@@ -328,12 +329,12 @@ module tb_sch;
           rsp_valid[p] <= 1'b1;
           rsp[p]       <= d;
           outstanding[r.queue] = 1'b0;
-          port = port_of(r.queue);
-          credits_used  = (r.charge + 20 * r.packets + 63) / 64;
+          port                 = port_of(r.queue);
+          credits_used         = (r.charge + 20 * r.packets + 63) / 64;
           consumed[port] += credits_used;
           if (cfg.port_credit[port] != 0) begin
             credit_count[port] -= credits_used;
-            credit_debt[port]  += credits_used;
+            credit_debt[port] += credits_used;
             if (credit_count[port] < credit_min[port]) credit_min[port] = credit_count[port];
           end
           if (bl_hold[r.queue]) begin
@@ -350,7 +351,7 @@ module tb_sch;
         bl_valid[p] <= 1'b0;
         if (bl_fifo[p].size() > 0) begin
           int q;
-          q = bl_fifo[p].pop_front();
+          q            = bl_fifo[p].pop_front();
           bl_queued[q] = 1'b0;
           bl_valid[p] <= 1'b1;
           bl_queue[p] <= queue_t'(q);
@@ -361,9 +362,9 @@ module tb_sch;
         if (cor_fifo[p].size() > 0 && cor_fifo[p][0].due <= cycle) begin
           model_cor_t c;
           c = cor_fifo[p].pop_front();
-          cor_valid[p]    <= 1'b1;
-          cor[p].queue    <= queue_t'(c.queue);
-          cor[p].delta    <= CorrWidth'(c.delta);
+          cor_valid[p] <= 1'b1;
+          cor[p].queue <= queue_t'(c.queue);
+          cor[p].delta <= CorrWidth'(c.delta);
         end
 
         op_ready[p] <= (int'($urandom % 100) < ready_pct[p]);
@@ -389,8 +390,10 @@ module tb_sch;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.g_pipe[0].u_pipe.r1_valid_q && u_dut.g_pipe[0].u_pipe.r1_outcome_q == 2'd2) cover_rejoin++;
-      if (u_dut.g_pipe[0].u_pipe.b1_valid_q && u_dut.g_pipe[0].u_pipe.b1_fwd_leave) cover_fwd_leave++;
+      if (u_dut.g_pipe[0].u_pipe.r1_valid_q && u_dut.g_pipe[0].u_pipe.r1_outcome_q == 2'd2)
+        cover_rejoin++;
+      if (u_dut.g_pipe[0].u_pipe.b1_valid_q && u_dut.g_pipe[0].u_pipe.b1_fwd_leave)
+        cover_fwd_leave++;
       if (u_dut.g_pipe[0].u_pipe.b1_valid_q && u_dut.g_pipe[0].u_pipe.b1_hit) cover_bl_hit++;
       if (bl_valid[0] && rsp_valid[0] && bl_queue[0] == rsp[0].queue) cover_same_clock++;
     end
@@ -427,11 +430,11 @@ module tb_sch;
 
   task automatic tab_access(bit write, int queue, int value, output int rdata);
     @(negedge clk);
-    tab_req_valid     = 1'b1;
-    tab_req.write     = write;
-    tab_req.table_id  = TabQuantum;
-    tab_req.index     = 16'(queue);
-    tab_req.wdata     = 32'(value);
+    tab_req_valid    = 1'b1;
+    tab_req.write    = write;
+    tab_req.table_id = TabQuantum;
+    tab_req.index    = 16'(queue);
+    tab_req.wdata    = 32'(value);
     do @(posedge clk); while (!tab_req_ready);
     @(negedge clk);
     tab_req_valid = 1'b0;
@@ -456,21 +459,31 @@ module tb_sch;
     int lc;
     lc = (q >> QueueIndexWidth) & 15;
     if ((q >> (QueueWidth - 1)) == 1) begin
-      $display("pipe1 class %0d: round %0b inflight %0d def %0d a_ne %0b a_pend %0b a_tag %0b b_ne %0b b_pend %0b b_tag %0b pause %0b",
+      $display(
+        "pipe1 class %0d: round %0b inflight %0d def %0d a_ne %0b a_pend %0b a_tag %0b b_ne %0b b_pend %0b b_tag %0b pause %0b",
         lc, u_dut.g_pipe[1].u_pipe.u_arb.round_q[lc], u_dut.g_pipe[1].u_pipe.u_arb.inflight_q[lc],
         $signed(u_dut.g_pipe[1].u_pipe.u_arb.class_def_q[lc]),
-        u_dut.g_pipe[1].u_pipe.a_nonempty[lc], u_dut.g_pipe[1].u_pipe.a_pending[lc], u_dut.g_pipe[1].u_pipe.a_tag[lc],
-        u_dut.g_pipe[1].u_pipe.b_nonempty[lc], u_dut.g_pipe[1].u_pipe.b_pending[lc], u_dut.g_pipe[1].u_pipe.b_tag[lc],
+        u_dut.g_pipe[1].u_pipe.a_nonempty[lc], u_dut.g_pipe[1].u_pipe.a_pending[lc],
+        u_dut.g_pipe[1].u_pipe.a_tag[lc], u_dut.g_pipe[1].u_pipe.b_nonempty[lc],
+        u_dut.g_pipe[1].u_pipe.b_pending[lc], u_dut.g_pipe[1].u_pipe.b_tag[lc],
         u_dut.g_pipe[1].u_pipe.u_arb.pause_q[lc]);
-      $display("  iss_ok %0b inflight_count %0d op_count %0d op_valid %0b port_has %b credit_ok %b issue %0b rsp_fifo %0d",
-        u_dut.g_pipe[1].u_pipe.iss_ok, u_dut.g_pipe[1].u_pipe.inflight_count, u_dut.g_pipe[1].u_pipe.op_count,
-        op_valid[1], u_dut.g_pipe[1].u_pipe.u_arb.port_has, u_dut.g_pipe[1].u_pipe.u_arb.credit_ok,
-        u_dut.g_pipe[1].u_pipe.iss_pop, rsp_fifo[1].size());
+      $display(
+        "  iss_ok %0b inflight_count %0d op_count %0d op_valid %0b port_has %b credit_ok %b issue %0b rsp_fifo %0d",
+        u_dut.g_pipe[1].u_pipe.iss_ok, u_dut.g_pipe[1].u_pipe.inflight_count,
+        u_dut.g_pipe[1].u_pipe.op_count, op_valid[1], u_dut.g_pipe[1].u_pipe.u_arb.port_has,
+        u_dut.g_pipe[1].u_pipe.u_arb.credit_ok, u_dut.g_pipe[1].u_pipe.iss_pop, rsp_fifo[1].size());
       for (int c = 0; c < 16; c++)
-        $display("  class %0d strict %0b ready %0b backlogged %0b positive %0b def %0d", c,
-          u_dut.g_pipe[1].u_pipe.u_arb.strict[c], u_dut.g_pipe[1].u_pipe.u_arb.ready[c],
-          u_dut.g_pipe[1].u_pipe.u_arb.backlogged[c], u_dut.g_pipe[1].u_pipe.u_arb.positive[c],
-          $signed(u_dut.g_pipe[1].u_pipe.u_arb.class_def_q[c]));
+      $display(
+        "  class %0d strict %0b ready %0b backlogged %0b positive %0b def %0d",
+        c,
+        u_dut.g_pipe[1].u_pipe.u_arb.strict[c],
+        u_dut.g_pipe[1].u_pipe.u_arb.ready[c],
+        u_dut.g_pipe[1].u_pipe.u_arb.backlogged[c],
+        u_dut.g_pipe[1].u_pipe.u_arb.positive[c],
+        $signed(
+          u_dut.g_pipe[1].u_pipe.u_arb.class_def_q[c]
+        )
+      );
     end
   endtask
 
@@ -479,7 +492,7 @@ module tb_sch;
     int clocks;
     bit busy;
     commits_on = 1'b0;
-    clocks = 0;
+    clocks     = 0;
     do begin
       @(posedge clk);
       clocks++;
@@ -491,8 +504,12 @@ module tb_sch;
     if (busy) begin
       foreach (active_list[i]) begin
         if (pkt_len[active_list[i]].size() != 0) begin
-          fail($sformatf("%s: queue %0h left with %0d packets (lost activation)", name,
-                         active_list[i], pkt_len[active_list[i]].size()));
+          fail($sformatf(
+               "%s: queue %0h left with %0d packets (lost activation)",
+               name,
+               active_list[i],
+               pkt_len[active_list[i]].size()
+               ));
           debug_queue(active_list[i]);
           break;
         end
@@ -508,8 +525,8 @@ module tb_sch;
     $display("  %s: share %0.4f expected %0.4f error %0.2f%%", name, share, expect_share,
              error * 100.0);
     if (error > 0.02 || error < -0.02) begin
-      fail($sformatf("%s share %0.4f off expected %0.4f by more than 2%%", name, share,
-                     expect_share));
+      fail($sformatf("%s share %0.4f off expected %0.4f by more than 2%%", name, share, expect_share
+           ));
     end
   endfunction
 
@@ -555,7 +572,7 @@ module tb_sch;
     start_pkts = served[q];
     repeat (5000) @(posedge clk);
     measuring = 1'b0;
-    rate = real'(served[q] - start_pkts) / 5000.0;
+    rate      = real'(served[q] - start_pkts) / 5000.0;
     $display("  packets per clock %0.3f (100 Gb/s of 64-byte frames needs 0.388)", rate);
     if (rate < 0.388) fail($sformatf("single queue rate %0.3f below 0.388", rate));
     drain(2000, "single");
@@ -568,8 +585,8 @@ module tb_sch;
     $display("[%0d] phase: fairness%s", cycle, noise ? " with corrections" : "");
     charge_noise = noise ? 24 : 0;
     // Port 0: equal quanta, 65-byte against 128-byte packets
-    qa = make_queue(0, 0, 10);
-    qb = make_queue(0, 0, 11);
+    qa           = make_queue(0, 0, 10);
+    qb           = make_queue(0, 0, 11);
     add_queue(int'(qa), 65, 65, 48, 0);
     add_queue(int'(qb), 128, 128, 48, 0);
     // Port 1: quanta 1:4:16, mixed lengths
@@ -583,9 +600,9 @@ module tb_sch;
     add_queue(int'(q4), 64, 1500, 48, 0);
     add_queue(int'(q16), 64, 1500, 48, 0);
     // Port 2: class weights 1:4:16, four queues each
-    cfg.cls[2 * NumClasses + 0].weight = 8'd1;
-    cfg.cls[2 * NumClasses + 1].weight = 8'd4;
-    cfg.cls[2 * NumClasses + 2].weight = 8'd16;
+    cfg.cls[2*NumClasses+0].weight = 8'd1;
+    cfg.cls[2*NumClasses+1].weight = 8'd4;
+    cfg.cls[2*NumClasses+2].weight = 8'd16;
     for (int c = 0; c < 3; c++) begin
       for (int i = 0; i < 4; i++) begin
         add_queue(int'(make_queue(2, c, 20 + i)), 64, 1024, 32, 0);
@@ -600,7 +617,9 @@ module tb_sch;
     for (int g = 0; g < NumGroups; g++) group_bytes[g] = 0;
     measuring = 1'b1;
     while (served[qa] + served[qb] < 20000 || served[q1] + served[q4] + served[q16] < 20000 ||
-           total_served(2, 2) < 20000) begin
+           total_served(
+      2, 2
+    ) < 20000) begin
       @(posedge clk);
     end
     measuring = 1'b0;
@@ -624,8 +643,8 @@ module tb_sch;
     longint low;
     longint high;
     $display("[%0d] phase: strict priority", cycle);
-    cfg.cls[3 * NumClasses + 7].strict = 1'b1;
-    cfg.cls[3 * NumClasses + 6].strict = 1'b1;
+    cfg.cls[3*NumClasses+7].strict = 1'b1;
+    cfg.cls[3*NumClasses+6].strict = 1'b1;
     // Enough queues that the strict classes always have one that is not in
     // flight: about 24 clocks pass between a queue's selection and its return.
     for (int i = 0; i < 28; i++) begin
@@ -640,8 +659,8 @@ module tb_sch;
     measuring = 1'b1;
     repeat (20000) @(posedge clk);
     measuring = 1'b0;
-    high = group_bytes[31];
-    low  = group_bytes[30] + group_bytes[24];
+    high      = group_bytes[31];
+    low       = group_bytes[30] + group_bytes[24];
     $display("  class 7 bytes %0d, classes 6 and 0 bytes %0d", high, low);
     if (real'(low) > 0.02 * real'(high + low)) begin
       fail("lower classes served while strict class 7 was backlogged");
@@ -662,7 +681,7 @@ module tb_sch;
   endtask
 
   task automatic phase_pause();
-    int g;
+    int     g;
     longint ops_before;
     $display("[%0d] phase: pause", cycle);
     for (int c = 0; c < 4; c++) begin
@@ -672,27 +691,27 @@ module tb_sch;
     repeat (500) @(posedge clk);
     g = 1;
     @(negedge clk);
-    pause[g] = 1'b1;
+    pause[g]       = 1'b1;
     pause_since[g] = cycle;
     repeat (3000) @(posedge clk);
     @(negedge clk);
-    pause[g] = 1'b0;
+    pause[g]       = 1'b0;
     pause_since[g] = -1;
-    ops_before = op_count[g];
+    ops_before     = op_count[g];
     repeat (1000) @(posedge clk);
     if (op_count[g] == ops_before) fail("paused class not served after the pause ended");
     drain(20000, "pause");
   endtask
 
   task automatic phase_credits();
-    int limit;
+    int     limit;
     longint start;
-    real rate;
+    real    rate;
     $display("[%0d] phase: port credits", cycle);
-    limit = 40;
+    limit              = 40;
     cfg.port_credit[1] = 16'(limit);
-    credit_count[1] = limit;
-    credit_rate_pct = 30;
+    credit_count[1]    = limit;
+    credit_rate_pct    = 30;
     for (int i = 0; i < 4; i++) add_queue(int'(make_queue(1, 0, 60 + i)), 64, 1500, 16, 0);
     for (int i = 0; i < 4; i++) add_queue(int'(make_queue(0, 0, 60 + i)), 64, 1500, 16, 0);
     commits_on = 1'b1;
@@ -700,8 +719,8 @@ module tb_sch;
     start = consumed[1];
     repeat (10000) @(posedge clk);
     rate = real'(consumed[1] - start) / 10000.0;
-    $display("  port 1 credits per clock %0.3f with returns at 0.30, lowest count %0d",
-             rate, credit_min[1]);
+    $display("  port 1 credits per clock %0.3f with returns at 0.30, lowest count %0d", rate,
+             credit_min[1]);
     // Reservation covers every operation, so the count can fall below zero by at
     // most the two operations still in the issue pipeline. An operation's
     // deficit is below the quantum plus one packet.
@@ -773,23 +792,36 @@ module tb_sch;
     end
     phase_table();
     phase_single_queue();
-    do_reset(2); wait_init(); default_cfg();
+    do_reset(2);
+    wait_init();
+    default_cfg();
     phase_fairness(1'b0);
-    do_reset(2); wait_init(); default_cfg();
+    do_reset(2);
+    wait_init();
+    default_cfg();
     phase_fairness(1'b1);
-    do_reset(2); wait_init(); default_cfg();
+    do_reset(2);
+    wait_init();
+    default_cfg();
     phase_strict();
-    do_reset(2); wait_init(); default_cfg();
+    do_reset(2);
+    wait_init();
+    default_cfg();
     phase_pause();
-    do_reset(2); wait_init(); default_cfg();
+    do_reset(2);
+    wait_init();
+    default_cfg();
     phase_credits();
-    do_reset(2); wait_init(); default_cfg();
+    do_reset(2);
+    wait_init();
+    default_cfg();
     phase_random(30000, 1'b1);
     default_cfg();
     phase_random(30000, 1'b0);
 
-    $display("race coverage: rejoin %0d, forwarded leave %0d, backlog during operation %0d, backlog with response %0d",
-             cover_rejoin, cover_fwd_leave, cover_bl_hit, cover_same_clock);
+    $display(
+      "race coverage: rejoin %0d, forwarded leave %0d, backlog during operation %0d, backlog with response %0d",
+      cover_rejoin, cover_fwd_leave, cover_bl_hit, cover_same_clock);
     if (cover_rejoin == 0 || cover_fwd_leave == 0 || cover_bl_hit == 0 || cover_same_clock == 0) begin
       fail("a backlog race was not exercised");
     end

@@ -1,0 +1,5 @@
+../../../rtl/pkg/ctm_cfg_pkg_s.sv
+../../../rtl/pkg/ctm_pkg.sv
+-F ../../../rtl/common/common.f
+-F ../../../rtl/egr/egr.f
+tb_egr.sv

@@ -1,0 +1,686 @@
+// =============================================================================
+// tb_egr.sv : egress unit test with a stored-packet model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_egr;
+
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  localparam int unsigned Watchdog = 400_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.302 clk = ~clk;
+
+  logic                             rec_valid;
+  seg_t                             rec;
+  logic                             rec_ready;
+  logic                             line_valid;
+  rd_line_t                         line;
+  logic                             line_ready;
+  logic                             m_tvalid;
+  logic                             m_tready;
+  logic         [     LineBits-1:0] m_tdata;
+  logic         [   TkeepWidth-1:0] m_tkeep;
+  logic                             m_tlast;
+  logic         [    PortWidth-1:0] m_tdest;
+  logic         [TuserOutWidth-1:0] m_tuser;
+  logic                             poison_valid;
+  poison_t                          poison;
+  logic                             cor_valid;
+  deficit_cor_t                     cor;
+  logic                             rel_valid;
+  adm_rel_t                         rel;
+  logic                             free_valid;
+  node_t                            free_node;
+  logic                             err_valid;
+  err_evt_t                         err;
+
+  ctm_egr #(
+    .Pipe(0)
+  ) u_dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .rec_valid_i   (rec_valid),
+    .rec_i         (rec),
+    .rec_ready_o   (rec_ready),
+    .line_valid_i  (line_valid),
+    .line_i        (line),
+    .line_ready_o  (line_ready),
+    .m_tvalid_o    (m_tvalid),
+    .m_tready_i    (m_tready),
+    .m_tdata_o     (m_tdata),
+    .m_tkeep_o     (m_tkeep),
+    .m_tlast_o     (m_tlast),
+    .m_tdest_o     (m_tdest),
+    .m_tuser_o     (m_tuser),
+    .poison_valid_i(poison_valid),
+    .poison_i      (poison),
+    .cor_valid_o   (cor_valid),
+    .cor_o         (cor),
+    .rel_valid_o   (rel_valid),
+    .rel_o         (rel),
+    .free_valid_o  (free_valid),
+    .free_node_o   (free_node),
+    .err_valid_o   (err_valid),
+    .err_o         (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Failure reporting
+  // ---------------------------------------------------------------------------
+  int unsigned errors = 0;
+  string       first_error = "";
+  longint      cycle = 0;
+
+  function automatic void fail(string msg);
+    if (errors == 0) first_error = msg;
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, msg);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("TEST FAILED egr: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expected results
+  // ---------------------------------------------------------------------------
+  typedef byte unsigned bytes_t[];
+
+  typedef struct {
+    bytes_t data;
+    bit     err;
+    bit     ecn;
+    bit     ecn_known;
+    int     queue;
+    int     in_port;
+    int     cells;
+    int     delta;
+  } exp_pkt_t;
+
+  typedef struct {
+    int node;
+    int after_pkts;
+  } exp_free_t;
+
+  exp_pkt_t  exp_pkts          [$];
+  exp_free_t exp_frees         [$];
+  int        exp_hdr_errs = 0;
+  int        exp_full_errs = 0;
+  int        got_hdr_errs = 0;
+  int        got_full_errs = 0;
+  int        pkts_done = 0;
+  int        pkts_sent = 0;
+
+  // ---------------------------------------------------------------------------
+  // Source model: records and lines as the read path offers them
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    line_t data;
+    bit    err;
+    bit    buf_last;
+    int    rec_index;
+  } src_line_t;
+
+  typedef struct {
+    int node;
+    int slot;
+  } poison_key_t;
+
+  poison_key_t poison_table     [$];
+  seg_t        src_recs         [$];
+  src_line_t   src_lines        [$];
+  int          recs_pushed = 0;
+  int          recs_popped = 0;
+  int          valid_pct = 100;
+  int          ready_pct = 100;
+  int          next_node = 1;
+  int          pkts_started = 0;
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % unsigned'(high - low + 1));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid  <= 1'b0;
+      line_valid <= 1'b0;
+      m_tready   <= 1'b0;
+    end else begin
+      if (rec_valid && rec_ready) begin
+        void'(src_recs.pop_front());
+        recs_popped++;
+        // A packet's first record takes its poison entry out of the table
+        if (rec.kind == SegData && rec.pkt_first) begin
+          foreach (poison_table[i]) begin
+            if (poison_table[i].node == int'(rec.node) && poison_table[i].slot == int'(rec.first_slot)) begin
+              poison_table.delete(i);
+              break;
+            end
+          end
+        end
+      end
+      if (line_valid && line_ready) begin
+        void'(src_lines.pop_front());
+      end
+      // Records: offered in order; a record once offered stays offered
+      if (src_recs.size() > 0 && (rec_valid && !rec_ready || int'($urandom % 100) < valid_pct)) begin
+        rec_valid <= 1'b1;
+        rec       <= src_recs[0];
+      end else begin
+        rec_valid <= 1'b0;
+      end
+      // Lines of a record only once that record has been offered
+      line_valid <= 1'b0;
+      if (src_lines.size() > 0) begin
+        int idx;
+        bit offered;
+        idx = src_lines[0].rec_index;
+        offered = (idx < recs_popped) ||
+                  (idx == recs_popped && src_recs.size() > 0 && rec_valid && !rec_ready);
+        if ((line_valid && !line_ready) || (offered && int'($urandom % 100) < valid_pct)) begin
+          line_valid    <= 1'b1;
+          line.data     <= src_lines[0].data;
+          line.err      <= src_lines[0].err;
+          line.buf_last <= src_lines[0].buf_last;
+        end
+      end
+      m_tready <= (int'($urandom % 100) < ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packet builder
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    FaultNone,
+    FaultLineErr,
+    FaultPoison,
+    FaultAbort,
+    FaultHeaderBit,
+    FaultHeaderLength,
+    FaultHeaderBeats,
+    FaultHeaderNear
+  } fault_e;
+
+  function automatic int new_node();
+    int node;
+    node      = next_node;
+    next_node = (next_node + 37) % NumNodes;
+    if (next_node == 0) next_node = 1;
+    return node;
+  endfunction
+
+  // Builds one packet into the source queues and its expected result
+  task automatic add_packet(int length, fault_e fault, bit poison_early);
+    byte unsigned stored      [];
+    pkt_header_t  header;
+    int           queue;
+    int           in_port;
+    int           ecn;
+    int           charge;
+    int           cells;
+    int           last_beats;
+    int           slot;
+    int           node;
+    int           buffer;
+    int           abort_after;
+    int           records;
+    int           lines_sent;
+    int           err_line;
+    bit           hdr_ok;
+    bit           poisoned;
+    int           eff_len;
+    int           first_node;
+    int           first_slot;
+    exp_pkt_t     e;
+
+    queue   = rand_range(0, (NumQueues / 2) - 1);
+    in_port = rand_range(0, 3);
+    ecn     = rand_range(0, 1);
+    charge  = length + rand_range(-40, 40);
+    if (charge < 1) charge = 1;
+    cells      = int'(pkt_cells(len_t'(length)));
+    last_beats = int'(pkt_last_beats(len_t'(length)));
+
+    // Stored image: header, packet bytes, filler to the end of the last beat
+    stored     = new[(cells - 1) * BufferBytes + last_beats * BeatBytes];
+    header     = make_header(len_t'(length), queue_t'(queue), port_t'(in_port), ecn[0]);
+    if (fault == FaultHeaderBit) begin
+      int bit_index;
+      bit_index = rand_range(0, 63);
+      header    = pkt_header_t'(128'(header) ^ (128'(1) << bit_index));
+    end
+    if (fault == FaultHeaderLength) begin
+      // A self-consistent header whose length disagrees with the records
+      int other;
+      other  = length + ((length > 600) ? -300 : 300);
+      header = make_header(len_t'(other), queue_t'(queue), port_t'(in_port), ecn[0]);
+    end
+    if (fault == FaultHeaderBeats || fault == FaultHeaderNear) begin
+      // Beats: same buffers, other beat count. Near: same buffers and beats,
+      // so the header agrees with the records and gives the length.
+      int other;
+      other = length;
+      for (int step = 1; step <= 255; step++) begin
+        for (int k = 0; k < 2; k++) begin
+          int cand;
+          bit beats_differ;
+          cand = length + ((k == 0) ? step : -step);
+          if (other == length && cand >= 1 && cand <= MaxPacketBytes && pkt_cells(
+              len_t'(cand)
+            ) == cells_t'(cells)) begin
+            beats_differ = (pkt_last_beats(len_t'(cand)) != beats_t'(last_beats));
+            if (beats_differ == (fault == FaultHeaderBeats)) other = cand;
+          end
+        end
+      end
+      header = make_header(len_t'(other), queue_t'(queue), port_t'(in_port), ecn[0]);
+    end
+    for (int i = 0; i < stored.size(); i++) begin
+      stored[i] = (i < HeaderBytes) ? 8'(128'(header) >> (8 * i)) : 8'($urandom);
+    end
+
+    // Expected framing from the specification
+    hdr_ok  = (fault == FaultNone) || (fault == FaultLineErr) || (fault == FaultPoison) ||
+              (fault == FaultAbort) ||
+              (pkt_cells(len_t'(header.length)) == cells_t'(cells) &&
+      pkt_last_beats(len_t'(header.length)) == beats_t'(last_beats) && header.check == header_check(
+      len_t'(header.length), queue_t'(header.queue), header.in_port, header.ecn) && header.queue ==
+      16'(queue) && header.in_port == port_t'(in_port) && header.zero == '0 && header.pad == '0 &&
+      header.rsvd == '0 && header.length != 0 && header.length <= MaxPacketBytes);
+    eff_len = hdr_ok ? int'(header.length) : (cells - 1) * BufferBytes + last_beats * BeatBytes - HeaderBytes;
+
+    // Records, one per node
+    first_node = new_node();
+    first_slot = rand_range(0, 7);
+    node = first_node;
+    slot = first_slot;
+    buffer = 0;
+    records = 0;
+    lines_sent = 0;
+    abort_after = -1;
+    if (fault == FaultAbort) begin
+      // Break the chain after the first or a later record
+      int total_records;
+      total_records = (first_slot + cells + 7) / 8;
+      abort_after   = (total_records > 1) ? rand_range(1, total_records - 1) : -1;
+    end
+    err_line = (fault == FaultLineErr) ? rand_range(0, (stored.size() + 127) / 128 - 1) : -1;
+
+    poisoned = 1'b0;
+    if (fault == FaultPoison) begin
+      poison_now(queue, first_node, first_slot, poisoned);
+    end
+
+    while (buffer < cells) begin
+      seg_t r;
+      int   slots;
+      slots = 8 - slot;
+      if (slots > cells - buffer) slots = cells - buffer;
+      r            = '0;
+      r.kind       = SegData;
+      r.node       = node_t'(node);
+      r.first_slot = slot_t'(slot);
+      r.slots      = slot_count_t'(slots);
+      r.pkt_first  = (buffer == 0);
+      r.pkt_last   = (buffer + slots == cells);
+      r.last_beats = r.pkt_last ? beats_t'(last_beats) : beats_t'(8);
+      r.free_node  = (slot + slots == 8) || ($urandom % 4 == 0);
+      r.queue      = queue_t'(queue);
+      r.in_port    = port_t'(in_port);
+      r.cells      = cells_t'(cells);
+      r.charge     = charge_t'(charge);
+      push_record(r);
+      // Lines of each buffer
+      for (int b = buffer; b < buffer + slots; b++) begin
+        int beats;
+        int nlines;
+        beats  = (b == cells - 1) ? last_beats : 8;
+        nlines = (beats > 4) ? 2 : 1;
+        for (int l = 0; l < nlines; l++) begin
+          src_line_t sl;
+          sl.data = '0;
+          for (int k = 0; k < LineBytes; k++) begin
+            int pos;
+            pos = b * BufferBytes + l * LineBytes + k;
+            if (l * 4 + k / BeatBytes < beats && pos < stored.size()) begin
+              sl.data[8*k+:8] = stored[pos];
+            end
+          end
+          sl.err       = (lines_sent == err_line);
+          sl.buf_last  = (l == nlines - 1);
+          sl.rec_index = recs_pushed - 1;
+          src_lines.push_back(sl);
+          lines_sent++;
+        end
+      end
+      if (r.free_node) begin
+        exp_frees.push_back('{node: node, after_pkts: pkts_started + 1});
+      end
+      records++;
+      buffer += slots;
+      slot = (slot + slots) % 8;
+      if (slot == 0) node = new_node();
+      if (records == abort_after) begin
+        seg_t a;
+        a           = r;
+        a.kind      = SegAbort;
+        a.pkt_first = 1'b0;
+        a.pkt_last  = 1'b1;
+        a.node      = node_t'(node);
+        a.free_node = 1'b1;
+        push_record(a);
+        exp_frees.push_back('{node: node, after_pkts: pkts_started + 1});
+        break;
+      end
+    end
+
+    // Expected beats
+    e.queue     = queue;
+    e.in_port   = in_port;
+    e.cells     = cells;
+    // A header that disagrees with the records leaves the content undefined
+    e.ecn       = ecn[0];
+    e.ecn_known = hdr_ok;
+    if (abort_after > 0) begin
+      e.data = new[lines_sent * LineBytes - HeaderBytes];
+      for (int i = 0; i < e.data.size(); i++) e.data[i] = stored[i+HeaderBytes];
+      e.err   = 1'b1;
+      e.delta = cells * BufferBytes - HeaderBytes - charge;
+    end else begin
+      e.data = new[eff_len];
+      for (int i = 0; i < eff_len; i++) e.data[i] = stored[i+HeaderBytes];
+      e.err   = !hdr_ok || (fault == FaultLineErr) || poisoned;
+      e.delta = eff_len - charge;
+      if (!hdr_ok) exp_hdr_errs++;
+    end
+    exp_pkts.push_back(e);
+    pkts_started++;
+  endtask
+
+  task automatic push_record(seg_t r);
+    src_recs.push_back(r);
+    recs_pushed++;
+  endtask
+
+  task automatic add_release();
+    seg_t r;
+    int   node;
+    node        = new_node();
+    r           = '0;
+    r.kind      = SegRelease;
+    r.node      = node_t'(node);
+    r.free_node = 1'b1;
+    push_record(r);
+    exp_frees.push_back('{node: node, after_pkts: pkts_started});
+  endtask
+
+  // The table holds PoisonEntries packets; one more is reported and not kept
+  task automatic poison_now(int queue, int node, int slot, output bit kept);
+    kept = (poison_table.size() < PoisonEntries);
+    if (kept) begin
+      poison_table.push_back('{node: node, slot: slot});
+    end else begin
+      exp_full_errs++;
+    end
+    @(negedge clk);
+    poison_valid = 1'b1;
+    poison.queue = queue_t'(queue);
+    poison.node  = node_t'(node);
+    poison.slot  = slot_t'(slot);
+    @(negedge clk);
+    poison_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output checks
+  // ---------------------------------------------------------------------------
+  int beat_index = 0;
+  bit checking = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && m_tvalid && m_tready && checking) begin
+      if (exp_pkts.size() == 0) begin
+        fail("beat with no packet expected");
+      end else begin
+        exp_pkt_t e;
+        int       base;
+        int       count;
+        e     = exp_pkts[0];
+        base  = beat_index * LineBytes;
+        count = e.data.size() - base;
+        if (count > LineBytes) count = LineBytes;
+        if (m_tlast != (base + LineBytes >= e.data.size())) begin
+          fail($sformatf(
+               "packet %0d beat %0d: tlast %0b, length %0d",
+               pkts_done,
+               beat_index,
+               m_tlast,
+               e.data.size()
+               ));
+        end
+        for (int k = 0; k < LineBytes; k++) begin
+          if (m_tkeep[k] != (k < count)) begin
+            fail($sformatf("packet %0d beat %0d: tkeep byte %0d", pkts_done, beat_index, k));
+            break;
+          end
+          if (k < count && m_tdata[8*k+:8] != e.data[base+k]) begin
+            fail($sformatf(
+                 "packet %0d beat %0d: byte %0d is %0h, expected %0h",
+                 pkts_done,
+                 beat_index,
+                 k,
+                 m_tdata[8*k+:8],
+                 e.data[base+k]
+                 ));
+            break;
+          end
+        end
+        if (m_tuser[QueueWidth-1:0] != queue_t'(e.queue) || m_tdest != queue_port(
+            queue_t'(e.queue)
+          )) begin
+          fail($sformatf("packet %0d: queue or tdest wrong", pkts_done));
+        end
+        if (e.ecn_known && m_tuser[QueueWidth] != e.ecn)
+          fail($sformatf("packet %0d: ecn wrong", pkts_done));
+        if (m_tlast && m_tuser[QueueWidth+1] != e.err) begin
+          fail($sformatf(
+               "packet %0d: err %0b, expected %0b", pkts_done, m_tuser[QueueWidth+1], e.err));
+        end
+        beat_index++;
+        if (m_tlast) begin
+          beat_index = 0;
+          pkts_done++;
+        end
+      end
+    end
+  end
+
+  // Corrections and releases, one per packet in order
+  exp_pkt_t done_fifo[$];
+  always @(posedge clk) begin
+    if (rst_n && m_tvalid && m_tready && m_tlast && checking && exp_pkts.size() > 0) begin
+      done_fifo.push_back(exp_pkts.pop_front());
+    end
+    if (rst_n && cor_valid) begin
+      if (!rel_valid) fail("correction without release");
+      if (done_fifo.size() == 0) begin
+        fail("correction with no finished packet");
+      end else begin
+        exp_pkt_t e;
+        e = done_fifo.pop_front();
+        if (cor.queue != queue_t'(e.queue) || int'(cor.delta) != e.delta) begin
+          fail($sformatf(
+               "correction queue %0h delta %0d, expected %0h %0d",
+               cor.queue,
+               cor.delta,
+               e.queue,
+               e.delta
+               ));
+        end
+        if (rel.queue != queue_t'(e.queue) || int'(rel.in_port) != e.in_port ||
+            int'(rel.cells) != e.cells) begin
+          fail("release fields wrong");
+        end
+      end
+    end
+    if (rst_n && free_valid) begin
+      if (exp_frees.size() == 0) begin
+        fail($sformatf("unexpected free of node %0h", free_node));
+      end else begin
+        exp_free_t f;
+        f = exp_frees.pop_front();
+        if (int'(free_node) != f.node)
+          fail($sformatf("free of node %0h, expected %0h", free_node, f.node));
+        if (pkts_done < f.after_pkts) begin
+          fail($sformatf("node %0h freed before its packet left", free_node));
+        end
+      end
+    end
+    if (rst_n && err_valid) begin
+      if (err.code == ErrHeader && err.unit == UnitEgr0) got_hdr_errs++;
+      else if (err.code == ErrPoisonFull && err.unit == UnitEgr0) got_full_errs++;
+      else fail($sformatf("unexpected error event %0d", err.code));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test phases
+  // ---------------------------------------------------------------------------
+  function automatic int random_length();
+    int pick;
+    pick = rand_range(0, 99);
+    if (pick < 40) return rand_range(1, 240);
+    if (pick < 75) return rand_range(241, 1600);
+    if (pick < 90) return rand_range(1601, MaxPacketBytes);
+    return rand_range(0, 1) ? MaxPacketBytes : rand_range(1, 3) * 256 - 16 + rand_range(-2, 2);
+  endfunction
+
+  task automatic wait_drained(int limit, string name);
+    int clocks;
+    clocks = 0;
+    while ((exp_pkts.size() != 0 || exp_frees.size() != 0 || src_recs.size() != 0) && clocks < limit) begin
+      @(posedge clk);
+      clocks++;
+    end
+    repeat (10) @(posedge clk);
+    if (exp_pkts.size() != 0) fail($sformatf("%s: %0d packets not sent", name, exp_pkts.size()));
+    if (exp_frees.size() != 0) fail($sformatf("%s: %0d frees missing", name, exp_frees.size()));
+  endtask
+
+  task automatic phase_random(int count, int vpct, int rpct);
+    $display("[%0d] phase: random packets, valid %0d%%, ready %0d%%", cycle, vpct, rpct);
+    valid_pct = vpct;
+    ready_pct = rpct;
+    for (int i = 0; i < count; i++) begin
+      fault_e fault;
+      int     pick;
+      pick = rand_range(0, 99);
+      fault = (pick < 6) ? FaultLineErr : (pick < 11) ? FaultPoison : (pick < 16) ? FaultAbort :
+              (pick < 20) ? FaultHeaderBit : (pick < 23) ? FaultHeaderLength :
+              (pick < 26) ? FaultHeaderBeats : (pick < 30) ? FaultHeaderNear : FaultNone;
+      while (src_recs.size() > 64) @(posedge clk);
+      add_packet(random_length(), fault, 1'b0);
+      if ($urandom % 8 == 0) add_release();
+    end
+    wait_drained(200000, "random");
+  endtask
+
+  task automatic phase_small_rate();
+    longint start;
+    longint start_cycle;
+    real    rate;
+    $display("[%0d] phase: 64-byte packets back to back", cycle);
+    valid_pct = 100;
+    ready_pct = 100;
+    for (int i = 0; i < 2000; i++) add_packet(64, FaultNone, 1'b0);
+    repeat (50) @(posedge clk);
+    start       = pkts_done;
+    start_cycle = cycle;
+    repeat (1000) @(posedge clk);
+    rate = real'(pkts_done - start) / real'(cycle - start_cycle);
+    $display("  packets per clock %0.3f", rate);
+    if (rate < 0.99) fail($sformatf("64-byte packet rate %0.3f below one per clock", rate));
+    wait_drained(20000, "small");
+  endtask
+
+  task automatic phase_poison_full();
+    $display("[%0d] phase: poison table full", cycle);
+    // Records are held back so that nine poisons meet an eight-entry table
+    valid_pct = 0;
+    ready_pct = 100;
+    for (int i = 0; i < PoisonEntries + 1; i++) add_packet(rand_range(1, 600), FaultPoison, 1'b0);
+    repeat (5) @(posedge clk);
+    if (got_full_errs != exp_full_errs) fail("full poison table not reported");
+    valid_pct = 100;
+    wait_drained(20000, "poison");
+  endtask
+
+  initial begin
+    poison_valid = 1'b0;
+    poison       = '0;
+    rst_n        = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    phase_small_rate();
+    phase_random(1500, 100, 100);
+    phase_random(1500, 60, 50);
+    phase_random(800, 90, 20);
+    phase_poison_full();
+
+    // Reset in mid-traffic, then traffic again
+    $display("[%0d] phase: reset with packets in flight", cycle);
+    valid_pct = 90;
+    ready_pct = 70;
+    for (int i = 0; i < 50; i++) add_packet(random_length(), FaultNone, 1'b0);
+    repeat (300) @(posedge clk);
+    checking = 1'b0;
+    rst_n    = 1'b0;
+    repeat (3) @(posedge clk);
+    src_recs.delete();
+    src_lines.delete();
+    exp_pkts.delete();
+    exp_frees.delete();
+    done_fifo.delete();
+    recs_pushed  = 0;
+    recs_popped  = 0;
+    pkts_done    = 0;
+    pkts_started = 0;
+    beat_index   = 0;
+    @(negedge clk);
+    rst_n    = 1'b1;
+    checking = 1'b1;
+    phase_random(500, 80, 80);
+
+    if (got_hdr_errs != exp_hdr_errs) begin
+      fail($sformatf("header errors logged %0d, expected %0d", got_hdr_errs, exp_hdr_errs));
+    end
+    if (got_full_errs != exp_full_errs) begin
+      fail($sformatf("poison full logged %0d, expected %0d", got_full_errs, exp_full_errs));
+    end
+    $display("header errors %0d, poison full %0d", got_hdr_errs, got_full_errs);
+    if (errors == 0) begin
+      $display("TEST PASSED egr");
+    end else begin
+      $display("TEST FAILED egr: %0d errors, first: %s", errors, first_error);
+    end
+    $finish;
+  end
+
+endmodule
