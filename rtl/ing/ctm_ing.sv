@@ -34,18 +34,18 @@ module ctm_ing
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned PtrWidth      = StageLineWidth + 1;
-  localparam int unsigned BeatIdxWidth  = 7;
-  localparam int unsigned ByteIdxWidth  = $clog2(LineBytes);
-  localparam int unsigned MaxBeats      = MaxPacketBytes / LineBytes;
-  localparam int unsigned CarryBits     = HeaderBytes * 8;
-  localparam int unsigned TailByte      = LineBytes - HeaderBytes;
-  localparam int unsigned TailEntries   = 4;
-  localparam int unsigned TailPtrWidth  = 2;
-  localparam int unsigned TailCountWidth  = 3;
-  localparam int unsigned StagePackets  = StageLines / 2;
-  localparam int unsigned PacketCountWidth   = $clog2(StagePackets + 1);
-  localparam int unsigned LinesPerBeat  = 3;
+  localparam int unsigned PtrWidth         = StageLineWidth + 1;
+  localparam int unsigned BeatIdxWidth     = 7;
+  localparam int unsigned ByteIdxWidth     = $clog2(LineBytes);
+  localparam int unsigned MaxBeats         = MaxPacketBytes / LineBytes;
+  localparam int unsigned CarryBits        = HeaderBytes * 8;
+  localparam int unsigned TailByte         = LineBytes - HeaderBytes;
+  localparam int unsigned TailEntries      = 4;
+  localparam int unsigned TailPtrWidth     = 2;
+  localparam int unsigned TailCountWidth   = 3;
+  localparam int unsigned StagePackets     = StageLines / 2;
+  localparam int unsigned PacketCountWidth = $clog2(StagePackets + 1);
+  localparam int unsigned LinesPerBeat     = 3;
 
   typedef logic [PtrWidth-1:0]     stg_ptr_t;
   typedef logic [BeatIdxWidth-1:0] beat_idx_t;
@@ -239,7 +239,7 @@ module ctm_ing
       tail_start_q <= '0;
       tail_wr_q    <= '0;
       tail_rd_q    <= '0;
-      tail_count_q   <= '0;
+      tail_count_q <= '0;
     end else begin
       if (tail_line) begin
         tail_valid_q[tail_wr_q] <= 1'b1;
@@ -374,12 +374,12 @@ module ctm_ing
   logic                    release_go;
   logic                    release_due;
   logic                    release_blocked;
-  logic [PacketCountWidth-1:0]  done_count_q;
-  logic [PacketCountWidth-1:0]  accept_wait_q;
+  logic [PacketCountWidth-1:0] done_count_q;
+  logic [PacketCountWidth-1:0] accept_wait_q;
   stg_line_t               res_line_q;
 
-  logic [$clog2(StagePackets + 1)-1:0] pend_count;
-  logic [$clog2(StagePackets + 1)-1:0] verdict_count;
+  logic [PacketCountWidth-1:0] pend_count;
+  logic [PacketCountWidth-1:0] verdict_count;
 
   assign pend_push.start = eop_start_q;
   assign pend_push.cells = eop_cells;
@@ -417,7 +417,8 @@ module ctm_ing
   // A pending tail line of the head packet must reach the RAM before the
   // packet's lines can be reused. Holding tready for a clock frees the write
   // port for it, because an unbroken beat stream would otherwise never do so.
-  assign release_due     = !pend_empty && !verdict_empty && (!verdict_head || (done_count_q != '0));
+  assign release_due     = !pend_empty && !verdict_empty &&
+                           (!verdict_head || (done_count_q != '0));
   assign release_blocked = (tail_count_q != '0) && (tail_start_q[tail_rd_q] == pend_head.start);
   assign release_wait    = release_due && release_blocked;
   assign release_go      = release_due && !release_blocked;
@@ -427,7 +428,7 @@ module ctm_ing
       wr_ptr_q      <= '0;
       pkt_start_q   <= '0;
       free_ptr_q    <= '0;
-      done_count_q    <= '0;
+      done_count_q  <= '0;
       accept_wait_q <= '0;
       res_line_q    <= '0;
     end else begin
@@ -436,8 +437,8 @@ module ctm_ing
       if (release_go) begin
         free_ptr_q <= free_ptr_q + stg_ptr_t'({pend_head.cells, 1'b0});
       end
-      done_count_q <= done_count_q + PacketCountWidth'(stg_done_i) -
-                    PacketCountWidth'(release_go && verdict_head);
+      done_count_q  <= done_count_q + PacketCountWidth'(stg_done_i) -
+                       PacketCountWidth'(release_go && verdict_head);
       accept_wait_q <= accept_wait_q + PacketCountWidth'(adm_res_valid_i && adm_res_i.accept) -
                        PacketCountWidth'(release_go && verdict_head);
       if (adm_res_valid_i) begin

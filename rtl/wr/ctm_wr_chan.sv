@@ -43,7 +43,7 @@ module ctm_wr_chan
   // The pipes alternate when both ask. The winner is chosen before the space
   // check, so a two-line burst cannot be starved by one-line bursts.
   logic     lock_q;
-  pipe_t    prio_q;
+  pipe_t    priority_q;
   pipe_t    winner;
   w_count_t need;
   w_count_t credit_q;
@@ -52,7 +52,7 @@ module ctm_wr_chan
   logic     grant_any;
   logic     w_load;
 
-  assign winner    = (&req_valid_i) ? prio_q : pipe_t'(req_valid_i[1]);
+  assign winner    = (&req_valid_i) ? priority_q : pipe_t'(req_valid_i[1]);
   assign need      = req_i[winner].two_lines ? w_count_t'(2) : w_count_t'(1);
   assign grant_any = (|req_valid_i) && !lock_q && !aw_full && (credit_q >= need);
 
@@ -65,14 +65,14 @@ module ctm_wr_chan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_q   <= 1'b0;
-      prio_q   <= '0;
-      credit_q <= w_count_t'(WFifoLines);
+      lock_q     <= 1'b0;
+      priority_q <= '0;
+      credit_q   <= w_count_t'(WFifoLines);
     end else begin
       lock_q   <= grant_any && req_i[winner].two_lines;
       credit_q <= credit_d;
       if (grant_any) begin
-        prio_q <= ~winner;
+        priority_q <= ~winner;
       end
     end
   end
