@@ -13,6 +13,18 @@ module ctm_secded_dec #(
   output logic                 err_double_o
 );
 
+  typedef logic [DataWidth-1:0][ParityWidth-1:0] positions_t;
+
+  function automatic positions_t position_table();
+    positions_t table_value;
+    for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
+      table_value[bit_index] = ParityWidth'(ctm_secded_pkg::data_position(bit_index));
+    end
+    return table_value;
+  endfunction
+
+  localparam positions_t Positions = position_table();
+
   logic [DataWidth-1:0]   data_raw;
   logic [ParityWidth-1:0] parity_raw;
   logic [ParityWidth-1:0] syndrome;
@@ -25,7 +37,7 @@ module ctm_secded_dec #(
     syndrome = parity_raw;
     for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
       syndrome ^= data_raw[bit_index] ?
-                  ParityWidth'(ctm_secded_pkg::data_position(bit_index)) : '0;
+                  Positions[bit_index] : '0;
     end
     overall_bad = ^code_i;
   end
@@ -36,7 +48,7 @@ module ctm_secded_dec #(
     data_o = data_raw;
     for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
       if (overall_bad &&
-          syndrome == ParityWidth'(ctm_secded_pkg::data_position(bit_index))) begin
+          syndrome == Positions[bit_index]) begin
         data_o[bit_index] = ~data_raw[bit_index];
       end
     end

@@ -11,6 +11,18 @@ module ctm_secded_enc #(
   output logic [CodeWidth-1:0] code_o
 );
 
+  typedef logic [DataWidth-1:0][ParityWidth-1:0] positions_t;
+
+  function automatic positions_t position_table();
+    positions_t table_value;
+    for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
+      table_value[bit_index] = ParityWidth'(ctm_secded_pkg::data_position(bit_index));
+    end
+    return table_value;
+  endfunction
+
+  localparam positions_t Positions = position_table();
+
   logic [ParityWidth-1:0] parity;
   logic                   overall;
 
@@ -18,7 +30,7 @@ module ctm_secded_enc #(
     parity = '0;
     for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
       parity ^= data_i[bit_index] ?
-                ParityWidth'(ctm_secded_pkg::data_position(bit_index)) : '0;
+                Positions[bit_index] : '0;
     end
     overall = ^{data_i, parity};
   end

@@ -15,20 +15,12 @@ package ctm_secded_pkg;
 
   // Hamming position of data bit i: the i-th position that is not a power of two
   function automatic int unsigned data_position(int unsigned bit_index);
-    int unsigned position;
-    int unsigned count;
-    position = 3;
-    count    = 0;
-    while (1) begin
-      if ((position & (position - 1)) != 0) begin
-        if (count == bit_index) begin
-          return position;
-        end
-        count++;
-      end
-      position++;
+    int unsigned powers;
+    powers = 2;
+    while ((1 << powers) <= bit_index + 1 + powers) begin
+      powers++;
     end
-    return position;
+    return bit_index + 1 + powers;
   endfunction
 
 endpackage
