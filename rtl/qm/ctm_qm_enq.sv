@@ -202,7 +202,9 @@ module ctm_qm_enq
   assign s3_bad   = ret_now ? tail_rd_bad_i : slot_bad_q[slot_rd_q];
 
   // Newest first: the node stage, then the groups that left it. A tail read
-  // can miss the writes of at most the groups in these places.
+  // misses the writes of the group leaving the node stage in its clock, of the
+  // group entering it, and of the other read slots, so the history keeps one
+  // group more than there are slots.
   always_comb begin
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
       fwd_source[lane] = s4_final[EnqLanes-1-lane];
@@ -348,6 +350,8 @@ module ctm_qm_enq
 
   logic       go0;
   logic       go1;
+  logic       chain_merge;
+  logic       merge_drop;
   logic       lane1_order;
   logic [2:0] writes0;
 
@@ -357,8 +361,11 @@ module ctm_qm_enq
   assign avail_after0 = alloc_valid_i & ~(go0 ? lane_take[0] : 2'b00);
 
   // Lane 1 waits for lane 0 on a shared queue or pipe, and shares the two
-  // link write ports with it
-  assign writes0      = go0 ? 3'(lane_write_need[0]) : 3'd0;
+  // link write ports with it. When a chained lane 1 starts in the clock that
+  // lane 0 ends, its first write covers lane 0's last node, so lane 0's last
+  // write is dropped.
+  assign chain_merge  = go0 && lane_last[0] && lane_active[1] && lane_chained[1];
+  assign writes0      = go0 ? (3'(lane_write_need[0]) - 3'(chain_merge)) : 3'd0;
   assign lane1_order  = !(lane_chained[1] || (lane_pipe[1] == lane_pipe[0])) ||
                         !lane_active[0] || (go0 && lane_last[0]);
   assign lane_take[1] = take_for(avail_after0, lane_alloc_need[1]);
@@ -366,6 +373,7 @@ module ctm_qm_enq
                         link_wr_ready_i && plan_room[lane_pipe[1]] && lane1_order &&
                         ((writes0 + 3'(lane_write_need[1])) <= 3'd2);
   assign lane_go      = {go1, go0};
+  assign merge_drop   = chain_merge && go1;
 
   always_comb begin
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
@@ -425,7 +433,8 @@ module ctm_qm_enq
     link_wr_o       = '0;
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
       for (int unsigned write = 0; write < 2; write++) begin
-        if (lane_go[lane] && (write < 32'(lane_write_need[lane])) && (port < 2'd2)) begin
+        if (lane_go[lane] && (write < 32'(lane_write_need[lane])) && (port < 2'd2) &&
+            !((lane == 0) && merge_drop && (write == 32'(lane_write_need[0]) - 1))) begin
           link_wr_valid_o[port[0]] = 1'b1;
           link_wr_o[port[0]]       = lane_link_wr[lane][write];
           port                     = port + 2'd1;
@@ -539,6 +548,9 @@ module ctm_qm_enq
   // Assertions and cover points
   // ---------------------------------------------------------------------------
   `CTM_COVER(enq_cover_chained, s3_take && chained)
+  `CTM_COVER(enq_cover_chain_merge, merge_drop)
+  `CTM_ASSERT(enq_merge_same_node, merge_drop |->
+              (lane_link_wr[1][0].node == lane_link_wr[0][lane_write_need[0] - 2'd1].node))
   `CTM_COVER(enq_cover_fwd_node_stage, s3_take && (fwd_from_stage != '0))
   `CTM_COVER(enq_cover_fwd_oldest, s3_take && (fwd_from_oldest != '0))
   `CTM_COVER(enq_cover_tag_stall, s3_ready && s4_free && !tag_room)

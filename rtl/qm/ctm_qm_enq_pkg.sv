@@ -15,7 +15,7 @@ package ctm_qm_enq_pkg;
   localparam int unsigned PlanFifoDepth   = 8;
   localparam int unsigned ReadSlots       = 4;
   localparam int unsigned ReadSlotWidth   = 2;
-  localparam int unsigned HistoryGroups   = 4;
+  localparam int unsigned HistoryGroups   = ReadSlots + 1;
   localparam int unsigned TailReadLatency = 3;
   localparam int unsigned NodeRetDelay    = 2;
   localparam int unsigned EpochWidth      = 2;
