@@ -170,6 +170,8 @@ module tb_ingwr;
   int       committed = 0;
   int       sent_pkts [NumPipes];
   int       accepted_pkts [NumPipes];
+  int       accepted_total [NumPipes];
+  int       poisoned_total = 0;
   int       dropped_pkts [NumPipes];
   int       planned_last [NumPipes];
   int       done_pulses [NumPipes];
@@ -518,11 +520,11 @@ module tb_ingwr;
                 (int'(adm_req[pipe].queue) != pkt.queue) ||
                 (int'(adm_req[pipe].in_port) != pkt.in_port) ||
                 (int'(adm_req[pipe].cells) != cells_of(pkt.length))) begin
-              fail($sformatf({"pipe %0d: request len %0d queue %0h port %0d cells %0d, ",
-                              "expected packet %0d len %0d queue %0h port %0d cells %0d"},
-                             pipe, adm_req[pipe].length, adm_req[pipe].queue,
-                             adm_req[pipe].in_port, adm_req[pipe].cells, pkt.id, pkt.length,
-                             pkt.queue, pkt.in_port, cells_of(pkt.length)));
+              fail({$sformatf("pipe %0d: request len %0d queue %0h port %0d cells %0d, ", pipe,
+                              adm_req[pipe].length, adm_req[pipe].queue, adm_req[pipe].in_port,
+                              adm_req[pipe].cells),
+                    $sformatf("expected packet %0d len %0d queue %0h port %0d cells %0d", pkt.id,
+                              pkt.length, pkt.queue, pkt.in_port, cells_of(pkt.length))});
             end
             if (adm_req[pipe].stg_line[0] != 1'b0) begin
               fail($sformatf("pipe %0d: packet starts at odd staging line", pipe));
@@ -556,6 +558,7 @@ module tb_ingwr;
         adm_res[pkt.pipe]       <= res;
         if (pkt.accepted) begin
           accepted_pkts[pkt.pipe]++;
+          accepted_total[pkt.pipe]++;
           plan_packet(pkt);
         end else begin
           dropped_pkts[pkt.pipe]++;
@@ -659,10 +662,10 @@ module tb_ingwr;
             pkt = commit_q.pop_front();
             if ((int'(commit[lane].queue) != pkt.queue) ||
                 (int'(commit[lane].seq) != pkt.seq)) begin
-              fail($sformatf({"commit lane %0d: queue %0h seq %0d, ",
-                              "expected packet %0d queue %0h seq %0d"},
-                             lane, commit[lane].queue, commit[lane].seq, pkt.id, pkt.queue,
-                             pkt.seq));
+              fail({$sformatf("commit lane %0d: queue %0h seq %0d, ", lane,
+                              commit[lane].queue, commit[lane].seq),
+                    $sformatf("expected packet %0d queue %0h seq %0d", pkt.id, pkt.queue,
+                              pkt.seq)});
             end
             check_storage(pkt);
             committed++;
@@ -675,6 +678,7 @@ module tb_ingwr;
       end
 
       if (poison_valid) begin
+        poisoned_total++;
         poison_seen.push_back($sformatf("%0h/%0h/%0d", poison.queue, poison.node, poison.slot));
       end
 
@@ -1035,9 +1039,9 @@ module tb_ingwr;
     commit_rate = real'(2 * SmallPackets) / real'(last_commit - start);
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       small_rate[pipe] = real'(SmallPackets) / real'(last_beat[pipe] - first_beat[pipe] + 1);
-      $display({"small-rate: pipe %0d accepted %0d packets of 64 bytes in %0d clocks, ",
-                "%0.3f per clock"},
-               pipe, SmallPackets, last_beat[pipe] - first_beat[pipe] + 1, small_rate[pipe]);
+      $display("small-rate: pipe %0d accepted %0d packets of 64 bytes in %0d clocks, %s", pipe,
+               SmallPackets, last_beat[pipe] - first_beat[pipe] + 1,
+               $sformatf("%0.3f per clock", small_rate[pipe]));
       if (small_rate[pipe] < SmallRateTarget) begin
         fail($sformatf("pipe %0d: %0.3f packets per clock, target %0.2f", pipe,
                        small_rate[pipe], SmallRateTarget));
@@ -1059,19 +1063,20 @@ module tb_ingwr;
       beats = LargePackets * ((cells_of(LargeLength) - 1) * BeatsPerBuffer +
                               last_beats_of(LargeLength));
       large_rate[pipe] = real'(beats) / real'(last_commit - first_beat[pipe]);
-      $display({"large-rate: pipe %0d wrote %0d beats of %0d-byte packets in %0d clocks, ",
-                "%0.3f per clock"},
-               pipe, beats, LargeLength, last_commit - first_beat[pipe], large_rate[pipe]);
+      $display("large-rate: pipe %0d wrote %0d beats of %0d-byte packets in %0d clocks, %s",
+               pipe, beats, LargeLength, last_commit - first_beat[pipe],
+               $sformatf("%0.3f per clock", large_rate[pipe]));
       if (large_rate[pipe] < LargeRateTarget) begin
         fail($sformatf("pipe %0d: %0.3f write beats per clock, target %0.2f", pipe,
                        large_rate[pipe], LargeRateTarget));
       end
     end
 
-    $display({"packets: pipe 0 sent %0d accepted %0d dropped %0d errored %0d, ",
-              "pipe 1 sent %0d accepted %0d dropped %0d errored %0d, poisoned %0d"},
-             sent_pkts[0], accepted_pkts[0], dropped_pkts[0], fmt_errors[0], sent_pkts[1],
-             accepted_pkts[1], dropped_pkts[1], fmt_errors[1], poison_seen.size());
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      $display("packets: pipe %0d sent %0d, accepted %0d, dropped %0d, errored %0d", pipe,
+               sent_pkts[pipe], accepted_total[pipe], dropped_pkts[pipe], fmt_errors[pipe]);
+    end
+    $display("packets: %0d poisoned by write errors", poisoned_total);
     $display("clocks: %0d", cycle);
     report_coverage();
     finish_test();
