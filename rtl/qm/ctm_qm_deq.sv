@@ -875,7 +875,7 @@ module ctm_qm_deq
   `CTM_ASSERT(deq_frsp_never_full, (r_valid_q && !r_tag_q.exec) |-> !frsp_full)
   `CTM_ASSERT(deq_ltag_never_full, (lnk_rd_valid_o && lnk_rd_ready_i) |-> !ltag_full)
   `CTM_ASSERT(deq_rsp_expected, lnk_rsp_valid_i |-> !ltag_empty)
-  `CTM_ASSERT(deq_reads_bounded, ltag_count <= ($bits(ltag_count))'(XqDepth + 1))
+  `CTM_ASSERT(deq_reads_bounded, ltag_count <= ($bits(ltag_count))'(LinkTags))
   `CTM_ASSERT(deq_prefetch_per_op, (freq_count <= xq_count) && (frsp_count <= xq_count))
   `CTM_ASSERT(deq_seg_count, seg_count <= ($bits(seg_count))'(SegDepth))
   `CTM_ASSERT(deq_nothing_before_init, !init_done |-> !(|cm_valid || |lc_valid))

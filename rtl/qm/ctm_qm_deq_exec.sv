@@ -84,6 +84,7 @@ module ctm_qm_deq_exec
     logic        wait_rsp;
     logic        req;
     slot_pos_t   rd_base;
+    node_t       rd_node;
     logic        abort;
   } exec_state_t;
 
@@ -115,6 +116,53 @@ module ctm_qm_deq_exec
   end
 
   // ---------------------------------------------------------------------------
+  // Successor of the current node
+  // ---------------------------------------------------------------------------
+  // The successor is linked once a committed packet lies beyond the packets
+  // that end in this node; the entry was read with every committed packet in it.
+  typedef struct packed {
+    logic      pending;
+    logic      ready;
+    logic      fault;
+    err_code_e code;
+    slot_pos_t base;
+  } prefetch_t;
+
+  prefetch_t        pf_q, pf_d;
+  node_ctx_t        pf_ctx_q, pf_ctx_d;
+  logic [1:0]       stale_q, stale_d;
+  logic             next_known;
+  slot_pos_t        next_base;
+  logic [3:0]       starts_left;
+  logic [3:0]       ends_left;
+  logic             last_cont;
+  logic [2:0]       last_start;
+  pkt_count_t       visible;
+  cells_t           last_rest;
+
+  always_comb begin
+    starts_left = '0;
+    last_start  = '0;
+    for (int unsigned slot = 0; slot < SlotsPerNode; slot++) begin
+      if (ctx_q.layout.start[slot]) begin
+        last_start = 3'(slot);
+        if (slot_pos_t'(slot) >= state_q.slot) begin
+          starts_left = starts_left + 4'd1;
+        end
+      end
+    end
+    last_cont  = (ctx_q.layout.start != '0) && ctx_q.layout.cont[last_start] &&
+                 (slot_pos_t'(last_start) >= state_q.slot);
+    ends_left  = starts_left - 4'(last_cont);
+    visible    = state_q.committed - state_q.consumed;
+    next_known = (ctx_q.entry.fill == slot_count_t'(SlotsPerNode)) &&
+                 (visible > pkt_count_t'(ends_left));
+    last_rest  = ctx_q.layout.cells[last_start] - cells_t'(ctx_q.layout.slots[last_start]);
+    next_base  = !last_cont ? '0 :
+                 (last_rest >= CellsInNode) ? SlotEnd : slot_pos_t'(last_rest);
+  end
+
+  // ---------------------------------------------------------------------------
   // Action of this clock
   // ---------------------------------------------------------------------------
   logic       finish;
@@ -137,6 +185,14 @@ module ctm_qm_deq_exec
   logic       last_part;
   slot_count_t part_slots;
   cells_t     left_cells;
+
+  // Move to the successor node: from the prefetched entry, by waiting for the
+  // prefetch, or by a new read; go means the op continues in that node
+  logic       advance;
+  logic       advance_go;
+  slot_pos_t  advance_base;
+  logic       pf_use_fault;
+  logic       arrive_fault;
 
   always_comb begin
     state_d       = state_q;
@@ -162,6 +218,14 @@ module ctm_qm_deq_exec
     last_part     = 1'b0;
     part_slots    = '0;
     left_cells    = '0;
+    advance       = 1'b0;
+    advance_go    = 1'b0;
+    advance_base  = '0;
+    pf_use_fault  = 1'b0;
+    arrive_fault  = 1'b0;
+    pf_d          = pf_q;
+    pf_ctx_d      = pf_ctx_q;
+    stale_d       = stale_q;
 
     if (!state_q.valid || state_q.wait_rsp) begin
       // idle or waiting for a successor entry
@@ -206,30 +270,17 @@ module ctm_qm_deq_exec
         seg_o.charge     = state_q.pkt_charge;
         if (!last_part) begin
           state_d.rem_cells = left_cells;
-          state_d.req       = 1'b1;
-          state_d.wait_rsp  = 1'b1;
-          state_d.ctx_ok    = 1'b0;
-          state_d.node      = ctx_q.entry.next;
-          state_d.rd_base   = (left_cells >= CellsInNode) ? SlotEnd : slot_pos_t'(left_cells);
-          state_d.base      = state_d.rd_base;
+          advance           = 1'b1;
+          advance_go        = 1'b1;
+          advance_base      = (left_cells >= CellsInNode) ? SlotEnd : slot_pos_t'(left_cells);
         end else begin
           state_d.mid      = 1'b0;
           state_d.consumed = done_count;
           if (rem_cells != CellsInNode) begin
             state_d.slot = slot_pos_t'(rem_cells);
-          end else if (more && (state_q.taken != TakenMax)) begin
-            state_d.req      = 1'b1;
-            state_d.wait_rsp = 1'b1;
-            state_d.ctx_ok   = 1'b0;
-            state_d.node     = ctx_q.entry.next;
-            state_d.slot     = '0;
-            state_d.base     = '0;
-            state_d.rd_base  = '0;
           end else if (more) begin
-            state_d.ctx_ok = 1'b0;
-            state_d.node   = ctx_q.entry.next;
-            state_d.slot   = '0;
-            state_d.base   = '0;
+            advance    = 1'b1;
+            advance_go = (state_q.taken != TakenMax);
           end else begin
             state_d.slot = SlotEnd;
           end
@@ -271,13 +322,8 @@ module ctm_qm_deq_exec
         seg_o.kind       = SegRelease;
         seg_o.node       = state_q.node;
         seg_o.free_node  = 1'b1;
-        state_d.req      = 1'b1;
-        state_d.wait_rsp = 1'b1;
-        state_d.ctx_ok   = 1'b0;
-        state_d.node     = ctx_q.entry.next;
-        state_d.slot     = '0;
-        state_d.base     = '0;
-        state_d.rd_base  = '0;
+        advance          = 1'b1;
+        advance_go       = 1'b1;
       end
     end else if (!layout.start[head] || (layout.slots[head] == '0)) begin
       fault      = 1'b1;
@@ -322,31 +368,17 @@ module ctm_qm_deq_exec
         state_d.pkt_cells  = layout.cells[head];
         state_d.pkt_charge = head_charge;
         state_d.pkt_port   = ctx_q.entry.in_port[head];
-        state_d.req        = 1'b1;
-        state_d.wait_rsp   = 1'b1;
-        state_d.ctx_ok     = 1'b0;
-        state_d.node       = ctx_q.entry.next;
-        state_d.slot       = '0;
-        state_d.rd_base    = (state_d.rem_cells >= CellsInNode) ? SlotEnd :
+        advance            = 1'b1;
+        advance_go         = 1'b1;
+        advance_base       = (state_d.rem_cells >= CellsInNode) ? SlotEnd :
                              slot_pos_t'(state_d.rem_cells);
-        state_d.base       = state_d.rd_base;
       end else begin
         state_d.consumed = done_count;
         if (!ends_node) begin
           state_d.slot = after_slot;
-        end else if (more && room_for_more) begin
-          state_d.req      = 1'b1;
-          state_d.wait_rsp = 1'b1;
-          state_d.ctx_ok   = 1'b0;
-          state_d.node     = ctx_q.entry.next;
-          state_d.slot     = '0;
-          state_d.base     = '0;
-          state_d.rd_base  = '0;
         end else if (more) begin
-          state_d.ctx_ok = 1'b0;
-          state_d.node   = ctx_q.entry.next;
-          state_d.slot   = '0;
-          state_d.base   = '0;
+          advance    = 1'b1;
+          advance_go = room_for_more;
         end else begin
           state_d.slot = SlotEnd;
         end
@@ -355,6 +387,45 @@ module ctm_qm_deq_exec
         next_charge = (more && !ends_node && layout.start[after_slot[2:0]]) ?
                       ctx_q.charge[after_slot[2:0]] : '0;
       end
+    end
+
+    if (advance) begin
+      state_d.node   = ctx_q.entry.next;
+      state_d.slot   = '0;
+      state_d.base   = advance_base;
+      state_d.ctx_ok = 1'b0;
+      if (pf_q.ready) begin
+        pf_d.ready = 1'b0;
+        if (!pf_q.fault) begin
+          ctx_d          = pf_ctx_q;
+          state_d.ctx_ok = 1'b1;
+          state_d.cov    = state_q.committed;
+        end else if (advance_go) begin
+          pf_use_fault   = 1'b1;
+          state_d.broken = 1'b1;
+          state_d.abort  = state_d.mid;
+        end
+      end else if (pf_q.pending) begin
+        state_d.wait_rsp = advance_go;
+      end else if (advance_go) begin
+        pf_d.pending     = 1'b1;
+        pf_d.base        = advance_base;
+        state_d.req      = 1'b1;
+        state_d.wait_rsp = 1'b1;
+        state_d.rd_base  = advance_base;
+        state_d.rd_node  = ctx_q.entry.next;
+      end
+    end
+
+    // Prefetch the successor entry while the packets of this node go out
+    if (state_q.valid && !state_q.wait_rsp && !state_q.req && !state_q.mid && state_q.ctx_ok &&
+        !pf_q.pending && !pf_q.ready && (stale_q == '0) && next_known && !finish && !advance &&
+        !fault) begin
+      pf_d.pending    = 1'b1;
+      pf_d.base       = next_base;
+      state_d.req     = 1'b1;
+      state_d.rd_base = next_base;
+      state_d.rd_node = ctx_q.entry.next;
     end
 
     if (drain && (seg_push_o || finish)) begin
@@ -366,17 +437,34 @@ module ctm_qm_deq_exec
       state_d.broken = 1'b1;
     end
 
-    // Successor entry arrives
-    if (state_q.valid && state_q.wait_rsp && rd_rsp_valid_i) begin
-      state_d.wait_rsp = 1'b0;
-      if (rd_rsp_fault_i) begin
-        state_d.broken = 1'b1;
-        state_d.abort  = state_q.mid;
+    // Successor entry arrives: a prefetch of an op that has finished is dropped
+    if (rd_rsp_valid_i) begin
+      if (stale_q != '0) begin
+        stale_d = stale_q - 2'd1;
+      end else if (state_d.wait_rsp) begin
+        state_d.wait_rsp = 1'b0;
+        pf_d.pending     = 1'b0;
+        arrive_fault     = rd_rsp_fault_i;
+        if (rd_rsp_fault_i) begin
+          state_d.broken = 1'b1;
+          state_d.abort  = state_d.mid;
+        end else begin
+          ctx_d          = rd_rsp_ctx_i;
+          state_d.ctx_ok = 1'b1;
+          state_d.cov    = state_q.committed;
+        end
       end else begin
-        ctx_d          = rd_rsp_ctx_i;
-        state_d.ctx_ok = 1'b1;
-        state_d.cov    = state_q.committed;
+        pf_d.pending = 1'b0;
+        pf_d.ready   = 1'b1;
+        pf_d.fault   = rd_rsp_fault_i;
+        pf_d.code    = rd_rsp_code_i;
+        pf_ctx_d     = rd_rsp_ctx_i;
       end
+    end
+    // A prefetch still waiting for the request port is dropped with the op
+    if (finish) begin
+      stale_d = stale_d + 2'(pf_d.pending && !(state_q.req && !rd_req_taken_i));
+      pf_d    = '0;
     end
     if (rd_req_taken_i) begin
       state_d.req = 1'b0;
@@ -450,6 +538,17 @@ module ctm_qm_deq_exec
     end else begin
       ctx_q <= ctx_d;
     end
+    pf_ctx_q <= pf_ctx_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_q    <= '0;
+      stale_q <= '0;
+    end else begin
+      pf_q    <= pf_d;
+      stale_q <= stale_d;
+    end
   end
 
   always_comb begin
@@ -477,13 +576,12 @@ module ctm_qm_deq_exec
     drain_o.epoch = state_q.epoch + 2'd1;
 
     rd_req_valid_o = state_q.valid && state_q.req;
-    rd_req_node_o  = state_q.node;
+    rd_req_node_o  = state_q.rd_node;
     rd_base_o      = state_q.rd_base;
     rd_queue_o     = state_q.queue;
 
-    err_valid_o = (state_q.valid && fault) ||
-                  (state_q.valid && state_q.wait_rsp && rd_rsp_valid_i && rd_rsp_fault_i);
-    err_o.code  = fault ? fault_code : rd_rsp_code_i;
+    err_valid_o = (state_q.valid && fault) || pf_use_fault || arrive_fault;
+    err_o.code  = fault ? fault_code : pf_use_fault ? pf_q.code : rd_rsp_code_i;
     err_o.unit  = UnitQm;
     err_o.queue = state_q.queue;
     err_o.node  = state_q.node;
@@ -492,7 +590,11 @@ module ctm_qm_deq_exec
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  `CTM_ASSERT(exec_rsp_only_when_waiting, rd_rsp_valid_i |-> (state_q.valid && state_q.wait_rsp))
+  `CTM_ASSERT(exec_rsp_expected, rd_rsp_valid_i |-> ((stale_q != '0) || pf_q.pending))
+  `CTM_ASSERT(exec_one_prefetch, !(pf_q.pending && pf_q.ready))
+  `CTM_ASSERT(exec_prefetch_base, (advance && advance_go && (pf_q.ready || pf_q.pending)) |->
+                                  (pf_q.base == advance_base))
+  `CTM_COVER(exec_prefetch_used, advance && advance_go && pf_q.ready)
   `CTM_ASSERT(exec_never_past_committed,
               state_q.valid |-> count_newer(state_q.committed, state_q.consumed))
   `CTM_ASSERT(exec_taken_bound, state_q.valid |-> (state_q.taken <= TakenMax))

@@ -158,6 +158,7 @@ module tb_qm_deq;
 
   // Link read responses per pipe
   link_entry_t lrsp_entry [NumPipes][$];
+  bit          lrsp_fault [NumPipes][$];
   int          lrsp_due [NumPipes][$];
   int          lrsp_last_due [NumPipes];
 
@@ -187,6 +188,21 @@ module tb_qm_deq;
   int          fit_stops_seen;
   int          spans_seen;
   int          boundary_seen;
+
+  // Chain faults: a queue whose link read is corrupted stops for good
+  bit          dead [TestQueues];
+  int          fault_pipe;
+  int          fault_node [NumPipes];
+  int          faults_armed;
+  int          faults_done;
+  int          aborts_seen;
+  int          fault_errs_seen;
+
+  // Output rate measurement
+  int          measure_start;
+  int          measure_records;
+  int          measure_packets;
+  bit          measuring;
 
   // Traffic control
   int          enq_pct;
@@ -451,7 +467,7 @@ module tb_qm_deq;
         if (rnd(100) < enq_pct) begin
           int qi;
           qi = rnd(TestQueues);
-          if (queue_mask[qi]) begin
+          if (queue_mask[qi] && !dead[qi]) begin
             enqueue(lane, qi, pick_len(qi));
           end
         end
@@ -492,6 +508,7 @@ module tb_qm_deq;
         void'(lrsp_due[pipe].pop_front());
         lnk_rsp_valid[pipe] = 1'b1;
         lnk_rsp[pipe].entry = lrsp_entry[pipe].pop_front();
+        lnk_rsp[pipe].err_double = lrsp_fault[pipe].pop_front();
       end
       lnk_rd_ready[pipe] = (rnd(100) < lnk_ready_pct);
       seg_ready[pipe]    = (rnd(100) < seg_ready_pct[pipe]);
@@ -606,6 +623,15 @@ module tb_qm_deq;
       release_node(pipe, int'(rec.node), qi, "release");
       return;
     end
+    if (rec.kind == SegAbort) begin
+      aborts_seen++;
+      if (!dead[qi] || (open_qi[pipe] != qi) || rec.free_node) begin
+        fail($sformatf("pipe %0d abort for q%0d without a broken chain in an open packet", pipe,
+                       qi));
+      end
+      open_qi[pipe] = -1;
+      return;
+    end
     if (rec.kind != SegData) begin
       fail($sformatf("pipe %0d unexpected record kind %0d", pipe, rec.kind));
       return;
@@ -652,6 +678,10 @@ module tb_qm_deq;
     node_pending[exp.node]--;
     pkt.rec_idx++;
     open_qi[pipe] = rec.pkt_last ? -1 : qi;
+    if (measuring && (pipe == 0)) begin
+      measure_records++;
+      measure_packets += int'(rec.pkt_first);
+    end
     if (rec.pkt_last) begin
       void'(expect_q[qi].pop_front());
       dequeued[qi]++;
@@ -683,7 +713,8 @@ module tb_qm_deq;
       fail($sformatf("q%0d took %0d packets charging %0d of deficit %0d", qi, response.packets,
                      response.charge, op_deficit));
     end
-    if (!response.empty && !response.fit_stop && (response.packets != MaxPktsPerOp)) begin
+    if (!response.empty && !response.fit_stop && (response.packets != MaxPktsPerOp) &&
+        !dead[qi]) begin
       fail($sformatf("q%0d stopped early after %0d packets", qi, response.packets));
     end
     if (response.fit_stop) begin
@@ -698,7 +729,7 @@ module tb_qm_deq;
     if (taken_by_rsp[qi] > committed[qi]) begin
       fail($sformatf("q%0d dequeued past its committed count", qi));
     end
-    if (response.empty && (taken_by_rsp[qi] < op_committed)) begin
+    if (response.empty && (taken_by_rsp[qi] < op_committed) && !dead[qi]) begin
       fail($sformatf("q%0d reported empty with %0d of %0d committed taken", qi, taken_by_rsp[qi],
                      op_committed));
     end
@@ -730,6 +761,26 @@ module tb_qm_deq;
         lrsp_last_due[pipe] = due;
         lrsp_due[pipe].push_back(due);
         lrsp_entry[pipe].push_back(lmem[lnk_rd_node[pipe]]);
+        lrsp_fault[pipe].push_back(1'b0);
+        // A node where no packet starts is only read in the middle of a packet
+        // The corrupted word stays bad: every later read of it fails too
+        if ((faults_armed > 0) && (pipe == fault_pipe) && (node_owner[lnk_rd_node[pipe]] >= 0) &&
+            (lmem[lnk_rd_node[pipe]].cum_cells == '0) && (lmem[lnk_rd_node[pipe]].fill != '0)) begin
+          fault_node[pipe] = int'(lnk_rd_node[pipe]);
+          dead[node_owner[lnk_rd_node[pipe]]] = 1'b1;
+          faults_armed--;
+          faults_done++;
+        end
+        if (int'(lnk_rd_node[pipe]) == fault_node[pipe]) begin
+          link_entry_t bad;
+          bad = lmem[lnk_rd_node[pipe]];
+          if (pipe == 0) begin
+            lrsp_fault[pipe][$] = 1'b1;
+          end else begin
+            bad.owner = bad.owner ^ queue_t'(1);
+            lrsp_entry[pipe][$] = bad;
+          end
+        end
       end
 
       if (op_valid[pipe] && op_ready[pipe]) begin
@@ -785,8 +836,16 @@ module tb_qm_deq;
       end
 
       if (err_valid[pipe]) begin
-        fail($sformatf("pipe %0d error event code %0d queue %0h node %0d", pipe, err[pipe].code,
-                       err[pipe].queue, err[pipe].node));
+        int qi;
+        qi = queue_index(err[pipe].queue);
+        if ((qi >= 0) && dead[qi] && (err[pipe].unit == UnitQm) &&
+            (((pipe == 0) && (err[pipe].code == ErrEccDouble)) ||
+             ((pipe == 1) && (err[pipe].code == ErrOwner)))) begin
+          fault_errs_seen++;
+        end else begin
+          fail($sformatf("pipe %0d error event code %0d queue %0h node %0d", pipe,
+                         err[pipe].code, err[pipe].queue, err[pipe].node));
+        end
       end
     end
   endtask
@@ -823,6 +882,7 @@ module tb_qm_deq;
       deficit[qi]      = 0;
       new_round[qi]    = 1'b1;
       taken_by_rsp[qi] = 0;
+      dead[qi]         = 1'b0;
       rsp_packets[qi].delete();
       rsp_charge[qi].delete();
       rec_charge[qi].delete();
@@ -834,6 +894,8 @@ module tb_qm_deq;
     end
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       lrsp_entry[pipe].delete();
+      lrsp_fault[pipe].delete();
+      fault_node[pipe] = -1;
       lrsp_due[pipe].delete();
       lrsp_last_due[pipe] = 0;
       op_fifo_qi[pipe].delete();
@@ -844,6 +906,8 @@ module tb_qm_deq;
     end
     alloc_total   = 0;
     freed_total   = 0;
+    faults_armed  = 0;
+    measuring     = 1'b0;
     commit_valid  = '0;
     commit        = '0;
     lnk_cnt_valid = '0;
@@ -876,6 +940,18 @@ module tb_qm_deq;
   // ---------------------------------------------------------------------------
   // Phases
   // ---------------------------------------------------------------------------
+  // Nodes of a queue with a broken chain stay out until an audit sweep
+  function automatic int leaked_nodes();
+    int count;
+    count = 0;
+    for (int node = 0; node < NumNodes; node++) begin
+      if ((node_owner[node] >= 0) && dead[node_owner[node]]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic bit quiet();
     if (rob.size() != 0) return 1'b0;
     for (int s = 0; s < EnqStages; s++) begin
@@ -884,13 +960,13 @@ module tb_qm_deq;
       end
     end
     for (int qi = 0; qi < TestQueues; qi++) begin
-      if (expect_q[qi].size() != 0) return 1'b0;
+      if ((expect_q[qi].size() != 0) && !dead[qi]) return 1'b0;
       if (outstanding[qi]) return 1'b0;
     end
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       if (seg_valid[pipe]) return 1'b0;
     end
-    return (limbo_node.size() == 0) && (pool.size() == NumNodes);
+    return (limbo_node.size() == 0) && (pool.size() + leaked_nodes() == NumNodes);
   endfunction
 
   task automatic run_phase(string name, int clocks);
@@ -913,7 +989,7 @@ module tb_qm_deq;
       int pending;
       pending = 0;
       for (int qi = 0; qi < TestQueues; qi++) begin
-        pending += expect_q[qi].size();
+        pending += dead[qi] ? 0 : expect_q[qi].size();
       end
       fail($sformatf("phase %s did not settle: %0d packets left, %0d nodes out of the pool",
                      name, pending, NumNodes - pool.size() - limbo_node.size()));
@@ -924,11 +1000,11 @@ module tb_qm_deq;
       end
     end
     for (int qi = 0; qi < TestQueues; qi++) begin
-      if ((rsp_packets[qi].size() != 0) || (rec_charge[qi].size() != 0)) begin
+      if (((rsp_packets[qi].size() != 0) || (rec_charge[qi].size() != 0)) && !dead[qi]) begin
         fail($sformatf("q%0d responses and records disagree on packet count", qi));
       end
     end
-    if (alloc_total != freed_total) begin
+    if (alloc_total != freed_total + leaked_nodes()) begin
       fail($sformatf("phase %s allocated %0d nodes, freed %0d", name, alloc_total, freed_total));
     end
   endtask
@@ -952,6 +1028,10 @@ module tb_qm_deq;
     fit_stops_seen     = 0;
     spans_seen         = 0;
     boundary_seen      = 0;
+    faults_done        = 0;
+    aborts_seen        = 0;
+    fault_errs_seen    = 0;
+    fault_pipe         = 0;
     lnk_ready_pct      = 80;
     lnk_latency_max    = 6;
     commit_latency_max = 30;
@@ -982,7 +1062,7 @@ module tb_qm_deq;
     // Multi-node packets mixed with small ones over several queues
     commit_latency_max = 30;
     set_traffic(25, 2, 12'hfff, 90, 90);
-    run_phase("jumbo", 8000);
+    run_phase("jumbo", 6000);
 
     // Packets ending on node boundaries, slow enough to race the drain
     set_traffic(6, 3, 12'h041, 100, 100);
@@ -1005,7 +1085,42 @@ module tb_qm_deq;
     lnk_ready_pct   = 50;
     lnk_latency_max = 12;
     set_traffic(35, 4, 12'hfff, 60, 60);
-    run_phase("random", 10000);
+    run_phase("random", 7000);
+
+    // Output rate of pipe 0 with every lane feeding its queues single-buffer packets
+    lnk_ready_pct      = 100;
+    lnk_latency_max    = 3;
+    commit_latency_max = 4;
+    op_pct             = 100;
+    set_traffic(100, 0, 12'h03f, 100, 100);
+    $display("[%0d] phase pipe 0 rate", cycle);
+    repeat (500) @(posedge clk);
+    measuring       = 1'b1;
+    measure_start   = cycle;
+    measure_records = 0;
+    measure_packets = 0;
+    repeat (3000) @(posedge clk);
+    measuring = 1'b0;
+    $display("pipe 0 rate: %0d packets and %0d records in %0d clocks", measure_packets,
+             measure_records, cycle - measure_start);
+    run_phase("pipe 0 rate drain", 0);
+    op_pct = 90;
+
+    // Broken chains: a double-bit error and an owner mismatch in the middle of a packet
+    lnk_latency_max    = 6;
+    commit_latency_max = 10;
+    fault_pipe   = 0;
+    faults_armed = 1;
+    set_traffic(30, 2, 12'h03f, 90, 90);
+    run_phase("double-bit error", 6000);
+    fault_pipe   = 1;
+    faults_armed = 1;
+    set_traffic(30, 2, 12'hfc0, 90, 90);
+    run_phase("owner mismatch", 6000);
+    if ((faults_done != 2) || (aborts_seen != 2) || (fault_errs_seen != 2)) begin
+      fail($sformatf("chain faults %0d, aborts %0d, error events %0d", faults_done, aborts_seen,
+                     fault_errs_seen));
+    end
 
     // Reset under traffic, then traffic again from the cleared state
     set_traffic(35, 4, 12'hfff, 60, 60);
@@ -1019,6 +1134,7 @@ module tb_qm_deq;
     rst_n = 1'b1;
     wait (&init_done);
     @(posedge clk);
+    lnk_ready_pct   = 60;
     set_traffic(35, 4, 12'hfff, 80, 80);
     run_phase("after reset", 6000);
 
@@ -1033,6 +1149,7 @@ module tb_qm_deq;
     end
     $finish;
   end
+
 
   // Watchdog
   initial begin
