@@ -45,6 +45,18 @@ module ctm_rd
   // ---------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------
+  // Ready stays low until the first clock after reset, so nothing is taken
+  // while the control state is still being reset.
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   logic         seg_take;
   logic         recq_full;
   logic         data_full;
@@ -55,7 +67,7 @@ module ctm_rd
   logic         data_pop;
   logic [$clog2(DataRecDepth+1)-1:0] data_count;
 
-  assign seg_ready_o = !recq_full && !data_full;
+  assign seg_ready_o = active_q && !recq_full && !data_full;
   assign seg_take    = seg_valid_i && seg_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,6 +181,7 @@ module ctm_rd
     ) u_chan (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .active_i      (active_q),
       .req_push_i    (req_push[chan]),
       .req_i         (req),
       .req_full_o    (req_full[chan]),

@@ -14,6 +14,7 @@ module ctm_rd_chan
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
+  input  logic                active_i,
 
   // Buffer reads from the slot allocator
   input  logic                req_push_i,
@@ -216,7 +217,7 @@ module ctm_rd_chan
     .count_o     (skid_count)
   );
 
-  assign r_ready_o    = !skid_full;
+  assign r_ready_o    = active_i && !skid_full;
   assign beat_valid_o = !skid_empty;
   assign beat_slot_o  = skid_head.slot;
   assign beat_index_o = skid_head.beat;

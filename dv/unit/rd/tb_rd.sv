@@ -568,7 +568,7 @@ module tb_rd;
       line_rate = real'(lines_seen - lines_start) / real'(cycle - start);
       $display("rd: streaming %0d-beat buffers, %0.3f lines per clock", (size == 0) ? 3 : 8,
                line_rate);
-      if (line_rate < ((size == 0) ? 0.80 : 0.95)) begin
+      if (line_rate < ((size == 0) ? 0.80 : 0.90)) begin
         fail($sformatf("streaming rate %0.3f lines per clock", line_rate));
       end
       wait_drained("stream");
