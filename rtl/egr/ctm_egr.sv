@@ -64,12 +64,11 @@ module ctm_egr
     pkt_seq_t seq;
   } free_evt_t;
 
-  // Line entering the framing stage with what the packet state needs
+  // Line entering the framing stage, with its length arithmetic done
   typedef struct packed {
     logic        abort;
     logic        first;
     logic        last;
-    line_index_t index;
     logic        line_err;
     logic        poisoned;
     queue_t      queue;
@@ -77,12 +76,25 @@ module ctm_egr
     cells_t      cells;
     charge_t     charge;
     node_t       node;
-    beats_t      last_beats;
-    logic        hdr_match;
-    len_t        hdr_len;
-    beats_t      hdr_last_beats;
-    logic        hdr_ecn;
+    logic        hdr_ok;
+    logic        ecn;
+    signed_len_t length;
+    signed_len_t own;
   } s1_meta_t;
+
+  // Beat waiting for the stream, with what its packet's completion needs
+  typedef struct packed {
+    line_t                 data;
+    logic [TkeepWidth-1:0] keep;
+    logic                  last;
+    logic                  err;
+    logic                  ecn;
+    queue_t                queue;
+    port_t                 in_port;
+    cells_t                cells;
+    charge_t               charge;
+    signed_len_t           length;
+  } out_beat_t;
 
   // Fields of the record whose lines are being taken
   typedef struct packed {
@@ -237,11 +249,24 @@ module ctm_egr
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: line capture and header check
+  // Stage 1: line capture, header check and length
   // ---------------------------------------------------------------------------
+  // The length used for framing is the header's when the header agrees with the
+  // records, else what the records' buffers and beats hold. For the last line
+  // (index k) the bytes past its first sixteen are length - 128k, where 128k
+  // only touches the bits above bit 6.
   pkt_header_t header;
   len_t        header_len;
   logic        header_match;
+  logic        phdr_match_q;
+  len_t        phdr_len_q;
+  logic        phdr_ecn_q;
+  logic        sel_match;
+  len_t        sel_len;
+  logic        sel_ecn;
+  signed_len_t rec_len;
+  logic        hdr_ok;
+  line_index_t line_index;
   line_index_t line_index_q;
   logic        s1_valid_q;
   s1_meta_t    s1_q;
@@ -260,10 +285,17 @@ module ctm_egr
       (header.in_port == cur_q.in_port) && (
       header.check == header_check(header_len, queue_t'(header.queue), header.in_port, header.ecn));
 
+    sel_match = cur_first_line_q ? header_match : phdr_match_q;
+    sel_len = cur_first_line_q ? header_len : phdr_len_q;
+    sel_ecn = cur_first_line_q ? header.ecn : phdr_ecn_q;
+    hdr_ok = sel_match && (pkt_last_beats(sel_len) == cur_q.last_beats);
+    rec_len    = signed_len_t'({cur_q.cells - cells_t'(1), 8'h00}) +
+                 signed_len_t'({cur_q.last_beats, 5'b00000}) - signed_len_t'(HeaderBytes);
+    line_index = cur_first_line_q ? '0 : line_index_q + line_index_t'(1);
+
     s1_next.abort = abort_take;
     s1_next.first = cur_first_line_q;
     s1_next.last = cur_q.pkt_last && (cur_left_q == rec_lines_t'(1));
-    s1_next.index = cur_first_line_q ? '0 : line_index_q + line_index_t'(1);
     s1_next.line_err = line_i.err;
     s1_next.poisoned = cur_poisoned_q;
     s1_next.queue = cur_q.queue;
@@ -271,11 +303,17 @@ module ctm_egr
     s1_next.cells = cur_q.cells;
     s1_next.charge = cur_q.charge;
     s1_next.node = cur_q.node;
-    s1_next.last_beats = cur_q.last_beats;
-    s1_next.hdr_match = header_match;
-    s1_next.hdr_len = header_len;
-    s1_next.hdr_last_beats = pkt_last_beats(header_len);
-    s1_next.hdr_ecn = header.ecn;
+    s1_next.hdr_ok = hdr_ok;
+    s1_next.ecn = sel_match && sel_ecn;
+    s1_next.length = hdr_ok ? signed_len_t'(sel_len) : rec_len;
+    s1_next.own = {
+      s1_next.length[SignedLenWidth-1:7] - (SignedLenWidth - 7)'(line_index), s1_next.length[6:0]
+    };
+    if (abort_take) begin
+      // The held line closes the packet with its 112 bytes
+      s1_next.length = (signed_len_t'(cur_q.cells) <<< 8) - signed_len_t'(HeaderBytes);
+      s1_next.own    = signed_len_t'(LineBytes - HeaderBytes);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,7 +327,7 @@ module ctm_egr
         s1_valid_q <= 1'b0;
       end
       if (line_take) begin
-        line_index_q <= s1_next.index;
+        line_index_q <= line_index;
       end
     end
   end
@@ -299,16 +337,20 @@ module ctm_egr
       s1_q      <= s1_next;
       s1_data_q <= line_i.data;
     end
+    if (line_take && cur_first_line_q) begin
+      phdr_match_q <= header_match;
+      phdr_len_q   <= header_len;
+      phdr_ecn_q   <= header.ecn;
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: packet state and beat assembly
+  // Stage 2: beat assembly
   // ---------------------------------------------------------------------------
   // Output beat j holds stored bytes 16 + 128j up to 143 + 128j, so it is sent
   // when line j + 1 arrives. The last line sends its own beat one clock later
   // (flush) when it still holds packet bytes past its first sixteen.
-  logic                       out_valid_q;
-  logic                       out_free;
+  logic                       out_room;
   logic                       flush_q;
   byte_count_t                flush_bytes_q;
   logic        [HeldBits-1:0] held_q;
@@ -320,114 +362,93 @@ module ctm_egr
   charge_t                    pkt_charge_q;
   node_t                      pkt_node_q;
   logic                       pkt_err_q;
-  logic                       pkt_hdr_match_q;
-  len_t                       pkt_hdr_len_q;
-  beats_t                     pkt_hdr_last_beats_q;
   logic                       pkt_ecn_q;
   signed_len_t                pkt_len_q;
 
-  assign out_free = !out_valid_q || m_tready_i;
-  assign s2_take  = s1_valid_q && out_free && !flush_q;
+  assign s2_take = s1_valid_q && out_room && !flush_q;
 
-  // Packet view of this line: fields of the first line come straight from
-  // stage 1, later lines use the packet state
-  queue_t      cur_pkt_queue;
-  port_t       cur_pkt_in_port;
-  cells_t      cur_pkt_cells;
-  charge_t     cur_pkt_charge;
-  node_t       cur_pkt_node;
-  logic        cur_pkt_err;
-  logic        cur_hdr_match;
-  len_t        cur_hdr_len;
-  beats_t      cur_hdr_last_beats;
-  logic        cur_ecn;
-  logic        hdr_ok;
-  signed_len_t rec_len;
-  signed_len_t eff_len;
-  signed_len_t own_bytes;
+  // Packet view: the first line brings the packet's fields, later lines use
+  // the packet state
+  queue_t      view_queue;
+  port_t       view_in_port;
+  cells_t      view_cells;
+  charge_t     view_charge;
+  node_t       view_node;
+  logic        view_err;
+  logic        view_ecn;
   logic        own_beat;
   byte_count_t last_bytes;
 
   always_comb begin
     if (s1_q.first) begin
-      cur_pkt_queue      = s1_q.queue;
-      cur_pkt_in_port    = s1_q.in_port;
-      cur_pkt_cells      = s1_q.cells;
-      cur_pkt_charge     = s1_q.charge;
-      cur_pkt_node       = s1_q.node;
-      cur_pkt_err        = s1_q.poisoned || s1_q.line_err;
-      cur_hdr_match      = s1_q.hdr_match;
-      cur_hdr_len        = s1_q.hdr_len;
-      cur_hdr_last_beats = s1_q.hdr_last_beats;
-      cur_ecn            = s1_q.hdr_match && s1_q.hdr_ecn;
+      view_queue   = s1_q.queue;
+      view_in_port = s1_q.in_port;
+      view_cells   = s1_q.cells;
+      view_charge  = s1_q.charge;
+      view_node    = s1_q.node;
+      view_err     = s1_q.poisoned || s1_q.line_err;
+      view_ecn     = s1_q.ecn;
     end else begin
-      cur_pkt_queue      = pkt_queue_q;
-      cur_pkt_in_port    = pkt_in_port_q;
-      cur_pkt_cells      = pkt_cells_q;
-      cur_pkt_charge     = pkt_charge_q;
-      cur_pkt_node       = pkt_node_q;
-      cur_pkt_err        = pkt_err_q || (!s1_q.abort && s1_q.line_err);
-      cur_hdr_match      = pkt_hdr_match_q;
-      cur_hdr_len        = pkt_hdr_len_q;
-      cur_hdr_last_beats = pkt_hdr_last_beats_q;
-      cur_ecn            = pkt_ecn_q;
+      view_queue   = pkt_queue_q;
+      view_in_port = pkt_in_port_q;
+      view_cells   = pkt_cells_q;
+      view_charge  = pkt_charge_q;
+      view_node    = pkt_node_q;
+      view_err     = pkt_err_q || (!s1_q.abort && s1_q.line_err);
+      view_ecn     = pkt_ecn_q;
     end
-
-    // Length: the header's when it agrees with the records, else what the
-    // buffers and beats of the records hold
-    hdr_ok = cur_hdr_match && (cur_hdr_last_beats == s1_q.last_beats);
-    rec_len    = signed_len_t'({cur_pkt_cells - cells_t'(1), 8'h00}) +
-                 signed_len_t'({s1_q.last_beats, 5'b00000}) - signed_len_t'(HeaderBytes);
-    eff_len = hdr_ok ? signed_len_t'(cur_hdr_len) : rec_len;
-    own_bytes = eff_len - signed_len_t'({s1_q.index, 7'b0000000});
-    own_beat = !own_bytes[SignedLenWidth-1] && (own_bytes != '0);
-    last_bytes = own_beat ? byte_count_t'(own_bytes) :
-                 byte_count_t'(own_bytes + signed_len_t'(LineBytes));
+    own_beat = !s1_q.own[SignedLenWidth-1] && (s1_q.own != '0);
+    last_bytes = own_beat ? byte_count_t'(s1_q.own) :
+                 byte_count_t'(s1_q.own) + byte_count_t'(LineBytes);
   end
 
-  // Beat assembly
-  logic                         beat_valid;
-  line_t                        beat_data;
-  logic        [TkeepWidth-1:0] beat_keep;
-  logic                         beat_last;
-  logic                         beat_err;
-  signed_len_t                  beat_len;
-  logic                         flush_d;
-  byte_count_t                  flush_bytes_d;
+  logic        beat_valid;
+  out_beat_t   beat;
+  logic        flush_d;
+  byte_count_t flush_bytes_d;
 
   always_comb begin
     beat_valid    = 1'b0;
-    beat_data     = {s1_data_q[8*HeaderBytes-1:0], held_q};
-    beat_keep     = '1;
-    beat_last     = 1'b0;
-    beat_err      = cur_pkt_err;
-    beat_len      = eff_len;
+    beat.data     = {s1_data_q[8*HeaderBytes-1:0], held_q};
+    beat.keep     = '1;
+    beat.last     = 1'b0;
+    beat.err      = 1'b0;
+    beat.ecn      = view_ecn;
+    beat.queue    = view_queue;
+    beat.in_port  = view_in_port;
+    beat.cells    = view_cells;
+    beat.charge   = view_charge;
+    beat.length   = s1_q.length;
     flush_d       = flush_q;
     flush_bytes_d = flush_bytes_q;
 
     if (flush_q) begin
-      beat_valid = out_free;
-      beat_data  = {{(8 * HeaderBytes) {1'b0}}, held_q};
-      beat_keep  = keep_bytes(flush_bytes_q);
-      beat_last  = 1'b1;
-      beat_err   = pkt_err_q;
-      beat_len   = pkt_len_q;
-      if (out_free) begin
+      beat_valid   = out_room;
+      beat.data    = {{(8 * HeaderBytes) {1'b0}}, held_q};
+      beat.keep    = keep_bytes(flush_bytes_q);
+      beat.last    = 1'b1;
+      beat.err     = pkt_err_q;
+      beat.ecn     = pkt_ecn_q;
+      beat.queue   = pkt_queue_q;
+      beat.in_port = pkt_in_port_q;
+      beat.cells   = pkt_cells_q;
+      beat.charge  = pkt_charge_q;
+      beat.length  = pkt_len_q;
+      if (out_room) begin
         flush_d = 1'b0;
       end
     end else if (s2_take && s1_q.abort) begin
       beat_valid = held_valid_q;
-      beat_data  = {{(8 * HeaderBytes) {1'b0}}, held_q};
-      beat_keep  = keep_bytes(byte_count_t'(LineBytes - HeaderBytes));
-      beat_last  = 1'b1;
-      beat_err   = 1'b1;
-      beat_len   = (signed_len_t'(pkt_cells_q) <<< 8) - signed_len_t'(HeaderBytes);
+      beat.data  = {{(8 * HeaderBytes) {1'b0}}, held_q};
+      beat.keep  = keep_bytes(byte_count_t'(s1_q.own));
+      beat.last  = 1'b1;
+      beat.err   = 1'b1;
     end else if (s2_take && s1_q.first && s1_q.last) begin
       beat_valid = 1'b1;
-      beat_data  = {{(8 * HeaderBytes) {1'b0}}, s1_data_q[LineBits-1:8*HeaderBytes]};
-      beat_keep  = keep_bytes(last_bytes);
-      beat_last  = 1'b1;
-      beat_err   = cur_pkt_err || !hdr_ok;
+      beat.data  = {{(8 * HeaderBytes) {1'b0}}, s1_data_q[LineBits-1:8*HeaderBytes]};
+      beat.keep  = keep_bytes(last_bytes);
+      beat.last  = 1'b1;
+      beat.err   = view_err || !s1_q.hdr_ok;
     end else if (s2_take && !s1_q.first) begin
       beat_valid = 1'b1;
       if (s1_q.last) begin
@@ -435,15 +456,14 @@ module ctm_egr
           flush_d       = 1'b1;
           flush_bytes_d = last_bytes;
         end else begin
-          beat_keep = keep_bytes(last_bytes);
-          beat_last = 1'b1;
-          beat_err  = cur_pkt_err || !hdr_ok;
+          beat.keep = keep_bytes(last_bytes);
+          beat.last = 1'b1;
+          beat.err  = view_err || !s1_q.hdr_ok;
         end
       end
     end
   end
 
-  // Packet state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_q      <= 1'b0;
@@ -453,8 +473,8 @@ module ctm_egr
       flush_q <= flush_d;
       if (s2_take) begin
         held_valid_q <= !s1_q.abort && !s1_q.last;
-        pkt_err_q    <= cur_pkt_err || (s1_q.last && !hdr_ok);
-      end else if (flush_q && out_free) begin
+        pkt_err_q    <= view_err || (s1_q.last && !s1_q.hdr_ok);
+      end else if (flush_q && out_room) begin
         held_valid_q <= 1'b0;
       end
     end
@@ -462,17 +482,14 @@ module ctm_egr
 
   always_ff @(posedge clk_i) begin
     if (s2_take) begin
-      held_q               <= s1_data_q[LineBits-1:8*HeaderBytes];
-      pkt_queue_q          <= cur_pkt_queue;
-      pkt_in_port_q        <= cur_pkt_in_port;
-      pkt_cells_q          <= cur_pkt_cells;
-      pkt_charge_q         <= cur_pkt_charge;
-      pkt_node_q           <= cur_pkt_node;
-      pkt_hdr_match_q      <= cur_hdr_match;
-      pkt_hdr_len_q        <= cur_hdr_len;
-      pkt_hdr_last_beats_q <= cur_hdr_last_beats;
-      pkt_ecn_q            <= cur_ecn;
-      pkt_len_q            <= eff_len;
+      held_q        <= s1_data_q[LineBits-1:8*HeaderBytes];
+      pkt_queue_q   <= view_queue;
+      pkt_in_port_q <= view_in_port;
+      pkt_cells_q   <= view_cells;
+      pkt_charge_q  <= view_charge;
+      pkt_node_q    <= view_node;
+      pkt_ecn_q     <= view_ecn;
+      pkt_len_q     <= s1_q.length;
     end
     if (flush_d && !flush_q) begin
       flush_bytes_q <= flush_bytes_d;
@@ -480,57 +497,40 @@ module ctm_egr
   end
 
   // ---------------------------------------------------------------------------
-  // Output register
+  // Output buffer
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    queue_t      queue;
-    port_t       in_port;
-    cells_t      cells;
-    charge_t     charge;
-    signed_len_t length;
-  } out_meta_t;
+  // Two entries let a beat be formed every clock while the stage only looks at
+  // the buffer's own count, so no ready path runs from m_tready_i upstream.
+  out_beat_t       out_head;
+  logic            out_empty;
+  logic            out_full;
+  logic            out_pop;
+  logic      [1:0] out_count;
 
-  line_t                      out_data_q;
-  logic      [TkeepWidth-1:0] out_keep_q;
-  logic                       out_last_q;
-  logic                       out_err_q;
-  logic                       out_ecn_q;
-  out_meta_t                  out_meta_q;
-  queue_t                     beat_queue;
-  logic                       beat_ecn;
+  assign out_room = !out_full;
+  assign out_pop  = !out_empty && m_tready_i;
 
-  assign beat_queue = (s2_take && s1_q.first) ? s1_q.queue : pkt_queue_q;
-  assign beat_ecn   = (s2_take && s1_q.first) ? cur_ecn : pkt_ecn_q;
+  ctm_fifo #(
+    .Depth(2),
+    .Width($bits(out_beat_t))
+  ) u_out_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (beat_valid),
+    .push_data_i(beat),
+    .full_o     (out_full),
+    .pop_i      (out_pop),
+    .pop_data_o (out_head),
+    .empty_o    (out_empty),
+    .count_o    (out_count)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= beat_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_free && beat_valid) begin
-      out_data_q         <= beat_data;
-      out_keep_q         <= beat_keep;
-      out_last_q         <= beat_last;
-      out_err_q          <= beat_last && beat_err;
-      out_ecn_q          <= beat_ecn;
-      out_meta_q.queue   <= beat_queue;
-      out_meta_q.in_port <= (s2_take && s1_q.first) ? s1_q.in_port : pkt_in_port_q;
-      out_meta_q.cells   <= (s2_take && s1_q.first) ? s1_q.cells : pkt_cells_q;
-      out_meta_q.charge  <= (s2_take && s1_q.first) ? s1_q.charge : pkt_charge_q;
-      out_meta_q.length  <= beat_len;
-    end
-  end
-
-  assign m_tvalid_o = out_valid_q;
-  assign m_tdata_o  = out_data_q;
-  assign m_tkeep_o  = out_keep_q;
-  assign m_tlast_o  = out_last_q;
-  assign m_tdest_o  = queue_port(out_meta_q.queue);
-  assign m_tuser_o  = {out_err_q, out_ecn_q, out_meta_q.queue};
+  assign m_tvalid_o = !out_empty;
+  assign m_tdata_o  = out_head.data;
+  assign m_tkeep_o  = out_head.keep;
+  assign m_tlast_o  = out_head.last;
+  assign m_tdest_o  = queue_port(out_head.queue);
+  assign m_tuser_o  = {out_head.last && out_head.err, out_head.ecn, out_head.queue};
 
   // ---------------------------------------------------------------------------
   // Completion: correction, release and packet count
@@ -539,10 +539,10 @@ module ctm_egr
   signed_len_t                 delta_wide;
   logic signed [CorrWidth-1:0] delta_sat;
 
-  assign sent_last  = out_valid_q && m_tready_i && out_last_q;
-  assign delta_wide = out_meta_q.length - signed_len_t'({1'b0, out_meta_q.charge});
+  assign sent_last  = out_pop && out_head.last;
+  assign delta_wide = out_head.length - signed_len_t'({1'b0, out_head.charge});
 
-  // The charge is 16 bits, so the difference only saturates for a broken record
+  // The difference only saturates for a record whose charge is out of range
   always_comb begin
     if (delta_wide > signed_len_t'(16'sh7FFF)) begin
       delta_sat = 16'sh7FFF;
@@ -569,11 +569,11 @@ module ctm_egr
 
   always_ff @(posedge clk_i) begin
     if (sent_last) begin
-      cor_o.queue   <= out_meta_q.queue;
+      cor_o.queue   <= out_head.queue;
       cor_o.delta   <= delta_sat;
-      rel_o.queue   <= out_meta_q.queue;
-      rel_o.in_port <= out_meta_q.in_port;
-      rel_o.cells   <= out_meta_q.cells;
+      rel_o.queue   <= out_head.queue;
+      rel_o.in_port <= out_head.in_port;
+      rel_o.cells   <= out_head.cells;
     end
   end
 
@@ -592,7 +592,7 @@ module ctm_egr
   err_evt_t        err_q;
   logic     [15:0] err_lost_q;
 
-  assign hdr_err = s2_take && !s1_q.abort && s1_q.last && !hdr_ok;
+  assign hdr_err = s2_take && !s1_q.abort && s1_q.last && !s1_q.hdr_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -615,8 +615,8 @@ module ctm_egr
       if (hdr_err) begin
         hdr_evt_q.code  <= ErrHeader;
         hdr_evt_q.unit  <= err_unit_e'(32'(UnitEgr0) + Pipe);
-        hdr_evt_q.queue <= cur_pkt_queue;
-        hdr_evt_q.node  <= cur_pkt_node;
+        hdr_evt_q.queue <= view_queue;
+        hdr_evt_q.node  <= view_node;
       end
       if (poison_full) begin
         full_evt_q.code  <= ErrPoisonFull;
@@ -637,13 +637,16 @@ module ctm_egr
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic in_packet_q;
+  logic   in_packet_q;
+  queue_t sent_queue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_packet_q <= 1'b0;
+      in_packet_q  <= 1'b0;
+      sent_queue_q <= '0;
     end else if (m_tvalid_o && m_tready_i) begin
-      in_packet_q <= !m_tlast_o;
+      in_packet_q  <= !m_tlast_o;
+      sent_queue_q <= out_head.queue;
     end
   end
 
@@ -654,8 +657,9 @@ module ctm_egr
     egr_tkeep_contiguous,
     m_tvalid_o |-> ((m_tkeep_o & (m_tkeep_o + TkeepWidth'(1))) == '0) && (m_tkeep_o != '0))
   `CTM_ASSERT(egr_tkeep_full_inside, (m_tvalid_o && !m_tlast_o) |-> (m_tkeep_o == '1))
-  `CTM_ASSERT(egr_no_interleave, (m_tvalid_o && in_packet_q) |-> (m_tuser_o[QueueWidth-1:0] == $past
-                                 (m_tuser_o[QueueWidth-1:0])))
+  `CTM_ASSERT(egr_no_interleave, (m_tvalid_o && in_packet_q) |-> (out_head.queue == sent_queue_q))
+  `CTM_ASSERT(egr_out_room, beat_valid |-> !out_full)
+  `CTM_ASSERT(egr_out_count, 32'(out_count) <= 2)
   `CTM_ASSERT(egr_line_for_data, (line_valid_i && line_ready_o) |-> (cur_q.kind == SegData))
   `CTM_ASSERT(
     egr_buffer_end,
