@@ -665,6 +665,16 @@ module tb_bufm;
     bad_free({4'd7, node_index_t'(0)});
     quiet_check("directed bad frees");
 
+    // A free of a node shown for allocation but not taken is a double free
+    take_percent = 0;
+    idle(20);
+    for (int slot = 0; slot < NumPipes; slot++) begin
+      if (alloc_valid[slot]) begin
+        bad_free(alloc_node[slot]);
+      end
+    end
+    quiet_check("free of a shown node");
+
     phase_random(3000, 70, 60);
     quiet_check("random");
     phase_exhaust();
