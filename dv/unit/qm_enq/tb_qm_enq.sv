@@ -165,6 +165,17 @@ module tb_qm_enq;
     .errors_o (lvt_errors)
   );
 
+  // Queue manager top with the dequeue pipelines, end to end
+  logic top_done;
+  int   top_errors;
+
+  tb_qm_enq_top u_top (
+    .clk_i    (clk),
+    .rst_ni   (lvt_rst_n),
+    .done_o   (top_done),
+    .errors_o (top_errors)
+  );
+
   // ---------------------------------------------------------------------------
   // Bit flips in the link banks
   // ---------------------------------------------------------------------------
@@ -1216,6 +1227,10 @@ module tb_qm_enq;
     run_random("after reset", 2000, 6, 0);
 
     wait (lvt_done === 1'b1);
+    wait (top_done === 1'b1);
+    if (top_errors != 0) begin
+      fail($sformatf("queue manager top: %0d errors", top_errors));
+    end
     if (lvt_errors != 0) begin
       fail($sformatf("two-read two-write RAM: %0d errors", lvt_errors));
     end

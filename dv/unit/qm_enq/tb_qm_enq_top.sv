@@ -1,0 +1,438 @@
+// =============================================================================
+// tb_qm_enq_top.sv : queue manager top with both pipelines, end to end
+// =============================================================================
+
+module tb_qm_enq_top #(
+  parameter int unsigned Packets = 3000
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic done_o,
+  output int   errors_o
+);
+
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+  import ctm_qm_pkg::*;
+
+  localparam int unsigned AdmLatency  = 6;
+  localparam int unsigned PoolQueues  = 8;
+  localparam int unsigned StallLimit  = 20000;
+
+  // ---------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------
+  logic         [NumPipes-1:0] enq_valid;
+  adm_res_t     [NumPipes-1:0] enq;
+  logic                        enq_ready;
+  logic         [NumPipes-1:0] node_ret_valid;
+  node_res_t    [NumPipes-1:0] node_ret;
+  logic         [NumPipes-1:0] alloc_valid;
+  node_t        [NumPipes-1:0] alloc_node;
+  logic         [NumPipes-1:0] alloc_take;
+  logic         [NumPipes-1:0] plan_valid;
+  wr_plan_t     [NumPipes-1:0] plan;
+  logic         [NumPipes-1:0] plan_ready;
+  logic         [NumPipes-1:0] commit_valid;
+  commit_t      [NumPipes-1:0] commit;
+  logic         [NumPipes-1:0] bl_valid;
+  queue_t       [NumPipes-1:0] bl_queue;
+  logic         [NumPipes-1:0] op_valid;
+  deq_op_t      [NumPipes-1:0] op;
+  logic         [NumPipes-1:0] op_ready;
+  logic         [NumPipes-1:0] rsp_valid;
+  deq_rsp_t     [NumPipes-1:0] rsp;
+  logic         [NumPipes-1:0] seg_valid;
+  seg_t         [NumPipes-1:0] seg;
+  logic         [NumPipes-1:0] seg_ready;
+  logic                        aux_valid;
+  lnk_aux_req_t                aux_req;
+  logic                        aux_ready;
+  logic                        aux_rsp_valid;
+  lnk_aux_rsp_t                aux_rsp;
+  logic                        scrub_valid;
+  node_t                       scrub_node;
+  logic                        scrub_ready;
+  logic                        init_done;
+  logic                        err_valid;
+  err_evt_t                    err;
+
+  ctm_qm u_qm (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .enq_valid_i         (enq_valid),
+    .enq_i               (enq),
+    .enq_ready_o         (enq_ready),
+    .node_ret_valid_o    (node_ret_valid),
+    .node_ret_o          (node_ret),
+    .alloc_valid_i       (alloc_valid),
+    .alloc_node_i        (alloc_node),
+    .alloc_take_o        (alloc_take),
+    .plan_valid_o        (plan_valid),
+    .plan_o              (plan),
+    .plan_ready_i        (plan_ready),
+    .commit_valid_i      (commit_valid),
+    .commit_i            (commit),
+    .bl_valid_o          (bl_valid),
+    .bl_queue_o          (bl_queue),
+    .op_valid_i          (op_valid),
+    .op_i                (op),
+    .op_ready_o          (op_ready),
+    .rsp_valid_o         (rsp_valid),
+    .rsp_o               (rsp),
+    .seg_valid_o         (seg_valid),
+    .seg_o               (seg),
+    .seg_ready_i         (seg_ready),
+    .lnk_aux_req_valid_i (aux_valid),
+    .lnk_aux_req_i       (aux_req),
+    .lnk_aux_req_ready_o (aux_ready),
+    .lnk_aux_rsp_valid_o (aux_rsp_valid),
+    .lnk_aux_rsp_o       (aux_rsp),
+    .scrub_req_valid_i   (scrub_valid),
+    .scrub_req_node_i    (scrub_node),
+    .scrub_req_ready_o   (scrub_ready),
+    .init_done_o         (init_done),
+    .err_valid_o         (err_valid),
+    .err_o               (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Models: admission, allocator, write path, scheduler, read path
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint              due;
+    logic [NumPipes-1:0] valid;
+    adm_res_t            res[NumPipes];
+  } adm_slot_t;
+
+  typedef struct {
+    bit       done;
+    queue_t   queue;
+    pkt_count_t seq;
+    wr_plan_t recs[$];
+  } tag_entry_t;
+
+  adm_slot_t   adm_line[$];
+  queue_t      pool[PoolQueues];
+  stg_line_t   stg_next[NumPipes];
+  int          generated;
+  int          accepted;
+  node_t       free_list[NumChannels][$];
+  bit          in_use[int];
+  bit          offer_valid[NumPipes];
+  node_t       offer_node[NumPipes];
+  int          pipe_tags[NumPipes][$];
+  tag_entry_t  tags[int];
+  int          next_tag;
+  int          commit_ptr;
+  longint      commit_due[int];
+  wr_plan_t    expect_recs[int][$];
+  bit          active[int];
+  bit          outstanding[int];
+  queue_t      op_queue[NumPipes][$];
+  int          packets_out;
+  int          releases;
+  int          records_out;
+  longint      now;
+  longint      last_progress;
+
+  function automatic void fail(string text);
+    errors_o++;
+    if (errors_o <= 10) begin
+      $display("%0t: ERROR qm top: %s", $time, text);
+    end
+  endfunction
+
+  function automatic int pick_len();
+    int choice;
+    choice = $urandom_range(0, 99);
+    if (choice < 35) return 64;
+    if (choice < 50) return 257;
+    if (choice < 60) return 2032;
+    if (choice < 68) return 1500;
+    if (choice < 72) return 9216;
+    return $urandom_range(1, 9216);
+  endfunction
+
+  task automatic drive();
+    adm_slot_t slot;
+    int        count;
+
+    // Admission results after a fixed latency
+    slot.due   = now + AdmLatency;
+    slot.valid = '0;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      slot.res[pipe] = '0;
+      if (enq_ready && (generated < int'(Packets)) && ($urandom_range(0, 99) < 60)) begin
+        adm_res_t res;
+        res          = '0;
+        res.accept   = 1'b1;
+        res.pipe     = pipe_t'(pipe);
+        res.queue    = pool[$urandom_range(0, PoolQueues - 1)];
+        res.in_port  = port_t'($urandom_range(0, 3));
+        res.length   = len_t'(pick_len());
+        res.cells    = pkt_cells(res.length);
+        res.nodes    = pkt_node_reserve(res.cells);
+        res.stg_line = stg_next[pipe];
+        stg_next[pipe] = stg_next[pipe] + stg_line_t'(2 * int'(res.cells));
+        slot.valid[pipe] = 1'b1;
+        slot.res[pipe]   = res;
+        generated++;
+      end
+    end
+    adm_line.push_back(slot);
+    enq_valid = '0;
+    enq       = '0;
+    if (adm_line[0].due == now) begin
+      slot = adm_line.pop_front();
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        enq_valid[pipe] = slot.valid[pipe];
+        enq[pipe]       = slot.res[pipe];
+        if (slot.valid[pipe]) begin
+          pipe_tags[pipe].push_back(next_tag);
+          tags[next_tag].done  = 1'b0;
+          tags[next_tag].queue = slot.res[pipe].queue;
+          tags[next_tag].seq   = '0;
+          tags[next_tag].recs.delete();
+          next_tag++;
+          accepted++;
+        end
+      end
+    end
+
+    // Allocator offers in two different channels
+    for (int port = 0; port < NumPipes; port++) begin
+      if (!offer_valid[port]) begin
+        int base;
+        base = $urandom_range(0, NumChannels - 1);
+        for (int step = 0; step < NumChannels; step++) begin
+          int chan;
+          chan = (base + step) % NumChannels;
+          if (!offer_valid[port] && (free_list[chan].size() != 0) &&
+              !(offer_valid[1-port] && (node_chan(offer_node[1-port]) == chan_t'(chan)))) begin
+            offer_valid[port] = 1'b1;
+            offer_node[port]  = free_list[chan].pop_front();
+          end
+        end
+      end
+      alloc_valid[port] = offer_valid[port];
+      alloc_node[port]  = offer_node[port];
+      plan_ready[port]  = ($urandom_range(0, 99) < 80);
+      seg_ready[port]   = ($urandom_range(0, 99) < 75);
+    end
+
+    // Commits in tag order once every record is written
+    commit_valid = '0;
+    commit       = '0;
+    count        = 0;
+    while ((count < NumPipes) && tags.exists(commit_ptr + count) &&
+           tags[commit_ptr + count].done && (commit_due[commit_ptr + count] <= now)) begin
+      commit_valid[count] = 1'b1;
+      commit[count].queue = tags[commit_ptr + count].queue;
+      commit[count].seq   = tags[commit_ptr + count].seq;
+      count++;
+    end
+
+    // Scheduler: one op per pipe per clock on an active queue
+    op_valid = '0;
+    op       = '0;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      int base;
+      base = $urandom_range(0, PoolQueues - 1);
+      for (int step = 0; step < PoolQueues; step++) begin
+        queue_t queue;
+        queue = pool[(base + step) % PoolQueues];
+        if (!op_valid[pipe] && (queue_pipe(queue) == pipe_t'(pipe)) && active[int'(queue)] &&
+            !outstanding[int'(queue)]) begin
+          op_valid[pipe]   = 1'b1;
+          op[pipe].queue   = queue;
+          op[pipe].deficit = deficit_t'(20000);
+        end
+      end
+    end
+
+    aux_valid   = 1'b0;
+    aux_req     = '0;
+    scrub_valid = 1'b0;
+    scrub_node  = '0;
+  endtask
+
+  task automatic sample();
+    for (int port = 0; port < NumPipes; port++) begin
+      if (alloc_take[port]) begin
+        in_use[int'(offer_node[port])] = 1'b1;
+        offer_valid[port] = 1'b0;
+      end
+    end
+
+    // Write plans
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (plan_valid[pipe] && plan_ready[pipe]) begin
+        int tag;
+        tag = pipe_tags[pipe][0];
+        if (plan[pipe].tag != commit_tag_t'(tag)) begin
+          fail($sformatf("record tag %0d, expected %0d", plan[pipe].tag, tag));
+        end
+        tags[tag].recs.push_back(plan[pipe]);
+        if (plan[pipe].pkt_last) begin
+          tags[tag].done  = 1'b1;
+          tags[tag].seq   = plan[pipe].seq;
+          commit_due[tag] = now + longint'($urandom_range(2, 30));
+          void'(pipe_tags[pipe].pop_front());
+        end
+        last_progress = now;
+      end
+      if (commit_valid[pipe]) begin
+        foreach (tags[commit_ptr].recs[index]) begin
+          expect_recs[int'(tags[commit_ptr].queue)].push_back(tags[commit_ptr].recs[index]);
+        end
+        tags.delete(commit_ptr);
+        commit_due.delete(commit_ptr);
+        commit_ptr++;
+      end
+    end
+
+    // Scheduler bookkeeping
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (bl_valid[pipe]) begin
+        active[int'(bl_queue[pipe])] = 1'b1;
+      end
+      if (op_valid[pipe] && op_ready[pipe]) begin
+        outstanding[int'(op[pipe].queue)] = 1'b1;
+        op_queue[pipe].push_back(op[pipe].queue);
+      end
+      if (rsp_valid[pipe]) begin
+        queue_t queue;
+        if (op_queue[pipe].size() == 0) begin
+          fail("response without an op");
+        end else begin
+          queue = op_queue[pipe].pop_front();
+          if (rsp[pipe].queue != queue) begin
+            fail($sformatf("response for queue %0d, op was %0d", rsp[pipe].queue, queue));
+          end
+          outstanding[int'(queue)] = 1'b0;
+          if (rsp[pipe].empty) begin
+            active[int'(queue)] = 1'b0;
+          end
+        end
+      end
+      if (bl_valid[pipe]) begin
+        active[int'(bl_queue[pipe])] = 1'b1;
+      end
+    end
+
+    // Segments against the write plans of the committed packets
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (seg_valid[pipe] && seg_ready[pipe]) begin
+        int qi;
+        last_progress = now;
+        qi = int'(seg[pipe].queue);
+        if (!in_use.exists(int'(seg[pipe].node))) begin
+          fail($sformatf("segment on node %h that is not in use", seg[pipe].node));
+        end
+        if (seg[pipe].kind == SegData) begin
+          wr_plan_t exp;
+          records_out++;
+          if (expect_recs[qi].size() == 0) begin
+            fail($sformatf("queue %0d: segment with no committed record", qi));
+          end else begin
+            exp = expect_recs[qi].pop_front();
+            if ((seg[pipe].node != exp.node) || (seg[pipe].first_slot != exp.first_slot) ||
+                (seg[pipe].slots != exp.slots) || (seg[pipe].last_beats != exp.last_beats) ||
+                (seg[pipe].pkt_first != exp.pkt_first) || (seg[pipe].pkt_last != exp.pkt_last) ||
+                (seg[pipe].in_port != exp.in_port) ||
+                (seg[pipe].cells != pkt_cells(exp.length))) begin
+              fail($sformatf("queue %0d: segment %h, record %h", qi, seg[pipe], exp));
+            end
+            if (exp.pkt_last) begin
+              packets_out++;
+            end
+          end
+        end else if (seg[pipe].kind != SegRelease) begin
+          fail($sformatf("queue %0d: segment kind %0d", qi, seg[pipe].kind));
+        end
+        if ((seg[pipe].kind == SegRelease) || seg[pipe].free_node) begin
+          releases++;
+          if (in_use.exists(int'(seg[pipe].node))) begin
+            in_use.delete(int'(seg[pipe].node));
+            free_list[node_chan(seg[pipe].node)].push_back(seg[pipe].node);
+          end else begin
+            fail($sformatf("node %h released twice", seg[pipe].node));
+          end
+        end
+      end
+    end
+
+    if (err_valid) begin
+      fail($sformatf("error event %p", err));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    done_o        = 1'b0;
+    errors_o      = 0;
+    generated     = 0;
+    accepted      = 0;
+    next_tag      = 0;
+    commit_ptr    = 0;
+    packets_out   = 0;
+    releases      = 0;
+    records_out   = 0;
+    now           = 0;
+    last_progress = 0;
+    enq_valid     = '0;
+    enq           = '0;
+    alloc_valid   = '0;
+    alloc_node    = '0;
+    plan_ready    = '0;
+    commit_valid  = '0;
+    commit        = '0;
+    op_valid      = '0;
+    op            = '0;
+    seg_ready     = '0;
+    aux_valid     = 1'b0;
+    aux_req       = '0;
+    scrub_valid   = 1'b0;
+    scrub_node    = '0;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      stg_next[pipe]    = '0;
+      offer_valid[pipe] = 1'b0;
+      offer_node[pipe]  = '0;
+    end
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      for (int index = 0; index < NodesPerChan; index++) begin
+        free_list[chan].push_back(node_t'((chan << NodeIndexWidth) | index));
+      end
+    end
+    for (int index = 0; index < PoolQueues; index++) begin
+      // Two queues per port, the pair sharing its low index bits
+      pool[index] = queue_t'(((index % NumPorts) << (QueueWidth - PortWidth)) |
+                             ((index / NumPorts) << (QueueIndexWidth - 1)) | 5);
+    end
+
+    wait (rst_ni === 1'b1);
+    wait (init_done === 1'b1);
+    last_progress = now;
+    while (((generated < int'(Packets)) || (packets_out < accepted) || (in_use.size() != 0)) &&
+           ((now - last_progress) < StallLimit)) begin
+      @(negedge clk_i);
+      now++;
+      drive();
+      #1;
+      sample();
+    end
+    if (packets_out != accepted) begin
+      fail($sformatf("%0d of %0d packets left", packets_out, accepted));
+    end
+    if (in_use.size() != 0) begin
+      fail($sformatf("%0d nodes never released", in_use.size()));
+    end
+    $display("%0t: qm top: %0d packets, %0d records, %0d releases", $time, packets_out,
+             records_out, releases);
+    done_o = 1'b1;
+  end
+
+endmodule
