@@ -212,7 +212,8 @@ module tb_egr;
     FaultHeaderBit,
     FaultHeaderLength,
     FaultHeaderBeats,
-    FaultHeaderNear
+    FaultHeaderNear,
+    FaultHeaderIdent
   } fault_e;
 
   function automatic int new_node();
@@ -268,6 +269,14 @@ module tb_egr;
       int other;
       other  = length + ((length > 600) ? -300 : 300);
       header = make_header(len_t'(other), queue_t'(queue), port_t'(in_port), ecn[0]);
+    end
+    if (fault == FaultHeaderIdent) begin
+      // A self-consistent header naming another queue or ingress port
+      if ($urandom % 2 == 0) begin
+        header = make_header(len_t'(length), queue_t'(queue ^ 1), port_t'(in_port), ecn[0]);
+      end else begin
+        header = make_header(len_t'(length), queue_t'(queue), port_t'(in_port ^ 1), ecn[0]);
+      end
     end
     if (fault == FaultHeaderBeats || fault == FaultHeaderNear) begin
       // Beats: same buffers, other beat count. Near: same buffers and beats,
@@ -591,7 +600,8 @@ module tb_egr;
       pick = rand_range(0, 99);
       fault = (pick < 6) ? FaultLineErr : (pick < 11) ? FaultPoison : (pick < 16) ? FaultAbort :
               (pick < 20) ? FaultHeaderBit : (pick < 23) ? FaultHeaderLength :
-              (pick < 26) ? FaultHeaderBeats : (pick < 30) ? FaultHeaderNear : FaultNone;
+              (pick < 26) ? FaultHeaderBeats : (pick < 30) ? FaultHeaderNear :
+              (pick < 32) ? FaultHeaderIdent : FaultNone;
       while (src_recs.size() > 64) @(posedge clk);
       add_packet(random_length(), fault, 1'b0);
       if ($urandom % 8 == 0) add_release();
