@@ -401,11 +401,12 @@ Code  Name                 Cause
 
 While ``rst_ni`` is low, every output is idle: ``tvalid``, AXI valid and ready outputs,
 ``pready_o`` and ``irq_o`` are low, and ``partner_rst_no`` is low. After ``rst_ni``
-rises, the block clears its queue, scheduler, admission and free-node state in at most
-4,096 clocks. Until then ``s_axis_tready_o`` is low, no AXI request is issued, and APB
-accesses to TabCtrl hold ``pready_o`` low. Flop registers answer at once, including an
-access in the first clock after reset. ``partner_rst_no`` rises one clock after
-initialization completes.
+rises, the block clears its queue, scheduler, admission and free-node state with a sweep
+that writes every row of those RAMs once, all banks in parallel, in 4,096 clocks.
+Initialization completes at most 4,100 clocks after ``rst_ni`` rises. In that clock
+Status bit 0 is set, ``s_axis_tready_o`` may rise, and ``partner_rst_no`` rises. Before
+it, no AXI request is issued and APB accesses to TabCtrl hold ``pready_o`` low. Flop
+registers answer at once, including an access in the first clock after reset.
 
 A reset in mid-traffic loses every packet held in the block. The stream partners and
 memory controllers must be reset by ``partner_rst_no``, so that no transfer begun before

@@ -16,7 +16,6 @@ passed=0
 failed=0
 known=0
 declare -a failures=()
-declare -A built=()
 
 run_one() {
   local id=$1 log=$2
@@ -44,14 +43,7 @@ while read -r kind a b c d e; do
     top)
       id="top-$a-$b-$c"
       [[ ${d:-} == xfail ]] && xfail=1
-      if [[ -z ${built[$a]:-} ]]; then
-        if ! dv/top/run.sh build "$a" "$build/top_$a" > "$build/logs/build-top-$a.log" 2>&1; then
-          echo "FAIL  build of top $a (see $build/logs/build-top-$a.log)"
-          tail -20 "$build/logs/build-top-$a.log"
-        fi
-        built[$a]=1
-      fi
-      cmd=(dv/top/run.sh run "$a" "$build/top_$a" "$b" "$c")
+      cmd=(env BUILD_TOP="$build/top" dv/top/run.sh "$a" "$b" "$c")
       ;;
     *)
       echo "unparsed list line: $kind $a $b $c"

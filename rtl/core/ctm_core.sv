@@ -159,21 +159,23 @@ module ctm_core
   // ---------------------------------------------------------------------------
   // Initialization and partner reset
   // ---------------------------------------------------------------------------
-  logic partner_rst_nq;
+  logic units_ready;
+  logic init_done_q;
 
-  assign init_done = adm_init_done && bufm_init_done && qm_init_done && sch_init_done;
+  assign units_ready = adm_init_done && bufm_init_done && qm_init_done && sch_init_done;
 
-  // Partners leave reset with the block's initialization, so no transfer from
+  // Partners leave reset in the clock that ingress opens, so no transfer from
   // before the reset can meet the reinitialized state.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      partner_rst_nq <= 1'b0;
+      init_done_q <= 1'b0;
     end else begin
-      partner_rst_nq <= init_done;
+      init_done_q <= units_ready;
     end
   end
 
-  assign partner_rst_no = partner_rst_nq;
+  assign init_done      = init_done_q;
+  assign partner_rst_no = init_done_q;
 
   // ---------------------------------------------------------------------------
   // Ingress
