@@ -247,8 +247,11 @@ module ctm_sch_arb
             sch_inflight_count_t'(done_valid_i && (done_class_i == sch_class_t'(cls)) &&
                                   (done_tag_i[0] == parity[0]));
       end
+      // Strict classes keep no deficit, so a class made weighted starts at zero
       class_def_d[cls] = class_def_q[cls] - charge - delta;
-      if (refill[port] && !strict[cls]) begin
+      if (strict[cls]) begin
+        class_def_d[cls] = '0;
+      end else if (refill[port]) begin
         if (backlogged[cls] && !pause_q[cls]) begin
           class_def_d[cls] = class_def_d[cls] + grant;
         end else if (!class_def_d[cls][ClassDefWidth-1]) begin
