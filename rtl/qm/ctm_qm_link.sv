@@ -60,6 +60,17 @@ module ctm_qm_link
   // ---------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------
+  // Nothing is accepted until the clock after reset ends
+  logic               active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   logic  [NumReq-1:0] req_valid;
   node_t [NumReq-1:0] req_node;
   logic  [NumReq-1:0] req_grant;
@@ -74,6 +85,9 @@ module ctm_qm_link
     req_node[ReqAux]    = aux_req_i.node;
     req_valid[ReqScrub] = scrub_req_valid_i && !scrub_busy_q;
     req_node[ReqScrub]  = scrub_req_node_i;
+    if (!active_q) begin
+      req_valid = '0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -147,7 +161,7 @@ module ctm_qm_link
     end
 
     assign bank_rd_en[bank] = |bank_grant[bank];
-    assign bank_room[bank]  = (bank_free[bank] >= free_t'(PushPorts));
+    assign bank_room[bank]  = active_q && (bank_free[bank] >= free_t'(PushPorts));
 
     // Push ports: two enqueue lanes, then free stack or scrub rewrite
     always_comb begin

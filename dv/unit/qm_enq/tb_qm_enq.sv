@@ -1210,19 +1210,36 @@ module tb_qm_enq;
     repeat (1500 + $urandom_range(0, 200)) @(negedge clk);
     rst_n   = 1'b0;
     running = 1'b0;
-    repeat (3) @(negedge clk);
+    aux_valid   = 1'b1;
+    aux_req     = '{write: 1'b1, node: node_t'(5), next: node_t'(9)};
+    scrub_valid = 1'b1;
+    rd_valid    = '1;
+    repeat (3) begin
+      @(negedge clk);
+      #1;
+      if (enq_ready || link_wr_ready || aux_ready || scrub_ready || (rd_ready != '0) ||
+          (plan_valid != '0) || (alloc_take != '0) || (lnk_cnt_valid != '0)) begin
+        fail("a port is ready or valid in reset");
+      end
+    end
     clear_state();
-    rst_n = 1'b1;
+    // A free stack access in the first clock after reset
+    aux_todo.push_back('{write: 1'b1, node: node_t'(5), next: node_t'(9), double: 1'b0});
+    aux_todo.push_back('{write: 1'b0, node: node_t'(5), next: '0, double: 1'b0});
+    rst_n   = 1'b1;
+    running = 1'b1;
     @(negedge clk);
     if (enq_ready) begin
       fail("ready in the first clock after reset");
     end
     wait_init(init_clocks);
+    if ((aux_todo.size() != 0) || (aux_expect.size() != 0)) begin
+      fail("free stack access after reset did not complete");
+    end
     $display("%0t: initialization after reset took %0d clocks", $time, init_clocks);
     if (init_clocks > InitLimit) begin
       fail($sformatf("initialization after reset took %0d clocks", init_clocks));
     end
-    running       = 1'b1;
     last_progress = now;
     run_random("after reset", 2000, 6, 0);
 
