@@ -272,7 +272,7 @@ module tb_ingwr;
             end
           endcase
         end
-        queue = (pipe << 12) | $urandom_range(11);
+        queue = (pipe << (QueueWidth - 1)) | $urandom_range(11);
         queue_packet(make_packet(pipe, kind, length, queue, $urandom_range(3)));
       end
     end
@@ -285,7 +285,8 @@ module tb_ingwr;
       for (int pipe = 0; pipe < NumPipes; pipe++) begin
         int length;
         length = ($urandom_range(99) < 8) ? tails[$urandom_range(5)] : 64;
-        queue_packet(make_packet(pipe, PktGood, length, (pipe << 12) | (idx % 16), pipe * 2 + 1));
+        queue_packet(make_packet(pipe, PktGood, length, (pipe << (QueueWidth - 1)) | (idx % 16),
+                                 pipe * 2 + 1));
       end
     end
   endfunction
@@ -293,7 +294,8 @@ module tb_ingwr;
   function automatic void gen_fixed(int count, int length);
     for (int idx = 0; idx < count; idx++) begin
       for (int pipe = 0; pipe < NumPipes; pipe++) begin
-        queue_packet(make_packet(pipe, PktGood, length, (pipe << 12) | (idx % 16), pipe * 2));
+        queue_packet(make_packet(pipe, PktGood, length, (pipe << (QueueWidth - 1)) | (idx % 16),
+                                 pipe * 2));
       end
     end
   endfunction
