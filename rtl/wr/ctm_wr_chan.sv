@@ -304,6 +304,7 @@ module ctm_wr_chan
               (WCountWidth + 1)'(WFifoLines))
   `CTM_ASSERT(chan_aw_held, aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_o))
   `CTM_ASSERT(chan_w_held, w_valid_o && !w_ready_i |=> w_valid_o && $stable(w_o))
+  `CTM_ASSERT(chan_w_no_bubble, w_fire && !w_o.last |=> w_valid_o)
   `CTM_ASSERT(chan_b_known_id, b_fire |-> b_known)
   `CTM_ASSERT(chan_b_id_upper_zero, b_fire |-> (b_i.id[AxiIdWidth-1:WriteIdWidth] == '0))
   `CTM_ASSERT(chan_outstanding_limit, outstanding_q <= IdCountWidth'(WriteOutstanding))
