@@ -578,6 +578,41 @@ module tb_sch;
     drain(2000, "single");
   endtask
 
+  // Operation rate: many queues, one 64-byte packet per operation, both ports
+  // of pipe 0 offered about two packets per clock
+  task automatic phase_shallow();
+    longint start;
+    real    rate;
+    real    port_rate [2];
+    longint port_start[2];
+    $display("[%0d] phase: one packet per operation, two ports", cycle);
+    for (int port = 0; port < 2; port++) begin
+      for (int i = 0; i < 128; i++) begin
+        // A quantum of one packet makes every operation take exactly one
+        set_quantum(int'(make_queue(port, i % 8, 100 + i)), 64);
+        add_queue(int'(make_queue(port, i % 8, 100 + i)), 64, 64, 0, 8);
+      end
+    end
+    commits_on = 1'b1;
+    repeat (2000) @(posedge clk);
+    measuring     = 1'b1;
+    start         = total_served(0, 1);
+    port_start[0] = total_served(0, 0);
+    port_start[1] = total_served(1, 1);
+    repeat (10000) @(posedge clk);
+    measuring    = 1'b0;
+    rate         = real'(total_served(0, 1) - start) / 10000.0;
+    port_rate[0] = real'(total_served(0, 0) - port_start[0]) / 10000.0;
+    port_rate[1] = real'(total_served(1, 1) - port_start[1]) / 10000.0;
+    $display("  operations per clock %0.3f (port 0 %0.3f, port 1 %0.3f), offered about 2", rate,
+             port_rate[0], port_rate[1]);
+    if (port_rate[0] < 0.388 || port_rate[1] < 0.388) begin
+      fail($sformatf(
+           "shallow queues served below line rate: %0.3f %0.3f", port_rate[0], port_rate[1]));
+    end
+    drain(20000, "shallow");
+  endtask
+
   task automatic phase_fairness(bit noise);
     queue_t qa, qb, q1, q4, q16;
     longint sum;
@@ -792,6 +827,10 @@ module tb_sch;
     end
     phase_table();
     phase_single_queue();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shallow();
     do_reset(2);
     wait_init();
     default_cfg();
