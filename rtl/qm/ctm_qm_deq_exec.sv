@@ -569,7 +569,7 @@ module ctm_qm_deq_exec
     done_o.head.base             = state_d.base;
     done_o.head.cached           = state_d.ctx_ok && !state_d.drained;
     done_o.head.cov              = state_d.cov;
-    done_o.head.entry            = ctx_q.entry;
+    done_o.head.entry            = ctx_d.entry;
 
     drain_valid_o = state_q.valid && drain && (seg_push_o || finish);
     drain_o.queue = state_q.queue;

@@ -1150,7 +1150,6 @@ module tb_qm_deq;
     $finish;
   end
 
-
   // Watchdog
   initial begin
     wait (cycle >= CycleLimit);
