@@ -98,7 +98,10 @@ the last beat and is zero on the other beats.
 
 Each of the sixteen channels ``c`` is an AXI4 master with the signals below. The
 ID width is 8 bits, the data width 256 bits, and every burst has ``size`` 5 (32 bytes)
-and ``burst`` INCR.
+and ``burst`` INCR. Write IDs are 0 to 15 in each channel with the upper ID bits zero,
+and at most 16 writes are outstanding per channel. A burst's write data can be presented
+before its write address while all 16 IDs are in use, and the slave may hold
+``wready`` low until the address arrives. Read IDs are ``{pipe, slot[6:0]}``.
 
 ====================================================  ===  ==============================
 Ports                                                 Dir  Notes
@@ -176,9 +179,13 @@ buffer.
 -----------
 
 A beat is accepted when ``s_axis_tvalid_i`` and ``s_axis_tready_o`` are both high.
-``s_axis_tready_o`` is low during reset and initialization, and while the pipe's 64 KiB
-staging memory lacks room for another beat. Each pipe accepts one beat, and so one
-packet start, per clock.
+``s_axis_tready_o`` is low during reset and initialization, while the pipe's 64 KiB
+staging memory lacks room for another beat, and while a completed packet waits for
+admission. A packet whose last beat holds more than 112 bytes needs one staging write
+more than it has beats. That write waits for a clock without a beat, so
+``s_axis_tready_o`` also falls for a clock when four such writes are waiting or when one
+of them holds up the release of staging space. Neither happens below line rate. Each
+pipe accepts one beat, and so one packet start, per clock.
 
 A packet is errored when its last beat has the error bit set, when a beat other than the
 last has a ``tkeep`` bit clear, when the last beat's ``tkeep`` is not contiguous from
