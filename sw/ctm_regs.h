@@ -1,0 +1,162 @@
+/* ============================================================================
+ * ctm_regs.h : Cradock-TM register map
+ * ============================================================================ */
+
+#ifndef CTM_REGS_H
+#define CTM_REGS_H
+
+#include <stdint.h>
+
+/* ----------------------------------------------------------------------------
+ * Geometry
+ * ---------------------------------------------------------------------------- */
+#define CTM_NUM_PORTS             4u
+#define CTM_NUM_CLASSES           8u
+#define CTM_NUM_GROUPS            (CTM_NUM_PORTS * CTM_NUM_CLASSES)
+#define CTM_BLOCK_ID              0x43544D01u
+
+/* Group index of a port and class pair */
+#define CTM_GROUP(port, cls)      ((((uint32_t)(port)) << 3) | ((uint32_t)(cls) & 0x7u))
+
+/* ----------------------------------------------------------------------------
+ * Byte addresses
+ * ---------------------------------------------------------------------------- */
+#define CTM_REG_ID                0x000u
+#define CTM_REG_CTRL              0x004u
+#define CTM_REG_STATUS            0x008u
+#define CTM_REG_IRQ_STATUS        0x010u
+#define CTM_REG_IRQ_ENABLE        0x014u
+#define CTM_REG_ERR_COUNT         0x018u
+#define CTM_REG_ERR_LOG0          0x020u
+#define CTM_REG_ERR_LOG1          0x024u
+#define CTM_REG_ERR_POP           0x028u
+#define CTM_REG_ECC_CORRECTED     0x030u
+#define CTM_REG_FREE_NODES        0x034u
+#define CTM_REG_SCRUB             0x038u
+#define CTM_REG_LOSSLESS          0x03Cu
+#define CTM_REG_NODE_RESERVE      0x040u
+#define CTM_REG_NODE_WATER        0x044u
+#define CTM_REG_TAB_CTRL          0x050u
+#define CTM_REG_TAB_WDATA         0x054u
+#define CTM_REG_TAB_RDATA         0x058u
+#define CTM_REG_PORT_CREDIT(p)    (0x060u + 4u * (uint32_t)(p))
+#define CTM_REG_CLASS_CFG(g)      (0x100u + 4u * (uint32_t)(g))
+#define CTM_REG_CLASS_MIN(g)      (0x180u + 4u * (uint32_t)(g))
+#define CTM_REG_HEADROOM(g)       (0x200u + 4u * (uint32_t)(g))
+#define CTM_REG_XOFF(g)           (0x280u + 4u * (uint32_t)(g))
+#define CTM_REG_XON(g)            (0x300u + 4u * (uint32_t)(g))
+
+/* ----------------------------------------------------------------------------
+ * Ctrl and Status
+ * ---------------------------------------------------------------------------- */
+#define CTM_CTRL_SCRUB_EN_SHIFT        0u
+#define CTM_CTRL_SCRUB_EN_MASK         0x00000001u
+
+#define CTM_STATUS_INIT_DONE_SHIFT     0u
+#define CTM_STATUS_INIT_DONE_MASK      0x00000001u
+
+/* ----------------------------------------------------------------------------
+ * Interrupt: status bit n belongs to error code n (write one to clear)
+ * ---------------------------------------------------------------------------- */
+#define CTM_IRQ_BIT(code)              (1u << (uint32_t)(code))
+
+/* ----------------------------------------------------------------------------
+ * Error log
+ * ---------------------------------------------------------------------------- */
+#define CTM_ERR_COUNT_SHIFT            0u
+#define CTM_ERR_COUNT_MASK             0x000000FFu
+
+#define CTM_ERR_LOG0_CODE_SHIFT        28u
+#define CTM_ERR_LOG0_CODE_MASK         0xF0000000u
+#define CTM_ERR_LOG0_UNIT_SHIFT        24u
+#define CTM_ERR_LOG0_UNIT_MASK         0x0F000000u
+#define CTM_ERR_LOG0_QUEUE_SHIFT       0u
+#define CTM_ERR_LOG0_QUEUE_MASK        0x0000FFFFu
+
+/* ErrLog1 holds the node identifier of the oldest entry */
+#define CTM_ERR_LOG1_NODE_SHIFT        0u
+#define CTM_ERR_LOG1_NODE_MASK         0xFFFFFFFFu
+
+/* Error codes */
+#define CTM_ERR_NONE                   0u
+#define CTM_ERR_ECC_SINGLE             1u
+#define CTM_ERR_ECC_DOUBLE             2u
+#define CTM_ERR_DOUBLE_FREE            3u
+#define CTM_ERR_NODE_RANGE             4u
+#define CTM_ERR_OWNER                  5u
+#define CTM_ERR_WRITE_RESP             6u
+#define CTM_ERR_READ_RESP              7u
+#define CTM_ERR_HEADER                 8u
+#define CTM_ERR_POISON_FULL            9u
+#define CTM_ERR_STACK_LOST             10u
+#define CTM_ERR_COUNT_RANGE            11u
+#define CTM_ERR_PKT_FORMAT             12u
+
+/* Units that report errors */
+#define CTM_UNIT_ING0                  0u
+#define CTM_UNIT_ING1                  1u
+#define CTM_UNIT_ADM                   2u
+#define CTM_UNIT_BUFM                  3u
+#define CTM_UNIT_QM                    4u
+#define CTM_UNIT_WR                    5u
+#define CTM_UNIT_RD0                   6u
+#define CTM_UNIT_RD1                   7u
+#define CTM_UNIT_EGR0                  8u
+#define CTM_UNIT_EGR1                  9u
+#define CTM_UNIT_SCH                   10u
+
+/* ----------------------------------------------------------------------------
+ * Scrub, lossless classes, node reserve and watermark
+ * ---------------------------------------------------------------------------- */
+#define CTM_SCRUB_INTERVAL_SHIFT       0u
+#define CTM_SCRUB_INTERVAL_MASK        0x0000FFFFu
+
+#define CTM_LOSSLESS_MASK              0x000000FFu
+#define CTM_LOSSLESS_CLASS(c)          (1u << (uint32_t)(c))
+
+/* ----------------------------------------------------------------------------
+ * Indirect table access
+ * ---------------------------------------------------------------------------- */
+#define CTM_TAB_CTRL_GO_SHIFT          31u
+#define CTM_TAB_CTRL_GO_MASK           0x80000000u
+#define CTM_TAB_CTRL_WRITE_SHIFT       30u
+#define CTM_TAB_CTRL_WRITE_MASK        0x40000000u
+#define CTM_TAB_CTRL_TABLE_SHIFT       24u
+#define CTM_TAB_CTRL_TABLE_MASK        0x0F000000u
+#define CTM_TAB_CTRL_INDEX_SHIFT       0u
+#define CTM_TAB_CTRL_INDEX_MASK        0x0000FFFFu
+
+#define CTM_TAB_QUANTUM                0u
+
+/* ----------------------------------------------------------------------------
+ * Per-port and per-group registers
+ * ---------------------------------------------------------------------------- */
+#define CTM_PORT_CREDIT_SHIFT          0u
+#define CTM_PORT_CREDIT_MASK           0x0000FFFFu
+
+#define CTM_CLASS_CFG_ALPHA_SHIFT      0u
+#define CTM_CLASS_CFG_ALPHA_MASK       0x0000000Fu
+#define CTM_CLASS_CFG_STRICT_SHIFT     4u
+#define CTM_CLASS_CFG_STRICT_MASK      0x00000010u
+#define CTM_CLASS_CFG_WEIGHT_SHIFT     8u
+#define CTM_CLASS_CFG_WEIGHT_MASK      0x0000FF00u
+
+#define CTM_CLASS_MIN_SHIFT            0u
+#define CTM_CLASS_MIN_MASK             0x0000FFFFu
+
+#define CTM_HEADROOM_SHIFT             0u
+#define CTM_HEADROOM_MASK              0x0000FFFFu
+
+#define CTM_XOFF_SHIFT                 0u
+#define CTM_XOFF_MASK                  0x0000FFFFu
+
+#define CTM_XON_SHIFT                  0u
+#define CTM_XON_MASK                   0x0000FFFFu
+
+/* ----------------------------------------------------------------------------
+ * Field access
+ * ---------------------------------------------------------------------------- */
+#define CTM_FIELD_GET(reg, field)      (((reg) & field##_MASK) >> field##_SHIFT)
+#define CTM_FIELD_SET(value, field)    ((((uint32_t)(value)) << field##_SHIFT) & field##_MASK)
+
+#endif /* CTM_REGS_H */
