@@ -264,17 +264,22 @@ module ctm_sch_arb
   // ---------------------------------------------------------------------------
   // Port state update
   // ---------------------------------------------------------------------------
+  // The balance is credits in use: reservations of operations in flight plus
+  // consumption not yet returned. With credits disabled only the reservations
+  // are kept, so enabling credits starts the port from its full count.
   sch_balance_t [PortsPerPipe-1:0] balance_d;
 
   always_comb begin
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
-      balance_d[port] = balance_q[port] - sch_balance_t'(credit_pulse_q[port]);
+      logic enabled;
+      enabled         = (port_credit_cfg_i[port] != '0);
+      balance_d[port] = balance_q[port] - sch_balance_t'(enabled && credit_pulse_q[port]);
       if (reserve_valid_i && (reserve_port_i == port[0])) begin
         balance_d[port] = balance_d[port] + sch_balance_t'(reserve_i);
       end
       if (done_valid_i && (done_class_i[PipeClassWidth-1] == port[0])) begin
-        balance_d[port] = balance_d[port] + sch_balance_t'(done_consumed_i) -
-                          sch_balance_t'(done_reserve_i);
+        balance_d[port] = balance_d[port] - sch_balance_t'(done_reserve_i) +
+                          (enabled ? sch_balance_t'(done_consumed_i) : '0);
       end
     end
   end
