@@ -1,0 +1,344 @@
+=====================================
+Cradock-TM Microarchitecture
+=====================================
+
+1. Design
+=========
+
+Cradock-TM stores packets from two 1,024-bit ingress pipes in a shared buffer of
+256-byte buffers, queues them on 16,384 linked lists, and sends them on two 1,024-bit
+egress pipes, each serving two ports. The block runs on ``clk_i`` at 384 MHz (2.604 ns)
+with one active-low asynchronous reset, ``rst_ni``, synchronized by the integrator.
+
+The buffer is spread over sixteen channels. Build D drives sixteen 256-bit AXI4 master
+channels to external memory. Build S places a 1 MiB on-chip bank group behind an AXI4
+slave front end on each of the same channel ports. A third size set exists only for
+place and route. The build is chosen by its file list, which picks one ``ctm_cfg_pkg``,
+so no RTL carries a build switch.
+
+Two ideas are taken from the reference papers. From "Implementing Parallel Packet
+Buffering: Part 1" (sections "The PPB Approach" and "Memory Module Selection") comes the
+organization: many narrow memories whose total bandwidth is about twice the line rate,
+with each new unit of storage written whole into the least-occupied memory that is not
+busy. From "Addressing Queuing Bottlenecks at High Speeds" come implicit mapping of list
+nodes to buffers and multi-buffer nodes (section 3), the alternate-mark-inversion
+boundary mask and the cumulative length per node (section 5.1), scheduling on normalized
+lengths (section 5.2), and the bound on stranded buffers (section 6).
+
+2. Storage Format
+=================
+
+A node is 2 KiB in one channel and holds eight buffers, called slots. The node
+identifier is ``{channel, index}``, and slot ``s`` of a node starts at byte address
+``{index, s, 8'h00}`` of its channel. Each buffer is written and read as one AXI4 INCR
+burst of one to eight 32-byte beats. Only the last buffer of a packet can be short.
+
+A packet is stored as a 16-byte header followed by its bytes, so byte ``k`` of the
+packet is at offset ``k + 16`` of its buffer chain. The header carries the length, the
+queue, the ingress port, the ECN mark and a check code. The header is used only as a
+check, because every field needed to read and release the packet is held on chip.
+
+A packet occupies consecutive slots of its queue's nodes. When it does not fit in the
+tail node it continues at slot 0 of a new node, which may be in any channel. The first
+packet of a queue that was empty or drained starts at slot 0 of a new node. Two packets
+never share a slot.
+
+Every node has a link entry in on-chip SRAM with SECDED. The entry is rewritten by each
+enqueue that touches the node, always before that packet commits. Its fields are listed
+in the following table.
+
+============  ===========================================================================
+Field         Content
+============  ===========================================================================
+next          Successor node, valid once slot 7 is used and the queue has continued
+owner         Valid bit and queue of the owning queue
+ami           Polarity per slot, flipped at each new packet and continued across nodes
+fill          Slots used, 0 to 8
+cum_bytes     Sum of the lengths of the packets whose first buffer is in this node
+cum_cells     Sum of the buffer counts of those packets, a spanning packet counted whole
+last_beats    Per slot, beats minus one when the slot is a packet's last buffer
+in_port       Per slot, ingress port of the packet whose first buffer is the slot
+============  ===========================================================================
+
+The sizes of each configuration are given in the following table.
+
+=====================  ===========  ===========  ===========
+Item                   Build D      Build S      PnR
+=====================  ===========  ===========  ===========
+Queues                 16,384       16,384       1,024
+Nodes                  524,288      8,192        16,384
+Nodes per channel      32,768       512          1,024
+Node identifier        19 bits      13 bits      14 bits
+Buffer space           1 GiB        16 MiB       32 MiB
+=====================  ===========  ===========  ===========
+
+3. Units
+========
+
+Every unit is instantiated once in ``ctm_core``, except ``ctm_ing``, ``ctm_rd`` and
+``ctm_egr``, which are instantiated once per pipe. The units are listed in the
+following table.
+
+=============  =============================================================================
+Unit           Function
+=============  =============================================================================
+ctm_ing        Stream receive, buffer-aligned staging, packet checks, admission request
+ctm_adm        Admission by buffer thresholds and node credits, releases, XOFF and ECN
+ctm_bufm       Free nodes per channel, channel choice, free bitmap checks
+ctm_qm         Link memory, tail and head state, enqueue and dequeue pipelines
+ctm_wr         Write bursts, write response tracking, commit in admission order
+ctm_rd         Read bursts, reorder of returns into packet order
+ctm_sch        DWRR per port and class, class and port arbitration, port credits, pause
+ctm_egr        Header check and strip, egress beats, error EOP, node and packet release
+ctm_ras        Error log and interrupt, scrub, quarantine, flush and audit
+ctm_csr        APB registers and configuration
+=============  =============================================================================
+
+Shared types live in ``ctm_pkg`` and sizes in ``ctm_cfg_pkg``. RAMs sit behind the
+``ctm_ram_1r1w`` and ``ctm_ram_1rw`` wrappers, and SECDED behind ``ctm_secded_enc`` and
+``ctm_secded_dec``.
+
+4. Ingress and Enqueue
+======================
+
+Each ``ctm_ing`` writes its beats into a 512-line staging SRAM of 1,024-bit lines, shifted
+by 16 bytes so that two lines hold one buffer. Staging is a circular FIFO per pipe and
+every packet starts at an even line. Ingress ``tready`` falls only when staging lacks a
+line or initialization has not finished. An errored packet is discarded from staging and
+never reaches admission.
+
+Admission is decided once per packet at EOP, when its buffer count is known. ``ctm_adm``
+takes up to two EOPs per clock, and pipe 0 is first when both pipes end a packet in the
+same clock. This EOP order is kept by every later stage. An admitted packet also reserves
+its worst-case node count (its buffers over eight, rounded up, plus one) from node credits
+fed by the free count of ``ctm_bufm``, so node allocation never waits for an empty free
+list. ``ctm_qm`` returns the whole reservation once the packet's allocations show in the
+free count.
+
+The enqueue pipeline of ``ctm_qm`` takes two admitted packets per clock in EOP order. It
+reads the tail state, assigns slots, takes new nodes when the tail node is full or the
+queue was drained, writes the link entries, adds to the linked count, and issues a write
+plan per node touched, tagged with a commit slot. Two packets to one queue in one clock,
+and packets to one queue in consecutive clocks, are chained by forwarding the tail state
+between pipeline stages.
+
+``ctm_wr`` reads staging in order per pipe and issues one burst per buffer to the
+channel of the buffer's node, with at most 16 bursts outstanding per channel. Its commit
+reorder buffer retires packets in EOP order once all their write responses have returned,
+and each retired packet raises its queue's committed count. A response other than OKAY
+poisons the packet, which is still committed and leaves with an error EOP.
+
+``ctm_bufm`` keeps per channel a flop cache of free identifiers, an overflow stack
+threaded through the ``next`` fields of free link entries, and a fresh-node watermark, so
+reset needs no list walk. Each clock it offers two nodes in different channels, taken
+from the channels with the most free nodes that are not busy, using the previous clock's
+counts. The free bitmap checks every allocation and free and refuses a double free or an
+out-of-range identifier.
+
+5. Dequeue and Egress
+=====================
+
+``ctm_sch`` runs DWRR over the backlogged queues of each port and class, with a per-queue
+quantum and deficit. Classes of a port are served by strict priority or by weight. A
+class paused by ``pfc_pause_i`` is not eligible. Each pipe alternates between its two
+ports and issues at most one dequeue operation per clock, carrying the queue and its
+deficit. A port with credits enabled is served only while its credit count is positive.
+
+The dequeue side of ``ctm_qm`` is split by egress pipe, because a queue's port fixes its
+pipe. An operation removes whole committed packets while their charges fit the deficit,
+up to eight. The charge of a packet is its buffer count times the cumulative bytes over
+the cumulative cells of the node where it starts, formed with a reciprocal table instead
+of a divider. For each packet the pipeline emits segment records, one per node touched,
+into the pipe's segment FIFO, and the FIFO's credits gate the scheduler. The head link
+entry is read again whenever the committed count runs past what the cached copy
+describes.
+
+``ctm_rd`` issues one burst per buffer of each data record, with ID ``{pipe, slot}``. Up
+to 96 reads are in flight per pipe, and the reorder buffer has 128 slots, so data waiting
+for egress does not count as in flight. The reorder buffer is banked by beat and accepts
+at least four beats per clock from the channels' skid FIFOs.
+
+``ctm_egr`` frames each packet from its records, strips the header with a fixed 16-byte
+shift, and sets ``tkeep`` from the on-chip length. Packets of one pipe never interleave.
+After a packet's last beat it returns the exact length minus the charge to ``ctm_sch``
+and the buffer count, queue and ingress port to ``ctm_adm``, and it frees every node whose
+release record has left.
+
+6. Ownership and Ordering Rules
+===============================
+
+The rules below hold at every clock. The Murphi models and the testbench invariant
+checkers verify them.
+
+1. Every node is in exactly one state: free, linked to one queue, or in flight between
+   the record that carries its release and its free. Every buffer is covered by the
+   state of its node.
+2. A node is freed only by ``ctm_egr`` once every earlier record of its pipe has left, or
+   by the audit sweep. No read or write is then outstanding to it, and no two
+   outstanding AXI transactions touch one buffer.
+3. Packets of a queue are linked in EOP order and become visible in that order. The
+   dequeue never passes the committed count.
+4. Each node is released exactly once. When the dequeue moves the head past a node's
+   last slot to a successor it has read, the node's last record carries the release.
+   When a dequeue leaves the consumed count equal to the linked count, the queue still
+   holds a node, and no enqueue of that queue is in flight, the dequeue marks the queue
+   drained and sends a release record for the tail node under its own segment credits.
+   The next enqueue that sees the mark starts a fresh node. A head parked after the last
+   slot waits for the next commit, reads the successor, and releases the parked node with
+   a release record. The enqueue pipeline never takes a close operation, and an empty
+   queue holds no node.
+5. Stranded buffers, which are consumed slots of head nodes and unused slots of tail
+   nodes, never exceed 2 x 7 x the number of non-empty queues. A node waiting for its
+   release record is in flight, not stranded.
+6. Per-queue state is never stalled by a bank conflict. Each RAM copy has one writer
+   stream of at most one operation per clock. State is split by egress pipe where the
+   pipe fixes the queue, split into per-lane copies combined on read, replicated for
+   extra read ports, or built as a 2R2W memory from 1R1W macros with a live-value table
+   (the tail state). Operations on one queue in flight are forwarded.
+
+7. Queue Manager Pipelines
+==========================
+
+The enqueue and dequeue sides of ``ctm_qm`` share per-queue state under the contract in
+the following table. Both sides are built and verified against it.
+
+=====================  ==============================  ==========================================
+State                  Writer                          Readers and timing
+=====================  ==============================  ==========================================
+Tail state             Enqueue, two lanes (2R2W, LVT)  Enqueue tail read, forwarded in flight
+Drain epoch            Dequeue drain event             Tail read one clock after the event
+Linked count copies    Enqueue lane ``k``, copy ``k``  Dequeue of the queue's pipe
+Committed count        Commit lane ``k``, copy ``k``   Dequeue of the queue's pipe
+Fresh head table       Enqueue lane ``k``, copy ``k``  Dequeue, first packet after a drain
+Head state             Dequeue of the pipe             Dequeue of the pipe
+=====================  ==============================  ==========================================
+
+An enqueue is in flight from its tail read up to and including its linked-count
+broadcast, and the enqueue side lists every such enqueue each clock. The dequeue decides
+that a queue is drained in clock ``t`` only if its consumed count equals the newest
+linked count, counting every broadcast up to clock ``t - 1``, and no in-flight enqueue
+names the queue in clock ``t``. A tail read in clock ``t + 1`` or later sees the new
+epoch and starts a fresh node, so no enqueue can append to a node that has been
+released.
+
+8. Budgets
+==========
+
+Line-rate demand at 400 Gb/s with 20 bytes of wire overhead per frame is given in the
+following table. The memory gives 0.75 beats per clock per channel, 12 beats per clock in
+all.
+
+==========  ========  =======  =====  ==========  =============  =======================
+Frame       Stored    Buffers  Beats  Frames/clk  Write beats    Reads in flight per
+                                                  per clock      pipe at 300 clocks
+==========  ========  =======  =====  ==========  =============  =======================
+64 B        80 B      1        3      1.550       4.65           232
+65 B        81 B      1        3      1.532       4.60           230
+257 B       273 B     2        9      0.470       4.23           141
+1,500 B     1,516 B   6        48     0.086       4.11           77 to 95
+9,216 B     9,232 B   37       289    0.014       4.07           78 to 95
+==========  ========  =======  =====  ==========  =============  =======================
+
+Reads equal writes, so the memory carries at most 9.3 of its 12 beats per clock. With 96
+reads in flight per pipe and 300 clocks of read latency, a pipe completes at most 0.32
+buffer reads per clock. Build D is therefore bounded at about 41 Gb/s per port for 64-byte
+and 65-byte frames and 68 Gb/s for 257-byte frames. Build S, whose read latency is a few
+clocks, must reach line rate at every size.
+
+The per-queue state and its operations per clock at line rate are listed in the following
+table.
+
+=================================  ==========================================  =========================
+State                              Writers per clock                           Readers per clock
+=================================  ==========================================  =========================
+Tail state                         2 enqueues                                  2 enqueues
+Linked and committed counts        2 enqueues, 2 commits                       2 dequeues
+Head state and drain epoch         1 dequeue per pipe                          1 dequeue per pipe,
+                                                                               2 enqueues (epoch)
+Depth per ingress port             2 admissions, 1 release per pipe, flush     2 admissions
+Deficit and quantum                1 dequeue and 1 correction per pipe         1 dequeue per pipe
+Counters                           1 copy per ingress pipe                     APB, summed
+=================================  ==========================================  =========================
+
+With shallow queues every 64-byte packet allocates and frees a node, so ``ctm_bufm``
+handles two allocations and two frees per clock. Link memory is banked by channel, one
+1R1W bank per channel with a request queue per bank, and carries about two writes and two
+reads per clock. Scrub, audit, flush and free-stack traffic use idle bank slots.
+
+Back-pressure runs from the memory channels through ``ctm_wr`` to staging and ingress
+``tready``, and from egress ``tready`` through the reorder buffer and the segment credits
+to the scheduler. Neither path waits on the other, so a full buffer cannot deadlock.
+
+Every stage holds at most about two 32-bit adder delays (1.1 ns each at the slow corner)
+or one 16x16 multiply (1.5 ns). SRAM outputs are registered before use, SECDED decode has
+its own stage, and the channel choice, the reciprocal multiply and the class arbitration
+are pipelined.
+
+9. Admission
+============
+
+Depths are counted in buffers, per queue and per ingress port, so that a flush returns
+each group's charge exactly. A lossy packet is admitted when the queue's depth plus the
+packet stays within the larger of its reserved minimum and alpha times the free shared
+space, and when the available node credits cover its reservation plus the node reserve.
+Alpha is a power of two per port and class. Free shared space is the smaller of the free
+buffers and eight times the unreserved free nodes.
+
+Headroom, XOFF and XON hysteresis, the node watermark and ECN marking are defined by the
+architecture but not built in this release. Lossless packets use the shared test until
+then, and ``pfc_xoff_o`` stays low.
+
+10. Errors and Recovery
+=======================
+
+A single-bit error in a SECDED RAM is corrected on read and logged. The scrubber writes
+the corrected word back through the owner's write port and drops the write if the owner
+wrote that word after the scrub read.
+
+A double-bit error in a link entry, an owner tag that does not match, a next pointer out
+of range, or a reachable node marked free quarantines that queue alone. The queue takes no
+more enqueues or dequeues. Once its commits have drained, the flush walks its chain as far
+as it is intact and sends a release record for every node through the pipe under segment
+credits, so nodes with reads in flight are freed only after those reads. It then returns
+the queue's charge to ``ctm_adm`` and resets the queue. Nodes beyond a broken link stay
+lost until the audit.
+
+The audit is a mark-and-sweep started by software or after a flush, and it never overlaps
+a flush. A marker first passes through both pipes, so every node dequeued before the
+audit has been freed. The mark phase waits until every enqueue that had read its tail
+state before the audit began has written its link entries, then walks every queue from
+head to tail, holding that queue's dequeues only while it is walked. Nodes allocated or
+released during the audit are marked as they go. The sweep frees every node that is
+neither free in the bitmap nor marked. A walk that meets a broken entry quarantines the
+queue and ends the audit without a sweep. A double-bit error while popping a free stack
+discards that channel's stack and cache, and the next sweep rebuilds them from the
+bitmap.
+
+Quarantine, flush, audit and scrub are later steps and are not built in this release.
+
+11. Reset and Initialization
+============================
+
+While ``rst_ni`` is low, all control state holds its reset value and every output is
+idle. After reset, queue state, bitmaps, scheduler state and counters are cleared by a
+sweep of at most 4,096 clocks, all banks in parallel. Until it ends, ingress ``tready``
+is low and APB accesses to RAM-backed registers are held. Flop registers answer at once.
+
+12. RAMs
+========
+
+The main RAMs of build D are listed in the following table. Every array over 4,096 bits
+is a wrapper instance that maps to macros.
+
+=======================  =======================================  =================================
+RAM                      Size                                     Organization
+=======================  =======================================  =================================
+Link memory              16 banks of 32K x about 115 bits         1R1W per bank, SECDED
+Tail state               16K x about 110 bits                     2R2W from 1R1W copies and a
+                                                                  live-value table, SECDED
+Head state               2 x 8K x about 155 bits                  1R1W per pipe, SECDED
+Free and mark bitmaps    16 banks of 512 x 64 bits each           1R1W
+Ingress staging          2 x 512 x 1,024 bits                     1R1W
+Reorder buffer           2 x 128 slots x 8 beats x 256 bits       8 banks by beat
+Scheduler, admission     16K entries each                         Split and replicated per rule 6
+=======================  =======================================  =================================
