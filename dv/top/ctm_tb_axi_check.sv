@@ -155,6 +155,8 @@ module ctm_tb_axi_check
             awlen_i > 7)
           model.fail($sformatf("channel %0d: bad AW addr 0x%0h len %0d size %0d burst %0d",
                                Chan, awaddr_i, awlen_i, awsize_i, awburst_i));
+        if (awid_i >= WriteOutstanding)
+          model.fail($sformatf("channel %0d: write ID %0d outside 0 to 15", Chan, awid_i));
         if (busy.exists(a.buffer))
           model.fail($sformatf("channel %0d: write to buffer 0x%0h while a %s is outstanding",
                                Chan, a.buffer, kind_name(busy[a.buffer])));

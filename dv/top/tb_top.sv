@@ -10,7 +10,7 @@ module tb_top;
 
   localparam int unsigned ClockPs      = 2604;
   localparam int unsigned InitLimit    = 4096;
-  localparam int unsigned DrainLimit   = 200000;
+  localparam int unsigned DrainLimit   = 60000;
   localparam int unsigned FreeSettle   = 4000;
 
   // ---------------------------------------------------------------------------
@@ -19,7 +19,11 @@ module tb_top;
   logic clk;
   logic rst_n;
   logic partner_rst_n;
+  logic partner_live;
   longint cycle;
+  longint release_cycle;
+  longint partner_cycle;
+  int unsigned early_ready;
 
   logic [NumPipes-1:0]                    s_tvalid;
   logic [NumPipes-1:0]                    s_tready;
@@ -76,6 +80,10 @@ module tb_top;
   logic [NumChannels-1:0][AxiDataWidth-1:0]  rdata;
   logic [NumChannels-1:0][1:0]               rresp;
   logic [NumChannels-1:0]                    rlast;
+
+  // Partners follow partner_rst_no, and rst_ni as well so that the random
+  // state before the first edge is never taken for traffic.
+  assign partner_live = rst_n && partner_rst_n === 1'b1;
 
   initial clk = 1'b0;
   always #(ClockPs / 2) clk = ~clk;
@@ -164,7 +172,7 @@ module tb_top;
       .Pipe (pipe)
     ) u_src (
       .clk_i      (clk),
-      .rst_ni     (partner_rst_n),
+      .rst_ni     (partner_live),
       .tvalid_o   (s_tvalid[pipe]),
       .tready_i   (s_tready[pipe]),
       .tdata_o    (s_tdata[pipe]),
@@ -178,7 +186,7 @@ module tb_top;
       .Pipe (pipe)
     ) u_sink (
       .clk_i    (clk),
-      .rst_ni   (partner_rst_n),
+      .rst_ni   (partner_live),
       .tvalid_i (m_tvalid[pipe]),
       .tready_o (m_tready[pipe]),
       .tdata_i  (m_tdata[pipe]),
@@ -200,7 +208,7 @@ module tb_top;
       .Chan (chan)
     ) u_check (
       .clk_i     (clk),
-      .rst_ni    (partner_rst_n),
+      .rst_ni    (partner_live),
       .awvalid_i (dut.aw_valid[chan]),
       .awready_i (dut.aw_ready[chan]),
       .awid_i    (dut.aw[chan].id),
@@ -237,7 +245,7 @@ module tb_top;
       .Chan (chan)
     ) u_mem (
       .clk_i     (clk),
-      .rst_ni    (partner_rst_n),
+      .rst_ni    (partner_live),
       .awvalid_i (awvalid[chan]),
       .awready_o (awready[chan]),
       .awid_i    (awid[chan]),
@@ -268,7 +276,7 @@ module tb_top;
       .Chan (chan)
     ) u_check (
       .clk_i     (clk),
-      .rst_ni    (partner_rst_n),
+      .rst_ni    (partner_live),
       .awvalid_i (awvalid[chan]),
       .awready_i (awready[chan]),
       .awid_i    (awid[chan]),
@@ -319,7 +327,10 @@ module tb_top;
           model.fail("an AXI valid is high while rst_ni is low");
 `endif
       end
-      if (!partner_rst_n && s_tready !== '0)
+      // tready may rise with initialization done, one clock before partner_rst_no
+      if (!partner_rst_n && s_tready !== '0) early_ready++;
+      else early_ready = 0;
+      if (early_ready > 1)
         model.fail("s_axis_tready_o is high before initialization has completed");
 `ifndef TOP_S
       if (!partner_rst_n && (awvalid !== '0 || arvalid !== '0))
@@ -399,19 +410,32 @@ module tb_top;
     repeat (count) @(posedge clk);
   endtask
 
-  // Initialization time and the flop registers after it
+  // Edges are counted from the first one that samples rst_ni high, so the
+  // limit is 4,096 clocks of initialization and one more for partner_rst_no.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_cycle <= 0;
+      partner_cycle <= 0;
+    end else begin
+      if (release_cycle == 0) release_cycle <= cycle;
+      if (partner_rst_n === 1'b1 && partner_cycle == 0) partner_cycle <= cycle;
+    end
+  end
+
   task automatic wait_init();
-    longint start;
     logic [31:0] data;
-    start = cycle;
-    while (!partner_rst_n) begin
+    while (partner_cycle == 0) begin
       @(posedge clk);
-      if (cycle - start > InitLimit + 8) begin
-        model.fail("initialization did not complete within 4,096 clocks");
+      if (release_cycle != 0 && cycle - release_cycle > InitLimit + 16) begin
+        model.fail("partner_rst_no did not rise within 4,097 clocks of reset");
         return;
       end
     end
-    $display("[%0d] initialization took %0d clocks", cycle, cycle - start);
+    $display("[%0d] partner_rst_no rose %0d clocks after reset", cycle,
+             partner_cycle - release_cycle);
+    if (partner_cycle - release_cycle > InitLimit + 1)
+      model.fail($sformatf("partner_rst_no rose %0d clocks after reset, limit 4,097",
+                           partner_cycle - release_cycle));
     apb_read(RegStatus, data);
     if (data[0] !== 1'b1) model.fail($sformatf("Status is 0x%08h after initialization", data));
   endtask
