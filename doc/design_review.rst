@@ -1,0 +1,243 @@
+=====================================
+Cradock-TM Design Review
+=====================================
+
+1. Plan Review
+==============
+
+The architecture plan was reviewed before design work by working concrete cases through
+it: operations that meet on one state, full queues, errors and resets in mid-operation,
+and the budgets recomputed. Every fault that could be shown with a failing case was fixed
+in the plan. The findings are listed in the following table. A coverage entry marked
+"planned" names a test that does not exist yet, and a model run names the Murphi run of
+``make model`` that checks the rule (see the model document).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - DR-1
+     - A packet is enqueued into the head node after that node's entry was cached by the
+       dequeue. The cached entry lacks the new packet's boundary, beats and successor, so
+       the dequeue emits wrong records or hangs.
+     - High
+     - The dequeue reads the head entry again whenever the committed count runs past what
+       the cached copy describes. The enqueue writes the entry before the packet commits.
+     - Model run ``qm_pipe``. Planned: ``top_trickle_mixed``.
+   * - DR-2
+     - A packet fills slots 6 and 7 of the tail node. The dequeue both retires the node and
+       asks for a close, so the node is freed twice, or the free stack overwrites its
+       ``next`` before the head reads it.
+     - High
+     - One release event per node (rule 4). A head parked after slot 7 reads its successor
+       only after the next commit.
+     - Model runs ``lifecycle_traffic`` and ``qm_pipe``. Planned: ``top_node_boundary``.
+   * - DR-3
+     - One grant per clock on the read return path gives a pipe one beat per clock against
+       2.06 to 2.33 needed, and read IDs shared by both pipes collide on a channel.
+     - High
+     - Read ID ``{pipe, slot}``, a skid FIFO per channel, and a reorder buffer banked by
+       beat that accepts at least four beats per clock per pipe.
+     - Planned: ``top_s_line_rate_1500``.
+   * - DR-4
+     - Egress ``tready`` is low and the segment FIFO is full when a close is accepted, so
+       the release is lost or the shared enqueue pipeline stalls and blocks the other pipe.
+       Closes also took enqueue slots the budget lacked.
+     - High
+     - The dequeue decides the drain and sends the release record under its own segment
+       credits. The enqueue pipeline takes no close operation.
+     - Model runs ``lifecycle_traffic`` and ``qm_pipe``. Planned: ``top_drain_stalled_pipe``.
+   * - DR-5
+     - In build S, with two ports paused, 8,192 queues each receive one 64-byte packet. All
+       nodes are held while admission sees 12.5 % of buffers used, and the next enqueue
+       waits for a node forever with no drop and no XOFF.
+     - High
+     - Each admitted packet reserves its worst-case node count, free shared space is capped
+       by eight times the unreserved free nodes, and lossy packets keep a node reserve. The
+       XOFF node watermark is not built yet.
+     - Planned: ``top_s_node_exhaustion``.
+   * - DR-6
+     - The pool is full of lossy traffic. A lossless group charges its headroom but its
+       shared usage never reaches the XOFF threshold, so no pause is sent and the group
+       drops once headroom is spent.
+     - High
+     - XOFF is held while headroom usage is above zero. XON needs zero headroom usage and
+       shared usage below the XON threshold. Not built yet.
+     - Planned: ``top_headroom_xoff``.
+   * - DR-7
+     - A packet's first record has left when its second node's entry shows a double-bit
+       error. Egress waits for the rest, or takes the next packet as its tail, and every
+       later packet of the pipe is framed wrongly. SLVERR on a first buffer does the same.
+     - High
+     - Records carry packet start, end and the on-chip length. The header is only a check,
+       and a broken chain closes the packet with an abort record.
+     - Planned: ``top_chain_break_mid_packet``, ``top_slverr_first_buffer``.
+   * - DR-8
+     - A flushed queue holding 300 buffers of a lossless group never passes egress, so the
+       group stays charged and its XOFF stays on.
+     - High
+     - Depth is kept per queue and ingress port, and the flush returns the whole charge.
+       Flush is not built yet.
+     - Planned: ``top_flush_headroom``.
+   * - DR-9
+     - The scrubber reads an entry with a single-bit error, an enqueue rewrites the entry,
+       and the scrub write-back restores the old ``next``.
+     - High
+     - The write-back goes through the owner's port and is dropped if the owner wrote the
+       word after the scrub read. Scrub is not built yet.
+     - Planned: ``top_scrub_under_enqueue``.
+   * - DR-10
+     - The audit sweep frees nodes whose release records, or whose writes beyond a broken
+       link, are still in flight.
+     - High
+     - The audit never overlaps a flush, and the flush starts only after the queue's
+       commits have drained.
+     - Model run ``lifecycle_recovery``. Planned: ``top_audit_during_flush``.
+   * - DR-11
+     - At 64 bytes the per-queue counters need 1.55 updates per clock, and clearing 16,384
+       entries one per clock takes four times the initialization budget.
+     - High
+     - One counter copy per ingress pipe, summed for APB, and banks cleared in parallel.
+     - Planned: ``top_s_counters_64b``.
+   * - DR-12
+     - Two queues sharing a bank, fed 64-byte frames from both pipes, limit enqueue to
+       64.5 % of line rate, and two allocations in one clock pick the same channel.
+     - High
+     - Rule 6 (split by pipe or lane, replicated reads, 2R2W tail state with a live-value
+       table) and two allocations per clock in different channels.
+     - Model run ``qm_pipe`` (same-queue forwarding). Planned: ``top_s_bank_collide``.
+   * - DR-13
+     - In build D a node's eight reads queue in one channel behind writes, so a read slot
+       lives about 366 clocks, against 368 to 374 that 96 slots allow at 1,500 and 9,216
+       bytes.
+     - Medium
+     - More reorder slots than reads in flight, and per-node pacing with reads issued ahead
+       into other channels. Listed at risk until measured.
+     - Planned: ``perf_d_large_frames``.
+   * - DR-14
+     - With 300 clocks of read latency, 96 reads in flight per pipe complete 0.32 reads per
+       clock, so build D reaches about 41 Gb/s per port at 64 and 65 bytes and 68 Gb/s at
+       257 bytes.
+     - High (requirement)
+     - None within the required buffer format. The target stands and the figures are
+       measured and listed as known misses. Build S must reach line rate at every size.
+     - Planned: ``perf_d_small_frames``, ``perf_s_all_sizes``.
+   * - DR-15
+     - Eight-beat bursts for every buffer need 4.9 Tb/s at 64 bytes against 1.18 Tb/s of
+       memory.
+     - High (requirement)
+     - One burst per buffer of one to eight beats, sized from the on-chip beat count.
+     - Planned: ``top_burst_length_check``.
+
+2. Second Review
+================
+
+A second reading of the plan against the requirements gave the cases of the following
+table, each with its present status.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Status
+     - Coverage
+   * - R2-1
+     - Staging, the reorder buffer and the free and mark bitmaps have no check bits. One
+       flipped payload bit leaves with a good EOP, and one flipped bitmap bit makes the
+       audit quarantine a healthy queue.
+     - High
+     - Open. The build S bank groups carry SECDED. Staging, the reorder buffer and the
+       bitmaps do not yet, and the case is in the known issues.
+     - Planned: ``top_flip_staging``, ``top_flip_reorder``, ``top_flip_bitmap``.
+   * - R2-2
+     - Port 0 has a backlog of 9,216-byte packets and port 1 of 64-byte packets on one
+       pipe. Port 0's MAC fills and stalls the shared ``tready``, and port 1 falls to about
+       7 Gb/s, or stops when MAC 0 stalls.
+     - High
+     - Fixed. Each egress port has a credit input, and the scheduler serves a port only
+       while its credits are positive.
+     - Planned: ``top_port_credit_isolation``.
+   * - R2-3
+     - Two queues share a lossless group. Releases from one queue's reserved buffers are
+       taken from headroom first, so headroom usage reaches zero while the other queue's
+       headroom buffers are still stored, and the group is granted its headroom again.
+     - High
+     - Not built yet. Rule: reserved usage is kept per queue and ingress port beside the
+       depth, and a release is charged to the unreserved buffers of that entry first
+       (headroom, then shared) and only the remainder to its reserve.
+     - Planned: ``top_headroom_release_order``.
+   * - R2-4
+     - A reset in mid-traffic leaves a memory channel waiting for the rest of a burst, old
+       B or R responses matching reused IDs, and an ingress partner sending the rest of a
+       packet.
+     - High
+     - Fixed. The ``partner_rst_no`` output resets every stream partner and memory
+       controller with the block and holds them until initialization ends. Its connection
+       is required by the interface specification.
+     - Planned: ``top_reset_mid_traffic``.
+   * - R2-5
+     - A lossless queue with a large deficit removes eight 9,216-byte packets in one
+       operation just before ``pfc_pause_i`` rises. All of them still leave, far more than
+       the 32 KiB a partner can absorb after XOFF.
+     - High
+     - Not built yet. Rule: the bytes dequeued but not yet sent are capped per port and
+       class below 32 KiB, and an operation ends at that cap.
+     - Planned: ``top_pause_late_bytes``.
+   * - R2-6
+     - Headroom is sized in buffers, but a packet to an empty queue takes a whole node.
+       Small frames to many empty lossless queues spend the node reserve while seven
+       eighths of the headroom is unspent, and lossless packets drop.
+     - High
+     - Not built yet. Rule: the node reserve is one node per smallest frame summed over
+       the headroom of every lossless group, plus the outstanding worst-case
+       reservations, and the XOFF node watermark is at or above it.
+     - Planned: ``top_lossless_many_queues``.
+
+3. Model Findings
+=================
+
+Model checking of the protocol gave the cases of the following table. Each is described
+with its counterexample in the model document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Status
+     - Coverage
+   * - M-1
+     - Committed and linked counts are kept as one copy per lane and combined by taking the
+       newer by modular compare. A queue whose packets all use lane 0 for half the count
+       range leaves lane 1's copy so far behind that it compares as newer, and the
+       dequeue passes the committed count.
+     - High
+     - Open. Rule: each lane keeps its own count of events and the counts are summed on
+       read.
+     - Model run ``qm_pipe``. Planned: ``qm_deq`` case with lane 1 idle for half the range.
+   * - M-2
+     - A fresh chain's first node kept in a per-lane copy of the last broadcast is
+       overwritten by the next packet of the same queue on that lane before the dequeue
+       takes the head.
+     - High
+     - Open for the lookup by sequence number, which can alias a stale entry of the other
+       lane. Rule: a one-bit toggle per lane and queue in the fresh table, with the bits
+       last taken kept in the head state.
+     - Model run ``qm_pipe``.
+   * - M-3
+     - The audit walk starts while an enqueue has taken a node but not yet written its
+       link entry, so the node is unreachable, unmarked and swept.
+     - High
+     - Rule added: the mark phase waits for enqueues that read their tail state before
+       the audit began. Audit is not built yet.
+     - Model run ``lifecycle_recovery``.
