@@ -62,61 +62,40 @@ module ctm_sch_pipe
   assign init_done_o = !init_busy_q;
 
   // ---------------------------------------------------------------------------
-  // Per-port RAM bank signals
+  // Per-port RAM read data
   // ---------------------------------------------------------------------------
-  logic            [PortsPerPipe-1:0] quantum_wr_en;
-  sch_port_queue_t [PortsPerPipe-1:0] quantum_wr_addr;
-  quantum_t        [PortsPerPipe-1:0] quantum_wr_data;
-  logic            [PortsPerPipe-1:0] quantum_rd_en;
-  sch_port_queue_t [PortsPerPipe-1:0] quantum_rd_addr;
-  quantum_t        [PortsPerPipe-1:0] quantum_rd_data;
-
-  logic            [PortsPerPipe-1:0] dq_wr_en;
-  deficit_t        [PortsPerPipe-1:0] dq_rd_data;
-  logic            [PortsPerPipe-1:0] iss_rd_en;
-
-  logic            [PortsPerPipe-1:0] dc_wr_en;
-  sch_port_queue_t [PortsPerPipe-1:0] dc_wr_addr;
-  deficit_t        [PortsPerPipe-1:0] dc_wr_data;
-  logic            [PortsPerPipe-1:0] dc_cor_rd_en;
-  deficit_t        [PortsPerPipe-1:0] dc_cor_rd_data;
-  deficit_t        [PortsPerPipe-1:0] dc_iss_rd_data;
-
-  logic            [PortsPerPipe-1:0] set_wr_en;
-  sch_port_queue_t [PortsPerPipe-1:0] set_wr_addr;
-  logic            [PortsPerPipe-1:0] set_wr_data;
-  logic            [PortsPerPipe-1:0] clr_wr_en;
-  sch_port_queue_t [PortsPerPipe-1:0] clr_wr_addr;
-  logic            [PortsPerPipe-1:0] clr_wr_data;
-  logic            [PortsPerPipe-1:0] bl_rd_en;
-  logic            [PortsPerPipe-1:0] set_rd_data;
-  logic            [PortsPerPipe-1:0] clr_rd_data;
+  quantum_t   [PortsPerPipe-1:0] quantum_rd_data;
+  deficit_t   [PortsPerPipe-1:0] dq_rd_data;
+  deficit_t   [PortsPerPipe-1:0] dc_cor_rd_data;
+  deficit_t   [PortsPerPipe-1:0] dc_iss_rd_data;
+  logic       [PortsPerPipe-1:0] set_rd_data;
+  logic       [PortsPerPipe-1:0] clr_rd_data;
 
   // ---------------------------------------------------------------------------
   // Lists and selection
   // ---------------------------------------------------------------------------
-  logic                               iss_pop;
-  sch_class_t                         iss_class;
-  logic                               iss_from_b;
-  logic                               iss_ok;
-  sch_round_t      [ PipeClasses-1:0] round;
+  logic                          iss_pop;
+  sch_class_t                    iss_class;
+  logic                          iss_from_b;
+  logic                          iss_ok;
+  sch_round_t [ PipeClasses-1:0] round;
 
-  logic                               a_push;
-  sch_class_t                         a_push_class;
-  sch_elem_t                          a_push_elem;
-  logic            [ PipeClasses-1:0] a_nonempty;
-  logic            [ PipeClasses-1:0] a_pending;
-  sch_elem_t       [ PipeClasses-1:0] a_head;
-  sch_round_t      [ PipeClasses-1:0] a_tag;
+  logic                          a_push;
+  sch_class_t                    a_push_class;
+  sch_elem_t                     a_push_elem;
+  logic       [ PipeClasses-1:0] a_nonempty;
+  logic       [ PipeClasses-1:0] a_pending;
+  sch_elem_t  [ PipeClasses-1:0] a_head;
+  sch_round_t [ PipeClasses-1:0] a_tag;
 
-  logic                               b_push;
-  logic                               b_push_front;
-  sch_class_t                         b_push_class;
-  sch_elem_t                          b_push_elem;
-  logic            [ PipeClasses-1:0] b_nonempty;
-  logic            [ PipeClasses-1:0] b_pending;
-  sch_elem_t       [ PipeClasses-1:0] b_head;
-  sch_round_t      [ PipeClasses-1:0] b_tag;
+  logic                          b_push;
+  logic                          b_push_front;
+  sch_class_t                    b_push_class;
+  sch_elem_t                     b_push_elem;
+  logic       [ PipeClasses-1:0] b_nonempty;
+  logic       [ PipeClasses-1:0] b_pending;
+  sch_elem_t  [ PipeClasses-1:0] b_head;
+  sch_round_t [ PipeClasses-1:0] b_tag;
 
   ctm_sch_list u_list_a (
     .clk_i       (clk_i),
@@ -575,112 +554,44 @@ module ctm_sch_pipe
     logic mine_iss;
     logic mine_tab;
 
-    assign mine_iss              = iss_pop && (iss_port == 1'(port));
-    assign mine_tab              = tab_port_i == 1'(port);
+    assign mine_iss = iss_pop && (iss_port == 1'(port));
+    assign mine_tab = tab_port_i == 1'(port);
 
-    // Quantum: table writes and reads, issue reads
-    assign quantum_wr_en[port]   = init_busy_q || (tab_write_i && mine_tab);
-    assign quantum_wr_addr[port] = init_busy_q ? init_addr_q : tab_addr_i;
-    assign quantum_wr_data[port] = init_busy_q ? '0 : tab_wdata_i;
-    assign quantum_rd_en[port]   = mine_iss || (tab_read_i && mine_tab);
-    assign quantum_rd_addr[port] = (tab_read_i && mine_tab) ? tab_addr_i : iss_addr;
-    assign iss_rd_en[port]       = mine_iss;
-
-    ctm_ram_1r1w #(
-      .Depth(PortQueues),
-      .Width($bits(quantum_t))
-    ) u_quantum (
-      .clk_i    (clk_i),
-      .wr_en_i  (quantum_wr_en[port]),
-      .wr_addr_i(quantum_wr_addr[port]),
-      .wr_data_i(quantum_wr_data[port]),
-      .rd_en_i  (quantum_rd_en[port]),
-      .rd_addr_i(quantum_rd_addr[port]),
-      .rd_data_o(quantum_rd_data[port])
-    );
-
-    // Response lane of the deficit
-    assign dq_wr_en[port] = r1_valid_q && (r1_queue_q.port == 1'(port)) &&
-                            ((r1_outcome_q == OutStay) || (r1_outcome_q == OutBack));
-
-    ctm_ram_1r1w #(
-      .Depth(PortQueues),
-      .Width($bits(deficit_t))
-    ) u_dq (
-      .clk_i    (clk_i),
-      .wr_en_i  (dq_wr_en[port]),
-      .wr_addr_i({r1_queue_q.cls, r1_queue_q.index}),
-      .wr_data_i(r1_dq_q),
-      .rd_en_i  (iss_rd_en[port]),
-      .rd_addr_i(iss_addr),
-      .rd_data_o(dq_rd_data[port])
-    );
-
-    // Correction lane of the deficit, one copy per reader
-    assign dc_wr_en[port]     = init_busy_q || (c1_valid_q && (c1_queue_q.port == 1'(port)));
-    assign dc_wr_addr[port]   = init_busy_q ? init_addr_q : {c1_queue_q.cls, c1_queue_q.index};
-    assign dc_wr_data[port]   = init_busy_q ? '0 : c1_new;
-    assign dc_cor_rd_en[port] = cor_valid_i && (cor_queue.port == 1'(port));
-
-    ctm_ram_1r1w #(
-      .Depth(PortQueues),
-      .Width($bits(deficit_t))
-    ) u_dc_cor (
-      .clk_i    (clk_i),
-      .wr_en_i  (dc_wr_en[port]),
-      .wr_addr_i(dc_wr_addr[port]),
-      .wr_data_i(dc_wr_data[port]),
-      .rd_en_i  (dc_cor_rd_en[port]),
-      .rd_addr_i({cor_queue.cls, cor_queue.index}),
-      .rd_data_o(dc_cor_rd_data[port])
-    );
-
-    ctm_ram_1r1w #(
-      .Depth(PortQueues),
-      .Width($bits(deficit_t))
-    ) u_dc_iss (
-      .clk_i    (clk_i),
-      .wr_en_i  (dc_wr_en[port]),
-      .wr_addr_i(dc_wr_addr[port]),
-      .wr_data_i(dc_wr_data[port]),
-      .rd_en_i  (iss_rd_en[port]),
-      .rd_addr_i(iss_addr),
-      .rd_data_o(dc_iss_rd_data[port])
-    );
-
-    // Active flag lanes
-    assign bl_rd_en[port]    = bl_valid_i && (bl_queue.port == 1'(port));
-    assign set_wr_en[port]   = init_busy_q || (b1_activate && (b1_queue_q.port == 1'(port)));
-    assign set_wr_addr[port] = init_busy_q ? init_addr_q : {b1_queue_q.cls, b1_queue_q.index};
-    assign set_wr_data[port] = init_busy_q ? 1'b0 : !b1_set;
-    assign clr_wr_en[port]   = init_busy_q || (r1_leave && (r1_queue_q.port == 1'(port)));
-    assign clr_wr_addr[port] = init_busy_q ? init_addr_q : {r1_queue_q.cls, r1_queue_q.index};
-    assign clr_wr_data[port] = init_busy_q ? 1'b0 : r1_epoch_q;
-
-    ctm_ram_1r1w #(
-      .Depth(PortQueues),
-      .Width(1)
-    ) u_act_set (
-      .clk_i    (clk_i),
-      .wr_en_i  (set_wr_en[port]),
-      .wr_addr_i(set_wr_addr[port]),
-      .wr_data_i(set_wr_data[port]),
-      .rd_en_i  (bl_rd_en[port]),
-      .rd_addr_i({bl_queue.cls, bl_queue.index}),
-      .rd_data_o(set_rd_data[port])
-    );
-
-    ctm_ram_1r1w #(
-      .Depth(PortQueues),
-      .Width(1)
-    ) u_act_clr (
-      .clk_i    (clk_i),
-      .wr_en_i  (clr_wr_en[port]),
-      .wr_addr_i(clr_wr_addr[port]),
-      .wr_data_i(clr_wr_data[port]),
-      .rd_en_i  (bl_rd_en[port]),
-      .rd_addr_i({bl_queue.cls, bl_queue.index}),
-      .rd_data_o(clr_rd_data[port])
+    ctm_sch_bank u_bank (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init_busy_q),
+      .init_addr_i(init_addr_q),
+      .quantum_wr_i(tab_write_i && mine_tab),
+      .quantum_wr_addr_i(tab_addr_i),
+      .quantum_wdata_i(tab_wdata_i),
+      .quantum_rd_i(mine_iss || (tab_read_i && mine_tab)),
+      .quantum_rd_addr_i((tab_read_i && mine_tab) ? tab_addr_i : iss_addr),
+      .quantum_o(quantum_rd_data[port]),
+      .iss_rd_i(mine_iss),
+      .iss_addr_i(iss_addr),
+      .dq_o(dq_rd_data[port]),
+      .dc_iss_o(dc_iss_rd_data[port]),
+      .dq_wr_i          (r1_valid_q && (r1_queue_q.port == 1'(port)) &&
+                         ((r1_outcome_q == OutStay) || (r1_outcome_q == OutBack))),
+      .dq_wr_addr_i({r1_queue_q.cls, r1_queue_q.index}),
+      .dq_wdata_i(r1_dq_q),
+      .dc_wr_i(c1_valid_q && (c1_queue_q.port == 1'(port))),
+      .dc_wr_addr_i({c1_queue_q.cls, c1_queue_q.index}),
+      .dc_wdata_i(c1_new),
+      .dc_rd_i(cor_valid_i && (cor_queue.port == 1'(port))),
+      .dc_rd_addr_i({cor_queue.cls, cor_queue.index}),
+      .dc_o(dc_cor_rd_data[port]),
+      .set_wr_i(b1_activate && (b1_queue_q.port == 1'(port))),
+      .set_wr_addr_i({b1_queue_q.cls, b1_queue_q.index}),
+      .set_wdata_i(!b1_set),
+      .clr_wr_i(r1_leave && (r1_queue_q.port == 1'(port))),
+      .clr_wr_addr_i({r1_queue_q.cls, r1_queue_q.index}),
+      .clr_wdata_i(r1_epoch_q),
+      .act_rd_i(bl_valid_i && (bl_queue.port == 1'(port))),
+      .act_rd_addr_i({bl_queue.cls, bl_queue.index}),
+      .set_o(set_rd_data[port]),
+      .clr_o(clr_rd_data[port])
     );
   end
 

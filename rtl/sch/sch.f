@@ -1,6 +1,7 @@
 ctm_sch_pkg.sv
 ctm_sch_list.sv
 ctm_sch_inflight.sv
+ctm_sch_bank.sv
 ctm_sch_arb.sv
 ctm_sch_pipe.sv
 ctm_sch.sv
