@@ -30,21 +30,21 @@ module ctm_qm_enq_fifo #(
   logic [CountWidth-1:0] count_q;
   logic [PtrWidth-1:0]   push_count;
 
+  logic [NumPush-1:0][PtrWidth-1:0] push_pos;
+
   // Pushes are packed in port order from the write pointer
   always_comb begin
     push_count = '0;
     for (int unsigned port = 0; port < NumPush; port++) begin
-      push_count += PtrWidth'(push_i[port]);
+      push_pos[port] = wr_ptr_q + push_count;
+      push_count    += PtrWidth'(push_i[port]);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    logic [PtrWidth-1:0] position;
-    position = wr_ptr_q;
     for (int unsigned port = 0; port < NumPush; port++) begin
       if (push_i[port]) begin
-        mem_q[position] <= push_data_i[port];
-        position = position + PtrWidth'(1);
+        mem_q[push_pos[port]] <= push_data_i[port];
       end
     end
   end

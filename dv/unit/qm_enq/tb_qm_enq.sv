@@ -254,6 +254,7 @@ module tb_qm_enq;
   // Commits
   commit_item_t  commit_q[$];
   bit            hold_commits;
+  bit            trickle;
   int            commit_delay_max;
   int            planned_total;
   int            committed_total;
@@ -588,6 +589,9 @@ module tb_qm_enq;
     // Write path and commits in tag order
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       plan_ready[pipe] = ($urandom_range(0, 99) < plan_ready_rate);
+    end
+    if (trickle) begin
+      hold_commits = ($urandom_range(0, 99) < 85);
     end
     commit_valid = '0;
     commit       = '0;
@@ -1066,6 +1070,23 @@ module tb_qm_enq;
     hold_commits = 1'b0;
     settle("commit hold");
     check_links("commit hold");
+
+    // Commits trickle in at the tag limit, so groups enter the node stage one
+    // at a time with full read slots behind them
+    pool.delete();
+    for (int index = 0; index < 5; index++) begin
+      pool.push_back(queue_t'($urandom_range(0, NumQueues - 1)));
+    end
+    gen_remaining = 4000;
+    trickle       = 1'b1;
+    while (gen_remaining > 0) begin
+      @(negedge clk);
+    end
+    trickle      = 1'b0;
+    hold_commits = 1'b0;
+    drains_on    = 1'b0;
+    settle("commit trickle");
+    check_links("commit trickle");
   endtask
 
   // Free stack port, scrub correction, and a scrub rewrite dropped after a
@@ -1159,6 +1180,7 @@ module tb_qm_enq;
     plan_ready_rate  = 80;
     alloc_rate       = 85;
     hold_commits     = 1'b0;
+    trickle          = 1'b0;
     drains_on        = 1'b1;
     drains_done      = 0;
     max_uncommitted  = 0;
