@@ -122,6 +122,20 @@ module ctm_egr
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Reset release
+  // ---------------------------------------------------------------------------
+  // Nothing is taken from the read path while reset is asserted
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Current record
   // ---------------------------------------------------------------------------
   logic       cur_valid_q;
@@ -146,9 +160,9 @@ module ctm_egr
   assign line_take    = cur_valid_q && (cur_q.kind == SegData) && line_valid_i && s1_free;
   assign abort_take   = cur_valid_q && (cur_q.kind == SegAbort) && s1_free;
   assign cur_done     = abort_take || (line_take && (cur_left_q == rec_lines_t'(1)));
-  assign rec_ready_o  = (!cur_valid_q || cur_done) && free_room;
+  assign rec_ready_o  = running_q && (!cur_valid_q || cur_done) && free_room;
   assign rec_take     = rec_valid_i && rec_ready_o;
-  assign line_ready_o = cur_valid_q && (cur_q.kind == SegData) && s1_free;
+  assign line_ready_o = running_q && cur_valid_q && (cur_q.kind == SegData) && s1_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
