@@ -4,6 +4,15 @@
 
 `include "ctm_assert.svh"
 
+// The conservation model is simulated and also read by the formal flow,
+// which defines SYNTHESIS to drop the other assertions
+`ifndef SYNTHESIS
+`define CTM_BUFM_MODEL
+`endif
+`ifdef FORMAL
+`define CTM_BUFM_MODEL
+`endif
+
 module ctm_bufm
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
@@ -484,7 +493,7 @@ module ctm_bufm
   `CTM_ASSERT_KNOWN(bufm_err_valid_known, err_valid_o)
   `CTM_COVER(bufm_event_dropped, evt_drop)
 
-`ifndef SYNTHESIS
+`ifdef CTM_BUFM_MODEL
   // ---------------------------------------------------------------------------
   // Conservation model
   // ---------------------------------------------------------------------------

@@ -4,6 +4,15 @@
 
 `include "ctm_assert.svh"
 
+// The conservation model is simulated and also read by the formal flow,
+// which defines SYNTHESIS to drop the other assertions
+`ifndef SYNTHESIS
+`define CTM_BUFM_MODEL
+`endif
+`ifdef FORMAL
+`define CTM_BUFM_MODEL
+`endif
+
 module ctm_bufm_chan
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
@@ -315,7 +324,7 @@ module ctm_bufm_chan
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
+`ifdef CTM_BUFM_MODEL
   // Every free node of a working channel sits in exactly one list
   chan_count_t listed;
   assign listed = chan_count_t'(cache_count_q) + depth_q + chan_count_t'(ready_count_q) +
