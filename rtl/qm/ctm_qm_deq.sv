@@ -447,31 +447,73 @@ module ctm_qm_deq
     .count_o     (freq_count)
   );
 
-  // Executor reads go first: the executor waits on them, lookups only prefetch
+  // Executor reads go first because the executor waits on them, then the
+  // successor read of the op about to enter it, then head entry prefetches
+  logic      p_req_valid;
+  node_t     p_req_node;
+  slot_pos_t p_req_base;
+  queue_t    p_req_queue;
+  logic      p_req_taken;
+  read_id_t  req_id_q;
+  slot_pos_t req_base_q;
+  queue_t    req_queue_q;
+  slot_pos_t x_rd_base;
+  queue_t    x_rd_queue;
+  logic      x_rd_wait;
+  read_id_t  x_rd_wait_id;
+  read_id_t  read_id_q;
+  logic [2:0] exec_out_q;
+  logic      spec_ok;
+
   assign req_load    = !req_valid_q || lnk_rd_ready_i;
   assign x_req_taken = req_load && x_req_valid;
-  assign freq_pop    = req_load && !x_req_valid && !freq_empty;
+  assign p_req_taken = req_load && !x_req_valid && p_req_valid;
+  assign freq_pop    = req_load && !x_req_valid && !p_req_valid && !freq_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
       req_exec_q  <= 1'b0;
+      read_id_q   <= '0;
     end else if (req_load) begin
-      req_valid_q <= x_req_valid || !freq_empty;
-      req_exec_q  <= x_req_valid;
+      req_valid_q <= x_req_valid || p_req_valid || !freq_empty;
+      req_exec_q  <= x_req_valid || p_req_valid;
+      if (x_req_valid || p_req_valid) begin
+        read_id_q <= read_id_q + read_id_t'(1);
+      end
     end
   end
+
+  // Successor reads in flight, including those of finished ops. Speculative
+  // ones start only below two, so at most four are out and the tag queue,
+  // sized for them and a full op queue of head reads, cannot fill.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exec_out_q <= '0;
+    end else begin
+      exec_out_q <= exec_out_q + 3'(req_load && (x_req_valid || p_req_valid)) -
+                    3'(lnk_rsp_valid_i && ltag_head.exec);
+    end
+  end
+
+  assign spec_ok = (exec_out_q < 3'd2);
 
   always_ff @(posedge clk_i) begin
     if (req_load) begin
-      req_node_q <= x_req_valid ? x_req_node : freq_head;
+      req_node_q      <= x_req_valid ? x_req_node : p_req_valid ? p_req_node : freq_head;
+      req_id_q        <= read_id_q;
+      req_base_q      <= x_req_valid ? x_rd_base : p_req_base;
+      req_queue_q     <= x_req_valid ? x_rd_queue : p_req_queue;
     end
   end
 
-  assign lnk_rd_valid_o = req_valid_q;
-  assign lnk_rd_node_o  = req_node_q;
-  assign ltag_push.exec = req_exec_q;
-  assign ltag_push.node = req_node_q;
+  assign lnk_rd_valid_o  = req_valid_q;
+  assign lnk_rd_node_o   = req_node_q;
+  assign ltag_push.exec  = req_exec_q;
+  assign ltag_push.id    = req_id_q;
+  assign ltag_push.node  = req_node_q;
+  assign ltag_push.base  = req_base_q;
+  assign ltag_push.queue = req_queue_q;
 
   ctm_fifo #(
     .Depth (LinkTags),
@@ -539,19 +581,18 @@ module ctm_qm_deq
   // ---------------------------------------------------------------------------
   // Executor read path: layout and charges of the successor entry
   // ---------------------------------------------------------------------------
-  slot_pos_t x_rd_base;
-  queue_t    x_rd_queue;
   logic      b_load;
   logic      b_fault;
   err_code_e b_code;
   logic      b1_valid_q, b2_valid_q;
+  read_id_t  b1_id_q, b2_id_q;
   logic      b1_fault_q, b2_fault_q;
   err_code_e b1_code_q, b2_code_q;
   node_ctx_t b_ctx;
 
   assign b_load  = r_valid_q && r_tag_q.exec;
   assign b_fault = r_rsp_q.err_double || !r_rsp_q.entry.owner_valid ||
-                   (r_rsp_q.entry.owner != x_rd_queue);
+                   (r_rsp_q.entry.owner != r_tag_q.queue);
   assign b_code  = r_rsp_q.err_double ? ErrEccDouble : ErrOwner;
 
   ctm_qm_deq_expand u_b_expand (
@@ -560,7 +601,7 @@ module ctm_qm_deq
     .valid_i   (!b_fault),
     .load_i    (b_load),
     .node_i    (r_tag_q.node),
-    .base_i    (x_rd_base),
+    .base_i    (r_tag_q.base),
     .entry_i   (entry_from_link(r_rsp_q.entry)),
     .advance_i (b1_valid_q),
     .ctx_o     (b_ctx)
@@ -580,10 +621,12 @@ module ctm_qm_deq
     if (b_load) begin
       b1_fault_q <= b_fault;
       b1_code_q  <= b_code;
+      b1_id_q    <= r_tag_q.id;
     end
     if (b1_valid_q) begin
       b2_fault_q <= b1_fault_q;
       b2_code_q  <= b1_code_q;
+      b2_id_q    <= b1_id_q;
     end
   end
 
@@ -688,6 +731,59 @@ module ctm_qm_deq
   end
 
   // ---------------------------------------------------------------------------
+  // Successor read for the op about to enter the executor
+  // ---------------------------------------------------------------------------
+  prefetch_t  p1_pf_q;
+  node_ctx_t  p1_pf_ctx_q;
+  prefetch_t  p1_pf_take;
+  node_ctx_t  p1_pf_ctx_take;
+  successor_t p1_next;
+  logic       p_arrive;
+
+  assign p1_next     = successor(p_ctx.layout.start, p_ctx.layout.cont, p_ctx.layout.slots,
+                                 p_ctx.layout.cells, p_ctx.entry.fill, p1_op_q.head.slot,
+                                 p1_op_q.committed - p1_op_q.head.consumed);
+  assign p_req_queue = p1_op_q.queue;
+  assign p_req_valid = p1_valid_q && p1_ctx_ok_q && !p1_op_q.fault && !p1_op_q.head.broken &&
+                       p1_next.known && !p1_pf_q.pending && !p1_pf_q.ready && spec_ok;
+  assign p_req_node  = p_ctx.entry.next;
+  assign p_req_base  = p1_next.base;
+  assign p_arrive    = b2_valid_q && p1_valid_q && p1_pf_q.pending && (b2_id_q == p1_pf_q.id);
+
+  always_comb begin
+    p1_pf_take     = p1_pf_q;
+    p1_pf_ctx_take = p1_pf_ctx_q;
+    if (p_req_taken) begin
+      p1_pf_take.pending = 1'b1;
+      p1_pf_take.base    = p1_next.base;
+      p1_pf_take.id      = read_id_q;
+    end
+    if (p_arrive) begin
+      p1_pf_take.pending = 1'b0;
+      p1_pf_take.ready   = 1'b1;
+      p1_pf_take.fault   = b2_fault_q;
+      p1_pf_take.code    = b2_code_q;
+      p1_pf_ctx_take     = b_ctx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_pf_q <= '0;
+    end else begin
+      if (p0_advance || x_take) begin
+        p1_pf_q <= '0;
+      end else begin
+        p1_pf_q <= p1_pf_take;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p1_pf_ctx_q <= p1_pf_ctx_take;
+  end
+
+  // ---------------------------------------------------------------------------
   // Executor
   // ---------------------------------------------------------------------------
   logic      seg_full, seg_empty;
@@ -700,7 +796,7 @@ module ctm_qm_deq
   err_evt_t  x_err;
   logic [$clog2(SegDepth+1)-1:0] seg_count;
 
-  assign x_rd_rsp_valid = b2_valid_q;
+  assign x_rd_rsp_valid = b2_valid_q && x_rd_wait && (b2_id_q == x_rd_wait_id);
 
   ctm_qm_deq_exec u_exec (
     .clk_i           (clk_i),
@@ -710,6 +806,8 @@ module ctm_qm_deq
     .in_ctx_i        (p_ctx),
     .in_ctx_ok_i     (p1_ctx_ok_q),
     .in_linked_i     (p1_linked_q),
+    .in_pf_i         (p1_pf_take),
+    .in_pf_ctx_i     (p1_pf_ctx_take),
     .in_take_o       (x_take),
     .lnk_cnt_valid_i (lc_valid),
     .lnk_cnt_i       (lnk_cnt_i),
@@ -719,6 +817,10 @@ module ctm_qm_deq
     .rd_req_taken_i  (x_req_taken),
     .rd_base_o       (x_rd_base),
     .rd_queue_o      (x_rd_queue),
+    .rd_req_id_i     (read_id_q),
+    .rd_spec_ok_i    (spec_ok),
+    .rd_wait_o       (x_rd_wait),
+    .rd_wait_id_o    (x_rd_wait_id),
     .rd_rsp_valid_i  (x_rd_rsp_valid),
     .rd_rsp_ctx_i    (b_ctx),
     .rd_rsp_fault_i  (b2_fault_q),
@@ -875,6 +977,10 @@ module ctm_qm_deq
   `CTM_ASSERT(deq_frsp_never_full, (r_valid_q && !r_tag_q.exec) |-> !frsp_full)
   `CTM_ASSERT(deq_ltag_never_full, (lnk_rd_valid_o && lnk_rd_ready_i) |-> !ltag_full)
   `CTM_ASSERT(deq_rsp_expected, lnk_rsp_valid_i |-> !ltag_empty)
+  `CTM_ASSERT(deq_early_owner, p_arrive |-> (p1_valid_q && p1_pf_q.pending))
+  `CTM_ASSERT(deq_exec_reads_bounded, exec_out_q <= 3'd4)
+  `CTM_ASSERT(deq_read_owner_unique, !(x_rd_rsp_valid && p_arrive))
+  `CTM_COVER(deq_early_read, p_req_taken)
   `CTM_ASSERT(deq_reads_bounded, ltag_count <= ($bits(ltag_count))'(LinkTags))
   `CTM_ASSERT(deq_prefetch_per_op, (freq_count <= xq_count) && (frsp_count <= xq_count))
   `CTM_ASSERT(deq_seg_count, seg_count <= ($bits(seg_count))'(SegDepth))

@@ -18,6 +18,8 @@ module ctm_qm_deq_exec
   input  node_ctx_t                          in_ctx_i,
   input  logic                               in_ctx_ok_i,
   input  pkt_count_t [NumPipes-1:0]          in_linked_i,
+  input  prefetch_t                          in_pf_i,
+  input  node_ctx_t                          in_pf_ctx_i,
   output logic                               in_take_o,
 
   // Linked count broadcasts and enqueues in flight
@@ -31,6 +33,10 @@ module ctm_qm_deq_exec
   input  logic                               rd_req_taken_i,
   output slot_pos_t                          rd_base_o,
   output queue_t                             rd_queue_o,
+  input  read_id_t                           rd_req_id_i,
+  input  logic                               rd_spec_ok_i,
+  output logic                               rd_wait_o,
+  output read_id_t                           rd_wait_id_o,
   input  logic                               rd_rsp_valid_i,
   input  node_ctx_t                          rd_rsp_ctx_i,
   input  logic                               rd_rsp_fault_i,
@@ -118,49 +124,13 @@ module ctm_qm_deq_exec
   // ---------------------------------------------------------------------------
   // Successor of the current node
   // ---------------------------------------------------------------------------
-  // The successor is linked once a committed packet lies beyond the packets
-  // that end in this node; the entry was read with every committed packet in it.
-  typedef struct packed {
-    logic      pending;
-    logic      ready;
-    logic      fault;
-    err_code_e code;
-    slot_pos_t base;
-  } prefetch_t;
+  prefetch_t  pf_q, pf_d;
+  node_ctx_t  pf_ctx_q, pf_ctx_d;
+  successor_t next_node;
 
-  prefetch_t        pf_q, pf_d;
-  node_ctx_t        pf_ctx_q, pf_ctx_d;
-  logic [1:0]       stale_q, stale_d;
-  logic             next_known;
-  slot_pos_t        next_base;
-  logic [3:0]       starts_left;
-  logic [3:0]       ends_left;
-  logic             last_cont;
-  logic [2:0]       last_start;
-  pkt_count_t       visible;
-  cells_t           last_rest;
-
-  always_comb begin
-    starts_left = '0;
-    last_start  = '0;
-    for (int unsigned slot = 0; slot < SlotsPerNode; slot++) begin
-      if (ctx_q.layout.start[slot]) begin
-        last_start = 3'(slot);
-        if (slot_pos_t'(slot) >= state_q.slot) begin
-          starts_left = starts_left + 4'd1;
-        end
-      end
-    end
-    last_cont  = (ctx_q.layout.start != '0) && ctx_q.layout.cont[last_start] &&
-                 (slot_pos_t'(last_start) >= state_q.slot);
-    ends_left  = starts_left - 4'(last_cont);
-    visible    = state_q.committed - state_q.consumed;
-    next_known = (ctx_q.entry.fill == slot_count_t'(SlotsPerNode)) &&
-                 (visible > pkt_count_t'(ends_left));
-    last_rest  = ctx_q.layout.cells[last_start] - cells_t'(ctx_q.layout.slots[last_start]);
-    next_base  = !last_cont ? '0 :
-                 (last_rest >= CellsInNode) ? SlotEnd : slot_pos_t'(last_rest);
-  end
+  assign next_node = successor(ctx_q.layout.start, ctx_q.layout.cont, ctx_q.layout.slots,
+                               ctx_q.layout.cells, ctx_q.entry.fill, state_q.slot,
+                               state_q.committed - state_q.consumed);
 
   // ---------------------------------------------------------------------------
   // Action of this clock
@@ -225,7 +195,6 @@ module ctm_qm_deq_exec
     arrive_fault  = 1'b0;
     pf_d          = pf_q;
     pf_ctx_d      = pf_ctx_q;
-    stale_d       = stale_q;
 
     if (!state_q.valid || state_q.wait_rsp) begin
       // idle or waiting for a successor entry
@@ -419,12 +388,12 @@ module ctm_qm_deq_exec
 
     // Prefetch the successor entry while the packets of this node go out
     if (state_q.valid && !state_q.wait_rsp && !state_q.req && !state_q.mid && state_q.ctx_ok &&
-        !pf_q.pending && !pf_q.ready && (stale_q == '0) && next_known && !finish && !advance &&
-        !fault) begin
+        !pf_q.pending && !pf_q.ready && rd_spec_ok_i && next_node.known && !finish &&
+        !advance && !fault) begin
       pf_d.pending    = 1'b1;
-      pf_d.base       = next_base;
+      pf_d.base       = next_node.base;
       state_d.req     = 1'b1;
-      state_d.rd_base = next_base;
+      state_d.rd_base = next_node.base;
       state_d.rd_node = ctx_q.entry.next;
     end
 
@@ -437,11 +406,9 @@ module ctm_qm_deq_exec
       state_d.broken = 1'b1;
     end
 
-    // Successor entry arrives: a prefetch of an op that has finished is dropped
+    // Successor entry arrives; a read of an op that has finished is not routed here
     if (rd_rsp_valid_i) begin
-      if (stale_q != '0) begin
-        stale_d = stale_q - 2'd1;
-      end else if (state_d.wait_rsp) begin
+      if (state_d.wait_rsp) begin
         state_d.wait_rsp = 1'b0;
         pf_d.pending     = 1'b0;
         arrive_fault     = rd_rsp_fault_i;
@@ -461,13 +428,13 @@ module ctm_qm_deq_exec
         pf_ctx_d     = rd_rsp_ctx_i;
       end
     end
-    // A prefetch still waiting for the request port is dropped with the op
+    // A read still in flight when the op finishes is dropped on return
     if (finish) begin
-      stale_d = stale_d + 2'(pf_d.pending && !(state_q.req && !rd_req_taken_i));
-      pf_d    = '0;
+      pf_d = '0;
     end
     if (rd_req_taken_i) begin
       state_d.req = 1'b0;
+      pf_d.id     = rd_req_id_i;
     end
 
     // Linked count broadcasts for the op's queue
@@ -538,16 +505,15 @@ module ctm_qm_deq_exec
     end else begin
       ctx_q <= ctx_d;
     end
-    pf_ctx_q <= pf_ctx_d;
+    pf_ctx_q <= in_take_o ? in_pf_ctx_i : pf_ctx_d;
   end
 
+  // The op entering the executor brings the successor read its prepare stage made
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf_q    <= '0;
-      stale_q <= '0;
+      pf_q <= '0;
     end else begin
-      pf_q    <= pf_d;
-      stale_q <= stale_d;
+      pf_q <= in_take_o ? in_pf_i : pf_d;
     end
   end
 
@@ -579,6 +545,8 @@ module ctm_qm_deq_exec
     rd_req_node_o  = state_q.rd_node;
     rd_base_o      = state_q.rd_base;
     rd_queue_o     = state_q.queue;
+    rd_wait_o      = state_q.valid && pf_q.pending && !state_q.req;
+    rd_wait_id_o   = pf_q.id;
 
     err_valid_o = (state_q.valid && fault) || pf_use_fault || arrive_fault;
     err_o.code  = fault ? fault_code : pf_use_fault ? pf_q.code : rd_rsp_code_i;
@@ -590,7 +558,7 @@ module ctm_qm_deq_exec
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  `CTM_ASSERT(exec_rsp_expected, rd_rsp_valid_i |-> ((stale_q != '0) || pf_q.pending))
+  `CTM_ASSERT(exec_rsp_expected, rd_rsp_valid_i |-> rd_wait_o)
   `CTM_ASSERT(exec_one_prefetch, !(pf_q.pending && pf_q.ready))
   `CTM_ASSERT(exec_prefetch_base, (advance && advance_go && (pf_q.ready || pf_q.pending)) |->
                                   (pf_q.base == advance_base))

@@ -13,7 +13,7 @@ package ctm_qm_deq_pkg;
   localparam int unsigned DeqTags      = 16;
   localparam int unsigned DeqTagWidth  = 4;
   localparam int unsigned XqDepth      = 8;
-  localparam int unsigned LinkTags     = XqDepth + 2;
+  localparam int unsigned LinkTags     = XqDepth + 4;
   localparam int unsigned SegDepth     = 8;
   localparam int unsigned BlDepth      = 16;
   localparam int unsigned RecipWidth   = 16;
@@ -22,11 +22,13 @@ package ctm_qm_deq_pkg;
   localparam int unsigned TableCells   = 64;
   localparam int unsigned SlotPosWidth = 4;
   localparam int unsigned ErrSources   = 4;
+  localparam int unsigned ReadIdWidth  = 3;
 
   typedef logic [PipeQueueWidth-1:0] pipe_queue_t;
   typedef logic [DeqTagWidth-1:0]    deq_tag_t;
   typedef logic [SlotPosWidth-1:0]   slot_pos_t;
   typedef logic [RatioWidth-1:0]     ratio_t;
+  typedef logic [ReadIdWidth-1:0]    read_id_t;
 
   // ---------------------------------------------------------------------------
   // Cached head link entry (owner dropped, checked on every read)
@@ -101,11 +103,30 @@ package ctm_qm_deq_pkg;
     head_state_t head;
   } deq_done_t;
 
-  // Link read bookkeeping, in request order
+  // Link read bookkeeping, in request order: exec marks a successor read,
+  // whose response goes to the owner of its read id
   typedef struct packed {
-    logic  exec;
-    node_t node;
+    logic      exec;
+    read_id_t  id;
+    node_t     node;
+    slot_pos_t base;
+    queue_t    queue;
   } link_tag_t;
+
+  // Successor entry read ahead of its use
+  typedef struct packed {
+    logic      pending;
+    logic      ready;
+    logic      fault;
+    err_code_e code;
+    slot_pos_t base;
+    read_id_t  id;
+  } prefetch_t;
+
+  typedef struct packed {
+    logic      known;
+    slot_pos_t base;
+  } successor_t;
 
   // Link response held for the lookup path
   typedef struct packed {
@@ -194,6 +215,39 @@ package ctm_qm_deq_pkg;
       layout.beats[slot] = beats_t'(last_beats[end_slot]) + beats_t'(1);
     end
     return layout;
+  endfunction
+
+  // The successor is linked once a committed packet lies beyond the packets
+  // that end in this node; the entry was read with every committed packet in it.
+  function automatic successor_t successor(logic [SlotsPerNode-1:0] start,
+                                           logic [SlotsPerNode-1:0] cont,
+                                           slot_count_t [SlotsPerNode-1:0] slots,
+                                           cells_t [SlotsPerNode-1:0] cells, slot_count_t fill,
+                                           slot_pos_t slot, pkt_count_t visible);
+    successor_t result;
+    logic [3:0] starts_left;
+    logic [3:0] ends_left;
+    logic [2:0] last_start;
+    logic       last_cont;
+    cells_t     last_rest;
+    starts_left = '0;
+    last_start  = '0;
+    for (int unsigned index = 0; index < SlotsPerNode; index++) begin
+      if (start[index]) begin
+        last_start = 3'(index);
+        if (slot_pos_t'(index) >= slot) begin
+          starts_left = starts_left + 4'd1;
+        end
+      end
+    end
+    last_cont    = (start != '0) && cont[last_start] && (slot_pos_t'(last_start) >= slot);
+    last_rest    = cells[last_start] - cells_t'(slots[last_start]);
+    ends_left    = starts_left - 4'(last_cont);
+    result.known = (fill == slot_count_t'(SlotsPerNode)) && (visible > pkt_count_t'(ends_left));
+    result.base  = !last_cont ? '0 :
+                   (last_rest >= cells_t'(SlotsPerNode)) ? slot_pos_t'(SlotsPerNode) :
+                   slot_pos_t'(last_rest);
+    return result;
   endfunction
 
 endpackage
