@@ -121,38 +121,38 @@ module ctm_rd
   logic        [NumChannels-1:0] req_push;
   logic        [NumChannels-1:0] req_full;
   rd_req_t                       req;
-  slot_t                         buf_index_q;
-  chan_t                         buf_chan;
-  logic                          buf_final;
-  beat_index_t                   buf_last_beat;
+  slot_t                         buffer_index_q;
+  chan_t                         buffer_chan;
+  logic                          buffer_final;
+  beat_index_t                   buffer_last_beat;
   logic                          alloc;
   logic                          rob_alloc_ready;
   rob_slot_t                     rob_alloc_slot;
   rd_desc_t                      alloc_desc;
 
-  assign buf_chan      = node_chan(data_head.node);
-  assign buf_final     = (slot_count_t'(buf_index_q) + slot_count_t'(1) == data_head.slots);
-  assign buf_last_beat = buf_final ? beat_index_t'(data_head.last_beats - beats_t'(1)) :
+  assign buffer_chan      = node_chan(data_head.node);
+  assign buffer_final     = (slot_count_t'(buffer_index_q) + slot_count_t'(1) == data_head.slots);
+  assign buffer_last_beat = buffer_final ? beat_index_t'(data_head.last_beats - beats_t'(1)) :
                                      beat_index_t'(BeatsPerBuffer - 1);
-  assign alloc         = !data_empty && rob_alloc_ready && !req_full[buf_chan];
-  assign data_pop      = alloc && buf_final;
+  assign alloc         = !data_empty && rob_alloc_ready && !req_full[buffer_chan];
+  assign data_pop      = alloc && buffer_final;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_index_q <= '0;
+      buffer_index_q <= '0;
     end else if (alloc) begin
-      buf_index_q <= buf_final ? '0 : buf_index_q + slot_t'(1);
+      buffer_index_q <= buffer_final ? '0 : buffer_index_q + slot_t'(1);
     end
   end
 
   assign req.slot      = rob_alloc_slot;
   assign req.index     = node_index(data_head.node);
-  assign req.buffer    = data_head.first_slot + buf_index_q;
-  assign req.last_beat = buf_last_beat;
+  assign req.buffer    = data_head.first_slot + buffer_index_q;
+  assign req.last_beat = buffer_last_beat;
 
   always_comb begin
     for (int chan = 0; chan < NumChannels; chan++) begin
-      req_push[chan] = alloc && (buf_chan == chan_t'(chan));
+      req_push[chan] = alloc && (buffer_chan == chan_t'(chan));
     end
   end
 
@@ -288,7 +288,7 @@ module ctm_rd
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .alloc_valid_i     (alloc),
-    .alloc_last_beat_i (buf_last_beat),
+    .alloc_last_beat_i (buffer_last_beat),
     .alloc_tag_i       (data_head.seq),
     .alloc_desc_i      (alloc_desc),
     .alloc_ready_o     (rob_alloc_ready),
