@@ -93,27 +93,41 @@ module ctm_sch_arb
   endfunction
 
   // A class may move to the next round and take an element of it in the same
-  // clock, so a round boundary costs no issue slot.
+  // clock, so a round boundary costs no issue slot. Both rounds are looked at
+  // in parallel. An operation is counted in flight one clock after its issue,
+  // so the issue of the last clock also holds the round.
   sch_round_t [PipeClasses-1:0] round_eff;
+  logic                         issued_q;
+  sch_class_t                   issued_class_q;
+  logic                         issued_parity_q;
 
   always_comb begin
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
-      logic open_a;
-      logic open_b;
-      logic previous_parity;
+      logic       now_a;
+      logic       now_b;
+      logic       next_a;
+      logic       next_b;
+      logic       previous_parity;
+      logic       issued_here;
+      sch_round_t next_round;
       previous_parity = !round_q[cls][0];
-      open_a = a_nonempty_i[cls] && tag_open(a_tag_i[cls], round_q[cls]);
-      open_b = b_nonempty_i[cls] && tag_open(b_tag_i[cls], round_q[cls]);
+      next_round = round_q[cls] + sch_round_t'(1);
+      issued_here = issued_q && (issued_class_q == sch_class_t'(cls));
+      now_a = a_nonempty_i[cls] && tag_open(a_tag_i[cls], round_q[cls]);
+      now_b = b_nonempty_i[cls] && tag_open(b_tag_i[cls], round_q[cls]);
+      next_a = a_nonempty_i[cls] && tag_open(a_tag_i[cls], next_round);
+      next_b = b_nonempty_i[cls] && tag_open(b_tag_i[cls], next_round);
       settled[cls] = !a_pending_i[cls] && !b_pending_i[cls];
-      flip[cls]       = settled[cls] && !open_a && !open_b &&
+      flip[cls]       = settled[cls] && !now_a && !now_b &&
                         (a_nonempty_i[cls] || b_nonempty_i[cls]) &&
-                        (inflight_q[cls][previous_parity] == '0);
-      round_eff[cls] = round_q[cls] + sch_round_t'(flip[cls]);
-      avail_a[cls] = a_nonempty_i[cls] && tag_open(a_tag_i[cls], round_eff[cls]);
-      avail_b[cls] = b_nonempty_i[cls] && tag_open(b_tag_i[cls], round_eff[cls]);
+                        (inflight_q[cls][previous_parity] == '0) &&
+                        !(issued_here && (issued_parity_q == previous_parity));
+      round_eff[cls] = flip[cls] ? next_round : round_q[cls];
+      avail_a[cls] = flip[cls] ? next_a : now_a;
+      avail_b[cls] = flip[cls] ? next_b : now_b;
       ready[cls]      = settled[cls] && (avail_a[cls] || avail_b[cls]) && !pause_q[cls] &&
                         !(front_valid_i && (front_class_i == sch_class_t'(cls)));
-      backlogged[cls] = a_nonempty_i[cls] || b_nonempty_i[cls] ||
+      backlogged[cls] = a_nonempty_i[cls] || b_nonempty_i[cls] || issued_here ||
                         (inflight_q[cls][0] != '0) || (inflight_q[cls][1] != '0);
       positive[cls] = !class_def_q[cls][ClassDefWidth-1] && (class_def_q[cls] != '0);
       strict[cls] = cls_cfg_i[cls].strict;
@@ -242,8 +256,8 @@ module ctm_sch_arb
       round_d[cls] = round_eff[cls];
       for (int unsigned parity = 0; parity < 2; parity++) begin
         inflight_d[cls][parity] = inflight_q[cls][parity] +
-            sch_inflight_count_t'(issue_o && (issue_class_o == sch_class_t'(cls)) &&
-                                  (issue_parity == parity[0])) -
+            sch_inflight_count_t'(issued_q && (issued_class_q == sch_class_t'(cls)) &&
+                                  (issued_parity_q == parity[0])) -
             sch_inflight_count_t'(done_valid_i && (done_class_i == sch_class_t'(cls)) &&
                                   (done_tag_i[0] == parity[0]));
       end
@@ -286,19 +300,25 @@ module ctm_sch_arb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      round_q     <= '0;
-      inflight_q  <= '0;
-      class_def_q <= '0;
-      balance_q   <= '0;
-      wrr_ptr_q   <= '0;
-      last_port_q <= 1'b0;
+      round_q         <= '0;
+      inflight_q      <= '0;
+      class_def_q     <= '0;
+      balance_q       <= '0;
+      wrr_ptr_q       <= '0;
+      last_port_q     <= 1'b0;
+      issued_q        <= 1'b0;
+      issued_class_q  <= '0;
+      issued_parity_q <= 1'b0;
     end else begin
+      issued_q    <= issue_o;
       round_q     <= round_d;
       inflight_q  <= inflight_d;
       class_def_q <= class_def_d;
       balance_q   <= balance_d;
       if (issue_o) begin
-        last_port_q <= issue_port;
+        issued_class_q  <= issue_class_o;
+        issued_parity_q <= issue_parity;
+        last_port_q     <= issue_port;
         if (port_weighted[issue_port]) begin
           wrr_ptr_q[issue_port] <= port_class[issue_port];
         end
