@@ -220,6 +220,7 @@ package ctm_tb_pkg;
 
     // Environment settings
     int unsigned     sink_stall_pct;
+    bit              sink_hold[NumPipes];
     bit              credit_enable;
     int unsigned     credit_delay;
     int unsigned     rd_latency;

@@ -121,7 +121,9 @@ module ctm_tb_sink
       end
 
       // Random stalls in runs
-      if (stall_left != 0) begin
+      if (model.sink_hold[Pipe]) begin
+        tready_o <= 1'b0;
+      end else if (stall_left != 0) begin
         stall_left--;
         tready_o <= 1'b0;
       end else if (model.sink_stall_pct != 0 && ($urandom % 100) < model.sink_stall_pct) begin

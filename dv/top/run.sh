@@ -28,6 +28,8 @@
 #   stall          fifteen channels stalled under traffic (build D)
 #   pause          two egress classes paused by pfc_pause_i, then released
 #   admission      dynamic threshold drops on a paused queue
+#   trickle        one queue, mixed sizes arriving while the head is cached
+#   pipe_stall     pipe 0 sink stopped while pipe 1 runs at line rate
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.

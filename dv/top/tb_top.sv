@@ -764,6 +764,37 @@ module tb_top;
     drain();
   endtask
 
+  // One queue fed a trickle of mixed sizes, so each packet arrives while the
+  // one before it is cached at the head
+  task automatic run_trickle();
+    int unsigned sizes[$] = '{64, 65, 240, 257, 1500, 2032, 100, 9216, 300, 700};
+    longint      due;
+    due = cycle;
+    for (int i = 0; i < 120; i++) begin
+      model.send(sizes[$urandom % sizes.size()], make_queue(1, 3, 33), 2, ErrKindNone, due);
+      due += 20 + $urandom % 300;
+    end
+    drain();
+  endtask
+
+  // Pipe 0's sink stops while its queues drain, and pipe 1 runs at full rate
+  task automatic run_pipe_stall();
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = p < 2 ? 0.3 : 1.0;
+      model.gen[p].sizes      = '{64, 65, 257, 1500};
+      model.gen[p].stop_cycle = cycle + 8000;
+      model.gen[p].next_due   = real'(cycle);
+      for (int i = 0; i < 8; i++)
+        model.gen[p].queues.push_back(make_queue(p, i, 90 + i));
+    end
+    wait_clocks(1000);
+    model.sink_hold[0] = 1;
+    wait_clocks(3000);
+    model.sink_hold[0] = 0;
+    drain();
+  endtask
+
   // Fifteen channels stalled for a while under traffic
   task automatic run_stall();
 `ifndef TOP_S
@@ -823,6 +854,8 @@ module tb_top;
       "slverr":        run_slverr();
       "stall":         run_stall();
       "pause":         run_pause();
+      "trickle":       run_trickle();
+      "pipe_stall":    run_pipe_stall();
       "admission":     run_admission();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
