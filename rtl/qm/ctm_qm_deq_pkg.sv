@@ -143,6 +143,11 @@ package ctm_qm_deq_pkg;
     return queue[PipeQueueWidth-1:0];
   endfunction
 
+  // A lane copy written this clock for the queue of a stage
+  function automatic logic queue_hit(logic valid, queue_t written, queue_t queue);
+    return valid && (written == queue);
+  endfunction
+
   // Counts are modular: a is newer than or equal to b when a - b is not negative
   function automatic logic count_newer(pkt_count_t a, pkt_count_t b);
     pkt_count_t diff;

@@ -7,6 +7,7 @@
 ../../../rtl/qm/ctm_qm_deq_ram.sv
 ../../../rtl/qm/ctm_qm_deq_expand.sv
 ../../../rtl/qm/ctm_qm_deq_bl.sv
+../../../rtl/qm/ctm_qm_deq_lookup.sv
 ../../../rtl/qm/ctm_qm_deq_exec.sv
 ../../../rtl/qm/ctm_qm_deq.sv
 tb_qm_deq.sv

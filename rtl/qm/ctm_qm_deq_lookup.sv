@@ -1,0 +1,379 @@
+// =============================================================================
+// ctm_qm_deq_lookup.sv : dequeue op lookup of head state and counts
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_qm_deq_lookup
+  import ctm_pkg::*;
+  import ctm_qm_pkg::*;
+  import ctm_qm_deq_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+
+  // Count writes of this pipe
+  input  logic [NumPipes-1:0]          cm_valid_i,
+  input  commit_t [NumPipes-1:0]       commit_i,
+  input  logic [NumPipes-1:0]          lc_valid_i,
+  input  logic [NumPipes-1:0]          fr_valid_i,
+  input  qm_lnk_cnt_t [NumPipes-1:0]   lnk_cnt_i,
+
+  // Ops from the scheduler
+  input  logic                         op_valid_i,
+  input  deq_op_t                      op_i,
+  output logic                         op_ready_o,
+  input  logic [$clog2(XqDepth+1)-1:0] xq_count_i,
+
+  // Head state write-back
+  input  logic                         wb_valid_i,
+  input  queue_t                       wb_queue_i,
+  input  head_state_t                  wb_head_i,
+
+  // Linked count copies for the prepare stage
+  input  logic                         linked_rd_en_i,
+  input  pipe_queue_t                  linked_rd_index_i,
+  output pkt_count_t [NumPipes-1:0]    linked_rd_o,
+
+  // Looked-up op, its tag and its error event
+  output logic                         out_valid_o,
+  output deq_xop_t                     out_xop_o,
+  output logic                         track_valid_o,
+  output deq_tag_t                     track_tag_o,
+  output queue_t                       track_queue_o,
+  output logic                         early_busy_o,
+  output logic                         err_valid_o,
+  output err_evt_t                     err_o,
+  output logic                         init_done_o
+);
+
+  localparam int unsigned HeadCodeWidth = HeadStateWidth + 1 +
+                                          ctm_secded_pkg::parity_width(HeadStateWidth);
+  localparam int unsigned FreshWidth    = PktCountWidth + NodeWidth;
+  localparam int unsigned XqCountWidth  = $clog2(XqDepth + 1);
+
+  typedef logic [HeadCodeWidth-1:0] head_code_t;
+
+  typedef struct packed {
+    pkt_count_t seq;
+    node_t      node;
+  } fresh_copy_t;
+
+  // ---------------------------------------------------------------------------
+  // Per-queue RAMs
+  // ---------------------------------------------------------------------------
+  logic [6:0]   ram_init_done;
+  head_state_t  head_init;
+  head_code_t   head_init_code;
+
+  logic         f0_fire;
+  pipe_queue_t  f0_index;
+  head_code_t   w_code;
+  head_code_t   head_rd_code;
+
+  pkt_count_t [NumPipes-1:0]  commit_rd;
+  fresh_copy_t [NumPipes-1:0] fresh_rd;
+
+  always_comb begin
+    head_init         = '0;
+    head_init.drained = 1'b1;
+  end
+
+  ctm_secded_enc #(
+    .DataWidth (HeadStateWidth)
+  ) u_head_init_enc (
+    .data_i (head_init),
+    .code_o (head_init_code)
+  );
+
+  ctm_secded_enc #(
+    .DataWidth (HeadStateWidth)
+  ) u_head_enc (
+    .data_i (wb_head_i),
+    .code_o (w_code)
+  );
+
+  ctm_qm_deq_ram #(
+    .Depth (PipeQueues),
+    .Width (HeadCodeWidth)
+  ) u_head_ram (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .init_data_i (head_init_code),
+    .init_done_o (ram_init_done[0]),
+    .wr_en_i     (wb_valid_i),
+    .wr_addr_i   (pipe_queue(wb_queue_i)),
+    .wr_data_i   (w_code),
+    .rd_en_i     (f0_fire),
+    .rd_addr_i   (f0_index),
+    .rd_data_o   (head_rd_code)
+  );
+
+  for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
+    fresh_copy_t fresh_wr;
+
+    assign fresh_wr.seq  = lnk_cnt_i[lane].seq;
+    assign fresh_wr.node = lnk_cnt_i[lane].first_node;
+
+    ctm_qm_deq_ram #(
+      .Depth (PipeQueues),
+      .Width (PktCountWidth)
+    ) u_commit_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_data_i ('0),
+      .init_done_o (ram_init_done[1 + lane]),
+      .wr_en_i     (cm_valid_i[lane]),
+      .wr_addr_i   (pipe_queue(commit_i[lane].queue)),
+      .wr_data_i   (commit_i[lane].seq),
+      .rd_en_i     (f0_fire),
+      .rd_addr_i   (f0_index),
+      .rd_data_o   (commit_rd[lane])
+    );
+
+    ctm_qm_deq_ram #(
+      .Depth (PipeQueues),
+      .Width (FreshWidth)
+    ) u_fresh_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_data_i ('0),
+      .init_done_o (ram_init_done[3 + lane]),
+      .wr_en_i     (fr_valid_i[lane]),
+      .wr_addr_i   (pipe_queue(lnk_cnt_i[lane].queue)),
+      .wr_data_i   (fresh_wr),
+      .rd_en_i     (f0_fire),
+      .rd_addr_i   (f0_index),
+      .rd_data_o   (fresh_rd[lane])
+    );
+
+    ctm_qm_deq_ram #(
+      .Depth (PipeQueues),
+      .Width (PktCountWidth)
+    ) u_linked_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_data_i ('0),
+      .init_done_o (ram_init_done[5 + lane]),
+      .wr_en_i     (lc_valid_i[lane]),
+      .wr_addr_i   (pipe_queue(lnk_cnt_i[lane].queue)),
+      .wr_data_i   (lnk_cnt_i[lane].seq),
+      .rd_en_i     (linked_rd_en_i),
+      .rd_addr_i   (linked_rd_index_i),
+      .rd_data_o   (linked_rd_o[lane])
+    );
+  end
+
+  assign init_done_o = &ram_init_done;
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage 0: accept, read head state and counts
+  // ---------------------------------------------------------------------------
+  logic                  f1_valid_q, f2_valid_q, f3_valid_q;
+  deq_op_t               f1_op_q, f2_op_q, f3_op_q;
+  logic                  f1_bypass_q, f2_bypass_q;
+  head_state_t           f1_bypass_head_q, f2_bypass_head_q;
+  logic [NumPipes-1:0]   f1_commit_ov_q;
+  pkt_count_t [NumPipes-1:0] f1_commit_val_q;
+  logic [NumPipes-1:0]   f1_fresh_ov_q;
+  fresh_copy_t [NumPipes-1:0] f1_fresh_val_q;
+  head_code_t            f2_code_q;
+  pkt_count_t [NumPipes-1:0] f2_commit_q;
+  fresh_copy_t [NumPipes-1:0] f2_fresh_q;
+  logic [XqCountWidth+1:0] xq_claim;
+
+  assign xq_claim   = (XqCountWidth + 2)'(xq_count_i) + (XqCountWidth + 2)'(f1_valid_q) +
+                      (XqCountWidth + 2)'(f2_valid_q) + (XqCountWidth + 2)'(f3_valid_q);
+  assign op_ready_o = init_done_o && (xq_claim < (XqCountWidth + 2)'(XqDepth));
+  assign f0_fire    = op_valid_i && op_ready_o;
+  assign f0_index   = pipe_queue(op_i.queue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_valid_q <= 1'b0;
+      f2_valid_q <= 1'b0;
+      f3_valid_q <= 1'b0;
+    end else begin
+      f1_valid_q <= f0_fire;
+      f2_valid_q <= f1_valid_q;
+      f3_valid_q <= f2_valid_q;
+    end
+  end
+
+  // Writes in the read clock miss the RAM data, so they are caught here
+  always_ff @(posedge clk_i) begin
+    f1_op_q          <= op_i;
+    f1_bypass_q      <= wb_valid_i && (wb_queue_i == op_i.queue);
+    f1_bypass_head_q <= wb_head_i;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      f1_commit_ov_q[lane]  <= queue_hit(cm_valid_i[lane], commit_i[lane].queue, op_i.queue);
+      f1_commit_val_q[lane] <= commit_i[lane].seq;
+      f1_fresh_ov_q[lane]   <= queue_hit(fr_valid_i[lane], lnk_cnt_i[lane].queue, op_i.queue);
+      f1_fresh_val_q[lane]  <= '{seq: lnk_cnt_i[lane].seq, node: lnk_cnt_i[lane].first_node};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage 1: register RAM data
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    f2_op_q          <= f1_op_q;
+    f2_code_q        <= head_rd_code;
+    f2_bypass_q      <= f1_bypass_q;
+    f2_bypass_head_q <= f1_bypass_head_q;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      if (queue_hit(cm_valid_i[lane], commit_i[lane].queue, f1_op_q.queue)) begin
+        f2_commit_q[lane] <= commit_i[lane].seq;
+      end else if (f1_commit_ov_q[lane]) begin
+        f2_commit_q[lane] <= f1_commit_val_q[lane];
+      end else begin
+        f2_commit_q[lane] <= commit_rd[lane];
+      end
+      if (queue_hit(fr_valid_i[lane], lnk_cnt_i[lane].queue, f1_op_q.queue)) begin
+        f2_fresh_q[lane] <= '{seq: lnk_cnt_i[lane].seq, node: lnk_cnt_i[lane].first_node};
+      end else if (f1_fresh_ov_q[lane]) begin
+        f2_fresh_q[lane] <= f1_fresh_val_q[lane];
+      end else begin
+        f2_fresh_q[lane] <= fresh_rd[lane];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage 2: decode head state, newest committed count
+  // ---------------------------------------------------------------------------
+  head_state_t                f2_head_raw;
+  logic                       f2_single;
+  logic                       f2_double;
+  pkt_count_t [NumPipes-1:0]  f2_commit;
+  fresh_copy_t [NumPipes-1:0] f2_fresh;
+  deq_tag_t                   tag_q;
+  head_state_t                f3_head_q;
+  logic                       f3_single_q;
+  logic                       f3_double_q;
+  pkt_count_t                 f3_committed_q;
+  fresh_copy_t [NumPipes-1:0] f3_fresh_q;
+  deq_tag_t                   f3_tag_q;
+
+  ctm_secded_dec #(
+    .DataWidth (HeadStateWidth)
+  ) u_head_dec (
+    .code_i       (f2_code_q),
+    .data_o       (f2_head_raw),
+    .err_single_o (f2_single),
+    .err_double_o (f2_double)
+  );
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      f2_commit[lane] = queue_hit(cm_valid_i[lane], commit_i[lane].queue, f2_op_q.queue) ?
+                        commit_i[lane].seq : f2_commit_q[lane];
+      f2_fresh[lane]  = f2_fresh_q[lane];
+      if (queue_hit(fr_valid_i[lane], lnk_cnt_i[lane].queue, f2_op_q.queue)) begin
+        f2_fresh[lane].seq  = lnk_cnt_i[lane].seq;
+        f2_fresh[lane].node = lnk_cnt_i[lane].first_node;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else if (f2_valid_q) begin
+      tag_q <= tag_q + deq_tag_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    f3_op_q        <= f2_op_q;
+    f3_tag_q       <= tag_q;
+    f3_head_q      <= f2_bypass_q ? f2_bypass_head_q : f2_head_raw;
+    f3_single_q    <= !f2_bypass_q && f2_single;
+    f3_double_q    <= !f2_bypass_q && f2_double;
+    f3_committed_q <= count_newest(f2_commit[0], f2_commit[1]);
+    f3_fresh_q     <= f2_fresh;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage 3: head decision and read of the head entry
+  // ---------------------------------------------------------------------------
+  deq_xop_t    f3_xop;
+  logic        f3_fresh_found;
+  node_t       f3_fresh_node;
+  pkt_count_t  f3_first_seq;
+  logic        f3_avail;
+  logic        f3_err_valid;
+  err_evt_t    f3_err;
+
+  always_comb begin
+    f3_first_seq   = f3_head_q.consumed + pkt_count_t'(1);
+    f3_fresh_found = 1'b0;
+    f3_fresh_node  = f3_fresh_q[0].node;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      if (f3_fresh_q[lane].seq == f3_first_seq) begin
+        f3_fresh_found = 1'b1;
+        f3_fresh_node  = f3_fresh_q[lane].node;
+      end
+    end
+    f3_avail = (f3_committed_q != f3_head_q.consumed);
+
+    f3_xop           = '0;
+    f3_xop.queue     = f3_op_q.queue;
+    f3_xop.tag       = f3_tag_q;
+    f3_xop.deficit   = f3_op_q.deficit;
+    f3_xop.committed = f3_committed_q;
+    f3_xop.head      = f3_head_q;
+    f3_xop.fault     = f3_double_q;
+
+    f3_err_valid = 1'b0;
+    f3_err       = '0;
+    f3_err.unit  = UnitQm;
+    f3_err.queue = f3_op_q.queue;
+    f3_err.node  = f3_head_q.node;
+
+    if (f3_double_q) begin
+      f3_err_valid = 1'b1;
+      f3_err.code  = ErrEccDouble;
+    end else if (!f3_head_q.broken && f3_avail) begin
+      if (f3_head_q.drained) begin
+        // First packet after a drain starts a fresh chain at slot 0
+        f3_xop.head.drained = 1'b0;
+        f3_xop.head.node    = f3_fresh_node;
+        f3_xop.head.slot    = '0;
+        f3_xop.head.base    = '0;
+        f3_xop.head.cached  = 1'b0;
+        f3_xop.need_read    = f3_fresh_found;
+        f3_xop.fault        = !f3_fresh_found;
+        if (!f3_fresh_found) begin
+          f3_err_valid = 1'b1;
+          f3_err.code  = ErrCountRange;
+        end
+      end else begin
+        f3_xop.need_read = !f3_head_q.cached || (f3_head_q.cov != f3_committed_q);
+      end
+      if (f3_single_q && !f3_err_valid) begin
+        f3_err_valid = 1'b1;
+        f3_err.code  = ErrEccSingle;
+      end
+    end else if (f3_single_q) begin
+      f3_err_valid = 1'b1;
+      f3_err.code  = ErrEccSingle;
+    end
+  end
+
+  assign out_valid_o   = f3_valid_q;
+  assign out_xop_o     = f3_xop;
+  assign track_valid_o = f2_valid_q;
+  assign track_tag_o   = tag_q;
+  assign track_queue_o = f2_op_q.queue;
+  assign early_busy_o  = (f1_valid_q && (f1_op_q.queue == op_i.queue)) ||
+                         (f2_valid_q && (f2_op_q.queue == op_i.queue));
+  assign err_valid_o   = f3_valid_q && f3_err_valid;
+  assign err_o         = f3_err;
+
+  `CTM_ASSERT_KNOWN(lookup_out_valid_known, out_valid_o)
+  `CTM_COVER(lookup_head_bypass, f1_valid_q && f1_bypass_q)
+  `CTM_COVER(lookup_head_reread, f3_valid_q && f3_xop.need_read && !f3_head_q.drained)
+  `CTM_COVER(lookup_fresh_head, f3_valid_q && f3_head_q.drained && f3_xop.need_read)
+
+endmodule
