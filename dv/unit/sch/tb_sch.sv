@@ -12,7 +12,7 @@ module tb_sch;
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
-  localparam int unsigned MaxInitClocks = 4096 + 16;
+  localparam int unsigned MaxInitClocks = 4096;
   localparam int unsigned Watchdog = 2_000_000;
 
   logic clk = 1'b0;
@@ -417,10 +417,12 @@ module tb_sch;
   task automatic wait_init();
     int clocks;
     clocks = 0;
+    // Counted in rising edges after reset, sampled between edges
     while (!init_done) begin
       @(posedge clk);
       clocks++;
-      if (clocks > MaxInitClocks) begin
+      @(negedge clk);
+      if (!init_done && clocks >= MaxInitClocks) begin
         fail("initialization did not finish in 4,096 clocks");
         return;
       end
