@@ -188,6 +188,12 @@ module tb_qm_deq;
   int          fit_stops_seen;
   int          spans_seen;
   int          boundary_seen;
+  int          boundary_drains;
+  int          fresh_after_drain;
+  int          parked_releases;
+  int          drain_releases;
+  int          drain_cycle [TestQueues];
+  int          drain_node [TestQueues];
 
   // Chain faults: a queue whose link read is corrupted stops for good
   bit          dead [TestQueues];
@@ -307,6 +313,9 @@ module tb_qm_deq;
 
     fresh = !tail_valid[qi] || (tail_epoch[qi] != epoch[qi]);
     pol   = !tail_pol[qi];
+    if (fresh && tail_valid[qi] && (cycle - drain_cycle[qi] <= 4)) begin
+      fresh_after_drain++;
+    end
     if (fresh) begin
       node = alloc_node(qi);
       slot = 0;
@@ -620,6 +629,11 @@ module tb_qm_deq;
       if (!rec.free_node) begin
         fail("release without free_node");
       end
+      if (int'(rec.node) != drain_node[qi]) begin
+        parked_releases++;
+      end else begin
+        drain_releases++;
+      end
       release_node(pipe, int'(rec.node), qi, "release");
       return;
     end
@@ -831,7 +845,12 @@ module tb_qm_deq;
           if (int'(drain[pipe].epoch) != ((epoch[qi] + 1) % 4)) begin
             fail($sformatf("q%0d drain epoch %0d after %0d", qi, drain[pipe].epoch, epoch[qi]));
           end
-          epoch[qi] = int'(drain[pipe].epoch);
+          epoch[qi]       = int'(drain[pipe].epoch);
+          drain_cycle[qi] = cycle;
+          drain_node[qi]  = tail_node[qi];
+          if (tail_slot[qi] == SlotsPerNode) begin
+            boundary_drains++;
+          end
         end
       end
 
@@ -883,6 +902,8 @@ module tb_qm_deq;
       new_round[qi]    = 1'b1;
       taken_by_rsp[qi] = 0;
       dead[qi]         = 1'b0;
+      drain_cycle[qi]  = -100;
+      drain_node[qi]   = -1;
       rsp_packets[qi].delete();
       rsp_charge[qi].delete();
       rec_charge[qi].delete();
@@ -1028,6 +1049,10 @@ module tb_qm_deq;
     fit_stops_seen     = 0;
     spans_seen         = 0;
     boundary_seen      = 0;
+    boundary_drains    = 0;
+    fresh_after_drain  = 0;
+    parked_releases    = 0;
+    drain_releases     = 0;
     faults_done        = 0;
     aborts_seen        = 0;
     fault_errs_seen    = 0;
@@ -1142,6 +1167,14 @@ module tb_qm_deq;
              records_seen, releases_seen, drains_seen, reads_seen, ops_seen, fit_stops_seen);
     $display("packets spanning nodes %0d, ending on a node boundary %0d", spans_seen,
              boundary_seen);
+    $display("drains after a boundary %0d, fresh chains within 4 clocks of a drain %0d",
+             boundary_drains, fresh_after_drain);
+    $display("parked heads released on the next commit %0d, drains by a release record %0d",
+             parked_releases, drain_releases);
+    if ((boundary_drains == 0) || (fresh_after_drain == 0) || (parked_releases == 0) ||
+        (spans_seen == 0) || (fit_stops_seen == 0)) begin
+      fail("a required case was not reached");
+    end
     if (failures == 0) begin
       $display("TEST PASSED qm_deq");
     end else begin
