@@ -12,6 +12,7 @@ module tb_top;
   localparam int unsigned InitLimit    = 4096;
   localparam int unsigned DrainLimit   = 60000;
   localparam int unsigned FreeSettle   = 4000;
+  localparam int unsigned QuietLimit   = 3000;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and ports
@@ -440,16 +441,29 @@ module tb_top;
     if (data[0] !== 1'b1) model.fail($sformatf("Status is 0x%08h after initialization", data));
   endtask
 
-  // Sources idle, every admitted packet seen, then the maybes given time
+  // Sources idle and every admitted packet seen, then undecided packets are
+  // waited for until the egress pipes have been quiet for a while.
   task automatic drain();
-    longint start;
+    longint      start;
+    longint      quiet_since;
+    int unsigned seen;
     start = cycle;
     while (!model.generators_done() || g_pipe[0].u_src.current != null ||
            g_pipe[1].u_src.current != null || model.outstanding(1) != 0) begin
       @(posedge clk);
       if (cycle - start > DrainLimit) break;
     end
-    wait_clocks(model.outstanding(0) != 0 ? 3000 : 200);
+    seen        = model.received;
+    quiet_since = cycle;
+    while (model.outstanding(0) != 0 && cycle - quiet_since < QuietLimit &&
+           cycle - start < 4 * DrainLimit) begin
+      @(posedge clk);
+      if (model.received != seen) begin
+        seen        = model.received;
+        quiet_since = cycle;
+      end
+    end
+    wait_clocks(200);
     model.finish_queues();
   endtask
 
