@@ -96,6 +96,7 @@ module tb_qm_enq_top #(
     .err_o               (err)
   );
 
+
   // ---------------------------------------------------------------------------
   // Models: admission, allocator, write path, scheduler, read path
   // ---------------------------------------------------------------------------
@@ -342,7 +343,15 @@ module tb_qm_enq_top #(
                 (seg[pipe].pkt_first != exp.pkt_first) || (seg[pipe].pkt_last != exp.pkt_last) ||
                 (seg[pipe].in_port != exp.in_port) ||
                 (seg[pipe].cells != pkt_cells(exp.length))) begin
-              fail($sformatf("queue %0d: segment %h, record %h", qi, seg[pipe], exp));
+              fail($sformatf({"queue %0d: segment node %h slot %0d slots %0d beats %0d ",
+                              "first %0d last %0d port %0d cells %0d, record node %h slot %0d ",
+                              "slots %0d beats %0d first %0d last %0d port %0d length %0d ",
+                              "seq %0d"},
+                             qi, seg[pipe].node, seg[pipe].first_slot, seg[pipe].slots,
+                             seg[pipe].last_beats, seg[pipe].pkt_first, seg[pipe].pkt_last,
+                             seg[pipe].in_port, seg[pipe].cells, exp.node, exp.first_slot,
+                             exp.slots, exp.last_beats, exp.pkt_first, exp.pkt_last,
+                             exp.in_port, exp.length, exp.seq));
             end
             if (exp.pkt_last) begin
               packets_out++;
@@ -364,7 +373,8 @@ module tb_qm_enq_top #(
     end
 
     if (err_valid) begin
-      fail($sformatf("error event %p", err));
+      fail($sformatf("error event code %0d unit %0d queue %0d node %h", err.code, err.unit,
+                     err.queue, err.node));
     end
   endtask
 
