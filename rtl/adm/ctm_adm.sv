@@ -60,6 +60,7 @@ module ctm_adm
         s0_q[lane].req      <= req_i[lane];
         s0_q[lane].cls      <= '0;
         s0_q[lane].lossless <= 1'b0;
+        s0_q[lane].reserve  <= '0;
         rel_q[lane].valid   <= rel_valid_i[lane];
         rel_q[lane].queue   <= rel_i[lane].queue;
         rel_q[lane].in_port <= rel_i[lane].in_port;
@@ -174,6 +175,7 @@ module ctm_adm
         s1_q[lane]          <= s0_q[lane];
         s1_q[lane].cls      <= cfg_i.cls[group];
         s1_q[lane].lossless <= cfg_i.lossless[queue_class(s0_q[lane].req.queue)];
+        s1_q[lane].reserve  <= cfg_i.node_reserve;
       end
       s2_q <= s1_q;
       s3_q <= s2_q;
@@ -221,7 +223,6 @@ module ctm_adm
   ctm_adm_decide u_decide (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .node_reserve_i (cfg_i.node_reserve),
     .s3_i           (s3_q),
     .s3_depth_i     (s3_depth_q),
     .last_i         (hist_q[0]),

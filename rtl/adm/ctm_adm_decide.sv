@@ -11,7 +11,6 @@ module ctm_adm_decide
 (
   input  logic                          clk_i,
   input  logic                          rst_ni,
-  input  logic [NodeCountWidth-1:0]     node_reserve_i,
 
   // Pair one clock before the decision, with its depth so far
   input  adm_stage_t   [NumPipes-1:0]   s3_i,
@@ -87,7 +86,7 @@ module ctm_adm_decide
 
       need = avail_t'(pkt_node_reserve(s3_i[lane].req.cells));
       if (!s3_i[lane].lossless) begin
-        need = need + avail_t'(node_reserve_i);
+        need = need + avail_t'(s3_i[lane].reserve);
       end
       lane0_nodes        = avail_t'(pkt_node_reserve(s3_i[0].req.cells));
       lane0_cells        = scaled_t'(s3_i[0].req.cells);

@@ -29,12 +29,14 @@ package ctm_adm_pkg;
     cells_t cells;
   } depth_op_t;
 
-  // A request inside the decision pipeline
+  // A request inside the decision pipeline, with the configuration of the
+  // clock it was offered in
   typedef struct packed {
-    logic       valid;
-    adm_req_t   req;
-    class_cfg_t cls;
-    logic       lossless;
+    logic                      valid;
+    adm_req_t                  req;
+    class_cfg_t                cls;
+    logic                      lossless;
+    logic [NodeCountWidth-1:0] reserve;
   } adm_stage_t;
 
   // Accepted charge of one lane in an earlier clock

@@ -98,6 +98,13 @@ module tb_adm;
 
   int free_log [int];
 
+  // Configuration in force at each clock's rising edge; a request offered in
+  // clock t is decided with the configuration of clock t+1's edge, which
+  // carries every write made up to clock t
+  cfg_t cfg_log [int];
+  cfg_t cfg_next;
+  bit   cfg_change;
+
   // Accepted packets waiting to be released and reservations to return
   typedef struct {
     queue_t queue;
@@ -166,6 +173,7 @@ module tb_adm;
     bit          accept;
     drop_reason_e reason;
     int          nodes;
+    cfg_t        cfg_used;
 
     while (depth_log.size() > 0 && depth_log[0].clock <= rec.clock - DepthLag) begin
       released_depth[depth_log[0].queue] += depth_log[0].cells;
@@ -181,12 +189,14 @@ module tb_adm;
     end
 
     group        = int'(group_index(queue_port(rec.req.queue), queue_class(rec.req.queue)));
-    cls          = cfg.cls[group];
+    cfg_used     = cfg_log[rec.clock + 1];
+    cls          = cfg_used.cls[group];
     nodes        = int'(pkt_node_reserve(rec.req.cells));
     depth        = charged[rec.req.queue] - released_depth[rec.req.queue] + rec.req.cells;
     free_buffers = TotalBuffers - charged_total + released_pool;
     avail        = longint'(free_log[rec.clock + PoolLead]) - (reserved_nodes - returned_nodes);
-    need         = nodes + (cfg.lossless[queue_class(rec.req.queue)] ? 0 : cfg.node_reserve);
+    need         = nodes + (cfg_used.lossless[queue_class(rec.req.queue)] ? 0 :
+                            cfg_used.node_reserve);
     node_ok      = (avail >= need);
     shared       = (free_buffers < 8 * avail) ? free_buffers : 8 * avail;
     if (cls.alpha_log2 >= 0) begin
@@ -252,6 +262,11 @@ module tb_adm;
 
   always @(negedge clk) begin
     clock++;
+    if (cfg_change) begin
+      cfg        = cfg_next;
+      cfg_change = 1'b0;
+    end
+    cfg_log[clock] = cfg;
     if (clock > Watchdog) begin
       $display("TEST FAILED adm: watchdog at clock %0d", clock);
       $finish;
@@ -395,13 +410,16 @@ module tb_adm;
   endtask
 
   task automatic random_cfg(int alpha_low, int alpha_high, int min_high);
+    cfg_next = cfg;
     for (int group = 0; group < NumGroups; group++) begin
-      cfg.cls[group].alpha_log2   = 4'($urandom_range(alpha_high - alpha_low) + alpha_low);
-      cfg.cls[group].reserved_min = 16'($urandom_range(min_high));
-      cfg.cls[group].weight       = 8'd1;
-      cfg.cls[group].strict       = 1'b0;
+      cfg_next.cls[group].alpha_log2   = 4'($urandom_range(alpha_high - alpha_low) + alpha_low);
+      cfg_next.cls[group].reserved_min = 16'($urandom_range(min_high));
+      cfg_next.cls[group].weight       = 8'd1;
+      cfg_next.cls[group].strict       = 1'b0;
     end
-    cfg.lossless = 8'($urandom());
+    cfg_next.lossless     = 8'($urandom());
+    cfg_next.node_reserve = NodeCountWidth'($urandom_range(100));
+    cfg_change            = 1'b1;
   endtask
 
   task automatic phase(string name, int clocks);
@@ -430,6 +448,7 @@ module tb_adm;
     free_nodes    = node_count_t'(NumNodes);
     cfg           = '0;
     cfg.node_reserve = NodeCountWidth'(64);
+    cfg_change    = 1'b0;
     req_percent   = 0;
     queue_span    = 4;
     rel_delay_max = 400;
@@ -444,6 +463,7 @@ module tb_adm;
     model_reset();
     random_cfg(-8, 7, 64);
     idle(3);
+    cfg_log.delete();
     rst_n = 1'b1;
     while (!init_done) begin
       @(negedge clk);
@@ -467,7 +487,35 @@ module tb_adm;
     rel_delay_max = 2000;
     queue_span    = 8;
     random_cfg(-8, 7, 200);
-    phase("mixed", 4000);
+    fork
+      begin
+        repeat (12) begin
+          idle(300 + $urandom_range(20));
+          random_cfg(-6, 4, 120);
+        end
+      end
+    join_none
+    phase("mixed, settings written during traffic", 4000);
+
+    // Reserved minimum toggled every few clocks under full load: each packet
+    // must be decided with the setting of the clock it was offered in
+    req_percent = 100;
+    free_base   = NumNodes - 200;
+    free_swing  = 100;
+    random_cfg(-8, -8, 0);
+    fork
+      begin
+        for (int step = 0; step < 200; step++) begin
+          idle(1 + $urandom_range(3));
+          cfg_next = cfg;
+          for (int group = 0; group < NumGroups; group++) begin
+            cfg_next.cls[group].reserved_min = step[0] ? 16'hFFFF : 16'd0;
+          end
+          cfg_change = 1'b1;
+        end
+      end
+    join_none
+    phase("settings toggled under load", 600);
 
     // Reset in the middle of traffic, then an access right after
     req_percent = 80;
