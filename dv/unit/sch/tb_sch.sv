@@ -749,12 +749,17 @@ module tb_sch;
     credit_rate_pct = 30;
     for (int i = 0; i < 4; i++) add_queue(int'(make_queue(1, 0, 60 + i)), 64, 1500, 16, 0);
     for (int i = 0; i < 4; i++) add_queue(int'(make_queue(0, 0, 60 + i)), 64, 1500, 16, 0);
-    // Traffic first runs without credits, then port 1 starts with its full count
+    // Traffic first runs without credits, then port 1 starts with its full
+    // count. Credits are enabled with nothing in flight, because the order of
+    // the enable with operations in flight is free.
     commits_on = 1'b1;
     repeat (2000) @(posedge clk);
+    drain(20000, "credits off");
+    repeat (8) @(posedge clk);
     @(negedge clk);
     cfg.port_credit[1] = 16'(limit);
     credit_count[1]    = limit;
+    commits_on         = 1'b1;
     repeat (1000) @(posedge clk);
     start = consumed[1];
     repeat (10000) @(posedge clk);
