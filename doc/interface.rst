@@ -283,7 +283,10 @@ Each egress pipe starts at most one service per clock and alternates between its
 ports. When PortCredit of a port is nonzero, the port starts with that many 64-byte
 credits. A service consumes ``ceil((charge + 20 * packets) / 64)`` credits, every
 ``port_credit_i`` pulse returns one, and no service starts for a port whose credit count
-is zero or less. With PortCredit zero (the reset value) credits are not used.
+is zero or less. Services already being issued still take their credits, so the count
+can fall below zero by the credits of at most two services. With PortCredit zero (the
+reset value) credits are not used, and the order of a PortCredit write with services in
+flight is free.
 
 6. Egress
 =========
