@@ -389,9 +389,6 @@ module tb_bufm;
       fail("event with a wrong unit");
     end
     if (event_in.code == ErrStackLost) begin
-      if (stat_parks < 5) begin
-        $display("[%0d] stack event node %0h", cycle, event_in.node);
-      end
       if (owned[event_in.node]) begin
         fail("stack event names an allocated node");
       end
