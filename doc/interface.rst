@@ -333,9 +333,9 @@ A packet's write responses complete while the        The service sees the packet
 queue is being served                                is free, and the packet is never lost
 A queue drains while a packet to it is being         The packet is sent after the drain in either
 enqueued                                             case, and no node is lost
-An APB write to ClassCfg, ClassMin, Lossless,        Decisions from the clock after the write's
-NodeReserve or PortCredit during traffic             access phase use the new value; the order
-                                                     with packets in flight is free
+An APB write to ClassCfg, ClassMin, Lossless,        A packet whose admission is requested after
+or NodeReserve during traffic                        the write's access phase is decided with the
+                                                     new value, an earlier one with the old value
 A TabQuantum write to a queue in service             The new quantum applies from the queue's next
                                                      round
 Two error events in one clock                        Both are logged, in unit order
