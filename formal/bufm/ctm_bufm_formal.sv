@@ -1,0 +1,447 @@
+// =============================================================================
+// ctm_bufm_formal.sv : free-node conservation harness for ctm_bufm
+// =============================================================================
+
+module ctm_bufm_formal
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+  import ctm_bufm_pkg::*;
+#(
+  parameter bit NoTakeRace = 1'b1
+) (
+  input logic                          clk_i,
+  input node_t                         magic_i,
+  input logic         [NumPipes-1:0]   take_i,
+  input logic         [NumPipes-1:0]   free_valid_i,
+  input node_t        [NumPipes-1:0]   free_node_i,
+  input logic      [NumChannels-1:0]   busy_i,
+  input logic                          lnk_ready_i,
+  input logic                          lnk_rsp_go_i,
+  input logic                          lnk_err_i
+);
+
+  localparam int unsigned RspDepth     = 2;
+  localparam int unsigned RspCountBits = 2;
+  localparam int unsigned FreeStages   = 3;
+  localparam int unsigned HitBits      = 5;
+  localparam int unsigned RaceStages   = 2;
+
+  typedef logic [HitBits-1:0] hits_t;
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first clock only
+  // ---------------------------------------------------------------------------
+  logic init_q = 1'b1;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  assign rst_ni = !init_q;
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof
+  // ---------------------------------------------------------------------------
+  logic        [NumPipes-1:0] alloc_valid;
+  node_t       [NumPipes-1:0] alloc_node;
+  logic        [NumPipes-1:0] alloc_take;
+  logic        [NumPipes-1:0] free_valid;
+  node_count_t                free_nodes;
+  logic                       lnk_req_valid;
+  lnk_aux_req_t               lnk_req;
+  logic                       lnk_req_ready;
+  logic                       lnk_rsp_valid;
+  lnk_aux_rsp_t               lnk_rsp;
+  logic                       init_done;
+  logic                       err_valid;
+  err_evt_t                   err;
+
+  // Input contract: take only a shown node, free nothing before init_done_o.
+  // A node is not taken while a free of it is still being checked, because a
+  // stray free checked after the take would be accepted (see the formal notes).
+  logic  [RaceStages-1:0][NumPipes-1:0] race_valid_q;
+  node_t [RaceStages-1:0][NumPipes-1:0] race_node_q;
+  logic  [NumPipes-1:0]                 take_race;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumPipes; slot++) begin
+      take_race[slot] = 1'b0;
+      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+        if (free_valid[lane] && (free_node_i[lane] == alloc_node[slot])) begin
+          take_race[slot] = 1'b1;
+        end
+        for (int unsigned stage = 0; stage < RaceStages; stage++) begin
+          if (race_valid_q[stage][lane] && (race_node_q[stage][lane] == alloc_node[slot])) begin
+            take_race[slot] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      race_valid_q <= '0;
+    end else begin
+      race_valid_q <= {race_valid_q[RaceStages-2:0], free_valid};
+    end
+    race_node_q <= {race_node_q[RaceStages-2:0], free_node_i};
+  end
+
+  assign alloc_take = take_i & alloc_valid & (NoTakeRace ? ~take_race : '1);
+  assign free_valid = free_valid_i & {NumPipes{init_done}};
+
+  ctm_bufm u_dut (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .alloc_valid_o   (alloc_valid),
+    .alloc_node_o    (alloc_node),
+    .alloc_take_i    (alloc_take),
+    .free_valid_i    (free_valid),
+    .free_node_i     (free_node_i),
+    .chan_busy_i     (busy_i),
+    .free_nodes_o    (free_nodes),
+    .lnk_req_valid_o (lnk_req_valid),
+    .lnk_req_o       (lnk_req),
+    .lnk_req_ready_i (lnk_req_ready),
+    .lnk_rsp_valid_i (lnk_rsp_valid),
+    .lnk_rsp_i       (lnk_rsp),
+    .init_done_o     (init_done),
+    .err_valid_o     (err_valid),
+    .err_o           (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Abstract link memory, next field only
+  // ---------------------------------------------------------------------------
+  // Writes land and reads sample at acceptance. Read responses return in
+  // order after any delay, and any of them may carry a double-bit error.
+  node_t [NumNodes-1:0]        lnk_mem_q;
+  lnk_aux_rsp_t [RspDepth-1:0] rsp_q;
+  logic [RspCountBits-1:0]     rsp_count_q;
+  logic                        lnk_accept;
+  logic                        rsp_push;
+  lnk_aux_rsp_t                rsp_new;
+
+  assign lnk_req_ready    = lnk_ready_i && (rsp_count_q < RspCountBits'(RspDepth));
+  assign lnk_accept       = lnk_req_valid && lnk_req_ready;
+  assign rsp_push         = lnk_accept && !lnk_req.write;
+  assign rsp_new.next     = lnk_mem_q[lnk_req.node];
+  assign rsp_new.err_double = lnk_err_i;
+  assign lnk_rsp_valid    = (rsp_count_q != '0) && lnk_rsp_go_i;
+  assign lnk_rsp          = rsp_q[0];
+
+  always_ff @(posedge clk_i) begin
+    if (lnk_accept && lnk_req.write) begin
+      lnk_mem_q[lnk_req.node] <= lnk_req.next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rsp_count_q <= '0;
+    end else begin
+      rsp_count_q <= rsp_count_q + RspCountBits'(rsp_push) - RspCountBits'(lnk_rsp_valid);
+      if (lnk_rsp_valid) begin
+        rsp_q[0] <= rsp_q[1];
+      end
+      if (rsp_push) begin
+        rsp_q[rsp_count_q - RspCountBits'(lnk_rsp_valid)] <= rsp_new;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel state, read through the hierarchy
+  // ---------------------------------------------------------------------------
+  node_index_t [NumChannels-1:0][CacheDepth-1:0] ch_cache;
+  logic [NumChannels-1:0][CachePtrWidth-1:0]     ch_cache_head;
+  logic [NumChannels-1:0][CacheCountWidth-1:0]   ch_cache_count;
+  node_index_t [NumChannels-1:0][ReadyDepth-1:0] ch_ready;
+  logic [NumChannels-1:0][ReadyPtrWidth-1:0]     ch_ready_head;
+  logic [NumChannels-1:0][ReadyCountWidth-1:0]   ch_ready_count;
+  logic [NumChannels-1:0][1:0]                   ch_inflight;
+  chan_count_t [NumChannels-1:0]                 ch_fresh;
+  node_index_t [NumChannels-1:0]                 ch_top;
+  chan_count_t [NumChannels-1:0]                 ch_depth;
+  logic [NumChannels-1:0]                        ch_lost;
+  chan_count_t [NumChannels-1:0]                 ch_free_count;
+  bitmap_op_t [NumChannels-1:0][NumPipes-1:0]    ch_b_op;
+  bitmap_op_t [NumChannels-1:0][NumPipes-1:0]    ch_c_op;
+  logic [NumChannels-1:0]                        ch_check_fail;
+  logic [NumChannels-1:0]                        ch_spill;
+  logic [NumChannels-1:0]                        ch_refill_done;
+  logic [NumChannels-1:0]                        ch_loss;
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_probe
+    assign ch_cache[chan]       = u_dut.g_chan[chan].u_chan.cache_q;
+    assign ch_cache_head[chan]  = u_dut.g_chan[chan].u_chan.cache_head_q;
+    assign ch_cache_count[chan] = u_dut.g_chan[chan].u_chan.cache_count_q;
+    assign ch_ready[chan]       = u_dut.g_chan[chan].u_chan.ready_q;
+    assign ch_ready_head[chan]  = u_dut.g_chan[chan].u_chan.ready_head_q;
+    assign ch_ready_count[chan] = u_dut.g_chan[chan].u_chan.ready_count_q;
+    assign ch_inflight[chan]    = u_dut.g_chan[chan].u_chan.inflight_q;
+    assign ch_fresh[chan]       = u_dut.g_chan[chan].u_chan.fresh_q;
+    assign ch_top[chan]         = u_dut.g_chan[chan].u_chan.top_q;
+    assign ch_depth[chan]       = u_dut.g_chan[chan].u_chan.depth_q;
+    assign ch_lost[chan]        = u_dut.g_chan[chan].u_chan.lost_q;
+    assign ch_free_count[chan]  = u_dut.g_chan[chan].u_chan.free_count_q;
+    assign ch_b_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.b_op_q;
+    assign ch_c_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.c_op_q;
+    assign ch_check_fail[chan]  = u_dut.g_chan[chan].u_chan.check_fail_o;
+    assign ch_spill[chan]       = u_dut.g_chan[chan].u_chan.spill;
+    assign ch_refill_done[chan] = u_dut.g_chan[chan].u_chan.refill_done;
+    assign ch_loss[chan]        = u_dut.g_chan[chan].u_chan.loss;
+  end
+
+  // ---------------------------------------------------------------------------
+  // List sizes of every channel
+  // ---------------------------------------------------------------------------
+  logic [NumChannels-1:0] ch_inflight_ok;
+  logic [NumChannels-1:0] ch_listed_ok;
+  node_count_t            listed_total;
+
+  always_comb begin
+    listed_total = node_count_t'(u_dut.slot_valid_q[0]) + node_count_t'(u_dut.slot_valid_q[1]);
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      logic [1:0]  checks;
+      chan_count_t listed;
+      checks = '0;
+      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+        checks = checks + 2'(ch_b_op[chan][lane].valid && ch_b_op[chan][lane].check) +
+                 2'(ch_c_op[chan][lane].valid && ch_c_op[chan][lane].check);
+      end
+      listed = chan_count_t'(ch_cache_count[chan]) + ch_depth[chan] +
+               chan_count_t'(ch_ready_count[chan]) + chan_count_t'(ch_inflight[chan]) +
+               (chan_count_t'(NodesPerChan) - ch_fresh[chan]);
+      ch_inflight_ok[chan] = (checks == ch_inflight[chan]);
+      ch_listed_ok[chan]   = ch_lost[chan] || (ch_free_count[chan] == listed);
+      listed_total         = listed_total + node_count_t'(ch_free_count[chan]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracked node
+  // ---------------------------------------------------------------------------
+  // Any one node, chosen at reset, is followed through every list. Its
+  // channel's state is picked out of the probes above.
+  node_t                          magic_q;
+  chan_t                          m_chan;
+  node_index_t                    m_index;
+  node_index_t [CacheDepth-1:0]   m_cache;
+  logic [CachePtrWidth-1:0]       m_cache_head;
+  logic [CacheCountWidth-1:0]     m_cache_count;
+  node_index_t [ReadyDepth-1:0]   m_ready;
+  logic [ReadyPtrWidth-1:0]       m_ready_head;
+  logic [ReadyCountWidth-1:0]     m_ready_count;
+  bitmap_op_t [NumPipes-1:0]      m_b_op;
+  bitmap_op_t [NumPipes-1:0]      m_c_op;
+  bitmap_res_t [NumPipes-1:0]     m_res;
+  logic [NumPipes-1:0]            m_keep;
+  logic [NumPipes-1:0]            m_park;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      magic_q <= magic_i;
+    end
+  end
+
+  assign m_chan        = node_chan(magic_q);
+  assign m_index       = node_index(magic_q);
+  assign m_cache       = ch_cache[m_chan];
+  assign m_cache_head  = ch_cache_head[m_chan];
+  assign m_cache_count = ch_cache_count[m_chan];
+  assign m_ready       = ch_ready[m_chan];
+  assign m_ready_head  = ch_ready_head[m_chan];
+  assign m_ready_count = ch_ready_count[m_chan];
+  assign m_b_op        = ch_b_op[m_chan];
+  assign m_c_op        = ch_c_op[m_chan];
+  assign m_res         = u_dut.chan_free_res[m_chan];
+  assign m_keep        = u_dut.chan_free_keep[m_chan];
+  assign m_park        = u_dut.chan_free_park[m_chan];
+
+  // Frees of the tracked node: good while it is allocated, bad otherwise
+  logic [NumPipes-1:0]                  m_free;
+  logic [NumPipes-1:0]                  m_good;
+  logic [NumPipes-1:0]                  m_bad;
+  logic [FreeStages-1:0][NumPipes-1:0]  good_q;
+  logic [FreeStages-1:0][NumPipes-1:0]  bad_q;
+  logic [NumPipes-1:0]                  m_take;
+  logic                                 owned_q;
+  logic                                 gone_q;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      m_free[lane] = free_valid[lane] && (free_node_i[lane] == magic_q);
+      m_take[lane] = alloc_take[lane] && (alloc_node[lane] == magic_q);
+    end
+    m_good[0] = m_free[0] && owned_q;
+    m_good[1] = m_free[1] && owned_q && !m_good[0];
+    m_bad     = m_free & ~m_good;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      good_q  <= '0;
+      bad_q   <= '0;
+      owned_q <= 1'b0;
+      gone_q  <= 1'b0;
+    end else begin
+      good_q  <= {good_q[FreeStages-2:0], m_good};
+      bad_q   <= {bad_q[FreeStages-2:0], m_bad};
+      owned_q <= (owned_q && (m_good == '0)) || (m_take != '0);
+      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+        if (good_q[FreeStages-1][lane] && !m_keep[lane]) begin
+          gone_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Places that hold the tracked node
+  // ---------------------------------------------------------------------------
+  hits_t hit_fresh;
+  hits_t hit_cache;
+  hits_t hit_ready;
+  hits_t hit_check;
+  hits_t hit_stack;
+  hits_t hit_slot;
+  hits_t hit_transit;
+  hits_t hit_free;
+  hits_t hit_total;
+  node_t cursor;
+
+  // Next pointer of a stack entry, with the spill write not yet accepted
+  function automatic node_t stack_next(node_t node);
+    return (lnk_req_valid && lnk_req.write && (lnk_req.node == node)) ? lnk_req.next :
+                                                                         lnk_mem_q[node];
+  endfunction
+
+  always_comb begin
+    hit_fresh = hits_t'({1'b0, m_index} >= ch_fresh[m_chan]);
+
+    hit_cache = '0;
+    for (int unsigned entry = 0; entry < CacheDepth; entry++) begin
+      hit_cache = hit_cache + hits_t'((CacheCountWidth'(entry) < m_cache_count) &&
+                  (m_cache[m_cache_head + CachePtrWidth'(entry)] == m_index));
+    end
+
+    hit_ready = '0;
+    for (int unsigned entry = 0; entry < ReadyDepth; entry++) begin
+      hit_ready = hit_ready + hits_t'((ReadyCountWidth'(entry) < m_ready_count) &&
+                  (m_ready[m_ready_head + ReadyPtrWidth'(entry)] == m_index));
+    end
+
+    hit_check = '0;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      hit_check = hit_check +
+                  hits_t'(m_b_op[lane].valid && m_b_op[lane].check &&
+                          (m_b_op[lane].index == m_index)) +
+                  hits_t'(m_c_op[lane].valid && m_c_op[lane].check &&
+                          (m_c_op[lane].index == m_index));
+    end
+
+    cursor    = {m_chan, ch_top[m_chan]};
+    hit_stack = '0;
+    for (int unsigned depth = 0; depth < NodesPerChan; depth++) begin
+      hit_stack = hit_stack + hits_t'((chan_count_t'(depth) < ch_depth[m_chan]) &&
+                                      (cursor == magic_q));
+      cursor    = stack_next(cursor);
+    end
+
+    hit_slot = '0;
+    for (int unsigned slot = 0; slot < NumPipes; slot++) begin
+      hit_slot = hit_slot + hits_t'(alloc_valid[slot] && (alloc_node[slot] == magic_q));
+    end
+
+    hit_transit = '0;
+    for (int unsigned stage = 0; stage < FreeStages; stage++) begin
+      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+        hit_transit = hit_transit + hits_t'(good_q[stage][lane]);
+      end
+    end
+
+    hit_free  = hit_fresh + hit_cache + hit_ready + hit_check + hit_stack;
+    hit_total = hits_t'(owned_q) + hits_t'(gone_q) + hit_slot + hit_transit +
+                (ch_lost[m_chan] ? '0 : hit_free);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  // A node of a channel that lost its lists may be in none
+  bufm_node_once : assert property (@(posedge clk_i)
+    !rst_ni || (hit_total == hits_t'(1)) || (ch_lost[m_chan] && (hit_total == '0)));
+
+  bufm_take_unowned : assert property (@(posedge clk_i)
+    !rst_ni || (m_take == '0) || !owned_q);
+
+  bufm_good_free_0 : assert property (@(posedge clk_i)
+    !rst_ni || !good_q[FreeStages-1][0] ||
+    (m_res[0].valid && m_res[0].ok && (m_res[0].index == m_index)));
+
+  bufm_good_free_1 : assert property (@(posedge clk_i)
+    !rst_ni || !good_q[FreeStages-1][1] ||
+    (m_res[1].valid && m_res[1].ok && (m_res[1].index == m_index)));
+
+  bufm_bad_free_0 : assert property (@(posedge clk_i)
+    !rst_ni || !bad_q[FreeStages-1][0] ||
+    (m_res[0].valid && !m_res[0].ok && (m_res[0].index == m_index) &&
+     !m_keep[0] && !m_park[0] &&
+     ((m_res[0].code == ErrDoubleFree) || (m_res[0].code == ErrNodeRange))));
+
+  bufm_bad_free_1 : assert property (@(posedge clk_i)
+    !rst_ni || !bad_q[FreeStages-1][1] ||
+    (m_res[1].valid && !m_res[1].ok && (m_res[1].index == m_index) &&
+     !m_keep[1] && !m_park[1] &&
+     ((m_res[1].code == ErrDoubleFree) || (m_res[1].code == ErrNodeRange))));
+
+  bufm_check_never_fails : assert property (@(posedge clk_i)
+    !rst_ni || (ch_check_fail == '0));
+
+  bufm_inflight_counted : assert property (@(posedge clk_i)
+    !rst_ni || (&ch_inflight_ok));
+
+  bufm_chan_listed : assert property (@(posedge clk_i)
+    !rst_ni || (&ch_listed_ok));
+
+  bufm_free_total : assert property (@(posedge clk_i)
+    !rst_ni || (free_nodes == listed_total));
+
+  bufm_slots_differ : assert property (@(posedge clk_i)
+    !rst_ni || !(&alloc_valid) || (alloc_node[0] != alloc_node[1]));
+
+`ifndef SYNTHESIS
+  // Temporal forms of the free checks
+  bufm_good_free_sva_0 : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_good[0] |-> ##3 (m_res[0].valid && m_res[0].ok));
+  bufm_good_free_sva_1 : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_good[1] |-> ##3 (m_res[1].valid && m_res[1].ok));
+  bufm_bad_free_sva_0 : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_bad[0] |-> ##3 (m_res[0].valid && !m_res[0].ok));
+  bufm_bad_free_sva_1 : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_bad[1] |-> ##3 (m_res[1].valid && !m_res[1].ok));
+  bufm_take_then_owned_sva : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (m_take != '0) |=> owned_q);
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  bufm_cover_spill : cover property (@(posedge clk_i) rst_ni && ch_spill[m_chan]);
+  bufm_cover_refill : cover property (@(posedge clk_i) rst_ni && ch_refill_done[m_chan]);
+  bufm_cover_loss : cover property (@(posedge clk_i) rst_ni && ch_loss[m_chan]);
+  bufm_cover_park : cover property (@(posedge clk_i) rst_ni && (m_park != '0));
+  bufm_cover_reuse : cover property (@(posedge clk_i) rst_ni && (m_take != '0) && gone_q == 1'b0 &&
+                                     (hit_fresh == '0));
+  bufm_cover_magic_stacked : cover property (@(posedge clk_i) rst_ni && (hit_stack != '0));
+  bufm_cover_double_free : cover property (@(posedge clk_i) rst_ni && bad_q[FreeStages-1][1] &&
+                                           good_q[FreeStages-1][0]);
+
+  // Event port is not checked here
+  logic unused_err;
+  assign unused_err = err_valid ^ (^err);
+
+endmodule

@@ -1,0 +1,12 @@
++incdir+../../rtl/common
+../ctm_cfg_pkg_formal.sv
+../gen/ctm_pkg_formal.sv
+../ctm_bufm_pkg_formal.sv
+../../rtl/common/ctm_fifo.sv
+../../rtl/common/ctm_ram_1r1w.sv
+../../rtl/bufm/ctm_bufm_bitmap.sv
+../../rtl/bufm/ctm_bufm_chan.sv
+../../rtl/bufm/ctm_bufm_pick.sv
+../../rtl/bufm/ctm_bufm.sv
+ctm_bufm_formal.sv
+tb_bufm_formal.sv

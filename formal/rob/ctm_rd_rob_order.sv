@@ -1,0 +1,329 @@
+// =============================================================================
+// ctm_rd_rob_order.sv : reorder buffer ordering harness, tracked buffer
+// =============================================================================
+
+module ctm_rd_rob_order #(
+  parameter int unsigned  NumSlots  = 4,
+  parameter int unsigned  NumChans  = 2,
+  parameter int unsigned  BeatWidth = 1,
+  parameter int unsigned  TagBits   = 2,
+  localparam int unsigned SlotBits  = $clog2(NumSlots),
+  localparam int unsigned IndexBits = 3,
+  localparam int unsigned NumBeats  = 8,
+  localparam int unsigned LineBeats = 4,
+  localparam int unsigned LineDepth = 3
+) (
+  input logic                                 clk_i,
+  input logic                                 alloc_req_i,
+  input logic [IndexBits-1:0]                 alloc_last_beat_i,
+  input logic [TagBits-1:0]                   alloc_tag_i,
+  input logic                                 pick_i,
+  input logic [NumBeats-1:0][BeatWidth-1:0]  magic_data_i,
+  input logic [NumChans-1:0]                  offer_valid_i,
+  input logic [NumChans-1:0][SlotBits-1:0]    offer_slot_i,
+  input logic [NumChans-1:0][IndexBits-1:0]   offer_index_i,
+  input logic [NumChans-1:0]                  offer_err_i,
+  input logic [NumChans-1:0][BeatWidth-1:0]   offer_data_i,
+  input logic                                 line_pop_i
+);
+
+  localparam int unsigned LiveBits = 4;
+  localparam int unsigned LiveLimit = NumSlots + LineDepth + 1;
+
+  typedef logic [SlotBits-1:0] slot_t;
+  typedef logic [IndexBits-1:0] index_t;
+  typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [LiveBits-1:0] live_t;
+
+  typedef enum logic {
+    TrackIdle = 1'b0,
+    TrackWait = 1'b1
+  } track_e;
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first clock only
+  // ---------------------------------------------------------------------------
+  logic init_q = 1'b1;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  assign rst_ni = !init_q;
+
+  // ---------------------------------------------------------------------------
+  // Reorder buffer under proof
+  // ---------------------------------------------------------------------------
+  logic                               alloc_valid;
+  logic                               alloc_ready;
+  slot_t                              alloc_slot;
+  logic [NumChans-1:0]                head_valid_q;
+  slot_t [NumChans-1:0]               head_slot_q;
+  index_t [NumChans-1:0]              head_index_q;
+  logic [NumChans-1:0]                head_err_q;
+  beat_t [NumChans-1:0]               head_data_q;
+  logic [NumChans-1:0]                head_pop;
+  logic                               line_valid;
+  logic [LineBeats*BeatWidth-1:0]     line_data;
+  logic                               line_err;
+  logic                               line_buf_last;
+  logic [TagBits-1:0]                 line_tag;
+  logic                               line_pop;
+  logic                               err_valid;
+  logic                               err_desc;
+
+  // Input contract: allocate only when ready, pop only a shown line
+  assign alloc_valid = alloc_req_i && alloc_ready;
+  assign line_pop    = line_pop_i && line_valid;
+
+  ctm_rd_rob #(
+    .NumSlots  (NumSlots),
+    .NumChans  (NumChans),
+    .BeatWidth (BeatWidth),
+    .TagBits   (TagBits),
+    .DescBits  (1),
+    .LineDepth (LineDepth)
+  ) u_rob (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .alloc_valid_i     (alloc_valid),
+    .alloc_last_beat_i (alloc_last_beat_i),
+    .alloc_tag_i       (alloc_tag_i),
+    .alloc_desc_i      (alloc_tag_i[0]),
+    .alloc_ready_o     (alloc_ready),
+    .alloc_slot_o      (alloc_slot),
+    .beat_valid_i      (head_valid_q),
+    .beat_slot_i       (head_slot_q),
+    .beat_index_i      (head_index_q),
+    .beat_err_i        (head_err_q),
+    .beat_data_i       (head_data_q),
+    .beat_pop_o        (head_pop),
+    .line_valid_o      (line_valid),
+    .line_data_o       (line_data),
+    .line_err_o        (line_err),
+    .line_buf_last_o   (line_buf_last),
+    .line_tag_o        (line_tag),
+    .line_pop_i        (line_pop),
+    .err_valid_o       (err_valid),
+    .err_desc_o        (err_desc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Channel heads
+  // ---------------------------------------------------------------------------
+  // A head holds one beat until the reorder buffer pops it. Every beat of an
+  // allocated buffer is offered exactly once, in any order and on any channel.
+  logic [NumSlots-1:0][NumBeats-1:0] open_q;
+  logic [NumChans-1:0]               head_load;
+  logic [NumChans-1:0]               offer_ok;
+
+  // Tracked buffer
+  track_e             track_q;
+  slot_t              m_slot_q;
+  beat_t [NumBeats-1:0] m_data_q;
+  index_t             m_last_q;
+  logic [TagBits-1:0] m_tag_q;
+  logic               m_err_q;
+  logic               m_half_q;
+  live_t              m_ahead_q;
+  logic               m_live_q;
+  logic               m_open;
+  logic [NumChans-1:0] head_mark_q;
+  logic [NumChans-1:0] m_mark;
+
+  // A head is marked when it holds a beat of the tracked buffer
+  assign m_open = (track_q == TrackWait);
+
+  for (genvar chan = 0; chan < NumChans; chan++) begin : g_mark
+    assign m_mark[chan] = m_open && m_live_q && (offer_slot_i[chan] == m_slot_q);
+  end
+
+  always_comb begin
+    for (int unsigned chan = 0; chan < NumChans; chan++) begin
+      head_load[chan] = !head_valid_q[chan] || head_pop[chan];
+      offer_ok[chan]  = offer_valid_i[chan] && open_q[offer_slot_i[chan]][offer_index_i[chan]];
+      for (int unsigned other = 0; other < NumChans; other++) begin
+        if (head_valid_q[other] && !head_pop[other] &&
+            (head_slot_q[other] == offer_slot_i[chan]) &&
+            (head_index_q[other] == offer_index_i[chan])) begin
+          offer_ok[chan] = 1'b0;
+        end
+        if ((other < chan) && head_load[other] && offer_ok[other] &&
+            (offer_slot_i[other] == offer_slot_i[chan]) &&
+            (offer_index_i[other] == offer_index_i[chan])) begin
+          offer_ok[chan] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_q       <= '0;
+      head_valid_q <= '0;
+    end else begin
+      for (int unsigned chan = 0; chan < NumChans; chan++) begin
+        if (head_load[chan]) begin
+          head_valid_q[chan] <= offer_ok[chan];
+          if (offer_ok[chan]) begin
+            open_q[offer_slot_i[chan]][offer_index_i[chan]] <= 1'b0;
+          end
+        end
+      end
+      if (alloc_valid) begin
+        for (int unsigned beat = 0; beat < NumBeats; beat++) begin
+          open_q[alloc_slot][beat] <= (index_t'(beat) <= alloc_last_beat_i);
+        end
+      end
+    end
+  end
+
+  // The tracked buffer's beats carry the symbolic words chosen at its allocation
+  always_ff @(posedge clk_i) begin
+    for (int unsigned chan = 0; chan < NumChans; chan++) begin
+      if (head_load[chan]) begin
+        head_slot_q[chan]  <= offer_slot_i[chan];
+        head_index_q[chan] <= offer_index_i[chan];
+        head_err_q[chan]   <= offer_err_i[chan];
+        head_mark_q[chan]  <= m_mark[chan];
+        if (m_mark[chan]) begin
+          head_data_q[chan] <= m_data_q[offer_index_i[chan]];
+        end else begin
+          head_data_q[chan] <= offer_data_i[chan];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffers between allocation and last line
+  // ---------------------------------------------------------------------------
+  live_t live_q;
+  logic  pop_last;
+
+  assign pop_last = line_pop && line_buf_last;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      live_q <= live_q + live_t'(alloc_valid) - live_t'(pop_last);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracked buffer
+  // ---------------------------------------------------------------------------
+  logic                           m_pick;
+  logic                           m_turn;
+  logic [LineBeats*BeatWidth-1:0] m_line;
+  logic                           m_buf_last;
+
+  assign m_pick = alloc_valid && pick_i && (track_q == TrackIdle);
+  assign m_turn = m_open && (m_ahead_q == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      track_q <= TrackIdle;
+    end else begin
+      if (m_pick) begin
+        track_q   <= TrackWait;
+        m_slot_q  <= alloc_slot;
+        m_data_q  <= magic_data_i;
+        m_last_q  <= alloc_last_beat_i;
+        m_tag_q   <= alloc_tag_i;
+        m_err_q   <= 1'b0;
+        m_half_q  <= 1'b0;
+        m_ahead_q <= live_q - live_t'(pop_last);
+        m_live_q  <= 1'b1;
+      end
+      if (m_open) begin
+        for (int unsigned chan = 0; chan < NumChans; chan++) begin
+          if (head_pop[chan] && head_mark_q[chan] && head_err_q[chan]) begin
+            m_err_q <= 1'b1;
+          end
+        end
+        if (alloc_valid && (alloc_slot == m_slot_q)) begin
+          m_live_q <= 1'b0;
+        end
+        if (pop_last && (m_ahead_q != '0)) begin
+          m_ahead_q <= m_ahead_q - live_t'(1);
+        end
+        if (m_turn && line_pop) begin
+          m_half_q <= 1'b1;
+          if (line_buf_last) begin
+            track_q <= TrackIdle;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned beat = 0; beat < LineBeats; beat++) begin
+      index_t index;
+      index = {m_half_q, 2'(beat)};
+      if (index <= m_last_q) begin
+        m_line[beat*BeatWidth+:BeatWidth] = m_data_q[index];
+      end else begin
+        m_line[beat*BeatWidth+:BeatWidth] = '0;
+      end
+    end
+    m_buf_last = m_half_q || !m_last_q[IndexBits-1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  rob_tracked_data :
+  assert property (@(posedge clk_i) !(rst_ni && m_turn && line_pop) || (line_data == m_line));
+
+  rob_tracked_framing :
+  assert property (@(posedge clk_i)
+    !(rst_ni && m_turn && line_pop) ||
+    ((line_buf_last == m_buf_last) && (line_tag == m_tag_q) && (line_err == m_err_q)));
+
+  rob_slot_not_reused :
+  assert property (@(posedge clk_i) !(rst_ni && alloc_valid) || (open_q[alloc_slot] == '0));
+
+  rob_live_bound :
+  assert property (@(posedge clk_i) !rst_ni || (live_q <= live_t'(LiveLimit)));
+
+  rob_no_line_when_empty :
+  assert property (@(posedge clk_i) !(rst_ni && line_valid) || (live_q != '0));
+
+`ifndef SYNTHESIS
+  // Temporal forms
+  rob_line_hold_sva :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    line_valid && !line_pop |=> line_valid && $stable(
+      line_data
+  ) && $stable(
+      line_buf_last
+  ) && $stable(
+      line_tag
+  ) && $stable(
+      line_err
+  ));
+  rob_tracked_second_sva :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_turn && line_pop && !line_buf_last |=> m_turn && m_half_q);
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  rob_cover_tracked_two_lines :
+  cover property (@(posedge clk_i) rst_ni && m_turn && line_pop && m_half_q);
+  rob_cover_tracked_behind :
+  cover property (@(posedge clk_i)
+    rst_ni && m_turn && line_pop && line_err && (m_ahead_q == '0) && (live_q > live_t'(2)));
+  rob_cover_full :
+  cover property (@(posedge clk_i) rst_ni && !alloc_ready);
+
+  // Err report sideband is not checked here
+  logic unused_err;
+  assign unused_err = err_valid ^ err_desc;
+
+endmodule

@@ -1,0 +1,29 @@
+# =============================================================================
+# rd_rob_order.sby : reorder buffer ordering, four slots and two channels
+# =============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -I rtl/common rtl/common/ctm_fifo.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_rr_arb.sv rtl/rd/ctm_rd_rob.sv rtl/formal/ctm_rd_rob_order.sv --top ctm_rd_rob_order
+prep -top ctm_rd_rob_order
+memory_map
+
+[files]
+rtl/common/ctm_assert.svh ../../rtl/common/ctm_assert.svh
+rtl/common/ctm_fifo.sv ../../rtl/common/ctm_fifo.sv
+rtl/common/ctm_ram_1r1w.sv ../../rtl/common/ctm_ram_1r1w.sv
+rtl/common/ctm_rr_arb.sv ../../rtl/common/ctm_rr_arb.sv
+rtl/rd/ctm_rd_rob.sv ../../rtl/rd/ctm_rd_rob.sv
+rtl/formal/ctm_rd_rob_order.sv ctm_rd_rob_order.sv
