@@ -252,7 +252,7 @@ module ctm_tb_loop
       aw.id   = wr_id[chan];
       aw.addr = index * 2048 + slot * 256;
       aw.len  = count - 1;
-      wr_id[chan] = (wr_id[chan] + 1) % 256;
+      wr_id[chan] = (wr_id[chan] + 1) % WriteOutstanding;
       aw_q[chan].push_back(aw);
       wr_owner[chan][aw.id].push_back(pkt);
       for (int b = 0; b < count; b++) begin

@@ -10,7 +10,7 @@ module tb_top;
 
   localparam int unsigned ClockPs      = 2604;
   localparam int unsigned InitLimit    = 4096;
-  localparam int unsigned DrainLimit   = 60000;
+  localparam int unsigned StuckLimit   = 20000;
   localparam int unsigned FreeSettle   = 4000;
   localparam int unsigned QuietLimit   = 3000;
 
@@ -441,27 +441,26 @@ module tb_top;
     if (data[0] !== 1'b1) model.fail($sformatf("Status is 0x%08h after initialization", data));
   endtask
 
-  // Sources idle and every admitted packet seen, then undecided packets are
-  // waited for until the egress pipes have been quiet for a while.
+  // Waits for the sources to finish and the block to empty. Undecided
+  // packets are waited for until the egress pipes have been quiet for a
+  // while, and admitted ones until nothing has left for much longer.
   task automatic drain();
-    longint      start;
     longint      quiet_since;
     int unsigned seen;
-    start = cycle;
-    while (!model.generators_done() || g_pipe[0].u_src.current != null ||
-           g_pipe[1].u_src.current != null || model.outstanding(1) != 0) begin
-      @(posedge clk);
-      if (cycle - start > DrainLimit) break;
-    end
+    bit          idle;
     seen        = model.received;
     quiet_since = cycle;
-    while (model.outstanding(0) != 0 && cycle - quiet_since < QuietLimit &&
-           cycle - start < 4 * DrainLimit) begin
+    forever begin
       @(posedge clk);
       if (model.received != seen) begin
         seen        = model.received;
         quiet_since = cycle;
       end
+      idle = model.generators_done() && g_pipe[0].u_src.current == null &&
+             g_pipe[1].u_src.current == null;
+      if (idle && model.outstanding(0) == 0) break;
+      if (idle && model.outstanding(1) == 0 && cycle - quiet_since >= QuietLimit) break;
+      if (idle && cycle - quiet_since >= StuckLimit) break;
     end
     wait_clocks(200);
     model.finish_queues();
