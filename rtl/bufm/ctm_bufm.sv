@@ -29,6 +29,7 @@ module ctm_bufm
   // Release
   input  logic         [NumPipes-1:0]  free_valid_i,
   input  node_t        [NumPipes-1:0]  free_node_i,
+  output logic         [NumPipes-1:0]  free_ready_o,
 
   // Channel state
   input  logic      [NumChannels-1:0]  chan_busy_i,
@@ -59,13 +60,15 @@ module ctm_bufm
   node_t [NumPipes-1:0]   free_node_q;
   logic [NumChannels-1:0] busy_q;
   logic                   init_done_q;
+  logic                   free_open_q;
+  logic [NumChannels-1:0] chan_free_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_q <= '0;
       busy_q       <= '0;
     end else begin
-      free_valid_q <= free_valid_i;
+      free_valid_q <= free_valid_i & free_ready_o;
       busy_q       <= chan_busy_i;
     end
   end
@@ -83,7 +86,6 @@ module ctm_bufm
   logic        [NumChannels-1:0] chan_init_done;
   bitmap_res_t [NumChannels-1:0][NumPipes-1:0] chan_free_res;
   logic        [NumChannels-1:0][NumPipes-1:0] chan_free_keep;
-  logic        [NumChannels-1:0][NumPipes-1:0] chan_free_park;
   logic        [NumChannels-1:0] chan_ready_valid;
   node_index_t [NumChannels-1:0] chan_ready_index;
   logic        [NumChannels-1:0] chan_ready_pop;
@@ -126,7 +128,8 @@ module ctm_bufm
       .free_index_i       (free_index),
       .free_res_o         (chan_free_res[chan]),
       .free_keep_o        (chan_free_keep[chan]),
-      .free_park_o        (chan_free_park[chan]),
+      .free_open_i        (free_open_q),
+      .free_room_o        (chan_free_room[chan]),
       .ready_valid_o      (chan_ready_valid[chan]),
       .ready_index_o      (chan_ready_index[chan]),
       .ready_pop_i        (chan_ready_pop[chan]),
@@ -158,6 +161,22 @@ module ctm_bufm
   end
 
   assign init_done_o = init_done_q;
+
+  // ---------------------------------------------------------------------------
+  // Free acceptance
+  // ---------------------------------------------------------------------------
+  // Both lanes open only while every channel has room for all frees that may
+  // still reach it, so an accepted free always finds its cache entry and the
+  // ready output never waits on free_node_i.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_open_q <= 1'b0;
+    end else begin
+      free_open_q <= init_done_q && (&chan_free_room);
+    end
+  end
+
+  assign free_ready_o = {NumPipes{free_open_q}};
 
   // ---------------------------------------------------------------------------
   // Channel choice and allocation slots
@@ -382,10 +401,6 @@ module ctm_bufm
           evt_valid[lane] = 1'b1;
           evt[lane].code  = chan_free_res[chan][lane].code;
           evt[lane].node  = {chan_t'(chan), chan_free_res[chan][lane].index};
-        end else if (chan_free_park[chan][lane]) begin
-          evt_valid[lane] = 1'b1;
-          evt[lane].code  = ErrStackLost;
-          evt[lane].node  = {chan_t'(chan), chan_free_res[chan][lane].index};
         end
       end
     end
@@ -482,6 +497,12 @@ module ctm_bufm
                                    node_chan(alloc_node_o[0]) != node_chan(alloc_node_o[1]))
   `CTM_ASSERT(bufm_no_alloc_in_init, !init_done_q |-> alloc_valid_o == '0)
   `CTM_ASSERT(bufm_no_free_in_init, !init_done_q |-> free_valid_i == '0)
+  `CTM_ASSERT(bufm_free_closed_in_init, !init_done_q |-> !free_open_q)
+  `CTM_ASSERT(bufm_free_hold, free_valid_i[0] && !free_ready_o[0] |=>
+                              free_valid_i[0] && $stable(free_node_i[0]))
+  `CTM_ASSERT(bufm_free_hold_1, free_valid_i[1] && !free_ready_o[1] |=>
+                                free_valid_i[1] && $stable(free_node_i[1]))
+  `CTM_COVER(bufm_free_stalled, free_valid_i[0] && !free_ready_o[0])
   `CTM_ASSERT(bufm_lnk_hold, lnk_req_valid_o && !lnk_req_ready_i |=>
                              lnk_req_valid_o && $stable(lnk_req_o))
   `CTM_ASSERT(bufm_rsp_expected, lnk_rsp_valid_i |-> !pend_empty)

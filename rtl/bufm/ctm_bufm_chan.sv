@@ -29,7 +29,8 @@ module ctm_bufm_chan
   input  node_index_t [NumPipes-1:0]    free_index_i,
   output bitmap_res_t [NumPipes-1:0]    free_res_o,
   output logic        [NumPipes-1:0]    free_keep_o,
-  output logic        [NumPipes-1:0]    free_park_o,
+  input  logic                          free_open_i,
+  output logic                          free_room_o,
 
   // Checked nodes for allocation
   output logic                          ready_valid_o,
@@ -203,38 +204,45 @@ module ctm_bufm_chan
   logic [CacheCountWidth-1:0] cache_pushes;
   node_index_t [2:0]          push_index;
   logic [2:0]                 push_valid;
-  logic [NumPipes-1:0]        free_ok;
 
   always_comb begin
     cache_pops  = CacheCountWidth'(check_issue && check_from_cache) +
                   CacheCountWidth'(spill);
     cache_space = CacheCountWidth'(CacheDepth) - cache_count_q + cache_pops;
 
-    push_valid    = '0;
     push_index[0] = top_q;
     push_index[1] = free_res_o[0].index;
     push_index[2] = free_res_o[1].index;
-    cache_pushes  = '0;
-    free_keep_o   = '0;
-    free_park_o   = '0;
-
-    if (refill_done) begin
-      push_valid[0] = 1'b1;
-      cache_pushes  = CacheCountWidth'(1);
-    end
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      free_ok[lane] = free_res_o[lane].valid && free_res_o[lane].ok;
-      if (free_ok[lane] && !lost_q) begin
-        if (cache_pushes < cache_space) begin
-          push_valid[lane + 1] = 1'b1;
-          free_keep_o[lane]    = 1'b1;
-          cache_pushes         = cache_pushes + CacheCountWidth'(1);
-        end else begin
-          free_park_o[lane] = 1'b1;
-        end
-      end
+      free_keep_o[lane] = free_res_o[lane].valid && free_res_o[lane].ok && !lost_q;
     end
+    push_valid   = {free_keep_o, refill_done};
+    cache_pushes = CacheCountWidth'(refill_done) + CacheCountWidth'(free_keep_o[0]) +
+                   CacheCountWidth'(free_keep_o[1]);
   end
+
+  // ---------------------------------------------------------------------------
+  // Free admission
+  // ---------------------------------------------------------------------------
+  // A free accepted now reaches the cache three clocks later, and the free
+  // ready output is a register. The cache is therefore kept able to take every
+  // free in the bitmap pipeline, the two the open flag lets in during this
+  // clock, two more for the next clock and one refill, counting no pop.
+  logic [FlightWidth-1:0]     flight_q;
+  logic [FlightWidth-1:0]     flight_in;
+  logic [FlightWidth-1:0]     flight_out;
+  logic [CacheCountWidth:0]   committed;
+
+  always_comb begin
+    flight_in  = FlightWidth'(free_valid_i[0]) + FlightWidth'(free_valid_i[1]);
+    flight_out = FlightWidth'(free_res_o[0].valid) + FlightWidth'(free_res_o[1].valid);
+    committed  = {1'b0, cache_count_q} + (CacheCountWidth + 1)'(flight_q) +
+                 (CacheCountWidth + 1)'(flight_in) + (CacheCountWidth + 1)'(RefillReserve) +
+                 (free_open_i ? (CacheCountWidth + 1)'(NumPipes) : '0);
+  end
+
+  assign free_room_o = (committed + (CacheCountWidth + 1)'(NumPipes)) <=
+                       (CacheCountWidth + 1)'(CacheDepth);
 
   // ---------------------------------------------------------------------------
   // List state
@@ -260,7 +268,9 @@ module ctm_bufm_chan
       pending_q     <= 1'b0;
       lost_q        <= 1'b0;
       free_count_q  <= chan_count_t'(NodesPerChan);
+      flight_q      <= '0;
     end else begin
+      flight_q      <= flight_q + flight_in - flight_out;
       cache_head_q  <= cache_head_q + CachePtrWidth'(cache_pops);
       cache_count_q <= cache_count_q - cache_pops + cache_pushes;
       inflight_q    <= inflight_q + 2'(check_issue) - 2'(check_done);
@@ -336,6 +346,12 @@ module ctm_bufm_chan
   `CTM_ASSERT(chan_ready_bound, ({1'b0, ready_count_q} + ReadyCountWidth'(inflight_q)) <=
                                 (ReadyCountWidth + 1)'(ReadyDepth))
   `CTM_ASSERT(chan_cache_bound, cache_count_q <= CacheCountWidth'(CacheDepth))
+  `CTM_ASSERT(chan_cache_room, cache_pushes <= cache_space)
+  `CTM_ASSERT(chan_flight_bound, flight_q <= FlightWidth'(2 * NumPipes))
+  `CTM_ASSERT(chan_outstanding_bound, ({1'b0, cache_count_q} + (CacheCountWidth + 1)'(flight_q) +
+                                      (CacheCountWidth + 1)'(flight_in) +
+                                      (CacheCountWidth + 1)'(pending_q)) <=
+                                     (CacheCountWidth + 1)'(CacheDepth))
   `CTM_ASSERT(chan_pop_when_ready, ready_pop_i |-> ready_valid_o)
   `CTM_ASSERT(chan_refill_expected, refill_rsp_valid_i |-> pending_q)
   `CTM_ASSERT(chan_no_stack_with_refill, !(spill_req_o && refill_req_o))

@@ -19,6 +19,8 @@ package ctm_bufm_pkg;
   localparam int unsigned ReadyPtrWidth   = 2;
   localparam int unsigned ReadyCountWidth = 3;
   localparam int unsigned HoldCount       = ReadyDepth + NumPipes;
+  localparam int unsigned FlightWidth     = 3;
+  localparam int unsigned RefillReserve   = 1;
 
   // ---------------------------------------------------------------------------
   // Free bitmap, one bit per node, set while allocated or held for allocation

@@ -89,6 +89,7 @@ module ctm_core
   logic         [NumPipes-1:0] alloc_take;
   logic         [NumPipes-1:0] free_valid;
   node_t        [NumPipes-1:0] free_node;
+  logic         [NumPipes-1:0] free_ready;
   logic      [NumChannels-1:0] chan_busy;
 
   logic                        lnk_aux_req_valid;
@@ -234,6 +235,7 @@ module ctm_core
     .alloc_take_i      (alloc_take),
     .free_valid_i      (free_valid),
     .free_node_i       (free_node),
+    .free_ready_o      (free_ready),
     .chan_busy_i       (chan_busy),
     .free_nodes_o      (free_nodes),
     .lnk_req_valid_o   (lnk_aux_req_valid),
@@ -401,6 +403,7 @@ module ctm_core
       .rel_o          (adm_rel[pipe]),
       .free_valid_o   (free_valid[pipe]),
       .free_node_o    (free_node[pipe]),
+      .free_ready_i   (free_ready[pipe]),
       .err_valid_o    (err_valid[UnitEgr0 + pipe]),
       .err_o          (err[UnitEgr0 + pipe])
     );

@@ -37,6 +37,7 @@ module ctm_egr
   output adm_rel_t     rel_o,
   output logic         free_valid_o,
   output node_t        free_node_o,
+  input  logic         free_ready_i,
 
   output logic     err_valid_o,
   output err_evt_t err_o
@@ -49,6 +50,7 @@ module ctm_egr
   localparam int unsigned RecLinesWidth = 5;
   localparam int unsigned PktSeqWidth = 6;
   localparam int unsigned FreeDepth = 16;
+  localparam int unsigned ReleaseDepth = 8;
   localparam int unsigned ByteCountWidth = 8;
   localparam int unsigned SignedLenWidth = LenWidth + 2;
   localparam int unsigned HeldBits = LineBits - 8 * HeaderBytes;
@@ -218,22 +220,29 @@ module ctm_egr
   // ---------------------------------------------------------------------------
   // Node releases, in record order behind the packets before them
   // ---------------------------------------------------------------------------
-  // Each free carries the count of packets started when its record was taken
-  // and leaves once that many packets have sent their last beat.
+  // Each free waits with the count of packets started when its record was
+  // taken, and moves to the release queue once that many packets have sent
+  // their last beat. The release queue feeds the manager and absorbs its
+  // back-pressure. Beat assembly stops only while that queue is full, which
+  // also bounds how far the sent count can run past a waiting free.
   free_evt_t free_head;
   logic      free_empty;
   logic      free_pop;
   pkt_seq_t  free_wait;
+  logic      rel_full;
+  logic      rel_empty;
+  logic      rel_pop;
+
+  logic [$clog2(FreeDepth+1)-1:0]    free_count;
+  logic [$clog2(ReleaseDepth+1)-1:0] rel_count;
 
   assign free_push          = rec_take && ((rec_i.kind == SegRelease) || rec_i.free_node);
   assign free_push_evt.node = rec_i.node;
   assign free_push_evt.seq  = started_q + pkt_seq_t'((rec_i.kind == SegData) && rec_i.pkt_first);
   assign free_wait          = free_head.seq - done_q;
-  assign free_pop           = !free_empty && ((free_wait == '0) || free_wait[PktSeqWidth-1]);
-
-  logic [$clog2(FreeDepth+1)-1:0] free_count;
-
-  assign free_room = (32'(free_count) < FreeDepth);
+  assign free_pop           = !free_empty && !rel_full &&
+                              ((free_wait == '0) || free_wait[PktSeqWidth-1]);
+  assign free_room          = (32'(free_count) < FreeDepth);
 
   ctm_fifo #(
     .Depth(FreeDepth),
@@ -250,17 +259,24 @@ module ctm_egr
     .count_o    (free_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_o <= 1'b0;
-      free_node_o  <= '0;
-    end else begin
-      free_valid_o <= free_pop;
-      if (free_pop) begin
-        free_node_o <= free_head.node;
-      end
-    end
-  end
+  assign rel_pop = !rel_empty && free_ready_i;
+
+  ctm_fifo #(
+    .Depth(ReleaseDepth),
+    .Width(NodeWidth)
+  ) u_release_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (free_pop),
+    .push_data_i(free_head.node),
+    .full_o     (rel_full),
+    .pop_i      (rel_pop),
+    .pop_data_o (free_node_o),
+    .empty_o    (rel_empty),
+    .count_o    (rel_count)
+  );
+
+  assign free_valid_o = !rel_empty;
 
   // ---------------------------------------------------------------------------
   // Stage 1: line capture, header check and length
@@ -521,7 +537,7 @@ module ctm_egr
   logic            out_pop;
   logic      [1:0] out_count;
 
-  assign out_room = !out_full;
+  assign out_room = !out_full && !rel_full;
   assign out_pop  = !out_empty && m_tready_i;
 
   ctm_fifo #(
@@ -685,6 +701,13 @@ module ctm_egr
     egr_packet_order,
     (rec_take && (rec_i.kind == SegData) && rec_i.pkt_first) |-> (!cur_valid_q || cur_q.pkt_last || cur_q.kind == SegAbort))
   `CTM_ASSERT_KNOWN(egr_tvalid_known, m_tvalid_o)
+  `CTM_ASSERT(egr_free_hold, (free_valid_o && !free_ready_i) |=>
+                             (free_valid_o && $stable(free_node_o)))
+  `CTM_ASSERT(egr_free_window, !free_empty |->
+                               (free_wait < pkt_seq_t'(16)) || (free_wait >= pkt_seq_t'(40)))
+  `CTM_ASSERT(egr_release_count, 32'(rel_count) <= ReleaseDepth)
+  `CTM_COVER(egr_free_stalled, free_valid_o && !free_ready_i && !free_empty)
+  `CTM_COVER(egr_release_full, rel_full)
   `CTM_ASSERT_KNOWN(egr_free_known, free_valid_o)
 
 endmodule

@@ -26,6 +26,7 @@ module tb_bufm;
   logic [NumPipes-1:0]    alloc_take;
   logic [NumPipes-1:0]    free_valid;
   node_t [NumPipes-1:0]   free_node;
+  logic [NumPipes-1:0]    free_ready;
   logic [NumChannels-1:0] chan_busy;
   node_count_t            free_nodes;
   logic                   lnk_req_valid;
@@ -45,6 +46,7 @@ module tb_bufm;
     .alloc_take_i    (alloc_take),
     .free_valid_i    (free_valid),
     .free_node_i     (free_node),
+    .free_ready_o    (free_ready),
     .chan_busy_i     (chan_busy),
     .free_nodes_o    (free_nodes),
     .lnk_req_valid_o (lnk_req_valid),
@@ -66,7 +68,7 @@ module tb_bufm;
   int          owned_pos [NumNodes];
   int          owned_count;
   int          owned_in_chan [NumChannels];
-  int          parked_in_chan [NumChannels];
+  bit          offered [NumNodes];
   int          max_index [NumChannels];
   bit          chan_lost [NumChannels];
   int          errors;
@@ -87,7 +89,8 @@ module tb_bufm;
   // Statistics
   longint      stat_takes;
   longint      stat_frees;
-  int          stat_parks;
+  int          stat_unexpected_loss;
+  longint      stat_free_stalls;
   int          stat_losses;
   int          stat_spills;
   int          stat_refills;
@@ -97,6 +100,12 @@ module tb_bufm;
   bit          bad_pending;
   node_t       bad_node;
   bit          check_choice;
+
+  // Frees offered and held until accepted, and an optional fixed free order
+  logic [NumPipes-1:0]  offer_valid;
+  node_t [NumPipes-1:0] offer_node;
+  logic [NumPipes-1:0]  offer_good;
+  node_t                free_script [$];
 
   // Bad frees waiting for their event
   typedef struct {
@@ -120,11 +129,13 @@ module tb_bufm;
     for (int node = 0; node < NumNodes; node++) begin
       owned[node]      = 1'b0;
       freed_once[node] = 1'b0;
+      offered[node]    = 1'b0;
     end
+    offer_valid = '0;
+    free_script.delete();
     owned_count = 0;
     for (int chan = 0; chan < NumChannels; chan++) begin
       owned_in_chan[chan]  = 0;
-      parked_in_chan[chan] = 0;
       max_index[chan]      = -1;
       chan_lost[chan]      = 1'b0;
     end
@@ -160,7 +171,7 @@ module tb_bufm;
     if (chan_lost[chan]) begin
       return 0;
     end
-    return int'(NodesPerChan) - owned_in_chan[chan] - parked_in_chan[chan];
+    return int'(NodesPerChan) - owned_in_chan[chan];
   endfunction
 
   function automatic int model_free_total();
@@ -272,29 +283,54 @@ module tb_bufm;
         end
       end
 
-      // Frees of owned nodes
-      fvalid = '0;
-      fnode  = '0;
-      if (bad_pending) begin
-        fvalid[0]   = 1'b1;
-        fnode[0]    = bad_node;
-        bad_pending = 1'b0;
+      // Frees: an offer is held until the manager's ready accepts it. The
+      // ready output is a register, so the value seen now is the one the
+      // next rising edge samples.
+      if (bad_pending && !offer_valid[0]) begin
+        offer_valid[0] = 1'b1;
+        offer_node[0]  = bad_node;
+        offer_good[0]  = 1'b0;
+        bad_pending    = 1'b0;
       end
       for (int lane = 0; lane < free_lanes; lane++) begin
-        if (fvalid[lane]) begin
+        node_t node;
+        bit    pick;
+        if (offer_valid[lane]) begin
           continue;
         end
-        if (owned_count > 0 && ($urandom_range(99) < free_percent)) begin
-          node_t node;
+        pick = 1'b0;
+        if (free_script.size() > 0) begin
+          node = free_script[0];
+          pick = !(take[0] && alloc_node[0] == node) && !(take[1] && alloc_node[1] == node);
+          if (pick) begin
+            void'(free_script.pop_front());
+          end
+        end else if (owned_count > 0 && ($urandom_range(99) < free_percent)) begin
           node = owned_list[$urandom_range(owned_count - 1)];
           // A node taken in this clock is freed later
-          if (!(take[0] && alloc_node[0] == node) && !(take[1] && alloc_node[1] == node)) begin
-            fvalid[lane] = 1'b1;
-            fnode[lane]  = node;
-            disown(node);
-            recent_frees[0][node_chan(node)]++;
+          pick = !offered[node] && !(take[0] && alloc_node[0] == node) &&
+                 !(take[1] && alloc_node[1] == node);
+        end
+        if (pick) begin
+          offer_valid[lane] = 1'b1;
+          offer_node[lane]  = node;
+          offer_good[lane]  = 1'b1;
+          offered[node]     = 1'b1;
+        end
+      end
+      fvalid = offer_valid;
+      fnode  = offer_node;
+      for (int lane = 0; lane < NumPipes; lane++) begin
+        if (offer_valid[lane] && free_ready[lane]) begin
+          if (offer_good[lane]) begin
+            offered[offer_node[lane]] = 1'b0;
+            disown(offer_node[lane]);
+            recent_frees[0][node_chan(offer_node[lane])]++;
             stat_frees++;
           end
+          offer_valid[lane] = 1'b0;
+        end else if (offer_valid[lane]) begin
+          stat_free_stalls++;
         end
       end
 
@@ -397,8 +433,8 @@ module tb_bufm;
         injected_chan   = -1;
         stat_losses++;
       end else begin
-        parked_in_chan[chan]++;
-        stat_parks++;
+        stat_unexpected_loss++;
+        fail($sformatf("node %0h reported lost without a stack error", event_in.node));
       end
       return;
     end
@@ -432,8 +468,7 @@ module tb_bufm;
     idle(40);
     if (int'(free_nodes) != model_free_total()) begin
       fail($sformatf("%s: free_nodes_o %0d, model %0d", where, free_nodes, model_free_total()));
-      $display("parks %0d dropped events %0d lost %0d", stat_parks, dut.evt_drop_q,
-               dut.lost_total_q);
+      $display("dropped events %0d lost %0d", dut.evt_drop_q, dut.lost_total_q);
     end
     if (expected.size() != 0) begin
       fail($sformatf("%s: %0d bad frees without an event", where, expected.size()));
@@ -579,26 +614,77 @@ module tb_bufm;
     quiet_check("after throughput");
   endtask
 
-  // Free at two per clock with no allocation: the caches absorb what the
-  // single spill port cannot, and the rest is parked and reported
-  task automatic phase_drain_burst();
-    int parks_before;
-    int drops_before;
-    take_percent = 0;
-    free_percent = 100;
-    parks_before = stat_parks;
-    drops_before = int'(dut.evt_drop_q);
-    while (owned_count > 0) begin
+  // Free every allocated node with no allocation. The caches take two frees
+  // per clock until the single spill port limits the rate, and then ready
+  // holds the frees back. No node may be lost and the count must be exact.
+  task automatic drain(string name, int early_clocks);
+    longint frees_before;
+    longint stalls_before;
+    longint early_frees;
+    int     lost_before;
+    int     clocks;
+    int     start_owned;
+    take_percent  = 0;
+    free_percent  = 100;
+    frees_before  = stat_frees;
+    stalls_before = stat_free_stalls;
+    lost_before   = int'(dut.lost_total_q);
+    start_owned   = owned_count;
+    early_frees   = -1;
+    clocks        = 0;
+    while (owned_count > 0 || offer_valid != '0) begin
       @(negedge clk);
+      clocks++;
+      if (clocks == early_clocks) begin
+        early_frees = stat_frees - frees_before;
+      end
     end
-    idle(10);
-    // Parks beyond one event per clock are counted by the manager, not logged
-    parked_in_chan[0] += int'(dut.evt_drop_q) - drops_before;
-    stat_parks        += int'(dut.evt_drop_q) - drops_before;
-    quiet_check("after drain burst");
-    // The channels of unlogged parks are unknown until the next reset
-    check_choice = 1'b0;
-    $display("drain burst: %0d frees at 2 per clock parked", stat_parks - parks_before);
+    quiet_check(name);
+    if (int'(dut.lost_total_q) != lost_before) begin
+      fail($sformatf("%s: %0d nodes lost", name, int'(dut.lost_total_q) - lost_before));
+    end
+    if (int'(free_nodes) != int'(NumNodes)) begin
+      fail($sformatf("%s: free_nodes_o %0d after freeing every node", name, free_nodes));
+    end
+    $display("%s: %0d frees in %0d clocks, %0.3f per clock, %0.3f in the first %0d clocks, %0d offer clocks held",
+             name, start_owned, clocks, real'(stat_frees - frees_before) / clocks,
+             real'(early_frees) / early_clocks, early_clocks, stat_free_stalls - stalls_before);
+    if (early_frees >= 0 && early_frees < longint'(early_clocks) * 195 / 100) begin
+      fail($sformatf("%s: %0d frees in the first %0d clocks", name, early_frees, early_clocks));
+    end
+    free_percent = 0;
+  endtask
+
+  task automatic phase_drain_burst();
+    longint frees_before;
+    int     clocks;
+    // Half the nodes allocated, spread over the channels
+    drain("drain burst", 100);
+    // Every node allocated, then one channel freed at two per clock
+    phase_exhaust();
+    link_ready_percent = 100;
+    for (int pos = 0; pos < owned_count; pos++) begin
+      if (node_chan(owned_list[pos]) == 9) begin
+        free_script.push_back(owned_list[pos]);
+      end
+    end
+    take_percent = 0;
+    free_percent = 0;
+    frees_before = stat_frees;
+    clocks       = 0;
+    while (free_script.size() > 0 || offer_valid != '0) begin
+      @(negedge clk);
+      clocks++;
+    end
+    $display("one channel drained: %0d frees in %0d clocks, %0.3f per clock",
+             stat_frees - frees_before, clocks, real'(stat_frees - frees_before) / clocks);
+    quiet_check("one channel drained");
+    if (int'(free_nodes) != int'(NodesPerChan)) begin
+      fail($sformatf("one channel drained: free_nodes_o %0d, expected %0d", free_nodes,
+                     NodesPerChan));
+    end
+    drain("full drain", 8);
+    link_ready_percent = 70;
   endtask
 
   task automatic phase_stack_loss();
@@ -646,6 +732,11 @@ module tb_bufm;
     alloc_take         = '0;
     free_valid         = '0;
     free_node          = '0;
+    offer_valid        = '0;
+    offer_node         = '0;
+    offer_good         = '0;
+    stat_free_stalls   = 0;
+    stat_unexpected_loss = 0;
     lnk_req_ready      = 1'b0;
     lnk_rsp_valid      = 1'b0;
     lnk_rsp            = '0;
@@ -689,8 +780,8 @@ module tb_bufm;
 
     phase_stack_loss();
 
-    $display("takes %0d frees %0d spills %0d pops %0d parks %0d choices checked %0d",
-             stat_takes, stat_frees, stat_spills, stat_refills, stat_parks,
+    $display("takes %0d frees %0d spills %0d pops %0d held free offers %0d choices checked %0d",
+             stat_takes, stat_frees, stat_spills, stat_refills, stat_free_stalls,
              stat_choice_checks);
     if (errors == 0) begin
       $display("TEST PASSED bufm");

@@ -40,6 +40,7 @@ module tb_egr;
   adm_rel_t                         rel;
   logic                             free_valid;
   node_t                            free_node;
+  logic                             free_ready;
   logic                             err_valid;
   err_evt_t                         err;
 
@@ -69,6 +70,7 @@ module tb_egr;
     .rel_o         (rel),
     .free_valid_o  (free_valid),
     .free_node_o   (free_node),
+    .free_ready_i  (free_ready),
     .err_valid_o   (err_valid),
     .err_o         (err)
   );
@@ -146,6 +148,11 @@ module tb_egr;
   int          recs_popped = 0;
   int          valid_pct = 100;
   int          ready_pct = 100;
+  int          free_ready_pct = 100;
+  bit          free_long_stalls = 1'b1;
+  int          free_stall_left = 0;
+  longint      free_held_clocks = 0;
+  longint      frees_seen = 0;
   int          next_node = 1;
   int          pkts_started = 0;
 
@@ -158,6 +165,7 @@ module tb_egr;
       rec_valid  <= 1'b0;
       line_valid <= 1'b0;
       m_tready   <= 1'b0;
+      free_ready <= 1'b0;
     end else begin
       if (rec_valid && rec_ready) begin
         void'(src_recs.pop_front());
@@ -198,6 +206,16 @@ module tb_egr;
         end
       end
       m_tready <= (int'($urandom % 100) < ready_pct);
+      // Free ready: random per clock, with occasional long stalls
+      if (free_stall_left > 0) begin
+        free_stall_left--;
+        free_ready <= 1'b0;
+      end else if (free_long_stalls && free_ready_pct < 100 && $urandom % 500 == 0) begin
+        free_stall_left = rand_range(10, 120);
+        free_ready <= 1'b0;
+      end else begin
+        free_ready <= (int'($urandom % 100) < free_ready_pct);
+      end
     end
   end
 
@@ -520,6 +538,8 @@ module tb_egr;
 
   // Corrections and releases, one per packet in order
   exp_pkt_t done_fifo[$];
+  bit       free_held = 1'b0;
+  node_t    free_held_node;
   always @(posedge clk) begin
     if (rst_n && m_tvalid && m_tready && m_tlast && checking && exp_pkts.size() > 0) begin
       done_fifo.push_back(exp_pkts.pop_front());
@@ -546,7 +566,16 @@ module tb_egr;
         end
       end
     end
-    if (rst_n && free_valid) begin
+    // A free offered and not taken must be offered again unchanged
+    if (rst_n && free_held && (!free_valid || free_node != free_held_node)) begin
+      fail($sformatf("free of node %0h withdrawn or changed before it was accepted",
+                     free_held_node));
+    end
+    free_held      = rst_n && free_valid && !free_ready;
+    free_held_node = free_node;
+    if (free_held) free_held_clocks++;
+    if (rst_n && free_valid && free_ready) begin
+      frees_seen++;
       if (exp_frees.size() == 0) begin
         fail($sformatf("unexpected free of node %0h", free_node));
       end else begin
@@ -590,10 +619,12 @@ module tb_egr;
     if (exp_frees.size() != 0) fail($sformatf("%s: %0d frees missing", name, exp_frees.size()));
   endtask
 
-  task automatic phase_random(int count, int vpct, int rpct);
-    $display("[%0d] phase: random packets, valid %0d%%, ready %0d%%", cycle, vpct, rpct);
-    valid_pct = vpct;
-    ready_pct = rpct;
+  task automatic phase_random(int count, int vpct, int rpct, int fpct);
+    $display("[%0d] phase: random packets, valid %0d%%, ready %0d%%, free ready %0d%%", cycle,
+             vpct, rpct, fpct);
+    valid_pct      = vpct;
+    ready_pct      = rpct;
+    free_ready_pct = fpct;
     for (int i = 0; i < count; i++) begin
       fault_e fault;
       int     pick;
@@ -613,9 +644,13 @@ module tb_egr;
     longint start;
     longint start_cycle;
     real    rate;
-    $display("[%0d] phase: 64-byte packets back to back", cycle);
-    valid_pct = 100;
-    ready_pct = 100;
+    // Free ready is random, so the rate also shows that short free stalls stay
+    // inside the release queue
+    $display("[%0d] phase: 64-byte packets back to back, free ready 60%%", cycle);
+    valid_pct        = 100;
+    ready_pct        = 100;
+    free_ready_pct   = 60;
+    free_long_stalls = 1'b0;
     for (int i = 0; i < 2000; i++) add_packet(64, FaultNone, 1'b0);
     repeat (50) @(posedge clk);
     start       = pkts_done;
@@ -624,7 +659,36 @@ module tb_egr;
     rate = real'(pkts_done - start) / real'(cycle - start_cycle);
     $display("  packets per clock %0.3f", rate);
     if (rate < 0.99) fail($sformatf("64-byte packet rate %0.3f below one per clock", rate));
+    free_long_stalls = 1'b1;
     wait_drained(20000, "small");
+  endtask
+
+  // Free ready held low: packets flow until the release and wait queues fill,
+  // then the stream stops, and every free arrives in order once ready returns
+  task automatic phase_free_stall();
+    int     sent_before;
+    longint frees_before;
+    int     sent_stalled;
+    $display("[%0d] phase: free ready held low", cycle);
+    valid_pct      = 100;
+    ready_pct      = 100;
+    free_ready_pct = 0;
+    repeat (3) @(posedge clk);
+    sent_before  = pkts_done;
+    frees_before = frees_seen;
+    for (int i = 0; i < 400; i++) begin
+      add_packet(rand_range(1, 700), FaultNone, 1'b0);
+      if ($urandom % 4 == 0) add_release();
+    end
+    repeat (3000) @(posedge clk);
+    sent_stalled = pkts_done - sent_before;
+    $display("  packets sent while frees were refused %0d, frees accepted %0d", sent_stalled,
+             frees_seen - frees_before);
+    if (frees_seen != frees_before) fail("free accepted while ready was low");
+    if (sent_stalled == 0) fail("stream stopped at once when frees were refused");
+    if (exp_pkts.size() == 0) fail("stream never stopped while frees were refused");
+    free_ready_pct = 100;
+    wait_drained(40000, "free stall");
   endtask
 
   task automatic phase_poison_full();
@@ -649,9 +713,11 @@ module tb_egr;
     repeat (5) @(posedge clk);
 
     phase_small_rate();
-    phase_random(1500, 100, 100);
-    phase_random(1500, 60, 50);
-    phase_random(800, 90, 20);
+    phase_random(1500, 100, 100, 100);
+    phase_random(1500, 100, 100, 40);
+    phase_random(1500, 60, 50, 70);
+    phase_random(800, 90, 20, 30);
+    phase_free_stall();
     phase_poison_full();
 
     // Reset in mid-traffic, then traffic again
@@ -676,7 +742,7 @@ module tb_egr;
     @(negedge clk);
     rst_n    = 1'b1;
     checking = 1'b1;
-    phase_random(500, 80, 80);
+    phase_random(500, 80, 80, 50);
 
     if (got_hdr_errs != exp_hdr_errs) begin
       fail($sformatf("header errors logged %0d, expected %0d", got_hdr_errs, exp_hdr_errs));
@@ -684,7 +750,8 @@ module tb_egr;
     if (got_full_errs != exp_full_errs) begin
       fail($sformatf("poison full logged %0d, expected %0d", got_full_errs, exp_full_errs));
     end
-    $display("header errors %0d, poison full %0d", got_hdr_errs, got_full_errs);
+    $display("header errors %0d, poison full %0d, frees %0d, clocks a free was held %0d",
+             got_hdr_errs, got_full_errs, frees_seen, free_held_clocks);
     if (errors == 0) begin
       $display("TEST PASSED egr");
     end else begin
