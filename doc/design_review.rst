@@ -97,7 +97,8 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High
      - The audit never overlaps a flush, and the flush starts only after the queue's
        commits have drained.
-     - Model run ``lifecycle_recovery``. Planned: ``top_audit_during_flush``.
+     - Model runs ``lifecycle_flush_audit`` and ``lifecycle_link_error``. Planned:
+       ``top_audit_during_flush``.
    * - DR-11
      - At 64 bytes the per-queue counters need 1.55 updates per clock, and clearing 16,384
        entries one per clock takes four times the initialization budget.
@@ -240,4 +241,4 @@ with its counterexample in the model document.
      - High
      - Rule added: the mark phase waits for enqueues that read their tail state before
        the audit began. Audit is not built yet.
-     - Model run ``lifecycle_recovery``.
+     - Model run ``lifecycle_flush_audit``.

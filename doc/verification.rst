@@ -11,11 +11,16 @@ run in Verilator 5.052 with assertions on, from a random initial state, on fixed
 Each prints one final line, ``TEST PASSED <name>`` or ``TEST FAILED <name>: <reason>``,
 and a cycle watchdog fails a test that hangs.
 
-The testbench models the outside devices: AXI4 memories with 300-clock reads, at most 16
-bursts per channel, 75 % of raw bandwidth, out-of-order returns across IDs, and error and
-stall injection; MAC sources that obey PFC and send 32 KiB after XOFF; egress sinks that
-stall; and an APB driver. Invariant checkers count every node as free, linked or in
-flight and check the stranded-buffer bound.
+The testbench models the outside devices:
+
+* AXI4 memories with 300-clock reads, at most 16 bursts per channel, 75 % of raw
+  bandwidth, out-of-order returns across IDs, and error and stall injection
+* MAC sources that obey PFC and send 32 KiB after XOFF
+* egress sinks that stall
+* an APB driver
+
+Invariant checkers count every node as free, linked or in flight and check the
+stranded-buffer bound.
 
 ``make test`` runs the unit and top-level tests, ``make model`` runs the Murphi models,
 and ``make formal`` and ``make mutants`` run the proofs and the mutant table once every
@@ -83,13 +88,19 @@ top_reset_mid_traffic           Reset during traffic, then an access in the firs
 4. Cover Points
 ===============
 
-The test plan's cover points are the following: both pipes ending a packet to one queue
-in one clock; a tail read of a queue in the clock after its drain; a drain decision
-blocked by an in-flight enqueue; a head parked after the last slot that later moves to a
-successor; a packet continuing into a new node; a fresh chain on lane 1; an operation
-that takes eight packets; an operation that stops on fit; a release record with egress
-stalled; a double free refused; allocation with one channel free; every error code
-logged; every egress error cause.
+Every test run collects the following cover points:
+
+* both pipes ending a packet to one queue in one clock
+* a tail read of a queue in the clock after its drain
+* a drain decision blocked by an in-flight enqueue
+* a head parked after the last slot that later moves to a successor
+* a packet continuing into a new node
+* a fresh chain on lane 1
+* an operation that takes eight packets, and one that stops on fit
+* a release record sent while egress is stalled
+* a double free refused
+* an allocation with one channel free
+* every error code logged, and every egress error cause
 
 5. Invariants
 =============
@@ -130,11 +141,11 @@ The open items are listed in the following table, one line and one reason each.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-Committed and linked counts combined by newest      Counterexample from the queue manager
-modular compare go wrong when one lane's copy       model (M-1); rule of summed per-lane
-is stale for half the count range                   counts not yet in the RTL
-Fresh head lookup by sequence number can alias a    Model finding M-2; toggle rule not yet in
-stale entry of the other lane                       the RTL
+Committed and linked counts combined by newest      Counterexample M-1 of the queue manager
+modular compare go wrong when one lane's copy       model, and the rule of summed per-lane
+is stale for half the count range                   counts is not yet in the RTL
+Fresh head lookup by sequence number can alias a    Model finding M-2, and the toggle rule is
+stale entry of the other lane                       not yet in the RTL
 Staging, reorder buffer and bitmaps have no SECDED  Second review case R2-1, not built
 Headroom, XOFF, XON, node watermark and ECN         Later step
 Dequeued bytes per port and class not capped        Second review case R2-5, later step

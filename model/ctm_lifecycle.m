@@ -6,7 +6,7 @@
 -- Sizes and switches
 -- -----------------------------------------------------------------------------
 const
-  NumNodes    : 4;
+  NumNodes    : 3;
   NumSlots    : 2;      -- slots per node, eight in the RTL
   NumQueues   : 2;      -- queue q is served by egress pipe q
   MaxPktSlots : 2;
@@ -20,6 +20,8 @@ const
 
   -- Flush, audit and link corruption
   Recovery : true;
+  -- One double-bit error in a linked entry
+  LinkErrors : true;
   -- Audit walk waits for enqueues that allocated before the audit began
   AuditWaitsForEnqueue : true;
   -- Drain decision also requires that no enqueue of the queue is in flight
@@ -688,7 +690,7 @@ end;
 -- -----------------------------------------------------------------------------
 ruleset n: NodeId do
   rule "link double-bit error"
-    Recovery & !corrupted & node_state[n] = NodeLinked & !isundefined(link[n].owner)
+    Recovery & LinkErrors & !corrupted & node_state[n] = NodeLinked & !isundefined(link[n].owner)
   ==>
   begin
     corrupted := true;

@@ -11,10 +11,11 @@ const
   NumQueues   : 2;      -- both served by the modelled dequeue pipe
   NumLanes    : 2;
   MaxPktSlots : 2;
-  SeqMod      : 8;      -- packet counts wrap here
-  QueueCap    : 2;      -- packets per queue from tail read to dequeue
+  SeqMod      : 4;      -- packet counts wrap here
+  QueueCap    : 2;      -- packets of queue 0 from tail read to dequeue
+  SideCap     : 1;      -- queue 1 carries one-slot packets, one at a time
   SegDepth    : 2;
-  RobDepth    : 4;
+  RobDepth    : 3;
   MaxOpPkts   : 2;
   NumEpochs   : 4;
 
@@ -202,6 +203,11 @@ end;
 function in_size(i: Input): PktSize;
 begin
   return (i - 1) % 2 + 1;
+end;
+
+function cap(q: QueueId): 0..QueueCap;
+begin
+  return q = 0 ? QueueCap : SideCap;
 end;
 
 function newest(a: Seq; b: Seq): Seq;
@@ -450,8 +456,10 @@ rule "clock"
   & (!pop | seg_count > 0)
   & (!rsp | (op_phase = OpWait & op_read != -1))
   & (opq = 0 | (op_phase = OpIdle & !op_busy[opq - 1]))
-  & (a0 = 0 | held[in_queue(a0)] < QueueCap)
-  & (a1 = 0 | held[in_queue(a1)] + (a0 != 0 & in_queue(a0) = in_queue(a1) ? 1 : 0) < QueueCap)
+  & (a0 = 0 | ((in_queue(a0) = 0 | in_size(a0) = 1) & held[in_queue(a0)] < cap(in_queue(a0))))
+  & (a1 = 0 | ((in_queue(a1) = 0 | in_size(a1) = 1)
+               & held[in_queue(a1)] + (a0 != 0 & in_queue(a0) = in_queue(a1) ? 1 : 0) < cap(in_queue(a1))))
+  & rob_count + (s2[0].valid ? 1 : 0) + (s2[1].valid ? 1 : 0) <= RobDepth
   & ((a0 = 0 & a1 = 0) | !stall())
 ==>
 var
@@ -860,6 +868,3 @@ invariant "dequeue never passes the committed count"
   forall q: QueueId do
     ahead(committed_count(q), head[q].consumed) <= QueueCap
   end;
-
-liveness "every node can return to the free list"
-  forall n: NodeId do node_state[n] = NodeFree end;

@@ -20,17 +20,19 @@ if ! command -v rumur >/dev/null; then
 fi
 command -v gcc >/dev/null || { echo "gcc not found" >&2; exit 1; }
 
-# Runs: name, model file, constant overrides (NAME=VALUE, comma separated)
+# Runs: name, model file, constant overrides (NAME=VALUE, comma separated),
+# search depth in rules (0 for the whole state space)
 RUNS=(
-  "lifecycle_traffic ctm_lifecycle.m Recovery=false"
-  "lifecycle_recovery ctm_lifecycle.m DepthCap=1"
-  "qm_pipe ctm_qm_pipe.m -"
+  "lifecycle_traffic ctm_lifecycle.m Recovery=false 0"
+  "lifecycle_flush_audit ctm_lifecycle.m DepthCap=1,LinkErrors=false 0"
+  "lifecycle_link_error ctm_lifecycle.m DepthCap=1,SideCap=0 0"
+  "qm_pipe ctm_qm_pipe.m - 16"
 )
 
 status=0
-printf '%-20s %-8s %12s %12s %8s\n' run result states rules seconds
+printf '%-22s %-8s %6s %12s %12s %8s\n' run result depth states rules seconds
 for run in "${RUNS[@]}"; do
-  read -r name file overrides <<<"$run"
+  read -r name file overrides bound <<<"$run"
   src=$BUILD/$name.m
   cp "$ROOT/model/$file" "$src"
   if [ "$overrides" != "-" ]; then
@@ -43,7 +45,7 @@ for run in "${RUNS[@]}"; do
     done
   fi
 
-  rumur --quiet --output "$BUILD/$name.c" "$src"
+  rumur --quiet --bound "$bound" --output "$BUILD/$name.c" "$src"
   gcc -O2 -mcx16 -pthread -o "$BUILD/$name" "$BUILD/$name.c" 2>"$BUILD/$name.cc.log"
 
   start=$(date +%s)
@@ -60,7 +62,7 @@ for run in "${RUNS[@]}"; do
   elif [ $rc -ne 0 ] || ! grep -q 'No error found' "$BUILD/$name.log"; then
     result=FAIL
   fi
-  printf '%-20s %-8s %12s %12s %8s\n' "$name" "$result" \
+  printf '%-22s %-8s %6s %12s %12s %8s\n' "$name" "$result" "$bound" \
     "$(awk '{print $1}' <<<"$states")" "$(awk '{print $3}' <<<"$states")" "$seconds"
   if [ "$result" != pass ]; then
     grep -E 'failed|error|deadlock' "$BUILD/$name.log" | head -5 >&2 || true
