@@ -246,8 +246,38 @@ module ctm_qm_enq
     .next_o  (calc_next)
   );
 
+  // A chained lane 1 gets its sums from adders beside lane 0's, so that no
+  // adder follows another in this stage; the chained tail carries no sums.
+  qm_tail_t                 chain_tail;
+  logic                     lane0_single;
+  logic [CumBytesWidth-1:0] chain_base_bytes;
+  logic [CumCellsWidth-1:0] chain_base_cells;
+  logic [CumBytesWidth-1:0] chain_bytes;
+  logic [CumCellsWidth-1:0] chain_cells;
+  pkt_count_t               chain_seq;
+
+  always_comb begin
+    chain_tail                = calc_next;
+    chain_tail.count          = '0;
+    chain_tail.body.cum_bytes = '0;
+    chain_tail.body.cum_cells = '0;
+  end
+
+  assign lane0_single     = (calc_ctx[0].records == record_count_t'(1));
+  assign chain_base_bytes = (calc_ctx[0].mode == StartContinue) ? calc_tail[0].body.cum_bytes : '0;
+  assign chain_base_cells = (calc_ctx[0].mode == StartContinue) ? calc_tail[0].body.cum_cells : '0;
+  assign chain_bytes      = lane0_single ?
+                            (chain_base_bytes + CumBytesWidth'(s3_pkt[0].length) +
+                             CumBytesWidth'(s3_pkt[1].length)) :
+                            CumBytesWidth'(s3_pkt[1].length);
+  assign chain_cells      = lane0_single ?
+                            (chain_base_cells + CumCellsWidth'(s3_pkt[0].cells) +
+                             CumCellsWidth'(s3_pkt[1].cells)) :
+                            CumCellsWidth'(s3_pkt[1].cells);
+  assign chain_seq        = calc_tail[0].count + pkt_count_t'(2);
+
   ctm_qm_enq_calc u_calc1 (
-    .tail_i  (chained ? calc_next : calc_tail[1]),
+    .tail_i  (chained ? chain_tail : calc_tail[1]),
     .epoch_i (s3_epoch[1]),
     .bad_i   (chained ? 1'b0 : calc_bad[1]),
     .pkt_i   (s3_pkt[1]),
@@ -260,6 +290,15 @@ module ctm_qm_enq
     load_ctx[0].tag     = tag_q;
     load_ctx[1].tag     = tag_q + commit_tag_t'(1);
     load_ctx[1].chained = chained;
+    if (chained) begin
+      load_ctx[1].seq                = chain_seq;
+      load_ctx[1].old_body.cum_bytes = calc_next.body.cum_bytes;
+      load_ctx[1].old_body.cum_cells = calc_next.body.cum_cells;
+      if (calc_ctx[1].mode == StartContinue) begin
+        load_ctx[1].body_first.cum_bytes = chain_bytes;
+        load_ctx[1].body_first.cum_cells = chain_cells;
+      end
+    end
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
       load_ctx[lane].valid = s3_take && s3_lane[lane];
     end

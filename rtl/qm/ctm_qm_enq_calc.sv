@@ -61,11 +61,18 @@ module ctm_qm_enq_calc
   // ---------------------------------------------------------------------------
   // Entry of the first node and of the last node
   // ---------------------------------------------------------------------------
+  // The sums do not wait for the start decision, which only selects them
+  logic [CumBytesWidth-1:0] sum_bytes;
+  logic [CumCellsWidth-1:0] sum_cells;
+
+  assign sum_bytes = tail_i.body.cum_bytes + CumBytesWidth'(pkt_i.length);
+  assign sum_cells = tail_i.body.cum_cells + CumCellsWidth'(pkt_i.cells);
+
   always_comb begin
     body_first           = base;
     body_first.fill      = first_end;
-    body_first.cum_bytes = base.cum_bytes + CumBytesWidth'(pkt_i.length);
-    body_first.cum_cells = base.cum_cells + CumCellsWidth'(pkt_i.cells);
+    body_first.cum_bytes = (mode == StartContinue) ? sum_bytes : CumBytesWidth'(pkt_i.length);
+    body_first.cum_cells = (mode == StartContinue) ? sum_cells : CumCellsWidth'(pkt_i.cells);
     for (int unsigned slot = 0; slot < SlotsPerNode; slot++) begin
       if ((slot_count_t'(slot) >= slot_count_t'(start)) && (slot_count_t'(slot) < first_end)) begin
         body_first.ami[slot] = pol;
