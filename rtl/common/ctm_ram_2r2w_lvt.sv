@@ -59,7 +59,8 @@ module ctm_ram_2r2w_lvt #(
 
   // Each write port keeps one copy per read port plus a tag copy that the
   // other write port reads. The live copy of a word is the XOR of the two
-  // stored tags: port 0 writes the other tag, port 1 writes its inverse.
+  // stored tags, because port 0 writes the other port's tag and port 1 writes
+  // its inverse.
 
   // ---------------------------------------------------------------------------
   // Initialization sweep

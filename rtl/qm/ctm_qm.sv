@@ -222,8 +222,8 @@ module ctm_qm
   // ---------------------------------------------------------------------------
   // Error events, one per clock
   // ---------------------------------------------------------------------------
-  // Each source has a short queue; an event that finds it full is counted
-  // as lost.
+  // Each source has a short queue, and an event that finds it full is
+  // counted as lost.
   logic     [ErrSources-1:0] err_full;
   logic     [ErrSources-1:0] err_empty;
   logic     [ErrSources-1:0] err_push;

@@ -247,7 +247,7 @@ module ctm_qm_enq
   );
 
   // A chained lane 1 gets its sums from adders beside lane 0's, so that no
-  // adder follows another in this stage; the chained tail carries no sums.
+  // adder follows another in this stage. The chained tail carries no sums.
   qm_tail_t                 chain_tail;
   logic                     lane0_single;
   logic [CumBytesWidth-1:0] chain_base_bytes;

@@ -121,7 +121,7 @@ module ctm_qm_enq_calc
   end
 
   // The node of the new tail is known here only when the packet stays in the
-  // old tail node; otherwise the node stage fills it in.
+  // old tail node. Otherwise the node stage fills it in.
   always_comb begin
     next_o       = '0;
     next_o.valid = 1'b1;
