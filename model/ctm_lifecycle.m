@@ -18,10 +18,10 @@ const
   SegDepth    : 3;      -- segment credits per pipe
   NumEpochs   : 2;      -- two bits in the RTL
 
-  -- Flush, audit and link corruption
-  Recovery : true;
+  -- Flush and audit steps
+  Recovery             : true;
   -- One double-bit error in a linked entry
-  LinkErrors : true;
+  LinkErrors           : true;
   -- Audit walk waits for enqueues that allocated before the audit began
   AuditWaitsForEnqueue : true;
   -- Drain decision also requires that no enqueue of the queue is in flight
