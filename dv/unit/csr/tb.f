@@ -1,0 +1,6 @@
+../../../rtl/pkg/ctm_cfg_pkg_s.sv
+../../../rtl/pkg/ctm_pkg.sv
+-F ../../../rtl/common/common.f
+-F ../../../rtl/csr/csr.f
+-F ../../../rtl/ras/ras.f
+tb_csr.sv
