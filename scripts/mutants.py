@@ -187,7 +187,11 @@ def run(args):
         counts[outcome] = counts.get(outcome, 0) + 1
         note = f" (waived: {row['waiver']})" if outcome == "survived" and row["waiver"] else ""
         print(f"{row['id']} {row['unit']:5s} {row['file']}:{row['line']} {outcome}{note}")
-    write_table(rows)
+    outcome_by_id = {row["id"]: row["result"] for row in chosen}
+    current = read_table()
+    for row in current:
+        row["result"] = outcome_by_id.get(row["id"], row["result"])
+    write_table(current)
     survived = [row for row in chosen if row["result"] == "survived" and not row["waiver"]]
     waived = [row for row in chosen if row["result"] == "survived" and row["waiver"]]
     undecided = counts.get("no build or time-out", 0) + counts.get("line gone", 0)
