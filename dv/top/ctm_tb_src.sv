@@ -27,12 +27,10 @@ module ctm_tb_src
   tb_pkt       current;
   int unsigned line_index;
   int unsigned turn;
-  longint      cycle;
 
   // Bytes of each group's class still allowed since its XOFF rose
-  longint      xoff_left   [NumGroups];
-  logic        xoff_seen   [NumGroups];
-  longint      late_bytes  [NumGroups];
+  longint      xoff_left[NumGroups];
+  logic        xoff_seen[NumGroups];
 
   // ---------------------------------------------------------------------------
   // Packet choice, honouring XOFF
@@ -85,7 +83,6 @@ module ctm_tb_src
         xoff_left[i] = 0;
       end
     end else begin
-      cycle = model.now;
 
       // XOFF tracking
       for (int i = 0; i < NumGroups; i++) begin
@@ -100,10 +97,7 @@ module ctm_tb_src
         if (tlast_o) begin
           model.on_eop(current, Pipe);
           g = current.in_port * NumClasses + (current.queue >> QueueIndexWidth) % NumClasses;
-          if (xoff_seen[g]) begin
-            xoff_left[g]  -= current.length;
-            late_bytes[g] += current.length;
-          end
+          if (xoff_seen[g]) xoff_left[g] -= current.length;
           current    = null;
           line_index = 0;
         end else begin

@@ -830,8 +830,6 @@ module tb_top;
   endtask
 
   initial begin
-    string size_arg;
-    int unsigned size;
     model      = new();
     rst_n      = 1'b0;
     psel       = 1'b0;
