@@ -360,8 +360,9 @@ module ctm_qm_deq
   logic                      p0_valid_q, p1_valid_q;
   deq_xop_t                  p0_op_q, p1_op_q;
   logic                      p0_ctx_ok_q, p1_ctx_ok_q;
-  logic [NumPipes-1:0]       p0_linked_ov_q;
-  pkt_count_t [NumPipes-1:0] p0_linked_val_q;
+  lane_events_t              lc_now;
+  lane_events_t              lc_prev1_q, lc_prev2_q;
+  pkt_count_t                p0_linked_inc_q, p1_linked_inc_q;
   pkt_count_t [NumPipes-1:0] p1_linked_q;
   logic                      p0_advance;
   logic                      p1_free;
@@ -406,6 +407,24 @@ module ctm_qm_deq
     .ctx_o     (p_ctx)
   );
 
+  // Broadcasts of the last two clocks are not yet in the count copies
+  always_comb begin
+    lc_now.valid = lc_valid;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      lc_now.queue[lane] = lnk_cnt_i[lane].queue;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lc_prev1_q <= '0;
+      lc_prev2_q <= '0;
+    end else begin
+      lc_prev1_q <= lc_now;
+      lc_prev2_q <= lc_prev1_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p0_valid_q <= 1'b0;
@@ -426,31 +445,22 @@ module ctm_qm_deq
       p0_op_q.fault <= xq_head.fault || p_fault;
       p0_ctx_ok_q   <= xq_head.need_read ? !p_fault : xq_head.head.cached;
     end
-    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      if (p_pop) begin
-        p0_linked_ov_q[lane]  <= queue_hit(lc_valid[lane], lnk_cnt_i[lane].queue, xq_head.queue);
-        p0_linked_val_q[lane] <= lnk_cnt_i[lane].seq;
-      end else if (queue_hit(lc_valid[lane], lnk_cnt_i[lane].queue, p0_op_q.queue)) begin
-        p0_linked_ov_q[lane]  <= 1'b1;
-        p0_linked_val_q[lane] <= lnk_cnt_i[lane].seq;
-      end
+    // Linked count: the copies read at the pop plus every broadcast from
+    // two clocks before the read until the executor takes the op
+    if (p_pop) begin
+      p0_linked_inc_q <= pkt_count_t'(event_hits(lc_prev2_q, xq_head.queue)) +
+                         pkt_count_t'(event_hits(lc_prev1_q, xq_head.queue)) +
+                         pkt_count_t'(event_hits(lc_now, xq_head.queue));
+    end else begin
+      p0_linked_inc_q <= p0_linked_inc_q + pkt_count_t'(event_hits(lc_now, p0_op_q.queue));
     end
     if (p0_advance) begin
-      p1_op_q     <= p0_op_q;
-      p1_ctx_ok_q <= p0_ctx_ok_q;
-    end
-    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      if (p0_advance) begin
-        if (queue_hit(lc_valid[lane], lnk_cnt_i[lane].queue, p0_op_q.queue)) begin
-          p1_linked_q[lane] <= lnk_cnt_i[lane].seq;
-        end else if (p0_linked_ov_q[lane]) begin
-          p1_linked_q[lane] <= p0_linked_val_q[lane];
-        end else begin
-          p1_linked_q[lane] <= linked_rd[lane];
-        end
-      end else if (queue_hit(lc_valid[lane], lnk_cnt_i[lane].queue, p1_op_q.queue)) begin
-        p1_linked_q[lane] <= lnk_cnt_i[lane].seq;
-      end
+      p1_op_q         <= p0_op_q;
+      p1_ctx_ok_q     <= p0_ctx_ok_q;
+      p1_linked_q     <= linked_rd;
+      p1_linked_inc_q <= p0_linked_inc_q + pkt_count_t'(event_hits(lc_now, p0_op_q.queue));
+    end else begin
+      p1_linked_inc_q <= p1_linked_inc_q + pkt_count_t'(event_hits(lc_now, p1_op_q.queue));
     end
   end
 
@@ -530,6 +540,7 @@ module ctm_qm_deq
     .in_ctx_i        (p_ctx),
     .in_ctx_ok_i     (p1_ctx_ok_q),
     .in_linked_i     (p1_linked_q),
+    .in_linked_inc_i (p1_linked_inc_q),
     .in_pf_i         (p1_pf_take),
     .in_pf_ctx_i     (p1_pf_ctx_take),
     .in_take_o       (x_take),

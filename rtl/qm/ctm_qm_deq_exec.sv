@@ -18,6 +18,7 @@ module ctm_qm_deq_exec
   input  node_ctx_t                          in_ctx_i,
   input  logic                               in_ctx_ok_i,
   input  pkt_count_t [NumPipes-1:0]          in_linked_i,
+  input  pkt_count_t                         in_linked_inc_i,
   input  prefetch_t                          in_pf_i,
   input  node_ctx_t                          in_pf_ctx_i,
   output logic                               in_take_o,
@@ -72,8 +73,7 @@ module ctm_qm_deq_exec
     logic [3:0]  taken;
     pkt_count_t  committed;
     pkt_count_t  consumed;
-    pkt_count_t  linked0;
-    pkt_count_t  linked1;
+    pkt_count_t  linked;
     logic [1:0]  epoch;
     logic        drained;
     logic        broken;
@@ -101,6 +101,8 @@ module ctm_qm_deq_exec
   // Decision inputs
   // ---------------------------------------------------------------------------
   pkt_count_t   newest_linked;
+  lane_events_t lc_now;
+  pkt_count_t [NumPipes-1:0] lc_seq;
   logic         enq_busy;
   logic         avail;
   logic [2:0]   head;
@@ -108,7 +110,12 @@ module ctm_qm_deq_exec
   charge_t      head_charge;
 
   always_comb begin
-    newest_linked = count_newest(state_q.linked0, state_q.linked1);
+    newest_linked = state_q.linked;
+    lc_now.valid  = lnk_cnt_valid_i;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      lc_now.queue[lane] = lnk_cnt_i[lane].queue;
+      lc_seq[lane]       = lnk_cnt_i[lane].seq;
+    end
     enq_busy      = 1'b0;
     for (int unsigned idx = 0; idx < QmInflight; idx++) begin
       if (enq_inflight_i[idx].valid && (enq_inflight_i[idx].queue == state_q.queue)) begin
@@ -438,15 +445,7 @@ module ctm_qm_deq_exec
     end
 
     // Linked count broadcasts for the op's queue
-    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      if (lnk_cnt_valid_i[lane] && (lnk_cnt_i[lane].queue == state_q.queue)) begin
-        if (lane == 0) begin
-          state_d.linked0 = lnk_cnt_i[lane].seq;
-        end else begin
-          state_d.linked1 = lnk_cnt_i[lane].seq;
-        end
-      end
-    end
+    state_d.linked = state_q.linked + pkt_count_t'(event_hits(lc_now, state_q.queue));
   end
 
   // ---------------------------------------------------------------------------
@@ -465,8 +464,8 @@ module ctm_qm_deq_exec
     load_state.rem       = in_op_i.deficit;
     load_state.committed = in_op_i.committed;
     load_state.consumed  = in_op_i.head.consumed;
-    load_state.linked0   = in_linked_i[0];
-    load_state.linked1   = in_linked_i[1];
+    load_state.linked    = in_linked_i[0] + in_linked_i[1] + in_linked_inc_i +
+                           pkt_count_t'(event_hits(lc_now, in_op_i.queue));
     load_state.epoch     = in_op_i.head.epoch;
     load_state.drained   = in_op_i.head.drained;
     load_state.broken    = in_op_i.head.broken || in_op_i.fault;
@@ -475,15 +474,6 @@ module ctm_qm_deq_exec
     load_state.base      = in_op_i.head.base;
     load_state.ctx_ok    = in_ctx_ok_i;
     load_state.cov       = in_op_i.need_read ? in_op_i.committed : in_op_i.head.cov;
-    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      if (lnk_cnt_valid_i[lane] && (lnk_cnt_i[lane].queue == in_op_i.queue)) begin
-        if (lane == 0) begin
-          load_state.linked0 = lnk_cnt_i[lane].seq;
-        end else begin
-          load_state.linked1 = lnk_cnt_i[lane].seq;
-        end
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -565,6 +555,13 @@ module ctm_qm_deq_exec
   `CTM_COVER(exec_prefetch_used, advance && advance_go && pf_q.ready)
   `CTM_ASSERT(exec_never_past_committed,
               state_q.valid |-> count_newer(state_q.committed, state_q.consumed))
+  `CTM_ASSERT(exec_linked_sum_is_seq,
+              (state_q.valid && (event_hits(lc_now, state_q.queue) != '0)) |->
+              (state_d.linked == event_seq(lnk_cnt_valid_i, lc_now.queue, lc_seq, state_q.queue)))
+  `CTM_ASSERT(exec_load_linked_is_seq,
+              (in_take_o && (event_hits(lc_now, in_op_i.queue) != '0)) |->
+              (load_state.linked == event_seq(lnk_cnt_valid_i, lc_now.queue, lc_seq,
+                                              in_op_i.queue)))
   `CTM_ASSERT(exec_taken_bound, state_q.valid |-> (state_q.taken <= TakenMax))
   `CTM_ASSERT(exec_seg_has_room, seg_push_o |-> seg_room_i)
   `CTM_ASSERT(exec_charge_fits,

@@ -115,20 +115,29 @@ module ctm_qm_deq_lookup
     assign fresh_wr.seq  = lnk_cnt_i[lane].seq;
     assign fresh_wr.node = lnk_cnt_i[lane].first_node;
 
-    ctm_qm_deq_ram #(
-      .Depth (PipeQueues),
-      .Width (PktCountWidth)
-    ) u_commit_ram (
+    // verilator lint_off UNUSEDSIGNAL
+    logic        cm_wr_valid;
+    pipe_queue_t cm_wr_index;
+    pkt_count_t  cm_wr_count;
+    logic        cm_wr_toggle;
+    // verilator lint_on UNUSEDSIGNAL
+
+    ctm_qm_deq_count #(
+      .Toggle (1'b0)
+    ) u_commit_count (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .init_data_i ('0),
-      .init_done_o (ram_init_done[1 + lane]),
-      .wr_en_i     (cm_valid_i[lane]),
-      .wr_addr_i   (pipe_queue(commit_i[lane].queue)),
-      .wr_data_i   (commit_i[lane].seq),
+      .ev_valid_i  (cm_valid_i[lane]),
+      .ev_index_i  (pipe_queue(commit_i[lane].queue)),
+      .ev_flip_i   (1'b0),
+      .wr_valid_o  (cm_wr_valid),
+      .wr_index_o  (cm_wr_index),
+      .wr_count_o  (cm_wr_count),
+      .wr_toggle_o (cm_wr_toggle),
       .rd_en_i     (f0_fire),
-      .rd_addr_i   (f0_index),
-      .rd_data_o   (commit_rd[lane])
+      .rd_index_i  (f0_index),
+      .rd_count_o  (commit_rd[lane]),
+      .init_done_o (ram_init_done[1 + lane])
     );
 
     ctm_qm_deq_ram #(
@@ -147,20 +156,29 @@ module ctm_qm_deq_lookup
       .rd_data_o   (fresh_rd[lane])
     );
 
-    ctm_qm_deq_ram #(
-      .Depth (PipeQueues),
-      .Width (PktCountWidth)
-    ) u_linked_ram (
+    // verilator lint_off UNUSEDSIGNAL
+    logic        lc_wr_valid;
+    pipe_queue_t lc_wr_index;
+    pkt_count_t  lc_wr_count;
+    logic        lc_wr_toggle;
+    // verilator lint_on UNUSEDSIGNAL
+
+    ctm_qm_deq_count #(
+      .Toggle (1'b0)
+    ) u_linked_count (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .init_data_i ('0),
-      .init_done_o (ram_init_done[5 + lane]),
-      .wr_en_i     (lc_valid_i[lane]),
-      .wr_addr_i   (pipe_queue(lnk_cnt_i[lane].queue)),
-      .wr_data_i   (lnk_cnt_i[lane].seq),
+      .ev_valid_i  (lc_valid_i[lane]),
+      .ev_index_i  (pipe_queue(lnk_cnt_i[lane].queue)),
+      .ev_flip_i   (1'b0),
+      .wr_valid_o  (lc_wr_valid),
+      .wr_index_o  (lc_wr_index),
+      .wr_count_o  (lc_wr_count),
+      .wr_toggle_o (lc_wr_toggle),
       .rd_en_i     (linked_rd_en_i),
-      .rd_addr_i   (linked_rd_index_i),
-      .rd_data_o   (linked_rd_o[lane])
+      .rd_index_i  (linked_rd_index_i),
+      .rd_count_o  (linked_rd_o[lane]),
+      .init_done_o (ram_init_done[5 + lane])
     );
   end
 
@@ -173,8 +191,9 @@ module ctm_qm_deq_lookup
   deq_op_t               f1_op_q, f2_op_q, f3_op_q;
   logic                  f1_bypass_q, f2_bypass_q;
   head_state_t           f1_bypass_head_q, f2_bypass_head_q;
-  logic [NumPipes-1:0]   f1_commit_ov_q;
-  pkt_count_t [NumPipes-1:0] f1_commit_val_q;
+  lane_events_t          cm_now;
+  lane_events_t          cm_prev1_q, cm_prev2_q;
+  event_hits_t           f1_commit_inc_q, f2_commit_inc_q;
   logic [NumPipes-1:0]   f1_fresh_ov_q;
   fresh_copy_t [NumPipes-1:0] f1_fresh_val_q;
   head_code_t            f2_code_q;
@@ -200,14 +219,33 @@ module ctm_qm_deq_lookup
     end
   end
 
-  // Writes in the read clock miss the RAM data, so they are caught here
+  // Commits of the last two clocks are not yet in the count copies
+  always_comb begin
+    cm_now.valid = cm_valid_i;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      cm_now.queue[lane] = commit_i[lane].queue;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cm_prev1_q <= '0;
+      cm_prev2_q <= '0;
+    end else begin
+      cm_prev1_q <= cm_now;
+      cm_prev2_q <= cm_prev1_q;
+    end
+  end
+
+  // Writes in the read clock miss the RAM data, so they are caught here.
+  // Commits from two clocks before the read on are added to the copies.
   always_ff @(posedge clk_i) begin
     f1_op_q          <= op_i;
     f1_bypass_q      <= wb_valid_i && (wb_queue_i == op_i.queue);
     f1_bypass_head_q <= wb_head_i;
+    f1_commit_inc_q  <= event_hits(cm_prev2_q, op_i.queue) + event_hits(cm_prev1_q, op_i.queue) +
+                        event_hits(cm_now, op_i.queue);
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      f1_commit_ov_q[lane]  <= queue_hit(cm_valid_i[lane], commit_i[lane].queue, op_i.queue);
-      f1_commit_val_q[lane] <= commit_i[lane].seq;
       f1_fresh_ov_q[lane]   <= queue_hit(fr_valid_i[lane], lnk_cnt_i[lane].queue, op_i.queue);
       f1_fresh_val_q[lane]  <= '{seq: lnk_cnt_i[lane].seq, node: lnk_cnt_i[lane].first_node};
     end
@@ -221,14 +259,9 @@ module ctm_qm_deq_lookup
     f2_code_q        <= head_rd_code;
     f2_bypass_q      <= f1_bypass_q;
     f2_bypass_head_q <= f1_bypass_head_q;
+    f2_commit_inc_q  <= f1_commit_inc_q + event_hits(cm_now, f1_op_q.queue);
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      if (queue_hit(cm_valid_i[lane], commit_i[lane].queue, f1_op_q.queue)) begin
-        f2_commit_q[lane] <= commit_i[lane].seq;
-      end else if (f1_commit_ov_q[lane]) begin
-        f2_commit_q[lane] <= f1_commit_val_q[lane];
-      end else begin
-        f2_commit_q[lane] <= commit_rd[lane];
-      end
+      f2_commit_q[lane] <= commit_rd[lane];
       if (queue_hit(fr_valid_i[lane], lnk_cnt_i[lane].queue, f1_op_q.queue)) begin
         f2_fresh_q[lane] <= '{seq: lnk_cnt_i[lane].seq, node: lnk_cnt_i[lane].first_node};
       end else if (f1_fresh_ov_q[lane]) begin
@@ -240,12 +273,14 @@ module ctm_qm_deq_lookup
   end
 
   // ---------------------------------------------------------------------------
-  // Lookup stage 2: decode head state, newest committed count
+  // Lookup stage 2: decode head state, committed count as the sum of copies
   // ---------------------------------------------------------------------------
   head_state_t                f2_head_raw;
   logic                       f2_single;
   logic                       f2_double;
-  pkt_count_t [NumPipes-1:0]  f2_commit;
+  event_hits_t                f2_commit_inc;
+  pkt_count_t                 f2_committed;
+  pkt_count_t [NumPipes-1:0]  cm_seq;
   fresh_copy_t [NumPipes-1:0] f2_fresh;
   deq_tag_t                   tag_q;
   head_state_t                f3_head_q;
@@ -265,10 +300,11 @@ module ctm_qm_deq_lookup
   );
 
   always_comb begin
+    f2_commit_inc = f2_commit_inc_q + event_hits(cm_now, f2_op_q.queue);
+    f2_committed  = f2_commit_q[0] + f2_commit_q[1] + pkt_count_t'(f2_commit_inc);
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      f2_commit[lane] = queue_hit(cm_valid_i[lane], commit_i[lane].queue, f2_op_q.queue) ?
-                        commit_i[lane].seq : f2_commit_q[lane];
-      f2_fresh[lane]  = f2_fresh_q[lane];
+      cm_seq[lane]   = commit_i[lane].seq;
+      f2_fresh[lane] = f2_fresh_q[lane];
       if (queue_hit(fr_valid_i[lane], lnk_cnt_i[lane].queue, f2_op_q.queue)) begin
         f2_fresh[lane].seq  = lnk_cnt_i[lane].seq;
         f2_fresh[lane].node = lnk_cnt_i[lane].first_node;
@@ -290,7 +326,7 @@ module ctm_qm_deq_lookup
     f3_head_q      <= f2_bypass_q ? f2_bypass_head_q : f2_head_raw;
     f3_single_q    <= !f2_bypass_q && f2_single;
     f3_double_q    <= !f2_bypass_q && f2_double;
-    f3_committed_q <= count_newest(f2_commit[0], f2_commit[1]);
+    f3_committed_q <= f2_committed;
     f3_fresh_q     <= f2_fresh;
   end
 
@@ -372,6 +408,9 @@ module ctm_qm_deq_lookup
   assign err_o         = f3_err;
 
   `CTM_ASSERT_KNOWN(lookup_out_valid_known, out_valid_o)
+  `CTM_ASSERT(lookup_commit_sum_is_seq, (f2_valid_q && (event_hits(cm_now, f2_op_q.queue) != '0)) |->
+                                        (f2_committed == event_seq(cm_valid_i, cm_now.queue, cm_seq,
+                                                                   f2_op_q.queue)))
   `CTM_COVER(lookup_head_bypass, f1_valid_q && f1_bypass_q)
   `CTM_COVER(lookup_head_reread, f3_valid_q && f3_xop.need_read && !f3_head_q.drained)
   `CTM_COVER(lookup_fresh_head, f3_valid_q && f3_head_q.drained && f3_xop.need_read)

@@ -23,12 +23,20 @@ package ctm_qm_deq_pkg;
   localparam int unsigned SlotPosWidth = 4;
   localparam int unsigned ErrSources   = 4;
   localparam int unsigned ReadIdWidth  = 3;
+  localparam int unsigned HitWidth     = 4;
 
   typedef logic [PipeQueueWidth-1:0] pipe_queue_t;
   typedef logic [DeqTagWidth-1:0]    deq_tag_t;
   typedef logic [SlotPosWidth-1:0]   slot_pos_t;
   typedef logic [RatioWidth-1:0]     ratio_t;
   typedef logic [ReadIdWidth-1:0]    read_id_t;
+  typedef logic [HitWidth-1:0]       event_hits_t;
+
+  // Commits or linked count broadcasts of one clock, by lane
+  typedef struct packed {
+    logic [NumPipes-1:0]   valid;
+    queue_t [NumPipes-1:0] queue;
+  } lane_events_t;
 
   // ---------------------------------------------------------------------------
   // Cached head link entry (owner dropped, checked on every read)
@@ -155,8 +163,29 @@ package ctm_qm_deq_pkg;
     return !diff[PktCountWidth-1];
   endfunction
 
-  function automatic pkt_count_t count_newest(pkt_count_t a, pkt_count_t b);
-    return count_newer(a, b) ? a : b;
+  // Events of one queue among the lane events of a clock
+  function automatic event_hits_t event_hits(lane_events_t events, queue_t queue);
+    event_hits_t hits;
+    hits = '0;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      if (events.valid[lane] && (events.queue[lane] == queue)) begin
+        hits = hits + event_hits_t'(1);
+      end
+    end
+    return hits;
+  endfunction
+
+  // Sequence number the newest event of a queue in a clock carries
+  function automatic pkt_count_t event_seq(logic [NumPipes-1:0] valid, queue_t [NumPipes-1:0] queue,
+                                           pkt_count_t [NumPipes-1:0] seq, queue_t match);
+    pkt_count_t newest;
+    newest = '0;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      if (valid[lane] && (queue[lane] == match)) begin
+        newest = seq[lane];
+      end
+    end
+    return newest;
   endfunction
 
   function automatic head_entry_t entry_from_link(link_entry_t entry);

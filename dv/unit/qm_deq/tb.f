@@ -5,6 +5,7 @@
 ../../../rtl/qm/ctm_qm_deq_pkg.sv
 ../../../rtl/qm/ctm_qm_charge_table.sv
 ../../../rtl/qm/ctm_qm_deq_ram.sv
+../../../rtl/qm/ctm_qm_deq_count.sv
 ../../../rtl/qm/ctm_qm_deq_expand.sv
 ../../../rtl/qm/ctm_qm_deq_bl.sv
 ../../../rtl/qm/ctm_qm_deq_lookup.sv

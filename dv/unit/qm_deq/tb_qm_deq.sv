@@ -14,7 +14,8 @@ module tb_qm_deq;
   localparam int QueuesPerPipe = 6;
   localparam int TestQueues    = QueuesPerPipe * NumPipes;
   localparam int EnqStages     = QmInflight / 2;
-  localparam int CycleLimit    = 400000;
+  localparam int CycleLimit    = 700000;
+  localparam int CountHalf     = 1 << (PktCountWidth - 1);
   localparam int PhaseLimit    = 80000;
 
   typedef struct packed {
@@ -218,6 +219,10 @@ module tb_qm_deq;
   int          lnk_latency_max;
   int          commit_latency_max;
   int          op_pct;
+  int          enq_lanes;
+  int          commit_lanes;
+  int          backlog_limit;
+  int          focus_qi;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -473,10 +478,10 @@ module tb_qm_deq;
     // New enqueues: tail read now, lane 0 first
     if (&init_done) begin
       for (int lane = 0; lane < NumPipes; lane++) begin
-        if (rnd(100) < enq_pct) begin
+        if (enq_lanes[lane] && (rnd(100) < enq_pct)) begin
           int qi;
-          qi = rnd(TestQueues);
-          if (queue_mask[qi] && !dead[qi]) begin
+          qi = (focus_qi >= 0) ? focus_qi : rnd(TestQueues);
+          if (queue_mask[qi] && !dead[qi] && (expect_q[qi].size() < backlog_limit)) begin
             enqueue(lane, qi, pick_len(qi));
           end
         end
@@ -497,7 +502,7 @@ module tb_qm_deq;
     commit_valid = '0;
     commit       = '0;
     for (int lane = 0; lane < NumPipes; lane++) begin
-      if ((rob.size() > 0) && (rob_time[0] <= cycle)) begin
+      if (commit_lanes[lane] && (rob.size() > 0) && (rob_time[0] <= cycle)) begin
         packet_c pkt;
         pkt = rob.pop_front();
         void'(rob_time.pop_front());
@@ -1061,6 +1066,10 @@ module tb_qm_deq;
     lnk_latency_max    = 6;
     commit_latency_max = 30;
     op_pct             = 90;
+    enq_lanes          = 3;
+    commit_lanes       = 3;
+    backlog_limit      = 1 << 30;
+    focus_qi           = -1;
     for (int qi = 0; qi < TestQueues; qi++) begin
       int pipe;
       int local_index;
@@ -1130,6 +1139,29 @@ module tb_qm_deq;
              measure_records, cycle - measure_start);
     run_phase("pipe 0 rate drain", 0);
     op_pct = 90;
+
+    // Every enqueue and commit on lane 0, past half the count range of one
+    // queue, so the lane 1 copies of its counts stay at zero throughout
+    commit_latency_max = 4;
+    enq_lanes          = 1;
+    commit_lanes       = 1;
+    backlog_limit      = 64;
+    focus_qi           = 3;
+    op_pct             = 100;
+    set_traffic(100, 0, 12'h008, 100, 100);
+    $display("[%0d] phase lane 0 only", cycle);
+    while ((linked[3] < CountHalf + 4096) && (cycle < CycleLimit - 100000)) begin
+      @(posedge clk);
+    end
+    run_phase("lane 0 only drain", 0);
+    if (linked[3] < CountHalf + 4096) begin
+      fail($sformatf("lane 0 phase linked only %0d packets", linked[3]));
+    end
+    enq_lanes     = 3;
+    commit_lanes  = 3;
+    backlog_limit = 1 << 30;
+    focus_qi      = -1;
+    op_pct        = 90;
 
     // Broken chains: a double-bit error and an owner mismatch in the middle of a packet
     lnk_latency_max    = 6;
