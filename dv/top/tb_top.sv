@@ -753,6 +753,7 @@ module tb_top;
     int unsigned q;
     int unsigned g;
     int unsigned count;
+    logic [31:0] free_nodes;
     logic [NumGroups-1:0] pause;
     q = make_queue(3, 4, 77);
     g = 3 * NumClasses + 4;
@@ -768,6 +769,12 @@ module tb_top;
     wait_clocks(2000);
     $display("[%0d] %0d admitted, %0d dropped, %0d undecided while paused", cycle,
              model.accepted, model.dropped, model.maybe);
+    // One queue filled from slot 0 holds exactly its buffers over eight nodes
+    apb_read(RegFreeNodes, free_nodes);
+    if (free_nodes != TotalNodes - (model.depth_hi[q] + SlotsPerNode - 1) / SlotsPerNode)
+      model.fail($sformatf("FreeNodes reads %0d with %0d buffers queued, %0d expected",
+                           free_nodes, model.depth_hi[q],
+                           TotalNodes - (model.depth_hi[q] + SlotsPerNode - 1) / SlotsPerNode));
     if (model.dropped < 8 || model.maybe > 1)
       model.fail($sformatf("%0d drops and %0d undecided packets called by the model",
                            model.dropped, model.maybe));
