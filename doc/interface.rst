@@ -275,7 +275,10 @@ packets.
 --------------------------
 
 Classes of a port marked strict in ClassCfg are served first, higher class number first.
-The remaining classes share the rest by weighted round robin with the ClassCfg weight.
+The remaining classes share the rest by deficit weighted round robin with the ClassCfg
+weight. A weighted class with nothing eligible when its port starts a new class round
+gives up any positive balance, so an idle class builds up no credit, while a negative
+balance is carried into the next round.
 A class whose ``pfc_pause_i`` bit is high is not served. A packet already started always
 finishes. Shapers are not built in this release.
 
