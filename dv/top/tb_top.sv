@@ -747,8 +747,8 @@ module tb_top;
     drain();
   endtask
 
-  // Dynamic threshold on a paused queue: the model calls each packet from
-  // the admission rules, and the undecided band is a packet or two wide.
+  // Dynamic threshold on a paused queue. Packets from one port end 72 clocks
+  // apart, so the model can call every one of them from the admission rules.
   task automatic run_admission();
     int unsigned q;
     int unsigned g;
