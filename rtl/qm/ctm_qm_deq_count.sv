@@ -23,6 +23,7 @@ module ctm_qm_deq_count
   output pipe_queue_t wr_index_o,
   output pkt_count_t  wr_count_o,
   output logic        wr_toggle_o,
+  output logic        wr_flip_o,
 
   // Reader copy
   input  logic        rd_en_i,
@@ -138,6 +139,7 @@ module ctm_qm_deq_count
   assign wr_index_o  = c2_index_q;
   assign wr_count_o  = c2_word[PktCountWidth-1:0];
   assign wr_toggle_o = Toggle ? c2_word[WordWidth-1] : 1'b0;
+  assign wr_flip_o   = c2_flip_q;
 
   // ---------------------------------------------------------------------------
   // Checks

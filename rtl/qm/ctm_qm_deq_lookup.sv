@@ -49,14 +49,14 @@ module ctm_qm_deq_lookup
 
   localparam int unsigned HeadCodeWidth = HeadStateWidth + 1 +
                                           ctm_secded_pkg::parity_width(HeadStateWidth);
-  localparam int unsigned FreshWidth    = PktCountWidth + NodeWidth;
+  localparam int unsigned FreshWidth    = 1 + NodeWidth;
   localparam int unsigned XqCountWidth  = $clog2(XqDepth + 1);
 
   typedef logic [HeadCodeWidth-1:0] head_code_t;
 
   typedef struct packed {
-    pkt_count_t seq;
-    node_t      node;
+    logic  toggle;
+    node_t node;
   } fresh_copy_t;
 
   // ---------------------------------------------------------------------------
@@ -73,6 +73,9 @@ module ctm_qm_deq_lookup
 
   pkt_count_t [NumPipes-1:0]  commit_rd;
   fresh_copy_t [NumPipes-1:0] fresh_rd;
+  logic [NumPipes-1:0]        fw_valid;
+  pipe_queue_t [NumPipes-1:0] fw_index;
+  fresh_copy_t [NumPipes-1:0] fw_data;
 
   always_comb begin
     head_init         = '0;
@@ -110,16 +113,13 @@ module ctm_qm_deq_lookup
   );
 
   for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
-    fresh_copy_t fresh_wr;
-
-    assign fresh_wr.seq  = lnk_cnt_i[lane].seq;
-    assign fresh_wr.node = lnk_cnt_i[lane].first_node;
 
     // verilator lint_off UNUSEDSIGNAL
     logic        cm_wr_valid;
     pipe_queue_t cm_wr_index;
     pkt_count_t  cm_wr_count;
     logic        cm_wr_toggle;
+    logic        cm_wr_flip;
     // verilator lint_on UNUSEDSIGNAL
 
     ctm_qm_deq_count #(
@@ -134,6 +134,7 @@ module ctm_qm_deq_lookup
       .wr_index_o  (cm_wr_index),
       .wr_count_o  (cm_wr_count),
       .wr_toggle_o (cm_wr_toggle),
+      .wr_flip_o   (cm_wr_flip),
       .rd_en_i     (f0_fire),
       .rd_index_i  (f0_index),
       .rd_count_o  (commit_rd[lane]),
@@ -148,38 +149,51 @@ module ctm_qm_deq_lookup
       .rst_ni      (rst_ni),
       .init_data_i ('0),
       .init_done_o (ram_init_done[3 + lane]),
-      .wr_en_i     (fr_valid_i[lane]),
-      .wr_addr_i   (pipe_queue(lnk_cnt_i[lane].queue)),
-      .wr_data_i   (fresh_wr),
+      .wr_en_i     (fw_valid[lane]),
+      .wr_addr_i   (fw_index[lane]),
+      .wr_data_i   (fw_data[lane]),
       .rd_en_i     (f0_fire),
       .rd_addr_i   (f0_index),
       .rd_data_o   (fresh_rd[lane])
     );
 
     // verilator lint_off UNUSEDSIGNAL
-    logic        lc_wr_valid;
-    pipe_queue_t lc_wr_index;
     pkt_count_t  lc_wr_count;
-    logic        lc_wr_toggle;
     // verilator lint_on UNUSEDSIGNAL
+    logic        lc_wr_valid;
+    logic        lc_wr_flip;
+    logic        lc_wr_toggle;
+    node_t       fr_node1_q, fr_node2_q;
 
+    // A fresh broadcast flips its lane's toggle; the fresh table takes the
+    // node with the new toggle when the count is written
     ctm_qm_deq_count #(
-      .Toggle (1'b0)
+      .Toggle (1'b1)
     ) u_linked_count (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .ev_valid_i  (lc_valid_i[lane]),
       .ev_index_i  (pipe_queue(lnk_cnt_i[lane].queue)),
-      .ev_flip_i   (1'b0),
+      .ev_flip_i   (fr_valid_i[lane]),
       .wr_valid_o  (lc_wr_valid),
-      .wr_index_o  (lc_wr_index),
+      .wr_index_o  (fw_index[lane]),
       .wr_count_o  (lc_wr_count),
       .wr_toggle_o (lc_wr_toggle),
+      .wr_flip_o   (lc_wr_flip),
       .rd_en_i     (linked_rd_en_i),
       .rd_index_i  (linked_rd_index_i),
       .rd_count_o  (linked_rd_o[lane]),
       .init_done_o (ram_init_done[5 + lane])
     );
+
+    always_ff @(posedge clk_i) begin
+      fr_node1_q <= lnk_cnt_i[lane].first_node;
+      fr_node2_q <= fr_node1_q;
+    end
+
+    assign fw_valid[lane]       = lc_wr_valid && lc_wr_flip;
+    assign fw_data[lane].toggle = lc_wr_toggle;
+    assign fw_data[lane].node   = fr_node2_q;
   end
 
   assign init_done_o = &ram_init_done;
@@ -246,8 +260,8 @@ module ctm_qm_deq_lookup
     f1_commit_inc_q  <= event_hits(cm_prev2_q, op_i.queue) + event_hits(cm_prev1_q, op_i.queue) +
                         event_hits(cm_now, op_i.queue);
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      f1_fresh_ov_q[lane]   <= queue_hit(fr_valid_i[lane], lnk_cnt_i[lane].queue, op_i.queue);
-      f1_fresh_val_q[lane]  <= '{seq: lnk_cnt_i[lane].seq, node: lnk_cnt_i[lane].first_node};
+      f1_fresh_ov_q[lane]   <= fw_valid[lane] && (fw_index[lane] == f0_index);
+      f1_fresh_val_q[lane]  <= fw_data[lane];
     end
   end
 
@@ -262,8 +276,8 @@ module ctm_qm_deq_lookup
     f2_commit_inc_q  <= f1_commit_inc_q + event_hits(cm_now, f1_op_q.queue);
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
       f2_commit_q[lane] <= commit_rd[lane];
-      if (queue_hit(fr_valid_i[lane], lnk_cnt_i[lane].queue, f1_op_q.queue)) begin
-        f2_fresh_q[lane] <= '{seq: lnk_cnt_i[lane].seq, node: lnk_cnt_i[lane].first_node};
+      if (fw_valid[lane] && (fw_index[lane] == pipe_queue(f1_op_q.queue))) begin
+        f2_fresh_q[lane] <= fw_data[lane];
       end else if (f1_fresh_ov_q[lane]) begin
         f2_fresh_q[lane] <= f1_fresh_val_q[lane];
       end else begin
@@ -305,9 +319,8 @@ module ctm_qm_deq_lookup
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
       cm_seq[lane]   = commit_i[lane].seq;
       f2_fresh[lane] = f2_fresh_q[lane];
-      if (queue_hit(fr_valid_i[lane], lnk_cnt_i[lane].queue, f2_op_q.queue)) begin
-        f2_fresh[lane].seq  = lnk_cnt_i[lane].seq;
-        f2_fresh[lane].node = lnk_cnt_i[lane].first_node;
+      if (fw_valid[lane] && (fw_index[lane] == pipe_queue(f2_op_q.queue))) begin
+        f2_fresh[lane] = fw_data[lane];
       end
     end
   end
@@ -333,22 +346,26 @@ module ctm_qm_deq_lookup
   // ---------------------------------------------------------------------------
   // Lookup stage 3: head decision and read of the head entry
   // ---------------------------------------------------------------------------
-  deq_xop_t    f3_xop;
-  logic        f3_fresh_found;
-  node_t       f3_fresh_node;
-  pkt_count_t  f3_first_seq;
-  logic        f3_avail;
-  logic        f3_err_valid;
-  err_evt_t    f3_err;
+  deq_xop_t            f3_xop;
+  logic                f3_fresh_found;
+  node_t               f3_fresh_node;
+  logic [NumPipes-1:0] f3_toggles;
+  logic [NumPipes-1:0] f3_pending;
+  logic                f3_avail;
+  logic                f3_err_valid;
+  err_evt_t            f3_err;
 
   always_comb begin
-    f3_first_seq   = f3_head_q.consumed + pkt_count_t'(1);
-    f3_fresh_found = 1'b0;
+    // At most one fresh chain is pending, on the lane whose toggle moved
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      f3_toggles[lane] = f3_fresh_q[lane].toggle;
+    end
+    f3_pending     = f3_toggles ^ f3_head_q.fresh_seen;
+    f3_fresh_found = (f3_pending != '0);
     f3_fresh_node  = f3_fresh_q[0].node;
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      if (f3_fresh_q[lane].seq == f3_first_seq) begin
-        f3_fresh_found = 1'b1;
-        f3_fresh_node  = f3_fresh_q[lane].node;
+      if (f3_pending[lane]) begin
+        f3_fresh_node = f3_fresh_q[lane].node;
       end
     end
     f3_avail = (f3_committed_q != f3_head_q.consumed);
@@ -373,13 +390,14 @@ module ctm_qm_deq_lookup
     end else if (!f3_head_q.broken && f3_avail) begin
       if (f3_head_q.drained) begin
         // First packet after a drain starts a fresh chain at slot 0
-        f3_xop.head.drained = 1'b0;
-        f3_xop.head.node    = f3_fresh_node;
-        f3_xop.head.slot    = '0;
-        f3_xop.head.base    = '0;
-        f3_xop.head.cached  = 1'b0;
-        f3_xop.need_read    = f3_fresh_found;
-        f3_xop.fault        = !f3_fresh_found;
+        f3_xop.head.drained    = 1'b0;
+        f3_xop.head.fresh_seen = f3_toggles;
+        f3_xop.head.node       = f3_fresh_node;
+        f3_xop.head.slot       = '0;
+        f3_xop.head.base       = '0;
+        f3_xop.head.cached     = 1'b0;
+        f3_xop.need_read       = f3_fresh_found;
+        f3_xop.fault           = !f3_fresh_found;
         if (!f3_fresh_found) begin
           f3_err_valid = 1'b1;
           f3_err.code  = ErrCountRange;
@@ -413,6 +431,10 @@ module ctm_qm_deq_lookup
                                                                    f2_op_q.queue)))
   `CTM_COVER(lookup_head_bypass, f1_valid_q && f1_bypass_q)
   `CTM_COVER(lookup_head_reread, f3_valid_q && f3_xop.need_read && !f3_head_q.drained)
+  `CTM_ASSERT(lookup_one_fresh_chain, f3_valid_q |-> $onehot0(f3_pending))
+  `CTM_ASSERT(lookup_fresh_after_drain, (f3_valid_q && !f3_double_q && !f3_head_q.drained) |->
+                                        (f3_pending == '0))
+  `CTM_COVER(lookup_fresh_lane1, f3_valid_q && f3_head_q.drained && f3_pending[1])
   `CTM_COVER(lookup_fresh_head, f3_valid_q && f3_head_q.drained && f3_xop.need_read)
 
 endmodule

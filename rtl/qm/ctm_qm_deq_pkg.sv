@@ -56,18 +56,20 @@ package ctm_qm_deq_pkg;
   // ---------------------------------------------------------------------------
   // slot 8 is a head parked after slot 7; base is the first packet start of
   // the node (8 when no packet starts there); cov is the committed count the
-  // cached entry is known to describe.
+  // cached entry is known to describe; fresh_seen holds the fresh table
+  // toggles as they were when the last fresh chain was taken.
   typedef struct packed {
-    logic        drained;
-    logic        broken;
-    logic [1:0]  epoch;
-    pkt_count_t  consumed;
-    node_t       node;
-    slot_pos_t   slot;
-    slot_pos_t   base;
-    logic        cached;
-    pkt_count_t  cov;
-    head_entry_t entry;
+    logic                drained;
+    logic                broken;
+    logic [NumPipes-1:0] fresh_seen;
+    logic [1:0]          epoch;
+    pkt_count_t          consumed;
+    node_t               node;
+    slot_pos_t           slot;
+    slot_pos_t           base;
+    logic                cached;
+    pkt_count_t          cov;
+    head_entry_t         entry;
   } head_state_t;
 
   localparam int unsigned HeadStateWidth = $bits(head_state_t);
