@@ -676,6 +676,154 @@ module tb_sch;
     drain(20000, "fairness");
   endtask
 
+  // Class A returns from idle with bursts while class B stays backlogged. A
+  // takes most of each burst with operations in flight at once and ends the
+  // burst in debt, which is carried across the idle gap and repaid before A is
+  // served again. A cycle runs from the first service of one burst to that of
+  // the next, with B counted only while A is backlogged, and splits by the
+  // class weights. A scheduler that cleared the debt would let A through at
+  // once. At the cycle edges the balance of A has just turned positive and that
+  // of B lies between 8 kB below zero (one operation per queue in flight) and
+  // one grant, small against a 384 kB cycle, hence the 0.03 tolerance.
+  function automatic bit burst_busy(int count);
+    for (int i = 0; i < count; i++) begin
+      if (pkt_len[int'(make_queue(0, 2, 80+i))].size() != 0) return 1'b1;
+      if (outstanding[int'(make_queue(0, 2, 80+i))]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic phase_idle_class();
+    localparam int Bursts = 13;
+    localparam int BurstQueues = 16;
+    localparam int BurstPackets = 8;
+    localparam int BurstLength = 2000;
+    localparam int BurstPeriod = 3000;
+    localparam real CycleTolerance = 0.03;
+    int     weight_a;
+    int     weight_b;
+    int     group_a;
+    int     group_b;
+    int     cycles;
+    real    expect_share;
+    real    share;
+    real    low_share;
+    real    high_share;
+    longint last_a;
+    longint last_b;
+    longint cycle_a;
+    longint cycle_b;
+    longint sum_a;
+    longint sum_b;
+    bit     waiting;
+    bit     open;
+    bit     busy;
+    int     busy_clocks;
+    int     longest;
+    $display("[%0d] phase: idle class returns with bursts", cycle);
+    weight_a                = 2;
+    weight_b                = 1;
+    group_a                 = 0 * NumClasses + 2;
+    group_b                 = 0 * NumClasses + 0;
+    cfg.cls[group_a].weight = 8'(weight_a);
+    cfg.cls[group_b].weight = 8'(weight_b);
+    expect_share            = real'(weight_a) / real'(weight_a + weight_b);
+
+    // Class A: one operation takes a whole queue of the burst
+    for (int i = 0; i < BurstQueues; i++) begin
+      set_quantum(int'(make_queue(0, 2, 80 + i)), BurstPackets * BurstLength);
+      add_queue(int'(make_queue(0, 2, 80 + i)), BurstLength, BurstLength, 0, 0);
+    end
+    // Class B: one 256-byte packet per operation, which keeps its own
+    // overdraw from operations in flight small
+    for (int i = 0; i < 32; i++) begin
+      set_quantum(int'(make_queue(0, 0, 80 + i)), 256);
+      add_queue(int'(make_queue(0, 0, 80 + i)), 256, 256, 32, 0);
+    end
+
+    // Long response latency keeps most of a burst in flight before the
+    // first charge reaches the class balance
+    lat_min    = 40;
+    lat_max    = 48;
+    commits_on = 1'b1;
+    repeat (1000) @(posedge clk);
+    measuring  = 1'b1;
+    sum_a      = 0;
+    sum_b      = 0;
+    cycles     = 0;
+    low_share  = 1.0;
+    high_share = 0.0;
+    cycle_a    = 0;
+    cycle_b    = 0;
+    open       = 1'b0;
+    longest    = 0;
+
+    for (int burst = 0; burst < Bursts; burst++) begin
+      @(negedge clk);
+      for (int i = 0; i < BurstQueues; i++) begin
+        for (int k = 0; k < BurstPackets; k++) commit_packet(int'(make_queue(0, 2, 80 + i)));
+      end
+      last_a      = group_bytes[group_a];
+      last_b      = group_bytes[group_b];
+      waiting     = 1'b1;
+      busy_clocks = 0;
+
+      // Bytes of each clock, sampled between edges
+      for (int t = 0; t < BurstPeriod; t++) begin
+        longint step_a;
+        longint step_b;
+        @(negedge clk);
+        step_a = group_bytes[group_a] - last_a;
+        step_b = group_bytes[group_b] - last_b;
+        last_a = group_bytes[group_a];
+        last_b = group_bytes[group_b];
+        busy   = burst_busy(BurstQueues);
+        if (busy) busy_clocks++;
+
+        // First service of this burst closes the previous cycle
+        if (waiting && step_a != 0) begin
+          waiting = 1'b0;
+          if (open) begin
+            share = real'(cycle_a) / real'(cycle_a + cycle_b);
+            $display("  cycle %0d: class A %0d bytes, class B %0d bytes, A share %0.4f", cycles,
+                     cycle_a, cycle_b, share);
+            sum_a += cycle_a;
+            sum_b += cycle_b;
+            if (share < low_share) low_share = share;
+            if (share > high_share) high_share = share;
+            if (share > expect_share + CycleTolerance || share < expect_share - CycleTolerance) begin
+              fail($sformatf(
+                   "idle class cycle %0d share %0.4f, expected %0.4f within %0.2f",
+                   cycles,
+                   share,
+                   expect_share,
+                   CycleTolerance
+                   ));
+            end
+            cycles++;
+          end
+          open    = 1'b1;
+          cycle_a = 0;
+          cycle_b = 0;
+        end
+        if (open) begin
+          cycle_a += step_a;
+          if (busy) cycle_b += step_b;
+        end
+      end
+      if (busy)
+        fail($sformatf("idle class burst %0d not served in %0d clocks", burst, BurstPeriod));
+      if (busy_clocks > longest) longest = busy_clocks;
+    end
+    measuring = 1'b0;
+    $display("  %0d cycles, shares %0.4f to %0.4f, class A backlogged at most %0d of %0d clocks",
+             cycles, low_share, high_share, longest, BurstPeriod);
+    check_share("returning class", sum_a, sum_a + sum_b, expect_share);
+    lat_min = 8;
+    lat_max = 12;
+    drain(20000, "idle class");
+  endtask
+
   task automatic phase_strict();
     longint low;
     longint high;
@@ -830,6 +978,11 @@ module tb_sch;
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
+    if ($test$plusargs("idle_only")) begin
+      phase_idle_class();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
     if ($test$plusargs("random_only")) begin
       phase_random(30000, 1'b0);
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
@@ -849,6 +1002,10 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_fairness(1'b1);
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_idle_class();
     do_reset(2);
     wait_init();
     default_cfg();
