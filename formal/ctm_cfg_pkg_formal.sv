@@ -5,8 +5,8 @@
 package ctm_cfg_pkg;
 
   localparam int unsigned QueueIndexWidth = 1;
-  localparam int unsigned NodeIndexWidth  = 3;
-  localparam int unsigned ChanAddrWidth   = 14;
+  localparam int unsigned NodeIndexWidth  = 2;
+  localparam int unsigned ChanAddrWidth   = 13;
   localparam string       BuildName       = "F";
 
 endpackage

@@ -3,42 +3,49 @@
 # formal.sh : run every formal proof and harness simulation, count the results
 # =============================================================================
 # A proof passes only on sby status PASS; FAIL, UNKNOWN, ERROR and a timeout
-# are failures. Set FORMAL_ONLY to a name pattern to run a subset.
+# are failures. Set FORMAL_ONLY to a name pattern to run a subset, and
+# FORMAL_RTL to read the RTL from another tree.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
 build=${BUILD_FORMAL:-$root/build_formal}
 limit=${FORMAL_TIMEOUT:-3600}
 only=${FORMAL_ONLY:-}
+rtl=${FORMAL_RTL:-$root/rtl}
 verilator=${VERILATOR:-verilator}
 
 # -----------------------------------------------------------------------------
-# Source tree with the generated small package
+# Source tree with the generated small packages
 # -----------------------------------------------------------------------------
-# The proofs read ctm_pkg with four channels of two-bit number instead of
-# sixteen. The copy is made here from the real package so that it never drifts.
+# The proofs read ctm_pkg and ctm_bufm_pkg with the constants of
+# formal/sizes.txt replaced. The copies are made here from the real packages
+# so that they never drift. A constant not found exactly once fails the run.
 tree=$build/tree
 rm -rf "$tree"
 mkdir -p "$tree/formal/gen" "$build/logs"
 cp -r "$root/formal/." "$tree/formal/"
-ln -s "$root/rtl" "$tree/rtl"
+ln -s "$rtl" "$tree/rtl"
 ln -s "$root/lint" "$tree/lint"
 
-pkg_in=$root/rtl/pkg/ctm_pkg.sv
-pkg_out=$tree/formal/gen/ctm_pkg_formal.sv
-chan_line='localparam int unsigned NumChannels    = 16;'
-width_line='localparam int unsigned ChanWidth      = 4;'
-if [[ $(grep -cF "$chan_line" "$pkg_in") -ne 1 || $(grep -cF "$width_line" "$pkg_in") -ne 1 ]]; then
-  echo "formal: channel constants not found once in $pkg_in"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
-sed -e "s/$chan_line/localparam int unsigned NumChannels    = 4;/" \
-    -e "s/$width_line/localparam int unsigned ChanWidth      = 2;/" "$pkg_in" > "$pkg_out"
+while read -r file name value; do
+  [[ -z ${file:-} || $file == \#* ]] && continue
+  src=$rtl/${file#rtl/}
+  out=$tree/formal/gen/$(basename "$src" .sv)_formal.sv
+  [[ -f $out ]] || cp "$src" "$out"
+  pattern="^( *localparam int unsigned $name +=) *[0-9]+;"
+  if [[ $(grep -cE "$pattern" "$out") -ne 1 ]]; then
+    echo "formal: $name not found once in $file"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  sed -i -E "s/$pattern/\\1 $value;/" "$out"
+done < "$root/formal/sizes.txt"
 
-passed=0
-failed=0
-declare -a failures=()
+jobs_max=${FORMAL_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
+results=$build/results
+rm -rf "$results"
+mkdir -p "$results"
+declare -a order=()
 
 # -----------------------------------------------------------------------------
 # Option of one task from an sby file: plain "key value" or "task: key value"
@@ -50,15 +57,15 @@ sby_field() {
     !inside || /^#/ || NF == 0 { next }
     {
       line = $0
-      if (line ~ /^[~A-Za-z0-9_ ]+:/) {
-        split(line, part, ":")
-        tag = part[1]
+      if (line ~ /^[~A-Za-z0-9_]+:/) {
+        tag = line
+        sub(/:.*/, "", tag)
         sub(/^[^:]*:[ ]*/, "", line)
         if (tag ~ /^~/) { if (substr(tag, 2) == task) next }
         else if (tag != task) next
       }
       n = split(line, word, " ")
-      if (key == "" ) { print line; exit }
+      if (key == "") { print line; exit }
       if (word[1] == key) { print word[2]; exit }
     }' "$file"
 }
@@ -68,7 +75,61 @@ sby_tasks() {
 }
 
 # -----------------------------------------------------------------------------
-# Proofs
+# One proof task: sby status PASS only
+# -----------------------------------------------------------------------------
+run_proof() {
+  local id=$1 file=$2 task=$3 mode=$4 depth=$5 engine=$6
+  local dir=$build/$id start rc status seconds
+  start=$(date +%s)
+  (cd "$(dirname "$file")" && timeout "$limit" sby -f -d "$dir" "$(basename "$file")" $task) \
+    > "$build/logs/$id.log" 2>&1
+  rc=$?
+  seconds=$(( $(date +%s) - start ))
+  status=$(awk '{print $1; exit}' "$dir/status" 2>/dev/null)
+  [[ $rc -eq 124 ]] && status=TIMEOUT
+  [[ -z $status ]] && status=ERROR
+  printf '%-26s %-8s engine=%-16s mode=%-6s depth=%-10s %6ss\n' \
+    "$id" "$status" "${engine// /_}" "$mode" "$depth" "$seconds" > "$results/$id"
+  if [[ $status != PASS ]]; then
+    grep -E "failed assertion|unreached cover|ERROR" "$build/logs/$id.log" | head -5 \
+      >> "$results/$id"
+  fi
+}
+
+# -----------------------------------------------------------------------------
+# One harness simulation: the same properties in Verilator, random stimulus
+# -----------------------------------------------------------------------------
+run_sim() {
+  local id=$1 dir=$2 top=$3
+  local mdir=$build/$id log=$build/logs/$id.log start verdict status seconds
+  start=$(date +%s)
+  mkdir -p "$mdir"
+  (cd "$dir" && "$verilator" --binary --assert --timing -j 2 -Wno-fatal -Wno-lint \
+     -Wno-style --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
+     "$root/lint/verilator.vlt" --Mdir "$mdir" --top-module "$top" -F sim.f -o sim) \
+    > "$log" 2>&1 &&
+    timeout "$limit" "$mdir/sim" +verilator+rand+reset+2 +verilator+seed+1 >> "$log" 2>&1
+  verdict=$(grep -E "^TEST (PASSED|FAILED)" "$log" | tail -1)
+  seconds=$(( $(date +%s) - start ))
+  status=FAIL
+  if [[ $verdict == "TEST PASSED"* ]] && ! grep -q "Assertion failed" "$log"; then
+    status=PASS
+  fi
+  printf '%-26s %-8s engine=%-16s mode=%-6s depth=%-10s %6ss\n' \
+    "$id" "$status" "verilator" "sim" "random" "$seconds" > "$results/$id"
+  if [[ $status != PASS ]]; then
+    grep -E "Assertion failed|TEST FAILED|%Error" "$log" | head -5 >> "$results/$id"
+  fi
+}
+
+throttle() {
+  while (( $(jobs -rp | wc -l) >= jobs_max )); do
+    wait -n
+  done
+}
+
+# -----------------------------------------------------------------------------
+# Launch
 # -----------------------------------------------------------------------------
 while IFS= read -r file; do
   name=$(basename "$file" .sby)
@@ -81,63 +142,45 @@ while IFS= read -r file; do
     depth=$(sby_field "$file" options "$task" depth)
     engine=$(sby_field "$file" engines "$task" "")
     [[ -z $depth ]] && depth=20
-    [[ $mode == prove && $engine == abc\ pdr ]] && depth="unbounded"
-    [[ $mode == prove && $engine != abc\ pdr ]] && depth="induction $depth"
-    dir=$build/$id
-    start=$(date +%s)
-    (cd "$(dirname "$file")" && timeout "$limit" sby -f -d "$dir" "$(basename "$file")" $task) \
-      > "$build/logs/$id.log" 2>&1
-    rc=$?
-    seconds=$(( $(date +%s) - start ))
-    status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
-    [[ $rc -eq 124 ]] && status="TIMEOUT"
-    [[ -z $status ]] && status="ERROR"
-    printf '%-28s %-8s engine=%-18s mode=%-6s depth=%-12s %5ss\n' \
-      "$id" "$status" "${engine// /_}" "$mode" "$depth" "$seconds"
-    if [[ $status == PASS ]]; then
-      passed=$((passed + 1))
-    else
-      failed=$((failed + 1))
-      failures+=("$id")
-      grep -E "failed assertion|failed cover|Unreached cover|ERROR" "$build/logs/$id.log" | head -5
+    if [[ $mode == prove ]]; then
+      [[ $engine == abc\ pdr ]] && depth=unbounded || depth="k=$depth"
     fi
+    order+=("$id")
+    throttle
+    run_proof "$id" "$file" "$task" "$mode" "$depth" "$engine" &
   done
 done < <(find "$tree/formal" -name '*.sby' | sort)
 
-# -----------------------------------------------------------------------------
-# The same properties in Verilator under random stimulus
-# -----------------------------------------------------------------------------
 while IFS= read -r list; do
   dir=$(dirname "$list")
-  name=$(basename "$dir")
   tb=$(find "$dir" -maxdepth 1 -name 'tb_*.sv' | head -1)
   [[ -z $tb ]] && continue
-  top=$(basename "$tb" .sv)
-  id=sim_$name
+  id=sim_$(basename "$dir")
   [[ -n $only && $id != *$only* ]] && continue
-  mdir=$build/$id
-  start=$(date +%s)
-  mkdir -p "$mdir"
-  log=$build/logs/$id.log
-  (cd "$dir" && "$verilator" --binary --assert --timing -j "$(nproc)" -Wno-fatal -Wno-lint \
-     -Wno-style --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
-     "$root/lint/verilator.vlt" --Mdir "$mdir" --top-module "$top" -F sim.f -o sim) \
-    > "$log" 2>&1 &&
-    timeout "$limit" "$mdir/sim" +verilator+rand+reset+2 +verilator+seed+1 >> "$log" 2>&1
-  verdict=$(grep -E "^TEST (PASSED|FAILED)" "$log" | tail -1)
-  seconds=$(( $(date +%s) - start ))
-  if [[ $verdict == "TEST PASSED"* ]] && ! grep -q "Assertion failed" "$log"; then
-    status=PASS
+  order+=("$id")
+  throttle
+  run_sim "$id" "$dir" "$(basename "$tb" .sv)" &
+done < <(find "$tree/formal" -name 'sim.f' | sort)
+
+wait
+
+# -----------------------------------------------------------------------------
+# Report in launch order
+# -----------------------------------------------------------------------------
+passed=0
+failed=0
+for id in "${order[@]}"; do
+  if [[ -f $results/$id ]]; then
+    cat "$results/$id"
+  else
+    printf '%-26s %-8s\n' "$id" "ERROR"
+  fi
+  if [[ -f $results/$id ]] && awk 'NR == 1 { exit ($2 == "PASS") ? 0 : 1 }' "$results/$id"; then
     passed=$((passed + 1))
   else
-    status=FAIL
     failed=$((failed + 1))
-    failures+=("$id")
-    grep -E "Assertion failed|TEST FAILED|%Error" "$log" | head -5
   fi
-  printf '%-28s %-8s engine=%-18s mode=%-6s depth=%-12s %5ss\n' \
-    "$id" "$status" "verilator" "sim" "random" "$seconds"
-done < <(find "$tree/formal" -name 'sim.f' | sort)
+done
 
 echo "${passed} passed, ${failed} failed"
 [[ $failed -eq 0 ]]

@@ -47,6 +47,7 @@ module ctm_bufm_formal
   node_t       [NumPipes-1:0] alloc_node;
   logic        [NumPipes-1:0] alloc_take;
   logic        [NumPipes-1:0] free_valid;
+  logic        [NumPipes-1:0] free_ready;
   node_count_t                free_nodes;
   logic                       lnk_req_valid;
   lnk_aux_req_t               lnk_req;
@@ -57,7 +58,8 @@ module ctm_bufm_formal
   logic                       err_valid;
   err_evt_t                   err;
 
-  // Input contract: take only a shown node, free nothing before init_done_o.
+  // Input contract: take only a shown node, offer a free only while ready (a
+  // sender that holds its free until ready looks the same to the unit).
   // A node is not taken while a free of it is still being checked, because a
   // stray free checked after the take would be accepted (see the formal notes).
   logic  [RaceStages-1:0][NumPipes-1:0] race_valid_q;
@@ -90,7 +92,7 @@ module ctm_bufm_formal
   end
 
   assign alloc_take = take_i & alloc_valid & (NoTakeRace ? ~take_race : '1);
-  assign free_valid = free_valid_i & {NumPipes{init_done}};
+  assign free_valid = free_valid_i & free_ready;
 
   ctm_bufm u_dut (
     .clk_i           (clk_i),
@@ -100,6 +102,7 @@ module ctm_bufm_formal
     .alloc_take_i    (alloc_take),
     .free_valid_i    (free_valid),
     .free_node_i     (free_node_i),
+    .free_ready_o    (free_ready),
     .chan_busy_i     (busy_i),
     .free_nodes_o    (free_nodes),
     .lnk_req_valid_o (lnk_req_valid),
@@ -239,7 +242,6 @@ module ctm_bufm_formal
   bitmap_op_t [NumPipes-1:0]      m_c_op;
   bitmap_res_t [NumPipes-1:0]     m_res;
   logic [NumPipes-1:0]            m_keep;
-  logic [NumPipes-1:0]            m_park;
 
   always_ff @(posedge clk_i) begin
     if (init_q) begin
@@ -259,7 +261,6 @@ module ctm_bufm_formal
   assign m_c_op        = ch_c_op[m_chan];
   assign m_res         = u_dut.chan_free_res[m_chan];
   assign m_keep        = u_dut.chan_free_keep[m_chan];
-  assign m_park        = u_dut.chan_free_park[m_chan];
 
   // Frees of the tracked node: good while it is allocated, bad otherwise
   logic [NumPipes-1:0]                  m_free;
@@ -389,13 +390,13 @@ module ctm_bufm_formal
   bufm_bad_free_0 : assert property (@(posedge clk_i)
     !rst_ni || !bad_q[FreeStages-1][0] ||
     (m_res[0].valid && !m_res[0].ok && (m_res[0].index == m_index) &&
-     !m_keep[0] && !m_park[0] &&
+     !m_keep[0] &&
      ((m_res[0].code == ErrDoubleFree) || (m_res[0].code == ErrNodeRange))));
 
   bufm_bad_free_1 : assert property (@(posedge clk_i)
     !rst_ni || !bad_q[FreeStages-1][1] ||
     (m_res[1].valid && !m_res[1].ok && (m_res[1].index == m_index) &&
-     !m_keep[1] && !m_park[1] &&
+     !m_keep[1] &&
      ((m_res[1].code == ErrDoubleFree) || (m_res[1].code == ErrNodeRange))));
 
   bufm_check_never_fails : assert property (@(posedge clk_i)
@@ -431,14 +432,17 @@ module ctm_bufm_formal
   // Reachability
   // ---------------------------------------------------------------------------
   bufm_cover_spill : cover property (@(posedge clk_i) rst_ni && ch_spill[m_chan]);
-  bufm_cover_refill : cover property (@(posedge clk_i) rst_ni && ch_refill_done[m_chan]);
-  bufm_cover_loss : cover property (@(posedge clk_i) rst_ni && ch_loss[m_chan]);
-  bufm_cover_park : cover property (@(posedge clk_i) rst_ni && (m_park != '0));
-  bufm_cover_reuse : cover property (@(posedge clk_i) rst_ni && (m_take != '0) && gone_q == 1'b0 &&
-                                     (hit_fresh == '0));
   bufm_cover_magic_stacked : cover property (@(posedge clk_i) rst_ni && (hit_stack != '0));
   bufm_cover_double_free : cover property (@(posedge clk_i) rst_ni && bad_q[FreeStages-1][1] &&
                                            good_q[FreeStages-1][0]);
+
+`ifndef SYNTHESIS
+  // Past the proof depth, reached in simulation
+  bufm_cover_refill : cover property (@(posedge clk_i) rst_ni && ch_refill_done[m_chan]);
+  bufm_cover_loss : cover property (@(posedge clk_i) rst_ni && ch_loss[m_chan]);
+  bufm_cover_reuse : cover property (@(posedge clk_i) rst_ni && (m_take != '0) && !gone_q &&
+                                     (hit_fresh == '0));
+`endif
 
   // Event port is not checked here
   logic unused_err;

@@ -1,7 +1,7 @@
 +incdir+../../rtl/common
 ../ctm_cfg_pkg_formal.sv
 ../gen/ctm_pkg_formal.sv
-../ctm_bufm_pkg_formal.sv
+../gen/ctm_bufm_pkg_formal.sv
 ../../rtl/common/ctm_fifo.sv
 ../../rtl/common/ctm_ram_1r1w.sv
 ../../rtl/bufm/ctm_bufm_bitmap.sv

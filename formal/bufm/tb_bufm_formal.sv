@@ -39,9 +39,17 @@ module tb_bufm_formal
   int unsigned takes;
   int unsigned frees;
   int unsigned cycles;
+  int unsigned spills;
+  int unsigned refills;
+  int unsigned losses;
+  int unsigned refused;
 
   always @(posedge clk) begin
-    cycles <= cycles + 1;
+    cycles  <= cycles + 1;
+    spills  <= spills + $countones(u_check.ch_spill);
+    refills <= refills + $countones(u_check.ch_refill_done);
+    losses  <= losses + $countones(u_check.ch_loss);
+    refused <= refused + $countones(u_check.bad_q[2]);
     if (cycles > Watchdog) begin
       $display("TEST FAILED bufm_formal: watchdog");
       $finish;
@@ -54,18 +62,26 @@ module tb_bufm_formal
     takes      = 0;
     frees      = 0;
     cycles     = 0;
+    spills     = 0;
+    refills    = 0;
+    losses     = 0;
+    refused    = 0;
     repeat (Clocks) begin
       take       = NumPipes'($urandom());
       busy       = ($urandom_range(7) == 0) ? NumChannels'($urandom()) : '0;
       lnk_ready  = ($urandom_range(3) != 0);
       lnk_rsp_go = ($urandom_range(3) != 0);
-      lnk_err    = ($urandom_range(2000) == 0);
+      // A stack loss retires its channel for good, so losses come late
+      lnk_err    = (cycles > Clocks * 3 / 4) && ($urandom_range(2000) == 0);
       free_valid = '0;
       free_node  = '0;
       for (int lane = 0; lane < NumPipes; lane++) begin
+        if (!u_check.free_ready[lane]) begin
+          continue;
+        end
         if (owned.size() > 0 && $urandom_range(99) < 30 + owned.size() / 2) begin
           int pick;
-          pick            = $urandom_range(owned.size() - 1);
+          pick             = $urandom_range(owned.size() - 1);
           free_valid[lane] = 1'b1;
           free_node[lane]  = owned[pick];
           owned.delete(pick);
@@ -90,8 +106,10 @@ module tb_bufm_formal
       end
       #1 clk = 1'b0;
     end
-    if (takes < Clocks / 4) begin
-      $display("TEST FAILED bufm_formal: only %0d allocations", takes);
+    $display("bufm_formal: %0d spills, %0d refills, %0d stack losses", spills, refills, losses);
+    $display("bufm_formal: %0d refused frees of the tracked node", refused);
+    if (takes < Clocks / 4 || spills == 0 || refills == 0 || losses == 0 || refused == 0) begin
+      $display("TEST FAILED bufm_formal: %0d allocations", takes);
     end else begin
       $display("TEST PASSED bufm_formal: %0d allocations, %0d frees", takes, frees);
     end

@@ -293,6 +293,251 @@ module ctm_rd_rob_order #(
   rob_no_line_when_empty :
   assert property (@(posedge clk_i) !(rst_ni && line_valid) || (live_q != '0));
 
+  // ---------------------------------------------------------------------------
+  // Helper invariants for the induction
+  // ---------------------------------------------------------------------------
+  // Every beat of a ring slot is in exactly one place: not yet offered, in a
+  // channel head, in the bank write stage, or arrived. Lines between the drain
+  // and the output are counted by their buffer ends.
+  typedef logic [SlotBits:0] ring_t;
+  typedef struct packed {
+    logic [LineBeats*BeatWidth-1:0] data;
+    logic                           err;
+    logic                           buf_last;
+    logic [TagBits-1:0]             tag;
+  } line_entry_t;
+
+  localparam int unsigned FifoCountBits = $clog2(LineDepth + 1);
+  localparam int unsigned FifoPtrBits   = $clog2(LineDepth);
+  localparam int unsigned Pending       = LineDepth + 1;
+
+  slot_t                         r_alloc;
+  slot_t                         r_drain;
+  ring_t                         r_used;
+  logic                          r_half;
+  logic [NumSlots-1:0][NumBeats-1:0] r_arrived;
+  logic [NumSlots-1:0]           r_err;
+  index_t [NumSlots-1:0]         r_last;
+  logic [NumBeats-1:0]           r_wr_valid;
+  slot_t [NumBeats-1:0]          r_wr_slot;
+  logic [NumBeats-1:0]           r_wr_err;
+  beat_t [NumBeats-1:0]          r_wr_data;
+  beat_t [NumBeats-1:0]          r_bank;
+  logic [TagBits-1:0]            r_tag;
+  logic                          r_s1_valid;
+  line_entry_t                   r_s1_line;
+  line_entry_t [LineDepth-1:0]   r_fifo;
+  logic [FifoPtrBits-1:0]        r_rd_ptr;
+  logic [FifoPtrBits-1:0]        r_wr_ptr;
+  logic [FifoCountBits-1:0]      r_count;
+
+  assign r_alloc    = u_rob.alloc_ptr_q;
+  assign r_drain    = u_rob.drain_ptr_q;
+  assign r_used     = u_rob.used_q;
+  assign r_half     = u_rob.half_q;
+  assign r_arrived  = u_rob.arrived_q;
+  assign r_err      = u_rob.err_q;
+  assign r_last     = u_rob.last_beat_q;
+  assign r_wr_valid = u_rob.wr_valid_q;
+  assign r_wr_slot  = u_rob.wr_slot_q;
+  assign r_wr_err   = u_rob.wr_err_q;
+  assign r_wr_data  = u_rob.wr_data_q;
+  assign r_s1_valid = u_rob.s1_valid_q;
+  assign r_s1_line  = u_rob.line_in;
+  assign r_rd_ptr   = u_rob.u_line_fifo.rd_ptr_q;
+  assign r_wr_ptr   = u_rob.u_line_fifo.wr_ptr_q;
+  assign r_count    = u_rob.u_line_fifo.count_q;
+  assign r_tag      = u_rob.u_desc_ram.mem_q[m_slot_q][TagBits:1];
+
+  for (genvar bank = 0; bank < NumBeats; bank++) begin : g_probe_bank
+    assign r_bank[bank] = u_rob.g_bank[bank].u_ram.mem_q[m_slot_q];
+  end
+
+  for (genvar entry = 0; entry < LineDepth; entry++) begin : g_probe_fifo
+    assign r_fifo[entry] = u_rob.u_line_fifo.mem_q[entry];
+  end
+
+  function automatic logic in_ring(slot_t slot);
+    return ring_t'(slot_t'(slot - r_drain)) < r_used;
+  endfunction
+
+  // Lines in output order: the line queue from its head, then the drain stage
+  logic        [Pending-1:0] pend_valid;
+  line_entry_t [Pending-1:0] pend_line;
+  live_t                     pend_last;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < LineDepth; entry++) begin
+      int unsigned index;
+      index             = (int'(r_rd_ptr) + entry) % LineDepth;
+      pend_valid[entry] = (FifoCountBits'(entry) < r_count);
+      pend_line[entry]  = r_fifo[index];
+    end
+    pend_valid[LineDepth] = r_s1_valid;
+    pend_line[LineDepth]  = r_s1_line;
+    pend_last = '0;
+    for (int unsigned entry = 0; entry < Pending; entry++) begin
+      pend_last = pend_last + live_t'(pend_valid[entry] && pend_line[entry].buf_last);
+    end
+  end
+
+  // A first line is followed by its buffer's second line, or that line is
+  // still to drain from the ring head
+  logic pend_pairs;
+
+  always_comb begin
+    pend_pairs = 1'b1;
+    for (int unsigned entry = 0; entry < Pending; entry++) begin
+      logic next_valid;
+      logic next_last;
+      next_valid = 1'b0;
+      next_last  = 1'b0;
+      for (int unsigned later = Pending - 1; later > entry; later--) begin
+        if (pend_valid[later]) begin
+          next_valid = 1'b1;
+          next_last  = pend_line[later].buf_last;
+        end
+      end
+      if (pend_valid[entry] && !pend_line[entry].buf_last) begin
+        if (next_valid ? !next_last : !r_half) begin
+          pend_pairs = 1'b0;
+        end
+      end
+    end
+  end
+
+  logic [NumSlots-1:0][NumBeats-1:0] beat_ok;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      for (int unsigned beat = 0; beat < NumBeats; beat++) begin
+        logic [2:0] places;
+        logic       need;
+        places = 3'(open_q[slot][beat]) + 3'(r_arrived[slot][beat]) +
+                 3'(r_wr_valid[beat] && (r_wr_slot[beat] == slot_t'(slot)));
+        for (int unsigned chan = 0; chan < NumChans; chan++) begin
+          places = places + 3'(head_valid_q[chan] && (head_slot_q[chan] == slot_t'(slot)) &&
+                               (head_index_q[chan] == index_t'(beat)));
+        end
+        need = (index_t'(beat) <= r_last[slot]);
+        if (in_ring(slot_t'(slot))) begin
+          beat_ok[slot][beat] = need ? (places == 3'd1) :
+                                       ((places == 3'd1) && r_arrived[slot][beat]);
+        end else begin
+          beat_ok[slot][beat] = (places == 3'(r_arrived[slot][beat]));
+        end
+      end
+    end
+  end
+
+  // Tracked buffer: its place in the output order and its contents
+  slot_t                    m_rank;
+  logic                     m_in_ring;
+  logic [2:0]               m_lines_left;
+  logic                     m_ok;
+
+  assign m_in_ring = m_live_q && in_ring(m_slot_q);
+  assign m_rank    = slot_t'(m_slot_q - r_drain);
+
+  always_comb begin
+    live_t seen;
+    logic  half;
+    logic [2:0] found;
+    m_ok  = 1'b1;
+    seen  = '0;
+    half  = m_half_q;
+    found = '0;
+    for (int unsigned entry = 0; entry < Pending; entry++) begin
+      if (pend_valid[entry] && (seen == m_ahead_q)) begin
+        index_t first;
+        found = found + 3'd1;
+        if ((pend_line[entry].tag != m_tag_q) || (pend_line[entry].err != m_err_q) ||
+            (pend_line[entry].buf_last != (half || !m_last_q[IndexBits-1]))) begin
+          m_ok = 1'b0;
+        end
+        for (int unsigned beat = 0; beat < LineBeats; beat++) begin
+          index_t index;
+          index = {half, 2'(beat)};
+          if (pend_line[entry].data[beat*BeatWidth+:BeatWidth] !=
+              ((index <= m_last_q) ? m_data_q[index] : '0)) begin
+            m_ok = 1'b0;
+          end
+        end
+        half = 1'b1;
+      end
+      if (pend_valid[entry] && pend_line[entry].buf_last) begin
+        seen = seen + live_t'(1);
+      end
+    end
+    m_lines_left = 3'(m_last_q[IndexBits-1] ? 2 : 1) - 3'(m_half_q);
+    if (m_half_q && (!m_last_q[IndexBits-1] || (m_ahead_q != '0))) begin
+      m_ok = 1'b0;
+    end
+    if (m_in_ring) begin
+      if ((m_ahead_q != live_t'(m_rank) + pend_last) || (r_last[m_slot_q] != m_last_q) ||
+          (r_tag != m_tag_q)) begin
+        m_ok = 1'b0;
+      end
+      // The first line may already be out when the second is still to drain
+      if (r_half && (m_rank == '0)) begin
+        if (found != 3'(!m_half_q)) begin
+          m_ok = 1'b0;
+        end
+      end else if ((found != '0) || m_half_q) begin
+        m_ok = 1'b0;
+      end
+      for (int unsigned beat = 0; beat < NumBeats; beat++) begin
+        if ((index_t'(beat) <= m_last_q) && r_arrived[m_slot_q][beat] &&
+            (r_bank[beat] != m_data_q[beat])) begin
+          m_ok = 1'b0;
+        end
+        if (r_wr_valid[beat] && (r_wr_slot[beat] == m_slot_q) &&
+            (r_wr_data[beat] != m_data_q[beat])) begin
+          m_ok = 1'b0;
+        end
+      end
+      begin
+        logic err;
+        err = r_err[m_slot_q];
+        for (int unsigned beat = 0; beat < NumBeats; beat++) begin
+          err = err || (r_wr_valid[beat] && (r_wr_slot[beat] == m_slot_q) && r_wr_err[beat]);
+        end
+        if (err != m_err_q) begin
+          m_ok = 1'b0;
+        end
+      end
+    end else if (found != m_lines_left) begin
+      m_ok = 1'b0;
+    end
+    for (int unsigned chan = 0; chan < NumChans; chan++) begin
+      if (head_valid_q[chan] && (head_mark_q[chan] !=
+          (m_open && m_live_q && (head_slot_q[chan] == m_slot_q)))) begin
+        m_ok = 1'b0;
+      end
+      if (head_valid_q[chan] && head_mark_q[chan] &&
+          (head_data_q[chan] != m_data_q[head_index_q[chan]])) begin
+        m_ok = 1'b0;
+      end
+    end
+  end
+
+  rob_inv_ring : assert property (@(posedge clk_i)
+    !rst_ni || ((r_used <= ring_t'(NumSlots)) && (r_alloc == slot_t'(r_drain + slot_t'(r_used)))));
+
+  rob_inv_beats : assert property (@(posedge clk_i) !rst_ni || (&beat_ok));
+
+  rob_inv_half : assert property (@(posedge clk_i)
+    !rst_ni || !r_half || ((r_used != '0) && r_last[r_drain][IndexBits-1] && (&r_arrived[r_drain])));
+
+  rob_inv_lines : assert property (@(posedge clk_i)
+    !rst_ni || ((r_count <= FifoCountBits'(LineDepth)) &&
+                (32'(r_count) + 32'(r_s1_valid) <= LineDepth) &&
+                (32'(r_rd_ptr) < LineDepth) &&
+                (32'(r_wr_ptr) == (32'(r_rd_ptr) + 32'(r_count)) % LineDepth) &&
+                (live_q == live_t'(r_used) + pend_last) && pend_pairs));
+
+  rob_inv_tracked : assert property (@(posedge clk_i) !rst_ni || !m_open || m_ok);
+
 `ifndef SYNTHESIS
   // Temporal forms
   rob_line_hold_sva :

@@ -8,17 +8,16 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -I rtl/common rtl/common/ctm_fifo.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_rr_arb.sv rtl/rd/ctm_rd_rob.sv rtl/formal/ctm_rd_rob_order.sv --top ctm_rd_rob_order
 prep -top ctm_rd_rob_order
-memory_map
 
 [files]
 rtl/common/ctm_assert.svh ../../rtl/common/ctm_assert.svh
