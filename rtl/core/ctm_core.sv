@@ -107,6 +107,7 @@ module ctm_core
   logic         [NumPipes-1:0] stg_done;
   logic         [NumPipes-1:0] commit_valid;
   commit_t      [NumPipes-1:0] commit;
+  logic                        commit_ready;
   logic                        poison_valid;
   poison_t                     poison;
 
@@ -267,6 +268,7 @@ module ctm_core
     .plan_ready_i        (plan_ready),
     .commit_valid_i      (commit_valid),
     .commit_i            (commit),
+    .commit_ready_o      (commit_ready),
     .bl_valid_o          (bl_valid),
     .bl_queue_o          (bl_queue),
     .op_valid_i          (op_valid),
@@ -305,6 +307,7 @@ module ctm_core
     .stg_done_o     (stg_done),
     .commit_valid_o (commit_valid),
     .commit_o       (commit),
+    .commit_ready_i (commit_ready),
     .poison_valid_o (poison_valid),
     .poison_o       (poison),
     .chan_busy_o    (chan_busy),

@@ -30,6 +30,7 @@ module ctm_qm
   input  logic      [NumPipes-1:0]     plan_ready_i,
   input  logic      [NumPipes-1:0]     commit_valid_i,
   input  commit_t   [NumPipes-1:0]     commit_i,
+  output logic                         commit_ready_o,
 
   // Scheduler
   output logic      [NumPipes-1:0]     bl_valid_o,
@@ -99,6 +100,7 @@ module ctm_qm
   logic         [NumPipes-1:0]     lnk_rsp_valid;
   qm_lnk_rsp_t  [NumPipes-1:0]     lnk_rsp;
 
+  logic         [NumPipes-1:0]     deq_commit_ready;
   logic         [ErrSources-1:0]   src_err_valid;
   err_evt_t     [ErrSources-1:0]   src_err;
 
@@ -196,6 +198,7 @@ module ctm_qm
       .lnk_cnt_valid_i (lnk_cnt_valid),
       .lnk_cnt_i       (lnk_cnt),
       .enq_inflight_i  (inflight),
+      .commit_ready_o  (deq_commit_ready[pipe]),
       .drain_valid_o   (drain_valid[pipe]),
       .drain_o         (drain[pipe]),
       .lnk_rd_valid_o  (lnk_rd_valid[pipe]),
@@ -218,6 +221,9 @@ module ctm_qm
       .err_o           (src_err[LinkErrSources + TailErrSources + pipe])
     );
   end
+
+  // Both pipes see every commit, so both must have room
+  assign commit_ready_o = &deq_commit_ready;
 
   // ---------------------------------------------------------------------------
   // Error events, one per clock

@@ -20,6 +20,7 @@ module ctm_qm_deq
   input  logic [NumPipes-1:0]           lnk_cnt_valid_i,
   input  qm_lnk_cnt_t [NumPipes-1:0]    lnk_cnt_i,
   input  qm_inflight_t [QmInflight-1:0] enq_inflight_i,
+  output logic                          commit_ready_o,
   output logic                          drain_valid_o,
   output qm_drain_t                     drain_o,
 
@@ -633,7 +634,8 @@ module ctm_qm_deq
     .query_queue_i  (op_i.queue),
     .query_busy_o   (op_queue_busy),
     .bl_valid_o     (bl_valid_o),
-    .bl_queue_o     (bl_queue_o)
+    .bl_queue_o     (bl_queue_o),
+    .room_o         (commit_ready_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -665,9 +667,26 @@ module ctm_qm_deq
     .grant_valid_o (err_grant_valid)
   );
 
-  // An event that finds its source's slot still full is dropped; sources
-  // report at most one event per op or response, so this needs four faults
-  // within a few clocks.
+  // An event that finds its source's slot still full is dropped and counted;
+  // sources report at most one event per op or response, so this needs four
+  // faults within a few clocks. The count saturates and has no register yet.
+  logic [ErrSources-1:0] err_drop;
+  logic [LostWidth-1:0]  err_lost_q;
+
+  always_comb begin
+    for (int unsigned src = 0; src < ErrSources; src++) begin
+      err_drop[src] = err_new[src] && err_pend_q[src] && !err_grant[src];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_lost_q <= '0;
+    end else if ((err_drop != '0) && (err_lost_q != '1)) begin
+      err_lost_q <= err_lost_q + LostWidth'(1);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_pend_q  <= '0;
@@ -720,6 +739,7 @@ module ctm_qm_deq
   `CTM_ASSERT(deq_seg_count, seg_count <= ($bits(seg_count))'(SegDepth))
   `CTM_ASSERT(deq_nothing_before_init, !init_done |-> !(|cm_valid || |lc_valid))
   `CTM_ASSERT(deq_seg_release_frees, (seg_valid_o && (seg_o.kind == SegRelease)) |-> seg_o.free_node)
+  `CTM_COVER(deq_err_lost, err_drop != '0)
   `CTM_ASSERT_KNOWN(deq_rsp_valid_known, rsp_valid_o)
   `CTM_ASSERT_KNOWN(deq_seg_valid_known, seg_valid_o)
   `CTM_ASSERT_KNOWN(deq_drain_valid_known, drain_valid_o)

@@ -25,10 +25,14 @@ module ctm_qm_deq_bl
   output logic                 query_busy_o,
 
   output logic                 bl_valid_o,
-  output queue_t               bl_queue_o
+  output queue_t               bl_queue_o,
+
+  // Room for the commits the reorder buffer may retire
+  output logic                 room_o
 );
 
   localparam int unsigned EntryWidth = $clog2(BlDepth);
+  localparam int unsigned FreeWidth  = $clog2(BlDepth + 1);
 
   typedef logic [EntryWidth-1:0] entry_idx_t;
 
@@ -193,6 +197,30 @@ module ctm_qm_deq_bl
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Commit room
+  // ---------------------------------------------------------------------------
+  // Room is granted one clock after it is measured and the reorder buffer
+  // output is CommitDelay clocks behind its grant, so up to two commits a
+  // clock over CommitDelay + 1 clocks land after the measurement, and two
+  // more in the clock they need the room.
+  logic [FreeWidth-1:0] free_count;
+
+  always_comb begin
+    free_count = '0;
+    for (int unsigned idx = 0; idx < BlDepth; idx++) begin
+      free_count = free_count + FreeWidth'(!ent_valid_q[idx]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_o <= 1'b0;
+    end else begin
+      room_o <= (free_count >= FreeWidth'(BlReserve));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     ent_queue_q <= ent_queue_d;
     ent_tag_q   <= ent_tag_d;
@@ -204,6 +232,7 @@ module ctm_qm_deq_bl
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(bl_no_overflow,
               !((push_alloc[0] && !alloc_found[0]) || (push_alloc[1] && !alloc_found[1])))
+  `CTM_COVER(bl_room_low, !room_o)
   `CTM_ASSERT(bl_track_free, track_valid_i |-> !fly_valid_q[track_tag_i] ||
                              (retire_valid_i && (retire_tag_i == track_tag_i)))
   `CTM_ASSERT(bl_retire_tracked, retire_valid_i |-> fly_valid_q[retire_tag_i])

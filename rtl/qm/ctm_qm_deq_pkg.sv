@@ -16,12 +16,15 @@ package ctm_qm_deq_pkg;
   localparam int unsigned LinkTags     = XqDepth + 4;
   localparam int unsigned SegDepth     = 8;
   localparam int unsigned BlDepth      = 16;
+  localparam int unsigned CommitDelay  = 2;
+  localparam int unsigned BlReserve    = 2 * (CommitDelay + 2);
   localparam int unsigned RecipWidth   = 16;
   localparam int unsigned RatioWidth   = 16;
   localparam int unsigned RatioFrac    = 8;
   localparam int unsigned TableCells   = 64;
   localparam int unsigned SlotPosWidth = 4;
   localparam int unsigned ErrSources   = 4;
+  localparam int unsigned LostWidth    = 16;
   localparam int unsigned ReadIdWidth  = 3;
   localparam int unsigned HitWidth     = 4;
 

@@ -16,6 +16,7 @@ module ctm_wr_rob
   input  wr_bresp_t    [RespLanes-1:0] rsp_i,
   output logic         [NumPipes-1:0]  commit_valid_o,
   output commit_t      [NumPipes-1:0]  commit_o,
+  input  logic                         commit_ready_i,
   output logic                         poison_valid_o,
   output poison_t                      poison_o,
   output logic                         err_valid_o,
@@ -107,9 +108,11 @@ module ctm_wr_rob
   // Retire, two tags per clock
   // ---------------------------------------------------------------------------
   // Only one poisoned packet leaves per clock, because poison_o is single.
+  // Nothing retires without commit room; the room covers the two clocks from
+  // here to commit_o.
   assign tag0 = retire_q;
   assign tag1 = retire_q + commit_tag_t'(1);
-  assign go0  = done[tag0];
+  assign go0  = done[tag0] && commit_ready_i;
   assign go1  = go0 && done[tag1] && !(poison_q[tag0] && poison_q[tag1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,6 +247,7 @@ module ctm_wr_rob
   `CTM_ASSERT_KNOWN(rob_poison_known, poison_valid_o)
 
   `CTM_COVER(rob_cover_two_commits, go1)
+  `CTM_COVER(rob_cover_commit_held, done[tag0] && !commit_ready_i)
   `CTM_COVER(rob_cover_poison_pair_split, go0 && done[tag1] && poison_q[tag0] && poison_q[tag1])
   `CTM_COVER(rob_cover_same_tag_rsp, &rsp_valid_i && (rsp_i[0].tag == rsp_i[1].tag))
 

@@ -52,6 +52,8 @@ module tb_ingwr;
   logic      [NumPipes-1:0]                   plan_ready;
   logic      [NumPipes-1:0]                   commit_valid;
   commit_t   [NumPipes-1:0]                   commit;
+  logic                                       commit_ready;
+  logic      [1:0]                            commit_ready_seen;
   logic                                       poison_valid;
   poison_t                                    poison;
   logic      [NumChannels-1:0]                chan_busy;
@@ -106,6 +108,7 @@ module tb_ingwr;
     .stg_done_o     (stg_done),
     .commit_valid_o (commit_valid),
     .commit_o       (commit),
+    .commit_ready_i (commit_ready),
     .poison_valid_o (poison_valid),
     .poison_o       (poison),
     .chan_busy_o    (chan_busy),
@@ -151,6 +154,7 @@ module tb_ingwr;
   int unsigned adm_ready_pct = 100;
   int unsigned plan_pct      = 100;
   int unsigned drain_pct     = 20;
+  int unsigned room_pct      = 80;
   bit          spread_queues = 1'b0;
 
   // Traffic
@@ -645,6 +649,21 @@ module tb_ingwr;
     end
   endfunction
 
+  // Commit room from the queue manager, off about one clock in five; a
+  // commit may follow only a clock with room two clocks before it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_ready      <= 1'b0;
+      commit_ready_seen <= '0;
+    end else begin
+      if (commit_valid[0] && !commit_ready_seen[1]) begin
+        fail("commit without room two clocks before");
+      end
+      commit_ready      <= ($urandom_range(99) < room_pct);
+      commit_ready_seen <= {commit_ready_seen[0], commit_ready};
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
@@ -1024,6 +1043,7 @@ module tb_ingwr;
 
     // 64-byte packets back to back
     start_phase("small-rate");
+    room_pct            = 100;
     u_mem.err_per_mille = 0;
     src_pct             = 100;
     accept_pct          = 100;

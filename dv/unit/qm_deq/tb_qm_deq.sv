@@ -53,6 +53,8 @@ module tb_qm_deq;
   logic [NumPipes-1:0]           lnk_cnt_valid;
   qm_lnk_cnt_t [NumPipes-1:0]    lnk_cnt;
   qm_inflight_t [QmInflight-1:0] enq_inflight;
+  logic [NumPipes-1:0]           commit_ready;
+  logic [1:0]                    room_seen;
 
   logic [NumPipes-1:0]           drain_valid;
   qm_drain_t [NumPipes-1:0]      drain;
@@ -86,6 +88,7 @@ module tb_qm_deq;
       .lnk_cnt_valid_i (lnk_cnt_valid),
       .lnk_cnt_i       (lnk_cnt),
       .enq_inflight_i  (enq_inflight),
+      .commit_ready_o  (commit_ready[pipe]),
       .drain_valid_o   (drain_valid[pipe]),
       .drain_o         (drain[pipe]),
       .lnk_rd_valid_o  (lnk_rd_valid[pipe]),
@@ -160,6 +163,13 @@ module tb_qm_deq;
   // Link read responses per pipe
   link_entry_t lrsp_entry [NumPipes][$];
   bit          lrsp_fault [NumPipes][$];
+  bit          lrsp_single [NumPipes][$];
+
+  // Corrected single-bit errors on link reads, by node, until reported
+  int          single_per_mille;
+  int          single_expect [NumPipes][int];
+  int          singles_sent;
+  int          singles_seen;
   int          lrsp_due [NumPipes][$];
   int          lrsp_last_due [NumPipes];
 
@@ -209,6 +219,7 @@ module tb_qm_deq;
   int          measure_start;
   int          measure_records;
   int          measure_packets;
+  int          start_cycle;
   bit          measuring;
 
   // Traffic control
@@ -223,6 +234,14 @@ module tb_qm_deq;
   int          commit_lanes;
   int          backlog_limit;
   int          focus_qi;
+
+  // Commit burst to many fresh queues of pipe 0, outside the test queues
+  bit          burst;
+  int          burst_next;
+  int          burst_commits;
+  int          burst_events;
+  int          burst_seq [queue_t];
+  int          burst_pending [queue_t];
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -498,11 +517,29 @@ module tb_qm_deq;
       end
     end
 
-    // Commits in link order, up to two per clock
+    // Commits in link order, up to two per clock, two clocks after room was
+    // seen, as the reorder buffer retires them
     commit_valid = '0;
     commit       = '0;
     for (int lane = 0; lane < NumPipes; lane++) begin
-      if (commit_lanes[lane] && (rob.size() > 0) && (rob_time[0] <= cycle)) begin
+      if (burst && room_seen[1]) begin
+        queue_t queue;
+        queue = {port_t'(burst_next % 2), class_t'(6 + (burst_next / 2) % 2),
+                 QueueIndexWidth'(burst_next / 4)};
+        burst_next = (burst_next + 1) % (4 << QueueIndexWidth);
+        if (!burst_seq.exists(queue)) begin
+          burst_seq[queue] = 0;
+        end
+        burst_seq[queue]++;
+        if (!burst_pending.exists(queue)) begin
+          burst_pending[queue] = cycle;
+        end
+        burst_commits++;
+        commit_valid[lane] = 1'b1;
+        commit[lane].queue = queue;
+        commit[lane].seq   = pkt_count_t'(burst_seq[queue]);
+      end
+      if (room_seen[1] && commit_lanes[lane] && (rob.size() > 0) && (rob_time[0] <= cycle)) begin
         packet_c pkt;
         pkt = rob.pop_front();
         void'(rob_time.pop_front());
@@ -514,6 +551,8 @@ module tb_qm_deq;
       end
     end
 
+    room_seen = {room_seen[0], &commit_ready};
+
     // Link read responses in request order, request ready, sink ready
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       lnk_rsp_valid[pipe] = 1'b0;
@@ -523,6 +562,7 @@ module tb_qm_deq;
         lnk_rsp_valid[pipe] = 1'b1;
         lnk_rsp[pipe].entry = lrsp_entry[pipe].pop_front();
         lnk_rsp[pipe].err_double = lrsp_fault[pipe].pop_front();
+        lnk_rsp[pipe].err_single = lrsp_single[pipe].pop_front();
       end
       lnk_rd_ready[pipe] = (rnd(100) < lnk_ready_pct);
       seg_ready[pipe]    = (rnd(100) < seg_ready_pct[pipe]);
@@ -781,6 +821,15 @@ module tb_qm_deq;
         lrsp_due[pipe].push_back(due);
         lrsp_entry[pipe].push_back(lmem[lnk_rd_node[pipe]]);
         lrsp_fault[pipe].push_back(1'b0);
+        lrsp_single[pipe].push_back(1'b0);
+        if (rnd(1000) < single_per_mille) begin
+          int node;
+          node = int'(lnk_rd_node[pipe]);
+          lrsp_single[pipe][$] = 1'b1;
+          single_expect[pipe][node] = single_expect[pipe].exists(node) ?
+                                      single_expect[pipe][node] + 1 : 1;
+          singles_sent++;
+        end
         // A node where no packet starts is only read in the middle of a packet
         // The corrupted word stays bad: every later read of it fails too
         if ((faults_armed > 0) && (pipe == fault_pipe) && (node_owner[lnk_rd_node[pipe]] >= 0) &&
@@ -816,7 +865,16 @@ module tb_qm_deq;
       if (rsp_valid[pipe]) begin
         check_response(pipe, rsp[pipe]);
       end
-      if (bl_valid[pipe]) begin
+      if (bl_valid[pipe] && (queue_class(bl_queue[pipe]) >= class_t'(6))) begin
+        queue_t queue;
+        queue = bl_queue[pipe];
+        burst_events++;
+        if ((pipe != 0) || !burst_seq.exists(queue)) begin
+          fail($sformatf("pipe %0d backlog event for %0h, which had no commit", pipe, queue));
+        end else if (burst_pending.exists(queue) && (cycle >= burst_pending[queue] + 2)) begin
+          burst_pending.delete(queue);
+        end
+      end else if (bl_valid[pipe]) begin
         int qi;
         qi = queue_index(bl_queue[pipe]);
         if ((qi < 0) || (queue_pipe(bl_queue[pipe]) != pipe_t'(pipe))) begin
@@ -859,7 +917,17 @@ module tb_qm_deq;
         end
       end
 
-      if (err_valid[pipe]) begin
+      if (err_valid[pipe] && (err[pipe].unit == UnitQm) && (err[pipe].code == ErrEccSingle)) begin
+        int node;
+        node = int'(err[pipe].node);
+        if (single_expect[pipe].exists(node) && (single_expect[pipe][node] > 0)) begin
+          single_expect[pipe][node]--;
+          singles_seen++;
+        end else begin
+          fail($sformatf("pipe %0d single-bit error event for node %0d, none injected", pipe,
+                         node));
+        end
+      end else if (err_valid[pipe]) begin
         int qi;
         qi = queue_index(err[pipe].queue);
         if ((qi >= 0) && dead[qi] && (err[pipe].unit == UnitQm) &&
@@ -921,6 +989,8 @@ module tb_qm_deq;
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       lrsp_entry[pipe].delete();
       lrsp_fault[pipe].delete();
+      lrsp_single[pipe].delete();
+      single_expect[pipe].delete();
       fault_node[pipe] = -1;
       lrsp_due[pipe].delete();
       lrsp_last_due[pipe] = 0;
@@ -936,6 +1006,8 @@ module tb_qm_deq;
     measuring     = 1'b0;
     commit_valid  = '0;
     commit        = '0;
+    room_seen     = '0;
+    burst         = 1'b0;
     lnk_cnt_valid = '0;
     lnk_cnt       = '0;
     enq_inflight  = '0;
@@ -1066,6 +1138,7 @@ module tb_qm_deq;
     lnk_latency_max    = 6;
     commit_latency_max = 30;
     op_pct             = 90;
+    single_per_mille   = 0;
     enq_lanes          = 3;
     commit_lanes       = 3;
     backlog_limit      = 1 << 30;
@@ -1119,7 +1192,22 @@ module tb_qm_deq;
     lnk_ready_pct   = 50;
     lnk_latency_max = 12;
     set_traffic(35, 4, 12'hfff, 60, 60);
+    single_per_mille = 20;
+    singles_sent     = 0;
+    singles_seen     = 0;
     run_phase("random", 7000);
+    single_per_mille = 0;
+    repeat (20) @(posedge clk);
+    begin
+      int lost;
+      lost = int'(g_dut[0].u_deq.err_lost_q) + int'(g_dut[1].u_deq.err_lost_q);
+      $display("single-bit errors: %0d injected, %0d reported, %0d lost", singles_sent,
+               singles_seen, lost);
+      if ((singles_seen == 0) || (singles_seen + lost != singles_sent)) begin
+        fail($sformatf("single-bit errors: %0d injected, %0d reported, %0d counted lost",
+                       singles_sent, singles_seen, lost));
+      end
+    end
 
     // Output rate of pipe 0 with every lane feeding its queues single-buffer packets
     lnk_ready_pct      = 100;
@@ -1194,6 +1282,30 @@ module tb_qm_deq;
     lnk_ready_pct   = 60;
     set_traffic(35, 4, 12'hfff, 80, 80);
     run_phase("after reset", 6000);
+
+    // Two commits a clock to distinct queues of pipe 0: a backlog event for
+    // every one, though at one event a clock the room check has to hold them
+    set_traffic(0, 0, 0, 100, 100);
+    burst_next    = 0;
+    burst_commits = 0;
+    burst_events  = 0;
+    burst_seq.delete();
+    burst_pending.delete();
+    $display("[%0d] phase commit burst", cycle);
+    start_cycle   = cycle;
+    burst         = 1'b1;
+    repeat (6000) @(posedge clk);
+    @(negedge clk);
+    burst = 1'b0;
+    $display("commit burst: %0d commits in %0d clocks, %0d backlog events", burst_commits,
+             cycle - start_cycle, burst_events);
+    repeat (200) @(posedge clk);
+    if (burst_pending.size() != 0) begin
+      fail($sformatf("%0d queues of the commit burst got no backlog event", burst_pending.size()));
+    end
+    if (burst_commits < 6000) begin
+      fail($sformatf("commit burst: %0d commits in 6000 clocks", burst_commits));
+    end
 
     $display("records %0d releases %0d drains %0d link reads %0d ops %0d fit stops %0d",
              records_seen, releases_seen, drains_seen, reads_seen, ops_seen, fit_stops_seen);

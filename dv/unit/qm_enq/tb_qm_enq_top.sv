@@ -35,6 +35,8 @@ module tb_qm_enq_top #(
   logic         [NumPipes-1:0] plan_ready;
   logic         [NumPipes-1:0] commit_valid;
   commit_t      [NumPipes-1:0] commit;
+  logic                        commit_ready;
+  logic         [1:0]          room_seen = '0;
   logic         [NumPipes-1:0] bl_valid;
   queue_t       [NumPipes-1:0] bl_queue;
   logic         [NumPipes-1:0] op_valid;
@@ -73,6 +75,7 @@ module tb_qm_enq_top #(
     .plan_ready_i        (plan_ready),
     .commit_valid_i      (commit_valid),
     .commit_i            (commit),
+    .commit_ready_o      (commit_ready),
     .bl_valid_o          (bl_valid),
     .bl_queue_o          (bl_queue),
     .op_valid_i          (op_valid),
@@ -222,17 +225,19 @@ module tb_qm_enq_top #(
       seg_ready[port]   = ($urandom_range(0, 99) < 75);
     end
 
-    // Commits in tag order once every record is written
+    // Commits in tag order once every record is written, as a reorder buffer
+    // that retires two clocks after it saw room
     commit_valid = '0;
     commit       = '0;
     count        = 0;
-    while ((count < NumPipes) && tags.exists(commit_ptr + count) &&
+    while (room_seen[1] && (count < NumPipes) && tags.exists(commit_ptr + count) &&
            tags[commit_ptr + count].done && (commit_due[commit_ptr + count] <= now)) begin
       commit_valid[count] = 1'b1;
       commit[count].queue = tags[commit_ptr + count].queue;
       commit[count].seq   = tags[commit_ptr + count].seq;
       count++;
     end
+    room_seen = {room_seen[0], commit_ready};
 
     // Scheduler: one op per pipe per clock on an active queue
     op_valid = '0;
