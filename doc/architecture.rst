@@ -124,8 +124,9 @@ between pipeline stages.
 
 ``ctm_wr`` reads staging in order per pipe and issues one burst per buffer to the
 channel of the buffer's node, with at most 16 bursts outstanding per channel. Its commit
-reorder buffer retires packets in EOP order once all their write responses have returned,
-and each retired packet raises its queue's committed count. A response other than OKAY
+reorder buffer retires packets in EOP order once all their write responses have returned
+and ``ctm_qm`` signals room for their backlog events, and each retired packet raises its
+queue's committed count. A response other than OKAY
 poisons the packet, which is still committed and leaves with an error EOP.
 
 ``ctm_bufm`` keeps per channel a flop cache of free identifiers, an overflow stack
@@ -209,9 +210,34 @@ Tail state             Enqueue, two lanes (2R2W, LVT)  Enqueue tail read, forwar
 Drain epoch            Dequeue drain event             Tail read one clock after the event
 Linked count copies    Enqueue lane ``k``, copy ``k``  Dequeue of the queue's pipe
 Committed count        Commit lane ``k``, copy ``k``   Dequeue of the queue's pipe
-Fresh head table       Enqueue lane ``k``, copy ``k``  Dequeue, first packet after a drain
+Fresh head table       Linked count copy ``k``         Dequeue, first packet after a drain
 Head state             Dequeue of the pipe             Dequeue of the pipe
 =====================  ==============================  ==========================================
+
+Copy ``k`` of a count holds the number of broadcasts or commits of the queue that
+arrived on lane ``k``, and the count is the sum of the two copies modulo
+``2^PktCountWidth``. The ``seq`` field of a broadcast or commit is only checked against
+this sum. Each copy is updated by a read-modify-write two clocks after its event, with
+the two previous writes forwarded, and a second copy takes the same writes for the
+dequeue's read port. Readers add the events of the two clocks before their read and of
+every clock after it. A lane copy that is never written stays exact, so a queue whose
+traffic always uses lane 0 is counted correctly over any number of packets.
+
+A fresh broadcast on lane ``k`` also flips a toggle kept with copy ``k`` of the linked
+count and writes the first node with the new toggle into the fresh head table of lane
+``k``. The head state keeps the toggles it last took. A drained head whose queue has a
+committed packet takes the node of the lane whose toggle differs. At most one fresh
+chain is pending per queue, because a new one needs a drain, which needs the previous
+chain consumed. A commit must arrive at least two clocks after the broadcast of its
+packet, which the write path always satisfies.
+
+Commits have back-pressure. Every commit can raise a backlog event, and the event
+buffer of each pipe holds 16 coalesced events and sends one per clock. ``ctm_qm``
+raises ``commit_ready_o`` one clock after both buffers have at least 8 free entries,
+which covers the two commits per clock that can still arrive from the reorder buffer
+over the three clocks from the measurement to the commit. Two commits per clock pass
+while there is room. A sustained stream of two commits per clock to distinct queues of
+one pipe is held to the one event per clock that the pipe can send.
 
 An enqueue is in flight from its tail read up to and including its linked-count
 broadcast, and the enqueue side lists every such enqueue each clock. The dequeue decides
