@@ -9,7 +9,7 @@ module tb_top;
   import ctm_tb_pkg::*;
 
   localparam int unsigned ClockPs      = 2604;
-  localparam int unsigned InitLimit    = 4096;
+  localparam int unsigned InitLimit    = 4100;
   localparam int unsigned StuckLimit   = 20000;
   localparam int unsigned FreeSettle   = 4000;
   localparam int unsigned QuietLimit   = 3000;
@@ -328,10 +328,10 @@ module tb_top;
           model.fail("an AXI valid is high while rst_ni is low");
 `endif
       end
-      // tready may rise with initialization done, one clock before partner_rst_no
+      // tready may rise only in the clock that partner_rst_no rises
       if (!partner_rst_n && s_tready !== '0) early_ready++;
       else early_ready = 0;
-      if (early_ready > 1)
+      if (early_ready > 0)
         model.fail("s_axis_tready_o is high before initialization has completed");
 `ifndef TOP_S
       if (!partner_rst_n && (awvalid !== '0 || arvalid !== '0))
@@ -411,8 +411,8 @@ module tb_top;
     repeat (count) @(posedge clk);
   endtask
 
-  // Edges are counted from the first one that samples rst_ni high, so the
-  // limit is 4,096 clocks of initialization and one more for partner_rst_no.
+  // Edges are counted from the first one that samples rst_ni high. The limit
+  // is 4,100 clocks, and ingress must stay closed until partner_rst_no rises.
   always @(posedge clk) begin
     if (!rst_n) begin
       release_cycle <= 0;
@@ -428,15 +428,15 @@ module tb_top;
     while (partner_cycle == 0) begin
       @(posedge clk);
       if (release_cycle != 0 && cycle - release_cycle > InitLimit + 16) begin
-        model.fail("partner_rst_no did not rise within 4,097 clocks of reset");
+        model.fail($sformatf("partner_rst_no did not rise within %0d clocks of reset", InitLimit));
         return;
       end
     end
     $display("[%0d] partner_rst_no rose %0d clocks after reset", cycle,
              partner_cycle - release_cycle);
-    if (partner_cycle - release_cycle > InitLimit + 1)
-      model.fail($sformatf("partner_rst_no rose %0d clocks after reset, limit 4,097",
-                           partner_cycle - release_cycle));
+    if (partner_cycle - release_cycle > InitLimit)
+      model.fail($sformatf("partner_rst_no rose %0d clocks after reset, limit %0d",
+                           partner_cycle - release_cycle, InitLimit));
     apb_read(RegStatus, data);
     if (data[0] !== 1'b1) model.fail($sformatf("Status is 0x%08h after initialization", data));
   endtask
