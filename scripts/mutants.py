@@ -96,7 +96,7 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for spec in args.unit:
         unit, count, test = spec.split(":")
         count = int(count)
