@@ -28,7 +28,8 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High
      - The dequeue reads the head entry again whenever the committed count runs past what
        the cached copy describes. The enqueue writes the entry before the packet commits.
-     - Model run ``qm_pipe``. Planned: ``top_trickle_mixed``.
+     - Model run ``qm_pipe``. Unit test ``qm_deq`` (trickle phase). Top-level test
+       ``trickle`` in build S.
    * - DR-2
      - A packet fills slots 6 and 7 of the tail node. The dequeue both retires the node and
        asks for a close, so the node is freed twice, or the free stack overwrites its
@@ -36,14 +37,17 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High
      - One release event per node (rule 4). A head parked after slot 7 reads its successor
        only after the next commit.
-     - Model runs ``lifecycle_traffic`` and ``qm_pipe``. Planned: ``top_node_boundary``.
+     - Model runs ``lifecycle_traffic`` and ``qm_pipe``. Unit tests ``qm_deq`` and
+       ``qm_enq`` (node boundary phases). Top-level test ``node_boundary`` in builds S and D,
+       which ends with the free node count and an empty error log.
    * - DR-3
      - One grant per clock on the read return path gives a pipe one beat per clock against
        2.06 to 2.33 needed, and read IDs shared by both pipes collide on a channel.
      - High
      - Read ID ``{pipe, slot}``, a skid FIFO per channel, and a reorder buffer banked by
        beat that accepts at least four beats per clock per pipe.
-     - Planned: ``top_s_line_rate_1500``.
+     - Unit test ``rd`` (5.3 to 5.9 beats accepted per clock in the burst phase).
+       Top-level tests ``uc1_1500`` and ``uc1_9216`` in build S at line rate.
    * - DR-4
      - Egress ``tready`` is low and the segment FIFO is full when a close is accepted, so
        the release is lost or the shared enqueue pipeline stalls and blocks the other pipe.
@@ -51,7 +55,8 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High
      - The dequeue decides the drain and sends the release record under its own segment
        credits. The enqueue pipeline takes no close operation.
-     - Model runs ``lifecycle_traffic`` and ``qm_pipe``. Planned: ``top_drain_stalled_pipe``.
+     - Model runs ``lifecycle_traffic`` and ``qm_pipe``. Unit test ``qm_deq`` (pipe 0 sink
+       stalled while pipe 1 runs). Top-level test ``pipe_stall`` in build S.
    * - DR-5
      - In build S, with two ports paused, 8,192 queues each receive one 64-byte packet. All
        nodes are held while admission sees 12.5 % of buffers used, and the next enqueue
@@ -76,7 +81,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High
      - Records carry packet start, end and the on-chip length. The header is only a check,
        and a broken chain closes the packet with an abort record.
-     - Planned: ``top_chain_break_mid_packet``, ``top_slverr_first_buffer``.
+     - Unit tests ``qm_deq`` (double-bit error and owner mismatch in the middle of a
+       packet) and ``egr`` (abort record). Top-level test ``slverr`` in build D. A chain
+       break at the top level needs bit flips in link memory and is planned.
    * - DR-8
      - A flushed queue holding 300 buffers of a lossless group never passes egress, so the
        group stays charged and its XOFF stays on.
@@ -89,8 +96,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        and the scrub write-back restores the old ``next``.
      - High
      - The write-back goes through the owner's port and is dropped if the owner wrote the
-       word after the scrub read. Scrub is not built yet.
-     - Planned: ``top_scrub_under_enqueue``.
+       word after the scrub read.
+     - Unit test ``qm_enq`` (scrub write-back dropped after an enqueue write). A top-level
+       test with flips under traffic is planned.
    * - DR-10
      - The audit sweep frees nodes whose release records, or whose writes beyond a broken
        link, are still in flight.
@@ -111,7 +119,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High
      - Rule 6 (split by pipe or lane, replicated reads, 2R2W tail state with a live-value
        table) and two allocations per clock in different channels.
-     - Model run ``qm_pipe`` (same-queue forwarding). Planned: ``top_s_bank_collide``.
+     - Model run ``qm_pipe`` (same-queue forwarding). Unit test ``qm_enq`` (two queues on
+       one bank index, 1.74 packets per clock against 1.55 needed) and ``bufm`` (two
+       allocations per clock). A top-level bank collision test is planned.
    * - DR-13
      - In build D a node's eight reads queue in one channel behind writes, so a read slot
        lives about 366 clocks, against 368 to 374 that 96 slots allow at 1,500 and 9,216
@@ -119,7 +129,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - Medium
      - More reorder slots than reads in flight, and per-node pacing with reads issued ahead
        into other channels. Listed at risk until measured.
-     - Planned: ``perf_d_large_frames``.
+     - Top-level tests ``uc1_1500`` and ``uc1_9216`` in build D with ``+long``. Measured
+       53.6 to 55.7 and 48.4 to 59.4 Gb/s per port, so the target is missed and listed in
+       the known issues.
    * - DR-14
      - With 300 clocks of read latency, 96 reads in flight per pipe complete 0.32 reads per
        clock, so build D reaches about 41 Gb/s per port at 64 and 65 bytes and 68 Gb/s at
@@ -127,13 +139,16 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High (requirement)
      - None within the required buffer format. The target stands and the figures are
        measured and listed as known misses. Build S must reach line rate at every size.
-     - Planned: ``perf_d_small_frames``, ``perf_s_all_sizes``.
+     - Top-level tests ``uc1_64``, ``uc1_65`` and ``uc1_257`` in build D (18.6 to 34.7 Gb/s
+       per port, below the 41 and 68 Gb/s estimates, listed in the known issues) and every
+       ``uc1`` test in build S (line rate at every size).
    * - DR-15
      - Eight-beat bursts for every buffer need 4.9 Tb/s at 64 bytes against 1.18 Tb/s of
        memory.
      - High (requirement)
      - One burst per buffer of one to eight beats, sized from the on-chip beat count.
-     - Planned: ``top_burst_length_check``.
+     - Every top-level test: the channel checker compares each burst's length with the
+       buffer's stored length. Unit test ``ingwr`` does the same on the write side.
 
 2. Second Review
 ================
@@ -165,7 +180,7 @@ table, each with its present status.
      - High
      - Fixed. Each egress port has a credit input, and the scheduler serves a port only
        while its credits are positive.
-     - Planned: ``top_port_credit_isolation``.
+     - Unit test ``sch`` (port credits). Top-level test ``port_isolation`` in build S.
    * - R2-3
      - Two queues share a lossless group. Releases from one queue's reserved buffers are
        taken from headroom first, so headroom usage reaches zero while the other queue's
@@ -183,7 +198,8 @@ table, each with its present status.
      - Fixed. The ``partner_rst_no`` output resets every stream partner and memory
        controller with the block and holds them until initialization ends. Its connection
        is required by the interface specification.
-     - Planned: ``top_reset_mid_traffic``.
+     - Top-level test ``reset`` in builds S and D (reset in mid-traffic, partners held,
+       an access in the first clock after reset).
    * - R2-5
      - A lossless queue with a large deficit removes eight 9,216-byte packets in one
        operation just before ``pfc_pause_i`` rises. All of them still leave, far more than
@@ -223,18 +239,17 @@ with its counterexample in the model document.
        range leaves lane 1's copy so far behind that it compares as newer, and the
        dequeue passes the committed count.
      - High
-     - Open. Rule: each lane keeps its own count of events and the counts are summed on
-       read.
-     - Model run ``qm_pipe``. Planned: ``qm_deq`` case with lane 1 idle for half the range.
+     - Fixed. Each lane keeps its own count of events and the counts are summed on read.
+     - Model run ``qm_pipe``. Unit test ``qm_deq`` (one queue on lane 0 only past half the
+       count range).
    * - M-2
      - A fresh chain's first node kept in a per-lane copy of the last broadcast is
        overwritten by the next packet of the same queue on that lane before the dequeue
        takes the head.
      - High
-     - Open for the lookup by sequence number, which can alias a stale entry of the other
-       lane. Rule: a one-bit toggle per lane and queue in the fresh table, with the bits
-       last taken kept in the head state.
-     - Model run ``qm_pipe``.
+     - Fixed. A one-bit toggle per lane and queue in the fresh table, with the bits last
+       taken kept in the head state.
+     - Model run ``qm_pipe``. Unit test ``qm_deq`` covers it with random traffic only.
    * - M-3
      - The audit walk starts while an enqueue has taken a node but not yet written its
        link entry, so the node is unreachable, unmarked and swept.
