@@ -58,10 +58,11 @@ module ctm_bufm_formal
   logic                       err_valid;
   err_evt_t                   err;
 
-  // Input contract: take only a shown node, offer a free only while ready (a
-  // sender that holds its free until ready looks the same to the unit).
+  // Takes only of shown nodes, frees only while ready. A sender that holds its
+  // free until ready looks the same to the unit, because ready is a register.
   // A node is not taken while a free of it is still being checked, because a
-  // stray free checked after the take would be accepted (see the formal notes).
+  // stray free checked after the take would be accepted (Formal Verification,
+  // section 2.5).
   logic  [RaceStages-1:0][NumPipes-1:0] race_valid_q;
   node_t [RaceStages-1:0][NumPipes-1:0] race_node_q;
   logic  [NumPipes-1:0]                 take_race;
@@ -158,51 +159,51 @@ module ctm_bufm_formal
   // ---------------------------------------------------------------------------
   // Channel state, read through the hierarchy
   // ---------------------------------------------------------------------------
-  node_index_t [NumChannels-1:0][CacheDepth-1:0] ch_cache;
-  logic [NumChannels-1:0][CachePtrWidth-1:0]     ch_cache_head;
-  logic [NumChannels-1:0][CacheCountWidth-1:0]   ch_cache_count;
-  node_index_t [NumChannels-1:0][ReadyDepth-1:0] ch_ready;
-  logic [NumChannels-1:0][ReadyPtrWidth-1:0]     ch_ready_head;
-  logic [NumChannels-1:0][ReadyCountWidth-1:0]   ch_ready_count;
-  logic [NumChannels-1:0][1:0]                   ch_inflight;
-  chan_count_t [NumChannels-1:0]                 ch_fresh;
-  node_index_t [NumChannels-1:0]                 ch_top;
-  chan_count_t [NumChannels-1:0]                 ch_depth;
-  logic [NumChannels-1:0]                        ch_lost;
-  chan_count_t [NumChannels-1:0]                 ch_free_count;
-  bitmap_op_t [NumChannels-1:0][NumPipes-1:0]    ch_b_op;
-  bitmap_op_t [NumChannels-1:0][NumPipes-1:0]    ch_c_op;
-  logic [NumChannels-1:0]                        ch_check_fail;
-  logic [NumChannels-1:0]                        ch_spill;
-  logic [NumChannels-1:0]                        ch_refill_done;
-  logic [NumChannels-1:0]                        ch_loss;
+  node_index_t [NumChannels-1:0][CacheDepth-1:0] chan_cache;
+  logic [NumChannels-1:0][CachePtrWidth-1:0]     chan_cache_head;
+  logic [NumChannels-1:0][CacheCountWidth-1:0]   chan_cache_count;
+  node_index_t [NumChannels-1:0][ReadyDepth-1:0] chan_ready;
+  logic [NumChannels-1:0][ReadyPtrWidth-1:0]     chan_ready_head;
+  logic [NumChannels-1:0][ReadyCountWidth-1:0]   chan_ready_count;
+  logic [NumChannels-1:0][1:0]                   chan_inflight;
+  chan_count_t [NumChannels-1:0]                 chan_fresh;
+  node_index_t [NumChannels-1:0]                 chan_top;
+  chan_count_t [NumChannels-1:0]                 chan_depth;
+  logic [NumChannels-1:0]                        chan_lost;
+  chan_count_t [NumChannels-1:0]                 chan_free_count;
+  bitmap_op_t [NumChannels-1:0][NumPipes-1:0]    chan_b_op;
+  bitmap_op_t [NumChannels-1:0][NumPipes-1:0]    chan_c_op;
+  logic [NumChannels-1:0]                        chan_check_fail;
+  logic [NumChannels-1:0]                        chan_spill;
+  logic [NumChannels-1:0]                        chan_refill_done;
+  logic [NumChannels-1:0]                        chan_loss;
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_probe
-    assign ch_cache[chan]       = u_dut.g_chan[chan].u_chan.cache_q;
-    assign ch_cache_head[chan]  = u_dut.g_chan[chan].u_chan.cache_head_q;
-    assign ch_cache_count[chan] = u_dut.g_chan[chan].u_chan.cache_count_q;
-    assign ch_ready[chan]       = u_dut.g_chan[chan].u_chan.ready_q;
-    assign ch_ready_head[chan]  = u_dut.g_chan[chan].u_chan.ready_head_q;
-    assign ch_ready_count[chan] = u_dut.g_chan[chan].u_chan.ready_count_q;
-    assign ch_inflight[chan]    = u_dut.g_chan[chan].u_chan.inflight_q;
-    assign ch_fresh[chan]       = u_dut.g_chan[chan].u_chan.fresh_q;
-    assign ch_top[chan]         = u_dut.g_chan[chan].u_chan.top_q;
-    assign ch_depth[chan]       = u_dut.g_chan[chan].u_chan.depth_q;
-    assign ch_lost[chan]        = u_dut.g_chan[chan].u_chan.lost_q;
-    assign ch_free_count[chan]  = u_dut.g_chan[chan].u_chan.free_count_q;
-    assign ch_b_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.b_op_q;
-    assign ch_c_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.c_op_q;
-    assign ch_check_fail[chan]  = u_dut.g_chan[chan].u_chan.check_fail_o;
-    assign ch_spill[chan]       = u_dut.g_chan[chan].u_chan.spill;
-    assign ch_refill_done[chan] = u_dut.g_chan[chan].u_chan.refill_done;
-    assign ch_loss[chan]        = u_dut.g_chan[chan].u_chan.loss;
+    assign chan_cache[chan]       = u_dut.g_chan[chan].u_chan.cache_q;
+    assign chan_cache_head[chan]  = u_dut.g_chan[chan].u_chan.cache_head_q;
+    assign chan_cache_count[chan] = u_dut.g_chan[chan].u_chan.cache_count_q;
+    assign chan_ready[chan]       = u_dut.g_chan[chan].u_chan.ready_q;
+    assign chan_ready_head[chan]  = u_dut.g_chan[chan].u_chan.ready_head_q;
+    assign chan_ready_count[chan] = u_dut.g_chan[chan].u_chan.ready_count_q;
+    assign chan_inflight[chan]    = u_dut.g_chan[chan].u_chan.inflight_q;
+    assign chan_fresh[chan]       = u_dut.g_chan[chan].u_chan.fresh_q;
+    assign chan_top[chan]         = u_dut.g_chan[chan].u_chan.top_q;
+    assign chan_depth[chan]       = u_dut.g_chan[chan].u_chan.depth_q;
+    assign chan_lost[chan]        = u_dut.g_chan[chan].u_chan.lost_q;
+    assign chan_free_count[chan]  = u_dut.g_chan[chan].u_chan.free_count_q;
+    assign chan_b_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.b_op_q;
+    assign chan_c_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.c_op_q;
+    assign chan_check_fail[chan]  = u_dut.g_chan[chan].u_chan.check_fail_o;
+    assign chan_spill[chan]       = u_dut.g_chan[chan].u_chan.spill;
+    assign chan_refill_done[chan] = u_dut.g_chan[chan].u_chan.refill_done;
+    assign chan_loss[chan]        = u_dut.g_chan[chan].u_chan.loss;
   end
 
   // ---------------------------------------------------------------------------
   // List sizes of every channel
   // ---------------------------------------------------------------------------
-  logic [NumChannels-1:0] ch_inflight_ok;
-  logic [NumChannels-1:0] ch_listed_ok;
+  logic [NumChannels-1:0] chan_inflight_ok;
+  logic [NumChannels-1:0] chan_listed_ok;
   node_count_t            listed_total;
 
   always_comb begin
@@ -212,15 +213,15 @@ module ctm_bufm_formal
       chan_count_t listed;
       checks = '0;
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-        checks = checks + 2'(ch_b_op[chan][lane].valid && ch_b_op[chan][lane].check) +
-                 2'(ch_c_op[chan][lane].valid && ch_c_op[chan][lane].check);
+        checks = checks + 2'(chan_b_op[chan][lane].valid && chan_b_op[chan][lane].check) +
+                 2'(chan_c_op[chan][lane].valid && chan_c_op[chan][lane].check);
       end
-      listed = chan_count_t'(ch_cache_count[chan]) + ch_depth[chan] +
-               chan_count_t'(ch_ready_count[chan]) + chan_count_t'(ch_inflight[chan]) +
-               (chan_count_t'(NodesPerChan) - ch_fresh[chan]);
-      ch_inflight_ok[chan] = (checks == ch_inflight[chan]);
-      ch_listed_ok[chan]   = ch_lost[chan] || (ch_free_count[chan] == listed);
-      listed_total         = listed_total + node_count_t'(ch_free_count[chan]);
+      listed = chan_count_t'(chan_cache_count[chan]) + chan_depth[chan] +
+               chan_count_t'(chan_ready_count[chan]) + chan_count_t'(chan_inflight[chan]) +
+               (chan_count_t'(NodesPerChan) - chan_fresh[chan]);
+      chan_inflight_ok[chan] = (checks == chan_inflight[chan]);
+      chan_listed_ok[chan]   = chan_lost[chan] || (chan_free_count[chan] == listed);
+      listed_total         = listed_total + node_count_t'(chan_free_count[chan]);
     end
   end
 
@@ -230,18 +231,18 @@ module ctm_bufm_formal
   // Any one node, chosen at reset, is followed through every list. Its
   // channel's state is picked out of the probes above.
   node_t                          magic_q;
-  chan_t                          m_chan;
-  node_index_t                    m_index;
-  node_index_t [CacheDepth-1:0]   m_cache;
-  logic [CachePtrWidth-1:0]       m_cache_head;
-  logic [CacheCountWidth-1:0]     m_cache_count;
-  node_index_t [ReadyDepth-1:0]   m_ready;
-  logic [ReadyPtrWidth-1:0]       m_ready_head;
-  logic [ReadyCountWidth-1:0]     m_ready_count;
-  bitmap_op_t [NumPipes-1:0]      m_b_op;
-  bitmap_op_t [NumPipes-1:0]      m_c_op;
-  bitmap_res_t [NumPipes-1:0]     m_res;
-  logic [NumPipes-1:0]            m_keep;
+  chan_t                          tracked_chan;
+  node_index_t                    tracked_index;
+  node_index_t [CacheDepth-1:0]   tracked_cache;
+  logic [CachePtrWidth-1:0]       tracked_cache_head;
+  logic [CacheCountWidth-1:0]     tracked_cache_count;
+  node_index_t [ReadyDepth-1:0]   tracked_ready;
+  logic [ReadyPtrWidth-1:0]       tracked_ready_head;
+  logic [ReadyCountWidth-1:0]     tracked_ready_count;
+  bitmap_op_t [NumPipes-1:0]      tracked_b_op;
+  bitmap_op_t [NumPipes-1:0]      tracked_c_op;
+  bitmap_res_t [NumPipes-1:0]     tracked_res;
+  logic [NumPipes-1:0]            tracked_keep;
 
   always_ff @(posedge clk_i) begin
     if (init_q) begin
@@ -249,37 +250,37 @@ module ctm_bufm_formal
     end
   end
 
-  assign m_chan        = node_chan(magic_q);
-  assign m_index       = node_index(magic_q);
-  assign m_cache       = ch_cache[m_chan];
-  assign m_cache_head  = ch_cache_head[m_chan];
-  assign m_cache_count = ch_cache_count[m_chan];
-  assign m_ready       = ch_ready[m_chan];
-  assign m_ready_head  = ch_ready_head[m_chan];
-  assign m_ready_count = ch_ready_count[m_chan];
-  assign m_b_op        = ch_b_op[m_chan];
-  assign m_c_op        = ch_c_op[m_chan];
-  assign m_res         = u_dut.chan_free_res[m_chan];
-  assign m_keep        = u_dut.chan_free_keep[m_chan];
+  assign tracked_chan        = node_chan(magic_q);
+  assign tracked_index       = node_index(magic_q);
+  assign tracked_cache       = chan_cache[tracked_chan];
+  assign tracked_cache_head  = chan_cache_head[tracked_chan];
+  assign tracked_cache_count = chan_cache_count[tracked_chan];
+  assign tracked_ready       = chan_ready[tracked_chan];
+  assign tracked_ready_head  = chan_ready_head[tracked_chan];
+  assign tracked_ready_count = chan_ready_count[tracked_chan];
+  assign tracked_b_op        = chan_b_op[tracked_chan];
+  assign tracked_c_op        = chan_c_op[tracked_chan];
+  assign tracked_res         = u_dut.chan_free_res[tracked_chan];
+  assign tracked_keep        = u_dut.chan_free_keep[tracked_chan];
 
-  // Frees of the tracked node: good while it is allocated, bad otherwise
-  logic [NumPipes-1:0]                  m_free;
-  logic [NumPipes-1:0]                  m_good;
-  logic [NumPipes-1:0]                  m_bad;
+  // Frees of the tracked node, good while it is allocated and bad otherwise
+  logic [NumPipes-1:0]                  tracked_free;
+  logic [NumPipes-1:0]                  tracked_good;
+  logic [NumPipes-1:0]                  tracked_bad;
   logic [FreeStages-1:0][NumPipes-1:0]  good_q;
   logic [FreeStages-1:0][NumPipes-1:0]  bad_q;
-  logic [NumPipes-1:0]                  m_take;
+  logic [NumPipes-1:0]                  tracked_take;
   logic                                 owned_q;
   logic                                 gone_q;
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      m_free[lane] = free_valid[lane] && (free_node_i[lane] == magic_q);
-      m_take[lane] = alloc_take[lane] && (alloc_node[lane] == magic_q);
+      tracked_free[lane] = free_valid[lane] && (free_node_i[lane] == magic_q);
+      tracked_take[lane] = alloc_take[lane] && (alloc_node[lane] == magic_q);
     end
-    m_good[0] = m_free[0] && owned_q;
-    m_good[1] = m_free[1] && owned_q && !m_good[0];
-    m_bad     = m_free & ~m_good;
+    tracked_good[0] = tracked_free[0] && owned_q;
+    tracked_good[1] = tracked_free[1] && owned_q && !tracked_good[0];
+    tracked_bad     = tracked_free & ~tracked_good;
   end
 
   always_ff @(posedge clk_i) begin
@@ -289,11 +290,11 @@ module ctm_bufm_formal
       owned_q <= 1'b0;
       gone_q  <= 1'b0;
     end else begin
-      good_q  <= {good_q[FreeStages-2:0], m_good};
-      bad_q   <= {bad_q[FreeStages-2:0], m_bad};
-      owned_q <= (owned_q && (m_good == '0)) || (m_take != '0);
+      good_q  <= {good_q[FreeStages-2:0], tracked_good};
+      bad_q   <= {bad_q[FreeStages-2:0], tracked_bad};
+      owned_q <= (owned_q && (tracked_good == '0)) || (tracked_take != '0);
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-        if (good_q[FreeStages-1][lane] && !m_keep[lane]) begin
+        if (good_q[FreeStages-1][lane] && !tracked_keep[lane]) begin
           gone_q <= 1'b1;
         end
       end
@@ -321,33 +322,33 @@ module ctm_bufm_formal
   endfunction
 
   always_comb begin
-    hit_fresh = hits_t'({1'b0, m_index} >= ch_fresh[m_chan]);
+    hit_fresh = hits_t'({1'b0, tracked_index} >= chan_fresh[tracked_chan]);
 
     hit_cache = '0;
     for (int unsigned entry = 0; entry < CacheDepth; entry++) begin
-      hit_cache = hit_cache + hits_t'((CacheCountWidth'(entry) < m_cache_count) &&
-                  (m_cache[m_cache_head + CachePtrWidth'(entry)] == m_index));
+      hit_cache = hit_cache + hits_t'((CacheCountWidth'(entry) < tracked_cache_count) &&
+                  (tracked_cache[tracked_cache_head + CachePtrWidth'(entry)] == tracked_index));
     end
 
     hit_ready = '0;
     for (int unsigned entry = 0; entry < ReadyDepth; entry++) begin
-      hit_ready = hit_ready + hits_t'((ReadyCountWidth'(entry) < m_ready_count) &&
-                  (m_ready[m_ready_head + ReadyPtrWidth'(entry)] == m_index));
+      hit_ready = hit_ready + hits_t'((ReadyCountWidth'(entry) < tracked_ready_count) &&
+                  (tracked_ready[tracked_ready_head + ReadyPtrWidth'(entry)] == tracked_index));
     end
 
     hit_check = '0;
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
       hit_check = hit_check +
-                  hits_t'(m_b_op[lane].valid && m_b_op[lane].check &&
-                          (m_b_op[lane].index == m_index)) +
-                  hits_t'(m_c_op[lane].valid && m_c_op[lane].check &&
-                          (m_c_op[lane].index == m_index));
+                  hits_t'(tracked_b_op[lane].valid && tracked_b_op[lane].check &&
+                          (tracked_b_op[lane].index == tracked_index)) +
+                  hits_t'(tracked_c_op[lane].valid && tracked_c_op[lane].check &&
+                          (tracked_c_op[lane].index == tracked_index));
     end
 
-    cursor    = {m_chan, ch_top[m_chan]};
+    cursor    = {tracked_chan, chan_top[tracked_chan]};
     hit_stack = '0;
     for (int unsigned depth = 0; depth < NodesPerChan; depth++) begin
-      hit_stack = hit_stack + hits_t'((chan_count_t'(depth) < ch_depth[m_chan]) &&
+      hit_stack = hit_stack + hits_t'((chan_count_t'(depth) < chan_depth[tracked_chan]) &&
                                       (cursor == magic_q));
       cursor    = stack_next(cursor);
     end
@@ -366,7 +367,7 @@ module ctm_bufm_formal
 
     hit_free  = hit_fresh + hit_cache + hit_ready + hit_check + hit_stack;
     hit_total = hits_t'(owned_q) + hits_t'(gone_q) + hit_slot + hit_transit +
-                (ch_lost[m_chan] ? '0 : hit_free);
+                (chan_lost[tracked_chan] ? '0 : hit_free);
   end
 
   // ---------------------------------------------------------------------------
@@ -374,39 +375,39 @@ module ctm_bufm_formal
   // ---------------------------------------------------------------------------
   // A node of a channel that lost its lists may be in none
   bufm_node_once : assert property (@(posedge clk_i)
-    !rst_ni || (hit_total == hits_t'(1)) || (ch_lost[m_chan] && (hit_total == '0)));
+    !rst_ni || (hit_total == hits_t'(1)) || (chan_lost[tracked_chan] && (hit_total == '0)));
 
   bufm_take_unowned : assert property (@(posedge clk_i)
-    !rst_ni || (m_take == '0) || !owned_q);
+    !rst_ni || (tracked_take == '0) || !owned_q);
 
   bufm_good_free_0 : assert property (@(posedge clk_i)
     !rst_ni || !good_q[FreeStages-1][0] ||
-    (m_res[0].valid && m_res[0].ok && (m_res[0].index == m_index)));
+    (tracked_res[0].valid && tracked_res[0].ok && (tracked_res[0].index == tracked_index)));
 
   bufm_good_free_1 : assert property (@(posedge clk_i)
     !rst_ni || !good_q[FreeStages-1][1] ||
-    (m_res[1].valid && m_res[1].ok && (m_res[1].index == m_index)));
+    (tracked_res[1].valid && tracked_res[1].ok && (tracked_res[1].index == tracked_index)));
 
   bufm_bad_free_0 : assert property (@(posedge clk_i)
     !rst_ni || !bad_q[FreeStages-1][0] ||
-    (m_res[0].valid && !m_res[0].ok && (m_res[0].index == m_index) &&
-     !m_keep[0] &&
-     ((m_res[0].code == ErrDoubleFree) || (m_res[0].code == ErrNodeRange))));
+    (tracked_res[0].valid && !tracked_res[0].ok && (tracked_res[0].index == tracked_index) &&
+     !tracked_keep[0] &&
+     ((tracked_res[0].code == ErrDoubleFree) || (tracked_res[0].code == ErrNodeRange))));
 
   bufm_bad_free_1 : assert property (@(posedge clk_i)
     !rst_ni || !bad_q[FreeStages-1][1] ||
-    (m_res[1].valid && !m_res[1].ok && (m_res[1].index == m_index) &&
-     !m_keep[1] &&
-     ((m_res[1].code == ErrDoubleFree) || (m_res[1].code == ErrNodeRange))));
+    (tracked_res[1].valid && !tracked_res[1].ok && (tracked_res[1].index == tracked_index) &&
+     !tracked_keep[1] &&
+     ((tracked_res[1].code == ErrDoubleFree) || (tracked_res[1].code == ErrNodeRange))));
 
   bufm_check_never_fails : assert property (@(posedge clk_i)
-    !rst_ni || (ch_check_fail == '0));
+    !rst_ni || (chan_check_fail == '0));
 
   bufm_inflight_counted : assert property (@(posedge clk_i)
-    !rst_ni || (&ch_inflight_ok));
+    !rst_ni || (&chan_inflight_ok));
 
   bufm_chan_listed : assert property (@(posedge clk_i)
-    !rst_ni || (&ch_listed_ok));
+    !rst_ni || (&chan_listed_ok));
 
   bufm_free_total : assert property (@(posedge clk_i)
     !rst_ni || (free_nodes == listed_total));
@@ -417,31 +418,40 @@ module ctm_bufm_formal
 `ifndef SYNTHESIS
   // Temporal forms of the free checks
   bufm_good_free_sva_0 : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_good[0] |-> ##3 (m_res[0].valid && m_res[0].ok));
+    tracked_good[0] |-> ##3 (tracked_res[0].valid && tracked_res[0].ok));
   bufm_good_free_sva_1 : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_good[1] |-> ##3 (m_res[1].valid && m_res[1].ok));
+    tracked_good[1] |-> ##3 (tracked_res[1].valid && tracked_res[1].ok));
   bufm_bad_free_sva_0 : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_bad[0] |-> ##3 (m_res[0].valid && !m_res[0].ok));
+    tracked_bad[0] |-> ##3 (tracked_res[0].valid && !tracked_res[0].ok));
   bufm_bad_free_sva_1 : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_bad[1] |-> ##3 (m_res[1].valid && !m_res[1].ok));
+    tracked_bad[1] |-> ##3 (tracked_res[1].valid && !tracked_res[1].ok));
   bufm_take_then_owned_sva : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (m_take != '0) |=> owned_q);
+    (tracked_take != '0) |=> owned_q);
 `endif
 
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
-  bufm_cover_spill : cover property (@(posedge clk_i) rst_ni && ch_spill[m_chan]);
-  bufm_cover_magic_stacked : cover property (@(posedge clk_i) rst_ni && (hit_stack != '0));
+  bufm_cover_spill : cover property (@(posedge clk_i) rst_ni && chan_spill[tracked_chan]);
+  bufm_cover_stacked : cover property (@(posedge clk_i) rst_ni && (hit_stack != '0));
   bufm_cover_double_free : cover property (@(posedge clk_i) rst_ni && bad_q[FreeStages-1][1] &&
                                            good_q[FreeStages-1][0]);
+  bufm_cover_refill : cover property (@(posedge clk_i) rst_ni && chan_refill_done[tracked_chan]);
+  bufm_cover_loss : cover property (@(posedge clk_i) rst_ni && chan_loss[tracked_chan]);
 
 `ifndef SYNTHESIS
-  // Past the proof depth, reached in simulation
-  bufm_cover_refill : cover property (@(posedge clk_i) rst_ni && ch_refill_done[m_chan]);
-  bufm_cover_loss : cover property (@(posedge clk_i) rst_ni && ch_loss[m_chan]);
-  bufm_cover_reuse : cover property (@(posedge clk_i) rst_ni && (m_take != '0) && !gone_q &&
-                                     (hit_fresh == '0));
+  // Second allocation of the tracked node, past the proof depth
+  logic taken_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      taken_q <= 1'b0;
+    end else if (tracked_take != '0) begin
+      taken_q <= 1'b1;
+    end
+  end
+
+  bufm_cover_reuse : cover property (@(posedge clk_i) rst_ni && (tracked_take != '0) && taken_q);
 `endif
 
   // Event port is not checked here

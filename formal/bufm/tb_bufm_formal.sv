@@ -2,10 +2,10 @@
 // tb_bufm_formal.sv : random run of the bufm conservation harness
 // =============================================================================
 
-module tb_bufm_formal
+module tb_bufm_formal;
+
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
-;
 
   localparam int unsigned Clocks   = 200000;
   localparam int unsigned Watchdog = Clocks + 10;
@@ -43,13 +43,15 @@ module tb_bufm_formal
   int unsigned refills;
   int unsigned losses;
   int unsigned refused;
+  int unsigned reuses;
 
   always @(posedge clk) begin
     cycles  <= cycles + 1;
-    spills  <= spills + $countones(u_check.ch_spill);
-    refills <= refills + $countones(u_check.ch_refill_done);
-    losses  <= losses + $countones(u_check.ch_loss);
+    spills  <= spills + $countones(u_check.chan_spill);
+    refills <= refills + $countones(u_check.chan_refill_done);
+    losses  <= losses + $countones(u_check.chan_loss);
     refused <= refused + $countones(u_check.bad_q[2]);
+    reuses  <= reuses + int'(u_check.taken_q && (u_check.tracked_take != '0));
     if (cycles > Watchdog) begin
       $display("TEST FAILED bufm_formal: watchdog");
       $finish;
@@ -66,6 +68,7 @@ module tb_bufm_formal
     refills    = 0;
     losses     = 0;
     refused    = 0;
+    reuses     = 0;
     repeat (Clocks) begin
       take       = NumPipes'($urandom());
       busy       = ($urandom_range(7) == 0) ? NumChannels'($urandom()) : '0;
@@ -87,7 +90,7 @@ module tb_bufm_formal
           owned.delete(pick);
           frees++;
         end else if ($urandom_range(19) == 0) begin
-          // Bad free: any node, usually the tracked one
+          // Bad free of any node, usually the tracked one
           free_valid[lane] = 1'b1;
           free_node[lane]  = ($urandom_range(1) == 0) ? magic : node_t'($urandom());
           foreach (owned[index]) begin
@@ -107,8 +110,10 @@ module tb_bufm_formal
       #1 clk = 1'b0;
     end
     $display("bufm_formal: %0d spills, %0d refills, %0d stack losses", spills, refills, losses);
-    $display("bufm_formal: %0d refused frees of the tracked node", refused);
-    if (takes < Clocks / 4 || spills == 0 || refills == 0 || losses == 0 || refused == 0) begin
+    $display("bufm_formal: %0d refused frees of the tracked node, %0d allocations of it again",
+             refused, reuses);
+    if (takes < Clocks / 4 || spills == 0 || refills == 0 || losses == 0 || refused == 0 ||
+        reuses == 0) begin
       $display("TEST FAILED bufm_formal: %0d allocations", takes);
     end else begin
       $display("TEST PASSED bufm_formal: %0d allocations, %0d frees", takes, frees);

@@ -73,7 +73,7 @@ module ctm_rd_rob_order #(
   logic                               err_valid;
   logic                               err_desc;
 
-  // Input contract: allocate only when ready, pop only a shown line
+  // Allocation only when ready, pops only of a shown line
   assign alloc_valid = alloc_req_i && alloc_ready;
   assign line_pop    = line_pop_i && line_valid;
 
@@ -119,24 +119,25 @@ module ctm_rd_rob_order #(
   logic [NumChans-1:0]               offer_ok;
 
   // Tracked buffer
-  track_e             track_q;
-  slot_t              m_slot_q;
-  beat_t [NumBeats-1:0] m_data_q;
-  index_t             m_last_q;
-  logic [TagBits-1:0] m_tag_q;
-  logic               m_err_q;
-  logic               m_half_q;
-  live_t              m_ahead_q;
-  logic               m_live_q;
-  logic               m_open;
-  logic [NumChans-1:0] head_mark_q;
-  logic [NumChans-1:0] m_mark;
+  track_e               track_q;
+  slot_t                tracked_slot_q;
+  beat_t [NumBeats-1:0] tracked_data_q;
+  index_t               tracked_last_q;
+  logic [TagBits-1:0]   tracked_tag_q;
+  logic                 tracked_err_q;
+  logic                 tracked_half_q;
+  live_t                tracked_ahead_q;
+  logic                 tracked_live_q;
+  logic                 tracked_open;
+  logic [NumChans-1:0]  head_mark_q;
+  logic [NumChans-1:0]  tracked_mark;
 
   // A head is marked when it holds a beat of the tracked buffer
-  assign m_open = (track_q == TrackWait);
+  assign tracked_open = (track_q == TrackWait);
 
   for (genvar chan = 0; chan < NumChans; chan++) begin : g_mark
-    assign m_mark[chan] = m_open && m_live_q && (offer_slot_i[chan] == m_slot_q);
+    assign tracked_mark[chan] = tracked_open && tracked_live_q &&
+                                (offer_slot_i[chan] == tracked_slot_q);
   end
 
   always_comb begin
@@ -186,9 +187,9 @@ module ctm_rd_rob_order #(
         head_slot_q[chan]  <= offer_slot_i[chan];
         head_index_q[chan] <= offer_index_i[chan];
         head_err_q[chan]   <= offer_err_i[chan];
-        head_mark_q[chan]  <= m_mark[chan];
-        if (m_mark[chan]) begin
-          head_data_q[chan] <= m_data_q[offer_index_i[chan]];
+        head_mark_q[chan]  <= tracked_mark[chan];
+        if (tracked_mark[chan]) begin
+          head_data_q[chan] <= tracked_data_q[offer_index_i[chan]];
         end else begin
           head_data_q[chan] <= offer_data_i[chan];
         end
@@ -215,43 +216,43 @@ module ctm_rd_rob_order #(
   // ---------------------------------------------------------------------------
   // Tracked buffer
   // ---------------------------------------------------------------------------
-  logic                           m_pick;
-  logic                           m_turn;
-  logic [LineBeats*BeatWidth-1:0] m_line;
-  logic                           m_buf_last;
+  logic                           tracked_pick;
+  logic                           tracked_turn;
+  logic [LineBeats*BeatWidth-1:0] tracked_line;
+  logic                           tracked_buf_last;
 
-  assign m_pick = alloc_valid && pick_i && (track_q == TrackIdle);
-  assign m_turn = m_open && (m_ahead_q == '0);
+  assign tracked_pick = alloc_valid && pick_i && (track_q == TrackIdle);
+  assign tracked_turn = tracked_open && (tracked_ahead_q == '0);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       track_q <= TrackIdle;
     end else begin
-      if (m_pick) begin
+      if (tracked_pick) begin
         track_q   <= TrackWait;
-        m_slot_q  <= alloc_slot;
-        m_data_q  <= magic_data_i;
-        m_last_q  <= alloc_last_beat_i;
-        m_tag_q   <= alloc_tag_i;
-        m_err_q   <= 1'b0;
-        m_half_q  <= 1'b0;
-        m_ahead_q <= live_q - live_t'(pop_last);
-        m_live_q  <= 1'b1;
+        tracked_slot_q  <= alloc_slot;
+        tracked_data_q  <= magic_data_i;
+        tracked_last_q  <= alloc_last_beat_i;
+        tracked_tag_q   <= alloc_tag_i;
+        tracked_err_q   <= 1'b0;
+        tracked_half_q  <= 1'b0;
+        tracked_ahead_q <= live_q - live_t'(pop_last);
+        tracked_live_q  <= 1'b1;
       end
-      if (m_open) begin
+      if (tracked_open) begin
         for (int unsigned chan = 0; chan < NumChans; chan++) begin
           if (head_pop[chan] && head_mark_q[chan] && head_err_q[chan]) begin
-            m_err_q <= 1'b1;
+            tracked_err_q <= 1'b1;
           end
         end
-        if (alloc_valid && (alloc_slot == m_slot_q)) begin
-          m_live_q <= 1'b0;
+        if (alloc_valid && (alloc_slot == tracked_slot_q)) begin
+          tracked_live_q <= 1'b0;
         end
-        if (pop_last && (m_ahead_q != '0)) begin
-          m_ahead_q <= m_ahead_q - live_t'(1);
+        if (pop_last && (tracked_ahead_q != '0)) begin
+          tracked_ahead_q <= tracked_ahead_q - live_t'(1);
         end
-        if (m_turn && line_pop) begin
-          m_half_q <= 1'b1;
+        if (tracked_turn && line_pop) begin
+          tracked_half_q <= 1'b1;
           if (line_buf_last) begin
             track_q <= TrackIdle;
           end
@@ -263,26 +264,28 @@ module ctm_rd_rob_order #(
   always_comb begin
     for (int unsigned beat = 0; beat < LineBeats; beat++) begin
       index_t index;
-      index = {m_half_q, 2'(beat)};
-      if (index <= m_last_q) begin
-        m_line[beat*BeatWidth+:BeatWidth] = m_data_q[index];
+      index = {tracked_half_q, 2'(beat)};
+      if (index <= tracked_last_q) begin
+        tracked_line[beat*BeatWidth+:BeatWidth] = tracked_data_q[index];
       end else begin
-        m_line[beat*BeatWidth+:BeatWidth] = '0;
+        tracked_line[beat*BeatWidth+:BeatWidth] = '0;
       end
     end
-    m_buf_last = m_half_q || !m_last_q[IndexBits-1];
+    tracked_buf_last = tracked_half_q || !tracked_last_q[IndexBits-1];
   end
 
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   rob_tracked_data :
-  assert property (@(posedge clk_i) !(rst_ni && m_turn && line_pop) || (line_data == m_line));
+  assert property (@(posedge clk_i)
+    !(rst_ni && tracked_turn && line_pop) || (line_data == tracked_line));
 
   rob_tracked_framing :
   assert property (@(posedge clk_i)
-    !(rst_ni && m_turn && line_pop) ||
-    ((line_buf_last == m_buf_last) && (line_tag == m_tag_q) && (line_err == m_err_q)));
+    !(rst_ni && tracked_turn && line_pop) ||
+    ((line_buf_last == tracked_buf_last) && (line_tag == tracked_tag_q) &&
+     (line_err == tracked_err_q)));
 
   rob_slot_not_reused :
   assert property (@(posedge clk_i) !(rst_ni && alloc_valid) || (open_q[alloc_slot] == '0));
@@ -296,9 +299,9 @@ module ctm_rd_rob_order #(
   // ---------------------------------------------------------------------------
   // Helper invariants for the induction
   // ---------------------------------------------------------------------------
-  // Every beat of a ring slot is in exactly one place: not yet offered, in a
-  // channel head, in the bank write stage, or arrived. Lines between the drain
-  // and the output are counted by their buffer ends.
+  // Every beat of a ring slot is in exactly one place (not yet offered, in a
+  // channel head, in the bank write stage, or arrived). Lines between the
+  // drain and the output are counted by their buffer ends.
   typedef logic [SlotBits:0] ring_t;
   typedef struct packed {
     logic [LineBeats*BeatWidth-1:0] data;
@@ -311,57 +314,57 @@ module ctm_rd_rob_order #(
   localparam int unsigned FifoPtrBits   = $clog2(LineDepth);
   localparam int unsigned Pending       = LineDepth + 1;
 
-  slot_t                         r_alloc;
-  slot_t                         r_drain;
-  ring_t                         r_used;
-  logic                          r_half;
-  logic [NumSlots-1:0][NumBeats-1:0] r_arrived;
-  logic [NumSlots-1:0]           r_err;
-  index_t [NumSlots-1:0]         r_last;
-  logic [NumBeats-1:0]           r_wr_valid;
-  slot_t [NumBeats-1:0]          r_wr_slot;
-  logic [NumBeats-1:0]           r_wr_err;
-  beat_t [NumBeats-1:0]          r_wr_data;
-  beat_t [NumBeats-1:0]          r_bank;
-  logic [TagBits-1:0]            r_tag;
-  logic                          r_s1_valid;
-  line_entry_t                   r_s1_line;
-  line_entry_t [LineDepth-1:0]   r_fifo;
-  logic [FifoPtrBits-1:0]        r_rd_ptr;
-  logic [FifoPtrBits-1:0]        r_wr_ptr;
-  logic [FifoCountBits-1:0]      r_count;
+  slot_t                         rob_alloc;
+  slot_t                         rob_drain;
+  ring_t                         rob_used;
+  logic                          rob_half;
+  logic [NumSlots-1:0][NumBeats-1:0] rob_arrived;
+  logic [NumSlots-1:0]           rob_err;
+  index_t [NumSlots-1:0]         rob_last;
+  logic [NumBeats-1:0]           rob_wr_valid;
+  slot_t [NumBeats-1:0]          rob_wr_slot;
+  logic [NumBeats-1:0]           rob_wr_err;
+  beat_t [NumBeats-1:0]          rob_wr_data;
+  beat_t [NumBeats-1:0]          rob_bank;
+  logic [TagBits-1:0]            rob_tag;
+  logic                          rob_s1_valid;
+  line_entry_t                   rob_s1_line;
+  line_entry_t [LineDepth-1:0]   rob_fifo;
+  logic [FifoPtrBits-1:0]        rob_rd_ptr;
+  logic [FifoPtrBits-1:0]        rob_wr_ptr;
+  logic [FifoCountBits-1:0]      rob_count;
 
-  assign r_alloc    = u_rob.alloc_ptr_q;
-  assign r_drain    = u_rob.drain_ptr_q;
-  assign r_used     = u_rob.used_q;
-  assign r_half     = u_rob.half_q;
-  assign r_arrived  = u_rob.arrived_q;
-  assign r_err      = u_rob.err_q;
-  assign r_last     = u_rob.last_beat_q;
-  assign r_wr_valid = u_rob.wr_valid_q;
-  assign r_wr_slot  = u_rob.wr_slot_q;
-  assign r_wr_err   = u_rob.wr_err_q;
-  assign r_wr_data  = u_rob.wr_data_q;
-  assign r_s1_valid = u_rob.s1_valid_q;
-  assign r_s1_line  = u_rob.line_in;
-  assign r_rd_ptr   = u_rob.u_line_fifo.rd_ptr_q;
-  assign r_wr_ptr   = u_rob.u_line_fifo.wr_ptr_q;
-  assign r_count    = u_rob.u_line_fifo.count_q;
-  assign r_tag      = u_rob.u_desc_ram.mem_q[m_slot_q][TagBits:1];
+  assign rob_alloc    = u_rob.alloc_ptr_q;
+  assign rob_drain    = u_rob.drain_ptr_q;
+  assign rob_used     = u_rob.used_q;
+  assign rob_half     = u_rob.half_q;
+  assign rob_arrived  = u_rob.arrived_q;
+  assign rob_err      = u_rob.err_q;
+  assign rob_last     = u_rob.last_beat_q;
+  assign rob_wr_valid = u_rob.wr_valid_q;
+  assign rob_wr_slot  = u_rob.wr_slot_q;
+  assign rob_wr_err   = u_rob.wr_err_q;
+  assign rob_wr_data  = u_rob.wr_data_q;
+  assign rob_s1_valid = u_rob.s1_valid_q;
+  assign rob_s1_line  = u_rob.line_in;
+  assign rob_rd_ptr   = u_rob.u_line_fifo.rd_ptr_q;
+  assign rob_wr_ptr   = u_rob.u_line_fifo.wr_ptr_q;
+  assign rob_count    = u_rob.u_line_fifo.count_q;
+  assign rob_tag      = u_rob.u_desc_ram.mem_q[tracked_slot_q][TagBits:1];
 
   for (genvar bank = 0; bank < NumBeats; bank++) begin : g_probe_bank
-    assign r_bank[bank] = u_rob.g_bank[bank].u_ram.mem_q[m_slot_q];
+    assign rob_bank[bank] = u_rob.g_bank[bank].u_ram.mem_q[tracked_slot_q];
   end
 
   for (genvar entry = 0; entry < LineDepth; entry++) begin : g_probe_fifo
-    assign r_fifo[entry] = u_rob.u_line_fifo.mem_q[entry];
+    assign rob_fifo[entry] = u_rob.u_line_fifo.mem_q[entry];
   end
 
   function automatic logic in_ring(slot_t slot);
-    return ring_t'(slot_t'(slot - r_drain)) < r_used;
+    return ring_t'(slot_t'(slot - rob_drain)) < rob_used;
   endfunction
 
-  // Lines in output order: the line queue from its head, then the drain stage
+  // Lines in output order, the line queue from its head and then the drain stage
   logic        [Pending-1:0] pend_valid;
   line_entry_t [Pending-1:0] pend_line;
   live_t                     pend_last;
@@ -369,12 +372,12 @@ module ctm_rd_rob_order #(
   always_comb begin
     for (int unsigned entry = 0; entry < LineDepth; entry++) begin
       int unsigned index;
-      index             = (int'(r_rd_ptr) + entry) % LineDepth;
-      pend_valid[entry] = (FifoCountBits'(entry) < r_count);
-      pend_line[entry]  = r_fifo[index];
+      index             = (int'(rob_rd_ptr) + entry) % LineDepth;
+      pend_valid[entry] = (FifoCountBits'(entry) < rob_count);
+      pend_line[entry]  = rob_fifo[index];
     end
-    pend_valid[LineDepth] = r_s1_valid;
-    pend_line[LineDepth]  = r_s1_line;
+    pend_valid[LineDepth] = rob_s1_valid;
+    pend_line[LineDepth]  = rob_s1_line;
     pend_last = '0;
     for (int unsigned entry = 0; entry < Pending; entry++) begin
       pend_last = pend_last + live_t'(pend_valid[entry] && pend_line[entry].buf_last);
@@ -399,7 +402,7 @@ module ctm_rd_rob_order #(
         end
       end
       if (pend_valid[entry] && !pend_line[entry].buf_last) begin
-        if (next_valid ? !next_last : !r_half) begin
+        if (next_valid ? !next_last : !rob_half) begin
           pend_pairs = 1'b0;
         end
       end
@@ -413,54 +416,54 @@ module ctm_rd_rob_order #(
       for (int unsigned beat = 0; beat < NumBeats; beat++) begin
         logic [2:0] places;
         logic       need;
-        places = 3'(open_q[slot][beat]) + 3'(r_arrived[slot][beat]) +
-                 3'(r_wr_valid[beat] && (r_wr_slot[beat] == slot_t'(slot)));
+        places = 3'(open_q[slot][beat]) + 3'(rob_arrived[slot][beat]) +
+                 3'(rob_wr_valid[beat] && (rob_wr_slot[beat] == slot_t'(slot)));
         for (int unsigned chan = 0; chan < NumChans; chan++) begin
           places = places + 3'(head_valid_q[chan] && (head_slot_q[chan] == slot_t'(slot)) &&
                                (head_index_q[chan] == index_t'(beat)));
         end
-        need = (index_t'(beat) <= r_last[slot]);
+        need = (index_t'(beat) <= rob_last[slot]);
         if (in_ring(slot_t'(slot))) begin
           beat_ok[slot][beat] = need ? (places == 3'd1) :
-                                       ((places == 3'd1) && r_arrived[slot][beat]);
+                                       ((places == 3'd1) && rob_arrived[slot][beat]);
         end else begin
-          beat_ok[slot][beat] = (places == 3'(r_arrived[slot][beat]));
+          beat_ok[slot][beat] = (places == 3'(rob_arrived[slot][beat]));
         end
       end
     end
   end
 
-  // Tracked buffer: its place in the output order and its contents
-  slot_t                    m_rank;
-  logic                     m_in_ring;
-  logic [2:0]               m_lines_left;
-  logic                     m_ok;
+  // Place and contents of the tracked buffer
+  slot_t                    tracked_rank;
+  logic                     tracked_in_ring;
+  logic [2:0]               tracked_lines_left;
+  logic                     tracked_ok;
 
-  assign m_in_ring = m_live_q && in_ring(m_slot_q);
-  assign m_rank    = slot_t'(m_slot_q - r_drain);
+  assign tracked_in_ring = tracked_live_q && in_ring(tracked_slot_q);
+  assign tracked_rank    = slot_t'(tracked_slot_q - rob_drain);
 
   always_comb begin
     live_t seen;
     logic  half;
     logic [2:0] found;
-    m_ok  = 1'b1;
+    tracked_ok  = 1'b1;
     seen  = '0;
-    half  = m_half_q;
+    half  = tracked_half_q;
     found = '0;
     for (int unsigned entry = 0; entry < Pending; entry++) begin
-      if (pend_valid[entry] && (seen == m_ahead_q)) begin
+      if (pend_valid[entry] && (seen == tracked_ahead_q)) begin
         index_t first;
         found = found + 3'd1;
-        if ((pend_line[entry].tag != m_tag_q) || (pend_line[entry].err != m_err_q) ||
-            (pend_line[entry].buf_last != (half || !m_last_q[IndexBits-1]))) begin
-          m_ok = 1'b0;
+        if ((pend_line[entry].tag != tracked_tag_q) || (pend_line[entry].err != tracked_err_q) ||
+            (pend_line[entry].buf_last != (half || !tracked_last_q[IndexBits-1]))) begin
+          tracked_ok = 1'b0;
         end
         for (int unsigned beat = 0; beat < LineBeats; beat++) begin
           index_t index;
           index = {half, 2'(beat)};
           if (pend_line[entry].data[beat*BeatWidth+:BeatWidth] !=
-              ((index <= m_last_q) ? m_data_q[index] : '0)) begin
-            m_ok = 1'b0;
+              ((index <= tracked_last_q) ? tracked_data_q[index] : '0)) begin
+            tracked_ok = 1'b0;
           end
         end
         half = 1'b1;
@@ -469,74 +472,78 @@ module ctm_rd_rob_order #(
         seen = seen + live_t'(1);
       end
     end
-    m_lines_left = 3'(m_last_q[IndexBits-1] ? 2 : 1) - 3'(m_half_q);
-    if (m_half_q && (!m_last_q[IndexBits-1] || (m_ahead_q != '0))) begin
-      m_ok = 1'b0;
+    tracked_lines_left = 3'(tracked_last_q[IndexBits-1] ? 2 : 1) - 3'(tracked_half_q);
+    if (tracked_half_q && (!tracked_last_q[IndexBits-1] || (tracked_ahead_q != '0))) begin
+      tracked_ok = 1'b0;
     end
-    if (m_in_ring) begin
-      if ((m_ahead_q != live_t'(m_rank) + pend_last) || (r_last[m_slot_q] != m_last_q) ||
-          (r_tag != m_tag_q)) begin
-        m_ok = 1'b0;
+    if (tracked_in_ring) begin
+      if ((tracked_ahead_q != live_t'(tracked_rank) + pend_last) ||
+          (rob_last[tracked_slot_q] != tracked_last_q) ||
+          (rob_tag != tracked_tag_q)) begin
+        tracked_ok = 1'b0;
       end
       // The first line may already be out when the second is still to drain
-      if (r_half && (m_rank == '0)) begin
-        if (found != 3'(!m_half_q)) begin
-          m_ok = 1'b0;
+      if (rob_half && (tracked_rank == '0)) begin
+        if (found != 3'(!tracked_half_q)) begin
+          tracked_ok = 1'b0;
         end
-      end else if ((found != '0) || m_half_q) begin
-        m_ok = 1'b0;
+      end else if ((found != '0) || tracked_half_q) begin
+        tracked_ok = 1'b0;
       end
       for (int unsigned beat = 0; beat < NumBeats; beat++) begin
-        if ((index_t'(beat) <= m_last_q) && r_arrived[m_slot_q][beat] &&
-            (r_bank[beat] != m_data_q[beat])) begin
-          m_ok = 1'b0;
+        if ((index_t'(beat) <= tracked_last_q) && rob_arrived[tracked_slot_q][beat] &&
+            (rob_bank[beat] != tracked_data_q[beat])) begin
+          tracked_ok = 1'b0;
         end
-        if (r_wr_valid[beat] && (r_wr_slot[beat] == m_slot_q) &&
-            (r_wr_data[beat] != m_data_q[beat])) begin
-          m_ok = 1'b0;
+        if (rob_wr_valid[beat] && (rob_wr_slot[beat] == tracked_slot_q) &&
+            (rob_wr_data[beat] != tracked_data_q[beat])) begin
+          tracked_ok = 1'b0;
         end
       end
       begin
         logic err;
-        err = r_err[m_slot_q];
+        err = rob_err[tracked_slot_q];
         for (int unsigned beat = 0; beat < NumBeats; beat++) begin
-          err = err || (r_wr_valid[beat] && (r_wr_slot[beat] == m_slot_q) && r_wr_err[beat]);
+          err = err || (rob_wr_valid[beat] && (rob_wr_slot[beat] == tracked_slot_q) &&
+                        rob_wr_err[beat]);
         end
-        if (err != m_err_q) begin
-          m_ok = 1'b0;
+        if (err != tracked_err_q) begin
+          tracked_ok = 1'b0;
         end
       end
-    end else if (found != m_lines_left) begin
-      m_ok = 1'b0;
+    end else if (found != tracked_lines_left) begin
+      tracked_ok = 1'b0;
     end
     for (int unsigned chan = 0; chan < NumChans; chan++) begin
       if (head_valid_q[chan] && (head_mark_q[chan] !=
-          (m_open && m_live_q && (head_slot_q[chan] == m_slot_q)))) begin
-        m_ok = 1'b0;
+          (tracked_open && tracked_live_q && (head_slot_q[chan] == tracked_slot_q)))) begin
+        tracked_ok = 1'b0;
       end
       if (head_valid_q[chan] && head_mark_q[chan] &&
-          (head_data_q[chan] != m_data_q[head_index_q[chan]])) begin
-        m_ok = 1'b0;
+          (head_data_q[chan] != tracked_data_q[head_index_q[chan]])) begin
+        tracked_ok = 1'b0;
       end
     end
   end
 
   rob_inv_ring : assert property (@(posedge clk_i)
-    !rst_ni || ((r_used <= ring_t'(NumSlots)) && (r_alloc == slot_t'(r_drain + slot_t'(r_used)))));
+    !rst_ni || ((rob_used <= ring_t'(NumSlots)) &&
+                (rob_alloc == slot_t'(rob_drain + slot_t'(rob_used)))));
 
   rob_inv_beats : assert property (@(posedge clk_i) !rst_ni || (&beat_ok));
 
   rob_inv_half : assert property (@(posedge clk_i)
-    !rst_ni || !r_half || ((r_used != '0) && r_last[r_drain][IndexBits-1] && (&r_arrived[r_drain])));
+    !rst_ni || !rob_half ||
+    ((rob_used != '0) && rob_last[rob_drain][IndexBits-1] && (&rob_arrived[rob_drain])));
 
   rob_inv_lines : assert property (@(posedge clk_i)
-    !rst_ni || ((r_count <= FifoCountBits'(LineDepth)) &&
-                (32'(r_count) + 32'(r_s1_valid) <= LineDepth) &&
-                (32'(r_rd_ptr) < LineDepth) &&
-                (32'(r_wr_ptr) == (32'(r_rd_ptr) + 32'(r_count)) % LineDepth) &&
-                (live_q == live_t'(r_used) + pend_last) && pend_pairs));
+    !rst_ni || ((rob_count <= FifoCountBits'(LineDepth)) &&
+                (32'(rob_count) + 32'(rob_s1_valid) <= LineDepth) &&
+                (32'(rob_rd_ptr) < LineDepth) &&
+                (32'(rob_wr_ptr) == (32'(rob_rd_ptr) + 32'(rob_count)) % LineDepth) &&
+                (live_q == live_t'(rob_used) + pend_last) && pend_pairs));
 
-  rob_inv_tracked : assert property (@(posedge clk_i) !rst_ni || !m_open || m_ok);
+  rob_inv_tracked : assert property (@(posedge clk_i) !rst_ni || !tracked_open || tracked_ok);
 
 `ifndef SYNTHESIS
   // Temporal forms
@@ -553,17 +560,18 @@ module ctm_rd_rob_order #(
   ));
   rob_tracked_second_sva :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_turn && line_pop && !line_buf_last |=> m_turn && m_half_q);
+    tracked_turn && line_pop && !line_buf_last |=> tracked_turn && tracked_half_q);
 `endif
 
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
   rob_cover_tracked_two_lines :
-  cover property (@(posedge clk_i) rst_ni && m_turn && line_pop && m_half_q);
+  cover property (@(posedge clk_i) rst_ni && tracked_turn && line_pop && tracked_half_q);
   rob_cover_tracked_behind :
   cover property (@(posedge clk_i)
-    rst_ni && m_turn && line_pop && line_err && (m_ahead_q == '0) && (live_q > live_t'(2)));
+    rst_ni && tracked_turn && line_pop && line_err && (tracked_ahead_q == '0) &&
+    (live_q > live_t'(2)));
   rob_cover_full :
   cover property (@(posedge clk_i) rst_ni && !alloc_ready);
 

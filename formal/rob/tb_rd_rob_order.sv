@@ -79,7 +79,7 @@ module tb_rd_rob_order;
       if (u_check.line_pop) begin
         lines++;
       end
-      if (u_check.m_turn && u_check.line_pop && u_check.line_buf_last) begin
+      if (u_check.tracked_turn && u_check.line_pop && u_check.line_buf_last) begin
         tracked++;
       end
       #1 clk = 1'b0;
