@@ -197,6 +197,8 @@ module tb_qm_deq;
   int          reads_seen;
   int          ops_seen;
   int          fit_stops_seen;
+  int          head_charges_seen;
+  int          empties_seen;
   int          spans_seen;
   int          boundary_seen;
   int          boundary_drains;
@@ -792,6 +794,30 @@ module tb_qm_deq;
       fail($sformatf("q%0d reported empty with %0d of %0d committed taken", qi, taken_by_rsp[qi],
                      op_committed));
     end
+    // Head charge: zero on empty, else the charge of the next committed packet
+    if (!dead[qi] && response.empty && (response.head_charge != '0)) begin
+      fail($sformatf("q%0d empty response with head charge %0d", qi, response.head_charge));
+    end else if (!dead[qi] && (response.head_charge != '0)) begin
+      int next_index;
+      next_index = taken_by_rsp[qi] - dequeued[qi];
+      if ((next_index < 0) || (next_index >= expect_q[qi].size())) begin
+        fail($sformatf("q%0d head charge %0d with no packet after the %0d taken", qi,
+                       response.head_charge, taken_by_rsp[qi]));
+      end else if (!expect_q[qi][next_index].committed) begin
+        fail($sformatf("q%0d head charge %0d for packet %0d, not committed", qi,
+                       response.head_charge, expect_q[qi][next_index].seq));
+      end else if (!charge_ok(expect_q[qi][next_index], int'(response.head_charge))) begin
+        fail($sformatf("q%0d head charge %0d off for packet %0d (cells %0d len %0d)", qi,
+                       response.head_charge, expect_q[qi][next_index].seq,
+                       expect_q[qi][next_index].cells, expect_q[qi][next_index].len));
+      end else begin
+        head_charges_seen++;
+      end
+    end
+    if (response.empty) begin
+      empties_seen++;
+    end
+
     rsp_packets[qi].push_back(int'(response.packets));
     rsp_charge[qi].push_back(int'(response.charge));
     check_sums(qi);
@@ -1124,6 +1150,8 @@ module tb_qm_deq;
     reads_seen         = 0;
     ops_seen           = 0;
     fit_stops_seen     = 0;
+    head_charges_seen  = 0;
+    empties_seen       = 0;
     spans_seen         = 0;
     boundary_seen      = 0;
     boundary_drains    = 0;
@@ -1309,6 +1337,7 @@ module tb_qm_deq;
 
     $display("records %0d releases %0d drains %0d link reads %0d ops %0d fit stops %0d",
              records_seen, releases_seen, drains_seen, reads_seen, ops_seen, fit_stops_seen);
+    $display("head charges checked %0d, empty responses %0d", head_charges_seen, empties_seen);
     $display("packets spanning nodes %0d, ending on a node boundary %0d", spans_seen,
              boundary_seen);
     $display("drains after a boundary %0d, fresh chains within 4 clocks of a drain %0d",
@@ -1316,7 +1345,8 @@ module tb_qm_deq;
     $display("parked heads released on the next commit %0d, drains by a release record %0d",
              parked_releases, drain_releases);
     if ((boundary_drains == 0) || (fresh_after_drain == 0) || (parked_releases == 0) ||
-        (spans_seen == 0) || (fit_stops_seen == 0)) begin
+        (spans_seen == 0) || (fit_stops_seen == 0) || (head_charges_seen == 0) ||
+        (empties_seen == 0)) begin
       fail("a required case was not reached");
     end
     if (failures == 0) begin
