@@ -754,6 +754,43 @@ module tb_ingwr;
   end
 
   // ---------------------------------------------------------------------------
+  // Idle outputs in reset
+  // ---------------------------------------------------------------------------
+  // Outputs are sampled at the falling edge. The first reset is checked only
+  // after a rising edge in it, because rst_n starts low at time zero and the
+  // asynchronous reset need not see a falling edge then.
+  int reset_edges = 0;
+  int reset_checks = 0;
+
+  always @(posedge clk) begin
+    reset_edges <= rst_n ? 0 : reset_edges + 1;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n && ((cycle > 0) || (reset_edges > 0))) begin
+      reset_checks++;
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        if (s_tready[pipe] || adm_req_valid[pipe] || ing_err_valid[pipe]) begin
+          fail($sformatf("pipe %0d in reset: tready %0d, adm_req_valid %0d, err_valid %0d", pipe,
+                         s_tready[pipe], adm_req_valid[pipe], ing_err_valid[pipe]));
+        end
+        if (stg_rd_en[pipe] || stg_done[pipe] || plan_ready[pipe] || commit_valid[pipe]) begin
+          fail($sformatf({"pipe %0d in reset: stg_rd_en %0d, stg_done %0d, plan_ready %0d, ",
+                          "commit_valid %0d"}, pipe, stg_rd_en[pipe], stg_done[pipe],
+                         plan_ready[pipe], commit_valid[pipe]));
+        end
+      end
+      if ((aw_valid != '0) || (w_valid != '0) || (b_ready != '0)) begin
+        fail($sformatf("in reset: aw_valid %04h, w_valid %04h, b_ready %04h", aw_valid, w_valid,
+                       b_ready));
+      end
+      if (poison_valid || wr_err_valid) begin
+        fail($sformatf("in reset: poison_valid %0d, err_valid %0d", poison_valid, wr_err_valid));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Coverage of internal corner states
   // ---------------------------------------------------------------------------
   typedef enum int {
@@ -1002,6 +1039,7 @@ module tb_ingwr;
     repeat (1500) @(posedge clk);
     $display("reset: asserted with %0d packets unsent and %0d awaiting commit",
              send_q[0].size() + send_q[1].size(), commit_q.size());
+    start = reset_checks;
     rst_n     <= 1'b0;
     init_done <= 1'b0;
     @(posedge clk);
@@ -1009,6 +1047,10 @@ module tb_ingwr;
     repeat (4) @(posedge clk);
     gen_mixed(150, 5);
     rst_n <= 1'b1;
+    $display("reset: outputs idle in %0d clocks of reset in mid-traffic", reset_checks - start);
+    if (reset_checks - start < 5) begin
+      fail($sformatf("outputs checked in %0d clocks of the mid-traffic reset", reset_checks - start));
+    end
     repeat (12) @(posedge clk);
     init_done <= 1'b1;
     wait_idle();
