@@ -32,6 +32,12 @@ model:
 perf:
 	scripts/run_tests.sh dv/perf.list
 
+formal:
+	scripts/formal.sh
+
+coverage:
+	scripts/coverage.sh
+
 mutants:
 	scripts/mutants.py run
 
