@@ -2,7 +2,7 @@
 # =============================================================================
 # run_tests.sh : build and run the tests of a list, count the results
 # =============================================================================
-# List lines: "unit NAME [xfail]" or "top BUILD TEST SEED [xfail]".
+# List lines: "unit NAME [xfail]" or "top BUILD TEST SEED [+plusargs] [xfail]".
 # A test passes only on its own final "TEST PASSED" line; no line is a failure.
 # An xfail entry is a listed known issue: its failure is reported, not counted.
 set -uo pipefail
@@ -31,7 +31,7 @@ run_one() {
   return 1
 }
 
-while read -r kind a b c d e; do
+while read -r kind a b c d rest; do
   [[ -z "${kind:-}" || $kind == \#* ]] && continue
   xfail=0
   case $kind in
@@ -42,8 +42,15 @@ while read -r kind a b c d e; do
       ;;
     top)
       id="top-$a-$b-$c"
-      [[ ${d:-} == xfail ]] && xfail=1
-      cmd=(env BUILD_TOP="$build/top" dv/top/run.sh "$a" "$b" "$c")
+      plusargs=()
+      for word in ${d:-} ${rest:-}; do
+        if [[ $word == xfail ]]; then
+          xfail=1
+        else
+          plusargs+=("$word")
+        fi
+      done
+      cmd=(env BUILD_TOP="$build/top" dv/top/run.sh "$a" "$b" "$c" "${plusargs[@]}")
       ;;
     *)
       echo "unparsed list line: $kind $a $b $c"
