@@ -39,51 +39,65 @@ ingwr         Staging alignment, errored packets, admission handshake, write bur
               order, write error poisoning, staging release order
 adm           Thresholds, node credits and reserve, two requests per clock, releases
 bufm          Channel choice, two allocations in different channels, cache spill and
-              refill, double free and range checks, stack loss
+              refill, double free and range checks, stack loss, free back-pressure with no
+              node lost at two frees per clock
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
               release records, head re-read, chain faults
-sch           DWRR shares, strict and weighted classes, port alternation, port credits,
-              pause, deficit correction
+sch           DWRR shares, strict and weighted classes, debt of an idle class, port
+              alternation, port credits, pause, deficit correction
 rd            Burst issue, ID use, reorder into packet order, four beats per clock, error
               marking
-egr           Framing, header strip and check, error EOP causes, poison table, releases
+egr           Framing, header strip and check, error EOP causes, poison table, releases,
+              free back-pressure
 sram          Build S bank group, AXI4 slave behaviour, SECDED
+csr           Register reset values and access, an access in the first clock after reset,
+              indirect table access, error log order and overflow, interrupt, scrub pacing,
+              reset in mid-traffic
 ============  ==============================================================================
 
 3. Top-Level Tests
 ==================
 
-The top-level tests run build S unless marked D, and each compares every egress packet
-with the reference model. They are listed in the following table.
+The top-level tests are scenarios of one testbench (``dv/top``), run as
+``dv/top/run.sh <S|D> <test> <seed>``, and each compares every egress packet with the
+reference model and ends with the free node count and the error log. ``make test`` runs
+the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 over 100,000 clocks
+from ``dv/perf.list``. The scenarios are listed in the following table.
 
-==============================  =============================================================
-Test                            Stimulus and check
-==============================  =============================================================
-top_line_rate                   Every port at 100 Gb/s for 100,000 clocks at 64, 65, 257,
-                                1,500 and 9,216 bytes and a mix, no drop, rate measured
-perf_d_small_frames             Build D, 64, 65 and 257 bytes, rate measured and reported
-perf_d_large_frames             Build D, 1,500 and 9,216 bytes, rate measured and reported
-top_node_boundary               Packets ending exactly on a node boundary, with and without
-                                a next packet while the queue drains
-top_trickle_mixed               One queue fed mixed sizes one at a time
-top_drain_stalled_pipe          Pipe 0 sink stalled while its queues drain, pipe 1 at full
-                                rate, no node leaked
-top_s_node_exhaustion           Two ports paused, one 64-byte packet to each of 8,192 queues
-top_s_bank_collide              64-byte line rate to queue pairs that share every bank index
-top_jumbo_five_channels         A 9,216-byte packet spanning five nodes in five channels
-top_errored_eop_shared_node     An errored EOP whose queue shares its first node with good
-                                packets
-top_fifteen_channels_stalled    Fifteen memory channels stalled
-top_port_credit_isolation       Jumbo backlog on one port of a pipe, 64-byte backlog on the
-                                other, port 1 rate measured
-top_fairness                    Equal weights with 65 and 128-byte packets within 2 % over
-                                20,000 packets, weights 1:4:16 within 2 %
-top_slverr_first_buffer         SLVERR on a first buffer, one error EOP, framing kept
-top_reset_mid_traffic           Reset during traffic, then an access in the first clock
-                                after reset, for each reset
-==============================  =============================================================
+==================  ==============  ==========================================================
+Test                Builds          Stimulus and check
+==================  ==============  ==========================================================
+smoke               S, D            Fifteen sizes from 1 to 9,216 bytes on every port
+uc1_64 ... uc1_mix  S, D            Every port at 100 Gb/s with 64, 65, 257, 1,500 and
+                                    9,216-byte frames and a mix, rate measured in clocks
+                                    (10,000 clocks, 100,000 with ``+long``)
+backpressure        S               Egress stalls, port credits and memory stalls
+err_eop             S               Errored ingress packets between good ones on one queue,
+                                    so the good packets around an errored EOP share nodes
+reset               S, D            Reset under traffic with partners held, and an access in
+                                    the first clock after reset
+node_boundary       S, D            Packets ending exactly on a node boundary
+jumbo               S, D            9,216-byte frames into empty queues, five nodes each
+slverr              D               One read SLVERR gives one packet with error EOP
+stall               D               Fifteen channels stalled under traffic
+pause               S               Two egress classes paused by ``pfc_pause_i``, then released
+admission           S, D            Dynamic threshold drops on a paused queue, every decision
+                                    checked
+trickle             S               One queue fed one packet at a time (head re-read)
+pipe_stall          S               Pipe 0 sink stalled while its queues drain, pipe 1 at full
+                                    rate, no node leaked
+port_isolation      S               Jumbo backlog on port 0 with its credits withheld, 64-byte
+                                    stream on port 1 at full rate
+node_exhaustion     S               Two ports paused, one 64-byte packet to each of more queues
+                                    than there are nodes
+bank_collide        S               64-byte line rate to queues that share every bank index
+==================  ==============  ==========================================================
+
+The following cases of the plan have no test yet: bit flips in the on-chip RAM models (use case 4), port
+flush with reads in flight, the stranded-buffer bound under mixed traffic, and the
+lossless incast of use case 2.
 
 4. Cover Points
 ===============
