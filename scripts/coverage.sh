@@ -19,8 +19,8 @@ rm -rf "$out/dat" "$out/logs" "$out/annotated"
 mkdir -p "$out/dat" "$out/logs"
 
 cov_flags=(--binary --assert --timing -Wno-fatal -Wno-lint -Wno-style
-           --x-assign unique --x-initial unique -O2 -CFLAGS -O1
-           --coverage-line --coverage-user -j "$jobs"
+           --x-assign unique --x-initial unique -O2 --coverage-line --coverage-user
+           -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0 -j "$jobs"
            -I"$root/rtl/common" "$root/lint/verilator.vlt")
 
 failed=0
@@ -28,10 +28,16 @@ failed=0
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
+# Cold code is compiled at -O0 because the coverage set-up function of the top
+# level holds some 30,000 calls, which takes gcc -O1 beyond twenty minutes.
 build() {
   local name=$1
   shift
   mkdir -p "$out/$name"
+  if [[ -x $out/$name/sim ]] && [[ -z $(find rtl dv lint -newer "$out/$name/sim" \
+      \( -name '*.sv*' -o -name '*.f' -o -name '*.vlt' \) -print -quit) ]]; then
+    return 0
+  fi
   if ! verilator "${cov_flags[@]}" --Mdir "$out/$name" -o sim "$@" > "$out/$name/build.log" 2>&1; then
     echo "BUILD FAIL $name"
     tail -20 "$out/$name/build.log"

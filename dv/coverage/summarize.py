@@ -128,7 +128,7 @@ def main():
     line_hits = collections.defaultdict(int)
     branch_hits = {}
     covers = collections.defaultdict(int)
-    excluded_count = collections.Counter()
+    excluded_lines = set()
     for key, count in points.items():
         source, line, _, kind, name = key
         if not source.startswith("rtl/"):
@@ -139,7 +139,7 @@ def main():
         if kind == "line":
             for number in span_lines(info[key].get("S", str(line))):
                 if excluded(rules, source, number):
-                    excluded_count[source.split("/")[1]] += 1
+                    excluded_lines.add((source, number))
                     continue
                 line_hits[(source, number)] += count
         if kind == "branch" or (kind == "line" and name == "case"):
@@ -157,10 +157,10 @@ def main():
         row = table.setdefault(source.split("/")[1], [0, 0, 0, 0, 0])
         row[3] += 1
         row[2] += count > 0
-    for unit, count in excluded_count.items():
-        table.setdefault(unit, [0, 0, 0, 0, 0])[4] = count
+    for source, _ in excluded_lines:
+        table.setdefault(source.split("/")[1], [0, 0, 0, 0, 0])[4] += 1
 
-    print("Coverage by unit (lines are source lines, branches are if/else and case arms)")
+    print("Coverage by unit (source lines in procedural code; branches are if/else, case and ?: arms)")
     print(f"{'unit':<10} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'excl':>6}")
     for unit in sorted(table):
         line_hit, line_total, branch_hit, branch_total, skipped = table[unit]
