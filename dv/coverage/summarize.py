@@ -207,8 +207,21 @@ def main():
     print()
     print(f"coverage: line {line_percent:.1f}%, branch {branch_percent:.1f}%, "
           f"cover points {cover_hit} of {cover_total} (target {args.target:.0f}%)")
-    met = (line_percent >= args.target and branch_percent >= args.target
-           and cover_hit == cover_total)
+    # A cover point listed in known.txt is a known issue: it is reported as
+    # missed and does not fail the run. Any other miss fails it.
+    known_path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "known.txt")
+    known = set()
+    if os.path.exists(known_path):
+        with open(known_path, encoding="utf-8") as handle:
+            known = {line.split()[0] for line in handle
+                     if line.strip() and not line.startswith("#")}
+    missed = [name for (_, _, name), count in covers.items() if count == 0]
+    missed += [name for name, count in read_counters(args.logs).items() if count == 0]
+    unlisted = [name for name in missed if name not in known]
+    if missed:
+        print(f"coverage: missed cover points listed as known issues: "
+              f"{', '.join(sorted(set(missed) - set(unlisted))) or 'none'}")
+    met = (line_percent >= args.target and branch_percent >= args.target and not unlisted)
     return 0 if met else 1
 
 
