@@ -12,6 +12,7 @@ module tb_bufm;
   localparam int unsigned Watchdog    = 200_000;
   localparam int unsigned ChoiceSlack = 4;
   localparam int unsigned ReserveSpan = 16;
+  localparam int unsigned BurstFrees  = 48;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -114,6 +115,18 @@ module tb_bufm;
     bit    allow_range;
   } expect_t;
   expect_t     expected [$];
+
+  // Burst of refused frees on both lanes, in acceptance order
+  bit          burst_active;
+  node_t       burst_script [$];
+  err_code_e   burst_script_code [$];
+  logic [NumPipes-1:0] offer_burst;
+  err_code_e   offer_code [NumPipes];
+  node_t       burst_sent_node [$];
+  err_code_e   burst_sent_code [$];
+  int          burst_sent_cycle [$];
+  int          burst_next;
+  int          burst_reported;
 
   function automatic void fail(string message);
     errors++;
@@ -299,6 +312,15 @@ module tb_bufm;
           continue;
         end
         pick = 1'b0;
+        offer_burst[lane] = 1'b0;
+        if (burst_script.size() > 0) begin
+          offer_valid[lane] = 1'b1;
+          offer_node[lane]  = burst_script.pop_front();
+          offer_code[lane]  = burst_script_code.pop_front();
+          offer_good[lane]  = 1'b0;
+          offer_burst[lane] = 1'b1;
+          continue;
+        end
         if (free_script.size() > 0) begin
           node = free_script[0];
           pick = !(take[0] && alloc_node[0] == node) && !(take[1] && alloc_node[1] == node);
@@ -322,6 +344,12 @@ module tb_bufm;
       fnode  = offer_node;
       for (int lane = 0; lane < NumPipes; lane++) begin
         if (offer_valid[lane] && free_ready[lane]) begin
+          if (offer_burst[lane]) begin
+            burst_sent_node.push_back(offer_node[lane]);
+            burst_sent_code.push_back(offer_code[lane]);
+            burst_sent_cycle.push_back(cycle);
+            offer_burst[lane] = 1'b0;
+          end
           if (offer_good[lane]) begin
             offered[offer_node[lane]] = 1'b0;
             disown(offer_node[lane]);
@@ -424,6 +452,10 @@ module tb_bufm;
     if (event_in.unit != UnitBufm) begin
       fail("event with a wrong unit");
     end
+    if (burst_active && event_in.code != ErrStackLost) begin
+      burst_event(event_in);
+      return;
+    end
     if (event_in.code == ErrStackLost) begin
       if (owned[event_in.node]) begin
         fail("stack event names an allocated node");
@@ -448,6 +480,28 @@ module tb_bufm;
       end
     end
     fail($sformatf("unexpected event code %0d node %0h", event_in.code, event_in.node));
+  endfunction
+
+  // A burst event names the oldest accepted bad free not yet reported or one
+  // after it. The ones passed over were dropped, and an event that matches none
+  // is a repeat, out of order or invented.
+  function automatic void burst_event(err_evt_t event_in);
+    int pos;
+    pos = burst_next;
+    while (pos < burst_sent_node.size() && burst_sent_node[pos] != event_in.node) begin
+      pos++;
+    end
+    if (pos == burst_sent_node.size()) begin
+      fail($sformatf("burst event code %0d node %0h matches no later bad free", event_in.code,
+                     event_in.node));
+      return;
+    end
+    if (event_in.code != burst_sent_code[pos]) begin
+      fail($sformatf("burst event for node %0h has code %0d, expected %0d", event_in.node,
+                     event_in.code, burst_sent_code[pos]));
+    end
+    burst_next = pos + 1;
+    burst_reported++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -687,6 +741,93 @@ module tb_bufm;
     link_ready_percent = 70;
   endtask
 
+  // Refused frees on both lanes in consecutive clocks, more than the event
+  // queue holds, while events leave at one per clock. Every bad free is either
+  // reported once, in order, or counted as a dropped event.
+  task automatic phase_event_burst();
+    node_t doubles [$];
+    node_t ranges [$];
+    int    drops_before;
+    int    drops;
+    int    span;
+    take_percent = 0;
+    free_percent = 0;
+    idle(40);
+
+    // Double frees of nodes handed out and freed since the reset; range
+    // errors above every index handed out, past the fresh nodes the channel
+    // may have read ahead
+    for (int node = 0; node < NumNodes; node++) begin
+      int  chan;
+      int  index;
+      bit  shown;
+      chan  = node_chan(node_t'(node));
+      index = int'(node_index(node_t'(node)));
+      shown = 1'b0;
+      for (int slot = 0; slot < NumPipes; slot++) begin
+        shown |= alloc_valid[slot] && alloc_node[slot] == node_t'(node);
+      end
+      if (owned[node] || offered[node] || shown || chan_lost[chan]) begin
+        continue;
+      end
+      if (freed_once[node] && index <= max_index[chan]) begin
+        doubles.push_back(node_t'(node));
+      end else if (!freed_once[node] && index > max_index[chan] + int'(ReserveSpan)) begin
+        ranges.push_back(node_t'(node));
+      end
+    end
+    if (doubles.size() < BurstFrees / 2 || ranges.size() < BurstFrees / 2) begin
+      fail($sformatf("event burst: %0d double-free and %0d range candidates", doubles.size(),
+                     ranges.size()));
+      return;
+    end
+    doubles.shuffle();
+    ranges.shuffle();
+
+    burst_sent_node.delete();
+    burst_sent_code.delete();
+    burst_sent_cycle.delete();
+    burst_next     = 0;
+    burst_reported = 0;
+    for (int k = 0; k < BurstFrees; k++) begin
+      if (k % 4 == 0 || k % 4 == 3) begin
+        burst_script.push_back(doubles.pop_front());
+        burst_script_code.push_back(ErrDoubleFree);
+      end else begin
+        burst_script.push_back(ranges.pop_front());
+        burst_script_code.push_back(ErrNodeRange);
+      end
+    end
+
+    drops_before = int'(dut.evt_drop_q);
+    burst_active = 1'b1;
+    while (burst_script.size() > 0 || offer_valid != '0) begin
+      @(negedge clk);
+    end
+    idle(40);
+    burst_active = 1'b0;
+
+    drops = int'(dut.evt_drop_q) - drops_before;
+    span  = burst_sent_cycle[$] - burst_sent_cycle[0] + 1;
+    $display("event burst: %0d bad frees in %0d clocks, %0d reported, %0d counted dropped",
+             burst_sent_node.size(), span, burst_reported, drops);
+    if (burst_sent_node.size() != BurstFrees) begin
+      fail($sformatf("event burst: %0d of %0d bad frees accepted", burst_sent_node.size(),
+                     BurstFrees));
+    end
+    if (span != BurstFrees / NumPipes) begin
+      fail($sformatf("event burst: bad frees spread over %0d clocks", span));
+    end
+    if (burst_reported + drops != burst_sent_node.size()) begin
+      fail($sformatf("event burst: %0d reported and %0d dropped for %0d bad frees",
+                     burst_reported, drops, burst_sent_node.size()));
+    end
+    if (drops == 0) begin
+      fail("event burst: the event queue never overflowed");
+    end
+    quiet_check("after event burst");
+  endtask
+
   task automatic phase_stack_loss();
     int losses_before;
     // Put nodes in the stacks, then fail the next pop
@@ -735,6 +876,8 @@ module tb_bufm;
     offer_valid        = '0;
     offer_node         = '0;
     offer_good         = '0;
+    offer_burst        = '0;
+    burst_active       = 1'b0;
     stat_free_stalls   = 0;
     stat_unexpected_loss = 0;
     lnk_req_ready      = 1'b0;
@@ -778,6 +921,7 @@ module tb_bufm;
     phase_random(2000, 70, 60);
     quiet_check("after reset");
 
+    phase_event_burst();
     phase_stack_loss();
 
     $display("takes %0d frees %0d spills %0d pops %0d held free offers %0d choices checked %0d",
