@@ -30,6 +30,8 @@
 #   admission      dynamic threshold drops on a paused queue
 #   trickle        one queue, mixed sizes arriving while the head is cached
 #   pipe_stall     pipe 0 sink stopped while pipe 1 runs at line rate
+#   node_exhaustion every node held by paused queues beside line-rate ports
+#   bank_collide   line rate to queues sharing per-queue state banks
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.

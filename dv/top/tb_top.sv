@@ -836,6 +836,301 @@ module tb_top;
 `endif
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Node exhaustion
+  // ---------------------------------------------------------------------------
+  // Every class of ports 0 and 1 and classes 0 to 6 of ports 2 and 3 are
+  // paused, and ingress ports 0 and 1 send one 64-byte frame to each of 8,192
+  // lossy queues, twice over. Class 7 is lossless, and ports 2 and 3 carry
+  // 64-byte frames at 100 Gb/s on it. Lossy admission stops once free nodes
+  // minus reserved nodes falls below nodes(P) + NodeReserve, while lossless
+  // admission goes on down to nodes(P).
+  localparam int unsigned ExhClass      = NumClasses - 1;
+  localparam int unsigned ExhLineQueues = 4;
+  localparam int unsigned ExhFloodPkt   = 64;
+  localparam int unsigned ExhTopUpGap   = 64;
+  localparam int unsigned ExhReadyRun   = 32;
+  localparam int unsigned ExhFreeGap    = 400;
+  localparam real         ExhMinGbps    = 95.0;
+
+  bit          ready_watch = 1'b0;
+  longint      ready_low[NumPipes];
+  longint      ready_worst[NumPipes];
+  longint      ready_worst_at[NumPipes];
+  longint      ingress_eops[NumPipes];
+  longint      exh_line_out;
+  longint      exh_flood_out;
+  int unsigned exh_flood_queues[int unsigned];
+
+  always @(posedge clk) begin
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (ready_watch && s_tready[pipe] !== 1'b1) ready_low[pipe]++;
+      else ready_low[pipe] = 0;
+      if (ready_low[pipe] > ready_worst[pipe]) begin
+        ready_worst[pipe]    = ready_low[pipe];
+        ready_worst_at[pipe] = cycle;
+      end
+      if (s_tvalid[pipe] === 1'b1 && s_tready[pipe] === 1'b1 && s_tlast[pipe] === 1'b1)
+        ingress_eops[pipe]++;
+    end
+  end
+
+  // Egress packets of the line-rate class and of the paused ones
+  always @(posedge clk) begin
+    logic [QueueWidth-1:0] queue;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (partner_live && m_tvalid[pipe] === 1'b1 && m_tready[pipe] === 1'b1 &&
+          m_tlast[pipe] === 1'b1) begin
+        queue = m_tuser[pipe][QueueWidth-1:0];
+        if ((queue >> QueueIndexWidth) % NumClasses == ExhClass) begin
+          exh_line_out++;
+        end else begin
+          exh_flood_out++;
+          exh_flood_queues[queue] = 1;
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned exh_pkt_gap();
+    return int'(real'(ExhFloodPkt + WireOverhead) / PortBytesPerClock);
+  endfunction
+
+  // One pass over the flood queues, half from each of ingress ports 0 and 1
+  task automatic exh_flood_pass(int unsigned flood[$], int unsigned shift, longint start);
+    real due[2];
+    int unsigned in_port;
+    due = '{real'(start), real'(start)};
+    for (int i = 0; i < flood.size(); i++) begin
+      in_port = i % 2;
+      model.send(ExhFloodPkt, flood[(i + shift) % flood.size()], in_port, ErrKindNone,
+                 longint'(due[in_port]));
+      due[in_port] += real'(ExhFloodPkt + WireOverhead) / PortBytesPerClock;
+    end
+  endtask
+
+  task automatic read_free_settled(output logic [31:0] free_nodes);
+    logic [31:0] previous;
+    apb_read(RegFreeNodes, previous);
+    forever begin
+      wait_clocks(100);
+      apb_read(RegFreeNodes, free_nodes);
+      if (free_nodes == previous) break;
+      previous = free_nodes;
+    end
+  endtask
+
+  task automatic run_node_exhaustion();
+    logic [NumGroups-1:0] pause;
+    logic [31:0] free_nodes;
+    int unsigned flood[$];
+    int unsigned topup[$];
+    int unsigned reserve;
+    int unsigned line_sent;
+    int unsigned flood_sent;
+    int unsigned topup_count;
+    int unsigned free_min;
+    int unsigned free_max;
+    int unsigned drops;
+    longint      start;
+    longint      pass_clocks;
+    longint      seen;
+    longint      quiet_since;
+    longint      eops_mark[NumPipes];
+    longint      window_mark[NumPipes];
+
+    reserve = model.node_reserve;
+    apb_write(RegLossless, 32'h1 << ExhClass);
+    pause = '0;
+    for (int g = 0; g < NumGroups; g++)
+      if (g / NumClasses < 2 || g % NumClasses != ExhClass) pause[g] = 1'b1;
+    pfc_pause = pause;
+    model.set_pause(pause);
+
+    // 7,168 lossy queues of ports 0 and 1, and 1,024 of class 0 on ports 2 and 3
+    for (int p = 0; p < NumPorts; p++)
+      for (int c = 0; c < (p < 2 ? ExhClass : 1); c++)
+        for (int i = 0; i < (1 << QueueIndexWidth); i++) flood.push_back(make_queue(p, c, i));
+    for (int i = 0; i < 2 * (1 << QueueIndexWidth); i++)
+      topup.push_back(make_queue(2 + i % 2, 1, i / 2));
+
+    // Two flood passes while ports 2 and 3 run at line rate
+    start       = cycle + 20;
+    pass_clocks = longint'(real'(flood.size() / 2) * real'(ExhFloodPkt + WireOverhead) /
+                           PortBytesPerClock) + 1;
+    exh_flood_pass(flood, 0, start);
+    exh_flood_pass(flood, flood.size() / 2 + 1, start + pass_clocks);
+    flood_sent = 2 * flood.size();
+    for (int p = 2; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 1.0;
+      model.gen[p].sizes      = '{ExhFloodPkt};
+      model.gen[p].stop_cycle = start + 2 * pass_clocks;
+      model.gen[p].next_due   = real'(start);
+      for (int i = 0; i < ExhLineQueues; i++)
+        model.gen[p].queues.push_back(make_queue(p, ExhClass, 64 * i + 3));
+    end
+    model.meas_start = start + pass_clocks;
+    model.meas_stop  = start + 2 * pass_clocks;
+    ready_watch      = 1;
+    free_min         = TotalNodes;
+    free_max         = 0;
+
+    // Free nodes sampled through the second pass, when every node is held
+    wait_clocks(start - cycle);
+    eops_mark = '{ingress_eops[0], ingress_eops[1]};
+    wait_clocks(start + pass_clocks - cycle);
+    $display("[%0d] first pass: %0d and %0d frames in on pipes 0 and 1 in %0d clocks, %0d offered per pipe",
+             cycle, ingress_eops[0] - eops_mark[0], ingress_eops[1] - eops_mark[1], pass_clocks,
+             flood.size());
+    eops_mark   = '{ingress_eops[0], ingress_eops[1]};
+    window_mark = eops_mark;
+    while (cycle < start + 2 * pass_clocks) begin
+      apb_read(RegFreeNodes, free_nodes);
+      if (free_nodes < free_min) free_min = free_nodes;
+      if (free_nodes > free_max) free_max = free_nodes;
+      $display("[%0d] FreeNodes %0d, frames in since the last read: pipe 0 %0d, pipe 1 %0d", cycle,
+               free_nodes, ingress_eops[0] - window_mark[0], ingress_eops[1] - window_mark[1]);
+      window_mark = '{ingress_eops[0], ingress_eops[1]};
+      wait_clocks(ExhFreeGap);
+    end
+    $display("[%0d] second pass: %0d and %0d frames in on pipes 0 and 1 in %0d clocks, %0d offered per pipe",
+             cycle, ingress_eops[0] - eops_mark[0], ingress_eops[1] - eops_mark[1], pass_clocks,
+             flood.size());
+    wait_clocks(200);
+    ready_watch = 0;
+    $display("[%0d] longest tready low: pipe 0 %0d clocks ending at %0d, pipe 1 %0d clocks ending at %0d",
+             cycle, ready_worst[0], ready_worst_at[0], ready_worst[1], ready_worst_at[1]);
+    for (int pipe = 0; pipe < NumPipes; pipe++)
+      if (ready_worst[pipe] > ExhReadyRun)
+        model.fail($sformatf("pipe %0d tready stayed low for %0d clocks, at most %0d allowed",
+                             pipe, ready_worst[pipe], ExhReadyRun));
+    if (model.txq[0].size() != 0 || model.txq[1].size() != 0)
+      model.fail($sformatf("ingress ports 0 and 1 still hold %0d and %0d flood frames",
+                           model.txq[0].size(), model.txq[1].size()));
+
+    // Line-rate ports over the second pass
+    model.report_rates(pass_clocks);
+    for (int p = 2; p < NumPorts; p++)
+      if (model.wire_rate(p, pass_clocks) < ExhMinGbps)
+        model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire with the nodes held, at least %4.1f required",
+                             p, model.wire_rate(p, pass_clocks), ExhMinGbps));
+
+    // Under traffic FreeNodes also counts the reservations of admitted frames
+    // not yet placed and the nodes the line-rate queues hand back, neither of
+    // which the specification bounds, so this range is reported only. The
+    // exact figure is checked with the block quiet below.
+    $display("[%0d] FreeNodes in the second pass: %0d to %0d, NodeReserve %0d", cycle, free_min,
+             free_max, reserve);
+
+    // Quiet block, still paused: only the flood holds nodes
+    while (!model.generators_done()) @(posedge clk);
+    seen        = exh_line_out;
+    quiet_since = cycle;
+    while (cycle - quiet_since < QuietLimit) begin
+      @(posedge clk);
+      if (exh_line_out != seen) begin
+        seen        = exh_line_out;
+        quiet_since = cycle;
+      end
+    end
+    line_sent = model.gen[2].made + model.gen[3].made;
+    $display("[%0d] line-rate class: %0d frames sent, %0d left", cycle, line_sent, exh_line_out);
+    if (exh_line_out != line_sent)
+      model.fail($sformatf("%0d lossless frames sent to ports 2 and 3, %0d left", line_sent,
+                           exh_line_out));
+    if (exh_flood_out != 0)
+      model.fail($sformatf("%0d frames left from paused classes", exh_flood_out));
+    read_free_settled(free_nodes);
+    $display("[%0d] FreeNodes %0d with only the flood held", cycle, free_nodes);
+    if (free_nodes < reserve + 1)
+      model.fail($sformatf("FreeNodes reads %0d, lossy admission keeps at least %0d", free_nodes,
+                           reserve + 1));
+
+    // Top-up into fresh queues, one frame at a time, until exactly
+    // NodeReserve + 1 nodes are free
+    topup_count = (free_nodes > reserve + 1) ? free_nodes - reserve - 1 + 16 : 16;
+    if (topup_count > topup.size()) topup_count = topup.size();
+    for (int i = 0; i < topup_count; i++)
+      model.send(ExhFloodPkt, topup[i], 0, ErrKindNone, cycle + ExhTopUpGap * i);
+    flood_sent += topup_count;
+    while (!model.generators_done()) @(posedge clk);
+    wait_clocks(ExhTopUpGap);
+    read_free_settled(free_nodes);
+    $display("[%0d] FreeNodes %0d after %0d top-up frames", cycle, free_nodes, topup_count);
+    if (free_nodes != reserve + 1)
+      model.fail($sformatf("FreeNodes reads %0d after the top-up, NodeReserve + 1 = %0d expected",
+                           free_nodes, reserve + 1));
+
+    // Release and drain
+    pfc_pause = '0;
+    model.set_pause('0);
+    seen        = model.received;
+    quiet_since = cycle;
+    while (cycle - quiet_since < QuietLimit) begin
+      @(posedge clk);
+      if (model.received != seen) begin
+        seen        = model.received;
+        quiet_since = cycle;
+      end
+    end
+    drain();
+    drops = flood_sent - exh_flood_out;
+    $display("[%0d] flood: %0d frames sent, %0d left, %0d dropped, %0d queues served", cycle,
+             flood_sent, exh_flood_out, drops, exh_flood_queues.size());
+    if (drops < reserve + 1)
+      model.fail($sformatf("%0d flood frames dropped, at least %0d expected", drops,
+                           reserve + 1));
+
+    // A non-empty paused queue held exactly one node
+    if (exh_flood_queues.size() != TotalNodes - reserve - 1)
+      model.fail($sformatf("%0d paused queues held a frame, %0d expected", exh_flood_queues.size(),
+                           TotalNodes - reserve - 1));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Per-queue state bank collisions
+  // ---------------------------------------------------------------------------
+  // Every egress port has four queues that share the queue index bits apart
+  // from the top one and differ from the other ports' only in port bits.
+  // Ingress port p alternates between ports p and p ^ 2, so both ingress
+  // pipes end frames to every queue, often in the same clock.
+  localparam int unsigned CollideIndex = 37;
+  localparam real         CollideGbps  = 99.0;
+
+  task automatic run_bank_collide();
+    int unsigned port_queues[NumPorts][$];
+    int unsigned dest;
+    real         due;
+    longint      start;
+    longint      clocks;
+    clocks = long_run ? 100000 : 10000;
+    for (int p = 0; p < NumPorts; p++) begin
+      port_queues[p].push_back(make_queue(p, 0, CollideIndex));
+      port_queues[p].push_back(make_queue(p, 4, CollideIndex));
+      port_queues[p].push_back(make_queue(p, 0, CollideIndex + (1 << (QueueIndexWidth - 1))));
+      port_queues[p].push_back(make_queue(p, 4, CollideIndex + (1 << (QueueIndexWidth - 1))));
+    end
+    start = cycle + 20;
+    model.meas_start = start + 2000;
+    model.meas_stop  = start + clocks;
+    for (int p = 0; p < NumPorts; p++) begin
+      due = real'(start);
+      for (int k = 0; due < real'(start + clocks); k++) begin
+        dest = (k % 2 == 0) ? p : p ^ 2;
+        model.send(64, port_queues[dest][(k / 2) % port_queues[dest].size()], p, ErrKindNone,
+                   longint'(due));
+        due += real'(64 + WireOverhead) / PortBytesPerClock;
+      end
+    end
+    drain();
+    model.report_rates(clocks - 2000);
+    for (int p = 0; p < NumPorts; p++)
+      if (model.wire_rate(p, clocks - 2000) < CollideGbps)
+        model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, at least %4.1f required", p,
+                             model.wire_rate(p, clocks - 2000), CollideGbps));
+  endtask
+
   initial begin
     model      = new();
     rst_n      = 1'b0;
@@ -875,6 +1170,8 @@ module tb_top;
       "trickle":       run_trickle();
       "pipe_stall":    run_pipe_stall();
       "admission":     run_admission();
+      "node_exhaustion": run_node_exhaustion();
+      "bank_collide":  run_bank_collide();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
