@@ -137,33 +137,114 @@ No lossless drop while headroom is unspent            Reference model compare
 6. Formal and Mutants
 =====================
 
-SymbiYosys proves conservation of nodes in ``ctm_bufm`` (every identifier free or
-allocated exactly once) and ordering in the ``ctm_rd`` reorder buffer at small sizes.
-Each property is also written as concurrent SVA and runs in Verilator, and a bounded
-proof states its depth.
+SymbiYosys proves conservation of nodes in ``ctm_bufm`` and ordering in the ``ctm_rd``
+reorder buffer at small sizes (``make formal``). The reorder buffer proof is unbounded
+(k-induction). The free-node proof is bounded at 18 clocks. The formal document gives
+the properties, sizes, depths and run times. Each property also runs as concurrent SVA in
+a Verilator simulation of the same harness.
 
-Thirty one-line faults are drawn with ``shuf`` across the units, half of them in control
-logic. The table of old text, new text and the catching test is committed before any run.
-A surviving mutant gets a new test or is shown equivalent with ``eqy`` or ``mcy``, and at
-most two are waived with a reason.
+Thirty one-line faults are drawn with ``shuf`` across the units by
+``scripts/mutants.py``, half of them in control logic, and kept in
+``dv/mutants/mutants.tsv`` with the old text, the new text and the test that must catch
+the fault. ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
+testbench can kill a mutant (a failed check, an assertion or the cycle watchdog). A
+build error or a time-out decides nothing. A surviving mutant gets a new test or an
+equivalence proof, at most two are waived with a reason in the table, and a survivor
+without either is listed in ``dv/mutants/known.txt`` and in the known issues below.
 
-7. Known Issues
+7. Coverage
+===========
+
+``make coverage`` builds the unit testbenches and the build S top level with Verilator
+line and user coverage, runs the unit tests and the top-level tests of
+``dv/coverage/top.list`` on seed 1, merges the data and writes an annotated copy of every
+source. Lines are the source lines of procedural code. Branches are the arms of every
+if, case and conditional operator. A cover point is one ``CTM_COVER`` property, hit when
+any instance of it is hit, or one corner counter that a unit testbench prints. The target
+is 90 % of lines and of branches, with every cover point hit. Each exclusion in
+``dv/coverage/exclusions.txt`` carries its reason.
+
+The figures measured on build S by ``make coverage`` are given in the following table.
+
+============  ========================  ===========
+Measure       Covered                   Target
+============  ========================  ===========
+Lines         1,975 of 2,022 (97.7 %)   90 %
+Branches      1,196 of 1,229 (97.3 %)   90 %
+Cover points  52 of 56                  56 of 56
+============  ========================  ===========
+
+Continuous assignments are not measured by Verilator's line coverage, and the build D
+channel path is not measured.
+
+8. Known Issues
 ===============
 
-The open items are listed in the following table, one line and one reason each.
+The open items are listed in the following table, one line and one reason each. A figure
+names the make target that measured it.
 
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-Committed and linked counts combined by newest      Counterexample M-1 of the queue manager
-modular compare go wrong when one lane's copy       model, and the rule of summed per-lane
-is stale for half the count range                   counts is not yet in the RTL
-Fresh head lookup by sequence number can alias a    Model finding M-2, and the toggle rule is
-stale entry of the other lane                       not yet in the RTL
-Staging, reorder buffer and bitmaps have no SECDED  Second review case R2-1, not built
-Headroom, XOFF, XON, node watermark and ECN         Later step
-Dequeued bytes per port and class not capped        Second review case R2-5, later step
-after pause
-Quarantine, flush, audit and scrub                  Later step, rules checked in the
-                                                    lifecycle model only
+Build D misses 100 Gb/s per port at every size      300-clock reads with 96 in flight per
+(``make perf``: 18.6 to 24.8 Gb/s at 64 bytes,      pipe and 16 bursts per channel bound the
+21.1 to 25.3 at 65, 32.2 to 34.7 at 257, 53.6 to    read rate (DR-13, DR-14), and small frames
+55.7 at 1,500, 48.4 to 59.4 at 9,216, 50.4 to 51.9  reach about half of the 41 and 68 Gb/s
+on the mix)                                         estimates; the cause of that half is not
+                                                    yet found
+Headroom, XOFF and XON, the node watermark and      Later step; ``pfc_xoff_o`` is held low,
+ECN marking are not built                           ECN is zero, use case 2 is not run
+Shapers are not built                               Later step; the shaped-rate part of use
+                                                    case 3 is not run
+Quarantine, flush, audit and the rebuild of a lost  Later step; nodes behind a broken link
+free stack are not built                            and a lost channel's free nodes stay lost
+                                                    until then, and use case 4 is not run
+Per-queue enqueue, drop and mark counters and       Later step
+shadowed configuration updates are not built
+Staging, the reorder buffer and the bitmaps have    Second review case R2-1, not built
+no SECDED
+Dequeued bytes per port and class are not capped    Second review case R2-5, later step
+after a pause
+The release order of R2-3 and the node reserve      Built with headroom, a later step
+rule of R2-6
+Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
+and the scrubber walks every node, free or not      and rewritten by the next enqueue only
+A pure drain of single-packet nodes frees one node  One link request per clock serves the
+per clock, and egress waits on the free path        free stacks
+Allocation from the free stacks is one node per     Each pop costs one link request
+clock in all
+Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
+one per clock when sustained                        reaches the scheduler
+Lost error events are counted without a register    Internal counters in ``ctm_qm``,
+                                                    ``ctm_bufm`` and the error log
+The build S bank groups report no corrected single  No error port on ``ctm_sram_chan``
+bit errors and are not cleared at reset
+A read response with an unknown ID is dropped       Only an assertion flags it
+without an error event
+Three-beat buffers use three of the eight reorder   Banking by beat index; the cap of 0.9
+banks                                               buffers per clock is above the 0.78
+                                                    needed
+A newly active queue waits for the next round of    Round bookkeeping with several operations
+its class, and a correction that arrives after its  in flight
+queue has left the round is dropped
+Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
+No synthesis or layout run (``make synth``,         Not built; timing of every stage is
+``make pnr``)                                       estimated only
+The free-node proof is bounded at 18 clocks, and    Unbounded runs did not finish; see the
+the read path proof covers the reorder buffer       formal document
+alone
+The queue manager pipeline model is bounded at 16   The full search did not finish in five
+clocks                                              minutes; see the model document
+Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
+                                                    proof has finished
+Cover points ``bufm_event_dropped``,                No test reaches them
+``deq_err_lost``, ``exec_drain_release`` and
+``lookup_head_bypass`` are not hit
+Bit flips in the on-chip RAM models, port flush,    No test yet; they need the recovery
+the stranded-buffer bound and the lossless incast   features above or internal hooks
+are not tested at the top level
+CI takes about an hour, against an aim of ten       Two full-design Verilator builds and the
+minutes, then half an hour                          mutant runs dominate
+RTL is not run through ``verible-verilog-format``   Its default output removes the column
+                                                    alignment of the house style
 ==================================================  ==========================================
