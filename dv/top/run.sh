@@ -36,6 +36,9 @@
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.
 #
+# node_exhaustion takes +exh_queues=N to flood only N queues, which leaves
+# nodes free and skips the node checks, for comparison.
+#
 # The uc1 tests run 10,000 clocks of traffic. +long runs 100,000 clocks and
 # +perf_check fails a port below 99 Gb/s on the wire, where
 # Gb/s = (bytes + 20 x packets) x 8 / (clocks x 2.604 ns).

@@ -938,6 +938,7 @@ module tb_top;
     longint      quiet_since;
     longint      eops_mark[NumPipes];
     longint      window_mark[NumPipes];
+    int unsigned flood_limit;
 
     reserve = model.node_reserve;
     apb_write(RegLossless, 32'h1 << ExhClass);
@@ -953,6 +954,10 @@ module tb_top;
         for (int i = 0; i < (1 << QueueIndexWidth); i++) flood.push_back(make_queue(p, c, i));
     for (int i = 0; i < 2 * (1 << QueueIndexWidth); i++)
       topup.push_back(make_queue(2 + i % 2, 1, i / 2));
+
+    // A shorter flood leaves nodes free, for comparison with the same traffic
+    if ($value$plusargs("exh_queues=%d", flood_limit) && flood_limit < flood.size())
+      while (flood.size() > flood_limit) void'(flood.pop_back());
 
     // Two flood passes while ports 2 and 3 run at line rate
     start       = cycle + 20;
@@ -1022,6 +1027,15 @@ module tb_top;
     // exact figure is checked with the block quiet below.
     $display("[%0d] FreeNodes in the second pass: %0d to %0d, NodeReserve %0d", cycle, free_min,
              free_max, reserve);
+
+    if (flood.size() < TotalNodes) begin
+      $display("[%0d] flood of %0d queues leaves nodes free, node checks skipped", cycle,
+               flood.size());
+      pfc_pause = '0;
+      model.set_pause('0);
+      drain();
+      return;
+    end
 
     // Quiet block, still paused: only the flood holds nodes
     while (!model.generators_done()) @(posedge clk);
