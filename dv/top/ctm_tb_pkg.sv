@@ -223,6 +223,7 @@ package ctm_tb_pkg;
     bit              sink_hold[NumPipes];
     bit              credit_enable;
     int unsigned     credit_delay;
+    bit              credit_paced[NumPorts];
     int unsigned     rd_latency;
     int unsigned     wr_latency;
     int unsigned     max_outstanding;

@@ -107,7 +107,7 @@ module ctm_tb_sink
           rx.last_cycle = model.now;
           model.on_packet(rx);
           port = rx.tdest;
-          if (model.credit_enable && port / 2 == Pipe)
+          if (model.credit_enable && port / 2 == Pipe && !model.credit_paced[port])
             for (int c = 0; c < (rx.length + WireOverhead + 63) / 64; c++)
               credit_due[port%2].push_back(model.now + model.credit_delay);
           rx = null;

@@ -195,8 +195,60 @@ module tb_top;
       .tlast_i  (m_tlast[pipe]),
       .tdest_i  (m_tdest[pipe]),
       .tuser_i  (m_tuser[pipe]),
-      .credit_o (port_credit[2*pipe+:2])
+      .credit_o (sink_credit[2*pipe+:2])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Paced credit returns and egress wire bytes
+  // ---------------------------------------------------------------------------
+  // A port marked credit_paced gets its credits from a fixed rate here
+  // instead of from its sink, as a MAC draining at that rate would return them.
+  logic [NumPorts-1:0] sink_credit;
+  logic [NumPorts-1:0] paced_credit;
+  real                 pace_rate[NumPorts];
+  real                 pace_level[NumPorts];
+  longint              credits_seen[NumPorts];
+  longint              egress_wire[NumPorts];
+  longint              egress_pkts[NumPorts];
+
+  assign port_credit = sink_credit | paced_credit;
+
+  initial begin
+    paced_credit = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      pace_rate[p]    = 0.0;
+      pace_level[p]   = 0.0;
+      credits_seen[p] = 0;
+      egress_wire[p]  = 0;
+      egress_pkts[p]  = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_credit[p] === 1'b1) credits_seen[p]++;
+      if (partner_live && pace_rate[p] > 0.0) begin
+        pace_level[p] += pace_rate[p];
+        if (pace_level[p] >= 1.0) begin
+          pace_level[p] -= 1.0;
+          paced_credit[p] <= 1'b1;
+        end else begin
+          paced_credit[p] <= 1'b0;
+        end
+      end else begin
+        paced_credit[p] <= 1'b0;
+      end
+    end
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (partner_live && m_tvalid[pipe] === 1'b1 && m_tready[pipe] === 1'b1) begin
+        egress_wire[m_tdest[pipe]] += $countones(m_tkeep[pipe]);
+        if (m_tlast[pipe]) begin
+          egress_wire[m_tdest[pipe]] += WireOverhead;
+          egress_pkts[m_tdest[pipe]]++;
+        end
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -815,6 +867,130 @@ module tb_top;
     drain();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Port isolation on one egress pipe
+  // ---------------------------------------------------------------------------
+  // Port 0 holds a backlog of 9,216-byte frames while its MAC returns credits
+  // at 10 Gb/s and then none, and port 1 carries 64-byte frames at 100 Gb/s
+  // with a credit back per 64 wire bytes taken. Pipe 0's tready stays high.
+  localparam int unsigned IsoCredits  = 256;
+  localparam int unsigned IsoJumbos   = 40;
+  localparam int unsigned IsoWarmup   = 2000;
+  localparam int unsigned IsoPhase    = 20000;
+  localparam int unsigned IsoService  = (MaxPacketBytes + WireOverhead + 63) / 64;
+  localparam int unsigned IsoOverdraw = 2 * IsoService;
+  localparam real         IsoMinGbps  = 95.0;
+  localparam real         IsoSlowGbps = 10.0;
+
+  bit     iso_bound_on = 1'b0;
+  longint iso_worst_margin;
+
+  // Port 0 may have taken its initial credits, every credit returned since,
+  // and the credits of two services in flight, so at most this many wire bytes
+  function automatic longint iso_limit();
+    return 64 * (longint'(IsoCredits) + credits_seen[0] + IsoOverdraw);
+  endfunction
+
+  always @(posedge clk) begin
+    if (iso_bound_on) begin
+      if (iso_limit() - egress_wire[0] < iso_worst_margin)
+        iso_worst_margin = iso_limit() - egress_wire[0];
+      if (egress_wire[0] > iso_limit())
+        model.fail($sformatf("port 0 sent %0d wire bytes with %0d credits returned, limit %0d",
+                             egress_wire[0], credits_seen[0], iso_limit()));
+    end
+  end
+
+  function automatic real iso_gbps(longint bytes, longint clocks);
+    return real'(bytes) * 8.0 / (real'(clocks) * ClockNs);
+  endfunction
+
+  task automatic run_port_isolation();
+    int unsigned q0;
+    int unsigned q1;
+    longint      mark;
+    longint      wire0;
+    longint      wire1;
+    longint      credits0;
+    real         rate0;
+    real         rate1;
+    string       phase_names[2] = '{"slow", "stalled"};
+    int unsigned credits1;
+    int unsigned credits0_init;
+    int unsigned queues1;
+
+    // Knobs for locating a shortfall: port 1's credits, its queue count, and
+    // port 0 credit-free with its MAC keeping up
+    if (!$value$plusargs("iso_credits1=%d", credits1)) credits1 = IsoCredits;
+    if (!$value$plusargs("iso_queues1=%d", queues1)) queues1 = 1;
+    if (!$value$plusargs("iso_credits0=%d", credits0_init)) credits0_init = IsoCredits;
+    q0 = make_queue(0, 0, 21);
+    q1 = make_queue(1, 0, 22);
+    model.credit_enable   = 1;
+    model.credit_paced[0] = credits0_init != 0;
+    apb_write(RegPortCredit + 0, credits0_init);
+    apb_write(RegPortCredit + 4, credits1);
+    wait_clocks(4);
+    for (int p = 0; p < NumPorts; p++) begin
+      credits_seen[p] = 0;
+      egress_wire[p]  = 0;
+      egress_pkts[p]  = 0;
+    end
+    iso_worst_margin = iso_limit();
+    iso_bound_on     = credits0_init == IsoCredits;
+    pace_rate[0]     = IsoSlowGbps * ClockNs / 8.0 / 64.0;
+
+    // Backlog for port 0, steady stream for port 1
+    model.gen[0].enable     = 1;
+    model.gen[0].load       = 1.0;
+    model.gen[0].sizes      = '{MaxPacketBytes};
+    model.gen[0].queues     = '{q0};
+    model.gen[0].count      = IsoJumbos;
+    model.gen[0].next_due   = real'(cycle);
+    model.gen[1].enable     = 1;
+    model.gen[1].load       = 1.0;
+    model.gen[1].sizes      = '{64};
+    model.gen[1].queues     = '{q1};
+    for (int i = 1; i < queues1; i++) model.gen[1].queues.push_back(make_queue(1, i % NumClasses, 22 + i));
+    model.gen[1].stop_cycle = cycle + IsoWarmup + 2 * IsoPhase;
+    model.gen[1].next_due   = real'(cycle);
+    wait_clocks(IsoWarmup);
+
+    // Slow credits, then none
+    for (int phase = 0; phase < 2; phase++) begin
+      if (phase == 1) pace_rate[0] = 0.0;
+      mark     = cycle;
+      wire0    = egress_wire[0];
+      wire1    = egress_wire[1];
+      credits0 = credits_seen[0];
+      wait_clocks(IsoPhase);
+      rate0 = iso_gbps(egress_wire[0] - wire0, cycle - mark);
+      rate1 = iso_gbps(egress_wire[1] - wire1, cycle - mark);
+      $display("[%0d] %s phase, %0d clocks: port 0 %6.2f Gb/s wire with %0d credits returned, port 1 %6.2f Gb/s wire",
+               cycle, phase_names[phase], cycle - mark, rate0, credits_seen[0] - credits0, rate1);
+      if (rate1 < IsoMinGbps)
+        model.fail($sformatf("port 1 carried %5.2f Gb/s on the wire in the %s phase, at least %4.1f required",
+                             rate1, phase_names[phase], IsoMinGbps));
+    end
+    $display("[%0d] port 0: %0d wire bytes, %0d credits returned, smallest margin to the limit %0d bytes",
+             cycle, egress_wire[0], credits_seen[0], iso_worst_margin);
+    if (!expect_backlog(q0))
+      model.fail("port 0's backlog ran out before the stalled phase ended");
+
+    // Port 0's MAC resumes
+    pace_rate[0] = 1.0;
+    drain();
+    iso_bound_on = 0;
+    $display("[%0d] drained: port 0 %0d packets, port 1 %0d packets, smallest margin %0d bytes",
+             cycle, egress_pkts[0], egress_pkts[1], iso_worst_margin);
+    if (egress_pkts[0] != IsoJumbos)
+      model.fail($sformatf("port 0 sent %0d packets, %0d offered", egress_pkts[0], IsoJumbos));
+  endtask
+
+  function automatic bit expect_backlog(int unsigned queue);
+    return model.expect_q.exists(queue) && model.expect_q[queue].items.size() != 0;
+  endfunction
+
   // Fifteen channels stalled for a while under traffic
   task automatic run_stall();
 `ifndef TOP_S
@@ -1186,6 +1362,7 @@ module tb_top;
       "admission":     run_admission();
       "node_exhaustion": run_node_exhaustion();
       "bank_collide":  run_bank_collide();
+      "port_isolation": run_port_isolation();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
