@@ -82,6 +82,8 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   logic        [NumPipes-1:0]    slot_valid_q;
   node_t       [NumPipes-1:0]    slot_node_q;
+  logic        [FreeCheckDelay-1:0][NumPipes-1:0] taken_valid_q;
+  node_t       [FreeCheckDelay-1:0][NumPipes-1:0] taken_node_q;
 
   logic        [NumChannels-1:0] chan_init_done;
   bitmap_res_t [NumChannels-1:0][NumPipes-1:0] chan_free_res;
@@ -104,10 +106,12 @@ module ctm_bufm
   chan_count_t [NumChannels-1:0] chan_free_count;
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
-    logic        [NumPipes-1:0] free_valid;
-    node_index_t [NumPipes-1:0] free_index;
-    logic        [NumPipes-1:0] slot_valid;
-    node_index_t [NumPipes-1:0] slot_index;
+    logic        [NumPipes-1:0]   free_valid;
+    node_index_t [NumPipes-1:0]   free_index;
+    logic        [NumPipes-1:0]   slot_valid;
+    node_index_t [NumPipes-1:0]   slot_index;
+    logic        [TakenCount-1:0] taken_valid;
+    node_index_t [TakenCount-1:0] taken_index;
 
     for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
       assign free_valid[lane] = free_valid_q[lane] &&
@@ -116,6 +120,12 @@ module ctm_bufm
       assign slot_valid[lane] = slot_valid_q[lane] &&
                                 (node_chan(slot_node_q[lane]) == chan_t'(chan));
       assign slot_index[lane] = node_index(slot_node_q[lane]);
+
+      for (genvar age = 0; age < FreeCheckDelay; age++) begin : g_age
+        assign taken_valid[age * NumPipes + lane] =
+            taken_valid_q[age][lane] && (node_chan(taken_node_q[age][lane]) == chan_t'(chan));
+        assign taken_index[age * NumPipes + lane] = node_index(taken_node_q[age][lane]);
+      end
     end
 
     ctm_bufm_chan #(
@@ -135,6 +145,8 @@ module ctm_bufm
       .ready_pop_i        (chan_ready_pop[chan]),
       .slot_valid_i       (slot_valid),
       .slot_index_i       (slot_index),
+      .taken_valid_i      (taken_valid),
+      .taken_index_i      (taken_index),
       .check_fail_o       (chan_check_fail[chan]),
       .check_fail_index_o (chan_check_fail_index[chan]),
       .spill_req_o        (chan_spill_req[chan]),
@@ -260,6 +272,25 @@ module ctm_bufm
 
   assign alloc_valid_o = slot_valid_q;
   assign alloc_node_o  = slot_node_q;
+
+  // ---------------------------------------------------------------------------
+  // Nodes taken while a free is in the bitmap pipeline
+  // ---------------------------------------------------------------------------
+  // A free reaches its bitmap check FreeCheckDelay clocks after acceptance. A
+  // node taken in between has left the ready list and the slots by then, so
+  // the check also compares against the takes of those clocks and refuses a
+  // free of a node that was not yet allocated when the free arrived.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_valid_q <= '0;
+    end else begin
+      taken_valid_q <= {taken_valid_q[FreeCheckDelay-2:0], alloc_take_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    taken_node_q <= {taken_node_q[FreeCheckDelay-2:0], slot_node_q};
+  end
 
   // ---------------------------------------------------------------------------
   // Free stack requests, one per clock over all channels
@@ -526,11 +557,16 @@ module ctm_bufm
   logic                owned_q [NumNodes];
   logic [NumPipes-1:0] free_accept;
   node_t [NumPipes-1:0] free_accept_node;
+  logic [NumPipes-1:0] arrival_owned;
+  logic [FreeCheckDelay-1:0][NumPipes-1:0] arrival_owned_q;
 
   always_comb begin
     listed_total = node_count_t'(slot_valid_q[0]) + node_count_t'(slot_valid_q[1]);
     for (int unsigned chan = 0; chan < NumChannels; chan++) begin
       listed_total = listed_total + node_count_t'(chan_free_count[chan]);
+    end
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      arrival_owned[lane] = free_valid_i[lane] && owned_q[free_node_i[lane]];
     end
     free_accept      = '0;
     free_accept_node = '0;
@@ -546,8 +582,9 @@ module ctm_bufm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_total_q <= '0;
-      lost_total_q  <= '0;
+      alloc_total_q   <= '0;
+      lost_total_q    <= '0;
+      arrival_owned_q <= '0;
       for (int unsigned node = 0; node < NumNodes; node++) begin
         owned_q[node] <= 1'b0;
       end
@@ -563,9 +600,10 @@ module ctm_bufm
                                               !chan_free_keep[chan][lane]);
         end
       end
-      lost_total_q  <= lost_total_q + lost_add;
-      alloc_total_q <= alloc_total_q + node_count_t'(taken) -
-                       node_count_t'(free_accept[0]) - node_count_t'(free_accept[1]);
+      lost_total_q    <= lost_total_q + lost_add;
+      alloc_total_q   <= alloc_total_q + node_count_t'(taken) -
+                         node_count_t'(free_accept[0]) - node_count_t'(free_accept[1]);
+      arrival_owned_q <= {arrival_owned_q[FreeCheckDelay-2:0], arrival_owned};
       for (int unsigned slot = 0; slot < NumPipes; slot++) begin
         if (alloc_take_i[slot]) begin
           owned_q[alloc_node_o[slot]] <= 1'b1;
@@ -589,6 +627,12 @@ module ctm_bufm
     !rst_ni || !free_accept[0] || owned_q[free_accept_node[0]]);
   bufm_free_owned_1 : assert property (@(posedge clk_i)
     !rst_ni || !free_accept[1] || owned_q[free_accept_node[1]]);
+
+  // The node was already allocated when its free was accepted
+  bufm_free_owned_arrival_0 : assert property (@(posedge clk_i)
+    !rst_ni || !free_accept[0] || arrival_owned_q[FreeCheckDelay-1][0]);
+  bufm_free_owned_arrival_1 : assert property (@(posedge clk_i)
+    !rst_ni || !free_accept[1] || arrival_owned_q[FreeCheckDelay-1][1]);
 `endif
 
 endmodule

@@ -173,7 +173,8 @@ module ctm_bufm_bitmap
     assign word_old[lane] = copy0[lane] ^ copy1[lane];
     assign bit_set[lane]  = |(word_old[lane] & mask[lane]);
 
-    // A node held for allocation is set in the bitmap but is still free
+    // A node held for allocation is set in the bitmap but is still free, and
+    // one taken since the free arrived was not allocated at its arrival
     always_comb begin
       held[lane] = 1'b0;
       for (int unsigned hold = 0; hold < HoldCount; hold++) begin

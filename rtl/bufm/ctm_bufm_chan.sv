@@ -38,6 +38,8 @@ module ctm_bufm_chan
   input  logic                          ready_pop_i,
   input  logic        [NumPipes-1:0]    slot_valid_i,
   input  node_index_t [NumPipes-1:0]    slot_index_i,
+  input  logic        [TakenCount-1:0]  taken_valid_i,
+  input  node_index_t [TakenCount-1:0]  taken_index_i,
   output logic                          check_fail_o,
   output node_index_t                   check_fail_index_o,
 
@@ -131,6 +133,10 @@ module ctm_bufm_chan
     for (int unsigned slot = 0; slot < NumPipes; slot++) begin
       hold_valid[ReadyDepth + slot] = slot_valid_i[slot];
       hold_index[ReadyDepth + slot] = slot_index_i[slot];
+    end
+    for (int unsigned taken = 0; taken < TakenCount; taken++) begin
+      hold_valid[ReadyDepth + NumPipes + taken] = taken_valid_i[taken];
+      hold_index[ReadyDepth + NumPipes + taken] = taken_index_i[taken];
     end
   end
 

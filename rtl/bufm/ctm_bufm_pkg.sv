@@ -18,7 +18,9 @@ package ctm_bufm_pkg;
   localparam int unsigned ReadyDepth      = 4;
   localparam int unsigned ReadyPtrWidth   = 2;
   localparam int unsigned ReadyCountWidth = 3;
-  localparam int unsigned HoldCount       = ReadyDepth + NumPipes;
+  localparam int unsigned FreeCheckDelay  = 3;
+  localparam int unsigned TakenCount      = FreeCheckDelay * NumPipes;
+  localparam int unsigned HoldCount       = ReadyDepth + NumPipes + TakenCount;
   localparam int unsigned FlightWidth     = 3;
   localparam int unsigned RefillReserve   = 1;
 

@@ -102,6 +102,14 @@ module tb_bufm;
   node_t       bad_node;
   bit          check_choice;
 
+  // Stray free of a shown node, and the take of that node a set number of
+  // clocks after the free is accepted
+  bit          race_armed;
+  node_t       race_node;
+  int          race_lane;
+  int          race_offset;
+  int          race_free_cycle;
+
   // Frees offered and held until accepted, and an optional fixed free order
   logic [NumPipes-1:0]  offer_valid;
   node_t [NumPipes-1:0] offer_node;
@@ -286,6 +294,16 @@ module tb_bufm;
         end
       end
 
+      // Stray free of the raced node, offered when its lane is ready
+      if (race_armed && race_free_cycle < 0 && !offer_valid[race_lane] &&
+          free_ready[race_lane]) begin
+        offer_valid[race_lane] = 1'b1;
+        offer_node[race_lane]  = race_node;
+        offer_good[race_lane]  = 1'b0;
+        offer_burst[race_lane] = 1'b0;
+        race_free_cycle        = cycle;
+      end
+
       // Takes
       take = '0;
       for (int slot = 0; slot < NumPipes; slot++) begin
@@ -294,6 +312,22 @@ module tb_bufm;
           own(alloc_node[slot]);
           stat_takes++;
         end
+      end
+      if (race_armed && race_free_cycle >= 0 && cycle == race_free_cycle + race_offset) begin
+        bit shown;
+        shown = 1'b0;
+        for (int slot = 0; slot < NumPipes; slot++) begin
+          if (alloc_valid[slot] && alloc_node[slot] == race_node && !take[slot]) begin
+            take[slot] = 1'b1;
+            own(race_node);
+            stat_takes++;
+            shown = 1'b1;
+          end
+        end
+        if (!shown) begin
+          fail($sformatf("race: node %0h left its slot before the take", race_node));
+        end
+        race_armed = 1'b0;
       end
 
       // Frees: an offer is held until the manager's ready accepts it. The
@@ -828,6 +862,46 @@ module tb_bufm;
     quiet_check("after event burst");
   endtask
 
+  // A stray free of a shown node that is taken in the clock the free is
+  // accepted or one, two or three clocks later. The node was free when the
+  // free arrived, so the free is refused with ErrDoubleFree and the taker keeps
+  // the node. Takes at full rate afterwards would show the node again if the
+  // free had put it back in its channel's cache.
+  task automatic phase_take_race();
+    take_percent = 0;
+    free_percent = 0;
+    for (int offset = 0; offset <= 3; offset++) begin
+      int      slot;
+      expect_t entry;
+      idle(8);
+      slot = offset % NumPipes;
+      if (!alloc_valid[slot]) begin
+        slot = 1 - slot;
+      end
+      if (!alloc_valid[slot]) begin
+        fail("race: no node shown");
+        return;
+      end
+      entry.node         = alloc_node[slot];
+      entry.allow_double = 1'b1;
+      entry.allow_range  = 1'b0;
+      expected.push_back(entry);
+      race_node       = alloc_node[slot];
+      race_lane       = (offset / NumPipes) % NumPipes;
+      race_offset     = offset;
+      race_free_cycle = -1;
+      race_armed      = 1'b1;
+      while (race_armed) begin
+        @(negedge clk);
+      end
+      quiet_check($sformatf("stray free raced by a take %0d clocks later", offset));
+    end
+    take_percent = 100;
+    idle(256);
+    take_percent = 0;
+    quiet_check("takes after the raced frees");
+  endtask
+
   task automatic phase_stack_loss();
     int losses_before;
     // Put nodes in the stacks, then fail the next pop
@@ -868,6 +942,8 @@ module tb_bufm;
     injected_chan      = -1;
     bad_pending        = 1'b0;
     check_choice       = 1'b1;
+    race_armed         = 1'b0;
+    race_free_cycle    = -1;
     last_due           = 0;
     chan_busy          = '0;
     alloc_take         = '0;
@@ -905,6 +981,8 @@ module tb_bufm;
       end
     end
     quiet_check("free of a shown node");
+
+    phase_take_race();
 
     phase_random(3000, 70, 60);
     quiet_check("random");
