@@ -25,6 +25,62 @@ memory. Build S (`ctm_top_s`) places a 1 MiB on-chip bank group on each channel.
  APB ──► ctm_csr ◄──► ctm_ras ──► irq_o        pfc_xoff_o / pfc_pause_i
 ```
 
+## Features
+
+Built and tested in this release:
+
+- Two 1,024-bit ingress pipes at one packet start per clock each, 64 KiB staging per
+  pipe, errored packets discarded before admission
+- Admission at EOP, two decisions per clock in EOP order, dynamic per-queue thresholds
+  (alpha a power of two), reserved minimums, worst-case node reservation and a lossy node
+  reserve
+- Free-node manager with per-channel caches, overflow stacks threaded through link
+  memory, a fresh-node watermark, least-occupancy channel choice for two allocations per
+  clock in different channels, and a free bitmap that refuses double and out-of-range
+  frees
+- Linked-list queue manager: 16 link-memory banks with SECDED, 2R2W tail state with a
+  live-value table, two enqueues and one dequeue per pipe per clock, AMI boundary mask,
+  cumulative length and cells per node, owner tags, drain decision and node release
+  rules, normalized charges through a reciprocal table
+- Write path with one INCR burst of one to eight beats per buffer, 16 outstanding bursts
+  per channel, and a commit reorder buffer that makes packets visible in EOP order after
+  their write responses
+- Read path with 96 reads in flight per pipe, a 128-slot reorder buffer banked by beat,
+  and per-channel issue
+- DWRR per port and class over the active queues, strict or weighted classes, PFC pause
+  input, per-port credits
+- Egress framing from the on-chip record, header check and strip, error EOP on read or
+  write errors, aborts and header mismatch
+- APB registers, error log and interrupt, link-memory scrubber with the write-back
+  dropped after a newer write
+- Build S bank groups with SECDED
+
+Not built in this release: lossless headroom, XOFF/XON and ECN marking, shapers,
+quarantine, flush and audit, per-queue counters and shadowed updates. The known-issues
+list in `doc/verification.rst` carries these and every open weakness.
+
+## Measured results
+
+The following figures were measured in clocks at 384 MHz (Gb/s on the wire counts 20
+bytes of overhead per frame).
+
+| Measure | Result | Target | Make target |
+|---|---|---|---|
+| Build S, use case 1, 64 / 1,500 bytes, 100,000 clocks | 99.95 to 100.07 / 99.97 Gb/s per port | 100 | `make perf` |
+| Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.44 to 99.85 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, 64 / 65 / 257 bytes, 10,000 clocks | 18.6–24.8 / 21.1–25.3 / 32.2–34.7 Gb/s | 100 (miss) | `make perf` |
+| Build D, use case 1, 1,500 / 9,216 bytes / mix, 100,000 clocks | 53.6–55.7 / 48.4–59.4 / 50.4–51.9 Gb/s | 100 (miss) | `make perf` |
+| Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
+| Read return path, beats accepted per clock | 5.3 to 5.9 | 4 | `make unit T=rd` |
+| Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
+| Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
+| Initialization after reset | 4,098 clocks | 4,100 | `make test` |
+| Line and branch coverage, build S | 97.7 % and 97.3 % | 90 % | `make coverage` |
+
+Build D misses line rate at every size. The read latency and outstanding-burst limits of
+the memory bound it, as the architecture's budget shows for small frames, and the
+measured small-frame figures are about half of that budget's estimate.
+
 ## Repository
 
 | Path | Content |
@@ -34,9 +90,14 @@ memory. Build S (`ctm_top_s`) places a 1 MiB on-chip bank group on each channel.
 | `doc/` | Interface specification, architecture, design review, verification plan, protocol models |
 | `model/` | Murphi models of the buffer lifecycle and the queue manager pipelines |
 | `sw/` | C register header |
-| `syn/` | Synthesis and layout configuration |
 
 ## Use
 
-The test command is `make lint test elab`, which `.ci/run` calls. Other targets are
-`make unit T=name`, `make model`, `make mutants` and `make perf`.
+The test command is `make lint test elab formal mutants coverage`, which `.ci/run` calls
+after checking that its tools are installed (Verilator 5.052, slang, Yosys with
+`read_slang`, SymbiYosys with yices, Python 3). Other targets are `make unit T=name`,
+`make model` (Murphi models, installs Debian's `rumur`) and `make perf`.
+
+The file lists `rtl/ctm_d.f`, `rtl/ctm_s.f` and `rtl/ctm_pnr.f` select the build by its
+configuration package. The PnR list shrinks the design to 1,024 queues and 16K nodes.
+Synthesis and layout targets are not provided in this release.
