@@ -916,6 +916,7 @@ module tb_top;
     real         rate1;
     string       phase_names[2] = '{"slow", "stalled"};
     int unsigned credits1;
+    longint      offered1;
     int unsigned credits0_init;
     int unsigned queues1;
 
@@ -940,13 +941,13 @@ module tb_top;
     iso_bound_on     = credits0_init == IsoCredits;
     pace_rate[0]     = IsoSlowGbps * ClockNs / 8.0 / 64.0;
 
-    // Backlog for port 0, steady stream for port 1
-    model.gen[0].enable     = 1;
-    model.gen[0].load       = 1.0;
-    model.gen[0].sizes      = '{MaxPacketBytes};
-    model.gen[0].queues     = '{q0};
-    model.gen[0].count      = IsoJumbos;
-    model.gen[0].next_due   = real'(cycle);
+    // Port 0's backlog enters first, so port 1's stream has ingress pipe 0 to
+    // itself and is offered its full rate in both phases
+    for (int i = 0; i < IsoJumbos; i++) model.send(MaxPacketBytes, q0, 0);
+    while (model.txq[0].size() != 0 || g_pipe[0].u_src.current != null) @(posedge clk);
+    $display("[%0d] port 0 backlog of %0d frames entered", cycle, IsoJumbos);
+
+    // Steady stream for port 1
     model.gen[1].enable     = 1;
     model.gen[1].load       = 1.0;
     model.gen[1].sizes      = '{64};
@@ -963,11 +964,14 @@ module tb_top;
       wire0    = egress_wire[0];
       wire1    = egress_wire[1];
       credits0 = credits_seen[0];
+      offered1 = model.in_bytes[1] + WireOverhead * model.in_pkts[1];
       wait_clocks(IsoPhase);
-      rate0 = iso_gbps(egress_wire[0] - wire0, cycle - mark);
-      rate1 = iso_gbps(egress_wire[1] - wire1, cycle - mark);
-      $display("[%0d] %s phase, %0d clocks: port 0 %6.2f Gb/s wire with %0d credits returned, port 1 %6.2f Gb/s wire",
-               cycle, phase_names[phase], cycle - mark, rate0, credits_seen[0] - credits0, rate1);
+      rate0    = iso_gbps(egress_wire[0] - wire0, cycle - mark);
+      rate1    = iso_gbps(egress_wire[1] - wire1, cycle - mark);
+      offered1 = model.in_bytes[1] + WireOverhead * model.in_pkts[1] - offered1;
+      $display("[%0d] %s phase, %0d clocks: port 0 %6.2f Gb/s wire with %0d credits returned, port 1 %6.2f Gb/s wire (offered in %6.2f)",
+               cycle, phase_names[phase], cycle - mark, rate0, credits_seen[0] - credits0, rate1,
+               iso_gbps(offered1, cycle - mark));
       if (rate1 < IsoMinGbps)
         model.fail($sformatf("port 1 carried %5.2f Gb/s on the wire in the %s phase, at least %4.1f required",
                              rate1, phase_names[phase], IsoMinGbps));
