@@ -6,9 +6,7 @@ module ctm_bufm_formal
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
   import ctm_bufm_pkg::*;
-#(
-  parameter bit NoTakeRace = 1'b1
-) (
+(
   input logic                          clk_i,
   input node_t                         magic_i,
   input logic         [NumPipes-1:0]   take_i,
@@ -24,7 +22,6 @@ module ctm_bufm_formal
   localparam int unsigned RspCountBits = 2;
   localparam int unsigned FreeStages   = 3;
   localparam int unsigned HitBits      = 5;
-  localparam int unsigned RaceStages   = 2;
 
   typedef logic [HitBits-1:0] hits_t;
 
@@ -60,39 +57,9 @@ module ctm_bufm_formal
 
   // Takes only of shown nodes, frees only while ready. A sender that holds its
   // free until ready looks the same to the unit, because ready is a register.
-  // A node is not taken while a free of it is still being checked, because a
-  // stray free checked after the take would be accepted (Formal Verification,
-  // section 2.5).
-  logic  [RaceStages-1:0][NumPipes-1:0] race_valid_q;
-  node_t [RaceStages-1:0][NumPipes-1:0] race_node_q;
-  logic  [NumPipes-1:0]                 take_race;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < NumPipes; slot++) begin
-      take_race[slot] = 1'b0;
-      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-        if (free_valid[lane] && (free_node_i[lane] == alloc_node[slot])) begin
-          take_race[slot] = 1'b1;
-        end
-        for (int unsigned stage = 0; stage < RaceStages; stage++) begin
-          if (race_valid_q[stage][lane] && (race_node_q[stage][lane] == alloc_node[slot])) begin
-            take_race[slot] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      race_valid_q <= '0;
-    end else begin
-      race_valid_q <= {race_valid_q[RaceStages-2:0], free_valid};
-    end
-    race_node_q <= {race_node_q[RaceStages-2:0], free_node_i};
-  end
-
-  assign alloc_take = take_i & alloc_valid & (NoTakeRace ? ~take_race : '1);
+  // A shown node may be taken in any clock, also while a stray free of it is
+  // still in the bitmap pipeline.
+  assign alloc_take = take_i & alloc_valid;
   assign free_valid = free_valid_i & free_ready;
 
   ctm_bufm u_dut (
@@ -438,6 +405,10 @@ module ctm_bufm_formal
                                            good_q[FreeStages-1][0]);
   bufm_cover_refill : cover property (@(posedge clk_i) rst_ni && chan_refill_done[tracked_chan]);
   bufm_cover_loss : cover property (@(posedge clk_i) rst_ni && chan_loss[tracked_chan]);
+
+  // A stray free checked after the node was taken
+  bufm_cover_take_race : cover property (@(posedge clk_i) rst_ni && owned_q &&
+                                         (bad_q[FreeStages-1] != '0));
 
 `ifndef SYNTHESIS
   // Second allocation of the tracked node, past the proof depth
