@@ -65,7 +65,10 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - Each admitted packet reserves its worst-case node count, free shared space is capped
        by eight times the unreserved free nodes, and lossy packets keep a node reserve. The
        XOFF node watermark is not built yet.
-     - Planned: ``top_s_node_exhaustion``.
+     - Top-level test ``node_exhaustion`` in build S: no lossless drop, the free node
+       count settles exactly at the reserve, and everything drains afterwards. While nodes
+       are exhausted, ingress falls to about 0.33 packets per clock per pipe, so the test
+       fails and is listed in the known issues.
    * - DR-6
      - The pool is full of lossy traffic. A lossless group charges its headroom but its
        shared usage never reaches the XOFF threshold, so no pause is sent and the group
@@ -121,7 +124,8 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        table) and two allocations per clock in different channels.
      - Model run ``qm_pipe`` (same-queue forwarding). Unit test ``qm_enq`` (two queues on
        one bank index, 1.74 packets per clock against 1.55 needed) and ``bufm`` (two
-       allocations per clock). A top-level bank collision test is planned.
+       allocations per clock). Top-level test ``bank_collide`` in build S (99.8 to 100.5
+       Gb/s per port).
    * - DR-13
      - In build D a node's eight reads queue in one channel behind writes, so a read slot
        lives about 366 clocks, against 368 to 374 that 96 slots allow at 1,500 and 9,216
@@ -180,7 +184,10 @@ table, each with its present status.
      - High
      - Fixed. Each egress port has a credit input, and the scheduler serves a port only
        while its credits are positive.
-     - Unit test ``sch`` (port credits). Top-level test ``port_isolation`` in build S.
+     - Unit test ``sch`` (port credits). Top-level test ``port_isolation`` in build S:
+       port 0 never exceeds its credits, and port 1's rate is the same with port 0
+       stalled as with no credit limit. Port 1 reaches only 66 Gb/s from a single queue
+       fed at line rate, so the test fails and is listed in the known issues.
    * - R2-3
      - Two queues share a lossless group. Releases from one queue's reserved buffers are
        taken from headroom first, so headroom usage reaches zero while the other queue's

@@ -235,6 +235,12 @@ the read path proof covers the reorder buffer       formal document
 alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
+While every node is held, ingress falls to about    ``node_exhaustion`` fails; cause under
+0.33 packets per clock per pipe and lossless        study, no lossless drop
+ports reach 42 Gb/s (``make test``)
+One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it; the
+served at 66 Gb/s, eight queues reach 100 Gb/s      scheduler's service rate of one queue
+(``make test``)                                     with a shallow backlog
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
 Cover points ``bufm_event_dropped``,                No test reaches them
