@@ -237,7 +237,24 @@ low and the ECN bit is zero, and lossless classes are admitted by the same rules
 lossy classes apart from the node reserve. The known-issues list in the verification
 plan carries these items.
 
-4.5 Release
+4.5 Lossless classes (not built in this release)
+-----------------------------------------------
+
+The rules below are fixed for the release that builds headroom, XOFF and XON. They are
+given here so that the cases that motivated them stay specified.
+
+* Headroom is charged per ingress group ``{in_port, class}``. Each queue keeps, per
+  ingress port, its reserved usage beside its depth. A release is charged first to that
+  entry's unreserved buffers (headroom, then shared) and only the remainder to its
+  reserve, so headroom usage never reaches zero while headroom buffers are still stored.
+* The node reserve for lossless traffic is at least one node per smallest frame summed
+  over the headroom of every lossless group, plus the outstanding worst-case
+  reservations, and the XOFF node watermark is at or above it.
+* The bytes dequeued but not yet sent per egress port and class are capped below 32 KiB,
+  and a service ends at that cap, so no more than 32 KiB of a class leaves after its
+  ``pfc_pause_i`` bit rises.
+
+4.6 Release
 -----------
 
 When a packet's last beat has been taken on the egress pipe, its ``cells`` are removed

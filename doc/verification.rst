@@ -95,7 +95,12 @@ node_exhaustion     S               Two ports paused, one 64-byte packet to each
 bank_collide        S               64-byte line rate to queues that share every bank index
 ==================  ==============  ==========================================================
 
-The following cases of the plan have no test yet: bit flips in the on-chip RAM models (use case 4), port
+The following cases wait for the lossless features and have no test yet: the release
+order of two queues sharing a lossless group (a release from one queue's reserve must
+not free the other's headroom), many empty lossless queues spending the node reserve
+while headroom is unspent, and the bytes that leave on a class after its pause rises
+with a large deficit and 9,216-byte packets. The following cases of the plan have no
+test yet either: bit flips in the on-chip RAM models (use case 4), port
 flush with reads in flight, the stranded-buffer bound under mixed traffic, and the
 lossless incast of use case 2.
 
