@@ -238,7 +238,7 @@ lossy classes apart from the node reserve. The known-issues list in the verifica
 plan carries these items.
 
 4.5 Lossless classes (not built in this release)
------------------------------------------------
+------------------------------------------------
 
 The rules below are fixed for the release that builds headroom, XOFF and XON. They are
 given here so that the cases that motivated them stay specified.
