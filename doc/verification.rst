@@ -243,9 +243,12 @@ clocks                                              minutes; see the model docum
 While every node is held, ingress falls to about    ``node_exhaustion`` fails; cause under
 0.33 packets per clock per pipe and lossless        study, no lossless drop
 ports reach 42 Gb/s (``make test``)
-One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it; the
-served at 66 Gb/s, eight queues reach 100 Gb/s      scheduler's service rate of one queue
-(``make test``)                                     with a shallow backlog
+One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it. By
+served at 66 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run: eight packets
+(``make test``)                                     of a queue share a node in one channel,
+                                                    and 64-byte frames need 1.16 read beats
+                                                    per clock from it against one, plus the
+                                                    writes
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
 Cover points ``bufm_event_dropped``,                No test reaches them
