@@ -362,12 +362,15 @@ module ctm_qm_enq
     assign lane_clear[lane]  = !lane_active[lane] || lane_finish[lane];
   end
 
-  // Take up to two offered nodes, lane 0 first
-  function automatic logic [1:0] take_for(logic [1:0] avail, logic [1:0] need);
+  // Take up to two offered nodes, lane 0 first. A single take goes to the
+  // node offered longer, because a node held in its slot keeps its channel out
+  // of the allocator's choice and would otherwise leave the free nodes piled
+  // up in that one channel.
+  function automatic logic [1:0] take_for(logic [1:0] avail, logic [1:0] need, logic older);
     logic [1:0] take;
     case (need)
       2'd0:    take = 2'b00;
-      2'd1:    take = avail[0] ? 2'b01 : {avail[1], 1'b0};
+      2'd1:    take = (&avail) ? (older ? 2'b10 : 2'b01) : avail;
       default: take = 2'b11;
     endcase
     return take;
@@ -394,7 +397,23 @@ module ctm_qm_enq
   logic       lane1_order;
   logic [2:0] writes0;
 
-  assign lane_take[0] = take_for(alloc_valid_i, lane_alloc_need[0]);
+  // Slot offered longer, while both are offered
+  logic       alloc_older_q;
+  logic [1:0] alloc_kept;
+
+  assign alloc_kept = alloc_valid_i & ~alloc_take_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_older_q <= 1'b0;
+    end else if (alloc_kept == 2'b01) begin
+      alloc_older_q <= 1'b0;
+    end else if (alloc_kept == 2'b10) begin
+      alloc_older_q <= 1'b1;
+    end
+  end
+
+  assign lane_take[0] = take_for(alloc_valid_i, lane_alloc_need[0], alloc_older_q);
   assign go0          = lane_active[0] && take_ok(alloc_valid_i, lane_alloc_need[0]) &&
                         link_wr_ready_i && plan_room[lane_pipe[0]];
   assign avail_after0 = alloc_valid_i & ~(go0 ? lane_take[0] : 2'b00);
@@ -407,7 +426,7 @@ module ctm_qm_enq
   assign writes0      = go0 ? (3'(lane_write_need[0]) - 3'(chain_merge)) : 3'd0;
   assign lane1_order  = !(lane_chained[1] || (lane_pipe[1] == lane_pipe[0])) ||
                         !lane_active[0] || (go0 && lane_last[0]);
-  assign lane_take[1] = take_for(avail_after0, lane_alloc_need[1]);
+  assign lane_take[1] = take_for(avail_after0, lane_alloc_need[1], alloc_older_q);
   assign go1          = lane_active[1] && take_ok(avail_after0, lane_alloc_need[1]) &&
                         link_wr_ready_i && plan_room[lane_pipe[1]] && lane1_order &&
                         ((writes0 + 3'(lane_write_need[1])) <= 3'd2);
@@ -602,6 +621,9 @@ module ctm_qm_enq
   `CTM_ASSERT(enq_lane0_unchained, lane_valid[0] |-> !lane_chained[0])
   `CTM_ASSERT(enq_outstanding_range, int'(outstanding_q) <= int'(CommitTags))
   `CTM_ASSERT(enq_take_offered, (alloc_take_o & ~alloc_valid_i) == '0)
+  `CTM_ASSERT(enq_take_older, (&alloc_valid_i) && $onehot(alloc_take_o) |->
+                              alloc_take_o[alloc_older_q])
+  `CTM_COVER(enq_cover_take_second, (&alloc_valid_i) && (alloc_take_o == 2'b10))
   `CTM_ASSERT(enq_slot_count, int'(slot_count_q) <= int'(ReadSlots))
   `CTM_ASSERT(enq_lane1_after_lane0, lane_go[1] && lane_chained[1] |-> lane_clear[0])
   `CTM_ASSERT(enq_link_ready, (link_wr_valid_o != '0) |-> link_wr_ready_i)

@@ -281,6 +281,7 @@ module tb_qm_enq;
   bit            taken[int];
   bit            offer_valid[NumPipes];
   node_t         offer_node[NumPipes];
+  int            offer_passed[NumPipes];
   int            alloc_rate;
   longint        ret_expected;
   longint        ret_got;
@@ -653,9 +654,18 @@ module tb_qm_enq;
   // Sample phase, before the rising edge
   // ---------------------------------------------------------------------------
   task automatic sample();
-    // Allocations
+    // Allocations. An offer passed over by a single take of the other one
+    // must be the next taken, so no channel is held out of the choice.
     for (int port = 0; port < NumPipes; port++) begin
+      if (offer_valid[port] && !alloc_take[port] && alloc_take[1-port]) begin
+        offer_passed[port]++;
+        if (offer_passed[port] > 1) begin
+          fail($sformatf("offer %0d passed over by %0d takes of the other offer", port,
+                         offer_passed[port]));
+        end
+      end
       if (alloc_take[port]) begin
+        offer_passed[port] = 0;
         if (!offer_valid[port]) begin
           fail("take without an offer");
         end
@@ -834,8 +844,9 @@ module tb_qm_enq;
       stg_next[pipe] = '0;
       rd_todo[pipe].delete();
       rd_expect[pipe].delete();
-      offer_valid[pipe] = 1'b0;
-      offer_node[pipe]  = '0;
+      offer_valid[pipe]  = 1'b0;
+      offer_node[pipe]   = '0;
+      offer_passed[pipe] = 0;
     end
     recs.delete();
     complete.delete();
