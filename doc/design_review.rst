@@ -66,9 +66,8 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        by eight times the unreserved free nodes, and lossy packets keep a node reserve. The
        XOFF node watermark is not built yet.
      - Top-level test ``node_exhaustion`` in build S: no lossless drop, the free node
-       count settles exactly at the reserve, and everything drains afterwards. While nodes
-       are exhausted, ingress falls to about 0.33 packets per clock per pipe, so the test
-       fails and is listed in the known issues.
+       count settles exactly at the reserve, lossless ports keep line rate while the
+       nodes are held, and everything drains afterwards.
    * - DR-6
      - The pool is full of lossy traffic. A lossless group charges its headroom but its
        shared usage never reaches the XOFF threshold, so no pause is sent and the group

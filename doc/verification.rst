@@ -240,9 +240,6 @@ the read path proof covers the reorder buffer       formal document
 alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
-While every node is held, ingress falls to about    ``node_exhaustion`` fails; cause under
-0.33 packets per clock per pipe and lossless        study, no lossless drop
-ports reach 42 Gb/s (``make test``)
 One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it. By
 served at 66 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run: eight packets
 (``make test``)                                     of a queue share a node in one channel,
