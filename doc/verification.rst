@@ -192,7 +192,7 @@ names the make target that measured it.
 Issue                                               Reason
 ==================================================  ==========================================
 Build D misses 100 Gb/s per port at every size      300-clock reads with 96 in flight per
-(``make perf``: 18.6 to 24.8 Gb/s at 64 bytes,      pipe and 16 bursts per channel bound the
+(``make perf``: 18.6 to 27.9 Gb/s at 64 bytes,      pipe and 16 bursts per channel bound the
 21.1 to 25.3 at 65, 32.2 to 34.7 at 257, 53.6 to    read rate (DR-13, DR-14), and small frames
 55.7 at 1,500, 48.4 to 59.4 at 9,216, 50.4 to 51.9  reach about half of the 41 and 68 Gb/s
 on the mix)                                         estimates; the cause of that half is not

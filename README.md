@@ -68,7 +68,7 @@ bytes of overhead per frame).
 |---|---|---|---|
 | Build S, use case 1, 64 / 1,500 bytes, 100,000 clocks | 99.95 to 100.07 / 99.97 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.44 to 99.85 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 64 / 65 / 257 bytes, 10,000 clocks | 18.6–24.8 / 21.1–25.3 / 32.2–34.7 Gb/s | 100 (miss) | `make perf` |
+| Build D, use case 1, 64 / 65 / 257 bytes, 10,000 clocks | 18.6–27.9 / 21.1–25.3 / 32.2–34.7 Gb/s | 100 (miss) | `make perf` |
 | Build D, use case 1, 1,500 / 9,216 bytes / mix, 100,000 clocks | 53.6–55.7 / 48.4–59.4 / 50.4–51.9 Gb/s | 100 (miss) | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Read return path, beats accepted per clock | 5.3 to 5.9 | 4 | `make unit T=rd` |
