@@ -174,9 +174,9 @@ The figures measured on build S by ``make coverage`` are given in the following 
 ============  ========================  ===========
 Measure       Covered                   Target
 ============  ========================  ===========
-Lines         1,975 of 2,022 (97.7 %)   90 %
-Branches      1,196 of 1,229 (97.3 %)   90 %
-Cover points  52 of 56                  56 of 56
+Lines         97.7 %                    90 %
+Branches      97.5 %                    90 %
+Cover points  53 of 56                  56 of 56
 ============  ========================  ===========
 
 Continuous assignments are not measured by Verilator's line coverage, and the build D
@@ -248,14 +248,14 @@ served at 66 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run:
                                                     writes
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
-Cover points ``bufm_event_dropped``,                No test reaches them
-``deq_err_lost``, ``exec_drain_release`` and
-``lookup_head_bypass`` are not hit
+Cover points ``deq_err_lost``,                      No test reaches them
+``exec_drain_release`` and ``lookup_head_bypass``
+are not hit
 Bit flips in the on-chip RAM models, port flush,    No test yet; they need the recovery
 the stranded-buffer bound and the lossless incast   features above or internal hooks
 are not tested at the top level
-CI takes about an hour, against an aim of ten       Two full-design Verilator builds and the
-minutes, then half an hour                          mutant runs dominate
+Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
+against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 RTL is not run through ``verible-verilog-format``   Its default output removes the column
                                                     alignment of the house style
 ==================================================  ==========================================

@@ -209,7 +209,6 @@ def run(args):
     undecided = counts.get("no build or time-out", 0) + counts.get("line gone", 0)
     print(f"mutants: {counts.get('killed', 0)} killed, {len(survived)} survived "
           f"({len(listed)} listed as known issues), {len(waived)} waived, {undecided} not decided")
-    print(f"{counts.get('killed', 0) + len(waived)} passed, {len(survived) + undecided} failed")
     return 0 if not unlisted and undecided == 0 and len(waived) <= 2 else 1
 
 

@@ -75,7 +75,9 @@ bytes of overhead per frame).
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
 | Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
 | Initialization after reset | 4,098 clocks | 4,100 | `make test` |
-| Line and branch coverage, build S | 97.7 % and 97.3 % | 90 % | `make coverage` |
+| Line and branch coverage, build S | 97.7 % and 97.5 % | 90 % | `make coverage` |
+| Cover points hit | 53 of 56 | 56 | `make coverage` |
+| Mutants killed | 25 of 30, 2 waived, 3 listed | 30 | `make mutants` |
 
 Build D misses line rate at every size. The read latency and outstanding-burst limits of
 the memory bound it, as the architecture's budget shows for small frames, and the
