@@ -15,11 +15,10 @@ mkdir -p "$build/logs"
 passed=0
 failed=0
 known=0
-declare -a failures=()
 
 run_one() {
-  local id=$1 log=$2
-  shift 2
+  local log=$1
+  shift
   timeout "$limit" "$@" > "$log" 2>&1
   local rc=$?
   local verdict
@@ -60,7 +59,7 @@ while read -r kind a b c d rest; do
   esac
   log="$build/logs/$id.log"
   start=$(date +%s)
-  if run_one "$id" "$log" "${cmd[@]}"; then
+  if run_one "$log" "${cmd[@]}"; then
     printf 'PASS  %-40s %4ss\n' "$id" $(( $(date +%s) - start ))
     passed=$((passed + 1))
   elif [[ $xfail -eq 1 ]]; then
@@ -69,7 +68,6 @@ while read -r kind a b c d rest; do
   else
     printf 'FAIL  %-40s %4ss  %s\n' "$id" $(( $(date +%s) - start )) \
       "$(grep -E '^TEST FAILED|Error|error|TIMEOUT' "$log" | head -1)"
-    failures+=("$id")
     failed=$((failed + 1))
   fi
 done < "$list"
