@@ -71,7 +71,7 @@ esac
 mkdir -p "$out"
 if [[ ! -x $out/sim ]] || [[ -n $(find "$root/rtl" "$dv" -newer "$out/sim" -name '*.sv*' -print -quit) ]] \
    || [[ -n $(find "$root/rtl" -newer "$out/sim" -name '*.f' -print -quit) ]]; then
-  verilator --binary --timing --assert -j "$(nproc)" -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ps/1ps -O2 -CFLAGS -O1 \
     -I"$root/rtl/common" "$root/lint/verilator.vlt" -D$define \
     --top-module tb_top --Mdir "$out" -o sim \

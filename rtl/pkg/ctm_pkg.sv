@@ -399,7 +399,10 @@ package ctm_pkg;
     ErrPoisonFull = 4'd9,
     ErrStackLost  = 4'd10,
     ErrCountRange = 4'd11,
-    ErrPktFormat  = 4'd12
+    ErrPktFormat  = 4'd12,
+    ErrLossless   = 4'd13,
+    ErrUnknownId  = 4'd14,
+    ErrQuarantine = 4'd15
   } err_code_e;
 
   typedef enum logic [3:0] {
@@ -413,7 +416,10 @@ package ctm_pkg;
     UnitRd1  = 4'd7,
     UnitEgr0 = 4'd8,
     UnitEgr1 = 4'd9,
-    UnitSch  = 4'd10
+    UnitSch  = 4'd10,
+    UnitRas  = 4'd11,
+    UnitCsr  = 4'd12,
+    UnitSram = 4'd13
   } err_unit_e;
 
   localparam int unsigned NumErrSources = 11;
