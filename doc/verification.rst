@@ -23,8 +23,14 @@ Invariant checkers count every node as free, linked or in flight and check the
 stranded-buffer bound.
 
 ``make test`` runs the unit and top-level tests, ``make model`` runs the Murphi models,
-and ``make formal`` and ``make mutants`` run the proofs and the mutant table once every
-unit runs at the top level.
+``make formal`` runs the proofs, ``make mutants`` runs the mutant table and
+``make coverage`` measures coverage.
+
+Continuous integration (``.ci/run``) runs ``make lint test elab mutants`` until every
+feature of the first release is built. ``make formal`` and ``make coverage`` stay as make
+targets, are run by hand when the units they cover change, and return to continuous
+integration when the first release is feature complete. The figures of sections 6 and 7
+are from those hand runs.
 
 2. Unit Tests
 =============
