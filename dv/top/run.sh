@@ -79,5 +79,6 @@ if [[ ! -x $out/sim ]] || [[ -n $(find "$root/rtl" "$dv" -newer "$out/sim" -name
     "$dv/ctm_tb_axi_mem.sv" "$dv/ctm_tb_axi_check.sv" "$dv/tb_top.sv" \
     > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
 fi
+[[ -n ${CTM_BUILD_ONLY:-} ]] && exit 0
 
 "$out/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" "$@"
