@@ -275,14 +275,51 @@ and a packet is never sent before an earlier packet of its queue.
 -----------------
 
 Within one port and class, backlogged queues are served by deficit weighted round robin.
-When a queue starts a round, its deficit grows by its quantum (bytes, per-queue table
-``TabQuantum``; the reset value 0 means 2,048 bytes). In one service the block removes
-up to eight whole packets from the queue while their charges fit in the deficit, and
-subtracts those charges. The charge of a packet is its normalized length: the packet's
-buffers times the average bytes per buffer of the packets that start in the same node.
-When the packet's exact length is known at egress, the deficit is corrected by the
-difference. A queue whose next packet does not fit goes to the end of the round, and a
-queue that becomes empty leaves the round with its deficit cleared.
+Each queue has a quantum in bytes (per-queue table ``TabQuantum``, 18 bits, where the reset
+value 0 means 2,048 bytes) and a signed 20-bit deficit in bytes. A service of a queue is
+issued with a deficit and removes up to eight whole packets from the queue while their
+charges fit in it. The charge of a packet is its normalized length: the packet's buffers
+times the average bytes per buffer of the packets that start in the same node. When the
+packet's last beat has left, egress returns the difference between its exact length and
+its charge, called its correction.
+
+The deficit of a queue changes only by the events of the following table, and each event
+is applied exactly once.
+
+===================================  ======================================================
+Event                                Change of the deficit
+===================================  ======================================================
+The queue joins a round or starts    The quantum is added. The quantum is read when the
+its next round                       first service of that round is issued.
+The response of a service returns    The charge of the service is subtracted.
+A correction returns                 The correction is subtracted, whether the queue is in
+                                     the round, has left it, or is idle.
+A service finds the queue empty      The queue leaves the round and gives up
+                                     ``max(0, D - charge)``, where ``D`` is the deficit the
+                                     service was issued with.
+===================================  ======================================================
+
+A service is issued with the queue's deficit at its issue, so a correction that returns
+while the service is in flight is kept even when the queue leaves. An idle queue
+therefore holds a deficit of zero or less plus the corrections that returned since it
+left, and it takes that deficit with it when it joins again. A service issued with a
+deficit of zero or less removes nothing.
+
+The queues of a class are served in rounds. In a round every queue of the round has one
+turn, in round order, and a turn is one or more consecutive services of the queue. After
+a service the queue continues its turn while the charge of its next packet fits in its
+deficit. When the next packet does not fit, the queue has finished its turn and waits
+for the next round, which starts when every queue of the round has had its turn. A
+queue that becomes empty leaves the round.
+
+A queue that becomes active joins the round in progress of its class at its end. It is
+served in that round once every queue that was already in the round has had its turn,
+and its quantum is added at its first service. A queue is active from its first eligible
+packet until a service finds it empty. A packet that becomes eligible while a service of
+its queue is in flight keeps the queue active even when that service finds it empty.
+Such a queue joins the round in progress as above, except when it joins in the same
+clock as another queue of its egress pipe becomes active. It then joins the next round of
+its class.
 
 Over many packets, each queue of a class receives bytes in proportion to its quantum.
 Fairness is specified as byte shares within 2% of the quantum ratio over 20,000
@@ -293,20 +330,120 @@ packets.
 
 Classes of a port marked strict in ClassCfg are served first, higher class number first.
 The remaining classes share the rest by deficit weighted round robin with the ClassCfg
-weight. A weighted class with nothing eligible when its port starts a new class round
-gives up any positive balance, so an idle class builds up no credit, while a negative
-balance is carried into the next round.
-A class whose ``pfc_pause_i`` bit is high is not served. A packet already started always
-finishes. Shapers are not built in this release.
+weight, in units of 1,024 bytes (weight 0 counts as 1). A weighted class with nothing
+eligible when its port starts a new class round gives up any positive balance, so an
+idle class builds up no credit, while a negative balance is carried into the next round.
 
-Each egress pipe starts at most one service per clock and alternates between its two
-ports. When PortCredit of a port is nonzero, the port starts with that many 64-byte
+A class can be served only while all of the following hold:
+
+* it has a backlogged queue in its current round;
+* its ``pfc_pause_i`` bit is low;
+* its class shaper is off or holds a token count of zero or more (section 5.4);
+* its pause room is at least 9,472 bytes (section 5.5).
+
+A class held back by its shaper or its pause room is skipped. It keeps its balance and
+its place in the class round robin, receives no weight while it is held, and does not
+delay the new class round of the other classes. The order of its queues is unchanged.
+A paused class is treated as a class with nothing eligible. A packet already started
+always finishes.
+
+A port can be served only while its port shaper is off or holds a token count of zero or
+more, and, when PortCredit is nonzero, while its credit count is positive. Each egress pipe
+starts at most one service per clock and alternates between its two ports when both can
+be served. When PortCredit of a port is nonzero, the port starts with that many 64-byte
 credits. A service consumes ``ceil((charge + 20 * packets) / 64)`` credits, every
 ``port_credit_i`` pulse returns one, and no service starts for a port whose credit count
 is zero or less. Services already being issued still take their credits, so the count
 can fall below zero by the credits of at most two services. With PortCredit zero (the
 reset value) credits are not used, and the order of a PortCredit write with services in
 flight is free.
+
+5.4 Shapers
+-----------
+
+Every egress port and every port and class ``g = port * 8 + class`` has a token-bucket
+shaper with a rate and a burst register (section 8). A shaper with rate 0 is off. It holds
+nothing back, and its token count is held at zero. Shapers count wire bytes, which are
+packet bytes plus WireOverhead bytes per packet (reset 20, the preamble and the minimum
+inter-frame gap of Ethernet).
+
+The token count ``T`` of a shaper is a signed number of bytes with 16 fraction bits,
+zero after initialization. It changes as follows:
+
+* every clock, when ``T`` is less than the burst, the rate is added;
+* when the response of a service of the class or port returns, ``charge + packets *
+  WireOverhead`` is subtracted;
+* when a correction of a packet of the class or port returns, the correction is
+  subtracted.
+
+The rate is in units of 2^-16 bytes per clock, so one unit is 46.875 kb/s at 384 MHz.
+The field for ``R`` Gb/s is ``round(R * 21,333.33)``, for example 21,333 for 1 Gb/s and
+2,133,333 for 100 Gb/s. Rounding of the field is below 0.003% of any rate from 1 to 100
+Gb/s. ``T`` never exceeds the burst plus one clock's rate, and a class or port is held
+back while ``T`` is negative. Services issued while ``T`` was still zero or more are
+charged when they return, so ``T`` can fall below zero by the wire bytes of the services
+in flight. Over a backlogged interval of ``N`` clocks, the wire bytes charged to a shaper
+are ``N`` times its rate to within the burst plus those services, which keeps a shaper
+within 1% of its rate over 10^6 clocks with a burst and a quantum of a few kilobytes.
+
+A port shaper set to at most the MAC's line rate never overfeeds the MAC in the long
+run, because it counts the overhead of every frame.
+
+5.5 Pause cap
+-------------
+
+The bytes that a port and class has dequeued but not yet sent are capped at 32,704 bytes,
+so that no more than 32 KiB of the class leave after its ``pfc_pause_i`` bit rises. The
+used count of a port and class is the sum of
+
+* the deficit handed to each service of the class that has been issued and has not yet
+  returned its response, and
+* the charge of each service of the class that has returned and whose last packet has not
+  yet returned its correction.
+
+The pause room is 32,704 minus the used count. A service is handed the smaller of the
+queue's deficit and the pause room at its issue, where the room counts every service
+issued before it. The service then ends at the cap, and the queue manager sees only a
+smaller deficit. When the service stops at the cap with a next packet that still fits the
+queue's own deficit, the queue continues its turn. A class whose room is below 9,472
+bytes, the largest charge of one packet, is held back (section 5.3).
+
+All bytes that can leave after ``pfc_pause_i`` rises are in the used count when the
+scheduler sees the pause, so their charges total at most 32,704 bytes. For packets of one
+length the charge is below the exact length by at most 21 bytes over such a window (the
+worst case is 1,521-byte packets), and the cap is 32 KiB less 64 bytes to cover it. With
+9,216-byte packets (charge 9,215 bytes), weight 16 and the largest quantum, at most three
+packets, or 27,648 bytes, start after the pause rises.
+
+5.6 Configuration changes
+-------------------------
+
+The scheduler registers the configuration presented by ``ctm_csr`` once per clock, and
+every decision of one clock uses that one set. For the scheduler a change takes effect
+between services: a service issued after the change uses the new weight, quantum, shaper
+and overhead values, and a service already issued finishes with the deficit it was
+issued with. A new quantum applies from the queue's next round. A new shaper rate or
+burst applies from the next clock and keeps the token count, and a new WireOverhead
+applies to responses that return after the change.
+
+5.7 Scheduler RAM errors
+------------------------
+
+The per-queue quantum, the deficit, the active flags and the class round lists of the
+scheduler are held with SECDED. A single-bit error is corrected on read and logged as
+EccSingle. A double-bit error is logged as EccDouble with the unit Sch and the queue,
+and is contained as the following table gives.
+
+=============================  ==========================================================
+RAM                            Action on a double-bit error
+=============================  ==========================================================
+Quantum                        The service uses 2,048 bytes
+Deficit                        The queue's deficit is reset to its quantum
+Active flag                    The queue is taken as active, so no second list entry is
+                               made
+Class round list               The list is cut at the entry read. The queues behind the
+                               cut stay active but are no longer served
+=============================  ==========================================================
 
 6. Egress
 =========
@@ -358,6 +495,17 @@ or NodeReserve during traffic                        the write's access phase is
                                                      new value, an earlier one with the old value
 A TabQuantum write to a queue in service             The new quantum applies from the queue's next
                                                      round
+A correction and a service response of one queue     Both are applied. The correction is kept
+in one clock                                         whatever the service's outcome
+A correction for a queue and its activation in one   The correction is applied before the queue's
+clock                                                quantum is added, so the queue joins with both
+A packet of a queue becomes eligible while a         The queue stays active and joins the round in
+service of it is in flight, and the service finds    progress, or the next round when another queue
+it empty                                             of its pipe becomes active in the same clock
+A service response and a correction for one shaper   Both are subtracted in that clock together with
+in one clock                                         the clock's rate
+A shaper or WireOverhead write during traffic        Applies from the next clock, as section 5.6
+                                                     gives, and the token count is kept
 Two error events in one clock                        Both are logged, in unit order
 ===================================================  =============================================
 
@@ -368,35 +516,42 @@ Registers are 32 bits wide at the byte addresses of the following table. Fields 
 listed read as zero and ignore writes. An access to an unmapped address completes with
 ``pslverr_o`` high.
 
-=========  ===========  ====  ==========  ===============================================
-Address    Name         Type  Reset       Fields
-=========  ===========  ====  ==========  ===============================================
-0x000      Id           RO    0x43544D01  Block identifier
-0x004      Ctrl         RW    0           0: scrub enable
-0x008      Status       RO    0           0: initialization done
-0x010      IrqStatus    W1C   0           Bit ``n`` set by an error of code ``n``
-0x014      IrqEnable    RW    0           Bit ``n`` enables status bit ``n`` onto irq_o
-0x018      ErrCount     RO    0           7:0 entries in the error log
-0x020      ErrLog0      RO    0           31:28 code, 27:24 unit, 15:0 queue (oldest entry)
-0x024      ErrLog1      RO    0           Node of the oldest entry
-0x028      ErrPop       WO    -           A write removes the oldest entry
-0x030      EccCorr      RO    0           Single-bit errors corrected
-0x034      FreeNodes    RO    -           Free nodes (all nodes after initialization)
-0x038      Scrub        RW    0           15:0 clocks between scrub reads
-0x03C      Lossless     RW    0           7:0 lossless class mask
-0x040      NodeReserve  RW    64          Node reserve for lossy admission
-0x044      NodeWater    RW    0           Node watermark for XOFF (not used yet)
-0x050      TabCtrl      RW    0           31 go (reads 1 while busy), 30 write,
-                                          27:24 table, 15:0 index
-0x054      TabWdata     RW    0           Table write data
-0x058      TabRdata     RO    0           Table read data
-0x060+4p   PortCredit   RW    0           15:0 credits of port ``p``, 0 disables
-0x100+4g   ClassCfg     RW    0x100       3:0 alpha_log2 (signed), 4 strict, 15:8 weight
-0x180+4g   ClassMin     RW    16          15:0 reserved minimum in buffers
-0x200+4g   Headroom     RW    0           15:0 headroom in buffers (not used yet)
-0x280+4g   Xoff         RW    0           15:0 XOFF threshold (not used yet)
-0x300+4g   Xon          RW    0           15:0 XON threshold (not used yet)
-=========  ===========  ====  ==========  ===============================================
+=========  ============  ====  ==========  ===============================================
+Address    Name          Type  Reset       Fields
+=========  ============  ====  ==========  ===============================================
+0x000      Id            RO    0x43544D01  Block identifier
+0x004      Ctrl          RW    0           0: scrub enable
+0x008      Status        RO    0           0: initialization done
+0x010      IrqStatus     W1C   0           Bit ``n`` set by an error of code ``n``
+0x014      IrqEnable     RW    0           Bit ``n`` enables status bit ``n`` onto irq_o
+0x018      ErrCount      RO    0           7:0 entries in the error log
+0x020      ErrLog0       RO    0           31:28 code, 27:24 unit, 15:0 queue (oldest entry)
+0x024      ErrLog1       RO    0           Node of the oldest entry
+0x028      ErrPop        WO    -           A write removes the oldest entry
+0x030      EccCorr       RO    0           Single-bit errors corrected
+0x034      FreeNodes     RO    -           Free nodes (all nodes after initialization)
+0x038      Scrub         RW    0           15:0 clocks between scrub reads
+0x03C      Lossless      RW    0           7:0 lossless class mask
+0x040      NodeReserve   RW    64          Node reserve for lossy admission
+0x044      NodeWater     RW    0           Node watermark for XOFF (not used yet)
+0x048      WireOverhead  RW    20          7:0 wire bytes added per packet by the shapers
+0x050      TabCtrl       RW    0           31 go (reads 1 while busy), 30 write,
+                                           27:24 table, 15:0 index
+0x054      TabWdata      RW    0           Table write data
+0x058      TabRdata      RO    0           Table read data
+0x060+4p   PortCredit    RW    0           15:0 credits of port ``p``, 0 disables
+0x100+4g   ClassCfg      RW    0x100       3:0 alpha_log2 (signed), 4 strict, 15:8 weight
+0x180+4g   ClassMin      RW    16          15:0 reserved minimum in buffers
+0x200+4g   Headroom      RW    0           15:0 headroom in buffers (not used yet)
+0x280+4g   Xoff          RW    0           15:0 XOFF threshold (not used yet)
+0x300+4g   Xon           RW    0           15:0 XON threshold (not used yet)
+0x480+8g   ShapeRate     RW    0           21:0 class shaper rate, 2^-16 bytes per clock,
+                                           0 turns the shaper off
+0x484+8g   ShapeBurst    RW    0x4000      19:0 class shaper burst in bytes
+0x580+8p   PortRate      RW    0           21:0 port shaper rate, 2^-16 bytes per clock,
+                                           0 turns the shaper off
+0x584+8p   PortBurst     RW    0x4000      19:0 port shaper burst in bytes
+=========  ============  ====  ==========  ===============================================
 
 Here ``g`` is ``port * 8 + class``. Table 0 of TabCtrl is the per-queue quantum, indexed
 by queue. An indirect access starts when TabCtrl is written with bit 31 set, and its
