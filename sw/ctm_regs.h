@@ -36,6 +36,7 @@
 #define CTM_REG_LOSSLESS          0x03Cu
 #define CTM_REG_NODE_RESERVE      0x040u
 #define CTM_REG_NODE_WATER        0x044u
+#define CTM_REG_WIRE_OVERHEAD     0x048u
 #define CTM_REG_TAB_CTRL          0x050u
 #define CTM_REG_TAB_WDATA         0x054u
 #define CTM_REG_TAB_RDATA         0x058u
@@ -45,6 +46,10 @@
 #define CTM_REG_HEADROOM(g)       (0x200u + 4u * (uint32_t)(g))
 #define CTM_REG_XOFF(g)           (0x280u + 4u * (uint32_t)(g))
 #define CTM_REG_XON(g)            (0x300u + 4u * (uint32_t)(g))
+#define CTM_REG_SHAPE_RATE(g)     (0x480u + 8u * (uint32_t)(g))
+#define CTM_REG_SHAPE_BURST(g)    (0x484u + 8u * (uint32_t)(g))
+#define CTM_REG_PORT_RATE(p)      (0x580u + 8u * (uint32_t)(p))
+#define CTM_REG_PORT_BURST(p)     (0x584u + 8u * (uint32_t)(p))
 
 /* ----------------------------------------------------------------------------
  * Ctrl and Status
@@ -152,6 +157,21 @@
 
 #define CTM_XON_SHIFT                  0u
 #define CTM_XON_MASK                   0x0000FFFFu
+
+/* ----------------------------------------------------------------------------
+ * Shapers: rate in 2^-16 bytes per clock (0 turns the shaper off), burst in bytes
+ * ---------------------------------------------------------------------------- */
+#define CTM_WIRE_OVERHEAD_SHIFT        0u
+#define CTM_WIRE_OVERHEAD_MASK         0x000000FFu
+
+#define CTM_SHAPE_RATE_SHIFT           0u
+#define CTM_SHAPE_RATE_MASK            0x003FFFFFu
+#define CTM_SHAPE_BURST_SHIFT          0u
+#define CTM_SHAPE_BURST_MASK           0x000FFFFFu
+
+/* Rate field for a rate in Mb/s at 384 MHz, rounded */
+#define CTM_SHAPE_RATE_MBPS(mbps)      ((uint32_t)((((uint64_t)(mbps)) * 65536u * 1000u + \
+                                         4u * 384000000u) / (8u * 384000000u)))
 
 /* ----------------------------------------------------------------------------
  * Field access

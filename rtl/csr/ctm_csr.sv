@@ -51,6 +51,8 @@ module ctm_csr
   localparam int unsigned NodeReserveReset = 64;
   localparam int unsigned GroupWidth       = 5;
   localparam int unsigned PortFieldWidth   = 2;
+  localparam logic [7:0]  WireOverheadReset = 8'(WireOverhead);
+  localparam logic [ShapeBurstWidth-1:0] ShapeBurstReset = ShapeBurstWidth'(16384);
 
   // ---------------------------------------------------------------------------
   // Access decode
@@ -82,7 +84,12 @@ module ctm_csr
     SelClassMin,
     SelHeadroom,
     SelXoff,
-    SelXon
+    SelXon,
+    SelWireOverhead,
+    SelShapeRate,
+    SelShapeBurst,
+    SelPortRate,
+    SelPortBurst
   } sel_e;
 
   sel_e                      sel;
@@ -91,8 +98,17 @@ module ctm_csr
   logic                      access;
   logic                      write;
 
+  logic [11:0]               shape_offset;
+  logic [GroupWidth-1:0]     shape_group;
+  logic [PortFieldWidth-1:0] shape_port;
+
   assign group = paddr_i[GroupWidth+1:2];
   assign port  = paddr_i[PortFieldWidth+1:2];
+
+  // Shaper registers come in rate and burst pairs, eight bytes apart
+  assign shape_offset = paddr_i - RegShapeRate;
+  assign shape_group  = shape_offset[GroupWidth+2:3];
+  assign shape_port   = shape_offset[PortFieldWidth+2:3];
 
   always_comb begin
     sel = SelNone;
@@ -115,6 +131,7 @@ module ctm_csr
       RegTabCtrl:      sel = SelTabCtrl;
       RegTabWdata:     sel = SelTabWdata;
       RegTabRdata:     sel = SelTabRdata;
+      RegWireOverhead: sel = SelWireOverhead;
       default: begin
         if (paddr_i[1:0] == 2'b00) begin
           if (paddr_i[11:4] == RegPortCredit[11:4]) begin
@@ -129,6 +146,10 @@ module ctm_csr
             sel = SelXoff;
           end else if (paddr_i[11:7] == RegXon[11:7]) begin
             sel = SelXon;
+          end else if ((paddr_i >= RegShapeRate) && (paddr_i < RegPortRate)) begin
+            sel = paddr_i[2] ? SelShapeBurst : SelShapeRate;
+          end else if ((paddr_i >= RegPortRate) && (paddr_i < RegShapeEnd)) begin
+            sel = paddr_i[2] ? SelPortBurst : SelPortRate;
           end
         end
       end
@@ -154,6 +175,11 @@ module ctm_csr
   logic [NumGroups-1:0][15:0] headroom_q;
   logic [NumGroups-1:0][15:0] xoff_q;
   logic [NumGroups-1:0][15:0] xon_q;
+  logic [7:0]                 wire_overhead_q;
+  logic [NumGroups-1:0][ShapeRateWidth-1:0]  shape_rate_q;
+  logic [NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst_q;
+  logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate_q;
+  logic [NumPorts-1:0][ShapeBurstWidth-1:0]  port_burst_q;
 
   // Indirect access
   logic                      tab_busy_q;
@@ -174,6 +200,15 @@ module ctm_csr
       headroom_q       <= '0;
       xoff_q           <= '0;
       xon_q            <= '0;
+      wire_overhead_q  <= WireOverheadReset;
+      shape_rate_q     <= '0;
+      port_rate_q      <= '0;
+      for (int unsigned index = 0; index < NumGroups; index++) begin
+        shape_burst_q[index] <= ShapeBurstReset;
+      end
+      for (int unsigned index = 0; index < NumPorts; index++) begin
+        port_burst_q[index] <= ShapeBurstReset;
+      end
       for (int unsigned index = 0; index < NumGroups; index++) begin
         class_q[index].reserved_min <= ReservedMinReset;
         class_q[index].weight       <= WeightReset;
@@ -198,6 +233,11 @@ module ctm_csr
         SelHeadroom:    headroom_q[group]           <= pwdata_i[15:0];
         SelXoff:        xoff_q[group]               <= pwdata_i[15:0];
         SelXon:         xon_q[group]                <= pwdata_i[15:0];
+        SelWireOverhead: wire_overhead_q            <= pwdata_i[7:0];
+        SelShapeRate:   shape_rate_q[shape_group]   <= pwdata_i[ShapeRateWidth-1:0];
+        SelShapeBurst:  shape_burst_q[shape_group]  <= pwdata_i[ShapeBurstWidth-1:0];
+        SelPortRate:    port_rate_q[shape_port]     <= pwdata_i[ShapeRateWidth-1:0];
+        SelPortBurst:   port_burst_q[shape_port]    <= pwdata_i[ShapeBurstWidth-1:0];
         default: begin
         end
       endcase
@@ -270,6 +310,11 @@ module ctm_csr
         SelHeadroom:     prdata_o = {16'd0, headroom_q[group]};
         SelXoff:         prdata_o = {16'd0, xoff_q[group]};
         SelXon:          prdata_o = {16'd0, xon_q[group]};
+        SelWireOverhead: prdata_o = 32'(wire_overhead_q);
+        SelShapeRate:    prdata_o = 32'(shape_rate_q[shape_group]);
+        SelShapeBurst:   prdata_o = 32'(shape_burst_q[shape_group]);
+        SelPortRate:     prdata_o = 32'(port_rate_q[shape_port]);
+        SelPortBurst:    prdata_o = 32'(port_burst_q[shape_port]);
         default: begin
         end
       endcase
@@ -295,6 +340,11 @@ module ctm_csr
     cfg_o.node_watermark = node_water_q;
     cfg_o.scrub_enable   = scrub_enable_q;
     cfg_o.scrub_interval = scrub_interval_q;
+    cfg_o.wire_overhead  = wire_overhead_q;
+    cfg_o.shape_rate     = shape_rate_q;
+    cfg_o.shape_burst    = shape_burst_q;
+    cfg_o.port_rate      = port_rate_q;
+    cfg_o.port_burst     = port_burst_q;
   end
 
   // ---------------------------------------------------------------------------

@@ -37,6 +37,8 @@ package ctm_pkg;
   localparam int unsigned BeatsPerLine   = 4;
   localparam int unsigned HeaderBytes    = 16;
   localparam int unsigned WireOverhead   = 20;
+  localparam int unsigned ShapeRateWidth  = 22;
+  localparam int unsigned ShapeBurstWidth = 20;
 
   localparam int unsigned MaxPacketBytes = 9216;
   localparam int unsigned LenWidth       = 14;
@@ -452,6 +454,11 @@ package ctm_pkg;
     logic [NodeCountWidth-1:0]        node_watermark;
     logic                             scrub_enable;
     logic [15:0]                      scrub_interval;
+    logic [7:0]                       wire_overhead;
+    logic [NumGroups-1:0][ShapeRateWidth-1:0]  shape_rate;
+    logic [NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst;
+    logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate;
+    logic [NumPorts-1:0][ShapeBurstWidth-1:0]  port_burst;
   } cfg_t;
 
   // Indirect access to per-queue tables
@@ -486,6 +493,7 @@ package ctm_pkg;
   localparam logic [11:0] RegLossless     = 12'h03C;
   localparam logic [11:0] RegNodeReserve  = 12'h040;
   localparam logic [11:0] RegNodeWater    = 12'h044;
+  localparam logic [11:0] RegWireOverhead = 12'h048;
   localparam logic [11:0] RegTabCtrl      = 12'h050;
   localparam logic [11:0] RegTabWdata     = 12'h054;
   localparam logic [11:0] RegTabRdata     = 12'h058;
@@ -495,6 +503,9 @@ package ctm_pkg;
   localparam logic [11:0] RegHeadroom     = 12'h200;
   localparam logic [11:0] RegXoff         = 12'h280;
   localparam logic [11:0] RegXon          = 12'h300;
+  localparam logic [11:0] RegShapeRate    = 12'h480;
+  localparam logic [11:0] RegPortRate     = 12'h580;
+  localparam logic [11:0] RegShapeEnd     = 12'h5A0;
 
   localparam logic [31:0] BlockId = 32'h4354_4D01;
 

@@ -157,7 +157,14 @@ module tb_csr;
       rw_regs.push_back('{RegHeadroom + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
       rw_regs.push_back('{RegXoff + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
       rw_regs.push_back('{RegXon + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
+      rw_regs.push_back('{RegShapeRate + 12'(8 * group), 32'h003F_FFFF, 32'd0, 1'b1});
+      rw_regs.push_back('{RegShapeRate + 12'(8 * group + 4), 32'h000F_FFFF, 32'h4000, 1'b1});
     end
+    for (int port = 0; port < NumPorts; port++) begin
+      rw_regs.push_back('{RegPortRate + 12'(8 * port), 32'h003F_FFFF, 32'd0, 1'b1});
+      rw_regs.push_back('{RegPortRate + 12'(8 * port + 4), 32'h000F_FFFF, 32'h4000, 1'b1});
+    end
+    rw_regs.push_back('{RegWireOverhead, 32'h0000_00FF, 32'd20, 1'b1});
   endfunction
 
   function automatic void model_reset();
@@ -181,6 +188,19 @@ module tb_csr;
           cfg.xon_thresh[group] != rw_value[RegXon + 12'(4 * group)][15:0]) begin
         fail($sformatf("%s: group %0d thresholds differ", where, group));
       end
+      if (32'(cfg.shape_rate[group]) != rw_value[RegShapeRate + 12'(8 * group)] ||
+          32'(cfg.shape_burst[group]) != rw_value[RegShapeRate + 12'(8 * group + 4)]) begin
+        fail($sformatf("%s: group %0d shaper differs", where, group));
+      end
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      if (32'(cfg.port_rate[port]) != rw_value[RegPortRate + 12'(8 * port)] ||
+          32'(cfg.port_burst[port]) != rw_value[RegPortRate + 12'(8 * port + 4)]) begin
+        fail($sformatf("%s: port %0d shaper differs", where, port));
+      end
+    end
+    if (32'(cfg.wire_overhead) != rw_value[RegWireOverhead]) begin
+      fail($sformatf("%s: wire overhead differs", where));
     end
     for (int port = 0; port < NumPorts; port++) begin
       if (cfg.port_credit[port] != rw_value[RegPortCredit + 12'(4 * port)][15:0]) begin
@@ -472,8 +492,8 @@ module tb_csr;
 
   task automatic phase_unmapped();
     logic [11:0] holes [$];
-    holes = '{12'h00C, 12'h01C, 12'h02C, 12'h048, 12'h04C, 12'h05C, 12'h070, 12'h0FC,
-              12'h380, 12'h800, 12'hFFC, 12'h061, 12'h102};
+    holes = '{12'h00C, 12'h01C, 12'h02C, 12'h04C, 12'h05C, 12'h070, 12'h0FC,
+              12'h380, 12'h800, 12'hFFC, 12'h061, 12'h102, 12'h5A0, 12'h5FC};
     foreach (holes[idx]) begin
       check_unmapped(holes[idx]);
     end
