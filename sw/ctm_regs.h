@@ -170,8 +170,7 @@
 #define CTM_SHAPE_BURST_MASK           0x000FFFFFu
 
 /* Rate field for a rate in Mb/s at 384 MHz, rounded */
-#define CTM_SHAPE_RATE_MBPS(mbps)      ((uint32_t)((((uint64_t)(mbps)) * 65536u * 1000u + \
-                                         4u * 384000000u) / (8u * 384000000u)))
+#define CTM_SHAPE_RATE_MBPS(mbps)      ((uint32_t)((((uint64_t)(mbps)) * 65536u + 1536u) / 3072u))
 
 /* ----------------------------------------------------------------------------
  * Field access
