@@ -341,11 +341,14 @@ A class can be served only while all of the following hold:
 * its class shaper is off or holds a token count of zero or more (section 5.4);
 * its pause room is at least 9,472 bytes (section 5.5).
 
-A class held back by its shaper or its pause room is skipped. It keeps its balance and
-its place in the class round robin, receives no weight while it is held, and does not
-delay the new class round of the other classes. The order of its queues is unchanged.
-A paused class is treated as a class with nothing eligible. A packet already started
-always finishes.
+A class held back by its shaper is skipped. It keeps its balance and its place in the
+class round robin, receives no weight while it is held, and does not delay the new class
+round of the other classes. A class held back by its pause room keeps its balance and
+place in the same way, but a positive balance of it delays the new class round, so the
+class weights hold while the cap limits a class. A strict class held back by its pause
+room holds back the classes below it. The order of the queues of a held
+class is unchanged. A paused class is treated as a class with nothing eligible. A packet
+already started always finishes.
 
 A port can be served only while its port shaper is off or holds a token count of zero or
 more, and, when PortCredit is nonzero, while its credit count is positive. Each egress pipe

@@ -11,7 +11,7 @@ module ctm_sch
 (
   input logic clk_i,
   input logic rst_ni,
-  // Only the class and port credit fields of the configuration are used here
+  // Only the class, port credit, shaper and overhead fields are used here
   // verilator lint_off UNUSEDSIGNAL
   input cfg_t cfg_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -39,6 +39,35 @@ module ctm_sch
   output logic     err_valid_o,
   output err_evt_t err_o
 );
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  // Registered once, so that every decision of a clock sees one set
+  sch_class_cfg_t [NumGroups-1:0] cls_cfg_q;
+  sch_port_cfg_t  [ NumPorts-1:0] port_cfg_q;
+  logic           [          7:0] overhead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cls_cfg_q  <= '0;
+      port_cfg_q <= '0;
+      overhead_q <= 8'(WireOverhead);
+    end else begin
+      for (int unsigned group = 0; group < NumGroups; group++) begin
+        cls_cfg_q[group].weight <= cfg_i.cls[group].weight;
+        cls_cfg_q[group].strict <= cfg_i.cls[group].strict;
+        cls_cfg_q[group].rate   <= cfg_i.shape_rate[group];
+        cls_cfg_q[group].burst  <= cfg_i.shape_burst[group];
+      end
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        port_cfg_q[port].credit <= cfg_i.port_credit[port];
+        port_cfg_q[port].rate   <= cfg_i.port_rate[port];
+        port_cfg_q[port].burst  <= cfg_i.port_burst[port];
+      end
+      overhead_q <= cfg_i.wire_overhead;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Table access
@@ -119,8 +148,9 @@ module ctm_sch
     ) u_pipe (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cls_cfg_i        (cfg_i.cls[pipe*PipeClasses+:PipeClasses]),
-      .port_credit_cfg_i(cfg_i.port_credit[pipe*PortsPerPipe+:PortsPerPipe]),
+      .cls_cfg_i        (cls_cfg_q[pipe*PipeClasses+:PipeClasses]),
+      .port_cfg_i       (port_cfg_q[pipe*PortsPerPipe+:PortsPerPipe]),
+      .overhead_i       (overhead_q),
       .pause_i          (pfc_pause_i[pipe*PipeClasses+:PipeClasses]),
       .credit_pulse_i   (port_credit_i[pipe*PortsPerPipe+:PortsPerPipe]),
       .bl_valid_i       (bl_valid_i[pipe]),

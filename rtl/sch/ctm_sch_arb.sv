@@ -12,10 +12,13 @@ module ctm_sch_arb
   input logic clk_i,
   input logic rst_ni,
 
-  input class_cfg_t [ PipeClasses-1:0]       cls_cfg_i,
-  input logic       [PortsPerPipe-1:0][15:0] port_credit_cfg_i,
-  input logic       [ PipeClasses-1:0]       pause_i,
-  input logic       [PortsPerPipe-1:0]       credit_pulse_i,
+  input sch_class_cfg_t [ PipeClasses-1:0]       cls_cfg_i,
+  input logic           [PortsPerPipe-1:0][15:0] port_credit_cfg_i,
+  input logic           [ PipeClasses-1:0]       pause_i,
+  input logic           [PortsPerPipe-1:0]       credit_pulse_i,
+  input logic           [ PipeClasses-1:0]       class_hold_i,
+  input logic           [ PipeClasses-1:0]       room_ok_i,
+  input logic           [PortsPerPipe-1:0]       port_hold_i,
 
   input logic       [PipeClasses-1:0] a_nonempty_i,
   input logic       [PipeClasses-1:0] a_pending_i,
@@ -87,6 +90,8 @@ module ctm_sch_arb
   logic [PipeClasses-1:0] backlogged;
   logic [PipeClasses-1:0] positive;
   logic [PipeClasses-1:0] strict;
+  logic [PipeClasses-1:0] blocked;
+  logic [PipeClasses-1:0] held;
 
   function automatic logic tag_open(sch_round_t tag, sch_round_t round);
     return (tag == round) || (tag == round - sch_round_t'(1));
@@ -125,10 +130,12 @@ module ctm_sch_arb
       round_eff[cls] = flip[cls] ? next_round : round_q[cls];
       avail_a[cls] = flip[cls] ? next_a : now_a;
       avail_b[cls] = flip[cls] ? next_b : now_b;
+      blocked[cls] = class_hold_i[cls] || !room_ok_i[cls];
       ready[cls]      = settled[cls] && (avail_a[cls] || avail_b[cls]) && !pause_q[cls] &&
-                        !(front_valid_i && (front_class_i == sch_class_t'(cls)));
+                        !blocked[cls] && !(front_valid_i && (front_class_i == sch_class_t'(cls)));
       backlogged[cls] = a_nonempty_i[cls] || b_nonempty_i[cls] || issued_here ||
                         (inflight_q[cls][0] != '0) || (inflight_q[cls][1] != '0);
+      held[cls] = backlogged[cls] && !pause_q[cls] && class_hold_i[cls];
       positive[cls] = !class_def_q[cls][ClassDefWidth-1] && (class_def_q[cls] != '0);
       strict[cls] = cls_cfg_i[cls].strict;
     end
@@ -143,7 +150,8 @@ module ctm_sch_arb
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
       sch_balance_t left;
       left            = sch_balance_t'(port_credit_cfg_i[port]) - balance_q[port];
-      credit_ok[port] = (port_credit_cfg_i[port] == '0) || (!left[BalanceWidth-1] && (left != '0));
+      credit_ok[port] = !port_hold_i[port] &&
+                        ((port_credit_cfg_i[port] == '0) || (!left[BalanceWidth-1] && (left != '0)));
     end
   end
 
@@ -151,7 +159,7 @@ module ctm_sch_arb
   // Class choice per port
   // ---------------------------------------------------------------------------
   // Strict classes go first, highest number first. A strict class that only
-  // waits for its head to reload holds off every lower class for that clock.
+  // waits for its head to reload or for pause room holds off every lower class.
   // Weighted classes with a positive deficit are taken round robin; when none
   // is positive but one is ready, every backlogged weighted class is refilled.
   logic       [PortsPerPipe-1:0] port_has;
@@ -165,8 +173,8 @@ module ctm_sch_arb
       logic found_wrr;
       logic any_wrr_ready;
       logic any_blocking;
-      logic held;
-      held                = 1'b0;
+      logic wait_strict;
+      wait_strict         = 1'b0;
       found_strict        = 1'b0;
       found_wrr           = 1'b0;
       any_wrr_ready       = 1'b0;
@@ -177,18 +185,20 @@ module ctm_sch_arb
       for (int cls = NumClasses - 1; cls >= 0; cls--) begin
         sch_class_t idx;
         idx = sch_class_t'(port * NumClasses + unsigned'(cls));
-        if (!found_strict && !held && ready[idx] && strict[idx]) begin
+        if (!found_strict && !wait_strict && ready[idx] && strict[idx]) begin
           found_strict     = 1'b1;
           port_class[port] = class_idx_t'(cls);
         end
-        if (!found_strict && strict[idx] && !ready[idx] && !pause_q[idx] && (!settled[idx] ||
-            (front_valid_i && (front_class_i == idx))) && (a_nonempty_i[idx] || b_nonempty_i[idx])) begin
-          held = 1'b1;
+        if (!found_strict && strict[idx] && !ready[idx] && !pause_q[idx] && !class_hold_i[idx] &&
+            (!settled[idx] || !room_ok_i[idx] || (front_valid_i && (front_class_i == idx))) &&
+            (a_nonempty_i[idx] || b_nonempty_i[idx])) begin
+          wait_strict = 1'b1;
         end
         if (ready[idx] && !strict[idx]) begin
           any_wrr_ready = 1'b1;
         end
-        if (!strict[idx] && backlogged[idx] && !pause_q[idx] && positive[idx]) begin
+        if (!strict[idx] && backlogged[idx] && !pause_q[idx] && !class_hold_i[idx] &&
+            positive[idx]) begin
           any_blocking = 1'b1;
         end
       end
@@ -198,7 +208,7 @@ module ctm_sch_arb
         sch_class_t idx;
         cls = wrr_ptr_q[port] + class_idx_t'(offset);
         idx = {port[0], cls};
-        if (!found_strict && !held && !found_wrr && ready[idx] && !strict[idx] &&
+        if (!found_strict && !wait_strict && !found_wrr && ready[idx] && !strict[idx] &&
             positive[idx]) begin
           found_wrr           = 1'b1;
           port_class[port]    = cls;
@@ -261,11 +271,12 @@ module ctm_sch_arb
             sch_inflight_count_t'(done_valid_i && (done_class_i == sch_class_t'(cls)) &&
                                   (done_tag_i[0] == parity[0]));
       end
-      // Strict classes keep no deficit, so a class made weighted starts at zero
+      // Strict classes keep no deficit, so a class made weighted starts at zero.
+      // A class held by its shaper keeps its balance at a refill.
       class_def_d[cls] = class_def_q[cls] - charge - delta;
       if (strict[cls]) begin
         class_def_d[cls] = '0;
-      end else if (refill[port]) begin
+      end else if (refill[port] && !held[cls]) begin
         if (backlogged[cls] && !pause_q[cls]) begin
           class_def_d[cls] = class_def_d[cls] + grant;
         end else if (!class_def_d[cls][ClassDefWidth-1]) begin

@@ -54,10 +54,13 @@ module ctm_sch_bank
   // Initialization writes
   // ---------------------------------------------------------------------------
   // The sweep clears every word the scheduler reads before writing it: the
-  // quantum (0 means the default), both correction copies and the active flags.
+  // quantum (0 means the default), the deficit lanes and the active flags.
   logic            quantum_wr;
   sch_port_queue_t quantum_wr_addr;
   quantum_t        quantum_wdata;
+  logic            dq_wr;
+  sch_port_queue_t dq_wr_addr;
+  deficit_t        dq_wdata;
   logic            dc_wr;
   sch_port_queue_t dc_wr_addr;
   deficit_t        dc_wdata;
@@ -71,6 +74,9 @@ module ctm_sch_bank
   assign quantum_wr      = init_i || quantum_wr_i;
   assign quantum_wr_addr = init_i ? init_addr_i : quantum_wr_addr_i;
   assign quantum_wdata   = init_i ? '0 : quantum_wdata_i;
+  assign dq_wr           = init_i || dq_wr_i;
+  assign dq_wr_addr      = init_i ? init_addr_i : dq_wr_addr_i;
+  assign dq_wdata        = init_i ? '0 : dq_wdata_i;
   assign dc_wr           = init_i || dc_wr_i;
   assign dc_wr_addr      = init_i ? init_addr_i : dc_wr_addr_i;
   assign dc_wdata        = init_i ? '0 : dc_wdata_i;
@@ -105,9 +111,9 @@ module ctm_sch_bank
     .Width($bits(deficit_t))
   ) u_dq (
     .clk_i    (clk_i),
-    .wr_en_i  (dq_wr_i),
-    .wr_addr_i(dq_wr_addr_i),
-    .wr_data_i(dq_wdata_i),
+    .wr_en_i  (dq_wr),
+    .wr_addr_i(dq_wr_addr),
+    .wr_data_i(dq_wdata),
     .rd_en_i  (iss_rd_i),
     .rd_addr_i(iss_addr_i),
     .rd_data_o(dq_o)

@@ -14,10 +14,11 @@ module ctm_sch_pipe
   input logic clk_i,
   input logic rst_ni,
 
-  input class_cfg_t [ PipeClasses-1:0]       cls_cfg_i,
-  input logic       [PortsPerPipe-1:0][15:0] port_credit_cfg_i,
-  input logic       [ PipeClasses-1:0]       pause_i,
-  input logic       [PortsPerPipe-1:0]       credit_pulse_i,
+  input sch_class_cfg_t [ PipeClasses-1:0] cls_cfg_i,
+  input sch_port_cfg_t  [PortsPerPipe-1:0] port_cfg_i,
+  input logic           [             7:0] overhead_i,
+  input logic           [ PipeClasses-1:0] pause_i,
+  input logic           [PortsPerPipe-1:0] credit_pulse_i,
 
   input  logic         bl_valid_i,
   input  queue_t       bl_queue_i,
@@ -140,8 +141,13 @@ module ctm_sch_pipe
   logic                            r1_epoch_q;
   sch_round_t                      r1_tag_q;
   op_charge_t                      r1_charge_q;
+  logic            [          3:0] r1_packets_q;
+  sch_room_t                       r1_handed_q;
   sch_reserve_t                    r1_reserve_q;
   sch_reserve_t                    r1_consumed_q;
+
+  // Backlog stage 1 signal used by the response stage
+  logic                            b1_activate;
 
   // Issue stage 2 signals used by selection
   logic                            i1_valid_q;
@@ -160,13 +166,28 @@ module ctm_sch_pipe
   sch_pipe_queue_t                 c1_queue_q;
   logic signed     [CorrWidth-1:0] c1_delta_q;
 
+  // Shaper and pause cap state seen by selection
+  logic [ PipeClasses-1:0]       class_hold;
+  logic [PortsPerPipe-1:0]       port_hold;
+  logic [ PipeClasses-1:0]       room_ok;
+  logic [PortsPerPipe-1:0][15:0] port_credit_cfg;
+
+  always_comb begin
+    for (int unsigned port = 0; port < PortsPerPipe; port++) begin
+      port_credit_cfg[port] = port_cfg_i[port].credit;
+    end
+  end
+
   ctm_sch_arb u_arb (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .cls_cfg_i        (cls_cfg_i),
-    .port_credit_cfg_i(port_credit_cfg_i),
+    .port_credit_cfg_i(port_credit_cfg),
     .pause_i          (pause_i),
     .credit_pulse_i   (credit_pulse_i),
+    .class_hold_i     (class_hold),
+    .room_ok_i        (room_ok),
+    .port_hold_i      (port_hold),
     .a_nonempty_i     (a_nonempty),
     .a_pending_i      (a_pending),
     .a_tag_i          (a_tag),
@@ -204,10 +225,15 @@ module ctm_sch_pipe
   logic                                            iss_port;
   logic                [                      2:0] iss_pending;
 
+  // Every operation issued may need a release entry once it is answered
+  logic [ReleaseCountWidth-1:0] release_count;
+
   assign iss_pending = 3'(i1_valid_q) + 3'(i2_valid_q);
   assign iss_ok      = !init_busy_q && !tab_read_i &&
                        (32'(inflight_count) + 32'(iss_pending) < InflightDepth) &&
-                       (32'(op_count) + 32'(iss_pending) < OpFifoDepth);
+                       (32'(op_count) + 32'(iss_pending) < OpFifoDepth) &&
+                       (32'(release_count) + 32'(inflight_count) + 32'(iss_pending) +
+                        32'(r1_valid_q) < ReleaseDepth);
   assign iss_elem = iss_from_b ? b_head[iss_class] : a_head[iss_class];
   assign iss_port = iss_class[PipeClassWidth-1];
   assign iss_addr = {iss_class[ClassWidth-1:0], iss_elem.index};
@@ -241,7 +267,8 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   // The stored deficit is split in two: dq is written by responses and dc sums
   // corrections. A response stores dq so that dq + dc equals its result with
-  // the dc seen at issue, so corrections that land meanwhile still count.
+  // the dc seen at issue, so corrections that land meanwhile still count. A
+  // queue that joins again keeps both, so no correction is lost while idle.
   quantum_t i1_quantum;
   deficit_t i1_quantum_eff;
   deficit_t i1_dq;
@@ -254,13 +281,8 @@ module ctm_sch_pipe
     i1_dq          = dq_rd_data[i1_port_q];
     i1_dc          = dc_iss_rd_data[i1_port_q];
     i1_quantum_eff = (i1_quantum == '0) ? deficit_t'(DefaultQuantum) : deficit_t'(i1_quantum);
-    if (i1_mode_q == ModeFresh) begin
-      i1_deficit = i1_quantum_eff;
-      i1_base    = i1_quantum_eff - i1_dc;
-    end else begin
-      i1_base    = i1_dq + ((i1_mode_q == ModeNewRound) ? i1_quantum_eff : '0);
-      i1_deficit = i1_base + i1_dc;
-    end
+    i1_base        = i1_dq + ((i1_mode_q == ModeNewRound) ? i1_quantum_eff : '0);
+    i1_deficit     = i1_base + i1_dc;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,6 +311,28 @@ module ctm_sch_pipe
   // never exceeds the deficit and an operation takes at most eight packets.
   logic [DeficitWidth:0] i2_reserve_sum;
 
+  sch_room_t i2_handed;
+  logic      i2_capped;
+
+  ctm_sch_cap u_cap (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .take_valid_i    (i2_valid_q),
+    .take_class_i    ({i2_queue_q.port, i2_queue_q.cls}),
+    .take_deficit_i  (i2_deficit_q),
+    .take_handed_o   (i2_handed),
+    .take_capped_o   (i2_capped),
+    .answer_valid_i  (r1_valid_q),
+    .answer_class_i  ({r1_queue_q.port, r1_queue_q.cls}),
+    .answer_handed_i (r1_handed_q),
+    .answer_charge_i (r1_charge_q),
+    .answer_packets_i(r1_packets_q),
+    .cor_valid_i     (c1_valid_q),
+    .room_ok_o       (room_ok),
+    .release_count_o (release_count)
+  );
+
+  // Credits are reserved on the deficit before the cap, which covers more
   assign i2_op_deficit  = i2_deficit_q[DeficitWidth-1] ? '0 : i2_deficit_q;
   assign i2_reserve_sum = {1'b0, i2_op_deficit} + (DeficitWidth + 1)'(OpWireBytes + 63);
   assign i2_reserve     = sch_reserve_t'(i2_reserve_sum >> 6);
@@ -300,7 +344,7 @@ module ctm_sch_pipe
   sch_inflight_t inflight_push;
 
   assign op_push_data.queue   = {pipe_t'(Pipe), i2_queue_q};
-  assign op_push_data.deficit = i2_op_deficit;
+  assign op_push_data.deficit = deficit_t'(i2_handed);
 
   ctm_fifo #(
     .Depth(OpFifoDepth),
@@ -324,6 +368,8 @@ module ctm_sch_pipe
   assign inflight_push.deficit = i2_deficit_q;
   assign inflight_push.base    = i2_base_q;
   assign inflight_push.reserve = i2_reserve;
+  assign inflight_push.handed  = i2_handed;
+  assign inflight_push.capped  = i2_capped;
   assign inflight_push.epoch   = i2_epoch_q;
   assign inflight_push.tag     = i2_tag_q;
 
@@ -357,6 +403,7 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   deficit_t                         r0_deficit;
   deficit_t                         r0_dq;
+  deficit_t                         r0_dq_store;
   logic                             r0_head_stop;
   sch_outcome_e                     r0_outcome;
   logic         [OpChargeWidth+1:0] r0_wire;
@@ -367,12 +414,21 @@ module ctm_sch_pipe
     r0_dq = fl_head.base - deficit_t'(rsp_i.charge);
     r0_head_stop = (rsp_i.head_charge != '0) && ($signed({1'b0, deficit_t'(rsp_i.head_charge)}) >
                                                  $signed({r0_deficit[DeficitWidth-1], r0_deficit}));
+    // An operation stopped by the pause cap keeps the queue's turn while the
+    // next packet fits the queue's own deficit
     if (rsp_i.empty) begin
       r0_outcome = fl_head_recheck ? OutRejoin : OutLeave;
+    end else if (fl_head.capped) begin
+      r0_outcome = r0_head_stop ? OutBack : OutStay;
     end else if (rsp_i.fit_stop || (rsp_i.packets == '0) || r0_head_stop) begin
       r0_outcome = OutBack;
     end else begin
       r0_outcome = OutStay;
+    end
+    // A queue found empty gives up a positive balance and keeps a negative one
+    r0_dq_store = r0_dq;
+    if (rsp_i.empty && !r0_deficit[DeficitWidth-1]) begin
+      r0_dq_store = fl_head.base - fl_head.deficit;
     end
     r0_wire     = (OpChargeWidth + 2)'(rsp_i.charge) +
                   (OpChargeWidth + 2)'({rsp_i.packets, 4'b0000}) +
@@ -393,10 +449,12 @@ module ctm_sch_pipe
     if (rsp_valid_i) begin
       r1_outcome_q  <= r0_outcome;
       r1_queue_q    <= fl_head.queue;
-      r1_dq_q       <= r0_dq;
+      r1_dq_q       <= r0_dq_store;
       r1_epoch_q    <= fl_head.epoch;
       r1_tag_q      <= fl_head.tag;
       r1_charge_q   <= rsp_i.charge;
+      r1_packets_q  <= rsp_i.packets;
+      r1_handed_q   <= fl_head.handed;
       r1_reserve_q  <= fl_head.reserve;
       r1_consumed_q <= r0_consumed;
     end
@@ -408,12 +466,18 @@ module ctm_sch_pipe
   // A queue that stays keeps its round and goes to the front. A queue whose
   // next packet does not fit moves one round on: to the front when that is the
   // current round (it was finishing the previous one), else to the back.
+  // A queue that rejoins goes to the end of the round in progress like a new
+  // one, through list A, unless an activation takes list A in the same clock.
   logic       r1_leave;
+  logic       r1_rejoin;
+  logic       r1_rejoin_a;
   sch_round_t r1_next_tag;
 
   assign r1_leave = r1_valid_q && (r1_outcome_q == OutLeave);
+  assign r1_rejoin = r1_valid_q && (r1_outcome_q == OutRejoin);
+  assign r1_rejoin_a = r1_rejoin && !b1_activate;
   assign r1_next_tag = r1_tag_q + sch_round_t'(1);
-  assign b_push = r1_valid_q && (r1_outcome_q != OutLeave);
+  assign b_push = r1_valid_q && (r1_outcome_q != OutLeave) && !r1_rejoin_a;
   assign b_push_class = {r1_queue_q.port, r1_queue_q.cls};
   assign b_push_front = (r1_outcome_q == OutStay) ||
                         ((r1_outcome_q == OutBack) && (r1_next_tag == round[b_push_class]));
@@ -429,8 +493,7 @@ module ctm_sch_pipe
         b_push_elem.meta.mode = ModeContinue;
       end
       OutRejoin: begin
-        b_push_elem.meta.tag  = round[b_push_class] + sch_round_t'(1);
-        b_push_elem.meta.mode = ModeFresh;
+        b_push_elem.meta.tag = round[b_push_class] + sch_round_t'(1);
       end
       default: begin
       end
@@ -464,7 +527,6 @@ module ctm_sch_pipe
   logic            b1_set;
   logic            b1_active;
   logic            b1_fwd_leave;
-  logic            b1_activate;
   logic            b2_valid_q;
   sch_pipe_queue_t b2_queue_q;
 
@@ -503,12 +565,13 @@ module ctm_sch_pipe
     b1_activate = b1_valid_q && !b1_hit && !b1_active;
   end
 
-  assign a_push                 = b1_activate;
-  assign a_push_class           = {b1_queue_q.port, b1_queue_q.cls};
-  assign a_push_elem.index      = b1_queue_q.index;
-  assign a_push_elem.meta.tag   = round[a_push_class] + sch_round_t'(1);
-  assign a_push_elem.meta.mode  = ModeFresh;
-  assign a_push_elem.meta.epoch = !b1_set;
+  assign a_push                 = b1_activate || r1_rejoin_a;
+  assign a_push_class           = b1_activate ? {b1_queue_q.port, b1_queue_q.cls} :
+                                                {r1_queue_q.port, r1_queue_q.cls};
+  assign a_push_elem.index      = b1_activate ? b1_queue_q.index : r1_queue_q.index;
+  assign a_push_elem.meta.tag   = round[a_push_class];
+  assign a_push_elem.meta.mode  = ModeNewRound;
+  assign a_push_elem.meta.epoch = b1_activate ? !b1_set : r1_epoch_q;
 
   // ---------------------------------------------------------------------------
   // Correction stage 0 and 1
@@ -548,6 +611,38 @@ module ctm_sch_pipe
   assign c1_new = c1_old - deficit_t'(c1_delta_q);
 
   // ---------------------------------------------------------------------------
+  // Shapers
+  // ---------------------------------------------------------------------------
+  sch_shape_cfg_t [PipeBuckets-1:0] shape_cfg;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      shape_cfg[cls].rate  = cls_cfg_i[cls].rate;
+      shape_cfg[cls].burst = cls_cfg_i[cls].burst;
+    end
+    for (int unsigned port = 0; port < PortsPerPipe; port++) begin
+      shape_cfg[PipeClasses+port].rate  = port_cfg_i[port].rate;
+      shape_cfg[PipeClasses+port].burst = port_cfg_i[port].burst;
+    end
+  end
+
+  ctm_sch_shaper u_shaper (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (shape_cfg),
+    .overhead_i   (overhead_i),
+    .rsp_valid_i  (r1_valid_q),
+    .rsp_class_i  ({r1_queue_q.port, r1_queue_q.cls}),
+    .rsp_charge_i (r1_charge_q),
+    .rsp_packets_i(r1_packets_q),
+    .cor_valid_i  (c1_valid_q),
+    .cor_class_i  ({c1_queue_q.port, c1_queue_q.cls}),
+    .cor_delta_i  (c1_delta_q),
+    .class_hold_o (class_hold),
+    .port_hold_o  (port_hold)
+  );
+
+  // ---------------------------------------------------------------------------
   // Per-port RAM banks
   // ---------------------------------------------------------------------------
   for (genvar port = 0; port < PortsPerPipe; port++) begin : g_bank
@@ -572,8 +667,7 @@ module ctm_sch_pipe
       .iss_addr_i(iss_addr),
       .dq_o(dq_rd_data[port]),
       .dc_iss_o(dc_iss_rd_data[port]),
-      .dq_wr_i          (r1_valid_q && (r1_queue_q.port == 1'(port)) &&
-                         ((r1_outcome_q == OutStay) || (r1_outcome_q == OutBack))),
+      .dq_wr_i(r1_valid_q && (r1_queue_q.port == 1'(port))),
       .dq_wr_addr_i({r1_queue_q.cls, r1_queue_q.index}),
       .dq_wdata_i(r1_dq_q),
       .dc_wr_i(c1_valid_q && (c1_queue_q.port == 1'(port))),

@@ -27,6 +27,22 @@ package ctm_sch_pkg;
   localparam int unsigned DefaultQuantum = 2048;
   localparam int unsigned OpWireBytes = WireOverhead * MaxPktsPerOp;
 
+  // Pause cap: 32 KiB less 64 bytes for the normalization error of charges,
+  // and the largest charge of one packet (37 buffers of 256 bytes)
+  localparam int unsigned PauseCap = 32704;
+  localparam int unsigned MaxCharge = 9472;
+  localparam int unsigned RoomWidth = 16;
+  localparam int unsigned ReleaseDepth = 256;
+  localparam int unsigned ReleaseCountWidth = 9;
+  localparam int unsigned DoneWidth = 10;
+
+  // Token counts: 16 fraction bits, enough integer bits for every operation
+  // in flight to overdraw a bucket
+  localparam int unsigned TokenFrac = 16;
+  localparam int unsigned TokenWidth = 1 + 26 + TokenFrac;
+  localparam int unsigned WireWidth = OpChargeWidth + 2;
+  localparam int unsigned PipeBuckets = PipeClasses + PortsPerPipe;
+
   // ---------------------------------------------------------------------------
   // Scalar types
   // ---------------------------------------------------------------------------
@@ -39,12 +55,35 @@ package ctm_sch_pkg;
   typedef logic [BalanceWidth-1:0] sch_balance_t;
   typedef logic [ClassDefWidth-1:0] sch_class_def_t;
   typedef logic [1:0] sch_round_t;
+  typedef logic [RoomWidth-1:0] sch_room_t;
+  typedef logic signed [TokenWidth-1:0] sch_token_t;
+  typedef logic [WireWidth-1:0] sch_wire_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration registered by the scheduler
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [7:0]                 weight;
+    logic                       strict;
+    logic [ShapeRateWidth-1:0]  rate;
+    logic [ShapeBurstWidth-1:0] burst;
+  } sch_class_cfg_t;
+
+  typedef struct packed {
+    logic [15:0]                credit;
+    logic [ShapeRateWidth-1:0]  rate;
+    logic [ShapeBurstWidth-1:0] burst;
+  } sch_port_cfg_t;
+
+  typedef struct packed {
+    logic [ShapeRateWidth-1:0]  rate;
+    logic [ShapeBurstWidth-1:0] burst;
+  } sch_shape_cfg_t;
 
   // How the deficit is formed when a list element is issued
   typedef enum logic [1:0] {
     ModeContinue = 2'd0,
-    ModeNewRound = 2'd1,
-    ModeFresh    = 2'd2
+    ModeNewRound = 2'd1
   } sch_mode_e;
 
   // Outcome of a dequeue response
@@ -80,8 +119,17 @@ package ctm_sch_pkg;
     deficit_t        deficit;
     deficit_t        base;
     sch_reserve_t    reserve;
+    sch_room_t       handed;
+    logic            capped;
     sch_round_t      tag;
     logic            epoch;
   } sch_inflight_t;
+
+  // An answered operation waiting for the correction of its last packet
+  typedef struct packed {
+    sch_class_t  cls;
+    logic [3:0]  packets;
+    sch_room_t   charge;
+  } sch_release_t;
 
 endpackage

@@ -2,6 +2,9 @@ ctm_sch_pkg.sv
 ctm_sch_list.sv
 ctm_sch_inflight.sv
 ctm_sch_bank.sv
+ctm_sch_shaper.sv
+ctm_sch_release.sv
+ctm_sch_cap.sv
 ctm_sch_arb.sv
 ctm_sch_pipe.sv
 ctm_sch.sv

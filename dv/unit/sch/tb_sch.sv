@@ -133,6 +133,8 @@ module tb_sch;
   int          ready_pct        [ NumPipes];
   int          lat_min;
   int          lat_max;
+  int          cor_lat_min;
+  int          cor_lat_max;
   bit          commits_on;
   bit          measuring;
   longint      op_count         [NumGroups];
@@ -191,6 +193,8 @@ module tb_sch;
     credit_rate_pct = 100;
     lat_min         = 8;
     lat_max         = 12;
+    cor_lat_min     = 16;
+    cor_lat_max     = 40;
     commits_on      = 1'b0;
     measuring       = 1'b0;
   endtask
@@ -290,11 +294,13 @@ module tb_sch;
               group_bytes[g] += pkt_len[q][0];
               served[q]++;
             end
-            if (charge_noise != 0) begin
+            // Egress returns one correction per packet, in dequeue order
+            begin
               model_cor_t c;
               c.queue = q;
               c.delta = int'(pkt_len[q][0]) - int'(pkt_charge[q][0]);
-              c.due   = cycle + rand_range(20, 200);
+              c.due   = cycle + ((charge_noise != 0) ? rand_range(20, 200) :
+                                                       rand_range(cor_lat_min, cor_lat_max));
               cor_fifo[p].push_back(c);
             end
             void'(pkt_len[q].pop_front());
