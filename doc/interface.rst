@@ -307,9 +307,10 @@ deficit of zero or less removes nothing.
 
 The queues of a class are served in rounds. In a round every queue of the round has one
 turn, in round order, and a turn is one or more consecutive services of the queue. After
-a service the queue continues its turn while the charge of its next packet fits in its
-deficit. When the next packet does not fit, the queue has finished its turn and waits
-for the next round, which starts when every queue of the round has had its turn. A
+a service the queue continues its turn while the charge of its next packet fits in the
+deficit the service was issued with less its charge. When the next packet does not fit,
+the queue has finished its turn and waits for the next round, which starts when every
+queue of the round has had its turn. A
 queue that becomes empty leaves the round.
 
 A queue that becomes active joins the round in progress of its class at its end. It is
@@ -401,8 +402,14 @@ used count of a port and class is the sum of
 
 * the deficit handed to each service of the class that has been issued and has not yet
   returned its response, and
-* the charge of each service of the class that has returned and whose last packet has not
-  yet returned its correction.
+* the charge of each service of the class that has returned its response, less the part
+  of it already released.
+
+A service of ``n`` packets releases nothing until its packets return their corrections.
+Once the ``k``-th of them has returned its correction, the service has released
+``max(0, charge - (n - k) * 9,472)`` bytes, and after the last one its whole charge.
+Because no packet is charged more than 9,472 bytes, the used count never falls below the
+charges of the packets not yet sent.
 
 The pause room is 32,704 minus the used count. A service is handed the smaller of the
 queue's deficit and the pause room at its issue, where the room counts every service

@@ -53,15 +53,31 @@ module ctm_sch_cap
   // ---------------------------------------------------------------------------
   // Answered operations and releases
   // ---------------------------------------------------------------------------
-  // Each correction counts one packet sent. The oldest answered operation is
-  // released once all its packets are counted; a correction may arrive before
+  // Each correction counts one packet sent, and packets are matched to the
+  // oldest answered operation one per clock. A correction may arrive before
   // the response of its operation, so the count can run ahead of the head.
-  logic                   release_pop;
-  logic                   release_valid;
-  sch_release_t           release_head;
-  sch_release_t           release_push;
-  logic [DoneWidth-1:0]   done_q;
-  logic                   answer_push;
+  // After k of n packets the operation has released its charge less
+  // (n - k) * MaxCharge, which never exceeds the charge of the packets sent,
+  // and the rest at its last packet.
+  typedef logic [RoomWidth:0] release_sum_t;
+
+  logic                 release_pop;
+  logic                 release_valid;
+  sch_release_t         release_head;
+  sch_release_t         release_push;
+  logic [DoneWidth-1:0] done_q;
+  logic                 answer_push;
+  logic                 consume;
+  logic [3:0]           sent_q;
+  logic [3:0]           sent_next;
+  logic [3:0]           left;
+  logic                 last;
+  release_sum_t         held_back;
+  release_sum_t         total;
+  sch_room_t            released_q;
+  logic                 free_valid_q;
+  sch_class_t           free_class_q;
+  sch_room_t            free_amount_q;
 
   assign answer_push          = answer_valid_i && (answer_packets_i != '0);
   assign release_push.cls     = answer_class_i;
@@ -79,14 +95,46 @@ module ctm_sch_cap
     .count_o     (release_count_o)
   );
 
-  assign release_pop = release_valid && (done_q >= DoneWidth'(release_head.packets));
+  always_comb begin
+    consume   = release_valid && (done_q != '0);
+    sent_next = sent_q + 4'd1;
+    left      = release_head.packets - sent_next;
+    last      = (left == '0);
+    held_back = release_sum_t'(left) * release_sum_t'(MaxCharge);
+    if (last) begin
+      total = release_sum_t'(release_head.charge);
+    end else if (held_back >= release_sum_t'(release_head.charge)) begin
+      total = '0;
+    end else begin
+      total = release_sum_t'(release_head.charge) - held_back;
+    end
+  end
+
+  assign release_pop = consume && last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q <= '0;
+      done_q       <= '0;
+      sent_q       <= '0;
+      released_q   <= '0;
+      free_valid_q <= 1'b0;
     end else begin
-      done_q <= done_q + DoneWidth'(cor_valid_i) -
-                (release_pop ? DoneWidth'(release_head.packets) : '0);
+      done_q       <= done_q + DoneWidth'(cor_valid_i) - DoneWidth'(consume);
+      free_valid_q <= consume;
+      if (release_pop) begin
+        sent_q     <= '0;
+        released_q <= '0;
+      end else if (consume) begin
+        sent_q     <= sent_next;
+        released_q <= sch_room_t'(total);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (consume) begin
+      free_class_q  <= release_head.cls;
+      free_amount_q <= sch_room_t'(total) - released_q;
     end
   end
 
@@ -104,8 +152,8 @@ module ctm_sch_cap
       if (answer_valid_i && (answer_class_i == sch_class_t'(cls))) begin
         back_d[cls] = answer_handed_i - sch_room_t'(answer_charge_i);
       end
-      if (release_pop && (release_head.cls == sch_class_t'(cls))) begin
-        back_d[cls] = back_d[cls] + release_head.charge;
+      if (free_valid_q && (free_class_q == sch_class_t'(cls))) begin
+        back_d[cls] = back_d[cls] + free_amount_q;
       end
       room_d[cls] = room_q[cls] + back_q[cls];
       if (take_valid_i && (take_class_i == sch_class_t'(cls))) begin
@@ -146,5 +194,7 @@ module ctm_sch_cap
               answer_valid_i |-> (answer_charge_i <= op_charge_t'(answer_handed_i)))
   `CTM_ASSERT(cap_room_bounded, room_over == '0)
   `CTM_ASSERT(cap_done_bounded, done_q < DoneWidth'(1 << (DoneWidth - 1)))
+  `CTM_ASSERT(cap_release_in_order, consume |-> (sent_q < release_head.packets))
+  `CTM_ASSERT(cap_release_monotonic, consume |-> (sch_room_t'(total) >= released_q))
 
 endmodule

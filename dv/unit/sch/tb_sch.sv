@@ -13,7 +13,8 @@ module tb_sch;
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
   localparam int unsigned MaxInitClocks = 4096;
-  localparam int unsigned Watchdog = 2_000_000;
+  localparam int unsigned Watchdog = 8_000_000;
+  localparam real PortBytesPerClock = 100.0e9 / 8.0 / 384.0e6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -140,6 +141,27 @@ module tb_sch;
   longint      op_count         [NumGroups];
   longint      group_bytes      [NumGroups];
   longint      pause_since      [NumGroups];
+  longint      group_wire       [NumGroups];
+  longint      port_wire        [ NumPorts];
+  bit          force_delta_on;
+  int          force_delta;
+  int          cor_delay_force;
+  bit          egress_paced;
+  real         port_free_at     [ NumPorts];
+  bit          op_logging;
+  int          op_log_queue     [        $];
+  int          op_log_deficit   [        $];
+  longint      op_log_cycle     [        $];
+
+  // Packet starts at the paced egress model, for the pause cap
+  typedef struct {
+    int     group;
+    real    start;
+    int     length;
+  } start_rec_t;
+
+  start_rec_t  start_log        [        $];
+
   int          credit_count     [ NumPorts];
   int          credit_debt      [ NumPorts];
   int          credit_rate_pct;
@@ -180,8 +202,22 @@ module tb_sch;
     for (int g = 0; g < NumGroups; g++) begin
       op_count[g]    = 0;
       group_bytes[g] = 0;
+      group_wire[g]  = 0;
       pause_since[g] = -1;
     end
+    for (int port = 0; port < NumPorts; port++) begin
+      port_wire[port]    = 0;
+      port_free_at[port] = 0.0;
+    end
+    force_delta_on  = 1'b0;
+    force_delta     = 0;
+    cor_delay_force = -1;
+    egress_paced    = 1'b0;
+    op_logging      = 1'b0;
+    op_log_queue.delete();
+    op_log_deficit.delete();
+    op_log_cycle.delete();
+    start_log.delete();
     for (int port = 0; port < NumPorts; port++) begin
       credit_count[port] = 0;
       credit_debt[port]  = 0;
@@ -215,7 +251,9 @@ module tb_sch;
     int pipe;
     length = rand_range(len_min[queue], len_max[queue]);
     charge = length;
-    if (charge_noise != 0) begin
+    if (force_delta_on) begin
+      charge = length - force_delta;
+    end else if (charge_noise != 0) begin
       charge = length + rand_range(-charge_noise, charge_noise);
       if (charge < 1) charge = 1;
     end
@@ -274,6 +312,11 @@ module tb_sch;
           end
           outstanding[q] = 1'b1;
           op_count[g]++;
+          if (op_logging) begin
+            op_log_queue.push_back(q);
+            op_log_deficit.push_back(deficit);
+            op_log_cycle.push_back(cycle);
+          end
           if (q == trace_queue) begin
             $display("[%0d] trace: operation queue %0h deficit %0d committed %0d", cycle, q,
                      deficit, pkt_len[q].size());
@@ -292,6 +335,8 @@ module tb_sch;
             if (measuring) begin
               bytes[q] += pkt_len[q][0];
               group_bytes[g] += pkt_len[q][0];
+              group_wire[g] += pkt_len[q][0] + WireOverhead;
+              port_wire[port_of(q)] += pkt_len[q][0] + WireOverhead;
               served[q]++;
             end
             // Egress returns one correction per packet, in dequeue order
@@ -301,6 +346,22 @@ module tb_sch;
               c.delta = int'(pkt_len[q][0]) - int'(pkt_charge[q][0]);
               c.due   = cycle + ((charge_noise != 0) ? rand_range(20, 200) :
                                                        rand_range(cor_lat_min, cor_lat_max));
+              if (cor_delay_force >= 0) c.due = cycle + cor_delay_force;
+              // The paced egress sends each port's packets back to back at
+              // 100 Gb/s of wire bytes after a fixed latency
+              if (egress_paced) begin
+                start_rec_t rec;
+                real        start;
+                start = real'(cycle + cor_lat_min);
+                if (port_free_at[port_of(q)] > start) start = port_free_at[port_of(q)];
+                port_free_at[port_of(q)] = start +
+                    real'(pkt_len[q][0] + WireOverhead) / PortBytesPerClock;
+                rec.group  = g;
+                rec.start  = start;
+                rec.length = int'(pkt_len[q][0]);
+                start_log.push_back(rec);
+                c.due = longint'(port_free_at[port_of(q)]) + 1;
+              end
               cor_fifo[p].push_back(c);
             end
             void'(pkt_len[q].pop_front());
@@ -459,7 +520,12 @@ module tb_sch;
     cfg = '0;
     for (int g = 0; g < NumGroups; g++) begin
       cfg.cls[g].weight = 8'd1;
+      cfg.shape_burst[g] = ShapeBurstWidth'(16384);
     end
+    for (int port = 0; port < NumPorts; port++) begin
+      cfg.port_burst[port] = ShapeBurstWidth'(16384);
+    end
+    cfg.wire_overhead = 8'(WireOverhead);
     pause = '0;
   endtask
 
