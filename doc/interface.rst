@@ -386,9 +386,10 @@ The field for ``R`` Gb/s is ``round(R * 21,333.33)``, for example 21,333 for 1 G
 Gb/s. ``T`` never exceeds the burst plus one clock's rate, and a class or port is held
 back while ``T`` is negative. Services issued while ``T`` was still zero or more are
 charged when they return, so ``T`` can fall below zero by the wire bytes of the services
-in flight. Over a backlogged interval of ``N`` clocks, the wire bytes charged to a shaper
-are ``N`` times its rate to within the burst plus those services, which keeps a shaper
-within 1% of its rate over 10^6 clocks with a burst and a quantum of a few kilobytes.
+in flight, at most one per queue. Over a backlogged interval of ``N`` clocks, the wire
+bytes charged to a shaper are ``N`` times its rate to within the burst plus those
+services. A shaper stays within 1% of its rate over 10^6 clocks when that sum is below
+1% of the interval's bytes, for example about 3 KB at 1 Gb/s.
 
 A port shaper set to at most the MAC's line rate never overfeeds the MAC in the long
 run, because it counts the overhead of every frame.

@@ -162,6 +162,14 @@ module tb_sch;
 
   start_rec_t  start_log        [        $];
 
+  // Deficit of one queue by the rules of the interface specification
+  int          dm_queue;
+  longint      dm_deficit;
+  longint      dm_issue;
+  bit          dm_new_round;
+  int          dm_quantum;
+  int          dm_checked;
+
   int          credit_count     [ NumPorts];
   int          credit_debt      [ NumPorts];
   int          credit_rate_pct;
@@ -218,6 +226,12 @@ module tb_sch;
     op_log_deficit.delete();
     op_log_cycle.delete();
     start_log.delete();
+    dm_queue     = -1;
+    dm_deficit   = 0;
+    dm_issue     = 0;
+    dm_new_round = 1'b1;
+    dm_quantum   = 2048;
+    dm_checked   = 0;
     for (int port = 0; port < NumPorts; port++) begin
       credit_count[port] = 0;
       credit_debt[port]  = 0;
@@ -317,6 +331,20 @@ module tb_sch;
             op_log_deficit.push_back(deficit);
             op_log_cycle.push_back(cycle);
           end
+          if (q == dm_queue) begin
+            longint expect_deficit;
+            if (dm_new_round) dm_deficit += dm_quantum;
+            dm_new_round   = 1'b0;
+            dm_issue       = dm_deficit;
+            expect_deficit = (dm_deficit < 0) ? 0 : dm_deficit;
+            $display("[%0d] deficit model: queue %0h handed %0d, model %0d", cycle, q, deficit,
+                     expect_deficit);
+            if (longint'(deficit) != expect_deficit) begin
+              fail($sformatf("queue %0h handed deficit %0d, model expects %0d", q, deficit,
+                             expect_deficit));
+            end
+            dm_checked++;
+          end
           if (q == trace_queue) begin
             $display("[%0d] trace: operation queue %0h deficit %0d committed %0d", cycle, q,
                      deficit, pkt_len[q].size());
@@ -396,6 +424,16 @@ module tb_sch;
           rsp_valid[p] <= 1'b1;
           rsp[p]       <= d;
           outstanding[r.queue] = 1'b0;
+          if (r.queue == dm_queue) begin
+            dm_deficit -= r.charge;
+            if (r.empty) begin
+              if (dm_issue - r.charge > 0) dm_deficit -= dm_issue - r.charge;
+              dm_new_round = 1'b1;
+            end else if (r.fit_stop || r.packets == 0 ||
+                         (r.head_charge != 0 && r.head_charge > dm_issue - r.charge)) begin
+              dm_new_round = 1'b1;
+            end
+          end
           port                 = port_of(r.queue);
           credits_used         = (r.charge + 20 * r.packets + 63) / 64;
           consumed[port] += credits_used;
@@ -429,6 +467,7 @@ module tb_sch;
         if (cor_fifo[p].size() > 0 && cor_fifo[p][0].due <= cycle) begin
           model_cor_t c;
           c = cor_fifo[p].pop_front();
+          if (c.queue == dm_queue) dm_deficit -= c.delta;
           cor_valid[p] <= 1'b1;
           cor[p].queue <= queue_t'(c.queue);
           cor[p].delta <= CorrWidth'(c.delta);
@@ -997,6 +1036,320 @@ module tb_sch;
     drain(40000, "credits");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Deficit corrections in and out of the round
+  // ---------------------------------------------------------------------------
+  task automatic commit_fixed(int queue, int length, int delta, int count);
+    len_min[queue] = length;
+    len_max[queue] = length;
+    force_delta_on = 1'b1;
+    force_delta    = delta;
+    @(negedge clk);
+    for (int i = 0; i < count; i++) commit_packet(queue);
+  endtask
+
+  task automatic phase_corrections();
+    int q;
+    $display("[%0d] phase: deficit corrections after leaving and while idle", cycle);
+    q = int'(make_queue(1, 4, 5));
+    set_quantum(q, 1000);
+    add_queue(q, 900, 900, 0, 0);
+    dm_queue   = q;
+    dm_quantum = 1000;
+
+    // Correction arrives long after the queue has left
+    cor_delay_force = 400;
+    commit_fixed(q, 900, 300, 1);
+    repeat (1000) @(posedge clk);
+    $display("  idle deficit by the model %0d", dm_deficit);
+
+    // Charge above the length; the idle debt defers the packet to a new round
+    commit_fixed(q, 900, -150, 1);
+    repeat (1000) @(posedge clk);
+    $display("  idle deficit by the model %0d", dm_deficit);
+
+    // Corrections that land while the service is in flight
+    cor_delay_force = 5;
+    commit_fixed(q, 500, 100, 3);
+    repeat (1000) @(posedge clk);
+    $display("  idle deficit by the model %0d", dm_deficit);
+    commit_fixed(q, 800, 0, 1);
+    repeat (1000) @(posedge clk);
+
+    // Random corrections on a busy queue beside it, then the traced queue again
+    force_delta_on  = 1'b0;
+    cor_delay_force = -1;
+    charge_noise    = 200;
+    add_queue(int'(make_queue(1, 4, 6)), 64, 1500, 12, 0);
+    commits_on = 1'b1;
+    repeat (3000) @(posedge clk);
+    drain(20000, "corrections busy");
+    repeat (400) @(posedge clk);
+    commit_fixed(q, 700, 0, 2);
+    repeat (1000) @(posedge clk);
+    if (dm_checked < 7) fail($sformatf("deficit model checked only %0d services", dm_checked));
+    $display("  %0d services checked against the deficit model", dm_checked);
+    dm_queue       = -1;
+    force_delta_on = 1'b0;
+    charge_noise   = 0;
+    drain(20000, "corrections");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A newly active queue joins the round in progress
+  // ---------------------------------------------------------------------------
+  // Quantum and packets of 1,000 bytes give one service per turn. A queue that
+  // joins the round in progress is served once the other queues have had at
+  // most their turn of that round: no queue is served more than twice first
+  // (a queue may be finishing the previous round), and at most one service per
+  // other queue plus the two in the issue pipeline come first. A queue that
+  // waited for the next round would follow a whole further round.
+  task automatic phase_join();
+    int     base;
+    int     joined;
+    int     late;
+    int     seen [int];
+    bit     found;
+    $display("[%0d] phase: a new queue joins the round in progress", cycle);
+    for (int i = 0; i < 16; i++) set_quantum(int'(make_queue(2, 5, i)), 1000);
+    for (int i = 0; i < 4; i++) add_queue(int'(make_queue(2, 5, i)), 1000, 1000, 6, 0);
+    commits_on = 1'b1;
+    op_logging = 1'b1;
+    repeat (1000) @(posedge clk);
+    late = 0;
+    for (int j = 4; j < 16; j++) begin
+      int q;
+      q = int'(make_queue(2, 5, j));
+      repeat (rand_range(100, 300)) @(negedge clk);
+      base = op_log_queue.size();
+      add_queue(q, 1000, 1000, 6, 0);
+      repeat (200) @(posedge clk);
+      seen.delete();
+      found  = 1'b0;
+      joined = 0;
+      for (int k = base; k < op_log_queue.size(); k++) begin
+        if (op_log_queue[k] == q) begin
+          found  = 1'b1;
+          joined = k - base;
+          break;
+        end
+        if (!seen.exists(op_log_queue[k])) seen[op_log_queue[k]] = 0;
+        seen[op_log_queue[k]]++;
+        if (seen[op_log_queue[k]] > 2) begin
+          fail($sformatf("queue %0h served three times before new queue %0h", op_log_queue[k], q));
+          break;
+        end
+      end
+      if (!found) fail($sformatf("new queue %0h not served", q));
+      if (joined > j + 2) begin
+        fail($sformatf("new queue %0h waited %0d services with %0d queues active", q, joined, j));
+      end
+      if (joined > late) late = joined;
+    end
+    $display("  12 joins, at most %0d services of other queues before a new queue", late);
+    op_logging = 1'b0;
+    for (int j = 0; j < 16; j++) backlog[int'(make_queue(2, 5, j))] = 0;
+    drain(20000, "join");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shaper rates over 10^6 clocks
+  // ---------------------------------------------------------------------------
+  function automatic void check_rate(string name, longint wire_bytes, longint clocks, int field);
+    real expect_bytes;
+    real error;
+    expect_bytes = real'(field) / 65536.0 * real'(clocks);
+    error = (real'(wire_bytes) - expect_bytes) / expect_bytes;
+    $display("  %s: %0d wire bytes in %0d clocks, expected %0.0f (%0.2f Gb/s), error %0.3f%%",
+             name, wire_bytes, clocks, expect_bytes, expect_bytes * 8.0 * 384.0e6 / real'(clocks) / 1.0e9,
+             error * 100.0);
+    if (error > 0.01 || error < -0.01) begin
+      fail($sformatf("%s rate off by %0.3f%%", name, error * 100.0));
+    end
+  endfunction
+
+  task automatic phase_shaper_rates();
+    localparam int RateLow = 21333;     // 1 Gb/s
+    localparam int RateMid = 853333;    // 40 Gb/s
+    localparam int RateHigh = 2122667;  // 99.5 Gb/s
+    localparam longint Clocks = 1_000_000;
+    $display("[%0d] phase: shaper rates over 10^6 clocks", cycle);
+    // Port 0 class 1 at 1 Gb/s beside an unshaped class. One queue with a
+    // 1,500-byte quantum and a 1,024-byte burst keep the overdraw of the
+    // bucket below the 3,255 bytes that 1% of the interval allows.
+    cfg.shape_rate[0*NumClasses+1]  = ShapeRateWidth'(RateLow);
+    cfg.shape_burst[0*NumClasses+1] = ShapeBurstWidth'(1024);
+    set_quantum(int'(make_queue(0, 1, 30)), 1500);
+    add_queue(int'(make_queue(0, 1, 30)), 64, 1500, 12, 0);
+    add_queue(int'(make_queue(0, 0, 30)), 64, 1500, 12, 0);
+    // Port 1 class 3 at 40 Gb/s
+    cfg.shape_rate[1*NumClasses+3] = ShapeRateWidth'(RateMid);
+    for (int i = 0; i < 4; i++) add_queue(int'(make_queue(1, 3, 30 + i)), 64, 1500, 12, 0);
+    add_queue(int'(make_queue(1, 0, 30)), 64, 1500, 12, 0);
+    // Port 2 at 99.5 Gb/s over three classes
+    cfg.port_rate[2] = ShapeRateWidth'(RateHigh);
+    for (int c = 0; c < 3; c++) begin
+      for (int i = 0; i < 3; i++) add_queue(int'(make_queue(2, c, 30 + i)), 64, 1500, 12, 0);
+    end
+    charge_noise = 40;
+    commits_on   = 1'b1;
+    repeat (20000) @(posedge clk);
+    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
+    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+    measuring = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring = 1'b0;
+    check_rate("class shaper 1 Gb/s", group_wire[1], Clocks, RateLow);
+    check_rate("class shaper 40 Gb/s", group_wire[1*NumClasses+3], Clocks, RateMid);
+    check_rate("port shaper 99.5 Gb/s", port_wire[2], Clocks, RateHigh);
+    $display("  unshaped classes beside them: port 0 class 0 %0d, port 1 class 0 %0d wire bytes",
+             group_wire[0], group_wire[1*NumClasses]);
+    if (group_wire[0] < 10 * group_wire[1]) fail("unshaped class held back by its neighbour");
+    charge_noise = 0;
+    cfg.shape_rate = '0;
+    cfg.port_rate  = '0;
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(50000, "shaper rates");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A shaped class is skipped without losing its place
+  // ---------------------------------------------------------------------------
+  // Port 3 is shaped to 30 Gb/s with class weights 1:4:16, and the weight-16
+  // class is shaped to 12 Gb/s, below its share. It must still get exactly
+  // its rate with its queues in quantum ratio 1:4:16, and the two other
+  // classes share the rest 1:4.
+  task automatic phase_shaper_skip();
+    localparam int PortRate = 640000;   // 30 Gb/s
+    localparam int ClassRate = 256000;  // 12 Gb/s
+    localparam longint Clocks = 400_000;
+    int     q1;
+    int     q4;
+    int     q16;
+    longint sum;
+    $display("[%0d] phase: shaped class skipped without losing its place", cycle);
+    cfg.port_rate[3] = ShapeRateWidth'(PortRate);
+    cfg.cls[3*NumClasses+0].weight = 8'd1;
+    cfg.cls[3*NumClasses+1].weight = 8'd4;
+    cfg.cls[3*NumClasses+2].weight = 8'd16;
+    cfg.shape_rate[3*NumClasses+2] = ShapeRateWidth'(ClassRate);
+    for (int c = 0; c < 2; c++) begin
+      for (int i = 0; i < 3; i++) add_queue(int'(make_queue(3, c, 50 + i)), 64, 1500, 12, 0);
+    end
+    q1  = int'(make_queue(3, 2, 50));
+    q4  = int'(make_queue(3, 2, 51));
+    q16 = int'(make_queue(3, 2, 52));
+    set_quantum(q1, 2048);
+    set_quantum(q4, 8192);
+    set_quantum(q16, 32768);
+    add_queue(q1, 64, 1500, 24, 0);
+    add_queue(q4, 64, 1500, 24, 0);
+    add_queue(q16, 64, 1500, 24, 0);
+    commits_on = 1'b1;
+    repeat (20000) @(posedge clk);
+    for (int q = 0; q < NumQueues; q++) bytes[q] = 0;
+    for (int g = 0; g < NumGroups; g++) begin
+      group_wire[g]  = 0;
+      group_bytes[g] = 0;
+    end
+    port_wire[3] = 0;
+    measuring    = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring = 1'b0;
+    check_rate("port 3 at 30 Gb/s", port_wire[3], Clocks, PortRate);
+    check_rate("shaped class at 12 Gb/s", group_wire[3*NumClasses+2], Clocks, ClassRate);
+    sum = group_wire[3*NumClasses+0] + group_wire[3*NumClasses+1];
+    check_share("class weight 1 beside the shaped class", group_wire[3*NumClasses+0], sum, 0.2);
+    check_share("class weight 4 beside the shaped class", group_wire[3*NumClasses+1], sum, 0.8);
+    sum = bytes[q1] + bytes[q4] + bytes[q16];
+    check_share("shaped class quantum 1", bytes[q1], sum, 1.0 / 21.0);
+    check_share("shaped class quantum 4", bytes[q4], sum, 4.0 / 21.0);
+    check_share("shaped class quantum 16", bytes[q16], sum, 16.0 / 21.0);
+    cfg.shape_rate = '0;
+    cfg.port_rate  = '0;
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(50000, "shaper skip");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pause cap with 9,216-byte packets
+  // ---------------------------------------------------------------------------
+  // Egress is modelled at 100 Gb/s on port 0. Each trial raises the pause of
+  // the class at a random clock and sums the bytes of packets that start
+  // after it. At most three 9,216-byte packets fit under the cap.
+  task automatic phase_pause_cap();
+    localparam int Trials = 20;
+    localparam int Group = 3;
+    int     worst;
+    int     worst_packets;
+    real    window_start;
+    longint sent_wire;
+    real    rate;
+    $display("[%0d] phase: pause cap, 9,216-byte packets, weight 16, largest quantum", cycle);
+    cfg.cls[Group].weight = 8'd16;
+    for (int i = 0; i < 2; i++) begin
+      set_quantum(int'(make_queue(0, Group, 70 + i)), 262143);
+      add_queue(int'(make_queue(0, Group, 70 + i)), 9216, 9216, 8, 0);
+    end
+    egress_paced = 1'b1;
+    cor_lat_min  = 40;
+    commits_on   = 1'b1;
+    repeat (3000) @(posedge clk);
+    window_start = real'(cycle);
+    repeat (20000) @(posedge clk);
+    sent_wire = 0;
+    foreach (start_log[i]) begin
+      if (start_log[i].start >= window_start && start_log[i].start < window_start + 20000.0) begin
+        sent_wire += start_log[i].length + WireOverhead;
+      end
+    end
+    rate = real'(sent_wire) / 20000.0 / PortBytesPerClock;
+    $display("  egress busy %0.1f%% of 20,000 clocks without pause", rate * 100.0);
+    if (rate < 0.95) fail($sformatf("capped class reached only %0.1f%% of line rate", rate * 100.0));
+    start_log.delete();
+    worst         = 0;
+    worst_packets = 0;
+    for (int trial = 0; trial < Trials; trial++) begin
+      real    raised;
+      int     late_bytes;
+      int     packets;
+      repeat (rand_range(200, 1200)) @(negedge clk);
+      pause[Group]       = 1'b1;
+      pause_since[Group] = cycle;
+      raised             = real'(cycle);
+      repeat (3000) @(posedge clk);
+      late_bytes = 0;
+      packets    = 0;
+      foreach (start_log[i]) begin
+        if (start_log[i].group == Group && start_log[i].start > raised) begin
+          late_bytes += start_log[i].length;
+          packets++;
+        end
+      end
+      if (late_bytes > worst) begin
+        worst         = late_bytes;
+        worst_packets = packets;
+      end
+      if (late_bytes > 32768) begin
+        fail($sformatf("%0d bytes started after pause rose, above 32 KiB", late_bytes));
+      end
+      if (packets > 3) begin
+        fail($sformatf("%0d packets started after pause rose, the cap allows three", packets));
+      end
+      @(negedge clk);
+      pause[Group]       = 1'b0;
+      pause_since[Group] = -1;
+      start_log.delete();
+    end
+    $display("  %0d trials: at most %0d bytes (%0d packets) started after pause rose", Trials,
+             worst, worst_packets);
+    egress_paced = 1'b0;
+    cor_lat_min  = 16;
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(50000, "pause cap");
+  endtask
+
   task automatic phase_random(int clocks, bit reset_mid);
     $display("[%0d] phase: random traffic%s", cycle, reset_mid ? " with reset" : "");
     for (int i = 0; i < 300; i++) begin
@@ -1055,6 +1408,27 @@ module tb_sch;
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
+    if ($test$plusargs("new_only")) begin
+      phase_corrections();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_join();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_pause_cap();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_shaper_skip();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_shaper_rates();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
     if ($test$plusargs("random_only")) begin
       phase_random(30000, 1'b0);
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
@@ -1090,6 +1464,26 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_credits();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_corrections();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_join();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shaper_rates();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shaper_skip();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_pause_cap();
     do_reset(2);
     wait_init();
     default_cfg();
