@@ -380,7 +380,7 @@ Address    Name         Type  Reset       Fields
 0x020      ErrLog0      RO    0           31:28 code, 27:24 unit, 15:0 queue (oldest entry)
 0x024      ErrLog1      RO    0           Node of the oldest entry
 0x028      ErrPop       WO    -           A write removes the oldest entry
-0x030      EccCorr      RO    0           Single-bit errors corrected
+0x030      EccCorr      RO    0           Single-bit errors corrected (saturating)
 0x034      FreeNodes    RO    -           Free nodes (all nodes after initialization)
 0x038      Scrub        RW    0           15:0 clocks between scrub reads
 0x03C      Lossless     RW    0           7:0 lossless class mask
@@ -396,25 +396,51 @@ Address    Name         Type  Reset       Fields
 0x200+4g   Headroom     RW    0           15:0 headroom in buffers (not used yet)
 0x280+4g   Xoff         RW    0           15:0 XOFF threshold (not used yet)
 0x300+4g   Xon          RW    0           15:0 XON threshold (not used yet)
+0x400      AuditCtrl    RW    0           0 start (reads 1 until the audit has begun),
+                                          1 periodic
+0x404      AuditPeriod  RW    0           31:0 clocks between periodic audits
+0x408      AuditStatus  RO    0           0 busy, 1 start held behind a flush,
+                                          31:16 audits completed (saturating)
+0x40C      AuditRet     RO    0           19:0 nodes returned by the last sweep
+0x410      PortFlush    RW    0           Bit ``p`` starts a flush of port ``p``,
+                                          reads 1 until it has completed
+0x414      QuarStatus   RO    0           2:0 quarantine entries in use, 31:16 refused
+                                          because the table was full (saturating)
+0x418      QuarRelease  WO    -           15:0 queue to release
+0x41C      LostEvents   RO    0           15:0 lost at the log, 31:16 lost at a unit
+0x420+4i   QuarEntry    RO    0           31 valid, 30 flushed, 29 break found,
+                                          27:24 cause code, 15:0 queue (``i`` 0 to 5)
+0x438      EccUncorr    RO    0           Double-bit errors detected (saturating)
+0x43C      ScrubPasses  RO    0           Completed scrub rounds (saturating)
 =========  ===========  ====  ==========  ===============================================
 
-Here ``g`` is ``port * 8 + class``. Table 0 of TabCtrl is the per-queue quantum, indexed
+Here ``g`` is ``port * 8 + class``. Counters marked saturating stop at their largest
+value. Table 0 of TabCtrl is the per-queue quantum, indexed
 by queue. An indirect access starts when TabCtrl is written with bit 31 set, and its
 result is in TabRdata when bit 31 reads zero.
 
-9. Errors and interrupt
-=======================
+9. Errors and Containment
+=========================
+
+9.1 Error log and interrupt
+---------------------------
 
 Every error is written to a 32-entry log with its code, the unit that found it, and its
 queue and node where known, and sets its IrqStatus bit. ``irq_o`` is high while any
-enabled status bit is set. The error codes are listed in the following table.
+enabled status bit is set. Events of one clock are logged in unit order. An event that
+finds the log full is not logged but still sets its IrqStatus bit and is counted in
+LostEvents bits 15:0. An event that finds its unit's own event queue full is counted in
+LostEvents bits 31:16 and neither logged nor signalled. Both counts saturate at 65,535.
+
+The error codes are listed in the following table.
 
 ====  ===================  ==========================================================
 Code  Name                 Cause
 ====  ===================  ==========================================================
 1     EccSingle            Single-bit error corrected in an on-chip RAM
 2     EccDouble            Double-bit error detected in an on-chip RAM
-3     DoubleFree           A free of a node that was already free, refused
+3     DoubleFree           A free of a node that was already free, refused, or a node
+                           reached by a queue's chain that the free bitmap holds free
 4     NodeRange            A node identifier out of range, refused
 5     Owner                A link entry whose owner tag does not match its queue
 6     WriteResp            A write response other than OKAY
@@ -424,7 +450,182 @@ Code  Name                 Cause
 10    StackLost            A channel's free stack was discarded after a double error
 11    CountRange           An accounting counter would have left its range
 12    PktFormat            An errored ingress packet was discarded
+13    Lossless             A packet of a lossless class was dropped
+14    UnknownId            A read response with an ID that has no read in flight
+15    Quarantine           A queue was quarantined (queue field), or a quarantine was
+                           refused because the table was full (node field all ones)
 ====  ===================  ==========================================================
+
+The unit field of a log entry is 0 and 1 for the ingress pipes, 2 admission, 3 free-node
+manager, 4 queue manager, 5 write path, 6 and 7 the read pipes, 8 and 9 the egress pipes,
+10 scheduler, 11 containment (scrub, audit, quarantine), 12 registers and 13 the on-chip
+buffer of build S.
+
+9.2 SECDED and scrub
+--------------------
+
+The queue state RAMs are protected by SECDED over each word. A single-bit error is
+corrected on every read, is logged with code 1, and counts in EccCorr, and the corrected
+word is used. A double-bit error is logged with code 2, counts in EccUncorr, and leads to
+the action of the following table.
+
+===================  ===========================================  ==============================
+RAM                  Double-bit error found by                    Action
+===================  ===========================================  ==============================
+Link memory          A dequeue, flush or audit walk of the queue  Quarantine of that queue
+Link memory          A free-stack pop                             The channel's free stack is
+                                                                  discarded (code 10)
+Link memory          The scrubber                                 Logged only, the owner is not
+                                                                  known from a bad word
+Tail state           An enqueue or the scrubber                   Quarantine of that queue
+Drain epoch          An enqueue or the scrubber                   Quarantine of that queue
+Head state           A dequeue or the scrubber                    Quarantine of that queue
+===================  ===========================================  ==============================
+
+When Ctrl bit 0 is set, the scrubber reads one word every Scrub bits 15:0 clocks (a read
+in the next free slot of the RAM's port when the field is 0). It visits, in a fixed
+round, every row of the tail state, drain epoch and head state RAMs of both pipes and the
+link entry of every node that the free bitmap does not hold free. Free nodes are skipped
+because their entries carry no queue state. A word read with a single-bit error is
+written back corrected through the RAM owner's write port, unless the owner wrote the
+word after the scrub read, in which case the write-back is dropped and the owner's word
+stands. The scrubber never changes a word that has no error. ScrubPasses counts the
+completed rounds. A scrub read takes only idle port slots, so scrubbing changes no
+traffic.
+
+9.3 Quarantine
+--------------
+
+A queue is quarantined when any of the following is found on its own state:
+
+* a double-bit error in one of its link entries, its tail state, drain epoch or head
+  state (code 2);
+* a link entry on its chain whose owner tag does not name the queue (code 5);
+* a next pointer out of the build's node range (code 4);
+* a dequeue count that disagrees with the queue's link entries (code 11);
+* a node on its chain that the audit finds free in the bitmap (code 3).
+
+The cause is logged with its own code and the quarantine with code 15. From the clock
+the quarantine takes effect, admission drops every packet to the queue (drop reason
+quarantine, no charge), and a dequeue of the queue removes nothing, so the scheduler ends
+the queue's round and clears its deficit. Dequeues that reached the queue manager before
+that clock complete normally. Every packet whose first segment record has been issued
+leaves the egress pipe, whole or, when its chain broke after its first record, with an
+error EOP (section 6). No other queue, port or packet is affected.
+
+Up to six quarantined queues are held in a table (QuarEntry registers). A cause found
+on a queue that already has an entry is logged but changes nothing else. A cause found
+while all six entries are in use is logged with code 15 and a node field of all ones,
+and counts in QuarStatus bits 31:16. That queue still takes no packets and returns
+nothing to the scheduler, but it is not flushed until a port flush of its port
+(section 9.6).
+
+9.4 Queue flush
+---------------
+
+A quarantined queue is flushed once every packet admitted to it before the quarantine
+has committed, that is, once all of their write responses have returned. The flush
+walks the queue's chain from its head towards its tail and releases every node up to the
+break, where the break is the first node whose link entry has a double-bit error, a
+wrong owner tag or an out-of-range next pointer. The node at the break and every node
+after it are not released by the flush, and stay allocated until the next audit sweep
+returns them. A queue whose head state itself is unreadable releases no node. A queue
+with no break releases every node it holds, including its tail node.
+
+The releases pass through the queue's egress pipe behind every segment record issued
+before them, so a node with reads in flight is freed only after those reads have
+returned and its last beat has left. Nothing is read from memory for a flushed packet,
+and no flushed packet leaves the egress pipe. Once the releases have passed the egress
+pipe, the queue's whole admission charge (every ingress port, every buffer still
+charged) is returned at once, and the QuarEntry flushed bit is set. From then on the
+queue is empty. Its nodes, except those from the break on, are free, and its depth is
+zero.
+
+At most one flush runs at a time. Flushes start in the order their queues were
+quarantined.
+
+9.5 Release
+-----------
+
+Software releases a quarantine by writing the queue to QuarRelease. The write takes
+effect only when the queue has an entry whose flushed bit is set. The entry is then
+removed, and a packet to the queue whose admission is decided more than 16 clocks after
+the write's access phase is admitted by the normal rules and is scheduled normally. A
+release of a queue that has no entry, or whose flush has not completed, is ignored. A
+released queue starts empty with a cleared deficit.
+
+9.6 Port flush
+--------------
+
+Writing 1 to bit ``p`` of PortFlush flushes every queue of egress port ``p``. The bit
+reads 1 until the port flush has completed. The port flush quarantines the port's queues
+one per clock in queue order, so every queue of the port is quarantined within 4,112
+clocks of the write (the port's 4,096 queues, or 256 in the PnR config, plus 16), then
+flushes each of them as in section 9.4, then releases each of them. A queue that holds an entry in the quarantine table is skipped and keeps
+its entry. A packet to the port whose admission is decided after its queue has been
+quarantined by the port flush is dropped. Every packet of the port whose first segment
+record was issued before its queue was quarantined leaves whole, or with an error EOP
+only for the causes of section 6. Every other packet admitted to the port before the bit
+returns to 0 is discarded without leaving the egress pipe, and its buffers and charges
+are returned. Nothing leaks: once the bit reads 0, FreeNodes, the admission depths and
+the buffers in use are those of the other ports' traffic alone.
+
+A port flush finishes only after the port's earlier packets have left, so it waits while
+the port's egress ``tready`` is held low. Port flushes of several ports run one after
+another in port order. Writing 0 to a bit has no effect.
+
+9.7 Audit
+---------
+
+The audit finds nodes that are neither free, nor linked to a queue, nor in flight, and
+returns them to the free lists. It is started by writing 1 to AuditCtrl bit 0, or,
+when AuditCtrl bit 1 is set, every AuditPeriod clocks counted from the end of the
+previous audit (back to back when AuditPeriod is 0).
+
+An audit has three phases. First a marker passes through both egress pipes, so every
+node released before the start has been freed. Then every queue is walked from head to
+tail. A queue's dequeues wait while that queue is walked, and only then. Nodes allocated
+or released while the audit runs are marked as they go. Finally the sweep returns every
+node that is neither free in the bitmap nor marked. AuditReturned holds the number of
+nodes returned by the last sweep, and FreeNodes rises by that number. Enqueue, dequeue,
+allocation and release continue at full rate throughout, and no packet changes.
+
+With traffic stopped and the pipes empty, one sweep restores FreeNodes exactly to the
+number of nodes minus the nodes held by queues. A walk that reaches a node free in the
+bitmap quarantines that queue (section 9.3), and the audit then continues with the next
+queue. Nodes of a quarantined queue that has not yet been flushed are walked up to its
+break like any other queue, so the later flush and the sweep never return the same node.
+
+An audit never overlaps a flush. A start requested while a flush or port flush is
+running is held (AuditStatus bit 1) and begins when no flush is running. A flush that
+becomes ready while an audit runs waits until the audit ends. The quarantine itself is
+never delayed, only the flush walk.
+
+9.8 Requests that meet
+----------------------
+
+The outcome where containment requests meet on one queue or node is given in the
+following table.
+
+===================================================  =============================================
+Case                                                 Outcome
+===================================================  =============================================
+Quarantine of a queue with commits outstanding       The flush waits until they have committed,
+                                                     and their nodes are released by it
+Quarantine of a queue while one of its packets is    That packet leaves whole, or with an error
+being read                                           EOP if its chain broke after its first record
+Two causes on one queue                              Both are logged, one entry is held
+A second cause on a queue during its flush           Logged, the flush goes on
+Audit requested during a flush                       The audit starts after the flush has
+                                                     completed (AuditStatus bit 1 meanwhile)
+Flush ready during an audit                          The flush starts after the sweep
+AuditCtrl bit 0 written during an audit              Ignored
+PortFlush written for a port already flushing        Ignored
+QuarRelease during the flush of that queue           Ignored, the entry stays
+Scrub write-back to a word the owner rewrote         Dropped, the owner's word stands
+A quarantined queue's node reached by another        The other queue is quarantined as well when
+queue's chain                                        its owner check fails
+===================================================  =============================================
 
 10. Reset and initialization
 ============================
