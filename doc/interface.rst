@@ -64,11 +64,11 @@ Port                   Dir  Width per pipe      Description
 ``s_axis_tdata_i``     in   1,024               Packet bytes, byte 0 in bits 7:0
 ``s_axis_tkeep_i``     in   128                 Byte enables
 ``s_axis_tlast_i``     in   1                   Last beat of the packet
-``s_axis_tuser_i``     in   queue width + 3     ``{err, in_port[1:0], queue}``
+``s_axis_tuser_i``     in   queue width + 4     ``{ect, err, in_port[1:0], queue}``
 =====================  ===  ==================  =====================================
 
-The queue and the ingress port are sampled on the first beat of a packet, and the
-error bit on the last beat. Ports 0 and 1 normally enter on pipe 0 and ports 2 and 3
+The queue, the ingress port and the ECN-capable bit ``ect`` are sampled on the first
+beat of a packet, and the error bit on the last beat. Ports 0 and 1 normally enter on pipe 0 and ports 2 and 3
 on pipe 1, but the block does not check this.
 
 2.3 Egress stream
@@ -204,12 +204,21 @@ this order, and an admission decision sees the charges of all earlier packets.
 ---------------------
 
 Every admitted packet is charged ``cells`` buffers to its queue and ingress port until
-its last beat leaves the egress pipe. The following quantities are used.
+its last beat leaves the egress pipe or its queue is flushed. A queue ``q`` has the
+egress group ``g = {port, class}`` of its identifier. A packet from ingress port ``p``
+belongs to the ingress group ``h = {p, class}``, where ``class`` is its queue's class.
+Both groups are numbered ``port * 8 + class``. The following quantities are used.
 
 =====================  =========================================================================
 Quantity               Definition
 =====================  =========================================================================
 ``depth(q)``           Buffers charged to queue ``q`` over all ingress ports
+``depth(q,p)``         Buffers of ``depth(q)`` charged from ingress port ``p``
+``rsv(q,p)``           Part of ``depth(q,p)`` charged to the reserved minimum
+``hdr(q,p)``           Part of ``depth(q,p)`` charged to headroom
+``shr(q,p)``           ``depth(q,p) - rsv(q,p) - hdr(q,p)``, the part charged to the shared pool
+``head_used(h)``       Sum of ``hdr(q,p)`` over the queues of ``class`` and the port ``p`` of ``h``
+``shared_used(h)``     Sum of ``shr(q,p)`` over the same queues and port
 ``used``               Buffers charged to all queues
 ``free_buffers``       Total buffers of the build minus ``used``
 ``nodes(P)``           Worst-case nodes of packet ``P``: ``ceil(cells / 8) + 1``
@@ -217,49 +226,166 @@ Quantity               Definition
                        not yet placed
 ``avail_nodes``        Free nodes minus ``reserved``
 ``free_shared``        ``min(free_buffers, 8 * avail_nodes)``
-``alpha(g)``           ``2^alpha_log2`` of the queue's ``{port, class}`` (ClassCfg register)
-``min(g)``             Reserved minimum of the queue's ``{port, class}`` (ClassMin register)
+``a(g)``               ``alpha_log2`` of ClassCfg ``g``, a signed value from -8 to 7
+``min(g)``             Reserved minimum of ClassMin ``g``
 =====================  =========================================================================
 
 4.4 Admission rules
 -------------------
 
-A packet to queue ``q`` with ``cells`` buffers is admitted when both conditions hold:
+A packet ``P`` of ``cells`` buffers to queue ``q`` is decided by the tests below, all
+evaluated against the counts that include every earlier decision (section 4.2).
 
-* ``depth(q) + cells <= max(min(g), alpha(g) * free_shared)``, where a negative
-  ``alpha_log2`` shifts ``free_shared`` right.
-* ``avail_nodes >= nodes(P) + NodeReserve`` for a lossy class, or
-  ``avail_nodes >= nodes(P)`` for a class marked lossless in the Lossless register.
+* ``min_ok``: ``depth(q) + cells <= min(g)``.
+* ``shared_ok``: ``(depth(q) + cells) * 2^max(0, -a(g)) <= free_shared * 2^max(0, a(g))``.
+  The test is exact, with no rounding.
+* ``node_ok``: ``avail_nodes >= nodes(P) + NodeReserve`` for a lossy class, and
+  ``avail_nodes >= nodes(P)`` for a class whose bit is set in Lossless.
+* ``head_ok``: ``head_used(h) + cells <= Headroom(h)``.
 
-A dropped packet leaves no trace except its drop. Lossless headroom, XOFF and XON on
-``pfc_xoff_o``, and ECN marking are not built in this release. ``pfc_xoff_o`` is held
-low and the ECN bit is zero, and lossless classes are admitted by the same rules as
-lossy classes apart from the node reserve. The known-issues list in the verification
-plan carries these items.
+The first row of the following table whose condition holds gives the outcome.
 
-4.5 Lossless classes (not built in this release)
-------------------------------------------------
+===============================  ========  ==============  ===========  ==================
+Condition                        Outcome   Charged to      Drop reason  Logged
+===============================  ========  ==============  ===========  ==================
+Queue quarantined (4.8)          Dropped   None            Quarantine   No
+``node_ok`` false                Dropped   None            Nodes        Code 13 if lossless
+``min_ok``                       Admitted  ``rsv(q,p)``    None         No
+``shared_ok``                    Admitted  ``shr(q,p)``    None         No
+Lossless class and ``head_ok``   Admitted  ``hdr(q,p)``    None         No
+Lossless class                   Dropped   None            Headroom     Code 13
+Lossy class                      Dropped   None            Shared       No
+===============================  ========  ==============  ===========  ==================
 
-The rules below are fixed for the release that builds headroom, XOFF and XON. They are
-given here so that the cases that motivated them stay specified.
+An admitted packet adds ``cells`` to ``depth(q)``, to ``depth(q,p)``, to the part named
+in the table and so to the matching group count, and to ``used``. It adds ``nodes(P)``
+to ``reserved``. A dropped packet changes no count. A lossless drop, other than one of a
+quarantined queue, adds one to LossDrops and writes error code 13 with unit 2 and
+its queue to the error log. A drop of a quarantined queue adds one to QuarDrops.
+A lossless packet is therefore dropped only when its node credits are spent or its
+group's headroom cannot hold it.
 
-* Headroom is charged per ingress group ``{in_port, class}``. Each queue keeps, per
-  ingress port, its reserved usage beside its depth. A release is charged first to that
-  entry's unreserved buffers (headroom, then shared) and only the remainder to its
-  reserve, so headroom usage never reaches zero while headroom buffers are still stored.
-* The node reserve for lossless traffic is at least one node per smallest frame summed
-  over the headroom of every lossless group, plus the outstanding worst-case
-  reservations, and the XOFF node watermark is at or above it.
-* The bytes dequeued but not yet sent per egress port and class are capped below 32 KiB,
-  and a service ends at that cap, so no more than 32 KiB of a class leaves after its
-  ``pfc_pause_i`` bit rises.
+4.5 Lossless classes and PFC
+----------------------------
+
+A class is lossless when its bit is set in Lossless. Each ingress group ``h`` of a
+lossless class keeps an XOFF state, which is the level of ``pfc_xoff_o[h]``. In every
+clock the state is set or cleared by the following table, and otherwise holds.
+
+=======  ========================================================================
+Action   Condition
+=======  ========================================================================
+Set      ``head_used(h) > 0``, or ``shared_used(h) > Xoff(h)``, or
+         ``avail_nodes < NodeWater``
+Clear    ``head_used(h) = 0``, ``shared_used(h) < Xon(h)`` and
+         ``avail_nodes >= NodeWater``
+=======  ========================================================================
+
+Set has priority when both hold, which can happen only when Xon is above Xoff. The
+state of a group whose class is not lossless is cleared and its output is low. After
+reset every state is clear. ``pfc_xoff_o`` follows a change of the counts within
+16 clocks of the last beat that caused it, on ingress or on egress.
+
+The XOFF state stays set while any buffer of the group is held in headroom, whatever
+its shared usage. Headroom is therefore spent only by packets that arrive while the
+partner is being paused, and the partner resumes only once every headroom buffer of
+the group has left.
+
+Lossy packets stop taking nodes at NodeReserve unreserved nodes, and every lossless
+group is paused below NodeWater. Lossless traffic must always find a node for the
+frames that arrive after its XOFF, so the registers must meet the node reserve rule
+below whenever any class is lossless.
+
+* ``NodeReserve >= sum of Headroom(h) over every group h of a lossless class + 384``
+* ``NodeWater >= NodeReserve``
+
+A 64-byte frame takes one buffer and at most one node, so the headroom sum in buffers
+bounds the nodes its frames can hold. The constant covers the reservations of at most
+64 admitted packets not yet placed by the queue manager, at 6 nodes each. At reset no
+class is lossless and the rule asks for no reserve. Headroom, Xoff and Xon reset to 0,
+and NodeReserve and NodeWater to 64.
+
+The bytes dequeued but not yet sent per egress port and class are capped below 32 KiB,
+and a service ends at that cap, so no more than 32 KiB of a class leaves after its
+``pfc_pause_i`` bit rises.
 
 4.6 Release
 -----------
 
 When a packet's last beat has been taken on the egress pipe, its ``cells`` are removed
-from ``depth(q)`` and from ``used``. A packet that leaves with an error EOP is released
-in the same way.
+from ``depth(q)``, ``depth(q,p)`` and ``used``, where ``p`` is the packet's ingress
+port. A packet that leaves with an error EOP is released in the same way. The release
+is split over the parts of ``depth(q,p)`` in the order headroom, shared, reserve:
+
+* ``take_hdr = min(hdr(q,p), cells)``
+* ``take_shr = min(shr(q,p), cells - take_hdr)``
+* ``take_rsv = cells - take_hdr - take_shr``
+
+``head_used(h)`` falls by ``take_hdr`` and ``shared_used(h)`` by ``take_shr``. A release
+touches only its own queue's parts, so a group's headroom usage stays above zero while
+any queue of the group still holds a headroom part. Decisions and the XOFF state see a
+release at most 16 clocks after its last beat left.
+
+4.7 ECN marking
+---------------
+
+The ECT bit of ``s_axis_tuser_i`` tells that a packet is ECN-capable. An admitted
+ECN-capable packet to a queue whose egress group ``g`` has the enable bit set in EcnCfg
+is marked by the depth ``d = depth(q) + cells``, which includes the packet. With ``m``
+the EcnCfg minimum and ``k`` its ramp field, the mark follows the table below.
+
+==============================  ====================================================
+Depth                           Mark
+==============================  ====================================================
+``d <= m``                      Never
+``m < d < m + 2^k``             When ``r < (d - m) * 2^(16 - k)``, with probability
+                                ``(d - m) / 2^k``
+``d >= m + 2^k``                Always
+==============================  ====================================================
+
+Here ``r`` is bits 15:0 of a 32-bit LFSR of the packet's ingress pipe. Each LFSR
+advances in every clock after reset as ``x = (x >> 1) ^ (x[0] ? 0x80200003 : 0)``,
+the polynomial ``x^32 + x^22 + x^2 + x + 1``, from the seed 0x1F2E3D4C on pipe 0 and
+0x5A6B7C8D on pipe 1. Over many packets at one depth the mark rate is
+``(d - m) / 2^k``.
+
+A marked packet is stored with bit 7 of header byte 4 set (section 3), leaves with the
+ECN bit of ``m_axis_tuser_o`` high on every beat, and adds one to EcnMarks. A packet
+that is not ECN-capable, a dropped packet and a packet of a group without the enable
+bit are never marked.
+
+4.8 Quarantine and flush
+------------------------
+
+When the recovery logic quarantines a queue (section 9), every later packet to the
+queue is dropped as quarantined and counted in QuarDrops. A packet whose last
+beat arrived before the quarantine took effect is admitted by the rules above. The
+queue is then flushed: its whole remaining charge returns at once. For every ingress
+port ``p``, ``depth(q,p)`` leaves ``used``, ``hdr(q,p)`` leaves ``head_used``,
+``shr(q,p)`` leaves ``shared_used``, and every part of the queue becomes zero. A
+lossless group's XOFF state then clears by the rule of section 4.5, once its
+headroom usage is zero and its shared usage is below Xon. A queue leaves quarantine
+when the recovery logic clears it, and its packets are admitted again from then on.
+
+4.9 Configuration
+-----------------
+
+Every decision takes all of its configuration (ClassCfg, ClassMin, Lossless,
+NodeReserve, Headroom and EcnCfg) in one clock, the second clock after its request.
+A register write is therefore seen whole or not at all by each decision, and the two
+decisions of one clock use the same values. The XOFF state takes Lossless, Xoff, Xon
+and NodeWater in one clock.
+
+4.10 Check bits
+---------------
+
+The admission counters and ingress staging are SECDED-protected. A single-bit error is
+corrected on read and logged as code 1. A double-bit error in an admission counter
+word is logged as code 2 with unit 2 and its queue, and the packet whose decision or
+release read it is handled as read, so the counts of that queue are no longer exact
+and the queue should be quarantined and flushed. A double-bit error in a staging line
+is logged as code 2 with the unit of its ingress pipe, and the packet of that line
+leaves with an error EOP.
 
 5. Scheduling
 =============
@@ -353,9 +479,28 @@ A packet's write responses complete while the        The service sees the packet
 queue is being served                                is free, and the packet is never lost
 A queue drains while a packet to it is being         The packet is sent after the drain in either
 enqueued                                             case, and no node is lost
+Both pipes end packets of one ingress group in       Pipe 0's packet is decided first. Pipe 1's
+one clock                                            packet sees pipe 0's charge in the queue
+                                                     depth, free space, node credits and
+                                                     ``head_used``, so when only one fits in the
+                                                     headroom, pipe 0's packet is admitted
+Two releases of one ingress group in one clock,      The group counts fall by the sum of both
+one per egress pipe                                  splits, each split by its own queue's parts
+A release and a charge of one queue and ingress      The release is split either before or after
+port within 16 clocks                                the charge. Either order keeps every part at
+                                                     or above zero and the parts' sum equal to
+                                                     ``depth(q,p)``
+A release and a decision on one queue or group       The decision may use the counts from before
+within 16 clocks                                     the release, never a count below the true one
+A quarantine takes effect while packets of the       A packet whose last beat arrived before it is
+queue are arriving                                   admitted by the rules, and every later packet
+                                                     is dropped as quarantined
 An APB write to ClassCfg, ClassMin, Lossless,        A packet whose admission is requested after
-or NodeReserve during traffic                        the write's access phase is decided with the
-                                                     new value, an earlier one with the old value
+NodeReserve, Headroom or EcnCfg during traffic       the write's access phase is decided with the
+                                                     new value, an earlier one with the old value,
+                                                     never a mix of the two
+An APB write to Xoff, Xon, NodeWater or Lossless     The XOFF state uses the new values from the
+                                                     clock after the access phase
 A TabQuantum write to a queue in service             The new quantum applies from the queue's next
                                                      round
 Two error events in one clock                        Both are logged, in unit order
@@ -384,8 +529,8 @@ Address    Name         Type  Reset       Fields
 0x034      FreeNodes    RO    -           Free nodes (all nodes after initialization)
 0x038      Scrub        RW    0           15:0 clocks between scrub reads
 0x03C      Lossless     RW    0           7:0 lossless class mask
-0x040      NodeReserve  RW    64          Node reserve for lossy admission
-0x044      NodeWater    RW    0           Node watermark for XOFF (not used yet)
+0x040      NodeReserve  RW    64          Node reserve for lossy admission (4.4)
+0x044      NodeWater    RW    64          Free-node watermark for XOFF (section 4.5)
 0x050      TabCtrl      RW    0           31 go (reads 1 while busy), 30 write,
                                           27:24 table, 15:0 index
 0x054      TabWdata     RW    0           Table write data
@@ -393,12 +538,21 @@ Address    Name         Type  Reset       Fields
 0x060+4p   PortCredit   RW    0           15:0 credits of port ``p``, 0 disables
 0x100+4g   ClassCfg     RW    0x100       3:0 alpha_log2 (signed), 4 strict, 15:8 weight
 0x180+4g   ClassMin     RW    16          15:0 reserved minimum in buffers
-0x200+4g   Headroom     RW    0           15:0 headroom in buffers (not used yet)
-0x280+4g   Xoff         RW    0           15:0 XOFF threshold (not used yet)
-0x300+4g   Xon          RW    0           15:0 XON threshold (not used yet)
+0x200+4g   Headroom     RW    0           15:0 headroom of ingress group ``g``, buffers
+0x280+4g   Xoff         RW    0           15:0 XOFF threshold of ``shared_used``
+0x300+4g   Xon          RW    0           15:0 XON threshold of ``shared_used``
+0x380+4g   EcnCfg       RW    0           15:0 minimum ``m`` in buffers, 19:16 ramp
+                                          ``k``, 31 enable
+0x600      LossDrops    RO    0           Lossless packets dropped (code 13)
+0x604      QuarDrops    RO    0           Packets of quarantined queues dropped
+0x608      EcnMarks     RO    0           Packets marked with ECN
+0x60C      XoffStatus   RO    0           Bit ``g`` is ``pfc_xoff_o[g]``
 =========  ===========  ====  ==========  ===============================================
 
-Here ``g`` is ``port * 8 + class``. Table 0 of TabCtrl is the per-queue quantum, indexed
+Here ``g`` is ``port * 8 + class``, the egress group for ClassCfg, ClassMin and EcnCfg
+and the ingress group for Headroom, Xoff and Xon. NodeReserve and NodeWater are 20
+bits wide in build D and 14 bits in build S. The drop and mark counters
+are 32 bits wide and wrap. Table 0 of TabCtrl is the per-queue quantum, indexed
 by queue. An indirect access starts when TabCtrl is written with bit 31 set, and its
 result is in TabRdata when bit 31 reads zero.
 
@@ -424,6 +578,7 @@ Code  Name                 Cause
 10    StackLost            A channel's free stack was discarded after a double error
 11    CountRange           An accounting counter would have left its range
 12    PktFormat            An errored ingress packet was discarded
+13    Lossless             A packet of a lossless class was dropped (section 4.4)
 ====  ===================  ==========================================================
 
 10. Reset and initialization
