@@ -4,6 +4,7 @@
 ../gen/ctm_bufm_pkg_formal.sv
 ../../rtl/common/ctm_fifo.sv
 ../../rtl/common/ctm_ram_1r1w.sv
+../../rtl/common/ctm_init_sweep.sv
 ../../rtl/bufm/ctm_bufm_bitmap.sv
 ../../rtl/bufm/ctm_bufm_chan.sv
 ../../rtl/bufm/ctm_bufm_pick.sv

@@ -30,19 +30,15 @@ module ctm_bufm_bitmap
   logic       init_q;
   word_addr_t init_addr_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_q      <= 1'b1;
-      init_addr_q <= '0;
-    end else if (init_q) begin
-      init_addr_q <= init_addr_q + word_addr_t'(1);
-      if (init_addr_q == word_addr_t'(BitmapWords - 1)) begin
-        init_q <= 1'b0;
-      end
-    end
-  end
-
-  assign init_done_o = !init_q;
+  ctm_init_sweep #(
+    .Rows (BitmapWords)
+  ) u_init (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .busy_o (init_q),
+    .done_o (init_done_o),
+    .row_o  (init_addr_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Pipeline registers

@@ -2,6 +2,7 @@
 ctm_secded_pkg.sv
 ctm_ram_1r1w.sv
 ctm_ram_1rw.sv
+ctm_init_sweep.sv
 ctm_secded_enc.sv
 ctm_secded_dec.sv
 ctm_fifo.sv

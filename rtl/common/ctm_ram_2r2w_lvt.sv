@@ -69,19 +69,15 @@ module ctm_ram_2r2w_lvt #(
   logic   init_done_q;
   index_t init_index_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q  <= 1'b1;
-      init_done_q  <= 1'b0;
-      init_index_q <= '0;
-    end else if (init_busy_q) begin
-      init_index_q <= init_index_q + IndexWidth'(1);
-      if (init_index_q == IndexWidth'(BankDepth - 1)) begin
-        init_busy_q <= 1'b0;
-        init_done_q <= 1'b1;
-      end
-    end
-  end
+  ctm_init_sweep #(
+    .Rows (BankDepth)
+  ) u_init (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .busy_o (init_busy_q),
+    .done_o (init_done_q),
+    .row_o  (init_index_q)
+  );
 
   assign init_done_o = init_done_q;
 
