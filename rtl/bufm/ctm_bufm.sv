@@ -42,6 +42,17 @@ module ctm_bufm
   input  logic                         lnk_rsp_valid_i,
   input  lnk_aux_rsp_t                 lnk_rsp_i,
 
+  // Audit
+  input  logic                         audit_start_i,
+  input  logic         [AuditMarks-1:0] audit_mark_valid_i,
+  input  node_t        [AuditMarks-1:0] audit_mark_node_i,
+  input  logic                         audit_sweep_i,
+  output logic                         audit_busy_o,
+  output logic                         audit_sweep_done_o,
+  output node_count_t                  audit_returned_o,
+  output logic                         audit_conflict_valid_o,
+  output node_t                        audit_conflict_node_o,
+
   output logic                         init_done_o,
   output logic                         err_valid_o,
   output err_evt_t                     err_o
@@ -514,6 +525,15 @@ module ctm_bufm
 
   assign err_valid_o = evq_pop;
   assign err_o       = evq_q[evq_head_q];
+
+  // ---------------------------------------------------------------------------
+  // Audit
+  // ---------------------------------------------------------------------------
+  assign audit_busy_o           = 1'b0;
+  assign audit_sweep_done_o     = 1'b0;
+  assign audit_returned_o       = '0;
+  assign audit_conflict_valid_o = 1'b0;
+  assign audit_conflict_node_o  = '0;
 
   // ---------------------------------------------------------------------------
   // Assertions

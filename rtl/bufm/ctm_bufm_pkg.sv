@@ -23,6 +23,7 @@ package ctm_bufm_pkg;
   localparam int unsigned HoldCount       = ReadyDepth + NumPipes + TakenCount;
   localparam int unsigned FlightWidth     = 3;
   localparam int unsigned RefillReserve   = 1;
+  localparam int unsigned AuditMarks      = 4;
 
   // ---------------------------------------------------------------------------
   // Free bitmap, one bit per node, set while allocated or held for allocation

@@ -38,6 +38,15 @@ module tb_bufm;
   logic                   init_done;
   logic                   err_valid;
   err_evt_t               err;
+  logic                   audit_start = 1'b0;
+  logic [3:0]             audit_mark_valid = '0;
+  node_t [3:0]            audit_mark_node = '0;
+  logic                   audit_sweep = 1'b0;
+  logic                   audit_busy;
+  logic                   audit_sweep_done;
+  node_count_t            audit_returned;
+  logic                   audit_conflict_valid;
+  node_t                  audit_conflict_node;
 
   ctm_bufm dut (
     .clk_i           (clk),
@@ -55,6 +64,15 @@ module tb_bufm;
     .lnk_req_ready_i (lnk_req_ready),
     .lnk_rsp_valid_i (lnk_rsp_valid),
     .lnk_rsp_i       (lnk_rsp),
+    .audit_start_i          (audit_start),
+    .audit_mark_valid_i     (audit_mark_valid),
+    .audit_mark_node_i      (audit_mark_node),
+    .audit_sweep_i          (audit_sweep),
+    .audit_busy_o           (audit_busy),
+    .audit_sweep_done_o     (audit_sweep_done),
+    .audit_returned_o       (audit_returned),
+    .audit_conflict_valid_o (audit_conflict_valid),
+    .audit_conflict_node_o  (audit_conflict_node),
     .init_done_o     (init_done),
     .err_valid_o     (err_valid),
     .err_o           (err)
