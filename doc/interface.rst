@@ -396,6 +396,10 @@ Address    Name         Type  Reset       Fields
 0x200+4g   Headroom     RW    0           15:0 headroom in buffers (not used yet)
 0x280+4g   Xoff         RW    0           15:0 XOFF threshold (not used yet)
 0x300+4g   Xon          RW    0           15:0 XON threshold (not used yet)
+0x440      StackLost    RO    0           Bit ``c`` set while channel ``c`` has lost its
+                                          free stack and is not yet rebuilt
+0x444      Rebuilds     RO    0           15:0 free stacks rebuilt by the audit sweep,
+                                          saturating
 =========  ===========  ====  ==========  ===============================================
 
 Here ``g`` is ``port * 8 + class``. Table 0 of TabCtrl is the per-queue quantum, indexed
@@ -441,3 +445,86 @@ registers answer at once, including an access in the first clock after reset.
 A reset in mid-traffic loses every packet held in the block. The stream partners and
 memory controllers must be reset by ``partner_rst_no``, so that no transfer begun before
 the reset completes after it.
+
+11. Free nodes
+==============
+
+11.1 Free count
+---------------
+
+FreeNodes reads the nodes that can still be allocated. It equals the number of nodes of
+the build after initialization, falls by one for every node the queue manager takes, and
+rises by one for every accepted free. A refused free (code 3 or 4) leaves it unchanged.
+
+11.2 Free-bitmap protection
+---------------------------
+
+Each free-bitmap word holds the free bits and the audit mark bits of 64 nodes of one
+channel and is protected by SECDED. The outcomes of an error found by an operation are
+given in the following table. The node of the logged event is the node of the
+operation, or the first node of the word for the audit sweep.
+
+============  ============================================  ====
+Error         Outcome                                       Code
+============  ============================================  ====
+Single bit    Corrected. The operation completes normally   1
+              and a write of the word stores the
+              corrected value.
+Double bit    The operation is refused and the word keeps   2
+              its stored value. A free is not counted, a
+              node about to be allocated stays out of the
+              free lists, a mark reports no conflict, and
+              the audit sweep returns nothing from the
+              word.
+============  ============================================  ====
+
+Events of the free-node manager carry unit 3.
+
+11.3 Free-stack loss and rebuild
+--------------------------------
+
+Each channel keeps its free nodes in a short list on chip and an overflow stack threaded
+through the link entries of free nodes. When the read of a stack entry returns a
+double-bit error, or a successor in another channel, the channel discards its stack and
+its on-chip list and logs code 10 with the node whose entry was read. From then until
+the next audit sweep has rebuilt it, the following holds for that channel:
+
+* No node of the channel is allocated. Up to four nodes that had already been checked
+  for allocation stay counted in FreeNodes and are allocated after the rebuild.
+* Every other free node of the channel leaves FreeNodes, which falls by that number in
+  the clock after the loss.
+* A free of one of its nodes is checked against the bitmap as usual. An accepted free
+  is not added to FreeNodes until the rebuild.
+* Bit ``c`` of StackLost is set.
+
+The next audit sweep lists every node of a lost channel that the bitmap shows free, as
+well as the unmarked allocated nodes that every sweep returns. When that channel's part
+of the sweep ends, its StackLost bit clears, Rebuilds counts one, and the channel
+allocates again.
+
+11.4 Audit sweep
+----------------
+
+The audit clears every mark when it starts. While it runs, every node that the queue
+manager takes is marked as well as the nodes that the audit walk reports. A mark of a
+node that the bitmap shows free is reported to the audit as a conflict, so that the
+owning queue is quarantined. The sweep then visits every bitmap word of every channel,
+all channels in parallel, while allocation and frees continue. It returns to the free
+lists every node that is allocated in the bitmap, unmarked and not held for allocation,
+and on a lost channel also every node that the bitmap shows free. Each returned node
+adds one to FreeNodes when it is listed, so when the sweep reports done, FreeNodes has
+risen by exactly the returned count given to the audit. A sweep therefore leaves
+FreeNodes equal to the nodes of the build minus the nodes that are linked, in flight, or
+held for allocation.
+
+11.5 On-chip bank groups (build S)
+----------------------------------
+
+Each 1 MiB bank group stores every 32-byte beat with SECDED. A read that finds a
+single-bit error returns the corrected data with OKAY and logs code 1. A read that finds
+a double-bit error returns SLVERR and logs code 2. Both events carry unit 13 and the
+node that holds the beat (channel and address bits 19:11). Events are logged one per
+clock, lowest channel first. A bank group holds one event while it waits, and an event
+found in that time is not logged. After
+``rst_ni`` rises, every bank group clears its storage with a 4,096-clock sweep, holding
+its ready outputs low, so a read of a beat never written returns zero with OKAY.
