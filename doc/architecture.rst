@@ -145,6 +145,28 @@ class paused by ``pfc_pause_i`` is not eligible. Each pipe alternates between it
 ports and issues at most one dequeue operation per clock, carrying the queue and its
 deficit. A port with credits enabled is served only while its credit count is positive.
 
+Each class round is kept as two linked lists per class, with a two-bit round tag on
+every element. List A takes newly active queues, tagged with the round in progress, so
+they are served once the queues already in that round have had their turn. List B takes
+queues back from their responses, at the front while their turn goes on and at the back
+when it has ended. The deficit is stored as two words with one writer each: the response
+lane writes the result of a service, and the correction lane sums the corrections.
+Because the issue reads both and a queue that leaves keeps the correction word, a
+correction is never lost, whatever the queue's state when it returns.
+
+Token buckets for every class and port of a pipe are updated every clock in one stage.
+The response's charge and wire overhead and the egress correction are registered one
+clock ahead, so each bucket update is a four-input add. The pause cap keeps the room
+per class as a register. The issue stage compares the deficit with the room and hands
+the smaller, and the returns of the previous clock are added in the same stage. Answered
+operations wait in a 256-entry RAM FIFO per pipe until their packets have returned their
+corrections, which arrive in dequeue order because egress keeps the pipe's order. Each
+correction releases part of the oldest operation's charge, bounded by the largest charge
+of the packets still to go. The FIFO's free entries gate the issue.
+
+The scheduler registers its configuration once per clock, so a commit of new values by
+``ctm_csr`` reaches every stage in the same clock.
+
 The dequeue side of ``ctm_qm`` is split by egress pipe, because a queue's port fixes its
 pipe. An operation removes whole committed packets while their charges fit the deficit,
 up to eight. The charge of a packet is its buffer count times the cumulative bytes over

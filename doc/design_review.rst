@@ -211,9 +211,13 @@ table, each with its present status.
        operation just before ``pfc_pause_i`` rises. All of them still leave, far more than
        the 32 KiB a partner can absorb after XOFF.
      - High
-     - Not built yet. Rule: the bytes dequeued but not yet sent are capped per port and
-       class below 32 KiB, and an operation ends at that cap.
-     - Planned: ``top_pause_late_bytes``.
+     - Fixed. The bytes dequeued but not yet sent are capped at 32,704 per port and
+       class, and each operation is handed at most the room left under the cap, so it
+       ends there. Charges are released packet by packet as egress returns corrections.
+     - Unit test ``sch`` (``make unit T=sch``, pause cap phase): with 9,216-byte
+       packets, weight 16 and the largest quantum, at most 18,432 bytes (two packets)
+       started after the pause rose in 20 trials, against 32 KiB, with the class at
+       99.3% of line rate unpaused. Planned: ``top_pause_late_bytes``.
    * - R2-6
      - Headroom is sized in buffers, but a packet to an empty queue takes a whole node.
        Small frames to many empty lossless queues spend the node reserve while seven

@@ -52,7 +52,10 @@ qm_enq        Tail state forwarding on both lanes, fresh node after a drain, nod
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
               release records, head re-read, chain faults
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
-              alternation, port credits, pause, deficit correction
+              alternation, port credits, pause, deficit correction against a deficit
+              model in and out of the round, joins into the round in progress, shaper
+              rates over 10^6 clocks, a shaped class skipped, pause cap with 9,216-byte
+              packets
 rd            Burst issue, ID use, reorder into packet order, four beats per clock, error
               marking
 egr           Framing, header strip and check, error EOP causes, poison table, releases,
@@ -205,8 +208,10 @@ on the mix)                                         estimates; the cause of that
                                                     yet found
 Headroom, XOFF and XON, the node watermark and      Later step; ``pfc_xoff_o`` is held low,
 ECN marking are not built                           ECN is zero, use case 2 is not run
-Shapers are not built                               Later step; the shaped-rate part of use
-                                                    case 3 is not run
+A shaped class can be overdrawn by one service per  Services issued while the token count
+queue, so a slow class with many queues or large    is still positive are charged when they
+quanta exceeds its rate over 10^6 clocks by more    return; only the unit test's one-queue
+than 1%                                             case at 1 Gb/s is measured
 Quarantine, flush, audit and the rebuild of a lost  Later step; nodes behind a broken link
 free stack are not built                            and a lost channel's free nodes stay lost
                                                     until then, and use case 4 is not run
@@ -214,8 +219,9 @@ Per-queue enqueue, drop and mark counters and       Later step
 shadowed configuration updates are not built
 Staging, the reorder buffer and the bitmaps have    Second review case R2-1, not built
 no SECDED
-Dequeued bytes per port and class are not capped    Second review case R2-5, later step
-after a pause
+The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
+mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
+pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
 The release order of R2-3 and the node reserve      Built with headroom, a later step
 rule of R2-6
 Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
@@ -235,9 +241,9 @@ without an error event
 Three-beat buffers use three of the eight reorder   Banking by beat index; the cap of 0.9
 banks                                               buffers per clock is above the 0.78
                                                     needed
-A newly active queue waits for the next round of    Round bookkeeping with several operations
-its class, and a correction that arrives after its  in flight
-queue has left the round is dropped
+A queue that rejoins in the clock in which another  List A takes one push per clock
+queue of its pipe becomes active joins the next
+round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No synthesis or layout run (``make synth``,         Not built; timing of every stage is
 ``make pnr``)                                       estimated only
