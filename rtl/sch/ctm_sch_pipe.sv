@@ -45,22 +45,21 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   // Initialization sweep
   // ---------------------------------------------------------------------------
-  logic            init_busy_q;
-  sch_port_queue_t init_addr_q;
+  logic            init_busy;
+  logic            init_done;
+  sch_port_queue_t init_addr;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b1;
-      init_addr_q <= '0;
-    end else if (init_busy_q) begin
-      init_addr_q <= init_addr_q + sch_port_queue_t'(1);
-      if (init_addr_q == sch_port_queue_t'(PortQueues - 1)) begin
-        init_busy_q <= 1'b0;
-      end
-    end
-  end
+  ctm_init_sweep #(
+    .Rows(PortQueues)
+  ) u_init_sweep (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .busy_o(init_busy),
+    .done_o(init_done),
+    .row_o (init_addr)
+  );
 
-  assign init_done_o = !init_busy_q;
+  assign init_done_o = init_done;
 
   // ---------------------------------------------------------------------------
   // Per-port RAM read data
@@ -229,7 +228,7 @@ module ctm_sch_pipe
   logic [ReleaseCountWidth-1:0] release_count;
 
   assign iss_pending = 3'(i1_valid_q) + 3'(i2_valid_q);
-  assign iss_ok      = !init_busy_q && !tab_read_i &&
+  assign iss_ok      = !init_busy && !tab_read_i &&
                        (32'(inflight_count) + 32'(iss_pending) < InflightDepth) &&
                        (32'(op_count) + 32'(iss_pending) < OpFifoDepth) &&
                        (32'(release_count) + 32'(inflight_count) + 32'(iss_pending) +
@@ -655,8 +654,8 @@ module ctm_sch_pipe
     ctm_sch_bank u_bank (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .init_i(init_busy_q),
-      .init_addr_i(init_addr_q),
+      .init_i(init_busy),
+      .init_addr_i(init_addr),
       .quantum_wr_i(tab_write_i && mine_tab),
       .quantum_wr_addr_i(tab_addr_i),
       .quantum_wdata_i(tab_wdata_i),
@@ -732,7 +731,7 @@ module ctm_sch_pipe
               rsp_valid_i |-> ((rsp_i.packets != '0) || rsp_i.fit_stop || rsp_i.empty))
   `CTM_ASSERT(
     sch_quiet_during_init,
-    init_busy_q |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
+    init_busy |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
 
 endmodule
