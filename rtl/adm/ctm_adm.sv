@@ -307,7 +307,8 @@ module ctm_adm
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.headroom, cfg_i.xoff_thresh, cfg_i.xon_thresh,
                         cfg_i.node_watermark, cfg_i.port_credit, cfg_i.scrub_enable,
-                        cfg_i.scrub_interval};
+                        cfg_i.scrub_interval, cfg_i.wire_overhead, cfg_i.shape_rate,
+                        cfg_i.shape_burst, cfg_i.port_rate, cfg_i.port_burst};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -98,7 +98,7 @@ module ctm_csr
   logic                      access;
   logic                      write;
 
-  logic [11:0]               shape_offset;
+  logic [GroupWidth+2:3]     shape_offset;
   logic [GroupWidth-1:0]     shape_group;
   logic [PortFieldWidth-1:0] shape_port;
 
@@ -106,7 +106,7 @@ module ctm_csr
   assign port  = paddr_i[PortFieldWidth+1:2];
 
   // Shaper registers come in rate and burst pairs, eight bytes apart
-  assign shape_offset = paddr_i - RegShapeRate;
+  assign shape_offset = paddr_i[GroupWidth+2:3] - RegShapeRate[GroupWidth+2:3];
   assign shape_group  = shape_offset[GroupWidth+2:3];
   assign shape_port   = shape_offset[PortFieldWidth+2:3];
 

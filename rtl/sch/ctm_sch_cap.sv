@@ -112,6 +112,10 @@ module ctm_sch_cap
 
   assign release_pop = consume && last;
 
+  // The total never exceeds the charge, so its top bit stays clear
+  logic unused_total_top;
+  assign unused_total_top = total[RoomWidth];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q       <= '0;
