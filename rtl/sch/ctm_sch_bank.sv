@@ -21,11 +21,14 @@ module ctm_sch_bank
   input  logic            quantum_rd_i,
   input  sch_port_queue_t quantum_rd_addr_i,
   output quantum_t        quantum_o,
+  output sch_ecc_t        quantum_ecc_o,
 
   input  logic            iss_rd_i,
   input  sch_port_queue_t iss_addr_i,
   output deficit_t        dq_o,
+  output sch_ecc_t        dq_ecc_o,
   output deficit_t        dc_iss_o,
+  output sch_ecc_t        dc_iss_ecc_o,
 
   input logic            dq_wr_i,
   input sch_port_queue_t dq_wr_addr_i,
@@ -37,6 +40,7 @@ module ctm_sch_bank
   input  logic            dc_rd_i,
   input  sch_port_queue_t dc_rd_addr_i,
   output deficit_t        dc_o,
+  output sch_ecc_t        dc_ecc_o,
 
   input  logic            set_wr_i,
   input  sch_port_queue_t set_wr_addr_i,
@@ -47,7 +51,9 @@ module ctm_sch_bank
   input  logic            act_rd_i,
   input  sch_port_queue_t act_rd_addr_i,
   output logic            set_o,
-  output logic            clr_o
+  output sch_ecc_t        set_ecc_o,
+  output logic            clr_o,
+  output sch_ecc_t        clr_ecc_o
 );
 
   // ---------------------------------------------------------------------------
@@ -90,91 +96,109 @@ module ctm_sch_bank
   // ---------------------------------------------------------------------------
   // Quantum
   // ---------------------------------------------------------------------------
-  ctm_ram_1r1w #(
-    .Depth(PortQueues),
-    .Width($bits(quantum_t))
+  ctm_sch_ecc_ram #(
+    .Depth    (PortQueues),
+    .DataWidth($bits(quantum_t))
   ) u_quantum (
-    .clk_i    (clk_i),
-    .wr_en_i  (quantum_wr),
-    .wr_addr_i(quantum_wr_addr),
-    .wr_data_i(quantum_wdata),
-    .rd_en_i  (quantum_rd_i),
-    .rd_addr_i(quantum_rd_addr_i),
-    .rd_data_o(quantum_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wr_en_i    (quantum_wr),
+    .wr_addr_i  (quantum_wr_addr),
+    .wr_data_i  (quantum_wdata),
+    .rd_en_i    (quantum_rd_i),
+    .rd_addr_i  (quantum_rd_addr_i),
+    .rd_data_o  (quantum_o),
+    .rd_single_o(quantum_ecc_o.single),
+    .rd_double_o(quantum_ecc_o.double)
   );
 
   // ---------------------------------------------------------------------------
   // Deficit, response lane
   // ---------------------------------------------------------------------------
-  ctm_ram_1r1w #(
-    .Depth(PortQueues),
-    .Width($bits(deficit_t))
+  ctm_sch_ecc_ram #(
+    .Depth    (PortQueues),
+    .DataWidth($bits(deficit_t))
   ) u_dq (
-    .clk_i    (clk_i),
-    .wr_en_i  (dq_wr),
-    .wr_addr_i(dq_wr_addr),
-    .wr_data_i(dq_wdata),
-    .rd_en_i  (iss_rd_i),
-    .rd_addr_i(iss_addr_i),
-    .rd_data_o(dq_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wr_en_i    (dq_wr),
+    .wr_addr_i  (dq_wr_addr),
+    .wr_data_i  (dq_wdata),
+    .rd_en_i    (iss_rd_i),
+    .rd_addr_i  (iss_addr_i),
+    .rd_data_o  (dq_o),
+    .rd_single_o(dq_ecc_o.single),
+    .rd_double_o(dq_ecc_o.double)
   );
 
   // ---------------------------------------------------------------------------
   // Deficit, correction lane, one copy per reader
   // ---------------------------------------------------------------------------
-  ctm_ram_1r1w #(
-    .Depth(PortQueues),
-    .Width($bits(deficit_t))
+  ctm_sch_ecc_ram #(
+    .Depth    (PortQueues),
+    .DataWidth($bits(deficit_t))
   ) u_dc_cor (
-    .clk_i    (clk_i),
-    .wr_en_i  (dc_wr),
-    .wr_addr_i(dc_wr_addr),
-    .wr_data_i(dc_wdata),
-    .rd_en_i  (dc_rd_i),
-    .rd_addr_i(dc_rd_addr_i),
-    .rd_data_o(dc_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wr_en_i    (dc_wr),
+    .wr_addr_i  (dc_wr_addr),
+    .wr_data_i  (dc_wdata),
+    .rd_en_i    (dc_rd_i),
+    .rd_addr_i  (dc_rd_addr_i),
+    .rd_data_o  (dc_o),
+    .rd_single_o(dc_ecc_o.single),
+    .rd_double_o(dc_ecc_o.double)
   );
 
-  ctm_ram_1r1w #(
-    .Depth(PortQueues),
-    .Width($bits(deficit_t))
+  ctm_sch_ecc_ram #(
+    .Depth    (PortQueues),
+    .DataWidth($bits(deficit_t))
   ) u_dc_iss (
-    .clk_i    (clk_i),
-    .wr_en_i  (dc_wr),
-    .wr_addr_i(dc_wr_addr),
-    .wr_data_i(dc_wdata),
-    .rd_en_i  (iss_rd_i),
-    .rd_addr_i(iss_addr_i),
-    .rd_data_o(dc_iss_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wr_en_i    (dc_wr),
+    .wr_addr_i  (dc_wr_addr),
+    .wr_data_i  (dc_wdata),
+    .rd_en_i    (iss_rd_i),
+    .rd_addr_i  (iss_addr_i),
+    .rd_data_o  (dc_iss_o),
+    .rd_single_o(dc_iss_ecc_o.single),
+    .rd_double_o(dc_iss_ecc_o.double)
   );
 
   // ---------------------------------------------------------------------------
   // Active flag lanes
   // ---------------------------------------------------------------------------
-  ctm_ram_1r1w #(
-    .Depth(PortQueues),
-    .Width(1)
+  ctm_sch_ecc_ram #(
+    .Depth    (PortQueues),
+    .DataWidth(1)
   ) u_act_set (
-    .clk_i    (clk_i),
-    .wr_en_i  (set_wr),
-    .wr_addr_i(set_wr_addr),
-    .wr_data_i(set_wdata),
-    .rd_en_i  (act_rd_i),
-    .rd_addr_i(act_rd_addr_i),
-    .rd_data_o(set_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wr_en_i    (set_wr),
+    .wr_addr_i  (set_wr_addr),
+    .wr_data_i  (set_wdata),
+    .rd_en_i    (act_rd_i),
+    .rd_addr_i  (act_rd_addr_i),
+    .rd_data_o  (set_o),
+    .rd_single_o(set_ecc_o.single),
+    .rd_double_o(set_ecc_o.double)
   );
 
-  ctm_ram_1r1w #(
-    .Depth(PortQueues),
-    .Width(1)
+  ctm_sch_ecc_ram #(
+    .Depth    (PortQueues),
+    .DataWidth(1)
   ) u_act_clr (
-    .clk_i    (clk_i),
-    .wr_en_i  (clr_wr),
-    .wr_addr_i(clr_wr_addr),
-    .wr_data_i(clr_wdata),
-    .rd_en_i  (act_rd_i),
-    .rd_addr_i(act_rd_addr_i),
-    .rd_data_o(clr_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wr_en_i    (clr_wr),
+    .wr_addr_i  (clr_wr_addr),
+    .wr_data_i  (clr_wdata),
+    .rd_en_i    (act_rd_i),
+    .rd_addr_i  (act_rd_addr_i),
+    .rd_data_o  (clr_o),
+    .rd_single_o(clr_ecc_o.single),
+    .rd_double_o(clr_ecc_o.double)
   );
 
   // ---------------------------------------------------------------------------

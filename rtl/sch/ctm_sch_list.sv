@@ -22,7 +22,12 @@ module ctm_sch_list
 
   output logic      [PipeClasses-1:0] nonempty_o,
   output logic      [PipeClasses-1:0] pending_o,
-  output sch_elem_t [PipeClasses-1:0] head_o
+  output sch_elem_t [PipeClasses-1:0] head_o,
+
+  output logic       ecc_valid_o,
+  output sch_ecc_t   ecc_o,
+  output sch_class_t ecc_class_o,
+  output sch_index_t ecc_index_o
 );
 
   localparam int unsigned NextDepth = PipeClasses << QueueIndexWidth;
@@ -42,6 +47,9 @@ module ctm_sch_list
   logic                          next_wr_en;
   logic      [NextAddrWidth-1:0] next_wr_addr;
   sch_elem_t                     next_wr_data;
+  sch_ecc_t                      next_ecc;
+  logic      [NextAddrWidth-1:0] next_rd_addr_q;
+  logic                          cut;
 
   // ---------------------------------------------------------------------------
   // Pop, push and head reload
@@ -49,6 +57,8 @@ module ctm_sch_list
   // A pop of a list with more than one element reads the successor, which
   // becomes the head one clock later. The class is pending meanwhile and is not
   // popped again; a front push in that clock links to the word being read.
+  // A successor word with a double error cuts the list there, because its
+  // index cannot be trusted.
   always_comb begin
     count_d      = count_q;
     head_d       = head_q;
@@ -63,6 +73,9 @@ module ctm_sch_list
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
       if (pending_q[cls]) begin
         head_d[cls] = next_rd_data;
+        if (cut) begin
+          count_d[cls] = '0;
+        end
       end
     end
 
@@ -110,18 +123,34 @@ module ctm_sch_list
   // ---------------------------------------------------------------------------
   // Successor words
   // ---------------------------------------------------------------------------
-  ctm_ram_1r1w #(
-    .Depth(NextDepth),
-    .Width($bits(sch_elem_t))
+  ctm_sch_ecc_ram #(
+    .Depth    (NextDepth),
+    .DataWidth($bits(sch_elem_t))
   ) u_next (
-    .clk_i    (clk_i),
-    .wr_en_i  (next_wr_en),
-    .wr_addr_i(next_wr_addr),
-    .wr_data_i(next_wr_data),
-    .rd_en_i  (next_rd_en),
-    .rd_addr_i(next_rd_addr),
-    .rd_data_o(next_rd_data)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wr_en_i    (next_wr_en),
+    .wr_addr_i  (next_wr_addr),
+    .wr_data_i  (next_wr_data),
+    .rd_en_i    (next_rd_en),
+    .rd_addr_i  (next_rd_addr),
+    .rd_data_o  (next_rd_data),
+    .rd_single_o(next_ecc.single),
+    .rd_double_o(next_ecc.double)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (next_rd_en) begin
+      next_rd_addr_q <= next_rd_addr;
+    end
+  end
+
+  // Only one class is pending at a time, because one pop is taken per clock
+  assign cut         = (pending_q != '0) && next_ecc.double;
+  assign ecc_valid_o = (pending_q != '0) && (next_ecc.single || next_ecc.double);
+  assign ecc_o       = next_ecc;
+  assign ecc_class_o = next_rd_addr_q[NextAddrWidth-1-:PipeClassWidth];
+  assign ecc_index_o = next_rd_addr_q[QueueIndexWidth-1:0];
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -139,6 +168,7 @@ module ctm_sch_list
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(list_pop_nonempty, pop_i |-> (count_q[pop_class_i] != '0))
+  `CTM_ASSERT(list_one_pending, $onehot0(pending_q))
   `CTM_ASSERT(list_pop_not_pending, pop_i |-> !pending_q[pop_class_i])
   `CTM_ASSERT(list_front_not_popped,
               (pop_i && push_i && push_front_i) |-> (pop_class_i != push_class_i))

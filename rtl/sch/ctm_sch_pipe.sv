@@ -70,6 +70,35 @@ module ctm_sch_pipe
   deficit_t   [PortsPerPipe-1:0] dc_iss_rd_data;
   logic       [PortsPerPipe-1:0] set_rd_data;
   logic       [PortsPerPipe-1:0] clr_rd_data;
+  sch_ecc_t   [PortsPerPipe-1:0] quantum_ecc;
+  sch_ecc_t   [PortsPerPipe-1:0] dq_ecc;
+  sch_ecc_t   [PortsPerPipe-1:0] dc_cor_ecc;
+  sch_ecc_t   [PortsPerPipe-1:0] dc_iss_ecc;
+  sch_ecc_t   [PortsPerPipe-1:0] set_ecc;
+  sch_ecc_t   [PortsPerPipe-1:0] clr_ecc;
+
+  // ---------------------------------------------------------------------------
+  // Error sources
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ErrProtocol = 0;
+  localparam int unsigned ErrIssue = 1;
+  localparam int unsigned ErrCorrection = 2;
+  localparam int unsigned ErrActive = 3;
+  localparam int unsigned ErrListA = 4;
+  localparam int unsigned ErrListB = 5;
+  localparam int unsigned ErrSources = 6;
+
+  logic     [ErrSources-1:0] src_err_valid;
+  err_evt_t [ErrSources-1:0] src_err;
+
+  function automatic err_evt_t ecc_event(sch_ecc_t ecc, sch_pipe_queue_t queue);
+    err_evt_t evt;
+    evt.code  = ecc.double ? ErrEccDouble : ErrEccSingle;
+    evt.unit  = UnitSch;
+    evt.queue = {pipe_t'(Pipe), queue};
+    evt.node  = '0;
+    return evt;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Lists and selection
@@ -97,6 +126,15 @@ module ctm_sch_pipe
   sch_elem_t  [ PipeClasses-1:0] b_head;
   sch_round_t [ PipeClasses-1:0] b_tag;
 
+  logic                          a_ecc_valid;
+  sch_ecc_t                      a_ecc;
+  sch_class_t                    a_ecc_class;
+  sch_index_t                    a_ecc_index;
+  logic                          b_ecc_valid;
+  sch_ecc_t                      b_ecc;
+  sch_class_t                    b_ecc_class;
+  sch_index_t                    b_ecc_index;
+
   ctm_sch_list u_list_a (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -108,7 +146,11 @@ module ctm_sch_pipe
     .push_elem_i (a_push_elem),
     .nonempty_o  (a_nonempty),
     .pending_o   (a_pending),
-    .head_o      (a_head)
+    .head_o      (a_head),
+    .ecc_valid_o (a_ecc_valid),
+    .ecc_o       (a_ecc),
+    .ecc_class_o (a_ecc_class),
+    .ecc_index_o (a_ecc_index)
   );
 
   ctm_sch_list u_list_b (
@@ -122,8 +164,17 @@ module ctm_sch_pipe
     .push_elem_i (b_push_elem),
     .nonempty_o  (b_nonempty),
     .pending_o   (b_pending),
-    .head_o      (b_head)
+    .head_o      (b_head),
+    .ecc_valid_o (b_ecc_valid),
+    .ecc_o       (b_ecc),
+    .ecc_class_o (b_ecc_class),
+    .ecc_index_o (b_ecc_index)
   );
+
+  assign src_err_valid[ErrListA] = a_ecc_valid;
+  assign src_err[ErrListA]       = ecc_event(a_ecc, {a_ecc_class, a_ecc_index});
+  assign src_err_valid[ErrListB] = b_ecc_valid;
+  assign src_err[ErrListB]       = ecc_event(b_ecc, {b_ecc_class, b_ecc_index});
 
   always_comb begin
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
@@ -148,8 +199,9 @@ module ctm_sch_pipe
   // Backlog stage 1 signal used by the response stage
   logic                            b1_activate;
 
-  // Issue stage 2 signals used by selection
+  // Issue stage signals used by selection
   logic                            i1_valid_q;
+  logic                            ix_valid_q;
   logic                            i2_valid_q;
   logic                            i2_port_q;
   sch_pipe_queue_t                 i2_queue_q;
@@ -227,7 +279,7 @@ module ctm_sch_pipe
   // Every operation issued may need a release entry once it is answered
   logic [ReleaseCountWidth-1:0] release_count;
 
-  assign iss_pending = 3'(i1_valid_q) + 3'(i2_valid_q);
+  assign iss_pending = 3'(i1_valid_q) + 3'(ix_valid_q) + 3'(i2_valid_q);
   assign iss_ok      = !init_busy && !tab_read_i &&
                        (32'(inflight_count) + 32'(iss_pending) < InflightDepth) &&
                        (32'(op_count) + 32'(iss_pending) < OpFifoDepth) &&
@@ -262,49 +314,93 @@ module ctm_sch_pipe
   end
 
   // ---------------------------------------------------------------------------
-  // Issue stage 1: deficit of the operation
+  // Issue stage 1: SECDED decode
+  // ---------------------------------------------------------------------------
+  // A quantum with a double error is taken as the default, and a double error
+  // in either deficit word resets the queue's deficit to its quantum.
+  sch_ecc_t        i1_ecc;
+  quantum_t        i1_quantum;
+  logic            ix_port_q;
+  sch_pipe_queue_t ix_queue_q;
+  sch_mode_e       ix_mode_q;
+  logic            ix_epoch_q;
+  sch_round_t      ix_tag_q;
+  deficit_t        ix_quantum_q;
+  deficit_t        ix_dq_q;
+  deficit_t        ix_dc_q;
+  logic            ix_reset_q;
+
+  assign i1_quantum = quantum_rd_data[i1_port_q];
+  assign i1_ecc     = quantum_ecc[i1_port_q] | dq_ecc[i1_port_q] | dc_iss_ecc[i1_port_q];
+
+  assign src_err_valid[ErrIssue] = i1_valid_q && (i1_ecc.single || i1_ecc.double);
+  assign src_err[ErrIssue]       = ecc_event(i1_ecc, i1_queue_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ix_valid_q <= 1'b0;
+    end else begin
+      ix_valid_q <= i1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (i1_valid_q) begin
+      ix_port_q    <= i1_port_q;
+      ix_queue_q   <= i1_queue_q;
+      ix_mode_q    <= i1_mode_q;
+      ix_epoch_q   <= i1_epoch_q;
+      ix_tag_q     <= i1_tag_q;
+      ix_quantum_q <= ((i1_quantum == '0) || quantum_ecc[i1_port_q].double) ?
+                      deficit_t'(DefaultQuantum) : deficit_t'(i1_quantum);
+      ix_dq_q      <= dq_rd_data[i1_port_q];
+      ix_dc_q      <= dc_iss_rd_data[i1_port_q];
+      ix_reset_q   <= dq_ecc[i1_port_q].double || dc_iss_ecc[i1_port_q].double;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage 2: deficit of the operation
   // ---------------------------------------------------------------------------
   // The stored deficit is split in two: dq is written by responses and dc sums
   // corrections. A response stores dq so that dq + dc equals its result with
   // the dc seen at issue, so corrections that land meanwhile still count. A
   // queue that joins again keeps both, so no correction is lost while idle.
-  quantum_t i1_quantum;
-  deficit_t i1_quantum_eff;
-  deficit_t i1_dq;
-  deficit_t i1_dc;
-  deficit_t i1_base;
-  deficit_t i1_deficit;
+  // A reset clears dc through the correction lane and starts from the quantum.
+  deficit_t ix_base;
+  deficit_t ix_deficit;
 
   always_comb begin
-    i1_quantum     = quantum_rd_data[i1_port_q];
-    i1_dq          = dq_rd_data[i1_port_q];
-    i1_dc          = dc_iss_rd_data[i1_port_q];
-    i1_quantum_eff = (i1_quantum == '0) ? deficit_t'(DefaultQuantum) : deficit_t'(i1_quantum);
-    i1_base        = i1_dq + ((i1_mode_q == ModeNewRound) ? i1_quantum_eff : '0);
-    i1_deficit     = i1_base + i1_dc;
+    if (ix_reset_q) begin
+      ix_base    = ix_quantum_q;
+      ix_deficit = ix_quantum_q;
+    end else begin
+      ix_base    = ix_dq_q + ((ix_mode_q == ModeNewRound) ? ix_quantum_q : '0);
+      ix_deficit = ix_base + ix_dc_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       i2_valid_q <= 1'b0;
     end else begin
-      i2_valid_q <= i1_valid_q;
+      i2_valid_q <= ix_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (i1_valid_q) begin
-      i2_port_q    <= i1_port_q;
-      i2_queue_q   <= i1_queue_q;
-      i2_deficit_q <= i1_deficit;
-      i2_base_q    <= i1_base;
-      i2_epoch_q   <= i1_epoch_q;
-      i2_tag_q     <= i1_tag_q;
+    if (ix_valid_q) begin
+      i2_port_q    <= ix_port_q;
+      i2_queue_q   <= ix_queue_q;
+      i2_deficit_q <= ix_deficit;
+      i2_base_q    <= ix_base;
+      i2_epoch_q   <= ix_epoch_q;
+      i2_tag_q     <= ix_tag_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Issue stage 2: operation out, entry in flight
+  // Issue stage 3: operation out, entry in flight
   // ---------------------------------------------------------------------------
   // The credit reservation bounds what the response can consume: the charge
   // never exceeds the deficit and an operation takes at most eight packets.
@@ -550,6 +646,14 @@ module ctm_sch_pipe
     end
   end
 
+  // A flag with a double error is taken as active, so no second list entry
+  // is made for the queue
+  sch_ecc_t b1_ecc;
+
+  assign b1_ecc = set_ecc[b1_queue_q.port] | clr_ecc[b1_queue_q.port];
+  assign src_err_valid[ErrActive] = b1_valid_q && (b1_ecc.single || b1_ecc.double);
+  assign src_err[ErrActive]       = ecc_event(b1_ecc, b1_queue_q);
+
   always_comb begin
     b1_set = set_rd_data[b1_queue_q.port];
     b1_fwd_leave = (r1_leave && (r1_queue_q == b1_queue_q)) ||
@@ -559,7 +663,7 @@ module ctm_sch_pipe
     end else if (b1_fwd_leave) begin
       b1_active = 1'b0;
     end else begin
-      b1_active = b1_set ^ clr_rd_data[b1_queue_q.port];
+      b1_active = (b1_set ^ clr_rd_data[b1_queue_q.port]) || b1_ecc.double;
     end
     b1_activate = b1_valid_q && !b1_hit && !b1_active;
   end
@@ -573,41 +677,96 @@ module ctm_sch_pipe
   assign a_push_elem.meta.epoch = b1_activate ? !b1_set : r1_epoch_q;
 
   // ---------------------------------------------------------------------------
-  // Correction stage 0 and 1
+  // Correction stages
   // ---------------------------------------------------------------------------
-  sch_pipe_queue_t cor_queue;
-  logic            c2_valid_q;
-  sch_pipe_queue_t c2_queue_q;
-  deficit_t        c2_value_q;
-  deficit_t        c1_old;
-  deficit_t        c1_new;
+  // Stage 0 reads the correction word, stage 1 decodes it and subtracts, and
+  // stage 2 writes both copies. Values of the two younger writes are
+  // forwarded. A clear requested by a deficit reset takes a clock with no
+  // correction; a correction word with a double error is taken as zero.
+  sch_pipe_queue_t             cor_queue;
+  logic                        clear_wait_q;
+  sch_pipe_queue_t             clear_queue_q;
+  logic                        clear_inject;
+  logic                        c0_valid;
+  sch_pipe_queue_t             c0_queue;
+  logic                        c1_clear_q;
+  logic                        c2_valid_q;
+  sch_pipe_queue_t             c2_queue_q;
+  deficit_t                    c2_value_q;
+  logic                        c3_valid_q;
+  sch_pipe_queue_t             c3_queue_q;
+  deficit_t                    c3_value_q;
+  logic                        c1_fwd2;
+  logic                        c1_fwd3;
+  sch_ecc_t                    c1_ecc;
+  deficit_t                    c1_old;
+  deficit_t                    c1_new;
+  logic                        clear_request;
+  logic                 [15:0] clear_lost_q;
 
-  assign cor_queue = cor_i.queue[PipeQueueWidth-1:0];
+  assign cor_queue     = cor_i.queue[PipeQueueWidth-1:0];
+  assign clear_request = ix_valid_q && ix_reset_q;
+  assign clear_inject  = clear_wait_q && !cor_valid_i;
+  assign c0_valid      = cor_valid_i || clear_inject;
+  assign c0_queue      = cor_valid_i ? cor_queue : clear_queue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c1_valid_q <= 1'b0;
-      c2_valid_q <= 1'b0;
+      clear_wait_q <= 1'b0;
+      clear_lost_q <= '0;
+      c1_valid_q   <= 1'b0;
+      c1_clear_q   <= 1'b0;
+      c2_valid_q   <= 1'b0;
+      c3_valid_q   <= 1'b0;
     end else begin
+      clear_wait_q <= (clear_wait_q && !clear_inject) || clear_request;
+      if (clear_request && clear_wait_q && !clear_inject && (clear_lost_q != '1)) begin
+        clear_lost_q <= clear_lost_q + 16'd1;
+      end
       c1_valid_q <= cor_valid_i;
-      c2_valid_q <= c1_valid_q;
+      c1_clear_q <= clear_inject;
+      c2_valid_q <= c1_valid_q || c1_clear_q;
+      c3_valid_q <= c2_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (cor_valid_i) begin
-      c1_queue_q <= cor_queue;
-      c1_delta_q <= cor_i.delta;
+    if (clear_request && (!clear_wait_q || clear_inject)) begin
+      clear_queue_q <= ix_queue_q;
     end
-    if (c1_valid_q) begin
+    if (c0_valid) begin
+      c1_queue_q <= c0_queue;
+      c1_delta_q <= cor_valid_i ? cor_i.delta : '0;
+    end
+    if (c1_valid_q || c1_clear_q) begin
       c2_queue_q <= c1_queue_q;
       c2_value_q <= c1_new;
     end
+    if (c2_valid_q) begin
+      c3_queue_q <= c2_queue_q;
+      c3_value_q <= c2_value_q;
+    end
   end
 
-  assign c1_old = (c2_valid_q && (c2_queue_q == c1_queue_q)) ?
-                  c2_value_q : dc_cor_rd_data[c1_queue_q.port];
-  assign c1_new = c1_old - deficit_t'(c1_delta_q);
+  always_comb begin
+    c1_ecc  = dc_cor_ecc[c1_queue_q.port];
+    c1_fwd2 = c2_valid_q && (c2_queue_q == c1_queue_q);
+    c1_fwd3 = c3_valid_q && (c3_queue_q == c1_queue_q);
+    if (c1_fwd2) begin
+      c1_old = c2_value_q;
+    end else if (c1_fwd3) begin
+      c1_old = c3_value_q;
+    end else if (c1_ecc.double) begin
+      c1_old = '0;
+    end else begin
+      c1_old = dc_cor_rd_data[c1_queue_q.port];
+    end
+    c1_new = c1_clear_q ? '0 : c1_old - deficit_t'(c1_delta_q);
+  end
+
+  assign src_err_valid[ErrCorrection] = c1_valid_q && !c1_fwd2 && !c1_fwd3 &&
+                                        (c1_ecc.single || c1_ecc.double);
+  assign src_err[ErrCorrection]       = ecc_event(c1_ecc, c1_queue_q);
 
   // ---------------------------------------------------------------------------
   // Shapers
@@ -662,19 +821,23 @@ module ctm_sch_pipe
       .quantum_rd_i(mine_iss || (tab_read_i && mine_tab)),
       .quantum_rd_addr_i((tab_read_i && mine_tab) ? tab_addr_i : iss_addr),
       .quantum_o(quantum_rd_data[port]),
+      .quantum_ecc_o(quantum_ecc[port]),
       .iss_rd_i(mine_iss),
       .iss_addr_i(iss_addr),
       .dq_o(dq_rd_data[port]),
+      .dq_ecc_o(dq_ecc[port]),
       .dc_iss_o(dc_iss_rd_data[port]),
+      .dc_iss_ecc_o(dc_iss_ecc[port]),
       .dq_wr_i(r1_valid_q && (r1_queue_q.port == 1'(port))),
       .dq_wr_addr_i({r1_queue_q.cls, r1_queue_q.index}),
       .dq_wdata_i(r1_dq_q),
-      .dc_wr_i(c1_valid_q && (c1_queue_q.port == 1'(port))),
-      .dc_wr_addr_i({c1_queue_q.cls, c1_queue_q.index}),
-      .dc_wdata_i(c1_new),
-      .dc_rd_i(cor_valid_i && (cor_queue.port == 1'(port))),
-      .dc_rd_addr_i({cor_queue.cls, cor_queue.index}),
+      .dc_wr_i(c2_valid_q && (c2_queue_q.port == 1'(port))),
+      .dc_wr_addr_i({c2_queue_q.cls, c2_queue_q.index}),
+      .dc_wdata_i(c2_value_q),
+      .dc_rd_i(c0_valid && (c0_queue.port == 1'(port))),
+      .dc_rd_addr_i({c0_queue.cls, c0_queue.index}),
       .dc_o(dc_cor_rd_data[port]),
+      .dc_ecc_o(dc_cor_ecc[port]),
       .set_wr_i(b1_activate && (b1_queue_q.port == 1'(port))),
       .set_wr_addr_i({b1_queue_q.cls, b1_queue_q.index}),
       .set_wdata_i(!b1_set),
@@ -684,7 +847,9 @@ module ctm_sch_pipe
       .act_rd_i(bl_valid_i && (bl_queue.port == 1'(port))),
       .act_rd_addr_i({bl_queue.cls, bl_queue.index}),
       .set_o(set_rd_data[port]),
-      .clr_o(clr_rd_data[port])
+      .set_ecc_o(set_ecc[port]),
+      .clr_o(clr_rd_data[port]),
+      .clr_ecc_o(clr_ecc[port])
     );
   end
 
@@ -695,27 +860,24 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   // A response with no operation in flight, or for another queue, breaks the
   // dequeue protocol; it is reported and the in-flight head is used as is.
-  logic     err_valid_q;
-  err_evt_t err_q;
+  assign src_err_valid[ErrProtocol] = rsp_valid_i &&
+                                      (!fl_head_valid ||
+                                       (rsp_i.queue != {pipe_t'(Pipe), fl_head.queue}));
+  assign src_err[ErrProtocol].code  = ErrCountRange;
+  assign src_err[ErrProtocol].unit  = UnitSch;
+  assign src_err[ErrProtocol].queue = rsp_i.queue;
+  assign src_err[ErrProtocol].node  = '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_q       <= '0;
-    end else begin
-      err_valid_q <= rsp_valid_i &&
-                     (!fl_head_valid || (rsp_i.queue != {pipe_t'(Pipe), fl_head.queue}));
-      if (rsp_valid_i) begin
-        err_q.code  <= ErrCountRange;
-        err_q.unit  <= UnitSch;
-        err_q.queue <= rsp_i.queue;
-        err_q.node  <= '0;
-      end
-    end
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
+  ctm_sch_err #(
+    .Sources(ErrSources)
+  ) u_err (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_i    (src_err_valid),
+    .evt_i      (src_err),
+    .err_valid_o(err_valid_o),
+    .err_o      (err_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -732,6 +894,7 @@ module ctm_sch_pipe
   `CTM_ASSERT(
     sch_quiet_during_init,
     init_busy |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
+  `CTM_ASSERT(sch_clear_none_lost, clear_lost_q == '0)
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
 
 endmodule

@@ -125,6 +125,12 @@ package ctm_sch_pkg;
     logic            epoch;
   } sch_inflight_t;
 
+  // SECDED outcome of one read
+  typedef struct packed {
+    logic single;
+    logic double;
+  } sch_ecc_t;
+
   // An answered operation waiting for the correction of its last packet
   typedef struct packed {
     sch_class_t  cls;

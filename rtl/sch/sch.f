@@ -1,4 +1,6 @@
 ctm_sch_pkg.sv
+ctm_sch_ecc_ram.sv
+ctm_sch_err.sv
 ctm_sch_list.sv
 ctm_sch_inflight.sv
 ctm_sch_bank.sv
