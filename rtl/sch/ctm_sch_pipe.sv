@@ -93,7 +93,7 @@ module ctm_sch_pipe
 
   function automatic err_evt_t ecc_event(sch_ecc_t ecc, sch_pipe_queue_t queue);
     err_evt_t evt;
-    evt.code  = ecc.double ? ErrEccDouble : ErrEccSingle;
+    evt.code  = ecc.double ? ErrEccDouble : (ecc.single ? ErrEccSingle : ErrNone);
     evt.unit  = UnitSch;
     evt.queue = {pipe_t'(Pipe), queue};
     evt.node  = '0;
@@ -200,22 +200,20 @@ module ctm_sch_pipe
   logic                            b1_activate;
 
   // Issue stage signals used by selection
-  logic                            i1_valid_q;
-  logic                            ix_valid_q;
-  logic                            i2_valid_q;
-  logic                            i2_port_q;
-  sch_pipe_queue_t                 i2_queue_q;
-  deficit_t                        i2_deficit_q;
-  deficit_t                        i2_base_q;
-  logic                            i2_epoch_q;
-  sch_round_t                      i2_tag_q;
+  logic                            i2_valid;
+  logic                            i2_port;
+  sch_pipe_queue_t                 i2_queue;
+  deficit_t                        i2_deficit;
+  deficit_t                        i2_base;
+  logic                            i2_epoch;
+  sch_round_t                      i2_tag;
   deficit_t                        i2_op_deficit;
   sch_reserve_t                    i2_reserve;
 
   // Correction stage 1 signals used by selection
-  logic                            c1_valid_q;
-  sch_pipe_queue_t                 c1_queue_q;
-  logic signed     [CorrWidth-1:0] c1_delta_q;
+  logic                            c1_valid;
+  sch_class_t                      c1_class;
+  logic signed     [CorrWidth-1:0] c1_delta;
 
   // Shaper and pause cap state seen by selection
   logic [ PipeClasses-1:0]       class_hold;
@@ -252,8 +250,8 @@ module ctm_sch_pipe
     .issue_class_o    (iss_class),
     .issue_from_b_o   (iss_from_b),
     .round_o          (round),
-    .reserve_valid_i  (i2_valid_q),
-    .reserve_port_i   (i2_port_q),
+    .reserve_valid_i  (i2_valid),
+    .reserve_port_i   (i2_port),
     .reserve_i        (i2_reserve),
     .done_valid_i     (r1_valid_q),
     .done_class_i     ({r1_queue_q.port, r1_queue_q.cls}),
@@ -261,9 +259,9 @@ module ctm_sch_pipe
     .done_charge_i    (r1_charge_q),
     .done_reserve_i   (r1_reserve_q),
     .done_consumed_i  (r1_consumed_q),
-    .cor_valid_i      (c1_valid_q),
-    .cor_class_i      ({c1_queue_q.port, c1_queue_q.cls}),
-    .cor_delta_i      (c1_delta_q)
+    .cor_valid_i      (c1_valid),
+    .cor_class_i      (c1_class),
+    .cor_delta_i      (c1_delta)
   );
 
   // ---------------------------------------------------------------------------
@@ -278,8 +276,11 @@ module ctm_sch_pipe
 
   // Every operation issued may need a release entry once it is answered
   logic [ReleaseCountWidth-1:0] release_count;
+  sch_ecc_t                     issue_ecc;
+  sch_pipe_queue_t              issue_ecc_queue;
+  logic                         clear_request;
+  sch_pipe_queue_t              clear_request_queue;
 
-  assign iss_pending = 3'(i1_valid_q) + 3'(ix_valid_q) + 3'(i2_valid_q);
   assign iss_ok      = !init_busy && !tab_read_i &&
                        (32'(inflight_count) + 32'(iss_pending) < InflightDepth) &&
                        (32'(op_count) + 32'(iss_pending) < OpFifoDepth) &&
@@ -289,115 +290,35 @@ module ctm_sch_pipe
   assign iss_port = iss_class[PipeClassWidth-1];
   assign iss_addr = {iss_class[ClassWidth-1:0], iss_elem.index};
 
-  logic            i1_port_q;
-  sch_pipe_queue_t i1_queue_q;
-  sch_mode_e       i1_mode_q;
-  logic            i1_epoch_q;
-  sch_round_t      i1_tag_q;
+  ctm_sch_issue u_issue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .pop_i        (iss_pop),
+    .pop_port_i   (iss_port),
+    .pop_queue_i  ({iss_class, iss_elem.index}),
+    .pop_meta_i   (iss_elem.meta),
+    .quantum_i    (quantum_rd_data),
+    .quantum_ecc_i(quantum_ecc),
+    .dq_i         (dq_rd_data),
+    .dq_ecc_i     (dq_ecc),
+    .dc_i         (dc_iss_rd_data),
+    .dc_ecc_i     (dc_iss_ecc),
+    .pending_o    (iss_pending),
+    .i2_valid_o   (i2_valid),
+    .i2_port_o    (i2_port),
+    .i2_queue_o   (i2_queue),
+    .i2_deficit_o (i2_deficit),
+    .i2_base_o    (i2_base),
+    .i2_epoch_o   (i2_epoch),
+    .i2_tag_o     (i2_tag),
+    .ecc_valid_o  (src_err_valid[ErrIssue]),
+    .ecc_o        (issue_ecc),
+    .ecc_queue_o  (issue_ecc_queue),
+    .clear_valid_o(clear_request),
+    .clear_queue_o(clear_request_queue)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      i1_valid_q <= 1'b0;
-    end else begin
-      i1_valid_q <= iss_pop;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_pop) begin
-      i1_port_q  <= iss_port;
-      i1_queue_q <= {iss_class, iss_elem.index};
-      i1_mode_q  <= iss_elem.meta.mode;
-      i1_epoch_q <= iss_elem.meta.epoch;
-      i1_tag_q   <= iss_elem.meta.tag;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Issue stage 1: SECDED decode
-  // ---------------------------------------------------------------------------
-  // A quantum with a double error is taken as the default, and a double error
-  // in either deficit word resets the queue's deficit to its quantum.
-  sch_ecc_t        i1_ecc;
-  quantum_t        i1_quantum;
-  logic            ix_port_q;
-  sch_pipe_queue_t ix_queue_q;
-  sch_mode_e       ix_mode_q;
-  logic            ix_epoch_q;
-  sch_round_t      ix_tag_q;
-  deficit_t        ix_quantum_q;
-  deficit_t        ix_dq_q;
-  deficit_t        ix_dc_q;
-  logic            ix_reset_q;
-
-  assign i1_quantum = quantum_rd_data[i1_port_q];
-  assign i1_ecc     = quantum_ecc[i1_port_q] | dq_ecc[i1_port_q] | dc_iss_ecc[i1_port_q];
-
-  assign src_err_valid[ErrIssue] = i1_valid_q && (i1_ecc.single || i1_ecc.double);
-  assign src_err[ErrIssue]       = ecc_event(i1_ecc, i1_queue_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ix_valid_q <= 1'b0;
-    end else begin
-      ix_valid_q <= i1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (i1_valid_q) begin
-      ix_port_q    <= i1_port_q;
-      ix_queue_q   <= i1_queue_q;
-      ix_mode_q    <= i1_mode_q;
-      ix_epoch_q   <= i1_epoch_q;
-      ix_tag_q     <= i1_tag_q;
-      ix_quantum_q <= ((i1_quantum == '0) || quantum_ecc[i1_port_q].double) ?
-                      deficit_t'(DefaultQuantum) : deficit_t'(i1_quantum);
-      ix_dq_q      <= dq_rd_data[i1_port_q];
-      ix_dc_q      <= dc_iss_rd_data[i1_port_q];
-      ix_reset_q   <= dq_ecc[i1_port_q].double || dc_iss_ecc[i1_port_q].double;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Issue stage 2: deficit of the operation
-  // ---------------------------------------------------------------------------
-  // The stored deficit is split in two: dq is written by responses and dc sums
-  // corrections. A response stores dq so that dq + dc equals its result with
-  // the dc seen at issue, so corrections that land meanwhile still count. A
-  // queue that joins again keeps both, so no correction is lost while idle.
-  // A reset clears dc through the correction lane and starts from the quantum.
-  deficit_t ix_base;
-  deficit_t ix_deficit;
-
-  always_comb begin
-    if (ix_reset_q) begin
-      ix_base    = ix_quantum_q;
-      ix_deficit = ix_quantum_q;
-    end else begin
-      ix_base    = ix_dq_q + ((ix_mode_q == ModeNewRound) ? ix_quantum_q : '0);
-      ix_deficit = ix_base + ix_dc_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      i2_valid_q <= 1'b0;
-    end else begin
-      i2_valid_q <= ix_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ix_valid_q) begin
-      i2_port_q    <= ix_port_q;
-      i2_queue_q   <= ix_queue_q;
-      i2_deficit_q <= ix_deficit;
-      i2_base_q    <= ix_base;
-      i2_epoch_q   <= ix_epoch_q;
-      i2_tag_q     <= ix_tag_q;
-    end
-  end
+  assign src_err[ErrIssue] = ecc_event(issue_ecc, issue_ecc_queue);
 
   // ---------------------------------------------------------------------------
   // Issue stage 3: operation out, entry in flight
@@ -412,9 +333,9 @@ module ctm_sch_pipe
   ctm_sch_cap u_cap (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .take_valid_i    (i2_valid_q),
-    .take_class_i    ({i2_queue_q.port, i2_queue_q.cls}),
-    .take_deficit_i  (i2_deficit_q),
+    .take_valid_i    (i2_valid),
+    .take_class_i    ({i2_queue.port, i2_queue.cls}),
+    .take_deficit_i  (i2_deficit),
     .take_handed_o   (i2_handed),
     .take_capped_o   (i2_capped),
     .answer_valid_i  (r1_valid_q),
@@ -422,13 +343,13 @@ module ctm_sch_pipe
     .answer_handed_i (r1_handed_q),
     .answer_charge_i (r1_charge_q),
     .answer_packets_i(r1_packets_q),
-    .cor_valid_i     (c1_valid_q),
+    .cor_valid_i     (c1_valid),
     .room_ok_o       (room_ok),
     .release_count_o (release_count)
   );
 
   // Credits are reserved on the deficit before the cap, which covers more
-  assign i2_op_deficit  = i2_deficit_q[DeficitWidth-1] ? '0 : i2_deficit_q;
+  assign i2_op_deficit  = i2_deficit[DeficitWidth-1] ? '0 : i2_deficit;
   assign i2_reserve_sum = {1'b0, i2_op_deficit} + (DeficitWidth + 1)'(OpWireBytes + 63);
   assign i2_reserve     = sch_reserve_t'(i2_reserve_sum >> 6);
 
@@ -438,7 +359,7 @@ module ctm_sch_pipe
   logic          op_full;
   sch_inflight_t inflight_push;
 
-  assign op_push_data.queue   = {pipe_t'(Pipe), i2_queue_q};
+  assign op_push_data.queue   = {pipe_t'(Pipe), i2_queue};
   assign op_push_data.deficit = deficit_t'(i2_handed);
 
   ctm_fifo #(
@@ -447,7 +368,7 @@ module ctm_sch_pipe
   ) u_op_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .push_i     (i2_valid_q),
+    .push_i     (i2_valid),
     .push_data_i(op_push_data),
     .full_o     (op_full),
     .pop_i      (op_valid_o && op_ready_i),
@@ -459,14 +380,14 @@ module ctm_sch_pipe
   assign op_valid_o            = !op_empty;
   assign op_o                  = op_pop_data;
 
-  assign inflight_push.queue   = i2_queue_q;
-  assign inflight_push.deficit = i2_deficit_q;
-  assign inflight_push.base    = i2_base_q;
+  assign inflight_push.queue   = i2_queue;
+  assign inflight_push.deficit = i2_deficit;
+  assign inflight_push.base    = i2_base;
   assign inflight_push.reserve = i2_reserve;
   assign inflight_push.handed  = i2_handed;
   assign inflight_push.capped  = i2_capped;
-  assign inflight_push.epoch   = i2_epoch_q;
-  assign inflight_push.tag     = i2_tag_q;
+  assign inflight_push.epoch   = i2_epoch;
+  assign inflight_push.tag     = i2_tag;
 
   // ---------------------------------------------------------------------------
   // In-flight operations
@@ -481,7 +402,7 @@ module ctm_sch_pipe
   ctm_sch_inflight u_inflight (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .push_i        (i2_valid_q),
+    .push_i        (i2_valid),
     .push_entry_i  (inflight_push),
     .pop_i         (rsp_valid_i && fl_head_valid),
     .head_valid_o  (fl_head_valid),
@@ -677,96 +598,39 @@ module ctm_sch_pipe
   assign a_push_elem.meta.epoch = b1_activate ? !b1_set : r1_epoch_q;
 
   // ---------------------------------------------------------------------------
-  // Correction stages
+  // Correction lane
   // ---------------------------------------------------------------------------
-  // Stage 0 reads the correction word, stage 1 decodes it and subtracts, and
-  // stage 2 writes both copies. Values of the two younger writes are
-  // forwarded. A clear requested by a deficit reset takes a clock with no
-  // correction; a correction word with a double error is taken as zero.
-  sch_pipe_queue_t             cor_queue;
-  logic                        clear_wait_q;
-  sch_pipe_queue_t             clear_queue_q;
-  logic                        clear_inject;
-  logic                        c0_valid;
-  sch_pipe_queue_t             c0_queue;
-  logic                        c1_clear_q;
-  logic                        c2_valid_q;
-  sch_pipe_queue_t             c2_queue_q;
-  deficit_t                    c2_value_q;
-  logic                        c3_valid_q;
-  sch_pipe_queue_t             c3_queue_q;
-  deficit_t                    c3_value_q;
-  logic                        c1_fwd2;
-  logic                        c1_fwd3;
-  sch_ecc_t                    c1_ecc;
-  deficit_t                    c1_old;
-  deficit_t                    c1_new;
-  logic                        clear_request;
-  logic                 [15:0] clear_lost_q;
+  logic            dc_rd_valid;
+  sch_pipe_queue_t dc_rd_queue;
+  logic            dc_wr_valid;
+  sch_pipe_queue_t dc_wr_queue;
+  deficit_t        dc_wr_value;
+  sch_ecc_t        cor_ecc;
+  sch_pipe_queue_t cor_ecc_queue;
 
-  assign cor_queue     = cor_i.queue[PipeQueueWidth-1:0];
-  assign clear_request = ix_valid_q && ix_reset_q;
-  assign clear_inject  = clear_wait_q && !cor_valid_i;
-  assign c0_valid      = cor_valid_i || clear_inject;
-  assign c0_queue      = cor_valid_i ? cor_queue : clear_queue_q;
+  ctm_sch_cor u_cor (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cor_valid_i  (cor_valid_i),
+    .cor_i        (cor_i),
+    .clear_valid_i(clear_request),
+    .clear_queue_i(clear_request_queue),
+    .rd_valid_o   (dc_rd_valid),
+    .rd_queue_o   (dc_rd_queue),
+    .rd_data_i    (dc_cor_rd_data),
+    .rd_ecc_i     (dc_cor_ecc),
+    .wr_valid_o   (dc_wr_valid),
+    .wr_queue_o   (dc_wr_queue),
+    .wr_value_o   (dc_wr_value),
+    .c1_valid_o   (c1_valid),
+    .c1_class_o   (c1_class),
+    .c1_delta_o   (c1_delta),
+    .ecc_valid_o  (src_err_valid[ErrCorrection]),
+    .ecc_o        (cor_ecc),
+    .ecc_queue_o  (cor_ecc_queue)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_wait_q <= 1'b0;
-      clear_lost_q <= '0;
-      c1_valid_q   <= 1'b0;
-      c1_clear_q   <= 1'b0;
-      c2_valid_q   <= 1'b0;
-      c3_valid_q   <= 1'b0;
-    end else begin
-      clear_wait_q <= (clear_wait_q && !clear_inject) || clear_request;
-      if (clear_request && clear_wait_q && !clear_inject && (clear_lost_q != '1)) begin
-        clear_lost_q <= clear_lost_q + 16'd1;
-      end
-      c1_valid_q <= cor_valid_i;
-      c1_clear_q <= clear_inject;
-      c2_valid_q <= c1_valid_q || c1_clear_q;
-      c3_valid_q <= c2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (clear_request && (!clear_wait_q || clear_inject)) begin
-      clear_queue_q <= ix_queue_q;
-    end
-    if (c0_valid) begin
-      c1_queue_q <= c0_queue;
-      c1_delta_q <= cor_valid_i ? cor_i.delta : '0;
-    end
-    if (c1_valid_q || c1_clear_q) begin
-      c2_queue_q <= c1_queue_q;
-      c2_value_q <= c1_new;
-    end
-    if (c2_valid_q) begin
-      c3_queue_q <= c2_queue_q;
-      c3_value_q <= c2_value_q;
-    end
-  end
-
-  always_comb begin
-    c1_ecc  = dc_cor_ecc[c1_queue_q.port];
-    c1_fwd2 = c2_valid_q && (c2_queue_q == c1_queue_q);
-    c1_fwd3 = c3_valid_q && (c3_queue_q == c1_queue_q);
-    if (c1_fwd2) begin
-      c1_old = c2_value_q;
-    end else if (c1_fwd3) begin
-      c1_old = c3_value_q;
-    end else if (c1_ecc.double) begin
-      c1_old = '0;
-    end else begin
-      c1_old = dc_cor_rd_data[c1_queue_q.port];
-    end
-    c1_new = c1_clear_q ? '0 : c1_old - deficit_t'(c1_delta_q);
-  end
-
-  assign src_err_valid[ErrCorrection] = c1_valid_q && !c1_fwd2 && !c1_fwd3 &&
-                                        (c1_ecc.single || c1_ecc.double);
-  assign src_err[ErrCorrection]       = ecc_event(c1_ecc, c1_queue_q);
+  assign src_err[ErrCorrection] = ecc_event(cor_ecc, cor_ecc_queue);
 
   // ---------------------------------------------------------------------------
   // Shapers
@@ -793,9 +657,9 @@ module ctm_sch_pipe
     .rsp_class_i  ({r1_queue_q.port, r1_queue_q.cls}),
     .rsp_charge_i (r1_charge_q),
     .rsp_packets_i(r1_packets_q),
-    .cor_valid_i  (c1_valid_q),
-    .cor_class_i  ({c1_queue_q.port, c1_queue_q.cls}),
-    .cor_delta_i  (c1_delta_q),
+    .cor_valid_i  (c1_valid),
+    .cor_class_i  (c1_class),
+    .cor_delta_i  (c1_delta),
     .class_hold_o (class_hold),
     .port_hold_o  (port_hold)
   );
@@ -831,11 +695,11 @@ module ctm_sch_pipe
       .dq_wr_i(r1_valid_q && (r1_queue_q.port == 1'(port))),
       .dq_wr_addr_i({r1_queue_q.cls, r1_queue_q.index}),
       .dq_wdata_i(r1_dq_q),
-      .dc_wr_i(c2_valid_q && (c2_queue_q.port == 1'(port))),
-      .dc_wr_addr_i({c2_queue_q.cls, c2_queue_q.index}),
-      .dc_wdata_i(c2_value_q),
-      .dc_rd_i(c0_valid && (c0_queue.port == 1'(port))),
-      .dc_rd_addr_i({c0_queue.cls, c0_queue.index}),
+      .dc_wr_i(dc_wr_valid && (dc_wr_queue.port == 1'(port))),
+      .dc_wr_addr_i({dc_wr_queue.cls, dc_wr_queue.index}),
+      .dc_wdata_i(dc_wr_value),
+      .dc_rd_i(dc_rd_valid && (dc_rd_queue.port == 1'(port))),
+      .dc_rd_addr_i({dc_rd_queue.cls, dc_rd_queue.index}),
       .dc_o(dc_cor_rd_data[port]),
       .dc_ecc_o(dc_cor_ecc[port]),
       .set_wr_i(b1_activate && (b1_queue_q.port == 1'(port))),
@@ -884,7 +748,7 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(sch_op_valid_stable, (op_valid_o && !op_ready_i) |=> op_valid_o)
   `CTM_ASSERT(sch_op_data_stable, (op_valid_o && !op_ready_i) |=> $stable(op_o))
-  `CTM_ASSERT(sch_op_fifo_room, i2_valid_q |-> !op_full)
+  `CTM_ASSERT(sch_op_fifo_room, i2_valid |-> !op_full)
   `CTM_ASSERT(sch_bl_own_pipe, bl_valid_i |-> (queue_pipe(bl_queue_i) == pipe_t'(Pipe)))
   `CTM_ASSERT(sch_cor_own_pipe, cor_valid_i |-> (queue_pipe(cor_i.queue) == pipe_t'(Pipe)))
   `CTM_ASSERT(sch_rsp_matches_op,
@@ -894,7 +758,6 @@ module ctm_sch_pipe
   `CTM_ASSERT(
     sch_quiet_during_init,
     init_busy |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
-  `CTM_ASSERT(sch_clear_none_lost, clear_lost_q == '0)
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
 
 endmodule

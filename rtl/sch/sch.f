@@ -7,6 +7,8 @@ ctm_sch_bank.sv
 ctm_sch_shaper.sv
 ctm_sch_release.sv
 ctm_sch_cap.sv
+ctm_sch_issue.sv
+ctm_sch_cor.sv
 ctm_sch_arb.sv
 ctm_sch_pipe.sv
 ctm_sch.sv
