@@ -566,21 +566,31 @@ applies to responses that return after the change.
 5.7 Scheduler RAM errors
 ------------------------
 
-The per-queue quantum, the deficit, the active flags and the class round lists of the
-scheduler are held with SECDED. A single-bit error is corrected on read and logged as
-EccSingle. A double-bit error is logged as EccDouble with the unit Sch and the queue,
-and is contained as the following table gives.
+The per-queue quantum, the two deficit words (the service result and the sum of
+corrections), the active flags and the successor words of the class round lists are
+held with SECDED. A single-bit error is corrected on read and logged as EccSingle. A
+double-bit error is logged as EccDouble with the unit Sch and the queue whose word was
+read, and is contained as the following table gives.
 
 =============================  ==========================================================
-RAM                            Action on a double-bit error
+Word read                      Action on a double-bit error
 =============================  ==========================================================
-Quantum                        The service uses 2,048 bytes
-Deficit                        The queue's deficit is reset to its quantum
-Active flag                    The queue is taken as active, so no second list entry is
-                               made
-Class round list               The list is cut at the entry read. The queues behind the
-                               cut stay active but are no longer served
+Quantum, at a service          The service uses 2,048 bytes
+Either deficit word, at a      The service is issued with the queue's quantum, and the
+service                        deficit restarts from it. Corrections of the queue that
+                               return before the reset has cleared the correction sum
+                               are dropped
+Correction sum, at a           The sum so far is dropped, and the correction is applied
+correction                     to zero
+Active flag, at a backlog      The queue is taken as active, so no second list entry is
+event                          made. A queue that was not listed stays unserved
+Successor word of a class      The list is cut after the entry read. The queues behind
+round list                     the cut stay active and are no longer served
 =============================  ==========================================================
+
+A word with a single-bit error stays wrong in the RAM until it is next written. A
+corrupt quantum is rewritten by software through TabQuantum, and every other word is
+rewritten by the scheduler in normal operation.
 
 6. Egress
 =========

@@ -55,7 +55,7 @@ sch           DWRR shares, strict and weighted classes, debt of an idle class, p
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
               rates over 10^6 clocks, a shaped class skipped, pause cap with 9,216-byte
-              packets
+              packets, single and double bit flips in every scheduler RAM
 rd            Burst issue, ID use, reorder into packet order, four beats per clock, error
               marking
 egr           Framing, header strip and check, error EOP causes, poison table, releases,
@@ -241,6 +241,9 @@ without an error event
 Three-beat buffers use three of the eight reorder   Banking by beat index; the cap of 0.9
 banks                                               buffers per clock is above the 0.78
                                                     needed
+A double-bit error in a class round list or an      The lists are not rebuilt from the active
+active flag leaves the queues behind it unserved    flags
+until reset
 A queue that rejoins in the clock in which another  List A takes one push per clock
 queue of its pipe becomes active joins the next
 round instead of the round in progress

@@ -15,6 +15,7 @@ module tb_sch;
   localparam int unsigned MaxInitClocks = 4096;
   localparam int unsigned Watchdog = 8_000_000;
   localparam real PortBytesPerClock = 100.0e9 / 8.0 / 384.0e6;
+  localparam int DefaultQuantumBytes = 2048;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -71,6 +72,8 @@ module tb_sch;
   // Failure reporting
   // ---------------------------------------------------------------------------
   int unsigned errors = 0;
+  bit          ecc_expected = 1'b0;
+  err_evt_t    ecc_log[$];
   string       first_error = "";
   longint      cycle = 0;
 
@@ -88,7 +91,10 @@ module tb_sch;
       $display("TEST FAILED sch: watchdog at cycle %0d", cycle);
       $finish;
     end
-    if (rst_n && err_valid) begin
+    if (rst_n && err_valid && ecc_expected &&
+        (err.code == ErrEccSingle || err.code == ErrEccDouble)) begin
+      ecc_log.push_back(err);
+    end else if (rst_n && err_valid) begin
       fail($sformatf("unexpected error event code %0d queue %0h", err.code, err.queue));
     end
   end
@@ -1350,6 +1356,177 @@ module tb_sch;
     drain(50000, "pause cap");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // SECDED on the scheduler RAMs
+  // ---------------------------------------------------------------------------
+  // Words are flipped in the RAM models of pipe 0, port 1. Word layout is
+  // data in the low bits, then parity, so bits 0 and 1 are data bits.
+  function automatic int ecc_count(int code, int queue);
+    int count;
+    count = 0;
+    foreach (ecc_log[i]) begin
+      if (int'(ecc_log[i].code) == code && int'(ecc_log[i].queue) == queue) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic expect_handed(int queue, int expect_deficit, string what);
+    int index;
+    index = -1;
+    for (int i = 0; i < op_log_queue.size(); i++) begin
+      if (op_log_queue[i] == queue) index = i;
+    end
+    if (index < 0) begin
+      fail($sformatf("%s: queue %0h not served", what, queue));
+    end else if (op_log_deficit[index] != expect_deficit) begin
+      fail($sformatf("%s: queue %0h handed %0d, expected %0d", what, queue,
+                     op_log_deficit[index], expect_deficit));
+    end else begin
+      $display("  %s: queue %0h handed %0d as expected", what, queue, expect_deficit);
+    end
+  endtask
+
+  task automatic phase_ecc();
+    int qs;
+    int qd;
+    int qr;
+    int qf;
+    int addr;
+    $display("[%0d] phase: SECDED on the scheduler RAMs", cycle);
+    ecc_expected = 1'b1;
+    op_logging   = 1'b1;
+    ecc_log.delete();
+    qs = int'(make_queue(1, 4, 8));
+    qd = int'(make_queue(1, 4, 9));
+    qr = int'(make_queue(1, 4, 10));
+    qf = int'(make_queue(1, 4, 11));
+    set_quantum(qs, 1000);
+    set_quantum(qd, 1000);
+    set_quantum(qr, 1000);
+    add_queue(qs, 600, 600, 0, 0);
+    add_queue(qd, 600, 600, 0, 0);
+    add_queue(qr, 600, 600, 0, 0);
+    add_queue(qf, 600, 600, 0, 0);
+
+    // Single-bit error in a quantum: corrected
+    addr = (4 << QueueIndexWidth) | 8;
+    u_dut.g_pipe[0].u_pipe.g_bank[1].u_bank.u_quantum.u_ram.mem_q[addr][3] ^= 1'b1;
+    commit_fixed(qs, 600, 0, 1);
+    repeat (200) @(posedge clk);
+    expect_handed(qs, 1000, "quantum with one flipped bit");
+    if (ecc_count(ErrEccSingle, qs) == 0) fail("no EccSingle event for the quantum");
+
+    // Double-bit error in a quantum: the default quantum is used
+    addr = (4 << QueueIndexWidth) | 9;
+    u_dut.g_pipe[0].u_pipe.g_bank[1].u_bank.u_quantum.u_ram.mem_q[addr][1:0] ^= 2'b11;
+    commit_fixed(qd, 600, 0, 1);
+    repeat (200) @(posedge clk);
+    expect_handed(qd, DefaultQuantumBytes, "quantum with two flipped bits");
+    if (ecc_count(ErrEccDouble, qd) == 0) fail("no EccDouble event for the quantum");
+
+    // Idle debt of 300 bytes, then a double-bit error in the deficit word:
+    // the deficit restarts from the quantum
+    cor_delay_force = 20;
+    commit_fixed(qr, 900, 300, 1);
+    repeat (400) @(posedge clk);
+    addr = (4 << QueueIndexWidth) | 10;
+    u_dut.g_pipe[0].u_pipe.g_bank[1].u_bank.u_dq.u_ram.mem_q[addr][1:0] ^= 2'b11;
+    commit_fixed(qr, 600, 0, 1);
+    repeat (400) @(posedge clk);
+    expect_handed(qr, 1000, "deficit with two flipped bits");
+    if (ecc_count(ErrEccDouble, qr) == 0) fail("no EccDouble event for the deficit");
+    commit_fixed(qr, 600, 0, 1);
+    repeat (400) @(posedge clk);
+    expect_handed(qr, 1000, "deficit after its reset");
+
+    // Single-bit error in a correction word: the correction still counts
+    u_dut.g_pipe[0].u_pipe.g_bank[1].u_bank.u_dc_cor.u_ram.mem_q[addr][0] ^= 1'b1;
+    u_dut.g_pipe[0].u_pipe.g_bank[1].u_bank.u_dc_iss.u_ram.mem_q[addr][0] ^= 1'b1;
+    commit_fixed(qr, 900, 300, 1);
+    repeat (400) @(posedge clk);
+    commit_fixed(qr, 600, 0, 1);
+    repeat (400) @(posedge clk);
+    expect_handed(qr, 700, "correction word with one flipped bit");
+
+    // Double-bit error in an active flag: the queue is taken as active and
+    // is not listed, so its packet stays
+    addr = (4 << QueueIndexWidth) | 11;
+    u_dut.g_pipe[0].u_pipe.g_bank[1].u_bank.u_act_set.u_ram.mem_q[addr][1:0] ^= 2'b11;
+    commit_fixed(qf, 600, 0, 1);
+    repeat (200) @(posedge clk);
+    if (ecc_count(ErrEccDouble, qf) == 0) fail("no EccDouble event for the active flag");
+    if (pkt_len[qf].size() != 1) fail("queue with a corrupt active flag was listed");
+    pkt_len[qf].delete();
+    pkt_charge[qf].delete();
+
+    // Single-bit errors in the successor words of a class list, present 10
+    // clocks in every 20: traffic runs on
+    for (int i = 0; i < 6; i++) add_queue(int'(make_queue(1, 6, i)), 64, 700, 8, 0);
+    commits_on = 1'b1;
+    repeat (500) @(posedge clk);
+    for (int round = 0; round < 100; round++) begin
+      repeat (10) @(posedge clk);
+      for (int list = 0; list < 2; list++) begin
+        for (int i = 0; i < 6; i++) begin
+          if (list == 0) u_dut.g_pipe[0].u_pipe.u_list_a.u_next.u_ram.mem_q[(14 << QueueIndexWidth) | i][2] ^= 1'b1;
+          else u_dut.g_pipe[0].u_pipe.u_list_b.u_next.u_ram.mem_q[(14 << QueueIndexWidth) | i][2] ^= 1'b1;
+        end
+      end
+      repeat (10) @(posedge clk);
+      for (int list = 0; list < 2; list++) begin
+        for (int i = 0; i < 6; i++) begin
+          if (list == 0) u_dut.g_pipe[0].u_pipe.u_list_a.u_next.u_ram.mem_q[(14 << QueueIndexWidth) | i][2] ^= 1'b1;
+          else u_dut.g_pipe[0].u_pipe.u_list_b.u_next.u_ram.mem_q[(14 << QueueIndexWidth) | i][2] ^= 1'b1;
+        end
+      end
+    end
+    begin
+      int singles;
+      singles = 0;
+      foreach (ecc_log[i]) begin
+        if (ecc_log[i].code == ErrEccSingle && (int'(ecc_log[i].queue) >> QueueIndexWidth) == 14)
+          singles++;
+      end
+      $display("  %0d EccSingle events from the class list", singles);
+      if (singles == 0) fail("no EccSingle event from the class list");
+    end
+    drain(20000, "ecc list");
+
+    // Double-bit errors in the successor words: the list is cut, and the
+    // queues behind the cut are no longer served
+    commits_on = 1'b1;
+    repeat (300) @(posedge clk);
+    for (int round = 0; round < 50; round++) begin
+      for (int i = 0; i < 6; i++) begin
+        u_dut.g_pipe[0].u_pipe.u_list_b.u_next.u_ram.mem_q[(14 << QueueIndexWidth) | i][1:0] ^= 2'b11;
+      end
+      repeat (20) @(posedge clk);
+    end
+    begin
+      int doubles;
+      doubles = 0;
+      foreach (ecc_log[i]) begin
+        if (ecc_log[i].code == ErrEccDouble && (int'(ecc_log[i].queue) >> QueueIndexWidth) == 14)
+          doubles++;
+      end
+      $display("  %0d EccDouble events from the class list", doubles);
+      if (doubles == 0) fail("no EccDouble event from the class list");
+    end
+    commits_on = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      pkt_len[int'(make_queue(1, 6, i))].delete();
+      pkt_charge[int'(make_queue(1, 6, i))].delete();
+    end
+    repeat (200) @(posedge clk);
+
+    $display("  %0d error events logged", ecc_log.size());
+    ecc_expected    = 1'b0;
+    op_logging      = 1'b0;
+    force_delta_on  = 1'b0;
+    cor_delay_force = -1;
+  endtask
+
   task automatic phase_random(int clocks, bit reset_mid);
     $display("[%0d] phase: random traffic%s", cycle, reset_mid ? " with reset" : "");
     for (int i = 0; i < 300; i++) begin
@@ -1405,6 +1582,11 @@ module tb_sch;
     end
     if ($test$plusargs("idle_only")) begin
       phase_idle_class();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
+    if ($test$plusargs("ecc_only")) begin
+      phase_ecc();
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
@@ -1484,6 +1666,10 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_pause_cap();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_ecc();
     do_reset(2);
     wait_init();
     default_cfg();
