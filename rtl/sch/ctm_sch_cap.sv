@@ -79,6 +79,18 @@ module ctm_sch_cap
   sch_class_t           free_class_q;
   sch_room_t            free_amount_q;
 
+  // Multiples of the largest charge, so the release needs no multiplier
+  function automatic release_sum_t hold_table(logic [3:0] packets);
+    release_sum_t value;
+    value = '0;
+    for (int unsigned count = 1; count <= MaxPktsPerOp; count++) begin
+      if (packets == 4'(count)) begin
+        value = release_sum_t'(count * MaxCharge);
+      end
+    end
+    return value;
+  endfunction
+
   assign answer_push          = answer_valid_i && (answer_packets_i != '0);
   assign release_push.cls     = answer_class_i;
   assign release_push.packets = answer_packets_i;
@@ -100,7 +112,7 @@ module ctm_sch_cap
     sent_next = sent_q + 4'd1;
     left      = release_head.packets - sent_next;
     last      = (left == '0);
-    held_back = release_sum_t'(left) * release_sum_t'(MaxCharge);
+    held_back = hold_table(left);
     if (last) begin
       total = release_sum_t'(release_head.charge);
     end else if (held_back >= release_sum_t'(release_head.charge)) begin
