@@ -436,8 +436,7 @@ turn, in round order, and a turn is one or more consecutive services of the queu
 a service the queue continues its turn while the charge of its next packet fits in the
 deficit the service was issued with less its charge. When the next packet does not fit,
 the queue has finished its turn and waits for the next round, which starts when every
-queue of the round has had its turn. A
-queue that becomes empty leaves the round.
+queue of the round has had its turn. A queue that becomes empty leaves the round.
 
 A queue that becomes active joins the round in progress of its class at its end. It is
 served in that round once every queue that was already in the round has had its turn,
@@ -473,8 +472,8 @@ class round robin, receives no weight while it is held, and does not delay the n
 round of the other classes. A class held back by its pause room keeps its balance and
 place in the same way, but a positive balance of it delays the new class round, so the
 class weights hold while the cap limits a class. A strict class held back by its pause
-room holds back the classes below it. The order of the queues of a held
-class is unchanged. A paused class is treated as a class with nothing eligible. A packet
+room holds back the classes below it. The order of the queues of a held class is
+unchanged. A paused class is treated as a class with nothing eligible. A packet
 already started always finishes.
 
 A port can be served only while its port shaper is off or holds a token count of zero or
