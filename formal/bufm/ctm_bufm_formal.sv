@@ -20,7 +20,7 @@ module ctm_bufm_formal
 
   localparam int unsigned RspDepth     = 2;
   localparam int unsigned RspCountBits = 2;
-  localparam int unsigned FreeStages   = 3;
+  localparam int unsigned FreeStages   = 4;
   localparam int unsigned HitBits      = 5;
 
   typedef logic [HitBits-1:0] hits_t;
@@ -87,6 +87,8 @@ module ctm_bufm_formal
     .audit_returned_o       (),
     .audit_conflict_valid_o (),
     .audit_conflict_node_o  (),
+    .stack_lost_o           (),
+    .stack_rebuilds_o       (),
     .init_done_o     (init_done),
     .err_valid_o     (err_valid),
     .err_o           (err)
@@ -149,6 +151,7 @@ module ctm_bufm_formal
   chan_count_t [NumChannels-1:0]                 chan_free_count;
   bitmap_op_t [NumChannels-1:0][NumPipes-1:0]    chan_b_op;
   bitmap_op_t [NumChannels-1:0][NumPipes-1:0]    chan_c_op;
+  bitmap_op_t [NumChannels-1:0][NumPipes-1:0]    chan_d_op;
   logic [NumChannels-1:0]                        chan_check_fail;
   logic [NumChannels-1:0]                        chan_spill;
   logic [NumChannels-1:0]                        chan_refill_done;
@@ -169,6 +172,7 @@ module ctm_bufm_formal
     assign chan_free_count[chan]  = u_dut.g_chan[chan].u_chan.free_count_q;
     assign chan_b_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.b_op_q;
     assign chan_c_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.c_op_q;
+    assign chan_d_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.d_op_q;
     assign chan_check_fail[chan]  = u_dut.g_chan[chan].u_chan.check_fail_o;
     assign chan_spill[chan]       = u_dut.g_chan[chan].u_chan.spill;
     assign chan_refill_done[chan] = u_dut.g_chan[chan].u_chan.refill_done;
@@ -190,7 +194,8 @@ module ctm_bufm_formal
       checks = '0;
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
         checks = checks + 2'(chan_b_op[chan][lane].valid && chan_b_op[chan][lane].check) +
-                 2'(chan_c_op[chan][lane].valid && chan_c_op[chan][lane].check);
+                 2'(chan_c_op[chan][lane].valid && chan_c_op[chan][lane].check) +
+                 2'(chan_d_op[chan][lane].valid && chan_d_op[chan][lane].check);
       end
       listed = chan_count_t'(chan_cache_count[chan]) + chan_depth[chan] +
                chan_count_t'(chan_ready_count[chan]) + chan_count_t'(chan_inflight[chan]) +
@@ -217,6 +222,7 @@ module ctm_bufm_formal
   logic [ReadyCountWidth-1:0]     tracked_ready_count;
   bitmap_op_t [NumPipes-1:0]      tracked_b_op;
   bitmap_op_t [NumPipes-1:0]      tracked_c_op;
+  bitmap_op_t [NumPipes-1:0]      tracked_d_op;
   bitmap_res_t [NumPipes-1:0]     tracked_res;
   logic [NumPipes-1:0]            tracked_keep;
 
@@ -236,6 +242,7 @@ module ctm_bufm_formal
   assign tracked_ready_count = chan_ready_count[tracked_chan];
   assign tracked_b_op        = chan_b_op[tracked_chan];
   assign tracked_c_op        = chan_c_op[tracked_chan];
+  assign tracked_d_op        = chan_d_op[tracked_chan];
   assign tracked_res         = u_dut.chan_free_res[tracked_chan];
   assign tracked_keep        = u_dut.chan_free_keep[tracked_chan];
 
@@ -318,7 +325,9 @@ module ctm_bufm_formal
                   hits_t'(tracked_b_op[lane].valid && tracked_b_op[lane].check &&
                           (tracked_b_op[lane].index == tracked_index)) +
                   hits_t'(tracked_c_op[lane].valid && tracked_c_op[lane].check &&
-                          (tracked_c_op[lane].index == tracked_index));
+                          (tracked_c_op[lane].index == tracked_index)) +
+                  hits_t'(tracked_d_op[lane].valid && tracked_d_op[lane].check &&
+                          (tracked_d_op[lane].index == tracked_index));
     end
 
     cursor    = {tracked_chan, chan_top[tracked_chan]};
@@ -394,13 +403,13 @@ module ctm_bufm_formal
 `ifndef SYNTHESIS
   // Temporal forms of the free checks
   bufm_good_free_sva_0 : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tracked_good[0] |-> ##3 (tracked_res[0].valid && tracked_res[0].ok));
+    tracked_good[0] |-> ##4 (tracked_res[0].valid && tracked_res[0].ok));
   bufm_good_free_sva_1 : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tracked_good[1] |-> ##3 (tracked_res[1].valid && tracked_res[1].ok));
+    tracked_good[1] |-> ##4 (tracked_res[1].valid && tracked_res[1].ok));
   bufm_bad_free_sva_0 : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tracked_bad[0] |-> ##3 (tracked_res[0].valid && !tracked_res[0].ok));
+    tracked_bad[0] |-> ##4 (tracked_res[0].valid && !tracked_res[0].ok));
   bufm_bad_free_sva_1 : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tracked_bad[1] |-> ##3 (tracked_res[1].valid && !tracked_res[1].ok));
+    tracked_bad[1] |-> ##4 (tracked_res[1].valid && !tracked_res[1].ok));
   bufm_take_then_owned_sva : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (tracked_take != '0) |=> owned_q);
 `endif

@@ -53,6 +53,10 @@ module ctm_bufm
   output logic                         audit_conflict_valid_o,
   output node_t                        audit_conflict_node_o,
 
+  // Stack status
+  output logic      [NumChannels-1:0]  stack_lost_o,
+  output logic      [RebuildWidth-1:0] stack_rebuilds_o,
+
   output logic                         init_done_o,
   output logic                         err_valid_o,
   output err_evt_t                     err_o
@@ -61,7 +65,7 @@ module ctm_bufm
   localparam int unsigned EventDepth      = 8;
   localparam int unsigned EventPtrWidth   = 3;
   localparam int unsigned EventCountWidth = 4;
-  localparam int unsigned EventSources    = 4;
+  localparam int unsigned EventSources    = 5;
   localparam int unsigned DropCountWidth  = 16;
 
   // ---------------------------------------------------------------------------
@@ -103,6 +107,7 @@ module ctm_bufm
   node_index_t [NumChannels-1:0] chan_ready_index;
   logic        [NumChannels-1:0] chan_ready_pop;
   logic        [NumChannels-1:0] chan_check_fail;
+  err_code_e   [NumChannels-1:0] chan_check_fail_code;
   node_index_t [NumChannels-1:0] chan_check_fail_index;
   logic        [NumChannels-1:0] chan_spill_req;
   logic        [NumChannels-1:0] chan_refill_req;
@@ -115,6 +120,38 @@ module ctm_bufm
   node_index_t [NumChannels-1:0] chan_loss_index;
   chan_count_t [NumChannels-1:0] chan_loss_count;
   chan_count_t [NumChannels-1:0] chan_free_count;
+  logic        [NumChannels-1:0] chan_sweep_busy;
+  logic        [NumChannels-1:0] chan_sweep_push;
+  node_index_t [NumChannels-1:0] chan_sweep_push_index;
+  logic        [NumChannels-1:0] chan_rebuilt;
+  logic        [NumChannels-1:0] chan_conflict;
+  node_index_t [NumChannels-1:0] chan_conflict_index;
+  logic        [NumChannels-1:0] chan_ecc_valid;
+  err_code_e   [NumChannels-1:0] chan_ecc_code;
+  node_index_t [NumChannels-1:0] chan_ecc_index;
+
+  // Audit inputs, registered
+  logic                          audit_start_q;
+  logic                          audit_sweep_q;
+  logic                          audit_active_q;
+  logic        [AuditMarks-1:0]  mark_valid_q;
+  node_t       [AuditMarks-1:0]  mark_node_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      audit_start_q <= 1'b0;
+      audit_sweep_q <= 1'b0;
+      mark_valid_q  <= '0;
+    end else begin
+      audit_start_q <= audit_start_i;
+      audit_sweep_q <= audit_sweep_i;
+      mark_valid_q  <= audit_mark_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mark_node_q <= audit_mark_node_i;
+  end
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
     logic        [NumPipes-1:0]   free_valid;
@@ -123,6 +160,26 @@ module ctm_bufm
     node_index_t [NumPipes-1:0]   slot_index;
     logic        [TakenCount-1:0] taken_valid;
     node_index_t [TakenCount-1:0] taken_index;
+    logic        [MarkSources-1:0] mark_valid;
+    node_index_t [MarkSources-1:0] mark_index;
+
+    // Marks of the audit walk, then this channel's take of the last clock
+    always_comb begin
+      for (int unsigned source = 0; source < AuditMarks; source++) begin
+        mark_valid[source] = mark_valid_q[source] &&
+                             (node_chan(mark_node_q[source]) == chan_t'(chan));
+        mark_index[source] = node_index(mark_node_q[source]);
+      end
+      mark_valid[AuditMarks] = 1'b0;
+      mark_index[AuditMarks] = node_index(taken_node_q[0][0]);
+      for (int unsigned slot = 0; slot < NumPipes; slot++) begin
+        if (audit_active_q && taken_valid_q[0][slot] &&
+            (node_chan(taken_node_q[0][slot]) == chan_t'(chan))) begin
+          mark_valid[AuditMarks] = 1'b1;
+          mark_index[AuditMarks] = node_index(taken_node_q[0][slot]);
+        end
+      end
+    end
 
     for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
       assign free_valid[lane] = free_valid_q[lane] &&
@@ -159,6 +216,7 @@ module ctm_bufm
       .taken_valid_i      (taken_valid),
       .taken_index_i      (taken_index),
       .check_fail_o       (chan_check_fail[chan]),
+      .check_fail_code_o  (chan_check_fail_code[chan]),
       .check_fail_index_o (chan_check_fail_index[chan]),
       .spill_req_o        (chan_spill_req[chan]),
       .refill_req_o       (chan_refill_req[chan]),
@@ -171,6 +229,19 @@ module ctm_bufm
       .loss_o             (chan_loss[chan]),
       .loss_index_o       (chan_loss_index[chan]),
       .loss_count_o       (chan_loss_count[chan]),
+      .mark_valid_i       (mark_valid),
+      .mark_index_i       (mark_index),
+      .mark_clear_i       (audit_start_q),
+      .sweep_start_i      (audit_sweep_q),
+      .sweep_busy_o       (chan_sweep_busy[chan]),
+      .sweep_push_o       (chan_sweep_push[chan]),
+      .sweep_push_index_o (chan_sweep_push_index[chan]),
+      .rebuilt_o          (chan_rebuilt[chan]),
+      .conflict_o         (chan_conflict[chan]),
+      .conflict_index_o   (chan_conflict_index[chan]),
+      .ecc_valid_o        (chan_ecc_valid[chan]),
+      .ecc_code_o         (chan_ecc_code[chan]),
+      .ecc_index_o        (chan_ecc_index[chan]),
       .free_count_o       (chan_free_count[chan])
     );
   end
@@ -408,7 +479,8 @@ module ctm_bufm
     free_total_d = free_total_q - node_count_t'(taken);
     for (int unsigned chan = 0; chan < NumChannels; chan++) begin
       free_total_d = free_total_d + node_count_t'(chan_free_keep[chan][0]) +
-                     node_count_t'(chan_free_keep[chan][1]) -
+                     node_count_t'(chan_free_keep[chan][1]) +
+                     node_count_t'(chan_sweep_push[chan]) -
                      node_count_t'(chan_check_fail[chan]) -
                      (chan_loss[chan] ? node_count_t'(chan_loss_count[chan]) : '0);
     end
@@ -425,7 +497,7 @@ module ctm_bufm
   assign free_nodes_o = free_total_q;
 
   // ---------------------------------------------------------------------------
-  // Error events: lane 0, lane 1, failed check, lost stack
+  // Error events: lane 0, lane 1, failed check, lost stack, bitmap ECC
   // ---------------------------------------------------------------------------
   logic     [EventSources-1:0] evt_valid;
   err_evt_t [EventSources-1:0] evt;
@@ -450,13 +522,18 @@ module ctm_bufm
     for (int chan = NumChannels - 1; chan >= 0; chan--) begin
       if (chan_check_fail[chan]) begin
         evt_valid[2] = 1'b1;
-        evt[2].code  = ErrDoubleFree;
+        evt[2].code  = chan_check_fail_code[chan];
         evt[2].node  = {chan_t'(chan), chan_check_fail_index[chan]};
       end
       if (chan_loss[chan]) begin
         evt_valid[3] = 1'b1;
         evt[3].code  = ErrStackLost;
         evt[3].node  = {chan_t'(chan), chan_loss_index[chan]};
+      end
+      if (chan_ecc_valid[chan]) begin
+        evt_valid[4] = 1'b1;
+        evt[4].code  = chan_ecc_code[chan];
+        evt[4].node  = {chan_t'(chan), chan_ecc_index[chan]};
       end
     end
   end
@@ -490,8 +567,8 @@ module ctm_bufm
         end
       end
     end
-    // Further failed checks in the same clock are counted, not logged
-    if ($countones(chan_check_fail) > 1) begin
+    // Further failed checks and ECC events in the same clock are counted, not logged
+    if (($countones(chan_check_fail) > 1) || ($countones(chan_ecc_valid) > 1)) begin
       evt_drop = 1'b1;
     end
   end
@@ -527,13 +604,96 @@ module ctm_bufm
   assign err_o       = evq_q[evq_head_q];
 
   // ---------------------------------------------------------------------------
-  // Audit
+  // Audit: marking from start to sweep end, returned count
   // ---------------------------------------------------------------------------
-  assign audit_busy_o           = 1'b0;
-  assign audit_sweep_done_o     = 1'b0;
-  assign audit_returned_o       = '0;
-  assign audit_conflict_valid_o = 1'b0;
-  assign audit_conflict_node_o  = '0;
+  logic                    sweeping_q;
+  logic                    sweep_end;
+  node_count_t             returned_q;
+  logic [ChanWidth:0]      pushes;
+  logic [RebuildWidth-1:0] rebuilds_q;
+
+  assign sweep_end = sweeping_q && (chan_sweep_busy == '0);
+
+  always_comb begin
+    pushes = '0;
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      pushes = pushes + (ChanWidth + 1)'(chan_sweep_push[chan]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      audit_active_q <= 1'b0;
+      sweeping_q     <= 1'b0;
+      returned_q     <= '0;
+      rebuilds_q     <= '0;
+    end else begin
+      if (audit_start_q) begin
+        audit_active_q <= 1'b1;
+      end else if (sweep_end) begin
+        audit_active_q <= 1'b0;
+      end
+      if (audit_sweep_q && !sweeping_q) begin
+        sweeping_q <= 1'b1;
+        returned_q <= '0;
+      end else begin
+        if (sweep_end) begin
+          sweeping_q <= 1'b0;
+        end
+        returned_q <= returned_q + node_count_t'(pushes);
+      end
+      if (rebuilds_q != '1) begin
+        rebuilds_q <= rebuilds_q + RebuildWidth'($countones(chan_rebuilt));
+      end
+    end
+  end
+
+  assign audit_busy_o       = audit_active_q || sweeping_q || audit_start_q || audit_sweep_q;
+  assign audit_sweep_done_o = sweep_end;
+  assign audit_returned_o   = returned_q;
+  assign stack_lost_o       = chan_lost;
+  assign stack_rebuilds_o   = rebuilds_q;
+
+  // Conflicts wait one per channel and leave one per clock, lowest channel first
+  logic        [NumChannels-1:0] conflict_q;
+  node_index_t [NumChannels-1:0] conflict_index_q;
+  logic        [NumChannels-1:0] conflict_pick;
+  logic                          conflict_valid_q;
+  node_t                         conflict_node_q;
+
+  always_comb begin
+    conflict_pick = '0;
+    for (int chan = NumChannels - 1; chan >= 0; chan--) begin
+      if (conflict_q[chan]) begin
+        conflict_pick       = '0;
+        conflict_pick[chan] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conflict_q       <= '0;
+      conflict_valid_q <= 1'b0;
+    end else begin
+      conflict_q       <= (conflict_q & ~conflict_pick) | chan_conflict;
+      conflict_valid_q <= (conflict_pick != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      if (chan_conflict[chan] && !(conflict_q[chan] && !conflict_pick[chan])) begin
+        conflict_index_q[chan] <= chan_conflict_index[chan];
+      end
+      if (conflict_pick[chan]) begin
+        conflict_node_q <= {chan_t'(chan), conflict_index_q[chan]};
+      end
+    end
+  end
+
+  assign audit_conflict_valid_o = conflict_valid_q;
+  assign audit_conflict_node_o  = conflict_node_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -564,6 +724,8 @@ module ctm_bufm
   `CTM_ASSERT_KNOWN(bufm_alloc_valid_known, alloc_valid_o)
   `CTM_ASSERT_KNOWN(bufm_err_valid_known, err_valid_o)
   `CTM_COVER(bufm_event_dropped, evt_drop)
+  `CTM_COVER(bufm_conflict_dropped, (chan_conflict & conflict_q & ~conflict_pick) != '0)
+  `CTM_ASSERT(bufm_sweep_in_audit, sweeping_q |-> audit_busy_o)
 
 `ifdef CTM_BUFM_MODEL
   // ---------------------------------------------------------------------------
@@ -610,7 +772,11 @@ module ctm_bufm
       end
     end else begin
       node_count_t lost_add;
-      lost_add = '0;
+      node_count_t lost_return;
+      node_count_t alloc_return;
+      lost_add     = '0;
+      lost_return  = '0;
+      alloc_return = '0;
       for (int unsigned chan = 0; chan < NumChannels; chan++) begin
         lost_add = lost_add + node_count_t'(chan_check_fail[chan]) +
                    (chan_loss[chan] ? node_count_t'(chan_loss_count[chan]) : '0);
@@ -620,8 +786,17 @@ module ctm_bufm
                                               !chan_free_keep[chan][lane]);
         end
       end
-      lost_total_q    <= lost_total_q + lost_add;
-      alloc_total_q   <= alloc_total_q + node_count_t'(taken) -
+      for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+        if (chan_sweep_push[chan]) begin
+          if (owned_q[{chan_t'(chan), chan_sweep_push_index[chan]}]) begin
+            alloc_return = alloc_return + node_count_t'(1);
+          end else begin
+            lost_return = lost_return + node_count_t'(1);
+          end
+        end
+      end
+      lost_total_q    <= lost_total_q + lost_add - lost_return;
+      alloc_total_q   <= alloc_total_q + node_count_t'(taken) - alloc_return -
                          node_count_t'(free_accept[0]) - node_count_t'(free_accept[1]);
       arrival_owned_q <= {arrival_owned_q[FreeCheckDelay-2:0], arrival_owned};
       for (int unsigned slot = 0; slot < NumPipes; slot++) begin
@@ -630,6 +805,11 @@ module ctm_bufm
         end
         if (free_accept[slot]) begin
           owned_q[free_accept_node[slot]] <= 1'b0;
+        end
+      end
+      for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+        if (chan_sweep_push[chan]) begin
+          owned_q[{chan_t'(chan), chan_sweep_push_index[chan]}] <= 1'b0;
         end
       end
     end

@@ -41,6 +41,7 @@ module ctm_bufm_chan
   input  logic        [TakenCount-1:0]  taken_valid_i,
   input  node_index_t [TakenCount-1:0]  taken_index_i,
   output logic                          check_fail_o,
+  output err_code_e                     check_fail_code_o,
   output node_index_t                   check_fail_index_o,
 
   // Overflow stack in link memory
@@ -57,6 +58,23 @@ module ctm_bufm_chan
   output logic                          loss_o,
   output node_index_t                   loss_index_o,
   output chan_count_t                   loss_count_o,
+
+  // Audit marks and sweep
+  input  logic        [MarkSources-1:0] mark_valid_i,
+  input  node_index_t [MarkSources-1:0] mark_index_i,
+  input  logic                          mark_clear_i,
+  input  logic                          sweep_start_i,
+  output logic                          sweep_busy_o,
+  output logic                          sweep_push_o,
+  output node_index_t                   sweep_push_index_o,
+  output logic                          rebuilt_o,
+  output logic                          conflict_o,
+  output node_index_t                   conflict_index_o,
+
+  // Corrected and uncorrected bitmap errors not reported with a result
+  output logic                          ecc_valid_o,
+  output err_code_e                     ecc_code_o,
+  output node_index_t                   ecc_index_o,
 
   // Occupancy
   output chan_count_t                   free_count_o
@@ -84,15 +102,45 @@ module ctm_bufm_chan
   logic                         bitmap_init_done;
 
   // ---------------------------------------------------------------------------
-  // Allocation check issue
+  // Audit mark queue
+  // ---------------------------------------------------------------------------
+  // Marks wait here for a lane that no free or check uses. A mark that finds
+  // the queue full is lost, and the sweep then releases no used node of this
+  // channel, because it can no longer tell which are reachable.
+  node_index_t [MarkDepth-1:0]  mark_q;
+  logic [MarkPtrWidth-1:0]      mark_head_q;
+  logic [MarkCountWidth-1:0]    mark_count_q;
+  logic                         mark_lost_q;
+  logic [MarkCountWidth-1:0]    mark_pops;
+  logic [MarkCountWidth-1:0]    mark_space;
+  logic [MarkCountWidth-1:0]    mark_pushes;
+  logic [MarkSources-1:0]       mark_take;
+  logic                         mark_overflow;
+
+  // ---------------------------------------------------------------------------
+  // Lane use: frees keep their lane, then check, sweep (lane 1) and marks
   // ---------------------------------------------------------------------------
   logic        check_issue;
   logic        check_from_cache;
   logic        check_lane;
   node_index_t check_index;
   logic        room;
+  logic        sweep_issue;
+  word_addr_t  sweep_addr;
+  word_t       sweep_hold;
+  logic        [NumPipes-1:0] lane_idle;
+  logic        [NumPipes-1:0] mark_lane;
   bitmap_op_t  [NumPipes-1:0] bitmap_op;
   bitmap_res_t [NumPipes-1:0] bitmap_res;
+
+  logic                         sweep_active_q;
+  logic                         sweep_inflight_q;
+  logic [WordAddrWidth:0]       sweep_issued_q;
+  logic [WordAddrWidth:0]       sweep_done_q;
+  logic                         rebuild_q;
+  word_t                        ret_release_q;
+  word_t                        ret_rebuild_q;
+  word_addr_t                   ret_addr_q;
 
   assign room             = ({1'b0, ready_count_q} + ReadyCountWidth'(inflight_q)) <
                             (ReadyCountWidth + 1)'(ReadyDepth);
@@ -104,10 +152,42 @@ module ctm_bufm_chan
                                                fresh_q[NodeIndexWidth-1:0];
   assign check_lane       = !free_valid_i[1];
 
+  assign sweep_addr  = sweep_issued_q[WordAddrWidth-1:0];
+  assign sweep_issue = sweep_active_q && !sweep_inflight_q &&
+                       (sweep_issued_q < (WordAddrWidth + 1)'(BitmapWords)) &&
+                       (ret_release_q == '0) && (ret_rebuild_q == '0) &&
+                       !free_valid_i[1] && !(check_issue && check_lane);
+
+  // Marks still queued when the sweep reads their word count as held
+  always_comb begin
+    sweep_hold = '0;
+    for (int unsigned entry = 0; entry < MarkDepth; entry++) begin
+      node_index_t index;
+      index = mark_q[mark_head_q + MarkPtrWidth'(entry)];
+      if ((MarkCountWidth'(entry) < mark_count_q) &&
+          (index[NodeIndexWidth-1 -: WordAddrWidth] == sweep_addr)) begin
+        sweep_hold[index[WordBitWidth-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    lane_idle[0] = !free_valid_i[0] && !(check_issue && !check_lane);
+    lane_idle[1] = !free_valid_i[1] && !(check_issue && check_lane) && !sweep_issue;
+    mark_lane[0] = lane_idle[0] && (mark_count_q != '0);
+    mark_lane[1] = lane_idle[1] &&
+                   (mark_count_q > MarkCountWidth'(mark_lane[0]));
+    mark_pops    = MarkCountWidth'(mark_lane[0]) + MarkCountWidth'(mark_lane[1]);
+  end
+
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
       bitmap_op[lane].valid     = free_valid_i[lane];
       bitmap_op[lane].check     = 1'b0;
+      bitmap_op[lane].mark      = 1'b0;
+      bitmap_op[lane].sweep     = 1'b0;
+      bitmap_op[lane].rebuild   = 1'b0;
+      bitmap_op[lane].keep_used = 1'b0;
       bitmap_op[lane].range_err = ({1'b0, free_index_i[lane]} >= fresh_q);
       bitmap_op[lane].index     = free_index_i[lane];
       if (check_issue && check_lane == lane[0]) begin
@@ -115,6 +195,18 @@ module ctm_bufm_chan
         bitmap_op[lane].check     = 1'b1;
         bitmap_op[lane].range_err = 1'b0;
         bitmap_op[lane].index     = check_index;
+      end else if (mark_lane[lane]) begin
+        bitmap_op[lane].valid     = 1'b1;
+        bitmap_op[lane].mark      = 1'b1;
+        bitmap_op[lane].range_err = 1'b0;
+        bitmap_op[lane].index     = mark_q[mark_head_q + MarkPtrWidth'(lane == 1 && mark_lane[0])];
+      end else if (lane == 1 && sweep_issue) begin
+        bitmap_op[lane].valid     = 1'b1;
+        bitmap_op[lane].sweep     = 1'b1;
+        bitmap_op[lane].rebuild   = rebuild_q;
+        bitmap_op[lane].keep_used = mark_lost_q;
+        bitmap_op[lane].range_err = 1'b0;
+        bitmap_op[lane].index     = {sweep_addr, WordBitWidth'(0)};
       end
     end
   end
@@ -140,14 +232,22 @@ module ctm_bufm_chan
     end
   end
 
+  word_t sweep_release;
+  word_t sweep_rebuild;
+
   ctm_bufm_bitmap u_bitmap (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .op_i         (bitmap_op),
-    .hold_valid_i (hold_valid),
-    .hold_index_i (hold_index),
-    .res_o        (bitmap_res),
-    .init_done_o  (bitmap_init_done)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .op_i            (bitmap_op),
+    .sweep_hold_i    (sweep_hold),
+    .hold_valid_i    (hold_valid),
+    .hold_index_i    (hold_index),
+    .block_i         (lost_q),
+    .mark_clear_i    (mark_clear_i),
+    .res_o           (bitmap_res),
+    .sweep_release_o (sweep_release),
+    .sweep_rebuild_o (sweep_rebuild),
+    .init_done_o     (bitmap_init_done)
   );
 
   assign init_done_o = bitmap_init_done;
@@ -159,19 +259,51 @@ module ctm_bufm_chan
   logic        check_ok;
   node_index_t check_done_index;
 
+  logic        sweep_done;
+
   always_comb begin
     check_done       = (bitmap_res[0].valid && bitmap_res[0].check) ||
                        (bitmap_res[1].valid && bitmap_res[1].check);
     check_ok         = bitmap_res[0].check ? bitmap_res[0].ok : bitmap_res[1].ok;
     check_done_index = bitmap_res[0].check ? bitmap_res[0].index : bitmap_res[1].index;
+    check_fail_code_o = bitmap_res[0].check ? bitmap_res[0].code : bitmap_res[1].code;
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
       free_res_o[lane]       = bitmap_res[lane];
-      free_res_o[lane].valid = bitmap_res[lane].valid && !bitmap_res[lane].check;
+      free_res_o[lane].valid = bitmap_res[lane].valid && !bitmap_res[lane].check &&
+                               !bitmap_res[lane].mark && !bitmap_res[lane].sweep;
     end
   end
 
   assign check_fail_o       = check_done && !check_ok && !lost_q;
   assign check_fail_index_o = check_done_index;
+  assign sweep_done         = bitmap_res[1].valid && bitmap_res[1].sweep;
+
+  // ---------------------------------------------------------------------------
+  // Conflicts and errors of marks and sweeps
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    conflict_o       = 1'b0;
+    conflict_index_o = bitmap_res[0].index;
+    ecc_valid_o      = 1'b0;
+    ecc_code_o       = ErrEccSingle;
+    ecc_index_o      = bitmap_res[0].index;
+    for (int lane = NumPipes - 1; lane >= 0; lane--) begin
+      if (bitmap_res[lane].valid && bitmap_res[lane].conflict) begin
+        conflict_o       = 1'b1;
+        conflict_index_o = bitmap_res[lane].index;
+      end
+      if (bitmap_res[lane].ecc_single) begin
+        ecc_valid_o = 1'b1;
+        ecc_code_o  = ErrEccSingle;
+        ecc_index_o = bitmap_res[lane].index;
+      end
+      if (bitmap_res[lane].ecc_double && (bitmap_res[lane].mark || bitmap_res[lane].sweep)) begin
+        ecc_valid_o = 1'b1;
+        ecc_code_o  = ErrEccDouble;
+        ecc_index_o = bitmap_res[lane].index;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stack grant and refill response
@@ -183,7 +315,8 @@ module ctm_bufm_chan
   logic        loss;
   node_index_t spill_index;
 
-  assign spill_req_o  = bitmap_init_done && !lost_q && !pending_q &&
+  // A lost channel has an empty cache until its rebuild refills it
+  assign spill_req_o  = bitmap_init_done && !pending_q &&
                         (cache_count_q >= CacheCountWidth'(SpillMark));
   assign refill_req_o = bitmap_init_done && !lost_q && !pending_q &&
                         (cache_count_q <= CacheCountWidth'(RefillMark)) && (depth_q != '0);
@@ -203,37 +336,13 @@ module ctm_bufm_chan
   assign spill_index_o = spill_index;
 
   // ---------------------------------------------------------------------------
-  // Cache pushes in order: refilled node, lane 0, lane 1
-  // ---------------------------------------------------------------------------
-  logic [CacheCountWidth-1:0] cache_pops;
-  logic [CacheCountWidth-1:0] cache_space;
-  logic [CacheCountWidth-1:0] cache_pushes;
-  node_index_t [2:0]          push_index;
-  logic [2:0]                 push_valid;
-
-  always_comb begin
-    cache_pops  = CacheCountWidth'(check_issue && check_from_cache) +
-                  CacheCountWidth'(spill);
-    cache_space = CacheCountWidth'(CacheDepth) - cache_count_q + cache_pops;
-
-    push_index[0] = top_q;
-    push_index[1] = free_res_o[0].index;
-    push_index[2] = free_res_o[1].index;
-    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      free_keep_o[lane] = free_res_o[lane].valid && free_res_o[lane].ok && !lost_q;
-    end
-    push_valid   = {free_keep_o, refill_done};
-    cache_pushes = CacheCountWidth'(refill_done) + CacheCountWidth'(free_keep_o[0]) +
-                   CacheCountWidth'(free_keep_o[1]);
-  end
-
-  // ---------------------------------------------------------------------------
   // Free admission
   // ---------------------------------------------------------------------------
-  // A free accepted now reaches the cache three clocks later, and the free
+  // A free accepted now reaches the cache four clocks later, and the free
   // ready output is a register. The cache is therefore kept able to take every
   // free in the bitmap pipeline, the two the open flag lets in during this
-  // clock, two more for the next clock and one refill, counting no pop.
+  // clock, two more for the next clock and one refill, counting no pop. A
+  // node returned by the sweep is listed only when one more entry is free.
   logic [FlightWidth-1:0]     flight_q;
   logic [FlightWidth-1:0]     flight_in;
   logic [FlightWidth-1:0]     flight_out;
@@ -251,16 +360,83 @@ module ctm_bufm_chan
                        (CacheCountWidth + 1)'(CacheDepth);
 
   // ---------------------------------------------------------------------------
-  // List state
+  // Sweep returns, lowest node first
   // ---------------------------------------------------------------------------
-  chan_count_t free_count_next;
+  logic        ret_any;
+  logic        ret_discard;
+  logic        sweep_push;
+  word_t       ret_both;
+  word_t       ret_first;
+  logic [WordBitWidth-1:0] ret_bit;
+
+  assign ret_both    = ret_release_q | ret_rebuild_q;
+  assign ret_any     = (ret_both != '0);
+  assign ret_first   = ret_both & (~ret_both + word_t'(1));
+  assign ret_discard = lost_q && !rebuild_q;
+  assign sweep_push  = ret_any && !ret_discard &&
+                       ((committed + (CacheCountWidth + 1)'(NumPipes + 1)) <=
+                        (CacheCountWidth + 1)'(CacheDepth));
 
   always_comb begin
-    free_count_next = free_count_q + chan_count_t'(free_keep_o[0]) +
-                      chan_count_t'(free_keep_o[1]) - chan_count_t'(check_fail_o) -
-                      chan_count_t'(ready_pop_i);
+    ret_bit = '0;
+    for (int unsigned bit_index = 0; bit_index < WordBits; bit_index++) begin
+      if (ret_first[bit_index]) begin
+        ret_bit = WordBitWidth'(bit_index);
+      end
+    end
   end
 
+  assign sweep_push_o       = sweep_push;
+  assign sweep_push_index_o = {ret_addr_q, ret_bit};
+
+  // ---------------------------------------------------------------------------
+  // Cache pushes in order: refilled node, lane 0, lane 1, sweep return
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CachePushes = 4;
+
+  logic [CacheCountWidth-1:0] cache_pops;
+  logic [CacheCountWidth-1:0] cache_space;
+  logic [CacheCountWidth-1:0] cache_pushes;
+  node_index_t [CachePushes-1:0] push_index;
+  logic [CachePushes-1:0]        push_valid;
+
+  always_comb begin
+    cache_pops  = CacheCountWidth'(check_issue && check_from_cache) +
+                  CacheCountWidth'(spill);
+    cache_space = CacheCountWidth'(CacheDepth) - cache_count_q + cache_pops;
+
+    push_index[0] = top_q;
+    push_index[1] = free_res_o[0].index;
+    push_index[2] = free_res_o[1].index;
+    push_index[3] = sweep_push_index_o;
+    // While a lost channel is rebuilt, a free is listed only in a word the
+    // sweep has passed, because the sweep lists the others itself
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      logic swept;
+      swept = rebuild_q && sweep_active_q &&
+              ({1'b0, free_res_o[lane].index[NodeIndexWidth-1 -: WordAddrWidth]} < sweep_done_q);
+      free_keep_o[lane] = free_res_o[lane].valid && free_res_o[lane].ok && (!lost_q || swept);
+    end
+    push_valid   = {sweep_push, free_keep_o, refill_done};
+    cache_pushes = CacheCountWidth'(refill_done) + CacheCountWidth'(free_keep_o[0]) +
+                   CacheCountWidth'(free_keep_o[1]) + CacheCountWidth'(sweep_push);
+  end
+
+  // ---------------------------------------------------------------------------
+  // List state
+  // ---------------------------------------------------------------------------
+  chan_count_t                free_count_next;
+  logic [ReadyCountWidth-1:0] ready_count_next;
+
+  always_comb begin
+    free_count_next  = free_count_q + chan_count_t'(free_keep_o[0]) +
+                       chan_count_t'(free_keep_o[1]) + chan_count_t'(sweep_push) -
+                       chan_count_t'(check_fail_o) - chan_count_t'(ready_pop_i);
+    ready_count_next = ready_count_q + ReadyCountWidth'(check_done && check_ok) -
+                       ReadyCountWidth'(ready_pop_i);
+  end
+
+  // A lost channel keeps the nodes already checked into its ready list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cache_head_q  <= '0;
@@ -281,8 +457,7 @@ module ctm_bufm_chan
       cache_count_q <= cache_count_q - cache_pops + cache_pushes;
       inflight_q    <= inflight_q + 2'(check_issue) - 2'(check_done);
       ready_head_q  <= ready_head_q + ReadyPtrWidth'(ready_pop_i);
-      ready_count_q <= ready_count_q + ReadyCountWidth'(check_done && check_ok) -
-                       ReadyCountWidth'(ready_pop_i);
+      ready_count_q <= ready_count_next;
       free_count_q  <= free_count_next;
       if (check_issue && !check_from_cache) begin
         fresh_q <= fresh_q + chan_count_t'(1);
@@ -305,13 +480,17 @@ module ctm_bufm_chan
         lost_q        <= 1'b1;
         cache_count_q <= '0;
         depth_q       <= '0;
-        free_count_q  <= '0;
+        fresh_q       <= chan_count_t'(NodesPerChan);
+        free_count_q  <= chan_count_t'(ready_count_next);
+      end
+      if (rebuilt_o) begin
+        lost_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned push = 0; push < 3; push++) begin
+    for (int unsigned push = 0; push < CachePushes; push++) begin
       if (push_valid[push]) begin
         logic [CacheCountWidth-1:0] offset;
         offset = cache_count_q;
@@ -327,6 +506,107 @@ module ctm_bufm_chan
   end
 
   // ---------------------------------------------------------------------------
+  // Mark queue state
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    mark_space    = MarkCountWidth'(MarkDepth) - mark_count_q + mark_pops;
+    mark_pushes   = '0;
+    mark_take     = '0;
+    mark_overflow = 1'b0;
+    for (int unsigned source = 0; source < MarkSources; source++) begin
+      if (mark_valid_i[source]) begin
+        if (mark_pushes < mark_space) begin
+          mark_take[source] = 1'b1;
+          mark_pushes       = mark_pushes + MarkCountWidth'(1);
+        end else begin
+          mark_overflow = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_head_q  <= '0;
+      mark_count_q <= '0;
+      mark_lost_q  <= 1'b0;
+    end else if (mark_clear_i) begin
+      mark_count_q <= '0;
+      mark_lost_q  <= 1'b0;
+    end else begin
+      mark_head_q  <= mark_head_q + MarkPtrWidth'(mark_pops);
+      mark_count_q <= mark_count_q - mark_pops + mark_pushes;
+      if (mark_overflow) begin
+        mark_lost_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned source = 0; source < MarkSources; source++) begin
+      if (mark_take[source]) begin
+        logic [MarkCountWidth-1:0] offset;
+        offset = mark_count_q;
+        for (int unsigned prior = 0; prior < source; prior++) begin
+          offset = offset + MarkCountWidth'(mark_take[prior]);
+        end
+        mark_q[mark_head_q + MarkPtrWidth'(offset)] <= mark_index_i[source];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sweep state
+  // ---------------------------------------------------------------------------
+  logic sweep_end;
+
+  assign sweep_end = sweep_active_q && !sweep_inflight_q && !ret_any &&
+                     (sweep_issued_q == (WordAddrWidth + 1)'(BitmapWords));
+  assign rebuilt_o = sweep_end && rebuild_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_active_q   <= 1'b0;
+      sweep_inflight_q <= 1'b0;
+      sweep_issued_q   <= '0;
+      sweep_done_q     <= '0;
+      rebuild_q        <= 1'b0;
+      ret_release_q    <= '0;
+      ret_rebuild_q    <= '0;
+      ret_addr_q       <= '0;
+    end else begin
+      if (sweep_start_i && !sweep_active_q) begin
+        sweep_active_q <= 1'b1;
+        sweep_issued_q <= '0;
+        sweep_done_q   <= '0;
+        rebuild_q      <= lost_q;
+      end else if (sweep_end) begin
+        sweep_active_q <= 1'b0;
+        rebuild_q      <= 1'b0;
+      end
+      if (sweep_issue) begin
+        sweep_inflight_q <= 1'b1;
+        sweep_issued_q   <= sweep_issued_q + (WordAddrWidth + 1)'(1);
+      end
+      if (sweep_done) begin
+        sweep_inflight_q <= 1'b0;
+        sweep_done_q     <= sweep_done_q + (WordAddrWidth + 1)'(1);
+        ret_release_q    <= sweep_release;
+        ret_rebuild_q    <= sweep_rebuild;
+        ret_addr_q       <= bitmap_res[1].index[NodeIndexWidth-1 -: WordAddrWidth];
+      end else if (ret_discard) begin
+        ret_release_q <= '0;
+        ret_rebuild_q <= '0;
+      end else if (sweep_push) begin
+        ret_release_q <= ret_release_q & ~ret_first;
+        ret_rebuild_q <= ret_rebuild_q & ~ret_first;
+      end
+    end
+  end
+
+  assign sweep_busy_o = sweep_active_q;
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   assign ready_valid_o = (ready_count_q != '0) && !lost_q;
@@ -334,7 +614,7 @@ module ctm_bufm_chan
   assign lost_o        = lost_q;
   assign loss_o        = loss;
   assign loss_index_o  = top_q;
-  assign loss_count_o  = free_count_next;
+  assign loss_count_o  = free_count_next - chan_count_t'(ready_count_next);
   assign free_count_o  = free_count_q;
 
   // ---------------------------------------------------------------------------
@@ -353,7 +633,13 @@ module ctm_bufm_chan
                                 (ReadyCountWidth + 1)'(ReadyDepth))
   `CTM_ASSERT(chan_cache_bound, cache_count_q <= CacheCountWidth'(CacheDepth))
   `CTM_ASSERT(chan_cache_room, cache_pushes <= cache_space)
-  `CTM_ASSERT(chan_flight_bound, flight_q <= FlightWidth'(2 * NumPipes))
+  `CTM_ASSERT(chan_flight_bound, flight_q <= FlightWidth'(NumPipes * (FreeCheckDelay - 1)))
+  `CTM_ASSERT(chan_mark_bound, mark_count_q <= MarkCountWidth'(MarkDepth))
+  `CTM_ASSERT(chan_sweep_one, sweep_done |-> sweep_inflight_q)
+  `CTM_ASSERT(chan_sweep_room, sweep_done |-> !ret_any)
+  `CTM_ASSERT(chan_rebuild_lost, rebuild_q |-> lost_q)
+  `CTM_COVER(chan_mark_overflow, mark_overflow)
+  `CTM_COVER(chan_rebuilt, rebuilt_o)
   `CTM_ASSERT(chan_outstanding_bound, ({1'b0, cache_count_q} + (CacheCountWidth + 1)'(flight_q) +
                                       (CacheCountWidth + 1)'(flight_in) +
                                       (CacheCountWidth + 1)'(pending_q)) <=

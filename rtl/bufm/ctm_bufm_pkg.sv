@@ -18,15 +18,21 @@ package ctm_bufm_pkg;
   localparam int unsigned ReadyDepth      = 4;
   localparam int unsigned ReadyPtrWidth   = 2;
   localparam int unsigned ReadyCountWidth = 3;
-  localparam int unsigned FreeCheckDelay  = 3;
+  localparam int unsigned FreeCheckDelay  = 4;
   localparam int unsigned TakenCount      = FreeCheckDelay * NumPipes;
   localparam int unsigned HoldCount       = ReadyDepth + NumPipes + TakenCount;
   localparam int unsigned FlightWidth     = 3;
   localparam int unsigned RefillReserve   = 1;
   localparam int unsigned AuditMarks      = 4;
+  localparam int unsigned MarkSources     = AuditMarks + 1;
+  localparam int unsigned MarkDepth       = 8;
+  localparam int unsigned MarkPtrWidth    = 3;
+  localparam int unsigned MarkCountWidth  = 4;
+  localparam int unsigned RebuildWidth    = 16;
 
   // ---------------------------------------------------------------------------
-  // Free bitmap, one bit per node, set while allocated or held for allocation
+  // Free bitmap, one bit per node, set while allocated or held for allocation,
+  // and the audit mark bit of the same node in the same word
   // ---------------------------------------------------------------------------
   localparam int unsigned WordBits       = 64;
   localparam int unsigned WordBitWidth   = 6;
@@ -38,10 +44,23 @@ package ctm_bufm_pkg;
   typedef logic [WordAddrWidth-1:0]  word_addr_t;
   typedef logic [WordBits-1:0]       word_t;
 
-  // One bitmap operation: a free to check and clear, or a node to check and set
+  typedef struct packed {
+    word_t mark;
+    word_t used;
+  } bitmap_entry_t;
+
+  localparam int unsigned EntryBits = $bits(bitmap_entry_t);
+
+  // One bitmap operation. With no kind bit set it is a free to check and
+  // clear. A check sets the used bit, a mark sets the mark bit, and a sweep
+  // releases the unmarked used nodes of the whole word, unless marks were lost.
   typedef struct packed {
     logic        valid;
     logic        check;
+    logic        mark;
+    logic        sweep;
+    logic        rebuild;
+    logic        keep_used;
     logic        range_err;
     node_index_t index;
   } bitmap_op_t;
@@ -49,7 +68,12 @@ package ctm_bufm_pkg;
   typedef struct packed {
     logic        valid;
     logic        check;
+    logic        mark;
+    logic        sweep;
     logic        ok;
+    logic        conflict;
+    logic        ecc_single;
+    logic        ecc_double;
     err_code_e   code;
     node_index_t index;
   } bitmap_res_t;

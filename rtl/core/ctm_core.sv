@@ -147,6 +147,8 @@ module ctm_core
   logic                        tab_rsp_valid;
   logic [31:0]                 tab_rsp;
 
+  logic [NumChannels-1:0]      stack_lost;
+  logic [15:0]                 stack_rebuilds;
   logic [NumErrSources-1:0]    err_valid;
   err_evt_t [NumErrSources-1:0] err;
 
@@ -253,6 +255,8 @@ module ctm_core
     .audit_returned_o       (),
     .audit_conflict_valid_o (),
     .audit_conflict_node_o  (),
+    .stack_lost_o           (stack_lost),
+    .stack_rebuilds_o       (stack_rebuilds),
     .init_done_o       (bufm_init_done),
     .err_valid_o       (err_valid[UnitBufm]),
     .err_o             (err[UnitBufm])
@@ -479,7 +483,9 @@ module ctm_core
     .irq_status_i    (irq_status),
     .irq_clear_o     (irq_clear),
     .irq_enable_o    (irq_enable),
-    .ecc_corrected_i (ecc_corrected)
+    .ecc_corrected_i (ecc_corrected),
+    .stack_lost_i     (stack_lost),
+    .stack_rebuilds_i (stack_rebuilds)
   );
 
   ctm_ras u_ras (

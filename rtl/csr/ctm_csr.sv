@@ -40,7 +40,11 @@ module ctm_csr
   input  logic [31:0]             irq_status_i,
   output logic [31:0]             irq_clear_o,
   output logic [31:0]             irq_enable_o,
-  input  logic [31:0]             ecc_corrected_i
+  input  logic [31:0]             ecc_corrected_i,
+
+  // Free stacks
+  input  logic [NumChannels-1:0]  stack_lost_i,
+  input  logic [15:0]             stack_rebuilds_i
 );
 
   // ---------------------------------------------------------------------------
@@ -82,7 +86,9 @@ module ctm_csr
     SelClassMin,
     SelHeadroom,
     SelXoff,
-    SelXon
+    SelXon,
+    SelStackLost,
+    SelRebuilds
   } sel_e;
 
   sel_e                      sel;
@@ -115,6 +121,8 @@ module ctm_csr
       RegTabCtrl:      sel = SelTabCtrl;
       RegTabWdata:     sel = SelTabWdata;
       RegTabRdata:     sel = SelTabRdata;
+      RegStackLost:    sel = SelStackLost;
+      RegRebuilds:     sel = SelRebuilds;
       default: begin
         if (paddr_i[1:0] == 2'b00) begin
           if (paddr_i[11:4] == RegPortCredit[11:4]) begin
@@ -270,6 +278,8 @@ module ctm_csr
         SelHeadroom:     prdata_o = {16'd0, headroom_q[group]};
         SelXoff:         prdata_o = {16'd0, xoff_q[group]};
         SelXon:          prdata_o = {16'd0, xon_q[group]};
+        SelStackLost:    prdata_o = 32'(stack_lost_i);
+        SelRebuilds:     prdata_o = {16'd0, stack_rebuilds_i};
         default: begin
         end
       endcase

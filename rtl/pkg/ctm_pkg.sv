@@ -495,6 +495,8 @@ package ctm_pkg;
   localparam logic [11:0] RegHeadroom     = 12'h200;
   localparam logic [11:0] RegXoff         = 12'h280;
   localparam logic [11:0] RegXon          = 12'h300;
+  localparam logic [11:0] RegStackLost    = 12'h440;
+  localparam logic [11:0] RegRebuilds     = 12'h444;
 
   localparam logic [31:0] BlockId = 32'h4354_4D01;
 

@@ -13,6 +13,7 @@ module tb_bufm;
   localparam int unsigned ChoiceSlack = 4;
   localparam int unsigned ReserveSpan = 16;
   localparam int unsigned BurstFrees  = 48;
+  localparam int unsigned ReadySlack  = 4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -47,6 +48,8 @@ module tb_bufm;
   node_count_t            audit_returned;
   logic                   audit_conflict_valid;
   node_t                  audit_conflict_node;
+  logic [NumChannels-1:0] stack_lost;
+  logic [15:0]            stack_rebuilds;
 
   ctm_bufm dut (
     .clk_i           (clk),
@@ -73,6 +76,8 @@ module tb_bufm;
     .audit_returned_o       (audit_returned),
     .audit_conflict_valid_o (audit_conflict_valid),
     .audit_conflict_node_o  (audit_conflict_node),
+    .stack_lost_o           (stack_lost),
+    .stack_rebuilds_o       (stack_rebuilds),
     .init_done_o     (init_done),
     .err_valid_o     (err_valid),
     .err_o           (err)
@@ -225,6 +230,15 @@ module tb_bufm;
       end
     end
     return total;
+  endfunction
+
+  function automatic int lost_slack();
+    int slack;
+    slack = 0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      slack += chan_lost[chan] ? ReadySlack : 0;
+    end
+    return slack;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -572,7 +586,9 @@ module tb_bufm;
     take_percent = 0;
     free_percent = 0;
     idle(40);
-    if (int'(free_nodes) != model_free_total()) begin
+    // A lost channel keeps up to ReadyDepth nodes it had checked for allocation
+    if (int'(free_nodes) < model_free_total() ||
+        int'(free_nodes) > model_free_total() + lost_slack()) begin
       fail($sformatf("%s: free_nodes_o %0d, model %0d", where, free_nodes, model_free_total()));
       $display("dropped events %0d lost %0d", dut.evt_drop_q, dut.lost_total_q);
     end

@@ -76,7 +76,9 @@ module tb_csr;
     .irq_status_i    (irq_status),
     .irq_clear_o     (irq_clear),
     .irq_enable_o    (irq_enable),
-    .ecc_corrected_i (ecc_corrected)
+    .ecc_corrected_i (ecc_corrected),
+    .stack_lost_i     ('0),
+    .stack_rebuilds_i ('0)
   );
 
   ctm_ras u_ras (
