@@ -2,6 +2,9 @@
 ../ctm_cfg_pkg_formal.sv
 ../gen/ctm_pkg_formal.sv
 ../gen/ctm_bufm_pkg_formal.sv
+../../rtl/common/ctm_secded_pkg.sv
+../../rtl/common/ctm_secded_enc.sv
+../../rtl/common/ctm_secded_dec.sv
 ../../rtl/common/ctm_fifo.sv
 ../../rtl/common/ctm_ram_1r1w.sv
 ../../rtl/common/ctm_init_sweep.sv

@@ -4,16 +4,28 @@
 
 `timescale 1ns / 1ps
 
+`ifdef TB_BUFM_RATE
+module tb_bufm_rate;
+`else
 module tb_bufm;
+`endif
 
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
 
-  localparam int unsigned Watchdog    = 200_000;
+`ifdef TB_BUFM_RATE
+  localparam string       TestName    = "bufm_rate";
+`else
+  localparam string       TestName    = "bufm";
+`endif
+  localparam int unsigned Watchdog    = 400_000;
   localparam int unsigned ChoiceSlack = 4;
   localparam int unsigned ReserveSpan = 16;
   localparam int unsigned BurstFrees  = 48;
   localparam int unsigned ReadySlack  = 4;
+  localparam int unsigned EccChan     = 2;
+  localparam int unsigned SweepLimit  = 20_000;
+  localparam int unsigned RateClocks  = 20_000;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -95,6 +107,16 @@ module tb_bufm;
   bit          offered [NumNodes];
   int          max_index [NumChannels];
   bit          chan_lost [NumChannels];
+  bit          leaked [NumNodes];
+  int          leaked_in_chan [NumChannels];
+  node_t       mark_script [$];
+  bit          conflict_armed;
+  node_t       conflict_node;
+  int          conflicts_seen;
+  int          ecc_single_word;
+  int          ecc_singles_seen;
+  node_t       ecc_double_node;
+  bit          ecc_double_armed;
   int          errors;
   int          cycle;
   string       first_error;
@@ -182,8 +204,16 @@ module tb_bufm;
       owned_in_chan[chan]  = 0;
       max_index[chan]      = -1;
       chan_lost[chan]      = 1'b0;
+      leaked_in_chan[chan] = 0;
+    end
+    for (int node = 0; node < NumNodes; node++) begin
+      leaked[node] = 1'b0;
     end
     expected.delete();
+    mark_script.delete();
+    conflict_armed   = 1'b0;
+    ecc_single_word  = -1;
+    ecc_double_armed = 1'b0;
   endfunction
 
   function automatic void own(node_t node);
@@ -215,7 +245,28 @@ module tb_bufm;
     if (chan_lost[chan]) begin
       return 0;
     end
-    return int'(NodesPerChan) - owned_in_chan[chan];
+    return int'(NodesPerChan) - owned_in_chan[chan] - leaked_in_chan[chan];
+  endfunction
+
+  // An allocated node that the testbench forgets: never freed and never
+  // marked, so only the audit sweep can return it
+  function automatic void leak(node_t node);
+    disown(node);
+    freed_once[node] = 1'b0;
+    leaked[node]     = 1'b1;
+    leaked_in_chan[node_chan(node)]++;
+  endfunction
+
+  function automatic void unleak_all();
+    for (int node = 0; node < NumNodes; node++) begin
+      if (leaked[node]) begin
+        leaked[node]     = 1'b0;
+        freed_once[node] = 1'b1;
+      end
+    end
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      leaked_in_chan[chan] = 0;
+    end
   endfunction
 
   function automatic int model_free_total();
@@ -267,7 +318,7 @@ module tb_bufm;
   always @(negedge clk) begin
     cycle++;
     if (cycle > Watchdog) begin
-      $display("TEST FAILED bufm: watchdog at cycle %0d", cycle);
+      $display("TEST FAILED %s: watchdog at cycle %0d", TestName, cycle);
       $finish;
     end
 
@@ -297,7 +348,13 @@ module tb_bufm;
         end else if (alloc_valid[slot]) begin
           int chan;
           chan = node_chan(alloc_node[slot]);
-          if (owned[alloc_node[slot]]) begin
+          // A leaked node comes back once the sweep has returned it
+          if (leaked[alloc_node[slot]] && audit_busy) begin
+            leaked[alloc_node[slot]]     = 1'b0;
+            freed_once[alloc_node[slot]] = 1'b1;
+            leaked_in_chan[chan]--;
+          end
+          if (owned[alloc_node[slot]] || leaked[alloc_node[slot]]) begin
             fail($sformatf("node %0h presented while allocated", alloc_node[slot]));
           end
           if (chan_lost[chan]) begin
@@ -512,9 +569,41 @@ module tb_bufm;
     end
   end
 
+  // Audit marks, four per clock, and conflict reports
+  always @(negedge clk) begin
+    logic [3:0] valid;
+    valid = '0;
+    for (int port = 0; port < 4; port++) begin
+      if (mark_script.size() > 0) begin
+        valid[port]            = 1'b1;
+        audit_mark_node[port] <= mark_script.pop_front();
+      end
+    end
+    audit_mark_valid <= valid;
+    if (rst_n && audit_conflict_valid) begin
+      if (conflict_armed && audit_conflict_node == conflict_node) begin
+        conflict_armed = 1'b0;
+        conflicts_seen++;
+      end else begin
+        fail($sformatf("conflict reported for node %0h", audit_conflict_node));
+      end
+    end
+  end
+
   function automatic void check_event(err_evt_t event_in);
     int chan;
     chan = node_chan(event_in.node);
+    if (event_in.code == ErrEccSingle && event_in.unit == UnitBufm &&
+        chan == int'(EccChan) &&
+        int'(node_index(event_in.node) >> ctm_bufm_pkg::WordBitWidth) == ecc_single_word) begin
+      ecc_singles_seen++;
+      return;
+    end
+    if (event_in.code == ErrEccDouble && ecc_double_armed &&
+        event_in.node == ecc_double_node) begin
+      ecc_double_armed = 1'b0;
+      return;
+    end
     if (event_in.unit != UnitBufm) begin
       fail("event with a wrong unit");
     end
@@ -722,7 +811,7 @@ module tb_bufm;
     idle(100);
     takes_before = stat_takes;
     frees_before = stat_frees;
-    clocks       = 2000;
+    clocks       = RateClocks;
     idle(clocks);
     $display("throughput: %0.3f allocations and %0.3f frees per clock over %0d clocks",
              real'(stat_takes - takes_before) / clocks,
@@ -962,6 +1051,272 @@ module tb_bufm;
     quiet_check("after stack loss");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Audit: leaked nodes returned, conflicts, lost stacks rebuilt
+  // ---------------------------------------------------------------------------
+  task automatic pulse(ref logic signal);
+    @(negedge clk);
+    signal = 1'b1;
+    @(negedge clk);
+    signal = 1'b0;
+  endtask
+
+  // Free nodes of a channel whose free bit must be clear: never handed out
+  // and beyond what the channel may have checked ahead
+  function automatic node_t clear_node(int chan);
+    int index;
+    index = max_index[chan] + int'(ReserveSpan) + 1;
+    if (index >= int'(NodesPerChan)) begin
+      return '1;
+    end
+    return {chan_t'(chan), node_index_t'(index)};
+  endfunction
+
+  task automatic phase_audit(string name, int leaks, bit traffic, int conflict_chan);
+    node_t       snapshot [$];
+    int          lost_chans;
+    int          rebuild_expect;
+    int          rebuilds_before;
+    int          clocks;
+    node_count_t free_before;
+    take_percent = 0;
+    free_percent = 0;
+    idle(40);
+
+    // Leak some allocated nodes, then start the audit with nothing moving
+    for (int k = 0; k < leaks && owned_count > 0; k++) begin
+      node_t node;
+      node = owned_list[$urandom_range(owned_count - 1)];
+      if (!offered[node]) begin
+        leak(node);
+      end
+    end
+    lost_chans     = 0;
+    rebuild_expect = 0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (chan_lost[chan]) begin
+        lost_chans++;
+        rebuild_expect += int'(NodesPerChan) - owned_in_chan[chan] - leaked_in_chan[chan];
+      end
+    end
+    rebuilds_before = int'(stack_rebuilds);
+    free_before     = free_nodes;
+    pulse(audit_start);
+    idle(3);
+    if (!audit_busy) begin
+      fail($sformatf("%s: audit not busy after start", name));
+    end
+
+    // Mark every allocated node known at the start, and one free node
+    for (int pos = 0; pos < owned_count; pos++) begin
+      snapshot.push_back(owned_list[pos]);
+    end
+    snapshot.shuffle();
+    foreach (snapshot[pos]) begin
+      mark_script.push_back(snapshot[pos]);
+    end
+    if (conflict_chan >= 0) begin
+      conflict_node  = clear_node(conflict_chan);
+      conflict_armed = 1'b1;
+      mark_script.insert($urandom_range(mark_script.size()), conflict_node);
+    end
+    // Takes while marking are marked by the manager itself. A free would
+    // race the mark of its node, which the audit walk never sends.
+    if (traffic) begin
+      take_percent = 60;
+    end
+    while (mark_script.size() > 0) begin
+      @(negedge clk);
+    end
+    idle(8);
+    if (traffic) begin
+      free_percent = 50;
+    end
+
+    // Sweep under traffic
+    pulse(audit_sweep);
+    clocks = 0;
+    while (!audit_sweep_done && clocks < SweepLimit) begin
+      @(negedge clk);
+      clocks++;
+    end
+    if (!audit_sweep_done) begin
+      fail($sformatf("%s: sweep not done after %0d clocks", name, clocks));
+      return;
+    end
+    $display("%s: sweep of %0d clocks returned %0d nodes, %0d leaked, %0d lost channels",
+             name, clocks, audit_returned, leaks, lost_chans);
+    if (lost_chans == 0 && int'(audit_returned) != leaks) begin
+      fail($sformatf("%s: sweep returned %0d nodes, %0d leaked", name, audit_returned, leaks));
+    end
+    if (lost_chans > 0 && (int'(audit_returned) > leaks + rebuild_expect ||
+                           int'(audit_returned) + lost_chans * int'(ReadySlack) <
+                           leaks + rebuild_expect)) begin
+      fail($sformatf("%s: sweep returned %0d nodes, %0d leaked and %0d to rebuild", name,
+                     audit_returned, leaks, rebuild_expect));
+    end
+    if (!traffic && lost_chans == 0 &&
+        int'(free_nodes) != int'(free_before) + int'(audit_returned)) begin
+      fail($sformatf("%s: free_nodes_o %0d after the sweep, %0d before and %0d returned",
+                     name, free_nodes, free_before, audit_returned));
+    end
+    unleak_all();
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      chan_lost[chan] = 1'b0;
+    end
+    @(negedge clk);
+    if (audit_busy) begin
+      fail($sformatf("%s: audit busy after the sweep", name));
+    end
+    if (stack_lost != '0) begin
+      fail($sformatf("%s: stacks %h still lost after the sweep", name, stack_lost));
+    end
+    if (int'(stack_rebuilds) != rebuilds_before + lost_chans) begin
+      fail($sformatf("%s: %0d rebuilds counted, %0d expected", name,
+                     int'(stack_rebuilds) - rebuilds_before, lost_chans));
+    end
+    if (conflict_armed) begin
+      fail($sformatf("%s: no conflict reported for node %0h", name, conflict_node));
+      conflict_armed = 1'b0;
+    end
+    quiet_check(name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bitmap SECDED: one flipped bit is corrected, two refuse the operation
+  // ---------------------------------------------------------------------------
+  task automatic flip(int word, int bit_index);
+    dut.g_chan[EccChan].u_chan.u_bitmap.g_owner[0].g_reader[0].u_ram.mem_q[word][bit_index] ^= 1'b1;
+    dut.g_chan[EccChan].u_chan.u_bitmap.g_owner[0].g_reader[1].u_ram.mem_q[word][bit_index] ^= 1'b1;
+  endtask
+
+  function automatic node_t owned_in(int chan, int avoid_word);
+    for (int pos = 0; pos < owned_count; pos++) begin
+      node_t node;
+      node = owned_list[pos];
+      if (node_chan(node) == chan && !offered[node] &&
+          int'(node_index(node) >> ctm_bufm_pkg::WordBitWidth) != avoid_word) begin
+        return node;
+      end
+    end
+    return '1;
+  endfunction
+
+  task automatic phase_ecc();
+    node_t       node;
+    node_count_t free_before;
+    take_percent = 60;
+    free_percent = 0;
+    while (owned_in_chan[EccChan] < 4) begin
+      @(negedge clk);
+    end
+    take_percent = 0;
+    idle(40);
+
+    // Single: the used bit of an allocated node, then its free
+    node = owned_in(EccChan, -1);
+    ecc_single_word  = int'(node_index(node) >> ctm_bufm_pkg::WordBitWidth);
+    ecc_singles_seen = 0;
+    flip(ecc_single_word, int'(node_index(node) % ctm_bufm_pkg::WordBits));
+    free_script.push_back(node);
+    while (free_script.size() > 0 || offer_valid != '0) begin
+      @(negedge clk);
+    end
+    phase_random(600, 70, 60);
+    quiet_check("after a corrected bitmap error");
+    $display("bitmap single error: %0d corrected reads logged", ecc_singles_seen);
+    if (ecc_singles_seen == 0) begin
+      fail("bitmap single error: no event");
+    end
+
+    // Double: two bits of another word, then a free in it is refused
+    take_percent = 60;
+    free_percent = 0;
+    while (owned_in(EccChan, ecc_single_word) == '1) begin
+      @(negedge clk);
+    end
+    take_percent = 0;
+    idle(40);
+    node             = owned_in(EccChan, ecc_single_word);
+    ecc_double_node  = node;
+    ecc_double_armed = 1'b1;
+    free_before      = free_nodes;
+    flip(int'(node_index(node) >> ctm_bufm_pkg::WordBitWidth), int'(node_index(node) % ctm_bufm_pkg::WordBits));
+    flip(int'(node_index(node) >> ctm_bufm_pkg::WordBitWidth), ctm_bufm_pkg::WordBits + int'(node_index(node) % ctm_bufm_pkg::WordBits));
+    offer_valid[0] = 1'b1;
+    offer_node[0]  = node;
+    offer_good[0]  = 1'b0;
+    offer_burst[0] = 1'b0;
+    while (offer_valid[0]) begin
+      @(negedge clk);
+    end
+    idle(40);
+    if (ecc_double_armed) begin
+      fail("bitmap double error: no event for the refused free");
+      ecc_double_armed = 1'b0;
+    end
+    if (free_nodes != free_before) begin
+      fail($sformatf("bitmap double error: free_nodes_o %0d, %0d before", free_nodes,
+                     free_before));
+    end
+    ecc_single_word = -1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rates with the free lists holding their nodes in the stacks
+  // ---------------------------------------------------------------------------
+  task automatic phase_rate();
+    longint takes_before;
+    longint frees_before;
+    int     clocks;
+    real    take_rate;
+    real    free_rate;
+    free_lanes = 2;
+    // Every node into the stacks: take all, free all
+    phase_exhaust();
+    frees_before = stat_frees;
+    clocks       = cycle;
+    drain("drain into the stacks", 100);
+    free_rate = real'(stat_frees - frees_before) / (cycle - clocks);
+    if (free_rate < 1.55) begin
+      fail($sformatf("drain at %0.3f frees per clock, below 1.55", free_rate));
+    end
+
+    // Allocation alone from the stacks
+    take_percent = 100;
+    takes_before = stat_takes;
+    idle(2000);
+    take_rate = real'(stat_takes - takes_before) / 2000;
+    $display("allocation from the stacks: %0.3f per clock over 2000 clocks", take_rate);
+    if (take_rate < 1.55) begin
+      fail($sformatf("allocation from the stacks at %0.3f per clock, below 1.55", take_rate));
+    end
+
+    // Both at once, about 400 allocated
+    take_percent = 100;
+    free_percent = 0;
+    while (owned_count < 400) begin
+      @(negedge clk);
+    end
+    free_percent = 100;
+    idle(200);
+    takes_before = stat_takes;
+    frees_before = stat_frees;
+    idle(RateClocks);
+    take_rate = real'(stat_takes - takes_before) / RateClocks;
+    free_rate = real'(stat_frees - frees_before) / RateClocks;
+    $display("sustained: %0.3f allocations and %0.3f frees per clock over %0d clocks",
+             take_rate, free_rate, RateClocks);
+    if (take_rate < 1.55 || free_rate < 1.55) begin
+      fail("sustained rate below 1.55 allocations and 1.55 frees per clock");
+    end
+    quiet_check("after the sustained rate");
+
+    // A drain alone
+    drain("drain at the end", 100);
+  endtask
+
   initial begin
     cycle              = 0;
     errors             = 0;
@@ -999,6 +1354,11 @@ module tb_bufm;
     wait_init();
     $display("init: %0d clocks", cycle);
 
+`ifdef TB_BUFM_RATE
+    check_choice = 1'b0;
+    phase_rate();
+`else
+
     // Out-of-range and double frees on an empty manager
     bad_free({4'd3, node_index_t'(NodesPerChan - 1)});
     bad_free({4'd7, node_index_t'(0)});
@@ -1035,14 +1395,25 @@ module tb_bufm;
 
     phase_event_burst();
     phase_stack_loss();
+    phase_audit("rebuild after the stack loss", 0, 1'b0, -1);
+    phase_random(2000, 70, 60);
+    quiet_check("after the rebuild");
+    phase_audit("audit under traffic", 24, 1'b1, -1);
+    phase_ecc();
+    do_reset();
+    phase_random(1000, 70, 60);
+    quiet_check("after the bitmap errors and a reset");
+    phase_audit("audit with a conflict", 9, 1'b0, 11);
+    phase_audit("audit under traffic with a conflict", 17, 1'b1, 5);
+`endif
 
     $display("takes %0d frees %0d spills %0d pops %0d held free offers %0d choices checked %0d",
              stat_takes, stat_frees, stat_spills, stat_refills, stat_free_stalls,
              stat_choice_checks);
     if (errors == 0) begin
-      $display("TEST PASSED bufm");
+      $display("TEST PASSED %s", TestName);
     end else begin
-      $display("TEST FAILED bufm: %s", first_error);
+      $display("TEST FAILED %s: %s", TestName, first_error);
     end
     $finish;
   end
