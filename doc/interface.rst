@@ -525,6 +525,5 @@ single-bit error returns the corrected data with OKAY and logs code 1. A read th
 a double-bit error returns SLVERR and logs code 2. Both events carry unit 13 and the
 node that holds the beat (channel and address bits 19:11). Events are logged one per
 clock, lowest channel first. A bank group holds one event while it waits, and an event
-found in that time is not logged. After
-``rst_ni`` rises, every bank group clears its storage with a 4,096-clock sweep, holding
-its ready outputs low, so a read of a beat never written returns zero with OKAY.
+found in that time is not logged. A reset clears the request queues, the responses in
+flight and a waiting event of every bank group, and keeps the stored beats.

@@ -17,7 +17,7 @@ frees: depth 18
 counts: mode bmc
 counts: depth 18
 cover: mode cover
-cover: depth 19
+cover: depth 23
 race: mode bmc
 race: depth 12
 

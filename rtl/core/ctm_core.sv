@@ -59,7 +59,11 @@ module ctm_core
   output logic [31:0]                                 prdata_o,
   output logic                                        pready_o,
   output logic                                        pslverr_o,
-  output logic                                        irq_o
+  output logic                                        irq_o,
+
+  // Bank group errors (build S)
+  input  logic                                        sram_err_valid_i,
+  input  err_evt_t                                    sram_err_i
 );
 
   // ---------------------------------------------------------------------------
@@ -151,6 +155,14 @@ module ctm_core
   logic [15:0]                 stack_rebuilds;
   logic [NumErrSources-1:0]    err_valid;
   err_evt_t [NumErrSources-1:0] err;
+
+  // Sources without events of their own
+  assign err_valid[UnitRas]  = 1'b0;
+  assign err[UnitRas]        = '0;
+  assign err_valid[UnitCsr]  = 1'b0;
+  assign err[UnitCsr]        = '0;
+  assign err_valid[UnitSram] = sram_err_valid_i;
+  assign err[UnitSram]       = sram_err_i;
 
   logic                        log_pop;
   logic [7:0]                  log_count;

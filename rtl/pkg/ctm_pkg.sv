@@ -422,7 +422,7 @@ package ctm_pkg;
     UnitSram = 4'd13
   } err_unit_e;
 
-  localparam int unsigned NumErrSources = 11;
+  localparam int unsigned NumErrSources = 14;
 
   typedef struct packed {
     err_code_e code;

@@ -7,7 +7,9 @@
 module ctm_sram_chan
   import ctm_pkg::*;
   import ctm_cfg_pkg::*;
-(
+#(
+  parameter int unsigned Chan = 0
+) (
   input  logic   clk_i,
   input  logic   rst_ni,
 
@@ -28,13 +30,19 @@ module ctm_sram_chan
   output logic   ar_ready_o,
   output logic   r_valid_o,
   output axi_r_t r_o,
-  input  logic   r_ready_i
+  input  logic   r_ready_i,
+
+  // Corrected and uncorrected read errors, one waiting
+  output logic     err_valid_o,
+  output err_evt_t err_o,
+  input  logic     err_ready_i
 );
 
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
   localparam int unsigned BeatOffsetWidth = $clog2(BeatBytes);
+  localparam int unsigned NodeBeatWidth   = $clog2(SlotsPerNode * BeatsPerBuffer);
   localparam int unsigned BeatAddrWidth = ChanAddrWidth - BeatOffsetWidth;
   localparam int unsigned NumBanks = 4;
   localparam int unsigned BankWidth = $clog2(NumBanks);
@@ -53,8 +61,9 @@ module ctm_sram_chan
   typedef logic [AxiLenWidth-1:0] beat_count_t;
 
   typedef struct packed {
-    axi_id_t id;
-    logic    last;
+    axi_id_t     id;
+    logic        last;
+    node_index_t node;
   } read_tag_t;
 
   // Consecutive beats go to consecutive banks
@@ -309,6 +318,7 @@ module ctm_sram_chan
     if (read_go) begin
       read_tag_q.id   <= ar_head.id;
       read_tag_q.last <= read_final;
+      read_tag_q.node <= node_index_t'(read_addr >> NodeBeatWidth);
       read_bank_q     <= read_addr.bank;
     end
     if (read_tag_valid_q) begin
@@ -350,6 +360,38 @@ module ctm_sram_chan
   assign r_o       = r_head;
 
   // ---------------------------------------------------------------------------
+  // Error event
+  // ---------------------------------------------------------------------------
+  // An event found while the previous one still waits is not reported
+  logic     err_valid_q;
+  err_evt_t err_q;
+  logic     err_found;
+
+  assign err_found = decode_valid_q && (decode_single || decode_double);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else if (err_found && (!err_valid_q || err_ready_i)) begin
+      err_valid_q <= 1'b1;
+    end else if (err_ready_i) begin
+      err_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (err_found && (!err_valid_q || err_ready_i)) begin
+      err_q.code  <= decode_double ? ErrEccDouble : ErrEccSingle;
+      err_q.unit  <= UnitSram;
+      err_q.queue <= '0;
+      err_q.node  <= {chan_t'(Chan), decode_tag_q.node};
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(sram_no_accept_in_reset, !active_q |-> !aw_ready_o && !w_ready_o && !ar_ready_o)
@@ -363,6 +405,8 @@ module ctm_sram_chan
   `CTM_ASSERT(sram_b_hold, b_valid_o && !b_ready_i |=> b_valid_o && $stable(b_o))
   `CTM_ASSERT(sram_r_hold, r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o))
   `CTM_ASSERT(sram_no_ecc_single_alarm, decode_valid_q && decode_single |-> !decode_double)
+  `CTM_COVER(sram_err_lost, err_found && err_valid_q && !err_ready_i)
+  `CTM_ASSERT_KNOWN(sram_err_valid_known, err_valid_o)
   `CTM_ASSERT_KNOWN(sram_b_valid_known, b_valid_o)
   `CTM_ASSERT_KNOWN(sram_r_valid_known, r_valid_o)
 

@@ -1,1 +1,2 @@
 ctm_sram_chan.sv
+ctm_sram_err.sv

@@ -134,7 +134,9 @@ module ctm_top_d
     .prdata_o        (prdata_o),
     .pready_o        (pready_o),
     .pslverr_o       (pslverr_o),
-    .irq_o           (irq_o)
+    .irq_o           (irq_o),
+    .sram_err_valid_i (1'b0),
+    .sram_err_i       ('0)
   );
 
   // ---------------------------------------------------------------------------

@@ -60,6 +60,9 @@ module ctm_top_s
   axi_r_t [NumChannels-1:0] r;
   logic   [NumChannels-1:0] r_ready;
 
+  logic     sram_err_valid;
+  err_evt_t sram_err;
+
   ctm_core u_core (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -103,14 +106,21 @@ module ctm_top_s
     .prdata_o        (prdata_o),
     .pready_o        (pready_o),
     .pslverr_o       (pslverr_o),
-    .irq_o           (irq_o)
+    .irq_o           (irq_o),
+    .sram_err_valid_i (sram_err_valid),
+    .sram_err_i       (sram_err)
   );
 
   // ---------------------------------------------------------------------------
   // Bank groups
   // ---------------------------------------------------------------------------
+  logic     [NumChannels-1:0] chan_err_valid;
+  err_evt_t [NumChannels-1:0] chan_err;
+  logic     [NumChannels-1:0] chan_err_take;
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
-    ctm_sram_chan u_sram_chan (
+    ctm_sram_chan #(
+      .Chan (chan)
+    ) u_sram_chan (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .aw_valid_i (aw_valid[chan]),
@@ -127,8 +137,21 @@ module ctm_top_s
       .ar_ready_o (ar_ready[chan]),
       .r_valid_o  (r_valid[chan]),
       .r_o        (r[chan]),
-      .r_ready_i  (r_ready[chan])
+      .r_ready_i  (r_ready[chan]),
+      .err_valid_o (chan_err_valid[chan]),
+      .err_o       (chan_err[chan]),
+      .err_ready_i  (chan_err_take[chan])
     );
   end
+
+  ctm_sram_err u_sram_err (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .chan_valid_i (chan_err_valid),
+    .chan_evt_i   (chan_err),
+    .chan_take_o  (chan_err_take),
+    .err_valid_o  (sram_err_valid),
+    .err_o        (sram_err)
+  );
 
 endmodule

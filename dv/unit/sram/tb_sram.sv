@@ -37,8 +37,15 @@ module tb_sram;
   logic   r_valid;
   axi_r_t r;
   logic   r_ready;
+  logic     err_valid;
+  err_evt_t err;
+  logic     err_ready;
 
-  ctm_sram_chan u_dut (
+  localparam int unsigned DutChan = 5;
+
+  ctm_sram_chan #(
+    .Chan (DutChan)
+  ) u_dut (
     .clk_i      (clk),
     .rst_ni     (rst_n),
     .aw_valid_i (aw_valid),
@@ -55,8 +62,25 @@ module tb_sram;
     .ar_ready_o (ar_ready),
     .r_valid_o  (r_valid),
     .r_o        (r),
-    .r_ready_i  (r_ready)
+    .r_ready_i  (r_ready),
+    .err_valid_o (err_valid),
+    .err_o       (err),
+    .err_ready_i  (err_ready)
   );
+
+  // Error events taken by the log
+  err_evt_t events [$];
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid && err_ready) begin
+      events.push_back(err);
+    end
+  end
+
+  // Node of a beat address: 64 beats to a node
+  function automatic node_t beat_node(int unsigned beat);
+    return {chan_t'(DutChan), node_index_t'(beat / (SlotsPerNode * BeatsPerBuffer))};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Knobs and helpers
@@ -360,6 +384,7 @@ module tb_sram;
     int unsigned latency;
 
     rst_n         = 1'b0;
+    err_ready      = 1'b1;
     failures      = 0;
     cycle         = 0;
     rd_beats_left = 0;
@@ -415,6 +440,43 @@ module tb_sram;
       wait_idle();
       if (slverr_seen != 2) fail($sformatf("%0d SLVERR beats, expected 2", slverr_seen));
       $display("sram: SECDED phase, single flips corrected, double flips returned SLVERR");
+
+      // One logged event per bad beat, in beat order
+      begin
+        err_code_e codes [5] = '{ErrEccSingle, ErrEccDouble, ErrEccSingle, ErrEccSingle,
+                                 ErrEccDouble};
+        if (events.size() != 5) fail($sformatf("%0d error events, expected 5", events.size()));
+        foreach (codes[k]) begin
+          if (events[k].code != codes[k] || events[k].unit != UnitSram ||
+              events[k].node != beat_node(1000 + k) || events[k].queue != '0) begin
+            fail($sformatf("event %0d: code %0d unit %0d node %0h, expected code %0d node %0h",
+                           k, events[k].code, events[k].unit, events[k].node, codes[k],
+                           beat_node(1000 + k)));
+          end
+        end
+        events.delete();
+        $display("sram: five error events logged with unit %0d and node %0h", UnitSram,
+                 beat_node(1000));
+      end
+
+      // An event not yet taken is lost in a reset
+      queue_write(1008, 7);
+      wait_idle();
+      err_ready = 1'b0;
+      flip(1010, 40);
+      issue_read(1008, 7, none);
+      wait_idle();
+      if (!err_valid) fail("no event waiting for the log");
+      reset_dut(2);
+      repeat (2) @(posedge clk);
+      if (err_valid !== 1'b0) fail("error event still waiting after reset");
+      err_ready = 1'b1;
+      flip(1010, 40);
+      queue_write(1010, 0);
+      wait_idle();
+      repeat (4) @(posedge clk);
+      if (events.size() != 0) fail($sformatf("%0d events after the reset", events.size()));
+      $display("sram: a waiting error event is cleared by reset");
       addr = 0;
     end
 
