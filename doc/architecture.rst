@@ -136,6 +136,20 @@ from the channels with the most free nodes that are not busy, using the previous
 counts. The free bitmap checks every allocation and free and refuses a double free or an
 out-of-range identifier.
 
+Each bitmap word holds the used bits and the audit mark bits of 64 nodes and is stored
+with SECDED. A channel's bank has two lanes, each owning one copy of every word, and the
+stored word is the exclusive OR of the two copies, so two read-modify-writes complete per
+clock. A lane reads its word, decodes both copies in the next stage, and updates the word
+in the stage after, forwarding the writes of the four clocks it could not see. Frees keep
+their lane. The allocation check, then a sweep step (lane 1 only), then queued marks use
+the lanes left over. The audit marks wait in an eight-entry queue per channel, and a
+sweep step counts the queued marks of its word as held. The sweep runs one word at a time
+per channel, all channels in parallel, and lists the nodes it returns one per clock
+through the cache, so it needs no pause in allocation. A lost channel keeps its ready
+list and is rebuilt by the next sweep, which also lists the nodes that the bitmap shows
+free. The build S bank groups send their SECDED events to the error log through one
+source, lowest channel first.
+
 5. Dequeue and Egress
 =====================
 
@@ -340,7 +354,8 @@ queue and ends the audit without a sweep. A double-bit error while popping a fre
 discards that channel's stack and cache, and the next sweep rebuilds them from the
 bitmap.
 
-Quarantine, flush, audit and scrub are later steps and are not built in this release.
+The free-node side of the audit (marks, sweep and stack rebuild) is built. Quarantine,
+flush, the audit walk and scrub are later steps and are not built in this release.
 
 11. Reset and Initialization
 ============================
@@ -363,7 +378,8 @@ Link memory              16 banks of 32K x about 115 bits         1R1W per bank,
 Tail state               16K x about 110 bits                     2R2W from 1R1W copies and a
                                                                   live-value table, SECDED
 Head state               2 x 8K x about 155 bits                  1R1W per pipe, SECDED
-Free and mark bitmaps    16 banks of 512 x 64 bits each           1R1W
+Free and mark bitmaps    16 banks of 4 x 512 x 137 bits           1R1W, two copies replicated per
+                                                                  lane, SECDED
 Ingress staging          2 x 512 x 1,024 bits                     1R1W
 Reorder buffer           2 x 128 slots x 8 beats x 256 bits       8 banks by beat
 Scheduler, admission     16K entries each                         Split and replicated per rule 6

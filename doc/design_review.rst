@@ -173,9 +173,10 @@ table, each with its present status.
        flipped payload bit leaves with a good EOP, and one flipped bitmap bit makes the
        audit quarantine a healthy queue.
      - High
-     - Open. The build S bank groups carry SECDED. Staging, the reorder buffer and the
-       bitmaps do not yet, and the case is in the known issues.
-     - Planned: ``top_flip_staging``, ``top_flip_reorder``, ``top_flip_bitmap``.
+     - Open. The build S bank groups and the free and mark bitmaps carry SECDED. Staging
+       and the reorder buffer do not yet, and the case is in the known issues.
+     - Unit test ``bufm`` (one and two flipped bitmap bits) and ``sram`` (error events).
+       Planned: ``top_flip_staging``, ``top_flip_reorder``.
    * - R2-2
      - Port 0 has a backlog of 9,216-byte packets and port 1 of 64-byte packets on one
        pipe. Port 0's MAC fills and stalls the shared ``tready``, and port 1 falls to about
@@ -263,3 +264,41 @@ with its counterexample in the model document.
      - Rule added: the mark phase waits for enqueues that read their tail state before
        the audit began. Audit is not built yet.
      - Model run ``lifecycle_flush_audit``.
+
+4. Free-Node Audit Cases
+========================
+
+The cases below were worked through for the audit side of the free-node manager before
+its RTL was written. They are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Status
+     - Coverage
+   * - B-1
+     - With the marks in a bitmap of their own, a node taken after the sweep has read its
+       word's marks and before the sweep clears the word is released while allocated.
+     - High
+     - Fixed. Marks and used bits share one word, so a sweep step is one
+       read-modify-write, and nodes held for allocation, taken in the last four clocks or
+       with a mark still queued count as held.
+     - Unit test ``bufm`` (audits under traffic, exact return count).
+   * - B-2
+     - A lost channel's ready list is dropped at the loss. Its nodes stay used and may be
+       marked, so no sweep returns them.
+     - Medium
+     - Fixed. The ready list is kept, stays counted and is allocated after the rebuild.
+     - Unit test ``bufm`` (stack loss, rebuild, exact free count).
+   * - B-3
+     - During a rebuild a free of a node in a word the sweep has not reached is listed by
+       the free and again by the sweep.
+     - High
+     - Fixed. A lost channel lists a free only in a word the sweep has passed. The sweep
+       uses lane 1, so it sees a free of the same word on lane 0 in the same clock.
+     - Unit test ``bufm`` rebuilds at rest only. A rebuild under traffic is planned.
+

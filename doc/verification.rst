@@ -45,8 +45,10 @@ ingwr         Staging alignment, errored packets, admission handshake, write bur
               order, write error poisoning, staging release order
 adm           Thresholds, node credits and reserve, two requests per clock, releases
 bufm          Channel choice, two allocations in different channels, cache spill and
-              refill, double free and range checks, stack loss, free back-pressure with no
-              node lost at two frees per clock
+              refill, double free and range checks, stack loss and rebuild, free
+              back-pressure with no node lost at two frees per clock, audit return count
+              and conflicts under traffic, bitmap SECDED, rates over 20,000 clocks
+bufm_rate     Drain rate and allocation rate with the free nodes in the stacks
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
@@ -57,7 +59,8 @@ rd            Burst issue, ID use, reorder into packet order, four beats per clo
               marking
 egr           Framing, header strip and check, error EOP causes, poison table, releases,
               free back-pressure
-sram          Build S bank group, AXI4 slave behaviour, SECDED
+sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a
+              waiting event
 csr           Register reset values and access, an access in the first clock after reset,
               indirect table access, error log order and overflow, interrupt, scrub pacing,
               reset in mid-traffic
@@ -79,6 +82,9 @@ smoke               S, D            Fifteen sizes from 1 to 9,216 bytes on every
 uc1_64 ... uc1_mix  S, D            Every port at 100 Gb/s with 64, 65, 257, 1,500 and
                                     9,216-byte frames and a mix, rate measured in clocks
                                     (10,000 clocks, 100,000 with ``+long``)
+spread_64           S               64-byte frames at 100 Gb/s per port, each to one of
+                                    4,096 queues, so nearly every packet takes and frees a
+                                    node; fails below 99 Gb/s on the wire per port
 backpressure        S               Egress stalls, port credits and memory stalls
 err_eop             S               Errored ingress packets between good ones on one queue,
                                     so the good packets around an errored EOP share nodes
@@ -212,24 +218,35 @@ free stack are not built                            and a lost channel's free no
                                                     until then, and use case 4 is not run
 Per-queue enqueue, drop and mark counters and       Later step
 shadowed configuration updates are not built
-Staging, the reorder buffer and the bitmaps have    Second review case R2-1, not built
-no SECDED
+Staging and the reorder buffer have no SECDED       Second review case R2-1, not built
 Dequeued bytes per port and class are not capped    Second review case R2-5, later step
 after a pause
 The release order of R2-3 and the node reserve      Built with headroom, a later step
 rule of R2-6
 Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
 and the scrubber walks every node, free or not      and rewritten by the next enqueue only
-A pure drain of single-packet nodes frees one node  One link request per clock serves the
-per clock, and egress waits on the free path        free stacks
-Allocation from the free stacks is one node per     Each pop costs one link request
-clock in all
+A pure drain frees 0.73 nodes per clock, and        One link request per clock serves the
+allocation from the free stacks reaches 0.84        free stacks of all channels. Parallel
+(``make unit T=bufm_rate``, listed xfail), against  spill and refill need a free-stack port
+1.55 needed. Balanced takes and frees reach 2.0     per link bank. Egress waits on the free
+                                                    path during a drain
+64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. The free-node
+reach 95.4 to 97.0 Gb/s per port on the wire in     manager sustains 2.0 takes and 2.0 frees
+build S (``make test``), against 99                 per clock in its unit test, and the tree
+                                                    before the free-node changes measures the
+                                                    same; the cause is not yet found
+A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
+every later operation on that word until reset      nodes leak as they are freed, and a
+                                                    check that meets it loses its node
+A mark that finds its channel's 8-entry queue full  Not seen in any test (cover points
+is dropped, and so is a second conflict of a        ``chan_mark_overflow`` and
+channel while one waits                             ``bufm_conflict_dropped``); a lost mark
+                                                    stops that channel's sweep from
+                                                    returning used nodes
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler
 Lost error events are counted without a register    Internal counters in ``ctm_qm``,
                                                     ``ctm_bufm`` and the error log
-The build S bank groups report no corrected single  No error port on ``ctm_sram_chan``
-bit errors and are not cleared at reset
 A read response with an unknown ID is dropped       Only an assertion flags it
 without an error event
 Three-beat buffers use three of the eight reorder   Banking by beat index; the cap of 0.9

@@ -608,6 +608,34 @@ module tb_top;
     end
   endtask
 
+  // 64-byte frames at line rate, each to one of 4,096 queues per port, so
+  // nearly every packet takes a node and frees it. The rate is always checked.
+  task automatic run_spread_64();
+    longint start;
+    longint clocks;
+    clocks = long_run ? 100000 : 10000;
+    start  = cycle;
+    model.meas_start = start + 2000;
+    model.meas_stop  = start + clocks;
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 1.0;
+      model.gen[p].sizes      = '{64};
+      model.gen[p].stop_cycle = start + clocks;
+      model.gen[p].next_due   = real'(start);
+      for (int cls = 0; cls < NumClasses; cls++)
+        for (int i = 0; i < (1 << QueueIndexWidth); i++)
+          model.gen[p].queues.push_back(make_queue(p ^ 2, cls, i));
+    end
+    drain();
+    model.report_rates(clocks - 2000);
+    $display("Gb/s = bytes x 8 / (clocks x 2.604 ns); wire adds 20 bytes per packet");
+    for (int p = 0; p < NumPorts; p++)
+      if (model.wire_rate(p, clocks - 2000) < 99.0)
+        model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, target 100", p,
+                             model.wire_rate(p, clocks - 2000)));
+  endtask
+
   task automatic run_backpressure();
     model.sink_stall_pct = 30;
     model.mem_stall_pct  = 10;
@@ -1367,6 +1395,7 @@ module tb_top;
       "node_exhaustion": run_node_exhaustion();
       "bank_collide":  run_bank_collide();
       "port_isolation": run_port_isolation();
+      "spread_64":     run_spread_64();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
