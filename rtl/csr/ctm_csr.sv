@@ -40,7 +40,11 @@ module ctm_csr
   input  logic [31:0]             irq_status_i,
   output logic [31:0]             irq_clear_o,
   output logic [31:0]             irq_enable_o,
-  input  logic [31:0]             ecc_corrected_i
+  input  logic [31:0]             ecc_corrected_i,
+
+  // Free stacks
+  input  logic [NumChannels-1:0]  stack_lost_i,
+  input  logic [15:0]             stack_rebuilds_i
 );
 
   // ---------------------------------------------------------------------------
@@ -89,7 +93,9 @@ module ctm_csr
     SelShapeRate,
     SelShapeBurst,
     SelPortRate,
-    SelPortBurst
+    SelPortBurst,
+    SelStackLost,
+    SelRebuilds
   } sel_e;
 
   sel_e                      sel;
@@ -132,6 +138,8 @@ module ctm_csr
       RegTabWdata:     sel = SelTabWdata;
       RegTabRdata:     sel = SelTabRdata;
       RegWireOverhead: sel = SelWireOverhead;
+      RegStackLost:    sel = SelStackLost;
+      RegRebuilds:     sel = SelRebuilds;
       default: begin
         if (paddr_i[1:0] == 2'b00) begin
           if (paddr_i[11:4] == RegPortCredit[11:4]) begin
@@ -315,6 +323,8 @@ module ctm_csr
         SelShapeBurst:   prdata_o = 32'(shape_burst_q[shape_group]);
         SelPortRate:     prdata_o = 32'(port_rate_q[shape_port]);
         SelPortBurst:    prdata_o = 32'(port_burst_q[shape_port]);
+        SelStackLost:    prdata_o = 32'(stack_lost_i);
+        SelRebuilds:     prdata_o = {16'd0, stack_rebuilds_i};
         default: begin
         end
       endcase
