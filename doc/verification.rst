@@ -273,11 +273,13 @@ alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
 One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it. By
-served at 66 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run: eight packets
+served at 63 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run: eight packets
 (``make test``)                                     of a queue share a node in one channel,
                                                     and 64-byte frames need 1.16 read beats
                                                     per clock from it against one, plus the
-                                                    writes
+                                                    writes. The scheduler's SECDED decode
+                                                    stage added a clock to each service of a
+                                                    queue, which took it from 66 Gb/s
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
 Cover points ``deq_err_lost``,                      No test reaches them
