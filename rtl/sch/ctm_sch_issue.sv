@@ -42,7 +42,7 @@ module ctm_sch_issue
 );
 
   // ---------------------------------------------------------------------------
-  // Issue stage 1: RAM read data
+  // Pop stage: queue and list element
   // ---------------------------------------------------------------------------
   logic            i1_valid_q;
   logic            ix_valid_q;
@@ -79,7 +79,7 @@ module ctm_sch_issue
   end
 
   // ---------------------------------------------------------------------------
-  // Issue stage 1 to x: SECDED decode
+  // Decode stage: SECDED on the words read
   // ---------------------------------------------------------------------------
   // A quantum with a double error is taken as the default, and a double error
   // in either deficit word resets the queue's deficit to its quantum.
@@ -126,7 +126,7 @@ module ctm_sch_issue
   end
 
   // ---------------------------------------------------------------------------
-  // Issue stage x to 2: deficit of the operation
+  // Deficit stage: deficit of the operation
   // ---------------------------------------------------------------------------
   // The stored deficit is split in two: dq is written by responses and dc sums
   // corrections. A response stores dq so that dq + dc equals its result with
