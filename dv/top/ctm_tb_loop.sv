@@ -192,7 +192,7 @@ module ctm_tb_loop
     wbeat_t      wb;
     logic [AxiDataWidth-1:0] beat;
 
-    bad    = rx_user[pipe][TuserInWidth-1];
+    bad    = rx_user[pipe][TuserInWidth-2];
     length = 0;
     for (int l = 0; l < rx_lines[pipe].size(); l++) begin
       for (int b = 0; b < LineBytes; b++) begin
@@ -356,7 +356,7 @@ module ctm_tb_loop
       for (int p = 0; p < NumPipes; p++) begin
         if (s_axis_tvalid_i[p] && s_axis_tready_o[p]) begin
           if (rx_lines[p].size() == 0) rx_user[p] = s_axis_tuser_i[p];
-          else rx_user[p][TuserInWidth-1] = s_axis_tuser_i[p][TuserInWidth-1];
+          else rx_user[p][TuserInWidth-2] = s_axis_tuser_i[p][TuserInWidth-2];
           rx_lines[p].push_back(s_axis_tdata_i[p]);
           rx_keep[p].push_back(s_axis_tkeep_i[p]);
           if (s_axis_tlast_i[p]) begin

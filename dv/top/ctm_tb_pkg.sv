@@ -108,6 +108,7 @@ package ctm_tb_pkg;
     longint      left_cycle;
     verdict_e    verdict;
     bit          expect_err;
+    bit          ect;
     bit          left;
     bit          in_block;
     int unsigned chan_mask;

@@ -40,7 +40,10 @@ module ctm_csr
   input  logic [31:0]             irq_status_i,
   output logic [31:0]             irq_clear_o,
   output logic [31:0]             irq_enable_o,
-  input  logic [31:0]             ecc_corrected_i
+  input  logic [31:0]             ecc_corrected_i,
+
+  // Admission status
+  input  adm_stat_t               adm_stat_i
 );
 
   // ---------------------------------------------------------------------------
@@ -49,6 +52,7 @@ module ctm_csr
   localparam logic [7:0]  WeightReset      = 8'd1;
   localparam logic [15:0] ReservedMinReset = 16'd16;
   localparam int unsigned NodeReserveReset = 64;
+  localparam int unsigned NodeWaterReset   = 64;
   localparam int unsigned GroupWidth       = 5;
   localparam int unsigned PortFieldWidth   = 2;
 
@@ -82,7 +86,12 @@ module ctm_csr
     SelClassMin,
     SelHeadroom,
     SelXoff,
-    SelXon
+    SelXon,
+    SelEcnCfg,
+    SelLossDrops,
+    SelQuarDrops,
+    SelEcnMarks,
+    SelXoffStatus
   } sel_e;
 
   sel_e                      sel;
@@ -115,6 +124,10 @@ module ctm_csr
       RegTabCtrl:      sel = SelTabCtrl;
       RegTabWdata:     sel = SelTabWdata;
       RegTabRdata:     sel = SelTabRdata;
+      RegLossDrops:    sel = SelLossDrops;
+      RegQuarDrops:    sel = SelQuarDrops;
+      RegEcnMarks:     sel = SelEcnMarks;
+      RegXoffStatus:   sel = SelXoffStatus;
       default: begin
         if (paddr_i[1:0] == 2'b00) begin
           if (paddr_i[11:4] == RegPortCredit[11:4]) begin
@@ -129,6 +142,8 @@ module ctm_csr
             sel = SelXoff;
           end else if (paddr_i[11:7] == RegXon[11:7]) begin
             sel = SelXon;
+          end else if (paddr_i[11:7] == RegEcnCfg[11:7]) begin
+            sel = SelEcnCfg;
           end
         end
       end
@@ -154,6 +169,7 @@ module ctm_csr
   logic [NumGroups-1:0][15:0] headroom_q;
   logic [NumGroups-1:0][15:0] xoff_q;
   logic [NumGroups-1:0][15:0] xon_q;
+  ecn_cfg_t [NumGroups-1:0]   ecn_q;
 
   // Indirect access
   logic                      tab_busy_q;
@@ -169,11 +185,12 @@ module ctm_csr
       irq_enable_q     <= '0;
       lossless_q       <= '0;
       node_reserve_q   <= NodeCountWidth'(NodeReserveReset);
-      node_water_q     <= '0;
+      node_water_q     <= NodeCountWidth'(NodeWaterReset);
       port_credit_q    <= '0;
       headroom_q       <= '0;
       xoff_q           <= '0;
       xon_q            <= '0;
+      ecn_q            <= '0;
       for (int unsigned index = 0; index < NumGroups; index++) begin
         class_q[index].reserved_min <= ReservedMinReset;
         class_q[index].weight       <= WeightReset;
@@ -198,6 +215,11 @@ module ctm_csr
         SelHeadroom:    headroom_q[group]           <= pwdata_i[15:0];
         SelXoff:        xoff_q[group]               <= pwdata_i[15:0];
         SelXon:         xon_q[group]                <= pwdata_i[15:0];
+        SelEcnCfg: begin
+          ecn_q[group].min_thresh <= pwdata_i[15:0];
+          ecn_q[group].ramp_log2  <= pwdata_i[19:16];
+          ecn_q[group].enable     <= pwdata_i[31];
+        end
         default: begin
         end
       endcase
@@ -270,6 +292,12 @@ module ctm_csr
         SelHeadroom:     prdata_o = {16'd0, headroom_q[group]};
         SelXoff:         prdata_o = {16'd0, xoff_q[group]};
         SelXon:          prdata_o = {16'd0, xon_q[group]};
+        SelEcnCfg:       prdata_o = {ecn_q[group].enable, 11'd0, ecn_q[group].ramp_log2,
+                                     ecn_q[group].min_thresh};
+        SelLossDrops:    prdata_o = adm_stat_i.loss_drops;
+        SelQuarDrops:    prdata_o = adm_stat_i.quar_drops;
+        SelEcnMarks:     prdata_o = adm_stat_i.ecn_marks;
+        SelXoffStatus:   prdata_o = 32'(adm_stat_i.xoff);
         default: begin
         end
       endcase
@@ -293,6 +321,7 @@ module ctm_csr
     cfg_o.xoff_thresh    = xoff_q;
     cfg_o.xon_thresh     = xon_q;
     cfg_o.node_watermark = node_water_q;
+    cfg_o.ecn            = ecn_q;
     cfg_o.scrub_enable   = scrub_enable_q;
     cfg_o.scrub_interval = scrub_interval_q;
   end

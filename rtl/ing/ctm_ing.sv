@@ -66,6 +66,7 @@ module ctm_ing
   logic      user_err;
   queue_t    beat_queue;
   port_t     beat_port;
+  logic      beat_ect;
   logic      keep_full;
   logic      keep_tail_ok;
   logic      over_len;
@@ -82,6 +83,7 @@ module ctm_ing
   logic      drop_q;
   queue_t    pkt_queue_q;
   port_t     pkt_port_q;
+  logic      pkt_ect_q;
   carry_t    carry_q;
 
   stg_ptr_t  wr_ptr_q;
@@ -96,6 +98,7 @@ module ctm_ing
   logic      eop_sent;
   queue_t    eop_queue_q;
   port_t     eop_port_q;
+  logic      eop_ect_q;
   beat_idx_t eop_beat_q;
   byte_idx_t eop_byte_q;
   stg_line_t eop_start_q;
@@ -108,7 +111,8 @@ module ctm_ing
 
   assign beat_go    = s_tvalid_i && s_tready_o;
   assign first_beat = !in_pkt_q;
-  assign user_err   = s_tuser_i[TuserInWidth-1];
+  assign user_err   = s_tuser_i[TuserInWidth-2];
+  assign beat_ect   = first_beat ? s_tuser_i[TuserInWidth-1] : pkt_ect_q;
   assign beat_idx   = first_beat ? '0 : beat_idx_q;
   assign beat_queue = first_beat ? s_tuser_i[QueueWidth-1:0] : pkt_queue_q;
   assign beat_port  = first_beat ? s_tuser_i[QueueWidth+:PortWidth] : pkt_port_q;
@@ -150,12 +154,14 @@ module ctm_ing
       drop_q      <= 1'b0;
       pkt_queue_q <= '0;
       pkt_port_q  <= '0;
+      pkt_ect_q   <= 1'b0;
     end else if (beat_go) begin
       in_pkt_q    <= !s_tlast_i;
       beat_idx_q  <= over_len ? beat_idx : beat_idx + beat_idx_t'(1);
       drop_q      <= bad_so_far;
       pkt_queue_q <= beat_queue;
       pkt_port_q  <= beat_port;
+      pkt_ect_q   <= beat_ect;
     end
   end
 
@@ -334,6 +340,7 @@ module ctm_ing
       eop_valid_q <= 1'b0;
       eop_queue_q <= '0;
       eop_port_q  <= '0;
+      eop_ect_q   <= 1'b0;
       eop_beat_q  <= '0;
       eop_byte_q  <= '0;
       eop_start_q <= '0;
@@ -342,6 +349,7 @@ module ctm_ing
       eop_valid_q <= 1'b1;
       eop_queue_q <= beat_queue;
       eop_port_q  <= beat_port;
+      eop_ect_q   <= beat_ect;
       eop_beat_q  <= beat_idx;
       eop_byte_q  <= last_byte;
       eop_start_q <= pkt_start_q[StageLineWidth-1:0];
@@ -357,6 +365,7 @@ module ctm_ing
   assign adm_req_valid_o    = eop_sent;
   assign adm_req_o.queue    = eop_queue_q;
   assign adm_req_o.in_port  = eop_port_q;
+  assign adm_req_o.ect      = eop_ect_q;
   assign adm_req_o.length   = eop_length;
   assign adm_req_o.cells    = eop_cells;
   assign adm_req_o.stg_line = eop_start_q;

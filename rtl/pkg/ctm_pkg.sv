@@ -82,7 +82,7 @@ package ctm_pkg;
   // ---------------------------------------------------------------------------
   // Stream sideband
   // ---------------------------------------------------------------------------
-  localparam int unsigned TuserInWidth  = QueueWidth + PortWidth + 1;
+  localparam int unsigned TuserInWidth  = QueueWidth + PortWidth + 2;
   localparam int unsigned TuserOutWidth = QueueWidth + 2;
   localparam int unsigned TkeepWidth    = LineBytes;
 
@@ -212,8 +212,16 @@ package ctm_pkg;
     DropFlush      = 3'd5
   } drop_reason_e;
 
+  // Part of a queue's charge that an admitted packet is counted in
+  typedef enum logic [1:0] {
+    ChargeReserve  = 2'd0,
+    ChargeShared   = 2'd1,
+    ChargeHeadroom = 2'd2
+  } charge_kind_e;
+
   // ctm_ing to ctm_adm, once per good packet at EOP
   typedef struct packed {
+    logic      ect;
     queue_t    queue;
     port_t     in_port;
     len_t      length;
@@ -241,6 +249,37 @@ package ctm_pkg;
     port_t  in_port;
     cells_t cells;
   } adm_rel_t;
+
+  // Quarantine set or clear of one queue, from recovery
+  typedef struct packed {
+    logic   valid;
+    queue_t queue;
+    logic   set;
+  } quar_t;
+
+  // Return of a flushed queue's whole charge, from recovery
+  typedef struct packed {
+    logic   valid;
+    queue_t queue;
+  } flush_ret_t;
+
+  // One admission outcome for the per-queue counters, per decision lane
+  typedef struct packed {
+    logic   valid;
+    queue_t queue;
+    len_t   length;
+    logic   admitted;
+    logic   dropped;
+    logic   marked;
+  } cnt_evt_t;
+
+  // Admission status registers
+  typedef struct packed {
+    logic [31:0]          loss_drops;
+    logic [31:0]          quar_drops;
+    logic [31:0]          ecn_marks;
+    logic [NumGroups-1:0] xoff;
+  } adm_stat_t;
 
   // ---------------------------------------------------------------------------
   // Link memory entry
@@ -442,6 +481,12 @@ package ctm_pkg;
   } class_cfg_t;
 
   typedef struct packed {
+    logic        enable;
+    logic [3:0]  ramp_log2;
+    logic [15:0] min_thresh;
+  } ecn_cfg_t;
+
+  typedef struct packed {
     class_cfg_t [NumGroups-1:0]       cls;
     logic [NumClasses-1:0]            lossless;
     logic [NumPorts-1:0][15:0]        port_credit;
@@ -450,6 +495,7 @@ package ctm_pkg;
     logic [NumGroups-1:0][15:0]       xoff_thresh;
     logic [NumGroups-1:0][15:0]       xon_thresh;
     logic [NodeCountWidth-1:0]        node_watermark;
+    ecn_cfg_t [NumGroups-1:0]         ecn;
     logic                             scrub_enable;
     logic [15:0]                      scrub_interval;
   } cfg_t;
@@ -495,6 +541,11 @@ package ctm_pkg;
   localparam logic [11:0] RegHeadroom     = 12'h200;
   localparam logic [11:0] RegXoff         = 12'h280;
   localparam logic [11:0] RegXon          = 12'h300;
+  localparam logic [11:0] RegEcnCfg       = 12'h380;
+  localparam logic [11:0] RegLossDrops    = 12'h600;
+  localparam logic [11:0] RegQuarDrops    = 12'h604;
+  localparam logic [11:0] RegEcnMarks     = 12'h608;
+  localparam logic [11:0] RegXoffStatus   = 12'h60C;
 
   localparam logic [31:0] BlockId = 32'h4354_4D01;
 

@@ -76,7 +76,8 @@ module tb_csr;
     .irq_status_i    (irq_status),
     .irq_clear_o     (irq_clear),
     .irq_enable_o    (irq_enable),
-    .ecc_corrected_i (ecc_corrected)
+    .ecc_corrected_i (ecc_corrected),
+    .adm_stat_i      ('0)
   );
 
   ctm_ras u_ras (
@@ -146,7 +147,7 @@ module tb_csr;
     rw_regs.push_back('{RegScrub, 32'h0000_FFFF, 32'd0, 1'b1});
     rw_regs.push_back('{RegLossless, 32'h0000_00FF, 32'd0, 1'b1});
     rw_regs.push_back('{RegNodeReserve, 32'h0000_0FFF, 32'd64, 1'b0});
-    rw_regs.push_back('{RegNodeWater, 32'h0000_0FFF, 32'd0, 1'b0});
+    rw_regs.push_back('{RegNodeWater, 32'h0000_0FFF, 32'd64, 1'b0});
     rw_regs.push_back('{RegTabWdata, 32'hFFFF_FFFF, 32'd0, 1'b1});
     for (int port = 0; port < NumPorts; port++) begin
       rw_regs.push_back('{RegPortCredit + 12'(4 * port), 32'h0000_FFFF, 32'd0, 1'b1});
@@ -157,6 +158,7 @@ module tb_csr;
       rw_regs.push_back('{RegHeadroom + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
       rw_regs.push_back('{RegXoff + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
       rw_regs.push_back('{RegXon + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
+      rw_regs.push_back('{RegEcnCfg + 12'(4 * group), 32'h800F_FFFF, 32'd0, 1'b1});
     end
   endfunction
 
@@ -473,7 +475,7 @@ module tb_csr;
   task automatic phase_unmapped();
     logic [11:0] holes [$];
     holes = '{12'h00C, 12'h01C, 12'h02C, 12'h048, 12'h04C, 12'h05C, 12'h070, 12'h0FC,
-              12'h380, 12'h800, 12'hFFC, 12'h061, 12'h102};
+              12'h610, 12'h800, 12'hFFC, 12'h061, 12'h102};
     foreach (holes[idx]) begin
       check_unmapped(holes[idx]);
     end

@@ -218,6 +218,7 @@ module tb_ingwr;
     pkt.queue   = queue;
     pkt.in_port = in_port;
     pkt.ecn     = 1'($urandom_range(1));
+    pkt.ect     = 1'($urandom_range(1));
     pkt.data    = new[(length > 0) ? length : 1];
     foreach (pkt.data[idx]) begin
       pkt.data[idx] = byte'($urandom_range(255));
@@ -339,11 +340,11 @@ module tb_ingwr;
     s_tkeep[pipe] <= keep;
     s_tlast[pipe] <= last;
     if (beat == 0) begin
-      s_tuser[pipe] <= {last ? (pkt.kind == PktUserErr) : 1'($urandom_range(1)), 2'(pkt.in_port),
-                        QueueWidth'(pkt.queue)};
+      s_tuser[pipe] <= {pkt.ect, last ? (pkt.kind == PktUserErr) : 1'($urandom_range(1)),
+                        2'(pkt.in_port), QueueWidth'(pkt.queue)};
     end else begin
-      s_tuser[pipe] <= {last ? (pkt.kind == PktUserErr) : 1'($urandom_range(1)),
-                        2'($urandom_range(3)), QueueWidth'($urandom)};
+      s_tuser[pipe] <= {1'($urandom_range(1)), last ? (pkt.kind == PktUserErr) :
+                        1'($urandom_range(1)), 2'($urandom_range(3)), QueueWidth'($urandom)};
     end
   endtask
 
@@ -525,6 +526,7 @@ module tb_ingwr;
             if ((int'(adm_req[pipe].length) != pkt.length) ||
                 (int'(adm_req[pipe].queue) != pkt.queue) ||
                 (int'(adm_req[pipe].in_port) != pkt.in_port) ||
+                (adm_req[pipe].ect != pkt.ect) ||
                 (int'(adm_req[pipe].cells) != cells_of(pkt.length))) begin
               fail({$sformatf("pipe %0d: request len %0d queue %0h port %0d cells %0d, ", pipe,
                               adm_req[pipe].length, adm_req[pipe].queue, adm_req[pipe].in_port,

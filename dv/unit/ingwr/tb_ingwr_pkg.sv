@@ -23,6 +23,7 @@ package tb_ingwr_pkg;
     int          queue;
     int          in_port;
     bit          ecn;
+    bit          ect;
     byte unsigned data[];
     int          beats;
     bit          accepted;
