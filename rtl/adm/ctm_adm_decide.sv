@@ -21,15 +21,18 @@ module ctm_adm_decide
 
   // Pair being decided
   input  adm_stage_t   [NumPipes-1:0]   s4_i,
+  input  quar_t                         quar_i,
+  input  prob_t        [NumPipes-1:0]   random_i,
+  input  depth_t       [NumGroups-1:0]  head_used_i,
 
   // Pool updates
-  input  depth_op_t    [NumPipes-1:0]   rel_i,
+  input  depth_t       [NumPipes-1:0]   buf_ret_i,
   input  logic         [NumPipes-1:0]   ret_valid_i,
   input  node_res_t    [NumPipes-1:0]   ret_i,
   input  node_count_t                   free_nodes_i,
 
-  output logic         [NumPipes-1:0]   accept_o,
-  output drop_reason_e [NumPipes-1:0]   reason_o,
+  output adm_verdict_t [NumPipes-1:0]   verdict_o,
+  output avail_t                        avail_o,
   output logic                          count_err_o
 );
 
@@ -41,11 +44,15 @@ module ctm_adm_decide
   localparam int unsigned ShiftWidth = 5;
 
   typedef logic signed [ShiftWidth-1:0] shift_t;
+  typedef logic signed [DepthWidth:0]   excess_t;
 
   typedef struct packed {
     logic    min_ok;
     scaled_t lhs_buffers;
     scaled_t lhs_nodes;
+    logic    ecn_never;
+    logic    ecn_always;
+    prob_t   ecn_prob;
   } test_t;
 
   // ---------------------------------------------------------------------------
@@ -71,10 +78,14 @@ module ctm_adm_decide
       avail_t  need;
       avail_t  lane0_nodes;
       scaled_t lane0_cells;
+      excess_t ecn_min;
+      excess_t ecn_span;
 
       shift_buffers_d[lane] = shift_t'(s3_i[lane].cls.alpha_log2);
       shift_nodes_d[lane]   = shift_t'(s3_i[lane].cls.alpha_log2) + shift_t'(SlotWidth);
       min_level             = scaled_t'(s3_i[lane].cls.reserved_min);
+      ecn_min               = excess_t'(s3_i[lane].ecn.min_thresh);
+      ecn_span              = excess_t'(1) << s3_i[lane].ecn.ramp_log2;
 
       // Depth including every charge decided up to the last clock
       base = s3_depth_i[lane];
@@ -97,6 +108,7 @@ module ctm_adm_decide
         depth_t  depth;
         scaled_t extra_buffers;
         scaled_t extra_nodes;
+        excess_t excess;
         depth = base;
         // Variant bit 0 and 1: the pair now being decided charges its cells
         for (int unsigned other = 0; other < NumPipes; other++) begin
@@ -121,6 +133,12 @@ module ctm_adm_decide
                                             extra_buffers;
         test_d[lane][variant].lhs_nodes   = shift_left(scaled_t'(depth), shift_nodes_d[lane]) +
                                             extra_nodes;
+
+        // Mark level of the ECN ramp, as a fraction of 2^16
+        excess = excess_t'(depth) - ecn_min;
+        test_d[lane][variant].ecn_never  = (excess <= 0);
+        test_d[lane][variant].ecn_always = (excess >= ecn_span);
+        test_d[lane][variant].ecn_prob   = prob_t'(excess << (ProbWidth - 32'(s3_i[lane].ecn.ramp_log2)));
       end
     end
   end
@@ -144,58 +162,96 @@ module ctm_adm_decide
     return (amount > 0) ? (value << amount) : value;
   endfunction
 
-  logic [NumPipes-1:0] node_ok;
-  logic                node_ok_after;
-  logic [NumPipes-1:0] shared_ok;
-  logic                shared_ok_after;
-  test_t               lane0_test;
-  test_t               lane1_test;
-  test_t               lane1_test_after;
-  scaled_t [NumPipes-1:0] rhs_buffers;
-  scaled_t [NumPipes-1:0] rhs_nodes;
-  logic [1:0]          previous;
-  scaled_t             avail_scaled;
+  function automatic logic shared_test(test_t test, scaled_t rhs_buffers, scaled_t rhs_nodes,
+                                       avail_t avail);
+    return (test.lhs_buffers <= rhs_buffers) && (test.lhs_nodes <= rhs_nodes) &&
+           !avail[AvailWidth-1];
+  endfunction
+
+  function automatic logic ecn_test(test_t test, prob_t random);
+    return !test.ecn_never && (test.ecn_always || (random < test.ecn_prob));
+  endfunction
+
+  test_t   [NumPipes-1:0]  chosen;
+  test_t                   lane1_after;
+  scaled_t [NumPipes-1:0]  rhs_buffers;
+  scaled_t [NumPipes-1:0]  rhs_nodes;
+  logic    [1:0]           previous;
+  scaled_t                 avail_scaled;
+  group_t  [NumPipes-1:0]  group;
+  logic    [NumPipes-1:0]  quarantined;
+  logic    [NumPipes-1:0]  head_fit;
+  logic                    head_fit_after;
+  logic    [NumPipes-1:0]  accept;
 
   assign previous     = {last_i[1].accept, last_i[0].accept};
   assign avail_scaled = avail_q[AvailWidth-1] ? '0 : scaled_t'(avail_q);
 
   always_comb begin
-    lane0_test       = test_q[0][{1'b0, previous}];
-    lane1_test       = test_q[1][{1'b0, previous}];
-    lane1_test_after = test_q[1][{1'b1, previous}];
-
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      excess_t room;
+      group[lane]       = ingress_group(s4_i[lane].req.queue, s4_i[lane].req.in_port);
       rhs_buffers[lane] = shift_right_side(free_buffers_q, shift_buffers_q[lane]);
       rhs_nodes[lane]   = shift_right_side(avail_scaled, shift_nodes_q[lane]);
-    end
-
-    node_ok[0]   = (need_q[0][0] <= avail_q);
-    shared_ok[0] = lane0_test.min_ok ||
-                   ((lane0_test.lhs_buffers <= rhs_buffers[0]) &&
-                    (lane0_test.lhs_nodes <= rhs_nodes[0]) && !avail_q[AvailWidth-1]);
-    node_ok[1]   = (need_q[1][0] <= avail_q);
-    shared_ok[1] = lane1_test.min_ok ||
-                   ((lane1_test.lhs_buffers <= rhs_buffers[1]) &&
-                    (lane1_test.lhs_nodes <= rhs_nodes[1]) && !avail_q[AvailWidth-1]);
-    node_ok_after   = (need_q[1][1] <= avail_q);
-    shared_ok_after = lane1_test_after.min_ok ||
-                         ((lane1_test_after.lhs_buffers <= rhs_buffers[1]) &&
-                          (lane1_test_after.lhs_nodes <= rhs_nodes[1]) &&
-                          !avail_q[AvailWidth-1]);
-
-    accept_o[0] = s4_i[0].valid && node_ok[0] && shared_ok[0];
-    if (accept_o[0]) begin
-      accept_o[1] = s4_i[1].valid && node_ok_after && shared_ok_after;
-      reason_o[1] = !node_ok_after ? DropNodes : DropShared;
-    end else begin
-      accept_o[1] = s4_i[1].valid && node_ok[1] && shared_ok[1];
-      reason_o[1] = !node_ok[1] ? DropNodes : DropShared;
-    end
-    reason_o[0] = !node_ok[0] ? DropNodes : DropShared;
-    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      if (accept_o[lane]) begin
-        reason_o[lane] = DropNone;
+      chosen[lane]      = test_q[lane][{1'b0, previous}];
+      quarantined[lane] = s4_i[lane].quarantined;
+      if (quar_i.valid && quar_i.queue == s4_i[lane].req.queue) begin
+        quarantined[lane] = quar_i.set;
       end
+      room = excess_t'(s4_i[lane].headroom) - excess_t'(head_used_i[group[lane]]);
+      head_fit[lane] = excess_t'(s4_i[lane].req.cells) <= room;
+      if (lane == 1) begin
+        head_fit_after = excess_t'(s4_i[1].req.cells) + excess_t'(s4_i[0].req.cells) <= room;
+      end
+    end
+    lane1_after = test_q[1][{1'b1, previous}];
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      test_t test;
+      logic  node_ok;
+      logic  fit;
+
+      test    = chosen[lane];
+      node_ok = (need_q[lane][0] <= avail_q);
+      fit     = head_fit[lane];
+      if (lane == 1 && accept[0]) begin
+        test    = lane1_after;
+        node_ok = (need_q[1][1] <= avail_q);
+        if (verdict_o[0].kind == ChargeHeadroom && group[0] == group[1]) begin
+          fit = head_fit_after;
+        end
+      end
+
+      verdict_o[lane] = '0;
+      if (quarantined[lane]) begin
+        verdict_o[lane].reason = DropQuarantine;
+      end else if (!node_ok) begin
+        verdict_o[lane].reason        = DropNodes;
+        verdict_o[lane].lossless_drop = s4_i[lane].lossless;
+      end else if (test.min_ok) begin
+        verdict_o[lane].accept = 1'b1;
+        verdict_o[lane].kind   = ChargeReserve;
+      end else if (shared_test(test, rhs_buffers[lane], rhs_nodes[lane], avail_q)) begin
+        verdict_o[lane].accept = 1'b1;
+        verdict_o[lane].kind   = ChargeShared;
+      end else if (s4_i[lane].lossless && fit) begin
+        verdict_o[lane].accept = 1'b1;
+        verdict_o[lane].kind   = ChargeHeadroom;
+      end else if (s4_i[lane].lossless) begin
+        verdict_o[lane].reason        = DropHeadroom;
+        verdict_o[lane].lossless_drop = 1'b1;
+      end else begin
+        verdict_o[lane].reason = DropShared;
+      end
+
+      if (!s4_i[lane].valid) begin
+        verdict_o[lane] = '0;
+      end
+      verdict_o[lane].mark = verdict_o[lane].accept && s4_i[lane].req.ect &&
+                             s4_i[lane].ecn.enable && ecn_test(test, random_i[lane]);
+      accept[lane] = verdict_o[lane].accept;
     end
   end
 
@@ -222,9 +278,7 @@ module ctm_adm_decide
     returned = '0;
     free_buffers_base = free_buffers_q;
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      if (rel_i[lane].valid) begin
-        free_buffers_base = free_buffers_base + scaled_t'(rel_i[lane].cells);
-      end
+      free_buffers_base = free_buffers_base + scaled_t'(buf_ret_i[lane]);
       if (ret_valid_i[lane]) begin
         returned = returned + avail_t'(ret_i[lane]);
       end
@@ -253,18 +307,22 @@ module ctm_adm_decide
       avail_q        <= '0;
       count_err_o    <= 1'b0;
     end else begin
-      free_buffers_q <= free_buffers_next[accept_o];
-      reserved_q     <= reserved_next[accept_o];
-      avail_q        <= avail_next[accept_o];
+      free_buffers_q <= free_buffers_next[accept];
+      reserved_q     <= reserved_next[accept];
+      avail_q        <= avail_next[accept];
       count_err_o    <= (free_buffers_q > scaled_t'(TotalBuffers)) || reserved_q[AvailWidth-1];
     end
   end
+
+  assign avail_o = avail_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(decide_buffers_range, free_buffers_q <= scaled_t'(TotalBuffers))
   `CTM_ASSERT(decide_reserved_range, !reserved_q[AvailWidth-1])
-  `CTM_ASSERT(decide_accept_valid, (accept_o[0] -> s4_i[0].valid) && (accept_o[1] -> s4_i[1].valid))
+  `CTM_ASSERT(decide_accept_valid, (accept[0] -> s4_i[0].valid) && (accept[1] -> s4_i[1].valid))
+  `CTM_ASSERT(decide_mark_accepted, (verdict_o[0].mark -> accept[0]) &&
+                                    (verdict_o[1].mark -> accept[1]))
 
 endmodule

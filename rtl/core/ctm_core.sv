@@ -81,6 +81,11 @@ module ctm_core
   adm_rel_t     [NumPipes-1:0] adm_rel;
 
   logic         [NumPipes-1:0] node_ret_valid;
+  cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
+  adm_stat_t                   adm_stat;
+  logic                        unused_cnt_evt;
+
+  assign unused_cnt_evt = ^adm_cnt_evt;
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
 
@@ -222,7 +227,12 @@ module ctm_core
     .node_ret_valid_i (node_ret_valid),
     .node_ret_i       (node_ret),
     .free_nodes_i     (free_nodes),
+    .quar_i           ('0),
+    .flush_ret_i      ('0),
+    .flush_ret_ready_o (),
     .pfc_xoff_o       (pfc_xoff_o),
+    .cnt_evt_o        (adm_cnt_evt),
+    .stat_o           (adm_stat),
     .init_done_o      (adm_init_done),
     .err_valid_o      (err_valid[UnitAdm]),
     .err_o            (err[UnitAdm])
@@ -470,7 +480,8 @@ module ctm_core
     .irq_status_i    (irq_status),
     .irq_clear_o     (irq_clear),
     .irq_enable_o    (irq_enable),
-    .ecc_corrected_i (ecc_corrected)
+    .ecc_corrected_i (ecc_corrected),
+    .adm_stat_i      (adm_stat)
   );
 
   ctm_ras u_ras (

@@ -13,6 +13,12 @@ module tb_adm;
   localparam int          Latency      = 6;
   localparam int          DepthLag     = 3;
   localparam int          PoolLead     = 3;
+  localparam int          ChargeLag    = 8;
+  localparam int          GroupLead    = 0;
+  localparam int          FlushLead    = 0;
+  localparam int          QuarLead     = 4;
+  localparam int          ChargeShow   = 6;
+  localparam int          ReleaseShow  = 5;
   localparam int          TotalBuffers = NumNodes * SlotsPerNode;
 
   // ---------------------------------------------------------------------------
@@ -37,6 +43,11 @@ module tb_adm;
   logic                       init_done;
   logic                       err_valid;
   err_evt_t                   err;
+  quar_t                      quar;
+  flush_ret_t                 flush;
+  logic                       flush_ready;
+  cnt_evt_t    [NumPipes-1:0] cnt_evt;
+  adm_stat_t                  stat;
 
   ctm_adm dut (
     .clk_i            (clk),
@@ -51,7 +62,12 @@ module tb_adm;
     .node_ret_valid_i (ret_valid),
     .node_ret_i       (ret),
     .free_nodes_i     (free_nodes),
+    .quar_i           (quar),
+    .flush_ret_i      (flush),
+    .flush_ret_ready_o (flush_ready),
     .pfc_xoff_o       (pfc_xoff),
+    .cnt_evt_o        (cnt_evt),
+    .stat_o           (stat),
     .init_done_o      (init_done),
     .err_valid_o      (err_valid),
     .err_o            (err)
@@ -62,8 +78,11 @@ module tb_adm;
   // ---------------------------------------------------------------------------
   // Visibility, from the unit's documented timing: a decision for a request
   // offered in clock t sees every earlier decision, the depth releases of
-  // clocks up to t-3, and the pool releases, node returns and free-node
-  // count of clocks up to t+3.
+  // clocks up to t-3, the group releases of clocks up to t, the pool releases,
+  // node returns and free-node count of clocks up to t+3, the pool return of a
+  // flush of clocks up to t, and quarantine changes of clocks up to t+4. A
+  // release in clock t splits against the charges of requests offered up to
+  // clock t-8.
   int     clock;
   int     errors;
   string  first_error;
@@ -98,6 +117,50 @@ module tb_adm;
 
   int free_log [int];
 
+  // Parts of one queue and ingress port, as running sums
+  typedef struct {
+    int count;
+    int unreserved;
+    int headroom;
+  } parts_t;
+  parts_t part_charged [int];
+  parts_t part_released [int];
+
+  typedef struct {
+    int           clock;
+    int           key;
+    int           cells;
+    charge_kind_e kind;
+  } charge_rec_t;
+  charge_rec_t charge_log [$];
+
+  // Group usage seen by decisions, and group changes still to be seen
+  int head_used [NumGroups];
+  int shared_used [NumGroups];
+  typedef struct {
+    int clock;
+    int group;
+    int headroom;
+    int shared;
+  } group_rec_t;
+  group_rec_t group_log [$];
+
+  // Group usage seen by the XOFF state, clock by clock
+  int  xoff_head [NumGroups];
+  int  xoff_shared [NumGroups];
+  bit  xoff_model [NumGroups];
+  bit  xoff_check;
+  group_rec_t xoff_log [$];
+
+  // Quarantine changes
+  typedef struct {
+    int     clock;
+    queue_t queue;
+    bit     set;
+  } quar_rec_t;
+  quar_rec_t quar_log [$];
+  bit        quar_state [queue_t];
+
   // Configuration in force at each clock's rising edge; a request offered in
   // clock t is decided with the configuration of clock t+1's edge, which
   // carries every write made up to clock t
@@ -122,7 +185,22 @@ module tb_adm;
   longint stat_accept;
   longint stat_drop_shared;
   longint stat_drop_nodes;
+  longint stat_drop_headroom;
+  longint stat_headroom;
   longint stat_same_queue;
+  longint stat_same_group;
+  longint stat_loss_drops;
+  longint stat_quar_drops;
+  longint stat_marks;
+  longint stat_lossless_err;
+
+  // ECN statistics of decisions between the thresholds
+  real    ecn_expected;
+  real    ecn_variance;
+  longint ecn_between;
+  longint ecn_between_marks;
+  longint ecn_never;
+  longint ecn_always;
 
   // Knobs
   int  req_percent;
@@ -131,6 +209,10 @@ module tb_adm;
   int  free_base;
   int  free_swing;
   bit  releasing;
+  int  port_span;
+  int  ect_percent;
+  bit  hold_queue_valid;
+  queue_t hold_queue;
 
   function automatic void fail(string message);
     errors++;
@@ -142,10 +224,21 @@ module tb_adm;
     end
   endfunction
 
+  function automatic int part_key(queue_t queue, port_t in_port);
+    return int'(queue) * NumPorts + int'(in_port);
+  endfunction
+
   function automatic void model_reset();
     for (int queue = 0; queue < NumQueues; queue++) begin
       charged[queue]        = 0;
       released_depth[queue] = 0;
+    end
+    for (int group = 0; group < NumGroups; group++) begin
+      head_used[group]   = 0;
+      shared_used[group] = 0;
+      xoff_head[group]   = 0;
+      xoff_shared[group] = 0;
+      xoff_model[group]  = 0;
     end
     charged_total  = 0;
     released_pool  = 0;
@@ -158,22 +251,135 @@ module tb_adm;
     free_log.delete();
     held.delete();
     resv.delete();
+    part_charged.delete();
+    part_released.delete();
+    charge_log.delete();
+    group_log.delete();
+    xoff_log.delete();
+    quar_log.delete();
+    quar_state.delete();
+    stat_loss_drops   = 0;
+    stat_quar_drops   = 0;
+    stat_marks        = 0;
+    stat_lossless_err = 0;
   endfunction
 
-  function automatic void decide(req_rec_t rec, adm_res_t got);
-    int          group;
-    class_cfg_t  cls;
-    longint      depth;
-    longint      free_buffers;
-    longint      avail;
-    longint      need;
-    longint      shared;
-    longint      level;
-    bit          node_ok;
-    bit          accept;
+  // Charges that a release in the given clock can see
+  function automatic void fold_charges(int now);
+    while (charge_log.size() > 0 && charge_log[0].clock <= now - ChargeLag) begin
+      charge_rec_t rec;
+      parts_t      parts;
+      rec   = charge_log.pop_front();
+      parts = part_charged.exists(rec.key) ? part_charged[rec.key] : '{0, 0, 0};
+      parts.count += rec.cells;
+      if (rec.kind != ChargeReserve) parts.unreserved += rec.cells;
+      if (rec.kind == ChargeHeadroom) parts.headroom += rec.cells;
+      part_charged[rec.key] = parts;
+    end
+  endfunction
+
+  function automatic void group_change(int now, int show, int group, int headroom, int shared);
+    group_rec_t rec;
+    rec.clock    = now;
+    rec.group    = group;
+    rec.headroom = headroom;
+    rec.shared   = shared;
+    group_log.push_back(rec);
+    rec.clock    = now + show;
+    xoff_log.push_back(rec);
+  endfunction
+
+  // Split of a release over headroom, shared and reserve, in that order
+  function automatic void model_release(int now, queue_t queue, port_t in_port, int cells);
+    int     key;
+    parts_t charged_parts;
+    parts_t released_parts;
+    int     take_headroom;
+    int     take_unreserved;
+    fold_charges(now);
+    key            = part_key(queue, in_port);
+    charged_parts  = part_charged.exists(key) ? part_charged[key] : '{0, 0, 0};
+    released_parts = part_released.exists(key) ? part_released[key] : '{0, 0, 0};
+    take_headroom   = charged_parts.headroom - released_parts.headroom;
+    take_unreserved = charged_parts.unreserved - released_parts.unreserved;
+    if (take_headroom > cells) take_headroom = cells;
+    if (take_unreserved > cells) take_unreserved = cells;
+    if (charged_parts.count - released_parts.count < cells) begin
+      fail($sformatf("model: release of %0d cells from queue %0h port %0d holding %0d", cells,
+                     queue, in_port, charged_parts.count - released_parts.count));
+    end
+    released_parts.count      += cells;
+    released_parts.unreserved += take_unreserved;
+    released_parts.headroom   += take_headroom;
+    part_released[key] = released_parts;
+    group_change(now, ReleaseShow, int'(group_index(in_port, queue_class(queue))), -take_headroom,
+                 -(take_unreserved - take_headroom));
+  endfunction
+
+  // A flush returns every part of every ingress port
+  function automatic void model_flush(int now, queue_t queue);
+    rel_rec_t log;
+    int       total;
+    fold_charges(now);
+    total = 0;
+    for (int port = 0; port < NumPorts; port++) begin
+      int     key;
+      parts_t charged_parts;
+      parts_t released_parts;
+      key            = part_key(queue, port_t'(port));
+      charged_parts  = part_charged.exists(key) ? part_charged[key] : '{0, 0, 0};
+      released_parts = part_released.exists(key) ? part_released[key] : '{0, 0, 0};
+      total += charged_parts.count - released_parts.count;
+      group_change(now, ReleaseShow, int'(group_index(port_t'(port), queue_class(queue))),
+                   -(charged_parts.headroom - released_parts.headroom),
+                   -((charged_parts.unreserved - released_parts.unreserved) -
+                     (charged_parts.headroom - released_parts.headroom)));
+      part_released[key] = charged_parts;
+    end
+    log.clock = now;
+    log.queue = queue;
+    log.cells = total;
+    depth_log.push_back(log);
+    log.clock = now + PoolLead - FlushLead;
+    pool_log.push_back(log);
+    for (int entry = 0; entry < held.size(); entry++) begin
+      if (held[entry].queue == queue) begin
+        held.delete(entry);
+        entry--;
+      end
+    end
+  endfunction
+
+  function automatic bit quarantined(queue_t queue, int now);
+    while (quar_log.size() > 0 && quar_log[0].clock <= now + QuarLead) begin
+      quar_state[quar_log[0].queue] = quar_log[0].set;
+      void'(quar_log.pop_front());
+    end
+    return quar_state.exists(queue) ? quar_state[queue] : 1'b0;
+  endfunction
+
+  function automatic void decide(req_rec_t rec, adm_res_t got, cnt_evt_t evt);
+    int           egress;
+    int           ingress;
+    class_cfg_t   cls;
+    ecn_cfg_t     ecn;
+    longint       depth;
+    longint       free_buffers;
+    longint       avail;
+    longint       need;
+    longint       shared;
+    bit           lossless;
+    bit           quar;
+    bit           node_ok;
+    bit           min_ok;
+    bit           shared_ok;
+    bit           head_ok;
+    bit           accept;
+    bit           loss_drop;
+    charge_kind_e kind;
     drop_reason_e reason;
-    int          nodes;
-    cfg_t        cfg_used;
+    int           nodes;
+    cfg_t         cfg_used;
 
     while (depth_log.size() > 0 && depth_log[0].clock <= rec.clock - DepthLag) begin
       released_depth[depth_log[0].queue] += depth_log[0].cells;
@@ -187,64 +393,176 @@ module tb_adm;
       returned_nodes += ret_log[0].nodes;
       void'(ret_log.pop_front());
     end
+    while (group_log.size() > 0 && group_log[0].clock <= rec.clock + GroupLead) begin
+      head_used[group_log[0].group]   += group_log[0].headroom;
+      shared_used[group_log[0].group] += group_log[0].shared;
+      void'(group_log.pop_front());
+    end
 
-    group        = int'(group_index(queue_port(rec.req.queue), queue_class(rec.req.queue)));
+    egress       = int'(group_index(queue_port(rec.req.queue), queue_class(rec.req.queue)));
+    ingress      = int'(group_index(rec.req.in_port, queue_class(rec.req.queue)));
     cfg_used     = cfg_log[rec.clock + 1];
-    cls          = cfg_used.cls[group];
+    cls          = cfg_used.cls[egress];
+    ecn          = cfg_used.ecn[egress];
+    lossless     = cfg_used.lossless[queue_class(rec.req.queue)];
     nodes        = int'(pkt_node_reserve(rec.req.cells));
     depth        = charged[rec.req.queue] - released_depth[rec.req.queue] + rec.req.cells;
     free_buffers = TotalBuffers - charged_total + released_pool;
     avail        = longint'(free_log[rec.clock + PoolLead]) - (reserved_nodes - returned_nodes);
-    need         = nodes + (cfg_used.lossless[queue_class(rec.req.queue)] ? 0 :
-                            cfg_used.node_reserve);
+    need         = nodes + (lossless ? 0 : cfg_used.node_reserve);
     node_ok      = (avail >= need);
     shared       = (free_buffers < 8 * avail) ? free_buffers : 8 * avail;
-    if (cls.alpha_log2 >= 0) begin
-      level = shared << cls.alpha_log2;
-    end else if (shared >= 0) begin
-      level = shared >> (-cls.alpha_log2);
+    min_ok       = (depth <= cls.reserved_min);
+    if (shared < 0) begin
+      shared_ok = 1'b0;
+    end else if (cls.alpha_log2 >= 0) begin
+      shared_ok = (depth <= (shared << cls.alpha_log2));
     end else begin
-      level = -1;
+      shared_ok = ((depth << (-cls.alpha_log2)) <= shared);
     end
-    if (level < cls.reserved_min) begin
-      level = cls.reserved_min;
+    head_ok = (head_used[ingress] + rec.req.cells <= cfg_used.headroom[ingress]);
+    quar    = quarantined(rec.req.queue, rec.clock);
+
+    accept    = 1'b0;
+    loss_drop = 1'b0;
+    kind      = ChargeReserve;
+    if (quar) begin
+      reason = DropQuarantine;
+    end else if (!node_ok) begin
+      reason    = DropNodes;
+      loss_drop = lossless;
+    end else if (min_ok) begin
+      accept = 1'b1;
+    end else if (shared_ok) begin
+      accept = 1'b1;
+      kind   = ChargeShared;
+    end else if (lossless && head_ok) begin
+      accept = 1'b1;
+      kind   = ChargeHeadroom;
+    end else if (lossless) begin
+      reason    = DropHeadroom;
+      loss_drop = 1'b1;
+    end else begin
+      reason = DropShared;
     end
-    accept = node_ok && (depth <= level);
-    reason = accept ? DropNone : (!node_ok ? DropNodes : DropShared);
+    if (accept) reason = DropNone;
 
     if (got.accept != accept || got.reason != reason) begin
-      fail($sformatf("pipe %0d queue %0h cells %0d: accept %0d reason %0d, model %0d %0d (depth %0d level %0d avail %0d need %0d)",
-                     rec.pipe, rec.req.queue, rec.req.cells, got.accept, got.reason, accept,
-                     reason, depth, level, avail, need));
+      fail($sformatf("pipe %0d queue %0h port %0d cells %0d: accept %0d reason %0d, model %0d %0d (depth %0d avail %0d need %0d head %0d/%0d)",
+                     rec.pipe, rec.req.queue, rec.req.in_port, rec.req.cells, got.accept,
+                     got.reason, accept, reason, depth, avail, need, head_used[ingress],
+                     cfg_used.headroom[ingress]));
     end
     if (got.queue != rec.req.queue || got.in_port != rec.req.in_port ||
         got.length != rec.req.length || got.cells != rec.req.cells ||
-        got.stg_line != rec.req.stg_line || got.pipe != pipe_t'(rec.pipe) || got.ecn) begin
+        got.stg_line != rec.req.stg_line || got.pipe != pipe_t'(rec.pipe)) begin
       fail("result fields differ from the request");
     end
     if (got.nodes != (accept ? node_res_t'(nodes) : '0)) begin
       fail("result node count");
     end
 
+    // ECN by depth, checked exactly outside the ramp and by rate inside it
+    if (got.ecn && !(accept && rec.req.ect && ecn.enable)) begin
+      fail($sformatf("queue %0h: mark on a packet that may not be marked", rec.req.queue));
+    end else if (accept && rec.req.ect && ecn.enable) begin
+      longint excess;
+      longint span;
+      excess = depth - longint'(ecn.min_thresh);
+      span   = longint'(1) << ecn.ramp_log2;
+      if (excess <= 0) begin
+        ecn_never++;
+        if (got.ecn) fail($sformatf("queue %0h: mark at depth %0d, minimum %0d",
+                                    rec.req.queue, depth, ecn.min_thresh));
+      end else if (excess >= span) begin
+        ecn_always++;
+        if (!got.ecn) fail($sformatf("queue %0h: no mark at depth %0d, maximum %0d",
+                                     rec.req.queue, depth, ecn.min_thresh + span));
+      end else begin
+        real prob;
+        prob = real'(excess) / real'(span);
+        ecn_between++;
+        ecn_expected += prob;
+        ecn_variance += prob * (1.0 - prob);
+        if (got.ecn) ecn_between_marks++;
+      end
+    end
+
+    if (!evt.valid || evt.queue != rec.req.queue || evt.length != rec.req.length ||
+        evt.admitted != accept || evt.dropped != !accept || evt.marked != got.ecn) begin
+      fail($sformatf("queue %0h: counter event differs from the result", rec.req.queue));
+    end
+
+    if (got.ecn) stat_marks++;
+    if (loss_drop) stat_loss_drops++;
+    if (reason == DropQuarantine) stat_quar_drops++;
+
     if (accept) begin
-      held_t h;
-      resv_t r;
+      held_t       h;
+      resv_t       r;
+      charge_rec_t c;
+      group_rec_t  g;
       charged[rec.req.queue] += rec.req.cells;
       charged_total  += rec.req.cells;
       reserved_nodes += nodes;
+      c.clock = rec.clock;
+      c.key   = part_key(rec.req.queue, rec.req.in_port);
+      c.cells = rec.req.cells;
+      c.kind  = kind;
+      charge_log.push_back(c);
+      g.clock    = rec.clock + ChargeShow;
+      g.group    = ingress;
+      g.headroom = (kind == ChargeHeadroom) ? rec.req.cells : 0;
+      g.shared   = (kind == ChargeShared) ? rec.req.cells : 0;
+      xoff_log.push_back(g);
+      head_used[ingress]   += g.headroom;
+      shared_used[ingress] += g.shared;
       h.queue   = rec.req.queue;
       h.in_port = rec.req.in_port;
       h.cells   = rec.req.cells;
-      h.due     = clock + 1 + $urandom_range(rel_delay_max);
+      h.due     = clock + 12 + $urandom_range(rel_delay_max);
       held.push_back(h);
       r.nodes = nodes;
       r.due   = clock + 1 + $urandom_range(20);
       resv.push_back(r);
       stat_accept++;
+      if (kind == ChargeHeadroom) stat_headroom++;
     end else if (reason == DropNodes) begin
       stat_drop_nodes++;
-    end else begin
+    end else if (reason == DropHeadroom) begin
+      stat_drop_headroom++;
+    end else if (reason == DropShared) begin
       stat_drop_shared++;
+    end
+  endfunction
+
+  // XOFF state of the next clock from the usage of this one
+  function automatic void xoff_step(cfg_t now_cfg);
+    for (int entry = 0; entry < xoff_log.size(); entry++) begin
+      if (xoff_log[entry].clock <= clock) begin
+        xoff_head[xoff_log[entry].group]   += xoff_log[entry].headroom;
+        xoff_shared[xoff_log[entry].group] += xoff_log[entry].shared;
+        xoff_log.delete(entry);
+        entry--;
+      end
+    end
+    if (xoff_check) begin
+      for (int group = 0; group < NumGroups; group++) begin
+        if (pfc_xoff[group] != xoff_model[group]) begin
+          fail($sformatf("group %0d: XOFF %0d, model %0d (headroom %0d shared %0d)", group,
+                         pfc_xoff[group], xoff_model[group], xoff_head[group],
+                         xoff_shared[group]));
+        end
+      end
+    end
+    for (int group = 0; group < NumGroups; group++) begin
+      bit set;
+      bit clear;
+      set   = (xoff_head[group] > 0) || (xoff_shared[group] > now_cfg.xoff_thresh[group]);
+      clear = (xoff_head[group] == 0) && (xoff_shared[group] < now_cfg.xon_thresh[group]);
+      if (!now_cfg.lossless[group % NumClasses]) xoff_model[group] = 1'b0;
+      else if (set) xoff_model[group] = 1'b1;
+      else if (clear) xoff_model[group] = 1'b0;
     end
   endfunction
 
@@ -252,6 +570,21 @@ module tb_adm;
   // Cycle process
   // ---------------------------------------------------------------------------
   queue_t hot [8];
+
+  // Directed requests, taken before random ones
+  typedef struct {
+    queue_t queue;
+    port_t  in_port;
+    int     length;
+  } script_t;
+  script_t script [$];
+
+  // Recovery requests waiting to be driven
+  bit     quar_pending;
+  quar_t  quar_want;
+  bit     flush_pending;
+  queue_t flush_want;
+  bit     flush_driven;
 
   function automatic queue_t pick_queue();
     if ($urandom_range(99) < 70) begin
@@ -271,10 +604,16 @@ module tb_adm;
       $display("TEST FAILED adm: watchdog at clock %0d", clock);
       $finish;
     end
+    if (flush_driven && !flush_ready) begin
+      fail("flush not taken in a clock without a release on its pipe");
+    end
+    flush_driven = 1'b0;
     if (!rst_n || !init_done) begin
       req_valid <= '0;
       rel_valid <= '0;
       ret_valid <= '0;
+      quar      <= '0;
+      flush     <= '0;
       free_log[clock] = int'(free_nodes);
     end else begin
       logic [NumPipes-1:0] rv;
@@ -284,6 +623,8 @@ module tb_adm;
       logic [NumPipes-1:0] tv;
       node_res_t [NumPipes-1:0] tr;
       node_count_t fn;
+      quar_t q;
+      flush_ret_t f;
 
       // Results due now, pipe 0 first
       for (int pipe = 0; pipe < NumPipes; pipe++) begin
@@ -294,9 +635,9 @@ module tb_adm;
           if (!res_valid[pipe]) begin
             fail($sformatf("no result on pipe %0d", pipe));
           end else begin
-            decide(rec, res[pipe]);
+            decide(rec, res[pipe], cnt_evt[pipe]);
           end
-        end else if (res_valid[pipe]) begin
+        end else if (res_valid[pipe] || cnt_evt[pipe].valid) begin
           fail($sformatf("unexpected result on pipe %0d", pipe));
         end
       end
@@ -309,15 +650,23 @@ module tb_adm;
       rv = '0;
       rq = '0;
       for (int pipe = 0; pipe < NumPipes; pipe++) begin
-        if ($urandom_range(99) < req_percent) begin
+        if (script.size() > 0 || $urandom_range(99) < req_percent) begin
           req_rec_t rec;
           rv[pipe]          = 1'b1;
           rq[pipe].queue    = pick_queue();
-          rq[pipe].in_port  = port_t'($urandom_range(3));
+          rq[pipe].in_port  = port_t'($urandom_range(port_span - 1));
           rq[pipe].length   = len_t'(1 + $urandom_range(MaxPacketBytes - 1));
           if ($urandom_range(99) < 60) begin
             rq[pipe].length = len_t'(1 + $urandom_range(200));
           end
+          if (script.size() > 0) begin
+            script_t item;
+            item = script.pop_front();
+            rq[pipe].queue   = item.queue;
+            rq[pipe].in_port = item.in_port;
+            rq[pipe].length  = len_t'(item.length);
+          end
+          rq[pipe].ect      = ($urandom_range(99) < ect_percent);
           rq[pipe].cells    = pkt_cells(rq[pipe].length);
           rq[pipe].stg_line = stg_line_t'($urandom());
           rec.clock = clock;
@@ -329,6 +678,10 @@ module tb_adm;
       if (&rv && rq[0].queue == rq[1].queue) begin
         stat_same_queue++;
       end
+      if (&rv && group_index(rq[0].in_port, queue_class(rq[0].queue)) ==
+                 group_index(rq[1].in_port, queue_class(rq[1].queue))) begin
+        stat_same_group++;
+      end
 
       // Releases of accepted packets, one per pipe of the queue
       lv = '0;
@@ -337,7 +690,8 @@ module tb_adm;
         for (int entry = 0; entry < held.size() && entry < 8; entry++) begin
           int pipe;
           pipe = int'(queue_pipe(held[entry].queue));
-          if (held[entry].due <= clock && !lv[pipe]) begin
+          if (held[entry].due <= clock && !lv[pipe] &&
+              !(hold_queue_valid && held[entry].queue == hold_queue)) begin
             rel_rec_t log;
             lv[pipe]         = 1'b1;
             lr[pipe].queue   = held[entry].queue;
@@ -348,10 +702,32 @@ module tb_adm;
             log.cells = held[entry].cells;
             depth_log.push_back(log);
             pool_log.push_back(log);
+            model_release(clock, held[entry].queue, held[entry].in_port, held[entry].cells);
             held.delete(entry);
             entry--;
           end
         end
+      end
+
+      // Quarantine and flush
+      q = '0;
+      f = '0;
+      if (quar_pending) begin
+        quar_rec_t log;
+        q            = quar_want;
+        q.valid      = 1'b1;
+        log.clock    = clock;
+        log.queue    = quar_want.queue;
+        log.set      = quar_want.set;
+        quar_log.push_back(log);
+        quar_pending = 1'b0;
+      end
+      if (flush_pending && !lv[queue_pipe(flush_want)]) begin
+        f.valid       = 1'b1;
+        f.queue       = flush_want;
+        flush_pending = 1'b0;
+        flush_driven  = 1'b1;
+        model_flush(clock, flush_want);
       end
 
       // Reservations returned
@@ -379,13 +755,18 @@ module tb_adm;
       ret_valid  <= tv;
       ret        <= tr;
       free_nodes <= fn;
+      quar       <= q;
+      flush      <= f;
+
+      xoff_step(cfg);
     end
 
     if (err_valid) begin
-      fail("counter range event");
-    end
-    if (pfc_xoff != '0) begin
-      fail("XOFF raised");
+      if (err.code == ErrLossless && err.unit == UnitAdm) begin
+        stat_lossless_err++;
+      end else begin
+        fail($sformatf("error event code %0d", err.code));
+      end
     end
   end
 
@@ -400,13 +781,33 @@ module tb_adm;
     int saved;
     saved       = req_percent;
     req_percent = 0;
+    while (script.size() > 0) begin
+      @(negedge clk);
+    end
     idle(Latency + 2);
     releasing   = 1'b1;
     while (held.size() > 0 || resv.size() > 0) begin
       @(negedge clk);
     end
-    idle(10);
+    idle(20);
     req_percent = saved;
+  endtask
+
+  // Counters of the unit against the model, after a drain
+  task automatic check_status(string name);
+    if (longint'(stat.loss_drops) != stat_loss_drops ||
+        longint'(stat.quar_drops) != stat_quar_drops ||
+        longint'(stat.ecn_marks) != stat_marks) begin
+      fail($sformatf("%s: drops %0d/%0d, quarantine drops %0d/%0d, marks %0d/%0d", name,
+                     stat.loss_drops, stat_loss_drops, stat.quar_drops, stat_quar_drops,
+                     stat.ecn_marks, stat_marks));
+    end
+    if (stat.xoff != pfc_xoff) begin
+      fail("XOFF status differs from pfc_xoff_o");
+    end
+    if (stat_lossless_err > stat_loss_drops) begin
+      fail("more lossless error events than lossless drops");
+    end
   endtask
 
   task automatic random_cfg(int alpha_low, int alpha_high, int min_high);
@@ -416,27 +817,62 @@ module tb_adm;
       cfg_next.cls[group].reserved_min = 16'($urandom_range(min_high));
       cfg_next.cls[group].weight       = 8'd1;
       cfg_next.cls[group].strict       = 1'b0;
+      cfg_next.headroom[group]         = 16'($urandom_range(80));
+      cfg_next.xoff_thresh[group]      = 16'($urandom_range(200));
+      cfg_next.xon_thresh[group]       = 16'($urandom_range(cfg_next.xoff_thresh[group]));
+      cfg_next.ecn[group].enable       = $urandom_range(1);
+      cfg_next.ecn[group].min_thresh   = 16'($urandom_range(40));
+      cfg_next.ecn[group].ramp_log2    = 4'($urandom_range(8));
     end
     cfg_next.lossless     = 8'($urandom());
     cfg_next.node_reserve = NodeCountWidth'($urandom_range(100));
     cfg_change            = 1'b1;
   endtask
 
+  // Lossless mask cleared for a few clocks, which clears every XOFF state
+  task automatic clear_xoff();
+    cfg_next          = cfg;
+    cfg_next.lossless = '0;
+    cfg_change        = 1'b1;
+    idle(4);
+  endtask
+
   task automatic phase(string name, int clocks);
     longint accept_before;
     longint shared_before;
     longint nodes_before;
-    accept_before = stat_accept;
-    shared_before = stat_drop_shared;
-    nodes_before  = stat_drop_nodes;
+    longint headroom_before;
+    longint head_drop_before;
+    accept_before    = stat_accept;
+    shared_before    = stat_drop_shared;
+    nodes_before     = stat_drop_nodes;
+    headroom_before  = stat_headroom;
+    head_drop_before = stat_drop_headroom;
     idle(clocks);
     drain();
-    $display("%s: accepted %0d, shared drops %0d, node drops %0d", name,
-             stat_accept - accept_before, stat_drop_shared - shared_before,
-             stat_drop_nodes - nodes_before);
+    check_status(name);
+    $display("%s: accepted %0d (headroom %0d), shared drops %0d, node drops %0d, headroom drops %0d",
+             name, stat_accept - accept_before, stat_headroom - headroom_before,
+             stat_drop_shared - shared_before, stat_drop_nodes - nodes_before,
+             stat_drop_headroom - head_drop_before);
+  endtask
+
+  function automatic queue_t make_queue(int port, int cls, int index);
+    return queue_t'((port << (QueueWidth - PortWidth)) | (cls << QueueIndexWidth) | index);
+  endfunction
+
+  task automatic send(queue_t queue, int in_port, int count, int length);
+    for (int packet = 0; packet < count; packet++) begin
+      script.push_back('{queue, port_t'(in_port), length});
+    end
   endtask
 
   initial begin
+    queue_t first;
+    queue_t second;
+    int     group;
+    real    sigma;
+
     clock         = 0;
     errors        = 0;
     req_valid     = '0;
@@ -446,15 +882,26 @@ module tb_adm;
     ret_valid     = '0;
     ret           = '0;
     free_nodes    = node_count_t'(NumNodes);
+    quar          = '0;
+    flush         = '0;
     cfg           = '0;
     cfg.node_reserve = NodeCountWidth'(64);
     cfg_change    = 1'b0;
     req_percent   = 0;
     queue_span    = 4;
+    port_span     = 4;
+    ect_percent   = 50;
     rel_delay_max = 400;
     free_base     = NumNodes - 200;
     free_swing    = 100;
     releasing     = 1'b1;
+    xoff_check    = 1'b1;
+    hold_queue_valid = 1'b0;
+    quar_pending  = 1'b0;
+    flush_pending = 1'b0;
+    flush_driven  = 1'b0;
+    ecn_expected  = 0.0;
+    ecn_variance  = 0.0;
     for (int entry = 0; entry < 8; entry++) begin
       hot[entry] = queue_t'($urandom());
     end
@@ -475,11 +922,15 @@ module tb_adm;
     random_cfg(-8, -4, 32);
     phase("shared threshold", 3000);
 
-    // Few free nodes: the node reserve and lossless classes decide
+    // Few free nodes: the node reserve and lossless classes decide. The
+    // XOFF model leaves out the node watermark, so XOFF is not compared.
+    xoff_check = 1'b0;
     free_base  = 60;
     free_swing = 40;
     random_cfg(-2, 3, 16);
     phase("node credits", 3000);
+    clear_xoff();
+    xoff_check = 1'b1;
 
     // Mixed settings, slow releases
     free_base     = NumNodes / 2;
@@ -499,9 +950,11 @@ module tb_adm;
 
     // Reserved minimum toggled every few clocks under full load: each packet
     // must be decided with the setting of the clock it was offered in
-    req_percent = 100;
-    free_base   = NumNodes - 200;
-    free_swing  = 100;
+    req_percent   = 100;
+    free_base     = NumNodes - 200;
+    free_swing    = 100;
+    rel_delay_max = 400;
+    queue_span    = 4;
     random_cfg(-8, -8, 0);
     fork
       begin
@@ -517,8 +970,171 @@ module tb_adm;
     join_none
     phase("settings toggled under load", 600);
 
+    // One lossless ingress group from both pipes: the shared pool refuses,
+    // headroom takes the packets until it is spent, XOFF follows usage
+    req_percent = 0;
+    idle(10);
+    cfg_next = cfg;
+    for (int group = 0; group < NumGroups; group++) begin
+      cfg_next.cls[group].alpha_log2   = -4'sd8;
+      cfg_next.cls[group].reserved_min = 16'd2;
+      cfg_next.headroom[group]         = 16'd40;
+      cfg_next.xoff_thresh[group]      = 16'd6;
+      cfg_next.xon_thresh[group]       = 16'd3;
+    end
+    cfg_next.lossless = 8'h28;
+    cfg_change        = 1'b1;
+    idle(4);
+    hot[0] = make_queue(0, 3, 5);
+    hot[1] = make_queue(2, 3, 9);
+    hot[2] = make_queue(3, 5, 1);
+    hot[3] = make_queue(1, 3, 7);
+    queue_span    = 4;
+    port_span     = 1;
+    req_percent   = 100;
+    rel_delay_max = 300;
+    free_base     = 200;
+    free_swing    = 0;
+    phase("one lossless group from both pipes", 2000);
+    if (stat_same_group == 0 || stat_headroom == 0 || stat_drop_headroom == 0) begin
+      fail("headroom phase did not charge, spend and drop headroom on one group");
+    end
+
+    // Release order: two queues share ingress group {2, 3}. The first is held
+    // in its reserved minimum, the second in headroom. Releasing the first
+    // must not free the second's headroom.
+    req_percent = 0;
+    port_span   = 4;
+    first       = make_queue(0, 3, 1);
+    second      = make_queue(1, 3, 2);
+    group       = int'(group_index(2, queue_class(first)));
+    cfg_next    = cfg;
+    cfg_next.cls[group_index(0, 3)].reserved_min = 16'd1000;
+    cfg_next.cls[group_index(1, 3)].reserved_min = 16'd0;
+    cfg_next.headroom[group]    = 16'd200;
+    cfg_next.xoff_thresh[group] = 16'd100;
+    cfg_next.xon_thresh[group]  = 16'd50;
+    cfg_change       = 1'b1;
+    free_base        = 60;
+    idle(4);
+    hold_queue       = second;
+    hold_queue_valid = 1'b1;
+    rel_delay_max    = 50;
+    send(first, 2, 12, 700);
+    send(second, 2, 12, 700);
+    while (script.size() > 0) @(negedge clk);
+    idle(40);
+    if (!pfc_xoff[group] || xoff_head[group] == 0) begin
+      fail("release order: no headroom charged to the shared group");
+    end
+    send(first, 2, 8, 300);
+    while (script.size() > 0) @(negedge clk);
+    idle(400);
+    $display("release order: group %0d headroom %0d shared %0d after the reserved queue drained, XOFF %0d",
+             group, xoff_head[group], xoff_shared[group], pfc_xoff[group]);
+    if (!pfc_xoff[group] || xoff_head[group] == 0) begin
+      fail("release order: headroom of the held queue was freed by the other queue");
+    end
+    hold_queue_valid = 1'b0;
+    drain();
+    if (pfc_xoff[group]) begin
+      fail("release order: XOFF still set after both queues drained");
+    end
+    check_status("release order");
+
+    // ECN ramp on deep queues of every class
+    free_base     = NumNodes - 200;
+    free_swing    = 100;
+    rel_delay_max = 200;
+    ect_percent   = 70;
+    cfg_next      = cfg;
+    for (int group = 0; group < NumGroups; group++) begin
+      cfg_next.cls[group].reserved_min = 16'd400;
+      cfg_next.ecn[group].enable       = 1'b1;
+      cfg_next.ecn[group].min_thresh   = 16'd16;
+      cfg_next.ecn[group].ramp_log2    = 4'd8;
+    end
+    cfg_change = 1'b1;
+    idle(4);
+    for (int entry = 0; entry < 8; entry++) begin
+      hot[entry] = queue_t'($urandom());
+    end
+    ecn_expected      = 0.0;
+    ecn_variance      = 0.0;
+    ecn_between       = 0;
+    ecn_between_marks = 0;
+    ecn_never         = 0;
+    ecn_always        = 0;
+    req_percent       = 60;
+    phase("ECN ramp", 6000);
+    sigma = $sqrt(ecn_variance);
+    $display("ECN: %0d below the minimum, %0d above the maximum, %0d on the ramp with %0d marks against %0.1f expected (sigma %0.1f)",
+             ecn_never, ecn_always, ecn_between, ecn_between_marks, ecn_expected, sigma);
+    if (ecn_never == 0 || ecn_always == 0 || ecn_between < 1000) begin
+      fail("ECN phase did not cover every part of the ramp");
+    end
+    if (real'(ecn_between_marks) > ecn_expected + 4.0 * sigma + 1.0 ||
+        real'(ecn_between_marks) < ecn_expected - 4.0 * sigma - 1.0) begin
+      fail("ECN mark rate on the ramp outside four standard deviations");
+    end
+
+    // Quarantine and flush of a lossless queue holding headroom
+    req_percent = 0;
+    idle(10);
+    first    = make_queue(1, 5, 3);
+    group    = int'(group_index(1, queue_class(first)));
+    cfg_next = cfg;
+    for (int group = 0; group < NumGroups; group++) begin
+      cfg_next.ecn[group].enable = 1'b0;
+    end
+    cfg_next.lossless = 8'h20;
+    cfg_next.cls[group_index(1, 5)].reserved_min = 16'd4;
+    cfg_next.cls[group_index(1, 5)].alpha_log2   = -4'sd8;
+    cfg_next.headroom[group]    = 16'd300;
+    cfg_next.xoff_thresh[group] = 16'd20;
+    cfg_next.xon_thresh[group]  = 16'd10;
+    cfg_change       = 1'b1;
+    free_base        = 100;
+    free_swing       = 0;
+    idle(4);
+    hold_queue       = first;
+    hold_queue_valid = 1'b1;
+    send(first, 1, 30, 500);
+    while (script.size() > 0) @(negedge clk);
+    idle(20);
+    if (!pfc_xoff[group]) begin
+      fail("quarantine: the flushed queue's group is not paused");
+    end
+    quar_want.queue = first;
+    quar_want.set   = 1'b1;
+    quar_pending    = 1'b1;
+    send(first, 1, 10, 100);
+    while (script.size() > 0) @(negedge clk);
+    idle(30);
+    flush_want    = first;
+    flush_pending = 1'b1;
+    idle(30);
+    if (pfc_xoff[group] || xoff_head[group] != 0 || xoff_shared[group] != 0) begin
+      fail("flush: group usage or XOFF left after the flush");
+    end
+    quar_want.queue = first;
+    quar_want.set   = 1'b0;
+    quar_pending    = 1'b1;
+    idle(2);
+    send(first, 1, 6, 100);
+    while (script.size() > 0) @(negedge clk);
+    hold_queue_valid = 1'b0;
+    drain();
+    check_status("quarantine and flush");
+    if (stat_quar_drops == 0) begin
+      fail("no packet dropped as quarantined");
+    end
+    $display("quarantine and flush: %0d dropped as quarantined", stat_quar_drops);
+
     // Reset in the middle of traffic, then an access right after
     req_percent = 80;
+    queue_span  = 4;
+    random_cfg(-6, 2, 48);
     idle(500);
     rst_n = 1'b0;
     idle(2);
@@ -534,8 +1150,9 @@ module tb_adm;
     random_cfg(-6, 2, 48);
     phase("after reset", 3000);
 
-    $display("accepted %0d shared drops %0d node drops %0d same-queue pairs %0d",
-             stat_accept, stat_drop_shared, stat_drop_nodes, stat_same_queue);
+    $display("accepted %0d (headroom %0d), shared drops %0d, node drops %0d, headroom drops %0d, same-queue pairs %0d, same-group pairs %0d",
+             stat_accept, stat_headroom, stat_drop_shared, stat_drop_nodes, stat_drop_headroom,
+             stat_same_queue, stat_same_group);
     if (stat_drop_shared == 0 || stat_drop_nodes == 0 || stat_same_queue == 0) begin
       fail("a decision kind was never exercised");
     end

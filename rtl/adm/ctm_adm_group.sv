@@ -1,0 +1,118 @@
+// =============================================================================
+// ctm_adm_group.sv : ingress group usage and PFC XOFF state
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_adm_group
+  import ctm_cfg_pkg::*;
+  import ctm_pkg::*;
+  import ctm_adm_pkg::*;
+(
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  cfg_t                                 cfg_i,
+
+  // Admitted charges, one per decision lane
+  input  logic         [NumPipes-1:0]          charge_valid_i,
+  input  group_t       [NumPipes-1:0]          charge_group_i,
+  input  charge_kind_e [NumPipes-1:0]          charge_kind_i,
+  input  cells_t       [NumPipes-1:0]          charge_cells_i,
+
+  // Releases and flushes, one per egress pipe
+  input  rel_ret_t     [NumPipes-1:0]          ret_i,
+
+  input  avail_t                               avail_i,
+
+  output depth_t       [NumGroups-1:0]         head_used_o,
+  output depth_t       [NumGroups-1:0]         shared_used_o,
+  output logic         [NumGroups-1:0]         xoff_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Usage counts
+  // ---------------------------------------------------------------------------
+  depth_t [NumGroups-1:0] head_q;
+  depth_t [NumGroups-1:0] shared_q;
+  depth_t [NumGroups-1:0] head_d;
+  depth_t [NumGroups-1:0] shared_d;
+
+  always_comb begin
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      port_t  port;
+      class_t cls;
+      port     = port_t'(group >> ClassWidth);
+      cls      = class_t'(group);
+      head_d[group]   = head_q[group];
+      shared_d[group] = shared_q[group];
+
+      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+        if (charge_valid_i[lane] && charge_group_i[lane] == group_t'(group)) begin
+          if (charge_kind_i[lane] == ChargeHeadroom) begin
+            head_d[group] = head_d[group] + depth_t'(charge_cells_i[lane]);
+          end else if (charge_kind_i[lane] == ChargeShared) begin
+            shared_d[group] = shared_d[group] + depth_t'(charge_cells_i[lane]);
+          end
+        end
+        if (ret_i[lane].valid && queue_class(ret_i[lane].queue) == cls) begin
+          head_d[group]   = head_d[group] - ret_i[lane].headroom[port];
+          shared_d[group] = shared_d[group] - ret_i[lane].shared[port];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q   <= '0;
+      shared_q <= '0;
+    end else begin
+      head_q   <= head_d;
+      shared_q <= shared_d;
+    end
+  end
+
+  assign head_used_o   = head_q;
+  assign shared_used_o = shared_q;
+
+  // ---------------------------------------------------------------------------
+  // XOFF with hysteresis
+  // ---------------------------------------------------------------------------
+  logic [NumGroups-1:0] xoff_q;
+  logic                 low_nodes;
+
+  assign low_nodes = avail_i < avail_t'({1'b0, cfg_i.node_watermark});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xoff_q <= '0;
+    end else begin
+      for (int unsigned group = 0; group < NumGroups; group++) begin
+        logic set;
+        logic clear;
+        set   = (head_q[group] != '0) ||
+                (shared_q[group] > depth_t'(cfg_i.xoff_thresh[group])) || low_nodes;
+        clear = (head_q[group] == '0) &&
+                (shared_q[group] < depth_t'(cfg_i.xon_thresh[group])) && !low_nodes;
+        if (!cfg_i.lossless[class_t'(group)]) begin
+          xoff_q[group] <= 1'b0;
+        end else if (set) begin
+          xoff_q[group] <= 1'b1;
+        end else if (clear) begin
+          xoff_q[group] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign xoff_o = xoff_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  for (genvar group = 0; group < NumGroups; group++) begin : g_check
+    `CTM_ASSERT(adm_group_head_range, !head_q[group][DepthWidth-1])
+    `CTM_ASSERT(adm_group_shared_range, !shared_q[group][DepthWidth-1])
+  end
+
+endmodule
