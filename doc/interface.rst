@@ -261,7 +261,10 @@ An admitted packet adds ``cells`` to ``depth(q)``, to ``depth(q,p)``, to the par
 in the table and so to the matching group count, and to ``used``. It adds ``nodes(P)``
 to ``reserved``. A dropped packet changes no count. A lossless drop, other than one of a
 quarantined queue, adds one to LossDrops and writes error code 13 with unit 2 and
-its queue to the error log. A drop of a quarantined queue adds one to QuarDrops.
+its queue to the error log. The unit sends one log entry per clock from a queue of
+four, so when lossless drops on both pipes outrun it, entries are lost from the log
+while LossDrops still counts every drop. A drop of a quarantined queue adds one to
+QuarDrops.
 A lossless packet is therefore dropped only when its node credits are spent or its
 group's headroom cannot hold it.
 
@@ -301,9 +304,12 @@ below whenever any class is lossless.
 
 A 64-byte frame takes one buffer and at most one node, so the headroom sum in buffers
 bounds the nodes its frames can hold. The constant covers the reservations of at most
-64 admitted packets not yet placed by the queue manager, at 6 nodes each. At reset no
-class is lossless and the rule asks for no reserve. Headroom, Xoff and Xon reset to 0,
-and NodeReserve and NodeWater to 64.
+64 admitted packets not yet placed by the queue manager, at 6 nodes each. The rule
+applies while any class is lossless, and software sets Headroom, NodeReserve and
+NodeWater by it before it sets a Lossless bit. At reset no class is lossless and the
+rule asks for nothing. Headroom resets to 0, Xoff and Xon to 0xFFFF, NodeReserve to 64
+and NodeWater to 0, so a lossless class that is not configured further is paused only
+while it holds headroom, and it has none.
 
 The bytes dequeued but not yet sent per egress port and class are capped below 32 KiB,
 and a service ends at that cap, so no more than 32 KiB of a class leaves after its
@@ -530,7 +536,7 @@ Address    Name         Type  Reset       Fields
 0x038      Scrub        RW    0           15:0 clocks between scrub reads
 0x03C      Lossless     RW    0           7:0 lossless class mask
 0x040      NodeReserve  RW    64          Node reserve for lossy admission (4.4)
-0x044      NodeWater    RW    64          Free-node watermark for XOFF (section 4.5)
+0x044      NodeWater    RW    0           Free-node watermark for XOFF (section 4.5)
 0x050      TabCtrl      RW    0           31 go (reads 1 while busy), 30 write,
                                           27:24 table, 15:0 index
 0x054      TabWdata     RW    0           Table write data
@@ -539,8 +545,8 @@ Address    Name         Type  Reset       Fields
 0x100+4g   ClassCfg     RW    0x100       3:0 alpha_log2 (signed), 4 strict, 15:8 weight
 0x180+4g   ClassMin     RW    16          15:0 reserved minimum in buffers
 0x200+4g   Headroom     RW    0           15:0 headroom of ingress group ``g``, buffers
-0x280+4g   Xoff         RW    0           15:0 XOFF threshold of ``shared_used``
-0x300+4g   Xon          RW    0           15:0 XON threshold of ``shared_used``
+0x280+4g   Xoff         RW    0xFFFF      15:0 XOFF threshold of ``shared_used``
+0x300+4g   Xon          RW    0xFFFF      15:0 XON threshold of ``shared_used``
 0x380+4g   EcnCfg       RW    0           15:0 minimum ``m`` in buffers, 19:16 ramp
                                           ``k``, 31 enable
 0x600      LossDrops    RO    0           Lossless packets dropped (code 13)

@@ -369,8 +369,10 @@ module tb_top;
   // with rst_ni already low and random state.
   always @(posedge clk) begin
     if (model != null && cycle > 1) begin
-      if (pfc_xoff !== '0)
-        model.fail($sformatf("pfc_xoff_o is 0x%08h, XOFF is held low in this release", pfc_xoff));
+      for (int g = 0; g < NumGroups; g++)
+        if (pfc_xoff[g] !== 1'b0 && !((model.lossless >> (g % NumClasses)) & 1))
+          model.fail($sformatf("pfc_xoff_o is 0x%08h, XOFF of a class that is not lossless",
+                               pfc_xoff));
       if (!rst_n) begin
         if (s_tready !== '0 || m_tvalid !== '0 || pready !== 1'b0 || irq !== 1'b0 ||
             partner_rst_n !== 1'b0)

@@ -52,7 +52,8 @@ module ctm_csr
   localparam logic [7:0]  WeightReset      = 8'd1;
   localparam logic [15:0] ReservedMinReset = 16'd16;
   localparam int unsigned NodeReserveReset = 64;
-  localparam int unsigned NodeWaterReset   = 64;
+  localparam int unsigned NodeWaterReset   = 0;
+  localparam logic [15:0] ThreshReset      = 16'hFFFF;
   localparam int unsigned GroupWidth       = 5;
   localparam int unsigned PortFieldWidth   = 2;
 
@@ -188,8 +189,8 @@ module ctm_csr
       node_water_q     <= NodeCountWidth'(NodeWaterReset);
       port_credit_q    <= '0;
       headroom_q       <= '0;
-      xoff_q           <= '0;
-      xon_q            <= '0;
+      xoff_q           <= {NumGroups{ThreshReset}};
+      xon_q            <= {NumGroups{ThreshReset}};
       ecn_q            <= '0;
       for (int unsigned index = 0; index < NumGroups; index++) begin
         class_q[index].reserved_min <= ReservedMinReset;

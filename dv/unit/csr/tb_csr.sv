@@ -147,7 +147,7 @@ module tb_csr;
     rw_regs.push_back('{RegScrub, 32'h0000_FFFF, 32'd0, 1'b1});
     rw_regs.push_back('{RegLossless, 32'h0000_00FF, 32'd0, 1'b1});
     rw_regs.push_back('{RegNodeReserve, 32'h0000_0FFF, 32'd64, 1'b0});
-    rw_regs.push_back('{RegNodeWater, 32'h0000_0FFF, 32'd64, 1'b0});
+    rw_regs.push_back('{RegNodeWater, 32'h0000_0FFF, 32'd0, 1'b0});
     rw_regs.push_back('{RegTabWdata, 32'hFFFF_FFFF, 32'd0, 1'b1});
     for (int port = 0; port < NumPorts; port++) begin
       rw_regs.push_back('{RegPortCredit + 12'(4 * port), 32'h0000_FFFF, 32'd0, 1'b1});
@@ -156,8 +156,8 @@ module tb_csr;
       rw_regs.push_back('{RegClassCfg + 12'(4 * group), 32'h0000_FF1F, 32'h0000_0100, 1'b1});
       rw_regs.push_back('{RegClassMin + 12'(4 * group), 32'h0000_FFFF, 32'd16, 1'b1});
       rw_regs.push_back('{RegHeadroom + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
-      rw_regs.push_back('{RegXoff + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
-      rw_regs.push_back('{RegXon + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
+      rw_regs.push_back('{RegXoff + 12'(4 * group), 32'h0000_FFFF, 32'h0000_FFFF, 1'b1});
+      rw_regs.push_back('{RegXon + 12'(4 * group), 32'h0000_FFFF, 32'h0000_FFFF, 1'b1});
       rw_regs.push_back('{RegEcnCfg + 12'(4 * group), 32'h800F_FFFF, 32'd0, 1'b1});
     end
   endfunction
