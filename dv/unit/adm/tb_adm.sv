@@ -19,6 +19,7 @@ module tb_adm;
   localparam int          QuarLead     = 4;
   localparam int          ChargeShow   = 6;
   localparam int          ReleaseShow  = 5;
+  localparam int          AvailLag     = 2;
   localparam int          TotalBuffers = NumNodes * SlotsPerNode;
 
   // ---------------------------------------------------------------------------
@@ -150,6 +151,7 @@ module tb_adm;
   int  xoff_shared [NumGroups];
   bit  xoff_model [NumGroups];
   bit  xoff_check;
+  bit  avail_quiet;
   group_rec_t xoff_log [$];
 
   // Quarantine changes
@@ -558,8 +560,13 @@ module tb_adm;
     for (int group = 0; group < NumGroups; group++) begin
       bit set;
       bit clear;
-      set   = (xoff_head[group] > 0) || (xoff_shared[group] > now_cfg.xoff_thresh[group]);
-      clear = (xoff_head[group] == 0) && (xoff_shared[group] < now_cfg.xon_thresh[group]);
+      bit low;
+      // With no traffic and no reservations held, the unreserved free nodes
+      // are the free-node count
+      low   = avail_quiet && free_log.exists(clock - AvailLag) &&
+              (free_log[clock - AvailLag] < int'(now_cfg.node_watermark));
+      set   = (xoff_head[group] > 0) || (xoff_shared[group] > now_cfg.xoff_thresh[group]) || low;
+      clear = (xoff_head[group] == 0) && (xoff_shared[group] < now_cfg.xon_thresh[group]) && !low;
       if (!now_cfg.lossless[group % NumClasses]) xoff_model[group] = 1'b0;
       else if (set) xoff_model[group] = 1'b1;
       else if (clear) xoff_model[group] = 1'b0;
@@ -896,6 +903,7 @@ module tb_adm;
     free_swing    = 100;
     releasing     = 1'b1;
     xoff_check    = 1'b1;
+    avail_quiet   = 1'b0;
     hold_queue_valid = 1'b0;
     quar_pending  = 1'b0;
     flush_pending = 1'b0;
@@ -1130,6 +1138,45 @@ module tb_adm;
       fail("no packet dropped as quarantined");
     end
     $display("quarantine and flush: %0d dropped as quarantined", stat_quar_drops);
+
+    // Node watermark: below it every lossless group is paused, whatever its
+    // usage, and above it XON follows the usage rule again. The block is
+    // quiet, so the free-node count is the unreserved count.
+    free_base   = 500;
+    free_swing  = 0;
+    idle(20);
+    avail_quiet = 1'b1;
+    cfg_next    = cfg;
+    for (int group = 0; group < NumGroups; group++) begin
+      cfg_next.xoff_thresh[group] = 16'd100;
+      cfg_next.xon_thresh[group]  = 16'd50;
+    end
+    cfg_next.lossless       = 8'h81;
+    cfg_next.node_watermark = NodeCountWidth'(600);
+    cfg_change              = 1'b1;
+    idle(10);
+    for (int group = 0; group < NumGroups; group++) begin
+      if (pfc_xoff[group] != (group % NumClasses == 0 || group % NumClasses == 7)) begin
+        fail($sformatf("watermark: group %0d XOFF %0d below the watermark", group,
+                       pfc_xoff[group]));
+      end
+    end
+    free_base = 650;
+    idle(10);
+    if (pfc_xoff != '0) begin
+      fail("watermark: XOFF still set above the watermark");
+    end
+    free_base = 599;
+    idle(10);
+    if (pfc_xoff == '0) begin
+      fail("watermark: no XOFF one node below the watermark");
+    end
+    cfg_next = cfg;
+    cfg_next.node_watermark = '0;
+    cfg_change              = 1'b1;
+    idle(10);
+    avail_quiet = 1'b0;
+    $display("node watermark: XOFF of lossless groups below it, clear above it");
 
     // Reset in the middle of traffic, then an access right after
     req_percent = 80;
