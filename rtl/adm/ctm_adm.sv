@@ -108,6 +108,8 @@ module ctm_adm
   pipe_queue_t [NumPipes-1:0]                 word_rd_index;
   rel_ret_t    [NumPipes-1:0]                 rel_ret;
   logic        [NumPipes-1:0]                 rel_count_err;
+  ecc_evt_t    [NumPipes-1:0]                 charge_ecc;
+  ecc_evt_t    [NumPipes-1:0]                 release_ecc;
   logic        [NumPipes-1:0]                 charge_init_done;
   logic        [NumPipes-1:0]                 release_init_done;
   logic        [NumPipes-1:0][NumPipes-1:0]   release_rd_en;
@@ -134,6 +136,7 @@ module ctm_adm
       .word_rd_en_i    (word_rd_en),
       .word_rd_index_i (word_rd_index),
       .word_rd_o       (charge_word[lane]),
+      .ecc_o           (charge_ecc[lane]),
       .init_done_o     (charge_init_done[lane])
     );
 
@@ -157,6 +160,7 @@ module ctm_adm
       .rd_total_o      (release_total[lane]),
       .ret_o           (rel_ret[lane]),
       .count_err_o     (rel_count_err[lane]),
+      .ecc_o           (release_ecc[lane]),
       .init_done_o     (release_init_done[lane])
     );
   end
@@ -164,23 +168,29 @@ module ctm_adm
   // ---------------------------------------------------------------------------
   // Quarantine bits, one copy per decision lane
   // ---------------------------------------------------------------------------
-  logic [NumPipes-1:0] quar_bit;
-  logic [NumPipes-1:0] quar_init_done;
+  logic     [NumPipes-1:0] quar_bit;
+  logic     [NumPipes-1:0] quar_init_done;
+  logic     [NumPipes-1:0] quar_single;
+  logic     [NumPipes-1:0] quar_double;
+  queue_t   [NumPipes-1:0] quar_err_queue;
 
   for (genvar lane = 0; lane < NumPipes; lane++) begin : g_quar
     ctm_adm_ram #(
       .Entries (NumQueues),
       .Width   (1)
     ) u_quar (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (quar_q.valid),
-      .wr_index_i  (quar_q.queue),
-      .wr_data_i   (quar_q.set),
-      .rd_en_i     (s0_valid[lane]),
-      .rd_index_i  (s0_queue[lane]),
-      .rd_data_o   (quar_bit[lane]),
-      .init_done_o (quar_init_done[lane])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_en_i      (quar_q.valid),
+      .wr_index_i   (quar_q.queue),
+      .wr_data_i    (quar_q.set),
+      .rd_en_i      (s0_valid[lane]),
+      .rd_index_i   (s0_queue[lane]),
+      .rd_data_o    (quar_bit[lane]),
+      .err_single_o (quar_single[lane]),
+      .err_double_o (quar_double[lane]),
+      .err_index_o  (quar_err_queue[lane]),
+      .init_done_o  (quar_init_done[lane])
     );
   end
 
@@ -323,37 +333,40 @@ module ctm_adm
   end
 
   ctm_adm_decide u_decide (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .s3_i           (s3_q),
-    .s3_depth_i     (s3_depth_q),
-    .last_i         (hist_q[0]),
-    .s4_i           (s4_q),
-    .quar_i         (quar_q),
-    .random_i       (random),
-    .head_used_i    (head_used),
-    .buf_ret_i      (buf_ret),
-    .ret_valid_i    (ret_valid_q),
-    .ret_i          (ret_q),
-    .free_nodes_i   (free_nodes_q),
-    .verdict_o      (verdict),
-    .avail_o        (avail),
-    .count_err_o    (count_err)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .s3_i         (s3_q),
+    .s3_depth_i   (s3_depth_q),
+    .last_i       (hist_q[0]),
+    .s4_i         (s4_q),
+    .quar_i       (quar_q),
+    .random_i     (random),
+    .head_used_i  (head_used),
+    .buf_ret_i    (buf_ret),
+    .ret_valid_i  (ret_valid_q),
+    .ret_i        (ret_q),
+    .free_nodes_i (free_nodes_q),
+    .verdict_o    (verdict),
+    .avail_o      (avail),
+    .count_err_o  (count_err)
   );
 
   ctm_adm_group u_group (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .cfg_i          (cfg_i),
-    .charge_valid_i (charge_valid),
-    .charge_group_i (charge_group),
-    .charge_kind_i  (charge_kind),
-    .charge_cells_i (charge_cells),
-    .ret_i          (rel_ret),
-    .avail_i        (avail),
-    .head_used_o    (head_used),
-    .shared_used_o  (shared_used),
-    .xoff_o         (pfc_xoff_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .lossless_i       (cfg_i.lossless),
+    .xoff_thresh_i    (cfg_i.xoff_thresh),
+    .xon_thresh_i     (cfg_i.xon_thresh),
+    .node_watermark_i (cfg_i.node_watermark),
+    .charge_valid_i   (charge_valid),
+    .charge_group_i   (charge_group),
+    .charge_kind_i    (charge_kind),
+    .charge_cells_i   (charge_cells),
+    .ret_i            (rel_ret),
+    .avail_i          (avail),
+    .head_used_o      (head_used),
+    .shared_used_o    (shared_used),
+    .xoff_o           (pfc_xoff_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -434,10 +447,26 @@ module ctm_adm
   end
 
   // ---------------------------------------------------------------------------
-  // Error events: lossless drops of both lanes and counter range faults,
-  // queued and sent one per clock
+  // Error events: lossless drops of both lanes, counter range faults and
+  // check-bit errors, queued and sent one per clock
   // ---------------------------------------------------------------------------
-  localparam int unsigned ErrSources = 2 * NumPipes + 1;
+  localparam int unsigned ErrSources = 2 * NumPipes + 2;
+
+  // Check-bit errors of every RAM, one event per clock
+  ecc_evt_t ecc;
+
+  always_comb begin
+    ecc = '0;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      ecc_evt_t quar_ecc;
+      quar_ecc.single = quar_single[lane];
+      quar_ecc.double = quar_double[lane];
+      quar_ecc.queue  = quar_err_queue[lane];
+      ecc = ecc_merge(ecc, charge_ecc[lane]);
+      ecc = ecc_merge(ecc, release_ecc[lane]);
+      ecc = ecc_merge(ecc, quar_ecc);
+    end
+  end
 
   logic     [ErrSources-1:0]               err_push;
   err_evt_t [ErrSources-1:0]               err_new;
@@ -461,6 +490,10 @@ module ctm_adm
     err_push[2*NumPipes]      = count_err;
     err_new[2*NumPipes].code  = ErrCountRange;
     err_new[2*NumPipes].unit  = UnitAdm;
+    err_push[2*NumPipes+1]      = ecc.single || ecc.double;
+    err_new[2*NumPipes+1].code  = ecc.double ? ErrEccDouble : ErrEccSingle;
+    err_new[2*NumPipes+1].unit  = UnitAdm;
+    err_new[2*NumPipes+1].queue = ecc.queue;
   end
 
   // An event that finds the queue full is lost from the log only; the drop

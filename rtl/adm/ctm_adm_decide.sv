@@ -162,14 +162,43 @@ module ctm_adm_decide
     return (amount > 0) ? (value << amount) : value;
   endfunction
 
-  function automatic logic shared_test(test_t test, scaled_t rhs_buffers, scaled_t rhs_nodes,
-                                       avail_t avail);
-    return (test.lhs_buffers <= rhs_buffers) && (test.lhs_nodes <= rhs_nodes) &&
-           !avail[AvailWidth-1];
+  // One lane's outcome, in the order of the admission rules
+  function automatic adm_verdict_t judge(logic valid, logic lossless, logic held,
+                                         logic node_ok, logic min_ok, logic pool_ok,
+                                         logic fit, logic mark_ok);
+    adm_verdict_t verdict;
+    verdict = '0;
+    if (held) begin
+      verdict.reason = DropQuarantine;
+    end else if (!node_ok) begin
+      verdict.reason        = DropNodes;
+      verdict.lossless_drop = lossless;
+    end else if (min_ok) begin
+      verdict.accept = 1'b1;
+      verdict.kind   = ChargeReserve;
+    end else if (pool_ok) begin
+      verdict.accept = 1'b1;
+      verdict.kind   = ChargeShared;
+    end else if (lossless && fit) begin
+      verdict.accept = 1'b1;
+      verdict.kind   = ChargeHeadroom;
+    end else if (lossless) begin
+      verdict.reason        = DropHeadroom;
+      verdict.lossless_drop = 1'b1;
+    end else begin
+      verdict.reason = DropShared;
+    end
+    if (!valid) begin
+      verdict = '0;
+    end
+    verdict.mark = verdict.accept && mark_ok;
+    return verdict;
   endfunction
 
-  function automatic logic ecn_test(test_t test, prob_t random);
-    return !test.ecn_never && (test.ecn_always || (random < test.ecn_prob));
+  // A packet that may be marked, at the level of one test variant
+  function automatic logic mark_test(logic capable, logic below, logic above, prob_t level,
+                                     prob_t random);
+    return capable && !below && (above || (random < level));
   endfunction
 
   test_t   [NumPipes-1:0]  chosen;
@@ -207,52 +236,49 @@ module ctm_adm_decide
     lane1_after = test_q[1][{1'b1, previous}];
   end
 
+  // Lane 1 is judged for both outcomes of lane 0, then one is selected
+  logic         [NumPipes-1:0] shared_ok;
+  logic                        shared_ok_after;
+  adm_verdict_t                lane1_alone;
+  adm_verdict_t                lane1_behind;
+  logic         [NumPipes-1:0] markable;
+  logic         [NumPipes-1:0] mark;
+  logic                        mark_behind;
+  logic                        lane1_fit_behind;
+
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      test_t test;
-      logic  node_ok;
-      logic  fit;
-
-      test    = chosen[lane];
-      node_ok = (need_q[lane][0] <= avail_q);
-      fit     = head_fit[lane];
-      if (lane == 1 && accept[0]) begin
-        test    = lane1_after;
-        node_ok = (need_q[1][1] <= avail_q);
-        if (verdict_o[0].kind == ChargeHeadroom && group[0] == group[1]) begin
-          fit = head_fit_after;
-        end
-      end
-
-      verdict_o[lane] = '0;
-      if (quarantined[lane]) begin
-        verdict_o[lane].reason = DropQuarantine;
-      end else if (!node_ok) begin
-        verdict_o[lane].reason        = DropNodes;
-        verdict_o[lane].lossless_drop = s4_i[lane].lossless;
-      end else if (test.min_ok) begin
-        verdict_o[lane].accept = 1'b1;
-        verdict_o[lane].kind   = ChargeReserve;
-      end else if (shared_test(test, rhs_buffers[lane], rhs_nodes[lane], avail_q)) begin
-        verdict_o[lane].accept = 1'b1;
-        verdict_o[lane].kind   = ChargeShared;
-      end else if (s4_i[lane].lossless && fit) begin
-        verdict_o[lane].accept = 1'b1;
-        verdict_o[lane].kind   = ChargeHeadroom;
-      end else if (s4_i[lane].lossless) begin
-        verdict_o[lane].reason        = DropHeadroom;
-        verdict_o[lane].lossless_drop = 1'b1;
-      end else begin
-        verdict_o[lane].reason = DropShared;
-      end
-
-      if (!s4_i[lane].valid) begin
-        verdict_o[lane] = '0;
-      end
-      verdict_o[lane].mark = verdict_o[lane].accept && s4_i[lane].req.ect &&
-                             s4_i[lane].ecn.enable && ecn_test(test, random_i[lane]);
-      accept[lane] = verdict_o[lane].accept;
+      shared_ok[lane] = (chosen[lane].lhs_buffers <= rhs_buffers[lane]) &&
+                        (chosen[lane].lhs_nodes <= rhs_nodes[lane]) && !avail_q[AvailWidth-1];
     end
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      markable[lane] = s4_i[lane].req.ect && s4_i[lane].ecn.enable;
+    end
+    shared_ok_after = (lane1_after.lhs_buffers <= rhs_buffers[1]) &&
+                      (lane1_after.lhs_nodes <= rhs_nodes[1]) && !avail_q[AvailWidth-1];
+
+    mark[0]        = mark_test(markable[0], chosen[0].ecn_never, chosen[0].ecn_always,
+                               chosen[0].ecn_prob, random_i[0]);
+    mark[1]        = mark_test(markable[1], chosen[1].ecn_never, chosen[1].ecn_always,
+                               chosen[1].ecn_prob, random_i[1]);
+    mark_behind    = mark_test(markable[1], lane1_after.ecn_never, lane1_after.ecn_always,
+                               lane1_after.ecn_prob, random_i[1]);
+
+    verdict_o[0] = judge(s4_i[0].valid, s4_i[0].lossless, quarantined[0],
+                         need_q[0][0] <= avail_q, chosen[0].min_ok, shared_ok[0], head_fit[0],
+                         mark[0]);
+
+    lane1_fit_behind = (verdict_o[0].kind == ChargeHeadroom && group[0] == group[1]) ?
+                       head_fit_after : head_fit[1];
+    lane1_alone      = judge(s4_i[1].valid, s4_i[1].lossless, quarantined[1],
+                             need_q[1][0] <= avail_q, chosen[1].min_ok, shared_ok[1],
+                             head_fit[1], mark[1]);
+    lane1_behind     = judge(s4_i[1].valid, s4_i[1].lossless, quarantined[1],
+                             need_q[1][1] <= avail_q, lane1_after.min_ok, shared_ok_after,
+                             lane1_fit_behind, mark_behind);
+    verdict_o[1]     = verdict_o[0].accept ? lane1_behind : lane1_alone;
+
+    accept = {verdict_o[1].accept, verdict_o[0].accept};
   end
 
   // ---------------------------------------------------------------------------

@@ -11,7 +11,10 @@ module ctm_adm_group
 (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
-  input  cfg_t                                 cfg_i,
+  input  logic         [NumClasses-1:0]        lossless_i,
+  input  logic         [NumGroups-1:0][15:0]   xoff_thresh_i,
+  input  logic         [NumGroups-1:0][15:0]   xon_thresh_i,
+  input  logic         [NodeCountWidth-1:0]    node_watermark_i,
 
   // Admitted charges, one per decision lane
   input  logic         [NumPipes-1:0]          charge_valid_i,
@@ -81,7 +84,7 @@ module ctm_adm_group
   logic [NumGroups-1:0] xoff_q;
   logic                 low_nodes;
 
-  assign low_nodes = avail_i < avail_t'({1'b0, cfg_i.node_watermark});
+  assign low_nodes = avail_i < avail_t'({1'b0, node_watermark_i});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,10 +94,10 @@ module ctm_adm_group
         logic set;
         logic clear;
         set   = (head_q[group] != '0) ||
-                (shared_q[group] > depth_t'(cfg_i.xoff_thresh[group])) || low_nodes;
+                (shared_q[group] > depth_t'(xoff_thresh_i[group])) || low_nodes;
         clear = (head_q[group] == '0) &&
-                (shared_q[group] < depth_t'(cfg_i.xon_thresh[group])) && !low_nodes;
-        if (!cfg_i.lossless[class_t'(group)]) begin
+                (shared_q[group] < depth_t'(xon_thresh_i[group])) && !low_nodes;
+        if (!lossless_i[class_t'(group)]) begin
           xoff_q[group] <= 1'b0;
         end else if (set) begin
           xoff_q[group] <= 1'b1;

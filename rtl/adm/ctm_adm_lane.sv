@@ -27,6 +27,7 @@ module ctm_adm_lane
   input  logic [NumPipes-1:0][HalfWidth-1:0]    word_rd_index_i,
   output lane_word_t [NumPipes-1:0]             word_rd_o,
 
+  output ecc_evt_t                              ecc_o,
   output logic                                  init_done_o
 );
 
@@ -51,6 +52,10 @@ module ctm_adm_lane
   lane_word_t [History-1:0]                 hist_word_q;
 
   logic [2*NumPipes:0] ram_init_done;
+  ecc_evt_t [2*NumPipes:0] ram_ecc;
+  logic     [2*NumPipes:0] ram_single;
+  logic     [2*NumPipes:0] ram_double;
+  logic [2*NumPipes:0][IndexWidth-1:0] ram_err_index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,15 +102,18 @@ module ctm_adm_lane
     .Entries (Entries),
     .Width   (WordWidth)
   ) u_owner (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .wr_en_i     (c_op_q.valid),
-    .wr_index_i  (IndexWidth'(c_op_q.queue)),
-    .wr_data_i   (new_word),
-    .rd_en_i     (op_i.valid),
-    .rd_index_i  (IndexWidth'(op_i.queue)),
-    .rd_data_o   (rd_word),
-    .init_done_o (ram_init_done[2*NumPipes])
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .wr_en_i      (c_op_q.valid),
+    .wr_index_i   (IndexWidth'(c_op_q.queue)),
+    .wr_data_i    (new_word),
+    .rd_en_i      (op_i.valid),
+    .rd_index_i   (IndexWidth'(op_i.queue)),
+    .rd_data_o    (rd_word),
+    .err_single_o (ram_single[2*NumPipes]),
+    .err_double_o (ram_double[2*NumPipes]),
+    .err_index_o  (ram_err_index[2*NumPipes]),
+    .init_done_o  (ram_init_done[2*NumPipes])
   );
 
   // ---------------------------------------------------------------------------
@@ -120,15 +128,18 @@ module ctm_adm_lane
       .Entries (Entries),
       .Width   (DepthWidth)
     ) u_total (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (c_op_q.valid),
-      .wr_index_i  (IndexWidth'(c_op_q.queue)),
-      .wr_data_i   (new_word.total),
-      .rd_en_i     (rd_en_i[reader]),
-      .rd_index_i  (rd_index_i[reader]),
-      .rd_data_o   (rd_total_o[reader]),
-      .init_done_o (ram_init_done[reader])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_en_i      (c_op_q.valid),
+      .wr_index_i   (IndexWidth'(c_op_q.queue)),
+      .wr_data_i    (new_word.total),
+      .rd_en_i      (rd_en_i[reader]),
+      .rd_index_i   (rd_index_i[reader]),
+      .rd_data_o    (rd_total_o[reader]),
+      .err_single_o (ram_single[reader]),
+      .err_double_o (ram_double[reader]),
+      .err_index_o  (ram_err_index[reader]),
+      .init_done_o  (ram_init_done[reader])
     );
 
     // Queues of egress pipe "reader" only
@@ -136,19 +147,36 @@ module ctm_adm_lane
       .Entries (Entries / 2),
       .Width   (WordWidth)
     ) u_word (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (c_op_q.valid && half_hit),
-      .wr_index_i  (HalfWidth'(c_op_q.queue)),
-      .wr_data_i   (new_word),
-      .rd_en_i     (word_rd_en_i[reader]),
-      .rd_index_i  (word_rd_index_i[reader]),
-      .rd_data_o   (word_rd_o[reader]),
-      .init_done_o (ram_init_done[NumPipes+reader])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_en_i      (c_op_q.valid && half_hit),
+      .wr_index_i   (HalfWidth'(c_op_q.queue)),
+      .wr_data_i    (new_word),
+      .rd_en_i      (word_rd_en_i[reader]),
+      .rd_index_i   (word_rd_index_i[reader]),
+      .rd_data_o    (word_rd_o[reader]),
+      .err_single_o (ram_single[NumPipes+reader]),
+      .err_double_o (ram_double[NumPipes+reader]),
+      .err_index_o  (ram_err_index[NumPipes+reader][HalfWidth-1:0]),
+      .init_done_o  (ram_init_done[NumPipes+reader])
     );
+
+    assign ram_err_index[NumPipes+reader][IndexWidth-1] = 1'(reader);
   end
 
   assign init_done_o = &ram_init_done;
+
+  always_comb begin
+    for (int unsigned ram = 0; ram <= 2 * NumPipes; ram++) begin
+      ram_ecc[ram].single = ram_single[ram];
+      ram_ecc[ram].double = ram_double[ram];
+      ram_ecc[ram].queue  = queue_t'(ram_err_index[ram]);
+    end
+    ecc_o = ram_ecc[0];
+    for (int unsigned ram = 1; ram <= 2 * NumPipes; ram++) begin
+      ecc_o = ecc_merge(ecc_o, ram_ecc[ram]);
+    end
+  end
 
   `CTM_ASSERT(adm_lane_no_op_in_init, !init_done_o |-> !op_i.valid)
 

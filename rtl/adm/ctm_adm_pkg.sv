@@ -101,6 +101,25 @@ package ctm_adm_pkg;
     logic         lossless_drop;
   } adm_verdict_t;
 
+  // Check-bit errors of one clock, the queue of a double error first
+  typedef struct packed {
+    logic   single;
+    logic   double;
+    queue_t queue;
+  } ecc_evt_t;
+
+  function automatic ecc_evt_t ecc_merge(ecc_evt_t first, ecc_evt_t second);
+    ecc_evt_t merged;
+    merged.single = first.single || second.single;
+    merged.double = first.double || second.double;
+    if (first.double || (first.single && !second.double)) begin
+      merged.queue = first.queue;
+    end else begin
+      merged.queue = second.queue;
+    end
+    return merged;
+  endfunction
+
   function automatic group_t ingress_group(queue_t queue, port_t in_port);
     return {in_port, queue_class(queue)};
   endfunction

@@ -29,6 +29,7 @@ module ctm_adm_release
 
   output rel_ret_t                              ret_o,
   output logic                                  count_err_o,
+  output ecc_evt_t                              ecc_o,
   output logic                                  init_done_o
 );
 
@@ -51,6 +52,10 @@ module ctm_adm_release
   lane_word_t charged;
 
   logic [NumPipes:0] ram_init_done;
+  ecc_evt_t [NumPipes:0] ram_ecc;
+  logic     [NumPipes:0] ram_single;
+  logic     [NumPipes:0] ram_double;
+  logic [NumPipes:0][IndexWidth-1:0] ram_err_index;
 
   assign word_rd_en_o    = op_i.valid;
   assign word_rd_index_o = IndexWidth'(op_i.queue);
@@ -126,11 +131,9 @@ module ctm_adm_release
       new_word  = c_charged_q;
       ret.total = c_charged_q.total - cur_word.total;
       for (int unsigned each = 0; each < NumPorts; each++) begin
-        depth_t unreserved;
-        unreserved         = c_charged_q.port[each].unreserved -
-                             cur_word.port[each].unreserved;
         ret.headroom[each] = c_charged_q.port[each].headroom - cur_word.port[each].headroom;
-        ret.shared[each]   = unreserved - ret.headroom[each];
+        ret.shared[each]   = c_charged_q.port[each].unreserved - cur_word.port[each].unreserved -
+                             ret.headroom[each];
       end
     end else begin
       new_word.total                 = cur_word.total + cells;
@@ -165,15 +168,18 @@ module ctm_adm_release
     .Entries (Entries),
     .Width   (WordWidth)
   ) u_owner (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .wr_en_i     (c_op_q.valid),
-    .wr_index_i  (IndexWidth'(c_op_q.queue)),
-    .wr_data_i   (new_word),
-    .rd_en_i     (op_i.valid),
-    .rd_index_i  (IndexWidth'(op_i.queue)),
-    .rd_data_o   (rd_word),
-    .init_done_o (ram_init_done[NumPipes])
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .wr_en_i      (c_op_q.valid),
+    .wr_index_i   (IndexWidth'(c_op_q.queue)),
+    .wr_data_i    (new_word),
+    .rd_en_i      (op_i.valid),
+    .rd_index_i   (IndexWidth'(op_i.queue)),
+    .rd_data_o    (rd_word),
+    .err_single_o (ram_single[NumPipes]),
+    .err_double_o (ram_double[NumPipes]),
+    .err_index_o  (ram_err_index[NumPipes]),
+    .init_done_o  (ram_init_done[NumPipes])
   );
 
   // ---------------------------------------------------------------------------
@@ -184,19 +190,34 @@ module ctm_adm_release
       .Entries (Entries),
       .Width   (DepthWidth)
     ) u_total (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (c_op_q.valid),
-      .wr_index_i  (IndexWidth'(c_op_q.queue)),
-      .wr_data_i   (new_word.total),
-      .rd_en_i     (rd_en_i[reader]),
-      .rd_index_i  (rd_index_i[reader]),
-      .rd_data_o   (rd_total_o[reader]),
-      .init_done_o (ram_init_done[reader])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_en_i      (c_op_q.valid),
+      .wr_index_i   (IndexWidth'(c_op_q.queue)),
+      .wr_data_i    (new_word.total),
+      .rd_en_i      (rd_en_i[reader]),
+      .rd_index_i   (rd_index_i[reader]),
+      .rd_data_o    (rd_total_o[reader]),
+      .err_single_o (ram_single[reader]),
+      .err_double_o (ram_double[reader]),
+      .err_index_o  (ram_err_index[reader]),
+      .init_done_o  (ram_init_done[reader])
     );
   end
 
   assign init_done_o = &ram_init_done;
+
+  always_comb begin
+    for (int unsigned ram = 0; ram <= NumPipes; ram++) begin
+      ram_ecc[ram].single = ram_single[ram];
+      ram_ecc[ram].double = ram_double[ram];
+      ram_ecc[ram].queue  = {pipe_t'(Pipe), ram_err_index[ram]};
+    end
+    ecc_o = ram_ecc[0];
+    for (int unsigned ram = 1; ram <= NumPipes; ram++) begin
+      ecc_o = ecc_merge(ecc_o, ram_ecc[ram]);
+    end
+  end
 
   `CTM_ASSERT(adm_rel_no_op_in_init, !init_done_o |-> !op_i.valid)
   `CTM_ASSERT(adm_rel_own_pipe, op_i.valid |-> queue_pipe(op_i.queue) == pipe_t'(Pipe))

@@ -83,9 +83,10 @@ module ctm_core
   logic         [NumPipes-1:0] node_ret_valid;
   cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
   adm_stat_t                   adm_stat;
+  logic                        adm_flush_ready;
   logic                        unused_cnt_evt;
 
-  assign unused_cnt_evt = ^adm_cnt_evt;
+  assign unused_cnt_evt = ^{adm_cnt_evt, adm_flush_ready};
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
 
@@ -229,7 +230,7 @@ module ctm_core
     .free_nodes_i     (free_nodes),
     .quar_i           ('0),
     .flush_ret_i      ('0),
-    .flush_ret_ready_o (),
+    .flush_ret_ready_o (adm_flush_ready),
     .pfc_xoff_o       (pfc_xoff_o),
     .cnt_evt_o        (adm_cnt_evt),
     .stat_o           (adm_stat),

@@ -298,7 +298,7 @@ module ctm_csr
         SelLossDrops:    prdata_o = adm_stat_i.loss_drops;
         SelQuarDrops:    prdata_o = adm_stat_i.quar_drops;
         SelEcnMarks:     prdata_o = adm_stat_i.ecn_marks;
-        SelXoffStatus:   prdata_o = 32'(adm_stat_i.xoff);
+        SelXoffStatus:   prdata_o = adm_stat_i.xoff;
         default: begin
         end
       endcase

@@ -51,27 +51,27 @@ module tb_adm;
   adm_stat_t                  stat;
 
   ctm_adm dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .cfg_i            (cfg),
-    .req_valid_i      (req_valid),
-    .req_i            (req),
-    .res_valid_o      (res_valid),
-    .res_o            (res),
-    .rel_valid_i      (rel_valid),
-    .rel_i            (rel),
-    .node_ret_valid_i (ret_valid),
-    .node_ret_i       (ret),
-    .free_nodes_i     (free_nodes),
-    .quar_i           (quar),
-    .flush_ret_i      (flush),
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .cfg_i             (cfg),
+    .req_valid_i       (req_valid),
+    .req_i             (req),
+    .res_valid_o       (res_valid),
+    .res_o             (res),
+    .rel_valid_i       (rel_valid),
+    .rel_i             (rel),
+    .node_ret_valid_i  (ret_valid),
+    .node_ret_i        (ret),
+    .free_nodes_i      (free_nodes),
+    .quar_i            (quar),
+    .flush_ret_i       (flush),
     .flush_ret_ready_o (flush_ready),
-    .pfc_xoff_o       (pfc_xoff),
-    .cnt_evt_o        (cnt_evt),
-    .stat_o           (stat),
-    .init_done_o      (init_done),
-    .err_valid_o      (err_valid),
-    .err_o            (err)
+    .pfc_xoff_o        (pfc_xoff),
+    .cnt_evt_o         (cnt_evt),
+    .stat_o            (stat),
+    .init_done_o       (init_done),
+    .err_valid_o       (err_valid),
+    .err_o             (err)
   );
 
   // ---------------------------------------------------------------------------
