@@ -138,7 +138,8 @@ module ctm_adm_decide
         excess = excess_t'(depth) - ecn_min;
         test_d[lane][variant].ecn_never  = (excess <= 0);
         test_d[lane][variant].ecn_always = (excess >= ecn_span);
-        test_d[lane][variant].ecn_prob   = prob_t'(excess << (ProbWidth - 32'(s3_i[lane].ecn.ramp_log2)));
+        test_d[lane][variant].ecn_prob   = prob_t'(excess << (ProbWidth -
+                                                              32'(s3_i[lane].ecn.ramp_log2)));
       end
     end
   end

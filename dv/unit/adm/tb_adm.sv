@@ -204,6 +204,12 @@ module tb_adm;
   longint ecn_never;
   longint ecn_always;
 
+  // Check-bit errors seen
+  bit     ecc_expect;
+  int     ecc_single_seen;
+  int     ecc_double_seen;
+  queue_t ecc_queue_seen;
+
   // Knobs
   int  req_percent;
   int  queue_span;
@@ -771,6 +777,11 @@ module tb_adm;
     if (err_valid) begin
       if (err.code == ErrLossless && err.unit == UnitAdm) begin
         stat_lossless_err++;
+      end else if (ecc_expect && err.unit == UnitAdm &&
+                   (err.code == ErrEccSingle || err.code == ErrEccDouble)) begin
+        if (err.code == ErrEccSingle) ecc_single_seen++;
+        else ecc_double_seen++;
+        ecc_queue_seen = err.queue;
       end else begin
         fail($sformatf("error event code %0d", err.code));
       end
@@ -864,6 +875,32 @@ module tb_adm;
              stat_drop_headroom - head_drop_before);
   endtask
 
+  // Bit flips in the admission RAMs of build S: a queue's word sits in bank
+  // queue[1:0], row queue[13:2]. Equal bit numbers flip one bit.
+  task automatic flip_owner(queue_t queue, int lane, int unsigned bit_a, int unsigned bit_b);
+    int           row;
+    logic [511:0] mask;
+    row  = int'(queue) >> 2;
+    mask = '0;
+    mask[bit_a] = 1'b1;
+    mask[bit_b] = 1'b1;
+    if (lane == 0) begin
+      case (queue[1:0])
+        2'd0:    dut.g_lane[0].u_charge.u_owner.g_bank[0].u_ram.mem_q[row] ^= mask;
+        2'd1:    dut.g_lane[0].u_charge.u_owner.g_bank[1].u_ram.mem_q[row] ^= mask;
+        2'd2:    dut.g_lane[0].u_charge.u_owner.g_bank[2].u_ram.mem_q[row] ^= mask;
+        default: dut.g_lane[0].u_charge.u_owner.g_bank[3].u_ram.mem_q[row] ^= mask;
+      endcase
+    end else begin
+      case (queue[1:0])
+        2'd0:    dut.g_lane[0].u_charge.g_reader[0].u_total.g_bank[0].u_ram.mem_q[row] ^= mask;
+        2'd1:    dut.g_lane[0].u_charge.g_reader[0].u_total.g_bank[1].u_ram.mem_q[row] ^= mask;
+        2'd2:    dut.g_lane[0].u_charge.g_reader[0].u_total.g_bank[2].u_ram.mem_q[row] ^= mask;
+        default: dut.g_lane[0].u_charge.g_reader[0].u_total.g_bank[3].u_ram.mem_q[row] ^= mask;
+      endcase
+    end
+  endtask
+
   function automatic queue_t make_queue(int port, int cls, int index);
     return queue_t'((port << (QueueWidth - PortWidth)) | (cls << QueueIndexWidth) | index);
   endfunction
@@ -904,6 +941,7 @@ module tb_adm;
     releasing     = 1'b1;
     xoff_check    = 1'b1;
     avail_quiet   = 1'b0;
+    ecc_expect    = 1'b0;
     hold_queue_valid = 1'b0;
     quar_pending  = 1'b0;
     flush_pending = 1'b0;
@@ -1138,6 +1176,47 @@ module tb_adm;
       fail("no packet dropped as quarantined");
     end
     $display("quarantine and flush: %0d dropped as quarantined", stat_quar_drops);
+
+    // Check bits: a single flip in a charge word under traffic changes no
+    // decision and is logged as code 1; a double flip in a decision copy of a
+    // quarantined queue is logged as code 2 with that queue
+    ecc_expect      = 1'b1;
+    ecc_single_seen = 0;
+    ecc_double_seen = 0;
+    first           = make_queue(2, 4, 17);
+    send(first, 0, 4, 300);
+    while (script.size() > 0) @(negedge clk);
+    idle(30);
+    flip_owner(first, 0, 5, 5);
+    send(first, 0, 4, 300);
+    while (script.size() > 0) @(negedge clk);
+    idle(30);
+    if (ecc_single_seen == 0 || ecc_queue_seen != first) begin
+      fail($sformatf("check bits: %0d single-bit events, queue %0h", ecc_single_seen,
+                     ecc_queue_seen));
+    end
+    second          = make_queue(3, 2, 40);
+    quar_want.queue = second;
+    quar_want.set   = 1'b1;
+    quar_pending    = 1'b1;
+    idle(10);
+    flip_owner(second, 1, 2, 9);
+    send(second, 1, 1, 100);
+    while (script.size() > 0) @(negedge clk);
+    idle(30);
+    if (ecc_double_seen == 0 || ecc_queue_seen != second) begin
+      fail($sformatf("check bits: %0d double-bit events, queue %0h", ecc_double_seen,
+                     ecc_queue_seen));
+    end
+    flip_owner(second, 1, 2, 9);
+    quar_want.set = 1'b0;
+    quar_pending  = 1'b1;
+    idle(10);
+    drain();
+    ecc_expect = 1'b0;
+    check_status("check bits");
+    $display("check bits: %0d single-bit and %0d double-bit events", ecc_single_seen,
+             ecc_double_seen);
 
     // Node watermark: below it every lossless group is paused, whatever its
     // usage, and above it XON follows the usage rule again. The block is
