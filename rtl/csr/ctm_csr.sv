@@ -67,7 +67,7 @@ module ctm_csr
   // ---------------------------------------------------------------------------
   // Registers answer in the access phase with no wait state. TabCtrl waits
   // for the end of initialization because it reaches a RAM.
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SelNone,
     SelId,
     SelCtrl,
