@@ -38,6 +38,8 @@ module ctm_egr
   output logic         free_valid_o,
   output node_t        free_node_o,
   input  logic         free_ready_i,
+  output logic         marker_valid_o,
+  output marker_t      marker_o,
 
   output logic     err_valid_o,
   output err_evt_t err_o
@@ -62,6 +64,8 @@ module ctm_egr
   typedef logic signed [SignedLenWidth-1:0] signed_len_t;
 
   typedef struct packed {
+    logic     marker;
+    marker_t  mark;
     node_t    node;
     pkt_seq_t seq;
   } free_evt_t;
@@ -172,7 +176,7 @@ module ctm_egr
       started_q   <= '0;
     end else begin
       if (rec_take) begin
-        cur_valid_q <= (rec_i.kind != SegRelease);
+        cur_valid_q <= (rec_i.kind == SegData) || (rec_i.kind == SegAbort);
       end else if (cur_done) begin
         cur_valid_q <= 1'b0;
       end
@@ -236,7 +240,11 @@ module ctm_egr
   logic [$clog2(FreeDepth+1)-1:0]    free_count;
   logic [$clog2(ReleaseDepth+1)-1:0] rel_count;
 
-  assign free_push          = rec_take && ((rec_i.kind == SegRelease) || rec_i.free_node);
+  assign free_push          = rec_take && ((rec_i.kind == SegRelease) || (rec_i.kind == SegMarker) ||
+                                           rec_i.free_node);
+  assign free_push_evt.marker     = (rec_i.kind == SegMarker);
+  assign free_push_evt.mark.queue = rec_i.queue;
+  assign free_push_evt.mark.audit = rec_i.pkt_first;
   assign free_push_evt.node = rec_i.node;
   assign free_push_evt.seq  = started_q + pkt_seq_t'((rec_i.kind == SegData) && rec_i.pkt_first);
   assign free_wait          = free_head.seq - done_q;
@@ -259,24 +267,30 @@ module ctm_egr
     .count_o    (free_count)
   );
 
-  assign rel_pop = !rel_empty && free_ready_i;
+  // A marker waits behind the frees before it and is then reported
+  free_evt_t rel_head;
+
+  assign rel_pop = !rel_empty && (rel_head.marker || free_ready_i);
 
   ctm_fifo #(
     .Depth(ReleaseDepth),
-    .Width(NodeWidth)
+    .Width($bits(free_evt_t))
   ) u_release_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .push_i     (free_pop),
-    .push_data_i(free_head.node),
+    .push_data_i(free_head),
     .full_o     (rel_full),
     .pop_i      (rel_pop),
-    .pop_data_o (free_node_o),
+    .pop_data_o (rel_head),
     .empty_o    (rel_empty),
     .count_o    (rel_count)
   );
 
-  assign free_valid_o = !rel_empty;
+  assign free_valid_o   = !rel_empty && !rel_head.marker;
+  assign free_node_o    = rel_head.node;
+  assign marker_valid_o = !rel_empty && rel_head.marker;
+  assign marker_o       = rel_head.mark;
 
   // ---------------------------------------------------------------------------
   // Stage 1: line capture, header check and length

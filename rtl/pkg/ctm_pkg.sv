@@ -321,10 +321,13 @@ package ctm_pkg;
     charge_t    head_charge;
   } deq_rsp_t;
 
+  // A marker carries only its queue; pkt_first set marks an audit marker,
+  // clear a flush marker. Egress reports it once every earlier record has left.
   typedef enum logic [1:0] {
     SegData    = 2'd0,
     SegRelease = 2'd1,
-    SegAbort   = 2'd2
+    SegAbort   = 2'd2,
+    SegMarker  = 2'd3
   } seg_kind_e;
 
   // ctm_qm to ctm_rd to ctm_egr, per egress pipe, in dequeue order
@@ -422,7 +425,7 @@ package ctm_pkg;
     UnitSram = 4'd13
   } err_unit_e;
 
-  localparam int unsigned NumErrSources = 11;
+  localparam int unsigned NumErrSources = 14;
 
   typedef struct packed {
     err_code_e code;
@@ -430,6 +433,62 @@ package ctm_pkg;
     queue_t    queue;
     node_t     node;
   } err_evt_t;
+
+  // ---------------------------------------------------------------------------
+  // Containment
+  // ---------------------------------------------------------------------------
+  localparam int unsigned QuarEntries     = 6;
+  localparam int unsigned QuarEntryWidth  = 3;
+
+  // ctm_ras to ctm_adm: set or clear the drop of a quarantined queue
+  typedef struct packed {
+    queue_t queue;
+    logic   set;
+  } quar_t;
+
+  // ctm_ras to ctm_adm: return every buffer still charged to the queue
+  typedef struct packed {
+    queue_t queue;
+  } flush_ret_t;
+
+  // ctm_egr to ctm_ras: a marker record has left the pipe
+  typedef struct packed {
+    queue_t queue;
+    logic   audit;
+  } marker_t;
+
+  // ctm_csr to ctm_ras, one-clock requests
+  typedef struct packed {
+    logic                audit_start;
+    logic [NumPorts-1:0] port_flush;
+    logic                release_valid;
+    queue_t              release_queue;
+  } ras_req_t;
+
+  typedef struct packed {
+    logic   valid;
+    logic   flushed;
+    logic   brk;
+    err_code_e code;
+    queue_t queue;
+  } quar_entry_t;
+
+  // ctm_ras to ctm_csr
+  typedef struct packed {
+    logic                               audit_requested;
+    logic                               audit_busy;
+    logic                               audit_held;
+    logic [15:0]                        audit_count;
+    logic [19:0]                        audit_returned;
+    logic [NumPorts-1:0]                port_flush_busy;
+    logic [QuarEntryWidth-1:0]          quar_used;
+    logic [15:0]                        quar_refused;
+    logic [15:0]                        lost_log;
+    logic [15:0]                        lost_unit;
+    quar_entry_t [QuarEntries-1:0]      quar_entry;
+    logic [31:0]                        ecc_uncorrected;
+    logic [31:0]                        scrub_passes;
+  } ras_status_t;
 
   // ---------------------------------------------------------------------------
   // Configuration from ctm_csr
@@ -452,6 +511,8 @@ package ctm_pkg;
     logic [NodeCountWidth-1:0]        node_watermark;
     logic                             scrub_enable;
     logic [15:0]                      scrub_interval;
+    logic                             audit_periodic;
+    logic [31:0]                      audit_period;
   } cfg_t;
 
   // Indirect access to per-queue tables
@@ -495,6 +556,17 @@ package ctm_pkg;
   localparam logic [11:0] RegHeadroom     = 12'h200;
   localparam logic [11:0] RegXoff         = 12'h280;
   localparam logic [11:0] RegXon          = 12'h300;
+  localparam logic [11:0] RegAuditCtrl    = 12'h400;
+  localparam logic [11:0] RegAuditPeriod  = 12'h404;
+  localparam logic [11:0] RegAuditStatus  = 12'h408;
+  localparam logic [11:0] RegAuditRet     = 12'h40C;
+  localparam logic [11:0] RegPortFlush    = 12'h410;
+  localparam logic [11:0] RegQuarStatus   = 12'h414;
+  localparam logic [11:0] RegQuarRelease  = 12'h418;
+  localparam logic [11:0] RegLostEvents   = 12'h41C;
+  localparam logic [11:0] RegQuarEntry    = 12'h420;
+  localparam logic [11:0] RegEccUncorr    = 12'h438;
+  localparam logic [11:0] RegScrubPasses  = 12'h43C;
 
   localparam logic [31:0] BlockId = 32'h4354_4D01;
 

@@ -53,6 +53,19 @@ module ctm_qm
   output logic                         lnk_aux_rsp_valid_o,
   output lnk_aux_rsp_t                 lnk_aux_rsp_o,
 
+  // Containment ops per egress pipe, faults found on queue state
+  input  logic      [NumPipes-1:0]     ctl_valid_i,
+  input  qm_ctl_t   [NumPipes-1:0]     ctl_i,
+  output logic      [NumPipes-1:0]     ctl_ready_o,
+  output logic      [NumPipes-1:0]     ctl_done_valid_o,
+  output qm_ctl_done_t [NumPipes-1:0]  ctl_done_o,
+  output logic                         cause_valid_o,
+  output qm_cause_t                    cause_o,
+  input  logic                         cause_ready_i,
+  output logic                         cause_lost_o,
+  output logic      [EnqFifoCountWidth-1:0] enq_waiting_o,
+  output logic      [1:0]              enq_issued_o,
+
   // Scrub
   input  logic                         scrub_req_valid_i,
   input  node_t                        scrub_req_node_i,
@@ -101,6 +114,8 @@ module ctm_qm
   qm_lnk_rsp_t  [NumPipes-1:0]     lnk_rsp;
 
   logic         [NumPipes-1:0]     deq_commit_ready;
+  logic         [NumPipes-1:0][DeqCauses-1:0] deq_cause_valid;
+  qm_cause_t    [NumPipes-1:0][DeqCauses-1:0] deq_cause;
   logic         [ErrSources-1:0]   src_err_valid;
   err_evt_t     [ErrSources-1:0]   src_err;
 
@@ -139,7 +154,9 @@ module ctm_qm
     .link_wr_ready_i  (link_wr_ready),
     .lnk_cnt_valid_o  (lnk_cnt_valid),
     .lnk_cnt_o        (lnk_cnt),
-    .inflight_o       (inflight)
+    .inflight_o       (inflight),
+    .waiting_o        (enq_waiting_o),
+    .issued_o         (enq_issued_o)
   );
 
   ctm_qm_tail u_tail (
@@ -213,6 +230,13 @@ module ctm_qm
       .op_ready_o      (op_ready_o[pipe]),
       .rsp_valid_o     (rsp_valid_o[pipe]),
       .rsp_o           (rsp_o[pipe]),
+      .ctl_valid_i      (ctl_valid_i[pipe]),
+      .ctl_i            (ctl_i[pipe]),
+      .ctl_ready_o      (ctl_ready_o[pipe]),
+      .ctl_done_valid_o (ctl_done_valid_o[pipe]),
+      .ctl_done_o       (ctl_done_o[pipe]),
+      .cause_valid_o    (deq_cause_valid[pipe]),
+      .cause_o          (deq_cause[pipe]),
       .seg_valid_o     (seg_valid_o[pipe]),
       .seg_o           (seg_o[pipe]),
       .seg_ready_i     (seg_ready_i[pipe]),
@@ -224,6 +248,44 @@ module ctm_qm
 
   // Both pipes see every commit, so both must have room
   assign commit_ready_o = &deq_commit_ready;
+
+  // ---------------------------------------------------------------------------
+  // Quarantine causes: dequeue faults and double errors in tail state
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CauseSources = NumPipes * DeqCauses + TailErrSources;
+
+  logic      [CauseSources-1:0] cause_valid;
+  qm_cause_t [CauseSources-1:0] cause;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      for (int unsigned source = 0; source < DeqCauses; source++) begin
+        cause_valid[pipe * DeqCauses + source] = deq_cause_valid[pipe][source];
+        cause[pipe * DeqCauses + source]       = deq_cause[pipe][source];
+      end
+    end
+    for (int unsigned source = 0; source < TailErrSources; source++) begin
+      cause_valid[NumPipes * DeqCauses + source] =
+        src_err_valid[LinkErrSources + source] &&
+        (src_err[LinkErrSources + source].code == ErrEccDouble);
+      cause[NumPipes * DeqCauses + source].queue = src_err[LinkErrSources + source].queue;
+      cause[NumPipes * DeqCauses + source].code  = ErrEccDouble;
+    end
+  end
+
+  ctm_qm_cause_merge #(
+    .NumSources (CauseSources),
+    .Depth      (2)
+  ) u_cause_merge (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (cause_valid),
+    .cause_i (cause),
+    .valid_o (cause_valid_o),
+    .cause_o (cause_o),
+    .ready_i (cause_ready_i),
+    .lost_o  (cause_lost_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Error events, one per clock

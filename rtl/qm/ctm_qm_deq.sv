@@ -40,6 +40,15 @@ module ctm_qm_deq
   output logic                          rsp_valid_o,
   output deq_rsp_t                      rsp_o,
 
+  // Containment ops and the faults that call for them
+  input  logic                          ctl_valid_i,
+  input  qm_ctl_t                       ctl_i,
+  output logic                          ctl_ready_o,
+  output logic                          ctl_done_valid_o,
+  output qm_ctl_done_t                  ctl_done_o,
+  output logic [DeqCauses-1:0]          cause_valid_o,
+  output qm_cause_t [DeqCauses-1:0]     cause_o,
+
   // Read path
   output logic                          seg_valid_o,
   output seg_t                          seg_o,
@@ -85,6 +94,24 @@ module ctm_qm_deq
   logic                           lookup_busy;
   logic                           f3_err_valid;
   err_evt_t                       f3_err;
+  logic                           lk_valid;
+  logic                           lk_fire_ok;
+  deq_in_op_t                     lk_op;
+  logic                           lk_ready;
+  logic                           op_queue_busy;
+
+  // Containment ops go first and hold back scheduler ops meanwhile. An op
+  // waits while its queue still has an op in flight.
+  always_comb begin
+    lk_op.ctl     = ctl_valid_i ? ctl_i.kind : CtlNone;
+    lk_op.queue   = ctl_valid_i ? ctl_i.queue : op_i.queue;
+    lk_op.deficit = ctl_valid_i ? '0 : op_i.deficit;
+  end
+
+  assign lk_fire_ok  = !lookup_busy && !op_queue_busy;
+  assign lk_valid    = (ctl_valid_i || op_valid_i) && lk_fire_ok;
+  assign op_ready_o  = lk_ready && lk_fire_ok && !ctl_valid_i;
+  assign ctl_ready_o = lk_ready && lk_fire_ok;
 
   ctm_qm_deq_lookup u_lookup (
     .clk_i             (clk_i),
@@ -94,9 +121,9 @@ module ctm_qm_deq
     .lc_valid_i        (lc_valid),
     .fr_valid_i        (fr_valid),
     .lnk_cnt_i         (lnk_cnt_i),
-    .op_valid_i        (op_valid_i),
-    .op_i              (op_i),
-    .op_ready_o        (op_ready_o),
+    .op_valid_i        (lk_valid),
+    .op_i              (lk_op),
+    .op_ready_o        (lk_ready),
     .xq_count_i        (xq_count),
     .wb_valid_i        (w_valid_q),
     .wb_queue_i        (w_done_q.rsp.queue),
@@ -606,14 +633,19 @@ module ctm_qm_deq
     end
   end
 
-  assign rsp_valid_o = w_valid_q;
+  assign rsp_valid_o = w_valid_q && (w_done_q.ctl == CtlNone);
   assign rsp_o       = w_done_q.rsp;
+
+  assign ctl_done_valid_o    = w_valid_q && (w_done_q.ctl != CtlNone);
+  assign ctl_done_o.kind     = w_done_q.ctl;
+  assign ctl_done_o.queue    = w_done_q.rsp.queue;
+  assign ctl_done_o.complete = w_done_q.complete;
+  assign ctl_done_o.brk      = w_done_q.brk;
 
   // ---------------------------------------------------------------------------
   // Backlog events
   // ---------------------------------------------------------------------------
   queue_t [NumPipes-1:0] bl_push_queue;
-  logic                  op_queue_busy;
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
@@ -631,7 +663,7 @@ module ctm_qm_deq
     .track_queue_i  (track_queue),
     .retire_valid_i (w_valid_q),
     .retire_tag_i   (w_done_q.tag),
-    .query_queue_i  (op_i.queue),
+    .query_queue_i  (lk_op.queue),
     .query_busy_o   (op_queue_busy),
     .bl_valid_o     (bl_valid_o),
     .bl_queue_o     (bl_queue_o),
@@ -648,6 +680,17 @@ module ctm_qm_deq
   logic [ErrSources-1:0] err_grant;
   logic [1:0]            err_grant_idx;
   logic                  err_grant_valid;
+
+  // Faults on the queue's own state, passed on for quarantine
+  assign cause_valid_o[0]   = f3_err_valid && f3_valid && (f3_err.code != ErrEccSingle);
+  assign cause_o[0].queue   = f3_err.queue;
+  assign cause_o[0].code    = f3_err.code;
+  assign cause_valid_o[1]   = p_err_valid;
+  assign cause_o[1].queue   = p_err.queue;
+  assign cause_o[1].code    = p_err.code;
+  assign cause_valid_o[2]   = x_err_valid;
+  assign cause_o[2].queue   = x_err.queue;
+  assign cause_o[2].code    = x_err.code;
 
   assign err_new        = {x_err_valid, p_err_valid, r_err_valid, f3_err_valid};
   assign err_new_evt[0] = f3_err;
@@ -720,7 +763,10 @@ module ctm_qm_deq
   assign f_busy = lookup_busy || op_queue_busy;
 
   `CTM_ASSERT(deq_op_queue_of_pipe, op_valid_i |-> (queue_pipe(op_i.queue) == pipe_t'(Pipe)))
-  `CTM_ASSERT(deq_one_op_per_queue, (op_valid_i && op_ready_o) |-> !f_busy)
+  `CTM_ASSERT(deq_ctl_queue_of_pipe, ctl_valid_i |-> (queue_pipe(ctl_i.queue) == pipe_t'(Pipe)))
+  `CTM_ASSERT(deq_ctl_stable, (ctl_valid_i && !ctl_ready_o) |=> (ctl_valid_i && $stable(ctl_i)))
+  `CTM_ASSERT(deq_ctl_kind, ctl_valid_i |-> (ctl_i.kind != CtlNone))
+  `CTM_ASSERT(deq_one_op_per_queue, lk_valid |-> !f_busy)
   `CTM_ASSERT(deq_op_stable, (op_valid_i && !op_ready_o) |=> (op_valid_i && $stable(op_i)))
   `CTM_ASSERT(deq_seg_stable, (seg_valid_o && !seg_ready_i) |=> (seg_valid_o && $stable(seg_o)))
   `CTM_ASSERT(deq_lnk_rd_stable, (lnk_rd_valid_o && !lnk_rd_ready_i) |=>

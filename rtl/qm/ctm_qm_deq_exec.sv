@@ -65,6 +65,11 @@ module ctm_qm_deq_exec
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic                valid;
+    qm_ctl_kind_e        ctl;
+    logic                quar;
+    logic                marker_due;
+    logic                complete;
+    logic                brk;
     queue_t              queue;
     deq_tag_t            tag;
     deficit_t            deficit;
@@ -148,8 +153,12 @@ module ctm_qm_deq_exec
   logic       fit_stop;
   charge_t    next_charge;
   logic       drain;
+  logic       drain_quiet;
   logic       fault;
   err_code_e  fault_code;
+  logic       flush;
+  logic       settled;
+  logic       rec_free;
 
   // Working values for the packet at the head
   slot_pos_t  end_slot;
@@ -180,6 +189,7 @@ module ctm_qm_deq_exec
     fit_stop      = 1'b0;
     next_charge   = '0;
     drain         = 1'b0;
+    drain_quiet   = 1'b0;
     fault         = 1'b0;
     fault_code    = ErrNone;
     seg_push_o    = 1'b0;
@@ -203,9 +213,35 @@ module ctm_qm_deq_exec
     arrive_fault  = 1'b0;
     pf_d          = pf_q;
     pf_ctx_d      = pf_ctx_q;
+    rec_free      = 1'b0;
+
+    // A flush consumes every committed packet without reading it and sends a
+    // release record for each node it leaves; it completes only when nothing
+    // of the queue is left to link, else the op ends and is issued again.
+    flush   = (state_q.ctl == CtlFlush);
+    settled = (state_q.committed == newest_linked) && !enq_busy;
 
     if (!state_q.valid || state_q.wait_rsp) begin
       // idle or waiting for a successor entry
+    end else if (state_q.marker_due) begin
+      // Marker behind the releases of a completed flush, or an audit marker
+      if (seg_room_i) begin
+        seg_push_o      = 1'b1;
+        seg_o.kind      = SegMarker;
+        seg_o.pkt_first = (state_q.ctl == CtlMarker);
+        finish          = 1'b1;
+        empty           = 1'b1;
+      end
+    end else if (state_q.ctl == CtlQuar) begin
+      state_d.quar = 1'b1;
+      finish       = 1'b1;
+      empty        = 1'b1;
+    end else if (state_q.ctl == CtlRelease) begin
+      state_d.quar = 1'b0;
+      finish       = 1'b1;
+      empty        = 1'b1;
+    end else if (state_q.ctl == CtlMarker) begin
+      state_d.marker_due = 1'b1;
     end else if (state_q.abort) begin
       // Chain broke after the packet's first record: close it for egress
       if (seg_room_i) begin
@@ -220,7 +256,22 @@ module ctm_qm_deq_exec
         finish         = 1'b1;
         empty          = 1'b1;
       end
-    end else if (state_q.broken) begin
+    end else if (state_q.broken && flush) begin
+      // Nothing past a bad entry is released; the queue restarts empty
+      if (settled) begin
+        state_d.consumed   = state_q.committed;
+        state_d.mid        = 1'b0;
+        state_d.broken     = 1'b0;
+        state_d.brk        = 1'b1;
+        state_d.complete   = 1'b1;
+        state_d.marker_due = 1'b1;
+        drain              = !state_q.drained;
+        drain_quiet        = 1'b1;
+      end else begin
+        finish = 1'b1;
+        empty  = 1'b1;
+      end
+    end else if (state_q.broken || (state_q.quar && !flush)) begin
       finish = 1'b1;
       empty  = 1'b1;
     end else if (state_q.mid) begin
@@ -231,17 +282,18 @@ module ctm_qm_deq_exec
       done_count = state_q.consumed + pkt_count_t'(last_part);
       more       = (done_count != state_q.committed);
       drain      = last_part && (done_count == newest_linked) && !enq_busy;
+      rec_free   = !last_part || ((rem_cells == CellsInNode) && more) || drain;
       if (seg_room_i) begin
-        seg_push_o       = 1'b1;
-        seg_o.kind       = SegData;
+        seg_push_o       = !flush || rec_free;
+        seg_o.kind       = flush ? SegRelease : SegData;
         seg_o.node       = state_q.node;
         seg_o.first_slot = '0;
         seg_o.slots      = part_slots;
         seg_o.last_beats = last_part ?
                            beats_t'(ctx_q.entry.last_beats[3'(rem_cells - cells_t'(1))]) + beats_t'(1) :
                            beats_t'(BeatsPerBuffer);
-        seg_o.pkt_last   = last_part;
-        seg_o.free_node  = !last_part || ((rem_cells == CellsInNode) && more) || drain;
+        seg_o.pkt_last   = last_part && !flush;
+        seg_o.free_node  = rec_free;
         seg_o.in_port    = state_q.pkt_port;
         seg_o.cells      = state_q.pkt_cells;
         seg_o.charge     = state_q.pkt_charge;
@@ -257,11 +309,11 @@ module ctm_qm_deq_exec
             state_d.slot = slot_pos_t'(rem_cells);
           end else if (more) begin
             advance    = 1'b1;
-            advance_go = (state_q.taken != TakenMax);
+            advance_go = flush || (state_q.taken != TakenMax);
           end else begin
             state_d.slot = SlotEnd;
           end
-          finish      = !more || (state_q.taken == TakenMax);
+          finish      = !more || (!flush && (state_q.taken == TakenMax));
           empty       = !more;
           next_charge = (more && (rem_cells < CellsInNode) &&
                          layout.start[3'(rem_cells)]) ? ctx_q.charge[3'(rem_cells)] : '0;
@@ -270,7 +322,10 @@ module ctm_qm_deq_exec
     end else if (!avail) begin
       // Nothing visible: the queue may drain, releasing its tail node
       drain = !state_q.drained && (state_q.consumed == newest_linked) && !enq_busy;
-      if (!drain) begin
+      if (flush && state_q.drained && settled) begin
+        state_d.complete   = 1'b1;
+        state_d.marker_due = 1'b1;
+      end else if (!drain) begin
         finish = 1'b1;
         empty  = 1'b1;
       end else if (seg_room_i) begin
@@ -283,14 +338,14 @@ module ctm_qm_deq_exec
       end else begin
         drain = 1'b0;
       end
-    end else if (state_q.taken == TakenMax) begin
+    end else if (!flush && (state_q.taken == TakenMax)) begin
       finish      = 1'b1;
       next_charge = (state_q.ctx_ok && (state_q.slot != SlotEnd) && layout.start[head]) ?
                     head_charge : '0;
     end else if (!state_q.ctx_ok) begin
       fault      = 1'b1;
       fault_code = ErrCountRange;
-      finish     = 1'b1;
+      finish     = !flush;
       empty      = 1'b1;
     end else if (state_q.slot == SlotEnd) begin
       // Parked head: the successor is known now, so the old node is released
@@ -305,9 +360,9 @@ module ctm_qm_deq_exec
     end else if (!layout.start[head] || (layout.slots[head] == '0)) begin
       fault      = 1'b1;
       fault_code = ErrCountRange;
-      finish     = 1'b1;
+      finish     = !flush;
       empty      = 1'b1;
-    end else if (deficit_t'(head_charge) > state_q.rem) begin
+    end else if (!flush && (deficit_t'(head_charge) > state_q.rem)) begin
       finish      = 1'b1;
       fit_stop    = 1'b1;
       next_charge = head_charge;
@@ -319,25 +374,28 @@ module ctm_qm_deq_exec
       done_count    = state_q.consumed + pkt_count_t'(pkt_done);
       more          = (done_count != state_q.committed);
       ends_node     = (after_slot == SlotEnd);
-      room_for_more = (state_q.taken + 4'd1) != TakenMax;
+      room_for_more = flush || ((state_q.taken + 4'd1) != TakenMax);
       drain         = pkt_done && (done_count == newest_linked) && !enq_busy;
+      rec_free      = !pkt_done || (ends_node && more) || drain;
 
-      seg_push_o       = 1'b1;
-      seg_o.kind       = SegData;
+      seg_push_o       = !flush || rec_free;
+      seg_o.kind       = flush ? SegRelease : SegData;
       seg_o.node       = state_q.node;
       seg_o.first_slot = head;
       seg_o.slots      = layout.slots[head];
       seg_o.last_beats = pkt_done ? layout.beats[head] : beats_t'(BeatsPerBuffer);
-      seg_o.pkt_first  = 1'b1;
-      seg_o.pkt_last   = pkt_done;
-      seg_o.free_node  = !pkt_done || (ends_node && more) || drain;
+      seg_o.pkt_first  = !flush;
+      seg_o.pkt_last   = pkt_done && !flush;
+      seg_o.free_node  = rec_free;
       seg_o.in_port    = ctx_q.entry.in_port[head];
       seg_o.cells      = layout.cells[head];
       seg_o.charge     = head_charge;
 
-      state_d.taken = state_q.taken + 4'd1;
-      state_d.rem   = state_q.rem - deficit_t'(head_charge);
-      state_d.sum   = state_q.sum + op_charge_t'(head_charge);
+      if (!flush) begin
+        state_d.taken = state_q.taken + 4'd1;
+        state_d.rem   = state_q.rem - deficit_t'(head_charge);
+        state_d.sum   = state_q.sum + op_charge_t'(head_charge);
+      end
 
       if (!pkt_done) begin
         state_d.mid        = 1'b1;
@@ -380,7 +438,7 @@ module ctm_qm_deq_exec
         end else if (advance_go) begin
           pf_use_fault   = 1'b1;
           state_d.broken = 1'b1;
-          state_d.abort  = state_d.mid;
+          state_d.abort  = state_d.mid && !flush;
         end
       end else if (pf_q.pending) begin
         state_d.wait_rsp = advance_go;
@@ -396,6 +454,7 @@ module ctm_qm_deq_exec
 
     // Prefetch the successor entry while the packets of this node go out
     if (state_q.valid && !state_q.wait_rsp && !state_q.req && !state_q.mid && state_q.ctx_ok &&
+        !state_q.marker_due && !state_d.marker_due && (state_q.ctl == CtlNone || flush) &&
         !pf_q.pending && !pf_q.ready && rd_spec_ok_i && next_node.known && !finish &&
         !advance && !fault) begin
       pf_d.pending    = 1'b1;
@@ -405,7 +464,15 @@ module ctm_qm_deq_exec
       state_d.rd_node = ctx_q.entry.next;
     end
 
-    if (drain && (seg_push_o || finish)) begin
+    // A flush that took the last linked packet has drained the queue
+    if (flush && finish && drain && (seg_push_o || !rec_free)) begin
+      finish             = 1'b0;
+      empty              = 1'b0;
+      state_d.complete   = 1'b1;
+      state_d.marker_due = 1'b1;
+    end
+
+    if (drain && (seg_push_o || finish || drain_quiet || state_d.marker_due)) begin
       state_d.drained = 1'b1;
       state_d.ctx_ok  = 1'b0;
       state_d.epoch   = state_q.epoch + 2'd1;
@@ -422,7 +489,7 @@ module ctm_qm_deq_exec
         arrive_fault     = rd_rsp_fault_i;
         if (rd_rsp_fault_i) begin
           state_d.broken = 1'b1;
-          state_d.abort  = state_d.mid;
+          state_d.abort  = state_d.mid && !flush;
         end else begin
           ctx_d          = rd_rsp_ctx_i;
           state_d.ctx_ok = 1'b1;
@@ -459,6 +526,8 @@ module ctm_qm_deq_exec
   always_comb begin
     load_state           = '0;
     load_state.valid     = 1'b1;
+    load_state.ctl       = in_op_i.ctl;
+    load_state.quar      = in_op_i.head.quar;
     load_state.queue     = in_op_i.queue;
     load_state.tag       = in_op_i.tag;
     load_state.deficit   = in_op_i.deficit;
@@ -511,6 +580,9 @@ module ctm_qm_deq_exec
 
   always_comb begin
     done_valid_o                 = state_q.valid && finish;
+    done_o.ctl                   = state_q.ctl;
+    done_o.complete              = state_q.complete;
+    done_o.brk                   = state_q.brk;
     done_o.tag                   = state_q.tag;
     done_o.rsp.queue             = state_q.queue;
     done_o.rsp.packets           = state_d.taken;
@@ -518,6 +590,7 @@ module ctm_qm_deq_exec
     done_o.rsp.empty             = empty;
     done_o.rsp.fit_stop          = fit_stop;
     done_o.rsp.head_charge       = next_charge;
+    done_o.head.quar             = state_d.quar;
     done_o.head.drained          = state_d.drained;
     done_o.head.broken           = state_d.broken;
     done_o.head.fresh_seen       = state_d.fresh_seen;
@@ -530,7 +603,8 @@ module ctm_qm_deq_exec
     done_o.head.cov              = state_d.cov;
     done_o.head.entry            = ctx_d.entry;
 
-    drain_valid_o = state_q.valid && drain && (seg_push_o || finish);
+    drain_valid_o = state_q.valid && drain &&
+                    (seg_push_o || finish || drain_quiet || state_d.marker_due);
     drain_o.queue = state_q.queue;
     drain_o.epoch = state_q.epoch + 2'd1;
 

@@ -21,7 +21,7 @@ module ctm_qm_deq_lookup
 
   // Ops from the scheduler
   input  logic                         op_valid_i,
-  input  deq_op_t                      op_i,
+  input  deq_in_op_t                   op_i,
   output logic                         op_ready_o,
   input  logic [$clog2(XqDepth+1)-1:0] xq_count_i,
 
@@ -202,7 +202,7 @@ module ctm_qm_deq_lookup
   // Lookup stage 0: accept, read head state and counts
   // ---------------------------------------------------------------------------
   logic                  f1_valid_q, f2_valid_q, f3_valid_q;
-  deq_op_t               f1_op_q, f2_op_q, f3_op_q;
+  deq_in_op_t            f1_op_q, f2_op_q, f3_op_q;
   logic                  f1_bypass_q, f2_bypass_q;
   head_state_t           f1_bypass_head_q, f2_bypass_head_q;
   lane_events_t          cm_now;
@@ -371,6 +371,7 @@ module ctm_qm_deq_lookup
     f3_avail = (f3_committed_q != f3_head_q.consumed);
 
     f3_xop           = '0;
+    f3_xop.ctl       = f3_op_q.ctl;
     f3_xop.queue     = f3_op_q.queue;
     f3_xop.tag       = f3_tag_q;
     f3_xop.deficit   = f3_op_q.deficit;

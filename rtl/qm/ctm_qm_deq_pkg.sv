@@ -5,6 +5,7 @@
 package ctm_qm_deq_pkg;
 
   import ctm_pkg::*;
+  import ctm_qm_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Sizes
@@ -62,6 +63,7 @@ package ctm_qm_deq_pkg;
   // cached entry is known to describe; fresh_seen holds the fresh table
   // toggles as they were when the last fresh chain was taken.
   typedef struct packed {
+    logic                quar;
     logic                drained;
     logic                broken;
     logic [NumPipes-1:0] fresh_seen;
@@ -99,7 +101,15 @@ package ctm_qm_deq_pkg;
   // ---------------------------------------------------------------------------
   // Op on its way from the head lookup to the executor
   // ---------------------------------------------------------------------------
+  // Op entering the lookup: a scheduler op or a containment op
   typedef struct packed {
+    qm_ctl_kind_e ctl;
+    queue_t       queue;
+    deficit_t     deficit;
+  } deq_in_op_t;
+
+  typedef struct packed {
+    qm_ctl_kind_e ctl;
     queue_t      queue;
     deq_tag_t    tag;
     deficit_t    deficit;
@@ -111,6 +121,9 @@ package ctm_qm_deq_pkg;
 
   // Executor result: response, new head state and tag
   typedef struct packed {
+    qm_ctl_kind_e ctl;
+    logic        complete;
+    logic        brk;
     deq_tag_t    tag;
     deq_rsp_t    rsp;
     head_state_t head;

@@ -50,7 +50,11 @@ module ctm_qm_enq
   // To the dequeue pipes
   output logic         [EnqLanes-1:0]       lnk_cnt_valid_o,
   output qm_lnk_cnt_t  [EnqLanes-1:0]       lnk_cnt_o,
-  output qm_inflight_t [QmInflight-1:0]     inflight_o
+  output qm_inflight_t [QmInflight-1:0]     inflight_o,
+
+  // Admitted packets waiting for their tail read, and those leaving the wait
+  output logic [EnqFifoCountWidth-1:0]      waiting_o,
+  output logic [1:0]                        issued_o
 );
 
   localparam int unsigned EnqCountWidth  = $clog2(EnqFifoDepth + 1);
@@ -115,6 +119,8 @@ module ctm_qm_enq
   assign issue          = init_done_i && head_valid[0] &&
                           ((slot_count_q < SlotCountWidth'(ReadSlots)) || s3_take);
   assign fifo_pop_count = issue ? (head_valid[1] ? 2'd2 : 2'd1) : 2'd0;
+  assign waiting_o      = EnqFifoCountWidth'(fifo_count);
+  assign issued_o       = fifo_pop_count;
 
   for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_rd
     assign tail_rd_en_o[lane]    = issue && head_valid[lane];

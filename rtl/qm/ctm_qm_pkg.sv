@@ -7,6 +7,7 @@ package ctm_qm_pkg;
   import ctm_pkg::*;
 
   localparam int unsigned QmInflight = 12;
+  localparam int unsigned DeqCauses  = 3;
 
   typedef struct packed {
     queue_t     queue;
@@ -30,5 +31,35 @@ package ctm_qm_pkg;
     logic        err_single;
     logic        err_double;
   } qm_lnk_rsp_t;
+
+  // Containment ops, taken by the dequeue of the queue's pipe in op order
+  typedef enum logic [2:0] {
+    CtlNone    = 3'd0,
+    CtlQuar    = 3'd1,
+    CtlFlush   = 3'd2,
+    CtlRelease = 3'd3,
+    CtlMarker  = 3'd4,
+    CtlWalk    = 3'd5
+  } qm_ctl_kind_e;
+
+  typedef struct packed {
+    qm_ctl_kind_e kind;
+    queue_t       queue;
+  } qm_ctl_t;
+
+  // complete: the flush or walk reached the tail and the queue is empty
+  // (flush) or fully marked (walk); brk: it stopped at a bad entry
+  typedef struct packed {
+    qm_ctl_kind_e kind;
+    queue_t       queue;
+    logic         complete;
+    logic         brk;
+  } qm_ctl_done_t;
+
+  // A fault found on a queue's own state
+  typedef struct packed {
+    queue_t    queue;
+    err_code_e code;
+  } qm_cause_t;
 
 endpackage

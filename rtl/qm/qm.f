@@ -8,6 +8,7 @@ ctm_qm_enq_fifo.sv
 ctm_qm_enq_calc.sv
 ctm_qm_enq_step.sv
 ctm_qm_enq.sv
+ctm_qm_cause_merge.sv
 ctm_qm.sv
 ctm_qm_deq_pkg.sv
 ctm_qm_charge_table.sv

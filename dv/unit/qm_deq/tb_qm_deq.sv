@@ -74,6 +74,13 @@ module tb_qm_deq;
   seg_t [NumPipes-1:0]           seg;
   logic [NumPipes-1:0]           seg_ready;
   logic [NumPipes-1:0]           init_done;
+  logic [NumPipes-1:0]           ctl_valid;
+  qm_ctl_t [NumPipes-1:0]        ctl;
+  logic [NumPipes-1:0]           ctl_ready;
+  logic [NumPipes-1:0]           ctl_done_valid;
+  qm_ctl_done_t [NumPipes-1:0]   ctl_done;
+  logic [NumPipes-1:0][DeqCauses-1:0] cause_valid;
+  qm_cause_t [NumPipes-1:0][DeqCauses-1:0] cause;
   logic [NumPipes-1:0]           err_valid;
   err_evt_t [NumPipes-1:0]       err;
 
@@ -103,6 +110,13 @@ module tb_qm_deq;
       .op_ready_o      (op_ready[pipe]),
       .rsp_valid_o     (rsp_valid[pipe]),
       .rsp_o           (rsp[pipe]),
+      .ctl_valid_i      (ctl_valid[pipe]),
+      .ctl_i            (ctl[pipe]),
+      .ctl_ready_o      (ctl_ready[pipe]),
+      .ctl_done_valid_o (ctl_done_valid[pipe]),
+      .ctl_done_o       (ctl_done[pipe]),
+      .cause_valid_o    (cause_valid[pipe]),
+      .cause_o          (cause[pipe]),
       .seg_valid_o     (seg_valid[pipe]),
       .seg_o           (seg[pipe]),
       .seg_ready_i     (seg_ready[pipe]),
@@ -216,6 +230,30 @@ module tb_qm_deq;
   int          faults_done;
   int          aborts_seen;
   int          fault_errs_seen;
+  int          causes_seen;
+
+  // Containment ops: issue queue, ops awaiting their result, and the flush
+  // model (nodes in chain order up to the expected break)
+  int          ctl_kind [NumPipes][$];
+  int          ctl_qi [NumPipes][$];
+  int          ctl_wait_kind [NumPipes][$];
+  int          ctl_wait_qi [NumPipes][$];
+  bit          quar [TestQueues];
+  bit          sched_block [TestQueues];
+  bit          flushing [TestQueues];
+  bit          flush_checked [TestQueues];
+  int          flush_chain [TestQueues][$];
+  int          flush_break [TestQueues];
+  int          flush_released [TestQueues];
+  bit          flush_done [TestQueues];
+  bit          flush_brk [TestQueues];
+  bit          flush_marker [TestQueues];
+  int          flush_retries [TestQueues];
+  int          flushes_complete;
+  int          quar_empty_rsps;
+  int          lost_nodes;
+  int          force_qi [$];
+  int          op_fifo_quar [NumPipes][$];
 
   // Output rate measurement
   int          measure_start;
@@ -458,6 +496,14 @@ module tb_qm_deq;
   // Drive phase, at the falling edge
   // ---------------------------------------------------------------------------
   task automatic drive_inputs();
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      ctl_valid[pipe] = (ctl_kind[pipe].size() != 0);
+      ctl[pipe]       = '0;
+      if (ctl_valid[pipe]) begin
+        ctl[pipe].kind  = qm_ctl_kind_e'(ctl_kind[pipe][0]);
+        ctl[pipe].queue = queue_id[ctl_qi[pipe][0]];
+      end
+    end
     // Enqueue pipeline advances; the last stage broadcasts now
     for (int s = EnqStages - 1; s > 0; s--) begin
       for (int lane = 0; lane < NumPipes; lane++) begin
@@ -497,12 +543,16 @@ module tb_qm_deq;
     end
 
     // New enqueues: tail read now, lane 0 first
-    if (&init_done) begin
+    if ((&init_done) && (force_qi.size() != 0)) begin
+      int qi;
+      qi = force_qi.pop_front();
+      enqueue(0, qi, pick_len(qi));
+    end else if (&init_done) begin
       for (int lane = 0; lane < NumPipes; lane++) begin
         if (enq_lanes[lane] && (rnd(100) < enq_pct)) begin
           int qi;
           qi = (focus_qi >= 0) ? focus_qi : rnd(TestQueues);
-          if (queue_mask[qi] && !dead[qi] && (expect_q[qi].size() < backlog_limit)) begin
+          if (queue_mask[qi] && !dead[qi] && !quar[qi] && (expect_q[qi].size() < backlog_limit)) begin
             enqueue(lane, qi, pick_len(qi));
           end
         end
@@ -580,7 +630,7 @@ module tb_qm_deq;
           for (int k = 0; k < QueuesPerPipe; k++) begin
             int qi;
             qi = pipe * QueuesPerPipe + (start + k) % QueuesPerPipe;
-            if (!op_valid[pipe] && active[qi] && !outstanding[qi]) begin
+            if (!op_valid[pipe] && active[qi] && !outstanding[qi] && !sched_block[qi]) begin
               if (new_round[qi]) begin
                 deficit[qi]   += quantum[qi];
                 new_round[qi] = 1'b0;
@@ -604,6 +654,81 @@ module tb_qm_deq;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Containment model
+  // ---------------------------------------------------------------------------
+  // A flush is finished when both its result and its marker have been seen:
+  // every node of the queue up to the break is then free, the rest is lost.
+  function automatic void finish_flush(int qi);
+    int left;
+    if (!flush_done[qi] || !flush_marker[qi]) begin
+      return;
+    end
+    left = 0;
+    for (int node = 0; node < NumNodes; node++) begin
+      if (node_owner[node] == qi) begin
+        left++;
+        node_owner[node] = -2;
+        lost_nodes++;
+      end
+    end
+    if (flush_checked[qi] && (flush_released[qi] != flush_break[qi])) begin
+      fail($sformatf("q%0d flush released %0d nodes, expected %0d", qi, flush_released[qi],
+                     flush_break[qi]));
+    end
+    if (flush_checked[qi] && (left != flush_chain[qi].size() - flush_break[qi])) begin
+      fail($sformatf("q%0d flush left %0d nodes, expected %0d past the break", qi, left,
+                     flush_chain[qi].size() - flush_break[qi]));
+    end
+    if (!flush_brk[qi] && (left != 0)) begin
+      fail($sformatf("q%0d flush without a break left %0d nodes", qi, left));
+    end
+    $display("[%0d] q%0d flushed: %0d nodes released, %0d left past the break, break %0d", cycle,
+             qi, flush_released[qi], left, flush_brk[qi]);
+    expect_q[qi].delete();
+    dequeued[qi]      = linked[qi];
+    taken_by_rsp[qi]  = linked[qi];
+    rsp_packets[qi].delete();
+    rsp_charge[qi].delete();
+    rec_charge[qi].delete();
+    dead[qi]          = 1'b0;
+    flushing[qi]      = 1'b0;
+    flush_done[qi]    = 1'b0;
+    flush_marker[qi]  = 1'b0;
+    flushes_complete++;
+  endfunction
+
+  function automatic void check_ctl_done(int pipe, qm_ctl_done_t done);
+    int qi;
+    int kind;
+    qi = queue_index(done.queue);
+    if (ctl_wait_kind[pipe].size() == 0) begin
+      fail($sformatf("pipe %0d containment result with no op", pipe));
+      return;
+    end
+    kind = ctl_wait_kind[pipe].pop_front();
+    if ((kind != int'(done.kind)) || (qi != ctl_wait_qi[pipe].pop_front())) begin
+      fail($sformatf("pipe %0d containment result kind %0d q%0d out of order", pipe, done.kind,
+                     qi));
+      return;
+    end
+    if (done.kind != CtlFlush) begin
+      return;
+    end
+    if (!done.complete) begin
+      // Commits still outstanding: the flush is issued again later
+      flush_retries[qi]++;
+      return;
+    end
+    if (done.brk != (flush_checked[qi] ? (flush_break[qi] < flush_chain[qi].size()) :
+                     flush_brk[qi])) begin
+      fail($sformatf("q%0d flush break flag %0d unexpected", qi, done.brk));
+    end
+    flush_brk[qi]  = done.brk;
+    flush_done[qi] = 1'b1;
+    finish_flush(qi);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Sample phase, at the rising edge
   // ---------------------------------------------------------------------------
   function automatic void release_node(int pipe, int node, int qi, string kind);
@@ -612,7 +737,7 @@ module tb_qm_deq;
                      node_owner[node], qi));
       return;
     end
-    if (node_pending[node] != 0) begin
+    if ((node_pending[node] != 0) && (kind != "flush")) begin
       fail($sformatf("pipe %0d %s frees node %0d with %0d records still due", pipe, kind, node,
                      node_pending[node]));
     end
@@ -666,6 +791,30 @@ module tb_qm_deq;
     records_seen++;
     if ((qi < 0) || (queue_pipe(rec.queue) != pipe_t'(pipe))) begin
       fail($sformatf("pipe %0d record for foreign queue %0h", pipe, rec.queue));
+      return;
+    end
+    if ((rec.kind == SegRelease) && flushing[qi]) begin
+      int position;
+      position = flush_released[qi];
+      if (open_qi[pipe] >= 0) begin
+        fail($sformatf("pipe %0d flush release inside a packet", pipe));
+      end
+      if (flush_checked[qi] && ((position >= flush_break[qi]) ||
+                                (int'(rec.node) != flush_chain[qi][position]))) begin
+        fail($sformatf("q%0d flush release %0d is node %0d, expected %0s", qi, position,
+                       rec.node, (position >= flush_break[qi]) ? "none past the break" :
+                       $sformatf("%0d", flush_chain[qi][position])));
+      end
+      flush_released[qi]++;
+      release_node(pipe, int'(rec.node), qi, "flush");
+      return;
+    end
+    if (rec.kind == SegMarker) begin
+      if (!flushing[qi] || flush_marker[qi] || rec.pkt_first || (open_qi[pipe] >= 0)) begin
+        fail($sformatf("pipe %0d marker for q%0d not after a flush", pipe, qi));
+      end
+      flush_marker[qi] = 1'b1;
+      finish_flush(qi);
       return;
     end
     if (rec.kind == SegRelease) begin
@@ -766,6 +915,18 @@ module tb_qm_deq;
     expected_qi  = op_fifo_qi[pipe].pop_front();
     op_deficit   = op_fifo_deficit[pipe].pop_front();
     op_committed = op_fifo_committed[pipe].pop_front();
+    if (op_fifo_quar[pipe].pop_front() != 0) begin
+      // A quarantined queue answers nothing and leaves the round
+      quar_empty_rsps++;
+      if ((response.packets != '0) || !response.empty || (response.charge != '0)) begin
+        fail($sformatf("q%0d quarantined but took %0d packets", qi, response.packets));
+      end
+      outstanding[qi] = 1'b0;
+      active[qi]      = 1'b0;
+      deficit[qi]     = 0;
+      new_round[qi]   = 1'b1;
+      return;
+    end
     if (expected_qi != qi) begin
       fail($sformatf("pipe %0d response for q%0d, oldest op is q%0d", pipe, qi, expected_qi));
       return;
@@ -877,12 +1038,46 @@ module tb_qm_deq;
         end
       end
 
+      if (ctl_valid[pipe] && ctl_ready[pipe]) begin
+        int qi;
+        int kind;
+        kind = ctl_kind[pipe].pop_front();
+        qi   = ctl_qi[pipe].pop_front();
+        ctl_wait_kind[pipe].push_back(kind);
+        ctl_wait_qi[pipe].push_back(qi);
+        if (kind == int'(CtlQuar)) begin
+          quar[qi] = 1'b1;
+        end else if (kind == int'(CtlRelease)) begin
+          quar[qi] = 1'b0;
+        end else if (kind == int'(CtlFlush)) begin
+          flushing[qi] = 1'b1;
+        end
+      end
+      if (ctl_done_valid[pipe]) begin
+        check_ctl_done(pipe, ctl_done[pipe]);
+      end
+      if (|cause_valid[pipe]) begin
+        for (int source = 0; source < DeqCauses; source++) begin
+          if (cause_valid[pipe][source]) begin
+            int qi;
+            qi = queue_index(cause[pipe][source].queue);
+            if ((qi < 0) || !dead[qi] || (cause[pipe][source].code == ErrEccSingle)) begin
+              fail($sformatf("pipe %0d cause code %0d for q%0d without a fault", pipe,
+                             cause[pipe][source].code, qi));
+            end else begin
+              causes_seen++;
+            end
+          end
+        end
+      end
+
       if (op_valid[pipe] && op_ready[pipe]) begin
         int qi;
         qi = queue_index(op[pipe].queue);
         op_fifo_qi[pipe].push_back(qi);
         op_fifo_deficit[pipe].push_back(int'(op[pipe].deficit));
         op_fifo_committed[pipe].push_back(committed[qi]);
+        op_fifo_quar[pipe].push_back(int'(quar[qi]));
         op_hold[pipe] = 1'b0;
         ops_seen++;
       end
@@ -1069,7 +1264,7 @@ module tb_qm_deq;
     int count;
     count = 0;
     for (int node = 0; node < NumNodes; node++) begin
-      if ((node_owner[node] >= 0) && dead[node_owner[node]]) begin
+      if (((node_owner[node] >= 0) && dead[node_owner[node]]) || (node_owner[node] == -2)) begin
         count++;
       end
     end
@@ -1131,6 +1326,196 @@ module tb_qm_deq;
     if (alloc_total != freed_total + leaked_nodes()) begin
       fail($sformatf("phase %s allocated %0d nodes, freed %0d", name, alloc_total, freed_total));
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Containment sequences
+  // ---------------------------------------------------------------------------
+  task automatic issue_ctl(int qi, qm_ctl_kind_e kind);
+    ctl_kind[qi / QueuesPerPipe].push_back(int'(kind));
+    ctl_qi[qi / QueuesPerPipe].push_back(qi);
+  endtask
+
+  function automatic bit ctl_idle();
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if ((ctl_kind[pipe].size() != 0) || (ctl_wait_kind[pipe].size() != 0)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Nodes of a queue in chain order, from the records its packets still need
+  function automatic void chain_of(int qi);
+    flush_chain[qi].delete();
+    foreach (expect_q[qi][k]) begin
+      foreach (expect_q[qi][k].recs[r]) begin
+        int node;
+        node = expect_q[qi][k].recs[r].node;
+        if ((flush_chain[qi].size() == 0) || (flush_chain[qi][$] != node)) begin
+          flush_chain[qi].push_back(node);
+        end
+      end
+    end
+  endfunction
+
+  // Flush, issued again every 50 clocks while commits are outstanding
+  task automatic flush_queue(int qi);
+    int limit;
+    flushing[qi] = 1'b1;
+    issue_ctl(qi, CtlFlush);
+    limit = cycle + 20000;
+    while (flushing[qi] && (cycle < limit)) begin
+      @(posedge clk);
+      if (ctl_idle() && flushing[qi] && !flush_done[qi]) begin
+        repeat (50) @(posedge clk);
+        issue_ctl(qi, CtlFlush);
+      end
+    end
+    if (flushing[qi]) begin
+      fail($sformatf("q%0d flush did not finish", qi));
+    end
+  endtask
+
+  task automatic wait_committed(int qi);
+    int limit;
+    limit = cycle + 20000;
+    while (((linked[qi] != committed[qi]) || (force_qi.size() != 0)) && (cycle < limit)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic backlog(int qi, int packets);
+    sched_block[qi] = 1'b1;
+    repeat (packets) force_qi.push_back(qi);
+    while (force_qi.size() != 0) @(posedge clk);
+    repeat (EnqStages + 2) @(posedge clk);
+  endtask
+
+  function automatic int live_queue(int pipe, int skip);
+    for (int local_index = 0; local_index < QueuesPerPipe; local_index++) begin
+      int qi;
+      qi = pipe * QueuesPerPipe + local_index;
+      if (!dead[qi] && (qi != skip)) return qi;
+    end
+    return -1;
+  endfunction
+
+  task automatic containment_phase();
+    int qa;
+    int qb;
+    int qc;
+    int qd;
+    int broken_q [$];
+
+    $display("[%0d] phase quarantine and flush", cycle);
+    len_mode = 2;
+
+    // Queues broken at the head by the earlier faults release nothing
+    for (int qi = 0; qi < TestQueues; qi++) begin
+      if (dead[qi]) begin
+        broken_q.push_back(qi);
+        flush_checked[qi] = 1'b1;
+        flush_brk[qi]     = 1'b1;
+        flush_chain[qi].delete();
+        for (int node = 0; node < NumNodes; node++) begin
+          if (node_owner[node] == qi) flush_chain[qi].push_back(node);
+        end
+        flush_break[qi]    = 0;
+        flush_released[qi] = 0;
+        issue_ctl(qi, CtlQuar);
+      end
+    end
+    foreach (broken_q[k]) begin
+      flush_queue(broken_q[k]);
+    end
+
+    // Whole backlog on each pipe, sink ready one clock in three
+    qa = live_queue(0, -1);
+    qb = live_queue(1, -1);
+    seg_ready_pct[0] = 30;
+    seg_ready_pct[1] = 30;
+    backlog(qa, 24);
+    backlog(qb, 24);
+    wait_committed(qa);
+    wait_committed(qb);
+    chain_of(qa);
+    chain_of(qb);
+    flush_checked[qa] = 1'b1;
+    flush_checked[qb] = 1'b1;
+    flush_break[qa]   = flush_chain[qa].size();
+    flush_break[qb]   = flush_chain[qb].size();
+    flush_released[qa] = 0;
+    flush_released[qb] = 0;
+    issue_ctl(qa, CtlQuar);
+    issue_ctl(qb, CtlQuar);
+    fork
+      flush_queue(qa);
+      flush_queue(qb);
+    join
+    if ((flush_retries[qa] != 0) || (flush_retries[qb] != 0)) begin
+      fail("flush retried with every commit in");
+    end
+
+    // Quarantine with commits outstanding: the flush waits for them
+    qc = live_queue(0, qa);
+    commit_latency_max = 600;
+    backlog(qc, 12);
+    chain_of(qc);
+    flush_checked[qc]  = 1'b1;
+    flush_break[qc]    = flush_chain[qc].size();
+    flush_released[qc] = 0;
+    issue_ctl(qc, CtlQuar);
+    flush_queue(qc);
+    if (flush_retries[qc] == 0) begin
+      fail("flush with commits outstanding was never retried");
+    end
+    commit_latency_max = 20;
+
+    // A link entry broken in the middle of the chain: the flush stops there
+    qd = live_queue(1, qb);
+    backlog(qd, 30);
+    wait_committed(qd);
+    chain_of(qd);
+    if (flush_chain[qd].size() < 4) begin
+      fail($sformatf("q%0d backlog holds only %0d nodes", qd, flush_chain[qd].size()));
+    end
+    flush_checked[qd]  = 1'b1;
+    flush_break[qd]    = 2;
+    flush_released[qd] = 0;
+    fault_node[1]      = flush_chain[qd][2];
+    dead[qd]           = 1'b1;
+    issue_ctl(qd, CtlQuar);
+    flush_queue(qd);
+
+    // A scheduled queue quarantined under traffic answers nothing, is
+    // flushed, released and then carries traffic again
+    seg_ready_pct[0] = 80;
+    seg_ready_pct[1] = 80;
+    set_traffic(40, 4, 12'hfff, 80, 80);
+    for (int qi = 0; qi < TestQueues; qi++) begin
+      sched_block[qi] = 1'b0;
+    end
+    foreach (broken_q[k]) issue_ctl(broken_q[k], CtlRelease);
+    issue_ctl(qa, CtlRelease);
+    issue_ctl(qb, CtlRelease);
+    issue_ctl(qc, CtlRelease);
+    issue_ctl(qd, CtlRelease);
+    repeat (2000) @(posedge clk);
+    flush_checked[qa] = 1'b0;
+    flush_brk[qa]     = 1'b0;
+    flush_released[qa] = 0;
+    issue_ctl(qa, CtlQuar);
+    repeat (1500) @(posedge clk);
+    flush_queue(qa);
+    issue_ctl(qa, CtlRelease);
+    while (!ctl_idle()) @(posedge clk);
+    run_phase("after flush", 3000);
+    if ((flushes_complete != broken_q.size() + 5) || (quar_empty_rsps == 0) ||
+        (causes_seen == 0)) begin
+      fail($sformatf("flushes %0d, quarantined responses %0d, causes %0d", flushes_complete,
+                     quar_empty_rsps, causes_seen));
+    end
+    $display("flushes %0d (retries on q%0d: %0d), quarantined responses %0d, lost nodes %0d",
+             flushes_complete, qc, flush_retries[qc], quar_empty_rsps, lost_nodes);
   endtask
 
   task automatic set_traffic(int enq, int mode, int mask, int seg0, int seg1);
@@ -1294,6 +1679,8 @@ module tb_qm_deq;
       fail($sformatf("chain faults %0d, aborts %0d, error events %0d", faults_done, aborts_seen,
                      fault_errs_seen));
     end
+
+    containment_phase();
 
     // Reset under traffic, then traffic again from the cleared state
     set_traffic(35, 4, 12'hfff, 60, 60);
