@@ -65,6 +65,13 @@ module ctm_qm
   output logic                         cause_lost_o,
   output logic      [EnqFifoCountWidth-1:0] enq_waiting_o,
   output logic      [1:0]              enq_issued_o,
+  output logic      [1:0]              enq_linked_o,
+
+  // Audit marks per pipe: walks, releases
+  output logic      [NumPipes-1:0]     walk_mark_valid_o,
+  output node_t     [NumPipes-1:0]     walk_mark_node_o,
+  output logic      [NumPipes-1:0]     rel_mark_valid_o,
+  output node_t     [NumPipes-1:0]     rel_mark_node_o,
 
   // Scrub
   input  logic                         scrub_req_valid_i,
@@ -237,6 +244,10 @@ module ctm_qm
       .ctl_done_o       (ctl_done_o[pipe]),
       .cause_valid_o    (deq_cause_valid[pipe]),
       .cause_o          (deq_cause[pipe]),
+      .walk_mark_valid_o (walk_mark_valid_o[pipe]),
+      .walk_mark_node_o  (walk_mark_node_o[pipe]),
+      .rel_mark_valid_o  (rel_mark_valid_o[pipe]),
+      .rel_mark_node_o   (rel_mark_node_o[pipe]),
       .seg_valid_o     (seg_valid_o[pipe]),
       .seg_o           (seg_o[pipe]),
       .seg_ready_i     (seg_ready_i[pipe]),
@@ -245,6 +256,8 @@ module ctm_qm
       .err_o           (src_err[LinkErrSources + TailErrSources + pipe])
     );
   end
+
+  assign enq_linked_o = 2'(lnk_cnt_valid[0]) + 2'(lnk_cnt_valid[1]);
 
   // Both pipes see every commit, so both must have room
   assign commit_ready_o = &deq_commit_ready;

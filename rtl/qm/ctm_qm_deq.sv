@@ -49,6 +49,12 @@ module ctm_qm_deq
   output logic [DeqCauses-1:0]          cause_valid_o,
   output qm_cause_t [DeqCauses-1:0]     cause_o,
 
+  // Audit marks: nodes reached by a walk, nodes named by a release
+  output logic                          walk_mark_valid_o,
+  output node_t                         walk_mark_node_o,
+  output logic                          rel_mark_valid_o,
+  output node_t                         rel_mark_node_o,
+
   // Read path
   output logic                          seg_valid_o,
   output seg_t                          seg_o,
@@ -591,6 +597,8 @@ module ctm_qm_deq
     .seg_room_i      (!seg_full),
     .seg_push_o      (seg_push),
     .seg_o           (seg_push_data),
+    .mark_valid_o    (walk_mark_valid_o),
+    .mark_node_o     (walk_mark_node_o),
     .drain_valid_o   (drain_valid_o),
     .drain_o         (drain_o),
     .done_valid_o    (x_done_valid),
@@ -615,6 +623,10 @@ module ctm_qm_deq
   );
 
   assign seg_valid_o = !seg_empty;
+
+  assign rel_mark_valid_o = seg_push && ((seg_push_data.kind == SegRelease) ||
+                                         ((seg_push_data.kind == SegData) && seg_push_data.free_node));
+  assign rel_mark_node_o  = seg_push_data.node;
 
   // ---------------------------------------------------------------------------
   // Write-back and response

@@ -48,6 +48,9 @@ module ctm_qm_deq_exec
   output logic                               seg_push_o,
   output seg_t                               seg_o,
 
+  output logic                               mark_valid_o,
+  output node_t                              mark_node_o,
+
   output logic                               drain_valid_o,
   output qm_drain_t                          drain_o,
   output logic                               done_valid_o,
@@ -70,6 +73,7 @@ module ctm_qm_deq_exec
     logic                marker_due;
     logic                complete;
     logic                brk;
+    logic                walk_marked;
     queue_t              queue;
     deq_tag_t            tag;
     deficit_t            deficit;
@@ -157,6 +161,8 @@ module ctm_qm_deq_exec
   logic       fault;
   err_code_e  fault_code;
   logic       flush;
+  logic       walk;
+  logic       bulk;
   logic       settled;
   logic       rec_free;
 
@@ -219,7 +225,11 @@ module ctm_qm_deq_exec
     // release record for each node it leaves; it completes only when nothing
     // of the queue is left to link, else the op ends and is issued again.
     flush   = (state_q.ctl == CtlFlush);
+    walk    = (state_q.ctl == CtlWalk);
+    bulk    = flush || walk;
     settled = (state_q.committed == newest_linked) && !enq_busy;
+    mark_valid_o = 1'b0;
+    mark_node_o  = state_q.node;
 
     if (!state_q.valid || state_q.wait_rsp) begin
       // idle or waiting for a successor entry
@@ -242,6 +252,15 @@ module ctm_qm_deq_exec
       empty        = 1'b1;
     end else if (state_q.ctl == CtlMarker) begin
       state_d.marker_due = 1'b1;
+    end else if (walk && !state_q.walk_marked) begin
+      // An audit walk marks the head node first, unless the queue holds none
+      // or its entry is bad, and never changes the queue
+      mark_valid_o        = !state_q.drained && !state_q.broken;
+      state_d.walk_marked = 1'b1;
+    end else if (state_q.broken && walk) begin
+      state_d.brk = 1'b1;
+      finish      = 1'b1;
+      empty       = 1'b1;
     end else if (state_q.abort) begin
       // Chain broke after the packet's first record: close it for egress
       if (seg_room_i) begin
@@ -271,7 +290,7 @@ module ctm_qm_deq_exec
         finish = 1'b1;
         empty  = 1'b1;
       end
-    end else if (state_q.broken || (state_q.quar && !flush)) begin
+    end else if (state_q.broken || (state_q.quar && !bulk)) begin
       finish = 1'b1;
       empty  = 1'b1;
     end else if (state_q.mid) begin
@@ -281,10 +300,10 @@ module ctm_qm_deq_exec
       left_cells = rem_cells - CellsInNode;
       done_count = state_q.consumed + pkt_count_t'(last_part);
       more       = (done_count != state_q.committed);
-      drain      = last_part && (done_count == newest_linked) && !enq_busy;
+      drain      = last_part && (done_count == newest_linked) && !enq_busy && !walk;
       rec_free   = !last_part || ((rem_cells == CellsInNode) && more) || drain;
       if (seg_room_i) begin
-        seg_push_o       = !flush || rec_free;
+        seg_push_o       = !walk && (!flush || rec_free);
         seg_o.kind       = flush ? SegRelease : SegData;
         seg_o.node       = state_q.node;
         seg_o.first_slot = '0;
@@ -309,11 +328,11 @@ module ctm_qm_deq_exec
             state_d.slot = slot_pos_t'(rem_cells);
           end else if (more) begin
             advance    = 1'b1;
-            advance_go = flush || (state_q.taken != TakenMax);
+            advance_go = bulk || (state_q.taken != TakenMax);
           end else begin
             state_d.slot = SlotEnd;
           end
-          finish      = !more || (!flush && (state_q.taken == TakenMax));
+          finish      = !more || (!bulk && (state_q.taken == TakenMax));
           empty       = !more;
           next_charge = (more && (rem_cells < CellsInNode) &&
                          layout.start[3'(rem_cells)]) ? ctx_q.charge[3'(rem_cells)] : '0;
@@ -321,8 +340,11 @@ module ctm_qm_deq_exec
       end
     end else if (!avail) begin
       // Nothing visible: the queue may drain, releasing its tail node
-      drain = !state_q.drained && (state_q.consumed == newest_linked) && !enq_busy;
-      if (flush && state_q.drained && settled) begin
+      drain = !state_q.drained && (state_q.consumed == newest_linked) && !enq_busy && !walk;
+      if (walk) begin
+        finish = 1'b1;
+        empty  = 1'b1;
+      end else if (flush && state_q.drained && settled) begin
         state_d.complete   = 1'b1;
         state_d.marker_due = 1'b1;
       end else if (!drain) begin
@@ -338,19 +360,19 @@ module ctm_qm_deq_exec
       end else begin
         drain = 1'b0;
       end
-    end else if (!flush && (state_q.taken == TakenMax)) begin
+    end else if (!bulk && (state_q.taken == TakenMax)) begin
       finish      = 1'b1;
       next_charge = (state_q.ctx_ok && (state_q.slot != SlotEnd) && layout.start[head]) ?
                     head_charge : '0;
     end else if (!state_q.ctx_ok) begin
       fault      = 1'b1;
       fault_code = ErrCountRange;
-      finish     = !flush;
+      finish     = !bulk;
       empty      = 1'b1;
     end else if (state_q.slot == SlotEnd) begin
       // Parked head: the successor is known now, so the old node is released
       if (seg_room_i) begin
-        seg_push_o       = 1'b1;
+        seg_push_o       = !walk;
         seg_o.kind       = SegRelease;
         seg_o.node       = state_q.node;
         seg_o.free_node  = 1'b1;
@@ -360,9 +382,9 @@ module ctm_qm_deq_exec
     end else if (!layout.start[head] || (layout.slots[head] == '0)) begin
       fault      = 1'b1;
       fault_code = ErrCountRange;
-      finish     = !flush;
+      finish     = !bulk;
       empty      = 1'b1;
-    end else if (!flush && (deficit_t'(head_charge) > state_q.rem)) begin
+    end else if (!bulk && (deficit_t'(head_charge) > state_q.rem)) begin
       finish      = 1'b1;
       fit_stop    = 1'b1;
       next_charge = head_charge;
@@ -374,11 +396,11 @@ module ctm_qm_deq_exec
       done_count    = state_q.consumed + pkt_count_t'(pkt_done);
       more          = (done_count != state_q.committed);
       ends_node     = (after_slot == SlotEnd);
-      room_for_more = flush || ((state_q.taken + 4'd1) != TakenMax);
-      drain         = pkt_done && (done_count == newest_linked) && !enq_busy;
+      room_for_more = bulk || ((state_q.taken + 4'd1) != TakenMax);
+      drain         = pkt_done && (done_count == newest_linked) && !enq_busy && !walk;
       rec_free      = !pkt_done || (ends_node && more) || drain;
 
-      seg_push_o       = !flush || rec_free;
+      seg_push_o       = !walk && (!flush || rec_free);
       seg_o.kind       = flush ? SegRelease : SegData;
       seg_o.node       = state_q.node;
       seg_o.first_slot = head;
@@ -391,7 +413,7 @@ module ctm_qm_deq_exec
       seg_o.cells      = layout.cells[head];
       seg_o.charge     = head_charge;
 
-      if (!flush) begin
+      if (!bulk) begin
         state_d.taken = state_q.taken + 4'd1;
         state_d.rem   = state_q.rem - deficit_t'(head_charge);
         state_d.sum   = state_q.sum + op_charge_t'(head_charge);
@@ -435,10 +457,12 @@ module ctm_qm_deq_exec
           ctx_d          = pf_ctx_q;
           state_d.ctx_ok = 1'b1;
           state_d.cov    = state_q.committed;
+          mark_valid_o   = walk;
+          mark_node_o    = ctx_q.entry.next;
         end else if (advance_go) begin
           pf_use_fault   = 1'b1;
           state_d.broken = 1'b1;
-          state_d.abort  = state_d.mid && !flush;
+          state_d.abort  = state_d.mid && !bulk;
         end
       end else if (pf_q.pending) begin
         state_d.wait_rsp = advance_go;
@@ -454,7 +478,7 @@ module ctm_qm_deq_exec
 
     // Prefetch the successor entry while the packets of this node go out
     if (state_q.valid && !state_q.wait_rsp && !state_q.req && !state_q.mid && state_q.ctx_ok &&
-        !state_q.marker_due && !state_d.marker_due && (state_q.ctl == CtlNone || flush) &&
+        !state_q.marker_due && !state_d.marker_due && (state_q.ctl == CtlNone || bulk) &&
         !pf_q.pending && !pf_q.ready && rd_spec_ok_i && next_node.known && !finish &&
         !advance && !fault) begin
       pf_d.pending    = 1'b1;
@@ -470,6 +494,11 @@ module ctm_qm_deq_exec
       empty              = 1'b0;
       state_d.complete   = 1'b1;
       state_d.marker_due = 1'b1;
+    end
+
+    // A walk that ran out of committed packets has marked the whole chain
+    if (walk && finish && !state_d.brk && !fault) begin
+      state_d.complete = 1'b1;
     end
 
     if (drain && (seg_push_o || finish || drain_quiet || state_d.marker_due)) begin
@@ -489,11 +518,13 @@ module ctm_qm_deq_exec
         arrive_fault     = rd_rsp_fault_i;
         if (rd_rsp_fault_i) begin
           state_d.broken = 1'b1;
-          state_d.abort  = state_d.mid && !flush;
+          state_d.abort  = state_d.mid && !bulk;
         end else begin
           ctx_d          = rd_rsp_ctx_i;
           state_d.ctx_ok = 1'b1;
           state_d.cov    = state_q.committed;
+          mark_valid_o   = walk;
+          mark_node_o    = state_d.node;
         end
       end else begin
         pf_d.pending = 1'b0;
@@ -522,6 +553,8 @@ module ctm_qm_deq_exec
   assign in_take_o = in_valid_i && (!state_q.valid || finish);
 
   exec_state_t load_state;
+  head_state_t load_head;
+  head_state_t walk_head_q;
 
   always_comb begin
     load_state           = '0;
@@ -545,6 +578,19 @@ module ctm_qm_deq_exec
     load_state.base      = in_op_i.head.base;
     load_state.ctx_ok    = in_ctx_ok_i;
     load_state.cov       = in_op_i.need_read ? in_op_i.committed : in_op_i.head.cov;
+
+    // Head state as an op that takes nothing leaves it, restored after a walk
+    load_head            = in_op_i.head;
+    load_head.broken     = load_state.broken;
+    load_head.cached     = in_ctx_ok_i && !in_op_i.head.drained;
+    load_head.cov        = load_state.cov;
+    load_head.entry      = in_ctx_i.entry;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_take_o) begin
+      walk_head_q <= load_head;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -581,8 +627,8 @@ module ctm_qm_deq_exec
   always_comb begin
     done_valid_o                 = state_q.valid && finish;
     done_o.ctl                   = state_q.ctl;
-    done_o.complete              = state_q.complete;
-    done_o.brk                   = state_q.brk;
+    done_o.complete              = state_d.complete;
+    done_o.brk                   = state_d.brk;
     done_o.tag                   = state_q.tag;
     done_o.rsp.queue             = state_q.queue;
     done_o.rsp.packets           = state_d.taken;
@@ -602,6 +648,9 @@ module ctm_qm_deq_exec
     done_o.head.cached           = state_d.ctx_ok && !state_d.drained;
     done_o.head.cov              = state_d.cov;
     done_o.head.entry            = ctx_d.entry;
+    if (state_q.ctl == CtlWalk) begin
+      done_o.head = walk_head_q;
+    end
 
     drain_valid_o = state_q.valid && drain &&
                     (seg_push_o || finish || drain_quiet || state_d.marker_due);

@@ -79,6 +79,10 @@ module tb_qm_deq;
   logic [NumPipes-1:0]           ctl_ready;
   logic [NumPipes-1:0]           ctl_done_valid;
   qm_ctl_done_t [NumPipes-1:0]   ctl_done;
+  logic [NumPipes-1:0]           walk_mark_valid;
+  node_t [NumPipes-1:0]          walk_mark_node;
+  logic [NumPipes-1:0]           rel_mark_valid;
+  node_t [NumPipes-1:0]          rel_mark_node;
   logic [NumPipes-1:0][DeqCauses-1:0] cause_valid;
   qm_cause_t [NumPipes-1:0][DeqCauses-1:0] cause;
   logic [NumPipes-1:0]           err_valid;
@@ -117,6 +121,10 @@ module tb_qm_deq;
       .ctl_done_o       (ctl_done[pipe]),
       .cause_valid_o    (cause_valid[pipe]),
       .cause_o          (cause[pipe]),
+      .walk_mark_valid_o (walk_mark_valid[pipe]),
+      .walk_mark_node_o  (walk_mark_node[pipe]),
+      .rel_mark_valid_o  (rel_mark_valid[pipe]),
+      .rel_mark_node_o   (rel_mark_node[pipe]),
       .seg_valid_o     (seg_valid[pipe]),
       .seg_o           (seg[pipe]),
       .seg_ready_i     (seg_ready[pipe]),
@@ -253,6 +261,15 @@ module tb_qm_deq;
   int          quar_empty_rsps;
   int          lost_nodes;
   int          force_qi [$];
+  bit          walk_marked [TestQueues][int];
+  bit          walking [TestQueues];
+  int          walk_committed [TestQueues];
+  int          walk_expect_brk [TestQueues];
+  int          walks_complete;
+  int          walk_marks;
+  int          rel_marks;
+  int          rel_marks_base;
+  int          freed_base;
   int          op_fifo_quar [NumPipes][$];
 
   // Output rate measurement
@@ -697,6 +714,43 @@ module tb_qm_deq;
     flushes_complete++;
   endfunction
 
+  // Every node of a committed packet is marked, and the head node of a queue
+  // that still holds one; a walk with a break marks exactly the chain before it
+  function automatic void check_walk(int qi, qm_ctl_done_t done);
+    int missing;
+    walking[qi] = 1'b0;
+    if (walk_expect_brk[qi] >= 0) begin
+      if (!done.brk || done.complete || (walk_marked[qi].size() != walk_expect_brk[qi])) begin
+        fail($sformatf("q%0d walk with a break: brk %0d complete %0d, %0d marks, expected %0d",
+                       qi, done.brk, done.complete, walk_marked[qi].size(), walk_expect_brk[qi]));
+      end
+      for (int k = 0; k < walk_expect_brk[qi]; k++) begin
+        if (!walk_marked[qi].exists(flush_chain[qi][k])) begin
+          fail($sformatf("q%0d walk missed node %0d before the break", qi, flush_chain[qi][k]));
+        end
+      end
+      walks_complete++;
+      return;
+    end
+    if (!done.complete || done.brk) begin
+      fail($sformatf("q%0d walk incomplete (brk %0d)", qi, done.brk));
+      return;
+    end
+    missing = 0;
+    foreach (expect_q[qi][k]) begin
+      if (expect_q[qi][k].committed && (expect_q[qi][k].seq <= walk_committed[qi])) begin
+        foreach (expect_q[qi][k].recs[r]) begin
+          missing += int'(!walk_marked[qi].exists(expect_q[qi][k].recs[r].node));
+        end
+      end
+    end
+    if (missing != 0) begin
+      fail($sformatf("q%0d walk left %0d node records of committed packets unmarked (%0d marks)",
+                     qi, missing, walk_marked[qi].size()));
+    end
+    walks_complete++;
+  endfunction
+
   function automatic void check_ctl_done(int pipe, qm_ctl_done_t done);
     int qi;
     int kind;
@@ -709,6 +763,10 @@ module tb_qm_deq;
     if ((kind != int'(done.kind)) || (qi != ctl_wait_qi[pipe].pop_front())) begin
       fail($sformatf("pipe %0d containment result kind %0d q%0d out of order", pipe, done.kind,
                      qi));
+      return;
+    end
+    if (done.kind == CtlWalk) begin
+      check_walk(qi, done);
       return;
     end
     if (done.kind != CtlFlush) begin
@@ -1038,6 +1096,27 @@ module tb_qm_deq;
         end
       end
 
+      if (walk_mark_valid[pipe]) begin
+        int node;
+        int owner;
+        node  = int'(walk_mark_node[pipe]);
+        owner = node_owner[node];
+        walk_marks++;
+        if ((owner < 0) || !walking[owner] || (owner / QueuesPerPipe != pipe)) begin
+          fail($sformatf("pipe %0d walk marks node %0d of q%0d, not walked", pipe, node, owner));
+        end else if (walk_marked[owner].exists(node)) begin
+          fail($sformatf("q%0d walk marks node %0d twice", owner, node));
+        end else begin
+          walk_marked[owner][node] = 1'b1;
+        end
+      end
+      if (rel_mark_valid[pipe]) begin
+        rel_marks++;
+      end
+      if (ctl_done_valid[pipe]) begin
+        check_ctl_done(pipe, ctl_done[pipe]);
+      end
+      // A new op can be taken in the clock the previous op of its queue answers
       if (ctl_valid[pipe] && ctl_ready[pipe]) begin
         int qi;
         int kind;
@@ -1051,10 +1130,11 @@ module tb_qm_deq;
           quar[qi] = 1'b0;
         end else if (kind == int'(CtlFlush)) begin
           flushing[qi] = 1'b1;
+        end else if (kind == int'(CtlWalk)) begin
+          walking[qi] = 1'b1;
+          walk_committed[qi] = committed[qi];
+          walk_marked[qi].delete();
         end
-      end
-      if (ctl_done_valid[pipe]) begin
-        check_ctl_done(pipe, ctl_done[pipe]);
       end
       if (|cause_valid[pipe]) begin
         for (int source = 0; source < DeqCauses; source++) begin
@@ -1486,12 +1566,10 @@ module tb_qm_deq;
     issue_ctl(qd, CtlQuar);
     flush_queue(qd);
 
-    // A scheduled queue quarantined under traffic answers nothing, is
-    // flushed, released and then carries traffic again
-    seg_ready_pct[0] = 80;
-    seg_ready_pct[1] = 80;
-    set_traffic(40, 4, 12'hfff, 80, 80);
+    // Audit walks under traffic, every queue several times, then a walk
+    // over a chain broken at its fourth node, which the flush then follows
     for (int qi = 0; qi < TestQueues; qi++) begin
+      walk_expect_brk[qi] = -1;
       sched_block[qi] = 1'b0;
     end
     foreach (broken_q[k]) issue_ctl(broken_q[k], CtlRelease);
@@ -1499,6 +1577,48 @@ module tb_qm_deq;
     issue_ctl(qb, CtlRelease);
     issue_ctl(qc, CtlRelease);
     issue_ctl(qd, CtlRelease);
+    set_traffic(20, 1, 12'hfff, 80, 80);
+    rel_marks_base = rel_marks;
+    freed_base     = freed_total;
+    for (int round = 0; round < 6; round++) begin
+      repeat (300) @(posedge clk);
+      for (int qi = 0; qi < TestQueues; qi++) begin
+        if (!walking[qi]) issue_ctl(qi, CtlWalk);
+      end
+    end
+    while (!ctl_idle()) @(posedge clk);
+    enq_pct = 0;
+    while (!quiet()) @(posedge clk);
+    if ((walks_complete < 3 * TestQueues) || (walk_marks == 0) ||
+        (rel_marks - rel_marks_base != freed_total - freed_base)) begin
+      fail($sformatf("walks %0d, walk marks %0d, release marks %0d for %0d frees",
+                     walks_complete, walk_marks, rel_marks - rel_marks_base,
+                     freed_total - freed_base));
+    end
+
+    qd = live_queue(1, -1);
+    backlog(qd, 30);
+    wait_committed(qd);
+    chain_of(qd);
+    fault_node[1]        = flush_chain[qd][3];
+    dead[qd]             = 1'b1;
+    walk_expect_brk[qd]  = 3;
+    issue_ctl(qd, CtlWalk);
+    while (!ctl_idle()) @(posedge clk);
+    walk_expect_brk[qd]  = -1;
+    flush_checked[qd]  = 1'b1;
+    flush_break[qd]    = 3;
+    flush_released[qd] = 0;
+    issue_ctl(qd, CtlQuar);
+    flush_queue(qd);
+    issue_ctl(qd, CtlRelease);
+    sched_block[qd] = 1'b0;
+
+    // A scheduled queue quarantined under traffic answers nothing, is
+    // flushed, released and then carries traffic again
+    seg_ready_pct[0] = 80;
+    seg_ready_pct[1] = 80;
+    set_traffic(40, 4, 12'hfff, 80, 80);
     repeat (2000) @(posedge clk);
     flush_checked[qa] = 1'b0;
     flush_brk[qa]     = 1'b0;
@@ -1509,13 +1629,15 @@ module tb_qm_deq;
     issue_ctl(qa, CtlRelease);
     while (!ctl_idle()) @(posedge clk);
     run_phase("after flush", 3000);
-    if ((flushes_complete != broken_q.size() + 5) || (quar_empty_rsps == 0) ||
+    if ((flushes_complete != broken_q.size() + 6) || (quar_empty_rsps == 0) ||
         (causes_seen == 0)) begin
       fail($sformatf("flushes %0d, quarantined responses %0d, causes %0d", flushes_complete,
                      quar_empty_rsps, causes_seen));
     end
     $display("flushes %0d (retries on q%0d: %0d), quarantined responses %0d, lost nodes %0d",
              flushes_complete, qc, flush_retries[qc], quar_empty_rsps, lost_nodes);
+    $display("walks %0d, walk marks %0d, release marks %0d", walks_complete, walk_marks,
+             rel_marks);
   endtask
 
   task automatic set_traffic(int enq, int mode, int mask, int seg0, int seg1);
