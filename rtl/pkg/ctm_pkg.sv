@@ -242,6 +242,19 @@ package ctm_pkg;
     cells_t cells;
   } adm_rel_t;
 
+  // Quarantine set or clear of one queue, from recovery
+  typedef struct packed {
+    logic   valid;
+    queue_t queue;
+    logic   set;
+  } quar_t;
+
+  // Return of a flushed queue's whole charge, from recovery
+  typedef struct packed {
+    logic   valid;
+    queue_t queue;
+  } flush_ret_t;
+
   // ---------------------------------------------------------------------------
   // Link memory entry
   // ---------------------------------------------------------------------------
@@ -439,17 +452,6 @@ package ctm_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned QuarEntries     = 6;
   localparam int unsigned QuarEntryWidth  = 3;
-
-  // ctm_ras to ctm_adm: set or clear the drop of a quarantined queue
-  typedef struct packed {
-    queue_t queue;
-    logic   set;
-  } quar_t;
-
-  // ctm_ras to ctm_adm: return every buffer still charged to the queue
-  typedef struct packed {
-    queue_t queue;
-  } flush_ret_t;
 
   // ctm_egr to ctm_ras: a marker record has left the pipe
   typedef struct packed {
