@@ -64,11 +64,11 @@ Port                   Dir  Width per pipe      Description
 ``s_axis_tdata_i``     in   1,024               Packet bytes, byte 0 in bits 7:0
 ``s_axis_tkeep_i``     in   128                 Byte enables
 ``s_axis_tlast_i``     in   1                   Last beat of the packet
-``s_axis_tuser_i``     in   queue width + 3     ``{err, in_port[1:0], queue}``
+``s_axis_tuser_i``     in   queue width + 4     ``{ect, err, in_port[1:0], queue}``
 =====================  ===  ==================  =====================================
 
-The queue and the ingress port are sampled on the first beat of a packet, and the
-error bit on the last beat. Ports 0 and 1 normally enter on pipe 0 and ports 2 and 3
+The queue, the ingress port and the ECN-capable bit ``ect`` are sampled on the first
+beat of a packet, and the error bit on the last beat. Ports 0 and 1 normally enter on pipe 0 and ports 2 and 3
 on pipe 1, but the block does not check this.
 
 2.3 Egress stream
@@ -204,12 +204,21 @@ this order, and an admission decision sees the charges of all earlier packets.
 ---------------------
 
 Every admitted packet is charged ``cells`` buffers to its queue and ingress port until
-its last beat leaves the egress pipe. The following quantities are used.
+its last beat leaves the egress pipe or its queue is flushed. A queue ``q`` has the
+egress group ``g = {port, class}`` of its identifier. A packet from ingress port ``p``
+belongs to the ingress group ``h = {p, class}``, where ``class`` is its queue's class.
+Both groups are numbered ``port * 8 + class``. The following quantities are used.
 
 =====================  =========================================================================
 Quantity               Definition
 =====================  =========================================================================
 ``depth(q)``           Buffers charged to queue ``q`` over all ingress ports
+``depth(q,p)``         Buffers of ``depth(q)`` charged from ingress port ``p``
+``rsv(q,p)``           Part of ``depth(q,p)`` charged to the reserved minimum
+``hdr(q,p)``           Part of ``depth(q,p)`` charged to headroom
+``shr(q,p)``           ``depth(q,p) - rsv(q,p) - hdr(q,p)``, the part charged to the shared pool
+``head_used(h)``       Sum of ``hdr(q,p)`` over the queues of ``class`` and the port ``p`` of ``h``
+``shared_used(h)``     Sum of ``shr(q,p)`` over the same queues and port
 ``used``               Buffers charged to all queues
 ``free_buffers``       Total buffers of the build minus ``used``
 ``nodes(P)``           Worst-case nodes of packet ``P``: ``ceil(cells / 8) + 1``
@@ -217,49 +226,166 @@ Quantity               Definition
                        not yet placed
 ``avail_nodes``        Free nodes minus ``reserved``
 ``free_shared``        ``min(free_buffers, 8 * avail_nodes)``
-``alpha(g)``           ``2^alpha_log2`` of the queue's ``{port, class}`` (ClassCfg register)
-``min(g)``             Reserved minimum of the queue's ``{port, class}`` (ClassMin register)
+``a(g)``               ``alpha_log2`` of ClassCfg ``g``, a signed value from -8 to 7
+``min(g)``             Reserved minimum of ClassMin ``g``
 =====================  =========================================================================
 
 4.4 Admission rules
 -------------------
 
-A packet to queue ``q`` with ``cells`` buffers is admitted when both conditions hold:
+A packet ``P`` of ``cells`` buffers to queue ``q`` is decided by the tests below, all
+evaluated against the counts that include every earlier decision (section 4.2).
 
-* ``depth(q) + cells <= max(min(g), alpha(g) * free_shared)``, where a negative
-  ``alpha_log2`` shifts ``free_shared`` right.
-* ``avail_nodes >= nodes(P) + NodeReserve`` for a lossy class, or
-  ``avail_nodes >= nodes(P)`` for a class marked lossless in the Lossless register.
+* ``min_ok``: ``depth(q) + cells <= min(g)``.
+* ``shared_ok``: ``(depth(q) + cells) * 2^max(0, -a(g)) <= free_shared * 2^max(0, a(g))``.
+  The test is exact, with no rounding.
+* ``node_ok``: ``avail_nodes >= nodes(P) + NodeReserve`` for a lossy class, and
+  ``avail_nodes >= nodes(P)`` for a class whose bit is set in Lossless.
+* ``head_ok``: ``head_used(h) + cells <= Headroom(h)``.
 
-A dropped packet leaves no trace except its drop. Lossless headroom, XOFF and XON on
-``pfc_xoff_o``, and ECN marking are not built in this release. ``pfc_xoff_o`` is held
-low and the ECN bit is zero, and lossless classes are admitted by the same rules as
-lossy classes apart from the node reserve. The known-issues list in the verification
-plan carries these items.
+The first row of the following table whose condition holds gives the outcome.
 
-4.5 Lossless classes (not built in this release)
-------------------------------------------------
+===============================  ========  ==============  ===========  ==================
+Condition                        Outcome   Charged to      Drop reason  Logged
+===============================  ========  ==============  ===========  ==================
+Queue quarantined (4.8)          Dropped   None            Quarantine   No
+``node_ok`` false                Dropped   None            Nodes        Code 13 if lossless
+``min_ok``                       Admitted  ``rsv(q,p)``    None         No
+``shared_ok``                    Admitted  ``shr(q,p)``    None         No
+Lossless class and ``head_ok``   Admitted  ``hdr(q,p)``    None         No
+Lossless class                   Dropped   None            Headroom     Code 13
+Lossy class                      Dropped   None            Shared       No
+===============================  ========  ==============  ===========  ==================
 
-The rules below are fixed for the release that builds headroom, XOFF and XON. They are
-given here so that the cases that motivated them stay specified.
+An admitted packet adds ``cells`` to ``depth(q)``, to ``depth(q,p)``, to the part named
+in the table and so to the matching group count, and to ``used``. It adds ``nodes(P)``
+to ``reserved``. A dropped packet changes no count. A lossless drop, other than one of a
+quarantined queue, adds one to LossDrops and writes error code 13 with unit 2 and
+its queue to the error log. A drop of a quarantined queue adds one to QuarDrops.
+A lossless packet is therefore dropped only when its node credits are spent or its
+group's headroom cannot hold it.
 
-* Headroom is charged per ingress group ``{in_port, class}``. Each queue keeps, per
-  ingress port, its reserved usage beside its depth. A release is charged first to that
-  entry's unreserved buffers (headroom, then shared) and only the remainder to its
-  reserve, so headroom usage never reaches zero while headroom buffers are still stored.
-* The node reserve for lossless traffic is at least one node per smallest frame summed
-  over the headroom of every lossless group, plus the outstanding worst-case
-  reservations, and the XOFF node watermark is at or above it.
-* The bytes dequeued but not yet sent per egress port and class are capped below 32 KiB,
-  and a service ends at that cap, so no more than 32 KiB of a class leaves after its
-  ``pfc_pause_i`` bit rises.
+4.5 Lossless classes and PFC
+----------------------------
+
+A class is lossless when its bit is set in Lossless. Each ingress group ``h`` of a
+lossless class keeps an XOFF state, which is the level of ``pfc_xoff_o[h]``. In every
+clock the state is set or cleared by the following table, and otherwise holds.
+
+=======  ========================================================================
+Action   Condition
+=======  ========================================================================
+Set      ``head_used(h) > 0``, or ``shared_used(h) > Xoff(h)``, or
+         ``avail_nodes < NodeWater``
+Clear    ``head_used(h) = 0``, ``shared_used(h) < Xon(h)`` and
+         ``avail_nodes >= NodeWater``
+=======  ========================================================================
+
+Set has priority when both hold, which can happen only when Xon is above Xoff. The
+state of a group whose class is not lossless is cleared and its output is low. After
+reset every state is clear. ``pfc_xoff_o`` follows a change of the counts within
+16 clocks of the last beat that caused it, on ingress or on egress.
+
+The XOFF state stays set while any buffer of the group is held in headroom, whatever
+its shared usage. Headroom is therefore spent only by packets that arrive while the
+partner is being paused, and the partner resumes only once every headroom buffer of
+the group has left.
+
+Lossy packets stop taking nodes at NodeReserve unreserved nodes, and every lossless
+group is paused below NodeWater. Lossless traffic must always find a node for the
+frames that arrive after its XOFF, so the registers must meet the node reserve rule
+below whenever any class is lossless.
+
+* ``NodeReserve >= sum of Headroom(h) over every group h of a lossless class + 384``
+* ``NodeWater >= NodeReserve``
+
+A 64-byte frame takes one buffer and at most one node, so the headroom sum in buffers
+bounds the nodes its frames can hold. The constant covers the reservations of at most
+64 admitted packets not yet placed by the queue manager, at 6 nodes each. At reset no
+class is lossless and the rule asks for no reserve. Headroom, Xoff and Xon reset to 0,
+and NodeReserve and NodeWater to 64.
+
+The bytes dequeued but not yet sent per egress port and class are capped below 32 KiB,
+and a service ends at that cap, so no more than 32 KiB of a class leaves after its
+``pfc_pause_i`` bit rises.
 
 4.6 Release
 -----------
 
 When a packet's last beat has been taken on the egress pipe, its ``cells`` are removed
-from ``depth(q)`` and from ``used``. A packet that leaves with an error EOP is released
-in the same way.
+from ``depth(q)``, ``depth(q,p)`` and ``used``, where ``p`` is the packet's ingress
+port. A packet that leaves with an error EOP is released in the same way. The release
+is split over the parts of ``depth(q,p)`` in the order headroom, shared, reserve:
+
+* ``take_hdr = min(hdr(q,p), cells)``
+* ``take_shr = min(shr(q,p), cells - take_hdr)``
+* ``take_rsv = cells - take_hdr - take_shr``
+
+``head_used(h)`` falls by ``take_hdr`` and ``shared_used(h)`` by ``take_shr``. A release
+touches only its own queue's parts, so a group's headroom usage stays above zero while
+any queue of the group still holds a headroom part. Decisions and the XOFF state see a
+release at most 16 clocks after its last beat left.
+
+4.7 ECN marking
+---------------
+
+The ECT bit of ``s_axis_tuser_i`` tells that a packet is ECN-capable. An admitted
+ECN-capable packet to a queue whose egress group ``g`` has the enable bit set in EcnCfg
+is marked by the depth ``d = depth(q) + cells``, which includes the packet. With ``m``
+the EcnCfg minimum and ``k`` its ramp field, the mark follows the table below.
+
+==============================  ====================================================
+Depth                           Mark
+==============================  ====================================================
+``d <= m``                      Never
+``m < d < m + 2^k``             When ``r < (d - m) * 2^(16 - k)``, with probability
+                                ``(d - m) / 2^k``
+``d >= m + 2^k``                Always
+==============================  ====================================================
+
+Here ``r`` is bits 15:0 of a 32-bit LFSR of the packet's ingress pipe. Each LFSR
+advances in every clock after reset as ``x = (x >> 1) ^ (x[0] ? 0x80200003 : 0)``,
+the polynomial ``x^32 + x^22 + x^2 + x + 1``, from the seed 0x1F2E3D4C on pipe 0 and
+0x5A6B7C8D on pipe 1. Over many packets at one depth the mark rate is
+``(d - m) / 2^k``.
+
+A marked packet is stored with bit 7 of header byte 4 set (section 3), leaves with the
+ECN bit of ``m_axis_tuser_o`` high on every beat, and adds one to EcnMarks. A packet
+that is not ECN-capable, a dropped packet and a packet of a group without the enable
+bit are never marked.
+
+4.8 Quarantine and flush
+------------------------
+
+When the recovery logic quarantines a queue (section 9), every later packet to the
+queue is dropped as quarantined and counted in QuarDrops. A packet whose last
+beat arrived before the quarantine took effect is admitted by the rules above. The
+queue is then flushed: its whole remaining charge returns at once. For every ingress
+port ``p``, ``depth(q,p)`` leaves ``used``, ``hdr(q,p)`` leaves ``head_used``,
+``shr(q,p)`` leaves ``shared_used``, and every part of the queue becomes zero. A
+lossless group's XOFF state then clears by the rule of section 4.5, once its
+headroom usage is zero and its shared usage is below Xon. A queue leaves quarantine
+when the recovery logic clears it, and its packets are admitted again from then on.
+
+4.9 Configuration
+-----------------
+
+Every decision takes all of its configuration (ClassCfg, ClassMin, Lossless,
+NodeReserve, Headroom and EcnCfg) in one clock, the second clock after its request.
+A register write is therefore seen whole or not at all by each decision, and the two
+decisions of one clock use the same values. The XOFF state takes Lossless, Xoff, Xon
+and NodeWater in one clock.
+
+4.10 Check bits
+---------------
+
+The admission counters and ingress staging are SECDED-protected. A single-bit error is
+corrected on read and logged as code 1. A double-bit error in an admission counter
+word is logged as code 2 with unit 2 and its queue, and the packet whose decision or
+release read it is handled as read, so the counts of that queue are no longer exact
+and the queue should be quarantined and flushed. A double-bit error in a staging line
+is logged as code 2 with the unit of its ingress pipe, and the packet of that line
+leaves with an error EOP.
 
 5. Scheduling
 =============
@@ -275,14 +401,51 @@ and a packet is never sent before an earlier packet of its queue.
 -----------------
 
 Within one port and class, backlogged queues are served by deficit weighted round robin.
-When a queue starts a round, its deficit grows by its quantum (bytes, per-queue table
-``TabQuantum``; the reset value 0 means 2,048 bytes). In one service the block removes
-up to eight whole packets from the queue while their charges fit in the deficit, and
-subtracts those charges. The charge of a packet is its normalized length: the packet's
-buffers times the average bytes per buffer of the packets that start in the same node.
-When the packet's exact length is known at egress, the deficit is corrected by the
-difference. A queue whose next packet does not fit goes to the end of the round, and a
-queue that becomes empty leaves the round with its deficit cleared.
+Each queue has a quantum in bytes (per-queue table ``TabQuantum``, 18 bits, where the reset
+value 0 means 2,048 bytes) and a signed 20-bit deficit in bytes. A service of a queue is
+issued with a deficit and removes up to eight whole packets from the queue while their
+charges fit in it. The charge of a packet is its normalized length: the packet's buffers
+times the average bytes per buffer of the packets that start in the same node. When the
+packet's last beat has left, egress returns the difference between its exact length and
+its charge, called its correction.
+
+The deficit of a queue changes only by the events of the following table, and each event
+is applied exactly once.
+
+===================================  ======================================================
+Event                                Change of the deficit
+===================================  ======================================================
+The queue joins a round or starts    The quantum is added. The quantum is read when the
+its next round                       first service of that round is issued.
+The response of a service returns    The charge of the service is subtracted.
+A correction returns                 The correction is subtracted, whether the queue is in
+                                     the round, has left it, or is idle.
+A service finds the queue empty      The queue leaves the round and gives up
+                                     ``max(0, D - charge)``, where ``D`` is the deficit the
+                                     service was issued with.
+===================================  ======================================================
+
+A service is issued with the queue's deficit at its issue, so a correction that returns
+while the service is in flight is kept even when the queue leaves. An idle queue
+therefore holds a deficit of zero or less plus the corrections that returned since it
+left, and it takes that deficit with it when it joins again. A service issued with a
+deficit of zero or less removes nothing.
+
+The queues of a class are served in rounds. In a round every queue of the round has one
+turn, in round order, and a turn is one or more consecutive services of the queue. After
+a service the queue continues its turn while the charge of its next packet fits in its
+deficit. When the next packet does not fit, the queue has finished its turn and waits
+for the next round, which starts when every queue of the round has had its turn. A
+queue that becomes empty leaves the round.
+
+A queue that becomes active joins the round in progress of its class at its end. It is
+served in that round once every queue that was already in the round has had its turn,
+and its quantum is added at its first service. A queue is active from its first eligible
+packet until a service finds it empty. A packet that becomes eligible while a service of
+its queue is in flight keeps the queue active even when that service finds it empty.
+Such a queue joins the round in progress as above, except when it joins in the same
+clock as another queue of its egress pipe becomes active. It then joins the next round of
+its class.
 
 Over many packets, each queue of a class receives bytes in proportion to its quantum.
 Fairness is specified as byte shares within 2% of the quantum ratio over 20,000
@@ -293,20 +456,120 @@ packets.
 
 Classes of a port marked strict in ClassCfg are served first, higher class number first.
 The remaining classes share the rest by deficit weighted round robin with the ClassCfg
-weight. A weighted class with nothing eligible when its port starts a new class round
-gives up any positive balance, so an idle class builds up no credit, while a negative
-balance is carried into the next round.
-A class whose ``pfc_pause_i`` bit is high is not served. A packet already started always
-finishes. Shapers are not built in this release.
+weight, in units of 1,024 bytes (weight 0 counts as 1). A weighted class with nothing
+eligible when its port starts a new class round gives up any positive balance, so an
+idle class builds up no credit, while a negative balance is carried into the next round.
 
-Each egress pipe starts at most one service per clock and alternates between its two
-ports. When PortCredit of a port is nonzero, the port starts with that many 64-byte
+A class can be served only while all of the following hold:
+
+* it has a backlogged queue in its current round;
+* its ``pfc_pause_i`` bit is low;
+* its class shaper is off or holds a token count of zero or more (section 5.4);
+* its pause room is at least 9,472 bytes (section 5.5).
+
+A class held back by its shaper or its pause room is skipped. It keeps its balance and
+its place in the class round robin, receives no weight while it is held, and does not
+delay the new class round of the other classes. The order of its queues is unchanged.
+A paused class is treated as a class with nothing eligible. A packet already started
+always finishes.
+
+A port can be served only while its port shaper is off or holds a token count of zero or
+more, and, when PortCredit is nonzero, while its credit count is positive. Each egress pipe
+starts at most one service per clock and alternates between its two ports when both can
+be served. When PortCredit of a port is nonzero, the port starts with that many 64-byte
 credits. A service consumes ``ceil((charge + 20 * packets) / 64)`` credits, every
 ``port_credit_i`` pulse returns one, and no service starts for a port whose credit count
 is zero or less. Services already being issued still take their credits, so the count
 can fall below zero by the credits of at most two services. With PortCredit zero (the
 reset value) credits are not used, and the order of a PortCredit write with services in
 flight is free.
+
+5.4 Shapers
+-----------
+
+Every egress port and every port and class ``g = port * 8 + class`` has a token-bucket
+shaper with a rate and a burst register (section 8). A shaper with rate 0 is off. It holds
+nothing back, and its token count is held at zero. Shapers count wire bytes, which are
+packet bytes plus WireOverhead bytes per packet (reset 20, the preamble and the minimum
+inter-frame gap of Ethernet).
+
+The token count ``T`` of a shaper is a signed number of bytes with 16 fraction bits,
+zero after initialization. It changes as follows:
+
+* every clock, when ``T`` is less than the burst, the rate is added;
+* when the response of a service of the class or port returns, ``charge + packets *
+  WireOverhead`` is subtracted;
+* when a correction of a packet of the class or port returns, the correction is
+  subtracted.
+
+The rate is in units of 2^-16 bytes per clock, so one unit is 46.875 kb/s at 384 MHz.
+The field for ``R`` Gb/s is ``round(R * 21,333.33)``, for example 21,333 for 1 Gb/s and
+2,133,333 for 100 Gb/s. Rounding of the field is below 0.003% of any rate from 1 to 100
+Gb/s. ``T`` never exceeds the burst plus one clock's rate, and a class or port is held
+back while ``T`` is negative. Services issued while ``T`` was still zero or more are
+charged when they return, so ``T`` can fall below zero by the wire bytes of the services
+in flight. Over a backlogged interval of ``N`` clocks, the wire bytes charged to a shaper
+are ``N`` times its rate to within the burst plus those services, which keeps a shaper
+within 1% of its rate over 10^6 clocks with a burst and a quantum of a few kilobytes.
+
+A port shaper set to at most the MAC's line rate never overfeeds the MAC in the long
+run, because it counts the overhead of every frame.
+
+5.5 Pause cap
+-------------
+
+The bytes that a port and class has dequeued but not yet sent are capped at 32,704 bytes,
+so that no more than 32 KiB of the class leave after its ``pfc_pause_i`` bit rises. The
+used count of a port and class is the sum of
+
+* the deficit handed to each service of the class that has been issued and has not yet
+  returned its response, and
+* the charge of each service of the class that has returned and whose last packet has not
+  yet returned its correction.
+
+The pause room is 32,704 minus the used count. A service is handed the smaller of the
+queue's deficit and the pause room at its issue, where the room counts every service
+issued before it. The service then ends at the cap, and the queue manager sees only a
+smaller deficit. When the service stops at the cap with a next packet that still fits the
+queue's own deficit, the queue continues its turn. A class whose room is below 9,472
+bytes, the largest charge of one packet, is held back (section 5.3).
+
+All bytes that can leave after ``pfc_pause_i`` rises are in the used count when the
+scheduler sees the pause, so their charges total at most 32,704 bytes. For packets of one
+length the charge is below the exact length by at most 21 bytes over such a window (the
+worst case is 1,521-byte packets), and the cap is 32 KiB less 64 bytes to cover it. With
+9,216-byte packets (charge 9,215 bytes), weight 16 and the largest quantum, at most three
+packets, or 27,648 bytes, start after the pause rises.
+
+5.6 Configuration changes
+-------------------------
+
+The scheduler registers the configuration presented by ``ctm_csr`` once per clock, and
+every decision of one clock uses that one set. For the scheduler a change takes effect
+between services: a service issued after the change uses the new weight, quantum, shaper
+and overhead values, and a service already issued finishes with the deficit it was
+issued with. A new quantum applies from the queue's next round. A new shaper rate or
+burst applies from the next clock and keeps the token count, and a new WireOverhead
+applies to responses that return after the change.
+
+5.7 Scheduler RAM errors
+------------------------
+
+The per-queue quantum, the deficit, the active flags and the class round lists of the
+scheduler are held with SECDED. A single-bit error is corrected on read and logged as
+EccSingle. A double-bit error is logged as EccDouble with the unit Sch and the queue,
+and is contained as the following table gives.
+
+=============================  ==========================================================
+RAM                            Action on a double-bit error
+=============================  ==========================================================
+Quantum                        The service uses 2,048 bytes
+Deficit                        The queue's deficit is reset to its quantum
+Active flag                    The queue is taken as active, so no second list entry is
+                               made
+Class round list               The list is cut at the entry read. The queues behind the
+                               cut stay active but are no longer served
+=============================  ==========================================================
 
 6. Egress
 =========
@@ -353,11 +616,41 @@ A packet's write responses complete while the        The service sees the packet
 queue is being served                                is free, and the packet is never lost
 A queue drains while a packet to it is being         The packet is sent after the drain in either
 enqueued                                             case, and no node is lost
+Both pipes end packets of one ingress group in       Pipe 0's packet is decided first. Pipe 1's
+one clock                                            packet sees pipe 0's charge in the queue
+                                                     depth, free space, node credits and
+                                                     ``head_used``, so when only one fits in the
+                                                     headroom, pipe 0's packet is admitted
+Two releases of one ingress group in one clock,      The group counts fall by the sum of both
+one per egress pipe                                  splits, each split by its own queue's parts
+A release and a charge of one queue and ingress      The release is split either before or after
+port within 16 clocks                                the charge. Either order keeps every part at
+                                                     or above zero and the parts' sum equal to
+                                                     ``depth(q,p)``
+A release and a decision on one queue or group       The decision may use the counts from before
+within 16 clocks                                     the release, never a count below the true one
+A quarantine takes effect while packets of the       A packet whose last beat arrived before it is
+queue are arriving                                   admitted by the rules, and every later packet
+                                                     is dropped as quarantined
 An APB write to ClassCfg, ClassMin, Lossless,        A packet whose admission is requested after
-or NodeReserve during traffic                        the write's access phase is decided with the
-                                                     new value, an earlier one with the old value
+NodeReserve, Headroom or EcnCfg during traffic       the write's access phase is decided with the
+                                                     new value, an earlier one with the old value,
+                                                     never a mix of the two
+An APB write to Xoff, Xon, NodeWater or Lossless     The XOFF state uses the new values from the
+                                                     clock after the access phase
 A TabQuantum write to a queue in service             The new quantum applies from the queue's next
                                                      round
+A correction and a service response of one queue     Both are applied. The correction is kept
+in one clock                                         whatever the service's outcome
+A correction for a queue and its activation in one   The correction is applied before the queue's
+clock                                                quantum is added, so the queue joins with both
+A packet of a queue becomes eligible while a         The queue stays active and joins the round in
+service of it is in flight, and the service finds    progress, or the next round when another queue
+it empty                                             of its pipe becomes active in the same clock
+A service response and a correction for one shaper   Both are subtracted in that clock together with
+in one clock                                         the clock's rate
+A shaper or WireOverhead write during traffic        Applies from the next clock, as section 5.6
+                                                     gives, and the token count is kept
 Two error events in one clock                        Both are logged, in unit order
 ===================================================  =============================================
 
@@ -368,54 +661,74 @@ Registers are 32 bits wide at the byte addresses of the following table. Fields 
 listed read as zero and ignore writes. An access to an unmapped address completes with
 ``pslverr_o`` high.
 
-=========  ===========  ====  ==========  ===============================================
-Address    Name         Type  Reset       Fields
-=========  ===========  ====  ==========  ===============================================
-0x000      Id           RO    0x43544D01  Block identifier
-0x004      Ctrl         RW    0           0: scrub enable
-0x008      Status       RO    0           0: initialization done
-0x010      IrqStatus    W1C   0           Bit ``n`` set by an error of code ``n``
-0x014      IrqEnable    RW    0           Bit ``n`` enables status bit ``n`` onto irq_o
-0x018      ErrCount     RO    0           7:0 entries in the error log
-0x020      ErrLog0      RO    0           31:28 code, 27:24 unit, 15:0 queue (oldest entry)
-0x024      ErrLog1      RO    0           Node of the oldest entry
-0x028      ErrPop       WO    -           A write removes the oldest entry
-0x030      EccCorr      RO    0           Single-bit errors corrected (saturating)
-0x034      FreeNodes    RO    -           Free nodes (all nodes after initialization)
-0x038      Scrub        RW    0           15:0 clocks between scrub reads
-0x03C      Lossless     RW    0           7:0 lossless class mask
-0x040      NodeReserve  RW    64          Node reserve for lossy admission
-0x044      NodeWater    RW    0           Node watermark for XOFF (not used yet)
-0x050      TabCtrl      RW    0           31 go (reads 1 while busy), 30 write,
+========  ============  ====  ==========  =================================================
+Address   Name          Type  Reset       Fields
+========  ============  ====  ==========  =================================================
+0x000     Id            RO    0x43544D01  Block identifier
+0x004     Ctrl          RW    0           0: scrub enable
+0x008     Status        RO    0           0: initialization done
+0x010     IrqStatus     W1C   0           Bit ``n`` set by an error of code ``n``
+0x014     IrqEnable     RW    0           Bit ``n`` enables status bit ``n`` onto irq_o
+0x018     ErrCount      RO    0           7:0 entries in the error log
+0x020     ErrLog0       RO    0           31:28 code, 27:24 unit, 15:0 queue (oldest entry)
+0x024     ErrLog1       RO    0           Node of the oldest entry
+0x028     ErrPop        WO    -           A write removes the oldest entry
+0x030     EccCorr       RO    0           Single-bit errors corrected (saturating)
+0x034     FreeNodes     RO    -           Free nodes (all nodes after initialization)
+0x038     Scrub         RW    0           15:0 clocks between scrub reads
+0x03C     Lossless      RW    0           7:0 lossless class mask
+0x040     NodeReserve   RW    64          Node reserve for lossy admission (4.4)
+0x044     NodeWater     RW    64          Free-node watermark for XOFF (section 4.5)
+0x048     WireOverhead  RW    20          7:0 wire bytes added per packet by the shapers
+0x050     TabCtrl       RW    0           31 go (reads 1 while busy), 30 write,
                                           27:24 table, 15:0 index
-0x054      TabWdata     RW    0           Table write data
-0x058      TabRdata     RO    0           Table read data
-0x060+4p   PortCredit   RW    0           15:0 credits of port ``p``, 0 disables
-0x100+4g   ClassCfg     RW    0x100       3:0 alpha_log2 (signed), 4 strict, 15:8 weight
-0x180+4g   ClassMin     RW    16          15:0 reserved minimum in buffers
-0x200+4g   Headroom     RW    0           15:0 headroom in buffers (not used yet)
-0x280+4g   Xoff         RW    0           15:0 XOFF threshold (not used yet)
-0x300+4g   Xon          RW    0           15:0 XON threshold (not used yet)
-0x400      AuditCtrl    RW    0           0 start (reads 1 until the audit has begun),
+0x054     TabWdata      RW    0           Table write data
+0x058     TabRdata      RO    0           Table read data
+0x060+4p  PortCredit    RW    0           15:0 credits of port ``p``, 0 disables
+0x100+4g  ClassCfg      RW    0x100       3:0 alpha_log2 (signed), 4 strict, 15:8 weight
+0x180+4g  ClassMin      RW    16          15:0 reserved minimum in buffers
+0x200+4g  Headroom      RW    0           15:0 headroom of ingress group ``g``, buffers
+0x280+4g  Xoff          RW    0           15:0 XOFF threshold of ``shared_used``
+0x300+4g  Xon           RW    0           15:0 XON threshold of ``shared_used``
+0x380+4g  EcnCfg        RW    0           15:0 minimum ``m`` in buffers, 19:16 ramp
+                                          ``k``, 31 enable
+0x400     AuditCtrl     RW    0           0 start (reads 1 until the audit has begun),
                                           1 periodic
-0x404      AuditPeriod  RW    0           31:0 clocks between periodic audits
-0x408      AuditStatus  RO    0           0 busy, 1 start held behind a flush,
+0x404     AuditPeriod   RW    0           31:0 clocks between periodic audits
+0x408     AuditStatus   RO    0           0 busy, 1 start held behind a flush,
                                           31:16 audits completed (saturating)
-0x40C      AuditRet     RO    0           19:0 nodes returned by the last sweep
-0x410      PortFlush    RW    0           Bit ``p`` starts a flush of port ``p``,
+0x40C     AuditRet      RO    0           19:0 nodes returned by the last sweep
+0x410     PortFlush     RW    0           Bit ``p`` starts a flush of port ``p``,
                                           reads 1 until it has completed
-0x414      QuarStatus   RO    0           2:0 quarantine entries in use, 31:16 refused
+0x414     QuarStatus    RO    0           2:0 quarantine entries in use, 31:16 refused
                                           because the table was full (saturating)
-0x418      QuarRelease  WO    -           15:0 queue to release
-0x41C      LostEvents   RO    0           15:0 lost at the log, 31:16 lost at a unit
-0x420+4i   QuarEntry    RO    0           31 valid, 30 flushed, 29 break found,
+0x418     QuarRelease   WO    -           15:0 queue to release
+0x41C     LostEvents    RO    0           15:0 lost at the log, 31:16 lost at a unit
+0x420+4i  QuarEntry     RO    0           31 valid, 30 flushed, 29 break found,
                                           27:24 cause code, 15:0 queue (``i`` 0 to 5)
-0x438      EccUncorr    RO    0           Double-bit errors detected (saturating)
-0x43C      ScrubPasses  RO    0           Completed scrub rounds (saturating)
-=========  ===========  ====  ==========  ===============================================
+0x438     EccUncorr     RO    0           Double-bit errors detected (saturating)
+0x43C     ScrubPasses   RO    0           Completed scrub rounds (saturating)
+0x440     StackLost     RO    0           Bit ``c`` set while channel ``c`` has lost its
+                                          free stack and is not yet rebuilt
+0x444     Rebuilds      RO    0           15:0 free stacks rebuilt by the audit sweep,
+                                          saturating
+0x480+8g  ShapeRate     RW    0           21:0 class shaper rate, 2^-16 bytes per clock,
+                                          0 turns the shaper off
+0x484+8g  ShapeBurst    RW    0x4000      19:0 class shaper burst in bytes
+0x580+8p  PortRate      RW    0           21:0 port shaper rate, 2^-16 bytes per clock,
+                                          0 turns the shaper off
+0x584+8p  PortBurst     RW    0x4000      19:0 port shaper burst in bytes
+0x600     LossDrops     RO    0           Lossless packets dropped (code 13)
+0x604     QuarDrops     RO    0           Packets of quarantined queues dropped
+0x608     EcnMarks      RO    0           Packets marked with ECN
+0x60C     XoffStatus    RO    0           Bit ``g`` is ``pfc_xoff_o[g]``
+========  ============  ====  ==========  =================================================
 
-Here ``g`` is ``port * 8 + class``. Counters marked saturating stop at their largest
-value. Table 0 of TabCtrl is the per-queue quantum, indexed
+Here ``g`` is ``port * 8 + class``, the egress group for ClassCfg, ClassMin and EcnCfg
+and the ingress group for Headroom, Xoff and Xon. NodeReserve and NodeWater are 20
+bits wide in build D and 14 bits in build S. The drop and mark counters
+are 32 bits wide and wrap. Counters marked saturating stop at their largest value.
+Table 0 of TabCtrl is the per-queue quantum, indexed
 by queue. An indirect access starts when TabCtrl is written with bit 31 set, and its
 result is in TabRdata when bit 31 reads zero.
 
@@ -450,7 +763,7 @@ Code  Name                 Cause
 10    StackLost            A channel's free stack was discarded after a double error
 11    CountRange           An accounting counter would have left its range
 12    PktFormat            An errored ingress packet was discarded
-13    Lossless             A packet of a lossless class was dropped
+13    Lossless             A packet of a lossless class was dropped (section 4.4)
 14    UnknownId            A read response with an ID that has no read in flight
 15    Quarantine           A queue was quarantined (queue field), or a quarantine was
                            refused because the table was full (node field all ones)
@@ -642,3 +955,86 @@ registers answer at once, including an access in the first clock after reset.
 A reset in mid-traffic loses every packet held in the block. The stream partners and
 memory controllers must be reset by ``partner_rst_no``, so that no transfer begun before
 the reset completes after it.
+
+11. Free nodes
+==============
+
+11.1 Free count
+---------------
+
+FreeNodes reads the nodes that can still be allocated. It equals the number of nodes of
+the build after initialization, falls by one for every node the queue manager takes, and
+rises by one for every accepted free. A refused free (code 3 or 4) leaves it unchanged.
+
+11.2 Free-bitmap protection
+---------------------------
+
+Each free-bitmap word holds the free bits and the audit mark bits of 64 nodes of one
+channel and is protected by SECDED. The outcomes of an error found by an operation are
+given in the following table. The node of the logged event is the node of the
+operation, or the first node of the word for the audit sweep.
+
+============  ============================================  ====
+Error         Outcome                                       Code
+============  ============================================  ====
+Single bit    Corrected. The operation completes normally   1
+              and a write of the word stores the
+              corrected value.
+Double bit    The operation is refused and the word keeps   2
+              its stored value. A free is not counted, a
+              node about to be allocated stays out of the
+              free lists, a mark reports no conflict, and
+              the audit sweep returns nothing from the
+              word.
+============  ============================================  ====
+
+Events of the free-node manager carry unit 3.
+
+11.3 Free-stack loss and rebuild
+--------------------------------
+
+Each channel keeps its free nodes in a short list on chip and an overflow stack threaded
+through the link entries of free nodes. When the read of a stack entry returns a
+double-bit error, or a successor in another channel, the channel discards its stack and
+its on-chip list and logs code 10 with the node whose entry was read. From then until
+the next audit sweep has rebuilt it, the following holds for that channel:
+
+* No node of the channel is allocated. Up to four nodes that had already been checked
+  for allocation stay counted in FreeNodes and are allocated after the rebuild.
+* Every other free node of the channel leaves FreeNodes, which falls by that number in
+  the clock after the loss.
+* A free of one of its nodes is checked against the bitmap as usual. An accepted free
+  is not added to FreeNodes until the rebuild.
+* Bit ``c`` of StackLost is set.
+
+The next audit sweep lists every node of a lost channel that the bitmap shows free, as
+well as the unmarked allocated nodes that every sweep returns. When that channel's part
+of the sweep ends, its StackLost bit clears, Rebuilds counts one, and the channel
+allocates again.
+
+11.4 Audit sweep
+----------------
+
+The audit clears every mark when it starts. While it runs, every node that the queue
+manager takes is marked as well as the nodes that the audit walk reports. A mark of a
+node that the bitmap shows free is reported to the audit as a conflict, so that the
+owning queue is quarantined. The sweep then visits every bitmap word of every channel,
+all channels in parallel, while allocation and frees continue. It returns to the free
+lists every node that is allocated in the bitmap, unmarked and not held for allocation,
+and on a lost channel also every node that the bitmap shows free. Each returned node
+adds one to FreeNodes when it is listed, so when the sweep reports done, FreeNodes has
+risen by exactly the returned count given to the audit. A sweep therefore leaves
+FreeNodes equal to the nodes of the build minus the nodes that are linked, in flight, or
+held for allocation.
+
+11.5 On-chip bank groups (build S)
+----------------------------------
+
+Each 1 MiB bank group stores every 32-byte beat with SECDED. A read that finds a
+single-bit error returns the corrected data with OKAY and logs code 1. A read that finds
+a double-bit error returns SLVERR and logs code 2. Both events carry unit 13 and the
+node that holds the beat (channel and address bits 19:11). Events are logged one per
+clock, lowest channel first. A bank group holds one event while it waits, and an event
+found in that time is not logged. After
+``rst_ni`` rises, every bank group clears its storage with a 4,096-clock sweep, holding
+its ready outputs low, so a read of a beat never written returns zero with OKAY.
