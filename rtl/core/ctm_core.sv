@@ -6,6 +6,8 @@
 
 module ctm_core
   import ctm_pkg::*;
+  import ctm_qm_pkg::*;
+  import ctm_qm_enq_pkg::*;
 (
   input  logic                                        clk_i,
   input  logic                                        rst_ni,
@@ -158,6 +160,40 @@ module ctm_core
   logic [31:0]                 irq_enable;
   logic [31:0]                 ecc_corrected;
 
+  ras_req_t                    ras_req;
+  ras_status_t                 ras_status;
+  quar_t                       quar;
+  flush_ret_t                  flush_ret;
+  logic                        flush_ret_ready;
+  logic                        qm_err_lost;
+  logic                        cause_valid;
+  qm_cause_t                   cause;
+  logic                        cause_ready;
+  logic         [NumPipes-1:0] ctl_valid;
+  qm_ctl_t      [NumPipes-1:0] ctl;
+  logic         [NumPipes-1:0] ctl_ready;
+  logic         [NumPipes-1:0] ctl_done_valid;
+  qm_ctl_done_t [NumPipes-1:0] ctl_done;
+  logic [EnqFifoCountWidth-1:0] enq_waiting;
+  logic         [1:0]          enq_issued;
+  logic         [1:0]          enq_linked;
+  logic         [1:0]          commits;
+  logic         [NumPipes-1:0] walk_mark_valid;
+  node_t        [NumPipes-1:0] walk_mark_node;
+  logic         [NumPipes-1:0] rel_mark_valid;
+  node_t        [NumPipes-1:0] rel_mark_node;
+  logic         [NumPipes-1:0] marker_valid;
+  marker_t      [NumPipes-1:0] marker;
+  logic                        audit_start;
+  logic  [AuditMarkPorts-1:0]  audit_mark_valid;
+  node_t [AuditMarkPorts-1:0]  audit_mark_node;
+  logic                        audit_sweep;
+  logic                        audit_busy;
+  logic                        audit_sweep_done;
+  node_count_t                 audit_returned;
+  logic                        audit_conflict_valid;
+  node_t                       audit_conflict_node;
+
   // ---------------------------------------------------------------------------
   // Initialization and partner reset
   // ---------------------------------------------------------------------------
@@ -244,15 +280,15 @@ module ctm_core
     .lnk_req_ready_i   (lnk_aux_req_ready),
     .lnk_rsp_valid_i   (lnk_aux_rsp_valid),
     .lnk_rsp_i         (lnk_aux_rsp),
-    .audit_start_i          (1'b0),
-    .audit_mark_valid_i     ('0),
-    .audit_mark_node_i      ('0),
-    .audit_sweep_i          (1'b0),
-    .audit_busy_o           (),
-    .audit_sweep_done_o     (),
-    .audit_returned_o       (),
-    .audit_conflict_valid_o (),
-    .audit_conflict_node_o  (),
+    .audit_start_i          (audit_start),
+    .audit_mark_valid_i     (audit_mark_valid),
+    .audit_mark_node_i      (audit_mark_node),
+    .audit_sweep_i          (audit_sweep),
+    .audit_busy_o           (audit_busy),
+    .audit_sweep_done_o     (audit_sweep_done),
+    .audit_returned_o       (audit_returned),
+    .audit_conflict_valid_o (audit_conflict_valid),
+    .audit_conflict_node_o  (audit_conflict_node),
     .init_done_o       (bufm_init_done),
     .err_valid_o       (err_valid[UnitBufm]),
     .err_o             (err[UnitBufm])
@@ -296,10 +332,28 @@ module ctm_core
     .scrub_req_valid_i   (scrub_req_valid),
     .scrub_req_node_i    (scrub_req_node),
     .scrub_req_ready_o   (scrub_req_ready),
+    .ctl_valid_i         (ctl_valid),
+    .ctl_i               (ctl),
+    .ctl_ready_o         (ctl_ready),
+    .ctl_done_valid_o    (ctl_done_valid),
+    .ctl_done_o          (ctl_done),
+    .cause_valid_o       (cause_valid),
+    .cause_o             (cause),
+    .cause_ready_i       (cause_ready),
+    .enq_waiting_o       (enq_waiting),
+    .enq_issued_o        (enq_issued),
+    .enq_linked_o        (enq_linked),
+    .walk_mark_valid_o   (walk_mark_valid),
+    .walk_mark_node_o    (walk_mark_node),
+    .rel_mark_valid_o    (rel_mark_valid),
+    .rel_mark_node_o     (rel_mark_node),
     .init_done_o         (qm_init_done),
     .err_valid_o         (err_valid[UnitQm]),
-    .err_o               (err[UnitQm])
+    .err_o               (err[UnitQm]),
+    .err_lost_o          (qm_err_lost)
   );
+
+  assign commits = 2'(commit_valid[0]) + 2'(commit_valid[1]);
 
   // ---------------------------------------------------------------------------
   // Write path
@@ -416,6 +470,8 @@ module ctm_core
       .free_valid_o   (free_valid[pipe]),
       .free_node_o    (free_node[pipe]),
       .free_ready_i   (free_ready[pipe]),
+      .marker_valid_o (marker_valid[pipe]),
+      .marker_o       (marker[pipe]),
       .err_valid_o    (err_valid[UnitEgr0 + pipe]),
       .err_o          (err[UnitEgr0 + pipe])
     );
@@ -479,7 +535,9 @@ module ctm_core
     .irq_status_i    (irq_status),
     .irq_clear_o     (irq_clear),
     .irq_enable_o    (irq_enable),
-    .ecc_corrected_i (ecc_corrected)
+    .ecc_corrected_i (ecc_corrected),
+    .ras_req_o       (ras_req),
+    .ras_status_i    (ras_status)
   );
 
   ctm_ras u_ras (
@@ -489,6 +547,42 @@ module ctm_core
     .init_done_i       (init_done),
     .err_valid_i       (err_valid),
     .err_i             (err),
+    .err_lost_i        (qm_err_lost),
+    .evt_valid_o       (err_valid[UnitRas]),
+    .evt_o             (err[UnitRas]),
+    .req_i             (ras_req),
+    .status_o          (ras_status),
+    .cause_valid_i     (cause_valid),
+    .cause_i           (cause),
+    .cause_ready_o     (cause_ready),
+    .ctl_valid_o       (ctl_valid),
+    .ctl_o             (ctl),
+    .ctl_ready_i       (ctl_ready),
+    .ctl_done_valid_i  (ctl_done_valid),
+    .ctl_done_i        (ctl_done),
+    .enq_ready_i       (adm_ready),
+    .enq_waiting_i     (enq_waiting),
+    .enq_issued_i      (enq_issued),
+    .enq_linked_i      (enq_linked),
+    .commits_i         (commits),
+    .walk_mark_valid_i (walk_mark_valid),
+    .walk_mark_node_i  (walk_mark_node),
+    .rel_mark_valid_i  (rel_mark_valid),
+    .rel_mark_node_i   (rel_mark_node),
+    .marker_valid_i    (marker_valid),
+    .marker_i          (marker),
+    .quar_o            (quar),
+    .flush_ret_o       (flush_ret),
+    .flush_ret_ready_i (flush_ret_ready),
+    .audit_start_o          (audit_start),
+    .audit_mark_valid_o     (audit_mark_valid),
+    .audit_mark_node_o      (audit_mark_node),
+    .audit_sweep_o          (audit_sweep),
+    .audit_busy_i           (audit_busy),
+    .audit_sweep_done_i     (audit_sweep_done),
+    .audit_returned_i       (audit_returned),
+    .audit_conflict_valid_i (audit_conflict_valid),
+    .audit_conflict_node_i  (audit_conflict_node),
     .scrub_req_valid_o (scrub_req_valid),
     .scrub_req_node_o  (scrub_req_node),
     .scrub_req_ready_i (scrub_req_ready),
@@ -501,6 +595,18 @@ module ctm_core
     .ecc_corrected_o   (ecc_corrected),
     .irq_o             (irq_o)
   );
+
+  // No source of these units yet
+  assign err_valid[UnitCsr]  = 1'b0;
+  assign err[UnitCsr]        = '0;
+  assign err_valid[UnitSram] = 1'b0;
+  assign err[UnitSram]       = '0;
+
+  // Admission takes quarantines and charge returns once its ports land
+  assign flush_ret_ready = 1'b1;
+
+  logic unused_quar;
+  assign unused_quar = ^{quar, flush_ret};
 
   `CTM_ASSERT(core_no_ingress_before_init, !init_done |-> (s_axis_tready_o == '0))
 

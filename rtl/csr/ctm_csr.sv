@@ -40,7 +40,11 @@ module ctm_csr
   input  logic [31:0]             irq_status_i,
   output logic [31:0]             irq_clear_o,
   output logic [31:0]             irq_enable_o,
-  input  logic [31:0]             ecc_corrected_i
+  input  logic [31:0]             ecc_corrected_i,
+
+  // Containment requests and status
+  output ras_req_t                ras_req_o,
+  input  ras_status_t             ras_status_i
 );
 
   // ---------------------------------------------------------------------------
@@ -57,7 +61,7 @@ module ctm_csr
   // ---------------------------------------------------------------------------
   // Registers answer in the access phase with no wait state. TabCtrl waits
   // for the end of initialization because it reaches a RAM.
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SelNone,
     SelId,
     SelCtrl,
@@ -82,7 +86,18 @@ module ctm_csr
     SelClassMin,
     SelHeadroom,
     SelXoff,
-    SelXon
+    SelXon,
+    SelAuditCtrl,
+    SelAuditPeriod,
+    SelAuditStatus,
+    SelAuditRet,
+    SelPortFlush,
+    SelQuarStatus,
+    SelQuarRelease,
+    SelLostEvents,
+    SelQuarEntry,
+    SelEccUncorr,
+    SelScrubPasses
   } sel_e;
 
   sel_e                      sel;
@@ -91,8 +106,11 @@ module ctm_csr
   logic                      access;
   logic                      write;
 
-  assign group = paddr_i[GroupWidth+1:2];
-  assign port  = paddr_i[PortFieldWidth+1:2];
+  logic [QuarEntryWidth-1:0] quar_index;
+
+  assign group      = paddr_i[GroupWidth+1:2];
+  assign port       = paddr_i[PortFieldWidth+1:2];
+  assign quar_index = paddr_i[QuarEntryWidth+1:2];
 
   always_comb begin
     sel = SelNone;
@@ -115,6 +133,16 @@ module ctm_csr
       RegTabCtrl:      sel = SelTabCtrl;
       RegTabWdata:     sel = SelTabWdata;
       RegTabRdata:     sel = SelTabRdata;
+      RegAuditCtrl:    sel = SelAuditCtrl;
+      RegAuditPeriod:  sel = SelAuditPeriod;
+      RegAuditStatus:  sel = SelAuditStatus;
+      RegAuditRet:     sel = SelAuditRet;
+      RegPortFlush:    sel = SelPortFlush;
+      RegQuarStatus:   sel = SelQuarStatus;
+      RegQuarRelease:  sel = SelQuarRelease;
+      RegLostEvents:   sel = SelLostEvents;
+      RegEccUncorr:    sel = SelEccUncorr;
+      RegScrubPasses:  sel = SelScrubPasses;
       default: begin
         if (paddr_i[1:0] == 2'b00) begin
           if (paddr_i[11:4] == RegPortCredit[11:4]) begin
@@ -129,6 +157,9 @@ module ctm_csr
             sel = SelXoff;
           end else if (paddr_i[11:7] == RegXon[11:7]) begin
             sel = SelXon;
+          end else if ((paddr_i[11:5] == RegQuarEntry[11:5]) &&
+                       (32'(quar_index) < QuarEntries)) begin
+            sel = SelQuarEntry;
           end
         end
       end
@@ -154,6 +185,8 @@ module ctm_csr
   logic [NumGroups-1:0][15:0] headroom_q;
   logic [NumGroups-1:0][15:0] xoff_q;
   logic [NumGroups-1:0][15:0] xon_q;
+  logic                      audit_periodic_q;
+  logic [31:0]               audit_period_q;
 
   // Indirect access
   logic                      tab_busy_q;
@@ -174,6 +207,8 @@ module ctm_csr
       headroom_q       <= '0;
       xoff_q           <= '0;
       xon_q            <= '0;
+      audit_periodic_q <= 1'b0;
+      audit_period_q   <= '0;
       for (int unsigned index = 0; index < NumGroups; index++) begin
         class_q[index].reserved_min <= ReservedMinReset;
         class_q[index].weight       <= WeightReset;
@@ -198,6 +233,8 @@ module ctm_csr
         SelHeadroom:    headroom_q[group]           <= pwdata_i[15:0];
         SelXoff:        xoff_q[group]               <= pwdata_i[15:0];
         SelXon:         xon_q[group]                <= pwdata_i[15:0];
+        SelAuditCtrl:   audit_periodic_q            <= pwdata_i[1];
+        SelAuditPeriod: audit_period_q              <= pwdata_i;
         default: begin
         end
       endcase
@@ -270,6 +307,21 @@ module ctm_csr
         SelHeadroom:     prdata_o = {16'd0, headroom_q[group]};
         SelXoff:         prdata_o = {16'd0, xoff_q[group]};
         SelXon:          prdata_o = {16'd0, xon_q[group]};
+        SelAuditCtrl:    prdata_o = {30'd0, audit_periodic_q, ras_status_i.audit_requested};
+        SelAuditPeriod:  prdata_o = audit_period_q;
+        SelAuditStatus:  prdata_o = {ras_status_i.audit_count, 14'd0, ras_status_i.audit_held,
+                                     ras_status_i.audit_busy};
+        SelAuditRet:     prdata_o = 32'(ras_status_i.audit_returned);
+        SelPortFlush:    prdata_o = 32'(ras_status_i.port_flush_busy);
+        SelQuarStatus:   prdata_o = {ras_status_i.quar_refused, 13'd0, ras_status_i.quar_used};
+        SelLostEvents:   prdata_o = {ras_status_i.lost_unit, ras_status_i.lost_log};
+        SelQuarEntry:    prdata_o = {ras_status_i.quar_entry[quar_index].valid,
+                                     ras_status_i.quar_entry[quar_index].flushed,
+                                     ras_status_i.quar_entry[quar_index].brk, 1'b0,
+                                     ras_status_i.quar_entry[quar_index].code, 8'd0,
+                                     16'(ras_status_i.quar_entry[quar_index].queue)};
+        SelEccUncorr:    prdata_o = ras_status_i.ecc_uncorrected;
+        SelScrubPasses:  prdata_o = ras_status_i.scrub_passes;
         default: begin
         end
       endcase
@@ -282,6 +334,16 @@ module ctm_csr
   assign irq_clear_o  = (write && sel == SelIrqStatus) ? pwdata_i : '0;
   assign log_pop_o    = write && (sel == SelErrPop);
   assign irq_enable_o = irq_enable_q;
+
+  always_comb begin
+    ras_req_o                = '0;
+    ras_req_o.audit_periodic = audit_periodic_q;
+    ras_req_o.audit_period   = audit_period_q;
+    ras_req_o.audit_start   = write && (sel == SelAuditCtrl) && pwdata_i[0];
+    ras_req_o.port_flush    = (write && (sel == SelPortFlush)) ? pwdata_i[NumPorts-1:0] : '0;
+    ras_req_o.release_valid = write && (sel == SelQuarRelease);
+    ras_req_o.release_queue = queue_t'(pwdata_i);
+  end
 
   always_comb begin
     cfg_o                = '0;

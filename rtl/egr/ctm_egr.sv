@@ -268,7 +268,9 @@ module ctm_egr
   );
 
   // A marker waits behind the frees before it and is then reported
+  // verilator lint_off UNUSEDSIGNAL
   free_evt_t rel_head;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign rel_pop = !rel_empty && (rel_head.marker || free_ready_i);
 

@@ -451,6 +451,7 @@ package ctm_pkg;
   // Containment
   // ---------------------------------------------------------------------------
   localparam int unsigned QuarEntries     = 6;
+  localparam int unsigned AuditMarkPorts  = 4;
   localparam int unsigned QuarEntryWidth  = 3;
 
   // ctm_egr to ctm_ras: a marker record has left the pipe
@@ -459,8 +460,10 @@ package ctm_pkg;
     logic   audit;
   } marker_t;
 
-  // ctm_csr to ctm_ras, one-clock requests
+  // ctm_csr to ctm_ras: one-clock requests and the audit period
   typedef struct packed {
+    logic                audit_periodic;
+    logic [31:0]         audit_period;
     logic                audit_start;
     logic [NumPorts-1:0] port_flush;
     logic                release_valid;
@@ -513,8 +516,6 @@ package ctm_pkg;
     logic [NodeCountWidth-1:0]        node_watermark;
     logic                             scrub_enable;
     logic [15:0]                      scrub_interval;
-    logic                             audit_periodic;
-    logic [31:0]                      audit_period;
   } cfg_t;
 
   // Indirect access to per-queue tables

@@ -62,7 +62,6 @@ module ctm_qm
   output logic                         cause_valid_o,
   output qm_cause_t                    cause_o,
   input  logic                         cause_ready_i,
-  output logic                         cause_lost_o,
   output logic      [EnqFifoCountWidth-1:0] enq_waiting_o,
   output logic      [1:0]              enq_issued_o,
   output logic      [1:0]              enq_linked_o,
@@ -80,7 +79,8 @@ module ctm_qm
 
   output logic                         init_done_o,
   output logic                         err_valid_o,
-  output err_evt_t                     err_o
+  output err_evt_t                     err_o,
+  output logic                         err_lost_o
 );
 
   localparam int unsigned ErrSources = LinkErrSources + TailErrSources + NumPipes;
@@ -121,6 +121,7 @@ module ctm_qm
   qm_lnk_rsp_t  [NumPipes-1:0]     lnk_rsp;
 
   logic         [NumPipes-1:0]     deq_commit_ready;
+  logic         [NumPipes-1:0]     deq_err_lost;
   logic         [NumPipes-1:0][DeqCauses-1:0] deq_cause_valid;
   qm_cause_t    [NumPipes-1:0][DeqCauses-1:0] deq_cause;
   logic         [ErrSources-1:0]   src_err_valid;
@@ -253,7 +254,8 @@ module ctm_qm
       .seg_ready_i     (seg_ready_i[pipe]),
       .init_done_o     (deq_init_done[pipe]),
       .err_valid_o     (src_err_valid[LinkErrSources + TailErrSources + pipe]),
-      .err_o           (src_err[LinkErrSources + TailErrSources + pipe])
+      .err_o           (src_err[LinkErrSources + TailErrSources + pipe]),
+      .err_lost_o      (deq_err_lost[pipe])
     );
   end
 
@@ -267,6 +269,7 @@ module ctm_qm
   // ---------------------------------------------------------------------------
   localparam int unsigned CauseSources = NumPipes * DeqCauses + TailErrSources;
 
+  logic                         cause_lost;
   logic      [CauseSources-1:0] cause_valid;
   qm_cause_t [CauseSources-1:0] cause;
 
@@ -297,7 +300,7 @@ module ctm_qm
     .valid_o (cause_valid_o),
     .cause_o (cause_o),
     .ready_i (cause_ready_i),
-    .lost_o  (cause_lost_o)
+    .lost_o  (cause_lost)
   );
 
   // ---------------------------------------------------------------------------
@@ -371,6 +374,7 @@ module ctm_qm
 
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
+  assign err_lost_o  = (err_lost != '0) || (deq_err_lost != '0) || cause_lost;
 
   // ---------------------------------------------------------------------------
   // Assertions

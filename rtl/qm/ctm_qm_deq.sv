@@ -62,7 +62,8 @@ module ctm_qm_deq
 
   output logic                          init_done_o,
   output logic                          err_valid_o,
-  output err_evt_t                      err_o
+  output err_evt_t                      err_o,
+  output logic                          err_lost_o
 );
 
   // ---------------------------------------------------------------------------
@@ -724,7 +725,7 @@ module ctm_qm_deq
 
   // An event that finds its source's slot still full is dropped and counted;
   // sources report at most one event per op or response, so this needs four
-  // faults within a few clocks. The count saturates and has no register yet.
+  // faults within a few clocks.
   logic [ErrSources-1:0] err_drop;
   logic [LostWidth-1:0]  err_lost_q;
 
@@ -741,6 +742,8 @@ module ctm_qm_deq
       err_lost_q <= err_lost_q + LostWidth'(1);
     end
   end
+
+  assign err_lost_o = (err_drop != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

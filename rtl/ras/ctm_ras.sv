@@ -1,5 +1,5 @@
 // =============================================================================
-// ctm_ras.sv : error log, interrupt status and scrub pacing
+// ctm_ras.sv : error log, interrupt, scrub, quarantine and audit
 // =============================================================================
 
 `include "ctm_assert.svh"
@@ -7,15 +7,63 @@
 module ctm_ras
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
+  import ctm_qm_pkg::*;
+  import ctm_qm_enq_pkg::*;
 (
   input  logic                          clk_i,
   input  logic                          rst_ni,
   input  cfg_t                          cfg_i,
   input  logic                          init_done_i,
 
-  // Error events, one per unit
+  // Error events, one per unit, and events lost before the log
   input  logic     [NumErrSources-1:0]  err_valid_i,
   input  err_evt_t [NumErrSources-1:0]  err_i,
+  input  logic                          err_lost_i,
+  output logic                          evt_valid_o,
+  output err_evt_t                      evt_o,
+
+  // Software requests and status
+  input  ras_req_t                      req_i,
+  output ras_status_t                   status_o,
+
+  // Queue manager: faults, containment ops, enqueue progress, marks
+  input  logic                          cause_valid_i,
+  input  qm_cause_t                     cause_i,
+  output logic                          cause_ready_o,
+  output logic     [NumPipes-1:0]       ctl_valid_o,
+  output qm_ctl_t  [NumPipes-1:0]       ctl_o,
+  input  logic     [NumPipes-1:0]       ctl_ready_i,
+  input  logic     [NumPipes-1:0]       ctl_done_valid_i,
+  input  qm_ctl_done_t [NumPipes-1:0]   ctl_done_i,
+  input  logic                          enq_ready_i,
+  input  logic [EnqFifoCountWidth-1:0]  enq_waiting_i,
+  input  logic     [1:0]                enq_issued_i,
+  input  logic     [1:0]                enq_linked_i,
+  input  logic     [1:0]                commits_i,
+  input  logic     [NumPipes-1:0]       walk_mark_valid_i,
+  input  node_t    [NumPipes-1:0]       walk_mark_node_i,
+  input  logic     [NumPipes-1:0]       rel_mark_valid_i,
+  input  node_t    [NumPipes-1:0]       rel_mark_node_i,
+
+  // Markers leaving the egress pipes
+  input  logic     [NumPipes-1:0]       marker_valid_i,
+  input  marker_t  [NumPipes-1:0]       marker_i,
+
+  // Admission
+  output quar_t                         quar_o,
+  output flush_ret_t                    flush_ret_o,
+  input  logic                          flush_ret_ready_i,
+
+  // Free-node manager audit
+  output logic                          audit_start_o,
+  output logic     [AuditMarkPorts-1:0] audit_mark_valid_o,
+  output node_t    [AuditMarkPorts-1:0] audit_mark_node_o,
+  output logic                          audit_sweep_o,
+  input  logic                          audit_busy_i,
+  input  logic                          audit_sweep_done_i,
+  input  node_count_t                   audit_returned_i,
+  input  logic                          audit_conflict_valid_i,
+  input  node_t                         audit_conflict_node_i,
 
   // Scrub reads of link memory
   output logic                          scrub_req_valid_o,
@@ -179,17 +227,22 @@ module ctm_ras
   logic        scrub_valid_q;
   node_t       scrub_node_q;
   logic [15:0] scrub_wait_q;
+  logic [31:0] scrub_passes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_valid_q <= 1'b0;
-      scrub_node_q  <= '0;
-      scrub_wait_q  <= '0;
+      scrub_valid_q  <= 1'b0;
+      scrub_node_q   <= '0;
+      scrub_wait_q   <= '0;
+      scrub_passes_q <= '0;
     end else begin
       if (scrub_valid_q && scrub_req_ready_i) begin
         scrub_valid_q <= 1'b0;
         scrub_node_q  <= scrub_node_q + node_t'(1);
         scrub_wait_q  <= cfg_i.scrub_interval;
+        if ((scrub_node_q == '1) && (scrub_passes_q != '1)) begin
+          scrub_passes_q <= scrub_passes_q + 32'd1;
+        end
       end else if (!scrub_valid_q) begin
         if (scrub_wait_q != '0) begin
           scrub_wait_q <= scrub_wait_q - 16'd1;
@@ -203,10 +256,172 @@ module ctm_ras
   assign scrub_req_valid_o = scrub_valid_q;
   assign scrub_req_node_o  = scrub_node_q;
 
+  // ---------------------------------------------------------------------------
+  // Uncorrected errors and events lost in the units, saturating
+  // ---------------------------------------------------------------------------
+  logic [31:0]            uncorr_q;
+  logic [SourceWidth-1:0] uncorr_new;
+  logic [15:0]            unit_lost_q;
+  logic                   conflict_lost;
+
+  always_comb begin
+    uncorr_new = '0;
+    for (int unsigned source = 0; source < NumErrSources; source++) begin
+      if (evt_valid_q[source] && evt_q[source].code == ErrEccDouble) begin
+        uncorr_new = uncorr_new + SourceWidth'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uncorr_q    <= '0;
+      unit_lost_q <= '0;
+    end else begin
+      if (uncorr_new != '0) begin
+        uncorr_q <= ((uncorr_q + 32'(uncorr_new)) < uncorr_q) ? '1 : uncorr_q + 32'(uncorr_new);
+      end
+      if ((err_lost_i || conflict_lost) && (unit_lost_q != '1)) begin
+        unit_lost_q <= unit_lost_q + 16'd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Quarantine, flush and audit
+  // ---------------------------------------------------------------------------
+  logic                  flush_busy;
+  logic                  flush_pending;
+  logic                  audit_busy;
+  logic                  conflict_valid;
+  queue_t                conflict_queue;
+  logic [NumPipes-1:0]   quar_ctl_valid;
+  qm_ctl_t [NumPipes-1:0] quar_ctl;
+  logic [NumPipes-1:0]   quar_ctl_ready;
+  logic [NumPipes-1:0]   audit_ctl_valid;
+  qm_ctl_t [NumPipes-1:0] audit_ctl;
+  logic [NumPipes-1:0]   audit_ctl_ready;
+  logic [NumPipes-1:0]   audit_sel;
+  logic [NumPipes-1:0]   audit_hold_q;
+  logic [NumPipes-1:0]   quar_hold_q;
+
+  ctm_ras_quar u_quar (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cause_valid_i     (cause_valid_i),
+    .cause_i           (cause_i),
+    .cause_ready_o     (cause_ready_o),
+    .conflict_valid_i  (conflict_valid),
+    .conflict_queue_i  (conflict_queue),
+    .conflict_lost_o   (conflict_lost),
+    .release_valid_i   (req_i.release_valid),
+    .release_queue_i   (req_i.release_queue),
+    .port_flush_i      (req_i.port_flush),
+    .enq_ready_i       (enq_ready_i),
+    .enq_waiting_i     (enq_waiting_i),
+    .enq_issued_i      (enq_issued_i),
+    .audit_busy_i      (audit_busy),
+    .flush_busy_o      (flush_busy),
+    .flush_pending_o   (flush_pending),
+    .ctl_valid_o       (quar_ctl_valid),
+    .ctl_o             (quar_ctl),
+    .ctl_ready_i       (quar_ctl_ready),
+    .done_valid_i      (ctl_done_valid_i),
+    .done_i            (ctl_done_i),
+    .marker_valid_i    (marker_valid_i),
+    .marker_i          (marker_i),
+    .quar_o            (quar_o),
+    .flush_ret_o       (flush_ret_o),
+    .flush_ret_ready_i (flush_ret_ready_i),
+    .evt_valid_o       (evt_valid_o),
+    .evt_o             (evt_o),
+    .entry_o           (status_o.quar_entry),
+    .used_o            (status_o.quar_used),
+    .refused_o         (status_o.quar_refused),
+    .port_busy_o       (status_o.port_flush_busy)
+  );
+
+  ctm_ras_audit #(
+    .Marks (AuditMarkPorts)
+  ) u_audit (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .init_done_i           (init_done_i),
+    .start_i               (req_i.audit_start),
+    .periodic_i            (req_i.audit_periodic),
+    .period_i              (req_i.audit_period),
+    .flush_busy_i          (flush_busy),
+    .flush_pending_i       (flush_pending),
+    .busy_o                (audit_busy),
+    .enq_issued_i          (enq_issued_i),
+    .enq_linked_i          (enq_linked_i),
+    .commits_i             (commits_i),
+    .ctl_valid_o           (audit_ctl_valid),
+    .ctl_o                 (audit_ctl),
+    .ctl_ready_i           (audit_ctl_ready),
+    .done_valid_i          (ctl_done_valid_i),
+    .done_i                (ctl_done_i),
+    .marker_valid_i        (marker_valid_i),
+    .marker_i              (marker_i),
+    .walk_mark_valid_i     (walk_mark_valid_i),
+    .walk_mark_node_i      (walk_mark_node_i),
+    .rel_mark_valid_i      (rel_mark_valid_i),
+    .rel_mark_node_i       (rel_mark_node_i),
+    .bufm_start_o          (audit_start_o),
+    .bufm_mark_valid_o     (audit_mark_valid_o),
+    .bufm_mark_node_o      (audit_mark_node_o),
+    .bufm_sweep_o          (audit_sweep_o),
+    .bufm_busy_i           (audit_busy_i),
+    .bufm_sweep_done_i     (audit_sweep_done_i),
+    .bufm_returned_i       (audit_returned_i),
+    .bufm_conflict_valid_i (audit_conflict_valid_i),
+    .bufm_conflict_node_i  (audit_conflict_node_i),
+    .conflict_valid_o      (conflict_valid),
+    .conflict_queue_o      (conflict_queue),
+    .requested_o           (status_o.audit_requested),
+    .held_o                (status_o.audit_held),
+    .count_o               (status_o.audit_count),
+    .returned_o            (status_o.audit_returned)
+  );
+
+  // Containment ops go first unless an audit op is already shown to the pipe;
+  // an op shown and not taken stays until taken.
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      audit_sel[pipe]       = audit_ctl_valid[pipe] &&
+                              (audit_hold_q[pipe] || (!quar_ctl_valid[pipe] && !quar_hold_q[pipe]));
+      ctl_valid_o[pipe]     = audit_sel[pipe] || quar_ctl_valid[pipe];
+      ctl_o[pipe]           = audit_sel[pipe] ? audit_ctl[pipe] : quar_ctl[pipe];
+      audit_ctl_ready[pipe] = audit_sel[pipe] && ctl_ready_i[pipe];
+      quar_ctl_ready[pipe]  = !audit_sel[pipe] && ctl_ready_i[pipe];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      audit_hold_q <= '0;
+      quar_hold_q  <= '0;
+    end else begin
+      audit_hold_q <= audit_sel & ~ctl_ready_i;
+      quar_hold_q  <= quar_ctl_valid & ~audit_sel & ~ctl_ready_i;
+    end
+  end
+
+  assign status_o.audit_busy      = audit_busy;
+  assign status_o.lost_log        = log_drop_q;
+  assign status_o.lost_unit       = unit_lost_q;
+  assign status_o.ecc_uncorrected = uncorr_q;
+  assign status_o.scrub_passes    = scrub_passes_q;
+
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.cls, cfg_i.lossless, cfg_i.port_credit, cfg_i.node_reserve,
                         cfg_i.headroom, cfg_i.xoff_thresh, cfg_i.xon_thresh,
                         cfg_i.node_watermark};
+
+  `CTM_ASSERT(ras_audit_ctl_held0, (ctl_valid_o[0] && !ctl_ready_i[0]) |=>
+                                   (ctl_valid_o[0] && $stable(ctl_o[0])))
+  `CTM_ASSERT(ras_audit_ctl_held1, (ctl_valid_o[1] && !ctl_ready_i[1]) |=>
+                                   (ctl_valid_o[1] && $stable(ctl_o[1])))
 
   // ---------------------------------------------------------------------------
   // Assertions

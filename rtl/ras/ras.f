@@ -1,1 +1,3 @@
+ctm_ras_quar.sv
+ctm_ras_audit.sv
 ctm_ras.sv

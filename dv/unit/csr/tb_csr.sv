@@ -50,6 +50,8 @@ module tb_csr;
   node_t                         scrub_node;
   logic                          scrub_ready;
   logic                          irq;
+  ras_req_t                      ras_req;
+  ras_status_t                   ras_status;
 
   ctm_csr u_csr (
     .clk_i           (clk),
@@ -76,7 +78,9 @@ module tb_csr;
     .irq_status_i    (irq_status),
     .irq_clear_o     (irq_clear),
     .irq_enable_o    (irq_enable),
-    .ecc_corrected_i (ecc_corrected)
+    .ecc_corrected_i (ecc_corrected),
+    .ras_req_o       (ras_req),
+    .ras_status_i    (ras_status)
   );
 
   ctm_ras u_ras (
@@ -86,6 +90,42 @@ module tb_csr;
     .init_done_i       (init_done),
     .err_valid_i       (err_valid),
     .err_i             (err),
+    .err_lost_i        (1'b0),
+    .evt_valid_o       (),
+    .evt_o             (),
+    .req_i             (ras_req),
+    .status_o          (ras_status),
+    .cause_valid_i     (1'b0),
+    .cause_i           ('0),
+    .cause_ready_o     (),
+    .ctl_valid_o       (),
+    .ctl_o             (),
+    .ctl_ready_i       ('0),
+    .ctl_done_valid_i  ('0),
+    .ctl_done_i        ('0),
+    .enq_ready_i       (1'b1),
+    .enq_waiting_i     ('0),
+    .enq_issued_i      ('0),
+    .enq_linked_i      ('0),
+    .commits_i         ('0),
+    .walk_mark_valid_i ('0),
+    .walk_mark_node_i  ('0),
+    .rel_mark_valid_i  ('0),
+    .rel_mark_node_i   ('0),
+    .marker_valid_i    ('0),
+    .marker_i          ('0),
+    .quar_o            (),
+    .flush_ret_o       (),
+    .flush_ret_ready_i (1'b1),
+    .audit_start_o          (),
+    .audit_mark_valid_o     (),
+    .audit_mark_node_o      (),
+    .audit_sweep_o          (),
+    .audit_busy_i           (1'b0),
+    .audit_sweep_done_i     (1'b0),
+    .audit_returned_i       ('0),
+    .audit_conflict_valid_i (1'b0),
+    .audit_conflict_node_i  ('0),
     .scrub_req_valid_o (scrub_valid),
     .scrub_req_node_o  (scrub_node),
     .scrub_req_ready_i (scrub_ready),

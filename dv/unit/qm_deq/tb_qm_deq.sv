@@ -130,7 +130,8 @@ module tb_qm_deq;
       .seg_ready_i     (seg_ready[pipe]),
       .init_done_o     (init_done[pipe]),
       .err_valid_o     (err_valid[pipe]),
-      .err_o           (err[pipe])
+      .err_o           (err[pipe]),
+      .err_lost_o      ()
     );
   end
 

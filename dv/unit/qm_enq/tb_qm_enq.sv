@@ -107,7 +107,9 @@ module tb_qm_enq;
     .link_wr_ready_i  (link_wr_ready),
     .lnk_cnt_valid_o  (lnk_cnt_valid),
     .lnk_cnt_o        (lnk_cnt),
-    .inflight_o       (inflight)
+    .inflight_o       (inflight),
+    .waiting_o        (),
+    .issued_o         ()
   );
 
   ctm_qm_tail u_tail (

@@ -58,6 +58,8 @@ module tb_qm_enq_top #(
   logic                        init_done;
   logic                        err_valid;
   err_evt_t                    err;
+  logic                        cause_valid;
+  qm_cause_t                   cause;
 
   ctm_qm u_qm (
     .clk_i               (clk_i),
@@ -94,9 +96,25 @@ module tb_qm_enq_top #(
     .scrub_req_valid_i   (scrub_valid),
     .scrub_req_node_i    (scrub_node),
     .scrub_req_ready_o   (scrub_ready),
+    .ctl_valid_i         ('0),
+    .ctl_i               ('0),
+    .ctl_ready_o         (),
+    .ctl_done_valid_o    (),
+    .ctl_done_o          (),
+    .cause_valid_o       (cause_valid),
+    .cause_o             (cause),
+    .cause_ready_i       (1'b1),
+    .enq_waiting_o       (),
+    .enq_issued_o        (),
+    .enq_linked_o        (),
+    .walk_mark_valid_o   (),
+    .walk_mark_node_o    (),
+    .rel_mark_valid_o    (),
+    .rel_mark_node_o     (),
     .init_done_o         (init_done),
     .err_valid_o         (err_valid),
-    .err_o               (err)
+    .err_o               (err),
+    .err_lost_o          ()
   );
 
 
