@@ -464,6 +464,11 @@ module ctm_ras_quar
       markers_q <= markers_q + InFlightWidth'(flush_done && flush_complete) -
                    InFlightWidth'(flush_marker[0]) - InFlightWidth'(flush_marker[1]);
 
+      // A port pass with any queue not yet settled is run again
+      if (port_mode_q && flush_done && !flush_complete) begin
+        pass_retry_q <= 1'b1;
+      end
+
       unique case (state_q)
         FlIdle: begin
           if (!audit_busy_i && entry_ready) begin
@@ -536,9 +541,6 @@ module ctm_ras_quar
               retry_q <= '0;
             end
           end else begin
-            if (flush_done && !flush_complete) begin
-              pass_retry_q <= 1'b1;
-            end
             if ((ops_q == '0) && ret_idle && !flush_done) begin
               if (pass_retry_q) begin
                 state_q <= FlRetry;

@@ -1,0 +1,8 @@
++incdir+../../../rtl/common
+../../../rtl/pkg/ctm_cfg_pkg_pnr.sv
+../../../rtl/pkg/ctm_pkg.sv
+-F ../../../rtl/common/common.f
+../../../rtl/qm/ctm_qm_pkg.sv
+../../../rtl/qm/ctm_qm_enq_pkg.sv
+-F ../../../rtl/ras/ras.f
+tb_ras.sv
