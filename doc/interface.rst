@@ -871,21 +871,25 @@ released queue starts empty with a cleared deficit.
 --------------
 
 Writing 1 to bit ``p`` of PortFlush flushes every queue of egress port ``p``. The bit
-reads 1 until the port flush has completed. The port flush quarantines the port's queues
-one per clock in queue order, so every queue of the port is quarantined within 4,112
-clocks of the write (the port's 4,096 queues, or 256 in the PnR config, plus 16), then
-flushes each of them as in section 9.4, then releases each of them. A queue that holds an entry in the quarantine table is skipped and keeps
-its entry. A packet to the port whose admission is decided after its queue has been
-quarantined by the port flush is dropped. Every packet of the port whose first segment
-record was issued before its queue was quarantined leaves whole, or with an error EOP
-only for the causes of section 6. Every other packet admitted to the port before the bit
-returns to 0 is discarded without leaving the egress pipe, and its buffers and charges
-are returned. Nothing leaks: once the bit reads 0, FreeNodes, the admission depths and
-the buffers in use are those of the other ports' traffic alone.
+reads 1 until the port flush has completed. A port flush starts once no other flush and
+no audit is running. It then quarantines the port's queues at admission one per clock in
+queue order, so the last of them is quarantined within 4,096 clocks (256 in the PnR
+config) plus one clock for each table quarantine or release made meanwhile. It then
+flushes each queue as in section 9.4, and finally releases each of them. A queue that
+holds an entry in the quarantine table is skipped and keeps its entry.
+
+A packet to the port whose admission is decided after its queue has been quarantined is
+dropped. The scheduler keeps serving a queue of the port until its flush reaches it, so
+a packet admitted before the quarantine either leaves whole (or with an error EOP for the
+causes of section 6) or is discarded without leaving the egress pipe, and which of the
+two is free. No packet is cut short by the flush. Nothing leaks: once the bit reads 0,
+FreeNodes, the admission depths and the buffers in use are those of the other ports'
+traffic alone.
 
 A port flush finishes only after the port's earlier packets have left, so it waits while
 the port's egress ``tready`` is held low. Port flushes of several ports run one after
-another in port order. Writing 0 to a bit has no effect.
+another in port order. Writing 0 to a bit has no effect, and writing 1 to the bit of a
+port whose flush is running is ignored.
 
 9.7 Audit
 ---------

@@ -510,7 +510,7 @@ module ctm_qm_deq
   logic       p_arrive;
 
   assign p1_next     = successor(p_ctx.layout.start, p_ctx.layout.cont, p_ctx.layout.slots,
-                                 p_ctx.layout.cells, p_ctx.entry.fill, p1_op_q.head.slot,
+                                 p_ctx.layout.cells, p_ctx.entry.body.fill, p1_op_q.head.slot,
                                  p1_op_q.committed - p1_op_q.head.consumed);
   assign p_req_queue = p1_op_q.queue;
   assign p_req_valid = p1_valid_q && p1_ctx_ok_q && !p1_op_q.fault && !p1_op_q.head.broken &&

@@ -146,7 +146,7 @@ module ctm_qm_deq_exec
   successor_t next_node;
 
   assign next_node = successor(ctx_q.layout.start, ctx_q.layout.cont, ctx_q.layout.slots,
-                               ctx_q.layout.cells, ctx_q.entry.fill, state_q.slot,
+                               ctx_q.layout.cells, ctx_q.entry.body.fill, state_q.slot,
                                state_q.committed - state_q.consumed);
 
   // ---------------------------------------------------------------------------
@@ -309,7 +309,7 @@ module ctm_qm_deq_exec
         seg_o.first_slot = '0;
         seg_o.slots      = part_slots;
         seg_o.last_beats = last_part ?
-                           beats_t'(ctx_q.entry.last_beats[3'(rem_cells - cells_t'(1))]) + beats_t'(1) :
+                           beats_t'(ctx_q.entry.body.last_beats[3'(rem_cells - cells_t'(1))]) + beats_t'(1) :
                            beats_t'(BeatsPerBuffer);
         seg_o.pkt_last   = last_part && !flush;
         seg_o.free_node  = rec_free;
@@ -409,7 +409,7 @@ module ctm_qm_deq_exec
       seg_o.pkt_first  = !flush;
       seg_o.pkt_last   = pkt_done && !flush;
       seg_o.free_node  = rec_free;
-      seg_o.in_port    = ctx_q.entry.in_port[head];
+      seg_o.in_port    = ctx_q.entry.body.in_port[head];
       seg_o.cells      = layout.cells[head];
       seg_o.charge     = head_charge;
 
@@ -424,7 +424,7 @@ module ctm_qm_deq_exec
         state_d.rem_cells  = layout.cells[head] - cells_t'(layout.slots[head]);
         state_d.pkt_cells  = layout.cells[head];
         state_d.pkt_charge = head_charge;
-        state_d.pkt_port   = ctx_q.entry.in_port[head];
+        state_d.pkt_port   = ctx_q.entry.body.in_port[head];
         advance            = 1'b1;
         advance_go         = 1'b1;
         advance_base       = (state_d.rem_cells >= CellsInNode) ? SlotEnd :

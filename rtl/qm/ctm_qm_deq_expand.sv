@@ -33,12 +33,12 @@ module ctm_qm_deq_expand
   ratio_t                             ratio_q;
 
   ctm_qm_charge_table u_table (
-    .cells_i (entry_i.cum_cells[5:0]),
+    .cells_i (entry_i.body.cum_cells[5:0]),
     .recip_o (recip)
   );
 
   // Bytes per cell in 8.8 fixed point; fewer than 256 bytes per cell always
-  assign ratio_product = RatioWidth'(entry_i.cum_bytes) * recip;
+  assign ratio_product = RatioWidth'(entry_i.body.cum_bytes) * recip;
   assign ratio_unused  = ratio_product[RatioFrac-1:0];
   assign ratio = (ratio_product[RecipWidth+RatioWidth-1 -: RecipWidth - RatioFrac] != '0) ?
                  '1 : ratio_product[RecipWidth-RatioFrac +: RatioWidth];
@@ -48,7 +48,8 @@ module ctm_qm_deq_expand
       node_q   <= node_i;
       base_q   <= base_i;
       entry_q  <= entry_i;
-      layout_q <= node_layout(entry_i.ami, entry_i.fill, entry_i.cum_cells, entry_i.last_beats, base_i);
+      layout_q <= node_layout(entry_i.body.ami, entry_i.body.fill, entry_i.body.cum_cells,
+                             entry_i.body.last_beats, base_i);
       ratio_q  <= ratio;
     end
   end
@@ -81,6 +82,6 @@ module ctm_qm_deq_expand
   // ---------------------------------------------------------------------------
   // A node holds at most seven single-buffer packets and one jumbo packet
   `CTM_ASSERT(expand_cells_in_table,
-              (valid_i && load_i) |-> (entry_i.cum_cells < CumCellsWidth'(TableCells)))
+              (valid_i && load_i) |-> (entry_i.body.cum_cells < CumCellsWidth'(TableCells)))
 
 endmodule

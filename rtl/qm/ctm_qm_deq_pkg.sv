@@ -46,13 +46,8 @@ package ctm_qm_deq_pkg;
   // Cached head link entry (owner dropped, checked on every read)
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    node_t                        next;
-    logic [SlotsPerNode-1:0]      ami;
-    slot_count_t                  fill;
-    logic [CumBytesWidth-1:0]     cum_bytes;
-    logic [CumCellsWidth-1:0]     cum_cells;
-    logic [SlotsPerNode-1:0][2:0] last_beats;
-    port_t [SlotsPerNode-1:0]     in_port;
+    node_t    next;
+    qm_body_t body;
   } head_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -211,12 +206,12 @@ package ctm_qm_deq_pkg;
     logic [QueueWidth:0]    owner_unused;
     owner_unused    = {entry.owner_valid, entry.owner};
     head.next       = entry.next;
-    head.ami        = entry.ami;
-    head.fill       = entry.fill;
-    head.cum_bytes  = entry.cum_bytes;
-    head.cum_cells  = entry.cum_cells;
-    head.last_beats = entry.last_beats;
-    head.in_port    = entry.in_port;
+    head.body.ami        = entry.ami;
+    head.body.fill       = entry.fill;
+    head.body.cum_bytes  = entry.cum_bytes;
+    head.body.cum_cells  = entry.cum_cells;
+    head.body.last_beats = entry.last_beats;
+    head.body.in_port    = entry.in_port;
     return head;
   endfunction
 

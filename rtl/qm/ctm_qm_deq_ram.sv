@@ -34,17 +34,15 @@ module ctm_qm_deq_ram #(
   row_t init_row_q;
   logic init_busy_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_row_q  <= '0;
-      init_busy_q <= 1'b1;
-    end else if (init_busy_q) begin
-      init_row_q  <= init_row_q + row_t'(1);
-      init_busy_q <= (init_row_q != row_t'(BankDepth - 1));
-    end
-  end
-
-  assign init_done_o = !init_busy_q;
+  ctm_init_sweep #(
+    .Rows (BankDepth)
+  ) u_init (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .busy_o (init_busy_q),
+    .done_o (init_done_o),
+    .row_o  (init_row_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Banks

@@ -6,6 +6,7 @@
 
 module ctm_qm_enq_calc
   import ctm_pkg::*;
+  import ctm_qm_pkg::*;
   import ctm_qm_enq_pkg::*;
 (
   input  qm_tail_t tail_i,

@@ -5,6 +5,7 @@
 package ctm_qm_enq_pkg;
 
   import ctm_pkg::*;
+  import ctm_qm_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Sizes
@@ -31,18 +32,6 @@ package ctm_qm_enq_pkg;
   typedef logic [RecordWidth-1:0]   record_count_t;
   typedef logic [PosWidth-1:0]      slot_pos6_t;
   typedef logic [ReadSlotWidth-1:0] read_slot_t;
-
-  // ---------------------------------------------------------------------------
-  // Link entry without successor and owner, kept for the tail node
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic [SlotsPerNode-1:0]      ami;
-    slot_count_t                  fill;
-    logic [CumBytesWidth-1:0]     cum_bytes;
-    logic [CumCellsWidth-1:0]     cum_cells;
-    logic [SlotsPerNode-1:0][2:0] last_beats;
-    port_t [SlotsPerNode-1:0]     in_port;
-  } qm_body_t;
 
   // ---------------------------------------------------------------------------
   // Tail state, one word per queue

@@ -9,6 +9,17 @@ package ctm_qm_pkg;
   localparam int unsigned QmInflight = 12;
   localparam int unsigned DeqCauses  = 3;
 
+  // Link entry without successor and owner: the tail node's copy and the
+  // dequeue's cached head entry
+  typedef struct packed {
+    logic [SlotsPerNode-1:0]      ami;
+    slot_count_t                  fill;
+    logic [CumBytesWidth-1:0]     cum_bytes;
+    logic [CumCellsWidth-1:0]     cum_cells;
+    logic [SlotsPerNode-1:0][2:0] last_beats;
+    port_t [SlotsPerNode-1:0]     in_port;
+  } qm_body_t;
+
   typedef struct packed {
     queue_t     queue;
     pkt_count_t seq;

@@ -52,24 +52,17 @@ module ctm_qm_tail_epoch
   // Initialization sweep
   // ---------------------------------------------------------------------------
   logic   init_busy_q;
-  logic   init_done_q;
   index_t init_index_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q  <= 1'b1;
-      init_done_q  <= 1'b0;
-      init_index_q <= '0;
-    end else if (init_busy_q) begin
-      init_index_q <= init_index_q + IndexWidth'(1);
-      if (init_index_q == IndexWidth'(BankDepth - 1)) begin
-        init_busy_q <= 1'b0;
-        init_done_q <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done_o = init_done_q;
+  ctm_init_sweep #(
+    .Rows (BankDepth)
+  ) u_init (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .busy_o (init_busy_q),
+    .done_o (init_done_o),
+    .row_o  (init_index_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Storage: per pipe, one copy per lane, banked for the sweep
