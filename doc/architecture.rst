@@ -317,30 +317,91 @@ then, and ``pfc_xoff_o`` stays low.
 10. Errors and Recovery
 =======================
 
+10.1 SECDED and scrub
+---------------------
+
 A single-bit error in a SECDED RAM is corrected on read and logged. The scrubber writes
 the corrected word back through the owner's write port and drops the write if the owner
-wrote that word after the scrub read.
+wrote that word after the scrub read. It reads one link entry per ScrubInterval in node
+order, in idle bank slots. A double-bit error found on a queue's own state (a link entry
+read by a dequeue, flush or walk, the tail state, the drain epoch or the head state) is
+passed from ``ctm_qm`` as a quarantine cause with its queue. Causes of both dequeue pipes
+and the tail RAMs are merged onto one stream with a two-entry queue per source, and a
+cause that finds its queue full is counted as a lost event.
 
-A double-bit error in a link entry, an owner tag that does not match, a next pointer out
-of range, or a reachable node marked free quarantines that queue alone. The queue takes no
-more enqueues or dequeues. Once its commits have drained, the flush walks its chain as far
-as it is intact and sends a release record for every node through the pipe under segment
-credits, so nodes with reads in flight are freed only after those reads. It then returns
-the queue's charge to ``ctm_adm`` and resets the queue. Nodes beyond a broken link stay
-lost until the audit.
+10.2 Quarantine
+---------------
 
-The audit is a mark-and-sweep started by software or after a flush, and it never overlaps
-a flush. A marker first passes through both pipes, so every node dequeued before the
-audit has been freed. The mark phase waits until every enqueue that had read its tail
-state before the audit began has written its link entries, then walks every queue from
-head to tail, holding that queue's dequeues only while it is walked. Nodes allocated or
-released during the audit are marked as they go. The sweep frees every node that is
-neither free in the bitmap nor marked. A walk that meets a broken entry quarantines the
-queue and ends the audit without a sweep. A double-bit error while popping a free stack
-discards that channel's stack and cache, and the next sweep rebuilds them from the
-bitmap.
+``ctm_ras`` keeps the quarantine table of six entries and a queue of pending actions. A
+new cause either takes a free entry or, with the table full, is refused, and both cases
+queue an action. An action sends the queue's quarantine to ``ctm_adm`` (which takes one
+per clock) and a quarantine op to the dequeue of the queue's pipe. The op sets the
+``quar`` bit of the head state, so every later dequeue of the queue answers empty and
+the scheduler drops the queue from its round. A fault found by the dequeue itself also
+sets ``broken`` at once, before the op arrives.
 
-Quarantine, flush, audit and scrub are later steps and are not built in this release.
+Containment ops share the lookup port of the dequeue with scheduler ops and go first. An
+op waits while its queue has any op in flight, so ops of one queue never overlap, and it
+passes the lookup, prepare and executor stages like a scheduler op. Its result returns
+to ``ctm_ras`` instead of the scheduler. An op offered to a pipe stays offered until it
+is taken, and the offers of the quarantine logic and the audit are arbitrated on that
+rule.
+
+10.3 Flush
+----------
+
+One flush runs at a time, for table entries in quarantine order or for a whole port. It
+starts with a fence that replaces knowledge of the admission pipeline. The engine waits
+16 clocks in which the enqueue accepts packets, so every decision made before the
+quarantine has reached the enqueue FIFO, then waits until as many packets have left that
+FIFO as it held. From then on every packet of the queue admitted before the quarantine
+is visible to the executor, as an enqueue in flight or as a linked count.
+
+The flush op walks the chain in the executor like a dequeue with an unbounded deficit.
+It reads successor entries through the normal read path and checks each owner tag, but
+sends no data record. Each record that would have released a node becomes a release
+record, and the last packet drains the queue, which releases the tail node and advances
+the drain epoch. The records go through the segment FIFO under its credits, behind every
+record issued before, so a node is freed only after the reads already issued for it.
+When the queue still has commits or enqueues outstanding, the op stops at the committed
+count and reports incomplete. The engine issues it again after 64 clocks, and the next
+op continues from where the last one stopped. A walk that reaches a bad entry marks the
+queue ``broken``, and the next flush op only sets the consumed count to the committed
+count and drains the queue, so nothing from the break on is released.
+
+A completed flush ends with a marker record. ``ctm_egr`` puts markers in its free queue,
+so a marker leaves only after every packet before it has sent its last beat and every
+free before it has reached ``ctm_bufm``. ``ctm_ras`` then returns the queue's charge to
+``ctm_adm`` and sets the entry's flushed bit. A port flush quarantines every queue of the
+port at admission, runs the fence once, issues flush ops with at most eight results or
+markers outstanding, repeats the pass while any queue was incomplete, and finally
+releases every queue at the dequeue and at admission.
+
+10.4 Audit
+----------
+
+The audit sequencer in ``ctm_ras`` starts only when no flush runs or waits, and a flush
+waits while an audit runs (DR-10). At the start it pulses ``audit_start`` to
+``ctm_bufm``, which clears the marks and marks its own allocations from then on. A
+marker op on each pipe then passes through egress, so every node released before the
+start has been freed. Two counter fences follow. The first waits for as many linked-count
+broadcasts as enqueues were between their tail read and their broadcast at the start,
+which the enqueue issues in order. The second waits for as many commits as packets were
+linked and not committed, which retire in the same order. After both, every node taken
+before the start belongs to a committed packet.
+
+Each queue is then walked once by a walk op, one offer per pipe every four clocks and at
+most two in flight. The walk steps through the committed packets in the executor without
+records and marks the head node and every successor as its entry arrives. A bad entry
+ends the walk and is reported as a cause. The head state written back is the one loaded,
+so the walk changes nothing. Every record that releases a node while the audit runs also
+marks it. Walk marks use mark ports 0 and 1 and release marks ports 2 and 3. A conflict
+reported by ``ctm_bufm`` is matched against the last 16 walk marks of each pipe, and the
+queue whose walk marked the node is quarantined. When every walk has answered, the
+sweep is started, and its returned count is kept for AuditRet.
+
+A walk holds the executor of its pipe for the length of the queue's chain, about one link
+read per node, so dequeues of the other queues of that pipe wait meanwhile.
 
 11. Reset and Initialization
 ============================

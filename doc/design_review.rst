@@ -100,15 +100,20 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - The write-back goes through the owner's port and is dropped if the owner wrote the
        word after the scrub read.
      - Unit test ``qm_enq`` (scrub write-back dropped after an enqueue write). A top-level
-       test with flips under traffic is planned.
+       test with flips under traffic is planned. The tail, epoch and head RAMs are not
+       scrubbed yet (known issues).
    * - DR-10
      - The audit sweep frees nodes whose release records, or whose writes beyond a broken
        link, are still in flight.
      - High
      - The audit never overlaps a flush, and the flush starts only after the queue's
-       commits have drained.
-     - Model runs ``lifecycle_flush_audit`` and ``lifecycle_link_error``. Planned:
-       ``top_audit_during_flush``.
+       commits have drained. The audit also waits for two fences, so every node taken
+       before its start belongs to a committed packet when the walks begin.
+     - Model runs ``lifecycle_flush_audit`` and ``lifecycle_link_error``. Unit test ``ras``
+       (audit asked for during a flush is held until the charge return, a quarantine during
+       the walks is flushed after the sweep, walks start only after every earlier enqueue
+       has committed). Unit test ``qm_deq`` (walks under traffic, release marks equal to
+       frees). Planned: ``top_audit_during_flush``.
    * - DR-11
      - At 64 bytes the per-queue counters need 1.55 updates per clock, and clearing 16,384
        entries one per clock takes four times the initialization budget.
@@ -152,6 +157,20 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - One burst per buffer of one to eight beats, sized from the on-chip beat count.
      - Every top-level test: the channel checker compares each burst's length with the
        buffer's stored length. Unit test ``ingwr`` does the same on the write side.
+   * - DR-16
+     - A queue is quarantined while packets admitted before it are still in the enqueue
+       FIFO or waiting for write responses. The flush drains the queue and returns its
+       charge, then a late packet links onto a fresh chain, and its release at egress
+       takes the charge a second time.
+     - High
+     - The flush starts behind a fence (16 clocks with the enqueue accepting, then every
+       packet that was in the enqueue FIFO has left it), and a flush op completes only
+       when the committed count equals the linked count and no enqueue of the queue is in
+       flight. Otherwise it reports incomplete and is issued again 64 clocks later.
+     - Unit test ``qm_deq`` (a queue quarantined with twelve packets waiting for commits:
+       the flush is retried, then releases every node once). Unit test ``ras`` (no flush op
+       while an enqueue from before the quarantine waits, retries until the commits are
+       in, one charge return per flush).
 
 2. Second Review
 ================

@@ -806,6 +806,11 @@ stands. The scrubber never changes a word that has no error. ScrubPasses counts 
 completed rounds. A scrub read takes only idle port slots, so scrubbing changes no
 traffic.
 
+In this release the scrubber reads the link entry of every node in node order, free or
+not, and does not yet visit the tail state, drain epoch and head state RAMs. ScrubPasses
+counts rounds over the link memory. The verification plan lists this among its known
+issues.
+
 9.3 Quarantine
 --------------
 
@@ -814,7 +819,8 @@ A queue is quarantined when any of the following is found on its own state:
 * a double-bit error in one of its link entries, its tail state, drain epoch or head
   state (code 2);
 * a link entry on its chain whose owner tag does not name the queue (code 5);
-* a next pointer out of the build's node range (code 4);
+* a next pointer out of the build's node range (code 4), which cannot arise in the
+  shipped builds because their node identifiers cover the whole range;
 * a dequeue count that disagrees with the queue's link entries (code 11);
 * a node on its chain that the audit finds free in the bitmap (code 3).
 

@@ -207,9 +207,23 @@ Headroom, XOFF and XON, the node watermark and      Later step; ``pfc_xoff_o`` i
 ECN marking are not built                           ECN is zero, use case 2 is not run
 Shapers are not built                               Later step; the shaped-rate part of use
                                                     case 3 is not run
-Quarantine, flush, audit and the rebuild of a lost  Later step; nodes behind a broken link
-free stack are not built                            and a lost channel's free nodes stay lost
-                                                    until then, and use case 4 is not run
+The audit sweep and the admission side of a         ``ctm_bufm`` and ``ctm_adm`` have not
+flush are not connected in this tree                landed them: ``ctm_bufm`` never reports
+                                                    the sweep done, so an audit waits at the
+                                                    sweep, and charge returns are dropped
+A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
+the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
+during the audit's mark phase                       clocks with at most two in flight
+A quarantine refused by a full table is only        The table holds six entries; the refused
+flushed by a port flush of its port                 queue stays quarantined until then
+The flush and audit fences count enqueues and       A linked count that is never broadcast or
+commits and rely on both staying in order           a commit out of order would stall them
+Lost events of units other than ``ctm_qm`` are not  Only the queue manager reports a lost
+counted in LostEvents bits 31:16                    event; the log counts its own
+An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
+shipped builds, so its quarantine is never taken    covers its whole range
+The conservation proof of ``formal/bufm`` has no    Waits for the free-node manager's audit
+audit return or stack rebuild                       side to land
 Per-queue enqueue, drop and mark counters and       Later step
 shadowed configuration updates are not built
 Staging, the reorder buffer and the bitmaps have    Second review case R2-1, not built
@@ -226,8 +240,6 @@ Allocation from the free stacks is one node per     Each pop costs one link requ
 clock in all
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler
-Lost error events are counted without a register    Internal counters in ``ctm_qm``,
-                                                    ``ctm_bufm`` and the error log
 The build S bank groups report no corrected single  No error port on ``ctm_sram_chan``
 bit errors and are not cleared at reset
 A read response with an unknown ID is dropped       Only an assertion flags it
@@ -257,9 +269,9 @@ Surviving mutants M09, M23 and M24                  Equivalent by reading, and n
 Cover points ``deq_err_lost``,                      No test reaches them
 ``exec_drain_release`` and ``lookup_head_bypass``
 are not hit
-Bit flips in the on-chip RAM models, port flush,    No test yet; they need the recovery
-the stranded-buffer bound and the lossless incast   features above or internal hooks
-are not tested at the top level
+Bit flips in the on-chip RAM models, port flush,    No test yet; the recovery features are
+the stranded-buffer bound and the lossless incast   reachable from APB, the flips need
+are not tested at the top level                     internal hooks
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 RTL is not run through ``verible-verilog-format``   Its default output removes the column
