@@ -158,6 +158,32 @@ module tb_qm_enq_top #(
   longint      now;
   longint      last_progress;
 
+  // Double-bit flip in every copy of one queue's drain epoch while it is empty
+  localparam int unsigned EpochRows  = NumQueues / NumPipes;
+  localparam int unsigned EpochBanks = (EpochRows > 4096) ? EpochRows / 4096 : 1;
+
+  int          packet_limit;
+  int          only_queue;
+  bit          epoch_phase;
+  bit          flip_epoch;
+  int          causes_seen;
+  int          epoch_errors;
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_flip
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      for (genvar bank = 0; bank < EpochBanks; bank++) begin : g_bank
+        always @(posedge clk_i) begin
+          int row;
+          row = int'(pool[0]) % EpochRows;
+          if (flip_epoch && (int'(queue_pipe(pool[0])) == pipe) && (row % EpochBanks == bank)) begin
+            u_qm.u_tail.u_epoch.g_pipe[pipe].g_lane[lane].g_bank[bank].u_ram.mem_q[row / EpochBanks] <=
+              u_qm.u_tail.u_epoch.g_pipe[pipe].g_lane[lane].g_bank[bank].u_ram.mem_q[row / EpochBanks] ^ 'b11;
+          end
+        end
+      end
+    end
+  end
+
   function automatic void fail(string text);
     errors_o++;
     if (errors_o <= 10) begin
@@ -185,12 +211,13 @@ module tb_qm_enq_top #(
     slot.valid = '0;
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       slot.res[pipe] = '0;
-      if (enq_ready && (generated < int'(Packets)) && ($urandom_range(0, 99) < 60)) begin
+      if (enq_ready && (generated < packet_limit) && ($urandom_range(0, 99) < 60)) begin
         adm_res_t res;
         res          = '0;
         res.accept   = 1'b1;
         res.pipe     = pipe_t'(pipe);
-        res.queue    = pool[$urandom_range(0, PoolQueues - 1)];
+        res.queue    = (only_queue >= 0) ? queue_t'(only_queue) :
+                       pool[$urandom_range(0, PoolQueues - 1)];
         res.in_port  = port_t'($urandom_range(0, 3));
         res.length   = len_t'(pick_len());
         res.cells    = pkt_cells(res.length);
@@ -395,9 +422,16 @@ module tb_qm_enq_top #(
       end
     end
 
-    if (err_valid) begin
+    if (err_valid && epoch_phase && (err.code == ErrEccDouble) && (err.queue == pool[0])) begin
+      epoch_errors++;
+    end else if (err_valid) begin
       fail($sformatf("error event code %0d unit %0d queue %0d node %h", err.code, err.unit,
                      err.queue, err.node));
+    end
+    if (cause_valid && epoch_phase && (cause.code == ErrEccDouble) && (cause.queue == pool[0])) begin
+      causes_seen++;
+    end else if (cause_valid) begin
+      fail($sformatf("quarantine cause code %0d for queue %0h", cause.code, cause.queue));
     end
   endtask
 
@@ -448,14 +482,38 @@ module tb_qm_enq_top #(
 
     wait (rst_ni === 1'b1);
     wait (init_done === 1'b1);
-    last_progress = now;
-    while (((generated < int'(Packets)) || (packets_out < accepted) || (in_use.size() != 0)) &&
-           ((now - last_progress) < StallLimit)) begin
-      @(negedge clk_i);
-      now++;
-      drive();
-      #1;
-      sample();
+    packet_limit = int'(Packets);
+    only_queue   = -1;
+    epoch_phase  = 1'b0;
+    flip_epoch   = 1'b0;
+    causes_seen  = 0;
+    epoch_errors = 0;
+    for (int phase = 0; phase < 2; phase++) begin
+      last_progress = now;
+      while (((generated < packet_limit) || (accepted < generated) || (packets_out < accepted) ||
+              (in_use.size() != 0)) &&
+             ((now - last_progress) < StallLimit)) begin
+        @(negedge clk_i);
+        now++;
+        drive();
+        #1;
+        sample();
+      end
+      if (phase == 0) begin
+        // One packet to the drained queue: the bad epoch starts it on a fresh
+        // node, as the drain would have, and is passed on for quarantine
+        @(negedge clk_i);
+        flip_epoch = 1'b1;
+        @(negedge clk_i);
+        flip_epoch   = 1'b0;
+        epoch_phase  = 1'b1;
+        only_queue   = int'(pool[0]);
+        packet_limit = packet_limit + 1;
+      end
+    end
+    if ((causes_seen != 1) || (epoch_errors != 1)) begin
+      fail($sformatf("drain epoch flip gave %0d causes and %0d error events", causes_seen,
+                     epoch_errors));
     end
     if (packets_out != accepted) begin
       fail($sformatf("%0d of %0d packets left", packets_out, accepted));
