@@ -126,6 +126,48 @@ module tb_ras;
     .irq_o                  (irq)
   );
 
+  // Register file on the same status, for the APB phase
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  cfg_t        csr_cfg;
+  ras_req_t    csr_req;
+
+  ctm_csr u_csr (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .psel_i          (psel),
+    .penable_i       (penable),
+    .pwrite_i        (pwrite),
+    .paddr_i         (paddr),
+    .pwdata_i        (pwdata),
+    .prdata_o        (prdata),
+    .pready_o        (pready),
+    .pslverr_o       (pslverr),
+    .cfg_o           (csr_cfg),
+    .init_done_i     (1'b1),
+    .free_nodes_i    ('0),
+    .tab_req_valid_o (),
+    .tab_req_o       (),
+    .tab_req_ready_i (1'b1),
+    .tab_rsp_valid_i (1'b0),
+    .tab_rsp_i       ('0),
+    .log_count_i     (log_count),
+    .log_head_i      (log_head),
+    .log_pop_o       (),
+    .irq_status_i    (irq_status),
+    .irq_clear_o     (),
+    .irq_enable_o    (),
+    .ecc_corrected_i (ecc_corrected),
+    .ras_req_o       (csr_req),
+    .ras_status_i    (status)
+  );
+
   // Own events go to the log as the core connects them
   always_comb begin
     err_valid           = '0;
@@ -588,6 +630,73 @@ module tb_ras;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // APB access; the request pulses of the access clock are returned
+  // ---------------------------------------------------------------------------
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     output logic [31:0] rdata, output ras_req_t pulse);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.1;
+    rdata = prdata;
+    pulse = csr_req;
+    if (!pready || pslverr) fail($sformatf("APB access to %03h: ready %0d slverr %0d", addr,
+                                           pready, pslverr));
+    @(posedge clk);
+    #0.1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic check_read(logic [11:0] addr, logic [31:0] expected, string name);
+    logic [31:0] value;
+    ras_req_t    pulse;
+    apb(1'b0, addr, '0, value, pulse);
+    if (value != expected) fail($sformatf("%s reads %08h, expected %08h", name, value, expected));
+  endtask
+
+  task automatic register_phase();
+    logic [31:0] value;
+    ras_req_t    pulse;
+    check_read(RegQuarStatus, {status.quar_refused, 13'd0, status.quar_used}, "QuarStatus");
+    for (int idx = 0; idx < QuarEntries; idx++) begin
+      quar_entry_t entry;
+      entry = status.quar_entry[idx];
+      check_read(RegQuarEntry + 12'(4 * idx), {entry.valid, entry.flushed, entry.brk, 1'b0,
+                 entry.code, 8'd0, 16'(entry.queue)}, $sformatf("QuarEntry%0d", idx));
+    end
+    check_read(RegAuditStatus, {status.audit_count, 14'd0, status.audit_held, status.audit_busy},
+               "AuditStatus");
+    check_read(RegAuditRet, 32'(status.audit_returned), "AuditRet");
+    check_read(RegLostEvents, {status.lost_unit, status.lost_log}, "LostEvents");
+    check_read(RegEccUncorr, status.ecc_uncorrected, "EccUncorr");
+    check_read(RegScrubPasses, status.scrub_passes, "ScrubPasses");
+    check_read(RegPortFlush, 32'(status.port_flush_busy), "PortFlush");
+
+    apb(1'b1, RegAuditPeriod, 32'h0001_2345, value, pulse);
+    check_read(RegAuditPeriod, 32'h0001_2345, "AuditPeriod");
+    apb(1'b1, RegAuditCtrl, 32'h2, value, pulse);
+    if (pulse.audit_start) fail("AuditCtrl bit 1 alone started an audit");
+    if (!csr_req.audit_periodic || (csr_req.audit_period != 32'h0001_2345)) begin
+      fail("periodic audit setting not passed on");
+    end
+    check_read(RegAuditCtrl, {30'd0, 1'b1, status.audit_requested}, "AuditCtrl");
+    apb(1'b1, RegAuditCtrl, 32'h1, value, pulse);
+    if (!pulse.audit_start || csr_req.audit_periodic) fail("AuditCtrl write of 1");
+    apb(1'b1, RegPortFlush, 32'hA, value, pulse);
+    if (pulse.port_flush != 4'b1010) fail("PortFlush write pulse");
+    apb(1'b1, RegQuarRelease, 32'(q_of(1, 33)), value, pulse);
+    if (!pulse.release_valid || (pulse.release_queue != q_of(1, 33))) fail("QuarRelease pulse");
+    apb(1'b0, RegQuarRelease, '0, value, pulse);
+    if ((value != '0) || pulse.release_valid) fail("QuarRelease read");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -599,6 +708,11 @@ module tb_ras;
 
     cfg                 = '0;
     req                 = '0;
+    psel                = 1'b0;
+    penable             = 1'b0;
+    pwrite              = 1'b0;
+    paddr               = '0;
+    pwdata              = '0;
     cause_valid         = 1'b0;
     cause               = '0;
     enq_pct             = 60;
@@ -809,6 +923,8 @@ module tb_ras;
     wait_audit(40000);
     if (audits_done - audits_before < 3) fail($sformatf("%0d periodic audits",
                                                          audits_done - audits_before));
+
+    register_phase();
 
     $display("quarantine events %0d, refused %0d, flush retries %0d, audits %0d, held clocks %0d, marks %0d",
              quar_events, refused_events, retries, audits_done, held_seen, marks_forwarded);
