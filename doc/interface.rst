@@ -261,7 +261,10 @@ An admitted packet adds ``cells`` to ``depth(q)``, to ``depth(q,p)``, to the par
 in the table and so to the matching group count, and to ``used``. It adds ``nodes(P)``
 to ``reserved``. A dropped packet changes no count. A lossless drop, other than one of a
 quarantined queue, adds one to LossDrops and writes error code 13 with unit 2 and
-its queue to the error log. A drop of a quarantined queue adds one to QuarDrops.
+its queue to the error log. The unit sends one log entry per clock from a queue of
+four, so when lossless drops on both pipes outrun it, entries are lost from the log
+while LossDrops still counts every drop. A drop of a quarantined queue adds one to
+QuarDrops.
 A lossless packet is therefore dropped only when its node credits are spent or its
 group's headroom cannot hold it.
 
@@ -301,9 +304,12 @@ below whenever any class is lossless.
 
 A 64-byte frame takes one buffer and at most one node, so the headroom sum in buffers
 bounds the nodes its frames can hold. The constant covers the reservations of at most
-64 admitted packets not yet placed by the queue manager, at 6 nodes each. At reset no
-class is lossless and the rule asks for no reserve. Headroom, Xoff and Xon reset to 0,
-and NodeReserve and NodeWater to 64.
+64 admitted packets not yet placed by the queue manager, at 6 nodes each. The rule
+applies while any class is lossless, and software sets Headroom, NodeReserve and
+NodeWater by it before it sets a Lossless bit. At reset no class is lossless and the
+rule asks for nothing. Headroom resets to 0, Xoff and Xon to 0xFFFF, NodeReserve to 64
+and NodeWater to 0, so a lossless class that is not configured further is paused only
+while it holds headroom, and it has none.
 
 The bytes dequeued but not yet sent per egress port and class are capped below 32 KiB,
 and a service ends at that cap, so no more than 32 KiB of a class leaves after its
@@ -698,7 +704,7 @@ Address   Name          Type  Reset       Fields
 0x038     Scrub         RW    0           15:0 clocks between scrub reads
 0x03C     Lossless      RW    0           7:0 lossless class mask
 0x040     NodeReserve   RW    64          Node reserve for lossy admission (4.4)
-0x044     NodeWater     RW    64          Free-node watermark for XOFF (section 4.5)
+0x044     NodeWater     RW    0           Free-node watermark for XOFF (section 4.5)
 0x048     WireOverhead  RW    20          7:0 wire bytes added per packet by the shapers
 0x050     TabCtrl       RW    0           31 go (reads 1 while busy), 30 write,
                                           27:24 table, 15:0 index
@@ -708,8 +714,8 @@ Address   Name          Type  Reset       Fields
 0x100+4g  ClassCfg      RW    0x100       3:0 alpha_log2 (signed), 4 strict, 15:8 weight
 0x180+4g  ClassMin      RW    16          15:0 reserved minimum in buffers
 0x200+4g  Headroom      RW    0           15:0 headroom of ingress group ``g``, buffers
-0x280+4g  Xoff          RW    0           15:0 XOFF threshold of ``shared_used``
-0x300+4g  Xon           RW    0           15:0 XON threshold of ``shared_used``
+0x280+4g  Xoff          RW    0xFFFF      15:0 XOFF threshold of ``shared_used``
+0x300+4g  Xon           RW    0xFFFF      15:0 XON threshold of ``shared_used``
 0x380+4g  EcnCfg        RW    0           15:0 minimum ``m`` in buffers, 19:16 ramp
                                           ``k``, 31 enable
 0x400     AuditCtrl     RW    0           0 start (reads 1 until the audit has begun),
@@ -826,6 +832,11 @@ stands. The scrubber never changes a word that has no error. ScrubPasses counts 
 completed rounds. A scrub read takes only idle port slots, so scrubbing changes no
 traffic.
 
+In this release the scrubber reads the link entry of every node in node order, free or
+not, and does not yet visit the tail state, drain epoch and head state RAMs. ScrubPasses
+counts rounds over the link memory. The verification plan lists this among its known
+issues.
+
 9.3 Quarantine
 --------------
 
@@ -834,7 +845,8 @@ A queue is quarantined when any of the following is found on its own state:
 * a double-bit error in one of its link entries, its tail state, drain epoch or head
   state (code 2);
 * a link entry on its chain whose owner tag does not name the queue (code 5);
-* a next pointer out of the build's node range (code 4);
+* a next pointer out of the build's node range (code 4), which cannot arise in the
+  shipped builds because their node identifiers cover the whole range;
 * a dequeue count that disagrees with the queue's link entries (code 11);
 * a node on its chain that the audit finds free in the bitmap (code 3).
 
@@ -891,21 +903,25 @@ released queue starts empty with a cleared deficit.
 --------------
 
 Writing 1 to bit ``p`` of PortFlush flushes every queue of egress port ``p``. The bit
-reads 1 until the port flush has completed. The port flush quarantines the port's queues
-one per clock in queue order, so every queue of the port is quarantined within 4,112
-clocks of the write (the port's 4,096 queues, or 256 in the PnR config, plus 16), then
-flushes each of them as in section 9.4, then releases each of them. A queue that holds an entry in the quarantine table is skipped and keeps
-its entry. A packet to the port whose admission is decided after its queue has been
-quarantined by the port flush is dropped. Every packet of the port whose first segment
-record was issued before its queue was quarantined leaves whole, or with an error EOP
-only for the causes of section 6. Every other packet admitted to the port before the bit
-returns to 0 is discarded without leaving the egress pipe, and its buffers and charges
-are returned. Nothing leaks: once the bit reads 0, FreeNodes, the admission depths and
-the buffers in use are those of the other ports' traffic alone.
+reads 1 until the port flush has completed. A port flush starts once no other flush and
+no audit is running. It then quarantines the port's queues at admission one per clock in
+queue order, so the last of them is quarantined within 4,096 clocks (256 in the PnR
+config) plus one clock for each table quarantine or release made meanwhile. It then
+flushes each queue as in section 9.4, and finally releases each of them. A queue that
+holds an entry in the quarantine table is skipped and keeps its entry.
+
+A packet to the port whose admission is decided after its queue has been quarantined is
+dropped. The scheduler keeps serving a queue of the port until its flush reaches it, so
+a packet admitted before the quarantine either leaves whole (or with an error EOP for the
+causes of section 6) or is discarded without leaving the egress pipe, and which of the
+two is free. No packet is cut short by the flush. Nothing leaks: once the bit reads 0,
+FreeNodes, the admission depths and the buffers in use are those of the other ports'
+traffic alone.
 
 A port flush finishes only after the port's earlier packets have left, so it waits while
 the port's egress ``tready`` is held low. Port flushes of several ports run one after
-another in port order. Writing 0 to a bit has no effect.
+another in port order. Writing 0 to a bit has no effect, and writing 1 to the bit of a
+port whose flush is running is ignored.
 
 9.7 Audit
 ---------

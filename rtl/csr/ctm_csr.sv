@@ -44,7 +44,12 @@ module ctm_csr
 
   // Free stacks
   input  logic [NumChannels-1:0]  stack_lost_i,
-  input  logic [15:0]             stack_rebuilds_i
+  input  logic [15:0]             stack_rebuilds_i,
+  // Admission status
+  input  adm_stat_t               adm_stat_i,
+  // Containment requests and status
+  output ras_req_t                ras_req_o,
+  input  ras_status_t             ras_status_i
 );
 
   // ---------------------------------------------------------------------------
@@ -53,6 +58,8 @@ module ctm_csr
   localparam logic [7:0]  WeightReset      = 8'd1;
   localparam logic [15:0] ReservedMinReset = 16'd16;
   localparam int unsigned NodeReserveReset = 64;
+  localparam int unsigned NodeWaterReset   = 0;
+  localparam logic [15:0] ThreshReset      = 16'hFFFF;
   localparam int unsigned GroupWidth       = 5;
   localparam int unsigned PortFieldWidth   = 2;
   localparam logic [7:0]  WireOverheadReset = 8'(WireOverhead);
@@ -63,7 +70,7 @@ module ctm_csr
   // ---------------------------------------------------------------------------
   // Registers answer in the access phase with no wait state. TabCtrl waits
   // for the end of initialization because it reaches a RAM.
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SelNone,
     SelId,
     SelCtrl,
@@ -95,7 +102,23 @@ module ctm_csr
     SelPortRate,
     SelPortBurst,
     SelStackLost,
-    SelRebuilds
+    SelRebuilds,
+    SelEcnCfg,
+    SelLossDrops,
+    SelQuarDrops,
+    SelEcnMarks,
+    SelXoffStatus,
+    SelAuditCtrl,
+    SelAuditPeriod,
+    SelAuditStatus,
+    SelAuditRet,
+    SelPortFlush,
+    SelQuarStatus,
+    SelQuarRelease,
+    SelLostEvents,
+    SelQuarEntry,
+    SelEccUncorr,
+    SelScrubPasses
   } sel_e;
 
   sel_e                      sel;
@@ -108,8 +131,11 @@ module ctm_csr
   logic [GroupWidth-1:0]     shape_group;
   logic [PortFieldWidth-1:0] shape_port;
 
-  assign group = paddr_i[GroupWidth+1:2];
-  assign port  = paddr_i[PortFieldWidth+1:2];
+  logic [QuarEntryWidth-1:0] quar_index;
+
+  assign group      = paddr_i[GroupWidth+1:2];
+  assign port       = paddr_i[PortFieldWidth+1:2];
+  assign quar_index = paddr_i[QuarEntryWidth+1:2];
 
   // Shaper registers come in rate and burst pairs, eight bytes apart
   assign shape_offset = paddr_i[GroupWidth+2:3] - RegShapeRate[GroupWidth+2:3];
@@ -140,6 +166,20 @@ module ctm_csr
       RegWireOverhead: sel = SelWireOverhead;
       RegStackLost:    sel = SelStackLost;
       RegRebuilds:     sel = SelRebuilds;
+      RegLossDrops:    sel = SelLossDrops;
+      RegQuarDrops:    sel = SelQuarDrops;
+      RegEcnMarks:     sel = SelEcnMarks;
+      RegXoffStatus:   sel = SelXoffStatus;
+      RegAuditCtrl:    sel = SelAuditCtrl;
+      RegAuditPeriod:  sel = SelAuditPeriod;
+      RegAuditStatus:  sel = SelAuditStatus;
+      RegAuditRet:     sel = SelAuditRet;
+      RegPortFlush:    sel = SelPortFlush;
+      RegQuarStatus:   sel = SelQuarStatus;
+      RegQuarRelease:  sel = SelQuarRelease;
+      RegLostEvents:   sel = SelLostEvents;
+      RegEccUncorr:    sel = SelEccUncorr;
+      RegScrubPasses:  sel = SelScrubPasses;
       default: begin
         if (paddr_i[1:0] == 2'b00) begin
           if (paddr_i[11:4] == RegPortCredit[11:4]) begin
@@ -158,6 +198,11 @@ module ctm_csr
             sel = paddr_i[2] ? SelShapeBurst : SelShapeRate;
           end else if ((paddr_i >= RegPortRate) && (paddr_i < RegShapeEnd)) begin
             sel = paddr_i[2] ? SelPortBurst : SelPortRate;
+          end else if (paddr_i[11:7] == RegEcnCfg[11:7]) begin
+            sel = SelEcnCfg;
+          end else if ((paddr_i[11:5] == RegQuarEntry[11:5]) &&
+                       (32'(quar_index) < QuarEntries)) begin
+            sel = SelQuarEntry;
           end
         end
       end
@@ -188,6 +233,9 @@ module ctm_csr
   logic [NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst_q;
   logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate_q;
   logic [NumPorts-1:0][ShapeBurstWidth-1:0]  port_burst_q;
+  ecn_cfg_t [NumGroups-1:0]   ecn_q;
+  logic                      audit_periodic_q;
+  logic [31:0]               audit_period_q;
 
   // Indirect access
   logic                      tab_busy_q;
@@ -203,11 +251,9 @@ module ctm_csr
       irq_enable_q     <= '0;
       lossless_q       <= '0;
       node_reserve_q   <= NodeCountWidth'(NodeReserveReset);
-      node_water_q     <= '0;
+      node_water_q     <= NodeCountWidth'(NodeWaterReset);
       port_credit_q    <= '0;
       headroom_q       <= '0;
-      xoff_q           <= '0;
-      xon_q            <= '0;
       wire_overhead_q  <= WireOverheadReset;
       shape_rate_q     <= '0;
       port_rate_q      <= '0;
@@ -217,6 +263,11 @@ module ctm_csr
       for (int unsigned index = 0; index < NumPorts; index++) begin
         port_burst_q[index] <= ShapeBurstReset;
       end
+      xoff_q           <= {NumGroups{ThreshReset}};
+      xon_q            <= {NumGroups{ThreshReset}};
+      ecn_q            <= '0;
+      audit_periodic_q <= 1'b0;
+      audit_period_q   <= '0;
       for (int unsigned index = 0; index < NumGroups; index++) begin
         class_q[index].reserved_min <= ReservedMinReset;
         class_q[index].weight       <= WeightReset;
@@ -246,6 +297,13 @@ module ctm_csr
         SelShapeBurst:  shape_burst_q[shape_group]  <= pwdata_i[ShapeBurstWidth-1:0];
         SelPortRate:    port_rate_q[shape_port]     <= pwdata_i[ShapeRateWidth-1:0];
         SelPortBurst:   port_burst_q[shape_port]    <= pwdata_i[ShapeBurstWidth-1:0];
+        SelEcnCfg: begin
+          ecn_q[group].min_thresh <= pwdata_i[15:0];
+          ecn_q[group].ramp_log2  <= pwdata_i[19:16];
+          ecn_q[group].enable     <= pwdata_i[31];
+        end
+        SelAuditCtrl:   audit_periodic_q            <= pwdata_i[1];
+        SelAuditPeriod: audit_period_q              <= pwdata_i;
         default: begin
         end
       endcase
@@ -325,6 +383,27 @@ module ctm_csr
         SelPortBurst:    prdata_o = 32'(port_burst_q[shape_port]);
         SelStackLost:    prdata_o = 32'(stack_lost_i);
         SelRebuilds:     prdata_o = {16'd0, stack_rebuilds_i};
+        SelEcnCfg:       prdata_o = {ecn_q[group].enable, 11'd0, ecn_q[group].ramp_log2,
+                                     ecn_q[group].min_thresh};
+        SelLossDrops:    prdata_o = adm_stat_i.loss_drops;
+        SelQuarDrops:    prdata_o = adm_stat_i.quar_drops;
+        SelEcnMarks:     prdata_o = adm_stat_i.ecn_marks;
+        SelXoffStatus:   prdata_o = adm_stat_i.xoff;
+        SelAuditCtrl:    prdata_o = {30'd0, audit_periodic_q, ras_status_i.audit_requested};
+        SelAuditPeriod:  prdata_o = audit_period_q;
+        SelAuditStatus:  prdata_o = {ras_status_i.audit_count, 14'd0, ras_status_i.audit_held,
+                                     ras_status_i.audit_busy};
+        SelAuditRet:     prdata_o = 32'(ras_status_i.audit_returned);
+        SelPortFlush:    prdata_o = 32'(ras_status_i.port_flush_busy);
+        SelQuarStatus:   prdata_o = {ras_status_i.quar_refused, 13'd0, ras_status_i.quar_used};
+        SelLostEvents:   prdata_o = {ras_status_i.lost_unit, ras_status_i.lost_log};
+        SelQuarEntry:    prdata_o = {ras_status_i.quar_entry[quar_index].valid,
+                                     ras_status_i.quar_entry[quar_index].flushed,
+                                     ras_status_i.quar_entry[quar_index].brk, 1'b0,
+                                     ras_status_i.quar_entry[quar_index].code, 8'd0,
+                                     16'(ras_status_i.quar_entry[quar_index].queue)};
+        SelEccUncorr:    prdata_o = ras_status_i.ecc_uncorrected;
+        SelScrubPasses:  prdata_o = ras_status_i.scrub_passes;
         default: begin
         end
       endcase
@@ -339,6 +418,16 @@ module ctm_csr
   assign irq_enable_o = irq_enable_q;
 
   always_comb begin
+    ras_req_o                = '0;
+    ras_req_o.audit_periodic = audit_periodic_q;
+    ras_req_o.audit_period   = audit_period_q;
+    ras_req_o.audit_start   = write && (sel == SelAuditCtrl) && pwdata_i[0];
+    ras_req_o.port_flush    = (write && (sel == SelPortFlush)) ? pwdata_i[NumPorts-1:0] : '0;
+    ras_req_o.release_valid = write && (sel == SelQuarRelease);
+    ras_req_o.release_queue = queue_t'(pwdata_i);
+  end
+
+  always_comb begin
     cfg_o                = '0;
     cfg_o.cls            = class_q;
     cfg_o.lossless       = lossless_q;
@@ -348,6 +437,7 @@ module ctm_csr
     cfg_o.xoff_thresh    = xoff_q;
     cfg_o.xon_thresh     = xon_q;
     cfg_o.node_watermark = node_water_q;
+    cfg_o.ecn            = ecn_q;
     cfg_o.scrub_enable   = scrub_enable_q;
     cfg_o.scrub_interval = scrub_interval_q;
     cfg_o.wire_overhead  = wire_overhead_q;
