@@ -89,10 +89,9 @@ module ctm_core
   logic         [NumPipes-1:0] node_ret_valid;
   cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
   adm_stat_t                   adm_stat;
-  logic                        adm_flush_ready;
   logic                        unused_cnt_evt;
 
-  assign unused_cnt_evt = ^{adm_cnt_evt, adm_flush_ready};
+  assign unused_cnt_evt = ^adm_cnt_evt;
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
 
@@ -165,8 +164,6 @@ module ctm_core
   err_evt_t [NumErrSources-1:0] err;
 
   // Sources without events of their own
-  assign err_valid[UnitRas]  = 1'b0;
-  assign err[UnitRas]        = '0;
   assign err_valid[UnitCsr]  = 1'b0;
   assign err[UnitCsr]        = '0;
   assign err_valid[UnitSram] = sram_err_valid_i;
@@ -278,9 +275,9 @@ module ctm_core
     .node_ret_valid_i (node_ret_valid),
     .node_ret_i       (node_ret),
     .free_nodes_i     (free_nodes),
-    .quar_i           ('0),
-    .flush_ret_i      ('0),
-    .flush_ret_ready_o (adm_flush_ready),
+    .quar_i           (quar),
+    .flush_ret_i      (flush_ret),
+    .flush_ret_ready_o (flush_ret_ready),
     .pfc_xoff_o       (pfc_xoff_o),
     .cnt_evt_o        (adm_cnt_evt),
     .stat_o           (adm_stat),
@@ -625,18 +622,6 @@ module ctm_core
     .ecc_corrected_o   (ecc_corrected),
     .irq_o             (irq_o)
   );
-
-  // No source of these units yet
-  assign err_valid[UnitCsr]  = 1'b0;
-  assign err[UnitCsr]        = '0;
-  assign err_valid[UnitSram] = 1'b0;
-  assign err[UnitSram]       = '0;
-
-  // Admission takes quarantines and charge returns once its ports land
-  assign flush_ret_ready = 1'b1;
-
-  logic unused_quar;
-  assign unused_quar = ^{quar, flush_ret};
 
   `CTM_ASSERT(core_no_ingress_before_init, !init_done |-> (s_axis_tready_o == '0))
 

@@ -414,7 +414,7 @@ module ctm_ras
   assign status_o.scrub_passes    = scrub_passes_q;
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.cls, cfg_i.lossless, cfg_i.port_credit, cfg_i.node_reserve,
+  assign unused_cfg = ^{cfg_i.cls, cfg_i.ecn, cfg_i.lossless, cfg_i.port_credit, cfg_i.node_reserve,
                         cfg_i.headroom, cfg_i.xoff_thresh, cfg_i.xon_thresh,
                         cfg_i.node_watermark, cfg_i.wire_overhead, cfg_i.shape_rate,
                         cfg_i.shape_burst, cfg_i.port_rate, cfg_i.port_burst};
