@@ -86,7 +86,7 @@ module ctm_core
   logic                        adm_flush_ready;
   logic                        unused_cnt_evt;
 
-  assign unused_cnt_evt = ^{adm_cnt_evt, adm_flush_ready};
+  assign unused_cnt_evt = ^{adm_cnt_evt, adm_flush_ready, stg_rd_err};
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
 
@@ -110,6 +110,7 @@ module ctm_core
   logic         [NumPipes-1:0] stg_rd_en;
   stg_line_t    [NumPipes-1:0] stg_rd_line;
   line_t        [NumPipes-1:0] stg_rd_data;
+  logic         [NumPipes-1:0] stg_rd_err;
   logic         [NumPipes-1:0] stg_done;
   logic         [NumPipes-1:0] commit_valid;
   commit_t      [NumPipes-1:0] commit;
@@ -209,6 +210,7 @@ module ctm_core
       .stg_rd_en_i     (stg_rd_en[pipe]),
       .stg_rd_line_i   (stg_rd_line[pipe]),
       .stg_rd_data_o   (stg_rd_data[pipe]),
+      .stg_rd_err_o    (stg_rd_err[pipe]),
       .stg_done_i      (stg_done[pipe]),
       .err_valid_o     (err_valid[UnitIng0 + pipe]),
       .err_o           (err[UnitIng0 + pipe])

@@ -26,6 +26,7 @@ module ctm_ing
   input  logic                    stg_rd_en_i,
   input  stg_line_t               stg_rd_line_i,
   output line_t                   stg_rd_data_o,
+  output logic                    stg_rd_err_o,
   input  logic                    stg_done_i,
   output logic                    err_valid_o,
   output err_evt_t                err_o
@@ -268,12 +269,40 @@ module ctm_ing
   end
 
   // ---------------------------------------------------------------------------
-  // Staging RAM
+  // Staging RAM, four SECDED words per line
   // ---------------------------------------------------------------------------
-  logic      ram_wr_en;
-  stg_line_t ram_wr_addr;
-  line_t     ram_wr_data;
-  line_t     ram_rd_data;
+  localparam int unsigned CheckWords = 4;
+  localparam int unsigned WordBits   = LineBits / CheckWords;
+  localparam int unsigned CodeBits   = WordBits + ctm_secded_pkg::parity_width(WordBits) + 1;
+
+  typedef logic [CheckWords-1:0][CodeBits-1:0] code_line_t;
+
+  logic       ram_wr_en;
+  stg_line_t  ram_wr_addr;
+  line_t      ram_wr_data;
+  code_line_t ram_wr_code;
+  code_line_t ram_rd_code;
+  line_t      ram_rd_data;
+  logic [CheckWords-1:0] word_single;
+  logic [CheckWords-1:0] word_double;
+
+  for (genvar word = 0; word < CheckWords; word++) begin : g_check
+    ctm_secded_enc #(
+      .DataWidth (WordBits)
+    ) u_enc (
+      .data_i (ram_wr_data[word*WordBits +: WordBits]),
+      .code_o (ram_wr_code[word])
+    );
+
+    ctm_secded_dec #(
+      .DataWidth (WordBits)
+    ) u_dec (
+      .code_i       (ram_rd_code[word]),
+      .data_o       (ram_rd_data[word*WordBits +: WordBits]),
+      .err_single_o (word_single[word]),
+      .err_double_o (word_double[word])
+    );
+  end
 
   assign ram_wr_en   = line_valid_q || tail_pop;
   assign ram_wr_addr = line_valid_q ? line_addr_q : tail_addr_q[tail_rd_q];
@@ -282,15 +311,15 @@ module ctm_ing
 
   ctm_ram_1r1w #(
     .Depth (StageLines),
-    .Width (LineBits)
+    .Width ($bits(code_line_t))
   ) u_stage (
     .clk_i     (clk_i),
     .wr_en_i   (ram_wr_en),
     .wr_addr_i (ram_wr_addr),
-    .wr_data_i (ram_wr_data),
+    .wr_data_i (ram_wr_code),
     .rd_en_i   (stg_rd_en_i),
     .rd_addr_i (stg_rd_line_i),
-    .rd_data_o (ram_rd_data)
+    .rd_data_o (ram_rd_code)
   );
 
   // ---------------------------------------------------------------------------
@@ -302,6 +331,13 @@ module ctm_ing
   logic                   rd_hit_q;
   carry_t                 rd_hit_data_q;
   line_t                  rd_data_q;
+  logic                   rd_err_q;
+  logic                   ecc_single;
+  logic                   ecc_double;
+
+  // Lines served from the tail bypass never touch the RAM
+  assign ecc_single = rd_valid_q && !rd_hit_q && (word_single != '0);
+  assign ecc_double = rd_valid_q && !rd_hit_q && (word_double != '0);
 
   always_comb begin
     tail_hit_data = '0;
@@ -315,9 +351,13 @@ module ctm_ing
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
       rd_hit_q   <= 1'b0;
+      rd_err_q   <= 1'b0;
     end else begin
       rd_valid_q <= stg_rd_en_i;
       rd_hit_q   <= stg_rd_en_i && (tail_hit != '0);
+      if (rd_valid_q) begin
+        rd_err_q <= ecc_double;
+      end
     end
   end
 
@@ -331,6 +371,7 @@ module ctm_ing
   end
 
   assign stg_rd_data_o = rd_data_q;
+  assign stg_rd_err_o  = rd_err_q;
 
   // ---------------------------------------------------------------------------
   // Admission request
@@ -457,19 +498,41 @@ module ctm_ing
   end
 
   // ---------------------------------------------------------------------------
-  // Format errors
+  // Format and check-bit errors
   // ---------------------------------------------------------------------------
+  // A check-bit event that meets a format error waits one clock in ecc_wait_q.
+  // A second one in that clock is lost from the log.
+  logic      ecc_wait_q;
+  err_code_e ecc_code_q;
+  logic      ecc_event;
+  err_code_e ecc_code;
+
+  assign ecc_event = ecc_single || ecc_double;
+  assign ecc_code  = ecc_double ? ErrEccDouble : ErrEccSingle;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_o <= 1'b0;
       err_o       <= '0;
+      ecc_wait_q  <= 1'b0;
+      ecc_code_q  <= ErrNone;
     end else begin
-      err_valid_o <= beat_go && bad_eop;
+      err_valid_o <= (beat_go && bad_eop) || ecc_wait_q || ecc_event;
+      err_o.unit  <= err_unit_e'(4'(UnitIng0) + 4'(Pipe));
+      err_o.node  <= '0;
       if (beat_go && bad_eop) begin
         err_o.code  <= ErrPktFormat;
-        err_o.unit  <= err_unit_e'(4'(UnitIng0) + 4'(Pipe));
         err_o.queue <= beat_queue;
-        err_o.node  <= '0;
+        ecc_wait_q  <= ecc_wait_q || ecc_event;
+        ecc_code_q  <= ecc_wait_q ? ecc_code_q : ecc_code;
+      end else if (ecc_wait_q) begin
+        err_o.code  <= ecc_code_q;
+        err_o.queue <= '0;
+        ecc_wait_q  <= ecc_event;
+        ecc_code_q  <= ecc_code;
+      end else begin
+        err_o.code  <= ecc_code;
+        err_o.queue <= '0;
       end
     end
   end

@@ -45,6 +45,7 @@ module tb_ingwr;
   line_t     [NumPipes-1:0]                   stg_rd_data;
   logic      [NumPipes-1:0]                   stg_done;
   logic      [NumPipes-1:0]                   ing_err_valid;
+  logic      [NumPipes-1:0]                   stg_rd_err;
   err_evt_t  [NumPipes-1:0]                   ing_err;
 
   logic      [NumPipes-1:0]                   plan_valid;
@@ -90,6 +91,7 @@ module tb_ingwr;
       .stg_rd_en_i     (stg_rd_en[pipe]),
       .stg_rd_line_i   (stg_rd_line[pipe]),
       .stg_rd_data_o   (stg_rd_data[pipe]),
+      .stg_rd_err_o    (stg_rd_err[pipe]),
       .stg_done_i      (stg_done[pipe]),
       .err_valid_o     (ing_err_valid[pipe]),
       .err_o           (ing_err[pipe])
@@ -713,7 +715,13 @@ module tb_ingwr;
         wr_errors++;
       end
       for (int pipe = 0; pipe < NumPipes; pipe++) begin
-        if (ing_err_valid[pipe]) begin
+        if (stg_rd_err[pipe]) begin
+          fail($sformatf("pipe %0d: uncorrectable staging line", pipe));
+        end
+        if (ing_err_valid[pipe] && ing_err[pipe].code == ErrEccSingle &&
+            ing_err[pipe].unit == err_unit_e'(int'(UnitIng0) + pipe)) begin
+          ecc_events[pipe]++;
+        end else if (ing_err_valid[pipe]) begin
           tb_packet pkt;
           fmt_errors[pipe]++;
           if (bad_q[pipe].size() == 0) begin
@@ -886,6 +894,30 @@ module tb_ingwr;
       quiet = traffic_idle() ? quiet + 1 : 0;
     end
   endtask
+
+  // Single-bit flips in staging lines, at most one per line, so every flip
+  // is either corrected on read or overwritten
+  int flip_per_mille;
+  int flips_done [NumPipes];
+  int ecc_events [NumPipes];
+  bit flipped [NumPipes][StageLines];
+
+  always @(negedge clk) begin
+    if (rst_n && init_done && $urandom_range(999) < flip_per_mille) begin
+      int pipe;
+      int line;
+      int bit_index;
+      pipe      = $urandom_range(NumPipes - 1);
+      line      = $urandom_range(StageLines - 1);
+      bit_index = $urandom_range(1023);
+      if (!flipped[pipe][line]) begin
+        flipped[pipe][line] = 1'b1;
+        flips_done[pipe]++;
+        if (pipe == 0) g_ing[0].u_ing.u_stage.mem_q[line][bit_index] ^= 1'b1;
+        else g_ing[1].u_ing.u_stage.mem_q[line][bit_index] ^= 1'b1;
+      end
+    end
+  end
 
   task automatic start_phase(string name);
     phase_name = name;
@@ -1135,6 +1167,21 @@ module tb_ingwr;
       if (large_rate[pipe] < LargeRateTarget) begin
         fail($sformatf("pipe %0d: %0.3f write beats per clock, target %0.2f", pipe,
                        large_rate[pipe], LargeRateTarget));
+      end
+    end
+
+    // Single-bit flips in staging under traffic change no byte
+    start_phase("staging-flips");
+    flip_per_mille = 100;
+    gen_mixed(400, 8);
+    wait_idle();
+    flip_per_mille = 0;
+    check_staging_empty();
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      $display("staging-flips: pipe %0d, %0d bits flipped, %0d corrected on read", pipe,
+               flips_done[pipe], ecc_events[pipe]);
+      if (ecc_events[pipe] == 0) begin
+        fail($sformatf("pipe %0d: no corrected staging error", pipe));
       end
     end
 
