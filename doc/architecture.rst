@@ -308,11 +308,91 @@ each group's charge exactly. A lossy packet is admitted when the queue's depth p
 packet stays within the larger of its reserved minimum and alpha times the free shared
 space, and when the available node credits cover its reservation plus the node reserve.
 Alpha is a power of two per port and class. Free shared space is the smaller of the free
-buffers and eight times the unreserved free nodes.
+buffers and eight times the unreserved free nodes. A lossless packet that the shared
+test refuses is charged to the headroom of its ingress group instead, and the interface
+specification (sections 4.4 to 4.8) gives the rules.
 
-Headroom, XOFF and XON hysteresis, the node watermark and ECN marking are defined by the
-architecture but not built in this release. Lossless packets use the shared test until
-then, and ``pfc_xoff_o`` stays low.
+9.1 Charge and release sums
+---------------------------
+
+Each entry of a queue and ingress port is kept as three running sums: the buffers, the
+unreserved part (shared and headroom) and the headroom part. Each ingress pipe has a
+charge lane that adds to these sums, and each egress pipe a release lane that adds to
+its own copy of them for that pipe's queues. The sums only grow and wrap, so every RAM
+has one writer (rule 6), and the part still held is the charge sum minus the release
+sum. The RAMs of the two kinds of lane are listed in the following table.
+
+==========================  ===============  =================================================
+RAM                         Entries          Read by
+==========================  ===============  =================================================
+Charge owner, per pipe      All queues       Its own read-modify-write (two-clock forwarding)
+Charge total, per pipe      All queues, x2   The two decision lanes
+Charge word, per pipe       Half, x2         The release lane of each egress pipe
+Release owner, per pipe     Its queues       Its own read-modify-write (two-clock forwarding)
+Release total, per pipe     Its queues, x2   The two decision lanes
+Quarantine bit              All queues, x2   The two decision lanes
+==========================  ===============  =================================================
+
+A release reads its own sums and the two charge words of the queue, adds the two charge
+lanes, and moves each release sum up by the smaller of the cells and the part still
+held: headroom first, then the unreserved part, and the rest falls to the reserve. The
+charge words can miss the charges of the last eight clocks. The release is then split
+as if it came before them, and no part can fall below zero. A flush is the same
+operation with every port's release sums set equal to the charge sums, and it returns
+the differences. It takes the release slot of its pipe and waits for a clock without a
+release there, so ``flush_ret_ready_o`` is low in such a clock.
+
+9.2 Decision pipeline
+---------------------
+
+A request is decided six clocks after it arrives. The depth reads are issued in the
+first clock. In the second clock every setting the decision uses is taken from the
+configuration, so a register change never mixes within one decision. The depth is then
+corrected by the charges decided since the read, and one clock ahead of the decision
+every test is prepared for each outcome of the two decisions of the clock before and,
+for lane 1, of lane 0 in the same clock. The decision itself only selects and compares.
+The prepared values include the ECN levels: below the minimum, above the maximum, and
+the mark level ``(d - m) << (16 - k)``, which the decision compares with 16 bits of the
+lane's LFSR, so no divider is needed.
+
+The headroom test reads the group usage flops directly. When both lanes charge headroom
+of one ingress group in one clock, lane 1 is tested against the usage plus lane 0's
+cells. Group usage is charged by the decision and released by the release lanes, and
+the XOFF state is set and cleared from it in the next clock.
+
+Quarantine bits are read with the depths and forwarded through the pipeline, so a
+change on ``quar_i`` applies to every result from the second clock after it.
+
+9.3 Timing
+----------
+
+The clocks at which a decision and the XOFF state see other events are given in the
+following table, counted from the clock in which the request arrives (``t``) or the
+event arrives (``e``). The unit testbench model uses these figures.
+
+=======================================  ==========================================
+Event                                    Seen
+=======================================  ==========================================
+Result of a request                      ``t + 6``
+Earlier decisions                        Every one, exactly
+A release, in the queue depth            By requests with ``e <= t - 3``
+A release, in group usage                By requests with ``e <= t``
+A release, in free buffers; node         By requests with ``e <= t + 3``
+returns and the free-node count
+A flush, in free buffers                 By requests with ``e <= t``
+A quarantine change                      By requests with ``e <= t + 4``
+A charge, by a release split             Charges of requests with ``t <= e - 8``
+A charge or release, on ``pfc_xoff_o``   ``t + 7`` for a charge, ``e + 6`` for a release
+=======================================  ==========================================
+
+9.4 Check bits
+--------------
+
+Every admission RAM word carries SECDED, corrected on read. The word is mended by the
+owner's next write, since every write rewrites the whole word. One check-bit event per
+clock is queued for the error log, a double error first, with the queue of the read.
+Ingress staging carries SECDED per 256-bit word. A double error raises
+``stg_rd_err_o`` with the line's data, so that the write path can poison the packet.
 
 10. Errors and Recovery
 =======================

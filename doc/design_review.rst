@@ -74,8 +74,11 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        drops once headroom is spent.
      - High
      - XOFF is held while headroom usage is above zero. XON needs zero headroom usage and
-       shared usage below the XON threshold. Not built yet.
-     - Planned: ``top_headroom_xoff``.
+       shared usage below the XON threshold.
+     - Unit test ``adm``: XOFF compared with a model in every clock of every phase with
+       free nodes to spare, and phase "one lossless group from both pipes" (headroom
+       charged, spent and dropped on one group, two decisions per clock). Planned:
+       ``top_headroom_xoff``.
    * - DR-7
      - A packet's first record has left when its second node's entry shows a double-bit
        error. Egress waits for the rest, or takes the next packet as its tail, and every
@@ -91,8 +94,10 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        group stays charged and its XOFF stays on.
      - High
      - Depth is kept per queue and ingress port, and the flush returns the whole charge.
-       Flush is not built yet.
-     - Planned: ``top_flush_headroom``.
+       The admission side of the flush is built; the recovery side that drives it is not.
+     - Unit test ``adm``, phase "quarantine and flush": a lossless queue holding headroom
+       is quarantined and flushed, its group's usage returns to zero and XOFF clears.
+       Planned: ``top_flush_headroom``.
    * - DR-9
      - The scrubber reads an entry with a single-bit error, an enqueue rewrites the entry,
        and the scrub write-back restores the old ``next``.
@@ -173,9 +178,12 @@ table, each with its present status.
        flipped payload bit leaves with a good EOP, and one flipped bitmap bit makes the
        audit quarantine a healthy queue.
      - High
-     - Open. The build S bank groups carry SECDED. Staging, the reorder buffer and the
-       bitmaps do not yet, and the case is in the known issues.
-     - Planned: ``top_flip_staging``, ``top_flip_reorder``, ``top_flip_bitmap``.
+     - Open. The build S bank groups and ingress staging carry SECDED. A double error in
+       staging is flagged to the write path, which does not yet poison the packet. The
+       reorder buffer and the bitmaps have no check bits, and the case is in the known
+       issues.
+     - Unit test ``ingwr``, phase "staging-flips" (single flips corrected under traffic).
+       Planned: ``top_flip_staging``, ``top_flip_reorder``, ``top_flip_bitmap``.
    * - R2-2
      - Port 0 has a backlog of 9,216-byte packets and port 1 of 64-byte packets on one
        pipe. Port 0's MAC fills and stalls the shared ``tready``, and port 1 falls to about
@@ -192,10 +200,13 @@ table, each with its present status.
        taken from headroom first, so headroom usage reaches zero while the other queue's
        headroom buffers are still stored, and the group is granted its headroom again.
      - High
-     - Not built yet. Rule: reserved usage is kept per queue and ingress port beside the
+     - Fixed. Reserved and headroom usage are kept per queue and ingress port beside the
        depth, and a release is charged to the unreserved buffers of that entry first
        (headroom, then shared) and only the remainder to its reserve.
-     - Planned: ``top_headroom_release_order``.
+     - Unit test ``adm``, phase "release order": the reserved queue drains while the
+       other queue's headroom stays charged and XOFF stays on, then both drain and XOFF
+       clears. Every release split is also compared with the model in every phase.
+       Planned: ``top_headroom_release_order``.
    * - R2-4
      - A reset in mid-traffic leaves a memory channel waiting for the rest of a burst, old
        B or R responses matching reused IDs, and an ingress partner sending the rest of a
@@ -219,10 +230,12 @@ table, each with its present status.
        Small frames to many empty lossless queues spend the node reserve while seven
        eighths of the headroom is unspent, and lossless packets drop.
      - High
-     - Not built yet. Rule: the node reserve is one node per smallest frame summed over
-       the headroom of every lossless group, plus the outstanding worst-case
-       reservations, and the XOFF node watermark is at or above it.
-     - Planned: ``top_lossless_many_queues``.
+     - Fixed by configuration. Rule (interface specification, section 4.5): the node
+       reserve is one node per smallest frame summed over the headroom of every lossless
+       group, plus 384 nodes of outstanding reservations, and the XOFF node watermark is
+       at or above it. Below the watermark every lossless group is paused.
+     - Unit test ``adm``, phase "node watermark" and phase "node credits" (lossless
+       packets spend nodes below the lossy reserve). Planned: ``top_lossless_many_queues``.
 
 3. Model Findings
 =================

@@ -287,7 +287,8 @@ Clear    ``head_used(h) = 0``, ``shared_used(h) < Xon(h)`` and
 Set has priority when both hold, which can happen only when Xon is above Xoff. The
 state of a group whose class is not lossless is cleared and its output is low. After
 reset every state is clear. ``pfc_xoff_o`` follows a change of the counts within
-16 clocks of the last beat that caused it, on ingress or on egress.
+16 clocks of the last beat that caused it, on ingress or on egress, and later only
+while admission requests are held back by a full enqueue queue.
 
 The XOFF state stays set while any buffer of the group is held in headroom, whatever
 its shared usage. Headroom is therefore spent only by packets that arrive while the

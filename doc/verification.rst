@@ -42,8 +42,11 @@ table with what each must show.
 Test          Scope
 ============  ==============================================================================
 ingwr         Staging alignment, errored packets, admission handshake, write bursts, commit
-              order, write error poisoning, staging release order
-adm           Thresholds, node credits and reserve, two requests per clock, releases
+              order, write error poisoning, staging release order, staging bit flips
+adm           Thresholds, node credits and reserve, two requests per clock, releases split
+              by parts, headroom and its release order, XOFF against a model in every
+              clock, node watermark, ECN mark rate on the ramp, quarantine and flush,
+              counter events and status counters, admission RAM bit flips
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss, free back-pressure with no
               node lost at two frees per clock
@@ -101,11 +104,11 @@ node_exhaustion     S               Two ports paused, one 64-byte packet to each
 bank_collide        S               64-byte line rate to queues that share every bank index
 ==================  ==============  ==========================================================
 
-The following cases wait for the lossless features and have no test yet: the release
-order of two queues sharing a lossless group (a release from one queue's reserve must
-not free the other's headroom), many empty lossless queues spending the node reserve
-while headroom is unspent, and the bytes that leave on a class after its pause rises
-with a large deficit and 9,216-byte packets. The following cases of the plan have no
+The following lossless cases have no top-level test yet: the release order of two queues
+sharing a lossless group (a release from one queue's reserve must not free the other's
+headroom, covered by the ``adm`` unit test), many empty lossless queues spending the
+node reserve while headroom is unspent, and the bytes that leave on a class after its
+pause rises with a large deficit and 9,216-byte packets. The following cases of the plan have no
 test yet either: bit flips in the on-chip RAM models (use case 4), port
 flush with reads in flight, the stranded-buffer bound under mixed traffic, and the
 lossless incast of use case 2.
@@ -116,6 +119,7 @@ lossless incast of use case 2.
 Every test run collects the following cover points:
 
 * both pipes ending a packet to one queue in one clock
+* two decisions on one lossless ingress group in one clock (``adm`` unit test count)
 * a tail read of a queue in the clock after its drain
 * a drain decision blocked by an in-flight enqueue
 * a head parked after the last slot that later moves to a successor
@@ -203,8 +207,18 @@ Build D misses 100 Gb/s per port at every size      300-clock reads with 96 in f
 55.7 at 1,500, 48.4 to 59.4 at 9,216, 50.4 to 51.9  reach about half of the 41 and 68 Gb/s
 on the mix)                                         estimates; the cause of that half is not
                                                     yet found
-Headroom, XOFF and XON, the node watermark and      Later step; ``pfc_xoff_o`` is held low,
-ECN marking are not built                           ECN is zero, use case 2 is not run
+Use case 2 (lossless incast) is not run at the      Its tests are written from the
+top level                                           specification and are not in yet
+The quarantine and flush inputs of ``ctm_adm`` are  The recovery side that drives them is a
+tied off at the top level                           later step
+A double error in ingress staging is flagged on     ``ctm_wr`` does not poison the packet on
+``stg_rd_err_o`` but the packet leaves with a good  it yet
+EOP
+The admission counter events are not consumed       The per-queue counters are a later step
+The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
+21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
+Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
+clocks lose error log entries                       queue of four; LossDrops counts every drop
 Shapers are not built                               Later step; the shaped-rate part of use
                                                     case 3 is not run
 Quarantine, flush, audit and the rebuild of a lost  Later step; nodes behind a broken link
@@ -212,12 +226,9 @@ free stack are not built                            and a lost channel's free no
                                                     until then, and use case 4 is not run
 Per-queue enqueue, drop and mark counters and       Later step
 shadowed configuration updates are not built
-Staging, the reorder buffer and the bitmaps have    Second review case R2-1, not built
-no SECDED
+The reorder buffer and the bitmaps have no SECDED   Second review case R2-1, not built
 Dequeued bytes per port and class are not capped    Second review case R2-5, later step
 after a pause
-The release order of R2-3 and the node reserve      Built with headroom, a later step
-rule of R2-6
 Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
 and the scrubber walks every node, free or not      and rewritten by the next enqueue only
 A pure drain of single-packet nodes frees one node  One link request per clock serves the

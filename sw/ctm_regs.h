@@ -45,6 +45,11 @@
 #define CTM_REG_HEADROOM(g)       (0x200u + 4u * (uint32_t)(g))
 #define CTM_REG_XOFF(g)           (0x280u + 4u * (uint32_t)(g))
 #define CTM_REG_XON(g)            (0x300u + 4u * (uint32_t)(g))
+#define CTM_REG_ECN_CFG(g)        (0x380u + 4u * (uint32_t)(g))
+#define CTM_REG_LOSS_DROPS        0x600u
+#define CTM_REG_QUAR_DROPS        0x604u
+#define CTM_REG_ECN_MARKS         0x608u
+#define CTM_REG_XOFF_STATUS       0x60Cu
 
 /* ----------------------------------------------------------------------------
  * Ctrl and Status
@@ -91,6 +96,7 @@
 #define CTM_ERR_STACK_LOST             10u
 #define CTM_ERR_COUNT_RANGE            11u
 #define CTM_ERR_PKT_FORMAT             12u
+#define CTM_ERR_LOSSLESS               13u
 
 /* Units that report errors */
 #define CTM_UNIT_ING0                  0u
@@ -152,6 +158,23 @@
 
 #define CTM_XON_SHIFT                  0u
 #define CTM_XON_MASK                   0x0000FFFFu
+
+#define CTM_ECN_CFG_MIN_SHIFT          0u
+#define CTM_ECN_CFG_MIN_MASK           0x0000FFFFu
+#define CTM_ECN_CFG_RAMP_SHIFT         16u
+#define CTM_ECN_CFG_RAMP_MASK          0x000F0000u
+#define CTM_ECN_CFG_ENABLE_SHIFT       31u
+#define CTM_ECN_CFG_ENABLE_MASK        0x80000000u
+
+/* Reset values of the lossless and ECN registers */
+#define CTM_NODE_RESERVE_RESET         64u
+#define CTM_NODE_WATER_RESET           0u
+#define CTM_XOFF_RESET                 0x0000FFFFu
+#define CTM_XON_RESET                  0x0000FFFFu
+
+/* Node reserve rule while any class is lossless: NodeReserve at least the headroom
+ * of every lossless group plus this many nodes, and NodeWater at least NodeReserve */
+#define CTM_NODE_RESERVE_SLACK         384u
 
 /* ----------------------------------------------------------------------------
  * Field access
