@@ -66,6 +66,14 @@ csr           Register reset values and access, an access in the first clock aft
               reset in mid-traffic
 ============  ==============================================================================
 
+The ``adm`` testbench decides every request with a model of the interface
+specification and the unit's timing (architecture, section 9.3), and compares each
+release split, the group usage and ``pfc_xoff_o`` in every clock. On the ECN ramp the
+marks are random, so their count is compared with the sum of the mark probabilities of
+the decisions on the ramp and must lie within four standard deviations of it. With
+seed 1 (``make unit T=adm``) 1,164 marks were counted against 1,164.8 expected, with a
+standard deviation of 14.7.
+
 3. Top-Level Tests
 ==================
 
@@ -252,6 +260,9 @@ queue has left the round is dropped
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No synthesis or layout run (``make synth``,         Not built; timing of every stage is
 ``make pnr``)                                       estimated only
+The clock before the admission decision adds the    By estimate about four adder delays,
+depth, three clocks of charges and the ECN minimum  above the budget of two
+before its compares
 The free-node proof is bounded at 18 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
