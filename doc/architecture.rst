@@ -394,6 +394,28 @@ clock is queued for the error log, a double error first, with the queue of the r
 Ingress staging carries SECDED per 256-bit word. A double error raises
 ``stg_rd_err_o`` with the line's data, so that the write path can poison the packet.
 
+9.5 Recovery and counter ports
+------------------------------
+
+``ctm_adm`` has the ports below for the recovery logic and the per-queue counters.
+
+=====================  ===  =======================================================
+Port                   Dir  Use
+=====================  ===  =======================================================
+``quar_i``             in   ``{valid, queue, set}``: set or clear a queue's quarantine,
+                            applied to every result from the second clock after it
+``flush_ret_i``        in   ``{valid, queue}``: return the queue's whole charge
+``flush_ret_ready_o``  out  Low while the unit is initializing and in a clock with a
+                            release on the queue's egress pipe
+``cnt_evt_o``          out  Per decision lane, in the clock of the result: ``{valid,
+                            queue, length, admitted, dropped, marked}``
+``stat_o``             out  LossDrops, QuarDrops, EcnMarks and the XOFF levels, to
+                            ``ctm_csr``
+=====================  ===  =======================================================
+
+A flush must follow the quarantine by at least eight clocks, so that every charge of
+the queue is in the charge words, and no release of the queue may follow it.
+
 10. Errors and Recovery
 =======================
 
