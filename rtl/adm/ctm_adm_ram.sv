@@ -79,8 +79,8 @@ module ctm_adm_ram
     end else begin : g_single
       assign wr_hit = 1'b1;
       assign rd_hit = 1'b1;
-      assign wr_row = RowWidth'(wr_index_i);
-      assign rd_row = RowWidth'(rd_index_i);
+      assign wr_row = wr_index_i;
+      assign rd_row = rd_index_i;
     end
 
     ctm_ram_1r1w #(

@@ -81,14 +81,17 @@ module ctm_core
   adm_rel_t     [NumPipes-1:0] adm_rel;
 
   logic         [NumPipes-1:0] node_ret_valid;
+  node_res_t    [NumPipes-1:0] node_ret;
+  node_count_t                 free_nodes;
+
+  // Admission hooks not yet taken up by the counters, recovery and write path
   cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
   adm_stat_t                   adm_stat;
   logic                        adm_flush_ready;
-  logic                        unused_cnt_evt;
+  logic         [NumPipes-1:0] stg_rd_err;
+  logic                        unused_adm_hooks;
 
-  assign unused_cnt_evt = ^{adm_cnt_evt, adm_flush_ready, stg_rd_err};
-  node_res_t    [NumPipes-1:0] node_ret;
-  node_count_t                 free_nodes;
+  assign unused_adm_hooks = ^{adm_cnt_evt, adm_flush_ready, stg_rd_err};
 
   logic         [NumPipes-1:0] alloc_valid;
   node_t        [NumPipes-1:0] alloc_node;
@@ -110,7 +113,6 @@ module ctm_core
   logic         [NumPipes-1:0] stg_rd_en;
   stg_line_t    [NumPipes-1:0] stg_rd_line;
   line_t        [NumPipes-1:0] stg_rd_data;
-  logic         [NumPipes-1:0] stg_rd_err;
   logic         [NumPipes-1:0] stg_done;
   logic         [NumPipes-1:0] commit_valid;
   commit_t      [NumPipes-1:0] commit;
