@@ -440,9 +440,10 @@ deficit of zero or less removes nothing.
 
 The queues of a class are served in rounds. In a round every queue of the round has one
 turn, in round order, and a turn is one or more consecutive services of the queue. After
-a service the queue continues its turn while the charge of its next packet fits in its
-deficit. When the next packet does not fit, the queue has finished its turn and waits
-for the next round, which starts when every queue of the round has had its turn. A
+a service the queue continues its turn while the charge of its next packet fits in the
+deficit the service was issued with less its charge. When the next packet does not fit,
+the queue has finished its turn and waits for the next round, which starts when every
+queue of the round has had its turn. A
 queue that becomes empty leaves the round.
 
 A queue that becomes active joins the round in progress of its class at its end. It is
@@ -474,11 +475,14 @@ A class can be served only while all of the following hold:
 * its class shaper is off or holds a token count of zero or more (section 5.4);
 * its pause room is at least 9,472 bytes (section 5.5).
 
-A class held back by its shaper or its pause room is skipped. It keeps its balance and
-its place in the class round robin, receives no weight while it is held, and does not
-delay the new class round of the other classes. The order of its queues is unchanged.
-A paused class is treated as a class with nothing eligible. A packet already started
-always finishes.
+A class held back by its shaper is skipped. It keeps its balance and its place in the
+class round robin, receives no weight while it is held, and does not delay the new class
+round of the other classes. A class held back by its pause room keeps its balance and
+place in the same way, but a positive balance of it delays the new class round, so the
+class weights hold while the cap limits a class. A strict class held back by its pause
+room holds back the classes below it. The order of the queues of a held
+class is unchanged. A paused class is treated as a class with nothing eligible. A packet
+already started always finishes.
 
 A port can be served only while its port shaper is off or holds a token count of zero or
 more, and, when PortCredit is nonzero, while its credit count is positive. Each egress pipe
@@ -515,9 +519,10 @@ The field for ``R`` Gb/s is ``round(R * 21,333.33)``, for example 21,333 for 1 G
 Gb/s. ``T`` never exceeds the burst plus one clock's rate, and a class or port is held
 back while ``T`` is negative. Services issued while ``T`` was still zero or more are
 charged when they return, so ``T`` can fall below zero by the wire bytes of the services
-in flight. Over a backlogged interval of ``N`` clocks, the wire bytes charged to a shaper
-are ``N`` times its rate to within the burst plus those services, which keeps a shaper
-within 1% of its rate over 10^6 clocks with a burst and a quantum of a few kilobytes.
+in flight, at most one per queue. Over a backlogged interval of ``N`` clocks, the wire
+bytes charged to a shaper are ``N`` times its rate to within the burst plus those
+services. A shaper stays within 1% of its rate over 10^6 clocks when that sum is below
+1% of the interval's bytes, for example about 3 KB at 1 Gb/s.
 
 A port shaper set to at most the MAC's line rate never overfeeds the MAC in the long
 run, because it counts the overhead of every frame.
@@ -531,8 +536,14 @@ used count of a port and class is the sum of
 
 * the deficit handed to each service of the class that has been issued and has not yet
   returned its response, and
-* the charge of each service of the class that has returned and whose last packet has not
-  yet returned its correction.
+* the charge of each service of the class that has returned its response, less the part
+  of it already released.
+
+A service of ``n`` packets releases nothing until its packets return their corrections.
+Once the ``k``-th of them has returned its correction, the service has released
+``max(0, charge - (n - k) * 9,472)`` bytes, and after the last one its whole charge.
+Because no packet is charged more than 9,472 bytes, the used count never falls below the
+charges of the packets not yet sent.
 
 The pause room is 32,704 minus the used count. A service is handed the smaller of the
 queue's deficit and the pause room at its issue, where the room counts every service
@@ -1042,6 +1053,5 @@ single-bit error returns the corrected data with OKAY and logs code 1. A read th
 a double-bit error returns SLVERR and logs code 2. Both events carry unit 13 and the
 node that holds the beat (channel and address bits 19:11). Events are logged one per
 clock, lowest channel first. A bank group holds one event while it waits, and an event
-found in that time is not logged. After
-``rst_ni`` rises, every bank group clears its storage with a 4,096-clock sweep, holding
-its ready outputs low, so a read of a beat never written returns zero with OKAY.
+found in that time is not logged. A reset clears the request queues, the responses in
+flight and a waiting event of every bank group, and keeps the stored beats.

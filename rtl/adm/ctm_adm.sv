@@ -540,7 +540,9 @@ module ctm_adm
   assign init_done_o = init_done_q;
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.port_credit, cfg_i.scrub_enable, cfg_i.scrub_interval, shared_used};
+  assign unused_cfg = ^{cfg_i.port_credit, cfg_i.scrub_enable, cfg_i.scrub_interval, shared_used,
+                        cfg_i.wire_overhead, cfg_i.shape_rate, cfg_i.shape_burst,
+                        cfg_i.port_rate, cfg_i.port_burst};
 
   // ---------------------------------------------------------------------------
   // Assertions

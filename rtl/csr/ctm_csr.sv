@@ -42,6 +42,9 @@ module ctm_csr
   output logic [31:0]             irq_enable_o,
   input  logic [31:0]             ecc_corrected_i,
 
+  // Free stacks
+  input  logic [NumChannels-1:0]  stack_lost_i,
+  input  logic [15:0]             stack_rebuilds_i,
   // Admission status
   input  adm_stat_t               adm_stat_i
 );
@@ -56,13 +59,15 @@ module ctm_csr
   localparam logic [15:0] ThreshReset      = 16'hFFFF;
   localparam int unsigned GroupWidth       = 5;
   localparam int unsigned PortFieldWidth   = 2;
+  localparam logic [7:0]  WireOverheadReset = 8'(WireOverhead);
+  localparam logic [ShapeBurstWidth-1:0] ShapeBurstReset = ShapeBurstWidth'(16384);
 
   // ---------------------------------------------------------------------------
   // Access decode
   // ---------------------------------------------------------------------------
   // Registers answer in the access phase with no wait state. TabCtrl waits
   // for the end of initialization because it reaches a RAM.
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SelNone,
     SelId,
     SelCtrl,
@@ -88,6 +93,13 @@ module ctm_csr
     SelHeadroom,
     SelXoff,
     SelXon,
+    SelWireOverhead,
+    SelShapeRate,
+    SelShapeBurst,
+    SelPortRate,
+    SelPortBurst,
+    SelStackLost,
+    SelRebuilds,
     SelEcnCfg,
     SelLossDrops,
     SelQuarDrops,
@@ -101,8 +113,17 @@ module ctm_csr
   logic                      access;
   logic                      write;
 
+  logic [GroupWidth+2:3]     shape_offset;
+  logic [GroupWidth-1:0]     shape_group;
+  logic [PortFieldWidth-1:0] shape_port;
+
   assign group = paddr_i[GroupWidth+1:2];
   assign port  = paddr_i[PortFieldWidth+1:2];
+
+  // Shaper registers come in rate and burst pairs, eight bytes apart
+  assign shape_offset = paddr_i[GroupWidth+2:3] - RegShapeRate[GroupWidth+2:3];
+  assign shape_group  = shape_offset[GroupWidth+2:3];
+  assign shape_port   = shape_offset[PortFieldWidth+2:3];
 
   always_comb begin
     sel = SelNone;
@@ -125,6 +146,9 @@ module ctm_csr
       RegTabCtrl:      sel = SelTabCtrl;
       RegTabWdata:     sel = SelTabWdata;
       RegTabRdata:     sel = SelTabRdata;
+      RegWireOverhead: sel = SelWireOverhead;
+      RegStackLost:    sel = SelStackLost;
+      RegRebuilds:     sel = SelRebuilds;
       RegLossDrops:    sel = SelLossDrops;
       RegQuarDrops:    sel = SelQuarDrops;
       RegEcnMarks:     sel = SelEcnMarks;
@@ -143,6 +167,10 @@ module ctm_csr
             sel = SelXoff;
           end else if (paddr_i[11:7] == RegXon[11:7]) begin
             sel = SelXon;
+          end else if ((paddr_i >= RegShapeRate) && (paddr_i < RegPortRate)) begin
+            sel = paddr_i[2] ? SelShapeBurst : SelShapeRate;
+          end else if ((paddr_i >= RegPortRate) && (paddr_i < RegShapeEnd)) begin
+            sel = paddr_i[2] ? SelPortBurst : SelPortRate;
           end else if (paddr_i[11:7] == RegEcnCfg[11:7]) begin
             sel = SelEcnCfg;
           end
@@ -170,6 +198,11 @@ module ctm_csr
   logic [NumGroups-1:0][15:0] headroom_q;
   logic [NumGroups-1:0][15:0] xoff_q;
   logic [NumGroups-1:0][15:0] xon_q;
+  logic [7:0]                 wire_overhead_q;
+  logic [NumGroups-1:0][ShapeRateWidth-1:0]  shape_rate_q;
+  logic [NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst_q;
+  logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate_q;
+  logic [NumPorts-1:0][ShapeBurstWidth-1:0]  port_burst_q;
   ecn_cfg_t [NumGroups-1:0]   ecn_q;
 
   // Indirect access
@@ -189,6 +222,15 @@ module ctm_csr
       node_water_q     <= NodeCountWidth'(NodeWaterReset);
       port_credit_q    <= '0;
       headroom_q       <= '0;
+      wire_overhead_q  <= WireOverheadReset;
+      shape_rate_q     <= '0;
+      port_rate_q      <= '0;
+      for (int unsigned index = 0; index < NumGroups; index++) begin
+        shape_burst_q[index] <= ShapeBurstReset;
+      end
+      for (int unsigned index = 0; index < NumPorts; index++) begin
+        port_burst_q[index] <= ShapeBurstReset;
+      end
       xoff_q           <= {NumGroups{ThreshReset}};
       xon_q            <= {NumGroups{ThreshReset}};
       ecn_q            <= '0;
@@ -216,6 +258,11 @@ module ctm_csr
         SelHeadroom:    headroom_q[group]           <= pwdata_i[15:0];
         SelXoff:        xoff_q[group]               <= pwdata_i[15:0];
         SelXon:         xon_q[group]                <= pwdata_i[15:0];
+        SelWireOverhead: wire_overhead_q            <= pwdata_i[7:0];
+        SelShapeRate:   shape_rate_q[shape_group]   <= pwdata_i[ShapeRateWidth-1:0];
+        SelShapeBurst:  shape_burst_q[shape_group]  <= pwdata_i[ShapeBurstWidth-1:0];
+        SelPortRate:    port_rate_q[shape_port]     <= pwdata_i[ShapeRateWidth-1:0];
+        SelPortBurst:   port_burst_q[shape_port]    <= pwdata_i[ShapeBurstWidth-1:0];
         SelEcnCfg: begin
           ecn_q[group].min_thresh <= pwdata_i[15:0];
           ecn_q[group].ramp_log2  <= pwdata_i[19:16];
@@ -293,6 +340,13 @@ module ctm_csr
         SelHeadroom:     prdata_o = {16'd0, headroom_q[group]};
         SelXoff:         prdata_o = {16'd0, xoff_q[group]};
         SelXon:          prdata_o = {16'd0, xon_q[group]};
+        SelWireOverhead: prdata_o = 32'(wire_overhead_q);
+        SelShapeRate:    prdata_o = 32'(shape_rate_q[shape_group]);
+        SelShapeBurst:   prdata_o = 32'(shape_burst_q[shape_group]);
+        SelPortRate:     prdata_o = 32'(port_rate_q[shape_port]);
+        SelPortBurst:    prdata_o = 32'(port_burst_q[shape_port]);
+        SelStackLost:    prdata_o = 32'(stack_lost_i);
+        SelRebuilds:     prdata_o = {16'd0, stack_rebuilds_i};
         SelEcnCfg:       prdata_o = {ecn_q[group].enable, 11'd0, ecn_q[group].ramp_log2,
                                      ecn_q[group].min_thresh};
         SelLossDrops:    prdata_o = adm_stat_i.loss_drops;
@@ -325,6 +379,11 @@ module ctm_csr
     cfg_o.ecn            = ecn_q;
     cfg_o.scrub_enable   = scrub_enable_q;
     cfg_o.scrub_interval = scrub_interval_q;
+    cfg_o.wire_overhead  = wire_overhead_q;
+    cfg_o.shape_rate     = shape_rate_q;
+    cfg_o.shape_burst    = shape_burst_q;
+    cfg_o.port_rate      = port_rate_q;
+    cfg_o.port_burst     = port_burst_q;
   end
 
   // ---------------------------------------------------------------------------
