@@ -191,6 +191,10 @@ module tb_adm;
   longint stat_headroom;
   longint stat_same_queue;
   longint stat_same_group;
+  longint stat_head_pair;
+  int     last_clock;
+  int     last_group;
+  bit     last_headroom;
   longint stat_loss_drops;
   longint stat_quar_drops;
   longint stat_marks;
@@ -500,6 +504,15 @@ module tb_adm;
         evt.admitted != accept || evt.dropped != !accept || evt.marked != got.ecn) begin
       fail($sformatf("queue %0h: counter event differs from the result", rec.req.queue));
     end
+
+    // Lane 1 behind a headroom charge of lane 0 on its group in the same clock
+    if (rec.pipe == 1 && last_clock == rec.clock && last_group == ingress && last_headroom &&
+        lossless && !quar && node_ok && !min_ok && !shared_ok) begin
+      stat_head_pair++;
+    end
+    last_clock    = rec.clock;
+    last_group    = ingress;
+    last_headroom = accept && (kind == ChargeHeadroom);
 
     if (got.ecn) stat_marks++;
     if (loss_drop) stat_loss_drops++;
@@ -1042,7 +1055,10 @@ module tb_adm;
     free_base     = 200;
     free_swing    = 0;
     phase("one lossless group from both pipes", 2000);
-    if (stat_same_group == 0 || stat_headroom == 0 || stat_drop_headroom == 0) begin
+    $display("headroom: %0d lane 1 decisions behind a headroom charge of lane 0 on one group",
+             stat_head_pair);
+    if (stat_same_group == 0 || stat_headroom == 0 || stat_drop_headroom == 0 ||
+        stat_head_pair == 0) begin
       fail("headroom phase did not charge, spend and drop headroom on one group");
     end
 
