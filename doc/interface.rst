@@ -350,8 +350,8 @@ Depth                           Mark
 ``d >= m + 2^k``                Always
 ==============================  ====================================================
 
-Here ``r`` is bits 15:0 of a 32-bit LFSR of the packet's ingress pipe. Each LFSR
-advances in every clock after reset as ``x = (x >> 1) ^ (x[0] ? 0x80200003 : 0)``,
+Here ``r`` is bits 15:0 of a 32-bit LFSR of the packet's ingress pipe. In every clock
+after reset each LFSR takes 16 steps of ``x = (x >> 1) ^ (x[0] ? 0x80200003 : 0)``,
 the polynomial ``x^32 + x^22 + x^2 + x + 1``, from the seed 0x1F2E3D4C on pipe 0 and
 0x5A6B7C8D on pipe 1. Over many packets at one depth the mark rate is
 ``(d - m) / 2^k``.

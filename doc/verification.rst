@@ -77,8 +77,8 @@ specification and the unit's timing (architecture, section 9.3), and compares ea
 release split, the group usage and ``pfc_xoff_o`` in every clock. On the ECN ramp the
 marks are random, so their count is compared with the sum of the mark probabilities of
 the decisions on the ramp and must lie within four standard deviations of it. With
-seed 1 (``make unit T=adm``) 1,164 marks were counted against 1,164.8 expected, with a
-standard deviation of 14.7.
+seed 1 (``make unit T=adm``) 1,113 marks were counted against 1,095.6 expected, with a
+standard deviation of 14.0.
 
 3. Top-Level Tests
 ==================

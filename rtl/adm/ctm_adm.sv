@@ -322,12 +322,23 @@ module ctm_adm
     assign charge_cells[lane] = s4_q[lane].req.cells;
   end
 
+  // Sixteen shifts per clock, so the 16 bits used by one decision share no
+  // bit with those of the next
+  function automatic logic [LfsrWidth-1:0] lfsr_next(logic [LfsrWidth-1:0] state);
+    logic [LfsrWidth-1:0] value;
+    value = state;
+    for (int unsigned step = 0; step < ProbWidth; step++) begin
+      value = (value >> 1) ^ (value[0] ? LfsrTaps : '0);
+    end
+    return value;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lfsr_q <= LfsrSeeds;
     end else begin
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-        lfsr_q[lane] <= (lfsr_q[lane] >> 1) ^ (lfsr_q[lane][0] ? LfsrTaps : '0);
+        lfsr_q[lane] <= lfsr_next(lfsr_q[lane]);
       end
     end
   end
