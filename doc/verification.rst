@@ -226,8 +226,6 @@ on the mix)                                         estimates; the cause of that
                                                     yet found
 Use case 2 (lossless incast) is not run at the      Its tests are written from the
 top level                                           specification and are not in yet
-The quarantine and flush inputs of ``ctm_adm`` are  The recovery side that drives them is a
-tied off at the top level                           later step
 A double error in ingress staging is flagged on     ``ctm_wr`` does not poison the packet on
 ``stg_rd_err_o`` but the packet leaves with a good  it yet
 EOP
@@ -240,9 +238,19 @@ A shaped class can be overdrawn by one service per  Services issued while the to
 queue, so a slow class with many queues or large    is still positive are charged when they
 quanta exceeds its rate over 10^6 clocks by more    return; only the unit test's one-queue
 than 1%                                             case at 1 Gb/s is measured
-Quarantine, flush, audit and the rebuild of a lost  Later step; nodes behind a broken link
-free stack are not built                            and a lost channel's free nodes stay lost
-                                                    until then, and use case 4 is not run
+A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
+the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
+during the audit's mark phase                       clocks with at most two in flight
+A quarantine refused by a full table is only        The table holds six entries; the refused
+flushed by a port flush of its port                 queue stays quarantined until then
+The flush and audit fences count enqueues and       A linked count that is never broadcast or
+commits and rely on both staying in order           a commit out of order would stall them
+Lost events of units other than ``ctm_qm`` are not  Only the queue manager reports a lost
+counted in LostEvents bits 31:16                    event; the log counts its own
+An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
+shipped builds, so its quarantine is never taken    covers its whole range
+The conservation proof of ``formal/bufm`` has no    Waits for the free-node manager's audit
+audit return or stack rebuild                       side to land
 Per-queue enqueue, drop and mark counters and       Later step
 shadowed configuration updates are not built
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
@@ -271,8 +279,6 @@ channel while one waits                             ``bufm_conflict_dropped``); 
                                                     returning used nodes
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler
-Lost error events are counted without a register    Internal counters in ``ctm_qm``,
-                                                    ``ctm_bufm`` and the error log
 A read response with an unknown ID is dropped       Only an assertion flags it
 without an error event
 Three-beat buffers use three of the eight reorder   Banking by beat index; the cap of 0.9
@@ -303,9 +309,9 @@ Surviving mutants M09, M23 and M24                  Equivalent by reading, and n
 Cover points ``deq_err_lost``,                      No test reaches them
 ``exec_drain_release`` and ``lookup_head_bypass``
 are not hit
-Bit flips in the on-chip RAM models, port flush,    No test yet; they need the recovery
-the stranded-buffer bound and the lossless incast   features above or internal hooks
-are not tested at the top level
+Bit flips in the on-chip RAM models, port flush,    No test yet; the recovery features are
+the stranded-buffer bound and the lossless incast   reachable from APB, the flips need
+are not tested at the top level                     internal hooks
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 RTL is not run through ``verible-verilog-format``   Its default output removes the column

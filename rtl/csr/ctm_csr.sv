@@ -46,7 +46,10 @@ module ctm_csr
   input  logic [NumChannels-1:0]  stack_lost_i,
   input  logic [15:0]             stack_rebuilds_i,
   // Admission status
-  input  adm_stat_t               adm_stat_i
+  input  adm_stat_t               adm_stat_i,
+  // Containment requests and status
+  output ras_req_t                ras_req_o,
+  input  ras_status_t             ras_status_i
 );
 
   // ---------------------------------------------------------------------------
@@ -104,7 +107,18 @@ module ctm_csr
     SelLossDrops,
     SelQuarDrops,
     SelEcnMarks,
-    SelXoffStatus
+    SelXoffStatus,
+    SelAuditCtrl,
+    SelAuditPeriod,
+    SelAuditStatus,
+    SelAuditRet,
+    SelPortFlush,
+    SelQuarStatus,
+    SelQuarRelease,
+    SelLostEvents,
+    SelQuarEntry,
+    SelEccUncorr,
+    SelScrubPasses
   } sel_e;
 
   sel_e                      sel;
@@ -117,8 +131,11 @@ module ctm_csr
   logic [GroupWidth-1:0]     shape_group;
   logic [PortFieldWidth-1:0] shape_port;
 
-  assign group = paddr_i[GroupWidth+1:2];
-  assign port  = paddr_i[PortFieldWidth+1:2];
+  logic [QuarEntryWidth-1:0] quar_index;
+
+  assign group      = paddr_i[GroupWidth+1:2];
+  assign port       = paddr_i[PortFieldWidth+1:2];
+  assign quar_index = paddr_i[QuarEntryWidth+1:2];
 
   // Shaper registers come in rate and burst pairs, eight bytes apart
   assign shape_offset = paddr_i[GroupWidth+2:3] - RegShapeRate[GroupWidth+2:3];
@@ -153,6 +170,16 @@ module ctm_csr
       RegQuarDrops:    sel = SelQuarDrops;
       RegEcnMarks:     sel = SelEcnMarks;
       RegXoffStatus:   sel = SelXoffStatus;
+      RegAuditCtrl:    sel = SelAuditCtrl;
+      RegAuditPeriod:  sel = SelAuditPeriod;
+      RegAuditStatus:  sel = SelAuditStatus;
+      RegAuditRet:     sel = SelAuditRet;
+      RegPortFlush:    sel = SelPortFlush;
+      RegQuarStatus:   sel = SelQuarStatus;
+      RegQuarRelease:  sel = SelQuarRelease;
+      RegLostEvents:   sel = SelLostEvents;
+      RegEccUncorr:    sel = SelEccUncorr;
+      RegScrubPasses:  sel = SelScrubPasses;
       default: begin
         if (paddr_i[1:0] == 2'b00) begin
           if (paddr_i[11:4] == RegPortCredit[11:4]) begin
@@ -173,6 +200,9 @@ module ctm_csr
             sel = paddr_i[2] ? SelPortBurst : SelPortRate;
           end else if (paddr_i[11:7] == RegEcnCfg[11:7]) begin
             sel = SelEcnCfg;
+          end else if ((paddr_i[11:5] == RegQuarEntry[11:5]) &&
+                       (32'(quar_index) < QuarEntries)) begin
+            sel = SelQuarEntry;
           end
         end
       end
@@ -204,6 +234,8 @@ module ctm_csr
   logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate_q;
   logic [NumPorts-1:0][ShapeBurstWidth-1:0]  port_burst_q;
   ecn_cfg_t [NumGroups-1:0]   ecn_q;
+  logic                      audit_periodic_q;
+  logic [31:0]               audit_period_q;
 
   // Indirect access
   logic                      tab_busy_q;
@@ -234,6 +266,8 @@ module ctm_csr
       xoff_q           <= {NumGroups{ThreshReset}};
       xon_q            <= {NumGroups{ThreshReset}};
       ecn_q            <= '0;
+      audit_periodic_q <= 1'b0;
+      audit_period_q   <= '0;
       for (int unsigned index = 0; index < NumGroups; index++) begin
         class_q[index].reserved_min <= ReservedMinReset;
         class_q[index].weight       <= WeightReset;
@@ -268,6 +302,8 @@ module ctm_csr
           ecn_q[group].ramp_log2  <= pwdata_i[19:16];
           ecn_q[group].enable     <= pwdata_i[31];
         end
+        SelAuditCtrl:   audit_periodic_q            <= pwdata_i[1];
+        SelAuditPeriod: audit_period_q              <= pwdata_i;
         default: begin
         end
       endcase
@@ -353,6 +389,21 @@ module ctm_csr
         SelQuarDrops:    prdata_o = adm_stat_i.quar_drops;
         SelEcnMarks:     prdata_o = adm_stat_i.ecn_marks;
         SelXoffStatus:   prdata_o = adm_stat_i.xoff;
+        SelAuditCtrl:    prdata_o = {30'd0, audit_periodic_q, ras_status_i.audit_requested};
+        SelAuditPeriod:  prdata_o = audit_period_q;
+        SelAuditStatus:  prdata_o = {ras_status_i.audit_count, 14'd0, ras_status_i.audit_held,
+                                     ras_status_i.audit_busy};
+        SelAuditRet:     prdata_o = 32'(ras_status_i.audit_returned);
+        SelPortFlush:    prdata_o = 32'(ras_status_i.port_flush_busy);
+        SelQuarStatus:   prdata_o = {ras_status_i.quar_refused, 13'd0, ras_status_i.quar_used};
+        SelLostEvents:   prdata_o = {ras_status_i.lost_unit, ras_status_i.lost_log};
+        SelQuarEntry:    prdata_o = {ras_status_i.quar_entry[quar_index].valid,
+                                     ras_status_i.quar_entry[quar_index].flushed,
+                                     ras_status_i.quar_entry[quar_index].brk, 1'b0,
+                                     ras_status_i.quar_entry[quar_index].code, 8'd0,
+                                     16'(ras_status_i.quar_entry[quar_index].queue)};
+        SelEccUncorr:    prdata_o = ras_status_i.ecc_uncorrected;
+        SelScrubPasses:  prdata_o = ras_status_i.scrub_passes;
         default: begin
         end
       endcase
@@ -365,6 +416,16 @@ module ctm_csr
   assign irq_clear_o  = (write && sel == SelIrqStatus) ? pwdata_i : '0;
   assign log_pop_o    = write && (sel == SelErrPop);
   assign irq_enable_o = irq_enable_q;
+
+  always_comb begin
+    ras_req_o                = '0;
+    ras_req_o.audit_periodic = audit_periodic_q;
+    ras_req_o.audit_period   = audit_period_q;
+    ras_req_o.audit_start   = write && (sel == SelAuditCtrl) && pwdata_i[0];
+    ras_req_o.port_flush    = (write && (sel == SelPortFlush)) ? pwdata_i[NumPorts-1:0] : '0;
+    ras_req_o.release_valid = write && (sel == SelQuarRelease);
+    ras_req_o.release_queue = queue_t'(pwdata_i);
+  end
 
   always_comb begin
     cfg_o                = '0;

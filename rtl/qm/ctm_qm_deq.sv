@@ -40,6 +40,21 @@ module ctm_qm_deq
   output logic                          rsp_valid_o,
   output deq_rsp_t                      rsp_o,
 
+  // Containment ops and the faults that call for them
+  input  logic                          ctl_valid_i,
+  input  qm_ctl_t                       ctl_i,
+  output logic                          ctl_ready_o,
+  output logic                          ctl_done_valid_o,
+  output qm_ctl_done_t                  ctl_done_o,
+  output logic [DeqCauses-1:0]          cause_valid_o,
+  output qm_cause_t [DeqCauses-1:0]     cause_o,
+
+  // Audit marks: nodes reached by a walk, nodes named by a release
+  output logic                          walk_mark_valid_o,
+  output node_t                         walk_mark_node_o,
+  output logic                          rel_mark_valid_o,
+  output node_t                         rel_mark_node_o,
+
   // Read path
   output logic                          seg_valid_o,
   output seg_t                          seg_o,
@@ -47,7 +62,8 @@ module ctm_qm_deq
 
   output logic                          init_done_o,
   output logic                          err_valid_o,
-  output err_evt_t                      err_o
+  output err_evt_t                      err_o,
+  output logic                          err_lost_o
 );
 
   // ---------------------------------------------------------------------------
@@ -85,6 +101,24 @@ module ctm_qm_deq
   logic                           lookup_busy;
   logic                           f3_err_valid;
   err_evt_t                       f3_err;
+  logic                           lk_valid;
+  logic                           lk_fire_ok;
+  deq_in_op_t                     lk_op;
+  logic                           lk_ready;
+  logic                           op_queue_busy;
+
+  // Containment ops go first and hold back scheduler ops meanwhile. An op
+  // waits while its queue still has an op in flight.
+  always_comb begin
+    lk_op.ctl     = ctl_valid_i ? ctl_i.kind : CtlNone;
+    lk_op.queue   = ctl_valid_i ? ctl_i.queue : op_i.queue;
+    lk_op.deficit = ctl_valid_i ? '0 : op_i.deficit;
+  end
+
+  assign lk_fire_ok  = !lookup_busy && !op_queue_busy;
+  assign lk_valid    = (ctl_valid_i || op_valid_i) && lk_fire_ok;
+  assign op_ready_o  = lk_ready && lk_fire_ok && !ctl_valid_i;
+  assign ctl_ready_o = lk_ready && lk_fire_ok;
 
   ctm_qm_deq_lookup u_lookup (
     .clk_i             (clk_i),
@@ -94,9 +128,9 @@ module ctm_qm_deq
     .lc_valid_i        (lc_valid),
     .fr_valid_i        (fr_valid),
     .lnk_cnt_i         (lnk_cnt_i),
-    .op_valid_i        (op_valid_i),
-    .op_i              (op_i),
-    .op_ready_o        (op_ready_o),
+    .op_valid_i        (lk_valid),
+    .op_i              (lk_op),
+    .op_ready_o        (lk_ready),
     .xq_count_i        (xq_count),
     .wb_valid_i        (w_valid_q),
     .wb_queue_i        (w_done_q.rsp.queue),
@@ -476,7 +510,7 @@ module ctm_qm_deq
   logic       p_arrive;
 
   assign p1_next     = successor(p_ctx.layout.start, p_ctx.layout.cont, p_ctx.layout.slots,
-                                 p_ctx.layout.cells, p_ctx.entry.fill, p1_op_q.head.slot,
+                                 p_ctx.layout.cells, p_ctx.entry.body.fill, p1_op_q.head.slot,
                                  p1_op_q.committed - p1_op_q.head.consumed);
   assign p_req_queue = p1_op_q.queue;
   assign p_req_valid = p1_valid_q && p1_ctx_ok_q && !p1_op_q.fault && !p1_op_q.head.broken &&
@@ -564,6 +598,8 @@ module ctm_qm_deq
     .seg_room_i      (!seg_full),
     .seg_push_o      (seg_push),
     .seg_o           (seg_push_data),
+    .mark_valid_o    (walk_mark_valid_o),
+    .mark_node_o     (walk_mark_node_o),
     .drain_valid_o   (drain_valid_o),
     .drain_o         (drain_o),
     .done_valid_o    (x_done_valid),
@@ -589,6 +625,10 @@ module ctm_qm_deq
 
   assign seg_valid_o = !seg_empty;
 
+  assign rel_mark_valid_o = seg_push && ((seg_push_data.kind == SegRelease) ||
+                                         ((seg_push_data.kind == SegData) && seg_push_data.free_node));
+  assign rel_mark_node_o  = seg_push_data.node;
+
   // ---------------------------------------------------------------------------
   // Write-back and response
   // ---------------------------------------------------------------------------
@@ -606,14 +646,19 @@ module ctm_qm_deq
     end
   end
 
-  assign rsp_valid_o = w_valid_q;
+  assign rsp_valid_o = w_valid_q && (w_done_q.ctl == CtlNone);
   assign rsp_o       = w_done_q.rsp;
+
+  assign ctl_done_valid_o    = w_valid_q && (w_done_q.ctl != CtlNone);
+  assign ctl_done_o.kind     = w_done_q.ctl;
+  assign ctl_done_o.queue    = w_done_q.rsp.queue;
+  assign ctl_done_o.complete = w_done_q.complete;
+  assign ctl_done_o.brk      = w_done_q.brk;
 
   // ---------------------------------------------------------------------------
   // Backlog events
   // ---------------------------------------------------------------------------
   queue_t [NumPipes-1:0] bl_push_queue;
-  logic                  op_queue_busy;
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
@@ -631,7 +676,7 @@ module ctm_qm_deq
     .track_queue_i  (track_queue),
     .retire_valid_i (w_valid_q),
     .retire_tag_i   (w_done_q.tag),
-    .query_queue_i  (op_i.queue),
+    .query_queue_i  (lk_op.queue),
     .query_busy_o   (op_queue_busy),
     .bl_valid_o     (bl_valid_o),
     .bl_queue_o     (bl_queue_o),
@@ -648,6 +693,17 @@ module ctm_qm_deq
   logic [ErrSources-1:0] err_grant;
   logic [1:0]            err_grant_idx;
   logic                  err_grant_valid;
+
+  // Faults on the queue's own state, passed on for quarantine
+  assign cause_valid_o[0]   = f3_err_valid && f3_valid && (f3_err.code != ErrEccSingle);
+  assign cause_o[0].queue   = f3_err.queue;
+  assign cause_o[0].code    = f3_err.code;
+  assign cause_valid_o[1]   = p_err_valid;
+  assign cause_o[1].queue   = p_err.queue;
+  assign cause_o[1].code    = p_err.code;
+  assign cause_valid_o[2]   = x_err_valid;
+  assign cause_o[2].queue   = x_err.queue;
+  assign cause_o[2].code    = x_err.code;
 
   assign err_new        = {x_err_valid, p_err_valid, r_err_valid, f3_err_valid};
   assign err_new_evt[0] = f3_err;
@@ -669,7 +725,7 @@ module ctm_qm_deq
 
   // An event that finds its source's slot still full is dropped and counted;
   // sources report at most one event per op or response, so this needs four
-  // faults within a few clocks. The count saturates and has no register yet.
+  // faults within a few clocks.
   logic [ErrSources-1:0] err_drop;
   logic [LostWidth-1:0]  err_lost_q;
 
@@ -686,6 +742,8 @@ module ctm_qm_deq
       err_lost_q <= err_lost_q + LostWidth'(1);
     end
   end
+
+  assign err_lost_o = (err_drop != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -720,7 +778,10 @@ module ctm_qm_deq
   assign f_busy = lookup_busy || op_queue_busy;
 
   `CTM_ASSERT(deq_op_queue_of_pipe, op_valid_i |-> (queue_pipe(op_i.queue) == pipe_t'(Pipe)))
-  `CTM_ASSERT(deq_one_op_per_queue, (op_valid_i && op_ready_o) |-> !f_busy)
+  `CTM_ASSERT(deq_ctl_queue_of_pipe, ctl_valid_i |-> (queue_pipe(ctl_i.queue) == pipe_t'(Pipe)))
+  `CTM_ASSERT(deq_ctl_stable, (ctl_valid_i && !ctl_ready_o) |=> (ctl_valid_i && $stable(ctl_i)))
+  `CTM_ASSERT(deq_ctl_kind, ctl_valid_i |-> (ctl_i.kind != CtlNone))
+  `CTM_ASSERT(deq_one_op_per_queue, lk_valid |-> !f_busy)
   `CTM_ASSERT(deq_op_stable, (op_valid_i && !op_ready_o) |=> (op_valid_i && $stable(op_i)))
   `CTM_ASSERT(deq_seg_stable, (seg_valid_o && !seg_ready_i) |=> (seg_valid_o && $stable(seg_o)))
   `CTM_ASSERT(deq_lnk_rd_stable, (lnk_rd_valid_o && !lnk_rd_ready_i) |=>

@@ -5,6 +5,7 @@
 package ctm_qm_deq_pkg;
 
   import ctm_pkg::*;
+  import ctm_qm_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Sizes
@@ -45,13 +46,8 @@ package ctm_qm_deq_pkg;
   // Cached head link entry (owner dropped, checked on every read)
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    node_t                        next;
-    logic [SlotsPerNode-1:0]      ami;
-    slot_count_t                  fill;
-    logic [CumBytesWidth-1:0]     cum_bytes;
-    logic [CumCellsWidth-1:0]     cum_cells;
-    logic [SlotsPerNode-1:0][2:0] last_beats;
-    port_t [SlotsPerNode-1:0]     in_port;
+    node_t    next;
+    qm_body_t body;
   } head_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -62,6 +58,7 @@ package ctm_qm_deq_pkg;
   // cached entry is known to describe; fresh_seen holds the fresh table
   // toggles as they were when the last fresh chain was taken.
   typedef struct packed {
+    logic                quar;
     logic                drained;
     logic                broken;
     logic [NumPipes-1:0] fresh_seen;
@@ -99,7 +96,15 @@ package ctm_qm_deq_pkg;
   // ---------------------------------------------------------------------------
   // Op on its way from the head lookup to the executor
   // ---------------------------------------------------------------------------
+  // Op entering the lookup: a scheduler op or a containment op
   typedef struct packed {
+    qm_ctl_kind_e ctl;
+    queue_t       queue;
+    deficit_t     deficit;
+  } deq_in_op_t;
+
+  typedef struct packed {
+    qm_ctl_kind_e ctl;
     queue_t      queue;
     deq_tag_t    tag;
     deficit_t    deficit;
@@ -111,6 +116,9 @@ package ctm_qm_deq_pkg;
 
   // Executor result: response, new head state and tag
   typedef struct packed {
+    qm_ctl_kind_e ctl;
+    logic        complete;
+    logic        brk;
     deq_tag_t    tag;
     deq_rsp_t    rsp;
     head_state_t head;
@@ -198,12 +206,12 @@ package ctm_qm_deq_pkg;
     logic [QueueWidth:0]    owner_unused;
     owner_unused    = {entry.owner_valid, entry.owner};
     head.next       = entry.next;
-    head.ami        = entry.ami;
-    head.fill       = entry.fill;
-    head.cum_bytes  = entry.cum_bytes;
-    head.cum_cells  = entry.cum_cells;
-    head.last_beats = entry.last_beats;
-    head.in_port    = entry.in_port;
+    head.body.ami        = entry.ami;
+    head.body.fill       = entry.fill;
+    head.body.cum_bytes  = entry.cum_bytes;
+    head.body.cum_cells  = entry.cum_cells;
+    head.body.last_beats = entry.last_beats;
+    head.body.in_port    = entry.in_port;
     return head;
   endfunction
 
