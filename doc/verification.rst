@@ -224,6 +224,9 @@ Build D misses 100 Gb/s per port at every size      300-clock reads with 96 in f
 55.7 at 1,500, 48.4 to 59.4 at 9,216, 50.4 to 51.9  reach about half of the 41 and 68 Gb/s
 on the mix)                                         estimates; the cause of that half is not
                                                     yet found
+``node_exhaustion`` in build D (not in the test     The build D read rate above; the figure
+list) carries 19.77 Gb/s on a line-rate port        is the same on the tree before the
+against 95 (``dv/top/run.sh D node_exhaustion``)    lossless admission changes
 Use case 2 (lossless incast) is not run at the      Its tests are written from the
 top level                                           specification and are not in yet
 A double error in ingress staging is flagged on     ``ctm_wr`` does not poison the packet on
