@@ -287,7 +287,8 @@ Clear    ``head_used(h) = 0``, ``shared_used(h) < Xon(h)`` and
 Set has priority when both hold, which can happen only when Xon is above Xoff. The
 state of a group whose class is not lossless is cleared and its output is low. After
 reset every state is clear. ``pfc_xoff_o`` follows a change of the counts within
-16 clocks of the last beat that caused it, on ingress or on egress.
+16 clocks of the last beat that caused it, on ingress or on egress, and later only
+while admission requests are held back by a full enqueue queue.
 
 The XOFF state stays set while any buffer of the group is held in headroom, whatever
 its shared usage. Headroom is therefore spent only by packets that arrive while the
@@ -349,8 +350,8 @@ Depth                           Mark
 ``d >= m + 2^k``                Always
 ==============================  ====================================================
 
-Here ``r`` is bits 15:0 of a 32-bit LFSR of the packet's ingress pipe. Each LFSR
-advances in every clock after reset as ``x = (x >> 1) ^ (x[0] ? 0x80200003 : 0)``,
+Here ``r`` is bits 15:0 of a 32-bit LFSR of the packet's ingress pipe. In every clock
+after reset each LFSR takes 16 steps of ``x = (x >> 1) ^ (x[0] ? 0x80200003 : 0)``,
 the polynomial ``x^32 + x^22 + x^2 + x + 1``, from the seed 0x1F2E3D4C on pipe 0 and
 0x5A6B7C8D on pipe 1. Over many packets at one depth the mark rate is
 ``(d - m) / 2^k``.

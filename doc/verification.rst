@@ -42,8 +42,11 @@ table with what each must show.
 Test          Scope
 ============  ==============================================================================
 ingwr         Staging alignment, errored packets, admission handshake, write bursts, commit
-              order, write error poisoning, staging release order
-adm           Thresholds, node credits and reserve, two requests per clock, releases
+              order, write error poisoning, staging release order, staging bit flips
+adm           Thresholds, node credits and reserve, two requests per clock, releases split
+              by parts, headroom and its release order, XOFF against a model in every
+              clock, node watermark, ECN mark rate on the ramp, quarantine and flush,
+              counter events and status counters, admission RAM bit flips
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
@@ -68,6 +71,14 @@ csr           Register reset values and access, an access in the first clock aft
               indirect table access, error log order and overflow, interrupt, scrub pacing,
               reset in mid-traffic
 ============  ==============================================================================
+
+The ``adm`` testbench decides every request with a model of the interface
+specification and the unit's timing (architecture, section 9.3), and compares each
+release split, the group usage and ``pfc_xoff_o`` in every clock. On the ECN ramp the
+marks are random, so their count is compared with the sum of the mark probabilities of
+the decisions on the ramp and must lie within four standard deviations of it. With
+seed 1 (``make unit T=adm``) 1,113 marks were counted against 1,095.6 expected, with a
+standard deviation of 14.0.
 
 3. Top-Level Tests
 ==================
@@ -110,11 +121,11 @@ node_exhaustion     S               Two ports paused, one 64-byte packet to each
 bank_collide        S               64-byte line rate to queues that share every bank index
 ==================  ==============  ==========================================================
 
-The following cases wait for the lossless features and have no test yet: the release
-order of two queues sharing a lossless group (a release from one queue's reserve must
-not free the other's headroom), many empty lossless queues spending the node reserve
-while headroom is unspent, and the bytes that leave on a class after its pause rises
-with a large deficit and 9,216-byte packets. The following cases of the plan have no
+The following lossless cases have no top-level test yet: the release order of two queues
+sharing a lossless group (a release from one queue's reserve must not free the other's
+headroom, covered by the ``adm`` unit test), many empty lossless queues spending the
+node reserve while headroom is unspent, and the bytes that leave on a class after its
+pause rises with a large deficit and 9,216-byte packets. The following cases of the plan have no
 test yet either: bit flips in the on-chip RAM models (use case 4), port
 flush with reads in flight, the stranded-buffer bound under mixed traffic, and the
 lossless incast of use case 2.
@@ -125,6 +136,7 @@ lossless incast of use case 2.
 Every test run collects the following cover points:
 
 * both pipes ending a packet to one queue in one clock
+* two decisions on one lossless ingress group in one clock (``adm`` unit test count)
 * a tail read of a queue in the clock after its drain
 * a drain decision blocked by an in-flight enqueue
 * a head parked after the last slot that later moves to a successor
@@ -212,8 +224,19 @@ Build D misses 100 Gb/s per port at every size      300-clock reads with 96 in f
 55.7 at 1,500, 48.4 to 59.4 at 9,216, 50.4 to 51.9  reach about half of the 41 and 68 Gb/s
 on the mix)                                         estimates; the cause of that half is not
                                                     yet found
-Headroom, XOFF and XON, the node watermark and      Later step; ``pfc_xoff_o`` is held low,
-ECN marking are not built                           ECN is zero, use case 2 is not run
+``node_exhaustion`` in build D (not in the test     The build D read rate above; the figure
+list) carries 19.77 Gb/s on a line-rate port        is the same on the tree before the
+against 95 (``dv/top/run.sh D node_exhaustion``)    lossless admission changes
+Use case 2 (lossless incast) is not run at the      Its tests are written from the
+top level                                           specification and are not in yet
+A double error in ingress staging is flagged on     ``ctm_wr`` does not poison the packet on
+``stg_rd_err_o`` but the packet leaves with a good  it yet
+EOP
+The admission counter events are not consumed       The per-queue counters are a later step
+The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
+21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
+Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
+clocks lose error log entries                       queue of four; LossDrops counts every drop
 A shaped class can be overdrawn by one service per  Services issued while the token count
 queue, so a slow class with many queues or large    is still positive are charged when they
 quanta exceeds its rate over 10^6 clocks by more    return; only the unit test's one-queue
@@ -236,9 +259,7 @@ shadowed configuration updates are not built
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-Staging and the reorder buffer have no SECDED       Second review case R2-1, not built
-The release order of R2-3 and the node reserve      Built with headroom, a later step
-rule of R2-6
+The reorder buffer has no SECDED                    Second review case R2-1, not built
 Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
 and the scrubber walks every node, free or not      and rewritten by the next enqueue only
 A pure drain frees 0.73 nodes per clock, and        One link request per clock serves the
@@ -275,6 +296,9 @@ round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No synthesis or layout run (``make synth``,         Not built; timing of every stage is
 ``make pnr``)                                       estimated only
+The clock before the admission decision adds the    By estimate about four adder delays,
+depth, three clocks of charges and the ECN minimum  above the budget of two
+before its compares
 The free-node proof is bounded at 18 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone

@@ -87,13 +87,16 @@ module ctm_core
   adm_rel_t     [NumPipes-1:0] adm_rel;
 
   logic         [NumPipes-1:0] node_ret_valid;
-  cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
-  adm_stat_t                   adm_stat;
-  logic                        unused_cnt_evt;
-
-  assign unused_cnt_evt = ^adm_cnt_evt;
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
+
+  // Admission hooks not yet taken up by the counters and the write path
+  cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
+  adm_stat_t                   adm_stat;
+  logic         [NumPipes-1:0] stg_rd_err;
+  logic                        unused_adm_hooks;
+
+  assign unused_adm_hooks = ^{adm_cnt_evt, stg_rd_err};
 
   logic         [NumPipes-1:0] alloc_valid;
   node_t        [NumPipes-1:0] alloc_node;
@@ -256,6 +259,7 @@ module ctm_core
       .stg_rd_en_i     (stg_rd_en[pipe]),
       .stg_rd_line_i   (stg_rd_line[pipe]),
       .stg_rd_data_o   (stg_rd_data[pipe]),
+      .stg_rd_err_o    (stg_rd_err[pipe]),
       .stg_done_i      (stg_done[pipe]),
       .err_valid_o     (err_valid[UnitIng0 + pipe]),
       .err_o           (err[UnitIng0 + pipe])
