@@ -230,11 +230,14 @@ allocation from the free stacks reaches 0.84        free stacks of all channels.
 (``make unit T=bufm_rate``, listed xfail), against  spill and refill need a free-stack port
 1.55 needed. Balanced takes and frees reach 2.0     per link bank. Egress waits on the free
                                                     path during a drain
-64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. The free-node
-reach 95.4 to 97.0 Gb/s per port on the wire in     manager sustains 2.0 takes and 2.0 frees
-build S (``make test``), against 99                 per clock in its unit test, and the tree
+64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. In that run
+reach 95.4 to 97.0 Gb/s per port on the wire in     the free-node manager held no free and
+build S (``make test``), against 99                 always showed two nodes, and ingress
+                                                    ``tready`` stayed high, so the loss is on
+                                                    the dequeue and scheduling side (see the
+                                                    fresh-queue commit item above). The tree
                                                     before the free-node changes measures the
-                                                    same; the cause is not yet found
+                                                    same
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node
