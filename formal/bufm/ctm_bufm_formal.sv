@@ -62,7 +62,9 @@ module ctm_bufm_formal
   assign alloc_take = take_i & alloc_valid;
   assign free_valid = free_valid_i & free_ready;
 
-  ctm_bufm u_dut (
+  ctm_bufm #(
+    .LocalDepth (0)
+  ) u_dut (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .alloc_valid_o   (alloc_valid),

@@ -9,6 +9,7 @@
 ../../rtl/common/ctm_ram_1r1w.sv
 ../../rtl/common/ctm_init_sweep.sv
 ../../rtl/bufm/ctm_bufm_bitmap.sv
+../../rtl/bufm/ctm_bufm_local.sv
 ../../rtl/bufm/ctm_bufm_chan.sv
 ../../rtl/bufm/ctm_bufm_pick.sv
 ../../rtl/bufm/ctm_bufm.sv

@@ -1,5 +1,6 @@
 ctm_bufm_pkg.sv
 ctm_bufm_bitmap.sv
+ctm_bufm_local.sv
 ctm_bufm_chan.sv
 ctm_bufm_pick.sv
 ctm_bufm.sv

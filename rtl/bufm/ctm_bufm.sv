@@ -17,7 +17,9 @@ module ctm_bufm
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
   import ctm_bufm_pkg::*;
-(
+#(
+  parameter int unsigned LocalDepth = LocalStackDepth
+) (
   input  logic                         clk_i,
   input  logic                         rst_ni,
 
@@ -197,7 +199,8 @@ module ctm_bufm
     end
 
     ctm_bufm_chan #(
-      .Chan (chan)
+      .Chan       (chan),
+      .LocalDepth (LocalDepth)
     ) u_chan (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

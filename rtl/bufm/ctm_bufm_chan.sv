@@ -18,7 +18,8 @@ module ctm_bufm_chan
   import ctm_pkg::*;
   import ctm_bufm_pkg::*;
 #(
-  parameter int unsigned Chan = 0
+  parameter int unsigned Chan       = 0,
+  parameter int unsigned LocalDepth = LocalStackDepth
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
@@ -279,14 +280,96 @@ module ctm_bufm_chan
   assign sweep_done         = bitmap_res[1].valid && bitmap_res[1].sweep;
 
   // ---------------------------------------------------------------------------
-  // Conflicts and errors of marks and sweeps
+  // On-chip stack, then the overflow stack in link memory
+  // ---------------------------------------------------------------------------
+  // The on-chip stack takes a spill or gives a refill every clock in every
+  // channel. Link memory serves one channel per clock, so it is used only
+  // past the on-chip stack.
+  logic        spill;
+  logic        refill;
+  logic        refill_done;
+  logic        refill_bad;
+  logic        loss;
+  node_index_t spill_index;
+  logic        local_push;
+  logic        local_pop;
+  logic        local_valid;
+  node_index_t local_index;
+  logic        local_single;
+  logic        local_double;
+  logic        local_full;
+  chan_count_t local_count;
+  logic        local_done;
+  logic        stack_push;
+
+  assign spill_index = cache_q[cache_head_q + CachePtrWidth'(check_issue && check_from_cache)];
+
+  // A lost channel has an empty cache until its rebuild refills it
+  assign local_push = bitmap_init_done && !local_full &&
+                      (cache_count_q >= CacheCountWidth'(SpillMark));
+  assign local_pop  = bitmap_init_done && !lost_q && !pending_q && (local_count != '0) &&
+                      (cache_count_q <= CacheCountWidth'(RefillMark));
+
+  if (LocalDepth > 0) begin : g_local
+    logic [$clog2(LocalDepth + 1)-1:0] count;
+
+    ctm_bufm_local #(
+      .Depth (LocalDepth)
+    ) u_local (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (loss),
+      .push_i       (local_push),
+      .push_index_i (spill_index),
+      .pop_i        (local_pop),
+      .pop_valid_o  (local_valid),
+      .pop_index_o  (local_index),
+      .pop_single_o (local_single),
+      .pop_double_o (local_double),
+      .count_o      (count),
+      .full_o       (local_full)
+    );
+
+    assign local_count = chan_count_t'(count);
+  end else begin : g_no_local
+    assign local_valid  = 1'b0;
+    assign local_index  = '0;
+    assign local_single = 1'b0;
+    assign local_double = 1'b0;
+    assign local_count  = '0;
+    assign local_full   = 1'b1;
+  end
+
+  assign local_done = local_valid && !local_double;
+
+  assign spill_req_o  = bitmap_init_done && !pending_q && local_full &&
+                        (cache_count_q >= CacheCountWidth'(SpillMark));
+  assign refill_req_o = bitmap_init_done && !lost_q && !pending_q && !local_valid &&
+                        (local_count == '0) && (depth_q != '0) &&
+                        (cache_count_q <= CacheCountWidth'(RefillMark));
+  assign spill        = stack_grant_i && spill_req_o;
+  assign refill       = stack_grant_i && refill_req_o;
+
+  // A pop whose successor left the channel is treated as a double error
+  assign refill_bad   = refill_rsp_i.err_double ||
+                        ((depth_q > chan_count_t'(1)) && (node_chan(refill_rsp_i.next) !=
+                                                          chan_t'(Chan)));
+  assign refill_done  = refill_rsp_valid_i && !refill_bad;
+  assign loss         = (refill_rsp_valid_i && refill_bad) || (local_valid && local_double);
+  assign stack_push   = refill_done || local_done;
+
+  assign stack_top_o   = top_q;
+  assign spill_index_o = spill_index;
+
+  // ---------------------------------------------------------------------------
+  // Conflicts and errors of marks, sweeps and the on-chip stack
   // ---------------------------------------------------------------------------
   always_comb begin
     conflict_o       = 1'b0;
     conflict_index_o = bitmap_res[0].index;
-    ecc_valid_o      = 1'b0;
+    ecc_valid_o      = local_valid && local_single;
     ecc_code_o       = ErrEccSingle;
-    ecc_index_o      = bitmap_res[0].index;
+    ecc_index_o      = local_index;
     for (int lane = NumPipes - 1; lane >= 0; lane--) begin
       if (bitmap_res[lane].valid && bitmap_res[lane].conflict) begin
         conflict_o       = 1'b1;
@@ -304,36 +387,6 @@ module ctm_bufm_chan
       end
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Stack grant and refill response
-  // ---------------------------------------------------------------------------
-  logic        spill;
-  logic        refill;
-  logic        refill_done;
-  logic        refill_bad;
-  logic        loss;
-  node_index_t spill_index;
-
-  // A lost channel has an empty cache until its rebuild refills it
-  assign spill_req_o  = bitmap_init_done && !pending_q &&
-                        (cache_count_q >= CacheCountWidth'(SpillMark));
-  assign refill_req_o = bitmap_init_done && !lost_q && !pending_q &&
-                        (cache_count_q <= CacheCountWidth'(RefillMark)) && (depth_q != '0);
-  assign spill        = stack_grant_i && spill_req_o;
-  assign refill       = stack_grant_i && refill_req_o;
-  assign spill_index  = cache_q[cache_head_q +
-                                 CachePtrWidth'(check_issue && check_from_cache)];
-
-  // A pop whose successor left the channel is treated as a double error
-  assign refill_bad   = refill_rsp_i.err_double ||
-                        ((depth_q > chan_count_t'(1)) && (node_chan(refill_rsp_i.next) !=
-                                                          chan_t'(Chan)));
-  assign refill_done  = refill_rsp_valid_i && !refill_bad;
-  assign loss         = refill_rsp_valid_i && refill_bad;
-
-  assign stack_top_o   = top_q;
-  assign spill_index_o = spill_index;
 
   // ---------------------------------------------------------------------------
   // Free admission
@@ -402,10 +455,10 @@ module ctm_bufm_chan
 
   always_comb begin
     cache_pops  = CacheCountWidth'(check_issue && check_from_cache) +
-                  CacheCountWidth'(spill);
+                  CacheCountWidth'(spill) + CacheCountWidth'(local_push);
     cache_space = CacheCountWidth'(CacheDepth) - cache_count_q + cache_pops;
 
-    push_index[0] = top_q;
+    push_index[0] = local_valid ? local_index : top_q;
     push_index[1] = free_res_o[0].index;
     push_index[2] = free_res_o[1].index;
     push_index[3] = sweep_push_index_o;
@@ -417,8 +470,8 @@ module ctm_bufm_chan
               ({1'b0, free_res_o[lane].index[NodeIndexWidth-1 -: WordAddrWidth]} < sweep_done_q);
       free_keep_o[lane] = free_res_o[lane].valid && free_res_o[lane].ok && (!lost_q || swept);
     end
-    push_valid   = {sweep_push, free_keep_o, refill_done};
-    cache_pushes = CacheCountWidth'(refill_done) + CacheCountWidth'(free_keep_o[0]) +
+    push_valid   = {sweep_push, free_keep_o, stack_push};
+    cache_pushes = CacheCountWidth'(stack_push) + CacheCountWidth'(free_keep_o[0]) +
                    CacheCountWidth'(free_keep_o[1]) + CacheCountWidth'(sweep_push);
   end
 
@@ -613,7 +666,7 @@ module ctm_bufm_chan
   assign ready_index_o = ready_q[ready_head_q];
   assign lost_o        = lost_q;
   assign loss_o        = loss;
-  assign loss_index_o  = top_q;
+  assign loss_index_o  = (local_valid && local_double) ? '0 : top_q;
   assign loss_count_o  = free_count_next - chan_count_t'(ready_count_next);
   assign free_count_o  = free_count_q;
 
@@ -623,7 +676,8 @@ module ctm_bufm_chan
 `ifdef CTM_BUFM_MODEL
   // Every free node of a working channel sits in exactly one list
   chan_count_t listed;
-  assign listed = chan_count_t'(cache_count_q) + depth_q + chan_count_t'(ready_count_q) +
+  assign listed = chan_count_t'(cache_count_q) + depth_q + local_count +
+                  chan_count_t'(local_valid) + chan_count_t'(ready_count_q) +
                   chan_count_t'(inflight_q) + (chan_count_t'(NodesPerChan) - fresh_q);
   chan_free_count_listed : assert property (@(posedge clk_i)
     !rst_ni || lost_q || free_count_q == listed);
@@ -647,6 +701,8 @@ module ctm_bufm_chan
   `CTM_ASSERT(chan_pop_when_ready, ready_pop_i |-> ready_valid_o)
   `CTM_ASSERT(chan_refill_expected, refill_rsp_valid_i |-> pending_q)
   `CTM_ASSERT(chan_no_stack_with_refill, !(spill_req_o && refill_req_o))
+  `CTM_ASSERT(chan_one_stack_push, !(refill_done && local_valid))
+  `CTM_ASSERT(chan_one_spill, !(spill && local_push))
   `CTM_ASSERT(chan_fresh_bound, fresh_q <= chan_count_t'(NodesPerChan))
 
 endmodule

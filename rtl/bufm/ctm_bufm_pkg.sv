@@ -29,6 +29,9 @@ package ctm_bufm_pkg;
   localparam int unsigned MarkPtrWidth    = 3;
   localparam int unsigned MarkCountWidth  = 4;
   localparam int unsigned RebuildWidth    = 16;
+  localparam int unsigned LocalStackMax   = 2048;
+  localparam int unsigned LocalStackDepth = (NodesPerChan < LocalStackMax) ? NodesPerChan :
+                                                                             LocalStackMax;
 
   // ---------------------------------------------------------------------------
   // Free bitmap, one bit per node, set while allocated or held for allocation,

@@ -63,7 +63,15 @@ module tb_bufm;
   logic [NumChannels-1:0] stack_lost;
   logic [15:0]            stack_rebuilds;
 
+  // The main test keeps a short on-chip stack so that the link-memory stack
+  // is used; the rate test keeps the build's depth
+`ifdef TB_BUFM_RATE
   ctm_bufm dut (
+`else
+  ctm_bufm #(
+    .LocalDepth (64)
+  ) dut (
+`endif
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .alloc_valid_o   (alloc_valid),
@@ -117,6 +125,7 @@ module tb_bufm;
   int          ecc_singles_seen;
   node_t       ecc_double_node;
   bit          ecc_double_armed;
+  bit          local_single_armed;
   int          errors;
   int          cycle;
   string       first_error;
@@ -214,6 +223,7 @@ module tb_bufm;
     conflict_armed   = 1'b0;
     ecc_single_word  = -1;
     ecc_double_armed = 1'b0;
+    local_single_armed = 1'b0;
   endfunction
 
   function automatic void own(node_t node);
@@ -599,6 +609,10 @@ module tb_bufm;
       ecc_singles_seen++;
       return;
     end
+    if (event_in.code == ErrEccSingle && local_single_armed && chan == 2) begin
+      local_single_armed = 1'b0;
+      return;
+    end
     if (event_in.code == ErrEccDouble && ecc_double_armed &&
         event_in.node == ecc_double_node) begin
       ecc_double_armed = 1'b0;
@@ -854,7 +868,7 @@ module tb_bufm;
     if (int'(dut.lost_total_q) != lost_before) begin
       fail($sformatf("%s: %0d nodes lost", name, int'(dut.lost_total_q) - lost_before));
     end
-    if (int'(free_nodes) != int'(NumNodes)) begin
+    if (lost_slack() == 0 && int'(free_nodes) != int'(NumNodes)) begin
       fail($sformatf("%s: free_nodes_o %0d after freeing every node", name, free_nodes));
     end
     $display("%s: %0d frees in %0d clocks, %0.3f per clock, %0.3f in the first %0d clocks, %0d offer clocks held",
@@ -1283,6 +1297,22 @@ module tb_bufm;
       fail($sformatf("drain at %0.3f frees per clock, below 1.55", free_rate));
     end
 
+    // One flipped bit in channel 2's top on-chip stack entry is corrected, two
+    // in channel 3's lose that channel's lists until the sweep
+`ifdef TB_BUFM_RATE
+    begin
+      int top2;
+      int top3;
+      top2 = int'(dut.g_chan[2].u_chan.g_local.u_local.count_q) - 1;
+      top3 = int'(dut.g_chan[3].u_chan.g_local.u_local.count_q) - 1;
+      dut.g_chan[2].u_chan.g_local.u_local.u_ram.mem_q[top2][3] ^= 1'b1;
+      dut.g_chan[3].u_chan.g_local.u_local.u_ram.mem_q[top3][1] ^= 1'b1;
+      dut.g_chan[3].u_chan.g_local.u_local.u_ram.mem_q[top3][6] ^= 1'b1;
+      local_single_armed = 1'b1;
+      injected_chan      = 3;
+    end
+`endif
+
     // Allocation alone from the stacks
     take_percent = 100;
     takes_before = stat_takes;
@@ -1313,8 +1343,15 @@ module tb_bufm;
     end
     quiet_check("after the sustained rate");
 
-    // A drain alone
+    // A drain alone, then the sweep rebuilds channel 3
     drain("drain at the end", 100);
+    if (local_single_armed) begin
+      fail("no event for the corrected on-chip stack entry");
+    end
+    if (!chan_lost[3]) begin
+      fail("channel 3 not lost after a double error in its on-chip stack");
+    end
+    phase_audit("rebuild of channel 3", 0, 1'b0, -1);
   endtask
 
   initial begin
