@@ -129,9 +129,12 @@ and ``ctm_qm`` signals room for their backlog events, and each retired packet ra
 queue's committed count. A response other than OKAY
 poisons the packet, which is still committed and leaves with an error EOP.
 
-``ctm_bufm`` keeps per channel a flop cache of free identifiers, an overflow stack
+``ctm_bufm`` keeps per channel a flop cache of free identifiers, an on-chip stack of up
+to 2,048 identifiers with SECDED (every node of a channel in build S), an overflow stack
 threaded through the ``next`` fields of free link entries, and a fresh-node watermark, so
-reset needs no list walk. Each clock it offers two nodes in different channels, taken
+reset needs no list walk. The cache spills to and refills from the on-chip stack in
+every channel at once, one node per clock each. Link memory takes one stack request per
+clock for all channels, so it is used only past the on-chip stack. Each clock it offers two nodes in different channels, taken
 from the channels with the most free nodes that are not busy, using the previous clock's
 counts. The free bitmap checks every allocation and free and refuses a double free or an
 out-of-range identifier.
@@ -149,6 +152,25 @@ through the cache, so it needs no pause in allocation. A lost channel keeps its 
 list and is rebuilt by the next sweep, which also lists the nodes that the bitmap shows
 free. The build S bank groups send their SECDED events to the error log through one
 source, lowest channel first.
+
+The audit ports of ``ctm_bufm`` are listed in the following table. Inputs are registered
+on entry, so each takes effect one clock after it is driven.
+
+===========================  ===  ==========================================================
+Port                         Dir  Use
+===========================  ===  ==========================================================
+``audit_start_i``            in   Pulse. Clears every mark; takes from the next clock on are
+                                  marked until the sweep ends
+``audit_mark_valid_i[3:0]``  in   Marks of reachable nodes, any channels, four per clock
+``audit_mark_node_i[3:0]``   in   Node of each mark
+``audit_sweep_i``            in   Pulse after the last mark. Starts the sweep in every
+                                  channel
+``audit_busy_o``             out  High from the start pulse to the end of the sweep
+``audit_sweep_done_o``       out  One-clock pulse when every channel has listed its returns
+``audit_returned_o``         out  Nodes listed by the last sweep, valid with the done pulse
+``audit_conflict_valid_o``   out  A mark found its node free in the bitmap
+``audit_conflict_node_o``    out  That node, one report per clock, lowest channel first
+===========================  ===  ==========================================================
 
 5. Dequeue and Egress
 =====================
@@ -380,6 +402,7 @@ Tail state               16K x about 110 bits                     2R2W from 1R1W
 Head state               2 x 8K x about 155 bits                  1R1W per pipe, SECDED
 Free and mark bitmaps    16 banks of 4 x 512 x 137 bits           1R1W, two copies replicated per
                                                                   lane, SECDED
+On-chip free stacks      16 x 2,048 x 21 bits                     1R1W, SECDED
 Ingress staging          2 x 512 x 1,024 bits                     1R1W
 Reorder buffer           2 x 128 slots x 8 beats x 256 bits       8 banks by beat
 Scheduler, admission     16K entries each                         Split and replicated per rule 6

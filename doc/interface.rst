@@ -455,6 +455,7 @@ the reset completes after it.
 FreeNodes reads the nodes that can still be allocated. It equals the number of nodes of
 the build after initialization, falls by one for every node the queue manager takes, and
 rises by one for every accepted free. A refused free (code 3 or 4) leaves it unchanged.
+The free-node manager takes up to two allocations and two frees per clock.
 
 11.2 Free-bitmap protection
 ---------------------------
@@ -483,10 +484,14 @@ Events of the free-node manager carry unit 3.
 11.3 Free-stack loss and rebuild
 --------------------------------
 
-Each channel keeps its free nodes in a short list on chip and an overflow stack threaded
-through the link entries of free nodes. When the read of a stack entry returns a
-double-bit error, or a successor in another channel, the channel discards its stack and
-its on-chip list and logs code 10 with the node whose entry was read. From then until
+Each channel keeps its free nodes in a short list and a stack on chip, and in an
+overflow stack threaded through the link entries of free nodes. The on-chip stack holds
+up to 2,048 nodes, or every node of the channel in build S, and its entries carry SECDED.
+A single-bit error in an on-chip stack entry is corrected and logged with code 1 and
+unit 3. When the read of a link-memory stack entry returns a double-bit error or a
+successor in another channel, or an on-chip stack entry has a double-bit error, the
+channel discards all three lists and logs code 10, with the node whose link entry was
+read or with index 0 of the channel for the on-chip stack.From then until
 the next audit sweep has rebuilt it, the following holds for that channel:
 
 * No node of the channel is allocated. Up to four nodes that had already been checked

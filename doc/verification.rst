@@ -48,7 +48,8 @@ bufm          Channel choice, two allocations in different channels, cache spill
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
               and conflicts under traffic, bitmap SECDED, rates over 20,000 clocks
-bufm_rate     Drain rate and allocation rate with the free nodes in the stacks
+bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
+              SECDED, rebuild of the channel that lost its stack
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
@@ -225,11 +226,10 @@ The release order of R2-3 and the node reserve      Built with headroom, a later
 rule of R2-6
 Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
 and the scrubber walks every node, free or not      and rewritten by the next enqueue only
-A pure drain frees 0.73 nodes per clock, and        One link request per clock serves the
-allocation from the free stacks reaches 0.84        free stacks of all channels. Parallel
-(``make unit T=bufm_rate``, listed xfail), against  spill and refill need a free-stack port
-1.55 needed. Balanced takes and frees reach 2.0     per link bank. Egress waits on the free
-                                                    path during a drain
+In build D a drain past the on-chip stacks (about  Link memory serves one channel's stack
+33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
+allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
+per clock                                           per clock (``make unit T=bufm_rate``)
 64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. In that run
 reach 95.4 to 97.0 Gb/s per port on the wire in     the free-node manager held no free and
 build S (``make test``), against 99                 always showed two nodes, and ingress
