@@ -300,5 +300,5 @@ its RTL was written. They are listed in the following table.
      - High
      - Fixed. A lost channel lists a free only in a word the sweep has passed. The sweep
        uses lane 1, so it sees a free of the same word on lane 0 in the same clock.
-     - Unit test ``bufm`` rebuilds at rest only. A rebuild under traffic is planned.
+     - Unit test ``bufm`` (rebuild under traffic, exact free count).
 

@@ -1093,6 +1093,7 @@ module tb_bufm;
     int          rebuild_expect;
     int          rebuilds_before;
     int          clocks;
+    bit          saved_choice;
     node_count_t free_before;
     take_percent = 0;
     free_percent = 0;
@@ -1148,7 +1149,12 @@ module tb_bufm;
       free_percent = 50;
     end
 
-    // Sweep under traffic
+    // Sweep under traffic. A rebuilt channel's count jumps at the end, which
+    // the model's free history of the choice check does not follow.
+    saved_choice = check_choice;
+    if (lost_chans > 0) begin
+      check_choice = 1'b0;
+    end
     pulse(audit_sweep);
     clocks = 0;
     while (!audit_sweep_done && clocks < SweepLimit) begin
@@ -1164,7 +1170,8 @@ module tb_bufm;
     if (lost_chans == 0 && int'(audit_returned) != leaks) begin
       fail($sformatf("%s: sweep returned %0d nodes, %0d leaked", name, audit_returned, leaks));
     end
-    if (lost_chans > 0 && (int'(audit_returned) > leaks + rebuild_expect ||
+    // Frees during a sweep under traffic may be listed by the rebuild
+    if (lost_chans > 0 && !traffic && (int'(audit_returned) > leaks + rebuild_expect ||
                            int'(audit_returned) + lost_chans * int'(ReadySlack) <
                            leaks + rebuild_expect)) begin
       fail($sformatf("%s: sweep returned %0d nodes, %0d leaked and %0d to rebuild", name,
@@ -1195,6 +1202,7 @@ module tb_bufm;
       conflict_armed = 1'b0;
     end
     quiet_check(name);
+    check_choice = saved_choice;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1436,6 +1444,8 @@ module tb_bufm;
     phase_random(2000, 70, 60);
     quiet_check("after the rebuild");
     phase_audit("audit under traffic", 24, 1'b1, -1);
+    phase_stack_loss();
+    phase_audit("rebuild under traffic", 12, 1'b1, -1);
     phase_ecc();
     do_reset();
     phase_random(1000, 70, 60);
