@@ -611,8 +611,9 @@ module tb_top;
   // 64-byte frames at line rate, each to one of 4,096 queues per port, so
   // nearly every packet takes a node and frees it. The rate is always checked.
   task automatic run_spread_64();
-    longint start;
-    longint clocks;
+    longint      start;
+    longint      clocks;
+    logic [31:0] data;
     clocks = long_run ? 100000 : 10000;
     start  = cycle;
     model.meas_start = start + 2000;
@@ -634,6 +635,11 @@ module tb_top;
       if (model.wire_rate(p, clocks - 2000) < 99.0)
         model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, target 100", p,
                              model.wire_rate(p, clocks - 2000)));
+    // No free stack was lost or rebuilt
+    apb_read(RegStackLost, data);
+    if (data != '0) model.fail($sformatf("StackLost reads 0x%08h", data));
+    apb_read(RegRebuilds, data);
+    if (data != '0) model.fail($sformatf("Rebuilds reads 0x%08h", data));
   endtask
 
   task automatic run_backpressure();

@@ -34,10 +34,11 @@ Built and tested in this release:
 - Admission at EOP, two decisions per clock in EOP order, dynamic per-queue thresholds
   (alpha a power of two), reserved minimums, worst-case node reservation and a lossy node
   reserve
-- Free-node manager with per-channel caches, overflow stacks threaded through link
-  memory, a fresh-node watermark, least-occupancy channel choice for two allocations per
-  clock in different channels, and a free bitmap that refuses double and out-of-range
-  frees
+- Free-node manager with per-channel caches, on-chip stacks and overflow stacks
+  threaded through link memory, a fresh-node watermark, least-occupancy channel choice
+  for two allocations per clock in different channels, and a free bitmap with SECDED
+  that refuses double and out-of-range frees; the free-node side of the audit (marks,
+  background sweep, rebuild of a lost free stack)
 - Linked-list queue manager: 16 link-memory banks with SECDED, 2R2W tail state with a
   live-value table, two enqueues and one dequeue per pipe per clock, AMI boundary mask,
   cumulative length and cells per node, owner tags, drain decision and node release
@@ -53,10 +54,10 @@ Built and tested in this release:
   write errors, aborts and header mismatch
 - APB registers, error log and interrupt, link-memory scrubber with the write-back
   dropped after a newer write
-- Build S bank groups with SECDED
+- Build S bank groups with SECDED and error events to the log
 
 Not built in this release: lossless headroom, XOFF/XON and ECN marking, shapers,
-quarantine, flush and audit, per-queue counters and shadowed updates. The known-issues
+quarantine, flush and the audit walk, per-queue counters and shadowed updates. The known-issues
 list in `doc/verification.rst` carries these and every open weakness.
 
 ## Measured results
@@ -71,6 +72,9 @@ bytes of overhead per frame).
 | Build D, use case 1, 64 / 65 / 257 bytes, 10,000 clocks | 18.6–27.9 / 21.1–25.3 / 32.2–34.7 Gb/s | 100 (miss) | `make perf` |
 | Build D, use case 1, 1,500 / 9,216 bytes / mix, 100,000 clocks | 53.6–55.7 / 48.4–59.4 / 50.4–51.9 Gb/s | 100 (miss) | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
+| Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
+| Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
+| Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 95.4 to 97.0 Gb/s per port (miss) | 100 | `make test` (`spread_64`) |
 | Read return path, beats accepted per clock | 5.3 to 5.9 | 4 | `make unit T=rd` |
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
 | Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
