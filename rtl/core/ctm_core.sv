@@ -164,14 +164,6 @@ module ctm_core
   logic [NumErrSources-1:0]    err_valid;
   err_evt_t [NumErrSources-1:0] err;
 
-  // Sources without events of their own
-  assign err_valid[UnitRas]  = 1'b0;
-  assign err[UnitRas]        = '0;
-  assign err_valid[UnitCsr]  = 1'b0;
-  assign err[UnitCsr]        = '0;
-  assign err_valid[UnitSram] = sram_err_valid_i;
-  assign err[UnitSram]       = sram_err_i;
-
   logic                        log_pop;
   logic [7:0]                  log_count;
   err_evt_t                    log_head;
@@ -626,11 +618,13 @@ module ctm_core
     .irq_o             (irq_o)
   );
 
-  // No source of these units yet
+  // No source of this unit yet
   assign err_valid[UnitCsr]  = 1'b0;
   assign err[UnitCsr]        = '0;
-  assign err_valid[UnitSram] = 1'b0;
-  assign err[UnitSram]       = '0;
+
+  // Bank groups of build S
+  assign err_valid[UnitSram] = sram_err_valid_i;
+  assign err[UnitSram]       = sram_err_i;
 
   // Admission takes quarantines and charge returns once its ports land
   assign flush_ret_ready = 1'b1;
