@@ -89,6 +89,9 @@ uc1_64 ... uc1_mix  S, D            Every port at 100 Gb/s with 64, 65, 257, 1,5
 spread_64           S               64-byte frames at 100 Gb/s per port, each to one of
                                     4,096 queues, so nearly every packet takes and frees a
                                     node; fails below 99 Gb/s on the wire per port
+audit_traffic       S               Periodic audits from the start of traffic to 256 queues
+                                    per port; every packet unchanged, the last sweep returns
+                                    nothing, every node free at the end
 backpressure        S               Egress stalls, port credits and memory stalls
 err_eop             S               Errored ingress packets between good ones on one queue,
                                     so the good packets around an errored EOP share nodes

@@ -15,6 +15,7 @@
 #   smoke          fifteen sizes from 1 to 9,216 bytes on every port
 #   uc1_64         line rate on all four ports, 64-byte frames
 #   spread_64      the same, each packet to one of 4,096 queues per port
+#   audit_traffic  back-to-back audits under traffic, nothing returned
 #   uc1_65         the same with 65-byte frames
 #   uc1_257        the same with 257-byte frames
 #   uc1_1500       the same with 1,500-byte frames

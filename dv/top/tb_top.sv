@@ -644,6 +644,42 @@ module tb_top;
     if (data != '0) model.fail($sformatf("Rebuilds reads 0x%08h", data));
   endtask
 
+  // Periodic audits, back to back, under traffic to 256 queues per port.
+  // Every packet must pass unchanged, the last audit may return no node, and
+  // the free count ends at every node.
+  task automatic run_audit_traffic();
+    longint      clocks;
+    logic [31:0] data;
+    int unsigned audits;
+    clocks = long_run ? 100000 : 10000;
+    apb_write(RegAuditPeriod, 32'd0);
+    apb_write(RegAuditCtrl, 32'h3);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.9;
+      model.gen[p].sizes      = '{64, 65, 257, 1500};
+      model.gen[p].stop_cycle = cycle + clocks;
+      model.gen[p].next_due   = real'(cycle);
+      for (int i = 0; i < 256; i++)
+        model.gen[p].queues.push_back(make_queue(p ^ 1, i % NumClasses, 3 * i + p));
+    end
+    drain();
+
+    // Stop the periodic start and let the last audit end
+    apb_write(RegAuditCtrl, 32'h0);
+    do begin
+      wait_clocks(64);
+      apb_read(RegAuditStatus, data);
+    end while (data[0]);
+    audits = data[31:16];
+    apb_read(RegAuditRet, data);
+    $display("audits completed %0d, last returned %0d nodes", audits, data[19:0]);
+    if (audits < 1) model.fail("no audit completed");
+    if (data[19:0] != 0) model.fail($sformatf("the last audit returned %0d nodes", data[19:0]));
+    apb_read(RegStackLost, data);
+    if (data != '0) model.fail($sformatf("StackLost reads 0x%08h", data));
+  endtask
+
   task automatic run_backpressure();
     model.sink_stall_pct = 30;
     model.mem_stall_pct  = 10;
@@ -1404,6 +1440,7 @@ module tb_top;
       "bank_collide":  run_bank_collide();
       "port_isolation": run_port_isolation();
       "spread_64":     run_spread_64();
+      "audit_traffic": run_audit_traffic();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
