@@ -281,6 +281,9 @@ No synthesis or layout run (``make synth``,         Not built; timing of every s
 The free-node proof is bounded at 18 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
+The free-node proof ties the audit inputs low and   The proof harness has no model of marks
+leaves out the on-chip free stack                   or of the stack RAM yet; the unit tests
+                                                    cover both
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
 One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it. By
