@@ -46,6 +46,8 @@
 #define CTM_REG_HEADROOM(g)       (0x200u + 4u * (uint32_t)(g))
 #define CTM_REG_XOFF(g)           (0x280u + 4u * (uint32_t)(g))
 #define CTM_REG_XON(g)            (0x300u + 4u * (uint32_t)(g))
+#define CTM_REG_STACK_LOST        0x440u
+#define CTM_REG_REBUILDS          0x444u
 #define CTM_REG_SHAPE_RATE(g)     (0x480u + 8u * (uint32_t)(g))
 #define CTM_REG_SHAPE_BURST(g)    (0x484u + 8u * (uint32_t)(g))
 #define CTM_REG_PORT_RATE(p)      (0x580u + 8u * (uint32_t)(p))
@@ -59,6 +61,13 @@
 
 #define CTM_STATUS_INIT_DONE_SHIFT     0u
 #define CTM_STATUS_INIT_DONE_MASK      0x00000001u
+
+/* ----------------------------------------------------------------------------
+ * Free stacks: StackLost bit c is channel c
+ * ---------------------------------------------------------------------------- */
+#define CTM_STACK_LOST_MASK            0x0000FFFFu
+#define CTM_REBUILDS_SHIFT             0u
+#define CTM_REBUILDS_MASK              0x0000FFFFu
 
 /* ----------------------------------------------------------------------------
  * Interrupt: status bit n belongs to error code n (write one to clear)
