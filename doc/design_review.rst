@@ -316,7 +316,8 @@ its RTL was written. They are listed in the following table.
        marked, so no sweep returns them.
      - Medium
      - Fixed. The ready list is kept, stays counted and is allocated after the rebuild.
-     - Unit test ``bufm`` (stack loss, rebuild, exact free count).
+     - Unit test ``bufm`` (stack loss, rebuild, exact free count). Top-level test
+       ``stack_rebuild`` in build S.
    * - B-3
      - During a rebuild a free of a node in a word the sweep has not reached is listed by
        the free and again by the sweep.

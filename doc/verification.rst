@@ -92,6 +92,9 @@ spread_64           S               64-byte frames at 100 Gb/s per port, each to
 audit_traffic       S               Periodic audits from the start of traffic to 256 queues
                                     per port; every packet unchanged, the last sweep returns
                                     nothing, every node free at the end
+stack_rebuild       S               Two flipped bits in a channel's on-chip free stack; the
+                                    channel loses its lists (StackLost, code 10), and an
+                                    audit under traffic rebuilds them (Rebuilds, free count)
 backpressure        S               Egress stalls, port credits and memory stalls
 err_eop             S               Errored ingress packets between good ones on one queue,
                                     so the good packets around an errored EOP share nodes

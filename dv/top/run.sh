@@ -16,6 +16,7 @@
 #   uc1_64         line rate on all four ports, 64-byte frames
 #   spread_64      the same, each packet to one of 4,096 queues per port
 #   audit_traffic  back-to-back audits under traffic, nothing returned
+#   stack_rebuild  a lost on-chip free stack rebuilt by an audit under traffic
 #   uc1_65         the same with 65-byte frames
 #   uc1_257        the same with 257-byte frames
 #   uc1_1500       the same with 1,500-byte frames

@@ -680,6 +680,74 @@ module tb_top;
     if (data != '0) model.fail($sformatf("StackLost reads 0x%08h", data));
   endtask
 
+  // Two flipped bits in the top entry of channel 5's on-chip free stack lose
+  // that channel's lists at its next pop, and an audit rebuilds them. The
+  // stack is filled first by a paused burst of one-node packets.
+  task automatic run_stack_rebuild();
+`ifdef TOP_S
+    logic [31:0] data;
+    int          top;
+    longint      start;
+    pfc_pause = '1;
+    model.set_pause('1);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.5;
+      model.gen[p].sizes      = '{257};
+      model.gen[p].stop_cycle = cycle + 4000;
+      model.gen[p].next_due   = real'(cycle);
+      for (int i = 0; i < 512; i++)
+        model.gen[p].queues.push_back(make_queue(p ^ 2, i % NumClasses, i));
+    end
+    wait_clocks(4500);
+    pfc_pause = '0;
+    model.set_pause('0);
+    drain();
+
+    top = int'(dut.u_core.u_bufm.g_chan[5].u_chan.g_local.u_local.count_q) - 1;
+    $display("channel 5 holds %0d nodes in its on-chip stack", top + 1);
+    if (top < 1) begin
+      model.fail("channel 5's on-chip stack is empty after the burst");
+      return;
+    end
+    dut.u_core.u_bufm.g_chan[5].u_chan.g_local.u_local.u_ram.mem_q[top][0] ^= 1'b1;
+    dut.u_core.u_bufm.g_chan[5].u_chan.g_local.u_local.u_ram.mem_q[top][4] ^= 1'b1;
+    model.expected_errors.push_back(ErrStackLost);
+
+    // Traffic until channel 5 pops the entry
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.8;
+      model.gen[p].sizes      = '{64};
+      model.gen[p].stop_cycle = cycle + 6000;
+      model.gen[p].next_due   = real'(cycle);
+    end
+    start = cycle;
+    do begin
+      wait_clocks(50);
+      apb_read(RegStackLost, data);
+    end while (data == '0 && cycle - start < 6000);
+    if (data != 32'h0000_0020) model.fail($sformatf("StackLost reads 0x%08h", data));
+
+    // An audit under the remaining traffic rebuilds the channel
+    apb_write(RegAuditCtrl, 32'h1);
+    start = cycle;
+    do begin
+      wait_clocks(64);
+      apb_read(RegAuditStatus, data);
+    end while ((data[0] || data[31:16] == 0) && cycle - start < 200000);
+    apb_read(RegStackLost, data);
+    if (data != '0) model.fail($sformatf("StackLost reads 0x%08h after the audit", data));
+    apb_read(RegRebuilds, data);
+    if (data != 32'd1) model.fail($sformatf("Rebuilds reads %0d after the audit", data));
+    apb_read(RegAuditRet, data);
+    $display("audit returned %0d nodes", data[19:0]);
+    drain();
+`else
+    model.fail("stack_rebuild needs the on-chip bank groups of build S");
+`endif
+  endtask
+
   task automatic run_backpressure();
     model.sink_stall_pct = 30;
     model.mem_stall_pct  = 10;
@@ -1441,6 +1509,7 @@ module tb_top;
       "port_isolation": run_port_isolation();
       "spread_64":     run_spread_64();
       "audit_traffic": run_audit_traffic();
+      "stack_rebuild": run_stack_rebuild();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
