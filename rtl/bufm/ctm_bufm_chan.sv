@@ -72,7 +72,7 @@ module ctm_bufm_chan
   output logic                          conflict_o,
   output node_index_t                   conflict_index_o,
 
-  // Corrected and uncorrected bitmap errors not reported with a result
+  // ECC events of marks, sweeps and the on-chip stack
   output logic                          ecc_valid_o,
   output err_code_e                     ecc_code_o,
   output node_index_t                   ecc_index_o,
