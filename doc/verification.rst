@@ -126,7 +126,52 @@ port_isolation      S               Jumbo backlog on port 0 with its credits wit
 node_exhaustion     S               Two ports paused, one 64-byte packet to each of more queues
                                     than there are nodes
 bank_collide        S               64-byte line rate to queues that share every bank index
+fair_share          S               Two queues of one class hold 14,000 packets of 65 bytes
+                                    and 8,000 of 128 bytes, filled while paused. The byte
+                                    share of each over the first 20,000 packets served is
+                                    within 2 % of one half
+weights             S               Classes of one port with weights 1, 4 and 16, filled
+                                    while paused. Byte shares over the first 8,000 packets
+                                    are within 2 % of 1/21, 4/21 and 16/21
+shaper              S               Class shapers at 1 and 25 Gb/s and a port shaper at
+                                    99 Gb/s, each offered more than its rate. Wire bytes over
+                                    10^6 clocks are within 1 % of the rate field
+ecc1_<ram>          S, D            One bit flipped in every row of one kind of on-chip RAM
+                                    during traffic (``link``, ``tail``, ``epoch``, ``head``,
+                                    ``bitmap``, ``stack``, ``sched``, ``adm``, ``stage``, and
+                                    ``bank`` in build S). No packet changes, EccCorr rises,
+                                    EccUncorr stays 0 and no queue is quarantined
+link_double         S, D            Two bits flipped in a link word in the middle of a paused
+                                    queue's chain. The queue is quarantined with cause code 2
+                                    and flushed, its packets before the break leave in order,
+                                    at most one with an error EOP, and every other queue is
+                                    unchanged. One audit then restores FreeNodes and matches
+                                    AuditRet, and the released queue carries traffic again
+quar_commits        S, D            The same flip found by the audit walk while the paused
+                                    queue is still fed, so commits are outstanding. Nothing of
+                                    the queue leaves, QuarDrops counts, and FreeNodes is exact
+                                    after the flush and one audit
+port_flush          S, D            Port 2 shaped to 20 Gb/s with a backlog and reads in
+                                    flight is flushed. Its packets leave whole and in order or
+                                    not at all, FreeNodes ends exact and the port carries
+                                    traffic again
+audit_flush         S, D            An audit requested during a port flush is held (AuditStatus
+                                    bit 1) and runs after it, and a port flush requested during
+                                    an audit completes after the audit (DR-10)
+scrub_race          S, D            Back-to-back scrubbing while every link word holds a
+                                    single-bit error under traffic (DR-9). No packet changes,
+                                    EccUncorr stays 0, and in build S a quiet scrub round finds
+                                    nothing left to correct
 ==================  ==============  ==========================================================
+
+The scheduler tests take their expected shares and rates from the specification
+alone: equal quanta give equal byte shares, class weights give shares in proportion to
+the weights, and a shaper passes ``N * rate / 2^16`` wire bytes in ``N`` clocks. The
+containment tests keep a quarantined or flushed queue out of the strict compare. Its
+packets may be missing, but those that leave must be whole, in order and unchanged, and
+nothing may leave from a queue that is flushed while paused. The single-bit flips are
+made through the RAM wrappers' arrays by hierarchical reference, and the double flip
+picks a word from the link writes recorded while only the target queue is filled.
 
 The following lossless cases have no top-level test yet: the release order of two queues
 sharing a lossless group (a release from one queue's reserve must not free the other's

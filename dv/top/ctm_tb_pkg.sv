@@ -194,6 +194,8 @@ package ctm_tb_pkg;
     real         next_due;
   endclass
 
+  typedef class tb_contain;
+
   // ---------------------------------------------------------------------------
   // Reference model and scoreboard
   // ---------------------------------------------------------------------------
@@ -262,6 +264,9 @@ package ctm_tb_pkg;
     longint          in_bytes[NumPorts];
     longint          in_pkts[NumPorts];
 
+    // Queues under quarantine or flush
+    tb_contain       contain;
+
     function new();
       next_id         = 1;
       node_reserve    = 64;
@@ -284,6 +289,7 @@ package ctm_tb_pkg;
         gen[p].load       = 1.0;
         gen[p].stop_cycle = -1;
       end
+      contain = new();
     endfunction
 
     function void fail(string message);
@@ -521,6 +527,10 @@ package ctm_tb_pkg;
       if ((rx.tdest >> 1) != rx.pipe)
         fail($sformatf("%s: port %0d on the wrong pipe", where, rx.tdest));
       if (rx.ecn) fail($sformatf("%s: ECN set, marking is not built", where));
+      if (contain.holds(rx.queue)) begin
+        contain.on_packet(this, rx, where);
+        return;
+      end
       if (pause[rx.queue >> QueueIndexWidth] &&
           expect_q.exists(rx.queue) && expect_q[rx.queue].items.size() != 0 &&
           expect_q[rx.queue].items[0].eop_cycle > pause_since[rx.queue >> QueueIndexWidth])
@@ -595,6 +605,7 @@ package ctm_tb_pkg;
       int unsigned count;
       count = 0;
       foreach (expect_q[q]) begin
+        if (contain.holds(q)) continue;
         foreach (expect_q[q].items[i]) begin
           if (!admit_only || expect_q[q].items[i].verdict == VerdictAdmit) count++;
         end
@@ -605,6 +616,10 @@ package ctm_tb_pkg;
     // Unsent expectations at the end are drops if the model allowed them
     function void finish_queues();
       foreach (expect_q[q]) begin
+        if (contain.holds(q)) begin
+          contain.discard_rest(this, q);
+          continue;
+        end
         while (expect_q[q].items.size() != 0) begin
           tb_pkt pkt;
           pkt = expect_q[q].items.pop_front();
@@ -707,6 +722,120 @@ package ctm_tb_pkg;
              (real'(clocks) * ClockNs);
     endfunction
   endclass
+
+  // ---------------------------------------------------------------------------
+  // Quarantined and flushed queues
+  // ---------------------------------------------------------------------------
+  // A queue held here may lose any of its admitted packets to a flush, but the
+  // packets that leave keep their order. Where its chain can break, one
+  // packet may end in an error EOP, and nothing of the queue follows it.
+  class tb_contain;
+    bit          held[int unsigned];
+    bit          may_break[int unsigned];
+    bit          none_leave[int unsigned];
+    bit          broken[int unsigned];
+    int unsigned flushed;
+    int unsigned left;
+    int unsigned err_eops;
+
+    function bit holds(int unsigned queue);
+      return held.exists(queue);
+    endfunction
+
+    function void hold(int unsigned queue, bit can_break = 0, bit nothing_leaves = 0);
+      held[queue]       = 1;
+      may_break[queue]  = can_break;
+      none_leave[queue] = nothing_leaves;
+    endfunction
+
+    function void on_packet(tb_model model, tb_rx rx, string where);
+      tb_list      list;
+      tb_pkt       pkt;
+      int unsigned seen_id;
+      int unsigned seen_index;
+
+      if (none_leave[rx.queue]) begin
+        model.fail($sformatf("%s: a packet of a flushed queue left", where));
+        return;
+      end
+      if (broken.exists(rx.queue)) begin
+        model.fail($sformatf("%s: a packet left after its queue's error EOP", where));
+        return;
+      end
+      if (!word_decode(rx.lines[0][63:0], seen_id, seen_index) || seen_index != 0) begin
+        model.fail($sformatf("%s: packet of a held queue not identified", where));
+        return;
+      end
+      if (!model.expect_q.exists(rx.queue)) begin
+        model.fail($sformatf("%s: no packet expected on this queue", where));
+        return;
+      end
+      list = model.expect_q[rx.queue];
+      while (list.items.size() != 0 && list.items[0].id != seen_id) begin
+        flushed++;
+        model.retire(list.items.pop_front());
+      end
+      if (list.items.size() == 0) begin
+        model.fail($sformatf("%s: pkt %0d is not expected, or out of order", where, seen_id));
+        return;
+      end
+
+      pkt = list.items.pop_front();
+      model.received++;
+      left++;
+      if (rx.err) begin
+        model.err_eops++;
+        err_eops++;
+        broken[rx.queue] = 1;
+        if (!may_break[rx.queue])
+          model.fail($sformatf("%s: error EOP on %s", where, pkt.describe()));
+      end else if (rx.length != pkt.length) begin
+        model.fail($sformatf("%s: length differs from %s", where, pkt.describe()));
+      end else begin
+        model.check_content(rx, pkt, where);
+      end
+      model.retire(pkt);
+    endfunction
+
+    // The flush has completed: what has not left never will
+    function void discard_rest(tb_model model, int unsigned queue);
+      if (!model.expect_q.exists(queue)) return;
+      while (model.expect_q[queue].items.size() != 0) begin
+        flushed++;
+        model.retire(model.expect_q[queue].items.pop_front());
+      end
+    endfunction
+
+    // Released: later packets are admitted by the normal rules
+    function void release_queue(tb_model model, int unsigned queue);
+      discard_rest(model, queue);
+      held.delete(queue);
+      may_break.delete(queue);
+      none_leave.delete(queue);
+      broken.delete(queue);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Scheduler expectations
+  // ---------------------------------------------------------------------------
+  // Shaper rate field for a rate in Gb/s, in 2^-16 bytes per clock
+  function automatic int unsigned shaper_field(real gbps);
+    return $rtoi(gbps * 21333.33 + 0.5);
+  endfunction
+
+  // Wire bytes a backlogged shaper passes in a number of clocks
+  function automatic real shaper_bytes(int unsigned field, longint clocks);
+    return real'(field) * real'(clocks) / 65536.0;
+  endfunction
+
+  // Share of each weight in a weighted round, weight 0 counting as 1
+  function automatic real weight_share(int unsigned weights[$], int unsigned index);
+    real total;
+    total = 0.0;
+    foreach (weights[i]) total += (weights[i] == 0) ? 1.0 : real'(weights[i]);
+    return ((weights[index] == 0) ? 1.0 : real'(weights[index])) / total;
+  endfunction
 
   tb_model model;
 

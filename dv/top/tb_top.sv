@@ -1465,6 +1465,9 @@ module tb_top;
                              model.wire_rate(p, clocks - 2000), CollideGbps));
   endtask
 
+`include "tb_scn_sched.svh"
+`include "tb_scn_ras.svh"
+
   initial begin
     model      = new();
     rst_n      = 1'b0;
@@ -1510,6 +1513,24 @@ module tb_top;
       "spread_64":     run_spread_64();
       "audit_traffic": run_audit_traffic();
       "stack_rebuild": run_stack_rebuild();
+      "fair_share":    run_fair_share();
+      "weights":       run_weights();
+      "shaper":        run_shaper();
+      "ecc1_link":     run_ecc_single("link");
+      "ecc1_tail":     run_ecc_single("tail");
+      "ecc1_epoch":    run_ecc_single("epoch");
+      "ecc1_head":     run_ecc_single("head");
+      "ecc1_bitmap":   run_ecc_single("bitmap");
+      "ecc1_stack":    run_ecc_single("stack");
+      "ecc1_sched":    run_ecc_single("sched");
+      "ecc1_adm":      run_ecc_single("adm");
+      "ecc1_stage":    run_ecc_single("stage");
+      "ecc1_bank":     run_ecc_single("bank");
+      "link_double":   run_link_double();
+      "quar_commits":  run_quar_commits();
+      "port_flush":    run_port_flush();
+      "audit_flush":   run_audit_flush();
+      "scrub_race":    run_scrub_race();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
