@@ -372,8 +372,8 @@ when the recovery logic clears it, and its packets are admitted again from then 
 
 Every decision takes all of its configuration (ClassCfg, ClassMin, Lossless,
 NodeReserve, Headroom and EcnCfg) in one clock, the second clock after its request.
-A register write is therefore seen whole or not at all by each decision, and the two
-decisions of one clock use the same values. The XOFF state takes Lossless, Xoff, Xon
+A commit of the shadowed registers (section 8.2) is therefore seen whole or not at all
+by each decision, and the two decisions of one clock use the same values. The XOFF state takes Lossless, Xoff, Xon
 and NodeWater in one clock.
 
 4.10 Check bits
@@ -556,8 +556,8 @@ packets, or 27,648 bytes, start after the pause rises.
 -------------------------
 
 The scheduler registers the configuration presented by ``ctm_csr`` once per clock, and
-every decision of one clock uses that one set. For the scheduler a change takes effect
-between services: a service issued after the change uses the new weight, quantum, shaper
+every decision of one clock uses that one set. For the scheduler a commit of the shadowed
+registers (section 8.2) takes effect between services: a service issued after the change uses the new weight, quantum, shaper
 and overhead values, and a service already issued finishes with the deficit it was
 issued with. A new quantum applies from the queue's next round. A new shaper rate or
 burst applies from the next clock and keeps the token count, and a new WireOverhead
@@ -643,11 +643,14 @@ within 16 clocks                                     the release, never a count 
 A quarantine takes effect while packets of the       A packet whose last beat arrived before it is
 queue are arriving                                   admitted by the rules, and every later packet
                                                      is dropped as quarantined
-An APB write to ClassCfg, ClassMin, Lossless,        A packet whose admission is requested after
-NodeReserve, Headroom or EcnCfg during traffic       the write's access phase is decided with the
-                                                     new value, an earlier one with the old value,
-                                                     never a mix of the two
-An APB write to Xoff, Xon, NodeWater or Lossless     The XOFF state uses the new values from the
+A write to a shadowed register during traffic       No unit sees it until the next commit
+A commit while packets are being decided             Each decision uses the old set or the new set
+                                                     whole, as section 8.2 gives, and the two
+                                                     decisions of one clock use the same set
+A commit while services are in flight                A service issued before the commit completes
+                                                     with its deficit, and every later service
+                                                     uses the new set
+A commit during traffic, for the XOFF state          The XOFF state uses the new values from the
                                                      clock after the access phase
 A TabQuantum write to a queue in service             The new quantum applies from the queue's next
                                                      round
@@ -660,13 +663,21 @@ service of it is in flight, and the service finds    progress, or the next round
 it empty                                             of its pipe becomes active in the same clock
 A service response and a correction for one shaper   Both are subtracted in that clock together with
 in one clock                                         the clock's rate
-A shaper or WireOverhead write during traffic        Applies from the next clock, as section 5.6
-                                                     gives, and the token count is kept
+A commit of shaper or WireOverhead values during    Applies from the next clock, as section 5.6
+traffic                                              gives, and the token count is kept
+An APB counter read in the same clock as an update   The update is counted in the value read
+of that queue
+A counter clear in the same clock as an update of    The update is removed with every earlier
+that queue                                           count
+Updates of one queue from both pipes in one clock    Both are counted
 Two error events in one clock                        Both are logged, in unit order
 ===================================================  =============================================
 
 8. Registers
 ============
+
+8.1 Register map
+----------------
 
 Registers are 32 bits wide at the byte addresses of the following table. Fields not
 listed read as zero and ignore writes. An access to an unmapped address completes with
@@ -678,6 +689,8 @@ Address   Name          Type  Reset       Fields
 0x000     Id            RO    0x43544D01  Block identifier
 0x004     Ctrl          RW    0           0: scrub enable
 0x008     Status        RO    0           0: initialization done
+0x00C     Commit        RW    0           0: write 1 to commit the shadowed registers
+                                          (reads 0), 1: shadow writes pending
 0x010     IrqStatus     W1C   0           Bit ``n`` set by an error of code ``n``
 0x014     IrqEnable     RW    0           Bit ``n`` enables status bit ``n`` onto irq_o
 0x018     ErrCount      RO    0           7:0 entries in the error log
@@ -694,7 +707,8 @@ Address   Name          Type  Reset       Fields
 0x050     TabCtrl       RW    0           31 go (reads 1 while busy), 30 write,
                                           27:24 table, 15:0 index
 0x054     TabWdata      RW    0           Table write data
-0x058     TabRdata      RO    0           Table read data
+0x058     TabRdata      RO    0           Table read data, bits 31:0
+0x05C     TabRdataHi    RO    0           Table read data, bits 63:32 (section 8.4)
 0x060+4p  PortCredit    RW    0           15:0 credits of port ``p``, 0 disables
 0x100+4g  ClassCfg      RW    0x100       3:0 alpha_log2 (signed), 4 strict, 15:8 weight
 0x180+4g  ClassMin      RW    16          15:0 reserved minimum in buffers
@@ -739,9 +753,128 @@ Here ``g`` is ``port * 8 + class``, the egress group for ClassCfg, ClassMin and 
 and the ingress group for Headroom, Xoff and Xon. NodeReserve and NodeWater are 20
 bits wide in build D and 14 bits in build S. The drop and mark counters
 are 32 bits wide and wrap. Counters marked saturating stop at their largest value.
-Table 0 of TabCtrl is the per-queue quantum, indexed
-by queue. An indirect access starts when TabCtrl is written with bit 31 set, and its
-result is in TabRdata when bit 31 reads zero.
+
+8.2 Shadowed configuration
+--------------------------
+
+The configuration registers of admission, PFC and the scheduler are shadowed. A write
+to one of them changes only its shadow copy, and a read returns the shadow copy, that is,
+the last value written. The units use the active copy, which takes the values of every
+shadow copy at once when 1 is written to Commit bit 0. The shadowed registers are listed
+in the following table, and every other register takes effect as written.
+
+=============================================  ===============================
+Registers                                      Used by
+=============================================  ===============================
+ClassCfg, ClassMin, Lossless, NodeReserve,     Admission decisions
+Headroom, EcnCfg
+Lossless, Xoff, Xon, NodeWater                 XOFF state
+ClassCfg weight and strict bit, ShapeRate,     Scheduler
+ShapeBurst, PortRate, PortBurst, WireOverhead
+=============================================  ===============================
+
+The active copy changes in the clock after the access phase of the Commit write, in one
+clock for every register, and at no other time. After reset both copies hold the reset
+values. Commit bit 1 is set by a write to any shadowed register and cleared by a commit,
+so it reads 1 while the shadow copies hold values that the units do not yet use. Writing
+0 to bit 0 has no effect, and bit 0 always reads 0, because the commit is complete
+before the next APB access can read it.
+
+A commit takes effect between packets, because every unit reads all of the
+configuration that one operation needs in one clock:
+
+* Admission. Each decision reads one set (section 4.9), and the two decisions of one
+  clock read the same set. A packet whose admission is requested after the access phase
+  of the Commit write is decided with the new set, and a packet requested more than two
+  clocks before it with the old set. A packet requested in between is decided with one
+  of the two sets, never a mix.
+* XOFF state. Each clock's evaluation reads one set, and the new values apply from the
+  clock after the access phase.
+* Scheduler. Each service reads one set when it is issued (section 5.6). A service
+  issued after the commit uses the new weights, shaper settings and WireOverhead, and a
+  service already issued completes with the deficit it was issued with. A shaper takes
+  its new rate and burst from the clock after the commit and keeps its token count.
+
+The per-queue quantum of TabQuantum is not shadowed. A new quantum applies from the
+queue's next round (section 5.2).
+
+8.3 Indirect table access
+-------------------------
+
+Per-queue tables are read and written through TabCtrl. An access starts when TabCtrl is
+written with bit 31 set while bit 31 reads zero, and its result is in TabRdata and
+TabRdataHi once bit 31 reads zero again. The index is the queue, and index bits above
+the queue width are ignored. A go write while an access is in progress is ignored. The
+tables are listed in the following table.
+
+=====  =============  ============  =====  ====================================
+Table  Name           Access        Width  Content per queue
+=====  =============  ============  =====  ====================================
+0      TabQuantum     Read, write   18     DWRR quantum in bytes (section 5.2)
+8      CntEnqPkts     Read, clear   44     Packets admitted
+9      CntEnqBytes    Read, clear   52     Bytes of the packets admitted
+10     CntDropPkts    Read, clear   44     Packets dropped by admission
+11     CntDropBytes   Read, clear   52     Bytes of the packets dropped
+12     CntEcnPkts     Read, clear   44     Packets admitted with an ECN mark
+=====  =============  ============  =====  ====================================
+
+A read of any other table returns zero. TabRdataHi reads zero after an access to
+TabQuantum.
+
+8.4 Per-queue counters
+----------------------
+
+Every good packet that reaches admission (section 4.4) updates the counters of its
+queue once, in the order of section 4.2. An admitted packet adds one to CntEnqPkts and
+its length ``L`` to CntEnqBytes, and also one to CntEcnPkts when it is marked (section
+4.7). A dropped packet adds one to CntDropPkts and ``L`` to CntDropBytes, whatever its
+drop reason. An errored packet discarded at ingress (section 4.1) is counted nowhere,
+and a packet removed later by a flush stays counted as admitted.
+
+The counters are cleared by initialization and by software, never by a read. Every
+counter wraps to zero at its width. At the highest rate the block can accept, two
+packets and 256 bytes per clock, a packet counter wraps after no less than 6.3 hours
+and a byte counter after no less than 12.7 hours, so software that reads each counter at
+least once an hour sees every wrap.
+
+A read of a counter table returns the counter in TabRdata (bits 31:0) and TabRdataHi
+(bits 63:32), with the fields of the following table.
+
+==========  ============  ==========================================================
+Register    Bits          Content
+==========  ============  ==========================================================
+TabRdata    31:0          Counter bits 31:0
+TabRdataHi  19:0          Counter bits 51:32, zero above the table's width
+TabRdataHi  31            Restarted: a double-bit error has been found in the
+                          queue's counters since they were last cleared
+==========  ============  ==========================================================
+
+A write access (TabCtrl bit 30 set) to any counter table clears all five counters of the
+queue and its restarted bit, and TabWdata is not used.
+
+A counter access completes within 12 clocks of the go write's access phase, and in
+addition waits one clock for every clock in which a pipe's admission updates another
+queue whose identifier has the same two lowest bits. A long wait needs one pipe to
+decide packets of such queues in nearly every clock, which is above the line rate of
+its two ports. The value read counts
+every packet decided up to and including the clock of the go write's access phase, and
+no packet decided after the clock in which bit 31 is first read as zero. A packet decided
+in between is counted or not. A clear removes every count up to and including the clock
+of the go write's access phase and keeps every count after its completion, and a packet
+decided in between is kept or removed. The five counters of a queue are read by five
+accesses, so with traffic running they are not read at one instant.
+
+Each queue's counters are kept as two partial counts, one for the packets of each
+ingress pipe, and a read returns their sum modulo the counter width. The five partial
+counts of one queue and pipe share one word of on-chip RAM with SECDED. A single-bit
+error is corrected, is logged with code 1, unit 12 and the queue, and counts in EccCorr.
+A double-bit error is logged with code 2, unit 12 and the queue, and counts in
+EccUncorr. The update that finds it restarts the five partial counts of that word from
+zero, adds its own packet, and sets the restarted bit, so from then on the queue's
+counters read low by the lost partial counts. A read that finds a double-bit error
+before an update has restarted the word takes that partial count as zero and returns the
+restarted bit set. Each access or update that finds an error logs it, so one error can
+be logged more than once.
 
 9. Errors and Containment
 =========================
@@ -956,8 +1089,9 @@ queue's chain                                        its owner check fails
 
 While ``rst_ni`` is low, every output is idle: ``tvalid``, AXI valid and ready outputs,
 ``pready_o`` and ``irq_o`` are low, and ``partner_rst_no`` is low. After ``rst_ni``
-rises, the block clears its queue, scheduler, admission and free-node state with a sweep
-that writes every row of those RAMs once, all banks in parallel, in 4,096 clocks.
+rises, the block clears its queue, scheduler, admission, free-node and per-queue counter
+state with a sweep that writes every row of those RAMs once, all banks in parallel, in
+4,096 clocks.
 Initialization completes at most 4,100 clocks after ``rst_ni`` rises. In that clock
 Status bit 0 is set, ``s_axis_tready_o`` may rise, and ``partner_rst_no`` rises. Before
 it, no AXI request is issued and APB accesses to TabCtrl hold ``pready_o`` low. Flop
