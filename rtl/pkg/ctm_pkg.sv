@@ -463,8 +463,17 @@ package ctm_pkg;
 
   // Indirect access to per-queue tables
   typedef enum logic [3:0] {
-    TabQuantum = 4'd0
+    TabQuantum      = 4'd0,
+    TabCntEnqPkts   = 4'd8,
+    TabCntEnqBytes  = 4'd9,
+    TabCntDropPkts  = 4'd10,
+    TabCntDropBytes = 4'd11,
+    TabCntEcnPkts   = 4'd12
   } tab_id_e;
+
+  // Per-queue counter widths; bit 3 of a table identifier selects the counters
+  localparam int unsigned CntPktWidth  = 44;
+  localparam int unsigned CntByteWidth = 52;
 
   typedef struct packed {
     logic        write;
@@ -481,6 +490,7 @@ package ctm_pkg;
   localparam logic [11:0] RegId           = 12'h000;
   localparam logic [11:0] RegCtrl         = 12'h004;
   localparam logic [11:0] RegStatus       = 12'h008;
+  localparam logic [11:0] RegCommit       = 12'h00C;
   localparam logic [11:0] RegIrqStatus    = 12'h010;
   localparam logic [11:0] RegIrqEnable    = 12'h014;
   localparam logic [11:0] RegErrCount     = 12'h018;
@@ -497,6 +507,7 @@ package ctm_pkg;
   localparam logic [11:0] RegTabCtrl      = 12'h050;
   localparam logic [11:0] RegTabWdata     = 12'h054;
   localparam logic [11:0] RegTabRdata     = 12'h058;
+  localparam logic [11:0] RegTabRdataHi   = 12'h05C;
   localparam logic [11:0] RegPortCredit   = 12'h060;
   localparam logic [11:0] RegClassCfg     = 12'h100;
   localparam logic [11:0] RegClassMin     = 12'h180;
