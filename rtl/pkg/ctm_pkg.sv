@@ -424,7 +424,7 @@ package ctm_pkg;
     UnitSram = 4'd13
   } err_unit_e;
 
-  localparam int unsigned NumErrSources = 11;
+  localparam int unsigned NumErrSources = 14;
 
   typedef struct packed {
     err_code_e code;
@@ -517,6 +517,8 @@ package ctm_pkg;
   localparam logic [11:0] RegShapeRate    = 12'h480;
   localparam logic [11:0] RegPortRate     = 12'h580;
   localparam logic [11:0] RegShapeEnd     = 12'h5A0;
+  localparam logic [11:0] RegStackLost    = 12'h440;
+  localparam logic [11:0] RegRebuilds     = 12'h444;
 
   localparam logic [31:0] BlockId = 32'h4354_4D01;
 
