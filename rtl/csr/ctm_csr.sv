@@ -32,6 +32,10 @@ module ctm_csr
   input  logic                    tab_req_ready_i,
   input  logic                    tab_rsp_valid_i,
   input  logic [31:0]             tab_rsp_i,
+  output logic                    cnt_req_valid_o,
+  input  logic                    cnt_req_ready_i,
+  input  logic                    cnt_rsp_valid_i,
+  input  logic [63:0]             cnt_rsp_i,
 
   // Error log and interrupt
   input  logic [7:0]              log_count_i,
@@ -63,11 +67,12 @@ module ctm_csr
   // ---------------------------------------------------------------------------
   // Registers answer in the access phase with no wait state. TabCtrl waits
   // for the end of initialization because it reaches a RAM.
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SelNone,
     SelId,
     SelCtrl,
     SelStatus,
+    SelCommit,
     SelIrqStatus,
     SelIrqEnable,
     SelErrCount,
@@ -83,6 +88,7 @@ module ctm_csr
     SelTabCtrl,
     SelTabWdata,
     SelTabRdata,
+    SelTabRdataHi,
     SelPortCredit,
     SelClassCfg,
     SelClassMin,
@@ -122,6 +128,7 @@ module ctm_csr
       RegId:           sel = SelId;
       RegCtrl:         sel = SelCtrl;
       RegStatus:       sel = SelStatus;
+      RegCommit:       sel = SelCommit;
       RegIrqStatus:    sel = SelIrqStatus;
       RegIrqEnable:    sel = SelIrqEnable;
       RegErrCount:     sel = SelErrCount;
@@ -137,6 +144,7 @@ module ctm_csr
       RegTabCtrl:      sel = SelTabCtrl;
       RegTabWdata:     sel = SelTabWdata;
       RegTabRdata:     sel = SelTabRdata;
+      RegTabRdataHi:   sel = SelTabRdataHi;
       RegWireOverhead: sel = SelWireOverhead;
       RegStackLost:    sel = SelStackLost;
       RegRebuilds:     sel = SelRebuilds;
@@ -195,6 +203,13 @@ module ctm_csr
   tab_req_t                  tab_req_q;
   logic [31:0]               tab_wdata_q;
   logic [31:0]               tab_rdata_q;
+  logic [31:0]               tab_rdata_hi_q;
+
+  // Commit
+  logic                      commit;
+  logic                      loaded_q;
+  logic                      pending_q;
+  cfg_t                      active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,14 +267,24 @@ module ctm_csr
     end
   end
 
-  // A go write starts one table access; the scheduler answers every access
+  // A go write starts one table access. Tables 8 and up go to the counters,
+  // the others to the scheduler, and each answers every access it takes.
+  logic tab_counter;
+  logic tab_taken;
+  logic tab_answered;
+
+  assign tab_counter  = tab_req_q.table_id[3];
+  assign tab_taken    = tab_valid_q && (tab_counter ? cnt_req_ready_i : tab_req_ready_i);
+  assign tab_answered = tab_counter ? cnt_rsp_valid_i : tab_rsp_valid_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tab_busy_q  <= 1'b0;
-      tab_valid_q <= 1'b0;
-      tab_req_q   <= '0;
-      tab_wdata_q <= '0;
-      tab_rdata_q <= '0;
+      tab_busy_q     <= 1'b0;
+      tab_valid_q    <= 1'b0;
+      tab_req_q      <= '0;
+      tab_wdata_q    <= '0;
+      tab_rdata_q    <= '0;
+      tab_rdata_hi_q <= '0;
     end else begin
       if (write && sel == SelTabWdata) begin
         tab_wdata_q <= pwdata_i;
@@ -272,17 +297,19 @@ module ctm_csr
         tab_req_q.index     <= pwdata_i[15:0];
         tab_req_q.wdata     <= tab_wdata_q;
       end
-      if (tab_valid_q && tab_req_ready_i) begin
+      if (tab_taken) begin
         tab_valid_q <= 1'b0;
       end
-      if (tab_busy_q && !tab_valid_q && tab_rsp_valid_i) begin
-        tab_busy_q  <= 1'b0;
-        tab_rdata_q <= tab_rsp_i;
+      if (tab_busy_q && !tab_valid_q && tab_answered) begin
+        tab_busy_q     <= 1'b0;
+        tab_rdata_q    <= tab_counter ? cnt_rsp_i[31:0] : tab_rsp_i;
+        tab_rdata_hi_q <= tab_counter ? cnt_rsp_i[63:32] : '0;
       end
     end
   end
 
-  assign tab_req_valid_o = tab_valid_q;
+  assign tab_req_valid_o = tab_valid_q && !tab_counter;
+  assign cnt_req_valid_o = tab_valid_q && tab_counter;
   assign tab_req_o       = tab_req_q;
 
   // ---------------------------------------------------------------------------
@@ -295,6 +322,7 @@ module ctm_csr
         SelId:           prdata_o = BlockId;
         SelCtrl:         prdata_o = {31'd0, scrub_enable_q};
         SelStatus:       prdata_o = {31'd0, init_done_i};
+        SelCommit:       prdata_o = {30'd0, pending_q, 1'b0};
         SelIrqStatus:    prdata_o = irq_status_i;
         SelIrqEnable:    prdata_o = irq_enable_q;
         SelErrCount:     prdata_o = {24'd0, log_count_i};
@@ -311,6 +339,7 @@ module ctm_csr
                                      8'd0, tab_req_q.index};
         SelTabWdata:     prdata_o = tab_wdata_q;
         SelTabRdata:     prdata_o = tab_rdata_q;
+        SelTabRdataHi:   prdata_o = tab_rdata_hi_q;
         SelPortCredit:   prdata_o = {16'd0, port_credit_q[port]};
         SelClassCfg:     prdata_o = {16'd0, class_q[group].weight, 3'd0, class_q[group].strict,
                                      class_q[group].alpha_log2};
@@ -338,24 +367,70 @@ module ctm_csr
   assign log_pop_o    = write && (sel == SelErrPop);
   assign irq_enable_o = irq_enable_q;
 
+  cfg_t shadow;
+
   always_comb begin
-    cfg_o                = '0;
-    cfg_o.cls            = class_q;
-    cfg_o.lossless       = lossless_q;
-    cfg_o.port_credit    = port_credit_q;
-    cfg_o.node_reserve   = node_reserve_q;
-    cfg_o.headroom       = headroom_q;
-    cfg_o.xoff_thresh    = xoff_q;
-    cfg_o.xon_thresh     = xon_q;
-    cfg_o.node_watermark = node_water_q;
-    cfg_o.scrub_enable   = scrub_enable_q;
-    cfg_o.scrub_interval = scrub_interval_q;
-    cfg_o.wire_overhead  = wire_overhead_q;
-    cfg_o.shape_rate     = shape_rate_q;
-    cfg_o.shape_burst    = shape_burst_q;
-    cfg_o.port_rate      = port_rate_q;
-    cfg_o.port_burst     = port_burst_q;
+    shadow                = '0;
+    shadow.cls            = class_q;
+    shadow.lossless       = lossless_q;
+    shadow.port_credit    = port_credit_q;
+    shadow.node_reserve   = node_reserve_q;
+    shadow.headroom       = headroom_q;
+    shadow.xoff_thresh    = xoff_q;
+    shadow.xon_thresh     = xon_q;
+    shadow.node_watermark = node_water_q;
+    shadow.scrub_enable   = scrub_enable_q;
+    shadow.scrub_interval = scrub_interval_q;
+    shadow.wire_overhead  = wire_overhead_q;
+    shadow.shape_rate     = shape_rate_q;
+    shadow.shape_burst    = shape_burst_q;
+    shadow.port_rate      = port_rate_q;
+    shadow.port_burst     = port_burst_q;
   end
+
+  // ---------------------------------------------------------------------------
+  // Shadowed configuration
+  // ---------------------------------------------------------------------------
+  // The units see a field set here only from the commit after its write
+  function automatic cfg_t shadow_mask();
+    cfg_t mask;
+    mask                = '0;
+    mask.cls            = '1;
+    mask.lossless       = '1;
+    mask.node_reserve   = '1;
+    mask.headroom       = '1;
+    mask.xoff_thresh    = '1;
+    mask.xon_thresh     = '1;
+    mask.node_watermark = '1;
+    mask.wire_overhead  = '1;
+    mask.shape_rate     = '1;
+    mask.shape_burst    = '1;
+    mask.port_rate      = '1;
+    mask.port_burst     = '1;
+    return mask;
+  endfunction
+
+  localparam cfg_t ShadowMask = shadow_mask();
+
+  assign commit = write && (sel == SelCommit) && pwdata_i[0];
+
+  // The active copy loads in the first clock after reset, so it starts from
+  // the same reset values as the shadow copy without a second list of them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q  <= '0;
+      loaded_q  <= 1'b0;
+      pending_q <= 1'b0;
+    end else begin
+      if (commit || !loaded_q) begin
+        active_q <= shadow;
+      end
+      loaded_q  <= 1'b1;
+      pending_q <= (((shadow ^ active_q) & ShadowMask) != '0);
+    end
+  end
+
+  assign cfg_o = ((loaded_q ? active_q : shadow) & ShadowMask) | (shadow & ~ShadowMask);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -364,7 +439,11 @@ module ctm_csr
                               psel_i && penable_i && $stable(paddr_i) && $stable(pwrite_i))
   `CTM_ASSERT(csr_tab_hold, tab_req_valid_o && !tab_req_ready_i |=>
                             tab_req_valid_o && $stable(tab_req_o))
-  `CTM_ASSERT(csr_tab_rsp_expected, tab_rsp_valid_i |-> tab_busy_q && !tab_req_valid_o)
+  `CTM_ASSERT(csr_tab_rsp_expected, tab_rsp_valid_i |-> tab_busy_q && !tab_valid_q && !tab_counter)
+  `CTM_ASSERT(csr_cnt_hold, cnt_req_valid_o && !cnt_req_ready_i |=>
+                            cnt_req_valid_o && $stable(tab_req_o))
+  `CTM_ASSERT(csr_cnt_rsp_expected, cnt_rsp_valid_i |-> tab_busy_q && !tab_valid_q && tab_counter)
+  `CTM_ASSERT(csr_active_at_commit, $past(loaded_q) && !$past(commit) |-> $stable(active_q))
   `CTM_ASSERT_KNOWN(csr_pready_known, pready_o)
 
 endmodule

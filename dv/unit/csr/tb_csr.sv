@@ -37,6 +37,10 @@ module tb_csr;
   logic                          tab_req_ready;
   logic                          tab_rsp_valid;
   logic [31:0]                   tab_rsp;
+  logic                          cnt_req_valid;
+  logic                          cnt_req_ready;
+  logic                          cnt_rsp_valid;
+  logic [63:0]                   cnt_rsp;
   logic                          log_pop;
   logic [7:0]                    log_count;
   err_evt_t                      log_head;
@@ -70,6 +74,10 @@ module tb_csr;
     .tab_req_ready_i (tab_req_ready),
     .tab_rsp_valid_i (tab_rsp_valid),
     .tab_rsp_i       (tab_rsp),
+    .cnt_req_valid_o (cnt_req_valid),
+    .cnt_req_ready_i (cnt_req_ready),
+    .cnt_rsp_valid_i (cnt_rsp_valid),
+    .cnt_rsp_i       (cnt_rsp),
     .log_count_i     (log_count),
     .log_head_i      (log_head),
     .log_pop_o       (log_pop),
@@ -140,6 +148,33 @@ module tb_csr;
 
   rw_reg_t     rw_regs [$];
   logic [31:0] rw_value [logic [11:0]];
+  logic [31:0] active_value [logic [11:0]];
+
+  // Registers that reach the units only through a commit
+  function automatic bit is_shadowed(logic [11:0] addr);
+    return addr == RegLossless || addr == RegNodeReserve || addr == RegNodeWater ||
+           addr == RegWireOverhead ||
+           (addr >= RegClassCfg && addr < RegClassCfg + 12'h280) ||
+           (addr >= RegShapeRate && addr < RegShapeEnd);
+  endfunction
+
+  // The value the units see
+  function automatic logic [31:0] seen(logic [11:0] addr);
+    return is_shadowed(addr) ? active_value[addr] : rw_value[addr];
+  endfunction
+
+  function automatic bit commit_pending();
+    foreach (rw_value[addr]) begin
+      if (is_shadowed(addr) && rw_value[addr] != active_value[addr]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void model_commit();
+    foreach (rw_value[addr]) begin
+      if (is_shadowed(addr)) active_value[addr] = rw_value[addr];
+    end
+  endfunction
 
   function automatic void build_map();
     rw_regs.delete();
@@ -171,7 +206,8 @@ module tb_csr;
 
   function automatic void model_reset();
     foreach (rw_regs[idx]) begin
-      rw_value[rw_regs[idx].addr] = rw_regs[idx].reset;
+      rw_value[rw_regs[idx].addr]     = rw_regs[idx].reset;
+      active_value[rw_regs[idx].addr] = rw_regs[idx].reset;
     end
   endfunction
 
@@ -179,44 +215,44 @@ module tb_csr;
   function automatic void check_cfg(string where);
     for (int group = 0; group < NumGroups; group++) begin
       logic [31:0] value;
-      value = rw_value[RegClassCfg + 12'(4 * group)];
+      value = seen(RegClassCfg + 12'(4 * group));
       if (cfg.cls[group].alpha_log2 != value[3:0] || cfg.cls[group].strict != value[4] ||
           cfg.cls[group].weight != value[15:8]) begin
         fail($sformatf("%s: class %0d configuration differs", where, group));
       end
-      if (cfg.cls[group].reserved_min != rw_value[RegClassMin + 12'(4 * group)][15:0] ||
-          cfg.headroom[group] != rw_value[RegHeadroom + 12'(4 * group)][15:0] ||
-          cfg.xoff_thresh[group] != rw_value[RegXoff + 12'(4 * group)][15:0] ||
-          cfg.xon_thresh[group] != rw_value[RegXon + 12'(4 * group)][15:0]) begin
+      if (cfg.cls[group].reserved_min != 16'(seen(RegClassMin + 12'(4 * group))) ||
+          cfg.headroom[group] != 16'(seen(RegHeadroom + 12'(4 * group))) ||
+          cfg.xoff_thresh[group] != 16'(seen(RegXoff + 12'(4 * group))) ||
+          cfg.xon_thresh[group] != 16'(seen(RegXon + 12'(4 * group)))) begin
         fail($sformatf("%s: group %0d thresholds differ", where, group));
       end
-      if (32'(cfg.shape_rate[group]) != rw_value[RegShapeRate + 12'(8 * group)] ||
-          32'(cfg.shape_burst[group]) != rw_value[RegShapeRate + 12'(8 * group + 4)]) begin
+      if (32'(cfg.shape_rate[group]) != seen(RegShapeRate + 12'(8 * group)) ||
+          32'(cfg.shape_burst[group]) != seen(RegShapeRate + 12'(8 * group + 4))) begin
         fail($sformatf("%s: group %0d shaper differs", where, group));
       end
     end
     for (int port = 0; port < NumPorts; port++) begin
-      if (32'(cfg.port_rate[port]) != rw_value[RegPortRate + 12'(8 * port)] ||
-          32'(cfg.port_burst[port]) != rw_value[RegPortRate + 12'(8 * port + 4)]) begin
+      if (32'(cfg.port_rate[port]) != seen(RegPortRate + 12'(8 * port)) ||
+          32'(cfg.port_burst[port]) != seen(RegPortRate + 12'(8 * port + 4))) begin
         fail($sformatf("%s: port %0d shaper differs", where, port));
       end
     end
-    if (32'(cfg.wire_overhead) != rw_value[RegWireOverhead]) begin
+    if (32'(cfg.wire_overhead) != seen(RegWireOverhead)) begin
       fail($sformatf("%s: wire overhead differs", where));
     end
     for (int port = 0; port < NumPorts; port++) begin
-      if (cfg.port_credit[port] != rw_value[RegPortCredit + 12'(4 * port)][15:0]) begin
+      if (cfg.port_credit[port] != 16'(seen(RegPortCredit + 12'(4 * port)))) begin
         fail($sformatf("%s: port %0d credit differs", where, port));
       end
     end
-    if (cfg.lossless != rw_value[RegLossless][7:0] ||
-        32'(cfg.node_reserve) != rw_value[RegNodeReserve] ||
-        32'(cfg.node_watermark) != rw_value[RegNodeWater] ||
-        cfg.scrub_enable != rw_value[RegCtrl][0] ||
-        cfg.scrub_interval != rw_value[RegScrub][15:0]) begin
+    if (cfg.lossless != 8'(seen(RegLossless)) ||
+        32'(cfg.node_reserve) != seen(RegNodeReserve) ||
+        32'(cfg.node_watermark) != seen(RegNodeWater) ||
+        cfg.scrub_enable != 1'(seen(RegCtrl)) ||
+        cfg.scrub_interval != 16'(seen(RegScrub))) begin
       fail($sformatf("%s: global configuration differs", where));
     end
-    if (irq_enable[15:0] != rw_value[RegIrqEnable][15:0]) begin
+    if (irq_enable[15:0] != 16'(seen(RegIrqEnable))) begin
       fail($sformatf("%s: interrupt enable differs", where));
     end
   endfunction
@@ -263,6 +299,9 @@ module tb_csr;
           rw_value[addr] = data & rw_regs[idx].mask;
         end
       end
+    end
+    if (addr == RegCommit && data[0]) begin
+      model_commit();
     end
   endtask
 
@@ -341,6 +380,53 @@ module tb_csr;
         tab_requests++;
       end
       tab_req_ready <= ready;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter table model: any latency, random ready, a pattern per request
+  // ---------------------------------------------------------------------------
+  int cnt_requests = 0;
+
+  function automatic logic [63:0] cnt_pattern(tab_req_t request);
+    return {1'b1, 11'd0, 4'(request.table_id), request.index, 32'hC0DE_0000 | 32'(request.index)};
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      cnt_req_ready <= 1'b0;
+      cnt_rsp_valid <= 1'b0;
+    end else begin
+      bit ready;
+      cnt_rsp_valid <= 1'b0;
+      ready = ($urandom_range(99) < 40);
+      if (cnt_req_valid && ready) begin
+        if (tab_req_valid) fail("table request to both the scheduler and the counters");
+        fork
+          begin
+            tab_req_t request;
+            request = tab_req;
+            repeat (1 + $urandom_range(6)) @(negedge clk);
+            cnt_rsp       <= request.write ? 64'd0 : cnt_pattern(request);
+            cnt_rsp_valid <= 1'b1;
+          end
+        join_none
+        cnt_requests++;
+      end
+      cnt_req_ready <= ready;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration monitor: the units see the active set in every clock
+  // ---------------------------------------------------------------------------
+  bit monitor_on = 1'b0;
+  int monitor_checks = 0;
+
+  always @(negedge clk) begin
+    if (monitor_on && rst_n) begin
+      check_cfg("monitor");
+      monitor_checks++;
     end
   end
 
@@ -459,15 +545,21 @@ module tb_csr;
     init_done = 1'b0;
     model_reset();
     model_errors_reset();
+    monitor_on = 1'b1;
     if (pready !== 1'b0 || irq !== 1'b0) begin
       fail($sformatf("%s: pready_o or irq_o high in reset", where));
     end
     @(negedge clk);
     rst_n = 1'b1;
-    // An access in the first clock after reset
+    // An access in the first clock after reset, to a register that the
+    // commit logic drives, then to a constant one
+    apb(1'b0, RegCommit, '0, rdata, slverr, waits);
+    if (rdata != 32'd0 || waits != 0 || slverr) begin
+      fail($sformatf("%s: first access read Commit %08h after %0d waits", where, rdata, waits));
+    end
     apb(1'b0, RegId, '0, rdata, slverr, waits);
     if (rdata != BlockId || waits != 0 || slverr) begin
-      fail($sformatf("%s: first access read %08h after %0d waits", where, rdata, waits));
+      fail($sformatf("%s: second access read %08h after %0d waits", where, rdata, waits));
     end
     fork
       begin
@@ -494,7 +586,7 @@ module tb_csr;
 
   task automatic phase_unmapped();
     logic [11:0] holes [$];
-    holes = '{12'h00C, 12'h01C, 12'h02C, 12'h04C, 12'h05C, 12'h070, 12'h0FC,
+    holes = '{12'h01C, 12'h02C, 12'h04C, 12'h070, 12'h0FC,
               12'h380, 12'h800, 12'hFFC, 12'h061, 12'h102, 12'h5A0, 12'h5FC};
     foreach (holes[idx]) begin
       check_unmapped(holes[idx]);
@@ -516,8 +608,15 @@ module tb_csr;
       if ($urandom_range(3) == 0) begin
         check_read(rw_regs[idx].addr, rw_value[rw_regs[idx].addr], "read after write");
       end
+      if ($urandom_range(7) == 0) begin
+        check_read(RegCommit, {30'd0, commit_pending(), 1'b0}, "commit pending");
+        reg_write(RegCommit, $urandom() | 32'd1);
+        check_cfg("after commit");
+      end
     end
     check_all_rw("after random writes");
+    reg_write(RegCommit, 32'd1);
+    check_read(RegCommit, 32'd0, "nothing pending after commit");
   endtask
 
   task automatic phase_table(int accesses);
@@ -557,6 +656,100 @@ module tb_csr;
       fail($sformatf("%0d table requests for %0d accesses", tab_requests - requests_before,
                      accesses));
     end
+  endtask
+
+  // Shadow writes read back at once but reach the units only at a commit,
+  // which changes every shadowed field in the clock after its access phase
+  task automatic phase_commit();
+    cfg_t held;
+    reg_write(RegCommit, 32'd1);
+    check_read(RegCommit, 32'd0, "commit idle");
+    foreach (rw_regs[idx]) begin
+      if (is_shadowed(rw_regs[idx].addr)) begin
+        reg_write(rw_regs[idx].addr, (rw_value[rw_regs[idx].addr] + 32'd1) & rw_regs[idx].mask);
+      end
+    end
+    check_read(RegCommit, 32'd2, "commit pending after shadow writes");
+    foreach (rw_regs[idx]) begin
+      check_read(rw_regs[idx].addr, rw_value[rw_regs[idx].addr], "shadow read back");
+    end
+    held = cfg;
+    repeat (50) @(negedge clk);
+    if (cfg != held) fail("configuration moved without a commit");
+    reg_write(RegCommit, 32'd0);
+    if (cfg != held) fail("configuration moved at a write of 0 to Commit");
+    check_read(RegCommit, 32'd2, "still pending after a write of 0");
+
+    // Cycle-exact: old set through the access phase, new set after its edge
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = RegCommit;
+    pwdata  = 32'd1;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.1;
+    if (!pready) fail("Commit write waited");
+    if (cfg != held) fail("configuration moved in the access phase of the commit");
+    @(posedge clk);
+    #0.1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    model_commit();
+    check_cfg("clock after the commit");
+    if (cfg == held) fail("configuration did not move at the commit");
+    check_read(RegCommit, 32'd0, "nothing pending after the commit");
+
+    // Writing a shadowed register back to its active value leaves nothing pending
+    foreach (rw_regs[idx]) begin
+      if (rw_regs[idx].addr == RegNodeWater) begin
+        reg_write(RegNodeWater, rw_value[RegNodeWater] ^ 32'd1);
+        check_read(RegCommit, 32'd2, "pending after a NodeWater write");
+        reg_write(RegNodeWater, rw_value[RegNodeWater] ^ 32'd1);
+        check_read(RegCommit, 32'd0, "nothing pending once the value is back");
+      end
+    end
+
+    // Registers outside the shadow take effect as written
+    reg_write(RegPortCredit + 12'd4, 32'd77);
+    check_cfg("port credit takes effect at once");
+    check_read(RegCommit, 32'd0, "port credit is not shadowed");
+  endtask
+
+  // Counter tables go to the counters and return 64 bits
+  task automatic phase_counter_table(int accesses);
+    logic [31:0] rdata;
+    int          requests_before;
+    int          table_requests_before;
+    requests_before       = cnt_requests;
+    table_requests_before = tab_requests;
+    for (int step = 0; step < accesses; step++) begin
+      tab_req_t    request;
+      logic [63:0] expected;
+      request          = '0;
+      request.table_id = tab_id_e'(8 + $urandom_range(7));
+      request.index    = 16'($urandom());
+      request.write    = ($urandom_range(3) == 0);
+      expected         = request.write ? 64'd0 : cnt_pattern(request);
+      reg_write(RegTabCtrl, {1'b1, request.write, 2'd0, 4'(request.table_id), 8'd0,
+                             request.index});
+      do begin
+        reg_read(RegTabCtrl, rdata);
+      end while (rdata[31]);
+      check_read(RegTabRdata, expected[31:0], "counter low word");
+      check_read(RegTabRdataHi, expected[63:32], "counter high word");
+    end
+    if (cnt_requests - requests_before != accesses || tab_requests != table_requests_before) begin
+      fail($sformatf("%0d counter requests for %0d accesses", cnt_requests - requests_before,
+                     accesses));
+    end
+    // A quantum access leaves the high word at zero
+    reg_write(RegTabCtrl, 32'h8000_0003);
+    do begin
+      reg_read(RegTabCtrl, rdata);
+    end while (rdata[31]);
+    check_read(RegTabRdataHi, 32'd0, "high word after a quantum read");
   endtask
 
   task automatic phase_errors();
@@ -644,6 +837,7 @@ module tb_csr;
     err_valid = '0;
     psel      = 1'b0;
     penable   = 1'b0;
+    monitor_on = 1'b0;
     repeat (3) @(negedge clk);
     start_after_reset("mid-traffic reset");
     phase_reset_values();
@@ -669,16 +863,21 @@ module tb_csr;
     phase_reset_values();
     phase_unmapped();
     phase_random_rw(400);
+    phase_commit();
     phase_table(40);
+    phase_counter_table(40);
     phase_errors();
     phase_scrub();
     phase_random_rw(100);
     phase_mid_reset();
     phase_random_rw(50);
+    phase_commit();
     phase_table(10);
+    phase_counter_table(10);
     check_log("end");
 
-    $display("table requests %0d, scrub reads %0d", tab_requests, scrub_count);
+    $display("table requests %0d, counter requests %0d, scrub reads %0d, monitor checks %0d",
+             tab_requests, cnt_requests, scrub_count, monitor_checks);
     if (errors == 0) begin
       $display("TEST PASSED csr");
     end else begin
