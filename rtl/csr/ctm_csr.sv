@@ -48,7 +48,9 @@ module ctm_csr
 
   // Free stacks
   input  logic [NumChannels-1:0]  stack_lost_i,
-  input  logic [15:0]             stack_rebuilds_i
+  input  logic [15:0]             stack_rebuilds_i,
+  // Admission status
+  input  adm_stat_t               adm_stat_i
 );
 
   // ---------------------------------------------------------------------------
@@ -57,6 +59,8 @@ module ctm_csr
   localparam logic [7:0]  WeightReset      = 8'd1;
   localparam logic [15:0] ReservedMinReset = 16'd16;
   localparam int unsigned NodeReserveReset = 64;
+  localparam int unsigned NodeWaterReset   = 0;
+  localparam logic [15:0] ThreshReset      = 16'hFFFF;
   localparam int unsigned GroupWidth       = 5;
   localparam int unsigned PortFieldWidth   = 2;
   localparam logic [7:0]  WireOverheadReset = 8'(WireOverhead);
@@ -101,7 +105,12 @@ module ctm_csr
     SelPortRate,
     SelPortBurst,
     SelStackLost,
-    SelRebuilds
+    SelRebuilds,
+    SelEcnCfg,
+    SelLossDrops,
+    SelQuarDrops,
+    SelEcnMarks,
+    SelXoffStatus
   } sel_e;
 
   sel_e                      sel;
@@ -148,6 +157,10 @@ module ctm_csr
       RegWireOverhead: sel = SelWireOverhead;
       RegStackLost:    sel = SelStackLost;
       RegRebuilds:     sel = SelRebuilds;
+      RegLossDrops:    sel = SelLossDrops;
+      RegQuarDrops:    sel = SelQuarDrops;
+      RegEcnMarks:     sel = SelEcnMarks;
+      RegXoffStatus:   sel = SelXoffStatus;
       default: begin
         if (paddr_i[1:0] == 2'b00) begin
           if (paddr_i[11:4] == RegPortCredit[11:4]) begin
@@ -166,6 +179,8 @@ module ctm_csr
             sel = paddr_i[2] ? SelShapeBurst : SelShapeRate;
           end else if ((paddr_i >= RegPortRate) && (paddr_i < RegShapeEnd)) begin
             sel = paddr_i[2] ? SelPortBurst : SelPortRate;
+          end else if (paddr_i[11:7] == RegEcnCfg[11:7]) begin
+            sel = SelEcnCfg;
           end
         end
       end
@@ -196,6 +211,7 @@ module ctm_csr
   logic [NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst_q;
   logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate_q;
   logic [NumPorts-1:0][ShapeBurstWidth-1:0]  port_burst_q;
+  ecn_cfg_t [NumGroups-1:0]   ecn_q;
 
   // Indirect access
   logic                      tab_busy_q;
@@ -218,11 +234,9 @@ module ctm_csr
       irq_enable_q     <= '0;
       lossless_q       <= '0;
       node_reserve_q   <= NodeCountWidth'(NodeReserveReset);
-      node_water_q     <= '0;
+      node_water_q     <= NodeCountWidth'(NodeWaterReset);
       port_credit_q    <= '0;
       headroom_q       <= '0;
-      xoff_q           <= '0;
-      xon_q            <= '0;
       wire_overhead_q  <= WireOverheadReset;
       shape_rate_q     <= '0;
       port_rate_q      <= '0;
@@ -232,6 +246,9 @@ module ctm_csr
       for (int unsigned index = 0; index < NumPorts; index++) begin
         port_burst_q[index] <= ShapeBurstReset;
       end
+      xoff_q           <= {NumGroups{ThreshReset}};
+      xon_q            <= {NumGroups{ThreshReset}};
+      ecn_q            <= '0;
       for (int unsigned index = 0; index < NumGroups; index++) begin
         class_q[index].reserved_min <= ReservedMinReset;
         class_q[index].weight       <= WeightReset;
@@ -261,6 +278,11 @@ module ctm_csr
         SelShapeBurst:  shape_burst_q[shape_group]  <= pwdata_i[ShapeBurstWidth-1:0];
         SelPortRate:    port_rate_q[shape_port]     <= pwdata_i[ShapeRateWidth-1:0];
         SelPortBurst:   port_burst_q[shape_port]    <= pwdata_i[ShapeBurstWidth-1:0];
+        SelEcnCfg: begin
+          ecn_q[group].min_thresh <= pwdata_i[15:0];
+          ecn_q[group].ramp_log2  <= pwdata_i[19:16];
+          ecn_q[group].enable     <= pwdata_i[31];
+        end
         default: begin
         end
       endcase
@@ -354,6 +376,12 @@ module ctm_csr
         SelPortBurst:    prdata_o = 32'(port_burst_q[shape_port]);
         SelStackLost:    prdata_o = 32'(stack_lost_i);
         SelRebuilds:     prdata_o = {16'd0, stack_rebuilds_i};
+        SelEcnCfg:       prdata_o = {ecn_q[group].enable, 11'd0, ecn_q[group].ramp_log2,
+                                     ecn_q[group].min_thresh};
+        SelLossDrops:    prdata_o = adm_stat_i.loss_drops;
+        SelQuarDrops:    prdata_o = adm_stat_i.quar_drops;
+        SelEcnMarks:     prdata_o = adm_stat_i.ecn_marks;
+        SelXoffStatus:   prdata_o = adm_stat_i.xoff;
         default: begin
         end
       endcase
@@ -379,6 +407,7 @@ module ctm_csr
     shadow.xoff_thresh    = xoff_q;
     shadow.xon_thresh     = xon_q;
     shadow.node_watermark = node_water_q;
+    shadow.ecn            = ecn_q;
     shadow.scrub_enable   = scrub_enable_q;
     shadow.scrub_interval = scrub_interval_q;
     shadow.wire_overhead  = wire_overhead_q;
@@ -402,6 +431,7 @@ module ctm_csr
     mask.xoff_thresh    = '1;
     mask.xon_thresh     = '1;
     mask.node_watermark = '1;
+    mask.ecn            = '1;
     mask.wire_overhead  = '1;
     mask.shape_rate     = '1;
     mask.shape_burst    = '1;

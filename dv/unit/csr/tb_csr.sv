@@ -86,7 +86,8 @@ module tb_csr;
     .irq_enable_o    (irq_enable),
     .ecc_corrected_i (ecc_corrected),
     .stack_lost_i     ('0),
-    .stack_rebuilds_i ('0)
+    .stack_rebuilds_i ('0),
+    .adm_stat_i      ('0)
   );
 
   ctm_ras u_ras (
@@ -155,6 +156,7 @@ module tb_csr;
     return addr == RegLossless || addr == RegNodeReserve || addr == RegNodeWater ||
            addr == RegWireOverhead ||
            (addr >= RegClassCfg && addr < RegClassCfg + 12'h280) ||
+           (addr >= RegEcnCfg && addr < RegEcnCfg + 12'h080) ||
            (addr >= RegShapeRate && addr < RegShapeEnd);
   endfunction
 
@@ -192,10 +194,11 @@ module tb_csr;
       rw_regs.push_back('{RegClassCfg + 12'(4 * group), 32'h0000_FF1F, 32'h0000_0100, 1'b1});
       rw_regs.push_back('{RegClassMin + 12'(4 * group), 32'h0000_FFFF, 32'd16, 1'b1});
       rw_regs.push_back('{RegHeadroom + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
-      rw_regs.push_back('{RegXoff + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
-      rw_regs.push_back('{RegXon + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
       rw_regs.push_back('{RegShapeRate + 12'(8 * group), 32'h003F_FFFF, 32'd0, 1'b1});
       rw_regs.push_back('{RegShapeRate + 12'(8 * group + 4), 32'h000F_FFFF, 32'h4000, 1'b1});
+      rw_regs.push_back('{RegXoff + 12'(4 * group), 32'h0000_FFFF, 32'h0000_FFFF, 1'b1});
+      rw_regs.push_back('{RegXon + 12'(4 * group), 32'h0000_FFFF, 32'h0000_FFFF, 1'b1});
+      rw_regs.push_back('{RegEcnCfg + 12'(4 * group), 32'h800F_FFFF, 32'd0, 1'b1});
     end
     for (int port = 0; port < NumPorts; port++) begin
       rw_regs.push_back('{RegPortRate + 12'(8 * port), 32'h003F_FFFF, 32'd0, 1'b1});
@@ -225,6 +228,11 @@ module tb_csr;
           cfg.xoff_thresh[group] != 16'(seen(RegXoff + 12'(4 * group))) ||
           cfg.xon_thresh[group] != 16'(seen(RegXon + 12'(4 * group)))) begin
         fail($sformatf("%s: group %0d thresholds differ", where, group));
+      end
+      value = seen(RegEcnCfg + 12'(4 * group));
+      if (cfg.ecn[group].min_thresh != value[15:0] || cfg.ecn[group].ramp_log2 != value[19:16] ||
+          cfg.ecn[group].enable != value[31]) begin
+        fail($sformatf("%s: group %0d ECN configuration differs", where, group));
       end
       if (32'(cfg.shape_rate[group]) != seen(RegShapeRate + 12'(8 * group)) ||
           32'(cfg.shape_burst[group]) != seen(RegShapeRate + 12'(8 * group + 4))) begin
@@ -587,7 +595,7 @@ module tb_csr;
   task automatic phase_unmapped();
     logic [11:0] holes [$];
     holes = '{12'h01C, 12'h02C, 12'h04C, 12'h070, 12'h0FC,
-              12'h380, 12'h800, 12'hFFC, 12'h061, 12'h102, 12'h5A0, 12'h5FC};
+              12'h610, 12'h800, 12'hFFC, 12'h061, 12'h102, 12'h5A0, 12'h5FC};
     foreach (holes[idx]) begin
       check_unmapped(holes[idx]);
     end
