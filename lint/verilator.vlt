@@ -12,3 +12,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/ctm_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/ctm_rr_arb.sv" -match "*candidate*"
 // Assertions sample the asynchronous reset through disable iff
 lint_off -rule SYNCASYNCNET
+// The counter bank and field helpers read only part of their argument
+lint_off -rule UNUSEDSIGNAL -file "*/ctm_cnt_pkg.sv"

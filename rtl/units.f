@@ -8,4 +8,5 @@
 -F egr/egr.f
 -F csr/csr.f
 -F ras/ras.f
+-F cnt/cnt.f
 core/ctm_core.sv

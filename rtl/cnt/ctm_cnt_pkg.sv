@@ -82,9 +82,9 @@ package ctm_cnt_pkg;
   function automatic logic [MaxCntWidth-1:0] word_field(cnt_word_t word, tab_id_e table_id);
     case (table_id)
       TabCntEnqPkts:   return MaxCntWidth'(word.enq_pkts);
-      TabCntEnqBytes:  return MaxCntWidth'(word.enq_bytes);
+      TabCntEnqBytes:  return word.enq_bytes;
       TabCntDropPkts:  return MaxCntWidth'(word.drop_pkts);
-      TabCntDropBytes: return MaxCntWidth'(word.drop_bytes);
+      TabCntDropBytes: return word.drop_bytes;
       TabCntEcnPkts:   return MaxCntWidth'(word.ecn_pkts);
       default:         return '0;
     endcase

@@ -75,6 +75,7 @@ module ctm_core
   logic         bufm_init_done;
   logic         qm_init_done;
   logic         sch_init_done;
+  logic         cnt_init_done;
 
   logic         [NumPipes-1:0] adm_req_valid;
   adm_req_t     [NumPipes-1:0] adm_req;
@@ -88,9 +89,6 @@ module ctm_core
   cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
   adm_stat_t                   adm_stat;
   logic                        adm_flush_ready;
-  logic                        unused_cnt_evt;
-
-  assign unused_cnt_evt = ^{adm_cnt_evt, adm_flush_ready};
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
 
@@ -156,6 +154,15 @@ module ctm_core
   logic                        tab_req_ready;
   logic                        tab_rsp_valid;
   logic [31:0]                 tab_rsp;
+  logic                        cnt_req_valid;
+  logic                        cnt_req_ready;
+  logic                        cnt_rsp_valid;
+  logic [63:0]                 cnt_rsp;
+  logic                        cnt_err_lost;
+  logic                        unused_outputs;
+
+  // Lost counter events reach LostEvents once containment takes them
+  assign unused_outputs = ^{adm_flush_ready, cnt_err_lost};
 
   logic [NumChannels-1:0]      stack_lost;
   logic [15:0]                 stack_rebuilds;
@@ -165,8 +172,6 @@ module ctm_core
   // Sources without events of their own
   assign err_valid[UnitRas]  = 1'b0;
   assign err[UnitRas]        = '0;
-  assign err_valid[UnitCsr]  = 1'b0;
-  assign err[UnitCsr]        = '0;
   assign err_valid[UnitSram] = sram_err_valid_i;
   assign err[UnitSram]       = sram_err_i;
 
@@ -184,7 +189,8 @@ module ctm_core
   logic units_ready;
   logic init_done_q;
 
-  assign units_ready = adm_init_done && bufm_init_done && qm_init_done && sch_init_done;
+  assign units_ready = adm_init_done && bufm_init_done && qm_init_done && sch_init_done &&
+                       cnt_init_done;
 
   // Partners leave reset in the clock that ingress opens, so no transfer from
   // before the reset can meet the reinitialized state.
@@ -500,6 +506,10 @@ module ctm_core
     .tab_req_ready_i (tab_req_ready),
     .tab_rsp_valid_i (tab_rsp_valid),
     .tab_rsp_i       (tab_rsp),
+    .cnt_req_valid_o (cnt_req_valid),
+    .cnt_req_ready_i (cnt_req_ready),
+    .cnt_rsp_valid_i (cnt_rsp_valid),
+    .cnt_rsp_i       (cnt_rsp),
     .log_count_i     (log_count),
     .log_head_i      (log_head),
     .log_pop_o       (log_pop),
@@ -510,6 +520,21 @@ module ctm_core
     .stack_lost_i     (stack_lost),
     .stack_rebuilds_i (stack_rebuilds),
     .adm_stat_i      (adm_stat)
+  );
+
+  ctm_cnt u_cnt (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .evt_i       (adm_cnt_evt),
+    .req_valid_i (cnt_req_valid),
+    .req_i       (tab_req),
+    .req_ready_o (cnt_req_ready),
+    .rsp_valid_o (cnt_rsp_valid),
+    .rsp_o       (cnt_rsp),
+    .init_done_o (cnt_init_done),
+    .err_valid_o (err_valid[UnitCsr]),
+    .err_o       (err[UnitCsr]),
+    .err_lost_o  (cnt_err_lost)
   );
 
   ctm_ras u_ras (
