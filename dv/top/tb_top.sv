@@ -844,6 +844,7 @@ module tb_top;
     pfc_pause = pause;
     model.set_pause(pause);
     apb_write(RegClassCfg + 4 * g, 32'h0000_0108);
+    apb_write(RegCommit, 32'd1);
     model.exact = 1;
     count = (TotalBuffers >> 8) / cells_of(MaxPacketBytes) + 12;
     for (int i = 0; i < count; i++) model.send(MaxPacketBytes, q, 0);
@@ -1152,6 +1153,7 @@ module tb_top;
 
     reserve = model.node_reserve;
     apb_write(RegLossless, 32'h1 << ExhClass);
+    apb_write(RegCommit, 32'd1);
     pause = '0;
     for (int g = 0; g < NumGroups; g++)
       if (g / NumClasses < 2 || g % NumClasses != ExhClass) pause[g] = 1'b1;
