@@ -179,6 +179,7 @@ module tb_cnt;
   // once the response is seen (high bound).
   int unsigned access_count;
   int unsigned access_clocks_max;
+  int unsigned quiet_clocks_max;
 
   task automatic access(input bit write, input int field, input int q, output logic [63:0] value,
                         output fields_t low, output fields_t high, output int clocks);
@@ -227,6 +228,11 @@ module tb_cnt;
     end else if (!exact && (got < low[field] || got > high[field])) begin
       fail($sformatf("%s: queue %0d field %0d read %0d outside %0d to %0d", where, q, field,
                      got, low[field], high[field]));
+    end
+    // The register file adds four clocks to the unit's latency (section 8.4 limit)
+    if (exact && clocks > quiet_clocks_max) quiet_clocks_max = clocks;
+    if (exact && clocks + 4 > AccessMax) begin
+      fail($sformatf("%s: quiet access took %0d clocks", where, clocks));
     end
     if (!exact && clocks > AccessMax + 64) begin
       fail($sformatf("%s: access took %0d clocks", where, clocks));
@@ -574,8 +580,9 @@ module tb_cnt;
     phase_random_run(20_000);
     phase_mid_reset();
 
-    $display("updates %0d, accesses %0d, longest access %0d clocks, events %0d single %0d double, %0d lost",
-             updates, access_count, access_clocks_max, logged_single, logged_double,
+    $display("updates %0d, accesses %0d, longest access %0d clocks, quiet %0d clocks",
+             updates, access_count, access_clocks_max, quiet_clocks_max);
+    $display("error events %0d single, %0d double, %0d lost", logged_single, logged_double,
              lost_events);
     if (errors == 0) begin
       $display("TEST PASSED cnt");
