@@ -91,7 +91,8 @@ ctm_rd         Read bursts, reorder of returns into packet order
 ctm_sch        DWRR per port and class, class and port arbitration, port credits, pause
 ctm_egr        Header check and strip, egress beats, error EOP, node and packet release
 ctm_ras        Error log and interrupt, scrub, quarantine, flush and audit
-ctm_csr        APB registers and configuration
+ctm_csr        APB registers, shadowed configuration and commit
+ctm_cnt        Per-queue enqueue, drop and ECN mark counters
 =============  =============================================================================
 
 Shared types live in ``ctm_pkg`` and sizes in ``ctm_cfg_pkg``. RAMs sit behind the
@@ -405,4 +406,76 @@ Free and mark bitmaps    16 banks of 4 x 512 x 137 bits           1R1W, two copi
 Ingress staging          2 x 512 x 1,024 bits                     1R1W
 Reorder buffer           2 x 128 slots x 8 beats x 256 bits       8 banks by beat
 Scheduler, admission     16K entries each                         Split and replicated per rule 6
+Per-queue counters       2 lanes x 4 banks of 4K x 246 bits       1R1W per bank, SECDED
 =======================  =======================================  =================================
+
+13. Registers and Counters
+==========================
+
+13.1 Shadowed configuration
+---------------------------
+
+Every configuration register of ``ctm_csr`` is a flop written by APB. These flops are
+the shadow copy and are what a read returns. They are gathered into one ``cfg_t`` value,
+and a second ``cfg_t`` register holds the active copy. A constant mask names the
+shadowed fields, and ``cfg_o`` takes those fields from the active copy and every other
+field from the shadow copy, so a new shadowed register is one line of the mask function.
+A Commit write copies the whole shadow value into the active register at the end of its
+access phase. Only the masked bits of the active register are used, so synthesis keeps
+flops for those alone.
+
+The active register loads once in the first clock after reset, which starts it at the
+reset values without a second list of them. In that clock ``cfg_o`` takes every field
+from the shadow copy. Commit bit 1 is a registered compare of the masked fields of the
+two copies. It lags the copies by one clock, which no APB access can observe because an
+access takes two clocks.
+
+Admission reads all the configuration of a decision in one stage, and the scheduler
+registers its configuration once per clock, so a commit between two clocks never gives
+one operation a mix of two sets.
+
+13.2 Counter copies
+-------------------
+
+At 64 bytes the counters take 1.55 updates per clock, and two admission decisions can
+update one queue in one clock (DR-11). ``ctm_cnt`` therefore keeps one copy of the
+counters per admission lane. Each copy is a 237-bit word per queue, holding the five
+partial counts and the restarted bit, with 9 check bits. A copy is split into four banks
+by queue bits 1:0, so the shared sweep clears the 16,384 rows of a copy in 4,096 clocks.
+Two copies of 16K words are 8.1 Mbit in builds S and D, and 0.5 Mbit in the PnR config.
+
+Each lane runs a read-modify-write pipeline of four stages, given in the following
+table. One update enters per clock and never waits.
+
+=====  ==========================================================================
+Stage  Work
+=====  ==========================================================================
+0      The update reads its bank. A software access is issued in another bank in
+       the same clock, or rides on the update when it names the same queue.
+1      The bank output is selected and decoded.
+2      The word is forwarded, restarted on a double-bit error, and the counts are
+       added.
+3      The word is encoded and written back, and a software result goes to the sum.
+=====  ==========================================================================
+
+A read in stage 0 misses the writes of the three operations issued in the three clocks
+before it, because the RAM returns the old word when it is read and written in one clock.
+Stage 2 therefore compares its queue with the operation in stage 3 and with the two
+words written in the previous two clocks, and takes the newest match. Back-to-back
+updates of one queue, and updates of one queue in the same clock on both lanes, are then
+exact, because each lane counts only its own updates.
+
+A software access holds one request per lane until that lane issues it. A clear writes
+zero without a read, so it neither checks nor reports the old word. When both lanes have
+answered, the selected counter of the two words is summed modulo its width and returned
+with the OR of the restarted bits. An access waits only while its lane updates another
+queue of the same bank in every clock.
+
+13.3 Counter errors
+-------------------
+
+Each lane can report one error event per slot and clock, so up to four events arise in
+one clock. Each event source holds one event until a round-robin picks
+it, and an event that finds its holder full is dropped and flagged on ``err_lost_o``.
+The flag is not yet counted in LostEvents.
+

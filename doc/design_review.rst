@@ -113,8 +113,13 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - At 64 bytes the per-queue counters need 1.55 updates per clock, and clearing 16,384
        entries one per clock takes four times the initialization budget.
      - High
-     - One counter copy per ingress pipe, summed for APB, and banks cleared in parallel.
-     - Planned: ``top_s_counters_64b``.
+     - One counter copy per admission lane, each a read-modify-write pipeline with
+       forwarding, summed on an APB read. Four banks per copy, all cleared in parallel in
+       4,096 clocks. A software access takes a bank slot that the update of its clock
+       leaves free.
+     - Unit test ``cnt`` (two lanes on one queue in one clock and in consecutive clocks,
+       every queue against the model after a random run, initialization in 4,096 clocks,
+       reads and clears under updates). Planned: ``top_s_counters_64b``.
    * - DR-12
      - Two queues sharing a bank, fed 64-byte frames from both pipes, limit enqueue to
        64.5 % of line rate, and two allocations in one clock pick the same channel.

@@ -696,7 +696,7 @@ Address   Name          Type  Reset       Fields
 0x004     Ctrl          RW    0           0: scrub enable
 0x008     Status        RO    0           0: initialization done
 0x00C     Commit        RW    0           0: write 1 to commit the shadowed registers
-                                          (reads 0), 1: shadow writes pending
+                                          (reads 0), 1: uncommitted values (RO)
 0x010     IrqStatus     W1C   0           Bit ``n`` set by an error of code ``n``
 0x014     IrqEnable     RW    0           Bit ``n`` enables status bit ``n`` onto irq_o
 0x018     ErrCount      RO    0           7:0 entries in the error log
@@ -781,10 +781,11 @@ ShapeBurst, PortRate, PortBurst, WireOverhead
 
 The active copy changes in the clock after the access phase of the Commit write, in one
 clock for every register, and at no other time. After reset both copies hold the reset
-values. Commit bit 1 is set by a write to any shadowed register and cleared by a commit,
-so it reads 1 while the shadow copies hold values that the units do not yet use. Writing
-0 to bit 0 has no effect, and bit 0 always reads 0, because the commit is complete
-before the next APB access can read it.
+values. Commit bit 1 reads 1 while any shadowed register holds a value other than its
+active value, that is, while the shadow copies hold values that the units do not yet
+use. A register written back to its active value is therefore not pending. Writing 0
+to bit 0 has no effect, and bit 0 always reads 0, because the commit is complete before
+the next APB access can read it.
 
 A commit takes effect between packets, because every unit reads all of the
 configuration that one operation needs in one clock:
@@ -809,8 +810,9 @@ queue's next round (section 5.2).
 
 Per-queue tables are read and written through TabCtrl. An access starts when TabCtrl is
 written with bit 31 set while bit 31 reads zero, and its result is in TabRdata and
-TabRdataHi once bit 31 reads zero again. The index is the queue, and index bits above
-the queue width are ignored. A go write while an access is in progress is ignored. The
+TabRdataHi once bit 31 reads zero again. The index is the queue. A counter table
+ignores index bits above the queue width. A go write while an access is in progress is
+ignored. The
 tables are listed in the following table.
 
 =====  =============  ============  =====  ====================================
@@ -856,7 +858,8 @@ TabRdataHi  31            Restarted: a double-bit error has been found in the
 ==========  ============  ==========================================================
 
 A write access (TabCtrl bit 30 set) to any counter table clears all five counters of the
-queue and its restarted bit, and TabWdata is not used.
+queue and its restarted bit. TabWdata is not used, and TabRdata and TabRdataHi read zero
+after the clear.
 
 A counter access completes within 12 clocks of the go write's access phase, and in
 addition waits one clock for every clock in which a pipe's admission updates another

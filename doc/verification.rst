@@ -66,7 +66,14 @@ sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, re
               waiting event
 csr           Register reset values and access, an access in the first clock after reset,
               indirect table access, error log order and overflow, interrupt, scrub pacing,
-              reset in mid-traffic
+              reset in mid-traffic, shadow read-back with the active set checked in every
+              clock, commit in the clock after its access phase, Commit pending bit,
+              counter tables routed with the high data word
+cnt           Two lanes on one queue in one clock and in consecutive clocks, forwarding
+              from each of the three writes in flight, reads and clears under updates on
+              both lanes, a read held by a lane that uses its bank in every clock, single
+              and double bit flips, every queue against a per-lane model after a random
+              run, initialization within 4,100 clocks, reset in mid-traffic
 ============  ==============================================================================
 
 3. Top-Level Tests
@@ -221,8 +228,14 @@ than 1%                                             case at 1 Gb/s is measured
 Quarantine, flush, audit and the rebuild of a lost  Later step; nodes behind a broken link
 free stack are not built                            and a lost channel's free nodes stay lost
                                                     until then, and use case 4 is not run
-Per-queue enqueue, drop and mark counters and       Later step
-shadowed configuration updates are not built
+No top-level test reads the per-queue counters     Planned ``top_s_counters_64b``; the
+                                                    unit test drives the lane events
+                                                    directly
+Events lost at the counters' error holders are not  Containment does not take the flag yet
+counted in LostEvents
+A counter access waits while one pipe updates       An update never waits; such a stream is
+other queues of its bank in every clock, without    above the line rate of the pipe's ports
+bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
