@@ -173,7 +173,8 @@ a Verilator simulation of the same harness.
 Thirty one-line faults are drawn with ``shuf`` across the units by
 ``scripts/mutants.py``, half of them in control logic, and kept in
 ``dv/mutants/mutants.tsv`` with the old text, the new text and the test that must catch
-the fault. ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
+the fault. Later draws add rows for units that join afterwards, such as the two of
+``ctm_cnt``. ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
 testbench can kill a mutant (a failed check, an assertion or the cycle watchdog). A
 build error or a time-out decides nothing. A surviving mutant gets a new test or an
 equivalence proof, at most two are waived with a reason in the table, and a survivor
