@@ -5,12 +5,14 @@
 package ctm_qm_enq_pkg;
 
   import ctm_pkg::*;
+  import ctm_qm_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int unsigned EnqLanes        = 2;
   localparam int unsigned EnqFifoDepth    = 32;
+  localparam int unsigned EnqFifoCountWidth = $clog2(EnqFifoDepth + 1);
   localparam int unsigned EnqReadyRoom    = 16;
   localparam int unsigned PlanFifoDepth   = 8;
   localparam int unsigned ReadSlots       = 4;
@@ -30,18 +32,6 @@ package ctm_qm_enq_pkg;
   typedef logic [RecordWidth-1:0]   record_count_t;
   typedef logic [PosWidth-1:0]      slot_pos6_t;
   typedef logic [ReadSlotWidth-1:0] read_slot_t;
-
-  // ---------------------------------------------------------------------------
-  // Link entry without successor and owner, kept for the tail node
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic [SlotsPerNode-1:0]      ami;
-    slot_count_t                  fill;
-    logic [CumBytesWidth-1:0]     cum_bytes;
-    logic [CumCellsWidth-1:0]     cum_cells;
-    logic [SlotsPerNode-1:0][2:0] last_beats;
-    port_t [SlotsPerNode-1:0]     in_port;
-  } qm_body_t;
 
   // ---------------------------------------------------------------------------
   // Tail state, one word per queue
