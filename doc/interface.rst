@@ -379,8 +379,8 @@ when the recovery logic clears it, and its packets are admitted again from then 
 Every decision takes all of its configuration (ClassCfg, ClassMin, Lossless,
 NodeReserve, Headroom and EcnCfg) in one clock, the second clock after its request.
 A commit of the shadowed registers (section 8.2) is therefore seen whole or not at all
-by each decision, and the two decisions of one clock use the same values. The XOFF state takes Lossless, Xoff, Xon
-and NodeWater in one clock.
+by each decision, and the two decisions of one clock use the same values. The XOFF state
+takes Lossless, Xoff, Xon and NodeWater in one clock.
 
 4.10 Check bits
 ---------------
@@ -562,10 +562,10 @@ packets, or 27,648 bytes, start after the pause rises.
 -------------------------
 
 The scheduler registers the configuration presented by ``ctm_csr`` once per clock, and
-every decision of one clock uses that one set. For the scheduler a commit of the shadowed
-registers (section 8.2) takes effect between services: a service issued after the change uses the new weight, quantum, shaper
-and overhead values, and a service already issued finishes with the deficit it was
-issued with. A new quantum applies from the queue's next round. A new shaper rate or
+every decision of one clock uses that one set. For the scheduler a commit of the
+shadowed registers (section 8.2) takes effect between services: a service issued after
+the change uses the new weight, quantum, shaper and overhead values, and a service
+already issued finishes with the deficit it was issued with. A new quantum applies from the queue's next round. A new shaper rate or
 burst applies from the next clock and keeps the token count, and a new WireOverhead
 applies to responses that return after the change.
 
