@@ -72,8 +72,9 @@ csr           Register reset values and access, an access in the first clock aft
 cnt           Two lanes on one queue in one clock and in consecutive clocks, forwarding
               from each of the three writes in flight, reads and clears under updates on
               both lanes, a read held by a lane that uses its bank in every clock, single
-              and double bit flips, every queue against a per-lane model after a random
-              run, initialization within 4,100 clocks, reset in mid-traffic
+              and double bit flips, sums and lane counts across the counter wrap, every
+              queue against a per-lane model after a random run, initialization within
+              4,100 clocks, reset in mid-traffic
 ============  ==============================================================================
 
 3. Top-Level Tests

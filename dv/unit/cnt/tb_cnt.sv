@@ -539,6 +539,87 @@ module tb_cnt;
   `CNT_FLIP(flip_bits1_2, 1, 2)
   `CNT_FLIP(flip_bits1_3, 1, 3)
 
+  // Words near the top of every counter, written with their check bits
+  ctm_cnt_pkg::cnt_word_t preload_word;
+  ctm_cnt_pkg::code_t     preload_code;
+
+  ctm_secded_enc #(
+    .DataWidth (ctm_cnt_pkg::WordWidth)
+  ) u_preload_enc (
+    .data_i (preload_word),
+    .code_o (preload_code)
+  );
+
+  `define CNT_LOAD(name, lane, bank) \
+    task automatic name(int row); \
+      u_dut.g_lane[lane].u_lane.g_bank[bank].u_ram.mem_q[row] = preload_code; \
+    endtask
+
+  `CNT_LOAD(load0_0, 0, 0)
+  `CNT_LOAD(load0_1, 0, 1)
+  `CNT_LOAD(load0_2, 0, 2)
+  `CNT_LOAD(load0_3, 0, 3)
+  `CNT_LOAD(load1_0, 1, 0)
+  `CNT_LOAD(load1_1, 1, 1)
+  `CNT_LOAD(load1_2, 1, 2)
+  `CNT_LOAD(load1_3, 1, 3)
+
+  task automatic preload(int lane, int q, count_t values [NumFields]);
+    int bank;
+    int row;
+    bank = q & BankMask;
+    row  = q >> 2;
+    preload_word            = '0;
+    preload_word.enq_pkts   = CntPktWidth'(values[0]);
+    preload_word.enq_bytes  = CntByteWidth'(values[1]);
+    preload_word.drop_pkts  = CntPktWidth'(values[2]);
+    preload_word.drop_bytes = CntByteWidth'(values[3]);
+    preload_word.ecn_pkts   = CntPktWidth'(values[4]);
+    #0.1;
+    for (int field = 0; field < NumFields; field++) part[lane][q][field] = values[field];
+    if (lane == 0) begin
+      case (bank)
+        0: load0_0(row);
+        1: load0_1(row);
+        2: load0_2(row);
+        default: load0_3(row);
+      endcase
+    end else begin
+      case (bank)
+        0: load1_0(row);
+        1: load1_1(row);
+        2: load1_2(row);
+        default: load1_3(row);
+      endcase
+    end
+  endtask
+
+  // The lane sum and each lane's own count wrap at the counter width
+  task automatic phase_wrap();
+    int     q;
+    count_t top_pkt;
+    count_t top_byte;
+    q        = 999 % NumQueues;
+    top_pkt  = (64'd1 << CntPktWidth) - 1;
+    top_byte = (64'd1 << CntByteWidth) - 1;
+    repeat (8) @(negedge clk);
+    preload(0, q, '{top_pkt - 2, top_byte - 99, top_pkt, top_byte, top_pkt - 1});
+    preload(1, q, '{5, 50, 1, 1, 1});
+    check_queue(q, "sums across the wrap");
+    for (int step = 0; step < 4; step++) begin
+      @(negedge clk);
+      evt[0] <= '{valid: 1'b1, queue: queue_t'(q), length: len_t'(9216), admitted: 1'b1,
+                  dropped: 1'b0, marked: 1'b1};
+      evt[1] <= '{valid: 1'b1, queue: queue_t'(q), length: len_t'(64), admitted: 1'b0,
+                  dropped: 1'b1, marked: 1'b0};
+    end
+    @(negedge clk);
+    evt <= '0;
+    repeat (8) @(negedge clk);
+    check_queue(q, "lane counts across the wrap");
+    clear_queue(q);
+  endtask
+
   // Other tables answer zero, and an index above the queue range wraps
   task automatic phase_other_tables();
     logic [63:0] value;
@@ -577,6 +658,7 @@ module tb_cnt;
     phase_bank_hammer();
     phase_clear_under_traffic();
     phase_ecc();
+    phase_wrap();
     phase_random_run(20_000);
     phase_mid_reset();
 
