@@ -27,7 +27,7 @@ module ctm_cnt
   output logic                      err_lost_o
 );
 
-  localparam int unsigned NumSources  = NumPipes * NumSlots;
+  localparam int unsigned NumSources   = NumPipes * NumSlots;
   localparam int unsigned RestartedBit = 63;
 
   // ---------------------------------------------------------------------------
@@ -65,23 +65,23 @@ module ctm_cnt
   // ---------------------------------------------------------------------------
   // Software access
   // ---------------------------------------------------------------------------
-  logic                                  busy_q;
-  tab_id_e                               table_q;
-  queue_t                                queue_q;
-  logic                                  clear_q;
-  logic      [NumPipes-1:0]              pending_q;
-  logic      [NumPipes-1:0]              got_q;
-  logic      [NumPipes-1:0][MaxCntWidth-1:0] part_q;
-  logic      [NumPipes-1:0]              restarted_q;
-  logic                                  rsp_valid_q;
-  logic      [63:0]                      rsp_q;
+  logic                                        busy_q;
+  tab_id_e                                     table_q;
+  queue_t                                      queue_q;
+  logic                                        clear_q;
+  logic      [NumPipes-1:0]                    pending_q;
+  logic      [NumPipes-1:0]                    got_q;
+  logic      [NumPipes-1:0][MaxCntWidth-1:0]   part_q;
+  logic      [NumPipes-1:0]                    restarted_q;
+  logic                                        rsp_valid_q;
+  logic      [63:0]                            rsp_q;
 
-  logic      [NumPipes-1:0]              access_issue;
-  logic      [NumPipes-1:0]              result_valid;
-  cnt_word_t [NumPipes-1:0]              result;
-  logic                                  accept;
-  logic                                  finish;
-  logic      [MaxCntWidth-1:0]           sum;
+  logic      [NumPipes-1:0]                    access_issue;
+  logic      [NumPipes-1:0]                    result_valid;
+  cnt_word_t [NumPipes-1:0]                    result;
+  logic                                        accept;
+  logic                                        finish;
+  logic      [MaxCntWidth-1:0]                 sum;
 
   assign req_ready_o = sweep_done && !busy_q;
   assign accept      = req_valid_i && req_ready_o;
