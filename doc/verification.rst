@@ -143,6 +143,10 @@ Every test run collects the following cover points:
 * a double free refused
 * an allocation with one channel free
 * every error code logged, and every egress error cause
+* a counter access that rides on an update of its queue, and one that waits for its
+  bank
+* back-to-back counter updates of one queue, and a counter word restarted after a
+  double-bit error
 
 5. Invariants
 =============

@@ -317,4 +317,10 @@ module ctm_cnt_lane
                               <= 1)
   `CTM_ASSERT_KNOWN(cnt_result_known, result_valid_o)
 
+  `CTM_COVER(cnt_cover_access_rides_update, access_issue_o && same_queue)
+  `CTM_COVER(cnt_cover_access_waits, access_valid_i && bank_clash)
+  `CTM_COVER(cnt_cover_restart, s2_q[SlotUpdate].valid && s2_double_q[SlotUpdate])
+  `CTM_COVER(cnt_cover_back_to_back, issue[SlotUpdate].valid && s1_q[SlotUpdate].valid &&
+                                     (issue[SlotUpdate].queue == s1_q[SlotUpdate].queue))
+
 endmodule
