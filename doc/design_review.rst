@@ -100,8 +100,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - The write-back goes through the owner's port and is dropped if the owner wrote the
        word after the scrub read.
      - Unit test ``qm_enq`` (scrub write-back dropped after an enqueue write). A top-level
-       test with flips under traffic is planned. The tail, epoch and head RAMs are not
-       scrubbed yet (known issues).
+       test with flips under traffic is planned. Unit test ``qm_deq`` (head state flips
+       under traffic corrected by the dequeue or the scrubber, an idle head rewritten by
+       the scrubber). The tail and epoch RAMs are not scrubbed yet (known issues).
    * - DR-10
      - The audit sweep frees nodes whose release records, or whose writes beyond a broken
        link, are still in flight.

@@ -806,10 +806,10 @@ stands. The scrubber never changes a word that has no error. ScrubPasses counts 
 completed rounds. A scrub read takes only idle port slots, so scrubbing changes no
 traffic.
 
-In this release the scrubber reads the link entry of every node in node order, free or
-not, and does not yet visit the tail state, drain epoch and head state RAMs. ScrubPasses
-counts rounds over the link memory. The verification plan lists this among its known
-issues.
+In this release a round reads the link entry of every node in node order, free or not,
+then the head state of every queue of both pipes, and does not yet visit the tail state
+and drain epoch RAMs. ScrubPasses counts these rounds. The verification plan lists the
+missing coverage among its known issues.
 
 9.3 Quarantine
 --------------

@@ -233,7 +233,9 @@ after a pause
 The release order of R2-3 and the node reserve      Built with headroom, a later step
 rule of R2-6
 Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
-and the scrubber walks every node, free or not      and rewritten by the next enqueue only
+and the scrubber walks every node, free or not      and rewritten by the next enqueue only;
+                                                    the free bitmap has no read port for
+                                                    the scrubber
 A pure drain of single-packet nodes frees one node  One link request per clock serves the
 per clock, and egress waits on the free path        free stacks
 Allocation from the free stacks is one node per     Each pop costs one link request

@@ -142,6 +142,9 @@ module ctm_core
   logic                        scrub_req_valid;
   node_t                       scrub_req_node;
   logic                        scrub_req_ready;
+  logic         [NumPipes-1:0] scrub_head_valid;
+  logic [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index;
+  logic         [NumPipes-1:0] scrub_head_ready;
 
   logic                        tab_req_valid;
   tab_req_t                    tab_req;
@@ -332,6 +335,9 @@ module ctm_core
     .scrub_req_valid_i   (scrub_req_valid),
     .scrub_req_node_i    (scrub_req_node),
     .scrub_req_ready_o   (scrub_req_ready),
+    .scrub_head_valid_i  (scrub_head_valid),
+    .scrub_head_index_i  (scrub_head_index),
+    .scrub_head_ready_o  (scrub_head_ready),
     .ctl_valid_i         (ctl_valid),
     .ctl_i               (ctl),
     .ctl_ready_o         (ctl_ready),
@@ -586,6 +592,9 @@ module ctm_core
     .scrub_req_valid_o (scrub_req_valid),
     .scrub_req_node_o  (scrub_req_node),
     .scrub_req_ready_i (scrub_req_ready),
+    .scrub_head_valid_o (scrub_head_valid),
+    .scrub_head_index_o (scrub_head_index),
+    .scrub_head_ready_i (scrub_head_ready),
     .log_count_o       (log_count),
     .log_head_o        (log_head),
     .log_pop_i         (log_pop),

@@ -72,6 +72,11 @@ module ctm_qm
   output logic      [NumPipes-1:0]     rel_mark_valid_o,
   output node_t     [NumPipes-1:0]     rel_mark_node_o,
 
+  // Scrub of the head state per pipe
+  input  logic      [NumPipes-1:0]     scrub_head_valid_i,
+  input  logic      [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index_i,
+  output logic      [NumPipes-1:0]     scrub_head_ready_o,
+
   // Scrub
   input  logic                         scrub_req_valid_i,
   input  node_t                        scrub_req_node_i,
@@ -245,6 +250,9 @@ module ctm_qm
       .ctl_done_o       (ctl_done_o[pipe]),
       .cause_valid_o    (deq_cause_valid[pipe]),
       .cause_o          (deq_cause[pipe]),
+      .scrub_valid_i     (scrub_head_valid_i[pipe]),
+      .scrub_index_i     (scrub_head_index_i[pipe]),
+      .scrub_ready_o     (scrub_head_ready_o[pipe]),
       .walk_mark_valid_o (walk_mark_valid_o[pipe]),
       .walk_mark_node_o  (walk_mark_node_o[pipe]),
       .rel_mark_valid_o  (rel_mark_valid_o[pipe]),

@@ -49,6 +49,11 @@ module ctm_qm_deq
   output logic [DeqCauses-1:0]          cause_valid_o,
   output qm_cause_t [DeqCauses-1:0]     cause_o,
 
+  // Head state scrub
+  input  logic                          scrub_valid_i,
+  input  pipe_queue_t                   scrub_index_i,
+  output logic                          scrub_ready_o,
+
   // Audit marks: nodes reached by a walk, nodes named by a release
   output logic                          walk_mark_valid_o,
   output node_t                         walk_mark_node_o,
@@ -101,6 +106,10 @@ module ctm_qm_deq
   logic                           lookup_busy;
   logic                           f3_err_valid;
   err_evt_t                       f3_err;
+  logic                           sc_single;
+  logic                           sc_double;
+  pipe_queue_t                    sc_err_index;
+  err_evt_t                       sc_err;
   logic                           lk_valid;
   logic                           lk_fire_ok;
   deq_in_op_t                     lk_op;
@@ -135,6 +144,12 @@ module ctm_qm_deq
     .wb_valid_i        (w_valid_q),
     .wb_queue_i        (w_done_q.rsp.queue),
     .wb_head_i         (w_done_q.head),
+    .scrub_valid_i     (scrub_valid_i),
+    .scrub_index_i     (scrub_index_i),
+    .scrub_ready_o     (scrub_ready_o),
+    .scrub_single_o    (sc_single),
+    .scrub_double_o    (sc_double),
+    .scrub_err_index_o (sc_err_index),
     .linked_rd_en_i    (p_pop),
     .linked_rd_index_i (p_index),
     .linked_rd_o       (linked_rd),
@@ -691,7 +706,7 @@ module ctm_qm_deq
   logic [ErrSources-1:0] err_new;
   err_evt_t              err_new_evt [ErrSources];
   logic [ErrSources-1:0] err_grant;
-  logic [1:0]            err_grant_idx;
+  logic [$clog2(ErrSources)-1:0] err_grant_idx;
   logic                  err_grant_valid;
 
   // Faults on the queue's own state, passed on for quarantine
@@ -704,12 +719,24 @@ module ctm_qm_deq
   assign cause_valid_o[2]   = x_err_valid;
   assign cause_o[2].queue   = x_err.queue;
   assign cause_o[2].code    = x_err.code;
+  assign cause_valid_o[3]   = sc_double;
+  assign cause_o[3].queue   = sc_err.queue;
+  assign cause_o[3].code    = ErrEccDouble;
 
-  assign err_new        = {x_err_valid, p_err_valid, r_err_valid, f3_err_valid};
+  always_comb begin
+    sc_err       = '0;
+    sc_err.code  = sc_double ? ErrEccDouble : ErrEccSingle;
+    sc_err.unit  = UnitQm;
+    sc_err.queue = {pipe_t'(Pipe), sc_err_index};
+  end
+
+  assign err_new        = {sc_single || sc_double, x_err_valid, p_err_valid, r_err_valid,
+                           f3_err_valid};
   assign err_new_evt[0] = f3_err;
   assign err_new_evt[1] = r_err;
   assign err_new_evt[2] = p_err;
   assign err_new_evt[3] = x_err;
+  assign err_new_evt[4] = sc_err;
 
   ctm_rr_arb #(
     .NumReq (ErrSources)

@@ -30,6 +30,14 @@ module ctm_qm_deq_lookup
   input  queue_t                       wb_queue_i,
   input  head_state_t                  wb_head_i,
 
+  // Scrub of the head state
+  input  logic                         scrub_valid_i,
+  input  pipe_queue_t                  scrub_index_i,
+  output logic                         scrub_ready_o,
+  output logic                         scrub_single_o,
+  output logic                         scrub_double_o,
+  output pipe_queue_t                  scrub_err_index_o,
+
   // Linked count copies for the prepare stage
   input  logic                         linked_rd_en_i,
   input  pipe_queue_t                  linked_rd_index_i,
@@ -70,6 +78,13 @@ module ctm_qm_deq_lookup
   pipe_queue_t  f0_index;
   head_code_t   w_code;
   head_code_t   head_rd_code;
+  logic         sc_fire;
+  logic         sc_wr;
+  pipe_queue_t  sc_index_q;
+  head_code_t   sc_code_q;
+  logic         ram_wr_en;
+  pipe_queue_t  ram_wr_index;
+  head_code_t   ram_wr_code;
 
   pkt_count_t [NumPipes-1:0]  commit_rd;
   fresh_copy_t [NumPipes-1:0] fresh_rd;
@@ -104,13 +119,18 @@ module ctm_qm_deq_lookup
     .rst_ni      (rst_ni),
     .init_data_i (head_init_code),
     .init_done_o (ram_init_done[0]),
-    .wr_en_i     (wb_valid_i),
-    .wr_addr_i   (pipe_queue(wb_queue_i)),
-    .wr_data_i   (w_code),
-    .rd_en_i     (f0_fire),
-    .rd_addr_i   (f0_index),
+    .wr_en_i     (ram_wr_en),
+    .wr_addr_i   (ram_wr_index),
+    .wr_data_i   (ram_wr_code),
+    .rd_en_i     (f0_fire || sc_fire),
+    .rd_addr_i   (sc_fire ? scrub_index_i : f0_index),
     .rd_data_o   (head_rd_code)
   );
+
+  // The scrub write-back takes the port only when the executor does not
+  assign ram_wr_en    = wb_valid_i || sc_wr;
+  assign ram_wr_index = wb_valid_i ? pipe_queue(wb_queue_i) : sc_index_q;
+  assign ram_wr_code  = wb_valid_i ? w_code : sc_code_q;
 
   for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
 
@@ -333,6 +353,61 @@ module ctm_qm_deq_lookup
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Scrub: read in a clock without an op, decode in the op's stage, write the
+  // corrected word back unless the executor wrote that queue since the read
+  // ---------------------------------------------------------------------------
+  logic       sc1_q;
+  logic       sc2_q;
+  logic       sc_pend_q;
+  logic       sc_dirty_q;
+  logic       sc_busy;
+  head_code_t sc_fixed_code;
+  logic       sc_hit;
+
+  assign sc_busy       = sc1_q || sc2_q || sc_pend_q;
+  assign scrub_ready_o = init_done_o && !op_valid_i && !sc_busy;
+  assign sc_fire       = scrub_valid_i && scrub_ready_o;
+  assign sc_hit        = wb_valid_i && (pipe_queue(wb_queue_i) == sc_index_q);
+  assign sc_wr         = sc_pend_q && !sc_dirty_q && !sc_hit && !wb_valid_i;
+
+  ctm_secded_enc #(
+    .DataWidth (HeadStateWidth)
+  ) u_scrub_enc (
+    .data_i (f2_head_raw),
+    .code_o (sc_fixed_code)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sc1_q      <= 1'b0;
+      sc2_q      <= 1'b0;
+      sc_pend_q  <= 1'b0;
+      sc_dirty_q <= 1'b0;
+      sc_index_q <= '0;
+      sc_code_q  <= '0;
+    end else begin
+      sc1_q <= sc_fire;
+      sc2_q <= sc1_q;
+      if (sc_fire) begin
+        sc_index_q <= scrub_index_i;
+        sc_dirty_q <= wb_valid_i && (pipe_queue(wb_queue_i) == scrub_index_i);
+      end else if (sc_hit) begin
+        sc_dirty_q <= 1'b1;
+      end
+      if (sc2_q) begin
+        sc_pend_q <= f2_single && !sc_dirty_q && !sc_hit;
+        sc_code_q <= sc_fixed_code;
+      end else if (sc_wr || sc_dirty_q || sc_hit) begin
+        sc_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  assign scrub_single_o    = sc2_q && f2_single;
+  assign scrub_double_o    = sc2_q && f2_double;
+  assign scrub_err_index_o = sc_index_q;
+
   always_ff @(posedge clk_i) begin
     f3_op_q        <= f2_op_q;
     f3_tag_q       <= tag_q;
@@ -427,6 +502,9 @@ module ctm_qm_deq_lookup
   assign err_o         = f3_err;
 
   `CTM_ASSERT_KNOWN(lookup_out_valid_known, out_valid_o)
+  `CTM_ASSERT(lookup_scrub_apart, !(sc_fire && f0_fire))
+  `CTM_ASSERT(lookup_scrub_slot, (sc1_q || sc2_q) |-> !(f1_valid_q && sc1_q) && !(f2_valid_q && sc2_q))
+  `CTM_COVER(lookup_scrub_fix, sc_wr)
   `CTM_ASSERT(lookup_commit_sum_is_seq, (f2_valid_q && (event_hits(cm_now, f2_op_q.queue) != '0)) |->
                                         (f2_committed == event_seq(cm_valid_i, cm_now.queue, cm_seq,
                                                                    f2_op_q.queue)))

@@ -65,10 +65,13 @@ module ctm_ras
   input  logic                          audit_conflict_valid_i,
   input  node_t                         audit_conflict_node_i,
 
-  // Scrub reads of link memory
+  // Scrub reads of link memory and of the head state of each pipe
   output logic                          scrub_req_valid_o,
   output node_t                         scrub_req_node_o,
   input  logic                          scrub_req_ready_i,
+  output logic     [NumPipes-1:0]       scrub_head_valid_o,
+  output logic     [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index_o,
+  input  logic     [NumPipes-1:0]       scrub_head_ready_i,
 
   // Log and interrupt registers
   output logic [7:0]                    log_count_o,
@@ -222,26 +225,54 @@ module ctm_ras
   assign ecc_corrected_o = ecc_count_q;
 
   // ---------------------------------------------------------------------------
-  // Scrub pacing: one node every scrub_interval clocks, in node order
+  // Scrub pacing: one read every scrub_interval clocks, the link entries in
+  // node order, then the head state of both pipes row by row
   // ---------------------------------------------------------------------------
-  logic        scrub_valid_q;
-  node_t       scrub_node_q;
-  logic [15:0] scrub_wait_q;
-  logic [31:0] scrub_passes_q;
+  localparam int unsigned HeadRows = NumQueues / NumPipes;
+
+  typedef logic [PipeQueueWidth-1:0] head_row_t;
+
+  logic                scrub_valid_q;
+  logic                scrub_head_q;
+  node_t               scrub_node_q;
+  head_row_t           scrub_row_q;
+  logic [NumPipes-1:0] scrub_row_done_q;
+  logic [15:0]         scrub_wait_q;
+  logic [31:0]         scrub_passes_q;
+  logic [NumPipes-1:0] scrub_head_take;
+  logic                scrub_row_end;
+  logic                scrub_step;
+
+  assign scrub_head_take = scrub_head_valid_o & scrub_head_ready_i;
+  assign scrub_row_end   = scrub_valid_q && scrub_head_q &&
+                           (&(scrub_row_done_q | scrub_head_take));
+  assign scrub_step      = (scrub_valid_q && !scrub_head_q && scrub_req_ready_i) || scrub_row_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_valid_q  <= 1'b0;
-      scrub_node_q   <= '0;
-      scrub_wait_q   <= '0;
-      scrub_passes_q <= '0;
+      scrub_valid_q    <= 1'b0;
+      scrub_head_q     <= 1'b0;
+      scrub_node_q     <= '0;
+      scrub_row_q      <= '0;
+      scrub_row_done_q <= '0;
+      scrub_wait_q     <= '0;
+      scrub_passes_q   <= '0;
     end else begin
-      if (scrub_valid_q && scrub_req_ready_i) begin
+      scrub_row_done_q <= scrub_row_end ? '0 : (scrub_row_done_q | scrub_head_take);
+      if (scrub_step) begin
         scrub_valid_q <= 1'b0;
-        scrub_node_q  <= scrub_node_q + node_t'(1);
         scrub_wait_q  <= cfg_i.scrub_interval;
-        if ((scrub_node_q == '1) && (scrub_passes_q != '1)) begin
-          scrub_passes_q <= scrub_passes_q + 32'd1;
+        if (!scrub_head_q) begin
+          scrub_node_q <= scrub_node_q + node_t'(1);
+          scrub_head_q <= (scrub_node_q == '1);
+        end else begin
+          scrub_row_q <= scrub_row_q + head_row_t'(1);
+          if (scrub_row_q == head_row_t'(HeadRows - 1)) begin
+            scrub_head_q <= 1'b0;
+            if (scrub_passes_q != '1) begin
+              scrub_passes_q <= scrub_passes_q + 32'd1;
+            end
+          end
         end
       end else if (!scrub_valid_q) begin
         if (scrub_wait_q != '0) begin
@@ -253,8 +284,15 @@ module ctm_ras
     end
   end
 
-  assign scrub_req_valid_o = scrub_valid_q;
+  assign scrub_req_valid_o = scrub_valid_q && !scrub_head_q;
   assign scrub_req_node_o  = scrub_node_q;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      scrub_head_valid_o[pipe] = scrub_valid_q && scrub_head_q && !scrub_row_done_q[pipe];
+      scrub_head_index_o[pipe] = scrub_row_q;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Uncorrected errors and events lost in the units, saturating
@@ -429,6 +467,8 @@ module ctm_ras
   `CTM_ASSERT(ras_log_bound, log_count_q <= LogCountWidth'(LogDepth))
   `CTM_ASSERT(ras_scrub_hold, scrub_req_valid_o && !scrub_req_ready_i |=>
                               scrub_req_valid_o && $stable(scrub_req_node_o))
+  `CTM_ASSERT(ras_scrub_head_hold, (scrub_head_valid_o[0] && !scrub_head_ready_i[0]) |=>
+                                   (scrub_head_valid_o[0] && $stable(scrub_head_index_o[0])))
   `CTM_ASSERT(ras_irq_level, irq_o == $past(|(irq_status_q & irq_enable_i)))
   `CTM_COVER(ras_log_overflow, log_drops != '0)
 

@@ -79,6 +79,9 @@ module tb_qm_deq;
   logic [NumPipes-1:0]           ctl_ready;
   logic [NumPipes-1:0]           ctl_done_valid;
   qm_ctl_done_t [NumPipes-1:0]   ctl_done;
+  logic [NumPipes-1:0]           scrub_valid;
+  logic [NumPipes-1:0][PipeQueueWidth-1:0] scrub_index;
+  logic [NumPipes-1:0]           scrub_ready;
   logic [NumPipes-1:0]           walk_mark_valid;
   node_t [NumPipes-1:0]          walk_mark_node;
   logic [NumPipes-1:0]           rel_mark_valid;
@@ -121,6 +124,9 @@ module tb_qm_deq;
       .ctl_done_o       (ctl_done[pipe]),
       .cause_valid_o    (cause_valid[pipe]),
       .cause_o          (cause[pipe]),
+      .scrub_valid_i     (scrub_valid[pipe]),
+      .scrub_index_i     (scrub_index[pipe]),
+      .scrub_ready_o     (scrub_ready[pipe]),
       .walk_mark_valid_o (walk_mark_valid[pipe]),
       .walk_mark_node_o  (walk_mark_node[pipe]),
       .rel_mark_valid_o  (rel_mark_valid[pipe]),
@@ -134,6 +140,35 @@ module tb_qm_deq;
       .err_lost_o      ()
     );
   end
+
+  // Bit flips in the head state RAM of a pipe, and scrub write-backs seen
+  `define HEAD_WORD(p, b) g_dut[p].u_deq.u_lookup.u_head_ram.g_bank[b].u_ram.mem_q[flip_index / 2]
+
+  always @(posedge clk) begin
+    if (flip_go) begin
+      case ({flip_pipe[0], flip_index[0]})
+        2'b00: begin
+          `HEAD_WORD(0, 0)[flip_mask_bit0] <= !`HEAD_WORD(0, 0)[flip_mask_bit0];
+          if (flip_mask_bit1 >= 0) `HEAD_WORD(0, 0)[flip_mask_bit1] <= !`HEAD_WORD(0, 0)[flip_mask_bit1];
+        end
+        2'b01: begin
+          `HEAD_WORD(0, 1)[flip_mask_bit0] <= !`HEAD_WORD(0, 1)[flip_mask_bit0];
+          if (flip_mask_bit1 >= 0) `HEAD_WORD(0, 1)[flip_mask_bit1] <= !`HEAD_WORD(0, 1)[flip_mask_bit1];
+        end
+        2'b10: begin
+          `HEAD_WORD(1, 0)[flip_mask_bit0] <= !`HEAD_WORD(1, 0)[flip_mask_bit0];
+          if (flip_mask_bit1 >= 0) `HEAD_WORD(1, 0)[flip_mask_bit1] <= !`HEAD_WORD(1, 0)[flip_mask_bit1];
+        end
+        default: begin
+          `HEAD_WORD(1, 1)[flip_mask_bit0] <= !`HEAD_WORD(1, 1)[flip_mask_bit0];
+          if (flip_mask_bit1 >= 0) `HEAD_WORD(1, 1)[flip_mask_bit1] <= !`HEAD_WORD(1, 1)[flip_mask_bit1];
+        end
+      endcase
+    end
+    scrub_fixes += int'(g_dut[0].u_deq.u_lookup.sc_wr) + int'(g_dut[1].u_deq.u_lookup.sc_wr);
+  end
+
+  `undef HEAD_WORD
 
   // ---------------------------------------------------------------------------
   // Model state
@@ -262,6 +297,25 @@ module tb_qm_deq;
   int          quar_empty_rsps;
   int          lost_nodes;
   int          force_qi [$];
+
+  // Head state scrub: row per pipe, flipped words, an idle queue with a
+  // double-bit flip
+  bit          scrub_on;
+  bit          scrub_pend [NumPipes];
+  int          scrub_row [NumPipes];
+  int          scrub_reads;
+  bit          head_flipped [queue_t];
+  int          head_singles_seen;
+  queue_t      scrub_double_queue;
+  bit          scrub_double_armed;
+  int          scrub_double_causes;
+  int          scrub_double_events;
+  int          scrub_fixes;
+  bit          flip_go;
+  int          flip_pipe;
+  int          flip_index;
+  int          flip_mask_bit0;
+  int          flip_mask_bit1;
   bit          walk_marked [TestQueues][int];
   bit          walking [TestQueues];
   int          walk_committed [TestQueues];
@@ -515,6 +569,13 @@ module tb_qm_deq;
   // ---------------------------------------------------------------------------
   task automatic drive_inputs();
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (scrub_on && !scrub_pend[pipe] && (rnd(4) == 0)) begin
+        scrub_pend[pipe] = 1'b1;
+      end
+      scrub_valid[pipe] = scrub_pend[pipe];
+      scrub_index[pipe] = PipeQueueWidth'(scrub_row[pipe]);
+    end
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
       ctl_valid[pipe] = (ctl_kind[pipe].size() != 0);
       ctl[pipe]       = '0;
       if (ctl_valid[pipe]) begin
@@ -669,6 +730,35 @@ module tb_qm_deq;
       void'(limbo_time.pop_front());
       pool.push_back(limbo_node.pop_front());
     end
+  endtask
+
+  // A head word decodes without error
+  localparam int HeadCodeBits = ctm_qm_deq_pkg::HeadStateWidth + 1 +
+                                ctm_secded_pkg::parity_width(ctm_qm_deq_pkg::HeadStateWidth);
+
+  logic [HeadCodeBits-1:0] check_word;
+  logic                    check_single;
+  logic                    check_double;
+
+  ctm_secded_dec #(
+    .DataWidth (ctm_qm_deq_pkg::HeadStateWidth)
+  ) u_check_dec (
+    .code_i       (check_word),
+    .data_o       (),
+    .err_single_o (check_single),
+    .err_double_o (check_double)
+  );
+
+  task automatic head_word_clean(int pipe, int index, output bit clean);
+    if (pipe == 0) begin
+      check_word = (index % 2 == 0) ? g_dut[0].u_deq.u_lookup.u_head_ram.g_bank[0].u_ram.mem_q[index / 2] :
+                                      g_dut[0].u_deq.u_lookup.u_head_ram.g_bank[1].u_ram.mem_q[index / 2];
+    end else begin
+      check_word = (index % 2 == 0) ? g_dut[1].u_deq.u_lookup.u_head_ram.g_bank[0].u_ram.mem_q[index / 2] :
+                                      g_dut[1].u_deq.u_lookup.u_head_ram.g_bank[1].u_ram.mem_q[index / 2];
+    end
+    #1;
+    clean = !check_single && !check_double;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1097,6 +1187,11 @@ module tb_qm_deq;
         end
       end
 
+      if (scrub_valid[pipe] && scrub_ready[pipe]) begin
+        scrub_pend[pipe] = 1'b0;
+        scrub_row[pipe]  = (scrub_row[pipe] + 1) % (NumQueues / NumPipes);
+        scrub_reads++;
+      end
       if (walk_mark_valid[pipe]) begin
         int node;
         int owner;
@@ -1142,7 +1237,10 @@ module tb_qm_deq;
           if (cause_valid[pipe][source]) begin
             int qi;
             qi = queue_index(cause[pipe][source].queue);
-            if ((qi < 0) || !dead[qi] || (cause[pipe][source].code == ErrEccSingle)) begin
+            if (scrub_double_armed && (source == 3) &&
+                (cause[pipe][source].queue == scrub_double_queue)) begin
+              scrub_double_causes++;
+            end else if ((qi < 0) || !dead[qi] || (cause[pipe][source].code == ErrEccSingle)) begin
               fail($sformatf("pipe %0d cause code %0d for q%0d without a fault", pipe,
                              cause[pipe][source].code, qi));
             end else begin
@@ -1225,10 +1323,15 @@ module tb_qm_deq;
         if (single_expect[pipe].exists(node) && (single_expect[pipe][node] > 0)) begin
           single_expect[pipe][node]--;
           singles_seen++;
+        end else if (head_flipped.exists(err[pipe].queue)) begin
+          head_singles_seen++;
         end else begin
           fail($sformatf("pipe %0d single-bit error event for node %0d, none injected", pipe,
                          node));
         end
+      end else if (err_valid[pipe] && scrub_double_armed && (err[pipe].code == ErrEccDouble) &&
+                   (err[pipe].queue == scrub_double_queue)) begin
+        scrub_double_events++;
       end else if (err_valid[pipe]) begin
         int qi;
         qi = queue_index(err[pipe].queue);
@@ -1650,6 +1753,11 @@ module tb_qm_deq;
   endtask
 
   initial begin
+    ctl_valid          = '0;
+    ctl                = '0;
+    scrub_valid        = '0;
+    scrub_index        = '0;
+    flip_go            = 1'b0;
     cycle              = 0;
     failures           = 0;
     records_seen       = 0;
@@ -1731,7 +1839,79 @@ module tb_qm_deq;
     single_per_mille = 20;
     singles_sent     = 0;
     singles_seen     = 0;
-    run_phase("random", 7000);
+    // Single-bit flips in the head state of busy queues while the scrubber
+    // runs: traffic does not change, every flipped word is rewritten
+    scrub_on = 1'b1;
+    fork
+      run_phase("random", 7000);
+      begin
+        for (int flip = 0; flip < 24; flip++) begin
+          int qi;
+          repeat (250) @(posedge clk);
+          // The queue is held with no op in flight, so no write-back hides the flip
+          qi = rnd(TestQueues);
+          sched_block[qi] = 1'b1;
+          for (int wait_clk = 0; (wait_clk < 2000) && outstanding[qi]; wait_clk++) begin
+            @(posedge clk);
+          end
+          @(negedge clk);
+          head_flipped[queue_id[qi]] = 1'b1;
+          flip_pipe      = qi / QueuesPerPipe;
+          flip_index     = int'(queue_id[qi][PipeQueueWidth-1:0]);
+          flip_mask_bit0 = rnd(64);
+          flip_mask_bit1 = -1;
+          flip_go        = 1'b1;
+          @(negedge clk);
+          flip_go = 1'b0;
+          repeat (3) @(posedge clk);
+          sched_block[qi] = 1'b0;
+        end
+      end
+    join
+    // A double-bit flip in an idle queue's head: the scrubber reports it for
+    // quarantine and leaves the word alone
+    scrub_double_queue = {port_t'(2), class_t'(5), QueueIndexWidth'(301)};
+    scrub_double_armed = 1'b1;
+    @(negedge clk);
+    flip_pipe      = 1;
+    flip_index     = int'(scrub_double_queue[PipeQueueWidth-1:0]);
+    flip_mask_bit0 = 3;
+    flip_mask_bit1 = 40;
+    flip_go        = 1'b1;
+    @(negedge clk);
+    flip_go = 1'b0;
+    // A single-bit flip in another idle queue's head: only the scrubber reads it
+    @(negedge clk);
+    flip_pipe      = 0;
+    flip_index     = 777;
+    flip_mask_bit0 = 9;
+    flip_mask_bit1 = -1;
+    head_flipped[queue_t'(777)] = 1'b1;
+    flip_go        = 1'b1;
+    @(negedge clk);
+    flip_go = 1'b0;
+    repeat (4 * (NumQueues / NumPipes) + 100) @(posedge clk);
+    scrub_on = 1'b0;
+    begin
+      bit clean;
+      head_word_clean(0, 777, clean);
+      if (!clean) fail("idle head word with a single-bit flip not rewritten by the scrubber");
+    end
+    $display("head scrub: %0d reads, %0d write-backs, %0d single events on flipped heads, %0d double causes",
+             scrub_reads, scrub_fixes, head_singles_seen, scrub_double_causes);
+    if ((scrub_fixes == 0) || (head_singles_seen == 0) || (scrub_double_causes == 0) ||
+        (scrub_double_events == 0)) begin
+      fail("head state scrub did not correct or report the flips");
+    end
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      for (int qi = pipe * QueuesPerPipe; qi < (pipe + 1) * QueuesPerPipe; qi++) begin
+        bit clean;
+        head_word_clean(pipe, int'(queue_id[qi][PipeQueueWidth-1:0]), clean);
+        if (!clean) fail($sformatf("q%0d head word still bad", qi));
+      end
+    end
+    scrub_double_armed = 1'b0;
+    head_flipped.delete();
     single_per_mille = 0;
     repeat (20) @(posedge clk);
     begin
@@ -1875,3 +2055,6 @@ module tb_qm_deq;
   end
 
 endmodule
+
+
+
