@@ -136,6 +136,20 @@ from the channels with the most free nodes that are not busy, using the previous
 counts. The free bitmap checks every allocation and free and refuses a double free or an
 out-of-range identifier.
 
+Each bitmap word holds the used bits and the audit mark bits of 64 nodes and is stored
+with SECDED. A channel's bank has two lanes, each owning one copy of every word, and the
+stored word is the exclusive OR of the two copies, so two read-modify-writes complete per
+clock. A lane reads its word, decodes both copies in the next stage, and updates the word
+in the stage after, forwarding the writes of the four clocks it could not see. Frees keep
+their lane. The allocation check, then a sweep step (lane 1 only), then queued marks use
+the lanes left over. The audit marks wait in an eight-entry queue per channel, and a
+sweep step counts the queued marks of its word as held. The sweep runs one word at a time
+per channel, all channels in parallel, and lists the nodes it returns one per clock
+through the cache, so it needs no pause in allocation. A lost channel keeps its ready
+list and is rebuilt by the next sweep, which also lists the nodes that the bitmap shows
+free. The build S bank groups send their SECDED events to the error log through one
+source, lowest channel first.
+
 5. Dequeue and Egress
 =====================
 
@@ -144,6 +158,28 @@ quantum and deficit. Classes of a port are served by strict priority or by weigh
 class paused by ``pfc_pause_i`` is not eligible. Each pipe alternates between its two
 ports and issues at most one dequeue operation per clock, carrying the queue and its
 deficit. A port with credits enabled is served only while its credit count is positive.
+
+Each class round is kept as two linked lists per class, with a two-bit round tag on
+every element. List A takes newly active queues, tagged with the round in progress, so
+they are served once the queues already in that round have had their turn. List B takes
+queues back from their responses, at the front while their turn goes on and at the back
+when it has ended. The deficit is stored as two words with one writer each: the response
+lane writes the result of a service, and the correction lane sums the corrections.
+Because the issue reads both and a queue that leaves keeps the correction word, a
+correction is never lost, whatever the queue's state when it returns.
+
+Token buckets for every class and port of a pipe are updated every clock in one stage.
+The response's charge and wire overhead and the egress correction are registered one
+clock ahead, so each bucket update is a four-input add. The pause cap keeps the room
+per class as a register. The issue stage compares the deficit with the room and hands
+the smaller, and the returns of the previous clock are added in the same stage. Answered
+operations wait in a 256-entry RAM FIFO per pipe until their packets have returned their
+corrections, which arrive in dequeue order because egress keeps the pipe's order. Each
+correction releases part of the oldest operation's charge, bounded by the largest charge
+of the packets still to go. The FIFO's free entries gate the issue.
+
+The scheduler registers its configuration once per clock, so a commit of new values by
+``ctm_csr`` reaches every stage in the same clock.
 
 The dequeue side of ``ctm_qm`` is split by egress pipe, because a queue's port fixes its
 pipe. An operation removes whole committed packets while their charges fit the deficit,
@@ -427,7 +463,8 @@ Link memory              16 banks of 32K x about 115 bits         1R1W per bank,
 Tail state               16K x about 110 bits                     2R2W from 1R1W copies and a
                                                                   live-value table, SECDED
 Head state               2 x 8K x about 155 bits                  1R1W per pipe, SECDED
-Free and mark bitmaps    16 banks of 512 x 64 bits each           1R1W
+Free and mark bitmaps    16 banks of 4 x 512 x 137 bits           1R1W, two copies replicated per
+                                                                  lane, SECDED
 Ingress staging          2 x 512 x 1,024 bits                     1R1W
 Reorder buffer           2 x 128 slots x 8 beats x 256 bits       8 banks by beat
 Scheduler, admission     16K entries each                         Split and replicated per rule 6

@@ -61,7 +61,11 @@ module ctm_core
   output logic [31:0]                                 prdata_o,
   output logic                                        pready_o,
   output logic                                        pslverr_o,
-  output logic                                        irq_o
+  output logic                                        irq_o,
+
+  // Bank group errors (build S)
+  input  logic                                        sram_err_valid_i,
+  input  err_evt_t                                    sram_err_i
 );
 
   // ---------------------------------------------------------------------------
@@ -83,6 +87,12 @@ module ctm_core
   adm_rel_t     [NumPipes-1:0] adm_rel;
 
   logic         [NumPipes-1:0] node_ret_valid;
+  cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
+  adm_stat_t                   adm_stat;
+  logic                        adm_flush_ready;
+  logic                        unused_cnt_evt;
+
+  assign unused_cnt_evt = ^{adm_cnt_evt};
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
 
@@ -152,8 +162,16 @@ module ctm_core
   logic                        tab_rsp_valid;
   logic [31:0]                 tab_rsp;
 
+  logic [NumChannels-1:0]      stack_lost;
+  logic [15:0]                 stack_rebuilds;
   logic [NumErrSources-1:0]    err_valid;
   err_evt_t [NumErrSources-1:0] err;
+
+  // Sources without events of their own
+  assign err_valid[UnitCsr]  = 1'b0;
+  assign err[UnitCsr]        = '0;
+  assign err_valid[UnitSram] = sram_err_valid_i;
+  assign err[UnitSram]       = sram_err_i;
 
   logic                        log_pop;
   logic [7:0]                  log_count;
@@ -261,7 +279,12 @@ module ctm_core
     .node_ret_valid_i (node_ret_valid),
     .node_ret_i       (node_ret),
     .free_nodes_i     (free_nodes),
+    .quar_i           (quar),
+    .flush_ret_i      (flush_ret),
+    .flush_ret_ready_o (adm_flush_ready),
     .pfc_xoff_o       (pfc_xoff_o),
+    .cnt_evt_o        (adm_cnt_evt),
+    .stat_o           (adm_stat),
     .init_done_o      (adm_init_done),
     .err_valid_o      (err_valid[UnitAdm]),
     .err_o            (err[UnitAdm])
@@ -283,6 +306,8 @@ module ctm_core
     .lnk_req_ready_i   (lnk_aux_req_ready),
     .lnk_rsp_valid_i   (lnk_aux_rsp_valid),
     .lnk_rsp_i         (lnk_aux_rsp),
+    .stack_lost_o           (stack_lost),
+    .stack_rebuilds_o       (stack_rebuilds),
     .audit_start_i          (audit_start),
     .audit_mark_valid_i     (audit_mark_valid),
     .audit_mark_node_i      (audit_mark_node),
@@ -542,6 +567,9 @@ module ctm_core
     .irq_clear_o     (irq_clear),
     .irq_enable_o    (irq_enable),
     .ecc_corrected_i (ecc_corrected),
+    .stack_lost_i     (stack_lost),
+    .stack_rebuilds_i (stack_rebuilds),
+    .adm_stat_i      (adm_stat),
     .ras_req_o       (ras_req),
     .ras_status_i    (ras_status)
   );
@@ -605,17 +633,8 @@ module ctm_core
     .irq_o             (irq_o)
   );
 
-  // No source of these units yet
-  assign err_valid[UnitCsr]  = 1'b0;
-  assign err[UnitCsr]        = '0;
-  assign err_valid[UnitSram] = 1'b0;
-  assign err[UnitSram]       = '0;
 
-  // Admission takes quarantines and charge returns once its ports land
-  assign flush_ret_ready = 1'b1;
-
-  logic unused_quar;
-  assign unused_quar = ^{quar, flush_ret};
+  assign flush_ret_ready = adm_flush_ready;
 
   `CTM_ASSERT(core_no_ingress_before_init, !init_done |-> (s_axis_tready_o == '0))
 

@@ -119,7 +119,7 @@ module ctm_qm_enq
   assign issue          = init_done_i && head_valid[0] &&
                           ((slot_count_q < SlotCountWidth'(ReadSlots)) || s3_take);
   assign fifo_pop_count = issue ? (head_valid[1] ? 2'd2 : 2'd1) : 2'd0;
-  assign waiting_o      = EnqFifoCountWidth'(fifo_count);
+  assign waiting_o      = fifo_count;
   assign issued_o       = fifo_pop_count;
 
   for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_rd

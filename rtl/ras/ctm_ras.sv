@@ -452,9 +452,9 @@ module ctm_ras
   assign status_o.scrub_passes    = scrub_passes_q;
 
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.cls, cfg_i.lossless, cfg_i.port_credit, cfg_i.node_reserve,
-                        cfg_i.headroom, cfg_i.xoff_thresh, cfg_i.xon_thresh,
-                        cfg_i.node_watermark};
+  // Only the scrub fields are used here; the rest of the configuration is
+  // folded so that fields added for other units need no change in this file
+  assign unused_cfg = ^cfg_i;
 
   `CTM_ASSERT(ras_audit_ctl_held0, (ctl_valid_o[0] && !ctl_ready_i[0]) |=>
                                    (ctl_valid_o[0] && $stable(ctl_o[0])))

@@ -469,7 +469,7 @@ module ctm_ras_quar
         pass_retry_q <= 1'b1;
       end
 
-      unique case (state_q)
+      case (state_q)
         FlIdle: begin
           if (!audit_busy_i && entry_ready) begin
             port_mode_q  <= 1'b0;
