@@ -108,6 +108,9 @@ port_isolation      S               Jumbo backlog on port 0 with its credits wit
 node_exhaustion     S               Two ports paused, one 64-byte packet to each of more queues
                                     than there are nodes
 bank_collide        S               64-byte line rate to queues that share every bank index
+audit               S, D            Audits by AuditCtrl and by AuditPeriod under half-rate
+                                    mixed traffic; two complete, the last sweep returns no
+                                    node, and the scoreboard and FreeNodes stay exact
 ==================  ==============  ==========================================================
 
 The following cases wait for the lossless features and have no test yet: the release

@@ -46,6 +46,17 @@
 #define CTM_REG_HEADROOM(g)       (0x200u + 4u * (uint32_t)(g))
 #define CTM_REG_XOFF(g)           (0x280u + 4u * (uint32_t)(g))
 #define CTM_REG_XON(g)            (0x300u + 4u * (uint32_t)(g))
+#define CTM_REG_AUDIT_CTRL        0x400u
+#define CTM_REG_AUDIT_PERIOD      0x404u
+#define CTM_REG_AUDIT_STATUS      0x408u
+#define CTM_REG_AUDIT_RET         0x40Cu
+#define CTM_REG_PORT_FLUSH        0x410u
+#define CTM_REG_QUAR_STATUS       0x414u
+#define CTM_REG_QUAR_RELEASE      0x418u
+#define CTM_REG_LOST_EVENTS       0x41Cu
+#define CTM_REG_QUAR_ENTRY(i)     (0x420u + 4u * (uint32_t)(i))
+#define CTM_REG_ECC_UNCORR        0x438u
+#define CTM_REG_SCRUB_PASSES      0x43Cu
 #define CTM_REG_SHAPE_RATE(g)     (0x480u + 8u * (uint32_t)(g))
 #define CTM_REG_SHAPE_BURST(g)    (0x484u + 8u * (uint32_t)(g))
 #define CTM_REG_PORT_RATE(p)      (0x580u + 8u * (uint32_t)(p))
@@ -96,6 +107,9 @@
 #define CTM_ERR_STACK_LOST             10u
 #define CTM_ERR_COUNT_RANGE            11u
 #define CTM_ERR_PKT_FORMAT             12u
+#define CTM_ERR_LOSSLESS               13u
+#define CTM_ERR_UNKNOWN_ID             14u
+#define CTM_ERR_QUARANTINE             15u
 
 /* Units that report errors */
 #define CTM_UNIT_ING0                  0u
@@ -109,6 +123,56 @@
 #define CTM_UNIT_EGR0                  8u
 #define CTM_UNIT_EGR1                  9u
 #define CTM_UNIT_SCH                   10u
+#define CTM_UNIT_RAS                   11u
+#define CTM_UNIT_CSR                   12u
+#define CTM_UNIT_SRAM                  13u
+
+/* ----------------------------------------------------------------------------
+ * Containment: audit, port flush, quarantine
+ * ---------------------------------------------------------------------------- */
+#define CTM_QUAR_ENTRIES               6u
+
+#define CTM_AUDIT_CTRL_START_SHIFT     0u
+#define CTM_AUDIT_CTRL_START_MASK      0x00000001u
+#define CTM_AUDIT_CTRL_PERIODIC_SHIFT  1u
+#define CTM_AUDIT_CTRL_PERIODIC_MASK   0x00000002u
+
+#define CTM_AUDIT_STATUS_BUSY_SHIFT    0u
+#define CTM_AUDIT_STATUS_BUSY_MASK     0x00000001u
+#define CTM_AUDIT_STATUS_HELD_SHIFT    1u
+#define CTM_AUDIT_STATUS_HELD_MASK     0x00000002u
+#define CTM_AUDIT_STATUS_COUNT_SHIFT   16u
+#define CTM_AUDIT_STATUS_COUNT_MASK    0xFFFF0000u
+
+#define CTM_AUDIT_RET_SHIFT            0u
+#define CTM_AUDIT_RET_MASK             0x000FFFFFu
+
+#define CTM_PORT_FLUSH_SHIFT           0u
+#define CTM_PORT_FLUSH_MASK            0x0000000Fu
+
+#define CTM_QUAR_STATUS_USED_SHIFT     0u
+#define CTM_QUAR_STATUS_USED_MASK      0x00000007u
+#define CTM_QUAR_STATUS_REFUSED_SHIFT  16u
+#define CTM_QUAR_STATUS_REFUSED_MASK   0xFFFF0000u
+
+#define CTM_QUAR_RELEASE_QUEUE_SHIFT   0u
+#define CTM_QUAR_RELEASE_QUEUE_MASK    0x0000FFFFu
+
+#define CTM_LOST_EVENTS_LOG_SHIFT      0u
+#define CTM_LOST_EVENTS_LOG_MASK       0x0000FFFFu
+#define CTM_LOST_EVENTS_UNIT_SHIFT     16u
+#define CTM_LOST_EVENTS_UNIT_MASK      0xFFFF0000u
+
+#define CTM_QUAR_ENTRY_VALID_SHIFT     31u
+#define CTM_QUAR_ENTRY_VALID_MASK      0x80000000u
+#define CTM_QUAR_ENTRY_FLUSHED_SHIFT   30u
+#define CTM_QUAR_ENTRY_FLUSHED_MASK    0x40000000u
+#define CTM_QUAR_ENTRY_BREAK_SHIFT     29u
+#define CTM_QUAR_ENTRY_BREAK_MASK      0x20000000u
+#define CTM_QUAR_ENTRY_CODE_SHIFT      24u
+#define CTM_QUAR_ENTRY_CODE_MASK       0x0F000000u
+#define CTM_QUAR_ENTRY_QUEUE_SHIFT     0u
+#define CTM_QUAR_ENTRY_QUEUE_MASK      0x0000FFFFu
 
 /* ----------------------------------------------------------------------------
  * Scrub, lossless classes, node reserve and watermark

@@ -34,6 +34,7 @@
 #   node_exhaustion every node held by paused queues beside line-rate ports
 #   bank_collide   line rate to queues sharing per-queue state banks
 #   port_isolation port 0 short of credits while port 1 runs at line rate
+#   audit          audits started by register and periodically under traffic
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.

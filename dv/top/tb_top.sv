@@ -610,6 +610,46 @@ module tb_top;
     end
   endtask
 
+  // Audits under traffic: one started by AuditCtrl and periodic ones after it.
+  // Nothing is leaked, so every sweep returns no node, and the scoreboard and
+  // the final free count catch a linked node that a sweep gave back.
+  task automatic run_audit();
+    longint      start;
+    logic [31:0] data;
+    int unsigned audits;
+    start = cycle;
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.5;
+      model.gen[p].sizes      = '{64, 257, 1500, 9216};
+      model.gen[p].stop_cycle = start + 40000;
+      model.gen[p].next_due   = real'(start);
+      for (int i = 0; i < 8; i++) model.gen[p].queues.push_back(make_queue(p ^ 2, i, 17 * i + p));
+    end
+    wait_clocks(1500);
+    apb_write(RegAuditCtrl, 32'h1);
+    apb_write(RegAuditPeriod, 32'd1000);
+    apb_write(RegAuditCtrl, 32'h2);
+
+    // A walk of every queue takes about four clocks per queue and pipe
+    do begin
+      wait_clocks(500);
+      apb_read(RegAuditStatus, data);
+    end while ((data[31:16] < 2) && (cycle - start < 400000));
+    apb_write(RegAuditCtrl, 32'h0);
+    drain();
+    start = cycle;
+    do begin
+      wait_clocks(100);
+      apb_read(RegAuditStatus, data);
+    end while (data[0] && (cycle - start < 200000));
+    audits = data[31:16];
+    apb_read(RegAuditRet, data);
+    $display("[%0d] audits completed %0d, last sweep returned %0d nodes", cycle, audits, data);
+    if (audits < 2) model.fail($sformatf("only %0d audits completed", audits));
+    if (data != 0) model.fail($sformatf("an audit sweep returned %0d nodes with none leaked", data));
+  endtask
+
   // 64-byte frames at line rate, each to one of 4,096 queues per port, so
   // nearly every packet takes a node and frees it. The rate is always checked.
   task automatic run_spread_64();
@@ -1398,6 +1438,7 @@ module tb_top;
       "bank_collide":  run_bank_collide();
       "port_isolation": run_port_isolation();
       "spread_64":     run_spread_64();
+      "audit":         run_audit();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
