@@ -1,0 +1,45 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for builds D, S and PnR
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+# CTM_BUILD selects the build (d, s or pnr). CTM_VERILOG_FILES and
+# CTM_INCLUDE_DIRS come from its file list through scripts/synth.sh.
+CTM_SYN_DIR              := $(dir $(lastword $(MAKEFILE_LIST)))
+CTM_BUILD                ?= s
+
+export PLATFORM           = asap7
+export DESIGN_NICKNAME    = ctm_$(CTM_BUILD)
+export DESIGN_NAME        = $(if $(filter d,$(CTM_BUILD)),ctm_top_d,ctm_top_s)
+export VERILOG_FILES      = $(CTM_VERILOG_FILES)
+export VERILOG_INCLUDE_DIRS = $(CTM_INCLUDE_DIRS)
+export VERILOG_DEFINES    = -DCTM_RAM_MACROS
+export SDC_FILE           = $(CTM_SYN_DIR)constraints.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_CANONICALIZE_TCL = $(CTM_SYN_DIR)keep_units.tcl
+export ADDER_MAP_FILE     =
+
+# The area script maps in a fraction of the time of the speed script and
+# still buffers and sizes for delay, which a design of this size needs.
+export ABC_AREA           = 1
+
+# -----------------------------------------------------------------------------
+# Corners and macros
+# -----------------------------------------------------------------------------
+CTM_MACROS               := $(shell cat $(CTM_SYN_DIR)macros.txt)
+
+export ADDITIONAL_LEFS    = $(foreach m,$(CTM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS    = $(foreach m,$(CTM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*

@@ -1,0 +1,157 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : per-unit area, macros and worst paths from make synth
+# =============================================================================
+
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+PERIOD_PS = 2604.0
+WORST_PER_UNIT = 3
+TOPS = {"d": "ctm_top_d", "s": "ctm_top_s", "pnr": "ctm_top_s"}
+
+
+def fail(message):
+    print(f"synth report: {message}")
+    sys.exit(1)
+
+
+def unit_of_module(name):
+    base = name.split("$")[0]
+    return "top" if base.startswith("ctm_top") else base.removeprefix("ctm_")
+
+
+def unit_of_pin(path):
+    # Levels are split by '/', the last two being cell and pin. Flattened
+    # names inside a kept unit use '.' and stay in one level.
+    levels = path.split("/")[:-2]
+    for level in reversed(levels):
+        match = re.search(r"u_(\w+)$", level.replace("\\", ""))
+        if match:
+            return match.group(1)
+    return "top"
+
+
+# -----------------------------------------------------------------------------
+# Yosys statistics
+# -----------------------------------------------------------------------------
+def read_stat(path):
+    modules = {}
+    name = None
+    for line in path.read_text().splitlines():
+        header = re.match(r"=== (.+) ===$", line.strip())
+        if header:
+            name = header.group(1)
+            if name == "design hierarchy":
+                break
+            modules[name] = {"cells": 0, "area": 0.0, "macros": defaultdict(int)}
+            continue
+        if name is None:
+            continue
+        fields = line.split()
+        if len(fields) == 3 and fields[2] == "cells":
+            modules[name]["cells"] = int(fields[0])
+        elif len(fields) == 3 and fields[2].startswith("fake"):
+            modules[name]["macros"][fields[2]] += int(fields[0])
+        area = re.match(r"\s*Chip area for module '\\?(.+)': ([0-9.eE+]+)", line)
+        if area:
+            modules[name]["area"] = float(area.group(2))
+    if not modules or all(module["cells"] == 0 for module in modules.values()):
+        fail(f"no cell counts in {path}")
+    return modules
+
+
+# -----------------------------------------------------------------------------
+# OpenSTA endpoints
+# -----------------------------------------------------------------------------
+def read_timing(path):
+    paths = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 3:
+            fail(f"unparsed line in {path}: {line}")
+        paths.append((float(fields[0]), fields[1], fields[2]))
+    if not paths:
+        fail(f"no paths in {path}")
+    return paths
+
+
+def read_time(path):
+    fields = path.read_text().split()
+    if len(fields) < 2:
+        fail(f"unparsed {path}")
+    return float(fields[-2]), int(fields[-1]) / 1024 / 1024
+
+
+def report_build(work, build):
+    stat_path = work / f"reports/asap7/ctm_{build}/base/synth_stat.txt"
+    timing_path = work / "timing.rpt"
+    for path in (stat_path, timing_path, work / "synth.time", work / "sta.time"):
+        if not path.is_file():
+            fail(f"missing {path}")
+
+    modules = read_stat(stat_path)
+    paths = read_timing(timing_path)
+    synth_seconds, synth_gib = read_time(work / "synth.time")
+    sta_seconds, sta_gib = read_time(work / "sta.time")
+
+    units = defaultdict(lambda: {"instances": 0, "cells": 0, "area": 0.0,
+                                 "macros": defaultdict(int)})
+    for name, module in modules.items():
+        unit = units[unit_of_module(name)]
+        unit["instances"] += 1
+        unit["cells"] += module["cells"]
+        unit["area"] += module["area"]
+        for macro, count in module["macros"].items():
+            unit["macros"][macro] += count
+
+    by_unit = defaultdict(list)
+    for slack, start, end in paths:
+        by_unit[unit_of_pin(end) if "/" in end else "top"].append((slack, start, end))
+
+    total_cells = sum(unit["cells"] for unit in units.values())
+    total_area = sum(unit["area"] for unit in units.values())
+    failing = sum(1 for slack, _, _ in paths if slack < 0)
+    worst = min(slack for slack, _, _ in paths)
+    print(f"== Build {build.upper()} ({TOPS[build]})")
+    print(f"cells {total_cells}, area {total_area:.0f} um2, endpoints {len(paths)}, "
+          f"worst slack {worst:.0f} ps, failing endpoints {failing} "
+          f"(clock {PERIOD_PS:.0f} ps, slow corner)")
+    print(f"synthesis {synth_seconds / 60:.1f} min, {synth_gib:.1f} GiB; "
+          f"timing {sta_seconds / 60:.1f} min, {sta_gib:.1f} GiB")
+
+    print(f"{'unit':<10} {'inst':>4} {'cells':>9} {'area um2':>11} {'worst ps':>9} "
+          f"{'failing':>8}  macros")
+    all_macros = defaultdict(int)
+    for name in sorted(units, key=lambda unit: -units[unit]["area"]):
+        unit = units[name]
+        unit_paths = by_unit.get(name, [])
+        unit_worst = min((slack for slack, _, _ in unit_paths), default=float("nan"))
+        unit_failing = sum(1 for slack, _, _ in unit_paths if slack < 0)
+        macros = ", ".join(f"{count} {macro}" for macro, count in sorted(unit["macros"].items()))
+        for macro, count in unit["macros"].items():
+            all_macros[macro] += count
+        print(f"{name:<10} {unit['instances']:>4} {unit['cells']:>9} {unit['area']:>11.0f} "
+              f"{unit_worst:>9.0f} {unit_failing:>8}  {macros}")
+    print("macros: " + (", ".join(f"{count} {macro}" for macro, count in
+                                  sorted(all_macros.items())) or "none"))
+
+    print("worst paths per unit (slack ps, start, end)")
+    for name in sorted(by_unit, key=lambda unit: min(path[0] for path in by_unit[unit])):
+        for slack, start, end in sorted(by_unit[name])[:WORST_PER_UNIT]:
+            print(f"  {name:<10} {slack:>8.0f}  {start}  ->  {end}")
+    print()
+
+
+def main():
+    if len(sys.argv) < 3:
+        fail("usage: report.py RUN_FOLDER BUILD...")
+    run_home = Path(sys.argv[1])
+    for build in sys.argv[2:]:
+        report_build(run_home / build, build)
+
+
+if __name__ == "__main__":
+    main()

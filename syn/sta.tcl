@@ -1,0 +1,48 @@
+# =============================================================================
+# sta.tcl : slow-corner setup timing of a synthesized netlist
+# =============================================================================
+
+set syn_dir $::env(CTM_SYN_DIR)
+set lib_dir $::env(PLATFORM_DIR)/lib/NLDM
+set report  $::env(CTM_REPORT)
+
+# -----------------------------------------------------------------------------
+# Libraries and design
+# -----------------------------------------------------------------------------
+foreach group {AO INVBUF OA SEQ SIMPLE} {
+  foreach lib [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_2*.lib*] {
+    read_liberty $lib
+  }
+}
+
+set macro_file [open $syn_dir/macros.txt]
+foreach macro [split [string trim [read $macro_file]]] {
+  read_liberty $lib_dir/$macro.lib
+}
+close $macro_file
+
+read_verilog $::env(CTM_NETLIST)
+link_design $::env(CTM_TOP)
+read_sdc $syn_dir/constraints.sdc
+
+# Reset trees are not built before layout, so recovery and removal checks
+# on the asynchronous reset pins are left out and only data pins are timed.
+set sta_recovery_removal_checks_enabled 0
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $report.full
+report_tns > $report.summary
+report_wns >> $report.summary
+
+# Worst path into every endpoint, one line each
+set out [open $report w]
+foreach path [find_timing_paths -path_delay max -group_path_count 10000000 \
+                -endpoint_path_count 1 -unique_paths_to_endpoint] {
+  puts $out [format "%.1f %s %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+close $out
