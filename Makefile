@@ -13,7 +13,7 @@ VFLAGS    := --binary --assert --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
 
 export ROOT BUILD VERILATOR JOBS
 
-.PHONY: all lint test elab unit model formal mutants coverage perf synth pnr clean
+.PHONY: all lint test elab unit model formal mutants coverage perf synth format pnr clean
 
 all: lint test elab
 
@@ -40,6 +40,20 @@ coverage:
 
 mutants:
 	scripts/mutants.py run
+
+# Builds D, S and PnR through the OpenROAD flow's synthesis, then OpenSTA
+synth:
+	scripts/synth.sh
+
+# Fails on any RTL file that verible-verilog-format would change
+format:
+	@count=0; \
+	for file in $$(find rtl -name '*.sv' -o -name '*.svh' | sort); do \
+	  verible-verilog-format --flagfile=lint/verible_format.flags --verify $$file \
+	    > /dev/null 2>&1 || { echo "format: $$file"; count=$$((count + 1)); }; \
+	done; \
+	echo "format: $$count files need formatting"; \
+	test $$count -eq 0
 
 # Unit testbench: dv/unit/NAME/tb.f lists sources, top module is tb_NAME
 unit:
