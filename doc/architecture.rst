@@ -368,3 +368,86 @@ Ingress staging          2 x 512 x 1,024 bits                     1R1W
 Reorder buffer           2 x 128 slots x 8 beats x 256 bits       8 banks by beat
 Scheduler, admission     16K entries each                         Split and replicated per rule 6
 =======================  =======================================  =================================
+
+13. Synthesis
+=============
+
+``make synth`` synthesizes builds D, S and PnR with the synthesis step of the OpenROAD
+flow for ASAP7 and times each netlist with OpenSTA. Yosys reads the RTL through
+``read_slang`` with ``CTM_RAM_MACROS`` defined and maps it with the flow's area script
+against the slow-corner libraries (RVT, SS, 0.63 V, 100 C). The boundary of every unit
+instance is kept, so that cells, area and paths can be given per unit. The flow
+configuration, constraints, macro list and timing script are kept in ``syn/``, and
+``scripts/synth.sh`` runs them into ``build/synth`` unless ``SYNTH_RUN`` names another
+folder.
+
+The constraints hold one clock of 2,604 ps on ``clk_i`` with 50 ps of uncertainty. Every
+data input and output carries a maximum delay of 521 ps (a fifth of the period) and a
+minimum delay of 20 ps, and no path starts at ``rst_ni``. The reset trees are built
+during layout, so recovery and removal checks on asynchronous reset pins are left out
+and only data pins are timed. The netlist is not placed, so wires add no load beyond pin
+capacitance and high-fanout nets carry only the buffers that the mapper inserts.
+
+13.1 RAM Mapping
+----------------
+
+An array of more than 4,096 bits in ``ctm_ram_1r1w`` or ``ctm_ram_1rw`` is tiled from
+platform macros when ``CTM_RAM_MACROS`` is defined. Without it, as in simulation, lint
+and ``make elab``, the wrappers infer the array. The wrapper takes the macro of least
+total area from its own table, places depth in rows and width in columns, enables one
+row per access and ties unused data bits to zero. A register holds the row of the last
+read and selects the output, so the read data holds between reads as in the inferred
+array. The macros are the following:
+
+* ``ctm_ram_1r1w`` maps to ``fakeregfile`` (32x46, 64x64 or 128x64), which is 1R1W.
+  Both of its clocks are ``clk_i``, and its write mask is tied to all ones because the
+  wrapper writes whole words.
+* ``ctm_ram_1rw`` maps to ``fakeram7`` (64x28, 256x32, 128x64, 2048x39 or 256x256),
+  which is one-port with no write mask.
+
+The platform ships no behavioural models that match these macros, so ``syn/models``
+holds models with the behaviour the wrappers rely on. A register file read of the
+address written on the same edge returns the old word, and a single-port output holds
+through writes and idle clocks. ``make unit T=ram_macro`` runs both wrappers, tiled from
+these models, against a reference model for seven shapes.
+
+What each RAM became is given in the following table. An entry reads as instances x
+words x bits, then rows x columns of tiles. ``rf`` is ``fakeregfile`` and ``ram`` is
+``fakeram7``, and flops means that the array holds 4,096 bits or fewer.
+
+=============================  ===========  ======================  ====================  ====================
+RAM                            Macro        Build D                 Build S               Build PnR
+=============================  ===========  ======================  ====================  ====================
+Ingress staging                rf 128x64    2 x 512x1024: 4x16      2 x 512x1024: 4x16    2 x 512x1024: 4x16
+Write data                     rf 32x46     16 x 16x1024: 1x23      16 x 16x1024: 1x23    16 x 16x1024: 1x23
+Write commit records           rf 128x64    4 x 256x59: 2x1         4 x 256x47: 2x1       4 x 256x45: 2x1
+Link memory                    rf 128x64    16 x 32,768x120: 256x2  16 x 512x114: 4x2     16 x 1,024x111: 8x2
+Tail state                     rf 128x64    16 x 4,096x134: 32x3    16 x 4,096x121: 32x2  4 x 1,024x123: 8x2
+Tail state tags                rf 128x64    8 x 4,096x4: 32x1       8 x 4,096x4: 32x1     flops
+Drain epochs                   rf 128x64    8 x 4,096x6: 32x1       8 x 4,096x6: 32x1     flops
+Head state                     rf 128x64    4 x 4,096x186: 32x3     4 x 4,096x162: 32x3   4 x 256x166: 2x3
+Linked counts, read copy       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Linked counts, update copy     rf 128x64    8 x 4,096x24: 32x1      8 x 4,096x18: 32x1    8 x 256x19: 2x1
+Committed counts, read copy    rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Committed counts, update copy  rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Fresh-head flags               rf 128x64    8 x 4,096x20: 32x1      8 x 4,096x14: 32x1    flops
+Admission charge owners        rf 128x64    8 x 4,096x115: 32x2     8 x 4,096x85: 32x2    2 x 1,024x90: 8x2
+Admission charge copies        rf 128x64    16 x 4,096x23: 32x1     16 x 4,096x17: 32x1   4 x 1,024x18: 8x1
+Admission release owners       rf 128x64    4 x 4,096x115: 32x2     4 x 4,096x85: 32x2    2 x 512x90: 4x2
+Admission release copies       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    4 x 512x18: 4x1
+Free bitmaps                   rf 128x64    64 x 512x64: 4x1        flops                 flops
+Scheduler deficit at issue     rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
+Scheduler deficit corrections  rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
+Scheduler queue state          rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
+Scheduler quanta               rf 128x64    4 x 4,096x18: 32x1      4 x 4,096x18: 32x1    4 x 256x18: 2x1
+Scheduler list A links         rf 128x64    2 x 8,192x14: 64x1      2 x 8,192x14: 64x1    2 x 512x10: 4x1
+Scheduler list B links         rf 128x64    2 x 8,192x14: 64x1      2 x 8,192x14: 64x1    2 x 512x10: 4x1
+Read reorder banks             rf 128x64    16 x 128x256: 1x4       16 x 128x256: 1x4     16 x 128x256: 1x4
+Read reorder records           rf 128x64    2 x 128x43: 1x1         2 x 128x37: 1x1       2 x 128x34: 1x1
+Read record queue              rf 128x64    2 x 256x73: 2x2         2 x 256x67: 2x2       2 x 256x64: 2x1
+Build S bank groups            ram 2048x39  none                    64 x 8,192x266: 4x7   64 x 16,384x266: 8x7
+=============================  ===========  ======================  ====================  ====================
+
+FIFOs and the charge tables stay in flops in every build. In build D the link memory
+needs a 256-to-1 read multiplexer per bit after the macros, because the deepest 1R1W
+macro of the platform has 128 words. A two-port SRAM of 32K words would remove it.

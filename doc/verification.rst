@@ -55,6 +55,8 @@ sram          Build S bank group, AXI4 slave behaviour, SECDED
 csr           Register reset values and access, an access in the first clock after reset,
               indirect table access, error log order and overflow, interrupt, scrub pacing,
               reset in mid-traffic
+ram_macro     RAM wrappers tiled from the platform macro models against a reference model,
+              for seven shapes including a partial last row and an array left in flops
 ============  ==============================================================================
 
 3. Top-Level Tests
