@@ -18,20 +18,27 @@ def fail(message):
     sys.exit(1)
 
 
+def unit_of_levels(levels):
+    # The first instance below the core (or the top, for the bank groups)
+    # names the unit. Generate scopes such as g_ing[0] are skipped.
+    names = [level.replace("\\", "").split(".")[-1] for level in levels]
+    names = [name for name in names if name.startswith("u_")]
+    if not names:
+        return "top"
+    if names[0] == "u_core":
+        return names[1][2:] if len(names) > 1 else "core"
+    return names[0][2:]
+
+
 def unit_of_module(name):
-    base = name.split("$")[0]
-    return "top" if base.startswith("ctm_top") else base.removeprefix("ctm_")
+    if "$" not in name:
+        return "top"
+    return unit_of_levels(name.split("$", 1)[1].split(".")[1:])
 
 
 def unit_of_pin(path):
-    # Levels are split by '/', the last two being cell and pin. Flattened
-    # names inside a kept unit use '.' and stay in one level.
-    levels = path.split("/")[:-2]
-    for level in reversed(levels):
-        match = re.search(r"u_(\w+)$", level.replace("\\", ""))
-        if match:
-            return match.group(1)
-    return "top"
+    # Levels are split by '/', the last two being cell and pin
+    return unit_of_levels(path.split("/")[:-2])
 
 
 # -----------------------------------------------------------------------------
@@ -100,8 +107,11 @@ def report_build(work, build):
     units = defaultdict(lambda: {"instances": 0, "cells": 0, "area": 0.0,
                                  "macros": defaultdict(int)})
     for name, module in modules.items():
-        unit = units[unit_of_module(name)]
-        unit["instances"] += 1
+        unit_name = unit_of_module(name)
+        unit = units[unit_name]
+        base = name.split("$")[0]
+        if base == f"ctm_{unit_name}" or (unit_name == "top" and base.startswith("ctm_top")):
+            unit["instances"] += 1
         unit["cells"] += module["cells"]
         unit["area"] += module["area"]
         for macro, count in module["macros"].items():
@@ -109,7 +119,7 @@ def report_build(work, build):
 
     by_unit = defaultdict(list)
     for slack, start, end in paths:
-        by_unit[unit_of_pin(end) if "/" in end else "top"].append((slack, start, end))
+        by_unit[unit_of_pin(end)].append((slack, start, end))
 
     total_cells = sum(unit["cells"] for unit in units.values())
     total_area = sum(unit["area"] for unit in units.values())
