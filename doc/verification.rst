@@ -23,8 +23,14 @@ Invariant checkers count every node as free, linked or in flight and check the
 stranded-buffer bound.
 
 ``make test`` runs the unit and top-level tests, ``make model`` runs the Murphi models,
-and ``make formal`` and ``make mutants`` run the proofs and the mutant table once every
-unit runs at the top level.
+``make formal`` runs the proofs, ``make mutants`` runs the mutant table and
+``make coverage`` measures coverage.
+
+Continuous integration (``.ci/run``) runs ``make lint test elab mutants`` until every
+feature of the first release is built. ``make formal`` and ``make coverage`` stay as make
+targets, are run by hand when the units they cover change, and return to continuous
+integration when the first release is feature complete. The figures of sections 6 and 7
+are from those hand runs.
 
 2. Unit Tests
 =============
@@ -39,19 +45,25 @@ ingwr         Staging alignment, errored packets, admission handshake, write bur
               order, write error poisoning, staging release order
 adm           Thresholds, node credits and reserve, two requests per clock, releases
 bufm          Channel choice, two allocations in different channels, cache spill and
-              refill, double free and range checks, stack loss, free back-pressure with no
-              node lost at two frees per clock
+              refill, double free and range checks, stack loss and rebuild, free
+              back-pressure with no node lost at two frees per clock, audit return count
+              and conflicts under traffic, bitmap SECDED, rates over 20,000 clocks
+bufm_rate     Drain rate and allocation rate with the free nodes in the stacks
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
               release records, head re-read, chain faults
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
-              alternation, port credits, pause, deficit correction
+              alternation, port credits, pause, deficit correction against a deficit
+              model in and out of the round, joins into the round in progress, shaper
+              rates over 10^6 clocks, a shaped class skipped, pause cap with 9,216-byte
+              packets
 rd            Burst issue, ID use, reorder into packet order, four beats per clock, error
               marking
 egr           Framing, header strip and check, error EOP causes, poison table, releases,
               free back-pressure
-sram          Build S bank group, AXI4 slave behaviour, SECDED
+sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a
+              waiting event
 csr           Register reset values and access, an access in the first clock after reset,
               indirect table access, error log order and overflow, interrupt, scrub pacing,
               reset in mid-traffic
@@ -75,6 +87,9 @@ smoke               S, D            Fifteen sizes from 1 to 9,216 bytes on every
 uc1_64 ... uc1_mix  S, D            Every port at 100 Gb/s with 64, 65, 257, 1,500 and
                                     9,216-byte frames and a mix, rate measured in clocks
                                     (10,000 clocks, 100,000 with ``+long``)
+spread_64           S               64-byte frames at 100 Gb/s per port, each to one of
+                                    4,096 queues, so nearly every packet takes and frees a
+                                    node; fails below 99 Gb/s on the wire per port
 backpressure        S               Egress stalls, port credits and memory stalls
 err_eop             S               Errored ingress packets between good ones on one queue,
                                     so the good packets around an errored EOP share nodes
@@ -201,39 +216,61 @@ on the mix)                                         estimates; the cause of that
                                                     yet found
 Headroom, XOFF and XON, the node watermark and      Later step; ``pfc_xoff_o`` is held low,
 ECN marking are not built                           ECN is zero, use case 2 is not run
-Shapers are not built                               Later step; the shaped-rate part of use
-                                                    case 3 is not run
-Quarantine, flush, audit and the rebuild of a lost  Later step; nodes behind a broken link
-free stack are not built                            and a lost channel's free nodes stay lost
-                                                    until then, and use case 4 is not run
+A shaped class can be overdrawn by one service per  Services issued while the token count
+queue, so a slow class with many queues or large    is still positive are charged when they
+quanta exceeds its rate over 10^6 clocks by more    return; only the unit test's one-queue
+than 1%                                             case at 1 Gb/s is measured
+A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
+the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
+during the audit's mark phase                       clocks with at most two in flight
+A quarantine refused by a full table is only        The table holds six entries; the refused
+flushed by a port flush of its port                 queue stays quarantined until then
+The flush and audit fences count enqueues and       A linked count that is never broadcast or
+commits and rely on both staying in order           a commit out of order would stall them
+Lost events of units other than ``ctm_qm`` are not  Only the queue manager reports a lost
+counted in LostEvents bits 31:16                    event; the log counts its own
+An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
+shipped builds, so its quarantine is never taken    covers its whole range
+The conservation proof of ``formal/bufm`` has no    Waits for the free-node manager's audit
+audit return or stack rebuild                       side to land
 Per-queue enqueue, drop and mark counters and       Later step
 shadowed configuration updates are not built
-Staging, the reorder buffer and the bitmaps have    Second review case R2-1, not built
-no SECDED
-Dequeued bytes per port and class are not capped    Second review case R2-5, later step
-after a pause
+The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
+mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
+pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
+Staging and the reorder buffer have no SECDED       Second review case R2-1, not built
 The release order of R2-3 and the node reserve      Built with headroom, a later step
 rule of R2-6
 Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
 and the scrubber walks every node, free or not      and rewritten by the next enqueue only
-A pure drain of single-packet nodes frees one node  One link request per clock serves the
-per clock, and egress waits on the free path        free stacks
-Allocation from the free stacks is one node per     Each pop costs one link request
-clock in all
+A pure drain frees 0.73 nodes per clock, and        One link request per clock serves the
+allocation from the free stacks reaches 0.84        free stacks of all channels. Parallel
+(``make unit T=bufm_rate``, listed xfail), against  spill and refill need a free-stack port
+1.55 needed. Balanced takes and frees reach 2.0     per link bank. Egress waits on the free
+                                                    path during a drain
+64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. The free-node
+reach 95.4 to 97.0 Gb/s per port on the wire in     manager sustains 2.0 takes and 2.0 frees
+build S (``make test``), against 99                 per clock in its unit test, and the tree
+                                                    before the free-node changes measures the
+                                                    same; the cause is not yet found
+A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
+every later operation on that word until reset      nodes leak as they are freed, and a
+                                                    check that meets it loses its node
+A mark that finds its channel's 8-entry queue full  Not seen in any test (cover points
+is dropped, and so is a second conflict of a        ``chan_mark_overflow`` and
+channel while one waits                             ``bufm_conflict_dropped``); a lost mark
+                                                    stops that channel's sweep from
+                                                    returning used nodes
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler
-Lost error events are counted without a register    Internal counters in ``ctm_qm``,
-                                                    ``ctm_bufm`` and the error log
-The build S bank groups report no corrected single  No error port on ``ctm_sram_chan``
-bit errors and are not cleared at reset
 A read response with an unknown ID is dropped       Only an assertion flags it
 without an error event
 Three-beat buffers use three of the eight reorder   Banking by beat index; the cap of 0.9
 banks                                               buffers per clock is above the 0.78
                                                     needed
-A newly active queue waits for the next round of    Round bookkeeping with several operations
-its class, and a correction that arrives after its  in flight
-queue has left the round is dropped
+A queue that rejoins in the clock in which another  List A takes one push per clock
+queue of its pipe becomes active joins the next
+round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No synthesis or layout run (``make synth``,         Not built; timing of every stage is
 ``make pnr``)                                       estimated only
@@ -253,9 +290,9 @@ Surviving mutants M09, M23 and M24                  Equivalent by reading, and n
 Cover points ``deq_err_lost``,                      No test reaches them
 ``exec_drain_release`` and ``lookup_head_bypass``
 are not hit
-Bit flips in the on-chip RAM models, port flush,    No test yet; they need the recovery
-the stranded-buffer bound and the lossless incast   features above or internal hooks
-are not tested at the top level
+Bit flips in the on-chip RAM models, port flush,    No test yet; the recovery features are
+the stranded-buffer bound and the lossless incast   reachable from APB, the flips need
+are not tested at the top level                     internal hooks
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 RTL is not run through ``verible-verilog-format``   Its default output removes the column

@@ -14,6 +14,7 @@
 # Tests:
 #   smoke          fifteen sizes from 1 to 9,216 bytes on every port
 #   uc1_64         line rate on all four ports, 64-byte frames
+#   spread_64      the same, each packet to one of 4,096 queues per port
 #   uc1_65         the same with 65-byte frames
 #   uc1_257        the same with 257-byte frames
 #   uc1_1500       the same with 1,500-byte frames
@@ -79,5 +80,6 @@ if [[ ! -x $out/sim ]] || [[ -n $(find "$root/rtl" "$dv" -newer "$out/sim" -name
     "$dv/ctm_tb_axi_mem.sv" "$dv/ctm_tb_axi_check.sv" "$dv/tb_top.sv" \
     > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
 fi
+[[ -n ${CTM_BUILD_ONLY:-} ]] && exit 0
 
 "$out/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" "$@"

@@ -50,6 +50,8 @@ module tb_csr;
   node_t                         scrub_node;
   logic                          scrub_ready;
   logic                          irq;
+  ras_req_t                      ras_req;
+  ras_status_t                   ras_status;
 
   ctm_csr u_csr (
     .clk_i           (clk),
@@ -76,7 +78,12 @@ module tb_csr;
     .irq_status_i    (irq_status),
     .irq_clear_o     (irq_clear),
     .irq_enable_o    (irq_enable),
-    .ecc_corrected_i (ecc_corrected)
+    .ecc_corrected_i (ecc_corrected),
+    .stack_lost_i     ('0),
+    .stack_rebuilds_i ('0),
+    .adm_stat_i      ('0),
+    .ras_req_o       (ras_req),
+    .ras_status_i    (ras_status)
   );
 
   ctm_ras u_ras (
@@ -86,6 +93,42 @@ module tb_csr;
     .init_done_i       (init_done),
     .err_valid_i       (err_valid),
     .err_i             (err),
+    .err_lost_i        (1'b0),
+    .evt_valid_o       (),
+    .evt_o             (),
+    .req_i             (ras_req),
+    .status_o          (ras_status),
+    .cause_valid_i     (1'b0),
+    .cause_i           ('0),
+    .cause_ready_o     (),
+    .ctl_valid_o       (),
+    .ctl_o             (),
+    .ctl_ready_i       ('0),
+    .ctl_done_valid_i  ('0),
+    .ctl_done_i        ('0),
+    .enq_ready_i       (1'b1),
+    .enq_waiting_i     ('0),
+    .enq_issued_i      ('0),
+    .enq_linked_i      ('0),
+    .commits_i         ('0),
+    .walk_mark_valid_i ('0),
+    .walk_mark_node_i  ('0),
+    .rel_mark_valid_i  ('0),
+    .rel_mark_node_i   ('0),
+    .marker_valid_i    ('0),
+    .marker_i          ('0),
+    .quar_o            (),
+    .flush_ret_o       (),
+    .flush_ret_ready_i (1'b1),
+    .audit_start_o          (),
+    .audit_mark_valid_o     (),
+    .audit_mark_node_o      (),
+    .audit_sweep_o          (),
+    .audit_busy_i           (1'b0),
+    .audit_sweep_done_i     (1'b0),
+    .audit_returned_i       ('0),
+    .audit_conflict_valid_i (1'b0),
+    .audit_conflict_node_i  ('0),
     .scrub_req_valid_o (scrub_valid),
     .scrub_req_node_o  (scrub_node),
     .scrub_req_ready_i (scrub_ready),
@@ -155,9 +198,17 @@ module tb_csr;
       rw_regs.push_back('{RegClassCfg + 12'(4 * group), 32'h0000_FF1F, 32'h0000_0100, 1'b1});
       rw_regs.push_back('{RegClassMin + 12'(4 * group), 32'h0000_FFFF, 32'd16, 1'b1});
       rw_regs.push_back('{RegHeadroom + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
-      rw_regs.push_back('{RegXoff + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
-      rw_regs.push_back('{RegXon + 12'(4 * group), 32'h0000_FFFF, 32'd0, 1'b1});
+      rw_regs.push_back('{RegShapeRate + 12'(8 * group), 32'h003F_FFFF, 32'd0, 1'b1});
+      rw_regs.push_back('{RegShapeRate + 12'(8 * group + 4), 32'h000F_FFFF, 32'h4000, 1'b1});
+      rw_regs.push_back('{RegXoff + 12'(4 * group), 32'h0000_FFFF, 32'h0000_FFFF, 1'b1});
+      rw_regs.push_back('{RegXon + 12'(4 * group), 32'h0000_FFFF, 32'h0000_FFFF, 1'b1});
+      rw_regs.push_back('{RegEcnCfg + 12'(4 * group), 32'h800F_FFFF, 32'd0, 1'b1});
     end
+    for (int port = 0; port < NumPorts; port++) begin
+      rw_regs.push_back('{RegPortRate + 12'(8 * port), 32'h003F_FFFF, 32'd0, 1'b1});
+      rw_regs.push_back('{RegPortRate + 12'(8 * port + 4), 32'h000F_FFFF, 32'h4000, 1'b1});
+    end
+    rw_regs.push_back('{RegWireOverhead, 32'h0000_00FF, 32'd20, 1'b1});
   endfunction
 
   function automatic void model_reset();
@@ -181,6 +232,19 @@ module tb_csr;
           cfg.xon_thresh[group] != rw_value[RegXon + 12'(4 * group)][15:0]) begin
         fail($sformatf("%s: group %0d thresholds differ", where, group));
       end
+      if (32'(cfg.shape_rate[group]) != rw_value[RegShapeRate + 12'(8 * group)] ||
+          32'(cfg.shape_burst[group]) != rw_value[RegShapeRate + 12'(8 * group + 4)]) begin
+        fail($sformatf("%s: group %0d shaper differs", where, group));
+      end
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      if (32'(cfg.port_rate[port]) != rw_value[RegPortRate + 12'(8 * port)] ||
+          32'(cfg.port_burst[port]) != rw_value[RegPortRate + 12'(8 * port + 4)]) begin
+        fail($sformatf("%s: port %0d shaper differs", where, port));
+      end
+    end
+    if (32'(cfg.wire_overhead) != rw_value[RegWireOverhead]) begin
+      fail($sformatf("%s: wire overhead differs", where));
     end
     for (int port = 0; port < NumPorts; port++) begin
       if (cfg.port_credit[port] != rw_value[RegPortCredit + 12'(4 * port)][15:0]) begin
@@ -472,8 +536,8 @@ module tb_csr;
 
   task automatic phase_unmapped();
     logic [11:0] holes [$];
-    holes = '{12'h00C, 12'h01C, 12'h02C, 12'h048, 12'h04C, 12'h05C, 12'h070, 12'h0FC,
-              12'h380, 12'h800, 12'hFFC, 12'h061, 12'h102};
+    holes = '{12'h00C, 12'h01C, 12'h02C, 12'h04C, 12'h05C, 12'h070, 12'h0FC,
+              12'h610, 12'h800, 12'hFFC, 12'h061, 12'h102, 12'h5A0, 12'h5FC};
     foreach (holes[idx]) begin
       check_unmapped(holes[idx]);
     end
