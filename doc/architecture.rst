@@ -130,9 +130,12 @@ and ``ctm_qm`` signals room for their backlog events, and each retired packet ra
 queue's committed count. A response other than OKAY
 poisons the packet, which is still committed and leaves with an error EOP.
 
-``ctm_bufm`` keeps per channel a flop cache of free identifiers, an overflow stack
+``ctm_bufm`` keeps per channel a flop cache of free identifiers, an on-chip stack of up
+to 2,048 identifiers with SECDED (every node of a channel in build S), an overflow stack
 threaded through the ``next`` fields of free link entries, and a fresh-node watermark, so
-reset needs no list walk. Each clock it offers two nodes in different channels, taken
+reset needs no list walk. The cache spills to and refills from the on-chip stack in
+every channel at once, one node per clock each. Link memory takes one stack request per
+clock for all channels, so it is used only past the on-chip stack. Each clock it offers two nodes in different channels, taken
 from the channels with the most free nodes that are not busy, using the previous clock's
 counts. The free bitmap checks every allocation and free and refuses a double free or an
 out-of-range identifier.
@@ -150,6 +153,25 @@ through the cache, so it needs no pause in allocation. A lost channel keeps its 
 list and is rebuilt by the next sweep, which also lists the nodes that the bitmap shows
 free. The build S bank groups send their SECDED events to the error log through one
 source, lowest channel first.
+
+The audit ports of ``ctm_bufm`` are listed in the following table. Inputs are registered
+on entry, so each takes effect one clock after it is driven.
+
+===========================  ===  ==========================================================
+Port                         Dir  Use
+===========================  ===  ==========================================================
+``audit_start_i``            in   Pulse. Clears every mark; takes from the next clock on are
+                                  marked until the sweep ends
+``audit_mark_valid_i[3:0]``  in   Marks of reachable nodes, any channels, four per clock
+``audit_mark_node_i[3:0]``   in   Node of each mark
+``audit_sweep_i``            in   Pulse after the last mark. Starts the sweep in every
+                                  channel
+``audit_busy_o``             out  High from the start pulse to the end of the sweep
+``audit_sweep_done_o``       out  One-clock pulse when every channel has listed its returns
+``audit_returned_o``         out  Nodes listed by the last sweep, valid with the done pulse
+``audit_conflict_valid_o``   out  A mark found its node free in the bitmap
+``audit_conflict_node_o``    out  That node, one report per clock, lowest channel first
+===========================  ===  ==========================================================
 
 5. Dequeue and Egress
 =====================
@@ -345,11 +367,113 @@ each group's charge exactly. A lossy packet is admitted when the queue's depth p
 packet stays within the larger of its reserved minimum and alpha times the free shared
 space, and when the available node credits cover its reservation plus the node reserve.
 Alpha is a power of two per port and class. Free shared space is the smaller of the free
-buffers and eight times the unreserved free nodes.
+buffers and eight times the unreserved free nodes. A lossless packet that the shared
+test refuses is charged to the headroom of its ingress group instead, and the interface
+specification (sections 4.4 to 4.8) gives the rules.
 
-Headroom, XOFF and XON hysteresis, the node watermark and ECN marking are defined by the
-architecture but not built in this release. Lossless packets use the shared test until
-then, and ``pfc_xoff_o`` stays low.
+9.1 Charge and release sums
+---------------------------
+
+Each entry of a queue and ingress port is kept as three running sums: the buffers, the
+unreserved part (shared and headroom) and the headroom part. Each ingress pipe has a
+charge lane that adds to these sums, and each egress pipe a release lane that adds to
+its own copy of them for that pipe's queues. The sums only grow and wrap, so every RAM
+has one writer (rule 6), and the part still held is the charge sum minus the release
+sum. The RAMs of the two kinds of lane are listed in the following table.
+
+==========================  ===============  =================================================
+RAM                         Entries          Read by
+==========================  ===============  =================================================
+Charge owner, per pipe      All queues       Its own read-modify-write (two-clock forwarding)
+Charge total, per pipe      All queues, x2   The two decision lanes
+Charge word, per pipe       Half, x2         The release lane of each egress pipe
+Release owner, per pipe     Its queues       Its own read-modify-write (two-clock forwarding)
+Release total, per pipe     Its queues, x2   The two decision lanes
+Quarantine bit              All queues, x2   The two decision lanes
+==========================  ===============  =================================================
+
+A release reads its own sums and the two charge words of the queue, adds the two charge
+lanes, and moves each release sum up by the smaller of the cells and the part still
+held: headroom first, then the unreserved part, and the rest falls to the reserve. The
+charge words can miss the charges of the last eight clocks. The release is then split
+as if it came before them, and no part can fall below zero. A flush is the same
+operation with every port's release sums set equal to the charge sums, and it returns
+the differences. It takes the release slot of its pipe and waits for a clock without a
+release there, so ``flush_ret_ready_o`` is low in such a clock.
+
+9.2 Decision pipeline
+---------------------
+
+A request is decided six clocks after it arrives. The depth reads are issued in the
+first clock. In the second clock every setting the decision uses is taken from the
+configuration, so a register change never mixes within one decision. The depth is then
+corrected by the charges decided since the read, and one clock ahead of the decision
+every test is prepared for each outcome of the two decisions of the clock before and,
+for lane 1, of lane 0 in the same clock. The decision itself only selects and compares.
+The prepared values include the ECN levels: below the minimum, above the maximum, and
+the mark level ``(d - m) << (16 - k)``, which the decision compares with 16 bits of the
+lane's LFSR, so no divider is needed.
+
+The headroom test reads the group usage flops directly. When both lanes charge headroom
+of one ingress group in one clock, lane 1 is tested against the usage plus lane 0's
+cells. Group usage is charged by the decision and released by the release lanes, and
+the XOFF state is set and cleared from it in the next clock.
+
+Quarantine bits are read with the depths and forwarded through the pipeline, so a
+change on ``quar_i`` applies to every result from the second clock after it.
+
+9.3 Timing
+----------
+
+The clocks at which a decision and the XOFF state see other events are given in the
+following table, counted from the clock in which the request arrives (``t``) or the
+event arrives (``e``). The unit testbench model uses these figures.
+
+=======================================  ==========================================
+Event                                    Seen
+=======================================  ==========================================
+Result of a request                      ``t + 6``
+Earlier decisions                        Every one, exactly
+A release, in the queue depth            By requests with ``e <= t - 3``
+A release, in group usage                By requests with ``e <= t``
+A release, in free buffers; node         By requests with ``e <= t + 3``
+returns and the free-node count
+A flush, in free buffers                 By requests with ``e <= t``
+A quarantine change                      By requests with ``e <= t + 4``
+A charge, by a release split             Charges of requests with ``t <= e - 8``
+A charge or release, on ``pfc_xoff_o``   ``t + 7`` for a charge, ``e + 6`` for a release
+=======================================  ==========================================
+
+9.4 Check bits
+--------------
+
+Every admission RAM word carries SECDED, corrected on read. The word is mended by the
+owner's next write, since every write rewrites the whole word. One check-bit event per
+clock is queued for the error log, a double error first, with the queue of the read.
+Ingress staging carries SECDED per 256-bit word. A double error raises
+``stg_rd_err_o`` with the line's data, so that the write path can poison the packet.
+
+9.5 Recovery and counter ports
+------------------------------
+
+``ctm_adm`` has the ports below for the recovery logic and the per-queue counters.
+
+=====================  ===  =======================================================
+Port                   Dir  Use
+=====================  ===  =======================================================
+``quar_i``             in   ``{valid, queue, set}``: set or clear a queue's quarantine,
+                            applied to every result from the second clock after it
+``flush_ret_i``        in   ``{valid, queue}``: return the queue's whole charge
+``flush_ret_ready_o``  out  Low while the unit is initializing and in a clock with a
+                            release on the queue's egress pipe
+``cnt_evt_o``          out  Per decision lane, in the clock of the result: ``{valid,
+                            queue, length, admitted, dropped, marked}``
+``stat_o``             out  LossDrops, QuarDrops, EcnMarks and the XOFF levels, to
+                            ``ctm_csr``
+=====================  ===  =======================================================
+
+A flush must follow the quarantine by at least eight clocks, so that every charge of
+the queue is in the charge words, and no release of the queue may follow it.
 
 10. Errors and Recovery
 =======================
@@ -359,8 +483,11 @@ then, and ``pfc_xoff_o`` stays low.
 
 A single-bit error in a SECDED RAM is corrected on read and logged. The scrubber writes
 the corrected word back through the owner's write port and drops the write if the owner
-wrote that word after the scrub read. It reads one link entry per ScrubInterval in node
-order, in idle bank slots. A double-bit error found on a queue's own state (a link entry
+wrote that word after the scrub read. A round reads one word every Scrub interval: the
+link entries in node order in idle bank slots, then the head state of both pipes row by
+row in clocks without a dequeue op. The head state write-back uses the executor's write
+port in a clock without a write-back, and a write-back of that queue since the scrub
+read cancels it. A double-bit error found on a queue's own state (a link entry
 read by a dequeue, flush or walk, the tail state, the drain epoch or the head state) is
 passed from ``ctm_qm`` as a quarantine cause with its queue. Causes of both dequeue pipes
 and the tail RAMs are merged onto one stream with a two-entry queue per source, and a
@@ -463,16 +590,100 @@ Tail state               16K x about 110 bits                     2R2W from 1R1W
 Head state               2 x 8K x about 155 bits                  1R1W per pipe, SECDED
 Free and mark bitmaps    16 banks of 4 x 512 x 137 bits           1R1W, two copies replicated per
                                                                   lane, SECDED
+On-chip free stacks      16 x 2,048 x 21 bits                     1R1W, SECDED
 Ingress staging          2 x 512 x 1,024 bits                     1R1W
 Reorder buffer           2 x 128 slots x 8 beats x 256 bits       8 banks by beat
 Scheduler, admission     16K entries each                         Split and replicated per rule 6
 Per-queue counters       2 lanes x 4 banks of 4K x 246 bits       1R1W per bank, SECDED
 =======================  =======================================  =================================
 
-13. Registers and Counters
+13. Synthesis
+=============
+
+``make synth`` synthesizes builds D, S and PnR with the synthesis step of the OpenROAD
+flow for ASAP7 and times each netlist with OpenSTA. Yosys reads the RTL through
+``read_slang`` with ``CTM_RAM_MACROS`` defined and maps it with the flow's area script
+against the slow-corner libraries (RVT, SS, 0.63 V, 100 C). The boundary of every unit
+instance is kept, so that cells, area and paths can be given per unit. The flow
+configuration, constraints, macro list and timing script are kept in ``syn/``, and
+``scripts/synth.sh`` runs them into ``build/synth`` unless ``SYNTH_RUN`` names another
+folder.
+
+The constraints hold one clock of 2,604 ps on ``clk_i`` with 50 ps of uncertainty. Every
+data input and output carries a maximum delay of 521 ps (a fifth of the period) and a
+minimum delay of 20 ps, and no path starts at ``rst_ni``. The reset trees are built
+during layout, so recovery and removal checks on asynchronous reset pins are left out
+and only data pins are timed. The netlist is not placed, so wires add no load beyond pin
+capacitance and high-fanout nets carry only the buffers that the mapper inserts.
+
+13.1 RAM Mapping
+----------------
+
+An array of more than 4,096 bits in ``ctm_ram_1r1w`` or ``ctm_ram_1rw`` is tiled from
+platform macros when ``CTM_RAM_MACROS`` is defined. Without it, as in simulation, lint
+and ``make elab``, the wrappers infer the array. The wrapper takes the macro of least
+total area from its own table, places depth in rows and width in columns, enables one
+row per access and ties unused data bits to zero. A register holds the row of the last
+read and selects the output, so the read data holds between reads as in the inferred
+array. The macros are the following:
+
+* ``ctm_ram_1r1w`` maps to ``fakeregfile`` (32x46, 64x64 or 128x64), which is 1R1W.
+  Both of its clocks are ``clk_i``, and its write mask is tied to all ones because the
+  wrapper writes whole words.
+* ``ctm_ram_1rw`` maps to ``fakeram7`` (64x28, 256x32, 128x64, 2048x39 or 256x256),
+  which is one-port with no write mask.
+
+The platform ships no behavioural models that match these macros, so ``syn/models``
+holds models with the behaviour the wrappers rely on. A register file read of the
+address written on the same edge returns the old word, and a single-port output holds
+through writes and idle clocks. ``make unit T=ram_macro`` runs both wrappers, tiled from
+these models, against a reference model for seven shapes.
+
+What each RAM became is given in the following table. An entry reads as instances x
+words x bits, then rows x columns of tiles. ``rf`` is ``fakeregfile`` and ``ram`` is
+``fakeram7``, and flops means that the array holds 4,096 bits or fewer.
+
+=============================  ===========  ======================  ====================  ====================
+RAM                            Macro        Build D                 Build S               Build PnR
+=============================  ===========  ======================  ====================  ====================
+Ingress staging                rf 128x64    2 x 512x1024: 4x16      2 x 512x1024: 4x16    2 x 512x1024: 4x16
+Write data                     rf 32x46     16 x 16x1024: 1x23      16 x 16x1024: 1x23    16 x 16x1024: 1x23
+Write commit records           rf 128x64    4 x 256x59: 2x1         4 x 256x47: 2x1       4 x 256x45: 2x1
+Link memory                    rf 128x64    16 x 32,768x120: 256x2  16 x 512x114: 4x2     16 x 1,024x111: 8x2
+Tail state                     rf 128x64    16 x 4,096x134: 32x3    16 x 4,096x121: 32x2  4 x 1,024x123: 8x2
+Tail state tags                rf 128x64    8 x 4,096x4: 32x1       8 x 4,096x4: 32x1     flops
+Drain epochs                   rf 128x64    8 x 4,096x6: 32x1       8 x 4,096x6: 32x1     flops
+Head state                     rf 128x64    4 x 4,096x186: 32x3     4 x 4,096x162: 32x3   4 x 256x166: 2x3
+Linked counts, read copy       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Linked counts, update copy     rf 128x64    8 x 4,096x24: 32x1      8 x 4,096x18: 32x1    8 x 256x19: 2x1
+Committed counts, read copy    rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Committed counts, update copy  rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Fresh-head flags               rf 128x64    8 x 4,096x20: 32x1      8 x 4,096x14: 32x1    flops
+Admission charge owners        rf 128x64    8 x 4,096x115: 32x2     8 x 4,096x85: 32x2    2 x 1,024x90: 8x2
+Admission charge copies        rf 128x64    16 x 4,096x23: 32x1     16 x 4,096x17: 32x1   4 x 1,024x18: 8x1
+Admission release owners       rf 128x64    4 x 4,096x115: 32x2     4 x 4,096x85: 32x2    2 x 512x90: 4x2
+Admission release copies       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    4 x 512x18: 4x1
+Free bitmaps                   rf 128x64    64 x 512x64: 4x1        flops                 flops
+Scheduler deficit at issue     rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
+Scheduler deficit corrections  rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
+Scheduler queue state          rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
+Scheduler quanta               rf 128x64    4 x 4,096x18: 32x1      4 x 4,096x18: 32x1    4 x 256x18: 2x1
+Scheduler list A links         rf 128x64    2 x 8,192x14: 64x1      2 x 8,192x14: 64x1    2 x 512x10: 4x1
+Scheduler list B links         rf 128x64    2 x 8,192x14: 64x1      2 x 8,192x14: 64x1    2 x 512x10: 4x1
+Read reorder banks             rf 128x64    16 x 128x256: 1x4       16 x 128x256: 1x4     16 x 128x256: 1x4
+Read reorder records           rf 128x64    2 x 128x43: 1x1         2 x 128x37: 1x1       2 x 128x34: 1x1
+Read record queue              rf 128x64    2 x 256x73: 2x2         2 x 256x67: 2x2       2 x 256x64: 2x1
+Build S bank groups            ram 2048x39  none                    64 x 8,192x266: 4x7   64 x 16,384x266: 8x7
+=============================  ===========  ======================  ====================  ====================
+
+FIFOs and the charge tables stay in flops in every build. In build D the link memory
+needs a 256-to-1 read multiplexer per bit after the macros, because the deepest 1R1W
+macro of the platform has 128 words. A two-port SRAM of 32K words would remove it.
+
+14. Registers and Counters
 ==========================
 
-13.1 Shadowed configuration
+14.1 Shadowed configuration
 ---------------------------
 
 Every configuration register of ``ctm_csr`` is a flop written by APB. These flops are
@@ -494,7 +705,7 @@ Admission reads all the configuration of a decision in one stage, and the schedu
 registers its configuration once per clock, so a commit between two clocks never gives
 one operation a mix of two sets.
 
-13.2 Counter copies
+14.2 Counter copies
 -------------------
 
 At 64 bytes the counters take 1.55 updates per clock, and two admission decisions can
@@ -531,12 +742,11 @@ answered, the selected counter of the two words is summed modulo its width and r
 with the OR of the restarted bits. An access waits only while its lane updates another
 queue of the same bank in every clock.
 
-13.3 Counter errors
+14.3 Counter errors
 -------------------
 
 Each lane can report one error event per slot and clock, so up to four events arise in
-one clock. Each event source holds one event until a round-robin picks
-it, and an event that finds its holder full is dropped and flagged on ``err_lost_o``.
-The flag is ORed with the queue manager's into the LostEvents count of ``ctm_ras``, so a
-loss in both units in one clock counts once.
-
+one clock. Each event source holds one event until a round-robin picks it, and an event
+that finds its holder full is dropped and flagged on ``err_lost_o``. The flag is ORed
+with the queue manager's into the LostEvents count of ``ctm_ras``, so a loss in both
+units in one clock counts once.

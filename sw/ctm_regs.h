@@ -13,8 +13,6 @@
 #define CTM_NUM_PORTS             4u
 #define CTM_NUM_CLASSES           8u
 #define CTM_NUM_GROUPS            (CTM_NUM_PORTS * CTM_NUM_CLASSES)
-#define CTM_NUM_CHANNELS          16u
-#define CTM_NUM_QUAR_ENTRIES      6u
 #define CTM_BLOCK_ID              0x43544D01u
 
 /* Group index of a port and class pair */
@@ -74,7 +72,7 @@
 #define CTM_REG_XOFF_STATUS       0x60Cu
 
 /* ----------------------------------------------------------------------------
- * Ctrl, Status and Commit
+ * Ctrl and Status
  * ---------------------------------------------------------------------------- */
 #define CTM_CTRL_SCRUB_EN_SHIFT        0u
 #define CTM_CTRL_SCRUB_EN_MASK         0x00000001u
@@ -88,6 +86,13 @@
 #define CTM_COMMIT_GO_MASK             0x00000001u
 #define CTM_COMMIT_PENDING_SHIFT       1u
 #define CTM_COMMIT_PENDING_MASK        0x00000002u
+
+/* ----------------------------------------------------------------------------
+ * Free stacks: StackLost bit c is channel c
+ * ---------------------------------------------------------------------------- */
+#define CTM_STACK_LOST_MASK            0x0000FFFFu
+#define CTM_REBUILDS_SHIFT             0u
+#define CTM_REBUILDS_MASK              0x0000FFFFu
 
 /* ----------------------------------------------------------------------------
  * Interrupt: status bit n belongs to error code n (write one to clear)
@@ -146,6 +151,53 @@
 #define CTM_UNIT_SRAM                  13u
 
 /* ----------------------------------------------------------------------------
+ * Containment: audit, port flush, quarantine
+ * ---------------------------------------------------------------------------- */
+#define CTM_QUAR_ENTRIES               6u
+
+#define CTM_AUDIT_CTRL_START_SHIFT     0u
+#define CTM_AUDIT_CTRL_START_MASK      0x00000001u
+#define CTM_AUDIT_CTRL_PERIODIC_SHIFT  1u
+#define CTM_AUDIT_CTRL_PERIODIC_MASK   0x00000002u
+
+#define CTM_AUDIT_STATUS_BUSY_SHIFT    0u
+#define CTM_AUDIT_STATUS_BUSY_MASK     0x00000001u
+#define CTM_AUDIT_STATUS_HELD_SHIFT    1u
+#define CTM_AUDIT_STATUS_HELD_MASK     0x00000002u
+#define CTM_AUDIT_STATUS_COUNT_SHIFT   16u
+#define CTM_AUDIT_STATUS_COUNT_MASK    0xFFFF0000u
+
+#define CTM_AUDIT_RET_SHIFT            0u
+#define CTM_AUDIT_RET_MASK             0x000FFFFFu
+
+#define CTM_PORT_FLUSH_SHIFT           0u
+#define CTM_PORT_FLUSH_MASK            0x0000000Fu
+
+#define CTM_QUAR_STATUS_USED_SHIFT     0u
+#define CTM_QUAR_STATUS_USED_MASK      0x00000007u
+#define CTM_QUAR_STATUS_REFUSED_SHIFT  16u
+#define CTM_QUAR_STATUS_REFUSED_MASK   0xFFFF0000u
+
+#define CTM_QUAR_RELEASE_QUEUE_SHIFT   0u
+#define CTM_QUAR_RELEASE_QUEUE_MASK    0x0000FFFFu
+
+#define CTM_LOST_EVENTS_LOG_SHIFT      0u
+#define CTM_LOST_EVENTS_LOG_MASK       0x0000FFFFu
+#define CTM_LOST_EVENTS_UNIT_SHIFT     16u
+#define CTM_LOST_EVENTS_UNIT_MASK      0xFFFF0000u
+
+#define CTM_QUAR_ENTRY_VALID_SHIFT     31u
+#define CTM_QUAR_ENTRY_VALID_MASK      0x80000000u
+#define CTM_QUAR_ENTRY_FLUSHED_SHIFT   30u
+#define CTM_QUAR_ENTRY_FLUSHED_MASK    0x40000000u
+#define CTM_QUAR_ENTRY_BREAK_SHIFT     29u
+#define CTM_QUAR_ENTRY_BREAK_MASK      0x20000000u
+#define CTM_QUAR_ENTRY_CODE_SHIFT      24u
+#define CTM_QUAR_ENTRY_CODE_MASK       0x0F000000u
+#define CTM_QUAR_ENTRY_QUEUE_SHIFT     0u
+#define CTM_QUAR_ENTRY_QUEUE_MASK      0x0000FFFFu
+
+/* ----------------------------------------------------------------------------
  * Scrub, lossless classes, node reserve and watermark
  * ---------------------------------------------------------------------------- */
 #define CTM_SCRUB_INTERVAL_SHIFT       0u
@@ -153,10 +205,6 @@
 
 #define CTM_LOSSLESS_MASK              0x000000FFu
 #define CTM_LOSSLESS_CLASS(c)          (1u << (uint32_t)(c))
-
-/* NodeReserve and NodeWater are 20 bits wide in build D and 14 bits in build S */
-#define CTM_NODE_COUNT_MASK_D          0x000FFFFFu
-#define CTM_NODE_COUNT_MASK_S          0x00003FFFu
 
 /* ----------------------------------------------------------------------------
  * Indirect table access
@@ -186,7 +234,7 @@
 #define CTM_TAB_RDATA_HI_RESTART_SHIFT 31u
 #define CTM_TAB_RDATA_HI_RESTART_MASK  0x80000000u
 
-/* 64-bit counter from TabRdata and TabRdataHi, restarted bit removed */
+/* Counter value from TabRdata and TabRdataHi, restarted bit removed */
 #define CTM_CNT_VALUE(lo, hi)          ((((uint64_t)((hi) & CTM_TAB_RDATA_HI_COUNT_MASK)) << 32) | \
                                         (uint64_t)(uint32_t)(lo))
 
@@ -222,6 +270,16 @@
 #define CTM_ECN_CFG_ENABLE_SHIFT       31u
 #define CTM_ECN_CFG_ENABLE_MASK        0x80000000u
 
+/* Reset values of the lossless and ECN registers */
+#define CTM_NODE_RESERVE_RESET         64u
+#define CTM_NODE_WATER_RESET           0u
+#define CTM_XOFF_RESET                 0x0000FFFFu
+#define CTM_XON_RESET                  0x0000FFFFu
+
+/* Node reserve rule while any class is lossless: NodeReserve at least the headroom
+ * of every lossless group plus this many nodes, and NodeWater at least NodeReserve */
+#define CTM_NODE_RESERVE_SLACK         384u
+
 /* ----------------------------------------------------------------------------
  * Shapers: rate in 2^-16 bytes per clock (0 turns the shaper off), burst in bytes
  * ---------------------------------------------------------------------------- */
@@ -235,60 +293,6 @@
 
 /* Rate field for a rate in Mb/s at 384 MHz, rounded */
 #define CTM_SHAPE_RATE_MBPS(mbps)      ((uint32_t)((((uint64_t)(mbps)) * 65536u + 1536u) / 3072u))
-
-/* ----------------------------------------------------------------------------
- * Containment: audit, flush, quarantine and error counts
- * ---------------------------------------------------------------------------- */
-#define CTM_AUDIT_CTRL_START_SHIFT     0u
-#define CTM_AUDIT_CTRL_START_MASK      0x00000001u
-#define CTM_AUDIT_CTRL_PERIODIC_SHIFT  1u
-#define CTM_AUDIT_CTRL_PERIODIC_MASK   0x00000002u
-
-#define CTM_AUDIT_STATUS_BUSY_SHIFT    0u
-#define CTM_AUDIT_STATUS_BUSY_MASK     0x00000001u
-#define CTM_AUDIT_STATUS_HELD_SHIFT    1u
-#define CTM_AUDIT_STATUS_HELD_MASK     0x00000002u
-#define CTM_AUDIT_STATUS_DONE_SHIFT    16u
-#define CTM_AUDIT_STATUS_DONE_MASK     0xFFFF0000u
-
-#define CTM_AUDIT_RET_SHIFT            0u
-#define CTM_AUDIT_RET_MASK             0x000FFFFFu
-
-#define CTM_PORT_FLUSH_PORT(p)         (1u << (uint32_t)(p))
-
-#define CTM_QUAR_STATUS_USED_SHIFT     0u
-#define CTM_QUAR_STATUS_USED_MASK      0x00000007u
-#define CTM_QUAR_STATUS_REFUSED_SHIFT  16u
-#define CTM_QUAR_STATUS_REFUSED_MASK   0xFFFF0000u
-
-#define CTM_QUAR_RELEASE_QUEUE_SHIFT   0u
-#define CTM_QUAR_RELEASE_QUEUE_MASK    0x0000FFFFu
-
-#define CTM_LOST_EVENTS_LOG_SHIFT      0u
-#define CTM_LOST_EVENTS_LOG_MASK       0x0000FFFFu
-#define CTM_LOST_EVENTS_UNIT_SHIFT     16u
-#define CTM_LOST_EVENTS_UNIT_MASK      0xFFFF0000u
-
-#define CTM_QUAR_ENTRY_VALID_SHIFT     31u
-#define CTM_QUAR_ENTRY_VALID_MASK      0x80000000u
-#define CTM_QUAR_ENTRY_FLUSHED_SHIFT   30u
-#define CTM_QUAR_ENTRY_FLUSHED_MASK    0x40000000u
-#define CTM_QUAR_ENTRY_BREAK_SHIFT     29u
-#define CTM_QUAR_ENTRY_BREAK_MASK      0x20000000u
-#define CTM_QUAR_ENTRY_CAUSE_SHIFT     24u
-#define CTM_QUAR_ENTRY_CAUSE_MASK      0x0F000000u
-#define CTM_QUAR_ENTRY_QUEUE_SHIFT     0u
-#define CTM_QUAR_ENTRY_QUEUE_MASK      0x0000FFFFu
-
-#define CTM_STACK_LOST_CHANNEL(c)      (1u << (uint32_t)(c))
-
-#define CTM_REBUILDS_SHIFT             0u
-#define CTM_REBUILDS_MASK              0x0000FFFFu
-
-/* ----------------------------------------------------------------------------
- * Admission status
- * ---------------------------------------------------------------------------- */
-#define CTM_XOFF_STATUS_GROUP(g)       (1u << (uint32_t)(g))
 
 /* ----------------------------------------------------------------------------
  * Field access

@@ -15,6 +15,8 @@
 #   smoke          fifteen sizes from 1 to 9,216 bytes on every port
 #   uc1_64         line rate on all four ports, 64-byte frames
 #   spread_64      the same, each packet to one of 4,096 queues per port
+#   audit_traffic  back-to-back audits under traffic, nothing returned
+#   stack_rebuild  a lost on-chip free stack rebuilt by an audit under traffic
 #   uc1_65         the same with 65-byte frames
 #   uc1_257        the same with 257-byte frames
 #   uc1_1500       the same with 1,500-byte frames
@@ -34,6 +36,7 @@
 #   node_exhaustion every node held by paused queues beside line-rate ports
 #   bank_collide   line rate to queues sharing per-queue state banks
 #   port_isolation port 0 short of credits while port 1 runs at line rate
+#   audit          audits started by register and periodically under traffic
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.

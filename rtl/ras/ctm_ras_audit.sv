@@ -183,7 +183,7 @@ module ctm_ras_audit
           marker_back_q[pipe] <= 1'b1;
         end
 
-        unique case (state_q)
+        case (state_q)
           AuIdle: begin
             walk_index_q[pipe]      <= '0;
             walk_issued_all_q[pipe] <= 1'b0;
@@ -230,7 +230,7 @@ module ctm_ras_audit
       count_q    <= '0;
       returned_q <= '0;
     end else begin
-      unique case (state_q)
+      case (state_q)
         AuIdle: begin
           if (begin_audit) begin
             state_q <= AuMarker;
