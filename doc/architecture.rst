@@ -154,10 +154,35 @@ into the pipe's segment FIFO, and the FIFO's credits gate the scheduler. The hea
 entry is read again whenever the committed count runs past what the cached copy
 describes.
 
-``ctm_rd`` issues one burst per buffer of each data record, with ID ``{pipe, slot}``. Up
-to 96 reads are in flight per pipe, and the reorder buffer has 128 slots, so data waiting
-for egress does not count as in flight. The reorder buffer is banked by beat and accepts
-at least four beats per clock from the channels' skid FIFOs.
+``ctm_rd`` reads each data record with one AXI4 INCR burst. A data record covers
+consecutive slots of one node for one packet, so its burst never crosses a node and is
+at most 64 beats long, and a 1,500-byte packet costs one or two bursts instead of six.
+Reorder slots are allocated one buffer per clock in record order, and a record's burst is
+queued to its channel once its last slot is allocated. The slots of one burst are
+therefore consecutive, and each returning beat finds its slot and beat index from its
+position in the burst.
+
+Every channel issues from its own queue of 16 bursts, independently of the other
+channels, so a channel that waits on the memory holds back only its own bursts. Later
+records to other channels are allocated and issued behind it. Allocation stops only when
+the reorder buffer lacks a slot, or when the next record's channel already has 16 bursts
+outstanding and 16 more queued. The bursts of a queue's next node go to that node's
+channel as soon as they are allocated, so they overlap the bursts of the current node and
+a single queue is not limited to the bandwidth of one channel.
+
+The read ID is ``{pipe, tag}``, where the 4-bit tag indexes the channel's table of 16
+outstanding bursts and the bits between are zero. A response whose ID names no
+outstanding burst of the pipe is taken and dropped, and raises ErrUnknownId with the
+channel in the node field, so the channel never hangs on it. Up to 192 buffers are in
+flight per pipe, counted from the AR of their burst to their own last beat, and the
+reorder buffer has 256 slots, so data waiting for egress does not count as in flight.
+The reorder buffer is banked by beat and accepts at least four beats per clock from the
+channels' skid FIFOs. A burst that returns SLVERR or DECERR marks every buffer of its
+record, and one ErrReadResp is logged for the burst.
+
+The reorder buffer data carries SECDED per beat. A single-bit error is corrected as the
+line is read and logged as EccSingle. A double-bit error marks the line as errored, so its
+packet ends with an error EOP, and is logged as EccDouble.
 
 ``ctm_egr`` frames each packet from its records, strips the header with a fixed 16-byte
 shift, and sets ``tkeep`` from the on-chip length. Packets of one pipe never interleave.
@@ -254,22 +279,110 @@ Line-rate demand at 400 Gb/s with 20 bytes of wire overhead per frame is given i
 following table. The memory gives 0.75 beats per clock per channel, 12 beats per clock in
 all.
 
-==========  ========  =======  =====  ==========  =============  =======================
-Frame       Stored    Buffers  Beats  Frames/clk  Write beats    Reads in flight per
-                                                  per clock      pipe at 300 clocks
-==========  ========  =======  =====  ==========  =============  =======================
-64 B        80 B      1        3      1.550       4.65           232
-65 B        81 B      1        3      1.532       4.60           230
-257 B       273 B     2        9      0.470       4.23           141
-1,500 B     1,516 B   6        48     0.086       4.11           77 to 95
-9,216 B     9,232 B   37       289    0.014       4.07           78 to 95
-==========  ========  =======  =====  ==========  =============  =======================
+==========  ========  =======  =====  ==========  =============
+Frame       Stored    Buffers  Beats  Frames/clk  Write beats
+                                                  per clock
+==========  ========  =======  =====  ==========  =============
+64 B        80 B      1        3      1.550       4.65
+65 B        81 B      1        3      1.532       4.60
+257 B       273 B     2        9      0.470       4.23
+1,500 B     1,516 B   6        48     0.086       4.11
+9,216 B     9,232 B   37       289    0.014       4.07
+==========  ========  =======  =====  ==========  =============
 
-Reads equal writes, so the memory carries at most 9.3 of its 12 beats per clock. With 96
-reads in flight per pipe and 300 clocks of read latency, a pipe completes at most 0.32
-buffer reads per clock. Build D is therefore bounded at about 41 Gb/s per port for 64-byte
-and 65-byte frames and 68 Gb/s for 257-byte frames. Build S, whose read latency is a few
-clocks, must reach line rate at every size.
+Reads equal writes, so the memory carries at most 9.3 of its 12 beats per clock. Beats are
+therefore not what limits reads in build D. The limits are the memory's 16 bursts per
+channel, shared by the reads of both pipes and by the writes, and the 300-clock read
+latency with up to 31 clocks of jitter. Build S, whose read latency is a few clocks, must
+reach line rate at every size.
+
+8.1 Read Path Measurement
+-------------------------
+
+The former read path issued one burst per buffer, allowed 96 reads in flight and eight
+bursts per pipe and channel, and had 128 reorder slots and a channel queue of eight
+buffers. It was measured in build D over the 98,000-clock window of ``make perf`` with
+``+rd_stats``, which prints the figures of the following table. Two figures are the two
+pipes.
+
+==============================================  ===========  ===========  ===========
+Measure                                         64 B         1,500 B      9,216 B
+==============================================  ===========  ===========  ===========
+Rate per port, Gb/s on the wire                 21.9 - 22.7  55.3 - 58.8  54.1 - 63.4
+Buffers in flight, mean (limit 96)              55.5, 57.0   55.7, 54.4   57.7, 57.8
+Reorder slots used, mean (of 128)               105, 106     111, 109     112, 112
+Clocks with the reorder buffer full             31 %, 30 %   36 %, 35 %   39 %, 40 %
+Clocks with allocation held by a channel queue  52 %, 44 %   49 %, 51 %   46 %, 44 %
+Channels with a full table and reads waiting    2.8, 2.8     2.6, 2.6     2.4, 2.3
+Channel issues refused by the in-flight limit   under 1 %    under 1 %    under 1 %
+Memory bursts outstanding per channel, mean     7.5 - 8.4    8.9 - 9.4    8.9 - 9.7
+Clocks a channel holds 16 bursts                6 - 12 %     15 - 20 %    18 - 26 %
+Read beats per clock, all channels              1.04         2.38         2.41
+==============================================  ===========  ===========  ===========
+
+The in-flight limit was not what held the rate. Three causes were:
+
+1. Every buffer took a burst of its own, held for about 370 clocks, so a node's reads
+   queued in one channel behind the pipe's table of eight bursts. More than two channels
+   per pipe had a full table with reads waiting at any time.
+2. Slots were allocated in packet order, and allocation stopped for every channel while
+   the channel queue of the next buffer was full, in 44 to 52 % of clocks. One busy
+   channel held back the other fifteen.
+3. Slots were allocated long before their reads could issue. A slot lived about 740
+   clocks against 370 in flight, so the reorder buffer was full in 30 to 40 % of clocks.
+
+Reads also held the memory's burst slots, so writes waited and ``ctm_wr``, which issues
+in staging order, held ingress back (79 to 96 Gb/s offered per port at 1,500 and 9,216
+bytes). Both effects follow from the burst count and need no change on the write side.
+
+In build S one queue fed 64-byte frames at line rate (``port_isolation``) reached 66
+Gb/s while the read path was idle in 74 % of clocks. The queue's dequeue operations came
+once every 24.6 clocks, each answered 19.8 clocks after it was issued and each carrying
+6.3 packets on average, so one queue was held to 0.26 packets per clock against the 0.39
+needed. That limit is the operation round trip between ``ctm_sch`` and the dequeue side
+of ``ctm_qm``, not the read path. Even eight packets per operation would give only 0.33
+packets per clock at this round trip.
+
+8.2 Read Path Sizing
+--------------------
+
+The read path is sized per pipe at 200 Gb/s, as the following table shows. A buffer
+lives from the AR of its burst to its own last beat: 300 clocks of latency, 31 of jitter
+at most, and the burst's delivery at 0.75 beats per clock. Channel occupancy counts the
+bursts that one channel must hold at line rate, both pipes' reads for latency, jitter
+and delivery, and the writes for 22 clocks and their delivery.
+
+==========  ===========  ==========  ========  ===========  ============  ===========
+Frame       Buffers per  Bursts per  Buffer    Buffers in   Bursts per    Bound per
+            clock        packet      lifetime  flight       channel       port
+==========  ===========  ==========  ========  ===========  ============  ===========
+64 B        0.775        1           335       260          33.5          48 Gb/s
+65 B        0.766        1           335       257          33.1          48 Gb/s
+257 B       0.470        1           343       161          11.3          100 Gb/s
+1,500 B     0.257        1.5         374       96           3.9           100 Gb/s
+9,216 B     0.261        5.5         401       105          2.9           100 Gb/s
+==========  ===========  ==========  ========  ===========  ============  ===========
+
+The in-flight limit is 192 buffers per pipe. It covers 257-byte frames at line rate with
+19 % to spare and the large frames nearly twice over. The reorder buffer has 256 slots,
+which leaves 64 for completed data that waits behind an earlier slot or for egress,
+more than twice the 24 buffers that arrive in 31 clocks of jitter at 64 bytes. The record
+queue holds 512 records, because at 64 bytes 256 slots carry 256 data records and 32
+release records.
+
+Issue uses the in-flight count of the previous clock. At or below 64 buffers every
+channel with a queued burst issues in the same clock, because 16 bursts of at most eight
+buffers cannot pass 192. Above 64, one channel per clock issues, by round robin, while
+the count is at most 184. Each channel holds 16 bursts per pipe, the memory's own limit,
+so the table of one pipe never refuses a burst that the memory could take.
+
+At 64 and 65 bytes every packet costs a read burst and a write burst, and each channel
+would have to hold about 33 bursts against the memory's 16. Build D is therefore bounded
+at about 48 Gb/s per port for these sizes, 16 / 33.5 of line rate. The target of 100
+Gb/s stands, the miss is listed in the known issues, and the measured rate should be
+within 10 % of the bound. A burst over several packets of one node would raise the bound,
+but an error response must mark one packet only, so records stay per packet. At 257
+bytes and above the bursts per channel stay below 12, and line rate is expected.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.
