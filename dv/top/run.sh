@@ -44,6 +44,9 @@
 # +perf_check fails a port below 99 Gb/s on the wire, where
 # Gb/s = (bytes + 20 x packets) x 8 / (clocks x 2.604 ns).
 #
+# +rd_stats prints read path and memory channel statistics over the rate
+# window of the uc1 tests and over both phases of port_isolation.
+#
 # port_isolation takes +iso_queues1=N (port 1 spread over N queues, default 1),
 # +iso_credits1=N (port 1 PortCredit, default 256) and +iso_credits0=0 (port 0
 # without credits, a control run in which only the rates mean anything).

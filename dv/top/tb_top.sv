@@ -441,6 +441,8 @@ module tb_top;
   bit     long_run;
   longint watchdog;
   bit     perf_check;
+  longint stats_start;
+  longint stats_stop;
 
   always @(negedge clk) begin
     if (watchdog > 0 && cycle > watchdog) begin
@@ -956,6 +958,8 @@ module tb_top;
     model.gen[1].stop_cycle = cycle + IsoWarmup + 2 * IsoPhase;
     model.gen[1].next_due   = real'(cycle);
     wait_clocks(IsoWarmup);
+    stats_start = cycle;
+    stats_stop  = cycle + 2 * IsoPhase;
 
     // Slow credits, then none
     for (int phase = 0; phase < 2; phase++) begin
@@ -1372,5 +1376,145 @@ module tb_top;
     end_checks();
     finish_test();
   end
+
+  // ---------------------------------------------------------------------------
+  // Read path statistics (+rd_stats), over the measurement window
+  // ---------------------------------------------------------------------------
+  // The window is the rate window of use case 1, or the one a scenario sets
+  bit rd_stats;
+
+  initial rd_stats = $test$plusargs("rd_stats");
+
+  always @(posedge clk) begin
+    if (model != null && model.meas_stop > 0) begin
+      stats_start <= model.meas_start;
+      stats_stop  <= model.meas_stop;
+    end
+  end
+
+  function automatic bit in_window();
+    return rd_stats && stats_stop > 0 && cycle >= stats_start && cycle < stats_stop;
+  endfunction
+
+  function automatic bit window_end();
+    return rd_stats && stats_stop > 0 && cycle == stats_stop;
+  endfunction
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_rd_stats
+    longint clocks;
+    longint inflight_sum;
+    longint inflight_max;
+    longint rob_sum;
+    longint rob_full;
+    longint seg_idle;
+    longint seg_held;
+    longint alloc_clocks;
+    longint stop_empty;
+    longint stop_rob;
+    longint stop_chan;
+    longint issue_limited;
+    longint chan_table_full;
+    longint chan_ar_wait;
+    longint line_held;
+    longint head_wait;
+    logic [NumChannels-1:0] table_busy;
+    longint ops;
+    longint op_wait;
+    longint responses;
+    longint packets;
+    longint empties;
+    longint fit_stops;
+    longint data_recs;
+    longint op_cycles[$];
+    longint op_latency;
+    longint ingress_held;
+
+    for (genvar chan = 0; chan < NumChannels; chan++) begin : g_table
+      assign table_busy[chan] = !dut.u_core.g_egress[pipe].u_rd.g_chan[chan].u_chan.req_empty &&
+                                dut.u_core.g_egress[pipe].u_rd.g_chan[chan].u_chan.table_full;
+    end
+
+    always @(posedge clk) begin
+      if (in_window()) begin
+        clocks++;
+        inflight_sum += dut.u_core.g_egress[pipe].u_rd.inflight_q;
+        if (dut.u_core.g_egress[pipe].u_rd.inflight_q > inflight_max)
+          inflight_max = dut.u_core.g_egress[pipe].u_rd.inflight_q;
+        rob_sum += dut.u_core.g_egress[pipe].u_rd.u_rob.used_q;
+        rob_full += !dut.u_core.g_egress[pipe].u_rd.rob_alloc_ready;
+        seg_idle += !dut.u_core.g_egress[pipe].u_rd.seg_valid_i;
+        seg_held += dut.u_core.g_egress[pipe].u_rd.seg_valid_i &&
+                    !dut.u_core.g_egress[pipe].u_rd.seg_ready_o;
+        alloc_clocks += dut.u_core.g_egress[pipe].u_rd.alloc;
+        if (!dut.u_core.g_egress[pipe].u_rd.alloc) begin
+          if (dut.u_core.g_egress[pipe].u_rd.data_empty) stop_empty++;
+          else if (!dut.u_core.g_egress[pipe].u_rd.rob_alloc_ready) stop_rob++;
+          else stop_chan++;
+        end
+        issue_limited += $countones(dut.u_core.g_egress[pipe].u_rd.issue_req &
+                                    ~dut.u_core.g_egress[pipe].u_rd.issue_grant);
+        chan_table_full += $countones(table_busy);
+        chan_ar_wait += $countones(dut.u_core.g_egress[pipe].u_rd.ar_valid_o &
+                                   ~dut.u_core.g_egress[pipe].u_rd.ar_ready_i);
+        line_held += dut.u_core.g_egress[pipe].u_rd.line_valid_o &&
+                     !dut.u_core.g_egress[pipe].u_rd.line_ready_i;
+        head_wait += (dut.u_core.g_egress[pipe].u_rd.u_rob.used_q != 0) &&
+                     !dut.u_core.g_egress[pipe].u_rd.u_rob.drain_complete;
+        ops += dut.u_core.op_valid[pipe] && dut.u_core.op_ready[pipe];
+        if (dut.u_core.op_valid[pipe] && dut.u_core.op_ready[pipe]) op_cycles.push_back(cycle);
+        if (dut.u_core.rsp_valid[pipe] && op_cycles.size() != 0)
+          op_latency += cycle - op_cycles.pop_front();
+        ingress_held += s_tvalid[pipe] && !s_tready[pipe];
+        op_wait += dut.u_core.op_valid[pipe] && !dut.u_core.op_ready[pipe];
+        if (dut.u_core.rsp_valid[pipe]) begin
+          responses++;
+          packets   += dut.u_core.rsp[pipe].packets;
+          empties   += dut.u_core.rsp[pipe].empty;
+          fit_stops += dut.u_core.rsp[pipe].fit_stop;
+        end
+        data_recs += dut.u_core.g_egress[pipe].u_rd.seg_valid_i &&
+                     dut.u_core.g_egress[pipe].u_rd.seg_ready_o &&
+                     dut.u_core.g_egress[pipe].u_rd.seg_i.kind == SegData;
+      end else if (window_end() && clocks != 0) begin
+        $display("rd_stats pipe %0d over %0d clocks: in flight mean %0.1f max %0d, reorder used mean %0.1f full %0d",
+                 pipe, clocks, real'(inflight_sum) / clocks, inflight_max, real'(rob_sum) / clocks,
+                 rob_full);
+        $display("rd_stats pipe %0d: segment input idle %0d held %0d, allocations %0d, allocation stopped: no record %0d, reorder full %0d, head channel queue full %0d",
+                 pipe, seg_idle, seg_held, alloc_clocks, stop_empty, stop_rob, stop_chan);
+        $display("rd_stats pipe %0d: issue refused by limit %0d channel-clocks, channel table full with work %0d channel-clocks, AR waiting on memory %0d channel-clocks, line held by egress %0d, reorder head waiting for data %0d",
+                 pipe, issue_limited, chan_table_full, chan_ar_wait, line_held, head_wait);
+        $display("rd_stats pipe %0d: dequeue operations %0d (held %0d clocks), responses %0d with %0d packets, %0d empty, %0d stopped on fit, data records %0d",
+                 pipe, ops, op_wait, responses, packets, empties, fit_stops, data_recs);
+        $display("rd_stats pipe %0d: operation to response %0.1f clocks mean, ingress pipe %0d held by tready %0d clocks",
+                 pipe, responses != 0 ? real'(op_latency) / responses : 0.0, pipe, ingress_held);
+        clocks = 0;
+      end
+    end
+  end
+
+`ifndef TOP_S
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_mem_stats
+    longint clocks;
+    longint outstanding_sum;
+    longint outstanding_full;
+    longint r_beats;
+    longint w_beats;
+
+    always @(posedge clk) begin
+      if (in_window()) begin
+        clocks++;
+        outstanding_sum  += g_chan[chan].u_mem.outstanding;
+        outstanding_full += (g_chan[chan].u_mem.outstanding >= model.max_outstanding);
+        r_beats += rvalid[chan] && rready[chan];
+        w_beats += wvalid[chan] && wready[chan];
+      end else if (window_end() && clocks != 0) begin
+        $display("mem_stats channel %2d: outstanding mean %5.2f at limit %0d clocks, read beats %0.3f per clock, write beats %0.3f per clock",
+                 chan, real'(outstanding_sum) / clocks, outstanding_full,
+                 real'(r_beats) / clocks, real'(w_beats) / clocks);
+        clocks = 0;
+      end
+    end
+  end
+`endif
 
 endmodule
