@@ -191,23 +191,32 @@ module ctm_tb_axi_check
         end
       end
 
+      // A read burst covers consecutive buffers of one node, each full except
+      // the last, which is read to its stored length
       if (arvalid_i && arready_i) begin
         a.buffer = araddr_i >> 8;
         a.beats  = arlen_i + 1;
         if (araddr_i[7:0] != 0 || arsize_i != AxiSize32 || arburst_i != AxiBurstIncr ||
-            arlen_i > 7)
+            (a.buffer % SlotsPerNode) * BeatsPerBuffer + a.beats > SlotsPerNode * BeatsPerBuffer)
           model.fail($sformatf("channel %0d: bad AR addr 0x%0h len %0d size %0d burst %0d",
                                Chan, araddr_i, arlen_i, arsize_i, arburst_i));
-        if (busy.exists(a.buffer))
-          model.fail($sformatf("channel %0d: read of buffer 0x%0h while a %s is outstanding",
-                               Chan, a.buffer, kind_name(busy[a.buffer])));
-        else if (!stored_beats.exists(a.buffer))
-          model.fail($sformatf("channel %0d: read of buffer 0x%0h never written", Chan,
-                               a.buffer));
-        else if (stored_beats[a.buffer] != a.beats)
-          model.fail($sformatf("channel %0d: read burst of %0d beats, buffer 0x%0h holds %0d",
-                               Chan, a.beats, a.buffer, stored_beats[a.buffer]));
-        busy[a.buffer] = 2;
+        for (int unsigned part = 0; part * BeatsPerBuffer < a.beats; part++) begin
+          longint unsigned buffer;
+          int unsigned     beats;
+          buffer = a.buffer + part;
+          beats  = (a.beats - part * BeatsPerBuffer > BeatsPerBuffer) ? BeatsPerBuffer :
+                   a.beats - part * BeatsPerBuffer;
+          if (busy.exists(buffer))
+            model.fail($sformatf("channel %0d: read of buffer 0x%0h while a %s is outstanding",
+                                 Chan, buffer, kind_name(busy[buffer])));
+          else if (!stored_beats.exists(buffer))
+            model.fail($sformatf("channel %0d: read of buffer 0x%0h never written", Chan,
+                                 buffer));
+          else if (stored_beats[buffer] != beats)
+            model.fail($sformatf("channel %0d: read burst gives buffer 0x%0h %0d beats, it holds %0d",
+                                 Chan, buffer, beats, stored_beats[buffer]));
+          busy[buffer] = 2;
+        end
         r_wait[arid_i].push_back(a);
         reads++;
       end
@@ -225,7 +234,8 @@ module ctm_tb_axi_check
           if (rlast_i) begin
             void'(r_wait[rid_i].pop_front());
             r_beats[rid_i] = 0;
-            busy.delete(a.buffer);
+            for (int unsigned part = 0; part * BeatsPerBuffer < a.beats; part++)
+              busy.delete(a.buffer + part);
           end
         end
       end
