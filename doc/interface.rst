@@ -101,7 +101,11 @@ ID width is 8 bits, the data width 256 bits, and every burst has ``size`` 5 (32 
 and ``burst`` INCR. Write IDs are 0 to 15 in each channel with the upper ID bits zero,
 and at most 16 writes are outstanding per channel. A burst's write data can be presented
 before its write address while all 16 IDs are in use, and the slave may hold
-``wready`` low until the address arrives. Read IDs are ``{pipe, slot[6:0]}``.
+``wready`` low until the address arrives. Read IDs are ``{pipe, 3'b000, tag[3:0]}``, and
+each egress pipe has at most 16 reads outstanding per channel, one per tag. The slave
+may return reads of different IDs in any order and may interleave their beats. A read
+response whose ID is not outstanding is taken, dropped and logged as error code 14
+(section 9).
 
 ====================================================  ===  ==============================
 Ports                                                 Dir  Notes
@@ -168,9 +172,11 @@ Bytes    Content
 =======  =========================================================================
 
 Every buffer is written with exactly one AXI4 burst whose length is the buffer's beat
-count, and read with one burst of the same length. A buffer is never read while a write
-to it is outstanding, and no two outstanding transactions of one channel touch the same
-buffer.
+count. The buffers of one packet that lie in consecutive slots of one node are read with
+one INCR burst, which never crosses the node. Every buffer of that burst except the last
+is read whole, and the last is read to its beat count. A buffer is never read while a
+write to it is outstanding, and no two outstanding transactions of one channel touch the
+same buffer.
 
 4. Ingress and admission
 ========================
@@ -595,7 +601,12 @@ The stored header's check, length, queue   8
 or port disagrees with the on-chip record
 The packet's chain broke after its first   2 or 5
 buffer was sent
+A beat of one of its buffers had a double  2
+error in the reorder buffer
 =========================================  ==========================================
+
+The reorder buffer holds every beat with SECDED. A single-bit error is corrected as the
+beat leaves and logged with code 1, so the packet is unchanged.
 
 When the stored header disagrees with the on-chip record, the packet's length is taken
 as the on-chip buffer and beat count allows, and its content is not defined.

@@ -116,8 +116,12 @@ module ctm_rd
   );
 
   // ---------------------------------------------------------------------------
-  // Slot allocation, one buffer per clock
+  // Slot allocation, one buffer per clock, one burst per data record
   // ---------------------------------------------------------------------------
+  // The buffers of a record take consecutive reorder slots, so the burst is
+  // queued to its channel when the last of them is allocated, with the slot
+  // of the first.
+  logic                          req_valid;
   logic        [NumChannels-1:0] req_push;
   logic        [NumChannels-1:0] req_full;
   rd_req_t                       req;
@@ -136,6 +140,7 @@ module ctm_rd
                                      beat_index_t'(BeatsPerBuffer - 1);
   assign alloc         = !data_empty && rob_alloc_ready && !req_full[buffer_chan];
   assign data_pop      = alloc && buffer_final;
+  assign req_valid     = alloc && buffer_final;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,14 +150,15 @@ module ctm_rd
     end
   end
 
-  assign req.slot      = rob_alloc_slot;
+  assign req.slot      = rob_alloc_slot - rob_slot_t'(buffer_index_q);
   assign req.index     = node_index(data_head.node);
-  assign req.buffer    = data_head.first_slot + buffer_index_q;
+  assign req.buffer    = data_head.first_slot;
+  assign req.buffers   = data_head.slots;
   assign req.last_beat = buffer_last_beat;
 
   always_comb begin
     for (int chan = 0; chan < NumChannels; chan++) begin
-      req_push[chan] = alloc && (buffer_chan == chan_t'(chan));
+      req_push[chan] = req_valid && (buffer_chan == chan_t'(chan));
     end
   end
 
@@ -164,9 +170,10 @@ module ctm_rd
   // ---------------------------------------------------------------------------
   logic        [NumChannels-1:0]               issue_req;
   logic        [NumChannels-1:0]               issue_grant;
-  rob_slot_t   [NumChannels-1:0]               issue_slot;
+  rd_req_t     [NumChannels-1:0]               issue_head;
   logic        [NumChannels-1:0]               done;
   rob_slot_t   [NumChannels-1:0]               done_slot;
+  logic        [NumChannels-1:0]               unknown;
   logic        [NumChannels-1:0]               beat_valid;
   rob_slot_t   [NumChannels-1:0]               beat_slot;
   beat_index_t [NumChannels-1:0]               beat_index;
@@ -187,7 +194,7 @@ module ctm_rd
       .req_full_o    (req_full[chan]),
       .issue_req_o   (issue_req[chan]),
       .issue_grant_i (issue_grant[chan]),
-      .issue_slot_o  (issue_slot[chan]),
+      .issue_head_o  (issue_head[chan]),
       .ar_valid_o    (ar_valid_o[chan]),
       .ar_o          (ar_o[chan]),
       .ar_ready_i    (ar_ready_i[chan]),
@@ -196,6 +203,7 @@ module ctm_rd
       .r_ready_o     (r_ready_o[chan]),
       .done_o        (done[chan]),
       .done_slot_o   (done_slot[chan]),
+      .unknown_o     (unknown[chan]),
       .beat_valid_o  (beat_valid[chan]),
       .beat_slot_o   (beat_slot[chan]),
       .beat_index_o  (beat_index[chan]),
@@ -208,12 +216,13 @@ module ctm_rd
   // ---------------------------------------------------------------------------
   // Read issue under the in-flight limit
   // ---------------------------------------------------------------------------
-  // A read counts from its AR until its last R beat. Completions are summed a
-  // clock late, so the count errs high for one clock. Far from the limit every
-  // waiting channel issues at once, so the oldest read never waits for the
-  // arbiter behind younger reads of other channels. Near the limit one
-  // channel issues per clock.
+  // The limit counts buffers from the AR of their burst until their own last
+  // R beat. Completions are summed a clock late, so the count errs high for
+  // one clock. Far from the limit every waiting channel issues at once, so
+  // the oldest burst never waits for the arbiter behind younger bursts of
+  // other channels. Near it one channel issues per clock.
   inflight_t                 inflight_q;
+  inflight_t                 issue_count;
   done_count_t               done_count_q;
   logic                      inflight_ok;
   logic                      bulk_ok;
@@ -221,8 +230,8 @@ module ctm_rd
   logic                      single_valid;
   logic [$clog2(NumChannels)-1:0] single_chan;
 
-  assign inflight_ok = (inflight_q < inflight_t'(ReadsInFlight));
-  assign bulk_ok     = (inflight_q <= inflight_t'(ReadsInFlight - NumChannels));
+  assign inflight_ok = (inflight_q <= inflight_t'(OneIssueLimit));
+  assign bulk_ok     = (inflight_q <= inflight_t'(BulkIssueLimit));
 
   ctm_rr_arb #(
     .NumReq(NumChannels)
@@ -246,13 +255,21 @@ module ctm_rd
     end
   end
 
+  always_comb begin
+    issue_count = '0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (issue_grant[chan]) begin
+        issue_count += inflight_t'(issue_head[chan].buffers);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inflight_q   <= '0;
       done_count_q <= '0;
     end else begin
-      inflight_q   <= inflight_q + inflight_t'(count_done(issue_grant)) -
-                      inflight_t'(done_count_q);
+      inflight_q   <= inflight_q + issue_count - inflight_t'(done_count_q);
       done_count_q <= count_done(done);
     end
   end
@@ -275,6 +292,7 @@ module ctm_rd
   logic                 rob_line_buf_last;
   rec_seq_t             rob_line_seq;
   logic                 rob_err_valid;
+  err_code_e            rob_err_code;
   rd_desc_t             rob_err_desc;
 
   ctm_rd_rob #(
@@ -337,11 +355,48 @@ module ctm_rd
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
-  assign err_valid_o = rob_err_valid;
-  assign err_o.code  = ErrReadResp;
-  assign err_o.unit  = err_unit_e'(32'(UnitRd0) + Pipe);
-  assign err_o.queue = rob_err_desc.queue;
-  assign err_o.node  = rob_err_desc.node;
+  assign rob_err_code = ErrReadResp;
+
+  // Reorder buffer events go first. An unknown read ID is held per channel
+  // until the port is free, and a second one on a held channel is merged.
+  logic [NumChannels-1:0]         unknown_q;
+  logic [NumChannels-1:0]         unknown_grant;
+  logic [$clog2(NumChannels)-1:0] unknown_chan;
+  logic                           unknown_valid;
+
+  ctm_rr_arb #(
+    .NumReq(NumChannels)
+  ) u_unknown_arb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .req_i         (unknown_q),
+    .advance_i     (!rob_err_valid),
+    .grant_o       (unknown_grant),
+    .grant_idx_o   (unknown_chan),
+    .grant_valid_o (unknown_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unknown_q <= '0;
+    end else begin
+      unknown_q <= (unknown_q & ~(rob_err_valid ? '0 : unknown_grant)) | unknown;
+    end
+  end
+
+  always_comb begin
+    err_valid_o = rob_err_valid || unknown_valid;
+    err_o.unit  = err_unit_e'(32'(UnitRd0) + Pipe);
+    if (rob_err_valid) begin
+      err_o.code  = rob_err_code;
+      err_o.queue = rob_err_desc.queue;
+      err_o.node  = rob_err_desc.node;
+    end else begin
+      err_o.code  = ErrUnknownId;
+      err_o.queue = '0;
+      err_o.node  = {chan_t'(unknown_chan), node_index_t'(0)};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -363,11 +418,17 @@ module ctm_rd
   `CTM_ASSERT_KNOWN(rd_rec_valid_known, rec_valid_o)
   `CTM_ASSERT_KNOWN(rd_line_valid_known, line_valid_o)
   `CTM_ASSERT_KNOWN(rd_err_valid_known, err_valid_o)
-  `CTM_COVER(rd_inflight_full, inflight_q == inflight_t'(ReadsInFlight))
+  `CTM_COVER(rd_inflight_full, inflight_q > inflight_t'(OneIssueLimit))
+  `CTM_COVER(rd_unknown_id, |unknown)
 
 `ifndef SYNTHESIS
   // Reads in flight by slot, from AR to last R beat
-  logic [ReorderSlots-1:0] slot_busy_q;
+  logic      [ReorderSlots-1:0] slot_busy_q;
+  rob_slot_t [NumChannels-1:0]  issue_slot;
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_issue_slot
+    assign issue_slot[chan] = issue_head[chan].slot;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,6 +442,11 @@ module ctm_rd
       for (int chan = 0; chan < NumChannels; chan++) begin
         if (issue_grant[chan]) begin
           slot_busy_q[issue_slot[chan]] <= 1'b1;
+          for (int buffer = 1; buffer < SlotsPerNode; buffer++) begin
+            if (slot_count_t'(buffer) < issue_head[chan].buffers) begin
+              slot_busy_q[issue_slot[chan] + rob_slot_t'(buffer)] <= 1'b1;
+            end
+          end
         end
       end
     end

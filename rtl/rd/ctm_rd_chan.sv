@@ -1,5 +1,5 @@
 // =============================================================================
-// ctm_rd_chan.sv : read requests and returns of one channel
+// ctm_rd_chan.sv : read bursts and returns of one channel
 // =============================================================================
 
 `include "ctm_assert.svh"
@@ -8,15 +8,14 @@ module ctm_rd_chan
   import ctm_pkg::*;
   import ctm_rd_pkg::*;
 #(
-  parameter int unsigned Pipe      = 0,
-  parameter int unsigned Chan      = 0,
-  parameter int unsigned ReadLimit = ChanReadLimit
+  parameter int unsigned Pipe = 0,
+  parameter int unsigned Chan = 0
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
   input  logic                active_i,
 
-  // Buffer reads from the slot allocator
+  // Bursts from the slot allocator
   input  logic                req_push_i,
   input  rd_req_t             req_i,
   output logic                req_full_o,
@@ -24,7 +23,7 @@ module ctm_rd_chan
   // Issue arbitration
   output logic                issue_req_o,
   input  logic                issue_grant_i,
-  output rob_slot_t           issue_slot_o,
+  output rd_req_t             issue_head_o,
 
   // AXI read address
   output logic                ar_valid_o,
@@ -37,6 +36,7 @@ module ctm_rd_chan
   output logic                r_ready_o,
   output logic                done_o,
   output rob_slot_t           done_slot_o,
+  output logic                unknown_o,
 
   // Skid head to the reorder buffer
   output logic                beat_valid_o,
@@ -47,10 +47,7 @@ module ctm_rd_chan
   input  logic                beat_pop_i
 );
 
-  localparam int unsigned EntryWidth = (ReadLimit > 1) ? $clog2(ReadLimit) : 1;
   localparam int unsigned SkidDepth = 2;
-
-  typedef logic [EntryWidth-1:0] entry_t;
 
   typedef struct packed {
     rob_slot_t             slot;
@@ -60,7 +57,7 @@ module ctm_rd_chan
   } skid_beat_t;
 
   // ---------------------------------------------------------------------------
-  // Request queue
+  // Burst queue
   // ---------------------------------------------------------------------------
   rd_req_t                           req_head;
   logic                              req_empty;
@@ -82,54 +79,58 @@ module ctm_rd_chan
   );
 
   // ---------------------------------------------------------------------------
-  // Outstanding read table
+  // Outstanding burst table, indexed by read tag
   // ---------------------------------------------------------------------------
-  // One entry per read between AR and its last R beat. R beats of different
-  // IDs interleave, so the beat index is counted per entry, found by ID.
-  logic        [ReadLimit-1:0] entry_valid_q;
-  rob_slot_t   [ReadLimit-1:0] entry_slot_q;
-  beat_index_t [ReadLimit-1:0] entry_count_q;
-  beat_index_t [ReadLimit-1:0] entry_last_q;
+  logic        [ChanReadLimit-1:0] entry_valid_q;
+  rob_slot_t   [ChanReadLimit-1:0] entry_slot_q;
+  burst_beat_t [ChanReadLimit-1:0] entry_count_q;
+  burst_beat_t [ChanReadLimit-1:0] entry_last_q;
 
-  logic                        table_full;
-  entry_t                      free_entry;
-  logic        [ReadLimit-1:0] match;
-  logic                        hit;
-  entry_t                      hit_entry;
-  beat_index_t                 hit_count;
-  logic                        hit_last;
-  rob_slot_t                   r_slot;
-  logic                        r_take;
-  logic                        beat_push;
+  logic        table_full;
+  read_tag_t   free_tag;
+  read_tag_t   r_tag;
+  logic        r_tag_ok;
+  logic        [ChanReadLimit-1:0] match;
+  logic        hit;
+  burst_beat_t hit_count;
+  logic        hit_last;
+  logic        hit_buffer_end;
+  rob_slot_t   hit_slot;
+  logic        r_take;
+  logic        beat_push;
+  burst_beat_t head_last;
 
   assign table_full = &entry_valid_q;
+  assign head_last  = burst_beat_t'({req_head.buffers - slot_count_t'(1), 3'b000}) +
+                      burst_beat_t'(req_head.last_beat);
 
   always_comb begin
-    free_entry = '0;
-    for (int entry = ReadLimit - 1; entry >= 0; entry--) begin
-      if (!entry_valid_q[entry]) begin
-        free_entry = entry_t'(entry);
+    for (int entry = 0; entry < ChanReadLimit; entry++) begin
+      match[entry] = r_tag_ok && entry_valid_q[entry] && (r_tag == read_tag_t'(entry));
+    end
+  end
+
+  always_comb begin
+    free_tag = '0;
+    for (int tag = ChanReadLimit - 1; tag >= 0; tag--) begin
+      if (!entry_valid_q[tag]) begin
+        free_tag = read_tag_t'(tag);
       end
     end
   end
 
-  assign r_slot = r_i.id[ReorderSlotWidth-1:0];
-
-  always_comb begin
-    hit_entry = '0;
-    for (int entry = 0; entry < ReadLimit; entry++) begin
-      match[entry] = entry_valid_q[entry] && (entry_slot_q[entry] == r_slot);
-      if (match[entry]) begin
-        hit_entry = entry_t'(entry);
-      end
-    end
-  end
-
-  assign hit       = |match;
-  assign hit_count = entry_count_q[hit_entry];
-  assign hit_last  = (hit_count == entry_last_q[hit_entry]);
-  assign r_take    = r_valid_i && r_ready_o;
-  assign beat_push = r_take && hit;
+  // A tag whose entry is idle, or an ID with bits set above the tag, is
+  // unknown. Its beat is taken and dropped, so the channel never hangs on it.
+  assign r_tag          = r_i.id[ReadTagWidth-1:0];
+  assign r_tag_ok       = (r_i.id[AxiIdWidth-2:ReadTagWidth] == '0);
+  assign hit            = |match;
+  assign hit_count      = entry_count_q[r_tag];
+  assign hit_last       = (hit_count == entry_last_q[r_tag]);
+  assign hit_buffer_end = hit_last || (hit_count[BeatIndexWidth-1:0] == '1);
+  assign hit_slot       = entry_slot_q[r_tag] +
+                          rob_slot_t'(hit_count[BurstBeatWidth-1:BeatIndexWidth]);
+  assign r_take         = r_valid_i && r_ready_o;
+  assign beat_push      = r_take && hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,25 +139,37 @@ module ctm_rd_chan
       entry_count_q <= '0;
       entry_last_q  <= '0;
     end else begin
-      for (int entry = 0; entry < ReadLimit; entry++) begin
-        if (issue_grant_i && (free_entry == entry_t'(entry))) begin
+      for (int entry = 0; entry < ChanReadLimit; entry++) begin
+        if (issue_grant_i && (free_tag == read_tag_t'(entry))) begin
           entry_valid_q[entry] <= 1'b1;
           entry_slot_q[entry]  <= req_head.slot;
           entry_count_q[entry] <= '0;
-          entry_last_q[entry]  <= req_head.last_beat;
+          entry_last_q[entry]  <= head_last;
         end else if (beat_push && match[entry]) begin
           if (hit_last) begin
             entry_valid_q[entry] <= 1'b0;
           end else begin
-            entry_count_q[entry] <= entry_count_q[entry] + beat_index_t'(1);
+            entry_count_q[entry] <= entry_count_q[entry] + burst_beat_t'(1);
           end
         end
       end
     end
   end
 
-  assign done_o      = beat_push && hit_last;
-  assign done_slot_o = r_slot;
+  assign done_o      = beat_push && hit_buffer_end;
+  assign done_slot_o = hit_slot;
+
+  logic unknown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unknown_q <= 1'b0;
+    end else begin
+      unknown_q <= r_take && !hit;
+    end
+  end
+
+  assign unknown_o = unknown_q;
 
   // ---------------------------------------------------------------------------
   // Address register
@@ -165,7 +178,7 @@ module ctm_rd_chan
   axi_a_t ar_q;
 
   assign issue_req_o  = !req_empty && !ar_valid_q && !table_full;
-  assign issue_slot_o = req_head.slot;
+  assign issue_head_o = req_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,9 +192,9 @@ module ctm_rd_chan
 
   always_ff @(posedge clk_i) begin
     if (issue_grant_i) begin
-      ar_q.id   <= axi_id_t'({pipe_t'(Pipe), req_head.slot});
+      ar_q.id   <= axi_id_t'({pipe_t'(Pipe), (AxiIdWidth - 1)'(free_tag)});
       ar_q.addr <= buffer_addr({chan_t'(Chan), req_head.index}, req_head.buffer);
-      ar_q.len  <= AxiLenWidth'(req_head.last_beat);
+      ar_q.len  <= AxiLenWidth'(head_last);
     end
   end
 
@@ -197,8 +210,8 @@ module ctm_rd_chan
   logic                           skid_empty;
   logic [$clog2(SkidDepth+1)-1:0] skid_count;
 
-  assign skid_in.slot = r_slot;
-  assign skid_in.beat = hit_count;
+  assign skid_in.slot = hit_slot;
+  assign skid_in.beat = hit_count[BeatIndexWidth-1:0];
   assign skid_in.err  = (r_i.resp != AxiRespOkay);
   assign skid_in.data = r_i.data;
 
@@ -229,37 +242,32 @@ module ctm_rd_chan
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(chan_grant_requested, issue_grant_i |-> issue_req_o)
   `CTM_ASSERT(chan_req_no_overflow, req_push_i |-> (32'(req_count) < ArQueueDepth))
+  `CTM_ASSERT(chan_req_in_node,
+              req_push_i |-> (req_i.buffers != '0) &&
+                             (32'(req_i.buffer) + 32'(req_i.buffers) <= SlotsPerNode))
   `CTM_ASSERT(chan_ar_stable, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o))
   `CTM_ASSERT(chan_r_pipe, r_valid_i |-> (r_i.id[AxiIdWidth-1] == pipe_t'(Pipe)))
+  `CTM_ASSERT(chan_tag_free, issue_grant_i |-> !entry_valid_q[free_tag])
   `CTM_ASSERT(chan_r_one_entry, $onehot0(match))
 
 `ifndef SYNTHESIS
   // R checks on flopped flags, so the sampled inputs and the table agree
-  logic r_miss_q;
   logic r_last_bad_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_miss_q     <= 1'b0;
       r_last_bad_q <= 1'b0;
     end else begin
-      r_miss_q     <= r_take && !hit;
       r_last_bad_q <= beat_push && (r_i.last != hit_last);
     end
   end
 
-  `CTM_ASSERT(chan_r_in_flight, !r_miss_q)
   `CTM_ASSERT(chan_r_last, !r_last_bad_q)
 `endif
   `CTM_ASSERT(chan_skid_bound, 32'(skid_count) <= SkidDepth)
-  `CTM_ASSERT(chan_slot_unique, issue_grant_i |-> !(|(entry_valid_q & slot_hits(req_head.slot))))
   `CTM_ASSERT_KNOWN(chan_ar_valid_known, ar_valid_o)
   `CTM_ASSERT_KNOWN(chan_r_ready_known, r_ready_o)
-
-  function automatic logic [ReadLimit-1:0] slot_hits(rob_slot_t slot);
-    for (int entry = 0; entry < ReadLimit; entry++) begin
-      slot_hits[entry] = (entry_slot_q[entry] == slot);
-    end
-  endfunction
+  `CTM_COVER(chan_table_full, table_full && !req_empty)
+  `CTM_COVER(chan_multi_buffer, issue_grant_i && (req_head.buffers > slot_count_t'(1)))
 
 endmodule

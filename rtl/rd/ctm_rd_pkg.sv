@@ -9,17 +9,23 @@ package ctm_rd_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned ChanReadLimit = 8;
-  localparam int unsigned ArQueueDepth = 8;
-  localparam int unsigned DataRecDepth = 2;
-  localparam int unsigned RecQueueDepth = 256;
-  localparam int unsigned RecSeqWidth = 10;
+  localparam int unsigned ChanReadLimit  = 16;
+  localparam int unsigned ReadTagWidth   = 4;
+  localparam int unsigned ArQueueDepth   = 16;
+  localparam int unsigned DataRecDepth   = 2;
+  localparam int unsigned RecQueueDepth  = 512;
+  localparam int unsigned RecSeqWidth    = 11;
   localparam int unsigned LineQueueDepth = 3;
   localparam int unsigned BeatIndexWidth = 3;
-  localparam int unsigned InflightWidth = 8;
+  localparam int unsigned BurstBeatWidth = 6;
+  localparam int unsigned InflightWidth  = 9;
+  localparam int unsigned BulkIssueLimit = ReadsInFlight - NumChannels * SlotsPerNode;
+  localparam int unsigned OneIssueLimit  = ReadsInFlight - SlotsPerNode;
 
   typedef logic [ReorderSlotWidth-1:0] rob_slot_t;
   typedef logic [BeatIndexWidth-1:0] beat_index_t;
+  typedef logic [BurstBeatWidth-1:0] burst_beat_t;
+  typedef logic [ReadTagWidth-1:0] read_tag_t;
   typedef logic [RecSeqWidth-1:0] rec_seq_t;
 
   // ---------------------------------------------------------------------------
@@ -35,11 +41,12 @@ package ctm_rd_pkg;
     rec_seq_t    seq;
   } rd_data_rec_t;
 
-  // One buffer read waiting in its channel
+  // One burst over consecutive buffers of a node, waiting in its channel
   typedef struct packed {
     rob_slot_t   slot;
     node_index_t index;
     slot_t       buffer;
+    slot_count_t buffers;
     beat_index_t last_beat;
   } rd_req_t;
 

@@ -184,28 +184,28 @@ module ctm_rd_rob #(
   // ---------------------------------------------------------------------------
   // Beats a buffer does not have are marked arrived at allocation, so a slot is
   // complete when every flag is set.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arrived_q   <= '0;
-      err_q       <= '0;
-      last_beat_q <= '0;
-    end else begin
-      for (int slot = 0; slot < NumSlots; slot++) begin
-        if (alloc && (alloc_ptr_q == slot_index_t'(slot))) begin
-          for (int beat = 0; beat < NumBeats; beat++) begin
-            arrived_q[slot][beat] <= (beat_index_t'(beat) > alloc_last_beat_i);
-          end
-          err_q[slot]       <= 1'b0;
-          last_beat_q[slot] <= alloc_last_beat_i;
-        end else begin
-          for (int beat = 0; beat < NumBeats; beat++) begin
-            if (wr_valid_q[beat] && (wr_slot_q[beat] == slot_index_t'(slot))) begin
-              arrived_q[slot][beat] <= 1'b1;
-              if (wr_err_q[beat]) begin
-                err_q[slot] <= 1'b1;
-              end
-            end
-          end
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+    logic [NumBeats-1:0] hit;
+
+    for (genvar beat = 0; beat < NumBeats; beat++) begin : g_hit
+      assign hit[beat] = wr_valid_q[beat] && (wr_slot_q[beat] == slot_index_t'(slot));
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        arrived_q[slot]   <= '0;
+        err_q[slot]       <= 1'b0;
+        last_beat_q[slot] <= '0;
+      end else if (alloc && (alloc_ptr_q == slot_index_t'(slot))) begin
+        for (int beat = 0; beat < NumBeats; beat++) begin
+          arrived_q[slot][beat] <= (beat_index_t'(beat) > alloc_last_beat_i);
+        end
+        err_q[slot]       <= 1'b0;
+        last_beat_q[slot] <= alloc_last_beat_i;
+      end else begin
+        arrived_q[slot] <= arrived_q[slot] | hit;
+        if (|(hit & wr_err_q)) begin
+          err_q[slot] <= 1'b1;
         end
       end
     end
@@ -315,12 +315,29 @@ module ctm_rd_rob #(
   assign line_buf_last_o = line_head.buf_last;
   assign line_tag_o      = line_head.tag;
 
-  // One report per errored buffer, on its first line
+  // One report per errored burst, on the first line of its first errored
+  // buffer. The buffers of one burst share the allocation tag, and the tag
+  // is forgotten once another record drains, so a reused tag reports again.
+  logic                err_seen_q;
+  logic [TagBits-1:0]  err_tag_q;
+  logic                err_report;
+
+  assign err_report = s1_valid_q && !s1_half_q && s1_err_q &&
+                      !(err_seen_q && (err_tag_q == drain_entry.tag));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
+      err_seen_q  <= 1'b0;
+      err_tag_q   <= '0;
     end else begin
-      err_valid_q <= s1_valid_q && !s1_half_q && s1_err_q;
+      err_valid_q <= err_report;
+      if (err_report) begin
+        err_seen_q <= 1'b1;
+        err_tag_q  <= drain_entry.tag;
+      end else if (s1_valid_q && (drain_entry.tag != err_tag_q)) begin
+        err_seen_q <= 1'b0;
+      end
     end
   end
 

@@ -75,6 +75,11 @@ module tb_rd;
   int unsigned rec_ready_pct;
   int unsigned line_ready_pct;
   int unsigned err_pct;
+  int unsigned stray_pct;
+  bit          ar_block [NumChannels];
+  int unsigned r_pct    [NumChannels];
+  int          force_err_chan;
+  chan_addr_t  force_err_addr;
   bit          interleave;
   int unsigned salt;
   longint      cycle;
@@ -118,7 +123,10 @@ module tb_rd;
 
   function automatic logic [1:0] mem_resp(int unsigned chan, chan_addr_t addr, int unsigned beat);
     logic [31:0] key;
-    key = mix(32'(addr) ^ (chan << 27) ^ (beat << 24) ^ salt);
+    key = mix((32'(addr) + 32'(beat * 32)) ^ (chan << 27) ^ salt);
+    if (int'(chan) == force_err_chan && chan_addr_t'(addr + beat * 32) == force_err_addr) begin
+      return AxiRespSlverr;
+    end
     if ((key % 1000) < err_pct * 10) begin
       return key[20] ? AxiRespSlverr : AxiRespDecerr;
     end
@@ -129,6 +137,9 @@ module tb_rd;
   // AXI slaves, one per channel
   // ---------------------------------------------------------------------------
   int unsigned ar_count    [NumChannels];
+  logic        [NumChannels-1:0] stray_shown;
+  int unsigned ar_beats    [NumChannels];
+  int unsigned strays_sent;
   int unsigned beats_taken [NumChannels];
   int unsigned done_count  [NumChannels];
 
@@ -146,9 +157,11 @@ module tb_rd;
     int     shown;
     logic   slave_ar_ready;
     logic   slave_r_valid;
+    logic   slave_stray;
     axi_r_t slave_r;
 
-    assign ar_ready[chan] = slave_ar_ready;
+    assign ar_ready[chan]    = slave_ar_ready;
+    assign stray_shown[chan] = slave_stray;
     assign r_valid[chan]  = slave_r_valid;
     assign r[chan]        = slave_r;
 
@@ -160,7 +173,9 @@ module tb_rd;
         slave_ar_ready <= 1'b0;
         slave_r_valid <= 1'b0;
       end else begin
-        if (r_valid[chan] && r_ready[chan]) begin
+        if (r_valid[chan] && r_ready[chan] && shown == -2) begin
+          shown = -1;
+        end else if (r_valid[chan] && r_ready[chan]) begin
           beats_taken[chan]++;
           pend[shown].beat++;
           if (pend[shown].beat > pend[shown].len) begin
@@ -186,11 +201,15 @@ module tb_rd;
           burst.len  = int'(ar[chan].len);
           burst.beat = 0;
           burst.due  = cycle + longint'($urandom_range(lat_max[chan], lat_min[chan]));
+          if ((32'(ar[chan].addr[10:8]) * 8 + burst.len) >= SlotsPerNode * BeatsPerBuffer) begin
+            fail("AR crosses its node");
+          end
           pend.push_back(burst);
           ar_count[chan]++;
+          ar_beats[chan] += burst.len + 1;
         end
 
-        if (shown < 0) begin
+        if (shown == -1) begin
           int eligible[$];
           eligible.delete();
           for (int index = 0; index < pend.size(); index++) begin
@@ -202,7 +221,30 @@ module tb_rd;
             eligible.delete();
             eligible.push_back(active);
           end
-          if (eligible.size() != 0 && chance(r_valid_pct)) begin
+          if (stray_pct != 0 && chance(stray_pct)) begin
+            axi_id_t stray;
+            bit      clash;
+            // Half of the strays use an idle tag, half set bits above the tag
+            stray = axi_id_t'({pipe_t'(Pipe), 3'($urandom_range(1)) * 3'($urandom_range(7, 1)),
+                               4'($urandom())});
+            clash = ar_valid[chan] && (ar[chan].id == stray);
+            for (int index = 0; index < pend.size(); index++) begin
+              if (pend[index].id == stray) clash = 1'b1;
+            end
+            if (!clash) begin
+              slave_r.id <= stray;
+              slave_r.resp <= AxiRespOkay;
+              slave_r.last <= 1'b1;
+              slave_r.data <= {8{$urandom()}};
+              slave_r_valid <= 1'b1;
+              slave_stray <= 1'b1;
+              shown = -2;
+              strays_sent++;
+            end else begin
+              slave_r_valid <= 1'b0;
+            end
+          end else if (eligible.size() != 0 &&
+                       chance((r_pct[chan] != 0) ? r_pct[chan] : r_valid_pct)) begin
             burst_t burst;
             logic [1:0] resp;
             shown = eligible[$urandom_range(eligible.size() - 1)];
@@ -214,12 +256,14 @@ module tb_rd;
             slave_r.data <= (resp == AxiRespOkay) ? mem_beat(chan, burst.addr, burst.beat) :
                             {8{$urandom()}};
             slave_r_valid <= 1'b1;
+            slave_stray <= 1'b0;
           end else begin
             slave_r_valid <= 1'b0;
           end
         end
 
-        slave_ar_ready <= (pend.size() < MaxBursts - 1) && chance(ar_ready_pct);
+        slave_ar_ready <= (pend.size() < MaxBursts - 1) && chance(ar_ready_pct) &&
+                          !ar_block[chan];
       end
     end
   end
@@ -239,6 +283,7 @@ module tb_rd;
   exp_line_t   exp_lines[$];
   err_evt_t    exp_errs[$];
   int unsigned recs_made;
+  int unsigned data_made;
   int unsigned recs_seen;
 
   function automatic seg_t make_record(seg_kind_e kind, chan_t chan, int unsigned slots,
@@ -264,6 +309,9 @@ module tb_rd;
     seg_q.push_back(record);
     exp_recs.push_back(record);
     if (record.kind == SegData) begin
+      bit rec_err;
+      rec_err = 1'b0;
+      data_made++;
       for (int unsigned buffer = 0; buffer < record.slots; buffer++) begin
         int unsigned beats;
         chan_addr_t  addr;
@@ -290,8 +338,9 @@ module tb_rd;
           expected.rec_index = recs_made;
           exp_lines.push_back(expected);
         end
-        if (buf_err) begin
+        if (buf_err && !rec_err) begin
           err_evt_t event_expected;
+          rec_err = 1'b1;
           event_expected.code  = ErrReadResp;
           event_expected.unit  = err_unit_e'(32'(UnitRd0) + Pipe);
           event_expected.queue = record.queue;
@@ -347,6 +396,19 @@ module tb_rd;
   int unsigned window [$];
   int unsigned window_sum;
   int unsigned window_best;
+  int unsigned r_count [NumChannels][1 << AxiIdWidth];
+  int unsigned unknown_seen;
+  int unsigned queue_peak;
+  int unsigned used_peak;
+
+  always @(posedge clk) begin
+    if (32'(u_dut.g_chan[3].u_chan.req_count) > queue_peak) begin
+      queue_peak = 32'(u_dut.g_chan[3].u_chan.req_count);
+    end
+    if (32'(u_dut.u_rob.used_q) > used_peak) begin
+      used_peak = 32'(u_dut.u_rob.used_q);
+    end
+  end
 
   always @(posedge clk) begin
     cycle++;
@@ -356,14 +418,17 @@ module tb_rd;
     end else begin
       beats_now = 0;
       for (int chan = 0; chan < NumChannels; chan++) begin
+        // A buffer is in flight from its burst's AR to its own last beat
         if (ar_valid[chan] && ar_ready[chan]) begin
-          inflight++;
+          inflight += int'(ar[chan].len) / BeatsPerBuffer + 1;
+          r_count[chan][ar[chan].id] = 0;
         end
-        if (r_valid[chan] && r_ready[chan]) begin
+        if (r_valid[chan] && r_ready[chan] && !stray_shown[chan]) begin
           beats_now++;
-          if (r[chan].last) begin
+          if (r[chan].last || (r_count[chan][r[chan].id] % BeatsPerBuffer == BeatsPerBuffer - 1)) begin
             inflight--;
           end
+          r_count[chan][r[chan].id]++;
         end
       end
       if (inflight > inflight_max) begin
@@ -421,7 +486,12 @@ module tb_rd;
         lines_seen++;
       end
 
-      if (err_valid) begin
+      if (err_valid && err.code == ErrUnknownId) begin
+        if (err.unit != err_unit_e'(32'(UnitRd0) + Pipe)) begin
+          fail("unknown ID event from the wrong unit");
+        end
+        unknown_seen++;
+      end else if (err_valid) begin
         if (exp_errs.size() == 0) begin
           fail("error event with none expected");
         end else if (err != exp_errs[0]) begin
@@ -477,6 +547,13 @@ module tb_rd;
     end
   endtask
 
+  function automatic int unsigned total(int unsigned counts [NumChannels]);
+    int unsigned sum;
+    sum = 0;
+    foreach (counts[chan]) sum += counts[chan];
+    return sum;
+  endfunction
+
   task automatic clear_rates();
     window.delete();
     window_sum   = 0;
@@ -495,6 +572,7 @@ module tb_rd;
     failures       = 0;
     cycle          = 0;
     salt           = 32'h1234_5678;
+    force_err_chan = -1;
     interleave     = 1'b1;
     ar_ready_pct   = 80;
     r_valid_pct    = 80;
@@ -506,11 +584,26 @@ module tb_rd;
     clear_rates();
     reset_dut(5);
 
-    // Random traffic with errors, interleaving and stalls
+    // Random traffic with errors, interleaving and stalls, one burst per record
     add_random_records(1500, 85);
     wait_drained("random");
     $display("rd: random phase done, %0d records, %0d lines, %0d read errors, in flight max %0d",
              recs_seen, lines_seen, errs_seen, inflight_max);
+    if (total(ar_count) != data_made) begin
+      fail($sformatf("%0d bursts for %0d data records", total(ar_count), data_made));
+    end
+
+    // Responses with unknown IDs between good ones
+    stray_pct = 1;
+    add_random_records(600, 85);
+    wait_drained("unknown ID");
+    stray_pct = 0;
+    $display("rd: unknown ID phase done, %0d strays sent, %0d events", strays_sent,
+             unknown_seen);
+    if (strays_sent == 0 || unknown_seen == 0 || unknown_seen > strays_sent ||
+        unknown_seen < strays_sent / 2) begin
+      fail($sformatf("%0d unknown ID events for %0d strays", unknown_seen, strays_sent));
+    end
 
     // Records taken slowly while lines are always taken
     rec_ready_pct  = 3;
@@ -545,8 +638,8 @@ module tb_rd;
     burst_rate = real'(window_best) / real'(RateWindow);
     $display("rd: burst phase, in flight max %0d, best %0d-clock window %0.2f beats per clock",
              inflight_max, RateWindow, burst_rate);
-    if (inflight_max != ReadsInFlight) begin
-      fail($sformatf("in flight reached %0d, expected %0d", inflight_max, ReadsInFlight));
+    if (inflight_max + SlotsPerNode <= ReadsInFlight) begin
+      fail($sformatf("in flight reached %0d, limit %0d", inflight_max, ReadsInFlight));
     end
     if (burst_rate < 4.0) begin
       fail($sformatf("burst acceptance %0.2f beats per clock", burst_rate));
@@ -554,17 +647,18 @@ module tb_rd;
     line_ready_pct = 100;
     wait_drained("burst");
 
-    // Streaming at short latency: 3-beat buffers (64-byte frames) and 8-beat buffers
+    // Streaming at short latency: 3-beat buffers (64-byte frames) and 8-beat
+    // buffers, measured once the reorder buffer has filled
     set_latency(4, 8);
     seg_valid_pct = 100;
     for (int unsigned size = 0; size < 2; size++) begin
-      for (int unsigned index = 0; index < 2000; index++) begin
+      for (int unsigned index = 0; index < 5000; index++) begin
         add_record(make_record(SegData, chan_t'($urandom()), 1, (size == 0) ? 3 : 8));
       end
-      repeat (200) @(posedge clk);
+      repeat (1000) @(posedge clk);
       start       = cycle;
       lines_start = lines_seen;
-      repeat (1000) @(posedge clk);
+      repeat (2000) @(posedge clk);
       line_rate = real'(lines_seen - lines_start) / real'(cycle - start);
       $display("rd: streaming %0d-beat buffers, %0.3f lines per clock", (size == 0) ? 3 : 8,
                line_rate);
@@ -600,6 +694,78 @@ module tb_rd;
       fail("channel 0 blocked behind stalled channels");
     end
     wait_drained("stall");
+
+    // A channel whose memory takes no AR, as when writes and the other pipe
+    // hold its 16 bursts: its queue fills, allocation waits on it, nothing is
+    // lost, and everything completes once the memory takes ARs again
+    set_latency(20, 40);
+    ar_block[3] = 1'b1;
+    ar_before   = ar_count[3];
+    for (int unsigned index = 0; index < 60; index++) begin
+      add_record(make_record(SegData, chan_t'((index % 3 == 0) ? 7 : 3), 1, $urandom_range(8, 1)));
+    end
+    queue_peak = 0;
+    repeat (600) @(posedge clk);
+    $display("rd: blocked channel phase, channel 3 queue peaked at %0d bursts, %0d ARs taken",
+             queue_peak, ar_count[3] - ar_before);
+    if (queue_peak != ctm_rd_pkg::ArQueueDepth || ar_count[3] != ar_before) begin
+      fail("blocked channel queue did not fill to its depth");
+    end
+    ar_block[3] = 1'b0;
+    wait_drained("blocked channel");
+
+    // A long burst whose beats trickle in, interleaved with other bursts of
+    // its channel, and an error on its beat 40. The reorder buffer wraps and
+    // reuses the burst's first slot meanwhile, and only the buffer holding
+    // the errored beat is marked.
+    err_pct        = 0;
+    r_pct[4]       = 3;
+    line_ready_pct = 100;
+    set_latency(20, 40);
+    used_peak = 0;
+    begin
+      seg_t long_record;
+      long_record            = make_record(SegData, chan_t'(4), 8, 8);
+      long_record.first_slot = '0;
+      force_err_chan         = 4;
+      force_err_addr         = buffer_addr(long_record.node, slot_t'(5)) + chan_addr_t'(0);
+      add_record(long_record);
+      for (int unsigned index = 0; index < 4; index++) begin
+        add_record(make_record(SegData, chan_t'(4), 1, 8));
+      end
+      for (int unsigned index = 0; index < 400; index++) begin
+        add_record(make_record(SegData, chan_t'(8 + index % 8), 1, $urandom_range(8, 1)));
+      end
+    end
+    wait_drained("late error");
+    force_err_chan = -1;
+    r_pct[4]       = 0;
+    $display("rd: late error phase done, reorder buffer peaked at %0d slots", used_peak);
+    if (used_peak != ReorderSlots) begin
+      fail("the reorder buffer did not wrap during the long burst");
+    end
+
+    // One busy channel: its sixteen bursts are out and four more wait, while
+    // later records to other channels issue and complete. They fit in the
+    // reorder buffer together, so only the channel queues could hold them.
+    set_latency(20, 40);
+    lat_min[5] = 1500;
+    lat_max[5] = 1500;
+    start      = cycle;
+    ar_before  = total(ar_count) - ar_count[5];
+    for (int unsigned index = 0; index < 20; index++) begin
+      add_record(make_record(SegData, chan_t'(5), 1, 8));
+    end
+    for (int unsigned index = 0; index < 150; index++) begin
+      add_record(make_record(SegData, chan_t'(6 + index % 10), 1, $urandom_range(8, 1)));
+    end
+    repeat (1200) @(posedge clk);
+    $display("rd: busy channel phase, %0d bursts to other channels while channel 5 waits",
+             total(ar_count) - ar_count[5] - ar_before);
+    if (total(ar_count) - ar_count[5] - ar_before < 150) begin
+      fail("records behind a busy channel did not issue");
+    end
+    wait_drained("busy channel");
 
     if (failures == 0) begin
       $display("TEST PASSED rd");
