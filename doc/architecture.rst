@@ -30,8 +30,10 @@ lengths (section 5.2), and the bound on stranded buffers (section 6).
 
 A node is 2 KiB in one channel and holds eight buffers, called slots. The node
 identifier is ``{channel, index}``, and slot ``s`` of a node starts at byte address
-``{index, s, 8'h00}`` of its channel. Each buffer is written and read as one AXI4 INCR
-burst of one to eight 32-byte beats. Only the last buffer of a packet can be short.
+``{index, s, 8'h00}`` of its channel. Each buffer is written as one AXI4 INCR burst of
+one to eight 32-byte beats. The buffers of a packet that lie in consecutive slots of one
+node are read as one INCR burst of up to 64 beats. Only the last buffer of a packet can be
+short.
 
 A packet is stored as a 16-byte header followed by its bytes, so byte ``k`` of the
 packet is at offset ``k + 16`` of its buffer chain. The header carries the length, the
@@ -165,20 +167,32 @@ position in the burst.
 Every channel issues from its own queue of 16 bursts, independently of the other
 channels, so a channel that waits on the memory holds back only its own bursts. Later
 records to other channels are allocated and issued behind it. Allocation stops only when
-the reorder buffer lacks a slot, or when the next record's channel already has 16 bursts
-outstanding and 16 more queued. The bursts of a queue's next node go to that node's
-channel as soon as they are allocated, so they overlap the bursts of the current node and
-a single queue is not limited to the bandwidth of one channel.
+the reorder buffer lacks a slot or when the queue of the next record's channel holds 16
+bursts, whatever the channel's table of outstanding bursts holds. The bursts of a queue's
+next node go to that node's channel as soon as they are allocated, so they overlap the
+bursts of the current node and a single queue is not limited to the bandwidth of one
+channel.
 
 The read ID is ``{pipe, tag}``, where the 4-bit tag indexes the channel's table of 16
 outstanding bursts and the bits between are zero. A response whose ID names no
 outstanding burst of the pipe is taken and dropped, and raises ErrUnknownId with the
-channel in the node field, so the channel never hangs on it. Up to 192 buffers are in
-flight per pipe, counted from the AR of their burst to their own last beat, and the
-reorder buffer has 256 slots, so data waiting for egress does not count as in flight.
-The reorder buffer is banked by beat and accepts at least four beats per clock from the
-channels' skid FIFOs. A burst that returns SLVERR or DECERR marks every buffer of its
-record, and one ErrReadResp is logged for the burst.
+channel in the node field, so the channel never hangs on it. Read data of different IDs
+may interleave beat by beat. Up to 192 buffers are in flight per pipe, and the reorder
+buffer has 256 slots, so data waiting for egress does not count as in flight. The
+requirements name 96 reads in flight per pipe, and the sizing in section 8.2 needs more
+at 257 bytes. A burst counts from the clock its channel is granted, a clock before its AR
+is presented, and each of its buffers counts until that buffer's last beat. The issue
+decision uses a count that holds every grant up to the previous clock, so the count never
+passes 192, which an assertion checks.
+
+The two pipes share one AR port per channel. A presented AR keeps the port until it is
+taken, and the pipes alternate at each handshake.
+
+The reorder buffer is banked by beat index and writes one beat per bank per clock from
+the channels' skid FIFOs. A beat is written only into its own slot. A beat returned with
+SLVERR or DECERR marks its own buffer, so its packet ends with an error EOP, and one
+ErrReadResp is logged per burst. A slot that has drained and been reused is never marked
+by a later beat of its former burst.
 
 The reorder buffer data carries SECDED per beat. A single-bit error is corrected as the
 line is read and logged as EccSingle. A double-bit error marks the line as errored, so its
@@ -333,7 +347,7 @@ The in-flight limit was not what held the rate. Three causes were:
 
 Reads also held the memory's burst slots, so writes waited and ``ctm_wr``, which issues
 in staging order, held ingress back (79 to 96 Gb/s offered per port at 1,500 and 9,216
-bytes). Both effects follow from the burst count and need no change on the write side.
+bytes). Both effects follow from the burst count.
 
 In build S one queue fed 64-byte frames at line rate (``port_isolation``) reached 66
 Gb/s while the read path was idle in 74 % of clocks. The queue's dequeue operations came
@@ -380,9 +394,15 @@ At 64 and 65 bytes every packet costs a read burst and a write burst, and each c
 would have to hold about 33 bursts against the memory's 16. Build D is therefore bounded
 at about 48 Gb/s per port for these sizes, 16 / 33.5 of line rate. The target of 100
 Gb/s stands, the miss is listed in the known issues, and the measured rate should be
-within 10 % of the bound. A burst over several packets of one node would raise the bound,
-but an error response must mark one packet only, so records stay per packet. At 257
-bytes and above the bursts per channel stay below 12, and line rate is expected.
+within 10 % of the bound. A burst over several 64-byte packets of one node does not help.
+Each packet uses three beats of its 256-byte slot, so a burst over ``k`` packets reads
+``8k - 5`` beats. With two packets a channel must hold 18.5 bursts, and with three the
+memory must carry 14.5 beats per clock against 12. Records therefore stay per packet. At
+257 bytes and above the bursts per channel stay below 12, and line rate is expected.
+
+The reorder banks are selected by beat index, so a 3-beat buffer writes banks 0 to 2
+only and the reorder buffer takes at most three beats per clock at 64 and 65 bytes. That
+is above the 2.33 beats per clock that one pipe needs at line rate.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.
@@ -478,6 +498,6 @@ Tail state               16K x about 110 bits                     2R2W from 1R1W
 Head state               2 x 8K x about 155 bits                  1R1W per pipe, SECDED
 Free and mark bitmaps    16 banks of 512 x 64 bits each           1R1W
 Ingress staging          2 x 512 x 1,024 bits                     1R1W
-Reorder buffer           2 x 128 slots x 8 beats x 256 bits       8 banks by beat
+Reorder buffer           2 x 256 slots x 8 beats x 266 bits       8 banks by beat, SECDED
 Scheduler, admission     16K entries each                         Split and replicated per rule 6
 =======================  =======================================  =================================

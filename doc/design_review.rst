@@ -263,3 +263,93 @@ with its counterexample in the model document.
      - Rule added: the mark phase waits for enqueues that read their tail state before
        the audit began. Audit is not built yet.
      - Model run ``lifecycle_flush_audit``.
+
+4. Read Path Review
+===================
+
+The changed read path (one burst per data record, a queue and a tag table of 16 per
+channel, 192 buffers in flight and 256 reorder slots) was reviewed in the same way before
+its RTL was written. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Coverage
+   * - RP-1
+     - The memory holds 16 bursts on a channel, six of them from pipe 0. Pipe 0's queue
+       for that channel fills to 16, and the plan's rule (stop when the channel has 16
+       outstanding and 16 queued) lets the next record through, so its burst has no
+       queue entry.
+     - High
+     - Fixed in the plan text. Allocation stops when the queue of the next record's
+       channel is full, whatever the table holds, which the RTL always did.
+     - Unit test ``rd`` (blocked channel phase: the memory takes no AR on one channel,
+       its queue fills to 16, allocation waits, and everything completes afterwards).
+   * - RP-2
+     - One queue of 64-byte frames in build S needs 0.3875 packets per clock. One
+       dequeue operation per queue every 24.6 clocks with at most eight packets allows
+       0.325, or 84 Gb/s. The read path changes nothing in that round trip.
+     - High
+     - None in the read path, which is idle in 74 % of clocks in this case. The round
+       trip belongs to ``ctm_sch`` and the dequeue side of ``ctm_qm``, and the miss is
+       listed in the known issues with the 84 Gb/s bound.
+     - Top-level test ``port_isolation`` in build S (``xfail``) and ``make perf`` with
+       ``+uc1_queues=1``.
+   * - RP-3
+     - A 64-beat burst returns slowly. Its first slot drains and is reused by another
+       packet, and a late SLVERR then marks every buffer of the burst, including the
+       reused slot, so two packets end with an error EOP.
+     - Medium
+     - Fixed in the plan text. A beat is written and marked only in its own slot, which
+       the RTL always did, so a reused slot is never marked by a former burst. One
+       ErrReadResp is logged per burst.
+     - Unit test ``rd`` (late error phase: one channel returns a 64-beat burst slowly and
+       interleaved, the reorder buffer wraps, and beat 40 returns SLVERR).
+   * - RP-4
+     - The interface still read every buffer with its own burst and named reorder slots
+       in the read ID, had no outcome for a response with an unknown ID, and the
+       architecture listed 128 reorder slots.
+     - Medium
+     - Fixed. The interface specification gives the burst rule (section 3), the read ID
+       ``{pipe, 3'b000, tag}``, interleaving across IDs and code 14 (section 2.4), and the
+       architecture gives the burst rule and the reorder buffer size.
+     - Top-level channel checker (read bursts over consecutive buffers of one node).
+       Unit test ``rd`` (unknown ID phase).
+   * - RP-5
+     - At 64 bytes every buffer has three beats, so only banks 0 to 2 of the reorder
+       buffer are written and it never accepts four beats per clock.
+     - Low
+     - Not changed. Three beats per clock is above the 2.33 a pipe needs, and the text
+       now states it. Rotating the banks would also change the reorder buffer proof.
+     - Unit test ``rd`` (3-beat buffers stream at 0.96 lines per clock). ``uc1_64`` in
+       build S at line rate.
+   * - RP-6
+     - The reason given for one record per packet (an error must mark one packet) does
+       not hold, because RRESP is per beat.
+     - Low
+     - Fixed. The reason is now the burst count and the beat budget: a burst over two
+       64-byte packets still needs 18.5 bursts per channel, and three packets need 14.5
+       beats per clock against 12.
+     - None needed.
+   * - RP-7
+     - If a burst counted from its AR handshake, fifteen 8-buffer ARs waiting on
+       ``arready`` could all be taken after the count had risen to 184, and the count
+       would reach about 310.
+     - Low
+     - Fixed in the plan text. A burst counts from the clock its channel is granted, and
+       the issue decision sees every grant up to the previous clock, which the RTL always
+       did. An assertion checks the limit.
+     - Unit test ``rd`` (burst phase reaches 192 and never passes it).
+   * - RP-8
+     - Both pipes present an AR to one channel while ``arready`` is low. The round robin
+       between the pipes moves to the other pipe, so the AR payload changes while
+       ``arvalid`` is high.
+     - Low
+     - Fixed in ``ctm_core``. A presented AR keeps the port until it is taken, and the
+       pipes alternate at each handshake.
+     - Assertion ``core_ar_stable`` in every top-level test of builds S and D.
