@@ -33,6 +33,7 @@ module ctm_rd_rob_order #(
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [IndexBits-1:0] index_t;
   typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [BeatWidth+ctm_secded_pkg::parity_width(BeatWidth):0] code_t;
   typedef logic [LiveBits-1:0] live_t;
 
   typedef enum logic {
@@ -325,7 +326,8 @@ module ctm_rd_rob_order #(
   slot_t [NumBeats-1:0]          rob_wr_slot;
   logic [NumBeats-1:0]           rob_wr_err;
   beat_t [NumBeats-1:0]          rob_wr_data;
-  beat_t [NumBeats-1:0]          rob_bank;
+  code_t [NumBeats-1:0]          rob_bank;
+  code_t [NumBeats-1:0]          tracked_code;
   logic [TagBits-1:0]            rob_tag;
   logic                          rob_s1_valid;
   line_entry_t                   rob_s1_line;
@@ -354,6 +356,13 @@ module ctm_rd_rob_order #(
 
   for (genvar bank = 0; bank < NumBeats; bank++) begin : g_probe_bank
     assign rob_bank[bank] = u_rob.g_bank[bank].u_ram.mem_q[tracked_slot_q];
+
+    ctm_secded_enc #(
+      .DataWidth (BeatWidth)
+    ) u_enc (
+      .data_i (tracked_data_q[bank]),
+      .code_o (tracked_code[bank])
+    );
   end
 
   for (genvar entry = 0; entry < LineDepth; entry++) begin : g_probe_fifo
@@ -492,7 +501,7 @@ module ctm_rd_rob_order #(
       end
       for (int unsigned beat = 0; beat < NumBeats; beat++) begin
         if ((index_t'(beat) <= tracked_last_q) && rob_arrived[tracked_slot_q][beat] &&
-            (rob_bank[beat] != tracked_data_q[beat])) begin
+            (rob_bank[beat] != tracked_code[beat])) begin
           tracked_ok = 1'b0;
         end
         if (rob_wr_valid[beat] && (rob_wr_slot[beat] == tracked_slot_q) &&

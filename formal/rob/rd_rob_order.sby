@@ -16,11 +16,14 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I rtl/common rtl/common/ctm_fifo.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_rr_arb.sv rtl/rd/ctm_rd_rob.sv rtl/formal/ctm_rd_rob_order.sv --top ctm_rd_rob_order
+read_slang -D SYNTHESIS -I rtl/common rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_rr_arb.sv rtl/rd/ctm_rd_rob.sv rtl/formal/ctm_rd_rob_order.sv --top ctm_rd_rob_order
 prep -top ctm_rd_rob_order
 
 [files]
 rtl/common/ctm_assert.svh ../../rtl/common/ctm_assert.svh
+rtl/common/ctm_secded_pkg.sv ../../rtl/common/ctm_secded_pkg.sv
+rtl/common/ctm_secded_enc.sv ../../rtl/common/ctm_secded_enc.sv
+rtl/common/ctm_secded_dec.sv ../../rtl/common/ctm_secded_dec.sv
 rtl/common/ctm_fifo.sv ../../rtl/common/ctm_fifo.sv
 rtl/common/ctm_ram_1r1w.sv ../../rtl/common/ctm_ram_1r1w.sv
 rtl/common/ctm_rr_arb.sv ../../rtl/common/ctm_rr_arb.sv

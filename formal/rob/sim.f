@@ -1,4 +1,7 @@
 +incdir+../../rtl/common
+../../rtl/common/ctm_secded_pkg.sv
+../../rtl/common/ctm_secded_enc.sv
+../../rtl/common/ctm_secded_dec.sv
 ../../rtl/common/ctm_fifo.sv
 ../../rtl/common/ctm_ram_1r1w.sv
 ../../rtl/common/ctm_rr_arb.sv

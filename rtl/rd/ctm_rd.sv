@@ -293,6 +293,7 @@ module ctm_rd
   rec_seq_t             rob_line_seq;
   logic                 rob_err_valid;
   err_code_e            rob_err_code;
+  logic [1:0]           rob_err_kind;
   rd_desc_t             rob_err_desc;
 
   ctm_rd_rob #(
@@ -324,6 +325,7 @@ module ctm_rd
     .line_tag_o        (rob_line_seq),
     .line_pop_i        (line_valid_o && line_ready_i),
     .err_valid_o       (rob_err_valid),
+    .err_kind_o        (rob_err_kind),
     .err_desc_o        (rob_err_desc)
   );
 
@@ -355,7 +357,13 @@ module ctm_rd
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
-  assign rob_err_code = ErrReadResp;
+  always_comb begin
+    case (rob_err_kind)
+      2'd1:    rob_err_code = ErrEccSingle;
+      2'd2:    rob_err_code = ErrEccDouble;
+      default: rob_err_code = ErrReadResp;
+    endcase
+  end
 
   // Reorder buffer events go first. An unknown read ID is held per channel
   // until the port is free, and a second one on a held channel is merged.

@@ -15,7 +15,8 @@ module ctm_rd_rob #(
   localparam int unsigned NumBeats   = 8,
   localparam int unsigned BeatIndexBits   = 3,
   localparam int unsigned LineBeats  = 4,
-  localparam int unsigned LineWidth  = LineBeats * BeatWidth
+  localparam int unsigned LineWidth  = LineBeats * BeatWidth,
+  localparam int unsigned CodeWidth  = BeatWidth + ctm_secded_pkg::parity_width(BeatWidth) + 1
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -44,10 +45,16 @@ module ctm_rd_rob #(
   output logic [TagBits-1:0]                  line_tag_o,
   input  logic                                line_pop_i,
 
-  // Buffers drained with an error response
+  // Error reports: a burst with an error response, or a corrected or
+  // uncorrectable beat
   output logic                                err_valid_o,
+  output logic [1:0]                          err_kind_o,
   output logic [DescBits-1:0]                 err_desc_o
 );
+
+  localparam logic [1:0] KindResp   = 2'd0;
+  localparam logic [1:0] KindSingle = 2'd1;
+  localparam logic [1:0] KindDouble = 2'd2;
 
   typedef logic [SlotBits-1:0] slot_index_t;
   typedef logic [BeatIndexBits-1:0] beat_index_t;
@@ -214,19 +221,27 @@ module ctm_rd_rob #(
   // ---------------------------------------------------------------------------
   // Data banks and slot descriptors
   // ---------------------------------------------------------------------------
-  logic [NumBeats-1:0][BeatWidth-1:0] bank_rd_data;
+  logic [NumBeats-1:0][CodeWidth-1:0] bank_rd_data;
+  logic [NumBeats-1:0][CodeWidth-1:0] bank_wr_code;
   slot_desc_t                         alloc_entry;
   slot_desc_t                         drain_entry;
 
   for (genvar bank = 0; bank < NumBeats; bank++) begin : g_bank
+    ctm_secded_enc #(
+      .DataWidth (BeatWidth)
+    ) u_enc (
+      .data_i (wr_data_q[bank]),
+      .code_o (bank_wr_code[bank])
+    );
+
     ctm_ram_1r1w #(
       .Depth (NumSlots),
-      .Width (BeatWidth)
+      .Width (CodeWidth)
     ) u_ram (
       .clk_i     (clk_i),
       .wr_en_i   (wr_valid_q[bank]),
       .wr_addr_i (wr_slot_q[bank]),
-      .wr_data_i (wr_data_q[bank]),
+      .wr_data_i (bank_wr_code[bank]),
       .rd_en_i   (issue && (half_q == (bank >= LineBeats))),
       .rd_addr_i (drain_ptr_q),
       .rd_data_o (bank_rd_data[bank])
@@ -252,16 +267,23 @@ module ctm_rd_rob #(
   // ---------------------------------------------------------------------------
   // Drain stage
   // ---------------------------------------------------------------------------
-  logic        s1_half_q;
-  logic        s1_buf_last_q;
-  logic        s1_err_q;
-  beat_index_t   s1_last_beat_q;
-  line_entry_t line_in;
-  line_entry_t line_head;
-  logic        line_empty;
-  logic        line_full;
-  logic        err_valid_q;
-  logic [DescBits-1:0] err_desc_q;
+  // The beats are decoded in the clock their banks return them. The decoder
+  // is a short XOR tree behind the RAM output register, and a separate stage
+  // would add a line to every drain.
+  logic                                s1_half_q;
+  logic                                s1_buf_last_q;
+  logic                                s1_err_q;
+  beat_index_t                         s1_last_beat_q;
+  logic [LineBeats-1:0][BeatWidth-1:0] s1_data;
+  logic [LineBeats-1:0]                s1_single;
+  logic [LineBeats-1:0]                s1_double;
+  line_entry_t                         line_in;
+  line_entry_t                         line_head;
+  logic                                line_empty;
+  logic                                line_full;
+  logic                                err_valid_q;
+  logic [1:0]                          err_kind_q;
+  logic [DescBits-1:0]                 err_desc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,16 +302,34 @@ module ctm_rd_rob #(
     end
   end
 
-  // Beats past the end of the buffer are zeroed
+  // Beats past the end of the buffer hold stale codes, so they are neither
+  // checked nor sent
+  for (genvar beat = 0; beat < LineBeats; beat++) begin : g_dec
+    logic [BeatWidth-1:0] data;
+    logic                 single;
+    logic                 double;
+    logic                 live;
+
+    ctm_secded_dec #(
+      .DataWidth (BeatWidth)
+    ) u_dec (
+      .code_i       (bank_rd_data[{s1_half_q, 2'(beat)}]),
+      .data_o       (data),
+      .err_single_o (single),
+      .err_double_o (double)
+    );
+
+    assign live            = ({s1_half_q, 2'(beat)} <= s1_last_beat_q);
+    assign s1_data[beat]   = live ? data : '0;
+    assign s1_single[beat] = live && single;
+    assign s1_double[beat] = live && double;
+  end
+
   always_comb begin
     for (int beat = 0; beat < LineBeats; beat++) begin
-      if ({s1_half_q, 2'(beat)} <= s1_last_beat_q) begin
-        line_in.data[beat*BeatWidth+:BeatWidth] = bank_rd_data[{s1_half_q, 2'(beat)}];
-      end else begin
-        line_in.data[beat*BeatWidth+:BeatWidth] = '0;
-      end
+      line_in.data[beat*BeatWidth+:BeatWidth] = s1_data[beat];
     end
-    line_in.err      = s1_err_q;
+    line_in.err      = s1_err_q || (|s1_double);
     line_in.buf_last = s1_buf_last_q;
     line_in.tag      = drain_entry.tag;
   end
@@ -315,24 +355,41 @@ module ctm_rd_rob #(
   assign line_buf_last_o = line_head.buf_last;
   assign line_tag_o      = line_head.tag;
 
-  // One report per errored burst, on the first line of its first errored
-  // buffer. The buffers of one burst share the allocation tag, and the tag
-  // is forgotten once another record drains, so a reused tag reports again.
+  // One response report per errored burst, on the first line of its first
+  // errored buffer. The buffers of one burst share the allocation tag, and
+  // the tag is forgotten once another record drains, so a reused tag reports
+  // again. A line reports one event, the response error before an
+  // uncorrectable beat before a corrected one.
   logic                err_seen_q;
   logic [TagBits-1:0]  err_tag_q;
-  logic                err_report;
+  logic                resp_report;
+  logic                any_report;
+  logic [1:0]          report_kind;
 
-  assign err_report = s1_valid_q && !s1_half_q && s1_err_q &&
-                      !(err_seen_q && (err_tag_q == drain_entry.tag));
+  assign resp_report = s1_valid_q && !s1_half_q && s1_err_q &&
+                       !(err_seen_q && (err_tag_q == drain_entry.tag));
+  assign any_report  = resp_report || (s1_valid_q && ((|s1_double) || (|s1_single)));
+
+  always_comb begin
+    if (resp_report) begin
+      report_kind = KindResp;
+    end else if (|s1_double) begin
+      report_kind = KindDouble;
+    end else begin
+      report_kind = KindSingle;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
+      err_kind_q  <= KindResp;
       err_seen_q  <= 1'b0;
       err_tag_q   <= '0;
     end else begin
-      err_valid_q <= err_report;
-      if (err_report) begin
+      err_valid_q <= any_report;
+      err_kind_q  <= report_kind;
+      if (resp_report) begin
         err_seen_q <= 1'b1;
         err_tag_q  <= drain_entry.tag;
       end else if (s1_valid_q && (drain_entry.tag != err_tag_q)) begin
@@ -348,6 +405,7 @@ module ctm_rd_rob #(
   end
 
   assign err_valid_o = err_valid_q;
+  assign err_kind_o  = err_kind_q;
   assign err_desc_o  = err_desc_q;
 
   // ---------------------------------------------------------------------------
@@ -362,6 +420,8 @@ module ctm_rd_rob #(
   `CTM_ASSERT(rob_alloc_ready, alloc_valid_i |-> alloc_ready_o)
   `CTM_ASSERT(rob_used_bound, used_q <= ring_count_t'(NumSlots))
   `CTM_ASSERT(rob_line_no_overflow, s1_valid_q |-> !line_full || line_pop_i)
+  `CTM_COVER(rob_ecc_single, s1_valid_q && (|s1_single))
+  `CTM_COVER(rob_ecc_double, s1_valid_q && (|s1_double))
   `CTM_ASSERT(rob_pop_nonempty, line_pop_i |-> line_valid_o)
   `CTM_ASSERT(rob_pop_onehot_chan, beat_pop_o == (beat_pop_o & beat_valid_i))
 

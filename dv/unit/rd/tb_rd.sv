@@ -547,6 +547,29 @@ module tb_rd;
     end
   endtask
 
+  // Slot n holds the n-th buffer since reset
+  task automatic flip_rob(int unsigned slot, int unsigned beat, int unsigned bit_index);
+    case (beat)
+      0: u_dut.u_rob.g_bank[0].u_ram.mem_q[slot][bit_index] ^= 1'b1;
+      1: u_dut.u_rob.g_bank[1].u_ram.mem_q[slot][bit_index] ^= 1'b1;
+      2: u_dut.u_rob.g_bank[2].u_ram.mem_q[slot][bit_index] ^= 1'b1;
+      3: u_dut.u_rob.g_bank[3].u_ram.mem_q[slot][bit_index] ^= 1'b1;
+      4: u_dut.u_rob.g_bank[4].u_ram.mem_q[slot][bit_index] ^= 1'b1;
+      5: u_dut.u_rob.g_bank[5].u_ram.mem_q[slot][bit_index] ^= 1'b1;
+      6: u_dut.u_rob.g_bank[6].u_ram.mem_q[slot][bit_index] ^= 1'b1;
+      default: u_dut.u_rob.g_bank[7].u_ram.mem_q[slot][bit_index] ^= 1'b1;
+    endcase
+  endtask
+
+  task automatic expect_ecc(err_code_e code, seg_t record);
+    err_evt_t event_expected;
+    event_expected.code  = code;
+    event_expected.unit  = err_unit_e'(32'(UnitRd0) + Pipe);
+    event_expected.queue = record.queue;
+    event_expected.node  = record.node;
+    exp_errs.push_back(event_expected);
+  endtask
+
   function automatic int unsigned total(int unsigned counts [NumChannels]);
     int unsigned sum;
     sum = 0;
@@ -567,6 +590,7 @@ module tb_rd;
     int unsigned ar_before;
     real burst_rate;
     real line_rate;
+    seg_t flipped [8];
 
     rst_n          = 1'b0;
     failures       = 0;
@@ -744,6 +768,29 @@ module tb_rd;
     if (used_peak != ReorderSlots) begin
       fail("the reorder buffer did not wrap during the long burst");
     end
+
+    // Bit flips in reorder slots that have arrived but not drained: a single
+    // flip is corrected and logged, a double flip marks its line with error
+    err_pct        = 0;
+    seg_valid_pct  = 100;
+    rec_ready_pct  = 100;
+    line_ready_pct = 0;
+    set_latency(10, 20);
+    reset_dut(3);
+    for (int unsigned index = 0; index < 8; index++) begin
+      flipped[index] = make_record(SegData, chan_t'(index), 1, 8);
+      add_record(flipped[index]);
+    end
+    repeat (200) @(posedge clk);
+    flip_rob(2, 1, 17);
+    flip_rob(5, 6, 3);
+    flip_rob(5, 6, 200);
+    exp_lines[2 * 5 + 1].err = 1'b1;
+    expect_ecc(ErrEccSingle, flipped[2]);
+    expect_ecc(ErrEccDouble, flipped[5]);
+    line_ready_pct = 100;
+    wait_drained("reorder SECDED");
+    $display("rd: reorder SECDED phase done, one beat corrected and one line marked");
 
     // One busy channel: its sixteen bursts are out and four more wait, while
     // later records to other channels issue and complete. They fit in the
