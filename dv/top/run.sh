@@ -40,8 +40,10 @@
 # node_exhaustion takes +exh_queues=N to flood only N queues, which leaves
 # nodes free and skips the node checks, for comparison.
 #
-# The uc1 tests run 10,000 clocks of traffic. +long runs 100,000 clocks and
-# +perf_check fails a port below 99 Gb/s on the wire, where
+# The uc1 tests run 10,000 clocks of traffic over eight queues per port, or
+# +uc1_queues=N queues. +long runs 100,000 clocks. +perf_check fails a port
+# whose last packet leaves more than 1,000 clocks after the sources stop, or
+# that carries less than 100 x (1 - 1,000 / window) Gb/s on the wire, where
 # Gb/s = (bytes + 20 x packets) x 8 / (clocks x 2.604 ns).
 #
 # +rd_stats prints read path and memory channel statistics over the rate
