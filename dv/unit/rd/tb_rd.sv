@@ -757,7 +757,7 @@ module tb_rd;
       for (int unsigned index = 0; index < 4; index++) begin
         add_record(make_record(SegData, chan_t'(4), 1, 8));
       end
-      for (int unsigned index = 0; index < 400; index++) begin
+      for (int unsigned index = 0; index < ReorderSlots + 200; index++) begin
         add_record(make_record(SegData, chan_t'(8 + index % 8), 1, $urandom_range(8, 1)));
       end
     end
