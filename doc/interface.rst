@@ -267,7 +267,10 @@ An admitted packet adds ``cells`` to ``depth(q)``, to ``depth(q,p)``, to the par
 in the table and so to the matching group count, and to ``used``. It adds ``nodes(P)``
 to ``reserved``. A dropped packet changes no count. A lossless drop, other than one of a
 quarantined queue, adds one to LossDrops and writes error code 13 with unit 2 and
-its queue to the error log. A drop of a quarantined queue adds one to QuarDrops.
+its queue to the error log. The unit sends one log entry per clock from a queue of
+four, so when lossless drops on both pipes outrun it, entries are lost from the log
+while LossDrops still counts every drop. A drop of a quarantined queue adds one to
+QuarDrops.
 A lossless packet is therefore dropped only when its node credits are spent or its
 group's headroom cannot hold it.
 
@@ -307,9 +310,12 @@ below whenever any class is lossless.
 
 A 64-byte frame takes one buffer and at most one node, so the headroom sum in buffers
 bounds the nodes its frames can hold. The constant covers the reservations of at most
-64 admitted packets not yet placed by the queue manager, at 6 nodes each. At reset no
-class is lossless and the rule asks for no reserve. Headroom, Xoff and Xon reset to 0,
-and NodeReserve and NodeWater to 64.
+64 admitted packets not yet placed by the queue manager, at 6 nodes each. The rule
+applies while any class is lossless, and software sets Headroom, NodeReserve and
+NodeWater by it before it sets a Lossless bit. At reset no class is lossless and the
+rule asks for nothing. Headroom resets to 0, Xoff and Xon to 0xFFFF, NodeReserve to 64
+and NodeWater to 0, so a lossless class that is not configured further is paused only
+while it holds headroom, and it has none.
 
 The bytes dequeued but not yet sent per egress port and class are capped below 32 KiB,
 and a service ends at that cap, so no more than 32 KiB of a class leaves after its
@@ -439,9 +445,10 @@ deficit of zero or less removes nothing.
 
 The queues of a class are served in rounds. In a round every queue of the round has one
 turn, in round order, and a turn is one or more consecutive services of the queue. After
-a service the queue continues its turn while the charge of its next packet fits in its
-deficit. When the next packet does not fit, the queue has finished its turn and waits
-for the next round, which starts when every queue of the round has had its turn. A
+a service the queue continues its turn while the charge of its next packet fits in the
+deficit the service was issued with less its charge. When the next packet does not fit,
+the queue has finished its turn and waits for the next round, which starts when every
+queue of the round has had its turn. A
 queue that becomes empty leaves the round.
 
 A queue that becomes active joins the round in progress of its class at its end. It is
@@ -473,11 +480,14 @@ A class can be served only while all of the following hold:
 * its class shaper is off or holds a token count of zero or more (section 5.4);
 * its pause room is at least 9,472 bytes (section 5.5).
 
-A class held back by its shaper or its pause room is skipped. It keeps its balance and
-its place in the class round robin, receives no weight while it is held, and does not
-delay the new class round of the other classes. The order of its queues is unchanged.
-A paused class is treated as a class with nothing eligible. A packet already started
-always finishes.
+A class held back by its shaper is skipped. It keeps its balance and its place in the
+class round robin, receives no weight while it is held, and does not delay the new class
+round of the other classes. A class held back by its pause room keeps its balance and
+place in the same way, but a positive balance of it delays the new class round, so the
+class weights hold while the cap limits a class. A strict class held back by its pause
+room holds back the classes below it. The order of the queues of a held
+class is unchanged. A paused class is treated as a class with nothing eligible. A packet
+already started always finishes.
 
 A port can be served only while its port shaper is off or holds a token count of zero or
 more, and, when PortCredit is nonzero, while its credit count is positive. Each egress pipe
@@ -514,9 +524,10 @@ The field for ``R`` Gb/s is ``round(R * 21,333.33)``, for example 21,333 for 1 G
 Gb/s. ``T`` never exceeds the burst plus one clock's rate, and a class or port is held
 back while ``T`` is negative. Services issued while ``T`` was still zero or more are
 charged when they return, so ``T`` can fall below zero by the wire bytes of the services
-in flight. Over a backlogged interval of ``N`` clocks, the wire bytes charged to a shaper
-are ``N`` times its rate to within the burst plus those services, which keeps a shaper
-within 1% of its rate over 10^6 clocks with a burst and a quantum of a few kilobytes.
+in flight, at most one per queue. Over a backlogged interval of ``N`` clocks, the wire
+bytes charged to a shaper are ``N`` times its rate to within the burst plus those
+services. A shaper stays within 1% of its rate over 10^6 clocks when that sum is below
+1% of the interval's bytes, for example about 3 KB at 1 Gb/s.
 
 A port shaper set to at most the MAC's line rate never overfeeds the MAC in the long
 run, because it counts the overhead of every frame.
@@ -530,8 +541,14 @@ used count of a port and class is the sum of
 
 * the deficit handed to each service of the class that has been issued and has not yet
   returned its response, and
-* the charge of each service of the class that has returned and whose last packet has not
-  yet returned its correction.
+* the charge of each service of the class that has returned its response, less the part
+  of it already released.
+
+A service of ``n`` packets releases nothing until its packets return their corrections.
+Once the ``k``-th of them has returned its correction, the service has released
+``max(0, charge - (n - k) * 9,472)`` bytes, and after the last one its whole charge.
+Because no packet is charged more than 9,472 bytes, the used count never falls below the
+charges of the packets not yet sent.
 
 The pause room is 32,704 minus the used count. A service is handed the smaller of the
 queue's deficit and the pause room at its issue, where the room counts every service
@@ -689,7 +706,7 @@ Address   Name          Type  Reset       Fields
 0x038     Scrub         RW    0           15:0 clocks between scrub reads
 0x03C     Lossless      RW    0           7:0 lossless class mask
 0x040     NodeReserve   RW    64          Node reserve for lossy admission (4.4)
-0x044     NodeWater     RW    64          Free-node watermark for XOFF (section 4.5)
+0x044     NodeWater     RW    0           Free-node watermark for XOFF (section 4.5)
 0x048     WireOverhead  RW    20          7:0 wire bytes added per packet by the shapers
 0x050     TabCtrl       RW    0           31 go (reads 1 while busy), 30 write,
                                           27:24 table, 15:0 index
@@ -699,8 +716,8 @@ Address   Name          Type  Reset       Fields
 0x100+4g  ClassCfg      RW    0x100       3:0 alpha_log2 (signed), 4 strict, 15:8 weight
 0x180+4g  ClassMin      RW    16          15:0 reserved minimum in buffers
 0x200+4g  Headroom      RW    0           15:0 headroom of ingress group ``g``, buffers
-0x280+4g  Xoff          RW    0           15:0 XOFF threshold of ``shared_used``
-0x300+4g  Xon           RW    0           15:0 XON threshold of ``shared_used``
+0x280+4g  Xoff          RW    0xFFFF      15:0 XOFF threshold of ``shared_used``
+0x300+4g  Xon           RW    0xFFFF      15:0 XON threshold of ``shared_used``
 0x380+4g  EcnCfg        RW    0           15:0 minimum ``m`` in buffers, 19:16 ramp
                                           ``k``, 31 enable
 0x400     AuditCtrl     RW    0           0 start (reads 1 until the audit has begun),
@@ -817,6 +834,11 @@ stands. The scrubber never changes a word that has no error. ScrubPasses counts 
 completed rounds. A scrub read takes only idle port slots, so scrubbing changes no
 traffic.
 
+In this release the scrubber reads the link entry of every node in node order, free or
+not, and does not yet visit the tail state, drain epoch and head state RAMs. ScrubPasses
+counts rounds over the link memory. The verification plan lists this among its known
+issues.
+
 9.3 Quarantine
 --------------
 
@@ -825,7 +847,8 @@ A queue is quarantined when any of the following is found on its own state:
 * a double-bit error in one of its link entries, its tail state, drain epoch or head
   state (code 2);
 * a link entry on its chain whose owner tag does not name the queue (code 5);
-* a next pointer out of the build's node range (code 4);
+* a next pointer out of the build's node range (code 4), which cannot arise in the
+  shipped builds because their node identifiers cover the whole range;
 * a dequeue count that disagrees with the queue's link entries (code 11);
 * a node on its chain that the audit finds free in the bitmap (code 3).
 
@@ -882,21 +905,25 @@ released queue starts empty with a cleared deficit.
 --------------
 
 Writing 1 to bit ``p`` of PortFlush flushes every queue of egress port ``p``. The bit
-reads 1 until the port flush has completed. The port flush quarantines the port's queues
-one per clock in queue order, so every queue of the port is quarantined within 4,112
-clocks of the write (the port's 4,096 queues, or 256 in the PnR config, plus 16), then
-flushes each of them as in section 9.4, then releases each of them. A queue that holds an entry in the quarantine table is skipped and keeps
-its entry. A packet to the port whose admission is decided after its queue has been
-quarantined by the port flush is dropped. Every packet of the port whose first segment
-record was issued before its queue was quarantined leaves whole, or with an error EOP
-only for the causes of section 6. Every other packet admitted to the port before the bit
-returns to 0 is discarded without leaving the egress pipe, and its buffers and charges
-are returned. Nothing leaks: once the bit reads 0, FreeNodes, the admission depths and
-the buffers in use are those of the other ports' traffic alone.
+reads 1 until the port flush has completed. A port flush starts once no other flush and
+no audit is running. It then quarantines the port's queues at admission one per clock in
+queue order, so the last of them is quarantined within 4,096 clocks (256 in the PnR
+config) plus one clock for each table quarantine or release made meanwhile. It then
+flushes each queue as in section 9.4, and finally releases each of them. A queue that
+holds an entry in the quarantine table is skipped and keeps its entry.
+
+A packet to the port whose admission is decided after its queue has been quarantined is
+dropped. The scheduler keeps serving a queue of the port until its flush reaches it, so
+a packet admitted before the quarantine either leaves whole (or with an error EOP for the
+causes of section 6) or is discarded without leaving the egress pipe, and which of the
+two is free. No packet is cut short by the flush. Nothing leaks: once the bit reads 0,
+FreeNodes, the admission depths and the buffers in use are those of the other ports'
+traffic alone.
 
 A port flush finishes only after the port's earlier packets have left, so it waits while
 the port's egress ``tready`` is held low. Port flushes of several ports run one after
-another in port order. Writing 0 to a bit has no effect.
+another in port order. Writing 0 to a bit has no effect, and writing 1 to the bit of a
+port whose flush is running is ignored.
 
 9.7 Audit
 ---------
@@ -1046,6 +1073,5 @@ single-bit error returns the corrected data with OKAY and logs code 1. A read th
 a double-bit error returns SLVERR and logs code 2. Both events carry unit 13 and the
 node that holds the beat (channel and address bits 19:11). Events are logged one per
 clock, lowest channel first. A bank group holds one event while it waits, and an event
-found in that time is not logged. After
-``rst_ni`` rises, every bank group clears its storage with a 4,096-clock sweep, holding
-its ready outputs low, so a read of a beat never written returns zero with OKAY.
+found in that time is not logged. A reset clears the request queues, the responses in
+flight and a waiting event of every bank group, and keeps the stored beats.

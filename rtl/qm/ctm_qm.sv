@@ -53,6 +53,25 @@ module ctm_qm
   output logic                         lnk_aux_rsp_valid_o,
   output lnk_aux_rsp_t                 lnk_aux_rsp_o,
 
+  // Containment ops per egress pipe, faults found on queue state
+  input  logic      [NumPipes-1:0]     ctl_valid_i,
+  input  qm_ctl_t   [NumPipes-1:0]     ctl_i,
+  output logic      [NumPipes-1:0]     ctl_ready_o,
+  output logic      [NumPipes-1:0]     ctl_done_valid_o,
+  output qm_ctl_done_t [NumPipes-1:0]  ctl_done_o,
+  output logic                         cause_valid_o,
+  output qm_cause_t                    cause_o,
+  input  logic                         cause_ready_i,
+  output logic      [EnqFifoCountWidth-1:0] enq_waiting_o,
+  output logic      [1:0]              enq_issued_o,
+  output logic      [1:0]              enq_linked_o,
+
+  // Audit marks per pipe: walks, releases
+  output logic      [NumPipes-1:0]     walk_mark_valid_o,
+  output node_t     [NumPipes-1:0]     walk_mark_node_o,
+  output logic      [NumPipes-1:0]     rel_mark_valid_o,
+  output node_t     [NumPipes-1:0]     rel_mark_node_o,
+
   // Scrub
   input  logic                         scrub_req_valid_i,
   input  node_t                        scrub_req_node_i,
@@ -60,7 +79,8 @@ module ctm_qm
 
   output logic                         init_done_o,
   output logic                         err_valid_o,
-  output err_evt_t                     err_o
+  output err_evt_t                     err_o,
+  output logic                         err_lost_o
 );
 
   localparam int unsigned ErrSources = LinkErrSources + TailErrSources + NumPipes;
@@ -101,6 +121,9 @@ module ctm_qm
   qm_lnk_rsp_t  [NumPipes-1:0]     lnk_rsp;
 
   logic         [NumPipes-1:0]     deq_commit_ready;
+  logic         [NumPipes-1:0]     deq_err_lost;
+  logic         [NumPipes-1:0][DeqCauses-1:0] deq_cause_valid;
+  qm_cause_t    [NumPipes-1:0][DeqCauses-1:0] deq_cause;
   logic         [ErrSources-1:0]   src_err_valid;
   err_evt_t     [ErrSources-1:0]   src_err;
 
@@ -139,7 +162,9 @@ module ctm_qm
     .link_wr_ready_i  (link_wr_ready),
     .lnk_cnt_valid_o  (lnk_cnt_valid),
     .lnk_cnt_o        (lnk_cnt),
-    .inflight_o       (inflight)
+    .inflight_o       (inflight),
+    .waiting_o        (enq_waiting_o),
+    .issued_o         (enq_issued_o)
   );
 
   ctm_qm_tail u_tail (
@@ -213,17 +238,70 @@ module ctm_qm
       .op_ready_o      (op_ready_o[pipe]),
       .rsp_valid_o     (rsp_valid_o[pipe]),
       .rsp_o           (rsp_o[pipe]),
+      .ctl_valid_i      (ctl_valid_i[pipe]),
+      .ctl_i            (ctl_i[pipe]),
+      .ctl_ready_o      (ctl_ready_o[pipe]),
+      .ctl_done_valid_o (ctl_done_valid_o[pipe]),
+      .ctl_done_o       (ctl_done_o[pipe]),
+      .cause_valid_o    (deq_cause_valid[pipe]),
+      .cause_o          (deq_cause[pipe]),
+      .walk_mark_valid_o (walk_mark_valid_o[pipe]),
+      .walk_mark_node_o  (walk_mark_node_o[pipe]),
+      .rel_mark_valid_o  (rel_mark_valid_o[pipe]),
+      .rel_mark_node_o   (rel_mark_node_o[pipe]),
       .seg_valid_o     (seg_valid_o[pipe]),
       .seg_o           (seg_o[pipe]),
       .seg_ready_i     (seg_ready_i[pipe]),
       .init_done_o     (deq_init_done[pipe]),
       .err_valid_o     (src_err_valid[LinkErrSources + TailErrSources + pipe]),
-      .err_o           (src_err[LinkErrSources + TailErrSources + pipe])
+      .err_o           (src_err[LinkErrSources + TailErrSources + pipe]),
+      .err_lost_o      (deq_err_lost[pipe])
     );
   end
 
+  assign enq_linked_o = 2'(lnk_cnt_valid[0]) + 2'(lnk_cnt_valid[1]);
+
   // Both pipes see every commit, so both must have room
   assign commit_ready_o = &deq_commit_ready;
+
+  // ---------------------------------------------------------------------------
+  // Quarantine causes: dequeue faults and double errors in tail state
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CauseSources = NumPipes * DeqCauses + TailErrSources;
+
+  logic                         cause_lost;
+  logic      [CauseSources-1:0] cause_valid;
+  qm_cause_t [CauseSources-1:0] cause;
+
+  always_comb begin
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      for (int unsigned source = 0; source < DeqCauses; source++) begin
+        cause_valid[pipe * DeqCauses + source] = deq_cause_valid[pipe][source];
+        cause[pipe * DeqCauses + source]       = deq_cause[pipe][source];
+      end
+    end
+    for (int unsigned source = 0; source < TailErrSources; source++) begin
+      cause_valid[NumPipes * DeqCauses + source] =
+        src_err_valid[LinkErrSources + source] &&
+        (src_err[LinkErrSources + source].code == ErrEccDouble);
+      cause[NumPipes * DeqCauses + source].queue = src_err[LinkErrSources + source].queue;
+      cause[NumPipes * DeqCauses + source].code  = ErrEccDouble;
+    end
+  end
+
+  ctm_qm_cause_merge #(
+    .NumSources (CauseSources),
+    .Depth      (2)
+  ) u_cause_merge (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (cause_valid),
+    .cause_i (cause),
+    .valid_o (cause_valid_o),
+    .cause_o (cause_o),
+    .ready_i (cause_ready_i),
+    .lost_o  (cause_lost)
+  );
 
   // ---------------------------------------------------------------------------
   // Error events, one per clock
@@ -296,6 +374,7 @@ module ctm_qm
 
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
+  assign err_lost_o  = (err_lost != '0) || (deq_err_lost != '0) || cause_lost;
 
   // ---------------------------------------------------------------------------
   // Assertions
