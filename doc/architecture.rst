@@ -213,13 +213,13 @@ The read ID is ``{pipe, tag}``, where the 4-bit tag indexes the channel's table 
 outstanding bursts and the bits between are zero. A response whose ID names no
 outstanding burst of the pipe is taken and dropped, and raises ErrUnknownId with the
 channel in the node field, so the channel never hangs on it. Read data of different IDs
-may interleave beat by beat. Up to 192 buffers are in flight per pipe, and the reorder
-buffer has 256 slots, so data waiting for egress does not count as in flight. The
+may interleave beat by beat. Up to 256 buffers are in flight per pipe, and the reorder
+buffer has 512 slots, so data waiting for egress does not count as in flight. The
 requirements name 96 reads in flight per pipe, and the sizing in section 8.2 needs more
 at 257 bytes. A burst counts from the clock its channel is granted, a clock before its AR
 is presented, and each of its buffers counts until that buffer's last beat. The issue
 decision uses a count that holds every grant up to the previous clock, so the count never
-passes 192, which an assertion checks.
+passes 256, which an assertion checks.
 
 The two pipes share one AR port per channel. A presented AR keeps the port until it is
 taken, and the pipes alternate at each handshake.
@@ -413,17 +413,19 @@ Frame       Buffers per  Bursts per  Buffer    Buffers in   Bursts per    Bound 
 9,216 B     0.261        5.5         401       105          2.9           100 Gb/s
 ==========  ===========  ==========  ========  ===========  ============  ===========
 
-The in-flight limit is 192 buffers per pipe. It covers 257-byte frames at line rate with
-19 % to spare and the large frames nearly twice over. The reorder buffer has 256 slots,
-which leaves 64 for completed data that waits behind an earlier slot or for egress,
-more than twice the 24 buffers that arrive in 31 clocks of jitter at 64 bytes. The record
-queue holds 512 records, because at 64 bytes 256 slots carry 256 data records and 32
-release records.
+The in-flight limit is 256 buffers per pipe. It covers 257-byte frames at line rate with
+half again to spare and the large frames more than twice over. The reorder buffer has
+512 slots. Its slots are taken at allocation, so besides the buffers in flight it holds
+completed data that waits behind an earlier slot or for egress, and bursts whose AR waits
+for the memory to take it. At 257 bytes the memory holds 16 bursts on a channel in 30 to
+50 % of clocks, and a first build with 256 slots and 192 in flight was full in half the
+clocks and reached 91 Gb/s per port (``make perf``). The record queue holds 1,024 records,
+because at 64 bytes 512 slots carry 512 data records and 64 release records.
 
-Issue uses the in-flight count of the previous clock. At or below 64 buffers every
+Issue uses the in-flight count of the previous clock. At or below 128 buffers every
 channel with a queued burst issues in the same clock, because 16 bursts of at most eight
-buffers cannot pass 192. Above 64, one channel per clock issues, by round robin, while
-the count is at most 184. Each channel holds 16 bursts per pipe, the memory's own limit,
+buffers cannot pass 256. Above 128, one channel per clock issues, by round robin, while
+the count is at most 248. Each channel holds 16 bursts per pipe, the memory's own limit,
 so the table of one pipe never refuses a burst that the memory could take.
 
 At 64 and 65 bytes every packet costs a read burst and a write burst, and each channel
@@ -596,6 +598,6 @@ Head state               2 x 8K x about 155 bits                  1R1W per pipe,
 Free and mark bitmaps    16 banks of 4 x 512 x 137 bits           1R1W, two copies replicated per
                                                                   lane, SECDED
 Ingress staging          2 x 512 x 1,024 bits                     1R1W
-Reorder buffer           2 x 256 slots x 8 beats x 266 bits       8 banks by beat, SECDED
+Reorder buffer           2 x 512 slots x 8 beats x 266 bits       8 banks by beat, SECDED
 Scheduler, admission     16K entries each                         Split and replicated per rule 6
 =======================  =======================================  =================================

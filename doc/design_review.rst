@@ -192,10 +192,11 @@ table, each with its present status.
        flipped payload bit leaves with a good EOP, and one flipped bitmap bit makes the
        audit quarantine a healthy queue.
      - High
-     - Open. The build S bank groups and the free and mark bitmaps carry SECDED. Staging
-       and the reorder buffer do not yet, and the case is in the known issues.
-     - Unit test ``bufm`` (one and two flipped bitmap bits) and ``sram`` (error events).
-       Planned: ``top_flip_staging``, ``top_flip_reorder``.
+     - Open for staging, which is in the known issues. The build S bank groups, the free
+       and mark bitmaps and the reorder buffer carry SECDED.
+     - Unit test ``bufm`` (one and two flipped bitmap bits), ``sram`` (error events) and
+       ``rd`` (reorder SECDED phase: one flip corrected and logged, two flips end the
+       packet with error). Planned: ``top_flip_staging``.
    * - R2-2
      - Port 0 has a backlog of 9,216-byte packets and port 1 of 64-byte packets on one
        pipe. Port 0's MAC fills and stalls the shared ``tready``, and port 1 falls to about
@@ -330,7 +331,8 @@ its RTL was written. They are listed in the following table.
 
 The changed read path (one burst per data record, a queue and a tag table of 16 per
 channel, 192 buffers in flight and 256 reorder slots) was reviewed in the same way before
-its RTL was written. The findings are listed in the following table.
+its RTL was written. The reorder buffer and the in-flight limit were later doubled to 512
+slots and 256 buffers after the build D measurement at 257 bytes. The findings are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -387,7 +389,7 @@ its RTL was written. The findings are listed in the following table.
      - Low
      - Not changed. Three beats per clock is above the 2.33 a pipe needs, and the text
        now states it. Rotating the banks would also change the reorder buffer proof.
-     - Unit test ``rd`` (3-beat buffers stream at 0.96 lines per clock). ``uc1_64`` in
+     - Unit test ``rd`` (3-beat buffers stream at 0.87 lines per clock). ``uc1_64`` in
        build S at line rate.
    * - RP-6
      - The reason given for one record per packet (an error must mark one packet) does
@@ -405,7 +407,7 @@ its RTL was written. The findings are listed in the following table.
      - Fixed in the plan text. A burst counts from the clock its channel is granted, and
        the issue decision sees every grant up to the previous clock, which the RTL always
        did. An assertion checks the limit.
-     - Unit test ``rd`` (burst phase reaches 192 and never passes it).
+     - Unit test ``rd`` (burst phase reaches the limit of 256 and never passes it).
    * - RP-8
      - Both pipes present an AR to one channel while ``arready`` is low. The round robin
        between the pipes moves to the other pipe, so the AR payload changes while

@@ -58,8 +58,10 @@ sch           DWRR shares, strict and weighted classes, debt of an idle class, p
               model in and out of the round, joins into the round in progress, shaper
               rates over 10^6 clocks, a shaped class skipped, pause cap with 9,216-byte
               packets
-rd            Burst issue, ID use, reorder into packet order, four beats per clock, error
-              marking
+rd            One burst per record over consecutive buffers, ID use, reorder into packet
+              order, beats per clock, error marking by beat, unknown IDs, a busy channel
+              and a channel whose memory takes no AR, a late error in a long burst while
+              the reorder buffer wraps, SECDED on the reorder data
 egr           Framing, header strip and check, error EOP causes, poison table, releases,
               free back-pressure
 sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a
