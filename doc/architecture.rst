@@ -442,6 +442,45 @@ The reorder banks are selected by beat index, so a 3-beat buffer writes banks 0 
 only and the reorder buffer takes at most three beats per clock at 64 and 65 bytes. That
 is above the 2.33 beats per clock that one pipe needs at line rate.
 
+8.3 Read Path Results
+---------------------
+
+The read path was measured over the 98,000-clock window of ``make perf``, with eight
+queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
+per port are given in the following table, lowest to highest port.
+
+==========  ===============  ===============  ===============  ===============  ==========
+Frame       Build S,         Build S,         Build D,         Build D,         Build D
+            8 queues         1 queue          8 queues         1 queue          bound
+==========  ===============  ===============  ===============  ===============  ==========
+64 B        99.87 - 100.11   70.0             42.38 - 42.45    not run          48
+65 B        99.76 - 100.11   69.6             42.79 - 42.98    not run          48
+257 B       100.01 - 100.03  100.00           95.56 - 95.68    94.36 - 94.43    100
+1,500 B     99.97 - 100.02   100.02 - 100.07  99.92 - 100.07   99.97 - 100.07   100
+9,216 B     99.89            99.89            98.73 - 99.02    96.71 - 97.86    100
+Mix         99.44 - 99.85    99.44 - 99.56    98.27 - 98.95    98.87 - 99.38    100
+==========  ===============  ===============  ===============  ===============  ==========
+
+In build D at 1,500 bytes the reorder buffer was never full, allocation never waited on a
+channel queue, and 96 buffers per pipe were in flight on average. The other sizes fall
+short for the following reasons.
+
+* At 64 and 65 bytes the memory held 16 bursts on a channel in 59 to 81 % of clocks. A
+  read burst was held 320 clocks and a write burst 42, against about 24 that a 3-beat
+  write needs. With the measured times a channel completes 16 / 362 packets per clock,
+  about 46 Gb/s per port. The measured rate is 88 % of the 48 Gb/s bound of section 8.2
+  and 93 % of the bound from the measured times.
+* At 257 bytes the memory held 16 bursts on a channel in 29 to 50 % of clocks, read
+  bursts 352 to 357 clocks and write bursts 57, so ingress was held back by the write
+  path and offered only 95.8 Gb/s per port. The reorder buffer was never full.
+* At 9,216 bytes and on the mix the read path was idle in 93 to 96 % of clocks, the
+  memory held 16 bursts on a channel in under 1 % of clocks, and the reorder head waited
+  for data in about half of the clocks. Every jumbo frame took five dequeue operations at the default quantum of
+  2,048 bytes, and the last packets left up to 1,919 clocks after the sources stopped.
+  The shortfall is not in the read path, and its cause is not yet found.
+* With one queue per port at 64 and 65 bytes, build S is held to 70 Gb/s by the operation
+  round trip of section 8.1.
+
 The per-queue state and its operations per clock at line rate are listed in the following
 table.
 

@@ -46,7 +46,7 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High
      - Read ID ``{pipe, slot}``, a skid FIFO per channel, and a reorder buffer banked by
        beat that accepts at least four beats per clock per pipe.
-     - Unit test ``rd`` (5.3 to 5.9 beats accepted per clock in the burst phase).
+     - Unit test ``rd`` (8.0 beats accepted per clock over 64 clocks in the burst phase).
        Top-level tests ``uc1_1500`` and ``uc1_9216`` in build S at line rate.
    * - DR-4
      - Egress ``tready`` is low and the segment FIFO is full when a close is accepted, so
@@ -137,9 +137,10 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - Medium
      - More reorder slots than reads in flight, and per-node pacing with reads issued ahead
        into other channels. Listed at risk until measured.
-     - Top-level tests ``uc1_1500`` and ``uc1_9216`` in build D with ``+long``. Measured
-       53.6 to 55.7 and 48.4 to 59.4 Gb/s per port, so the target is missed and listed in
-       the known issues.
+     - Top-level tests ``uc1_1500`` and ``uc1_9216`` in build D with ``+long``. The former
+       read path reached 53.6 to 59.4 Gb/s per port. With one burst per record and the
+       read path review of section 5, 1,500 bytes reach 99.92 to 100.07 Gb/s and 9,216
+       bytes 98.73 to 99.02, which is listed in the known issues.
    * - DR-14
      - With 300 clocks of read latency, 96 reads in flight per pipe complete 0.32 reads per
        clock, so build D reaches about 41 Gb/s per port at 64 and 65 bytes and 68 Gb/s at
@@ -147,9 +148,10 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High (requirement)
      - None within the required buffer format. The target stands and the figures are
        measured and listed as known misses. Build S must reach line rate at every size.
-     - Top-level tests ``uc1_64``, ``uc1_65`` and ``uc1_257`` in build D (18.6 to 34.7 Gb/s
-       per port, below the 41 and 68 Gb/s estimates, listed in the known issues) and every
-       ``uc1`` test in build S (line rate at every size).
+     - Top-level tests ``uc1_64``, ``uc1_65`` and ``uc1_257`` in build D (42.4 to 43.0 Gb/s
+       per port at 64 and 65 bytes against a bound of 48, and 95.6 at 257 bytes, listed in
+       the known issues) and every ``uc1`` test in build S (line rate at every size). The
+       bound is recomputed in the architecture, section 8.2.
    * - DR-15
      - Eight-beat bursts for every buffer need 4.9 Tb/s at 64 bytes against 1.18 Tb/s of
        memory.
@@ -207,7 +209,8 @@ table, each with its present status.
      - Unit test ``sch`` (port credits). Top-level test ``port_isolation`` in build S:
        port 0 never exceeds its credits, and port 1's rate is the same with port 0
        stalled as with no credit limit. Port 1 reaches only 66 Gb/s from a single queue
-       fed at line rate, so the test fails and is listed in the known issues.
+       fed at line rate, held by the dequeue operation round trip (RP-2), so the test
+       fails and is listed in the known issues.
    * - R2-3
      - Two queues share a lossless group. Releases from one queue's reserved buffers are
        taken from headroom first, so headroom usage reaches zero while the other queue's

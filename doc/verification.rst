@@ -208,12 +208,18 @@ names the make target that measured it.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-Build D misses 100 Gb/s per port at every size      300-clock reads with 96 in flight per
-(``make perf``: 18.6 to 27.9 Gb/s at 64 bytes,      pipe and 16 bursts per channel bound the
-21.1 to 25.3 at 65, 32.2 to 34.7 at 257, 53.6 to    read rate (DR-13, DR-14), and small frames
-55.7 at 1,500, 48.4 to 59.4 at 9,216, 50.4 to 51.9  reach about half of the 41 and 68 Gb/s
-on the mix)                                         estimates; the cause of that half is not
-                                                    yet found
+Build D reaches 42.4 to 43.0 Gb/s per port at 64    The memory's 16 bursts per channel bound
+and 65 bytes (``make perf``) against 100, and 88 %  these sizes at 48 Gb/s (architecture,
+of the 48 Gb/s bound against 90 %                   section 8.2). Write bursts are held 42
+                                                    clocks against the 24 the bound assumes
+Build D reaches 95.6 to 95.7 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
+bytes, 94.4 with one queue per port                 of clocks, and the write path then holds
+(``make perf``)                                     ingress back to 95.8 Gb/s offered
+Build D reaches 98.7 to 99.0 Gb/s per port at       The read path is idle in 93 to 96 % of
+9,216 bytes and 98.3 to 99.0 on the mix, 96.7 to    clocks; each jumbo frame takes five
+97.9 and 98.9 to 99.4 with one queue per port       dequeue operations, and the last packets
+(``make perf``), and the last packets leave up to   leave late. The cause is not yet found
+2,614 clocks after the sources stop
 Headroom, XOFF and XON, the node watermark and      Later step; ``pfc_xoff_o`` is held low,
 ECN marking are not built                           ECN is zero, use case 2 is not run
 A shaped class can be overdrawn by one service per  Services issued while the token count
@@ -238,7 +244,7 @@ shadowed configuration updates are not built
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-Staging and the reorder buffer have no SECDED       Second review case R2-1, not built
+Staging has no SECDED                               Second review case R2-1, not built
 The release order of R2-3 and the node reserve      Built with headroom, a later step
 rule of R2-6
 Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
@@ -248,7 +254,7 @@ allocation from the free stacks reaches 0.84        free stacks of all channels.
 (``make unit T=bufm_rate``, listed xfail), against  spill and refill need a free-stack port
 1.55 needed. Balanced takes and frees reach 2.0     per link bank. Egress waits on the free
                                                     path during a drain
-64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. The free-node
+64-byte frames spread over 4,096 queues per port    ``spread_64`` fails on it. The free-node
 reach 95.4 to 97.0 Gb/s per port on the wire in     manager sustains 2.0 takes and 2.0 frees
 build S (``make test``), against 99                 per clock in its unit test, and the tree
                                                     before the free-node changes measures the
@@ -263,11 +269,9 @@ channel while one waits                             ``bufm_conflict_dropped``); 
                                                     returning used nodes
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler
-A read response with an unknown ID is dropped       Only an assertion flags it
-without an error event
-Three-beat buffers use three of the eight reorder   Banking by beat index; the cap of 0.9
-banks                                               buffers per clock is above the 0.78
-                                                    needed
+Three-beat buffers use three of the eight reorder   Banking by beat index (RP-5); three beats
+banks                                               per clock are above the 2.33 a pipe
+                                                    needs at 64 bytes
 A queue that rejoins in the clock in which another  List A takes one push per clock
 queue of its pipe becomes active joins the next
 round instead of the round in progress
@@ -279,12 +283,11 @@ the read path proof covers the reorder buffer       formal document
 alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
-One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it. By
-served at 66 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run: eight packets
-(``make test``)                                     of a queue share a node in one channel,
-                                                    and 64-byte frames need 1.16 read beats
-                                                    per clock from it against one, plus the
-                                                    writes
+One queue of 64 or 65-byte frames per port is       ``port_isolation`` fails on it (RP-2).
+served at 66 to 70 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
+``make perf`` with ``+uc1_queues=1``)               A queue gets one dequeue operation per
+                                                    24.6 clocks with at most eight packets,
+                                                    which bounds it at 84 Gb/s
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
 Cover points ``deq_err_lost``,                      No test reaches them

@@ -45,8 +45,9 @@ Built and tested in this release:
 - Write path with one INCR burst of one to eight beats per buffer, 16 outstanding bursts
   per channel, and a commit reorder buffer that makes packets visible in EOP order after
   their write responses
-- Read path with 96 reads in flight per pipe, a 128-slot reorder buffer banked by beat,
-  and per-channel issue
+- Read path with one INCR burst per packet and node, a queue and a table of 16 bursts per
+  channel, 256 buffers in flight per pipe, and a 512-slot reorder buffer banked by beat
+  with SECDED
 - DWRR per port and class over the active queues, strict or weighted classes, PFC pause
   input, per-port credits
 - Egress framing from the on-chip record, header check and strip, error EOP on read or
@@ -66,12 +67,13 @@ bytes of overhead per frame).
 
 | Measure | Result | Target | Make target |
 |---|---|---|---|
-| Build S, use case 1, 64 / 1,500 bytes, 100,000 clocks | 99.95 to 100.07 / 99.97 Gb/s per port | 100 | `make perf` |
+| Build S, use case 1, 64 / 1,500 bytes, 100,000 clocks | 99.87 to 100.11 / 99.97 to 100.02 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.44 to 99.85 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 64 / 65 / 257 bytes, 10,000 clocks | 18.6–27.9 / 21.1–25.3 / 32.2–34.7 Gb/s | 100 (miss) | `make perf` |
-| Build D, use case 1, 1,500 / 9,216 bytes / mix, 100,000 clocks | 53.6–55.7 / 48.4–59.4 / 50.4–51.9 Gb/s | 100 (miss) | `make perf` |
+| Build D, use case 1, 64 / 65 / 257 bytes, 100,000 clocks | 42.4 / 42.8–43.0 / 95.6–95.7 Gb/s | 100 (miss) | `make perf` |
+| Build D, use case 1, 1,500 bytes, 100,000 clocks | 99.92 to 100.07 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, 9,216 bytes / mix, 100,000 clocks | 98.7–99.0 / 98.3–99.0 Gb/s | 100 (miss) | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
-| Read return path, beats accepted per clock | 5.3 to 5.9 | 4 | `make unit T=rd` |
+| Read return path, beats accepted per clock | 8.0 | 4 | `make unit T=rd` |
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
 | Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
 | Initialization after reset | 4,098 clocks | 4,100 | `make test` |
@@ -79,9 +81,9 @@ bytes of overhead per frame).
 | Cover points hit | 53 of 56 | 56 | `make coverage` |
 | Mutants killed | 25 of 30, 2 waived, 3 listed | 30 | `make mutants` |
 
-Build D misses line rate at every size. The read latency and outstanding-burst limits of
-the memory bound it, as the architecture's budget shows for small frames, and the
-measured small-frame figures are about half of that budget's estimate.
+Build D reaches line rate at 1,500 bytes. At 64 and 65 bytes the memory's 16 bursts per
+channel bound it at about 48 Gb/s per port, and the other misses are listed with their
+causes in the known issues.
 
 ## Repository
 
