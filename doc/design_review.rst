@@ -216,7 +216,7 @@ table, each with its present status.
        while its credits are positive.
      - Unit test ``sch`` (port credits). Top-level test ``port_isolation`` in build S:
        port 0 never exceeds its credits, and port 1's rate is the same with port 0
-       stalled as with no credit limit. Port 1 reaches only 66 Gb/s from a single queue
+       stalled as with no credit limit. Port 1 reaches only 63 Gb/s from a single queue
        fed at line rate, held by the dequeue operation round trip (RP-2), so the test
        fails and is listed in the known issues.
    * - R2-3

@@ -244,9 +244,11 @@ Build D reaches 98.7 to 99.0 Gb/s per port at       The read path is idle in 93 
 97.9 and 98.9 to 99.4 with one queue per port       dequeue operations, and the last packets
 (``make perf``), and the last packets leave up to   leave late. The cause is not yet found
 2,614 clocks after the sources stop
-``node_exhaustion`` in build D (not in the test     The build D read rate above; the figure
-list) carries 19.77 Gb/s on a line-rate port        is the same on the tree before the
-against 95 (``dv/top/run.sh D node_exhaustion``)    lossless admission changes
+``node_exhaustion`` in build D (not in the test     Its line-rate ports carry 64-byte frames,
+list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst limit bounds in
+port against 95, and ingress ``tready`` stays low   build D (rows above)
+for 218 clocks against 32
+(``dv/top/run.sh D node_exhaustion``)
 Use case 2 (lossless incast) is not run at the      Its tests are written from the
 top level                                           specification and are not in yet
 A double error in ingress staging is flagged on     ``ctm_wr`` does not poison the packet on
