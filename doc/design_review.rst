@@ -46,7 +46,7 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High
      - Read ID ``{pipe, slot}``, a skid FIFO per channel, and a reorder buffer banked by
        beat that accepts at least four beats per clock per pipe.
-     - Unit test ``rd`` (5.3 to 5.9 beats accepted per clock in the burst phase).
+     - Unit test ``rd`` (8.0 beats accepted per clock over 64 clocks in the burst phase).
        Top-level tests ``uc1_1500`` and ``uc1_9216`` in build S at line rate.
    * - DR-4
      - Egress ``tready`` is low and the segment FIFO is full when a close is accepted, so
@@ -148,9 +148,10 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - Medium
      - More reorder slots than reads in flight, and per-node pacing with reads issued ahead
        into other channels. Listed at risk until measured.
-     - Top-level tests ``uc1_1500`` and ``uc1_9216`` in build D with ``+long``. Measured
-       53.6 to 55.7 and 48.4 to 59.4 Gb/s per port, so the target is missed and listed in
-       the known issues.
+     - Top-level tests ``uc1_1500`` and ``uc1_9216`` in build D with ``+long``. The former
+       read path reached 53.6 to 59.4 Gb/s per port. With one burst per record and the
+       read path review of section 5, 1,500 bytes reach 99.92 to 100.07 Gb/s and 9,216
+       bytes 98.73 to 99.02, which is listed in the known issues.
    * - DR-14
      - With 300 clocks of read latency, 96 reads in flight per pipe complete 0.32 reads per
        clock, so build D reaches about 41 Gb/s per port at 64 and 65 bytes and 68 Gb/s at
@@ -158,9 +159,10 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High (requirement)
      - None within the required buffer format. The target stands and the figures are
        measured and listed as known misses. Build S must reach line rate at every size.
-     - Top-level tests ``uc1_64``, ``uc1_65`` and ``uc1_257`` in build D (18.6 to 34.7 Gb/s
-       per port, below the 41 and 68 Gb/s estimates, listed in the known issues) and every
-       ``uc1`` test in build S (line rate at every size).
+     - Top-level tests ``uc1_64``, ``uc1_65`` and ``uc1_257`` in build D (42.4 to 43.0 Gb/s
+       per port at 64 and 65 bytes against a bound of 48, and 95.6 at 257 bytes, listed in
+       the known issues) and every ``uc1`` test in build S (line rate at every size). The
+       bound is recomputed in the architecture, section 8.2.
    * - DR-15
      - Eight-beat bursts for every buffer need 4.9 Tb/s at 64 bytes against 1.18 Tb/s of
        memory.
@@ -203,13 +205,13 @@ table, each with its present status.
        flipped payload bit leaves with a good EOP, and one flipped bitmap bit makes the
        audit quarantine a healthy queue.
      - High
-     - Open. The build S bank groups, the free and mark bitmaps and ingress staging carry
-       SECDED. A double error in staging is flagged to the write path, which does not
-       yet poison the packet. The reorder buffer does not have check bits yet, and the
-       case is in the known issues.
-     - Unit tests ``bufm`` (one and two flipped bitmap bits), ``sram`` (error events) and
-       ``ingwr``, phase "staging-flips" (single flips corrected under traffic).
-       Planned: ``top_flip_staging``, ``top_flip_reorder``.
+     - Open. The build S bank groups, the free and mark bitmaps, ingress staging and the
+       reorder buffer carry SECDED. A double error in staging is flagged to the write
+       path, which does not yet poison the packet.
+     - Unit tests ``bufm`` (one and two flipped bitmap bits), ``sram`` (error events),
+       ``ingwr``, phase "staging-flips" (single flips corrected under traffic), and
+       ``rd`` (reorder SECDED phase: one flip corrected and logged, two flips end the
+       packet with error). Planned: ``top_flip_staging``, ``top_flip_reorder``.
    * - R2-2
      - Port 0 has a backlog of 9,216-byte packets and port 1 of 64-byte packets on one
        pipe. Port 0's MAC fills and stalls the shared ``tready``, and port 1 falls to about
@@ -219,8 +221,9 @@ table, each with its present status.
        while its credits are positive.
      - Unit test ``sch`` (port credits). Top-level test ``port_isolation`` in build S:
        port 0 never exceeds its credits, and port 1's rate is the same with port 0
-       stalled as with no credit limit. Port 1 reaches only 66 Gb/s from a single queue
-       fed at line rate, so the test fails and is listed in the known issues.
+       stalled as with no credit limit. Port 1 reaches only 63 Gb/s from a single queue
+       fed at line rate, held by the dequeue operation round trip (RP-2), so the test
+       fails and is listed in the known issues.
    * - R2-3
      - Two queues share a lossless group. Releases from one queue's reserved buffers are
        taken from headroom first, so headroom usage reaches zero while the other queue's
@@ -345,3 +348,94 @@ its RTL was written. They are listed in the following table.
        uses lane 1, so it sees a free of the same word on lane 0 in the same clock.
      - Unit test ``bufm`` (rebuild under traffic, exact free count).
 
+5. Read Path Review
+===================
+
+The changed read path (one burst per data record, a queue and a tag table of 16 per
+channel, 192 buffers in flight and 256 reorder slots) was reviewed in the same way before
+its RTL was written. The reorder buffer and the in-flight limit were later doubled to 512
+slots and 256 buffers after the build D measurement at 257 bytes. The findings are listed
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Coverage
+   * - RP-1
+     - The memory holds 16 bursts on a channel, six of them from pipe 0. Pipe 0's queue
+       for that channel fills to 16, and the plan's rule (stop when the channel has 16
+       outstanding and 16 queued) lets the next record through, so its burst has no
+       queue entry.
+     - High
+     - Fixed in the plan text. Allocation stops when the queue of the next record's
+       channel is full, whatever the table holds, which the RTL always did.
+     - Unit test ``rd`` (blocked channel phase: the memory takes no AR on one channel,
+       its queue fills to 16, allocation waits, and everything completes afterwards).
+   * - RP-2
+     - One queue of 64-byte frames in build S needs 0.3875 packets per clock. One
+       dequeue operation per queue every 24.6 clocks with at most eight packets allows
+       0.325, or 84 Gb/s. The read path changes nothing in that round trip.
+     - High
+     - None in the read path, which is idle in 74 % of clocks in this case. The round
+       trip belongs to ``ctm_sch`` and the dequeue side of ``ctm_qm``, and the miss is
+       listed in the known issues with the 84 Gb/s bound.
+     - Top-level test ``port_isolation`` in build S (``xfail``) and ``make perf`` with
+       ``+uc1_queues=1``.
+   * - RP-3
+     - A 64-beat burst returns slowly. Its first slot drains and is reused by another
+       packet, and a late SLVERR then marks every buffer of the burst, including the
+       reused slot, so two packets end with an error EOP.
+     - Medium
+     - Fixed in the plan text. A beat is written and marked only in its own slot, which
+       the RTL always did, so a reused slot is never marked by a former burst. One
+       ErrReadResp is logged per burst.
+     - Unit test ``rd`` (late error phase: one channel returns a 64-beat burst slowly and
+       interleaved, the reorder buffer wraps, and beat 40 returns SLVERR).
+   * - RP-4
+     - The interface still read every buffer with its own burst and named reorder slots
+       in the read ID, had no outcome for a response with an unknown ID, and the
+       architecture listed 128 reorder slots.
+     - Medium
+     - Fixed. The interface specification gives the burst rule (section 3), the read ID
+       ``{pipe, 3'b000, tag}``, interleaving across IDs and code 14 (section 2.4), and the
+       architecture gives the burst rule and the reorder buffer size.
+     - Top-level channel checker (read bursts over consecutive buffers of one node).
+       Unit test ``rd`` (unknown ID phase).
+   * - RP-5
+     - At 64 bytes every buffer has three beats, so only banks 0 to 2 of the reorder
+       buffer are written and it never accepts four beats per clock.
+     - Low
+     - Not changed. Three beats per clock is above the 2.33 a pipe needs, and the text
+       now states it. Rotating the banks would also change the reorder buffer proof.
+     - Unit test ``rd`` (3-beat buffers stream at 0.87 lines per clock). ``uc1_64`` in
+       build S at line rate.
+   * - RP-6
+     - The reason given for one record per packet (an error must mark one packet) does
+       not hold, because RRESP is per beat.
+     - Low
+     - Fixed. The reason is now the burst count and the beat budget: a burst over two
+       64-byte packets still needs 18.5 bursts per channel, and three packets need 14.5
+       beats per clock against 12.
+     - None needed.
+   * - RP-7
+     - If a burst counted from its AR handshake, fifteen 8-buffer ARs waiting on
+       ``arready`` could all be taken after the count had risen to 184, and the count
+       would reach about 310.
+     - Low
+     - Fixed in the plan text. A burst counts from the clock its channel is granted, and
+       the issue decision sees every grant up to the previous clock, which the RTL always
+       did. An assertion checks the limit.
+     - Unit test ``rd`` (burst phase reaches the limit of 256 and never passes it).
+   * - RP-8
+     - Both pipes present an AR to one channel while ``arready`` is low. The round robin
+       between the pipes moves to the other pipe, so the AR payload changes while
+       ``arvalid`` is high.
+     - Low
+     - Fixed in ``ctm_core``. A presented AR keeps the port until it is taken, and the
+       pipes alternate at each handshake.
+     - Assertion ``core_ar_stable`` in every top-level test of builds S and D.

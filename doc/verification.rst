@@ -62,8 +62,10 @@ sch           DWRR shares, strict and weighted classes, debt of an idle class, p
               model in and out of the round, joins into the round in progress, shaper
               rates over 10^6 clocks, a shaped class skipped, pause cap with 9,216-byte
               packets, single and double bit flips in every scheduler RAM
-rd            Burst issue, ID use, reorder into packet order, four beats per clock, error
-              marking
+rd            One burst per record over consecutive buffers, ID use, reorder into packet
+              order, beats per clock, error marking by beat, unknown IDs, a busy channel
+              and a channel whose memory takes no AR, a late error in a long burst while
+              the reorder buffer wraps, SECDED on the reorder data
 egr           Framing, header strip and check, error EOP causes, poison table, releases,
               free back-pressure
 sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a
@@ -243,15 +245,23 @@ names the make target that measured it.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-Build D misses 100 Gb/s per port at every size      300-clock reads with 96 in flight per
-(``make perf``: 18.6 to 27.9 Gb/s at 64 bytes,      pipe and 16 bursts per channel bound the
-21.1 to 25.3 at 65, 32.2 to 34.7 at 257, 53.6 to    read rate (DR-13, DR-14), and small frames
-55.7 at 1,500, 48.4 to 59.4 at 9,216, 50.4 to 51.9  reach about half of the 41 and 68 Gb/s
-on the mix)                                         estimates; the cause of that half is not
-                                                    yet found
-``node_exhaustion`` in build D (not in the test     The build D read rate above; the figure
-list) carries 19.77 Gb/s on a line-rate port        is the same on the tree before the
-against 95 (``dv/top/run.sh D node_exhaustion``)    lossless admission changes
+Build D reaches 42.4 to 43.0 Gb/s per port at 64    The memory's 16 bursts per channel bound
+and 65 bytes (``make perf``) against 100, and 88 %  these sizes at 48 Gb/s (architecture,
+of the 48 Gb/s bound against 90 %                   section 8.2). Write bursts are held 42
+                                                    clocks against the 24 the bound assumes
+Build D reaches 95.6 to 95.7 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
+bytes, 94.4 with one queue per port                 of clocks, and the write path then holds
+(``make perf``)                                     ingress back to 95.8 Gb/s offered
+Build D reaches 98.7 to 99.0 Gb/s per port at       The read path is idle in 93 to 96 % of
+9,216 bytes and 98.3 to 99.0 on the mix, 96.7 to    clocks; each jumbo frame takes five
+97.9 and 98.9 to 99.4 with one queue per port       dequeue operations, and the last packets
+(``make perf``), and the last packets leave up to   leave late. The cause is not yet found
+2,614 clocks after the sources stop
+``node_exhaustion`` in build D (not in the test     Its line-rate ports carry 64-byte frames,
+list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst limit bounds in
+port against 95, and ingress ``tready`` stays low   build D (rows above)
+for 218 clocks against 32
+(``dv/top/run.sh D node_exhaustion``)
 Use case 2 (lossless incast) is not run at the      Its tests are written from the
 top level                                           specification and are not in yet
 A double error in ingress staging is flagged on     ``ctm_wr`` does not poison the packet on
@@ -289,14 +299,13 @@ bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-The reorder buffer has no SECDED                    Second review case R2-1, not built
 Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
 and the scrubber walks every node, free or not      and rewritten by the next enqueue only
-In build D a drain past the on-chip stacks (about  Link memory serves one channel's stack
+In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
 per clock                                           per clock (``make unit T=bufm_rate``)
-64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. In that run
+64-byte frames spread over 4,096 queues per port    ``spread_64`` fails on it. In that run
 reach 95.4 to 97.0 Gb/s per port on the wire in     the free-node manager held no free and
 build S (``make test``), against 99                 always showed two nodes, and ingress
                                                     ``tready`` stayed high, so the loss is on
@@ -314,11 +323,9 @@ channel while one waits                             ``bufm_conflict_dropped``); 
                                                     returning used nodes
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler
-A read response with an unknown ID is dropped       Only an assertion flags it
-without an error event
-Three-beat buffers use three of the eight reorder   Banking by beat index; the cap of 0.9
-banks                                               buffers per clock is above the 0.78
-                                                    needed
+Three-beat buffers use three of the eight reorder   Banking by beat index (RP-5); three beats
+banks                                               per clock are above the 2.33 a pipe
+                                                    needs at 64 bytes
 A double-bit error in a class round list or an      The lists are not rebuilt from the active
 active flag leaves the queues behind it unserved    flags
 until reset
@@ -339,14 +346,13 @@ leaves out the on-chip free stack                   or of the stack RAM yet; the
                                                     cover both
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
-One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it. By
-served at 63 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run: eight packets
-(``make test``)                                     of a queue share a node in one channel,
-                                                    and 64-byte frames need 1.16 read beats
-                                                    per clock from it against one, plus the
-                                                    writes. The scheduler's SECDED decode
-                                                    stage added a clock to each service of a
-                                                    queue, which took it from 66 Gb/s
+One queue of 64 or 65-byte frames per port is       ``port_isolation`` fails on it (RP-2).
+served at 63 to 70 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
+``make perf`` with ``+uc1_queues=1``)               A queue gets one dequeue operation per
+                                                    24.6 clocks with at most eight packets,
+                                                    which bounds it at 84 Gb/s. The
+                                                    scheduler's SECDED decode stage added a
+                                                    clock to each service of a queue
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
 Cover points ``deq_err_lost``,                      No test reaches them
