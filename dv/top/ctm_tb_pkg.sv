@@ -18,6 +18,8 @@ package ctm_tb_pkg;
   localparam int unsigned ReleaseLag        = 64;
   localparam int unsigned NodeMargin        = 48;
   localparam int unsigned ErrLogDepth       = 32;
+  localparam int unsigned XoffBudget        = 32 * 1024;
+  localparam int unsigned StrandedPerQueue  = 2 * (SlotsPerNode - 1);
 
   typedef enum int {
     ErrKindNone,
@@ -112,6 +114,10 @@ package ctm_tb_pkg;
     bit          in_block;
     int unsigned chan_mask;
     longint unsigned node_keys[$];
+    int unsigned written;
+    longint unsigned buf_node[int unsigned];
+    int unsigned buf_slot[int unsigned];
+    bit          xoff_mid;
 
     function new(int unsigned id, int unsigned length, int unsigned queue,
                  int unsigned in_port, err_kind_e err_kind);
@@ -129,6 +135,15 @@ package ctm_tb_pkg;
 
     function int unsigned group();
       return queue >> QueueIndexWidth;
+    endfunction
+
+    function int unsigned cls();
+      return (queue >> QueueIndexWidth) % NumClasses;
+    endfunction
+
+    // PFC group {in_port, class} of pfc_xoff_o
+    function int unsigned ingress_group();
+      return in_port * NumClasses + cls();
     endfunction
 
     function int unsigned num_lines();
@@ -241,6 +256,21 @@ package ctm_tb_pkg;
 
     // Buffer owners seen on the write channels, {chan, buffer} to {id, index}
     longint unsigned buf_owner[longint unsigned];
+
+    // Linked chains per queue, for the stranded bound
+    longint          queue_stranded[int unsigned];
+    bit              queue_dirty[int unsigned];
+    longint          stranded_total;
+    longint          stranded_worst;
+    longint          stranded_worst_at;
+    int unsigned     stranded_worst_queues;
+    int unsigned     layout_fails;
+
+    // PFC as the sources saw it
+    int unsigned     xoff_rises[NumGroups];
+    longint          xoff_bytes[NumGroups];
+    longint          xoff_bytes_worst[NumGroups];
+    int unsigned     xoff_mid_pkts;
 
     // Results
     int unsigned     fail_count;
@@ -438,6 +468,151 @@ package ctm_tb_pkg;
         used_lo += pkt.cells;
       end
       pkt.in_block = 1;
+      queue_dirty[pkt.queue] = 1;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Source side of PFC
+    // -------------------------------------------------------------------------
+    function void on_xoff_seen(int unsigned g, tb_pkt in_progress);
+      xoff_rises[g]++;
+      xoff_bytes[g] = 0;
+      if (in_progress != null) begin
+        in_progress.xoff_mid = 1;
+        xoff_mid_pkts++;
+      end
+    endfunction
+
+    function void after_xoff_bytes(int unsigned g, int unsigned bytes);
+      xoff_bytes[g] += bytes;
+      if (xoff_bytes[g] > xoff_bytes_worst[g]) xoff_bytes_worst[g] = xoff_bytes[g];
+      if (xoff_bytes[g] > XoffBudget)
+        fail($sformatf("source of group %0d sent %0d bytes after XOFF, budget %0d", g,
+                       xoff_bytes[g], XoffBudget));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Stranded buffers
+    // -------------------------------------------------------------------------
+    // The linked part of a queue is its newest chain: the packets still held,
+    // in admission order, from the last one that started a fresh node while
+    // its predecessor's node had room. Such a start means the queue drained
+    // in the block, so every earlier packet is in flight. Held nodes are
+    // counted from the write channels for packets wholly written, which makes
+    // the figure a lower bound of the block's own.
+    function bit placed(tb_pkt pkt);
+      return pkt.written != 0 && pkt.written == pkt.cells && pkt.buf_slot.num() == pkt.cells;
+    endfunction
+
+    function bit continues(tb_pkt older, tb_pkt newer);
+      int unsigned tail;
+      tail = older.cells - 1;
+      if (older.buf_slot[tail] == SlotsPerNode - 1) return newer.buf_slot[0] == 0;
+      return newer.buf_node[0] == older.buf_node[tail] &&
+             newer.buf_slot[0] == older.buf_slot[tail] + 1;
+    endfunction
+
+    // Consecutive slots within a packet, and slot 0 of another node past slot 7
+    function void check_layout(tb_pkt pkt);
+      for (int unsigned i = 1; i < pkt.cells; i++) begin
+        if (pkt.buf_slot[i-1] == SlotsPerNode - 1 ? pkt.buf_slot[i] != 0 ||
+            pkt.buf_node[i] == pkt.buf_node[i-1] :
+            pkt.buf_slot[i] != pkt.buf_slot[i-1] + 1 || pkt.buf_node[i] != pkt.buf_node[i-1]) begin
+          layout_fails++;
+          fail($sformatf("%s: buffer %0d at slot %0d of node 0x%0h after slot %0d of node 0x%0h",
+                         pkt.describe(), i, pkt.buf_slot[i], pkt.buf_node[i],
+                         pkt.buf_slot[i-1], pkt.buf_node[i-1]));
+          return;
+        end
+      end
+    endfunction
+
+    function void restrand(int unsigned q);
+      tb_pkt  pkt;
+      tb_pkt  prev;
+      bit     gap;
+      longint nodes;
+      longint buffers;
+      if (queue_stranded.exists(q)) begin
+        stranded_total -= queue_stranded[q];
+        queue_stranded.delete(q);
+      end
+      if (!expect_q.exists(q)) return;
+      prev    = null;
+      gap     = 0;
+      nodes   = 0;
+      buffers = 0;
+      foreach (expect_q[q].items[i]) begin
+        pkt = expect_q[q].items[i];
+        if (!placed(pkt)) begin
+          gap = 1;
+          continue;
+        end
+        if (prev == null || (gap ? pkt.buf_slot[0] == 0 &&
+                             pkt.buf_node[0] != prev.buf_node[prev.cells-1] &&
+                             prev.buf_slot[prev.cells-1] != SlotsPerNode - 1 :
+                             !continues(prev, pkt))) begin
+          if (prev != null && !gap && (pkt.buf_slot[0] != 0 ||
+                                       pkt.buf_node[0] == prev.buf_node[prev.cells-1])) begin
+            layout_fails++;
+            fail($sformatf("%s starts at slot %0d of node 0x%0h after %s ended at slot %0d of node 0x%0h",
+                           pkt.describe(), pkt.buf_slot[0], pkt.buf_node[0], prev.describe(),
+                           prev.buf_slot[prev.cells-1], prev.buf_node[prev.cells-1]));
+          end
+          nodes   = 1;
+          buffers = 0;
+        end else if (gap) begin
+          // Packets not yet written fill the slots between, as far as known
+          if (pkt.buf_node[0] == prev.buf_node[prev.cells-1]) begin
+            buffers += pkt.buf_slot[0] - prev.buf_slot[prev.cells-1] - 1;
+          end else begin
+            nodes++;
+            buffers += SlotsPerNode - 1 - prev.buf_slot[prev.cells-1] + pkt.buf_slot[0];
+          end
+        end else if (pkt.buf_node[0] != prev.buf_node[prev.cells-1]) begin
+          nodes++;
+        end
+        for (int unsigned b = 1; b < pkt.cells; b++)
+          if (pkt.buf_node[b] != pkt.buf_node[b-1]) nodes++;
+        buffers += pkt.cells;
+        prev = pkt;
+        gap  = 0;
+      end
+      if (buffers != 0) begin
+        queue_stranded[q] = nodes * SlotsPerNode - buffers;
+        stranded_total   += queue_stranded[q];
+      end
+    endfunction
+
+    function void dump_queue(int unsigned q);
+      string line;
+      $display("[%0d] queue 0x%04h holds %0d packets, %0d stranded", now, q,
+               expect_q[q].items.size(), queue_stranded[q]);
+      foreach (expect_q[q].items[i]) begin
+        tb_pkt pkt;
+        pkt  = expect_q[q].items[i];
+        line = $sformatf("  %s written %0d:", pkt.describe(), pkt.written);
+        foreach (pkt.buf_slot[b]) line = {line, $sformatf(" %0h.%0d", pkt.buf_node[b], pkt.buf_slot[b])};
+        $display("%s", line);
+      end
+    endfunction
+
+    function void check_stranded();
+      longint bound;
+      foreach (queue_dirty[q]) restrand(q);
+      queue_dirty.delete();
+      bound = longint'(StrandedPerQueue) * queue_stranded.size();
+      if (stranded_total > stranded_worst) begin
+        stranded_worst        = stranded_total;
+        stranded_worst_at     = now;
+        stranded_worst_queues = queue_stranded.size();
+      end
+      if (stranded_total > bound && fail_count == 0) begin
+        foreach (queue_stranded[q]) if (queue_stranded[q] > StrandedPerQueue) dump_queue(q);
+      end
+      if (stranded_total > bound)
+        fail($sformatf("%0d stranded buffers in linked nodes, bound %0d for %0d non-empty queues",
+                       stranded_total, bound, queue_stranded.size()));
     endfunction
 
     function void uncharge_lo(tb_pkt pkt);
@@ -460,6 +635,7 @@ package ctm_tb_pkg;
       while (lagging.size() != 0 && lagging[0].left_cycle + ReleaseLag <= now) begin
         uncharge_hi(lagging.pop_front());
       end
+      check_stranded();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -584,6 +760,7 @@ package ctm_tb_pkg;
 
     function void retire(tb_pkt pkt);
       pkt.left = 1;
+      queue_dirty[pkt.queue] = 1;
       uncharge_lo(pkt);
       pkt.left_cycle = now;
       lagging.push_back(pkt);
@@ -633,6 +810,9 @@ package ctm_tb_pkg;
       while (lagging.size() != 0) uncharge_hi(lagging.pop_front());
       buf_owner.delete();
       expected_errors.delete();
+      queue_stranded.delete();
+      queue_dirty.delete();
+      stranded_total = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -650,9 +830,22 @@ package ctm_tb_pkg;
         pkt      = by_id[id];
         node_key = (longint'(chan) << 40) | node;
         pkt.chan_mask |= (1 << chan);
+        pkt.written++;
+        pkt.buf_node[index] = node_key;
+        pkt.buf_slot[index] = buffer % SlotsPerNode;
         seen = 0;
         foreach (pkt.node_keys[i]) if (pkt.node_keys[i] == node_key) seen = 1;
         if (!seen) pkt.node_keys.push_back(node_key);
+        if (placed(pkt)) begin
+          if ($test$plusargs("layout_trace")) begin
+            string line;
+            line = $sformatf("[%0d] placed %s:", now, pkt.describe());
+            foreach (pkt.buf_slot[b]) line = {line, $sformatf(" %0h.%0d", pkt.buf_node[b], pkt.buf_slot[b])};
+            $display("%s", line);
+          end
+          check_layout(pkt);
+          queue_dirty[pkt.queue] = 1;
+        end
       end
     endfunction
 

@@ -21,23 +21,24 @@ module ctm_tb_src
 );
 
   localparam int unsigned FirstPort  = 2 * Pipe;
-  localparam int unsigned XoffBudget = 32 * 1024;
-  localparam int unsigned ScanDepth  = 8;
+  localparam int unsigned ScanDepth  = 256;
 
   tb_pkt       current;
   int unsigned line_index;
   int unsigned turn;
 
-  // Bytes of each group's class still allowed since its XOFF rose
+  // Bytes each group may still send since its XOFF rose
   longint      xoff_left[NumGroups];
   logic        xoff_seen[NumGroups];
 
   // ---------------------------------------------------------------------------
   // Packet choice, honouring XOFF
   // ---------------------------------------------------------------------------
+  // A group that cannot send its oldest due packet sends nothing more in this
+  // scan, so a queue is never reordered by a smaller packet that still fits.
   function automatic bit allowed(tb_pkt pkt);
     int unsigned g;
-    g = pkt.in_port * NumClasses + (pkt.queue >> QueueIndexWidth) % NumClasses;
+    g = pkt.ingress_group();
     if (!model.pfc_react || !xoff_seen[g]) return 1;
     return xoff_left[g] >= longint'(pkt.length);
   endfunction
@@ -45,17 +46,20 @@ module ctm_tb_src
   function automatic tb_pkt pick();
     int unsigned port;
     tb_pkt       pkt;
+    bit          blocked[NumGroups];
     for (int k = 0; k < 2; k++) begin
       port = FirstPort + ((turn + k) % 2);
       model.generate_for(port);
       for (int i = 0; i < ScanDepth && i < model.txq[port].size(); i++) begin
         pkt = model.txq[port][i];
         if (pkt.due > model.now) break;
+        if (blocked[pkt.ingress_group()]) continue;
         if (allowed(pkt)) begin
           model.txq[port].delete(i);
           turn = (turn + k + 1) % 2;
           return pkt;
         end
+        blocked[pkt.ingress_group()] = 1'b1;
       end
     end
     return null;
@@ -84,20 +88,27 @@ module ctm_tb_src
       end
     end else begin
 
-      // XOFF tracking
+      // XOFF edges of this pipe's groups
       for (int i = 0; i < NumGroups; i++) begin
         if ((i / NumClasses) / 2 == Pipe) begin
-          if (pfc_xoff_i[i] && !xoff_seen[i]) xoff_left[i] = XoffBudget;
+          if (pfc_xoff_i[i] && !xoff_seen[i]) begin
+            xoff_left[i] = XoffBudget;
+            model.on_xoff_seen(i, (current != null && current.ingress_group() == i) ?
+                                  current : null);
+          end
           xoff_seen[i] = pfc_xoff_i[i];
         end
       end
 
-      // Handshake of the beat on the bus
+      // Handshake of the beat on the bus, charged to the budget once XOFF is seen
       if (tvalid_o && tready_i) begin
+        g = current.ingress_group();
+        if (xoff_seen[g]) begin
+          xoff_left[g] -= $countones(tkeep_o);
+          model.after_xoff_bytes(g, $countones(tkeep_o));
+        end
         if (tlast_o) begin
           model.on_eop(current, Pipe);
-          g = current.in_port * NumClasses + (current.queue >> QueueIndexWidth) % NumClasses;
-          if (xoff_seen[g]) xoff_left[g] -= current.length;
           current    = null;
           line_index = 0;
         end else begin

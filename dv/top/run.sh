@@ -73,7 +73,7 @@ if [[ ! -x $out/sim ]] || [[ -n $(find "$root/rtl" "$dv" -newer "$out/sim" -name
    || [[ -n $(find "$root/rtl" -newer "$out/sim" -name '*.f' -print -quit) ]]; then
   verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ps/1ps -O2 -CFLAGS -O1 \
-    -I"$root/rtl/common" "$root/lint/verilator.vlt" -D$define \
+    -I"$root/rtl/common" -I"$dv" "$root/lint/verilator.vlt" -D$define \
     --top-module tb_top --Mdir "$out" -o sim \
     "${sources[@]}" "$dv/ctm_tb_pkg.sv" "$dv/ctm_tb_src.sv" "$dv/ctm_tb_sink.sv" \
     "$dv/ctm_tb_axi_mem.sv" "$dv/ctm_tb_axi_check.sv" "$dv/tb_top.sv" \

@@ -561,6 +561,8 @@ module tb_top;
     $display("sent %0d, accepted %0d, undecided %0d, dropped %0d, received %0d, error EOPs %0d, errored ingress %0d, lost by reset %0d",
              model.sent, model.accepted, model.maybe, model.dropped, model.received,
              model.err_eops, model.bad_sent, model.lost_by_reset);
+    $display("stranded buffers at most %0d, at cycle %0d with %0d non-empty queues",
+             model.stranded_worst, model.stranded_worst_at, model.stranded_worst_queues);
     if (model.fail_count == 0)
       $display("TEST PASSED %s", test_name);
     else
