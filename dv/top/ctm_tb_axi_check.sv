@@ -104,9 +104,11 @@ module ctm_tb_axi_check
           model.fail($sformatf("%s: header of unknown packet %0d", where, id));
           id = 0;
         end else if (model.by_id[id].length != length || model.by_id[id].queue != queue ||
-                     model.by_id[id].in_port != byte4[1:0] || byte4[7]) begin
+                     model.by_id[id].in_port != byte4[1:0]) begin
           model.fail($sformatf("%s: header len %0d queue 0x%04h byte4 0x%02h for %s", where,
                                length, queue, byte4, model.by_id[id].describe()));
+        end else begin
+          model.note_header_ecn(model.by_id[id], byte4[7], where);
         end
       end else begin
         id = 0;

@@ -21,6 +21,12 @@ package ctm_tb_pkg;
   localparam int unsigned XoffBudget        = 32 * 1024;
   localparam int unsigned StrandedPerQueue  = 2 * (SlotsPerNode - 1);
 
+  // Registers of the lossless release, by the interface specification's map
+  localparam logic [11:0] TbRegEcnCfg       = 12'h380;
+  localparam logic [11:0] TbRegLossDrops    = 12'h600;
+  localparam logic [11:0] TbRegEcnMarks     = 12'h608;
+  localparam logic [11:0] TbRegXoffStatus   = 12'h60C;
+
   typedef enum int {
     ErrKindNone,
     ErrKindFlag,
@@ -94,6 +100,8 @@ package ctm_tb_pkg;
     return int'(scaled);
   endfunction
 
+`include "ctm_tb_lossless.svh"
+
   // ---------------------------------------------------------------------------
   // Packet
   // ---------------------------------------------------------------------------
@@ -118,6 +126,13 @@ package ctm_tb_pkg;
     longint unsigned buf_node[int unsigned];
     int unsigned buf_slot[int unsigned];
     bit          xoff_mid;
+    bit          ect;
+    bit          dropped;
+    int unsigned row_mask;
+    longint      head_left;
+    int          ecn_expect;
+    int          ecn_stored;
+    longint      ecn_threshold;
 
     function new(int unsigned id, int unsigned length, int unsigned queue,
                  int unsigned in_port, err_kind_e err_kind);
@@ -127,6 +142,12 @@ package ctm_tb_pkg;
       this.in_port  = in_port;
       this.err_kind = err_kind;
       this.cells    = cells_of(length);
+      this.ecn_stored = -1;
+      this.ecn_expect = 3;
+    endfunction
+
+    function bit lossless_in(int unsigned mask);
+      return (mask >> cls()) & 1;
     endfunction
 
     function int unsigned port();
@@ -232,6 +253,10 @@ package ctm_tb_pkg;
     longint          used_lo;
     longint          nodes_hi;
     tb_pkt           lagging[$];
+    tb_pkt           eop_pending[$];
+    tb_lossless      ll;
+    int unsigned     lossless_drops;
+    int unsigned     xoff_fails;
 
     // Environment settings
     int unsigned     sink_stall_pct;
@@ -304,6 +329,7 @@ package ctm_tb_pkg;
       credit_delay    = 8;
       pause           = '0;
       pfc_react       = 1;
+      ll              = new();
       for (int g = 0; g < NumGroups; g++) begin
         alpha_log2[g] = 0;
         class_min[g]  = 16;
@@ -339,6 +365,22 @@ package ctm_tb_pkg;
         node_reserve = data;
       end else if (addr == RegLossless) begin
         lossless = data[7:0];
+        ll.cfg_changed_at = now;
+      end else if (addr == RegNodeWater) begin
+        ll.node_water = data;
+        ll.cfg_changed_at = now;
+      end else if (addr >= RegHeadroom && addr < RegXoff) begin
+        ll.headroom[g] = data[15:0];
+      end else if (addr >= RegXoff && addr < RegXon) begin
+        ll.xoff_level[g] = data[15:0];
+        ll.cfg_changed_at = now;
+      end else if (addr >= RegXon && addr < RegXon + 4 * NumGroups) begin
+        ll.xon_level[g] = data[15:0];
+        ll.cfg_changed_at = now;
+      end else if (addr >= TbRegEcnCfg && addr < TbRegEcnCfg + 4 * NumGroups) begin
+        ll.ecn_min[g]    = data[15:0];
+        ll.ecn_ramp[g]   = data[19:16];
+        ll.ecn_enable[g] = data[31];
       end
     endfunction
 
@@ -399,8 +441,18 @@ package ctm_tb_pkg;
     // The block releases a packet's charge at or shortly after its last
     // egress beat, and places nodes at a time the ports do not show, so the
     // model keeps an upper and a lower bound and calls only clear cases.
+    function void avail_bounds(output longint avail_lo, output longint avail_hi);
+      avail_lo = TotalNodes - nodes_hi - NodeMargin;
+      avail_hi = TotalNodes - (used_lo + SlotsPerNode - 1) / SlotsPerNode;
+      if (avail_lo < 0) avail_lo = 0;
+    endfunction
+
+    // Every test of the admission table as certain, impossible or either,
+    // and the rows the decision can take from them
     function verdict_e decide(tb_pkt pkt);
       int unsigned g;
+      int unsigned h;
+      bit          is_lossless;
       longint      free_lo;
       longint      free_hi;
       longint      avail_lo;
@@ -410,22 +462,34 @@ package ctm_tb_pkg;
       longint      need;
       longint      dhi;
       longint      dlo;
-      g        = pkt.group();
-      need     = nodes_of(pkt.length) + ((lossless >> (g % NumClasses)) & 1 ? 0 : node_reserve);
-      if (exact) return decide_exact(pkt, need);
-      free_lo  = TotalBuffers - used_hi;
-      free_hi  = TotalBuffers - used_lo;
-      avail_lo = TotalNodes - nodes_hi - NodeMargin;
-      avail_hi = TotalNodes - (used_lo + SlotsPerNode - 1) / SlotsPerNode;
-      if (avail_lo < 0) avail_lo = 0;
-      limit_lo = scale_alpha((free_lo < 8 * avail_lo) ? free_lo : 8 * avail_lo, alpha_log2[g]);
-      limit_hi = scale_alpha((free_hi < 8 * avail_hi) ? free_hi : 8 * avail_hi, alpha_log2[g]);
-      if (limit_lo < class_min[g]) limit_lo = class_min[g];
-      if (limit_hi < class_min[g]) limit_hi = class_min[g];
+      tri_e        node_ok;
+      tri_e        min_ok;
+      tri_e        shared_ok;
+      tri_e        head_ok;
+      g           = pkt.group();
+      h           = pkt.ingress_group();
+      is_lossless = pkt.lossless_in(lossless);
+      need        = nodes_of(pkt.length) + (is_lossless ? 0 : node_reserve);
       dhi = depth_hi.exists(pkt.queue) ? depth_hi[pkt.queue] : 0;
       dlo = depth_lo.exists(pkt.queue) ? depth_lo[pkt.queue] : 0;
-      if (dhi + pkt.cells <= limit_lo && avail_lo >= need) return VerdictAdmit;
-      if (dlo + pkt.cells > limit_hi || avail_hi < need) return VerdictDrop;
+      pkt.ecn_expect = ll.ecn_expect(g, pkt.ect, dlo, dhi, pkt.cells, pkt.ecn_threshold);
+      if (exact && !is_lossless) begin
+        pkt.row_mask = 1 << RowShared;
+        return decide_exact(pkt, need);
+      end
+      free_lo  = TotalBuffers - used_hi;
+      free_hi  = TotalBuffers - used_lo;
+      avail_bounds(avail_lo, avail_hi);
+      limit_lo = scale_alpha((free_lo < 8 * avail_lo) ? free_lo : 8 * avail_lo, alpha_log2[g]);
+      limit_hi = scale_alpha((free_hi < 8 * avail_hi) ? free_hi : 8 * avail_hi, alpha_log2[g]);
+      node_ok   = tb_lossless::tri_of(avail_lo >= need, avail_hi >= need);
+      min_ok    = tb_lossless::tri_of(dhi + pkt.cells <= class_min[g], dlo + pkt.cells <= class_min[g]);
+      shared_ok = tb_lossless::tri_of(dhi + pkt.cells <= limit_lo, dlo + pkt.cells <= limit_hi);
+      head_ok   = ll.head_ok(h, pkt.cells);
+      pkt.head_left = longint'(ll.headroom[h]) - ll.head_used[h].hi - pkt.cells;
+      pkt.row_mask  = ll.rows(is_lossless, node_ok, min_ok, shared_ok, head_ok);
+      if ((pkt.row_mask & ~RowMaskAdmit) == 0) return VerdictAdmit;
+      if ((pkt.row_mask & RowMaskAdmit) == 0) return VerdictDrop;
       return VerdictMaybe;
     endfunction
 
@@ -469,6 +533,17 @@ package ctm_tb_pkg;
       end
       pkt.in_block = 1;
       queue_dirty[pkt.queue] = 1;
+      ll.charge(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells,
+                pkt.row_mask & RowMaskAdmit);
+    endfunction
+
+    // A lossless packet known to be dropped is logged with code 13
+    function void note_drop(tb_pkt pkt);
+      pkt.dropped = 1;
+      if (pkt.lossless_in(lossless)) begin
+        lossless_drops++;
+        expected_errors.push_back(ErrLossless);
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -620,6 +695,8 @@ package ctm_tb_pkg;
         depth_lo[pkt.queue] -= pkt.cells;
         used_lo -= pkt.cells;
       end
+      if (!pkt.dropped)
+        ll.release_side(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells, 0);
     endfunction
 
     function void uncharge_hi(tb_pkt pkt);
@@ -627,6 +704,21 @@ package ctm_tb_pkg;
       used_hi  -= pkt.cells;
       nodes_hi -= nodes_of(pkt.length);
       pkt.in_block = 0;
+      if (pkt.dropped)
+        ll.unwind(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells,
+                  pkt.row_mask & RowMaskAdmit);
+      else
+        ll.release_side(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells, 1);
+    endfunction
+
+    // pfc_xoff_o as sampled at a rising edge
+    function void observe_xoff(logic [NumGroups-1:0] xoff);
+      longint avail_lo;
+      longint avail_hi;
+      string  message;
+      avail_bounds(avail_lo, avail_hi);
+      ll.check_xoff(now, xoff, lossless, avail_lo, avail_hi, xoff_fails, message);
+      if (message != "") fail(message);
     endfunction
 
     // Called once per clock
@@ -635,17 +727,28 @@ package ctm_tb_pkg;
       while (lagging.size() != 0 && lagging[0].left_cycle + ReleaseLag <= now) begin
         uncharge_hi(lagging.pop_front());
       end
+      for (int pipe = 0; pipe < NumPipes; pipe++)
+        foreach (eop_pending[i]) if (eop_pending[i].pipe == pipe) admit(eop_pending[i]);
+      eop_pending.delete();
       check_stranded();
     endfunction
 
     // -------------------------------------------------------------------------
     // Ingress: last beat of a packet accepted
     // -------------------------------------------------------------------------
+    // Decisions wait for the clock's end, so that pipe 0's packet of the same
+    // clock is decided first whichever source reports first.
     function void on_eop(tb_pkt pkt, int unsigned pipe);
-      tb_list list;
-      int     pos;
       pkt.pipe      = pipe;
       pkt.eop_cycle = now;
+      eop_pending.push_back(pkt);
+    endfunction
+
+    function void admit(tb_pkt pkt);
+      tb_list      list;
+      int          pos;
+      int unsigned pipe;
+      pipe = pkt.pipe;
       sent++;
       if (pkt.err_kind != ErrKindNone) begin
         bad_sent++;
@@ -659,6 +762,7 @@ package ctm_tb_pkg;
       pkt.verdict = decide(pkt);
       if (pkt.verdict == VerdictDrop) begin
         dropped++;
+        note_drop(pkt);
         return;
       end
       if (pkt.verdict == VerdictMaybe) maybe++;
@@ -695,7 +799,6 @@ package ctm_tb_pkg;
         fail($sformatf("%s: tdest %0d is not the queue's port", where, rx.tdest));
       if ((rx.tdest >> 1) != rx.pipe)
         fail($sformatf("%s: port %0d on the wrong pipe", where, rx.tdest));
-      if (rx.ecn) fail($sformatf("%s: ECN set, marking is not built", where));
       if (pause[rx.queue >> QueueIndexWidth] &&
           expect_q.exists(rx.queue) && expect_q[rx.queue].items.size() != 0 &&
           expect_q[rx.queue].items[0].eop_cycle > pause_since[rx.queue >> QueueIndexWidth])
@@ -713,11 +816,20 @@ package ctm_tb_pkg;
         pkt = list.items.pop_front();
         dropped++;
         accepted--;
+        note_drop(pkt);
         retire(pkt);
       end
 
+      // An admitted lossless packet that is missing was dropped with headroom unspent
+      if (known && seen_id != list.items[0].id && list.items[0].verdict == VerdictAdmit &&
+          list.items[0].lossless_in(lossless))
+        fail($sformatf("%s: %s is missing, a lossless drop with %0d headroom buffers of group %0d left after it",
+                       where, list.items[0].describe(), list.items[0].head_left,
+                       list.items[0].ingress_group()));
+
       pkt = list.items.pop_front();
       received++;
+      check_ecn(rx, pkt, where);
       if (rx.err) err_eops++;
       if (rx.err != pkt.expect_err)
         fail($sformatf("%s: error bit %0d, expected %0d for %s", where, rx.err, pkt.expect_err,
@@ -733,6 +845,43 @@ package ctm_tb_pkg;
         port_pkts[rx.tdest]++;
       end
       retire(pkt);
+    endfunction
+
+    // ECN mark of a stored header: a sure call must hold already at the write
+    function void note_header_ecn(tb_pkt pkt, bit mark, string where);
+      pkt.ecn_stored = mark;
+      if ((pkt.ecn_expect == 0 && mark) || (pkt.ecn_expect == 1 && !mark))
+        fail($sformatf("%s: header ECN mark %0d for %s, %0d expected", where, mark,
+                       pkt.describe(), pkt.ecn_expect));
+    endfunction
+
+    // ECN bit of the egress TUSER against the admission rule and the stored header
+    function void check_ecn(tb_rx rx, tb_pkt pkt, string where);
+      ecn_probe_t probe;
+      if (pkt.ecn_stored >= 0 && rx.ecn != pkt.ecn_stored)
+        fail($sformatf("%s: ECN bit %0d, the stored header of %s holds %0d", where, rx.ecn,
+                       pkt.describe(), pkt.ecn_stored));
+      case (pkt.ecn_expect)
+        0: begin
+          if (rx.ecn) fail($sformatf("%s: %s marked below the ECN minimum or not enabled", where,
+                                     pkt.describe()));
+          if (pkt.ect && ll.ecn_enable[pkt.group()]) ll.ecn_below++;
+        end
+        1: begin
+          if (!rx.ecn) fail($sformatf("%s: %s not marked at or above the ECN ramp's top", where,
+                                      pkt.describe()));
+          ll.ecn_above++;
+        end
+        2: begin
+          probe = '{id: pkt.id, pipe: pkt.pipe, eop_cycle: pkt.eop_cycle,
+                    threshold: pkt.ecn_threshold, marked: rx.ecn, seen: 1};
+          ll.probes.push_back(probe);
+          ll.ecn_ramp_pkts++;
+          ll.ecn_expected += real'(pkt.ecn_threshold) / 65536.0;
+          if (rx.ecn) ll.ecn_marked++;
+        end
+        default: ;
+      endcase
     endfunction
 
     function void check_content(tb_rx rx, tb_pkt pkt, string where);
@@ -789,6 +938,7 @@ package ctm_tb_pkg;
           end else begin
             dropped++;
             accepted--;
+            note_drop(pkt);
           end
           retire(pkt);
         end
@@ -808,6 +958,8 @@ package ctm_tb_pkg;
         end
       end
       while (lagging.size() != 0) uncharge_hi(lagging.pop_front());
+      eop_pending.delete();
+      ll.clear();
       buf_owner.delete();
       expected_errors.delete();
       queue_stranded.delete();

@@ -124,7 +124,8 @@ module ctm_tb_src
         tdata_o  <= data;
         tkeep_o  <= keep;
         tlast_o  <= last;
-        tuser_o  <= {err, PortWidth'(current.in_port), QueueWidth'(current.queue)};
+        tuser_o  <= TuserInWidth'({current.ect, err, PortWidth'(current.in_port),
+                                   QueueWidth'(current.queue)});
       end else begin
         tvalid_o <= 1'b0;
         tlast_o  <= 1'b0;

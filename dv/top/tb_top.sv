@@ -369,11 +369,10 @@ module tb_top;
   // with rst_ni already low and random state.
   always @(posedge clk) begin
     if (model != null && cycle > 1) begin
-      if (pfc_xoff !== '0)
-        model.fail($sformatf("pfc_xoff_o is 0x%08h, XOFF is held low in this release", pfc_xoff));
+      if (rst_n) model.observe_xoff(pfc_xoff);
       if (!rst_n) begin
         if (s_tready !== '0 || m_tvalid !== '0 || pready !== 1'b0 || irq !== 1'b0 ||
-            partner_rst_n !== 1'b0)
+            partner_rst_n !== 1'b0 || pfc_xoff !== '0)
           model.fail("an output is active while rst_ni is low");
 `ifndef TOP_S
         if (awvalid !== '0 || wvalid !== '0 || arvalid !== '0)
@@ -470,6 +469,8 @@ module tb_top;
       release_cycle <= 0;
       partner_cycle <= 0;
     end else begin
+      if (release_cycle == 0) model.ll.lfsr_reset(cycle);
+      else model.ll.lfsr_step();
       if (release_cycle == 0) release_cycle <= cycle;
       if (partner_rst_n === 1'b1 && partner_cycle == 0) partner_cycle <= cycle;
     end
@@ -1327,6 +1328,8 @@ module tb_top;
                              model.wire_rate(p, clocks - 2000), CollideGbps));
   endtask
 
+`include "tb_scn_lossless.svh"
+
   initial begin
     model      = new();
     rst_n      = 1'b0;
@@ -1369,6 +1372,13 @@ module tb_top;
       "node_exhaustion": run_node_exhaustion();
       "bank_collide":  run_bank_collide();
       "port_isolation": run_port_isolation();
+      "uc2_incast",
+      "xoff_mid_packet",
+      "top_headroom_xoff",
+      "top_headroom_release_order",
+      "top_pause_late_bytes",
+      "top_lossless_many_queues",
+      "ecn_rate":      run_lossless_scenario(test_name);
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
