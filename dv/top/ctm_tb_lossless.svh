@@ -77,6 +77,7 @@
     int unsigned xoff_edges[NumGroups];
     longint      head_peak[NumGroups];
     int unsigned head_charges[NumGroups];
+    int unsigned head_charges_sure[NumGroups];
 
     // LFSR of each ingress pipe, from the first clock after reset
     logic [31:0] lfsr_hist[NumPipes][$];
@@ -89,8 +90,14 @@
     int unsigned ecn_marked;
 
     function new();
-      node_water = 64;
+      node_water = NodeWaterReset;
       lfsr_base  = -1;
+      for (int h = 0; h < NumGroups; h++) begin
+        xoff_level[h] = XoffReset;
+        xon_level[h]  = XonReset;
+        seen[h]       = 1'b0;
+        want[h]       = -1;
+      end
     endfunction
 
     static function int unsigned entry_key(int unsigned queue, int unsigned in_port);
@@ -162,6 +169,7 @@
         entries[key].hdr.hi += cells;
         head_used[h].hi     += cells;
         head_charges[h]++;
+        if (single) head_charges_sure[h]++;
         if (single) begin
           entries[key].hdr.lo += cells;
           head_used[h].lo     += cells;

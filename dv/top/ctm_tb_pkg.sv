@@ -26,6 +26,9 @@ package ctm_tb_pkg;
   localparam logic [11:0] TbRegLossDrops    = 12'h600;
   localparam logic [11:0] TbRegEcnMarks     = 12'h608;
   localparam logic [11:0] TbRegXoffStatus   = 12'h60C;
+  localparam int unsigned XoffReset         = 0;
+  localparam int unsigned XonReset          = 0;
+  localparam int unsigned NodeWaterReset    = 64;
 
   typedef enum int {
     ErrKindNone,
@@ -128,6 +131,7 @@ package ctm_tb_pkg;
     bit          xoff_mid;
     bit          ect;
     bit          dropped;
+    bit          unplaced;
     int unsigned row_mask;
     longint      head_left;
     int          ecn_expect;
@@ -254,6 +258,12 @@ package ctm_tb_pkg;
     longint          nodes_hi;
     tb_pkt           lagging[$];
     tb_pkt           eop_pending[$];
+
+    // Node use of queues filled from slot 0 with nothing leaving
+    bit              quiet_nodes;
+    longint          nodes_q_hi;
+    longint          nodes_q_lo;
+    longint          unplaced_nodes;
     tb_lossless      ll;
     int unsigned     lossless_drops;
     int unsigned     xoff_fails;
@@ -441,7 +451,30 @@ package ctm_tb_pkg;
     // The block releases a packet's charge at or shortly after its last
     // egress beat, and places nodes at a time the ports do not show, so the
     // model keeps an upper and a lower bound and calls only clear cases.
+    function void move_depth(int unsigned queue, longint delta, bit upper);
+      longint prior;
+      if (upper) begin
+        prior = depth_hi[queue];
+        depth_hi[queue] += delta;
+        nodes_q_hi += (depth_hi[queue] + SlotsPerNode - 1) / SlotsPerNode -
+                      (prior + SlotsPerNode - 1) / SlotsPerNode;
+      end else begin
+        prior = depth_lo[queue];
+        depth_lo[queue] += delta;
+        nodes_q_lo += (depth_lo[queue] + SlotsPerNode - 1) / SlotsPerNode -
+                      (prior + SlotsPerNode - 1) / SlotsPerNode;
+      end
+    endfunction
+
+    // With quiet_nodes set every queue holds exactly the nodes of its depth,
+    // and an admitted packet not yet wholly written may still hold its
+    // reservation instead.
     function void avail_bounds(output longint avail_lo, output longint avail_hi);
+      if (quiet_nodes) begin
+        avail_lo = TotalNodes - nodes_q_hi - unplaced_nodes;
+        avail_hi = TotalNodes - nodes_q_lo;
+        return;
+      end
       avail_lo = TotalNodes - nodes_hi - NodeMargin;
       avail_hi = TotalNodes - (used_lo + SlotsPerNode - 1) / SlotsPerNode;
       if (avail_lo < 0) avail_lo = 0;
@@ -524,15 +557,19 @@ package ctm_tb_pkg;
     function void charge(tb_pkt pkt);
       if (!depth_hi.exists(pkt.queue)) depth_hi[pkt.queue] = 0;
       if (!depth_lo.exists(pkt.queue)) depth_lo[pkt.queue] = 0;
-      depth_hi[pkt.queue] += pkt.cells;
+      move_depth(pkt.queue, pkt.cells, 1);
       used_hi  += pkt.cells;
       nodes_hi += nodes_of(pkt.length);
       if (pkt.verdict == VerdictAdmit) begin
-        depth_lo[pkt.queue] += pkt.cells;
+        move_depth(pkt.queue, pkt.cells, 0);
         used_lo += pkt.cells;
       end
       pkt.in_block = 1;
       queue_dirty[pkt.queue] = 1;
+      if (!placed(pkt)) begin
+        pkt.unplaced    = 1;
+        unplaced_nodes += nodes_of(pkt.length);
+      end
       ll.charge(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells,
                 pkt.row_mask & RowMaskAdmit);
     endfunction
@@ -561,7 +598,7 @@ package ctm_tb_pkg;
     function void after_xoff_bytes(int unsigned g, int unsigned bytes);
       xoff_bytes[g] += bytes;
       if (xoff_bytes[g] > xoff_bytes_worst[g]) xoff_bytes_worst[g] = xoff_bytes[g];
-      if (xoff_bytes[g] > XoffBudget)
+      if (xoff_bytes[g] > XoffBudget && pfc_react)
         fail($sformatf("source of group %0d sent %0d bytes after XOFF, budget %0d", g,
                        xoff_bytes[g], XoffBudget));
     endfunction
@@ -692,7 +729,7 @@ package ctm_tb_pkg;
 
     function void uncharge_lo(tb_pkt pkt);
       if (pkt.verdict == VerdictAdmit) begin
-        depth_lo[pkt.queue] -= pkt.cells;
+        move_depth(pkt.queue, -longint'(pkt.cells), 0);
         used_lo -= pkt.cells;
       end
       if (!pkt.dropped)
@@ -700,7 +737,11 @@ package ctm_tb_pkg;
     endfunction
 
     function void uncharge_hi(tb_pkt pkt);
-      depth_hi[pkt.queue] -= pkt.cells;
+      move_depth(pkt.queue, -longint'(pkt.cells), 1);
+      if (pkt.unplaced) begin
+        pkt.unplaced    = 0;
+        unplaced_nodes -= nodes_of(pkt.length);
+      end
       used_hi  -= pkt.cells;
       nodes_hi -= nodes_of(pkt.length);
       pkt.in_block = 0;
@@ -960,6 +1001,9 @@ package ctm_tb_pkg;
       while (lagging.size() != 0) uncharge_hi(lagging.pop_front());
       eop_pending.delete();
       ll.clear();
+      nodes_q_hi     = 0;
+      nodes_q_lo     = 0;
+      unplaced_nodes = 0;
       buf_owner.delete();
       expected_errors.delete();
       queue_stranded.delete();
@@ -988,6 +1032,10 @@ package ctm_tb_pkg;
         seen = 0;
         foreach (pkt.node_keys[i]) if (pkt.node_keys[i] == node_key) seen = 1;
         if (!seen) pkt.node_keys.push_back(node_key);
+        if (placed(pkt) && pkt.unplaced) begin
+          pkt.unplaced    = 0;
+          unplaced_nodes -= nodes_of(pkt.length);
+        end
         if (placed(pkt)) begin
           if ($test$plusargs("layout_trace")) begin
             string line;

@@ -152,8 +152,10 @@
   // on each of classes 0 and 1 (lossy) and 3 and 4 (lossless).
   localparam int unsigned Uc2Port     = 2;
   localparam int unsigned Uc2Headroom = 560;
-  localparam int unsigned Uc2Xoff     = 96;
-  localparam int unsigned Uc2Xon      = 48;
+  localparam int unsigned Uc2Xoff     = 150;
+  localparam int unsigned Uc2Xon      = 75;
+  localparam int unsigned Uc2Credits  = 64;
+  localparam int unsigned Uc2ReachBuffers = 1 << 16;
 
   task automatic run_uc2_incast();
     int unsigned sizes[$] = '{64, 128, 257, 1500, 9216};
@@ -161,14 +163,21 @@
     int unsigned in_ports[3] = '{0, 1, 3};
     int unsigned queues[$];
     int unsigned groups[$];
+    int unsigned charges;
     longint      clocks;
-    clocks = long_run ? 60000 : 12000;
+    clocks = long_run ? 100000 : 30000;
 
     ll_configure(8'h18, 4'b1011, Uc2Headroom, Uc2Xoff, Uc2Xon);
+
+    // Egress port 2 drains at 100 Gb/s by the credits of its MAC
+    model.credit_enable        = 1;
+    model.credit_paced[Uc2Port] = 1;
+    apb_write(RegPortCredit + 4 * Uc2Port, Uc2Credits);
+    pace_rate[Uc2Port] = 100.0 * ClockNs / 8.0 / 64.0;
     ll_class_cfg(Uc2Port, 0, -8);
     ll_class_cfg(Uc2Port, 1, -8);
-    ll_class_cfg(Uc2Port, 3, -7);
-    ll_class_cfg(Uc2Port, 4, -7);
+    ll_class_cfg(Uc2Port, 3, -8);
+    ll_class_cfg(Uc2Port, 4, -8);
 
     foreach (in_ports[i]) begin
       foreach (classes[c]) begin
@@ -181,16 +190,24 @@
     ll_streams_on  = 1;
     wait_clocks(clocks);
     ll_drain_all();
-    ll_streams_on = 0;
+    ll_streams_on      = 0;
+    pace_rate[Uc2Port] = 0.0;
 
     ll_report_groups(groups);
     $display("uc2: %0d lossless drops, %0d drops in all, stranded buffers at most %0d",
              model.lossless_drops, model.dropped, model.stranded_worst);
     ll_expect_no_lossless_drop();
-    if (model.dropped == 0) model.fail("no lossy packet was dropped by its threshold");
+    charges = 0;
     foreach (groups[i]) begin
+      charges += model.ll.head_charges_sure[groups[i]];
       if (model.xoff_rises[groups[i]] == 0)
         model.fail($sformatf("group %0d was never paused by XOFF", groups[i]));
+    end
+
+    // Build D's pool puts both shared limits past the reach of this run
+    if (TotalBuffers <= Uc2ReachBuffers) begin
+      if (model.dropped == 0) model.fail("no lossy packet was dropped by its threshold");
+      if (charges == 0) model.fail("no lossless packet was charged to headroom");
     end
     ll_end_counts();
   endtask
@@ -257,6 +274,7 @@
     lossy_q = make_queue(1, 0, 40);
     q       = make_queue(1, 6, 41);
     h       = 3 * NumClasses + 6;
+    model.quiet_nodes = 1;
     ll_configure(8'h40, 4'b1000, 600, Dr6Xoff, Dr6Xoff / 2);
     ll_class_cfg(1, 0, 7);
     ll_class_cfg(1, 6, -8);
@@ -280,7 +298,7 @@
       model.push(pkt, cycle);
       repeat (12) begin
         @(posedge clk);
-        if (first_charge < 0 && model.ll.head_charges[h] != 0) first_charge = pkt.eop_cycle;
+        if (first_charge < 0 && model.ll.head_charges_sure[h] != 0) first_charge = pkt.eop_cycle;
         if (pfc_xoff[h] === 1'b1 && rose_at < 0) rose_at = cycle;
       end
     end
@@ -302,6 +320,7 @@
     model.gen[3].next_due   = real'(cycle);
     wait_clocks(4000);
     ll_report_groups('{h});
+    model.quiet_nodes = 0;
     ll_set_pause(1 * NumClasses + 6, 1'b0);
     ll_set_pause(1 * NumClasses + 0, 1'b0);
     ll_drain_all();
@@ -327,10 +346,13 @@
     int unsigned h;
     int unsigned limit;
     int unsigned dropped_before;
+    longint      held_lo;
+    longint      held_hi;
     tb_pkt       pkt;
     qa = make_queue(2, R23Class, 7);
     qb = make_queue(3, R23Class, 8);
     h  = 0 * NumClasses + R23Class;
+    model.quiet_nodes = 1;
     ll_configure(8'h1 << R23Class, 4'b0001, R23Headroom, 60000, 30000);
     ll_class_cfg(2, R23Class, -8);
     ll_class_cfg(3, R23Class, -8);
@@ -358,6 +380,8 @@
       model.fail("XOFF fell when queue A's reserved buffers were released");
 
     // Headroom left: exactly Headroom - head_used one-buffer frames are admitted
+    held_lo         = model.ll.head_used[h].lo;
+    held_hi         = model.ll.head_used[h].hi;
     model.pfc_react = 0;
     dropped_before = model.dropped;
     for (int i = 0; i < R23Headroom; i++) model.send(240, qb, 0);
@@ -366,9 +390,10 @@
     model.pfc_react = 1;
     $display("[%0d] %0d frames past XOFF, %0d dropped by headroom", cycle, R23Headroom,
              model.dropped - dropped_before);
-    if (model.dropped - dropped_before != R23Spill)
-      model.fail($sformatf("%0d frames dropped past the headroom, %0d expected", model.dropped -
-                           dropped_before, R23Spill));
+    if (model.dropped - dropped_before < held_lo || model.dropped - dropped_before > held_hi)
+      model.fail($sformatf("%0d frames dropped past the headroom, %0d to %0d expected",
+                           model.dropped - dropped_before, held_lo, held_hi));
+    model.quiet_nodes = 0;
     ll_set_pause(3 * NumClasses + R23Class, 1'b0);
     ll_drain_all();
     ll_report_groups('{h});
@@ -475,8 +500,8 @@
     while (!model.generators_done() || g_pipe[0].u_src.current != null ||
            g_pipe[1].u_src.current != null) @(posedge clk);
     wait_clocks(500);
-    $display("[%0d] lossy fill: %0d jumbo frames offered, %0d dropped", cycle, fill,
-             model.dropped);
+    $display("[%0d] lossy fill: %0d jumbo frames offered, %0d dropped, %0d undecided", cycle, fill,
+             model.dropped, model.maybe);
 
     // One 64-byte frame to each fresh lossless queue of ports 2 and 3
     for (int i = 0; i < ManyQueues; i++) begin
