@@ -26,9 +26,9 @@ package ctm_tb_pkg;
   localparam logic [11:0] TbRegLossDrops    = 12'h600;
   localparam logic [11:0] TbRegEcnMarks     = 12'h608;
   localparam logic [11:0] TbRegXoffStatus   = 12'h60C;
-  localparam int unsigned XoffReset         = 0;
-  localparam int unsigned XonReset          = 0;
-  localparam int unsigned NodeWaterReset    = 64;
+  localparam int unsigned XoffReset         = 16'hFFFF;
+  localparam int unsigned XonReset          = 16'hFFFF;
+  localparam int unsigned NodeWaterReset    = 0;
 
   typedef enum int {
     ErrKindNone,
@@ -121,6 +121,7 @@ package ctm_tb_pkg;
     longint      left_cycle;
     verdict_e    verdict;
     bit          expect_err;
+    bit          ect;
     bit          left;
     bit          in_block;
     int unsigned chan_mask;
@@ -129,7 +130,6 @@ package ctm_tb_pkg;
     longint unsigned buf_node[int unsigned];
     int unsigned buf_slot[int unsigned];
     bit          xoff_mid;
-    bit          ect;
     bit          dropped;
     bit          unplaced;
     int unsigned row_mask;

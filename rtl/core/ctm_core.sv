@@ -59,7 +59,11 @@ module ctm_core
   output logic [31:0]                                 prdata_o,
   output logic                                        pready_o,
   output logic                                        pslverr_o,
-  output logic                                        irq_o
+  output logic                                        irq_o,
+
+  // Bank group errors (build S)
+  input  logic                                        sram_err_valid_i,
+  input  err_evt_t                                    sram_err_i
 );
 
   // ---------------------------------------------------------------------------
@@ -81,6 +85,12 @@ module ctm_core
   adm_rel_t     [NumPipes-1:0] adm_rel;
 
   logic         [NumPipes-1:0] node_ret_valid;
+  cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
+  adm_stat_t                   adm_stat;
+  logic                        adm_flush_ready;
+  logic                        unused_cnt_evt;
+
+  assign unused_cnt_evt = ^{adm_cnt_evt, adm_flush_ready};
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
 
@@ -147,8 +157,18 @@ module ctm_core
   logic                        tab_rsp_valid;
   logic [31:0]                 tab_rsp;
 
+  logic [NumChannels-1:0]      stack_lost;
+  logic [15:0]                 stack_rebuilds;
   logic [NumErrSources-1:0]    err_valid;
   err_evt_t [NumErrSources-1:0] err;
+
+  // Sources without events of their own
+  assign err_valid[UnitRas]  = 1'b0;
+  assign err[UnitRas]        = '0;
+  assign err_valid[UnitCsr]  = 1'b0;
+  assign err[UnitCsr]        = '0;
+  assign err_valid[UnitSram] = sram_err_valid_i;
+  assign err[UnitSram]       = sram_err_i;
 
   logic                        log_pop;
   logic [7:0]                  log_count;
@@ -222,7 +242,12 @@ module ctm_core
     .node_ret_valid_i (node_ret_valid),
     .node_ret_i       (node_ret),
     .free_nodes_i     (free_nodes),
+    .quar_i           ('0),
+    .flush_ret_i      ('0),
+    .flush_ret_ready_o (adm_flush_ready),
     .pfc_xoff_o       (pfc_xoff_o),
+    .cnt_evt_o        (adm_cnt_evt),
+    .stat_o           (adm_stat),
     .init_done_o      (adm_init_done),
     .err_valid_o      (err_valid[UnitAdm]),
     .err_o            (err[UnitAdm])
@@ -253,6 +278,8 @@ module ctm_core
     .audit_returned_o       (),
     .audit_conflict_valid_o (),
     .audit_conflict_node_o  (),
+    .stack_lost_o           (stack_lost),
+    .stack_rebuilds_o       (stack_rebuilds),
     .init_done_o       (bufm_init_done),
     .err_valid_o       (err_valid[UnitBufm]),
     .err_o             (err[UnitBufm])
@@ -479,7 +506,10 @@ module ctm_core
     .irq_status_i    (irq_status),
     .irq_clear_o     (irq_clear),
     .irq_enable_o    (irq_enable),
-    .ecc_corrected_i (ecc_corrected)
+    .ecc_corrected_i (ecc_corrected),
+    .stack_lost_i     (stack_lost),
+    .stack_rebuilds_i (stack_rebuilds),
+    .adm_stat_i      (adm_stat)
   );
 
   ctm_ras u_ras (

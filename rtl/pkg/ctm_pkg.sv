@@ -37,6 +37,8 @@ package ctm_pkg;
   localparam int unsigned BeatsPerLine   = 4;
   localparam int unsigned HeaderBytes    = 16;
   localparam int unsigned WireOverhead   = 20;
+  localparam int unsigned ShapeRateWidth  = 22;
+  localparam int unsigned ShapeBurstWidth = 20;
 
   localparam int unsigned MaxPacketBytes = 9216;
   localparam int unsigned LenWidth       = 14;
@@ -82,7 +84,7 @@ package ctm_pkg;
   // ---------------------------------------------------------------------------
   // Stream sideband
   // ---------------------------------------------------------------------------
-  localparam int unsigned TuserInWidth  = QueueWidth + PortWidth + 1;
+  localparam int unsigned TuserInWidth  = QueueWidth + PortWidth + 2;
   localparam int unsigned TuserOutWidth = QueueWidth + 2;
   localparam int unsigned TkeepWidth    = LineBytes;
 
@@ -212,8 +214,16 @@ package ctm_pkg;
     DropFlush      = 3'd5
   } drop_reason_e;
 
+  // Part of a queue's charge that an admitted packet is counted in
+  typedef enum logic [1:0] {
+    ChargeReserve  = 2'd0,
+    ChargeShared   = 2'd1,
+    ChargeHeadroom = 2'd2
+  } charge_kind_e;
+
   // ctm_ing to ctm_adm, once per good packet at EOP
   typedef struct packed {
+    logic      ect;
     queue_t    queue;
     port_t     in_port;
     len_t      length;
@@ -241,6 +251,37 @@ package ctm_pkg;
     port_t  in_port;
     cells_t cells;
   } adm_rel_t;
+
+  // Quarantine set or clear of one queue, from recovery
+  typedef struct packed {
+    logic   valid;
+    queue_t queue;
+    logic   set;
+  } quar_t;
+
+  // Return of a flushed queue's whole charge, from recovery
+  typedef struct packed {
+    logic   valid;
+    queue_t queue;
+  } flush_ret_t;
+
+  // One admission outcome for the per-queue counters, per decision lane
+  typedef struct packed {
+    logic   valid;
+    queue_t queue;
+    len_t   length;
+    logic   admitted;
+    logic   dropped;
+    logic   marked;
+  } cnt_evt_t;
+
+  // Admission status registers
+  typedef struct packed {
+    logic [31:0]          loss_drops;
+    logic [31:0]          quar_drops;
+    logic [31:0]          ecn_marks;
+    logic [NumGroups-1:0] xoff;
+  } adm_stat_t;
 
   // ---------------------------------------------------------------------------
   // Link memory entry
@@ -422,7 +463,7 @@ package ctm_pkg;
     UnitSram = 4'd13
   } err_unit_e;
 
-  localparam int unsigned NumErrSources = 11;
+  localparam int unsigned NumErrSources = 14;
 
   typedef struct packed {
     err_code_e code;
@@ -442,6 +483,12 @@ package ctm_pkg;
   } class_cfg_t;
 
   typedef struct packed {
+    logic        enable;
+    logic [3:0]  ramp_log2;
+    logic [15:0] min_thresh;
+  } ecn_cfg_t;
+
+  typedef struct packed {
     class_cfg_t [NumGroups-1:0]       cls;
     logic [NumClasses-1:0]            lossless;
     logic [NumPorts-1:0][15:0]        port_credit;
@@ -450,8 +497,14 @@ package ctm_pkg;
     logic [NumGroups-1:0][15:0]       xoff_thresh;
     logic [NumGroups-1:0][15:0]       xon_thresh;
     logic [NodeCountWidth-1:0]        node_watermark;
+    ecn_cfg_t [NumGroups-1:0]         ecn;
     logic                             scrub_enable;
     logic [15:0]                      scrub_interval;
+    logic [7:0]                       wire_overhead;
+    logic [NumGroups-1:0][ShapeRateWidth-1:0]  shape_rate;
+    logic [NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst;
+    logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate;
+    logic [NumPorts-1:0][ShapeBurstWidth-1:0]  port_burst;
   } cfg_t;
 
   // Indirect access to per-queue tables
@@ -486,6 +539,7 @@ package ctm_pkg;
   localparam logic [11:0] RegLossless     = 12'h03C;
   localparam logic [11:0] RegNodeReserve  = 12'h040;
   localparam logic [11:0] RegNodeWater    = 12'h044;
+  localparam logic [11:0] RegWireOverhead = 12'h048;
   localparam logic [11:0] RegTabCtrl      = 12'h050;
   localparam logic [11:0] RegTabWdata     = 12'h054;
   localparam logic [11:0] RegTabRdata     = 12'h058;
@@ -495,6 +549,16 @@ package ctm_pkg;
   localparam logic [11:0] RegHeadroom     = 12'h200;
   localparam logic [11:0] RegXoff         = 12'h280;
   localparam logic [11:0] RegXon          = 12'h300;
+  localparam logic [11:0] RegShapeRate    = 12'h480;
+  localparam logic [11:0] RegPortRate     = 12'h580;
+  localparam logic [11:0] RegShapeEnd     = 12'h5A0;
+  localparam logic [11:0] RegStackLost    = 12'h440;
+  localparam logic [11:0] RegRebuilds     = 12'h444;
+  localparam logic [11:0] RegEcnCfg       = 12'h380;
+  localparam logic [11:0] RegLossDrops    = 12'h600;
+  localparam logic [11:0] RegQuarDrops    = 12'h604;
+  localparam logic [11:0] RegEcnMarks     = 12'h608;
+  localparam logic [11:0] RegXoffStatus   = 12'h60C;
 
   localparam logic [31:0] BlockId = 32'h4354_4D01;
 
