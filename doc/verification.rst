@@ -78,46 +78,102 @@ reference model and ends with the free node count and the error log. ``make test
 the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 over 100,000 clocks
 from ``dv/perf.list``. The scenarios are listed in the following table.
 
-==================  ==============  ==========================================================
-Test                Builds          Stimulus and check
-==================  ==============  ==========================================================
-smoke               S, D            Fifteen sizes from 1 to 9,216 bytes on every port
-uc1_64 ... uc1_mix  S, D            Every port at 100 Gb/s with 64, 65, 257, 1,500 and
-                                    9,216-byte frames and a mix, rate measured in clocks
-                                    (10,000 clocks, 100,000 with ``+long``)
-spread_64           S               64-byte frames at 100 Gb/s per port, each to one of
-                                    4,096 queues, so nearly every packet takes and frees a
-                                    node; fails below 99 Gb/s on the wire per port
-backpressure        S               Egress stalls, port credits and memory stalls
-err_eop             S               Errored ingress packets between good ones on one queue,
-                                    so the good packets around an errored EOP share nodes
-reset               S, D            Reset under traffic with partners held, and an access in
-                                    the first clock after reset
-node_boundary       S, D            Packets ending exactly on a node boundary
-jumbo               S, D            9,216-byte frames into empty queues, five nodes each
-slverr              D               One read SLVERR gives one packet with error EOP
-stall               D               Fifteen channels stalled under traffic
-pause               S               Two egress classes paused by ``pfc_pause_i``, then released
-admission           S, D            Dynamic threshold drops on a paused queue, every decision
-                                    checked
-trickle             S               One queue fed one packet at a time (head re-read)
-pipe_stall          S               Pipe 0 sink stalled while its queues drain, pipe 1 at full
-                                    rate, no node leaked
-port_isolation      S               Jumbo backlog on port 0 with its credits withheld, 64-byte
-                                    stream on port 1 at full rate
-node_exhaustion     S               Two ports paused, one 64-byte packet to each of more queues
-                                    than there are nodes
-bank_collide        S               64-byte line rate to queues that share every bank index
-==================  ==============  ==========================================================
+==========================  ==============  ==========================================================
+Test                        Builds          Stimulus and check
+==========================  ==============  ==========================================================
+smoke                       S, D            Fifteen sizes from 1 to 9,216 bytes on every port
+uc1_64 ... uc1_mix          S, D            Every port at 100 Gb/s with 64, 65, 257, 1,500 and
+                                            9,216-byte frames and a mix, rate measured in clocks
+                                            (10,000 clocks, 100,000 with ``+long``)
+spread_64                   S               64-byte frames at 100 Gb/s per port, each to one of
+                                            4,096 queues, so nearly every packet takes and frees a
+                                            node; fails below 99 Gb/s on the wire per port
+backpressure                S               Egress stalls, port credits and memory stalls
+err_eop                     S               Errored ingress packets between good ones on one queue,
+                                            so the good packets around an errored EOP share nodes
+reset                       S, D            Reset under traffic with partners held, and an access in
+                                            the first clock after reset
+node_boundary               S, D            Packets ending exactly on a node boundary
+jumbo                       S, D            9,216-byte frames into empty queues, five nodes each
+slverr                      D               One read SLVERR gives one packet with error EOP
+stall                       D               Fifteen channels stalled under traffic
+pause                       S               Two egress classes paused by ``pfc_pause_i``, then released
+admission                   S, D            Dynamic threshold drops on a paused queue, every decision
+                                            checked
+trickle                     S               One queue fed one packet at a time (head re-read)
+pipe_stall                  S               Pipe 0 sink stalled while its queues drain, pipe 1 at full
+                                            rate, no node leaked
+port_isolation              S               Jumbo backlog on port 0 with its credits withheld, 64-byte
+                                            stream on port 1 at full rate
+node_exhaustion             S               Two ports paused, one 64-byte packet to each of more queues
+                                            than there are nodes
+bank_collide                S               64-byte line rate to queues that share every bank index
+uc2_incast                  S, D            Use case 2. Ingress ports 0, 1 and 3 at 100 Gb/s each into
+                                            egress port 2, which its credits pace to 100 Gb/s, a
+                                            quarter each on lossy classes 0 and 1 and lossless classes
+                                            3 and 4 (30,000 clocks, 100,000 with ``+long``). No
+                                            lossless drop, lossy drops only where the model allows
+                                            them, every group paused, XON after the drain. Build S
+                                            must also drop lossy packets and charge headroom
+xoff_mid_packet             S, D            Jumbo frames of a lossless class into a paused queue, so
+                                            XOFF arrives within a frame. The source finishes it, and
+                                            every frame leaves once the class resumes
+top_headroom_xoff           S               DR-6. A quarter of the buffers held by a paused lossy
+                                            queue, then lossless frames one at a time past their
+                                            shared limit with shared usage far below Xoff. XOFF rises
+                                            within 16 clocks of the first headroom charge, and the
+                                            32 KiB that follow drop nothing
+top_headroom_release_order  S               R2-3. Queue A holds reserved buffers and queue B reserved,
+                                            shared and headroom buffers of one ingress group. A
+                                            drains while B is paused and XOFF must stay set. Then the
+                                            source ignores XOFF, and the frames dropped by headroom
+                                            must equal the model's headroom usage
+top_pause_late_bytes        S, D            R2-5. One queue with the largest quantum and weight 16
+                                            carries 9,216-byte frames, and its class is paused at
+                                            eight phases of the stream with the sink stalling 20 % of
+                                            clocks. At most 32 KiB and three packet starts may leave
+                                            after each rising edge
+top_lossless_many_queues    S               R2-6. Lossy jumbo frames fill the nodes down to the
+                                            reserve, then two ingress ports send one 64-byte lossless
+                                            frame to each of 1,024 empty queues. The node watermark
+                                            pauses both groups, and no lossless frame drops
+ecn_rate                    S, D            Four paused queues of one ECN-enabled group fill one
+                                            buffer at a time from both pipes through the ramp, beside
+                                            frames without ECT and frames to a group without the
+                                            enable bit. Marks below the minimum and missing marks
+                                            above the ramp fail, the mark count on the ramp must be
+                                            within four standard deviations of the configured line,
+                                            and one LFSR offset must explain every ramp decision
+==========================  ==============  ==========================================================
 
-The following cases wait for the lossless features and have no test yet: the release
-order of two queues sharing a lossless group (a release from one queue's reserve must
-not free the other's headroom), many empty lossless queues spending the node reserve
-while headroom is unspent, and the bytes that leave on a class after its pause rises
-with a large deficit and 9,216-byte packets. The following cases of the plan have no
-test yet either: bit flips in the on-chip RAM models (use case 4), port
-flush with reads in flight, the stranded-buffer bound under mixed traffic, and the
-lossless incast of use case 2.
+The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
+of the interface specification (section 4.5) before they set a Lossless bit. Their MAC
+sources send at most 32 KiB of a group after seeing its XOFF rise, finish a packet in
+progress, and resume on XON, and a source that exceeds the budget fails the test. A
+group held by XOFF blocks none of the other groups of its port.
+
+The reference model keeps each admission count of the interface specification (depth,
+the reserved, shared and headroom parts per queue and ingress port, the group sums, used
+buffers and available nodes) as a lower and an upper bound. The lower bound takes only
+certain charges and sees a release at the last egress beat, and the upper bound takes
+every possible charge and sees it 64 clocks later. A decision is called only when both
+bounds give the same outcome row, and a packet called admitted must leave. Every test
+checks the following at every clock:
+
+* ``pfc_xoff_o`` must be set within 18 clocks once a set condition is certain, and clear
+  within 18 clocks once a clear condition is certain and no set condition is possible.
+  It may change only while the condition for the change is possible. A group of a class
+  that is not lossless stays low.
+* A lossless packet admitted by the model, which includes every one that found its
+  group's headroom unspent and its node credits certain, must leave. Each lossless drop
+  must be logged with code 13 and counted in LossDrops.
+* Every buffer written on a memory channel lies in consecutive slots of its queue's
+  nodes, and the stranded buffers of the linked nodes stay within 14 per non-empty queue
+  (see section 5).
+* The ECN bit of every egress packet matches its stored header and the depth rule.
+
+The following cases of the plan have no test yet: bit flips in the on-chip RAM models
+(use case 4) and port flush with reads in flight.
 
 4. Cover Points
 ===============

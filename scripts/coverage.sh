@@ -51,7 +51,7 @@ for unit in $units; do
 done
 
 dv=$root/dv/top
-build top/S -DTOP_S --timescale 1ps/1ps --top-module tb_top -F "$root/rtl/ctm_s.f" \
+build top/S -DTOP_S --timescale 1ps/1ps --top-module tb_top -I"$dv" -F "$root/rtl/ctm_s.f" \
   "$dv/ctm_tb_pkg.sv" "$dv/ctm_tb_src.sv" "$dv/ctm_tb_sink.sv" \
   "$dv/ctm_tb_axi_mem.sv" "$dv/ctm_tb_axi_check.sv" "$dv/tb_top.sv" || failed=$((failed + 1))
 

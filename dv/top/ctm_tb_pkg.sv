@@ -21,11 +21,6 @@ package ctm_tb_pkg;
   localparam int unsigned XoffBudget        = 32 * 1024;
   localparam int unsigned StrandedPerQueue  = 2 * (SlotsPerNode - 1);
 
-  // Registers of the lossless release, by the interface specification's map
-  localparam logic [11:0] TbRegEcnCfg       = 12'h380;
-  localparam logic [11:0] TbRegLossDrops    = 12'h600;
-  localparam logic [11:0] TbRegEcnMarks     = 12'h608;
-  localparam logic [11:0] TbRegXoffStatus   = 12'h60C;
   localparam int unsigned XoffReset         = 16'hFFFF;
   localparam int unsigned XonReset          = 16'hFFFF;
   localparam int unsigned NodeWaterReset    = 0;
@@ -387,7 +382,7 @@ package ctm_tb_pkg;
       end else if (addr >= RegXon && addr < RegXon + 4 * NumGroups) begin
         ll.xon_level[g] = data[15:0];
         ll.cfg_changed_at = now;
-      end else if (addr >= TbRegEcnCfg && addr < TbRegEcnCfg + 4 * NumGroups) begin
+      end else if (addr >= RegEcnCfg && addr < RegEcnCfg + 4 * NumGroups) begin
         ll.ecn_min[g]    = data[15:0];
         ll.ecn_ramp[g]   = data[19:16];
         ll.ecn_enable[g] = data[31];

@@ -34,12 +34,25 @@
 #   node_exhaustion every node held by paused queues beside line-rate ports
 #   bank_collide   line rate to queues sharing per-queue state banks
 #   port_isolation port 0 short of credits while port 1 runs at line rate
+#   uc2_incast     3-to-1 incast of two lossless and two lossy classes
+#   xoff_mid_packet XOFF within a jumbo frame, which the source finishes
+#   top_headroom_xoff           DR-6, first headroom charge raises XOFF
+#   top_headroom_release_order  R2-3, one queue's reserve release keeps the
+#                               other's headroom
+#   top_pause_late_bytes        R2-5, bytes of a class after its pause rises
+#   top_lossless_many_queues    R2-6, fresh lossless queues at the node reserve
+#   ecn_rate       ECN marks against the depth ramp and the ingress LFSRs
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.
 #
 # node_exhaustion takes +exh_queues=N to flood only N queues, which leaves
 # nodes free and skips the node checks, for comparison.
+#
+# Every test takes +layout_trace, which prints the node and slot of each
+# buffer of a packet once it is wholly written.
+#
+# uc2_incast runs 30,000 clocks of traffic, 100,000 with +long.
 #
 # The uc1 tests run 10,000 clocks of traffic. +long runs 100,000 clocks and
 # +perf_check fails a port below 99 Gb/s on the wire, where

@@ -113,13 +113,13 @@
   // Lossless drops and marks against the registers and the model
   task automatic ll_end_counts();
     logic [31:0] data;
-    apb_read(TbRegLossDrops, data);
+    apb_read(RegLossDrops, data);
     $display("[%0d] LossDrops reads %0d, the model counts %0d lossless drops", cycle, data,
              model.lossless_drops);
     if (data != model.lossless_drops)
       model.fail($sformatf("LossDrops reads %0d, %0d lossless drops expected", data,
                            model.lossless_drops));
-    apb_read(TbRegXoffStatus, data);
+    apb_read(RegXoffStatus, data);
     if (data != pfc_xoff)
       model.fail($sformatf("XoffStatus reads 0x%08h while pfc_xoff_o is 0x%08h", data, pfc_xoff));
   endtask
@@ -545,7 +545,7 @@
     string       text;
     tb_pkt       pkt;
     g = 1 * NumClasses + 2;
-    apb_write(TbRegEcnCfg + 4 * g, (32'h1 << 31) | (EcnRamp << 16) | EcnMin);
+    apb_write(RegEcnCfg + 4 * g, (32'h1 << 31) | (EcnRamp << 16) | EcnMin);
     ll_set_pause(g, 1'b1);
     ll_set_pause(1 * NumClasses + 3, 1'b1);
     per_queue = EcnMin + (1 << EcnRamp) + 64;
@@ -587,7 +587,7 @@
     $display("ECN LFSR: %s", text);
     if (offset_hits != model.ll.ecn_ramp_pkts)
       model.fail($sformatf("no LFSR offset explains every ramp decision: %s", text));
-    apb_read(TbRegEcnMarks, data);
+    apb_read(RegEcnMarks, data);
     if (data != model.ll.ecn_marked + model.ll.ecn_above)
       model.fail($sformatf("EcnMarks reads %0d, %0d packets left marked", data,
                            model.ll.ecn_marked + model.ll.ecn_above));
