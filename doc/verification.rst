@@ -336,11 +336,24 @@ Surviving mutants M09, M23 and M24                  Equivalent by reading, and n
 Cover points ``deq_err_lost``,                      No test reaches them
 ``exec_drain_release`` and ``lookup_head_bypass``
 are not hit
-Bit flips in the on-chip RAM models, port flush,    No test yet; they need the recovery
-the stranded-buffer bound and the lossless incast   features above or internal hooks
-are not tested at the top level
+Bit flips in the on-chip RAM models and port flush  No test yet; they need the recovery
+are not tested at the top level                     features above or internal hooks
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 RTL is not run through ``verible-verilog-format``   Its default output removes the column
                                                     alignment of the house style
+Build D's incast (``uc2_incast``) reaches neither   The 1 GiB pool puts a queue's limit at
+the lossy shared limit nor lossless headroom        alpha_log2 -8 near 16,384 buffers, past
+                                                    what 30,000 clocks of incast queue. Build
+                                                    S covers both
+Under traffic the model bounds available nodes by   Node placement and frees are not seen at
+the worst-case nodes of each packet, so it rarely   the ports. Phases with nothing leaving use
+calls a change of XOFF near NodeWater one without   exact node counts
+cause
+The stranded-buffer check counts the nodes of       Node frees are not seen at the ports, so
+wholly written packets in the newest chain of each  the figure is a lower bound of the block's
+queue                                               own
+The interface specification does not tie the LFSR   ``ecn_rate`` accepts one offset from the
+value of an ECN decision to a clock                 last beat that explains every decision (6
+                                                    clocks in builds S and D)
 ==================================================  ==========================================
