@@ -164,9 +164,10 @@ checks the following at every clock:
   within 18 clocks once a clear condition is certain and no set condition is possible.
   It may change only while the condition for the change is possible. A group of a class
   that is not lossless stays low.
-* A lossless packet admitted by the model, which includes every one that found its
-  group's headroom unspent and its node credits certain, must leave. Each lossless drop
-  must be logged with code 13 and counted in LossDrops.
+* A lossless packet admitted by the model must leave. While the registers meet the node
+  reserve rule and the source obeys XOFF, a lossless packet dropped although its group's
+  headroom could hold it fails the test, whatever the model could tell of the node test.
+  Each lossless drop must be logged with code 13 and counted in LossDrops.
 * Every buffer written on a memory channel lies in consecutive slots of its queue's
   nodes, and the stranded buffers of the linked nodes stay within 14 per non-empty queue
   (see section 5).

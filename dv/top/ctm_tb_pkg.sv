@@ -24,6 +24,7 @@ package ctm_tb_pkg;
   localparam int unsigned XoffReset         = 16'hFFFF;
   localparam int unsigned XonReset          = 16'hFFFF;
   localparam int unsigned NodeWaterReset    = 0;
+  localparam int unsigned NodeRuleSlack     = 384;
 
   typedef enum int {
     ErrKindNone,
@@ -569,13 +570,27 @@ package ctm_tb_pkg;
                 pkt.row_mask & RowMaskAdmit);
     endfunction
 
-    // A lossless packet known to be dropped is logged with code 13
+    // A lossless packet known to be dropped is logged with code 13. With the
+    // node reserve rule met and the source obeying XOFF, the specification
+    // leaves headroom as the only cause, so a drop with headroom unspent fails
+    // even where the model could not call the node test.
     function void note_drop(tb_pkt pkt);
       pkt.dropped = 1;
       if (pkt.lossless_in(lossless)) begin
         lossless_drops++;
         expected_errors.push_back(ErrLossless);
+        if (pfc_react && node_rule_met() && pkt.head_left >= 0)
+          fail($sformatf("%s dropped with %0d headroom buffers of group %0d left after it",
+                         pkt.describe(), pkt.head_left, pkt.ingress_group()));
       end
+    endfunction
+
+    function bit node_rule_met();
+      longint sum;
+      sum = 0;
+      for (int h = 0; h < NumGroups; h++)
+        if ((lossless >> (h % NumClasses)) & 1) sum += ll.headroom[h];
+      return node_reserve >= sum + NodeRuleSlack && ll.node_water >= node_reserve;
     endfunction
 
     // -------------------------------------------------------------------------

@@ -2,7 +2,6 @@
 // tb_scn_lossless.svh : lossless, PFC and ECN scenarios of tb_top
 // =============================================================================
 
-  localparam int unsigned LlNodeSlack    = 384;
   localparam int unsigned LlStreamDepth  = 4;
   localparam int unsigned LlQuantumMax   = (1 << QuantumWidth) - 1;
   localparam int unsigned LlJumboCharge  = 9215;
@@ -82,11 +81,11 @@
       apb_write(RegXoff + 4 * h, xoff);
       apb_write(RegXon + 4 * h, xon);
     end
-    apb_write(RegNodeReserve, sum + LlNodeSlack);
-    apb_write(RegNodeWater, sum + LlNodeSlack);
+    apb_write(RegNodeReserve, sum + NodeRuleSlack);
+    apb_write(RegNodeWater, sum + NodeRuleSlack);
     apb_write(RegLossless, classes);
     $display("[%0d] lossless classes 0x%02h, headroom %0d on ingress ports 0x%0h, Xoff %0d, Xon %0d, NodeReserve and NodeWater %0d",
-             cycle, classes, headroom, in_ports, xoff, xon, sum + LlNodeSlack);
+             cycle, classes, headroom, in_ports, xoff, xon, sum + NodeRuleSlack);
   endtask
 
   task automatic ll_class_cfg(int unsigned port, int unsigned cls, int alpha_log2,
