@@ -135,8 +135,9 @@ top_pause_late_bytes        S, D            R2-5. One queue with the largest qua
                                             after each rising edge
 top_lossless_many_queues    S               R2-6. Lossy jumbo frames fill the nodes down to the
                                             reserve, then two ingress ports send one 64-byte lossless
-                                            frame to each of 1,024 empty queues. The node watermark
-                                            pauses both groups, and no lossless frame drops
+                                            frame to each of 1,024 empty queues. FreeNodes must fall
+                                            below NodeReserve, the node watermark pauses both
+                                            groups, and no lossless frame drops
 ecn_rate                    S, D            Four paused queues of one ECN-enabled group fill one
                                             buffer at a time from both pipes through the ramp, beside
                                             frames without ECT and frames to a group without the

@@ -484,6 +484,7 @@
     int unsigned lossy[$];
     int unsigned fill;
     int unsigned groups[$];
+    logic [31:0] free_nodes;
     groups = '{0 * NumClasses + ManyClass, 1 * NumClasses + ManyClass};
     ll_configure(8'h1 << ManyClass, 4'b0011, 600, 60000, 30000);
     for (int p = 2; p < NumPorts; p++) begin
@@ -509,6 +510,12 @@
     end
     wait_clocks(6000);
     ll_report_groups(groups);
+    read_free_settled(free_nodes);
+    $display("[%0d] FreeNodes %0d with the lossless frames held, NodeReserve %0d", cycle,
+             free_nodes, model.node_reserve);
+    if (free_nodes >= model.node_reserve)
+      model.fail($sformatf("FreeNodes reads %0d, the lossless frames never reached the reserve of %0d",
+                           free_nodes, model.node_reserve));
     foreach (groups[i])
       if (model.xoff_rises[groups[i]] == 0)
         model.fail($sformatf("group %0d was never paused with the nodes at the watermark",
