@@ -161,14 +161,16 @@ every possible charge and sees it 64 clocks later. A decision is called only whe
 bounds give the same outcome row, and a packet called admitted must leave. Every test
 checks the following at every clock:
 
-* ``pfc_xoff_o`` must be set within 18 clocks once a set condition is certain, and clear
-  within 18 clocks once a clear condition is certain and no set condition is possible.
+* ``pfc_xoff_o`` must be set within 18 clocks (the specification's 16 and two for
+  sampling) once a set condition is certain, and clear within 18 clocks once a clear
+  condition is certain and no set condition is possible.
   It may change only while the condition for the change is possible. A group of a class
   that is not lossless stays low.
 * A lossless packet admitted by the model must leave. While the registers meet the node
   reserve rule and the source obeys XOFF, a lossless packet dropped although its group's
   headroom could hold it fails the test, whatever the model could tell of the node test.
-  Each lossless drop must be logged with code 13 and counted in LossDrops.
+  Each lossless drop must be logged with code 13, and the lossless tests end by
+  comparing LossDrops and XoffStatus with the model and the port.
 * Every buffer written on a memory channel lies in consecutive slots of its queue's
   nodes, and the stranded buffers of the linked nodes stay within 14 per non-empty queue
   (see section 5).

@@ -4,7 +4,6 @@
 
   localparam int unsigned LlStreamDepth  = 4;
   localparam int unsigned LlQuantumMax   = (1 << QuantumWidth) - 1;
-  localparam int unsigned LlJumboCharge  = 9215;
   localparam real         LlEcnSigmas    = 4.0;
 
   // ---------------------------------------------------------------------------
