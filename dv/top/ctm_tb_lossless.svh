@@ -78,6 +78,8 @@
     longint      head_peak[NumGroups];
     int unsigned head_charges[NumGroups];
     int unsigned head_charges_sure[NumGroups];
+    longint      clocks_called[NumGroups];
+    longint      clocks_lossless[NumGroups];
 
     // LFSR of each ingress pipe, from the first clock after reset
     logic [31:0] lfsr_hist[NumPipes][$];
@@ -280,6 +282,10 @@
         if (set_possible) set_possible_at[h] = now;
         if (clear_possible) clear_possible_at[h] = now;
         need = set_certain ? 1 : (clear_certain && !set_possible) ? 0 : -1;
+        if ((lossless >> (h % NumClasses)) & 1) begin
+          clocks_lossless[h]++;
+          if (need >= 0) clocks_called[h]++;
+        end
         if (need != want[h]) begin
           want[h]       = need;
           want_since[h] = now;

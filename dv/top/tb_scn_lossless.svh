@@ -124,10 +124,11 @@
 
   function automatic void ll_report_groups(int unsigned groups[$]);
     foreach (groups[i])
-      $display("group %0d: %0d XOFF edges, %0d XOFF seen by its source, at most %0d bytes sent after one, headroom peak %0d buffers, %0d headroom charges",
+      $display("group %0d: %0d XOFF edges, %0d XOFF seen by its source, at most %0d bytes sent after one, headroom peak %0d buffers, %0d headroom charges, XOFF level called in %0.1f %% of its lossless clocks",
                groups[i], model.ll.xoff_edges[groups[i]], model.xoff_rises[groups[i]],
                model.xoff_bytes_worst[groups[i]], model.ll.head_peak[groups[i]],
-               model.ll.head_charges[groups[i]]);
+               model.ll.head_charges[groups[i]], 100.0 * real'(model.ll.clocks_called[groups[i]]) /
+               real'(model.ll.clocks_lossless[groups[i]] > 0 ? model.ll.clocks_lossless[groups[i]] : 1));
   endfunction
 
   function automatic void ll_expect_no_lossless_drop();
