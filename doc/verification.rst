@@ -42,13 +42,17 @@ table with what each must show.
 Test          Scope
 ============  ==============================================================================
 ingwr         Staging alignment, errored packets, admission handshake, write bursts, commit
-              order, write error poisoning, staging release order
-adm           Thresholds, node credits and reserve, two requests per clock, releases
+              order, write error poisoning, staging release order, staging bit flips
+adm           Thresholds, node credits and reserve, two requests per clock, releases split
+              by parts, headroom and its release order, XOFF against a model in every
+              clock, node watermark, ECN mark rate on the ramp, quarantine and flush,
+              counter events and status counters, admission RAM bit flips
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
               and conflicts under traffic, bitmap SECDED, rates over 20,000 clocks
-bufm_rate     Drain rate and allocation rate with the free nodes in the stacks
+bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
+              SECDED, rebuild of the channel that lost its stack
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
@@ -57,7 +61,7 @@ sch           DWRR shares, strict and weighted classes, debt of an idle class, p
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
               rates over 10^6 clocks, a shaped class skipped, pause cap with 9,216-byte
-              packets
+              packets, single and double bit flips in every scheduler RAM
 rd            Burst issue, ID use, reorder into packet order, four beats per clock, error
               marking
 egr           Framing, header strip and check, error EOP causes, poison table, releases,
@@ -67,7 +71,17 @@ sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, re
 csr           Register reset values and access, an access in the first clock after reset,
               indirect table access, error log order and overflow, interrupt, scrub pacing,
               reset in mid-traffic
+ram_macro     RAM wrappers tiled from the platform macro models against a reference model,
+              for seven shapes including a partial last row and an array left in flops
 ============  ==============================================================================
+
+The ``adm`` testbench decides every request with a model of the interface
+specification and the unit's timing (architecture, section 9.3), and compares each
+release split, the group usage and ``pfc_xoff_o`` in every clock. On the ECN ramp the
+marks are random, so their count is compared with the sum of the mark probabilities of
+the decisions on the ramp and must lie within four standard deviations of it. With
+seed 1 (``make unit T=adm``) 1,113 marks were counted against 1,095.6 expected, with a
+standard deviation of 14.0.
 
 3. Top-Level Tests
 ==================
@@ -88,6 +102,12 @@ uc1_64 ... uc1_mix          S, D            Every port at 100 Gb/s with 64, 65, 
 spread_64                   S               64-byte frames at 100 Gb/s per port, each to one of
                                             4,096 queues, so nearly every packet takes and frees a
                                             node; fails below 99 Gb/s on the wire per port
+audit_traffic               S               Periodic audits from the start of traffic to 256 queues
+                                            per port; every packet unchanged, the last sweep returns
+                                            nothing, every node free at the end
+stack_rebuild               S               Two flipped bits in a channel's on-chip free stack; the
+                                            channel loses its lists (StackLost, code 10), and an
+                                            audit under traffic rebuilds them (Rebuilds, free count)
 backpressure                S               Egress stalls, port credits and memory stalls
 err_eop                     S               Errored ingress packets between good ones on one queue,
                                             so the good packets around an errored EOP share nodes
@@ -108,6 +128,9 @@ port_isolation              S               Jumbo backlog on port 0 with its cre
 node_exhaustion             S               Two ports paused, one 64-byte packet to each of more queues
                                             than there are nodes
 bank_collide                S               64-byte line rate to queues that share every bank index
+audit                       S, D            Audits by AuditCtrl and by AuditPeriod under half-rate
+                                            mixed traffic; two complete, the last sweep returns no
+                                            node, and the scoreboard and FreeNodes stay exact
 uc2_incast                  S, D            Use case 2. Ingress ports 0, 1 and 3 at 100 Gb/s each into
                                             egress port 2, which its credits pace to 100 Gb/s, a
                                             quarter each on lossy classes 0 and 1 and lossless classes
@@ -185,6 +208,7 @@ The following cases of the plan have no test yet: bit flips in the on-chip RAM m
 Every test run collects the following cover points:
 
 * both pipes ending a packet to one queue in one clock
+* two decisions on one lossless ingress group in one clock (``adm`` unit test count)
 * a tail read of a queue in the clock after its drain
 * a drain decision blocked by an in-flight enqueue
 * a head parked after the last slot that later moves to a successor
@@ -272,8 +296,17 @@ Build D misses 100 Gb/s per port at every size      300-clock reads with 96 in f
 55.7 at 1,500, 48.4 to 59.4 at 9,216, 50.4 to 51.9  reach about half of the 41 and 68 Gb/s
 on the mix)                                         estimates; the cause of that half is not
                                                     yet found
-Headroom, XOFF and XON, the node watermark and      Later step; ``pfc_xoff_o`` is held low,
-ECN marking are not built                           ECN is zero, use case 2 is not run
+``node_exhaustion`` in build D (not in the test     The build D read rate above; the figure
+list) carries 19.77 Gb/s on a line-rate port        is the same on the tree before the
+against 95 (``dv/top/run.sh D node_exhaustion``)    lossless admission changes
+A double error in ingress staging is flagged on     ``ctm_wr`` does not poison the packet on
+``stg_rd_err_o`` but the packet leaves with a good  it yet
+EOP
+The admission counter events are not consumed       The per-queue counters are a later step
+The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
+21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
+Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
+clocks lose error log entries                       queue of four; LossDrops counts every drop
 A shaped class can be overdrawn by one service per  Services issued while the token count
 queue, so a slow class with many queues or large    is still positive are charged when they
 quanta exceeds its rate over 10^6 clocks by more    return; only the unit test's one-queue
@@ -296,21 +329,21 @@ shadowed configuration updates are not built
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-Staging and the reorder buffer have no SECDED       Second review case R2-1, not built
-The release order of R2-3 and the node reserve      Built with headroom, a later step
-rule of R2-6
+The reorder buffer has no SECDED                    Second review case R2-1, not built
 Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
 and the scrubber walks every node, free or not      and rewritten by the next enqueue only
-A pure drain frees 0.73 nodes per clock, and        One link request per clock serves the
-allocation from the free stacks reaches 0.84        free stacks of all channels. Parallel
-(``make unit T=bufm_rate``, listed xfail), against  spill and refill need a free-stack port
-1.55 needed. Balanced takes and frees reach 2.0     per link bank. Egress waits on the free
-                                                    path during a drain
-64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. The free-node
-reach 95.4 to 97.0 Gb/s per port on the wire in     manager sustains 2.0 takes and 2.0 frees
-build S (``make test``), against 99                 per clock in its unit test, and the tree
+In build D a drain past the on-chip stacks (about  Link memory serves one channel's stack
+33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
+allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
+per clock                                           per clock (``make unit T=bufm_rate``)
+64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. In that run
+reach 95.4 to 97.0 Gb/s per port on the wire in     the free-node manager held no free and
+build S (``make test``), against 99                 always showed two nodes, and ingress
+                                                    ``tready`` stayed high, so the loss is on
+                                                    the dequeue and scheduling side (see the
+                                                    fresh-queue commit item above). The tree
                                                     before the free-node changes measures the
-                                                    same; the cause is not yet found
+                                                    same
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node
@@ -326,23 +359,34 @@ without an error event
 Three-beat buffers use three of the eight reorder   Banking by beat index; the cap of 0.9
 banks                                               buffers per clock is above the 0.78
                                                     needed
+A double-bit error in a class round list or an      The lists are not rebuilt from the active
+active flag leaves the queues behind it unserved    flags
+until reset
 A queue that rejoins in the clock in which another  List A takes one push per clock
 queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No synthesis or layout run (``make synth``,         Not built; timing of every stage is
 ``make pnr``)                                       estimated only
+The clock before the admission decision adds the    By estimate about four adder delays,
+depth, three clocks of charges and the ECN minimum  above the budget of two
+before its compares
 The free-node proof is bounded at 18 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
+The free-node proof ties the audit inputs low and   The proof harness has no model of marks
+leaves out the on-chip free stack                   or of the stack RAM yet; the unit tests
+                                                    cover both
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
 One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it. By
-served at 66 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run: eight packets
+served at 63 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run: eight packets
 (``make test``)                                     of a queue share a node in one channel,
                                                     and 64-byte frames need 1.16 read beats
                                                     per clock from it against one, plus the
-                                                    writes
+                                                    writes. The scheduler's SECDED decode
+                                                    stage added a clock to each service of a
+                                                    queue, which took it from 66 Gb/s
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
 Cover points ``deq_err_lost``,                      No test reaches them

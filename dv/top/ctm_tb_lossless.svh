@@ -15,6 +15,7 @@
                                          (1 << RowHeadroom);
   localparam int unsigned XoffLatency  = 16 + 2;
   localparam int unsigned EcnOffsets   = 24;
+  localparam int unsigned LfsrStepsPerClock = 16;
 
   typedef enum int {
     TriFalse,
@@ -333,8 +334,12 @@
 
     // Called once per clock after reset
     function void lfsr_step();
-      for (int p = 0; p < NumPipes; p++)
-        lfsr_hist[p].push_back(lfsr_next(lfsr_hist[p][$]));
+      logic [31:0] x;
+      for (int p = 0; p < NumPipes; p++) begin
+        x = lfsr_hist[p][$];
+        for (int k = 0; k < LfsrStepsPerClock; k++) x = lfsr_next(x);
+        lfsr_hist[p].push_back(x);
+      end
     endfunction
 
     function logic [31:0] lfsr_at(int unsigned pipe, longint cycle);

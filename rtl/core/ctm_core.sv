@@ -87,13 +87,16 @@ module ctm_core
   adm_rel_t     [NumPipes-1:0] adm_rel;
 
   logic         [NumPipes-1:0] node_ret_valid;
-  cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
-  adm_stat_t                   adm_stat;
-  logic                        unused_cnt_evt;
-
-  assign unused_cnt_evt = ^adm_cnt_evt;
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
+
+  // Admission hooks not yet taken up by the counters and the write path
+  cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
+  adm_stat_t                   adm_stat;
+  logic         [NumPipes-1:0] stg_rd_err;
+  logic                        unused_adm_hooks;
+
+  assign unused_adm_hooks = ^{adm_cnt_evt, stg_rd_err};
 
   logic         [NumPipes-1:0] alloc_valid;
   node_t        [NumPipes-1:0] alloc_node;
@@ -151,6 +154,9 @@ module ctm_core
   logic                        scrub_req_valid;
   node_t                       scrub_req_node;
   logic                        scrub_req_ready;
+  logic         [NumPipes-1:0] scrub_head_valid;
+  logic [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index;
+  logic         [NumPipes-1:0] scrub_head_ready;
 
   logic                        tab_req_valid;
   tab_req_t                    tab_req;
@@ -256,6 +262,7 @@ module ctm_core
       .stg_rd_en_i     (stg_rd_en[pipe]),
       .stg_rd_line_i   (stg_rd_line[pipe]),
       .stg_rd_data_o   (stg_rd_data[pipe]),
+      .stg_rd_err_o    (stg_rd_err[pipe]),
       .stg_done_i      (stg_done[pipe]),
       .err_valid_o     (err_valid[UnitIng0 + pipe]),
       .err_o           (err[UnitIng0 + pipe])
@@ -356,6 +363,9 @@ module ctm_core
     .scrub_req_valid_i   (scrub_req_valid),
     .scrub_req_node_i    (scrub_req_node),
     .scrub_req_ready_o   (scrub_req_ready),
+    .scrub_head_valid_i  (scrub_head_valid),
+    .scrub_head_index_i  (scrub_head_index),
+    .scrub_head_ready_o  (scrub_head_ready),
     .ctl_valid_i         (ctl_valid),
     .ctl_i               (ctl),
     .ctl_ready_o         (ctl_ready),
@@ -613,6 +623,9 @@ module ctm_core
     .scrub_req_valid_o (scrub_req_valid),
     .scrub_req_node_o  (scrub_req_node),
     .scrub_req_ready_i (scrub_req_ready),
+    .scrub_head_valid_o (scrub_head_valid),
+    .scrub_head_index_o (scrub_head_index),
+    .scrub_head_ready_i (scrub_head_ready),
     .log_count_o       (log_count),
     .log_head_o        (log_head),
     .log_pop_i         (log_pop),
