@@ -37,12 +37,25 @@
 #   bank_collide   line rate to queues sharing per-queue state banks
 #   port_isolation port 0 short of credits while port 1 runs at line rate
 #   audit          audits started by register and periodically under traffic
+#   uc2_incast     3-to-1 incast of two lossless and two lossy classes
+#   xoff_mid_packet XOFF within a jumbo frame, which the source finishes
+#   top_headroom_xoff           DR-6, first headroom charge raises XOFF
+#   top_headroom_release_order  R2-3, one queue's reserve release keeps the
+#                               other's headroom
+#   top_pause_late_bytes        R2-5, bytes of a class after its pause rises
+#   top_lossless_many_queues    R2-6, fresh lossless queues at the node reserve
+#   ecn_rate       ECN marks against the depth ramp and the ingress LFSRs
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.
 #
 # node_exhaustion takes +exh_queues=N to flood only N queues, which leaves
 # nodes free and skips the node checks, for comparison.
+#
+# Every test takes +layout_trace, which prints the node and slot of each
+# buffer of a packet once it is wholly written.
+#
+# uc2_incast runs 30,000 clocks of traffic, 100,000 with +long.
 #
 # The uc1 tests run 10,000 clocks of traffic over eight queues per port, or
 # +uc1_queues=N queues. +long runs 100,000 clocks. +perf_check fails a port
@@ -82,7 +95,7 @@ if [[ ! -x $out/sim ]] || [[ -n $(find "$root/rtl" "$dv" -newer "$out/sim" -name
    || [[ -n $(find "$root/rtl" -newer "$out/sim" -name '*.f' -print -quit) ]]; then
   verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ps/1ps -O2 -CFLAGS -O1 \
-    -I"$root/rtl/common" "$root/lint/verilator.vlt" -D$define \
+    -I"$root/rtl/common" -I"$dv" "$root/lint/verilator.vlt" -D$define \
     --top-module tb_top --Mdir "$out" -o sim \
     "${sources[@]}" "$dv/ctm_tb_pkg.sv" "$dv/ctm_tb_src.sv" "$dv/ctm_tb_sink.sv" \
     "$dv/ctm_tb_axi_mem.sv" "$dv/ctm_tb_axi_check.sv" "$dv/tb_top.sv" \

@@ -372,13 +372,10 @@ module tb_top;
   // with rst_ni already low and random state.
   always @(posedge clk) begin
     if (model != null && cycle > 1) begin
-      for (int g = 0; g < NumGroups; g++)
-        if (pfc_xoff[g] !== 1'b0 && !((model.lossless >> (g % NumClasses)) & 1))
-          model.fail($sformatf("pfc_xoff_o is 0x%08h, XOFF of a class that is not lossless",
-                               pfc_xoff));
+      if (rst_n) model.observe_xoff(pfc_xoff);
       if (!rst_n) begin
         if (s_tready !== '0 || m_tvalid !== '0 || pready !== 1'b0 || irq !== 1'b0 ||
-            partner_rst_n !== 1'b0)
+            partner_rst_n !== 1'b0 || pfc_xoff !== '0)
           model.fail("an output is active while rst_ni is low");
 `ifndef TOP_S
         if (awvalid !== '0 || wvalid !== '0 || arvalid !== '0)
@@ -477,6 +474,8 @@ module tb_top;
       release_cycle <= 0;
       partner_cycle <= 0;
     end else begin
+      if (release_cycle == 0) model.ll.lfsr_reset(cycle);
+      else model.ll.lfsr_step();
       if (release_cycle == 0) release_cycle <= cycle;
       if (partner_rst_n === 1'b1 && partner_cycle == 0) partner_cycle <= cycle;
     end
@@ -568,6 +567,8 @@ module tb_top;
     $display("sent %0d, accepted %0d, undecided %0d, dropped %0d, received %0d, error EOPs %0d, errored ingress %0d, lost by reset %0d",
              model.sent, model.accepted, model.maybe, model.dropped, model.received,
              model.err_eops, model.bad_sent, model.lost_by_reset);
+    $display("stranded buffers at most %0d, at cycle %0d with %0d non-empty queues",
+             model.stranded_worst, model.stranded_worst_at, model.stranded_worst_queues);
     if (model.fail_count == 0)
       $display("TEST PASSED %s", test_name);
     else
@@ -1532,6 +1533,8 @@ module tb_top;
                              model.wire_rate(p, clocks - 2000), CollideGbps));
   endtask
 
+`include "tb_scn_lossless.svh"
+
   initial begin
     model      = new();
     rst_n      = 1'b0;
@@ -1578,6 +1581,13 @@ module tb_top;
       "audit_traffic": run_audit_traffic();
       "stack_rebuild": run_stack_rebuild();
       "audit":         run_audit();
+      "uc2_incast",
+      "xoff_mid_packet",
+      "top_headroom_xoff",
+      "top_headroom_release_order",
+      "top_pause_late_bytes",
+      "top_lossless_many_queues",
+      "ecn_rate":      run_lossless_scenario(test_name);
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
