@@ -136,7 +136,9 @@ lossless incast of use case 2.
 Every test run collects the following cover points:
 
 * both pipes ending a packet to one queue in one clock
-* two decisions on one lossless ingress group in one clock (``adm`` unit test count)
+* two decisions on one lossless ingress group in one clock behind a headroom charge,
+  a pause held by headroom alone, a pause below the node watermark, an ECN mark, a
+  quarantine drop, a flush return and a double-bit error in an admission RAM (``adm``)
 * a tail read of a queue in the clock after its drain
 * a drain decision blocked by an in-flight enqueue
 * a head parked after the last slot that later moves to a successor

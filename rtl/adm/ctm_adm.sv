@@ -567,6 +567,9 @@ module ctm_adm
   `CTM_ASSERT(adm_flush_hold, flush_ret_i.valid && !flush_ret_ready_o |=>
                               flush_ret_i.valid && $stable(flush_ret_i.queue))
   `CTM_ASSERT(adm_quar_in_init, !init_done_q |-> !quar_i.valid)
+  `CTM_COVER(adm_cover_flush, flush_take)
+  `CTM_COVER(adm_cover_quarantine_drop, quar_inc != '0)
+  `CTM_COVER(adm_cover_ecc_double, ecc.double)
   `CTM_ASSERT_KNOWN(adm_res_valid_known, res_valid_o)
   `CTM_ASSERT_KNOWN(adm_xoff_known, pfc_xoff_o)
 

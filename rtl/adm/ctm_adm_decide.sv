@@ -351,5 +351,8 @@ module ctm_adm_decide
   `CTM_ASSERT(decide_accept_valid, (accept[0] -> s4_i[0].valid) && (accept[1] -> s4_i[1].valid))
   `CTM_ASSERT(decide_mark_accepted, (verdict_o[0].mark -> accept[0]) &&
                                     (verdict_o[1].mark -> accept[1]))
+  `CTM_COVER(decide_cover_head_pair, accept[0] && verdict_o[0].kind == ChargeHeadroom &&
+                                     s4_i[1].valid && group[0] == group[1])
+  `CTM_COVER(decide_cover_mark, verdict_o[0].mark || verdict_o[1].mark)
 
 endmodule

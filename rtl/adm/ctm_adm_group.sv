@@ -113,6 +113,19 @@ module ctm_adm_group
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic head_only_pause;
+
+  always_comb begin
+    head_only_pause = 1'b0;
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      head_only_pause = head_only_pause ||
+                        (xoff_q[group] && head_q[group] != '0 && shared_q[group] == '0);
+    end
+  end
+
+  `CTM_COVER(adm_group_cover_head_only, head_only_pause)
+  `CTM_COVER(adm_group_cover_watermark, low_nodes && xoff_q != '0)
+
   for (genvar group = 0; group < NumGroups; group++) begin : g_check
     `CTM_ASSERT(adm_group_head_range, !head_q[group][DepthWidth-1])
     `CTM_ASSERT(adm_group_shared_range, !shared_q[group][DepthWidth-1])
