@@ -105,8 +105,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - The write-back goes through the owner's port and is dropped if the owner wrote the
        word after the scrub read.
      - Unit test ``qm_enq`` (scrub write-back dropped after an enqueue write). A top-level
-       test with flips under traffic is planned. The tail, epoch and head RAMs are not
-       scrubbed yet (known issues).
+       test with flips under traffic is planned. Unit test ``qm_deq`` (head state flips
+       under traffic corrected by the dequeue or the scrubber, an idle head rewritten by
+       the scrubber). The tail and epoch RAMs are not scrubbed yet (known issues).
    * - DR-10
      - The audit sweep frees nodes whose release records, or whose writes beyond a broken
        link, are still in flight.
@@ -329,12 +330,13 @@ its RTL was written. They are listed in the following table.
        marked, so no sweep returns them.
      - Medium
      - Fixed. The ready list is kept, stays counted and is allocated after the rebuild.
-     - Unit test ``bufm`` (stack loss, rebuild, exact free count).
+     - Unit test ``bufm`` (stack loss, rebuild, exact free count). Top-level test
+       ``stack_rebuild`` in build S.
    * - B-3
      - During a rebuild a free of a node in a word the sweep has not reached is listed by
        the free and again by the sweep.
      - High
      - Fixed. A lost channel lists a free only in a word the sweep has passed. The sweep
        uses lane 1, so it sees a free of the same word on lane 0 in the same clock.
-     - Unit test ``bufm`` rebuilds at rest only. A rebuild under traffic is planned.
+     - Unit test ``bufm`` (rebuild under traffic, exact free count).
 

@@ -610,11 +610,52 @@ module tb_top;
     end
   endtask
 
+  // Audits under traffic: one started by AuditCtrl and periodic ones after it.
+  // Nothing is leaked, so every sweep returns no node, and the scoreboard and
+  // the final free count catch a linked node that a sweep gave back.
+  task automatic run_audit();
+    longint      start;
+    logic [31:0] data;
+    int unsigned audits;
+    start = cycle;
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.5;
+      model.gen[p].sizes      = '{64, 257, 1500, 9216};
+      model.gen[p].stop_cycle = start + 40000;
+      model.gen[p].next_due   = real'(start);
+      for (int i = 0; i < 8; i++) model.gen[p].queues.push_back(make_queue(p ^ 2, i, 17 * i + p));
+    end
+    wait_clocks(1500);
+    apb_write(RegAuditCtrl, 32'h1);
+    apb_write(RegAuditPeriod, 32'd1000);
+    apb_write(RegAuditCtrl, 32'h2);
+
+    // A walk of every queue takes about four clocks per queue and pipe
+    do begin
+      wait_clocks(500);
+      apb_read(RegAuditStatus, data);
+    end while ((data[31:16] < 2) && (cycle - start < 400000));
+    apb_write(RegAuditCtrl, 32'h0);
+    drain();
+    start = cycle;
+    do begin
+      wait_clocks(100);
+      apb_read(RegAuditStatus, data);
+    end while (data[0] && (cycle - start < 200000));
+    audits = data[31:16];
+    apb_read(RegAuditRet, data);
+    $display("[%0d] audits completed %0d, last sweep returned %0d nodes", cycle, audits, data);
+    if (audits < 2) model.fail($sformatf("only %0d audits completed", audits));
+    if (data != 0) model.fail($sformatf("an audit sweep returned %0d nodes with none leaked", data));
+  endtask
+
   // 64-byte frames at line rate, each to one of 4,096 queues per port, so
   // nearly every packet takes a node and frees it. The rate is always checked.
   task automatic run_spread_64();
-    longint start;
-    longint clocks;
+    longint      start;
+    longint      clocks;
+    logic [31:0] data;
     clocks = long_run ? 100000 : 10000;
     start  = cycle;
     model.meas_start = start + 2000;
@@ -636,6 +677,115 @@ module tb_top;
       if (model.wire_rate(p, clocks - 2000) < 99.0)
         model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, target 100", p,
                              model.wire_rate(p, clocks - 2000)));
+    // No free stack was lost or rebuilt
+    apb_read(RegStackLost, data);
+    if (data != '0) model.fail($sformatf("StackLost reads 0x%08h", data));
+    apb_read(RegRebuilds, data);
+    if (data != '0) model.fail($sformatf("Rebuilds reads 0x%08h", data));
+  endtask
+
+  // Periodic audits, back to back, under traffic to 256 queues per port.
+  // Every packet must pass unchanged, the last audit may return no node, and
+  // the free count ends at every node.
+  task automatic run_audit_traffic();
+    longint      clocks;
+    logic [31:0] data;
+    int unsigned audits;
+    clocks = long_run ? 100000 : 10000;
+    apb_write(RegAuditPeriod, 32'd0);
+    apb_write(RegAuditCtrl, 32'h3);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.9;
+      model.gen[p].sizes      = '{64, 65, 257, 1500};
+      model.gen[p].stop_cycle = cycle + clocks;
+      model.gen[p].next_due   = real'(cycle);
+      for (int i = 0; i < 256; i++)
+        model.gen[p].queues.push_back(make_queue(p ^ 1, i % NumClasses, 3 * i + p));
+    end
+    drain();
+
+    // Stop the periodic start and let the last audit end
+    apb_write(RegAuditCtrl, 32'h0);
+    do begin
+      wait_clocks(64);
+      apb_read(RegAuditStatus, data);
+    end while (data[0]);
+    audits = data[31:16];
+    apb_read(RegAuditRet, data);
+    $display("audits completed %0d, last returned %0d nodes", audits, data[19:0]);
+    if (audits < 1) model.fail("no audit completed");
+    if (data[19:0] != 0) model.fail($sformatf("the last audit returned %0d nodes", data[19:0]));
+    apb_read(RegStackLost, data);
+    if (data != '0) model.fail($sformatf("StackLost reads 0x%08h", data));
+  endtask
+
+  // Two flipped bits in the top entry of channel 5's on-chip free stack lose
+  // that channel's lists at its next pop, and an audit rebuilds them. The
+  // stack is filled first by a paused burst of one-node packets.
+  task automatic run_stack_rebuild();
+`ifdef TOP_S
+    logic [31:0] data;
+    int          top;
+    longint      start;
+    pfc_pause = '1;
+    model.set_pause('1);
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.5;
+      model.gen[p].sizes      = '{257};
+      model.gen[p].stop_cycle = cycle + 4000;
+      model.gen[p].next_due   = real'(cycle);
+      for (int i = 0; i < 512; i++)
+        model.gen[p].queues.push_back(make_queue(p ^ 2, i % NumClasses, i));
+    end
+    wait_clocks(4500);
+    pfc_pause = '0;
+    model.set_pause('0);
+    drain();
+
+    top = int'(dut.u_core.u_bufm.g_chan[5].u_chan.g_local.u_local.count_q) - 1;
+    $display("channel 5 holds %0d nodes in its on-chip stack", top + 1);
+    if (top < 1) begin
+      model.fail("channel 5's on-chip stack is empty after the burst");
+      return;
+    end
+    dut.u_core.u_bufm.g_chan[5].u_chan.g_local.u_local.u_ram.mem_q[top][0] ^= 1'b1;
+    dut.u_core.u_bufm.g_chan[5].u_chan.g_local.u_local.u_ram.mem_q[top][4] ^= 1'b1;
+    model.expected_errors.push_back(ErrStackLost);
+
+    // Traffic until channel 5 pops the entry
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.8;
+      model.gen[p].sizes      = '{64};
+      model.gen[p].stop_cycle = cycle + 6000;
+      model.gen[p].next_due   = real'(cycle);
+    end
+    start = cycle;
+    do begin
+      wait_clocks(50);
+      apb_read(RegStackLost, data);
+    end while (data == '0 && cycle - start < 6000);
+    if (data != 32'h0000_0020) model.fail($sformatf("StackLost reads 0x%08h", data));
+
+    // An audit under the remaining traffic rebuilds the channel
+    apb_write(RegAuditCtrl, 32'h1);
+    start = cycle;
+    do begin
+      wait_clocks(64);
+      apb_read(RegAuditStatus, data);
+    end while ((data[0] || data[31:16] == 0) && cycle - start < 200000);
+    apb_read(RegStackLost, data);
+    if (data != '0) model.fail($sformatf("StackLost reads 0x%08h after the audit", data));
+    apb_read(RegRebuilds, data);
+    if (data != 32'd1) model.fail($sformatf("Rebuilds reads %0d after the audit", data));
+    apb_read(RegAuditRet, data);
+    $display("audit returned %0d nodes", data[19:0]);
+    drain();
+`else
+    model.fail("stack_rebuild needs the on-chip bank groups of build S");
+`endif
   endtask
 
   task automatic run_backpressure();
@@ -1398,6 +1548,9 @@ module tb_top;
       "bank_collide":  run_bank_collide();
       "port_isolation": run_port_isolation();
       "spread_64":     run_spread_64();
+      "audit_traffic": run_audit_traffic();
+      "stack_rebuild": run_stack_rebuild();
+      "audit":         run_audit();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
