@@ -166,7 +166,7 @@ No lossless drop while headroom is unspent            Reference model compare
 
 SymbiYosys proves conservation of nodes in ``ctm_bufm`` and ordering in the ``ctm_rd``
 reorder buffer at small sizes (``make formal``). The reorder buffer proof is unbounded
-(k-induction). The free-node proof is bounded at 18 clocks. The formal document gives
+(k-induction). The free-node proof is bounded at 21 clocks. The formal document gives
 the properties, sizes, depths and run times. Each property also runs as concurrent SVA in
 a Verilator simulation of the same harness.
 
@@ -281,7 +281,7 @@ round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No synthesis or layout run (``make synth``,         Not built; timing of every stage is
 ``make pnr``)                                       estimated only
-The free-node proof is bounded at 18 clocks, and    Unbounded runs did not finish; see the
+The free-node proof is bounded at 21 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
 The free-node proof ties the audit inputs low and   The proof harness has no model of marks

@@ -11,11 +11,11 @@ race
 
 [options]
 nodes: mode bmc
-nodes: depth 18
+nodes: depth 21
 frees: mode bmc
-frees: depth 18
+frees: depth 21
 counts: mode bmc
-counts: depth 18
+counts: depth 21
 cover: mode cover
 cover: depth 23
 race: mode bmc
