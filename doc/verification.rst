@@ -252,14 +252,14 @@ In build D a drain past the on-chip stacks (about  Link memory serves one channe
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
 per clock                                           per clock (``make unit T=bufm_rate``)
-64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. In that run
-reach 95.4 to 97.0 Gb/s per port on the wire in     the free-node manager held no free and
-build S (``make test``), against 99                 always showed two nodes, and ingress
-                                                    ``tready`` stayed high, so the loss is on
-                                                    the dequeue and scheduling side (see the
-                                                    fresh-queue commit item above). The tree
-                                                    before the free-node changes measures the
-                                                    same
+64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. In an earlier
+reach 96.3 to 96.8 Gb/s per port on the wire in     run with a probe on its ports, the
+build S (``make test``), against 99                 free-node manager held no free and always
+                                                    showed two nodes, and ingress ``tready``
+                                                    stayed high, so the loss is on the
+                                                    dequeue and scheduling side. The tree
+                                                    before the free-node changes measured
+                                                    95.9 to 96.7 Gb/s
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node
