@@ -236,8 +236,10 @@ Lost events of units other than ``ctm_qm`` are not  Only the queue manager repor
 counted in LostEvents bits 31:16                    event; the log counts its own
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
-The conservation proof of ``formal/bufm`` has no    Waits for the free-node manager's audit
-audit return or stack rebuild                       side to land
+The conservation proof of ``formal/bufm`` ties     The harness has no model of marks, the
+the audit inputs low and leaves out the on-chip     sweep or the stack RAM yet; the unit and
+free stack, so it has no audit return or stack      top-level tests cover them
+rebuild
 Per-queue enqueue, drop and mark counters and       Later step
 shadowed configuration updates are not built
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
@@ -284,9 +286,6 @@ No synthesis or layout run (``make synth``,         Not built; timing of every s
 The free-node proof is bounded at 21 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
-The free-node proof ties the audit inputs low and   The proof harness has no model of marks
-leaves out the on-chip free stack                   or of the stack RAM yet; the unit tests
-                                                    cover both
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
 One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it. By
