@@ -464,19 +464,24 @@ module tb_sram;
       wait_idle();
       err_ready = 1'b0;
       flip(1010, 40);
+      flip(1012, 77);
       issue_read(1008, 7, none);
       wait_idle();
       if (!err_valid) fail("no event waiting for the log");
+      if (err.node != beat_node(1010) || err.code != ErrEccSingle)
+        fail($sformatf("waiting event code %0d node %0h, expected the first error", err.code,
+                       err.node));
       reset_dut(2);
       repeat (2) @(posedge clk);
       if (err_valid !== 1'b0) fail("error event still waiting after reset");
       err_ready = 1'b1;
       flip(1010, 40);
+      flip(1012, 77);
       queue_write(1010, 0);
       wait_idle();
       repeat (4) @(posedge clk);
       if (events.size() != 0) fail($sformatf("%0d events after the reset", events.size()));
-      $display("sram: a waiting error event is cleared by reset");
+      $display("sram: a second error while one waits is not reported, and reset clears the waiting one");
       addr = 0;
     end
 
