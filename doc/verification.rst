@@ -47,7 +47,8 @@ adm           Thresholds, node credits and reserve, two requests per clock, rele
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
-              and conflicts under traffic, bitmap SECDED, rates over 20,000 clocks
+              and conflicts under traffic, a mark flood, bitmap SECDED, rates over 20,000
+              clocks
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
@@ -265,11 +266,11 @@ build S (``make test``), against 99                 free-node manager held no fr
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node
-A mark that finds its channel's 8-entry queue full  Not seen in any test (cover points
-is dropped, and so is a second conflict of a        ``chan_mark_overflow`` and
-channel while one waits                             ``bufm_conflict_dropped``); a lost mark
-                                                    stops that channel's sweep from
-                                                    returning used nodes
+A mark that finds its channel's 8-entry queue full  A lost mark stops that channel's sweep
+is dropped, and so is a second conflict of a        from returning used nodes until the next
+channel while one waits                             audit (unit test ``bufm``, mark flood).
+                                                    No test drops a conflict (cover point
+                                                    ``bufm_conflict_dropped``)
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler
 A read response with an unknown ID is dropped       Only an assertion flags it

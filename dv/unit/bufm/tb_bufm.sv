@@ -1107,9 +1107,12 @@ module tb_bufm;
         leak(node);
       end
     end
+    // Nodes leaked before this audit are returned as well
+    leaks          = 0;
     lost_chans     = 0;
     rebuild_expect = 0;
     for (int chan = 0; chan < NumChannels; chan++) begin
+      leaks += leaked_in_chan[chan];
       if (chan_lost[chan]) begin
         lost_chans++;
         rebuild_expect += int'(NodesPerChan) - owned_in_chan[chan] - leaked_in_chan[chan];
@@ -1203,6 +1206,79 @@ module tb_bufm;
     end
     quiet_check(name);
     check_choice = saved_choice;
+  endtask
+
+  // Marks of one channel faster than its queue drains: the mark that finds the
+  // queue full is lost, and that channel's sweep then keeps its used nodes.
+  // A second audit returns them.
+  task automatic phase_mark_flood();
+    localparam int unsigned FloodChan = 3;
+    node_t flood [$];
+    node_t others [$];
+    int    kept;
+    int    chan_leaks;
+    take_percent = 100;
+    free_percent = 0;
+    while (owned_in_chan[FloodChan] < 40) begin
+      @(negedge clk);
+    end
+    take_percent = 0;
+    idle(40);
+
+    // Two leaks in the flooded channel and two elsewhere
+    chan_leaks = 0;
+    for (int pos = owned_count - 1; pos >= 0 && chan_leaks < 2; pos--) begin
+      if (node_chan(owned_list[pos]) == FloodChan) begin
+        leak(owned_list[pos]);
+        chan_leaks++;
+      end
+    end
+    for (int pos = owned_count - 1; pos >= 0 && leaked_in_chan[6] < 2; pos--) begin
+      if (node_chan(owned_list[pos]) == 6) begin
+        leak(owned_list[pos]);
+      end
+    end
+
+    pulse(audit_start);
+    idle(3);
+    for (int pos = 0; pos < owned_count; pos++) begin
+      if (node_chan(owned_list[pos]) == FloodChan) begin
+        flood.push_back(owned_list[pos]);
+      end else begin
+        others.push_back(owned_list[pos]);
+      end
+    end
+    foreach (flood[pos]) mark_script.push_back(flood[pos]);
+    foreach (others[pos]) mark_script.push_back(others[pos]);
+    while (mark_script.size() > 0) begin
+      @(negedge clk);
+    end
+    idle(8);
+    pulse(audit_sweep);
+    while (!audit_sweep_done) begin
+      @(negedge clk);
+    end
+    $display("mark flood: %0d marks to channel %0d, sweep returned %0d of 4 leaked nodes",
+             flood.size(), FloodChan, audit_returned);
+    if (int'(audit_returned) != 2) begin
+      fail($sformatf("mark flood: sweep returned %0d nodes, expected the 2 outside channel %0d",
+                     audit_returned, FloodChan));
+    end
+    for (int node = 0; node < NumNodes; node++) begin
+      if (leaked[node] && node_chan(node_t'(node)) != FloodChan) begin
+        leaked[node]     = 1'b0;
+        freed_once[node] = 1'b1;
+        leaked_in_chan[node_chan(node_t'(node))]--;
+      end
+    end
+    quiet_check("after the mark flood");
+
+    // The next audit, with marks at an ordinary pace, returns the other two
+    kept = leaked_in_chan[FloodChan];
+    phase_audit("audit after the mark flood", 0, 1'b0, -1);
+    if (kept != 2) begin
+      fail($sformatf("mark flood: %0d leaked nodes kept in channel %0d", kept, FloodChan));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1452,6 +1528,7 @@ module tb_bufm;
     quiet_check("after the bitmap errors and a reset");
     phase_audit("audit with a conflict", 9, 1'b0, 11);
     phase_audit("audit under traffic with a conflict", 17, 1'b1, 5);
+    phase_mark_flood();
 `endif
 
     $display("takes %0d frees %0d spills %0d pops %0d held free offers %0d choices checked %0d",
