@@ -287,7 +287,8 @@ Clear    ``head_used(h) = 0``, ``shared_used(h) < Xon(h)`` and
 Set has priority when both hold, which can happen only when Xon is above Xoff. The
 state of a group whose class is not lossless is cleared and its output is low. After
 reset every state is clear. ``pfc_xoff_o`` follows a change of the counts within
-16 clocks of the last beat that caused it, on ingress or on egress.
+16 clocks of the last beat that caused it, on ingress or on egress, and later only
+while admission requests are held back by a full enqueue queue.
 
 The XOFF state stays set while any buffer of the group is held in headroom, whatever
 its shared usage. Headroom is therefore spent only by packets that arrive while the
@@ -349,8 +350,8 @@ Depth                           Mark
 ``d >= m + 2^k``                Always
 ==============================  ====================================================
 
-Here ``r`` is bits 15:0 of a 32-bit LFSR of the packet's ingress pipe. Each LFSR
-advances in every clock after reset as ``x = (x >> 1) ^ (x[0] ? 0x80200003 : 0)``,
+Here ``r`` is bits 15:0 of a 32-bit LFSR of the packet's ingress pipe. In every clock
+after reset each LFSR takes 16 steps of ``x = (x >> 1) ^ (x[0] ? 0x80200003 : 0)``,
 the polynomial ``x^32 + x^22 + x^2 + x + 1``, from the seed 0x1F2E3D4C on pipe 0 and
 0x5A6B7C8D on pipe 1. Over many packets at one depth the mark rate is
 ``(d - m) / 2^k``.
@@ -442,8 +443,7 @@ turn, in round order, and a turn is one or more consecutive services of the queu
 a service the queue continues its turn while the charge of its next packet fits in the
 deficit the service was issued with less its charge. When the next packet does not fit,
 the queue has finished its turn and waits for the next round, which starts when every
-queue of the round has had its turn. A
-queue that becomes empty leaves the round.
+queue of the round has had its turn. A queue that becomes empty leaves the round.
 
 A queue that becomes active joins the round in progress of its class at its end. It is
 served in that round once every queue that was already in the round has had its turn,
@@ -479,8 +479,8 @@ class round robin, receives no weight while it is held, and does not delay the n
 round of the other classes. A class held back by its pause room keeps its balance and
 place in the same way, but a positive balance of it delays the new class round, so the
 class weights hold while the cap limits a class. A strict class held back by its pause
-room holds back the classes below it. The order of the queues of a held
-class is unchanged. A paused class is treated as a class with nothing eligible. A packet
+room holds back the classes below it. The order of the queues of a held class is
+unchanged. A paused class is treated as a class with nothing eligible. A packet
 already started always finishes.
 
 A port can be served only while its port shaper is off or holds a token count of zero or
@@ -572,21 +572,31 @@ applies to responses that return after the change.
 5.7 Scheduler RAM errors
 ------------------------
 
-The per-queue quantum, the deficit, the active flags and the class round lists of the
-scheduler are held with SECDED. A single-bit error is corrected on read and logged as
-EccSingle. A double-bit error is logged as EccDouble with the unit Sch and the queue,
-and is contained as the following table gives.
+The per-queue quantum, the two deficit words (the service result and the sum of
+corrections), the active flags and the successor words of the class round lists are
+held with SECDED. A single-bit error is corrected on read and logged as EccSingle. A
+double-bit error is logged as EccDouble with the unit Sch and the queue whose word was
+read, and is contained as the following table gives.
 
 =============================  ==========================================================
-RAM                            Action on a double-bit error
+Word read                      Action on a double-bit error
 =============================  ==========================================================
-Quantum                        The service uses 2,048 bytes
-Deficit                        The queue's deficit is reset to its quantum
-Active flag                    The queue is taken as active, so no second list entry is
-                               made
-Class round list               The list is cut at the entry read. The queues behind the
-                               cut stay active but are no longer served
+Quantum, at a service          The service uses 2,048 bytes
+Either deficit word, at a      The service is issued with the queue's quantum, and the
+service                        deficit restarts from it. Corrections of the queue that
+                               return before the reset has cleared the correction sum
+                               are dropped
+Correction sum, at a           The sum so far is dropped, and the correction is applied
+correction                     to zero
+Active flag, at a backlog      The queue is taken as active, so no second list entry is
+event                          made. A queue that was not listed stays unserved
+Successor word of a class      The list is cut after the entry read. The queues behind
+round list                     the cut stay active and are no longer served
 =============================  ==========================================================
+
+A word with a single-bit error stays wrong in the RAM until it is next written. A
+corrupt quantum is rewritten by software through TabQuantum, and every other word is
+rewritten by the scheduler in normal operation.
 
 6. Egress
 =========
@@ -823,10 +833,10 @@ stands. The scrubber never changes a word that has no error. ScrubPasses counts 
 completed rounds. A scrub read takes only idle port slots, so scrubbing changes no
 traffic.
 
-In this release the scrubber reads the link entry of every node in node order, free or
-not, and does not yet visit the tail state, drain epoch and head state RAMs. ScrubPasses
-counts rounds over the link memory. The verification plan lists this among its known
-issues.
+In this release a round reads the link entry of every node in node order, free or not,
+then the head state of every queue of both pipes, and does not yet visit the tail state
+and drain epoch RAMs. ScrubPasses counts these rounds. The verification plan lists the
+missing coverage among its known issues.
 
 9.3 Quarantine
 --------------
