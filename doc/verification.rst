@@ -50,7 +50,8 @@ adm           Thresholds, node credits and reserve, two requests per clock, rele
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
-              and conflicts under traffic, bitmap SECDED, rates over 20,000 clocks
+              and conflicts under traffic, a mark flood, bitmap SECDED, rates over 20,000
+              clocks
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
@@ -259,7 +260,7 @@ No lossless drop while headroom is unspent            Reference model compare
 
 SymbiYosys proves conservation of nodes in ``ctm_bufm`` and ordering in the ``ctm_rd``
 reorder buffer at small sizes (``make formal``). The reorder buffer proof is unbounded
-(k-induction). The free-node proof is bounded at 18 clocks. The formal document gives
+(k-induction). The free-node proof is bounded at 21 clocks. The formal document gives
 the properties, sizes, depths and run times. Each property also runs as concurrent SVA in
 a Verilator simulation of the same harness.
 
@@ -350,14 +351,15 @@ Lost events of units other than ``ctm_qm`` and      Only those two report a lost
 31:16
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
-The conservation proof of ``formal/bufm`` has no    Waits for the free-node manager's audit
-audit return or stack rebuild                       side to land
+The conservation proof of ``formal/bufm`` ties     The harness has no model of marks, the
+the audit inputs low and leaves out the on-chip     sweep or the stack RAM yet; the unit and
+free stack, so it has no audit return or stack      top-level tests cover them
+rebuild
 No top-level test reads the per-queue counters     Planned ``top_s_counters_64b``; the
                                                     unit test drives the lane events
                                                     directly
 A counter access waits while one pipe updates       An update never waits; such a stream is
 other queues of its bank in every clock, without    above the line rate of the pipe's ports
-bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
@@ -367,22 +369,22 @@ In build D a drain past the on-chip stacks (about   Link memory serves one chann
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
 per clock                                           per clock (``make unit T=bufm_rate``)
-64-byte frames spread over 4,096 queues per port    ``spread_64`` fails on it. In that run
-reach 95.4 to 97.0 Gb/s per port on the wire in     the free-node manager held no free and
-build S (``make test``), against 99                 always showed two nodes, and ingress
-                                                    ``tready`` stayed high, so the loss is on
-                                                    the dequeue and scheduling side (see the
-                                                    fresh-queue commit item above). The tree
-                                                    before the free-node changes measures the
-                                                    same
+64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. In an earlier
+reach 96.3 to 96.8 Gb/s per port on the wire in     run with a probe on its ports, the
+build S (``make test``), against 99                 free-node manager held no free and always
+                                                    showed two nodes, and ingress ``tready``
+                                                    stayed high, so the loss is on the
+                                                    dequeue and scheduling side. The tree
+                                                    before the free-node changes measured
+                                                    95.9 to 96.7 Gb/s
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node
-A mark that finds its channel's 8-entry queue full  Not seen in any test (cover points
-is dropped, and so is a second conflict of a        ``chan_mark_overflow`` and
-channel while one waits                             ``bufm_conflict_dropped``); a lost mark
-                                                    stops that channel's sweep from
-                                                    returning used nodes
+A mark that finds its channel's 8-entry queue full  A lost mark stops that channel's sweep
+is dropped, and so is a second conflict of a        from returning used nodes until the next
+channel while one waits                             audit (unit test ``bufm``, mark flood).
+                                                    No test drops a conflict (cover point
+                                                    ``bufm_conflict_dropped``)
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler
 Three-beat buffers use three of the eight reorder   Banking by beat index (RP-5); three beats
@@ -400,12 +402,9 @@ No synthesis or layout run (``make synth``,         Not built; timing of every s
 The clock before the admission decision adds the    By estimate about four adder delays,
 depth, three clocks of charges and the ECN minimum  above the budget of two
 before its compares
-The free-node proof is bounded at 18 clocks, and    Unbounded runs did not finish; see the
+The free-node proof is bounded at 21 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
-The free-node proof ties the audit inputs low and   The proof harness has no model of marks
-leaves out the on-chip free stack                   or of the stack RAM yet; the unit tests
-                                                    cover both
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
 One queue of 64 or 65-byte frames per port is       ``port_isolation`` fails on it (RP-2).
