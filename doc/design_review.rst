@@ -114,7 +114,8 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        (audit asked for during a flush is held until the charge return, a quarantine during
        the walks is flushed after the sweep, walks start only after every earlier enqueue
        has committed). Unit test ``qm_deq`` (walks under traffic, release marks equal to
-       frees). Planned: ``top_audit_during_flush``.
+       frees). Top-level test ``audit`` in builds S and D (audits under traffic, no node
+       returned, scoreboard and FreeNodes exact). Planned: ``top_audit_during_flush``.
    * - DR-11
      - At 64 bytes the per-queue counters need 1.55 updates per clock, and clearing 16,384
        entries one per clock takes four times the initialization budget.

@@ -885,8 +885,10 @@ quarantined.
 
 Software releases a quarantine by writing the queue to QuarRelease. The write takes
 effect only when the queue has an entry whose flushed bit is set. The entry is then
-removed, and a packet to the queue whose admission is decided more than 16 clocks after
-the write's access phase is admitted by the normal rules and is scheduled normally. A
+removed, and a packet to the queue whose admission is decided after the release has
+taken effect is admitted by the normal rules and is scheduled normally. The release
+takes effect within 16 clocks of the write's access phase when no other quarantine or
+release is waiting, and otherwise after those before it. A
 release of a queue that has no entry, or whose flush has not completed, is ignored. A
 released queue starts empty with a cleared deficit.
 

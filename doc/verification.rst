@@ -111,6 +111,9 @@ bank_collide        S               64-byte line rate to queues that share every
 audit               S, D            Audits by AuditCtrl and by AuditPeriod under half-rate
                                     mixed traffic; two complete, the last sweep returns no
                                     node, and the scoreboard and FreeNodes stay exact
+port_flush          S               PortFlush of an idle port between two batches; the flush
+                                    completes (20,604 clocks in build S) and the port
+                                    carries the second batch
 ==================  ==============  ==========================================================
 
 The following cases wait for the lossless features and have no test yet: the release
@@ -232,8 +235,10 @@ Lost events of units other than ``ctm_qm`` are not  Only the queue manager repor
 counted in LostEvents bits 31:16                    event; the log counts its own
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
-The conservation proof of ``formal/bufm`` has no    Waits for the free-node manager's audit
-audit return or stack rebuild                       side to land
+The conservation proof of ``formal/bufm`` has no    Not done: the harness still ties the
+audit return or stack rebuild                       audit inputs low; it needs a marking
+                                                    contract and probes of the sweep's
+                                                    return words
 Per-queue enqueue, drop and mark counters and       Later step
 shadowed configuration updates are not built
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact

@@ -35,6 +35,7 @@
 #   bank_collide   line rate to queues sharing per-queue state banks
 #   port_isolation port 0 short of credits while port 1 runs at line rate
 #   audit          audits started by register and periodically under traffic
+#   port_flush     a flush of an idle port between two batches of traffic
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.

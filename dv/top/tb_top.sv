@@ -650,6 +650,32 @@ module tb_top;
     if (data != 0) model.fail($sformatf("an audit sweep returned %0d nodes with none leaked", data));
   endtask
 
+  // Port flush of an idle port between two batches: every queue of the port is
+  // quarantined, flushed and released, and the port then carries traffic again
+  task automatic run_port_flush();
+    int unsigned sizes[$] = '{64, 257, 1500, 9216};
+    logic [31:0] data;
+    longint      start;
+    foreach (sizes[s]) begin
+      for (int p = 0; p < NumPorts; p++)
+        model.send(sizes[s], make_queue(p, s, 5 + p), p);
+    end
+    drain();
+    apb_write(RegPortFlush, 32'h2);
+    start = cycle;
+    do begin
+      wait_clocks(200);
+      apb_read(RegPortFlush, data);
+    end while ((data != 0) && (cycle - start < 400000));
+    $display("[%0d] port flush took %0d clocks", cycle, cycle - start);
+    if (data != 0) model.fail("port flush did not complete");
+    foreach (sizes[s]) begin
+      for (int p = 0; p < NumPorts; p++)
+        model.send(sizes[s], make_queue(p, s, 5 + p), p);
+    end
+    drain();
+  endtask
+
   // 64-byte frames at line rate, each to one of 4,096 queues per port, so
   // nearly every packet takes a node and frees it. The rate is always checked.
   task automatic run_spread_64();
@@ -1439,6 +1465,7 @@ module tb_top;
       "port_isolation": run_port_isolation();
       "spread_64":     run_spread_64();
       "audit":         run_audit();
+      "port_flush":    run_port_flush();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
