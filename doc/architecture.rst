@@ -360,9 +360,10 @@ A single-bit error in a SECDED RAM is corrected on read and logged. The scrubber
 the corrected word back through the owner's write port and drops the write if the owner
 wrote that word after the scrub read. A round reads one word every Scrub interval: the
 link entries in node order in idle bank slots, then the head state of both pipes row by
-row in clocks without a dequeue op. The head state write-back uses the executor's write
-port in a clock without a write-back, and a write-back of that queue since the scrub
-read cancels it. A double-bit error found on a queue's own state (a link entry
+row in clocks without a dequeue op, then each lane copy of every drain epoch in a clock
+without a tail read on that lane. The head state write-back uses the executor's write
+port in a clock without a write-back, and the epoch write-back uses the drain port in a
+clock without a drain; a write of that queue since the scrub read cancels either. A double-bit error found on a queue's own state (a link entry
 read by a dequeue, flush or walk, the tail state, the drain epoch or the head state) is
 passed from ``ctm_qm`` as a quarantine cause with its queue. Causes of both dequeue pipes
 and the tail RAMs are merged onto one stream with a two-entry queue per source, and a

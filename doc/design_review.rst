@@ -102,7 +102,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - Unit test ``qm_enq`` (scrub write-back dropped after an enqueue write). A top-level
        test with flips under traffic is planned. Unit test ``qm_deq`` (head state flips
        under traffic corrected by the dequeue or the scrubber, an idle head rewritten by
-       the scrubber). The tail and epoch RAMs are not scrubbed yet (known issues).
+       the scrubber). Unit test ``qm_enq`` (a single-bit flip in one lane copy of an idle
+       queue's drain epoch is written back, a double-bit flip is reported and kept). The
+       tail state RAM is not scrubbed yet (known issues).
    * - DR-10
      - The audit sweep frees nodes whose release records, or whose writes beyond a broken
        link, are still in flight.

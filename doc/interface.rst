@@ -824,9 +824,9 @@ completed rounds. A scrub read takes only idle port slots, so scrubbing changes 
 traffic.
 
 In this release a round reads the link entry of every node in node order, free or not,
-then the head state of every queue of both pipes, and does not yet visit the tail state
-and drain epoch RAMs. ScrubPasses counts these rounds. The verification plan lists the
-missing coverage among its known issues.
+then the head state of every queue of both pipes, then both lane copies of every queue's
+drain epoch, and does not yet visit the tail state RAM. ScrubPasses counts these rounds.
+The verification plan lists the missing coverage among its known issues.
 
 9.3 Quarantine
 --------------

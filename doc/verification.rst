@@ -247,8 +247,8 @@ pause can exceed 32 KiB by the charge error         are covered by the 64-byte m
 Staging and the reorder buffer have no SECDED       Second review case R2-1, not built
 The release order of R2-3 and the node reserve      Built with headroom, a later step
 rule of R2-6
-Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
-and the scrubber walks every node, free or not      and rewritten by the next enqueue only;
+The tail state RAM is not scrubbed, and the         A single-bit error is corrected on read
+scrubber walks every node, free or not              and rewritten by the next enqueue only;
                                                     the free bitmap has no read port for
                                                     the scrubber
 A pure drain frees 0.73 nodes per clock, and        One link request per clock serves the

@@ -30,6 +30,14 @@ module ctm_qm_tail
   input  logic      [NumPipes-1:0]          drain_valid_i,
   input  qm_drain_t [NumPipes-1:0]          drain_i,
 
+  // Scrub of the drain epoch
+  input  logic                              scrub_valid_i,
+  input  queue_t                            scrub_queue_i,
+  input  logic                              scrub_lane_i,
+  output logic                              scrub_ready_o,
+  output logic                              scrub_err_valid_o,
+  output err_evt_t                          scrub_err_o,
+
   // Errors: tail reads, epoch reads, tag reads
   output logic      [TailErrSources-1:0]    err_valid_o,
   output err_evt_t  [TailErrSources-1:0]    err_o
@@ -85,6 +93,10 @@ module ctm_qm_tail
   // ---------------------------------------------------------------------------
   // Drain epoch
   // ---------------------------------------------------------------------------
+  logic   scrub_single;
+  logic   scrub_double;
+  queue_t scrub_queue;
+
   ctm_qm_tail_epoch u_epoch (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -96,8 +108,21 @@ module ctm_qm_tail
     .rd_valid_o      (epoch_valid),
     .rd_epoch_o      (rd_epoch_o),
     .rd_err_single_o (epoch_single),
-    .rd_err_double_o (epoch_double)
+    .rd_err_double_o   (epoch_double),
+    .scrub_valid_i     (scrub_valid_i),
+    .scrub_queue_i     (scrub_queue_i),
+    .scrub_lane_i      (scrub_lane_i),
+    .scrub_ready_o     (scrub_ready_o),
+    .scrub_single_o    (scrub_single),
+    .scrub_double_o    (scrub_double),
+    .scrub_err_queue_o (scrub_queue)
   );
+
+  assign scrub_err_valid_o = scrub_single || scrub_double;
+  assign scrub_err_o.code  = scrub_double ? ErrEccDouble : ErrEccSingle;
+  assign scrub_err_o.unit  = UnitQm;
+  assign scrub_err_o.queue = scrub_queue;
+  assign scrub_err_o.node  = '0;
 
   // A word that cannot be trusted starts the queue on a fresh node
   assign rd_bad_o = state_double | epoch_double;

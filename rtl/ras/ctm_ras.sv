@@ -72,6 +72,10 @@ module ctm_ras
   output logic     [NumPipes-1:0]       scrub_head_valid_o,
   output logic     [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index_o,
   input  logic     [NumPipes-1:0]       scrub_head_ready_i,
+  output logic                          scrub_epoch_valid_o,
+  output queue_t                        scrub_epoch_queue_o,
+  output logic                          scrub_epoch_lane_o,
+  input  logic                          scrub_epoch_ready_i,
 
   // Log and interrupt registers
   output logic [7:0]                    log_count_o,
@@ -225,17 +229,26 @@ module ctm_ras
   assign ecc_corrected_o = ecc_count_q;
 
   // ---------------------------------------------------------------------------
-  // Scrub pacing: one read every scrub_interval clocks, the link entries in
-  // node order, then the head state of both pipes row by row
+  // Scrub pacing: one read every scrub_interval clocks; a round reads the link
+  // entries in node order, the head state of both pipes row by row, then both
+  // lane copies of every queue's drain epoch
   // ---------------------------------------------------------------------------
   localparam int unsigned HeadRows = NumQueues / NumPipes;
 
   typedef logic [PipeQueueWidth-1:0] head_row_t;
 
+  typedef enum logic [1:0] {
+    ScrubLink,
+    ScrubHead,
+    ScrubEpoch
+  } scrub_phase_e;
+
   logic                scrub_valid_q;
-  logic                scrub_head_q;
+  scrub_phase_e        scrub_phase_q;
   node_t               scrub_node_q;
   head_row_t           scrub_row_q;
+  queue_t              scrub_queue_q;
+  logic                scrub_lane_q;
   logic [NumPipes-1:0] scrub_row_done_q;
   logic [15:0]         scrub_wait_q;
   logic [31:0]         scrub_passes_q;
@@ -244,16 +257,19 @@ module ctm_ras
   logic                scrub_step;
 
   assign scrub_head_take = scrub_head_valid_o & scrub_head_ready_i;
-  assign scrub_row_end   = scrub_valid_q && scrub_head_q &&
+  assign scrub_row_end   = scrub_valid_q && (scrub_phase_q == ScrubHead) &&
                            (&(scrub_row_done_q | scrub_head_take));
-  assign scrub_step      = (scrub_valid_q && !scrub_head_q && scrub_req_ready_i) || scrub_row_end;
+  assign scrub_step      = (scrub_req_valid_o && scrub_req_ready_i) || scrub_row_end ||
+                           (scrub_epoch_valid_o && scrub_epoch_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_valid_q    <= 1'b0;
-      scrub_head_q     <= 1'b0;
+      scrub_phase_q    <= ScrubLink;
       scrub_node_q     <= '0;
       scrub_row_q      <= '0;
+      scrub_queue_q    <= '0;
+      scrub_lane_q     <= 1'b0;
       scrub_row_done_q <= '0;
       scrub_wait_q     <= '0;
       scrub_passes_q   <= '0;
@@ -262,18 +278,32 @@ module ctm_ras
       if (scrub_step) begin
         scrub_valid_q <= 1'b0;
         scrub_wait_q  <= cfg_i.scrub_interval;
-        if (!scrub_head_q) begin
-          scrub_node_q <= scrub_node_q + node_t'(1);
-          scrub_head_q <= (scrub_node_q == '1);
-        end else begin
-          scrub_row_q <= scrub_row_q + head_row_t'(1);
-          if (scrub_row_q == head_row_t'(HeadRows - 1)) begin
-            scrub_head_q <= 1'b0;
-            if (scrub_passes_q != '1) begin
-              scrub_passes_q <= scrub_passes_q + 32'd1;
+        case (scrub_phase_q)
+          ScrubLink: begin
+            scrub_node_q <= scrub_node_q + node_t'(1);
+            if (scrub_node_q == '1) begin
+              scrub_phase_q <= ScrubHead;
             end
           end
-        end
+          ScrubHead: begin
+            scrub_row_q <= scrub_row_q + head_row_t'(1);
+            if (scrub_row_q == head_row_t'(HeadRows - 1)) begin
+              scrub_phase_q <= ScrubEpoch;
+            end
+          end
+          default: begin
+            scrub_lane_q <= !scrub_lane_q;
+            if (scrub_lane_q) begin
+              scrub_queue_q <= scrub_queue_q + queue_t'(1);
+              if (scrub_queue_q == '1) begin
+                scrub_phase_q <= ScrubLink;
+                if (scrub_passes_q != '1) begin
+                  scrub_passes_q <= scrub_passes_q + 32'd1;
+                end
+              end
+            end
+          end
+        endcase
       end else if (!scrub_valid_q) begin
         if (scrub_wait_q != '0) begin
           scrub_wait_q <= scrub_wait_q - 16'd1;
@@ -284,12 +314,16 @@ module ctm_ras
     end
   end
 
-  assign scrub_req_valid_o = scrub_valid_q && !scrub_head_q;
-  assign scrub_req_node_o  = scrub_node_q;
+  assign scrub_req_valid_o   = scrub_valid_q && (scrub_phase_q == ScrubLink);
+  assign scrub_req_node_o    = scrub_node_q;
+  assign scrub_epoch_valid_o = scrub_valid_q && (scrub_phase_q == ScrubEpoch);
+  assign scrub_epoch_queue_o = scrub_queue_q;
+  assign scrub_epoch_lane_o  = scrub_lane_q;
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      scrub_head_valid_o[pipe] = scrub_valid_q && scrub_head_q && !scrub_row_done_q[pipe];
+      scrub_head_valid_o[pipe] = scrub_valid_q && (scrub_phase_q == ScrubHead) &&
+                                 !scrub_row_done_q[pipe];
       scrub_head_index_o[pipe] = scrub_row_q;
     end
   end

@@ -127,6 +127,12 @@ module tb_qm_enq;
     .wr_tail_i     (tail_wr_tail),
     .drain_valid_i (drain_valid),
     .drain_i       (drain),
+    .scrub_valid_i     (1'b0),
+    .scrub_queue_i     ('0),
+    .scrub_lane_i      (1'b0),
+    .scrub_ready_o     (),
+    .scrub_err_valid_o (),
+    .scrub_err_o       (),
     .err_valid_o   (tail_err_valid),
     .err_o         (tail_err)
   );

@@ -60,6 +60,10 @@ module tb_qm_enq_top #(
   err_evt_t                    err;
   logic                        cause_valid;
   qm_cause_t                   cause;
+  logic                        scrub_epoch_valid;
+  queue_t                      scrub_epoch_queue;
+  logic                        scrub_epoch_lane;
+  logic                        scrub_epoch_ready;
 
   ctm_qm u_qm (
     .clk_i               (clk_i),
@@ -96,6 +100,10 @@ module tb_qm_enq_top #(
     .scrub_req_valid_i   (scrub_valid),
     .scrub_req_node_i    (scrub_node),
     .scrub_req_ready_o   (scrub_ready),
+    .scrub_epoch_valid_i (scrub_epoch_valid),
+    .scrub_epoch_queue_i (scrub_epoch_queue),
+    .scrub_epoch_lane_i  (scrub_epoch_lane),
+    .scrub_epoch_ready_o (scrub_epoch_ready),
     .scrub_head_valid_i  ('0),
     .scrub_head_index_i  ('0),
     .scrub_head_ready_o  (),
@@ -186,6 +194,52 @@ module tb_qm_enq_top #(
       end
     end
   end
+
+  // Flips in one lane copy of one queue's epoch, for the scrub phase
+  `define EPOCH_WORD(p, l, b) u_qm.u_tail.u_epoch.g_pipe[p].g_lane[l].g_bank[b].u_ram.mem_q[copy_row / EpochBanks]
+
+  bit          copy_flip;
+  int          copy_queue;
+  int          copy_lane;
+  int          copy_mask;
+  int          copy_row;
+  int          scrub_events;
+  int          scrub_causes;
+  bit          scrub_phase;
+
+  assign copy_row = copy_queue % EpochRows;
+
+  always @(posedge clk_i) begin
+    if (copy_flip) begin
+      case ({1'(copy_queue / EpochRows), 1'(copy_lane), 1'(copy_row % EpochBanks)})
+        3'b000: `EPOCH_WORD(0, 0, 0) <= `EPOCH_WORD(0, 0, 0) ^ copy_mask;
+        3'b001: `EPOCH_WORD(0, 0, 1) <= `EPOCH_WORD(0, 0, 1) ^ copy_mask;
+        3'b010: `EPOCH_WORD(0, 1, 0) <= `EPOCH_WORD(0, 1, 0) ^ copy_mask;
+        3'b011: `EPOCH_WORD(0, 1, 1) <= `EPOCH_WORD(0, 1, 1) ^ copy_mask;
+        3'b100: `EPOCH_WORD(1, 0, 0) <= `EPOCH_WORD(1, 0, 0) ^ copy_mask;
+        3'b101: `EPOCH_WORD(1, 0, 1) <= `EPOCH_WORD(1, 0, 1) ^ copy_mask;
+        3'b110: `EPOCH_WORD(1, 1, 0) <= `EPOCH_WORD(1, 1, 0) ^ copy_mask;
+        default: `EPOCH_WORD(1, 1, 1) <= `EPOCH_WORD(1, 1, 1) ^ copy_mask;
+      endcase
+    end
+  end
+
+  function automatic int epoch_word(int queue, int lane);
+    int row;
+    row = queue % EpochRows;
+    case ({1'(queue / EpochRows), 1'(lane), 1'(row % EpochBanks)})
+      3'b000: return int'(u_qm.u_tail.u_epoch.g_pipe[0].g_lane[0].g_bank[0].u_ram.mem_q[row / EpochBanks]);
+      3'b001: return int'(u_qm.u_tail.u_epoch.g_pipe[0].g_lane[0].g_bank[1].u_ram.mem_q[row / EpochBanks]);
+      3'b010: return int'(u_qm.u_tail.u_epoch.g_pipe[0].g_lane[1].g_bank[0].u_ram.mem_q[row / EpochBanks]);
+      3'b011: return int'(u_qm.u_tail.u_epoch.g_pipe[0].g_lane[1].g_bank[1].u_ram.mem_q[row / EpochBanks]);
+      3'b100: return int'(u_qm.u_tail.u_epoch.g_pipe[1].g_lane[0].g_bank[0].u_ram.mem_q[row / EpochBanks]);
+      3'b101: return int'(u_qm.u_tail.u_epoch.g_pipe[1].g_lane[0].g_bank[1].u_ram.mem_q[row / EpochBanks]);
+      3'b110: return int'(u_qm.u_tail.u_epoch.g_pipe[1].g_lane[1].g_bank[0].u_ram.mem_q[row / EpochBanks]);
+      default: return int'(u_qm.u_tail.u_epoch.g_pipe[1].g_lane[1].g_bank[1].u_ram.mem_q[row / EpochBanks]);
+    endcase
+  endfunction
+
+  `undef EPOCH_WORD
 
   function automatic void fail(string text);
     errors_o++;
@@ -427,12 +481,16 @@ module tb_qm_enq_top #(
 
     if (err_valid && epoch_phase && (err.code == ErrEccDouble) && (err.queue == pool[0])) begin
       epoch_errors++;
+    end else if (err_valid && scrub_phase && (err.queue == queue_t'(copy_queue))) begin
+      scrub_events++;
     end else if (err_valid) begin
       fail($sformatf("error event code %0d unit %0d queue %0d node %h", err.code, err.unit,
                      err.queue, err.node));
     end
     if (cause_valid && epoch_phase && (cause.code == ErrEccDouble) && (cause.queue == pool[0])) begin
       causes_seen++;
+    end else if (cause_valid && scrub_phase && (cause.queue == queue_t'(copy_queue))) begin
+      scrub_causes++;
     end else if (cause_valid) begin
       fail($sformatf("quarantine cause code %0d for queue %0h", cause.code, cause.queue));
     end
@@ -491,6 +549,14 @@ module tb_qm_enq_top #(
     flip_epoch   = 1'b0;
     causes_seen  = 0;
     epoch_errors = 0;
+    scrub_phase  = 1'b0;
+    copy_flip    = 1'b0;
+    copy_queue   = 0;
+    copy_lane    = 0;
+    copy_mask    = 0;
+    scrub_epoch_valid = 1'b0;
+    scrub_epoch_queue = '0;
+    scrub_epoch_lane  = 1'b0;
     for (int phase = 0; phase < 2; phase++) begin
       last_progress = now;
       while (((generated < packet_limit) || (accepted < generated) || (packets_out < accepted) ||
@@ -518,6 +584,49 @@ module tb_qm_enq_top #(
       fail($sformatf("drain epoch flip gave %0d causes and %0d error events", causes_seen,
                      epoch_errors));
     end
+
+    // Scrub of single lane copies of idle queues' epochs: a single-bit flip is
+    // written back, a double-bit flip is reported for quarantine and kept
+    epoch_phase = 1'b0;
+    scrub_phase = 1'b1;
+    for (int step = 0; step < 2; step++) begin
+      int word_before;
+      int word_after;
+      copy_queue = int'(pool[1 + step]);
+      copy_lane  = 1 - step;
+      copy_mask  = (step == 0) ? 'b100 : 'b101;
+      word_before     = epoch_word(copy_queue, copy_lane);
+      scrub_events = 0;
+      scrub_causes = 0;
+      @(negedge clk_i);
+      copy_flip = 1'b1;
+      @(negedge clk_i);
+      copy_flip         = 1'b0;
+      scrub_epoch_valid = 1'b1;
+      scrub_epoch_queue = queue_t'(copy_queue);
+      scrub_epoch_lane  = 1'(copy_lane);
+      // The read is taken at the posedge before its first pipeline stage shows
+      do begin
+        @(negedge clk_i);
+      end while (!u_qm.u_tail.u_epoch.sc_stage_q[0]);
+      scrub_epoch_valid = 1'b0;
+      repeat (10) begin
+        @(negedge clk_i);
+        #1;
+        sample();
+      end
+      word_after = epoch_word(copy_queue, copy_lane);
+      if ((step == 0) && ((word_after != word_before) || (scrub_events != 1) || (scrub_causes != 0))) begin
+        fail($sformatf("single-bit epoch flip: word %0h then %0h, %0d events, %0d causes", word_before,
+                       word_after, scrub_events, scrub_causes));
+      end
+      if ((step == 1) && ((word_after != (word_before ^ copy_mask)) || (scrub_events != 1) ||
+                          (scrub_causes != 1))) begin
+        fail($sformatf("double-bit epoch flip: word %0h then %0h, %0d events, %0d causes", word_before,
+                       word_after, scrub_events, scrub_causes));
+      end
+    end
+    scrub_phase = 1'b0;
     if (packets_out != accepted) begin
       fail($sformatf("%0d of %0d packets left", packets_out, accepted));
     end
