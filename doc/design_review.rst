@@ -107,7 +107,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - Unit test ``qm_enq`` (scrub write-back dropped after an enqueue write). A top-level
        test with flips under traffic is planned. Unit test ``qm_deq`` (head state flips
        under traffic corrected by the dequeue or the scrubber, an idle head rewritten by
-       the scrubber). The tail and epoch RAMs are not scrubbed yet (known issues).
+       the scrubber). Unit test ``qm_enq`` (a single-bit flip in one lane copy of an idle
+       queue's drain epoch is written back, a double-bit flip is reported and kept). The
+       tail state RAM is not scrubbed yet (known issues).
    * - DR-10
      - The audit sweep frees nodes whose release records, or whose writes beyond a broken
        link, are still in flight.
@@ -119,7 +121,8 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        (audit asked for during a flush is held until the charge return, a quarantine during
        the walks is flushed after the sweep, walks start only after every earlier enqueue
        has committed). Unit test ``qm_deq`` (walks under traffic, release marks equal to
-       frees). Planned: ``top_audit_during_flush``.
+       frees). Top-level test ``audit`` in builds S and D (audits under traffic, no node
+       returned, scoreboard and FreeNodes exact). Planned: ``top_audit_during_flush``.
    * - DR-11
      - At 64 bytes the per-queue counters need 1.55 updates per clock, and clearing 16,384
        entries one per clock takes four times the initialization budget.

@@ -981,9 +981,9 @@ completed rounds. A scrub read takes only idle port slots, so scrubbing changes 
 traffic.
 
 In this release a round reads the link entry of every node in node order, free or not,
-then the head state of every queue of both pipes, and does not yet visit the tail state
-and drain epoch RAMs. ScrubPasses counts these rounds. The verification plan lists the
-missing coverage among its known issues.
+then the head state of every queue of both pipes, then both lane copies of every queue's
+drain epoch, and does not yet visit the tail state RAM. ScrubPasses counts these rounds.
+The verification plan lists the missing coverage among its known issues.
 
 9.3 Quarantine
 --------------
@@ -1042,8 +1042,10 @@ quarantined.
 
 Software releases a quarantine by writing the queue to QuarRelease. The write takes
 effect only when the queue has an entry whose flushed bit is set. The entry is then
-removed, and a packet to the queue whose admission is decided more than 16 clocks after
-the write's access phase is admitted by the normal rules and is scheduled normally. A
+removed, and a packet to the queue whose admission is decided after the release has
+taken effect is admitted by the normal rules and is scheduled normally. The release
+takes effect within 16 clocks of the write's access phase when no other quarantine or
+release is waiting, and otherwise after those before it. A
 release of a queue that has no entry, or whose flush has not completed, is ignored. A
 released queue starts empty with a cleared deficit.
 

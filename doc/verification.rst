@@ -179,6 +179,9 @@ ecn_rate                    S, D            Four paused queues of one ECN-enable
                                             above the ramp fail, the mark count on the ramp must be
                                             within four standard deviations of the configured line,
                                             and one LFSR offset must explain every ramp decision
+port_flush                  S               PortFlush of an idle port between two batches; the flush
+                                            completes (20,604 clocks in build S) and the port
+                                            carries the second batch
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
@@ -360,11 +363,14 @@ No top-level test reads the per-queue counters     Planned ``top_s_counters_64b`
                                                     directly
 A counter access waits while one pipe updates       An update never waits; such a stream is
 other queues of its bank in every clock, without    above the line rate of the pipe's ports
+bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-Tail state and drain epoch RAMs are not scrubbed,   A single-bit error is corrected on read
-and the scrubber walks every node, free or not      and rewritten by the next enqueue only
+The tail state RAM is not scrubbed, and the         A single-bit error is corrected on read
+scrubber walks every node, free or not              and rewritten by the next enqueue only;
+                                                    the free bitmap has no read port for
+                                                    the scrubber
 In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0

@@ -45,6 +45,7 @@
 #   top_pause_late_bytes        R2-5, bytes of a class after its pause rises
 #   top_lossless_many_queues    R2-6, fresh lossless queues at the node reserve
 #   ecn_rate       ECN marks against the depth ramp and the ingress LFSRs
+#   port_flush     a flush of an idle port between two batches of traffic
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.

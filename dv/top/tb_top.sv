@@ -634,7 +634,8 @@ module tb_top;
     end
   endtask
 
-  // Audits under traffic: one started by AuditCtrl and periodic ones after it.
+  // Audits under traffic with the scrubber on: one started by AuditCtrl and
+  // periodic ones after it.
   // Nothing is leaked, so every sweep returns no node, and the scoreboard and
   // the final free count catch a linked node that a sweep gave back.
   task automatic run_audit();
@@ -650,6 +651,9 @@ module tb_top;
       model.gen[p].next_due   = real'(start);
       for (int i = 0; i < 8; i++) model.gen[p].queues.push_back(make_queue(p ^ 2, i, 17 * i + p));
     end
+    // The scrubber runs beside the audits, one read every other clock
+    apb_write(RegScrub, 32'd1);
+    apb_write(RegCtrl, 32'h1);
     wait_clocks(1500);
     apb_write(RegAuditCtrl, 32'h1);
     apb_write(RegAuditPeriod, 32'd1000);
@@ -672,6 +676,32 @@ module tb_top;
     $display("[%0d] audits completed %0d, last sweep returned %0d nodes", cycle, audits, data);
     if (audits < 2) model.fail($sformatf("only %0d audits completed", audits));
     if (data != 0) model.fail($sformatf("an audit sweep returned %0d nodes with none leaked", data));
+  endtask
+
+  // Port flush of an idle port between two batches: every queue of the port is
+  // quarantined, flushed and released, and the port then carries traffic again
+  task automatic run_port_flush();
+    int unsigned sizes[$] = '{64, 257, 1500, 9216};
+    logic [31:0] data;
+    longint      start;
+    foreach (sizes[s]) begin
+      for (int p = 0; p < NumPorts; p++)
+        model.send(sizes[s], make_queue(p, s, 5 + p), p);
+    end
+    drain();
+    apb_write(RegPortFlush, 32'h2);
+    start = cycle;
+    do begin
+      wait_clocks(200);
+      apb_read(RegPortFlush, data);
+    end while ((data != 0) && (cycle - start < 400000));
+    $display("[%0d] port flush took %0d clocks", cycle, cycle - start);
+    if (data != 0) model.fail("port flush did not complete");
+    foreach (sizes[s]) begin
+      for (int p = 0; p < NumPorts; p++)
+        model.send(sizes[s], make_queue(p, s, 5 + p), p);
+    end
+    drain();
   endtask
 
   // 64-byte frames at line rate, each to one of 4,096 queues per port, so
@@ -1588,6 +1618,7 @@ module tb_top;
       "top_pause_late_bytes",
       "top_lossless_many_queues",
       "ecn_rate":      run_lossless_scenario(test_name);
+      "port_flush":    run_port_flush();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
