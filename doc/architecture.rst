@@ -30,8 +30,10 @@ lengths (section 5.2), and the bound on stranded buffers (section 6).
 
 A node is 2 KiB in one channel and holds eight buffers, called slots. The node
 identifier is ``{channel, index}``, and slot ``s`` of a node starts at byte address
-``{index, s, 8'h00}`` of its channel. Each buffer is written and read as one AXI4 INCR
-burst of one to eight 32-byte beats. Only the last buffer of a packet can be short.
+``{index, s, 8'h00}`` of its channel. Each buffer is written as one AXI4 INCR burst of
+one to eight 32-byte beats. The buffers of a packet that lie in consecutive slots of one
+node are read as one INCR burst of up to 64 beats. Only the last buffer of a packet can be
+short.
 
 A packet is stored as a 16-byte header followed by its bytes, so byte ``k`` of the
 packet is at offset ``k + 16`` of its buffer chain. The header carries the length, the
@@ -91,7 +93,8 @@ ctm_rd         Read bursts, reorder of returns into packet order
 ctm_sch        DWRR per port and class, class and port arbitration, port credits, pause
 ctm_egr        Header check and strip, egress beats, error EOP, node and packet release
 ctm_ras        Error log and interrupt, scrub, quarantine, flush and audit
-ctm_csr        APB registers and configuration
+ctm_csr        APB registers, shadowed configuration and commit
+ctm_cnt        Per-queue enqueue, drop and ECN mark counters
 =============  =============================================================================
 
 Shared types live in ``ctm_pkg`` and sizes in ``ctm_cfg_pkg``. RAMs sit behind the
@@ -212,10 +215,47 @@ into the pipe's segment FIFO, and the FIFO's credits gate the scheduler. The hea
 entry is read again whenever the committed count runs past what the cached copy
 describes.
 
-``ctm_rd`` issues one burst per buffer of each data record, with ID ``{pipe, slot}``. Up
-to 96 reads are in flight per pipe, and the reorder buffer has 128 slots, so data waiting
-for egress does not count as in flight. The reorder buffer is banked by beat and accepts
-at least four beats per clock from the channels' skid FIFOs.
+``ctm_rd`` reads each data record with one AXI4 INCR burst. A data record covers
+consecutive slots of one node for one packet, so its burst never crosses a node and is
+at most 64 beats long, and a 1,500-byte packet costs one or two bursts instead of six.
+Reorder slots are allocated one buffer per clock in record order, and a record's burst is
+queued to its channel once its last slot is allocated. The slots of one burst are
+therefore consecutive, and each returning beat finds its slot and beat index from its
+position in the burst.
+
+Every channel issues from its own queue of 16 bursts, independently of the other
+channels, so a channel that waits on the memory holds back only its own bursts. Later
+records to other channels are allocated and issued behind it. Allocation stops only when
+the reorder buffer lacks a slot or when the queue of the next record's channel holds 16
+bursts, whatever the channel's table of outstanding bursts holds. The bursts of a queue's
+next node go to that node's channel as soon as they are allocated, so they overlap the
+bursts of the current node and a single queue is not limited to the bandwidth of one
+channel.
+
+The read ID is ``{pipe, tag}``, where the 4-bit tag indexes the channel's table of 16
+outstanding bursts and the bits between are zero. A response whose ID names no
+outstanding burst of the pipe is taken and dropped, and raises ErrUnknownId with the
+channel in the node field, so the channel never hangs on it. Read data of different IDs
+may interleave beat by beat. Up to 256 buffers are in flight per pipe, and the reorder
+buffer has 512 slots, so data waiting for egress does not count as in flight. The
+requirements name 96 reads in flight per pipe, and the sizing in section 8.2 needs more
+at 257 bytes. A burst counts from the clock its channel is granted, a clock before its AR
+is presented, and each of its buffers counts until that buffer's last beat. The issue
+decision uses a count that holds every grant up to the previous clock, so the count never
+passes 256, which an assertion checks.
+
+The two pipes share one AR port per channel. A presented AR keeps the port until it is
+taken, and the pipes alternate at each handshake.
+
+The reorder buffer is banked by beat index and writes one beat per bank per clock from
+the channels' skid FIFOs. A beat is written only into its own slot. A beat returned with
+SLVERR or DECERR marks its own buffer, so its packet ends with an error EOP, and one
+ErrReadResp is logged per burst. A slot that has drained and been reused is never marked
+by a later beat of its former burst.
+
+The reorder buffer data carries SECDED per beat. A single-bit error is corrected as the
+line is read and logged as EccSingle. A double-bit error marks the line as errored, so its
+packet ends with an error EOP, and is logged as EccDouble.
 
 ``ctm_egr`` frames each packet from its records, strips the header with a fixed 16-byte
 shift, and sets ``tkeep`` from the on-chip length. Packets of one pipe never interleave.
@@ -312,22 +352,157 @@ Line-rate demand at 400 Gb/s with 20 bytes of wire overhead per frame is given i
 following table. The memory gives 0.75 beats per clock per channel, 12 beats per clock in
 all.
 
-==========  ========  =======  =====  ==========  =============  =======================
-Frame       Stored    Buffers  Beats  Frames/clk  Write beats    Reads in flight per
-                                                  per clock      pipe at 300 clocks
-==========  ========  =======  =====  ==========  =============  =======================
-64 B        80 B      1        3      1.550       4.65           232
-65 B        81 B      1        3      1.532       4.60           230
-257 B       273 B     2        9      0.470       4.23           141
-1,500 B     1,516 B   6        48     0.086       4.11           77 to 95
-9,216 B     9,232 B   37       289    0.014       4.07           78 to 95
-==========  ========  =======  =====  ==========  =============  =======================
+==========  ========  =======  =====  ==========  =============
+Frame       Stored    Buffers  Beats  Frames/clk  Write beats
+                                                  per clock
+==========  ========  =======  =====  ==========  =============
+64 B        80 B      1        3      1.550       4.65
+65 B        81 B      1        3      1.532       4.60
+257 B       273 B     2        9      0.470       4.23
+1,500 B     1,516 B   6        48     0.086       4.11
+9,216 B     9,232 B   37       289    0.014       4.07
+==========  ========  =======  =====  ==========  =============
 
-Reads equal writes, so the memory carries at most 9.3 of its 12 beats per clock. With 96
-reads in flight per pipe and 300 clocks of read latency, a pipe completes at most 0.32
-buffer reads per clock. Build D is therefore bounded at about 41 Gb/s per port for 64-byte
-and 65-byte frames and 68 Gb/s for 257-byte frames. Build S, whose read latency is a few
-clocks, must reach line rate at every size.
+Reads equal writes, so the memory carries at most 9.3 of its 12 beats per clock. Beats are
+therefore not what limits reads in build D. The limits are the memory's 16 bursts per
+channel, shared by the reads of both pipes and by the writes, and the 300-clock read
+latency with up to 31 clocks of jitter. Build S, whose read latency is a few clocks, must
+reach line rate at every size.
+
+8.1 Read Path Measurement
+-------------------------
+
+The former read path issued one burst per buffer, allowed 96 reads in flight and eight
+bursts per pipe and channel, and had 128 reorder slots and a channel queue of eight
+buffers. It was measured in build D over the 98,000-clock window of ``make perf`` with
+``+rd_stats``, which prints the figures of the following table. Two figures are the two
+pipes.
+
+==============================================  ===========  ===========  ===========
+Measure                                         64 B         1,500 B      9,216 B
+==============================================  ===========  ===========  ===========
+Rate per port, Gb/s on the wire                 21.9 - 22.7  55.3 - 58.8  54.1 - 63.4
+Buffers in flight, mean (limit 96)              55.5, 57.0   55.7, 54.4   57.7, 57.8
+Reorder slots used, mean (of 128)               105, 106     111, 109     112, 112
+Clocks with the reorder buffer full             31 %, 30 %   36 %, 35 %   39 %, 40 %
+Clocks with allocation held by a channel queue  52 %, 44 %   49 %, 51 %   46 %, 44 %
+Channels with a full table and reads waiting    2.8, 2.8     2.6, 2.6     2.4, 2.3
+Channel issues refused by the in-flight limit   under 1 %    under 1 %    under 1 %
+Memory bursts outstanding per channel, mean     7.5 - 8.4    8.9 - 9.4    8.9 - 9.7
+Clocks a channel holds 16 bursts                6 - 12 %     15 - 20 %    18 - 26 %
+Read beats per clock, all channels              1.04         2.38         2.41
+==============================================  ===========  ===========  ===========
+
+The in-flight limit was not what held the rate. Three causes were:
+
+1. Every buffer took a burst of its own, held for about 370 clocks, so a node's reads
+   queued in one channel behind the pipe's table of eight bursts. More than two channels
+   per pipe had a full table with reads waiting at any time.
+2. Slots were allocated in packet order, and allocation stopped for every channel while
+   the channel queue of the next buffer was full, in 44 to 52 % of clocks. One busy
+   channel held back the other fifteen.
+3. Slots were allocated long before their reads could issue. A slot lived about 740
+   clocks against 370 in flight, so the reorder buffer was full in 30 to 40 % of clocks.
+
+Reads also held the memory's burst slots, so writes waited and ``ctm_wr``, which issues
+in staging order, held ingress back (79 to 96 Gb/s offered per port at 1,500 and 9,216
+bytes). Both effects follow from the burst count.
+
+In build S one queue fed 64-byte frames at line rate (``port_isolation``) reached 66
+Gb/s while the read path was idle in 74 % of clocks. The queue's dequeue operations came
+once every 24.6 clocks, each answered 19.8 clocks after it was issued and each carrying
+6.3 packets on average, so one queue was held to 0.26 packets per clock against the 0.39
+needed. That limit is the operation round trip between ``ctm_sch`` and the dequeue side
+of ``ctm_qm``, not the read path. Even eight packets per operation would give only 0.33
+packets per clock at this round trip.
+
+8.2 Read Path Sizing
+--------------------
+
+The read path is sized per pipe at 200 Gb/s, as the following table shows. A buffer
+lives from the AR of its burst to its own last beat: 300 clocks of latency, 31 of jitter
+at most, and the burst's delivery at 0.75 beats per clock. Channel occupancy counts the
+bursts that one channel must hold at line rate, both pipes' reads for latency, jitter
+and delivery, and the writes for 22 clocks and their delivery.
+
+==========  ===========  ==========  ========  ===========  ============  ===========
+Frame       Buffers per  Bursts per  Buffer    Buffers in   Bursts per    Bound per
+            clock        packet      lifetime  flight       channel       port
+==========  ===========  ==========  ========  ===========  ============  ===========
+64 B        0.775        1           335       260          33.5          48 Gb/s
+65 B        0.766        1           335       257          33.1          48 Gb/s
+257 B       0.470        1           343       161          11.3          100 Gb/s
+1,500 B     0.257        1.5         374       96           3.9           100 Gb/s
+9,216 B     0.261        5.5         401       105          2.9           100 Gb/s
+==========  ===========  ==========  ========  ===========  ============  ===========
+
+The in-flight limit is 256 buffers per pipe. It covers 257-byte frames at line rate with
+half again to spare and the large frames more than twice over. The reorder buffer has
+512 slots. Its slots are taken at allocation, so besides the buffers in flight it holds
+completed data that waits behind an earlier slot or for egress, and bursts whose AR waits
+for the memory to take it. At 257 bytes the memory holds 16 bursts on a channel in 30 to
+50 % of clocks, and a first build with 256 slots and 192 in flight was full in half the
+clocks and reached 91 Gb/s per port (``make perf``). The record queue holds 1,024 records,
+because at 64 bytes 512 slots carry 512 data records and 64 release records.
+
+Issue uses the in-flight count of the previous clock. At or below 128 buffers every
+channel with a queued burst issues in the same clock, because 16 bursts of at most eight
+buffers cannot pass 256. Above 128, one channel per clock issues, by round robin, while
+the count is at most 248. Each channel holds 16 bursts per pipe, the memory's own limit,
+so the table of one pipe never refuses a burst that the memory could take.
+
+At 64 and 65 bytes every packet costs a read burst and a write burst, and each channel
+would have to hold about 33 bursts against the memory's 16. Build D is therefore bounded
+at about 48 Gb/s per port for these sizes, 16 / 33.5 of line rate. The target of 100
+Gb/s stands, the miss is listed in the known issues, and the measured rate should be
+within 10 % of the bound. A burst over several 64-byte packets of one node does not help.
+Each packet uses three beats of its 256-byte slot, so a burst over ``k`` packets reads
+``8k - 5`` beats. With two packets a channel must hold 18.5 bursts, and with three the
+memory must carry 14.5 beats per clock against 12. Records therefore stay per packet. At
+257 bytes and above the bursts per channel stay below 12, and line rate is expected.
+
+The reorder banks are selected by beat index, so a 3-beat buffer writes banks 0 to 2
+only and the reorder buffer takes at most three beats per clock at 64 and 65 bytes. That
+is above the 2.33 beats per clock that one pipe needs at line rate.
+
+8.3 Read Path Results
+---------------------
+
+The read path was measured over the 98,000-clock window of ``make perf``, with eight
+queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
+per port are given in the following table, lowest to highest port.
+
+==========  ===============  ===============  ===============  ===============  ==========
+Frame       Build S,         Build S,         Build D,         Build D,         Build D
+            8 queues         1 queue          8 queues         1 queue          bound
+==========  ===============  ===============  ===============  ===============  ==========
+64 B        99.87 - 100.11   70.0             42.38 - 42.45    not run          48
+65 B        99.76 - 100.11   69.6             42.79 - 42.98    not run          48
+257 B       100.01 - 100.03  100.00           95.56 - 95.68    94.36 - 94.43    100
+1,500 B     99.97 - 100.02   100.02 - 100.07  99.92 - 100.07   99.97 - 100.07   100
+9,216 B     99.89            99.89            98.73 - 99.02    96.71 - 97.86    100
+Mix         99.44 - 99.85    99.44 - 99.56    98.27 - 98.95    98.87 - 99.38    100
+==========  ===============  ===============  ===============  ===============  ==========
+
+In build D at 1,500 bytes the reorder buffer was never full, allocation never waited on a
+channel queue, and 96 buffers per pipe were in flight on average. The other sizes fall
+short for the following reasons.
+
+* At 64 and 65 bytes the memory held 16 bursts on a channel in 59 to 81 % of clocks. A
+  read burst was held 320 clocks and a write burst 42, against about 24 that a 3-beat
+  write needs. With the measured times a channel completes 16 / 362 packets per clock,
+  about 46 Gb/s per port. The measured rate is 88 % of the 48 Gb/s bound of section 8.2
+  and 93 % of the bound from the measured times.
+* At 257 bytes the memory held 16 bursts on a channel in 29 to 50 % of clocks, read
+  bursts 352 to 357 clocks and write bursts 57, so ingress was held back by the write
+  path and offered only 95.8 Gb/s per port. The reorder buffer was never full.
+* At 9,216 bytes and on the mix the read path was idle in 93 to 96 % of clocks, the
+  memory held 16 bursts on a channel in under 1 % of clocks, and the reorder head waited
+  for data in about half of the clocks. Every jumbo frame took five dequeue operations at the default quantum of
+  2,048 bytes, and the last packets left up to 1,919 clocks after the sources stopped.
+  The shortfall is not in the read path, and its cause is not yet found.
+* With one queue per port at 64 and 65 bytes, build S is held to 70 Gb/s by the operation
+  round trip of section 8.1.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.
@@ -482,8 +657,12 @@ the queue is in the charge words, and no release of the queue may follow it.
 
 A single-bit error in a SECDED RAM is corrected on read and logged. The scrubber writes
 the corrected word back through the owner's write port and drops the write if the owner
-wrote that word after the scrub read. It reads one link entry per ScrubInterval in node
-order, in idle bank slots. A double-bit error found on a queue's own state (a link entry
+wrote that word after the scrub read. A round reads one word every Scrub interval: the
+link entries in node order in idle bank slots, then the head state of both pipes row by
+row in clocks without a dequeue op, then each lane copy of every drain epoch in a clock
+without a tail read on that lane. The head state write-back uses the executor's write
+port in a clock without a write-back, and the epoch write-back uses the drain port in a
+clock without a drain; a write of that queue since the scrub read cancels either. A double-bit error found on a queue's own state (a link entry
 read by a dequeue, flush or walk, the tail state, the drain epoch or the head state) is
 passed from ``ctm_qm`` as a quarantine cause with its queue. Causes of both dequeue pipes
 and the tail RAMs are merged onto one stream with a two-entry queue per source, and a
@@ -588,6 +767,161 @@ Free and mark bitmaps    16 banks of 4 x 512 x 137 bits           1R1W, two copi
                                                                   lane, SECDED
 On-chip free stacks      16 x 2,048 x 21 bits                     1R1W, SECDED
 Ingress staging          2 x 512 x 1,024 bits                     1R1W
-Reorder buffer           2 x 128 slots x 8 beats x 256 bits       8 banks by beat
+Reorder buffer           2 x 512 slots x 8 beats x 266 bits       8 banks by beat, SECDED
 Scheduler, admission     16K entries each                         Split and replicated per rule 6
+Per-queue counters       2 lanes x 4 banks of 4K x 246 bits       1R1W per bank, SECDED
 =======================  =======================================  =================================
+
+13. Synthesis
+=============
+
+``make synth`` synthesizes builds D, S and PnR with the synthesis step of the OpenROAD
+flow for ASAP7 and times each netlist with OpenSTA. Yosys reads the RTL through
+``read_slang`` with ``CTM_RAM_MACROS`` defined and maps it with the flow's area script
+against the slow-corner libraries (RVT, SS, 0.63 V, 100 C). The boundary of every unit
+instance is kept, so that cells, area and paths can be given per unit. The flow
+configuration, constraints, macro list and timing script are kept in ``syn/``, and
+``scripts/synth.sh`` runs them into ``build/synth`` unless ``SYNTH_RUN`` names another
+folder.
+
+The constraints hold one clock of 2,604 ps on ``clk_i`` with 50 ps of uncertainty. Every
+data input and output carries a maximum delay of 521 ps (a fifth of the period) and a
+minimum delay of 20 ps, and no path starts at ``rst_ni``. The reset trees are built
+during layout, so recovery and removal checks on asynchronous reset pins are left out
+and only data pins are timed. The netlist is not placed, so wires add no load beyond pin
+capacitance and high-fanout nets carry only the buffers that the mapper inserts.
+
+13.1 RAM Mapping
+----------------
+
+An array of more than 4,096 bits in ``ctm_ram_1r1w`` or ``ctm_ram_1rw`` is tiled from
+platform macros when ``CTM_RAM_MACROS`` is defined. Without it, as in simulation, lint
+and ``make elab``, the wrappers infer the array. The wrapper takes the macro of least
+total area from its own table, places depth in rows and width in columns, enables one
+row per access and ties unused data bits to zero. A register holds the row of the last
+read and selects the output, so the read data holds between reads as in the inferred
+array. The macros are the following:
+
+* ``ctm_ram_1r1w`` maps to ``fakeregfile`` (32x46, 64x64 or 128x64), which is 1R1W.
+  Both of its clocks are ``clk_i``, and its write mask is tied to all ones because the
+  wrapper writes whole words.
+* ``ctm_ram_1rw`` maps to ``fakeram7`` (64x28, 256x32, 128x64, 2048x39 or 256x256),
+  which is one-port with no write mask.
+
+The platform ships no behavioural models that match these macros, so ``syn/models``
+holds models with the behaviour the wrappers rely on. A register file read of the
+address written on the same edge returns the old word, and a single-port output holds
+through writes and idle clocks. ``make unit T=ram_macro`` runs both wrappers, tiled from
+these models, against a reference model for seven shapes.
+
+What each RAM became is given in the following table. An entry reads as instances x
+words x bits, then rows x columns of tiles. ``rf`` is ``fakeregfile`` and ``ram`` is
+``fakeram7``, and flops means that the array holds 4,096 bits or fewer.
+
+=============================  ===========  ======================  ====================  ====================
+RAM                            Macro        Build D                 Build S               Build PnR
+=============================  ===========  ======================  ====================  ====================
+Ingress staging                rf 128x64    2 x 512x1024: 4x16      2 x 512x1024: 4x16    2 x 512x1024: 4x16
+Write data                     rf 32x46     16 x 16x1024: 1x23      16 x 16x1024: 1x23    16 x 16x1024: 1x23
+Write commit records           rf 128x64    4 x 256x59: 2x1         4 x 256x47: 2x1       4 x 256x45: 2x1
+Link memory                    rf 128x64    16 x 32,768x120: 256x2  16 x 512x114: 4x2     16 x 1,024x111: 8x2
+Tail state                     rf 128x64    16 x 4,096x134: 32x3    16 x 4,096x121: 32x2  4 x 1,024x123: 8x2
+Tail state tags                rf 128x64    8 x 4,096x4: 32x1       8 x 4,096x4: 32x1     flops
+Drain epochs                   rf 128x64    8 x 4,096x6: 32x1       8 x 4,096x6: 32x1     flops
+Head state                     rf 128x64    4 x 4,096x186: 32x3     4 x 4,096x162: 32x3   4 x 256x166: 2x3
+Linked counts, read copy       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Linked counts, update copy     rf 128x64    8 x 4,096x24: 32x1      8 x 4,096x18: 32x1    8 x 256x19: 2x1
+Committed counts, read copy    rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Committed counts, update copy  rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Fresh-head flags               rf 128x64    8 x 4,096x20: 32x1      8 x 4,096x14: 32x1    flops
+Admission charge owners        rf 128x64    8 x 4,096x115: 32x2     8 x 4,096x85: 32x2    2 x 1,024x90: 8x2
+Admission charge copies        rf 128x64    16 x 4,096x23: 32x1     16 x 4,096x17: 32x1   4 x 1,024x18: 8x1
+Admission release owners       rf 128x64    4 x 4,096x115: 32x2     4 x 4,096x85: 32x2    2 x 512x90: 4x2
+Admission release copies       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    4 x 512x18: 4x1
+Free bitmaps                   rf 128x64    64 x 512x64: 4x1        flops                 flops
+Scheduler deficit at issue     rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
+Scheduler deficit corrections  rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
+Scheduler queue state          rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
+Scheduler quanta               rf 128x64    4 x 4,096x18: 32x1      4 x 4,096x18: 32x1    4 x 256x18: 2x1
+Scheduler list A links         rf 128x64    2 x 8,192x14: 64x1      2 x 8,192x14: 64x1    2 x 512x10: 4x1
+Scheduler list B links         rf 128x64    2 x 8,192x14: 64x1      2 x 8,192x14: 64x1    2 x 512x10: 4x1
+Read reorder banks             rf 128x64    16 x 128x256: 1x4       16 x 128x256: 1x4     16 x 128x256: 1x4
+Read reorder records           rf 128x64    2 x 128x43: 1x1         2 x 128x37: 1x1       2 x 128x34: 1x1
+Read record queue              rf 128x64    2 x 256x73: 2x2         2 x 256x67: 2x2       2 x 256x64: 2x1
+Build S bank groups            ram 2048x39  none                    64 x 8,192x266: 4x7   64 x 16,384x266: 8x7
+=============================  ===========  ======================  ====================  ====================
+
+FIFOs and the charge tables stay in flops in every build. In build D the link memory
+needs a 256-to-1 read multiplexer per bit after the macros, because the deepest 1R1W
+macro of the platform has 128 words. A two-port SRAM of 32K words would remove it.
+
+14. Registers and Counters
+==========================
+
+14.1 Shadowed configuration
+---------------------------
+
+Every configuration register of ``ctm_csr`` is a flop written by APB. These flops are
+the shadow copy and are what a read returns. They are gathered into one ``cfg_t`` value,
+and a second ``cfg_t`` register holds the active copy. A constant mask names the
+shadowed fields, and ``cfg_o`` takes those fields from the active copy and every other
+field from the shadow copy, so a new shadowed register is one line of the mask function.
+A Commit write copies the whole shadow value into the active register at the end of its
+access phase. Only the masked bits of the active register are used, so synthesis keeps
+flops for those alone.
+
+The active register loads once in the first clock after reset, which starts it at the
+reset values without a second list of them. In that clock ``cfg_o`` takes every field
+from the shadow copy. Commit bit 1 is a registered compare of the masked fields of the
+two copies. It lags the copies by one clock, which no APB access can observe because an
+access takes two clocks.
+
+Admission reads all the configuration of a decision in one stage, and the scheduler
+registers its configuration once per clock, so a commit between two clocks never gives
+one operation a mix of two sets.
+
+14.2 Counter copies
+-------------------
+
+At 64 bytes the counters take 1.55 updates per clock, and two admission decisions can
+update one queue in one clock (DR-11). ``ctm_cnt`` therefore keeps one copy of the
+counters per admission lane. Each copy is a 237-bit word per queue, holding the five
+partial counts and the restarted bit, with 9 check bits. A copy is split into four banks
+by queue bits 1:0, so the shared sweep clears the 16,384 rows of a copy in 4,096 clocks.
+Two copies of 16K words are 8.1 Mbit in builds S and D, and 0.5 Mbit in the PnR config.
+
+Each lane runs a read-modify-write pipeline of four stages, given in the following
+table. One update enters per clock and never waits.
+
+=====  ==========================================================================
+Stage  Work
+=====  ==========================================================================
+0      The update reads its bank. A software access is issued in another bank in
+       the same clock, or rides on the update when it names the same queue.
+1      The bank output is selected and decoded.
+2      The word is forwarded, restarted on a double-bit error, and the counts are
+       added.
+3      The word is encoded and written back, and a software result goes to the sum.
+=====  ==========================================================================
+
+A read in stage 0 misses the writes of the three operations issued in the three clocks
+before it, because the RAM returns the old word when it is read and written in one clock.
+Stage 2 therefore compares its queue with the operation in stage 3 and with the two
+words written in the previous two clocks, and takes the newest match. Back-to-back
+updates of one queue, and updates of one queue in the same clock on both lanes, are then
+exact, because each lane counts only its own updates.
+
+A software access holds one request per lane until that lane issues it. A clear writes
+zero without a read, so it neither checks nor reports the old word. When both lanes have
+answered, the selected counter of the two words is summed modulo its width and returned
+with the OR of the restarted bits. An access waits only while its lane updates another
+queue of the same bank in every clock.
+
+14.3 Counter errors
+-------------------
+
+Each lane can report one error event per slot and clock, so up to four events arise in
+one clock. Each event source holds one event until a round-robin picks it, and an event
+that finds its holder full is dropped and flagged on ``err_lost_o``. The flag is ORed
+with the queue manager's into the LostEvents count of ``ctm_ras``, so a loss in both
+units in one clock counts once.

@@ -264,6 +264,13 @@
   // ---------------------------------------------------------------------------
   // Single-bit flips
   // ---------------------------------------------------------------------------
+  task automatic jumbo_burst(int unsigned queues[$]);
+    for (int i = 0; i < 160; i++) model.send(MaxPacketBytes, queues[i % queues.size()], i % NumPorts);
+    while (model.txq[0].size() + model.txq[1].size() + model.txq[2].size() +
+           model.txq[3].size() != 0)
+      @(posedge clk);
+  endtask
+
   // Every class is paused for a while so that stored words are live when every
   // row of one kind of RAM takes a single-bit error. Nothing may change.
   task automatic run_ecc_single(string kind);
@@ -278,6 +285,18 @@
     end
 `endif
     other_queues(NumPorts, NumGroups, 50, queues);
+
+    // Stack entries are only written by frees, so a paused jumbo burst first
+    // takes nodes from the stacks and its drain writes them back
+    if (kind == "stack") begin
+      pfc_pause = '1;
+      model.set_pause('1);
+      jumbo_burst(queues);
+      pfc_pause = '0;
+      model.set_pause('0);
+      drain();
+    end
+
     traffic_on('{0, 1, 2, 3}, 0.7, '{64, 257, 1500, 9216}, 9000, queues);
     wait_clocks(1500);
     pfc_pause = '1;
@@ -287,10 +306,7 @@
 
     // Jumbo frames while paused take nodes from deeper in the free stacks
     // than the traffic before, so flipped stack entries are popped too
-    for (int i = 0; i < 160; i++) model.send(MaxPacketBytes, queues[i % queues.size()], i % NumPorts);
-    while (model.txq[0].size() + model.txq[1].size() + model.txq[2].size() +
-           model.txq[3].size() != 0)
-      @(posedge clk);
+    jumbo_burst(queues);
     wait_clocks(500);
     pfc_pause = '0;
     model.set_pause('0);
@@ -447,6 +463,7 @@
       model.contain.hold(make_queue(port, c, base + c));
     end
     apb_write(RegPortRate + 8 * port, shaper_field(20.0));
+    commit_config();
     traffic_on('{2, 3}, 0.6, '{257, 1500, 9216}, clocks, queues);
   endtask
 
@@ -467,7 +484,7 @@
     if (data[port]) model.fail($sformatf("%s: PortFlush bit %0d still set", where, port));
   endtask
 
-  task automatic run_port_flush();
+  task automatic run_flush_reads();
     int unsigned queues[$];
     logic [31:0] data;
     other_queues(2, NumGroups, 80, queues);
@@ -488,6 +505,7 @@
 
     // The port's queues take traffic again
     apb_write(RegPortRate + 8 * 2, 0);
+    commit_config();
     for (int i = 0; i < 16; i++) model.send(64 + 97 * i, make_queue(2, i % NumClasses, 100 + i % NumClasses), 2 + i % 2);
     drain();
     ras_log_check('{}, '{});
@@ -543,6 +561,7 @@
                            data[31:16], done + 1));
     release_port(2, 110);
     apb_write(RegPortRate + 8 * 2, 0);
+    commit_config();
 
     // Audit first, then the flush
     build_port_backlog(3, 120, 4000);
@@ -560,6 +579,7 @@
       model.fail("the port flush completed before the audit it met had ended");
     release_port(3, 120);
     apb_write(RegPortRate + 8 * 3, 0);
+    commit_config();
     drain();
     audit_restores("after both flushes");
     ras_log_check('{}, '{});

@@ -154,6 +154,7 @@
       apb_write(RegClassCfg + 4 * (NumClasses + c), weights[c] << 8);
       pause[NumClasses + c] = 1'b1;
     end
+    commit_config();
     pfc_pause = pause;
     model.set_pause(pause);
 
@@ -206,6 +207,7 @@
     apb_write(RegShapeRate + 8 * slow_group + 4, 1024);
     apb_write(RegShapeRate + 8 * mid_group, fields[1]);
     apb_write(RegPortRate + 8 * 2, fields[2]);
+    commit_config();
 
     model.gen[0].queues = '{slow_queue};
     model.gen[0].sizes  = '{240};
@@ -244,5 +246,216 @@
     apb_write(RegShapeRate + 8 * slow_group, 0);
     apb_write(RegShapeRate + 8 * mid_group, 0);
     apb_write(RegPortRate + 8 * 2, 0);
+    commit_config();
     drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shadowed registers
+  // ---------------------------------------------------------------------------
+  // Writes a 1 to Commit. Tests that only need their settings in force
+  // tolerate a block without the register and say so.
+  task automatic commit_config(bit strict = 0);
+    logic [31:0] unused;
+    logic        err;
+    apb_access(1'b1, RegCommit, 32'h1, unused, err);
+    if (err && strict) model.fail("the Commit write returned pslverr");
+    else if (err) $display("[%0d] Commit is not mapped, settings applied as written", cycle);
+  endtask
+
+  // A class shaper is written during traffic. Until the commit the class runs
+  // at the offered rate, with Commit bit 1 set and the shadow copy read back,
+  // and after it the class runs at the new rate.
+  localparam int unsigned ShadowPhase = 40000;
+
+  task automatic run_shadow();
+    int unsigned group;
+    int unsigned field;
+    logic [31:0] data;
+    longint      mark;
+    real         rate_old;
+    real         rate_new;
+    real         expected;
+
+    group = 5;
+    field = shaper_field(5.0);
+    model.gen[0].enable     = 1;
+    model.gen[0].load       = 0.2;
+    model.gen[0].sizes      = '{1500};
+    model.gen[0].queues     = '{make_queue(0, 5, 3), make_queue(0, 5, 4)};
+    model.gen[0].stop_cycle = cycle + 2 * ShadowPhase + 2000;
+    model.gen[0].next_due   = real'(cycle);
+    wait_clocks(2000);
+
+    apb_write(RegShapeRate + 8 * group, field);
+    apb_read(RegShapeRate + 8 * group, data);
+    if (data[21:0] != field)
+      model.fail($sformatf("ShapeRate reads 0x%08h, the shadow copy 0x%06h expected", data, field));
+    apb_read(RegCommit, data);
+    if (data[1:0] != 2'b10)
+      model.fail($sformatf("Commit reads 0x%08h with a write pending, bit 1 expected", data));
+    mark = group_wire[group];
+    wait_clocks(ShadowPhase / 2);
+    rate_old = real'(group_wire[group] - mark) * 8.0 / (real'(ShadowPhase / 2) * ClockNs);
+
+    commit_config(1);
+    apb_read(RegCommit, data);
+    if (data[1:0] != 2'b00)
+      model.fail($sformatf("Commit reads 0x%08h after the commit, 0 expected", data));
+    wait_clocks(2000);
+    mark = group_wire[group];
+    wait_clocks(ShadowPhase);
+    rate_new = real'(group_wire[group] - mark) * 8.0 / (real'(ShadowPhase) * ClockNs);
+    expected = shaper_bytes(field, ShadowPhase) * 8.0 / (real'(ShadowPhase) * ClockNs);
+    $display("[%0d] class 5 of port 0: %6.2f Gb/s before the commit, %6.2f after, %6.2f expected",
+             cycle, rate_old, rate_new, expected);
+    if (rate_old < 15.0)
+      model.fail($sformatf("the class ran at %5.2f Gb/s before the commit, the 20 offered expected",
+                           rate_old));
+    if (rate_new > expected * 1.02 || rate_new < expected * 0.98)
+      model.fail($sformatf("the class ran at %5.2f Gb/s after the commit, %5.2f expected",
+                           rate_new, expected));
+    apb_write(RegShapeRate + 8 * group, 0);
+    commit_config(1);
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Per-queue counters
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TabEnqPkts   = 8;
+  localparam int unsigned TabEnqBytes  = 9;
+  localparam int unsigned TabDropPkts  = 10;
+  localparam int unsigned TabDropBytes = 11;
+  localparam int unsigned TabEcnPkts   = 12;
+
+  longint left_pkts[int unsigned];
+  longint left_bytes[int unsigned];
+  longint left_ecn[int unsigned];
+  longint left_run[NumPipes];
+
+  initial for (int pipe = 0; pipe < NumPipes; pipe++) left_run[pipe] = 0;
+
+  always @(posedge clk) begin
+    int unsigned queue;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (partner_live && m_tvalid[pipe] === 1'b1 && m_tready[pipe] === 1'b1) begin
+        left_run[pipe] += $countones(m_tkeep[pipe]);
+        if (m_tlast[pipe] === 1'b1) begin
+          queue = m_tuser[pipe][QueueWidth-1:0];
+          if (!left_pkts.exists(queue)) begin
+            left_pkts[queue]  = 0;
+            left_bytes[queue] = 0;
+            left_ecn[queue]   = 0;
+          end
+          left_pkts[queue]++;
+          left_bytes[queue] += left_run[pipe];
+          if (m_tuser[pipe][QueueWidth]) left_ecn[queue]++;
+          left_run[pipe] = 0;
+        end
+      end
+    end
+  end
+
+  task automatic tab_read(int unsigned table_id, int unsigned index, output longint value,
+                          output bit restarted);
+    logic [31:0] status;
+    logic [31:0] low;
+    logic [31:0] high;
+    apb_write(RegTabCtrl, 32'h8000_0000 | (table_id << 24) | index);
+    do apb_read(RegTabCtrl, status); while (status[31]);
+    apb_read(RegTabRdata, low);
+    apb_read(RegTabRdataHi, high);
+    value     = {12'b0, high[19:0], low};
+    restarted = high[31];
+  endtask
+
+  // Packets of both pipes end together on one paused queue whose threshold
+  // is low, so both pipes drop and mark on it in the same clocks. Expected
+  // counts come from the packets sent and the packets seen leaving.
+  task automatic run_counters();
+    int unsigned queues[$];
+    int unsigned hot;
+    int unsigned group;
+    int unsigned tables[5] = '{TabEnqPkts, TabEnqBytes, TabDropPkts, TabDropBytes, TabEcnPkts};
+    string       names[5]  = '{"CntEnqPkts", "CntEnqBytes", "CntDropPkts", "CntDropBytes",
+                               "CntEcnPkts"};
+    longint      expected[5];
+    longint      value;
+    bit          restarted;
+    int unsigned same_clock;
+    tb_pkt       pkt;
+    tb_pkt       pair[2];
+    logic [NumGroups-1:0] pause;
+    longint      due;
+
+    hot   = make_queue(2, 6, 33);
+    group = hot >> QueueIndexWidth;
+    queues = '{hot, make_queue(1, 6, 34), make_queue(3, 2, 35), make_queue(0, 0, 36)};
+    apb_write(RegClassCfg + 4 * group, 32'h0000_0108);
+    apb_write(RegEcnCfg + 4 * group, 32'h8005_0020);
+    commit_config();
+    pause = '0;
+    pause[group] = 1'b1;
+    pfc_pause = pause;
+    model.set_pause(pause);
+
+    // Pairs from ingress ports 0 and 2, one per pipe, with equal length and time
+    due = cycle + 20;
+    for (int i = 0; i < 240; i++) begin
+      for (int k = 0; k < 2; k++) begin
+        pair[k] = model.make(257, hot, 2 * k);
+        pair[k].ect = (i % 5) != 4;
+        model.push(pair[k], due);
+      end
+      due += 24;
+    end
+    for (int i = 0; i < 60; i++) begin
+      pkt = model.make(64 + 23 * i, queues[1 + i % 3], 1 + 2 * (i % 2));
+      pkt.ect = 1;
+      model.push(pkt, cycle + 20 + 90 * i);
+    end
+    wait_ingress_idle();
+    wait_clocks(500);
+    pfc_pause = '0;
+    model.set_pause('0);
+    drain();
+
+    same_clock = 0;
+    foreach (model.by_id[id])
+      foreach (model.by_id[other])
+        if (other > id && model.by_id[id].queue == hot && model.by_id[other].queue == hot &&
+            model.by_id[id].eop_cycle == model.by_id[other].eop_cycle &&
+            model.by_id[id].pipe != model.by_id[other].pipe)
+          same_clock++;
+    $display("[%0d] %0d pairs of packets ended on both pipes in one clock to queue 0x%04h", cycle,
+             same_clock, hot);
+    if (same_clock == 0) model.fail("no two packets of both pipes ended in one clock");
+
+    foreach (queues[i]) begin
+      expected = '{0, 0, 0, 0, 0};
+      foreach (model.by_id[id]) begin
+        pkt = model.by_id[id];
+        if (pkt.queue == queues[i] && pkt.err_kind == ErrKindNone && pkt.eop_cycle > 0) begin
+          expected[2]++;
+          expected[3] += pkt.length;
+        end
+      end
+      if (left_pkts.exists(queues[i])) begin
+        expected[0] = left_pkts[queues[i]];
+        expected[1] = left_bytes[queues[i]];
+        expected[4] = left_ecn[queues[i]];
+      end
+      expected[2] -= expected[0];
+      expected[3] -= expected[1];
+      for (int t = 0; t < 5; t++) begin
+        tab_read(tables[t], queues[i], value, restarted);
+        $display("[%0d] queue 0x%04h %-12s %0d, expected %0d", cycle, queues[i], names[t], value,
+                 expected[t]);
+        if (value != expected[t] || restarted)
+          model.fail($sformatf("queue 0x%04h %s reads %0d (restarted %0b), %0d expected",
+                               queues[i], names[t], value, restarted, expected[t]));
+      end
+    end
+    if (left_pkts[hot] == 0 || left_ecn[hot] == 0) model.fail("the hot queue passed no marked packet");
   endtask
