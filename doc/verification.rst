@@ -214,6 +214,14 @@ flush_reads                 S, D            Port 2 shaped to 20 Gb/s with a back
 audit_flush                 S, D            An audit requested during a port flush is held (AuditStatus
                                             bit 1) and runs after it, and a port flush requested during
                                             an audit completes after the audit (DR-10)
+shadow                      S               A class shaper written during traffic. ShapeRate reads
+                                            the shadow copy and Commit bit 1 is set, the class keeps
+                                            its offered 20 Gb/s until the commit and then runs within
+                                            2 % of the new 5 Gb/s
+counters                    S               Both pipes end 257-byte packets to one paused queue in
+                                            the same clocks, past its threshold and up the ECN ramp.
+                                            The five counters of that queue and of three others read
+                                            through TabCtrl equal the packets sent and seen leaving
 scrub_race                  S, D            Back-to-back scrubbing while every link word holds a
                                             single-bit error under traffic (DR-9). No packet changes,
                                             EccUncorr stays 0, and in build S a quiet scrub round finds
@@ -259,9 +267,8 @@ made through the RAM wrappers' arrays by hierarchical reference, and the double 
 picks a word from the link writes recorded while only the target queue is filled.
 
 The following cases of the plan have no top-level test yet: a deficit correction that
-returns after its queue left the round or went idle, a commit of the shadowed registers
-during traffic, the per-queue counters after drops and marks on both pipes, a node
-checker that sees every node free, linked or in flight at every clock through
+returns after its queue left the round or went idle, an admission decision on each side
+of a commit of the shadowed registers, a node checker that sees every node free, linked or in flight at every clock through
 quarantine, flush and audit (the containment tests check the free count instead), and
 the loss and rebuild of a free stack in build D.
 
@@ -389,8 +396,10 @@ Lossless drops on both pipes in many consecutive    The unit logs one event per 
 clocks lose error log entries                       queue of four; LossDrops counts every drop
 A shaped class can be overdrawn by one service per  Services issued while the token count
 queue, so a slow class with many queues or large    is still positive are charged when they
-quanta exceeds its rate over 10^6 clocks by more    return; only the unit test's one-queue
-than 1%                                             case at 1 Gb/s is measured
+quanta exceeds its rate over 10^6 clocks by more    return; only one queue per class is
+than 1%                                             measured (the ``sch`` unit test at 1 Gb/s,
+                                                    ``shaper`` in ``make perf`` at 1, 25 and
+                                                    99 Gb/s)
 A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
 the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
 during the audit's mark phase                       clocks with at most two in flight

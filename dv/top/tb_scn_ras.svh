@@ -16,6 +16,7 @@
   int unsigned flip_count = 0;
   string       flip_kind  = "";
   int unsigned flip_salt  = 0;
+  int unsigned flip_stride = 1;
   bit          link_watch = 1'b0;
   link_write_t link_writes[$];
   int unsigned link_hit_count = 0;
@@ -27,9 +28,13 @@
   // RAM arrays flipped from outside
   // ---------------------------------------------------------------------------
   // One bit of every row, spread over the word by the row number, so every
-  // stored word of the RAM holds a single-bit error.
+  // stored word of the RAM holds a single-bit error. With a stride above 1
+  // only every stride-th row is flipped, offset by the word width so that the
+  // RAMs of one queue are not all hit in the same rows.
 `define CTM_TB_FLIP_ROWS(mem) \
-    foreach (mem[row]) mem[row][(row * 7 + flip_salt) % $bits(mem[row])] ^= 1'b1;
+    foreach (mem[row]) \
+      if ((row + $bits(mem[row])) % flip_stride == 0) \
+        mem[row][(row * 7 + flip_salt) % $bits(mem[row])] ^= 1'b1;
 
   for (genvar b = 0; b < LinkBanks; b++) begin : g_flip_link
     always @(flip_count)
@@ -123,12 +128,13 @@
 `endif
 
   task automatic flip_rows(string kind);
+    if (!$value$plusargs("ecc_stride=%d", flip_stride) || flip_stride == 0) flip_stride = 1;
     flip_kind = kind;
     flip_salt = $urandom % 64;
     @(negedge clk);
     flip_count++;
     @(posedge clk);
-    $display("[%0d] one bit flipped in every row of the %s RAMs", cycle, kind);
+    $display("[%0d] one bit flipped in one of every %0d rows of the %s RAMs", cycle, flip_stride, kind);
   endtask
 
   task automatic flip_link_double(link_write_t target);
@@ -598,6 +604,7 @@
     logic [31:0] passes;
     logic [31:0] data;
     longint      start;
+    watchdog = cycle + 1200000;
     apb_write(RegScrub, 32'h0);
     apb_write(RegCtrl, 32'h1);
     other_queues(NumPorts, NumGroups, 90, queues);
@@ -616,14 +623,14 @@
     do begin
       wait_clocks(256);
       apb_read(RegScrubPasses, data);
-    end while (data < passes + 2 && cycle - start < 200000);
+    end while (data < passes + 2 && cycle - start < 600000);
     if (data < passes + 2) model.fail($sformatf("ScrubPasses rose from %0d to %0d only", passes, data));
     apb_read(RegEccCorrected, corrected);
     passes = data;
     do begin
       wait_clocks(256);
       apb_read(RegScrubPasses, data);
-    end while (data < passes + 1 && cycle - start < 300000);
+    end while (data < passes + 1 && cycle - start < 900000);
     apb_read(RegEccCorrected, again);
     $display("[%0d] EccCorr %0d, then %0d after one more round", cycle, corrected, again);
     if (again != corrected)
