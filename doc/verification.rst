@@ -195,7 +195,8 @@ shaper                      S               Class shapers at 1 and 25 Gb/s and a
 ecc1_<ram>                  S, D            One bit flipped in every row of one kind of on-chip RAM
                                             during traffic (``link``, ``tail``, ``epoch``, ``head``,
                                             ``bitmap``, ``stack``, ``sched``, ``adm``, ``stage``, and
-                                            ``bank`` in build S). No packet changes, EccCorr rises,
+                                            ``bank`` in build S), or in one row of every N with
+                                            ``+ecc_stride=N``. No packet changes, EccCorr rises,
                                             EccUncorr stays 0 and no queue is quarantined
 link_double                 S, D            Two bits flipped in a link word in the middle of a paused
                                             queue's chain. The queue is quarantined with cause code 2
@@ -483,9 +484,22 @@ Surviving mutants M09, M23 and M24                  Equivalent by reading, and n
 Cover points ``deq_err_lost``,                      No test reaches them
 ``exec_drain_release`` and ``lookup_head_bypass``
 are not hit
-Bit flips in the on-chip RAM models and port flush  No test yet; the recovery features are
-are not tested at the top level                     reachable from APB, the flips need
-                                                    internal hooks
+With the scrubber on and no fault injected,         The scrubber reads the link entry of
+EccCorr and EccUncorr rise and the log fills with   every node, and entries of nodes never
+codes 1 and 2 (``scrub_race`` with ``+no_flip`` in  allocated hold no written word. The
+build S: 6,069 and 4,042). ``scrub_race`` fails in  specification skips free nodes, and no
+both builds on EccUncorr                            error was injected into them
+A single-bit flip in every row of the head state    Several corrected errors in one clock
+RAMs (``ecc1_head``, build S) or of the scheduler   fill the unit's event queue. The
+RAMs (``ecc1_sched``, both builds) stops the run    specification counts such losses in
+on assertion ``qm_no_lost_error`` or                LostEvents bits 31:16, the assertions
+``sch_err_none_lost``. One row in 61 passes         forbid them
+(``+ecc_stride=61``)
+``ecc1_stack`` in build D sees no EccCorr and no    Not known whether the flipped entries
+code 1 after a flip in every on-chip free stack     are popped in build D, where the stack
+entry. Build S passes with 381 corrections          holds 2,048 of the channel's nodes; the
+                                                    test cannot see the stack depth from the
+                                                    ports
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 RTL is not run through ``verible-verilog-format``   Its default output removes the column
