@@ -495,11 +495,6 @@ RAMs (``ecc1_sched``, both builds) stops the run    specification counts such lo
 on assertion ``qm_no_lost_error`` or                LostEvents bits 31:16, the assertions
 ``sch_err_none_lost``. One row in 61 passes         forbid them
 (``+ecc_stride=61``)
-``ecc1_stack`` in build D sees no EccCorr and no    Not known whether the flipped entries
-code 1 after a flip in every on-chip free stack     are popped in build D, where the stack
-entry. Build S passes with 381 corrections          holds 2,048 of the channel's nodes; the
-                                                    test cannot see the stack depth from the
-                                                    ports
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 RTL is not run through ``verible-verilog-format``   Its default output removes the column

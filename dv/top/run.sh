@@ -46,6 +46,22 @@
 #   top_lossless_many_queues    R2-6, fresh lossless queues at the node reserve
 #   ecn_rate       ECN marks against the depth ramp and the ingress LFSRs
 #   port_flush     a flush of an idle port between two batches of traffic
+#   fair_share     two equal-weight queues of 65 and 128-byte packets, byte shares
+#   weights        class weights 1, 4 and 16 on one port, byte shares
+#   shaper         class shapers at 1 and 25 Gb/s and a port shaper at 99 Gb/s
+#   shadow         a shaper write held in its shadow copy until Commit
+#   counters       per-queue counters after drops and marks on both pipes
+#   ecc1_<ram>     one bit flipped in every row of one RAM kind (link, tail,
+#                  epoch, head, bitmap, stack, sched, adm, stage, bank)
+#   link_double    two bits flipped in a link word: quarantine, flush, audit
+#   quar_commits   the same found by the audit walk with commits outstanding
+#   flush_reads    port flush of a shaped port with reads in flight
+#   audit_flush    audit held behind a port flush, and a flush behind an audit
+#   scrub_race     back-to-back scrub with every link word flipped
+#
+# The ecc1 tests take +ecc_stride=N to flip one row in N. scrub_race takes
+# +no_flip to scrub a block without injected errors, and shaper takes +short
+# for a window of 10^5 clocks instead of 10^6.
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.
