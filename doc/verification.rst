@@ -484,17 +484,19 @@ Surviving mutants M09, M23 and M24                  Equivalent by reading, and n
 Cover points ``deq_err_lost``,                      No test reaches them
 ``exec_drain_release`` and ``lookup_head_bypass``
 are not hit
-With the scrubber on and no fault injected,         The scrubber reads the link entry of
-EccCorr and EccUncorr rise and the log fills with   every node, and entries of nodes never
-codes 1 and 2 (``scrub_race`` with ``+no_flip`` in  allocated hold no written word. The
-build S: 6,069 and 4,042). ``scrub_race`` fails in  specification skips free nodes, and no
-both builds on EccUncorr                            error was injected into them
+With the scrubber on and no fault injected,         Not located. The scrubber of this
+EccCorr and EccUncorr rise and the log fills with   release reads the link entry of every
+codes 1 and 2 (``scrub_race`` with ``+no_flip`` in  node, free or not, so entries that no
+build S: 6,069 and 4,042). ``scrub_race`` fails in  owner has written since reset are the
+both builds on EccUncorr                            likely source. The specification skips
+                                                    free nodes
 A single-bit flip in every row of the head state    Several corrected errors in one clock
-RAMs (``ecc1_head``, build S) or of the scheduler   fill the unit's event queue. The
-RAMs (``ecc1_sched``, both builds) stops the run    specification counts such losses in
+RAMs (``ecc1_head``) or of the scheduler RAMs       fill the unit's event queue. The
+(``ecc1_sched``) stops the run in both builds       specification counts such losses in
 on assertion ``qm_no_lost_error`` or                LostEvents bits 31:16, the assertions
-``sch_err_none_lost``. One row in 61 passes         forbid them
-(``+ecc_stride=61``)
+``sch_err_none_lost``. One row in 3 of the head     forbid them
+state and one in 61 of the scheduler RAMs pass
+(``+ecc_stride``)
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 RTL is not run through ``verible-verilog-format``   Its default output removes the column
