@@ -14,6 +14,7 @@
   localparam int unsigned RowMaskAdmit = (1 << RowReserve) | (1 << RowShared) |
                                          (1 << RowHeadroom);
   localparam int unsigned XoffLatency  = 16 + 2;
+  localparam int unsigned SplitWindow  = 16 + 4;
   localparam int unsigned EcnOffsets   = 24;
   localparam int unsigned LfsrStepsPerClock = 16;
 
@@ -49,11 +50,13 @@
   // ---------------------------------------------------------------------------
   // Lossless accounting
   // ---------------------------------------------------------------------------
-  // Every count is kept as a lower bound, which takes only certain charges
-  // and sees a release at the egress last beat, and an upper bound, which
-  // takes every possible charge and sees a release after the model's lag.
-  // The release order (headroom, shared, reserve) is monotone in each part,
-  // so each bound is updated from its own side alone.
+  // Every part is kept as a lower bound, which takes only certain charges,
+  // and an upper bound, which takes every possible charge. A release is split
+  // over the parts at the egress last beat on both bounds, and the release
+  // order (headroom, shared, reserve) is monotone in each part. The block
+  // splits it up to 16 clocks later, after any charges of that window, which
+  // moves at most the released cells between parts, so each group's usage is
+  // widened by the cells it released in the window.
   class tb_lossless;
     // Register mirror
     int unsigned headroom[NumGroups];
@@ -67,6 +70,11 @@
     entry_t      entries[int unsigned];
     span_t       head_used[NumGroups];
     span_t       shared_used[NumGroups];
+    longint      slack[NumGroups];
+    longint      slack_at[$];
+    int unsigned slack_group[$];
+    int unsigned slack_cells[$];
+    longint      held_at;
 
     // XOFF expectations per ingress group
     int          want[NumGroups];
@@ -142,8 +150,41 @@
       return mask;
     endfunction
 
+    function longint head_hi(int unsigned h);
+      return head_used[h].hi + slack[h];
+    endfunction
+
+    function longint head_lo(int unsigned h);
+      return head_used[h].lo > slack[h] ? head_used[h].lo - slack[h] : 0;
+    endfunction
+
+    function longint shared_hi(int unsigned h);
+      return shared_used[h].hi + slack[h];
+    endfunction
+
+    function longint shared_lo(int unsigned h);
+      return shared_used[h].lo > slack[h] ? shared_used[h].lo - slack[h] : 0;
+    endfunction
+
     function tri_e head_ok(int unsigned h, int unsigned cells);
-      return tri_of(head_used[h].hi + cells <= headroom[h], head_used[h].lo + cells <= headroom[h]);
+      return tri_of(head_hi(h) + cells <= headroom[h], head_lo(h) + cells <= headroom[h]);
+    endfunction
+
+    // Releases of the last window, per group
+    function void note_release(longint now, int unsigned h, int unsigned cells);
+      slack[h] += cells;
+      slack_at.push_back(now);
+      slack_group.push_back(h);
+      slack_cells.push_back(cells);
+    endfunction
+
+    function void expire(longint now);
+      while (slack_at.size() != 0 && slack_at[0] + SplitWindow < now) begin
+        slack[slack_group[0]] -= slack_cells[0];
+        void'(slack_at.pop_front());
+        void'(slack_group.pop_front());
+        void'(slack_cells.pop_front());
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -245,7 +286,11 @@
       for (int h = 0; h < NumGroups; h++) begin
         head_used[h]   = '{0, 0};
         shared_used[h] = '{0, 0};
+        slack[h]       = 0;
       end
+      slack_at.delete();
+      slack_group.delete();
+      slack_cells.delete();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -271,13 +316,13 @@
           clear_certain  = 1;
           clear_possible = 1;
         end else begin
-          set_certain    = head_used[h].lo > 0 || shared_used[h].lo > xoff_level[h] ||
+          set_certain    = head_lo(h) > 0 || shared_lo(h) > xoff_level[h] ||
                            avail_hi < node_water;
-          set_possible   = head_used[h].hi > 0 || shared_used[h].hi > xoff_level[h] ||
+          set_possible   = head_hi(h) > 0 || shared_hi(h) > xoff_level[h] ||
                            avail_lo < node_water;
-          clear_certain  = head_used[h].hi == 0 && shared_used[h].hi < xon_level[h] &&
+          clear_certain  = head_hi(h) == 0 && shared_hi(h) < xon_level[h] &&
                            avail_lo >= node_water;
-          clear_possible = head_used[h].lo == 0 && shared_used[h].lo < xon_level[h] &&
+          clear_possible = head_lo(h) == 0 && shared_lo(h) < xon_level[h] &&
                            avail_hi >= node_water;
         end
         if (set_possible) set_possible_at[h] = now;
@@ -308,6 +353,7 @@
         end
 
         if (want[h] >= 0 && xoff[h] !== logic'(want[h]) && now - want_since[h] > XoffLatency &&
+            now - held_at > XoffLatency &&
             now - cfg_changed_at > XoffLatency && message == "")
           message = $sformatf("pfc_xoff_o[%0d] is %0b, %0d expected for %0d clocks (head_used %0d..%0d, shared_used %0d..%0d, Xoff %0d, Xon %0d)",
                               h, xoff[h], want[h], now - want_since[h], head_used[h].lo,

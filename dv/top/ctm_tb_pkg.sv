@@ -261,6 +261,7 @@ package ctm_tb_pkg;
     longint          nodes_q_lo;
     longint          unplaced_nodes;
     tb_lossless      ll;
+    logic [63:0]     shadow_writes[$];
     int unsigned     lossless_drops;
     int unsigned     xoff_fails;
 
@@ -360,7 +361,25 @@ package ctm_tb_pkg;
     endfunction
 
     // Register writes that the model mirrors
+    // The admission and XOFF registers are shadowed: a write waits in its
+    // shadow copy until Commit bit 0 is written, and a commit applies every
+    // waiting write at once.
+    function bit shadowed(logic [11:0] addr);
+      return (addr >= RegClassCfg && addr < RegEcnCfg + 4 * NumGroups) ||
+             addr == RegLossless || addr == RegNodeReserve || addr == RegNodeWater;
+    endfunction
+
     function void apb_written(logic [11:0] addr, logic [31:0] data);
+      if (shadowed(addr)) begin
+        shadow_writes.push_back({20'h0, addr, data});
+      end else if (addr == RegCommit && data[0]) begin
+        foreach (shadow_writes[i]) apply_config(shadow_writes[i][43:32], shadow_writes[i][31:0]);
+        shadow_writes.delete();
+        ll.cfg_changed_at = now;
+      end
+    endfunction
+
+    function void apply_config(logic [11:0] addr, logic [31:0] data);
       int unsigned g;
       g = (addr & 12'h07F) >> 2;
       if (addr >= RegClassCfg && addr < RegClassMin) begin
@@ -515,7 +534,7 @@ package ctm_tb_pkg;
       min_ok    = tb_lossless::tri_of(dhi + pkt.cells <= class_min[g], dlo + pkt.cells <= class_min[g]);
       shared_ok = tb_lossless::tri_of(dhi + pkt.cells <= limit_lo, dlo + pkt.cells <= limit_hi);
       head_ok   = ll.head_ok(h, pkt.cells);
-      pkt.head_left = longint'(ll.headroom[h]) - ll.head_used[h].hi - pkt.cells;
+      pkt.head_left = longint'(ll.headroom[h]) - ll.head_hi(h) - pkt.cells;
       pkt.row_mask  = ll.rows(is_lossless, node_ok, min_ok, shared_ok, head_ok);
       if ((pkt.row_mask & ~RowMaskAdmit) == 0) return VerdictAdmit;
       if ((pkt.row_mask & RowMaskAdmit) == 0) return VerdictDrop;
@@ -742,8 +761,11 @@ package ctm_tb_pkg;
         move_depth(pkt.queue, -longint'(pkt.cells), 0);
         used_lo -= pkt.cells;
       end
-      if (!pkt.dropped)
+      if (!pkt.dropped) begin
         ll.release_side(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells, 0);
+        ll.release_side(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells, 1);
+        ll.note_release(now, pkt.ingress_group(), pkt.cells);
+      end
     endfunction
 
     function void uncharge_hi(tb_pkt pkt);
@@ -758,8 +780,6 @@ package ctm_tb_pkg;
       if (pkt.dropped)
         ll.unwind(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells,
                   pkt.row_mask & RowMaskAdmit);
-      else
-        ll.release_side(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells, 1);
     endfunction
 
     // pfc_xoff_o as sampled at a rising edge
@@ -778,6 +798,7 @@ package ctm_tb_pkg;
       while (lagging.size() != 0 && lagging[0].left_cycle + ReleaseLag <= now) begin
         uncharge_hi(lagging.pop_front());
       end
+      ll.expire(now);
       for (int pipe = 0; pipe < NumPipes; pipe++)
         foreach (eop_pending[i]) if (eop_pending[i].pipe == pipe) admit(eop_pending[i]);
       eop_pending.delete();

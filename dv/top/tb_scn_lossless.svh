@@ -87,6 +87,14 @@
              cycle, classes, headroom, in_ports, xoff, xon, sum + NodeRuleSlack);
   endtask
 
+  // The admission, XOFF and scheduler registers take effect at a commit
+  task automatic ll_commit();
+    logic [31:0] data;
+    apb_write(RegCommit, 32'd1);
+    apb_read(RegCommit, data);
+    if (data[1]) model.fail("Commit bit 1 reads 1 after a commit, a shadow register is pending");
+  endtask
+
   task automatic ll_class_cfg(int unsigned port, int unsigned cls, int alpha_log2,
                               int unsigned weight = 1);
     apb_write(RegClassCfg + 4 * (port * NumClasses + cls),
@@ -177,6 +185,7 @@
     ll_class_cfg(Uc2Port, 1, -8);
     ll_class_cfg(Uc2Port, 3, -8);
     ll_class_cfg(Uc2Port, 4, -8);
+    ll_commit();
 
     foreach (in_ports[i]) begin
       foreach (classes[c]) begin
@@ -230,6 +239,7 @@
     q = make_queue(MidPort, MidClass, 5);
     h = MidInPort * NumClasses + MidClass;
     ll_configure(8'h1 << MidClass, 4'b0010, 600, 40, 20);
+    ll_commit();
     ll_set_pause(MidPort * NumClasses + MidClass, 1'b1);
     for (int i = 0; i < MidFrames; i++) begin
       pkt = model.make(MaxPacketBytes, q, MidInPort);
@@ -277,6 +287,7 @@
     ll_configure(8'h40, 4'b1000, 600, Dr6Xoff, Dr6Xoff / 2);
     ll_class_cfg(1, 0, 7);
     ll_class_cfg(1, 6, -8);
+    ll_commit();
     ll_set_pause(1 * NumClasses + 0, 1'b1);
     ll_set_pause(1 * NumClasses + 6, 1'b1);
 
@@ -355,6 +366,7 @@
     ll_configure(8'h1 << R23Class, 4'b0001, R23Headroom, 60000, 30000);
     ll_class_cfg(2, R23Class, -8);
     ll_class_cfg(3, R23Class, -8);
+    ll_commit();
     ll_set_pause(2 * NumClasses + R23Class, 1'b1);
     ll_set_pause(3 * NumClasses + R23Class, 1'b1);
 
@@ -438,6 +450,7 @@
     g = 0 * NumClasses + 1;
     late_group = g;
     ll_class_cfg(0, 1, 0, 16);
+    ll_commit();
     ll_quantum(q, LlQuantumMax);
     model.sink_stall_pct = 20;
     worst_bytes  = 0;
@@ -492,6 +505,7 @@
       ll_set_pause(p * NumClasses + 0, 1'b1);
       ll_set_pause(p * NumClasses + ManyClass, 1'b1);
     end
+    ll_commit();
 
     // Lossy fill past the reserve, so the last frames are refused by node_ok
     for (int i = 0; i < 8; i++) lossy.push_back(make_queue(2 + i % 2, 0, 60 + i));
@@ -552,6 +566,7 @@
     tb_pkt       pkt;
     g = 1 * NumClasses + 2;
     apb_write(RegEcnCfg + 4 * g, (32'h1 << 31) | (EcnRamp << 16) | EcnMin);
+    ll_commit();
     ll_set_pause(g, 1'b1);
     ll_set_pause(1 * NumClasses + 3, 1'b1);
     per_queue = EcnMin + (1 << EcnRamp) + 64;

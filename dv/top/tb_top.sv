@@ -372,6 +372,7 @@ module tb_top;
   // with rst_ni already low and random state.
   always @(posedge clk) begin
     if (model != null && cycle > 1) begin
+      if (rst_n && (s_tvalid & ~s_tready) != '0) model.ll.held_at = cycle;
       if (rst_n) model.observe_xoff(pfc_xoff);
       if (!rst_n) begin
         if (s_tready !== '0 || m_tvalid !== '0 || pready !== 1'b0 || irq !== 1'b0 ||
