@@ -185,22 +185,28 @@ port_flush                  S               PortFlush of an idle port between tw
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
-of the interface specification (section 4.5) before they set a Lossless bit. Their MAC
-sources send at most 32 KiB of a group after seeing its XOFF rise, finish a packet in
-progress, and resume on XON, and a source that exceeds the budget fails the test. A
-group held by XOFF blocks none of the other groups of its port.
+of the interface specification (section 4.5) before they set a Lossless bit, and commit
+them with the class settings of the scenario. Their MAC sources send at most 32 KiB of a
+group after seeing its XOFF rise, finish a packet in progress, and resume on XON, and a
+source that exceeds the budget fails the test. A group held by XOFF blocks none of the
+other groups of its port.
 
 The reference model keeps each admission count of the interface specification (depth,
 the reserved, shared and headroom parts per queue and ingress port, the group sums, used
 buffers and available nodes) as a lower and an upper bound. The lower bound takes only
-certain charges and sees a release at the last egress beat, and the upper bound takes
-every possible charge and sees it 64 clocks later. A decision is called only when both
-bounds give the same outcome row, and a packet called admitted must leave. Every test
-checks the following at every clock:
+certain charges, and the upper bound takes every possible charge. Depth and used
+buffers leave the lower bound at the last egress beat and the upper bound 64 clocks
+later. A release is split over the parts at the last egress beat, and because the block
+may split it up to 16 clocks later after new charges, each group's headroom and shared
+usage is widened by the cells the group released in that window. A decision is called
+only when both bounds give the same outcome row, and a packet called admitted must
+leave. Configuration reaches the model at a Commit write, as it reaches the block. Every
+test checks the following at every clock:
 
 * ``pfc_xoff_o`` must be set within 18 clocks (the specification's 16 and two for
   sampling) once a set condition is certain, and clear within 18 clocks once a clear
-  condition is certain and no set condition is possible.
+  condition is certain and no set condition is possible. The allowance restarts while
+  an ingress pipe holds a beat back, as admission may then wait.
   It may change only while the condition for the change is possible. A group of a class
   that is not lossless stays low.
 * A lossless packet admitted by the model must leave. While the registers meet the node
