@@ -475,8 +475,8 @@ per port are given in the following table, lowest to highest port.
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.87 - 100.11   70.0             42.38 - 42.45    not run          48
-65 B        99.76 - 100.11   69.6             42.79 - 42.98    not run          48
+64 B        99.87 - 100.11   67.69 - 67.70    42.38 - 42.45    not run          48
+65 B        99.76 - 100.11   67.60 - 67.61    42.79 - 42.98    not run          48
 257 B       100.01 - 100.03  100.00           95.56 - 95.68    94.36 - 94.43    100
 1,500 B     99.97 - 100.02   100.02 - 100.07  99.92 - 100.07   99.97 - 100.07   100
 9,216 B     99.89            99.89            98.73 - 99.02    96.71 - 97.86    100
@@ -500,8 +500,9 @@ short for the following reasons.
   for data in about half of the clocks. Every jumbo frame took five dequeue operations at the default quantum of
   2,048 bytes, and the last packets left up to 1,919 clocks after the sources stopped.
   The shortfall is not in the read path, and its cause is not yet found.
-* With one queue per port at 64 and 65 bytes, build S is held to 70 Gb/s by the operation
-  round trip of section 8.1.
+* With one queue per port at 64 and 65 bytes, build S is held to 68 Gb/s by the operation
+  round trip of section 8.1, and ``port_isolation`` to 63 Gb/s. A later scheduler change
+  added a clock to each service of a queue, which took them from 70 and 66 Gb/s.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.

@@ -329,7 +329,7 @@ leaves out the on-chip free stack                   or of the stack RAM yet; the
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
 One queue of 64 or 65-byte frames per port is       ``port_isolation`` fails on it (RP-2).
-served at 63 to 70 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
+served at 63 to 68 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
 ``make perf`` with ``+uc1_queues=1``)               A queue gets one dequeue operation per
                                                     24.6 clocks with at most eight packets,
                                                     which bounds it at 84 Gb/s. The
