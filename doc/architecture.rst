@@ -469,7 +469,10 @@ is above the 2.33 beats per clock that one pipe needs at line rate.
 
 The read path was measured over the 98,000-clock window of ``make perf``, with eight
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
-per port are given in the following table, lowest to highest port.
+per port are given in the following table, lowest to highest port. The one-queue rates at
+64 and 65 bytes in build S were measured after a scheduler change that added a clock to
+each service, and the others before it. After it, build D gave 99.88 to 99.92 Gb/s at
+1,500 bytes, and build S gave 99.99 to 100.03 at 64 bytes and 99.27 to 99.51 on the mix.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
