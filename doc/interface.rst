@@ -105,7 +105,7 @@ before its write address while all 16 IDs are in use, and the slave may hold
 each egress pipe has at most 16 reads outstanding per channel, one per tag. The slave
 may return reads of different IDs in any order and may interleave their beats. A read
 response whose ID is not outstanding is taken, dropped and logged as error code 14
-(section 9).
+(section 9) with the channel in the upper bits of the node field.
 
 ====================================================  ===  ==============================
 Ports                                                 Dir  Notes

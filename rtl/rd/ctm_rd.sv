@@ -216,8 +216,8 @@ module ctm_rd
   // ---------------------------------------------------------------------------
   // Read issue under the in-flight limit
   // ---------------------------------------------------------------------------
-  // The limit counts buffers from the AR of their burst until their own last
-  // R beat. Completions are summed a clock late, so the count errs high for
+  // The limit counts buffers from the grant of their burst, a clock before
+  // its AR, until their own last R beat. Completions are summed a clock late, so the count errs high for
   // one clock. Far from the limit every waiting channel issues at once, so
   // the oldest burst never waits for the arbiter behind younger bursts of
   // other channels. Near it one channel issues per clock.
