@@ -407,7 +407,7 @@ in the following table.
      - Low
      - Not changed. Three beats per clock is above the 2.33 a pipe needs, and the text
        now states it. Rotating the banks would also change the reorder buffer proof.
-     - Unit test ``rd`` (3-beat buffers stream at 0.87 lines per clock). ``uc1_64`` in
+     - Unit test ``rd`` (3-beat buffers stream at 0.93 lines per clock). ``uc1_64`` in
        build S at line rate.
    * - RP-6
      - The reason given for one record per packet (an error must mark one packet) does

@@ -676,10 +676,10 @@ module tb_rd;
     set_latency(4, 8);
     seg_valid_pct = 100;
     for (int unsigned size = 0; size < 2; size++) begin
-      for (int unsigned index = 0; index < 5000; index++) begin
+      for (int unsigned index = 0; index < 8000; index++) begin
         add_record(make_record(SegData, chan_t'($urandom()), 1, (size == 0) ? 3 : 8));
       end
-      repeat (1000) @(posedge clk);
+      repeat (3000) @(posedge clk);
       start       = cycle;
       lines_start = lines_seen;
       repeat (2000) @(posedge clk);
