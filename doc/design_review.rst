@@ -107,7 +107,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - Unit test ``qm_enq`` (scrub write-back dropped after an enqueue write). A top-level
        test with flips under traffic is planned. Unit test ``qm_deq`` (head state flips
        under traffic corrected by the dequeue or the scrubber, an idle head rewritten by
-       the scrubber). The tail and epoch RAMs are not scrubbed yet (known issues).
+       the scrubber). Unit test ``qm_enq`` (a single-bit flip in one lane copy of an idle
+       queue's drain epoch is written back, a double-bit flip is reported and kept). The
+       tail state RAM is not scrubbed yet (known issues).
    * - DR-10
      - The audit sweep frees nodes whose release records, or whose writes beyond a broken
        link, are still in flight.
@@ -119,13 +121,19 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        (audit asked for during a flush is held until the charge return, a quarantine during
        the walks is flushed after the sweep, walks start only after every earlier enqueue
        has committed). Unit test ``qm_deq`` (walks under traffic, release marks equal to
-       frees). Planned: ``top_audit_during_flush``.
+       frees). Top-level test ``audit`` in builds S and D (audits under traffic, no node
+       returned, scoreboard and FreeNodes exact). Planned: ``top_audit_during_flush``.
    * - DR-11
      - At 64 bytes the per-queue counters need 1.55 updates per clock, and clearing 16,384
        entries one per clock takes four times the initialization budget.
      - High
-     - One counter copy per ingress pipe, summed for APB, and banks cleared in parallel.
-     - Planned: ``top_s_counters_64b``.
+     - One counter copy per admission lane, each a read-modify-write pipeline with
+       forwarding, summed on an APB read. Four banks per copy, all cleared in parallel in
+       4,096 clocks. A software access takes a bank slot that the update of its clock
+       leaves free.
+     - Unit test ``cnt`` (two lanes on one queue in one clock and in consecutive clocks,
+       every queue against the model after a random run, initialization in 4,096 clocks,
+       reads and clears under updates). Planned: ``top_s_counters_64b``.
    * - DR-12
      - Two queues sharing a bank, fed 64-byte frames from both pipes, limit enqueue to
        64.5 % of line rate, and two allocations in one clock pick the same channel.

@@ -372,13 +372,10 @@ module tb_top;
   // with rst_ni already low and random state.
   always @(posedge clk) begin
     if (model != null && cycle > 1) begin
-      for (int g = 0; g < NumGroups; g++)
-        if (pfc_xoff[g] !== 1'b0 && !((model.lossless >> (g % NumClasses)) & 1))
-          model.fail($sformatf("pfc_xoff_o is 0x%08h, XOFF of a class that is not lossless",
-                               pfc_xoff));
+      if (rst_n) model.observe_xoff(pfc_xoff);
       if (!rst_n) begin
         if (s_tready !== '0 || m_tvalid !== '0 || pready !== 1'b0 || irq !== 1'b0 ||
-            partner_rst_n !== 1'b0)
+            partner_rst_n !== 1'b0 || pfc_xoff !== '0)
           model.fail("an output is active while rst_ni is low");
 `ifndef TOP_S
         if (awvalid !== '0 || wvalid !== '0 || arvalid !== '0)
@@ -477,6 +474,8 @@ module tb_top;
       release_cycle <= 0;
       partner_cycle <= 0;
     end else begin
+      if (release_cycle == 0) model.ll.lfsr_reset(cycle);
+      else model.ll.lfsr_step();
       if (release_cycle == 0) release_cycle <= cycle;
       if (partner_rst_n === 1'b1 && partner_cycle == 0) partner_cycle <= cycle;
     end
@@ -568,6 +567,8 @@ module tb_top;
     $display("sent %0d, accepted %0d, undecided %0d, dropped %0d, received %0d, error EOPs %0d, errored ingress %0d, lost by reset %0d",
              model.sent, model.accepted, model.maybe, model.dropped, model.received,
              model.err_eops, model.bad_sent, model.lost_by_reset);
+    $display("stranded buffers at most %0d, at cycle %0d with %0d non-empty queues",
+             model.stranded_worst, model.stranded_worst_at, model.stranded_worst_queues);
     if (model.fail_count == 0)
       $display("TEST PASSED %s", test_name);
     else
@@ -633,7 +634,8 @@ module tb_top;
     end
   endtask
 
-  // Audits under traffic: one started by AuditCtrl and periodic ones after it.
+  // Audits under traffic with the scrubber on: one started by AuditCtrl and
+  // periodic ones after it.
   // Nothing is leaked, so every sweep returns no node, and the scoreboard and
   // the final free count catch a linked node that a sweep gave back.
   task automatic run_audit();
@@ -649,6 +651,9 @@ module tb_top;
       model.gen[p].next_due   = real'(start);
       for (int i = 0; i < 8; i++) model.gen[p].queues.push_back(make_queue(p ^ 2, i, 17 * i + p));
     end
+    // The scrubber runs beside the audits, one read every other clock
+    apb_write(RegScrub, 32'd1);
+    apb_write(RegCtrl, 32'h1);
     wait_clocks(1500);
     apb_write(RegAuditCtrl, 32'h1);
     apb_write(RegAuditPeriod, 32'd1000);
@@ -671,6 +676,32 @@ module tb_top;
     $display("[%0d] audits completed %0d, last sweep returned %0d nodes", cycle, audits, data);
     if (audits < 2) model.fail($sformatf("only %0d audits completed", audits));
     if (data != 0) model.fail($sformatf("an audit sweep returned %0d nodes with none leaked", data));
+  endtask
+
+  // Port flush of an idle port between two batches: every queue of the port is
+  // quarantined, flushed and released, and the port then carries traffic again
+  task automatic run_port_flush();
+    int unsigned sizes[$] = '{64, 257, 1500, 9216};
+    logic [31:0] data;
+    longint      start;
+    foreach (sizes[s]) begin
+      for (int p = 0; p < NumPorts; p++)
+        model.send(sizes[s], make_queue(p, s, 5 + p), p);
+    end
+    drain();
+    apb_write(RegPortFlush, 32'h2);
+    start = cycle;
+    do begin
+      wait_clocks(200);
+      apb_read(RegPortFlush, data);
+    end while ((data != 0) && (cycle - start < 400000));
+    $display("[%0d] port flush took %0d clocks", cycle, cycle - start);
+    if (data != 0) model.fail("port flush did not complete");
+    foreach (sizes[s]) begin
+      for (int p = 0; p < NumPorts; p++)
+        model.send(sizes[s], make_queue(p, s, 5 + p), p);
+    end
+    drain();
   endtask
 
   // 64-byte frames at line rate, each to one of 4,096 queues per port, so
@@ -1017,6 +1048,7 @@ module tb_top;
     pfc_pause = pause;
     model.set_pause(pause);
     apb_write(RegClassCfg + 4 * g, 32'h0000_0108);
+    apb_write(RegCommit, 32'd1);
     model.exact = 1;
     count = (TotalBuffers >> 8) / cells_of(MaxPacketBytes) + 12;
     for (int i = 0; i < count; i++) model.send(MaxPacketBytes, q, 0);
@@ -1327,6 +1359,7 @@ module tb_top;
 
     reserve = model.node_reserve;
     apb_write(RegLossless, 32'h1 << ExhClass);
+    apb_write(RegCommit, 32'd1);
     pause = '0;
     for (int g = 0; g < NumGroups; g++)
       if (g / NumClasses < 2 || g % NumClasses != ExhClass) pause[g] = 1'b1;
@@ -1530,6 +1563,8 @@ module tb_top;
                              model.wire_rate(p, clocks - 2000), CollideGbps));
   endtask
 
+`include "tb_scn_lossless.svh"
+
   initial begin
     model      = new();
     rst_n      = 1'b0;
@@ -1576,6 +1611,14 @@ module tb_top;
       "audit_traffic": run_audit_traffic();
       "stack_rebuild": run_stack_rebuild();
       "audit":         run_audit();
+      "uc2_incast",
+      "xoff_mid_packet",
+      "top_headroom_xoff",
+      "top_headroom_release_order",
+      "top_pause_late_bytes",
+      "top_lossless_many_queues",
+      "ecn_rate":      run_lossless_scenario(test_name);
+      "port_flush":    run_port_flush();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
