@@ -354,11 +354,11 @@ Lost events of units other than ``ctm_qm`` and      Only those two report a lost
 31:16
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
-The conservation proof of ``formal/bufm`` ties     The harness has no model of marks, the
+The conservation proof of ``formal/bufm`` ties      The harness has no model of marks, the
 the audit inputs low and leaves out the on-chip     sweep or the stack RAM yet; the unit and
 free stack, so it has no audit return or stack      top-level tests cover them
 rebuild
-No top-level test reads the per-queue counters     Planned ``top_s_counters_64b``; the
+No top-level test reads the per-queue counters      Planned ``top_s_counters_64b``; the
                                                     unit test drives the lane events
                                                     directly
 A counter access waits while one pipe updates       An update never waits; such a stream is
@@ -375,7 +375,7 @@ In build D a drain past the on-chip stacks (about   Link memory serves one chann
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
 per clock                                           per clock (``make unit T=bufm_rate``)
-64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. In an earlier
+64-byte frames spread over 4,096 queues per port    ``spread_64`` fails on it. In an earlier
 reach 96.3 to 96.8 Gb/s per port on the wire in     run with a probe on its ports, the
 build S (``make test``), against 99                 free-node manager held no free and always
                                                     showed two nodes, and ingress ``tready``
