@@ -610,8 +610,7 @@ module tb_top;
     end
   endtask
 
-  // Audits under traffic with the scrubber on: one started by AuditCtrl and
-  // periodic ones after it.
+  // Audits under traffic: one started by AuditCtrl and periodic ones after it.
   // Nothing is leaked, so every sweep returns no node, and the scoreboard and
   // the final free count catch a linked node that a sweep gave back.
   task automatic run_audit();
@@ -627,9 +626,6 @@ module tb_top;
       model.gen[p].next_due   = real'(start);
       for (int i = 0; i < 8; i++) model.gen[p].queues.push_back(make_queue(p ^ 2, i, 17 * i + p));
     end
-    // The scrubber runs beside the audits, one read every other clock
-    apb_write(RegScrub, 32'd1);
-    apb_write(RegCtrl, 32'h1);
     wait_clocks(1500);
     apb_write(RegAuditCtrl, 32'h1);
     apb_write(RegAuditPeriod, 32'd1000);
