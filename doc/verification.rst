@@ -251,10 +251,12 @@ The tail state RAM is not scrubbed, and the         A single-bit error is correc
 scrubber walks every node, free or not              and rewritten by the next enqueue only;
                                                     the free bitmap has no read port for
                                                     the scrubber
-With the scrubber on, a node never allocated since  Link memory is not cleared at reset; a
-reset gives false single-bit and double-bit error   top-level run with Scrub 1 logs them
-events (logged only, no quarantine)                 from queue 0 (``audit`` with the
-                                                    scrubber, not kept in the list)
+With the scrubber on, a node never allocated since  Link memory is not cleared at reset.
+reset gives false single-bit and double-bit error   ``audit`` run with Scrub 1 in build S
+events (logged only, no quarantine)                 logged 2,532 false single and 2,022
+                                                    double events over 8,192 nodes. Needs
+                                                    the free-node manager's fresh mark or
+                                                    bitmap to skip such nodes
 A pure drain frees 0.73 nodes per clock, and        One link request per clock serves the
 allocation from the free stacks reaches 0.84        free stacks of all channels. Parallel
 (``make unit T=bufm_rate``, listed xfail), against  spill and refill need a free-stack port
