@@ -253,7 +253,7 @@ scrubber walks every node, free or not              and rewritten by the next en
                                                     the scrubber
 With the scrubber on, a node never allocated since  Link memory is not cleared at reset.
 reset gives false single-bit and double-bit error   ``audit`` run with Scrub 1 in build S
-events (logged only, no quarantine)                 logged 2,532 false single and 2,022
+events (logged only, no quarantine)                 logged 6,071 false single and 2,022
                                                     double events over 8,192 nodes. Needs
                                                     the free-node manager's fresh mark or
                                                     bitmap to skip such nodes
