@@ -46,7 +46,7 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High
      - Read ID ``{pipe, slot}``, a skid FIFO per channel, and a reorder buffer banked by
        beat that accepts at least four beats per clock per pipe.
-     - Unit test ``rd`` (5.3 to 5.9 beats accepted per clock in the burst phase).
+     - Unit test ``rd`` (8.0 beats accepted per clock over 64 clocks in the burst phase).
        Top-level tests ``uc1_1500`` and ``uc1_9216`` in build S at line rate.
    * - DR-4
      - Egress ``tready`` is low and the segment FIFO is full when a close is accepted, so
@@ -74,8 +74,11 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        drops once headroom is spent.
      - High
      - XOFF is held while headroom usage is above zero. XON needs zero headroom usage and
-       shared usage below the XON threshold. Not built yet.
-     - Planned: ``top_headroom_xoff``.
+       shared usage below the XON threshold.
+     - Unit test ``adm``: XOFF compared with a model in every clock of every phase with
+       free nodes to spare, and phase "one lossless group from both pipes" (headroom
+       charged, spent and dropped on one group, two decisions per clock). Planned:
+       ``top_headroom_xoff``.
    * - DR-7
      - A packet's first record has left when its second node's entry shows a double-bit
        error. Egress waits for the rest, or takes the next packet as its tail, and every
@@ -91,8 +94,10 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        group stays charged and its XOFF stays on.
      - High
      - Depth is kept per queue and ingress port, and the flush returns the whole charge.
-       Flush is not built yet.
-     - Planned: ``top_flush_headroom``.
+       The recovery logic drives the admission unit's flush return.
+     - Unit test ``adm``, phase "quarantine and flush": a lossless queue holding headroom
+       is quarantined and flushed, its group's usage returns to zero and XOFF clears.
+       Planned: ``top_flush_headroom``.
    * - DR-9
      - The scrubber reads an entry with a single-bit error, an enqueue rewrites the entry,
        and the scrub write-back restores the old ``next``.
@@ -122,8 +127,13 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - At 64 bytes the per-queue counters need 1.55 updates per clock, and clearing 16,384
        entries one per clock takes four times the initialization budget.
      - High
-     - One counter copy per ingress pipe, summed for APB, and banks cleared in parallel.
-     - Planned: ``top_s_counters_64b``.
+     - One counter copy per admission lane, each a read-modify-write pipeline with
+       forwarding, summed on an APB read. Four banks per copy, all cleared in parallel in
+       4,096 clocks. A software access takes a bank slot that the update of its clock
+       leaves free.
+     - Unit test ``cnt`` (two lanes on one queue in one clock and in consecutive clocks,
+       every queue against the model after a random run, initialization in 4,096 clocks,
+       reads and clears under updates). Planned: ``top_s_counters_64b``.
    * - DR-12
      - Two queues sharing a bank, fed 64-byte frames from both pipes, limit enqueue to
        64.5 % of line rate, and two allocations in one clock pick the same channel.
@@ -141,9 +151,10 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - Medium
      - More reorder slots than reads in flight, and per-node pacing with reads issued ahead
        into other channels. Listed at risk until measured.
-     - Top-level tests ``uc1_1500`` and ``uc1_9216`` in build D with ``+long``. Measured
-       53.6 to 55.7 and 48.4 to 59.4 Gb/s per port, so the target is missed and listed in
-       the known issues.
+     - Top-level tests ``uc1_1500`` and ``uc1_9216`` in build D with ``+long``. The former
+       read path reached 53.6 to 59.4 Gb/s per port. With one burst per record and the
+       read path review of section 5, 1,500 bytes reach 99.92 to 100.07 Gb/s and 9,216
+       bytes 98.73 to 99.02, which is listed in the known issues.
    * - DR-14
      - With 300 clocks of read latency, 96 reads in flight per pipe complete 0.32 reads per
        clock, so build D reaches about 41 Gb/s per port at 64 and 65 bytes and 68 Gb/s at
@@ -151,9 +162,10 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High (requirement)
      - None within the required buffer format. The target stands and the figures are
        measured and listed as known misses. Build S must reach line rate at every size.
-     - Top-level tests ``uc1_64``, ``uc1_65`` and ``uc1_257`` in build D (18.6 to 34.7 Gb/s
-       per port, below the 41 and 68 Gb/s estimates, listed in the known issues) and every
-       ``uc1`` test in build S (line rate at every size).
+     - Top-level tests ``uc1_64``, ``uc1_65`` and ``uc1_257`` in build D (42.4 to 43.0 Gb/s
+       per port at 64 and 65 bytes against a bound of 48, and 95.6 at 257 bytes, listed in
+       the known issues) and every ``uc1`` test in build S (line rate at every size). The
+       bound is recomputed in the architecture, section 8.2.
    * - DR-15
      - Eight-beat bursts for every buffer need 4.9 Tb/s at 64 bytes against 1.18 Tb/s of
        memory.
@@ -196,10 +208,13 @@ table, each with its present status.
        flipped payload bit leaves with a good EOP, and one flipped bitmap bit makes the
        audit quarantine a healthy queue.
      - High
-     - Open. The build S bank groups and the free and mark bitmaps carry SECDED. Staging
-       and the reorder buffer do not yet, and the case is in the known issues.
-     - Unit test ``bufm`` (one and two flipped bitmap bits) and ``sram`` (error events).
-       Planned: ``top_flip_staging``, ``top_flip_reorder``.
+     - Open. The build S bank groups, the free and mark bitmaps, ingress staging and the
+       reorder buffer carry SECDED. A double error in staging is flagged to the write
+       path, which does not yet poison the packet.
+     - Unit tests ``bufm`` (one and two flipped bitmap bits), ``sram`` (error events),
+       ``ingwr``, phase "staging-flips" (single flips corrected under traffic), and
+       ``rd`` (reorder SECDED phase: one flip corrected and logged, two flips end the
+       packet with error). Planned: ``top_flip_staging``, ``top_flip_reorder``.
    * - R2-2
      - Port 0 has a backlog of 9,216-byte packets and port 1 of 64-byte packets on one
        pipe. Port 0's MAC fills and stalls the shared ``tready``, and port 1 falls to about
@@ -209,17 +224,21 @@ table, each with its present status.
        while its credits are positive.
      - Unit test ``sch`` (port credits). Top-level test ``port_isolation`` in build S:
        port 0 never exceeds its credits, and port 1's rate is the same with port 0
-       stalled as with no credit limit. Port 1 reaches only 66 Gb/s from a single queue
-       fed at line rate, so the test fails and is listed in the known issues.
+       stalled as with no credit limit. Port 1 reaches only 63 Gb/s from a single queue
+       fed at line rate, held by the dequeue operation round trip (RP-2), so the test
+       fails and is listed in the known issues.
    * - R2-3
      - Two queues share a lossless group. Releases from one queue's reserved buffers are
        taken from headroom first, so headroom usage reaches zero while the other queue's
        headroom buffers are still stored, and the group is granted its headroom again.
      - High
-     - Not built yet. Rule: reserved usage is kept per queue and ingress port beside the
+     - Fixed. Reserved and headroom usage are kept per queue and ingress port beside the
        depth, and a release is charged to the unreserved buffers of that entry first
        (headroom, then shared) and only the remainder to its reserve.
-     - Planned: ``top_headroom_release_order``.
+     - Unit test ``adm``, phase "release order": the reserved queue drains while the
+       other queue's headroom stays charged and XOFF stays on, then both drain and XOFF
+       clears. Every release split is also compared with the model in every phase.
+       Planned: ``top_headroom_release_order``.
    * - R2-4
      - A reset in mid-traffic leaves a memory channel waiting for the rest of a burst, old
        B or R responses matching reused IDs, and an ingress partner sending the rest of a
@@ -247,10 +266,12 @@ table, each with its present status.
        Small frames to many empty lossless queues spend the node reserve while seven
        eighths of the headroom is unspent, and lossless packets drop.
      - High
-     - Not built yet. Rule: the node reserve is one node per smallest frame summed over
-       the headroom of every lossless group, plus the outstanding worst-case
-       reservations, and the XOFF node watermark is at or above it.
-     - Planned: ``top_lossless_many_queues``.
+     - Fixed by configuration. Rule (interface specification, section 4.5): the node
+       reserve is one node per smallest frame summed over the headroom of every lossless
+       group, plus 384 nodes of outstanding reservations, and the XOFF node watermark is
+       at or above it. Below the watermark every lossless group is paused.
+     - Unit test ``adm``, phase "node watermark" and phase "node credits" (lossless
+       packets spend nodes below the lossy reserve). Planned: ``top_lossless_many_queues``.
 
 3. Model Findings
 =================
@@ -320,12 +341,104 @@ its RTL was written. They are listed in the following table.
        marked, so no sweep returns them.
      - Medium
      - Fixed. The ready list is kept, stays counted and is allocated after the rebuild.
-     - Unit test ``bufm`` (stack loss, rebuild, exact free count).
+     - Unit test ``bufm`` (stack loss, rebuild, exact free count). Top-level test
+       ``stack_rebuild`` in build S.
    * - B-3
      - During a rebuild a free of a node in a word the sweep has not reached is listed by
        the free and again by the sweep.
      - High
      - Fixed. A lost channel lists a free only in a word the sweep has passed. The sweep
        uses lane 1, so it sees a free of the same word on lane 0 in the same clock.
-     - Unit test ``bufm`` rebuilds at rest only. A rebuild under traffic is planned.
+     - Unit test ``bufm`` (rebuild under traffic, exact free count).
 
+5. Read Path Review
+===================
+
+The changed read path (one burst per data record, a queue and a tag table of 16 per
+channel, 192 buffers in flight and 256 reorder slots) was reviewed in the same way before
+its RTL was written. The reorder buffer and the in-flight limit were later doubled to 512
+slots and 256 buffers after the build D measurement at 257 bytes. The findings are listed
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Coverage
+   * - RP-1
+     - The memory holds 16 bursts on a channel, six of them from pipe 0. Pipe 0's queue
+       for that channel fills to 16, and the plan's rule (stop when the channel has 16
+       outstanding and 16 queued) lets the next record through, so its burst has no
+       queue entry.
+     - High
+     - Fixed in the plan text. Allocation stops when the queue of the next record's
+       channel is full, whatever the table holds, which the RTL always did.
+     - Unit test ``rd`` (blocked channel phase: the memory takes no AR on one channel,
+       its queue fills to 16, allocation waits, and everything completes afterwards).
+   * - RP-2
+     - One queue of 64-byte frames in build S needs 0.3875 packets per clock. One
+       dequeue operation per queue every 24.6 clocks with at most eight packets allows
+       0.325, or 84 Gb/s. The read path changes nothing in that round trip.
+     - High
+     - None in the read path, which is idle in 74 % of clocks in this case. The round
+       trip belongs to ``ctm_sch`` and the dequeue side of ``ctm_qm``, and the miss is
+       listed in the known issues with the 84 Gb/s bound.
+     - Top-level test ``port_isolation`` in build S (``xfail``) and ``make perf`` with
+       ``+uc1_queues=1``.
+   * - RP-3
+     - A 64-beat burst returns slowly. Its first slot drains and is reused by another
+       packet, and a late SLVERR then marks every buffer of the burst, including the
+       reused slot, so two packets end with an error EOP.
+     - Medium
+     - Fixed in the plan text. A beat is written and marked only in its own slot, which
+       the RTL always did, so a reused slot is never marked by a former burst. One
+       ErrReadResp is logged per burst.
+     - Unit test ``rd`` (late error phase: one channel returns a 64-beat burst slowly and
+       interleaved, the reorder buffer wraps, and beat 40 returns SLVERR).
+   * - RP-4
+     - The interface still read every buffer with its own burst and named reorder slots
+       in the read ID, had no outcome for a response with an unknown ID, and the
+       architecture listed 128 reorder slots.
+     - Medium
+     - Fixed. The interface specification gives the burst rule (section 3), the read ID
+       ``{pipe, 3'b000, tag}``, interleaving across IDs and code 14 (section 2.4), and the
+       architecture gives the burst rule and the reorder buffer size.
+     - Top-level channel checker (read bursts over consecutive buffers of one node).
+       Unit test ``rd`` (unknown ID phase).
+   * - RP-5
+     - At 64 bytes every buffer has three beats, so only banks 0 to 2 of the reorder
+       buffer are written and it never accepts four beats per clock.
+     - Low
+     - Not changed. Three beats per clock is above the 2.33 a pipe needs, and the text
+       now states it. Rotating the banks would also change the reorder buffer proof.
+     - Unit test ``rd`` (3-beat buffers stream at 0.87 lines per clock). ``uc1_64`` in
+       build S at line rate.
+   * - RP-6
+     - The reason given for one record per packet (an error must mark one packet) does
+       not hold, because RRESP is per beat.
+     - Low
+     - Fixed. The reason is now the burst count and the beat budget: a burst over two
+       64-byte packets still needs 18.5 bursts per channel, and three packets need 14.5
+       beats per clock against 12.
+     - None needed.
+   * - RP-7
+     - If a burst counted from its AR handshake, fifteen 8-buffer ARs waiting on
+       ``arready`` could all be taken after the count had risen to 184, and the count
+       would reach about 310.
+     - Low
+     - Fixed in the plan text. A burst counts from the clock its channel is granted, and
+       the issue decision sees every grant up to the previous clock, which the RTL always
+       did. An assertion checks the limit.
+     - Unit test ``rd`` (burst phase reaches the limit of 256 and never passes it).
+   * - RP-8
+     - Both pipes present an AR to one channel while ``arready`` is low. The round robin
+       between the pipes moves to the other pipe, so the AR payload changes while
+       ``arvalid`` is high.
+     - Low
+     - Fixed in ``ctm_core``. A presented AR keeps the port until it is taken, and the
+       pipes alternate at each handshake.
+     - Assertion ``core_ar_stable`` in every top-level test of builds S and D.

@@ -42,13 +42,18 @@ table with what each must show.
 Test          Scope
 ============  ==============================================================================
 ingwr         Staging alignment, errored packets, admission handshake, write bursts, commit
-              order, write error poisoning, staging release order
-adm           Thresholds, node credits and reserve, two requests per clock, releases
+              order, write error poisoning, staging release order, staging bit flips
+adm           Thresholds, node credits and reserve, two requests per clock, releases split
+              by parts, headroom and its release order, XOFF against a model in every
+              clock, node watermark, ECN mark rate on the ramp, quarantine and flush,
+              counter events and status counters, admission RAM bit flips
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
-              and conflicts under traffic, bitmap SECDED, rates over 20,000 clocks
-bufm_rate     Drain rate and allocation rate with the free nodes in the stacks
+              and conflicts under traffic, a mark flood, bitmap SECDED, rates over 20,000
+              clocks
+bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
+              SECDED, rebuild of the channel that lost its stack
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
@@ -57,17 +62,37 @@ sch           DWRR shares, strict and weighted classes, debt of an idle class, p
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
               rates over 10^6 clocks, a shaped class skipped, pause cap with 9,216-byte
-              packets
-rd            Burst issue, ID use, reorder into packet order, four beats per clock, error
-              marking
+              packets, single and double bit flips in every scheduler RAM
+rd            One burst per record over consecutive buffers, ID use, reorder into packet
+              order, beats per clock, error marking by beat, unknown IDs, a busy channel
+              and a channel whose memory takes no AR, a late error in a long burst while
+              the reorder buffer wraps, SECDED on the reorder data
 egr           Framing, header strip and check, error EOP causes, poison table, releases,
               free back-pressure
 sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a
               waiting event
 csr           Register reset values and access, an access in the first clock after reset,
               indirect table access, error log order and overflow, interrupt, scrub pacing,
-              reset in mid-traffic
+              reset in mid-traffic, shadow read-back with the active set checked in every
+              clock, commit in the clock after its access phase, Commit pending bit,
+              counter tables routed with the high data word
+cnt           Two lanes on one queue in one clock and in consecutive clocks, forwarding
+              from each of the three writes in flight, reads and clears under updates on
+              both lanes, a read held by a lane that uses its bank in every clock, single
+              and double bit flips, sums and lane counts across the counter wrap, every
+              queue against a per-lane model after a random run, initialization within
+              4,100 clocks, reset in mid-traffic
+ram_macro     RAM wrappers tiled from the platform macro models against a reference model,
+              for seven shapes including a partial last row and an array left in flops
 ============  ==============================================================================
+
+The ``adm`` testbench decides every request with a model of the interface
+specification and the unit's timing (architecture, section 9.3), and compares each
+release split, the group usage and ``pfc_xoff_o`` in every clock. On the ECN ramp the
+marks are random, so their count is compared with the sum of the mark probabilities of
+the decisions on the ramp and must lie within four standard deviations of it. With
+seed 1 (``make unit T=adm``) 1,113 marks were counted against 1,095.6 expected, with a
+standard deviation of 14.0.
 
 3. Top-Level Tests
 ==================
@@ -78,52 +103,118 @@ reference model and ends with the free node count and the error log. ``make test
 the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 over 100,000 clocks
 from ``dv/perf.list``. The scenarios are listed in the following table.
 
-==================  ==============  ==========================================================
-Test                Builds          Stimulus and check
-==================  ==============  ==========================================================
-smoke               S, D            Fifteen sizes from 1 to 9,216 bytes on every port
-uc1_64 ... uc1_mix  S, D            Every port at 100 Gb/s with 64, 65, 257, 1,500 and
-                                    9,216-byte frames and a mix, rate measured in clocks
-                                    (10,000 clocks, 100,000 with ``+long``)
-spread_64           S               64-byte frames at 100 Gb/s per port, each to one of
-                                    4,096 queues, so nearly every packet takes and frees a
-                                    node; fails below 99 Gb/s on the wire per port
-backpressure        S               Egress stalls, port credits and memory stalls
-err_eop             S               Errored ingress packets between good ones on one queue,
-                                    so the good packets around an errored EOP share nodes
-reset               S, D            Reset under traffic with partners held, and an access in
-                                    the first clock after reset
-node_boundary       S, D            Packets ending exactly on a node boundary
-jumbo               S, D            9,216-byte frames into empty queues, five nodes each
-slverr              D               One read SLVERR gives one packet with error EOP
-stall               D               Fifteen channels stalled under traffic
-pause               S               Two egress classes paused by ``pfc_pause_i``, then released
-admission           S, D            Dynamic threshold drops on a paused queue, every decision
-                                    checked
-trickle             S               One queue fed one packet at a time (head re-read)
-pipe_stall          S               Pipe 0 sink stalled while its queues drain, pipe 1 at full
-                                    rate, no node leaked
-port_isolation      S               Jumbo backlog on port 0 with its credits withheld, 64-byte
-                                    stream on port 1 at full rate
-node_exhaustion     S               Two ports paused, one 64-byte packet to each of more queues
-                                    than there are nodes
-bank_collide        S               64-byte line rate to queues that share every bank index
-audit               S, D            Audits by AuditCtrl and by AuditPeriod under half-rate
-                                    mixed traffic; two complete, the last sweep returns no
-                                    node, and the scoreboard and FreeNodes stay exact
-port_flush          S               PortFlush of an idle port between two batches; the flush
-                                    completes (20,604 clocks in build S) and the port
-                                    carries the second batch
-==================  ==============  ==========================================================
+==========================  ==============  ==========================================================
+Test                        Builds          Stimulus and check
+==========================  ==============  ==========================================================
+smoke                       S, D            Fifteen sizes from 1 to 9,216 bytes on every port
+uc1_64 ... uc1_mix          S, D            Every port at 100 Gb/s with 64, 65, 257, 1,500 and
+                                            9,216-byte frames and a mix, rate measured in clocks
+                                            (10,000 clocks, 100,000 with ``+long``)
+spread_64                   S               64-byte frames at 100 Gb/s per port, each to one of
+                                            4,096 queues, so nearly every packet takes and frees a
+                                            node; fails below 99 Gb/s on the wire per port
+audit_traffic               S               Periodic audits from the start of traffic to 256 queues
+                                            per port; every packet unchanged, the last sweep returns
+                                            nothing, every node free at the end
+stack_rebuild               S               Two flipped bits in a channel's on-chip free stack; the
+                                            channel loses its lists (StackLost, code 10), and an
+                                            audit under traffic rebuilds them (Rebuilds, free count)
+backpressure                S               Egress stalls, port credits and memory stalls
+err_eop                     S               Errored ingress packets between good ones on one queue,
+                                            so the good packets around an errored EOP share nodes
+reset                       S, D            Reset under traffic with partners held, and an access in
+                                            the first clock after reset
+node_boundary               S, D            Packets ending exactly on a node boundary
+jumbo                       S, D            9,216-byte frames into empty queues, five nodes each
+slverr                      D               One read SLVERR gives one packet with error EOP
+stall                       D               Fifteen channels stalled under traffic
+pause                       S               Two egress classes paused by ``pfc_pause_i``, then released
+admission                   S, D            Dynamic threshold drops on a paused queue, every decision
+                                            checked
+trickle                     S               One queue fed one packet at a time (head re-read)
+pipe_stall                  S               Pipe 0 sink stalled while its queues drain, pipe 1 at full
+                                            rate, no node leaked
+port_isolation              S               Jumbo backlog on port 0 with its credits withheld, 64-byte
+                                            stream on port 1 at full rate
+node_exhaustion             S               Two ports paused, one 64-byte packet to each of more queues
+                                            than there are nodes
+bank_collide                S               64-byte line rate to queues that share every bank index
+audit                       S, D            Audits by AuditCtrl and by AuditPeriod under half-rate
+                                            mixed traffic; two complete, the last sweep returns no
+                                            node, and the scoreboard and FreeNodes stay exact
+uc2_incast                  S, D            Use case 2. Ingress ports 0, 1 and 3 at 100 Gb/s each into
+                                            egress port 2, which its credits pace to 100 Gb/s, a
+                                            quarter each on lossy classes 0 and 1 and lossless classes
+                                            3 and 4 (30,000 clocks, 100,000 with ``+long``). No
+                                            lossless drop, lossy drops only where the model allows
+                                            them, every group paused, XON after the drain. Build S
+                                            must also drop lossy packets and charge headroom
+xoff_mid_packet             S, D            Jumbo frames of a lossless class into a paused queue, so
+                                            XOFF arrives within a frame. The source finishes it, and
+                                            every frame leaves once the class resumes
+top_headroom_xoff           S               DR-6. A quarter of the buffers held by a paused lossy
+                                            queue, then lossless frames one at a time past their
+                                            shared limit with shared usage far below Xoff. XOFF rises
+                                            within 16 clocks of the first headroom charge, and the
+                                            32 KiB that follow drop nothing
+top_headroom_release_order  S               R2-3. Queue A holds reserved buffers and queue B reserved,
+                                            shared and headroom buffers of one ingress group. A
+                                            drains while B is paused and XOFF must stay set. Then the
+                                            source ignores XOFF, and the frames dropped by headroom
+                                            must equal the model's headroom usage
+top_pause_late_bytes        S, D            R2-5. One queue with the largest quantum and weight 16
+                                            carries 9,216-byte frames, and its class is paused at
+                                            eight phases of the stream with the sink stalling 20 % of
+                                            clocks. At most 32 KiB and three packet starts may leave
+                                            after each rising edge
+top_lossless_many_queues    S               R2-6. Lossy jumbo frames fill the nodes down to the
+                                            reserve, then two ingress ports send one 64-byte lossless
+                                            frame to each of 1,024 empty queues. FreeNodes must fall
+                                            below NodeReserve, the node watermark pauses both
+                                            groups, and no lossless frame drops
+ecn_rate                    S, D            Four paused queues of one ECN-enabled group fill one
+                                            buffer at a time from both pipes through the ramp, beside
+                                            frames without ECT and frames to a group without the
+                                            enable bit. Marks below the minimum and missing marks
+                                            above the ramp fail, the mark count on the ramp must be
+                                            within four standard deviations of the configured line,
+                                            and one LFSR offset must explain every ramp decision
+port_flush                  S               PortFlush of an idle port between two batches; the flush
+                                            completes (20,604 clocks in build S) and the port
+                                            carries the second batch
+==========================  ==============  ==========================================================
 
-The following cases wait for the lossless features and have no test yet: the release
-order of two queues sharing a lossless group (a release from one queue's reserve must
-not free the other's headroom), many empty lossless queues spending the node reserve
-while headroom is unspent, and the bytes that leave on a class after its pause rises
-with a large deficit and 9,216-byte packets. The following cases of the plan have no
-test yet either: bit flips in the on-chip RAM models (use case 4), port
-flush with reads in flight, the stranded-buffer bound under mixed traffic, and the
-lossless incast of use case 2.
+The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
+of the interface specification (section 4.5) before they set a Lossless bit. Their MAC
+sources send at most 32 KiB of a group after seeing its XOFF rise, finish a packet in
+progress, and resume on XON, and a source that exceeds the budget fails the test. A
+group held by XOFF blocks none of the other groups of its port.
+
+The reference model keeps each admission count of the interface specification (depth,
+the reserved, shared and headroom parts per queue and ingress port, the group sums, used
+buffers and available nodes) as a lower and an upper bound. The lower bound takes only
+certain charges and sees a release at the last egress beat, and the upper bound takes
+every possible charge and sees it 64 clocks later. A decision is called only when both
+bounds give the same outcome row, and a packet called admitted must leave. Every test
+checks the following at every clock:
+
+* ``pfc_xoff_o`` must be set within 18 clocks (the specification's 16 and two for
+  sampling) once a set condition is certain, and clear within 18 clocks once a clear
+  condition is certain and no set condition is possible.
+  It may change only while the condition for the change is possible. A group of a class
+  that is not lossless stays low.
+* A lossless packet admitted by the model must leave. While the registers meet the node
+  reserve rule and the source obeys XOFF, a lossless packet dropped although its group's
+  headroom could hold it fails the test, whatever the model could tell of the node test.
+  Each lossless drop must be logged with code 13, and the lossless tests end by
+  comparing LossDrops and XoffStatus with the model and the port.
+* Every buffer written on a memory channel lies in consecutive slots of its queue's
+  nodes, and the stranded buffers of the linked nodes stay within 14 per non-empty queue
+  (see section 5).
+* The ECN bit of every egress packet matches its stored header and the depth rule.
+
+The following cases of the plan have no test yet: bit flips in the on-chip RAM models
+(use case 4) and port flush with reads in flight.
 
 4. Cover Points
 ===============
@@ -131,6 +222,9 @@ lossless incast of use case 2.
 Every test run collects the following cover points:
 
 * both pipes ending a packet to one queue in one clock
+* two decisions on one lossless ingress group in one clock behind a headroom charge,
+  a pause held by headroom alone, a pause below the node watermark, an ECN mark, a
+  quarantine drop, a flush return and a double-bit error in an admission RAM (``adm``)
 * a tail read of a queue in the clock after its drain
 * a drain decision blocked by an in-flight enqueue
 * a head parked after the last slot that later moves to a successor
@@ -141,6 +235,10 @@ Every test run collects the following cover points:
 * a double free refused
 * an allocation with one channel free
 * every error code logged, and every egress error cause
+* a counter access that rides on an update of its queue, and one that waits for its
+  bank
+* back-to-back counter updates of one queue, and a counter word restarted after a
+  double-bit error
 
 5. Invariants
 =============
@@ -165,14 +263,15 @@ No lossless drop while headroom is unspent            Reference model compare
 
 SymbiYosys proves conservation of nodes in ``ctm_bufm`` and ordering in the ``ctm_rd``
 reorder buffer at small sizes (``make formal``). The reorder buffer proof is unbounded
-(k-induction). The free-node proof is bounded at 18 clocks. The formal document gives
+(k-induction). The free-node proof is bounded at 21 clocks. The formal document gives
 the properties, sizes, depths and run times. Each property also runs as concurrent SVA in
 a Verilator simulation of the same harness.
 
 Thirty one-line faults are drawn with ``shuf`` across the units by
 ``scripts/mutants.py``, half of them in control logic, and kept in
 ``dv/mutants/mutants.tsv`` with the old text, the new text and the test that must catch
-the fault. ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
+the fault. Later draws add rows for units that join afterwards, such as the two of
+``ctm_cnt``. ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
 testbench can kill a mutant (a failed check, an assertion or the cycle watchdog). A
 build error or a time-out decides nothing. A surviving mutant gets a new test or an
 equivalence proof, at most two are waived with a reason in the table, and a survivor
@@ -212,14 +311,33 @@ names the make target that measured it.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-Build D misses 100 Gb/s per port at every size      300-clock reads with 96 in flight per
-(``make perf``: 18.6 to 27.9 Gb/s at 64 bytes,      pipe and 16 bursts per channel bound the
-21.1 to 25.3 at 65, 32.2 to 34.7 at 257, 53.6 to    read rate (DR-13, DR-14), and small frames
-55.7 at 1,500, 48.4 to 59.4 at 9,216, 50.4 to 51.9  reach about half of the 41 and 68 Gb/s
-on the mix)                                         estimates; the cause of that half is not
-                                                    yet found
-Headroom, XOFF and XON, the node watermark and      Later step; ``pfc_xoff_o`` is held low,
-ECN marking are not built                           ECN is zero, use case 2 is not run
+Build D reaches 42.4 to 43.0 Gb/s per port at 64    The memory's 16 bursts per channel bound
+and 65 bytes (``make perf``) against 100, and 88 %  these sizes at 48 Gb/s (architecture,
+of the 48 Gb/s bound against 90 %                   section 8.2). Write bursts are held 42
+                                                    clocks against the 24 the bound assumes
+Build D reaches 95.6 to 95.7 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
+bytes, 94.4 with one queue per port                 of clocks, and the write path then holds
+(``make perf``)                                     ingress back to 95.8 Gb/s offered
+Build D reaches 98.7 to 99.0 Gb/s per port at       The read path is idle in 93 to 96 % of
+9,216 bytes and 98.3 to 99.0 on the mix, 96.7 to    clocks; each jumbo frame takes five
+97.9 and 98.9 to 99.4 with one queue per port       dequeue operations, and the last packets
+(``make perf``), and the last packets leave up to   leave late. The cause is not yet found
+2,614 clocks after the sources stop
+``node_exhaustion`` in build D (not in the test     Its line-rate ports carry 64-byte frames,
+list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst limit bounds in
+port against 95, and ingress ``tready`` stays low   build D (rows above)
+for 218 clocks against 32
+(``dv/top/run.sh D node_exhaustion``)
+Use case 2 (lossless incast) is not run at the      Its tests are written from the
+top level                                           specification and are not in yet
+A double error in ingress staging is flagged on     ``ctm_wr`` does not poison the packet on
+``stg_rd_err_o`` but the packet leaves with a good  it yet
+EOP
+The admission counter events are not consumed       The per-queue counters are a later step
+The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
+21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
+Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
+clocks lose error log entries                       queue of four; LossDrops counts every drop
 A shaped class can be overdrawn by one service per  Services issued while the token count
 queue, so a slow class with many queues or large    is still positive are charged when they
 quanta exceeds its rate over 10^6 clocks by more    return; only the unit test's one-queue
@@ -231,22 +349,24 @@ A quarantine refused by a full table is only        The table holds six entries;
 flushed by a port flush of its port                 queue stays quarantined until then
 The flush and audit fences count enqueues and       A linked count that is never broadcast or
 commits and rely on both staying in order           a commit out of order would stall them
-Lost events of units other than ``ctm_qm`` are not  Only the queue manager reports a lost
-counted in LostEvents bits 31:16                    event; the log counts its own
+Lost events of units other than ``ctm_qm`` and      Only those two report a lost event; the
+``ctm_cnt`` are not counted in LostEvents bits      log counts its own
+31:16
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
-The conservation proof of ``formal/bufm`` has no    Not done: the harness still ties the
-audit return or stack rebuild                       audit inputs low; it needs a marking
-                                                    contract and probes of the sweep's
-                                                    return words
-Per-queue enqueue, drop and mark counters and       Later step
-shadowed configuration updates are not built
+The conservation proof of ``formal/bufm`` ties      The harness has no model of marks, the
+the audit inputs low and leaves out the on-chip     sweep or the stack RAM yet; the unit and
+free stack, so it has no audit return or stack      top-level tests cover them
+rebuild
+No top-level test reads the per-queue counters      Planned ``top_s_counters_64b``; the
+                                                    unit test drives the lane events
+                                                    directly
+A counter access waits while one pipe updates       An update never waits; such a stream is
+other queues of its bank in every clock, without    above the line rate of the pipe's ports
+bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-Staging and the reorder buffer have no SECDED       Second review case R2-1, not built
-The release order of R2-3 and the node reserve      Built with headroom, a later step
-rule of R2-6
 The tail state RAM is not scrubbed, and the         A single-bit error is corrected on read
 scrubber walks every node, free or not              and rewritten by the next enqueue only;
                                                     the free bitmap has no read port for
@@ -257,58 +377,79 @@ events (logged only, no quarantine)                 logged 6,071 false single an
                                                     double events over 8,192 nodes. Needs
                                                     the free-node manager's fresh mark or
                                                     bitmap to skip such nodes
-A pure drain frees 0.73 nodes per clock, and        One link request per clock serves the
-allocation from the free stacks reaches 0.84        free stacks of all channels. Parallel
-(``make unit T=bufm_rate``, listed xfail), against  spill and refill need a free-stack port
-1.55 needed. Balanced takes and frees reach 2.0     per link bank. Egress waits on the free
-                                                    path during a drain
-64-byte frames spread over 4,096 queues per port    ``spread_64`` fails on it. The free-node
-reach 95.4 to 97.0 Gb/s per port on the wire in     manager sustains 2.0 takes and 2.0 frees
-build S (``make test``), against 99                 per clock in its unit test, and the tree
-                                                    before the free-node changes measures the
-                                                    same; the cause is not yet found
+In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
+33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
+allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
+per clock                                           per clock (``make unit T=bufm_rate``)
+64-byte frames spread over 4,096 queues per port    ``spread_64`` fails on it. In an earlier
+reach 96.3 to 96.8 Gb/s per port on the wire in     run with a probe on its ports, the
+build S (``make test``), against 99                 free-node manager held no free and always
+                                                    showed two nodes, and ingress ``tready``
+                                                    stayed high, so the loss is on the
+                                                    dequeue and scheduling side. The tree
+                                                    before the free-node changes measured
+                                                    95.9 to 96.7 Gb/s
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node
-A mark that finds its channel's 8-entry queue full  Not seen in any test (cover points
-is dropped, and so is a second conflict of a        ``chan_mark_overflow`` and
-channel while one waits                             ``bufm_conflict_dropped``); a lost mark
-                                                    stops that channel's sweep from
-                                                    returning used nodes
+A mark that finds its channel's 8-entry queue full  A lost mark stops that channel's sweep
+is dropped, and so is a second conflict of a        from returning used nodes until the next
+channel while one waits                             audit (unit test ``bufm``, mark flood).
+                                                    No test drops a conflict (cover point
+                                                    ``bufm_conflict_dropped``)
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler
-A read response with an unknown ID is dropped       Only an assertion flags it
-without an error event
-Three-beat buffers use three of the eight reorder   Banking by beat index; the cap of 0.9
-banks                                               buffers per clock is above the 0.78
-                                                    needed
+Three-beat buffers use three of the eight reorder   Banking by beat index (RP-5); three beats
+banks                                               per clock are above the 2.33 a pipe
+                                                    needs at 64 bytes
+A double-bit error in a class round list or an      The lists are not rebuilt from the active
+active flag leaves the queues behind it unserved    flags
+until reset
 A queue that rejoins in the clock in which another  List A takes one push per clock
 queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No synthesis or layout run (``make synth``,         Not built; timing of every stage is
 ``make pnr``)                                       estimated only
-The free-node proof is bounded at 18 clocks, and    Unbounded runs did not finish; see the
+The clock before the admission decision adds the    By estimate about four adder delays,
+depth, three clocks of charges and the ECN minimum  above the budget of two
+before its compares
+The free-node proof is bounded at 21 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
-One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it. By
-served at 66 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run: eight packets
-(``make test``)                                     of a queue share a node in one channel,
-                                                    and 64-byte frames need 1.16 read beats
-                                                    per clock from it against one, plus the
-                                                    writes
+One queue of 64 or 65-byte frames per port is       ``port_isolation`` fails on it (RP-2).
+served at 63 to 70 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
+``make perf`` with ``+uc1_queues=1``)               A queue gets one dequeue operation per
+                                                    24.6 clocks with at most eight packets,
+                                                    which bounds it at 84 Gb/s. The
+                                                    scheduler's SECDED decode stage added a
+                                                    clock to each service of a queue
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
 Cover points ``deq_err_lost``,                      No test reaches them
 ``exec_drain_release`` and ``lookup_head_bypass``
 are not hit
-Bit flips in the on-chip RAM models, port flush,    No test yet; the recovery features are
-the stranded-buffer bound and the lossless incast   reachable from APB, the flips need
-are not tested at the top level                     internal hooks
+Bit flips in the on-chip RAM models and port flush  No test yet; the recovery features are
+are not tested at the top level                     reachable from APB, the flips need
+                                                    internal hooks
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 RTL is not run through ``verible-verilog-format``   Its default output removes the column
                                                     alignment of the house style
+Build D's incast (``uc2_incast``) reaches neither   The 1 GiB pool puts a queue's limit at
+the lossy shared limit nor lossless headroom        alpha_log2 -8 near 16,384 buffers, past
+                                                    what 30,000 clocks of incast queue. Build
+                                                    S covers both
+Under traffic the model bounds available nodes by   Node placement and frees are not seen at
+the worst-case nodes of each packet, so it rarely   the ports. Phases with nothing leaving use
+calls a change of XOFF near NodeWater one without   exact node counts
+cause
+The stranded-buffer check counts the nodes of       Node frees are not seen at the ports, so
+wholly written packets in the newest chain of each  the figure is a lower bound of the block's
+queue                                               own
+The interface specification does not tie the LFSR   ``ecn_rate`` accepts one offset from the
+value of an ECN decision to a clock                 last beat that explains every decision (6
+                                                    clocks in builds S and D)
 ==================================================  ==========================================

@@ -24,6 +24,7 @@
 #define CTM_REG_ID                0x000u
 #define CTM_REG_CTRL              0x004u
 #define CTM_REG_STATUS            0x008u
+#define CTM_REG_COMMIT            0x00Cu
 #define CTM_REG_IRQ_STATUS        0x010u
 #define CTM_REG_IRQ_ENABLE        0x014u
 #define CTM_REG_ERR_COUNT         0x018u
@@ -40,12 +41,14 @@
 #define CTM_REG_TAB_CTRL          0x050u
 #define CTM_REG_TAB_WDATA         0x054u
 #define CTM_REG_TAB_RDATA         0x058u
+#define CTM_REG_TAB_RDATA_HI      0x05Cu
 #define CTM_REG_PORT_CREDIT(p)    (0x060u + 4u * (uint32_t)(p))
 #define CTM_REG_CLASS_CFG(g)      (0x100u + 4u * (uint32_t)(g))
 #define CTM_REG_CLASS_MIN(g)      (0x180u + 4u * (uint32_t)(g))
 #define CTM_REG_HEADROOM(g)       (0x200u + 4u * (uint32_t)(g))
 #define CTM_REG_XOFF(g)           (0x280u + 4u * (uint32_t)(g))
 #define CTM_REG_XON(g)            (0x300u + 4u * (uint32_t)(g))
+#define CTM_REG_ECN_CFG(g)        (0x380u + 4u * (uint32_t)(g))
 #define CTM_REG_AUDIT_CTRL        0x400u
 #define CTM_REG_AUDIT_PERIOD      0x404u
 #define CTM_REG_AUDIT_STATUS      0x408u
@@ -57,10 +60,16 @@
 #define CTM_REG_QUAR_ENTRY(i)     (0x420u + 4u * (uint32_t)(i))
 #define CTM_REG_ECC_UNCORR        0x438u
 #define CTM_REG_SCRUB_PASSES      0x43Cu
+#define CTM_REG_STACK_LOST        0x440u
+#define CTM_REG_REBUILDS          0x444u
 #define CTM_REG_SHAPE_RATE(g)     (0x480u + 8u * (uint32_t)(g))
 #define CTM_REG_SHAPE_BURST(g)    (0x484u + 8u * (uint32_t)(g))
 #define CTM_REG_PORT_RATE(p)      (0x580u + 8u * (uint32_t)(p))
 #define CTM_REG_PORT_BURST(p)     (0x584u + 8u * (uint32_t)(p))
+#define CTM_REG_LOSS_DROPS        0x600u
+#define CTM_REG_QUAR_DROPS        0x604u
+#define CTM_REG_ECN_MARKS         0x608u
+#define CTM_REG_XOFF_STATUS       0x60Cu
 
 /* ----------------------------------------------------------------------------
  * Ctrl and Status
@@ -70,6 +79,20 @@
 
 #define CTM_STATUS_INIT_DONE_SHIFT     0u
 #define CTM_STATUS_INIT_DONE_MASK      0x00000001u
+
+/* Writes to Lossless, NodeReserve, NodeWater, WireOverhead, ClassCfg, ClassMin,
+ * Headroom, Xoff, Xon, EcnCfg and the shaper registers take effect at a commit */
+#define CTM_COMMIT_GO_SHIFT            0u
+#define CTM_COMMIT_GO_MASK             0x00000001u
+#define CTM_COMMIT_PENDING_SHIFT       1u
+#define CTM_COMMIT_PENDING_MASK        0x00000002u
+
+/* ----------------------------------------------------------------------------
+ * Free stacks: StackLost bit c is channel c
+ * ---------------------------------------------------------------------------- */
+#define CTM_STACK_LOST_MASK            0x0000FFFFu
+#define CTM_REBUILDS_SHIFT             0u
+#define CTM_REBUILDS_MASK              0x0000FFFFu
 
 /* ----------------------------------------------------------------------------
  * Interrupt: status bit n belongs to error code n (write one to clear)
@@ -196,6 +219,24 @@
 #define CTM_TAB_CTRL_INDEX_MASK        0x0000FFFFu
 
 #define CTM_TAB_QUANTUM                0u
+#define CTM_TAB_CNT_ENQ_PKTS           8u
+#define CTM_TAB_CNT_ENQ_BYTES          9u
+#define CTM_TAB_CNT_DROP_PKTS          10u
+#define CTM_TAB_CNT_DROP_BYTES         11u
+#define CTM_TAB_CNT_ECN_PKTS           12u
+
+/* A write access to any counter table clears the five counters of the queue */
+#define CTM_CNT_PKT_WIDTH              44u
+#define CTM_CNT_BYTE_WIDTH             52u
+
+#define CTM_TAB_RDATA_HI_COUNT_SHIFT   0u
+#define CTM_TAB_RDATA_HI_COUNT_MASK    0x000FFFFFu
+#define CTM_TAB_RDATA_HI_RESTART_SHIFT 31u
+#define CTM_TAB_RDATA_HI_RESTART_MASK  0x80000000u
+
+/* Counter value from TabRdata and TabRdataHi, restarted bit removed */
+#define CTM_CNT_VALUE(lo, hi)          ((((uint64_t)((hi) & CTM_TAB_RDATA_HI_COUNT_MASK)) << 32) | \
+                                        (uint64_t)(uint32_t)(lo))
 
 /* ----------------------------------------------------------------------------
  * Per-port and per-group registers
@@ -221,6 +262,23 @@
 
 #define CTM_XON_SHIFT                  0u
 #define CTM_XON_MASK                   0x0000FFFFu
+
+#define CTM_ECN_CFG_MIN_SHIFT          0u
+#define CTM_ECN_CFG_MIN_MASK           0x0000FFFFu
+#define CTM_ECN_CFG_RAMP_SHIFT         16u
+#define CTM_ECN_CFG_RAMP_MASK          0x000F0000u
+#define CTM_ECN_CFG_ENABLE_SHIFT       31u
+#define CTM_ECN_CFG_ENABLE_MASK        0x80000000u
+
+/* Reset values of the lossless and ECN registers */
+#define CTM_NODE_RESERVE_RESET         64u
+#define CTM_NODE_WATER_RESET           0u
+#define CTM_XOFF_RESET                 0x0000FFFFu
+#define CTM_XON_RESET                  0x0000FFFFu
+
+/* Node reserve rule while any class is lossless: NodeReserve at least the headroom
+ * of every lossless group plus this many nodes, and NodeWater at least NodeReserve */
+#define CTM_NODE_RESERVE_SLACK         384u
 
 /* ----------------------------------------------------------------------------
  * Shapers: rate in 2^-16 bytes per clock (0 turns the shaper off), burst in bytes

@@ -18,6 +18,13 @@ package ctm_tb_pkg;
   localparam int unsigned ReleaseLag        = 64;
   localparam int unsigned NodeMargin        = 48;
   localparam int unsigned ErrLogDepth       = 32;
+  localparam int unsigned XoffBudget        = 32 * 1024;
+  localparam int unsigned StrandedPerQueue  = 2 * (SlotsPerNode - 1);
+
+  localparam int unsigned XoffReset         = 16'hFFFF;
+  localparam int unsigned XonReset          = 16'hFFFF;
+  localparam int unsigned NodeWaterReset    = 0;
+  localparam int unsigned NodeRuleSlack     = 384;
 
   typedef enum int {
     ErrKindNone,
@@ -92,6 +99,8 @@ package ctm_tb_pkg;
     return int'(scaled);
   endfunction
 
+`include "ctm_tb_lossless.svh"
+
   // ---------------------------------------------------------------------------
   // Packet
   // ---------------------------------------------------------------------------
@@ -113,6 +122,17 @@ package ctm_tb_pkg;
     bit          in_block;
     int unsigned chan_mask;
     longint unsigned node_keys[$];
+    int unsigned written;
+    longint unsigned buf_node[int unsigned];
+    int unsigned buf_slot[int unsigned];
+    bit          xoff_mid;
+    bit          dropped;
+    bit          unplaced;
+    int unsigned row_mask;
+    longint      head_left;
+    int          ecn_expect;
+    int          ecn_stored;
+    longint      ecn_threshold;
 
     function new(int unsigned id, int unsigned length, int unsigned queue,
                  int unsigned in_port, err_kind_e err_kind);
@@ -122,6 +142,12 @@ package ctm_tb_pkg;
       this.in_port  = in_port;
       this.err_kind = err_kind;
       this.cells    = cells_of(length);
+      this.ecn_stored = -1;
+      this.ecn_expect = 3;
+    endfunction
+
+    function bit lossless_in(int unsigned mask);
+      return (mask >> cls()) & 1;
     endfunction
 
     function int unsigned port();
@@ -130,6 +156,15 @@ package ctm_tb_pkg;
 
     function int unsigned group();
       return queue >> QueueIndexWidth;
+    endfunction
+
+    function int unsigned cls();
+      return (queue >> QueueIndexWidth) % NumClasses;
+    endfunction
+
+    // PFC group {in_port, class} of pfc_xoff_o
+    function int unsigned ingress_group();
+      return in_port * NumClasses + cls();
     endfunction
 
     function int unsigned num_lines();
@@ -218,6 +253,16 @@ package ctm_tb_pkg;
     longint          used_lo;
     longint          nodes_hi;
     tb_pkt           lagging[$];
+    tb_pkt           eop_pending[$];
+
+    // Node use of queues filled from slot 0 with nothing leaving
+    bit              quiet_nodes;
+    longint          nodes_q_hi;
+    longint          nodes_q_lo;
+    longint          unplaced_nodes;
+    tb_lossless      ll;
+    int unsigned     lossless_drops;
+    int unsigned     xoff_fails;
 
     // Environment settings
     int unsigned     sink_stall_pct;
@@ -242,6 +287,21 @@ package ctm_tb_pkg;
 
     // Buffer owners seen on the write channels, {chan, buffer} to {id, index}
     longint unsigned buf_owner[longint unsigned];
+
+    // Linked chains per queue, for the stranded bound
+    longint          queue_stranded[int unsigned];
+    bit              queue_dirty[int unsigned];
+    longint          stranded_total;
+    longint          stranded_worst;
+    longint          stranded_worst_at;
+    int unsigned     stranded_worst_queues;
+    int unsigned     layout_fails;
+
+    // PFC as the sources saw it
+    int unsigned     xoff_rises[NumGroups];
+    longint          xoff_bytes[NumGroups];
+    longint          xoff_bytes_worst[NumGroups];
+    int unsigned     xoff_mid_pkts;
 
     // Results
     int unsigned     fail_count;
@@ -275,6 +335,7 @@ package ctm_tb_pkg;
       credit_delay    = 8;
       pause           = '0;
       pfc_react       = 1;
+      ll              = new();
       for (int g = 0; g < NumGroups; g++) begin
         alpha_log2[g] = 0;
         class_min[g]  = 16;
@@ -310,6 +371,22 @@ package ctm_tb_pkg;
         node_reserve = data;
       end else if (addr == RegLossless) begin
         lossless = data[7:0];
+        ll.cfg_changed_at = now;
+      end else if (addr == RegNodeWater) begin
+        ll.node_water = data;
+        ll.cfg_changed_at = now;
+      end else if (addr >= RegHeadroom && addr < RegXoff) begin
+        ll.headroom[g] = data[15:0];
+      end else if (addr >= RegXoff && addr < RegXon) begin
+        ll.xoff_level[g] = data[15:0];
+        ll.cfg_changed_at = now;
+      end else if (addr >= RegXon && addr < RegXon + 4 * NumGroups) begin
+        ll.xon_level[g] = data[15:0];
+        ll.cfg_changed_at = now;
+      end else if (addr >= RegEcnCfg && addr < RegEcnCfg + 4 * NumGroups) begin
+        ll.ecn_min[g]    = data[15:0];
+        ll.ecn_ramp[g]   = data[19:16];
+        ll.ecn_enable[g] = data[31];
       end
     endfunction
 
@@ -370,8 +447,41 @@ package ctm_tb_pkg;
     // The block releases a packet's charge at or shortly after its last
     // egress beat, and places nodes at a time the ports do not show, so the
     // model keeps an upper and a lower bound and calls only clear cases.
+    function void move_depth(int unsigned queue, longint delta, bit upper);
+      longint prior;
+      if (upper) begin
+        prior = depth_hi[queue];
+        depth_hi[queue] += delta;
+        nodes_q_hi += (depth_hi[queue] + SlotsPerNode - 1) / SlotsPerNode -
+                      (prior + SlotsPerNode - 1) / SlotsPerNode;
+      end else begin
+        prior = depth_lo[queue];
+        depth_lo[queue] += delta;
+        nodes_q_lo += (depth_lo[queue] + SlotsPerNode - 1) / SlotsPerNode -
+                      (prior + SlotsPerNode - 1) / SlotsPerNode;
+      end
+    endfunction
+
+    // With quiet_nodes set every queue holds exactly the nodes of its depth,
+    // and an admitted packet not yet wholly written may still hold its
+    // reservation instead.
+    function void avail_bounds(output longint avail_lo, output longint avail_hi);
+      if (quiet_nodes) begin
+        avail_lo = TotalNodes - nodes_q_hi - unplaced_nodes;
+        avail_hi = TotalNodes - nodes_q_lo;
+        return;
+      end
+      avail_lo = TotalNodes - nodes_hi - NodeMargin;
+      avail_hi = TotalNodes - (used_lo + SlotsPerNode - 1) / SlotsPerNode;
+      if (avail_lo < 0) avail_lo = 0;
+    endfunction
+
+    // Every test of the admission table as certain, impossible or either,
+    // and the rows the decision can take from them
     function verdict_e decide(tb_pkt pkt);
       int unsigned g;
+      int unsigned h;
+      bit          is_lossless;
       longint      free_lo;
       longint      free_hi;
       longint      avail_lo;
@@ -381,22 +491,34 @@ package ctm_tb_pkg;
       longint      need;
       longint      dhi;
       longint      dlo;
-      g        = pkt.group();
-      need     = nodes_of(pkt.length) + ((lossless >> (g % NumClasses)) & 1 ? 0 : node_reserve);
-      if (exact) return decide_exact(pkt, need);
-      free_lo  = TotalBuffers - used_hi;
-      free_hi  = TotalBuffers - used_lo;
-      avail_lo = TotalNodes - nodes_hi - NodeMargin;
-      avail_hi = TotalNodes - (used_lo + SlotsPerNode - 1) / SlotsPerNode;
-      if (avail_lo < 0) avail_lo = 0;
-      limit_lo = scale_alpha((free_lo < 8 * avail_lo) ? free_lo : 8 * avail_lo, alpha_log2[g]);
-      limit_hi = scale_alpha((free_hi < 8 * avail_hi) ? free_hi : 8 * avail_hi, alpha_log2[g]);
-      if (limit_lo < class_min[g]) limit_lo = class_min[g];
-      if (limit_hi < class_min[g]) limit_hi = class_min[g];
+      tri_e        node_ok;
+      tri_e        min_ok;
+      tri_e        shared_ok;
+      tri_e        head_ok;
+      g           = pkt.group();
+      h           = pkt.ingress_group();
+      is_lossless = pkt.lossless_in(lossless);
+      need        = nodes_of(pkt.length) + (is_lossless ? 0 : node_reserve);
       dhi = depth_hi.exists(pkt.queue) ? depth_hi[pkt.queue] : 0;
       dlo = depth_lo.exists(pkt.queue) ? depth_lo[pkt.queue] : 0;
-      if (dhi + pkt.cells <= limit_lo && avail_lo >= need) return VerdictAdmit;
-      if (dlo + pkt.cells > limit_hi || avail_hi < need) return VerdictDrop;
+      pkt.ecn_expect = ll.ecn_expect(g, pkt.ect, dlo, dhi, pkt.cells, pkt.ecn_threshold);
+      if (exact && !is_lossless) begin
+        pkt.row_mask = 1 << RowShared;
+        return decide_exact(pkt, need);
+      end
+      free_lo  = TotalBuffers - used_hi;
+      free_hi  = TotalBuffers - used_lo;
+      avail_bounds(avail_lo, avail_hi);
+      limit_lo = scale_alpha((free_lo < 8 * avail_lo) ? free_lo : 8 * avail_lo, alpha_log2[g]);
+      limit_hi = scale_alpha((free_hi < 8 * avail_hi) ? free_hi : 8 * avail_hi, alpha_log2[g]);
+      node_ok   = tb_lossless::tri_of(avail_lo >= need, avail_hi >= need);
+      min_ok    = tb_lossless::tri_of(dhi + pkt.cells <= class_min[g], dlo + pkt.cells <= class_min[g]);
+      shared_ok = tb_lossless::tri_of(dhi + pkt.cells <= limit_lo, dlo + pkt.cells <= limit_hi);
+      head_ok   = ll.head_ok(h, pkt.cells);
+      pkt.head_left = longint'(ll.headroom[h]) - ll.head_used[h].hi - pkt.cells;
+      pkt.row_mask  = ll.rows(is_lossless, node_ok, min_ok, shared_ok, head_ok);
+      if ((pkt.row_mask & ~RowMaskAdmit) == 0) return VerdictAdmit;
+      if ((pkt.row_mask & RowMaskAdmit) == 0) return VerdictDrop;
       return VerdictMaybe;
     endfunction
 
@@ -431,28 +553,223 @@ package ctm_tb_pkg;
     function void charge(tb_pkt pkt);
       if (!depth_hi.exists(pkt.queue)) depth_hi[pkt.queue] = 0;
       if (!depth_lo.exists(pkt.queue)) depth_lo[pkt.queue] = 0;
-      depth_hi[pkt.queue] += pkt.cells;
+      move_depth(pkt.queue, pkt.cells, 1);
       used_hi  += pkt.cells;
       nodes_hi += nodes_of(pkt.length);
       if (pkt.verdict == VerdictAdmit) begin
-        depth_lo[pkt.queue] += pkt.cells;
+        move_depth(pkt.queue, pkt.cells, 0);
         used_lo += pkt.cells;
       end
       pkt.in_block = 1;
+      queue_dirty[pkt.queue] = 1;
+      if (!placed(pkt)) begin
+        pkt.unplaced    = 1;
+        unplaced_nodes += nodes_of(pkt.length);
+      end
+      ll.charge(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells,
+                pkt.row_mask & RowMaskAdmit);
+    endfunction
+
+    // A lossless packet known to be dropped is logged with code 13. With the
+    // node reserve rule met and the source obeying XOFF, the specification
+    // leaves headroom as the only cause, so a drop with headroom unspent fails
+    // even where the model could not call the node test.
+    function void note_drop(tb_pkt pkt);
+      pkt.dropped = 1;
+      if (pkt.lossless_in(lossless)) begin
+        lossless_drops++;
+        expected_errors.push_back(ErrLossless);
+        if (pfc_react && node_rule_met() && pkt.head_left >= 0)
+          fail($sformatf("%s dropped with %0d headroom buffers of group %0d left after it",
+                         pkt.describe(), pkt.head_left, pkt.ingress_group()));
+      end
+    endfunction
+
+    function bit node_rule_met();
+      longint sum;
+      sum = 0;
+      for (int h = 0; h < NumGroups; h++)
+        if ((lossless >> (h % NumClasses)) & 1) sum += ll.headroom[h];
+      return node_reserve >= sum + NodeRuleSlack && ll.node_water >= node_reserve;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Source side of PFC
+    // -------------------------------------------------------------------------
+    function void on_xoff_seen(int unsigned g, tb_pkt in_progress);
+      xoff_rises[g]++;
+      xoff_bytes[g] = 0;
+      if (in_progress != null) begin
+        in_progress.xoff_mid = 1;
+        xoff_mid_pkts++;
+      end
+    endfunction
+
+    function void after_xoff_bytes(int unsigned g, int unsigned bytes);
+      xoff_bytes[g] += bytes;
+      if (xoff_bytes[g] > xoff_bytes_worst[g]) xoff_bytes_worst[g] = xoff_bytes[g];
+      if (xoff_bytes[g] > XoffBudget && pfc_react)
+        fail($sformatf("source of group %0d sent %0d bytes after XOFF, budget %0d", g,
+                       xoff_bytes[g], XoffBudget));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Stranded buffers
+    // -------------------------------------------------------------------------
+    // The linked part of a queue is its newest chain: the packets still held,
+    // in admission order, from the last one that started a fresh node while
+    // its predecessor's node had room. Such a start means the queue drained
+    // in the block, so every earlier packet is in flight. Held nodes are
+    // counted from the write channels for packets wholly written, which makes
+    // the figure a lower bound of the block's own.
+    function bit placed(tb_pkt pkt);
+      return pkt.written != 0 && pkt.written == pkt.cells && pkt.buf_slot.num() == pkt.cells;
+    endfunction
+
+    function bit continues(tb_pkt older, tb_pkt newer);
+      int unsigned tail;
+      tail = older.cells - 1;
+      if (older.buf_slot[tail] == SlotsPerNode - 1) return newer.buf_slot[0] == 0;
+      return newer.buf_node[0] == older.buf_node[tail] &&
+             newer.buf_slot[0] == older.buf_slot[tail] + 1;
+    endfunction
+
+    // Consecutive slots within a packet, and slot 0 of another node past slot 7
+    function void check_layout(tb_pkt pkt);
+      for (int unsigned i = 1; i < pkt.cells; i++) begin
+        if (pkt.buf_slot[i-1] == SlotsPerNode - 1 ? pkt.buf_slot[i] != 0 ||
+            pkt.buf_node[i] == pkt.buf_node[i-1] :
+            pkt.buf_slot[i] != pkt.buf_slot[i-1] + 1 || pkt.buf_node[i] != pkt.buf_node[i-1]) begin
+          layout_fails++;
+          fail($sformatf("%s: buffer %0d at slot %0d of node 0x%0h after slot %0d of node 0x%0h",
+                         pkt.describe(), i, pkt.buf_slot[i], pkt.buf_node[i],
+                         pkt.buf_slot[i-1], pkt.buf_node[i-1]));
+          return;
+        end
+      end
+    endfunction
+
+    function void restrand(int unsigned q);
+      tb_pkt  pkt;
+      tb_pkt  prev;
+      bit     gap;
+      longint nodes;
+      longint buffers;
+      if (queue_stranded.exists(q)) begin
+        stranded_total -= queue_stranded[q];
+        queue_stranded.delete(q);
+      end
+      if (!expect_q.exists(q)) return;
+      prev    = null;
+      gap     = 0;
+      nodes   = 0;
+      buffers = 0;
+      foreach (expect_q[q].items[i]) begin
+        pkt = expect_q[q].items[i];
+        if (!placed(pkt)) begin
+          gap = 1;
+          continue;
+        end
+        if (prev == null || (gap ? pkt.buf_slot[0] == 0 &&
+                             pkt.buf_node[0] != prev.buf_node[prev.cells-1] &&
+                             prev.buf_slot[prev.cells-1] != SlotsPerNode - 1 :
+                             !continues(prev, pkt))) begin
+          if (prev != null && !gap && (pkt.buf_slot[0] != 0 ||
+                                       pkt.buf_node[0] == prev.buf_node[prev.cells-1])) begin
+            layout_fails++;
+            fail($sformatf("%s starts at slot %0d of node 0x%0h after %s ended at slot %0d of node 0x%0h",
+                           pkt.describe(), pkt.buf_slot[0], pkt.buf_node[0], prev.describe(),
+                           prev.buf_slot[prev.cells-1], prev.buf_node[prev.cells-1]));
+          end
+          nodes   = 1;
+          buffers = 0;
+        end else if (gap) begin
+          // Packets not yet written fill the slots between, as far as known
+          if (pkt.buf_node[0] == prev.buf_node[prev.cells-1]) begin
+            buffers += pkt.buf_slot[0] - prev.buf_slot[prev.cells-1] - 1;
+          end else begin
+            nodes++;
+            buffers += SlotsPerNode - 1 - prev.buf_slot[prev.cells-1] + pkt.buf_slot[0];
+          end
+        end else if (pkt.buf_node[0] != prev.buf_node[prev.cells-1]) begin
+          nodes++;
+        end
+        for (int unsigned b = 1; b < pkt.cells; b++)
+          if (pkt.buf_node[b] != pkt.buf_node[b-1]) nodes++;
+        buffers += pkt.cells;
+        prev = pkt;
+        gap  = 0;
+      end
+      if (buffers != 0) begin
+        queue_stranded[q] = nodes * SlotsPerNode - buffers;
+        stranded_total   += queue_stranded[q];
+      end
+    endfunction
+
+    function void dump_queue(int unsigned q);
+      string line;
+      $display("[%0d] queue 0x%04h holds %0d packets, %0d stranded", now, q,
+               expect_q[q].items.size(), queue_stranded[q]);
+      foreach (expect_q[q].items[i]) begin
+        tb_pkt pkt;
+        pkt  = expect_q[q].items[i];
+        line = $sformatf("  %s written %0d:", pkt.describe(), pkt.written);
+        foreach (pkt.buf_slot[b]) line = {line, $sformatf(" %0h.%0d", pkt.buf_node[b], pkt.buf_slot[b])};
+        $display("%s", line);
+      end
+    endfunction
+
+    function void check_stranded();
+      longint bound;
+      foreach (queue_dirty[q]) restrand(q);
+      queue_dirty.delete();
+      bound = longint'(StrandedPerQueue) * queue_stranded.size();
+      if (stranded_total > stranded_worst) begin
+        stranded_worst        = stranded_total;
+        stranded_worst_at     = now;
+        stranded_worst_queues = queue_stranded.size();
+      end
+      if (stranded_total > bound && fail_count == 0) begin
+        foreach (queue_stranded[q]) if (queue_stranded[q] > StrandedPerQueue) dump_queue(q);
+      end
+      if (stranded_total > bound)
+        fail($sformatf("%0d stranded buffers in linked nodes, bound %0d for %0d non-empty queues",
+                       stranded_total, bound, queue_stranded.size()));
     endfunction
 
     function void uncharge_lo(tb_pkt pkt);
       if (pkt.verdict == VerdictAdmit) begin
-        depth_lo[pkt.queue] -= pkt.cells;
+        move_depth(pkt.queue, -longint'(pkt.cells), 0);
         used_lo -= pkt.cells;
       end
+      if (!pkt.dropped)
+        ll.release_side(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells, 0);
     endfunction
 
     function void uncharge_hi(tb_pkt pkt);
-      depth_hi[pkt.queue] -= pkt.cells;
+      move_depth(pkt.queue, -longint'(pkt.cells), 1);
+      if (pkt.unplaced) begin
+        pkt.unplaced    = 0;
+        unplaced_nodes -= nodes_of(pkt.length);
+      end
       used_hi  -= pkt.cells;
       nodes_hi -= nodes_of(pkt.length);
       pkt.in_block = 0;
+      if (pkt.dropped)
+        ll.unwind(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells,
+                  pkt.row_mask & RowMaskAdmit);
+      else
+        ll.release_side(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells, 1);
+    endfunction
+
+    // pfc_xoff_o as sampled at a rising edge
+    function void observe_xoff(logic [NumGroups-1:0] xoff);
+      longint avail_lo;
+      longint avail_hi;
+      string  message;
+      avail_bounds(avail_lo, avail_hi);
+      ll.check_xoff(now, xoff, lossless, avail_lo, avail_hi, xoff_fails, message);
+      if (message != "") fail(message);
     endfunction
 
     // Called once per clock
@@ -461,16 +778,28 @@ package ctm_tb_pkg;
       while (lagging.size() != 0 && lagging[0].left_cycle + ReleaseLag <= now) begin
         uncharge_hi(lagging.pop_front());
       end
+      for (int pipe = 0; pipe < NumPipes; pipe++)
+        foreach (eop_pending[i]) if (eop_pending[i].pipe == pipe) admit(eop_pending[i]);
+      eop_pending.delete();
+      check_stranded();
     endfunction
 
     // -------------------------------------------------------------------------
     // Ingress: last beat of a packet accepted
     // -------------------------------------------------------------------------
+    // Decisions wait for the clock's end, so that pipe 0's packet of the same
+    // clock is decided first whichever source reports first.
     function void on_eop(tb_pkt pkt, int unsigned pipe);
-      tb_list list;
-      int     pos;
       pkt.pipe      = pipe;
       pkt.eop_cycle = now;
+      eop_pending.push_back(pkt);
+    endfunction
+
+    function void admit(tb_pkt pkt);
+      tb_list      list;
+      int          pos;
+      int unsigned pipe;
+      pipe = pkt.pipe;
       sent++;
       if (pkt.err_kind != ErrKindNone) begin
         bad_sent++;
@@ -484,6 +813,7 @@ package ctm_tb_pkg;
       pkt.verdict = decide(pkt);
       if (pkt.verdict == VerdictDrop) begin
         dropped++;
+        note_drop(pkt);
         return;
       end
       if (pkt.verdict == VerdictMaybe) maybe++;
@@ -520,7 +850,6 @@ package ctm_tb_pkg;
         fail($sformatf("%s: tdest %0d is not the queue's port", where, rx.tdest));
       if ((rx.tdest >> 1) != rx.pipe)
         fail($sformatf("%s: port %0d on the wrong pipe", where, rx.tdest));
-      if (rx.ecn) fail($sformatf("%s: ECN set, marking is not built", where));
       if (pause[rx.queue >> QueueIndexWidth] &&
           expect_q.exists(rx.queue) && expect_q[rx.queue].items.size() != 0 &&
           expect_q[rx.queue].items[0].eop_cycle > pause_since[rx.queue >> QueueIndexWidth])
@@ -538,11 +867,20 @@ package ctm_tb_pkg;
         pkt = list.items.pop_front();
         dropped++;
         accepted--;
+        note_drop(pkt);
         retire(pkt);
       end
 
+      // An admitted lossless packet that is missing was dropped with headroom unspent
+      if (known && seen_id != list.items[0].id && list.items[0].verdict == VerdictAdmit &&
+          list.items[0].lossless_in(lossless))
+        fail($sformatf("%s: %s is missing, a lossless drop with %0d headroom buffers of group %0d left after it",
+                       where, list.items[0].describe(), list.items[0].head_left,
+                       list.items[0].ingress_group()));
+
       pkt = list.items.pop_front();
       received++;
+      check_ecn(rx, pkt, where);
       if (rx.err) err_eops++;
       if (rx.err != pkt.expect_err)
         fail($sformatf("%s: error bit %0d, expected %0d for %s", where, rx.err, pkt.expect_err,
@@ -558,6 +896,43 @@ package ctm_tb_pkg;
         port_pkts[rx.tdest]++;
       end
       retire(pkt);
+    endfunction
+
+    // ECN mark of a stored header: a sure call must hold already at the write
+    function void note_header_ecn(tb_pkt pkt, bit mark, string where);
+      pkt.ecn_stored = mark;
+      if ((pkt.ecn_expect == 0 && mark) || (pkt.ecn_expect == 1 && !mark))
+        fail($sformatf("%s: header ECN mark %0d for %s, %0d expected", where, mark,
+                       pkt.describe(), pkt.ecn_expect));
+    endfunction
+
+    // ECN bit of the egress TUSER against the admission rule and the stored header
+    function void check_ecn(tb_rx rx, tb_pkt pkt, string where);
+      ecn_probe_t probe;
+      if (pkt.ecn_stored >= 0 && rx.ecn != pkt.ecn_stored)
+        fail($sformatf("%s: ECN bit %0d, the stored header of %s holds %0d", where, rx.ecn,
+                       pkt.describe(), pkt.ecn_stored));
+      case (pkt.ecn_expect)
+        0: begin
+          if (rx.ecn) fail($sformatf("%s: %s marked below the ECN minimum or not enabled", where,
+                                     pkt.describe()));
+          if (pkt.ect && ll.ecn_enable[pkt.group()]) ll.ecn_below++;
+        end
+        1: begin
+          if (!rx.ecn) fail($sformatf("%s: %s not marked at or above the ECN ramp's top", where,
+                                      pkt.describe()));
+          ll.ecn_above++;
+        end
+        2: begin
+          probe = '{id: pkt.id, pipe: pkt.pipe, eop_cycle: pkt.eop_cycle,
+                    threshold: pkt.ecn_threshold, marked: rx.ecn, seen: 1};
+          ll.probes.push_back(probe);
+          ll.ecn_ramp_pkts++;
+          ll.ecn_expected += real'(pkt.ecn_threshold) / 65536.0;
+          if (rx.ecn) ll.ecn_marked++;
+        end
+        default: ;
+      endcase
     endfunction
 
     function void check_content(tb_rx rx, tb_pkt pkt, string where);
@@ -585,6 +960,7 @@ package ctm_tb_pkg;
 
     function void retire(tb_pkt pkt);
       pkt.left = 1;
+      queue_dirty[pkt.queue] = 1;
       uncharge_lo(pkt);
       pkt.left_cycle = now;
       lagging.push_back(pkt);
@@ -613,6 +989,7 @@ package ctm_tb_pkg;
           end else begin
             dropped++;
             accepted--;
+            note_drop(pkt);
           end
           retire(pkt);
         end
@@ -632,8 +1009,16 @@ package ctm_tb_pkg;
         end
       end
       while (lagging.size() != 0) uncharge_hi(lagging.pop_front());
+      eop_pending.delete();
+      ll.clear();
+      nodes_q_hi     = 0;
+      nodes_q_lo     = 0;
+      unplaced_nodes = 0;
       buf_owner.delete();
       expected_errors.delete();
+      queue_stranded.delete();
+      queue_dirty.delete();
+      stranded_total = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -651,9 +1036,26 @@ package ctm_tb_pkg;
         pkt      = by_id[id];
         node_key = (longint'(chan) << 40) | node;
         pkt.chan_mask |= (1 << chan);
+        pkt.written++;
+        pkt.buf_node[index] = node_key;
+        pkt.buf_slot[index] = buffer % SlotsPerNode;
         seen = 0;
         foreach (pkt.node_keys[i]) if (pkt.node_keys[i] == node_key) seen = 1;
         if (!seen) pkt.node_keys.push_back(node_key);
+        if (placed(pkt) && pkt.unplaced) begin
+          pkt.unplaced    = 0;
+          unplaced_nodes -= nodes_of(pkt.length);
+        end
+        if (placed(pkt)) begin
+          if ($test$plusargs("layout_trace")) begin
+            string line;
+            line = $sformatf("[%0d] placed %s:", now, pkt.describe());
+            foreach (pkt.buf_slot[b]) line = {line, $sformatf(" %0h.%0d", pkt.buf_node[b], pkt.buf_slot[b])};
+            $display("%s", line);
+          end
+          check_layout(pkt);
+          queue_dirty[pkt.queue] = 1;
+        end
       end
     endfunction
 

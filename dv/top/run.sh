@@ -15,6 +15,8 @@
 #   smoke          fifteen sizes from 1 to 9,216 bytes on every port
 #   uc1_64         line rate on all four ports, 64-byte frames
 #   spread_64      the same, each packet to one of 4,096 queues per port
+#   audit_traffic  back-to-back audits under traffic, nothing returned
+#   stack_rebuild  a lost on-chip free stack rebuilt by an audit under traffic
 #   uc1_65         the same with 65-byte frames
 #   uc1_257        the same with 257-byte frames
 #   uc1_1500       the same with 1,500-byte frames
@@ -35,6 +37,14 @@
 #   bank_collide   line rate to queues sharing per-queue state banks
 #   port_isolation port 0 short of credits while port 1 runs at line rate
 #   audit          audits started by register and periodically under traffic
+#   uc2_incast     3-to-1 incast of two lossless and two lossy classes
+#   xoff_mid_packet XOFF within a jumbo frame, which the source finishes
+#   top_headroom_xoff           DR-6, first headroom charge raises XOFF
+#   top_headroom_release_order  R2-3, one queue's reserve release keeps the
+#                               other's headroom
+#   top_pause_late_bytes        R2-5, bytes of a class after its pause rises
+#   top_lossless_many_queues    R2-6, fresh lossless queues at the node reserve
+#   ecn_rate       ECN marks against the depth ramp and the ingress LFSRs
 #   port_flush     a flush of an idle port between two batches of traffic
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
@@ -43,9 +53,19 @@
 # node_exhaustion takes +exh_queues=N to flood only N queues, which leaves
 # nodes free and skips the node checks, for comparison.
 #
-# The uc1 tests run 10,000 clocks of traffic. +long runs 100,000 clocks and
-# +perf_check fails a port below 99 Gb/s on the wire, where
+# Every test takes +layout_trace, which prints the node and slot of each
+# buffer of a packet once it is wholly written.
+#
+# uc2_incast runs 30,000 clocks of traffic, 100,000 with +long.
+#
+# The uc1 tests run 10,000 clocks of traffic over eight queues per port, or
+# +uc1_queues=N queues. +long runs 100,000 clocks. +perf_check fails a port
+# whose last packet leaves more than 1,000 clocks after the sources stop, or
+# that carries less than 100 x (1 - 1,000 / window) Gb/s on the wire, where
 # Gb/s = (bytes + 20 x packets) x 8 / (clocks x 2.604 ns).
+#
+# +rd_stats prints read path and memory channel statistics over the rate
+# window of the uc1 tests and over both phases of port_isolation.
 #
 # port_isolation takes +iso_queues1=N (port 1 spread over N queues, default 1),
 # +iso_credits1=N (port 1 PortCredit, default 256) and +iso_credits0=0 (port 0
@@ -76,7 +96,7 @@ if [[ ! -x $out/sim ]] || [[ -n $(find "$root/rtl" "$dv" -newer "$out/sim" -name
    || [[ -n $(find "$root/rtl" -newer "$out/sim" -name '*.f' -print -quit) ]]; then
   verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ps/1ps -O2 -CFLAGS -O1 \
-    -I"$root/rtl/common" "$root/lint/verilator.vlt" -D$define \
+    -I"$root/rtl/common" -I"$dv" "$root/lint/verilator.vlt" -D$define \
     --top-module tb_top --Mdir "$out" -o sim \
     "${sources[@]}" "$dv/ctm_tb_pkg.sv" "$dv/ctm_tb_src.sv" "$dv/ctm_tb_sink.sv" \
     "$dv/ctm_tb_axi_mem.sv" "$dv/ctm_tb_axi_check.sv" "$dv/tb_top.sv" \
