@@ -443,6 +443,7 @@ module tb_top;
   bit     long_run;
   longint watchdog;
   bit     perf_check;
+  int     uc1_queues;
 
   always @(negedge clk) begin
     if (watchdog > 0 && cycle > watchdog) begin
@@ -597,7 +598,8 @@ module tb_top;
       model.gen[p].sizes      = sizes;
       model.gen[p].stop_cycle = start + clocks;
       model.gen[p].next_due   = real'(start);
-      for (int i = 0; i < 8; i++) model.gen[p].queues.push_back(make_queue(p ^ 2, i, 17 * i + p));
+      for (int i = 0; i < uc1_queues; i++)
+        model.gen[p].queues.push_back(make_queue(p ^ 2, i % NumClasses, 17 * i + p));
     end
     drain();
     model.report_rates(clocks - 2000);
@@ -1518,6 +1520,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     long_run   = $test$plusargs("long");
     perf_check = $test$plusargs("perf_check");
+    if (!$value$plusargs("uc1_queues=%d", uc1_queues)) uc1_queues = 8;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = long_run ? 2000000 : 400000;
     $display("test %s, build %s, %0d nodes", test_name, BuildName, TotalNodes);
 
