@@ -166,6 +166,87 @@ module tb_top;
   );
 
   // ---------------------------------------------------------------------------
+  // Dequeue service statistics (+sch_stats)
+  // ---------------------------------------------------------------------------
+  // Clocks from an operation's acceptance to its response, and from a
+  // response to the next operation of the same queue, per pipe
+`ifndef TOP_LOOP
+  bit     sch_stats;
+  longint stat_ops[NumPipes];
+  longint stat_pkts[NumPipes];
+  longint stat_empty[NumPipes];
+  longint stat_trip[NumPipes];
+  longint stat_gap[NumPipes];
+  longint stat_gaps[NumPipes];
+  longint stat_bl[NumPipes];
+  longint stat_idle[NumPipes];
+  longint stat_held[NumPipes];
+  longint stat_accept_at[NumPipes][$];
+  longint stat_rsp_at[int unsigned];
+
+  initial sch_stats = $test$plusargs("sch_stats");
+
+  longint stat_xq_full[NumPipes];
+  longint stat_busy[NumPipes];
+  longint stat_exec_busy[NumPipes];
+
+  always @(posedge clk) begin
+    bit window;
+    if (sch_stats && model != null) begin
+      window = cycle >= model.meas_start && cycle < model.meas_stop;
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        if (window && dut.u_core.bl_valid[pipe]) stat_bl[pipe]++;
+        if (window && !dut.u_core.op_valid[pipe]) stat_idle[pipe]++;
+        if (window && dut.u_core.op_valid[pipe] && !dut.u_core.op_ready[pipe]) stat_held[pipe]++;
+        if (dut.u_core.op_valid[pipe] && dut.u_core.op_ready[pipe]) begin
+          stat_accept_at[pipe].push_back(cycle);
+          if (window && stat_rsp_at.exists(dut.u_core.op[pipe].queue)) begin
+            stat_gap[pipe] += cycle - stat_rsp_at[dut.u_core.op[pipe].queue];
+            stat_gaps[pipe]++;
+          end
+        end
+        if (dut.u_core.rsp_valid[pipe] && stat_accept_at[pipe].size() != 0) begin
+          longint accepted;
+          accepted = stat_accept_at[pipe].pop_front();
+          stat_rsp_at[dut.u_core.rsp[pipe].queue] = cycle;
+          if (window) begin
+            stat_ops[pipe]++;
+            stat_pkts[pipe]  += dut.u_core.rsp[pipe].packets;
+            stat_empty[pipe] += dut.u_core.rsp[pipe].empty;
+            stat_trip[pipe]  += cycle - accepted;
+          end
+        end
+      end
+      if (window) begin
+        if (dut.u_core.op_valid[0] && !dut.u_core.u_qm.g_deq[0].u_deq.lk_ready) stat_xq_full[0]++;
+        if (dut.u_core.op_valid[1] && !dut.u_core.u_qm.g_deq[1].u_deq.lk_ready) stat_xq_full[1]++;
+        if (dut.u_core.op_valid[0] && !dut.u_core.u_qm.g_deq[0].u_deq.lk_fire_ok) stat_busy[0]++;
+        if (dut.u_core.op_valid[1] && !dut.u_core.u_qm.g_deq[1].u_deq.lk_fire_ok) stat_busy[1]++;
+        if (dut.u_core.u_qm.g_deq[0].u_deq.u_exec.state_q.valid) stat_exec_busy[0]++;
+        if (dut.u_core.u_qm.g_deq[1].u_deq.u_exec.state_q.valid) stat_exec_busy[1]++;
+      end
+    end
+  end
+
+  function automatic void report_sch_stats();
+    if (!sch_stats) return;
+    for (int pipe = 0; pipe < NumPipes; pipe++)
+      $display("pipe %0d: %0d ops, %0d packets, %0d empty, %0.2f packets per op, %0.2f clocks accept to response, %0.2f clocks response to next op, %0d backlog events, %0d clocks idle, %0d clocks held",
+               pipe, stat_ops[pipe], stat_pkts[pipe], stat_empty[pipe],
+               real'(stat_pkts[pipe]) / real'(stat_ops[pipe] + 1),
+               real'(stat_trip[pipe]) / real'(stat_ops[pipe] + 1),
+               real'(stat_gap[pipe]) / real'(stat_gaps[pipe] + 1), stat_bl[pipe],
+               stat_idle[pipe], stat_held[pipe]);
+    for (int pipe = 0; pipe < NumPipes; pipe++)
+      $display("pipe %0d: op held %0d clocks for op queue room, %0d for a busy queue; executor busy %0d clocks",
+               pipe, stat_xq_full[pipe], stat_busy[pipe], stat_exec_busy[pipe]);
+  endfunction
+`else
+  function automatic void report_sch_stats();
+  endfunction
+`endif
+
+  // ---------------------------------------------------------------------------
   // Stream partners
   // ---------------------------------------------------------------------------
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
@@ -561,6 +642,7 @@ module tb_top;
   endtask
 
   function automatic void finish_test();
+    report_sch_stats();
     $display("sent %0d, accepted %0d, undecided %0d, dropped %0d, received %0d, error EOPs %0d, errored ingress %0d, lost by reset %0d",
              model.sent, model.accepted, model.maybe, model.dropped, model.received,
              model.err_eops, model.bad_sent, model.lost_by_reset);
