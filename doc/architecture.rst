@@ -205,7 +205,7 @@ The scheduler registers its configuration once per clock, so a commit of new val
 
 The dequeue side of ``ctm_qm`` is split by egress pipe, because a queue's port fixes its
 pipe. An operation removes whole committed packets while their charges fit the deficit,
-up to eight. The charge of a packet is its buffer count times the cumulative bytes over
+up to 32. The charge of a packet is its buffer count times the cumulative bytes over
 the cumulative cells of the node where it starts, formed with a reciprocal table instead
 of a divider. For each packet the pipeline emits segment records, one per node touched,
 into the pipe's segment FIFO, and the FIFO's credits gate the scheduler. The head link
@@ -222,6 +222,50 @@ shift, and sets ``tkeep`` from the on-chip length. Packets of one pipe never int
 After a packet's last beat it returns the exact length minus the charge to ``ctm_sch``
 and the buffer count, queue and ingress port to ``ctm_adm``, and it frees every node whose
 release record has left.
+
+5.1 Service Rate
+----------------
+
+A queue has at most one service in flight, so the scheduler issues its next service only
+after the response of the previous one. The rate of a single backlogged queue is then set
+by the packets per service and by the clocks of one service. An operation removes up to
+32 packets (``MaxPktsPerOp``), and its deficit limits it as before.
+
+The clocks of one service of a queue are given in the following table. The figures were
+measured with 64-byte frames and eight packets per service (``make perf``, entry
+``uc1_64`` with ``+uc1_queues=1``, run with ``+sch_stats``).
+
+==========================================  ===============  ==========================
+Part of the service                         Clocks           Where
+==========================================  ===============  ==========================
+Acceptance to response, eight packets       24.0             ``ctm_qm`` dequeue
+Of which in the executor                    10.5             One per packet, one per
+                                                             node change, one to finish
+Response to the next operation              6.5              ``ctm_sch`` response, list
+                                                             and issue stages
+Fixed part ``F``                            20.0
+Executor clocks per 64-byte packet ``E``    1.3
+==========================================  ===============  ==========================
+
+A service of ``P`` packets therefore repeats every ``F + E * P`` clocks, so a single queue
+is served at ``P / (F + E * P)`` packets per clock. Line rate of 64-byte frames needs
+0.3875 packets per clock, which holds for ``P`` of 16 or more. With eight packets the
+bound is 0.263 packets per clock, or 68 Gb/s on the wire. With 32 packets a service is
+bounded by the deficit instead: the default quantum of 2,048 bytes holds 25 packets of
+64 bytes (charge 80), for 0.48 packets per clock. A quantum below 16 charges of the
+queue's packets keeps a single queue below line rate, and more queues of the class
+recover it.
+
+The larger operation keeps every rule of the interface specification, section 5. A turn
+still ends when the next packet does not fit the deficit, so DWRR shares are unchanged.
+The pause cap hands each operation at most the room and releases nothing for the
+packets still to go while they could hold the whole cap (four packets of 9,472 bytes
+exceed 32,704), so the release table saturates at that point. The dequeue still stops
+at the committed count.
+
+Both ports of a pipe share one executor. Two single queues at line rate use 0.775
+packets per clock of it, about 1.0 executor clocks per clock at eight packets per service
+and 0.95 at 25.
 
 6. Ownership and Ordering Rules
 ===============================
