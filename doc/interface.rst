@@ -410,7 +410,7 @@ and a packet is never sent before an earlier packet of its queue.
 Within one port and class, backlogged queues are served by deficit weighted round robin.
 Each queue has a quantum in bytes (per-queue table ``TabQuantum``, 18 bits, where the reset
 value 0 means 2,048 bytes) and a signed 20-bit deficit in bytes. A service of a queue is
-issued with a deficit and removes up to eight whole packets from the queue while their
+issued with a deficit and removes up to 32 whole packets from the queue while their
 charges fit in it. The charge of a packet is its normalized length: the packet's buffers
 times the average bytes per buffer of the packets that start in the same node. When the
 packet's last beat has left, egress returns the difference between its exact length and

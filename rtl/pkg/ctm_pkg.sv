@@ -56,7 +56,8 @@ package ctm_pkg;
   localparam int unsigned DeficitWidth   = 20;
   localparam int unsigned QuantumWidth   = 18;
   localparam int unsigned CorrWidth      = 16;
-  localparam int unsigned MaxPktsPerOp   = 8;
+  localparam int unsigned MaxPktsPerOp   = 32;
+  localparam int unsigned OpPktsWidth    = 6;
 
   // ---------------------------------------------------------------------------
   // Staging, write and read paths
@@ -111,6 +112,7 @@ package ctm_pkg;
   typedef logic [CommitTagWidth-1:0]  commit_tag_t;
   typedef logic [ChargeWidth-1:0]     charge_t;
   typedef logic [OpChargeWidth-1:0]   op_charge_t;
+  typedef logic [OpPktsWidth-1:0]     op_pkts_t;
   typedef logic [DeficitWidth-1:0]    deficit_t;
   typedef logic [QuantumWidth-1:0]    quantum_t;
   typedef logic [ChanAddrWidth-1:0]   chan_addr_t;
@@ -355,7 +357,7 @@ package ctm_pkg;
 
   typedef struct packed {
     queue_t     queue;
-    logic [3:0] packets;
+    op_pkts_t   packets;
     op_charge_t charge;
     logic       empty;
     logic       fit_stop;

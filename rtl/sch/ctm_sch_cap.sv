@@ -24,7 +24,7 @@ module ctm_sch_cap
   input sch_class_t answer_class_i,
   input sch_room_t  answer_handed_i,
   input op_charge_t answer_charge_i,
-  input logic [3:0] answer_packets_i,
+  input op_pkts_t   answer_packets_i,
 
   // One correction per packet sent, in dequeue order
   input logic cor_valid_i,
@@ -68,9 +68,9 @@ module ctm_sch_cap
   logic [DoneWidth-1:0] done_q;
   logic                 answer_push;
   logic                 consume;
-  logic [3:0]           sent_q;
-  logic [3:0]           sent_next;
-  logic [3:0]           left;
+  op_pkts_t             sent_q;
+  op_pkts_t             sent_next;
+  op_pkts_t             left;
   logic                 last;
   release_sum_t         held_back;
   release_sum_t         total;
@@ -79,12 +79,16 @@ module ctm_sch_cap
   sch_class_t           free_class_q;
   sch_room_t            free_amount_q;
 
-  // Multiples of the largest charge, so the release needs no multiplier
-  function automatic release_sum_t hold_table(logic [3:0] packets);
+  // Multiples of the largest charge, so the release needs no multiplier.
+  // Past HoldFull packets the multiple exceeds the cap and so every charge,
+  // and the table saturates there to stay within the sum's width.
+  localparam int unsigned HoldFull = (PauseCap + MaxCharge - 1) / MaxCharge;
+
+  function automatic release_sum_t hold_table(op_pkts_t packets);
     release_sum_t value;
-    value = '0;
-    for (int unsigned count = 1; count <= MaxPktsPerOp; count++) begin
-      if (packets == 4'(count)) begin
+    value = release_sum_t'(HoldFull * MaxCharge);
+    for (int unsigned count = 0; count < HoldFull; count++) begin
+      if (packets == op_pkts_t'(count)) begin
         value = release_sum_t'(count * MaxCharge);
       end
     end
@@ -109,7 +113,7 @@ module ctm_sch_cap
 
   always_comb begin
     consume   = release_valid && (done_q != '0);
-    sent_next = sent_q + 4'd1;
+    sent_next = sent_q + op_pkts_t'(1);
     left      = release_head.packets - sent_next;
     last      = (left == '0);
     held_back = hold_table(left);

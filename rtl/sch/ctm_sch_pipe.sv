@@ -191,7 +191,7 @@ module ctm_sch_pipe
   logic                            r1_epoch_q;
   sch_round_t                      r1_tag_q;
   op_charge_t                      r1_charge_q;
-  logic            [          3:0] r1_packets_q;
+  op_pkts_t                        r1_packets_q;
   sch_room_t                       r1_handed_q;
   sch_reserve_t                    r1_reserve_q;
   sch_reserve_t                    r1_consumed_q;
@@ -324,7 +324,8 @@ module ctm_sch_pipe
   // Issue stage 3: operation out, entry in flight
   // ---------------------------------------------------------------------------
   // The credit reservation bounds what the response can consume: the charge
-  // never exceeds the deficit and an operation takes at most eight packets.
+  // never exceeds the deficit and an operation takes at most MaxPktsPerOp
+  // packets.
   logic [DeficitWidth:0] i2_reserve_sum;
 
   sch_room_t i2_handed;

@@ -134,7 +134,7 @@ package ctm_sch_pkg;
   // An answered operation waiting for the correction of its last packet
   typedef struct packed {
     sch_class_t  cls;
-    logic [3:0]  packets;
+    op_pkts_t    packets;
     sch_room_t   charge;
   } sch_release_t;
 

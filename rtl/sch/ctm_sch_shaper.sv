@@ -18,7 +18,7 @@ module ctm_sch_shaper
   input logic       rsp_valid_i,
   input sch_class_t rsp_class_i,
   input op_charge_t rsp_charge_i,
-  input logic [3:0] rsp_packets_i,
+  input op_pkts_t   rsp_packets_i,
 
   input logic                        cor_valid_i,
   input sch_class_t                  cor_class_i,
