@@ -60,7 +60,7 @@ module ctm_qm_deq_exec
 );
 
   localparam slot_pos_t   SlotEnd     = slot_pos_t'(SlotsPerNode);
-  localparam logic [3:0]  TakenMax    = 4'(MaxPktsPerOp);
+  localparam op_pkts_t    TakenMax    = op_pkts_t'(MaxPktsPerOp);
   localparam cells_t      CellsInNode = cells_t'(SlotsPerNode);
 
   // ---------------------------------------------------------------------------
@@ -79,7 +79,7 @@ module ctm_qm_deq_exec
     deficit_t            deficit;
     deficit_t            rem;
     op_charge_t          sum;
-    logic [3:0]          taken;
+    op_pkts_t            taken;
     pkt_count_t          committed;
     pkt_count_t          consumed;
     pkt_count_t          linked;
@@ -396,7 +396,7 @@ module ctm_qm_deq_exec
       done_count    = state_q.consumed + pkt_count_t'(pkt_done);
       more          = (done_count != state_q.committed);
       ends_node     = (after_slot == SlotEnd);
-      room_for_more = bulk || ((state_q.taken + 4'd1) != TakenMax);
+      room_for_more = bulk || ((state_q.taken + op_pkts_t'(1)) != TakenMax);
       drain         = pkt_done && (done_count == newest_linked) && !enq_busy && !walk;
       rec_free      = !pkt_done || (ends_node && more) || drain;
 
@@ -414,7 +414,7 @@ module ctm_qm_deq_exec
       seg_o.charge     = head_charge;
 
       if (!bulk) begin
-        state_d.taken = state_q.taken + 4'd1;
+        state_d.taken = state_q.taken + op_pkts_t'(1);
         state_d.rem   = state_q.rem - deficit_t'(head_charge);
         state_d.sum   = state_q.sum + op_charge_t'(head_charge);
       end
