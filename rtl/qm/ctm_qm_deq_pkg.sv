@@ -11,9 +11,9 @@ package ctm_qm_deq_pkg;
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int unsigned PipeQueues   = NumQueues / NumPipes;
-  localparam int unsigned DeqTags      = 16;
-  localparam int unsigned DeqTagWidth  = 4;
-  localparam int unsigned XqDepth      = 8;
+  localparam int unsigned DeqTags      = 32;
+  localparam int unsigned DeqTagWidth  = 5;
+  localparam int unsigned XqDepth      = 16;
   localparam int unsigned LinkTags     = XqDepth + 4;
   localparam int unsigned SegDepth     = 8;
   localparam int unsigned BlDepth      = 16;
