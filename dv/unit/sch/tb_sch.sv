@@ -422,7 +422,7 @@ module tb_sch;
           int         credits_used;
           r             = rsp_fifo[p].pop_front();
           d.queue       = queue_t'(r.queue);
-          d.packets     = 4'(r.packets);
+          d.packets     = op_pkts_t'(r.packets);
           d.charge      = op_charge_t'(r.charge);
           d.empty       = r.empty;
           d.fit_stop    = r.fit_stop;
@@ -1229,7 +1229,9 @@ module tb_sch;
   task automatic phase_shaper_skip();
     localparam int PortRate = 640000;   // 30 Gb/s
     localparam int ClassRate = 256000;  // 12 Gb/s
-    localparam longint Clocks = 400_000;
+    // The window holds about 90 turns of the largest quantum, so a turn cut
+    // at either end moves the shares by well under 2%
+    localparam longint Clocks = 1_000_000;
     int     q1;
     int     q4;
     int     q16;
@@ -1249,9 +1251,10 @@ module tb_sch;
     set_quantum(q1, 2048);
     set_quantum(q4, 8192);
     set_quantum(q16, 32768);
-    add_queue(q1, 64, 1500, 24, 0);
-    add_queue(q4, 64, 1500, 24, 0);
-    add_queue(q16, 64, 1500, 24, 0);
+    // Deep enough that no operation empties a queue, which would end its turn
+    add_queue(q1, 64, 1500, 2 * MaxPktsPerOp, 0);
+    add_queue(q4, 64, 1500, 2 * MaxPktsPerOp, 0);
+    add_queue(q16, 64, 1500, 2 * MaxPktsPerOp, 0);
     commits_on = 1'b1;
     repeat (20000) @(posedge clk);
     for (int q = 0; q < NumQueues; q++) bytes[q] = 0;
