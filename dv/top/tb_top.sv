@@ -186,10 +186,6 @@ module tb_top;
 
   initial sch_stats = $test$plusargs("sch_stats");
 
-  longint stat_xq_full[NumPipes];
-  longint stat_busy[NumPipes];
-  longint stat_exec_busy[NumPipes];
-
   always @(posedge clk) begin
     bit window;
     if (sch_stats && model != null) begin
@@ -217,14 +213,6 @@ module tb_top;
           end
         end
       end
-      if (window) begin
-        if (dut.u_core.op_valid[0] && !dut.u_core.u_qm.g_deq[0].u_deq.lk_ready) stat_xq_full[0]++;
-        if (dut.u_core.op_valid[1] && !dut.u_core.u_qm.g_deq[1].u_deq.lk_ready) stat_xq_full[1]++;
-        if (dut.u_core.op_valid[0] && !dut.u_core.u_qm.g_deq[0].u_deq.lk_fire_ok) stat_busy[0]++;
-        if (dut.u_core.op_valid[1] && !dut.u_core.u_qm.g_deq[1].u_deq.lk_fire_ok) stat_busy[1]++;
-        if (dut.u_core.u_qm.g_deq[0].u_deq.u_exec.state_q.valid) stat_exec_busy[0]++;
-        if (dut.u_core.u_qm.g_deq[1].u_deq.u_exec.state_q.valid) stat_exec_busy[1]++;
-      end
     end
   end
 
@@ -233,13 +221,10 @@ module tb_top;
     for (int pipe = 0; pipe < NumPipes; pipe++)
       $display("pipe %0d: %0d ops, %0d packets, %0d empty, %0.2f packets per op, %0.2f clocks accept to response, %0.2f clocks response to next op, %0d backlog events, %0d clocks idle, %0d clocks held",
                pipe, stat_ops[pipe], stat_pkts[pipe], stat_empty[pipe],
-               real'(stat_pkts[pipe]) / real'(stat_ops[pipe] + 1),
-               real'(stat_trip[pipe]) / real'(stat_ops[pipe] + 1),
-               real'(stat_gap[pipe]) / real'(stat_gaps[pipe] + 1), stat_bl[pipe],
+               real'(stat_pkts[pipe]) / real'((stat_ops[pipe] > 0) ? stat_ops[pipe] : 1),
+               real'(stat_trip[pipe]) / real'((stat_ops[pipe] > 0) ? stat_ops[pipe] : 1),
+               real'(stat_gap[pipe]) / real'((stat_gaps[pipe] > 0) ? stat_gaps[pipe] : 1), stat_bl[pipe],
                stat_idle[pipe], stat_held[pipe]);
-    for (int pipe = 0; pipe < NumPipes; pipe++)
-      $display("pipe %0d: op held %0d clocks for op queue room, %0d for a busy queue; executor busy %0d clocks",
-               pipe, stat_xq_full[pipe], stat_busy[pipe], stat_exec_busy[pipe]);
   endfunction
 `else
   function automatic void report_sch_stats();
