@@ -46,6 +46,7 @@ kinds=()
 xfails=()
 cmds=()
 declare -A top_builds=()
+declare -A id_seen=()
 parse_errors=0
 index=0
 while read -r kind a b c d rest; do
@@ -76,6 +77,9 @@ while read -r kind a b c d rest; do
       continue
       ;;
   esac
+  # A test listed twice with other plusargs gets its own log
+  [[ -n ${id_seen[$id]:-} ]] && id="$id-$index"
+  id_seen[$id]=1
   ids[index]=$id
   kinds[index]=$kind
   xfails[index]=$xfail
