@@ -24,6 +24,7 @@
 #define CTM_REG_ID                0x000u
 #define CTM_REG_CTRL              0x004u
 #define CTM_REG_STATUS            0x008u
+#define CTM_REG_COMMIT            0x00Cu
 #define CTM_REG_IRQ_STATUS        0x010u
 #define CTM_REG_IRQ_ENABLE        0x014u
 #define CTM_REG_ERR_COUNT         0x018u
@@ -40,6 +41,7 @@
 #define CTM_REG_TAB_CTRL          0x050u
 #define CTM_REG_TAB_WDATA         0x054u
 #define CTM_REG_TAB_RDATA         0x058u
+#define CTM_REG_TAB_RDATA_HI      0x05Cu
 #define CTM_REG_PORT_CREDIT(p)    (0x060u + 4u * (uint32_t)(p))
 #define CTM_REG_CLASS_CFG(g)      (0x100u + 4u * (uint32_t)(g))
 #define CTM_REG_CLASS_MIN(g)      (0x180u + 4u * (uint32_t)(g))
@@ -77,6 +79,13 @@
 
 #define CTM_STATUS_INIT_DONE_SHIFT     0u
 #define CTM_STATUS_INIT_DONE_MASK      0x00000001u
+
+/* Writes to Lossless, NodeReserve, NodeWater, WireOverhead, ClassCfg, ClassMin,
+ * Headroom, Xoff, Xon, EcnCfg and the shaper registers take effect at a commit */
+#define CTM_COMMIT_GO_SHIFT            0u
+#define CTM_COMMIT_GO_MASK             0x00000001u
+#define CTM_COMMIT_PENDING_SHIFT       1u
+#define CTM_COMMIT_PENDING_MASK        0x00000002u
 
 /* ----------------------------------------------------------------------------
  * Free stacks: StackLost bit c is channel c
@@ -210,6 +219,24 @@
 #define CTM_TAB_CTRL_INDEX_MASK        0x0000FFFFu
 
 #define CTM_TAB_QUANTUM                0u
+#define CTM_TAB_CNT_ENQ_PKTS           8u
+#define CTM_TAB_CNT_ENQ_BYTES          9u
+#define CTM_TAB_CNT_DROP_PKTS          10u
+#define CTM_TAB_CNT_DROP_BYTES         11u
+#define CTM_TAB_CNT_ECN_PKTS           12u
+
+/* A write access to any counter table clears the five counters of the queue */
+#define CTM_CNT_PKT_WIDTH              44u
+#define CTM_CNT_BYTE_WIDTH             52u
+
+#define CTM_TAB_RDATA_HI_COUNT_SHIFT   0u
+#define CTM_TAB_RDATA_HI_COUNT_MASK    0x000FFFFFu
+#define CTM_TAB_RDATA_HI_RESTART_SHIFT 31u
+#define CTM_TAB_RDATA_HI_RESTART_MASK  0x80000000u
+
+/* Counter value from TabRdata and TabRdataHi, restarted bit removed */
+#define CTM_CNT_VALUE(lo, hi)          ((((uint64_t)((hi) & CTM_TAB_RDATA_HI_COUNT_MASK)) << 32) | \
+                                        (uint64_t)(uint32_t)(lo))
 
 /* ----------------------------------------------------------------------------
  * Per-port and per-group registers

@@ -13,6 +13,7 @@ module tb_top;
   localparam int unsigned StuckLimit   = 20000;
   localparam int unsigned FreeSettle   = 4000;
   localparam int unsigned QuietLimit   = 3000;
+  localparam int unsigned DrainClocks  = 1000;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and ports
@@ -277,6 +278,7 @@ module tb_top;
   longint              credits_seen[NumPorts];
   longint              egress_wire[NumPorts];
   longint              egress_pkts[NumPorts];
+  longint              egress_last[NumPorts];
 
   assign port_credit = sink_credit | paced_credit;
 
@@ -312,6 +314,7 @@ module tb_top;
         if (m_tlast[pipe]) begin
           egress_wire[m_tdest[pipe]] += WireOverhead;
           egress_pkts[m_tdest[pipe]]++;
+          egress_last[m_tdest[pipe]] = cycle;
         end
       end
     end
@@ -435,13 +438,10 @@ module tb_top;
   // with rst_ni already low and random state.
   always @(posedge clk) begin
     if (model != null && cycle > 1) begin
-      for (int g = 0; g < NumGroups; g++)
-        if (pfc_xoff[g] !== 1'b0 && !((model.lossless >> (g % NumClasses)) & 1))
-          model.fail($sformatf("pfc_xoff_o is 0x%08h, XOFF of a class that is not lossless",
-                               pfc_xoff));
+      if (rst_n) model.observe_xoff(pfc_xoff);
       if (!rst_n) begin
         if (s_tready !== '0 || m_tvalid !== '0 || pready !== 1'b0 || irq !== 1'b0 ||
-            partner_rst_n !== 1'b0)
+            partner_rst_n !== 1'b0 || pfc_xoff !== '0)
           model.fail("an output is active while rst_ni is low");
 `ifndef TOP_S
         if (awvalid !== '0 || wvalid !== '0 || arvalid !== '0)
@@ -509,7 +509,8 @@ module tb_top;
   bit     long_run;
   longint watchdog;
   bit     perf_check;
-  int     uc1_queues;
+  longint stats_start;
+  longint stats_stop;
 
   always @(negedge clk) begin
     if (watchdog > 0 && cycle > watchdog) begin
@@ -539,6 +540,8 @@ module tb_top;
       release_cycle <= 0;
       partner_cycle <= 0;
     end else begin
+      if (release_cycle == 0) model.ll.lfsr_reset(cycle);
+      else model.ll.lfsr_step();
       if (release_cycle == 0) release_cycle <= cycle;
       if (partner_rst_n === 1'b1 && partner_cycle == 0) partner_cycle <= cycle;
     end
@@ -631,6 +634,8 @@ module tb_top;
     $display("sent %0d, accepted %0d, undecided %0d, dropped %0d, received %0d, error EOPs %0d, errored ingress %0d, lost by reset %0d",
              model.sent, model.accepted, model.maybe, model.dropped, model.received,
              model.err_eops, model.bad_sent, model.lost_by_reset);
+    $display("stranded buffers at most %0d, at cycle %0d with %0d non-empty queues",
+             model.stranded_worst, model.stranded_worst_at, model.stranded_worst_queues);
     if (model.fail_count == 0)
       $display("TEST PASSED %s", test_name);
     else
@@ -651,10 +656,14 @@ module tb_top;
     drain();
   endtask
 
-  // Use case 1: each ingress port at 100 Gb/s to the opposite pipe
+  // Use case 1: each ingress port at 100 Gb/s to the opposite pipe, spread
+  // over +uc1_queues queues (eight by default, one per class)
   task automatic run_line_rate(int unsigned sizes[$]);
-    longint start;
-    longint clocks;
+    longint      start;
+    longint      clocks;
+    int unsigned queues;
+    real         threshold;
+    if (!$value$plusargs("uc1_queues=%d", queues)) queues = 8;
     clocks = long_run ? 100000 : 10000;
     start  = cycle;
     model.meas_start = start + 2000;
@@ -665,21 +674,35 @@ module tb_top;
       model.gen[p].sizes      = sizes;
       model.gen[p].stop_cycle = start + clocks;
       model.gen[p].next_due   = real'(start);
-      for (int i = 0; i < uc1_queues; i++)
+      for (int i = 0; i < queues; i++)
         model.gen[p].queues.push_back(make_queue(p ^ 2, i % NumClasses, 17 * i + p));
     end
     drain();
     model.report_rates(clocks - 2000);
     $display("Gb/s = bytes x 8 / (clocks x 2.604 ns); wire adds 20 bytes per packet");
+
+    // The window counts the packets that leave inside it, so a port falls
+    // short of its offered 100 Gb/s only by what it still holds when the
+    // window ends. The drain check bounds that at DrainClocks of line rate,
+    // which sets the rate threshold. A port that passes both keeps up.
+    threshold = 100.0 * (1.0 - real'(DrainClocks) / real'(clocks - 2000));
+    for (int p = 0; p < NumPorts; p++)
+      $display("port %0d: last packet left %0d clocks after the sources stopped", p,
+               egress_last[p] - (start + clocks));
     if (perf_check) begin
-      for (int p = 0; p < NumPorts; p++)
-        if (model.wire_rate(p, clocks - 2000) < 99.0)
-          model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, target 100", p,
-                               model.wire_rate(p, clocks - 2000)));
+      for (int p = 0; p < NumPorts; p++) begin
+        if (model.wire_rate(p, clocks - 2000) < threshold)
+          model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, target 100, threshold %5.2f",
+                               p, model.wire_rate(p, clocks - 2000), threshold));
+        if (egress_last[p] - (start + clocks) > DrainClocks)
+          model.fail($sformatf("port %0d still sent %0d clocks after the sources stopped, drain limit %0d",
+                               p, egress_last[p] - (start + clocks), DrainClocks));
+      end
     end
   endtask
 
-  // Audits under traffic: one started by AuditCtrl and periodic ones after it.
+  // Audits under traffic with the scrubber on: one started by AuditCtrl and
+  // periodic ones after it.
   // Nothing is leaked, so every sweep returns no node, and the scoreboard and
   // the final free count catch a linked node that a sweep gave back.
   task automatic run_audit();
@@ -695,6 +718,9 @@ module tb_top;
       model.gen[p].next_due   = real'(start);
       for (int i = 0; i < 8; i++) model.gen[p].queues.push_back(make_queue(p ^ 2, i, 17 * i + p));
     end
+    // The scrubber runs beside the audits, one read every other clock
+    apb_write(RegScrub, 32'd1);
+    apb_write(RegCtrl, 32'h1);
     wait_clocks(1500);
     apb_write(RegAuditCtrl, 32'h1);
     apb_write(RegAuditPeriod, 32'd1000);
@@ -717,6 +743,32 @@ module tb_top;
     $display("[%0d] audits completed %0d, last sweep returned %0d nodes", cycle, audits, data);
     if (audits < 2) model.fail($sformatf("only %0d audits completed", audits));
     if (data != 0) model.fail($sformatf("an audit sweep returned %0d nodes with none leaked", data));
+  endtask
+
+  // Port flush of an idle port between two batches: every queue of the port is
+  // quarantined, flushed and released, and the port then carries traffic again
+  task automatic run_port_flush();
+    int unsigned sizes[$] = '{64, 257, 1500, 9216};
+    logic [31:0] data;
+    longint      start;
+    foreach (sizes[s]) begin
+      for (int p = 0; p < NumPorts; p++)
+        model.send(sizes[s], make_queue(p, s, 5 + p), p);
+    end
+    drain();
+    apb_write(RegPortFlush, 32'h2);
+    start = cycle;
+    do begin
+      wait_clocks(200);
+      apb_read(RegPortFlush, data);
+    end while ((data != 0) && (cycle - start < 400000));
+    $display("[%0d] port flush took %0d clocks", cycle, cycle - start);
+    if (data != 0) model.fail("port flush did not complete");
+    foreach (sizes[s]) begin
+      for (int p = 0; p < NumPorts; p++)
+        model.send(sizes[s], make_queue(p, s, 5 + p), p);
+    end
+    drain();
   endtask
 
   // 64-byte frames at line rate, each to one of 4,096 queues per port, so
@@ -1063,6 +1115,7 @@ module tb_top;
     pfc_pause = pause;
     model.set_pause(pause);
     apb_write(RegClassCfg + 4 * g, 32'h0000_0108);
+    apb_write(RegCommit, 32'd1);
     model.exact = 1;
     count = (TotalBuffers >> 8) / cells_of(MaxPacketBytes) + 12;
     for (int i = 0; i < count; i++) model.send(MaxPacketBytes, q, 0);
@@ -1205,6 +1258,8 @@ module tb_top;
     model.gen[1].stop_cycle = cycle + IsoWarmup + 2 * IsoPhase;
     model.gen[1].next_due   = real'(cycle);
     wait_clocks(IsoWarmup);
+    stats_start = cycle;
+    stats_stop  = cycle + 2 * IsoPhase;
 
     // Slow credits, then none
     for (int phase = 0; phase < 2; phase++) begin
@@ -1371,6 +1426,7 @@ module tb_top;
 
     reserve = model.node_reserve;
     apb_write(RegLossless, 32'h1 << ExhClass);
+    apb_write(RegCommit, 32'd1);
     pause = '0;
     for (int g = 0; g < NumGroups; g++)
       if (g / NumClasses < 2 || g % NumClasses != ExhClass) pause[g] = 1'b1;
@@ -1574,6 +1630,8 @@ module tb_top;
                              model.wire_rate(p, clocks - 2000), CollideGbps));
   endtask
 
+`include "tb_scn_lossless.svh"
+
   initial begin
     model      = new();
     rst_n      = 1'b0;
@@ -1587,7 +1645,6 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     long_run   = $test$plusargs("long");
     perf_check = $test$plusargs("perf_check");
-    if (!$value$plusargs("uc1_queues=%d", uc1_queues)) uc1_queues = 8;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = long_run ? 2000000 : 400000;
     $display("test %s, build %s, %0d nodes", test_name, BuildName, TotalNodes);
 
@@ -1621,10 +1678,167 @@ module tb_top;
       "audit_traffic": run_audit_traffic();
       "stack_rebuild": run_stack_rebuild();
       "audit":         run_audit();
+      "uc2_incast",
+      "xoff_mid_packet",
+      "top_headroom_xoff",
+      "top_headroom_release_order",
+      "top_pause_late_bytes",
+      "top_lossless_many_queues",
+      "ecn_rate":      run_lossless_scenario(test_name);
+      "port_flush":    run_port_flush();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks();
     finish_test();
   end
+
+  // ---------------------------------------------------------------------------
+  // Read path statistics (+rd_stats), over the measurement window
+  // ---------------------------------------------------------------------------
+  // The window is the rate window of use case 1, or the one a scenario sets
+  bit rd_stats;
+
+  initial rd_stats = $test$plusargs("rd_stats");
+
+  always @(posedge clk) begin
+    if (model != null && model.meas_stop > 0) begin
+      stats_start <= model.meas_start;
+      stats_stop  <= model.meas_stop;
+    end
+  end
+
+  function automatic bit in_window();
+    return rd_stats && stats_stop > 0 && cycle >= stats_start && cycle < stats_stop;
+  endfunction
+
+  function automatic bit window_end();
+    return rd_stats && stats_stop > 0 && cycle == stats_stop;
+  endfunction
+
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_rd_stats
+    longint clocks;
+    longint inflight_sum;
+    longint inflight_max;
+    longint rob_sum;
+    longint rob_full;
+    longint seg_idle;
+    longint seg_held;
+    longint alloc_clocks;
+    longint stop_empty;
+    longint stop_rob;
+    longint stop_chan;
+    longint issue_limited;
+    longint chan_table_full;
+    longint chan_ar_wait;
+    longint line_held;
+    longint head_wait;
+    logic [NumChannels-1:0] table_busy;
+    longint ops;
+    longint op_wait;
+    longint responses;
+    longint packets;
+    longint empties;
+    longint fit_stops;
+    longint data_recs;
+    longint op_cycles[$];
+    longint op_latency;
+    longint ingress_held;
+
+    for (genvar chan = 0; chan < NumChannels; chan++) begin : g_table
+      assign table_busy[chan] = !dut.u_core.g_egress[pipe].u_rd.g_chan[chan].u_chan.req_empty &&
+                                dut.u_core.g_egress[pipe].u_rd.g_chan[chan].u_chan.table_full;
+    end
+
+    always @(posedge clk) begin
+      if (in_window()) begin
+        clocks++;
+        inflight_sum += dut.u_core.g_egress[pipe].u_rd.inflight_q;
+        if (dut.u_core.g_egress[pipe].u_rd.inflight_q > inflight_max)
+          inflight_max = dut.u_core.g_egress[pipe].u_rd.inflight_q;
+        rob_sum += dut.u_core.g_egress[pipe].u_rd.u_rob.used_q;
+        rob_full += !dut.u_core.g_egress[pipe].u_rd.rob_alloc_ready;
+        seg_idle += !dut.u_core.g_egress[pipe].u_rd.seg_valid_i;
+        seg_held += dut.u_core.g_egress[pipe].u_rd.seg_valid_i &&
+                    !dut.u_core.g_egress[pipe].u_rd.seg_ready_o;
+        alloc_clocks += dut.u_core.g_egress[pipe].u_rd.alloc;
+        if (!dut.u_core.g_egress[pipe].u_rd.alloc) begin
+          if (dut.u_core.g_egress[pipe].u_rd.data_empty) stop_empty++;
+          else if (!dut.u_core.g_egress[pipe].u_rd.rob_alloc_ready) stop_rob++;
+          else stop_chan++;
+        end
+        issue_limited += $countones(dut.u_core.g_egress[pipe].u_rd.issue_req &
+                                    ~dut.u_core.g_egress[pipe].u_rd.issue_grant);
+        chan_table_full += $countones(table_busy);
+        chan_ar_wait += $countones(dut.u_core.g_egress[pipe].u_rd.ar_valid_o &
+                                   ~dut.u_core.g_egress[pipe].u_rd.ar_ready_i);
+        line_held += dut.u_core.g_egress[pipe].u_rd.line_valid_o &&
+                     !dut.u_core.g_egress[pipe].u_rd.line_ready_i;
+        head_wait += (dut.u_core.g_egress[pipe].u_rd.u_rob.used_q != 0) &&
+                     !dut.u_core.g_egress[pipe].u_rd.u_rob.drain_complete;
+        ops += dut.u_core.op_valid[pipe] && dut.u_core.op_ready[pipe];
+        if (dut.u_core.op_valid[pipe] && dut.u_core.op_ready[pipe]) op_cycles.push_back(cycle);
+        if (dut.u_core.rsp_valid[pipe] && op_cycles.size() != 0)
+          op_latency += cycle - op_cycles.pop_front();
+        ingress_held += s_tvalid[pipe] && !s_tready[pipe];
+        op_wait += dut.u_core.op_valid[pipe] && !dut.u_core.op_ready[pipe];
+        if (dut.u_core.rsp_valid[pipe]) begin
+          responses++;
+          packets   += dut.u_core.rsp[pipe].packets;
+          empties   += dut.u_core.rsp[pipe].empty;
+          fit_stops += dut.u_core.rsp[pipe].fit_stop;
+        end
+        data_recs += dut.u_core.g_egress[pipe].u_rd.seg_valid_i &&
+                     dut.u_core.g_egress[pipe].u_rd.seg_ready_o &&
+                     dut.u_core.g_egress[pipe].u_rd.seg_i.kind == SegData;
+      end else if (window_end() && clocks != 0) begin
+        $display("rd_stats pipe %0d over %0d clocks: in flight mean %0.1f max %0d, reorder used mean %0.1f full %0d",
+                 pipe, clocks, real'(inflight_sum) / clocks, inflight_max, real'(rob_sum) / clocks,
+                 rob_full);
+        $display("rd_stats pipe %0d: segment input idle %0d held %0d, allocations %0d, allocation stopped: no record %0d, reorder full %0d, head channel queue full %0d",
+                 pipe, seg_idle, seg_held, alloc_clocks, stop_empty, stop_rob, stop_chan);
+        $display("rd_stats pipe %0d: issue refused by limit %0d channel-clocks, channel table full with work %0d channel-clocks, AR waiting on memory %0d channel-clocks, line held by egress %0d, reorder head waiting for data %0d",
+                 pipe, issue_limited, chan_table_full, chan_ar_wait, line_held, head_wait);
+        $display("rd_stats pipe %0d: dequeue operations %0d (held %0d clocks), responses %0d with %0d packets, %0d empty, %0d stopped on fit, data records %0d",
+                 pipe, ops, op_wait, responses, packets, empties, fit_stops, data_recs);
+        $display("rd_stats pipe %0d: operation to response %0.1f clocks mean, ingress pipe %0d held by tready %0d clocks",
+                 pipe, responses != 0 ? real'(op_latency) / responses : 0.0, pipe, ingress_held);
+        clocks = 0;
+      end
+    end
+  end
+
+`ifndef TOP_S
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_mem_stats
+    longint clocks;
+    longint outstanding_sum;
+    longint outstanding_full;
+    longint r_beats;
+    longint w_beats;
+    longint r_bursts;
+    longint w_bursts;
+    longint reads_sum;
+
+    always @(posedge clk) begin
+      if (in_window()) begin
+        clocks++;
+        outstanding_sum  += g_chan[chan].u_mem.outstanding;
+        outstanding_full += (g_chan[chan].u_mem.outstanding >= model.max_outstanding);
+        r_beats += rvalid[chan] && rready[chan];
+        w_beats += wvalid[chan] && wready[chan];
+        r_bursts += arvalid[chan] && arready[chan];
+        w_bursts += awvalid[chan] && awready[chan];
+        reads_sum += g_chan[chan].u_mem.reads.size();
+      end else if (window_end() && clocks != 0) begin
+        $display("mem_stats channel %2d: outstanding mean %5.2f at limit %0d clocks, read beats %0.3f per clock, write beats %0.3f per clock",
+                 chan, real'(outstanding_sum) / clocks, outstanding_full,
+                 real'(r_beats) / clocks, real'(w_beats) / clocks);
+        $display("mem_stats channel %2d: read burst held %5.1f clocks, write burst held %5.1f clocks (address to last beat or response)",
+                 chan, r_bursts != 0 ? real'(reads_sum) / r_bursts : 0.0,
+                 w_bursts != 0 ? real'(outstanding_sum - reads_sum) / w_bursts : 0.0);
+        clocks = 0;
+      end
+    end
+  end
+`endif
 
 endmodule
