@@ -129,8 +129,13 @@ between pipeline stages.
 channel of the buffer's node, with at most 16 bursts outstanding per channel. Its commit
 reorder buffer retires packets in EOP order once all their write responses have returned
 and ``ctm_qm`` signals room for their backlog events, and each retired packet raises its
-queue's committed count. A response other than OKAY
-poisons the packet, which is still committed and leaves with an error EOP.
+queue's committed count. A response other than OKAY poisons the packet, which is still
+committed and leaves with an error EOP. A staging line read with a double error poisons
+its packet in the same way, through the same per-tag flag, and only the write response
+case is logged by ``ctm_wr`` (code 6) because ``ctm_ing`` logs the check-bit error
+(code 2). The flag is set three clocks after the grant of the packet's first burst at the
+earliest and before any response of the burst that carries the line, so it is always in
+place when the packet retires.
 
 ``ctm_bufm`` keeps per channel a flop cache of free identifiers, an on-chip stack of up
 to 2,048 identifiers with SECDED (every node of a channel in build S), an overflow stack
@@ -625,7 +630,10 @@ Every admission RAM word carries SECDED, corrected on read. The word is mended b
 owner's next write, since every write rewrites the whole word. One check-bit event per
 clock is queued for the error log, a double error first, with the queue of the read.
 Ingress staging carries SECDED per 256-bit word. A double error raises
-``stg_rd_err_o`` with the line's data, so that the write path can poison the packet.
+``stg_rd_err_o`` with the line's data, and the write path poisons the packet of that line
+(section 4). The staging read compares the address with the
+four tail-line entries in the read clock and selects the entry's data in the next clock,
+because the read address also drives every staging macro.
 
 9.5 Recovery and counter ports
 ------------------------------

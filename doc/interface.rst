@@ -630,6 +630,8 @@ The packet's chain broke after its first   2 or 5
 buffer was sent
 A beat of one of its buffers had a double  2
 error in the reorder buffer
+A staging line of the packet had a double  2, logged by its ingress pipe
+error when the write path read it
 =========================================  ==========================================
 
 The reorder buffer holds every beat with SECDED. A single-bit error is corrected as the
@@ -951,9 +953,9 @@ buffer of build S.
 9.2 SECDED and scrub
 --------------------
 
-The queue state RAMs are protected by SECDED over each word. A single-bit error is
-corrected on every read, is logged with code 1, and counts in EccCorr, and the corrected
-word is used. A double-bit error is logged with code 2, counts in EccUncorr, and leads to
+The queue state RAMs and the ingress staging are protected by SECDED over each word. A
+single-bit error is corrected on every read, is logged with code 1, and counts in
+EccCorr, and the corrected word is used. A double-bit error is logged with code 2, counts in EccUncorr, and leads to
 the action of the following table.
 
 ===================  ===========================================  ==============================
@@ -967,6 +969,8 @@ Link memory          The scrubber                                 Logged only, t
 Tail state           An enqueue or the scrubber                   Quarantine of that queue
 Drain epoch          An enqueue or the scrubber                   Quarantine of that queue
 Head state           A dequeue or the scrubber                    Quarantine of that queue
+Ingress staging      The write path's read of a staging line      The packet of that line leaves
+                                                                  with an error EOP (section 6)
 ===================  ===========================================  ==============================
 
 When Ctrl bit 0 is set, the scrubber reads one word every Scrub bits 15:0 clocks (a read

@@ -91,13 +91,10 @@ module ctm_core
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
 
-  // Admission hooks, the staging error not yet taken up by the write path
+  // Admission hooks
   cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
   adm_stat_t                   adm_stat;
   logic         [NumPipes-1:0] stg_rd_err;
-  logic                        unused_adm_hooks;
-
-  assign unused_adm_hooks = ^stg_rd_err;
 
   logic         [NumPipes-1:0] alloc_valid;
   node_t        [NumPipes-1:0] alloc_node;
@@ -417,6 +414,7 @@ module ctm_core
     .stg_rd_en_o    (stg_rd_en),
     .stg_rd_line_o  (stg_rd_line),
     .stg_rd_data_i  (stg_rd_data),
+    .stg_rd_err_i   (stg_rd_err),
     .stg_done_o     (stg_done),
     .commit_valid_o (commit_valid),
     .commit_o       (commit),

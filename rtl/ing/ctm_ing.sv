@@ -326,10 +326,10 @@ module ctm_ing
   // Staging read with tail-line bypass
   // ---------------------------------------------------------------------------
   logic [TailEntries-1:0] tail_hit;
+  logic [TailEntries-1:0] tail_hit_q;
   carry_t                 tail_hit_data;
   logic                   rd_valid_q;
   logic                   rd_hit_q;
-  carry_t                 rd_hit_data_q;
   line_t                  rd_data_q;
   logic                   rd_err_q;
   logic                   ecc_single;
@@ -339,11 +339,16 @@ module ctm_ing
   assign ecc_single = rd_valid_q && !rd_hit_q && (word_single != '0);
   assign ecc_double = rd_valid_q && !rd_hit_q && (word_double != '0);
 
+  // Only the entry match is taken in the read clock, because the read address
+  // also drives every staging macro. The entry's data is picked a clock
+  // later, which is safe since a valid entry is never refilled before then.
   always_comb begin
-    tail_hit_data = '0;
     for (int unsigned entry = 0; entry < TailEntries; entry++) begin
       tail_hit[entry] = tail_valid_q[entry] && (tail_addr_q[entry] == stg_rd_line_i);
-      tail_hit_data   = tail_hit_data | (tail_hit[entry] ? tail_data_q[entry] : '0);
+    end
+    tail_hit_data = '0;
+    for (int unsigned entry = 0; entry < TailEntries; entry++) begin
+      tail_hit_data = tail_hit_data | (tail_hit_q[entry] ? tail_data_q[entry] : '0);
     end
   end
 
@@ -351,22 +356,19 @@ module ctm_ing
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
       rd_hit_q   <= 1'b0;
+      tail_hit_q <= '0;
       rd_err_q   <= 1'b0;
     end else begin
       rd_valid_q <= stg_rd_en_i;
       rd_hit_q   <= stg_rd_en_i && (tail_hit != '0);
-      if (rd_valid_q) begin
-        rd_err_q <= ecc_double;
-      end
+      tail_hit_q <= stg_rd_en_i ? tail_hit : '0;
+      rd_err_q   <= ecc_double;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (stg_rd_en_i) begin
-      rd_hit_data_q <= tail_hit_data;
-    end
     if (rd_valid_q) begin
-      rd_data_q <= rd_hit_q ? {{(LineBits - CarryBits){1'b0}}, rd_hit_data_q} : ram_rd_data;
+      rd_data_q <= rd_hit_q ? {{(LineBits - CarryBits){1'b0}}, tail_hit_data} : ram_rd_data;
     end
   end
 
@@ -564,6 +566,7 @@ module ctm_ing
   `CTM_ASSERT(ing_done_has_packet, done_count_q <= accept_wait_q)
   `CTM_ASSERT(ing_tail_no_overflow, !(tail_line && (tail_count_q == TailCountWidth'(TailEntries))))
   `CTM_ASSERT(ing_tail_hit_onehot, $onehot0(tail_hit))
+  `CTM_ASSERT(ing_tail_hit_kept, stg_rd_en_i && tail_line |-> !tail_hit[tail_wr_q])
   `CTM_ASSERT(ing_read_not_in_write, stg_rd_en_i && line_valid_q |->
               (stg_rd_line_i != line_addr_q))
   `CTM_ASSERT_KNOWN(ing_ready_known, s_tready_o)

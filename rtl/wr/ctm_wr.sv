@@ -16,6 +16,7 @@ module ctm_wr
   output logic      [NumPipes-1:0]     stg_rd_en_o,
   output stg_line_t [NumPipes-1:0]     stg_rd_line_o,
   input  line_t     [NumPipes-1:0]     stg_rd_data_i,
+  input  logic      [NumPipes-1:0]     stg_rd_err_i,
   output logic      [NumPipes-1:0]     stg_done_o,
   output logic      [NumPipes-1:0]     commit_valid_o,
   output commit_t   [NumPipes-1:0]     commit_o,
@@ -48,6 +49,8 @@ module ctm_wr
   wr_line_t     [NumPipes-1:0] line;
   logic         [NumPipes-1:0] init_valid;
   wr_rob_init_t [NumPipes-1:0] init;
+  logic         [NumPipes-1:0] bad_valid;
+  commit_tag_t  [NumPipes-1:0] bad_tag;
 
   logic [NumChannels-1:0][NumPipes-1:0] chan_grant;
 
@@ -61,6 +64,7 @@ module ctm_wr
       .stg_rd_en_o   (stg_rd_en_o[pipe]),
       .stg_rd_line_o (stg_rd_line_o[pipe]),
       .stg_rd_data_i (stg_rd_data_i[pipe]),
+      .stg_rd_err_i  (stg_rd_err_i[pipe]),
       .stg_done_o    (stg_done_o[pipe]),
       .req_valid_o   (req_valid[pipe]),
       .req_chan_o    (req_chan[pipe]),
@@ -70,7 +74,9 @@ module ctm_wr
       .line_chan_o   (line_chan[pipe]),
       .line_o        (line[pipe]),
       .init_valid_o  (init_valid[pipe]),
-      .init_o        (init[pipe])
+      .init_o        (init[pipe]),
+      .bad_valid_o   (bad_valid[pipe]),
+      .bad_tag_o     (bad_tag[pipe])
     );
 
     assign grant[pipe] = chan_grant[req_chan[pipe]][pipe];
@@ -171,6 +177,8 @@ module ctm_wr
     .rst_ni         (rst_ni),
     .init_valid_i   (init_valid),
     .init_i         (init),
+    .bad_valid_i    (bad_valid),
+    .bad_tag_i      (bad_tag),
     .rsp_valid_i    (lane_valid_q),
     .rsp_i          (lane_rsp_q),
     .commit_valid_o (commit_valid_o),

@@ -16,6 +16,7 @@ module ctm_wr_front
   output logic         stg_rd_en_o,
   output stg_line_t    stg_rd_line_o,
   input  line_t        stg_rd_data_i,
+  input  logic         stg_rd_err_i,
   output logic         stg_done_o,
   output logic         req_valid_o,
   output chan_t        req_chan_o,
@@ -25,7 +26,9 @@ module ctm_wr_front
   output chan_t        line_chan_o,
   output wr_line_t     line_o,
   output logic         init_valid_o,
-  output wr_rob_init_t init_o
+  output wr_rob_init_t init_o,
+  output logic         bad_valid_o,
+  output commit_tag_t  bad_tag_o
 );
 
   localparam int unsigned HeaderBits = HeaderBytes * 8;
@@ -33,15 +36,16 @@ module ctm_wr_front
 
   // Line in flight through the staging read
   typedef struct packed {
-    logic      valid;
-    chan_t     chan;
-    logic      overlay;
-    len_t      length;
-    queue_t    queue;
-    port_t     in_port;
-    logic      ecn;
-    beat_idx_t last_beat;
-    logic      burst_last;
+    logic        valid;
+    chan_t       chan;
+    commit_tag_t tag;
+    logic        overlay;
+    len_t        length;
+    queue_t      queue;
+    port_t       in_port;
+    logic        ecn;
+    beat_idx_t   last_beat;
+    logic        burst_last;
   } rd_stage_t;
 
   // ---------------------------------------------------------------------------
@@ -146,6 +150,7 @@ module ctm_wr_front
   always_comb begin
     stage0.valid      = step;
     stage0.chan       = node_chan(head.node);
+    stage0.tag        = head.tag;
     stage0.overlay    = head.pkt_first && (buf_q == '0) && !half_q;
     stage0.length     = head.length;
     stage0.queue      = head.queue;
@@ -181,6 +186,10 @@ module ctm_wr_front
                              {stg_rd_data_i[LineBits-1:HeaderBits], header} : stg_rd_data_i;
   assign line_o.last_beat  = stage3_q.last_beat;
   assign line_o.burst_last = stage3_q.burst_last;
+
+  // Uncorrectable staging line, the packet is poisoned at commit
+  assign bad_valid_o = stage3_q.valid && stg_rd_err_i;
+  assign bad_tag_o   = stage3_q.tag;
 
   // ---------------------------------------------------------------------------
   // Staging release and ROB registration
@@ -230,5 +239,6 @@ module ctm_wr_front
   `CTM_ASSERT(front_no_grant_idle, grant_i |-> req_valid_o)
   `CTM_ASSERT_KNOWN(front_rd_en_known, stg_rd_en_o)
   `CTM_ASSERT_KNOWN(front_line_valid_known, line_valid_o)
+  `CTM_ASSERT_KNOWN(front_bad_valid_known, bad_valid_o)
 
 endmodule

@@ -12,6 +12,8 @@ module ctm_wr_rob
   input  logic                         rst_ni,
   input  logic         [NumPipes-1:0]  init_valid_i,
   input  wr_rob_init_t [NumPipes-1:0]  init_i,
+  input  logic         [NumPipes-1:0]  bad_valid_i,
+  input  commit_tag_t  [NumPipes-1:0]  bad_tag_i,
   input  logic         [RespLanes-1:0] rsp_valid_i,
   input  wr_bresp_t    [RespLanes-1:0] rsp_i,
   output logic         [NumPipes-1:0]  commit_valid_o,
@@ -42,14 +44,20 @@ module ctm_wr_rob
   // Every tag has a count of bursts still unanswered, set from the packet's
   // cell count when its first burst is granted. The counts are flops because
   // two responses and two registrations land on arbitrary tags every clock.
+  // A staging line with a double error poisons the packet like a failed
+  // write, but only a failed write is logged here, because ingress has
+  // already logged the check-bit error.
   logic   [CommitTags-1:0] armed_q;
   cells_t [CommitTags-1:0] remain_q;
   logic   [CommitTags-1:0] poison_q;
+  logic   [CommitTags-1:0] resp_err_q;
   pipe_t  [CommitTags-1:0] owner_q;
   logic   [CommitTags-1:0] done;
 
   logic   [NumPipes-1:0][CommitTags-1:0]  init_hit;
   logic   [RespLanes-1:0][CommitTags-1:0] rsp_hit;
+  logic   [NumPipes-1:0][CommitTags-1:0]  bad_hit;
+  logic   [CommitTags-1:0]                rsp_err_hit;
   logic   [CommitTags-1:0]                retire_hit;
 
   commit_tag_t retire_q;
@@ -62,10 +70,14 @@ module ctm_wr_rob
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
       init_hit[pipe] = '0;
       init_hit[pipe][init_i[pipe].tag] = init_valid_i[pipe];
+      bad_hit[pipe] = '0;
+      bad_hit[pipe][bad_tag_i[pipe]] = bad_valid_i[pipe];
     end
+    rsp_err_hit = '0;
     for (int unsigned lane = 0; lane < RespLanes; lane++) begin
       rsp_hit[lane] = '0;
       rsp_hit[lane][rsp_i[lane].tag] = rsp_valid_i[lane];
+      rsp_err_hit = rsp_err_hit | (rsp_hit[lane] & {CommitTags{rsp_i[lane].err}});
     end
     retire_hit       = '0;
     retire_hit[tag0] = go0;
@@ -74,25 +86,28 @@ module ctm_wr_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q  <= '0;
-      remain_q <= '0;
-      poison_q <= '0;
-      owner_q  <= '0;
+      armed_q    <= '0;
+      remain_q   <= '0;
+      poison_q   <= '0;
+      resp_err_q <= '0;
+      owner_q    <= '0;
     end else begin
       for (int unsigned tag = 0; tag < CommitTags; tag++) begin
         if (init_hit[0][tag] || init_hit[1][tag]) begin
-          armed_q[tag]  <= 1'b1;
-          remain_q[tag] <= init_hit[1][tag] ? init_i[1].cells : init_i[0].cells;
-          poison_q[tag] <= 1'b0;
-          owner_q[tag]  <= pipe_t'(init_hit[1][tag]);
+          armed_q[tag]    <= 1'b1;
+          remain_q[tag]   <= init_hit[1][tag] ? init_i[1].cells : init_i[0].cells;
+          poison_q[tag]   <= 1'b0;
+          resp_err_q[tag] <= 1'b0;
+          owner_q[tag]    <= pipe_t'(init_hit[1][tag]);
         end else begin
           if (retire_hit[tag]) begin
             armed_q[tag] <= 1'b0;
           end
           remain_q[tag] <= remain_q[tag] - cells_t'(rsp_hit[0][tag]) -
                            cells_t'(rsp_hit[1][tag]);
-          poison_q[tag] <= poison_q[tag] || (rsp_hit[0][tag] && rsp_i[0].err) ||
-                           (rsp_hit[1][tag] && rsp_i[1].err);
+          poison_q[tag]   <= poison_q[tag] || rsp_err_hit[tag] || bad_hit[0][tag] ||
+                             bad_hit[1][tag];
+          resp_err_q[tag] <= resp_err_q[tag] || rsp_err_hit[tag];
         end
       end
     end
@@ -170,20 +185,23 @@ module ctm_wr_rob
   pipe_t     [CommitLanes-1:0] lane_owner_q;
   logic      [CommitLanes-1:0] lane_parity_q;
   logic      [CommitLanes-1:0] lane_poison_q;
+  logic      [CommitLanes-1:0] lane_resp_err_q;
   rob_info_t [CommitLanes-1:0] lane_info;
   logic                        poison_lane;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_valid_q  <= '0;
-      lane_owner_q  <= '0;
-      lane_parity_q <= '0;
-      lane_poison_q <= '0;
+      lane_valid_q    <= '0;
+      lane_owner_q    <= '0;
+      lane_parity_q   <= '0;
+      lane_poison_q   <= '0;
+      lane_resp_err_q <= '0;
     end else begin
-      lane_valid_q  <= {go1, go0};
-      lane_owner_q  <= {owner_q[tag1], owner_q[tag0]};
-      lane_parity_q <= {tag1[0], tag0[0]};
-      lane_poison_q <= {go1 && poison_q[tag1], go0 && poison_q[tag0]};
+      lane_valid_q    <= {go1, go0};
+      lane_owner_q    <= {owner_q[tag1], owner_q[tag0]};
+      lane_parity_q   <= {tag1[0], tag0[0]};
+      lane_poison_q   <= {go1 && poison_q[tag1], go0 && poison_q[tag0]};
+      lane_resp_err_q <= {go1 && resp_err_q[tag1], go0 && resp_err_q[tag0]};
     end
   end
 
@@ -212,7 +230,7 @@ module ctm_wr_rob
         end
       end
       poison_valid_o <= |lane_poison_q;
-      err_valid_o    <= |lane_poison_q;
+      err_valid_o    <= |lane_resp_err_q;
       if (|lane_poison_q) begin
         poison_o.queue <= lane_info[poison_lane].queue;
         poison_o.node  <= lane_info[poison_lane].node;
@@ -242,6 +260,11 @@ module ctm_wr_rob
   `CTM_ASSERT(rob_rsp_not_init, rsp_valid_i[0] && init_valid_i[0] |->
               (rsp_i[0].tag != init_i[0].tag))
   `CTM_ASSERT(rob_one_poison, $onehot0(lane_poison_q))
+  `CTM_ASSERT(rob_resp_err_poisons, (lane_resp_err_q & ~lane_poison_q) == '0)
+  `CTM_ASSERT(rob_bad_armed, bad_valid_i[0] |-> armed_q[bad_tag_i[0]] &&
+              (remain_q[bad_tag_i[0]] != '0))
+  `CTM_ASSERT(rob_bad_armed1, bad_valid_i[1] |-> armed_q[bad_tag_i[1]] &&
+              (remain_q[bad_tag_i[1]] != '0))
   `CTM_ASSERT(rob_lanes_in_order, commit_valid_o[1] |-> commit_valid_o[0])
   `CTM_ASSERT_KNOWN(rob_commit_known, commit_valid_o)
   `CTM_ASSERT_KNOWN(rob_poison_known, poison_valid_o)

@@ -107,6 +107,7 @@ module tb_ingwr;
     .stg_rd_en_o    (stg_rd_en),
     .stg_rd_line_o  (stg_rd_line),
     .stg_rd_data_i  (stg_rd_data),
+    .stg_rd_err_i   (stg_rd_err),
     .stg_done_o     (stg_done),
     .commit_valid_o (commit_valid),
     .commit_o       (commit),
@@ -177,12 +178,12 @@ module tb_ingwr;
   int       sent_pkts [NumPipes];
   int       accepted_pkts [NumPipes];
   int       accepted_total [NumPipes];
-  int       poisoned_total = 0;
   int       dropped_pkts [NumPipes];
   int       planned_last [NumPipes];
   int       done_pulses [NumPipes];
   int       fmt_errors [NumPipes];
   int       wr_errors = 0;
+  int       wr_err_expect = 0;
   longint   first_beat [NumPipes];
   longint   last_beat [NumPipes];
   longint   last_commit = 0;
@@ -451,6 +452,12 @@ module tb_ingwr;
     buffers   = 0;
     pkt.order = next_order++;
     pkt.tag   = pkt.order % CommitTags;
+    if ($urandom_range(999) < double_per_mille) begin
+      pkt.stg_bad = 1'b1;
+      double_pipe.push_back(pkt.pipe);
+      double_line.push_back(pkt.stg_line);
+      double_targets[pkt.pipe]++;
+    end
     if (!linked.exists(queue)) begin
       linked[queue] = 0;
     end
@@ -614,8 +621,10 @@ module tb_ingwr;
   function automatic void check_storage(tb_packet pkt);
     int cells;
     bit poisoned;
-    cells    = cells_of(pkt.length);
-    poisoned = 1'b0;
+    bit burst_err;
+    cells     = cells_of(pkt.length);
+    burst_err = 1'b0;
+    poisoned = pkt.stg_bad;
     if (pkt.buf_chan.size() != cells) begin
       fail($sformatf("packet %0d: model holds %0d buffers for %0d cells", pkt.id,
                      pkt.buf_chan.size(), cells));
@@ -630,8 +639,9 @@ module tb_ingwr;
         fail($sformatf("packet %0d buffer %0d: burst len %0d, expected %0d", pkt.id, buffer,
                        len, beats - 1));
       end
-      poisoned |= u_mem.take_burst_err(pkt.buf_chan[buffer], pkt.buf_addr[buffer]);
-      for (int beat = 0; beat < beats; beat++) begin
+      burst_err |= u_mem.take_burst_err(pkt.buf_chan[buffer], pkt.buf_addr[buffer]);
+      // The bytes of a packet with a bad staging line are not defined
+      for (int beat = 0; beat < (pkt.stg_bad ? 0 : beats); beat++) begin
         logic [AxiDataWidth-1:0] data;
         data = u_mem.read_beat(pkt.buf_chan[buffer], pkt.buf_addr[buffer] + BeatBytes * beat);
         for (int byte_idx = 0; byte_idx < BeatBytes; byte_idx++) begin
@@ -647,7 +657,8 @@ module tb_ingwr;
         end
       end
     end
-    if (poisoned) begin
+    wr_err_expect += int'(burst_err);
+    if (poisoned || burst_err) begin
       poison_expect.push_back($sformatf("%0h/%0h/%0d", pkt.queue, pkt.first_node,
                                         pkt.first_slot));
     end
@@ -703,7 +714,6 @@ module tb_ingwr;
       end
 
       if (poison_valid) begin
-        poisoned_total++;
         poison_seen.push_back($sformatf("%0h/%0h/%0d", poison.queue, poison.node, poison.slot));
       end
 
@@ -716,11 +726,14 @@ module tb_ingwr;
       end
       for (int pipe = 0; pipe < NumPipes; pipe++) begin
         if (stg_rd_err[pipe]) begin
-          fail($sformatf("pipe %0d: uncorrectable staging line", pipe));
+          double_reads[pipe]++;
         end
         if (ing_err_valid[pipe] && ing_err[pipe].code == ErrEccSingle &&
             ing_err[pipe].unit == err_unit_e'(int'(UnitIng0) + pipe)) begin
           ecc_events[pipe]++;
+        end else if (ing_err_valid[pipe] && ing_err[pipe].code == ErrEccDouble &&
+                     ing_err[pipe].unit == err_unit_e'(int'(UnitIng0) + pipe)) begin
+          double_logs[pipe]++;
         end else if (ing_err_valid[pipe]) begin
           tb_packet pkt;
           fmt_errors[pipe]++;
@@ -919,6 +932,36 @@ module tb_ingwr;
     end
   end
 
+  // Double-bit flips in the first line of chosen packets, applied once the
+  // line has been written and before the write path reads it
+  int double_per_mille = 0;
+  int double_pipe [$];
+  int double_line [$];
+  int double_targets [NumPipes];
+  int double_reads [NumPipes];
+  int double_logs [NumPipes];
+
+  localparam int StageWordBits = LineBits / 4;
+  localparam int StageCodeBits = StageWordBits + ctm_secded_pkg::parity_width(StageWordBits) + 1;
+
+  always @(negedge clk) begin
+    while (double_pipe.size() != 0) begin
+      int pipe;
+      int line;
+      int base;
+      pipe = double_pipe.pop_front();
+      line = double_line.pop_front();
+      base = 2 * StageCodeBits;
+      if (pipe == 0) begin
+        g_ing[0].u_ing.u_stage.mem_q[line][base + 10]  ^= 1'b1;
+        g_ing[0].u_ing.u_stage.mem_q[line][base + 100] ^= 1'b1;
+      end else begin
+        g_ing[1].u_ing.u_stage.mem_q[line][base + 10]  ^= 1'b1;
+        g_ing[1].u_ing.u_stage.mem_q[line][base + 100] ^= 1'b1;
+      end
+    end
+  end
+
   task automatic start_phase(string name);
     phase_name = name;
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
@@ -964,8 +1007,9 @@ module tb_ingwr;
         free_nodes[chan].push_back(index);
       end
     end
-    wr_errors  = 0;
-    next_order = 0;
+    wr_errors     = 0;
+    wr_err_expect = 0;
+    next_order    = 0;
     committed  = 0;
     u_mem.reset_state();
   endtask
@@ -984,9 +1028,9 @@ module tb_ingwr;
         end
       end
     end
-    if (wr_errors != poison_seen.size()) begin
-      fail($sformatf("%0d write response errors for %0d poisoned packets", wr_errors,
-                     poison_seen.size()));
+    if (wr_errors != wr_err_expect) begin
+      fail($sformatf("%0d write response errors logged, %0d expected", wr_errors,
+                     wr_err_expect));
     end
     if (errors == 0) begin
       $display("TEST PASSED ingwr");
@@ -1185,11 +1229,36 @@ module tb_ingwr;
       end
     end
 
+    // Double-bit flips in staging under traffic poison exactly their packets
+    start_phase("staging-double");
+    double_per_mille    = 40;
+    u_mem.err_per_mille = 3;
+    gen_mixed(300, 4);
+    wait_idle();
+    double_per_mille    = 0;
+    u_mem.err_per_mille = 0;
+    gen_fixed(50, 300);
+    wait_idle();
+    check_staging_empty();
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      $display("staging-double: pipe %0d, %0d packets with a double error, %0d bad reads, %0d logged",
+               pipe, double_targets[pipe], double_reads[pipe], double_logs[pipe]);
+      if (double_targets[pipe] == 0) begin
+        fail($sformatf("pipe %0d: no staging line with a double error", pipe));
+      end
+      if ((double_reads[pipe] != double_targets[pipe]) ||
+          (double_logs[pipe] != double_targets[pipe])) begin
+        fail($sformatf("pipe %0d: %0d double errors flipped, %0d read and %0d logged", pipe,
+                       double_targets[pipe], double_reads[pipe], double_logs[pipe]));
+      end
+    end
+
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       $display("packets: pipe %0d sent %0d, accepted %0d, dropped %0d, errored %0d", pipe,
                sent_pkts[pipe], accepted_total[pipe], dropped_pkts[pipe], fmt_errors[pipe]);
     end
-    $display("packets: %0d poisoned by write errors", poisoned_total);
+    $display("packets: %0d poisoned, %0d by write responses, since the last reset",
+             poison_seen.size(), wr_errors);
     $display("clocks: %0d", cycle);
     report_coverage();
     finish_test();

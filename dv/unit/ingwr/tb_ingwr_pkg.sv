@@ -36,6 +36,7 @@ package tb_ingwr_pkg;
     int          nodes[$];
     int          first_node;
     int          first_slot;
+    bit          stg_bad;
   endclass
 
   // ---------------------------------------------------------------------------
