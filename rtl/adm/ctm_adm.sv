@@ -199,22 +199,24 @@ module ctm_adm
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Stages 1 to 4: configuration, depth and the charges of four earlier clocks
+  // Stages 1 to 5: configuration, depth and the charges of earlier clocks
   // ---------------------------------------------------------------------------
   adm_stage_t [NumPipes-1:0]                     s1_q;
   adm_stage_t [NumPipes-1:0]                     s2_q;
   adm_stage_t [NumPipes-1:0]                     s3_q;
   adm_stage_t [NumPipes-1:0]                     s4_q;
+  adm_stage_t [NumPipes-1:0]                     s5_q;
   adm_hist_t  [ForwardAges-1:0][NumPipes-1:0]    hist_q;
-  depth_t     [NumPipes-1:0]                     s1_forward;
-  depth_t     [NumPipes-1:0]                     s2_forward_q;
+  small_t     [NumPipes-1:0]                     s1_forward;
+  small_t     [NumPipes-1:0]                     s2_forward_q;
   depth_t     [NumPipes-1:0]                     s2_charge0_q;
   depth_t     [NumPipes-1:0]                     s2_charge1_q;
   depth_t     [NumPipes-1:0]                     s2_release_q;
   pipe_t      [NumPipes-1:0]                     s1_pipe;
 
-  function automatic depth_t matched_cells(queue_t queue, adm_hist_t entry);
-    return (entry.accept && entry.queue == queue) ? depth_t'(entry.cells) : '0;
+  function automatic small_t matched_cells(queue_t queue, logic accept, queue_t other_queue,
+                                           cells_t other_cells);
+    return (accept && other_queue == queue) ? small_t'(other_cells) : '0;
   endfunction
 
   always_comb begin
@@ -224,7 +226,8 @@ module ctm_adm
       for (int unsigned age = 0; age < ForwardAges; age++) begin
         for (int unsigned other = 0; other < NumPipes; other++) begin
           s1_forward[lane] = s1_forward[lane] +
-                             matched_cells(s1_q[lane].req.queue, hist_q[age][other]);
+                             matched_cells(s1_q[lane].req.queue, hist_q[age][other].accept,
+                                           hist_q[age][other].queue, hist_q[age][other].cells);
         end
       end
     end
@@ -237,6 +240,7 @@ module ctm_adm
       s2_q <= '0;
       s3_q <= '0;
       s4_q <= '0;
+      s5_q <= '0;
     end else begin
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
         queue_t queue;
@@ -262,6 +266,9 @@ module ctm_adm
         s4_q[lane]             <= s3_q[lane];
         s4_q[lane].quarantined <= quar_update(s3_q[lane].quarantined, s3_q[lane].req.queue,
                                               quar_q);
+        s5_q[lane]             <= s4_q[lane];
+        s5_q[lane].quarantined <= quar_update(s4_q[lane].quarantined, s4_q[lane].req.queue,
+                                              quar_q);
       end
     end
   end
@@ -275,23 +282,29 @@ module ctm_adm
     end
   end
 
-  // Depth with this packet's cells, charges of the last clock
+  // Depth from the sums, kept apart from the packet's own cells and the
+  // charges forwarded so far, which are narrow
   depth_t [NumPipes-1:0] s2_depth;
+  small_t [NumPipes-1:0] s2_forward;
   depth_t [NumPipes-1:0] s3_depth_q;
+  small_t [NumPipes-1:0] s3_forward_q;
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      s2_depth[lane] = s2_charge0_q[lane] + s2_charge1_q[lane] - s2_release_q[lane] +
-                       s2_forward_q[lane] + depth_t'(s2_q[lane].req.cells);
+      s2_depth[lane]   = (s2_charge0_q[lane] + s2_charge1_q[lane]) - s2_release_q[lane];
+      s2_forward[lane] = s2_forward_q[lane] + small_t'(s2_q[lane].req.cells);
       for (int unsigned other = 0; other < NumPipes; other++) begin
-        s2_depth[lane] = s2_depth[lane] + matched_cells(s2_q[lane].req.queue,
-                                                        hist_q[0][other]);
+        s2_forward[lane] = s2_forward[lane] + matched_cells(s2_q[lane].req.queue,
+                                                            hist_q[0][other].accept,
+                                                            hist_q[0][other].queue,
+                                                            hist_q[0][other].cells);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s3_depth_q <= s2_depth;
+    s3_depth_q   <= s2_depth;
+    s3_forward_q <= s2_forward;
   end
 
   // ---------------------------------------------------------------------------
@@ -316,10 +329,10 @@ module ctm_adm
                            ((rel_ret[lane].valid && rel_ret[lane].flush) ?
                             rel_ret[lane].total : '0);
     assign random[lane]       = lfsr_q[lane][ProbWidth-1:0];
-    assign charge_valid[lane] = verdict[lane].accept;
-    assign charge_group[lane] = ingress_group(s4_q[lane].req.queue, s4_q[lane].req.in_port);
-    assign charge_kind[lane]  = verdict[lane].kind;
-    assign charge_cells[lane] = s4_q[lane].req.cells;
+    assign charge_valid[lane] = charge_q[lane].valid;
+    assign charge_group[lane] = ingress_group(charge_q[lane].queue, charge_q[lane].in_port);
+    assign charge_kind[lane]  = charge_q[lane].kind;
+    assign charge_cells[lane] = charge_q[lane].cells;
   end
 
   // Sixteen shifts per clock, so the 16 bits used by one decision share no
@@ -348,8 +361,10 @@ module ctm_adm
     .rst_ni       (rst_ni),
     .s3_i         (s3_q),
     .s3_depth_i   (s3_depth_q),
+    .s3_forward_i (s3_forward_q),
     .last_i       (hist_q[0]),
     .s4_i         (s4_q),
+    .s5_i         (s5_q),
     .quar_i       (quar_q),
     .random_i     (random),
     .head_used_i  (head_used),
@@ -390,24 +405,26 @@ module ctm_adm
       charge_q    <= '0;
       cnt_evt_o   <= '0;
     end else begin
-      res_valid_o <= {s4_q[1].valid, s4_q[0].valid};
+      res_valid_o <= {s5_q[1].valid, s5_q[0].valid};
       for (int age = ForwardAges - 1; age > 0; age--) begin
         hist_q[age] <= hist_q[age - 1];
       end
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
         hist_q[0][lane].accept     <= verdict[lane].accept;
-        hist_q[0][lane].queue      <= s4_q[lane].req.queue;
-        hist_q[0][lane].cells      <= s4_q[lane].req.cells;
+        hist_q[0][lane].headroom   <= verdict[lane].accept &&
+                                      verdict[lane].kind == ChargeHeadroom;
+        hist_q[0][lane].queue      <= s5_q[lane].req.queue;
+        hist_q[0][lane].cells      <= s5_q[lane].req.cells;
         charge_q[lane].valid       <= verdict[lane].accept;
-        charge_q[lane].queue       <= s4_q[lane].req.queue;
-        charge_q[lane].in_port     <= s4_q[lane].req.in_port;
-        charge_q[lane].cells       <= s4_q[lane].req.cells;
+        charge_q[lane].queue       <= s5_q[lane].req.queue;
+        charge_q[lane].in_port     <= s5_q[lane].req.in_port;
+        charge_q[lane].cells       <= s5_q[lane].req.cells;
         charge_q[lane].kind        <= verdict[lane].kind;
-        cnt_evt_o[lane].valid      <= s4_q[lane].valid;
-        cnt_evt_o[lane].queue      <= s4_q[lane].req.queue;
-        cnt_evt_o[lane].length     <= s4_q[lane].req.length;
+        cnt_evt_o[lane].valid      <= s5_q[lane].valid;
+        cnt_evt_o[lane].queue      <= s5_q[lane].req.queue;
+        cnt_evt_o[lane].length     <= s5_q[lane].req.length;
         cnt_evt_o[lane].admitted   <= verdict[lane].accept;
-        cnt_evt_o[lane].dropped    <= s4_q[lane].valid && !verdict[lane].accept;
+        cnt_evt_o[lane].dropped    <= s5_q[lane].valid && !verdict[lane].accept;
         cnt_evt_o[lane].marked     <= verdict[lane].mark;
       end
     end
@@ -419,12 +436,12 @@ module ctm_adm
       res_o[lane].ecn      <= verdict[lane].mark;
       res_o[lane].reason   <= verdict[lane].reason;
       res_o[lane].pipe     <= pipe_t'(lane);
-      res_o[lane].queue    <= s4_q[lane].req.queue;
-      res_o[lane].in_port  <= s4_q[lane].req.in_port;
-      res_o[lane].length   <= s4_q[lane].req.length;
-      res_o[lane].cells    <= s4_q[lane].req.cells;
-      res_o[lane].nodes    <= verdict[lane].accept ? pkt_node_reserve(s4_q[lane].req.cells) : '0;
-      res_o[lane].stg_line <= s4_q[lane].req.stg_line;
+      res_o[lane].queue    <= s5_q[lane].req.queue;
+      res_o[lane].in_port  <= s5_q[lane].req.in_port;
+      res_o[lane].length   <= s5_q[lane].req.length;
+      res_o[lane].cells    <= s5_q[lane].req.cells;
+      res_o[lane].nodes    <= verdict[lane].accept ? pkt_node_reserve(s5_q[lane].req.cells) : '0;
+      res_o[lane].stg_line <= s5_q[lane].req.stg_line;
     end
   end
 
@@ -441,7 +458,7 @@ module ctm_adm
     mark_inc = '0;
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
       loss_inc = loss_inc + 2'(verdict[lane].lossless_drop);
-      quar_inc = quar_inc + 2'(s4_q[lane].valid && verdict[lane].reason == DropQuarantine);
+      quar_inc = quar_inc + 2'(s5_q[lane].valid && verdict[lane].reason == DropQuarantine);
       mark_inc = mark_inc + 2'(verdict[lane].mark);
     end
   end
@@ -492,7 +509,7 @@ module ctm_adm
       err_push[lane]       = verdict[lane].lossless_drop;
       err_new[lane].code   = ErrLossless;
       err_new[lane].unit   = UnitAdm;
-      err_new[lane].queue  = s4_q[lane].req.queue;
+      err_new[lane].queue  = s5_q[lane].req.queue;
       err_push[NumPipes + lane]      = rel_count_err[lane];
       err_new[NumPipes + lane].code  = ErrCountRange;
       err_new[NumPipes + lane].unit  = UnitAdm;
@@ -561,8 +578,8 @@ module ctm_adm
   `CTM_ASSERT(adm_no_req_in_init, !init_done_q |-> (req_valid_i == '0))
   `CTM_ASSERT(adm_rel_own_pipe_0, rel_valid_i[0] |-> queue_pipe(rel_i[0].queue) == 1'b0)
   `CTM_ASSERT(adm_rel_own_pipe_1, rel_valid_i[1] |-> queue_pipe(rel_i[1].queue) == 1'b1)
-  `CTM_ASSERT(adm_fixed_latency, req_valid_i[0] |-> ##6 res_valid_o[0])
-  `CTM_ASSERT(adm_fixed_latency_1, req_valid_i[1] |-> ##6 res_valid_o[1])
+  `CTM_ASSERT(adm_fixed_latency, req_valid_i[0] |-> ##7 res_valid_o[0])
+  `CTM_ASSERT(adm_fixed_latency_1, req_valid_i[1] |-> ##7 res_valid_o[1])
   `CTM_ASSERT(adm_nodes_on_accept, res_valid_o[0] && !res_o[0].accept |-> res_o[0].nodes == '0)
   `CTM_ASSERT(adm_flush_hold, flush_ret_i.valid && !flush_ret_ready_o |=>
                               flush_ret_i.valid && $stable(flush_ret_i.queue))

@@ -40,28 +40,37 @@ module ctm_adm_group
   depth_t [NumGroups-1:0] head_d;
   depth_t [NumGroups-1:0] shared_d;
 
+  // Charges come from registers and are narrow, so each count is one add of
+  // the charges and one subtract of the summed releases
   always_comb begin
     for (int unsigned group = 0; group < NumGroups; group++) begin
       port_t  port;
       class_t cls;
-      port     = port_t'(group >> ClassWidth);
-      cls      = class_t'(group);
-      head_d[group]   = head_q[group];
-      shared_d[group] = shared_q[group];
-
+      depth_t head_charged;
+      depth_t shared_charged;
+      depth_t head_released;
+      depth_t shared_released;
+      port            = port_t'(group >> ClassWidth);
+      cls             = class_t'(group);
+      head_charged    = '0;
+      shared_charged  = '0;
+      head_released   = '0;
+      shared_released = '0;
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
         if (charge_valid_i[lane] && charge_group_i[lane] == group_t'(group)) begin
           if (charge_kind_i[lane] == ChargeHeadroom) begin
-            head_d[group] = head_d[group] + depth_t'(charge_cells_i[lane]);
+            head_charged = head_charged + depth_t'(charge_cells_i[lane]);
           end else if (charge_kind_i[lane] == ChargeShared) begin
-            shared_d[group] = shared_d[group] + depth_t'(charge_cells_i[lane]);
+            shared_charged = shared_charged + depth_t'(charge_cells_i[lane]);
           end
         end
         if (ret_i[lane].valid && queue_class(ret_i[lane].queue) == cls) begin
-          head_d[group]   = head_d[group] - ret_i[lane].headroom[port];
-          shared_d[group] = shared_d[group] - ret_i[lane].shared[port];
+          head_released   = head_released + ret_i[lane].headroom[port];
+          shared_released = shared_released + ret_i[lane].shared[port];
         end
       end
+      head_d[group]   = (head_q[group] + head_charged) - head_released;
+      shared_d[group] = (shared_q[group] + shared_charged) - shared_released;
     end
   end
 

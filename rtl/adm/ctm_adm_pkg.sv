@@ -19,6 +19,7 @@ package ctm_adm_pkg;
   localparam int unsigned ProbWidth      = 16;
   localparam int unsigned LfsrWidth      = 32;
   localparam int unsigned GroupWidth     = PortWidth + ClassWidth;
+  localparam int unsigned SmallWidth     = CellWidth + 4;
 
   localparam logic [LfsrWidth-1:0] LfsrTaps = 32'h8020_0003;
   localparam logic [NumPipes-1:0][LfsrWidth-1:0] LfsrSeeds = {32'h5A6B_7C8D, 32'h1F2E_3D4C};
@@ -28,6 +29,7 @@ package ctm_adm_pkg;
   typedef logic signed [AvailWidth-1:0]  avail_t;
   typedef logic [ProbWidth-1:0]          prob_t;
   typedef logic [GroupWidth-1:0]         group_t;
+  typedef logic [SmallWidth-1:0]         small_t;
 
   // Running sums of one queue and ingress port. On the charge side they count
   // buffers charged, and the unreserved and headroom parts of them; on the
@@ -88,6 +90,7 @@ package ctm_adm_pkg;
   // Accepted charge of one lane in an earlier clock
   typedef struct packed {
     logic   accept;
+    logic   headroom;
     queue_t queue;
     cells_t cells;
   } adm_hist_t;

@@ -10,16 +10,16 @@ module tb_adm;
   import ctm_pkg::*;
 
   localparam int unsigned Watchdog     = 100_000;
-  localparam int          Latency      = 6;
+  localparam int          Latency      = 7;
   localparam int          DepthLag     = 3;
   localparam int          PoolLead     = 3;
-  localparam int          ChargeLag    = 8;
-  localparam int          GroupLead    = 0;
+  localparam int          ChargeLag    = 9;
+  localparam int          GroupLead    = 1;
   localparam int          FlushLead    = 0;
-  localparam int          QuarLead     = 4;
-  localparam int          ChargeShow   = 6;
+  localparam int          QuarLead     = 5;
+  localparam int          ChargeShow   = 8;
   localparam int          ReleaseShow  = 5;
-  localparam int          AvailLag     = 2;
+  localparam int          AvailLag     = 3;
   localparam int          TotalBuffers = NumNodes * SlotsPerNode;
 
   // ---------------------------------------------------------------------------
