@@ -105,7 +105,7 @@ before its write address while all 16 IDs are in use, and the slave may hold
 each egress pipe has at most 16 reads outstanding per channel, one per tag. The slave
 may return reads of different IDs in any order and may interleave their beats. A read
 response whose ID is not outstanding is taken, dropped and logged as error code 14
-(section 9).
+(section 9) with the channel in the upper bits of the node field.
 
 ====================================================  ===  ==============================
 Ports                                                 Dir  Notes
@@ -416,7 +416,7 @@ and a packet is never sent before an earlier packet of its queue.
 Within one port and class, backlogged queues are served by deficit weighted round robin.
 Each queue has a quantum in bytes (per-queue table ``TabQuantum``, 18 bits, where the reset
 value 0 means 2,048 bytes) and a signed 20-bit deficit in bytes. A service of a queue is
-issued with a deficit and removes up to eight whole packets from the queue while their
+issued with a deficit and removes up to 32 whole packets from the queue while their
 charges fit in it. The charge of a packet is its normalized length: the packet's buffers
 times the average bytes per buffer of the packets that start in the same node. When the
 packet's last beat has left, egress returns the difference between its exact length and
@@ -630,6 +630,8 @@ The packet's chain broke after its first   2 or 5
 buffer was sent
 A beat of one of its buffers had a double  2
 error in the reorder buffer
+A staging line of the packet had a double  2, logged by its ingress pipe
+error when the write path read it
 =========================================  ==========================================
 
 The reorder buffer holds every beat with SECDED. A single-bit error is corrected as the
@@ -951,9 +953,9 @@ buffer of build S.
 9.2 SECDED and scrub
 --------------------
 
-The queue state RAMs are protected by SECDED over each word. A single-bit error is
-corrected on every read, is logged with code 1, and counts in EccCorr, and the corrected
-word is used. A double-bit error is logged with code 2, counts in EccUncorr, and leads to
+The queue state RAMs and the ingress staging are protected by SECDED over each word. A
+single-bit error is corrected on every read, is logged with code 1, and counts in
+EccCorr, and the corrected word is used. A double-bit error is logged with code 2, counts in EccUncorr, and leads to
 the action of the following table.
 
 ===================  ===========================================  ==============================
@@ -967,6 +969,8 @@ Link memory          The scrubber                                 Logged only, t
 Tail state           An enqueue or the scrubber                   Quarantine of that queue
 Drain epoch          An enqueue or the scrubber                   Quarantine of that queue
 Head state           A dequeue or the scrubber                    Quarantine of that queue
+Ingress staging      The write path's read of a staging line      The packet of that line leaves
+                                                                  with an error EOP (section 6)
 ===================  ===========================================  ==============================
 
 When Ctrl bit 0 is set, the scrubber reads one word every Scrub bits 15:0 clocks (a read
@@ -983,7 +987,10 @@ traffic.
 In this release a round reads the link entry of every node in node order, free or not,
 then the head state of every queue of both pipes, then both lane copies of every queue's
 drain epoch, and does not yet visit the tail state RAM. ScrubPasses counts these rounds.
-The verification plan lists the missing coverage among its known issues.
+Link memory is not cleared at reset, so the entry of a node that has not been allocated
+since reset holds no valid code, and its scrub read can log a single-bit or double-bit
+error (code 1 or 2, unit 4) that leads to no quarantine. The verification plan lists
+both among its known issues.
 
 9.3 Quarantine
 --------------

@@ -230,22 +230,28 @@ scrub_race                  S, D            Back-to-back scrubbing while every l
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
-of the interface specification (section 4.5) before they set a Lossless bit. Their MAC
-sources send at most 32 KiB of a group after seeing its XOFF rise, finish a packet in
-progress, and resume on XON, and a source that exceeds the budget fails the test. A
-group held by XOFF blocks none of the other groups of its port.
+of the interface specification (section 4.5) before they set a Lossless bit, and commit
+them with the class settings of the scenario. Their MAC sources send at most 32 KiB of a
+group after seeing its XOFF rise, finish a packet in progress, and resume on XON, and a
+source that exceeds the budget fails the test. A group held by XOFF blocks none of the
+other groups of its port.
 
 The reference model keeps each admission count of the interface specification (depth,
 the reserved, shared and headroom parts per queue and ingress port, the group sums, used
 buffers and available nodes) as a lower and an upper bound. The lower bound takes only
-certain charges and sees a release at the last egress beat, and the upper bound takes
-every possible charge and sees it 64 clocks later. A decision is called only when both
-bounds give the same outcome row, and a packet called admitted must leave. Every test
-checks the following at every clock:
+certain charges, and the upper bound takes every possible charge. Depth and used
+buffers leave the lower bound at the last egress beat and the upper bound 64 clocks
+later. A release is split over the parts at the last egress beat, and because the block
+may split it up to 16 clocks later after new charges, each group's headroom and shared
+usage is widened by the cells the group released in that window. A decision is called
+only when both bounds give the same outcome row, and a packet called admitted must
+leave. Configuration reaches the model at a Commit write, as it reaches the block. Every
+test checks the following at every clock:
 
 * ``pfc_xoff_o`` must be set within 18 clocks (the specification's 16 and two for
   sampling) once a set condition is certain, and clear within 18 clocks once a clear
-  condition is certain and no set condition is possible.
+  condition is certain and no set condition is possible. The allowance restarts while
+  an ingress pipe holds a beat back, as admission may then wait.
   It may change only while the condition for the change is possible. A group of a class
   that is not lossless stays low.
 * A lossless packet admitted by the model must leave. While the registers meet the node
@@ -413,11 +419,11 @@ Lost events of units other than ``ctm_qm`` and      Only those two report a lost
 31:16
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
-The conservation proof of ``formal/bufm`` ties     The harness has no model of marks, the
+The conservation proof of ``formal/bufm`` ties      The harness has no model of marks, the
 the audit inputs low and leaves out the on-chip     sweep or the stack RAM yet; the unit and
 free stack, so it has no audit return or stack      top-level tests cover them
 rebuild
-No top-level test reads the per-queue counters     Planned ``top_s_counters_64b``; the
+No top-level test reads the per-queue counters      Planned ``top_s_counters_64b``; the
                                                     unit test drives the lane events
                                                     directly
 A counter access waits while one pipe updates       An update never waits; such a stream is
@@ -430,11 +436,17 @@ The tail state RAM is not scrubbed, and the         A single-bit error is correc
 scrubber walks every node, free or not              and rewritten by the next enqueue only;
                                                     the free bitmap has no read port for
                                                     the scrubber
+With the scrubber on, a node never allocated since  Link memory is not cleared at reset.
+reset gives false single-bit and double-bit error   ``audit`` run with Scrub 1 in build S
+events (logged only, no quarantine)                 logged 6,071 false single and 2,022
+                                                    double events over 8,192 nodes. Needs
+                                                    the free-node manager's fresh mark or
+                                                    bitmap to skip such nodes
 In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
 per clock                                           per clock (``make unit T=bufm_rate``)
-64-byte frames spread over 4,096 queues per port   ``spread_64`` fails on it. In an earlier
+64-byte frames spread over 4,096 queues per port    ``spread_64`` fails on it. In an earlier
 reach 96.3 to 96.8 Gb/s per port on the wire in     run with a probe on its ports, the
 build S (``make test``), against 99                 free-node manager held no free and always
                                                     showed two nodes, and ingress ``tready``
@@ -473,7 +485,7 @@ alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
 One queue of 64 or 65-byte frames per port is       ``port_isolation`` fails on it (RP-2).
-served at 63 to 70 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
+served at 63 to 68 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
 ``make perf`` with ``+uc1_queues=1``)               A queue gets one dequeue operation per
                                                     24.6 clocks with at most eight packets,
                                                     which bounds it at 84 Gb/s. The
