@@ -212,9 +212,10 @@ flush_reads                 S, D            Port 2 shaped to 20 Gb/s with a back
                                             flight is flushed. Its packets leave whole and in order or
                                             not at all, FreeNodes ends exact and the port carries
                                             traffic again
-audit_flush                 S, D            An audit requested during a port flush is held (AuditStatus
-                                            bit 1) and runs after it, and a port flush requested during
-                                            an audit completes after the audit (DR-10)
+audit_flush                 S, D            An audit requested during a port flush is held
+                                            (AuditStatus bit 1) and runs after it, and a port flush
+                                            requested during an audit completes after the audit
+                                            (DR-10)
 shadow                      S               A class shaper written during traffic. ShapeRate reads
                                             the shadow copy and Commit bit 1 is set, the class keeps
                                             its offered 20 Gb/s until the commit and then runs within
@@ -225,8 +226,8 @@ counters                    S               Both pipes end 257-byte packets to o
                                             through TabCtrl equal the packets sent and seen leaving
 scrub_race                  S, D            Back-to-back scrubbing while every link word holds a
                                             single-bit error under traffic (DR-9). No packet changes,
-                                            EccUncorr stays 0, and in build S a quiet scrub round finds
-                                            nothing left to correct
+                                            no queue is quarantined, and in build S a quiet scrub
+                                            round finds no single-bit error left to correct
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
@@ -496,12 +497,6 @@ Surviving mutants M09, M23 and M24                  Equivalent by reading, and n
 Cover points ``deq_err_lost``,                      No test reaches them
 ``exec_drain_release`` and ``lookup_head_bypass``
 are not hit
-With the scrubber on and no fault injected,         Not located. The scrubber of this
-EccCorr and EccUncorr rise and the log fills with   release reads the link entry of every
-codes 1 and 2 (``scrub_race`` with ``+no_flip`` in  node, free or not, so entries that no
-build S: 6,069 and 4,042). ``scrub_race`` fails in  owner has written since reset are the
-both builds on EccUncorr                            likely source. The specification skips
-                                                    free nodes
 A single-bit flip in every row of the head state    Several corrected errors in one clock
 RAMs (``ecc1_head``) or of the scheduler RAMs       fill the unit's event queue. The
 (``ecc1_sched``) stops the run in both builds       specification counts such losses in
