@@ -308,11 +308,22 @@
     pfc_pause = '1;
     model.set_pause('1);
     wait_clocks(1000);
-    flip_rows(kind);
 
     // Jumbo frames while paused take nodes from deeper in the free stacks
-    // than the traffic before, so flipped stack entries are popped too
-    jumbo_burst(queues);
+    // than the traffic before, so flipped stack entries are popped too. The
+    // staging lines are flipped while the burst streams in, so that some of
+    // them hold data not yet written.
+    if (kind == "stage") begin
+      fork
+        jumbo_burst(queues);
+      join_none
+      wait_clocks(300);
+      flip_rows(kind);
+      wait fork;
+    end else begin
+      flip_rows(kind);
+      jumbo_burst(queues);
+    end
     wait_clocks(500);
     pfc_pause = '0;
     model.set_pause('0);
