@@ -498,8 +498,8 @@ Cover points ``deq_err_lost``,                      No test reaches them
 ``exec_drain_release`` and ``lookup_head_bypass``
 are not hit
 A single-bit flip in every row of the head state    Several corrected errors in one clock
-RAMs (``ecc1_head``, build S) or of the scheduler   fill the unit's event queue. The
-RAMs (``ecc1_sched``, both builds) stops the run    specification counts such losses in
+RAMs (``ecc1_head``) or of the scheduler RAMs       fill the unit's event queue. The
+(``ecc1_sched``) stops the run in both builds       specification counts such losses in
 on assertion ``qm_no_lost_error`` or                LostEvents bits 31:16, the assertions
 ``sch_err_none_lost``. One row in 3 of the head     forbid them
 state and one in 61 of the scheduler RAMs pass
