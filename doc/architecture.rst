@@ -583,20 +583,45 @@ release there, so ``flush_ret_ready_o`` is low in such a clock.
 9.2 Decision pipeline
 ---------------------
 
-A request is decided six clocks after it arrives. The depth reads are issued in the
+A request is decided seven clocks after it arrives. The depth reads are issued in the
 first clock. In the second clock every setting the decision uses is taken from the
-configuration, so a register change never mixes within one decision. The depth is then
-corrected by the charges decided since the read, and one clock ahead of the decision
-every test is prepared for each outcome of the two decisions of the clock before and,
-for lane 1, of lane 0 in the same clock. The decision itself only selects and compares.
-The prepared values include the ECN levels: below the minimum, above the maximum, and
-the mark level ``(d - m) << (16 - k)``, which the decision compares with 16 bits of the
-lane's LFSR, so no divider is needed.
+configuration, so a register change never mixes within one decision, and the charges
+decided since the read are summed from the history of decisions. The clocks that follow
+are listed in the following table. Each holds at most one add or compare of counter
+width, behind a select or a shift and a few adds of cell counts, which is about two
+32-bit adder delays by estimate.
 
-The headroom test reads the group usage flops directly. When both lanes charge headroom
-of one ingress group in one clock, lane 1 is tested against the usage plus lane 0's
-cells. Group usage is charged by the decision and released by the release lanes, and
-the XOFF state is set and cleared from it in the next clock.
+=====  ===================================================================================
+Clock  Work
+=====  ===================================================================================
+3      Depth from the sums (charge lane 0 plus charge lane 1, less the release lane),
+       and the packet's own cells with the forwarded charges kept apart as a narrow sum
+4      Depth for each outcome of the pair being decided. Thresholds (reserved minimum,
+       ECN low and high levels, shared-test offsets and node need) less the cells of
+       each outcome of the next pair and of lane 0 in the same clock, and the headroom
+       left for each headroom outcome of the next pair
+5      The depth of the actual outcome is selected and compared with every prepared
+       threshold, and the left sides of the shared test are formed
+6      Decision. Each test is selected by the outcome of the previous clock and, for
+       lane 1, by lane 0. Group usage is compared with the prepared headroom, and the
+       pool state is updated from outcomes prepared beside the decision
+=====  ===================================================================================
+
+The thresholds are moved to the side of each compare that is known early, so the
+minimum test reads ``depth <= min - x`` and the ECN tests ``depth <= m - x`` and
+``depth <= m + 2^k - 1 - x``, where ``x`` is the cells that the outcome adds. The mark
+level is ``(d - m) << (16 - k)`` over 16 bits, which the decision compares with 16 bits
+of the lane's LFSR, so no divider is needed. The shared test keeps its two sides scaled
+by powers of two, with the outcome's cells and lane 0's pool charge folded into a
+prepared offset.
+
+Group usage is charged from the registered charges, one clock after the decision, and
+released by the release lanes. A decision therefore sees the headroom charges up to two
+clocks back in the usage flops, and those of the previous clock through the prepared
+headroom. When both lanes charge headroom of one ingress group in one clock, lane 1 is
+tested against the usage plus lane 0's cells. The XOFF state is set and cleared from the
+usage in the next clock. Buffer and node returns are summed a clock before they reach the
+pool state, so every pool outcome is two adds deep.
 
 Quarantine bits are read with the depths and forwarded through the pipeline, so a
 change on ``quar_i`` applies to every result from the second clock after it.
@@ -611,16 +636,16 @@ event arrives (``e``). The unit testbench model uses these figures.
 =======================================  ==========================================
 Event                                    Seen
 =======================================  ==========================================
-Result of a request                      ``t + 6``
+Result of a request                      ``t + 7``
 Earlier decisions                        Every one, exactly
 A release, in the queue depth            By requests with ``e <= t - 3``
-A release, in group usage                By requests with ``e <= t``
+A release, in group usage                By requests with ``e <= t + 1``
 A release, in free buffers; node         By requests with ``e <= t + 3``
 returns and the free-node count
 A flush, in free buffers                 By requests with ``e <= t``
-A quarantine change                      By requests with ``e <= t + 4``
-A charge, by a release split             Charges of requests with ``t <= e - 8``
-A charge or release, on ``pfc_xoff_o``   ``t + 7`` for a charge, ``e + 6`` for a release
+A quarantine change                      By requests with ``e <= t + 5``
+A charge, by a release split             Charges of requests with ``t <= e - 9``
+A charge or release, on ``pfc_xoff_o``   ``t + 9`` for a charge, ``e + 6`` for a release
 =======================================  ==========================================
 
 9.4 Check bits

@@ -208,11 +208,12 @@ table, each with its present status.
        flipped payload bit leaves with a good EOP, and one flipped bitmap bit makes the
        audit quarantine a healthy queue.
      - High
-     - Open. The build S bank groups, the free and mark bitmaps, ingress staging and the
-       reorder buffer carry SECDED. A double error in staging is flagged to the write
-       path, which does not yet poison the packet.
+     - Fixed. The build S bank groups, the free and mark bitmaps, ingress staging and the
+       reorder buffer carry SECDED. A double error in staging poisons its packet in the
+       write path, so it leaves with an error EOP.
      - Unit tests ``bufm`` (one and two flipped bitmap bits), ``sram`` (error events),
-       ``ingwr``, phase "staging-flips" (single flips corrected under traffic), and
+       ``ingwr``, phases "staging-flips" (single flips corrected under traffic) and
+       "staging-double" (two flips in one word, exactly that packet poisoned), and
        ``rd`` (reorder SECDED phase: one flip corrected and logged, two flips end the
        packet with error). Planned: ``top_flip_staging``, ``top_flip_reorder``.
    * - R2-2

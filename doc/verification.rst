@@ -42,7 +42,8 @@ table with what each must show.
 Test          Scope
 ============  ==============================================================================
 ingwr         Staging alignment, errored packets, admission handshake, write bursts, commit
-              order, write error poisoning, staging release order, staging bit flips
+              order, write error poisoning, staging release order, staging bit flips,
+              double-bit staging errors that poison exactly their own packets
 adm           Thresholds, node credits and reserve, two requests per clock, releases split
               by parts, headroom and its release order, XOFF against a model in every
               clock, node watermark, ECN mark rate on the ramp, quarantine and flush,
@@ -91,8 +92,8 @@ specification and the unit's timing (architecture, section 9.3), and compares ea
 release split, the group usage and ``pfc_xoff_o`` in every clock. On the ECN ramp the
 marks are random, so their count is compared with the sum of the mark probabilities of
 the decisions on the ramp and must lie within four standard deviations of it. With
-seed 1 (``make unit T=adm``) 1,113 marks were counted against 1,095.6 expected, with a
-standard deviation of 14.0.
+seed 1 (``make unit T=adm``) 1,053 marks were counted against 1,062.8 expected, with a
+standard deviation of 13.5.
 
 3. Top-Level Tests
 ==================
@@ -330,9 +331,6 @@ for 218 clocks against 32
 (``dv/top/run.sh D node_exhaustion``)
 Use case 2 (lossless incast) is not run at the      Its tests are written from the
 top level                                           specification and are not in yet
-A double error in ingress staging is flagged on     ``ctm_wr`` does not poison the packet on
-``stg_rd_err_o`` but the packet leaves with a good  it yet
-EOP
 The admission counter events are not consumed       The per-queue counters are a later step
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
@@ -405,9 +403,6 @@ round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No synthesis or layout run (``make synth``,         Not built; timing of every stage is
 ``make pnr``)                                       estimated only
-The clock before the admission decision adds the    By estimate about four adder delays,
-depth, three clocks of charges and the ECN minimum  above the budget of two
-before its compares
 The free-node proof is bounded at 21 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
