@@ -213,7 +213,7 @@ The scheduler registers its configuration once per clock, so a commit of new val
 
 The dequeue side of ``ctm_qm`` is split by egress pipe, because a queue's port fixes its
 pipe. An operation removes whole committed packets while their charges fit the deficit,
-up to eight. The charge of a packet is its buffer count times the cumulative bytes over
+up to 32. The charge of a packet is its buffer count times the cumulative bytes over
 the cumulative cells of the node where it starts, formed with a reciprocal table instead
 of a divider. For each packet the pipeline emits segment records, one per node touched,
 into the pipe's segment FIFO, and the FIFO's credits gate the scheduler. The head link
@@ -267,6 +267,50 @@ shift, and sets ``tkeep`` from the on-chip length. Packets of one pipe never int
 After a packet's last beat it returns the exact length minus the charge to ``ctm_sch``
 and the buffer count, queue and ingress port to ``ctm_adm``, and it frees every node whose
 release record has left.
+
+5.1 Service Rate
+----------------
+
+A queue has at most one service in flight, so the scheduler issues its next service only
+after the response of the previous one. The rate of a single backlogged queue is then set
+by the packets per service and by the clocks of one service. An operation removes up to
+32 packets (``MaxPktsPerOp``), and its deficit limits it as before.
+
+The clocks of one service of a queue are given in the following table. The figures were
+measured with 64-byte frames and eight packets per service (``make perf``, entry
+``uc1_64`` with ``+uc1_queues=1``, run with ``+sch_stats``).
+
+==========================================  ===============  ==========================
+Part of the service                         Clocks           Where
+==========================================  ===============  ==========================
+Acceptance to response, eight packets       24.0             ``ctm_qm`` dequeue
+Of which in the executor                    10.5             One per packet, one per
+                                                             node change, one to finish
+Response to the next operation              6.5              ``ctm_sch`` response, list
+                                                             and issue stages
+Fixed part ``F``                            20.0
+Executor clocks per 64-byte packet ``E``    1.3
+==========================================  ===============  ==========================
+
+A service of ``P`` packets therefore repeats every ``F + E * P`` clocks, so a single queue
+is served at ``P / (F + E * P)`` packets per clock. Line rate of 64-byte frames needs
+0.3875 packets per clock, which holds for ``P`` of 16 or more. With eight packets the
+bound is 0.263 packets per clock, or 68 Gb/s on the wire. With 32 packets a service is
+bounded by the deficit instead: the default quantum of 2,048 bytes holds 25 packets of
+64 bytes (charge 80), for 0.48 packets per clock. A quantum below 16 charges of the
+queue's packets keeps a single queue below line rate, and more queues of the class
+recover it.
+
+The larger operation keeps every rule of the interface specification, section 5. A turn
+still ends when the next packet does not fit the deficit, so DWRR shares are unchanged.
+The pause cap hands each operation at most the room and releases nothing for the
+packets still to go while they could hold the whole cap (four packets of 9,472 bytes
+exceed 32,704), so the release table saturates at that point. The dequeue still stops
+at the committed count.
+
+Both ports of a pipe share one executor. Two single queues at line rate use 0.775
+packets per clock of it, about 1.0 executor clocks per clock at eight packets per service
+and 0.95 at 25.
 
 6. Ownership and Ordering Rules
 ===============================
@@ -475,14 +519,17 @@ is above the 2.33 beats per clock that one pipe needs at line rate.
 
 The read path was measured over the 98,000-clock window of ``make perf``, with eight
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
-per port are given in the following table, lowest to highest port.
+per port are given in the following table, lowest to highest port. The one-queue rates at
+64 and 65 bytes in build S were measured after a scheduler change that added a clock to
+each service, and the others before it. After it, build D gave 99.88 to 99.92 Gb/s at
+1,500 bytes, and build S gave 99.99 to 100.03 at 64 bytes and 99.27 to 99.51 on the mix.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.87 - 100.11   70.0             42.38 - 42.45    not run          48
-65 B        99.76 - 100.11   69.6             42.79 - 42.98    not run          48
+64 B        99.87 - 100.11   67.69 - 67.70    42.38 - 42.45    not run          48
+65 B        99.76 - 100.11   67.60 - 67.61    42.79 - 42.98    not run          48
 257 B       100.01 - 100.03  100.00           95.56 - 95.68    94.36 - 94.43    100
 1,500 B     99.97 - 100.02   100.02 - 100.07  99.92 - 100.07   99.97 - 100.07   100
 9,216 B     99.89            99.89            98.73 - 99.02    96.71 - 97.86    100
@@ -506,8 +553,9 @@ short for the following reasons.
   for data in about half of the clocks. Every jumbo frame took five dequeue operations at the default quantum of
   2,048 bytes, and the last packets left up to 1,919 clocks after the sources stopped.
   The shortfall is not in the read path, and its cause is not yet found.
-* With one queue per port at 64 and 65 bytes, build S is held to 70 Gb/s by the operation
-  round trip of section 8.1.
+* With one queue per port at 64 and 65 bytes, build S is held to 68 Gb/s by the operation
+  round trip of section 8.1, and ``port_isolation`` to 63 Gb/s. A later scheduler change
+  added a clock to each service of a queue, which took them from 70 and 66 Gb/s.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.

@@ -105,7 +105,7 @@ before its write address while all 16 IDs are in use, and the slave may hold
 each egress pipe has at most 16 reads outstanding per channel, one per tag. The slave
 may return reads of different IDs in any order and may interleave their beats. A read
 response whose ID is not outstanding is taken, dropped and logged as error code 14
-(section 9).
+(section 9) with the channel in the upper bits of the node field.
 
 ====================================================  ===  ==============================
 Ports                                                 Dir  Notes
@@ -416,7 +416,7 @@ and a packet is never sent before an earlier packet of its queue.
 Within one port and class, backlogged queues are served by deficit weighted round robin.
 Each queue has a quantum in bytes (per-queue table ``TabQuantum``, 18 bits, where the reset
 value 0 means 2,048 bytes) and a signed 20-bit deficit in bytes. A service of a queue is
-issued with a deficit and removes up to eight whole packets from the queue while their
+issued with a deficit and removes up to 32 whole packets from the queue while their
 charges fit in it. The charge of a packet is its normalized length: the packet's buffers
 times the average bytes per buffer of the packets that start in the same node. When the
 packet's last beat has left, egress returns the difference between its exact length and
@@ -987,7 +987,10 @@ traffic.
 In this release a round reads the link entry of every node in node order, free or not,
 then the head state of every queue of both pipes, then both lane copies of every queue's
 drain epoch, and does not yet visit the tail state RAM. ScrubPasses counts these rounds.
-The verification plan lists the missing coverage among its known issues.
+Link memory is not cleared at reset, so the entry of a node that has not been allocated
+since reset holds no valid code, and its scrub read can log a single-bit or double-bit
+error (code 1 or 2, unit 4) that leads to no quarantine. The verification plan lists
+both among its known issues.
 
 9.3 Quarantine
 --------------

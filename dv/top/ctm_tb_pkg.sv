@@ -229,6 +229,8 @@ package ctm_tb_pkg;
     real         next_due;
   endclass
 
+  typedef class tb_contain;
+
   // ---------------------------------------------------------------------------
   // Reference model and scoreboard
   // ---------------------------------------------------------------------------
@@ -261,6 +263,7 @@ package ctm_tb_pkg;
     longint          nodes_q_lo;
     longint          unplaced_nodes;
     tb_lossless      ll;
+    logic [63:0]     shadow_writes[$];
     int unsigned     lossless_drops;
     int unsigned     xoff_fails;
 
@@ -322,6 +325,9 @@ package ctm_tb_pkg;
     longint          in_bytes[NumPorts];
     longint          in_pkts[NumPorts];
 
+    // Queues under quarantine or flush
+    tb_contain       contain;
+
     function new();
       next_id         = 1;
       node_reserve    = 64;
@@ -345,6 +351,7 @@ package ctm_tb_pkg;
         gen[p].load       = 1.0;
         gen[p].stop_cycle = -1;
       end
+      contain = new();
     endfunction
 
     function void fail(string message);
@@ -360,7 +367,25 @@ package ctm_tb_pkg;
     endfunction
 
     // Register writes that the model mirrors
+    // The admission and XOFF registers are shadowed: a write waits in its
+    // shadow copy until Commit bit 0 is written, and a commit applies every
+    // waiting write at once.
+    function bit shadowed(logic [11:0] addr);
+      return (addr >= RegClassCfg && addr < RegEcnCfg + 4 * NumGroups) ||
+             addr == RegLossless || addr == RegNodeReserve || addr == RegNodeWater;
+    endfunction
+
     function void apb_written(logic [11:0] addr, logic [31:0] data);
+      if (shadowed(addr)) begin
+        shadow_writes.push_back({20'h0, addr, data});
+      end else if (addr == RegCommit && data[0]) begin
+        foreach (shadow_writes[i]) apply_config(shadow_writes[i][43:32], shadow_writes[i][31:0]);
+        shadow_writes.delete();
+        ll.cfg_changed_at = now;
+      end
+    endfunction
+
+    function void apply_config(logic [11:0] addr, logic [31:0] data);
       int unsigned g;
       g = (addr & 12'h07F) >> 2;
       if (addr >= RegClassCfg && addr < RegClassMin) begin
@@ -515,7 +540,7 @@ package ctm_tb_pkg;
       min_ok    = tb_lossless::tri_of(dhi + pkt.cells <= class_min[g], dlo + pkt.cells <= class_min[g]);
       shared_ok = tb_lossless::tri_of(dhi + pkt.cells <= limit_lo, dlo + pkt.cells <= limit_hi);
       head_ok   = ll.head_ok(h, pkt.cells);
-      pkt.head_left = longint'(ll.headroom[h]) - ll.head_used[h].hi - pkt.cells;
+      pkt.head_left = longint'(ll.headroom[h]) - ll.head_hi(h) - pkt.cells;
       pkt.row_mask  = ll.rows(is_lossless, node_ok, min_ok, shared_ok, head_ok);
       if ((pkt.row_mask & ~RowMaskAdmit) == 0) return VerdictAdmit;
       if ((pkt.row_mask & RowMaskAdmit) == 0) return VerdictDrop;
@@ -742,8 +767,11 @@ package ctm_tb_pkg;
         move_depth(pkt.queue, -longint'(pkt.cells), 0);
         used_lo -= pkt.cells;
       end
-      if (!pkt.dropped)
+      if (!pkt.dropped) begin
         ll.release_side(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells, 0);
+        ll.release_side(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells, 1);
+        ll.note_release(now, pkt.ingress_group(), pkt.cells);
+      end
     endfunction
 
     function void uncharge_hi(tb_pkt pkt);
@@ -758,8 +786,6 @@ package ctm_tb_pkg;
       if (pkt.dropped)
         ll.unwind(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells,
                   pkt.row_mask & RowMaskAdmit);
-      else
-        ll.release_side(pkt.queue, pkt.in_port, pkt.ingress_group(), pkt.cells, 1);
     endfunction
 
     // pfc_xoff_o as sampled at a rising edge
@@ -778,6 +804,7 @@ package ctm_tb_pkg;
       while (lagging.size() != 0 && lagging[0].left_cycle + ReleaseLag <= now) begin
         uncharge_hi(lagging.pop_front());
       end
+      ll.expire(now);
       for (int pipe = 0; pipe < NumPipes; pipe++)
         foreach (eop_pending[i]) if (eop_pending[i].pipe == pipe) admit(eop_pending[i]);
       eop_pending.delete();
@@ -850,6 +877,10 @@ package ctm_tb_pkg;
         fail($sformatf("%s: tdest %0d is not the queue's port", where, rx.tdest));
       if ((rx.tdest >> 1) != rx.pipe)
         fail($sformatf("%s: port %0d on the wrong pipe", where, rx.tdest));
+      if (contain.holds(rx.queue)) begin
+        contain.on_packet(this, rx, where);
+        return;
+      end
       if (pause[rx.queue >> QueueIndexWidth] &&
           expect_q.exists(rx.queue) && expect_q[rx.queue].items.size() != 0 &&
           expect_q[rx.queue].items[0].eop_cycle > pause_since[rx.queue >> QueueIndexWidth])
@@ -971,6 +1002,7 @@ package ctm_tb_pkg;
       int unsigned count;
       count = 0;
       foreach (expect_q[q]) begin
+        if (contain.holds(q)) continue;
         foreach (expect_q[q].items[i]) begin
           if (!admit_only || expect_q[q].items[i].verdict == VerdictAdmit) count++;
         end
@@ -981,6 +1013,10 @@ package ctm_tb_pkg;
     // Unsent expectations at the end are drops if the model allowed them
     function void finish_queues();
       foreach (expect_q[q]) begin
+        if (contain.holds(q)) begin
+          contain.discard_rest(this, q);
+          continue;
+        end
         while (expect_q[q].items.size() != 0) begin
           tb_pkt pkt;
           pkt = expect_q[q].items.pop_front();
@@ -1109,6 +1145,120 @@ package ctm_tb_pkg;
              (real'(clocks) * ClockNs);
     endfunction
   endclass
+
+  // ---------------------------------------------------------------------------
+  // Quarantined and flushed queues
+  // ---------------------------------------------------------------------------
+  // A queue held here may lose any of its admitted packets to a flush, but the
+  // packets that leave keep their order. Where its chain can break, one
+  // packet may end in an error EOP, and nothing of the queue follows it.
+  class tb_contain;
+    bit          held[int unsigned];
+    bit          may_break[int unsigned];
+    bit          none_leave[int unsigned];
+    bit          broken[int unsigned];
+    int unsigned flushed;
+    int unsigned left;
+    int unsigned err_eops;
+
+    function bit holds(int unsigned queue);
+      return held.exists(queue);
+    endfunction
+
+    function void hold(int unsigned queue, bit can_break = 0, bit nothing_leaves = 0);
+      held[queue]       = 1;
+      may_break[queue]  = can_break;
+      none_leave[queue] = nothing_leaves;
+    endfunction
+
+    function void on_packet(tb_model model, tb_rx rx, string where);
+      tb_list      list;
+      tb_pkt       pkt;
+      int unsigned seen_id;
+      int unsigned seen_index;
+
+      if (none_leave[rx.queue]) begin
+        model.fail($sformatf("%s: a packet of a flushed queue left", where));
+        return;
+      end
+      if (broken.exists(rx.queue)) begin
+        model.fail($sformatf("%s: a packet left after its queue's error EOP", where));
+        return;
+      end
+      if (!word_decode(rx.lines[0][63:0], seen_id, seen_index) || seen_index != 0) begin
+        model.fail($sformatf("%s: packet of a held queue not identified", where));
+        return;
+      end
+      if (!model.expect_q.exists(rx.queue)) begin
+        model.fail($sformatf("%s: no packet expected on this queue", where));
+        return;
+      end
+      list = model.expect_q[rx.queue];
+      while (list.items.size() != 0 && list.items[0].id != seen_id) begin
+        flushed++;
+        model.retire(list.items.pop_front());
+      end
+      if (list.items.size() == 0) begin
+        model.fail($sformatf("%s: pkt %0d is not expected, or out of order", where, seen_id));
+        return;
+      end
+
+      pkt = list.items.pop_front();
+      model.received++;
+      left++;
+      if (rx.err) begin
+        model.err_eops++;
+        err_eops++;
+        broken[rx.queue] = 1;
+        if (!may_break[rx.queue])
+          model.fail($sformatf("%s: error EOP on %s", where, pkt.describe()));
+      end else if (rx.length != pkt.length) begin
+        model.fail($sformatf("%s: length differs from %s", where, pkt.describe()));
+      end else begin
+        model.check_content(rx, pkt, where);
+      end
+      model.retire(pkt);
+    endfunction
+
+    // The flush has completed: what has not left never will
+    function void discard_rest(tb_model model, int unsigned queue);
+      if (!model.expect_q.exists(queue)) return;
+      while (model.expect_q[queue].items.size() != 0) begin
+        flushed++;
+        model.retire(model.expect_q[queue].items.pop_front());
+      end
+    endfunction
+
+    // Released: later packets are admitted by the normal rules
+    function void release_queue(tb_model model, int unsigned queue);
+      discard_rest(model, queue);
+      held.delete(queue);
+      may_break.delete(queue);
+      none_leave.delete(queue);
+      broken.delete(queue);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Scheduler expectations
+  // ---------------------------------------------------------------------------
+  // Shaper rate field for a rate in Gb/s, in 2^-16 bytes per clock
+  function automatic int unsigned shaper_field(real gbps);
+    return $rtoi(gbps * 21333.33 + 0.5);
+  endfunction
+
+  // Wire bytes a backlogged shaper passes in a number of clocks
+  function automatic real shaper_bytes(int unsigned field, longint clocks);
+    return real'(field) * real'(clocks) / 65536.0;
+  endfunction
+
+  // Share of each weight in a weighted round, weight 0 counting as 1
+  function automatic real weight_share(int unsigned weights[$], int unsigned index);
+    real total;
+    total = 0.0;
+    foreach (weights[i]) total += (weights[i] == 0) ? 1.0 : real'(weights[i]);
+    return ((weights[index] == 0) ? 1.0 : real'(weights[index])) / total;
+  endfunction
 
   tb_model model;
 

@@ -1,0 +1,461 @@
+// =============================================================================
+// tb_scn_sched.svh : fair sharing, class weights and shaper scenarios
+// =============================================================================
+
+  localparam int unsigned FairPktsA     = 14000;
+  localparam int unsigned FairPktsB     = 8000;
+  localparam int unsigned FairWindow    = 20000;
+  localparam real         ShareTol      = 0.02;
+  localparam int unsigned WeightWindow  = 8000;
+  localparam int unsigned ShapeWarmup   = 20000;
+  localparam int unsigned ShapeWindow   = 1000000;
+  localparam real         ShapeTol      = 0.01;
+  localparam int unsigned TabQuantum    = 0;
+
+  // ---------------------------------------------------------------------------
+  // Egress bytes per queue and per group
+  // ---------------------------------------------------------------------------
+  longint      pkt_bytes[NumPipes];
+  longint      group_wire[NumGroups];
+  longint      share_bytes[int unsigned];
+  longint      share_pkts[int unsigned];
+  bit          share_watch[int unsigned];
+  int unsigned share_limit;
+  int unsigned share_count;
+
+  initial begin
+    for (int pipe = 0; pipe < NumPipes; pipe++) pkt_bytes[pipe] = 0;
+    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
+    share_limit = 0;
+    share_count = 0;
+  end
+
+  always @(posedge clk) begin
+    int unsigned queue;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (partner_live && m_tvalid[pipe] === 1'b1 && m_tready[pipe] === 1'b1) begin
+        pkt_bytes[pipe] += $countones(m_tkeep[pipe]);
+        if (m_tlast[pipe] === 1'b1) begin
+          queue = m_tuser[pipe][QueueWidth-1:0];
+          group_wire[queue >> QueueIndexWidth] += pkt_bytes[pipe] + WireOverhead;
+          if (share_watch.exists(queue) && share_count < share_limit) begin
+            share_bytes[queue] += pkt_bytes[pipe];
+            share_pkts[queue]++;
+            share_count++;
+          end
+          pkt_bytes[pipe] = 0;
+        end
+      end
+    end
+  end
+
+  task automatic share_start(int unsigned queues[$], int unsigned limit);
+    share_watch.delete();
+    share_bytes.delete();
+    share_pkts.delete();
+    foreach (queues[i]) begin
+      share_watch[queues[i]] = 1;
+      share_bytes[queues[i]] = 0;
+      share_pkts[queues[i]]  = 0;
+    end
+    share_count = 0;
+    share_limit = limit;
+  endtask
+
+  task automatic share_wait(longint timeout);
+    longint start;
+    start = cycle;
+    while (share_count < share_limit && cycle - start < timeout) @(posedge clk);
+    if (share_count < share_limit)
+      model.fail($sformatf("%0d of %0d packets left the watched queues in %0d clocks",
+                           share_count, share_limit, timeout));
+  endtask
+
+  task automatic wait_ingress_idle();
+    while (!model.generators_done() || g_pipe[0].u_src.current != null ||
+           g_pipe[1].u_src.current != null)
+      @(posedge clk);
+  endtask
+
+  task automatic tab_write(int unsigned table_id, int unsigned index, logic [31:0] data);
+    logic [31:0] status;
+    apb_write(RegTabWdata, data);
+    apb_write(RegTabCtrl, 32'hC000_0000 | (table_id << 24) | index);
+    do apb_read(RegTabCtrl, status); while (status[31]);
+  endtask
+
+  function automatic void check_share(string what, longint bytes, longint total, real expected);
+    real share;
+    share = real'(bytes) / real'(total);
+    $display("[%0d] %s: %0d of %0d bytes, share %7.4f, expected %7.4f (%6.2f %%)", cycle, what,
+             bytes, total, share, expected, 100.0 * (share / expected - 1.0));
+    if (share > expected * (1.0 + ShareTol) || share < expected * (1.0 - ShareTol))
+      model.fail($sformatf("%s took a byte share of %6.4f, %6.4f expected within 2 %%", what,
+                           share, expected));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Two equal-weight queues, 65 and 128-byte packets
+  // ---------------------------------------------------------------------------
+  // Both queues are filled while their class is paused and then served
+  // together, so both stay backlogged over the whole window.
+  task automatic run_fair_share();
+    int unsigned qa;
+    int unsigned qb;
+    int unsigned group;
+    int unsigned sent_a;
+    longint      total;
+    logic [NumGroups-1:0] pause;
+
+    qa    = make_queue(0, 3, 10);
+    qb    = make_queue(0, 3, 11);
+    group = qa >> QueueIndexWidth;
+    pause = '0;
+    pause[group] = 1'b1;
+    pfc_pause = pause;
+    model.set_pause(pause);
+
+    for (int i = 0; i < FairPktsA; i++) model.send(65, qa, i % 2);
+    for (int i = 0; i < FairPktsB; i++) model.send(128, qb, 2 + i % 2);
+    wait_ingress_idle();
+    wait_clocks(500);
+    sent_a = model.accepted;
+    $display("[%0d] %0d packets queued, %0d dropped", cycle, model.accepted, model.dropped);
+
+    share_start('{qa, qb}, FairWindow);
+    pfc_pause = '0;
+    model.set_pause('0);
+    share_wait(400000);
+    total = share_bytes[qa] + share_bytes[qb];
+    $display("[%0d] first %0d packets: %0d of 65 bytes, %0d of 128 bytes", cycle, share_count,
+             share_pkts[qa], share_pkts[qb]);
+    if (share_pkts[qa] >= FairPktsA || share_pkts[qb] >= FairPktsB)
+      model.fail("a queue ran empty inside the window");
+    check_share("65-byte queue", share_bytes[qa], total, 0.5);
+    check_share("128-byte queue", share_bytes[qb], total, 0.5);
+    drain();
+    if (model.received != FairPktsA + FairPktsB)
+      model.fail($sformatf("%0d packets left, %0d sent", model.received, FairPktsA + FairPktsB));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Class weights 1:4:16 on one port
+  // ---------------------------------------------------------------------------
+  task automatic run_weights();
+    int unsigned weights[$] = '{1, 4, 16};
+    int unsigned counts[$]  = '{700, 2000, 7000};
+    int unsigned queues[$];
+    longint      total;
+    logic [NumGroups-1:0] pause;
+
+    pause = '0;
+    foreach (weights[c]) begin
+      queues.push_back(make_queue(1, c, 20 + c));
+      apb_write(RegClassCfg + 4 * (NumClasses + c), weights[c] << 8);
+      pause[NumClasses + c] = 1'b1;
+    end
+    commit_config();
+    pfc_pause = pause;
+    model.set_pause(pause);
+
+    foreach (counts[c])
+      for (int i = 0; i < counts[c]; i++) model.send(128, queues[c], (c + i) % NumPorts);
+    wait_ingress_idle();
+    wait_clocks(500);
+
+    share_start(queues, WeightWindow);
+    pfc_pause = '0;
+    model.set_pause('0);
+    share_wait(400000);
+    total = 0;
+    foreach (queues[c]) total += share_bytes[queues[c]];
+    foreach (queues[c]) begin
+      if (share_pkts[queues[c]] >= counts[c])
+        model.fail($sformatf("class %0d ran empty inside the window", c));
+      check_share($sformatf("class %0d weight %0d", c, weights[c]), share_bytes[queues[c]], total,
+                  weight_share(weights, c));
+    end
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shapers
+  // ---------------------------------------------------------------------------
+  // Class 1 of port 0 at 1 Gb/s with a 512-byte quantum and a 1 KB burst, class
+  // 4 of port 1 at 25 Gb/s, and port 2 at 99 Gb/s. Each is offered more than
+  // its rate for the whole window.
+  task automatic run_shaper();
+    int unsigned slow_group;
+    int unsigned mid_group;
+    int unsigned slow_queue;
+    int unsigned fields[3];
+    longint      start[3];
+    longint      passed[3];
+    real         expected;
+    string       names[3] = '{"class 1 of port 0", "class 4 of port 1", "port 2"};
+    longint      window;
+
+    window = ShapeWindow;
+    if ($test$plusargs("short")) window = 100000;
+    watchdog   = cycle + ShapeWarmup + window + 400000;
+    slow_queue = make_queue(0, 1, 7);
+    slow_group = 1;
+    mid_group  = NumClasses + 4;
+    fields     = '{shaper_field(1.0), shaper_field(25.0), shaper_field(99.0)};
+    tab_write(TabQuantum, slow_queue, 512);
+    apb_write(RegShapeRate + 8 * slow_group, fields[0]);
+    apb_write(RegShapeRate + 8 * slow_group + 4, 1024);
+    apb_write(RegShapeRate + 8 * mid_group, fields[1]);
+    apb_write(RegPortRate + 8 * 2, fields[2]);
+    commit_config();
+
+    model.gen[0].queues = '{slow_queue};
+    model.gen[0].sizes  = '{240};
+    model.gen[0].load   = 0.015;
+    model.gen[1].queues = '{make_queue(1, 4, 8)};
+    model.gen[1].sizes  = '{1500};
+    model.gen[1].load   = 0.3;
+    for (int p = 2; p < NumPorts; p++) begin
+      model.gen[p].sizes = '{1500};
+      model.gen[p].load  = (p == 2) ? 1.0 : 0.06;
+      for (int c = 0; c < 4; c++) model.gen[p].queues.push_back(make_queue(2, c, 40 + c));
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].stop_cycle = cycle + ShapeWarmup + window;
+      model.gen[p].next_due   = real'(cycle);
+    end
+
+    wait_clocks(ShapeWarmup);
+    start = '{group_wire[slow_group], group_wire[mid_group], egress_wire[2]};
+    wait_clocks(window);
+    passed = '{group_wire[slow_group] - start[0], group_wire[mid_group] - start[1],
+              egress_wire[2] - start[2]};
+    for (int s = 0; s < 3; s++) begin
+      expected = shaper_bytes(fields[s], window);
+      $display("[%0d] %s: %0d wire bytes in %0d clocks, %0.0f expected (%6.3f %%), %6.3f Gb/s",
+               cycle, names[s], passed[s], window, expected, 100.0 * (real'(passed[s]) / expected - 1.0),
+               real'(passed[s]) * 8.0 / (real'(window) * ClockNs));
+      if (real'(passed[s]) > expected * (1.0 + ShapeTol) ||
+          real'(passed[s]) < expected * (1.0 - ShapeTol))
+        model.fail($sformatf("%s passed %0d wire bytes, %0.0f expected within 1 %%", names[s],
+                             passed[s], expected));
+    end
+
+    // Shapers off to empty the backlog
+    apb_write(RegShapeRate + 8 * slow_group, 0);
+    apb_write(RegShapeRate + 8 * mid_group, 0);
+    apb_write(RegPortRate + 8 * 2, 0);
+    commit_config();
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shadowed registers
+  // ---------------------------------------------------------------------------
+  // Writes a 1 to Commit. Tests that only need their settings in force
+  // tolerate a block without the register and say so.
+  task automatic commit_config(bit strict = 0);
+    logic [31:0] unused;
+    logic        err;
+    apb_access(1'b1, RegCommit, 32'h1, unused, err);
+    if (err && strict) model.fail("the Commit write returned pslverr");
+    else if (err) $display("[%0d] Commit is not mapped, settings applied as written", cycle);
+  endtask
+
+  // A class shaper is written during traffic. Until the commit the class runs
+  // at the offered rate, with Commit bit 1 set and the shadow copy read back,
+  // and after it the class runs at the new rate.
+  localparam int unsigned ShadowPhase = 40000;
+
+  task automatic run_shadow();
+    int unsigned group;
+    int unsigned field;
+    logic [31:0] data;
+    longint      mark;
+    real         rate_old;
+    real         rate_new;
+    real         expected;
+
+    group = 5;
+    field = shaper_field(5.0);
+    model.gen[0].enable     = 1;
+    model.gen[0].load       = 0.2;
+    model.gen[0].sizes      = '{1500};
+    model.gen[0].queues     = '{make_queue(0, 5, 3), make_queue(0, 5, 4)};
+    model.gen[0].stop_cycle = cycle + 2 * ShadowPhase + 2000;
+    model.gen[0].next_due   = real'(cycle);
+    wait_clocks(2000);
+
+    apb_write(RegShapeRate + 8 * group, field);
+    apb_read(RegShapeRate + 8 * group, data);
+    if (data[21:0] != field)
+      model.fail($sformatf("ShapeRate reads 0x%08h, the shadow copy 0x%06h expected", data, field));
+    apb_read(RegCommit, data);
+    if (data[1:0] != 2'b10)
+      model.fail($sformatf("Commit reads 0x%08h with a write pending, bit 1 expected", data));
+    mark = group_wire[group];
+    wait_clocks(ShadowPhase / 2);
+    rate_old = real'(group_wire[group] - mark) * 8.0 / (real'(ShadowPhase / 2) * ClockNs);
+
+    commit_config(1);
+    apb_read(RegCommit, data);
+    if (data[1:0] != 2'b00)
+      model.fail($sformatf("Commit reads 0x%08h after the commit, 0 expected", data));
+    wait_clocks(2000);
+    mark = group_wire[group];
+    wait_clocks(ShadowPhase);
+    rate_new = real'(group_wire[group] - mark) * 8.0 / (real'(ShadowPhase) * ClockNs);
+    expected = shaper_bytes(field, ShadowPhase) * 8.0 / (real'(ShadowPhase) * ClockNs);
+    $display("[%0d] class 5 of port 0: %6.2f Gb/s before the commit, %6.2f after, %6.2f expected",
+             cycle, rate_old, rate_new, expected);
+    if (rate_old < 15.0)
+      model.fail($sformatf("the class ran at %5.2f Gb/s before the commit, the 20 offered expected",
+                           rate_old));
+    if (rate_new > expected * 1.02 || rate_new < expected * 0.98)
+      model.fail($sformatf("the class ran at %5.2f Gb/s after the commit, %5.2f expected",
+                           rate_new, expected));
+    apb_write(RegShapeRate + 8 * group, 0);
+    commit_config(1);
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Per-queue counters
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TabEnqPkts   = 8;
+  localparam int unsigned TabEnqBytes  = 9;
+  localparam int unsigned TabDropPkts  = 10;
+  localparam int unsigned TabDropBytes = 11;
+  localparam int unsigned TabEcnPkts   = 12;
+
+  longint left_pkts[int unsigned];
+  longint left_bytes[int unsigned];
+  longint left_ecn[int unsigned];
+  longint left_run[NumPipes];
+
+  initial for (int pipe = 0; pipe < NumPipes; pipe++) left_run[pipe] = 0;
+
+  always @(posedge clk) begin
+    int unsigned queue;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (partner_live && m_tvalid[pipe] === 1'b1 && m_tready[pipe] === 1'b1) begin
+        left_run[pipe] += $countones(m_tkeep[pipe]);
+        if (m_tlast[pipe] === 1'b1) begin
+          queue = m_tuser[pipe][QueueWidth-1:0];
+          if (!left_pkts.exists(queue)) begin
+            left_pkts[queue]  = 0;
+            left_bytes[queue] = 0;
+            left_ecn[queue]   = 0;
+          end
+          left_pkts[queue]++;
+          left_bytes[queue] += left_run[pipe];
+          if (m_tuser[pipe][QueueWidth]) left_ecn[queue]++;
+          left_run[pipe] = 0;
+        end
+      end
+    end
+  end
+
+  task automatic tab_read(int unsigned table_id, int unsigned index, output longint value,
+                          output bit restarted);
+    logic [31:0] status;
+    logic [31:0] low;
+    logic [31:0] high;
+    apb_write(RegTabCtrl, 32'h8000_0000 | (table_id << 24) | index);
+    do apb_read(RegTabCtrl, status); while (status[31]);
+    apb_read(RegTabRdata, low);
+    apb_read(RegTabRdataHi, high);
+    value     = {12'b0, high[19:0], low};
+    restarted = high[31];
+  endtask
+
+  // Packets of both pipes end together on one paused queue whose threshold
+  // is low, so both pipes drop and mark on it in the same clocks. Expected
+  // counts come from the packets sent and the packets seen leaving.
+  task automatic run_counters();
+    int unsigned queues[$];
+    int unsigned hot;
+    int unsigned group;
+    int unsigned tables[5] = '{TabEnqPkts, TabEnqBytes, TabDropPkts, TabDropBytes, TabEcnPkts};
+    string       names[5]  = '{"CntEnqPkts", "CntEnqBytes", "CntDropPkts", "CntDropBytes",
+                               "CntEcnPkts"};
+    longint      expected[5];
+    longint      value;
+    bit          restarted;
+    int unsigned same_clock;
+    tb_pkt       pkt;
+    tb_pkt       pair[2];
+    logic [NumGroups-1:0] pause;
+    longint      due;
+
+    hot   = make_queue(2, 6, 33);
+    group = hot >> QueueIndexWidth;
+    queues = '{hot, make_queue(1, 6, 34), make_queue(3, 2, 35), make_queue(0, 0, 36)};
+    apb_write(RegClassCfg + 4 * group, 32'h0000_0108);
+    apb_write(RegEcnCfg + 4 * group, 32'h8005_0020);
+    commit_config();
+    pause = '0;
+    pause[group] = 1'b1;
+    pfc_pause = pause;
+    model.set_pause(pause);
+
+    // Pairs from ingress ports 0 and 2, one per pipe, with equal length and time
+    due = cycle + 20;
+    for (int i = 0; i < 240; i++) begin
+      for (int k = 0; k < 2; k++) begin
+        pair[k] = model.make(257, hot, 2 * k);
+        pair[k].ect = (i % 5) != 4;
+        model.push(pair[k], due);
+      end
+      due += 24;
+    end
+    for (int i = 0; i < 60; i++) begin
+      pkt = model.make(64 + 23 * i, queues[1 + i % 3], 1 + 2 * (i % 2));
+      pkt.ect = 1;
+      model.push(pkt, cycle + 20 + 90 * i);
+    end
+    wait_ingress_idle();
+    wait_clocks(500);
+    pfc_pause = '0;
+    model.set_pause('0);
+    drain();
+
+    same_clock = 0;
+    foreach (model.by_id[id])
+      foreach (model.by_id[other])
+        if (other > id && model.by_id[id].queue == hot && model.by_id[other].queue == hot &&
+            model.by_id[id].eop_cycle == model.by_id[other].eop_cycle &&
+            model.by_id[id].pipe != model.by_id[other].pipe)
+          same_clock++;
+    $display("[%0d] %0d pairs of packets ended on both pipes in one clock to queue 0x%04h", cycle,
+             same_clock, hot);
+    if (same_clock == 0) model.fail("no two packets of both pipes ended in one clock");
+
+    foreach (queues[i]) begin
+      expected = '{0, 0, 0, 0, 0};
+      foreach (model.by_id[id]) begin
+        pkt = model.by_id[id];
+        if (pkt.queue == queues[i] && pkt.err_kind == ErrKindNone && pkt.eop_cycle > 0) begin
+          expected[2]++;
+          expected[3] += pkt.length;
+        end
+      end
+      if (left_pkts.exists(queues[i])) begin
+        expected[0] = left_pkts[queues[i]];
+        expected[1] = left_bytes[queues[i]];
+        expected[4] = left_ecn[queues[i]];
+      end
+      expected[2] -= expected[0];
+      expected[3] -= expected[1];
+      for (int t = 0; t < 5; t++) begin
+        tab_read(tables[t], queues[i], value, restarted);
+        $display("[%0d] queue 0x%04h %-12s %0d, expected %0d", cycle, queues[i], names[t], value,
+                 expected[t]);
+        if (value != expected[t] || restarted)
+          model.fail($sformatf("queue 0x%04h %s reads %0d (restarted %0b), %0d expected",
+                               queues[i], names[t], value, restarted, expected[t]));
+      end
+    end
+    if (left_pkts[hot] == 0 || left_ecn[hot] == 0) model.fail("the hot queue passed no marked packet");
+  endtask
