@@ -500,6 +500,6 @@ The stranded-buffer check counts the nodes of       Node frees are not seen at t
 wholly written packets in the newest chain of each  the figure is a lower bound of the block's
 queue                                               own
 The interface specification does not tie the LFSR   ``ecn_rate`` accepts one offset from the
-value of an ECN decision to a clock                 last beat that explains every decision (6
+value of an ECN decision to a clock                 last beat that explains every decision (7
                                                     clocks in builds S and D)
 ==================================================  ==========================================
