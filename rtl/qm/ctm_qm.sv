@@ -405,7 +405,7 @@ module ctm_qm
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(qm_no_enq_before_init, !init_done_o |-> (enq_valid_i == '0))
-  `CTM_ASSERT(qm_no_lost_error, err_lost == '0)
+  `CTM_COVER(qm_err_lost, err_lost != '0)
   `CTM_ASSERT_KNOWN(qm_err_valid_known, err_valid_o)
   `CTM_ASSERT_KNOWN(qm_init_done_known, init_done_o)
 

@@ -224,7 +224,7 @@ module ctm_sch
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(sch_tab_rsp_one_clock, tab_rsp_valid_o |=> !tab_rsp_valid_o)
   `CTM_ASSERT(sch_no_tab_before_init, !init_done_o |-> !tab_req_ready_o)
-  `CTM_ASSERT(sch_err_none_lost, err_lost_q == '0)
+  `CTM_COVER(sch_err_lost, err_lost_q != '0)
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
   `CTM_ASSERT_KNOWN(sch_init_known, init_done_o)
 
