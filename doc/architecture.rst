@@ -503,15 +503,17 @@ array. The macros are the following:
 * ``ctm_ram_1rw`` maps to ``fakeram7`` (64x28, 256x32, 128x64, 2048x39 or 256x256),
   which is one-port with no write mask.
 
-The platform ships no behavioural models that match these macros, so ``syn/models``
-holds models with the behaviour the wrappers rely on. A register file read of the
+The platform's Verilog models do not match these macros (its register file model has one
+port, and its RAM model ORs the write data into the word), so ``syn/models`` holds
+models with the behaviour the wrappers rely on. A register file read of the
 address written on the same edge returns the old word, and a single-port output holds
 through writes and idle clocks. ``make unit T=ram_macro`` runs both wrappers, tiled from
 these models, against a reference model for seven shapes.
 
-What each RAM became is given in the following table. An entry reads as instances x
-words x bits, then rows x columns of tiles. ``rf`` is ``fakeregfile`` and ``ram`` is
-``fakeram7``, and flops means that the array holds 4,096 bits or fewer.
+What each RAM of the present RTL becomes is given in the following table. An entry
+reads as instances x words x bits, then rows x columns of tiles. ``rf`` is
+``fakeregfile`` and ``ram`` is ``fakeram7``, and flops means that the array holds 4,096
+bits or fewer.
 
 =============================  ===========  ======================  ====================  ====================
 RAM                            Macro        Build D                 Build S               Build PnR
@@ -523,23 +525,26 @@ Link memory                    rf 128x64    16 x 32,768x120: 256x2  16 x 512x114
 Tail state                     rf 128x64    16 x 4,096x134: 32x3    16 x 4,096x121: 32x2  4 x 1,024x123: 8x2
 Tail state tags                rf 128x64    8 x 4,096x4: 32x1       8 x 4,096x4: 32x1     flops
 Drain epochs                   rf 128x64    8 x 4,096x6: 32x1       8 x 4,096x6: 32x1     flops
-Head state                     rf 128x64    4 x 4,096x186: 32x3     4 x 4,096x162: 32x3   4 x 256x166: 2x3
+Head state                     rf 128x64    4 x 4,096x187: 32x3     4 x 4,096x163: 32x3   4 x 256x167: 2x3
 Linked counts, read copy       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
 Linked counts, update copy     rf 128x64    8 x 4,096x24: 32x1      8 x 4,096x18: 32x1    8 x 256x19: 2x1
 Committed counts, read copy    rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
 Committed counts, update copy  rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
 Fresh-head flags               rf 128x64    8 x 4,096x20: 32x1      8 x 4,096x14: 32x1    flops
-Admission charge owners        rf 128x64    8 x 4,096x115: 32x2     8 x 4,096x85: 32x2    2 x 1,024x90: 8x2
-Admission charge copies        rf 128x64    16 x 4,096x23: 32x1     16 x 4,096x17: 32x1   4 x 1,024x18: 8x1
-Admission release owners       rf 128x64    4 x 4,096x115: 32x2     4 x 4,096x85: 32x2    2 x 512x90: 4x2
-Admission release copies       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    4 x 512x18: 4x1
-Free bitmaps                   rf 128x64    64 x 512x64: 4x1        flops                 flops
+Admission charge owners        rf 128x64    8 x 4,096x309: 32x5     8 x 4,096x230: 32x4   2 x 1,024x243: 8x4
+Admission charge words         rf 128x64    8 x 4,096x309: 32x5     8 x 4,096x230: 32x4   4 x 512x243: 4x4
+Admission charge totals        rf 128x64    16 x 4,096x29: 32x1     16 x 4,096x23: 32x1   4 x 1,024x24: 8x1
+Admission release owners       rf 128x64    4 x 4,096x309: 32x5     4 x 4,096x230: 32x4   2 x 512x243: 4x4
+Admission release totals       rf 128x64    8 x 4,096x29: 32x1      8 x 4,096x23: 32x1    4 x 512x24: 4x1
+Quarantine flags               rf 128x64    8 x 4,096x4: 32x1       8 x 4,096x4: 32x1     flops
+Free bitmaps                   rf 128x64    64 x 512x137: 4x3       flops                 flops
 Scheduler deficit at issue     rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
 Scheduler deficit corrections  rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
 Scheduler queue state          rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
 Scheduler quanta               rf 128x64    4 x 4,096x18: 32x1      4 x 4,096x18: 32x1    4 x 256x18: 2x1
 Scheduler list A links         rf 128x64    2 x 8,192x14: 64x1      2 x 8,192x14: 64x1    2 x 512x10: 4x1
 Scheduler list B links         rf 128x64    2 x 8,192x14: 64x1      2 x 8,192x14: 64x1    2 x 512x10: 4x1
+Scheduler pause cap releases   rf 128x64    2 x 256x24: 2x1         2 x 256x24: 2x1       2 x 256x24: 2x1
 Read reorder banks             rf 128x64    16 x 128x256: 1x4       16 x 128x256: 1x4     16 x 128x256: 1x4
 Read reorder records           rf 128x64    2 x 128x43: 1x1         2 x 128x37: 1x1       2 x 128x34: 1x1
 Read record queue              rf 128x64    2 x 256x73: 2x2         2 x 256x67: 2x2       2 x 256x64: 2x1
@@ -549,3 +554,52 @@ Build S bank groups            ram 2048x39  none                    64 x 8,192x2
 FIFOs and the charge tables stay in flops in every build. In build D the link memory
 needs a 256-to-1 read multiplexer per bit after the macros, because the deepest 1R1W
 macro of the platform has 128 words. A two-port SRAM of 32K words would remove it.
+
+13.2 Results
+------------
+
+The figures measured by ``make synth`` for each build are given in the following table.
+Area includes the macros at their library area, and a failing endpoint is a register or
+macro input with negative setup slack at the slow corner. Run time and memory are those
+of the flow's synthesis step.
+
+========  ==========  ==========  ======  ===========  ==========  ==================
+Build     Cells       Area (mm2)  Macros  Worst slack  Failing     Run time, peak
+                                          (ps)         endpoints   memory
+========  ==========  ==========  ======  ===========  ==========  ==================
+D         3,329,871   4.44        15,042  -26,350      366,251     30 min, 9.6 GiB
+S         2,623,186   7.97        8,002   -22,181      190,313     25 min, 7.3 GiB
+PnR       2,672,072   12.60       4,710   -1,466       24,644      25 min, 7.0 GiB
+========  ==========  ==========  ======  ===========  ==========  ==================
+
+The cells, area in thousands of um2 and worst setup slack of each unit are given in the
+following table. A unit's figures cover all its instances and submodules, the RAM wrappers
+included, and its slack is that of the worst path that ends in it.
+
+=================  =========  =======  =======  =======  =======  =======  =========  ========  =========
+Unit               Cells D    Area D   Slack D  Cells S  Area S   Slack S  Cells PnR  Area PnR  Slack PnR
+=================  =========  =======  =======  =======  =======  =======  =========  ========  =========
+``ctm_ing``        92,891     47.3     -799     92,674   47.3     -785     92,397     47.3      -758
+``ctm_adm``        176,693    441.3    -12,132  134,775  436.9    -12,132  34,856     30.7      291
+``ctm_bufm``       293,244    104.5    -326     383,735  51.9     -225     594,186    80.2      -253
+``ctm_qm``         1,776,356  3,463.1  -26,350  665,014  993.2    -22,181  727,624    207.1     -113
+``ctm_wr``         163,312    51.9     -2,517   158,594  51.1     -2,508   158,197    51.1      765
+``ctm_sch``        342,548    254.4    -5,471   342,496  254.4    -5,563   86,531     24.3      -654
+``ctm_rd``         384,131    68.4     12       372,526  67.1     247      374,389    66.1      224
+``ctm_egr``        55,137     7.9      1,261    53,092   7.5      1,101    52,917     7.5       1,126
+``ctm_csr``        15,830     2.3      1,296    15,524   2.2      1,304    17,832     2.6       1,318
+``ctm_ras``        27,468     3.4      146      24,666   2.9      49       28,168     3.0       84
+``ctm_sram_chan``  none                         378,241  6,055.6  -153     503,082    12,081.1  -1,466
+Core glue          2,099      0.2      1,913    1,849    0.2      2,190    1,893      0.2       2,186
+Top and ports      162        0.0      875      0        0.0      843      0          0.0       856
+=================  =========  =======  =======  =======  =======  =======  =========  ========  =========
+
+Most failing endpoints are macro inputs (351,296 of 366,251 in build D, 173,456 of
+190,313 in build S, 13,134 of 24,644 in build PnR). Synthesis maps each kept module
+alone and assumes one standard load on each output, so it buffers neither the 5 fF macro
+inputs, which a tiled RAM of 32 rows puts on one net 32 times or more, nor a net that
+fans out inside the next unit. Those nets reach slews of several nanoseconds, which
+layout buffering is expected to remove, and no layout has run yet. Of the paths traced,
+one fails on logic depth alone, from the link bank counts of ``ctm_qm`` to the free node
+total of ``ctm_bufm``. The known issues of the verification plan list the worst path of
+every unit, with its cause where it was traced.

@@ -272,29 +272,52 @@ A queue that rejoins in the clock in which another  List A takes one push per cl
 queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
-No synthesis or layout run (``make synth``,         Not built; timing of every stage is
-``make pnr``)                                       estimated only
-The free-node proof is bounded at 18 clocks, and    Unbounded runs did not finish; see the
-the read path proof covers the reorder buffer       formal document
-alone
-The queue manager pipeline model is bounded at 16   The full search did not finish in five
-clocks                                              minutes; see the model document
-One queue fed 64-byte frames at line rate is        ``port_isolation`` fails on it. By
-served at 66 Gb/s, eight queues reach 100 Gb/s      reasoning, not yet by a run: eight packets
-(``make test``)                                     of a queue share a node in one channel,
-                                                    and 64-byte frames need 1.16 read beats
-                                                    per clock from it against one, plus the
-                                                    writes
-Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
-                                                    proof has finished
-Cover points ``deq_err_lost``,                      No test reaches them
-``exec_drain_release`` and ``lookup_head_bypass``
-are not hit
-Bit flips in the on-chip RAM models, port flush,    No test yet; the recovery features are
-the stranded-buffer bound and the lossless incast   reachable from APB, the flips need
-are not tested at the top level                     internal hooks
-Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
-against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
-RTL is not run through ``verible-verilog-format``   Its default output removes the column
-                                                    alignment of the house style
+No layout run (``make pnr``)                        Not built
+Setup fails at the slow corner before layout        Synthesis leaves nets to macro pins and
+(``make synth``): worst slack -26,350 ps in build   nets that cross a kept unit boundary
+D, -22,181 ps in S and -1,466 ps in PnR, with       unbuffered, and most failing endpoints are
+366,251, 190,313 and 24,644 failing endpoints       macro inputs. The rows below give the
+                                                    worst path of each unit
+``ctm_qm`` tail state: ``u_tail.u_state`` write     Not traced. The write code of
+stage (``wr_err_addr_o`` register) to the data      ``ctm_ram_2r2w_lvt`` feeds four banks of
+macros' ``wdata_in``, -22,181 ps (S)                two 32-row copies each
+``ctm_qm`` tail state:                              Not traced. The register selects the write
+``u_tail.u_state.init_busy_q`` to the data macros'  index and code of every bank, copy and row
+``waddr_in``, -26,350 ps (D)                        of ``ctm_ram_2r2w_lvt``
+``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    Not traced. The request selects among
+link request stage ``s1_entry_q``, -22,340 ps (D)   reads of the 256-row link RAMs of build D
+``ctm_qm`` dequeue: ``u_sch`` operation FIFO read   Not traced. The path crosses from
+pointer to ``u_lookup.f1_commit_inc_q``, -19,331    ``ctm_sch`` and passes the 32-row count
+ps (S)                                              RAMs
+``ctm_qm`` link: bank count ``count_q`` to the      A net of 113 loads with an 825 ps slew
+bank write queue ``queue_q``, -113 ps (PnR)
+``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   Not traced. The queue number addresses
+the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
+-12,132 ps (D)
+``ctm_sch``: ``b_push_class`` to the quantum RAM    In PnR one net of 21 loads into the
+``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  arbiter has a 1.2 ns slew. S is not traced
+-5,471 ps (D), -654 ps (PnR)
+``ctm_wr``: ``u_rob.commit_o`` back to itself,      Not traced. It meets timing in PnR
+-2,508 ps (S), -2,517 ps (D)
+``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)
+(``stg_rd_line_o``) to ``rd_hit_data_q``, -785 ps   across the unit boundary, and the logic
+(S), -799 ps (D), -758 ps (PnR)                     after it takes 0.43 ns
+``ctm_bufm``: ``u_qm.u_link`` bank count to         Logic depth: link acceptance, enqueue, the
+``free_nodes_o``, -225 ps (S), -253 ps (PnR), -326  channel counts and the free total adder in
+ps (D)                                              one clock, about 60 cells with no slow net
+``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
+bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
+(PnR)                                               encoding fit
+``make format`` flags 71 of 80 RTL files            Verible cannot align parameters, typedefs
+                                                    and declarations of several names in a
+                                                    module body, and it pads packed
+                                                    dimensions. The tree is not reformatted
 ==================================================  ==========================================
+
+9. Synthesis
+============
+
+``make synth`` last ran on 20 December 2026, from 16:09 to 17:37 UTC, on the content of
+commit ``9eb79c3``. That commit holds the RTL of ``main`` at ``69af8f5`` with the RAM
+macro mapping, so RTL landed after it has not been synthesized. The figures are given in
+the architecture document, section 13, and the failing paths in the known issues above.

@@ -148,10 +148,18 @@ def report_build(work, build):
     print("macros: " + (", ".join(f"{count} {macro}" for macro, count in
                                   sorted(all_macros.items())) or "none"))
 
+    # Bits of one bus and tiles of one RAM count as one path
     print("worst paths per unit (slack ps, start, end)")
     for name in sorted(by_unit, key=lambda unit: min(path[0] for path in by_unit[unit])):
-        for slack, start, end in sorted(by_unit[name])[:WORST_PER_UNIT]:
+        shown = set()
+        for slack, start, end in sorted(by_unit[name]):
+            key = (re.sub(r"\[\d+\]", "[]", start), re.sub(r"\[\d+\]", "[]", end))
+            if key in shown:
+                continue
+            shown.add(key)
             print(f"  {name:<10} {slack:>8.0f}  {start}  ->  {end}")
+            if len(shown) == WORST_PER_UNIT:
+                break
     print()
 
 

@@ -78,10 +78,17 @@ bytes of overhead per frame).
 | Line and branch coverage, build S | 97.7 % and 97.5 % | 90 % | `make coverage` |
 | Cover points hit | 53 of 56 | 56 | `make coverage` |
 | Mutants killed | 25 of 30, 2 waived, 3 listed | 30 | `make mutants` |
+| Synthesis, build D / S / PnR: cells | 3,329,871 / 2,623,186 / 2,672,072 | – | `make synth` |
+| Synthesis, build D / S / PnR: area with macros | 4.44 / 7.97 / 12.60 mm² | – | `make synth` |
+| Worst setup slack before layout, slow corner, D / S / PnR | -26,350 / -22,181 / -1,466 ps | ≥ 0 (miss) | `make synth` |
 
 Build D misses line rate at every size. The read latency and outstanding-burst limits of
 the memory bound it, as the architecture's budget shows for small frames, and the
 measured small-frame figures are about half of that budget's estimate.
+
+The synthesis figures are those of the netlist before layout, in which nets to macro
+pins and nets between units are not yet buffered. Most failing endpoints are macro
+inputs, and the known-issues list gives the worst path of each unit.
 
 ## Repository
 
@@ -92,6 +99,7 @@ measured small-frame figures are about half of that budget's estimate.
 | `doc/` | Interface specification, architecture, design review, verification plan, protocol models |
 | `model/` | Murphi models of the buffer lifecycle and the queue manager pipelines |
 | `sw/` | C register header |
+| `syn/` | Synthesis flow configuration, constraints, macro list and simulation models, timing script and report |
 
 ## Use
 
@@ -104,4 +112,6 @@ release is built.
 
 The file lists `rtl/ctm_d.f`, `rtl/ctm_s.f` and `rtl/ctm_pnr.f` select the build by its
 configuration package. The PnR list shrinks the design to 1,024 queues and 16K nodes.
-Synthesis and layout targets are not provided in this release.
+`make synth` synthesizes the three builds for ASAP7 with the OpenROAD flow's synthesis
+step and times them with OpenSTA (architecture document, section 13). A layout target is
+not provided in this release.
