@@ -77,6 +77,7 @@ module ctm_core
   logic         bufm_init_done;
   logic         qm_init_done;
   logic         sch_init_done;
+  logic         cnt_init_done;
 
   logic         [NumPipes-1:0] adm_req_valid;
   adm_req_t     [NumPipes-1:0] adm_req;
@@ -87,14 +88,13 @@ module ctm_core
   adm_rel_t     [NumPipes-1:0] adm_rel;
 
   logic         [NumPipes-1:0] node_ret_valid;
-  cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
-  adm_stat_t                   adm_stat;
-  logic                        adm_flush_ready;
-  logic                        unused_cnt_evt;
-
-  assign unused_cnt_evt = ^{adm_cnt_evt, adm_flush_ready};
   node_res_t    [NumPipes-1:0] node_ret;
   node_count_t                 free_nodes;
+
+  // Admission hooks
+  cnt_evt_t     [NumPipes-1:0] adm_cnt_evt;
+  adm_stat_t                   adm_stat;
+  logic         [NumPipes-1:0] stg_rd_err;
 
   logic         [NumPipes-1:0] alloc_valid;
   node_t        [NumPipes-1:0] alloc_node;
@@ -152,12 +152,24 @@ module ctm_core
   logic                        scrub_req_valid;
   node_t                       scrub_req_node;
   logic                        scrub_req_ready;
+  logic         [NumPipes-1:0] scrub_head_valid;
+  logic [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index;
+  logic         [NumPipes-1:0] scrub_head_ready;
+  logic                        scrub_epoch_valid;
+  queue_t                      scrub_epoch_queue;
+  logic                        scrub_epoch_lane;
+  logic                        scrub_epoch_ready;
 
   logic                        tab_req_valid;
   tab_req_t                    tab_req;
   logic                        tab_req_ready;
   logic                        tab_rsp_valid;
   logic [31:0]                 tab_rsp;
+  logic                        cnt_req_valid;
+  logic                        cnt_req_ready;
+  logic                        cnt_rsp_valid;
+  logic [63:0]                 cnt_rsp;
+  logic                        cnt_err_lost;
 
   logic [NumChannels-1:0]      stack_lost;
   logic [15:0]                 stack_rebuilds;
@@ -165,10 +177,6 @@ module ctm_core
   err_evt_t [NumErrSources-1:0] err;
 
   // Sources without events of their own
-  assign err_valid[UnitRas]  = 1'b0;
-  assign err[UnitRas]        = '0;
-  assign err_valid[UnitCsr]  = 1'b0;
-  assign err[UnitCsr]        = '0;
   assign err_valid[UnitSram] = sram_err_valid_i;
   assign err[UnitSram]       = sram_err_i;
 
@@ -186,6 +194,9 @@ module ctm_core
   flush_ret_t                  flush_ret;
   logic                        flush_ret_ready;
   logic                        qm_err_lost;
+  logic                        unit_err_lost;
+
+  assign unit_err_lost = qm_err_lost || cnt_err_lost;
   logic                        cause_valid;
   qm_cause_t                   cause;
   logic                        cause_ready;
@@ -220,7 +231,8 @@ module ctm_core
   logic units_ready;
   logic init_done_q;
 
-  assign units_ready = adm_init_done && bufm_init_done && qm_init_done && sch_init_done;
+  assign units_ready = adm_init_done && bufm_init_done && qm_init_done && sch_init_done &&
+                       cnt_init_done;
 
   // Partners leave reset in the clock that ingress opens, so no transfer from
   // before the reset can meet the reinitialized state.
@@ -259,6 +271,7 @@ module ctm_core
       .stg_rd_en_i     (stg_rd_en[pipe]),
       .stg_rd_line_i   (stg_rd_line[pipe]),
       .stg_rd_data_o   (stg_rd_data[pipe]),
+      .stg_rd_err_o    (stg_rd_err[pipe]),
       .stg_done_i      (stg_done[pipe]),
       .err_valid_o     (err_valid[UnitIng0 + pipe]),
       .err_o           (err[UnitIng0 + pipe])
@@ -278,9 +291,9 @@ module ctm_core
     .node_ret_valid_i (node_ret_valid),
     .node_ret_i       (node_ret),
     .free_nodes_i     (free_nodes),
-    .quar_i           ('0),
-    .flush_ret_i      ('0),
-    .flush_ret_ready_o (adm_flush_ready),
+    .quar_i           (quar),
+    .flush_ret_i      (flush_ret),
+    .flush_ret_ready_o (flush_ret_ready),
     .pfc_xoff_o       (pfc_xoff_o),
     .cnt_evt_o        (adm_cnt_evt),
     .stat_o           (adm_stat),
@@ -359,6 +372,13 @@ module ctm_core
     .scrub_req_valid_i   (scrub_req_valid),
     .scrub_req_node_i    (scrub_req_node),
     .scrub_req_ready_o   (scrub_req_ready),
+    .scrub_epoch_valid_i (scrub_epoch_valid),
+    .scrub_epoch_queue_i (scrub_epoch_queue),
+    .scrub_epoch_lane_i  (scrub_epoch_lane),
+    .scrub_epoch_ready_o (scrub_epoch_ready),
+    .scrub_head_valid_i  (scrub_head_valid),
+    .scrub_head_index_i  (scrub_head_index),
+    .scrub_head_ready_o  (scrub_head_ready),
     .ctl_valid_i         (ctl_valid),
     .ctl_i               (ctl),
     .ctl_ready_o         (ctl_ready),
@@ -394,6 +414,7 @@ module ctm_core
     .stg_rd_en_o    (stg_rd_en),
     .stg_rd_line_o  (stg_rd_line),
     .stg_rd_data_i  (stg_rd_data),
+    .stg_rd_err_i   (stg_rd_err),
     .stg_done_o     (stg_done),
     .commit_valid_o (commit_valid),
     .commit_o       (commit),
@@ -509,6 +530,9 @@ module ctm_core
     logic [NumPipes-1:0] ar_grant;
     logic                ar_grant_idx;
     logic                ar_grant_valid;
+    logic                ar_hold_q;
+    logic                ar_hold_idx_q;
+    logic                ar_idx;
     pipe_t               r_pipe;
 
     ctm_rr_arb #(
@@ -517,16 +541,34 @@ module ctm_core
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .req_i         ({rd_ar_valid[1][chan], rd_ar_valid[0][chan]}),
-      .advance_i     (ar_ready_i[chan]),
+      .advance_i     (ar_ready_i[chan] && (ar_idx == ar_grant_idx)),
       .grant_o       (ar_grant),
       .grant_idx_o   (ar_grant_idx),
       .grant_valid_o (ar_grant_valid)
     );
 
-    assign ar_valid_o[chan]     = ar_grant_valid;
-    assign ar_o[chan]           = rd_ar[ar_grant_idx][chan];
-    assign rd_ar_ready[0][chan] = ar_grant[0] && ar_ready_i[chan];
-    assign rd_ar_ready[1][chan] = ar_grant[1] && ar_ready_i[chan];
+    // A presented AR keeps the port until it is taken, so a request of the
+    // other pipe that gains priority meanwhile cannot change the payload
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ar_hold_q     <= 1'b0;
+        ar_hold_idx_q <= 1'b0;
+      end else begin
+        ar_hold_q     <= ar_valid_o[chan] && !ar_ready_i[chan];
+        ar_hold_idx_q <= ar_idx;
+      end
+    end
+
+    assign ar_idx               = ar_hold_q ? ar_hold_idx_q : ar_grant_idx;
+    assign ar_valid_o[chan]     = ar_hold_q || ar_grant_valid;
+    assign ar_o[chan]           = rd_ar[ar_idx][chan];
+    assign rd_ar_ready[0][chan] = ar_valid_o[chan] && (ar_idx == 1'b0) && ar_ready_i[chan];
+    assign rd_ar_ready[1][chan] = ar_valid_o[chan] && (ar_idx == 1'b1) && ar_ready_i[chan];
+
+    `CTM_ASSERT(core_ar_stable,
+                ar_valid_o[chan] && !ar_ready_i[chan] |=> ar_valid_o[chan] && $stable(ar_o[chan]))
+    `CTM_ASSERT(core_ar_held_valid, ar_hold_q |-> rd_ar_valid[ar_hold_idx_q][chan])
+    `CTM_ASSERT(core_ar_grant_index, ar_grant_valid |-> ar_grant[ar_grant_idx])
 
     assign r_pipe               = r_i[chan].id[AxiIdWidth-1];
     assign rd_r_valid[0][chan]  = r_valid_i[chan] && (r_pipe == 1'b0);
@@ -556,6 +598,10 @@ module ctm_core
     .tab_req_ready_i (tab_req_ready),
     .tab_rsp_valid_i (tab_rsp_valid),
     .tab_rsp_i       (tab_rsp),
+    .cnt_req_valid_o (cnt_req_valid),
+    .cnt_req_ready_i (cnt_req_ready),
+    .cnt_rsp_valid_i (cnt_rsp_valid),
+    .cnt_rsp_i       (cnt_rsp),
     .log_count_i     (log_count),
     .log_head_i      (log_head),
     .log_pop_o       (log_pop),
@@ -570,6 +616,21 @@ module ctm_core
     .ras_status_i    (ras_status)
   );
 
+  ctm_cnt u_cnt (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .evt_i       (adm_cnt_evt),
+    .req_valid_i (cnt_req_valid),
+    .req_i       (tab_req),
+    .req_ready_o (cnt_req_ready),
+    .rsp_valid_o (cnt_rsp_valid),
+    .rsp_o       (cnt_rsp),
+    .init_done_o (cnt_init_done),
+    .err_valid_o (err_valid[UnitCsr]),
+    .err_o       (err[UnitCsr]),
+    .err_lost_o  (cnt_err_lost)
+  );
+
   ctm_ras u_ras (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -577,7 +638,7 @@ module ctm_core
     .init_done_i       (init_done),
     .err_valid_i       (err_valid),
     .err_i             (err),
-    .err_lost_i        (qm_err_lost),
+    .err_lost_i        (unit_err_lost),
     .evt_valid_o       (err_valid[UnitRas]),
     .evt_o             (err[UnitRas]),
     .req_i             (ras_req),
@@ -616,6 +677,13 @@ module ctm_core
     .scrub_req_valid_o (scrub_req_valid),
     .scrub_req_node_o  (scrub_req_node),
     .scrub_req_ready_i (scrub_req_ready),
+    .scrub_head_valid_o (scrub_head_valid),
+    .scrub_head_index_o (scrub_head_index),
+    .scrub_head_ready_i (scrub_head_ready),
+    .scrub_epoch_valid_o (scrub_epoch_valid),
+    .scrub_epoch_queue_o (scrub_epoch_queue),
+    .scrub_epoch_lane_o  (scrub_epoch_lane),
+    .scrub_epoch_ready_i (scrub_epoch_ready),
     .log_count_o       (log_count),
     .log_head_o        (log_head),
     .log_pop_i         (log_pop),
@@ -625,18 +693,6 @@ module ctm_core
     .ecc_corrected_o   (ecc_corrected),
     .irq_o             (irq_o)
   );
-
-  // No source of these units yet
-  assign err_valid[UnitCsr]  = 1'b0;
-  assign err[UnitCsr]        = '0;
-  assign err_valid[UnitSram] = 1'b0;
-  assign err[UnitSram]       = '0;
-
-  // Admission takes quarantines and charge returns once its ports land
-  assign flush_ret_ready = 1'b1;
-
-  logic unused_quar;
-  assign unused_quar = ^{quar, flush_ret};
 
   `CTM_ASSERT(core_no_ingress_before_init, !init_done |-> (s_axis_tready_o == '0))
 

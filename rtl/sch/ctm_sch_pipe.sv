@@ -70,6 +70,35 @@ module ctm_sch_pipe
   deficit_t   [PortsPerPipe-1:0] dc_iss_rd_data;
   logic       [PortsPerPipe-1:0] set_rd_data;
   logic       [PortsPerPipe-1:0] clr_rd_data;
+  sch_ecc_t   [PortsPerPipe-1:0] quantum_ecc;
+  sch_ecc_t   [PortsPerPipe-1:0] dq_ecc;
+  sch_ecc_t   [PortsPerPipe-1:0] dc_cor_ecc;
+  sch_ecc_t   [PortsPerPipe-1:0] dc_iss_ecc;
+  sch_ecc_t   [PortsPerPipe-1:0] set_ecc;
+  sch_ecc_t   [PortsPerPipe-1:0] clr_ecc;
+
+  // ---------------------------------------------------------------------------
+  // Error sources
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ErrProtocol = 0;
+  localparam int unsigned ErrIssue = 1;
+  localparam int unsigned ErrCorrection = 2;
+  localparam int unsigned ErrActive = 3;
+  localparam int unsigned ErrListA = 4;
+  localparam int unsigned ErrListB = 5;
+  localparam int unsigned ErrSources = 6;
+
+  logic     [ErrSources-1:0] src_err_valid;
+  err_evt_t [ErrSources-1:0] src_err;
+
+  function automatic err_evt_t ecc_event(sch_ecc_t ecc, sch_pipe_queue_t queue);
+    err_evt_t evt;
+    evt.code  = ecc.double ? ErrEccDouble : (ecc.single ? ErrEccSingle : ErrNone);
+    evt.unit  = UnitSch;
+    evt.queue = {pipe_t'(Pipe), queue};
+    evt.node  = '0;
+    return evt;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Lists and selection
@@ -97,6 +126,15 @@ module ctm_sch_pipe
   sch_elem_t  [ PipeClasses-1:0] b_head;
   sch_round_t [ PipeClasses-1:0] b_tag;
 
+  logic                          a_ecc_valid;
+  sch_ecc_t                      a_ecc;
+  sch_class_t                    a_ecc_class;
+  sch_index_t                    a_ecc_index;
+  logic                          b_ecc_valid;
+  sch_ecc_t                      b_ecc;
+  sch_class_t                    b_ecc_class;
+  sch_index_t                    b_ecc_index;
+
   ctm_sch_list u_list_a (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -108,7 +146,11 @@ module ctm_sch_pipe
     .push_elem_i (a_push_elem),
     .nonempty_o  (a_nonempty),
     .pending_o   (a_pending),
-    .head_o      (a_head)
+    .head_o      (a_head),
+    .ecc_valid_o (a_ecc_valid),
+    .ecc_o       (a_ecc),
+    .ecc_class_o (a_ecc_class),
+    .ecc_index_o (a_ecc_index)
   );
 
   ctm_sch_list u_list_b (
@@ -122,8 +164,17 @@ module ctm_sch_pipe
     .push_elem_i (b_push_elem),
     .nonempty_o  (b_nonempty),
     .pending_o   (b_pending),
-    .head_o      (b_head)
+    .head_o      (b_head),
+    .ecc_valid_o (b_ecc_valid),
+    .ecc_o       (b_ecc),
+    .ecc_class_o (b_ecc_class),
+    .ecc_index_o (b_ecc_index)
   );
+
+  assign src_err_valid[ErrListA] = a_ecc_valid;
+  assign src_err[ErrListA]       = ecc_event(a_ecc, {a_ecc_class, a_ecc_index});
+  assign src_err_valid[ErrListB] = b_ecc_valid;
+  assign src_err[ErrListB]       = ecc_event(b_ecc, {b_ecc_class, b_ecc_index});
 
   always_comb begin
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
@@ -140,7 +191,7 @@ module ctm_sch_pipe
   logic                            r1_epoch_q;
   sch_round_t                      r1_tag_q;
   op_charge_t                      r1_charge_q;
-  logic            [          3:0] r1_packets_q;
+  op_pkts_t                        r1_packets_q;
   sch_room_t                       r1_handed_q;
   sch_reserve_t                    r1_reserve_q;
   sch_reserve_t                    r1_consumed_q;
@@ -148,22 +199,21 @@ module ctm_sch_pipe
   // Backlog stage 1 signal used by the response stage
   logic                            b1_activate;
 
-  // Issue stage 2 signals used by selection
-  logic                            i1_valid_q;
-  logic                            i2_valid_q;
-  logic                            i2_port_q;
-  sch_pipe_queue_t                 i2_queue_q;
-  deficit_t                        i2_deficit_q;
-  deficit_t                        i2_base_q;
-  logic                            i2_epoch_q;
-  sch_round_t                      i2_tag_q;
+  // Issue stage signals used by selection
+  logic                            i2_valid;
+  logic                            i2_port;
+  sch_pipe_queue_t                 i2_queue;
+  deficit_t                        i2_deficit;
+  deficit_t                        i2_base;
+  logic                            i2_epoch;
+  sch_round_t                      i2_tag;
   deficit_t                        i2_op_deficit;
   sch_reserve_t                    i2_reserve;
 
   // Correction stage 1 signals used by selection
-  logic                            c1_valid_q;
-  sch_pipe_queue_t                 c1_queue_q;
-  logic signed     [CorrWidth-1:0] c1_delta_q;
+  logic                            c1_valid;
+  sch_class_t                      c1_class;
+  logic signed     [CorrWidth-1:0] c1_delta;
 
   // Shaper and pause cap state seen by selection
   logic [ PipeClasses-1:0]       class_hold;
@@ -200,8 +250,8 @@ module ctm_sch_pipe
     .issue_class_o    (iss_class),
     .issue_from_b_o   (iss_from_b),
     .round_o          (round),
-    .reserve_valid_i  (i2_valid_q),
-    .reserve_port_i   (i2_port_q),
+    .reserve_valid_i  (i2_valid),
+    .reserve_port_i   (i2_port),
     .reserve_i        (i2_reserve),
     .done_valid_i     (r1_valid_q),
     .done_class_i     ({r1_queue_q.port, r1_queue_q.cls}),
@@ -209,9 +259,9 @@ module ctm_sch_pipe
     .done_charge_i    (r1_charge_q),
     .done_reserve_i   (r1_reserve_q),
     .done_consumed_i  (r1_consumed_q),
-    .cor_valid_i      (c1_valid_q),
-    .cor_class_i      ({c1_queue_q.port, c1_queue_q.cls}),
-    .cor_delta_i      (c1_delta_q)
+    .cor_valid_i      (c1_valid),
+    .cor_class_i      (c1_class),
+    .cor_delta_i      (c1_delta)
   );
 
   // ---------------------------------------------------------------------------
@@ -226,8 +276,11 @@ module ctm_sch_pipe
 
   // Every operation issued may need a release entry once it is answered
   logic [ReleaseCountWidth-1:0] release_count;
+  sch_ecc_t                     issue_ecc;
+  sch_pipe_queue_t              issue_ecc_queue;
+  logic                         clear_request;
+  sch_pipe_queue_t              clear_request_queue;
 
-  assign iss_pending = 3'(i1_valid_q) + 3'(i2_valid_q);
   assign iss_ok      = !init_busy && !tab_read_i &&
                        (32'(inflight_count) + 32'(iss_pending) < InflightDepth) &&
                        (32'(op_count) + 32'(iss_pending) < OpFifoDepth) &&
@@ -237,77 +290,42 @@ module ctm_sch_pipe
   assign iss_port = iss_class[PipeClassWidth-1];
   assign iss_addr = {iss_class[ClassWidth-1:0], iss_elem.index};
 
-  logic            i1_port_q;
-  sch_pipe_queue_t i1_queue_q;
-  sch_mode_e       i1_mode_q;
-  logic            i1_epoch_q;
-  sch_round_t      i1_tag_q;
+  ctm_sch_issue u_issue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .pop_i        (iss_pop),
+    .pop_port_i   (iss_port),
+    .pop_queue_i  ({iss_class, iss_elem.index}),
+    .pop_meta_i   (iss_elem.meta),
+    .quantum_i    (quantum_rd_data),
+    .quantum_ecc_i(quantum_ecc),
+    .dq_i         (dq_rd_data),
+    .dq_ecc_i     (dq_ecc),
+    .dc_i         (dc_iss_rd_data),
+    .dc_ecc_i     (dc_iss_ecc),
+    .pending_o    (iss_pending),
+    .i2_valid_o   (i2_valid),
+    .i2_port_o    (i2_port),
+    .i2_queue_o   (i2_queue),
+    .i2_deficit_o (i2_deficit),
+    .i2_base_o    (i2_base),
+    .i2_epoch_o   (i2_epoch),
+    .i2_tag_o     (i2_tag),
+    .ecc_valid_o  (src_err_valid[ErrIssue]),
+    .ecc_o        (issue_ecc),
+    .ecc_queue_o  (issue_ecc_queue),
+    .clear_valid_o(clear_request),
+    .clear_queue_o(clear_request_queue)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      i1_valid_q <= 1'b0;
-    end else begin
-      i1_valid_q <= iss_pop;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_pop) begin
-      i1_port_q  <= iss_port;
-      i1_queue_q <= {iss_class, iss_elem.index};
-      i1_mode_q  <= iss_elem.meta.mode;
-      i1_epoch_q <= iss_elem.meta.epoch;
-      i1_tag_q   <= iss_elem.meta.tag;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Issue stage 1: deficit of the operation
-  // ---------------------------------------------------------------------------
-  // The stored deficit is split in two: dq is written by responses and dc sums
-  // corrections. A response stores dq so that dq + dc equals its result with
-  // the dc seen at issue, so corrections that land meanwhile still count. A
-  // queue that joins again keeps both, so no correction is lost while idle.
-  quantum_t i1_quantum;
-  deficit_t i1_quantum_eff;
-  deficit_t i1_dq;
-  deficit_t i1_dc;
-  deficit_t i1_base;
-  deficit_t i1_deficit;
-
-  always_comb begin
-    i1_quantum     = quantum_rd_data[i1_port_q];
-    i1_dq          = dq_rd_data[i1_port_q];
-    i1_dc          = dc_iss_rd_data[i1_port_q];
-    i1_quantum_eff = (i1_quantum == '0) ? deficit_t'(DefaultQuantum) : deficit_t'(i1_quantum);
-    i1_base        = i1_dq + ((i1_mode_q == ModeNewRound) ? i1_quantum_eff : '0);
-    i1_deficit     = i1_base + i1_dc;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      i2_valid_q <= 1'b0;
-    end else begin
-      i2_valid_q <= i1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (i1_valid_q) begin
-      i2_port_q    <= i1_port_q;
-      i2_queue_q   <= i1_queue_q;
-      i2_deficit_q <= i1_deficit;
-      i2_base_q    <= i1_base;
-      i2_epoch_q   <= i1_epoch_q;
-      i2_tag_q     <= i1_tag_q;
-    end
-  end
+  assign src_err[ErrIssue] = ecc_event(issue_ecc, issue_ecc_queue);
 
   // ---------------------------------------------------------------------------
-  // Issue stage 2: operation out, entry in flight
+  // Issue stage 3: operation out, entry in flight
   // ---------------------------------------------------------------------------
   // The credit reservation bounds what the response can consume: the charge
-  // never exceeds the deficit and an operation takes at most eight packets.
+  // never exceeds the deficit and an operation takes at most MaxPktsPerOp
+  // packets.
   logic [DeficitWidth:0] i2_reserve_sum;
 
   sch_room_t i2_handed;
@@ -316,9 +334,9 @@ module ctm_sch_pipe
   ctm_sch_cap u_cap (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .take_valid_i    (i2_valid_q),
-    .take_class_i    ({i2_queue_q.port, i2_queue_q.cls}),
-    .take_deficit_i  (i2_deficit_q),
+    .take_valid_i    (i2_valid),
+    .take_class_i    ({i2_queue.port, i2_queue.cls}),
+    .take_deficit_i  (i2_deficit),
     .take_handed_o   (i2_handed),
     .take_capped_o   (i2_capped),
     .answer_valid_i  (r1_valid_q),
@@ -326,13 +344,13 @@ module ctm_sch_pipe
     .answer_handed_i (r1_handed_q),
     .answer_charge_i (r1_charge_q),
     .answer_packets_i(r1_packets_q),
-    .cor_valid_i     (c1_valid_q),
+    .cor_valid_i     (c1_valid),
     .room_ok_o       (room_ok),
     .release_count_o (release_count)
   );
 
   // Credits are reserved on the deficit before the cap, which covers more
-  assign i2_op_deficit  = i2_deficit_q[DeficitWidth-1] ? '0 : i2_deficit_q;
+  assign i2_op_deficit  = i2_deficit[DeficitWidth-1] ? '0 : i2_deficit;
   assign i2_reserve_sum = {1'b0, i2_op_deficit} + (DeficitWidth + 1)'(OpWireBytes + 63);
   assign i2_reserve     = sch_reserve_t'(i2_reserve_sum >> 6);
 
@@ -342,7 +360,7 @@ module ctm_sch_pipe
   logic          op_full;
   sch_inflight_t inflight_push;
 
-  assign op_push_data.queue   = {pipe_t'(Pipe), i2_queue_q};
+  assign op_push_data.queue   = {pipe_t'(Pipe), i2_queue};
   assign op_push_data.deficit = deficit_t'(i2_handed);
 
   ctm_fifo #(
@@ -351,7 +369,7 @@ module ctm_sch_pipe
   ) u_op_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .push_i     (i2_valid_q),
+    .push_i     (i2_valid),
     .push_data_i(op_push_data),
     .full_o     (op_full),
     .pop_i      (op_valid_o && op_ready_i),
@@ -363,14 +381,14 @@ module ctm_sch_pipe
   assign op_valid_o            = !op_empty;
   assign op_o                  = op_pop_data;
 
-  assign inflight_push.queue   = i2_queue_q;
-  assign inflight_push.deficit = i2_deficit_q;
-  assign inflight_push.base    = i2_base_q;
+  assign inflight_push.queue   = i2_queue;
+  assign inflight_push.deficit = i2_deficit;
+  assign inflight_push.base    = i2_base;
   assign inflight_push.reserve = i2_reserve;
   assign inflight_push.handed  = i2_handed;
   assign inflight_push.capped  = i2_capped;
-  assign inflight_push.epoch   = i2_epoch_q;
-  assign inflight_push.tag     = i2_tag_q;
+  assign inflight_push.epoch   = i2_epoch;
+  assign inflight_push.tag     = i2_tag;
 
   // ---------------------------------------------------------------------------
   // In-flight operations
@@ -385,7 +403,7 @@ module ctm_sch_pipe
   ctm_sch_inflight u_inflight (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .push_i        (i2_valid_q),
+    .push_i        (i2_valid),
     .push_entry_i  (inflight_push),
     .pop_i         (rsp_valid_i && fl_head_valid),
     .head_valid_o  (fl_head_valid),
@@ -550,6 +568,14 @@ module ctm_sch_pipe
     end
   end
 
+  // A flag with a double error is taken as active, so no second list entry
+  // is made for the queue
+  sch_ecc_t b1_ecc;
+
+  assign b1_ecc = set_ecc[b1_queue_q.port] | clr_ecc[b1_queue_q.port];
+  assign src_err_valid[ErrActive] = b1_valid_q && (b1_ecc.single || b1_ecc.double);
+  assign src_err[ErrActive]       = ecc_event(b1_ecc, b1_queue_q);
+
   always_comb begin
     b1_set = set_rd_data[b1_queue_q.port];
     b1_fwd_leave = (r1_leave && (r1_queue_q == b1_queue_q)) ||
@@ -559,7 +585,7 @@ module ctm_sch_pipe
     end else if (b1_fwd_leave) begin
       b1_active = 1'b0;
     end else begin
-      b1_active = b1_set ^ clr_rd_data[b1_queue_q.port];
+      b1_active = (b1_set ^ clr_rd_data[b1_queue_q.port]) || b1_ecc.double;
     end
     b1_activate = b1_valid_q && !b1_hit && !b1_active;
   end
@@ -573,41 +599,39 @@ module ctm_sch_pipe
   assign a_push_elem.meta.epoch = b1_activate ? !b1_set : r1_epoch_q;
 
   // ---------------------------------------------------------------------------
-  // Correction stage 0 and 1
+  // Correction lane
   // ---------------------------------------------------------------------------
-  sch_pipe_queue_t cor_queue;
-  logic            c2_valid_q;
-  sch_pipe_queue_t c2_queue_q;
-  deficit_t        c2_value_q;
-  deficit_t        c1_old;
-  deficit_t        c1_new;
+  logic            dc_rd_valid;
+  sch_pipe_queue_t dc_rd_queue;
+  logic            dc_wr_valid;
+  sch_pipe_queue_t dc_wr_queue;
+  deficit_t        dc_wr_value;
+  sch_ecc_t        cor_ecc;
+  sch_pipe_queue_t cor_ecc_queue;
 
-  assign cor_queue = cor_i.queue[PipeQueueWidth-1:0];
+  ctm_sch_cor u_cor (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cor_valid_i  (cor_valid_i),
+    .cor_i        (cor_i),
+    .clear_valid_i(clear_request),
+    .clear_queue_i(clear_request_queue),
+    .rd_valid_o   (dc_rd_valid),
+    .rd_queue_o   (dc_rd_queue),
+    .rd_data_i    (dc_cor_rd_data),
+    .rd_ecc_i     (dc_cor_ecc),
+    .wr_valid_o   (dc_wr_valid),
+    .wr_queue_o   (dc_wr_queue),
+    .wr_value_o   (dc_wr_value),
+    .c1_valid_o   (c1_valid),
+    .c1_class_o   (c1_class),
+    .c1_delta_o   (c1_delta),
+    .ecc_valid_o  (src_err_valid[ErrCorrection]),
+    .ecc_o        (cor_ecc),
+    .ecc_queue_o  (cor_ecc_queue)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c1_valid_q <= 1'b0;
-      c2_valid_q <= 1'b0;
-    end else begin
-      c1_valid_q <= cor_valid_i;
-      c2_valid_q <= c1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cor_valid_i) begin
-      c1_queue_q <= cor_queue;
-      c1_delta_q <= cor_i.delta;
-    end
-    if (c1_valid_q) begin
-      c2_queue_q <= c1_queue_q;
-      c2_value_q <= c1_new;
-    end
-  end
-
-  assign c1_old = (c2_valid_q && (c2_queue_q == c1_queue_q)) ?
-                  c2_value_q : dc_cor_rd_data[c1_queue_q.port];
-  assign c1_new = c1_old - deficit_t'(c1_delta_q);
+  assign src_err[ErrCorrection] = ecc_event(cor_ecc, cor_ecc_queue);
 
   // ---------------------------------------------------------------------------
   // Shapers
@@ -634,9 +658,9 @@ module ctm_sch_pipe
     .rsp_class_i  ({r1_queue_q.port, r1_queue_q.cls}),
     .rsp_charge_i (r1_charge_q),
     .rsp_packets_i(r1_packets_q),
-    .cor_valid_i  (c1_valid_q),
-    .cor_class_i  ({c1_queue_q.port, c1_queue_q.cls}),
-    .cor_delta_i  (c1_delta_q),
+    .cor_valid_i  (c1_valid),
+    .cor_class_i  (c1_class),
+    .cor_delta_i  (c1_delta),
     .class_hold_o (class_hold),
     .port_hold_o  (port_hold)
   );
@@ -662,19 +686,23 @@ module ctm_sch_pipe
       .quantum_rd_i(mine_iss || (tab_read_i && mine_tab)),
       .quantum_rd_addr_i((tab_read_i && mine_tab) ? tab_addr_i : iss_addr),
       .quantum_o(quantum_rd_data[port]),
+      .quantum_ecc_o(quantum_ecc[port]),
       .iss_rd_i(mine_iss),
       .iss_addr_i(iss_addr),
       .dq_o(dq_rd_data[port]),
+      .dq_ecc_o(dq_ecc[port]),
       .dc_iss_o(dc_iss_rd_data[port]),
+      .dc_iss_ecc_o(dc_iss_ecc[port]),
       .dq_wr_i(r1_valid_q && (r1_queue_q.port == 1'(port))),
       .dq_wr_addr_i({r1_queue_q.cls, r1_queue_q.index}),
       .dq_wdata_i(r1_dq_q),
-      .dc_wr_i(c1_valid_q && (c1_queue_q.port == 1'(port))),
-      .dc_wr_addr_i({c1_queue_q.cls, c1_queue_q.index}),
-      .dc_wdata_i(c1_new),
-      .dc_rd_i(cor_valid_i && (cor_queue.port == 1'(port))),
-      .dc_rd_addr_i({cor_queue.cls, cor_queue.index}),
+      .dc_wr_i(dc_wr_valid && (dc_wr_queue.port == 1'(port))),
+      .dc_wr_addr_i({dc_wr_queue.cls, dc_wr_queue.index}),
+      .dc_wdata_i(dc_wr_value),
+      .dc_rd_i(dc_rd_valid && (dc_rd_queue.port == 1'(port))),
+      .dc_rd_addr_i({dc_rd_queue.cls, dc_rd_queue.index}),
       .dc_o(dc_cor_rd_data[port]),
+      .dc_ecc_o(dc_cor_ecc[port]),
       .set_wr_i(b1_activate && (b1_queue_q.port == 1'(port))),
       .set_wr_addr_i({b1_queue_q.cls, b1_queue_q.index}),
       .set_wdata_i(!b1_set),
@@ -684,7 +712,9 @@ module ctm_sch_pipe
       .act_rd_i(bl_valid_i && (bl_queue.port == 1'(port))),
       .act_rd_addr_i({bl_queue.cls, bl_queue.index}),
       .set_o(set_rd_data[port]),
-      .clr_o(clr_rd_data[port])
+      .set_ecc_o(set_ecc[port]),
+      .clr_o(clr_rd_data[port]),
+      .clr_ecc_o(clr_ecc[port])
     );
   end
 
@@ -695,34 +725,31 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   // A response with no operation in flight, or for another queue, breaks the
   // dequeue protocol; it is reported and the in-flight head is used as is.
-  logic     err_valid_q;
-  err_evt_t err_q;
+  assign src_err_valid[ErrProtocol] = rsp_valid_i &&
+                                      (!fl_head_valid ||
+                                       (rsp_i.queue != {pipe_t'(Pipe), fl_head.queue}));
+  assign src_err[ErrProtocol].code  = ErrCountRange;
+  assign src_err[ErrProtocol].unit  = UnitSch;
+  assign src_err[ErrProtocol].queue = rsp_i.queue;
+  assign src_err[ErrProtocol].node  = '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_q       <= '0;
-    end else begin
-      err_valid_q <= rsp_valid_i &&
-                     (!fl_head_valid || (rsp_i.queue != {pipe_t'(Pipe), fl_head.queue}));
-      if (rsp_valid_i) begin
-        err_q.code  <= ErrCountRange;
-        err_q.unit  <= UnitSch;
-        err_q.queue <= rsp_i.queue;
-        err_q.node  <= '0;
-      end
-    end
-  end
-
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
+  ctm_sch_err #(
+    .Sources(ErrSources)
+  ) u_err (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_i    (src_err_valid),
+    .evt_i      (src_err),
+    .err_valid_o(err_valid_o),
+    .err_o      (err_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(sch_op_valid_stable, (op_valid_o && !op_ready_i) |=> op_valid_o)
   `CTM_ASSERT(sch_op_data_stable, (op_valid_o && !op_ready_i) |=> $stable(op_o))
-  `CTM_ASSERT(sch_op_fifo_room, i2_valid_q |-> !op_full)
+  `CTM_ASSERT(sch_op_fifo_room, i2_valid |-> !op_full)
   `CTM_ASSERT(sch_bl_own_pipe, bl_valid_i |-> (queue_pipe(bl_queue_i) == pipe_t'(Pipe)))
   `CTM_ASSERT(sch_cor_own_pipe, cor_valid_i |-> (queue_pipe(cor_i.queue) == pipe_t'(Pipe)))
   `CTM_ASSERT(sch_rsp_matches_op,

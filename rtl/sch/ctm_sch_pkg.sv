@@ -125,10 +125,16 @@ package ctm_sch_pkg;
     logic            epoch;
   } sch_inflight_t;
 
+  // SECDED outcome of one read
+  typedef struct packed {
+    logic single;
+    logic double;
+  } sch_ecc_t;
+
   // An answered operation waiting for the correction of its last packet
   typedef struct packed {
     sch_class_t  cls;
-    logic [3:0]  packets;
+    op_pkts_t    packets;
     sch_room_t   charge;
   } sch_release_t;
 
