@@ -923,7 +923,8 @@ macro of the platform has 128 words. A two-port SRAM of 32K words would remove i
 13.2 Results
 ------------
 
-The figures measured by ``make synth`` for each build are given in the following table.
+The figures measured by ``make synth`` for each build, on the commit named in section 9
+of the verification plan, are given in the following table.
 Area includes the macros at their library area, and a failing endpoint is a register or
 macro input with negative setup slack at the slow corner. Run time and memory are those
 of the flow's synthesis step.
