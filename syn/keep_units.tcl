@@ -6,7 +6,7 @@
 # matched on the name before the first dollar sign. The submodules of every
 # unit and the RAM wrappers are kept as well, because ABC maps one module at
 # a time and a whole queue manager exhausts memory.
-set units {ctm_core ctm_ing ctm_adm ctm_bufm ctm_qm ctm_wr ctm_sch ctm_rd ctm_egr
+set units {ctm_core ctm_ing ctm_adm ctm_bufm ctm_qm ctm_wr ctm_sch ctm_rd ctm_egr ctm_cnt
            ctm_csr ctm_ras ctm_sram_chan}
 
 foreach module [yosys tee -q -s result.string select -list-mod *] {
