@@ -701,13 +701,8 @@ module ctm_qm_deq
   // ---------------------------------------------------------------------------
   // Error events
   // ---------------------------------------------------------------------------
-  logic [ErrSources-1:0] err_pend_q;
-  err_evt_t              err_pend_evt_q [ErrSources];
   logic [ErrSources-1:0] err_new;
-  err_evt_t              err_new_evt [ErrSources];
-  logic [ErrSources-1:0] err_grant;
-  logic [$clog2(ErrSources)-1:0] err_grant_idx;
-  logic                  err_grant_valid;
+  err_evt_t [ErrSources-1:0] err_new_evt;
 
   // Faults on the queue's own state, passed on for quarantine
   assign cause_valid_o[0]   = f3_err_valid && f3_valid && (f3_err.code != ErrEccSingle);
@@ -738,64 +733,17 @@ module ctm_qm_deq
   assign err_new_evt[3] = x_err;
   assign err_new_evt[4] = sc_err;
 
-  ctm_rr_arb #(
-    .NumReq (ErrSources)
-  ) u_err_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .req_i         (err_pend_q),
-    .advance_i     (1'b1),
-    .grant_o       (err_grant),
-    .grant_idx_o   (err_grant_idx),
-    .grant_valid_o (err_grant_valid)
+  ctm_qm_deq_err #(
+    .Sources (ErrSources)
+  ) u_err (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .new_valid_i (err_new),
+    .new_evt_i   (err_new_evt),
+    .err_valid_o (err_valid_o),
+    .err_o       (err_o),
+    .lost_o      (err_lost_o)
   );
-
-  // An event that finds its source's slot still full is dropped and counted;
-  // sources report at most one event per op or response, so this needs four
-  // faults within a few clocks.
-  logic [ErrSources-1:0] err_drop;
-  logic [LostWidth-1:0]  err_lost_q;
-
-  always_comb begin
-    for (int unsigned src = 0; src < ErrSources; src++) begin
-      err_drop[src] = err_new[src] && err_pend_q[src] && !err_grant[src];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_lost_q <= '0;
-    end else if ((err_drop != '0) && (err_lost_q != '1)) begin
-      err_lost_q <= err_lost_q + LostWidth'(1);
-    end
-  end
-
-  assign err_lost_o = (err_drop != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_pend_q  <= '0;
-      err_valid_o <= 1'b0;
-    end else begin
-      for (int unsigned src = 0; src < ErrSources; src++) begin
-        if (err_new[src] && (!err_pend_q[src] || err_grant[src])) begin
-          err_pend_q[src] <= 1'b1;
-        end else if (err_grant[src]) begin
-          err_pend_q[src] <= 1'b0;
-        end
-      end
-      err_valid_o <= err_grant_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned src = 0; src < ErrSources; src++) begin
-      if (err_new[src] && (!err_pend_q[src] || err_grant[src])) begin
-        err_pend_evt_q[src] <= err_new_evt[src];
-      end
-    end
-    err_o <= err_pend_evt_q[err_grant_idx];
-  end
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -827,7 +775,6 @@ module ctm_qm_deq
   `CTM_ASSERT(deq_seg_count, seg_count <= ($bits(seg_count))'(SegDepth))
   `CTM_ASSERT(deq_nothing_before_init, !init_done |-> !(|cm_valid || |lc_valid))
   `CTM_ASSERT(deq_seg_release_frees, (seg_valid_o && (seg_o.kind == SegRelease)) |-> seg_o.free_node)
-  `CTM_COVER(deq_err_lost, err_drop != '0)
   `CTM_ASSERT_KNOWN(deq_rsp_valid_known, rsp_valid_o)
   `CTM_ASSERT_KNOWN(deq_seg_valid_known, seg_valid_o)
   `CTM_ASSERT_KNOWN(deq_drain_valid_known, drain_valid_o)

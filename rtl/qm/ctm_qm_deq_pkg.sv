@@ -25,7 +25,6 @@ package ctm_qm_deq_pkg;
   localparam int unsigned TableCells   = 64;
   localparam int unsigned SlotPosWidth = 4;
   localparam int unsigned ErrSources   = 5;
-  localparam int unsigned LostWidth    = 16;
   localparam int unsigned ReadIdWidth  = 3;
   localparam int unsigned HitWidth     = 4;
 

@@ -10,5 +10,6 @@
 ../../../rtl/qm/ctm_qm_deq_bl.sv
 ../../../rtl/qm/ctm_qm_deq_lookup.sv
 ../../../rtl/qm/ctm_qm_deq_exec.sv
+../../../rtl/qm/ctm_qm_deq_err.sv
 ../../../rtl/qm/ctm_qm_deq.sv
 tb_qm_deq.sv

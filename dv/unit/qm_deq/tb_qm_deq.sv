@@ -79,6 +79,8 @@ module tb_qm_deq;
   logic [NumPipes-1:0]           ctl_ready;
   logic [NumPipes-1:0]           ctl_done_valid;
   qm_ctl_done_t [NumPipes-1:0]   ctl_done;
+  logic [NumPipes-1:0]           err_lost;
+  int                            err_lost_count;
   logic [NumPipes-1:0]           scrub_valid;
   logic [NumPipes-1:0][PipeQueueWidth-1:0] scrub_index;
   logic [NumPipes-1:0]           scrub_ready;
@@ -137,7 +139,7 @@ module tb_qm_deq;
       .init_done_o     (init_done[pipe]),
       .err_valid_o     (err_valid[pipe]),
       .err_o           (err[pipe]),
-      .err_lost_o      ()
+      .err_lost_o      (err_lost[pipe])
     );
   end
 
@@ -166,6 +168,9 @@ module tb_qm_deq;
       endcase
     end
     scrub_fixes += int'(g_dut[0].u_deq.u_lookup.sc_wr) + int'(g_dut[1].u_deq.u_lookup.sc_wr);
+    if (rst_n) begin
+      err_lost_count += int'(err_lost[0] === 1'b1) + int'(err_lost[1] === 1'b1);
+    end
   end
 
   `undef HEAD_WORD
@@ -1753,6 +1758,7 @@ module tb_qm_deq;
   endtask
 
   initial begin
+    err_lost_count     = 0;
     ctl_valid          = '0;
     ctl                = '0;
     scrub_valid        = '0;
@@ -1916,7 +1922,7 @@ module tb_qm_deq;
     repeat (20) @(posedge clk);
     begin
       int lost;
-      lost = int'(g_dut[0].u_deq.err_lost_q) + int'(g_dut[1].u_deq.err_lost_q);
+      lost = err_lost_count;
       $display("single-bit errors: %0d injected, %0d reported, %0d lost", singles_sent,
                singles_seen, lost);
       if ((singles_seen == 0) || (singles_seen + lost != singles_sent)) begin
