@@ -333,7 +333,7 @@ module ctm_qm_deq_exec
             state_d.slot = SlotEnd;
           end
           finish      = !more || (!bulk && (state_q.taken == TakenMax));
-          empty       = !more;
+          empty       = (done_count == state_q.committed);
           next_charge = (more && (rem_cells < CellsInNode) &&
                          layout.start[3'(rem_cells)]) ? ctx_q.charge[3'(rem_cells)] : '0;
         end
