@@ -182,25 +182,67 @@ ecn_rate                    S, D            Four paused queues of one ECN-enable
 port_flush                  S               PortFlush of an idle port between two batches; the flush
                                             completes (20,604 clocks in build S) and the port
                                             carries the second batch
+fair_share                  S               Two queues of one class hold 14,000 packets of 65 bytes
+                                            and 8,000 of 128 bytes, filled while paused. The byte
+                                            share of each over the first 20,000 packets served is
+                                            within 2 % of one half
+weights                     S               Classes of one port with weights 1, 4 and 16, filled
+                                            while paused. Byte shares over the first 8,000 packets
+                                            are within 2 % of 1/21, 4/21 and 16/21
+shaper                      S               Class shapers at 1 and 25 Gb/s and a port shaper at
+                                            99 Gb/s, each offered more than its rate. Wire bytes over
+                                            10^6 clocks are within 1 % of the rate field
+ecc1_<ram>                  S, D            One bit flipped in every row of one kind of on-chip RAM
+                                            during traffic (``link``, ``tail``, ``epoch``, ``head``,
+                                            ``bitmap``, ``stack``, ``sched``, ``adm``, ``stage``, and
+                                            ``bank`` in build S). No packet changes, EccCorr rises,
+                                            EccUncorr stays 0 and no queue is quarantined
+link_double                 S, D            Two bits flipped in a link word in the middle of a paused
+                                            queue's chain. The queue is quarantined with cause code 2
+                                            and flushed, its packets before the break leave in order,
+                                            at most one with an error EOP, and every other queue is
+                                            unchanged. One audit then restores FreeNodes and matches
+                                            AuditRet, and the released queue carries traffic again
+quar_commits                S, D            The same flip found by the audit walk while the paused
+                                            queue is still fed, so commits are outstanding. Nothing of
+                                            the queue leaves, QuarDrops counts, and FreeNodes is exact
+                                            after the flush and one audit
+flush_reads                 S, D            Port 2 shaped to 20 Gb/s with a backlog and reads in
+                                            flight is flushed. Its packets leave whole and in order or
+                                            not at all, FreeNodes ends exact and the port carries
+                                            traffic again
+audit_flush                 S, D            An audit requested during a port flush is held (AuditStatus
+                                            bit 1) and runs after it, and a port flush requested during
+                                            an audit completes after the audit (DR-10)
+scrub_race                  S, D            Back-to-back scrubbing while every link word holds a
+                                            single-bit error under traffic (DR-9). No packet changes,
+                                            EccUncorr stays 0, and in build S a quiet scrub round finds
+                                            nothing left to correct
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
-of the interface specification (section 4.5) before they set a Lossless bit. Their MAC
-sources send at most 32 KiB of a group after seeing its XOFF rise, finish a packet in
-progress, and resume on XON, and a source that exceeds the budget fails the test. A
-group held by XOFF blocks none of the other groups of its port.
+of the interface specification (section 4.5) before they set a Lossless bit, and commit
+them with the class settings of the scenario. Their MAC sources send at most 32 KiB of a
+group after seeing its XOFF rise, finish a packet in progress, and resume on XON, and a
+source that exceeds the budget fails the test. A group held by XOFF blocks none of the
+other groups of its port.
 
 The reference model keeps each admission count of the interface specification (depth,
 the reserved, shared and headroom parts per queue and ingress port, the group sums, used
 buffers and available nodes) as a lower and an upper bound. The lower bound takes only
-certain charges and sees a release at the last egress beat, and the upper bound takes
-every possible charge and sees it 64 clocks later. A decision is called only when both
-bounds give the same outcome row, and a packet called admitted must leave. Every test
-checks the following at every clock:
+certain charges, and the upper bound takes every possible charge. Depth and used
+buffers leave the lower bound at the last egress beat and the upper bound 64 clocks
+later. A release is split over the parts at the last egress beat, and because the block
+may split it up to 16 clocks later after new charges, each group's headroom and shared
+usage is widened by the cells the group released in that window. A decision is called
+only when both bounds give the same outcome row, and a packet called admitted must
+leave. Configuration reaches the model at a Commit write, as it reaches the block. Every
+test checks the following at every clock:
 
 * ``pfc_xoff_o`` must be set within 18 clocks (the specification's 16 and two for
   sampling) once a set condition is certain, and clear within 18 clocks once a clear
-  condition is certain and no set condition is possible.
+  condition is certain and no set condition is possible. The allowance restarts while
+  an ingress pipe holds a beat back, as admission may then wait.
   It may change only while the condition for the change is possible. A group of a class
   that is not lossless stays low.
 * A lossless packet admitted by the model must leave. While the registers meet the node
@@ -213,8 +255,21 @@ checks the following at every clock:
   (see section 5).
 * The ECN bit of every egress packet matches its stored header and the depth rule.
 
-The following cases of the plan have no test yet: bit flips in the on-chip RAM models
-(use case 4) and port flush with reads in flight.
+The scheduler tests take their expected shares and rates from the specification
+alone: equal quanta give equal byte shares, class weights give shares in proportion to
+the weights, and a shaper passes ``N * rate / 2^16`` wire bytes in ``N`` clocks. The
+containment tests keep a quarantined or flushed queue out of the strict compare. Its
+packets may be missing, but those that leave must be whole, in order and unchanged, and
+nothing may leave from a queue that is flushed while paused. The single-bit flips are
+made through the RAM wrappers' arrays by hierarchical reference, and the double flip
+picks a word from the link writes recorded while only the target queue is filled.
+
+The following cases of the plan have no top-level test yet: a deficit correction that
+returns after its queue left the round or went idle, a commit of the shadowed registers
+during traffic, the per-queue counters after drops and marks on both pipes, a node
+checker that sees every node free, linked or in flight at every clock through
+quarantine, flush and audit (the containment tests check the free count instead), and
+the loss and rebuild of a free stack in build D.
 
 4. Cover Points
 ===============
@@ -420,7 +475,7 @@ alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
 One queue of 64 or 65-byte frames per port is       ``port_isolation`` fails on it (RP-2).
-served at 63 to 70 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
+served at 63 to 68 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
 ``make perf`` with ``+uc1_queues=1``)               A queue gets one dequeue operation per
                                                     24.6 clocks with at most eight packets,
                                                     which bounds it at 84 Gb/s. The

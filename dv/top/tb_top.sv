@@ -167,6 +167,72 @@ module tb_top;
   );
 
   // ---------------------------------------------------------------------------
+  // Dequeue service statistics (+sch_stats)
+  // ---------------------------------------------------------------------------
+  // Clocks from an operation's acceptance to its response, and from a
+  // response to the next operation of the same queue, per pipe
+`ifndef TOP_LOOP
+  bit     sch_stats;
+  longint stat_ops[NumPipes];
+  longint stat_pkts[NumPipes];
+  longint stat_empty[NumPipes];
+  longint stat_trip[NumPipes];
+  longint stat_gap[NumPipes];
+  longint stat_gaps[NumPipes];
+  longint stat_bl[NumPipes];
+  longint stat_idle[NumPipes];
+  longint stat_held[NumPipes];
+  longint stat_accept_at[NumPipes][$];
+  longint stat_rsp_at[int unsigned];
+
+  initial sch_stats = $test$plusargs("sch_stats");
+
+  always @(posedge clk) begin
+    bit window;
+    if (sch_stats && model != null) begin
+      window = cycle >= model.meas_start && cycle < model.meas_stop;
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        if (window && dut.u_core.bl_valid[pipe]) stat_bl[pipe]++;
+        if (window && !dut.u_core.op_valid[pipe]) stat_idle[pipe]++;
+        if (window && dut.u_core.op_valid[pipe] && !dut.u_core.op_ready[pipe]) stat_held[pipe]++;
+        if (dut.u_core.op_valid[pipe] && dut.u_core.op_ready[pipe]) begin
+          stat_accept_at[pipe].push_back(cycle);
+          if (window && stat_rsp_at.exists(dut.u_core.op[pipe].queue)) begin
+            stat_gap[pipe] += cycle - stat_rsp_at[dut.u_core.op[pipe].queue];
+            stat_gaps[pipe]++;
+          end
+        end
+        if (dut.u_core.rsp_valid[pipe] && stat_accept_at[pipe].size() != 0) begin
+          longint accepted;
+          accepted = stat_accept_at[pipe].pop_front();
+          stat_rsp_at[dut.u_core.rsp[pipe].queue] = cycle;
+          if (window) begin
+            stat_ops[pipe]++;
+            stat_pkts[pipe]  += dut.u_core.rsp[pipe].packets;
+            stat_empty[pipe] += dut.u_core.rsp[pipe].empty;
+            stat_trip[pipe]  += cycle - accepted;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void report_sch_stats();
+    if (!sch_stats) return;
+    for (int pipe = 0; pipe < NumPipes; pipe++)
+      $display("pipe %0d: %0d ops, %0d packets, %0d empty, %0.2f packets per op, %0.2f clocks accept to response, %0.2f clocks response to next op, %0d backlog events, %0d clocks idle, %0d clocks held",
+               pipe, stat_ops[pipe], stat_pkts[pipe], stat_empty[pipe],
+               real'(stat_pkts[pipe]) / real'((stat_ops[pipe] > 0) ? stat_ops[pipe] : 1),
+               real'(stat_trip[pipe]) / real'((stat_ops[pipe] > 0) ? stat_ops[pipe] : 1),
+               real'(stat_gap[pipe]) / real'((stat_gaps[pipe] > 0) ? stat_gaps[pipe] : 1), stat_bl[pipe],
+               stat_idle[pipe], stat_held[pipe]);
+  endfunction
+`else
+  function automatic void report_sch_stats();
+  endfunction
+`endif
+
+  // ---------------------------------------------------------------------------
   // Stream partners
   // ---------------------------------------------------------------------------
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
@@ -372,6 +438,7 @@ module tb_top;
   // with rst_ni already low and random state.
   always @(posedge clk) begin
     if (model != null && cycle > 1) begin
+      if (rst_n && (s_tvalid & ~s_tready) != '0) model.ll.held_at = cycle;
       if (rst_n) model.observe_xoff(pfc_xoff);
       if (!rst_n) begin
         if (s_tready !== '0 || m_tvalid !== '0 || pready !== 1'b0 || irq !== 1'b0 ||
@@ -564,6 +631,7 @@ module tb_top;
   endtask
 
   function automatic void finish_test();
+    report_sch_stats();
     $display("sent %0d, accepted %0d, undecided %0d, dropped %0d, received %0d, error EOPs %0d, errored ingress %0d, lost by reset %0d",
              model.sent, model.accepted, model.maybe, model.dropped, model.received,
              model.err_eops, model.bad_sent, model.lost_by_reset);
@@ -1559,6 +1627,8 @@ module tb_top;
                              model.wire_rate(p, clocks - 2000), CollideGbps));
   endtask
 
+`include "tb_scn_sched.svh"
+`include "tb_scn_ras.svh"
 `include "tb_scn_lossless.svh"
 
   initial begin
@@ -1606,6 +1676,26 @@ module tb_top;
       "spread_64":     run_spread_64();
       "audit_traffic": run_audit_traffic();
       "stack_rebuild": run_stack_rebuild();
+      "fair_share":    run_fair_share();
+      "weights":       run_weights();
+      "shaper":        run_shaper();
+      "ecc1_link":     run_ecc_single("link");
+      "ecc1_tail":     run_ecc_single("tail");
+      "ecc1_epoch":    run_ecc_single("epoch");
+      "ecc1_head":     run_ecc_single("head");
+      "ecc1_bitmap":   run_ecc_single("bitmap");
+      "ecc1_stack":    run_ecc_single("stack");
+      "ecc1_sched":    run_ecc_single("sched");
+      "ecc1_adm":      run_ecc_single("adm");
+      "ecc1_stage":    run_ecc_single("stage");
+      "ecc1_bank":     run_ecc_single("bank");
+      "link_double":   run_link_double();
+      "quar_commits":  run_quar_commits();
+      "flush_reads":   run_flush_reads();
+      "audit_flush":   run_audit_flush();
+      "scrub_race":    run_scrub_race();
+      "shadow":        run_shadow();
+      "counters":      run_counters();
       "audit":         run_audit();
       "uc2_incast",
       "xoff_mid_packet",
