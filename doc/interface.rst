@@ -984,13 +984,12 @@ stands. The scrubber never changes a word that has no error. ScrubPasses counts 
 completed rounds. A scrub read takes only idle port slots, so scrubbing changes no
 traffic.
 
-In this release a round reads the link entry of every node in node order, free or not,
-then the head state of every queue of both pipes, then both lane copies of every queue's
-drain epoch, and does not yet visit the tail state RAM. ScrubPasses counts these rounds.
-Link memory is not cleared at reset, so the entry of a node that has not been allocated
-since reset holds no valid code, and its scrub read can log a single-bit or double-bit
-error (code 1 or 2, unit 4) that leads to no quarantine. The verification plan lists
-both among its known issues.
+In this release a round reads the link entry of every node in node order that has been
+allocated since reset, free or not, then the head state of every queue of both pipes,
+then both lane copies of every queue's drain epoch, and does not yet visit the tail
+state RAM. Link memory is not cleared at reset, so a node never allocated holds no valid
+code and is passed over. ScrubPasses counts these rounds. The verification plan lists
+the missing coverage among its known issues.
 
 9.3 Quarantine
 --------------

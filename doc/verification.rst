@@ -426,12 +426,10 @@ The tail state RAM is not scrubbed, and the         A single-bit error is correc
 scrubber walks every node, free or not              and rewritten by the next enqueue only;
                                                     the free bitmap has no read port for
                                                     the scrubber
-With the scrubber on, a node never allocated since  Link memory is not cleared at reset.
-reset gives false single-bit and double-bit error   ``audit`` run with Scrub 1 in build S
-events (logged only, no quarantine)                 logged 6,071 false single and 2,022
-                                                    double events over 8,192 nodes. Needs
-                                                    the free-node manager's fresh mark or
-                                                    bitmap to skip such nodes
+A scrub read of a node in the few clocks between   The scrubber passes over nodes above
+its first allocation and its first link write can   the highest index taken per channel,
+log a false error event                             not over a node just taken; not seen
+                                                    in a run
 In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
