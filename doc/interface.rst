@@ -672,7 +672,7 @@ within 16 clocks                                     the release, never a count 
 A quarantine takes effect while packets of the       A packet whose last beat arrived before it is
 queue are arriving                                   admitted by the rules, and every later packet
                                                      is dropped as quarantined
-A write to a shadowed register during traffic       No unit sees it until the next commit
+A write to a shadowed register during traffic        No unit sees it until the next commit
 A commit while packets are being decided             Each decision uses the old set or the new set
                                                      whole, as section 8.2 gives, and the two
                                                      decisions of one clock use the same set
@@ -692,7 +692,7 @@ service of it is in flight, and the service finds    progress, or the next round
 it empty                                             of its pipe becomes active in the same clock
 A service response and a correction for one shaper   Both are subtracted in that clock together with
 in one clock                                         the clock's rate
-A commit of shaper or WireOverhead values during    Applies from the next clock, as section 5.6
+A commit of shaper or WireOverhead values during     Applies from the next clock, as section 5.6
 traffic                                              gives, and the token count is kept
 An APB counter read in the same clock as an update   The update is counted in the value read
 of that queue

@@ -426,7 +426,7 @@ The tail state RAM is not scrubbed, and the         A single-bit error is correc
 scrubber walks every node, free or not              and rewritten by the next enqueue only;
                                                     the free bitmap has no read port for
                                                     the scrubber
-A scrub read of a node in the few clocks between   The scrubber passes over nodes above
+A scrub read of a node in the few clocks between    The scrubber passes over nodes above
 its first allocation and its first link write can   the highest index taken per channel,
 log a false error event                             not over a node just taken; not seen
                                                     in a run
