@@ -426,6 +426,9 @@ The tail state RAM is not scrubbed, and the         A single-bit error is correc
 scrubber walks every node, free or not              and rewritten by the next enqueue only;
                                                     the free bitmap has no read port for
                                                     the scrubber
+A scrub round with Scrub 0 takes about 135,000      Each RAM has one scrub read in flight
+clocks in build S, against two rounds in 200,000    and its write-back, and the pacing drops
+(``scrub_race``, listed xfail)                      the request for a clock between reads
 A scrub read of a node in the few clocks between    The scrubber passes over nodes above
 its first allocation and its first link write can   the highest index taken per channel,
 log a false error event                             not over a node just taken; not seen
