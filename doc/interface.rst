@@ -672,7 +672,7 @@ within 16 clocks                                     the release, never a count 
 A quarantine takes effect while packets of the       A packet whose last beat arrived before it is
 queue are arriving                                   admitted by the rules, and every later packet
                                                      is dropped as quarantined
-A write to a shadowed register during traffic       No unit sees it until the next commit
+A write to a shadowed register during traffic        No unit sees it until the next commit
 A commit while packets are being decided             Each decision uses the old set or the new set
                                                      whole, as section 8.2 gives, and the two
                                                      decisions of one clock use the same set
@@ -692,7 +692,7 @@ service of it is in flight, and the service finds    progress, or the next round
 it empty                                             of its pipe becomes active in the same clock
 A service response and a correction for one shaper   Both are subtracted in that clock together with
 in one clock                                         the clock's rate
-A commit of shaper or WireOverhead values during    Applies from the next clock, as section 5.6
+A commit of shaper or WireOverhead values during     Applies from the next clock, as section 5.6
 traffic                                              gives, and the token count is kept
 An APB counter read in the same clock as an update   The update is counted in the value read
 of that queue
@@ -984,13 +984,12 @@ stands. The scrubber never changes a word that has no error. ScrubPasses counts 
 completed rounds. A scrub read takes only idle port slots, so scrubbing changes no
 traffic.
 
-In this release a round reads the link entry of every node in node order, free or not,
-then the head state of every queue of both pipes, then both lane copies of every queue's
-drain epoch, and does not yet visit the tail state RAM. ScrubPasses counts these rounds.
-Link memory is not cleared at reset, so the entry of a node that has not been allocated
-since reset holds no valid code, and its scrub read can log a single-bit or double-bit
-error (code 1 or 2, unit 4) that leads to no quarantine. The verification plan lists
-both among its known issues.
+In this release a round reads the link entry of every node in node order that has been
+allocated since reset, free or not, then the head state of every queue of both pipes,
+then both lane copies of every queue's drain epoch, and does not yet visit the tail
+state RAM. Link memory is not cleared at reset, so a node never allocated holds no valid
+code and is passed over. ScrubPasses counts these rounds. The verification plan lists
+the missing coverage among its known issues.
 
 9.3 Quarantine
 --------------
