@@ -16,7 +16,7 @@ package ctm_qm_deq_pkg;
   localparam int unsigned XqDepth      = 16;
   localparam int unsigned LinkTags     = XqDepth + 4;
   localparam int unsigned SegDepth     = 8;
-  localparam int unsigned BlDepth      = 16;
+  localparam int unsigned BlDepth      = 32;
   localparam int unsigned CommitDelay  = 2;
   localparam int unsigned BlReserve    = 2 * (CommitDelay + 2);
   localparam int unsigned RecipWidth   = 16;
