@@ -284,7 +284,7 @@ measured with 64-byte frames and eight packets per service (``make perf``, entry
 Part of the service                         Clocks           Where
 ==========================================  ===============  ==========================
 Acceptance to response, eight packets       24.0             ``ctm_qm`` dequeue
-Of which in the executor                    10.5             One per packet, one per
+Of which in the executor, by estimate       10.5             One per packet, one per
                                                              node change, one to finish
 Response to the next operation              6.5              ``ctm_sch`` response, list
                                                              and issue stages
@@ -301,6 +301,11 @@ bounded by the deficit instead: the default quantum of 2,048 bytes holds 25 pack
 queue's packets keeps a single queue below line rate, and more queues of the class
 recover it.
 
+With up to 32 packets a single queue of 64-byte frames at line rate keeps up with its
+arrivals. Its operations carry 16.2 packets on average, take 34.7 clocks to their
+response and 7.0 clocks to the next operation, and each one empties the queue
+(``make perf``, entry ``uc1_64`` with ``+uc1_queues=1``, run with ``+sch_stats``).
+
 The larger operation keeps every rule of the interface specification, section 5. A turn
 still ends when the next packet does not fit the deficit, so DWRR shares are unchanged.
 The pause cap hands each operation at most the room and releases nothing for the
@@ -311,6 +316,15 @@ at the committed count.
 Both ports of a pipe share one executor. Two single queues at line rate use 0.775
 packets per clock of it, about 1.0 executor clocks per clock at eight packets per service
 and 0.95 at 25.
+
+When every 64-byte packet goes to an empty queue, each operation takes one packet and
+waits for a read of its head link entry before the executor can start it. An operation
+holds an op queue entry from acceptance until the executor takes it, about 10 clocks at
+the 0.775 operations per clock that a pipe needs. With eight entries, which include the
+three lookup stages, a pipe took 0.72 operations per clock (``spread_64``, 95.8 to 96.9
+Gb/s per port). The op queue therefore holds 16 entries and the dequeue tracks 32
+operations in flight. The backlog events were not the limit in that test: each pipe sent
+0.775 events per clock, below the one per clock it can send.
 
 6. Ownership and Ordering Rules
 ===============================
@@ -379,7 +393,10 @@ chain consumed. A commit must arrive at least two clocks after the broadcast of 
 packet, which the write path always satisfies.
 
 Commits have back-pressure. Every commit can raise a backlog event, and the event
-buffer of each pipe holds 16 coalesced events and sends one per clock. ``ctm_qm``
+buffer of each pipe holds 32 coalesced events and sends one per clock. An event of a
+queue with an operation in flight waits for that operation's response, and up to 20
+operations are in flight per pipe, so 32 entries leave the 8 free entries below even
+when every such queue holds one. ``ctm_qm``
 raises ``commit_ready_o`` one clock after both buffers have at least 8 free entries,
 which covers the two commits per clock that can still arrive from the reorder buffer
 over the three clocks from the measurement to the commit. Two commits per clock pass
@@ -463,7 +480,8 @@ once every 24.6 clocks, each answered 19.8 clocks after it was issued and each c
 6.3 packets on average, so one queue was held to 0.26 packets per clock against the 0.39
 needed. That limit is the operation round trip between ``ctm_sch`` and the dequeue side
 of ``ctm_qm``, not the read path. Even eight packets per operation would give only 0.33
-packets per clock at this round trip.
+packets per clock at this round trip. Operations of up to 32 packets (section 5.1)
+removed that limit.
 
 8.2 Read Path Sizing
 --------------------
@@ -519,21 +537,20 @@ is above the 2.33 beats per clock that one pipe needs at line rate.
 
 The read path was measured over the 98,000-clock window of ``make perf``, with eight
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
-per port are given in the following table, lowest to highest port. The one-queue rates at
-64 and 65 bytes in build S were measured after a scheduler change that added a clock to
-each service, and the others before it. After it, build D gave 99.88 to 99.92 Gb/s at
-1,500 bytes, and build S gave 99.99 to 100.03 at 64 bytes and 99.27 to 99.51 on the mix.
+per port are given in the following table, lowest to highest port. The build S columns
+were measured with operations of up to 32 packets (section 5.1) and the build D columns
+before that change.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.87 - 100.11   67.69 - 67.70    42.38 - 42.45    not run          48
-65 B        99.76 - 100.11   67.60 - 67.61    42.79 - 42.98    not run          48
-257 B       100.01 - 100.03  100.00           95.56 - 95.68    94.36 - 94.43    100
-1,500 B     99.97 - 100.02   100.02 - 100.07  99.92 - 100.07   99.97 - 100.07   100
+64 B        99.94 - 100.03   99.98 - 99.99    42.38 - 42.45    not run          48
+65 B        99.86 - 100.06   99.99 - 100.00   42.79 - 42.98    not run          48
+257 B       99.98 - 100.02   100.00 - 100.02  95.56 - 95.68    94.36 - 94.43    100
+1,500 B     99.97 - 100.02   100.02           99.92 - 100.07   99.97 - 100.07   100
 9,216 B     99.89            99.89            98.73 - 99.02    96.71 - 97.86    100
-Mix         99.44 - 99.85    99.44 - 99.56    98.27 - 98.95    98.87 - 99.38    100
+Mix         99.27 - 99.51    99.44 - 99.56    98.27 - 98.95    98.87 - 99.38    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 In build D at 1,500 bytes the reorder buffer was never full, allocation never waited on a
@@ -553,9 +570,6 @@ short for the following reasons.
   for data in about half of the clocks. Every jumbo frame took five dequeue operations at the default quantum of
   2,048 bytes, and the last packets left up to 1,919 clocks after the sources stopped.
   The shortfall is not in the read path, and its cause is not yet found.
-* With one queue per port at 64 and 65 bytes, build S is held to 68 Gb/s by the operation
-  round trip of section 8.1, and ``port_isolation`` to 63 Gb/s. A later scheduler change
-  added a clock to each service of a queue, which took them from 70 and 66 Gb/s.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.

@@ -224,9 +224,8 @@ table, each with its present status.
        while its credits are positive.
      - Unit test ``sch`` (port credits). Top-level test ``port_isolation`` in build S:
        port 0 never exceeds its credits, and port 1's rate is the same with port 0
-       stalled as with no credit limit. Port 1 reaches only 63 Gb/s from a single queue
-       fed at line rate, held by the dequeue operation round trip (RP-2), so the test
-       fails and is listed in the known issues.
+       stalled as with no credit limit, 100.0 Gb/s in both phases from a single queue fed
+       at line rate (SR-1).
    * - R2-3
      - Two queues share a lossless group. Releases from one queue's reserved buffers are
        taken from headroom first, so headroom usage reaches zero while the other queue's
@@ -385,10 +384,10 @@ in the following table.
        0.325, or 84 Gb/s. The read path changes nothing in that round trip.
      - High
      - None in the read path, which is idle in 74 % of clocks in this case. The round
-       trip belongs to ``ctm_sch`` and the dequeue side of ``ctm_qm``, and the miss is
-       listed in the known issues with the 84 Gb/s bound.
-     - Top-level test ``port_isolation`` in build S (``xfail``) and ``make perf`` with
-       ``+uc1_queues=1``.
+       trip belongs to ``ctm_sch`` and the dequeue side of ``ctm_qm``. Fixed there by
+       operations of up to 32 packets (SR-1).
+     - Top-level test ``port_isolation`` in build S and ``make perf`` with
+       ``+uc1_queues=1`` (build S, every size).
    * - RP-3
      - A 64-beat burst returns slowly. Its first slot drains and is reused by another
        packet, and a late SLVERR then marks every buffer of the burst, including the
@@ -442,3 +441,57 @@ in the following table.
      - Fixed in ``ctm_core``. A presented AR keeps the port until it is taken, and the
        pipes alternate at each handshake.
      - Assertion ``core_ar_stable`` in every top-level test of builds S and D.
+
+6. Service Rate Review
+======================
+
+The service rate changes (architecture, section 5.1) were worked through against the
+scheduling rules of the interface specification, section 5, and against the measured
+clocks of one service. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Coverage
+   * - SR-1
+     - One queue of 64-byte frames per port needs 0.3875 packets per clock. A service
+       costs 20 clocks outside the executor and 1.3 inside per packet, so eight packets
+       per service give 0.263 packets per clock (68 Gb/s).
+     - High
+     - Fixed. An operation takes up to 32 packets, and the default quantum then limits a
+       service to 25 packets of 64 bytes, 0.48 packets per clock.
+     - Top-level test ``port_isolation`` in build S. ``make perf`` with
+       ``+uc1_queues=1`` in build S at every size.
+   * - SR-2
+     - With 32 packets the pause cap's release holds back ``(n - k) * 9,472`` bytes for
+       ``n - k`` up to 31, which overflows the 17-bit release sum and releases bytes that
+       are still to be sent.
+     - High
+     - Fixed. The table saturates at four packets, whose 37,888 bytes exceed any charge
+       under the 32,704-byte cap, so nothing is released early.
+     - Unit test ``sch`` (pause cap phase, at most 18,432 bytes after the pause) and the
+       assertion ``cap_release_monotonic``.
+   * - SR-3
+     - A queue holding fewer packets than one operation takes is emptied by it and leaves
+       the round with its remaining deficit, so a large quantum no longer means a larger
+       share while the queue refills between operations.
+     - Low
+     - None. This is DWRR as specified: a queue that a service finds empty is not
+       backlogged. The shaped-class phase of the unit test keeps its queues deeper than
+       one operation, and measures over 10^6 clocks so that a cut turn of the 32 KiB
+       quantum moves no share by more than 0.5 %.
+     - Unit test ``sch`` (shaped class phase, shares within 0.22 %).
+   * - SR-4
+     - 64-byte frames to fresh queues need a head read for every operation. Eight op
+       queue entries, which include the three lookup stages, cover about 10 clocks from
+       acceptance to the executor, so one pipe takes 0.72 operations per clock against
+       the 0.775 needed (95.8 to 96.9 Gb/s per port, ``spread_64``).
+     - High
+     - Fixed. The op queue has 16 entries and the dequeue tracks 32 operations in
+       flight, so the executor is fed while the head reads return.
+     - Top-level test ``spread_64`` in build S.

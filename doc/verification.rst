@@ -285,7 +285,7 @@ Every test run collects the following cover points:
 * a head parked after the last slot that later moves to a successor
 * a packet continuing into a new node
 * a fresh chain on lane 1
-* an operation that takes eight packets, and one that stops on fit
+* an operation that takes the most packets (32), and one that stops on fit
 * a release record sent while egress is stalled
 * a double free refused
 * an allocation with one channel free
@@ -404,6 +404,11 @@ A quarantine refused by a full table is only        The table holds six entries;
 flushed by a port flush of its port                 queue stays quarantined until then
 The flush and audit fences count enqueues and       A linked count that is never broadcast or
 commits and rely on both staying in order           a commit out of order would stall them
+One flipped bit in every row of the scheduler RAMs  The two pipes each send up to one event
+(``ecc1_sched``, builds S and D, ``xfail``) stops   per clock into one output per clock, and
+the run on the assertion ``sch_err_none_lost``      a flood of corrected reads exceeds the
+                                                    one-event hold. The tree before the
+                                                    service rate changes fails the same way
 Lost events of units other than ``ctm_qm`` and      Only those two report a lost event; the
 ``ctm_cnt`` are not counted in LostEvents bits      log counts its own
 31:16
@@ -436,14 +441,6 @@ In build D a drain past the on-chip stacks (about   Link memory serves one chann
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
 per clock                                           per clock (``make unit T=bufm_rate``)
-64-byte frames spread over 4,096 queues per port    ``spread_64`` fails on it. In an earlier
-reach 96.3 to 96.8 Gb/s per port on the wire in     run with a probe on its ports, the
-build S (``make test``), against 99                 free-node manager held no free and always
-                                                    showed two nodes, and ingress ``tready``
-                                                    stayed high, so the loss is on the
-                                                    dequeue and scheduling side. The tree
-                                                    before the free-node changes measured
-                                                    95.9 to 96.7 Gb/s
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node
@@ -453,7 +450,14 @@ channel while one waits                             audit (unit test ``bufm``, m
                                                     No test drops a conflict (cover point
                                                     ``bufm_conflict_dropped``)
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
-one per clock when sustained                        reaches the scheduler
+one per clock when sustained                        reaches the scheduler. Line rate needs
+                                                    0.775 per pipe (``spread_64``)
+Two single queues of 64-byte frames on one pipe     The executor takes one packet per clock
+need about 95 % of the clocks of its dequeue        and a clock per node change and per
+executor, by estimate                               operation (architecture, section 5.1)
+A queue alone in its class is served below line     A service costs about 20 clocks outside
+rate when its quantum holds fewer than about 16     the executor (architecture, section
+charges of its packets                              5.1); more queues of the class recover it
 Three-beat buffers use three of the eight reorder   Banking by beat index (RP-5); three beats
 banks                                               per clock are above the 2.33 a pipe
                                                     needs at 64 bytes
@@ -474,13 +478,6 @@ the read path proof covers the reorder buffer       formal document
 alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
-One queue of 64 or 65-byte frames per port is       ``port_isolation`` fails on it (RP-2).
-served at 63 to 68 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
-``make perf`` with ``+uc1_queues=1``)               A queue gets one dequeue operation per
-                                                    24.6 clocks with at most eight packets,
-                                                    which bounds it at 84 Gb/s. The
-                                                    scheduler's SECDED decode stage added a
-                                                    clock to each service of a queue
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
 Cover points ``deq_err_lost``,                      No test reaches them
