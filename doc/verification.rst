@@ -404,11 +404,6 @@ A quarantine refused by a full table is only        The table holds six entries;
 flushed by a port flush of its port                 queue stays quarantined until then
 The flush and audit fences count enqueues and       A linked count that is never broadcast or
 commits and rely on both staying in order           a commit out of order would stall them
-One flipped bit in every row of the scheduler RAMs  The two pipes each send up to one event
-(``ecc1_sched``, builds S and D, ``xfail``) stops   per clock into one output per clock, and
-the run on the assertion ``sch_err_none_lost``      a flood of corrected reads exceeds the
-                                                    one-event hold. The tree before the
-                                                    service rate changes fails the same way
 Lost events of units other than ``ctm_qm`` and      Only those two report a lost event; the
 ``ctm_cnt`` are not counted in LostEvents bits      log counts its own
 31:16
