@@ -196,7 +196,8 @@ shaper                      S               Class shapers at 1 and 25 Gb/s and a
 ecc1_<ram>                  S, D            One bit flipped in every row of one kind of on-chip RAM
                                             during traffic (``link``, ``tail``, ``epoch``, ``head``,
                                             ``bitmap``, ``stack``, ``sched``, ``adm``, ``stage``, and
-                                            ``bank`` in build S). No packet changes, EccCorr rises,
+                                            ``bank`` in build S), or in one row of every N with
+                                            ``+ecc_stride=N``. No packet changes, EccCorr rises,
                                             EccUncorr stays 0 and no queue is quarantined
 link_double                 S, D            Two bits flipped in a link word in the middle of a paused
                                             queue's chain. The queue is quarantined with cause code 2
@@ -212,13 +213,22 @@ flush_reads                 S, D            Port 2 shaped to 20 Gb/s with a back
                                             flight is flushed. Its packets leave whole and in order or
                                             not at all, FreeNodes ends exact and the port carries
                                             traffic again
-audit_flush                 S, D            An audit requested during a port flush is held (AuditStatus
-                                            bit 1) and runs after it, and a port flush requested during
-                                            an audit completes after the audit (DR-10)
+audit_flush                 S, D            An audit requested during a port flush is held
+                                            (AuditStatus bit 1) and runs after it, and a port flush
+                                            requested during an audit completes after the audit
+                                            (DR-10)
+shadow                      S               A class shaper written during traffic. ShapeRate reads
+                                            the shadow copy and Commit bit 1 is set, the class keeps
+                                            its offered 20 Gb/s until the commit and then runs within
+                                            2 % of the new 5 Gb/s
+counters                    S               Both pipes end 257-byte packets to one paused queue in
+                                            the same clocks, past its threshold and up the ECN ramp.
+                                            The five counters of that queue and of three others read
+                                            through TabCtrl equal the packets sent and seen leaving
 scrub_race                  S, D            Back-to-back scrubbing while every link word holds a
                                             single-bit error under traffic (DR-9). No packet changes,
-                                            EccUncorr stays 0, and in build S a quiet scrub round finds
-                                            nothing left to correct
+                                            no queue is quarantined, and in build S a quiet scrub
+                                            round finds no single-bit error left to correct
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
@@ -266,9 +276,8 @@ made through the RAM wrappers' arrays by hierarchical reference, and the double 
 picks a word from the link writes recorded while only the target queue is filled.
 
 The following cases of the plan have no top-level test yet: a deficit correction that
-returns after its queue left the round or went idle, a commit of the shadowed registers
-during traffic, the per-queue counters after drops and marks on both pipes, a node
-checker that sees every node free, linked or in flight at every clock through
+returns after its queue left the round or went idle, an admission decision on each side
+of a commit of the shadowed registers, a node checker that sees every node free, linked or in flight at every clock through
 quarantine, flush and audit (the containment tests check the free count instead), and
 the loss and rebuild of a free stack in build D.
 
@@ -393,8 +402,10 @@ Lossless drops on both pipes in many consecutive    The unit logs one event per 
 clocks lose error log entries                       queue of four; LossDrops counts every drop
 A shaped class can be overdrawn by one service per  Services issued while the token count
 queue, so a slow class with many queues or large    is still positive are charged when they
-quanta exceeds its rate over 10^6 clocks by more    return; only the unit test's one-queue
-than 1%                                             case at 1 Gb/s is measured
+quanta exceeds its rate over 10^6 clocks by more    return; only one queue per class is
+than 1%                                             measured (the ``sch`` unit test at 1 Gb/s,
+                                                    ``shaper`` in ``make perf`` at 1, 25 and
+                                                    99 Gb/s)
 A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
 the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
 during the audit's mark phase                       clocks with at most two in flight
@@ -508,9 +519,13 @@ Surviving mutants M09, M23 and M24                  Equivalent by reading, and n
 Cover points ``deq_err_lost``,                      No test reaches them
 ``exec_drain_release`` and ``lookup_head_bypass``
 are not hit
-Bit flips in the on-chip RAM models and port flush  No test yet; the recovery features are
-are not tested at the top level                     reachable from APB, the flips need
-                                                    internal hooks
+A single-bit flip in every row of the head state    Several corrected errors in one clock
+RAMs (``ecc1_head``) or of the scheduler RAMs       fill the unit's event queue. The
+(``ecc1_sched``) stops the run in both builds       specification counts such losses in
+on assertion ``qm_no_lost_error`` or                LostEvents bits 31:16, the assertions
+``sch_err_none_lost``. One row in 3 of the head     forbid them
+state and one in 61 of the scheduler RAMs pass
+(``+ecc_stride``)
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 ``make format`` flags 71 of 80 RTL files            Verible cannot align parameters, typedefs
