@@ -284,7 +284,7 @@ measured with 64-byte frames and eight packets per service (``make perf``, entry
 Part of the service                         Clocks           Where
 ==========================================  ===============  ==========================
 Acceptance to response, eight packets       24.0             ``ctm_qm`` dequeue
-Of which in the executor                    10.5             One per packet, one per
+Of which in the executor, by estimate       10.5             One per packet, one per
                                                              node change, one to finish
 Response to the next operation              6.5              ``ctm_sch`` response, list
                                                              and issue stages
@@ -301,6 +301,11 @@ bounded by the deficit instead: the default quantum of 2,048 bytes holds 25 pack
 queue's packets keeps a single queue below line rate, and more queues of the class
 recover it.
 
+With up to 32 packets a single queue of 64-byte frames at line rate keeps up with its
+arrivals. Its operations carry 16.2 packets on average, take 34.7 clocks to their
+response and 7.0 clocks to the next operation, and each one empties the queue
+(``make perf``, entry ``uc1_64`` with ``+uc1_queues=1``, run with ``+sch_stats``).
+
 The larger operation keeps every rule of the interface specification, section 5. A turn
 still ends when the next packet does not fit the deficit, so DWRR shares are unchanged.
 The pause cap hands each operation at most the room and releases nothing for the
@@ -311,6 +316,15 @@ at the committed count.
 Both ports of a pipe share one executor. Two single queues at line rate use 0.775
 packets per clock of it, about 1.0 executor clocks per clock at eight packets per service
 and 0.95 at 25.
+
+When every 64-byte packet goes to an empty queue, each operation takes one packet and
+waits for a read of its head link entry before the executor can start it. An operation
+holds an op queue entry from acceptance until the executor takes it, about 10 clocks at
+the 0.775 operations per clock that a pipe needs. With eight entries, which include the
+three lookup stages, a pipe took 0.72 operations per clock (``spread_64``, 95.8 to 96.9
+Gb/s per port). The op queue therefore holds 16 entries and the dequeue tracks 32
+operations in flight. The backlog events were not the limit in that test: each pipe sent
+0.775 events per clock, below the one per clock it can send.
 
 6. Ownership and Ordering Rules
 ===============================
@@ -379,7 +393,10 @@ chain consumed. A commit must arrive at least two clocks after the broadcast of 
 packet, which the write path always satisfies.
 
 Commits have back-pressure. Every commit can raise a backlog event, and the event
-buffer of each pipe holds 16 coalesced events and sends one per clock. ``ctm_qm``
+buffer of each pipe holds 32 coalesced events and sends one per clock. An event of a
+queue with an operation in flight waits for that operation's response, and up to 20
+operations are in flight per pipe, so 32 entries leave the 8 free entries below even
+when every such queue holds one. ``ctm_qm``
 raises ``commit_ready_o`` one clock after both buffers have at least 8 free entries,
 which covers the two commits per clock that can still arrive from the reorder buffer
 over the three clocks from the measurement to the commit. Two commits per clock pass
@@ -463,7 +480,8 @@ once every 24.6 clocks, each answered 19.8 clocks after it was issued and each c
 6.3 packets on average, so one queue was held to 0.26 packets per clock against the 0.39
 needed. That limit is the operation round trip between ``ctm_sch`` and the dequeue side
 of ``ctm_qm``, not the read path. Even eight packets per operation would give only 0.33
-packets per clock at this round trip.
+packets per clock at this round trip. Operations of up to 32 packets (section 5.1)
+removed that limit.
 
 8.2 Read Path Sizing
 --------------------
@@ -519,21 +537,20 @@ is above the 2.33 beats per clock that one pipe needs at line rate.
 
 The read path was measured over the 98,000-clock window of ``make perf``, with eight
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
-per port are given in the following table, lowest to highest port. The one-queue rates at
-64 and 65 bytes in build S were measured after a scheduler change that added a clock to
-each service, and the others before it. After it, build D gave 99.88 to 99.92 Gb/s at
-1,500 bytes, and build S gave 99.99 to 100.03 at 64 bytes and 99.27 to 99.51 on the mix.
+per port are given in the following table, lowest to highest port. The build S columns
+were measured with operations of up to 32 packets (section 5.1) and the build D columns
+before that change.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.87 - 100.11   67.69 - 67.70    42.38 - 42.45    not run          48
-65 B        99.76 - 100.11   67.60 - 67.61    42.79 - 42.98    not run          48
-257 B       100.01 - 100.03  100.00           95.56 - 95.68    94.36 - 94.43    100
-1,500 B     99.97 - 100.02   100.02 - 100.07  99.92 - 100.07   99.97 - 100.07   100
+64 B        99.94 - 100.03   99.98 - 99.99    42.38 - 42.45    not run          48
+65 B        99.86 - 100.06   99.99 - 100.00   42.79 - 42.98    not run          48
+257 B       99.98 - 100.02   100.00 - 100.02  95.56 - 95.68    94.36 - 94.43    100
+1,500 B     99.97 - 100.02   100.02           99.92 - 100.07   99.97 - 100.07   100
 9,216 B     99.89            99.89            98.73 - 99.02    96.71 - 97.86    100
-Mix         99.44 - 99.85    99.44 - 99.56    98.27 - 98.95    98.87 - 99.38    100
+Mix         99.27 - 99.51    99.44 - 99.56    98.27 - 98.95    98.87 - 99.38    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 In build D at 1,500 bytes the reorder buffer was never full, allocation never waited on a
@@ -553,9 +570,6 @@ short for the following reasons.
   for data in about half of the clocks. Every jumbo frame took five dequeue operations at the default quantum of
   2,048 bytes, and the last packets left up to 1,919 clocks after the sources stopped.
   The shortfall is not in the read path, and its cause is not yet found.
-* With one queue per port at 64 and 65 bytes, build S is held to 68 Gb/s by the operation
-  round trip of section 8.1, and ``port_isolation`` to 63 Gb/s. A later scheduler change
-  added a clock to each service of a queue, which took them from 70 and 66 Gb/s.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.
@@ -631,20 +645,45 @@ release there, so ``flush_ret_ready_o`` is low in such a clock.
 9.2 Decision pipeline
 ---------------------
 
-A request is decided six clocks after it arrives. The depth reads are issued in the
+A request is decided seven clocks after it arrives. The depth reads are issued in the
 first clock. In the second clock every setting the decision uses is taken from the
-configuration, so a register change never mixes within one decision. The depth is then
-corrected by the charges decided since the read, and one clock ahead of the decision
-every test is prepared for each outcome of the two decisions of the clock before and,
-for lane 1, of lane 0 in the same clock. The decision itself only selects and compares.
-The prepared values include the ECN levels: below the minimum, above the maximum, and
-the mark level ``(d - m) << (16 - k)``, which the decision compares with 16 bits of the
-lane's LFSR, so no divider is needed.
+configuration, so a register change never mixes within one decision, and the charges
+decided since the read are summed from the history of decisions. The clocks that follow
+are listed in the following table. Each holds at most one add or compare of counter
+width, behind a select or a shift and a few adds of cell counts, which is about two
+32-bit adder delays by estimate.
 
-The headroom test reads the group usage flops directly. When both lanes charge headroom
-of one ingress group in one clock, lane 1 is tested against the usage plus lane 0's
-cells. Group usage is charged by the decision and released by the release lanes, and
-the XOFF state is set and cleared from it in the next clock.
+=====  ===================================================================================
+Clock  Work
+=====  ===================================================================================
+3      Depth from the sums (charge lane 0 plus charge lane 1, less the release lane),
+       and the packet's own cells with the forwarded charges kept apart as a narrow sum
+4      Depth for each outcome of the pair being decided. Thresholds (reserved minimum,
+       ECN low and high levels, shared-test offsets and node need) less the cells of
+       each outcome of the next pair and of lane 0 in the same clock, and the headroom
+       left for each headroom outcome of the next pair
+5      The depth of the actual outcome is selected and compared with every prepared
+       threshold, and the left sides of the shared test are formed
+6      Decision. Each test is selected by the outcome of the previous clock and, for
+       lane 1, by lane 0. Group usage is compared with the prepared headroom, and the
+       pool state is updated from outcomes prepared beside the decision
+=====  ===================================================================================
+
+The thresholds are moved to the side of each compare that is known early, so the
+minimum test reads ``depth <= min - x`` and the ECN tests ``depth <= m - x`` and
+``depth <= m + 2^k - 1 - x``, where ``x`` is the cells that the outcome adds. The mark
+level is ``(d - m) << (16 - k)`` over 16 bits, which the decision compares with 16 bits
+of the lane's LFSR, so no divider is needed. The shared test keeps its two sides scaled
+by powers of two, with the outcome's cells and lane 0's pool charge folded into a
+prepared offset.
+
+Group usage is charged from the registered charges, one clock after the decision, and
+released by the release lanes. A decision therefore sees the headroom charges up to two
+clocks back in the usage flops, and those of the previous clock through the prepared
+headroom. When both lanes charge headroom of one ingress group in one clock, lane 1 is
+tested against the usage plus lane 0's cells. The XOFF state is set and cleared from the
+usage in the next clock. Buffer and node returns are summed a clock before they reach the
+pool state, so every pool outcome is two adds deep.
 
 Quarantine bits are read with the depths and forwarded through the pipeline, so a
 change on ``quar_i`` applies to every result from the second clock after it.
@@ -659,16 +698,16 @@ event arrives (``e``). The unit testbench model uses these figures.
 =======================================  ==========================================
 Event                                    Seen
 =======================================  ==========================================
-Result of a request                      ``t + 6``
+Result of a request                      ``t + 7``
 Earlier decisions                        Every one, exactly
 A release, in the queue depth            By requests with ``e <= t - 3``
-A release, in group usage                By requests with ``e <= t``
+A release, in group usage                By requests with ``e <= t + 1``
 A release, in free buffers; node         By requests with ``e <= t + 3``
 returns and the free-node count
 A flush, in free buffers                 By requests with ``e <= t``
-A quarantine change                      By requests with ``e <= t + 4``
-A charge, by a release split             Charges of requests with ``t <= e - 8``
-A charge or release, on ``pfc_xoff_o``   ``t + 7`` for a charge, ``e + 6`` for a release
+A quarantine change                      By requests with ``e <= t + 5``
+A charge, by a release split             Charges of requests with ``t <= e - 9``
+A charge or release, on ``pfc_xoff_o``   ``t + 9`` for a charge, ``e + 6`` for a release
 =======================================  ==========================================
 
 9.4 Check bits
@@ -864,53 +903,112 @@ array. The macros are the following:
 * ``ctm_ram_1rw`` maps to ``fakeram7`` (64x28, 256x32, 128x64, 2048x39 or 256x256),
   which is one-port with no write mask.
 
-The platform ships no behavioural models that match these macros, so ``syn/models``
-holds models with the behaviour the wrappers rely on. A register file read of the
+The platform's Verilog models do not match these macros (its register file model has one
+port, and its RAM model ORs the write data into the word), so ``syn/models`` holds
+models with the behaviour the wrappers rely on. A register file read of the
 address written on the same edge returns the old word, and a single-port output holds
 through writes and idle clocks. ``make unit T=ram_macro`` runs both wrappers, tiled from
 these models, against a reference model for seven shapes.
 
-What each RAM became is given in the following table. An entry reads as instances x
-words x bits, then rows x columns of tiles. ``rf`` is ``fakeregfile`` and ``ram`` is
-``fakeram7``, and flops means that the array holds 4,096 bits or fewer.
+What each RAM of the present RTL becomes is given in the following table. An entry
+reads as instances x words x bits, then rows x columns of tiles. ``rf`` is
+``fakeregfile`` and ``ram`` is ``fakeram7``, and flops means that the array holds 4,096
+bits or fewer.
 
-=============================  ===========  ======================  ====================  ====================
-RAM                            Macro        Build D                 Build S               Build PnR
-=============================  ===========  ======================  ====================  ====================
-Ingress staging                rf 128x64    2 x 512x1024: 4x16      2 x 512x1024: 4x16    2 x 512x1024: 4x16
-Write data                     rf 32x46     16 x 16x1024: 1x23      16 x 16x1024: 1x23    16 x 16x1024: 1x23
-Write commit records           rf 128x64    4 x 256x59: 2x1         4 x 256x47: 2x1       4 x 256x45: 2x1
-Link memory                    rf 128x64    16 x 32,768x120: 256x2  16 x 512x114: 4x2     16 x 1,024x111: 8x2
-Tail state                     rf 128x64    16 x 4,096x134: 32x3    16 x 4,096x121: 32x2  4 x 1,024x123: 8x2
-Tail state tags                rf 128x64    8 x 4,096x4: 32x1       8 x 4,096x4: 32x1     flops
-Drain epochs                   rf 128x64    8 x 4,096x6: 32x1       8 x 4,096x6: 32x1     flops
-Head state                     rf 128x64    4 x 4,096x186: 32x3     4 x 4,096x162: 32x3   4 x 256x166: 2x3
-Linked counts, read copy       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
-Linked counts, update copy     rf 128x64    8 x 4,096x24: 32x1      8 x 4,096x18: 32x1    8 x 256x19: 2x1
-Committed counts, read copy    rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
-Committed counts, update copy  rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
-Fresh-head flags               rf 128x64    8 x 4,096x20: 32x1      8 x 4,096x14: 32x1    flops
-Admission charge owners        rf 128x64    8 x 4,096x115: 32x2     8 x 4,096x85: 32x2    2 x 1,024x90: 8x2
-Admission charge copies        rf 128x64    16 x 4,096x23: 32x1     16 x 4,096x17: 32x1   4 x 1,024x18: 8x1
-Admission release owners       rf 128x64    4 x 4,096x115: 32x2     4 x 4,096x85: 32x2    2 x 512x90: 4x2
-Admission release copies       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    4 x 512x18: 4x1
-Free bitmaps                   rf 128x64    64 x 512x64: 4x1        flops                 flops
-Scheduler deficit at issue     rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
-Scheduler deficit corrections  rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
-Scheduler queue state          rf 128x64    4 x 4,096x20: 32x1      4 x 4,096x20: 32x1    4 x 256x20: 2x1
-Scheduler quanta               rf 128x64    4 x 4,096x18: 32x1      4 x 4,096x18: 32x1    4 x 256x18: 2x1
-Scheduler list A links         rf 128x64    2 x 8,192x14: 64x1      2 x 8,192x14: 64x1    2 x 512x10: 4x1
-Scheduler list B links         rf 128x64    2 x 8,192x14: 64x1      2 x 8,192x14: 64x1    2 x 512x10: 4x1
-Read reorder banks             rf 128x64    16 x 128x256: 1x4       16 x 128x256: 1x4     16 x 128x256: 1x4
-Read reorder records           rf 128x64    2 x 128x43: 1x1         2 x 128x37: 1x1       2 x 128x34: 1x1
-Read record queue              rf 128x64    2 x 256x73: 2x2         2 x 256x67: 2x2       2 x 256x64: 2x1
-Build S bank groups            ram 2048x39  none                    64 x 8,192x266: 4x7   64 x 16,384x266: 8x7
-=============================  ===========  ======================  ====================  ====================
+==================================  ===========  ======================  ====================  ====================
+RAM                                 Macro        Build D                 Build S               Build PnR
+==================================  ===========  ======================  ====================  ====================
+Ingress staging                     rf 128x64    2 x 512x1064: 4x17      2 x 512x1064: 4x17    2 x 512x1064: 4x17
+Write data                          rf 32x46     16 x 16x1024: 1x23      16 x 16x1024: 1x23    16 x 16x1024: 1x23
+Write commit records                rf 128x64    4 x 256x59: 2x1         4 x 256x47: 2x1       4 x 256x45: 2x1
+Link memory                         rf 128x64    16 x 32,768x120: 256x2  16 x 512x114: 4x2     16 x 1,024x111: 8x2
+Tail state                          rf 128x64    16 x 4,096x134: 32x3    16 x 4,096x121: 32x2  4 x 1,024x123: 8x2
+Tail state tags                     rf 128x64    8 x 4,096x4: 32x1       8 x 4,096x4: 32x1     flops
+Drain epochs                        rf 128x64    8 x 4,096x6: 32x1       8 x 4,096x6: 32x1     flops
+Head state                          rf 128x64    4 x 4,096x187: 32x3     4 x 4,096x163: 32x3   4 x 256x167: 2x3
+Linked counts, read copy            rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Linked counts, update copy          rf 128x64    8 x 4,096x24: 32x1      8 x 4,096x18: 32x1    8 x 256x19: 2x1
+Committed counts, read copy         rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Committed counts, update copy       rf 128x64    8 x 4,096x23: 32x1      8 x 4,096x17: 32x1    8 x 256x18: 2x1
+Fresh-head flags                    rf 128x64    8 x 4,096x20: 32x1      8 x 4,096x14: 32x1    flops
+Admission charge owners             rf 128x64    8 x 4,096x309: 32x5     8 x 4,096x230: 32x4   2 x 1,024x243: 8x4
+Admission charge words              rf 128x64    8 x 4,096x309: 32x5     8 x 4,096x230: 32x4   4 x 512x243: 4x4
+Admission charge totals             rf 128x64    16 x 4,096x29: 32x1     16 x 4,096x23: 32x1   4 x 1,024x24: 8x1
+Admission release owners            rf 128x64    4 x 4,096x309: 32x5     4 x 4,096x230: 32x4   2 x 512x243: 4x4
+Admission release totals            rf 128x64    8 x 4,096x29: 32x1      8 x 4,096x23: 32x1    4 x 512x24: 4x1
+Quarantine flags                    rf 128x64    8 x 4,096x4: 32x1       8 x 4,096x4: 32x1     flops
+Free node local stacks              rf 128x64    16 x 2,048x21: 16x1     16 x 512x14: 4x1      16 x 1,024x15: 8x1
+Free bitmaps                        rf 128x64    64 x 512x137: 4x3       flops                 flops
+Scheduler deficit at issue          rf 128x64    4 x 4,096x26: 32x1      4 x 4,096x26: 32x1    4 x 256x26: 2x1
+Scheduler deficit corrections       rf 128x64    4 x 4,096x26: 32x1      4 x 4,096x26: 32x1    4 x 256x26: 2x1
+Scheduler queue state               rf 128x64    4 x 4,096x26: 32x1      4 x 4,096x26: 32x1    4 x 256x26: 2x1
+Scheduler quanta                    rf 128x64    4 x 4,096x24: 32x1      4 x 4,096x24: 32x1    4 x 256x24: 2x1
+Scheduler active flags, set copy    rf 128x64    4 x 4,096x4: 32x1       4 x 4,096x4: 32x1     flops
+Scheduler active flags, clear copy  rf 128x64    4 x 4,096x4: 32x1       4 x 4,096x4: 32x1     flops
+Scheduler list A links              rf 128x64    2 x 8,192x20: 64x1      2 x 8,192x20: 64x1    2 x 512x15: 4x1
+Scheduler list B links              rf 128x64    2 x 8,192x20: 64x1      2 x 8,192x20: 64x1    2 x 512x15: 4x1
+Scheduler pause cap releases        rf 128x64    2 x 256x26: 2x1         2 x 256x26: 2x1       2 x 256x26: 2x1
+Per-queue counters                  rf 128x64    8 x 4,096x246: 32x4     8 x 4,096x246: 32x4   8 x 256x246: 2x4
+Read reorder banks                  rf 128x64    16 x 512x266: 4x5       16 x 512x266: 4x5     16 x 512x266: 4x5
+Read reorder records                rf 128x64    2 x 512x45: 4x1         2 x 512x39: 4x1       2 x 512x36: 4x1
+Read record queue                   rf 128x64    2 x 1,024x73: 8x2       2 x 1,024x67: 8x2     2 x 1,024x64: 8x1
+Build S bank groups                 ram 2048x39  none                    64 x 8,192x266: 4x7   64 x 16,384x266: 8x7
+==================================  ===========  ======================  ====================  ====================
 
 FIFOs and the charge tables stay in flops in every build. In build D the link memory
 needs a 256-to-1 read multiplexer per bit after the macros, because the deepest 1R1W
 macro of the platform has 128 words. A two-port SRAM of 32K words would remove it.
 
+13.2 Results
+------------
+
+The figures measured by ``make synth`` for each build, on the commit named in section 9
+of the verification plan, are given in the following table.
+Area includes the macros at their library area, and a failing endpoint is a register or
+macro input with negative setup slack at the slow corner. Run time and memory are those
+of the flow's synthesis step.
+
+========  ==========  ==========  ======  ===========  ==========  ==================
+Build     Cells       Area (mm2)  Macros  Worst slack  Failing     Run time, peak
+                                          (ps)         endpoints   memory
+========  ==========  ==========  ======  ===========  ==========  ==================
+D         3,329,871   4.44        15,042  -26,350      366,251     30 min, 9.6 GiB
+S         2,623,186   7.97        8,002   -22,181      190,313     25 min, 7.3 GiB
+PnR       2,672,072   12.60       4,710   -1,466       24,644      25 min, 7.0 GiB
+========  ==========  ==========  ======  ===========  ==========  ==================
+
+The cells, area in thousands of um2 and worst setup slack of each unit are given in the
+following table. A unit's figures cover all its instances and submodules, the RAM wrappers
+included, and its slack is that of the worst path that ends in it.
+
+=================  =========  =======  =======  =======  =======  =======  =========  ========  =========
+Unit               Cells D    Area D   Slack D  Cells S  Area S   Slack S  Cells PnR  Area PnR  Slack PnR
+=================  =========  =======  =======  =======  =======  =======  =========  ========  =========
+``ctm_ing``        92,891     47.3     -799     92,674   47.3     -785     92,397     47.3      -758
+``ctm_adm``        176,693    441.3    -12,132  134,775  436.9    -12,132  34,856     30.7      291
+``ctm_bufm``       293,244    104.5    -326     383,735  51.9     -225     594,186    80.2      -253
+``ctm_qm``         1,776,356  3,463.1  -26,350  665,014  993.2    -22,181  727,624    207.1     -113
+``ctm_wr``         163,312    51.9     -2,517   158,594  51.1     -2,508   158,197    51.1      765
+``ctm_sch``        342,548    254.4    -5,471   342,496  254.4    -5,563   86,531     24.3      -654
+``ctm_rd``         384,131    68.4     12       372,526  67.1     247      374,389    66.1      224
+``ctm_egr``        55,137     7.9      1,261    53,092   7.5      1,101    52,917     7.5       1,126
+``ctm_csr``        15,830     2.3      1,296    15,524   2.2      1,304    17,832     2.6       1,318
+``ctm_ras``        27,468     3.4      146      24,666   2.9      49       28,168     3.0       84
+``ctm_sram_chan``  none                         378,241  6,055.6  -153     503,082    12,081.1  -1,466
+Core glue          2,099      0.2      1,913    1,849    0.2      2,190    1,893      0.2       2,186
+Top and ports      162        0.0      875      0        0.0      843      0          0.0       856
+=================  =========  =======  =======  =======  =======  =======  =========  ========  =========
+
+Most failing endpoints are macro inputs (351,296 of 366,251 in build D, 173,456 of
+190,313 in build S, 13,134 of 24,644 in build PnR). Synthesis maps each kept module
+alone and assumes one standard load on each output, so it buffers neither the 5 fF macro
+inputs, which a tiled RAM of 32 rows puts on one net 32 times or more, nor a net that
+fans out inside the next unit. Those nets reach slews of several nanoseconds, which
+layout buffering is expected to remove, and no layout has run yet. Of the paths traced,
+one fails on logic depth alone, from the link bank counts of ``ctm_qm`` to the free node
+total of ``ctm_bufm``. The known issues of the verification plan list the worst path of
+every unit, with its cause where it was traced.
+=======
 14. Registers and Counters
 ==========================
 

@@ -42,7 +42,8 @@ table with what each must show.
 Test          Scope
 ============  ==============================================================================
 ingwr         Staging alignment, errored packets, admission handshake, write bursts, commit
-              order, write error poisoning, staging release order, staging bit flips
+              order, write error poisoning, staging release order, staging bit flips,
+              double-bit staging errors that poison exactly their own packets
 adm           Thresholds, node credits and reserve, two requests per clock, releases split
               by parts, headroom and its release order, XOFF against a model in every
               clock, node watermark, ECN mark rate on the ramp, quarantine and flush,
@@ -91,8 +92,8 @@ specification and the unit's timing (architecture, section 9.3), and compares ea
 release split, the group usage and ``pfc_xoff_o`` in every clock. On the ECN ramp the
 marks are random, so their count is compared with the sum of the mark probabilities of
 the decisions on the ramp and must lie within four standard deviations of it. With
-seed 1 (``make unit T=adm``) 1,113 marks were counted against 1,095.6 expected, with a
-standard deviation of 14.0.
+seed 1 (``make unit T=adm``) 1,053 marks were counted against 1,062.8 expected, with a
+standard deviation of 13.5.
 
 3. Top-Level Tests
 ==================
@@ -294,7 +295,7 @@ Every test run collects the following cover points:
 * a head parked after the last slot that later moves to a successor
 * a packet continuing into a new node
 * a fresh chain on lane 1
-* an operation that takes eight packets, and one that stops on fit
+* an operation that takes the most packets (32), and one that stops on fit
 * a release record sent while egress is stalled
 * a double free refused
 * an allocation with one channel free
@@ -394,9 +395,6 @@ for 218 clocks against 32
 (``dv/top/run.sh D node_exhaustion``)
 Use case 2 (lossless incast) is not run at the      Its tests are written from the
 top level                                           specification and are not in yet
-A double error in ingress staging is flagged on     ``ctm_wr`` does not poison the packet on
-``stg_rd_err_o`` but the packet leaves with a good  it yet
-EOP
 The admission counter events are not consumed       The per-queue counters are a later step
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
@@ -437,24 +435,17 @@ The tail state RAM is not scrubbed, and the         A single-bit error is correc
 scrubber walks every node, free or not              and rewritten by the next enqueue only;
                                                     the free bitmap has no read port for
                                                     the scrubber
-With the scrubber on, a node never allocated since  Link memory is not cleared at reset.
-reset gives false single-bit and double-bit error   ``audit`` run with Scrub 1 in build S
-events (logged only, no quarantine)                 logged 6,071 false single and 2,022
-                                                    double events over 8,192 nodes. Needs
-                                                    the free-node manager's fresh mark or
-                                                    bitmap to skip such nodes
+A scrub round with Scrub 0 takes about 135,000      Each RAM has one scrub read in flight
+clocks in build S, against two rounds in 200,000    and its write-back, and the pacing drops
+(``scrub_race``, listed xfail)                      the request for a clock between reads
+A scrub read of a node in the few clocks between    The scrubber passes over nodes above
+its first allocation and its first link write can   the highest index taken per channel,
+log a false error event                             not over a node just taken; not seen
+                                                    in a run
 In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
 per clock                                           per clock (``make unit T=bufm_rate``)
-64-byte frames spread over 4,096 queues per port    ``spread_64`` fails on it. In an earlier
-reach 96.3 to 96.8 Gb/s per port on the wire in     run with a probe on its ports, the
-build S (``make test``), against 99                 free-node manager held no free and always
-                                                    showed two nodes, and ingress ``tready``
-                                                    stayed high, so the loss is on the
-                                                    dequeue and scheduling side. The tree
-                                                    before the free-node changes measured
-                                                    95.9 to 96.7 Gb/s
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node
@@ -464,7 +455,14 @@ channel while one waits                             audit (unit test ``bufm``, m
                                                     No test drops a conflict (cover point
                                                     ``bufm_conflict_dropped``)
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
-one per clock when sustained                        reaches the scheduler
+one per clock when sustained                        reaches the scheduler. Line rate needs
+                                                    0.775 per pipe (``spread_64``)
+Two single queues of 64-byte frames on one pipe     The executor takes one packet per clock
+need about 95 % of the clocks of its dequeue        and a clock per node change and per
+executor, by estimate                               operation (architecture, section 5.1)
+A queue alone in its class is served below line     A service costs about 20 clocks outside
+rate when its quantum holds fewer than about 16     the executor (architecture, section
+charges of its packets                              5.1); more queues of the class recover it
 Three-beat buffers use three of the eight reorder   Banking by beat index (RP-5); three beats
 banks                                               per clock are above the 2.33 a pipe
                                                     needs at 64 bytes
@@ -475,23 +473,47 @@ A queue that rejoins in the clock in which another  List A takes one push per cl
 queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
-No synthesis or layout run (``make synth``,         Not built; timing of every stage is
-``make pnr``)                                       estimated only
-The clock before the admission decision adds the    By estimate about four adder delays,
-depth, three clocks of charges and the ECN minimum  above the budget of two
-before its compares
+No layout run (``make pnr``)                        Not built
+Setup fails at the slow corner before layout        Synthesis leaves nets to macro pins and
+(``make synth``): worst slack -26,350 ps in build   nets that cross a kept unit boundary
+D, -22,181 ps in S and -1,466 ps in PnR, with       unbuffered, and most failing endpoints are
+366,251, 190,313 and 24,644 failing endpoints       macro inputs. The rows below give the
+                                                    worst path of each unit
+``ctm_qm`` tail state: ``u_tail.u_state`` write     Not traced. The write code of
+stage (``wr_err_addr_o`` register) to the data      ``ctm_ram_2r2w_lvt`` feeds four banks of
+macros' ``wdata_in``, -22,181 ps (S)                two 32-row copies each
+``ctm_qm`` tail state:                              Not traced. The register selects the write
+``u_tail.u_state.init_busy_q`` to the data macros'  index and code of every bank, copy and row
+``waddr_in``, -26,350 ps (D)                        of ``ctm_ram_2r2w_lvt``
+``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    Not traced. The request selects among
+link request stage ``s1_entry_q``, -22,340 ps (D)   reads of the 256-row link RAMs of build D
+``ctm_qm`` dequeue: ``u_sch`` operation FIFO read   Not traced. The path crosses from
+pointer to ``u_lookup.f1_commit_inc_q``, -19,331    ``ctm_sch`` and passes the 32-row count
+ps (S)                                              RAMs
+``ctm_qm`` link: bank count ``count_q`` to the      A net of 113 loads with an 825 ps slew
+bank write queue ``queue_q``, -113 ps (PnR)
+``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   Not traced. The queue number addresses
+the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
+-12,132 ps (D)
+``ctm_sch``: ``b_push_class`` to the quantum RAM    In PnR one net of 21 loads into the
+``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  arbiter has a 1.2 ns slew. S is not traced
+-5,471 ps (D), -654 ps (PnR)
+``ctm_wr``: ``u_rob.commit_o`` back to itself,      Not traced. It meets timing in PnR
+-2,508 ps (S), -2,517 ps (D)
+``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)
+(``stg_rd_line_o``) to ``rd_hit_data_q``, -785 ps   across the unit boundary, and the logic
+(S), -799 ps (D), -758 ps (PnR)                     after it takes 0.43 ns
+``ctm_bufm``: ``u_qm.u_link`` bank count to         Logic depth: link acceptance, enqueue, the
+``free_nodes_o``, -225 ps (S), -253 ps (PnR), -326  channel counts and the free total adder in
+ps (D)                                              one clock, about 60 cells with no slow net
+``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
+bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
+(PnR)                                               encoding fit
 The free-node proof is bounded at 21 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
-One queue of 64 or 65-byte frames per port is       ``port_isolation`` fails on it (RP-2).
-served at 63 to 68 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
-``make perf`` with ``+uc1_queues=1``)               A queue gets one dequeue operation per
-                                                    24.6 clocks with at most eight packets,
-                                                    which bounds it at 84 Gb/s. The
-                                                    scheduler's SECDED decode stage added a
-                                                    clock to each service of a queue
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
 Cover points ``deq_err_lost``,                      No test reaches them
@@ -506,8 +528,10 @@ state and one in 61 of the scheduler RAMs pass
 (``+ecc_stride``)
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
-RTL is not run through ``verible-verilog-format``   Its default output removes the column
-                                                    alignment of the house style
+``make format`` flags 71 of 80 RTL files            Verible cannot align parameters, typedefs
+                                                    and declarations of several names in a
+                                                    module body, and it pads packed
+                                                    dimensions. The tree is not reformatted
 Build D's incast (``uc2_incast``) reaches neither   The 1 GiB pool puts a queue's limit at
 the lossy shared limit nor lossless headroom        alpha_log2 -8 near 16,384 buffers, past
                                                     what 30,000 clocks of incast queue. Build
@@ -520,6 +544,14 @@ The stranded-buffer check counts the nodes of       Node frees are not seen at t
 wholly written packets in the newest chain of each  the figure is a lower bound of the block's
 queue                                               own
 The interface specification does not tie the LFSR   ``ecn_rate`` accepts one offset from the
-value of an ECN decision to a clock                 last beat that explains every decision (6
+value of an ECN decision to a clock                 last beat that explains every decision (7
                                                     clocks in builds S and D)
 ==================================================  ==========================================
+
+9. Synthesis
+============
+
+``make synth`` last ran on 20 December 2026, from 16:09 to 17:37 UTC, on the content of
+commit ``9eb79c3``. That commit holds the RTL of ``main`` at ``69af8f5`` with the RAM
+macro mapping, so RTL landed after it has not been synthesized. The figures are given in
+the architecture document, section 13, and the failing paths in the known issues above.

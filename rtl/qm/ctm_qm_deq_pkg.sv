@@ -16,7 +16,7 @@ package ctm_qm_deq_pkg;
   localparam int unsigned XqDepth      = 16;
   localparam int unsigned LinkTags     = XqDepth + 4;
   localparam int unsigned SegDepth     = 8;
-  localparam int unsigned BlDepth      = 16;
+  localparam int unsigned BlDepth      = 32;
   localparam int unsigned CommitDelay  = 2;
   localparam int unsigned BlReserve    = 2 * (CommitDelay + 2);
   localparam int unsigned RecipWidth   = 16;
@@ -25,7 +25,6 @@ package ctm_qm_deq_pkg;
   localparam int unsigned TableCells   = 64;
   localparam int unsigned SlotPosWidth = 4;
   localparam int unsigned ErrSources   = 5;
-  localparam int unsigned LostWidth    = 16;
   localparam int unsigned ReadIdWidth  = 3;
   localparam int unsigned HitWidth     = 4;
 

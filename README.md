@@ -68,15 +68,17 @@ bytes of overhead per frame).
 
 | Measure | Result | Target | Make target |
 |---|---|---|---|
-| Build S, use case 1, 64 / 1,500 bytes, 100,000 clocks | 99.87 to 100.11 / 99.97 to 100.02 Gb/s per port | 100 | `make perf` |
+| Build S, use case 1, 64 / 1,500 bytes, 100,000 clocks | 99.94 to 100.03 / 99.97 to 100.02 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.27 to 99.85 Gb/s per port | 100 | `make perf` |
+| Build S, use case 1, one queue per port, 64 / 65 bytes, 100,000 clocks | 99.98 to 99.99 / 99.99 to 100.00 Gb/s per port | 100 | `make perf` |
+| Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.44 to 99.56 Gb/s per port | 100 | `make perf` |
 | Build D, use case 1, 64 / 65 / 257 bytes, 100,000 clocks | 42.4 / 42.8–43.0 / 95.6–95.7 Gb/s | 100 (miss) | `make perf` |
 | Build D, use case 1, 1,500 bytes, 100,000 clocks | 99.88 to 100.07 Gb/s per port | 100 | `make perf` |
 | Build D, use case 1, 9,216 bytes / mix, 100,000 clocks | 98.7–99.0 / 98.3–99.0 Gb/s | 100 (miss) | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
-| Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 96.3 to 96.8 Gb/s per port (miss) | 100 | `make test` (`spread_64`) |
+| Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 99.68 to 100.87 Gb/s per port | 100 | `make test` (`spread_64`) |
 | Read return path, beats accepted per clock | 8.0 | 4 | `make unit T=rd` |
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
 | Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
@@ -84,10 +86,17 @@ bytes of overhead per frame).
 | Line and branch coverage, build S | 97.7 % and 97.5 % | 90 % | `make coverage` |
 | Cover points hit | 53 of 56 | 56 | `make coverage` |
 | Mutants killed | 25 of 30, 2 waived, 3 listed | 30 | `make mutants` |
+| Synthesis, build D / S / PnR: cells | 3,329,871 / 2,623,186 / 2,672,072 | – | `make synth` |
+| Synthesis, build D / S / PnR: area with macros | 4.44 / 7.97 / 12.60 mm² | – | `make synth` |
+| Worst setup slack before layout, slow corner, D / S / PnR | -26,350 / -22,181 / -1,466 ps | ≥ 0 (miss) | `make synth` |
 
 Build D reaches line rate at 1,500 bytes. At 64 and 65 bytes the memory's 16 bursts per
 channel bound it at about 48 Gb/s per port, and the other misses are listed with their
 causes in the known issues.
+
+The synthesis figures are those of the netlist before layout, in which nets to macro
+pins and nets between units are not yet buffered. Most failing endpoints are macro
+inputs, and the known-issues list gives the worst path of each unit.
 
 ## Repository
 
@@ -98,6 +107,7 @@ causes in the known issues.
 | `doc/` | Interface specification, architecture, design review, verification plan, protocol models |
 | `model/` | Murphi models of the buffer lifecycle and the queue manager pipelines |
 | `sw/` | C register header |
+| `syn/` | Synthesis flow configuration, constraints, macro list and simulation models, timing script and report |
 
 ## Use
 
@@ -110,4 +120,6 @@ release is built.
 
 The file lists `rtl/ctm_d.f`, `rtl/ctm_s.f` and `rtl/ctm_pnr.f` select the build by its
 configuration package. The PnR list shrinks the design to 1,024 queues and 16K nodes.
-Synthesis and layout targets are not provided in this release.
+`make synth` synthesizes the three builds for ASAP7 with the OpenROAD flow's synthesis
+step and times them with OpenSTA (architecture document, section 13). A layout target is
+not provided in this release.
