@@ -528,7 +528,7 @@ state and one in 61 of the scheduler RAMs pass
 (``+ecc_stride``)
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
-``make format`` flags 71 of 80 RTL files            Verible cannot align parameters, typedefs
+``make format`` flags 78 of 89 RTL files            Verible cannot align parameters, typedefs
                                                     and declarations of several names in a
                                                     module body, and it pads packed
                                                     dimensions. The tree is not reformatted
