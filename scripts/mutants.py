@@ -43,10 +43,17 @@ SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|input|output|m
 
 def candidate_lines(path):
     lines = []
+    depth = 0
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
+            # Continuation lines of an assertion or cover macro belong to the check
+            code = text.split("//")[0]
+            if depth > 0 or "CTM_ASSERT" in text or "CTM_COVER" in text:
+                depth += code.count("(") - code.count(")")
+                depth = max(depth, 0)
+                continue
             if SKIP.search(text) or LOOP.search(text) or "rst_ni" in text or "|->" in text \
-                    or "|=>" in text or "CTM_ASSERT" in text or "CTM_COVER" in text:
+                    or "|=>" in text:
                 continue
             code = text.split("//")[0]
             for pattern, _ in OPERATORS:
