@@ -30,36 +30,43 @@ memory. Build S (`ctm_top_s`) places a 1 MiB on-chip bank group on each channel.
 Built and tested in this release:
 
 - Two 1,024-bit ingress pipes at one packet start per clock each, 64 KiB staging per
-  pipe, errored packets discarded before admission
+  pipe with SECDED, errored packets discarded before admission
 - Admission at EOP, two decisions per clock in EOP order, dynamic per-queue thresholds
   (alpha a power of two), reserved minimums, worst-case node reservation and a lossy node
   reserve
+- Lossless classes: headroom per ingress group, XOFF and XON on `pfc_xoff_o` with
+  hysteresis, a node watermark, releases charged to headroom, then shared space, then
+  the reserve, and ECN marking by queue depth with an LFSR per decision lane
 - Free-node manager with per-channel caches, on-chip stacks and overflow stacks
   threaded through link memory, a fresh-node watermark, least-occupancy channel choice
   for two allocations per clock in different channels, and a free bitmap with SECDED
-  that refuses double and out-of-range frees; the free-node side of the audit (marks,
-  background sweep, rebuild of a lost free stack)
+  that refuses double and out-of-range frees
 - Linked-list queue manager: 16 link-memory banks with SECDED, 2R2W tail state with a
-  live-value table, two enqueues and one dequeue per pipe per clock, AMI boundary mask,
-  cumulative length and cells per node, owner tags, drain decision and node release
-  rules, normalized charges through a reciprocal table
+  live-value table, two enqueues and one dequeue operation of up to 32 packets per pipe
+  per clock, AMI boundary mask, cumulative length and cells per node, owner tags, drain
+  decision and node release rules, normalized charges through a reciprocal table
 - Write path with one INCR burst of one to eight beats per buffer, 16 outstanding bursts
-  per channel, and a commit reorder buffer that makes packets visible in EOP order after
-  their write responses
+  per channel, a commit reorder buffer that makes packets visible in EOP order after
+  their write responses, and poisoning of packets with a write error or a staging
+  double-bit error
 - Read path with one INCR burst per packet and node, a queue and a table of 16 bursts per
   channel, 256 buffers in flight per pipe, and a 512-slot reorder buffer banked by beat
   with SECDED
-- DWRR per port and class over the active queues, strict or weighted classes, PFC pause
-  input, per-port credits
+- DWRR per port and class over the active queues, strict or weighted classes, token
+  bucket shapers per class and per port counting wire bytes, PFC pause input with a cap
+  on the bytes dequeued and not yet sent, per-port credits
 - Egress framing from the on-chip record, header check and strip, error EOP on read or
   write errors, aborts and header mismatch
-- APB registers, error log and interrupt, link-memory scrubber with the write-back
-  dropped after a newer write
+- Containment: queue quarantine on link, owner and audit faults, queue and port flush
+  through the egress pipe, mark-and-sweep audit with rebuild of a lost free stack,
+  scrubbing of link memory and queue state, error log and interrupt
+- APB registers with shadowed configuration applied by one commit, and per-queue
+  enqueue, drop and mark counters in SECDED RAM
 - Build S bank groups with SECDED and error events to the log
 
-Not built in this release: lossless headroom, XOFF/XON and ECN marking, shapers,
-quarantine, flush and the audit walk, per-queue counters and shadowed updates. The known-issues
-list in `doc/verification.rst` carries these and every open weakness.
+Not provided in this release: the layout target (`make pnr`). Setup timing is not met
+after synthesis (below). The known-issues list in `doc/verification.rst` carries every
+open weakness and missed figure.
 
 ## Measured results
 
