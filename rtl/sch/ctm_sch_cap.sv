@@ -29,6 +29,9 @@ module ctm_sch_cap
   // One correction per packet sent, in dequeue order
   input logic cor_valid_i,
 
+  // An operation issued and not yet answered
+  input logic open_ops_i,
+
   output logic [PipeClasses-1:0] room_ok_o,
   output logic [ReleaseCountWidth-1:0] release_count_o
 );
@@ -54,8 +57,11 @@ module ctm_sch_cap
   // Answered operations and releases
   // ---------------------------------------------------------------------------
   // Each correction counts one packet sent, and packets are matched to the
-  // oldest answered operation one per clock. A correction may arrive before
-  // the response of its operation, so the count can run ahead of the head.
+  // oldest answered operation one per clock. The first packets of a long
+  // service can leave egress before its response returns, so corrections
+  // are counted in done_q and wait there until the entry of their own
+  // operation reaches the head. An entry is never matched by a correction of
+  // a younger operation because both arrive in issue order.
   // After k of n packets the operation has released its charge less
   // (n - k) * MaxCharge, which never exceeds the charge of the packets sent,
   // and the rest at its last packet.
@@ -216,5 +222,9 @@ module ctm_sch_cap
   `CTM_ASSERT(cap_done_bounded, done_q < DoneWidth'(1 << (DoneWidth - 1)))
   `CTM_ASSERT(cap_release_in_order, consume |-> (sent_q < release_head.packets))
   `CTM_ASSERT(cap_release_monotonic, consume |-> (sch_room_t'(total) >= released_q))
+  `CTM_ASSERT(cap_correction_owned, cor_valid_i |-> (open_ops_i || (release_count_o != '0)))
+  `CTM_ASSERT(cap_no_stray_corrections,
+              (!open_ops_i && (release_count_o == '0)) |-> (done_q == '0))
+  `CTM_COVER(cap_correction_early, cor_valid_i && (release_count_o == '0))
 
 endmodule

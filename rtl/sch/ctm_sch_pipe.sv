@@ -330,6 +330,9 @@ module ctm_sch_pipe
 
   sch_room_t i2_handed;
   logic      i2_capped;
+  logic      cap_open_ops;
+
+  assign cap_open_ops = (inflight_count != '0) || r1_valid_q;
 
   ctm_sch_cap u_cap (
     .clk_i           (clk_i),
@@ -345,6 +348,7 @@ module ctm_sch_pipe
     .answer_charge_i (r1_charge_q),
     .answer_packets_i(r1_packets_q),
     .cor_valid_i     (c1_valid),
+    .open_ops_i      (cap_open_ops),
     .room_ok_o       (room_ok),
     .release_count_o (release_count)
   );

@@ -499,6 +499,7 @@ module tb_sch;
   longint cover_fwd_leave = 0;
   longint cover_bl_hit = 0;
   longint cover_same_clock = 0;
+  longint early_cor = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -508,6 +509,9 @@ module tb_sch;
         cover_fwd_leave++;
       if (u_dut.g_pipe[0].u_pipe.b1_valid_q && u_dut.g_pipe[0].u_pipe.b1_hit) cover_bl_hit++;
       if (bl_valid[0] && rsp_valid[0] && bl_queue[0] == rsp[0].queue) cover_same_clock++;
+      if (u_dut.g_pipe[0].u_pipe.u_cap.cor_valid_i &&
+          u_dut.g_pipe[0].u_pipe.u_cap.release_count_o == '0)
+        early_cor++;
     end
   end
 
@@ -1361,6 +1365,58 @@ module tb_sch;
 
 
   // ---------------------------------------------------------------------------
+  // Corrections ahead of their service's response
+  // ---------------------------------------------------------------------------
+  // Every correction of a 32-packet service returns before the response, then
+  // traffic stops. The class's used count must fall back to zero and the class
+  // must be served again.
+  task automatic phase_early_corrections();
+    localparam int Group = 2;
+    int     queue;
+    longint ops_before;
+    int     room;
+    $display("[%0d] phase: corrections ahead of a 32-packet response", cycle);
+    queue = int'(make_queue(0, Group, 40));
+    set_quantum(queue, 262143);
+    add_queue(queue, 900, 900, 0, 0);
+    lat_min         = 150;
+    lat_max         = 150;
+    cor_delay_force = 2;
+    ops_before      = op_count[Group];
+    early_cor       = 0;
+    for (int i = 0; i < MaxPktsPerOp; i++) commit_packet(queue);
+    repeat (400) @(posedge clk);
+    $display("  %0d corrections returned with no answered service waiting", early_cor);
+    if (early_cor < MaxPktsPerOp) fail("early corrections: corrections did not overtake the response");
+    if (op_count[Group] - ops_before != 1) begin
+      fail($sformatf("early corrections: %0d services for one burst", op_count[Group] - ops_before));
+    end
+    if (pkt_len[queue].size() != 0) begin
+      fail($sformatf("early corrections: %0d packets left after one service", pkt_len[queue].size()));
+    end
+    room = int'(u_dut.g_pipe[0].u_pipe.u_cap.room_q[Group]);
+    $display("  room after the service %0d, unmatched corrections %0d", room,
+             int'(u_dut.g_pipe[0].u_pipe.u_cap.done_q));
+    if (room != int'(ctm_sch_pkg::PauseCap)) begin
+      fail($sformatf("early corrections: class room %0d after traffic stopped, expected %0d", room,
+                     ctm_sch_pkg::PauseCap));
+    end
+
+    // Served again with ordinary latencies
+    lat_min         = 8;
+    lat_max         = 12;
+    cor_delay_force = -1;
+    for (int i = 0; i < MaxPktsPerOp; i++) commit_packet(queue);
+    drain(5000, "early corrections");
+    repeat (200) @(posedge clk);
+    room = int'(u_dut.g_pipe[0].u_pipe.u_cap.room_q[Group]);
+    if (room != int'(ctm_sch_pkg::PauseCap)) begin
+      fail($sformatf("early corrections: class room %0d after the second burst", room));
+    end
+  endtask
+
+
+  // ---------------------------------------------------------------------------
   // SECDED on the scheduler RAMs
   // ---------------------------------------------------------------------------
   // Words are flipped in the RAM models of pipe 0, port 1. Word layout is
@@ -1614,6 +1670,11 @@ module tb_sch;
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
+    if ($test$plusargs("early_only")) begin
+      phase_early_corrections();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
     if ($test$plusargs("random_only")) begin
       phase_random(30000, 1'b0);
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
@@ -1669,6 +1730,10 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_pause_cap();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_early_corrections();
     do_reset(2);
     wait_init();
     default_cfg();
