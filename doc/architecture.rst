@@ -204,9 +204,14 @@ clock ahead, so each bucket update is a four-input add. The pause cap keeps the 
 per class as a register. The issue stage compares the deficit with the room and hands
 the smaller, and the returns of the previous clock are added in the same stage. Answered
 operations wait in a 256-entry RAM FIFO per pipe until their packets have returned their
-corrections, which arrive in dequeue order because egress keeps the pipe's order. Each
-correction releases part of the oldest operation's charge, bounded by the largest charge
-of the packets still to go. The FIFO's free entries gate the issue.
+corrections. Corrections arrive in dequeue order because egress keeps the pipe's order,
+and responses arrive in issue order, which is the same order. The first packets of a
+long service often leave egress before its response returns, so every correction is
+first counted, and the count is matched to the oldest answered operation one packet per
+clock. A correction that returns before its own response therefore waits in the count
+until that operation's entry reaches the head, and is never taken by another operation.
+Each matched packet releases part of the operation's charge, bounded by the largest
+charge of the packets still to go. The FIFO's free entries gate the issue.
 
 The scheduler registers its configuration once per clock, so a commit of new values by
 ``ctm_csr`` reaches every stage in the same clock.
@@ -288,8 +293,8 @@ Of which in the executor, by estimate       10.5             One per packet, one
                                                              node change, one to finish
 Response to the next operation              6.5              ``ctm_sch`` response, list
                                                              and issue stages
-Fixed part ``F``                            20.0
-Executor clocks per 64-byte packet ``E``    1.3
+Fixed part ``F``, by estimate               20.0
+Executor clocks per packet ``E``, estimate  1.3
 ==========================================  ===============  ==========================
 
 A service of ``P`` packets therefore repeats every ``F + E * P`` clocks, so a single queue
@@ -313,9 +318,15 @@ packets still to go while they could hold the whole cap (four packets of 9,472 b
 exceed 32,704), so the release table saturates at that point. The dequeue still stops
 at the committed count.
 
-Both ports of a pipe share one executor. Two single queues at line rate use 0.775
-packets per clock of it, about 1.0 executor clocks per clock at eight packets per service
-and 0.95 at 25.
+Both ports of a pipe share one executor, and two single queues at line rate use 0.775
+packets per clock of it. The executor clocks per operation have not been measured. The
+estimate in the table gives a one-packet operation at least two executor clocks, but in
+``spread_64``, where every operation carries one packet, a pipe took 0.72 operations per
+clock, which is at most 1.39 executor clocks per operation. The clock to finish must
+therefore overlap the next operation, and the split into ``F`` and ``E`` rests on an
+estimate that this measurement contradicts. The executor load of two line-rate queues
+is not known from it. ``F`` and ``E`` are still to be fitted from the executor busy
+clocks of two service sizes (``+sch_stats``), for example 8 and 25 packets.
 
 When every 64-byte packet goes to an empty queue, each operation takes one packet and
 waits for a read of its head link entry before the executor can start it. An operation
@@ -393,9 +404,9 @@ chain consumed. A commit must arrive at least two clocks after the broadcast of 
 packet, which the write path always satisfies.
 
 Commits have back-pressure. Every commit can raise a backlog event, and the event
-buffer of each pipe holds 32 coalesced events and sends one per clock. An event of a
-queue with an operation in flight waits for that operation's response, and up to 20
-operations are in flight per pipe, so 32 entries leave the 8 free entries below even
+buffer of each pipe holds 40 coalesced events and sends one per clock. An event of a
+queue with an operation in flight waits for that operation's response, and up to 32
+operations are in flight per pipe, so 40 entries leave the 8 free entries below even
 when every such queue holds one. ``ctm_qm``
 raises ``commit_ready_o`` one clock after both buffers have at least 8 free entries,
 which covers the two commits per clock that can still arrive from the reorder buffer

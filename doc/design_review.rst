@@ -446,9 +446,12 @@ in the following table.
 6. Service Rate Review
 ======================
 
-The service rate changes (architecture, section 5.1) were worked through against the
-scheduling rules of the interface specification, section 5, and against the measured
-clocks of one service. The findings are listed in the following table.
+The service rate changes (architecture, section 5.1) let a dequeue operation take up to
+32 packets and keep several operations in flight per pipe. Cases SR-1 to SR-4 were found
+while the clocks of one service were measured. Cases SV-1 to SV-5 come from an
+independent review of the changed plan against the scheduling rules of the interface
+specification, section 5, and were then checked against the RTL. The findings are listed
+in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -496,3 +499,57 @@ clocks of one service. The findings are listed in the following table.
      - Fixed. The op queue has 16 entries and the dequeue tracks 32 operations in
        flight, so the executor is fed while the head reads return.
      - Top-level test ``spread_64`` in build S.
+   * - SV-1
+     - The first packets of a 32-packet service leave egress before its response
+       returns. If a correction were matched to the oldest answered operation on
+       arrival, it would find no entry or another operation's entry, the wrong class
+       would be released, and a class whose last charge is never released would stay
+       held for ever.
+     - High
+     - Not present in the RTL, whose description was wrong. Corrections are counted
+       first and matched to answered operations in issue order, so a correction waits
+       for its own operation's entry. The architecture text now says so. Assertions
+       ``cap_correction_owned`` and ``cap_no_stray_corrections`` check that every
+       correction belongs to an operation issued and not yet released.
+     - Unit test ``sch``, phase with one 32-packet service whose 32 corrections all
+       return before its response. On a copy in which a correction that finds no
+       answered operation is dropped, the phase fails with the class room held at 3,904
+       bytes and the queue never served again.
+   * - SV-2
+     - 32 queues of one pipe each hold a backlog event that waits for its operation in
+       flight, which fills the 32-entry event buffer. ``commit_ready_o`` is common to both
+       pipes, so the commits of the other pipe stop as well.
+     - Medium
+     - Fixed. The buffer holds 32 + 8 entries, so held events never take the 8 entries
+       kept for commits. Readiness stays common to both pipes. Assertion
+       ``bl_held_within_tags`` checks that no more events are held than operations are
+       tracked.
+     - Unit test ``qm_deq``. No directed test holds 32 events yet.
+   * - SV-3
+     - Ten services of one port are issued on consecutive clocks while the credit count
+       is 1. If credits were taken only at the responses, the count would fall to -399.
+     - Medium
+     - Not present in the RTL. Each service reserves ``ceil((D + 20 * 32) / 64)``
+       credits at its issue, and only the two services in the issue pipeline can start
+       past a count of zero. The interface specification, section 5.3, now describes the
+       reservation and gives the MAC buffer bound of PortCredit + 1,042 credits.
+     - Unit test ``sch`` (port credit phase, lowest count checked).
+   * - SV-4
+     - A class shaper at 1 Gb/s with 8 backlogged queues of 64-byte frames issues 8
+       services of 25 packets before any response charges it. ``T`` falls to about
+       -16,800, and the class sends 3.2 % above its rate over 10^6 clocks (worked case,
+       not run).
+     - Medium
+     - Not fixed. The shapers are still charged at the response. The interface
+       specification, section 5.4, now bounds the overshoot by the pause cap (34,340 wire
+       bytes per class) and states that the 1 % target holds from about 16 Gb/s, or with
+       few queues in flight. Listed as a known issue.
+     - None yet. The unit shaper phases run one queue per shaped class.
+   * - SV-5
+     - The executor estimate gives a one-packet operation at least two clocks, but
+       ``spread_64`` ran 0.72 one-packet operations per clock, at most 1.39 clocks each.
+     - Low
+     - Text corrected. The architecture, section 5.1, marks ``F`` and ``E`` as estimates
+       that the measurement contradicts and drops the executor loads derived from them.
+       The fit from two service sizes is not done and is listed as a known issue.
+     - None.

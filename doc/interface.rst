@@ -493,12 +493,18 @@ A port can be served only while its port shaper is off or holds a token count of
 more, and, when PortCredit is nonzero, while its credit count is positive. Each egress pipe
 starts at most one service per clock and alternates between its two ports when both can
 be served. When PortCredit of a port is nonzero, the port starts with that many 64-byte
-credits. A service consumes ``ceil((charge + 20 * packets) / 64)`` credits, every
-``port_credit_i`` pulse returns one, and no service starts for a port whose credit count
-is zero or less. Services already being issued still take their credits, so the count
-can fall below zero by the credits of at most two services. With PortCredit zero (the
-reset value) credits are not used, and the order of a PortCredit write with services in
-flight is free.
+credits. A service consumes ``ceil((charge + 20 * packets) / 64)`` credits, and every
+``port_credit_i`` pulse returns one. At its issue a service reserves
+``ceil((D + 20 * 32) / 64)`` credits, where ``D`` is the queue's deficit at issue (zero
+when negative), and its response replaces the reservation with the credits it consumed.
+No service starts for a port whose credit count, less the reservations of its services
+in flight, is zero or less. Only the services already in the issue pipeline when the
+count reaches zero can still start, so the count falls below zero by the consumption of
+at most two services. Because a service is handed at most the 32,704-byte pause room
+(section 5.5), one service consumes at most ``ceil((32,704 + 640) / 64)`` = 521 credits,
+and a MAC buffer of PortCredit + 1,042 credits of 64 bytes is never overrun. With
+PortCredit zero (the reset value) credits are not used, and the order of a PortCredit
+write with services in flight is free.
 
 5.4 Shapers
 -----------
@@ -523,11 +529,18 @@ The field for ``R`` Gb/s is ``round(R * 21,333.33)``, for example 21,333 for 1 G
 2,133,333 for 100 Gb/s. Rounding of the field is below 0.003% of any rate from 1 to 100
 Gb/s. ``T`` never exceeds the burst plus one clock's rate, and a class or port is held
 back while ``T`` is negative. Services issued while ``T`` was still zero or more are
-charged when they return, so ``T`` can fall below zero by the wire bytes of the services
-in flight, at most one per queue. Over a backlogged interval of ``N`` clocks, the wire
-bytes charged to a shaper are ``N`` times its rate to within the burst plus those
-services. A shaper stays within 1% of its rate over 10^6 clocks when that sum is below
-1% of the interval's bytes, for example about 3 KB at 1 Gb/s.
+charged when they return, so ``T`` can fall below zero by the wire bytes of every service
+of the class or port in flight, one per queue. The charges of a class's services in
+flight total at most the 32,704-byte pause cap (section 5.5), which is at most 34,340
+wire bytes (64-byte frames, charge 80, 84 wire bytes). A port shaper can fall below zero
+by that amount for each of its eight classes, 274,720 wire bytes.
+
+Over a backlogged interval of ``N`` clocks, the wire bytes charged to a shaper are ``N``
+times its rate to within the burst plus that overshoot. A shaper stays within 1% of its
+rate over 10^6 clocks when the burst plus the overshoot is below 1% of the interval's
+bytes. With the reset burst of 16,384 bytes and the full class overshoot this holds
+from about 16 Gb/s up. Below that rate the 1% target holds only while few queues of the
+class or port are in flight at once, for example one queue of a class at 1 Gb/s.
 
 A port shaper set to at most the MAC's line rate never overfeeds the MAC in the long
 run, because it counts the overhead of every frame.

@@ -400,12 +400,12 @@ The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
 clocks lose error log entries                       queue of four; LossDrops counts every drop
-A shaped class can be overdrawn by one service per  Services issued while the token count
-queue, so a slow class with many queues or large    is still positive are charged when they
-quanta exceeds its rate over 10^6 clocks by more    return; only one queue per class is
-than 1%                                             measured (the ``sch`` unit test at 1 Gb/s,
-                                                    ``shaper`` in ``make perf`` at 1, 25 and
-                                                    99 Gb/s)
+A shaped class can be overdrawn by every service    Shapers are charged at the response and
+of it in flight, up to 34,340 wire bytes, so a      not at the issue (SV-4); only one queue
+class below about 16 Gb/s with several queues in    per class is measured (the ``sch`` unit
+flight exceeds its rate over 10^6 clocks by more    test at 1 Gb/s, ``shaper`` in
+than 1% (3.2% for 8 queues of 64-byte frames at 1   ``make perf`` at 1, 25 and 99 Gb/s)
+Gb/s, worked case, not run)
 A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
 the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
 during the audit's mark phase                       clocks with at most two in flight
@@ -454,12 +454,18 @@ is dropped, and so is a second conflict of a        from returning used nodes un
 channel while one waits                             audit (unit test ``bufm``, mark flood).
                                                     No test drops a conflict (cover point
                                                     ``bufm_conflict_dropped``)
+No test holds 32 backlog events of one pipe for     No directed test for it is written yet
+operations in flight, so the 40-entry event buffer  (SV-2)
+is checked only by its assertion
+``bl_held_within_tags``
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
-Two single queues of 64-byte frames on one pipe     The executor takes one packet per clock
-need about 95 % of the clocks of its dequeue        and a clock per node change and per
-executor, by estimate                               operation (architecture, section 5.1)
+The executor clocks per operation and the split     The estimate contradicts ``spread_64``,
+into F and E of the architecture, section 5.1, are  which allows at most 1.39 executor clocks
+estimates, and the executor load of two line-rate   per one-packet operation (SV-5); the fit
+queues on one pipe is not known                     from two service sizes with ``+sch_stats``
+                                                    is not run
 A queue alone in its class is served below line     A service costs about 20 clocks outside
 rate when its quantum holds fewer than about 16     the executor (architecture, section
 charges of its packets                              5.1); more queues of the class recover it
