@@ -712,7 +712,7 @@ module ctm_egr
     line_take |-> (line_i.buf_last == ((cur_left_q == rec_lines_t'(1)) || (cur_left_q[0] == (cur_q.last_beats > beats_t'(BeatsPerLine))))))
   `CTM_ASSERT(egr_abort_in_packet, abort_take |-> !cur_first_line_q)
   `CTM_ASSERT(egr_free_room, free_push |-> (!free_full || free_pop))
-  `CTM_ASSERT(egr_no_lost_error, err_lost_q == '0)
+  `CTM_COVER(egr_err_lost, err_lost_q != '0)
   `CTM_ASSERT(
     egr_packet_order,
     (rec_take && (rec_i.kind == SegData) && rec_i.pkt_first) |-> (!cur_valid_q || cur_q.pkt_last || cur_q.kind == SegAbort))

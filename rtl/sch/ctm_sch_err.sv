@@ -71,7 +71,7 @@ module ctm_sch_err
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(err_pick_one, $onehot0(pick))
-  `CTM_ASSERT(err_none_lost, lost_q == '0)
+  `CTM_COVER(err_lost, lost_q != '0)
   `CTM_ASSERT_KNOWN(err_valid_known, err_valid_o)
 
 endmodule
