@@ -393,9 +393,6 @@ list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst lim
 port against 95, and ingress ``tready`` stays low   build D (rows above)
 for 218 clocks against 32
 (``dv/top/run.sh D node_exhaustion``)
-Use case 2 (lossless incast) is not run at the      Its tests are written from the
-top level                                           specification and are not in yet
-The admission counter events are not consumed       The per-queue counters are a later step
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
@@ -422,9 +419,6 @@ The conservation proof of ``formal/bufm`` ties      The harness has no model of 
 the audit inputs low and leaves out the on-chip     sweep or the stack RAM yet; the unit and
 free stack, so it has no audit return or stack      top-level tests cover them
 rebuild
-No top-level test reads the per-queue counters      Planned ``top_s_counters_64b``; the
-                                                    unit test drives the lane events
-                                                    directly
 A counter access waits while one pipe updates       An update never waits; such a stream is
 other queues of its bank in every clock, without    above the line rate of the pipe's ports
 bound
@@ -522,9 +516,22 @@ The queue manager pipeline model is bounded at 16   The full search did not fini
 clocks                                              minutes; see the model document
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
-Cover points ``deq_err_lost``,                      No test reaches them
-``exec_drain_release`` and ``lookup_head_bypass``
-are not hit
+The coverage figures of section 7 were measured    ``make coverage`` is run by hand and was
+before the lossless, shaper, containment, counter   not run on this release's RTL; the cover
+and read path changes of this release               points added with those features are not
+                                                    counted
+A deficit correction that arrives after its queue   Needs a DWRR model with normalized
+left the round or went idle, and an admission       charges in the top-level model; the
+decision on each side of a mid-traffic Commit, are  ``sch`` and ``csr`` unit tests cover
+tested in unit tests only                           them
+No node checker runs at every clock through         Node frees are not seen at the ports; the
+quarantine, flush and audit                         containment tests check FreeNodes exactly
+                                                    after each audit instead
+The free-stack loss and rebuild is tested at the    ``stack_rebuild`` is written for build S
+top level in build S only                           only
+The re-pipelined admission decision (one more       Changed late in the release; unit test
+clock) has not had an independent review            ``adm`` and the top-level admission and
+                                                    lossless tests pass on it
 A single-bit flip in every row of the head state    Several corrected errors in one clock
 RAMs (``ecc1_head``) or of the scheduler RAMs       fill the unit's event queue. The
 (``ecc1_sched``) stops the run in both builds       specification counts such losses in
