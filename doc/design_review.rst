@@ -77,8 +77,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        shared usage below the XON threshold.
      - Unit test ``adm``: XOFF compared with a model in every clock of every phase with
        free nodes to spare, and phase "one lossless group from both pipes" (headroom
-       charged, spent and dropped on one group, two decisions per clock). Planned:
-       ``top_headroom_xoff``.
+       charged, spent and dropped on one group, two decisions per clock). Top-level test
+       ``top_headroom_xoff`` in build S (XOFF 8 clocks after the first headroom charge,
+       no drop).
    * - DR-7
      - A packet's first record has left when its second node's entry shows a double-bit
        error. Egress waits for the rest, or takes the next packet as its tail, and every
@@ -87,8 +88,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - Records carry packet start, end and the on-chip length. The header is only a check,
        and a broken chain closes the packet with an abort record.
      - Unit tests ``qm_deq`` (double-bit error and owner mismatch in the middle of a
-       packet) and ``egr`` (abort record). Top-level test ``slverr`` in build D. A chain
-       break at the top level needs bit flips in link memory and is planned.
+       packet) and ``egr`` (abort record). Top-level tests ``slverr`` in build D and
+       ``link_double`` in builds S and D (a double-bit flip in a link entry in the middle
+       of a queue's chain: one packet with error EOP, the queue quarantined and flushed).
    * - DR-8
      - A flushed queue holding 300 buffers of a lossless group never passes egress, so the
        group stays charged and its XOFF stays on.
@@ -104,8 +106,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High
      - The write-back goes through the owner's port and is dropped if the owner wrote the
        word after the scrub read.
-     - Unit test ``qm_enq`` (scrub write-back dropped after an enqueue write). A top-level
-       test with flips under traffic is planned. Unit test ``qm_deq`` (head state flips
+     - Unit test ``qm_enq`` (scrub write-back dropped after an enqueue write). Top-level
+       test ``scrub_race`` in builds S and D (single-bit flips in link entries under
+       enqueue while the scrubber runs, no change in traffic). Unit test ``qm_deq`` (head state flips
        under traffic corrected by the dequeue or the scrubber, an idle head rewritten by
        the scrubber). Unit test ``qm_enq`` (a single-bit flip in one lane copy of an idle
        queue's drain epoch is written back, a double-bit flip is reported and kept). The
@@ -122,7 +125,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        the walks is flushed after the sweep, walks start only after every earlier enqueue
        has committed). Unit test ``qm_deq`` (walks under traffic, release marks equal to
        frees). Top-level test ``audit`` in builds S and D (audits under traffic, no node
-       returned, scoreboard and FreeNodes exact). Planned: ``top_audit_during_flush``.
+       returned, scoreboard and FreeNodes exact) and ``audit_flush`` in builds S and D (an
+       audit requested during a flush is held, a flush requested during an audit runs after
+       it).
    * - DR-11
      - At 64 bytes the per-queue counters need 1.55 updates per clock, and clearing 16,384
        entries one per clock takes four times the initialization budget.
@@ -133,7 +138,8 @@ in the plan. The findings are listed in the following table. A coverage entry ma
        leaves free.
      - Unit test ``cnt`` (two lanes on one queue in one clock and in consecutive clocks,
        every queue against the model after a random run, initialization in 4,096 clocks,
-       reads and clears under updates). Planned: ``top_s_counters_64b``.
+       reads and clears under updates). Top-level test ``counters`` in build S (packets of
+       both pipes ending on one queue in one clock, every counter equal to the model).
    * - DR-12
      - Two queues sharing a bank, fed 64-byte frames from both pipes, limit enqueue to
        64.5 % of line rate, and two allocations in one clock pick the same channel.
@@ -215,7 +221,9 @@ table, each with its present status.
        ``ingwr``, phases "staging-flips" (single flips corrected under traffic) and
        "staging-double" (two flips in one word, exactly that packet poisoned), and
        ``rd`` (reorder SECDED phase: one flip corrected and logged, two flips end the
-       packet with error). Planned: ``top_flip_staging``, ``top_flip_reorder``.
+       packet with error). Top-level tests ``ecc1_stage``, ``ecc1_bitmap`` and ``ecc1_bank``
+       (single flips change no traffic). A top-level double flip in staging or the reorder
+       buffer is not written.
    * - R2-2
      - Port 0 has a backlog of 9,216-byte packets and port 1 of 64-byte packets on one
        pipe. Port 0's MAC fills and stalls the shared ``tready``, and port 1 falls to about
@@ -238,7 +246,7 @@ table, each with its present status.
      - Unit test ``adm``, phase "release order": the reserved queue drains while the
        other queue's headroom stays charged and XOFF stays on, then both drain and XOFF
        clears. Every release split is also compared with the model in every phase.
-       Planned: ``top_headroom_release_order``.
+       Top-level test ``top_headroom_release_order`` in build S.
    * - R2-4
      - A reset in mid-traffic leaves a memory channel waiting for the rest of a burst, old
        B or R responses matching reused IDs, and an ingress partner sending the rest of a
@@ -260,7 +268,8 @@ table, each with its present status.
      - Unit test ``sch`` (``make unit T=sch``, pause cap phase): with 9,216-byte
        packets, weight 16 and the largest quantum, at most 18,432 bytes (two packets)
        started after the pause rose in 20 trials, against 32 KiB, with the class at
-       99.3% of line rate unpaused. Planned: ``top_pause_late_bytes``.
+       99.3% of line rate unpaused. Top-level test ``top_pause_late_bytes`` in builds S and D
+       (at most 26,624 and 27,648 bytes after the pause rose).
    * - R2-6
      - Headroom is sized in buffers, but a packet to an empty queue takes a whole node.
        Small frames to many empty lossless queues spend the node reserve while seven
@@ -271,7 +280,9 @@ table, each with its present status.
        group, plus 384 nodes of outstanding reservations, and the XOFF node watermark is
        at or above it. Below the watermark every lossless group is paused.
      - Unit test ``adm``, phase "node watermark" and phase "node credits" (lossless
-       packets spend nodes below the lossy reserve). Planned: ``top_lossless_many_queues``.
+       packets spend nodes below the lossy reserve). Top-level test
+       ``top_lossless_many_queues`` in build S (FreeNodes below NodeReserve, both groups
+       paused, no lossless drop).
 
 3. Model Findings
 =================
