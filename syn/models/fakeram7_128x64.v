@@ -2,27 +2,26 @@
 // fakeram7_128x64.v : simulation model of the ASAP7 fake single-port RAM
 // =============================================================================
 
-// A write leaves the output as it was, and the output holds while ce_in is
-// low, as the wrapper expects of a single-port RAM.
 module fakeram7_128x64 (
   input  wire         clk,
   input  wire         ce_in,
   input  wire         we_in,
   input  wire [6:0]   addr_in,
   input  wire [63:0]  wd_in,
-  output reg  [63:0]  rd_out
+  output wire [63:0]  rd_out
 );
 
-  reg [63:0] mem [0:128-1];
-
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  ctm_fakeram_model #(
+    .Depth     (128),
+    .AddrWidth (7),
+    .Width     (64)
+  ) u_model (
+    .clk     (clk),
+    .ce_in   (ce_in),
+    .we_in   (we_in),
+    .addr_in (addr_in),
+    .wd_in   (wd_in),
+    .rd_out  (rd_out)
+  );
 
 endmodule

@@ -2,27 +2,26 @@
 // fakeram7_256x256.v : simulation model of the ASAP7 fake single-port RAM
 // =============================================================================
 
-// A write leaves the output as it was, and the output holds while ce_in is
-// low, as the wrapper expects of a single-port RAM.
 module fakeram7_256x256 (
   input  wire         clk,
   input  wire         ce_in,
   input  wire         we_in,
   input  wire [7:0]   addr_in,
-  input  wire [255:0] wd_in,
-  output reg  [255:0] rd_out
+  input  wire [255:0]  wd_in,
+  output wire [255:0]  rd_out
 );
 
-  reg [255:0] mem [0:256-1];
-
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  ctm_fakeram_model #(
+    .Depth     (256),
+    .AddrWidth (8),
+    .Width     (256)
+  ) u_model (
+    .clk     (clk),
+    .ce_in   (ce_in),
+    .we_in   (we_in),
+    .addr_in (addr_in),
+    .wd_in   (wd_in),
+    .rd_out  (rd_out)
+  );
 
 endmodule

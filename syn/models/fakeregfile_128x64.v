@@ -2,13 +2,10 @@
 // fakeregfile_128x64.v : simulation model of the ASAP7 fake register file
 // =============================================================================
 
-// Write and read ports share no state but the array, so a read of the
-// address written on the same edge returns the old word. The output holds
-// while ren_in is low.
 module fakeregfile_128x64 (
   input  wire         rclk,
   input  wire         wclk,
-  output reg  [63:0]  rdata_out,
+  output wire [63:0]  rdata_out,
   input  wire         wen_in,
   input  wire         ren_in,
   input  wire [6:0]   raddr_in,
@@ -17,18 +14,20 @@ module fakeregfile_128x64 (
   input  wire [63:0]  wmask_in
 );
 
-  reg [63:0] mem [0:128-1];
-
-  always @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  always @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  ctm_fakeregfile_model #(
+    .Depth     (128),
+    .AddrWidth (7),
+    .Width     (64)
+  ) u_model (
+    .rclk      (rclk),
+    .wclk      (wclk),
+    .rdata_out (rdata_out),
+    .wen_in    (wen_in),
+    .ren_in    (ren_in),
+    .raddr_in  (raddr_in),
+    .waddr_in  (waddr_in),
+    .wdata_in  (wdata_in),
+    .wmask_in  (wmask_in)
+  );
 
 endmodule
