@@ -430,8 +430,8 @@ scrubber walks every node, free or not              and rewritten by the next en
                                                     the free bitmap has no read port for
                                                     the scrubber
 A scrub round with Scrub 0 takes about 135,000      Each RAM has one scrub read in flight
-clocks in build S, against two rounds in 200,000    and its write-back, and the pacing drops
-(``scrub_race``, listed xfail)                      the request for a clock between reads
+clocks in build S                                   and its write-back, and the pacing drops
+                                                    the request for a clock between reads
 A scrub read of a node in the few clocks between    The scrubber passes over nodes above
 its first allocation and its first link write can   the highest index taken per channel,
 log a false error event                             not over a node just taken; not seen
@@ -532,13 +532,6 @@ top level in build S only                           only
 The re-pipelined admission decision (one more       Changed late in the release; unit test
 clock) has not had an independent review            ``adm`` and the top-level admission and
                                                     lossless tests pass on it
-A single-bit flip in every row of the head state    Several corrected errors in one clock
-RAMs (``ecc1_head``) or of the scheduler RAMs       fill the unit's event queue. The
-(``ecc1_sched``) stops the run in both builds       specification counts such losses in
-on assertion ``qm_no_lost_error`` or                LostEvents bits 31:16, the assertions
-``sch_err_none_lost``. One row in 3 of the head     forbid them
-state and one in 61 of the scheduler RAMs pass
-(``+ecc_stride``)
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
 ``make format`` flags 78 of 89 RTL files            Verible cannot align parameters, typedefs
