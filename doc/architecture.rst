@@ -404,11 +404,10 @@ chain consumed. A commit must arrive at least two clocks after the broadcast of 
 packet, which the write path always satisfies.
 
 Commits have back-pressure. Every commit can raise a backlog event, and the event
-buffer of each pipe holds 32 coalesced events and sends one per clock. An event of a
-queue with an operation in flight waits for that operation's response. Up to 32
-operations are in flight per pipe, so when most of them belong to queues that hold an
-event, fewer than the 8 free entries below remain and commits stop on both pipes until
-responses release the held events. ``ctm_qm``
+buffer of each pipe holds 40 coalesced events and sends one per clock. An event of a
+queue with an operation in flight waits for that operation's response, and up to 32
+operations are in flight per pipe, so 40 entries leave the 8 free entries below even
+when every such queue holds one. ``ctm_qm``
 raises ``commit_ready_o`` one clock after both buffers have at least 8 free entries,
 which covers the two commits per clock that can still arrive from the reorder buffer
 over the three clocks from the measurement to the commit. Two commits per clock pass

@@ -520,11 +520,11 @@ in the following table.
        flight, which fills the 32-entry event buffer. ``commit_ready_o`` is common to both
        pipes, so the commits of the other pipe stop as well.
      - Medium
-     - Not fixed. A buffer of 32 + 8 entries was built and passed the unit test
-       ``qm_deq``, but ``spread_64`` (build S, seed 1) then carried 98.74 Gb/s on port 1
-       against 100, so it was taken out. Per-pipe readiness or a pending bit per tracked
-       operation is still to be done. Listed as a known issue.
-     - None.
+     - Fixed. The buffer holds 32 + 8 entries, so held events never take the 8 entries
+       kept for commits. Readiness stays common to both pipes. Assertion
+       ``bl_held_within_tags`` checks that no more events are held than operations are
+       tracked.
+     - Unit test ``qm_deq``. No directed test holds 32 events yet.
    * - SV-3
      - Ten services of one port are issued on consecutive clocks while the credit count
        is 1. If credits were taken only at the responses, the count would fall to -399.

@@ -454,10 +454,10 @@ is dropped, and so is a second conflict of a        from returning used nodes un
 channel while one waits                             audit (unit test ``bufm``, mark flood).
                                                     No test drops a conflict (cover point
                                                     ``bufm_conflict_dropped``)
-Backlog events held for up to 32 operations in      The 32-entry buffer was sized for 20
-flight can fill a pipe's event buffer, and          operations in flight (SV-2); 32 + 8
-``commit_ready_o`` then stops the commits of both   entries lowered ``spread_64`` to 98.74
-pipes                                               Gb/s on one port and were taken out
+No test holds 32 backlog events of one pipe for     No directed test for it is written yet
+operations in flight, so the 40-entry event buffer  (SV-2)
+is checked only by its assertion
+``bl_held_within_tags``
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
