@@ -233,6 +233,7 @@ module ctm_qm_deq_bl
   `CTM_ASSERT(bl_no_overflow,
               !((push_alloc[0] && !alloc_found[0]) || (push_alloc[1] && !alloc_found[1])))
   `CTM_COVER(bl_room_low, !room_o)
+  `CTM_ASSERT(bl_held_within_tags, $countones(ent_valid_q & ent_wait_q) <= DeqTags)
   `CTM_ASSERT(bl_track_free, track_valid_i |-> !fly_valid_q[track_tag_i] ||
                              (retire_valid_i && (retire_tag_i == track_tag_i)))
   `CTM_ASSERT(bl_retire_tracked, retire_valid_i |-> fly_valid_q[retire_tag_i])
