@@ -336,10 +336,13 @@ Thirty one-line faults are drawn with ``shuf`` across the units by
 ``scripts/mutants.py``, half of them in control logic, and kept in
 ``dv/mutants/mutants.tsv`` with the old text, the new text and the test that must catch
 the fault. Later draws add rows for units that join afterwards, such as the two of
-``ctm_cnt``. ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
+``ctm_cnt``, and for the lines of later features (admission, containment, read path,
+scheduler, free-node manager, write path, queue manager and registers, M34 to M50). A
+row leaves the table only when its line is gone (M04 and M06). ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
 testbench can kill a mutant (a failed check, an assertion or the cycle watchdog). A
 build error or a time-out decides nothing. A surviving mutant gets a new test or an
-equivalence proof, at most two are waived with a reason in the table, and a survivor
+equivalence proof (``scripts/mutant_equiv.py`` proves the mutated module equal to the
+original with Yosys), at most two are waived with a reason in the table, and a survivor
 without either is listed in ``dv/mutants/known.txt`` and in the known issues below.
 
 7. Coverage
@@ -518,8 +521,13 @@ the read path proof covers the reorder buffer       formal document
 alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
-Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
-                                                    proof has finished
+Surviving mutants M09 and M24                       Equivalent by reading. The module-level
+                                                    proof of ``scripts/mutant_equiv.py``
+                                                    stops in ``equiv_make`` without a result
+                                                    for M09 and fails on an
+                                                    output for M24, which the loading stage
+                                                    overwrites. M23, M36 and M42 are proved
+                                                    equivalent by that script
 The coverage figures of section 7 were measured    ``make coverage`` is run by hand and was
 before the lossless, shaper, containment, counter   not run on this release's RTL; the cover
 and read path changes of this release               points added with those features are not
