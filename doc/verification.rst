@@ -455,10 +455,13 @@ No test holds 32 backlog events of one pipe for     No directed test for it is w
 operations in flight, so the 40-entry event buffer  (SV-2)
 is checked only by its assertion
 ``bl_held_within_tags``
-``spread_64`` seed 1 in build S carries 98.74 Gb/s  Not yet traced. Seed 2 carries 100.16
-on port 1 against 100                               Gb/s, and the figure is the same with
-(``dv/top/run.sh S spread_64 1``)                   the 32-entry and the 40-entry event
-                                                    buffer
+``spread_64`` seed 1 in build S carries 98.74 Gb/s  Not yet traced. It passed at 99.68 to
+on port 1 against 100 (``make test``, listed        100.87 Gb/s on an earlier tree of this
+xfail)                                              release. Seed 2 carries 100.16 Gb/s. The
+                                                    figure is the same with the 32-entry
+                                                    and the 40-entry event buffer and with
+                                                    the ingress staging of before its
+                                                    tail-hit change
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
