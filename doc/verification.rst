@@ -549,6 +549,10 @@ clock) has not had an independent review            ``adm`` and the top-level ad
                                                     lossless tests pass on it
 Lint, test and elab take about 15 minutes in CI,    Two full-design Verilator builds and the
 against an aim of ten (the whole run, 28 minutes)   unit test builds dominate
+The multi-push event queues of several units, the   One common module or function should
+free-node manager's mark queue, and the macro       serve each; they are not merged in this
+choice of the two RAM wrappers are written more     release
+than once
 ``make format`` flags 78 of 89 RTL files            Verible cannot align parameters, typedefs
                                                     and declarations of several names in a
                                                     module body, and it pads packed
