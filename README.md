@@ -91,7 +91,7 @@ bytes of overhead per frame).
 | Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
 | Initialization after reset | 4,098 clocks | 4,100 | `make test` |
 | Line and branch coverage, build S, before this release's features | 97.7 % and 97.5 % | 90 % | `make coverage` (not re-run) |
-| Mutants killed | 40 of 47, 2 waived, 3 proved equivalent, 2 listed | all | `make mutants` |
+| Mutants killed | 41 of 47, 1 waived, 3 proved equivalent, 2 listed | all | `make mutants` |
 | Synthesis, build D / S / PnR: cells | 3,329,871 / 2,623,186 / 2,672,072 | – | `make synth` |
 | Synthesis, build D / S / PnR: area with macros | 4.44 / 7.97 / 12.60 mm² | – | `make synth` |
 | Worst setup slack before layout, slow corner, D / S / PnR | -26,350 / -22,181 / -1,466 ps | ≥ 0 (miss) | `make synth` |
