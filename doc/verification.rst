@@ -548,7 +548,7 @@ The re-pipelined admission decision (one more       Changed late in the release;
 clock) has not had an independent review            ``adm`` and the top-level admission and
                                                     lossless tests pass on it
 Lint, test and elab took about 13 minutes in one    The two full-design Verilator builds and
-run of ``.ci/run`` on 8 cores, against an aim of    the 98 top-level and unit tests dominate;
+run of ``.ci/run`` on 8 cores, against an aim of    the 96 top-level and unit tests dominate;
 ten (the whole run with mutants, 19 minutes)        they run side by side on every core
 The multi-push event queues of several units, the   One common module or function should
 free-node manager's mark queue, and the macro       serve each; they are not merged in this
