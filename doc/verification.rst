@@ -531,7 +531,7 @@ Surviving mutants M09 and M24                       Equivalent by reading. The m
                                                     output for M24, which the loading stage
                                                     overwrites. M23, M36 and M42 are proved
                                                     equivalent by that script
-The coverage figures of section 7 were measured    ``make coverage`` is run by hand and was
+The coverage figures of section 7 were measured     ``make coverage`` is run by hand and was
 before the lossless, shaper, containment, counter   not run on this release's RTL; the cover
 and read path changes of this release               points added with those features are not
                                                     counted
