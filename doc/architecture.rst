@@ -520,16 +520,17 @@ is above the 2.33 beats per clock that one pipe needs at line rate.
 The read path was measured over the 98,000-clock window of ``make perf``, with eight
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
 per port are given in the following table, lowest to highest port. The one-queue rates at
-64 and 65 bytes in build S were measured after a scheduler change that added a clock to
-each service, and the others before it. After it, build D gave 99.88 to 99.92 Gb/s at
-1,500 bytes, and build S gave 99.99 to 100.03 at 64 bytes and 99.27 to 99.51 on the mix.
+64 and 65 bytes in build S were measured after the scheduler's services grew to 32
+packets (section 5), and the others before it. On that later tree build D gave 99.88 to
+99.92 Gb/s at 1,500 bytes, and build S gave 99.99 to 100.03 at 64 bytes and 99.27 to
+99.51 on the mix.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.87 - 100.11   67.69 - 67.70    42.38 - 42.45    not run          48
-65 B        99.76 - 100.11   67.60 - 67.61    42.79 - 42.98    not run          48
+64 B        99.87 - 100.11   99.98 - 99.99    42.38 - 42.45    not run          48
+65 B        99.76 - 100.11   99.99 - 100.00   42.79 - 42.98    not run          48
 257 B       100.01 - 100.03  100.00           95.56 - 95.68    94.36 - 94.43    100
 1,500 B     99.97 - 100.02   100.02 - 100.07  99.92 - 100.07   99.97 - 100.07   100
 9,216 B     99.89            99.89            98.73 - 99.02    96.71 - 97.86    100
@@ -553,9 +554,9 @@ short for the following reasons.
   for data in about half of the clocks. Every jumbo frame took five dequeue operations at the default quantum of
   2,048 bytes, and the last packets left up to 1,919 clocks after the sources stopped.
   The shortfall is not in the read path, and its cause is not yet found.
-* With one queue per port at 64 and 65 bytes, build S is held to 68 Gb/s by the operation
-  round trip of section 8.1, and ``port_isolation`` to 63 Gb/s. A later scheduler change
-  added a clock to each service of a queue, which took them from 70 and 66 Gb/s.
+* With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the
+  operation round trip of section 8.1 until the services grew to 32 packets. It now runs
+  at line rate, and ``port_isolation`` passes (port 1 at 99.97 to 100.01 Gb/s).
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.

@@ -224,9 +224,8 @@ table, each with its present status.
        while its credits are positive.
      - Unit test ``sch`` (port credits). Top-level test ``port_isolation`` in build S:
        port 0 never exceeds its credits, and port 1's rate is the same with port 0
-       stalled as with no credit limit. Port 1 reaches only 63 Gb/s from a single queue
-       fed at line rate, held by the dequeue operation round trip (RP-2), so the test
-       fails and is listed in the known issues.
+       stalled as with no credit limit, 99.97 to 100.01 Gb/s from a single queue fed at
+       line rate once services hold up to 32 packets (RP-2).
    * - R2-3
      - Two queues share a lossless group. Releases from one queue's reserved buffers are
        taken from headroom first, so headroom usage reaches zero while the other queue's
@@ -385,10 +384,10 @@ in the following table.
        0.325, or 84 Gb/s. The read path changes nothing in that round trip.
      - High
      - None in the read path, which is idle in 74 % of clocks in this case. The round
-       trip belongs to ``ctm_sch`` and the dequeue side of ``ctm_qm``, and the miss is
-       listed in the known issues with the 84 Gb/s bound.
-     - Top-level test ``port_isolation`` in build S (``xfail``) and ``make perf`` with
-       ``+uc1_queues=1``.
+       trip belongs to ``ctm_sch`` and the dequeue side of ``ctm_qm``. Services of up to
+       32 packets in the scheduler later lifted one queue to line rate.
+     - Top-level test ``port_isolation`` in build S (port 1 at 99.97 to 100.01 Gb/s) and
+       ``make perf`` with ``+uc1_queues=1`` (99.98 to 100.00 Gb/s at 64 and 65 bytes).
    * - RP-3
      - A 64-beat burst returns slowly. Its first slot drains and is reused by another
        packet, and a late SLVERR then marks every buffer of the burst, including the

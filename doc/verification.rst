@@ -474,13 +474,6 @@ the read path proof covers the reorder buffer       formal document
 alone
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
-One queue of 64 or 65-byte frames per port is       ``port_isolation`` fails on it (RP-2).
-served at 63 to 68 Gb/s in build S (``make test``,  The read path is idle in 74 % of clocks.
-``make perf`` with ``+uc1_queues=1``)               A queue gets one dequeue operation per
-                                                    24.6 clocks with at most eight packets,
-                                                    which bounds it at 84 Gb/s. The
-                                                    scheduler's SECDED decode stage added a
-                                                    clock to each service of a queue
 Surviving mutants M09, M23 and M24                  Equivalent by reading, and no equivalence
                                                     proof has finished
 Cover points ``deq_err_lost``,                      No test reaches them
