@@ -581,6 +581,9 @@ short for the following reasons.
   for data in about half of the clocks. Every jumbo frame took five dequeue operations at the default quantum of
   2,048 bytes, and the last packets left up to 1,919 clocks after the sources stopped.
   The shortfall is not in the read path, and its cause is not yet found.
+* With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the
+  operation round trip of section 8.1 until the services grew to 32 packets. It now runs
+  at line rate, and ``port_isolation`` passes (port 1 at 99.97 to 100.01 Gb/s).
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.
