@@ -60,6 +60,18 @@ for build in $builds; do
     status=1
     continue
   fi
+
+  # Timing after buffering
+  odb=$(ls "$work"/results/asap7/ctm_"$build"/base/1_synth.odb)
+  if ! /usr/bin/time -f "%e %M" -o "$work/repair.time" \
+       env CTM_ODB="$odb" CTM_REPORT="$work/timing_buffered.rpt" \
+         CTM_SYN_DIR="$root/syn" PLATFORM_DIR="$FLOW_HOME/platforms/asap7" \
+         openroad -no_init -exit "$root/syn/repair.tcl" > "$work/repair.log" 2>&1; then
+    echo "synth: ${build} buffered timing FAILED, see ${work}/repair.log"
+    tail -20 "$work/repair.log"
+    status=1
+    continue
+  fi
 done
 
 # Report

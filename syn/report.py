@@ -73,16 +73,28 @@ def read_stat(path):
 # -----------------------------------------------------------------------------
 # OpenSTA endpoints
 # -----------------------------------------------------------------------------
-def read_timing(path):
+def read_timing(path, allow_empty=False):
     paths = []
     for line in path.read_text().splitlines():
         fields = line.split()
         if len(fields) != 3:
             fail(f"unparsed line in {path}: {line}")
         paths.append((float(fields[0]), fields[1], fields[2]))
-    if not paths:
+    if not paths and not allow_empty:
         fail(f"no paths in {path}")
     return paths
+
+
+def read_summary(path):
+    # report_tns then report_wns: "tns max -1.00" and "wns max -1.00"
+    values = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[0] in ("tns", "wns") and fields[1] == "max":
+            values[fields[0]] = float(fields[2])
+    if set(values) != {"tns", "wns"}:
+        fail(f"unparsed {path}")
+    return values
 
 
 def read_time(path):
@@ -160,7 +172,30 @@ def report_build(work, build):
             print(f"  {name:<10} {slack:>8.0f}  {start}  ->  {end}")
             if len(shown) == WORST_PER_UNIT:
                 break
+    report_buffered(work)
     print()
+
+
+def report_buffered(work):
+    timing_path = work / "timing_buffered.rpt"
+    summary_path = work / "timing_buffered.rpt.summary"
+    for path in (timing_path, summary_path, work / "repair.time"):
+        if not path.is_file():
+            fail(f"missing {path}")
+    paths = read_timing(timing_path, allow_empty=True)
+    summary = read_summary(summary_path)
+    seconds, gib = read_time(work / "repair.time")
+    print(f"after buffering (repair_design, wire-load estimate): worst slack "
+          f"{min(summary['wns'], 0.0):.0f} ps, failing endpoints {len(paths)}, "
+          f"total negative slack {summary['tns'] / 1000:.0f} ns "
+          f"({seconds / 60:.1f} min, {gib:.1f} GiB)")
+    by_unit = defaultdict(list)
+    for slack, start, end in paths:
+        by_unit[unit_of_pin(end)].append((slack, start, end))
+    for name in sorted(by_unit, key=lambda unit: min(path[0] for path in by_unit[unit])):
+        unit_paths = sorted(by_unit[name])
+        slack, start, end = unit_paths[0]
+        print(f"  {name:<10} {slack:>8.0f} {len(unit_paths):>7}  {start}  ->  {end}")
 
 
 def main():
