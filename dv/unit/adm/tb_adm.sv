@@ -924,6 +924,317 @@ module tb_adm;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Decision pipeline phases
+  // ---------------------------------------------------------------------------
+  localparam int FlushDistance = 8;
+  localparam int XoffBound     = 15;
+
+  // Settings shared by the pipeline phases: no lossless class, no marking,
+  // every queue limited by its reserved minimum and alpha of 1/256
+  task automatic pipe_cfg(int reserved_min);
+    cfg_next = cfg;
+    for (int group = 0; group < NumGroups; group++) begin
+      cfg_next.cls[group].alpha_log2   = -4'sd8;
+      cfg_next.cls[group].reserved_min = 16'(reserved_min);
+      cfg_next.headroom[group]         = 16'd0;
+      cfg_next.xoff_thresh[group]      = 16'd200;
+      cfg_next.xon_thresh[group]       = 16'd100;
+      cfg_next.ecn[group].enable       = 1'b0;
+    end
+    cfg_next.lossless       = '0;
+    cfg_next.node_reserve   = NodeCountWidth'(64);
+    cfg_next.node_watermark = '0;
+    cfg_change              = 1'b1;
+    idle(4);
+  endtask
+
+  // Both pipes send to one queue in every clock, so each decision has every
+  // forwarded charge on its own queue. An ECN step of one buffer (ramp_log2
+  // 0) checks the depth of every decision near it exactly, and the step and
+  // the reserved minimum move per burst so that the crossing falls on either
+  // lane behind a full pipeline.
+  task automatic pipe_depth_step();
+    int     bursts_crossed;
+    longint never_before;
+    longint always_before;
+    longint shared_before;
+    bursts_crossed = 0;
+    shared_before  = stat_drop_shared;
+    ect_percent    = 100;
+    free_base      = NumNodes - 200;
+    free_swing     = 100;
+    for (int burst = 0; burst < 24; burst++) begin
+      queue_t queue;
+      int     length;
+      int     step;
+      queue = make_queue(burst % NumPorts, burst % NumClasses, 100 + burst);
+      case (burst % 3)
+        0:       begin length = 100;            step = 18 + burst;                end
+        1:       begin length = MaxPacketBytes; step = 37 * (16 + burst / 3) - 1; end
+        default: begin length = 0;              step = 200 + 7 * burst;           end
+      endcase
+      pipe_cfg(37 * 24);
+      cfg_next = cfg;
+      cfg_next.ecn[group_index(queue_port(queue), queue_class(queue))].enable     = 1'b1;
+      cfg_next.ecn[group_index(queue_port(queue), queue_class(queue))].min_thresh = 16'(step);
+      cfg_next.ecn[group_index(queue_port(queue), queue_class(queue))].ramp_log2  = 4'd0;
+      cfg_change = 1'b1;
+      idle(4);
+      hold_queue       = queue;
+      hold_queue_valid = 1'b1;
+      never_before     = ecn_never;
+      always_before    = ecn_always;
+      for (int packet = 0; packet < 48; packet++) begin
+        send(queue, 2 * (packet % 2), 1,
+             (length == 0) ? 1 + $urandom_range(MaxPacketBytes - 1) : length);
+      end
+      while (script.size() > 0) @(negedge clk);
+      idle(Latency + 2);
+      if (ecn_never > never_before && ecn_always > always_before) begin
+        bursts_crossed++;
+      end
+      hold_queue_valid = 1'b0;
+      drain();
+    end
+    check_status("depth step");
+    $display("depth step: %0d of 24 bursts crossed the ECN step, %0d shared drops past the minimum",
+             bursts_crossed, stat_drop_shared - shared_before);
+    if (bursts_crossed != 24 || stat_drop_shared == shared_before) begin
+      fail("depth step: too few bursts crossed the step or the reserved minimum");
+    end
+  endtask
+
+  // Both pipes charge the headroom of one ingress group in every clock. The
+  // headroom grows by one buffer per burst, so the last packet that fits
+  // falls on either lane behind headroom charges of both earlier clocks.
+  task automatic pipe_headroom_step();
+    int     bursts_split;
+    longint head_before;
+    longint drop_before;
+    bursts_split = 0;
+    free_base    = 200;
+    free_swing   = 0;
+    for (int burst = 0; burst < 16; burst++) begin
+      int     group;
+      queue_t queue;
+      queue = make_queue(burst % NumPorts, 4, 200 + burst);
+      group = int'(group_index(1, 4));
+      pipe_cfg(0);
+      cfg_next = cfg;
+      cfg_next.lossless        = 8'h10;
+      cfg_next.headroom[group] = 16'(16 + burst);
+      cfg_change = 1'b1;
+      idle(4);
+      hold_queue       = queue;
+      hold_queue_valid = 1'b1;
+      head_before      = stat_headroom;
+      drop_before      = stat_drop_headroom;
+      send(queue, 1, 40, 100);
+      while (script.size() > 0) @(negedge clk);
+      idle(Latency + 4);
+      if (!pfc_xoff[group]) begin
+        fail($sformatf("headroom step: group %0d not paused with its headroom spent", group));
+      end
+      if (stat_headroom > head_before && stat_drop_headroom > drop_before) begin
+        bursts_split++;
+      end
+      hold_queue_valid = 1'b0;
+      drain();
+      if (pfc_xoff[group]) begin
+        fail($sformatf("headroom step: group %0d still paused after the drain", group));
+      end
+    end
+    check_status("headroom step");
+    $display("headroom step: %0d of 16 bursts filled the headroom and dropped past it",
+             bursts_split);
+    if (bursts_split != 16) begin
+      fail("headroom step: a burst did not reach the end of its headroom");
+    end
+  endtask
+
+  // Quarantine set and cleared every few clocks while both pipes send to the
+  // queue, so that a change meets requests of the queue at every stage
+  task automatic pipe_quarantine_toggle();
+    queue_t queue;
+    longint quar_before;
+    longint accept_before;
+    int     toggles;
+    bit     state;
+    queue         = make_queue(2, 1, 77);
+    quar_before   = stat_quar_drops;
+    accept_before = stat_accept;
+    toggles       = 0;
+    state         = 1'b0;
+    free_base     = NumNodes - 200;
+    free_swing    = 100;
+    rel_delay_max = 100;
+    pipe_cfg(16'hFFFF);
+    send(queue, 0, 600, 100);
+    while (script.size() > 0) begin
+      idle(2 + $urandom_range(4));
+      state           = !state;
+      quar_want.queue = queue;
+      quar_want.set   = state;
+      quar_pending    = 1'b1;
+      toggles++;
+    end
+    idle(2);
+    quar_want.set = 1'b0;
+    quar_pending  = 1'b1;
+    idle(4);
+    drain();
+    check_status("quarantine toggle");
+    $display("quarantine toggle: %0d changes, %0d dropped as quarantined, %0d admitted", toggles,
+             stat_quar_drops - quar_before, stat_accept - accept_before);
+    if (toggles < 50 || stat_quar_drops == quar_before || stat_accept == accept_before) begin
+      fail("quarantine toggle: too few changes, drops or admissions");
+    end
+  endtask
+
+  // A lossless queue charged to its reserve, the shared pool and headroom by
+  // both pipes is quarantined, and flushed the shortest allowed distance
+  // later while its packets keep arriving. The flush must return every
+  // buffer ever charged to the queue.
+  task automatic pipe_flush_distance();
+    queue_t queue;
+    int     group;
+    int     start;
+    int     distance;
+    longint returned;
+    queue = make_queue(0, 6, 12);
+    group = int'(group_index(3, 6));
+    free_base  = 200;
+    free_swing = 0;
+    pipe_cfg(2);
+    cfg_next = cfg;
+    cfg_next.lossless        = 8'h40;
+    cfg_next.headroom[group] = 16'd500;
+    cfg_change = 1'b1;
+    idle(4);
+    hold_queue       = queue;
+    hold_queue_valid = 1'b1;
+    send(queue, 3, 80, 300);
+    idle(20);
+    if (xoff_head[group] == 0 || xoff_shared[group] == 0) begin
+      fail("flush distance: the queue holds no headroom or no shared part");
+    end
+
+    quar_want.queue = queue;
+    quar_want.set   = 1'b1;
+    quar_pending    = 1'b1;
+    do @(posedge clk); while (quar_pending);
+    start = clock;
+    while (clock < start + FlushDistance - 1) @(posedge clk);
+    flush_want    = queue;
+    flush_pending = 1'b1;
+    do @(posedge clk); while (flush_pending);
+    distance = clock - start;
+    while (script.size() > 0) @(negedge clk);
+    idle(Latency + 20);
+
+    returned = released_depth[queue];
+    foreach (depth_log[entry]) begin
+      if (depth_log[entry].queue == queue) returned += depth_log[entry].cells;
+    end
+    $display("flush distance: flush %0d clocks after the quarantine, %0d of %0d buffers returned, group %0d headroom %0d shared %0d",
+             distance, returned, charged[queue], group, xoff_head[group], xoff_shared[group]);
+    if (distance != FlushDistance) begin
+      fail($sformatf("flush distance: flush driven %0d clocks after the quarantine", distance));
+    end
+    if (returned != charged[queue] || xoff_head[group] != 0 || xoff_shared[group] != 0 ||
+        pfc_xoff[group]) begin
+      fail("flush distance: the flush left part of the queue's charge");
+    end
+
+    quar_want.set = 1'b0;
+    quar_pending  = 1'b1;
+    idle(4);
+    hold_queue_valid = 1'b0;
+    drain();
+    check_status("flush distance");
+  endtask
+
+  // One packet into headroom and its release, timed against the interface
+  // bound of 16 clocks from the last beat. The request and the release each
+  // follow their last beat by at least one clock, so the unit has 15.
+  task automatic pipe_xoff_timing();
+    queue_t queue;
+    int     group;
+    realtime request_at;
+    realtime result_at;
+    realtime rise_at;
+    realtime release_at;
+    realtime fall_at;
+    int     result_clocks;
+    int     rise_clocks;
+    int     fall_clocks;
+    queue      = make_queue(1, 2, 33);
+    group      = int'(group_index(3, 2));
+    free_base  = 200;
+    free_swing = 0;
+    pipe_cfg(0);
+    cfg_next = cfg;
+    cfg_next.lossless        = 8'h04;
+    cfg_next.headroom[group] = 16'd50;
+    cfg_change = 1'b1;
+    idle(4);
+    if (pfc_xoff[group]) begin
+      fail("XOFF timing: group paused before the test");
+    end
+    hold_queue       = queue;
+    hold_queue_valid = 1'b1;
+    request_at = -1;
+    result_at  = -1;
+    rise_at    = -1;
+    send(queue, 3, 1, MaxPacketBytes);
+
+    // Sampled half a clock after each rising edge, when the requests of the
+    // clock before and the unit's new state are both stable
+    repeat (40) begin
+      @(posedge clk);
+      #0.5;
+      if (request_at < 0 && req_valid[0] && req[0].queue == queue) request_at = $realtime;
+      if (request_at >= 0 && result_at < 0 && res_valid[0]) result_at = $realtime;
+      if (request_at >= 0 && rise_at < 0 && pfc_xoff[group]) rise_at = $realtime;
+    end
+    if (result_at < 0 || rise_at < 0 || stat_headroom == 0) begin
+      fail("XOFF timing: the packet was not charged to headroom or XOFF never rose");
+      hold_queue_valid = 1'b0;
+      drain();
+      return;
+    end
+    result_clocks = int'((result_at - request_at) / 2.0) + 1;
+    rise_clocks   = int'((rise_at - request_at) / 2.0) + 1;
+
+    release_at       = -1;
+    fall_at          = -1;
+    hold_queue_valid = 1'b0;
+    repeat (600) begin
+      @(posedge clk);
+      #0.5;
+      if (release_at < 0 && rel_valid[0] && rel[0].queue == queue) release_at = $realtime;
+      if (release_at >= 0 && fall_at < 0 && !pfc_xoff[group]) fall_at = $realtime;
+    end
+    if (release_at < 0 || fall_at < 0) begin
+      fail("XOFF timing: no release or XOFF never fell");
+      drain();
+      return;
+    end
+    fall_clocks = int'((fall_at - release_at) / 2.0) + 1;
+    $display("XOFF timing: result %0d clocks after the request, XOFF set %0d clocks after it and cleared %0d clocks after the release",
+             result_clocks, rise_clocks, fall_clocks);
+    if (result_clocks != Latency) begin
+      fail($sformatf("XOFF timing: result after %0d clocks", result_clocks));
+    end
+    if (rise_clocks > XoffBound || fall_clocks > XoffBound) begin
+      fail($sformatf("XOFF timing: set after %0d and cleared after %0d clocks, bound %0d",
+                     rise_clocks, fall_clocks, XoffBound));
+    end
+    drain();
+    check_status("XOFF timing");
+  endtask
+
   initial begin
     queue_t first;
     queue_t second;
@@ -1291,6 +1602,16 @@ module tb_adm;
     rel_delay_max = 300;
     random_cfg(-6, 2, 48);
     phase("after reset", 3000);
+
+    // Decision pipeline: one queue or group from both pipes in every clock,
+    // quarantine and flush timing, XOFF against the interface bound
+    req_percent = 0;
+    drain();
+    pipe_depth_step();
+    pipe_headroom_step();
+    pipe_quarantine_toggle();
+    pipe_flush_distance();
+    pipe_xoff_timing();
 
     $display("accepted %0d (headroom %0d), shared drops %0d, node drops %0d, headroom drops %0d, same-queue pairs %0d, same-group pairs %0d",
              stat_accept, stat_headroom, stat_drop_shared, stat_drop_nodes, stat_drop_headroom,
