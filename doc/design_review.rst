@@ -564,3 +564,156 @@ in the following table.
        that the measurement contradicts and drops the executor loads derived from them.
        The fit from two service sizes is not done and is listed as a known issue.
      - None.
+
+7. Admission Pipeline Review
+============================
+
+The admission decision takes seven clocks since one prepare stage was added
+(architecture, section 9.2). It was reviewed against the interface specification,
+sections 4.2 to 4.10, and the architecture, section 9, by working requests, releases,
+quarantines and flushes of one queue or group through every clock of the pipeline.
+
+The charges of both lanes reach every later decision exactly. A request reads the sums
+one clock after it arrives, the sums then hold every decision made three or more clocks
+earlier, and the eight decision clocks in between are forwarded: four history ages at
+clock 2, one at clock 3, the previous pair at clock 4 and the prepared outcomes of the
+pairs decided in clocks 4 and 5. The RAMs return the old word on a read of the word being written, so
+no charge is counted twice. Quarantine changes, group usage, node credits and releases
+reach decisions at the clocks of the architecture's table in section 9.3. XOFF follows a
+charge nine clocks after its request and a release six clocks after it, which is within
+the interface's 16 clocks of the last beat. By that table a flush returns the whole
+charge from three clocks after the quarantine, so the required eight clocks hold with
+margin. Counter events and marks come from the same verdict as the result, and all
+control state is reset.
+
+The unit test ``adm`` covers these cases in five phases: "depth step" (one queue from
+both pipes in every clock, an ECN step of one buffer and the reserved minimum crossed on
+either lane behind a full pipeline), "headroom step" (the last packet that fits one
+group's headroom on either lane), "quarantine toggle" (a change every two to six clocks
+under load), "flush distance" (a flush eight clocks after the quarantine returns every
+buffer) and "XOFF timing". The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Status
+     - Coverage
+   * - AP-1
+     - Both pipes end an admitted packet in every clock while the enqueue takes none.
+       ``enq_ready_o`` is high with 16 of the 32 FIFO entries free, and the results of
+       the requests of that clock and the seven before it are still to come, so the FIFO
+       fills to exactly 32. With six clocks of latency it filled to 30. Nothing ties
+       ``EnqReadyRoom`` to the admission latency, so one more stage would overflow it.
+     - Low
+     - Open. No overflow at seven clocks. The room should be derived from a latency
+       constant shared with ``ctm_adm``.
+     - Assertion ``enq_fifo_no_overflow`` in every top-level test. No directed test.
+   * - AP-2
+     - The DR-6 coverage gives XOFF 8 clocks after the first headroom charge, a figure
+       of the six-clock pipeline. The decision is now one clock later and group usage is
+       charged from the registered charge one clock after it.
+     - Low
+     - Open. The DR-6 row should give the present figure.
+     - Unit test ``adm``, phase "XOFF timing" (9 clocks from the request).
+   * - AP-3
+     - The architecture, section 9.1, says the charge words can miss the charges of the
+       last eight clocks. Its table in section 9.3 gives charges of requests with
+       ``t <= e - 9``, so a release misses the requests of nine clocks.
+     - Low
+     - Open. Section 9.1 should say nine.
+     - Unit test ``adm``: every release split is compared with the model.
+   * - AP-4
+     - The unit testbench takes every timing figure from the architecture's table, and
+       its constants were changed in the commit that added the stage, so the bench
+       accepts any latency. No phase checked the interface's 16-clock bound on XOFF.
+       The model's comment still gives the former figures (quarantine changes up to
+       ``t + 4``, charges up to ``t - 8``, group releases up to ``t``).
+     - Low
+     - Fixed for XOFF by the phase "XOFF timing", which checks 9 and 6 clocks against
+       15 (16 from the last beat, which precedes the request or release by at least
+       one clock). The comment is open.
+     - Unit test ``adm``, phase "XOFF timing".
+   * - AP-5
+     - The stage was added for timing, but ``make synth`` last ran on a tree without it,
+       so the stage estimate (about two 32-bit adder delays) and the ``ctm_adm`` path in
+       the known issues belong to the former pipeline. By reading, the release lane's
+       read-modify-write clock subtracts, compares and adds counter-width values and
+       then encodes SECDED, which is above that estimate.
+     - Low
+     - Open. ``make synth`` is to be run on the present RTL.
+     - None.
+
+8. Shaper Charge Plan Review
+============================
+
+The plan to charge class and port shapers at issue (SV-4) reserves ``R = h + 32 *
+WireOverhead`` bytes at each selection, returns ``R`` less the consumption at the
+response, and holds a shaper while its recent selections are not yet in its count
+(interface specification, section 5.4, and architecture, section 5.2, as planned). It was
+reviewed against the rate target (1 to 100 Gb/s within 1 % over 10^6 clocks), the MAC
+bound of a 100 Gb/s port shaper, DWRR shares and the pause cap. The pause cap and the MAC
+bound hold, because the reservation uses the deficit handed after the cap and the count
+still charges every wire byte in the long run. The cases were worked by hand and not
+run. They are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Status
+     - Coverage
+   * - SR4-1
+     - With both ports of a pipe backlogged, a port is selected every other clock, so a
+       slow shaper held for four clocks is selected every sixth clock, 14.0 wire bytes
+       per clock (43.0 Gb/s) with one 64-byte frame per service, against slow rates up to
+       16 bytes per clock (49.15 Gb/s). A port shaper at 45 Gb/s with 64-byte frames
+       offered at 46 Gb/s over its 4,096 queues carries 43.0 Gb/s until each queue holds
+       two packets, about 44.3 Gb/s over the first 10^6 clocks.
+     - Medium
+     - Open. The window arithmetic should include the alternation, for example a slow
+       limit of 2^19 and a middle band held at two selections in the window.
+     - Planned: ``sch`` unit phase, port shaper at 45 Gb/s, one-packet services, the
+       other port backlogged.
+   * - SR4-2
+     - A class below its shaper rate is held by its count after every selection whose
+       ``R`` exceeds the count, and a held class gets no weight at a refill. A at 60 Gb/s
+       carries 9,216-byte frames, one per queue, with a quantum of 32,768, so each
+       service reserves 33,344 bytes against a count of at most 16,384 and consumes
+       9,236. Beside an unshaped class B of equal weight, A is held about 5 % of the time
+       and receives about 95 % of B's grants against 1:1 within 2 %.
+     - Medium
+     - Open. The refill's shaper test should use the count plus the reservations in
+       flight less their returns.
+     - Planned: ``sch`` unit phase, the case given, shares over 10^6 clocks.
+   * - SR4-3
+     - A class held only by its window delays the refill while its balance is positive.
+       With a slow class A at its burst and several queues backlogged, and B's balance
+       spent, the port starts nothing in four of every five clocks (51.6 Gb/s with
+       64-byte frames) until A's count falls below zero or its balance is spent.
+     - Medium
+     - Open. A class held only by its window should not delay the refill.
+     - Planned: ``sch`` unit phase, the case given, port rate and shares.
+   * - SR4-4
+     - The overshoot bound assumes that ``R`` covers the consumption, but corrections are
+       not in ``R``. A 32-packet service that uses its whole deficit and ends after the
+       257-byte packets of a node whose 65-byte packets go to the next service returns
+       about +32 bytes per 257-byte packet after its response.
+     - Low
+     - Open. The bounds should add the corrections still to come.
+     - Planned: ``sch`` unit phase, lowest count against the bound.
+   * - SR4-5
+     - The order of the clip to the burst and the other changes of a clock is not given.
+       If the clip replaces the sum, a reservation landing one clock after a return lifted
+       the count above the burst is lost. The first selection that sees a reservation is
+       not given either, so the window length cannot be checked.
+     - Low
+     - Open. The update should be written as one formula, with the window tied to the
+       reservation lag by an assertion.
+     - Planned: ``sch`` unit phase and assertion.
