@@ -577,14 +577,14 @@ The charges of both lanes reach every later decision exactly. A request reads th
 one clock after it arrives, the sums then hold every decision made three or more clocks
 earlier, and the eight decision clocks in between are forwarded: four history ages at
 clock 2, one at clock 3, the previous pair at clock 4 and the prepared outcomes of the
-pairs decided in clocks 4 and 5. The RAMs return the old word on a read of the word being written, so
-no charge is counted twice. Quarantine changes, group usage, node credits and releases
-reach decisions at the clocks of the architecture's table in section 9.3. XOFF follows a
-charge nine clocks after its request and a release six clocks after it, which is within
-the interface's 16 clocks of the last beat. By that table a flush returns the whole
-charge from three clocks after the quarantine, so the required eight clocks hold with
-margin. Counter events and marks come from the same verdict as the result, and all
-control state is reset.
+pairs decided in clocks 4 and 5. The RAMs return the old word on a read of the word
+being written, so no charge is counted twice. Quarantine changes, group usage, node
+credits and releases reach decisions at the clocks of the architecture's table in
+section 9.3. XOFF follows a charge nine clocks after its request and a release six
+clocks after it, which is within the interface's 16 clocks of the last beat. By that
+table a flush returns the whole charge from three clocks after the quarantine, so the
+required eight clocks hold with margin. Counter events and marks come from the same
+verdict as the result, and all control state is reset.
 
 The unit test ``adm`` covers these cases in five phases: "depth step" (one queue from
 both pipes in every clock, an ECN step of one buffer and the reserved minimum crossed on
