@@ -574,11 +574,11 @@ sections 4.2 to 4.10, and the architecture, section 9, by working requests, rele
 quarantines and flushes of one queue or group through every clock of the pipeline.
 
 The charges of both lanes reach every later decision exactly. A request reads the sums
-one clock after it arrives, the sums then hold every decision made three or more clocks
-earlier, and the eight decision clocks in between are forwarded: four history ages at
-clock 2, one at clock 3, the previous pair at clock 4 and the prepared outcomes of the
-pairs decided in clocks 4 and 5. The RAMs return the old word on a read of the word
-being written, so no charge is counted twice. Quarantine changes, group usage, node
+one clock after it arrives, the sums then hold every decision made four or more clocks
+before the read, and the eight decision clocks in between are forwarded: four history
+ages at clock 2, one at clock 3, the previous pair at clock 4 and the prepared outcomes
+of the pairs decided in clocks 4 and 5. The RAMs return the old word on a read of the
+word being written, so no charge is counted twice. Quarantine changes, group usage, node
 credits and releases reach decisions at the clocks of the architecture's table in
 section 9.3. XOFF follows a charge nine clocks after its request and a release six
 clocks after it, which is within the interface's 16 clocks of the last beat. By that
