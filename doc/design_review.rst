@@ -617,8 +617,10 @@ buffer) and "XOFF timing". The findings are listed in the following table.
        of the six-clock pipeline. The decision is now one clock later and group usage is
        charged from the registered charge one clock after it.
      - Low
-     - Open. The DR-6 row should give the present figure.
-     - Unit test ``adm``, phase "XOFF timing" (9 clocks from the request).
+     - Open. The DR-6 row should give the present figure, 10 clocks.
+     - Top-level test ``top_headroom_xoff`` in build S, seed 1 (XOFF 10 clocks after
+       the last beat of the first headroom charge). Unit test ``adm``, phase "XOFF
+       timing" (9 clocks from the request).
    * - AP-3
      - The architecture, section 9.1, says the charge words can miss the charges of the
        last eight clocks. Its table in section 9.3 gives charges of requests with
