@@ -627,7 +627,7 @@ buffer) and "XOFF timing". The findings are listed in the following table.
        ``t <= e - 9``, so a release misses the requests of nine clocks.
      - Low
      - Open. Section 9.1 should say nine.
-     - Unit test ``adm``: every release split is compared with the model.
+     - Unit test ``adm`` (every release split compared with the model).
    * - AP-4
      - The unit testbench takes every timing figure from the architecture's table, and
        its constants were changed in the commit that added the stage, so the bench
