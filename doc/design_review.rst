@@ -719,3 +719,11 @@ run. They are listed in the following table.
      - Open. The update should be written as one formula, with the window tied to the
        reservation lag by an assertion.
      - Planned: ``sch`` unit phase and assertion.
+   * - SR4-6
+     - A negative handed deficit gives a negative ``R``, which raises the count during
+       the service's flight. A queue with a quantum of 256 whose corrections left it at
+       -1,024 is handed -768, removes nothing and reserves -128 bytes.
+     - Low
+     - Open. The reservation should be ``max(h, 0) + 32 * WireOverhead``.
+     - Planned: ``sch`` unit phase, a negative handed deficit beside a count just above
+       zero.
