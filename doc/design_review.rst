@@ -591,7 +591,10 @@ both pipes in every clock, an ECN step of one buffer and the reserved minimum cr
 either lane behind a full pipeline), "headroom step" (the last packet that fits one
 group's headroom on either lane), "quarantine toggle" (a change every two to six clocks
 under load), "flush distance" (a flush eight clocks after the quarantine returns every
-buffer) and "XOFF timing". The findings are listed in the following table.
+buffer) and "XOFF timing". The top-level tests ``admission``, ``ecn_rate``,
+``top_headroom_xoff``, ``top_headroom_release_order``, ``top_lossless_many_queues``,
+``counters`` and ``uc2_incast`` pass on the reviewed RTL in build S with seed 1. The
+findings are listed in the following table.
 
 .. list-table::
    :header-rows: 1
