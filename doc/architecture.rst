@@ -650,7 +650,7 @@ Quarantine bit              All queues, x2   The two decision lanes
 A release reads its own sums and the two charge words of the queue, adds the two charge
 lanes, and moves each release sum up by the smaller of the cells and the part still
 held: headroom first, then the unreserved part, and the rest falls to the reserve. The
-charge words can miss the charges of the last eight clocks. The release is then split
+charge words can miss the charges of the last nine clocks. The release is then split
 as if it came before them, and no part can fall below zero. A flush is the same
 operation with every port's release sums set equal to the charge sums, and it returns
 the differences. It takes the release slot of its pipe and waits for a clock without a

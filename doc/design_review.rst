@@ -78,8 +78,8 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - Unit test ``adm``: XOFF compared with a model in every clock of every phase with
        free nodes to spare, and phase "one lossless group from both pipes" (headroom
        charged, spent and dropped on one group, two decisions per clock). Top-level test
-       ``top_headroom_xoff`` in build S (XOFF 8 clocks after the first headroom charge,
-       no drop).
+       ``top_headroom_xoff`` in build S (XOFF 10 clocks after the last beat of the first
+       headroom charge, no drop).
    * - DR-7
      - A packet's first record has left when its second node's entry shows a double-bit
        error. Egress waits for the rest, or takes the next packet as its tail, and every
@@ -620,7 +620,7 @@ findings are listed in the following table.
        of the six-clock pipeline. The decision is now one clock later and group usage is
        charged from the registered charge one clock after it.
      - Low
-     - Open. The DR-6 row should give the present figure, 10 clocks.
+     - Fixed in the text. The DR-6 row gives the present figure, 10 clocks.
      - Top-level test ``top_headroom_xoff`` in build S, seed 1 (XOFF 10 clocks after
        the last beat of the first headroom charge). Unit test ``adm``, phase "XOFF
        timing" (9 clocks from the request).
@@ -629,7 +629,7 @@ findings are listed in the following table.
        last eight clocks. Its table in section 9.3 gives charges of requests with
        ``t <= e - 9``, so a release misses the requests of nine clocks.
      - Low
-     - Open. Section 9.1 should say nine.
+     - Fixed in the text. Section 9.1 says nine.
      - Unit test ``adm`` (every release split compared with the model).
    * - AP-4
      - The unit testbench takes every timing figure from the architecture's table, and

@@ -95,6 +95,15 @@ the decisions on the ramp and must lie within four standard deviations of it. Wi
 seed 1 (``make unit T=adm``) 1,053 marks were counted against 1,062.8 expected, with a
 standard deviation of 13.5.
 
+Five phases aim at the decision pipeline: one queue from both pipes in every clock across
+the ECN step and the reserved minimum ("depth step"), the last packet that fits a group's
+headroom on either lane ("headroom step"), quarantine changes every two to six clocks
+under load ("quarantine toggle"), a flush at the shortest allowed distance after its
+quarantine ("flush distance"), and XOFF set and cleared within the interface's bound of
+16 clocks from the last beat ("XOFF timing", 9 clocks from the request and 6 from the
+release). Each of these phases failed when one forwarding path of the pipeline was
+removed by hand in a scratch copy.
+
 3. Top-Level Tests
 ==================
 
@@ -544,9 +553,10 @@ quarantine, flush and audit                         containment tests check Free
                                                     after each audit instead
 The free-stack loss and rebuild is tested at the    ``stack_rebuild`` is written for build S
 top level in build S only                           only
-The re-pipelined admission decision (one more       Changed late in the release; unit test
-clock) has not had an independent review            ``adm`` and the top-level admission and
-                                                    lossless tests pass on it
+The enqueue FIFO fills to exactly its 32 entries   ``EnqReadyRoom`` is not derived from the
+when both pipes end an admitted packet in every     admission latency (AP-1), so one more
+clock while the enqueue takes none                  stage would overflow it. Assertion
+                                                    ``enq_fifo_no_overflow`` only
 Lint, test and elab took about 13 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 96 top-level and unit tests dominate;
 ten (the whole run with mutants, 19 minutes)        they run side by side on every core
