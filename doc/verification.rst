@@ -553,7 +553,7 @@ quarantine, flush and audit                         containment tests check Free
                                                     after each audit instead
 The free-stack loss and rebuild is tested at the    ``stack_rebuild`` is written for build S
 top level in build S only                           only
-The enqueue FIFO fills to exactly its 32 entries   ``EnqReadyRoom`` is not derived from the
+The enqueue FIFO fills to exactly its 32 entries    ``EnqReadyRoom`` is not derived from the
 when both pipes end an admitted packet in every     admission latency (AP-1), so one more
 clock while the enqueue takes none                  stage would overflow it. Assertion
                                                     ``enq_fifo_no_overflow`` only
