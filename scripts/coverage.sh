@@ -11,6 +11,7 @@ root=$PWD
 out=${BUILD:-$root/build}/coverage
 jobs=${JOBS:-4}
 limit=${TEST_TIMEOUT:-1200}
+read -ra top_wrap <<< "${TOP_WRAP:-}"
 tests=dv/tests.list
 top_list=dv/coverage/top.list
 exclusions=dv/coverage/exclusions.txt
@@ -31,14 +32,15 @@ failed=0
 # Cold code is compiled at -O0 because the coverage set-up function of the top
 # level holds some 30,000 calls, which takes gcc -O1 beyond twenty minutes.
 build() {
-  local name=$1
-  shift
+  local name=$1 wrap=$2
+  shift 2
   mkdir -p "$out/$name"
   if [[ -x $out/$name/sim ]] && [[ -z $(find rtl dv lint -newer "$out/$name/sim" \
       \( -name '*.sv*' -o -name '*.f' -o -name '*.vlt' \) -print -quit) ]]; then
     return 0
   fi
-  if ! verilator "${cov_flags[@]}" --Mdir "$out/$name" -o sim "$@" > "$out/$name/build.log" 2>&1; then
+  # shellcheck disable=SC2086
+  if ! $wrap verilator "${cov_flags[@]}" --Mdir "$out/$name" -o sim "$@" > "$out/$name/build.log" 2>&1; then
     echo "BUILD FAIL $name"
     tail -20 "$out/$name/build.log"
     return 1
@@ -47,26 +49,29 @@ build() {
 
 units=$(awk '$1 == "unit" { print $2 }' "$tests")
 for unit in $units; do
-  build "unit/$unit" --top-module "tb_$unit" -F "dv/unit/$unit/tb.f" || failed=$((failed + 1))
+  build "unit/$unit" "" --top-module "tb_$unit" -F "dv/unit/$unit/tb.f" || failed=$((failed + 1))
 done
 
 dv=$root/dv/top
-build top/S -DTOP_S --timescale 1ps/1ps --top-module tb_top -I"$dv" -F "$root/rtl/ctm_s.f" \
+build top/S "${top_wrap[*]}" -DTOP_S --timescale 1ps/1ps --top-module tb_top -I"$dv" -F "$root/rtl/ctm_s.f" \
   "$dv/ctm_tb_pkg.sv" "$dv/ctm_tb_src.sv" "$dv/ctm_tb_sink.sv" \
   "$dv/ctm_tb_axi_mem.sv" "$dv/ctm_tb_axi_check.sv" "$dv/tb_top.sv" || failed=$((failed + 1))
 
 # -----------------------------------------------------------------------------
 # Runs, at most $jobs at a time
 # -----------------------------------------------------------------------------
+# TOP_WRAP is a command prefix for the top-level build and runs, such as a
+# lock that limits how many large simulations share the machine.
 run_one() {
-  local id=$1 sim=$2
+  local id=$1 sim=$2 wrap=()
   shift 2
+  [[ $id == top-* ]] && wrap=("${top_wrap[@]}")
   local log=$out/logs/$id.log
   if [[ ! -x $sim ]]; then
     echo "FAIL  $id (not built)"
     return 1
   fi
-  timeout "$limit" "$sim" +verilator+rand+reset+2 \
+  "${wrap[@]}" timeout "$limit" "$sim" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$out/dat/$id.dat" "$@" > "$log" 2>&1
   local rc=$?
   if [[ $rc -eq 0 ]] && grep -E "^TEST (PASSED|FAILED)" "$log" | tail -1 | grep -q "^TEST PASSED"; then
