@@ -125,7 +125,7 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
   > "$out/logs/annotate.log" 2>&1
 
 python3 dv/coverage/summarize.py --root "$root" --data "$out/merged.dat" \
-  --exclusions "$exclusions" --logs "$out/logs" --target 90 \
+  --exclusions "$exclusions" --required dv/coverage/required.txt --logs "$out/logs" --target 90 \
   --missed "$out/missed.txt" | tee "$out/summary.txt"
 status=${PIPESTATUS[0]}
 
