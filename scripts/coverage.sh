@@ -16,7 +16,11 @@ tests=dv/tests.list
 top_list=dv/coverage/top.list
 exclusions=dv/coverage/exclusions.txt
 
-rm -rf "$out/dat" "$out/logs" "$out/annotated"
+# RESUME=1 keeps the data of tests that passed on the current build
+if [[ -z ${RESUME:-} ]]; then
+  rm -rf "$out/dat" "$out/logs"
+fi
+rm -rf "$out/annotated"
 mkdir -p "$out/dat" "$out/logs"
 
 cov_flags=(--binary --assert --timing -Wno-fatal -Wno-lint -Wno-style
@@ -96,6 +100,11 @@ while read -r kind config test seed args; do
 done < "$top_list"
 
 for index in "${!ids[@]}"; do
+  id=${ids[$index]}
+  sim=${cmds[$index]%% *}
+  if [[ -n ${RESUME:-} && $out/dat/$id.dat -nt $sim ]] && grep -q "^PASS" "$out/logs/$id.verdict" 2> /dev/null; then
+    continue
+  fi
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
     wait -n
   done
