@@ -121,6 +121,8 @@ module tb_bufm;
   bit          conflict_armed;
   node_t       conflict_node;
   int          conflicts_seen;
+  bit          burst_expect [node_t];
+  int          burst_seen;
   int          ecc_single_word;
   int          ecc_singles_seen;
   node_t       ecc_double_node;
@@ -221,6 +223,7 @@ module tb_bufm;
     expected.delete();
     mark_script.delete();
     conflict_armed   = 1'b0;
+    burst_expect.delete();
     ecc_single_word  = -1;
     ecc_double_armed = 1'b0;
     local_single_armed = 1'b0;
@@ -594,6 +597,9 @@ module tb_bufm;
       if (conflict_armed && audit_conflict_node == conflict_node) begin
         conflict_armed = 1'b0;
         conflicts_seen++;
+      end else if (burst_expect.exists(audit_conflict_node)) begin
+        burst_expect.delete(audit_conflict_node);
+        burst_seen++;
       end else begin
         fail($sformatf("conflict reported for node %0h", audit_conflict_node));
       end
@@ -1078,9 +1084,9 @@ module tb_bufm;
 
   // Free nodes of a channel whose free bit must be clear: never handed out
   // and beyond what the channel may have checked ahead
-  function automatic node_t clear_node(int chan);
+  function automatic node_t clear_node(int chan, int offset = 0);
     int index;
-    index = max_index[chan] + int'(ReserveSpan) + 1;
+    index = max_index[chan] + int'(ReserveSpan) + 1 + offset;
     if (index >= int'(NodesPerChan)) begin
       return '1;
     end
@@ -1206,6 +1212,72 @@ module tb_bufm;
     end
     quiet_check(name);
     check_choice = saved_choice;
+  endtask
+
+  // Conflicts in four channels in each of three clocks. Only the lowest channel
+  // is reported per clock, so the others wait and their later conflicts are
+  // dropped. The first conflict of every channel must still be reported.
+  task automatic phase_conflict_burst();
+    localparam int unsigned Rounds = 3;
+    int    chans [$];
+    node_t first [$];
+    int    armed;
+    take_percent = 0;
+    free_percent = 0;
+    idle(40);
+    for (int chan = 0; chan < NumChannels && chans.size() < 4; chan++) begin
+      if (chan != int'(EccChan) && clear_node(chan, Rounds - 1) != '1) begin
+        chans.push_back(chan);
+      end
+    end
+    if (chans.size() < 4) begin
+      fail("conflict burst: fewer than four channels with clear nodes");
+      return;
+    end
+
+    pulse(audit_start);
+    idle(3);
+    for (int pos = 0; pos < owned_count; pos++) begin
+      mark_script.push_back(owned_list[pos]);
+    end
+    while (mark_script.size() > 0) begin
+      @(negedge clk);
+    end
+    burst_seen = 0;
+    for (int round = 0; round < int'(Rounds); round++) begin
+      foreach (chans[pos]) begin
+        node_t node;
+        node = clear_node(chans[pos], round);
+        burst_expect[node] = 1'b1;
+        mark_script.push_back(node);
+        if (round == 0) begin
+          first.push_back(node);
+        end
+      end
+    end
+    armed = burst_expect.size();
+    while (mark_script.size() > 0) begin
+      @(negedge clk);
+    end
+    idle(40);
+
+    pulse(audit_sweep);
+    while (!audit_sweep_done) begin
+      @(negedge clk);
+    end
+    $display("conflict burst: %0d conflicts in channels %p, %0d reported", armed, chans,
+             burst_seen);
+    foreach (first[pos]) begin
+      if (burst_expect.exists(first[pos])) begin
+        fail($sformatf("conflict burst: first conflict %0h not reported", first[pos]));
+      end
+    end
+    if (audit_returned != 0) begin
+      fail($sformatf("conflict burst: sweep returned %0d nodes, none leaked", audit_returned));
+    end
+    burst_expect.delete();
+    @(negedge clk);
+    quiet_check("after the conflict burst");
   endtask
 
   // Marks of one channel faster than its queue drains: the mark that finds the
@@ -1528,6 +1600,7 @@ module tb_bufm;
     quiet_check("after the bitmap errors and a reset");
     phase_audit("audit with a conflict", 9, 1'b0, 11);
     phase_audit("audit under traffic with a conflict", 17, 1'b1, 5);
+    phase_conflict_burst();
     phase_mark_flood();
 `endif
 
