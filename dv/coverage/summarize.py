@@ -16,6 +16,7 @@ import sys
 def read_points(path, root):
     points = collections.defaultdict(int)
     info = {}
+    scopes = set()
     with open(path, encoding="utf-8", errors="replace") as handle:
         for text in handle:
             if not text.startswith("C '"):
@@ -32,7 +33,9 @@ def read_points(path, root):
                    fields.get("t", ""), fields.get("o", ""))
             points[key] += int(count)
             info[key] = fields
-    return points, info
+            if source.startswith("rtl/"):
+                scopes.add(fields.get("h", ""))
+    return points, info, scopes
 
 
 def span_lines(text):
@@ -86,6 +89,7 @@ def excluded(rules, source, line):
 # -----------------------------------------------------------------------------
 def read_required(path):
     units = set()
+    scopes = set()
     counters = set()
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
@@ -95,11 +99,13 @@ def read_required(path):
             kind, _, name = text.partition(" ")
             if kind == "unit":
                 units.add(name.strip())
+            elif kind == "scope":
+                scopes.add(name.strip())
             elif kind == "counter":
                 counters.add(name.strip())
             else:
                 sys.exit(f"{path}:{number}: unknown entry {kind}")
-    return units, counters
+    return units, scopes, counters
 
 
 def scan_covers(root):
@@ -160,9 +166,9 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
 
-    points, info = read_points(args.data, args.root)
+    points, info, scopes = read_points(args.data, args.root)
     rules = read_exclusions(args.exclusions)
-    required_units, required_counters = read_required(args.required)
+    required_units, required_scopes, required_counters = read_required(args.required)
     rtl_covers = scan_covers(args.root)
     counters = read_counters(args.logs)
 
@@ -307,13 +313,17 @@ def main():
     missing_units = sorted(required_units - set(units))
     if missing_units:
         print(f"coverage: units without data: {', '.join(missing_units)}")
+    missing_scopes = sorted(scope for scope in required_scopes
+                            if not any(name.startswith(scope + ".") for name in scopes))
+    if missing_scopes:
+        print(f"coverage: design scopes without data: {', '.join(missing_scopes)}")
     extra_units = sorted(set(units) - required_units)
     if extra_units:
         print(f"coverage: units not in the required list: {', '.join(extra_units)}")
     if absent:
         print(f"coverage: cover points without data: {', '.join(absent)}")
     met = (line_percent >= args.target and branch_percent >= args.target and not unlisted
-           and not missing_units and not extra_units and not absent)
+           and not missing_units and not missing_scopes and not extra_units and not absent)
     return 0 if met else 1
 
 
