@@ -1477,6 +1477,40 @@ module tb_qm_deq;
     return (limbo_node.size() == 0) && (pool.size() + leaked_nodes() == NumNodes);
   endfunction
 
+  // Single-bit flips in the head words of busy queues. The queue is held with
+  // no op in flight, so no write-back hides the flip. With distinct set, each
+  // queue is flipped once, because a second flip before the scrubber rewrites
+  // the word would make a double-bit error.
+  task automatic flip_heads(int flips, int spacing, bit distinct = 1'b0);
+    int order [$];
+    if (distinct) begin
+      for (int qi = 0; qi < TestQueues; qi++) begin
+        order.push_back(qi);
+      end
+      order.shuffle();
+    end
+    for (int flip = 0; flip < flips; flip++) begin
+      int qi;
+      repeat (spacing) @(posedge clk);
+      qi = distinct ? order[flip % TestQueues] : rnd(TestQueues);
+      sched_block[qi] = 1'b1;
+      for (int wait_clk = 0; (wait_clk < 2000) && outstanding[qi]; wait_clk++) begin
+        @(posedge clk);
+      end
+      @(negedge clk);
+      head_flipped[queue_id[qi]] = 1'b1;
+      flip_pipe      = qi / QueuesPerPipe;
+      flip_index     = int'(queue_id[qi][PipeQueueWidth-1:0]);
+      flip_mask_bit0 = rnd(64);
+      flip_mask_bit1 = -1;
+      flip_go        = 1'b1;
+      @(negedge clk);
+      flip_go = 1'b0;
+      repeat (3) @(posedge clk);
+      sched_block[qi] = 1'b0;
+    end
+  endtask
+
   task automatic run_phase(string name, int clocks);
     int start;
     start = cycle;
@@ -1850,29 +1884,7 @@ module tb_qm_deq;
     scrub_on = 1'b1;
     fork
       run_phase("random", 7000);
-      begin
-        for (int flip = 0; flip < 24; flip++) begin
-          int qi;
-          repeat (250) @(posedge clk);
-          // The queue is held with no op in flight, so no write-back hides the flip
-          qi = rnd(TestQueues);
-          sched_block[qi] = 1'b1;
-          for (int wait_clk = 0; (wait_clk < 2000) && outstanding[qi]; wait_clk++) begin
-            @(posedge clk);
-          end
-          @(negedge clk);
-          head_flipped[queue_id[qi]] = 1'b1;
-          flip_pipe      = qi / QueuesPerPipe;
-          flip_index     = int'(queue_id[qi][PipeQueueWidth-1:0]);
-          flip_mask_bit0 = rnd(64);
-          flip_mask_bit1 = -1;
-          flip_go        = 1'b1;
-          @(negedge clk);
-          flip_go = 1'b0;
-          repeat (3) @(posedge clk);
-          sched_block[qi] = 1'b0;
-        end
-      end
+      flip_heads(24, 250);
     join
     // A double-bit flip in an idle queue's head: the scrubber reports it for
     // quarantine and leaves the word alone
@@ -1929,6 +1941,45 @@ module tb_qm_deq;
         fail($sformatf("single-bit errors: %0d injected, %0d reported, %0d counted lost",
                        singles_sent, singles_seen, lost));
       end
+    end
+
+    // Error event flood: every link response carries a single-bit error while
+    // the scrubber and the ops report flipped head words. Events that meet
+    // their source's full slot are dropped and counted, at most one link
+    // response event per lost clock of a pipe. The idle queue's double-bit
+    // word is still bad, so the scrubber reports it again.
+    scrub_double_armed = 1'b1;
+    lnk_ready_pct    = 100;
+    lnk_latency_max  = 2;
+    set_traffic(35, 4, 12'hfff, 60, 60);
+    singles_sent     = 0;
+    singles_seen     = 0;
+    err_lost_count   = 0;
+    single_per_mille = 1000;
+    scrub_on         = 1'b1;
+    fork
+      run_phase("error event flood", 3000);
+      flip_heads(TestQueues, 40, 1'b1);
+    join
+    single_per_mille = 0;
+    repeat (4 * (NumQueues / NumPipes) + 100) @(posedge clk);
+    scrub_on = 1'b0;
+    for (int qi = 0; qi < TestQueues; qi++) begin
+      bit clean;
+      head_word_clean(qi / QueuesPerPipe, int'(queue_id[qi][PipeQueueWidth-1:0]), clean);
+      if (!clean) fail($sformatf("q%0d head word still bad after the error flood", qi));
+    end
+    head_flipped.delete();
+    scrub_double_armed = 1'b0;
+    repeat (20) @(posedge clk);
+    $display("error event flood: %0d link singles sent, %0d reported, %0d clocks with a lost event",
+             singles_sent, singles_seen, err_lost_count);
+    if ((singles_seen > singles_sent) || (singles_seen + err_lost_count < singles_sent)) begin
+      fail($sformatf("error event flood: %0d link singles sent, %0d reported, %0d lost clocks",
+                     singles_sent, singles_seen, err_lost_count));
+    end
+    if (err_lost_count == 0) begin
+      fail("error event flood: no event was dropped");
     end
 
     // Output rate of pipe 0 with every lane feeding its queues single-buffer packets
