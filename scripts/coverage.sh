@@ -51,7 +51,7 @@ build() {
   fi
 }
 
-units=$(awk '$1 == "unit" { print $2 }' "$tests")
+units=$(awk '$1 == "unit" && $NF != "xfail" { print $2 }' "$tests")
 for unit in $units; do
   build "unit/$unit" "" --top-module "tb_$unit" -F "dv/unit/$unit/tb.f" || failed=$((failed + 1))
 done

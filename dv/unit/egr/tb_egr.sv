@@ -4,10 +4,20 @@
 
 `timescale 1ns / 1ps
 
+`ifdef TB_EGR_EVENTS
+module tb_egr_events;
+`else
 module tb_egr;
+`endif
 
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
+
+`ifdef TB_EGR_EVENTS
+  localparam string TestName = "egr_events";
+`else
+  localparam string TestName = "egr";
+`endif
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -91,7 +101,7 @@ module tb_egr;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > Watchdog) begin
-      $display("TEST FAILED egr: watchdog at cycle %0d", cycle);
+      $display("TEST FAILED %s: watchdog at cycle %0d", TestName, cycle);
       $finish;
     end
   end
@@ -703,6 +713,67 @@ module tb_egr;
     wait_drained(20000, "poison");
   endtask
 
+  // Two poisons in consecutive clocks against a full table. The event slot
+  // drains in the clock the second arrives, so both are logged. Node 0 never
+  // holds a packet, so neither poison touches the traffic.
+  task automatic phase_poison_burst();
+    $display("[%0d] phase: poison burst", cycle);
+    valid_pct = 0;
+    ready_pct = 100;
+    for (int i = 0; i < PoisonEntries; i++) add_packet(rand_range(1, 600), FaultPoison, 1'b0);
+    repeat (5) @(posedge clk);
+    for (int slot = 0; slot < 2; slot++) begin
+      @(negedge clk);
+      poison_valid = 1'b1;
+      poison.queue = '0;
+      poison.node  = '0;
+      poison.slot  = slot_t'(slot);
+    end
+    @(negedge clk);
+    poison_valid = 1'b0;
+    exp_full_errs += 2;
+    repeat (5) @(posedge clk);
+    if (got_full_errs != exp_full_errs) fail("poison burst: both poisons not reported");
+    valid_pct = 100;
+    wait_drained(20000, "poison burst");
+  endtask
+
+  // Header errors while a poison meets the full table in every clock. A header
+  // event and a full-table event of one clock are both logged, one a clock
+  // later, and the event stream must end once both sources stop.
+  task automatic phase_event_collision();
+    int busy;
+    $display("[%0d] phase: header errors beside a full poison table", cycle);
+    valid_pct      = 100;
+    ready_pct      = 100;
+    free_ready_pct = 100;
+    fork
+      for (int i = 0; i < 200; i++) begin
+        while (src_recs.size() > 64) @(posedge clk);
+        add_packet(random_length(), (i % 2) ? FaultHeaderBit : FaultNone, 1'b0);
+      end
+      for (int clock = 0; clock < 6000; clock++) begin
+        @(negedge clk);
+        poison_valid = 1'b1;
+        poison.queue = '0;
+        poison.node  = '0;
+        poison.slot  = slot_t'(clock);
+      end
+    join
+    @(negedge clk);
+    poison_valid = 1'b0;
+    wait_drained(20000, "event collision");
+    repeat (20) @(posedge clk);
+    busy = 0;
+    repeat (100) begin
+      @(posedge clk);
+      busy += int'(err_valid);
+    end
+    if (busy != 0) begin
+      fail($sformatf("error events logged in %0d of 100 clocks after both sources stopped", busy));
+    end
+  endtask
+
   initial begin
     poison_valid = 1'b0;
     poison       = '0;
@@ -712,6 +783,9 @@ module tb_egr;
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
 
+`ifdef TB_EGR_EVENTS
+    phase_event_collision();
+`else
     phase_small_rate();
     phase_random(1500, 100, 100, 100);
     phase_random(1500, 100, 100, 40);
@@ -719,6 +793,7 @@ module tb_egr;
     phase_random(800, 90, 20, 30);
     phase_free_stall();
     phase_poison_full();
+    phase_poison_burst();
 
     // Reset in mid-traffic, then traffic again
     $display("[%0d] phase: reset with packets in flight", cycle);
@@ -750,12 +825,13 @@ module tb_egr;
     if (got_full_errs != exp_full_errs) begin
       fail($sformatf("poison full logged %0d, expected %0d", got_full_errs, exp_full_errs));
     end
+`endif
     $display("header errors %0d, poison full %0d, frees %0d, clocks a free was held %0d",
              got_hdr_errs, got_full_errs, frees_seen, free_held_clocks);
     if (errors == 0) begin
-      $display("TEST PASSED egr");
+      $display("TEST PASSED %s", TestName);
     end else begin
-      $display("TEST FAILED egr: %0d errors, first: %s", errors, first_error);
+      $display("TEST FAILED %s: %0d errors, first: %s", TestName, errors, first_error);
     end
     $finish;
   end
