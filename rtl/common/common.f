@@ -6,6 +6,7 @@ ctm_init_sweep.sv
 ctm_secded_enc.sv
 ctm_secded_dec.sv
 ctm_fifo.sv
+ctm_evt_queue.sv
 ctm_rr_arb.sv
 ctm_rst_sync.sv
 ctm_ram_2r2w_lvt.sv

@@ -1,0 +1,126 @@
+// =============================================================================
+// ctm_evt_queue.sv : event queue, several pushes and one pop
+// =============================================================================
+
+`include "ctm_assert.svh"
+
+module ctm_evt_queue #(
+  parameter int unsigned  Pushes    = 2,
+  parameter int unsigned  Depth     = 4,
+  parameter type          evt_t     = ctm_pkg::err_evt_t,
+  localparam int unsigned LostWidth = $clog2(Pushes + 1)
+) (
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+
+  input  logic [Pushes-1:0]    push_valid_i,
+  input  evt_t [Pushes-1:0]    push_evt_i,
+
+  output logic                 pop_valid_o,
+  output evt_t                 pop_evt_o,
+  input  logic                 pop_ready_i,
+
+  output logic [LostWidth-1:0] lost_o
+);
+
+  localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned RankWidth  = $clog2(Pushes + 1);
+
+  if ((Depth < 2) || ((1 << PtrWidth) != Depth)) begin : g_depth_check
+    $error("ctm_evt_queue: Depth must be a power of two, at least 2");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Space and rank of each push
+  // ---------------------------------------------------------------------------
+  evt_t [Depth-1:0]                    slot_q;
+  logic [PtrWidth-1:0]                 head_q;
+  logic [CountWidth-1:0]               count_q;
+  logic                                pop;
+  logic [CountWidth-1:0]               space;
+  logic [Pushes-1:0][RankWidth-1:0]    rank;
+  logic [Pushes-1:0]                   take;
+  logic [CountWidth-1:0]               taken;
+  logic [LostWidth-1:0]                lost;
+
+  assign pop   = pop_ready_i && (count_q != '0);
+  assign space = CountWidth'(Depth) - count_q + CountWidth'(pop);
+
+  // A push is taken when fewer than space pushes of lower index are valid,
+  // so the pushes kept in a full clock are always the lowest sources.
+  always_comb begin
+    logic [RankWidth-1:0] valid_below;
+    valid_below = '0;
+    taken       = '0;
+    lost        = '0;
+    for (int unsigned source = 0; source < Pushes; source++) begin
+      rank[source] = valid_below;
+      take[source] = push_valid_i[source] && ((CountWidth + 1)'(valid_below) < (CountWidth + 1)'(space));
+      if (push_valid_i[source]) begin
+        valid_below = valid_below + RankWidth'(1);
+      end
+      if (take[source]) begin
+        taken = taken + CountWidth'(1);
+      end else if (push_valid_i[source]) begin
+        lost = lost + LostWidth'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pointers and storage
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      count_q <= '0;
+      lost_o  <= '0;
+    end else begin
+      head_q  <= head_q + PtrWidth'(pop);
+      count_q <= count_q + taken - CountWidth'(pop);
+      lost_o  <= lost;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned source = 0; source < Pushes; source++) begin
+      if (take[source]) begin
+        slot_q[head_q + PtrWidth'(count_q) + PtrWidth'(rank[source])] <= push_evt_i[source];
+      end
+    end
+  end
+
+  assign pop_valid_o = (count_q != '0);
+  assign pop_evt_o   = slot_q[head_q];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic order_kept;
+
+  always_comb begin
+    logic refused_below;
+    refused_below = 1'b0;
+    order_kept    = 1'b1;
+    for (int unsigned source = 0; source < Pushes; source++) begin
+      if (take[source] && refused_below) begin
+        order_kept = 1'b0;
+      end
+      if (push_valid_i[source] && !take[source]) begin
+        refused_below = 1'b1;
+      end
+    end
+  end
+
+  `CTM_ASSERT(evtq_no_overflow, count_q <= CountWidth'(Depth))
+  `CTM_ASSERT(evtq_fit, taken <= space)
+  `CTM_ASSERT(evtq_lost_counted, $countones(push_valid_i) == int'(taken) + int'(lost))
+  `CTM_ASSERT(evtq_lost_when_full, (lost != '0) |-> (taken == space))
+  `CTM_ASSERT(evtq_order, order_kept)
+  `CTM_ASSERT(evtq_pop_hold, pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(pop_evt_o))
+  `CTM_ASSERT_KNOWN(evtq_valid_known, pop_valid_o)
+  `CTM_COVER(evtq_full, count_q == CountWidth'(Depth))
+  `CTM_COVER(evtq_lost, lost != '0)
+
+endmodule
