@@ -38,12 +38,11 @@ module ctm_adm
   output adm_stat_t                   stat_o,
   output logic                        init_done_o,
   output logic                        err_valid_o,
-  output err_evt_t                    err_o
+  output err_evt_t                    err_o,
+  output evt_lost_t                   err_lost_o
 );
 
   localparam int unsigned ErrSlots      = 4;
-  localparam int unsigned ErrSlotWidth  = 2;
-  localparam int unsigned ErrCountWidth = 3;
 
   typedef logic [PipeQueueWidth-1:0] pipe_queue_t;
 
@@ -498,9 +497,7 @@ module ctm_adm
 
   logic     [ErrSources-1:0]               err_push;
   err_evt_t [ErrSources-1:0]               err_new;
-  err_evt_t [ErrSlots-1:0]                 err_slot_q;
-  logic     [ErrSlotWidth-1:0]             err_head_q;
-  logic     [ErrCountWidth-1:0]            err_count_q;
+  logic     [$clog2(ErrSources + 1)-1:0] err_lost;
 
   always_comb begin
     err_push = '0;
@@ -524,35 +521,23 @@ module ctm_adm
     err_new[2*NumPipes+1].queue = ecc.queue;
   end
 
-  // An event that finds the queue full is lost from the log only; the drop
-  // counters still count it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_slot_q  <= '0;
-      err_head_q  <= '0;
-      err_count_q <= '0;
-    end else begin
-      logic [ErrCountWidth-1:0] count;
-      logic [ErrSlotWidth-1:0]  tail;
-      count = err_count_q;
-      if (count != '0) begin
-        count      = count - ErrCountWidth'(1);
-        err_head_q <= err_head_q + ErrSlotWidth'(1);
-      end
-      tail = err_head_q + ErrSlotWidth'(err_count_q);
-      for (int unsigned source = 0; source < ErrSources; source++) begin
-        if (err_push[source] && count < ErrCountWidth'(ErrSlots)) begin
-          err_slot_q[tail] <= err_new[source];
-          tail  = tail + ErrSlotWidth'(1);
-          count = count + ErrCountWidth'(1);
-        end
-      end
-      err_count_q <= count;
-    end
-  end
+  // An event that finds the queue full is lost from the log only, and the
+  // drop counters still count it
+  ctm_evt_queue #(
+    .Pushes (ErrSources),
+    .Depth  (ErrSlots)
+  ) u_evt_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (err_push),
+    .push_evt_i   (err_new),
+    .pop_valid_o  (err_valid_o),
+    .pop_evt_o    (err_o),
+    .pop_ready_i  (1'b1),
+    .lost_o       (err_lost)
+  );
 
-  assign err_valid_o = (err_count_q != '0);
-  assign err_o       = err_slot_q[err_head_q];
+  assign err_lost_o = evt_lost_t'(err_lost);
 
   // ---------------------------------------------------------------------------
   // Status

@@ -61,14 +61,13 @@ module ctm_bufm
 
   output logic                         init_done_o,
   output logic                         err_valid_o,
-  output err_evt_t                     err_o
+  output err_evt_t                     err_o,
+  output evt_lost_t                    err_lost_o
 );
 
-  localparam int unsigned EventDepth      = 8;
-  localparam int unsigned EventPtrWidth   = 3;
-  localparam int unsigned EventCountWidth = 4;
-  localparam int unsigned EventSources    = 5;
-  localparam int unsigned DropCountWidth  = 16;
+  localparam int unsigned EventDepth     = 8;
+  localparam int unsigned EventSources   = 5;
+  localparam int unsigned EventLostWidth = $clog2(EventSources + 1);
 
   // ---------------------------------------------------------------------------
   // Input registers
@@ -502,11 +501,16 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Error events: lane 0, lane 1, failed check, lost stack, bitmap ECC
   // ---------------------------------------------------------------------------
-  logic     [EventSources-1:0] evt_valid;
-  err_evt_t [EventSources-1:0] evt;
+  logic      [EventSources-1:0] evt_valid;
+  err_evt_t  [EventSources-1:0] evt;
+  logic      [EventSources-1:0][NumChannels-1:0] evt_chan;
+  evt_lost_t                    merge_lost;
+  evt_lost_t                    merge_lost_q;
+  logic      [EventLostWidth-1:0] evq_lost;
 
   always_comb begin
     evt_valid = '0;
+    evt_chan  = '0;
     for (int unsigned source = 0; source < EventSources; source++) begin
       evt[source]      = '0;
       evt[source].unit = UnitBufm;
@@ -515,9 +519,10 @@ module ctm_bufm
     for (int unsigned chan = 0; chan < NumChannels; chan++) begin
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
         if (chan_free_res[chan][lane].valid && !chan_free_res[chan][lane].ok) begin
-          evt_valid[lane] = 1'b1;
-          evt[lane].code  = chan_free_res[chan][lane].code;
-          evt[lane].node  = {chan_t'(chan), chan_free_res[chan][lane].index};
+          evt_valid[lane]      = 1'b1;
+          evt_chan[lane][chan] = 1'b1;
+          evt[lane].code       = chan_free_res[chan][lane].code;
+          evt[lane].node       = {chan_t'(chan), chan_free_res[chan][lane].index};
         end
       end
     end
@@ -539,72 +544,45 @@ module ctm_bufm
         evt[4].node  = {chan_t'(chan), chan_ecc_index[chan]};
       end
     end
+    evt_chan[2] = chan_check_fail;
+    evt_chan[3] = chan_loss;
+    evt_chan[4] = chan_ecc_valid;
   end
 
-  // Event queue, several pushes and one pop per clock
-  err_evt_t [EventDepth-1:0]  evq_q;
-  logic [EventPtrWidth-1:0]   evq_head_q;
-  logic [EventCountWidth-1:0] evq_count_q;
-  logic [EventCountWidth-1:0] evq_pushes;
-  logic [EventCountWidth-1:0] evq_space;
-  logic [EventSources-1:0]    evq_take;
-  logic                       evq_pop;
-  logic [DropCountWidth-1:0]  evt_drop_q;
-  logic                       evt_drop;
-
-  assign evq_pop   = (evq_count_q != '0);
-  assign evq_space = EventCountWidth'(EventDepth) - evq_count_q +
-                     EventCountWidth'(evq_pop);
-
+  // Each source logs one channel per clock, and the events of the other
+  // channels in that clock are counted as lost.
   always_comb begin
-    evq_pushes = '0;
-    evq_take   = '0;
-    evt_drop   = 1'b0;
+    merge_lost = '0;
     for (int unsigned source = 0; source < EventSources; source++) begin
       if (evt_valid[source]) begin
-        if (evq_pushes < evq_space) begin
-          evq_take[source] = 1'b1;
-          evq_pushes       = evq_pushes + EventCountWidth'(1);
-        end else begin
-          evt_drop = 1'b1;
-        end
+        merge_lost = merge_lost + evt_lost_t'($countones(evt_chan[source]) - 1);
       end
-    end
-    // Further failed checks and ECC events in the same clock are counted, not logged
-    if (($countones(chan_check_fail) > 1) || ($countones(chan_ecc_valid) > 1)) begin
-      evt_drop = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evq_head_q  <= '0;
-      evq_count_q <= '0;
-      evt_drop_q  <= '0;
+      merge_lost_q <= '0;
     end else begin
-      evq_head_q  <= evq_head_q + EventPtrWidth'(evq_pop);
-      evq_count_q <= evq_count_q + evq_pushes - EventCountWidth'(evq_pop);
-      if (evt_drop && evt_drop_q != '1) begin
-        evt_drop_q <= evt_drop_q + DropCountWidth'(1);
-      end
+      merge_lost_q <= merge_lost;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned source = 0; source < EventSources; source++) begin
-      if (evq_take[source]) begin
-        logic [EventCountWidth-1:0] offset;
-        offset = evq_count_q;
-        for (int unsigned prior = 0; prior < source; prior++) begin
-          offset = offset + EventCountWidth'(evq_take[prior]);
-        end
-        evq_q[evq_head_q + EventPtrWidth'(offset)] <= evt[source];
-      end
-    end
-  end
+  ctm_evt_queue #(
+    .Pushes (EventSources),
+    .Depth  (EventDepth)
+  ) u_evt_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (evt_valid),
+    .push_evt_i   (evt),
+    .pop_valid_o  (err_valid_o),
+    .pop_evt_o    (err_o),
+    .pop_ready_i  (1'b1),
+    .lost_o       (evq_lost)
+  );
 
-  assign err_valid_o = evq_pop;
-  assign err_o       = evq_q[evq_head_q];
+  assign err_lost_o = merge_lost_q + evt_lost_t'(evq_lost);
 
   // ---------------------------------------------------------------------------
   // Audit: marking from start to sweep end, returned count
@@ -726,7 +704,7 @@ module ctm_bufm
   `CTM_ASSERT(bufm_free_bound, free_total_q <= node_count_t'(NumNodes))
   `CTM_ASSERT_KNOWN(bufm_alloc_valid_known, alloc_valid_o)
   `CTM_ASSERT_KNOWN(bufm_err_valid_known, err_valid_o)
-  `CTM_COVER(bufm_event_dropped, evt_drop)
+  `CTM_COVER(bufm_event_merged, merge_lost != '0)
   `CTM_COVER(bufm_conflict_dropped, (chan_conflict & conflict_q & ~conflict_pick) != '0)
   `CTM_ASSERT(bufm_sweep_in_audit, sweeping_q |-> audit_busy_o)
 

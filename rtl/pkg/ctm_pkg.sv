@@ -477,6 +477,11 @@ package ctm_pkg;
     node_t     node;
   } err_evt_t;
 
+  // Events a unit lost at its own full event queue in one clock
+  localparam int unsigned EvtLostWidth = 7;
+
+  typedef logic [EvtLostWidth-1:0] evt_lost_t;
+
   // ---------------------------------------------------------------------------
   // Containment
   // ---------------------------------------------------------------------------

@@ -51,6 +51,8 @@ module tb_bufm;
   logic                   init_done;
   logic                   err_valid;
   err_evt_t               err;
+  evt_lost_t              err_lost;
+  int                     lost_events = 0;
   logic                   audit_start = 1'b0;
   logic [3:0]             audit_mark_valid = '0;
   node_t [3:0]            audit_mark_node = '0;
@@ -100,8 +102,13 @@ module tb_bufm;
     .stack_rebuilds_o       (stack_rebuilds),
     .init_done_o     (init_done),
     .err_valid_o     (err_valid),
-    .err_o           (err)
+    .err_o           (err),
+    .err_lost_o      (err_lost)
   );
+
+  always @(negedge clk) begin
+    lost_events <= lost_events + int'(err_lost);
+  end
 
   // ---------------------------------------------------------------------------
   // Model state, from the specification
@@ -693,7 +700,7 @@ module tb_bufm;
     if (int'(free_nodes) < model_free_total() ||
         int'(free_nodes) > model_free_total() + lost_slack()) begin
       fail($sformatf("%s: free_nodes_o %0d, model %0d", where, free_nodes, model_free_total()));
-      $display("dropped events %0d lost %0d", dut.evt_drop_q, dut.lost_total_q);
+      $display("dropped events %0d lost %0d", lost_events, dut.lost_total_q);
     end
     if (expected.size() != 0) begin
       fail($sformatf("%s: %0d bad frees without an event", where, expected.size()));
@@ -970,7 +977,7 @@ module tb_bufm;
       end
     end
 
-    drops_before = int'(dut.evt_drop_q);
+    drops_before = lost_events;
     burst_active = 1'b1;
     while (burst_script.size() > 0 || offer_valid != '0) begin
       @(negedge clk);
@@ -978,7 +985,7 @@ module tb_bufm;
     idle(40);
     burst_active = 1'b0;
 
-    drops = int'(dut.evt_drop_q) - drops_before;
+    drops = lost_events - drops_before;
     span  = burst_sent_cycle[$] - burst_sent_cycle[0] + 1;
     $display("event burst: %0d bad frees in %0d clocks, %0d reported, %0d counted dropped",
              burst_sent_node.size(), span, burst_reported, drops);
