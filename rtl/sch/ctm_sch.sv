@@ -35,9 +35,10 @@ module ctm_sch
   output logic            tab_rsp_valid_o,
   output logic     [31:0] tab_rsp_o,
 
-  output logic     init_done_o,
-  output logic     err_valid_o,
-  output err_evt_t err_o
+  output logic      init_done_o,
+  output logic      err_valid_o,
+  output err_evt_t  err_o,
+  output evt_lost_t err_lost_o
 );
 
   // ---------------------------------------------------------------------------
@@ -135,8 +136,9 @@ module ctm_sch
   // ---------------------------------------------------------------------------
   // Pipes
   // ---------------------------------------------------------------------------
-  logic     [NumPipes-1:0] pipe_err_valid;
-  err_evt_t [NumPipes-1:0] pipe_err;
+  logic      [NumPipes-1:0] pipe_err_valid;
+  err_evt_t  [NumPipes-1:0] pipe_err;
+  evt_lost_t [NumPipes-1:0] pipe_err_lost;
 
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
     logic tab_mine;
@@ -170,7 +172,8 @@ module ctm_sch
       .tab_rdata_o      (pipe_tab_rdata[pipe]),
       .init_done_o      (pipe_init_done[pipe]),
       .err_valid_o      (pipe_err_valid[pipe]),
-      .err_o            (pipe_err[pipe])
+      .err_o            (pipe_err[pipe]),
+      .err_lost_o       (pipe_err_lost[pipe])
     );
   end
 
@@ -179,52 +182,30 @@ module ctm_sch
   // ---------------------------------------------------------------------------
   // Error events
   // ---------------------------------------------------------------------------
-  // Pipe 1's event waits one clock when both pipes report together; a second
-  // collision while it waits is counted as lost.
-  logic            err_hold_q;
-  err_evt_t        err_hold_evt_q;
-  logic            err_valid_q;
-  err_evt_t        err_q;
-  logic     [15:0] err_lost_q;
+  logic [$clog2(NumPipes + 1)-1:0] merge_lost;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_hold_q     <= 1'b0;
-      err_hold_evt_q <= '0;
-      err_valid_q    <= 1'b0;
-      err_q          <= '0;
-      err_lost_q     <= '0;
-    end else begin
-      err_valid_q <= err_hold_q || (|pipe_err_valid);
-      if (err_hold_q) begin
-        err_q <= err_hold_evt_q;
-      end else if (pipe_err_valid[0]) begin
-        err_q <= pipe_err[0];
-      end else begin
-        err_q <= pipe_err[1];
-      end
-      if (err_hold_q) begin
-        err_hold_q     <= |pipe_err_valid;
-        err_hold_evt_q <= pipe_err_valid[0] ? pipe_err[0] : pipe_err[1];
-        if (&pipe_err_valid && (err_lost_q != '1)) begin
-          err_lost_q <= err_lost_q + 16'd1;
-        end
-      end else begin
-        err_hold_q     <= &pipe_err_valid;
-        err_hold_evt_q <= pipe_err[1];
-      end
-    end
-  end
+  ctm_evt_queue #(
+    .Pushes (NumPipes),
+    .Depth  (2)
+  ) u_evt_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (pipe_err_valid),
+    .push_evt_i   (pipe_err),
+    .pop_valid_o  (err_valid_o),
+    .pop_evt_o    (err_o),
+    .pop_ready_i  (1'b1),
+    .lost_o       (merge_lost)
+  );
 
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
+  assign err_lost_o = pipe_err_lost[0] + pipe_err_lost[1] + evt_lost_t'(merge_lost);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(sch_tab_rsp_one_clock, tab_rsp_valid_o |=> !tab_rsp_valid_o)
   `CTM_ASSERT(sch_no_tab_before_init, !init_done_o |-> !tab_req_ready_o)
-  `CTM_COVER(sch_err_lost, err_lost_q != '0)
+  `CTM_COVER(sch_err_lost, err_lost_o != '0)
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
   `CTM_ASSERT_KNOWN(sch_init_known, init_done_o)
 

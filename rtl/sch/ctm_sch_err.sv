@@ -17,61 +17,31 @@ module ctm_sch_err
   input logic     [Sources-1:0] valid_i,
   input err_evt_t [Sources-1:0] evt_i,
 
-  output logic     err_valid_o,
-  output err_evt_t err_o
+  output logic      err_valid_o,
+  output err_evt_t  err_o,
+  output evt_lost_t err_lost_o
 );
 
-  // ---------------------------------------------------------------------------
-  // One waiting event per source
-  // ---------------------------------------------------------------------------
-  // Events are rare, so each source holds one and the lowest source goes out
-  // first. An event that meets a full slot that is not leaving is counted lost.
-  logic     [Sources-1:0] wait_q;
-  err_evt_t [Sources-1:0] wait_evt_q;
-  logic     [Sources-1:0] pick;
-  logic     [       15:0] lost_q;
-  logic                   lost;
+  localparam int unsigned Depth = 4;
 
-  always_comb begin
-    pick = '0;
-    for (int unsigned source = 0; source < Sources; source++) begin
-      if (wait_q[source] && (pick == '0)) begin
-        pick[source] = 1'b1;
-      end
-    end
-    lost = |(valid_i & wait_q & ~pick);
-  end
+  logic [$clog2(Sources + 1)-1:0] lost;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q      <= '0;
-      lost_q      <= '0;
-      err_valid_o <= 1'b0;
-    end else begin
-      wait_q      <= (wait_q & ~pick) | valid_i;
-      err_valid_o <= |pick;
-      if (lost && (lost_q != '1)) begin
-        lost_q <= lost_q + 16'd1;
-      end
-    end
-  end
+  ctm_evt_queue #(
+    .Pushes (Sources),
+    .Depth  (Depth)
+  ) u_evt_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (valid_i),
+    .push_evt_i   (evt_i),
+    .pop_valid_o  (err_valid_o),
+    .pop_evt_o    (err_o),
+    .pop_ready_i  (1'b1),
+    .lost_o       (lost)
+  );
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned source = 0; source < Sources; source++) begin
-      if (valid_i[source] && (!wait_q[source] || pick[source])) begin
-        wait_evt_q[source] <= evt_i[source];
-      end
-      if (pick[source]) begin
-        err_o <= wait_evt_q[source];
-      end
-    end
-  end
+  assign err_lost_o = evt_lost_t'(lost);
 
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
-  `CTM_ASSERT(err_pick_one, $onehot0(pick))
-  `CTM_COVER(err_lost, lost_q != '0)
-  `CTM_ASSERT_KNOWN(err_valid_known, err_valid_o)
+  `CTM_COVER(err_lost, lost != '0)
 
 endmodule

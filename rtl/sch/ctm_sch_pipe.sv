@@ -37,9 +37,10 @@ module ctm_sch_pipe
   input  quantum_t        tab_wdata_i,
   output quantum_t        tab_rdata_o,
 
-  output logic     init_done_o,
-  output logic     err_valid_o,
-  output err_evt_t err_o
+  output logic      init_done_o,
+  output logic      err_valid_o,
+  output err_evt_t  err_o,
+  output evt_lost_t err_lost_o
 );
 
   // ---------------------------------------------------------------------------
@@ -745,7 +746,8 @@ module ctm_sch_pipe
     .valid_i    (src_err_valid),
     .evt_i      (src_err),
     .err_valid_o(err_valid_o),
-    .err_o      (err_o)
+    .err_o      (err_o),
+    .err_lost_o (err_lost_o)
   );
 
   // ---------------------------------------------------------------------------
