@@ -24,7 +24,7 @@ module ctm_cnt
   output logic                      init_done_o,
   output logic                      err_valid_o,
   output err_evt_t                  err_o,
-  output logic                      err_lost_o
+  output evt_lost_t                 err_lost_o
 );
 
   localparam int unsigned NumSources   = NumPipes * NumSlots;
@@ -175,64 +175,25 @@ module ctm_cnt
   // ---------------------------------------------------------------------------
   // Error events
   // ---------------------------------------------------------------------------
-  // Each source holds one event until the arbiter takes it. An event that
-  // finds its holder still full is dropped and reported as lost.
-  logic     [NumSources-1:0]             hold_valid_q;
-  err_evt_t [NumSources-1:0]             hold_q;
-  logic     [NumSources-1:0]             grant;
-  logic     [$clog2(NumSources)-1:0]     grant_idx;
-  logic                                  grant_valid;
-  logic                                  lost_d;
+  localparam int unsigned EventDepth = 4;
 
-  ctm_rr_arb #(
-    .NumReq (NumSources)
-  ) u_err_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .req_i         (hold_valid_q),
-    .advance_i     (1'b1),
-    .grant_o       (grant),
-    .grant_idx_o   (grant_idx),
-    .grant_valid_o (grant_valid)
+  logic [$clog2(NumSources + 1)-1:0] lost;
+
+  ctm_evt_queue #(
+    .Pushes (NumSources),
+    .Depth  (EventDepth)
+  ) u_evt_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (lane_err_valid),
+    .push_evt_i   (lane_err),
+    .pop_valid_o  (err_valid_o),
+    .pop_evt_o    (err_o),
+    .pop_ready_i  (1'b1),
+    .lost_o       (lost)
   );
 
-  always_comb begin
-    lost_d = 1'b0;
-    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        if (lane_err_valid[lane][slot] && hold_valid_q[lane * NumSlots + slot] &&
-            !grant[lane * NumSlots + slot]) begin
-          lost_d = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= '0;
-      hold_q       <= '0;
-      err_valid_o  <= 1'b0;
-      err_o        <= '0;
-      err_lost_o   <= 1'b0;
-    end else begin
-      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-        for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-          if (grant[lane * NumSlots + slot]) begin
-            hold_valid_q[lane * NumSlots + slot] <= 1'b0;
-          end
-          if (lane_err_valid[lane][slot] &&
-              (!hold_valid_q[lane * NumSlots + slot] || grant[lane * NumSlots + slot])) begin
-            hold_valid_q[lane * NumSlots + slot] <= 1'b1;
-            hold_q[lane * NumSlots + slot]       <= lane_err[lane][slot];
-          end
-        end
-      end
-      err_valid_o <= grant_valid;
-      err_o       <= hold_q[grant_idx];
-      err_lost_o  <= lost_d;
-    end
-  end
+  assign err_lost_o = evt_lost_t'(lost);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -41,8 +41,9 @@ module ctm_egr
   output logic         marker_valid_o,
   output marker_t      marker_o,
 
-  output logic     err_valid_o,
-  output err_evt_t err_o
+  output logic      err_valid_o,
+  output err_evt_t  err_o,
+  output evt_lost_t err_lost_o
 );
 
   // ---------------------------------------------------------------------------
@@ -626,59 +627,42 @@ module ctm_egr
   // ---------------------------------------------------------------------------
   // Error events
   // ---------------------------------------------------------------------------
-  // A header mismatch and a full poison table in one clock are both kept; the
-  // second waits a clock. A new event meeting a waiting one of its kind is
-  // counted as lost.
-  logic            hdr_err;
-  logic            hdr_wait_q;
-  err_evt_t        hdr_evt_q;
-  logic            full_wait_q;
-  err_evt_t        full_evt_q;
-  logic            err_valid_q;
-  err_evt_t        err_q;
-  logic     [15:0] err_lost_q;
+  localparam int unsigned EventDepth = 2;
+
+  logic           hdr_err;
+  logic     [1:0] evt_valid;
+  err_evt_t [1:0] evt;
+  logic     [1:0] evt_lost;
 
   assign hdr_err = s2_take && !s1_q.abort && s1_q.last && !s1_q.hdr_ok;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hdr_wait_q  <= 1'b0;
-      full_wait_q <= 1'b0;
-      err_valid_q <= 1'b0;
-      err_lost_q  <= '0;
-      hdr_evt_q   <= '0;
-      full_evt_q  <= '0;
-      err_q       <= '0;
-    end else begin
-      err_valid_q <= hdr_wait_q || full_wait_q;
-      if (hdr_wait_q) begin
-        err_q <= hdr_evt_q;
-      end else if (full_wait_q) begin
-        err_q <= full_evt_q;
-      end
-      hdr_wait_q  <= hdr_err || (hdr_wait_q && full_wait_q);
-      full_wait_q <= poison_full || (full_wait_q && hdr_wait_q);
-      if (hdr_err) begin
-        hdr_evt_q.code  <= ErrHeader;
-        hdr_evt_q.unit  <= err_unit_e'(32'(UnitEgr0) + Pipe);
-        hdr_evt_q.queue <= view_queue;
-        hdr_evt_q.node  <= view_node;
-      end
-      if (poison_full) begin
-        full_evt_q.code  <= ErrPoisonFull;
-        full_evt_q.unit  <= err_unit_e'(32'(UnitEgr0) + Pipe);
-        full_evt_q.queue <= poison_i.queue;
-        full_evt_q.node  <= poison_i.node;
-      end
-      if (((hdr_err && hdr_wait_q && full_wait_q) ||
-           (poison_full && full_wait_q && !hdr_wait_q)) && (err_lost_q != '1)) begin
-        err_lost_q <= err_lost_q + 16'd1;
-      end
-    end
+  always_comb begin
+    evt_valid    = {poison_full, hdr_err};
+    evt[0].code    = ErrHeader;
+    evt[0].unit    = err_unit_e'(32'(UnitEgr0) + Pipe);
+    evt[0].queue   = view_queue;
+    evt[0].node    = view_node;
+    evt[1].code    = ErrPoisonFull;
+    evt[1].unit    = err_unit_e'(32'(UnitEgr0) + Pipe);
+    evt[1].queue   = poison_i.queue;
+    evt[1].node    = poison_i.node;
   end
 
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
+  ctm_evt_queue #(
+    .Pushes (2),
+    .Depth  (EventDepth)
+  ) u_evt_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (evt_valid),
+    .push_evt_i   (evt),
+    .pop_valid_o  (err_valid_o),
+    .pop_evt_o    (err_o),
+    .pop_ready_i  (1'b1),
+    .lost_o       (evt_lost)
+  );
+
+  assign err_lost_o = evt_lost_t'(evt_lost);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -712,7 +696,7 @@ module ctm_egr
     line_take |-> (line_i.buf_last == ((cur_left_q == rec_lines_t'(1)) || (cur_left_q[0] == (cur_q.last_beats > beats_t'(BeatsPerLine))))))
   `CTM_ASSERT(egr_abort_in_packet, abort_take |-> !cur_first_line_q)
   `CTM_ASSERT(egr_free_room, free_push |-> (!free_full || free_pop))
-  `CTM_COVER(egr_err_lost, err_lost_q != '0)
+  `CTM_COVER(egr_err_lost, err_lost_o != '0)
   `CTM_ASSERT(
     egr_packet_order,
     (rec_take && (rec_i.kind == SegData) && rec_i.pkt_first) |-> (!cur_valid_q || cur_q.pkt_last || cur_q.kind == SegAbort))

@@ -91,14 +91,12 @@ module ctm_qm
   output logic                         init_done_o,
   output logic                         err_valid_o,
   output err_evt_t                     err_o,
-  output logic                         err_lost_o
+  output evt_lost_t                    err_lost_o
 );
 
   localparam int unsigned ErrSources = LinkErrSources + TailErrSources + NumPipes + 1;
   localparam int unsigned ScrubErr   = LinkErrSources + TailErrSources + NumPipes;
-  localparam int unsigned ErrDepth   = 2;
-  localparam int unsigned ErrIdWidth = $clog2(ErrSources);
-  localparam int unsigned LostWidth  = 16;
+  localparam int unsigned ErrDepth   = 16;
 
   // ---------------------------------------------------------------------------
   // Interconnect
@@ -133,7 +131,7 @@ module ctm_qm
   qm_lnk_rsp_t  [NumPipes-1:0]     lnk_rsp;
 
   logic         [NumPipes-1:0]     deq_commit_ready;
-  logic         [NumPipes-1:0]     deq_err_lost;
+  evt_lost_t    [NumPipes-1:0]     deq_err_lost;
   logic         [NumPipes-1:0][DeqCauses-1:0] deq_cause_valid;
   qm_cause_t    [NumPipes-1:0][DeqCauses-1:0] deq_cause;
   logic         [ErrSources-1:0]   src_err_valid;
@@ -323,6 +321,7 @@ module ctm_qm
   localparam int unsigned CauseSources = NumPipes * DeqCauses + TailErrSources + 1;
 
   logic                         cause_lost;
+  logic                         cause_lost_q;
   logic      [CauseSources-1:0] cause_valid;
   qm_cause_t [CauseSources-1:0] cause;
 
@@ -363,81 +362,39 @@ module ctm_qm
   // ---------------------------------------------------------------------------
   // Error events, one per clock
   // ---------------------------------------------------------------------------
-  // Each source has a short queue, and an event that finds it full is
-  // counted as lost.
-  logic     [ErrSources-1:0] err_full;
-  logic     [ErrSources-1:0] err_empty;
-  logic     [ErrSources-1:0] err_push;
-  logic     [ErrSources-1:0] err_pop;
-  logic     [ErrSources-1:0] err_lost;
-  err_evt_t [ErrSources-1:0] err_head;
-  logic     [ErrSources-1:0] err_grant;
-  logic     [ErrIdWidth-1:0] err_grant_idx;
-  logic                      err_grant_valid;
-  logic                      err_valid_q;
-  err_evt_t                  err_q;
-  logic     [LostWidth-1:0]  err_lost_q;
+  logic [$clog2(ErrSources + 1)-1:0] merge_lost;
 
-  for (genvar source = 0; source < ErrSources; source++) begin : g_err
-    // verilator lint_off UNUSEDSIGNAL
-    logic [$clog2(ErrDepth + 1)-1:0] count;
-    // verilator lint_on UNUSEDSIGNAL
-
-    assign err_pop[source]  = err_grant[source];
-    assign err_push[source] = src_err_valid[source] && (!err_full[source] || err_pop[source]);
-    assign err_lost[source] = src_err_valid[source] && !err_push[source];
-
-    ctm_fifo #(
-      .Depth (ErrDepth),
-      .Width ($bits(err_evt_t))
-    ) u_err_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (err_push[source]),
-      .push_data_i (src_err[source]),
-      .full_o      (err_full[source]),
-      .pop_i       (err_pop[source]),
-      .pop_data_o  (err_head[source]),
-      .empty_o     (err_empty[source]),
-      .count_o     (count)
-    );
-  end
-
-  ctm_rr_arb #(
-    .NumReq (ErrSources)
-  ) u_err_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .req_i         (~err_empty),
-    .advance_i     (1'b1),
-    .grant_o       (err_grant),
-    .grant_idx_o   (err_grant_idx),
-    .grant_valid_o (err_grant_valid)
+  ctm_evt_queue #(
+    .Pushes (ErrSources),
+    .Depth  (ErrDepth)
+  ) u_evt_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (src_err_valid),
+    .push_evt_i   (src_err),
+    .pop_valid_o  (err_valid_o),
+    .pop_evt_o    (err_o),
+    .pop_ready_i  (1'b1),
+    .lost_o       (merge_lost)
   );
 
+  // A quarantine cause refused by the cause merge is counted with the events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_q       <= '0;
-      err_lost_q  <= '0;
+      cause_lost_q <= 1'b0;
     end else begin
-      err_valid_q <= err_grant_valid;
-      err_q       <= err_head[err_grant_idx];
-      if ((err_lost != '0) && (err_lost_q != '1)) begin
-        err_lost_q <= err_lost_q + LostWidth'(1);
-      end
+      cause_lost_q <= cause_lost;
     end
   end
 
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
-  assign err_lost_o  = (err_lost != '0) || (deq_err_lost != '0) || cause_lost;
+  assign err_lost_o = evt_lost_t'(merge_lost) + deq_err_lost[0] + deq_err_lost[1] +
+                      evt_lost_t'(cause_lost_q);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(qm_no_enq_before_init, !init_done_o |-> (enq_valid_i == '0))
-  `CTM_COVER(qm_err_lost, err_lost != '0)
+  `CTM_COVER(qm_err_lost, merge_lost != '0)
   `CTM_ASSERT_KNOWN(qm_err_valid_known, err_valid_o)
   `CTM_ASSERT_KNOWN(qm_init_done_known, init_done_o)
 

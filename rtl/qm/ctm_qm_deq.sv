@@ -68,7 +68,7 @@ module ctm_qm_deq
   output logic                          init_done_o,
   output logic                          err_valid_o,
   output err_evt_t                      err_o,
-  output logic                          err_lost_o
+  output evt_lost_t                     err_lost_o
 );
 
   // ---------------------------------------------------------------------------

@@ -36,7 +36,7 @@ module tb_cnt;
   logic                    init_done;
   logic                    err_valid;
   err_evt_t                err;
-  logic                    err_lost;
+  evt_lost_t               err_lost;
 
   ctm_cnt u_dut (
     .clk_i       (clk),
@@ -131,7 +131,7 @@ module tb_cnt;
         else if (err.code == ErrEccDouble) logged_double++;
         else fail($sformatf("error event code %0d", err.code));
       end
-      if (err_lost) lost_events++;
+      lost_events += int'(err_lost);
     end
   end
 

@@ -79,7 +79,7 @@ module tb_qm_deq;
   logic [NumPipes-1:0]           ctl_ready;
   logic [NumPipes-1:0]           ctl_done_valid;
   qm_ctl_done_t [NumPipes-1:0]   ctl_done;
-  logic [NumPipes-1:0]           err_lost;
+  evt_lost_t [NumPipes-1:0]      err_lost;
   int                            err_lost_count;
   logic [NumPipes-1:0]           scrub_valid;
   logic [NumPipes-1:0][PipeQueueWidth-1:0] scrub_index;
@@ -169,7 +169,7 @@ module tb_qm_deq;
     end
     scrub_fixes += int'(g_dut[0].u_deq.u_lookup.sc_wr) + int'(g_dut[1].u_deq.u_lookup.sc_wr);
     if (rst_n) begin
-      err_lost_count += int'(err_lost[0] === 1'b1) + int'(err_lost[1] === 1'b1);
+      err_lost_count += int'(err_lost[0]) + int'(err_lost[1]);
     end
   end
 
