@@ -25,7 +25,7 @@ module ctm_evt_queue #(
 
   localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam int unsigned RankWidth  = $clog2(Pushes + 1);
+  localparam int unsigned RankWidth  = ((CountWidth > LostWidth) ? CountWidth : LostWidth) + 1;
 
   if ((Depth < 2) || ((1 << PtrWidth) != Depth)) begin : g_depth_check
     $error("ctm_evt_queue: Depth must be a power of two, at least 2");
@@ -56,7 +56,7 @@ module ctm_evt_queue #(
     lost        = '0;
     for (int unsigned source = 0; source < Pushes; source++) begin
       rank[source] = valid_below;
-      take[source] = push_valid_i[source] && ((CountWidth + 1)'(valid_below) < (CountWidth + 1)'(space));
+      take[source] = push_valid_i[source] && (valid_below < RankWidth'(space));
       if (push_valid_i[source]) begin
         valid_below = valid_below + RankWidth'(1);
       end
@@ -77,7 +77,7 @@ module ctm_evt_queue #(
       count_q <= '0;
       lost_o  <= '0;
     end else begin
-      head_q  <= head_q + PtrWidth'(pop);
+      head_q  <= PtrWidth'(head_q + CountWidth'(pop));
       count_q <= count_q + taken - CountWidth'(pop);
       lost_o  <= lost;
     end

@@ -169,16 +169,23 @@ module ctm_core
   logic                        cnt_req_ready;
   logic                        cnt_rsp_valid;
   logic [63:0]                 cnt_rsp;
-  logic                        cnt_err_lost;
 
   logic [NumChannels-1:0]      stack_lost;
   logic [15:0]                 stack_rebuilds;
-  logic [NumErrSources-1:0]    err_valid;
-  err_evt_t [NumErrSources-1:0] err;
+  logic      [NumErrSources-1:0] err_valid;
+  err_evt_t  [NumErrSources-1:0] err;
+  evt_lost_t [NumErrSources-1:0] err_lost;
 
   // Sources without events of their own
   assign err_valid[UnitSram] = sram_err_valid_i;
   assign err[UnitSram]       = sram_err_i;
+
+  // Sources with no lost count of their own
+  assign err_lost[UnitWr]   = '0;
+  assign err_lost[UnitRd0]  = '0;
+  assign err_lost[UnitRd1]  = '0;
+  assign err_lost[UnitRas]  = '0;
+  assign err_lost[UnitSram] = '0;
 
   logic                        log_pop;
   logic [7:0]                  log_count;
@@ -193,10 +200,6 @@ module ctm_core
   quar_t                       quar;
   flush_ret_t                  flush_ret;
   logic                        flush_ret_ready;
-  logic                        qm_err_lost;
-  logic                        unit_err_lost;
-
-  assign unit_err_lost = qm_err_lost || cnt_err_lost;
   logic                        cause_valid;
   qm_cause_t                   cause;
   logic                        cause_ready;
@@ -274,7 +277,8 @@ module ctm_core
       .stg_rd_err_o    (stg_rd_err[pipe]),
       .stg_done_i      (stg_done[pipe]),
       .err_valid_o     (err_valid[UnitIng0 + pipe]),
-      .err_o           (err[UnitIng0 + pipe])
+      .err_o           (err[UnitIng0 + pipe]),
+      .err_lost_o      (err_lost[UnitIng0 + pipe])
     );
   end
 
@@ -299,7 +303,8 @@ module ctm_core
     .stat_o           (adm_stat),
     .init_done_o      (adm_init_done),
     .err_valid_o      (err_valid[UnitAdm]),
-    .err_o            (err[UnitAdm])
+    .err_o            (err[UnitAdm]),
+    .err_lost_o       (err_lost[UnitAdm])
   );
 
   ctm_bufm u_bufm (
@@ -331,7 +336,8 @@ module ctm_core
     .audit_conflict_node_o  (audit_conflict_node),
     .init_done_o       (bufm_init_done),
     .err_valid_o       (err_valid[UnitBufm]),
-    .err_o             (err[UnitBufm])
+    .err_o             (err[UnitBufm]),
+    .err_lost_o        (err_lost[UnitBufm])
   );
 
   // ---------------------------------------------------------------------------
@@ -397,7 +403,7 @@ module ctm_core
     .init_done_o         (qm_init_done),
     .err_valid_o         (err_valid[UnitQm]),
     .err_o               (err[UnitQm]),
-    .err_lost_o          (qm_err_lost)
+    .err_lost_o          (err_lost[UnitQm])
   );
 
   assign commits = 2'(commit_valid[0]) + 2'(commit_valid[1]);
@@ -460,7 +466,8 @@ module ctm_core
     .tab_rsp_o       (tab_rsp),
     .init_done_o     (sch_init_done),
     .err_valid_o     (err_valid[UnitSch]),
-    .err_o           (err[UnitSch])
+    .err_o           (err[UnitSch]),
+    .err_lost_o      (err_lost[UnitSch])
   );
 
   // ---------------------------------------------------------------------------
@@ -521,7 +528,8 @@ module ctm_core
       .marker_valid_o (marker_valid[pipe]),
       .marker_o       (marker[pipe]),
       .err_valid_o    (err_valid[UnitEgr0 + pipe]),
-      .err_o          (err[UnitEgr0 + pipe])
+      .err_o          (err[UnitEgr0 + pipe]),
+      .err_lost_o     (err_lost[UnitEgr0 + pipe])
     );
   end
 
@@ -628,7 +636,7 @@ module ctm_core
     .init_done_o (cnt_init_done),
     .err_valid_o (err_valid[UnitCsr]),
     .err_o       (err[UnitCsr]),
-    .err_lost_o  (cnt_err_lost)
+    .err_lost_o  (err_lost[UnitCsr])
   );
 
   ctm_ras u_ras (
@@ -638,7 +646,7 @@ module ctm_core
     .init_done_i       (init_done),
     .err_valid_i       (err_valid),
     .err_i             (err),
-    .err_lost_i        (unit_err_lost),
+    .err_lost_i        (err_lost),
     .evt_valid_o       (err_valid[UnitRas]),
     .evt_o             (err[UnitRas]),
     .req_i             (ras_req),

@@ -638,14 +638,14 @@ module ctm_egr
 
   always_comb begin
     evt_valid    = {poison_full, hdr_err};
-    evt[0].code    = ErrHeader;
-    evt[0].unit    = err_unit_e'(32'(UnitEgr0) + Pipe);
-    evt[0].queue   = view_queue;
-    evt[0].node    = view_node;
-    evt[1].code    = ErrPoisonFull;
-    evt[1].unit    = err_unit_e'(32'(UnitEgr0) + Pipe);
-    evt[1].queue   = poison_i.queue;
-    evt[1].node    = poison_i.node;
+    evt[0].code  = ErrHeader;
+    evt[0].unit  = err_unit_e'(32'(UnitEgr0) + Pipe);
+    evt[0].queue = view_queue;
+    evt[0].node  = view_node;
+    evt[1].code  = ErrPoisonFull;
+    evt[1].unit  = err_unit_e'(32'(UnitEgr0) + Pipe);
+    evt[1].queue = poison_i.queue;
+    evt[1].node  = poison_i.node;
   end
 
   ctm_evt_queue #(

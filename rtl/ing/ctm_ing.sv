@@ -29,7 +29,8 @@ module ctm_ing
   output logic                    stg_rd_err_o,
   input  logic                    stg_done_i,
   output logic                    err_valid_o,
-  output err_evt_t                err_o
+  output err_evt_t                err_o,
+  output evt_lost_t               err_lost_o
 );
 
   // ---------------------------------------------------------------------------
@@ -502,42 +503,39 @@ module ctm_ing
   // ---------------------------------------------------------------------------
   // Format and check-bit errors
   // ---------------------------------------------------------------------------
-  // A check-bit event that meets a format error waits one clock in ecc_wait_q.
-  // A second one in that clock is lost from the log.
-  logic      ecc_wait_q;
-  err_code_e ecc_code_q;
-  logic      ecc_event;
-  err_code_e ecc_code;
+  localparam int unsigned EventDepth = 2;
 
-  assign ecc_event = ecc_single || ecc_double;
-  assign ecc_code  = ecc_double ? ErrEccDouble : ErrEccSingle;
+  logic     [1:0] evt_valid;
+  err_evt_t [1:0] evt;
+  logic     [1:0] evt_lost;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_o <= 1'b0;
-      err_o       <= '0;
-      ecc_wait_q  <= 1'b0;
-      ecc_code_q  <= ErrNone;
-    end else begin
-      err_valid_o <= (beat_go && bad_eop) || ecc_wait_q || ecc_event;
-      err_o.unit  <= err_unit_e'(4'(UnitIng0) + 4'(Pipe));
-      err_o.node  <= '0;
-      if (beat_go && bad_eop) begin
-        err_o.code  <= ErrPktFormat;
-        err_o.queue <= beat_queue;
-        ecc_wait_q  <= ecc_wait_q || ecc_event;
-        ecc_code_q  <= ecc_wait_q ? ecc_code_q : ecc_code;
-      end else if (ecc_wait_q) begin
-        err_o.code  <= ecc_code_q;
-        err_o.queue <= '0;
-        ecc_wait_q  <= ecc_event;
-        ecc_code_q  <= ecc_code;
-      end else begin
-        err_o.code  <= ecc_code;
-        err_o.queue <= '0;
-      end
-    end
+  always_comb begin
+    evt_valid    = {ecc_single || ecc_double, beat_go && bad_eop};
+    evt[0].code  = ErrPktFormat;
+    evt[0].unit  = err_unit_e'(4'(UnitIng0) + 4'(Pipe));
+    evt[0].queue = beat_queue;
+    evt[0].node  = '0;
+    evt[1].code  = ecc_double ? ErrEccDouble : ErrEccSingle;
+    evt[1].unit  = err_unit_e'(4'(UnitIng0) + 4'(Pipe));
+    evt[1].queue = '0;
+    evt[1].node  = '0;
   end
+
+  ctm_evt_queue #(
+    .Pushes (2),
+    .Depth  (EventDepth)
+  ) u_evt_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (evt_valid),
+    .push_evt_i   (evt),
+    .pop_valid_o  (err_valid_o),
+    .pop_evt_o    (err_o),
+    .pop_ready_i  (1'b1),
+    .lost_o       (evt_lost)
+  );
+
+  assign err_lost_o = evt_lost_t'(evt_lost);
 
   // ---------------------------------------------------------------------------
   // Assertions

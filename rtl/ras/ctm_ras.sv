@@ -16,9 +16,9 @@ module ctm_ras
   input  logic                          init_done_i,
 
   // Error events, one per unit, and events lost before the log
-  input  logic     [NumErrSources-1:0]  err_valid_i,
-  input  err_evt_t [NumErrSources-1:0]  err_i,
-  input  logic                          err_lost_i,
+  input  logic      [NumErrSources-1:0] err_valid_i,
+  input  err_evt_t  [NumErrSources-1:0] err_i,
+  input  evt_lost_t [NumErrSources-1:0] err_lost_i,
   output logic                          evt_valid_o,
   output err_evt_t                      evt_o,
 
@@ -331,10 +331,15 @@ module ctm_ras
   // ---------------------------------------------------------------------------
   // Uncorrected errors and events lost in the units, saturating
   // ---------------------------------------------------------------------------
-  logic [31:0]            uncorr_q;
-  logic [SourceWidth-1:0] uncorr_new;
-  logic [15:0]            unit_lost_q;
-  logic                   conflict_lost;
+  localparam int unsigned LostSumWidth = EvtLostWidth + $clog2(NumErrSources + 1);
+
+  logic      [31:0]              uncorr_q;
+  logic      [SourceWidth-1:0]   uncorr_new;
+  evt_lost_t [NumErrSources-1:0] unit_lost_in_q;
+  logic      [LostSumWidth-1:0]  unit_lost_sum;
+  logic      [16:0]              unit_lost_next;
+  logic      [15:0]              unit_lost_q;
+  logic                          conflict_lost;
 
   always_comb begin
     uncorr_new = '0;
@@ -345,17 +350,26 @@ module ctm_ras
     end
   end
 
+  // Unit counts are registered with the events, then summed and added
+  always_comb begin
+    unit_lost_sum = LostSumWidth'(conflict_lost);
+    for (int unsigned source = 0; source < NumErrSources; source++) begin
+      unit_lost_sum = unit_lost_sum + LostSumWidth'(unit_lost_in_q[source]);
+    end
+    unit_lost_next = 17'(unit_lost_q) + 17'(unit_lost_sum);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      uncorr_q    <= '0;
-      unit_lost_q <= '0;
+      uncorr_q       <= '0;
+      unit_lost_in_q <= '0;
+      unit_lost_q    <= '0;
     end else begin
       if (uncorr_new != '0) begin
         uncorr_q <= ((uncorr_q + 32'(uncorr_new)) < uncorr_q) ? '1 : uncorr_q + 32'(uncorr_new);
       end
-      if ((err_lost_i || conflict_lost) && (unit_lost_q != '1)) begin
-        unit_lost_q <= unit_lost_q + 16'd1;
-      end
+      unit_lost_in_q <= err_lost_i;
+      unit_lost_q    <= unit_lost_next[16] ? '1 : unit_lost_next[15:0];
     end
   end
 

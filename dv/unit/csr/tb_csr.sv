@@ -101,7 +101,7 @@ module tb_csr;
     .init_done_i       (init_done),
     .err_valid_i       (err_valid),
     .err_i             (err),
-    .err_lost_i        (1'b0),
+    .err_lost_i        ('0),
     .evt_valid_o       (),
     .evt_o             (),
     .req_i             (ras_req),

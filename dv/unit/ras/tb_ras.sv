@@ -77,7 +77,7 @@ module tb_ras;
     .init_done_i            (1'b1),
     .err_valid_i            (err_valid),
     .err_i                  (err),
-    .err_lost_i             (1'b0),
+    .err_lost_i             ('0),
     .evt_valid_o            (evt_valid),
     .evt_o                  (evt),
     .req_i                  (req),
