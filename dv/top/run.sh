@@ -45,6 +45,8 @@
 #   top_pause_late_bytes        R2-5, bytes of a class after its pause rises
 #   top_lossless_many_queues    R2-6, fresh lossless queues at the node reserve
 #   ecn_rate       ECN marks against the depth ramp and the ingress LFSRs
+#   lost_events    lossless drops on both pipes in consecutive clocks, every
+#                  one logged or counted in LostEvents
 #   port_flush     a flush of an idle port between two batches of traffic
 #   fair_share     two equal-weight queues of 65 and 128-byte packets, byte shares
 #   weights        class weights 1, 4 and 16 on one port, byte shares

@@ -614,6 +614,81 @@
                            model.ll.ecn_marked + model.ll.ecn_above));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Lost events: lossless drops on both pipes in consecutive clocks
+  // ---------------------------------------------------------------------------
+  // Ingress ports 0 and 2 send 64-byte frames back to back, one per pipe and
+  // clock, to one paused lossless queue while their sources ignore XOFF. Once
+  // the headroom is spent, both pipes drop in the same clocks, which is twice
+  // what the admission event queue can pass on. Every lossless drop the model
+  // counts must be logged, lost at the log or lost at its unit.
+  localparam int unsigned LostClass    = 3;
+  localparam int unsigned LostHeadroom = 8;
+  localparam int unsigned LostFrames   = 600;
+
+  task automatic run_lost_events();
+    int unsigned q;
+    int unsigned group;
+    int unsigned count;
+    int unsigned logged;
+    int unsigned lost_log;
+    int unsigned lost_unit;
+    int unsigned codes[16];
+    logic [31:0] data;
+    longint      due;
+    tb_pkt       pkt;
+
+    q     = make_queue(2, LostClass, 11);
+    group = q >> QueueIndexWidth;
+    ll_configure(8'h1 << LostClass, 4'b0101, LostHeadroom, 60000, 30000);
+    ll_class_cfg(2, LostClass, -8);
+    ll_commit();
+    ll_set_pause(group, 1'b1);
+    model.pfc_react = 0;
+
+    due = cycle + 20;
+    for (int i = 0; i < LostFrames; i++) begin
+      for (int k = 0; k < 2; k++) begin
+        pkt = model.make(64, q, 2 * k);
+        model.push(pkt, due);
+      end
+      due++;
+    end
+    wait_ingress_idle();
+    wait_clocks(500);
+    model.pfc_react = 1;
+    ll_set_pause(group, 1'b0);
+    ll_drain_all();
+    ll_end_counts();
+
+    // Log contents, then the two lost counts
+    foreach (codes[i]) codes[i] = 0;
+    apb_read(RegErrCount, data);
+    count = data[7:0];
+    for (int i = 0; i < count; i++) begin
+      apb_read(RegErrLog0, data);
+      codes[data[31:28]]++;
+      apb_write(RegErrPop, 32'd1);
+    end
+    logged = codes[ErrLossless];
+    apb_read(RegLostEvents, data);
+    lost_log  = data[15:0];
+    lost_unit = data[31:16];
+    $display("[%0d] %0d lossless drops: %0d logged, %0d lost at the log, %0d lost at a unit",
+             cycle, model.lossless_drops, logged, lost_log, lost_unit);
+    if (logged != count)
+      model.fail($sformatf("%0d of %0d log entries are not lossless drops", count - logged,
+                           count));
+    if (lost_unit == 0) model.fail("no event was lost at a unit, the scenario misses its case");
+    if (model.lossless_drops < 2 * LostHeadroom + 64)
+      model.fail($sformatf("only %0d lossless drops", model.lossless_drops));
+    if (logged + lost_log + lost_unit != model.lossless_drops)
+      model.fail($sformatf("%0d logged and %0d + %0d lost for %0d lossless drops", logged,
+                           lost_log, lost_unit, model.lossless_drops));
+    apb_write(RegIrqStatus, 32'hFFFF_FFFF);
+    model.expected_errors.delete();
+  endtask
+
   task automatic run_lossless_scenario(string name);
     case (name)
       "uc2_incast":                 run_uc2_incast();
@@ -623,6 +698,7 @@
       "top_pause_late_bytes":       run_top_pause_late_bytes();
       "top_lossless_many_queues":   run_top_lossless_many_queues();
       "ecn_rate":                   run_ecn_rate();
+      "lost_events":                run_lost_events();
       default:                      model.fail($sformatf("unknown test %s", name));
     endcase
   endtask

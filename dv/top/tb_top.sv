@@ -1703,7 +1703,8 @@ module tb_top;
       "top_headroom_release_order",
       "top_pause_late_bytes",
       "top_lossless_many_queues",
-      "ecn_rate":      run_lossless_scenario(test_name);
+      "ecn_rate",
+      "lost_events":   run_lossless_scenario(test_name);
       "port_flush":    run_port_flush();
       default:         model.fail($sformatf("unknown test %s", test_name));
     endcase
