@@ -182,8 +182,6 @@ module ctm_core
 
   // Sources with no lost count of their own
   assign err_lost[UnitWr]   = '0;
-  assign err_lost[UnitRd0]  = '0;
-  assign err_lost[UnitRd1]  = '0;
   assign err_lost[UnitRas]  = '0;
   assign err_lost[UnitSram] = '0;
 
@@ -495,7 +493,8 @@ module ctm_core
       .line_o       (line[pipe]),
       .line_ready_i (line_ready[pipe]),
       .err_valid_o  (err_valid[UnitRd0 + pipe]),
-      .err_o        (err[UnitRd0 + pipe])
+      .err_o        (err[UnitRd0 + pipe]),
+      .err_lost_o   (err_lost[UnitRd0 + pipe])
     );
 
     ctm_egr #(

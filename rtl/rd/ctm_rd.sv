@@ -36,7 +36,8 @@ module ctm_rd
 
   // Errors
   output logic                      err_valid_o,
-  output err_evt_t                  err_o
+  output err_evt_t                  err_o,
+  output evt_lost_t                 err_lost_o
 );
 
   typedef logic [$clog2(NumChannels+1)-1:0] done_count_t;
@@ -366,7 +367,8 @@ module ctm_rd
   end
 
   // Reorder buffer events go first. An unknown read ID is held per channel
-  // until the port is free, and a second one on a held channel is merged.
+  // until the port is free, and a second one on a held channel is merged and
+  // counted as lost.
   logic [NumChannels-1:0]         unknown_q;
   logic [NumChannels-1:0]         unknown_grant;
   logic [$clog2(NumChannels)-1:0] unknown_chan;
@@ -384,11 +386,17 @@ module ctm_rd
     .grant_valid_o (unknown_valid)
   );
 
+  logic [NumChannels-1:0] unknown_merged;
+
+  assign unknown_merged = unknown & unknown_q & ~(rob_err_valid ? '0 : unknown_grant);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unknown_q <= '0;
+      unknown_q  <= '0;
+      err_lost_o <= '0;
     end else begin
-      unknown_q <= (unknown_q & ~(rob_err_valid ? '0 : unknown_grant)) | unknown;
+      unknown_q  <= (unknown_q & ~(rob_err_valid ? '0 : unknown_grant)) | unknown;
+      err_lost_o <= evt_lost_t'($countones(unknown_merged));
     end
   end
 
