@@ -65,7 +65,8 @@ module ctm_core
 
   // Bank group errors (build S)
   input  logic                                        sram_err_valid_i,
-  input  err_evt_t                                    sram_err_i
+  input  err_evt_t                                    sram_err_i,
+  input  evt_lost_t                                   sram_err_lost_i
 );
 
   // ---------------------------------------------------------------------------
@@ -179,11 +180,11 @@ module ctm_core
   // Sources without events of their own
   assign err_valid[UnitSram] = sram_err_valid_i;
   assign err[UnitSram]       = sram_err_i;
+  assign err_lost[UnitSram]  = sram_err_lost_i;
 
   // Sources with no lost count of their own
   assign err_lost[UnitWr]   = '0;
   assign err_lost[UnitRas]  = '0;
-  assign err_lost[UnitSram] = '0;
 
   logic                        log_pop;
   logic [7:0]                  log_count;

@@ -35,7 +35,8 @@ module ctm_sram_chan
   // Corrected and uncorrected read errors, one waiting
   output logic     err_valid_o,
   output err_evt_t err_o,
-  input  logic     err_ready_i
+  input  logic     err_ready_i,
+  output logic     err_lost_o
 );
 
   // ---------------------------------------------------------------------------
@@ -362,7 +363,7 @@ module ctm_sram_chan
   // ---------------------------------------------------------------------------
   // Error event
   // ---------------------------------------------------------------------------
-  // An event found while the previous one still waits is not reported
+  // An event found while the previous one still waits is counted as lost
   logic     err_valid_q;
   err_evt_t err_q;
   logic     err_found;
@@ -376,6 +377,14 @@ module ctm_sram_chan
       err_valid_q <= 1'b1;
     end else if (err_ready_i) begin
       err_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_lost_o <= 1'b0;
+    end else begin
+      err_lost_o <= err_found && err_valid_q && !err_ready_i;
     end
   end
 

@@ -12,8 +12,10 @@ module ctm_sram_err
   input  logic     [NumChannels-1:0]        chan_valid_i,
   input  err_evt_t [NumChannels-1:0]        chan_evt_i,
   output logic     [NumChannels-1:0]        chan_take_o,
+  input  logic     [NumChannels-1:0]        chan_lost_i,
   output logic                              err_valid_o,
-  output err_evt_t                          err_o
+  output err_evt_t                          err_o,
+  output evt_lost_t                         err_lost_o
 );
 
   // ---------------------------------------------------------------------------
@@ -58,6 +60,14 @@ module ctm_sram_err
 
   assign err_valid_o = valid_q;
   assign err_o       = evt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_lost_o <= '0;
+    end else begin
+      err_lost_o <= evt_lost_t'($countones(chan_lost_i));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

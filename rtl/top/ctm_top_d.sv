@@ -136,7 +136,8 @@ module ctm_top_d
     .pslverr_o       (pslverr_o),
     .irq_o           (irq_o),
     .sram_err_valid_i (1'b0),
-    .sram_err_i       ('0)
+    .sram_err_i       ('0),
+    .sram_err_lost_i  ('0)
   );
 
   // ---------------------------------------------------------------------------

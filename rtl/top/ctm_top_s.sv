@@ -60,8 +60,9 @@ module ctm_top_s
   axi_r_t [NumChannels-1:0] r;
   logic   [NumChannels-1:0] r_ready;
 
-  logic     sram_err_valid;
-  err_evt_t sram_err;
+  logic      sram_err_valid;
+  err_evt_t  sram_err;
+  evt_lost_t sram_err_lost;
 
   ctm_core u_core (
     .clk_i           (clk_i),
@@ -108,7 +109,8 @@ module ctm_top_s
     .pslverr_o       (pslverr_o),
     .irq_o           (irq_o),
     .sram_err_valid_i (sram_err_valid),
-    .sram_err_i       (sram_err)
+    .sram_err_i       (sram_err),
+    .sram_err_lost_i  (sram_err_lost)
   );
 
   // ---------------------------------------------------------------------------
@@ -117,6 +119,7 @@ module ctm_top_s
   logic     [NumChannels-1:0] chan_err_valid;
   err_evt_t [NumChannels-1:0] chan_err;
   logic     [NumChannels-1:0] chan_err_take;
+  logic     [NumChannels-1:0] chan_err_lost;
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
     ctm_sram_chan #(
       .Chan (chan)
@@ -140,7 +143,8 @@ module ctm_top_s
       .r_ready_i  (r_ready[chan]),
       .err_valid_o (chan_err_valid[chan]),
       .err_o       (chan_err[chan]),
-      .err_ready_i  (chan_err_take[chan])
+      .err_ready_i  (chan_err_take[chan]),
+      .err_lost_o   (chan_err_lost[chan])
     );
   end
 
@@ -150,8 +154,10 @@ module ctm_top_s
     .chan_valid_i (chan_err_valid),
     .chan_evt_i   (chan_err),
     .chan_take_o  (chan_err_take),
+    .chan_lost_i  (chan_err_lost),
     .err_valid_o  (sram_err_valid),
-    .err_o        (sram_err)
+    .err_o        (sram_err),
+    .err_lost_o   (sram_err_lost)
   );
 
 endmodule

@@ -40,6 +40,8 @@ module tb_sram;
   logic     err_valid;
   err_evt_t err;
   logic     err_ready;
+  logic     err_lost;
+  int       lost_events = 0;
 
   localparam int unsigned DutChan = 5;
 
@@ -65,7 +67,8 @@ module tb_sram;
     .r_ready_i  (r_ready),
     .err_valid_o (err_valid),
     .err_o       (err),
-    .err_ready_i  (err_ready)
+    .err_ready_i  (err_ready),
+    .err_lost_o   (err_lost)
   );
 
   // Error events taken by the log
@@ -74,6 +77,9 @@ module tb_sram;
   always @(posedge clk) begin
     if (rst_n && err_valid && err_ready) begin
       events.push_back(err);
+    end
+    if (rst_n && err_lost) begin
+      lost_events++;
     end
   end
 
@@ -462,7 +468,8 @@ module tb_sram;
       // An event not yet taken is lost in a reset
       queue_write(1008, 7);
       wait_idle();
-      err_ready = 1'b0;
+      lost_events = 0;
+      err_ready   = 1'b0;
       flip(1010, 40);
       flip(1012, 77);
       issue_read(1008, 7, none);
@@ -471,6 +478,8 @@ module tb_sram;
       if (err.node != beat_node(1010) || err.code != ErrEccSingle)
         fail($sformatf("waiting event code %0d node %0h, expected the first error", err.code,
                        err.node));
+      if (lost_events != 1)
+        fail($sformatf("%0d events counted lost while one waits, 1 expected", lost_events));
       reset_dut(2);
       repeat (2) @(posedge clk);
       if (err_valid !== 1'b0) fail("error event still waiting after reset");
@@ -481,7 +490,7 @@ module tb_sram;
       wait_idle();
       repeat (4) @(posedge clk);
       if (events.size() != 0) fail($sformatf("%0d events after the reset", events.size()));
-      $display("sram: a second error while one waits is not reported, and reset clears the waiting one");
+      $display("sram: a second error while one waits is counted lost, and reset clears the waiting one");
       addr = 0;
     end
 
