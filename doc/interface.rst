@@ -931,8 +931,41 @@ Every error is written to a 32-entry log with its code, the unit that found it, 
 queue and node where known, and sets its IrqStatus bit. ``irq_o`` is high while any
 enabled status bit is set. Events of one clock are logged in unit order. An event that
 finds the log full is not logged but still sets its IrqStatus bit and is counted in
-LostEvents bits 15:0. An event that finds its unit's own event queue full is counted in
-LostEvents bits 31:16 and neither logged nor signalled. Both counts saturate at 65,535.
+LostEvents bits 15:0.
+
+Each unit passes its events to the log through an event queue of its own, which takes
+every event of a clock and passes one per clock on. A unit's events reach the log in the
+order they were found, and events found in one clock keep the unit's source order. An
+event that finds its unit's queue full is counted in LostEvents bits 31:16 and is neither
+logged nor signalled. Both counts saturate at 65,535, and every lost event adds one,
+however many are lost in a clock. Bits 31:16 count an event within four clocks of the
+clock in which it was found.
+
+The units that can lose events in this way are listed in the following table. The
+events of the last column are counted in bits 31:16 as well, although no queue was full.
+
+=============  ====  ==========================================  =====================================
+Unit           Code  Queue, entries                              Also counted as lost
+=============  ====  ==========================================  =====================================
+Ingress pipe   0, 1  2                                           None
+Admission      2     4                                           None
+Free-node      3     8                                           Faults of the same kind in further
+manager                                                          channels in the same clock, of which
+                                                                 only the lowest channel is logged
+                                                                 (the highest for refused frees)
+Queue manager  4     4 per dequeue pipe, then 16 for the unit    A quarantine cause refused because
+                                                                 the cause merge was full
+Read pipe      6, 7  None                                        A second unknown ID on a channel
+                                                                 whose first event still waits
+Egress pipe    8, 9  2                                           None
+Scheduler      10    4 per pipe, then 2 for the unit             None
+Containment    11    None                                        An audit conflict that quarantine
+                                                                 could not take in its clock
+Counters       12    4                                           None
+Bank groups    13    1 per bank group                            None
+=============  ====  ==========================================  =====================================
+
+The write path (unit 5) reports at most one event per clock and loses none.
 
 The error codes are listed in the following table.
 

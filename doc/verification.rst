@@ -85,6 +85,11 @@ cnt           Two lanes on one queue in one clock and in consecutive clocks, for
               4,100 clocks, reset in mid-traffic
 ram_macro     RAM wrappers tiled from the platform macro models against a reference model,
               for seven shapes including a partial last row and an array left in flops
+evt_queue     The common event queue at five sizes (1 to 11 pushes, 2 to 8 entries) against
+              a queue model in every clock, with random pushes and output stalls, bursts of
+              every push into a queue one to N entries short of full, and floods. Head,
+              valid and the lost count per clock must match, and pushed events must equal
+              popped plus lost
 ============  ==============================================================================
 
 The ``adm`` testbench decides every request with a model of the interface
@@ -180,6 +185,13 @@ ecn_rate                    S, D            Four paused queues of one ECN-enable
                                             above the ramp fail, the mark count on the ramp must be
                                             within four standard deviations of the configured line,
                                             and one LFSR offset must explain every ramp decision
+lost_events                 S               Ingress ports 0 and 2 send 600 64-byte frames each, one
+                                            per pipe and clock, to one paused lossless queue with 8
+                                            headroom buffers while the sources ignore XOFF. Every
+                                            log entry must be a lossless drop, LostEvents bits
+                                            31:16 must be non-zero, and the logged drops plus both
+                                            LostEvents counts must equal the model's lossless drops,
+                                            as LossDrops must
 port_flush                  S               PortFlush of an idle port between two batches; the flush
                                             completes (20,604 clocks in build S) and the port
                                             carries the second batch
@@ -398,8 +410,13 @@ for 218 clocks against 32
 (``dv/top/run.sh D node_exhaustion``)
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
-Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
-clocks lose error log entries                       queue of four; LossDrops counts every drop
+Lossless drops on both pipes in many consecutive    The unit passes one event per clock from a
+clocks lose error log entries                       queue of four. Each lost entry is counted
+                                                    in LostEvents bits 31:16 (``lost_events``)
+                                                    and LossDrops counts every drop
+Admission merges the check-bit errors that its      Each lane's RAM group reports one merged
+RAMs find in one clock into one event, and the      check-bit event per clock
+merged ones are not counted in LostEvents
 A shaped class can be overdrawn by every service    Shapers are charged at the response and
 of it in flight, up to 34,340 wire bytes, so a      not at the issue (SV-4); only one queue
 class below about 16 Gb/s with several queues in    per class is measured (the ``sch`` unit
@@ -413,9 +430,6 @@ A quarantine refused by a full table is only        The table holds six entries;
 flushed by a port flush of its port                 queue stays quarantined until then
 The flush and audit fences count enqueues and       A linked count that is never broadcast or
 commits and rely on both staying in order           a commit out of order would stall them
-Lost events of units other than ``ctm_qm`` and      Only those two report a lost event; the
-``ctm_cnt`` are not counted in LostEvents bits      log counts its own
-31:16
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
 The conservation proof of ``formal/bufm`` ties      The harness has no model of marks, the
