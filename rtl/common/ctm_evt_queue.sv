@@ -48,24 +48,17 @@ module ctm_evt_queue #(
   assign space = CountWidth'(Depth) - count_q + CountWidth'(pop);
 
   // A push is taken when fewer than space pushes of lower index are valid,
-  // so the pushes kept in a full clock are always the lowest sources.
+  // so the pushes kept in a full clock are always the lowest sources. Each
+  // rank is its own population count to keep the chain short.
   always_comb begin
-    logic [RankWidth-1:0] valid_below;
-    valid_below = '0;
-    taken       = '0;
-    lost        = '0;
     for (int unsigned source = 0; source < Pushes; source++) begin
-      rank[source] = valid_below;
-      take[source] = push_valid_i[source] && (valid_below < RankWidth'(space));
-      if (push_valid_i[source]) begin
-        valid_below = valid_below + RankWidth'(1);
-      end
-      if (take[source]) begin
-        taken = taken + CountWidth'(1);
-      end else if (push_valid_i[source]) begin
-        lost = lost + LostWidth'(1);
-      end
+      logic [Pushes-1:0] below;
+      below        = (Pushes'(1) << source) - Pushes'(1);
+      rank[source] = RankWidth'($countones(push_valid_i & below));
+      take[source] = push_valid_i[source] && (rank[source] < RankWidth'(space));
     end
+    taken = CountWidth'($countones(take));
+    lost  = LostWidth'($countones(push_valid_i & ~take));
   end
 
   // ---------------------------------------------------------------------------
