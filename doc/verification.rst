@@ -350,7 +350,8 @@ Thirty one-line faults are drawn with ``shuf`` across the units by
 the fault. Later draws add rows for units that join afterwards, such as the two of
 ``ctm_cnt``, and for the lines of later features (admission, containment, read path,
 scheduler, free-node manager, write path, queue manager and registers, M34 to M50). A
-row leaves the table only when its line is gone (M04 and M06). ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
+row leaves the table only when its line is gone (M04 and M06, and M02 and M31, whose
+event queue lines were replaced by the common event queue). ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
 testbench can kill a mutant (a failed check, an assertion or the cycle watchdog). A
 build error or a time-out decides nothing. A surviving mutant gets a new test or an
 equivalence proof (``scripts/mutant_equiv.py`` proves the mutated module equal to the
