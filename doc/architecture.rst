@@ -851,6 +851,24 @@ sweep is started, and its returned count is kept for AuditRet.
 A walk holds the executor of its pipe for the length of the queue's chain, about one link
 read per node, so dequeues of the other queues of that pipe wait meanwhile.
 
+10.5 Error events
+-----------------
+
+Every unit that can find several errors in one clock collects them in one
+``ctm_evt_queue``. The queue takes up to N pushes per clock and writes the taken ones
+behind its tail in source index order, so the pushes kept in a clock that fills it are
+always the lowest sources. It passes its head on at one per clock to ``ctm_ras``, which
+takes an event from every unit in every clock. A push that finds no room is counted, and
+the count of each clock leaves the queue one clock later on ``lost_o``. Each unit adds
+the losses of its own merges (further channels of ``ctm_bufm``, refused quarantine
+causes of ``ctm_qm``) and reports the sum on ``err_lost_o``. ``ctm_ras`` registers the
+counts of all units, adds them in the next clock and saturates LostEvents bits 31:16.
+
+The units whose events come from two levels keep a queue at each level. Each dequeue
+pipe of ``ctm_qm`` and each scheduler pipe has its own queue, and a second queue of the
+unit takes the pipes' outputs. The queue sizes are given in the interface
+specification, section 9.1.
+
 11. Reset and Initialization
 ============================
 
@@ -1089,7 +1107,5 @@ queue of the same bank in every clock.
 -------------------
 
 Each lane can report one error event per slot and clock, so up to four events arise in
-one clock. Each event source holds one event until a round-robin picks it, and an event
-that finds its holder full is dropped and flagged on ``err_lost_o``. The flag is ORed
-with the queue manager's into the LostEvents count of ``ctm_ras``, so a loss in both
-units in one clock counts once.
+one clock. They enter a four-entry event queue (section 10.5), and every event that
+finds it full is counted in LostEvents bits 31:16.
