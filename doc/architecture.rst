@@ -854,8 +854,8 @@ read per node, so dequeues of the other queues of that pipe wait meanwhile.
 10.5 Error events
 -----------------
 
-Every unit that can find several errors in one clock collects them in one
-``ctm_evt_queue``. The queue takes up to N pushes per clock and writes the taken ones
+The ingress pipes, admission, the free-node manager, the queue manager, the scheduler,
+the egress pipes and the counters collect their error events in a ``ctm_evt_queue``. The queue takes up to N pushes per clock and writes the taken ones
 behind its tail in source index order, so the pushes kept in a clock that fills it are
 always the lowest sources. It passes its head on at one per clock to ``ctm_ras``, which
 takes an event from every unit in every clock. A push that finds no room is counted, and
