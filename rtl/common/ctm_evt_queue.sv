@@ -5,27 +5,27 @@
 `include "ctm_assert.svh"
 
 module ctm_evt_queue #(
-  parameter int unsigned  Pushes    = 2,
-  parameter int unsigned  Depth     = 4,
-  parameter type          evt_t     = ctm_pkg::err_evt_t,
+  parameter  int unsigned Pushes    = 2,
+  parameter  int unsigned Depth     = 4,
+  parameter  type         evt_t     = ctm_pkg::err_evt_t,
   localparam int unsigned LostWidth = $clog2(Pushes + 1)
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [Pushes-1:0]    push_valid_i,
-  input  evt_t [Pushes-1:0]    push_evt_i,
+  input logic [Pushes-1:0] push_valid_i,
+  input evt_t [Pushes-1:0] push_evt_i,
 
-  output logic                 pop_valid_o,
-  output evt_t                 pop_evt_o,
-  input  logic                 pop_ready_i,
+  output logic pop_valid_o,
+  output evt_t pop_evt_o,
+  input  logic pop_ready_i,
 
   output logic [LostWidth-1:0] lost_o
 );
 
-  localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam int unsigned RankWidth  = ((CountWidth > LostWidth) ? CountWidth : LostWidth) + 1;
+  localparam int unsigned RankWidth = ((CountWidth > LostWidth) ? CountWidth : LostWidth) + 1;
 
   if ((Depth < 2) || ((1 << PtrWidth) != Depth)) begin : g_depth_check
     $error("ctm_evt_queue: Depth must be a power of two, at least 2");
@@ -34,15 +34,15 @@ module ctm_evt_queue #(
   // ---------------------------------------------------------------------------
   // Space and rank of each push
   // ---------------------------------------------------------------------------
-  evt_t [Depth-1:0]                    slot_q;
-  logic [PtrWidth-1:0]                 head_q;
-  logic [CountWidth-1:0]               count_q;
-  logic                                pop;
-  logic [CountWidth-1:0]               space;
-  logic [Pushes-1:0][RankWidth-1:0]    rank;
-  logic [Pushes-1:0]                   take;
-  logic [CountWidth-1:0]               taken;
-  logic [LostWidth-1:0]                lost;
+  evt_t [     Depth-1:0]                slot_q;
+  logic [  PtrWidth-1:0]                head_q;
+  logic [CountWidth-1:0]                count_q;
+  logic                                 pop;
+  logic [CountWidth-1:0]                space;
+  logic [    Pushes-1:0][RankWidth-1:0] rank;
+  logic [    Pushes-1:0]                take;
+  logic [CountWidth-1:0]                taken;
+  logic [ LostWidth-1:0]                lost;
 
   assign pop   = pop_ready_i && (count_q != '0);
   assign space = CountWidth'(Depth) - count_q + CountWidth'(pop);
@@ -79,7 +79,7 @@ module ctm_evt_queue #(
   always_ff @(posedge clk_i) begin
     for (int unsigned source = 0; source < Pushes; source++) begin
       if (take[source]) begin
-        slot_q[head_q + PtrWidth'(count_q) + PtrWidth'(rank[source])] <= push_evt_i[source];
+        slot_q[head_q+PtrWidth'(count_q)+PtrWidth'(rank[source])] <= push_evt_i[source];
       end
     end
   end

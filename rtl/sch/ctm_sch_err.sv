@@ -27,17 +27,17 @@ module ctm_sch_err
   logic [$clog2(Sources + 1)-1:0] lost;
 
   ctm_evt_queue #(
-    .Pushes (Sources),
-    .Depth  (Depth)
+    .Pushes(Sources),
+    .Depth (Depth)
   ) u_evt_queue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (valid_i),
-    .push_evt_i   (evt_i),
-    .pop_valid_o  (err_valid_o),
-    .pop_evt_o    (err_o),
-    .pop_ready_i  (1'b1),
-    .lost_o       (lost)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(valid_i),
+    .push_evt_i  (evt_i),
+    .pop_valid_o (err_valid_o),
+    .pop_evt_o   (err_o),
+    .pop_ready_i (1'b1),
+    .lost_o      (lost)
   );
 
   assign err_lost_o = evt_lost_t'(lost);
