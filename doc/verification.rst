@@ -379,10 +379,17 @@ names the make target that measured it.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-Build D reaches 42.4 to 43.0 Gb/s per port at 64    The memory's 16 bursts per channel bound
-and 65 bytes (``make perf``) against 100, and 88 %  these sizes at 48 Gb/s (architecture,
-of the 48 Gb/s bound against 90 %                   section 8.2). Write bursts are held 42
-                                                    clocks against the 24 the bound assumes
+Build D reaches 42.3 to 42.4 Gb/s per port at 64    A read burst holds its memory slot 320
+bytes and 43.2 at 65 bytes (``make perf``) against  clocks and a write burst 41.7. Both are
+100, or 88 % and 90 % of the 48 Gb/s bound          the memory model's own times. The write
+                                                    time includes the response jitter of 0
+                                                    to 31 clocks, which the bound
+                                                    (architecture, section 8.2) leaves out
+                                                    for writes. With these times a full
+                                                    channel carries 45.6 Gb/s per port. A
+                                                    channel holds 14.1 to 15.6 bursts on
+                                                    average, the most in channel 0, so the
+                                                    rate is 93 % of that figure
 Build D reaches 95.6 to 95.7 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
 bytes, 94.4 with one queue per port                 of clocks, and the write path then holds
 (``make perf``)                                     ingress back to 95.8 Gb/s offered
@@ -455,13 +462,16 @@ No test holds 32 backlog events of one pipe for     No directed test for it is w
 operations in flight, so the 40-entry event buffer  (SV-2)
 is checked only by its assertion
 ``bl_held_within_tags``
-``spread_64`` seed 1 in build S carries 98.74 Gb/s  Not yet traced. It passed at 99.68 to
-on port 1 against 100 (``make test``, listed        100.87 Gb/s on an earlier tree of this
-xfail)                                              release. Seed 2 carries 100.16 Gb/s. The
-                                                    figure is the same with the 32-entry
-                                                    and the 40-entry event buffer and with
-                                                    the ingress staging of before its
-                                                    tail-hit change
+``spread_64`` seed 1 in build S carries 98.74 Gb/s  The 8,000-clock window counts the change
+on port 1 against 100 (``make test``, listed        in a port's backlog between its edges,
+xfail). Seeds 2 and 3 carry 99.39 to 100.84, and    and 99 Gb/s leaves a margin of 31
+seed 1 over 98,000 clocks carries 99.88 to 100.06   packets. The backlog swings widely
+(``make perf``)                                     because the scheduler issues at most
+                                                    four operations in five clocks per pipe
+                                                    against 0.775 per clock at line rate.
+                                                    Its operation FIFO has four entries, and
+                                                    each issue keeps one for five clocks,
+                                                    through three issue stages and the FIFO
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)

@@ -79,13 +79,14 @@ bytes of overhead per frame).
 | Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.27 to 99.85 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 64 / 65 bytes, 100,000 clocks | 99.98 to 99.99 / 99.99 to 100.00 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.44 to 99.56 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 64 / 65 / 257 bytes, 100,000 clocks | 42.4 / 42.8–43.0 / 95.6–95.7 Gb/s | 100 (miss) | `make perf` |
+| Build D, use case 1, 64 / 65 / 257 bytes, 100,000 clocks | 42.3–42.4 / 43.2 / 96.1–96.2 Gb/s | 100 (miss) | `make perf` |
 | Build D, use case 1, 1,500 bytes, 100,000 clocks | 99.88 to 100.07 Gb/s per port | 100 | `make perf` |
 | Build D, use case 1, 9,216 bytes / mix, 100,000 clocks | 98.7–99.0 / 98.3–99.0 Gb/s | 100 (miss) | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
 | Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 98.74 Gb/s on port 1 with seed 1 (miss), 100.16 with seed 2 | 100 | `make test` (`spread_64`); seed 2 by `dv/top/run.sh S spread_64 2` |
+| Build S, 64 bytes to 4,096 queues per port, 100,000 clocks | 99.88 to 100.06 Gb/s per port | 100 | `make perf` |
 | Read return path, beats accepted per clock | 8.0 | 4 | `make unit T=rd` |
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
 | Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
