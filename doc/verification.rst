@@ -390,14 +390,16 @@ bytes and 43.2 at 65 bytes (``make perf``) against  clocks and a write burst 41.
                                                     channel holds 14.1 to 15.6 bursts on
                                                     average, the most in channel 0, so the
                                                     rate is 93 % of that figure
-Build D reaches 95.6 to 95.7 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
-bytes, 94.4 with one queue per port                 of clocks, and the write path then holds
-(``make perf``)                                     ingress back to 95.8 Gb/s offered
-Build D reaches 98.7 to 99.0 Gb/s per port at       The read path is idle in 93 to 96 % of
-9,216 bytes and 98.3 to 99.0 on the mix, 96.7 to    clocks; each jumbo frame takes five
-97.9 and 98.9 to 99.4 with one queue per port       dequeue operations, and the last packets
-(``make perf``), and the last packets leave up to   leave late. The cause is not yet found
-2,614 clocks after the sources stop
+Build D reaches 96.1 to 96.2 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
+bytes, 93.4 to 93.5 with one queue per port         of clocks, a read burst 356 clocks and a
+(``make perf``)                                     write burst 57. The write path holds
+                                                    ingress back in 8 % of clocks, to 96.4
+                                                    Gb/s offered (93.6 with one queue)
+Build D reaches 98.4 to 98.7 Gb/s per port at       The read path is idle in 93 to 96 % of
+9,216 bytes and 97.8 to 99.1 on the mix, 98.4 to    clocks, and each jumbo frame takes five
+99.0 and 97.2 to 98.2 with one queue per port       dequeue operations. Ingress is held back
+(``make perf``), and the last packets leave up to   in 5 to 15 % of clocks at 9,216 bytes.
+1,962 clocks after the sources stop                 The cause is not yet found
 ``node_exhaustion`` in build D (not in the test     Its line-rate ports carry 64-byte frames,
 list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst limit bounds in
 port against 95, and ingress ``tready`` stays low   build D (rows above)

@@ -81,7 +81,7 @@ bytes of overhead per frame).
 | Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.44 to 99.56 Gb/s per port | 100 | `make perf` |
 | Build D, use case 1, 64 / 65 / 257 bytes, 100,000 clocks | 42.3–42.4 / 43.2 / 96.1–96.2 Gb/s | 100 (miss) | `make perf` |
 | Build D, use case 1, 1,500 bytes, 100,000 clocks | 99.88 to 100.07 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 9,216 bytes / mix, 100,000 clocks | 98.7–99.0 / 98.3–99.0 Gb/s | 100 (miss) | `make perf` |
+| Build D, use case 1, 9,216 bytes / mix, 100,000 clocks | 98.4–98.7 / 97.8–99.1 Gb/s | 100 (miss) | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
