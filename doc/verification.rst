@@ -101,8 +101,8 @@ standard deviation of 13.5.
 The top-level tests are scenarios of one testbench (``dv/top``), run as
 ``dv/top/run.sh <S|D> <test> <seed>``, and each compares every egress packet with the
 reference model and ends with the free node count and the error log. ``make test`` runs
-the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 over 100,000 clocks
-from ``dv/perf.list``. The scenarios are listed in the following table.
+the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 and ``spread_64`` over
+100,000 clocks from ``dv/perf.list``. The scenarios are listed in the following table.
 
 ==========================  ==============  ==========================================================
 Test                        Builds          Stimulus and check
@@ -114,6 +114,7 @@ uc1_64 ... uc1_mix          S, D            Every port at 100 Gb/s with 64, 65, 
 spread_64                   S               64-byte frames at 100 Gb/s per port, each to one of
                                             4,096 queues, so nearly every packet takes and frees a
                                             node; fails below 99 Gb/s on the wire per port
+                                            (10,000 clocks, 100,000 with ``+long``)
 audit_traffic               S               Periodic audits from the start of traffic to 256 queues
                                             per port; every packet unchanged, the last sweep returns
                                             nothing, every node free at the end
