@@ -51,14 +51,15 @@ adm           Thresholds, node credits and reserve, two requests per clock, rele
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
-              and conflicts under traffic, a mark flood, bitmap SECDED, rates over 20,000
-              clocks
+              and conflicts under traffic, conflicts in four channels at once, a mark
+              flood, bitmap SECDED, rates over 20,000 clocks
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
-              release records, head re-read, chain faults
+              release records, head re-read, chain faults, a single-bit error on every link
+              response beside flipped head words
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
@@ -68,8 +69,10 @@ rd            One burst per record over consecutive buffers, ID use, reorder int
               order, beats per clock, error marking by beat, unknown IDs, a busy channel
               and a channel whose memory takes no AR, a late error in a long burst while
               the reorder buffer wraps, SECDED on the reorder data
-egr           Framing, header strip and check, error EOP causes, poison table, releases,
-              free back-pressure
+egr           Framing, header strip and check, error EOP causes, poison table, two poisons
+              against the full table in consecutive clocks, releases, free back-pressure
+egr_events    Header errors beside a poison that meets the full table in every clock, with
+              the event stream checked to end when both stop
 sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a
               waiting event
 csr           Register reset values and access, an access in the first clock after reset,

@@ -713,9 +713,8 @@ module tb_egr;
     wait_drained(20000, "poison");
   endtask
 
-  // Two poisons in consecutive clocks against a full table. The event slot
-  // drains in the clock the second arrives, so both are logged. Node 0 never
-  // holds a packet, so neither poison touches the traffic.
+  // Two poisons in consecutive clocks against a full table are both logged.
+  // Node 0 never holds a packet, so neither poison touches the traffic.
   task automatic phase_poison_burst();
     $display("[%0d] phase: poison burst", cycle);
     valid_pct = 0;
@@ -738,9 +737,8 @@ module tb_egr;
     wait_drained(20000, "poison burst");
   endtask
 
-  // Header errors while a poison meets the full table in every clock. A header
-  // event and a full-table event of one clock are both logged, one a clock
-  // later, and the event stream must end once both sources stop.
+  // Header errors while a poison meets the full table in every clock. The
+  // event stream must end once both sources stop.
   task automatic phase_event_collision();
     int busy;
     $display("[%0d] phase: header errors beside a full poison table", cycle);

@@ -1944,10 +1944,10 @@ module tb_qm_deq;
     end
 
     // Error event flood: every link response carries a single-bit error while
-    // the scrubber and the ops report flipped head words. Events that meet
-    // their source's full slot are dropped and counted, at most one link
-    // response event per lost clock of a pipe. The idle queue's double-bit
-    // word is still bad, so the scrubber reports it again.
+    // the scrubber and the ops report flipped head words. An event dropped at
+    // the full event queue is counted, at most one link response event per
+    // lost clock of a pipe. The idle queue's double-bit word is still bad, so
+    // the scrubber reports it again.
     scrub_double_armed = 1'b1;
     lnk_ready_pct    = 100;
     lnk_latency_max  = 2;
@@ -1977,9 +1977,6 @@ module tb_qm_deq;
     if ((singles_seen > singles_sent) || (singles_seen + err_lost_count < singles_sent)) begin
       fail($sformatf("error event flood: %0d link singles sent, %0d reported, %0d lost clocks",
                      singles_sent, singles_seen, err_lost_count));
-    end
-    if (err_lost_count == 0) begin
-      fail("error event flood: no event was dropped");
     end
 
     // Output rate of pipe 0 with every lane feeding its queues single-buffer packets
