@@ -375,26 +375,29 @@ without either is listed in ``dv/mutants/known.txt`` and in the known issues bel
 ===========
 
 ``make coverage`` builds the unit testbenches and the build S top level with Verilator
-line and user coverage, runs the unit tests and the top-level tests of
-``dv/coverage/top.list`` on seed 1, merges the data and writes an annotated copy of every
-source. Lines are the source lines of procedural code. Branches are the arms of every
-if, case and conditional operator. A cover point is one ``CTM_COVER`` property, hit when
-any instance of it is hit, or one corner counter that a unit testbench prints. The target
-is 90 % of lines and of branches, with every cover point hit. Each exclusion in
-``dv/coverage/exclusions.txt`` carries its reason.
+line and user coverage, runs the unit tests of ``dv/tests.list`` and the top-level tests
+of ``dv/coverage/top.list`` on seed 1, merges the data and writes an annotated copy of
+every source. Unit tests listed xfail are left out. Lines are the source lines of
+procedural code. Branches are the arms of every if, case and conditional operator. A
+cover point is one ``CTM_COVER`` property, hit when any instance of it is hit, or one
+corner counter that a unit testbench prints. The target is 90 % of lines and of
+branches, with every cover point hit. Each exclusion in ``dv/coverage/exclusions.txt``
+carries its reason.
 
-The figures measured on build S by ``make coverage`` are given in the following table.
+The run fails when a build or a test fails, when a unit, the build S top-level scope
+(``tb_top.dut``) or a corner counter named in ``dv/coverage/required.txt`` has no data,
+when a ``CTM_COVER`` property found in ``rtl/`` is missing from the merged data, and when
+a missed cover point is not listed in ``dv/coverage/known.txt``. The listed misses are
+the cover point rows of section 8. ``TOP_WRAP`` gives a command prefix for the top-level
+build and runs, and ``RESUME=1`` keeps the data of tests that passed on the current
+build.
 
-============  ========================  ===========
-Measure       Covered                   Target
-============  ========================  ===========
-Lines         97.7 %                    90 %
-Branches      97.5 %                    90 %
-Cover points  53 of 56                  56 of 56
-============  ========================  ===========
+@@UNITS@@
 
-Continuous assignments are not measured by Verilator's line coverage, and the build D
-channel path is not measured.
+@@FILES@@
+
+Continuous assignments are not measured by Verilator's line coverage, so ``rtl/top`` has
+no row, and the build D channel path is not measured.
 
 8. Known Issues
 ===============
@@ -571,10 +574,26 @@ Surviving mutants M09 and M24                       Equivalent by reading. The m
                                                     output for M24, which the loading stage
                                                     overwrites. M23, M36 and M42 are proved
                                                     equivalent by that script
-The coverage figures of section 7 were measured     ``make coverage`` is run by hand and was
-before the lossless, shaper, containment, counter   not run on this release's RTL; the cover
-and read path changes of this release               points added with those features are not
-                                                    counted
+Cover point ``deq_err_lost`` is never hit          No test raises dequeue error events of one
+(``make coverage``)                                 pipe faster than its four-entry queue
+                                                    drains. The ``qm_deq`` flood, with a
+                                                    single-bit error on every link response,
+                                                    loses none
+Cover point ``qm_err_lost`` is never hit            No test raises more queue manager error
+(``make coverage``)                                 events than its 16-entry queue holds
+                                                    ahead of the one-per-clock drain. It needs
+                                                    errors from many link banks at once
+Cover point ``cause_merge_lost`` is never hit       No test raises more than two quarantine
+(``make coverage``)                                 causes of one source before the
+                                                    containment unit takes them
+Cover point ``err_lost`` of ``ctm_sch_err`` is      No test raises more scheduler error events
+never hit (``make coverage``)                       of one pipe than its four-entry queue holds
+                                                    ahead of the one-per-clock drain
+Two files are below 90 % (``make coverage``):       The tests' packet lengths never look up 13
+``ctm_qm_charge_table`` with 80.3 % of lines and    of the 64 cell counts of the reciprocal
+79.7 % of branches, and ``ctm_qm_deq_exec`` with    table. The missed executor arms include
+85.7 % of branches                                  the count-range faults of a bad layout or
+                                                    context, which need a corrupted head state
 A deficit correction that arrives after its queue   Needs a DWRR model with normalized
 left the round or went idle, and an admission       charges in the top-level model; the
 decision on each side of a mid-traffic Commit, are  ``sch`` and ``csr`` unit tests cover
