@@ -392,9 +392,50 @@ the cover point rows of section 8. ``TOP_WRAP`` gives a command prefix for the t
 build and runs, and ``RESUME=1`` keeps the data of tests that passed on the current
 build.
 
-@@UNITS@@
+The figures measured by ``make coverage`` on commit ``f2f120d``, whose RTL is that of
+``main`` at ``08b3e86``, are given by unit in the following table. Every unit and the
+total meet the 90 % target. The 14 corner counters of the ``ingwr`` and ``sch``
+testbenches are all hit, so 89 of the 93 cover points are hit. The four misses are listed
+in section 8.
 
-@@FILES@@
+==============================  ======================  ======================  ============
+Unit                            Lines                   Branches                Cover points
+==============================  ======================  ======================  ============
+adm                             440 of 440, 100.0 %     95 of 96, 99.0 %        8 of 8
+bufm                            341 of 341, 100.0 %     180 of 182, 98.9 %      6 of 6
+cnt                             62 of 62, 100.0 %       44 of 44, 100.0 %       4 of 4
+common                          106 of 106, 100.0 %     59 of 60, 98.3 %        2 of 2
+core                            2 of 2, 100.0 %         6 of 6, 100.0 %         -
+csr                             200 of 200, 100.0 %     143 of 143, 100.0 %     -
+egr                             129 of 133, 97.0 %      70 of 70, 100.0 %       3 of 3
+ing                             68 of 68, 100.0 %       52 of 52, 100.0 %       7 of 7
+qm                              908 of 945, 96.1 %      462 of 488, 94.7 %      21 of 24
+ras                             210 of 214, 98.1 %      220 of 231, 95.2 %      6 of 6
+rd                              113 of 113, 100.0 %     87 of 87, 100.0 %       6 of 6
+sch                             296 of 296, 100.0 %     214 of 215, 99.5 %      2 of 3
+sram                            26 of 26, 100.0 %       36 of 36, 100.0 %       1 of 1
+wr                              83 of 83, 100.0 %       74 of 74, 100.0 %       9 of 9
+Total                           2,984 of 3,029, 98.5 %  1,742 of 1,784, 97.6 %  75 of 79
+==============================  ======================  ======================  ============
+
+The files of this release's lossless admission, counters, event queue, containment,
+read reorder, pause cap and shaper features are given in the following table.
+
+==============================  ======================  ======================  ============
+File                            Lines                   Branches                Cover points
+==============================  ======================  ======================  ============
+``ctm_adm_group.sv``            36 of 36, 100.0 %       12 of 12, 100.0 %       2 of 2
+``ctm_adm_release.sv``          50 of 50, 100.0 %       12 of 12, 100.0 %       -
+``ctm_cnt.sv``                  3 of 3, 100.0 %         16 of 16, 100.0 %       -
+``ctm_cnt_lane.sv``             59 of 59, 100.0 %       28 of 28, 100.0 %       4 of 4
+``ctm_evt_queue.sv``            16 of 16, 100.0 %       6 of 6, 100.0 %         2 of 2
+``ctm_ras.sv``                  56 of 56, 100.0 %       56 of 61, 91.8 %        1 of 1
+``ctm_ras_audit.sv``            57 of 59, 96.6 %        63 of 66, 95.5 %        2 of 2
+``ctm_ras_quar.sv``             97 of 99, 98.0 %        101 of 104, 97.1 %      3 of 3
+``ctm_rd_rob.sv``               45 of 45, 100.0 %       32 of 32, 100.0 %       2 of 2
+``ctm_sch_cap.sv``              32 of 32, 100.0 %       20 of 20, 100.0 %       1 of 1
+``ctm_sch_shaper.sv``           22 of 22, 100.0 %       14 of 14, 100.0 %       -
+==============================  ======================  ======================  ============
 
 Continuous assignments are not measured by Verilator's line coverage, so ``rtl/top`` has
 no row, and the build D channel path is not measured.
@@ -488,9 +529,8 @@ every later operation on that word until reset      nodes leak as they are freed
                                                     check that meets it loses its node
 A mark that finds its channel's 8-entry queue full  A lost mark stops that channel's sweep
 is dropped, and so is a second conflict of a        from returning used nodes until the next
-channel while one waits                             audit (unit test ``bufm``, mark flood).
-                                                    No test drops a conflict (cover point
-                                                    ``bufm_conflict_dropped``)
+channel while one waits                             audit (unit test ``bufm``, mark flood and
+                                                    conflict burst)
 No test holds 32 backlog events of one pipe for     No directed test for it is written yet
 operations in flight, so the 40-entry event buffer  (SV-2)
 is checked only by its assertion
@@ -574,7 +614,7 @@ Surviving mutants M09 and M24                       Equivalent by reading. The m
                                                     output for M24, which the loading stage
                                                     overwrites. M23, M36 and M42 are proved
                                                     equivalent by that script
-Cover point ``deq_err_lost`` is never hit          No test raises dequeue error events of one
+Cover point ``deq_err_lost`` is never hit           No test raises dequeue error events of one
 (``make coverage``)                                 pipe faster than its four-entry queue
                                                     drains. The ``qm_deq`` flood, with a
                                                     single-bit error on every link response,

@@ -91,7 +91,8 @@ bytes of overhead per frame).
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
 | Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
 | Initialization after reset | 4,098 clocks | 4,100 | `make test` |
-| Line and branch coverage, build S, before this release's features | 97.7 % and 97.5 % | 90 % | `make coverage` (not re-run) |
+| Line and branch coverage, unit tests and build S | 98.5 % and 97.6 % | 90 % | `make coverage` |
+| Cover points hit | 89 of 93 | all | `make coverage` |
 | Mutants killed | 41 of 47, 1 waived, 3 proved equivalent, 2 listed | all | `make mutants` |
 | Synthesis, build D / S / PnR: cells | 3,329,871 / 2,623,186 / 2,672,072 | – | `make synth` |
 | Synthesis, build D / S / PnR: area with macros | 4.44 / 7.97 / 12.60 mm² | – | `make synth` |
