@@ -328,6 +328,9 @@ package ctm_tb_pkg;
     // Queues under quarantine or flush
     tb_contain       contain;
 
+    // Queues whose decisions the scenario checks itself
+    bit              scenario_calls[int unsigned];
+
     function new();
       next_id         = 1;
       node_reserve    = 64;
@@ -520,6 +523,7 @@ package ctm_tb_pkg;
       tri_e        min_ok;
       tri_e        shared_ok;
       tri_e        head_ok;
+      if (scenario_calls.exists(pkt.queue)) return VerdictMaybe;
       g           = pkt.group();
       h           = pkt.ingress_group();
       is_lossless = pkt.lossless_in(lossless);
@@ -1259,6 +1263,112 @@ package ctm_tb_pkg;
     foreach (weights[i]) total += (weights[i] == 0) ? 1.0 : real'(weights[i]);
     return ((weights[index] == 0) ? 1.0 : real'(weights[index])) / total;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // DWRR deficits with normalized charges
+  // ---------------------------------------------------------------------------
+  // Deficits are kept as bounds because the rounding of the average bytes per
+  // buffer is not specified. Each charge is taken to within one byte per
+  // buffer, and a fit is called only when both bounds agree. The average
+  // counts packet bytes without the 16-byte header.
+  class tb_dwrr;
+    longint      charge_lo[int unsigned];
+    longint      charge_hi[int unsigned];
+    longint      def_lo[int unsigned];
+    longint      def_hi[int unsigned];
+    int unsigned quantum[int unsigned];
+    string       trace[$];
+
+    function void set_quantum(int unsigned queue, int unsigned bytes);
+      quantum[queue] = (bytes == 0) ? 2048 : bytes;
+      if (!def_lo.exists(queue)) begin
+        def_lo[queue] = 0;
+        def_hi[queue] = 0;
+      end
+    endfunction
+
+    // Packets of a queue that starts empty, in queue order. The first takes
+    // slot 0 of a new node, and the rest follow in consecutive slots.
+    function void place(tb_pkt pkts[$]);
+      int unsigned    slot;
+      int unsigned    node;
+      int unsigned    start[$];
+      longint         bytes[int unsigned];
+      longint         cells[int unsigned];
+      real            average;
+      slot = 0;
+      node = 0;
+      foreach (pkts[i]) begin
+        start.push_back(node);
+        if (!bytes.exists(node)) begin
+          bytes[node] = 0;
+          cells[node] = 0;
+        end
+        bytes[node] += pkts[i].length;
+        cells[node] += pkts[i].cells;
+        slot += pkts[i].cells;
+        node += slot / SlotsPerNode;
+        slot  = slot % SlotsPerNode;
+      end
+      foreach (pkts[i]) begin
+        average = real'(bytes[start[i]]) / real'(cells[start[i]]);
+        charge_lo[pkts[i].id] = longint'($floor((average - 1.0) * pkts[i].cells));
+        charge_hi[pkts[i].id] = longint'($ceil((average + 1.0) * pkts[i].cells));
+      end
+    endfunction
+
+    function void add_quantum(int unsigned queue);
+      def_lo[queue] += quantum[queue];
+      def_hi[queue] += quantum[queue];
+    endfunction
+
+    // One service from the head of pkts. Returns the packets removed, or -1
+    // when the bounds do not decide the fit.
+    function int serve(int unsigned queue, tb_pkt pkts[$], int unsigned limit = 32);
+      longint sum_lo;
+      longint sum_hi;
+      int     taken_lo;
+      int     taken_hi;
+      sum_lo   = 0;
+      sum_hi   = 0;
+      taken_lo = 0;
+      taken_hi = 0;
+      foreach (pkts[i]) begin
+        if (i >= limit) break;
+        if (taken_lo == i && sum_hi + charge_hi[pkts[i].id] <= def_lo[queue]) taken_lo++;
+        if (taken_hi == i && sum_lo + charge_lo[pkts[i].id] <= def_hi[queue]) taken_hi++;
+        sum_lo += charge_lo[pkts[i].id];
+        sum_hi += charge_hi[pkts[i].id];
+      end
+      if (taken_lo != taken_hi) return -1;
+      sum_lo = 0;
+      sum_hi = 0;
+      for (int i = 0; i < taken_lo; i++) begin
+        sum_lo += charge_lo[pkts[i].id];
+        sum_hi += charge_hi[pkts[i].id];
+      end
+      def_lo[queue] -= sum_hi;
+      def_hi[queue] -= sum_lo;
+      if (taken_lo == pkts.size()) begin
+        if (def_lo[queue] > 0) def_lo[queue] = 0;
+        if (def_hi[queue] > 0) def_hi[queue] = 0;
+      end
+      trace.push_back($sformatf("queue 0x%04h served %0d packets, deficit %0d to %0d", queue,
+                                taken_lo, def_lo[queue], def_hi[queue]));
+      return taken_lo;
+    endfunction
+
+    // Correction of one packet, exact length less its charge
+    function void correct(int unsigned queue, tb_pkt pkt);
+      def_lo[queue] -= longint'(pkt.length) - charge_lo[pkt.id];
+      def_hi[queue] -= longint'(pkt.length) - charge_hi[pkt.id];
+    endfunction
+
+    function string describe(int unsigned queue);
+      return $sformatf("queue 0x%04h deficit %0d to %0d, quantum %0d", queue, def_lo[queue],
+                       def_hi[queue], quantum[queue]);
+    endfunction
+  endclass
 
   tb_model model;
 

@@ -58,10 +58,21 @@
 #   flush_reads    port flush of a shaped port with reads in flight
 #   audit_flush    audit held behind a port flush, and a flush behind an audit
 #   scrub_race     back-to-back scrub with every link word flipped
+#   dwrr_correction_left   a correction returned after its queue left the
+#                          round, seen in the queue's first turn on rejoining
+#   dwrr_correction_idle   the same for a queue that stays idle, which must
+#                          then pass a turn
+#   commit_adm_midtraffic  admission settings committed between decisions
+#   shaper_many_queues     a 1 Gb/s class shaper over eight queues of
+#                          64-byte frames
+#   backlog_events_32      32 backlog events of one pipe held behind
+#                          operations in flight
 #
 # The ecc1 tests take +ecc_stride=N to flip one row in N. scrub_race takes
-# +no_flip to scrub a block without injected errors, and shaper takes +short
-# for a window of 10^5 clocks instead of 10^6.
+# +no_flip to scrub a block without injected errors, and shaper and
+# shaper_many_queues take +short for a window of 10^5 clocks instead of 10^6.
+# The dwrr tests take +op_trace, which prints the operations and responses of
+# the queue under test and the egress order of its port.
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.

@@ -459,3 +459,428 @@
     end
     if (left_pkts[hot] == 0 || left_ecn[hot] == 0) model.fail("the hot queue passed no marked packet");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Egress order per port
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned queue;
+    int unsigned id;
+    int unsigned length;
+    bit          ecn;
+    longint      cycle;
+  } egress_rec_t;
+
+  egress_rec_t order_log[NumPorts][$];
+  int unsigned order_run[NumPipes];
+  int unsigned order_id[NumPipes];
+  bit          order_first[NumPipes];
+
+  initial for (int pipe = 0; pipe < NumPipes; pipe++) order_first[pipe] = 1;
+
+  always @(posedge clk) begin
+    int unsigned index;
+    egress_rec_t rec;
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (partner_live && m_tvalid[pipe] === 1'b1 && m_tready[pipe] === 1'b1) begin
+        if (order_first[pipe]) begin
+          order_run[pipe] = 0;
+          if (!word_decode(m_tdata[pipe][63:0], order_id[pipe], index)) order_id[pipe] = 0;
+        end
+        order_run[pipe] += $countones(m_tkeep[pipe]);
+        order_first[pipe] = m_tlast[pipe] === 1'b1;
+        if (m_tlast[pipe] === 1'b1) begin
+          rec = '{queue: m_tuser[pipe][QueueWidth-1:0], id: order_id[pipe], length: order_run[pipe],
+                  ecn: m_tuser[pipe][QueueWidth], cycle: cycle};
+          order_log[m_tdest[pipe]].push_back(rec);
+        end
+      end
+    end
+  end
+
+  // Lengths of the runs of one queue among the packets of its port, from an
+  // entry of the port's log on
+  function automatic void queue_runs(int unsigned port, int unsigned queue, int unsigned from,
+                                     output int unsigned runs[$], output int unsigned ahead);
+    int unsigned length;
+    runs.delete();
+    ahead = 0;
+    length = 0;
+    for (int i = from; i < order_log[port].size(); i++) begin
+      if (order_log[port][i].queue == queue) begin
+        length++;
+      end else begin
+        if (length != 0) runs.push_back(length);
+        if (runs.size() == 0 && length == 0) ahead++;
+        length = 0;
+      end
+    end
+    if (length != 0) runs.push_back(length);
+  endfunction
+
+  function automatic string runs_text(int unsigned runs[$]);
+    string text;
+    text = "";
+    foreach (runs[i]) text = {text, $sformatf("%s%0d", (i == 0) ? "" : " ", runs[i])};
+    return text;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Deficit corrections after a queue has left the round
+  // ---------------------------------------------------------------------------
+  // Queue A holds seven 1-byte packets and one large packet that starts in
+  // the same node, so the large packet is charged far below its length and
+  // its correction is large and positive. A's quantum fits the small packets
+  // but not the large one, so the large packet is served alone in a later
+  // round by a service that finds A empty, and its correction returns after
+  // A has left. Queue B of the same class carries 1,500-byte packets with a
+  // 30,000-byte quantum, whose turns fill the pause cap so that A's next
+  // service waits until B's packets, and so the small packets before them,
+  // have returned their corrections. The deficit that A keeps then sets how
+  // many packets A takes in its first turn when it joins again.
+  localparam int unsigned DwrrSmallPkts = 7;
+  localparam int unsigned DwrrQuantumB  = 30000;
+  localparam int unsigned DwrrLengthB   = 1500;
+  localparam int unsigned DwrrRejoin    = 40;
+  localparam int unsigned DwrrIdle      = 20000;
+
+  tb_dwrr dwrr;
+
+  task automatic run_dwrr_correction(bit idle);
+    int unsigned qa;
+    int unsigned qb;
+    int unsigned group;
+    int unsigned big;
+    int unsigned quantum_a;
+    int unsigned rejoin_length;
+    int unsigned count_b;
+    int unsigned from;
+    int unsigned runs[$];
+    int unsigned ahead;
+    int unsigned expected_runs[$];
+    int unsigned first;
+    int unsigned second;
+    int          taken;
+    int unsigned rounds;
+    tb_pkt       pkts_a[$];
+    tb_pkt       pkts_b[$];
+    tb_pkt       left_a[$];
+    tb_pkt       pkt;
+    logic [NumGroups-1:0] pause;
+
+    dwrr          = new();
+    qa            = make_queue(0, 2, 5);
+    qb            = make_queue(0, 2, 6);
+    op_trace_queues = '{qa, qb};
+    group         = qa >> QueueIndexWidth;
+    big           = idle ? 9216 : 2032;
+    quantum_a     = idle ? 1768 : 1032;
+    rejoin_length = idle ? 240 : 64;
+    count_b       = idle ? 200 : 160;
+    tab_write(TabQuantum, qa, quantum_a);
+    tab_write(TabQuantum, qb, DwrrQuantumB);
+    dwrr.set_quantum(qa, quantum_a);
+    dwrr.set_quantum(qb, DwrrQuantumB);
+
+    // Fill while paused, A first so that it leads the round
+    pause = '0;
+    pause[group] = 1'b1;
+    pfc_pause = pause;
+    model.set_pause(pause);
+    for (int i = 0; i < DwrrSmallPkts; i++) pkts_a.push_back(model.make(1, qa, 0));
+    pkts_a.push_back(model.make(big, qa, 0));
+    foreach (pkts_a[i]) model.push(pkts_a[i]);
+    wait_ingress_idle();
+    wait_clocks(200);
+    for (int i = 0; i < count_b; i++) pkts_b.push_back(model.make(DwrrLengthB, qb, 2));
+    foreach (pkts_b[i]) model.push(pkts_b[i]);
+    wait_ingress_idle();
+    wait_clocks(500);
+    dwrr.place(pkts_a);
+    dwrr.place(pkts_b);
+
+    // Rounds of A until it empties. The corrections of each turn are back
+    // before A's next service, so they are applied between rounds.
+    left_a = pkts_a;
+    rounds = 0;
+    while (left_a.size() != 0 && rounds < 20) begin
+      dwrr.add_quantum(qa);
+      taken = dwrr.serve(qa, left_a);
+      if (taken < 0) begin
+        model.fail($sformatf("the model cannot call A's turn in round %0d: %s", rounds,
+                             dwrr.describe(qa)));
+        break;
+      end
+      if (taken != 0) expected_runs.push_back(taken);
+      for (int i = 0; i < taken; i++) begin
+        pkt = left_a.pop_front();
+        dwrr.correct(qa, pkt);
+      end
+      rounds++;
+    end
+    $display("[%0d] large packet charged %0d to %0d for %0d bytes, A keeps %s", cycle,
+             dwrr.charge_lo[pkts_a[DwrrSmallPkts].id], dwrr.charge_hi[pkts_a[DwrrSmallPkts].id],
+             big, dwrr.describe(qa));
+
+    if (!idle) model.sink_stall_pct = 50;
+    from = order_log[0].size();
+    pfc_pause = '0;
+    model.set_pause('0);
+    while (!pkts_a[DwrrSmallPkts].left) @(posedge clk);
+    queue_runs(0, qa, from, runs, ahead);
+    $display("[%0d] A left the round in %0d rounds, runs of A %s, %0d expected", cycle, rounds,
+             runs_text(runs), runs_text(expected_runs));
+    if (runs_text(runs) != runs_text(expected_runs))
+      model.fail($sformatf("A was served in runs of %s packets, %s expected", runs_text(runs),
+                           runs_text(expected_runs)));
+
+    // Rejoin: soon after leaving while B is still backlogged, or after an
+    // idle spell with B refilled before A
+    if (idle) begin
+      drain();
+      model.sink_stall_pct = 0;
+      wait_clocks(DwrrIdle);
+      pfc_pause = pause;
+      model.set_pause(pause);
+      pkts_b.delete();
+      for (int i = 0; i < count_b; i++) pkts_b.push_back(model.make(DwrrLengthB, qb, 2));
+      foreach (pkts_b[i]) model.push(pkts_b[i]);
+      wait_ingress_idle();
+      wait_clocks(200);
+    end else begin
+      wait_clocks(400);
+    end
+    pkts_a.delete();
+    for (int i = 0; i < DwrrRejoin; i++) pkts_a.push_back(model.make(rejoin_length, qa, 0));
+    dwrr.place(pkts_a);
+    from = order_log[0].size();
+    foreach (pkts_a[i]) model.push(pkts_a[i]);
+    if (idle) begin
+      wait_ingress_idle();
+      wait_clocks(500);
+      pfc_pause = '0;
+      model.set_pause('0);
+    end
+
+    // The first turns after the rejoin. A turn that ends a round and the
+    // queue's turn that starts the next show as one run at the port, so the
+    // first run is the first turn that serves anything, alone or with the
+    // turn after it.
+    left_a  = pkts_a;
+    first   = 0;
+    second  = 0;
+    for (int r = 0; r < 8 && second == 0; r++) begin
+      dwrr.add_quantum(qa);
+      taken = dwrr.serve(qa, left_a);
+      if (taken < 0) begin
+        model.fail($sformatf("the model cannot call A's turn %0d after the rejoin: %s", r,
+                             dwrr.describe(qa)));
+        break;
+      end
+      for (int i = 0; i < taken; i++) begin
+        pkt = left_a.pop_front();
+        dwrr.correct(qa, pkt);
+      end
+      if (taken != 0 && first == 0) first = taken;
+      else if (taken != 0) second = taken;
+    end
+    drain();
+    model.sink_stall_pct = 0;
+    queue_runs(0, qa, from, runs, ahead);
+    $display("[%0d] after the rejoin: %0d packets of B before A, runs of A %s, first run %0d or %0d expected",
+             cycle, ahead, runs_text(runs), first, first + second);
+    if (runs.size() == 0 || (runs[0] != first && runs[0] != first + second))
+      model.fail($sformatf("A's first run after the rejoin has %0d packets, %0d or %0d expected",
+                           (runs.size() == 0) ? 0 : runs[0], first, first + second));
+    if (runs.size() < 2)
+      model.fail("A did not reach a second turn while B was backlogged");
+    foreach (dwrr.trace[i]) $display("  model: %s", dwrr.trace[i]);
+    if ($test$plusargs("op_trace"))
+      foreach (order_log[0][i])
+        $display("  egress %0d: queue 0x%04h pkt %0d len %0d at %0d", i, order_log[0][i].queue,
+                 order_log[0][i].id, order_log[0][i].length, order_log[0][i].cycle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One class shaper over many queues
+  // ---------------------------------------------------------------------------
+  // Class 3 of port 0 at 1 Gb/s with eight queues of 64-byte frames, offered
+  // 2 Gb/s so that every queue stays backlogged through the window.
+  localparam int unsigned ShapeQueues = 8;
+
+  task automatic run_shaper_many_queues();
+    int unsigned group;
+    int unsigned field;
+    longint      start;
+    longint      passed;
+    longint      window;
+    real         expected;
+
+    window   = ShapeWindow;
+    if ($test$plusargs("short")) window = 100000;
+    watchdog = cycle + ShapeWarmup + window + 400000;
+    group    = 3;
+    field    = shaper_field(1.0);
+    apb_write(RegShapeRate + 8 * group, field);
+    commit_config(1);
+
+    model.gen[0].sizes = '{64};
+    model.gen[0].load  = 0.02;
+    for (int i = 0; i < ShapeQueues; i++) model.gen[0].queues.push_back(make_queue(0, 3, 50 + i));
+    model.gen[0].enable     = 1;
+    model.gen[0].stop_cycle = cycle + ShapeWarmup + window;
+    model.gen[0].next_due   = real'(cycle);
+
+    wait_clocks(ShapeWarmup);
+    start = group_wire[group];
+    wait_clocks(window);
+    passed   = group_wire[group] - start;
+    expected = shaper_bytes(field, window);
+    $display("[%0d] class 3 of port 0, %0d queues: %0d wire bytes in %0d clocks, %0.0f expected (%6.3f %%), %6.4f Gb/s",
+             cycle, ShapeQueues, passed, window, expected,
+             100.0 * (real'(passed) / expected - 1.0),
+             real'(passed) * 8.0 / (real'(window) * ClockNs));
+    if (real'(passed) > expected * (1.0 + ShapeTol) || real'(passed) < expected * (1.0 - ShapeTol))
+      model.fail($sformatf("the class passed %0d wire bytes, %0.0f expected within 1 %%", passed,
+                           expected));
+
+    apb_write(RegShapeRate + 8 * group, 0);
+    commit_config(1);
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Backlog events held behind operations in flight
+  // ---------------------------------------------------------------------------
+  // The event buffer is seen neither at the ports nor in a register, so the
+  // events that must wait are counted from the operation handshake between
+  // the queue manager and the scheduler, which the service statistics also
+  // use. A queue holds such an event while its operation is in flight and a
+  // packet of it that ended after the operation was accepted has had time to
+  // be written and committed.
+  localparam int unsigned BacklogDeep     = 40;
+  localparam int unsigned BacklogFresh    = 40;
+  localparam int unsigned BacklogFill     = 60;
+  localparam int unsigned BacklogSettle   = 200;
+  localparam int unsigned BacklogRequired = 32;
+
+  bit          bl_watch;
+  longint      bl_accepted[int unsigned];
+  longint      bl_arrival[int unsigned];
+  int unsigned bl_held_max;
+  int unsigned bl_flight_max;
+  longint      bl_held_at;
+
+  initial begin
+    bl_watch      = 0;
+    bl_held_max   = 0;
+    bl_flight_max = 0;
+  end
+
+`ifndef TOP_LOOP
+  always @(posedge clk) begin
+    int unsigned held;
+    if (bl_watch) begin
+      if (dut.u_core.rsp_valid[0]) bl_accepted.delete(dut.u_core.rsp[0].queue);
+      if (dut.u_core.op_valid[0] && dut.u_core.op_ready[0])
+        bl_accepted[dut.u_core.op[0].queue] = cycle;
+      held = 0;
+      foreach (bl_accepted[queue])
+        if (bl_arrival.exists(queue) && bl_arrival[queue] > bl_accepted[queue] &&
+            bl_arrival[queue] + BacklogSettle <= cycle)
+          held++;
+      if (held > bl_held_max) begin
+        bl_held_max = held;
+        bl_held_at  = cycle;
+      end
+      if (bl_accepted.num() > bl_flight_max) bl_flight_max = bl_accepted.num();
+    end
+  end
+`endif
+
+  // Forty queues of egress pipe 0 are filled with 64-byte frames while
+  // paused, so that each operation takes 25 packets and the executor keeps
+  // many operations in flight once the pause ends. Each of them then gets
+  // one more packet, and forty fresh queues of the pipe get their first,
+  // while pipe 1 carries a stream to fresh queues of its own.
+  task automatic run_backlog_events_32();
+    int unsigned deep[$];
+    int unsigned fresh[$];
+    int unsigned queue;
+    tb_pkt       burst[$];
+    logic [NumGroups-1:0] pause;
+    longint      due;
+
+    pause = '0;
+    for (int i = 0; i < BacklogDeep; i++) begin
+      queue = make_queue(i % 2, 1 + (i / 2) % 5, 100 + i);
+      deep.push_back(queue);
+      pause[queue >> QueueIndexWidth] = 1'b1;
+    end
+    for (int i = 0; i < BacklogFresh; i++) fresh.push_back(make_queue(i % 2, i % NumClasses, 200 + i));
+    pfc_pause = pause;
+    model.set_pause(pause);
+    for (int k = 0; k < BacklogFill; k++)
+      foreach (deep[i]) model.send(64, deep[i], (i + k) % NumPorts);
+    wait_ingress_idle();
+    wait_clocks(500);
+
+    // Pipe 1 stream for the whole burst
+    model.gen[2].sizes  = '{64, 1500};
+    model.gen[2].load   = 0.8;
+    model.gen[2].enable = 1;
+    for (int i = 0; i < BacklogFresh; i++) model.gen[2].queues.push_back(make_queue(2 + i % 2, i % NumClasses, 300 + i));
+    model.gen[2].stop_cycle = cycle + 3000;
+    model.gen[2].next_due   = real'(cycle);
+
+    bl_watch = 1;
+    pfc_pause = '0;
+    model.set_pause('0);
+    wait_clocks(40);
+    due = cycle;
+    foreach (deep[i]) begin
+      burst.push_back(model.make(64, deep[i], (i % 2) ? 3 : 0));
+      burst.push_back(model.make(64, fresh[i], (i % 2) ? 1 : 2));
+    end
+    foreach (burst[i]) begin
+      model.push(burst[i], due + i / 2);
+      bl_arrival[burst[i].queue] = 0;
+    end
+    while (burst[burst.size()-1].eop_cycle == 0) begin
+      @(posedge clk);
+      foreach (burst[i])
+        if (burst[i].eop_cycle != 0 && bl_arrival[burst[i].queue] == 0)
+          bl_arrival[burst[i].queue] = burst[i].eop_cycle;
+    end
+    foreach (burst[i]) bl_arrival[burst[i].queue] = burst[i].eop_cycle;
+    drain();
+    bl_watch = 0;
+
+    $display("[%0d] pipe 0: at most %0d operations in flight, at most %0d queues holding a backlog event behind one (clock %0d)",
+             cycle, bl_flight_max, bl_held_max, bl_held_at);
+    if (bl_held_max < BacklogRequired)
+      model.fail($sformatf("at most %0d backlog events waited for operations in flight, %0d required",
+                           bl_held_max, BacklogRequired));
+  endtask
+
+  // Operations and responses of the watched queues (+op_trace)
+  int unsigned op_trace_queues[$];
+
+`ifndef TOP_LOOP
+  always @(posedge clk) begin
+    if ($test$plusargs("op_trace") && op_trace_queues.size() != 0) begin
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        foreach (op_trace_queues[i]) begin
+          if (dut.u_core.op_valid[pipe] && dut.u_core.op_ready[pipe] &&
+              dut.u_core.op[pipe].queue == op_trace_queues[i])
+            $display("[%0d] op queue 0x%04h word 0x%0h", cycle, op_trace_queues[i],
+                     dut.u_core.op[pipe]);
+          if (dut.u_core.rsp_valid[pipe] && dut.u_core.rsp[pipe].queue == op_trace_queues[i])
+            $display("[%0d] rsp queue 0x%04h packets %0d empty %0d fit_stop %0d", cycle,
+                     op_trace_queues[i], dut.u_core.rsp[pipe].packets, dut.u_core.rsp[pipe].empty,
+                     dut.u_core.rsp[pipe].fit_stop);
+        end
+      end
+    end
+  end
+`endif

@@ -1630,6 +1630,7 @@ module tb_top;
 `include "tb_scn_sched.svh"
 `include "tb_scn_ras.svh"
 `include "tb_scn_lossless.svh"
+`include "tb_scn_commit.svh"
 
   initial begin
     model      = new();
@@ -1679,6 +1680,11 @@ module tb_top;
       "fair_share":    run_fair_share();
       "weights":       run_weights();
       "shaper":        run_shaper();
+      "dwrr_correction_left": run_dwrr_correction(0);
+      "dwrr_correction_idle": run_dwrr_correction(1);
+      "commit_adm_midtraffic": run_commit_adm_midtraffic();
+      "shaper_many_queues": run_shaper_many_queues();
+      "backlog_events_32": run_backlog_events_32();
       "ecc1_link":     run_ecc_single("link");
       "ecc1_tail":     run_ecc_single("tail");
       "ecc1_epoch":    run_ecc_single("epoch");
