@@ -229,6 +229,41 @@ scrub_race                  S, D            Back-to-back scrubbing while every l
                                             single-bit error under traffic (DR-9). No packet changes,
                                             no queue is quarantined, and in build S a quiet scrub
                                             round finds no single-bit error left to correct
+dwrr_correction_left        S               Queue A holds seven 1-byte packets and a 2,032-byte packet
+                                            that starts in their node, with a 1,032-byte quantum,
+                                            beside queue B of the same class (1,500 bytes, quantum
+                                            30,000). A must be served in runs of 7 and 1 and leave
+                                            the round with the large packet in flight. It rejoins
+                                            with 64-byte packets while B is backlogged, and its
+                                            first run must be 1 or 17 packets, as the kept deficit
+                                            gives (15 to 32 without the correction)
+dwrr_correction_idle        S               The same with a 9,216-byte packet and a 1,768-byte
+                                            quantum. A stays idle for 20,000 clocks and rejoins with
+                                            240-byte packets behind a refilled B. Its first run must
+                                            be 1 or 8 packets (7 or 14 without the correction)
+commit_adm_midtraffic       S               Two paused queues past the alpha_log2 -8 threshold. A
+                                            Commit in a 320-clock window, in which both pipes end a
+                                            packet in every clock, swaps which queue is admitted by
+                                            ClassMin and which is dropped with ECN marking enabled.
+                                            Every decision must be wholly old or wholly new, with one
+                                            switch point that falls after every packet ending 19 or
+                                            more clocks before the access phase, before every packet
+                                            ending after it, and never within one clock
+commit_sch_midtraffic       S               Classes 1 and 2 of one port, one queue each, filled while
+                                            paused. Weights 1 and 1 are changed to 1 and 4 by a
+                                            Commit during service. Byte shares over 3,000 packets
+                                            before the commit, and over 3,000 packets after the
+                                            1,000 that follow it, are within 2 % of the weights
+shaper_many_queues          S               One class shaper at 1 Gb/s over eight backlogged queues
+                                            of 64-byte frames on one port, offered 2 Gb/s. Wire bytes
+                                            over 10^6 clocks after a 20,000-clock start are within
+                                            1 % of the rate field
+backlog_events_32           S               Three waves of 64-byte packets to 96 fresh queues of
+                                            egress pipe 0, each queue's packets 16 clocks apart,
+                                            beside a pipe 1 stream. At least 32 queues must have an
+                                            operation in flight and a packet that ended after it was
+                                            accepted, at one clock. Every packet leaves whole and in
+                                            order, and no queue is left unserved
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
@@ -275,11 +310,26 @@ nothing may leave from a queue that is flushed while paused. The single-bit flip
 made through the RAM wrappers' arrays by hierarchical reference, and the double flip
 picks a word from the link writes recorded while only the target queue is filled.
 
-The following cases of the plan have no top-level test yet: a deficit correction that
-returns after its queue left the round or went idle, an admission decision on each side
-of a commit of the shadowed registers, a node checker that sees every node free, linked or in flight at every clock through
-quarantine, flush and audit (the containment tests check the free count instead), and
-the loss and rebuild of a free stack in build D.
+The scheduler model (``tb_dwrr`` in ``ctm_tb_pkg``) keeps each queue's deficit by the
+events of the interface specification, section 5.2, and charges each packet its buffers
+times the average packet bytes per buffer of the packets that start in its node. The
+rounding of that average is not specified, so each charge is taken to within one byte
+per buffer, the deficit is kept as a lower and an upper bound, and a service is called
+only when both bounds remove the same packets. The port shows turns, not services. A
+turn that ends one round and the same queue's turn that starts the next can show as one
+run, so the correction tests accept the first turn alone or joined with the next, and
+their parameters keep both apart from the runs that a lost or doubled correction gives.
+
+The admission commit test calls each decision with the old and the new set from the
+exact depths of its paused queues. A decision is requested at or after its packet's last
+beat and, with no enqueue back-pressure, within 16 clocks of it (interface specification,
+section 4.5), so a packet that ended 19 or more clocks before the Commit access phase was
+requested more than two clocks before it and must see the old set.
+
+The following cases of the plan have no top-level test yet: a node checker that sees
+every node free, linked or in flight at every clock through quarantine, flush and audit
+(the containment tests check the free count instead), and the loss and rebuild of a free
+stack in build D.
 
 4. Cover Points
 ===============

@@ -242,3 +242,59 @@
     $display("[%0d] %0d decisions, %0d shown old and %0d shown new", cycle, trial.size(),
              informative_old, informative_new);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Class weights committed during service
+  // ---------------------------------------------------------------------------
+  // Classes 1 and 2 of port 1 each hold one queue of 128-byte packets, filled
+  // while paused. The weights start at 1 and 1, and class 2 is raised to 4
+  // by a commit while both are served. The packets still in flight from the
+  // old weights, at most the pause cap of each class, are let out before the
+  // second window.
+  localparam int unsigned WeightFill   = 6000;
+  localparam int unsigned WeightSpan   = 3000;
+  localparam int unsigned WeightSettle = 1000;
+
+  task automatic run_commit_sch_midtraffic();
+    int unsigned queues[$];
+    int unsigned groups[$];
+    int unsigned weights[$];
+    longint      total;
+    logic [NumGroups-1:0] pause;
+
+    queues = '{make_queue(1, 1, 60), make_queue(1, 2, 61)};
+    pause  = '0;
+    foreach (queues[i]) begin
+      groups.push_back(queues[i] >> QueueIndexWidth);
+      pause[groups[i]] = 1'b1;
+    end
+    pfc_pause = pause;
+    model.set_pause(pause);
+    for (int k = 0; k < WeightFill; k++)
+      foreach (queues[i]) model.send(128, queues[i], (2 * k + i) % NumPorts);
+    wait_ingress_idle();
+    wait_clocks(500);
+
+    share_start(queues, WeightSpan);
+    pfc_pause = '0;
+    model.set_pause('0);
+    share_wait(400000);
+    total   = share_bytes[queues[0]] + share_bytes[queues[1]];
+    weights = '{1, 1};
+    foreach (queues[i])
+      check_share($sformatf("class %0d before the commit", i + 1), share_bytes[queues[i]], total,
+                  weight_share(weights, i));
+
+    apb_write(RegClassCfg + 4 * groups[1], 32'h0000_0400);
+    commit_config(1);
+    share_start(queues, WeightSettle);
+    share_wait(400000);
+    share_start(queues, WeightSpan);
+    share_wait(400000);
+    total   = share_bytes[queues[0]] + share_bytes[queues[1]];
+    weights = '{1, 4};
+    foreach (queues[i])
+      check_share($sformatf("class %0d after the commit", i + 1), share_bytes[queues[i]], total,
+                  weight_share(weights, i));
+    drain();
+  endtask

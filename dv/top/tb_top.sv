@@ -1683,6 +1683,7 @@ module tb_top;
       "dwrr_correction_left": run_dwrr_correction(0);
       "dwrr_correction_idle": run_dwrr_correction(1);
       "commit_adm_midtraffic": run_commit_adm_midtraffic();
+      "commit_sch_midtraffic": run_commit_sch_midtraffic();
       "shaper_many_queues": run_shaper_many_queues();
       "backlog_events_32": run_backlog_events_32();
       "ecc1_link":     run_ecc_single("link");
