@@ -451,11 +451,26 @@ The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue
 Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
 clocks lose error log entries                       queue of four; LossDrops counts every drop
 A shaped class can be overdrawn by every service    Shapers are charged at the response and
-of it in flight, up to 34,340 wire bytes, so a      not at the issue (SV-4); only one queue
-class below about 16 Gb/s with several queues in    per class is measured (the ``sch`` unit
-flight exceeds its rate over 10^6 clocks by more    test at 1 Gb/s, ``shaper`` in
-than 1% (3.2% for 8 queues of 64-byte frames at 1   ``make perf`` at 1, 25 and 99 Gb/s)
-Gb/s, worked case, not run)
+of it in flight, up to 34,340 wire bytes, so a      not at the issue (SV-4)
+class below about 16 Gb/s with several queues in
+flight exceeds its rate over 10^6 clocks by more
+than 1%. ``shaper_many_queues`` (8 queues of
+64-byte frames at 1 Gb/s, ``make perf``, listed
+xfail) passes 4.6 % above the rate
+The interface specification gives a 64-byte frame   Section 5.2 defines the charge from packet
+a charge of 80 bytes (section 5.4, and the          bytes per buffer, which gives 64. The
+architecture, section 5.1), so the SV-4 figure of   block charges 64 at the port (first turns
+25 packets per service uses 80                      of ``dwrr_correction_left``), and the
+                                                    model follows section 5.2
+A service of a class can be issued in the clock     Found by ``dwrr_correction_left`` seed 1
+after another service took the whole pause room,    with ``+op_trace``: B was handed the
+so it is handed 0 bytes although the class should   23,232-byte room at clock 8196 and took
+be held back (sections 5.3 and 5.5). That queue's   15 packets, A was handed 0 at 8198, A's
+turn then runs between the services of the other    next service took its 2,032-byte packet,
+queue's turn, which is no longer consecutive at     and B's turn ended with 5 packets at 8340.
+the port                                            The port shows B's 20-packet turn as runs
+                                                    of 15 and 5 around A's packet. No test
+                                                    checks turn order, so none fails on it
 A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
 the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
 during the audit's mark phase                       clocks with at most two in flight
@@ -585,10 +600,6 @@ The coverage figures of section 7 were measured     ``make coverage`` is run by 
 before the lossless, shaper, containment, counter   not run on this release's RTL; the cover
 and read path changes of this release               points added with those features are not
                                                     counted
-A deficit correction that arrives after its queue   Needs a DWRR model with normalized
-left the round or went idle, and an admission       charges in the top-level model; the
-decision on each side of a mid-traffic Commit, are  ``sch`` and ``csr`` unit tests cover
-tested in unit tests only                           them
 No node checker runs at every clock through         Node frees are not seen at the ports; the
 quarantine, flush and audit                         containment tests check FreeNodes exactly
                                                     after each audit instead

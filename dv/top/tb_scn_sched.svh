@@ -695,7 +695,7 @@
     if (runs.size() < 2)
       model.fail("A did not reach a second turn while B was backlogged");
     foreach (dwrr.trace[i]) $display("  model: %s", dwrr.trace[i]);
-    if ($test$plusargs("op_trace"))
+    if (op_trace)
       foreach (order_log[0][i])
         $display("  egress %0d: queue 0x%04h pkt %0d len %0d at %0d", i, order_log[0][i].queue,
                  order_log[0][i].id, order_log[0][i].length, order_log[0][i].cycle);
@@ -760,7 +760,8 @@
   // its packet is committed before the response, which the ports cannot show.
   localparam int unsigned BacklogQueues   = 96;
   localparam int unsigned BacklogWaves    = 3;
-  localparam int unsigned BacklogLag      = 16;
+  localparam int unsigned BacklogLag      = 24;
+  localparam int unsigned BacklogLagStep  = 8;
   localparam int unsigned BacklogRequired = 32;
 
   bit          bl_watch;
@@ -796,9 +797,10 @@
 `endif
 
   // Waves of 64-byte packets to 96 fresh queues of egress pipe 0, from both
-  // ingress pipes. Each queue gets its next packet 16 clocks after the one
-  // before, while the operation for that one is still in flight, and pipe 1
-  // carries a stream of its own.
+  // ingress pipes, while pipe 1 carries a stream of its own. The time from a
+  // packet's last beat to its operation is not known at the ports, so the
+  // queues space their packets 24 to 80 clocks apart, and some of them land
+  // while the operation for the packet before is in flight.
   task automatic run_backlog_events_32();
     int unsigned queues[$];
     tb_pkt       pkts[$];
@@ -817,7 +819,8 @@
     for (int w = 0; w < BacklogWaves; w++)
       foreach (queues[i]) begin
         pkts.push_back(model.make(64, queues[i], i % NumPorts));
-        model.push(pkts[pkts.size()-1], due + BacklogLag * w + i / 2);
+        model.push(pkts[pkts.size()-1],
+                   due + (BacklogLag + BacklogLagStep * (i % 8)) * w + i / 2);
       end
     while (pkts[pkts.size()-1].eop_cycle == 0) begin
       @(posedge clk);
@@ -838,10 +841,13 @@
 
   // Operations and responses of the watched queues (+op_trace)
   int unsigned op_trace_queues[$];
+  bit          op_trace;
+
+  initial op_trace = $test$plusargs("op_trace");
 
 `ifndef TOP_LOOP
   always @(posedge clk) begin
-    if ($test$plusargs("op_trace") && op_trace_queues.size() != 0) begin
+    if (op_trace && op_trace_queues.size() != 0) begin
       for (int pipe = 0; pipe < NumPipes; pipe++) begin
         foreach (op_trace_queues[i]) begin
           if (dut.u_core.op_valid[pipe] && dut.u_core.op_ready[pipe] &&
