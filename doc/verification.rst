@@ -95,14 +95,23 @@ the decisions on the ramp and must lie within four standard deviations of it. Wi
 seed 1 (``make unit T=adm``) 1,053 marks were counted against 1,062.8 expected, with a
 standard deviation of 13.5.
 
+Five phases aim at the decision pipeline: one queue from both pipes in every clock across
+the ECN step and the reserved minimum ("depth step"), the last packet that fits a group's
+headroom on either lane ("headroom step"), quarantine changes every two to six clocks
+under load ("quarantine toggle"), a flush at the shortest allowed distance after its
+quarantine ("flush distance"), and XOFF set and cleared within the interface's bound of
+16 clocks from the last beat ("XOFF timing", 9 clocks from the request and 6 from the
+release). Each of these phases failed when one forwarding path of the pipeline was
+removed by hand in a scratch copy.
+
 3. Top-Level Tests
 ==================
 
 The top-level tests are scenarios of one testbench (``dv/top``), run as
 ``dv/top/run.sh <S|D> <test> <seed>``, and each compares every egress packet with the
 reference model and ends with the free node count and the error log. ``make test`` runs
-the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 over 100,000 clocks
-from ``dv/perf.list``. The scenarios are listed in the following table.
+the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 and ``spread_64`` over
+100,000 clocks from ``dv/perf.list``. The scenarios are listed in the following table.
 
 ==========================  ==============  ==========================================================
 Test                        Builds          Stimulus and check
@@ -114,6 +123,7 @@ uc1_64 ... uc1_mix          S, D            Every port at 100 Gb/s with 64, 65, 
 spread_64                   S               64-byte frames at 100 Gb/s per port, each to one of
                                             4,096 queues, so nearly every packet takes and frees a
                                             node; fails below 99 Gb/s on the wire per port
+                                            (10,000 clocks, 100,000 with ``+long``)
 audit_traffic               S               Periodic audits from the start of traffic to 256 queues
                                             per port; every packet unchanged, the last sweep returns
                                             nothing, every node free at the end
@@ -429,18 +439,27 @@ names the make target that measured it.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-Build D reaches 42.4 to 43.0 Gb/s per port at 64    The memory's 16 bursts per channel bound
-and 65 bytes (``make perf``) against 100, and 88 %  these sizes at 48 Gb/s (architecture,
-of the 48 Gb/s bound against 90 %                   section 8.2). Write bursts are held 42
-                                                    clocks against the 24 the bound assumes
-Build D reaches 95.6 to 95.7 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
-bytes, 94.4 with one queue per port                 of clocks, and the write path then holds
-(``make perf``)                                     ingress back to 95.8 Gb/s offered
-Build D reaches 98.7 to 99.0 Gb/s per port at       The read path is idle in 93 to 96 % of
-9,216 bytes and 98.3 to 99.0 on the mix, 96.7 to    clocks; each jumbo frame takes five
-97.9 and 98.9 to 99.4 with one queue per port       dequeue operations, and the last packets
-(``make perf``), and the last packets leave up to   leave late. The cause is not yet found
-2,614 clocks after the sources stop
+Build D reaches 42.3 to 42.4 Gb/s per port at 64    A read burst holds its memory slot 320
+bytes and 43.2 at 65 bytes (``make perf``) against  clocks and a write burst 41.7. Both are
+100, or 88 % and 90 % of the 48 Gb/s bound          the memory model's own times. The write
+                                                    time includes the response jitter of 0
+                                                    to 31 clocks, which the bound
+                                                    (architecture, section 8.2) leaves out
+                                                    for writes. With these times a full
+                                                    channel carries 45.6 Gb/s per port. A
+                                                    channel holds 14.1 to 15.6 bursts on
+                                                    average, the most in channel 0, so the
+                                                    rate is 93 % of that figure
+Build D reaches 96.1 to 96.2 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
+bytes, 93.4 to 93.5 with one queue per port         of clocks, a read burst 356 clocks and a
+(``make perf``)                                     write burst 57. The write path holds
+                                                    ingress back in 8 % of clocks, to 96.4
+                                                    Gb/s offered (93.6 with one queue)
+Build D reaches 98.4 to 98.7 Gb/s per port at       The read path is idle in 93 to 96 % of
+9,216 bytes and 97.8 to 99.1 on the mix, 98.4 to    clocks, and each jumbo frame takes five
+99.0 and 97.2 to 98.2 with one queue per port       dequeue operations. Ingress is held back
+(``make perf``), and the last packets leave up to   in 5 to 15 % of clocks at 9,216 bytes.
+1,962 clocks after the sources stop                 The cause is not yet found
 ``node_exhaustion`` in build D (not in the test     Its line-rate ports carry 64-byte frames,
 list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst limit bounds in
 port against 95, and ingress ``tready`` stays low   build D (rows above)
@@ -520,13 +539,16 @@ No test holds 32 backlog events of one pipe for     No directed test for it is w
 operations in flight, so the 40-entry event buffer  (SV-2)
 is checked only by its assertion
 ``bl_held_within_tags``
-``spread_64`` seed 1 in build S carries 98.74 Gb/s  Not yet traced. It passed at 99.68 to
-on port 1 against 100 (``make test``, listed        100.87 Gb/s on an earlier tree of this
-xfail)                                              release. Seed 2 carries 100.16 Gb/s. The
-                                                    figure is the same with the 32-entry
-                                                    and the 40-entry event buffer and with
-                                                    the ingress staging of before its
-                                                    tail-hit change
+``spread_64`` seed 1 in build S carries 98.74 Gb/s  The 8,000-clock window counts the change
+on port 1 against 100 (``make test``, listed        in a port's backlog between its edges,
+xfail). Seeds 2 and 3 carry 99.39 to 100.84, and    and 99 Gb/s leaves a margin of 31
+seed 1 over 98,000 clocks carries 99.88 to 100.06   packets. The backlog swings widely
+(``make perf``)                                     because the scheduler issues at most
+                                                    four operations in five clocks per pipe
+                                                    against 0.775 per clock at line rate.
+                                                    Its operation FIFO has four entries, and
+                                                    each issue keeps one for five clocks,
+                                                    through three issue stages and the FIFO
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
@@ -605,9 +627,10 @@ quarantine, flush and audit                         containment tests check Free
                                                     after each audit instead
 The free-stack loss and rebuild is tested at the    ``stack_rebuild`` is written for build S
 top level in build S only                           only
-The re-pipelined admission decision (one more       Changed late in the release; unit test
-clock) has not had an independent review            ``adm`` and the top-level admission and
-                                                    lossless tests pass on it
+The enqueue FIFO fills to exactly its 32 entries    ``EnqReadyRoom`` is not derived from the
+when both pipes end an admitted packet in every     admission latency (AP-1), so one more
+clock while the enqueue takes none                  stage would overflow it. Assertion
+                                                    ``enq_fifo_no_overflow`` only
 Lint, test and elab took about 13 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 96 top-level and unit tests dominate;
 ten (the whole run with mutants, 19 minutes)        they run side by side on every core
