@@ -535,10 +535,13 @@ is dropped, and so is a second conflict of a        from returning used nodes un
 channel while one waits                             audit (unit test ``bufm``, mark flood).
                                                     No test drops a conflict (cover point
                                                     ``bufm_conflict_dropped``)
-No test holds 32 backlog events of one pipe for     No directed test for it is written yet
-operations in flight, so the 40-entry event buffer  (SV-2)
-is checked only by its assertion
-``bl_held_within_tags``
+``backlog_events_32`` (``make test``, listed       The op queue holds 16 operations and the
+xfail) sees at most 19 operations in flight on      executor a few more, so the 32 that the
+egress pipe 0 and at most 5 queues with a packet    dequeue tracks were not seen in flight.
+that ended during their operation, against the 32   The event buffer shows neither at the
+of SV-2, so the 40-entry event buffer is checked    ports nor in a register, so no test shows
+only by its assertion ``bl_held_within_tags``       how many events it held. Every packet of
+                                                    the test leaves whole and in order
 ``spread_64`` seed 1 in build S carries 98.74 Gb/s  The 8,000-clock window counts the change
 on port 1 against 100 (``make test``, listed        in a port's backlog between its edges,
 xfail). Seeds 2 and 3 carry 99.39 to 100.84, and    and 99 Gb/s leaves a margin of 31
