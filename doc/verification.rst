@@ -535,7 +535,7 @@ is dropped, and so is a second conflict of a        from returning used nodes un
 channel while one waits                             audit (unit test ``bufm``, mark flood).
                                                     No test drops a conflict (cover point
                                                     ``bufm_conflict_dropped``)
-``backlog_events_32`` (``make test``, listed       The op queue holds 16 operations and the
+``backlog_events_32`` (``make test``, listed        The op queue holds 16 operations and the
 xfail) sees at most 19 operations in flight on      executor a few more, so the 32 that the
 egress pipe 0 and at most 5 queues with a packet    dequeue tracks were not seen in flight.
 that ended during their operation, against the 32   The event buffer shows neither at the
