@@ -263,6 +263,10 @@ dwrr_correction_idle        S               The same with a 9,216-byte packet an
                                             quantum. A stays idle for 20,000 clocks and rejoins with
                                             240-byte packets behind a refilled B. Its first run must
                                             be 1 or 8 packets (7 or 14 without the correction)
+dwrr_turn_order             S               ``dwrr_correction_left`` with a check of turn order. A
+                                            turn is served as consecutive services, so every run of
+                                            B between two runs of A must hold a whole turn of B, at
+                                            least 19 packets
 commit_adm_midtraffic       S               Two paused queues past the alpha_log2 -8 threshold. A
                                             Commit in a 320-clock window, in which both pipes end a
                                             packet in every clock, swaps which queue is admitted by
@@ -499,15 +503,15 @@ a charge of 80 bytes (section 5.4, and the          bytes per buffer, which give
 architecture, section 5.1), so the SV-4 figure of   block charges 64 at the port (first turns
 25 packets per service uses 80                      of ``dwrr_correction_left``), and the
                                                     model follows section 5.2
-A service of a class can be issued in the clock     Found by ``dwrr_correction_left`` seed 1
+A service of a class can be issued in the clock     Seen in ``dwrr_correction_left`` seed 1
 after another service took the whole pause room,    with ``+op_trace``: B was handed the
 so it is handed 0 bytes although the class should   23,232-byte room at clock 8196 and took
 be held back (sections 5.3 and 5.5). That queue's   15 packets, A was handed 0 at 8198, A's
 turn then runs between the services of the other    next service took its 2,032-byte packet,
 queue's turn, which is no longer consecutive at     and B's turn ended with 5 packets at 8340.
-the port                                            The port shows B's 20-packet turn as runs
-                                                    of 15 and 5 around A's packet. No test
-                                                    checks turn order, so none fails on it
+the port. ``dwrr_turn_order`` (``make test``,       Not traced further, since the tests see
+listed xfail) sees runs of B of 17 and 14 packets   the scheduler only at its operation
+between runs of A against a turn of at least 19     handshake
 A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
 the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
 during the audit's mark phase                       clocks with at most two in flight

@@ -62,9 +62,12 @@
 #   scrub_race     back-to-back scrub with every link word flipped
 #   dwrr_correction_left   a correction returned after its queue left the
 #                          round, seen in the queue's first turn on rejoining
-#   dwrr_correction_idle   the same for a queue that stays idle, which must
-#                          then pass a turn
+#   dwrr_correction_idle   the same for a queue that stays idle before it
+#                          rejoins
+#   dwrr_turn_order        dwrr_correction_left, and every run of the other
+#                          queue between two runs of A holds a whole turn
 #   commit_adm_midtraffic  admission settings committed between decisions
+#   commit_sch_midtraffic  class weights committed during service
 #   shaper_many_queues     a 1 Gb/s class shaper over eight queues of
 #                          64-byte frames
 #   backlog_events_32      32 backlog events of one pipe held behind
@@ -74,7 +77,7 @@
 # +no_flip to scrub a block without injected errors, and shaper and
 # shaper_many_queues take +short for a window of 10^5 clocks instead of 10^6.
 # The dwrr tests take +op_trace, which prints the operations and responses of
-# the queue under test and the egress order of its port.
+# both queues and the egress order of their port.
 #
 # Build L also takes +loop_fault=N, which breaks its loopback on purpose
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.

@@ -543,10 +543,11 @@
   localparam int unsigned DwrrLengthB   = 1500;
   localparam int unsigned DwrrRejoin    = 40;
   localparam int unsigned DwrrIdle      = 20000;
+  localparam int unsigned DwrrTurnSlack = 240;
 
   tb_dwrr dwrr;
 
-  task automatic run_dwrr_correction(bit idle);
+  task automatic run_dwrr_correction(bit idle, bit check_turns = 0);
     int unsigned qa;
     int unsigned qb;
     int unsigned group;
@@ -560,6 +561,10 @@
     int unsigned expected_runs[$];
     int unsigned first;
     int unsigned second;
+    int unsigned start_b;
+    int unsigned turn_b;
+    int unsigned run_b;
+    int unsigned short_runs;
     int          taken;
     int unsigned rounds;
     tb_pkt       pkts_a[$];
@@ -624,6 +629,7 @@
 
     if (!idle) model.sink_stall_pct = 50;
     from = order_log[0].size();
+    start_b = from;
     pfc_pause = '0;
     model.set_pause('0);
     while (!pkts_a[DwrrSmallPkts].left) @(posedge clk);
@@ -695,6 +701,29 @@
     if (runs.size() < 2)
       model.fail("A did not reach a second turn while B was backlogged");
     foreach (dwrr.trace[i]) $display("  model: %s", dwrr.trace[i]);
+
+    // A turn is served as consecutive services, so a run of B between two
+    // runs of A holds at least one whole turn of B. B's corrections can take
+    // up to one byte per buffer of each packet of a turn from its quantum.
+    if (check_turns) begin
+      turn_b     = (DwrrQuantumB - DwrrTurnSlack) / dwrr.charge_hi[pkts_b[0].id];
+      short_runs = 0;
+      run_b      = 0;
+      for (int i = start_b; i < order_log[0].size(); i++) begin
+        if (order_log[0][i].queue == qb) begin
+          run_b++;
+        end else begin
+          if (run_b != 0 && run_b < turn_b && i > run_b + start_b) begin
+            short_runs++;
+            model.fail($sformatf("B left %0d packets between runs of A at clock %0d, one turn is %0d",
+                                 run_b, order_log[0][i].cycle, turn_b));
+          end
+          run_b = 0;
+        end
+      end
+      $display("[%0d] %0d runs of B between runs of A were shorter than one turn of %0d packets",
+               cycle, short_runs, turn_b);
+    end
     if (op_trace)
       foreach (order_log[0][i])
         $display("  egress %0d: queue 0x%04h pkt %0d len %0d at %0d", i, order_log[0][i].queue,

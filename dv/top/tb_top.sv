@@ -1682,6 +1682,7 @@ module tb_top;
       "shaper":        run_shaper();
       "dwrr_correction_left": run_dwrr_correction(0);
       "dwrr_correction_idle": run_dwrr_correction(1);
+      "dwrr_turn_order": run_dwrr_correction(0, 1);
       "commit_adm_midtraffic": run_commit_adm_midtraffic();
       "commit_sch_midtraffic": run_commit_sch_midtraffic();
       "shaper_many_queues": run_shaper_many_queues();
