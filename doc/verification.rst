@@ -702,8 +702,8 @@ Cover point ``err_lost`` of ``ctm_sch_err`` is      No test raises more schedule
 never hit (``make coverage``)                       of one pipe than its four-entry queue holds
                                                     ahead of the one-per-clock drain
 ``shaper`` with ``+short`` fails: class 1 of port   Not traced. The same class passes over
-0 passes 33,280 wire bytes in 10^5 clocks against   the full 10^6 clocks of ``make perf`` and
-32,552 within 1 % (2.2 % over, seed 1, coverage     ``make coverage``
+0 passes 33,280 wire bytes in 10^5 clocks against   the full 10^6 clocks in ``make coverage``
+32,552 within 1 % (2.2 % over, seed 1, coverage
 build of ``make coverage`` run by hand)
 Two files are below 90 % (``make coverage``):       The tests' packet lengths never look up 13
 ``ctm_qm_charge_table`` with 80.3 % of lines and    of the 64 cell counts of the reciprocal
