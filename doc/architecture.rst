@@ -147,6 +147,12 @@ from the channels with the most free nodes that are not busy, using the previous
 counts. The free bitmap checks every allocation and free and refuses a double free or an
 out-of-range identifier.
 
+The free count is kept as a running total. The takes of a clock and each channel's list
+changes are registered first and added to the total in the next clock, so a take shows
+in ``free_nodes_o`` in the second clock after it. ``ctm_qm`` returns a packet's node
+reservation two clocks after its last take, and ``ctm_adm`` registers both the same
+number of times, so the credits never count a taken node as free.
+
 Each bitmap word holds the used bits and the audit mark bits of 64 nodes and is stored
 with SECDED. A channel's bank has two lanes, each owning one copy of every word, and the
 stored word is the exclusive OR of the two copies, so two read-modify-writes complete per

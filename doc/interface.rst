@@ -1213,7 +1213,7 @@ the next audit sweep has rebuilt it, the following holds for that channel:
 * No node of the channel is allocated. Up to four nodes that had already been checked
   for allocation stay counted in FreeNodes and are allocated after the rebuild.
 * Every other free node of the channel leaves FreeNodes, which falls by that number in
-  the clock after the loss.
+  the second clock after the loss.
 * A free of one of its nodes is checked against the bitmap as usual. An accepted free
   is not added to FreeNodes until the rebuild.
 * Bit ``c`` of StackLost is set.
@@ -1233,7 +1233,7 @@ owning queue is quarantined. The sweep then visits every bitmap word of every ch
 all channels in parallel, while allocation and frees continue. It returns to the free
 lists every node that is allocated in the bitmap, unmarked and not held for allocation,
 and on a lost channel also every node that the bitmap shows free. Each returned node
-adds one to FreeNodes when it is listed, so when the sweep reports done, FreeNodes has
+adds one to FreeNodes once it is listed, so when the sweep reports done, FreeNodes has
 risen by exactly the returned count given to the audit. A sweep therefore leaves
 FreeNodes equal to the nodes of the build minus the nodes that are linked, in flight, or
 held for allocation.

@@ -208,6 +208,17 @@ module ctm_bufm_formal
     end
   end
 
+  // The free count shows the channel counts of the clock before
+  node_count_t listed_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_total_q <= node_count_t'(NumNodes);
+    end else begin
+      listed_total_q <= listed_total;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Tracked node
   // ---------------------------------------------------------------------------
@@ -397,7 +408,7 @@ module ctm_bufm_formal
     !rst_ni || (&chan_listed_ok));
 
   bufm_free_total : assert property (@(posedge clk_i)
-    !rst_ni || (free_nodes == listed_total));
+    !rst_ni || (free_nodes == listed_total_q));
 
   bufm_slots_differ : assert property (@(posedge clk_i)
     !rst_ni || !(&alloc_valid) || (alloc_node[0] != alloc_node[1]));

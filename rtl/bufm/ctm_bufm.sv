@@ -472,20 +472,41 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Free count
   // ---------------------------------------------------------------------------
-  node_count_t free_total_q;
-  node_count_t free_total_d;
-  logic [2:0]  taken;
+  // The take arrives late from the enqueue pipeline, so the take count and
+  // every channel's list change are registered and summed a clock later.
+  // FreeNodes shows a change in the second clock after it.
+  logic        [2:0]                taken;
+  logic        [2:0]                taken_q;
+  logic        [NumChannels-1:0][1:0] gain_q;
+  logic        [NumChannels-1:0]    fail_q;
+  chan_count_t [NumChannels-1:0]    loss_q;
+  node_count_t                      free_total_q;
+  node_count_t                      free_total_d;
 
   assign taken = 3'(alloc_take_i[0]) + 3'(alloc_take_i[1]);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+      gain_q  <= '0;
+      fail_q  <= '0;
+      loss_q  <= '0;
+    end else begin
+      taken_q <= taken;
+      fail_q  <= chan_check_fail;
+      for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+        gain_q[chan] <= 2'(chan_free_keep[chan][0]) + 2'(chan_free_keep[chan][1]) +
+                        2'(chan_sweep_push[chan]);
+        loss_q[chan] <= chan_loss[chan] ? chan_loss_count[chan] : '0;
+      end
+    end
+  end
+
   always_comb begin
-    free_total_d = free_total_q - node_count_t'(taken);
+    free_total_d = free_total_q - node_count_t'(taken_q);
     for (int unsigned chan = 0; chan < NumChannels; chan++) begin
-      free_total_d = free_total_d + node_count_t'(chan_free_keep[chan][0]) +
-                     node_count_t'(chan_free_keep[chan][1]) +
-                     node_count_t'(chan_sweep_push[chan]) -
-                     node_count_t'(chan_check_fail[chan]) -
-                     (chan_loss[chan] ? node_count_t'(chan_loss_count[chan]) : '0);
+      free_total_d = free_total_d + node_count_t'(gain_q[chan]) -
+                     node_count_t'(fail_q[chan]) - node_count_t'(loss_q[chan]);
     end
   end
 
@@ -818,10 +839,27 @@ module ctm_bufm
     end
   end
 
+  // The free count trails the model by one clock
+  node_count_t alloc_seen_q;
+  node_count_t lost_seen_q;
+  node_count_t listed_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_seen_q  <= '0;
+      lost_seen_q   <= '0;
+      listed_seen_q <= node_count_t'(NumNodes);
+    end else begin
+      alloc_seen_q  <= alloc_total_q;
+      lost_seen_q   <= lost_total_q;
+      listed_seen_q <= listed_total;
+    end
+  end
+
   bufm_conservation : assert property (@(posedge clk_i)
-    !rst_ni || (free_total_q + alloc_total_q + lost_total_q == node_count_t'(NumNodes)));
+    !rst_ni || (free_total_q + alloc_seen_q + lost_seen_q == node_count_t'(NumNodes)));
   bufm_free_listed : assert property (@(posedge clk_i)
-    !rst_ni || (free_total_q == listed_total));
+    !rst_ni || (free_total_q == listed_seen_q));
   bufm_alloc_once_0 : assert property (@(posedge clk_i)
     !rst_ni || !(alloc_take_i[0] && owned_q[alloc_node_o[0]]));
   bufm_alloc_once_1 : assert property (@(posedge clk_i)

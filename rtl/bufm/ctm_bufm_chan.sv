@@ -667,7 +667,12 @@ module ctm_bufm_chan
   assign lost_o        = lost_q;
   assign loss_o        = loss;
   assign loss_index_o  = (local_valid && local_double) ? '0 : top_q;
-  assign loss_count_o  = free_count_next - chan_count_t'(ready_count_next);
+  // The pop of this clock cancels out of the loss count, so it is left out to
+  // keep the allocation take off this path
+  assign loss_count_o  = free_count_q + chan_count_t'(free_keep_o[0]) +
+                         chan_count_t'(free_keep_o[1]) + chan_count_t'(sweep_push) -
+                         chan_count_t'(check_fail_o) - chan_count_t'(ready_count_q) -
+                         chan_count_t'(check_done && check_ok);
   assign free_count_o  = free_count_q;
 
   // ---------------------------------------------------------------------------
