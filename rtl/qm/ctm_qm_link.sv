@@ -50,12 +50,10 @@ module ctm_qm_link
   localparam int unsigned PushPorts  = EnqLanes + 1;
   localparam int unsigned PushMaint  = EnqLanes;
   localparam int unsigned QueueDepth = 8;
-  localparam int unsigned FreeWidth  = $clog2(QueueDepth + 1);
   localparam int unsigned CodeWidth  = LinkEntryWidth +
                                        ctm_secded_pkg::parity_width(LinkEntryWidth) + 1;
 
   typedef logic [CodeWidth-1:0] code_t;
-  typedef logic [FreeWidth-1:0] free_t;
 
   // ---------------------------------------------------------------------------
   // Read requests
@@ -98,7 +96,7 @@ module ctm_qm_link
   logic        [NumChannels-1:0]                 bank_fwd_hit;
   link_entry_t [NumChannels-1:0]                 bank_fwd_entry;
   code_t       [NumChannels-1:0]                 bank_code;
-  free_t       [NumChannels-1:0]                 bank_free;
+  logic        [NumChannels-1:0]                 bank_queue_room;
   logic        [NumChannels-1:0][PushPorts-1:0]  bank_push;
   logic        [NumChannels-1:0]                 bank_room;
   logic        [NumChannels-1:0]                 prio_q;
@@ -161,7 +159,7 @@ module ctm_qm_link
     end
 
     assign bank_rd_en[bank] = |bank_grant[bank];
-    assign bank_room[bank]  = active_q && (bank_free[bank] >= free_t'(PushPorts));
+    assign bank_room[bank]  = active_q && bank_queue_room[bank];
 
     // Push ports: two enqueue lanes, then free stack or scrub rewrite
     always_comb begin
@@ -191,7 +189,7 @@ module ctm_qm_link
       .push_valid_i (bank_push[bank]),
       .push_index_i (push_index),
       .push_entry_i (push_entry),
-      .free_o       (bank_free[bank]),
+      .room_o       (bank_queue_room[bank]),
       .rd_en_i      (bank_rd_en[bank]),
       .rd_index_i   (rd_index),
       .fwd_hit_o    (bank_fwd_hit[bank]),

@@ -10,8 +10,7 @@ module ctm_qm_link_bank
   parameter int unsigned PushPorts  = 3,
   parameter int unsigned QueueDepth = 8,
   localparam int unsigned CodeWidth = LinkEntryWidth +
-                                      ctm_secded_pkg::parity_width(LinkEntryWidth) + 1,
-  localparam int unsigned FreeWidth = $clog2(QueueDepth + 1)
+                                      ctm_secded_pkg::parity_width(LinkEntryWidth) + 1
 ) (
   input  logic                              clk_i,
   input  logic                              rst_ni,
@@ -19,7 +18,7 @@ module ctm_qm_link_bank
   input  logic        [PushPorts-1:0]       push_valid_i,
   input  node_index_t [PushPorts-1:0]       push_index_i,
   input  link_entry_t [PushPorts-1:0]       push_entry_i,
-  output logic        [FreeWidth-1:0]       free_o,
+  output logic                              room_o,
 
   input  logic                              rd_en_i,
   input  node_index_t                       rd_index_i,
@@ -70,11 +69,17 @@ module ctm_qm_link_bank
     count_d = position[CountWidth-1:0];
   end
 
+  // Room for a push on every port is kept as a register, so the enqueue ready
+  // does not start from the count and its compare
+  logic room_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      room_q  <= 1'b1;
     end else begin
       count_q <= count_d;
+      room_q  <= ({1'b0, count_d} + PosWidth'(PushPorts)) <= PosWidth'(QueueDepth);
     end
   end
 
@@ -82,7 +87,7 @@ module ctm_qm_link_bank
     queue_q <= queue_d;
   end
 
-  assign free_o = FreeWidth'(QueueDepth) - count_q;
+  assign room_o = room_q;
 
   // ---------------------------------------------------------------------------
   // Forwarding from queued writes, newest wins
@@ -146,6 +151,7 @@ module ctm_qm_link_bank
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(link_bank_no_overflow,
               (int'(count_q) - int'(pop) + $countones(push_valid_i)) <= int'(QueueDepth))
+  `CTM_ASSERT(link_bank_room, room_q == ((int'(count_q) + int'(PushPorts)) <= int'(QueueDepth)))
   `CTM_ASSERT_KNOWN(link_bank_push_known, push_valid_i)
   `CTM_ASSERT_KNOWN(link_bank_rd_known, rd_en_i)
 
