@@ -6,6 +6,8 @@
 ../../rtl/common/ctm_secded_enc.sv
 ../../rtl/common/ctm_secded_dec.sv
 ../../rtl/common/ctm_fifo.sv
+../../rtl/common/ctm_ram_macro_pkg.sv
+../../rtl/common/ctm_ram_tiles.sv
 ../../rtl/common/ctm_ram_1r1w.sv
 ../../rtl/common/ctm_init_sweep.sv
 ../../rtl/bufm/ctm_bufm_bitmap.sv

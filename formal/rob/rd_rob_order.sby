@@ -16,7 +16,7 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I rtl/common rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_rr_arb.sv rtl/rd/ctm_rd_rob.sv rtl/formal/ctm_rd_rob_order.sv --top ctm_rd_rob_order
+read_slang -D SYNTHESIS -I rtl/common rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_ram_macro_pkg.sv rtl/common/ctm_ram_tiles.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_rr_arb.sv rtl/rd/ctm_rd_rob.sv rtl/formal/ctm_rd_rob_order.sv --top ctm_rd_rob_order
 prep -top ctm_rd_rob_order
 
 [files]
@@ -25,6 +25,8 @@ rtl/common/ctm_secded_pkg.sv ../../rtl/common/ctm_secded_pkg.sv
 rtl/common/ctm_secded_enc.sv ../../rtl/common/ctm_secded_enc.sv
 rtl/common/ctm_secded_dec.sv ../../rtl/common/ctm_secded_dec.sv
 rtl/common/ctm_fifo.sv ../../rtl/common/ctm_fifo.sv
+rtl/common/ctm_ram_macro_pkg.sv ../../rtl/common/ctm_ram_macro_pkg.sv
+rtl/common/ctm_ram_tiles.sv ../../rtl/common/ctm_ram_tiles.sv
 rtl/common/ctm_ram_1r1w.sv ../../rtl/common/ctm_ram_1r1w.sv
 rtl/common/ctm_rr_arb.sv ../../rtl/common/ctm_rr_arb.sv
 rtl/rd/ctm_rd_rob.sv ../../rtl/rd/ctm_rd_rob.sv

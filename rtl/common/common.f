@@ -1,5 +1,7 @@
 +incdir+.
 ctm_secded_pkg.sv
+ctm_ram_macro_pkg.sv
+ctm_ram_tiles.sv
 ctm_ram_1r1w.sv
 ctm_ram_1rw.sv
 ctm_init_sweep.sv

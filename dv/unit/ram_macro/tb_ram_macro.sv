@@ -48,16 +48,16 @@ module tb_ram_macro;
 
   initial begin
     failures = 0;
-    check_tiles("wide 16x1024", u_wide.u_dut.g_macro.Kind, u_wide.u_dut.g_macro.Rows,
-                u_wide.u_dut.g_macro.Columns, 0, 1, 23);
-    check_tiles("partial 1000x20", u_partial.u_dut.g_macro.Kind, u_partial.u_dut.g_macro.Rows,
-                u_partial.u_dut.g_macro.Columns, 2, 8, 1);
-    check_tiles("link 32768x120", u_link.u_dut.g_macro.Kind, u_link.u_dut.g_macro.Rows,
-                u_link.u_dut.g_macro.Columns, 2, 256, 2);
-    check_tiles("bank 8192x266", u_bank_s.u_dut.g_macro.Kind, u_bank_s.u_dut.g_macro.Rows,
-                u_bank_s.u_dut.g_macro.Columns, 3, 4, 7);
-    check_tiles("bank 16384x266", u_bank_p.u_dut.g_macro.Kind, u_bank_p.u_dut.g_macro.Rows,
-                u_bank_p.u_dut.g_macro.Columns, 3, 8, 7);
+    check_tiles("wide 16x1024", u_wide.u_dut.g_macro.u_tiles.Kind, u_wide.u_dut.g_macro.u_tiles.Rows,
+                u_wide.u_dut.g_macro.u_tiles.Columns, 0, 1, 23);
+    check_tiles("partial 1000x20", u_partial.u_dut.g_macro.u_tiles.Kind, u_partial.u_dut.g_macro.u_tiles.Rows,
+                u_partial.u_dut.g_macro.u_tiles.Columns, 2, 8, 1);
+    check_tiles("link 32768x120", u_link.u_dut.g_macro.u_tiles.Kind, u_link.u_dut.g_macro.u_tiles.Rows,
+                u_link.u_dut.g_macro.u_tiles.Columns, 2, 256, 2);
+    check_tiles("bank 8192x266", u_bank_s.u_dut.g_macro.u_tiles.Kind, u_bank_s.u_dut.g_macro.u_tiles.Rows,
+                u_bank_s.u_dut.g_macro.u_tiles.Columns, 3, 4, 7);
+    check_tiles("bank 16384x266", u_bank_p.u_dut.g_macro.u_tiles.Kind, u_bank_p.u_dut.g_macro.u_tiles.Rows,
+                u_bank_p.u_dut.g_macro.u_tiles.Columns, 3, 8, 7);
 
     wait (&done);
     for (int unsigned check = 0; check < Checks; check++) begin
