@@ -58,18 +58,21 @@ package ctm_ram_macro_pkg;
   endfunction
 
   function automatic macro_t macro_info(macro_family_e family, int unsigned kind);
-    return (family == FamilyRegfile) ? RegfileMacros[kind] : RamMacros[kind];
+    macro_t macro;
+    macro = '0;
+    for (int unsigned entry = 0; entry < macro_kinds(family); entry++) begin
+      if (entry == kind) begin
+        macro = (family == FamilyRegfile) ? RegfileMacros[entry] : RamMacros[entry];
+      end
+    end
+    return macro;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Tile choice, least total area
   // ---------------------------------------------------------------------------
-  function automatic int unsigned tile_rows(int unsigned depth, macro_t macro);
-    return (depth + macro.depth - 1) / macro.depth;
-  endfunction
-
-  function automatic int unsigned tile_columns(int unsigned width, macro_t macro);
-    return (width + macro.width - 1) / macro.width;
+  function automatic int unsigned tile_count(int unsigned size, int unsigned tile_size);
+    return (size + tile_size - 1) / tile_size;
   endfunction
 
   function automatic int unsigned macro_pick(macro_family_e family, int unsigned depth,
@@ -80,7 +83,7 @@ package ctm_ram_macro_pkg;
       macro_t      macro;
       int unsigned area;
       macro = macro_info(family, kind);
-      area  = tile_rows(depth, macro) * tile_columns(width, macro) * macro.area;
+      area  = tile_count(depth, macro.depth) * tile_count(width, macro.width) * macro.area;
       if (area < best_area) begin
         best      = kind;
         best_area = area;

@@ -28,8 +28,8 @@ module ctm_ram_tiles
   localparam macro_t      Tile          = macro_info(Family, Kind);
   localparam int unsigned TileDepth     = Tile.depth;
   localparam int unsigned TileWidth     = Tile.width;
-  localparam int unsigned Rows          = tile_rows(Depth, Tile);
-  localparam int unsigned Columns       = tile_columns(Width, Tile);
+  localparam int unsigned Rows          = tile_count(Depth, TileDepth);
+  localparam int unsigned Columns       = tile_count(Width, TileWidth);
   localparam int unsigned TileAddrWidth = $clog2(TileDepth);
   localparam int unsigned RowWidth      = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned WideWidth     = Columns * TileWidth;
