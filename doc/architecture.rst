@@ -911,9 +911,10 @@ capacitance and high-fanout nets carry only the buffers that the mapper inserts.
 
 An array of more than 4,096 bits in ``ctm_ram_1r1w`` or ``ctm_ram_1rw`` is tiled from
 platform macros when ``CTM_RAM_MACROS`` is defined. Without it, as in simulation, lint
-and ``make elab``, the wrappers infer the array. The wrapper takes the macro of least
-total area from its own table, places depth in rows and width in columns, enables one
-row per access and ties unused data bits to zero. A register holds the row of the last
+and ``make elab``, the wrappers infer the array. The macro tables and the choice of the
+macro of least total area are kept in ``ctm_ram_macro_pkg``, one table per wrapper, and
+both wrappers tile through ``ctm_ram_tiles``. It places depth in rows and width in
+columns, enables one row per access and ties unused data bits to zero. A register holds the row of the last
 read and selects the output, so the read data holds between reads as in the inferred
 array. The macros are the following:
 

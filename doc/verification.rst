@@ -550,10 +550,9 @@ clock) has not had an independent review            ``adm`` and the top-level ad
 Lint, test and elab took about 13 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 96 top-level and unit tests dominate;
 ten (the whole run with mutants, 19 minutes)        they run side by side on every core
-The multi-push event queues of several units, the   One common module or function should
-free-node manager's mark queue, and the macro       serve each; they are not merged in this
-choice of the two RAM wrappers are written more     release
-than once
+The multi-push event queues of several units and    One common module or function should
+the free-node manager's mark queue are written      serve each; they are not merged in this
+more than once                                      release
 ``make format`` flags 78 of 89 RTL files            Verible cannot align parameters, typedefs
                                                     and declarations of several names in a
                                                     module body, and it pads packed
