@@ -1026,10 +1026,37 @@ alone and assumes one standard load on each output, so it buffers neither the 5 
 inputs, which a tiled RAM of 32 rows puts on one net 32 times or more, nor a net that
 fans out inside the next unit. Those nets reach slews of several nanoseconds, which
 layout buffering is expected to remove, and no layout has run yet. Of the paths traced,
-one fails on logic depth alone, from the link bank counts of ``ctm_qm`` to the free node
+one failed on logic depth alone, from the link bank counts of ``ctm_qm`` to the free node
 total of ``ctm_bufm``. The known issues of the verification plan list the worst path of
 every unit, with its cause where it was traced.
-=======
+
+13.3 Timing Changes
+-------------------
+
+The paths changed in the RTL since the figures above are given in the following table.
+They have not been re-timed by ``make synth``. Each was checked by a unit run instead,
+which synthesizes the named modules with the flow settings of ``syn/`` and times them
+after ``repair_design`` with the same constraints. The figures of both runs are setup
+slack at the slow corner.
+
+=================================  ==================================  ====================  =========  =========
+Path                               Change                              Unit run              Before     After
+=================================  ==================================  ====================  =========  =========
+Link bank count to the bank write  Room for three pushes is a          ``ctm_qm_enq`` and    120 ps     543 ps
+queue (``ctm_qm_link_bank``)       register per bank, so the enqueue   ``ctm_qm_link``,
+                                   ready starts at a flop              build S
+Link bank count to the free node   Take count and channel list         Free total stage,     none       1,487 ps
+total (``ctm_bufm``)               changes are registered and added    build D widths
+                                   a clock later
+=================================  ==================================  ====================  =========  =========
+
+The before figures are from ``02fe63e`` and the after figures from ``2fb3bf5``. The first
+unit run leaves out the rest of ``ctm_qm`` and the free-node manager, so its before figure
+is above the full-design one. Before the change the adding stage had no registered
+inputs and no figure of its own. The later free count is matched by the node
+reservation returns (section 4), and the loss count of a channel no longer depends on
+the take.
+
 14. Registers and Counters
 ==========================
 

@@ -500,8 +500,14 @@ link request stage ``s1_entry_q``, -22,340 ps (D)   reads of the 256-row link RA
 ``ctm_qm`` dequeue: ``u_sch`` operation FIFO read   Not traced. The path crosses from
 pointer to ``u_lookup.f1_commit_inc_q``, -19,331    ``ctm_sch`` and passes the 32-row count
 ps (S)                                              RAMs
-``ctm_qm`` link: bank count ``count_q`` to the      A net of 113 loads with an 825 ps slew
-bank write queue ``queue_q``, -113 ps (PnR)
+``ctm_qm`` link: bank count ``count_q`` to the      A net of 113 loads with an 825 ps slew.
+bank write queue ``queue_q``, -113 ps (PnR).        The enqueue ready now starts at a room
+Fixed in the RTL, not re-timed by ``make synth``    flag registered in each bank. A unit run
+                                                    of ``ctm_qm_enq`` with ``ctm_qm_link``
+                                                    (build S, after ``repair_design``) has
+                                                    543 ps of slack from that flag to the
+                                                    bank queue on ``2fb3bf5``, and 120 ps
+                                                    from ``count_q`` on ``02fe63e``
 ``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   Not traced. The queue number addresses
 the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
 -12,132 ps (D)
@@ -515,7 +521,13 @@ the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
 (S), -799 ps (D), -758 ps (PnR)                     after it takes 0.43 ns
 ``ctm_bufm``: ``u_qm.u_link`` bank count to         Logic depth: link acceptance, enqueue, the
 ``free_nodes_o``, -225 ps (S), -253 ps (PnR), -326  channel counts and the free total adder in
-ps (D)                                              one clock, about 60 cells with no slow net
+ps (D). Fixed in the RTL, not re-timed by           one clock, about 60 cells with no slow net.
+``make synth``                                      The take count and the channel changes
+                                                    are now registered and added a clock
+                                                    later. The adding stage alone has
+                                                    1,487 ps of slack at build D widths
+                                                    (unit run on ``2fb3bf5``, after
+                                                    ``repair_design``)
 ``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
 bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
 (PnR)                                               encoding fit
