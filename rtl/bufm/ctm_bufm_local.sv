@@ -61,8 +61,20 @@ module ctm_bufm_local
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
+  // Writes are registered, so the check code and the fanout to the macro rows
+  // get a clock of their own. A pop in the next clock reads the entry still
+  // being written, so it takes the word from the write register instead.
   code_t push_code;
+  code_t ram_code;
   code_t pop_code;
+  addr_t pop_addr;
+  logic  push_q;
+  addr_t push_addr_q;
+  code_t push_code_q;
+  logic  bypass_q;
+  code_t bypass_code_q;
+
+  assign pop_addr = addr_t'(count_q - count_t'(1));
 
   ctm_secded_enc #(
     .DataWidth (NodeIndexWidth)
@@ -71,18 +83,42 @@ module ctm_bufm_local
     .code_o (push_code)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q   <= 1'b0;
+      bypass_q <= 1'b0;
+    end else begin
+      push_q <= push_i;
+      if (pop_i) begin
+        bypass_q <= push_q && (pop_addr == push_addr_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      push_addr_q <= addr_t'(count_q);
+      push_code_q <= push_code;
+    end
+    if (pop_i) begin
+      bypass_code_q <= push_code_q;
+    end
+  end
+
   ctm_ram_1r1w #(
     .Depth (Depth),
     .Width (CodeWidth)
   ) u_ram (
     .clk_i     (clk_i),
-    .wr_en_i   (push_i),
-    .wr_addr_i (addr_t'(count_q)),
-    .wr_data_i (push_code),
+    .wr_en_i   (push_q),
+    .wr_addr_i (push_addr_q),
+    .wr_data_i (push_code_q),
     .rd_en_i   (pop_i),
-    .rd_addr_i (addr_t'(count_q - count_t'(1))),
-    .rd_data_o (pop_code)
+    .rd_addr_i (pop_addr),
+    .rd_data_o (ram_code)
   );
+
+  assign pop_code = bypass_q ? bypass_code_q : ram_code;
 
   ctm_secded_dec #(
     .DataWidth (NodeIndexWidth)
@@ -102,5 +138,7 @@ module ctm_bufm_local
   `CTM_ASSERT(local_pop_some, pop_i |-> (count_q != '0))
   `CTM_ASSERT(local_one_way, !(push_i && pop_i))
   `CTM_ASSERT(local_count_bound, count_q <= count_t'(Depth))
+  `CTM_ASSERT(local_bypass_top, (pop_i && push_q) |-> (pop_addr == push_addr_q))
+  `CTM_COVER(local_pop_after_push, pop_i && push_q)
 
 endmodule
