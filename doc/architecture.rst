@@ -1048,14 +1048,21 @@ queue (``ctm_qm_link_bank``)       register per bank, so the enqueue   ``ctm_qm_
 Link bank count to the free node   Take count and channel list         Free total stage,     none       1,487 ps
 total (``ctm_bufm``)               changes are registered and added    build D widths
                                    a clock later
+Free input to the on-chip stack    Stack writes are registered, and a  ``ctm_bufm_chan``,    -439 ps    2,271 ps
+macros (``ctm_bufm_local``)        pop in the next clock takes the     build D
+                                   word from the write register
 =================================  ==================================  ====================  =========  =========
 
-The before figures are from ``02fe63e`` and the after figures from ``2fb3bf5``. The first
-unit run leaves out the rest of ``ctm_qm`` and the free-node manager, so its before figure
-is above the full-design one. Before the change the adding stage had no registered
-inputs and no figure of its own. The later free count is matched by the node
-reservation returns (section 4), and the loss count of a channel no longer depends on
-the take.
+The before figures are from ``02fe63e`` (``2fb3bf5`` for the stack) and the after figures
+from ``2fb3bf5`` (``035bf37`` for the stack). The first unit run leaves out the rest of
+``ctm_qm`` and the free-node manager, so its before figure is above the full-design one.
+Before the change the adding stage had no registered inputs and no figure of its own.
+The later free count is matched by the node reservation returns (section 4), and the
+loss count of a channel no longer depends on the take. In the ``ctm_bufm_chan`` run the
+allocation pop arrives 1,653 ps into the clock, as in the failing full-design path, and
+the other inputs a fifth of the period in. After the change the worst path of the
+channel has 290 ps of slack, to an output, and the pop reaches the free count with
+486 ps to spare.
 
 14. Registers and Counters
 ==========================
