@@ -141,7 +141,8 @@ place when the packet retires.
 to 2,048 identifiers with SECDED (every node of a channel in build S), an overflow stack
 threaded through the ``next`` fields of free link entries, and a fresh-node watermark, so
 reset needs no list walk. The cache spills to and refills from the on-chip stack in
-every channel at once, one node per clock each. Link memory takes one stack request per
+every channel at once, one node per clock each. A stack write is registered before it
+reaches the RAM, and a pop in the next clock takes the word from that register. Link memory takes one stack request per
 clock for all channels, so it is used only past the on-chip stack. Each clock it offers two nodes in different channels, taken
 from the channels with the most free nodes that are not busy, using the previous clock's
 counts. The free bitmap checks every allocation and free and refuses a double free or an
