@@ -484,6 +484,9 @@ queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No layout run (``make pnr``)                        Not built
+``make synth`` on ``02fe63e`` stopped in build S,   Not traced. The ABC process ended with a
+mapping ``ctm_ras`` (ABC status B)                  segmentation fault after 57 minutes. The
+                                                    run on ``9eb79c3`` mapped the same unit
 Setup fails at the slow corner before layout        Synthesis leaves nets to macro pins and
 (``make synth``): worst slack -26,350 ps in build   nets that cross a kept unit boundary
 D, -22,181 ps in S and -1,466 ps in PnR, with       unbuffered, and most failing endpoints are
