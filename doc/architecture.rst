@@ -1036,34 +1036,37 @@ every unit, with its cause where it was traced.
 
 The paths changed in the RTL since the figures above are given in the following table.
 They have not been re-timed by ``make synth``. Each was checked by a unit run instead,
-which synthesizes the named modules with the flow settings of ``syn/`` and times them
-after ``repair_design`` with the same constraints. The figures of both runs are setup
-slack at the slow corner.
+which synthesizes the named modules with the flow settings of ``syn/``, buffers the
+netlist with ``repair_design -buffer_gain 4.0`` and times it with the same constraints.
+A figure is the worst setup slack of the whole unit run at the slow corner, with the
+number of failing endpoints where there are any.
 
-=================================  ==================================  ====================  =========  =========
-Path                               Change                              Unit run              Before     After
-=================================  ==================================  ====================  =========  =========
-Link bank count to the bank write  Room for three pushes is a          ``ctm_qm_enq`` and    120 ps     543 ps
-queue (``ctm_qm_link_bank``)       register per bank, so the enqueue   ``ctm_qm_link``,
+=================================  ==================================  ====================  =============  =========
+Path                               Change                              Unit run              Before         After
+=================================  ==================================  ====================  =============  =========
+Link bank count to the bank write  Room for three pushes is a          ``ctm_qm_enq`` and    -70 ps (1,844  107 ps
+queue (``ctm_qm_link_bank``)       register per bank, so the enqueue   ``ctm_qm_link``,      endpoints)
                                    ready starts at a flop              build S
-Link bank count to the free node   Take count and channel list         Free total stage,     none       1,487 ps
+Same, build D                      Same                                The same, build D     not run        162 ps
+Link bank count to the free node   Take count and channel list         Free total stage,     none           1,393 ps
 total (``ctm_bufm``)               changes are registered and added    build D widths
                                    a clock later
-Free input to the on-chip stack    Stack writes are registered, and a  ``ctm_bufm_chan``,    -439 ps    2,271 ps
+Free input to the on-chip stack    Stack writes are registered, and a  ``ctm_bufm_chan``,    102 ps         209 ps
 macros (``ctm_bufm_local``)        pop in the next clock takes the     build D
                                    word from the write register
-=================================  ==================================  ====================  =========  =========
+=================================  ==================================  ====================  =============  =========
 
 The before figures are from ``02fe63e`` (``2fb3bf5`` for the stack) and the after figures
-from ``2fb3bf5`` (``035bf37`` for the stack). The first unit run leaves out the rest of
-``ctm_qm`` and the free-node manager, so its before figure is above the full-design one.
-Before the change the adding stage had no registered inputs and no figure of its own.
-The later free count is matched by the node reservation returns (section 4), and the
-loss count of a channel no longer depends on the take. In the ``ctm_bufm_chan`` run the
+from ``2fb3bf5`` (``035bf37`` for the stack and the build D link). Before the change the
+adding stage of the free count had no registered inputs and no figure of its own. The
+later free count is matched by the node reservation returns (section 4), and the loss
+count of a channel no longer depends on the take. In the ``ctm_bufm_chan`` run the
 allocation pop arrives 1,653 ps into the clock, as in the failing full-design path, and
-the other inputs a fifth of the period in. After the change the worst path of the
-channel has 290 ps of slack, to an output, and the pop reaches the free count with
-486 ps to spare.
+every other input a fifth of the period in.
+
+Plain ``repair_design``, as ``syn/repair.tcl`` runs it, inserted no buffers in these unit
+runs and left nets of up to 516 macro pins unbuffered. Timed that way, the build D link
+run fails by up to 11.8 ns and the channel run by 439 ps, on such nets alone.
 
 14. Registers and Counters
 ==========================

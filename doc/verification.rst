@@ -507,10 +507,10 @@ ps (S)                                              RAMs
 bank write queue ``queue_q``, -113 ps (PnR).        The enqueue ready now starts at a room
 Fixed in the RTL, not re-timed by ``make synth``    flag registered in each bank. A unit run
                                                     of ``ctm_qm_enq`` with ``ctm_qm_link``
-                                                    (build S, after ``repair_design``) has
-                                                    543 ps of slack from that flag to the
-                                                    bank queue on ``2fb3bf5``, and 120 ps
-                                                    from ``count_q`` on ``02fe63e``
+                                                    (build S, architecture section 13.3)
+                                                    has a worst slack of 107 ps on
+                                                    ``2fb3bf5``, against -70 ps on
+                                                    ``02fe63e``
 ``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   Not traced. The queue number addresses
 the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
 -12,132 ps (D)
@@ -528,9 +528,9 @@ ps (D). Fixed in the RTL, not re-timed by           one clock, about 60 cells wi
 ``make synth``                                      The take count and the channel changes
                                                     are now registered and added a clock
                                                     later. The adding stage alone has
-                                                    1,487 ps of slack at build D widths
-                                                    (unit run on ``2fb3bf5``, after
-                                                    ``repair_design``)
+                                                    1,393 ps of slack at build D widths
+                                                    (unit run on ``2fb3bf5``, architecture
+                                                    section 13.3)
 ``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
 bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
 (PnR)                                               encoding fit
