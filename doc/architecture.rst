@@ -1066,7 +1066,23 @@ every other input a fifth of the period in.
 
 Plain ``repair_design``, as ``syn/repair.tcl`` runs it, inserted no buffers in these unit
 runs and left nets of up to 516 macro pins unbuffered. Timed that way, the build D link
-run fails by up to 11.8 ns and the channel run by 439 ps, on such nets alone.
+run fails by up to 11.8 ns and the channel run by 439 ps, on such nets alone. The
+``make synth`` run of build D on ``02fe63e`` shows the same. Its repair resized 3,997
+cells and inserted no buffer, and its figure after buffering (-12,097 ps) comes mostly
+from macro address and data nets of ``ctm_qm`` and ``ctm_adm``.
+
+Unit runs of the build D units that were not changed are given in the following table,
+with the same buffering, on ``035bf37``.
+
+=================  ===================  ====================================================
+Unit run           Worst slack          Note
+=================  ===================  ====================================================
+``ctm_adm``        182 ps               -7,996 ps with plain ``repair_design``
+``ctm_ing``        188 ps               -130 ps with plain ``repair_design``
+``ctm_qm_tail``    1,007 ps             From registers. The paths from the queue number
+                                        inputs fail, because the input nets of up to 771
+                                        macro pins are not buffered in the unit run
+=================  ===================  ====================================================
 
 14. Registers and Counters
 ==========================

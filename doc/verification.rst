@@ -492,12 +492,21 @@ Setup fails at the slow corner before layout        Synthesis leaves nets to mac
 D, -22,181 ps in S and -1,466 ps in PnR, with       unbuffered, and most failing endpoints are
 366,251, 190,313 and 24,644 failing endpoints       macro inputs. The rows below give the
                                                     worst path of each unit
+The timing after ``repair_design`` in               ``syn/repair.tcl`` runs plain
+``make synth`` leaves macro nets unbuffered: build  ``repair_design``, which resized 3,997
+D on ``02fe63e`` gives -26,348 ps before and        cells and inserted no buffer. The unit
+-12,097 ps after it, with 278,934 failing           runs of architecture section 13.3 buffer
+endpoints                                           with ``-buffer_gain 4.0``
 ``ctm_qm`` tail state: ``u_tail.u_state`` write     Not traced. The write code of
 stage (``wr_err_addr_o`` register) to the data      ``ctm_ram_2r2w_lvt`` feeds four banks of
 macros' ``wdata_in``, -22,181 ps (S)                two 32-row copies each
-``ctm_qm`` tail state:                              Not traced. The register selects the write
-``u_tail.u_state.init_busy_q`` to the data macros'  index and code of every bank, copy and row
-``waddr_in``, -26,350 ps (D)                        of ``ctm_ram_2r2w_lvt``
+``ctm_qm`` tail state:                              The register selects the write index and
+``u_tail.u_state.init_busy_q`` to the data macros'  code of every bank, copy and row of
+``waddr_in``, -26,350 ps (D), and -12,097 ps after  ``ctm_ram_2r2w_lvt``. That repair inserted
+``repair_design`` in ``make synth`` on ``02fe63e``  no buffers. A unit run of ``ctm_qm_tail``
+                                                    in build D with gain buffering meets
+                                                    timing from every register, with 1,007 ps
+                                                    (architecture section 13.3)
 ``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    Not traced. The request selects among
 link request stage ``s1_entry_q``, -22,340 ps (D)   reads of the 256-row link RAMs of build D
 ``ctm_qm`` dequeue: ``u_sch`` operation FIFO read   Not traced. The path crosses from
@@ -511,9 +520,11 @@ Fixed in the RTL, not re-timed by ``make synth``    flag registered in each bank
                                                     has a worst slack of 107 ps on
                                                     ``2fb3bf5``, against -70 ps on
                                                     ``02fe63e``
-``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   Not traced. The queue number addresses
-the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
--12,132 ps (D)
+``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   The queue number addresses 32-row tiled
+the reader copies' ``raddr_in``, -12,132 ps (S),    RAMs, and that repair inserted no buffers.
+-12,132 ps (D). After ``repair_design`` in          A unit run of ``ctm_adm`` in build D with
+``make synth`` on ``02fe63e`` (D), the sweep's      gain buffering has 182 ps (architecture
+busy flag to the owner RAM ``waddr_in``, -7,996 ps  section 13.3)
 ``ctm_sch``: ``b_push_class`` to the quantum RAM    In PnR one net of 21 loads into the
 ``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  arbiter has a 1.2 ns slew. S is not traced
 -5,471 ps (D), -654 ps (PnR)
@@ -521,7 +532,10 @@ the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
 -2,508 ps (S), -2,517 ps (D)
 ``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)
 (``stg_rd_line_o``) to ``rd_hit_data_q``, -785 ps   across the unit boundary, and the logic
-(S), -799 ps (D), -758 ps (PnR)                     after it takes 0.43 ns
+(S), -799 ps (D), -758 ps (PnR). In build D on      after it takes 0.43 ns. A unit run of
+``02fe63e`` it meets timing after                   ``ctm_ing`` in build D with gain buffering
+``repair_design``, and the worst path of the unit   has 188 ps
+is -111 ps, into the staging macros' ``waddr_in``
 ``ctm_bufm``: ``u_qm.u_link`` bank count to         Logic depth: link acceptance, enqueue, the
 ``free_nodes_o``, -225 ps (S), -253 ps (PnR), -326  channel counts and the free total adder in
 ps (D). Fixed in the RTL, not re-timed by           one clock, about 60 cells with no slow net.
@@ -531,6 +545,11 @@ ps (D). Fixed in the RTL, not re-timed by           one clock, about 60 cells wi
                                                     1,393 ps of slack at build D widths
                                                     (unit run on ``2fb3bf5``, architecture
                                                     section 13.3)
+``ctm_bufm``: one channel's on-chip stack count     Logic depth: the stack requests of 16
+(``u_local.count_o``) to another channel's          channels pass a round-robin chain of 16
+``cache_count_q``, -123 ps (D) after                steps, and the granted channel updates its
+``repair_design`` in ``make synth`` on ``02fe63e``  cache count in the same clock. Not changed
+                                                    and not re-timed with gain buffering
 ``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
 bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
 (PnR)                                               encoding fit
