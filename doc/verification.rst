@@ -544,8 +544,13 @@ macros' ``wdata_in``, -22,181 ps (S)                two 32-row copies each
                                                     in build D with gain buffering meets
                                                     timing from every register, with 1,007 ps
                                                     (architecture section 13.3)
-``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    Not traced. The request selects among
-link request stage ``s1_entry_q``, -22,340 ps (D)   reads of the 256-row link RAMs of build D
+``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    The request selects among reads of the
+link request stage ``s1_entry_q``, -22,340 ps (D).  256-row link RAMs of build D, whose
+After ``repair_design`` in ``make synth`` on        address nets reach 516 macro pins and were
+``02fe63e``, ``u_ras.scrub_req_node_o`` to the      not buffered. A unit run of ``ctm_qm_enq``
+same stage, -11,765 ps, with 154,218 failing        with ``ctm_qm_link`` in build D with gain
+endpoints in the link                               buffering has 162 ps (architecture section
+                                                    13.3)
 ``ctm_qm`` dequeue: ``u_sch`` operation FIFO read   Not traced. The path crosses from
 pointer to ``u_lookup.f1_commit_inc_q``, -19,331    ``ctm_sch`` and passes the 32-row count
 ps (S)                                              RAMs
