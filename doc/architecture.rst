@@ -141,11 +141,18 @@ place when the packet retires.
 to 2,048 identifiers with SECDED (every node of a channel in build S), an overflow stack
 threaded through the ``next`` fields of free link entries, and a fresh-node watermark, so
 reset needs no list walk. The cache spills to and refills from the on-chip stack in
-every channel at once, one node per clock each. Link memory takes one stack request per
+every channel at once, one node per clock each. A stack write is registered before it
+reaches the RAM, and a pop in the next clock takes the word from that register. Link memory takes one stack request per
 clock for all channels, so it is used only past the on-chip stack. Each clock it offers two nodes in different channels, taken
 from the channels with the most free nodes that are not busy, using the previous clock's
 counts. The free bitmap checks every allocation and free and refuses a double free or an
 out-of-range identifier.
+
+The free count is kept as a running total. The takes of a clock and each channel's list
+changes are registered first and added to the total in the next clock, so a take shows
+in ``free_nodes_o`` in the second clock after it. ``ctm_qm`` returns a packet's node
+reservation two clocks after its last take, and ``ctm_adm`` registers both the same
+number of times, so the credits never count a taken node as free.
 
 Each bitmap word holds the used bits and the audit mark bits of 64 nodes and is stored
 with SECDED. A channel's bank has two lanes, each owning one copy of every word, and the
@@ -923,9 +930,10 @@ capacitance and high-fanout nets carry only the buffers that the mapper inserts.
 
 An array of more than 4,096 bits in ``ctm_ram_1r1w`` or ``ctm_ram_1rw`` is tiled from
 platform macros when ``CTM_RAM_MACROS`` is defined. Without it, as in simulation, lint
-and ``make elab``, the wrappers infer the array. The wrapper takes the macro of least
-total area from its own table, places depth in rows and width in columns, enables one
-row per access and ties unused data bits to zero. A register holds the row of the last
+and ``make elab``, the wrappers infer the array. The macro tables and the choice of the
+macro of least total area are kept in ``ctm_ram_macro_pkg``, one table per wrapper, and
+both wrappers tile through ``ctm_ram_tiles``. It places depth in rows and width in
+columns, enables one row per access and ties unused data bits to zero. A register holds the row of the last
 read and selects the output, so the read data holds between reads as in the inferred
 array. The macros are the following:
 
@@ -1037,10 +1045,63 @@ alone and assumes one standard load on each output, so it buffers neither the 5 
 inputs, which a tiled RAM of 32 rows puts on one net 32 times or more, nor a net that
 fans out inside the next unit. Those nets reach slews of several nanoseconds, which
 layout buffering is expected to remove, and no layout has run yet. Of the paths traced,
-one fails on logic depth alone, from the link bank counts of ``ctm_qm`` to the free node
+one failed on logic depth alone, from the link bank counts of ``ctm_qm`` to the free node
 total of ``ctm_bufm``. The known issues of the verification plan list the worst path of
 every unit, with its cause where it was traced.
-=======
+
+13.3 Timing Changes
+-------------------
+
+The paths changed in the RTL since the figures above are given in the following table.
+They have not been re-timed by ``make synth``. Each was checked by a unit run instead,
+which synthesizes the named modules with the flow settings of ``syn/``, buffers the
+netlist with ``repair_design -buffer_gain 4.0`` and times it with the same constraints.
+A figure is the worst setup slack of the whole unit run at the slow corner, with the
+number of failing endpoints where there are any.
+
+=================================  ==================================  ====================  =============  =========
+Path                               Change                              Unit run              Before         After
+=================================  ==================================  ====================  =============  =========
+Link bank count to the bank write  Room for three pushes is a          ``ctm_qm_enq`` and    -70 ps (1,844  107 ps
+queue (``ctm_qm_link_bank``)       register per bank, so the enqueue   ``ctm_qm_link``,      endpoints)
+                                   ready starts at a flop              build S
+Same, build D                      Same                                The same, build D     not run        162 ps
+Link bank count to the free node   Take count and channel list         Free total stage,     none           1,393 ps
+total (``ctm_bufm``)               changes are registered and added    build D widths
+                                   a clock later
+Free input to the on-chip stack    Stack writes are registered, and a  ``ctm_bufm_chan``,    102 ps         209 ps
+macros (``ctm_bufm_local``)        pop in the next clock takes the     build D
+                                   word from the write register
+=================================  ==================================  ====================  =============  =========
+
+The before figures are from ``02fe63e`` (``2fb3bf5`` for the stack) and the after figures
+from ``2fb3bf5`` (``035bf37`` for the stack and the build D link). Before the change the
+adding stage of the free count had no registered inputs and no figure of its own. The
+later free count is matched by the node reservation returns (section 4), and the loss
+count of a channel no longer depends on the take. In the ``ctm_bufm_chan`` run the
+allocation pop arrives 1,653 ps into the clock, as in the failing full-design path, and
+every other input a fifth of the period in.
+
+Plain ``repair_design``, as ``syn/repair.tcl`` runs it, inserted no buffers in these unit
+runs and left nets of up to 516 macro pins unbuffered. Timed that way, the build D link
+run fails by up to 11.8 ns and the channel run by 439 ps, on such nets alone. The
+``make synth`` run of build D on ``02fe63e`` shows the same. Its repair resized 3,997
+cells and inserted no buffer, and its figure after buffering (-12,097 ps) comes mostly
+from macro address and data nets of ``ctm_qm`` and ``ctm_adm``.
+
+Unit runs of the build D units that were not changed are given in the following table,
+with the same buffering, on ``035bf37``.
+
+=================  ===================  ====================================================
+Unit run           Worst slack          Note
+=================  ===================  ====================================================
+``ctm_adm``        182 ps               -7,996 ps with plain ``repair_design``
+``ctm_ing``        188 ps               -130 ps with plain ``repair_design``
+``ctm_qm_tail``    1,007 ps             From registers. The paths from the queue number
+                                        inputs fail, because the input nets of up to 771
+                                        macro pins are not buffered in the unit run
+=================  ===================  ====================================================
+
 14. Registers and Counters
 ==========================
 

@@ -639,27 +639,52 @@ queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No layout run (``make pnr``)                        Not built
+``make synth`` on ``02fe63e`` stopped in build S,   Not traced. The ABC process ended with a
+mapping ``ctm_ras`` (ABC status B)                  segmentation fault after 57 minutes. The
+                                                    run on ``9eb79c3`` mapped the same unit
 Setup fails at the slow corner before layout        Synthesis leaves nets to macro pins and
 (``make synth``): worst slack -26,350 ps in build   nets that cross a kept unit boundary
 D, -22,181 ps in S and -1,466 ps in PnR, with       unbuffered, and most failing endpoints are
 366,251, 190,313 and 24,644 failing endpoints       macro inputs. The rows below give the
                                                     worst path of each unit
+The timing after ``repair_design`` in               ``syn/repair.tcl`` runs plain
+``make synth`` leaves macro nets unbuffered: build  ``repair_design``, which resized 3,997
+D on ``02fe63e`` gives -26,348 ps before and        cells and inserted no buffer. The unit
+-12,097 ps after it, with 278,934 failing           runs of architecture section 13.3 buffer
+endpoints                                           with ``-buffer_gain 4.0``
 ``ctm_qm`` tail state: ``u_tail.u_state`` write     Not traced. The write code of
 stage (``wr_err_addr_o`` register) to the data      ``ctm_ram_2r2w_lvt`` feeds four banks of
 macros' ``wdata_in``, -22,181 ps (S)                two 32-row copies each
-``ctm_qm`` tail state:                              Not traced. The register selects the write
-``u_tail.u_state.init_busy_q`` to the data macros'  index and code of every bank, copy and row
-``waddr_in``, -26,350 ps (D)                        of ``ctm_ram_2r2w_lvt``
-``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    Not traced. The request selects among
-link request stage ``s1_entry_q``, -22,340 ps (D)   reads of the 256-row link RAMs of build D
+``ctm_qm`` tail state:                              The register selects the write index and
+``u_tail.u_state.init_busy_q`` to the data macros'  code of every bank, copy and row of
+``waddr_in``, -26,350 ps (D), and -12,097 ps after  ``ctm_ram_2r2w_lvt``. That repair inserted
+``repair_design`` in ``make synth`` on ``02fe63e``  no buffers. A unit run of ``ctm_qm_tail``
+                                                    in build D with gain buffering meets
+                                                    timing from every register, with 1,007 ps
+                                                    (architecture section 13.3)
+``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    The request selects among reads of the
+link request stage ``s1_entry_q``, -22,340 ps (D).  256-row link RAMs of build D, whose
+After ``repair_design`` in ``make synth`` on        address nets reach 516 macro pins and were
+``02fe63e``, ``u_ras.scrub_req_node_o`` to the      not buffered. A unit run of ``ctm_qm_enq``
+same stage, -11,765 ps, with 154,218 failing        with ``ctm_qm_link`` in build D with gain
+endpoints in the link                               buffering has 162 ps (architecture section
+                                                    13.3)
 ``ctm_qm`` dequeue: ``u_sch`` operation FIFO read   Not traced. The path crosses from
 pointer to ``u_lookup.f1_commit_inc_q``, -19,331    ``ctm_sch`` and passes the 32-row count
 ps (S)                                              RAMs
-``ctm_qm`` link: bank count ``count_q`` to the      A net of 113 loads with an 825 ps slew
-bank write queue ``queue_q``, -113 ps (PnR)
-``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   Not traced. The queue number addresses
-the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
--12,132 ps (D)
+``ctm_qm`` link: bank count ``count_q`` to the      A net of 113 loads with an 825 ps slew.
+bank write queue ``queue_q``, -113 ps (PnR).        The enqueue ready now starts at a room
+Fixed in the RTL, not re-timed by ``make synth``    flag registered in each bank. A unit run
+                                                    of ``ctm_qm_enq`` with ``ctm_qm_link``
+                                                    (build S, architecture section 13.3)
+                                                    has a worst slack of 107 ps on
+                                                    ``2fb3bf5``, against -70 ps on
+                                                    ``02fe63e``
+``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   The queue number addresses 32-row tiled
+the reader copies' ``raddr_in``, -12,132 ps (S),    RAMs, and that repair inserted no buffers.
+-12,132 ps (D). After ``repair_design`` in          A unit run of ``ctm_adm`` in build D with
+``make synth`` on ``02fe63e`` (D), the sweep's      gain buffering has 182 ps (architecture
+busy flag to the owner RAM ``waddr_in``, -7,996 ps  section 13.3)
 ``ctm_sch``: ``b_push_class`` to the quantum RAM    In PnR one net of 21 loads into the
 ``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  arbiter has a 1.2 ns slew. S is not traced
 -5,471 ps (D), -654 ps (PnR)
@@ -667,10 +692,24 @@ the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
 -2,508 ps (S), -2,517 ps (D)
 ``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)
 (``stg_rd_line_o``) to ``rd_hit_data_q``, -785 ps   across the unit boundary, and the logic
-(S), -799 ps (D), -758 ps (PnR)                     after it takes 0.43 ns
+(S), -799 ps (D), -758 ps (PnR). In build D on      after it takes 0.43 ns. A unit run of
+``02fe63e`` it meets timing after                   ``ctm_ing`` in build D with gain buffering
+``repair_design``, and the worst path of the unit   has 188 ps
+is -111 ps, into the staging macros' ``waddr_in``
 ``ctm_bufm``: ``u_qm.u_link`` bank count to         Logic depth: link acceptance, enqueue, the
 ``free_nodes_o``, -225 ps (S), -253 ps (PnR), -326  channel counts and the free total adder in
-ps (D)                                              one clock, about 60 cells with no slow net
+ps (D). Fixed in the RTL, not re-timed by           one clock, about 60 cells with no slow net.
+``make synth``                                      The take count and the channel changes
+                                                    are now registered and added a clock
+                                                    later. The adding stage alone has
+                                                    1,393 ps of slack at build D widths
+                                                    (unit run on ``2fb3bf5``, architecture
+                                                    section 13.3)
+``ctm_bufm``: one channel's on-chip stack count     Logic depth: the stack requests of 16
+(``u_local.count_o``) to another channel's          channels pass a round-robin chain of 16
+``cache_count_q``, -123 ps (D) after                steps, and the granted channel updates its
+``repair_design`` in ``make synth`` on ``02fe63e``  cache count in the same clock. Not changed
+                                                    and not re-timed with gain buffering
 ``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
 bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
 (PnR)                                               encoding fit
@@ -722,10 +761,9 @@ clock while the enqueue takes none                  stage would overflow it. Ass
 Lint, test and elab took about 13 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 96 top-level and unit tests dominate;
 ten (the whole run with mutants, 19 minutes)        they run side by side on every core
-The multi-push event queues of several units, the   One common module or function should
-free-node manager's mark queue, and the macro       serve each; they are not merged in this
-choice of the two RAM wrappers are written more     release
-than once
+The multi-push event queues of several units and    One common module or function should
+the free-node manager's mark queue are written      serve each; they are not merged in this
+more than once                                      release
 ``make format`` flags 78 of 89 RTL files            Verible cannot align parameters, typedefs
                                                     and declarations of several names in a
                                                     module body, and it pads packed
