@@ -4,6 +4,7 @@
 # The netlist of the flow's synthesis step has no buffer trees: a net with a
 # fanout of thousands is timed as one slow driver. This view buffers and
 # sizes for slew, capacitance and fanout (no placement, wire-load estimate)
+# with gain-based buffering, without which nets to macro pins keep no buffers,
 # and times the result again, as a closer figure for what layout will give.
 
 set syn_dir $::env(CTM_SYN_DIR)
@@ -25,7 +26,7 @@ read_db $::env(CTM_ODB)
 read_sdc $syn_dir/constraints.sdc
 set sta_recovery_removal_checks_enabled 0
 
-repair_design
+repair_design -buffer_gain 4.0
 
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $report.full
