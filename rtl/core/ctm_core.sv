@@ -155,10 +155,10 @@ module ctm_core
   logic         [NumPipes-1:0] scrub_head_valid;
   logic [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index;
   logic         [NumPipes-1:0] scrub_head_ready;
-  logic                        scrub_epoch_valid;
-  queue_t                      scrub_epoch_queue;
-  logic                        scrub_epoch_lane;
-  logic                        scrub_epoch_ready;
+  logic                        scrub_tail_valid;
+  queue_t                      scrub_tail_queue;
+  logic                        scrub_tail_lane;
+  logic                        scrub_tail_ready;
 
   logic                        tab_req_valid;
   tab_req_t                    tab_req;
@@ -372,10 +372,10 @@ module ctm_core
     .scrub_req_valid_i   (scrub_req_valid),
     .scrub_req_node_i    (scrub_req_node),
     .scrub_req_ready_o   (scrub_req_ready),
-    .scrub_epoch_valid_i (scrub_epoch_valid),
-    .scrub_epoch_queue_i (scrub_epoch_queue),
-    .scrub_epoch_lane_i  (scrub_epoch_lane),
-    .scrub_epoch_ready_o (scrub_epoch_ready),
+    .scrub_tail_valid_i (scrub_tail_valid),
+    .scrub_tail_queue_i (scrub_tail_queue),
+    .scrub_tail_lane_i  (scrub_tail_lane),
+    .scrub_tail_ready_o (scrub_tail_ready),
     .scrub_head_valid_i  (scrub_head_valid),
     .scrub_head_index_i  (scrub_head_index),
     .scrub_head_ready_o  (scrub_head_ready),
@@ -680,10 +680,10 @@ module ctm_core
     .scrub_head_valid_o (scrub_head_valid),
     .scrub_head_index_o (scrub_head_index),
     .scrub_head_ready_i (scrub_head_ready),
-    .scrub_epoch_valid_o (scrub_epoch_valid),
-    .scrub_epoch_queue_o (scrub_epoch_queue),
-    .scrub_epoch_lane_o  (scrub_epoch_lane),
-    .scrub_epoch_ready_i (scrub_epoch_ready),
+    .scrub_tail_valid_o (scrub_tail_valid),
+    .scrub_tail_queue_o (scrub_tail_queue),
+    .scrub_tail_lane_o  (scrub_tail_lane),
+    .scrub_tail_ready_i (scrub_tail_ready),
     .log_count_o       (log_count),
     .log_head_o        (log_head),
     .log_pop_i         (log_pop),

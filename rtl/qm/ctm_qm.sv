@@ -72,11 +72,11 @@ module ctm_qm
   output logic      [NumPipes-1:0]     rel_mark_valid_o,
   output node_t     [NumPipes-1:0]     rel_mark_node_o,
 
-  // Scrub of one lane's copy of a queue's drain epoch
-  input  logic                         scrub_epoch_valid_i,
-  input  queue_t                       scrub_epoch_queue_i,
-  input  logic                         scrub_epoch_lane_i,
-  output logic                         scrub_epoch_ready_o,
+  // Scrub of one lane's copies of a queue's tail state and drain epoch
+  input  logic                         scrub_tail_valid_i,
+  input  queue_t                       scrub_tail_queue_i,
+  input  logic                         scrub_tail_lane_i,
+  output logic                         scrub_tail_ready_o,
 
   // Scrub of the head state per pipe
   input  logic      [NumPipes-1:0]     scrub_head_valid_i,
@@ -94,8 +94,7 @@ module ctm_qm
   output logic                         err_lost_o
 );
 
-  localparam int unsigned ErrSources = LinkErrSources + TailErrSources + NumPipes + 1;
-  localparam int unsigned ScrubErr   = LinkErrSources + TailErrSources + NumPipes;
+  localparam int unsigned ErrSources = LinkErrSources + TailErrSources + NumPipes;
   localparam int unsigned ErrDepth   = 2;
   localparam int unsigned ErrIdWidth = $clog2(ErrSources);
   localparam int unsigned LostWidth  = 16;
@@ -226,12 +225,10 @@ module ctm_qm
     .wr_tail_i     (tail_wr_tail),
     .drain_valid_i (drain_valid),
     .drain_i       (drain),
-    .scrub_valid_i     (scrub_epoch_valid_i),
-    .scrub_queue_i     (scrub_epoch_queue_i),
-    .scrub_lane_i      (scrub_epoch_lane_i),
-    .scrub_ready_o     (scrub_epoch_ready_o),
-    .scrub_err_valid_o (src_err_valid[ScrubErr]),
-    .scrub_err_o       (src_err[ScrubErr]),
+    .scrub_valid_i (scrub_tail_valid_i),
+    .scrub_queue_i (scrub_tail_queue_i),
+    .scrub_lane_i  (scrub_tail_lane_i),
+    .scrub_ready_o (scrub_tail_ready_o),
     .err_valid_o   (src_err_valid[LinkErrSources +: TailErrSources]),
     .err_o         (src_err[LinkErrSources +: TailErrSources])
   );
@@ -320,7 +317,7 @@ module ctm_qm
   // ---------------------------------------------------------------------------
   // Quarantine causes: dequeue faults and double errors in tail state
   // ---------------------------------------------------------------------------
-  localparam int unsigned CauseSources = NumPipes * DeqCauses + TailErrSources + 1;
+  localparam int unsigned CauseSources = NumPipes * DeqCauses + TailErrSources;
 
   logic                         cause_lost;
   logic      [CauseSources-1:0] cause_valid;
@@ -340,10 +337,6 @@ module ctm_qm
       cause[NumPipes * DeqCauses + source].queue = src_err[LinkErrSources + source].queue;
       cause[NumPipes * DeqCauses + source].code  = ErrEccDouble;
     end
-    cause_valid[CauseSources - 1] = src_err_valid[ScrubErr] &&
-                                    (src_err[ScrubErr].code == ErrEccDouble);
-    cause[CauseSources - 1].queue = src_err[ScrubErr].queue;
-    cause[CauseSources - 1].code  = ErrEccDouble;
   end
 
   ctm_qm_cause_merge #(

@@ -23,14 +23,11 @@ module ctm_qm_tail_epoch
   output logic      [EnqLanes-1:0]        rd_err_single_o,
   output logic      [EnqLanes-1:0]        rd_err_double_o,
 
-  // Scrub of one lane's copy, in a clock without a read on that lane
-  input  logic                            scrub_valid_i,
-  input  queue_t                          scrub_queue_i,
-  input  logic                            scrub_lane_i,
-  output logic                            scrub_ready_o,
-  output logic                            scrub_single_o,
-  output logic                            scrub_double_o,
-  output queue_t                          scrub_err_queue_o
+  // Scrub write-back to both lane copies, never in a clock with a drain on
+  // the queue's pipe
+  input  logic                            fix_valid_i,
+  input  queue_t                          fix_queue_i,
+  input  epoch_t                          fix_epoch_i
 );
 
   // ---------------------------------------------------------------------------
@@ -81,44 +78,26 @@ module ctm_qm_tail_epoch
   pipe_queue_t [EnqLanes-1:0]                        rd_row;
   code_t       [NumPipes-1:0][EnqLanes-1:0][Banks-1:0] rd_code;
 
-  // Scrub state: one read in flight, then a pending write-back
-  logic        sc_fire;
-  logic        sc_busy;
-  logic [1:0]  sc_stage_q;
-  logic        sc_lane_q;
-  queue_t      sc_queue_q;
-  logic        sc_pend_q;
-  logic        sc_dirty_q;
-  code_t       sc_code_q;
-  logic        sc_wr;
-  logic        sc_hit;
-  pipe_t       sc_pipe;
-  pipe_queue_t sc_row;
-  logic [EnqLanes-1:0] lane_read;
-  queue_t [EnqLanes-1:0] lane_queue;
+  code_t       fix_code;
+  pipe_t       fix_pipe;
+  pipe_queue_t fix_row;
 
-  assign sc_pipe       = queue_pipe(sc_queue_q);
-  assign sc_row        = sc_queue_q[PipeQueueWidth-1:0];
-  assign sc_busy       = (sc_stage_q != '0) || sc_pend_q;
-  assign scrub_ready_o = init_done_o && !sc_busy && !rd_en_i[scrub_lane_i];
-  assign sc_fire       = scrub_valid_i && scrub_ready_o;
-  assign sc_hit        = drain_valid_i[sc_pipe] && (drain_row[sc_pipe] == sc_row);
-  assign sc_wr         = sc_pend_q && !sc_dirty_q && !sc_hit && !drain_valid_i[sc_pipe];
+  assign fix_pipe = queue_pipe(fix_queue_i);
+  assign fix_row  = fix_queue_i[PipeQueueWidth-1:0];
 
-  // A scrub read uses the lane's read pipeline in a clock without a lookup
-  always_comb begin
-    for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
-      lane_read[lane]  = rd_en_i[lane] || (sc_fire && (scrub_lane_i == 1'(lane)));
-      lane_queue[lane] = rd_en_i[lane] ? rd_queue_i[lane] : scrub_queue_i;
-    end
-  end
+  ctm_secded_enc #(
+    .DataWidth (EpochWidth)
+  ) u_fix_enc (
+    .data_i (fix_epoch_i),
+    .code_o (fix_code)
+  );
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
       drain_row[pipe] = drain_i[pipe].queue[PipeQueueWidth-1:0];
     end
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
-      rd_row[lane] = lane_queue[lane][PipeQueueWidth-1:0];
+      rd_row[lane] = rd_queue_i[lane][PipeQueueWidth-1:0];
     end
   end
 
@@ -135,11 +114,11 @@ module ctm_qm_tail_epoch
         logic wr_en;
         logic rd_en;
 
-        // The scrub write-back takes the port only when no drain does
         assign wr_en = init_busy_q ||
                        (drain_valid_i[pipe] && (bank_of(drain_row[pipe]) == bank_t'(bank))) ||
-                       (sc_wr && (sc_pipe == pipe_t'(pipe)) && (bank_of(sc_row) == bank_t'(bank)));
-        assign rd_en = lane_read[lane] && (queue_pipe(lane_queue[lane]) == pipe_t'(pipe)) &&
+                       (fix_valid_i && (fix_pipe == pipe_t'(pipe)) &&
+                        (bank_of(fix_row) == bank_t'(bank)));
+        assign rd_en = rd_en_i[lane] && (queue_pipe(rd_queue_i[lane]) == pipe_t'(pipe)) &&
                        (bank_of(rd_row[lane]) == bank_t'(bank));
 
         ctm_ram_1r1w #(
@@ -149,8 +128,8 @@ module ctm_qm_tail_epoch
           .clk_i     (clk_i),
           .wr_en_i   (wr_en),
           .wr_addr_i (init_busy_q ? init_index_q :
-                      drain_valid_i[pipe] ? index_of(drain_row[pipe]) : index_of(sc_row)),
-          .wr_data_i (init_busy_q ? '0 : drain_valid_i[pipe] ? drain_code[pipe] : sc_code_q),
+                      drain_valid_i[pipe] ? index_of(drain_row[pipe]) : index_of(fix_row)),
+          .wr_data_i (init_busy_q ? '0 : drain_valid_i[pipe] ? drain_code[pipe] : fix_code),
           .rd_en_i   (rd_en),
           .rd_addr_i (index_of(rd_row[lane])),
           .rd_data_o (rd_code[pipe][lane][bank])
@@ -180,10 +159,6 @@ module ctm_qm_tail_epoch
 
   assign rd_valid_o = r3_valid_q;
 
-  epoch_t [EnqLanes-1:0] lane_epoch;
-  logic   [EnqLanes-1:0] lane_single;
-  logic   [EnqLanes-1:0] lane_double;
-
   for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_rd
     pipe_t  r1_pipe_q;
     bank_t  r1_bank_q;
@@ -192,12 +167,8 @@ module ctm_qm_tail_epoch
     logic   dec_single;
     logic   dec_double;
 
-    assign lane_epoch[lane]  = dec_epoch;
-    assign lane_single[lane] = dec_single;
-    assign lane_double[lane] = dec_double;
-
     always_ff @(posedge clk_i) begin
-      r1_pipe_q               <= queue_pipe(lane_queue[lane]);
+      r1_pipe_q               <= queue_pipe(rd_queue_i[lane]);
       r1_bank_q               <= bank_of(rd_row[lane]);
       r2_code_q               <= rd_code[r1_pipe_q][lane][r1_bank_q];
       rd_epoch_o[lane]        <= dec_epoch;
@@ -216,57 +187,10 @@ module ctm_qm_tail_epoch
   end
 
   // ---------------------------------------------------------------------------
-  // Scrub result: a corrected word is written back unless a drain wrote the
-  // queue since the read
-  // ---------------------------------------------------------------------------
-  code_t  sc_fixed;
-  logic   sc_decode;
-
-  assign sc_decode = sc_stage_q[1];
-
-  ctm_secded_enc #(
-    .DataWidth (EpochWidth)
-  ) u_scrub_enc (
-    .data_i (lane_epoch[sc_lane_q]),
-    .code_o (sc_fixed)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sc_stage_q <= '0;
-      sc_lane_q  <= 1'b0;
-      sc_queue_q <= '0;
-      sc_pend_q  <= 1'b0;
-      sc_dirty_q <= 1'b0;
-      sc_code_q  <= '0;
-    end else begin
-      sc_stage_q <= {sc_stage_q[0], sc_fire};
-      if (sc_fire) begin
-        sc_lane_q  <= scrub_lane_i;
-        sc_queue_q <= scrub_queue_i;
-        sc_dirty_q <= drain_valid_i[queue_pipe(scrub_queue_i)] &&
-                      (drain_row[queue_pipe(scrub_queue_i)] == scrub_queue_i[PipeQueueWidth-1:0]);
-      end else if (sc_hit) begin
-        sc_dirty_q <= 1'b1;
-      end
-      if (sc_decode) begin
-        sc_pend_q <= lane_single[sc_lane_q] && !sc_dirty_q && !sc_hit;
-        sc_code_q <= sc_fixed;
-      end else if (sc_wr || sc_dirty_q || sc_hit) begin
-        sc_pend_q <= 1'b0;
-      end
-    end
-  end
-
-  assign scrub_single_o    = sc_decode && lane_single[sc_lane_q];
-  assign scrub_double_o    = sc_decode && lane_double[sc_lane_q];
-  assign scrub_err_queue_o = sc_queue_q;
-
-  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `CTM_ASSERT(epoch_scrub_slot, sc_fire |-> !rd_en_i[scrub_lane_i])
-  `CTM_COVER(epoch_scrub_fix, sc_wr)
+  `CTM_ASSERT(epoch_fix_apart, fix_valid_i |-> !drain_valid_i[fix_pipe])
+  `CTM_COVER(epoch_scrub_fix, fix_valid_i)
 
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_chk
     `CTM_ASSERT(epoch_drain_own_pipe,

@@ -65,17 +65,17 @@ module ctm_ras
   input  logic                          audit_conflict_valid_i,
   input  node_t                         audit_conflict_node_i,
 
-  // Scrub reads of link memory and of the head state of each pipe
+  // Scrub reads of link memory, head state, tail state and drain epoch
   output logic                          scrub_req_valid_o,
   output node_t                         scrub_req_node_o,
   input  logic                          scrub_req_ready_i,
   output logic     [NumPipes-1:0]       scrub_head_valid_o,
   output logic     [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index_o,
   input  logic     [NumPipes-1:0]       scrub_head_ready_i,
-  output logic                          scrub_epoch_valid_o,
-  output queue_t                        scrub_epoch_queue_o,
-  output logic                          scrub_epoch_lane_o,
-  input  logic                          scrub_epoch_ready_i,
+  output logic                          scrub_tail_valid_o,
+  output queue_t                        scrub_tail_queue_o,
+  output logic                          scrub_tail_lane_o,
+  input  logic                          scrub_tail_ready_i,
 
   // Log and interrupt registers
   output logic [7:0]                    log_count_o,
@@ -97,19 +97,37 @@ module ctm_ras
   // ---------------------------------------------------------------------------
   // Event capture
   // ---------------------------------------------------------------------------
-  logic     [NumErrSources-1:0] evt_valid_q;
-  err_evt_t [NumErrSources-1:0] evt_q;
+  // The rank of each event among the events of its clock and their total are
+  // found here, a clock ahead of the log write, so the write enables depend
+  // only on flops.
+  logic     [NumErrSources-1:0]                  evt_valid_q;
+  err_evt_t [NumErrSources-1:0]                  evt_q;
+  logic     [NumErrSources-1:0][SourceWidth-1:0] evt_rank;
+  logic     [NumErrSources-1:0][SourceWidth-1:0] evt_rank_q;
+  logic     [SourceWidth-1:0]                    evt_total;
+  logic     [SourceWidth-1:0]                    evt_total_q;
+
+  always_comb begin
+    evt_total = '0;
+    for (int unsigned source = 0; source < NumErrSources; source++) begin
+      evt_rank[source] = evt_total;
+      evt_total        = evt_total + SourceWidth'(err_valid_i[source]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_valid_q <= '0;
+      evt_total_q <= '0;
     end else begin
       evt_valid_q <= err_valid_i;
+      evt_total_q <= evt_total;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    evt_q <= err_i;
+    evt_q      <= err_i;
+    evt_rank_q <= evt_rank;
   end
 
   // ---------------------------------------------------------------------------
@@ -117,46 +135,48 @@ module ctm_ras
   // ---------------------------------------------------------------------------
   err_evt_t [LogDepth-1:0]      log_q;
   logic [LogPtrWidth-1:0]       log_head_q;
+  logic [LogPtrWidth-1:0]       log_tail_q;
   logic [LogCountWidth-1:0]     log_count_q;
+  logic [LogCountWidth-1:0]     log_space_q;
   logic [DropCountWidth-1:0]    log_drop_q;
   logic                         log_pop;
-  logic [LogCountWidth-1:0]     log_space;
   logic [NumErrSources-1:0]     log_take;
-  logic [NumErrSources-1:0][LogCountWidth-1:0] log_slot;
   logic [LogCountWidth-1:0]     log_pushes;
   logic [SourceWidth-1:0]       log_drops;
+  logic [DropCountWidth-1:0]    log_drop_sum;
 
-  assign log_pop   = log_pop_i && (log_count_q != '0);
-  assign log_space = LogCountWidth'(LogDepth) - log_count_q;
+  assign log_pop = log_pop_i && (log_count_q != '0);
 
+  // Free entries are kept in a register of their own beside the count
   always_comb begin
-    log_pushes = '0;
-    log_drops  = '0;
-    log_take   = '0;
+    if (LogCountWidth'(evt_total_q) <= log_space_q) begin
+      log_pushes = LogCountWidth'(evt_total_q);
+      log_drops  = '0;
+    end else begin
+      log_pushes = log_space_q;
+      log_drops  = evt_total_q - SourceWidth'(log_space_q);
+    end
     for (int unsigned source = 0; source < NumErrSources; source++) begin
-      log_slot[source] = log_count_q + log_pushes;
-      if (evt_valid_q[source]) begin
-        if (log_pushes < log_space) begin
-          log_take[source] = 1'b1;
-          log_pushes       = log_pushes + LogCountWidth'(1);
-        end else begin
-          log_drops = log_drops + SourceWidth'(1);
-        end
-      end
+      log_take[source] = evt_valid_q[source] && (LogCountWidth'(evt_rank_q[source]) < log_space_q);
     end
   end
+
+  assign log_drop_sum = log_drop_q + DropCountWidth'(log_drops);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       log_head_q  <= '0;
+      log_tail_q  <= '0;
       log_count_q <= '0;
+      log_space_q <= LogCountWidth'(LogDepth);
       log_drop_q  <= '0;
     end else begin
       log_head_q  <= log_head_q + LogPtrWidth'(log_pop);
+      log_tail_q  <= log_tail_q + LogPtrWidth'(log_pushes);
       log_count_q <= log_count_q + log_pushes - LogCountWidth'(log_pop);
+      log_space_q <= log_space_q - log_pushes + LogCountWidth'(log_pop);
       if (log_drops != '0) begin
-        log_drop_q <= ((log_drop_q + DropCountWidth'(log_drops)) < log_drop_q) ?
-                      '1 : log_drop_q + DropCountWidth'(log_drops);
+        log_drop_q <= (log_drop_sum < log_drop_q) ? '1 : log_drop_sum;
       end
     end
   end
@@ -164,7 +184,7 @@ module ctm_ras
   always_ff @(posedge clk_i) begin
     for (int unsigned source = 0; source < NumErrSources; source++) begin
       if (log_take[source]) begin
-        log_q[log_head_q + LogPtrWidth'(log_slot[source])] <= evt_q[source];
+        log_q[log_tail_q + LogPtrWidth'(evt_rank_q[source])] <= evt_q[source];
       end
     end
   end
@@ -229,104 +249,28 @@ module ctm_ras
   assign ecc_corrected_o = ecc_count_q;
 
   // ---------------------------------------------------------------------------
-  // Scrub pacing: one read every scrub_interval clocks; a round reads the link
-  // entries in node order, the head state of both pipes row by row, then both
-  // lane copies of every queue's drain epoch
+  // Scrub
   // ---------------------------------------------------------------------------
-  localparam int unsigned HeadRows = NumQueues / NumPipes;
+  logic [31:0] scrub_passes;
 
-  typedef logic [PipeQueueWidth-1:0] head_row_t;
-
-  typedef enum logic [1:0] {
-    ScrubLink,
-    ScrubHead,
-    ScrubEpoch
-  } scrub_phase_e;
-
-  logic                scrub_valid_q;
-  scrub_phase_e        scrub_phase_q;
-  node_t               scrub_node_q;
-  head_row_t           scrub_row_q;
-  queue_t              scrub_queue_q;
-  logic                scrub_lane_q;
-  logic [NumPipes-1:0] scrub_row_done_q;
-  logic [15:0]         scrub_wait_q;
-  logic [31:0]         scrub_passes_q;
-  logic [NumPipes-1:0] scrub_head_take;
-  logic                scrub_row_end;
-  logic                scrub_step;
-
-  assign scrub_head_take = scrub_head_valid_o & scrub_head_ready_i;
-  assign scrub_row_end   = scrub_valid_q && (scrub_phase_q == ScrubHead) &&
-                           (&(scrub_row_done_q | scrub_head_take));
-  assign scrub_step      = (scrub_req_valid_o && scrub_req_ready_i) || scrub_row_end ||
-                           (scrub_epoch_valid_o && scrub_epoch_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_valid_q    <= 1'b0;
-      scrub_phase_q    <= ScrubLink;
-      scrub_node_q     <= '0;
-      scrub_row_q      <= '0;
-      scrub_queue_q    <= '0;
-      scrub_lane_q     <= 1'b0;
-      scrub_row_done_q <= '0;
-      scrub_wait_q     <= '0;
-      scrub_passes_q   <= '0;
-    end else begin
-      scrub_row_done_q <= scrub_row_end ? '0 : (scrub_row_done_q | scrub_head_take);
-      if (scrub_step) begin
-        scrub_valid_q <= 1'b0;
-        scrub_wait_q  <= cfg_i.scrub_interval;
-        case (scrub_phase_q)
-          ScrubLink: begin
-            scrub_node_q <= scrub_node_q + node_t'(1);
-            if (scrub_node_q == '1) begin
-              scrub_phase_q <= ScrubHead;
-            end
-          end
-          ScrubHead: begin
-            scrub_row_q <= scrub_row_q + head_row_t'(1);
-            if (scrub_row_q == head_row_t'(HeadRows - 1)) begin
-              scrub_phase_q <= ScrubEpoch;
-            end
-          end
-          default: begin
-            scrub_lane_q <= !scrub_lane_q;
-            if (scrub_lane_q) begin
-              scrub_queue_q <= scrub_queue_q + queue_t'(1);
-              if (scrub_queue_q == '1) begin
-                scrub_phase_q <= ScrubLink;
-                if (scrub_passes_q != '1) begin
-                  scrub_passes_q <= scrub_passes_q + 32'd1;
-                end
-              end
-            end
-          end
-        endcase
-      end else if (!scrub_valid_q) begin
-        if (scrub_wait_q != '0) begin
-          scrub_wait_q <= scrub_wait_q - 16'd1;
-        end else if (cfg_i.scrub_enable && init_done_i) begin
-          scrub_valid_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign scrub_req_valid_o   = scrub_valid_q && (scrub_phase_q == ScrubLink);
-  assign scrub_req_node_o    = scrub_node_q;
-  assign scrub_epoch_valid_o = scrub_valid_q && (scrub_phase_q == ScrubEpoch);
-  assign scrub_epoch_queue_o = scrub_queue_q;
-  assign scrub_epoch_lane_o  = scrub_lane_q;
-
-  always_comb begin
-    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      scrub_head_valid_o[pipe] = scrub_valid_q && (scrub_phase_q == ScrubHead) &&
-                                 !scrub_row_done_q[pipe];
-      scrub_head_index_o[pipe] = scrub_row_q;
-    end
-  end
+  ctm_ras_scrub u_scrub (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .init_done_i  (init_done_i),
+    .enable_i     (cfg_i.scrub_enable),
+    .interval_i   (cfg_i.scrub_interval),
+    .link_valid_o (scrub_req_valid_o),
+    .link_node_o  (scrub_req_node_o),
+    .link_ready_i (scrub_req_ready_i),
+    .head_valid_o (scrub_head_valid_o),
+    .head_index_o (scrub_head_index_o),
+    .head_ready_i (scrub_head_ready_i),
+    .tail_valid_o (scrub_tail_valid_o),
+    .tail_queue_o (scrub_tail_queue_o),
+    .tail_lane_o  (scrub_tail_lane_o),
+    .tail_ready_i (scrub_tail_ready_i),
+    .passes_o     (scrub_passes)
+  );
 
   // ---------------------------------------------------------------------------
   // Uncorrected errors and events lost in the units, saturating
@@ -483,7 +427,7 @@ module ctm_ras
   assign status_o.lost_log        = log_drop_q;
   assign status_o.lost_unit       = unit_lost_q;
   assign status_o.ecc_uncorrected = uncorr_q;
-  assign status_o.scrub_passes    = scrub_passes_q;
+  assign status_o.scrub_passes    = scrub_passes;
 
   logic unused_cfg;
   // Only the scrub fields are used here; the rest of the configuration is
@@ -499,10 +443,8 @@ module ctm_ras
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(ras_log_bound, log_count_q <= LogCountWidth'(LogDepth))
-  `CTM_ASSERT(ras_scrub_hold, scrub_req_valid_o && !scrub_req_ready_i |=>
-                              scrub_req_valid_o && $stable(scrub_req_node_o))
-  `CTM_ASSERT(ras_scrub_head_hold, (scrub_head_valid_o[0] && !scrub_head_ready_i[0]) |=>
-                                   (scrub_head_valid_o[0] && $stable(scrub_head_index_o[0])))
+  `CTM_ASSERT(ras_log_space, (log_count_q + log_space_q) == LogCountWidth'(LogDepth))
+  `CTM_ASSERT(ras_log_tail, log_tail_q == (log_head_q + LogPtrWidth'(log_count_q)))
   `CTM_ASSERT(ras_irq_level, irq_o == $past(|(irq_status_q & irq_enable_i)))
   `CTM_COVER(ras_log_overflow, log_drops != '0)
 

@@ -72,6 +72,10 @@ module tb_qm_enq;
   logic                            scrub_valid;
   node_t                           scrub_node;
   logic                            scrub_ready;
+  logic                            tail_scrub_valid;
+  queue_t                          tail_scrub_queue;
+  logic                            tail_scrub_lane;
+  logic                            tail_scrub_ready;
   logic     [LinkErrSources-1:0]   link_err_valid;
   err_evt_t [LinkErrSources-1:0]   link_err;
   logic     [TailErrSources-1:0]   tail_err_valid;
@@ -127,12 +131,10 @@ module tb_qm_enq;
     .wr_tail_i     (tail_wr_tail),
     .drain_valid_i (drain_valid),
     .drain_i       (drain),
-    .scrub_valid_i     (1'b0),
-    .scrub_queue_i     ('0),
-    .scrub_lane_i      (1'b0),
-    .scrub_ready_o     (),
-    .scrub_err_valid_o (),
-    .scrub_err_o       (),
+    .scrub_valid_i (tail_scrub_valid),
+    .scrub_queue_i (tail_scrub_queue),
+    .scrub_lane_i  (tail_scrub_lane),
+    .scrub_ready_o (tail_scrub_ready),
     .err_valid_o   (tail_err_valid),
     .err_o         (tail_err)
   );

@@ -60,10 +60,10 @@ module tb_qm_enq_top #(
   err_evt_t                    err;
   logic                        cause_valid;
   qm_cause_t                   cause;
-  logic                        scrub_epoch_valid;
-  queue_t                      scrub_epoch_queue;
-  logic                        scrub_epoch_lane;
-  logic                        scrub_epoch_ready;
+  logic                        scrub_tail_valid;
+  queue_t                      scrub_tail_queue;
+  logic                        scrub_tail_lane;
+  logic                        scrub_tail_ready;
 
   ctm_qm u_qm (
     .clk_i               (clk_i),
@@ -100,10 +100,10 @@ module tb_qm_enq_top #(
     .scrub_req_valid_i   (scrub_valid),
     .scrub_req_node_i    (scrub_node),
     .scrub_req_ready_o   (scrub_ready),
-    .scrub_epoch_valid_i (scrub_epoch_valid),
-    .scrub_epoch_queue_i (scrub_epoch_queue),
-    .scrub_epoch_lane_i  (scrub_epoch_lane),
-    .scrub_epoch_ready_o (scrub_epoch_ready),
+    .scrub_tail_valid_i (scrub_tail_valid),
+    .scrub_tail_queue_i (scrub_tail_queue),
+    .scrub_tail_lane_i  (scrub_tail_lane),
+    .scrub_tail_ready_o (scrub_tail_ready),
     .scrub_head_valid_i  ('0),
     .scrub_head_index_i  ('0),
     .scrub_head_ready_o  (),
@@ -554,9 +554,9 @@ module tb_qm_enq_top #(
     copy_queue   = 0;
     copy_lane    = 0;
     copy_mask    = 0;
-    scrub_epoch_valid = 1'b0;
-    scrub_epoch_queue = '0;
-    scrub_epoch_lane  = 1'b0;
+    scrub_tail_valid = 1'b0;
+    scrub_tail_queue = '0;
+    scrub_tail_lane  = 1'b0;
     for (int phase = 0; phase < 2; phase++) begin
       last_progress = now;
       while (((generated < packet_limit) || (accepted < generated) || (packets_out < accepted) ||
@@ -602,14 +602,14 @@ module tb_qm_enq_top #(
       copy_flip = 1'b1;
       @(negedge clk_i);
       copy_flip         = 1'b0;
-      scrub_epoch_valid = 1'b1;
-      scrub_epoch_queue = queue_t'(copy_queue);
-      scrub_epoch_lane  = 1'(copy_lane);
+      scrub_tail_valid = 1'b1;
+      scrub_tail_queue = queue_t'(copy_queue);
+      scrub_tail_lane  = 1'(copy_lane);
       // The read is taken at the posedge before its first pipeline stage shows
       do begin
         @(negedge clk_i);
-      end while (!u_qm.u_tail.u_epoch.sc_stage_q[0]);
-      scrub_epoch_valid = 1'b0;
+      end while (!u_qm.u_tail.sc_valid_q[1]);
+      scrub_tail_valid = 1'b0;
       repeat (10) begin
         @(negedge clk_i);
         #1;

@@ -6,4 +6,5 @@
 ../../../rtl/qm/ctm_qm_enq_pkg.sv
 -F ../../../rtl/csr/csr.f
 -F ../../../rtl/ras/ras.f
+tb_ras_scrub.sv
 tb_ras.sv

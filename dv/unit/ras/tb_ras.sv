@@ -15,6 +15,7 @@ module tb_ras;
   localparam int QueuesPerPort = NumQueues / NumPorts;
   localparam int QueuesPerPipe = NumQueues / NumPipes;
   localparam int SettleMin     = 8;
+  localparam int LogDepth      = 32;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -65,6 +66,9 @@ module tb_ras;
   logic                          scrub_valid;
   node_t                         scrub_node;
   logic [7:0]                    log_count;
+  logic                          log_pop = 1'b0;
+  logic [NumErrSources-1:0]      tb_err_valid = '0;
+  err_evt_t [NumErrSources-1:0]  tb_err;
   err_evt_t                      log_head;
   logic [31:0]                   irq_status;
   logic [31:0]                   ecc_corrected;
@@ -119,18 +123,29 @@ module tb_ras;
     .scrub_head_valid_o     (),
     .scrub_head_index_o     (),
     .scrub_head_ready_i     ('1),
-    .scrub_epoch_valid_o    (),
-    .scrub_epoch_queue_o    (),
-    .scrub_epoch_lane_o     (),
-    .scrub_epoch_ready_i    (1'b1),
+    .scrub_tail_valid_o     (),
+    .scrub_tail_queue_o     (),
+    .scrub_tail_lane_o      (),
+    .scrub_tail_ready_i     (1'b1),
     .log_count_o            (log_count),
     .log_head_o             (log_head),
-    .log_pop_i              (1'b0),
+    .log_pop_i              (log_pop),
     .irq_status_o           (irq_status),
     .irq_clear_i            ('0),
     .irq_enable_i           ('0),
     .ecc_corrected_o        (ecc_corrected),
     .irq_o                  (irq)
+  );
+
+  // Scrub walkers on their own
+  logic scrub_done;
+  int   scrub_errors;
+
+  tb_ras_scrub u_scrub_bench (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .done_o   (scrub_done),
+    .errors_o (scrub_errors)
   );
 
   // Register file on the same status, for the APB phase
@@ -175,10 +190,11 @@ module tb_ras;
     .ras_status_i    (status)
   );
 
-  // Own events go to the log as the core connects them
+  // Own events go to the log as the core connects them, beside the events
+  // of the log phase on the other sources
   always_comb begin
-    err_valid           = '0;
-    err                 = '0;
+    err_valid           = tb_err_valid;
+    err                 = tb_err;
     err_valid[UnitRas]  = evt_valid;
     err[UnitRas]        = evt;
   end
@@ -704,6 +720,104 @@ module tb_ras;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Error log: unit order within a clock, entries dropped when full
+  // ---------------------------------------------------------------------------
+  // The model sees each clock's events one edge after they are driven, as the
+  // log does, and the free entries of the log before that edge's pop.
+  task automatic log_phase();
+    err_evt_t    expect_log[$];
+    err_evt_t    pending[$];
+    err_evt_t    evt_now;
+    int          dropped;
+    int          singles;
+    int          pops;
+    int          lost_before;
+    logic [31:0] corr_before;
+    int          load;
+
+    while (log_count != 0) begin
+      @(negedge clk);
+      log_pop = 1'b1;
+      drive();
+      @(posedge clk);
+      cycle++;
+      sample();
+    end
+    @(negedge clk);
+    log_pop     = 1'b0;
+    lost_before = status.lost_log;
+    corr_before = ecc_corrected;
+    dropped     = 0;
+    singles     = 0;
+    pops        = 0;
+
+    for (int clock = 0; clock < 6000; clock++) begin
+      int space;
+      @(negedge clk);
+      if (log_count != 8'(expect_log.size())) begin
+        fail($sformatf("log holds %0d entries, model %0d", log_count, expect_log.size()));
+      end
+      if ((expect_log.size() != 0) && (log_head != expect_log[0])) begin
+        fail($sformatf("log head %h, model %h", log_head, expect_log[0]));
+      end
+
+      // Bursts that overflow, then a trickle that drains
+      load    = ((clock / 500) % 2 == 0) ? 40 : 4;
+      log_pop = ($urandom_range(0, 99) < 50);
+      tb_err_valid = '0;
+      for (int source = 0; source < NumErrSources; source++) begin
+        tb_err[source]       = '0;
+        tb_err[source].code  = err_code_e'($urandom_range(1, 15));
+        tb_err[source].unit  = err_unit_e'(source);
+        tb_err[source].queue = queue_t'($urandom);
+        tb_err[source].node  = node_t'($urandom);
+        if ((source != UnitRas) && ($urandom_range(0, 99) < load)) begin
+          tb_err_valid[source] = 1'b1;
+        end
+      end
+      drive();
+
+      // Effect of the coming edge
+      space = LogDepth - expect_log.size();
+      if (log_pop && (expect_log.size() != 0)) begin
+        void'(expect_log.pop_front());
+        pops++;
+      end
+      foreach (pending[idx]) begin
+        if (idx < space) expect_log.push_back(pending[idx]);
+        else dropped++;
+      end
+      pending.delete();
+      #0;
+      for (int source = 0; source < NumErrSources; source++) begin
+        if (err_valid[source]) begin
+          evt_now = err[source];
+          pending.push_back(evt_now);
+          singles += (evt_now.code == ErrEccSingle);
+        end
+      end
+      @(posedge clk);
+      cycle++;
+      sample();
+    end
+
+    @(negedge clk);
+    tb_err_valid = '0;
+    log_pop      = 1'b0;
+    drive();
+    steps(4);
+    if (32'(status.lost_log) - 32'(lost_before) != 32'(dropped)) begin
+      fail($sformatf("LostEvents log count rose by %0d, model dropped %0d",
+                     status.lost_log - lost_before, dropped));
+    end
+    if (ecc_corrected - corr_before != 32'(singles)) begin
+      fail($sformatf("EccCorr rose by %0d, model %0d", ecc_corrected - corr_before, singles));
+    end
+    $display("log: %0d entries popped, %0d dropped when full, %0d single-bit events", pops,
+             dropped, singles);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -932,9 +1046,12 @@ module tb_ras;
                                                          audits_done - audits_before));
 
     register_phase();
+    log_phase();
+    wait (scrub_done);
 
     $display("quarantine events %0d, refused %0d, flush retries %0d, audits %0d, held clocks %0d, marks %0d",
              quar_events, refused_events, retries, audits_done, held_seen, marks_forwarded);
+    errors += scrub_errors;
     if (errors == 0) begin
       $display("TEST PASSED ras");
     end else begin
