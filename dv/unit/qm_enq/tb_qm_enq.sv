@@ -204,8 +204,46 @@ module tb_qm_enq;
   end
 
   // ---------------------------------------------------------------------------
+  // Bit flips in the tail state copies
+  // ---------------------------------------------------------------------------
+  // Copies 0 to 3 are the data copies of write port copy / 2 read by port
+  // copy % 2, copies 4 and 5 the live-value tags of write ports 0 and 1.
+  localparam int TailBanks = NumQueues / InitClocksMax;
+
+  logic       tail_flip_req;
+  queue_t     tail_flip_queue;
+  logic [5:0] tail_flip_copies;
+  int         tail_flip_bit;
+
+  for (genvar bank = 0; bank < TailBanks; bank++) begin : g_tail_flip
+    for (genvar wport = 0; wport < 2; wport++) begin : g_wport
+      for (genvar rport = 0; rport < 2; rport++) begin : g_rport
+        always @(posedge clk) begin
+          if (tail_flip_req && tail_flip_copies[2 * wport + rport] &&
+              (tail_flip_queue % TailBanks == bank)) begin
+            u_tail.u_state.g_bank[bank].g_wport[wport].g_rport[rport].u_data.mem_q[tail_flip_queue / TailBanks][tail_flip_bit] <=
+              !u_tail.u_state.g_bank[bank].g_wport[wport].g_rport[rport].u_data.mem_q[tail_flip_queue / TailBanks][tail_flip_bit];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (tail_flip_req && tail_flip_copies[4 + wport] && (tail_flip_queue % TailBanks == bank)) begin
+          u_tail.u_state.g_bank[bank].g_wport[wport].u_tag.mem_q[tail_flip_queue / TailBanks][tail_flip_bit % 3] <=
+            !u_tail.u_state.g_bank[bank].g_wport[wport].u_tag.mem_q[tail_flip_queue / TailBanks][tail_flip_bit % 3];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Testbench state
   // ---------------------------------------------------------------------------
+  typedef struct {
+    queue_t queue;
+    logic   lane;
+  } tail_scrub_t;
+
   typedef struct {
     int       idx;
     adm_res_t res;
@@ -306,6 +344,15 @@ module tb_qm_enq;
   bit            aux_expect_double[$];
   pkt_count_t    commit_seq[int];
   node_t         scrub_todo[$];
+  tail_scrub_t   tail_scrub_todo[$];
+  longint        tail_owner_write[int];
+  longint        tail_scrub_read[int];
+  int            tail_scrub_writes;
+  int            tail_scrub_dropped;
+  int            tail_single_seen;
+  int            tail_double_seen;
+  int            tail_single_allowed;
+  int            tail_double_allowed;
   int            err_single_seen;
   int            err_double_seen;
   int            err_allowed;
@@ -658,6 +705,9 @@ module tb_qm_enq;
     end
     scrub_valid = (scrub_todo.size() != 0);
     scrub_node  = scrub_valid ? scrub_todo[0] : '0;
+    tail_scrub_valid = (tail_scrub_todo.size() != 0);
+    tail_scrub_queue = tail_scrub_valid ? tail_scrub_todo[0].queue : '0;
+    tail_scrub_lane  = tail_scrub_valid ? tail_scrub_todo[0].lane : 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -808,8 +858,36 @@ module tb_qm_enq;
     end
     for (int source = 0; source < TailErrSources; source++) begin
       if (tail_err_valid[source]) begin
-        fail($sformatf("tail state error %p", tail_err[source]));
+        if (tail_err[source].code == ErrEccSingle) tail_single_seen++;
+        else tail_double_seen++;
+        if ((tail_single_seen > tail_single_allowed) || (tail_double_seen > tail_double_allowed)) begin
+          fail($sformatf("tail state error %p", tail_err[source]));
+          tail_single_allowed = tail_single_seen;
+          tail_double_allowed = tail_double_seen;
+        end
       end
+    end
+
+    // A scrub write-back must not follow an owner write made in or after the
+    // clock of its read
+    if (tail_scrub_valid && tail_scrub_ready) begin
+      tail_scrub_read[int'(tail_scrub_queue)] = now;
+      void'(tail_scrub_todo.pop_front());
+    end
+    if (u_tail.fix_tail_wr != '0) begin
+      int queue;
+      queue = int'(u_tail.fix_tail_queue);
+      tail_scrub_writes++;
+      if (!tail_scrub_read.exists(queue) ||
+          (tail_owner_write.exists(queue) && (tail_owner_write[queue] >= tail_scrub_read[queue]))) begin
+        fail($sformatf("scrub write-back to queue %0h after its owner wrote it", queue));
+      end
+    end
+    if (u_tail.sc_valid_q[3] && u_tail.state_single[u_tail.ret_lane] && !u_tail.ret_tail_fix) begin
+      tail_scrub_dropped++;
+    end
+    for (int lane = 0; lane < EnqLanes; lane++) begin
+      if (tail_wr_en[lane]) tail_owner_write[int'(tail_wr_queue[lane])] = now;
     end
     if ((err_single_seen + err_double_seen) > err_allowed) begin
       fail("unexpected link memory error event");
@@ -879,6 +957,7 @@ module tb_qm_enq;
     aux_expect_double.delete();
     aux_model.delete();
     scrub_todo.delete();
+    tail_scrub_todo.delete();
     directed.delete();
     for (int chan = 0; chan < NumChannels; chan++) begin
       free_list[chan].delete();
@@ -908,6 +987,9 @@ module tb_qm_enq;
     aux_req         = '0;
     scrub_valid     = 1'b0;
     scrub_node      = '0;
+    tail_scrub_valid = 1'b0;
+    tail_scrub_queue = '0;
+    tail_scrub_lane  = 1'b0;
   endtask
 
   task automatic wait_init(output longint clocks);
@@ -938,7 +1020,7 @@ module tb_qm_enq;
            (pipe_pend[0].size() != 0) || (pipe_pend[1].size() != 0) || (commit_q.size() != 0) ||
            (rd_todo[0].size() != 0) || (rd_todo[1].size() != 0) || (rd_expect[0].size() != 0) ||
            (rd_expect[1].size() != 0) || (aux_todo.size() != 0) || (aux_expect.size() != 0) ||
-           (scrub_todo.size() != 0)) begin
+           (scrub_todo.size() != 0) || (tail_scrub_todo.size() != 0)) begin
       @(negedge clk);
       if ((now - start) > 200000) begin
         fail($sformatf("%s: did not settle", name));
@@ -1183,6 +1265,116 @@ module tb_qm_enq;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tail state scrub
+  // ---------------------------------------------------------------------------
+  task automatic tail_flip(queue_t queue, logic [5:0] copies, int bit_index);
+    @(negedge clk);
+    tail_flip_queue  = queue;
+    tail_flip_copies = copies;
+    tail_flip_bit    = bit_index;
+    tail_flip_req    = 1'b1;
+    @(negedge clk);
+    tail_flip_req    = 1'b0;
+  endtask
+
+  task automatic tail_scrub(queue_t queue);
+    tail_scrub_todo.push_back('{queue: queue, lane: 1'b0});
+    tail_scrub_todo.push_back('{queue: queue, lane: 1'b1});
+  endtask
+
+  function automatic queue_t unused_queue();
+    queue_t queue;
+    do begin
+      queue = queue_t'($urandom_range(0, NumQueues - 1));
+    end while (mq_valid.exists(int'(queue)) || tail_scrub_read.exists(int'(queue)));
+    return queue;
+  endfunction
+
+  // An idle queue: every copy corrected by the scrub alone. A double-bit
+  // flip is reported and kept. Then scrub under traffic with the owner racing
+  // the write-backs.
+  task automatic run_tail_scrub();
+    queue_t idle;
+    queue_t broken;
+    int     singles;
+    int     writes;
+    int     passes;
+
+    idle = unused_queue();
+    tail_flip(idle, 6'b111111, 17);
+    tail_single_allowed = tail_single_seen + 6;
+    singles = tail_single_seen;
+    writes  = tail_scrub_writes;
+    tail_scrub(idle);
+    settle("tail scrub single");
+    // Each lane's read finds the flip before the first write-back lands, so
+    // two or four writes follow
+    if ((tail_single_seen - singles < 2) ||
+        ((tail_scrub_writes - writes != 2) && (tail_scrub_writes - writes != 4))) begin
+      fail($sformatf("idle tail word: %0d events, %0d write-backs, expected 2 or more and 2 or 4",
+                     tail_single_seen - singles, tail_scrub_writes - writes));
+    end
+    tail_single_allowed = tail_single_seen;
+    tail_scrub(idle);
+    settle("tail scrub again");
+
+    // Both tags were rewritten too, so packets to the queue find no error
+    pool.delete();
+    pool.push_back(idle);
+    len_mode      = 0;
+    gen_remaining = 40;
+    settle("tail scrub then traffic");
+    check_links("tail scrub then traffic");
+
+    broken = unused_queue();
+    tail_flip(broken, 6'b000001, 3);
+    tail_flip(broken, 6'b000001, 30);
+    tail_double_allowed = tail_double_seen + 2;
+    writes = tail_scrub_writes;
+    tail_scrub(broken);
+    tail_scrub(broken);
+    settle("tail scrub double");
+    if ((tail_double_seen != tail_double_allowed) || (tail_scrub_writes != writes)) begin
+      fail($sformatf("double-bit tail flip: %0d double events, %0d write-backs",
+                     tail_double_seen - tail_double_allowed + 2, tail_scrub_writes - writes));
+    end
+    tail_flip(broken, 6'b000001, 3);
+    tail_flip(broken, 6'b000001, 30);
+    tail_scrub(broken);
+    settle("tail scrub repaired");
+
+    // Flips keep landing on the busy queues while they are scrubbed
+    tail_single_allowed = 1 << 30;
+    fork
+      run_random("tail scrub traffic", 4000, 3, 0);
+      begin
+        repeat (20) @(negedge clk);
+        while (gen_remaining > 0) begin
+          foreach (pool[index]) begin
+            tail_flip(pool[index], 6'b000001 << (index % 6), 11);
+            if (tail_scrub_todo.size() < 8) tail_scrub(pool[index]);
+          end
+          repeat (10) @(negedge clk);
+        end
+      end
+    join
+
+    // Two clean passes: the first may still fix stale copies, the second
+    // must find nothing
+    for (passes = 0; passes < 2; passes++) begin
+      foreach (pool[index]) tail_scrub(pool[index]);
+      settle("tail scrub pass");
+    end
+    singles = tail_single_seen;
+    tail_single_allowed = singles;
+    foreach (pool[index]) tail_scrub(pool[index]);
+    settle("tail scrub last pass");
+    if (tail_scrub_dropped == 0) fail("no tail write-back was overtaken by its owner");
+    $display("%0t: tail scrub: %0d write-backs, %0d dropped after an owner write, %0d single events",
+             $time, tail_scrub_writes, tail_scrub_dropped, tail_single_seen);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1193,6 +1385,16 @@ module tb_qm_enq;
     last_progress    = 0;
     flip_req         = 1'b0;
     flip_bank        = '0;
+    tail_flip_req    = 1'b0;
+    tail_flip_queue  = '0;
+    tail_flip_copies = '0;
+    tail_flip_bit    = 0;
+    tail_scrub_writes   = 0;
+    tail_scrub_dropped  = 0;
+    tail_single_seen    = 0;
+    tail_double_seen    = 0;
+    tail_single_allowed = 0;
+    tail_double_allowed = 0;
     flip_index       = '0;
     flip_bit         = 0;
     gen_rate         = 90;
@@ -1242,6 +1444,7 @@ module tb_qm_enq;
     drains_on        = 1'b1;
     run_commit_hold();
     run_link_maintenance();
+    run_tail_scrub();
 
     // Reset in the middle of traffic
     pool.delete();
