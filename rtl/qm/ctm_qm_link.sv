@@ -74,7 +74,7 @@ module ctm_qm_link
   logic  [NumReq-1:0] req_valid;
   node_t [NumReq-1:0] req_node;
   logic  [NumReq-1:0] req_grant;
-  logic               scrub_busy_q;
+  logic               scrub_room;
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
@@ -83,7 +83,7 @@ module ctm_qm_link
     end
     req_valid[ReqAux]   = aux_req_valid_i && !aux_req_i.write;
     req_node[ReqAux]    = aux_req_i.node;
-    req_valid[ReqScrub] = scrub_req_valid_i && !scrub_busy_q;
+    req_valid[ReqScrub] = scrub_req_valid_i && scrub_room;
     req_node[ReqScrub]  = scrub_req_node_i;
     if (!active_q) begin
       req_valid = '0;
@@ -105,8 +105,8 @@ module ctm_qm_link
 
   logic        aux_wr_go;
   logic        scrub_wr_go;
-  node_t       scrub_node_q;
-  link_entry_t scrub_entry_q;
+  node_t       scrub_wr_node;
+  link_entry_t scrub_wr_entry;
   link_entry_t aux_wr_entry;
 
   always_comb begin
@@ -175,10 +175,10 @@ module ctm_qm_link
       push_entry[PushMaint]      = aux_wr_entry;
       if (aux_wr_go && (node_chan(aux_req_i.node) == chan_t'(bank))) begin
         bank_push[bank][PushMaint] = 1'b1;
-      end else if (scrub_wr_go && (node_chan(scrub_node_q) == chan_t'(bank))) begin
+      end else if (scrub_wr_go && (node_chan(scrub_wr_node) == chan_t'(bank))) begin
         bank_push[bank][PushMaint] = 1'b1;
-        push_index[PushMaint]      = node_index(scrub_node_q);
-        push_entry[PushMaint]      = scrub_entry_q;
+        push_index[PushMaint]      = node_index(scrub_wr_node);
+        push_entry[PushMaint]      = scrub_wr_entry;
       end
     end
 
@@ -286,58 +286,111 @@ module ctm_qm_link
   // ---------------------------------------------------------------------------
   // Scrub
   // ---------------------------------------------------------------------------
-  // A corrected word is written back only if no other write to the node was
-  // queued since the scrub read, so a newer entry is never overwritten.
-  logic  scrub_dirty_q;
-  logic  scrub_pending_q;
-  logic  watch_on;
-  node_t watch_node;
-  logic  watch_hit;
-  logic  dirty_now;
+  // Several scrub reads are in flight. A corrected word is written back only
+  // if no other write to the node was queued in or after the clock of its
+  // read, so a newer entry is never overwritten.
+  localparam int unsigned ScrubSlots     = 4;
+  localparam int unsigned ScrubLatency   = 3;
+  localparam int unsigned ScrubCountWidth = $clog2(ScrubSlots + 1);
 
-  assign watch_on   = scrub_busy_q || req_grant[ReqScrub];
-  assign watch_node = scrub_busy_q ? scrub_node_q : scrub_req_node_i;
+  typedef struct packed {
+    node_t       node;
+    link_entry_t entry;
+  } scrub_fix_t;
+
+  function automatic logic node_written(node_t node, logic [EnqLanes-1:0] wr_valid,
+                                        qm_link_wr_t [EnqLanes-1:0] wr, logic aux_go,
+                                        node_t aux_node);
+    logic hit;
+    hit = aux_go && (aux_node == node);
+    for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
+      hit |= wr_valid[lane] && (wr[lane].node == node);
+    end
+    return hit;
+  endfunction
+
+  logic       [ScrubLatency:1]        sd_dirty_q;
+  node_t      [ScrubLatency:1]        sd_node_q;
+  logic       [ScrubLatency:1]        sd_valid;
+  scrub_fix_t [ScrubSlots-1:0]        fix_q;
+  logic       [ScrubSlots-1:0]        fix_live_q;
+  logic       [ScrubSlots-1:0]        fix_live;
+  logic       [ScrubCountWidth-1:0]   fix_count_q;
+  logic       [ScrubCountWidth-1:0]   scrub_used;
+  logic       [$clog2(ScrubSlots)-1:0] fix_slot;
+  logic                               fix_push;
+  logic                               fix_pop;
+  logic                               fix_head_hit;
+
+  assign sd_valid = {s3_valid_q[ReqScrub], s2_valid_q[ReqScrub], s1_valid_q[ReqScrub]};
 
   always_comb begin
-    watch_hit = aux_wr_go && (aux_req_i.node == watch_node);
-    for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
-      watch_hit |= wr_valid_i[lane] && (wr_i[lane].node == watch_node);
+    scrub_used = fix_count_q;
+    for (int unsigned stage = 1; stage <= ScrubLatency; stage++) begin
+      scrub_used = scrub_used + ScrubCountWidth'(sd_valid[stage]);
     end
   end
 
-  assign dirty_now   = scrub_dirty_q || (watch_on && watch_hit);
-  assign scrub_wr_go = scrub_pending_q && !dirty_now && bank_room[node_chan(scrub_node_q)] &&
-                       !(aux_wr_go && (node_chan(aux_req_i.node) == node_chan(scrub_node_q)));
+  assign scrub_room = (scrub_used < ScrubCountWidth'(ScrubSlots));
+
+  always_ff @(posedge clk_i) begin
+    sd_node_q[1]  <= scrub_req_node_i;
+    sd_dirty_q[1] <= node_written(scrub_req_node_i, wr_valid_i, wr_i, aux_wr_go, aux_req_i.node);
+    for (int unsigned stage = 2; stage <= ScrubLatency; stage++) begin
+      sd_node_q[stage]  <= sd_node_q[stage-1];
+      sd_dirty_q[stage] <= sd_dirty_q[stage-1] ||
+                           node_written(sd_node_q[stage-1], wr_valid_i, wr_i, aux_wr_go,
+                                        aux_req_i.node);
+    end
+  end
+
+  assign fix_push = s3_valid_q[ReqScrub] && s3_single_q[ReqScrub] && !sd_dirty_q[ScrubLatency] &&
+                    !node_written(sd_node_q[ScrubLatency], wr_valid_i, wr_i, aux_wr_go,
+                                  aux_req_i.node);
+
+  // Every waiting write-back drops out once its node is written
+  always_comb begin
+    for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
+      fix_live[slot] = fix_live_q[slot] &&
+                       !node_written(fix_q[slot].node, wr_valid_i, wr_i, aux_wr_go, aux_req_i.node);
+    end
+  end
+
+  assign fix_head_hit   = (fix_count_q != '0) && !fix_live[0];
+  assign scrub_wr_node  = fix_q[0].node;
+  assign scrub_wr_entry = fix_q[0].entry;
+  assign scrub_wr_go    = (fix_count_q != '0) && fix_live[0] && bank_room[node_chan(fix_q[0].node)] &&
+                          !(aux_wr_go && (node_chan(aux_req_i.node) == node_chan(fix_q[0].node)));
+  assign fix_pop        = scrub_wr_go || fix_head_hit;
+  assign fix_slot       = $bits(fix_slot)'(fix_count_q - ScrubCountWidth'(fix_pop));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_busy_q    <= 1'b0;
-      scrub_dirty_q   <= 1'b0;
-      scrub_pending_q <= 1'b0;
-      scrub_node_q    <= '0;
-    end else if (req_grant[ReqScrub]) begin
-      scrub_busy_q    <= 1'b1;
-      scrub_dirty_q   <= watch_hit;
-      scrub_pending_q <= 1'b0;
-      scrub_node_q    <= scrub_req_node_i;
-    end else if (scrub_busy_q) begin
-      scrub_dirty_q <= dirty_now;
-      if (s3_valid_q[ReqScrub]) begin
-        if (s3_single_q[ReqScrub] && !dirty_now) begin
-          scrub_pending_q <= 1'b1;
+      fix_count_q <= '0;
+      fix_live_q  <= '0;
+    end else begin
+      fix_count_q <= fix_count_q + ScrubCountWidth'(fix_push) - ScrubCountWidth'(fix_pop);
+      for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
+        if (fix_pop) begin
+          fix_live_q[slot] <= (slot + 1 < ScrubSlots) ? fix_live[slot + 1] : 1'b0;
         end else begin
-          scrub_busy_q <= 1'b0;
+          fix_live_q[slot] <= fix_live[slot];
         end
-      end else if (scrub_pending_q && (dirty_now || scrub_wr_go)) begin
-        scrub_busy_q    <= 1'b0;
-        scrub_pending_q <= 1'b0;
+      end
+      if (fix_push) begin
+        fix_live_q[fix_slot] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s3_valid_q[ReqScrub]) begin
-      scrub_entry_q <= s3_entry_q[ReqScrub];
+    if (fix_pop) begin
+      for (int unsigned slot = 0; slot + 1 < ScrubSlots; slot++) begin
+        fix_q[slot] <= fix_q[slot + 1];
+      end
+    end
+    if (fix_push) begin
+      fix_q[fix_slot] <= '{node: sd_node_q[ScrubLatency], entry: s3_entry_q[ReqScrub]};
     end
   end
 
@@ -361,7 +414,10 @@ module ctm_qm_link
   `CTM_ASSERT(link_enq_write_ready, (wr_valid_i != '0) |-> wr_ready_o)
   `CTM_ASSERT(link_rd_hold, (rd_valid_i[0] && !rd_ready_o[0]) |=> rd_valid_i[0])
   `CTM_ASSERT(link_one_grant_per_bank, $onehot0(bank_grant[node_chan(rd_node_i[0])]))
-  `CTM_ASSERT(link_scrub_one, (req_grant[ReqScrub] |-> !scrub_busy_q))
+  `CTM_ASSERT(link_scrub_room, req_grant[ReqScrub] |-> (scrub_used < ScrubCountWidth'(ScrubSlots)))
+  `CTM_ASSERT(link_scrub_node, s3_valid_q[ReqScrub] |-> (s3_node_q[ReqScrub] == sd_node_q[ScrubLatency]))
+  `CTM_COVER(link_scrub_fix, scrub_wr_go)
+  `CTM_COVER(link_scrub_overtaken, fix_head_hit)
   `CTM_ASSERT_KNOWN(link_wr_valid_known, wr_valid_i)
   `CTM_ASSERT_KNOWN(link_rd_valid_known, rd_valid_i)
   `CTM_ASSERT_KNOWN(link_aux_valid_known, aux_req_valid_i)

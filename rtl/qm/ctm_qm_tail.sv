@@ -239,6 +239,7 @@ module ctm_qm_tail
   fix_t [FixDepth-1:0] fix_q;
   fix_t [FixDepth-1:0] fix_kept;
   fix_t                fix_new;
+  logic [$clog2(FixDepth)-1:0] fix_slot;
   logic                fix_push;
   logic                fix_pop;
   logic                ret_lane;
@@ -302,7 +303,8 @@ module ctm_qm_tail
     end
   end
 
-  assign fix_pop = (fix_count_q != '0) && (fix_kept[0].tail_left == '0) && !fix_kept[0].epoch_left;
+  assign fix_pop  = (fix_count_q != '0) && (fix_kept[0].tail_left == '0) && !fix_kept[0].epoch_left;
+  assign fix_slot = $bits(fix_slot)'(fix_count_q - FixCountWidth'(fix_pop));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,7 +323,7 @@ module ctm_qm_tail
       end
     end
     if (fix_push) begin
-      fix_q[fix_count_q - FixCountWidth'(fix_pop)] <= fix_new;
+      fix_q[fix_slot] <= fix_new;
     end
   end
 

@@ -1247,6 +1247,21 @@ module tb_qm_enq;
       fail($sformatf("scrub: %0d single and %0d double events, expected 3 and 2",
                      err_single_seen, err_double_seen));
     end
+
+    // Clean words back to back: one scrub read per clock
+    begin
+      longint start;
+      for (int round = 0; round < 4; round++) begin
+        foreach (nodes[index]) scrub_todo.push_back(nodes[index]);
+      end
+      start = now;
+      while (scrub_todo.size() != 0) @(negedge clk);
+      if (now - start > 4 * nodes.size() + 4) begin
+        fail($sformatf("%0d scrub reads took %0d clocks", 4 * nodes.size(), now - start));
+      end
+      $display("%0t: link scrub: %0d reads in %0d clocks", $time, 4 * nodes.size(), now - start);
+      settle("scrub rate");
+    end
     foreach (nodes[index]) begin
       free_list[node_chan(nodes[index])].push_back(nodes[index]);
     end
