@@ -125,6 +125,27 @@
   end
 
 `undef CTM_TB_FLIP_ROWS
+
+  // Every copy of the tail state of one queue that no scenario sends to, so
+  // that only the scrubber can correct it
+  localparam int unsigned IdleTailQueue = NumQueues / 4 + 5 * NumQueues / 32 + 300;
+  localparam int unsigned TailBanks     = 4;
+
+  logic [3:0] idle_tail_single;
+  logic [3:0] idle_tail_double;
+
+  for (genvar w = 0; w < 2; w++) begin : g_idle_tail
+    for (genvar r = 0; r < 2; r++) begin : g_rport
+      ctm_secded_dec #(
+        .DataWidth (ctm_qm_enq_pkg::TailWidth + 1)
+      ) u_dec (
+        .code_i       (dut.u_core.u_qm.u_tail.u_state.g_bank[IdleTailQueue % TailBanks].g_wport[w].g_rport[r].u_data.mem_q[IdleTailQueue / TailBanks]),
+        .data_o       (),
+        .err_single_o (idle_tail_single[2 * w + r]),
+        .err_double_o (idle_tail_double[2 * w + r])
+      );
+    end
+  end
 `endif
 
   task automatic flip_rows(string kind);
@@ -328,6 +349,26 @@
     pfc_pause = '0;
     model.set_pause('0);
     drain();
+
+`ifndef TOP_LOOP
+    // The idle queue's tail word is corrected by the scrubber alone
+    if (kind == "tail") begin
+      longint start;
+      if (idle_tail_single != 4'hF)
+        model.fail($sformatf("idle queue tail copies flagged %b after the flips", idle_tail_single));
+      apb_write(RegScrub, 32'h0);
+      apb_write(RegCtrl, 32'h1);
+      start = cycle;
+      while (idle_tail_single != '0 && cycle - start < 200000) wait_clocks(64);
+      apb_write(RegCtrl, 32'h0);
+      $display("[%0d] idle queue 0x%04h tail copies %s after %0d clocks of scrub", cycle,
+               IdleTailQueue, (idle_tail_single == '0) ? "corrected" : "still flagged",
+               cycle - start);
+      if (idle_tail_single != '0 || idle_tail_double != '0)
+        model.fail($sformatf("idle queue tail copies flagged %b, %b double, after the scrub",
+                             idle_tail_single, idle_tail_double));
+    end
+`endif
 
     apb_read(RegEccCorrected, corrected);
     apb_read(RegEccUncorr, uncorrected);

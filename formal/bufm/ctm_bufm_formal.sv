@@ -91,6 +91,11 @@ module ctm_bufm_formal
     .audit_conflict_node_o  (),
     .stack_lost_o           (),
     .stack_rebuilds_o       (),
+    .peek_valid_i           (1'b0),
+    .peek_node_i            ('0),
+    .peek_ready_o           (),
+    .peek_rsp_valid_o       (),
+    .peek_used_o            (),
     .init_done_o     (init_done),
     .err_valid_o     (err_valid),
     .err_o           (err)

@@ -59,6 +59,13 @@ module ctm_bufm
   output logic      [NumChannels-1:0]  stack_lost_o,
   output logic      [RebuildWidth-1:0] stack_rebuilds_o,
 
+  // Scrub reads of the free bitmap, one word of 64 nodes
+  input  logic                         peek_valid_i,
+  input  node_t                        peek_node_i,
+  output logic                         peek_ready_o,
+  output logic                         peek_rsp_valid_o,
+  output word_t                        peek_used_o,
+
   output logic                         init_done_o,
   output logic                         err_valid_o,
   output err_evt_t                     err_o
@@ -155,6 +162,10 @@ module ctm_bufm
     mark_node_q <= audit_mark_node_i;
   end
 
+  logic        [NumChannels-1:0] chan_peek_ready;
+  logic        [NumChannels-1:0] chan_peek_rsp_valid;
+  word_t       [NumChannels-1:0] chan_peek_used;
+
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
     logic        [NumPipes-1:0]   free_valid;
     node_index_t [NumPipes-1:0]   free_index;
@@ -245,9 +256,46 @@ module ctm_bufm
       .ecc_valid_o        (chan_ecc_valid[chan]),
       .ecc_code_o         (chan_ecc_code[chan]),
       .ecc_index_o        (chan_ecc_index[chan]),
-      .free_count_o       (chan_free_count[chan])
+      .free_count_o       (chan_free_count[chan]),
+      .peek_valid_i       (peek_valid_i && (node_chan(peek_node_i) == chan_t'(chan))),
+      .peek_addr_i        (node_index(peek_node_i)[NodeIndexWidth-1 -: WordAddrWidth]),
+      .peek_ready_o       (chan_peek_ready[chan]),
+      .peek_rsp_valid_o   (chan_peek_rsp_valid[chan]),
+      .peek_used_o        (chan_peek_used[chan])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Bitmap peeks, one word back per request in request order
+  // ---------------------------------------------------------------------------
+  logic  peek_rsp_valid_q;
+  word_t peek_used_q;
+  word_t peek_used;
+
+  always_comb begin
+    peek_used = '0;
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      if (chan_peek_rsp_valid[chan]) begin
+        peek_used |= chan_peek_used[chan];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_rsp_valid_q <= 1'b0;
+    end else begin
+      peek_rsp_valid_q <= |chan_peek_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    peek_used_q <= peek_used;
+  end
+
+  assign peek_ready_o     = chan_peek_ready[node_chan(peek_node_i)];
+  assign peek_rsp_valid_o = peek_rsp_valid_q;
+  assign peek_used_o      = peek_used_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -701,6 +749,7 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  `CTM_ASSERT(bufm_one_peek_rsp, $onehot0(chan_peek_rsp_valid))
   `CTM_ASSERT(bufm_lost_idle, (chan_lost & chan_ready_pop) == '0)
   `CTM_ASSERT(bufm_take_valid, (alloc_take_i & ~alloc_valid_o) == '0)
   `CTM_ASSERT(bufm_slot_hold, alloc_valid_o[0] && !alloc_take_i[0] |=>

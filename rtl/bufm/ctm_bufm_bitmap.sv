@@ -20,6 +20,8 @@ module ctm_bufm_bitmap
   output bitmap_res_t [NumPipes-1:0]   res_o,
   output word_t                        sweep_release_o,
   output word_t                        sweep_rebuild_o,
+  output logic                         peek_valid_o,
+  output word_t                        peek_used_o,
   output logic                         init_done_o
 );
 
@@ -224,7 +226,8 @@ module ctm_bufm_bitmap
 
     assign d_addr[lane] = d_op_q[lane].index[NodeIndexWidth-1 -: WordAddrWidth];
     assign mask[lane]   = word_t'(1) << d_op_q[lane].index[WordBitWidth-1:0];
-    assign is_free      = !(d_op_q[lane].check || d_op_q[lane].mark || d_op_q[lane].sweep);
+    assign is_free      = !(d_op_q[lane].check || d_op_q[lane].mark || d_op_q[lane].sweep ||
+                            d_op_q[lane].peek);
 
     // Lane 1 sees the entry lane 0 writes in the same clock
     if (lane == 0) begin : g_first
@@ -266,7 +269,7 @@ module ctm_bufm_bitmap
     // one taken since the free arrived was not allocated at its arrival
     always_comb begin
       held[lane]      = 1'b0;
-      held_word[lane] = (lane == 1) ? d_hold_q : '0;
+      held_word[lane] = (lane == 1 && d_op_q[lane].sweep) ? d_hold_q : '0;
       for (int unsigned hold = 0; hold < HoldCount; hold++) begin
         if (hold_valid_i[hold] && hold_index_i[hold] == d_op_q[lane].index) begin
           held[lane] = 1'b1;
@@ -301,6 +304,8 @@ module ctm_bufm_bitmap
       end else if (d_op_q[lane].sweep) begin
         lane_ok[lane]        = !ecc_double[lane];
         entry_new[lane].used = entry_old[lane].used & ~release_word[lane];
+      end else if (d_op_q[lane].peek) begin
+        lane_ok[lane]        = 1'b0;
       end else begin
         lane_ok[lane]        = !ecc_double[lane] && !d_op_q[lane].range_err &&
                                used_set[lane] && !held[lane];
@@ -331,6 +336,10 @@ module ctm_bufm_bitmap
       end else begin
         res_o[lane].code = ErrDoubleFree;
       end
+      // A peek leaves no result, and its errors are found by the next update
+      if (d_op_q[lane].peek) begin
+        res_o[lane] = '0;
+      end
     end
   end
 
@@ -345,15 +354,31 @@ module ctm_bufm_bitmap
     end
   end
 
+  // Peek: nodes held for allocation count as free, and a word that cannot be
+  // decoded shows every node used
+  always_comb begin
+    peek_valid_o = 1'b0;
+    peek_used_o  = '0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (d_op_q[lane].valid && d_op_q[lane].peek) begin
+        peek_valid_o = 1'b1;
+        peek_used_o  = ecc_double[lane] ? '1 : (entry_old[lane].used & ~held_word[lane]);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  `CTM_ASSERT(bitmap_one_peek, !(op_i[0].valid && op_i[0].peek && op_i[1].valid && op_i[1].peek))
   `CTM_ASSERT(bitmap_no_op_in_init, init_q |-> !(op_i[0].valid || op_i[1].valid))
   `CTM_ASSERT(bitmap_one_check_per_clock, !(op_i[0].valid && op_i[0].check &&
                                             op_i[1].valid && op_i[1].check))
   `CTM_ASSERT(bitmap_sweep_lane_1, !(op_i[0].valid && op_i[0].sweep))
-  `CTM_ASSERT(bitmap_one_kind_0, $onehot0({op_i[0].check, op_i[0].mark, op_i[0].sweep}))
-  `CTM_ASSERT(bitmap_one_kind_1, $onehot0({op_i[1].check, op_i[1].mark, op_i[1].sweep}))
+  `CTM_ASSERT(bitmap_one_kind_0, $onehot0({op_i[0].check, op_i[0].mark, op_i[0].sweep,
+                                           op_i[0].peek}))
+  `CTM_ASSERT(bitmap_one_kind_1, $onehot0({op_i[1].check, op_i[1].mark, op_i[1].sweep,
+                                           op_i[1].peek}))
   `CTM_ASSERT(bitmap_release_used, (sweep_release_o & ~entry_old[1].used) == '0)
   `CTM_ASSERT(bitmap_release_unmarked, (sweep_release_o & entry_old[1].mark) == '0)
   `CTM_ASSERT_KNOWN(bitmap_res_valid_known, {res_o[0].valid, res_o[1].valid})

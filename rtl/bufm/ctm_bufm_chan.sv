@@ -78,7 +78,14 @@ module ctm_bufm_chan
   output node_index_t                   ecc_index_o,
 
   // Occupancy
-  output chan_count_t                   free_count_o
+  output chan_count_t                   free_count_o,
+
+  // Scrub reads of one bitmap word in a lane no other operation uses
+  input  logic                          peek_valid_i,
+  input  word_addr_t                    peek_addr_i,
+  output logic                          peek_ready_o,
+  output logic                          peek_rsp_valid_o,
+  output word_t                         peek_used_o
 );
 
   // ---------------------------------------------------------------------------
@@ -131,6 +138,7 @@ module ctm_bufm_chan
   word_t       sweep_hold;
   logic        [NumPipes-1:0] lane_idle;
   logic        [NumPipes-1:0] mark_lane;
+  logic        [NumPipes-1:0] peek_lane;
   bitmap_op_t  [NumPipes-1:0] bitmap_op;
   bitmap_res_t [NumPipes-1:0] bitmap_res;
 
@@ -179,7 +187,12 @@ module ctm_bufm_chan
     mark_lane[1] = lane_idle[1] &&
                    (mark_count_q > MarkCountWidth'(mark_lane[0]));
     mark_pops    = MarkCountWidth'(mark_lane[0]) + MarkCountWidth'(mark_lane[1]);
+    peek_lane[0] = bitmap_init_done && peek_valid_i && lane_idle[0] && !mark_lane[0];
+    peek_lane[1] = bitmap_init_done && peek_valid_i && !peek_lane[0] && lane_idle[1] &&
+                   !mark_lane[1];
   end
+
+  assign peek_ready_o = |peek_lane;
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
@@ -187,6 +200,7 @@ module ctm_bufm_chan
       bitmap_op[lane].check     = 1'b0;
       bitmap_op[lane].mark      = 1'b0;
       bitmap_op[lane].sweep     = 1'b0;
+      bitmap_op[lane].peek      = 1'b0;
       bitmap_op[lane].rebuild   = 1'b0;
       bitmap_op[lane].keep_used = 1'b0;
       bitmap_op[lane].range_err = ({1'b0, free_index_i[lane]} >= fresh_q);
@@ -208,6 +222,11 @@ module ctm_bufm_chan
         bitmap_op[lane].keep_used = mark_lost_q;
         bitmap_op[lane].range_err = 1'b0;
         bitmap_op[lane].index     = {sweep_addr, WordBitWidth'(0)};
+      end else if (peek_lane[lane]) begin
+        bitmap_op[lane].valid     = 1'b1;
+        bitmap_op[lane].peek      = 1'b1;
+        bitmap_op[lane].range_err = 1'b0;
+        bitmap_op[lane].index     = {peek_addr_i, WordBitWidth'(0)};
       end
     end
   end
@@ -248,6 +267,8 @@ module ctm_bufm_chan
     .res_o           (bitmap_res),
     .sweep_release_o (sweep_release),
     .sweep_rebuild_o (sweep_rebuild),
+    .peek_valid_o    (peek_rsp_valid_o),
+    .peek_used_o     (peek_used_o),
     .init_done_o     (bitmap_init_done)
   );
 

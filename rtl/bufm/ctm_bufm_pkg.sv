@@ -57,11 +57,13 @@ package ctm_bufm_pkg;
   // One bitmap operation. With no kind bit set it is a free to check and
   // clear. A check sets the used bit, a mark sets the mark bit, and a sweep
   // releases the unmarked used nodes of the whole word, unless marks were lost.
+  // A peek only reads the word for the scrubber.
   typedef struct packed {
     logic        valid;
     logic        check;
     logic        mark;
     logic        sweep;
+    logic        peek;
     logic        rebuild;
     logic        keep_used;
     logic        range_err;

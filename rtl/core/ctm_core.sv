@@ -149,6 +149,11 @@ module ctm_core
   logic [NumPipes-1:0][NumChannels-1:0] rd_r_valid;
   logic [NumPipes-1:0][NumChannels-1:0] rd_r_ready;
 
+  logic                        scrub_peek_valid;
+  node_t                       scrub_peek_node;
+  logic                        scrub_peek_ready;
+  logic                        scrub_peek_rsp_valid;
+  ctm_bufm_pkg::word_t         scrub_peek_used;
   logic                        scrub_req_valid;
   node_t                       scrub_req_node;
   logic                        scrub_req_ready;
@@ -329,6 +334,11 @@ module ctm_core
     .audit_returned_o       (audit_returned),
     .audit_conflict_valid_o (audit_conflict_valid),
     .audit_conflict_node_o  (audit_conflict_node),
+    .peek_valid_i           (scrub_peek_valid),
+    .peek_node_i            (scrub_peek_node),
+    .peek_ready_o           (scrub_peek_ready),
+    .peek_rsp_valid_o       (scrub_peek_rsp_valid),
+    .peek_used_o            (scrub_peek_used),
     .init_done_o       (bufm_init_done),
     .err_valid_o       (err_valid[UnitBufm]),
     .err_o             (err[UnitBufm])
@@ -674,6 +684,11 @@ module ctm_core
     .audit_returned_i       (audit_returned),
     .audit_conflict_valid_i (audit_conflict_valid),
     .audit_conflict_node_i  (audit_conflict_node),
+    .scrub_peek_valid_o     (scrub_peek_valid),
+    .scrub_peek_node_o      (scrub_peek_node),
+    .scrub_peek_ready_i     (scrub_peek_ready),
+    .scrub_peek_rsp_valid_i (scrub_peek_rsp_valid),
+    .scrub_peek_used_i      (scrub_peek_used),
     .scrub_req_valid_o (scrub_req_valid),
     .scrub_req_node_o  (scrub_req_node),
     .scrub_req_ready_i (scrub_req_ready),

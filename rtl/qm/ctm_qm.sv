@@ -141,38 +141,6 @@ module ctm_qm
   assign init_done_o = tail_init_done && (&deq_init_done);
 
   // ---------------------------------------------------------------------------
-  // Nodes ever taken, per channel
-  // ---------------------------------------------------------------------------
-  // Link memory is not cleared at reset, so the entry of a node that was never
-  // taken holds no valid code. The scrubber passes over every node at or above
-  // the highest index taken in its channel.
-  typedef logic [$bits(node_index_t):0] node_top_t;
-
-  node_top_t [NumChannels-1:0] taken_top_q;
-  logic                        link_scrub_valid;
-  logic                        link_scrub_ready;
-  logic                        scrub_skip;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      taken_top_q <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-        if (alloc_take_o[lane] &&
-            ({1'b0, node_index(alloc_node_i[lane])} >= taken_top_q[node_chan(alloc_node_i[lane])])) begin
-          taken_top_q[node_chan(alloc_node_i[lane])] <= {1'b0, node_index(alloc_node_i[lane])} +
-                                                        node_top_t'(1);
-        end
-      end
-    end
-  end
-
-  assign scrub_skip        = ({1'b0, node_index(scrub_req_node_i)} >=
-                              taken_top_q[node_chan(scrub_req_node_i)]);
-  assign link_scrub_valid  = scrub_req_valid_i && !scrub_skip;
-  assign scrub_req_ready_o = scrub_skip || link_scrub_ready;
-
-  // ---------------------------------------------------------------------------
   // Enqueue side
   // ---------------------------------------------------------------------------
   ctm_qm_enq u_enq (
@@ -249,9 +217,9 @@ module ctm_qm
     .aux_req_ready_o   (lnk_aux_req_ready_o),
     .aux_rsp_valid_o   (lnk_aux_rsp_valid_o),
     .aux_rsp_o         (lnk_aux_rsp_o),
-    .scrub_req_valid_i (link_scrub_valid),
+    .scrub_req_valid_i (scrub_req_valid_i),
     .scrub_req_node_i  (scrub_req_node_i),
-    .scrub_req_ready_o (link_scrub_ready),
+    .scrub_req_ready_o (scrub_req_ready_o),
     .err_valid_o       (src_err_valid[0 +: LinkErrSources]),
     .err_o             (src_err[0 +: LinkErrSources])
   );

@@ -65,7 +65,13 @@ module ctm_ras
   input  logic                          audit_conflict_valid_i,
   input  node_t                         audit_conflict_node_i,
 
-  // Scrub reads of link memory, head state, tail state and drain epoch
+  // Scrub reads of the free bitmap, link memory, head state, tail state and
+  // drain epoch
+  output logic                          scrub_peek_valid_o,
+  output node_t                         scrub_peek_node_o,
+  input  logic                          scrub_peek_ready_i,
+  input  logic                          scrub_peek_rsp_valid_i,
+  input  ctm_bufm_pkg::word_t           scrub_peek_used_i,
   output logic                          scrub_req_valid_o,
   output node_t                         scrub_req_node_o,
   input  logic                          scrub_req_ready_i,
@@ -259,6 +265,11 @@ module ctm_ras
     .init_done_i  (init_done_i),
     .enable_i     (cfg_i.scrub_enable),
     .interval_i   (cfg_i.scrub_interval),
+    .peek_valid_o     (scrub_peek_valid_o),
+    .peek_node_o      (scrub_peek_node_o),
+    .peek_ready_i     (scrub_peek_ready_i),
+    .peek_rsp_valid_i (scrub_peek_rsp_valid_i),
+    .peek_used_i      (scrub_peek_used_i),
     .link_valid_o (scrub_req_valid_o),
     .link_node_o  (scrub_req_node_o),
     .link_ready_i (scrub_req_ready_i),

@@ -7,12 +7,21 @@
 module ctm_ras_scrub
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
+  import ctm_bufm_pkg::WordBits;
+  import ctm_bufm_pkg::WordBitWidth;
+  import ctm_bufm_pkg::word_t;
 (
   input  logic                                    clk_i,
   input  logic                                    rst_ni,
   input  logic                                    init_done_i,
   input  logic                                    enable_i,
   input  logic [15:0]                             interval_i,
+
+  output logic                                    peek_valid_o,
+  output node_t                                   peek_node_o,
+  input  logic                                    peek_ready_i,
+  input  logic                                    peek_rsp_valid_i,
+  input  word_t                                   peek_used_i,
 
   output logic                                    link_valid_o,
   output node_t                                   link_node_o,
@@ -37,21 +46,103 @@ module ctm_ras_scrub
   localparam int unsigned WalkTail = NumPipes + 1;
   localparam int unsigned HeadRows = NumQueues / NumPipes;
 
+  localparam int unsigned LinkWords     = NumNodes / WordBits;
+  localparam int unsigned LinkWordWidth = NodeWidth - WordBitWidth;
+
   typedef logic [PipeQueueWidth-1:0] head_row_t;
   typedef logic [QueueWidth:0]       tail_step_t;
+  typedef logic [LinkWordWidth-1:0]  link_word_t;
+  typedef logic [WordBitWidth-1:0]   word_bit_t;
+
+  logic [Walkers-1:0] valid_q;
+  logic [Walkers-1:0] done_q;
+  logic               round_end;
 
   // ---------------------------------------------------------------------------
-  // Position of each walker
+  // Link walker: used nodes only
   // ---------------------------------------------------------------------------
-  node_t                      link_node_q;
+  // The free bitmap word of the next 64 nodes is read ahead while the nodes
+  // of the current word that are in use are read from link memory, so a run
+  // of free words costs about one bitmap read each.
+  link_word_t peek_word_q;
+  logic       peek_busy_q;
+  logic       peek_all_q;
+  logic       next_valid_q;
+  link_word_t next_word_q;
+  word_t      next_used_q;
+  link_word_t cur_word_q;
+  word_t      cur_used_q;
+  word_t      cur_left;
+  word_bit_t  cur_bit;
+  logic       peek_take;
+  logic       link_take;
+  logic       link_finished;
+
+  always_comb begin
+    cur_bit = '0;
+    for (int bit_index = WordBits - 1; bit_index >= 0; bit_index--) begin
+      if (cur_used_q[bit_index]) begin
+        cur_bit = word_bit_t'(bit_index);
+      end
+    end
+  end
+
+  assign peek_valid_o  = enable_i && init_done_i && !done_q[WalkLink] && !peek_busy_q &&
+                         !next_valid_q && !peek_all_q;
+  assign peek_node_o   = {peek_word_q, word_bit_t'(0)};
+  assign peek_take     = peek_valid_o && peek_ready_i;
+  assign link_valid_o  = valid_q[WalkLink] && (cur_used_q != '0);
+  assign link_node_o   = {cur_word_q, cur_bit};
+  assign link_take     = link_valid_o && link_ready_i;
+  assign cur_left      = link_take ? (cur_used_q & ~(word_t'(1) << cur_bit)) : cur_used_q;
+  assign link_finished = !done_q[WalkLink] && peek_all_q && !peek_busy_q && !next_valid_q &&
+                         (cur_left == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_word_q  <= '0;
+      peek_busy_q  <= 1'b0;
+      peek_all_q   <= 1'b0;
+      next_valid_q <= 1'b0;
+      next_word_q  <= '0;
+      next_used_q  <= '0;
+      cur_word_q   <= '0;
+      cur_used_q   <= '0;
+    end else begin
+      if (peek_take) begin
+        peek_busy_q <= 1'b1;
+        next_word_q <= peek_word_q;
+        peek_word_q <= peek_word_q + link_word_t'(1);
+        peek_all_q  <= (peek_word_q == link_word_t'(LinkWords - 1));
+      end else if (round_end) begin
+        peek_all_q <= 1'b0;
+      end
+      if (peek_rsp_valid_i) begin
+        peek_busy_q  <= 1'b0;
+        next_valid_q <= 1'b1;
+        next_used_q  <= peek_used_i;
+      end
+      if ((cur_left == '0) && next_valid_q) begin
+        cur_word_q   <= next_word_q;
+        cur_used_q   <= next_used_q;
+        next_valid_q <= 1'b0;
+      end else begin
+        cur_used_q <= cur_left;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Position of the other walkers
+  // ---------------------------------------------------------------------------
   head_row_t [NumPipes-1:0]   head_row_q;
   tail_step_t                 tail_step_q;
   logic      [Walkers-1:0]    take;
   logic      [Walkers-1:0]    last;
 
   always_comb begin
-    take[WalkLink] = link_valid_o && link_ready_i;
-    last[WalkLink] = (link_node_q == '1);
+    take[WalkLink] = link_take;
+    last[WalkLink] = 1'b0;
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
       take[WalkHead + pipe] = head_valid_o[pipe] && head_ready_i[pipe];
       last[WalkHead + pipe] = (head_row_q[pipe] == head_row_t'(HeadRows - 1));
@@ -62,13 +153,9 @@ module ctm_ras_scrub
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_node_q <= '0;
       head_row_q  <= '0;
       tail_step_q <= '0;
     end else begin
-      if (take[WalkLink]) begin
-        link_node_q <= link_node_q + node_t'(1);
-      end
       for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
         if (take[WalkHead + pipe]) begin
           head_row_q[pipe] <= last[WalkHead + pipe] ? '0 : head_row_q[pipe] + head_row_t'(1);
@@ -86,11 +173,8 @@ module ctm_ras_scrub
   // A walker keeps its request up between reads when the interval is 0 or 1,
   // so each RAM can take a scrub read in every idle slot. A walker that has
   // finished its RAM waits for the others, and the round ends when all have.
-  logic [Walkers-1:0]       valid_q;
-  logic [Walkers-1:0]       done_q;
   logic [Walkers-1:0][15:0] wait_q;
   logic                     back_to_back;
-  logic                     round_end;
   logic [31:0]              passes_q;
 
   assign back_to_back = (interval_i <= 16'd1);
@@ -108,6 +192,9 @@ module ctm_ras_scrub
           valid_q[walker] <= enable_i && back_to_back && !last[walker];
           wait_q[walker]  <= back_to_back ? '0 : interval_i - 16'd2;
           done_q[walker]  <= last[walker];
+        end else if ((walker == WalkLink) && link_finished) begin
+          valid_q[walker] <= 1'b0;
+          done_q[walker]  <= 1'b1;
         end else if (round_end) begin
           done_q[walker] <= 1'b0;
         end else if (!valid_q[walker] && !done_q[walker]) begin
@@ -127,8 +214,6 @@ module ctm_ras_scrub
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
-  assign link_valid_o = valid_q[WalkLink];
-  assign link_node_o  = link_node_q;
   assign tail_valid_o = valid_q[WalkTail];
   assign tail_queue_o = queue_t'(tail_step_q >> 1);
   assign tail_lane_o  = tail_step_q[0];
@@ -153,6 +238,10 @@ module ctm_ras_scrub
   `CTM_ASSERT(scrub_head_hold1, (head_valid_o[1] && !head_ready_i[1]) |=>
                                 (head_valid_o[1] && $stable(head_index_o[1])))
   `CTM_ASSERT(scrub_done_idle, (done_q & valid_q) == '0)
+  `CTM_ASSERT(scrub_peek_hold, (peek_valid_o && !peek_ready_i) |=>
+                               (peek_valid_o && $stable(peek_node_o)))
+  `CTM_ASSERT(scrub_peek_one, peek_rsp_valid_i |-> peek_busy_q)
+  `CTM_ASSERT(scrub_link_used, link_valid_o |-> cur_used_q[cur_bit])
   `CTM_COVER(scrub_round, round_end)
 
 endmodule

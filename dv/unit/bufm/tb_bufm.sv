@@ -62,6 +62,11 @@ module tb_bufm;
   node_t                  audit_conflict_node;
   logic [NumChannels-1:0] stack_lost;
   logic [15:0]            stack_rebuilds;
+  logic                   peek_valid = 1'b0;
+  node_t                  peek_node = '0;
+  logic                   peek_ready;
+  logic                   peek_rsp_valid;
+  ctm_bufm_pkg::word_t    peek_used;
 
   // The main test keeps a short on-chip stack so that the link-memory stack
   // is used; the rate test keeps the build's depth
@@ -98,6 +103,11 @@ module tb_bufm;
     .audit_conflict_node_o  (audit_conflict_node),
     .stack_lost_o           (stack_lost),
     .stack_rebuilds_o       (stack_rebuilds),
+    .peek_valid_i           (peek_valid),
+    .peek_node_i            (peek_node),
+    .peek_ready_o           (peek_ready),
+    .peek_rsp_valid_o       (peek_rsp_valid),
+    .peek_used_o            (peek_used),
     .init_done_o     (init_done),
     .err_valid_o     (err_valid),
     .err_o           (err)
@@ -227,6 +237,7 @@ module tb_bufm;
   endfunction
 
   function automatic void own(node_t node);
+    owned_changed[node]      = cycle;
     owned[node]              = 1'b1;
     owned_pos[node]          = owned_count;
     owned_list[owned_count]  = node;
@@ -246,6 +257,7 @@ module tb_bufm;
     owned_pos[last]      = pos;
     owned_count--;
     owned[node]          = 1'b0;
+    owned_changed[node]  = cycle;
     freed_once[node]     = 1'b1;
     owned_in_chan[node_chan(node)]--;
   endfunction
@@ -313,6 +325,60 @@ module tb_bufm;
   } pending_t;
   pending_t link_pending [$];
   int       last_due;
+
+  // ---------------------------------------------------------------------------
+  // Scrub peeks of bitmap words
+  // ---------------------------------------------------------------------------
+  // A node owned, or free, for the last PeekSettle clocks must read so. Nodes
+  // held for allocation are not owned and read free.
+  localparam int PeekSettle = 64;
+
+  typedef struct {
+    node_t base;
+    int    cycle;
+  } peek_t;
+
+  bit    peek_on = 1'b0;
+  peek_t peek_wait [$];
+  int    owned_changed [NumNodes];
+  int    peeks_checked = 0;
+  int unsigned peek_seed = 7;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peek_valid <= 1'b0;
+      peek_wait.delete();
+    end else begin
+      if (peek_valid && peek_ready) begin
+        peek_wait.push_back('{base: peek_node, cycle: cycle});
+        peek_valid <= 1'b0;
+      end else if (peek_on && !peek_valid && (peek_wait.size() == 0) && (cycle % 4 == 0)) begin
+        // A generator of its own, so the rest of the bench draws the same numbers
+        peek_seed  = peek_seed * 1103515245 + 12345;
+        peek_valid <= 1'b1;
+        peek_node  <= node_t'(peek_seed >> 8) & ~node_t'(ctm_bufm_pkg::WordBits - 1);
+      end
+      if (peek_rsp_valid) begin
+        if (peek_wait.size() == 0) begin
+          fail("bitmap peek answer without a request");
+        end else begin
+          peek_t request;
+          request = peek_wait.pop_front();
+          for (int bit_index = 0; bit_index < ctm_bufm_pkg::WordBits; bit_index++) begin
+            node_t node;
+            node = request.base + node_t'(bit_index);
+            if (!leaked[node] && !chan_lost[node_chan(node)] &&
+                (cycle - owned_changed[node] > PeekSettle) &&
+                (peek_used[bit_index] != owned[node])) begin
+              fail($sformatf("bitmap peek of node %0h reads %0d, owned %0d", node,
+                             peek_used[bit_index], owned[node]));
+            end
+          end
+          peeks_checked++;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Cycle process: sample at the falling edge, drive for the next rising edge
@@ -1499,8 +1565,11 @@ module tb_bufm;
 
     phase_take_race();
 
+    peek_on = 1'b1;
     phase_random(3000, 70, 60);
+    peek_on = 1'b0;
     quiet_check("random");
+    if (peeks_checked < 50) fail($sformatf("%0d bitmap peeks answered", peeks_checked));
     phase_exhaust();
     phase_spill_refill();
     phase_busy();
@@ -1519,7 +1588,9 @@ module tb_bufm;
     phase_audit("rebuild after the stack loss", 0, 1'b0, -1);
     phase_random(2000, 70, 60);
     quiet_check("after the rebuild");
+    peek_on = 1'b1;
     phase_audit("audit under traffic", 24, 1'b1, -1);
+    peek_on = 1'b0;
     phase_stack_loss();
     phase_audit("rebuild under traffic", 12, 1'b1, -1);
     phase_ecc();
@@ -1534,6 +1605,7 @@ module tb_bufm;
     $display("takes %0d frees %0d spills %0d pops %0d held free offers %0d choices checked %0d",
              stat_takes, stat_frees, stat_spills, stat_refills, stat_free_stalls,
              stat_choice_checks);
+    $display("bitmap peeks checked %0d", peeks_checked);
     if (errors == 0) begin
       $display("TEST PASSED %s", TestName);
     end else begin

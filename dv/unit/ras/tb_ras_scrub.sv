@@ -13,14 +13,22 @@ module tb_ras_scrub (
 
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
+  import ctm_bufm_pkg::WordBits;
+  import ctm_bufm_pkg::word_t;
 
   localparam int HeadRows  = NumQueues / NumPipes;
   localparam int TailSteps = 2 * NumQueues;
   localparam int Walkers   = NumPipes + 2;
   localparam int Longest   = (NumNodes > TailSteps) ? NumNodes : TailSteps;
+  localparam int PeekDelay = 4;
 
   logic                                    enable;
   logic [15:0]                             interval;
+  logic                                    peek_valid;
+  node_t                                   peek_node;
+  logic                                    peek_ready;
+  logic                                    peek_rsp_valid;
+  word_t                                   peek_used;
   logic                                    link_valid;
   node_t                                   link_node;
   logic                                    link_ready;
@@ -39,6 +47,11 @@ module tb_ras_scrub (
     .init_done_i  (1'b1),
     .enable_i     (enable),
     .interval_i   (interval),
+    .peek_valid_o     (peek_valid),
+    .peek_node_o      (peek_node),
+    .peek_ready_i     (peek_ready),
+    .peek_rsp_valid_i (peek_rsp_valid),
+    .peek_used_i      (peek_used),
     .link_valid_o (link_valid),
     .link_node_o  (link_node),
     .link_ready_i (link_ready),
@@ -65,6 +78,39 @@ module tb_ras_scrub (
   int    last_take [Walkers];
   int    min_gap [Walkers];
   int    idle_valid [Walkers];
+  bit    used_map [NumNodes];
+  int    used_count;
+
+  // ---------------------------------------------------------------------------
+  // Free bitmap: one word per peek, in order, a fixed time later
+  // ---------------------------------------------------------------------------
+  logic  [PeekDelay-1:0] peek_pipe_valid;
+  node_t [PeekDelay-1:0] peek_pipe_node;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_pipe_valid <= '0;
+    end else begin
+      peek_pipe_valid <= {peek_pipe_valid[PeekDelay-2:0], peek_valid && peek_ready};
+      peek_pipe_node  <= {peek_pipe_node[PeekDelay-2:0], peek_node};
+    end
+  end
+
+  always_comb begin
+    peek_rsp_valid = peek_pipe_valid[PeekDelay-1];
+    peek_used      = '0;
+    for (int bit_index = 0; bit_index < WordBits; bit_index++) begin
+      peek_used[bit_index] = used_map[int'(peek_pipe_node[PeekDelay-1]) + bit_index];
+    end
+  end
+
+  function automatic void fill_map(int percent);
+    used_count = 0;
+    foreach (used_map[node]) begin
+      used_map[node] = ($urandom_range(0, 99) < percent);
+      used_count += used_map[node];
+    end
+  endfunction
 
   assign errors_o = errors;
 
@@ -120,6 +166,7 @@ module tb_ras_scrub (
 
   always @(negedge clk_i) begin
     link_ready = ($urandom_range(0, 99) < ready_pct);
+    peek_ready = ($urandom_range(0, 99) < ready_pct);
     head_ready = {($urandom_range(0, 99) < ready_pct), ($urandom_range(0, 99) < ready_pct)};
     tail_ready = ($urandom_range(0, 99) < ready_pct);
   end
@@ -130,8 +177,11 @@ module tb_ras_scrub (
     missed  = 0;
     doubled = 0;
     foreach (link_seen[node]) begin
-      missed  += (link_seen[node] == 0);
+      missed  += (link_seen[node] == 0) && used_map[node];
       doubled += (link_seen[node] > 1);
+      if (link_seen[node] != 0 && !used_map[node]) begin
+        fail($sformatf("%s: free node %0h read", name, node));
+      end
     end
     foreach (tail_seen[step]) begin
       missed  += (tail_seen[step] == 0);
@@ -170,6 +220,7 @@ module tb_ras_scrub (
     repeat (10) @(posedge clk_i);
 
     // Interval 0 and every slot idle: one read per clock per RAM
+    fill_map(100);
     @(negedge clk_i);
     enable = 1'b1;
     wait_pass(4 * Longest, clocks);
@@ -179,13 +230,15 @@ module tb_ras_scrub (
     for (int walker = 0; walker < Walkers; walker++) begin
       if (min_gap[walker] != 1) fail($sformatf("walker %0d left a dead clock", walker));
     end
-    if (clocks > Longest + 4) begin
-      fail($sformatf("round of %0d clocks, %0d expected", clocks, Longest + 2));
+    if (clocks > Longest + PeekDelay + 8) begin
+      fail($sformatf("round of %0d clocks, %0d expected", clocks, Longest + PeekDelay + 2));
     end
     $display("scrub: round of %0d clocks at interval 0 (%0d nodes, %0d tail reads)", clocks,
              NumNodes, TailSteps);
 
-    // Ports busy at random: still every word exactly once
+    // Ports busy at random and a third of the nodes in use: every used node
+    // exactly once and no free one
+    fill_map(33);
     ready_pct = 30;
     wait_pass(20 * Longest, clocks);
     clear_round();
@@ -205,12 +258,22 @@ module tb_ras_scrub (
                                                min_gap[walker]));
     end
 
+    // No node in use: the link walk costs a bitmap read per word
+    fill_map(0);
+    wait_pass(8 * Longest, clocks);
+    clear_round();
+    wait_pass(8 * Longest, clocks);
+    check_round("no node in use");
+    $display("scrub: round of %0d clocks at interval 3 with every node free", clocks);
+
     // Disabled: requests stop once the one shown is taken
     @(negedge clk_i);
     enable   = 1'b0;
     interval = '0;
     repeat (10) @(posedge clk_i);
-    if (link_valid || tail_valid || (head_valid != '0)) fail("requests while disabled");
+    if (link_valid || tail_valid || peek_valid || (head_valid != '0)) begin
+      fail("requests while disabled");
+    end
 
     $display("scrub: %0d rounds, %0d errors", passes, errors);
     done_o = 1'b1;
