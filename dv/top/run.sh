@@ -58,6 +58,7 @@
 #   flush_reads    port flush of a shaped port with reads in flight
 #   audit_flush    audit held behind a port flush, and a flush behind an audit
 #   scrub_race     back-to-back scrub with every link word flipped
+#   scrub_round    round length in clocks with the block idle and Scrub 0
 #
 # The ecc1 tests take +ecc_stride=N to flip one row in N. scrub_race takes
 # +no_flip to scrub a block without injected errors, and shaper takes +short

@@ -698,3 +698,39 @@
     if (data[2:0] != 0) model.fail($sformatf("QuarStatus reads 0x%08h after scrubbing", data));
     ras_log_check('{ErrEccSingle}, '{ErrEccDouble});
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Scrub round length with the block idle and Scrub 0
+  // ---------------------------------------------------------------------------
+  // Every RAM is read in every clock, so the round is as long as the longest
+  // walk: both lane copies of the tail state and epoch of every queue.
+  task automatic run_scrub_round();
+    logic [31:0] passes;
+    logic [31:0] data;
+    longint      start;
+    longint      limit;
+    longint      marks[3];
+    limit    = 2 * NumQueues + TotalNodes / 64 + 4000;
+    watchdog = cycle + 8 * limit;
+    apb_write(RegScrub, 32'h0);
+    apb_write(RegCtrl, 32'h1);
+    apb_read(RegScrubPasses, passes);
+    for (int round = 0; round < 3; round++) begin
+      start = cycle;
+      do begin
+        wait_clocks(16);
+        apb_read(RegScrubPasses, data);
+      end while (data == passes && cycle - start < 4 * limit);
+      passes      = data;
+      marks[round] = cycle;
+    end
+    apb_write(RegCtrl, 32'h0);
+    $display("[%0d] scrub round of %0d and %0d clocks with Scrub 0, %0d queues, %0d nodes", cycle,
+             marks[1] - marks[0], marks[2] - marks[1], NumQueues, TotalNodes);
+    for (int round = 1; round < 3; round++)
+      if (marks[round] - marks[round - 1] > limit)
+        model.fail($sformatf("scrub round of %0d clocks, more than %0d", marks[round] - marks[round - 1],
+                             limit));
+    ras_log_check('{}, '{});
+  endtask
+

@@ -841,8 +841,9 @@ module tb_top;
   // Two flipped bits in the top entry of channel 5's on-chip free stack lose
   // that channel's lists at its next pop, and an audit rebuilds them. The
   // stack is filled first by a paused burst of one-node packets.
+  // The on-chip free stacks are those of either build. Build D also keeps an
+  // overflow stack in link memory, which the flipped entry never reaches.
   task automatic run_stack_rebuild();
-`ifdef TOP_S
     logic [31:0] data;
     int          top;
     longint      start;
@@ -884,7 +885,7 @@ module tb_top;
     do begin
       wait_clocks(50);
       apb_read(RegStackLost, data);
-    end while (data == '0 && cycle - start < 6000);
+    end while (data == '0 && cycle - start < 20000);
     if (data != 32'h0000_0020) model.fail($sformatf("StackLost reads 0x%08h", data));
 
     // An audit under the remaining traffic rebuilds the channel
@@ -901,9 +902,6 @@ module tb_top;
     apb_read(RegAuditRet, data);
     $display("audit returned %0d nodes", data[19:0]);
     drain();
-`else
-    model.fail("stack_rebuild needs the on-chip bank groups of build S");
-`endif
   endtask
 
   task automatic run_backpressure();
@@ -1694,6 +1692,7 @@ module tb_top;
       "flush_reads":   run_flush_reads();
       "audit_flush":   run_audit_flush();
       "scrub_race":    run_scrub_race();
+      "scrub_round":   run_scrub_round();
       "shadow":        run_shadow();
       "counters":      run_counters();
       "audit":         run_audit();

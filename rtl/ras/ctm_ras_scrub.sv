@@ -61,22 +61,33 @@ module ctm_ras_scrub
   // ---------------------------------------------------------------------------
   // Link walker: used nodes only
   // ---------------------------------------------------------------------------
-  // The free bitmap word of the next 64 nodes is read ahead while the nodes
-  // of the current word that are in use are read from link memory, so a run
-  // of free words costs about one bitmap read each.
-  link_word_t peek_word_q;
-  logic       peek_busy_q;
-  logic       peek_all_q;
-  logic       next_valid_q;
-  link_word_t next_word_q;
-  word_t      next_used_q;
-  link_word_t cur_word_q;
-  word_t      cur_used_q;
-  word_t      cur_left;
-  word_bit_t  cur_bit;
-  logic       peek_take;
-  logic       link_take;
-  logic       link_finished;
+  // Free bitmap words of the next nodes are read ahead, up to PeekDepth of
+  // them, while the used nodes of the current word are read from link
+  // memory, so a run of free words costs about a clock each.
+  localparam int unsigned PeekDepth      = 8;
+  localparam int unsigned PeekPtrWidth   = $clog2(PeekDepth);
+  localparam int unsigned PeekCountWidth = $clog2(PeekDepth + 1);
+
+  typedef logic [PeekPtrWidth-1:0]   peek_ptr_t;
+  typedef logic [PeekCountWidth-1:0] peek_count_t;
+
+  link_word_t                 peek_word_q;
+  logic                       peek_all_q;
+  link_word_t [PeekDepth-1:0] ahead_word_q;
+  word_t      [PeekDepth-1:0] ahead_used_q;
+  logic       [PeekDepth-1:0] ahead_full_q;
+  peek_ptr_t                  ahead_alloc_q;
+  peek_ptr_t                  ahead_fill_q;
+  peek_ptr_t                  ahead_head_q;
+  peek_count_t                ahead_count_q;
+  link_word_t                 cur_word_q;
+  word_t                      cur_used_q;
+  word_t                      cur_left;
+  word_bit_t                  cur_bit;
+  logic                       peek_take;
+  logic                       ahead_pop;
+  logic                       link_take;
+  logic                       link_finished;
 
   always_comb begin
     cur_bit = '0;
@@ -87,48 +98,59 @@ module ctm_ras_scrub
     end
   end
 
-  assign peek_valid_o  = enable_i && init_done_i && !done_q[WalkLink] && !peek_busy_q &&
-                         !next_valid_q && !peek_all_q;
+  assign peek_valid_o  = enable_i && init_done_i && !done_q[WalkLink] && !peek_all_q &&
+                         (ahead_count_q < peek_count_t'(PeekDepth));
   assign peek_node_o   = {peek_word_q, word_bit_t'(0)};
   assign peek_take     = peek_valid_o && peek_ready_i;
   assign link_valid_o  = valid_q[WalkLink] && (cur_used_q != '0);
   assign link_node_o   = {cur_word_q, cur_bit};
   assign link_take     = link_valid_o && link_ready_i;
   assign cur_left      = link_take ? (cur_used_q & ~(word_t'(1) << cur_bit)) : cur_used_q;
-  assign link_finished = !done_q[WalkLink] && peek_all_q && !peek_busy_q && !next_valid_q &&
+  assign ahead_pop     = (cur_left == '0) && ahead_full_q[ahead_head_q];
+  assign link_finished = !done_q[WalkLink] && peek_all_q && (ahead_count_q == '0) &&
                          (cur_left == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      peek_word_q  <= '0;
-      peek_busy_q  <= 1'b0;
-      peek_all_q   <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_word_q  <= '0;
-      next_used_q  <= '0;
-      cur_word_q   <= '0;
-      cur_used_q   <= '0;
+      peek_word_q   <= '0;
+      peek_all_q    <= 1'b0;
+      ahead_full_q  <= '0;
+      ahead_alloc_q <= '0;
+      ahead_fill_q  <= '0;
+      ahead_head_q  <= '0;
+      ahead_count_q <= '0;
+      cur_word_q    <= '0;
+      cur_used_q    <= '0;
     end else begin
       if (peek_take) begin
-        peek_busy_q <= 1'b1;
-        next_word_q <= peek_word_q;
-        peek_word_q <= peek_word_q + link_word_t'(1);
-        peek_all_q  <= (peek_word_q == link_word_t'(LinkWords - 1));
+        peek_word_q   <= peek_word_q + link_word_t'(1);
+        peek_all_q    <= (peek_word_q == link_word_t'(LinkWords - 1));
+        ahead_alloc_q <= ahead_alloc_q + peek_ptr_t'(1);
       end else if (round_end) begin
         peek_all_q <= 1'b0;
       end
       if (peek_rsp_valid_i) begin
-        peek_busy_q  <= 1'b0;
-        next_valid_q <= 1'b1;
-        next_used_q  <= peek_used_i;
+        ahead_full_q[ahead_fill_q] <= 1'b1;
+        ahead_fill_q               <= ahead_fill_q + peek_ptr_t'(1);
       end
-      if ((cur_left == '0) && next_valid_q) begin
-        cur_word_q   <= next_word_q;
-        cur_used_q   <= next_used_q;
-        next_valid_q <= 1'b0;
+      if (ahead_pop) begin
+        ahead_full_q[ahead_head_q] <= 1'b0;
+        ahead_head_q               <= ahead_head_q + peek_ptr_t'(1);
+        cur_word_q                 <= ahead_word_q[ahead_head_q];
+        cur_used_q                 <= ahead_used_q[ahead_head_q];
       end else begin
         cur_used_q <= cur_left;
       end
+      ahead_count_q <= ahead_count_q + peek_count_t'(peek_take) - peek_count_t'(ahead_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (peek_take) begin
+      ahead_word_q[ahead_alloc_q] <= peek_word_q;
+    end
+    if (peek_rsp_valid_i) begin
+      ahead_used_q[ahead_fill_q] <= peek_used_i;
     end
   end
 
@@ -240,7 +262,8 @@ module ctm_ras_scrub
   `CTM_ASSERT(scrub_done_idle, (done_q & valid_q) == '0)
   `CTM_ASSERT(scrub_peek_hold, (peek_valid_o && !peek_ready_i) |=>
                                (peek_valid_o && $stable(peek_node_o)))
-  `CTM_ASSERT(scrub_peek_one, peek_rsp_valid_i |-> peek_busy_q)
+  `CTM_ASSERT(scrub_peek_expected, peek_rsp_valid_i |-> !ahead_full_q[ahead_fill_q])
+  `CTM_ASSERT(scrub_peek_bound, ahead_count_q <= peek_count_t'(PeekDepth))
   `CTM_ASSERT(scrub_link_used, link_valid_o |-> cur_used_q[cur_bit])
   `CTM_COVER(scrub_round, round_end)
 

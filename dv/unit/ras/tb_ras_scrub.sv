@@ -258,13 +258,24 @@ module tb_ras_scrub (
                                                min_gap[walker]));
     end
 
-    // No node in use: the link walk costs a bitmap read per word
+    // No node in use: the link walk costs a clock per bitmap word
     fill_map(0);
     wait_pass(8 * Longest, clocks);
     clear_round();
+    @(negedge clk_i);
+    interval = '0;
     wait_pass(8 * Longest, clocks);
     check_round("no node in use");
-    $display("scrub: round of %0d clocks at interval 3 with every node free", clocks);
+    begin
+      int start;
+      start = cycle;
+      while (!u_dut.done_q[0] && cycle - start < 4 * Longest) @(posedge clk_i);
+      if (cycle - start > NumNodes / WordBits + 16) begin
+        fail($sformatf("link walk over %0d free words took %0d clocks", NumNodes / WordBits,
+                       cycle - start));
+      end
+      $display("scrub: link walk of %0d clocks with every node free", cycle - start);
+    end
 
     // Disabled: requests stop once the one shown is taken
     @(negedge clk_i);
