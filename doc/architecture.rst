@@ -152,8 +152,9 @@ with SECDED. A channel's bank has two lanes, each owning one copy of every word,
 stored word is the exclusive OR of the two copies, so two read-modify-writes complete per
 clock. A lane reads its word, decodes both copies in the next stage, and updates the word
 in the stage after, forwarding the writes of the four clocks it could not see. Frees keep
-their lane. The allocation check, then a sweep step (lane 1 only), then queued marks use
-the lanes left over. The audit marks wait in an eight-entry queue per channel, and a
+their lane. The allocation check, then a sweep step (lane 1 only), then queued marks, and
+last a scrub peek use the lanes left over. A peek reads a word without writing it and
+returns its used bits, with the nodes held for allocation shown free. The audit marks wait in an eight-entry queue per channel, and a
 sweep step counts the queued marks of its word as held. The sweep runs one word at a time
 per channel, all channels in parallel, and lists the nodes it returns one per clock
 through the cache, so it needs no pause in allocation. A lost channel keeps its ready
@@ -178,6 +179,21 @@ Port                         Dir  Use
 ``audit_returned_o``         out  Nodes listed by the last sweep, valid with the done pulse
 ``audit_conflict_valid_o``   out  A mark found its node free in the bitmap
 ``audit_conflict_node_o``    out  That node, one report per clock, lowest channel first
+===========================  ===  ==========================================================
+
+The scrubber reads bitmap words through the peek ports in the following table. A peek
+waits while its channel has no idle lane, and answers return in request order four clocks
+after acceptance, because every channel has the same pipeline.
+
+===========================  ===  ==========================================================
+Port                         Dir  Use
+===========================  ===  ==========================================================
+``peek_valid_i``             in   Request for one word, held until accepted
+``peek_node_i``              in   First node of the word (bits 5:0 zero)
+``peek_ready_o``             out  Accepted in this clock
+``peek_rsp_valid_o``         out  Answer of the oldest accepted peek
+``peek_used_o[63:0]``        out  Used bits of the word, one per node. Held nodes read 0,
+                                  and a word with a double-bit error reads all ones
 ===========================  ===  ==========================================================
 
 5. Dequeue and Egress
@@ -764,18 +780,47 @@ the queue is in the charge words, and no release of the queue may follow it.
 10.1 SECDED and scrub
 ---------------------
 
-A single-bit error in a SECDED RAM is corrected on read and logged. The scrubber writes
-the corrected word back through the owner's write port and drops the write if the owner
-wrote that word after the scrub read. A round reads one word every Scrub interval: the
-link entries in node order in idle bank slots, then the head state of both pipes row by
-row in clocks without a dequeue op, then each lane copy of every drain epoch in a clock
-without a tail read on that lane. The head state write-back uses the executor's write
-port in a clock without a write-back, and the epoch write-back uses the drain port in a
-clock without a drain; a write of that queue since the scrub read cancels either. A double-bit error found on a queue's own state (a link entry
-read by a dequeue, flush or walk, the tail state, the drain epoch or the head state) is
-passed from ``ctm_qm`` as a quarantine cause with its queue. Causes of both dequeue pipes
-and the tail RAMs are merged onto one stream with a two-entry queue per source, and a
-cause that finds its queue full is counted as a lost event.
+A single-bit error in a SECDED RAM is corrected on read and logged. A double-bit error
+found on a queue's own state (a link entry read by a dequeue, flush or walk, the tail
+state, the drain epoch or the head state) is passed from ``ctm_qm`` as a quarantine cause
+with its queue. Causes of both dequeue pipes and the tail RAMs are merged onto one stream
+with a two-entry queue per source, and a cause that finds its queue full is counted as a
+lost event.
+
+The scrubber in ``ctm_ras`` (``ctm_ras_scrub``) has one walker per RAM, and the walkers
+run side by side. Each keeps its request up between reads when Scrub is 0 or 1, so a RAM
+takes a scrub read in every clock its port is idle, and otherwise waits Scrub clocks after
+each accepted read. A round ends when every walker has finished its RAM, and a walker that
+finishes early waits for the others. The walkers are listed in the following table.
+
+===========  ===============================  ====================================  ==========================
+Walker       Words of a round                 Read slot                             Write-back slot
+===========  ===============================  ====================================  ==========================
+Link memory  Nodes in use in the free bitmap  Bank idle (no dequeue or stack read)  Maintenance push port, no
+                                                                                    stack write to the bank
+Head state   Every row, one walker per pipe   Lookup idle (no op in that clock)     Executor write port idle
+Tail state   Both read-port copies of every   Tail read lane idle (no enqueue       Each enqueue write port
+and epoch    queue, with the epoch copy of    read on that lane)                    in turn when idle, the
+             the same lane                                                          epoch by the drain port
+===========  ===============================  ====================================  ==========================
+
+The link walker reads free bitmap words through the peek ports of ``ctm_bufm`` up to
+eight words ahead and issues a link read for each node whose used bit is set, lowest
+first, so a free word costs about one clock. A node held for allocation reads free. The
+hold lasts until four clocks after the take, and the enqueue writes the link entry of a
+node in the clock it takes it, so the scrubber never decodes an entry that was never
+written.
+
+The link and tail scrub paths each keep up to four reads in flight or waiting for
+write-back. Each read carries a dirty bit, set when the owner writes the same word in the
+clock of the read or later, because the read cannot have seen that write. A read with a
+single-bit error that is not dirty queues a write-back of the corrected word, and a
+queued write-back is dropped when the owner writes the word before it is issued. A tail
+word is written back through both enqueue write ports, one per clock, so that the data
+copies of both ports and both live-value tags of ``ctm_ram_2r2w_lvt`` are replaced. The
+scrub read of a tail lane passes the same decoders as an enqueue read, so its errors are
+logged, and its double-bit errors quarantine the queue, on the same event sources. The
+head state scrub is part of the dequeue lookup and keeps one read in flight.
 
 10.2 Quarantine
 ---------------

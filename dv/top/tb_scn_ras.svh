@@ -689,14 +689,14 @@
     if (again != corrected)
       model.fail($sformatf("EccCorr rose from %0d to %0d in a quiet scrub round", corrected, again));
 `endif
-    // Link entries of nodes never allocated since reset hold no valid code, so
-    // the scrubber may log double errors for them, but it never quarantines
+    // The scrubber reads only nodes in use, so no double error is logged
     apb_write(RegCtrl, 32'h0);
-    apb_read(RegEccUncorr, data);
-    $display("[%0d] EccUncorr %0d", cycle, data);
+    apb_read(RegEccUncorr, again);
+    $display("[%0d] EccUncorr %0d", cycle, again);
+    if (again != 0) model.fail($sformatf("EccUncorr reads %0d after scrubbing", again));
     apb_read(RegQuarStatus, data);
     if (data[2:0] != 0) model.fail($sformatf("QuarStatus reads 0x%08h after scrubbing", data));
-    ras_log_check('{ErrEccSingle}, '{ErrEccDouble});
+    ras_log_check('{ErrEccSingle}, '{});
   endtask
 
   // ---------------------------------------------------------------------------

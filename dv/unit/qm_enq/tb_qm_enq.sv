@@ -348,6 +348,9 @@ module tb_qm_enq;
   longint        tail_owner_write[int];
   longint        tail_scrub_read[int];
   int            tail_scrub_writes;
+  int            take_unwritten;
+  int            take_write_max;
+  longint        take_clock[int];
   int            tail_scrub_dropped;
   int            tail_single_seen;
   int            tail_double_seen;
@@ -730,6 +733,7 @@ module tb_qm_enq;
           fail("take without an offer");
         end
         taken[int'(offer_node[port])] = 1'b1;
+        take_clock[int'(offer_node[port])] = now;
         offer_valid[port] = 1'b0;
       end
     end
@@ -888,6 +892,13 @@ module tb_qm_enq;
     end
     for (int lane = 0; lane < EnqLanes; lane++) begin
       if (tail_wr_en[lane]) tail_owner_write[int'(tail_wr_queue[lane])] = now;
+    end
+    for (int port = 0; port < EnqLanes; port++) begin
+      if (link_wr_valid[port] && take_clock.exists(int'(link_wr[port].node))) begin
+        if (now - take_clock[int'(link_wr[port].node)] > take_write_max)
+          take_write_max = now - take_clock[int'(link_wr[port].node)];
+        take_clock.delete(int'(link_wr[port].node));
+      end
     end
     if ((err_single_seen + err_double_seen) > err_allowed) begin
       fail("unexpected link memory error event");
@@ -1405,6 +1416,8 @@ module tb_qm_enq;
     tail_flip_copies = '0;
     tail_flip_bit    = 0;
     tail_scrub_writes   = 0;
+    take_unwritten      = 0;
+    take_write_max      = 0;
     tail_scrub_dropped  = 0;
     tail_single_seen    = 0;
     tail_double_seen    = 0;
@@ -1511,6 +1524,12 @@ module tb_qm_enq;
     end
     if (lvt_errors != 0) begin
       fail($sformatf("two-read two-write RAM: %0d errors", lvt_errors));
+    end
+    // The scrubber reads a node's link entry no sooner than seven clocks
+    // after its take
+    $display("%0t: take to first link write: at most %0d clocks", $time, take_write_max);
+    if (take_write_max > 6) begin
+      fail($sformatf("a link entry was first written %0d clocks after its take", take_write_max));
     end
     $display("%0t: starts: %0d continue, %0d append, %0d fresh; %0d link reads checked", $time,
              start_cases[0], start_cases[1], start_cases[2], reads_checked);
