@@ -807,9 +807,11 @@ and epoch    queue, with the epoch copy of    read on that lane)                
 The link walker reads free bitmap words through the peek ports of ``ctm_bufm`` up to
 eight words ahead and issues a link read for each node whose used bit is set, lowest
 first, so a free word costs about one clock. A node held for allocation reads free. The
-hold lasts until four clocks after the take, and the enqueue writes the link entry of a
-node in the clock it takes it, so the scrubber never decodes an entry that was never
-written.
+hold lasts until four clocks after the take, and a peek answer reaches the link walker
+three clocks after the bitmap read, so a node is read no sooner than seven clocks after
+its take. The enqueue writes the first link entry of a node within that time (at most
+five clocks in the queue manager bench, which checks the bound), so the scrubber does not
+decode an entry that was never written. No RTL enforces the bound.
 
 The link and tail scrub paths each keep up to four reads in flight or waiting for
 write-back. Each read carries a dirty bit, set when the owner writes the same word in the

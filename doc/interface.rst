@@ -741,7 +741,7 @@ Address   Name          Type  Reset       Fields
 0x028     ErrPop        WO    -           A write removes the oldest entry
 0x030     EccCorr       RO    0           Single-bit errors corrected (saturating)
 0x034     FreeNodes     RO    -           Free nodes (all nodes after initialization)
-0x038     Scrub         RW    0           15:0 clocks between scrub reads
+0x038     Scrub         RW    0           15:0 clocks between scrub reads of each RAM
 0x03C     Lossless      RW    0           7:0 lossless class mask
 0x040     NodeReserve   RW    64          Node reserve for lossy admission (4.4)
 0x044     NodeWater     RW    0           Free-node watermark for XOFF (section 4.5)
@@ -986,23 +986,23 @@ Ingress staging      The write path's read of a staging line      The packet of 
                                                                   with an error EOP (section 6)
 ===================  ===========================================  ==============================
 
-When Ctrl bit 0 is set, the scrubber reads one word every Scrub bits 15:0 clocks (a read
-in the next free slot of the RAM's port when the field is 0). It visits, in a fixed
-round, every row of the tail state, drain epoch and head state RAMs of both pipes and the
-link entry of every node that the free bitmap does not hold free. Free nodes are skipped
-because their entries carry no queue state. A word read with a single-bit error is
-written back corrected through the RAM owner's write port, unless the owner wrote the
-word after the scrub read, in which case the write-back is dropped and the owner's word
-stands. The scrubber never changes a word that has no error. ScrubPasses counts the
-completed rounds. A scrub read takes only idle port slots, so scrubbing changes no
-traffic.
+When Ctrl bit 0 is set, the scrubber reads every RAM of the table above except the
+ingress staging, each at one word every Scrub bits 15:0 clocks, or in every clock the
+RAM's port is idle when the field is 0 or 1. The RAMs are read side by side. A round
+visits every row of the head state of both pipes, both lane copies of the tail state and
+the drain epoch of every queue, and the link entry of every node that the free bitmap
+holds in use. Free nodes, and nodes held for allocation, are skipped because their
+entries carry no queue state. A word read with a single-bit error is written back
+corrected through the RAM owner's write port, unless the owner wrote the word in or after
+the clock of the scrub read, in which case the write-back is dropped and the owner's word
+stands. The scrubber never changes a word that has no error, and the errors it finds are
+logged and acted on as in the table above. ScrubPasses counts the completed rounds. A
+scrub read takes only idle port slots, so scrubbing changes no traffic.
 
-In this release a round reads the link entry of every node in node order that has been
-allocated since reset, free or not, then the head state of every queue of both pipes,
-then both lane copies of every queue's drain epoch, and does not yet visit the tail
-state RAM. Link memory is not cleared at reset, so a node never allocated holds no valid
-code and is passed over. ScrubPasses counts these rounds. The verification plan lists
-the missing coverage among its known issues.
+With the block idle and Scrub 0, a round takes ROUND_S clocks in build S and ROUND_D
+clocks in build D (``scrub_round`` of ``make test``). The round is set by the tail state
+walk of two reads per queue. In this release the head state is read at one row per three
+clocks, which the round hides.
 
 9.3 Quarantine
 --------------

@@ -52,11 +52,17 @@ bufm          Channel choice, two allocations in different channels, cache spill
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
               and conflicts under traffic, a mark flood, bitmap SECDED, rates over 20,000
-              clocks
+              clocks, scrub peeks of bitmap words against the owned nodes under traffic
+              and during an audit
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
-              write plans against a placement model, linked-count broadcast
+              write plans against a placement model, linked-count broadcast, link scrub
+              at one read per clock, tail state scrub of an idle queue (every copy and
+              both tags corrected, a second pass finds nothing), a double-bit tail flip
+              reported and kept, scrub under traffic with flips and write-backs raced by
+              the owner (no write-back follows an owner write), take to first link write
+              within six clocks
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
               release records, head re-read, chain faults
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
@@ -85,6 +91,11 @@ cnt           Two lanes on one queue in one clock and in consecutive clocks, for
               4,100 clocks, reset in mid-traffic
 ram_macro     RAM wrappers tiled from the platform macro models against a reference model,
               for seven shapes including a partial last row and an array left in flops
+ras           Quarantine, flush, release, audit and port flush sequencing, error log
+              against a model of unit order and overflow with random pops, LostEvents and
+              EccCorr counts, scrub walkers (every word of a round exactly once, only
+              nodes in use, no dead clock with Scrub 0, spacing with Scrub 3, a free
+              bitmap word walked in about a clock)
 ============  ==============================================================================
 
 The ``adm`` testbench decides every request with a model of the interface
@@ -117,7 +128,7 @@ spread_64                   S               64-byte frames at 100 Gb/s per port,
 audit_traffic               S               Periodic audits from the start of traffic to 256 queues
                                             per port; every packet unchanged, the last sweep returns
                                             nothing, every node free at the end
-stack_rebuild               S               Two flipped bits in a channel's on-chip free stack; the
+stack_rebuild               S, D            Two flipped bits in a channel's on-chip free stack; the
                                             channel loses its lists (StackLost, code 10), and an
                                             audit under traffic rebuilds them (Rebuilds, free count)
 backpressure                S               Egress stalls, port credits and memory stalls
@@ -198,7 +209,9 @@ ecc1_<ram>                  S, D            One bit flipped in every row of one 
                                             ``bitmap``, ``stack``, ``sched``, ``adm``, ``stage``, and
                                             ``bank`` in build S), or in one row of every N with
                                             ``+ecc_stride=N``. No packet changes, EccCorr rises,
-                                            EccUncorr stays 0 and no queue is quarantined
+                                            EccUncorr stays 0 and no queue is quarantined. In
+                                            ``ecc1_tail`` the scrubber then corrects every copy of
+                                            the tail state of a queue that takes no packet
 link_double                 S, D            Two bits flipped in a link word in the middle of a paused
                                             queue's chain. The queue is quarantined with cause code 2
                                             and flushed, its packets before the break leave in order,
@@ -227,8 +240,12 @@ counters                    S               Both pipes end 257-byte packets to o
                                             through TabCtrl equal the packets sent and seen leaving
 scrub_race                  S, D            Back-to-back scrubbing while every link word holds a
                                             single-bit error under traffic (DR-9). No packet changes,
-                                            no queue is quarantined, and in build S a quiet scrub
-                                            round finds no single-bit error left to correct
+                                            no queue is quarantined, no double-bit error is logged,
+                                            and in build S a quiet scrub round finds no single-bit
+                                            error left to correct
+scrub_round                 S, D            Length of three scrub rounds with the block idle and
+                                            Scrub 0, each within two reads per queue plus one clock
+                                            per bitmap word and 4,000 clocks
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
@@ -428,17 +445,17 @@ bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-The tail state RAM is not scrubbed, and the         A single-bit error is corrected on read
-scrubber walks every node, free or not              and rewritten by the next enqueue only;
-                                                    the free bitmap has no read port for
-                                                    the scrubber
-A scrub round with Scrub 0 takes about 135,000      Each RAM has one scrub read in flight
-clocks in build S                                   and its write-back, and the pacing drops
-                                                    the request for a clock between reads
-A scrub read of a node in the few clocks between    The scrubber passes over nodes above
-its first allocation and its first link write can   the highest index taken per channel,
-log a false error event                             not over a node just taken; not seen
-                                                    in a run
+The head state is scrubbed at one row per three    The dequeue lookup keeps one scrub read
+clocks                                              in flight. The tail state walk is
+                                                    longer, so the round does not change
+The scrubber reads only link entries that were      Nothing in the RTL enforces the bound.
+written because the enqueue writes a taken node's   Unit test ``qm_enq`` measures at most
+first entry within six clocks of the take           five clocks and fails above six
+A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
+error shows every node used, so the scrubber can    are logged only (interface
+log double-bit errors for entries never written     specification, section 9.2)
+The ``bufm`` testbench fails with seeds 4 and 6     Not traced. Seed 1 runs in CI, and the
+(a conflict reported on an audit with a conflict)   same seeds fail without the scrub peeks
 In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
