@@ -813,7 +813,7 @@ its take. The enqueue writes the first link entry of a node within that time (at
 five clocks in the queue manager bench, which checks the bound), so the scrubber does not
 decode an entry that was never written. No RTL enforces the bound.
 
-The link and tail scrub paths each keep up to four reads in flight or waiting for
+The link, head and tail scrub paths each keep up to four reads in flight or waiting for
 write-back. Each read carries a dirty bit, set when the owner writes the same word in the
 clock of the read or later, because the read cannot have seen that write. A read with a
 single-bit error that is not dirty queues a write-back of the corrected word, and a
@@ -822,7 +822,7 @@ word is written back through both enqueue write ports, one per clock, so that th
 copies of both ports and both live-value tags of ``ctm_ram_2r2w_lvt`` are replaced. The
 scrub read of a tail lane passes the same decoders as an enqueue read, so its errors are
 logged, and its double-bit errors quarantine the queue, on the same event sources. The
-head state scrub is part of the dequeue lookup and keeps one read in flight.
+head state scrub is part of the dequeue lookup, and its owner is the executor.
 
 10.2 Quarantine
 ---------------

@@ -1001,8 +1001,7 @@ scrub read takes only idle port slots, so scrubbing changes no traffic.
 
 With the block idle and Scrub 0, a round takes ROUND_S clocks in build S and ROUND_D
 clocks in build D (``scrub_round`` of ``make test``). The round is set by the tail state
-walk of two reads per queue. In this release the head state is read at one row per three
-clocks, which the round hides.
+walk of two reads per queue.
 
 9.3 Quarantine
 --------------

@@ -64,7 +64,8 @@ qm_enq        Tail state forwarding on both lanes, fresh node after a drain, nod
               the owner (no write-back follows an owner write), take to first link write
               within six clocks
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
-              release records, head re-read, chain faults
+              release records, head re-read, chain faults, head state scrub with flips
+              under traffic and a scrub read in every clock without an op
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
@@ -445,9 +446,6 @@ bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-The head state is scrubbed at one row per three    The dequeue lookup keeps one scrub read
-clocks                                              in flight. The tail state walk is
-                                                    longer, so the round does not change
 The scrubber reads only link entries that were      Nothing in the RTL enforces the bound.
 written because the enqueue writes a taken node's   Unit test ``qm_enq`` measures at most
 first entry within six clocks of the take           five clocks and fails above six

@@ -80,8 +80,8 @@ module ctm_qm_deq_lookup
   head_code_t   head_rd_code;
   logic         sc_fire;
   logic         sc_wr;
-  pipe_queue_t  sc_index_q;
-  head_code_t   sc_code_q;
+  pipe_queue_t  sc_wr_index;
+  head_code_t   sc_wr_code;
   logic         ram_wr_en;
   pipe_queue_t  ram_wr_index;
   head_code_t   ram_wr_code;
@@ -129,8 +129,8 @@ module ctm_qm_deq_lookup
 
   // The scrub write-back takes the port only when the executor does not
   assign ram_wr_en    = wb_valid_i || sc_wr;
-  assign ram_wr_index = wb_valid_i ? pipe_queue(wb_queue_i) : sc_index_q;
-  assign ram_wr_code  = wb_valid_i ? w_code : sc_code_q;
+  assign ram_wr_index = wb_valid_i ? pipe_queue(wb_queue_i) : sc_wr_index;
+  assign ram_wr_code  = wb_valid_i ? w_code : sc_wr_code;
 
   for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
 
@@ -355,21 +355,36 @@ module ctm_qm_deq_lookup
 
   // ---------------------------------------------------------------------------
   // Scrub: read in a clock without an op, decode in the op's stage, write the
-  // corrected word back unless the executor wrote that queue since the read
+  // corrected word back unless the executor wrote that queue in or after the
+  // clock of the read. Reads follow each other in consecutive clocks.
   // ---------------------------------------------------------------------------
-  logic       sc1_q;
-  logic       sc2_q;
-  logic       sc_pend_q;
-  logic       sc_dirty_q;
-  logic       sc_busy;
-  head_code_t sc_fixed_code;
-  logic       sc_hit;
+  localparam int unsigned ScrubSlots      = 4;
+  localparam int unsigned ScrubCountWidth = $clog2(ScrubSlots + 1);
 
-  assign sc_busy       = sc1_q || sc2_q || sc_pend_q;
-  assign scrub_ready_o = init_done_o && !op_valid_i && !sc_busy;
+  logic                                     sc1_q;
+  logic                                     sc2_q;
+  pipe_queue_t                              sc1_index_q;
+  pipe_queue_t                              sc2_index_q;
+  logic                                     sc1_dirty_q;
+  logic                                     sc2_dirty_q;
+  head_code_t                               sc_fixed_code;
+  pipe_queue_t [ScrubSlots-1:0]             fix_index_q;
+  head_code_t  [ScrubSlots-1:0]             fix_code_q;
+  logic        [ScrubSlots-1:0]             fix_live_q;
+  logic        [ScrubSlots-1:0]             fix_live;
+  logic        [ScrubCountWidth-1:0]        fix_count_q;
+  logic        [ScrubCountWidth-1:0]        sc_used;
+  logic        [$clog2(ScrubSlots)-1:0]     fix_slot;
+  logic                                     fix_push;
+  logic                                     fix_pop;
+
+  function automatic logic head_written(pipe_queue_t index, logic valid, queue_t queue);
+    return valid && (pipe_queue(queue) == index);
+  endfunction
+
+  assign sc_used       = fix_count_q + ScrubCountWidth'(sc1_q) + ScrubCountWidth'(sc2_q);
+  assign scrub_ready_o = init_done_o && !op_valid_i && (sc_used < ScrubCountWidth'(ScrubSlots));
   assign sc_fire       = scrub_valid_i && scrub_ready_o;
-  assign sc_hit        = wb_valid_i && (pipe_queue(wb_queue_i) == sc_index_q);
-  assign sc_wr         = sc_pend_q && !sc_dirty_q && !sc_hit && !wb_valid_i;
 
   ctm_secded_enc #(
     .DataWidth (HeadStateWidth)
@@ -380,33 +395,72 @@ module ctm_qm_deq_lookup
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sc1_q      <= 1'b0;
-      sc2_q      <= 1'b0;
-      sc_pend_q  <= 1'b0;
-      sc_dirty_q <= 1'b0;
-      sc_index_q <= '0;
-      sc_code_q  <= '0;
+      sc1_q <= 1'b0;
+      sc2_q <= 1'b0;
     end else begin
       sc1_q <= sc_fire;
       sc2_q <= sc1_q;
-      if (sc_fire) begin
-        sc_index_q <= scrub_index_i;
-        sc_dirty_q <= wb_valid_i && (pipe_queue(wb_queue_i) == scrub_index_i);
-      end else if (sc_hit) begin
-        sc_dirty_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sc1_index_q <= scrub_index_i;
+    sc1_dirty_q <= head_written(scrub_index_i, wb_valid_i, wb_queue_i);
+    sc2_index_q <= sc1_index_q;
+    sc2_dirty_q <= sc1_dirty_q || head_written(sc1_index_q, wb_valid_i, wb_queue_i);
+  end
+
+  // Waiting write-backs drop out once the executor writes their queue
+  assign fix_push = sc2_q && f2_single && !sc2_dirty_q &&
+                    !head_written(sc2_index_q, wb_valid_i, wb_queue_i);
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
+      fix_live[slot] = fix_live_q[slot] && !head_written(fix_index_q[slot], wb_valid_i, wb_queue_i);
+    end
+  end
+
+  assign sc_wr       = (fix_count_q != '0) && fix_live[0] && !wb_valid_i;
+  assign sc_wr_index  = fix_index_q[0];
+  assign sc_wr_code   = fix_code_q[0];
+  assign fix_pop     = (fix_count_q != '0) && (sc_wr || !fix_live[0]);
+  assign fix_slot    = $bits(fix_slot)'(fix_count_q - ScrubCountWidth'(fix_pop));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fix_count_q <= '0;
+      fix_live_q  <= '0;
+    end else begin
+      fix_count_q <= fix_count_q + ScrubCountWidth'(fix_push) - ScrubCountWidth'(fix_pop);
+      for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
+        if (fix_pop) begin
+          fix_live_q[slot] <= (slot + 1 < ScrubSlots) ? fix_live[slot + 1] : 1'b0;
+        end else begin
+          fix_live_q[slot] <= fix_live[slot];
+        end
       end
-      if (sc2_q) begin
-        sc_pend_q <= f2_single && !sc_dirty_q && !sc_hit;
-        sc_code_q <= sc_fixed_code;
-      end else if (sc_wr || sc_dirty_q || sc_hit) begin
-        sc_pend_q <= 1'b0;
+      if (fix_push) begin
+        fix_live_q[fix_slot] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fix_pop) begin
+      for (int unsigned slot = 0; slot + 1 < ScrubSlots; slot++) begin
+        fix_index_q[slot] <= fix_index_q[slot + 1];
+        fix_code_q[slot]  <= fix_code_q[slot + 1];
+      end
+    end
+    if (fix_push) begin
+      fix_index_q[fix_slot] <= sc2_index_q;
+      fix_code_q[fix_slot]  <= sc_fixed_code;
     end
   end
 
   assign scrub_single_o    = sc2_q && f2_single;
   assign scrub_double_o    = sc2_q && f2_double;
-  assign scrub_err_index_o = sc_index_q;
+  assign scrub_err_index_o = sc2_index_q;
 
   always_ff @(posedge clk_i) begin
     f3_op_q        <= f2_op_q;
@@ -505,6 +559,8 @@ module ctm_qm_deq_lookup
   `CTM_ASSERT(lookup_scrub_apart, !(sc_fire && f0_fire))
   `CTM_ASSERT(lookup_scrub_slot, (sc1_q || sc2_q) |-> !(f1_valid_q && sc1_q) && !(f2_valid_q && sc2_q))
   `CTM_COVER(lookup_scrub_fix, sc_wr)
+  `CTM_COVER(lookup_scrub_overtaken, (fix_count_q != '0) && !fix_live[0])
+  `CTM_ASSERT(lookup_scrub_room, fix_push |-> (fix_count_q < ScrubCountWidth'(ScrubSlots)) || fix_pop)
   `CTM_ASSERT(lookup_commit_sum_is_seq, (f2_valid_q && (event_hits(cm_now, f2_op_q.queue) != '0)) |->
                                         (f2_committed == event_seq(cm_valid_i, cm_now.queue, cm_seq,
                                                                    f2_op_q.queue)))

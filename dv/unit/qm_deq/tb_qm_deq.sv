@@ -143,6 +143,8 @@ module tb_qm_deq;
     );
   end
 
+  assign g_dut_op_valid = {g_dut[1].u_deq.u_lookup.op_valid_i, g_dut[0].u_deq.u_lookup.op_valid_i};
+
   // Bit flips in the head state RAM of a pipe, and scrub write-backs seen
   `define HEAD_WORD(p, b) g_dut[p].u_deq.u_lookup.u_head_ram.g_bank[b].u_ram.mem_q[flip_index / 2]
 
@@ -306,6 +308,10 @@ module tb_qm_deq;
   // Head state scrub: row per pipe, flipped words, an idle queue with a
   // double-bit flip
   bit          scrub_on;
+  bit          scrub_burst = 1'b0;
+  int          burst_idle = 0;
+  int          burst_reads = 0;
+  logic [NumPipes-1:0] g_dut_op_valid;
   bit          scrub_pend [NumPipes];
   int          scrub_row [NumPipes];
   int          scrub_reads;
@@ -574,7 +580,7 @@ module tb_qm_deq;
   // ---------------------------------------------------------------------------
   task automatic drive_inputs();
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
-      if (scrub_on && !scrub_pend[pipe] && (rnd(4) == 0)) begin
+      if (scrub_on && !scrub_pend[pipe] && (scrub_burst || (rnd(4) == 0))) begin
         scrub_pend[pipe] = 1'b1;
       end
       scrub_valid[pipe] = scrub_pend[pipe];
@@ -1192,6 +1198,10 @@ module tb_qm_deq;
         end
       end
 
+      if (scrub_burst && scrub_valid[pipe]) begin
+        burst_idle += int'(!g_dut_op_valid[pipe]);
+        burst_reads += int'(scrub_ready[pipe]);
+      end
       if (scrub_valid[pipe] && scrub_ready[pipe]) begin
         scrub_pend[pipe] = 1'b0;
         scrub_row[pipe]  = (scrub_row[pipe] + 1) % (NumQueues / NumPipes);
@@ -1897,7 +1907,17 @@ module tb_qm_deq;
     @(negedge clk);
     flip_go = 1'b0;
     repeat (4 * (NumQueues / NumPipes) + 100) @(posedge clk);
+
+    // Requests in every clock: a read in every clock without an op
+    scrub_burst = 1'b1;
+    repeat (3000) @(posedge clk);
+    scrub_burst = 1'b0;
     scrub_on = 1'b0;
+    $display("head scrub back to back: %0d reads in %0d clocks without an op", burst_reads,
+             burst_idle);
+    if (burst_reads + 8 < burst_idle) begin
+      fail($sformatf("head scrub took %0d of %0d idle slots", burst_reads, burst_idle));
+    end
     begin
       bit clean;
       head_word_clean(0, 777, clean);
