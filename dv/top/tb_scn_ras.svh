@@ -361,6 +361,8 @@
       start = cycle;
       while (idle_tail_single != '0 && cycle - start < 200000) wait_clocks(64);
       apb_write(RegCtrl, 32'h0);
+      // Reads in flight when the scrubber stops still log their events
+      wait_clocks(64);
       $display("[%0d] idle queue 0x%04h tail copies %s after %0d clocks of scrub", cycle,
                IdleTailQueue, (idle_tail_single == '0) ? "corrected" : "still flagged",
                cycle - start);
