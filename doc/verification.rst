@@ -557,8 +557,6 @@ tested in unit tests only                           them
 No node checker runs at every clock through         Node frees are not seen at the ports; the
 quarantine, flush and audit                         containment tests check FreeNodes exactly
                                                     after each audit instead
-The free-stack loss and rebuild is tested at the    ``stack_rebuild`` is written for build S
-top level in build S only                           only
 The re-pipelined admission decision (one more       Changed late in the release; unit test
 clock) has not had an independent review            ``adm`` and the top-level admission and
                                                     lossless tests pass on it
