@@ -3,6 +3,7 @@
 -F ../../../rtl/common/common.f
 ../../../rtl/qm/ctm_qm_pkg.sv
 ../../../rtl/qm/ctm_qm_enq_pkg.sv
+../../../rtl/bufm/ctm_bufm_pkg.sv
 -F ../../../rtl/csr/csr.f
 -F ../../../rtl/ras/ras.f
 tb_csr.sv

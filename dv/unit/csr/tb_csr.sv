@@ -51,6 +51,9 @@ module tb_csr;
   logic [NumErrSources-1:0]      err_valid;
   err_evt_t [NumErrSources-1:0]  err;
   logic                          scrub_valid;
+  logic                          peek_valid;
+  logic                          peek_rsp_valid;
+  logic [3:0]                    peek_pipe = '0;
   node_t                         scrub_node;
   logic                          scrub_ready;
   logic                          irq;
@@ -137,6 +140,11 @@ module tb_csr;
     .audit_returned_i       ('0),
     .audit_conflict_valid_i (1'b0),
     .audit_conflict_node_i  ('0),
+    .scrub_peek_valid_o     (peek_valid),
+    .scrub_peek_node_o      (),
+    .scrub_peek_ready_i     (1'b1),
+    .scrub_peek_rsp_valid_i (peek_rsp_valid),
+    .scrub_peek_used_i      ('1),
     .scrub_req_valid_o (scrub_valid),
     .scrub_req_node_o  (scrub_node),
     .scrub_req_ready_i (scrub_ready),
@@ -484,6 +492,13 @@ module tb_csr;
       monitor_checks++;
     end
   end
+
+  // Free bitmap words answered four clocks later, every node in use
+  always @(posedge clk) begin
+    peek_pipe <= rst_n ? {peek_pipe[2:0], peek_valid} : '0;
+  end
+
+  assign peek_rsp_valid = peek_pipe[3];
 
   // ---------------------------------------------------------------------------
   // Scrub sink: random ready, pacing and hold checks
