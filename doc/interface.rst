@@ -999,9 +999,9 @@ stands. The scrubber never changes a word that has no error, and the errors it f
 logged and acted on as in the table above. ScrubPasses counts the completed rounds. A
 scrub read takes only idle port slots, so scrubbing changes no traffic.
 
-With the block idle and Scrub 0, a round takes ROUND_S clocks in build S and 32,778
-clocks in build D (``scrub_round`` of ``make test``). The round is set by the tail state
-walk of two reads per queue.
+With the block idle and Scrub 0, a round takes 32,760 to 32,778 clocks in both build S
+and build D (``scrub_round`` of ``make test``). The round is set by the tail state walk
+of two reads per queue.
 
 9.3 Quarantine
 --------------
