@@ -65,7 +65,8 @@ module ctm_core
 
   // Bank group errors (build S)
   input  logic                                        sram_err_valid_i,
-  input  err_evt_t                                    sram_err_i
+  input  err_evt_t                                    sram_err_i,
+  input  evt_lost_t                                   sram_err_lost_i
 );
 
   // ---------------------------------------------------------------------------
@@ -174,16 +175,21 @@ module ctm_core
   logic                        cnt_req_ready;
   logic                        cnt_rsp_valid;
   logic [63:0]                 cnt_rsp;
-  logic                        cnt_err_lost;
 
   logic [NumChannels-1:0]      stack_lost;
   logic [15:0]                 stack_rebuilds;
-  logic [NumErrSources-1:0]    err_valid;
-  err_evt_t [NumErrSources-1:0] err;
+  logic      [NumErrSources-1:0] err_valid;
+  err_evt_t  [NumErrSources-1:0] err;
+  evt_lost_t [NumErrSources-1:0] err_lost;
 
   // Sources without events of their own
   assign err_valid[UnitSram] = sram_err_valid_i;
   assign err[UnitSram]       = sram_err_i;
+  assign err_lost[UnitSram]  = sram_err_lost_i;
+
+  // Sources with no lost count of their own
+  assign err_lost[UnitWr]   = '0;
+  assign err_lost[UnitRas]  = '0;
 
   logic                        log_pop;
   logic [7:0]                  log_count;
@@ -198,10 +204,6 @@ module ctm_core
   quar_t                       quar;
   flush_ret_t                  flush_ret;
   logic                        flush_ret_ready;
-  logic                        qm_err_lost;
-  logic                        unit_err_lost;
-
-  assign unit_err_lost = qm_err_lost || cnt_err_lost;
   logic                        cause_valid;
   qm_cause_t                   cause;
   logic                        cause_ready;
@@ -279,7 +281,8 @@ module ctm_core
       .stg_rd_err_o    (stg_rd_err[pipe]),
       .stg_done_i      (stg_done[pipe]),
       .err_valid_o     (err_valid[UnitIng0 + pipe]),
-      .err_o           (err[UnitIng0 + pipe])
+      .err_o           (err[UnitIng0 + pipe]),
+      .err_lost_o      (err_lost[UnitIng0 + pipe])
     );
   end
 
@@ -304,7 +307,8 @@ module ctm_core
     .stat_o           (adm_stat),
     .init_done_o      (adm_init_done),
     .err_valid_o      (err_valid[UnitAdm]),
-    .err_o            (err[UnitAdm])
+    .err_o            (err[UnitAdm]),
+    .err_lost_o       (err_lost[UnitAdm])
   );
 
   ctm_bufm u_bufm (
@@ -341,7 +345,8 @@ module ctm_core
     .peek_used_o            (scrub_peek_used),
     .init_done_o       (bufm_init_done),
     .err_valid_o       (err_valid[UnitBufm]),
-    .err_o             (err[UnitBufm])
+    .err_o             (err[UnitBufm]),
+    .err_lost_o        (err_lost[UnitBufm])
   );
 
   // ---------------------------------------------------------------------------
@@ -407,7 +412,7 @@ module ctm_core
     .init_done_o         (qm_init_done),
     .err_valid_o         (err_valid[UnitQm]),
     .err_o               (err[UnitQm]),
-    .err_lost_o          (qm_err_lost)
+    .err_lost_o          (err_lost[UnitQm])
   );
 
   assign commits = 2'(commit_valid[0]) + 2'(commit_valid[1]);
@@ -470,7 +475,8 @@ module ctm_core
     .tab_rsp_o       (tab_rsp),
     .init_done_o     (sch_init_done),
     .err_valid_o     (err_valid[UnitSch]),
-    .err_o           (err[UnitSch])
+    .err_o           (err[UnitSch]),
+    .err_lost_o      (err_lost[UnitSch])
   );
 
   // ---------------------------------------------------------------------------
@@ -498,7 +504,8 @@ module ctm_core
       .line_o       (line[pipe]),
       .line_ready_i (line_ready[pipe]),
       .err_valid_o  (err_valid[UnitRd0 + pipe]),
-      .err_o        (err[UnitRd0 + pipe])
+      .err_o        (err[UnitRd0 + pipe]),
+      .err_lost_o   (err_lost[UnitRd0 + pipe])
     );
 
     ctm_egr #(
@@ -531,7 +538,8 @@ module ctm_core
       .marker_valid_o (marker_valid[pipe]),
       .marker_o       (marker[pipe]),
       .err_valid_o    (err_valid[UnitEgr0 + pipe]),
-      .err_o          (err[UnitEgr0 + pipe])
+      .err_o          (err[UnitEgr0 + pipe]),
+      .err_lost_o     (err_lost[UnitEgr0 + pipe])
     );
   end
 
@@ -638,7 +646,7 @@ module ctm_core
     .init_done_o (cnt_init_done),
     .err_valid_o (err_valid[UnitCsr]),
     .err_o       (err[UnitCsr]),
-    .err_lost_o  (cnt_err_lost)
+    .err_lost_o  (err_lost[UnitCsr])
   );
 
   ctm_ras u_ras (
@@ -648,7 +656,7 @@ module ctm_core
     .init_done_i       (init_done),
     .err_valid_i       (err_valid),
     .err_i             (err),
-    .err_lost_i        (unit_err_lost),
+    .err_lost_i        (err_lost),
     .evt_valid_o       (err_valid[UnitRas]),
     .evt_o             (err[UnitRas]),
     .req_i             (ras_req),
