@@ -488,6 +488,9 @@ error shows every node used, so the scrubber can    are logged only (interface
 log double-bit errors for entries never written     specification, section 9.2)
 The ``bufm`` testbench fails with seeds 4 and 6     Not traced. Seed 1 runs in CI, and the
 (a conflict reported on an audit with a conflict)   same seeds fail without the scrub peeks
+``make synth`` has not run with the restructured    Not rerun. The last build S run, on the
+error log and scrubber of ``ctm_ras``               tree before them, stopped when ABC failed
+                                                    (status B) on ``ctm_ras``
 In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
