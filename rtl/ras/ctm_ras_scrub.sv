@@ -82,30 +82,44 @@ module ctm_ras_scrub
   peek_count_t                ahead_count_q;
   link_word_t                 cur_word_q;
   word_t                      cur_used_q;
+  word_bit_t                  cur_bit_q;
+  logic                       cur_any_q;
+  word_t                      cur_rest;
   word_t                      cur_left;
-  word_bit_t                  cur_bit;
+  word_t                      next_used;
+  word_bit_t                  rest_bit;
+  word_bit_t                  next_bit;
   logic                       peek_take;
   logic                       ahead_pop;
   logic                       link_take;
   logic                       link_finished;
 
-  always_comb begin
-    cur_bit = '0;
+  function automatic word_bit_t lowest_bit(word_t word);
+    word_bit_t index;
+    index = '0;
     for (int bit_index = WordBits - 1; bit_index >= 0; bit_index--) begin
-      if (cur_used_q[bit_index]) begin
-        cur_bit = word_bit_t'(bit_index);
+      if (word[bit_index]) begin
+        index = word_bit_t'(bit_index);
       end
     end
-  end
+    return index;
+  endfunction
+
+  // The next node is found a clock ahead for each outcome, so the request
+  // comes from flops and the handshake only selects
+  assign cur_rest      = cur_used_q & ~(word_t'(1) << cur_bit_q);
+  assign next_used     = ahead_used_q[ahead_head_q];
+  assign rest_bit      = lowest_bit(cur_rest);
+  assign next_bit      = lowest_bit(next_used);
 
   assign peek_valid_o  = enable_i && init_done_i && !done_q[WalkLink] && !peek_all_q &&
                          (ahead_count_q < peek_count_t'(PeekDepth));
   assign peek_node_o   = {peek_word_q, word_bit_t'(0)};
   assign peek_take     = peek_valid_o && peek_ready_i;
-  assign link_valid_o  = valid_q[WalkLink] && (cur_used_q != '0);
-  assign link_node_o   = {cur_word_q, cur_bit};
+  assign link_valid_o  = valid_q[WalkLink] && cur_any_q;
+  assign link_node_o   = {cur_word_q, cur_bit_q};
   assign link_take     = link_valid_o && link_ready_i;
-  assign cur_left      = link_take ? (cur_used_q & ~(word_t'(1) << cur_bit)) : cur_used_q;
+  assign cur_left      = link_take ? cur_rest : cur_used_q;
   assign ahead_pop     = (cur_left == '0) && ahead_full_q[ahead_head_q];
   assign link_finished = !done_q[WalkLink] && peek_all_q && (ahead_count_q == '0) &&
                          (cur_left == '0);
@@ -121,6 +135,8 @@ module ctm_ras_scrub
       ahead_count_q <= '0;
       cur_word_q    <= '0;
       cur_used_q    <= '0;
+      cur_bit_q     <= '0;
+      cur_any_q     <= 1'b0;
     end else begin
       if (peek_take) begin
         peek_word_q   <= peek_word_q + link_word_t'(1);
@@ -137,9 +153,15 @@ module ctm_ras_scrub
         ahead_full_q[ahead_head_q] <= 1'b0;
         ahead_head_q               <= ahead_head_q + peek_ptr_t'(1);
         cur_word_q                 <= ahead_word_q[ahead_head_q];
-        cur_used_q                 <= ahead_used_q[ahead_head_q];
+        cur_used_q                 <= next_used;
+        cur_bit_q                  <= next_bit;
+        cur_any_q                  <= (next_used != '0);
       end else begin
         cur_used_q <= cur_left;
+        if (link_take) begin
+          cur_bit_q <= rest_bit;
+          cur_any_q <= (cur_rest != '0);
+        end
       end
       ahead_count_q <= ahead_count_q + peek_count_t'(peek_take) - peek_count_t'(ahead_pop);
     end
@@ -264,7 +286,9 @@ module ctm_ras_scrub
                                (peek_valid_o && $stable(peek_node_o)))
   `CTM_ASSERT(scrub_peek_expected, peek_rsp_valid_i |-> !ahead_full_q[ahead_fill_q])
   `CTM_ASSERT(scrub_peek_bound, ahead_count_q <= peek_count_t'(PeekDepth))
-  `CTM_ASSERT(scrub_link_used, link_valid_o |-> cur_used_q[cur_bit])
+  `CTM_ASSERT(scrub_link_used, link_valid_o |-> cur_used_q[cur_bit_q])
+  `CTM_ASSERT(scrub_link_lowest, (cur_used_q & ((word_t'(1) << cur_bit_q) - word_t'(1))) == '0)
+  `CTM_ASSERT(scrub_link_any, cur_any_q == (cur_used_q != '0))
   `CTM_COVER(scrub_round, round_end)
 
 endmodule
