@@ -624,6 +624,12 @@ macros' ``wdata_in``, -22,181 ps (S)                two 32-row copies each
 ``waddr_in``, -26,350 ps (D)                        of ``ctm_ram_2r2w_lvt``
 ``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    Not traced. The request selects among
 link request stage ``s1_entry_q``, -22,340 ps (D)   reads of the 256-row link RAMs of build D
+After buffering (``make synth``, build D, on the   Not fixed. The first is the sweep select
+tree before the scrub changes) the tail state       of ``ctm_ram_2r2w_lvt`` reaching every
+initialization select to the data macros'           tile. The second enters the bank
+``waddr_in`` fails by 12,097 ps, and the scrub      forwarding select of ``ctm_qm_link``; the
+node of ``ctm_ras`` to the link request stage       scrub node still comes from flops
+``s1_entry_q`` by 11,765 ps
 ``ctm_qm`` dequeue: ``u_sch`` operation FIFO read   Not traced. The path crosses from
 pointer to ``u_lookup.f1_commit_inc_q``, -19,331    ``ctm_sch`` and passes the 32-row count
 ps (S)                                              RAMs
