@@ -51,9 +51,9 @@ adm           Thresholds, node credits and reserve, two requests per clock, rele
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
-              and conflicts under traffic, a mark flood, bitmap SECDED, rates over 20,000
-              clocks, scrub peeks of bitmap words against the owned nodes under traffic
-              and during an audit
+              and conflicts under traffic, conflicts in four channels at once, a mark
+              flood, bitmap SECDED, rates over 20,000 clocks, scrub peeks of bitmap words
+              against the owned nodes under traffic and during an audit
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
@@ -64,8 +64,9 @@ qm_enq        Tail state forwarding on both lanes, fresh node after a drain, nod
               the owner (no write-back follows an owner write), take to first link write
               within six clocks
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
-              release records, head re-read, chain faults, head state scrub with flips
-              under traffic and a scrub read in every clock without an op
+              release records, head re-read, chain faults, a single-bit error on every link
+              response beside flipped head words, head state scrub with flips under
+              traffic and a scrub read in every clock without an op
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
@@ -75,8 +76,10 @@ rd            One burst per record over consecutive buffers, ID use, reorder int
               order, beats per clock, error marking by beat, unknown IDs, a busy channel
               and a channel whose memory takes no AR, a late error in a long burst while
               the reorder buffer wraps, SECDED on the reorder data
-egr           Framing, header strip and check, error EOP causes, poison table, releases,
-              free back-pressure
+egr           Framing, header strip and check, error EOP causes, poison table, two poisons
+              against the full table in consecutive clocks, releases, free back-pressure
+egr_events    Header errors beside a poison that meets the full table in every clock, with
+              the event stream checked to end when both stop
 sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a
               waiting event
 csr           Register reset values and access, an access in the first clock after reset,
@@ -444,26 +447,70 @@ without either is listed in ``dv/mutants/known.txt`` and in the known issues bel
 ===========
 
 ``make coverage`` builds the unit testbenches and the build S top level with Verilator
-line and user coverage, runs the unit tests and the top-level tests of
-``dv/coverage/top.list`` on seed 1, merges the data and writes an annotated copy of every
-source. Lines are the source lines of procedural code. Branches are the arms of every
-if, case and conditional operator. A cover point is one ``CTM_COVER`` property, hit when
-any instance of it is hit, or one corner counter that a unit testbench prints. The target
-is 90 % of lines and of branches, with every cover point hit. Each exclusion in
-``dv/coverage/exclusions.txt`` carries its reason.
+line and user coverage, runs the unit tests of ``dv/tests.list`` and the top-level tests
+of ``dv/coverage/top.list`` on seed 1, merges the data and writes an annotated copy of
+every source. Unit tests listed xfail are left out. Lines are the source lines of
+procedural code. Branches are the arms of every if, case and conditional operator. A
+cover point is one ``CTM_COVER`` property, hit when any instance of it is hit, or one
+corner counter that a unit testbench prints. The target is 90 % of lines and of
+branches, with every cover point hit. Each exclusion in ``dv/coverage/exclusions.txt``
+carries its reason.
 
-The figures measured on build S by ``make coverage`` are given in the following table.
+The run fails when a build or a test fails, when a unit, the build S top-level scope
+(``tb_top.dut``) or a corner counter named in ``dv/coverage/required.txt`` has no data,
+when a ``CTM_COVER`` property found in ``rtl/`` is missing from the merged data, and when
+a missed cover point is not listed in ``dv/coverage/known.txt``. The listed misses are
+the cover point rows of section 8. ``TOP_WRAP`` gives a command prefix for the top-level
+build and runs, and ``RESUME=1`` keeps the data of tests that passed on the current
+build.
 
-============  ========================  ===========
-Measure       Covered                   Target
-============  ========================  ===========
-Lines         97.7 %                    90 %
-Branches      97.5 %                    90 %
-Cover points  53 of 56                  56 of 56
-============  ========================  ===========
+The figures measured by ``make coverage`` on commit ``f2f120d``, whose RTL is that of
+``main`` at ``08b3e86``, are given by unit in the following table. Every unit and the
+total meet the 90 % target. The 14 corner counters of the ``ingwr`` and ``sch``
+testbenches are all hit, so 89 of the 93 cover points are hit. The four misses are listed
+in section 8.
 
-Continuous assignments are not measured by Verilator's line coverage, and the build D
-channel path is not measured.
+==============================  ======================  ======================  ============
+Unit                            Lines                   Branches                Cover points
+==============================  ======================  ======================  ============
+adm                             440 of 440, 100.0 %     95 of 96, 99.0 %        8 of 8
+bufm                            341 of 341, 100.0 %     180 of 182, 98.9 %      6 of 6
+cnt                             62 of 62, 100.0 %       44 of 44, 100.0 %       4 of 4
+common                          106 of 106, 100.0 %     59 of 60, 98.3 %        2 of 2
+core                            2 of 2, 100.0 %         6 of 6, 100.0 %         -
+csr                             200 of 200, 100.0 %     143 of 143, 100.0 %     -
+egr                             129 of 133, 97.0 %      70 of 70, 100.0 %       3 of 3
+ing                             68 of 68, 100.0 %       52 of 52, 100.0 %       7 of 7
+qm                              908 of 945, 96.1 %      462 of 488, 94.7 %      21 of 24
+ras                             210 of 214, 98.1 %      220 of 231, 95.2 %      6 of 6
+rd                              113 of 113, 100.0 %     87 of 87, 100.0 %       6 of 6
+sch                             296 of 296, 100.0 %     214 of 215, 99.5 %      2 of 3
+sram                            26 of 26, 100.0 %       36 of 36, 100.0 %       1 of 1
+wr                              83 of 83, 100.0 %       74 of 74, 100.0 %       9 of 9
+Total                           2,984 of 3,029, 98.5 %  1,742 of 1,784, 97.6 %  75 of 79
+==============================  ======================  ======================  ============
+
+The files of this release's lossless admission, counters, event queue, containment,
+read reorder, pause cap and shaper features are given in the following table.
+
+==============================  ======================  ======================  ============
+File                            Lines                   Branches                Cover points
+==============================  ======================  ======================  ============
+``ctm_adm_group.sv``            36 of 36, 100.0 %       12 of 12, 100.0 %       2 of 2
+``ctm_adm_release.sv``          50 of 50, 100.0 %       12 of 12, 100.0 %       -
+``ctm_cnt.sv``                  3 of 3, 100.0 %         16 of 16, 100.0 %       -
+``ctm_cnt_lane.sv``             59 of 59, 100.0 %       28 of 28, 100.0 %       4 of 4
+``ctm_evt_queue.sv``            16 of 16, 100.0 %       6 of 6, 100.0 %         2 of 2
+``ctm_ras.sv``                  56 of 56, 100.0 %       56 of 61, 91.8 %        1 of 1
+``ctm_ras_audit.sv``            57 of 59, 96.6 %        63 of 66, 95.5 %        2 of 2
+``ctm_ras_quar.sv``             97 of 99, 98.0 %        101 of 104, 97.1 %      3 of 3
+``ctm_rd_rob.sv``               45 of 45, 100.0 %       32 of 32, 100.0 %       2 of 2
+``ctm_sch_cap.sv``              32 of 32, 100.0 %       20 of 20, 100.0 %       1 of 1
+``ctm_sch_shaper.sv``           22 of 22, 100.0 %       14 of 14, 100.0 %       -
+==============================  ======================  ======================  ============
+
+Continuous assignments are not measured by Verilator's line coverage, so ``rtl/top`` has
+no row, and the build D channel path is not measured.
 
 8. Known Issues
 ===============
@@ -569,9 +616,8 @@ every later operation on that word until reset      nodes leak as they are freed
                                                     check that meets it loses its node
 A mark that finds its channel's 8-entry queue full  A lost mark stops that channel's sweep
 is dropped, and so is a second conflict of a        from returning used nodes until the next
-channel while one waits                             audit (unit test ``bufm``, mark flood).
-                                                    No test drops a conflict (cover point
-                                                    ``bufm_conflict_dropped``)
+channel while one waits                             audit (unit test ``bufm``, mark flood and
+                                                    conflict burst)
 ``backlog_events_32`` (``make test``, listed        The op queue holds 16 operations and the
 xfail) sees at most 19 operations in flight on      executor a few more, so the 32 that the
 egress pipe 0 and at most 5 queues with a packet    dequeue tracks were not seen in flight.
@@ -664,10 +710,30 @@ Surviving mutants M09 and M24                       Equivalent by reading. The m
                                                     output for M24, which the loading stage
                                                     overwrites. M23, M36 and M42 are proved
                                                     equivalent by that script
-The coverage figures of section 7 were measured     ``make coverage`` is run by hand and was
-before the lossless, shaper, containment, counter   not run on this release's RTL; the cover
-and read path changes of this release               points added with those features are not
-                                                    counted
+Cover point ``deq_err_lost`` is never hit           No test raises dequeue error events of one
+(``make coverage``)                                 pipe faster than its four-entry queue
+                                                    drains. The ``qm_deq`` flood, with a
+                                                    single-bit error on every link response,
+                                                    loses none
+Cover point ``qm_err_lost`` is never hit            No test raises more queue manager error
+(``make coverage``)                                 events than its 16-entry queue holds
+                                                    ahead of the one-per-clock drain. It needs
+                                                    errors from many link banks at once
+Cover point ``cause_merge_lost`` is never hit       No test raises more than two quarantine
+(``make coverage``)                                 causes of one source before the
+                                                    containment unit takes them
+Cover point ``err_lost`` of ``ctm_sch_err`` is      No test raises more scheduler error events
+never hit (``make coverage``)                       of one pipe than its four-entry queue holds
+                                                    ahead of the one-per-clock drain
+``shaper`` with ``+short`` fails: class 1 of port   Not traced. The same class passes over
+0 passes 33,280 wire bytes in 10^5 clocks against   the full 10^6 clocks in ``make coverage``
+32,552 within 1 % (2.2 % over, seed 1, coverage
+build of ``make coverage`` run by hand)
+Two files are below 90 % (``make coverage``):       The tests' packet lengths never look up 13
+``ctm_qm_charge_table`` with 80.3 % of lines and    of the 64 cell counts of the reciprocal
+79.7 % of branches, and ``ctm_qm_deq_exec`` with    table. The missed executor arms include
+85.7 % of branches                                  the count-range faults of a bad layout or
+                                                    context, which need a corrupted head state
 No node checker runs at every clock through         Node frees are not seen at the ports; the
 quarantine, flush and audit                         containment tests check FreeNodes exactly
                                                     after each audit instead
