@@ -60,6 +60,7 @@
 #   flush_reads    port flush of a shaped port with reads in flight
 #   audit_flush    audit held behind a port flush, and a flush behind an audit
 #   scrub_race     back-to-back scrub with every link word flipped
+#   scrub_round    round length in clocks with the block idle and Scrub 0
 #   dwrr_correction_left   a correction returned after its queue left the
 #                          round, seen in the queue's first turn on rejoining
 #   dwrr_correction_idle   the same for a queue that stays idle before it
