@@ -3,34 +3,37 @@
 # =============================================================================
 
 [tasks]
-nodes
-frees
-counts
-cover
-race
+link stacked
+local
+race stacked smt
+cover stacked smt
+local_cover smt
 
 [options]
-nodes: mode bmc
-nodes: depth 21
-frees: mode bmc
-frees: depth 21
-counts: mode bmc
-counts: depth 21
-cover: mode cover
-cover: depth 23
+link: mode bmc
+link: depth 22
+local: mode bmc
+local: depth 22
 race: mode bmc
 race: depth 12
+cover: mode cover
+cover: depth 23
+local_cover: mode cover
+local_cover: depth 20
 
 [engines]
-smtbmc yices
+smt: smtbmc yices
+~smt: abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -I rtl/common rtl/formal/ctm_cfg_pkg_formal.sv rtl/pkg/ctm_pkg.sv rtl/bufm/ctm_bufm_pkg.sv rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_init_sweep.sv rtl/bufm/ctm_bufm_bitmap.sv rtl/bufm/ctm_bufm_local.sv rtl/bufm/ctm_bufm_chan.sv rtl/bufm/ctm_bufm_pick.sv rtl/bufm/ctm_bufm.sv rtl/formal/ctm_bufm_formal.sv --top ctm_bufm_formal
+stacked: read_slang -G LocalDepth=0 -D SYNTHESIS -I rtl/common rtl/formal/ctm_cfg_pkg_formal.sv rtl/pkg/ctm_pkg.sv rtl/bufm/ctm_bufm_pkg.sv rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_init_sweep.sv rtl/bufm/ctm_bufm_bitmap.sv rtl/bufm/ctm_bufm_local.sv rtl/bufm/ctm_bufm_chan.sv rtl/bufm/ctm_bufm_pick.sv rtl/bufm/ctm_bufm.sv rtl/formal/ctm_bufm_formal.sv --top ctm_bufm_formal
+~stacked: read_slang -D SYNTHESIS -I rtl/common rtl/formal/ctm_cfg_pkg_formal.sv rtl/pkg/ctm_pkg.sv rtl/bufm/ctm_bufm_pkg.sv rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_init_sweep.sv rtl/bufm/ctm_bufm_bitmap.sv rtl/bufm/ctm_bufm_local.sv rtl/bufm/ctm_bufm_chan.sv rtl/bufm/ctm_bufm_pick.sv rtl/bufm/ctm_bufm.sv rtl/formal/ctm_bufm_formal.sv --top ctm_bufm_formal
 prep -top ctm_bufm_formal
-nodes: chformal -remove c:* c:bufm_node_once c:bufm_take_unowned %u %d
-frees: chformal -remove c:* c:bufm_good_free_* c:bufm_bad_free_* %u %d
-counts: chformal -remove c:bufm_node_once c:bufm_take_unowned c:bufm_good_free_* c:bufm_bad_free_* %u %u %u
+~stacked: cutpoint ctm_bufm_formal/w:*u_local.pop_double_o
 cover: chformal -remove -assert
+cover: chformal -remove -cover c:bufm_cover_local_loss
+local_cover: chformal -remove -assert
+local_cover: chformal -remove -cover c:bufm_cover_spill c:bufm_cover_stacked c:bufm_cover_refill %u %u
 
 [files]
 rtl/common/ctm_assert.svh ../../rtl/common/ctm_assert.svh

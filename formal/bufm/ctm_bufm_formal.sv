@@ -6,7 +6,9 @@ module ctm_bufm_formal
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
   import ctm_bufm_pkg::*;
-(
+#(
+  parameter int unsigned LocalDepth = LocalStackDepth
+) (
   input logic                          clk_i,
   input node_t                         magic_i,
   input logic         [NumPipes-1:0]   take_i,
@@ -15,13 +17,20 @@ module ctm_bufm_formal
   input logic      [NumChannels-1:0]   busy_i,
   input logic                          lnk_ready_i,
   input logic                          lnk_rsp_go_i,
-  input logic                          lnk_err_i
+  input logic                          lnk_err_i,
+  input logic                          audit_start_i,
+  input logic         [AuditMarks-1:0] audit_mark_valid_i,
+  input node_t        [AuditMarks-1:0] audit_mark_node_i,
+  input logic                          audit_sweep_i,
+  input logic                          abandon_i
 );
 
   localparam int unsigned RspDepth     = 2;
   localparam int unsigned RspCountBits = 2;
   localparam int unsigned FreeStages   = 4;
   localparam int unsigned HitBits      = 5;
+  localparam int unsigned LocalSlots   = (LocalDepth > 0) ? LocalDepth : 1;
+  localparam int unsigned LocalWidth   = 3;
 
   typedef logic [HitBits-1:0] hits_t;
 
@@ -54,16 +63,27 @@ module ctm_bufm_formal
   logic                       init_done;
   logic                       err_valid;
   err_evt_t                   err;
+  logic                       audit_start;
+  logic                       audit_sweep;
+  logic                       audit_busy;
+  logic                       audit_sweep_done;
+  node_count_t                audit_returned;
+  logic                       audit_conflict_valid;
+  node_t                      audit_conflict_node;
+  logic     [NumChannels-1:0] stack_lost;
+  logic    [RebuildWidth-1:0] stack_rebuilds;
+  logic        [NumPipes-1:0] leaked_free;
 
   // Takes only of shown nodes, frees only while ready. A sender that holds its
   // free until ready looks the same to the unit, because ready is a register.
   // A shown node may be taken in any clock, also while a stray free of it is
   // still in the bitmap pipeline.
+  // A leaked node is not freed, because no queue reaches it any more.
   assign alloc_take = take_i & alloc_valid;
-  assign free_valid = free_valid_i & free_ready;
+  assign free_valid = free_valid_i & free_ready & ~leaked_free;
 
   ctm_bufm #(
-    .LocalDepth (0)
+    .LocalDepth (LocalDepth)
   ) u_dut (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -80,17 +100,17 @@ module ctm_bufm_formal
     .lnk_req_ready_i (lnk_req_ready),
     .lnk_rsp_valid_i (lnk_rsp_valid),
     .lnk_rsp_i       (lnk_rsp),
-    .audit_start_i          (1'b0),
-    .audit_mark_valid_i     ('0),
-    .audit_mark_node_i      ('0),
-    .audit_sweep_i          (1'b0),
-    .audit_busy_o           (),
-    .audit_sweep_done_o     (),
-    .audit_returned_o       (),
-    .audit_conflict_valid_o (),
-    .audit_conflict_node_o  (),
-    .stack_lost_o           (),
-    .stack_rebuilds_o       (),
+    .audit_start_i          (audit_start),
+    .audit_mark_valid_i     (audit_mark_valid_i),
+    .audit_mark_node_i      (audit_mark_node_i),
+    .audit_sweep_i          (audit_sweep),
+    .audit_busy_o           (audit_busy),
+    .audit_sweep_done_o     (audit_sweep_done),
+    .audit_returned_o       (audit_returned),
+    .audit_conflict_valid_o (audit_conflict_valid),
+    .audit_conflict_node_o  (audit_conflict_node),
+    .stack_lost_o           (stack_lost),
+    .stack_rebuilds_o       (stack_rebuilds),
     .init_done_o     (init_done),
     .err_valid_o     (err_valid),
     .err_o           (err)
@@ -158,6 +178,20 @@ module ctm_bufm_formal
   logic [NumChannels-1:0]                        chan_spill;
   logic [NumChannels-1:0]                        chan_refill_done;
   logic [NumChannels-1:0]                        chan_loss;
+  chan_count_t [NumChannels-1:0]                 chan_local_count;
+  logic [NumChannels-1:0]                        chan_local_push;
+  logic [NumChannels-1:0]                        chan_local_pop;
+  logic [NumChannels-1:0]                        chan_local_valid;
+  logic [NumChannels-1:0]                        chan_local_double;
+  node_index_t [NumChannels-1:0]                 chan_local_index;
+  node_index_t [NumChannels-1:0]                 chan_spill_index;
+  word_t [NumChannels-1:0]                       chan_ret;
+  word_addr_t [NumChannels-1:0]                  chan_ret_addr;
+  logic [NumChannels-1:0]                        chan_sweep_done;
+  word_t [NumChannels-1:0]                       chan_sweep_release;
+  word_addr_t [NumChannels-1:0]                  chan_sweep_addr;
+  logic [NumChannels-1:0]                        chan_rebuilt;
+  logic [NumChannels-1:0]                        chan_sweep_push;
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_probe
     assign chan_cache[chan]       = u_dut.g_chan[chan].u_chan.cache_q;
@@ -179,6 +213,51 @@ module ctm_bufm_formal
     assign chan_spill[chan]       = u_dut.g_chan[chan].u_chan.spill;
     assign chan_refill_done[chan] = u_dut.g_chan[chan].u_chan.refill_done;
     assign chan_loss[chan]        = u_dut.g_chan[chan].u_chan.loss;
+    assign chan_local_count[chan] = u_dut.g_chan[chan].u_chan.local_count;
+    assign chan_local_push[chan]  = u_dut.g_chan[chan].u_chan.local_push;
+    assign chan_local_pop[chan]   = u_dut.g_chan[chan].u_chan.local_pop;
+    assign chan_local_valid[chan] = u_dut.g_chan[chan].u_chan.local_valid;
+    assign chan_local_double[chan] = u_dut.g_chan[chan].u_chan.local_double;
+    assign chan_local_index[chan] = u_dut.g_chan[chan].u_chan.local_index;
+    assign chan_spill_index[chan] = u_dut.g_chan[chan].u_chan.spill_index;
+    assign chan_ret[chan]         = u_dut.g_chan[chan].u_chan.ret_both;
+    assign chan_ret_addr[chan]    = u_dut.g_chan[chan].u_chan.ret_addr_q;
+    assign chan_sweep_done[chan]  = u_dut.g_chan[chan].u_chan.sweep_done;
+    assign chan_sweep_release[chan] = u_dut.g_chan[chan].u_chan.sweep_release;
+    assign chan_sweep_addr[chan]  =
+        u_dut.g_chan[chan].u_chan.bitmap_res[1].index[NodeIndexWidth-1 -: WordAddrWidth];
+    assign chan_rebuilt[chan]     = u_dut.g_chan[chan].u_chan.rebuilt_o;
+    assign chan_sweep_push[chan]  = u_dut.g_chan[chan].u_chan.sweep_push;
+  end
+
+  // ---------------------------------------------------------------------------
+  // On-chip stack contents
+  // ---------------------------------------------------------------------------
+  // The harness keeps its own copy of every on-chip stack, written and read
+  // at the unit's pointer, and a popped node must come out of the RAM and its
+  // decoder unchanged. The double-error flag of the decoder is cut to a free
+  // variable in the proof, so any pop may discard the channel's lists.
+  node_index_t [NumChannels-1:0][LocalSlots-1:0] local_q;
+  node_index_t [NumChannels-1:0]                 local_pop_q;
+  logic        [NumChannels-1:0]                 local_data_ok;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      if (chan_local_push[chan]) begin
+        local_q[chan][LocalWidth'(chan_local_count[chan])] <= chan_spill_index[chan];
+      end
+      if (chan_local_pop[chan]) begin
+        local_pop_q[chan] <= local_q[chan][LocalWidth'(chan_local_count[chan] -
+                                                        chan_count_t'(1))];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      local_data_ok[chan] = !chan_local_valid[chan] || chan_local_double[chan] ||
+                            (chan_local_index[chan] == local_pop_q[chan]);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -200,10 +279,16 @@ module ctm_bufm_formal
                  2'(chan_d_op[chan][lane].valid && chan_d_op[chan][lane].check);
       end
       listed = chan_count_t'(chan_cache_count[chan]) + chan_depth[chan] +
+               chan_local_count[chan] + chan_count_t'(chan_local_valid[chan]) +
                chan_count_t'(chan_ready_count[chan]) + chan_count_t'(chan_inflight[chan]) +
                (chan_count_t'(NodesPerChan) - chan_fresh[chan]);
+      // Checks in flight when the lists were lost are refused, and were taken
+      // out of the count at the loss
+      if (chan_lost[chan]) begin
+        listed = listed - chan_count_t'(chan_inflight[chan]);
+      end
       chan_inflight_ok[chan] = (checks == chan_inflight[chan]);
-      chan_listed_ok[chan]   = chan_lost[chan] || (chan_free_count[chan] == listed);
+      chan_listed_ok[chan]   = (chan_free_count[chan] == listed);
       listed_total         = listed_total + node_count_t'(chan_free_count[chan]);
     end
   end
@@ -256,7 +341,13 @@ module ctm_bufm_formal
   logic [FreeStages-1:0][NumPipes-1:0]  bad_q;
   logic [NumPipes-1:0]                  tracked_take;
   logic                                 owned_q;
-  logic                                 gone_q;
+  logic                                 owned_d;
+  logic                                 leaked_q;
+  logic                                 abandon;
+  logic                                 tracked_marked;
+  logic                                 tracked_returned;
+  word_addr_t                           tracked_word;
+  logic [WordBitWidth-1:0]              tracked_bit;
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
@@ -268,20 +359,75 @@ module ctm_bufm_formal
     tracked_bad     = tracked_free & ~tracked_good;
   end
 
+  // An allocated node may be dropped by its holder at any time, as a queue
+  // flush leaves the nodes behind a broken link. It is then leaked until an
+  // audit sweep returns it.
+  assign tracked_word     = tracked_index[NodeIndexWidth-1 -: WordAddrWidth];
+  assign tracked_bit      = tracked_index[WordBitWidth-1:0];
+  assign abandon          = abandon_i && owned_q && (tracked_good == '0);
+  assign owned_d          = (owned_q && (tracked_good == '0) && !abandon) || (tracked_take != '0);
+  assign tracked_returned = chan_sweep_done[tracked_chan] && chan_sweep_release[tracked_chan][tracked_bit] &&
+                            (chan_sweep_addr[tracked_chan] == tracked_word);
+
+  always_comb begin
+    tracked_marked = 1'b0;
+    for (int unsigned source = 0; source < AuditMarks; source++) begin
+      tracked_marked |= audit_mark_valid_i[source] && (audit_mark_node_i[source] == magic_q);
+    end
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      leaked_free[lane] = leaked_q && (free_node_i[lane] == magic_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      good_q  <= '0;
-      bad_q   <= '0;
-      owned_q <= 1'b0;
-      gone_q  <= 1'b0;
+      good_q   <= '0;
+      bad_q    <= '0;
+      owned_q  <= 1'b0;
+      leaked_q <= 1'b0;
     end else begin
-      good_q  <= {good_q[FreeStages-2:0], tracked_good};
-      bad_q   <= {bad_q[FreeStages-2:0], tracked_bad};
-      owned_q <= (owned_q && (tracked_good == '0)) || (tracked_take != '0);
-      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-        if (good_q[FreeStages-1][lane] && !tracked_keep[lane]) begin
-          gone_q <= 1'b1;
-        end
+      good_q   <= {good_q[FreeStages-2:0], tracked_good};
+      bad_q    <= {bad_q[FreeStages-2:0], tracked_bad};
+      owned_q  <= owned_d;
+      leaked_q <= (leaked_q && !tracked_returned) || abandon;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Audit sequence
+  // ---------------------------------------------------------------------------
+  // An audit starts only while none runs. Every node held from the start
+  // clock on must be marked after it, as the walk and the release marks do,
+  // before the sweep may begin. The unit marks nodes taken after the start
+  // itself.
+  typedef enum logic [1:0] {
+    AuditIdle,
+    AuditMarking,
+    AuditSweeping
+  } audit_phase_e;
+
+  audit_phase_e phase_q;
+  logic         needs_mark_q;
+
+  assign audit_start = audit_start_i && (phase_q == AuditIdle) && !audit_busy;
+  assign audit_sweep = audit_sweep_i && (phase_q == AuditMarking) && !needs_mark_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      phase_q      <= AuditIdle;
+      needs_mark_q <= 1'b0;
+    end else begin
+      if (audit_start) begin
+        phase_q <= AuditMarking;
+      end else if (audit_sweep) begin
+        phase_q <= AuditSweeping;
+      end else if ((phase_q == AuditSweeping) && audit_sweep_done) begin
+        phase_q <= AuditIdle;
+      end
+      if (audit_start) begin
+        needs_mark_q <= owned_d;
+      end else if (tracked_marked || !owned_d) begin
+        needs_mark_q <= 1'b0;
       end
     end
   end
@@ -294,6 +440,8 @@ module ctm_bufm_formal
   hits_t hit_ready;
   hits_t hit_check;
   hits_t hit_stack;
+  hits_t hit_local;
+  hits_t hit_return;
   hits_t hit_slot;
   hits_t hit_transit;
   hits_t hit_free;
@@ -340,6 +488,16 @@ module ctm_bufm_formal
       cursor    = stack_next(cursor);
     end
 
+    hit_local = hits_t'(chan_local_valid[tracked_chan] &&
+                        (local_pop_q[tracked_chan] == tracked_index));
+    for (int unsigned entry = 0; entry < LocalDepth; entry++) begin
+      hit_local = hit_local + hits_t'((chan_count_t'(entry) < chan_local_count[tracked_chan]) &&
+                                      (local_q[tracked_chan][entry] == tracked_index));
+    end
+
+    hit_return = hits_t'(chan_ret[tracked_chan][tracked_bit] &&
+                         (chan_ret_addr[tracked_chan] == tracked_word));
+
     hit_slot = '0;
     for (int unsigned slot = 0; slot < NumPipes; slot++) begin
       hit_slot = hit_slot + hits_t'(alloc_valid[slot] && (alloc_node[slot] == magic_q));
@@ -352,15 +510,15 @@ module ctm_bufm_formal
       end
     end
 
-    hit_free  = hit_fresh + hit_cache + hit_ready + hit_check + hit_stack;
-    hit_total = hits_t'(owned_q) + hits_t'(gone_q) + hit_slot + hit_transit +
-                (chan_lost[tracked_chan] ? '0 : hit_free);
+    hit_free  = hit_fresh + hit_cache + hit_ready + hit_check + hit_stack + hit_local +
+                hit_return;
+    hit_total = hits_t'(owned_q) + hits_t'(leaked_q) + hit_slot + hit_transit + hit_free;
   end
 
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  // A node of a channel that lost its lists may be in none
+  // A free node of a channel that lost its lists is in none until the rebuild
   bufm_node_once : assert property (@(posedge clk_i)
     !rst_ni || (hit_total == hits_t'(1)) || (chan_lost[tracked_chan] && (hit_total == '0)));
 
@@ -402,6 +560,9 @@ module ctm_bufm_formal
   bufm_slots_differ : assert property (@(posedge clk_i)
     !rst_ni || !(&alloc_valid) || (alloc_node[0] != alloc_node[1]));
 
+  bufm_local_data : assert property (@(posedge clk_i)
+    !rst_ni || (&local_data_ok));
+
 `ifndef SYNTHESIS
   // Temporal forms of the free checks
   bufm_good_free_sva_0 : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -425,6 +586,11 @@ module ctm_bufm_formal
                                            good_q[FreeStages-1][0]);
   bufm_cover_refill : cover property (@(posedge clk_i) rst_ni && chan_refill_done[tracked_chan]);
   bufm_cover_loss : cover property (@(posedge clk_i) rst_ni && chan_loss[tracked_chan]);
+  bufm_cover_local_loss : cover property (@(posedge clk_i) rst_ni &&
+                                          chan_local_valid[tracked_chan] &&
+                                          chan_local_double[tracked_chan]);
+  bufm_cover_leak_returned : cover property (@(posedge clk_i) rst_ni && leaked_q &&
+                                             tracked_returned);
 
   // A stray free checked after the node was taken
   bufm_cover_take_race : cover property (@(posedge clk_i) rst_ni && owned_q &&
@@ -445,8 +611,10 @@ module ctm_bufm_formal
   bufm_cover_reuse : cover property (@(posedge clk_i) rst_ni && (tracked_take != '0) && taken_q);
 `endif
 
-  // Event port is not checked here
-  logic unused_err;
-  assign unused_err = err_valid ^ (^err);
+  // Event port and audit status are not checked here
+  logic unused_out;
+  assign unused_out = err_valid ^ (^err) ^ (^audit_returned) ^ audit_conflict_valid ^
+                      (^audit_conflict_node) ^ (^stack_lost) ^ (^stack_rebuilds) ^
+                      (^chan_sweep_push);
 
 endmodule
