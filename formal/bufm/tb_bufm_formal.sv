@@ -101,7 +101,7 @@ module tb_bufm_formal;
       lnk_ready  = ($urandom_range(3) != 0);
       lnk_rsp_go = ($urandom_range(3) != 0);
       // Stack losses, each rebuilt by the next audit
-      lnk_err    = (cycles > Clocks / 4) && ($urandom_range(2000) == 0);
+      lnk_err    = (cycles > Clocks / 4) && ($urandom_range(400) == 0);
 
       // Audit: start, mark every held node, then sweep
       audit_start = 1'b0;
