@@ -99,8 +99,8 @@ out=${BUILD_TOP:-$root/build_top}/$build
 dv=$root/dv/top
 
 case $build in
-  S) sources=(-F "$root/rtl/ctm_s.f") define=TOP_S ;;
-  D) sources=(-F "$root/rtl/ctm_d.f") define=TOP_D ;;
+  S) sources=(-F "$root/rtl/ctm_s.f" "$dv/ctm_tb_nodes.sv") define=TOP_S ;;
+  D) sources=(-F "$root/rtl/ctm_d.f" "$dv/ctm_tb_nodes.sv") define=TOP_D ;;
   L) sources=("$root/rtl/pkg/ctm_cfg_pkg_d.sv" "$root/rtl/pkg/ctm_pkg.sv" "$dv/ctm_tb_loop.sv")
      define=TOP_LOOP ;;
   *) echo "unknown build $build" >&2; exit 2 ;;

@@ -166,6 +166,13 @@ module tb_top;
     .irq_o           (irq)
   );
 
+`ifndef TOP_LOOP
+  ctm_tb_nodes u_nodes (
+    .clk_i  (clk),
+    .rst_ni (rst_n)
+  );
+`endif
+
   // ---------------------------------------------------------------------------
   // Dequeue service statistics (+sch_stats)
   // ---------------------------------------------------------------------------
@@ -631,6 +638,9 @@ module tb_top;
   endtask
 
   function automatic void finish_test();
+`ifndef TOP_LOOP
+    u_nodes.finish_check();
+`endif
     report_sch_stats();
     $display("sent %0d, accepted %0d, undecided %0d, dropped %0d, received %0d, error EOPs %0d, errored ingress %0d, lost by reset %0d",
              model.sent, model.accepted, model.maybe, model.dropped, model.received,
