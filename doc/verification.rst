@@ -275,11 +275,58 @@ nothing may leave from a queue that is flushed while paused. The single-bit flip
 made through the RAM wrappers' arrays by hierarchical reference, and the double flip
 picks a word from the link writes recorded while only the target queue is filled.
 
+The node checker (``dv/top/ctm_tb_nodes.sv``) is placed in every test of builds S and D
+and follows every node at every clock. It reads the unit interfaces by hierarchical
+reference: the allocations taken by the queue manager, its link writes, the dequeue and
+flush records that release a node, the frees accepted by the free-node manager and
+their bitmap results, the sweep's returns, failed allocation checks and stack losses.
+The states it keeps for a node are listed in the following table.
+
+=============  ==========================================================================
+State          Node
+=============  ==========================================================================
+Free           Listed by the free-node manager and counted in FreeNodes
+Checking       Freed by egress, in the bitmap check
+Stranded       Free in the bitmap of a channel that lost its stacks, not counted
+Allocated      Taken by the queue manager, not yet linked
+Linked         Written in link memory, or named as the next node, for its owner queue
+In flight      Released by a dequeue or flush record, not yet freed by egress
+Leaked         Left linked to a queue whose flush has completed (behind the break), or
+               refused by a double-bit error in the bitmap
+=============  ==========================================================================
+
+The checker fails the test with ``TEST FAILED`` and a reason at the first of the
+following:
+
+* an allocation of a node that is not free
+* a free of a node that is free or in the check (freed twice)
+* a free of a node that has no release record (freed while linked)
+* a release record of a node that no queue holds
+* a free refused for any cause other than a double-bit error
+* a sweep return of a node that is in flight, allocated but not linked, free, or linked
+  to a queue that is not quarantined
+* a failed allocation check other than an ECC error
+* in any clock, a FreeNodes value other than its count of free nodes
+* after the drain and the free-count check, a node still in flight or in the check
+
+When a channel loses its stacks, its ready list and the nodes shown in the allocation
+slots stay free, and its other free nodes become stranded until the rebuild sweep lists
+them. The plusarg ``+no_node_check`` turns the checker off. It added 0.3 % to the run
+time of ``uc1_64`` over 100,000 clocks (``dv/top/run.sh S uc1_64 1 +long``, 25.67 s
+against 25.57 s), so ``make perf`` leaves it on.
+
+Two faults were applied by hand to a scratch copy of the RTL and run in ``smoke`` on
+build S. With egress offering one free a second time, the checker failed the test 4,802
+clocks after reset with "freed twice". With the free-node manager leaving one accepted
+free out of its lists, it failed the test 4,806 clocks after reset because FreeNodes
+read 8,191 while 8,192 nodes were free. With the checker on, every top-level test of
+``dv/tests.list`` passes in builds S and D, except ``spread_64``, which fails as listed
+in the known issues.
+
 The following cases of the plan have no top-level test yet: a deficit correction that
 returns after its queue left the round or went idle, an admission decision on each side
-of a commit of the shadowed registers, a node checker that sees every node free, linked or in flight at every clock through
-quarantine, flush and audit (the containment tests check the free count instead), and
-the loss and rebuild of a free stack in build D.
+of a commit of the shadowed registers, and the loss and rebuild of a free stack in
+build D.
 
 4. Cover Points
 ===============
@@ -328,7 +375,7 @@ No lossless drop while headroom is unspent            Reference model compare
 
 SymbiYosys proves conservation of nodes in ``ctm_bufm`` and ordering in the ``ctm_rd``
 reorder buffer at small sizes (``make formal``). The reorder buffer proof is unbounded
-(k-induction). The free-node proof is bounded at 21 clocks. The formal document gives
+(k-induction). The free-node proof is bounded at 22 clocks. The formal document gives
 the properties, sizes, depths and run times. Each property also runs as concurrent SVA in
 a Verilator simulation of the same harness.
 
@@ -418,10 +465,18 @@ Lost events of units other than ``ctm_qm`` and      Only those two report a lost
 31:16
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
-The conservation proof of ``formal/bufm`` ties      The harness has no model of marks, the
-the audit inputs low and leaves out the on-chip     sweep or the stack RAM yet; the unit and
-free stack, so it has no audit return or stack      top-level tests cover them
-rebuild
+The conservation proof of ``formal/bufm`` is       A rebuild sweep starts after a stack loss
+bounded at 22 clocks and does not reach the         (step 19 at the earliest) and each clock
+rebuild of a lost channel                           of depth doubles the run time; the
+                                                    harness simulation, the ``bufm`` unit
+                                                    test and the node checker cover it
+The node checker accepts a sweep return of any     It cannot see where the chain broke. A
+node linked to a quarantined queue                  node returned ahead of the break fails
+                                                    only when the flush later releases it
+                                                    (freed twice)
+At a stack loss the node checker reads the nodes    The kept nodes are taken from the
+that stay free from the channel's ready list and    design, so a wrong choice shows only
+the allocation slots                                through the free count
 A counter access waits while one pipe updates       An update never waits; such a stream is
 other queues of its bank in every clock, without    above the line rate of the pipe's ports
 bound
