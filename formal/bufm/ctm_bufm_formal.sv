@@ -77,8 +77,8 @@ module ctm_bufm_formal
   // Takes only of shown nodes, frees only while ready. A sender that holds its
   // free until ready looks the same to the unit, because ready is a register.
   // A shown node may be taken in any clock, also while a stray free of it is
-  // still in the bitmap pipeline.
-  // A leaked node is not freed, because no queue reaches it any more.
+  // still in the bitmap pipeline. A leaked node is never freed, because no
+  // queue reaches it any more.
   assign alloc_take = take_i & alloc_valid;
   assign free_valid = free_valid_i & free_ready & ~leaked_free;
 
@@ -194,40 +194,40 @@ module ctm_bufm_formal
   logic [NumChannels-1:0]                        chan_sweep_push;
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_probe
-    assign chan_cache[chan]       = u_dut.g_chan[chan].u_chan.cache_q;
-    assign chan_cache_head[chan]  = u_dut.g_chan[chan].u_chan.cache_head_q;
-    assign chan_cache_count[chan] = u_dut.g_chan[chan].u_chan.cache_count_q;
-    assign chan_ready[chan]       = u_dut.g_chan[chan].u_chan.ready_q;
-    assign chan_ready_head[chan]  = u_dut.g_chan[chan].u_chan.ready_head_q;
-    assign chan_ready_count[chan] = u_dut.g_chan[chan].u_chan.ready_count_q;
-    assign chan_inflight[chan]    = u_dut.g_chan[chan].u_chan.inflight_q;
-    assign chan_fresh[chan]       = u_dut.g_chan[chan].u_chan.fresh_q;
-    assign chan_top[chan]         = u_dut.g_chan[chan].u_chan.top_q;
-    assign chan_depth[chan]       = u_dut.g_chan[chan].u_chan.depth_q;
-    assign chan_lost[chan]        = u_dut.g_chan[chan].u_chan.lost_q;
-    assign chan_free_count[chan]  = u_dut.g_chan[chan].u_chan.free_count_q;
-    assign chan_b_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.b_op_q;
-    assign chan_c_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.c_op_q;
-    assign chan_d_op[chan]        = u_dut.g_chan[chan].u_chan.u_bitmap.d_op_q;
-    assign chan_check_fail[chan]  = u_dut.g_chan[chan].u_chan.check_fail_o;
-    assign chan_spill[chan]       = u_dut.g_chan[chan].u_chan.spill;
-    assign chan_refill_done[chan] = u_dut.g_chan[chan].u_chan.refill_done;
-    assign chan_loss[chan]        = u_dut.g_chan[chan].u_chan.loss;
-    assign chan_local_count[chan] = u_dut.g_chan[chan].u_chan.local_count;
-    assign chan_local_push[chan]  = u_dut.g_chan[chan].u_chan.local_push;
-    assign chan_local_pop[chan]   = u_dut.g_chan[chan].u_chan.local_pop;
-    assign chan_local_valid[chan] = u_dut.g_chan[chan].u_chan.local_valid;
-    assign chan_local_double[chan] = u_dut.g_chan[chan].u_chan.local_double;
-    assign chan_local_index[chan] = u_dut.g_chan[chan].u_chan.local_index;
-    assign chan_spill_index[chan] = u_dut.g_chan[chan].u_chan.spill_index;
-    assign chan_ret[chan]         = u_dut.g_chan[chan].u_chan.ret_both;
-    assign chan_ret_addr[chan]    = u_dut.g_chan[chan].u_chan.ret_addr_q;
-    assign chan_sweep_done[chan]  = u_dut.g_chan[chan].u_chan.sweep_done;
+    assign chan_cache[chan]         = u_dut.g_chan[chan].u_chan.cache_q;
+    assign chan_cache_head[chan]    = u_dut.g_chan[chan].u_chan.cache_head_q;
+    assign chan_cache_count[chan]   = u_dut.g_chan[chan].u_chan.cache_count_q;
+    assign chan_ready[chan]         = u_dut.g_chan[chan].u_chan.ready_q;
+    assign chan_ready_head[chan]    = u_dut.g_chan[chan].u_chan.ready_head_q;
+    assign chan_ready_count[chan]   = u_dut.g_chan[chan].u_chan.ready_count_q;
+    assign chan_inflight[chan]      = u_dut.g_chan[chan].u_chan.inflight_q;
+    assign chan_fresh[chan]         = u_dut.g_chan[chan].u_chan.fresh_q;
+    assign chan_top[chan]           = u_dut.g_chan[chan].u_chan.top_q;
+    assign chan_depth[chan]         = u_dut.g_chan[chan].u_chan.depth_q;
+    assign chan_lost[chan]          = u_dut.g_chan[chan].u_chan.lost_q;
+    assign chan_free_count[chan]    = u_dut.g_chan[chan].u_chan.free_count_q;
+    assign chan_b_op[chan]          = u_dut.g_chan[chan].u_chan.u_bitmap.b_op_q;
+    assign chan_c_op[chan]          = u_dut.g_chan[chan].u_chan.u_bitmap.c_op_q;
+    assign chan_d_op[chan]          = u_dut.g_chan[chan].u_chan.u_bitmap.d_op_q;
+    assign chan_check_fail[chan]    = u_dut.g_chan[chan].u_chan.check_fail_o;
+    assign chan_spill[chan]         = u_dut.g_chan[chan].u_chan.spill;
+    assign chan_refill_done[chan]   = u_dut.g_chan[chan].u_chan.refill_done;
+    assign chan_loss[chan]          = u_dut.g_chan[chan].u_chan.loss;
+    assign chan_local_count[chan]   = u_dut.g_chan[chan].u_chan.local_count;
+    assign chan_local_push[chan]    = u_dut.g_chan[chan].u_chan.local_push;
+    assign chan_local_pop[chan]     = u_dut.g_chan[chan].u_chan.local_pop;
+    assign chan_local_valid[chan]   = u_dut.g_chan[chan].u_chan.local_valid;
+    assign chan_local_double[chan]  = u_dut.g_chan[chan].u_chan.local_double;
+    assign chan_local_index[chan]   = u_dut.g_chan[chan].u_chan.local_index;
+    assign chan_spill_index[chan]   = u_dut.g_chan[chan].u_chan.spill_index;
+    assign chan_ret[chan]           = u_dut.g_chan[chan].u_chan.ret_both;
+    assign chan_ret_addr[chan]      = u_dut.g_chan[chan].u_chan.ret_addr_q;
+    assign chan_sweep_done[chan]    = u_dut.g_chan[chan].u_chan.sweep_done;
     assign chan_sweep_release[chan] = u_dut.g_chan[chan].u_chan.sweep_release;
-    assign chan_sweep_addr[chan]  =
+    assign chan_sweep_addr[chan]    =
         u_dut.g_chan[chan].u_chan.bitmap_res[1].index[NodeIndexWidth-1 -: WordAddrWidth];
-    assign chan_rebuilt[chan]     = u_dut.g_chan[chan].u_chan.rebuilt_o;
-    assign chan_sweep_push[chan]  = u_dut.g_chan[chan].u_chan.sweep_push;
+    assign chan_rebuilt[chan]       = u_dut.g_chan[chan].u_chan.rebuilt_o;
+    assign chan_sweep_push[chan]    = u_dut.g_chan[chan].u_chan.sweep_push;
   end
 
   // ---------------------------------------------------------------------------
@@ -366,7 +366,8 @@ module ctm_bufm_formal
   assign tracked_bit      = tracked_index[WordBitWidth-1:0];
   assign abandon          = abandon_i && owned_q && (tracked_good == '0);
   assign owned_d          = (owned_q && (tracked_good == '0) && !abandon) || (tracked_take != '0);
-  assign tracked_returned = chan_sweep_done[tracked_chan] && chan_sweep_release[tracked_chan][tracked_bit] &&
+  assign tracked_returned = chan_sweep_done[tracked_chan] &&
+                            chan_sweep_release[tracked_chan][tracked_bit] &&
                             (chan_sweep_addr[tracked_chan] == tracked_word);
 
   always_comb begin

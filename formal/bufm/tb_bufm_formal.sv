@@ -170,8 +170,9 @@ module tb_bufm_formal;
       #1 clk = 1'b0;
     end
     $display("bufm_formal: %0d spills, %0d refills, %0d stack losses", spills, refills, losses);
-    $display("bufm_formal: %0d audits, %0d nodes returned, %0d rebuilds, %0d returns of the leaked tracked node",
-             audits, returned, rebuilds, leak_returns);
+    $display("bufm_formal: %0d audits, %0d nodes returned, %0d rebuilds", audits, returned,
+             rebuilds);
+    $display("bufm_formal: %0d returns of the leaked tracked node", leak_returns);
     $display("bufm_formal: %0d refused frees of the tracked node, %0d allocations of it again",
              refused, reuses);
     if (takes < Clocks / 4 || spills == 0 || refills == 0 || losses == 0 || refused == 0 ||
