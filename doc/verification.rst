@@ -305,6 +305,8 @@ following:
 * a free refused for any cause other than a double-bit error
 * a sweep return of a node that is in flight, allocated but not linked, free, or linked
   to a queue that is not quarantined
+* a sweep return of a linked or leaked node that the running audit marked, through the
+  walk, a release or an allocation after its start
 * a failed allocation check other than an ECC error
 * in any clock, a FreeNodes value other than its count of free nodes
 * after the drain and the free-count check, a node still in flight or in the check
@@ -470,8 +472,8 @@ bounded at 22 clocks and does not reach the         (step 19 at the earliest) an
 rebuild of a lost channel                           of depth doubles the run time; the
                                                     harness simulation, the ``bufm`` unit
                                                     test and the node checker cover it
-The node checker accepts a sweep return of any     It cannot see where the chain broke. A
-node linked to a quarantined queue                  node returned ahead of the break fails
+The node checker accepts a sweep return of an      It cannot see where the chain broke. A
+unmarked node linked to a quarantined queue         node returned ahead of the break fails
                                                     only when the flush later releases it
                                                     (freed twice)
 At a stack loss the node checker reads the nodes    The kept nodes are taken from the

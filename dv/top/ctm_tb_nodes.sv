@@ -29,6 +29,7 @@ module ctm_tb_nodes
 
   node_state_e state_q [NumNodes];
   queue_t      owner_q [NumNodes];
+  int unsigned marked_q [NumNodes];
   logic        quarantined_q [NumQueues];
   int unsigned state_count [NumStates];
 
@@ -44,7 +45,8 @@ module ctm_tb_nodes
   longint unsigned relisted;
   longint unsigned losses;
   longint unsigned leaks;
-  longint unsigned count_checks;
+  int unsigned     audits;
+  bit              audit_running;
 
   initial begin
     enabled = !$test$plusargs("no_node_check");
@@ -80,6 +82,10 @@ module ctm_tb_nodes
   logic        [NumPipes-1:0]                ctl_done_valid;
   qm_ctl_done_t [NumPipes-1:0]               ctl_done;
   quar_t                                     quar;
+  logic                                      audit_start;
+  logic        [AuditMarkPorts-1:0]          mark_valid;
+  node_t       [AuditMarkPorts-1:0]          mark_node;
+  logic                                      sweep_done;
 
   assign alloc_take       = `NODES_CORE.alloc_take;
   assign alloc_node       = `NODES_CORE.alloc_node;
@@ -107,6 +113,10 @@ module ctm_tb_nodes
   assign ctl_done_valid   = `NODES_CORE.ctl_done_valid;
   assign ctl_done         = `NODES_CORE.ctl_done;
   assign quar             = `NODES_CORE.quar;
+  assign audit_start      = `NODES_CORE.audit_start;
+  assign mark_valid       = `NODES_CORE.audit_mark_valid;
+  assign mark_node        = `NODES_CORE.audit_mark_node;
+  assign sweep_done       = `NODES_CORE.audit_sweep_done;
 
   // Ready lists, read when a channel loses its stacks
   node_index_t [NumChannels-1:0][ReadyDepth-1:0] ready_list;
@@ -148,6 +158,9 @@ module ctm_tb_nodes
 
   function automatic void restart();
     foreach (state_q[node]) state_q[node] = NodeFree;
+    foreach (marked_q[node]) marked_q[node] = 0;
+    audits        = 0;
+    audit_running = 1'b0;
     foreach (owner_q[node]) owner_q[node] = '0;
     foreach (quarantined_q[queue]) quarantined_q[queue] = 1'b0;
     foreach (state_count[index]) state_count[index] = 0;
@@ -203,8 +216,13 @@ module ctm_tb_nodes
     else fail({$sformatf("free refused with code %0d, ", res.code), node_text(node)});
   endfunction
 
-  // Sweep return: unreachable, or free in the bitmap of a lost channel
+  // Sweep return: unreachable, or free in the bitmap of a lost channel. A held
+  // node marked by this audit's walk or release, or taken while it runs, is
+  // reachable whatever its queue.
   function automatic void sweep_return(node_t node);
+    if ((state_q[node] inside {NodeLinked, NodeLeaked}) && (audits != 0) &&
+        (marked_q[node] == audits))
+      fail({"returned by the audit although marked in it, ", node_text(node)});
     case (state_q[node])
       NodeStranded: relisted++;
       NodeLeaked: returns++;
@@ -257,25 +275,30 @@ module ctm_tb_nodes
   initial restart();
 
   always @(posedge clk_i) begin
-    if (!enabled || failed) begin
-      // checker off
-    end else if (!rst_ni) begin
-      restart();
-    end else begin
+    if (!rst_ni) begin
+      if (enabled && !failed) restart();
+    end else if (enabled && !failed) begin
       clocks++;
 
       // Free count of the last clock
       if (state_count[NodeFree] != int'(free_nodes))
-        fail($sformatf("FreeNodes %0d, but %0d nodes are free and listed (%0d checking, %0d stranded)",
+        fail($sformatf("FreeNodes %0d, but %0d nodes free (%0d checking, %0d stranded)",
                        free_nodes, state_count[NodeFree], state_count[NodeChecking],
                        state_count[NodeStranded]));
-      count_checks++;
 
       // Containment state
       if (quar.valid) quarantined_q[quar.queue] = quar.set;
       for (int unsigned pipe = 0; pipe < NumPipes; pipe++)
         if (ctl_done_valid[pipe] && (ctl_done[pipe].kind == CtlFlush))
           flush_done(ctl_done[pipe].queue);
+
+      // Audit marks, counted from the clock after the start as the unit does
+      if (audit_running) begin
+        for (int unsigned port = 0; port < AuditMarkPorts; port++)
+          if (mark_valid[port]) marked_q[mark_node[port]] = audits;
+        for (int unsigned slot = 0; slot < NumPipes; slot++)
+          if (alloc_take[slot]) marked_q[alloc_node[slot]] = audits;
+      end
 
       // Allocation and links
       for (int unsigned slot = 0; slot < NumPipes; slot++)
@@ -312,6 +335,12 @@ module ctm_tb_nodes
       // Frees accepted now
       for (int unsigned lane = 0; lane < NumPipes; lane++)
         if (free_valid[lane] && free_ready[lane]) free_accept(free_node[lane]);
+
+      if (sweep_done) audit_running = 1'b0;
+      if (audit_start) begin
+        audits++;
+        audit_running = 1'b1;
+      end
     end
   end
 
@@ -334,12 +363,16 @@ module ctm_tb_nodes
     if (!enabled) begin
       $display("node checker off");
     end else begin
-    $display("node checker: %0d clocks, %0d allocations, %0d frees, %0d releases, %0d audit returns, %0d relisted after %0d stack losses, %0d left behind a flush break",
-             clocks, takes, frees, releases, returns, relisted, losses, leaks);
-    $display("node checker: at the end %0d free, %0d checking, %0d stranded, %0d allocated, %0d linked, %0d in flight, %0d leaked",
-             state_count[NodeFree], state_count[NodeChecking], state_count[NodeStranded],
-             state_count[NodeAllocated], state_count[NodeLinked], state_count[NodeInFlight],
-             state_count[NodeLeaked]);
+      $display("node checker: %0d clocks, %0d allocations, %0d frees, %0d releases", clocks,
+               takes, frees, releases);
+      $display("node checker: %0d audits, %0d returns, %0d relisted after %0d stack losses",
+               audits, returns, relisted, losses);
+      $display("node checker: %0d left behind a flush break", leaks);
+      $display("node checker: at the end %0d free, %0d checking, %0d stranded, %0d allocated",
+               state_count[NodeFree], state_count[NodeChecking], state_count[NodeStranded],
+               state_count[NodeAllocated]);
+      $display("node checker: at the end %0d linked, %0d in flight, %0d leaked",
+               state_count[NodeLinked], state_count[NodeInFlight], state_count[NodeLeaked]);
     end
   end
 
