@@ -5,9 +5,9 @@
 [tasks]
 link stacked
 local
-race stacked smt
-cover stacked smt
-local_cover smt
+race stacked
+cover stacked
+local_cover
 
 [options]
 link: mode bmc
@@ -22,8 +22,11 @@ local_cover: mode cover
 local_cover: depth 20
 
 [engines]
-smt: smtbmc yices
-~smt: abc bmc3
+link: abc bmc3
+local: abc bmc3
+race: smtbmc yices
+cover: smtbmc yices
+local_cover: smtbmc yices
 
 [script]
 stacked: read_slang -G LocalDepth=0 -D SYNTHESIS -I rtl/common rtl/formal/ctm_cfg_pkg_formal.sv rtl/pkg/ctm_pkg.sv rtl/bufm/ctm_bufm_pkg.sv rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_init_sweep.sv rtl/bufm/ctm_bufm_bitmap.sv rtl/bufm/ctm_bufm_local.sv rtl/bufm/ctm_bufm_chan.sv rtl/bufm/ctm_bufm_pick.sv rtl/bufm/ctm_bufm.sv rtl/formal/ctm_bufm_formal.sv --top ctm_bufm_formal
