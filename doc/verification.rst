@@ -476,12 +476,12 @@ Lost events of units other than ``ctm_qm`` and      Only those two report a lost
 31:16
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
-The conservation proof of ``formal/bufm`` is       A rebuild sweep starts after a stack loss
+The conservation proof of ``formal/bufm`` is        A rebuild sweep starts after a stack loss
 bounded at 22 clocks and does not reach the         (step 19 at the earliest) and each clock
 rebuild of a lost channel                           of depth doubles the run time; the
                                                     harness simulation, the ``bufm`` unit
                                                     test and the node checker cover it
-The node checker accepts a sweep return of an      It cannot see where the chain broke. A
+The node checker accepts a sweep return of an       It cannot see where the chain broke. A
 unmarked node linked to a quarantined queue         node returned ahead of the break fails
                                                     only when the flush later releases it
                                                     (freed twice)
@@ -605,9 +605,6 @@ A deficit correction that arrives after its queue   Needs a DWRR model with norm
 left the round or went idle, and an admission       charges in the top-level model; the
 decision on each side of a mid-traffic Commit, are  ``sch`` and ``csr`` unit tests cover
 tested in unit tests only                           them
-No node checker runs at every clock through         Node frees are not seen at the ports; the
-quarantine, flush and audit                         containment tests check FreeNodes exactly
-                                                    after each audit instead
 The free-stack loss and rebuild is tested at the    ``stack_rebuild`` is written for build S
 top level in build S only                           only
 The enqueue FIFO fills to exactly its 32 entries    ``EnqReadyRoom`` is not derived from the
