@@ -330,9 +330,10 @@ Two faults were applied by hand to a scratch copy of the RTL and run in ``smoke`
 build S. With egress offering one free a second time, the checker failed the test 4,802
 clocks after reset with "freed twice". With the free-node manager leaving one accepted
 free out of its lists, it failed the test 4,806 clocks after reset because FreeNodes
-read 8,191 while 8,192 nodes were free. With the checker on, every top-level test of
-``dv/tests.list`` passes in builds S and D, except ``spread_64``, which fails as listed
-in the known issues.
+read 8,191 while 8,192 nodes were free. With ``+no_node_check`` the same runs failed only
+at the end of the test, on the error count and on FreeNodes after the drain, without
+naming the node. With the checker on, every top-level test of ``dv/tests.list`` passes
+in builds S and D, except ``spread_64``, which fails as listed in the known issues.
 
 The following cases of the plan have no top-level test yet: a deficit correction that
 returns after its queue left the round or went idle, an admission decision on each side
