@@ -85,6 +85,11 @@ cnt           Two lanes on one queue in one clock and in consecutive clocks, for
               4,100 clocks, reset in mid-traffic
 ram_macro     RAM wrappers tiled from the platform macro models against a reference model,
               for seven shapes including a partial last row and an array left in flops
+evt_queue     The common event queue at five sizes (1 to 11 pushes, 2 to 8 entries) against
+              a queue model in every clock, with random pushes and output stalls, bursts of
+              every push into a queue one to N entries short of full, and floods. Head,
+              valid and the lost count per clock must match, and pushed events must equal
+              popped plus lost
 ============  ==============================================================================
 
 The ``adm`` testbench decides every request with a model of the interface
@@ -110,8 +115,8 @@ removed by hand in a scratch copy.
 The top-level tests are scenarios of one testbench (``dv/top``), run as
 ``dv/top/run.sh <S|D> <test> <seed>``, and each compares every egress packet with the
 reference model and ends with the free node count and the error log. ``make test`` runs
-the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 over 100,000 clocks
-from ``dv/perf.list``. The scenarios are listed in the following table.
+the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 and ``spread_64`` over
+100,000 clocks from ``dv/perf.list``. The scenarios are listed in the following table.
 
 ==========================  ==============  ==========================================================
 Test                        Builds          Stimulus and check
@@ -123,6 +128,7 @@ uc1_64 ... uc1_mix          S, D            Every port at 100 Gb/s with 64, 65, 
 spread_64                   S               64-byte frames at 100 Gb/s per port, each to one of
                                             4,096 queues, so nearly every packet takes and frees a
                                             node; fails below 99 Gb/s on the wire per port
+                                            (10,000 clocks, 100,000 with ``+long``)
 audit_traffic               S               Periodic audits from the start of traffic to 256 queues
                                             per port; every packet unchanged, the last sweep returns
                                             nothing, every node free at the end
@@ -189,6 +195,13 @@ ecn_rate                    S, D            Four paused queues of one ECN-enable
                                             above the ramp fail, the mark count on the ramp must be
                                             within four standard deviations of the configured line,
                                             and one LFSR offset must explain every ramp decision
+lost_events                 S               Ingress ports 0 and 2 send 600 64-byte frames each, one
+                                            per pipe and clock, to one paused lossless queue with 8
+                                            headroom buffers while the sources ignore XOFF. Every
+                                            log entry must be a lossless drop, LostEvents bits
+                                            31:16 must be non-zero, and the logged drops plus both
+                                            LostEvents counts must equal the model's lossless drops,
+                                            as LossDrops must
 port_flush                  S               PortFlush of an idle port between two batches; the flush
                                             completes (20,604 clocks in build S) and the port
                                             carries the second batch
@@ -397,7 +410,8 @@ Thirty one-line faults are drawn with ``shuf`` across the units by
 the fault. Later draws add rows for units that join afterwards, such as the two of
 ``ctm_cnt``, and for the lines of later features (admission, containment, read path,
 scheduler, free-node manager, write path, queue manager and registers, M34 to M50). A
-row leaves the table only when its line is gone (M04 and M06). ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
+row leaves the table only when its line is gone (M04 and M06, and M02 and M31, whose
+event queue lines were replaced by the common event queue). ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
 testbench can kill a mutant (a failed check, an assertion or the cycle watchdog). A
 build error or a time-out decides nothing. A surviving mutant gets a new test or an
 equivalence proof (``scripts/mutant_equiv.py`` proves the mutated module equal to the
@@ -438,18 +452,27 @@ names the make target that measured it.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-Build D reaches 42.4 to 43.0 Gb/s per port at 64    The memory's 16 bursts per channel bound
-and 65 bytes (``make perf``) against 100, and 88 %  these sizes at 48 Gb/s (architecture,
-of the 48 Gb/s bound against 90 %                   section 8.2). Write bursts are held 42
-                                                    clocks against the 24 the bound assumes
-Build D reaches 95.6 to 95.7 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
-bytes, 94.4 with one queue per port                 of clocks, and the write path then holds
-(``make perf``)                                     ingress back to 95.8 Gb/s offered
-Build D reaches 98.7 to 99.0 Gb/s per port at       The read path is idle in 93 to 96 % of
-9,216 bytes and 98.3 to 99.0 on the mix, 96.7 to    clocks; each jumbo frame takes five
-97.9 and 98.9 to 99.4 with one queue per port       dequeue operations, and the last packets
-(``make perf``), and the last packets leave up to   leave late. The cause is not yet found
-2,614 clocks after the sources stop
+Build D reaches 42.3 to 42.4 Gb/s per port at 64    A read burst holds its memory slot 320
+bytes and 43.2 at 65 bytes (``make perf``) against  clocks and a write burst 41.7. Both are
+100, or 88 % and 90 % of the 48 Gb/s bound          the memory model's own times. The write
+                                                    time includes the response jitter of 0
+                                                    to 31 clocks, which the bound
+                                                    (architecture, section 8.2) leaves out
+                                                    for writes. With these times a full
+                                                    channel carries 45.6 Gb/s per port. A
+                                                    channel holds 14.1 to 15.6 bursts on
+                                                    average, the most in channel 0, so the
+                                                    rate is 93 % of that figure
+Build D reaches 96.1 to 96.2 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
+bytes, 93.4 to 93.5 with one queue per port         of clocks, a read burst 356 clocks and a
+(``make perf``)                                     write burst 57. The write path holds
+                                                    ingress back in 8 % of clocks, to 96.4
+                                                    Gb/s offered (93.6 with one queue)
+Build D reaches 98.4 to 98.7 Gb/s per port at       The read path is idle in 93 to 96 % of
+9,216 bytes and 97.8 to 99.1 on the mix, 98.4 to    clocks, and each jumbo frame takes five
+99.0 and 97.2 to 98.2 with one queue per port       dequeue operations. Ingress is held back
+(``make perf``), and the last packets leave up to   in 5 to 15 % of clocks at 9,216 bytes.
+1,962 clocks after the sources stop                 The cause is not yet found
 ``node_exhaustion`` in build D (not in the test     Its line-rate ports carry 64-byte frames,
 list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst limit bounds in
 port against 95, and ingress ``tready`` stays low   build D (rows above)
@@ -457,8 +480,13 @@ for 218 clocks against 32
 (``dv/top/run.sh D node_exhaustion``)
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
-Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
-clocks lose error log entries                       queue of four; LossDrops counts every drop
+Lossless drops on both pipes in many consecutive    The unit passes one event per clock from a
+clocks lose error log entries                       queue of four. Each lost entry is counted
+                                                    in LostEvents bits 31:16 (``lost_events``)
+                                                    and LossDrops counts every drop
+Admission merges the check-bit errors that its      Each lane's RAM group reports one merged
+RAMs find in one clock into one event, and the      check-bit event per clock
+merged ones are not counted in LostEvents
 A shaped class can be overdrawn by every service    Shapers are charged at the response and
 of it in flight, up to 34,340 wire bytes, so a      not at the issue (SV-4); only one queue
 class below about 16 Gb/s with several queues in    per class is measured (the ``sch`` unit
@@ -472,9 +500,6 @@ A quarantine refused by a full table is only        The table holds six entries;
 flushed by a port flush of its port                 queue stays quarantined until then
 The flush and audit fences count enqueues and       A linked count that is never broadcast or
 commits and rely on both staying in order           a commit out of order would stall them
-Lost events of units other than ``ctm_qm`` and      Only those two report a lost event; the
-``ctm_cnt`` are not counted in LostEvents bits      log counts its own
-31:16
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
 The conservation proof of ``formal/bufm`` is        A rebuild sweep starts after a stack loss
@@ -522,13 +547,16 @@ No test holds 32 backlog events of one pipe for     No directed test for it is w
 operations in flight, so the 40-entry event buffer  (SV-2)
 is checked only by its assertion
 ``bl_held_within_tags``
-``spread_64`` seed 1 in build S carries 98.74 Gb/s  Not yet traced. It passed at 99.68 to
-on port 1 against 100 (``make test``, listed        100.87 Gb/s on an earlier tree of this
-xfail)                                              release. Seed 2 carries 100.16 Gb/s. The
-                                                    figure is the same with the 32-entry
-                                                    and the 40-entry event buffer and with
-                                                    the ingress staging of before its
-                                                    tail-hit change
+``spread_64`` seed 1 in build S carries 98.74 Gb/s  The 8,000-clock window counts the change
+on port 1 against 100 (``make test``, listed        in a port's backlog between its edges,
+xfail). Seeds 2 and 3 carry 99.39 to 100.84, and    and 99 Gb/s leaves a margin of 31
+seed 1 over 98,000 clocks carries 99.88 to 100.06   packets. The backlog swings widely
+(``make perf``)                                     because the scheduler issues at most
+                                                    four operations in five clocks per pipe
+                                                    against 0.775 per clock at line rate.
+                                                    Its operation FIFO has four entries, and
+                                                    each issue keeps one for five clocks,
+                                                    through three issue stages and the FIFO
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
