@@ -335,9 +335,9 @@ following:
 
 When a channel loses its stacks, its ready list and the nodes shown in the allocation
 slots stay free, and its other free nodes become stranded until the rebuild sweep lists
-them. The plusarg ``+no_node_check`` turns the checker off. It added 0.3 % to the run
-time of ``uc1_64`` over 100,000 clocks (``dv/top/run.sh S uc1_64 1 +long``, 25.67 s
-against 25.57 s), so ``make perf`` leaves it on.
+them. The plusarg ``+no_node_check`` turns the checker off. It added 0.2 % to the run
+time of ``uc1_64`` over 100,000 clocks (``dv/top/run.sh S uc1_64 1 +long``, 25.90 s
+against 25.86 s), so ``make perf`` leaves it on.
 
 Two faults were applied by hand to a scratch copy of the RTL and run in ``smoke`` on
 build S. With egress offering one free a second time, the checker failed the test 4,802
@@ -503,10 +503,10 @@ commits and rely on both staying in order           a commit out of order would 
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
 The conservation proof of ``formal/bufm`` is        A rebuild sweep starts after a stack loss
-bounded at 22 clocks and does not reach the         (step 19 at the earliest) and each clock
-rebuild of a lost channel                           of depth doubles the run time; the
-                                                    harness simulation, the ``bufm`` unit
-                                                    test and the node checker cover it
+bounded at 22 clocks and does not reach the         (step 19 at the earliest), and each clock
+rebuild of a lost channel                           of depth takes two to four times longer.
+                                                    The harness simulation, the ``bufm``
+                                                    unit test and the node checker cover it
 The node checker accepts a sweep return of an       It cannot see where the chain broke. A
 unmarked node linked to a quarantined queue         node returned ahead of the break fails
                                                     only when the flush later releases it
