@@ -385,7 +385,8 @@ free out of its lists, it failed the test 4,806 clocks after reset because FreeN
 read 8,191 while 8,192 nodes were free. With ``+no_node_check`` the same runs failed only
 at the end of the test, on the error count and on FreeNodes after the drain, without
 naming the node. With the checker on, every top-level test of ``dv/tests.list`` passes
-in builds S and D, except ``spread_64``, which fails as listed in the known issues.
+in builds S and D, except the three listed xfail (``spread_64``, ``dwrr_turn_order`` and
+``backlog_events_32``), which fail for the reasons given in the known issues.
 
 The scheduler model (``tb_dwrr`` in ``ctm_tb_pkg``) keeps each queue's deficit by the
 events of the interface specification, section 5.2, and charges each packet its buffers
