@@ -198,9 +198,8 @@ lane writes the result of a service, and the correction lane sums the correction
 Because the issue reads both and a queue that leaves keeps the correction word, a
 correction is never lost, whatever the queue's state when it returns.
 
-Token buckets for every class and port of a pipe are updated every clock in one stage.
-The response's charge and wire overhead and the egress correction are registered one
-clock ahead, so each bucket update is a four-input add. The pause cap keeps the room
+Token buckets for every class and port of a pipe are updated every clock in one stage,
+and a service is charged to them when it is issued (section 5.2). The pause cap keeps the room
 per class as a register. The issue stage compares the deficit with the room and hands
 the smaller, and the returns of the previous clock are added in the same stage. Answered
 operations wait in a 256-entry RAM FIFO per pipe until their packets have returned their
@@ -336,6 +335,64 @@ three lookup stages, a pipe took 0.72 operations per clock (``spread_64``, 95.8 
 Gb/s per port). The op queue therefore holds 16 entries and the dequeue tracks 32
 operations in flight. The backlog events were not the limit in that test: each pipe sent
 0.775 events per clock, below the one per clock it can send.
+
+5.2 Shaper Charge at Issue
+--------------------------
+
+A service reserves ``R = h + 32 * WireOverhead`` bytes in the buckets of its class and
+port when it is issued, where ``h`` is the deficit handed after the pause cap, and its
+response replaces ``R`` with the wire bytes it consumed. Charged only at the response, a
+class of 8 backlogged queues at 1 Gb/s would issue all 8 services before the first one
+charged it, and its count fell by up to the 34,340 wire bytes of
+the pause cap. With the reservation, a selection sees every service issued before it.
+
+The issue stage registers ``R`` with the class and port of the service, and the bucket
+update of the next clock subtracts it, so a reservation reaches the count four clocks
+after its class is selected. ``R`` is stored in the service's in-flight entry so that the
+response returns exactly what was reserved, whatever WireOverhead has become meanwhile.
+The response stage registers ``R - (charge + packets * WireOverhead)`` one clock ahead,
+as the wire bytes were registered before. Each bucket update is then the count, the
+rate, a reservation, a return and a correction, a five-input add that a carry-save tree
+reduces to one carry chain. The burst compare already selects between the count plus
+the rate and the burst, so setting the count to the burst when it is above it costs no
+extra logic.
+
+The selector keeps the classes selected in the last four clocks as four one-hot masks
+and the ports as four bits, shifted once per clock from the registered selection. A
+class or port whose shaper has a rate field below 2^20 is held while one of its
+selections is in the masks, and one with a faster shaper while three are. The masks are
+registered, so the window adds a small function of four bits to the readiness of each
+class, in parallel with the shaper sign. A class held only by the window is not counted as held at
+a class refill, so weighted class shares are unchanged, and a strict class held by it
+lets the classes below it through as for a negative count.
+
+The reservation bounds the overshoot by the window instead of by the pause cap. A slow
+shaper overdraws by one reservation, which at 1 Gb/s and the default quantum is one
+service of 25 packets of 64 bytes, 2,100 wire bytes against the 3,255 bytes of 1% of
+10^6 clocks. A fast shaper overdraws by three, at most 100,032 bytes for a port against
+the 160,000 bytes of 1% at 49.15 Gb/s. A slow shaper selects at most every fifth clock,
+which still passes one 64-byte frame per service at 16.8 bytes per clock, above its
+16 bytes per clock. A fast shaper keeps three services in the window, enough for the
+0.3875 one-packet services per clock of 64-byte frames at 100 Gb/s.
+
+Because the count keeps filling while reservations are out, reservations do not hold a
+class or port below its rate. A port at 100 Gb/s with one-packet services to many queues
+holds about 13 reservations of 2,688 bytes for 84 consumed, and after the responses
+return the count is the same as if only the consumption had been charged. At the start
+of such a backlog the count has to cover those 35 KB once, about 19 KB more than the
+reset burst. A single queue has one service in flight and is not affected.
+
+The cost per pipe is given in the following table. No RAM is added, and no stage is
+added to the path of a service.
+
+========================================  ==========  ==================================
+Item                                      Flops       Where
+========================================  ==========  ==================================
+``R`` in each of 32 in-flight entries     512         ``ctm_sch_inflight``
+Reservation register (value, class)       22          ``ctm_sch_shaper``
+Return register (signed, replaces wire)   0           ``ctm_sch_shaper``
+Selection window (three masks, ports)     54          ``ctm_sch_arb``
+========================================  ==========  ==================================
 
 6. Ownership and Ordering Rules
 ===============================

@@ -477,20 +477,23 @@ A class can be served only while all of the following hold:
 
 * it has a backlogged queue in its current round;
 * its ``pfc_pause_i`` bit is low;
-* its class shaper is off or holds a token count of zero or more (section 5.4);
+* its class shaper does not hold it back (section 5.4);
 * its pause room is at least 9,472 bytes (section 5.5).
 
-A class held back by its shaper is skipped. It keeps its balance and its place in the
-class round robin, receives no weight while it is held, and does not delay the new class
-round of the other classes. A class held back by its pause room keeps its balance and
-place in the same way, but a positive balance of it delays the new class round, so the
-class weights hold while the cap limits a class. A strict class held back by its pause
-room holds back the classes below it. The order of the queues of a held class is
-unchanged. A paused class is treated as a class with nothing eligible. A packet
-already started always finishes.
+A class held back by a negative token count of its shaper is skipped. It keeps its
+balance and its place in the class round robin, receives no weight while it is held, and
+does not delay the new class round of the other classes. A class held back by its pause
+room keeps its balance and place in the same way, but a positive balance of it delays
+the new class round, so the class weights hold while the cap limits a class. A class held
+back only by the selection window of its shaper (section 5.4) is treated as a class
+waiting for its next queue. It receives its weight at a new class round, and a positive
+balance of it delays the new class round. A strict class held back by its pause room
+holds back the classes below it, and a strict class held back by its shaper does not.
+The order of the queues of a held class is unchanged. A paused class is treated as a
+class with nothing eligible. A packet already started always finishes.
 
-A port can be served only while its port shaper is off or holds a token count of zero or
-more, and, when PortCredit is nonzero, while its credit count is positive. Each egress pipe
+A port can be served only while its port shaper does not hold it back (section 5.4), and,
+when PortCredit is nonzero, while its credit count is positive. Each egress pipe
 starts at most one service per clock and alternates between its two ports when both can
 be served. When PortCredit of a port is nonzero, the port starts with that many 64-byte
 credits. A service consumes ``ceil((charge + 20 * packets) / 64)`` credits, and every
@@ -515,32 +518,68 @@ nothing back, and its token count is held at zero. Shapers count wire bytes, whi
 packet bytes plus WireOverhead bytes per packet (reset 20, the preamble and the minimum
 inter-frame gap of Ethernet).
 
-The token count ``T`` of a shaper is a signed number of bytes with 16 fraction bits,
-zero after initialization. It changes as follows:
+A service is charged to the shapers of its class and its port when it is issued. It
+reserves ``R = h + 32 * WireOverhead`` bytes, where ``h`` is the deficit handed to the
+service (section 5.5), and its response replaces the reservation with the wire bytes the
+service consumed, ``charge + packets * WireOverhead``. The charge never exceeds ``h`` and
+a service removes at most 32 packets, so the reservation covers the consumption while
+WireOverhead is unchanged. The reservation uses WireOverhead at the issue, and the
+consumption uses the value when the response returns.
 
-* every clock, when ``T`` is less than the burst, the rate is added;
-* when the response of a service of the class or port returns, ``charge + packets *
-  WireOverhead`` is subtracted;
-* when a correction of a packet of the class or port returns, the correction is
-  subtracted.
+The token count ``T`` of a shaper is a signed number of bytes with 16 fraction bits, zero
+after initialization. It changes by the events of the following table, and the changes of
+one clock are applied together.
+
+===================================  ======================================================
+Event                                Change of ``T``
+===================================  ======================================================
+Every clock                          The rate is added when ``T`` is below the burst.
+                                     ``T`` is set to the burst when it is above it
+A service of the class or port is    ``R`` is subtracted, four clocks after the class is
+issued                               selected
+The response of such a service       ``R - (charge + packets * WireOverhead)`` is added
+returns
+A correction of a packet of the      The correction is subtracted
+class or port returns
+===================================  ======================================================
 
 The rate is in units of 2^-16 bytes per clock, so one unit is 46.875 kb/s at 384 MHz.
 The field for ``R`` Gb/s is ``round(R * 21,333.33)``, for example 21,333 for 1 Gb/s and
 2,133,333 for 100 Gb/s. Rounding of the field is below 0.003% of any rate from 1 to 100
-Gb/s. ``T`` never exceeds the burst plus one clock's rate, and a class or port is held
-back while ``T`` is negative. Services issued while ``T`` was still zero or more are
-charged when they return, so ``T`` can fall below zero by the wire bytes of every service
-of the class or port in flight, one per queue. The charges of a class's services in
-flight total at most the 32,704-byte pause cap (section 5.5), which is at most 34,340
-wire bytes (64-byte frames, charge 80, 84 wire bytes). A port shaper can fall below zero
-by that amount for each of its eight classes, 274,720 wire bytes.
+Gb/s.
 
-Over a backlogged interval of ``N`` clocks, the wire bytes charged to a shaper are ``N``
-times its rate to within the burst plus that overshoot. A shaper stays within 1% of its
-rate over 10^6 clocks when the burst plus the overshoot is below 1% of the interval's
-bytes. With the reset burst of 16,384 bytes and the full class overshoot this holds
-from about 16 Gb/s up. Below that rate the 1% target holds only while few queues of the
-class or port are in flight at once, for example one queue of a class at 1 Gb/s.
+A class or port is held back while ``T`` is negative. Because a reservation reaches
+``T`` four clocks after its class is selected, a shaper also limits how many of its
+services are selected and not yet reserved. A slow shaper, with a rate field below 2^20
+(16 bytes per clock, 49.15 Gb/s), holds its class or port while one such service is in
+those four clocks. A fast shaper holds it while three are. At most one selection every
+fifth clock gives 16.8 wire bytes per clock with 64-byte frames, which is above every
+slow rate, so the window never holds a shaper below its rate.
+
+A service is selected only while ``T`` is zero or more, and every earlier service outside
+the window has reserved at least what it will consume. ``T`` therefore falls below zero
+by at most the reservations in the window: one for a slow shaper and three for a fast
+one, each at most 33,344 bytes (32,704 + 32 * 20). For a class the three total at most
+34,624 bytes, because the pause cap bounds the deficits handed to its services in flight.
+
+Over an interval of ``N`` clocks in which a class or port is backlogged throughout, its
+wire bytes differ from ``N`` times the rate by at most that overshoot plus the unused
+reservations (``R`` less the consumption) of its services in flight at either end, and
+the burst when the interval starts from a full bucket. With one service in flight at a
+time, as at 1 Gb/s, the difference is at most the wire bytes of one service plus one
+clock's rate. The 1% target over 10^6 clocks (3,255 bytes at 1 Gb/s) therefore holds at
+1 Gb/s for services of at most 3,255 wire bytes, which includes 8 queues of 64-byte
+frames with the default quantum (25 packets, 2,100 wire bytes per service). A larger
+quantum at a low rate gives a larger step, because a service is never split.
+
+The rate is added while ``T`` is below the burst, whatever the reservations in flight,
+so reservations do not hold a class or port below its rate. At 100 Gb/s with one-packet
+services to many queues about 13 services are in flight, holding about 35 KB of unused
+reservations. ``T`` covers them once at the start of a backlog, which delays about 19 KB
+with the reset burst, and the reservations come back as the responses return. Setting
+``T`` to the burst when it is above it drops the unused reservations that return after
+the backlog ends, so a bucket never holds more than the burst plus one clock's rate into
+the next clock.
 
 A port shaper set to at most the MAC's line rate never overfeeds the MAC in the long
 run, because it counts the overhead of every frame.
@@ -585,8 +624,10 @@ every decision of one clock uses that one set. For the scheduler a commit of the
 shadowed registers (section 8.2) takes effect between services: a service issued after
 the change uses the new weight, quantum, shaper and overhead values, and a service
 already issued finishes with the deficit it was issued with. A new quantum applies from the queue's next round. A new shaper rate or
-burst applies from the next clock and keeps the token count, and a new WireOverhead
-applies to responses that return after the change.
+burst applies from the next clock and keeps the token count. A new WireOverhead applies
+to the reservations of services issued after the change and to the consumption of
+responses that return after it, while a reservation returns with the value it was made
+with.
 
 5.7 Scheduler RAM errors
 ------------------------
