@@ -26,14 +26,14 @@ module ctm_sch_arb
   input logic       [PipeClasses-1:0] b_nonempty_i,
   input logic       [PipeClasses-1:0] b_pending_i,
   input sch_round_t [PipeClasses-1:0] b_tag_i,
-  input logic                         front_valid_i,
-  input sch_class_t                   front_class_i,
+  input logic       [PipeClasses-1:0] front_i,
 
   input  logic                         issue_ok_i,
   output logic                         issue_o,
   output sch_class_t                   issue_class_o,
   output logic                         issue_from_b_o,
   output sch_round_t [PipeClasses-1:0] round_o,
+  output sch_round_t [PipeClasses-1:0] round_next_o,
 
   input logic         reserve_valid_i,
   input logic         reserve_port_i,
@@ -132,7 +132,7 @@ module ctm_sch_arb
       avail_b[cls] = flip[cls] ? next_b : now_b;
       blocked[cls] = class_hold_i[cls] || !room_ok_i[cls];
       ready[cls]      = settled[cls] && (avail_a[cls] || avail_b[cls]) && !pause_q[cls] &&
-                        !blocked[cls] && !(front_valid_i && (front_class_i == sch_class_t'(cls)));
+                        !blocked[cls] && !front_i[cls];
       backlogged[cls] = a_nonempty_i[cls] || b_nonempty_i[cls] || issued_here ||
                         (inflight_q[cls][0] != '0) || (inflight_q[cls][1] != '0);
       held[cls] = backlogged[cls] && !pause_q[cls] && class_hold_i[cls];
@@ -190,7 +190,7 @@ module ctm_sch_arb
           port_class[port] = class_idx_t'(cls);
         end
         if (!found_strict && strict[idx] && !ready[idx] && !pause_q[idx] && !class_hold_i[idx] &&
-            (!settled[idx] || !room_ok_i[idx] || (front_valid_i && (front_class_i == idx))) &&
+            (!settled[idx] || !room_ok_i[idx] || front_i[idx]) &&
             (a_nonempty_i[idx] || b_nonempty_i[idx])) begin
           wait_strict = 1'b1;
         end
@@ -240,6 +240,7 @@ module ctm_sch_arb
   assign issue_from_b_o = avail_b[issue_class_o];
   assign issue_parity   = issue_from_b_o ? b_tag_i[issue_class_o][0] : a_tag_i[issue_class_o][0];
   assign round_o        = round_q;
+  assign round_next_o   = round_d;
 
   // ---------------------------------------------------------------------------
   // Class state update

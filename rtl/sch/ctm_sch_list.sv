@@ -59,6 +59,10 @@ module ctm_sch_list
   // popped again; a front push in that clock links to the word being read.
   // A successor word with a double error cuts the list there, because its
   // index cannot be trusted.
+  // Every push writes a successor word, so the write enable does not wait for
+  // the pop decision. A push into an empty list, or into a list of one whose
+  // element is popped in the same clock, writes the word of a queue that is
+  // not in the list, which is rewritten before it is next read.
   always_comb begin
     count_d      = count_q;
     head_d       = head_q;
@@ -66,9 +70,11 @@ module ctm_sch_list
     pending_d    = '0;
     next_rd_en   = 1'b0;
     next_rd_addr = {pop_class_i, head_q[pop_class_i].index};
-    next_wr_en   = 1'b0;
-    next_wr_addr = {push_class_i, tail_q[push_class_i]};
-    next_wr_data = push_elem_i;
+    next_wr_en   = push_i;
+    next_wr_addr = push_front_i ? {push_class_i, push_elem_i.index} :
+                                  {push_class_i, tail_q[push_class_i]};
+    next_wr_data = (push_front_i && pending_q[push_class_i]) ? next_rd_data :
+                   push_front_i ? head_q[push_class_i] : push_elem_i;
 
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
       if (pending_q[cls]) begin
@@ -94,30 +100,26 @@ module ctm_sch_list
         tail_d[push_class_i] = push_elem_i.index;
       end else if (push_front_i) begin
         head_d[push_class_i] = push_elem_i;
-        next_wr_en           = 1'b1;
-        next_wr_addr         = {push_class_i, push_elem_i.index};
-        next_wr_data         = pending_q[push_class_i] ? next_rd_data : head_q[push_class_i];
       end else begin
         tail_d[push_class_i] = push_elem_i.index;
-        next_wr_en           = 1'b1;
       end
     end
   end
 
+  // Head and tail are reset because a push into an empty list writes at the
+  // old tail
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q   <= '0;
       pending_q <= '0;
+      head_q    <= '0;
+      tail_q    <= '0;
     end else begin
       count_q   <= count_d;
       pending_q <= pending_d;
+      head_q    <= head_d;
+      tail_q    <= tail_d;
     end
-  end
-
-  // Head and tail words are only read while the count says they are valid
-  always_ff @(posedge clk_i) begin
-    head_q <= head_d;
-    tail_q <= tail_d;
   end
 
   // ---------------------------------------------------------------------------

@@ -108,6 +108,7 @@ module ctm_sch_pipe
   logic                          iss_from_b;
   logic                          iss_ok;
   sch_round_t [ PipeClasses-1:0] round;
+  sch_round_t [ PipeClasses-1:0] round_next;
 
   logic                          a_push;
   sch_class_t                    a_push_class;
@@ -195,6 +196,8 @@ module ctm_sch_pipe
   sch_room_t                       r1_handed_q;
   sch_reserve_t                    r1_reserve_q;
   sch_reserve_t                    r1_consumed_q;
+  logic                            r1_round_hit_q;
+  logic            [PipeClasses-1:0] r1_front_q;
 
   // Backlog stage 1 signal used by the response stage
   logic                            b1_activate;
@@ -243,13 +246,13 @@ module ctm_sch_pipe
     .b_nonempty_i     (b_nonempty),
     .b_pending_i      (b_pending),
     .b_tag_i          (b_tag),
-    .front_valid_i    (b_push && b_push_front),
-    .front_class_i    ({r1_queue_q.port, r1_queue_q.cls}),
+    .front_i          (r1_front_q),
     .issue_ok_i       (iss_ok),
     .issue_o          (iss_pop),
     .issue_class_o    (iss_class),
     .issue_from_b_o   (iss_from_b),
     .round_o          (round),
+    .round_next_o     (round_next),
     .reserve_valid_i  (i2_valid),
     .reserve_port_i   (i2_port),
     .reserve_i        (i2_reserve),
@@ -458,11 +461,30 @@ module ctm_sch_pipe
     r0_consumed = sch_reserve_t'(r0_wire >> 6);
   end
 
+  // The front push of the next clock is decided here and registered per
+  // class, because selection must not pop a class whose head is being
+  // replaced. The round of the next clock is this clock's round_next.
+  sch_class_t                 r0_class;
+  logic                       r0_round_hit;
+  logic                       r0_front;
+  logic     [PipeClasses-1:0] r0_front_mask;
+
+  always_comb begin
+    r0_class      = {fl_head.queue.port, fl_head.queue.cls};
+    r0_round_hit  = (fl_head.tag + sch_round_t'(1)) == round_next[r0_class];
+    r0_front      = rsp_valid_i && fl_head_valid &&
+                    ((r0_outcome == OutStay) || ((r0_outcome == OutBack) && r0_round_hit));
+    r0_front_mask = '0;
+    r0_front_mask[r0_class] = r0_front;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r1_valid_q <= 1'b0;
+      r1_front_q <= '0;
     end else begin
       r1_valid_q <= rsp_valid_i && fl_head_valid;
+      r1_front_q <= r0_front_mask;
     end
   end
 
@@ -478,6 +500,7 @@ module ctm_sch_pipe
       r1_handed_q   <= fl_head.handed;
       r1_reserve_q  <= fl_head.reserve;
       r1_consumed_q <= r0_consumed;
+      r1_round_hit_q <= r0_round_hit;
     end
   end
 
@@ -500,8 +523,7 @@ module ctm_sch_pipe
   assign r1_next_tag = r1_tag_q + sch_round_t'(1);
   assign b_push = r1_valid_q && (r1_outcome_q != OutLeave) && !r1_rejoin_a;
   assign b_push_class = {r1_queue_q.port, r1_queue_q.cls};
-  assign b_push_front = (r1_outcome_q == OutStay) ||
-                        ((r1_outcome_q == OutBack) && (r1_next_tag == round[b_push_class]));
+  assign b_push_front = (r1_outcome_q == OutStay) || ((r1_outcome_q == OutBack) && r1_round_hit_q);
 
   always_comb begin
     b_push_elem.index      = r1_queue_q.index;
@@ -763,6 +785,10 @@ module ctm_sch_pipe
   `CTM_ASSERT(
     sch_quiet_during_init,
     init_busy |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
+  `CTM_ASSERT(sch_round_hit_registered,
+              r1_valid_q |-> (r1_round_hit_q == (r1_next_tag == round[b_push_class])))
+  `CTM_ASSERT(sch_front_mask_matches,
+              r1_front_q == ((b_push && b_push_front) ? (PipeClasses'(1) << b_push_class) : '0))
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
 
 endmodule
