@@ -19,6 +19,10 @@ module ctm_sch_arb
   input logic           [ PipeClasses-1:0]       class_hold_i,
   input logic           [ PipeClasses-1:0]       room_ok_i,
   input logic           [PortsPerPipe-1:0]       port_hold_i,
+  input logic           [ PipeClasses-1:0]       class_on_i,
+  input logic           [ PipeClasses-1:0]       class_fast_i,
+  input logic           [PortsPerPipe-1:0]       port_on_i,
+  input logic           [PortsPerPipe-1:0]       port_fast_i,
 
   input logic       [PipeClasses-1:0] a_nonempty_i,
   input logic       [PipeClasses-1:0] a_pending_i,
@@ -34,6 +38,7 @@ module ctm_sch_arb
   output logic                         issue_from_b_o,
   output sch_round_t [PipeClasses-1:0] round_o,
   output sch_round_t [PipeClasses-1:0] round_next_o,
+  output logic       [PipeClasses-1:0] window_issue_o,
 
   input logic         reserve_valid_i,
   input logic         reserve_port_i,
@@ -76,6 +81,63 @@ module ctm_sch_arb
   end
 
   // ---------------------------------------------------------------------------
+  // Shaper selection window
+  // ---------------------------------------------------------------------------
+  // A selection reaches the token counts with its reservation four clocks
+  // later. The selections of those clocks are kept as one-hot class masks,
+  // the first decoded from the registered selection, so a slow shaper can
+  // hold its class or port while one of them is still unreserved.
+  logic                                      issued_q;
+  sch_class_t                                issued_class_q;
+  logic [ShapeWindow-1:0][ PipeClasses-1:0] window_mask;
+  logic [ShapeWindow-1:1][ PipeClasses-1:0] window_mask_q;
+  logic [ PipeClasses-1:0]                  class_window;
+  logic [PortsPerPipe-1:0]                  port_window;
+
+  function automatic logic window_full(logic [ShapeWindow-1:0] seen, logic fast);
+    int unsigned count;
+    count = 0;
+    for (int unsigned stage = 0; stage < ShapeWindow; stage++) begin
+      count += 32'(seen[stage]);
+    end
+    return fast ? (count >= ShapeFastLimit) : (count != 0);
+  endfunction
+
+  always_comb begin
+    window_mask[0] = '0;
+    window_mask[0][issued_class_q] = issued_q;
+    for (int unsigned stage = 1; stage < ShapeWindow; stage++) begin
+      window_mask[stage] = window_mask_q[stage];
+    end
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      logic [ShapeWindow-1:0] seen;
+      for (int unsigned stage = 0; stage < ShapeWindow; stage++) begin
+        seen[stage] = window_mask[stage][cls];
+      end
+      class_window[cls] = class_on_i[cls] && window_full(seen, class_fast_i[cls]);
+    end
+    for (int unsigned port = 0; port < PortsPerPipe; port++) begin
+      logic [ShapeWindow-1:0] seen;
+      for (int unsigned stage = 0; stage < ShapeWindow; stage++) begin
+        seen[stage] = |window_mask[stage][port*NumClasses+:NumClasses];
+      end
+      port_window[port] = port_on_i[port] && window_full(seen, port_fast_i[port]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_mask_q <= '0;
+    end else begin
+      for (int unsigned stage = 1; stage < ShapeWindow; stage++) begin
+        window_mask_q[stage] <= window_mask[stage-1];
+      end
+    end
+  end
+
+  assign window_issue_o = window_mask[2];
+
+  // ---------------------------------------------------------------------------
   // Class readiness
   // ---------------------------------------------------------------------------
   // Each class counts rounds modulo four. List elements of the current round
@@ -102,8 +164,6 @@ module ctm_sch_arb
   // in parallel. An operation is counted in flight one clock after its issue,
   // so the issue of the last clock also holds the round.
   sch_round_t [PipeClasses-1:0] round_eff;
-  logic                         issued_q;
-  sch_class_t                   issued_class_q;
   logic                         issued_parity_q;
 
   always_comb begin
@@ -130,7 +190,7 @@ module ctm_sch_arb
       round_eff[cls] = flip[cls] ? next_round : round_q[cls];
       avail_a[cls] = flip[cls] ? next_a : now_a;
       avail_b[cls] = flip[cls] ? next_b : now_b;
-      blocked[cls] = class_hold_i[cls] || !room_ok_i[cls];
+      blocked[cls] = class_hold_i[cls] || class_window[cls] || !room_ok_i[cls];
       ready[cls]      = settled[cls] && (avail_a[cls] || avail_b[cls]) && !pause_q[cls] &&
                         !blocked[cls] && !front_i[cls];
       backlogged[cls] = a_nonempty_i[cls] || b_nonempty_i[cls] || issued_here ||
@@ -150,7 +210,7 @@ module ctm_sch_arb
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
       sch_balance_t left;
       left            = sch_balance_t'(port_credit_cfg_i[port]) - balance_q[port];
-      credit_ok[port] = !port_hold_i[port] &&
+      credit_ok[port] = !port_hold_i[port] && !port_window[port] &&
                         ((port_credit_cfg_i[port] == '0) || (!left[BalanceWidth-1] && (left != '0)));
     end
   end
@@ -190,6 +250,7 @@ module ctm_sch_arb
           port_class[port] = class_idx_t'(cls);
         end
         if (!found_strict && strict[idx] && !ready[idx] && !pause_q[idx] && !class_hold_i[idx] &&
+            !class_window[idx] &&
             (!settled[idx] || !room_ok_i[idx] || front_i[idx]) &&
             (a_nonempty_i[idx] || b_nonempty_i[idx])) begin
           wait_strict = 1'b1;
@@ -346,6 +407,11 @@ module ctm_sch_arb
               done_valid_i |-> (inflight_q[done_class_i][done_tag_i[0]] != '0))
   `CTM_ASSERT(arb_done_tag_open, done_valid_i |-> tag_open(done_tag_i, round_q[done_class_i]))
   `CTM_ASSERT(arb_no_flip_with_inflight, (flip & ~settled) == '0)
+  `CTM_ASSERT(arb_window_one_hot, $onehot0(window_mask[0]))
+  `CTM_ASSERT(arb_slow_window_single,
+              issue_o |-> !(class_on_i[issue_class_o] && !class_fast_i[issue_class_o] &&
+                            (window_mask[0][issue_class_o] || window_mask[1][issue_class_o] ||
+                             window_mask[2][issue_class_o] || window_mask[3][issue_class_o])))
   `CTM_ASSERT_KNOWN(arb_issue_known, issue_o)
 
 endmodule

@@ -196,6 +196,9 @@ module ctm_sch_pipe
   sch_room_t                       r1_handed_q;
   sch_reserve_t                    r1_reserve_q;
   sch_reserve_t                    r1_consumed_q;
+  sch_shape_reserve_t              r1_shape_q;
+  logic                            r1_shape_class_q;
+  logic                            r1_shape_port_q;
   logic                            r1_round_hit_q;
   logic            [PipeClasses-1:0] r1_front_q;
 
@@ -221,6 +224,11 @@ module ctm_sch_pipe
   // Shaper and pause cap state seen by selection
   logic [ PipeClasses-1:0]       class_hold;
   logic [PortsPerPipe-1:0]       port_hold;
+  logic [ PipeClasses-1:0]       class_on;
+  logic [ PipeClasses-1:0]       class_fast;
+  logic [PortsPerPipe-1:0]       port_on;
+  logic [PortsPerPipe-1:0]       port_fast;
+  logic [ PipeClasses-1:0]       window_issue;
   logic [ PipeClasses-1:0]       room_ok;
   logic [PortsPerPipe-1:0][15:0] port_credit_cfg;
 
@@ -240,6 +248,10 @@ module ctm_sch_pipe
     .class_hold_i     (class_hold),
     .room_ok_i        (room_ok),
     .port_hold_i      (port_hold),
+    .class_on_i       (class_on),
+    .class_fast_i     (class_fast),
+    .port_on_i        (port_on),
+    .port_fast_i      (port_fast),
     .a_nonempty_i     (a_nonempty),
     .a_pending_i      (a_pending),
     .a_tag_i          (a_tag),
@@ -253,6 +265,7 @@ module ctm_sch_pipe
     .issue_from_b_o   (iss_from_b),
     .round_o          (round),
     .round_next_o     (round_next),
+    .window_issue_o   (window_issue),
     .reserve_valid_i  (i2_valid),
     .reserve_port_i   (i2_port),
     .reserve_i        (i2_reserve),
@@ -356,6 +369,16 @@ module ctm_sch_pipe
     .release_count_o (release_count)
   );
 
+  // Shapers reserve on the deficit after the cap, and only those that are on
+  sch_shape_reserve_t i2_shape;
+  logic               i2_shape_class;
+  logic               i2_shape_port;
+
+  assign i2_shape       = sch_shape_reserve_t'(i2_handed) +
+                          sch_shape_reserve_t'({overhead_i, 5'b00000});
+  assign i2_shape_class = class_on[{i2_queue.port, i2_queue.cls}];
+  assign i2_shape_port  = port_on[i2_queue.port];
+
   // Credits are reserved on the deficit before the cap, which covers more
   assign i2_op_deficit  = i2_deficit[DeficitWidth-1] ? '0 : i2_deficit;
   assign i2_reserve_sum = {1'b0, i2_op_deficit} + (DeficitWidth + 1)'(OpWireBytes + 63);
@@ -388,14 +411,17 @@ module ctm_sch_pipe
   assign op_valid_o            = !op_empty;
   assign op_o                  = op_pop_data;
 
-  assign inflight_push.queue   = i2_queue;
-  assign inflight_push.deficit = i2_deficit;
-  assign inflight_push.base    = i2_base;
-  assign inflight_push.reserve = i2_reserve;
-  assign inflight_push.handed  = i2_handed;
-  assign inflight_push.capped  = i2_capped;
-  assign inflight_push.epoch   = i2_epoch;
-  assign inflight_push.tag     = i2_tag;
+  assign inflight_push.queue       = i2_queue;
+  assign inflight_push.deficit     = i2_deficit;
+  assign inflight_push.base        = i2_base;
+  assign inflight_push.reserve     = i2_reserve;
+  assign inflight_push.handed      = i2_handed;
+  assign inflight_push.shape       = i2_shape;
+  assign inflight_push.shape_class = i2_shape_class;
+  assign inflight_push.shape_port  = i2_shape_port;
+  assign inflight_push.capped      = i2_capped;
+  assign inflight_push.epoch       = i2_epoch;
+  assign inflight_push.tag         = i2_tag;
 
   // ---------------------------------------------------------------------------
   // In-flight operations
@@ -501,6 +527,9 @@ module ctm_sch_pipe
       r1_reserve_q  <= fl_head.reserve;
       r1_consumed_q <= r0_consumed;
       r1_round_hit_q <= r0_round_hit;
+      r1_shape_q       <= fl_head.shape;
+      r1_shape_class_q <= fl_head.shape_class;
+      r1_shape_port_q  <= fl_head.shape_port;
     end
   end
 
@@ -676,19 +705,31 @@ module ctm_sch_pipe
   end
 
   ctm_sch_shaper u_shaper (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_i        (shape_cfg),
-    .overhead_i   (overhead_i),
-    .rsp_valid_i  (r1_valid_q),
-    .rsp_class_i  ({r1_queue_q.port, r1_queue_q.cls}),
-    .rsp_charge_i (r1_charge_q),
-    .rsp_packets_i(r1_packets_q),
-    .cor_valid_i  (c1_valid),
-    .cor_class_i  (c1_class),
-    .cor_delta_i  (c1_delta),
-    .class_hold_o (class_hold),
-    .port_hold_o  (port_hold)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cfg_i         (shape_cfg),
+    .overhead_i    (overhead_i),
+    .res_valid_i   (i2_valid),
+    .res_class_i   ({i2_queue.port, i2_queue.cls}),
+    .res_amount_i  (i2_shape),
+    .res_class_on_i(i2_shape_class),
+    .res_port_on_i (i2_shape_port),
+    .rsp_valid_i   (r1_valid_q),
+    .rsp_class_i   ({r1_queue_q.port, r1_queue_q.cls}),
+    .rsp_charge_i  (r1_charge_q),
+    .rsp_packets_i (r1_packets_q),
+    .rsp_reserve_i (r1_shape_q),
+    .rsp_class_on_i(r1_shape_class_q),
+    .rsp_port_on_i (r1_shape_port_q),
+    .cor_valid_i   (c1_valid),
+    .cor_class_i   (c1_class),
+    .cor_delta_i   (c1_delta),
+    .class_hold_o  (class_hold),
+    .port_hold_o   (port_hold),
+    .class_on_o    (class_on),
+    .class_fast_o  (class_fast),
+    .port_on_o     (port_on),
+    .port_fast_o   (port_fast)
   );
 
   // ---------------------------------------------------------------------------
@@ -789,6 +830,8 @@ module ctm_sch_pipe
               r1_valid_q |-> (r1_round_hit_q == (r1_next_tag == round[b_push_class])))
   `CTM_ASSERT(sch_front_mask_matches,
               r1_front_q == ((b_push && b_push_front) ? (PipeClasses'(1) << b_push_class) : '0))
+  `CTM_ASSERT(sch_window_meets_issue,
+              window_issue == (i2_valid ? (PipeClasses'(1) << {i2_queue.port, i2_queue.cls}) : '0))
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
 
 endmodule

@@ -43,6 +43,16 @@ package ctm_sch_pkg;
   localparam int unsigned WireWidth = OpChargeWidth + 2;
   localparam int unsigned PipeBuckets = PipeClasses + PortsPerPipe;
 
+  // Shaper reservation: handed deficit plus 32 packets of overhead, at most
+  // 32,704 + 32 * 255 bytes
+  localparam int unsigned ShapeReserveWidth = 16;
+
+  // A shaper at or above 2^20 rate units (16 bytes per clock) lets three of
+  // its selections wait for their reservations, a slower one only one
+  localparam int unsigned ShapeFastShift = 20;
+  localparam int unsigned ShapeWindow = 4;
+  localparam int unsigned ShapeFastLimit = 3;
+
   // ---------------------------------------------------------------------------
   // Scalar types
   // ---------------------------------------------------------------------------
@@ -58,6 +68,7 @@ package ctm_sch_pkg;
   typedef logic [RoomWidth-1:0] sch_room_t;
   typedef logic signed [TokenWidth-1:0] sch_token_t;
   typedef logic [WireWidth-1:0] sch_wire_t;
+  typedef logic [ShapeReserveWidth-1:0] sch_shape_reserve_t;
 
   // ---------------------------------------------------------------------------
   // Configuration registered by the scheduler
@@ -115,14 +126,17 @@ package ctm_sch_pkg;
   } sch_elem_t;
 
   typedef struct packed {
-    sch_pipe_queue_t queue;
-    deficit_t        deficit;
-    deficit_t        base;
-    sch_reserve_t    reserve;
-    sch_room_t       handed;
-    logic            capped;
-    sch_round_t      tag;
-    logic            epoch;
+    sch_pipe_queue_t    queue;
+    deficit_t           deficit;
+    deficit_t           base;
+    sch_reserve_t       reserve;
+    sch_room_t          handed;
+    logic               capped;
+    sch_shape_reserve_t shape;
+    logic               shape_class;
+    logic               shape_port;
+    sch_round_t         tag;
+    logic               epoch;
   } sch_inflight_t;
 
   // SECDED outcome of one read

@@ -15,17 +15,30 @@ module ctm_sch_shaper
   input sch_shape_cfg_t [PipeBuckets-1:0] cfg_i,
   input logic           [            7:0] overhead_i,
 
-  input logic       rsp_valid_i,
-  input sch_class_t rsp_class_i,
-  input op_charge_t rsp_charge_i,
-  input op_pkts_t   rsp_packets_i,
+  input logic               res_valid_i,
+  input sch_class_t         res_class_i,
+  input sch_shape_reserve_t res_amount_i,
+  input logic               res_class_on_i,
+  input logic               res_port_on_i,
+
+  input logic               rsp_valid_i,
+  input sch_class_t         rsp_class_i,
+  input op_charge_t         rsp_charge_i,
+  input op_pkts_t           rsp_packets_i,
+  input sch_shape_reserve_t rsp_reserve_i,
+  input logic               rsp_class_on_i,
+  input logic               rsp_port_on_i,
 
   input logic                        cor_valid_i,
   input sch_class_t                  cor_class_i,
   input logic signed [CorrWidth-1:0] cor_delta_i,
 
   output logic [ PipeClasses-1:0] class_hold_o,
-  output logic [PortsPerPipe-1:0] port_hold_o
+  output logic [PortsPerPipe-1:0] port_hold_o,
+  output logic [ PipeClasses-1:0] class_on_o,
+  output logic [ PipeClasses-1:0] class_fast_o,
+  output logic [PortsPerPipe-1:0] port_on_o,
+  output logic [PortsPerPipe-1:0] port_fast_o
 );
 
   localparam int unsigned DebitWidth = TokenWidth - TokenFrac;
@@ -33,29 +46,50 @@ module ctm_sch_shaper
   typedef logic signed [DebitWidth-1:0] debit_t;
 
   // ---------------------------------------------------------------------------
-  // Stage 1: wire bytes of a response, correction in bytes
+  // Stage 1: reservation, return of a response, correction
   // ---------------------------------------------------------------------------
-  logic       rsp_valid_q;
-  sch_class_t rsp_class_q;
-  sch_wire_t  rsp_wire_q;
-  logic       cor_valid_q;
-  sch_class_t cor_class_q;
-  debit_t     cor_debit_q;
+  // A response gives back what its issue reserved, less the wire bytes it
+  // consumed. A bucket that was off at the issue reserved nothing and is only
+  // charged the consumption.
+  logic               res_valid_q;
+  sch_class_t         res_class_q;
+  sch_shape_reserve_t res_amount_q;
+  logic               res_class_on_q;
+  logic               res_port_on_q;
+  logic               rsp_valid_q;
+  sch_class_t         rsp_class_q;
+  debit_t             rsp_class_back_q;
+  debit_t             rsp_port_back_q;
+  logic               cor_valid_q;
+  sch_class_t         cor_class_q;
+  debit_t             cor_debit_q;
+  sch_wire_t          rsp_wire;
+
+  assign rsp_wire = sch_wire_t'(rsp_charge_i) + sch_wire_t'(rsp_packets_i) * sch_wire_t'(overhead_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      res_valid_q <= 1'b0;
       rsp_valid_q <= 1'b0;
       cor_valid_q <= 1'b0;
     end else begin
+      res_valid_q <= res_valid_i;
       rsp_valid_q <= rsp_valid_i;
       cor_valid_q <= cor_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (res_valid_i) begin
+      res_class_q    <= res_class_i;
+      res_amount_q   <= res_amount_i;
+      res_class_on_q <= res_class_on_i;
+      res_port_on_q  <= res_port_on_i;
+    end
     if (rsp_valid_i) begin
-      rsp_class_q <= rsp_class_i;
-      rsp_wire_q  <= sch_wire_t'(rsp_charge_i) + sch_wire_t'(rsp_packets_i) * sch_wire_t'(overhead_i);
+      rsp_class_q      <= rsp_class_i;
+      rsp_class_back_q <= debit_t'(rsp_class_on_i ? rsp_reserve_i : '0) - debit_t'(rsp_wire);
+      rsp_port_back_q  <= debit_t'(rsp_port_on_i ? rsp_reserve_i : '0) - debit_t'(rsp_wire);
     end
     if (cor_valid_i) begin
       cor_class_q <= cor_class_i;
@@ -67,33 +101,44 @@ module ctm_sch_shaper
   // Stage 2: buckets
   // ---------------------------------------------------------------------------
   // Buckets 0 to 15 are the classes of the pipe, 16 and 17 its ports. A
-  // bucket stops filling once it holds the burst, so it can end up to one
-  // clock's rate above it.
+  // bucket below its burst gains the rate, and one above it is set back to
+  // the burst. Returned reservations can lift it above the burst for one
+  // clock, which selection cannot tell from a full bucket.
   sch_token_t [PipeBuckets-1:0] token_q;
   sch_token_t [PipeBuckets-1:0] token_d;
   logic       [PipeBuckets-1:0] bucket_on;
+  logic       [PipeBuckets-1:0] bucket_fast;
 
   always_comb begin
     for (int unsigned bucket = 0; bucket < PipeBuckets; bucket++) begin
+      logic       res_hit;
       logic       rsp_hit;
       logic       cor_hit;
       logic       below;
       sch_token_t burst;
-      debit_t     debit;
+      sch_token_t base;
+      debit_t     back;
+      debit_t     delta;
       if (bucket < PipeClasses) begin
+        res_hit = res_valid_q && res_class_on_q && (res_class_q == sch_class_t'(bucket));
         rsp_hit = rsp_valid_q && (rsp_class_q == sch_class_t'(bucket));
         cor_hit = cor_valid_q && (cor_class_q == sch_class_t'(bucket));
+        back    = rsp_class_back_q;
       end else begin
+        res_hit = res_valid_q && res_port_on_q &&
+                  (res_class_q[PipeClassWidth-1] == 1'(bucket - PipeClasses));
         rsp_hit = rsp_valid_q && (rsp_class_q[PipeClassWidth-1] == 1'(bucket - PipeClasses));
         cor_hit = cor_valid_q && (cor_class_q[PipeClassWidth-1] == 1'(bucket - PipeClasses));
+        back    = rsp_port_back_q;
       end
-      bucket_on[bucket] = (cfg_i[bucket].rate != '0);
+      bucket_on[bucket]   = (cfg_i[bucket].rate != '0);
+      bucket_fast[bucket] = (cfg_i[bucket].rate >> ShapeFastShift) != '0;
       burst = sch_token_t'({cfg_i[bucket].burst, TokenFrac'(0)});
       below = (token_q[bucket] < burst);
-      debit = (rsp_hit ? debit_t'(rsp_wire_q) : '0) + (cor_hit ? cor_debit_q : '0);
-      token_d[bucket] = token_q[bucket] +
-                        (below ? sch_token_t'(cfg_i[bucket].rate) : '0) -
-                        sch_token_t'({debit, TokenFrac'(0)});
+      base  = below ? (token_q[bucket] + sch_token_t'(cfg_i[bucket].rate)) : burst;
+      delta = (rsp_hit ? back : '0) - (res_hit ? debit_t'(res_amount_q) : '0) -
+              (cor_hit ? cor_debit_q : '0);
+      token_d[bucket] = base + sch_token_t'({delta, TokenFrac'(0)});
       if (!bucket_on[bucket]) begin
         token_d[bucket] = '0;
       end
@@ -115,8 +160,12 @@ module ctm_sch_shaper
     for (int unsigned bucket = 0; bucket < PipeBuckets; bucket++) begin
       if (bucket < PipeClasses) begin
         class_hold_o[bucket] = bucket_on[bucket] && token_q[bucket][TokenWidth-1];
+        class_on_o[bucket]   = bucket_on[bucket];
+        class_fast_o[bucket] = bucket_fast[bucket];
       end else begin
         port_hold_o[bucket-PipeClasses] = bucket_on[bucket] && token_q[bucket][TokenWidth-1];
+        port_on_o[bucket-PipeClasses]   = bucket_on[bucket];
+        port_fast_o[bucket-PipeClasses] = bucket_fast[bucket];
       end
     end
   end
@@ -134,6 +183,8 @@ module ctm_sch_shaper
   end
 
   `CTM_ASSERT(shaper_no_wrap, token_far == '0)
+  `CTM_ASSERT(shaper_reserve_covers_charge,
+              rsp_valid_i |-> (32'(rsp_charge_i) <= 32'(rsp_reserve_i)))
   `CTM_ASSERT_KNOWN(shaper_hold_known, {class_hold_o, port_hold_o})
 
 endmodule
