@@ -1224,6 +1224,74 @@ module tb_sch;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Shapers with many services in flight
+  // ---------------------------------------------------------------------------
+  // Eight deep queues of 64-byte packets per shaped class, so every service
+  // carries a full quantum and eight can wait at once, and a port of one-packet
+  // services to 64 queues. Port 3 stays idle so port 2 can be served every clock.
+  longint token_low[NumPipes][ctm_sch_pkg::PipeBuckets];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPipes; p++) begin
+        for (int b = 0; b < ctm_sch_pkg::PipeBuckets; b++) token_low[p][b] = 0;
+      end
+    end else if (measuring) begin
+      for (int b = 0; b < ctm_sch_pkg::PipeBuckets; b++) begin
+        longint value0;
+        longint value1;
+        value0 = longint'($signed(u_dut.g_pipe[0].u_pipe.u_shaper.token_q[b])) >>> 16;
+        value1 = longint'($signed(u_dut.g_pipe[1].u_pipe.u_shaper.token_q[b])) >>> 16;
+        if (value0 < token_low[0][b]) token_low[0][b] = value0;
+        if (value1 < token_low[1][b]) token_low[1][b] = value1;
+      end
+    end
+  end
+
+  task automatic phase_shaper_many();
+    localparam int RateLow = 21333;     // 1 Gb/s
+    localparam int RateMid = 213333;    // 10 Gb/s
+    localparam int RatePort = 2112000;  // 99 Gb/s
+    localparam longint Clocks = 1_000_000;
+    $display("[%0d] phase: shapers with many services in flight over 10^6 clocks", cycle);
+    cfg.shape_rate[0*NumClasses+2] = ShapeRateWidth'(RateLow);
+    cfg.shape_rate[1*NumClasses+4] = ShapeRateWidth'(RateMid);
+    cfg.port_rate[2]               = ShapeRateWidth'(RatePort);
+    for (int i = 0; i < 8; i++) begin
+      add_queue(int'(make_queue(0, 2, 60 + i)), 64, 64, 64, 0);
+      add_queue(int'(make_queue(1, 4, 60 + i)), 64, 64, 64, 0);
+    end
+    add_queue(int'(make_queue(0, 0, 60)), 64, 1500, 12, 0);
+    add_queue(int'(make_queue(1, 0, 60)), 64, 1500, 12, 0);
+    for (int i = 0; i < 64; i++) begin
+      set_quantum(int'(make_queue(2, i % 4, 200 + i)), 64);
+      add_queue(int'(make_queue(2, i % 4, 200 + i)), 64, 64, 1, 0);
+    end
+    commits_on = 1'b1;
+    repeat (20000) @(posedge clk);
+    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
+    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+    for (int p = 0; p < NumPipes; p++) begin
+      for (int b = 0; b < ctm_sch_pkg::PipeBuckets; b++) token_low[p][b] = 0;
+    end
+    measuring = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring = 1'b0;
+    check_rate("8 queues at 1 Gb/s", group_wire[0*NumClasses+2], Clocks, RateLow);
+    check_rate("8 queues at 10 Gb/s", group_wire[1*NumClasses+4], Clocks, RateMid);
+    check_rate("one-packet services, port at 99 Gb/s", port_wire[2], Clocks, RatePort);
+    $display("  lowest token counts: 1 Gb/s class %0d, 10 Gb/s class %0d, 99 Gb/s port %0d bytes",
+             token_low[0][2], token_low[0][ctm_sch_pkg::NumClasses+4],
+             token_low[1][ctm_sch_pkg::PipeClasses]);
+    $display("  unshaped classes beside them: port 0 class 0 %0d, port 1 class 0 %0d wire bytes",
+             group_wire[0], group_wire[1*NumClasses]);
+    cfg.shape_rate = '0;
+    cfg.port_rate  = '0;
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(50000, "shaper many");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // A shaped class is skipped without losing its place
   // ---------------------------------------------------------------------------
   // Port 3 is shaped to 30 Gb/s with class weights 1:4:16, and the weight-16
@@ -1670,6 +1738,11 @@ module tb_sch;
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
+    if ($test$plusargs("shaper_only")) begin
+      phase_shaper_many();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
     if ($test$plusargs("early_only")) begin
       phase_early_corrections();
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
@@ -1722,6 +1795,10 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_shaper_rates();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shaper_many();
     do_reset(2);
     wait_init();
     default_cfg();
