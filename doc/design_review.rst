@@ -551,11 +551,18 @@ in the following table.
        -16,800, and the class sends 3.2 % above its rate over 10^6 clocks (worked case,
        not run).
      - Medium
-     - Not fixed. The shapers are still charged at the response. The interface
-       specification, section 5.4, now bounds the overshoot by the pause cap (34,340 wire
-       bytes per class) and states that the 1 % target holds from about 16 Gb/s, or with
-       few queues in flight. Listed as a known issue.
-     - None yet. The unit shaper phases run one queue per shaped class.
+     - Fixed. A service reserves its handed deficit plus 32 packets of WireOverhead in the
+       shapers of its class and port at issue, and its response replaces the reservation
+       with the wire bytes it consumed. A shaper below 2^20 rate units holds its class or
+       port while one of its selections has not yet reached the count, and a faster one
+       while three have not. The interface specification, section 5.4, gives the rules
+       and the bounds. Assertions ``arb_slow_window_single``, ``sch_window_meets_issue``
+       and ``shaper_reserve_covers_charge``.
+     - Unit test ``sch``, phase of 8 queues of 64-byte frames per class at 1 and 10 Gb/s
+       and a 99 Gb/s port of one-packet services to 64 queues, seeds 1 to 5. Errors over
+       10^6 clocks are -0.08 %, 0.00 % and 0.00 %, and the lowest counts -2,686, -2,666
+       and -1,951 bytes. With the shapers charged at the response, the same phase gave
+       -0.9 % to +4.0 % at 1 Gb/s and counts down to -21,489.
    * - SV-5
      - The executor estimate gives a one-packet operation at least two clocks, but
        ``spread_64`` ran 0.72 one-packet operations per clock, at most 1.39 clocks each.

@@ -62,8 +62,9 @@ qm_deq        Committed counts, fit and charge, fresh and parked heads, drain de
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
-              rates over 10^6 clocks, a shaped class skipped, pause cap with 9,216-byte
-              packets, single and double bit flips in every scheduler RAM
+              rates over 10^6 clocks, 8 queues per shaped class at 1 and 10 Gb/s and a
+              99 Gb/s port of one-packet services, a shaped class skipped, pause cap
+              with 9,216-byte packets, single and double bit flips in every scheduler RAM
 rd            One burst per record over consecutive buffers, ID use, reorder into packet
               order, beats per clock, error marking by beat, unknown IDs, a busy channel
               and a channel whose memory takes no AR, a late error in a long burst while
@@ -400,12 +401,13 @@ The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
 clocks lose error log entries                       queue of four; LossDrops counts every drop
-A shaped class can be overdrawn by every service    Shapers are charged at the response and
-of it in flight, up to 34,340 wire bytes, so a      not at the issue (SV-4); only one queue
-class below about 16 Gb/s with several queues in    per class is measured (the ``sch`` unit
-flight exceeds its rate over 10^6 clocks by more    test at 1 Gb/s, ``shaper`` in
-than 1% (3.2% for 8 queues of 64-byte frames at 1   ``make perf`` at 1, 25 and 99 Gb/s)
-Gb/s, worked case, not run)
+A shaper steps by whole services, so at 1 Gb/s a    A service is never split, and a slow
+service above 3,255 wire bytes (a quantum above     shaper's count falls below zero by one
+about 3,100 bytes of 64-byte frames) can move the   reservation (interface specification,
+rate over 10^6 clocks by more than 1%               section 5.4); not measured
+A shaper turned on while services of its class or   Those services reserved nothing, so their
+port are in flight charges them only at the         consumption is charged at the response,
+response                                            and the count may dip once by their bytes
 A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
 the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
 during the audit's mark phase                       clocks with at most two in flight
