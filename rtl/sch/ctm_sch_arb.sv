@@ -19,10 +19,9 @@ module ctm_sch_arb
   input logic           [ PipeClasses-1:0]       class_hold_i,
   input logic           [ PipeClasses-1:0]       room_ok_i,
   input logic           [PortsPerPipe-1:0]       port_hold_i,
-  input logic           [ PipeClasses-1:0]       class_on_i,
-  input logic           [ PipeClasses-1:0]       class_fast_i,
-  input logic           [PortsPerPipe-1:0]       port_on_i,
-  input logic           [PortsPerPipe-1:0]       port_fast_i,
+  input logic           [ PipeClasses-1:0]       class_spent_i,
+  input sch_shape_limit_t [ PipeClasses-1:0]     class_limit_i,
+  input sch_shape_limit_t [PortsPerPipe-1:0]     port_limit_i,
 
   input logic       [PipeClasses-1:0] a_nonempty_i,
   input logic       [PipeClasses-1:0] a_pending_i,
@@ -83,10 +82,10 @@ module ctm_sch_arb
   // ---------------------------------------------------------------------------
   // Shaper selection window
   // ---------------------------------------------------------------------------
-  // A selection reaches the token counts with its reservation four clocks
-  // later. The selections of those clocks are kept as one-hot class masks,
-  // the first decoded from the registered selection, so a slow shaper can
-  // hold its class or port while one of them is still unreserved.
+  // A selection reaches the token counts with its reservation in the fifth
+  // clock after it. The selections of the four clocks between are kept as
+  // one-hot class masks, the first decoded from the registered selection, and
+  // a shaper holds its class or port while its limit of them is reached.
   logic                                      issued_q;
   sch_class_t                                issued_class_q;
   logic [ShapeWindow-1:0][ PipeClasses-1:0] window_mask;
@@ -94,13 +93,13 @@ module ctm_sch_arb
   logic [ PipeClasses-1:0]                  class_window;
   logic [PortsPerPipe-1:0]                  port_window;
 
-  function automatic logic window_full(logic [ShapeWindow-1:0] seen, logic fast);
+  function automatic logic window_full(logic [ShapeWindow-1:0] seen, sch_shape_limit_t limit);
     int unsigned count;
     count = 0;
     for (int unsigned stage = 0; stage < ShapeWindow; stage++) begin
       count += 32'(seen[stage]);
     end
-    return fast ? (count >= ShapeFastLimit) : (count != 0);
+    return (limit != '0) && (count >= 32'(limit));
   endfunction
 
   always_comb begin
@@ -114,14 +113,14 @@ module ctm_sch_arb
       for (int unsigned stage = 0; stage < ShapeWindow; stage++) begin
         seen[stage] = window_mask[stage][cls];
       end
-      class_window[cls] = class_on_i[cls] && window_full(seen, class_fast_i[cls]);
+      class_window[cls] = window_full(seen, class_limit_i[cls]);
     end
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
       logic [ShapeWindow-1:0] seen;
       for (int unsigned stage = 0; stage < ShapeWindow; stage++) begin
         seen[stage] = |window_mask[stage][port*NumClasses+:NumClasses];
       end
-      port_window[port] = port_on_i[port] && window_full(seen, port_fast_i[port]);
+      port_window[port] = window_full(seen, port_limit_i[port]);
     end
   end
 
@@ -195,7 +194,7 @@ module ctm_sch_arb
                         !blocked[cls] && !front_i[cls];
       backlogged[cls] = a_nonempty_i[cls] || b_nonempty_i[cls] || issued_here ||
                         (inflight_q[cls][0] != '0) || (inflight_q[cls][1] != '0);
-      held[cls] = backlogged[cls] && !pause_q[cls] && class_hold_i[cls];
+      held[cls] = backlogged[cls] && !pause_q[cls] && class_spent_i[cls];
       positive[cls] = !class_def_q[cls][ClassDefWidth-1] && (class_def_q[cls] != '0);
       strict[cls] = cls_cfg_i[cls].strict;
     end
@@ -259,7 +258,7 @@ module ctm_sch_arb
           any_wrr_ready = 1'b1;
         end
         if (!strict[idx] && backlogged[idx] && !pause_q[idx] && !class_hold_i[idx] &&
-            positive[idx]) begin
+            !class_window[idx] && positive[idx]) begin
           any_blocking = 1'b1;
         end
       end
@@ -334,7 +333,8 @@ module ctm_sch_arb
                                   (done_tag_i[0] == parity[0]));
       end
       // Strict classes keep no deficit, so a class made weighted starts at zero.
-      // A class held by its shaper keeps its balance at a refill.
+      // A class whose shaper is spent even without its reservations keeps its
+      // balance at a refill and receives no weight.
       class_def_d[cls] = class_def_q[cls] - charge - delta;
       if (strict[cls]) begin
         class_def_d[cls] = '0;
@@ -408,10 +408,8 @@ module ctm_sch_arb
   `CTM_ASSERT(arb_done_tag_open, done_valid_i |-> tag_open(done_tag_i, round_q[done_class_i]))
   `CTM_ASSERT(arb_no_flip_with_inflight, (flip & ~settled) == '0)
   `CTM_ASSERT(arb_window_one_hot, $onehot0(window_mask[0]))
-  `CTM_ASSERT(arb_slow_window_single,
-              issue_o |-> !(class_on_i[issue_class_o] && !class_fast_i[issue_class_o] &&
-                            (window_mask[0][issue_class_o] || window_mask[1][issue_class_o] ||
-                             window_mask[2][issue_class_o] || window_mask[3][issue_class_o])))
+  `CTM_ASSERT(arb_window_within_limit, issue_o |-> !class_window[issue_class_o])
+  `CTM_ASSERT(arb_window_port_within_limit, issue_o |-> !port_window[issue_class_o[PipeClassWidth-1]])
   `CTM_ASSERT_KNOWN(arb_issue_known, issue_o)
 
 endmodule

@@ -224,10 +224,9 @@ module ctm_sch_pipe
   // Shaper and pause cap state seen by selection
   logic [ PipeClasses-1:0]       class_hold;
   logic [PortsPerPipe-1:0]       port_hold;
-  logic [ PipeClasses-1:0]       class_on;
-  logic [ PipeClasses-1:0]       class_fast;
-  logic [PortsPerPipe-1:0]       port_on;
-  logic [PortsPerPipe-1:0]       port_fast;
+  logic             [ PipeClasses-1:0] class_spent;
+  sch_shape_limit_t [ PipeClasses-1:0] class_limit;
+  sch_shape_limit_t [PortsPerPipe-1:0] port_limit;
   logic [ PipeClasses-1:0]       window_issue;
   logic [ PipeClasses-1:0]       room_ok;
   logic [PortsPerPipe-1:0][15:0] port_credit_cfg;
@@ -248,10 +247,9 @@ module ctm_sch_pipe
     .class_hold_i     (class_hold),
     .room_ok_i        (room_ok),
     .port_hold_i      (port_hold),
-    .class_on_i       (class_on),
-    .class_fast_i     (class_fast),
-    .port_on_i        (port_on),
-    .port_fast_i      (port_fast),
+    .class_spent_i    (class_spent),
+    .class_limit_i    (class_limit),
+    .port_limit_i     (port_limit),
     .a_nonempty_i     (a_nonempty),
     .a_pending_i      (a_pending),
     .a_tag_i          (a_tag),
@@ -376,8 +374,8 @@ module ctm_sch_pipe
 
   assign i2_shape       = sch_shape_reserve_t'(i2_handed) +
                           sch_shape_reserve_t'({overhead_i, 5'b00000});
-  assign i2_shape_class = class_on[{i2_queue.port, i2_queue.cls}];
-  assign i2_shape_port  = port_on[i2_queue.port];
+  assign i2_shape_class = class_limit[{i2_queue.port, i2_queue.cls}] != '0;
+  assign i2_shape_port  = port_limit[i2_queue.port] != '0;
 
   // Credits are reserved on the deficit before the cap, which covers more
   assign i2_op_deficit  = i2_deficit[DeficitWidth-1] ? '0 : i2_deficit;
@@ -725,11 +723,10 @@ module ctm_sch_pipe
     .cor_class_i   (c1_class),
     .cor_delta_i   (c1_delta),
     .class_hold_o  (class_hold),
+    .class_spent_o (class_spent),
     .port_hold_o   (port_hold),
-    .class_on_o    (class_on),
-    .class_fast_o  (class_fast),
-    .port_on_o     (port_on),
-    .port_fast_o   (port_fast)
+    .class_limit_o (class_limit),
+    .port_limit_o  (port_limit)
   );
 
   // ---------------------------------------------------------------------------

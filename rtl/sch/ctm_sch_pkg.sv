@@ -47,11 +47,14 @@ package ctm_sch_pkg;
   // 32,704 + 32 * 255 bytes
   localparam int unsigned ShapeReserveWidth = 16;
 
-  // A shaper at or above 2^20 rate units (16 bytes per clock) lets three of
-  // its selections wait for their reservations, a slower one only one
+  // Selections of a shaper that may wait for their reservations at once: one
+  // below 2^19 rate units (8 bytes per clock), two below 2^20, three above
+  localparam int unsigned ShapeMidShift = 19;
   localparam int unsigned ShapeFastShift = 20;
   localparam int unsigned ShapeWindow = 4;
-  localparam int unsigned ShapeFastLimit = 3;
+
+  // Reservations in flight of one class, 32 services of at most 40,864 bytes
+  localparam int unsigned ShapeHeldWidth = 21;
 
   // ---------------------------------------------------------------------------
   // Scalar types
@@ -69,6 +72,8 @@ package ctm_sch_pkg;
   typedef logic signed [TokenWidth-1:0] sch_token_t;
   typedef logic [WireWidth-1:0] sch_wire_t;
   typedef logic [ShapeReserveWidth-1:0] sch_shape_reserve_t;
+  typedef logic [ShapeHeldWidth-1:0] sch_shape_held_t;
+  typedef logic [1:0] sch_shape_limit_t;
 
   // ---------------------------------------------------------------------------
   // Configuration registered by the scheduler

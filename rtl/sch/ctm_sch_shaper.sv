@@ -33,12 +33,11 @@ module ctm_sch_shaper
   input sch_class_t                  cor_class_i,
   input logic signed [CorrWidth-1:0] cor_delta_i,
 
-  output logic [ PipeClasses-1:0] class_hold_o,
-  output logic [PortsPerPipe-1:0] port_hold_o,
-  output logic [ PipeClasses-1:0] class_on_o,
-  output logic [ PipeClasses-1:0] class_fast_o,
-  output logic [PortsPerPipe-1:0] port_on_o,
-  output logic [PortsPerPipe-1:0] port_fast_o
+  output logic             [ PipeClasses-1:0] class_hold_o,
+  output logic             [ PipeClasses-1:0] class_spent_o,
+  output logic             [PortsPerPipe-1:0] port_hold_o,
+  output sch_shape_limit_t [ PipeClasses-1:0] class_limit_o,
+  output sch_shape_limit_t [PortsPerPipe-1:0] port_limit_o
 );
 
   localparam int unsigned DebitWidth = TokenWidth - TokenFrac;
@@ -58,6 +57,7 @@ module ctm_sch_shaper
   logic               res_port_on_q;
   logic               rsp_valid_q;
   sch_class_t         rsp_class_q;
+  sch_shape_reserve_t rsp_class_reserve_q;
   debit_t             rsp_class_back_q;
   debit_t             rsp_port_back_q;
   logic               cor_valid_q;
@@ -87,7 +87,8 @@ module ctm_sch_shaper
       res_port_on_q  <= res_port_on_i;
     end
     if (rsp_valid_i) begin
-      rsp_class_q      <= rsp_class_i;
+      rsp_class_q         <= rsp_class_i;
+      rsp_class_reserve_q <= rsp_class_on_i ? rsp_reserve_i : '0;
       rsp_class_back_q <= debit_t'(rsp_class_on_i ? rsp_reserve_i : '0) - debit_t'(rsp_wire);
       rsp_port_back_q  <= debit_t'(rsp_port_on_i ? rsp_reserve_i : '0) - debit_t'(rsp_wire);
     end
@@ -102,12 +103,13 @@ module ctm_sch_shaper
   // ---------------------------------------------------------------------------
   // Buckets 0 to 15 are the classes of the pipe, 16 and 17 its ports. A
   // bucket below its burst gains the rate, and one above it is set back to
-  // the burst. Returned reservations can lift it above the burst for one
-  // clock, which selection cannot tell from a full bucket.
-  sch_token_t [PipeBuckets-1:0] token_q;
-  sch_token_t [PipeBuckets-1:0] token_d;
-  logic       [PipeBuckets-1:0] bucket_on;
-  logic       [PipeBuckets-1:0] bucket_fast;
+  // the burst before the events of the clock are added. Returned reservations
+  // can lift it above the burst for one clock, which selection cannot tell
+  // from a full bucket.
+  sch_token_t       [PipeBuckets-1:0] token_q;
+  sch_token_t       [PipeBuckets-1:0] token_d;
+  logic             [PipeBuckets-1:0] bucket_on;
+  sch_shape_limit_t [PipeBuckets-1:0] bucket_limit;
 
   always_comb begin
     for (int unsigned bucket = 0; bucket < PipeBuckets; bucket++) begin
@@ -131,8 +133,14 @@ module ctm_sch_shaper
         cor_hit = cor_valid_q && (cor_class_q[PipeClassWidth-1] == 1'(bucket - PipeClasses));
         back    = rsp_port_back_q;
       end
-      bucket_on[bucket]   = (cfg_i[bucket].rate != '0);
-      bucket_fast[bucket] = (cfg_i[bucket].rate >> ShapeFastShift) != '0;
+      bucket_on[bucket] = (cfg_i[bucket].rate != '0);
+      if ((cfg_i[bucket].rate >> ShapeFastShift) != '0) begin
+        bucket_limit[bucket] = 2'd3;
+      end else if ((cfg_i[bucket].rate >> ShapeMidShift) != '0) begin
+        bucket_limit[bucket] = 2'd2;
+      end else begin
+        bucket_limit[bucket] = 2'd1;
+      end
       burst = sch_token_t'({cfg_i[bucket].burst, TokenFrac'(0)});
       below = (token_q[bucket] < burst);
       base  = below ? (token_q[bucket] + sch_token_t'(cfg_i[bucket].rate)) : burst;
@@ -154,21 +162,53 @@ module ctm_sch_shaper
   end
 
   // ---------------------------------------------------------------------------
+  // Reservations in flight per class
+  // ---------------------------------------------------------------------------
+  // The count plus these is what the bucket would hold if services were
+  // charged only at their responses. A class refill asks that count, so a
+  // class whose reservations alone make it negative keeps its weight.
+  sch_shape_held_t [PipeClasses-1:0] held_q;
+  logic            [PipeClasses-1:0] spent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+        logic res_hit;
+        logic rsp_hit;
+        res_hit = res_valid_q && res_class_on_q && (res_class_q == sch_class_t'(cls));
+        rsp_hit = rsp_valid_q && (rsp_class_q == sch_class_t'(cls));
+        held_q[cls] <= held_q[cls] + (res_hit ? sch_shape_held_t'(res_amount_q) : '0) -
+                       (rsp_hit ? sch_shape_held_t'(rsp_class_reserve_q) : '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      sch_token_t sum;
+      sum        = token_q[cls] + sch_token_t'({held_q[cls], TokenFrac'(0)});
+      spent[cls] = bucket_on[cls] && sum[TokenWidth-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int unsigned bucket = 0; bucket < PipeBuckets; bucket++) begin
       if (bucket < PipeClasses) begin
-        class_hold_o[bucket] = bucket_on[bucket] && token_q[bucket][TokenWidth-1];
-        class_on_o[bucket]   = bucket_on[bucket];
-        class_fast_o[bucket] = bucket_fast[bucket];
+        class_hold_o[bucket]  = bucket_on[bucket] && token_q[bucket][TokenWidth-1];
+        class_limit_o[bucket] = bucket_on[bucket] ? bucket_limit[bucket] : 2'd0;
       end else begin
-        port_hold_o[bucket-PipeClasses] = bucket_on[bucket] && token_q[bucket][TokenWidth-1];
-        port_on_o[bucket-PipeClasses]   = bucket_on[bucket];
-        port_fast_o[bucket-PipeClasses] = bucket_fast[bucket];
+        port_hold_o[bucket-PipeClasses]  = bucket_on[bucket] && token_q[bucket][TokenWidth-1];
+        port_limit_o[bucket-PipeClasses] = bucket_on[bucket] ? bucket_limit[bucket] : 2'd0;
       end
     end
   end
+
+  assign class_spent_o = spent;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -182,7 +222,20 @@ module ctm_sch_shaper
     end
   end
 
+  logic [PipeClasses-1:0] held_short;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      held_short[cls] = rsp_valid_q && (rsp_class_q == sch_class_t'(cls)) &&
+                        (held_q[cls] + ((res_valid_q && res_class_on_q &&
+                                         (res_class_q == sch_class_t'(cls))) ?
+                                        sch_shape_held_t'(res_amount_q) : '0) <
+                         sch_shape_held_t'(rsp_class_reserve_q));
+    end
+  end
+
   `CTM_ASSERT(shaper_no_wrap, token_far == '0)
+  `CTM_ASSERT(shaper_held_covers_return, held_short == '0)
   `CTM_ASSERT(shaper_reserve_covers_charge,
               rsp_valid_i |-> (32'(rsp_charge_i) <= 32'(rsp_reserve_i)))
   `CTM_ASSERT_KNOWN(shaper_hold_known, {class_hold_o, port_hold_o})
