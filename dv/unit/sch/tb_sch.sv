@@ -1292,6 +1292,112 @@ module tb_sch;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Shaper window limits and class weights beside reservations
+  // ---------------------------------------------------------------------------
+  // Port 0 shaped to 45 Gb/s takes one-packet services from 180 queues offered
+  // about 46 Gb/s while port 1 is backlogged, measured from the first packet.
+  task automatic phase_shaper_middle();
+    localparam int RatePort = 960000;  // 45 Gb/s
+    localparam longint Clocks = 1_000_000;
+    $display("[%0d] phase: port at 45 Gb/s, one-packet services beside a backlogged port",
+             cycle);
+    cfg.port_rate[0] = ShapeRateWidth'(RatePort);
+    for (int i = 0; i < 180; i++) add_queue(int'(make_queue(0, i % 8, 300 + i / 8)), 64, 64, 0, 1);
+    for (int i = 0; i < 8; i++) add_queue(int'(make_queue(1, 0, 300 + i)), 1500, 1500, 12, 0);
+    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+    measuring  = 1'b1;
+    commits_on = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring = 1'b0;
+    check_rate("port at 45 Gb/s", port_wire[0], Clocks, RatePort);
+    $display("  backlogged port beside it: %0d wire bytes", port_wire[1]);
+    cfg.port_rate = '0;
+    for (int i = 0; i < active_list.size(); i++) begin
+      backlog[active_list[i]]    = 0;
+      arrive_pct[active_list[i]] = 0;
+    end
+    drain(50000, "shaper middle");
+  endtask
+
+  // Port 2 shaped to 100 Gb/s with classes of weight 1: class 0 of 9,216-byte
+  // frames, one per queue with the largest quantum, under a 60 Gb/s shaper
+  // that its reservations alone often make negative, and class 1 of
+  // 1,500-byte frames. Each must get half of the port.
+  task automatic phase_shaper_weights();
+    localparam int RatePort = 2133333;  // 100 Gb/s
+    localparam int RateClass = 1280000;  // 60 Gb/s
+    localparam longint Clocks = 1_000_000;
+    longint sum;
+    $display("[%0d] phase: class weights beside large reservations", cycle);
+    cfg.port_rate[2]               = ShapeRateWidth'(RatePort);
+    cfg.shape_rate[2*NumClasses+0] = ShapeRateWidth'(RateClass);
+    for (int i = 0; i < 64; i++) begin
+      set_quantum(int'(make_queue(2, 0, 400 + i)), 32768);
+      add_queue(int'(make_queue(2, 0, 400 + i)), 9216, 9216, 1, 0);
+    end
+    for (int i = 0; i < 8; i++) add_queue(int'(make_queue(2, 1, 400 + i)), 1500, 1500, 12, 0);
+    commits_on = 1'b1;
+    repeat (20000) @(posedge clk);
+    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
+    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+    measuring = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring = 1'b0;
+    check_rate("port at 100 Gb/s", port_wire[2], Clocks, RatePort);
+    sum = group_wire[2*NumClasses+0] + group_wire[2*NumClasses+1];
+    check_share("9,216-byte class under its shaper", group_wire[2*NumClasses+0], sum, 0.5);
+    check_share("1,500-byte class", group_wire[2*NumClasses+1], sum, 0.5);
+    cfg.port_rate  = '0;
+    cfg.shape_rate = '0;
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(50000, "shaper weights");
+  endtask
+
+  // Port 0 with two unshaped classes and one class under a 20 Gb/s shaper.
+  // The port must start as many services per clock as without the shaped
+  // class, because a class that waits only for its reservations must not hold
+  // up a class refill.
+  task automatic phase_shaper_refill();
+    localparam int RateClass = 426667;  // 20 Gb/s
+    localparam longint Clocks = 100_000;
+    longint ops_control;
+    longint ops_shaped;
+    longint base;
+    $display("[%0d] phase: class refill beside a class waiting for its reservations", cycle);
+    // One packet per service, so selection and not the correction lane bounds
+    // the port, and each service spends more than its class's weight
+    for (int c = 1; c <= 2; c++) begin
+      for (int i = 0; i < 32; i++) begin
+        set_quantum(int'(make_queue(0, c, 450 + i)), 300);
+        add_queue(int'(make_queue(0, c, 450 + i)), 257, 257, 4, 0);
+      end
+    end
+    commits_on = 1'b1;
+    repeat (10000) @(posedge clk);
+    base = op_count[1] + op_count[2];
+    repeat (Clocks) @(posedge clk);
+    ops_control = op_count[1] + op_count[2] - base;
+    cfg.shape_rate[0] = ShapeRateWidth'(RateClass);
+    for (int i = 0; i < 8; i++) add_queue(int'(make_queue(0, 0, 450 + i)), 64, 64, 64, 0);
+    repeat (10000) @(posedge clk);
+    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
+    base = op_count[0] + op_count[1] + op_count[2];
+    measuring = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring = 1'b0;
+    ops_shaped = op_count[0] + op_count[1] + op_count[2] - base;
+    check_rate("class at 20 Gb/s", group_wire[0], Clocks, RateClass);
+    $display("  port 0 services per clock: %0.4f with the shaped class, %0.4f without",
+             real'(ops_shaped) / real'(Clocks), real'(ops_control) / real'(Clocks));
+    if (real'(ops_shaped) < 0.99 * real'(ops_control)) begin
+      fail("port 0 started fewer services beside the shaped class");
+    end
+    cfg.shape_rate = '0;
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(50000, "shaper refill");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // A shaped class is skipped without losing its place
   // ---------------------------------------------------------------------------
   // Port 3 is shaped to 30 Gb/s with class weights 1:4:16, and the weight-16
@@ -1740,6 +1846,18 @@ module tb_sch;
     end
     if ($test$plusargs("shaper_only")) begin
       phase_shaper_many();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_shaper_middle();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_shaper_weights();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_shaper_refill();
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
@@ -1799,6 +1917,18 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_shaper_many();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shaper_middle();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shaper_weights();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shaper_refill();
     do_reset(2);
     wait_init();
     default_cfg();
