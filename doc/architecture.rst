@@ -343,37 +343,48 @@ A service reserves ``R = h + 32 * WireOverhead`` bytes in the buckets of its cla
 port when it is issued, where ``h`` is the deficit handed after the pause cap, and its
 response replaces ``R`` with the wire bytes it consumed. Charged only at the response, a
 class of 8 backlogged queues at 1 Gb/s would issue all 8 services before the first one
-charged it, and its count fell by up to the 34,340 wire bytes of
-the pause cap. With the reservation, a selection sees every service issued before it.
+charged it, and its count would fall by up to the 34,340 wire bytes of the pause cap.
+With the reservation, a selection sees every service issued before its window.
 
-The issue stage registers ``R`` with the class and port of the service, and the bucket
-update of the next clock subtracts it, so a reservation reaches the count four clocks
-after its class is selected. ``R`` is stored in the service's in-flight entry so that the
-response returns exactly what was reserved, whatever WireOverhead has become meanwhile.
-The response stage registers ``R - (charge + packets * WireOverhead)`` one clock ahead,
-as the wire bytes were registered before. Each bucket update is then the count, the
+The issue stage registers ``R`` with the class and port of the service and whether each
+of the two buckets is on, and the bucket update of the next clock subtracts it. A class
+selected in clock ``s`` is issued in ``s + 3``, and its reservation is in the count from
+``s + 5``. ``R`` and the two on bits are stored in the service's in-flight entry, so the
+response returns exactly what was reserved, whatever WireOverhead or the rates have
+become meanwhile. The response stage registers ``R - C`` one clock ahead, as the wire
+bytes were registered before. Each bucket update is then the count or the burst, the
 rate, a reservation, a return and a correction, a five-input add that a carry-save tree
-reduces to one carry chain. The burst compare already selects between the count plus
-the rate and the burst, so setting the count to the burst when it is above it costs no
-extra logic.
+reduces to one carry chain. The burst compare already selected between the count plus
+the rate and the count alone, so taking a count above the burst back to the burst costs
+a wider multiplexer and no extra carry chain.
 
-The selector keeps the classes selected in the last four clocks as four one-hot masks
-and the ports as four bits, shifted once per clock from the registered selection. A
-class or port whose shaper has a rate field below 2^20 is held while one of its
-selections is in the masks, and one with a faster shaper while three are. The masks are
-registered, so the window adds a small function of four bits to the readiness of each
-class, in parallel with the shaper sign. A class held only by the window is not counted as held at
-a class refill, so weighted class shares are unchanged, and a strict class held by it
-lets the classes below it through as for a negative count.
+The selector keeps the classes selected in the last four clocks as four one-hot masks.
+The newest is decoded from the registered selection and the others are registers, and a
+port sees the OR of its eight classes. A bucket holds its class or port while its
+selections in the masks reach its window limit, one, two or three by the rate field.
+The masks are registered, so the window adds a small function of four bits to the
+readiness of each class, in parallel with the bucket sign. Assertion
+``sch_window_meets_issue`` checks that the third mask equals the class issued in that
+clock, and ``arb_window_within_limit`` that no selection is made at the limit.
 
-The reservation bounds the overshoot by the window instead of by the pause cap. A slow
-shaper overdraws by one reservation, which at 1 Gb/s and the default quantum is one
-service of 25 packets of 64 bytes, 2,100 wire bytes against the 3,255 bytes of 1% of
-10^6 clocks. A fast shaper overdraws by three, at most 100,032 bytes for a port against
-the 160,000 bytes of 1% at 49.15 Gb/s. A slow shaper selects at most every fifth clock,
-which still passes one 64-byte frame per service at 16.8 bytes per clock, above its
-16 bytes per clock. A fast shaper keeps three services in the window, enough for the
-0.3875 one-packet services per clock of 64-byte frames at 100 Gb/s.
+The shares of weighted classes are kept by two rules at a class refill. A class whose
+count is negative only because of its reservations still receives its weight, so each
+class bucket also keeps the sum of its reservations in flight, and the refill asks the
+sign of the count plus that sum. A class held only by its window neither receives less
+weight nor delays the refill, so the port is not left idle while the window clears.
+
+A slow shaper selects at most every fifth clock, which still passes one 64-byte frame per
+service at 16.8 bytes per clock, above the 8 bytes per clock of its band. The port
+choice favours the port not chosen last, so a port released by its window is chosen in
+the next clock even when the other port is backlogged. The middle band allows two
+selections, and the fast band three, enough for the 0.3875 one-packet services per clock
+of 64-byte frames at 100 Gb/s with room for services that find their queue empty.
+
+The reservation bounds the overshoot by the window instead of by the pause cap. At 1
+Gb/s with the default quantum one reservation is one service of 25 packets of 64 bytes,
+2,100 wire bytes against the 3,255 bytes of 1% of 10^6 clocks. The largest overshoot of
+each band is below 1% of 10^6 clocks at the lowest rate of the band, except in the slow
+band, where it is a whole service and a service is never split.
 
 Because the count keeps filling while reservations are out, reservations do not hold a
 class or port below its rate. A port at 100 Gb/s with one-packet services to many queues
@@ -385,14 +396,16 @@ reset burst. A single queue has one service in flight and is not affected.
 The cost per pipe is given in the following table. No RAM is added, and no stage is
 added to the path of a service.
 
-========================================  ==========  ==================================
-Item                                      Flops       Where
-========================================  ==========  ==================================
-``R`` in each of 32 in-flight entries     512         ``ctm_sch_inflight``
-Reservation register (value, class)       22          ``ctm_sch_shaper``
-Return register (signed, replaces wire)   0           ``ctm_sch_shaper``
-Selection window (three masks, ports)     54          ``ctm_sch_arb``
-========================================  ==========  ==================================
+==============================================  ==========  ==========================
+Item                                            Flops       Where
+==============================================  ==========  ==========================
+``R`` and two on bits in 32 in-flight entries   576         ``ctm_sch_inflight``
+The same at the response stage                  18          ``ctm_sch_pipe``
+Reservation register (value, class, on bits)    24          ``ctm_sch_shaper``
+Return registers for class and port, net        48          ``ctm_sch_shaper``
+Reservations in flight of 16 class buckets      336         ``ctm_sch_shaper``
+Selection window (three masks)                  48          ``ctm_sch_arb``
+==============================================  ==========  ==========================
 
 6. Ownership and Ordering Rules
 ===============================

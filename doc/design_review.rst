@@ -571,3 +571,72 @@ in the following table.
        that the measurement contradicts and drops the executor loads derived from them.
        The fit from two service sizes is not done and is listed as a known issue.
      - None.
+
+7. Shaper Charge Review
+=======================
+
+The shaper charge at issue (architecture, section 5.2) was reviewed before its RTL by an
+independent reading against the shaping, weighting and pause rules of the requirements.
+The cases were worked by hand and then checked against the RTL and the ``sch`` unit
+test. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Coverage
+   * - SC-1
+     - A slow shaper held while one selection is in its window selects at most every
+       fifth clock. If the other port of the pipe took the fifth clock, the port would
+       select every sixth, 14 bytes per clock with one-packet services, below the 16
+       bytes per clock then allowed to the slow band.
+     - Medium
+     - The sixth clock does not arise in the RTL, because the port choice takes the port
+       not chosen last. The window limit was made three bands anyway, one selection below
+       2^19 rate units, two below 2^20 and three above, which also covers services that
+       find their queue empty.
+     - Unit test ``sch``, port at 45 Gb/s with one-packet services from 180 queues
+       beside a backlogged port, from the first packet: -0.001 % over 10^6 clocks. The
+       single-selection window gave the same result.
+   * - SC-2
+     - A class of 9,216-byte frames, one per queue, with the largest quantum and a 60
+       Gb/s shaper reserves 33,344 bytes per service for 9,236 consumed. Its count is
+       negative for part of each service, and a class refill in that time gives it no
+       weight, so two classes of weight 1 under a 100 Gb/s port drift from 1:1.
+     - Medium
+     - Each class bucket keeps the sum of its reservations in flight, and a refill
+       withholds the weight only while the count plus that sum is negative.
+     - Unit test ``sch``, that case: shares 0.497 and 0.503 over 10^6 clocks. Without
+       the sum the shares were 0.452 and 0.548.
+   * - SC-3
+     - A class held only by its window with a positive balance delays the class refill,
+       so its port starts nothing while the window clears.
+     - Medium
+     - A class held only by its window does not delay the refill and still receives its
+       weight.
+     - Unit test ``sch``, a 20 Gb/s class beside two unshaped classes of one-packet
+       services: the port starts 0.539 services per clock against 0.537 without the
+       shaped class. The same phase did not separate the two rules (0.537 against 0.539
+       before the fix), so the case itself is not reproduced.
+   * - SC-4
+     - ``R`` covers the charge and overhead but not the exact length. Positive
+       corrections of packets already charged can take the count below the stated
+       overshoot.
+     - Low
+     - The bounds in the interface specification, section 5.4, now add the corrections
+       still to come.
+     - Text only.
+   * - SC-5
+     - The order of the burst limit and the events of one clock, and the first selection
+       that sees a reservation, were not stated. A reservation landing in a clock where
+       the count is above the burst could have been dropped.
+     - Low
+     - The interface specification, section 5.4, gives the update as ``T' = min(T, burst)
+       + (T < burst ? rate : 0) - reserved + returned - corrections`` and states that the
+       selection of clock ``s + 5`` is the first to see a reservation of clock ``s``.
+       The RTL adds the events to the limited count.
+     - Assertions ``sch_window_meets_issue`` and ``arb_window_within_limit``.

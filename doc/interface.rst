@@ -481,16 +481,17 @@ A class can be served only while all of the following hold:
 * its pause room is at least 9,472 bytes (section 5.5).
 
 A class held back by a negative token count of its shaper is skipped. It keeps its
-balance and its place in the class round robin, receives no weight while it is held, and
-does not delay the new class round of the other classes. A class held back by its pause
-room keeps its balance and place in the same way, but a positive balance of it delays
-the new class round, so the class weights hold while the cap limits a class. A class held
-back only by the selection window of its shaper (section 5.4) is treated as a class
-waiting for its next queue. It receives its weight at a new class round, and a positive
-balance of it delays the new class round. A strict class held back by its pause room
-holds back the classes below it, and a strict class held back by its shaper does not.
-The order of the queues of a held class is unchanged. A paused class is treated as a
-class with nothing eligible. A packet already started always finishes.
+balance and its place in the class round robin and does not delay the new class round of
+the other classes. At a new class round it receives no weight while its token count plus
+its reservations in flight (section 5.4) is negative, so reservations alone never cost a
+class its weight. A class held back by its pause room keeps its balance and place in the
+same way, but a positive balance of it delays the new class round, so the class weights
+hold while the cap limits a class. A class held back only by the selection window of its
+shaper (section 5.4) keeps its balance and receives its weight at a new class round, and
+does not delay the new class round. A strict class held back by its pause room holds back
+the classes below it, and a strict class held back by its shaper does not. The order of
+the queues of a held class is unchanged. A paused class is treated as a class with
+nothing eligible. A packet already started always finishes.
 
 A port can be served only while its port shaper does not hold it back (section 5.4), and,
 when PortCredit is nonzero, while its credit count is positive. Each egress pipe
@@ -519,67 +520,70 @@ packet bytes plus WireOverhead bytes per packet (reset 20, the preamble and the 
 inter-frame gap of Ethernet).
 
 A service is charged to the shapers of its class and its port when it is issued. It
-reserves ``R = h + 32 * WireOverhead`` bytes, where ``h`` is the deficit handed to the
-service (section 5.5), and its response replaces the reservation with the wire bytes the
-service consumed, ``charge + packets * WireOverhead``. The charge never exceeds ``h`` and
-a service removes at most 32 packets, so the reservation covers the consumption while
-WireOverhead is unchanged. The reservation uses WireOverhead at the issue, and the
-consumption uses the value when the response returns.
+reserves ``R = h + 32 * WireOverhead`` bytes in each of them that is on, where ``h`` is
+the deficit handed to the service (section 5.5). Its response replaces the reservation
+with the wire bytes the service consumed, ``C = charge + packets * WireOverhead``, and a
+shaper that was off at the issue is charged ``C`` alone. The charge never exceeds ``h``
+and a service removes at most 32 packets, so ``R`` covers ``C`` while WireOverhead is
+unchanged. ``R`` uses WireOverhead at the issue and ``C`` the value when the response
+returns.
 
 The token count ``T`` of a shaper is a signed number of bytes with 16 fraction bits, zero
-after initialization. It changes by the events of the following table, and the changes of
-one clock are applied together.
+after initialization. Every clock it is updated as
 
-===================================  ======================================================
-Event                                Change of ``T``
-===================================  ======================================================
-Every clock                          The rate is added when ``T`` is below the burst.
-                                     ``T`` is set to the burst when it is above it
-A service of the class or port is    ``R`` is subtracted, four clocks after the class is
-issued                               selected
-The response of such a service       ``R - (charge + packets * WireOverhead)`` is added
-returns
-A correction of a packet of the      The correction is subtracted
-class or port returns
-===================================  ======================================================
+``T' = min(T, burst) + (T < burst ? rate : 0) - reserved + returned - corrections``
+
+where ``reserved`` is the ``R`` of a service of the class or port whose reservation
+reaches the shaper in that clock, ``returned`` is ``R - C`` of a response of such a
+service (``-C`` when the shaper was off at its issue), and ``corrections`` is the
+correction of a packet of the class or port (section 5.2). Each term is zero when no
+such event falls in the clock.
 
 The rate is in units of 2^-16 bytes per clock, so one unit is 46.875 kb/s at 384 MHz.
 The field for ``R`` Gb/s is ``round(R * 21,333.33)``, for example 21,333 for 1 Gb/s and
 2,133,333 for 100 Gb/s. Rounding of the field is below 0.003% of any rate from 1 to 100
 Gb/s.
 
-A class or port is held back while ``T`` is negative. Because a reservation reaches
-``T`` four clocks after its class is selected, a shaper also limits how many of its
-services are selected and not yet reserved. A slow shaper, with a rate field below 2^20
-(16 bytes per clock, 49.15 Gb/s), holds its class or port while one such service is in
-those four clocks. A fast shaper holds it while three are. At most one selection every
-fifth clock gives 16.8 wire bytes per clock with 64-byte frames, which is above every
-slow rate, so the window never holds a shaper below its rate.
+A class or port is held back while ``T`` is negative. The reservation of a service
+selected in clock ``s`` is first seen by the selection of clock ``s + 5``, so a shaper
+also counts its services selected in the four clocks between, and holds its class or
+port while that count has reached its window limit. The limit depends on the rate field,
+as the following table gives, so that one-packet services of 64-byte frames can always
+reach the rate.
 
-A service is selected only while ``T`` is zero or more, and every earlier service outside
-the window has reserved at least what it will consume. ``T`` therefore falls below zero
-by at most the reservations in the window: one for a slow shaper and three for a fast
-one, each at most 33,344 bytes (32,704 + 32 * 20). For a class the three total at most
-34,624 bytes, because the pause cap bounds the deficits handed to its services in flight.
+=====================  ==================  =============  ===============================
+Rate field             Rate                Window limit   Overshoot, WireOverhead 20
+=====================  ==================  =============  ===============================
+1 to 2^19 - 1          below 24.58 Gb/s    1              33,344 bytes
+2^19 to 2^20 - 1       below 49.15 Gb/s    2              66,688 bytes
+2^20 and above         49.15 Gb/s and up   3              100,032 bytes
+=====================  ==================  =============  ===============================
+
+A selection is made only while ``T`` is zero or more, and every service selected before
+the window has reserved at least its charge and overhead. ``T`` therefore falls below
+zero by at most the reservations in the window, each at most 32,704 + 32 *
+WireOverhead bytes, which gives the overshoot of the table, plus the corrections still to
+come of packets already charged. For a class the reservations in the window total at
+most 34,624 bytes, because the pause cap bounds the deficits handed to its services in
+flight.
 
 Over an interval of ``N`` clocks in which a class or port is backlogged throughout, its
 wire bytes differ from ``N`` times the rate by at most that overshoot plus the unused
-reservations (``R`` less the consumption) of its services in flight at either end, and
-the burst when the interval starts from a full bucket. With one service in flight at a
-time, as at 1 Gb/s, the difference is at most the wire bytes of one service plus one
-clock's rate. The 1% target over 10^6 clocks (3,255 bytes at 1 Gb/s) therefore holds at
-1 Gb/s for services of at most 3,255 wire bytes, which includes 8 queues of 64-byte
-frames with the default quantum (25 packets, 2,100 wire bytes per service). A larger
-quantum at a low rate gives a larger step, because a service is never split.
+reservations (``R - C``) of its services in flight at either end, and the burst when the
+interval starts from a full bucket. With one service in flight at a time, as at 1 Gb/s,
+the difference is at most the wire bytes of one service plus one clock's rate. The 1%
+target over 10^6 clocks (3,255 bytes at 1 Gb/s) therefore holds at 1 Gb/s for services of
+at most 3,255 wire bytes, which includes 8 queues of 64-byte frames with the default
+quantum (25 packets, 2,100 wire bytes per service). A larger quantum at a low rate gives
+a larger step, because a service is never split.
 
 The rate is added while ``T`` is below the burst, whatever the reservations in flight,
 so reservations do not hold a class or port below its rate. At 100 Gb/s with one-packet
 services to many queues about 13 services are in flight, holding about 35 KB of unused
 reservations. ``T`` covers them once at the start of a backlog, which delays about 19 KB
-with the reset burst, and the reservations come back as the responses return. Setting
-``T`` to the burst when it is above it drops the unused reservations that return after
-the backlog ends, so a bucket never holds more than the burst plus one clock's rate into
-the next clock.
+with the reset burst, and the reservations come back as the responses return. A count
+above the burst is taken back to the burst before the events of the clock are added, so
+the unused reservations that return after a backlog ends do not raise the next burst.
 
 A port shaper set to at most the MAC's line rate never overfeeds the MAC in the long
 run, because it counts the overhead of every frame.
