@@ -553,11 +553,12 @@ in the following table.
      - Medium
      - Fixed. A service reserves its handed deficit plus 32 packets of WireOverhead in the
        shapers of its class and port at issue, and its response replaces the reservation
-       with the wire bytes it consumed. A shaper below 2^20 rate units holds its class or
-       port while one of its selections has not yet reached the count, and a faster one
-       while three have not. The interface specification, section 5.4, gives the rules
-       and the bounds. Assertions ``arb_slow_window_single``, ``sch_window_meets_issue``
-       and ``shaper_reserve_covers_charge``.
+       with the wire bytes it consumed. A shaper holds its class or port while one, two
+       or three of its selections (by rate band) have not yet reached the count. The
+       interface specification, section 5.4, gives the rules and the bounds, and section
+       7 below the review of the change. Assertions ``arb_window_within_limit``,
+       ``sch_window_meets_issue``, ``shaper_reserve_covers_charge`` and
+       ``shaper_held_covers_return``.
      - Unit test ``sch``, phase of 8 queues of 64-byte frames per class at 1 and 10 Gb/s
        and a 99 Gb/s port of one-packet services to 64 queues, seeds 1 to 5. Errors over
        10^6 clocks are -0.08 %, 0.00 % and 0.00 %, and the lowest counts -2,686, -2,666
