@@ -153,11 +153,26 @@ module ctm_sch_shaper
     end
   end
 
+  // The limits are registered so that decoding the rate fields stays off the
+  // selection path. They follow a rate change one clock after the count does.
+  sch_shape_limit_t [PipeBuckets-1:0] limit_q;
+  logic             [PipeBuckets-1:0] on_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_q <= '0;
+      limit_q <= '0;
     end else begin
       token_q <= token_d;
+      for (int unsigned bucket = 0; bucket < PipeBuckets; bucket++) begin
+        limit_q[bucket] <= bucket_on[bucket] ? bucket_limit[bucket] : 2'd0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bucket = 0; bucket < PipeBuckets; bucket++) begin
+      on_q[bucket] = limit_q[bucket] != '0;
     end
   end
 
@@ -189,7 +204,7 @@ module ctm_sch_shaper
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
       sch_token_t sum;
       sum        = token_q[cls] + sch_token_t'({held_q[cls], TokenFrac'(0)});
-      spent[cls] = bucket_on[cls] && sum[TokenWidth-1];
+      spent[cls] = on_q[cls] && sum[TokenWidth-1];
     end
   end
 
@@ -199,11 +214,11 @@ module ctm_sch_shaper
   always_comb begin
     for (int unsigned bucket = 0; bucket < PipeBuckets; bucket++) begin
       if (bucket < PipeClasses) begin
-        class_hold_o[bucket]  = bucket_on[bucket] && token_q[bucket][TokenWidth-1];
-        class_limit_o[bucket] = bucket_on[bucket] ? bucket_limit[bucket] : 2'd0;
+        class_hold_o[bucket]  = on_q[bucket] && token_q[bucket][TokenWidth-1];
+        class_limit_o[bucket] = limit_q[bucket];
       end else begin
-        port_hold_o[bucket-PipeClasses]  = bucket_on[bucket] && token_q[bucket][TokenWidth-1];
-        port_limit_o[bucket-PipeClasses] = bucket_on[bucket] ? bucket_limit[bucket] : 2'd0;
+        port_hold_o[bucket-PipeClasses]  = on_q[bucket] && token_q[bucket][TokenWidth-1];
+        port_limit_o[bucket-PipeClasses] = limit_q[bucket];
       end
     end
   end
