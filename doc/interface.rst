@@ -533,14 +533,14 @@ after initialization. Every clock it is updated as
 
 ``T' = min(T, burst) + (T < burst ? rate : 0) - reserved + returned - corrections``
 
-where ``reserved`` is the ``R`` of a service of the class or port whose reservation
-reaches the shaper in that clock, ``returned`` is ``R - C`` of a response of such a
+where ``reserved`` is the ``R`` of a service of the class or port selected four clocks
+earlier, ``returned`` is ``R - C`` of a response of such a
 service (``-C`` when the shaper was off at its issue), and ``corrections`` is the
 correction of a packet of the class or port (section 5.2). Each term is zero when no
 such event falls in the clock.
 
 The rate is in units of 2^-16 bytes per clock, so one unit is 46.875 kb/s at 384 MHz.
-The field for ``R`` Gb/s is ``round(R * 21,333.33)``, for example 21,333 for 1 Gb/s and
+The field for ``G`` Gb/s is ``round(G * 21,333.33)``, for example 21,333 for 1 Gb/s and
 2,133,333 for 100 Gb/s. Rounding of the field is below 0.003% of any rate from 1 to 100
 Gb/s.
 
