@@ -64,13 +64,13 @@ module ctm_sch_list
   // element is popped in the same clock, writes the word of a queue that is
   // not in the list, which is rewritten before it is next read.
   always_comb begin
-    count_d      = count_q;
-    head_d       = head_q;
-    tail_d       = tail_q;
-    pending_d    = '0;
-    next_rd_en   = 1'b0;
+    count_d = count_q;
+    head_d = head_q;
+    tail_d = tail_q;
+    pending_d = '0;
+    next_rd_en = 1'b0;
     next_rd_addr = {pop_class_i, head_q[pop_class_i].index};
-    next_wr_en   = push_i;
+    next_wr_en = push_i;
     next_wr_addr = push_front_i ? {push_class_i, push_elem_i.index} :
                                   {push_class_i, tail_q[push_class_i]};
     next_wr_data = (push_front_i && pending_q[push_class_i]) ? next_rd_data :

@@ -89,8 +89,8 @@ module ctm_sch_shaper
     if (rsp_valid_i) begin
       rsp_class_q         <= rsp_class_i;
       rsp_class_reserve_q <= rsp_class_on_i ? rsp_reserve_i : '0;
-      rsp_class_back_q <= debit_t'(rsp_class_on_i ? rsp_reserve_i : '0) - debit_t'(rsp_wire);
-      rsp_port_back_q  <= debit_t'(rsp_port_on_i ? rsp_reserve_i : '0) - debit_t'(rsp_wire);
+      rsp_class_back_q    <= debit_t'(rsp_class_on_i ? rsp_reserve_i : '0) - debit_t'(rsp_wire);
+      rsp_port_back_q     <= debit_t'(rsp_port_on_i ? rsp_reserve_i : '0) - debit_t'(rsp_wire);
     end
     if (cor_valid_i) begin
       cor_class_q <= cor_class_i;
@@ -131,7 +131,7 @@ module ctm_sch_shaper
                   (res_class_q[PipeClassWidth-1] == 1'(bucket - PipeClasses));
         rsp_hit = rsp_valid_q && (rsp_class_q[PipeClassWidth-1] == 1'(bucket - PipeClasses));
         cor_hit = cor_valid_q && (cor_class_q[PipeClassWidth-1] == 1'(bucket - PipeClasses));
-        back    = rsp_port_back_q;
+        back = rsp_port_back_q;
       end
       bucket_on[bucket] = (cfg_i[bucket].rate != '0);
       if ((cfg_i[bucket].rate >> ShapeFastShift) != '0) begin
@@ -143,7 +143,7 @@ module ctm_sch_shaper
       end
       burst = sch_token_t'({cfg_i[bucket].burst, TokenFrac'(0)});
       below = (token_q[bucket] < burst);
-      base  = below ? (token_q[bucket] + sch_token_t'(cfg_i[bucket].rate)) : burst;
+      base = below ? (token_q[bucket] + sch_token_t'(cfg_i[bucket].rate)) : burst;
       delta = (rsp_hit ? back : '0) - (res_hit ? debit_t'(res_amount_q) : '0) -
               (cor_hit ? cor_debit_q : '0);
       token_d[bucket] = base + sch_token_t'({delta, TokenFrac'(0)});
