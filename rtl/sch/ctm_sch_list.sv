@@ -63,6 +63,14 @@ module ctm_sch_list
   // the pop decision. A push into an empty list, or into a list of one whose
   // element is popped in the same clock, writes the word of a queue that is
   // not in the list, which is rewritten before it is next read.
+  // The pop decision arrives late, so whether a push makes a list of one is
+  // taken from the registered count and only then qualified by the pop
+  logic push_single;
+
+  assign push_single = (count_q[push_class_i] == '0) || (pending_q[push_class_i] && cut) ||
+                       (pop_i && (pop_class_i == push_class_i) &&
+                        (count_q[push_class_i] == sch_list_count_t'(1)));
+
   always_comb begin
     count_d = count_q;
     head_d = head_q;
@@ -95,7 +103,7 @@ module ctm_sch_list
 
     if (push_i) begin
       count_d[push_class_i] = count_d[push_class_i] + sch_list_count_t'(1);
-      if (count_d[push_class_i] == sch_list_count_t'(1)) begin
+      if (push_single) begin
         head_d[push_class_i] = push_elem_i;
         tail_d[push_class_i] = push_elem_i.index;
       end else if (push_front_i) begin
@@ -170,6 +178,8 @@ module ctm_sch_list
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(list_pop_nonempty, pop_i |-> (count_q[pop_class_i] != '0))
+  `CTM_ASSERT(list_single_matches_count,
+              push_i |-> (push_single == (count_d[push_class_i] == sch_list_count_t'(1))))
   `CTM_ASSERT(list_one_pending, $onehot0(pending_q))
   `CTM_ASSERT(list_pop_not_pending, pop_i |-> !pending_q[pop_class_i])
   `CTM_ASSERT(list_front_not_popped,
