@@ -193,7 +193,12 @@ Each class round is kept as two linked lists per class, with a two-bit round tag
 every element. List A takes newly active queues, tagged with the round in progress, so
 they are served once the queues already in that round have had their turn. List B takes
 queues back from their responses, at the front while their turn goes on and at the back
-when it has ended. The deficit is stored as two words with one writer each: the response
+when it has ended. Whether a response pushes to the front is decided in the clock before
+the push from the round of that clock, and registered as a mask of classes, so a
+selection never waits for the push logic. Every push writes a successor word, so the
+write enable of the successor RAM does not wait for the pop either. A push into an empty
+list, or into a list whose only element is popped in the same clock, writes the word of
+a queue outside the list, which is written again before it can be read. The deficit is stored as two words with one writer each: the response
 lane writes the result of a service, and the correction lane sums the corrections.
 Because the issue reads both and a queue that leaves keeps the correction word, a
 correction is never lost, whatever the queue's state when it returns.
