@@ -507,9 +507,18 @@ bank write queue ``queue_q``, -113 ps (PnR)
 ``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   Not traced. The queue number addresses
 the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
 -12,132 ps (D)
-``ctm_sch``: ``b_push_class`` to the quantum RAM    In PnR one net of 21 loads into the
-``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  arbiter has a 1.2 ns slew. S is not traced
--5,471 ps (D), -654 ps (PnR)
+``ctm_sch``: ``b_push_class`` to the quantum RAM    Measured before the front-push mask and
+``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  the list write enable were registered.
+-5,471 ps (D), -654 ps (PnR)                        ``make synth`` has not been run since. The
+                                                    flow's synthesis of ``ctm_sch`` alone with
+                                                    build S sizes, buffered as in
+                                                    ``syn/repair.tcl`` with a buffer gain of 4,
+                                                    went from -1,084 ps on 7,916 endpoints to
+                                                    +276 ps on every path from a register
+``ctm_sch``: input ``bl_queue_i`` to ``b1_queue_q``  The input drives 129 loads and the unit
+and the active-flag RAM ``raddr_in``, -580 ps in    run cannot buffer an input port. The same
+the unit run above                                  in the earlier RTL; in the chip it is
+                                                    driven by ``ctm_qm``
 ``ctm_wr``: ``u_rob.commit_o`` back to itself,      Not traced. It meets timing in PnR
 -2,508 ps (S), -2,517 ps (D)
 ``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)
