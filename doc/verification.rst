@@ -403,8 +403,8 @@ Lossless drops on both pipes in many consecutive    The unit logs one event per 
 clocks lose error log entries                       queue of four; LossDrops counts every drop
 The ``sch`` unit test with ``SEED=11`` fails its    Three queues still finishing the previous
 join check (13 services before a new queue of 11,   round were served after the join, and the
-at most 12 allowed), on this RTL and on the RTL     check counts from the join. Not yet
-before the shaper change                            resolved whether the rule or the check
+at most 12 allowed), on this RTL and on the RTL     check counts from the join. Whether the
+before the shaper change                            rule or the check is wrong is open
 A shaper steps by whole services, so at 1 Gb/s a    A service is never split, and a slow
 service above 3,255 wire bytes (a quantum above     shaper's count falls below zero by one
 about 3,100 bytes of 64-byte frames) can move the   reservation (interface specification,
