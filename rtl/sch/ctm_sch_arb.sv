@@ -300,7 +300,6 @@ module ctm_sch_arb
   assign issue_from_b_o = avail_b[issue_class_o];
   assign issue_parity   = issue_from_b_o ? b_tag_i[issue_class_o][0] : a_tag_i[issue_class_o][0];
   assign round_o        = round_q;
-  assign round_next_o   = round_d;
 
   // ---------------------------------------------------------------------------
   // Class state update
@@ -308,6 +307,8 @@ module ctm_sch_arb
   sch_round_t          [PipeClasses-1:0]      round_d;
   sch_inflight_count_t [PipeClasses-1:0][1:0] inflight_d;
   sch_class_def_t      [PipeClasses-1:0]      class_def_d;
+
+  assign round_next_o = round_d;
 
   always_comb begin
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin

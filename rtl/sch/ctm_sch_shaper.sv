@@ -89,8 +89,8 @@ module ctm_sch_shaper
     if (rsp_valid_i) begin
       rsp_class_q         <= rsp_class_i;
       rsp_class_reserve_q <= rsp_class_on_i ? rsp_reserve_i : '0;
-      rsp_class_back_q    <= debit_t'(rsp_class_on_i ? rsp_reserve_i : '0) - debit_t'(rsp_wire);
-      rsp_port_back_q     <= debit_t'(rsp_port_on_i ? rsp_reserve_i : '0) - debit_t'(rsp_wire);
+      rsp_class_back_q    <= (rsp_class_on_i ? debit_t'(rsp_reserve_i) : '0) - debit_t'(rsp_wire);
+      rsp_port_back_q     <= (rsp_port_on_i ? debit_t'(rsp_reserve_i) : '0) - debit_t'(rsp_wire);
     end
     if (cor_valid_i) begin
       cor_class_q <= cor_class_i;
