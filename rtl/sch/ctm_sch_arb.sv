@@ -316,6 +316,7 @@ module ctm_sch_arb
       sch_class_def_t charge;
       sch_class_def_t delta;
       sch_class_def_t grant;
+      logic           below_cap;
       port = cls >= NumClasses;
       charge = (done_valid_i && (done_class_i == sch_class_t'(cls))) ?
                sch_class_def_t'(done_charge_i) : '0;
@@ -335,13 +336,18 @@ module ctm_sch_arb
       end
       // Strict classes keep no deficit, so a class made weighted starts at zero.
       // A class whose shaper is spent even without its reservations keeps its
-      // balance at a refill and receives no weight.
+      // balance at a refill and receives no weight. A class that its shaper
+      // holds back can miss many refills while it still has balance, so it
+      // only gains weight while its balance is below the largest service.
       class_def_d[cls] = class_def_q[cls] - charge - delta;
+      below_cap        = $signed(class_def_q[cls]) < $signed(sch_class_def_t'(ClassBalanceCap));
       if (strict[cls]) begin
         class_def_d[cls] = '0;
       end else if (refill[port] && !held[cls]) begin
         if (backlogged[cls] && !pause_q[cls]) begin
-          class_def_d[cls] = class_def_d[cls] + grant;
+          if (below_cap) begin
+            class_def_d[cls] = class_def_d[cls] + grant;
+          end
         end else if (!class_def_d[cls][ClassDefWidth-1]) begin
           class_def_d[cls] = '0;
         end
@@ -403,6 +409,15 @@ module ctm_sch_arb
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // No class balance comes near the end of its range
+  logic [PipeClasses-1:0] balance_far;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      balance_far[cls] = class_def_q[cls][ClassDefWidth-1] != class_def_q[cls][ClassDefWidth-2];
+    end
+  end
+
   `CTM_ASSERT(arb_issue_ready, issue_o |-> ready[issue_class_o])
   `CTM_ASSERT(arb_done_has_inflight,
               done_valid_i |-> (inflight_q[done_class_i][done_tag_i[0]] != '0))
@@ -410,6 +425,7 @@ module ctm_sch_arb
   `CTM_ASSERT(arb_no_flip_with_inflight, (flip & ~settled) == '0)
   `CTM_ASSERT(arb_window_one_hot, $onehot0(window_mask[0]))
   `CTM_ASSERT(arb_window_within_limit, issue_o |-> !class_window[issue_class_o])
+  `CTM_ASSERT(arb_balance_bounded, balance_far == '0)
   `CTM_ASSERT(arb_window_port_within_limit, issue_o |-> !port_window[issue_class_o[PipeClassWidth-1]])
   `CTM_ASSERT_KNOWN(arb_issue_known, issue_o)
 

@@ -24,6 +24,7 @@ package ctm_sch_pkg;
   localparam int unsigned BalanceWidth = 24;
   localparam int unsigned ClassDefWidth = 24;
   localparam int unsigned ClassUnitShift = 10;
+  localparam int unsigned ClassBalanceCap = 32768;
   localparam int unsigned DefaultQuantum = 2048;
   localparam int unsigned OpWireBytes = WireOverhead * MaxPktsPerOp;
 

@@ -1353,44 +1353,50 @@ module tb_sch;
     drain(50000, "shaper weights");
   endtask
 
-  // Port 0 with two unshaped classes and one class under a 20 Gb/s shaper.
-  // The port must start as many services per clock as without the shaped
-  // class, because a class that waits only for its reservations must not hold
-  // up a class refill.
+  // Port 0 with an unshaped class of 1,500-byte frames, whose balance a
+  // single service spends, and a class of one-packet services under a 20 Gb/s
+  // shaper, selected about every 13 clocks. A class that waits only for its
+  // reservations must not hold up a class refill. The shaped class takes about
+  // 8% of the selections, so the unshaped class must keep 90% of the services
+  // it starts alone.
   task automatic phase_shaper_refill();
     localparam int RateClass = 426667;  // 20 Gb/s
     localparam longint Clocks = 100_000;
     longint ops_control;
+    longint ops_beside;
     longint ops_shaped;
     longint base;
+    longint base_shaped;
     $display("[%0d] phase: class refill beside a class waiting for its reservations", cycle);
-    // One packet per service, so selection and not the correction lane bounds
-    // the port, and each service spends more than its class's weight
-    for (int c = 1; c <= 2; c++) begin
-      for (int i = 0; i < 32; i++) begin
-        set_quantum(int'(make_queue(0, c, 450 + i)), 300);
-        add_queue(int'(make_queue(0, c, 450 + i)), 257, 257, 4, 0);
-      end
+    for (int i = 0; i < 32; i++) begin
+      set_quantum(int'(make_queue(0, 1, 450 + i)), 1500);
+      add_queue(int'(make_queue(0, 1, 450 + i)), 1500, 1500, 4, 0);
     end
     commits_on = 1'b1;
     repeat (10000) @(posedge clk);
-    base = op_count[1] + op_count[2];
+    base = op_count[1];
     repeat (Clocks) @(posedge clk);
-    ops_control = op_count[1] + op_count[2] - base;
+    ops_control = op_count[1] - base;
     cfg.shape_rate[0] = ShapeRateWidth'(RateClass);
-    for (int i = 0; i < 8; i++) add_queue(int'(make_queue(0, 0, 450 + i)), 64, 64, 64, 0);
+    for (int i = 0; i < 16; i++) begin
+      set_quantum(int'(make_queue(0, 0, 450 + i)), 64);
+      add_queue(int'(make_queue(0, 0, 450 + i)), 64, 64, 64, 0);
+    end
     repeat (10000) @(posedge clk);
     for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
-    base = op_count[0] + op_count[1] + op_count[2];
-    measuring = 1'b1;
+    base        = op_count[1];
+    base_shaped = op_count[0];
+    measuring   = 1'b1;
     repeat (Clocks) @(posedge clk);
-    measuring = 1'b0;
-    ops_shaped = op_count[0] + op_count[1] + op_count[2] - base;
-    check_rate("class at 20 Gb/s", group_wire[0], Clocks, RateClass);
-    $display("  port 0 services per clock: %0.4f with the shaped class, %0.4f without",
-             real'(ops_shaped) / real'(Clocks), real'(ops_control) / real'(Clocks));
-    if (real'(ops_shaped) < 0.99 * real'(ops_control)) begin
-      fail("port 0 started fewer services beside the shaped class");
+    measuring  = 1'b0;
+    ops_beside = op_count[1] - base;
+    ops_shaped = op_count[0] - base_shaped;
+    check_rate("one-packet class at 20 Gb/s", group_wire[0], Clocks, RateClass);
+    $display("  services per clock: unshaped class %0.4f beside the shaped class (%0.4f), %0.4f alone",
+             real'(ops_beside) / real'(Clocks), real'(ops_shaped) / real'(Clocks),
+             real'(ops_control) / real'(Clocks));
+    if (real'(ops_beside) < 0.9 * real'(ops_control)) begin
+      fail("unshaped class held up beside the shaped class");
     end
     cfg.shape_rate = '0;
     for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
