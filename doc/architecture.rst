@@ -372,11 +372,15 @@ readiness of each class, in parallel with the bucket sign. Assertion
 ``sch_window_meets_issue`` checks that the third mask equals the class issued in that
 clock, and ``arb_window_within_limit`` that no selection is made at the limit.
 
-The shares of weighted classes are kept by two rules at a class refill. A class whose
+The shares of weighted classes are kept by three rules at a class refill. A class whose
 count is negative only because of its reservations still receives its weight, so each
 class bucket also keeps the sum of its reservations in flight, and the refill asks the
 sign of the count plus that sum. A class held only by its window neither receives less
-weight nor delays the refill, so the port is not left idle while the window clears.
+weight nor delays the refill, so the port is not left idle while the window clears. A
+class gains weight only while its balance is below 32,768 bytes, the largest service the
+pause cap allows. A class at its shaper rate beside a class that starts a refill after
+every service would otherwise gain weight at most refills and spend little of it, and
+its 24-bit balance would wrap.
 
 A slow shaper selects at most every fifth clock, which still passes one 64-byte frame per
 service at 16.8 bytes per clock, above the 8 bytes per clock of its band. The port

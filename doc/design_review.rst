@@ -620,10 +620,10 @@ test. The findings are listed in the following table.
      - Medium
      - A class held only by its window does not delay the refill and still receives its
        weight.
-     - Unit test ``sch``, a 20 Gb/s class beside two unshaped classes of one-packet
-       services: the port starts 0.539 services per clock against 0.537 without the
-       shaped class. The same phase did not separate the two rules (0.537 against 0.539
-       before the fix), so the case itself is not reproduced.
+     - Unit test ``sch``, a 20 Gb/s class of one-packet services beside an unshaped
+       class of 1,500-byte frames that spends its weight in one service. The unshaped
+       class starts 0.265 services per clock against 0.280 alone, while the shaped class
+       takes 0.078. With the window delaying the refill it started 0.207.
    * - SC-4
      - ``R`` covers the charge and overhead but not the exact length. Positive
        corrections of packets already charged can take the count below the stated
@@ -642,3 +642,15 @@ test. The findings are listed in the following table.
        selection of clock ``s + 5`` is the first to see a reservation of clock ``s``.
        The RTL adds the events to the limited count.
      - Assertions ``sch_window_meets_issue`` and ``arb_window_within_limit``.
+   * - SC-6
+     - Found while testing SC-3. With SC-2 and SC-3 fixed, a 20 Gb/s class of one-packet
+       services beside a class that starts a refill after every service is not held at
+       most refills, gains 1,024 bytes at each and spends 80 per service. Its 24-bit
+       balance wrapped after about 20,000 clocks, and the class then lost 41 % of its
+       rate over 10^5 clocks.
+     - High
+     - A class gains weight at a refill only while its balance is below 32,768 bytes.
+       Assertion ``arb_balance_bounded`` checks that no balance comes near the end of
+       its range.
+     - Unit test ``sch``, the SC-3 phase: the shaped class carries its rate within
+       0.006 %, and the SC-2 shares stay at 0.497 and 0.503.

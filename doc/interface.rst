@@ -472,6 +472,8 @@ The remaining classes share the rest by deficit weighted round robin with the Cl
 weight, in units of 1,024 bytes (weight 0 counts as 1). A weighted class with nothing
 eligible when its port starts a new class round gives up any positive balance, so an
 idle class builds up no credit, while a negative balance is carried into the next round.
+A class receives its weight at a new class round only while its balance is below 32,768
+bytes, so a class that its shaper holds back banks at most that much plus one weight.
 
 A class can be served only while all of the following hold:
 
