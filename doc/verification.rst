@@ -518,7 +518,7 @@ the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
                                                     build S sizes, buffered as in
                                                     ``syn/repair.tcl`` with a buffer gain of 4,
                                                     went from -1,084 ps on 7,916 endpoints to
-                                                    +276 ps on every path from a register
+                                                    +227 ps on every path from a register
 ``ctm_sch``: input ``bl_queue_i`` to ``b1_queue_q``  The input drives 129 loads and the unit
 and the active-flag RAM ``raddr_in``, -580 ps in    run cannot buffer an input port. The same
 the unit run above                                  in the earlier RTL; in the chip it is
