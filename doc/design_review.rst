@@ -558,7 +558,7 @@ in the following table.
        interface specification, section 5.4, gives the rules and the bounds, and section
        7 below the review of the change. Assertions ``arb_window_within_limit``,
        ``sch_window_meets_issue``, ``shaper_reserve_covers_charge`` and
-       ``shaper_held_covers_return``.
+       ``shaper_reserved_covers_return``.
      - Unit test ``sch``, phase of 8 queues of 64-byte frames per class at 1 and 10 Gb/s
        and a 99 Gb/s port of one-packet services to 64 queues, seeds 1 to 5. Errors over
        10^6 clocks are -0.08 %, 0.00 % and 0.00 %, and the lowest counts -2,686, -2,666

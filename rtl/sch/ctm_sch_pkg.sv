@@ -55,7 +55,7 @@ package ctm_sch_pkg;
   localparam int unsigned ShapeWindow = 4;
 
   // Reservations in flight of one class, 32 services of at most 40,864 bytes
-  localparam int unsigned ShapeHeldWidth = 21;
+  localparam int unsigned ShapeReservedWidth = 21;
 
   // ---------------------------------------------------------------------------
   // Scalar types
@@ -73,7 +73,7 @@ package ctm_sch_pkg;
   typedef logic signed [TokenWidth-1:0] sch_token_t;
   typedef logic [WireWidth-1:0] sch_wire_t;
   typedef logic [ShapeReserveWidth-1:0] sch_shape_reserve_t;
-  typedef logic [ShapeHeldWidth-1:0] sch_shape_held_t;
+  typedef logic [ShapeReservedWidth-1:0] sch_shape_reserved_t;
   typedef logic [1:0] sch_shape_limit_t;
 
   // ---------------------------------------------------------------------------

@@ -156,7 +156,7 @@ module ctm_sch_shaper
   // The limits are registered so that decoding the rate fields stays off the
   // selection path. They follow a rate change one clock after the count does.
   sch_shape_limit_t [PipeBuckets-1:0] limit_q;
-  logic             [PipeBuckets-1:0] on_q;
+  logic             [PipeBuckets-1:0] limit_on;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,7 +172,7 @@ module ctm_sch_shaper
 
   always_comb begin
     for (int unsigned bucket = 0; bucket < PipeBuckets; bucket++) begin
-      on_q[bucket] = limit_q[bucket] != '0;
+      limit_on[bucket] = limit_q[bucket] != '0;
     end
   end
 
@@ -182,20 +182,20 @@ module ctm_sch_shaper
   // The count plus these is what the bucket would hold if services were
   // charged only at their responses. A class refill asks that count, so a
   // class whose reservations alone make it negative keeps its weight.
-  sch_shape_held_t [PipeClasses-1:0] held_q;
-  logic            [PipeClasses-1:0] spent;
+  sch_shape_reserved_t [PipeClasses-1:0] reserved_q;
+  logic                [PipeClasses-1:0] spent;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
+      reserved_q <= '0;
     end else begin
       for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
         logic res_hit;
         logic rsp_hit;
         res_hit = res_valid_q && res_class_on_q && (res_class_q == sch_class_t'(cls));
         rsp_hit = rsp_valid_q && (rsp_class_q == sch_class_t'(cls));
-        held_q[cls] <= held_q[cls] + (res_hit ? sch_shape_held_t'(res_amount_q) : '0) -
-                       (rsp_hit ? sch_shape_held_t'(rsp_class_reserve_q) : '0);
+        reserved_q[cls] <= reserved_q[cls] + (res_hit ? sch_shape_reserved_t'(res_amount_q) : '0) -
+                       (rsp_hit ? sch_shape_reserved_t'(rsp_class_reserve_q) : '0);
       end
     end
   end
@@ -203,8 +203,8 @@ module ctm_sch_shaper
   always_comb begin
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
       sch_token_t sum;
-      sum        = token_q[cls] + sch_token_t'({held_q[cls], TokenFrac'(0)});
-      spent[cls] = on_q[cls] && sum[TokenWidth-1];
+      sum        = token_q[cls] + sch_token_t'({reserved_q[cls], TokenFrac'(0)});
+      spent[cls] = limit_on[cls] && sum[TokenWidth-1];
     end
   end
 
@@ -214,10 +214,10 @@ module ctm_sch_shaper
   always_comb begin
     for (int unsigned bucket = 0; bucket < PipeBuckets; bucket++) begin
       if (bucket < PipeClasses) begin
-        class_hold_o[bucket]  = on_q[bucket] && token_q[bucket][TokenWidth-1];
+        class_hold_o[bucket]  = limit_on[bucket] && token_q[bucket][TokenWidth-1];
         class_limit_o[bucket] = limit_q[bucket];
       end else begin
-        port_hold_o[bucket-PipeClasses]  = on_q[bucket] && token_q[bucket][TokenWidth-1];
+        port_hold_o[bucket-PipeClasses]  = limit_on[bucket] && token_q[bucket][TokenWidth-1];
         port_limit_o[bucket-PipeClasses] = limit_q[bucket];
       end
     end
@@ -237,20 +237,20 @@ module ctm_sch_shaper
     end
   end
 
-  logic [PipeClasses-1:0] held_short;
+  logic [PipeClasses-1:0] reserved_short;
 
   always_comb begin
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
-      held_short[cls] = rsp_valid_q && (rsp_class_q == sch_class_t'(cls)) &&
-                        (held_q[cls] + ((res_valid_q && res_class_on_q &&
+      reserved_short[cls] = rsp_valid_q && (rsp_class_q == sch_class_t'(cls)) &&
+                        (reserved_q[cls] + ((res_valid_q && res_class_on_q &&
                                          (res_class_q == sch_class_t'(cls))) ?
-                                        sch_shape_held_t'(res_amount_q) : '0) <
-                         sch_shape_held_t'(rsp_class_reserve_q));
+                                        sch_shape_reserved_t'(res_amount_q) : '0) <
+                         sch_shape_reserved_t'(rsp_class_reserve_q));
     end
   end
 
   `CTM_ASSERT(shaper_no_wrap, token_far == '0)
-  `CTM_ASSERT(shaper_held_covers_return, held_short == '0)
+  `CTM_ASSERT(shaper_reserved_covers_return, reserved_short == '0)
   `CTM_ASSERT(shaper_reserve_covers_charge,
               rsp_valid_i |-> (32'(rsp_charge_i) <= 32'(rsp_reserve_i)))
   `CTM_ASSERT_KNOWN(shaper_hold_known, {class_hold_o, port_hold_o})
