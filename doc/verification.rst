@@ -408,7 +408,7 @@ before the shaper change                            rule or the check is wrong i
 A shaper steps by whole services, so at 1 Gb/s a    A service is never split, and a slow
 service above 3,255 wire bytes (a quantum above     shaper's count falls below zero by one
 about 3,100 bytes of 64-byte frames) can move the   reservation (interface specification,
-rate over 10^6 clocks by more than 1%               section 5.4); not measured
+rate over 10^6 clocks by more than 1%               section 5.4). Not measured
 A shaper turned on while services of its class or   Those services reserved nothing, so their
 port are in flight charges them only at the         consumption is charged at the response,
 response                                            and the count may dip once by their bytes
@@ -521,8 +521,8 @@ the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
                                                     +227 ps on every path from a register
 ``ctm_sch``: input ``bl_queue_i`` to ``b1_queue_q``  The input drives 129 loads and the unit
 and the active-flag RAM ``raddr_in``, -580 ps in    run cannot buffer an input port. The same
-the unit run above                                  in the earlier RTL; in the chip it is
-                                                    driven by ``ctm_qm``
+the unit run above                                  holds for the earlier RTL. In the chip the
+                                                    input is driven by ``ctm_qm``
 ``ctm_wr``: ``u_rob.commit_o`` back to itself,      Not traced. It meets timing in PnR
 -2,508 ps (S), -2,517 ps (D)
 ``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)
