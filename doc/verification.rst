@@ -401,10 +401,11 @@ The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit logs one event per clock from a
 clocks lose error log entries                       queue of four; LossDrops counts every drop
-The ``sch`` unit test with ``SEED=11`` fails its    Three queues still finishing the previous
-join check (13 services before a new queue of 11,   round were served after the join, and the
-at most 12 allowed), on this RTL and on the RTL     check counts from the join. Whether the
-before the shaper change                            rule or the check is wrong is open
+The ``sch`` unit test with ``SEED=9`` or           With seed 11, three queues still finishing
+``SEED=11`` fails its join check (14 and 13         the previous round were served after the
+services before a new queue, at most 13 and 12      join, and the check counts from the join.
+allowed), on this RTL and on the RTL before the     Whether the rule or the check is wrong is
+shaper change. Seeds 1 to 8 and 10 pass             open
 A shaper steps by whole services, so at 1 Gb/s a    A service is never split, and a slow
 service above 3,255 wire bytes (a quantum above     shaper's count falls below zero by one
 about 3,100 bytes of 64-byte frames) can move the   reservation (interface specification,
