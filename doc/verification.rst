@@ -524,10 +524,10 @@ the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
 front push to the quantum RAM ``raddr_in``,         that the restructure above removes. Build
 -5,275 ps (D, buffered, ``make synth`` on the       D was not run on the new RTL
 earlier RTL)
-``ctm_ras`` quarantine actions (``rd_ptr_q``)       Not traced. The ready of the dequeue
-through ``op_ready_i`` to the ``ctm_sch``           operation is formed in ``ctm_qm`` and
-operation FIFO pointers, -5,200 ps (D, buffered,    ``ctm_ras`` in the same clock, and the
-``make synth``)                                     FIFO only pops on it
+``ctm_ras`` quarantine actions (``rd_ptr_q``)       Not traced. Inside ``ctm_sch`` the path
+through ``op_ready_i`` to the ``ctm_sch``           is only the FIFO pop on ``op_ready_i``
+operation FIFO pointers, -5,200 ps (D, buffered,
+``make synth``)
 ``ctm_sch``: input ``bl_queue_i`` to ``b1_queue_q``  The input drives 129 loads and the unit
 and the active-flag RAM ``raddr_in``, -580 ps in    run cannot buffer an input port. The same
 the unit run above                                  holds for the earlier RTL. In the chip the
