@@ -390,8 +390,8 @@ selections, and the fast band three, enough for the 0.3875 one-packet services p
 of 64-byte frames at 100 Gb/s with room for services that find their queue empty.
 
 The reservation bounds the overshoot by the window instead of by the pause cap. At 1
-Gb/s with the default quantum one reservation is one service of 25 packets of 64 bytes,
-2,100 wire bytes against the 3,255 bytes of 1% of 10^6 clocks. The largest overshoot of
+Gb/s with the default quantum one reservation is at most 2,688 bytes, a service of 32
+packets of 64 bytes, against the 3,255 bytes of 1% of 10^6 clocks. The largest overshoot of
 each band is below 1% of 10^6 clocks at the lowest rate of the band, except in the slow
 band, where it is a whole service and a service is never split.
 

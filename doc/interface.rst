@@ -577,7 +577,7 @@ interval starts from a full bucket. With one service in flight at a time, as at 
 the difference is at most the wire bytes of one service plus one clock's rate. The 1%
 target over 10^6 clocks (3,255 bytes at 1 Gb/s) therefore holds at 1 Gb/s for services of
 at most 3,255 wire bytes, which includes 8 queues of 64-byte frames with the default
-quantum (25 packets, 2,100 wire bytes per service). A larger quantum at a low rate gives
+quantum (32 packets, 2,688 wire bytes per service). A larger quantum at a low rate gives
 a larger step, because a service is never split.
 
 The rate is added while ``T`` is below the burst, whatever the reservations in flight,
