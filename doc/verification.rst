@@ -498,9 +498,9 @@ services before a new queue, at most 13 and 12      join, and the check counts f
 allowed), on this RTL and on the RTL before the     Whether the rule or the check is wrong is
 shaper change. Seeds 1 to 8 and 10 pass             open
 A shaper steps by whole services, so at 1 Gb/s a    A service is never split, and a slow
-service above 3,255 wire bytes (a quantum above     shaper's count falls below zero by one
-about 3,100 bytes of 64-byte frames) can move the   reservation (interface specification,
-rate over 10^6 clocks by more than 1%               section 5.4). Not measured
+service above 3,255 wire bytes (three 1,500-byte    shaper's count falls below zero by one
+frames under a quantum of 4,500 are 4,560) can      reservation (interface specification,
+move the rate over 10^6 clocks by more than 1%      section 5.4). Not measured
 A shaper turned on while services of its class or   Those services reserved nothing, so their
 port are in flight charges them only at the         consumption is charged at the response,
 response                                            and the count may dip once by their bytes
