@@ -563,8 +563,9 @@ in the following table.
        and a 99 Gb/s port of one-packet services to 64 queues, seeds 1 to 5. Errors over
        10^6 clocks are -0.08 %, 0.00 % and 0.00 %, and the lowest counts -2,686, -2,666
        and -1,951 bytes. With the shapers charged at the response, the same phase gave
-       -0.9 % to +4.0 % at 1 Gb/s and counts down to -21,489. Top-level test ``shaper``
-       (``make perf``): +0.001 %, +0.001 % and +0.003 % at 1, 25 and 99 Gb/s.
+       -0.9 % to +4.0 % at 1 Gb/s and counts down to -21,489. Top-level tests
+       (``make perf``): ``shaper_many_queues`` +0.202 % (+4.6 % before the fix), and
+       ``shaper`` +0.001 %, +0.001 % and +0.003 % at 1, 25 and 99 Gb/s.
    * - SV-5
      - The executor estimate gives a one-packet operation at least two clocks, but
        ``spread_64`` ran 0.72 one-packet operations per clock, at most 1.39 clocks each.
