@@ -141,19 +141,27 @@ place when the packet retires.
 to 2,048 identifiers with SECDED (every node of a channel in build S), an overflow stack
 threaded through the ``next`` fields of free link entries, and a fresh-node watermark, so
 reset needs no list walk. The cache spills to and refills from the on-chip stack in
-every channel at once, one node per clock each. Link memory takes one stack request per
+every channel at once, one node per clock each. A stack write is registered before it
+reaches the RAM, and a pop in the next clock takes the word from that register. Link memory takes one stack request per
 clock for all channels, so it is used only past the on-chip stack. Each clock it offers two nodes in different channels, taken
 from the channels with the most free nodes that are not busy, using the previous clock's
 counts. The free bitmap checks every allocation and free and refuses a double free or an
 out-of-range identifier.
+
+The free count is kept as a running total. The takes of a clock and each channel's list
+changes are registered first and added to the total in the next clock, so a take shows
+in ``free_nodes_o`` in the second clock after it. ``ctm_qm`` returns a packet's node
+reservation two clocks after its last take, and ``ctm_adm`` registers both the same
+number of times, so the credits never count a taken node as free.
 
 Each bitmap word holds the used bits and the audit mark bits of 64 nodes and is stored
 with SECDED. A channel's bank has two lanes, each owning one copy of every word, and the
 stored word is the exclusive OR of the two copies, so two read-modify-writes complete per
 clock. A lane reads its word, decodes both copies in the next stage, and updates the word
 in the stage after, forwarding the writes of the four clocks it could not see. Frees keep
-their lane. The allocation check, then a sweep step (lane 1 only), then queued marks use
-the lanes left over. The audit marks wait in an eight-entry queue per channel, and a
+their lane. The allocation check, then a sweep step (lane 1 only), then queued marks, and
+last a scrub peek use the lanes left over. A peek reads a word without writing it and
+returns its used bits, with the nodes held for allocation shown free. The audit marks wait in an eight-entry queue per channel, and a
 sweep step counts the queued marks of its word as held. The sweep runs one word at a time
 per channel, all channels in parallel, and lists the nodes it returns one per clock
 through the cache, so it needs no pause in allocation. A lost channel keeps its ready
@@ -178,6 +186,21 @@ Port                         Dir  Use
 ``audit_returned_o``         out  Nodes listed by the last sweep, valid with the done pulse
 ``audit_conflict_valid_o``   out  A mark found its node free in the bitmap
 ``audit_conflict_node_o``    out  That node, one report per clock, lowest channel first
+===========================  ===  ==========================================================
+
+The scrubber reads bitmap words through the peek ports in the following table. A peek
+waits while its channel has no idle lane, and answers return in request order four clocks
+after acceptance, because every channel has the same pipeline.
+
+===========================  ===  ==========================================================
+Port                         Dir  Use
+===========================  ===  ==========================================================
+``peek_valid_i``             in   Request for one word, held until accepted
+``peek_node_i``              in   First node of the word (bits 5:0 zero)
+``peek_ready_o``             out  Accepted in this clock
+``peek_rsp_valid_o``         out  Answer of the oldest accepted peek
+``peek_used_o[63:0]``        out  Used bits of the word, one per node. Held nodes read 0,
+                                  and a word with a double-bit error reads all ones
 ===========================  ===  ==========================================================
 
 5. Dequeue and Egress
@@ -843,18 +866,49 @@ the queue is in the charge words, and no release of the queue may follow it.
 10.1 SECDED and scrub
 ---------------------
 
-A single-bit error in a SECDED RAM is corrected on read and logged. The scrubber writes
-the corrected word back through the owner's write port and drops the write if the owner
-wrote that word after the scrub read. A round reads one word every Scrub interval: the
-link entries in node order in idle bank slots, then the head state of both pipes row by
-row in clocks without a dequeue op, then each lane copy of every drain epoch in a clock
-without a tail read on that lane. The head state write-back uses the executor's write
-port in a clock without a write-back, and the epoch write-back uses the drain port in a
-clock without a drain; a write of that queue since the scrub read cancels either. A double-bit error found on a queue's own state (a link entry
-read by a dequeue, flush or walk, the tail state, the drain epoch or the head state) is
-passed from ``ctm_qm`` as a quarantine cause with its queue. Causes of both dequeue pipes
-and the tail RAMs are merged onto one stream with a two-entry queue per source, and a
-cause that finds its queue full is counted as a lost event.
+A single-bit error in a SECDED RAM is corrected on read and logged. A double-bit error
+found on a queue's own state (a link entry read by a dequeue, flush or walk, the tail
+state, the drain epoch or the head state) is passed from ``ctm_qm`` as a quarantine cause
+with its queue. Causes of both dequeue pipes and the tail RAMs are merged onto one stream
+with a two-entry queue per source, and a cause that finds its queue full is counted as a
+lost event.
+
+The scrubber in ``ctm_ras`` (``ctm_ras_scrub``) has one walker per RAM, and the walkers
+run side by side. Each keeps its request up between reads when Scrub is 0 or 1, so a RAM
+takes a scrub read in every clock its port is idle, and otherwise waits Scrub clocks after
+each accepted read. A round ends when every walker has finished its RAM, and a walker that
+finishes early waits for the others. The walkers are listed in the following table.
+
+===========  ===============================  ====================================  ==========================
+Walker       Words of a round                 Read slot                             Write-back slot
+===========  ===============================  ====================================  ==========================
+Link memory  Nodes in use in the free bitmap  Bank idle (no dequeue or stack read)  Maintenance push port, no
+                                                                                    stack write to the bank
+Head state   Every row, one walker per pipe   Lookup idle (no op in that clock)     Executor write port idle
+Tail state   Both read-port copies of every   Tail read lane idle (no enqueue       Each enqueue write port
+and epoch    queue, with the epoch copy of    read on that lane)                    in turn when idle, the
+             the same lane                                                          epoch by the drain port
+===========  ===============================  ====================================  ==========================
+
+The link walker reads free bitmap words through the peek ports of ``ctm_bufm`` up to
+eight words ahead and issues a link read for each node whose used bit is set, lowest
+first, so a free word costs about one clock. A node held for allocation reads free. The
+hold lasts until four clocks after the take, and a peek answer reaches the link walker
+three clocks after the bitmap read, so a node is read no sooner than seven clocks after
+its take. The enqueue writes the first link entry of a node within that time (at most
+five clocks in the queue manager bench, which checks the bound), so the scrubber does not
+decode an entry that was never written. No RTL enforces the bound.
+
+The link, head and tail scrub paths each keep up to four reads in flight or waiting for
+write-back. Each read carries a dirty bit, set when the owner writes the same word in the
+clock of the read or later, because the read cannot have seen that write. A read with a
+single-bit error that is not dirty queues a write-back of the corrected word, and a
+queued write-back is dropped when the owner writes the word before it is issued. A tail
+word is written back through both enqueue write ports, one per clock, so that the data
+copies of both ports and both live-value tags of ``ctm_ram_2r2w_lvt`` are replaced. The
+scrub read of a tail lane passes the same decoders as an enqueue read, so its errors are
+logged, and its double-bit errors quarantine the queue, on the same event sources. The
+head state scrub is part of the dequeue lookup, and its owner is the executor.
 
 10.2 Quarantine
 ---------------
@@ -1002,9 +1056,10 @@ capacitance and high-fanout nets carry only the buffers that the mapper inserts.
 
 An array of more than 4,096 bits in ``ctm_ram_1r1w`` or ``ctm_ram_1rw`` is tiled from
 platform macros when ``CTM_RAM_MACROS`` is defined. Without it, as in simulation, lint
-and ``make elab``, the wrappers infer the array. The wrapper takes the macro of least
-total area from its own table, places depth in rows and width in columns, enables one
-row per access and ties unused data bits to zero. A register holds the row of the last
+and ``make elab``, the wrappers infer the array. The macro tables and the choice of the
+macro of least total area are kept in ``ctm_ram_macro_pkg``, one table per wrapper, and
+both wrappers tile through ``ctm_ram_tiles``. It places depth in rows and width in
+columns, enables one row per access and ties unused data bits to zero. A register holds the row of the last
 read and selects the output, so the read data holds between reads as in the inferred
 array. The macros are the following:
 
@@ -1116,10 +1171,63 @@ alone and assumes one standard load on each output, so it buffers neither the 5 
 inputs, which a tiled RAM of 32 rows puts on one net 32 times or more, nor a net that
 fans out inside the next unit. Those nets reach slews of several nanoseconds, which
 layout buffering is expected to remove, and no layout has run yet. Of the paths traced,
-one fails on logic depth alone, from the link bank counts of ``ctm_qm`` to the free node
+one failed on logic depth alone, from the link bank counts of ``ctm_qm`` to the free node
 total of ``ctm_bufm``. The known issues of the verification plan list the worst path of
 every unit, with its cause where it was traced.
-=======
+
+13.3 Timing Changes
+-------------------
+
+The paths changed in the RTL since the figures above are given in the following table.
+They have not been re-timed by ``make synth``. Each was checked by a unit run instead,
+which synthesizes the named modules with the flow settings of ``syn/``, buffers the
+netlist with ``repair_design -buffer_gain 4.0`` and times it with the same constraints.
+A figure is the worst setup slack of the whole unit run at the slow corner, with the
+number of failing endpoints where there are any.
+
+=================================  ==================================  ====================  =============  =========
+Path                               Change                              Unit run              Before         After
+=================================  ==================================  ====================  =============  =========
+Link bank count to the bank write  Room for three pushes is a          ``ctm_qm_enq`` and    -70 ps (1,844  107 ps
+queue (``ctm_qm_link_bank``)       register per bank, so the enqueue   ``ctm_qm_link``,      endpoints)
+                                   ready starts at a flop              build S
+Same, build D                      Same                                The same, build D     not run        162 ps
+Link bank count to the free node   Take count and channel list         Free total stage,     none           1,393 ps
+total (``ctm_bufm``)               changes are registered and added    build D widths
+                                   a clock later
+Free input to the on-chip stack    Stack writes are registered, and a  ``ctm_bufm_chan``,    102 ps         209 ps
+macros (``ctm_bufm_local``)        pop in the next clock takes the     build D
+                                   word from the write register
+=================================  ==================================  ====================  =============  =========
+
+The before figures are from ``02fe63e`` (``2fb3bf5`` for the stack) and the after figures
+from ``2fb3bf5`` (``035bf37`` for the stack and the build D link). Before the change the
+adding stage of the free count had no registered inputs and no figure of its own. The
+later free count is matched by the node reservation returns (section 4), and the loss
+count of a channel no longer depends on the take. In the ``ctm_bufm_chan`` run the
+allocation pop arrives 1,653 ps into the clock, as in the failing full-design path, and
+every other input a fifth of the period in.
+
+Plain ``repair_design``, as ``syn/repair.tcl`` runs it, inserted no buffers in these unit
+runs and left nets of up to 516 macro pins unbuffered. Timed that way, the build D link
+run fails by up to 11.8 ns and the channel run by 439 ps, on such nets alone. The
+``make synth`` run of build D on ``02fe63e`` shows the same. Its repair resized 3,997
+cells and inserted no buffer, and its figure after buffering (-12,097 ps) comes mostly
+from macro address and data nets of ``ctm_qm`` and ``ctm_adm``.
+
+Unit runs of the build D units that were not changed are given in the following table,
+with the same buffering, on ``035bf37``.
+
+=================  ===================  ====================================================
+Unit run           Worst slack          Note
+=================  ===================  ====================================================
+``ctm_adm``        182 ps               -7,996 ps with plain ``repair_design``
+``ctm_ing``        188 ps               -130 ps with plain ``repair_design``
+``ctm_qm_tail``    1,007 ps             From registers. The paths from the queue number
+                                        inputs fail, because the input nets of up to 771
+                                        macro pins are not buffered in the unit run
+=================  ===================  ====================================================
+
 14. Registers and Counters
 ==========================
 

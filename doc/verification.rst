@@ -51,14 +51,22 @@ adm           Thresholds, node credits and reserve, two requests per clock, rele
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
-              and conflicts under traffic, a mark flood, bitmap SECDED, rates over 20,000
-              clocks
+              and conflicts under traffic, conflicts in four channels at once, a mark
+              flood, bitmap SECDED, rates over 20,000 clocks, scrub peeks of bitmap words
+              against the owned nodes under traffic and during an audit
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
-              write plans against a placement model, linked-count broadcast
+              write plans against a placement model, linked-count broadcast, link scrub
+              at one read per clock, tail state scrub of an idle queue (every copy and
+              both tags corrected, a second pass finds nothing), a double-bit tail flip
+              reported and kept, scrub under traffic with flips and write-backs raced by
+              the owner (no write-back follows an owner write), take to first link write
+              within six clocks
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
-              release records, head re-read, chain faults
+              release records, head re-read, chain faults, a single-bit error on every link
+              response beside flipped head words, head state scrub with flips under
+              traffic and a scrub read in every clock without an op
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
@@ -69,8 +77,10 @@ rd            One burst per record over consecutive buffers, ID use, reorder int
               order, beats per clock, error marking by beat, unknown IDs, a busy channel
               and a channel whose memory takes no AR, a late error in a long burst while
               the reorder buffer wraps, SECDED on the reorder data
-egr           Framing, header strip and check, error EOP causes, poison table, releases,
-              free back-pressure
+egr           Framing, header strip and check, error EOP causes, poison table, two poisons
+              against the full table in consecutive clocks, releases, free back-pressure
+egr_events    Header errors beside a poison that meets the full table in every clock, with
+              the event stream checked to end when both stop
 sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a
               waiting event
 csr           Register reset values and access, an access in the first clock after reset,
@@ -91,6 +101,11 @@ evt_queue     The common event queue at five sizes (1 to 11 pushes, 2 to 8 entri
               every push into a queue one to N entries short of full, and floods. Head,
               valid and the lost count per clock must match, and pushed events must equal
               popped plus lost
+ras           Quarantine, flush, release, audit and port flush sequencing, error log
+              against a model of unit order and overflow with random pops, LostEvents and
+              EccCorr counts, scrub walkers (every word of a round exactly once, only
+              nodes in use, no dead clock with Scrub 0, spacing with Scrub 3, a free
+              bitmap word walked in about a clock)
 ============  ==============================================================================
 
 The ``adm`` testbench decides every request with a model of the interface
@@ -133,7 +148,7 @@ spread_64                   S               64-byte frames at 100 Gb/s per port,
 audit_traffic               S               Periodic audits from the start of traffic to 256 queues
                                             per port; every packet unchanged, the last sweep returns
                                             nothing, every node free at the end
-stack_rebuild               S               Two flipped bits in a channel's on-chip free stack; the
+stack_rebuild               S, D            Two flipped bits in a channel's on-chip free stack; the
                                             channel loses its lists (StackLost, code 10), and an
                                             audit under traffic rebuilds them (Rebuilds, free count)
 backpressure                S               Egress stalls, port credits and memory stalls
@@ -221,7 +236,9 @@ ecc1_<ram>                  S, D            One bit flipped in every row of one 
                                             ``bitmap``, ``stack``, ``sched``, ``adm``, ``stage``, and
                                             ``bank`` in build S), or in one row of every N with
                                             ``+ecc_stride=N``. No packet changes, EccCorr rises,
-                                            EccUncorr stays 0 and no queue is quarantined
+                                            EccUncorr stays 0 and no queue is quarantined. In
+                                            ``ecc1_tail`` the scrubber then corrects every copy of
+                                            the tail state of a queue that takes no packet
 link_double                 S, D            Two bits flipped in a link word in the middle of a paused
                                             queue's chain. The queue is quarantined with cause code 2
                                             and flushed, its packets before the break leave in order,
@@ -250,8 +267,12 @@ counters                    S               Both pipes end 257-byte packets to o
                                             through TabCtrl equal the packets sent and seen leaving
 scrub_race                  S, D            Back-to-back scrubbing while every link word holds a
                                             single-bit error under traffic (DR-9). No packet changes,
-                                            no queue is quarantined, and in build S a quiet scrub
-                                            round finds no single-bit error left to correct
+                                            no queue is quarantined, no double-bit error is logged,
+                                            and in build S a quiet scrub round finds no single-bit
+                                            error left to correct
+scrub_round                 S, D            Length of three scrub rounds with the block idle and
+                                            Scrub 0, each within two reads per queue plus one clock
+                                            per bitmap word and 4,000 clocks
 dwrr_correction_left        S               Queue A holds seven 1-byte packets and a 2,032-byte packet
                                             that starts in their node, with a 1,032-byte quantum,
                                             beside queue B of the same class (1,500 bytes, quantum
@@ -427,26 +448,70 @@ without either is listed in ``dv/mutants/known.txt`` and in the known issues bel
 ===========
 
 ``make coverage`` builds the unit testbenches and the build S top level with Verilator
-line and user coverage, runs the unit tests and the top-level tests of
-``dv/coverage/top.list`` on seed 1, merges the data and writes an annotated copy of every
-source. Lines are the source lines of procedural code. Branches are the arms of every
-if, case and conditional operator. A cover point is one ``CTM_COVER`` property, hit when
-any instance of it is hit, or one corner counter that a unit testbench prints. The target
-is 90 % of lines and of branches, with every cover point hit. Each exclusion in
-``dv/coverage/exclusions.txt`` carries its reason.
+line and user coverage, runs the unit tests of ``dv/tests.list`` and the top-level tests
+of ``dv/coverage/top.list`` on seed 1, merges the data and writes an annotated copy of
+every source. Unit tests listed xfail are left out. Lines are the source lines of
+procedural code. Branches are the arms of every if, case and conditional operator. A
+cover point is one ``CTM_COVER`` property, hit when any instance of it is hit, or one
+corner counter that a unit testbench prints. The target is 90 % of lines and of
+branches, with every cover point hit. Each exclusion in ``dv/coverage/exclusions.txt``
+carries its reason.
 
-The figures measured on build S by ``make coverage`` are given in the following table.
+The run fails when a build or a test fails, when a unit, the build S top-level scope
+(``tb_top.dut``) or a corner counter named in ``dv/coverage/required.txt`` has no data,
+when a ``CTM_COVER`` property found in ``rtl/`` is missing from the merged data, and when
+a missed cover point is not listed in ``dv/coverage/known.txt``. The listed misses are
+the cover point rows of section 8. ``TOP_WRAP`` gives a command prefix for the top-level
+build and runs, and ``RESUME=1`` keeps the data of tests that passed on the current
+build.
 
-============  ========================  ===========
-Measure       Covered                   Target
-============  ========================  ===========
-Lines         97.7 %                    90 %
-Branches      97.5 %                    90 %
-Cover points  53 of 56                  56 of 56
-============  ========================  ===========
+The figures measured by ``make coverage`` on commit ``f2f120d``, whose RTL is that of
+``main`` at ``08b3e86``, are given by unit in the following table. Every unit and the
+total meet the 90 % target. The 14 corner counters of the ``ingwr`` and ``sch``
+testbenches are all hit, so 89 of the 93 cover points are hit. The four misses are listed
+in section 8.
 
-Continuous assignments are not measured by Verilator's line coverage, and the build D
-channel path is not measured.
+==============================  ======================  ======================  ============
+Unit                            Lines                   Branches                Cover points
+==============================  ======================  ======================  ============
+adm                             440 of 440, 100.0 %     95 of 96, 99.0 %        8 of 8
+bufm                            341 of 341, 100.0 %     180 of 182, 98.9 %      6 of 6
+cnt                             62 of 62, 100.0 %       44 of 44, 100.0 %       4 of 4
+common                          106 of 106, 100.0 %     59 of 60, 98.3 %        2 of 2
+core                            2 of 2, 100.0 %         6 of 6, 100.0 %         -
+csr                             200 of 200, 100.0 %     143 of 143, 100.0 %     -
+egr                             129 of 133, 97.0 %      70 of 70, 100.0 %       3 of 3
+ing                             68 of 68, 100.0 %       52 of 52, 100.0 %       7 of 7
+qm                              908 of 945, 96.1 %      462 of 488, 94.7 %      21 of 24
+ras                             210 of 214, 98.1 %      220 of 231, 95.2 %      6 of 6
+rd                              113 of 113, 100.0 %     87 of 87, 100.0 %       6 of 6
+sch                             296 of 296, 100.0 %     214 of 215, 99.5 %      2 of 3
+sram                            26 of 26, 100.0 %       36 of 36, 100.0 %       1 of 1
+wr                              83 of 83, 100.0 %       74 of 74, 100.0 %       9 of 9
+Total                           2,984 of 3,029, 98.5 %  1,742 of 1,784, 97.6 %  75 of 79
+==============================  ======================  ======================  ============
+
+The files of this release's lossless admission, counters, event queue, containment,
+read reorder, pause cap and shaper features are given in the following table.
+
+==============================  ======================  ======================  ============
+File                            Lines                   Branches                Cover points
+==============================  ======================  ======================  ============
+``ctm_adm_group.sv``            36 of 36, 100.0 %       12 of 12, 100.0 %       2 of 2
+``ctm_adm_release.sv``          50 of 50, 100.0 %       12 of 12, 100.0 %       -
+``ctm_cnt.sv``                  3 of 3, 100.0 %         16 of 16, 100.0 %       -
+``ctm_cnt_lane.sv``             59 of 59, 100.0 %       28 of 28, 100.0 %       4 of 4
+``ctm_evt_queue.sv``            16 of 16, 100.0 %       6 of 6, 100.0 %         2 of 2
+``ctm_ras.sv``                  56 of 56, 100.0 %       56 of 61, 91.8 %        1 of 1
+``ctm_ras_audit.sv``            57 of 59, 96.6 %        63 of 66, 95.5 %        2 of 2
+``ctm_ras_quar.sv``             97 of 99, 98.0 %        101 of 104, 97.1 %      3 of 3
+``ctm_rd_rob.sv``               45 of 45, 100.0 %       32 of 32, 100.0 %       2 of 2
+``ctm_sch_cap.sv``              32 of 32, 100.0 %       20 of 20, 100.0 %       1 of 1
+``ctm_sch_shaper.sv``           22 of 22, 100.0 %       14 of 14, 100.0 %       -
+==============================  ======================  ======================  ============
+
+Continuous assignments are not measured by Verilator's line coverage, so ``rtl/top`` has
+no row, and the build D channel path is not measured.
 
 8. Known Issues
 ===============
@@ -537,17 +602,17 @@ bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-The tail state RAM is not scrubbed, and the         A single-bit error is corrected on read
-scrubber walks every node, free or not              and rewritten by the next enqueue only;
-                                                    the free bitmap has no read port for
-                                                    the scrubber
-A scrub round with Scrub 0 takes about 135,000      Each RAM has one scrub read in flight
-clocks in build S                                   and its write-back, and the pacing drops
-                                                    the request for a clock between reads
-A scrub read of a node in the few clocks between    The scrubber passes over nodes above
-its first allocation and its first link write can   the highest index taken per channel,
-log a false error event                             not over a node just taken; not seen
-                                                    in a run
+The scrubber reads only link entries that were      Nothing in the RTL enforces the bound.
+written because the enqueue writes a taken node's   Unit test ``qm_enq`` measures at most
+first entry within six clocks of the take           five clocks and fails above six
+A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
+error shows every node used, so the scrubber can    are logged only (interface
+log double-bit errors for entries never written     specification, section 9.2)
+The ``bufm`` testbench fails with seeds 4 and 6     Not traced. Seed 1 runs in CI, and the
+(a conflict reported on an audit with a conflict)   same seeds fail without the scrub peeks
+``make synth`` has not run with the restructured    Not rerun. The last build S run, on the
+error log and scrubber of ``ctm_ras``               tree before them, stopped when ABC failed
+                                                    (status B) on ``ctm_ras``
 In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
@@ -557,9 +622,8 @@ every later operation on that word until reset      nodes leak as they are freed
                                                     check that meets it loses its node
 A mark that finds its channel's 8-entry queue full  A lost mark stops that channel's sweep
 is dropped, and so is a second conflict of a        from returning used nodes until the next
-channel while one waits                             audit (unit test ``bufm``, mark flood).
-                                                    No test drops a conflict (cover point
-                                                    ``bufm_conflict_dropped``)
+channel while one waits                             audit (unit test ``bufm``, mark flood and
+                                                    conflict burst)
 ``backlog_events_32`` (``make test``, listed        The op queue holds 16 operations and the
 xfail) sees at most 19 operations in flight on      executor a few more, so the 32 that the
 egress pipe 0 and at most 5 queues with a packet    dequeue tracks were not seen in flight.
@@ -599,27 +663,52 @@ queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No layout run (``make pnr``)                        Not built
+``make synth`` on ``02fe63e`` stopped in build S,   Not traced. The ABC process ended with a
+mapping ``ctm_ras`` (ABC status B)                  segmentation fault after 57 minutes. The
+                                                    run on ``9eb79c3`` mapped the same unit
 Setup fails at the slow corner before layout        Synthesis leaves nets to macro pins and
 (``make synth``): worst slack -26,350 ps in build   nets that cross a kept unit boundary
 D, -22,181 ps in S and -1,466 ps in PnR, with       unbuffered, and most failing endpoints are
 366,251, 190,313 and 24,644 failing endpoints       macro inputs. The rows below give the
                                                     worst path of each unit
+The timing after ``repair_design`` in               ``syn/repair.tcl`` runs plain
+``make synth`` leaves macro nets unbuffered: build  ``repair_design``, which resized 3,997
+D on ``02fe63e`` gives -26,348 ps before and        cells and inserted no buffer. The unit
+-12,097 ps after it, with 278,934 failing           runs of architecture section 13.3 buffer
+endpoints                                           with ``-buffer_gain 4.0``
 ``ctm_qm`` tail state: ``u_tail.u_state`` write     Not traced. The write code of
 stage (``wr_err_addr_o`` register) to the data      ``ctm_ram_2r2w_lvt`` feeds four banks of
 macros' ``wdata_in``, -22,181 ps (S)                two 32-row copies each
-``ctm_qm`` tail state:                              Not traced. The register selects the write
-``u_tail.u_state.init_busy_q`` to the data macros'  index and code of every bank, copy and row
-``waddr_in``, -26,350 ps (D)                        of ``ctm_ram_2r2w_lvt``
-``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    Not traced. The request selects among
-link request stage ``s1_entry_q``, -22,340 ps (D)   reads of the 256-row link RAMs of build D
+``ctm_qm`` tail state:                              The register selects the write index and
+``u_tail.u_state.init_busy_q`` to the data macros'  code of every bank, copy and row of
+``waddr_in``, -26,350 ps (D), and -12,097 ps after  ``ctm_ram_2r2w_lvt``. That repair inserted
+``repair_design`` in ``make synth`` on ``02fe63e``  no buffers. A unit run of ``ctm_qm_tail``
+                                                    in build D with gain buffering meets
+                                                    timing from every register, with 1,007 ps
+                                                    (architecture section 13.3)
+``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    The request selects among reads of the
+link request stage ``s1_entry_q``, -22,340 ps (D).  256-row link RAMs of build D, whose
+After ``repair_design`` in ``make synth`` on        address nets reach 516 macro pins and were
+``02fe63e``, ``u_ras.scrub_req_node_o`` to the      not buffered. A unit run of ``ctm_qm_enq``
+same stage, -11,765 ps, with 154,218 failing        with ``ctm_qm_link`` in build D with gain
+endpoints in the link                               buffering has 162 ps (architecture section
+                                                    13.3)
 ``ctm_qm`` dequeue: ``u_sch`` operation FIFO read   Not traced. The path crosses from
 pointer to ``u_lookup.f1_commit_inc_q``, -19,331    ``ctm_sch`` and passes the 32-row count
 ps (S)                                              RAMs
-``ctm_qm`` link: bank count ``count_q`` to the      A net of 113 loads with an 825 ps slew
-bank write queue ``queue_q``, -113 ps (PnR)
-``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   Not traced. The queue number addresses
-the reader copies' ``raddr_in``, -12,132 ps (S),    32-row tiled RAMs
--12,132 ps (D)
+``ctm_qm`` link: bank count ``count_q`` to the      A net of 113 loads with an 825 ps slew.
+bank write queue ``queue_q``, -113 ps (PnR).        The enqueue ready now starts at a room
+Fixed in the RTL, not re-timed by ``make synth``    flag registered in each bank. A unit run
+                                                    of ``ctm_qm_enq`` with ``ctm_qm_link``
+                                                    (build S, architecture section 13.3)
+                                                    has a worst slack of 107 ps on
+                                                    ``2fb3bf5``, against -70 ps on
+                                                    ``02fe63e``
+``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   The queue number addresses 32-row tiled
+the reader copies' ``raddr_in``, -12,132 ps (S),    RAMs, and that repair inserted no buffers.
+-12,132 ps (D). After ``repair_design`` in          A unit run of ``ctm_adm`` in build D with
+``make synth`` on ``02fe63e`` (D), the sweep's      gain buffering has 182 ps (architecture
+busy flag to the owner RAM ``waddr_in``, -7,996 ps  section 13.3)
 ``ctm_sch``: ``b_push_class`` to the quantum RAM    Measured before the front-push mask and
 ``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  the list write enable were registered.
 -5,471 ps (D), -654 ps (PnR)                        ``make synth`` has not been run since. The
@@ -644,10 +733,24 @@ the unit run above                                  holds for the earlier RTL. I
 -2,508 ps (S), -2,517 ps (D)
 ``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)
 (``stg_rd_line_o``) to ``rd_hit_data_q``, -785 ps   across the unit boundary, and the logic
-(S), -799 ps (D), -758 ps (PnR)                     after it takes 0.43 ns
+(S), -799 ps (D), -758 ps (PnR). In build D on      after it takes 0.43 ns. A unit run of
+``02fe63e`` it meets timing after                   ``ctm_ing`` in build D with gain buffering
+``repair_design``, and the worst path of the unit   has 188 ps
+is -111 ps, into the staging macros' ``waddr_in``
 ``ctm_bufm``: ``u_qm.u_link`` bank count to         Logic depth: link acceptance, enqueue, the
 ``free_nodes_o``, -225 ps (S), -253 ps (PnR), -326  channel counts and the free total adder in
-ps (D)                                              one clock, about 60 cells with no slow net
+ps (D). Fixed in the RTL, not re-timed by           one clock, about 60 cells with no slow net.
+``make synth``                                      The take count and the channel changes
+                                                    are now registered and added a clock
+                                                    later. The adding stage alone has
+                                                    1,393 ps of slack at build D widths
+                                                    (unit run on ``2fb3bf5``, architecture
+                                                    section 13.3)
+``ctm_bufm``: one channel's on-chip stack count     Logic depth: the stack requests of 16
+(``u_local.count_o``) to another channel's          channels pass a round-robin chain of 16
+``cache_count_q``, -123 ps (D) after                steps, and the granted channel updates its
+``repair_design`` in ``make synth`` on ``02fe63e``  cache count in the same clock. Not changed
+                                                    and not re-timed with gain buffering
 ``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
 bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
 (PnR)                                               encoding fit
@@ -663,15 +766,33 @@ Surviving mutants M09 and M24                       Equivalent by reading. The m
                                                     output for M24, which the loading stage
                                                     overwrites. M23, M36 and M42 are proved
                                                     equivalent by that script
-The coverage figures of section 7 were measured     ``make coverage`` is run by hand and was
-before the lossless, shaper, containment, counter   not run on this release's RTL; the cover
-and read path changes of this release               points added with those features are not
-                                                    counted
+Cover point ``deq_err_lost`` is never hit           No test raises dequeue error events of one
+(``make coverage``)                                 pipe faster than its four-entry queue
+                                                    drains. The ``qm_deq`` flood, with a
+                                                    single-bit error on every link response,
+                                                    loses none
+Cover point ``qm_err_lost`` is never hit            No test raises more queue manager error
+(``make coverage``)                                 events than its 16-entry queue holds
+                                                    ahead of the one-per-clock drain. It needs
+                                                    errors from many link banks at once
+Cover point ``cause_merge_lost`` is never hit       No test raises more than two quarantine
+(``make coverage``)                                 causes of one source before the
+                                                    containment unit takes them
+Cover point ``err_lost`` of ``ctm_sch_err`` is      No test raises more scheduler error events
+never hit (``make coverage``)                       of one pipe than its four-entry queue holds
+                                                    ahead of the one-per-clock drain
+``shaper`` with ``+short`` fails: class 1 of port   Not traced. The same class passes over
+0 passes 33,280 wire bytes in 10^5 clocks against   the full 10^6 clocks in ``make coverage``
+32,552 within 1 % (2.2 % over, seed 1, coverage
+build of ``make coverage`` run by hand)
+Two files are below 90 % (``make coverage``):       The tests' packet lengths never look up 13
+``ctm_qm_charge_table`` with 80.3 % of lines and    of the 64 cell counts of the reciprocal
+79.7 % of branches, and ``ctm_qm_deq_exec`` with    table. The missed executor arms include
+85.7 % of branches                                  the count-range faults of a bad layout or
+                                                    context, which need a corrupted head state
 No node checker runs at every clock through         Node frees are not seen at the ports; the
 quarantine, flush and audit                         containment tests check FreeNodes exactly
                                                     after each audit instead
-The free-stack loss and rebuild is tested at the    ``stack_rebuild`` is written for build S
-top level in build S only                           only
 The enqueue FIFO fills to exactly its 32 entries    ``EnqReadyRoom`` is not derived from the
 when both pipes end an admitted packet in every     admission latency (AP-1), so one more
 clock while the enqueue takes none                  stage would overflow it. Assertion
@@ -679,10 +800,9 @@ clock while the enqueue takes none                  stage would overflow it. Ass
 Lint, test and elab took about 13 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 96 top-level and unit tests dominate;
 ten (the whole run with mutants, 19 minutes)        they run side by side on every core
-The multi-push event queues of several units, the   One common module or function should
-free-node manager's mark queue, and the macro       serve each; they are not merged in this
-choice of the two RAM wrappers are written more     release
-than once
+The multi-push event queues of several units and    One common module or function should
+the free-node manager's mark queue are written      serve each; they are not merged in this
+more than once                                      release
 ``make format`` flags 78 of 89 RTL files            Verible cannot align parameters, typedefs
                                                     and declarations of several names in a
                                                     module body, and it pads packed

@@ -125,6 +125,27 @@
   end
 
 `undef CTM_TB_FLIP_ROWS
+
+  // Every copy of the tail state of one queue that no scenario sends to, so
+  // that only the scrubber can correct it
+  localparam int unsigned IdleTailQueue = NumQueues / 4 + 5 * NumQueues / 32 + 300;
+  localparam int unsigned TailBanks     = 4;
+
+  logic [3:0] idle_tail_single;
+  logic [3:0] idle_tail_double;
+
+  for (genvar w = 0; w < 2; w++) begin : g_idle_tail
+    for (genvar r = 0; r < 2; r++) begin : g_rport
+      ctm_secded_dec #(
+        .DataWidth (ctm_qm_enq_pkg::TailWidth + 1)
+      ) u_dec (
+        .code_i       (dut.u_core.u_qm.u_tail.u_state.g_bank[IdleTailQueue % TailBanks].g_wport[w].g_rport[r].u_data.mem_q[IdleTailQueue / TailBanks]),
+        .data_o       (),
+        .err_single_o (idle_tail_single[2 * w + r]),
+        .err_double_o (idle_tail_double[2 * w + r])
+      );
+    end
+  end
 `endif
 
   task automatic flip_rows(string kind);
@@ -328,6 +349,28 @@
     pfc_pause = '0;
     model.set_pause('0);
     drain();
+
+`ifndef TOP_LOOP
+    // The idle queue's tail word is corrected by the scrubber alone
+    if (kind == "tail") begin
+      longint start;
+      if (idle_tail_single != 4'hF)
+        model.fail($sformatf("idle queue tail copies flagged %b after the flips", idle_tail_single));
+      apb_write(RegScrub, 32'h0);
+      apb_write(RegCtrl, 32'h1);
+      start = cycle;
+      while (idle_tail_single != '0 && cycle - start < 200000) wait_clocks(64);
+      apb_write(RegCtrl, 32'h0);
+      // Reads in flight when the scrubber stops still log their events
+      wait_clocks(64);
+      $display("[%0d] idle queue 0x%04h tail copies %s after %0d clocks of scrub", cycle,
+               IdleTailQueue, (idle_tail_single == '0) ? "corrected" : "still flagged",
+               cycle - start);
+      if (idle_tail_single != '0 || idle_tail_double != '0)
+        model.fail($sformatf("idle queue tail copies flagged %b, %b double, after the scrub",
+                             idle_tail_single, idle_tail_double));
+    end
+`endif
 
     apb_read(RegEccCorrected, corrected);
     apb_read(RegEccUncorr, uncorrected);
@@ -648,12 +691,48 @@
     if (again != corrected)
       model.fail($sformatf("EccCorr rose from %0d to %0d in a quiet scrub round", corrected, again));
 `endif
-    // Link entries of nodes never allocated since reset hold no valid code, so
-    // the scrubber may log double errors for them, but it never quarantines
+    // The scrubber reads only nodes in use, so no double error is logged
     apb_write(RegCtrl, 32'h0);
-    apb_read(RegEccUncorr, data);
-    $display("[%0d] EccUncorr %0d", cycle, data);
+    apb_read(RegEccUncorr, again);
+    $display("[%0d] EccUncorr %0d", cycle, again);
+    if (again != 0) model.fail($sformatf("EccUncorr reads %0d after scrubbing", again));
     apb_read(RegQuarStatus, data);
     if (data[2:0] != 0) model.fail($sformatf("QuarStatus reads 0x%08h after scrubbing", data));
-    ras_log_check('{ErrEccSingle}, '{ErrEccDouble});
+    ras_log_check('{ErrEccSingle}, '{});
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Scrub round length with the block idle and Scrub 0
+  // ---------------------------------------------------------------------------
+  // Every RAM is read in every clock, so the round is as long as the longest
+  // walk: both lane copies of the tail state and epoch of every queue.
+  task automatic run_scrub_round();
+    logic [31:0] passes;
+    logic [31:0] data;
+    longint      start;
+    longint      limit;
+    longint      marks[3];
+    limit    = 2 * NumQueues + TotalNodes / 64 + 4000;
+    watchdog = cycle + 8 * limit;
+    apb_write(RegScrub, 32'h0);
+    apb_write(RegCtrl, 32'h1);
+    apb_read(RegScrubPasses, passes);
+    for (int round = 0; round < 3; round++) begin
+      start = cycle;
+      do begin
+        wait_clocks(16);
+        apb_read(RegScrubPasses, data);
+      end while (data == passes && cycle - start < 4 * limit);
+      passes      = data;
+      marks[round] = cycle;
+    end
+    apb_write(RegCtrl, 32'h0);
+    $display("[%0d] scrub round of %0d and %0d clocks with Scrub 0, %0d queues, %0d nodes", cycle,
+             marks[1] - marks[0], marks[2] - marks[1], NumQueues, TotalNodes);
+    for (int round = 1; round < 3; round++)
+      if (marks[round] - marks[round - 1] > limit)
+        model.fail($sformatf("scrub round of %0d clocks, more than %0d", marks[round] - marks[round - 1],
+                             limit));
+    ras_log_check('{}, '{});
+  endtask
+

@@ -91,6 +91,11 @@ module ctm_bufm_formal
     .audit_conflict_node_o  (),
     .stack_lost_o           (),
     .stack_rebuilds_o       (),
+    .peek_valid_i           (1'b0),
+    .peek_node_i            ('0),
+    .peek_ready_o           (),
+    .peek_rsp_valid_o       (),
+    .peek_used_o            (),
     .init_done_o     (init_done),
     .err_valid_o     (err_valid),
     .err_o           (err)
@@ -205,6 +210,17 @@ module ctm_bufm_formal
       chan_inflight_ok[chan] = (checks == chan_inflight[chan]);
       chan_listed_ok[chan]   = chan_lost[chan] || (chan_free_count[chan] == listed);
       listed_total         = listed_total + node_count_t'(chan_free_count[chan]);
+    end
+  end
+
+  // The free count shows the channel counts of the clock before
+  node_count_t listed_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_total_q <= node_count_t'(NumNodes);
+    end else begin
+      listed_total_q <= listed_total;
     end
   end
 
@@ -397,7 +413,7 @@ module ctm_bufm_formal
     !rst_ni || (&chan_listed_ok));
 
   bufm_free_total : assert property (@(posedge clk_i)
-    !rst_ni || (free_nodes == listed_total));
+    !rst_ni || (free_nodes == listed_total_q));
 
   bufm_slots_differ : assert property (@(posedge clk_i)
     !rst_ni || !(&alloc_valid) || (alloc_node[0] != alloc_node[1]));

@@ -59,6 +59,13 @@ module ctm_bufm
   output logic      [NumChannels-1:0]  stack_lost_o,
   output logic      [RebuildWidth-1:0] stack_rebuilds_o,
 
+  // Scrub reads of the free bitmap, one word of 64 nodes
+  input  logic                         peek_valid_i,
+  input  node_t                        peek_node_i,
+  output logic                         peek_ready_o,
+  output logic                         peek_rsp_valid_o,
+  output word_t                        peek_used_o,
+
   output logic                         init_done_o,
   output logic                         err_valid_o,
   output err_evt_t                     err_o,
@@ -154,6 +161,10 @@ module ctm_bufm
     mark_node_q <= audit_mark_node_i;
   end
 
+  logic        [NumChannels-1:0] chan_peek_ready;
+  logic        [NumChannels-1:0] chan_peek_rsp_valid;
+  word_t       [NumChannels-1:0] chan_peek_used;
+
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
     logic        [NumPipes-1:0]   free_valid;
     node_index_t [NumPipes-1:0]   free_index;
@@ -244,9 +255,46 @@ module ctm_bufm
       .ecc_valid_o        (chan_ecc_valid[chan]),
       .ecc_code_o         (chan_ecc_code[chan]),
       .ecc_index_o        (chan_ecc_index[chan]),
-      .free_count_o       (chan_free_count[chan])
+      .free_count_o       (chan_free_count[chan]),
+      .peek_valid_i       (peek_valid_i && (node_chan(peek_node_i) == chan_t'(chan))),
+      .peek_addr_i        (node_index(peek_node_i)[NodeIndexWidth-1 -: WordAddrWidth]),
+      .peek_ready_o       (chan_peek_ready[chan]),
+      .peek_rsp_valid_o   (chan_peek_rsp_valid[chan]),
+      .peek_used_o        (chan_peek_used[chan])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Bitmap peeks, one word back per request in request order
+  // ---------------------------------------------------------------------------
+  logic  peek_rsp_valid_q;
+  word_t peek_used_q;
+  word_t peek_used;
+
+  always_comb begin
+    peek_used = '0;
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      if (chan_peek_rsp_valid[chan]) begin
+        peek_used |= chan_peek_used[chan];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peek_rsp_valid_q <= 1'b0;
+    end else begin
+      peek_rsp_valid_q <= |chan_peek_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    peek_used_q <= peek_used;
+  end
+
+  assign peek_ready_o     = chan_peek_ready[node_chan(peek_node_i)];
+  assign peek_rsp_valid_o = peek_rsp_valid_q;
+  assign peek_used_o      = peek_used_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -471,20 +519,41 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Free count
   // ---------------------------------------------------------------------------
-  node_count_t free_total_q;
-  node_count_t free_total_d;
-  logic [2:0]  taken;
+  // The take arrives late from the enqueue pipeline, so the take count and
+  // every channel's list change are registered and summed a clock later.
+  // FreeNodes shows a change in the second clock after it.
+  logic        [2:0]                taken;
+  logic        [2:0]                taken_q;
+  logic        [NumChannels-1:0][1:0] gain_q;
+  logic        [NumChannels-1:0]    fail_q;
+  chan_count_t [NumChannels-1:0]    loss_q;
+  node_count_t                      free_total_q;
+  node_count_t                      free_total_d;
 
   assign taken = 3'(alloc_take_i[0]) + 3'(alloc_take_i[1]);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+      gain_q  <= '0;
+      fail_q  <= '0;
+      loss_q  <= '0;
+    end else begin
+      taken_q <= taken;
+      fail_q  <= chan_check_fail;
+      for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+        gain_q[chan] <= 2'(chan_free_keep[chan][0]) + 2'(chan_free_keep[chan][1]) +
+                        2'(chan_sweep_push[chan]);
+        loss_q[chan] <= chan_loss[chan] ? chan_loss_count[chan] : '0;
+      end
+    end
+  end
+
   always_comb begin
-    free_total_d = free_total_q - node_count_t'(taken);
+    free_total_d = free_total_q - node_count_t'(taken_q);
     for (int unsigned chan = 0; chan < NumChannels; chan++) begin
-      free_total_d = free_total_d + node_count_t'(chan_free_keep[chan][0]) +
-                     node_count_t'(chan_free_keep[chan][1]) +
-                     node_count_t'(chan_sweep_push[chan]) -
-                     node_count_t'(chan_check_fail[chan]) -
-                     (chan_loss[chan] ? node_count_t'(chan_loss_count[chan]) : '0);
+      free_total_d = free_total_d + node_count_t'(gain_q[chan]) -
+                     node_count_t'(fail_q[chan]) - node_count_t'(loss_q[chan]);
     end
   end
 
@@ -679,6 +748,7 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  `CTM_ASSERT(bufm_one_peek_rsp, $onehot0(chan_peek_rsp_valid))
   `CTM_ASSERT(bufm_lost_idle, (chan_lost & chan_ready_pop) == '0)
   `CTM_ASSERT(bufm_take_valid, (alloc_take_i & ~alloc_valid_o) == '0)
   `CTM_ASSERT(bufm_slot_hold, alloc_valid_o[0] && !alloc_take_i[0] |=>
@@ -796,10 +866,27 @@ module ctm_bufm
     end
   end
 
+  // The free count trails the model by one clock
+  node_count_t alloc_seen_q;
+  node_count_t lost_seen_q;
+  node_count_t listed_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_seen_q  <= '0;
+      lost_seen_q   <= '0;
+      listed_seen_q <= node_count_t'(NumNodes);
+    end else begin
+      alloc_seen_q  <= alloc_total_q;
+      lost_seen_q   <= lost_total_q;
+      listed_seen_q <= listed_total;
+    end
+  end
+
   bufm_conservation : assert property (@(posedge clk_i)
-    !rst_ni || (free_total_q + alloc_total_q + lost_total_q == node_count_t'(NumNodes)));
+    !rst_ni || (free_total_q + alloc_seen_q + lost_seen_q == node_count_t'(NumNodes)));
   bufm_free_listed : assert property (@(posedge clk_i)
-    !rst_ni || (free_total_q == listed_total));
+    !rst_ni || (free_total_q == listed_seen_q));
   bufm_alloc_once_0 : assert property (@(posedge clk_i)
     !rst_ni || !(alloc_take_i[0] && owned_q[alloc_node_o[0]]));
   bufm_alloc_once_1 : assert property (@(posedge clk_i)

@@ -150,16 +150,21 @@ module ctm_core
   logic [NumPipes-1:0][NumChannels-1:0] rd_r_valid;
   logic [NumPipes-1:0][NumChannels-1:0] rd_r_ready;
 
+  logic                        scrub_peek_valid;
+  node_t                       scrub_peek_node;
+  logic                        scrub_peek_ready;
+  logic                        scrub_peek_rsp_valid;
+  ctm_bufm_pkg::word_t         scrub_peek_used;
   logic                        scrub_req_valid;
   node_t                       scrub_req_node;
   logic                        scrub_req_ready;
   logic         [NumPipes-1:0] scrub_head_valid;
   logic [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index;
   logic         [NumPipes-1:0] scrub_head_ready;
-  logic                        scrub_epoch_valid;
-  queue_t                      scrub_epoch_queue;
-  logic                        scrub_epoch_lane;
-  logic                        scrub_epoch_ready;
+  logic                        scrub_tail_valid;
+  queue_t                      scrub_tail_queue;
+  logic                        scrub_tail_lane;
+  logic                        scrub_tail_ready;
 
   logic                        tab_req_valid;
   tab_req_t                    tab_req;
@@ -333,6 +338,11 @@ module ctm_core
     .audit_returned_o       (audit_returned),
     .audit_conflict_valid_o (audit_conflict_valid),
     .audit_conflict_node_o  (audit_conflict_node),
+    .peek_valid_i           (scrub_peek_valid),
+    .peek_node_i            (scrub_peek_node),
+    .peek_ready_o           (scrub_peek_ready),
+    .peek_rsp_valid_o       (scrub_peek_rsp_valid),
+    .peek_used_o            (scrub_peek_used),
     .init_done_o       (bufm_init_done),
     .err_valid_o       (err_valid[UnitBufm]),
     .err_o             (err[UnitBufm]),
@@ -377,10 +387,10 @@ module ctm_core
     .scrub_req_valid_i   (scrub_req_valid),
     .scrub_req_node_i    (scrub_req_node),
     .scrub_req_ready_o   (scrub_req_ready),
-    .scrub_epoch_valid_i (scrub_epoch_valid),
-    .scrub_epoch_queue_i (scrub_epoch_queue),
-    .scrub_epoch_lane_i  (scrub_epoch_lane),
-    .scrub_epoch_ready_o (scrub_epoch_ready),
+    .scrub_tail_valid_i (scrub_tail_valid),
+    .scrub_tail_queue_i (scrub_tail_queue),
+    .scrub_tail_lane_i  (scrub_tail_lane),
+    .scrub_tail_ready_o (scrub_tail_ready),
     .scrub_head_valid_i  (scrub_head_valid),
     .scrub_head_index_i  (scrub_head_index),
     .scrub_head_ready_o  (scrub_head_ready),
@@ -682,16 +692,21 @@ module ctm_core
     .audit_returned_i       (audit_returned),
     .audit_conflict_valid_i (audit_conflict_valid),
     .audit_conflict_node_i  (audit_conflict_node),
+    .scrub_peek_valid_o     (scrub_peek_valid),
+    .scrub_peek_node_o      (scrub_peek_node),
+    .scrub_peek_ready_i     (scrub_peek_ready),
+    .scrub_peek_rsp_valid_i (scrub_peek_rsp_valid),
+    .scrub_peek_used_i      (scrub_peek_used),
     .scrub_req_valid_o (scrub_req_valid),
     .scrub_req_node_o  (scrub_req_node),
     .scrub_req_ready_i (scrub_req_ready),
     .scrub_head_valid_o (scrub_head_valid),
     .scrub_head_index_o (scrub_head_index),
     .scrub_head_ready_i (scrub_head_ready),
-    .scrub_epoch_valid_o (scrub_epoch_valid),
-    .scrub_epoch_queue_o (scrub_epoch_queue),
-    .scrub_epoch_lane_o  (scrub_epoch_lane),
-    .scrub_epoch_ready_i (scrub_epoch_ready),
+    .scrub_tail_valid_o (scrub_tail_valid),
+    .scrub_tail_queue_o (scrub_tail_queue),
+    .scrub_tail_lane_o  (scrub_tail_lane),
+    .scrub_tail_ready_i (scrub_tail_ready),
     .log_count_o       (log_count),
     .log_head_o        (log_head),
     .log_pop_i         (log_pop),

@@ -72,11 +72,11 @@ module ctm_qm
   output logic      [NumPipes-1:0]     rel_mark_valid_o,
   output node_t     [NumPipes-1:0]     rel_mark_node_o,
 
-  // Scrub of one lane's copy of a queue's drain epoch
-  input  logic                         scrub_epoch_valid_i,
-  input  queue_t                       scrub_epoch_queue_i,
-  input  logic                         scrub_epoch_lane_i,
-  output logic                         scrub_epoch_ready_o,
+  // Scrub of one lane's copies of a queue's tail state and drain epoch
+  input  logic                         scrub_tail_valid_i,
+  input  queue_t                       scrub_tail_queue_i,
+  input  logic                         scrub_tail_lane_i,
+  output logic                         scrub_tail_ready_o,
 
   // Scrub of the head state per pipe
   input  logic      [NumPipes-1:0]     scrub_head_valid_i,
@@ -94,8 +94,7 @@ module ctm_qm
   output evt_lost_t                    err_lost_o
 );
 
-  localparam int unsigned ErrSources = LinkErrSources + TailErrSources + NumPipes + 1;
-  localparam int unsigned ScrubErr   = LinkErrSources + TailErrSources + NumPipes;
+  localparam int unsigned ErrSources = LinkErrSources + TailErrSources + NumPipes;
   localparam int unsigned ErrDepth   = 16;
 
   // ---------------------------------------------------------------------------
@@ -138,38 +137,6 @@ module ctm_qm
   err_evt_t     [ErrSources-1:0]   src_err;
 
   assign init_done_o = tail_init_done && (&deq_init_done);
-
-  // ---------------------------------------------------------------------------
-  // Nodes ever taken, per channel
-  // ---------------------------------------------------------------------------
-  // Link memory is not cleared at reset, so the entry of a node that was never
-  // taken holds no valid code. The scrubber passes over every node at or above
-  // the highest index taken in its channel.
-  typedef logic [$bits(node_index_t):0] node_top_t;
-
-  node_top_t [NumChannels-1:0] taken_top_q;
-  logic                        link_scrub_valid;
-  logic                        link_scrub_ready;
-  logic                        scrub_skip;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      taken_top_q <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-        if (alloc_take_o[lane] &&
-            ({1'b0, node_index(alloc_node_i[lane])} >= taken_top_q[node_chan(alloc_node_i[lane])])) begin
-          taken_top_q[node_chan(alloc_node_i[lane])] <= {1'b0, node_index(alloc_node_i[lane])} +
-                                                        node_top_t'(1);
-        end
-      end
-    end
-  end
-
-  assign scrub_skip        = ({1'b0, node_index(scrub_req_node_i)} >=
-                              taken_top_q[node_chan(scrub_req_node_i)]);
-  assign link_scrub_valid  = scrub_req_valid_i && !scrub_skip;
-  assign scrub_req_ready_o = scrub_skip || link_scrub_ready;
 
   // ---------------------------------------------------------------------------
   // Enqueue side
@@ -224,12 +191,10 @@ module ctm_qm
     .wr_tail_i     (tail_wr_tail),
     .drain_valid_i (drain_valid),
     .drain_i       (drain),
-    .scrub_valid_i     (scrub_epoch_valid_i),
-    .scrub_queue_i     (scrub_epoch_queue_i),
-    .scrub_lane_i      (scrub_epoch_lane_i),
-    .scrub_ready_o     (scrub_epoch_ready_o),
-    .scrub_err_valid_o (src_err_valid[ScrubErr]),
-    .scrub_err_o       (src_err[ScrubErr]),
+    .scrub_valid_i (scrub_tail_valid_i),
+    .scrub_queue_i (scrub_tail_queue_i),
+    .scrub_lane_i  (scrub_tail_lane_i),
+    .scrub_ready_o (scrub_tail_ready_o),
     .err_valid_o   (src_err_valid[LinkErrSources +: TailErrSources]),
     .err_o         (src_err[LinkErrSources +: TailErrSources])
   );
@@ -250,9 +215,9 @@ module ctm_qm
     .aux_req_ready_o   (lnk_aux_req_ready_o),
     .aux_rsp_valid_o   (lnk_aux_rsp_valid_o),
     .aux_rsp_o         (lnk_aux_rsp_o),
-    .scrub_req_valid_i (link_scrub_valid),
+    .scrub_req_valid_i (scrub_req_valid_i),
     .scrub_req_node_i  (scrub_req_node_i),
-    .scrub_req_ready_o (link_scrub_ready),
+    .scrub_req_ready_o (scrub_req_ready_o),
     .err_valid_o       (src_err_valid[0 +: LinkErrSources]),
     .err_o             (src_err[0 +: LinkErrSources])
   );
@@ -318,7 +283,7 @@ module ctm_qm
   // ---------------------------------------------------------------------------
   // Quarantine causes: dequeue faults and double errors in tail state
   // ---------------------------------------------------------------------------
-  localparam int unsigned CauseSources = NumPipes * DeqCauses + TailErrSources + 1;
+  localparam int unsigned CauseSources = NumPipes * DeqCauses + TailErrSources;
 
   logic                         cause_lost;
   logic                         cause_lost_q;
@@ -339,10 +304,6 @@ module ctm_qm
       cause[NumPipes * DeqCauses + source].queue = src_err[LinkErrSources + source].queue;
       cause[NumPipes * DeqCauses + source].code  = ErrEccDouble;
     end
-    cause_valid[CauseSources - 1] = src_err_valid[ScrubErr] &&
-                                    (src_err[ScrubErr].code == ErrEccDouble);
-    cause[CauseSources - 1].queue = src_err[ScrubErr].queue;
-    cause[CauseSources - 1].code  = ErrEccDouble;
   end
 
   ctm_qm_cause_merge #(

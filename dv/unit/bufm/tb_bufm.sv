@@ -64,6 +64,11 @@ module tb_bufm;
   node_t                  audit_conflict_node;
   logic [NumChannels-1:0] stack_lost;
   logic [15:0]            stack_rebuilds;
+  logic                   peek_valid = 1'b0;
+  node_t                  peek_node = '0;
+  logic                   peek_ready;
+  logic                   peek_rsp_valid;
+  ctm_bufm_pkg::word_t    peek_used;
 
   // The main test keeps a short on-chip stack so that the link-memory stack
   // is used; the rate test keeps the build's depth
@@ -100,6 +105,11 @@ module tb_bufm;
     .audit_conflict_node_o  (audit_conflict_node),
     .stack_lost_o           (stack_lost),
     .stack_rebuilds_o       (stack_rebuilds),
+    .peek_valid_i           (peek_valid),
+    .peek_node_i            (peek_node),
+    .peek_ready_o           (peek_ready),
+    .peek_rsp_valid_o       (peek_rsp_valid),
+    .peek_used_o            (peek_used),
     .init_done_o     (init_done),
     .err_valid_o     (err_valid),
     .err_o           (err),
@@ -128,6 +138,8 @@ module tb_bufm;
   bit          conflict_armed;
   node_t       conflict_node;
   int          conflicts_seen;
+  bit          burst_expect [node_t];
+  int          burst_seen;
   int          ecc_single_word;
   int          ecc_singles_seen;
   node_t       ecc_double_node;
@@ -228,12 +240,14 @@ module tb_bufm;
     expected.delete();
     mark_script.delete();
     conflict_armed   = 1'b0;
+    burst_expect.delete();
     ecc_single_word  = -1;
     ecc_double_armed = 1'b0;
     local_single_armed = 1'b0;
   endfunction
 
   function automatic void own(node_t node);
+    owned_changed[node]      = cycle;
     owned[node]              = 1'b1;
     owned_pos[node]          = owned_count;
     owned_list[owned_count]  = node;
@@ -253,6 +267,7 @@ module tb_bufm;
     owned_pos[last]      = pos;
     owned_count--;
     owned[node]          = 1'b0;
+    owned_changed[node]  = cycle;
     freed_once[node]     = 1'b1;
     owned_in_chan[node_chan(node)]--;
   endfunction
@@ -320,6 +335,60 @@ module tb_bufm;
   } pending_t;
   pending_t link_pending [$];
   int       last_due;
+
+  // ---------------------------------------------------------------------------
+  // Scrub peeks of bitmap words
+  // ---------------------------------------------------------------------------
+  // A node owned, or free, for the last PeekSettle clocks must read so. Nodes
+  // held for allocation are not owned and read free.
+  localparam int PeekSettle = 64;
+
+  typedef struct {
+    node_t base;
+    int    cycle;
+  } peek_t;
+
+  bit    peek_on = 1'b0;
+  peek_t peek_wait [$];
+  int    owned_changed [NumNodes];
+  int    peeks_checked = 0;
+  int unsigned peek_seed = 7;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peek_valid <= 1'b0;
+      peek_wait.delete();
+    end else begin
+      if (peek_valid && peek_ready) begin
+        peek_wait.push_back('{base: peek_node, cycle: cycle});
+        peek_valid <= 1'b0;
+      end else if (peek_on && !peek_valid && (peek_wait.size() == 0) && (cycle % 4 == 0)) begin
+        // A generator of its own, so the rest of the bench draws the same numbers
+        peek_seed  = peek_seed * 1103515245 + 12345;
+        peek_valid <= 1'b1;
+        peek_node  <= node_t'(peek_seed >> 8) & ~node_t'(ctm_bufm_pkg::WordBits - 1);
+      end
+      if (peek_rsp_valid) begin
+        if (peek_wait.size() == 0) begin
+          fail("bitmap peek answer without a request");
+        end else begin
+          peek_t request;
+          request = peek_wait.pop_front();
+          for (int bit_index = 0; bit_index < ctm_bufm_pkg::WordBits; bit_index++) begin
+            node_t node;
+            node = request.base + node_t'(bit_index);
+            if (!leaked[node] && !chan_lost[node_chan(node)] &&
+                (cycle - owned_changed[node] > PeekSettle) &&
+                (peek_used[bit_index] != owned[node])) begin
+              fail($sformatf("bitmap peek of node %0h reads %0d, owned %0d", node,
+                             peek_used[bit_index], owned[node]));
+            end
+          end
+          peeks_checked++;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Cycle process: sample at the falling edge, drive for the next rising edge
@@ -601,6 +670,9 @@ module tb_bufm;
       if (conflict_armed && audit_conflict_node == conflict_node) begin
         conflict_armed = 1'b0;
         conflicts_seen++;
+      end else if (burst_expect.exists(audit_conflict_node)) begin
+        burst_expect.delete(audit_conflict_node);
+        burst_seen++;
       end else begin
         fail($sformatf("conflict reported for node %0h", audit_conflict_node));
       end
@@ -1085,9 +1157,9 @@ module tb_bufm;
 
   // Free nodes of a channel whose free bit must be clear: never handed out
   // and beyond what the channel may have checked ahead
-  function automatic node_t clear_node(int chan);
+  function automatic node_t clear_node(int chan, int offset = 0);
     int index;
-    index = max_index[chan] + int'(ReserveSpan) + 1;
+    index = max_index[chan] + int'(ReserveSpan) + 1 + offset;
     if (index >= int'(NodesPerChan)) begin
       return '1;
     end
@@ -1213,6 +1285,72 @@ module tb_bufm;
     end
     quiet_check(name);
     check_choice = saved_choice;
+  endtask
+
+  // Conflicts in four channels in each of three clocks. Only the lowest channel
+  // is reported per clock, so the others wait and their later conflicts are
+  // dropped. The first conflict of every channel must still be reported.
+  task automatic phase_conflict_burst();
+    localparam int unsigned Rounds = 3;
+    int    chans [$];
+    node_t first [$];
+    int    armed;
+    take_percent = 0;
+    free_percent = 0;
+    idle(40);
+    for (int chan = 0; chan < NumChannels && chans.size() < 4; chan++) begin
+      if (chan != int'(EccChan) && clear_node(chan, Rounds - 1) != '1) begin
+        chans.push_back(chan);
+      end
+    end
+    if (chans.size() < 4) begin
+      fail("conflict burst: fewer than four channels with clear nodes");
+      return;
+    end
+
+    pulse(audit_start);
+    idle(3);
+    for (int pos = 0; pos < owned_count; pos++) begin
+      mark_script.push_back(owned_list[pos]);
+    end
+    while (mark_script.size() > 0) begin
+      @(negedge clk);
+    end
+    burst_seen = 0;
+    for (int round = 0; round < int'(Rounds); round++) begin
+      foreach (chans[pos]) begin
+        node_t node;
+        node = clear_node(chans[pos], round);
+        burst_expect[node] = 1'b1;
+        mark_script.push_back(node);
+        if (round == 0) begin
+          first.push_back(node);
+        end
+      end
+    end
+    armed = burst_expect.size();
+    while (mark_script.size() > 0) begin
+      @(negedge clk);
+    end
+    idle(40);
+
+    pulse(audit_sweep);
+    while (!audit_sweep_done) begin
+      @(negedge clk);
+    end
+    $display("conflict burst: %0d conflicts in channels %p, %0d reported", armed, chans,
+             burst_seen);
+    foreach (first[pos]) begin
+      if (burst_expect.exists(first[pos])) begin
+        fail($sformatf("conflict burst: first conflict %0h not reported", first[pos]));
+      end
+    end
+    if (audit_returned != 0) begin
+      fail($sformatf("conflict burst: sweep returned %0d nodes, none leaked", audit_returned));
+    end
+    burst_expect.delete();
+    @(negedge clk);
+    quiet_check("after the conflict burst");
   endtask
 
   // Marks of one channel faster than its queue drains: the mark that finds the
@@ -1506,8 +1644,11 @@ module tb_bufm;
 
     phase_take_race();
 
+    peek_on = 1'b1;
     phase_random(3000, 70, 60);
+    peek_on = 1'b0;
     quiet_check("random");
+    if (peeks_checked < 50) fail($sformatf("%0d bitmap peeks answered", peeks_checked));
     phase_exhaust();
     phase_spill_refill();
     phase_busy();
@@ -1526,7 +1667,9 @@ module tb_bufm;
     phase_audit("rebuild after the stack loss", 0, 1'b0, -1);
     phase_random(2000, 70, 60);
     quiet_check("after the rebuild");
+    peek_on = 1'b1;
     phase_audit("audit under traffic", 24, 1'b1, -1);
+    peek_on = 1'b0;
     phase_stack_loss();
     phase_audit("rebuild under traffic", 12, 1'b1, -1);
     phase_ecc();
@@ -1535,12 +1678,14 @@ module tb_bufm;
     quiet_check("after the bitmap errors and a reset");
     phase_audit("audit with a conflict", 9, 1'b0, 11);
     phase_audit("audit under traffic with a conflict", 17, 1'b1, 5);
+    phase_conflict_burst();
     phase_mark_flood();
 `endif
 
     $display("takes %0d frees %0d spills %0d pops %0d held free offers %0d choices checked %0d",
              stat_takes, stat_frees, stat_spills, stat_refills, stat_free_stalls,
              stat_choice_checks);
+    $display("bitmap peeks checked %0d", peeks_checked);
     if (errors == 0) begin
       $display("TEST PASSED %s", TestName);
     end else begin

@@ -51,6 +51,9 @@ module tb_csr;
   logic [NumErrSources-1:0]      err_valid;
   err_evt_t [NumErrSources-1:0]  err;
   logic                          scrub_valid;
+  logic                          peek_valid;
+  logic                          peek_rsp_valid;
+  logic [3:0]                    peek_pipe = '0;
   node_t                         scrub_node;
   logic                          scrub_ready;
   logic                          irq;
@@ -137,16 +140,21 @@ module tb_csr;
     .audit_returned_i       ('0),
     .audit_conflict_valid_i (1'b0),
     .audit_conflict_node_i  ('0),
+    .scrub_peek_valid_o     (peek_valid),
+    .scrub_peek_node_o      (),
+    .scrub_peek_ready_i     (1'b1),
+    .scrub_peek_rsp_valid_i (peek_rsp_valid),
+    .scrub_peek_used_i      ('1),
     .scrub_req_valid_o (scrub_valid),
     .scrub_req_node_o  (scrub_node),
     .scrub_req_ready_i (scrub_ready),
     .scrub_head_valid_o (),
     .scrub_head_index_o (),
     .scrub_head_ready_i ('1),
-    .scrub_epoch_valid_o (),
-    .scrub_epoch_queue_o (),
-    .scrub_epoch_lane_o  (),
-    .scrub_epoch_ready_i (1'b1),
+    .scrub_tail_valid_o (),
+    .scrub_tail_queue_o (),
+    .scrub_tail_lane_o  (),
+    .scrub_tail_ready_i (1'b1),
     .log_count_o       (log_count),
     .log_head_o        (log_head),
     .log_pop_i         (log_pop),
@@ -484,6 +492,13 @@ module tb_csr;
       monitor_checks++;
     end
   end
+
+  // Free bitmap words answered four clocks later, every node in use
+  always @(posedge clk) begin
+    peek_pipe <= rst_n ? {peek_pipe[2:0], peek_valid} : '0;
+  end
+
+  assign peek_rsp_valid = peek_pipe[3];
 
   // ---------------------------------------------------------------------------
   // Scrub sink: random ready, pacing and hold checks

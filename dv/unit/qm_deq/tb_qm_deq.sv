@@ -143,6 +143,8 @@ module tb_qm_deq;
     );
   end
 
+  assign g_dut_op_valid = {g_dut[1].u_deq.u_lookup.op_valid_i, g_dut[0].u_deq.u_lookup.op_valid_i};
+
   // Bit flips in the head state RAM of a pipe, and scrub write-backs seen
   `define HEAD_WORD(p, b) g_dut[p].u_deq.u_lookup.u_head_ram.g_bank[b].u_ram.mem_q[flip_index / 2]
 
@@ -306,6 +308,10 @@ module tb_qm_deq;
   // Head state scrub: row per pipe, flipped words, an idle queue with a
   // double-bit flip
   bit          scrub_on;
+  bit          scrub_burst = 1'b0;
+  int          burst_idle = 0;
+  int          burst_reads = 0;
+  logic [NumPipes-1:0] g_dut_op_valid;
   bit          scrub_pend [NumPipes];
   int          scrub_row [NumPipes];
   int          scrub_reads;
@@ -574,7 +580,7 @@ module tb_qm_deq;
   // ---------------------------------------------------------------------------
   task automatic drive_inputs();
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
-      if (scrub_on && !scrub_pend[pipe] && (rnd(4) == 0)) begin
+      if (scrub_on && !scrub_pend[pipe] && (scrub_burst || (rnd(4) == 0))) begin
         scrub_pend[pipe] = 1'b1;
       end
       scrub_valid[pipe] = scrub_pend[pipe];
@@ -1192,6 +1198,10 @@ module tb_qm_deq;
         end
       end
 
+      if (scrub_burst && scrub_valid[pipe]) begin
+        burst_idle += int'(!g_dut_op_valid[pipe]);
+        burst_reads += int'(scrub_ready[pipe]);
+      end
       if (scrub_valid[pipe] && scrub_ready[pipe]) begin
         scrub_pend[pipe] = 1'b0;
         scrub_row[pipe]  = (scrub_row[pipe] + 1) % (NumQueues / NumPipes);
@@ -1476,6 +1486,40 @@ module tb_qm_deq;
     end
     return (limbo_node.size() == 0) && (pool.size() + leaked_nodes() == NumNodes);
   endfunction
+
+  // Single-bit flips in the head words of busy queues. The queue is held with
+  // no op in flight, so no write-back hides the flip. With distinct set, each
+  // queue is flipped once, because a second flip before the scrubber rewrites
+  // the word would make a double-bit error.
+  task automatic flip_heads(int flips, int spacing, bit distinct = 1'b0);
+    int order [$];
+    if (distinct) begin
+      for (int qi = 0; qi < TestQueues; qi++) begin
+        order.push_back(qi);
+      end
+      order.shuffle();
+    end
+    for (int flip = 0; flip < flips; flip++) begin
+      int qi;
+      repeat (spacing) @(posedge clk);
+      qi = distinct ? order[flip % TestQueues] : rnd(TestQueues);
+      sched_block[qi] = 1'b1;
+      for (int wait_clk = 0; (wait_clk < 2000) && outstanding[qi]; wait_clk++) begin
+        @(posedge clk);
+      end
+      @(negedge clk);
+      head_flipped[queue_id[qi]] = 1'b1;
+      flip_pipe      = qi / QueuesPerPipe;
+      flip_index     = int'(queue_id[qi][PipeQueueWidth-1:0]);
+      flip_mask_bit0 = rnd(64);
+      flip_mask_bit1 = -1;
+      flip_go        = 1'b1;
+      @(negedge clk);
+      flip_go = 1'b0;
+      repeat (3) @(posedge clk);
+      sched_block[qi] = 1'b0;
+    end
+  endtask
 
   task automatic run_phase(string name, int clocks);
     int start;
@@ -1850,29 +1894,7 @@ module tb_qm_deq;
     scrub_on = 1'b1;
     fork
       run_phase("random", 7000);
-      begin
-        for (int flip = 0; flip < 24; flip++) begin
-          int qi;
-          repeat (250) @(posedge clk);
-          // The queue is held with no op in flight, so no write-back hides the flip
-          qi = rnd(TestQueues);
-          sched_block[qi] = 1'b1;
-          for (int wait_clk = 0; (wait_clk < 2000) && outstanding[qi]; wait_clk++) begin
-            @(posedge clk);
-          end
-          @(negedge clk);
-          head_flipped[queue_id[qi]] = 1'b1;
-          flip_pipe      = qi / QueuesPerPipe;
-          flip_index     = int'(queue_id[qi][PipeQueueWidth-1:0]);
-          flip_mask_bit0 = rnd(64);
-          flip_mask_bit1 = -1;
-          flip_go        = 1'b1;
-          @(negedge clk);
-          flip_go = 1'b0;
-          repeat (3) @(posedge clk);
-          sched_block[qi] = 1'b0;
-        end
-      end
+      flip_heads(24, 250);
     join
     // A double-bit flip in an idle queue's head: the scrubber reports it for
     // quarantine and leaves the word alone
@@ -1897,7 +1919,17 @@ module tb_qm_deq;
     @(negedge clk);
     flip_go = 1'b0;
     repeat (4 * (NumQueues / NumPipes) + 100) @(posedge clk);
+
+    // Requests in every clock: a read in every clock without an op
+    scrub_burst = 1'b1;
+    repeat (3000) @(posedge clk);
+    scrub_burst = 1'b0;
     scrub_on = 1'b0;
+    $display("head scrub back to back: %0d reads in %0d clocks without an op", burst_reads,
+             burst_idle);
+    if (burst_reads + 8 < burst_idle) begin
+      fail($sformatf("head scrub took %0d of %0d idle slots", burst_reads, burst_idle));
+    end
     begin
       bit clean;
       head_word_clean(0, 777, clean);
@@ -1929,6 +1961,42 @@ module tb_qm_deq;
         fail($sformatf("single-bit errors: %0d injected, %0d reported, %0d counted lost",
                        singles_sent, singles_seen, lost));
       end
+    end
+
+    // Error event flood: every link response carries a single-bit error while
+    // the scrubber and the ops report flipped head words. An event dropped at
+    // the full event queue is counted, at most one link response event per
+    // lost clock of a pipe. The idle queue's double-bit word is still bad, so
+    // the scrubber reports it again.
+    scrub_double_armed = 1'b1;
+    lnk_ready_pct    = 100;
+    lnk_latency_max  = 2;
+    set_traffic(35, 4, 12'hfff, 60, 60);
+    singles_sent     = 0;
+    singles_seen     = 0;
+    err_lost_count   = 0;
+    single_per_mille = 1000;
+    scrub_on         = 1'b1;
+    fork
+      run_phase("error event flood", 3000);
+      flip_heads(TestQueues, 40, 1'b1);
+    join
+    single_per_mille = 0;
+    repeat (4 * (NumQueues / NumPipes) + 100) @(posedge clk);
+    scrub_on = 1'b0;
+    for (int qi = 0; qi < TestQueues; qi++) begin
+      bit clean;
+      head_word_clean(qi / QueuesPerPipe, int'(queue_id[qi][PipeQueueWidth-1:0]), clean);
+      if (!clean) fail($sformatf("q%0d head word still bad after the error flood", qi));
+    end
+    head_flipped.delete();
+    scrub_double_armed = 1'b0;
+    repeat (20) @(posedge clk);
+    $display("error event flood: %0d link singles sent, %0d reported, %0d clocks with a lost event",
+             singles_sent, singles_seen, err_lost_count);
+    if ((singles_seen > singles_sent) || (singles_seen + err_lost_count < singles_sent)) begin
+      fail($sformatf("error event flood: %0d link singles sent, %0d reported, %0d lost clocks",
+                     singles_sent, singles_seen, err_lost_count));
     end
 
     // Output rate of pipe 0 with every lane feeding its queues single-buffer packets
