@@ -216,14 +216,18 @@ Each class round is kept as two linked lists per class, with a two-bit round tag
 every element. List A takes newly active queues, tagged with the round in progress, so
 they are served once the queues already in that round have had their turn. List B takes
 queues back from their responses, at the front while their turn goes on and at the back
-when it has ended. The deficit is stored as two words with one writer each: the response
+when it has ended. Whether a response pushes to the front is decided in the clock before
+the push from the round of that clock, and registered as a mask of classes, so a
+selection never waits for the push logic. Every push writes a successor word, so the
+write enable of the successor RAM does not wait for the pop either. A push into an empty
+list, or into a list whose only element is popped in the same clock, writes the word of
+a queue outside the list, which is written again before it can be read. The deficit is stored as two words with one writer each: the response
 lane writes the result of a service, and the correction lane sums the corrections.
 Because the issue reads both and a queue that leaves keeps the correction word, a
 correction is never lost, whatever the queue's state when it returns.
 
-Token buckets for every class and port of a pipe are updated every clock in one stage.
-The response's charge and wire overhead and the egress correction are registered one
-clock ahead, so each bucket update is a four-input add. The pause cap keeps the room
+Token buckets for every class and port of a pipe are updated every clock in one stage,
+and a service is charged to them when it is issued (section 5.2). The pause cap keeps the room
 per class as a register. The issue stage compares the deficit with the room and hands
 the smaller, and the returns of the previous clock are added in the same stage. Answered
 operations wait in a 256-entry RAM FIFO per pipe until their packets have returned their
@@ -359,6 +363,81 @@ three lookup stages, a pipe took 0.72 operations per clock (``spread_64``, 95.8 
 Gb/s per port). The op queue therefore holds 16 entries and the dequeue tracks 32
 operations in flight. The backlog events were not the limit in that test: each pipe sent
 0.775 events per clock, below the one per clock it can send.
+
+5.2 Shaper Charge at Issue
+--------------------------
+
+A service reserves ``R = h + 32 * WireOverhead`` bytes in the buckets of its class and
+port when it is issued, where ``h`` is the deficit handed after the pause cap, and its
+response replaces ``R`` with the wire bytes it consumed. Charged only at the response, a
+class of 8 backlogged queues at 1 Gb/s would issue all 8 services before the first one
+charged it, and its count would fall by up to the 34,340 wire bytes of the pause cap.
+With the reservation, a selection sees every service issued before its window.
+
+The issue stage registers ``R`` with the class and port of the service and whether each
+of the two buckets is on, and the bucket update of the next clock subtracts it. A class
+selected in clock ``s`` is issued in ``s + 3``, and its reservation is in the count from
+``s + 5``. ``R`` and the two on bits are stored in the service's in-flight entry, so the
+response returns exactly what was reserved, whatever WireOverhead or the rates have
+become meanwhile. The response stage registers ``R - C`` one clock ahead, as the wire
+bytes were registered before. Each bucket update is then the count or the burst, the
+rate, a reservation, a return and a correction, a five-input add that a carry-save tree
+reduces to one carry chain. The burst compare already selected between the count plus
+the rate and the count alone, so taking a count above the burst back to the burst costs
+a wider multiplexer and no extra carry chain.
+
+The selector keeps the classes selected in the last four clocks as four one-hot masks.
+The newest is decoded from the registered selection and the others are registers, and a
+port sees the OR of its eight classes. A bucket holds its class or port while its
+selections in the masks reach its window limit, one, two or three by the rate field.
+The masks are registered, so the window adds a small function of four bits to the
+readiness of each class, in parallel with the bucket sign. Assertion
+``sch_window_meets_issue`` checks that the third mask equals the class issued in that
+clock, and ``arb_window_within_limit`` that no selection is made at the limit.
+
+The shares of weighted classes are kept by three rules at a class refill. A class whose
+count is negative only because of its reservations still receives its weight, so each
+class bucket also keeps the sum of its reservations in flight, and the refill asks the
+sign of the count plus that sum. A class held only by its window neither receives less
+weight nor delays the refill, so the port is not left idle while the window clears. A
+class gains weight only while its balance is below 32,768 bytes, the largest service the
+pause cap allows. A class at its shaper rate beside a class that starts a refill after
+every service would otherwise gain weight at most refills and spend little of it, and
+its 24-bit balance would wrap.
+
+A slow shaper selects at most every fifth clock, which still passes one 64-byte frame per
+service at 16.8 bytes per clock, above the 8 bytes per clock of its band. The port
+choice favours the port not chosen last, so a port released by its window is chosen in
+the next clock even when the other port is backlogged. The middle band allows two
+selections, and the fast band three, enough for the 0.3875 one-packet services per clock
+of 64-byte frames at 100 Gb/s with room for services that find their queue empty.
+
+The reservation bounds the overshoot by the window instead of by the pause cap. At 1
+Gb/s with the default quantum one reservation is at most 2,688 bytes, a service of 32
+packets of 64 bytes, against the 3,255 bytes of 1% of 10^6 clocks. The largest overshoot of
+each band is below 1% of 10^6 clocks at the lowest rate of the band, except in the slow
+band, where it is a whole service and a service is never split.
+
+Because the count keeps filling while reservations are out, reservations do not hold a
+class or port below its rate. A port at 100 Gb/s with one-packet services to many queues
+holds about 13 reservations of 2,688 bytes for 84 consumed, and after the responses
+return the count is the same as if only the consumption had been charged. At the start
+of such a backlog the count has to cover those 35 KB once, about 19 KB more than the
+reset burst. A single queue has one service in flight and is not affected.
+
+The cost per pipe is given in the following table. No RAM is added, and no stage is
+added to the path of a service.
+
+==============================================  ==========  ==========================
+Item                                            Flops       Where
+==============================================  ==========  ==========================
+``R`` and two on bits in 32 in-flight entries   576         ``ctm_sch_inflight``
+The same at the response stage                  18          ``ctm_sch_pipe``
+Reservation register (value, class, on bits)    24          ``ctm_sch_shaper``
+Return registers for class and port, net        48          ``ctm_sch_shaper``
+Reservations in flight of 16 class buckets      336         ``ctm_sch_shaper``
+Selection window (three masks)                  48          ``ctm_sch_arb``
+==============================================  ==========  ==========================
 
 6. Ownership and Ordering Rules
 ===============================

@@ -551,11 +551,21 @@ in the following table.
        -16,800, and the class sends 3.2 % above its rate over 10^6 clocks (worked case,
        not run).
      - Medium
-     - Not fixed. The shapers are still charged at the response. The interface
-       specification, section 5.4, now bounds the overshoot by the pause cap (34,340 wire
-       bytes per class) and states that the 1 % target holds from about 16 Gb/s, or with
-       few queues in flight. Listed as a known issue.
-     - None yet. The unit shaper phases run one queue per shaped class.
+     - Fixed. A service reserves its handed deficit plus 32 packets of WireOverhead in the
+       shapers of its class and port at issue, and its response replaces the reservation
+       with the wire bytes it consumed. A shaper holds its class or port while one, two
+       or three of its selections (by rate band) have not yet reached the count. The
+       interface specification, section 5.4, gives the rules and the bounds, and section
+       8 below the review of the change. Assertions ``arb_window_within_limit``,
+       ``sch_window_meets_issue``, ``shaper_reserve_covers_charge`` and
+       ``shaper_reserved_covers_return``.
+     - Unit test ``sch``, phase of 8 queues of 64-byte frames per class at 1 and 10 Gb/s
+       and a 99 Gb/s port of one-packet services to 64 queues, seeds 1 to 5. Errors over
+       10^6 clocks are -0.08 %, 0.00 % and 0.00 %, and the lowest counts -2,686, -2,666
+       and -1,951 bytes. With the shapers charged at the response, the same phase gave
+       -0.9 % to +4.0 % at 1 Gb/s and counts down to -21,489. Top-level tests
+       (``make perf``): ``shaper_many_queues`` +0.202 % (+4.6 % before the fix), and
+       ``shaper`` +0.001 %, +0.001 % and +0.003 % at 1, 25 and 99 Gb/s.
    * - SV-5
      - The executor estimate gives a one-packet operation at least two clocks, but
        ``spread_64`` ran 0.72 one-packet operations per clock, at most 1.39 clocks each.
@@ -658,12 +668,13 @@ findings are listed in the following table.
 The plan to charge class and port shapers at issue (SV-4) reserves ``R = h + 32 *
 WireOverhead`` bytes at each selection, returns ``R`` less the consumption at the
 response, and holds a shaper while its recent selections are not yet in its count
-(interface specification, section 5.4, and architecture, section 5.2, as planned). It was
-reviewed against the rate target (1 to 100 Gb/s within 1 % over 10^6 clocks), the MAC
-bound of a 100 Gb/s port shaper, DWRR shares and the pause cap. The pause cap and the MAC
-bound hold, because the reservation uses the deficit handed after the cap and the count
-still charges every wire byte in the long run. The cases were worked by hand and not
-run. They are listed in the following table.
+(interface specification, section 5.4, and architecture, section 5.2). It was reviewed
+against the rate target (1 to 100 Gb/s within 1 % over 10^6 clocks), the MAC bound of a
+100 Gb/s port shaper, DWRR shares and the pause cap. The pause cap and the MAC bound
+hold, because the reservation uses the deficit handed after the cap and the count still
+charges every wire byte in the long run. The cases were worked by hand, and each was then
+checked against the RTL and the ``sch`` unit test. They are listed in the following table
+with the fixes made before the RTL, together with one case found while testing them.
 
 .. list-table::
    :header-rows: 1
@@ -682,10 +693,13 @@ run. They are listed in the following table.
        offered at 46 Gb/s over its 4,096 queues carries 43.0 Gb/s until each queue holds
        two packets, about 44.3 Gb/s over the first 10^6 clocks.
      - Medium
-     - Open. The window arithmetic should include the alternation, for example a slow
-       limit of 2^19 and a middle band held at two selections in the window.
-     - Planned: ``sch`` unit phase, port shaper at 45 Gb/s, one-packet services, the
-       other port backlogged.
+     - Fixed in the plan. The sixth clock does not arise in the RTL, because the port
+       choice takes the port not chosen last. The window limit was made three bands
+       anyway, one selection below 2^19 rate units, two below 2^20 and three above, which
+       also covers services that find their queue empty.
+     - Unit test ``sch``, port at 45 Gb/s with one-packet services from 180 queues
+       beside a backlogged port, from the first packet: -0.001 % over 10^6 clocks. The
+       single-selection window gave the same result.
    * - SR4-2
      - A class below its shaper rate is held by its count after every selection whose
        ``R`` exceeds the count, and a held class gets no weight at a refill. A at 60 Gb/s
@@ -694,39 +708,60 @@ run. They are listed in the following table.
        9,236. Beside an unshaped class B of equal weight, A is held about 5 % of the time
        and receives about 95 % of B's grants against 1:1 within 2 %.
      - Medium
-     - Open. The refill's shaper test should use the count plus the reservations in
-       flight less their returns.
-     - Planned: ``sch`` unit phase, the case given, shares over 10^6 clocks.
+     - Fixed. Each class bucket keeps the sum of its reservations in flight, and a refill
+       withholds the weight only while the count plus that sum is negative.
+     - Unit test ``sch``, that case under a 100 Gb/s port: shares 0.497 and 0.503 over
+       10^6 clocks. Without the sum the shares were 0.452 and 0.548.
    * - SR4-3
      - A class held only by its window delays the refill while its balance is positive.
        With a slow class A at its burst and several queues backlogged, and B's balance
        spent, the port starts nothing in four of every five clocks (51.6 Gb/s with
        64-byte frames) until A's count falls below zero or its balance is spent.
      - Medium
-     - Open. A class held only by its window should not delay the refill.
-     - Planned: ``sch`` unit phase, the case given, port rate and shares.
+     - Fixed. A class held only by its window does not delay the refill and still
+       receives its weight.
+     - Unit test ``sch``, a 20 Gb/s class of one-packet services beside an unshaped
+       class of 1,500-byte frames that spends its weight in one service. The unshaped
+       class starts 0.265 services per clock against 0.280 alone, while the shaped class
+       takes 0.078. With the window delaying the refill it started 0.207.
    * - SR4-4
      - The overshoot bound assumes that ``R`` covers the consumption, but corrections are
        not in ``R``. A 32-packet service that uses its whole deficit and ends after the
        257-byte packets of a node whose 65-byte packets go to the next service returns
        about +32 bytes per 257-byte packet after its response.
      - Low
-     - Open. The bounds should add the corrections still to come.
-     - Planned: ``sch`` unit phase, lowest count against the bound.
+     - Fixed in the text. The bounds in the interface specification, section 5.4, add
+       the corrections still to come.
+     - None.
    * - SR4-5
      - The order of the clip to the burst and the other changes of a clock is not given.
        If the clip replaces the sum, a reservation landing one clock after a return lifted
        the count above the burst is lost. The first selection that sees a reservation is
        not given either, so the window length cannot be checked.
      - Low
-     - Open. The update should be written as one formula, with the window tied to the
-       reservation lag by an assertion.
-     - Planned: ``sch`` unit phase and assertion.
+     - Fixed. The interface specification, section 5.4, gives the update as ``T' =
+       min(T, burst) + (T < burst ? rate : 0) - reserved + returned - corrections`` and
+       states that the selection of clock ``s + 5`` is the first to see a reservation of
+       clock ``s``. The RTL adds the events to the limited count.
+     - Assertions ``sch_window_meets_issue`` and ``arb_window_within_limit``.
    * - SR4-6
      - A negative handed deficit gives a negative ``R``, which raises the count during
        the service's flight. A queue with a quantum of 256 whose corrections left it at
        -1,024 is handed -768, removes nothing and reserves -128 bytes.
      - Low
-     - Open. The reservation should be ``max(h, 0) + 32 * WireOverhead``.
-     - Planned: ``sch`` unit phase, a negative handed deficit beside a count just above
-       zero.
+     - Not present in the RTL, which hands zero for a deficit of zero or less, so ``R``
+       is at least 32 * WireOverhead. The interface specification, section 5.4, now says
+       so.
+     - Assertion ``shaper_reserve_covers_charge`` (``R`` at least the charge).
+   * - SR4-7
+     - Found while testing SR4-3. With SR4-2 and SR4-3 fixed, a 20 Gb/s class of
+       one-packet services beside a class that starts a refill after every service is
+       not held at most refills, gains 1,024 bytes at each and spends 80 per service. Its
+       24-bit balance wrapped after about 20,000 clocks, and the class then lost 41 % of
+       its rate over 10^5 clocks.
+     - High
+     - Fixed. A class gains weight at a refill only while its balance is below 32,768
+       bytes. Assertion ``arb_balance_bounded`` checks that no balance comes near the end
+       of its range.
+     - Unit test ``sch``, the SR4-3 phase: the shaped class carries its rate within
+       0.006 %, and the SR4-2 shares stay at 0.497 and 0.503.

@@ -472,25 +472,31 @@ The remaining classes share the rest by deficit weighted round robin with the Cl
 weight, in units of 1,024 bytes (weight 0 counts as 1). A weighted class with nothing
 eligible when its port starts a new class round gives up any positive balance, so an
 idle class builds up no credit, while a negative balance is carried into the next round.
+A class receives its weight at a new class round only while its balance is below 32,768
+bytes, so a class that its shaper holds back banks at most that much plus one weight.
 
 A class can be served only while all of the following hold:
 
 * it has a backlogged queue in its current round;
 * its ``pfc_pause_i`` bit is low;
-* its class shaper is off or holds a token count of zero or more (section 5.4);
+* its class shaper does not hold it back (section 5.4);
 * its pause room is at least 9,472 bytes (section 5.5).
 
-A class held back by its shaper is skipped. It keeps its balance and its place in the
-class round robin, receives no weight while it is held, and does not delay the new class
-round of the other classes. A class held back by its pause room keeps its balance and
-place in the same way, but a positive balance of it delays the new class round, so the
-class weights hold while the cap limits a class. A strict class held back by its pause
-room holds back the classes below it. The order of the queues of a held class is
-unchanged. A paused class is treated as a class with nothing eligible. A packet
-already started always finishes.
+A class held back by a negative token count of its shaper is skipped. It keeps its
+balance and its place in the class round robin and does not delay the new class round of
+the other classes. At a new class round it receives no weight while its token count plus
+its reservations in flight (section 5.4) is negative, so reservations alone never cost a
+class its weight. A class held back by its pause room keeps its balance and place in the
+same way, but a positive balance of it delays the new class round, so the class weights
+hold while the cap limits a class. A class held back only by the selection window of its
+shaper (section 5.4) keeps its balance and receives its weight at a new class round, and
+does not delay the new class round. A strict class held back by its pause room holds back
+the classes below it, and a strict class held back by its shaper does not. The order of
+the queues of a held class is unchanged. A paused class is treated as a class with
+nothing eligible. A packet already started always finishes.
 
-A port can be served only while its port shaper is off or holds a token count of zero or
-more, and, when PortCredit is nonzero, while its credit count is positive. Each egress pipe
+A port can be served only while its port shaper does not hold it back (section 5.4), and,
+when PortCredit is nonzero, while its credit count is positive. Each egress pipe
 starts at most one service per clock and alternates between its two ports when both can
 be served. When PortCredit of a port is nonzero, the port starts with that many 64-byte
 credits. A service consumes ``ceil((charge + 20 * packets) / 64)`` credits, and every
@@ -515,32 +521,72 @@ nothing back, and its token count is held at zero. Shapers count wire bytes, whi
 packet bytes plus WireOverhead bytes per packet (reset 20, the preamble and the minimum
 inter-frame gap of Ethernet).
 
-The token count ``T`` of a shaper is a signed number of bytes with 16 fraction bits,
-zero after initialization. It changes as follows:
+A service is charged to the shapers of its class and its port when it is issued. It
+reserves ``R = h + 32 * WireOverhead`` bytes in each of them that is on, where ``h`` is
+the deficit handed to the service (section 5.5), zero when the queue's deficit is zero or
+less. Its response replaces the reservation
+with the wire bytes the service consumed, ``C = charge + packets * WireOverhead``, and a
+shaper that was off at the issue is charged ``C`` alone. The charge never exceeds ``h``
+and a service removes at most 32 packets, so ``R`` covers ``C`` while WireOverhead is
+unchanged. ``R`` uses WireOverhead at the issue and ``C`` the value when the response
+returns.
 
-* every clock, when ``T`` is less than the burst, the rate is added;
-* when the response of a service of the class or port returns, ``charge + packets *
-  WireOverhead`` is subtracted;
-* when a correction of a packet of the class or port returns, the correction is
-  subtracted.
+The token count ``T`` of a shaper is a signed number of bytes with 16 fraction bits, zero
+after initialization. Every clock it is updated as
+
+``T' = min(T, burst) + (T < burst ? rate : 0) - reserved + returned - corrections``
+
+where ``reserved`` is the ``R`` of a service of the class or port selected four clocks
+earlier, ``returned`` is ``R - C`` of a response of such a
+service (``-C`` when the shaper was off at its issue), and ``corrections`` is the
+correction of a packet of the class or port (section 5.2). Each term is zero when no
+such event falls in the clock.
 
 The rate is in units of 2^-16 bytes per clock, so one unit is 46.875 kb/s at 384 MHz.
-The field for ``R`` Gb/s is ``round(R * 21,333.33)``, for example 21,333 for 1 Gb/s and
+The field for ``G`` Gb/s is ``round(G * 21,333.33)``, for example 21,333 for 1 Gb/s and
 2,133,333 for 100 Gb/s. Rounding of the field is below 0.003% of any rate from 1 to 100
-Gb/s. ``T`` never exceeds the burst plus one clock's rate, and a class or port is held
-back while ``T`` is negative. Services issued while ``T`` was still zero or more are
-charged when they return, so ``T`` can fall below zero by the wire bytes of every service
-of the class or port in flight, one per queue. The charges of a class's services in
-flight total at most the 32,704-byte pause cap (section 5.5), which is at most 34,340
-wire bytes (64-byte frames, charge 80, 84 wire bytes). A port shaper can fall below zero
-by that amount for each of its eight classes, 274,720 wire bytes.
+Gb/s.
 
-Over a backlogged interval of ``N`` clocks, the wire bytes charged to a shaper are ``N``
-times its rate to within the burst plus that overshoot. A shaper stays within 1% of its
-rate over 10^6 clocks when the burst plus the overshoot is below 1% of the interval's
-bytes. With the reset burst of 16,384 bytes and the full class overshoot this holds
-from about 16 Gb/s up. Below that rate the 1% target holds only while few queues of the
-class or port are in flight at once, for example one queue of a class at 1 Gb/s.
+A class or port is held back while ``T`` is negative. The reservation of a service
+selected in clock ``s`` is first seen by the selection of clock ``s + 5``, so a shaper
+also counts its services selected in the four clocks between, and holds its class or
+port while that count has reached its window limit. The limit depends on the rate field,
+as the following table gives, so that one-packet services of 64-byte frames can always
+reach the rate.
+
+=====================  ==================  =============  ===============================
+Rate field             Rate                Window limit   Overshoot, WireOverhead 20
+=====================  ==================  =============  ===============================
+1 to 2^19 - 1          below 24.58 Gb/s    1              33,344 bytes
+2^19 to 2^20 - 1       below 49.15 Gb/s    2              66,688 bytes
+2^20 and above         49.15 Gb/s and up   3              100,032 bytes
+=====================  ==================  =============  ===============================
+
+A selection is made only while ``T`` is zero or more, and every service selected before
+the window has reserved at least its charge and overhead. ``T`` therefore falls below
+zero by at most the reservations in the window, each at most 32,704 + 32 *
+WireOverhead bytes, which gives the overshoot of the table, plus the corrections still to
+come of packets already charged. For a class the reservations in the window total at
+most 34,624 bytes, because the pause cap bounds the deficits handed to its services in
+flight.
+
+Over an interval of ``N`` clocks in which a class or port is backlogged throughout, its
+wire bytes differ from ``N`` times the rate by at most that overshoot plus the unused
+reservations (``R - C``) of its services in flight at either end, and the burst when the
+interval starts from a full bucket. With one service in flight at a time, as at 1 Gb/s,
+the difference is at most the wire bytes of one service plus one clock's rate. The 1%
+target over 10^6 clocks (3,255 bytes at 1 Gb/s) therefore holds at 1 Gb/s for services of
+at most 3,255 wire bytes, which includes 8 queues of 64-byte frames with the default
+quantum (32 packets, 2,688 wire bytes per service). A larger quantum at a low rate gives
+a larger step, because a service is never split.
+
+The rate is added while ``T`` is below the burst, whatever the reservations in flight,
+so reservations do not hold a class or port below its rate. At 100 Gb/s with one-packet
+services to many queues about 13 services are in flight, holding about 35 KB of unused
+reservations. ``T`` covers them once at the start of a backlog, which delays about 19 KB
+with the reset burst, and the reservations come back as the responses return. A count
+above the burst is taken back to the burst before the events of the clock are added, so
+the unused reservations that return after a backlog ends do not raise the next burst.
 
 A port shaper set to at most the MAC's line rate never overfeeds the MAC in the long
 run, because it counts the overhead of every frame.
@@ -585,8 +631,10 @@ every decision of one clock uses that one set. For the scheduler a commit of the
 shadowed registers (section 8.2) takes effect between services: a service issued after
 the change uses the new weight, quantum, shaper and overhead values, and a service
 already issued finishes with the deficit it was issued with. A new quantum applies from the queue's next round. A new shaper rate or
-burst applies from the next clock and keeps the token count, and a new WireOverhead
-applies to responses that return after the change.
+burst applies from the next clock and keeps the token count. A new WireOverhead applies
+to the reservations of services issued after the change and to the consumption of
+responses that return after it, while a reservation returns with the value it was made
+with.
 
 5.7 Scheduler RAM errors
 ------------------------

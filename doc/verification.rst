@@ -70,8 +70,9 @@ qm_deq        Committed counts, fit and charge, fresh and parked heads, drain de
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
-              rates over 10^6 clocks, a shaped class skipped, pause cap with 9,216-byte
-              packets, single and double bit flips in every scheduler RAM
+              rates over 10^6 clocks, 8 queues per shaped class at 1 and 10 Gb/s and a
+              99 Gb/s port of one-packet services, a shaped class skipped, pause cap
+              with 9,216-byte packets, single and double bit flips in every scheduler RAM
 rd            One burst per record over consecutive buffers, ID use, reorder into packet
               order, beats per clock, error marking by beat, unknown IDs, a busy channel
               and a channel whose memory takes no AR, a late error in a long burst while
@@ -606,13 +607,18 @@ clocks lose error log entries                       queue of four. Each lost ent
 Admission merges the check-bit errors that its      Each lane's RAM group reports one merged
 RAMs find in one clock into one event, and the      check-bit event per clock
 merged ones are not counted in LostEvents
-A shaped class can be overdrawn by every service    Shapers are charged at the response and
-of it in flight, up to 34,340 wire bytes, so a      not at the issue (SV-4)
-class below about 16 Gb/s with several queues in
-flight exceeds its rate over 10^6 clocks by more
-than 1%. ``shaper_many_queues`` (8 queues of
-64-byte frames at 1 Gb/s, ``make perf``, listed
-xfail) passes 4.6 % above the rate
+The ``sch`` unit test with ``SEED=9`` or           With seed 11, three queues still finishing
+``SEED=11`` fails its join check (14 and 13         the previous round were served after the
+services before a new queue, at most 13 and 12      join, and the check counts from the join.
+allowed), on this RTL and on the RTL before the     Whether the rule or the check is wrong is
+shaper change. Seeds 1 to 8 and 10 pass             open
+A shaper steps by whole services, so at 1 Gb/s a    A service is never split, and a slow
+service above 3,255 wire bytes (three 1,500-byte    shaper's count falls below zero by one
+frames under a quantum of 4,500 are 4,560) can      reservation (interface specification,
+move the rate over 10^6 clocks by more than 1%      section 5.4). Not measured
+A shaper turned on while services of its class or   Those services reserved nothing, so their
+port are in flight charges them only at the         consumption is charged at the response,
+response                                            and the count may dip once by their bytes
 The interface specification gives a 64-byte frame   Section 5.2 defines the charge from packet
 a charge of 80 bytes (section 5.4, and the          bytes per buffer, which gives 64. The
 architecture, section 5.1), so the SV-4 figure of   block charges 64 at the port (first turns
@@ -761,9 +767,26 @@ the reader copies' ``raddr_in``, -12,132 ps (S),    RAMs, and that repair insert
 -12,132 ps (D). After ``repair_design`` in          A unit run of ``ctm_adm`` in build D with
 ``make synth`` on ``02fe63e`` (D), the sweep's      gain buffering has 182 ps (architecture
 busy flag to the owner RAM ``waddr_in``, -7,996 ps  section 13.3)
-``ctm_sch``: ``b_push_class`` to the quantum RAM    In PnR one net of 21 loads into the
-``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  arbiter has a 1.2 ns slew. S is not traced
--5,471 ps (D), -654 ps (PnR)
+``ctm_sch``: ``b_push_class`` to the quantum RAM    Measured before the front-push mask and
+``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  the list write enable were registered.
+-5,471 ps (D), -654 ps (PnR)                        ``make synth`` has not been run since. The
+                                                    flow's synthesis of ``ctm_sch`` alone with
+                                                    build S sizes, buffered as in
+                                                    ``syn/repair.tcl`` with a buffer gain of 4,
+                                                    went from -1,084 ps on 7,916 endpoints to
+                                                    +227 ps on every path from a register
+``ctm_sch``: the active-flag RAM read through the   The path through the front-push decision
+front push to the quantum RAM ``raddr_in``,         that the restructure above removes. Build
+-5,275 ps (D, buffered, ``make synth`` on the       D was not run on the new RTL
+earlier RTL)
+``ctm_ras`` quarantine actions (``rd_ptr_q``)       Not traced. Inside ``ctm_sch`` the path
+through ``op_ready_i`` to the ``ctm_sch``           is only the FIFO pop on ``op_ready_i``
+operation FIFO pointers, -5,200 ps (D, buffered,
+``make synth``)
+``ctm_sch``: input ``bl_queue_i`` to ``b1_queue_q``  The input drives 129 loads and the unit
+and the active-flag RAM ``raddr_in``, -580 ps in    run cannot buffer an input port. The same
+the unit run above                                  holds for the earlier RTL. In the chip the
+                                                    input is driven by ``ctm_qm``
 ``ctm_wr``: ``u_rob.commit_o`` back to itself,      Not traced. It meets timing in PnR
 -2,508 ps (S), -2,517 ps (D)
 ``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)

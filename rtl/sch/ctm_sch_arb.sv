@@ -19,6 +19,9 @@ module ctm_sch_arb
   input logic           [ PipeClasses-1:0]       class_hold_i,
   input logic           [ PipeClasses-1:0]       room_ok_i,
   input logic           [PortsPerPipe-1:0]       port_hold_i,
+  input logic           [ PipeClasses-1:0]       class_spent_i,
+  input sch_shape_limit_t [ PipeClasses-1:0]     class_limit_i,
+  input sch_shape_limit_t [PortsPerPipe-1:0]     port_limit_i,
 
   input logic       [PipeClasses-1:0] a_nonempty_i,
   input logic       [PipeClasses-1:0] a_pending_i,
@@ -26,14 +29,15 @@ module ctm_sch_arb
   input logic       [PipeClasses-1:0] b_nonempty_i,
   input logic       [PipeClasses-1:0] b_pending_i,
   input sch_round_t [PipeClasses-1:0] b_tag_i,
-  input logic                         front_valid_i,
-  input sch_class_t                   front_class_i,
+  input logic       [PipeClasses-1:0] front_i,
 
   input  logic                         issue_ok_i,
   output logic                         issue_o,
   output sch_class_t                   issue_class_o,
   output logic                         issue_from_b_o,
   output sch_round_t [PipeClasses-1:0] round_o,
+  output sch_round_t [PipeClasses-1:0] round_next_o,
+  output logic       [PipeClasses-1:0] window_issue_o,
 
   input logic         reserve_valid_i,
   input logic         reserve_port_i,
@@ -76,6 +80,63 @@ module ctm_sch_arb
   end
 
   // ---------------------------------------------------------------------------
+  // Shaper selection window
+  // ---------------------------------------------------------------------------
+  // A selection reaches the token counts with its reservation in the fifth
+  // clock after it. The selections of the four clocks between are kept as
+  // one-hot class masks, the first decoded from the registered selection, and
+  // a shaper holds its class or port while its limit of them is reached.
+  logic                                      issued_q;
+  sch_class_t                                issued_class_q;
+  logic [ShapeWindow-1:0][ PipeClasses-1:0] window_mask;
+  logic [ShapeWindow-1:1][ PipeClasses-1:0] window_mask_q;
+  logic [ PipeClasses-1:0]                  class_window;
+  logic [PortsPerPipe-1:0]                  port_window;
+
+  function automatic logic window_full(logic [ShapeWindow-1:0] seen, sch_shape_limit_t limit);
+    int unsigned count;
+    count = 0;
+    for (int unsigned stage = 0; stage < ShapeWindow; stage++) begin
+      count += 32'(seen[stage]);
+    end
+    return (limit != '0) && (count >= 32'(limit));
+  endfunction
+
+  always_comb begin
+    window_mask[0] = '0;
+    window_mask[0][issued_class_q] = issued_q;
+    for (int unsigned stage = 1; stage < ShapeWindow; stage++) begin
+      window_mask[stage] = window_mask_q[stage];
+    end
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      logic [ShapeWindow-1:0] seen;
+      for (int unsigned stage = 0; stage < ShapeWindow; stage++) begin
+        seen[stage] = window_mask[stage][cls];
+      end
+      class_window[cls] = window_full(seen, class_limit_i[cls]);
+    end
+    for (int unsigned port = 0; port < PortsPerPipe; port++) begin
+      logic [ShapeWindow-1:0] seen;
+      for (int unsigned stage = 0; stage < ShapeWindow; stage++) begin
+        seen[stage] = |window_mask[stage][port*NumClasses+:NumClasses];
+      end
+      port_window[port] = window_full(seen, port_limit_i[port]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_mask_q <= '0;
+    end else begin
+      for (int unsigned stage = 1; stage < ShapeWindow; stage++) begin
+        window_mask_q[stage] <= window_mask[stage-1];
+      end
+    end
+  end
+
+  assign window_issue_o = window_mask[2];
+
+  // ---------------------------------------------------------------------------
   // Class readiness
   // ---------------------------------------------------------------------------
   // Each class counts rounds modulo four. List elements of the current round
@@ -102,8 +163,6 @@ module ctm_sch_arb
   // in parallel. An operation is counted in flight one clock after its issue,
   // so the issue of the last clock also holds the round.
   sch_round_t [PipeClasses-1:0] round_eff;
-  logic                         issued_q;
-  sch_class_t                   issued_class_q;
   logic                         issued_parity_q;
 
   always_comb begin
@@ -130,12 +189,12 @@ module ctm_sch_arb
       round_eff[cls] = flip[cls] ? next_round : round_q[cls];
       avail_a[cls] = flip[cls] ? next_a : now_a;
       avail_b[cls] = flip[cls] ? next_b : now_b;
-      blocked[cls] = class_hold_i[cls] || !room_ok_i[cls];
+      blocked[cls] = class_hold_i[cls] || class_window[cls] || !room_ok_i[cls];
       ready[cls]      = settled[cls] && (avail_a[cls] || avail_b[cls]) && !pause_q[cls] &&
-                        !blocked[cls] && !(front_valid_i && (front_class_i == sch_class_t'(cls)));
+                        !blocked[cls] && !front_i[cls];
       backlogged[cls] = a_nonempty_i[cls] || b_nonempty_i[cls] || issued_here ||
                         (inflight_q[cls][0] != '0) || (inflight_q[cls][1] != '0);
-      held[cls] = backlogged[cls] && !pause_q[cls] && class_hold_i[cls];
+      held[cls] = backlogged[cls] && !pause_q[cls] && class_spent_i[cls];
       positive[cls] = !class_def_q[cls][ClassDefWidth-1] && (class_def_q[cls] != '0);
       strict[cls] = cls_cfg_i[cls].strict;
     end
@@ -150,7 +209,7 @@ module ctm_sch_arb
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
       sch_balance_t left;
       left            = sch_balance_t'(port_credit_cfg_i[port]) - balance_q[port];
-      credit_ok[port] = !port_hold_i[port] &&
+      credit_ok[port] = !port_hold_i[port] && !port_window[port] &&
                         ((port_credit_cfg_i[port] == '0) || (!left[BalanceWidth-1] && (left != '0)));
     end
   end
@@ -190,7 +249,8 @@ module ctm_sch_arb
           port_class[port] = class_idx_t'(cls);
         end
         if (!found_strict && strict[idx] && !ready[idx] && !pause_q[idx] && !class_hold_i[idx] &&
-            (!settled[idx] || !room_ok_i[idx] || (front_valid_i && (front_class_i == idx))) &&
+            !class_window[idx] &&
+            (!settled[idx] || !room_ok_i[idx] || front_i[idx]) &&
             (a_nonempty_i[idx] || b_nonempty_i[idx])) begin
           wait_strict = 1'b1;
         end
@@ -198,7 +258,7 @@ module ctm_sch_arb
           any_wrr_ready = 1'b1;
         end
         if (!strict[idx] && backlogged[idx] && !pause_q[idx] && !class_hold_i[idx] &&
-            positive[idx]) begin
+            !class_window[idx] && positive[idx]) begin
           any_blocking = 1'b1;
         end
       end
@@ -248,12 +308,15 @@ module ctm_sch_arb
   sch_inflight_count_t [PipeClasses-1:0][1:0] inflight_d;
   sch_class_def_t      [PipeClasses-1:0]      class_def_d;
 
+  assign round_next_o = round_d;
+
   always_comb begin
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
       logic           port;
       sch_class_def_t charge;
       sch_class_def_t delta;
       sch_class_def_t grant;
+      logic           below_cap;
       port = cls >= NumClasses;
       charge = (done_valid_i && (done_class_i == sch_class_t'(cls))) ?
                sch_class_def_t'(done_charge_i) : '0;
@@ -272,13 +335,19 @@ module ctm_sch_arb
                                   (done_tag_i[0] == parity[0]));
       end
       // Strict classes keep no deficit, so a class made weighted starts at zero.
-      // A class held by its shaper keeps its balance at a refill.
+      // A class whose shaper is spent even without its reservations keeps its
+      // balance at a refill and receives no weight. A class that its shaper
+      // holds back can miss many refills while it still has balance, so it
+      // only gains weight while its balance is below the largest service.
       class_def_d[cls] = class_def_q[cls] - charge - delta;
+      below_cap        = $signed(class_def_q[cls]) < $signed(sch_class_def_t'(ClassBalanceCap));
       if (strict[cls]) begin
         class_def_d[cls] = '0;
       end else if (refill[port] && !held[cls]) begin
         if (backlogged[cls] && !pause_q[cls]) begin
-          class_def_d[cls] = class_def_d[cls] + grant;
+          if (below_cap) begin
+            class_def_d[cls] = class_def_d[cls] + grant;
+          end
         end else if (!class_def_d[cls][ClassDefWidth-1]) begin
           class_def_d[cls] = '0;
         end
@@ -340,11 +409,24 @@ module ctm_sch_arb
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // No class balance comes near the end of its range
+  logic [PipeClasses-1:0] balance_far;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      balance_far[cls] = class_def_q[cls][ClassDefWidth-1] != class_def_q[cls][ClassDefWidth-2];
+    end
+  end
+
   `CTM_ASSERT(arb_issue_ready, issue_o |-> ready[issue_class_o])
   `CTM_ASSERT(arb_done_has_inflight,
               done_valid_i |-> (inflight_q[done_class_i][done_tag_i[0]] != '0))
   `CTM_ASSERT(arb_done_tag_open, done_valid_i |-> tag_open(done_tag_i, round_q[done_class_i]))
   `CTM_ASSERT(arb_no_flip_with_inflight, (flip & ~settled) == '0)
+  `CTM_ASSERT(arb_window_one_hot, $onehot0(window_mask[0]))
+  `CTM_ASSERT(arb_window_within_limit, issue_o |-> !class_window[issue_class_o])
+  `CTM_ASSERT(arb_balance_bounded, balance_far == '0)
+  `CTM_ASSERT(arb_window_port_within_limit, issue_o |-> !port_window[issue_class_o[PipeClassWidth-1]])
   `CTM_ASSERT_KNOWN(arb_issue_known, issue_o)
 
 endmodule

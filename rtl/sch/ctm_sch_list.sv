@@ -59,16 +59,30 @@ module ctm_sch_list
   // popped again; a front push in that clock links to the word being read.
   // A successor word with a double error cuts the list there, because its
   // index cannot be trusted.
+  // Every push writes a successor word, so the write enable does not wait for
+  // the pop decision. A push into an empty list, or into a list of one whose
+  // element is popped in the same clock, writes the word of a queue that is
+  // not in the list, which is rewritten before it is next read.
+  // The pop decision arrives late, so whether a push makes a list of one is
+  // taken from the registered count and only then qualified by the pop
+  logic push_single;
+
+  assign push_single = (count_q[push_class_i] == '0) || (pending_q[push_class_i] && cut) ||
+                       (pop_i && (pop_class_i == push_class_i) &&
+                        (count_q[push_class_i] == sch_list_count_t'(1)));
+
   always_comb begin
-    count_d      = count_q;
-    head_d       = head_q;
-    tail_d       = tail_q;
-    pending_d    = '0;
-    next_rd_en   = 1'b0;
+    count_d = count_q;
+    head_d = head_q;
+    tail_d = tail_q;
+    pending_d = '0;
+    next_rd_en = 1'b0;
     next_rd_addr = {pop_class_i, head_q[pop_class_i].index};
-    next_wr_en   = 1'b0;
-    next_wr_addr = {push_class_i, tail_q[push_class_i]};
-    next_wr_data = push_elem_i;
+    next_wr_en = push_i;
+    next_wr_addr = push_front_i ? {push_class_i, push_elem_i.index} :
+                                  {push_class_i, tail_q[push_class_i]};
+    next_wr_data = (push_front_i && pending_q[push_class_i]) ? next_rd_data :
+                   push_front_i ? head_q[push_class_i] : push_elem_i;
 
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
       if (pending_q[cls]) begin
@@ -89,35 +103,31 @@ module ctm_sch_list
 
     if (push_i) begin
       count_d[push_class_i] = count_d[push_class_i] + sch_list_count_t'(1);
-      if (count_d[push_class_i] == sch_list_count_t'(1)) begin
+      if (push_single) begin
         head_d[push_class_i] = push_elem_i;
         tail_d[push_class_i] = push_elem_i.index;
       end else if (push_front_i) begin
         head_d[push_class_i] = push_elem_i;
-        next_wr_en           = 1'b1;
-        next_wr_addr         = {push_class_i, push_elem_i.index};
-        next_wr_data         = pending_q[push_class_i] ? next_rd_data : head_q[push_class_i];
       end else begin
         tail_d[push_class_i] = push_elem_i.index;
-        next_wr_en           = 1'b1;
       end
     end
   end
 
+  // Head and tail are reset because a push into an empty list writes at the
+  // old tail
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q   <= '0;
       pending_q <= '0;
+      head_q    <= '0;
+      tail_q    <= '0;
     end else begin
       count_q   <= count_d;
       pending_q <= pending_d;
+      head_q    <= head_d;
+      tail_q    <= tail_d;
     end
-  end
-
-  // Head and tail words are only read while the count says they are valid
-  always_ff @(posedge clk_i) begin
-    head_q <= head_d;
-    tail_q <= tail_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -168,6 +178,8 @@ module ctm_sch_list
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(list_pop_nonempty, pop_i |-> (count_q[pop_class_i] != '0))
+  `CTM_ASSERT(list_single_matches_count,
+              push_i |-> (push_single == (count_d[push_class_i] == sch_list_count_t'(1))))
   `CTM_ASSERT(list_one_pending, $onehot0(pending_q))
   `CTM_ASSERT(list_pop_not_pending, pop_i |-> !pending_q[pop_class_i])
   `CTM_ASSERT(list_front_not_popped,

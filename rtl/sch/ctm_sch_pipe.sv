@@ -109,6 +109,7 @@ module ctm_sch_pipe
   logic                          iss_from_b;
   logic                          iss_ok;
   sch_round_t [ PipeClasses-1:0] round;
+  sch_round_t [ PipeClasses-1:0] round_next;
 
   logic                          a_push;
   sch_class_t                    a_push_class;
@@ -196,6 +197,11 @@ module ctm_sch_pipe
   sch_room_t                       r1_handed_q;
   sch_reserve_t                    r1_reserve_q;
   sch_reserve_t                    r1_consumed_q;
+  sch_shape_reserve_t              r1_shape_q;
+  logic                            r1_shape_class_q;
+  logic                            r1_shape_port_q;
+  logic                            r1_round_hit_q;
+  logic            [PipeClasses-1:0] r1_front_q;
 
   // Backlog stage 1 signal used by the response stage
   logic                            b1_activate;
@@ -219,6 +225,10 @@ module ctm_sch_pipe
   // Shaper and pause cap state seen by selection
   logic [ PipeClasses-1:0]       class_hold;
   logic [PortsPerPipe-1:0]       port_hold;
+  logic             [ PipeClasses-1:0] class_spent;
+  sch_shape_limit_t [ PipeClasses-1:0] class_limit;
+  sch_shape_limit_t [PortsPerPipe-1:0] port_limit;
+  logic [ PipeClasses-1:0]       window_issue;
   logic [ PipeClasses-1:0]       room_ok;
   logic [PortsPerPipe-1:0][15:0] port_credit_cfg;
 
@@ -238,19 +248,23 @@ module ctm_sch_pipe
     .class_hold_i     (class_hold),
     .room_ok_i        (room_ok),
     .port_hold_i      (port_hold),
+    .class_spent_i    (class_spent),
+    .class_limit_i    (class_limit),
+    .port_limit_i     (port_limit),
     .a_nonempty_i     (a_nonempty),
     .a_pending_i      (a_pending),
     .a_tag_i          (a_tag),
     .b_nonempty_i     (b_nonempty),
     .b_pending_i      (b_pending),
     .b_tag_i          (b_tag),
-    .front_valid_i    (b_push && b_push_front),
-    .front_class_i    ({r1_queue_q.port, r1_queue_q.cls}),
+    .front_i          (r1_front_q),
     .issue_ok_i       (iss_ok),
     .issue_o          (iss_pop),
     .issue_class_o    (iss_class),
     .issue_from_b_o   (iss_from_b),
     .round_o          (round),
+    .round_next_o     (round_next),
+    .window_issue_o   (window_issue),
     .reserve_valid_i  (i2_valid),
     .reserve_port_i   (i2_port),
     .reserve_i        (i2_reserve),
@@ -354,6 +368,16 @@ module ctm_sch_pipe
     .release_count_o (release_count)
   );
 
+  // Shapers reserve on the deficit after the cap, and only those that are on
+  sch_shape_reserve_t i2_shape;
+  logic               i2_shape_class;
+  logic               i2_shape_port;
+
+  assign i2_shape       = sch_shape_reserve_t'(i2_handed) +
+                          sch_shape_reserve_t'({overhead_i, 5'b00000});
+  assign i2_shape_class = class_limit[{i2_queue.port, i2_queue.cls}] != '0;
+  assign i2_shape_port  = port_limit[i2_queue.port] != '0;
+
   // Credits are reserved on the deficit before the cap, which covers more
   assign i2_op_deficit  = i2_deficit[DeficitWidth-1] ? '0 : i2_deficit;
   assign i2_reserve_sum = {1'b0, i2_op_deficit} + (DeficitWidth + 1)'(OpWireBytes + 63);
@@ -386,14 +410,17 @@ module ctm_sch_pipe
   assign op_valid_o            = !op_empty;
   assign op_o                  = op_pop_data;
 
-  assign inflight_push.queue   = i2_queue;
-  assign inflight_push.deficit = i2_deficit;
-  assign inflight_push.base    = i2_base;
-  assign inflight_push.reserve = i2_reserve;
-  assign inflight_push.handed  = i2_handed;
-  assign inflight_push.capped  = i2_capped;
-  assign inflight_push.epoch   = i2_epoch;
-  assign inflight_push.tag     = i2_tag;
+  assign inflight_push.queue       = i2_queue;
+  assign inflight_push.deficit     = i2_deficit;
+  assign inflight_push.base        = i2_base;
+  assign inflight_push.reserve     = i2_reserve;
+  assign inflight_push.handed      = i2_handed;
+  assign inflight_push.shape       = i2_shape;
+  assign inflight_push.shape_class = i2_shape_class;
+  assign inflight_push.shape_port  = i2_shape_port;
+  assign inflight_push.capped      = i2_capped;
+  assign inflight_push.epoch       = i2_epoch;
+  assign inflight_push.tag         = i2_tag;
 
   // ---------------------------------------------------------------------------
   // In-flight operations
@@ -459,11 +486,30 @@ module ctm_sch_pipe
     r0_consumed = sch_reserve_t'(r0_wire >> 6);
   end
 
+  // The front push of the next clock is decided here and registered per
+  // class, because selection must not pop a class whose head is being
+  // replaced. The round of the next clock is this clock's round_next.
+  sch_class_t                 r0_class;
+  logic                       r0_round_hit;
+  logic                       r0_front;
+  logic     [PipeClasses-1:0] r0_front_mask;
+
+  always_comb begin
+    r0_class      = {fl_head.queue.port, fl_head.queue.cls};
+    r0_round_hit  = (fl_head.tag + sch_round_t'(1)) == round_next[r0_class];
+    r0_front      = rsp_valid_i && fl_head_valid &&
+                    ((r0_outcome == OutStay) || ((r0_outcome == OutBack) && r0_round_hit));
+    r0_front_mask = '0;
+    r0_front_mask[r0_class] = r0_front;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r1_valid_q <= 1'b0;
+      r1_front_q <= '0;
     end else begin
       r1_valid_q <= rsp_valid_i && fl_head_valid;
+      r1_front_q <= r0_front_mask;
     end
   end
 
@@ -479,6 +525,10 @@ module ctm_sch_pipe
       r1_handed_q   <= fl_head.handed;
       r1_reserve_q  <= fl_head.reserve;
       r1_consumed_q <= r0_consumed;
+      r1_round_hit_q <= r0_round_hit;
+      r1_shape_q       <= fl_head.shape;
+      r1_shape_class_q <= fl_head.shape_class;
+      r1_shape_port_q  <= fl_head.shape_port;
     end
   end
 
@@ -501,8 +551,7 @@ module ctm_sch_pipe
   assign r1_next_tag = r1_tag_q + sch_round_t'(1);
   assign b_push = r1_valid_q && (r1_outcome_q != OutLeave) && !r1_rejoin_a;
   assign b_push_class = {r1_queue_q.port, r1_queue_q.cls};
-  assign b_push_front = (r1_outcome_q == OutStay) ||
-                        ((r1_outcome_q == OutBack) && (r1_next_tag == round[b_push_class]));
+  assign b_push_front = (r1_outcome_q == OutStay) || ((r1_outcome_q == OutBack) && r1_round_hit_q);
 
   always_comb begin
     b_push_elem.index      = r1_queue_q.index;
@@ -655,19 +704,30 @@ module ctm_sch_pipe
   end
 
   ctm_sch_shaper u_shaper (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_i        (shape_cfg),
-    .overhead_i   (overhead_i),
-    .rsp_valid_i  (r1_valid_q),
-    .rsp_class_i  ({r1_queue_q.port, r1_queue_q.cls}),
-    .rsp_charge_i (r1_charge_q),
-    .rsp_packets_i(r1_packets_q),
-    .cor_valid_i  (c1_valid),
-    .cor_class_i  (c1_class),
-    .cor_delta_i  (c1_delta),
-    .class_hold_o (class_hold),
-    .port_hold_o  (port_hold)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cfg_i         (shape_cfg),
+    .overhead_i    (overhead_i),
+    .res_valid_i   (i2_valid),
+    .res_class_i   ({i2_queue.port, i2_queue.cls}),
+    .res_amount_i  (i2_shape),
+    .res_class_on_i(i2_shape_class),
+    .res_port_on_i (i2_shape_port),
+    .rsp_valid_i   (r1_valid_q),
+    .rsp_class_i   ({r1_queue_q.port, r1_queue_q.cls}),
+    .rsp_charge_i  (r1_charge_q),
+    .rsp_packets_i (r1_packets_q),
+    .rsp_reserve_i (r1_shape_q),
+    .rsp_class_on_i(r1_shape_class_q),
+    .rsp_port_on_i (r1_shape_port_q),
+    .cor_valid_i   (c1_valid),
+    .cor_class_i   (c1_class),
+    .cor_delta_i   (c1_delta),
+    .class_hold_o  (class_hold),
+    .class_spent_o (class_spent),
+    .port_hold_o   (port_hold),
+    .class_limit_o (class_limit),
+    .port_limit_o  (port_limit)
   );
 
   // ---------------------------------------------------------------------------
@@ -765,6 +825,12 @@ module ctm_sch_pipe
   `CTM_ASSERT(
     sch_quiet_during_init,
     init_busy |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
+  `CTM_ASSERT(sch_round_hit_registered,
+              r1_valid_q |-> (r1_round_hit_q == (r1_next_tag == round[b_push_class])))
+  `CTM_ASSERT(sch_front_mask_matches,
+              r1_front_q == ((b_push && b_push_front) ? (PipeClasses'(1) << b_push_class) : '0))
+  `CTM_ASSERT(sch_window_meets_issue,
+              window_issue == (i2_valid ? (PipeClasses'(1) << {i2_queue.port, i2_queue.cls}) : '0))
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
 
 endmodule

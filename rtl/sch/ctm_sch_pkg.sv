@@ -24,6 +24,7 @@ package ctm_sch_pkg;
   localparam int unsigned BalanceWidth = 24;
   localparam int unsigned ClassDefWidth = 24;
   localparam int unsigned ClassUnitShift = 10;
+  localparam int unsigned ClassBalanceCap = 32768;
   localparam int unsigned DefaultQuantum = 2048;
   localparam int unsigned OpWireBytes = WireOverhead * MaxPktsPerOp;
 
@@ -43,6 +44,19 @@ package ctm_sch_pkg;
   localparam int unsigned WireWidth = OpChargeWidth + 2;
   localparam int unsigned PipeBuckets = PipeClasses + PortsPerPipe;
 
+  // Shaper reservation: handed deficit plus 32 packets of overhead, at most
+  // 32,704 + 32 * 255 bytes
+  localparam int unsigned ShapeReserveWidth = 16;
+
+  // Selections of a shaper that may wait for their reservations at once: one
+  // below 2^19 rate units (8 bytes per clock), two below 2^20, three above
+  localparam int unsigned ShapeMidShift = 19;
+  localparam int unsigned ShapeFastShift = 20;
+  localparam int unsigned ShapeWindow = 4;
+
+  // Reservations in flight of one class, 32 services of at most 40,864 bytes
+  localparam int unsigned ShapeReservedWidth = 21;
+
   // ---------------------------------------------------------------------------
   // Scalar types
   // ---------------------------------------------------------------------------
@@ -58,6 +72,9 @@ package ctm_sch_pkg;
   typedef logic [RoomWidth-1:0] sch_room_t;
   typedef logic signed [TokenWidth-1:0] sch_token_t;
   typedef logic [WireWidth-1:0] sch_wire_t;
+  typedef logic [ShapeReserveWidth-1:0] sch_shape_reserve_t;
+  typedef logic [ShapeReservedWidth-1:0] sch_shape_reserved_t;
+  typedef logic [1:0] sch_shape_limit_t;
 
   // ---------------------------------------------------------------------------
   // Configuration registered by the scheduler
@@ -115,14 +132,17 @@ package ctm_sch_pkg;
   } sch_elem_t;
 
   typedef struct packed {
-    sch_pipe_queue_t queue;
-    deficit_t        deficit;
-    deficit_t        base;
-    sch_reserve_t    reserve;
-    sch_room_t       handed;
-    logic            capped;
-    sch_round_t      tag;
-    logic            epoch;
+    sch_pipe_queue_t    queue;
+    deficit_t           deficit;
+    deficit_t           base;
+    sch_reserve_t       reserve;
+    sch_room_t          handed;
+    logic               capped;
+    sch_shape_reserve_t shape;
+    logic               shape_class;
+    logic               shape_port;
+    sch_round_t         tag;
+    logic               epoch;
   } sch_inflight_t;
 
   // SECDED outcome of one read

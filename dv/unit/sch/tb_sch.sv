@@ -1224,6 +1224,186 @@ module tb_sch;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Shapers with many services in flight
+  // ---------------------------------------------------------------------------
+  // Eight deep queues of 64-byte packets per shaped class, so every service
+  // carries a full quantum and eight can wait at once, and a port of one-packet
+  // services to 64 queues. Port 3 stays idle so port 2 can be served every clock.
+  longint token_low[NumPipes][ctm_sch_pkg::PipeBuckets];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPipes; p++) begin
+        for (int b = 0; b < ctm_sch_pkg::PipeBuckets; b++) token_low[p][b] = 0;
+      end
+    end else if (measuring) begin
+      for (int b = 0; b < ctm_sch_pkg::PipeBuckets; b++) begin
+        longint value0;
+        longint value1;
+        value0 = longint'($signed(u_dut.g_pipe[0].u_pipe.u_shaper.token_q[b])) >>> 16;
+        value1 = longint'($signed(u_dut.g_pipe[1].u_pipe.u_shaper.token_q[b])) >>> 16;
+        if (value0 < token_low[0][b]) token_low[0][b] = value0;
+        if (value1 < token_low[1][b]) token_low[1][b] = value1;
+      end
+    end
+  end
+
+  task automatic phase_shaper_many();
+    localparam int RateLow = 21333;     // 1 Gb/s
+    localparam int RateMid = 213333;    // 10 Gb/s
+    localparam int RatePort = 2112000;  // 99 Gb/s
+    localparam longint Clocks = 1_000_000;
+    $display("[%0d] phase: shapers with many services in flight over 10^6 clocks", cycle);
+    cfg.shape_rate[0*NumClasses+2] = ShapeRateWidth'(RateLow);
+    cfg.shape_rate[1*NumClasses+4] = ShapeRateWidth'(RateMid);
+    cfg.port_rate[2]               = ShapeRateWidth'(RatePort);
+    for (int i = 0; i < 8; i++) begin
+      add_queue(int'(make_queue(0, 2, 60 + i)), 64, 64, 64, 0);
+      add_queue(int'(make_queue(1, 4, 60 + i)), 64, 64, 64, 0);
+    end
+    add_queue(int'(make_queue(0, 0, 60)), 64, 1500, 12, 0);
+    add_queue(int'(make_queue(1, 0, 60)), 64, 1500, 12, 0);
+    for (int i = 0; i < 64; i++) begin
+      set_quantum(int'(make_queue(2, i % 4, 200 + i)), 64);
+      add_queue(int'(make_queue(2, i % 4, 200 + i)), 64, 64, 1, 0);
+    end
+    commits_on = 1'b1;
+    repeat (20000) @(posedge clk);
+    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
+    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+    for (int p = 0; p < NumPipes; p++) begin
+      for (int b = 0; b < ctm_sch_pkg::PipeBuckets; b++) token_low[p][b] = 0;
+    end
+    measuring = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring = 1'b0;
+    check_rate("8 queues at 1 Gb/s", group_wire[0*NumClasses+2], Clocks, RateLow);
+    check_rate("8 queues at 10 Gb/s", group_wire[1*NumClasses+4], Clocks, RateMid);
+    check_rate("one-packet services, port at 99 Gb/s", port_wire[2], Clocks, RatePort);
+    $display("  lowest token counts: 1 Gb/s class %0d, 10 Gb/s class %0d, 99 Gb/s port %0d bytes",
+             token_low[0][2], token_low[0][ctm_sch_pkg::NumClasses+4],
+             token_low[1][ctm_sch_pkg::PipeClasses]);
+    $display("  unshaped classes beside them: port 0 class 0 %0d, port 1 class 0 %0d wire bytes",
+             group_wire[0], group_wire[1*NumClasses]);
+    cfg.shape_rate = '0;
+    cfg.port_rate  = '0;
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(50000, "shaper many");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shaper window limits and class weights beside reservations
+  // ---------------------------------------------------------------------------
+  // Port 0 shaped to 45 Gb/s takes one-packet services from 180 queues offered
+  // about 46 Gb/s while port 1 is backlogged, measured from the first packet.
+  task automatic phase_shaper_middle();
+    localparam int RatePort = 960000;  // 45 Gb/s
+    localparam longint Clocks = 1_000_000;
+    $display("[%0d] phase: port at 45 Gb/s, one-packet services beside a backlogged port",
+             cycle);
+    cfg.port_rate[0] = ShapeRateWidth'(RatePort);
+    for (int i = 0; i < 180; i++) add_queue(int'(make_queue(0, i % 8, 300 + i / 8)), 64, 64, 0, 1);
+    for (int i = 0; i < 8; i++) add_queue(int'(make_queue(1, 0, 300 + i)), 1500, 1500, 12, 0);
+    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+    measuring  = 1'b1;
+    commits_on = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring = 1'b0;
+    check_rate("port at 45 Gb/s", port_wire[0], Clocks, RatePort);
+    $display("  backlogged port beside it: %0d wire bytes", port_wire[1]);
+    cfg.port_rate = '0;
+    for (int i = 0; i < active_list.size(); i++) begin
+      backlog[active_list[i]]    = 0;
+      arrive_pct[active_list[i]] = 0;
+    end
+    drain(50000, "shaper middle");
+  endtask
+
+  // Port 2 shaped to 100 Gb/s with classes of weight 1: class 0 of 9,216-byte
+  // frames, one per queue with the largest quantum, under a 60 Gb/s shaper
+  // that its reservations alone often make negative, and class 1 of
+  // 1,500-byte frames. Each must get half of the port.
+  task automatic phase_shaper_weights();
+    localparam int RatePort = 2133333;  // 100 Gb/s
+    localparam int RateClass = 1280000;  // 60 Gb/s
+    localparam longint Clocks = 1_000_000;
+    longint sum;
+    $display("[%0d] phase: class weights beside large reservations", cycle);
+    cfg.port_rate[2]               = ShapeRateWidth'(RatePort);
+    cfg.shape_rate[2*NumClasses+0] = ShapeRateWidth'(RateClass);
+    for (int i = 0; i < 64; i++) begin
+      set_quantum(int'(make_queue(2, 0, 400 + i)), 32768);
+      add_queue(int'(make_queue(2, 0, 400 + i)), 9216, 9216, 1, 0);
+    end
+    for (int i = 0; i < 8; i++) add_queue(int'(make_queue(2, 1, 400 + i)), 1500, 1500, 12, 0);
+    commits_on = 1'b1;
+    repeat (20000) @(posedge clk);
+    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
+    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+    measuring = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring = 1'b0;
+    check_rate("port at 100 Gb/s", port_wire[2], Clocks, RatePort);
+    sum = group_wire[2*NumClasses+0] + group_wire[2*NumClasses+1];
+    check_share("9,216-byte class under its shaper", group_wire[2*NumClasses+0], sum, 0.5);
+    check_share("1,500-byte class", group_wire[2*NumClasses+1], sum, 0.5);
+    cfg.port_rate  = '0;
+    cfg.shape_rate = '0;
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(50000, "shaper weights");
+  endtask
+
+  // Port 0 with an unshaped class of 1,500-byte frames, whose balance a
+  // single service spends, and a class of one-packet services under a 20 Gb/s
+  // shaper, selected about every 13 clocks. A class that waits only for its
+  // reservations must not hold up a class refill. The shaped class takes about
+  // 8% of the selections, so the unshaped class must keep 90% of the services
+  // it starts alone.
+  task automatic phase_shaper_refill();
+    localparam int RateClass = 426667;  // 20 Gb/s
+    localparam longint Clocks = 100_000;
+    longint ops_control;
+    longint ops_beside;
+    longint ops_shaped;
+    longint base;
+    longint base_shaped;
+    $display("[%0d] phase: class refill beside a class waiting for its reservations", cycle);
+    for (int i = 0; i < 32; i++) begin
+      set_quantum(int'(make_queue(0, 1, 450 + i)), 1500);
+      add_queue(int'(make_queue(0, 1, 450 + i)), 1500, 1500, 4, 0);
+    end
+    commits_on = 1'b1;
+    repeat (10000) @(posedge clk);
+    base = op_count[1];
+    repeat (Clocks) @(posedge clk);
+    ops_control = op_count[1] - base;
+    cfg.shape_rate[0] = ShapeRateWidth'(RateClass);
+    for (int i = 0; i < 16; i++) begin
+      set_quantum(int'(make_queue(0, 0, 450 + i)), 64);
+      add_queue(int'(make_queue(0, 0, 450 + i)), 64, 64, 64, 0);
+    end
+    repeat (10000) @(posedge clk);
+    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
+    base        = op_count[1];
+    base_shaped = op_count[0];
+    measuring   = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring  = 1'b0;
+    ops_beside = op_count[1] - base;
+    ops_shaped = op_count[0] - base_shaped;
+    check_rate("one-packet class at 20 Gb/s", group_wire[0], Clocks, RateClass);
+    $display("  services per clock: unshaped class %0.4f beside the shaped class (%0.4f), %0.4f alone",
+             real'(ops_beside) / real'(Clocks), real'(ops_shaped) / real'(Clocks),
+             real'(ops_control) / real'(Clocks));
+    if (real'(ops_beside) < 0.9 * real'(ops_control)) begin
+      fail("unshaped class held up beside the shaped class");
+    end
+    cfg.shape_rate = '0;
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(50000, "shaper refill");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // A shaped class is skipped without losing its place
   // ---------------------------------------------------------------------------
   // Port 3 is shaped to 30 Gb/s with class weights 1:4:16, and the weight-16
@@ -1670,6 +1850,23 @@ module tb_sch;
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
+    if ($test$plusargs("shaper_only")) begin
+      phase_shaper_many();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_shaper_middle();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_shaper_weights();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_shaper_refill();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
     if ($test$plusargs("early_only")) begin
       phase_early_corrections();
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
@@ -1722,6 +1919,22 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_shaper_rates();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shaper_many();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shaper_middle();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shaper_weights();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_shaper_refill();
     do_reset(2);
     wait_init();
     default_cfg();
