@@ -407,8 +407,8 @@ free out of its lists, it failed the test 4,806 clocks after reset because FreeN
 read 8,191 while 8,192 nodes were free. With ``+no_node_check`` the same runs failed only
 at the end of the test, on the error count and on FreeNodes after the drain, without
 naming the node. With the checker on, every top-level test of ``dv/tests.list`` passes
-in builds S and D, except the three listed xfail (``spread_64``, ``dwrr_turn_order`` and
-``backlog_events_32``), which fail for the reasons given in the known issues.
+in builds S and D, except the tests listed xfail, which fail for the reasons given in the
+known issues.
 
 The scheduler model (``tb_dwrr`` in ``ctm_tb_pkg``) keeps each queue's deficit by the
 events of the interface specification, section 5.2, and charges each packet its buffers
@@ -607,7 +607,7 @@ clocks lose error log entries                       queue of four. Each lost ent
 Admission merges the check-bit errors that its      Each lane's RAM group reports one merged
 RAMs find in one clock into one event, and the      check-bit event per clock
 merged ones are not counted in LostEvents
-The ``sch`` unit test with ``SEED=9`` or           With seed 11, three queues still finishing
+The ``sch`` unit test with ``SEED=9`` or            With seed 11, three queues still finishing
 ``SEED=11`` fails its join check (14 and 13         the previous round were served after the
 services before a new queue, at most 13 and 12      join, and the check counts from the join.
 allowed), on this RTL and on the RTL before the     Whether the rule or the check is wrong is
@@ -689,16 +689,14 @@ that ended during their operation, against the 32   The event buffer shows neith
 of SV-2, so the 40-entry event buffer is checked    ports nor in a register, so no test shows
 only by its assertion ``bl_held_within_tags``       how many events it held. Every packet of
                                                     the test leaves whole and in order
-``spread_64`` seed 1 in build S carries 98.74 Gb/s  The 8,000-clock window counts the change
-on port 1 against 100 (``make test``, listed        in a port's backlog between its edges,
-xfail). Seeds 2 and 3 carry 99.39 to 100.84, and    and 99 Gb/s leaves a margin of 31
-seed 1 over 98,000 clocks carries 99.88 to 100.06   packets. The backlog swings widely
-(``make perf``)                                     because the scheduler issues at most
-                                                    four operations in five clocks per pipe
-                                                    against 0.775 per clock at line rate.
-                                                    Its operation FIFO has four entries, and
-                                                    each issue keeps one for five clocks,
-                                                    through three issue stages and the FIFO
+``spread_64`` passes on seeds 1 to 3 (99.06 to      The 8,000-clock window counts the change
+101.00 Gb/s per port), but on 2 of 24 seeds (11     in a port's backlog between its edges,
+and 17) a port ends below 99 Gb/s in the window     and 99 Gb/s leaves a margin of 31
+(``dv/top/run.sh S spread_64 N``). Over 98,000      packets. Each issue keeps an operation
+clocks seed 1 carries 99.88 to 100.06 (``make       FIFO entry for five clocks, so the FIFO
+perf``, before the FIFO change)                     was deepened from four to eight entries
+                                                    after four of 24 seeds failed. Seeds 11
+                                                    and 17 are not traced further
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
@@ -783,9 +781,9 @@ earlier RTL)
 through ``op_ready_i`` to the ``ctm_sch``           is only the FIFO pop on ``op_ready_i``
 operation FIFO pointers, -5,200 ps (D, buffered,
 ``make synth``)
-``ctm_sch``: input ``bl_queue_i`` to ``b1_queue_q``  The input drives 129 loads and the unit
-and the active-flag RAM ``raddr_in``, -580 ps in    run cannot buffer an input port. The same
-the unit run above                                  holds for the earlier RTL. In the chip the
+``ctm_sch``: input ``bl_queue_i`` to                The input drives 129 loads and the unit
+``b1_queue_q`` and the active-flag RAM              run cannot buffer an input port. The same
+``raddr_in``, -580 ps in the unit run above         holds for the earlier RTL. In the chip the
                                                     input is driven by ``ctm_qm``
 ``ctm_wr``: ``u_rob.commit_o`` back to itself,      Not traced. It meets timing in PnR
 -2,508 ps (S), -2,517 ps (D)

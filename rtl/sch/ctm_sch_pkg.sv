@@ -19,7 +19,7 @@ package ctm_sch_pkg;
   localparam int unsigned InflightDepth = 32;
   localparam int unsigned InflightWidth = 5;
   localparam int unsigned InflightCntWidth = InflightWidth + 1;
-  localparam int unsigned OpFifoDepth = 4;
+  localparam int unsigned OpFifoDepth = 8;
   localparam int unsigned ReserveWidth = 15;
   localparam int unsigned BalanceWidth = 24;
   localparam int unsigned ClassDefWidth = 24;

@@ -85,7 +85,7 @@ bytes of overhead per frame).
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
-| Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 98.74 Gb/s on port 1 with seed 1 (miss), 100.16 with seed 2 | 100 | `make test` (`spread_64`); seed 2 by `dv/top/run.sh S spread_64 2` |
+| Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 99.06 to 101.00 Gb/s per port with seeds 1 to 3; below 99 on one port with seeds 11 and 17 (miss) | 100 | `make test` (`spread_64`); other seeds by `dv/top/run.sh S spread_64 N` |
 | Build S, 64 bytes to 4,096 queues per port, 100,000 clocks | 99.88 to 100.06 Gb/s per port | 100 | `make perf` |
 | Read return path, beats accepted per clock | 8.0 | 4 | `make unit T=rd` |
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
