@@ -693,8 +693,8 @@ only by its assertion ``bl_held_within_tags``       how many events it held. Eve
 101.00 Gb/s per port), but on 2 of 24 seeds (11     in a port's backlog between its edges,
 and 17) a port ends below 99 Gb/s in the window     and 99 Gb/s leaves a margin of 31
 (``dv/top/run.sh S spread_64 N``). Over 98,000      packets. Each issue keeps an operation
-clocks seed 1 carries 99.88 to 100.06 (``make       FIFO entry for five clocks, so the FIFO
-perf``, before the FIFO change)                     was deepened from four to eight entries
+clocks seed 1 carries 99.88 to 100.06 with the      FIFO entry for five clocks, so the FIFO
+former FIFO (``make perf``)                         was deepened from four to eight entries
                                                     after four of 24 seeds failed. Seeds 11
                                                     and 17 are not traced further
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
