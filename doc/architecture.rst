@@ -1128,52 +1128,73 @@ macro of the platform has 128 words. A two-port SRAM of 32K words would remove i
 13.2 Results
 ------------
 
-The figures measured by ``make synth`` for each build, on the commit named in section 9
-of the verification plan, are given in the following table.
-Area includes the macros at their library area, and a failing endpoint is a register or
-macro input with negative setup slack at the slow corner. Run time and memory are those
-of the flow's synthesis step.
+The figures measured by ``make synth`` for each build are given in the following table,
+with the commit whose content was synthesized. Area includes the macros at their library
+area, and a failing endpoint is a register or macro input with negative setup slack at
+the slow corner. Run time and memory are those of the flow's synthesis step. "Buffered"
+is the same netlist after ``repair_design -buffer_gain 4.0`` (``syn/repair.tcl``), which
+buffers and sizes for slew, capacitance and fanout with a wire-load estimate and no
+placement.
 
-========  ==========  ==========  ======  ===========  ==========  ==================
-Build     Cells       Area (mm2)  Macros  Worst slack  Failing     Run time, peak
-                                          (ps)         endpoints   memory
-========  ==========  ==========  ======  ===========  ==========  ==================
-D         3,329,871   4.44        15,042  -26,350      366,251     30 min, 9.6 GiB
-S         2,623,186   7.97        8,002   -22,181      190,313     25 min, 7.3 GiB
-PnR       2,672,072   12.60       4,710   -1,466       24,644      25 min, 7.0 GiB
-========  ==========  ==========  ======  ===========  ==========  ==================
+========  =========  ==========  ==========  ======  ============  ============  ===========
+Build     Commit     Cells       Area (mm2)  Macros  Worst slack,  Worst slack,  Run time,
+                                                     failing       buffered      peak memory
+========  =========  ==========  ==========  ======  ============  ============  ===========
+D         02fe63e    4,777,950   6.00        20,076  -26,348 ps,   -1,147 ps,    69 min,
+                                                     495,605       10,467        14.6 GiB
+S         9eb79c3    2,623,186   7.97        8,002   -22,181 ps,   -499 ps,      25 min,
+                                                     190,313       6,764         7.3 GiB
+PnR       9eb79c3    2,672,072   12.60       4,710   -1,466 ps,    not run       25 min,
+                                                     24,644                      7.0 GiB
+========  =========  ==========  ==========  ======  ============  ============  ===========
 
-The cells, area in thousands of um2 and worst setup slack of each unit are given in the
-following table. A unit's figures cover all its instances and submodules, the RAM wrappers
-included, and its slack is that of the worst path that ends in it.
+Build S was synthesized from ``02fe63e`` as well, but ABC ended with a segmentation
+fault while mapping ``ctm_ras`` after 57 minutes, on a machine short of memory. The same
+unit maps on its own, and a later attempt was stopped for time, so the S figures are
+those of the earlier commit. Its buffered figure was taken by hand with the same
+buffering command, before ``syn/repair.tcl`` existed.
 
-=================  =========  =======  =======  =======  =======  =======  =========  ========  =========
-Unit               Cells D    Area D   Slack D  Cells S  Area S   Slack S  Cells PnR  Area PnR  Slack PnR
-=================  =========  =======  =======  =======  =======  =======  =========  ========  =========
-``ctm_ing``        92,891     47.3     -799     92,674   47.3     -785     92,397     47.3      -758
-``ctm_adm``        176,693    441.3    -12,132  134,775  436.9    -12,132  34,856     30.7      291
-``ctm_bufm``       293,244    104.5    -326     383,735  51.9     -225     594,186    80.2      -253
-``ctm_qm``         1,776,356  3,463.1  -26,350  665,014  993.2    -22,181  727,624    207.1     -113
-``ctm_wr``         163,312    51.9     -2,517   158,594  51.1     -2,508   158,197    51.1      765
-``ctm_sch``        342,548    254.4    -5,471   342,496  254.4    -5,563   86,531     24.3      -654
-``ctm_rd``         384,131    68.4     12       372,526  67.1     247      374,389    66.1      224
-``ctm_egr``        55,137     7.9      1,261    53,092   7.5      1,101    52,917     7.5       1,126
-``ctm_csr``        15,830     2.3      1,296    15,524   2.2      1,304    17,832     2.6       1,318
-``ctm_ras``        27,468     3.4      146      24,666   2.9      49       28,168     3.0       84
-``ctm_sram_chan``  none                         378,241  6,055.6  -153     503,082    12,081.1  -1,466
-Core glue          2,099      0.2      1,913    1,849    0.2      2,190    1,893      0.2       2,186
-Top and ports      162        0.0      875      0        0.0      843      0          0.0       856
-=================  =========  =======  =======  =======  =======  =======  =========  ========  =========
+The cells, area and worst setup slack before buffering of each unit of build D are given
+in the following table. A unit's figures cover all its instances and submodules, the RAM
+wrappers included, and its slack is that of the worst path that ends in it.
 
-Most failing endpoints are macro inputs (351,296 of 366,251 in build D, 173,456 of
-190,313 in build S, 13,134 of 24,644 in build PnR). Synthesis maps each kept module
-alone and assumes one standard load on each output, so it buffers neither the 5 fF macro
-inputs, which a tiled RAM of 32 rows puts on one net 32 times or more, nor a net that
-fans out inside the next unit. Those nets reach slews of several nanoseconds, which
-layout buffering is expected to remove, and no layout has run yet. Of the paths traced,
-one failed on logic depth alone, from the link bank counts of ``ctm_qm`` to the free node
-total of ``ctm_bufm``. The known issues of the verification plan list the worst path of
-every unit, with its cause where it was traced.
+=================  =========  ===========  ===========  =========
+Unit               Cells      Area (um2)   Worst slack  Failing
+=================  =========  ===========  ===========  =========
+``ctm_qm``         1,831,479  3,471,182    -26,348 ps   302,720
+``ctm_adm``        697,073    1,235,152    -26,104 ps   158,240
+``ctm_bufm``       745,960    373,828      -640 ps      803
+``ctm_sch``        232,278    309,996      -11,462 ps   14,600
+``ctm_cnt``        187,233    301,732      -23,441 ps   14,350
+``ctm_rd`` (2)     636,886    178,736      -1,840 ps    2,331
+``ctm_wr``         164,159    52,178       -2,519 ps    14
+``ctm_ing`` (2)    112,880    52,154       -770 ps      962
+``ctm_egr`` (2)    59,192     8,423        1,183 ps     0
+``ctm_csr``        60,335     8,402        1,238 ps     0
+``ctm_ras``        47,679     5,961        -12,200 ps   1,585
+Core and top       2,796      260          762 ps       0
+=================  =========  ===========  ===========  =========
+
+After buffering, build D fails in five units. The worst path of each is given in the
+following table, with the number of failing endpoints that end in the unit.
+
+============  ===========  =========  ====================================================
+Unit          Worst slack  Failing    Worst path
+============  ===========  =========  ====================================================
+``ctm_sch``   -1,147 ps    6,036      Active-clear RAM read row to the write data of the
+                                      class round list's next-pointer macros
+``ctm_bufm``  -914 ps      20         Link bank count of ``ctm_qm`` to ``free_nodes_o``
+``ctm_ras``   -818 ps      1,341      Error log count to the log drop count
+``ctm_rd``    -539 ps      18         Read channel entry valid flags to ``inflight_q``
+``ctm_qm``    -158 ps      3,052      Link bank count to the bank write queue
+============  ===========  =========  ====================================================
+
+Before buffering, most failing endpoints are macro inputs. Synthesis maps each kept
+module alone and assumes one standard load on each output, so it buffers neither the
+5 fF macro inputs, which a tiled RAM puts on one net 32 times or more, nor a net that
+fans out inside the next unit. The buffered view removes those, and what remains is
+logic depth. The scheduler, free-node, containment and link paths of the table were
+changed in the RTL since (section 13.3). The read path's entry count is not changed.
 
 13.3 Timing Changes
 -------------------
@@ -1198,6 +1219,14 @@ total (``ctm_bufm``)               changes are registered and added    build D w
 Free input to the on-chip stack    Stack writes are registered, and a  ``ctm_bufm_chan``,    102 ps         209 ps
 macros (``ctm_bufm_local``)        pop in the next clock takes the     build D
                                    word from the write register
+Error log count to the log         Each event's rank and the free      ``ctm_ras`` alone,    -5,444 ps      48 ps
+entries (``ctm_ras``)              entry count are registered a clock  registers only
+                                   ahead, so the write enables come
+                                   from flops
+Class round list push to the list  The front push is decided a clock   ``ctm_sch``, build D  -1,084 ps      227 ps
+macros (``ctm_sch_pipe``)          early as a per-class mask, and the                        (7,916         from
+                                   list write enable is the push                             endpoints)     registers
+                                   alone
 =================================  ==================================  ====================  =============  =========
 
 The before figures are from ``02fe63e`` (``2fb3bf5`` for the stack) and the after figures
@@ -1208,12 +1237,10 @@ count of a channel no longer depends on the take. In the ``ctm_bufm_chan`` run t
 allocation pop arrives 1,653 ps into the clock, as in the failing full-design path, and
 every other input a fifth of the period in.
 
-Plain ``repair_design``, as ``syn/repair.tcl`` runs it, inserted no buffers in these unit
-runs and left nets of up to 516 macro pins unbuffered. Timed that way, the build D link
-run fails by up to 11.8 ns and the channel run by 439 ps, on such nets alone. The
-``make synth`` run of build D on ``02fe63e`` shows the same. Its repair resized 3,997
-cells and inserted no buffer, and its figure after buffering (-12,097 ps) comes mostly
-from macro address and data nets of ``ctm_qm`` and ``ctm_adm``.
+Plain ``repair_design`` inserted no buffers in these unit runs and left nets of up to
+516 macro pins unbuffered, so ``syn/repair.tcl`` gives it a buffer gain. Timed without
+it, the build D link run fails by up to 11.8 ns and the channel run by 439 ps, on such
+nets alone, and the full build D figure was -12,097 ps.
 
 Unit runs of the build D units that were not changed are given in the following table,
 with the same buffering, on ``035bf37``.

@@ -719,19 +719,20 @@ queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No layout run (``make pnr``)                        Not built
-``make synth`` on ``02fe63e`` stopped in build S,   Not traced. The ABC process ended with a
-mapping ``ctm_ras`` (ABC status B)                  segmentation fault after 57 minutes. The
-                                                    run on ``9eb79c3`` mapped the same unit
-Setup fails at the slow corner before layout        Synthesis leaves nets to macro pins and
-(``make synth``): worst slack -26,350 ps in build   nets that cross a kept unit boundary
-D, -22,181 ps in S and -1,466 ps in PnR, with       unbuffered, and most failing endpoints are
-366,251, 190,313 and 24,644 failing endpoints       macro inputs. The rows below give the
-                                                    worst path of each unit
-The timing after ``repair_design`` in               ``syn/repair.tcl`` runs plain
-``make synth`` leaves macro nets unbuffered: build  ``repair_design``, which resized 3,997
-D on ``02fe63e`` gives -26,348 ps before and        cells and inserted no buffer. The unit
--12,097 ps after it, with 278,934 failing           runs of architecture section 13.3 buffer
-endpoints                                           with ``-buffer_gain 4.0``
+``make synth`` did not complete build S or PnR on    ABC ended with a segmentation fault
+``02fe63e``, so their figures are from ``9eb79c3``  mapping ``ctm_ras`` after 57 minutes with
+                                                    the machine short of memory, although the
+                                                    unit maps alone. A second S run and the
+                                                    PnR run were stopped for time
+Setup fails at the slow corner before layout        After buffering, the build D paths are
+(``make synth``). Build D on ``02fe63e``: -26,348   logic depth in five units (architecture,
+ps before buffering (495,605 failing endpoints),    section 13.2). The scheduler, free-node,
+-1,147 ps after ``syn/repair.tcl`` (10,467).        containment and link paths were changed
+Build S on ``9eb79c3``: -22,181 ps, and -499 ps     since and checked by unit runs only
+after the same buffering. PnR on ``9eb79c3``:       (section 13.3). The read path's entry
+-1,466 ps before buffering                          count to ``inflight_q`` (-539 ps) is not
+                                                    changed. The rows below give the worst
+                                                    path of each unit before buffering
 ``ctm_qm`` tail state: ``u_tail.u_state`` write     Not traced. The write code of
 stage (``wr_err_addr_o`` register) to the data      ``ctm_ram_2r2w_lvt`` feeds four banks of
 macros' ``wdata_in``, -22,181 ps (S)                two 32-row copies each
@@ -879,7 +880,12 @@ value of an ECN decision to a clock                 last beat that explains ever
 9. Synthesis
 ============
 
-``make synth`` last ran on 20 December 2026, from 16:09 to 17:37 UTC, on the content of
-commit ``9eb79c3``. That commit holds the RTL of ``main`` at ``69af8f5`` with the RAM
-macro mapping, so RTL landed after it has not been synthesized. The figures are given in
-the architecture document, section 13, and the failing paths in the known issues above.
+``make synth`` last ran on 20 December 2026 from 19:16 UTC, on the content of commit
+``02fe63e``. Build D completed, with its buffered view rerun by hand with the buffer gain
+that ``syn/repair.tcl`` now gives. Build S stopped in ABC and the PnR run was stopped for
+time, so their figures are from commit ``9eb79c3`` (16:09 to 17:37 UTC the same day).
+RTL landed after ``02fe63e``, which includes the shaper charge at issue, the scrub walkers
+and the free-count, link, log and round-list timing changes, has not been synthesized as
+a whole. Its timing changes were checked by the unit runs of the architecture document,
+section 13.3. The figures are given in section 13 of that document, and the failing
+paths in the known issues above.

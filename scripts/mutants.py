@@ -101,6 +101,17 @@ def write_table(rows):
             writer.writerow({key: row.get(key, "") for key in FIELDS})
 
 
+def changed_lines(ref, rel):
+    # Lines of rel added or changed since commit ref, from a zero-context diff
+    diff = subprocess.run(["git", "diff", "-U0", ref, "--", rel], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(hunk.group(1)), int(hunk.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
@@ -112,7 +123,10 @@ def draw(args):
         pool = {"control": [], "data": []}
         for name in files:
             rel = os.path.join("rtl", unit, name)
+            fresh = changed_lines(args.since, rel) if args.since else None
             for number, text in candidate_lines(os.path.join(ROOT, rel)):
+                if fresh is not None and number not in fresh:
+                    continue
                 kind = "control" if CONTROL.search(text) else "data"
                 pool[kind].append(f"{rel}:{number}")
         want = {"control": (count + 1) // 2, "data": count // 2}
@@ -224,6 +238,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", type=int, default=20261220)
+    draw_parser.add_argument("--since", help="draw only lines changed since this commit")
     draw_parser.add_argument("unit", nargs="+", help="unit:count:test (test as a list line with commas)")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("only", nargs="*")
