@@ -168,9 +168,9 @@ in the plan. The findings are listed in the following table. A coverage entry ma
      - High (requirement)
      - None within the required buffer format. The target stands and the figures are
        measured and listed as known misses. Build S must reach line rate at every size.
-     - Top-level tests ``uc1_64``, ``uc1_65`` and ``uc1_257`` in build D (42.4 to 43.0 Gb/s
-       per port at 64 and 65 bytes against a bound of 48, and 95.6 at 257 bytes, listed in
-       the known issues) and every ``uc1`` test in build S (line rate at every size). The
+     - Top-level tests ``uc1_64``, ``uc1_65`` and ``uc1_257`` in build D (42.3 to 43.2 Gb/s
+       per port at 64 and 65 bytes against a bound of 48, and 96.1 to 96.2 at 257 bytes,
+       ``make perf``, listed in the known issues) and every ``uc1`` test in build S (line rate at every size). The
        bound is recomputed in the architecture, section 8.2.
    * - DR-15
      - Eight-beat bursts for every buffer need 4.9 Tb/s at 64 bytes against 1.18 Tb/s of
@@ -353,7 +353,7 @@ its RTL was written. They are listed in the following table.
      - Medium
      - Fixed. The ready list is kept, stays counted and is allocated after the rebuild.
      - Unit test ``bufm`` (stack loss, rebuild, exact free count). Top-level test
-       ``stack_rebuild`` in build S.
+       ``stack_rebuild`` in builds S and D.
    * - B-3
      - During a rebuild a free of a node in a word the sweep has not reached is listed by
        the free and again by the sweep.
