@@ -152,6 +152,10 @@ def draw(args):
     write_table(rows)
 
 
+def squeeze(text):
+    return re.sub(r"\s+", "", text)
+
+
 def run_one(row, build):
     work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -167,10 +171,11 @@ def run_one(row, build):
     with open(path) as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # A line moved by later edits is found again by its text when that text
-        # occurs once in the file; otherwise the line is gone.
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if index >= len(lines) or squeeze(lines[index]) != squeeze(row["old"]):
+        # A line moved by later edits is found again by its text, spaces aside,
+        # when that text occurs once in the file; otherwise the line is gone.
+        matches = [number for number, text in enumerate(lines)
+                   if squeeze(text) == squeeze(row["old"])]
         if len(matches) != 1:
             return "line gone"
         index = matches[0]
