@@ -485,9 +485,12 @@ Thirty one-line faults are drawn with ``shuf`` across the units by
 ``dv/mutants/mutants.tsv`` with the old text, the new text and the test that must catch
 the fault. Later draws add rows for units that join afterwards, such as the two of
 ``ctm_cnt``, and for the lines of later features (admission, containment, read path,
-scheduler, free-node manager, write path, queue manager and registers, M34 to M50). A
-row leaves the table only when its line is gone (M04 and M06, and M02 and M31, whose
-event queue lines were replaced by the common event queue). ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
+scheduler, free-node manager, write path, queue manager and registers, M34 to M50). The
+draw of M51 to M62 takes only lines changed since ``02fe63e`` (``--since``), in the
+scrub walkers, the lost-event count, the shapers, the round list, the common event
+queue, the macro tiles and the bitmap peek. A row leaves the table only when its line is
+gone (M04 and M06, and M02 and M31, whose event queue lines were replaced by the common
+event queue). ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
 testbench can kill a mutant (a failed check, an assertion or the cycle watchdog). A
 build error or a time-out decides nothing. A surviving mutant gets a new test or an
 equivalence proof (``scripts/mutant_equiv.py`` proves the mutated module equal to the
@@ -821,8 +824,13 @@ Surviving mutants M09 and M24                       Equivalent by reading. The m
                                                     stops in ``equiv_make`` without a result
                                                     for M09 and fails on an
                                                     output for M24, which the loading stage
-                                                    overwrites. M23, M36 and M42 are proved
-                                                    equivalent by that script
+                                                    overwrites. M23, M36, M42 and M51 are
+                                                    proved equivalent by that script
+Surviving mutant M56 (the middle band of the        The 45 Gb/s port phase of the ``sch``
+shaper selection window)                            unit test does not keep the pipe's other
+                                                    port backlogged (the case of SR4-1), so
+                                                    a window of one service still meets its
+                                                    rate. No test separates the windows
 Cover point ``deq_err_lost`` is never hit           No test raises dequeue error events of one
 (``make coverage``)                                 pipe faster than its four-entry queue
                                                     drains. The ``qm_deq`` flood, with a

@@ -160,7 +160,7 @@ def run_one(row, build):
     work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for part in ("rtl", "dv", "scripts", "lint", "Makefile"):
+    for part in ("rtl", "dv", "scripts", "lint", "syn", "Makefile"):
         source = os.path.join(ROOT, part)
         target = os.path.join(work, part)
         if os.path.isdir(source):

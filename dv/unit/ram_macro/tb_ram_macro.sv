@@ -4,7 +4,7 @@
 
 module tb_ram_macro;
 
-  localparam int unsigned Checks = 7;
+  localparam int unsigned Checks = 8;
 
   logic              clk;
   logic [Checks-1:0] done;
@@ -19,8 +19,8 @@ module tb_ram_macro;
   // Shapes
   // ---------------------------------------------------------------------------
   // Wide and shallow, deep with a partial last row, the two production
-  // single-port shapes, one odd single-port shape, and one array small enough
-  // to stay in flops.
+  // single-port shapes, one odd single-port shape, one array small enough
+  // to stay in flops, and the one shape that takes the 256 by 256 macro.
   tb_ram_macro_1r1w #(.Depth (16),    .Width (1024)) u_wide    (.clk_i (clk), .done_o (done[0]), .errors_o (errors[0]));
   tb_ram_macro_1r1w #(.Depth (1000),  .Width (20))   u_partial (.clk_i (clk), .done_o (done[1]), .errors_o (errors[1]));
   tb_ram_macro_1r1w #(.Depth (32768), .Width (120))  u_link    (.clk_i (clk), .done_o (done[2]), .errors_o (errors[2]));
@@ -28,6 +28,7 @@ module tb_ram_macro;
   tb_ram_macro_1rw  #(.Depth (16384), .Width (266))  u_bank_p  (.clk_i (clk), .done_o (done[4]), .errors_o (errors[4]));
   tb_ram_macro_1rw  #(.Depth (300),   .Width (50))   u_odd     (.clk_i (clk), .done_o (done[5]), .errors_o (errors[5]));
   tb_ram_macro_1r1w #(.Depth (64),    .Width (8))    u_flops   (.clk_i (clk), .done_o (done[6]), .errors_o (errors[6]));
+  tb_ram_macro_1rw  #(.Depth (256),   .Width (256))  u_square  (.clk_i (clk), .done_o (done[7]), .errors_o (errors[7]));
 
   // ---------------------------------------------------------------------------
   // Tile choice
@@ -58,6 +59,8 @@ module tb_ram_macro;
                 u_bank_s.u_dut.g_macro.u_tiles.Columns, 3, 4, 7);
     check_tiles("bank 16384x266", u_bank_p.u_dut.g_macro.u_tiles.Kind, u_bank_p.u_dut.g_macro.u_tiles.Rows,
                 u_bank_p.u_dut.g_macro.u_tiles.Columns, 3, 8, 7);
+    check_tiles("square 256x256", u_square.u_dut.g_macro.u_tiles.Kind, u_square.u_dut.g_macro.u_tiles.Rows,
+                u_square.u_dut.g_macro.u_tiles.Columns, 4, 1, 1);
 
     wait (&done);
     for (int unsigned check = 0; check < Checks; check++) begin

@@ -93,7 +93,7 @@ bytes of overhead per frame).
 | Initialization after reset | 4,098 clocks | 4,100 | `make test` |
 | Line and branch coverage, unit tests and build S | 98.5 % and 97.6 % | 90 % | `make coverage` |
 | Cover points hit | 89 of 93 | all | `make coverage` |
-| Mutants killed | 41 of 47, 1 waived, 3 proved equivalent, 2 listed | all | `make mutants` |
+| Mutants killed | 49 of 57, 1 waived, 4 proved equivalent, 3 listed | all | `make mutants` |
 | Synthesis, build D (on `02fe63e`) / S / PnR (on `9eb79c3`): cells | 4,777,950 / 2,623,186 / 2,672,072 | – | `make synth` |
 | Synthesis, build D / S / PnR: area with macros | 6.00 / 7.97 / 12.60 mm² | – | `make synth` |
 | Worst setup slack before layout, slow corner, D / S / PnR | -26,348 / -22,181 / -1,466 ps | ≥ 0 (miss) | `make synth` |
