@@ -172,10 +172,13 @@ def run_one(row, build):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or squeeze(lines[index]) != squeeze(row["old"]):
-        # A line moved by later edits is found again by its text, spaces aside,
-        # when that text occurs once in the file; otherwise the line is gone.
-        matches = [number for number, text in enumerate(lines)
-                   if squeeze(text) == squeeze(row["old"])]
+        # A line moved by later edits is found again by its text when that text
+        # occurs once in the file, then by its text with spaces ignored;
+        # otherwise the line is gone.
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            matches = [number for number, text in enumerate(lines)
+                       if squeeze(text) == squeeze(row["old"])]
         if len(matches) != 1:
             return "line gone"
         index = matches[0]
