@@ -4,23 +4,13 @@
 # The netlist of the flow's synthesis step has no buffer trees: a net with a
 # fanout of thousands is timed as one slow driver. This view buffers and
 # sizes for slew, capacitance and fanout (no placement, wire-load estimate)
-# with gain-based buffering, without which nets to macro pins keep no buffers,
 # and times the result again, as a closer figure for what layout will give.
+# Buffering needs a gain, without which nets to macro pins keep no buffers.
 
 set syn_dir $::env(CTM_SYN_DIR)
-set lib_dir $::env(PLATFORM_DIR)/lib/NLDM
 set report  $::env(CTM_REPORT)
 
-foreach group {AO INVBUF OA SEQ SIMPLE} {
-  foreach lib [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_2*.lib*] {
-    read_liberty $lib
-  }
-}
-set macro_file [open $syn_dir/macros.txt]
-foreach macro [split [string trim [read $macro_file]]] {
-  read_liberty $lib_dir/$macro.lib
-}
-close $macro_file
+source $syn_dir/libs.tcl
 
 read_db $::env(CTM_ODB)
 read_sdc $syn_dir/constraints.sdc

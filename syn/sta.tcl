@@ -3,23 +3,12 @@
 # =============================================================================
 
 set syn_dir $::env(CTM_SYN_DIR)
-set lib_dir $::env(PLATFORM_DIR)/lib/NLDM
 set report  $::env(CTM_REPORT)
 
 # -----------------------------------------------------------------------------
 # Libraries and design
 # -----------------------------------------------------------------------------
-foreach group {AO INVBUF OA SEQ SIMPLE} {
-  foreach lib [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_2*.lib*] {
-    read_liberty $lib
-  }
-}
-
-set macro_file [open $syn_dir/macros.txt]
-foreach macro [split [string trim [read $macro_file]]] {
-  read_liberty $lib_dir/$macro.lib
-}
-close $macro_file
+source $syn_dir/libs.tcl
 
 read_verilog $::env(CTM_NETLIST)
 link_design $::env(CTM_TOP)
