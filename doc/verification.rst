@@ -862,10 +862,12 @@ clock while the enqueue takes none                  stage would overflow it. Ass
 Lint, test and elab took about 13 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 96 top-level and unit tests dominate;
 ten (the whole run with mutants, 19 minutes)        they run side by side on every core
-The multi-push event queues of several units and    One common module or function should
-the free-node manager's mark queue are written      serve each; they are not merged in this
-more than once                                      release
-``make format`` flags 78 of 89 RTL files            Verible cannot align parameters, typedefs
+The free-node manager's mark queue (two pops per   One common module should serve each pair;
+clock) is written beside the common event queue,    they are not merged in this release
+and the scrub write-back queue that an owner write
+cancels is written twice (``ctm_qm_link``,
+``ctm_qm_deq_lookup``)
+``make format`` flags 81 of 93 RTL files            Verible cannot align parameters, typedefs
                                                     and declarations of several names in a
                                                     module body, and it pads packed
                                                     dimensions. The tree is not reformatted
