@@ -862,7 +862,7 @@ clock while the enqueue takes none                  stage would overflow it. Ass
 Lint, test and elab took about 13 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 96 top-level and unit tests dominate;
 ten (the whole run with mutants, 19 minutes)        they run side by side on every core
-The free-node manager's mark queue (two pops per   One common module should serve each pair;
+The free-node manager's mark queue (two pops per    One common module should serve each pair;
 clock) is written beside the common event queue,    they are not merged in this release
 and the scrub write-back queue that an owner write
 cancels is written twice (``ctm_qm_link``,
