@@ -327,10 +327,10 @@ Executor clocks per packet ``E``, estimate  1.3
 A service of ``P`` packets therefore repeats every ``F + E * P`` clocks, so a single queue
 is served at ``P / (F + E * P)`` packets per clock. Line rate of 64-byte frames needs
 0.3875 packets per clock, which holds for ``P`` of 16 or more. With eight packets the
-bound is 0.263 packets per clock, or 68 Gb/s on the wire. With 32 packets a service is
-bounded by the deficit instead: the default quantum of 2,048 bytes holds 25 packets of
-64 bytes (charge 80), for 0.48 packets per clock. A quantum below 16 charges of the
-queue's packets keeps a single queue below line rate, and more queues of the class
+bound is 0.263 packets per clock, or 68 Gb/s on the wire. With 32 packets the default
+quantum of 2,048 bytes holds exactly 32 charges of 64-byte frames (charge 64, interface
+specification, section 5.2), for 0.52 packets per clock. A quantum below 16 charges of
+the queue's packets keeps a single queue below line rate, and more queues of the class
 recover it.
 
 With up to 32 packets a single queue of 64-byte frames at line rate keeps up with its

@@ -622,11 +622,10 @@ move the rate over 10^6 clocks by more than 1%      section 5.4). Not measured
 A shaper turned on while services of its class or   Those services reserved nothing, so their
 port are in flight charges them only at the         consumption is charged at the response,
 response                                            and the count may dip once by their bytes
-The interface specification gives a 64-byte frame   Section 5.2 defines the charge from packet
-a charge of 80 bytes (section 5.4, and the          bytes per buffer, which gives 64. The
-architecture, section 5.1), so the SV-4 figure of   block charges 64 at the port (first turns
-25 packets per service uses 80                      of ``dwrr_correction_left``), and the
-                                                    model follows section 5.2
+The SV-4 worked case of the design review counts    The row keeps the case as it was
+a 64-byte frame as a charge of 80 (25 packets per   reviewed. Section 5.2 of the interface
+service)                                            specification gives 64, which the block
+                                                    charges and the model follows
 A service of a class can be issued in the clock     Seen in ``dwrr_correction_left`` seed 1
 after another service took the whole pause room,    with ``+op_trace``: B was handed the
 so it is handed 0 bytes although the class should   23,232-byte room at clock 8196 and took
