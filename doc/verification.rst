@@ -858,9 +858,9 @@ The enqueue FIFO fills to exactly its 32 entries    ``EnqReadyRoom`` is not deri
 when both pipes end an admitted packet in every     admission latency (AP-1), so one more
 clock while the enqueue takes none                  stage would overflow it. Assertion
                                                     ``enq_fifo_no_overflow`` only
-Lint, test and elab took about 13 minutes in one    The two full-design Verilator builds and
-run of ``.ci/run`` on 8 cores, against an aim of    the 96 top-level and unit tests dominate;
-ten (the whole run with mutants, 19 minutes)        they run side by side on every core
+Lint, test and elab took about 15 minutes in one    The two full-design Verilator builds and
+run of ``.ci/run`` on 8 cores, against an aim of    the 108 top-level and unit tests dominate;
+ten (the whole run with mutants, 20 minutes)        they run side by side on every core
 The free-node manager's mark queue (two pops per    One common module should serve each pair;
 clock) is written beside the common event queue,    they are not merged in this release
 and the scrub write-back queue that an owner write
