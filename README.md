@@ -86,10 +86,12 @@ bytes of overhead per frame).
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
 | Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 99.06 to 101.00 Gb/s per port with seeds 1 to 3; below 99 on one port with seeds 11 and 17 (miss) | 100 | `make test` (`spread_64`); other seeds by `dv/top/run.sh S spread_64 N` |
-| Build S, 64 bytes to 4,096 queues per port, 100,000 clocks | 99.88 to 100.06 Gb/s per port | 100 | `make perf` |
+| Build S, 64 bytes to 4,096 queues per port, 100,000 clocks | 99.88 to 100.06 Gb/s per port (operation FIFO of four entries, before its change to eight) | 100 | `make perf` |
 | Read return path, beats accepted per clock | 8.0 | 4 | `make unit T=rd` |
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
 | Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
+| Class shaper at 1 Gb/s, 8 queues of 64-byte frames, 10^6 clocks | 0.20 % over | 1 % | `make perf` (`shaper_many_queues`) |
+| Scrub round of every RAM it walks, Scrub 0, idle block, S / D | 32,778 / 32,760 clocks | – | `make test` (`scrub_round`) |
 | Initialization after reset | 4,098 clocks | 4,100 | `make test` |
 | Line and branch coverage, unit tests and build S | 98.5 % and 97.6 % | 90 % | `make coverage` |
 | Cover points hit | 89 of 93 | all | `make coverage` |
