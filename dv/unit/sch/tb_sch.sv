@@ -640,6 +640,18 @@ module tb_sch;
     end
   endtask
 
+  // Backlogged queues stop refilling, and the phase drains
+  task automatic end_backlog(int limit, string name);
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    drain(limit, name);
+  endtask
+
+  // Wire byte counts of every group and port restart
+  function automatic void clear_wire();
+    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
+    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+  endfunction
+
   function automatic void check_share(string name, longint got, longint total, real expect_share);
     real share;
     real error;
@@ -1205,8 +1217,7 @@ module tb_sch;
     charge_noise = 40;
     commits_on   = 1'b1;
     repeat (20000) @(posedge clk);
-    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
-    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+    clear_wire();
     measuring = 1'b1;
     repeat (Clocks) @(posedge clk);
     measuring = 1'b0;
@@ -1219,8 +1230,7 @@ module tb_sch;
     charge_noise = 0;
     cfg.shape_rate = '0;
     cfg.port_rate  = '0;
-    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
-    drain(50000, "shaper rates");
+    end_backlog(50000, "shaper rates");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1269,8 +1279,7 @@ module tb_sch;
     end
     commits_on = 1'b1;
     repeat (20000) @(posedge clk);
-    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
-    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+    clear_wire();
     for (int p = 0; p < NumPipes; p++) begin
       for (int b = 0; b < ctm_sch_pkg::PipeBuckets; b++) token_low[p][b] = 0;
     end
@@ -1287,8 +1296,7 @@ module tb_sch;
              group_wire[0], group_wire[1*NumClasses]);
     cfg.shape_rate = '0;
     cfg.port_rate  = '0;
-    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
-    drain(50000, "shaper many");
+    end_backlog(50000, "shaper many");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1338,8 +1346,7 @@ module tb_sch;
     for (int i = 0; i < 8; i++) add_queue(int'(make_queue(2, 1, 400 + i)), 1500, 1500, 12, 0);
     commits_on = 1'b1;
     repeat (20000) @(posedge clk);
-    for (int g = 0; g < NumGroups; g++) group_wire[g] = 0;
-    for (int port = 0; port < NumPorts; port++) port_wire[port] = 0;
+    clear_wire();
     measuring = 1'b1;
     repeat (Clocks) @(posedge clk);
     measuring = 1'b0;
@@ -1349,8 +1356,7 @@ module tb_sch;
     check_share("1,500-byte class", group_wire[2*NumClasses+1], sum, 0.5);
     cfg.port_rate  = '0;
     cfg.shape_rate = '0;
-    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
-    drain(50000, "shaper weights");
+    end_backlog(50000, "shaper weights");
   endtask
 
   // Port 0 with an unshaped class of 1,500-byte frames, whose balance a
@@ -1399,8 +1405,7 @@ module tb_sch;
       fail("unshaped class held up beside the shaped class");
     end
     cfg.shape_rate = '0;
-    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
-    drain(50000, "shaper refill");
+    end_backlog(50000, "shaper refill");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1461,8 +1466,7 @@ module tb_sch;
     check_share("shaped class quantum 16", bytes[q16], sum, 16.0 / 21.0);
     cfg.shape_rate = '0;
     cfg.port_rate  = '0;
-    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
-    drain(50000, "shaper skip");
+    end_backlog(50000, "shaper skip");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1539,8 +1543,7 @@ module tb_sch;
              worst, worst_packets);
     egress_paced = 1'b0;
     cor_lat_min  = 16;
-    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
-    drain(50000, "pause cap");
+    end_backlog(50000, "pause cap");
   endtask
 
 
@@ -1795,8 +1798,7 @@ module tb_sch;
       return;
     end
     repeat (clocks) @(posedge clk);
-    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
-    drain(200000, "random");
+    end_backlog(200000, "random");
   endtask
 
   // ---------------------------------------------------------------------------
