@@ -9,27 +9,27 @@ module ctm_adm_group
   import ctm_pkg::*;
   import ctm_adm_pkg::*;
 (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  logic         [NumClasses-1:0]        lossless_i,
-  input  logic         [NumGroups-1:0][15:0]   xoff_thresh_i,
-  input  logic         [NumGroups-1:0][15:0]   xon_thresh_i,
-  input  logic         [NodeCountWidth-1:0]    node_watermark_i,
+  input logic                            clk_i,
+  input logic                            rst_ni,
+  input logic [    NumClasses-1:0]       lossless_i,
+  input logic [     NumGroups-1:0][15:0] xoff_thresh_i,
+  input logic [     NumGroups-1:0][15:0] xon_thresh_i,
+  input logic [NodeCountWidth-1:0]       node_watermark_i,
 
   // Admitted charges, one per decision lane
-  input  logic         [NumPipes-1:0]          charge_valid_i,
-  input  group_t       [NumPipes-1:0]          charge_group_i,
-  input  charge_kind_e [NumPipes-1:0]          charge_kind_i,
-  input  cells_t       [NumPipes-1:0]          charge_cells_i,
+  input logic         [NumPipes-1:0] charge_valid_i,
+  input group_t       [NumPipes-1:0] charge_group_i,
+  input charge_kind_e [NumPipes-1:0] charge_kind_i,
+  input cells_t       [NumPipes-1:0] charge_cells_i,
 
   // Releases and flushes, one per egress pipe
-  input  rel_ret_t     [NumPipes-1:0]          ret_i,
+  input rel_ret_t [NumPipes-1:0] ret_i,
 
-  input  avail_t                               avail_i,
+  input avail_t avail_i,
 
-  output depth_t       [NumGroups-1:0]         head_used_o,
-  output depth_t       [NumGroups-1:0]         shared_used_o,
-  output logic         [NumGroups-1:0]         xoff_o
+  output depth_t [NumGroups-1:0] head_used_o,
+  output depth_t [NumGroups-1:0] shared_used_o,
+  output logic   [NumGroups-1:0] xoff_o
 );
 
   // ---------------------------------------------------------------------------

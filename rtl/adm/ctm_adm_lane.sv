@@ -9,33 +9,33 @@ module ctm_adm_lane
   import ctm_pkg::*;
   import ctm_adm_pkg::*;
 #(
-  parameter int unsigned Entries = 16384,
+  parameter  int unsigned Entries    = 16384,
   localparam int unsigned IndexWidth = $clog2(Entries),
   localparam int unsigned HalfWidth  = IndexWidth - 1
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
-  input  depth_op_t                             op_i,
+  input logic      clk_i,
+  input logic      rst_ni,
+  input depth_op_t op_i,
 
   // Queue totals for the decision lanes
-  input  logic [NumPipes-1:0]                   rd_en_i,
-  input  logic [NumPipes-1:0][IndexWidth-1:0]   rd_index_i,
+  input  logic   [NumPipes-1:0]                 rd_en_i,
+  input  logic   [NumPipes-1:0][IndexWidth-1:0] rd_index_i,
   output depth_t [NumPipes-1:0]                 rd_total_o,
 
   // Whole words for the release lane of each egress pipe
-  input  logic [NumPipes-1:0]                   word_rd_en_i,
-  input  logic [NumPipes-1:0][HalfWidth-1:0]    word_rd_index_i,
-  output lane_word_t [NumPipes-1:0]             word_rd_o,
+  input  logic       [NumPipes-1:0]                word_rd_en_i,
+  input  logic       [NumPipes-1:0][HalfWidth-1:0] word_rd_index_i,
+  output lane_word_t [NumPipes-1:0]                word_rd_o,
 
-  output ecc_evt_t                              ecc_o,
-  output logic                                  init_done_o
+  output ecc_evt_t ecc_o,
+  output logic     init_done_o
 );
 
   // The sums only grow, so this lane is the only writer of its words and two
   // lanes never meet on one RAM port. The reader copies miss at most the two
   // writes issued after their read.
   localparam int unsigned WordWidth = $bits(lane_word_t);
-  localparam int unsigned History   = 2;
+  localparam int unsigned History = 2;
 
   // ---------------------------------------------------------------------------
   // Read-modify-write of the owner copy
@@ -51,11 +51,11 @@ module ctm_adm_lane
   logic       [History-1:0][IndexWidth-1:0] hist_index_q;
   lane_word_t [History-1:0]                 hist_word_q;
 
-  logic [2*NumPipes:0] ram_init_done;
-  ecc_evt_t [2*NumPipes:0] ram_ecc;
-  logic     [2*NumPipes:0] ram_single;
-  logic     [2*NumPipes:0] ram_double;
-  logic [2*NumPipes:0][IndexWidth-1:0] ram_err_index;
+  logic     [2*NumPipes:0]                 ram_init_done;
+  ecc_evt_t [2*NumPipes:0]                 ram_ecc;
+  logic     [2*NumPipes:0]                 ram_single;
+  logic     [2*NumPipes:0]                 ram_double;
+  logic     [2*NumPipes:0][IndexWidth-1:0] ram_err_index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,9 +85,9 @@ module ctm_adm_lane
       end
     end
 
-    cells    = depth_t'(c_op_q.cells);
-    port     = c_op_q.in_port;
-    new_word = cur_word;
+    cells                     = depth_t'(c_op_q.cells);
+    port                      = c_op_q.in_port;
+    new_word                  = cur_word;
     new_word.total            = cur_word.total + cells;
     new_word.port[port].count = cur_word.port[port].count + cells;
     if (c_op_q.kind != ChargeReserve) begin
@@ -99,21 +99,21 @@ module ctm_adm_lane
   end
 
   ctm_adm_ram #(
-    .Entries (Entries),
-    .Width   (WordWidth)
+    .Entries(Entries),
+    .Width  (WordWidth)
   ) u_owner (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .wr_en_i      (c_op_q.valid),
-    .wr_index_i   (IndexWidth'(c_op_q.queue)),
-    .wr_data_i    (new_word),
-    .rd_en_i      (op_i.valid),
-    .rd_index_i   (IndexWidth'(op_i.queue)),
-    .rd_data_o    (rd_word),
-    .err_single_o (ram_single[2*NumPipes]),
-    .err_double_o (ram_double[2*NumPipes]),
-    .err_index_o  (ram_err_index[2*NumPipes]),
-    .init_done_o  (ram_init_done[2*NumPipes])
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .wr_en_i     (c_op_q.valid),
+    .wr_index_i  (IndexWidth'(c_op_q.queue)),
+    .wr_data_i   (new_word),
+    .rd_en_i     (op_i.valid),
+    .rd_index_i  (IndexWidth'(op_i.queue)),
+    .rd_data_o   (rd_word),
+    .err_single_o(ram_single[2*NumPipes]),
+    .err_double_o(ram_double[2*NumPipes]),
+    .err_index_o (ram_err_index[2*NumPipes]),
+    .init_done_o (ram_init_done[2*NumPipes])
   );
 
   // ---------------------------------------------------------------------------
@@ -125,40 +125,40 @@ module ctm_adm_lane
     assign half_hit = (c_op_q.queue[IndexWidth-1] == 1'(reader));
 
     ctm_adm_ram #(
-      .Entries (Entries),
-      .Width   (DepthWidth)
+      .Entries(Entries),
+      .Width  (DepthWidth)
     ) u_total (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .wr_en_i      (c_op_q.valid),
-      .wr_index_i   (IndexWidth'(c_op_q.queue)),
-      .wr_data_i    (new_word.total),
-      .rd_en_i      (rd_en_i[reader]),
-      .rd_index_i   (rd_index_i[reader]),
-      .rd_data_o    (rd_total_o[reader]),
-      .err_single_o (ram_single[reader]),
-      .err_double_o (ram_double[reader]),
-      .err_index_o  (ram_err_index[reader]),
-      .init_done_o  (ram_init_done[reader])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (c_op_q.valid),
+      .wr_index_i  (IndexWidth'(c_op_q.queue)),
+      .wr_data_i   (new_word.total),
+      .rd_en_i     (rd_en_i[reader]),
+      .rd_index_i  (rd_index_i[reader]),
+      .rd_data_o   (rd_total_o[reader]),
+      .err_single_o(ram_single[reader]),
+      .err_double_o(ram_double[reader]),
+      .err_index_o (ram_err_index[reader]),
+      .init_done_o (ram_init_done[reader])
     );
 
     // Queues of egress pipe "reader" only
     ctm_adm_ram #(
-      .Entries (Entries / 2),
-      .Width   (WordWidth)
+      .Entries(Entries / 2),
+      .Width  (WordWidth)
     ) u_word (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .wr_en_i      (c_op_q.valid && half_hit),
-      .wr_index_i   (HalfWidth'(c_op_q.queue)),
-      .wr_data_i    (new_word),
-      .rd_en_i      (word_rd_en_i[reader]),
-      .rd_index_i   (word_rd_index_i[reader]),
-      .rd_data_o    (word_rd_o[reader]),
-      .err_single_o (ram_single[NumPipes+reader]),
-      .err_double_o (ram_double[NumPipes+reader]),
-      .err_index_o  (ram_err_index[NumPipes+reader][HalfWidth-1:0]),
-      .init_done_o  (ram_init_done[NumPipes+reader])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (c_op_q.valid && half_hit),
+      .wr_index_i  (HalfWidth'(c_op_q.queue)),
+      .wr_data_i   (new_word),
+      .rd_en_i     (word_rd_en_i[reader]),
+      .rd_index_i  (word_rd_index_i[reader]),
+      .rd_data_o   (word_rd_o[reader]),
+      .err_single_o(ram_single[NumPipes+reader]),
+      .err_double_o(ram_double[NumPipes+reader]),
+      .err_index_o (ram_err_index[NumPipes+reader][HalfWidth-1:0]),
+      .init_done_o (ram_init_done[NumPipes+reader])
     );
 
     assign ram_err_index[NumPipes+reader][IndexWidth-1] = 1'(reader);

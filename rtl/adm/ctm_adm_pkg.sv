@@ -10,26 +10,26 @@ package ctm_adm_pkg;
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
-  localparam int unsigned DepthWidth     = BufCountWidth;
-  localparam int unsigned TotalBuffers   = NumNodes * SlotsPerNode;
-  localparam int unsigned InitRows       = 4096;
-  localparam int unsigned ForwardAges    = 4;
-  localparam int unsigned ScaledWidth    = DepthWidth + 8;
-  localparam int unsigned AvailWidth     = NodeCountWidth + 1;
-  localparam int unsigned ProbWidth      = 16;
-  localparam int unsigned LfsrWidth      = 32;
-  localparam int unsigned GroupWidth     = PortWidth + ClassWidth;
-  localparam int unsigned SmallWidth     = CellWidth + 4;
+  localparam int unsigned DepthWidth = BufCountWidth;
+  localparam int unsigned TotalBuffers = NumNodes * SlotsPerNode;
+  localparam int unsigned InitRows = 4096;
+  localparam int unsigned ForwardAges = 4;
+  localparam int unsigned ScaledWidth = DepthWidth + 8;
+  localparam int unsigned AvailWidth = NodeCountWidth + 1;
+  localparam int unsigned ProbWidth = 16;
+  localparam int unsigned LfsrWidth = 32;
+  localparam int unsigned GroupWidth = PortWidth + ClassWidth;
+  localparam int unsigned SmallWidth = CellWidth + 4;
 
   localparam logic [LfsrWidth-1:0] LfsrTaps = 32'h8020_0003;
   localparam logic [NumPipes-1:0][LfsrWidth-1:0] LfsrSeeds = {32'h5A6B_7C8D, 32'h1F2E_3D4C};
 
-  typedef logic [DepthWidth-1:0]         depth_t;
-  typedef logic [ScaledWidth-1:0]        scaled_t;
-  typedef logic signed [AvailWidth-1:0]  avail_t;
-  typedef logic [ProbWidth-1:0]          prob_t;
-  typedef logic [GroupWidth-1:0]         group_t;
-  typedef logic [SmallWidth-1:0]         small_t;
+  typedef logic [DepthWidth-1:0] depth_t;
+  typedef logic [ScaledWidth-1:0] scaled_t;
+  typedef logic signed [AvailWidth-1:0] avail_t;
+  typedef logic [ProbWidth-1:0] prob_t;
+  typedef logic [GroupWidth-1:0] group_t;
+  typedef logic [SmallWidth-1:0] small_t;
 
   // Running sums of one queue and ingress port. On the charge side they count
   // buffers charged, and the unreserved and headroom parts of them; on the

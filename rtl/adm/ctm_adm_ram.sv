@@ -7,18 +7,18 @@
 module ctm_adm_ram
   import ctm_adm_pkg::*;
 #(
-  parameter int unsigned Entries = 16384,
-  parameter int unsigned Width   = 32,
+  parameter  int unsigned Entries    = 16384,
+  parameter  int unsigned Width      = 32,
   localparam int unsigned IndexWidth = $clog2(Entries)
 ) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
   input  logic                  wr_en_i,
   input  logic [IndexWidth-1:0] wr_index_i,
-  input  logic [Width-1:0]      wr_data_i,
+  input  logic [     Width-1:0] wr_data_i,
   input  logic                  rd_en_i,
   input  logic [IndexWidth-1:0] rd_index_i,
-  output logic [Width-1:0]      rd_data_o,
+  output logic [     Width-1:0] rd_data_o,
   output logic                  err_single_o,
   output logic                  err_double_o,
   output logic [IndexWidth-1:0] err_index_o,
@@ -27,40 +27,40 @@ module ctm_adm_ram
 
   // Rows of at most InitRows words, cleared together after reset. The all-zero
   // word is a codeword, so the clear needs no encoder.
-  localparam int unsigned Banks     = (Entries > InitRows) ? Entries / InitRows : 1;
-  localparam int unsigned Rows      = Entries / Banks;
+  localparam int unsigned Banks = (Entries > InitRows) ? Entries / InitRows : 1;
+  localparam int unsigned Rows = Entries / Banks;
   localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
-  localparam int unsigned RowWidth  = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned CodeWidth = Width + ctm_secded_pkg::parity_width(Width) + 1;
 
   logic                  sweep_busy;
   logic                  sweep_done;
-  logic [RowWidth-1:0]   sweep_row;
-  logic [BankWidth-1:0]  rd_bank_q;
+  logic [  RowWidth-1:0] sweep_row;
+  logic [ BankWidth-1:0] rd_bank_q;
   logic                  rd_valid_q;
   logic [IndexWidth-1:0] rd_index_q;
-  logic [CodeWidth-1:0]  wr_code;
-  logic [CodeWidth-1:0]  rd_code;
+  logic [ CodeWidth-1:0] wr_code;
+  logic [ CodeWidth-1:0] rd_code;
   logic                  single;
   logic                  double;
 
   ctm_init_sweep #(
-    .Rows (Rows)
+    .Rows(Rows)
   ) u_sweep (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .busy_o (sweep_busy),
-    .done_o (sweep_done),
-    .row_o  (sweep_row)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .busy_o(sweep_busy),
+    .done_o(sweep_done),
+    .row_o (sweep_row)
   );
 
   assign init_done_o = sweep_done;
 
   ctm_secded_enc #(
-    .DataWidth (Width)
+    .DataWidth(Width)
   ) u_enc (
-    .data_i (wr_data_i),
-    .code_o (wr_code)
+    .data_i(wr_data_i),
+    .code_o(wr_code)
   );
 
   logic [Banks-1:0][CodeWidth-1:0] bank_code;
@@ -84,16 +84,16 @@ module ctm_adm_ram
     end
 
     ctm_ram_1r1w #(
-      .Depth (Rows),
-      .Width (CodeWidth)
+      .Depth(Rows),
+      .Width(CodeWidth)
     ) u_ram (
-      .clk_i     (clk_i),
-      .wr_en_i   (sweep_busy || (wr_en_i && wr_hit)),
-      .wr_addr_i (sweep_busy ? sweep_row : wr_row),
-      .wr_data_i (sweep_busy ? '0 : wr_code),
-      .rd_en_i   (rd_en_i && rd_hit),
-      .rd_addr_i (rd_row),
-      .rd_data_o (bank_code[bank])
+      .clk_i    (clk_i),
+      .wr_en_i  (sweep_busy || (wr_en_i && wr_hit)),
+      .wr_addr_i(sweep_busy ? sweep_row : wr_row),
+      .wr_data_i(sweep_busy ? '0 : wr_code),
+      .rd_en_i  (rd_en_i && rd_hit),
+      .rd_addr_i(rd_row),
+      .rd_data_o(bank_code[bank])
     );
   end
 
@@ -116,12 +116,12 @@ module ctm_adm_ram
   assign rd_code = bank_code[rd_bank_q];
 
   ctm_secded_dec #(
-    .DataWidth (Width)
+    .DataWidth(Width)
   ) u_dec (
-    .code_i       (rd_code),
-    .data_o       (rd_data_o),
-    .err_single_o (single),
-    .err_double_o (double)
+    .code_i      (rd_code),
+    .data_o      (rd_data_o),
+    .err_single_o(single),
+    .err_double_o(double)
   );
 
   assign err_single_o = rd_valid_q && single;

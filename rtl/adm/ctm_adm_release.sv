@@ -9,28 +9,28 @@ module ctm_adm_release
   import ctm_pkg::*;
   import ctm_adm_pkg::*;
 #(
-  parameter int unsigned Pipe = 0,
+  parameter  int unsigned Pipe       = 0,
   localparam int unsigned Entries    = NumQueues / NumPipes,
   localparam int unsigned IndexWidth = PipeQueueWidth
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
-  input  rel_op_t                               op_i,
+  input logic    clk_i,
+  input logic    rst_ni,
+  input rel_op_t op_i,
 
   // Charge sums of this pipe's queues, one clock after the read
-  output logic                                  word_rd_en_o,
-  output logic [IndexWidth-1:0]                 word_rd_index_o,
-  input  lane_word_t [NumPipes-1:0]             charge_word_i,
+  output logic                        word_rd_en_o,
+  output logic       [IndexWidth-1:0] word_rd_index_o,
+  input  lane_word_t [  NumPipes-1:0] charge_word_i,
 
   // Queue totals for the decision lanes
-  input  logic [NumPipes-1:0]                   rd_en_i,
-  input  logic [NumPipes-1:0][IndexWidth-1:0]   rd_index_i,
+  input  logic   [NumPipes-1:0]                 rd_en_i,
+  input  logic   [NumPipes-1:0][IndexWidth-1:0] rd_index_i,
   output depth_t [NumPipes-1:0]                 rd_total_o,
 
-  output rel_ret_t                              ret_o,
-  output logic                                  count_err_o,
-  output ecc_evt_t                              ecc_o,
-  output logic                                  init_done_o
+  output rel_ret_t ret_o,
+  output logic     count_err_o,
+  output ecc_evt_t ecc_o,
+  output logic     init_done_o
 );
 
   // A release takes from the headroom part first, then from the shared part,
@@ -39,7 +39,7 @@ module ctm_adm_release
   // still held. The charge side may miss charges of the last few clocks,
   // which only makes the held parts look smaller, never negative.
   localparam int unsigned WordWidth = $bits(lane_word_t);
-  localparam int unsigned History   = 2;
+  localparam int unsigned History = 2;
 
   // ---------------------------------------------------------------------------
   // Reads and charge sums
@@ -51,11 +51,11 @@ module ctm_adm_release
   lane_word_t rd_word;
   lane_word_t charged;
 
-  logic [NumPipes:0] ram_init_done;
-  ecc_evt_t [NumPipes:0] ram_ecc;
-  logic     [NumPipes:0] ram_single;
-  logic     [NumPipes:0] ram_double;
-  logic [NumPipes:0][IndexWidth-1:0] ram_err_index;
+  logic     [NumPipes:0]                 ram_init_done;
+  ecc_evt_t [NumPipes:0]                 ram_ecc;
+  logic     [NumPipes:0]                 ram_single;
+  logic     [NumPipes:0]                 ram_double;
+  logic     [NumPipes:0][IndexWidth-1:0] ram_err_index;
 
   assign word_rd_en_o    = op_i.valid;
   assign word_rd_index_o = IndexWidth'(op_i.queue);
@@ -112,8 +112,8 @@ module ctm_adm_release
       end
     end
 
-    cells = depth_t'(c_op_q.cells);
-    port  = c_op_q.in_port;
+    cells           = depth_t'(c_op_q.cells);
+    port            = c_op_q.in_port;
     held.count      = c_charged_q.port[port].count - cur_word.port[port].count;
     held.unreserved = c_charged_q.port[port].unreserved - cur_word.port[port].unreserved;
     held.headroom   = c_charged_q.port[port].headroom - cur_word.port[port].headroom;
@@ -165,21 +165,21 @@ module ctm_adm_release
   end
 
   ctm_adm_ram #(
-    .Entries (Entries),
-    .Width   (WordWidth)
+    .Entries(Entries),
+    .Width  (WordWidth)
   ) u_owner (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .wr_en_i      (c_op_q.valid),
-    .wr_index_i   (IndexWidth'(c_op_q.queue)),
-    .wr_data_i    (new_word),
-    .rd_en_i      (op_i.valid),
-    .rd_index_i   (IndexWidth'(op_i.queue)),
-    .rd_data_o    (rd_word),
-    .err_single_o (ram_single[NumPipes]),
-    .err_double_o (ram_double[NumPipes]),
-    .err_index_o  (ram_err_index[NumPipes]),
-    .init_done_o  (ram_init_done[NumPipes])
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .wr_en_i     (c_op_q.valid),
+    .wr_index_i  (IndexWidth'(c_op_q.queue)),
+    .wr_data_i   (new_word),
+    .rd_en_i     (op_i.valid),
+    .rd_index_i  (IndexWidth'(op_i.queue)),
+    .rd_data_o   (rd_word),
+    .err_single_o(ram_single[NumPipes]),
+    .err_double_o(ram_double[NumPipes]),
+    .err_index_o (ram_err_index[NumPipes]),
+    .init_done_o (ram_init_done[NumPipes])
   );
 
   // ---------------------------------------------------------------------------
@@ -187,21 +187,21 @@ module ctm_adm_release
   // ---------------------------------------------------------------------------
   for (genvar reader = 0; reader < NumPipes; reader++) begin : g_reader
     ctm_adm_ram #(
-      .Entries (Entries),
-      .Width   (DepthWidth)
+      .Entries(Entries),
+      .Width  (DepthWidth)
     ) u_total (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .wr_en_i      (c_op_q.valid),
-      .wr_index_i   (IndexWidth'(c_op_q.queue)),
-      .wr_data_i    (new_word.total),
-      .rd_en_i      (rd_en_i[reader]),
-      .rd_index_i   (rd_index_i[reader]),
-      .rd_data_o    (rd_total_o[reader]),
-      .err_single_o (ram_single[reader]),
-      .err_double_o (ram_double[reader]),
-      .err_index_o  (ram_err_index[reader]),
-      .init_done_o  (ram_init_done[reader])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (c_op_q.valid),
+      .wr_index_i  (IndexWidth'(c_op_q.queue)),
+      .wr_data_i   (new_word.total),
+      .rd_en_i     (rd_en_i[reader]),
+      .rd_index_i  (rd_index_i[reader]),
+      .rd_data_o   (rd_total_o[reader]),
+      .err_single_o(ram_single[reader]),
+      .err_double_o(ram_double[reader]),
+      .err_index_o (ram_err_index[reader]),
+      .init_done_o (ram_init_done[reader])
     );
   end
 

@@ -20,34 +20,34 @@ module ctm_bufm
 #(
   parameter int unsigned LocalDepth = LocalStackDepth
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Allocation
-  output logic         [NumPipes-1:0]  alloc_valid_o,
-  output node_t        [NumPipes-1:0]  alloc_node_o,
-  input  logic         [NumPipes-1:0]  alloc_take_i,
+  output logic  [NumPipes-1:0] alloc_valid_o,
+  output node_t [NumPipes-1:0] alloc_node_o,
+  input  logic  [NumPipes-1:0] alloc_take_i,
 
   // Release
-  input  logic         [NumPipes-1:0]  free_valid_i,
-  input  node_t        [NumPipes-1:0]  free_node_i,
-  output logic         [NumPipes-1:0]  free_ready_o,
+  input  logic  [NumPipes-1:0] free_valid_i,
+  input  node_t [NumPipes-1:0] free_node_i,
+  output logic  [NumPipes-1:0] free_ready_o,
 
   // Channel state
-  input  logic      [NumChannels-1:0]  chan_busy_i,
-  output node_count_t                  free_nodes_o,
+  input  logic        [NumChannels-1:0] chan_busy_i,
+  output node_count_t                   free_nodes_o,
 
   // Free stacks in link memory
-  output logic                         lnk_req_valid_o,
-  output lnk_aux_req_t                 lnk_req_o,
-  input  logic                         lnk_req_ready_i,
-  input  logic                         lnk_rsp_valid_i,
-  input  lnk_aux_rsp_t                 lnk_rsp_i,
+  output logic         lnk_req_valid_o,
+  output lnk_aux_req_t lnk_req_o,
+  input  logic         lnk_req_ready_i,
+  input  logic         lnk_rsp_valid_i,
+  input  lnk_aux_rsp_t lnk_rsp_i,
 
   // Audit
   input  logic                         audit_start_i,
-  input  logic         [AuditMarks-1:0] audit_mark_valid_i,
-  input  node_t        [AuditMarks-1:0] audit_mark_node_i,
+  input  logic        [AuditMarks-1:0] audit_mark_valid_i,
+  input  node_t       [AuditMarks-1:0] audit_mark_node_i,
   input  logic                         audit_sweep_i,
   output logic                         audit_busy_o,
   output logic                         audit_sweep_done_o,
@@ -56,35 +56,35 @@ module ctm_bufm
   output node_t                        audit_conflict_node_o,
 
   // Stack status
-  output logic      [NumChannels-1:0]  stack_lost_o,
-  output logic      [RebuildWidth-1:0] stack_rebuilds_o,
+  output logic [ NumChannels-1:0] stack_lost_o,
+  output logic [RebuildWidth-1:0] stack_rebuilds_o,
 
   // Scrub reads of the free bitmap, one word of 64 nodes
-  input  logic                         peek_valid_i,
-  input  node_t                        peek_node_i,
-  output logic                         peek_ready_o,
-  output logic                         peek_rsp_valid_o,
-  output word_t                        peek_used_o,
+  input  logic  peek_valid_i,
+  input  node_t peek_node_i,
+  output logic  peek_ready_o,
+  output logic  peek_rsp_valid_o,
+  output word_t peek_used_o,
 
-  output logic                         init_done_o,
-  output logic                         err_valid_o,
-  output err_evt_t                     err_o,
-  output evt_lost_t                    err_lost_o
+  output logic      init_done_o,
+  output logic      err_valid_o,
+  output err_evt_t  err_o,
+  output evt_lost_t err_lost_o
 );
 
-  localparam int unsigned EventDepth     = 8;
-  localparam int unsigned EventSources   = 5;
+  localparam int unsigned EventDepth = 8;
+  localparam int unsigned EventSources = 5;
   localparam int unsigned EventLostWidth = $clog2(EventSources + 1);
 
   // ---------------------------------------------------------------------------
   // Input registers
   // ---------------------------------------------------------------------------
-  logic [NumPipes-1:0]    free_valid_q;
-  node_t [NumPipes-1:0]   free_node_q;
-  logic [NumChannels-1:0] busy_q;
-  logic                   init_done_q;
-  logic                   free_open_q;
-  logic [NumChannels-1:0] chan_free_room;
+  logic  [   NumPipes-1:0] free_valid_q;
+  node_t [   NumPipes-1:0] free_node_q;
+  logic  [NumChannels-1:0] busy_q;
+  logic                    init_done_q;
+  logic                    free_open_q;
+  logic  [NumChannels-1:0] chan_free_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,47 +103,47 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Channels
   // ---------------------------------------------------------------------------
-  logic        [NumPipes-1:0]    slot_valid_q;
-  node_t       [NumPipes-1:0]    slot_node_q;
-  logic        [FreeCheckDelay-1:0][NumPipes-1:0] taken_valid_q;
-  node_t       [FreeCheckDelay-1:0][NumPipes-1:0] taken_node_q;
+  logic  [      NumPipes-1:0]               slot_valid_q;
+  node_t [      NumPipes-1:0]               slot_node_q;
+  logic  [FreeCheckDelay-1:0][NumPipes-1:0] taken_valid_q;
+  node_t [FreeCheckDelay-1:0][NumPipes-1:0] taken_node_q;
 
-  logic        [NumChannels-1:0] chan_init_done;
+  logic        [NumChannels-1:0]               chan_init_done;
   bitmap_res_t [NumChannels-1:0][NumPipes-1:0] chan_free_res;
   logic        [NumChannels-1:0][NumPipes-1:0] chan_free_keep;
-  logic        [NumChannels-1:0] chan_ready_valid;
-  node_index_t [NumChannels-1:0] chan_ready_index;
-  logic        [NumChannels-1:0] chan_ready_pop;
-  logic        [NumChannels-1:0] chan_check_fail;
-  err_code_e   [NumChannels-1:0] chan_check_fail_code;
-  node_index_t [NumChannels-1:0] chan_check_fail_index;
-  logic        [NumChannels-1:0] chan_spill_req;
-  logic        [NumChannels-1:0] chan_refill_req;
-  node_index_t [NumChannels-1:0] chan_top;
-  node_index_t [NumChannels-1:0] chan_spill_index;
-  logic        [NumChannels-1:0] chan_grant;
-  logic        [NumChannels-1:0] chan_rsp_valid;
-  logic        [NumChannels-1:0] chan_lost;
-  logic        [NumChannels-1:0] chan_loss;
-  node_index_t [NumChannels-1:0] chan_loss_index;
-  chan_count_t [NumChannels-1:0] chan_loss_count;
-  chan_count_t [NumChannels-1:0] chan_free_count;
-  logic        [NumChannels-1:0] chan_sweep_busy;
-  logic        [NumChannels-1:0] chan_sweep_push;
-  node_index_t [NumChannels-1:0] chan_sweep_push_index;
-  logic        [NumChannels-1:0] chan_rebuilt;
-  logic        [NumChannels-1:0] chan_conflict;
-  node_index_t [NumChannels-1:0] chan_conflict_index;
-  logic        [NumChannels-1:0] chan_ecc_valid;
-  err_code_e   [NumChannels-1:0] chan_ecc_code;
-  node_index_t [NumChannels-1:0] chan_ecc_index;
+  logic        [NumChannels-1:0]               chan_ready_valid;
+  node_index_t [NumChannels-1:0]               chan_ready_index;
+  logic        [NumChannels-1:0]               chan_ready_pop;
+  logic        [NumChannels-1:0]               chan_check_fail;
+  err_code_e   [NumChannels-1:0]               chan_check_fail_code;
+  node_index_t [NumChannels-1:0]               chan_check_fail_index;
+  logic        [NumChannels-1:0]               chan_spill_req;
+  logic        [NumChannels-1:0]               chan_refill_req;
+  node_index_t [NumChannels-1:0]               chan_top;
+  node_index_t [NumChannels-1:0]               chan_spill_index;
+  logic        [NumChannels-1:0]               chan_grant;
+  logic        [NumChannels-1:0]               chan_rsp_valid;
+  logic        [NumChannels-1:0]               chan_lost;
+  logic        [NumChannels-1:0]               chan_loss;
+  node_index_t [NumChannels-1:0]               chan_loss_index;
+  chan_count_t [NumChannels-1:0]               chan_loss_count;
+  chan_count_t [NumChannels-1:0]               chan_free_count;
+  logic        [NumChannels-1:0]               chan_sweep_busy;
+  logic        [NumChannels-1:0]               chan_sweep_push;
+  node_index_t [NumChannels-1:0]               chan_sweep_push_index;
+  logic        [NumChannels-1:0]               chan_rebuilt;
+  logic        [NumChannels-1:0]               chan_conflict;
+  node_index_t [NumChannels-1:0]               chan_conflict_index;
+  logic        [NumChannels-1:0]               chan_ecc_valid;
+  err_code_e   [NumChannels-1:0]               chan_ecc_code;
+  node_index_t [NumChannels-1:0]               chan_ecc_index;
 
   // Audit inputs, registered
-  logic                          audit_start_q;
-  logic                          audit_sweep_q;
-  logic                          audit_active_q;
-  logic        [AuditMarks-1:0]  mark_valid_q;
-  node_t       [AuditMarks-1:0]  mark_node_q;
+  logic                   audit_start_q;
+  logic                   audit_sweep_q;
+  logic                   audit_active_q;
+  logic  [AuditMarks-1:0] mark_valid_q;
+  node_t [AuditMarks-1:0] mark_node_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,17 +161,17 @@ module ctm_bufm
     mark_node_q <= audit_mark_node_i;
   end
 
-  logic        [NumChannels-1:0] chan_peek_ready;
-  logic        [NumChannels-1:0] chan_peek_rsp_valid;
-  word_t       [NumChannels-1:0] chan_peek_used;
+  logic  [NumChannels-1:0] chan_peek_ready;
+  logic  [NumChannels-1:0] chan_peek_rsp_valid;
+  word_t [NumChannels-1:0] chan_peek_used;
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
-    logic        [NumPipes-1:0]   free_valid;
-    node_index_t [NumPipes-1:0]   free_index;
-    logic        [NumPipes-1:0]   slot_valid;
-    node_index_t [NumPipes-1:0]   slot_index;
-    logic        [TakenCount-1:0] taken_valid;
-    node_index_t [TakenCount-1:0] taken_index;
+    logic        [   NumPipes-1:0] free_valid;
+    node_index_t [   NumPipes-1:0] free_index;
+    logic        [   NumPipes-1:0] slot_valid;
+    node_index_t [   NumPipes-1:0] slot_index;
+    logic        [ TakenCount-1:0] taken_valid;
+    node_index_t [ TakenCount-1:0] taken_index;
     logic        [MarkSources-1:0] mark_valid;
     node_index_t [MarkSources-1:0] mark_index;
 
@@ -179,14 +179,15 @@ module ctm_bufm
     always_comb begin
       for (int unsigned source = 0; source < AuditMarks; source++) begin
         mark_valid[source] = mark_valid_q[source] &&
-                             (node_chan(mark_node_q[source]) == chan_t'(chan));
+            (node_chan(mark_node_q[source]) == chan_t'(chan));
         mark_index[source] = node_index(mark_node_q[source]);
       end
       mark_valid[AuditMarks] = 1'b0;
       mark_index[AuditMarks] = node_index(taken_node_q[0][0]);
       for (int unsigned slot = 0; slot < NumPipes; slot++) begin
-        if (audit_active_q && taken_valid_q[0][slot] &&
-            (node_chan(taken_node_q[0][slot]) == chan_t'(chan))) begin
+        if (audit_active_q && taken_valid_q[0][slot] && (node_chan(
+                taken_node_q[0][slot]
+            ) == chan_t'(chan))) begin
           mark_valid[AuditMarks] = 1'b1;
           mark_index[AuditMarks] = node_index(taken_node_q[0][slot]);
         end
@@ -194,73 +195,76 @@ module ctm_bufm
     end
 
     for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
-      assign free_valid[lane] = free_valid_q[lane] &&
-                                (node_chan(free_node_q[lane]) == chan_t'(chan));
+      assign free_valid[lane] = free_valid_q[lane] && (node_chan(
+          free_node_q[lane]
+      ) == chan_t'(chan));
       assign free_index[lane] = node_index(free_node_q[lane]);
-      assign slot_valid[lane] = slot_valid_q[lane] &&
-                                (node_chan(slot_node_q[lane]) == chan_t'(chan));
+      assign slot_valid[lane] = slot_valid_q[lane] && (node_chan(
+          slot_node_q[lane]
+      ) == chan_t'(chan));
       assign slot_index[lane] = node_index(slot_node_q[lane]);
 
       for (genvar age = 0; age < FreeCheckDelay; age++) begin : g_age
-        assign taken_valid[age * NumPipes + lane] =
-            taken_valid_q[age][lane] && (node_chan(taken_node_q[age][lane]) == chan_t'(chan));
-        assign taken_index[age * NumPipes + lane] = node_index(taken_node_q[age][lane]);
+        assign taken_valid[age*NumPipes+lane] = taken_valid_q[age][lane] && (node_chan(
+            taken_node_q[age][lane]
+        ) == chan_t'(chan));
+        assign taken_index[age*NumPipes+lane] = node_index(taken_node_q[age][lane]);
       end
     end
 
     ctm_bufm_chan #(
-      .Chan       (chan),
-      .LocalDepth (LocalDepth)
+      .Chan      (chan),
+      .LocalDepth(LocalDepth)
     ) u_chan (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .init_done_o        (chan_init_done[chan]),
-      .free_valid_i       (free_valid),
-      .free_index_i       (free_index),
-      .free_res_o         (chan_free_res[chan]),
-      .free_keep_o        (chan_free_keep[chan]),
-      .free_open_i        (free_open_q),
-      .free_room_o        (chan_free_room[chan]),
-      .ready_valid_o      (chan_ready_valid[chan]),
-      .ready_index_o      (chan_ready_index[chan]),
-      .ready_pop_i        (chan_ready_pop[chan]),
-      .slot_valid_i       (slot_valid),
-      .slot_index_i       (slot_index),
-      .taken_valid_i      (taken_valid),
-      .taken_index_i      (taken_index),
-      .check_fail_o       (chan_check_fail[chan]),
-      .check_fail_code_o  (chan_check_fail_code[chan]),
-      .check_fail_index_o (chan_check_fail_index[chan]),
-      .spill_req_o        (chan_spill_req[chan]),
-      .refill_req_o       (chan_refill_req[chan]),
-      .stack_top_o        (chan_top[chan]),
-      .spill_index_o      (chan_spill_index[chan]),
-      .stack_grant_i      (chan_grant[chan]),
-      .refill_rsp_valid_i (chan_rsp_valid[chan]),
-      .refill_rsp_i       (lnk_rsp_i),
-      .lost_o             (chan_lost[chan]),
-      .loss_o             (chan_loss[chan]),
-      .loss_index_o       (chan_loss_index[chan]),
-      .loss_count_o       (chan_loss_count[chan]),
-      .mark_valid_i       (mark_valid),
-      .mark_index_i       (mark_index),
-      .mark_clear_i       (audit_start_q),
-      .sweep_start_i      (audit_sweep_q),
-      .sweep_busy_o       (chan_sweep_busy[chan]),
-      .sweep_push_o       (chan_sweep_push[chan]),
-      .sweep_push_index_o (chan_sweep_push_index[chan]),
-      .rebuilt_o          (chan_rebuilt[chan]),
-      .conflict_o         (chan_conflict[chan]),
-      .conflict_index_o   (chan_conflict_index[chan]),
-      .ecc_valid_o        (chan_ecc_valid[chan]),
-      .ecc_code_o         (chan_ecc_code[chan]),
-      .ecc_index_o        (chan_ecc_index[chan]),
-      .free_count_o       (chan_free_count[chan]),
-      .peek_valid_i       (peek_valid_i && (node_chan(peek_node_i) == chan_t'(chan))),
-      .peek_addr_i        (node_index(peek_node_i)[NodeIndexWidth-1 -: WordAddrWidth]),
-      .peek_ready_o       (chan_peek_ready[chan]),
-      .peek_rsp_valid_o   (chan_peek_rsp_valid[chan]),
-      .peek_used_o        (chan_peek_used[chan])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_o       (chan_init_done[chan]),
+      .free_valid_i      (free_valid),
+      .free_index_i      (free_index),
+      .free_res_o        (chan_free_res[chan]),
+      .free_keep_o       (chan_free_keep[chan]),
+      .free_open_i       (free_open_q),
+      .free_room_o       (chan_free_room[chan]),
+      .ready_valid_o     (chan_ready_valid[chan]),
+      .ready_index_o     (chan_ready_index[chan]),
+      .ready_pop_i       (chan_ready_pop[chan]),
+      .slot_valid_i      (slot_valid),
+      .slot_index_i      (slot_index),
+      .taken_valid_i     (taken_valid),
+      .taken_index_i     (taken_index),
+      .check_fail_o      (chan_check_fail[chan]),
+      .check_fail_code_o (chan_check_fail_code[chan]),
+      .check_fail_index_o(chan_check_fail_index[chan]),
+      .spill_req_o       (chan_spill_req[chan]),
+      .refill_req_o      (chan_refill_req[chan]),
+      .stack_top_o       (chan_top[chan]),
+      .spill_index_o     (chan_spill_index[chan]),
+      .stack_grant_i     (chan_grant[chan]),
+      .refill_rsp_valid_i(chan_rsp_valid[chan]),
+      .refill_rsp_i      (lnk_rsp_i),
+      .lost_o            (chan_lost[chan]),
+      .loss_o            (chan_loss[chan]),
+      .loss_index_o      (chan_loss_index[chan]),
+      .loss_count_o      (chan_loss_count[chan]),
+      .mark_valid_i      (mark_valid),
+      .mark_index_i      (mark_index),
+      .mark_clear_i      (audit_start_q),
+      .sweep_start_i     (audit_sweep_q),
+      .sweep_busy_o      (chan_sweep_busy[chan]),
+      .sweep_push_o      (chan_sweep_push[chan]),
+      .sweep_push_index_o(chan_sweep_push_index[chan]),
+      .rebuilt_o         (chan_rebuilt[chan]),
+      .conflict_o        (chan_conflict[chan]),
+      .conflict_index_o  (chan_conflict_index[chan]),
+      .ecc_valid_o       (chan_ecc_valid[chan]),
+      .ecc_code_o        (chan_ecc_code[chan]),
+      .ecc_index_o       (chan_ecc_index[chan]),
+      .free_count_o      (chan_free_count[chan]),
+      .peek_valid_i      (peek_valid_i && (node_chan(peek_node_i) == chan_t'(chan))),
+      .peek_addr_i       (node_index(peek_node_i) [NodeIndexWidth-1-:WordAddrWidth]),
+      .peek_ready_o      (chan_peek_ready[chan]),
+      .peek_rsp_valid_o  (chan_peek_rsp_valid[chan]),
+      .peek_used_o       (chan_peek_used[chan])
     );
   end
 
@@ -328,15 +332,15 @@ module ctm_bufm
   // A channel already shown in a slot is skipped even when that slot is taken
   // in this clock, so the two slots never show one channel and the choice
   // does not wait on alloc_take_i.
-  logic [NumChannels-1:0] presented;
-  logic [NumChannels-1:0] eligible;
-  logic                   first_valid;
-  chan_t                  first;
-  logic                   second_valid;
-  chan_t                  second;
-  logic [NumPipes-1:0]    slot_need;
-  logic [NumPipes-1:0]    slot_load;
-  chan_t [NumPipes-1:0]   slot_chan;
+  logic  [NumChannels-1:0] presented;
+  logic  [NumChannels-1:0] eligible;
+  logic                    first_valid;
+  chan_t                   first;
+  logic                    second_valid;
+  chan_t                   second;
+  logic  [   NumPipes-1:0] slot_need;
+  logic  [   NumPipes-1:0] slot_load;
+  chan_t [   NumPipes-1:0] slot_chan;
 
   always_comb begin
     presented = '0;
@@ -350,14 +354,14 @@ module ctm_bufm
   assign eligible = {NumChannels{init_done_q}} & chan_ready_valid & ~busy_q & ~presented;
 
   ctm_bufm_pick u_pick (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .count_i        (chan_free_count),
-    .eligible_i     (eligible),
-    .first_valid_o  (first_valid),
-    .first_o        (first),
-    .second_valid_o (second_valid),
-    .second_o       (second)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .count_i       (chan_free_count),
+    .eligible_i    (eligible),
+    .first_valid_o (first_valid),
+    .first_o       (first),
+    .second_valid_o(second_valid),
+    .second_o      (second)
   );
 
   always_comb begin
@@ -427,17 +431,17 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Free stack requests, one per clock over all channels
   // ---------------------------------------------------------------------------
-  logic [NumChannels-1:0] stack_req;
-  logic [NumChannels-1:0] stack_grant;
-  chan_t                  stack_chan;
-  logic                   stack_grant_valid;
-  logic                   lnk_load;
-  logic                   lnk_req_valid_q;
-  lnk_aux_req_t           lnk_req_q;
-  logic                   pend_full;
-  logic [ChanWidth:0]     pend_count;
-  logic                   pend_empty;
-  chan_t                  pend_chan;
+  logic         [NumChannels-1:0] stack_req;
+  logic         [NumChannels-1:0] stack_grant;
+  chan_t                          stack_chan;
+  logic                           stack_grant_valid;
+  logic                           lnk_load;
+  logic                           lnk_req_valid_q;
+  lnk_aux_req_t                   lnk_req_q;
+  logic                           pend_full;
+  logic         [    ChanWidth:0] pend_count;
+  logic                           pend_empty;
+  chan_t                          pend_chan;
 
   assign stack_req = chan_spill_req | chan_refill_req;
   assign lnk_load  = !lnk_req_valid_q || lnk_req_ready_i;
@@ -453,8 +457,8 @@ module ctm_bufm
       chan_t candidate;
       candidate = stack_last_q + chan_t'(offset);
       if (!stack_grant_valid && stack_req[candidate]) begin
-        stack_grant_valid     = 1'b1;
-        stack_chan            = candidate;
+        stack_grant_valid      = 1'b1;
+        stack_chan             = candidate;
         stack_grant[candidate] = 1'b1;
       end
     end
@@ -497,22 +501,22 @@ module ctm_bufm
   // Pop reads in flight, in request order. A channel has at most one, so the
   // queue never fills.
   ctm_fifo #(
-    .Depth (NumChannels),
-    .Width (ChanWidth)
+    .Depth(NumChannels),
+    .Width(ChanWidth)
   ) u_pend (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (stack_grant_valid && lnk_load && chan_refill_req[stack_chan]),
-    .push_data_i (stack_chan),
-    .full_o      (pend_full),
-    .pop_i       (lnk_rsp_valid_i),
-    .pop_data_o  (pend_chan),
-    .empty_o     (pend_empty),
-    .count_o     (pend_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (stack_grant_valid && lnk_load && chan_refill_req[stack_chan]),
+    .push_data_i(stack_chan),
+    .full_o     (pend_full),
+    .pop_i      (lnk_rsp_valid_i),
+    .pop_data_o (pend_chan),
+    .empty_o    (pend_empty),
+    .count_o    (pend_count)
   );
 
   always_comb begin
-    chan_rsp_valid = '0;
+    chan_rsp_valid            = '0;
     chan_rsp_valid[pend_chan] = lnk_rsp_valid_i;
   end
 
@@ -522,13 +526,13 @@ module ctm_bufm
   // The take arrives late from the enqueue pipeline, so the take count and
   // every channel's list change are registered and summed a clock later.
   // FreeNodes shows a change in the second clock after it.
-  logic        [2:0]                taken;
-  logic        [2:0]                taken_q;
+  logic        [            2:0]      taken;
+  logic        [            2:0]      taken_q;
   logic        [NumChannels-1:0][1:0] gain_q;
-  logic        [NumChannels-1:0]    fail_q;
-  chan_count_t [NumChannels-1:0]    loss_q;
-  node_count_t                      free_total_q;
-  node_count_t                      free_total_d;
+  logic        [NumChannels-1:0]      fail_q;
+  chan_count_t [NumChannels-1:0]      loss_q;
+  node_count_t                        free_total_q;
+  node_count_t                        free_total_d;
 
   assign taken = 3'(alloc_take_i[0]) + 3'(alloc_take_i[1]);
 
@@ -570,12 +574,12 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Error events: lane 0, lane 1, failed check, lost stack, bitmap ECC
   // ---------------------------------------------------------------------------
-  logic      [EventSources-1:0] evt_valid;
-  err_evt_t  [EventSources-1:0] evt;
-  logic      [EventSources-1:0][NumChannels-1:0] evt_chan;
-  evt_lost_t                    merge_lost;
-  evt_lost_t                    merge_lost_q;
-  logic      [EventLostWidth-1:0] evq_lost;
+  logic      [  EventSources-1:0]                  evt_valid;
+  err_evt_t  [  EventSources-1:0]                  evt;
+  logic      [  EventSources-1:0][NumChannels-1:0] evt_chan;
+  evt_lost_t                                       merge_lost;
+  evt_lost_t                                       merge_lost_q;
+  logic      [EventLostWidth-1:0]                  evq_lost;
 
   always_comb begin
     evt_valid = '0;
@@ -638,17 +642,17 @@ module ctm_bufm
   end
 
   ctm_evt_queue #(
-    .Pushes (EventSources),
-    .Depth  (EventDepth)
+    .Pushes(EventSources),
+    .Depth (EventDepth)
   ) u_evt_queue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (evt_valid),
-    .push_evt_i   (evt),
-    .pop_valid_o  (err_valid_o),
-    .pop_evt_o    (err_o),
-    .pop_ready_i  (1'b1),
-    .lost_o       (evq_lost)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(evt_valid),
+    .push_evt_i  (evt),
+    .pop_valid_o (err_valid_o),
+    .pop_evt_o   (err_o),
+    .pop_ready_i (1'b1),
+    .lost_o      (evq_lost)
   );
 
   assign err_lost_o = merge_lost_q + evt_lost_t'(evq_lost);
@@ -656,11 +660,11 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Audit: marking from start to sweep end, returned count
   // ---------------------------------------------------------------------------
-  logic                    sweeping_q;
-  logic                    sweep_end;
-  node_count_t             returned_q;
-  logic [ChanWidth:0]      pushes;
-  logic [RebuildWidth-1:0] rebuilds_q;
+  logic                           sweeping_q;
+  logic                           sweep_end;
+  node_count_t                    returned_q;
+  logic        [     ChanWidth:0] pushes;
+  logic        [RebuildWidth-1:0] rebuilds_q;
 
   assign sweep_end = sweeping_q && (chan_sweep_busy == '0);
 
@@ -751,25 +755,25 @@ module ctm_bufm
   `CTM_ASSERT(bufm_one_peek_rsp, $onehot0(chan_peek_rsp_valid))
   `CTM_ASSERT(bufm_lost_idle, (chan_lost & chan_ready_pop) == '0)
   `CTM_ASSERT(bufm_take_valid, (alloc_take_i & ~alloc_valid_o) == '0)
-  `CTM_ASSERT(bufm_slot_hold, alloc_valid_o[0] && !alloc_take_i[0] |=>
-                              alloc_valid_o[0] && $stable(alloc_node_o[0]))
-  `CTM_ASSERT(bufm_slot_hold_1, alloc_valid_o[1] && !alloc_take_i[1] |=>
-                                alloc_valid_o[1] && $stable(alloc_node_o[1]))
-  `CTM_ASSERT(bufm_slots_distinct, &alloc_valid_o |->
-                                   node_chan(alloc_node_o[0]) != node_chan(alloc_node_o[1]))
+  `CTM_ASSERT(bufm_slot_hold, alloc_valid_o[0] && !alloc_take_i[0] |=> alloc_valid_o[0] && $stable
+                              (alloc_node_o[0]))
+  `CTM_ASSERT(bufm_slot_hold_1, alloc_valid_o[1] && !alloc_take_i[1] |=> alloc_valid_o[1] && $stable
+                                (alloc_node_o[1]))
+  `CTM_ASSERT(bufm_slots_distinct, &alloc_valid_o |-> node_chan(alloc_node_o[0]) != node_chan(
+                                   alloc_node_o[1]))
   `CTM_ASSERT(bufm_no_alloc_in_init, !init_done_q |-> alloc_valid_o == '0)
   `CTM_ASSERT(bufm_no_free_in_init, !init_done_q |-> free_valid_i == '0)
   `CTM_ASSERT(bufm_free_closed_in_init, !init_done_q |-> !free_open_q)
-  `CTM_ASSERT(bufm_free_hold, free_valid_i[0] && !free_ready_o[0] |=>
-                              free_valid_i[0] && $stable(free_node_i[0]))
-  `CTM_ASSERT(bufm_free_hold_1, free_valid_i[1] && !free_ready_o[1] |=>
-                                free_valid_i[1] && $stable(free_node_i[1]))
+  `CTM_ASSERT(bufm_free_hold, free_valid_i[0] && !free_ready_o[0] |=> free_valid_i[0] && $stable
+                              (free_node_i[0]))
+  `CTM_ASSERT(bufm_free_hold_1, free_valid_i[1] && !free_ready_o[1] |=> free_valid_i[1] && $stable
+                                (free_node_i[1]))
   `CTM_COVER(bufm_free_stalled, free_valid_i[0] && !free_ready_o[0])
-  `CTM_ASSERT(bufm_lnk_hold, lnk_req_valid_o && !lnk_req_ready_i |=>
-                             lnk_req_valid_o && $stable(lnk_req_o))
+  `CTM_ASSERT(bufm_lnk_hold, lnk_req_valid_o && !lnk_req_ready_i |=> lnk_req_valid_o && $stable
+                             (lnk_req_o))
   `CTM_ASSERT(bufm_rsp_expected, lnk_rsp_valid_i |-> !pend_empty)
-  `CTM_ASSERT(bufm_pend_room, !pend_full || !lnk_load || !stack_grant_valid ||
-                              !chan_refill_req[stack_chan])
+  `CTM_ASSERT(bufm_pend_room,
+              !pend_full || !lnk_load || !stack_grant_valid || !chan_refill_req[stack_chan])
   `CTM_COVER(bufm_pend_many, pend_count > (ChanWidth + 1)'(1))
   `CTM_ASSERT(bufm_free_bound, free_total_q <= node_count_t'(NumNodes))
   `CTM_ASSERT_KNOWN(bufm_alloc_valid_known, alloc_valid_o)
@@ -784,14 +788,14 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Every node is free, allocated or lost, and the free count equals the
   // nodes listed in the channels plus those shown in the slots.
-  node_count_t alloc_total_q;
-  node_count_t lost_total_q;
-  node_count_t listed_total;
-  logic                owned_q [NumNodes];
-  logic [NumPipes-1:0] free_accept;
-  node_t [NumPipes-1:0] free_accept_node;
-  logic [NumPipes-1:0] arrival_owned;
-  logic [FreeCheckDelay-1:0][NumPipes-1:0] arrival_owned_q;
+  node_count_t                                    alloc_total_q;
+  node_count_t                                    lost_total_q;
+  node_count_t                                    listed_total;
+  logic                                           owned_q          [NumNodes];
+  logic        [      NumPipes-1:0]               free_accept;
+  node_t       [      NumPipes-1:0]               free_accept_node;
+  logic        [      NumPipes-1:0]               arrival_owned;
+  logic        [FreeCheckDelay-1:0][NumPipes-1:0] arrival_owned_q;
 
   always_comb begin
     listed_total = node_count_t'(slot_valid_q[0]) + node_count_t'(slot_valid_q[1]);
@@ -846,7 +850,7 @@ module ctm_bufm
           end
         end
       end
-      lost_total_q    <= lost_total_q + lost_add - lost_return;
+      lost_total_q <= lost_total_q + lost_add - lost_return;
       alloc_total_q   <= alloc_total_q + node_count_t'(taken) - alloc_return -
                          node_count_t'(free_accept[0]) - node_count_t'(free_accept[1]);
       arrival_owned_q <= {arrival_owned_q[FreeCheckDelay-2:0], arrival_owned};
@@ -883,23 +887,26 @@ module ctm_bufm
     end
   end
 
-  bufm_conservation : assert property (@(posedge clk_i)
+  bufm_conservation :
+  assert property (@(posedge clk_i)
     !rst_ni || (free_total_q + alloc_seen_q + lost_seen_q == node_count_t'(NumNodes)));
-  bufm_free_listed : assert property (@(posedge clk_i)
-    !rst_ni || (free_total_q == listed_seen_q));
-  bufm_alloc_once_0 : assert property (@(posedge clk_i)
-    !rst_ni || !(alloc_take_i[0] && owned_q[alloc_node_o[0]]));
-  bufm_alloc_once_1 : assert property (@(posedge clk_i)
-    !rst_ni || !(alloc_take_i[1] && owned_q[alloc_node_o[1]]));
-  bufm_free_owned_0 : assert property (@(posedge clk_i)
-    !rst_ni || !free_accept[0] || owned_q[free_accept_node[0]]);
-  bufm_free_owned_1 : assert property (@(posedge clk_i)
-    !rst_ni || !free_accept[1] || owned_q[free_accept_node[1]]);
+  bufm_free_listed :
+  assert property (@(posedge clk_i) !rst_ni || (free_total_q == listed_seen_q));
+  bufm_alloc_once_0 :
+  assert property (@(posedge clk_i) !rst_ni || !(alloc_take_i[0] && owned_q[alloc_node_o[0]]));
+  bufm_alloc_once_1 :
+  assert property (@(posedge clk_i) !rst_ni || !(alloc_take_i[1] && owned_q[alloc_node_o[1]]));
+  bufm_free_owned_0 :
+  assert property (@(posedge clk_i) !rst_ni || !free_accept[0] || owned_q[free_accept_node[0]]);
+  bufm_free_owned_1 :
+  assert property (@(posedge clk_i) !rst_ni || !free_accept[1] || owned_q[free_accept_node[1]]);
 
   // The node was already allocated when its free was accepted
-  bufm_free_owned_arrival_0 : assert property (@(posedge clk_i)
+  bufm_free_owned_arrival_0 :
+  assert property (@(posedge clk_i)
     !rst_ni || !free_accept[0] || arrival_owned_q[FreeCheckDelay-1][0]);
-  bufm_free_owned_arrival_1 : assert property (@(posedge clk_i)
+  bufm_free_owned_arrival_1 :
+  assert property (@(posedge clk_i)
     !rst_ni || !free_accept[1] || arrival_owned_q[FreeCheckDelay-1][1]);
 `endif
 

@@ -9,26 +9,26 @@ module ctm_bufm_bitmap
   import ctm_pkg::*;
   import ctm_bufm_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  bitmap_op_t  [NumPipes-1:0]   op_i,
-  input  word_t                        sweep_hold_i,
-  input  logic        [HoldCount-1:0]  hold_valid_i,
-  input  node_index_t [HoldCount-1:0]  hold_index_i,
-  input  logic                         block_i,
-  input  logic                         mark_clear_i,
-  output bitmap_res_t [NumPipes-1:0]   res_o,
-  output word_t                        sweep_release_o,
-  output word_t                        sweep_rebuild_o,
-  output logic                         peek_valid_o,
-  output word_t                        peek_used_o,
-  output logic                         init_done_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  bitmap_op_t  [ NumPipes-1:0] op_i,
+  input  word_t                       sweep_hold_i,
+  input  logic        [HoldCount-1:0] hold_valid_i,
+  input  node_index_t [HoldCount-1:0] hold_index_i,
+  input  logic                        block_i,
+  input  logic                        mark_clear_i,
+  output bitmap_res_t [ NumPipes-1:0] res_o,
+  output word_t                       sweep_release_o,
+  output word_t                       sweep_rebuild_o,
+  output logic                        peek_valid_o,
+  output word_t                       peek_used_o,
+  output logic                        init_done_o
 );
 
   // Each lane owns one copy of the bitmap and the stored entry is the XOR of
   // both copies, so both lanes can read-modify-write in the same clock. Every
   // copy is replicated once per reading lane and stored with SECDED.
-  localparam int unsigned NumLanes  = NumPipes;
+  localparam int unsigned NumLanes = NumPipes;
   localparam int unsigned NumCopies = NumPipes;
   localparam int unsigned FwdStages = 4;
   localparam int unsigned CodeWidth = EntryBits + ctm_secded_pkg::parity_width(EntryBits) + 1;
@@ -42,24 +42,24 @@ module ctm_bufm_bitmap
   word_addr_t init_addr_q;
 
   ctm_init_sweep #(
-    .Rows (BitmapWords)
+    .Rows(BitmapWords)
   ) u_init (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .busy_o (init_q),
-    .done_o (init_done_o),
-    .row_o  (init_addr_q)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .busy_o(init_q),
+    .done_o(init_done_o),
+    .row_o (init_addr_q)
   );
 
   // ---------------------------------------------------------------------------
   // Pipeline registers: read, decode, update
   // ---------------------------------------------------------------------------
-  bitmap_op_t    [NumLanes-1:0] b_op_q;
-  bitmap_op_t    [NumLanes-1:0] c_op_q;
-  bitmap_op_t    [NumLanes-1:0] d_op_q;
-  word_t                        b_hold_q;
-  word_t                        c_hold_q;
-  word_t                        d_hold_q;
+  bitmap_op_t [NumLanes-1:0] b_op_q;
+  bitmap_op_t [NumLanes-1:0] c_op_q;
+  bitmap_op_t [NumLanes-1:0] d_op_q;
+  word_t                     b_hold_q;
+  word_t                     c_hold_q;
+  word_t                     d_hold_q;
 
   code_t         [NumLanes-1:0][NumCopies-1:0] rd_code;
   code_t         [NumLanes-1:0][NumCopies-1:0] c_code_q;
@@ -119,10 +119,10 @@ module ctm_bufm_bitmap
     code_t      hist_code;
 
     ctm_secded_enc #(
-      .DataWidth (EntryBits)
+      .DataWidth(EntryBits)
     ) u_enc (
-      .data_i (hist_data_q[owner][0]),
-      .code_o (hist_code)
+      .data_i(hist_data_q[owner][0]),
+      .code_o(hist_code)
     );
 
     assign ram_wr_en   = init_q || hist_valid_q[owner][0];
@@ -131,25 +131,25 @@ module ctm_bufm_bitmap
 
     for (genvar reader = 0; reader < NumLanes; reader++) begin : g_reader
       ctm_ram_1r1w #(
-        .Depth (BitmapWords),
-        .Width (CodeWidth)
+        .Depth(BitmapWords),
+        .Width(CodeWidth)
       ) u_ram (
-        .clk_i     (clk_i),
-        .wr_en_i   (ram_wr_en),
-        .wr_addr_i (ram_wr_addr),
-        .wr_data_i (ram_wr_code),
-        .rd_en_i   (op_i[reader].valid),
-        .rd_addr_i (op_i[reader].index[NodeIndexWidth-1 -: WordAddrWidth]),
-        .rd_data_o (rd_code[reader][owner])
+        .clk_i    (clk_i),
+        .wr_en_i  (ram_wr_en),
+        .wr_addr_i(ram_wr_addr),
+        .wr_data_i(ram_wr_code),
+        .rd_en_i  (op_i[reader].valid),
+        .rd_addr_i(op_i[reader].index[NodeIndexWidth-1-:WordAddrWidth]),
+        .rd_data_o(rd_code[reader][owner])
       );
 
       ctm_secded_dec #(
-        .DataWidth (EntryBits)
+        .DataWidth(EntryBits)
       ) u_dec (
-        .code_i       (c_code_q[reader][owner]),
-        .data_o       (c_entry[reader][owner]),
-        .err_single_o (c_single[reader][owner]),
-        .err_double_o (c_double[reader][owner])
+        .code_i      (c_code_q[reader][owner]),
+        .data_o      (c_entry[reader][owner]),
+        .err_single_o(c_single[reader][owner]),
+        .err_double_o(c_double[reader][owner])
       );
     end
   end
@@ -189,10 +189,9 @@ module ctm_bufm_bitmap
     return hit;
   endfunction
 
-  function automatic bitmap_entry_t forward(word_addr_t addr, bitmap_entry_t ram_data,
-                                            logic [FwdStages-1:0] valid,
-                                            word_addr_t [FwdStages-1:0] hist_addr,
-                                            bitmap_entry_t [FwdStages-1:0] hist_data);
+  function automatic bitmap_entry_t forward(
+      word_addr_t addr, bitmap_entry_t ram_data, logic [FwdStages-1:0] valid,
+      word_addr_t [FwdStages-1:0] hist_addr, bitmap_entry_t [FwdStages-1:0] hist_data);
     bitmap_entry_t data;
     data = ram_data;
     for (int stage = FwdStages - 1; stage >= 0; stage--) begin
@@ -224,29 +223,32 @@ module ctm_bufm_bitmap
     logic          is_free;
     bitmap_entry_t resolved;
 
-    assign d_addr[lane] = d_op_q[lane].index[NodeIndexWidth-1 -: WordAddrWidth];
-    assign mask[lane]   = word_t'(1) << d_op_q[lane].index[WordBitWidth-1:0];
+    assign d_addr[lane] = d_op_q[lane].index[NodeIndexWidth-1-:WordAddrWidth];
+    assign mask[lane] = word_t'(1) << d_op_q[lane].index[WordBitWidth-1:0];
     assign is_free      = !(d_op_q[lane].check || d_op_q[lane].mark || d_op_q[lane].sweep ||
                             d_op_q[lane].peek);
 
     // Lane 1 sees the entry lane 0 writes in the same clock
     if (lane == 0) begin : g_first
-      assign same_as_lane0   = 1'b0;
+      assign same_as_lane0 = 1'b0;
       assign copy0_hit[lane] = forward_hit(d_addr[lane], hist_valid_q[0], hist_addr_q[0]);
-      assign copy0[lane]     = forward(d_addr[lane], d_entry_q[lane][0], hist_valid_q[0],
-                                       hist_addr_q[0], hist_data_q[0]);
+      assign copy0[lane] = forward(
+          d_addr[lane], d_entry_q[lane][0], hist_valid_q[0], hist_addr_q[0], hist_data_q[0]
+      );
     end else begin : g_later
-      assign same_as_lane0   = wr_valid[0] && (d_addr[0] == d_addr[lane]);
-      assign copy0_hit[lane] = same_as_lane0 ||
-                               forward_hit(d_addr[lane], hist_valid_q[0], hist_addr_q[0]);
-      assign copy0[lane]     = same_as_lane0 ? wr_data[0] :
-                               forward(d_addr[lane], d_entry_q[lane][0], hist_valid_q[0],
-                                       hist_addr_q[0], hist_data_q[0]);
+      assign same_as_lane0 = wr_valid[0] && (d_addr[0] == d_addr[lane]);
+      assign copy0_hit[lane] = same_as_lane0 || forward_hit(
+          d_addr[lane], hist_valid_q[0], hist_addr_q[0]
+      );
+      assign copy0[lane] = same_as_lane0 ? wr_data[0] : forward(
+          d_addr[lane], d_entry_q[lane][0], hist_valid_q[0], hist_addr_q[0], hist_data_q[0]
+      );
     end
 
     assign copy1_hit[lane] = forward_hit(d_addr[lane], hist_valid_q[1], hist_addr_q[1]);
-    assign copy1[lane]     = forward(d_addr[lane], d_entry_q[lane][1], hist_valid_q[1],
-                                     hist_addr_q[1], hist_data_q[1]);
+    assign copy1[lane] = forward(
+        d_addr[lane], d_entry_q[lane][1], hist_valid_q[1], hist_addr_q[1], hist_data_q[1]
+    );
 
     // An error in a copy that a newer write replaces does not count
     assign ecc_single[lane] = (d_single_q[lane][0] && !copy0_hit[lane]) ||
@@ -305,7 +307,7 @@ module ctm_bufm_bitmap
         lane_ok[lane]        = !ecc_double[lane];
         entry_new[lane].used = entry_old[lane].used & ~release_word[lane];
       end else if (d_op_q[lane].peek) begin
-        lane_ok[lane]        = 1'b0;
+        lane_ok[lane] = 1'b0;
       end else begin
         lane_ok[lane]        = !ecc_double[lane] && !d_op_q[lane].range_err &&
                                used_set[lane] && !held[lane];
@@ -372,13 +374,13 @@ module ctm_bufm_bitmap
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(bitmap_one_peek, !(op_i[0].valid && op_i[0].peek && op_i[1].valid && op_i[1].peek))
   `CTM_ASSERT(bitmap_no_op_in_init, init_q |-> !(op_i[0].valid || op_i[1].valid))
-  `CTM_ASSERT(bitmap_one_check_per_clock, !(op_i[0].valid && op_i[0].check &&
-                                            op_i[1].valid && op_i[1].check))
+  `CTM_ASSERT(bitmap_one_check_per_clock,
+              !(op_i[0].valid && op_i[0].check && op_i[1].valid && op_i[1].check))
   `CTM_ASSERT(bitmap_sweep_lane_1, !(op_i[0].valid && op_i[0].sweep))
-  `CTM_ASSERT(bitmap_one_kind_0, $onehot0({op_i[0].check, op_i[0].mark, op_i[0].sweep,
-                                           op_i[0].peek}))
-  `CTM_ASSERT(bitmap_one_kind_1, $onehot0({op_i[1].check, op_i[1].mark, op_i[1].sweep,
-                                           op_i[1].peek}))
+  `CTM_ASSERT(bitmap_one_kind_0, $onehot0({op_i[0].check, op_i[0].mark, op_i[0].sweep, op_i[0].peek
+                                            }))
+  `CTM_ASSERT(bitmap_one_kind_1, $onehot0({op_i[1].check, op_i[1].mark, op_i[1].sweep, op_i[1].peek
+                                            }))
   `CTM_ASSERT(bitmap_release_used, (sweep_release_o & ~entry_old[1].used) == '0)
   `CTM_ASSERT(bitmap_release_unmarked, (sweep_release_o & entry_old[1].mark) == '0)
   `CTM_ASSERT_KNOWN(bitmap_res_valid_known, {res_o[0].valid, res_o[1].valid})

@@ -21,44 +21,44 @@ module ctm_bufm_chan
   parameter int unsigned Chan       = 0,
   parameter int unsigned LocalDepth = LocalStackDepth
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  output logic                          init_done_o,
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic init_done_o,
 
   // Frees of this channel's nodes, one per lane
-  input  logic        [NumPipes-1:0]    free_valid_i,
-  input  node_index_t [NumPipes-1:0]    free_index_i,
-  output bitmap_res_t [NumPipes-1:0]    free_res_o,
-  output logic        [NumPipes-1:0]    free_keep_o,
-  input  logic                          free_open_i,
-  output logic                          free_room_o,
+  input  logic        [NumPipes-1:0] free_valid_i,
+  input  node_index_t [NumPipes-1:0] free_index_i,
+  output bitmap_res_t [NumPipes-1:0] free_res_o,
+  output logic        [NumPipes-1:0] free_keep_o,
+  input  logic                       free_open_i,
+  output logic                       free_room_o,
 
   // Checked nodes for allocation
-  output logic                          ready_valid_o,
-  output node_index_t                   ready_index_o,
-  input  logic                          ready_pop_i,
-  input  logic        [NumPipes-1:0]    slot_valid_i,
-  input  node_index_t [NumPipes-1:0]    slot_index_i,
-  input  logic        [TakenCount-1:0]  taken_valid_i,
-  input  node_index_t [TakenCount-1:0]  taken_index_i,
-  output logic                          check_fail_o,
-  output err_code_e                     check_fail_code_o,
-  output node_index_t                   check_fail_index_o,
+  output logic                         ready_valid_o,
+  output node_index_t                  ready_index_o,
+  input  logic                         ready_pop_i,
+  input  logic        [  NumPipes-1:0] slot_valid_i,
+  input  node_index_t [  NumPipes-1:0] slot_index_i,
+  input  logic        [TakenCount-1:0] taken_valid_i,
+  input  node_index_t [TakenCount-1:0] taken_index_i,
+  output logic                         check_fail_o,
+  output err_code_e                    check_fail_code_o,
+  output node_index_t                  check_fail_index_o,
 
   // Overflow stack in link memory
-  output logic                          spill_req_o,
-  output logic                          refill_req_o,
-  output node_index_t                   stack_top_o,
-  output node_index_t                   spill_index_o,
-  input  logic                          stack_grant_i,
-  input  logic                          refill_rsp_valid_i,
-  input  lnk_aux_rsp_t                  refill_rsp_i,
+  output logic         spill_req_o,
+  output logic         refill_req_o,
+  output node_index_t  stack_top_o,
+  output node_index_t  spill_index_o,
+  input  logic         stack_grant_i,
+  input  logic         refill_rsp_valid_i,
+  input  lnk_aux_rsp_t refill_rsp_i,
 
   // Loss of the lists after a bad pop
-  output logic                          lost_o,
-  output logic                          loss_o,
-  output node_index_t                   loss_index_o,
-  output chan_count_t                   loss_count_o,
+  output logic        lost_o,
+  output logic        loss_o,
+  output node_index_t loss_index_o,
+  output chan_count_t loss_count_o,
 
   // Audit marks and sweep
   input  logic        [MarkSources-1:0] mark_valid_i,
@@ -73,41 +73,41 @@ module ctm_bufm_chan
   output node_index_t                   conflict_index_o,
 
   // ECC events of marks, sweeps and the on-chip stack
-  output logic                          ecc_valid_o,
-  output err_code_e                     ecc_code_o,
-  output node_index_t                   ecc_index_o,
+  output logic        ecc_valid_o,
+  output err_code_e   ecc_code_o,
+  output node_index_t ecc_index_o,
 
   // Occupancy
-  output chan_count_t                   free_count_o,
+  output chan_count_t free_count_o,
 
   // Scrub reads of one bitmap word in a lane no other operation uses
-  input  logic                          peek_valid_i,
-  input  word_addr_t                    peek_addr_i,
-  output logic                          peek_ready_o,
-  output logic                          peek_rsp_valid_o,
-  output word_t                         peek_used_o
+  input  logic       peek_valid_i,
+  input  word_addr_t peek_addr_i,
+  output logic       peek_ready_o,
+  output logic       peek_rsp_valid_o,
+  output word_t      peek_used_o
 );
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  node_index_t [CacheDepth-1:0] cache_q;
-  logic [CachePtrWidth-1:0]     cache_head_q;
-  logic [CacheCountWidth-1:0]   cache_count_q;
+  node_index_t [     CacheDepth-1:0] cache_q;
+  logic        [  CachePtrWidth-1:0] cache_head_q;
+  logic        [CacheCountWidth-1:0] cache_count_q;
 
-  node_index_t [ReadyDepth-1:0] ready_q;
-  logic [ReadyPtrWidth-1:0]     ready_head_q;
-  logic [ReadyCountWidth-1:0]   ready_count_q;
-  logic [1:0]                   inflight_q;
+  node_index_t [     ReadyDepth-1:0] ready_q;
+  logic        [  ReadyPtrWidth-1:0] ready_head_q;
+  logic        [ReadyCountWidth-1:0] ready_count_q;
+  logic        [                1:0] inflight_q;
 
-  chan_count_t                  fresh_q;
-  node_index_t                  top_q;
-  chan_count_t                  depth_q;
-  logic                         pending_q;
-  logic                         lost_q;
-  chan_count_t                  free_count_q;
+  chan_count_t fresh_q;
+  node_index_t top_q;
+  chan_count_t depth_q;
+  logic        pending_q;
+  logic        lost_q;
+  chan_count_t free_count_q;
 
-  logic                         bitmap_init_done;
+  logic bitmap_init_done;
 
   // ---------------------------------------------------------------------------
   // Audit mark queue
@@ -115,27 +115,27 @@ module ctm_bufm_chan
   // Marks wait here for a lane that no free or check uses. A mark that finds
   // the queue full is lost, and the sweep then releases no used node of this
   // channel, because it can no longer tell which are reachable.
-  node_index_t [MarkDepth-1:0]  mark_q;
-  logic [MarkPtrWidth-1:0]      mark_head_q;
-  logic [MarkCountWidth-1:0]    mark_count_q;
-  logic                         mark_lost_q;
-  logic [MarkCountWidth-1:0]    mark_pops;
-  logic [MarkCountWidth-1:0]    mark_space;
-  logic [MarkCountWidth-1:0]    mark_pushes;
-  logic [MarkSources-1:0]       mark_take;
-  logic                         mark_overflow;
+  node_index_t [     MarkDepth-1:0] mark_q;
+  logic        [  MarkPtrWidth-1:0] mark_head_q;
+  logic        [MarkCountWidth-1:0] mark_count_q;
+  logic                             mark_lost_q;
+  logic        [MarkCountWidth-1:0] mark_pops;
+  logic        [MarkCountWidth-1:0] mark_space;
+  logic        [MarkCountWidth-1:0] mark_pushes;
+  logic        [   MarkSources-1:0] mark_take;
+  logic                             mark_overflow;
 
   // ---------------------------------------------------------------------------
   // Lane use: frees keep their lane, then check, sweep (lane 1) and marks
   // ---------------------------------------------------------------------------
-  logic        check_issue;
-  logic        check_from_cache;
-  logic        check_lane;
-  node_index_t check_index;
-  logic        room;
-  logic        sweep_issue;
-  word_addr_t  sweep_addr;
-  word_t       sweep_hold;
+  logic                       check_issue;
+  logic                       check_from_cache;
+  logic                       check_lane;
+  node_index_t                check_index;
+  logic                       room;
+  logic                       sweep_issue;
+  word_addr_t                 sweep_addr;
+  word_t                      sweep_hold;
   logic        [NumPipes-1:0] lane_idle;
   logic        [NumPipes-1:0] mark_lane;
   logic        [NumPipes-1:0] peek_lane;
@@ -144,8 +144,8 @@ module ctm_bufm_chan
 
   logic                         sweep_active_q;
   logic                         sweep_inflight_q;
-  logic [WordAddrWidth:0]       sweep_issued_q;
-  logic [WordAddrWidth:0]       sweep_done_q;
+  logic       [WordAddrWidth:0] sweep_issued_q;
+  logic       [WordAddrWidth:0] sweep_done_q;
   logic                         rebuild_q;
   word_t                        ret_release_q;
   word_t                        ret_rebuild_q;
@@ -157,11 +157,10 @@ module ctm_bufm_chan
   assign check_issue      = bitmap_init_done && !lost_q && room &&
                             !(free_valid_i[0] && free_valid_i[1]) &&
                             (check_from_cache || (fresh_q < chan_count_t'(NodesPerChan)));
-  assign check_index      = check_from_cache ? cache_q[cache_head_q] :
-                                               fresh_q[NodeIndexWidth-1:0];
-  assign check_lane       = !free_valid_i[1];
+  assign check_index = check_from_cache ? cache_q[cache_head_q] : fresh_q[NodeIndexWidth-1:0];
+  assign check_lane = !free_valid_i[1];
 
-  assign sweep_addr  = sweep_issued_q[WordAddrWidth-1:0];
+  assign sweep_addr = sweep_issued_q[WordAddrWidth-1:0];
   assign sweep_issue = sweep_active_q && !sweep_inflight_q &&
                        (sweep_issued_q < (WordAddrWidth + 1)'(BitmapWords)) &&
                        (ret_release_q == '0) && (ret_rebuild_q == '0) &&
@@ -172,7 +171,7 @@ module ctm_bufm_chan
     sweep_hold = '0;
     for (int unsigned entry = 0; entry < MarkDepth; entry++) begin
       node_index_t index;
-      index = mark_q[mark_head_q + MarkPtrWidth'(entry)];
+      index = mark_q[mark_head_q+MarkPtrWidth'(entry)];
       if ((MarkCountWidth'(entry) < mark_count_q) &&
           (index[NodeIndexWidth-1 -: WordAddrWidth] == sweep_addr)) begin
         sweep_hold[index[WordBitWidth-1:0]] = 1'b1;
@@ -184,9 +183,8 @@ module ctm_bufm_chan
     lane_idle[0] = !free_valid_i[0] && !(check_issue && !check_lane);
     lane_idle[1] = !free_valid_i[1] && !(check_issue && check_lane) && !sweep_issue;
     mark_lane[0] = lane_idle[0] && (mark_count_q != '0);
-    mark_lane[1] = lane_idle[1] &&
-                   (mark_count_q > MarkCountWidth'(mark_lane[0]));
-    mark_pops    = MarkCountWidth'(mark_lane[0]) + MarkCountWidth'(mark_lane[1]);
+    mark_lane[1] = lane_idle[1] && (mark_count_q > MarkCountWidth'(mark_lane[0]));
+    mark_pops = MarkCountWidth'(mark_lane[0]) + MarkCountWidth'(mark_lane[1]);
     peek_lane[0] = bitmap_init_done && peek_valid_i && lane_idle[0] && !mark_lane[0];
     peek_lane[1] = bitmap_init_done && peek_valid_i && !peek_lane[0] && lane_idle[1] &&
                    !mark_lane[1];
@@ -214,7 +212,7 @@ module ctm_bufm_chan
         bitmap_op[lane].valid     = 1'b1;
         bitmap_op[lane].mark      = 1'b1;
         bitmap_op[lane].range_err = 1'b0;
-        bitmap_op[lane].index     = mark_q[mark_head_q + MarkPtrWidth'(lane == 1 && mark_lane[0])];
+        bitmap_op[lane].index     = mark_q[mark_head_q+MarkPtrWidth'(lane==1&&mark_lane[0])];
       end else if (lane == 1 && sweep_issue) begin
         bitmap_op[lane].valid     = 1'b1;
         bitmap_op[lane].sweep     = 1'b1;
@@ -240,15 +238,15 @@ module ctm_bufm_chan
   always_comb begin
     for (int unsigned entry = 0; entry < ReadyDepth; entry++) begin
       hold_valid[entry] = (ReadyCountWidth'(entry) < ready_count_q);
-      hold_index[entry] = ready_q[ready_head_q + ReadyPtrWidth'(entry)];
+      hold_index[entry] = ready_q[ready_head_q+ReadyPtrWidth'(entry)];
     end
     for (int unsigned slot = 0; slot < NumPipes; slot++) begin
-      hold_valid[ReadyDepth + slot] = slot_valid_i[slot];
-      hold_index[ReadyDepth + slot] = slot_index_i[slot];
+      hold_valid[ReadyDepth+slot] = slot_valid_i[slot];
+      hold_index[ReadyDepth+slot] = slot_index_i[slot];
     end
     for (int unsigned taken = 0; taken < TakenCount; taken++) begin
-      hold_valid[ReadyDepth + NumPipes + taken] = taken_valid_i[taken];
-      hold_index[ReadyDepth + NumPipes + taken] = taken_index_i[taken];
+      hold_valid[ReadyDepth+NumPipes+taken] = taken_valid_i[taken];
+      hold_index[ReadyDepth+NumPipes+taken] = taken_index_i[taken];
     end
   end
 
@@ -256,20 +254,20 @@ module ctm_bufm_chan
   word_t sweep_rebuild;
 
   ctm_bufm_bitmap u_bitmap (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .op_i            (bitmap_op),
-    .sweep_hold_i    (sweep_hold),
-    .hold_valid_i    (hold_valid),
-    .hold_index_i    (hold_index),
-    .block_i         (lost_q),
-    .mark_clear_i    (mark_clear_i),
-    .res_o           (bitmap_res),
-    .sweep_release_o (sweep_release),
-    .sweep_rebuild_o (sweep_rebuild),
-    .peek_valid_o    (peek_rsp_valid_o),
-    .peek_used_o     (peek_used_o),
-    .init_done_o     (bitmap_init_done)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .op_i           (bitmap_op),
+    .sweep_hold_i   (sweep_hold),
+    .hold_valid_i   (hold_valid),
+    .hold_index_i   (hold_index),
+    .block_i        (lost_q),
+    .mark_clear_i   (mark_clear_i),
+    .res_o          (bitmap_res),
+    .sweep_release_o(sweep_release),
+    .sweep_rebuild_o(sweep_rebuild),
+    .peek_valid_o   (peek_rsp_valid_o),
+    .peek_used_o    (peek_used_o),
+    .init_done_o    (bitmap_init_done)
   );
 
   assign init_done_o = bitmap_init_done;
@@ -281,16 +279,16 @@ module ctm_bufm_chan
   logic        check_ok;
   node_index_t check_done_index;
 
-  logic        sweep_done;
+  logic sweep_done;
 
   always_comb begin
     check_done       = (bitmap_res[0].valid && bitmap_res[0].check) ||
                        (bitmap_res[1].valid && bitmap_res[1].check);
-    check_ok         = bitmap_res[0].check ? bitmap_res[0].ok : bitmap_res[1].ok;
+    check_ok = bitmap_res[0].check ? bitmap_res[0].ok : bitmap_res[1].ok;
     check_done_index = bitmap_res[0].check ? bitmap_res[0].index : bitmap_res[1].index;
     check_fail_code_o = bitmap_res[0].check ? bitmap_res[0].code : bitmap_res[1].code;
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      free_res_o[lane]       = bitmap_res[lane];
+      free_res_o[lane] = bitmap_res[lane];
       free_res_o[lane].valid = bitmap_res[lane].valid && !bitmap_res[lane].check &&
                                !bitmap_res[lane].mark && !bitmap_res[lane].sweep;
     end
@@ -323,7 +321,7 @@ module ctm_bufm_chan
   logic        local_done;
   logic        stack_push;
 
-  assign spill_index = cache_q[cache_head_q + CachePtrWidth'(check_issue && check_from_cache)];
+  assign spill_index = cache_q[cache_head_q+CachePtrWidth'(check_issue&&check_from_cache)];
 
   // A lost channel has an empty cache until its rebuild refills it
   assign local_push = bitmap_init_done && !local_full &&
@@ -335,20 +333,20 @@ module ctm_bufm_chan
     logic [$clog2(LocalDepth + 1)-1:0] count;
 
     ctm_bufm_local #(
-      .Depth (LocalDepth)
+      .Depth(LocalDepth)
     ) u_local (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (loss),
-      .push_i       (local_push),
-      .push_index_i (spill_index),
-      .pop_i        (local_pop),
-      .pop_valid_o  (local_valid),
-      .pop_index_o  (local_index),
-      .pop_single_o (local_single),
-      .pop_double_o (local_double),
-      .count_o      (count),
-      .full_o       (local_full)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (loss),
+      .push_i      (local_push),
+      .push_index_i(spill_index),
+      .pop_i       (local_pop),
+      .pop_valid_o (local_valid),
+      .pop_index_o (local_index),
+      .pop_single_o(local_single),
+      .pop_double_o(local_double),
+      .count_o     (count),
+      .full_o      (local_full)
     );
 
     assign local_count = chan_count_t'(count);
@@ -368,16 +366,16 @@ module ctm_bufm_chan
   assign refill_req_o = bitmap_init_done && !lost_q && !pending_q && !local_valid &&
                         (local_count == '0) && (depth_q != '0) &&
                         (cache_count_q <= CacheCountWidth'(RefillMark));
-  assign spill        = stack_grant_i && spill_req_o;
-  assign refill       = stack_grant_i && refill_req_o;
+  assign spill = stack_grant_i && spill_req_o;
+  assign refill = stack_grant_i && refill_req_o;
 
   // A pop whose successor left the channel is treated as a double error
-  assign refill_bad   = refill_rsp_i.err_double ||
-                        ((depth_q > chan_count_t'(1)) && (node_chan(refill_rsp_i.next) !=
-                                                          chan_t'(Chan)));
-  assign refill_done  = refill_rsp_valid_i && !refill_bad;
-  assign loss         = (refill_rsp_valid_i && refill_bad) || (local_valid && local_double);
-  assign stack_push   = refill_done || local_done;
+  assign refill_bad = refill_rsp_i.err_double || ((depth_q > chan_count_t'(1)) && (node_chan(
+      refill_rsp_i.next
+  ) != chan_t'(Chan)));
+  assign refill_done = refill_rsp_valid_i && !refill_bad;
+  assign loss = (refill_rsp_valid_i && refill_bad) || (local_valid && local_double);
+  assign stack_push = refill_done || local_done;
 
   assign stack_top_o   = top_q;
   assign spill_index_o = spill_index;
@@ -417,13 +415,13 @@ module ctm_bufm_chan
   // free in the bitmap pipeline, the two the open flag lets in during this
   // clock, two more for the next clock and one refill, counting no pop. A
   // node returned by the sweep is listed only when one more entry is free.
-  logic [FlightWidth-1:0]     flight_q;
-  logic [FlightWidth-1:0]     flight_in;
-  logic [FlightWidth-1:0]     flight_out;
-  logic [CacheCountWidth:0]   committed;
+  logic [  FlightWidth-1:0] flight_q;
+  logic [  FlightWidth-1:0] flight_in;
+  logic [  FlightWidth-1:0] flight_out;
+  logic [CacheCountWidth:0] committed;
 
   always_comb begin
-    flight_in  = FlightWidth'(free_valid_i[0]) + FlightWidth'(free_valid_i[1]);
+    flight_in = FlightWidth'(free_valid_i[0]) + FlightWidth'(free_valid_i[1]);
     flight_out = FlightWidth'(free_res_o[0].valid) + FlightWidth'(free_res_o[1].valid);
     committed  = {1'b0, cache_count_q} + (CacheCountWidth + 1)'(flight_q) +
                  (CacheCountWidth + 1)'(flight_in) + (CacheCountWidth + 1)'(RefillReserve) +
@@ -436,16 +434,16 @@ module ctm_bufm_chan
   // ---------------------------------------------------------------------------
   // Sweep returns, lowest node first
   // ---------------------------------------------------------------------------
-  logic        ret_any;
-  logic        ret_discard;
-  logic        sweep_push;
-  word_t       ret_both;
-  word_t       ret_first;
-  logic [WordBitWidth-1:0] ret_bit;
+  logic                     ret_any;
+  logic                     ret_discard;
+  logic                     sweep_push;
+  word_t                    ret_both;
+  word_t                    ret_first;
+  logic  [WordBitWidth-1:0] ret_bit;
 
-  assign ret_both    = ret_release_q | ret_rebuild_q;
-  assign ret_any     = (ret_both != '0);
-  assign ret_first   = ret_both & (~ret_both + word_t'(1));
+  assign ret_both = ret_release_q | ret_rebuild_q;
+  assign ret_any = (ret_both != '0);
+  assign ret_first = ret_both & (~ret_both + word_t'(1));
   assign ret_discard = lost_q && !rebuild_q;
   assign sweep_push  = ret_any && !ret_discard &&
                        ((committed + (CacheCountWidth + 1)'(NumPipes + 1)) <=
@@ -468,11 +466,11 @@ module ctm_bufm_chan
   // ---------------------------------------------------------------------------
   localparam int unsigned CachePushes = 4;
 
-  logic [CacheCountWidth-1:0] cache_pops;
-  logic [CacheCountWidth-1:0] cache_space;
-  logic [CacheCountWidth-1:0] cache_pushes;
-  node_index_t [CachePushes-1:0] push_index;
-  logic [CachePushes-1:0]        push_valid;
+  logic        [CacheCountWidth-1:0] cache_pops;
+  logic        [CacheCountWidth-1:0] cache_space;
+  logic        [CacheCountWidth-1:0] cache_pushes;
+  node_index_t [    CachePushes-1:0] push_index;
+  logic        [    CachePushes-1:0] push_valid;
 
   always_comb begin
     cache_pops  = CacheCountWidth'(check_issue && check_from_cache) +
@@ -491,7 +489,7 @@ module ctm_bufm_chan
               ({1'b0, free_res_o[lane].index[NodeIndexWidth-1 -: WordAddrWidth]} < sweep_done_q);
       free_keep_o[lane] = free_res_o[lane].valid && free_res_o[lane].ok && (!lost_q || swept);
     end
-    push_valid   = {sweep_push, free_keep_o, stack_push};
+    push_valid = {sweep_push, free_keep_o, stack_push};
     cache_pushes = CacheCountWidth'(stack_push) + CacheCountWidth'(free_keep_o[0]) +
                    CacheCountWidth'(free_keep_o[1]) + CacheCountWidth'(sweep_push);
   end
@@ -499,8 +497,8 @@ module ctm_bufm_chan
   // ---------------------------------------------------------------------------
   // List state
   // ---------------------------------------------------------------------------
-  chan_count_t                free_count_next;
-  logic [ReadyCountWidth-1:0] ready_count_next;
+  chan_count_t                       free_count_next;
+  logic        [ReadyCountWidth-1:0] ready_count_next;
 
   always_comb begin
     free_count_next  = free_count_q + chan_count_t'(free_keep_o[0]) +
@@ -571,11 +569,11 @@ module ctm_bufm_chan
         for (int unsigned prior = 0; prior < push; prior++) begin
           offset = offset + CacheCountWidth'(push_valid[prior]);
         end
-        cache_q[cache_head_q + CachePtrWidth'(offset)] <= push_index[push];
+        cache_q[cache_head_q+CachePtrWidth'(offset)] <= push_index[push];
       end
     end
     if (check_done && check_ok) begin
-      ready_q[ready_head_q + ReadyPtrWidth'(ready_count_q)] <= check_done_index;
+      ready_q[ready_head_q+ReadyPtrWidth'(ready_count_q)] <= check_done_index;
     end
   end
 
@@ -624,7 +622,7 @@ module ctm_bufm_chan
         for (int unsigned prior = 0; prior < source; prior++) begin
           offset = offset + MarkCountWidth'(mark_take[prior]);
         end
-        mark_q[mark_head_q + MarkPtrWidth'(offset)] <= mark_index_i[source];
+        mark_q[mark_head_q+MarkPtrWidth'(offset)] <= mark_index_i[source];
       end
     end
   end
@@ -667,7 +665,7 @@ module ctm_bufm_chan
         sweep_done_q     <= sweep_done_q + (WordAddrWidth + 1)'(1);
         ret_release_q    <= sweep_release;
         ret_rebuild_q    <= sweep_rebuild;
-        ret_addr_q       <= bitmap_res[1].index[NodeIndexWidth-1 -: WordAddrWidth];
+        ret_addr_q       <= bitmap_res[1].index[NodeIndexWidth-1-:WordAddrWidth];
       end else if (ret_discard) begin
         ret_release_q <= '0;
         ret_rebuild_q <= '0;
@@ -685,16 +683,16 @@ module ctm_bufm_chan
   // ---------------------------------------------------------------------------
   assign ready_valid_o = (ready_count_q != '0) && !lost_q;
   assign ready_index_o = ready_q[ready_head_q];
-  assign lost_o        = lost_q;
-  assign loss_o        = loss;
-  assign loss_index_o  = (local_valid && local_double) ? '0 : top_q;
+  assign lost_o = lost_q;
+  assign loss_o = loss;
+  assign loss_index_o = (local_valid && local_double) ? '0 : top_q;
   // The pop of this clock cancels out of the loss count, so it is left out to
   // keep the allocation take off this path
   assign loss_count_o  = free_count_q + chan_count_t'(free_keep_o[0]) +
                          chan_count_t'(free_keep_o[1]) + chan_count_t'(sweep_push) -
                          chan_count_t'(check_fail_o) - chan_count_t'(ready_count_q) -
                          chan_count_t'(check_done && check_ok);
-  assign free_count_o  = free_count_q;
+  assign free_count_o = free_count_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -705,12 +703,13 @@ module ctm_bufm_chan
   assign listed = chan_count_t'(cache_count_q) + depth_q + local_count +
                   chan_count_t'(local_valid) + chan_count_t'(ready_count_q) +
                   chan_count_t'(inflight_q) + (chan_count_t'(NodesPerChan) - fresh_q);
-  chan_free_count_listed : assert property (@(posedge clk_i)
-    !rst_ni || lost_q || free_count_q == listed);
+  chan_free_count_listed :
+  assert property (@(posedge clk_i) !rst_ni || lost_q || free_count_q == listed);
 `endif
 
-  `CTM_ASSERT(chan_ready_bound, ({1'b0, ready_count_q} + ReadyCountWidth'(inflight_q)) <=
-                                (ReadyCountWidth + 1)'(ReadyDepth))
+  `CTM_ASSERT(
+      chan_ready_bound,
+      ({1'b0, ready_count_q} + ReadyCountWidth'(inflight_q)) <= (ReadyCountWidth + 1)'(ReadyDepth))
   `CTM_ASSERT(chan_cache_bound, cache_count_q <= CacheCountWidth'(CacheDepth))
   `CTM_ASSERT(chan_cache_room, cache_pushes <= cache_space)
   `CTM_ASSERT(chan_flight_bound, flight_q <= FlightWidth'(NumPipes * (FreeCheckDelay - 1)))
@@ -720,10 +719,9 @@ module ctm_bufm_chan
   `CTM_ASSERT(chan_rebuild_lost, rebuild_q |-> lost_q)
   `CTM_COVER(chan_mark_overflow, mark_overflow)
   `CTM_COVER(chan_rebuilt, rebuilt_o)
-  `CTM_ASSERT(chan_outstanding_bound, ({1'b0, cache_count_q} + (CacheCountWidth + 1)'(flight_q) +
-                                      (CacheCountWidth + 1)'(flight_in) +
-                                      (CacheCountWidth + 1)'(pending_q)) <=
-                                     (CacheCountWidth + 1)'(CacheDepth))
+  `CTM_ASSERT(
+      chan_outstanding_bound,
+      ({1'b0, cache_count_q} + (CacheCountWidth + 1)'(flight_q) + (CacheCountWidth + 1)'(flight_in) + (CacheCountWidth + 1)'(pending_q)) <= (CacheCountWidth + 1)'(CacheDepth))
   `CTM_ASSERT(chan_pop_when_ready, ready_pop_i |-> ready_valid_o)
   `CTM_ASSERT(chan_refill_expected, refill_rsp_valid_i |-> pending_q)
   `CTM_ASSERT(chan_no_stack_with_refill, !(spill_req_o && refill_req_o))

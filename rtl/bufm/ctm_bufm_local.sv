@@ -12,26 +12,27 @@ module ctm_bufm_local
   localparam int unsigned CountWidth = $clog2(Depth + 1),
   localparam int unsigned AddrWidth  = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  clear_i,
-  input  logic                  push_i,
-  input  node_index_t           push_index_i,
-  input  logic                  pop_i,
-  output logic                  pop_valid_o,
-  output node_index_t           pop_index_o,
-  output logic                  pop_single_o,
-  output logic                  pop_double_o,
-  output logic [CountWidth-1:0] count_o,
-  output logic                  full_o
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic                         clear_i,
+  input  logic                         push_i,
+  input  node_index_t                  push_index_i,
+  input  logic                         pop_i,
+  output logic                         pop_valid_o,
+  output node_index_t                  pop_index_o,
+  output logic                         pop_single_o,
+  output logic                         pop_double_o,
+  output logic        [CountWidth-1:0] count_o,
+  output logic                         full_o
 );
 
-  localparam int unsigned CodeWidth = NodeIndexWidth +
-                                      ctm_secded_pkg::parity_width(NodeIndexWidth) + 1;
+  localparam int unsigned CodeWidth = NodeIndexWidth + ctm_secded_pkg::parity_width(
+      NodeIndexWidth
+  ) + 1;
 
-  typedef logic [CodeWidth-1:0]  code_t;
+  typedef logic [CodeWidth-1:0] code_t;
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [AddrWidth-1:0]  addr_t;
+  typedef logic [AddrWidth-1:0] addr_t;
 
   // ---------------------------------------------------------------------------
   // Stack pointer
@@ -77,10 +78,10 @@ module ctm_bufm_local
   assign pop_addr = addr_t'(count_q - count_t'(1));
 
   ctm_secded_enc #(
-    .DataWidth (NodeIndexWidth)
+    .DataWidth(NodeIndexWidth)
   ) u_enc (
-    .data_i (push_index_i),
-    .code_o (push_code)
+    .data_i(push_index_i),
+    .code_o(push_code)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,27 +107,27 @@ module ctm_bufm_local
   end
 
   ctm_ram_1r1w #(
-    .Depth (Depth),
-    .Width (CodeWidth)
+    .Depth(Depth),
+    .Width(CodeWidth)
   ) u_ram (
-    .clk_i     (clk_i),
-    .wr_en_i   (push_q),
-    .wr_addr_i (push_addr_q),
-    .wr_data_i (push_code_q),
-    .rd_en_i   (pop_i),
-    .rd_addr_i (pop_addr),
-    .rd_data_o (ram_code)
+    .clk_i    (clk_i),
+    .wr_en_i  (push_q),
+    .wr_addr_i(push_addr_q),
+    .wr_data_i(push_code_q),
+    .rd_en_i  (pop_i),
+    .rd_addr_i(pop_addr),
+    .rd_data_o(ram_code)
   );
 
   assign pop_code = bypass_q ? bypass_code_q : ram_code;
 
   ctm_secded_dec #(
-    .DataWidth (NodeIndexWidth)
+    .DataWidth(NodeIndexWidth)
   ) u_dec (
-    .code_i       (pop_code),
-    .data_o       (pop_index_o),
-    .err_single_o (pop_single_o),
-    .err_double_o (pop_double_o)
+    .code_i      (pop_code),
+    .data_o      (pop_index_o),
+    .err_single_o(pop_single_o),
+    .err_double_o(pop_double_o)
   );
 
   assign pop_valid_o = pop_valid_q;

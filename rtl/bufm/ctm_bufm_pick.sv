@@ -9,14 +9,14 @@ module ctm_bufm_pick
   import ctm_pkg::*;
   import ctm_bufm_pkg::*;
 (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
-  input  chan_count_t [NumChannels-1:0]    count_i,
-  input  logic        [NumChannels-1:0]    eligible_i,
-  output logic                             first_valid_o,
-  output chan_t                            first_o,
-  output logic                             second_valid_o,
-  output chan_t                            second_o
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  chan_count_t [NumChannels-1:0] count_i,
+  input  logic        [NumChannels-1:0] eligible_i,
+  output logic                          first_valid_o,
+  output chan_t                         first_o,
+  output logic                          second_valid_o,
+  output chan_t                         second_o
 );
 
   // ---------------------------------------------------------------------------
@@ -63,8 +63,8 @@ module ctm_bufm_pick
   always_comb begin
     for (int unsigned chan = 0; chan < NumChannels; chan++) begin
       logic [NumChannels-1:0] prior;
-      prior          = ahead_q[chan] & eligible_i;
-      is_first[chan]  = eligible_i[chan] && (prior == '0);
+      prior = ahead_q[chan] & eligible_i;
+      is_first[chan] = eligible_i[chan] && (prior == '0);
       is_second[chan] = eligible_i[chan] && (prior != '0) &&
                         ((prior & (prior - NumChannels'(1))) == '0);
     end
@@ -74,7 +74,7 @@ module ctm_bufm_pick
     first_o  = '0;
     second_o = '0;
     for (int unsigned chan = 0; chan < NumChannels; chan++) begin
-      first_o  |= is_first[chan] ? chan_t'(chan) : '0;
+      first_o |= is_first[chan] ? chan_t'(chan) : '0;
       second_o |= is_second[chan] ? chan_t'(chan) : '0;
     end
   end

@@ -10,26 +10,26 @@ package ctm_bufm_pkg;
   // ---------------------------------------------------------------------------
   // Per-channel lists
   // ---------------------------------------------------------------------------
-  localparam int unsigned CacheDepth      = 32;
-  localparam int unsigned CachePtrWidth   = 5;
+  localparam int unsigned CacheDepth = 32;
+  localparam int unsigned CachePtrWidth = 5;
   localparam int unsigned CacheCountWidth = 6;
-  localparam int unsigned SpillMark       = 16;
-  localparam int unsigned RefillMark      = 4;
-  localparam int unsigned ReadyDepth      = 4;
-  localparam int unsigned ReadyPtrWidth   = 2;
+  localparam int unsigned SpillMark = 16;
+  localparam int unsigned RefillMark = 4;
+  localparam int unsigned ReadyDepth = 4;
+  localparam int unsigned ReadyPtrWidth = 2;
   localparam int unsigned ReadyCountWidth = 3;
-  localparam int unsigned FreeCheckDelay  = 4;
-  localparam int unsigned TakenCount      = FreeCheckDelay * NumPipes;
-  localparam int unsigned HoldCount       = ReadyDepth + NumPipes + TakenCount;
-  localparam int unsigned FlightWidth     = 3;
-  localparam int unsigned RefillReserve   = 1;
-  localparam int unsigned AuditMarks      = 4;
-  localparam int unsigned MarkSources     = AuditMarks + 1;
-  localparam int unsigned MarkDepth       = 8;
-  localparam int unsigned MarkPtrWidth    = 3;
-  localparam int unsigned MarkCountWidth  = 4;
-  localparam int unsigned RebuildWidth    = 16;
-  localparam int unsigned LocalStackMax   = 2048;
+  localparam int unsigned FreeCheckDelay = 4;
+  localparam int unsigned TakenCount = FreeCheckDelay * NumPipes;
+  localparam int unsigned HoldCount = ReadyDepth + NumPipes + TakenCount;
+  localparam int unsigned FlightWidth = 3;
+  localparam int unsigned RefillReserve = 1;
+  localparam int unsigned AuditMarks = 4;
+  localparam int unsigned MarkSources = AuditMarks + 1;
+  localparam int unsigned MarkDepth = 8;
+  localparam int unsigned MarkPtrWidth = 3;
+  localparam int unsigned MarkCountWidth = 4;
+  localparam int unsigned RebuildWidth = 16;
+  localparam int unsigned LocalStackMax = 2048;
   localparam int unsigned LocalStackDepth = (NodesPerChan < LocalStackMax) ? NodesPerChan :
                                                                              LocalStackMax;
 
@@ -37,15 +37,15 @@ package ctm_bufm_pkg;
   // Free bitmap, one bit per node, set while allocated or held for allocation,
   // and the audit mark bit of the same node in the same word
   // ---------------------------------------------------------------------------
-  localparam int unsigned WordBits       = 64;
-  localparam int unsigned WordBitWidth   = 6;
-  localparam int unsigned WordAddrWidth  = NodeIndexWidth - WordBitWidth;
-  localparam int unsigned BitmapWords    = NodesPerChan / WordBits;
+  localparam int unsigned WordBits = 64;
+  localparam int unsigned WordBitWidth = 6;
+  localparam int unsigned WordAddrWidth = NodeIndexWidth - WordBitWidth;
+  localparam int unsigned BitmapWords = NodesPerChan / WordBits;
   localparam int unsigned ChanCountWidth = NodeIndexWidth + 1;
 
   typedef logic [ChanCountWidth-1:0] chan_count_t;
-  typedef logic [WordAddrWidth-1:0]  word_addr_t;
-  typedef logic [WordBits-1:0]       word_t;
+  typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [WordBits-1:0] word_t;
 
   typedef struct packed {
     word_t mark;

@@ -8,26 +8,26 @@ module ctm_cnt
   import ctm_pkg::*;
   import ctm_cnt_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Admission outcomes, one per decision lane
-  input  cnt_evt_t [NumPipes-1:0]   evt_i,
+  input cnt_evt_t [NumPipes-1:0] evt_i,
 
   // Indirect access from the register file
-  input  logic                      req_valid_i,
-  input  tab_req_t                  req_i,
-  output logic                      req_ready_o,
-  output logic                      rsp_valid_o,
-  output logic [63:0]               rsp_o,
+  input  logic            req_valid_i,
+  input  tab_req_t        req_i,
+  output logic            req_ready_o,
+  output logic            rsp_valid_o,
+  output logic     [63:0] rsp_o,
 
-  output logic                      init_done_o,
-  output logic                      err_valid_o,
-  output err_evt_t                  err_o,
-  output evt_lost_t                 err_lost_o
+  output logic      init_done_o,
+  output logic      err_valid_o,
+  output err_evt_t  err_o,
+  output evt_lost_t err_lost_o
 );
 
-  localparam int unsigned NumSources   = NumPipes * NumSlots;
+  localparam int unsigned NumSources = NumPipes * NumSlots;
   localparam int unsigned RestartedBit = 63;
 
   // ---------------------------------------------------------------------------
@@ -38,13 +38,13 @@ module ctm_cnt
   row_t sweep_row;
 
   ctm_init_sweep #(
-    .Rows (BankRows)
+    .Rows(BankRows)
   ) u_sweep (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .busy_o (sweep_busy),
-    .done_o (sweep_done),
-    .row_o  (sweep_row)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .busy_o(sweep_busy),
+    .done_o(sweep_done),
+    .row_o (sweep_row)
   );
 
   assign init_done_o = sweep_done;
@@ -65,23 +65,23 @@ module ctm_cnt
   // ---------------------------------------------------------------------------
   // Software access
   // ---------------------------------------------------------------------------
-  logic                                        busy_q;
-  tab_id_e                                     table_q;
-  queue_t                                      queue_q;
-  logic                                        clear_q;
-  logic      [NumPipes-1:0]                    pending_q;
-  logic      [NumPipes-1:0]                    got_q;
-  logic      [NumPipes-1:0][MaxCntWidth-1:0]   part_q;
-  logic      [NumPipes-1:0]                    restarted_q;
-  logic                                        rsp_valid_q;
-  logic      [63:0]                            rsp_q;
+  logic                                    busy_q;
+  tab_id_e                                 table_q;
+  queue_t                                  queue_q;
+  logic                                    clear_q;
+  logic    [NumPipes-1:0]                  pending_q;
+  logic    [NumPipes-1:0]                  got_q;
+  logic    [NumPipes-1:0][MaxCntWidth-1:0] part_q;
+  logic    [NumPipes-1:0]                  restarted_q;
+  logic                                    rsp_valid_q;
+  logic    [        63:0]                  rsp_q;
 
-  logic      [NumPipes-1:0]                    access_issue;
-  logic      [NumPipes-1:0]                    result_valid;
-  cnt_word_t [NumPipes-1:0]                    result;
-  logic                                        accept;
-  logic                                        finish;
-  logic      [MaxCntWidth-1:0]                 sum;
+  logic      [   NumPipes-1:0] access_issue;
+  logic      [   NumPipes-1:0] result_valid;
+  cnt_word_t [   NumPipes-1:0] result;
+  logic                        accept;
+  logic                        finish;
+  logic      [MaxCntWidth-1:0] sum;
 
   assign req_ready_o = sweep_done && !busy_q;
   assign accept      = req_valid_i && req_ready_o;
@@ -156,19 +156,19 @@ module ctm_cnt
 
   for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
     ctm_cnt_lane u_lane (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .sweep_busy_i   (sweep_busy),
-      .sweep_row_i    (sweep_row),
-      .evt_i          (evt_q[lane]),
-      .access_valid_i (pending_q[lane]),
-      .access_clear_i (clear_q),
-      .access_queue_i (queue_q),
-      .access_issue_o (access_issue[lane]),
-      .result_valid_o (result_valid[lane]),
-      .result_o       (result[lane]),
-      .err_valid_o    (lane_err_valid[lane]),
-      .err_o          (lane_err[lane])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .sweep_busy_i  (sweep_busy),
+      .sweep_row_i   (sweep_row),
+      .evt_i         (evt_q[lane]),
+      .access_valid_i(pending_q[lane]),
+      .access_clear_i(clear_q),
+      .access_queue_i(queue_q),
+      .access_issue_o(access_issue[lane]),
+      .result_valid_o(result_valid[lane]),
+      .result_o      (result[lane]),
+      .err_valid_o   (lane_err_valid[lane]),
+      .err_o         (lane_err[lane])
     );
   end
 
@@ -180,17 +180,17 @@ module ctm_cnt
   logic [$clog2(NumSources + 1)-1:0] lost;
 
   ctm_evt_queue #(
-    .Pushes (NumSources),
-    .Depth  (EventDepth)
+    .Pushes(NumSources),
+    .Depth (EventDepth)
   ) u_evt_queue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (lane_err_valid),
-    .push_evt_i   (lane_err),
-    .pop_valid_o  (err_valid_o),
-    .pop_evt_o    (err_o),
-    .pop_ready_i  (1'b1),
-    .lost_o       (lost)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(lane_err_valid),
+    .push_evt_i  (lane_err),
+    .pop_valid_o (err_valid_o),
+    .pop_evt_o   (err_o),
+    .pop_ready_i (1'b1),
+    .lost_o      (lost)
   );
 
   assign err_lost_o = evt_lost_t'(lost);

@@ -8,27 +8,27 @@ module ctm_cnt_lane
   import ctm_pkg::*;
   import ctm_cnt_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Clear after reset
-  input  logic                      sweep_busy_i,
-  input  row_t                      sweep_row_i,
+  input logic sweep_busy_i,
+  input row_t sweep_row_i,
 
   // Admission outcome of this lane
-  input  cnt_evt_t                  evt_i,
+  input cnt_evt_t evt_i,
 
   // Software access
-  input  logic                      access_valid_i,
-  input  logic                      access_clear_i,
-  input  queue_t                    access_queue_i,
-  output logic                      access_issue_o,
-  output logic                      result_valid_o,
-  output cnt_word_t                 result_o,
+  input  logic      access_valid_i,
+  input  logic      access_clear_i,
+  input  queue_t    access_queue_i,
+  output logic      access_issue_o,
+  output logic      result_valid_o,
+  output cnt_word_t result_o,
 
   // SECDED events
-  output logic      [NumSlots-1:0]  err_valid_o,
-  output err_evt_t  [NumSlots-1:0]  err_o
+  output logic     [NumSlots-1:0] err_valid_o,
+  output err_evt_t [NumSlots-1:0] err_o
 );
 
   localparam int unsigned SlotUpdate = 0;
@@ -44,9 +44,12 @@ module ctm_cnt_lane
   logic                   same_queue;
   logic                   bank_clash;
 
-  assign same_queue     = evt_i.valid && (evt_i.queue == access_queue_i);
-  assign bank_clash     = evt_i.valid && !same_queue &&
-                          (queue_bank(evt_i.queue) == queue_bank(access_queue_i));
+  assign same_queue = evt_i.valid && (evt_i.queue == access_queue_i);
+  assign bank_clash = evt_i.valid && !same_queue && (queue_bank(
+      evt_i.queue
+  ) == queue_bank(
+      access_queue_i
+  ));
   assign access_issue_o = access_valid_i && !sweep_busy_i && !bank_clash;
 
   always_comb begin
@@ -91,20 +94,20 @@ module ctm_cnt_lane
   cnt_fwd_t  [NumSlots-1:0] fwd_one_q;
   cnt_fwd_t  [NumSlots-1:0] fwd_two_q;
 
-  code_t     [NumBanks-1:0] bank_code;
-  code_t     [NumSlots-1:0] s3_code;
+  code_t [NumBanks-1:0] bank_code;
+  code_t [NumSlots-1:0] s3_code;
 
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    logic                rd_en;
-    row_t                rd_row;
-    logic                wr_en;
-    row_t                wr_row;
-    code_t               wr_code;
-    logic [NumSlots-1:0] rd_hit;
-    logic [NumSlots-1:0] wr_hit;
+    logic                 rd_en;
+    row_t                 rd_row;
+    logic                 wr_en;
+    row_t                 wr_row;
+    code_t                wr_code;
+    logic  [NumSlots-1:0] rd_hit;
+    logic  [NumSlots-1:0] wr_hit;
 
     always_comb begin
       rd_en   = 1'b0;
@@ -114,9 +117,9 @@ module ctm_cnt_lane
       wr_code = '0;
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         rd_hit[slot] = issue[slot].valid && issue[slot].read_ram &&
-                       (queue_bank(issue[slot].queue) == bank_t'(bank));
+            (queue_bank(issue[slot].queue) == bank_t'(bank));
         wr_hit[slot] = s3_q[slot].valid && s3_q[slot].write &&
-                       (queue_bank(s3_q[slot].queue) == bank_t'(bank));
+            (queue_bank(s3_q[slot].queue) == bank_t'(bank));
         if (rd_hit[slot]) begin
           rd_en  = 1'b1;
           rd_row = queue_row(issue[slot].queue);
@@ -137,16 +140,16 @@ module ctm_cnt_lane
     end
 
     ctm_ram_1r1w #(
-      .Depth (BankRows),
-      .Width (CodeWidth)
+      .Depth(BankRows),
+      .Width(CodeWidth)
     ) u_ram (
-      .clk_i     (clk_i),
-      .wr_en_i   (wr_en),
-      .wr_addr_i (wr_row),
-      .wr_data_i (wr_code),
-      .rd_en_i   (rd_en),
-      .rd_addr_i (rd_row),
-      .rd_data_o (bank_code[bank])
+      .clk_i    (clk_i),
+      .wr_en_i  (wr_en),
+      .wr_addr_i(wr_row),
+      .wr_data_i(wr_code),
+      .rd_en_i  (rd_en),
+      .rd_addr_i(rd_row),
+      .rd_data_o(bank_code[bank])
     );
 
     `CTM_ASSERT(cnt_bank_one_read, $countones(rd_hit) <= 1)
@@ -163,12 +166,12 @@ module ctm_cnt_lane
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_decode
     ctm_secded_dec #(
-      .DataWidth (WordWidth)
+      .DataWidth(WordWidth)
     ) u_dec (
-      .code_i       (bank_code[queue_bank(s1_q[slot].queue)]),
-      .data_o       (decoded[slot]),
-      .err_single_o (err_single[slot]),
-      .err_double_o (err_double[slot])
+      .code_i      (bank_code[queue_bank(s1_q[slot].queue)]),
+      .data_o      (decoded[slot]),
+      .err_single_o(err_single[slot]),
+      .err_double_o(err_double[slot])
     );
   end
 
@@ -281,10 +284,10 @@ module ctm_cnt_lane
   // ---------------------------------------------------------------------------
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_encode
     ctm_secded_enc #(
-      .DataWidth (WordWidth)
+      .DataWidth(WordWidth)
     ) u_enc (
-      .data_i (s3_word_q[slot]),
-      .code_o (s3_code[slot])
+      .data_i(s3_word_q[slot]),
+      .code_o(s3_code[slot])
     );
 
     assign fwd_now[slot].valid = s3_q[slot].valid && s3_q[slot].write;
@@ -309,18 +312,19 @@ module ctm_cnt_lane
   `CTM_ASSERT(cnt_no_update_in_sweep, sweep_busy_i |-> !evt_i.valid)
   `CTM_ASSERT(cnt_update_one_outcome, evt_i.valid |-> !(evt_i.admitted && evt_i.dropped))
   `CTM_ASSERT(cnt_issue_requested, access_issue_o |-> access_valid_i)
-  `CTM_ASSERT(cnt_slots_differ, issue[SlotAccess].valid && issue[SlotUpdate].valid |->
-                                queue_bank(issue[SlotAccess].queue) !=
-                                queue_bank(issue[SlotUpdate].queue))
-  `CTM_ASSERT(cnt_one_report, $countones({s3_q[SlotUpdate].valid && s3_q[SlotUpdate].report,
-                                          s3_q[SlotAccess].valid && s3_q[SlotAccess].report})
-                              <= 1)
+  `CTM_ASSERT(cnt_slots_differ, issue[SlotAccess].valid && issue[SlotUpdate].valid |-> queue_bank(
+                                issue[SlotAccess].queue) != queue_bank(issue[SlotUpdate].queue))
+  `CTM_ASSERT(
+      cnt_one_report, $countones
+      ({s3_q[SlotUpdate].valid && s3_q[SlotUpdate].report, s3_q[SlotAccess].valid && s3_q[SlotAccess].report}
+          ) <= 1)
   `CTM_ASSERT_KNOWN(cnt_result_known, result_valid_o)
 
   `CTM_COVER(cnt_cover_access_rides_update, access_issue_o && same_queue)
   `CTM_COVER(cnt_cover_access_waits, access_valid_i && bank_clash)
   `CTM_COVER(cnt_cover_restart, s2_q[SlotUpdate].valid && s2_double_q[SlotUpdate])
-  `CTM_COVER(cnt_cover_back_to_back, issue[SlotUpdate].valid && s1_q[SlotUpdate].valid &&
-                                     (issue[SlotUpdate].queue == s1_q[SlotUpdate].queue))
+  `CTM_COVER(
+      cnt_cover_back_to_back,
+      issue[SlotUpdate].valid && s1_q[SlotUpdate].valid && (issue[SlotUpdate].queue == s1_q[SlotUpdate].queue))
 
 endmodule

@@ -10,17 +10,17 @@ package ctm_cnt_pkg;
   // Banks
   // ---------------------------------------------------------------------------
   // Four banks per lane copy clear 16,384 rows in the 4,096-clock sweep
-  localparam int unsigned BankWidth   = 2;
-  localparam int unsigned NumBanks    = 1 << BankWidth;
-  localparam int unsigned BankRows    = NumQueues / NumBanks;
-  localparam int unsigned RowWidth    = (BankRows > 1) ? $clog2(BankRows) : 1;
+  localparam int unsigned BankWidth = 2;
+  localparam int unsigned NumBanks = 1 << BankWidth;
+  localparam int unsigned BankRows = NumQueues / NumBanks;
+  localparam int unsigned RowWidth = (BankRows > 1) ? $clog2(BankRows) : 1;
   localparam int unsigned MaxCntWidth = CntByteWidth;
 
   // Slots of a lane: the admission update and one software access
-  localparam int unsigned NumSlots    = 2;
+  localparam int unsigned NumSlots = 2;
 
   typedef logic [BankWidth-1:0] bank_t;
-  typedef logic [RowWidth-1:0]  row_t;
+  typedef logic [RowWidth-1:0] row_t;
 
   function automatic bank_t queue_bank(queue_t queue);
     return queue[BankWidth-1:0];
@@ -42,9 +42,9 @@ package ctm_cnt_pkg;
     logic [CntPktWidth-1:0]  enq_pkts;
   } cnt_word_t;
 
-  localparam int unsigned WordWidth   = $bits(cnt_word_t);
+  localparam int unsigned WordWidth = $bits(cnt_word_t);
   localparam int unsigned ParityWidth = ctm_secded_pkg::parity_width(WordWidth);
-  localparam int unsigned CodeWidth   = WordWidth + ParityWidth + 1;
+  localparam int unsigned CodeWidth = WordWidth + ParityWidth + 1;
 
   typedef logic [CodeWidth-1:0] code_t;
 
@@ -93,12 +93,9 @@ package ctm_cnt_pkg;
   // Counter width of a table, for the wrap of the lane sum
   function automatic logic [MaxCntWidth-1:0] field_mask(tab_id_e table_id);
     case (table_id)
-      TabCntEnqBytes,
-      TabCntDropBytes: return {MaxCntWidth{1'b1}};
-      TabCntEnqPkts,
-      TabCntDropPkts,
-      TabCntEcnPkts:   return MaxCntWidth'({CntPktWidth{1'b1}});
-      default:         return '0;
+      TabCntEnqBytes, TabCntDropBytes:              return {MaxCntWidth{1'b1}};
+      TabCntEnqPkts, TabCntDropPkts, TabCntEcnPkts: return MaxCntWidth'({CntPktWidth{1'b1}});
+      default:                                      return '0;
     endcase
   endfunction
 

@@ -5,26 +5,26 @@
 `include "ctm_assert.svh"
 
 module ctm_fifo #(
-  parameter int unsigned Depth = 4,
-  parameter int unsigned Width = 8,
+  parameter  int unsigned Depth      = 4,
+  parameter  int unsigned Width      = 8,
   localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
   input  logic                  push_i,
-  input  logic [Width-1:0]      push_data_i,
+  input  logic [     Width-1:0] push_data_i,
   output logic                  full_o,
   input  logic                  pop_i,
-  output logic [Width-1:0]      pop_data_o,
+  output logic [     Width-1:0] pop_data_o,
   output logic                  empty_o,
   output logic [CountWidth-1:0] count_o
 );
 
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
 
-  logic [Width-1:0]      mem_q [Depth];
-  logic [PtrWidth-1:0]   wr_ptr_d, wr_ptr_q;
-  logic [PtrWidth-1:0]   rd_ptr_d, rd_ptr_q;
+  logic [Width-1:0] mem_q[Depth];
+  logic [PtrWidth-1:0] wr_ptr_d, wr_ptr_q;
+  logic [PtrWidth-1:0] rd_ptr_d, rd_ptr_q;
   logic [CountWidth-1:0] count_d, count_q;
 
   function automatic logic [PtrWidth-1:0] ptr_next(logic [PtrWidth-1:0] ptr);

@@ -5,21 +5,21 @@
 module ctm_ram_1rw
   import ctm_ram_macro_pkg::*;
 #(
-  parameter int unsigned Depth = 512,
-  parameter int unsigned Width = 64,
+  parameter  int unsigned Depth     = 512,
+  parameter  int unsigned Width     = 64,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
   input  logic                 en_i,
   input  logic                 wr_i,
   input  logic [AddrWidth-1:0] addr_i,
-  input  logic [Width-1:0]     wr_data_i,
-  output logic [Width-1:0]     rd_data_o
+  input  logic [    Width-1:0] wr_data_i,
+  output logic [    Width-1:0] rd_data_o
 );
 
   // Read data appears one clock after a read and holds through writes.
   // The array keeps its name at this level for testbench fault injection.
-  logic [Width-1:0] mem_q [Depth];
+  logic [Width-1:0] mem_q[Depth];
 
   // Arrays above MacroMinBits are tiled from the platform's single-port RAMs
   // when CTM_RAM_MACROS is defined, with the tile kind of least total area
@@ -27,17 +27,17 @@ module ctm_ram_1rw
 
   if (UseMacro) begin : g_macro
     ctm_ram_tiles #(
-      .Family (FamilyRam),
-      .Depth  (Depth),
-      .Width  (Width)
+      .Family(FamilyRam),
+      .Depth (Depth),
+      .Width (Width)
     ) u_tiles (
-      .clk_i     (clk_i),
-      .wr_en_i   (en_i && wr_i),
-      .wr_addr_i (addr_i),
-      .wr_data_i (wr_data_i),
-      .rd_en_i   (en_i && !wr_i),
-      .rd_addr_i (addr_i),
-      .rd_data_o (rd_data_o)
+      .clk_i    (clk_i),
+      .wr_en_i  (en_i && wr_i),
+      .wr_addr_i(addr_i),
+      .wr_data_i(wr_data_i),
+      .rd_en_i  (en_i && !wr_i),
+      .rd_addr_i(addr_i),
+      .rd_data_o(rd_data_o)
     );
   end else begin : g_flops
     // -------------------------------------------------------------------------

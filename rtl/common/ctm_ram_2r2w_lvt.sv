@@ -5,18 +5,18 @@
 `include "ctm_assert.svh"
 
 module ctm_ram_2r2w_lvt #(
-  parameter int unsigned Depth         = 1024,
-  parameter int unsigned Width         = 32,
-  parameter int unsigned InitClocksMax = 4096,
-  localparam int unsigned AddrWidth    = $clog2(Depth)
+  parameter  int unsigned Depth         = 1024,
+  parameter  int unsigned Width         = 32,
+  parameter  int unsigned InitClocksMax = 4096,
+  localparam int unsigned AddrWidth     = $clog2(Depth)
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  output logic                      init_done_o,
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic init_done_o,
 
   input  logic [1:0]                wr_en_i,
   input  logic [1:0][AddrWidth-1:0] wr_addr_i,
-  input  logic [1:0][Width-1:0]     wr_data_i,
+  input  logic [1:0][    Width-1:0] wr_data_i,
   output logic [1:0]                wr_err_single_o,
   output logic [1:0]                wr_err_double_o,
   output logic [1:0][AddrWidth-1:0] wr_err_addr_o,
@@ -24,7 +24,7 @@ module ctm_ram_2r2w_lvt #(
   input  logic [1:0]                rd_en_i,
   input  logic [1:0][AddrWidth-1:0] rd_addr_i,
   output logic [1:0]                rd_valid_o,
-  output logic [1:0][Width-1:0]     rd_data_o,
+  output logic [1:0][    Width-1:0] rd_data_o,
   output logic [1:0]                rd_err_single_o,
   output logic [1:0]                rd_err_double_o
 );
@@ -32,21 +32,21 @@ module ctm_ram_2r2w_lvt #(
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
-  localparam int unsigned Ports        = 2;
-  localparam int unsigned WordWidth    = Width + 1;
-  localparam int unsigned CodeWidth    = WordWidth + ctm_secded_pkg::parity_width(WordWidth) + 1;
+  localparam int unsigned Ports = 2;
+  localparam int unsigned WordWidth = Width + 1;
+  localparam int unsigned CodeWidth = WordWidth + ctm_secded_pkg::parity_width(WordWidth) + 1;
   localparam int unsigned TagCodeWidth = 1 + ctm_secded_pkg::parity_width(1) + 1;
-  localparam int unsigned Banks        = (Depth > InitClocksMax) ? Depth / InitClocksMax : 1;
-  localparam int unsigned BankDepth    = Depth / Banks;
-  localparam int unsigned BankShift    = $clog2(Banks);
-  localparam int unsigned BankWidth    = (Banks > 1) ? BankShift : 1;
-  localparam int unsigned IndexWidth   = (BankDepth > 1) ? $clog2(BankDepth) : 1;
+  localparam int unsigned Banks = (Depth > InitClocksMax) ? Depth / InitClocksMax : 1;
+  localparam int unsigned BankDepth = Depth / Banks;
+  localparam int unsigned BankShift = $clog2(Banks);
+  localparam int unsigned BankWidth = (Banks > 1) ? BankShift : 1;
+  localparam int unsigned IndexWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1;
 
-  typedef logic [AddrWidth-1:0]    addr_t;
-  typedef logic [BankWidth-1:0]    bank_t;
-  typedef logic [IndexWidth-1:0]   index_t;
-  typedef logic [Width-1:0]        data_t;
-  typedef logic [CodeWidth-1:0]    code_t;
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [BankWidth-1:0] bank_t;
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [Width-1:0] data_t;
+  typedef logic [CodeWidth-1:0] code_t;
   typedef logic [TagCodeWidth-1:0] tag_code_t;
 
   function automatic bank_t bank_of(addr_t addr);
@@ -70,13 +70,13 @@ module ctm_ram_2r2w_lvt #(
   index_t init_index_q;
 
   ctm_init_sweep #(
-    .Rows (BankDepth)
+    .Rows(BankDepth)
   ) u_init (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .busy_o (init_busy_q),
-    .done_o (init_done_q),
-    .row_o  (init_index_q)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .busy_o(init_busy_q),
+    .done_o(init_done_q),
+    .row_o (init_index_q)
   );
 
   assign init_done_o = init_done_q;
@@ -123,11 +123,11 @@ module ctm_ram_2r2w_lvt #(
   end
 
   for (genvar port = 0; port < Ports; port++) begin : g_wr
-    logic      other_tag_raw;
-    logic      other_tag;
-    logic      tag_single;
-    logic      tag_double;
-    logic      tag_data;
+    logic other_tag_raw;
+    logic other_tag;
+    logic tag_single;
+    logic tag_double;
+    logic tag_data;
 
     always_ff @(posedge clk_i) begin
       w1_addr_q[port]     <= wr_addr_i[port];
@@ -144,12 +144,12 @@ module ctm_ram_2r2w_lvt #(
     // Tag of the other port, with its last two commits forwarded because the
     // tag read at issue could not see them
     ctm_secded_dec #(
-      .DataWidth (1)
+      .DataWidth(1)
     ) u_tag_dec (
-      .code_i       (w2_tag_code_q[port]),
-      .data_o       (tag_data),
-      .err_single_o (tag_single),
-      .err_double_o (tag_double)
+      .code_i      (w2_tag_code_q[port]),
+      .data_o      (tag_data),
+      .err_single_o(tag_single),
+      .err_double_o(tag_double)
     );
 
     assign other_tag_raw = tag_data;
@@ -167,17 +167,17 @@ module ctm_ram_2r2w_lvt #(
     assign w2_tag[port] = (port == 0) ? other_tag : !other_tag;
 
     ctm_secded_enc #(
-      .DataWidth (WordWidth)
+      .DataWidth(WordWidth)
     ) u_word_enc (
-      .data_i ({w2_tag[port], w2_data_q[port]}),
-      .code_o (w2_code[port])
+      .data_i({w2_tag[port], w2_data_q[port]}),
+      .code_o(w2_code[port])
     );
 
     ctm_secded_enc #(
-      .DataWidth (1)
+      .DataWidth(1)
     ) u_tag_enc (
-      .data_i (w2_tag[port]),
-      .code_o (w2_tag_code_new[port])
+      .data_i(w2_tag[port]),
+      .code_o(w2_tag_code_new[port])
     );
 
     assign wr_err_single_o[port] = w2_valid_q[port] && tag_single;
@@ -197,10 +197,11 @@ module ctm_ram_2r2w_lvt #(
       code_t  wr_code;
       logic   tag_rd_en;
 
-      assign wr_en    = init_busy_q ||
-                        (w2_valid_q[wport] && (bank_of(w2_addr_q[wport]) == bank_t'(bank)));
+      assign wr_en = init_busy_q || (w2_valid_q[wport] && (bank_of(
+          w2_addr_q[wport]
+      ) == bank_t'(bank)));
       assign wr_index = init_busy_q ? init_index_q : index_of(w2_addr_q[wport]);
-      assign wr_code  = init_busy_q ? '0 : w2_code[wport];
+      assign wr_code = init_busy_q ? '0 : w2_code[wport];
 
       for (genvar rport = 0; rport < Ports; rport++) begin : g_rport
         logic rd_en;
@@ -208,34 +209,35 @@ module ctm_ram_2r2w_lvt #(
         assign rd_en = rd_en_i[rport] && (bank_of(rd_addr_i[rport]) == bank_t'(bank));
 
         ctm_ram_1r1w #(
-          .Depth (BankDepth),
-          .Width (CodeWidth)
+          .Depth(BankDepth),
+          .Width(CodeWidth)
         ) u_data (
-          .clk_i     (clk_i),
-          .wr_en_i   (wr_en),
-          .wr_addr_i (wr_index),
-          .wr_data_i (wr_code),
-          .rd_en_i   (rd_en),
-          .rd_addr_i (index_of(rd_addr_i[rport])),
-          .rd_data_o (data_rd_code[wport][rport][bank])
+          .clk_i    (clk_i),
+          .wr_en_i  (wr_en),
+          .wr_addr_i(wr_index),
+          .wr_data_i(wr_code),
+          .rd_en_i  (rd_en),
+          .rd_addr_i(index_of(rd_addr_i[rport])),
+          .rd_data_o(data_rd_code[wport][rport][bank])
         );
       end
 
       // Tag copy of this port, read by the other write port
-      assign tag_rd_en = w0_fire[Ports-1-wport] &&
-                         (bank_of(wr_addr_i[Ports-1-wport]) == bank_t'(bank));
+      assign tag_rd_en = w0_fire[Ports-1-wport] && (bank_of(
+          wr_addr_i[Ports-1-wport]
+      ) == bank_t'(bank));
 
       ctm_ram_1r1w #(
-        .Depth (BankDepth),
-        .Width (TagCodeWidth)
+        .Depth(BankDepth),
+        .Width(TagCodeWidth)
       ) u_tag (
-        .clk_i     (clk_i),
-        .wr_en_i   (wr_en),
-        .wr_addr_i (wr_index),
-        .wr_data_i (init_busy_q ? '0 : w2_tag_code_new[wport]),
-        .rd_en_i   (tag_rd_en),
-        .rd_addr_i (index_of(wr_addr_i[Ports-1-wport])),
-        .rd_data_o (tag_rd_code[wport][bank])
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(wr_index),
+        .wr_data_i(init_busy_q ? '0 : w2_tag_code_new[wport]),
+        .rd_en_i  (tag_rd_en),
+        .rd_addr_i(index_of(wr_addr_i[Ports-1-wport])),
+        .rd_data_o(tag_rd_code[wport][bank])
       );
     end
   end
@@ -262,21 +264,21 @@ module ctm_ram_2r2w_lvt #(
   assign rd_valid_o = r3_valid_q;
 
   for (genvar rport = 0; rport < Ports; rport++) begin : g_rd
-    logic                  byp_hit;
-    data_t                 byp_data;
-    bank_t                 r1_bank_q;
-    logic                  r1_hit_q;
-    data_t                 r1_data_q;
-    logic                  r2_hit_q;
-    data_t                 r2_data_q;
-    code_t [Ports-1:0]     r2_code_q;
-    logic [Ports-1:0][WordWidth-1:0] word;
-    logic [Ports-1:0]      single;
-    logic [Ports-1:0]      double;
-    logic                  live;
-    data_t                 sel_data;
-    logic                  sel_single;
-    logic                  sel_double;
+    logic                             byp_hit;
+    data_t                            byp_data;
+    bank_t                            r1_bank_q;
+    logic                             r1_hit_q;
+    data_t                            r1_data_q;
+    logic                             r2_hit_q;
+    data_t                            r2_data_q;
+    code_t [Ports-1:0]                r2_code_q;
+    logic  [Ports-1:0][WordWidth-1:0] word;
+    logic  [Ports-1:0]                single;
+    logic  [Ports-1:0]                double;
+    logic                             live;
+    data_t                            sel_data;
+    logic                             sel_single;
+    logic                             sel_double;
 
     // Writes not yet in the banks, newest first
     always_comb begin
@@ -311,12 +313,12 @@ module ctm_ram_2r2w_lvt #(
     // Decode both copies so that a flipped tag bit cannot pick the stale one
     for (genvar wport = 0; wport < Ports; wport++) begin : g_dec
       ctm_secded_dec #(
-        .DataWidth (WordWidth)
+        .DataWidth(WordWidth)
       ) u_dec (
-        .code_i       (r2_code_q[wport]),
-        .data_o       (word[wport]),
-        .err_single_o (single[wport]),
-        .err_double_o (double[wport])
+        .code_i      (r2_code_q[wport]),
+        .data_o      (word[wport]),
+        .err_single_o(single[wport]),
+        .err_double_o(double[wport])
       );
     end
 

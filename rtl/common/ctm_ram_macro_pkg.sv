@@ -22,20 +22,20 @@ package ctm_ram_macro_pkg;
   } macro_t;
 
   localparam int unsigned RegfileKinds = 3;
-  localparam int unsigned RamKinds     = 5;
+  localparam int unsigned RamKinds = 5;
 
   localparam macro_t RegfileMacros[RegfileKinds] = '{
-    '{depth: 32,   width: 46,  area: 8241},
-    '{depth: 64,   width: 64,  area: 22932},
-    '{depth: 128,  width: 64,  area: 27519}
+      '{depth: 32, width: 46, area: 8241},
+      '{depth: 64, width: 64, area: 22932},
+      '{depth: 128, width: 64, area: 27519}
   };
 
   localparam macro_t RamMacros[RamKinds] = '{
-    '{depth: 64,   width: 28,  area: 7525},
-    '{depth: 256,  width: 32,  area: 34399},
-    '{depth: 128,  width: 64,  area: 34399},
-    '{depth: 2048, width: 39,  area: 335386},
-    '{depth: 256,  width: 256, area: 275188}
+      '{depth: 64, width: 28, area: 7525},
+      '{depth: 256, width: 32, area: 34399},
+      '{depth: 128, width: 64, area: 34399},
+      '{depth: 2048, width: 39, area: 335386},
+      '{depth: 256, width: 256, area: 275188}
   };
 
   // ---------------------------------------------------------------------------
@@ -77,7 +77,7 @@ package ctm_ram_macro_pkg;
 
   function automatic int unsigned macro_pick(macro_family_e family, int unsigned depth,
                                              int unsigned width);
-    int unsigned best      = 0;
+    int unsigned best = 0;
     int unsigned best_area = '1;
     for (int unsigned kind = 0; kind < macro_kinds(family); kind++) begin
       macro_t      macro;

@@ -5,14 +5,14 @@
 `include "ctm_assert.svh"
 
 module ctm_rr_arb #(
-  parameter int unsigned NumReq = 4,
+  parameter  int unsigned NumReq   = 4,
   localparam int unsigned IdxWidth = (NumReq > 1) ? $clog2(NumReq) : 1
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
-  input  logic [NumReq-1:0]   req_i,
+  input  logic [  NumReq-1:0] req_i,
   input  logic                advance_i,
-  output logic [NumReq-1:0]   grant_o,
+  output logic [  NumReq-1:0] grant_o,
   output logic [IdxWidth-1:0] grant_idx_o,
   output logic                grant_valid_o
 );
@@ -29,9 +29,9 @@ module ctm_rr_arb #(
       int unsigned candidate;
       candidate = (int'(last_q) + offset) % NumReq;
       if (!grant_valid_o && req_i[candidate]) begin
-        grant_valid_o        = 1'b1;
-        grant_idx_o          = IdxWidth'(candidate);
-        grant_o[candidate]   = 1'b1;
+        grant_valid_o      = 1'b1;
+        grant_idx_o        = IdxWidth'(candidate);
+        grant_o[candidate] = 1'b1;
       end
     end
   end

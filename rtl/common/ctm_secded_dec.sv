@@ -3,9 +3,9 @@
 // =============================================================================
 
 module ctm_secded_dec #(
-  parameter int unsigned DataWidth = 64,
+  parameter  int unsigned DataWidth   = 64,
   localparam int unsigned ParityWidth = ctm_secded_pkg::parity_width(DataWidth),
-  localparam int unsigned CodeWidth = DataWidth + ParityWidth + 1
+  localparam int unsigned CodeWidth   = DataWidth + ParityWidth + 1
 ) (
   input  logic [CodeWidth-1:0] code_i,
   output logic [DataWidth-1:0] data_o,
@@ -25,7 +25,7 @@ module ctm_secded_dec #(
 
   localparam positions_t Positions = position_table();
 
-  logic [DataWidth-1:0]   data_raw;
+  logic [  DataWidth-1:0] data_raw;
   logic [ParityWidth-1:0] parity_raw;
   logic [ParityWidth-1:0] syndrome;
   logic                   overall_bad;
@@ -36,8 +36,7 @@ module ctm_secded_dec #(
   always_comb begin
     syndrome = parity_raw;
     for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
-      syndrome ^= data_raw[bit_index] ?
-                  Positions[bit_index] : '0;
+      syndrome ^= data_raw[bit_index] ? Positions[bit_index] : '0;
     end
     overall_bad = ^code_i;
   end
@@ -47,8 +46,7 @@ module ctm_secded_dec #(
   always_comb begin
     data_o = data_raw;
     for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
-      if (overall_bad &&
-          syndrome == Positions[bit_index]) begin
+      if (overall_bad && syndrome == Positions[bit_index]) begin
         data_o[bit_index] = ~data_raw[bit_index];
       end
     end

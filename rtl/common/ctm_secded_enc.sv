@@ -3,9 +3,9 @@
 // =============================================================================
 
 module ctm_secded_enc #(
-  parameter int unsigned DataWidth = 64,
+  parameter  int unsigned DataWidth   = 64,
   localparam int unsigned ParityWidth = ctm_secded_pkg::parity_width(DataWidth),
-  localparam int unsigned CodeWidth = DataWidth + ParityWidth + 1
+  localparam int unsigned CodeWidth   = DataWidth + ParityWidth + 1
 ) (
   input  logic [DataWidth-1:0] data_i,
   output logic [CodeWidth-1:0] code_o
@@ -29,8 +29,7 @@ module ctm_secded_enc #(
   always_comb begin
     parity = '0;
     for (int unsigned bit_index = 0; bit_index < DataWidth; bit_index++) begin
-      parity ^= data_i[bit_index] ?
-                Positions[bit_index] : '0;
+      parity ^= data_i[bit_index] ? Positions[bit_index] : '0;
     end
     overall = ^{data_i, parity};
   end

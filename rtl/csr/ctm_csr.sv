@@ -8,65 +8,65 @@ module ctm_csr
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // APB
   input  logic                    psel_i,
   input  logic                    penable_i,
   input  logic                    pwrite_i,
   input  logic [ApbAddrWidth-1:0] paddr_i,
-  input  logic [31:0]             pwdata_i,
-  output logic [31:0]             prdata_o,
+  input  logic [            31:0] pwdata_i,
+  output logic [            31:0] prdata_o,
   output logic                    pready_o,
   output logic                    pslverr_o,
 
   // Configuration and status
-  output cfg_t                    cfg_o,
-  input  logic                    init_done_i,
-  input  node_count_t             free_nodes_i,
+  output cfg_t        cfg_o,
+  input  logic        init_done_i,
+  input  node_count_t free_nodes_i,
 
   // Indirect table access
-  output logic                    tab_req_valid_o,
-  output tab_req_t                tab_req_o,
-  input  logic                    tab_req_ready_i,
-  input  logic                    tab_rsp_valid_i,
-  input  logic [31:0]             tab_rsp_i,
-  output logic                    cnt_req_valid_o,
-  input  logic                    cnt_req_ready_i,
-  input  logic                    cnt_rsp_valid_i,
-  input  logic [63:0]             cnt_rsp_i,
+  output logic            tab_req_valid_o,
+  output tab_req_t        tab_req_o,
+  input  logic            tab_req_ready_i,
+  input  logic            tab_rsp_valid_i,
+  input  logic     [31:0] tab_rsp_i,
+  output logic            cnt_req_valid_o,
+  input  logic            cnt_req_ready_i,
+  input  logic            cnt_rsp_valid_i,
+  input  logic     [63:0] cnt_rsp_i,
 
   // Error log and interrupt
-  input  logic [7:0]              log_count_i,
-  input  err_evt_t                log_head_i,
-  output logic                    log_pop_o,
-  input  logic [31:0]             irq_status_i,
-  output logic [31:0]             irq_clear_o,
-  output logic [31:0]             irq_enable_o,
-  input  logic [31:0]             ecc_corrected_i,
+  input  logic     [ 7:0] log_count_i,
+  input  err_evt_t        log_head_i,
+  output logic            log_pop_o,
+  input  logic     [31:0] irq_status_i,
+  output logic     [31:0] irq_clear_o,
+  output logic     [31:0] irq_enable_o,
+  input  logic     [31:0] ecc_corrected_i,
 
   // Free stacks
-  input  logic [NumChannels-1:0]  stack_lost_i,
-  input  logic [15:0]             stack_rebuilds_i,
+  input  logic        [NumChannels-1:0] stack_lost_i,
+  input  logic        [           15:0] stack_rebuilds_i,
   // Admission status
-  input  adm_stat_t               adm_stat_i,
+  input  adm_stat_t                     adm_stat_i,
   // Containment requests and status
-  output ras_req_t                ras_req_o,
-  input  ras_status_t             ras_status_i
+  output ras_req_t                      ras_req_o,
+  input  ras_status_t                   ras_status_i
 );
 
   // ---------------------------------------------------------------------------
   // Reset values
   // ---------------------------------------------------------------------------
-  localparam logic [7:0]  WeightReset      = 8'd1;
+  localparam logic [7:0] WeightReset = 8'd1;
   localparam logic [15:0] ReservedMinReset = 16'd16;
   localparam int unsigned NodeReserveReset = 64;
-  localparam int unsigned NodeWaterReset   = 0;
-  localparam logic [15:0] ThreshReset      = 16'hFFFF;
-  localparam int unsigned GroupWidth       = 5;
-  localparam int unsigned PortFieldWidth   = 2;
-  localparam logic [7:0]  WireOverheadReset = 8'(WireOverhead);
+  localparam int unsigned NodeWaterReset = 0;
+  localparam logic [15:0] ThreshReset = 16'hFFFF;
+  localparam int unsigned GroupWidth = 5;
+  localparam int unsigned PortFieldWidth = 2;
+  localparam logic [7:0] WireOverheadReset = 8'(WireOverhead);
   localparam logic [ShapeBurstWidth-1:0] ShapeBurstReset = ShapeBurstWidth'(16384);
 
   // ---------------------------------------------------------------------------
@@ -128,13 +128,13 @@ module ctm_csr
   } sel_e;
 
   sel_e                      sel;
-  logic [GroupWidth-1:0]     group;
+  logic [    GroupWidth-1:0] group;
   logic [PortFieldWidth-1:0] port;
   logic                      access;
   logic                      write;
 
-  logic [GroupWidth+2:3]     shape_offset;
-  logic [GroupWidth-1:0]     shape_group;
+  logic [    GroupWidth+2:3] shape_offset;
+  logic [    GroupWidth-1:0] shape_group;
   logic [PortFieldWidth-1:0] shape_port;
 
   logic [QuarEntryWidth-1:0] quar_index;
@@ -225,39 +225,39 @@ module ctm_csr
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  logic                      scrub_enable_q;
-  logic [15:0]               scrub_interval_q;
-  logic [31:0]               irq_enable_q;
-  logic [NumClasses-1:0]     lossless_q;
-  logic [NodeCountWidth-1:0] node_reserve_q;
-  logic [NodeCountWidth-1:0] node_water_q;
-  logic [NumPorts-1:0][15:0] port_credit_q;
-  class_cfg_t [NumGroups-1:0] class_q;
-  logic [NumGroups-1:0][15:0] headroom_q;
-  logic [NumGroups-1:0][15:0] xoff_q;
-  logic [NumGroups-1:0][15:0] xon_q;
-  logic [7:0]                 wire_overhead_q;
-  logic [NumGroups-1:0][ShapeRateWidth-1:0]  shape_rate_q;
-  logic [NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst_q;
-  logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate_q;
-  logic [NumPorts-1:0][ShapeBurstWidth-1:0]  port_burst_q;
-  ecn_cfg_t [NumGroups-1:0]   ecn_q;
-  logic                      audit_periodic_q;
-  logic [31:0]               audit_period_q;
+  logic                                                 scrub_enable_q;
+  logic       [              15:0]                      scrub_interval_q;
+  logic       [              31:0]                      irq_enable_q;
+  logic       [    NumClasses-1:0]                      lossless_q;
+  logic       [NodeCountWidth-1:0]                      node_reserve_q;
+  logic       [NodeCountWidth-1:0]                      node_water_q;
+  logic       [      NumPorts-1:0][               15:0] port_credit_q;
+  class_cfg_t [     NumGroups-1:0]                      class_q;
+  logic       [     NumGroups-1:0][               15:0] headroom_q;
+  logic       [     NumGroups-1:0][               15:0] xoff_q;
+  logic       [     NumGroups-1:0][               15:0] xon_q;
+  logic       [               7:0]                      wire_overhead_q;
+  logic       [     NumGroups-1:0][ ShapeRateWidth-1:0] shape_rate_q;
+  logic       [     NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst_q;
+  logic       [      NumPorts-1:0][ ShapeRateWidth-1:0] port_rate_q;
+  logic       [      NumPorts-1:0][ShapeBurstWidth-1:0] port_burst_q;
+  ecn_cfg_t   [     NumGroups-1:0]                      ecn_q;
+  logic                                                 audit_periodic_q;
+  logic       [              31:0]                      audit_period_q;
 
   // Indirect access
-  logic                      tab_busy_q;
-  logic                      tab_valid_q;
-  tab_req_t                  tab_req_q;
-  logic [31:0]               tab_wdata_q;
-  logic [31:0]               tab_rdata_q;
-  logic [31:0]               tab_rdata_hi_q;
+  logic            tab_busy_q;
+  logic            tab_valid_q;
+  tab_req_t        tab_req_q;
+  logic     [31:0] tab_wdata_q;
+  logic     [31:0] tab_rdata_q;
+  logic     [31:0] tab_rdata_hi_q;
 
   // Commit
-  logic                      commit;
-  logic                      loaded_q;
-  logic                      pending_q;
-  cfg_t                      active_q;
+  logic commit;
+  logic loaded_q;
+  logic pending_q;
+  cfg_t active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,34 +291,34 @@ module ctm_csr
       end
     end else if (write) begin
       case (sel)
-        SelCtrl:        scrub_enable_q          <= pwdata_i[0];
-        SelIrqEnable:   irq_enable_q            <= pwdata_i;
-        SelScrub:       scrub_interval_q        <= pwdata_i[15:0];
-        SelLossless:    lossless_q              <= pwdata_i[NumClasses-1:0];
-        SelNodeReserve: node_reserve_q          <= pwdata_i[NodeCountWidth-1:0];
-        SelNodeWater:   node_water_q            <= pwdata_i[NodeCountWidth-1:0];
-        SelPortCredit:  port_credit_q[port]     <= pwdata_i[15:0];
+        SelCtrl:         scrub_enable_q <= pwdata_i[0];
+        SelIrqEnable:    irq_enable_q <= pwdata_i;
+        SelScrub:        scrub_interval_q <= pwdata_i[15:0];
+        SelLossless:     lossless_q <= pwdata_i[NumClasses-1:0];
+        SelNodeReserve:  node_reserve_q <= pwdata_i[NodeCountWidth-1:0];
+        SelNodeWater:    node_water_q <= pwdata_i[NodeCountWidth-1:0];
+        SelPortCredit:   port_credit_q[port] <= pwdata_i[15:0];
         SelClassCfg: begin
           class_q[group].alpha_log2 <= pwdata_i[3:0];
           class_q[group].strict     <= pwdata_i[4];
           class_q[group].weight     <= pwdata_i[15:8];
         end
-        SelClassMin:    class_q[group].reserved_min <= pwdata_i[15:0];
-        SelHeadroom:    headroom_q[group]           <= pwdata_i[15:0];
-        SelXoff:        xoff_q[group]               <= pwdata_i[15:0];
-        SelXon:         xon_q[group]                <= pwdata_i[15:0];
-        SelWireOverhead: wire_overhead_q            <= pwdata_i[7:0];
-        SelShapeRate:   shape_rate_q[shape_group]   <= pwdata_i[ShapeRateWidth-1:0];
-        SelShapeBurst:  shape_burst_q[shape_group]  <= pwdata_i[ShapeBurstWidth-1:0];
-        SelPortRate:    port_rate_q[shape_port]     <= pwdata_i[ShapeRateWidth-1:0];
-        SelPortBurst:   port_burst_q[shape_port]    <= pwdata_i[ShapeBurstWidth-1:0];
+        SelClassMin:     class_q[group].reserved_min <= pwdata_i[15:0];
+        SelHeadroom:     headroom_q[group] <= pwdata_i[15:0];
+        SelXoff:         xoff_q[group] <= pwdata_i[15:0];
+        SelXon:          xon_q[group] <= pwdata_i[15:0];
+        SelWireOverhead: wire_overhead_q <= pwdata_i[7:0];
+        SelShapeRate:    shape_rate_q[shape_group] <= pwdata_i[ShapeRateWidth-1:0];
+        SelShapeBurst:   shape_burst_q[shape_group] <= pwdata_i[ShapeBurstWidth-1:0];
+        SelPortRate:     port_rate_q[shape_port] <= pwdata_i[ShapeRateWidth-1:0];
+        SelPortBurst:    port_burst_q[shape_port] <= pwdata_i[ShapeBurstWidth-1:0];
         SelEcnCfg: begin
           ecn_q[group].min_thresh <= pwdata_i[15:0];
           ecn_q[group].ramp_log2  <= pwdata_i[19:16];
           ecn_q[group].enable     <= pwdata_i[31];
         end
-        SelAuditCtrl:   audit_periodic_q            <= pwdata_i[1];
-        SelAuditPeriod: audit_period_q              <= pwdata_i;
+        SelAuditCtrl:    audit_periodic_q <= pwdata_i[1];
+        SelAuditPeriod:  audit_period_q <= pwdata_i;
         default: begin
         end
       endcase
@@ -348,12 +348,12 @@ module ctm_csr
         tab_wdata_q <= pwdata_i;
       end
       if (write && sel == SelTabCtrl && pwdata_i[31] && !tab_busy_q) begin
-        tab_busy_q          <= 1'b1;
-        tab_valid_q         <= 1'b1;
-        tab_req_q.write     <= pwdata_i[30];
-        tab_req_q.table_id  <= tab_id_e'(pwdata_i[27:24]);
-        tab_req_q.index     <= pwdata_i[15:0];
-        tab_req_q.wdata     <= tab_wdata_q;
+        tab_busy_q         <= 1'b1;
+        tab_valid_q        <= 1'b1;
+        tab_req_q.write    <= pwdata_i[30];
+        tab_req_q.table_id <= tab_id_e'(pwdata_i[27:24]);
+        tab_req_q.index    <= pwdata_i[15:0];
+        tab_req_q.wdata    <= tab_wdata_q;
       end
       if (tab_taken) begin
         tab_valid_q <= 1'b0;
@@ -377,62 +377,70 @@ module ctm_csr
     prdata_o = '0;
     if (access && !pwrite_i) begin
       case (sel)
-        SelId:           prdata_o = BlockId;
-        SelCtrl:         prdata_o = {31'd0, scrub_enable_q};
-        SelStatus:       prdata_o = {31'd0, init_done_i};
-        SelCommit:       prdata_o = {30'd0, pending_q, 1'b0};
-        SelIrqStatus:    prdata_o = irq_status_i;
-        SelIrqEnable:    prdata_o = irq_enable_q;
-        SelErrCount:     prdata_o = {24'd0, log_count_i};
-        SelErrLog0:      prdata_o = {log_head_i.code, log_head_i.unit, 8'd0,
-                                     16'(log_head_i.queue)};
-        SelErrLog1:      prdata_o = 32'(log_head_i.node);
+        SelId: prdata_o = BlockId;
+        SelCtrl: prdata_o = {31'd0, scrub_enable_q};
+        SelStatus: prdata_o = {31'd0, init_done_i};
+        SelCommit: prdata_o = {30'd0, pending_q, 1'b0};
+        SelIrqStatus: prdata_o = irq_status_i;
+        SelIrqEnable: prdata_o = irq_enable_q;
+        SelErrCount: prdata_o = {24'd0, log_count_i};
+        SelErrLog0: prdata_o = {log_head_i.code, log_head_i.unit, 8'd0, 16'(log_head_i.queue)};
+        SelErrLog1: prdata_o = 32'(log_head_i.node);
         SelEccCorrected: prdata_o = ecc_corrected_i;
-        SelFreeNodes:    prdata_o = 32'(free_nodes_i);
-        SelScrub:        prdata_o = {16'd0, scrub_interval_q};
-        SelLossless:     prdata_o = 32'(lossless_q);
-        SelNodeReserve:  prdata_o = 32'(node_reserve_q);
-        SelNodeWater:    prdata_o = 32'(node_water_q);
-        SelTabCtrl:      prdata_o = {tab_busy_q, tab_req_q.write, 2'd0, tab_req_q.table_id,
-                                     8'd0, tab_req_q.index};
-        SelTabWdata:     prdata_o = tab_wdata_q;
-        SelTabRdata:     prdata_o = tab_rdata_q;
-        SelTabRdataHi:   prdata_o = tab_rdata_hi_q;
-        SelPortCredit:   prdata_o = {16'd0, port_credit_q[port]};
-        SelClassCfg:     prdata_o = {16'd0, class_q[group].weight, 3'd0, class_q[group].strict,
-                                     class_q[group].alpha_log2};
-        SelClassMin:     prdata_o = {16'd0, class_q[group].reserved_min};
-        SelHeadroom:     prdata_o = {16'd0, headroom_q[group]};
-        SelXoff:         prdata_o = {16'd0, xoff_q[group]};
-        SelXon:          prdata_o = {16'd0, xon_q[group]};
+        SelFreeNodes: prdata_o = 32'(free_nodes_i);
+        SelScrub: prdata_o = {16'd0, scrub_interval_q};
+        SelLossless: prdata_o = 32'(lossless_q);
+        SelNodeReserve: prdata_o = 32'(node_reserve_q);
+        SelNodeWater: prdata_o = 32'(node_water_q);
+        SelTabCtrl:
+        prdata_o = {tab_busy_q, tab_req_q.write, 2'd0, tab_req_q.table_id, 8'd0, tab_req_q.index};
+        SelTabWdata: prdata_o = tab_wdata_q;
+        SelTabRdata: prdata_o = tab_rdata_q;
+        SelTabRdataHi: prdata_o = tab_rdata_hi_q;
+        SelPortCredit: prdata_o = {16'd0, port_credit_q[port]};
+        SelClassCfg:
+        prdata_o = {
+          16'd0, class_q[group].weight, 3'd0, class_q[group].strict, class_q[group].alpha_log2
+        };
+        SelClassMin: prdata_o = {16'd0, class_q[group].reserved_min};
+        SelHeadroom: prdata_o = {16'd0, headroom_q[group]};
+        SelXoff: prdata_o = {16'd0, xoff_q[group]};
+        SelXon: prdata_o = {16'd0, xon_q[group]};
         SelWireOverhead: prdata_o = 32'(wire_overhead_q);
-        SelShapeRate:    prdata_o = 32'(shape_rate_q[shape_group]);
-        SelShapeBurst:   prdata_o = 32'(shape_burst_q[shape_group]);
-        SelPortRate:     prdata_o = 32'(port_rate_q[shape_port]);
-        SelPortBurst:    prdata_o = 32'(port_burst_q[shape_port]);
-        SelStackLost:    prdata_o = 32'(stack_lost_i);
-        SelRebuilds:     prdata_o = {16'd0, stack_rebuilds_i};
-        SelEcnCfg:       prdata_o = {ecn_q[group].enable, 11'd0, ecn_q[group].ramp_log2,
-                                     ecn_q[group].min_thresh};
-        SelLossDrops:    prdata_o = adm_stat_i.loss_drops;
-        SelQuarDrops:    prdata_o = adm_stat_i.quar_drops;
-        SelEcnMarks:     prdata_o = adm_stat_i.ecn_marks;
-        SelXoffStatus:   prdata_o = adm_stat_i.xoff;
-        SelAuditCtrl:    prdata_o = {30'd0, audit_periodic_q, ras_status_i.audit_requested};
-        SelAuditPeriod:  prdata_o = audit_period_q;
-        SelAuditStatus:  prdata_o = {ras_status_i.audit_count, 14'd0, ras_status_i.audit_held,
-                                     ras_status_i.audit_busy};
-        SelAuditRet:     prdata_o = 32'(ras_status_i.audit_returned);
-        SelPortFlush:    prdata_o = 32'(ras_status_i.port_flush_busy);
-        SelQuarStatus:   prdata_o = {ras_status_i.quar_refused, 13'd0, ras_status_i.quar_used};
-        SelLostEvents:   prdata_o = {ras_status_i.lost_unit, ras_status_i.lost_log};
-        SelQuarEntry:    prdata_o = {ras_status_i.quar_entry[quar_index].valid,
-                                     ras_status_i.quar_entry[quar_index].flushed,
-                                     ras_status_i.quar_entry[quar_index].brk, 1'b0,
-                                     ras_status_i.quar_entry[quar_index].code, 8'd0,
-                                     16'(ras_status_i.quar_entry[quar_index].queue)};
-        SelEccUncorr:    prdata_o = ras_status_i.ecc_uncorrected;
-        SelScrubPasses:  prdata_o = ras_status_i.scrub_passes;
+        SelShapeRate: prdata_o = 32'(shape_rate_q[shape_group]);
+        SelShapeBurst: prdata_o = 32'(shape_burst_q[shape_group]);
+        SelPortRate: prdata_o = 32'(port_rate_q[shape_port]);
+        SelPortBurst: prdata_o = 32'(port_burst_q[shape_port]);
+        SelStackLost: prdata_o = 32'(stack_lost_i);
+        SelRebuilds: prdata_o = {16'd0, stack_rebuilds_i};
+        SelEcnCfg:
+        prdata_o = {ecn_q[group].enable, 11'd0, ecn_q[group].ramp_log2, ecn_q[group].min_thresh};
+        SelLossDrops: prdata_o = adm_stat_i.loss_drops;
+        SelQuarDrops: prdata_o = adm_stat_i.quar_drops;
+        SelEcnMarks: prdata_o = adm_stat_i.ecn_marks;
+        SelXoffStatus: prdata_o = adm_stat_i.xoff;
+        SelAuditCtrl: prdata_o = {30'd0, audit_periodic_q, ras_status_i.audit_requested};
+        SelAuditPeriod: prdata_o = audit_period_q;
+        SelAuditStatus:
+        prdata_o = {
+          ras_status_i.audit_count, 14'd0, ras_status_i.audit_held, ras_status_i.audit_busy
+        };
+        SelAuditRet: prdata_o = 32'(ras_status_i.audit_returned);
+        SelPortFlush: prdata_o = 32'(ras_status_i.port_flush_busy);
+        SelQuarStatus: prdata_o = {ras_status_i.quar_refused, 13'd0, ras_status_i.quar_used};
+        SelLostEvents: prdata_o = {ras_status_i.lost_unit, ras_status_i.lost_log};
+        SelQuarEntry:
+        prdata_o = {
+          ras_status_i.quar_entry[quar_index].valid,
+          ras_status_i.quar_entry[quar_index].flushed,
+          ras_status_i.quar_entry[quar_index].brk,
+          1'b0,
+          ras_status_i.quar_entry[quar_index].code,
+          8'd0,
+          16'(ras_status_i.quar_entry[quar_index].queue)
+        };
+        SelEccUncorr: prdata_o = ras_status_i.ecc_uncorrected;
+        SelScrubPasses: prdata_o = ras_status_i.scrub_passes;
         default: begin
         end
       endcase
@@ -450,10 +458,10 @@ module ctm_csr
     ras_req_o                = '0;
     ras_req_o.audit_periodic = audit_periodic_q;
     ras_req_o.audit_period   = audit_period_q;
-    ras_req_o.audit_start   = write && (sel == SelAuditCtrl) && pwdata_i[0];
-    ras_req_o.port_flush    = (write && (sel == SelPortFlush)) ? pwdata_i[NumPorts-1:0] : '0;
-    ras_req_o.release_valid = write && (sel == SelQuarRelease);
-    ras_req_o.release_queue = queue_t'(pwdata_i);
+    ras_req_o.audit_start    = write && (sel == SelAuditCtrl) && pwdata_i[0];
+    ras_req_o.port_flush     = (write && (sel == SelPortFlush)) ? pwdata_i[NumPorts-1:0] : '0;
+    ras_req_o.release_valid  = write && (sel == SelQuarRelease);
+    ras_req_o.release_queue  = queue_t'(pwdata_i);
   end
 
   cfg_t shadow;
@@ -526,13 +534,13 @@ module ctm_csr
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `CTM_ASSERT(csr_apb_stable, psel_i && penable_i && !pready_o |=>
-                              psel_i && penable_i && $stable(paddr_i) && $stable(pwrite_i))
-  `CTM_ASSERT(csr_tab_hold, tab_req_valid_o && !tab_req_ready_i |=>
-                            tab_req_valid_o && $stable(tab_req_o))
+  `CTM_ASSERT(csr_apb_stable, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+                              (paddr_i) && $stable(pwrite_i))
+  `CTM_ASSERT(csr_tab_hold, tab_req_valid_o && !tab_req_ready_i |=> tab_req_valid_o && $stable
+                            (tab_req_o))
   `CTM_ASSERT(csr_tab_rsp_expected, tab_rsp_valid_i |-> tab_busy_q && !tab_valid_q && !tab_counter)
-  `CTM_ASSERT(csr_cnt_hold, cnt_req_valid_o && !cnt_req_ready_i |=>
-                            cnt_req_valid_o && $stable(tab_req_o))
+  `CTM_ASSERT(csr_cnt_hold, cnt_req_valid_o && !cnt_req_ready_i |=> cnt_req_valid_o && $stable
+                            (tab_req_o))
   `CTM_ASSERT(csr_cnt_rsp_expected, cnt_rsp_valid_i |-> tab_busy_q && !tab_valid_q && tab_counter)
   `CTM_ASSERT(csr_active_at_commit, $past(loaded_q) && !$past(commit) |-> $stable(active_q))
   `CTM_ASSERT_KNOWN(csr_pready_known, pready_o)

@@ -238,20 +238,19 @@ module ctm_egr
   logic      rel_empty;
   logic      rel_pop;
 
-  logic [$clog2(FreeDepth+1)-1:0]    free_count;
+  logic [   $clog2(FreeDepth+1)-1:0] free_count;
   logic [$clog2(ReleaseDepth+1)-1:0] rel_count;
 
   assign free_push          = rec_take && ((rec_i.kind == SegRelease) || (rec_i.kind == SegMarker) ||
                                            rec_i.free_node);
-  assign free_push_evt.marker     = (rec_i.kind == SegMarker);
+  assign free_push_evt.marker = (rec_i.kind == SegMarker);
   assign free_push_evt.mark.queue = rec_i.queue;
   assign free_push_evt.mark.audit = rec_i.pkt_first;
   assign free_push_evt.node = rec_i.node;
-  assign free_push_evt.seq  = started_q + pkt_seq_t'((rec_i.kind == SegData) && rec_i.pkt_first);
-  assign free_wait          = free_head.seq - done_q;
-  assign free_pop           = !free_empty && !rel_full &&
-                              ((free_wait == '0) || free_wait[PktSeqWidth-1]);
-  assign free_room          = (32'(free_count) < FreeDepth);
+  assign free_push_evt.seq = started_q + pkt_seq_t'((rec_i.kind == SegData) && rec_i.pkt_first);
+  assign free_wait = free_head.seq - done_q;
+  assign free_pop = !free_empty && !rel_full && ((free_wait == '0) || free_wait[PktSeqWidth-1]);
+  assign free_room = (32'(free_count) < FreeDepth);
 
   ctm_fifo #(
     .Depth(FreeDepth),
@@ -329,8 +328,9 @@ module ctm_egr
     header_match = (header.zero == '0) && (header.pad == '0) && (header.rsvd == '0) &&
                    (header.length != '0) && (header.length <= 16'(MaxPacketBytes)) &&
                    (pkt_cells(header_len) == cur_q.cells) && (header.queue == 16'(cur_q.queue)) &&
-      (header.in_port == cur_q.in_port) && (
-      header.check == header_check(header_len, queue_t'(header.queue), header.in_port, header.ecn));
+        (header.in_port == cur_q.in_port) &&
+        (header.check ==
+         header_check(header_len, queue_t'(header.queue), header.in_port, header.ecn));
 
     sel_match = cur_first_line_q ? header_match : phdr_match_q;
     sel_len = cur_first_line_q ? header_len : phdr_len_q;
@@ -403,14 +403,14 @@ module ctm_egr
   logic        [HeldBits-1:0] held_q;
   logic                       held_valid_q;
 
-  queue_t                     pkt_queue_q;
-  port_t                      pkt_in_port_q;
-  cells_t                     pkt_cells_q;
-  charge_t                    pkt_charge_q;
-  node_t                      pkt_node_q;
-  logic                       pkt_err_q;
-  logic                       pkt_ecn_q;
-  signed_len_t                pkt_len_q;
+  queue_t      pkt_queue_q;
+  port_t       pkt_in_port_q;
+  cells_t      pkt_cells_q;
+  charge_t     pkt_charge_q;
+  node_t       pkt_node_q;
+  logic        pkt_err_q;
+  logic        pkt_ecn_q;
+  signed_len_t pkt_len_q;
 
   assign s2_take = s1_valid_q && out_room && !flush_q;
 
@@ -649,17 +649,17 @@ module ctm_egr
   end
 
   ctm_evt_queue #(
-    .Pushes (2),
-    .Depth  (EventDepth)
+    .Pushes(2),
+    .Depth (EventDepth)
   ) u_evt_queue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (evt_valid),
-    .push_evt_i   (evt),
-    .pop_valid_o  (err_valid_o),
-    .pop_evt_o    (err_o),
-    .pop_ready_i  (1'b1),
-    .lost_o       (evt_lost)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(evt_valid),
+    .push_evt_i  (evt),
+    .pop_valid_o (err_valid_o),
+    .pop_evt_o   (err_o),
+    .pop_ready_i (1'b1),
+    .lost_o      (evt_lost)
   );
 
   assign err_lost_o = evt_lost_t'(evt_lost);
@@ -684,27 +684,27 @@ module ctm_egr
   `CTM_ASSERT(egr_tdata_hold, (m_tvalid_o && !m_tready_i) |=> $stable
                               ({m_tdata_o, m_tkeep_o, m_tlast_o, m_tdest_o, m_tuser_o}))
   `CTM_ASSERT(
-    egr_tkeep_contiguous,
-    m_tvalid_o |-> ((m_tkeep_o & (m_tkeep_o + TkeepWidth'(1))) == '0) && (m_tkeep_o != '0))
+      egr_tkeep_contiguous,
+      m_tvalid_o |-> ((m_tkeep_o & (m_tkeep_o + TkeepWidth'(1))) == '0) && (m_tkeep_o != '0))
   `CTM_ASSERT(egr_tkeep_full_inside, (m_tvalid_o && !m_tlast_o) |-> (m_tkeep_o == '1))
   `CTM_ASSERT(egr_no_interleave, (m_tvalid_o && in_packet_q) |-> (out_head.queue == sent_queue_q))
   `CTM_ASSERT(egr_out_room, beat_valid |-> !out_full)
   `CTM_ASSERT(egr_out_count, 32'(out_count) <= 2)
   `CTM_ASSERT(egr_line_for_data, (line_valid_i && line_ready_o) |-> (cur_q.kind == SegData))
   `CTM_ASSERT(
-    egr_buffer_end,
-    line_take |-> (line_i.buf_last == ((cur_left_q == rec_lines_t'(1)) || (cur_left_q[0] == (cur_q.last_beats > beats_t'(BeatsPerLine))))))
+      egr_buffer_end,
+      line_take |-> (line_i.buf_last == ((cur_left_q == rec_lines_t'(1)) || (cur_left_q[0] == (cur_q.last_beats > beats_t'(BeatsPerLine))))))
   `CTM_ASSERT(egr_abort_in_packet, abort_take |-> !cur_first_line_q)
   `CTM_ASSERT(egr_free_room, free_push |-> (!free_full || free_pop))
   `CTM_COVER(egr_err_lost, err_lost_o != '0)
   `CTM_ASSERT(
-    egr_packet_order,
-    (rec_take && (rec_i.kind == SegData) && rec_i.pkt_first) |-> (!cur_valid_q || cur_q.pkt_last || cur_q.kind == SegAbort))
+      egr_packet_order,
+      (rec_take && (rec_i.kind == SegData) && rec_i.pkt_first) |-> (!cur_valid_q || cur_q.pkt_last || cur_q.kind == SegAbort))
   `CTM_ASSERT_KNOWN(egr_tvalid_known, m_tvalid_o)
-  `CTM_ASSERT(egr_free_hold, (free_valid_o && !free_ready_i) |=>
-                             (free_valid_o && $stable(free_node_o)))
-  `CTM_ASSERT(egr_free_window, !free_empty |->
-                               (free_wait < pkt_seq_t'(16)) || (free_wait >= pkt_seq_t'(40)))
+  `CTM_ASSERT(egr_free_hold, (free_valid_o && !free_ready_i) |=> (free_valid_o && $stable
+                             (free_node_o)))
+  `CTM_ASSERT(egr_free_window,
+              !free_empty |-> (free_wait < pkt_seq_t'(16)) || (free_wait >= pkt_seq_t'(40)))
   `CTM_ASSERT(egr_release_count, 32'(rel_count) <= ReleaseDepth)
   `CTM_COVER(egr_free_stalled, free_valid_o && !free_ready_i && !free_empty)
   `CTM_COVER(egr_release_full, rel_full)

@@ -5,8 +5,8 @@
 package ctm_cfg_pkg;
 
   localparam int unsigned QueueIndexWidth = 9;
-  localparam int unsigned NodeIndexWidth  = 15;
-  localparam int unsigned ChanAddrWidth   = 26;
-  localparam string       BuildName       = "D";
+  localparam int unsigned NodeIndexWidth = 15;
+  localparam int unsigned ChanAddrWidth = 26;
+  localparam string BuildName = "D";
 
 endpackage

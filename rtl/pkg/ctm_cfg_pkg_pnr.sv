@@ -5,8 +5,8 @@
 package ctm_cfg_pkg;
 
   localparam int unsigned QueueIndexWidth = 5;
-  localparam int unsigned NodeIndexWidth  = 10;
-  localparam int unsigned ChanAddrWidth   = 21;
-  localparam string       BuildName       = "P";
+  localparam int unsigned NodeIndexWidth = 10;
+  localparam int unsigned ChanAddrWidth = 21;
+  localparam string BuildName = "P";
 
 endpackage

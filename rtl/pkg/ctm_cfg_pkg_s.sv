@@ -5,8 +5,8 @@
 package ctm_cfg_pkg;
 
   localparam int unsigned QueueIndexWidth = 9;
-  localparam int unsigned NodeIndexWidth  = 9;
-  localparam int unsigned ChanAddrWidth   = 20;
-  localparam string       BuildName       = "S";
+  localparam int unsigned NodeIndexWidth = 9;
+  localparam int unsigned ChanAddrWidth = 20;
+  localparam string BuildName = "S";
 
 endpackage

@@ -9,125 +9,125 @@ package ctm_pkg;
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
-  localparam int unsigned NumPipes       = 2;
-  localparam int unsigned NumPorts       = 4;
-  localparam int unsigned NumClasses     = 8;
-  localparam int unsigned NumGroups      = NumPorts * NumClasses;
-  localparam int unsigned NumChannels    = 16;
-  localparam int unsigned PipeWidth      = 1;
-  localparam int unsigned PortWidth      = 2;
-  localparam int unsigned ClassWidth     = 3;
-  localparam int unsigned ChanWidth      = 4;
-  localparam int unsigned QueueWidth     = PortWidth + ClassWidth + QueueIndexWidth;
-  localparam int unsigned NumQueues      = 1 << QueueWidth;
+  localparam int unsigned NumPipes = 2;
+  localparam int unsigned NumPorts = 4;
+  localparam int unsigned NumClasses = 8;
+  localparam int unsigned NumGroups = NumPorts * NumClasses;
+  localparam int unsigned NumChannels = 16;
+  localparam int unsigned PipeWidth = 1;
+  localparam int unsigned PortWidth = 2;
+  localparam int unsigned ClassWidth = 3;
+  localparam int unsigned ChanWidth = 4;
+  localparam int unsigned QueueWidth = PortWidth + ClassWidth + QueueIndexWidth;
+  localparam int unsigned NumQueues = 1 << QueueWidth;
   localparam int unsigned PipeQueueWidth = QueueWidth - 1;
-  localparam int unsigned NodeWidth      = ChanWidth + NodeIndexWidth;
-  localparam int unsigned NodesPerChan   = 1 << NodeIndexWidth;
-  localparam int unsigned NumNodes       = 1 << NodeWidth;
+  localparam int unsigned NodeWidth = ChanWidth + NodeIndexWidth;
+  localparam int unsigned NodesPerChan = 1 << NodeIndexWidth;
+  localparam int unsigned NumNodes = 1 << NodeWidth;
   localparam int unsigned NodeCountWidth = NodeWidth + 1;
 
-  localparam int unsigned SlotsPerNode   = 8;
-  localparam int unsigned SlotWidth      = 3;
-  localparam int unsigned BufferBytes    = 256;
-  localparam int unsigned BeatBits       = 256;
-  localparam int unsigned BeatBytes      = 32;
+  localparam int unsigned SlotsPerNode = 8;
+  localparam int unsigned SlotWidth = 3;
+  localparam int unsigned BufferBytes = 256;
+  localparam int unsigned BeatBits = 256;
+  localparam int unsigned BeatBytes = 32;
   localparam int unsigned BeatsPerBuffer = 8;
-  localparam int unsigned LineBits       = 1024;
-  localparam int unsigned LineBytes      = 128;
-  localparam int unsigned BeatsPerLine   = 4;
-  localparam int unsigned HeaderBytes    = 16;
-  localparam int unsigned WireOverhead   = 20;
-  localparam int unsigned ShapeRateWidth  = 22;
+  localparam int unsigned LineBits = 1024;
+  localparam int unsigned LineBytes = 128;
+  localparam int unsigned BeatsPerLine = 4;
+  localparam int unsigned HeaderBytes = 16;
+  localparam int unsigned WireOverhead = 20;
+  localparam int unsigned ShapeRateWidth = 22;
   localparam int unsigned ShapeBurstWidth = 20;
 
   localparam int unsigned MaxPacketBytes = 9216;
-  localparam int unsigned LenWidth       = 14;
-  localparam int unsigned MaxCells       = 37;
-  localparam int unsigned CellWidth      = 6;
+  localparam int unsigned LenWidth = 14;
+  localparam int unsigned MaxCells = 37;
+  localparam int unsigned CellWidth = 6;
   localparam int unsigned MaxNodesPerPkt = 6;
-  localparam int unsigned NodeResWidth   = 3;
+  localparam int unsigned NodeResWidth = 3;
 
-  localparam int unsigned BufCountWidth  = NodeWidth + SlotWidth + 1;
-  localparam int unsigned PktCountWidth  = NodeWidth + SlotWidth + 1;
-  localparam int unsigned CumBytesWidth  = 17;
-  localparam int unsigned CumCellsWidth  = 9;
-  localparam int unsigned ChargeWidth    = 16;
-  localparam int unsigned OpChargeWidth  = 20;
-  localparam int unsigned DeficitWidth   = 20;
-  localparam int unsigned QuantumWidth   = 18;
-  localparam int unsigned CorrWidth      = 16;
-  localparam int unsigned MaxPktsPerOp   = 32;
-  localparam int unsigned OpPktsWidth    = 6;
+  localparam int unsigned BufCountWidth = NodeWidth + SlotWidth + 1;
+  localparam int unsigned PktCountWidth = NodeWidth + SlotWidth + 1;
+  localparam int unsigned CumBytesWidth = 17;
+  localparam int unsigned CumCellsWidth = 9;
+  localparam int unsigned ChargeWidth = 16;
+  localparam int unsigned OpChargeWidth = 20;
+  localparam int unsigned DeficitWidth = 20;
+  localparam int unsigned QuantumWidth = 18;
+  localparam int unsigned CorrWidth = 16;
+  localparam int unsigned MaxPktsPerOp = 32;
+  localparam int unsigned OpPktsWidth = 6;
 
   // ---------------------------------------------------------------------------
   // Staging, write and read paths
   // ---------------------------------------------------------------------------
-  localparam int unsigned StageLines       = 512;
-  localparam int unsigned StageLineWidth   = 9;
+  localparam int unsigned StageLines = 512;
+  localparam int unsigned StageLineWidth = 9;
   localparam int unsigned StageReadLatency = 2;
-  localparam int unsigned CommitTags       = 512;
-  localparam int unsigned CommitTagWidth   = 9;
+  localparam int unsigned CommitTags = 512;
+  localparam int unsigned CommitTagWidth = 9;
   localparam int unsigned WriteOutstanding = 16;
-  localparam int unsigned ReadsInFlight    = 256;
-  localparam int unsigned ReorderSlots     = 512;
+  localparam int unsigned ReadsInFlight = 256;
+  localparam int unsigned ReorderSlots = 512;
   localparam int unsigned ReorderSlotWidth = 9;
-  localparam int unsigned AxiIdWidth       = 8;
-  localparam int unsigned AxiDataWidth     = 256;
-  localparam int unsigned AxiStrbWidth     = 32;
-  localparam int unsigned AxiLenWidth      = 8;
-  localparam logic [2:0]  AxiSize32        = 3'd5;
-  localparam logic [1:0]  AxiBurstIncr     = 2'b01;
-  localparam logic [1:0]  AxiRespOkay      = 2'b00;
-  localparam logic [1:0]  AxiRespSlverr    = 2'b10;
-  localparam logic [1:0]  AxiRespDecerr    = 2'b11;
-  localparam int unsigned PoisonEntries    = 8;
+  localparam int unsigned AxiIdWidth = 8;
+  localparam int unsigned AxiDataWidth = 256;
+  localparam int unsigned AxiStrbWidth = 32;
+  localparam int unsigned AxiLenWidth = 8;
+  localparam logic [2:0] AxiSize32 = 3'd5;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlverr = 2'b10;
+  localparam logic [1:0] AxiRespDecerr = 2'b11;
+  localparam int unsigned PoisonEntries = 8;
 
   // ---------------------------------------------------------------------------
   // Stream sideband
   // ---------------------------------------------------------------------------
-  localparam int unsigned TuserInWidth  = QueueWidth + PortWidth + 2;
+  localparam int unsigned TuserInWidth = QueueWidth + PortWidth + 2;
   localparam int unsigned TuserOutWidth = QueueWidth + 2;
-  localparam int unsigned TkeepWidth    = LineBytes;
+  localparam int unsigned TkeepWidth = LineBytes;
 
   // ---------------------------------------------------------------------------
   // Scalar types
   // ---------------------------------------------------------------------------
-  typedef logic [QueueWidth-1:0]      queue_t;
-  typedef logic [NodeWidth-1:0]       node_t;
-  typedef logic [NodeIndexWidth-1:0]  node_index_t;
-  typedef logic [PortWidth-1:0]       port_t;
-  typedef logic [ClassWidth-1:0]      class_t;
-  typedef logic [ChanWidth-1:0]       chan_t;
-  typedef logic [PipeWidth-1:0]       pipe_t;
-  typedef logic [SlotWidth-1:0]       slot_t;
-  typedef logic [3:0]                 slot_count_t;
-  typedef logic [3:0]                 beats_t;
-  typedef logic [LenWidth-1:0]        len_t;
-  typedef logic [CellWidth-1:0]       cells_t;
-  typedef logic [NodeResWidth-1:0]    node_res_t;
-  typedef logic [NodeCountWidth-1:0]  node_count_t;
-  typedef logic [BufCountWidth-1:0]   buf_count_t;
-  typedef logic [PktCountWidth-1:0]   pkt_count_t;
-  typedef logic [StageLineWidth-1:0]  stg_line_t;
-  typedef logic [CommitTagWidth-1:0]  commit_tag_t;
-  typedef logic [ChargeWidth-1:0]     charge_t;
-  typedef logic [OpChargeWidth-1:0]   op_charge_t;
-  typedef logic [OpPktsWidth-1:0]     op_pkts_t;
-  typedef logic [DeficitWidth-1:0]    deficit_t;
-  typedef logic [QuantumWidth-1:0]    quantum_t;
-  typedef logic [ChanAddrWidth-1:0]   chan_addr_t;
-  typedef logic [AxiIdWidth-1:0]      axi_id_t;
-  typedef logic [LineBits-1:0]        line_t;
+  typedef logic [QueueWidth-1:0] queue_t;
+  typedef logic [NodeWidth-1:0] node_t;
+  typedef logic [NodeIndexWidth-1:0] node_index_t;
+  typedef logic [PortWidth-1:0] port_t;
+  typedef logic [ClassWidth-1:0] class_t;
+  typedef logic [ChanWidth-1:0] chan_t;
+  typedef logic [PipeWidth-1:0] pipe_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [3:0] slot_count_t;
+  typedef logic [3:0] beats_t;
+  typedef logic [LenWidth-1:0] len_t;
+  typedef logic [CellWidth-1:0] cells_t;
+  typedef logic [NodeResWidth-1:0] node_res_t;
+  typedef logic [NodeCountWidth-1:0] node_count_t;
+  typedef logic [BufCountWidth-1:0] buf_count_t;
+  typedef logic [PktCountWidth-1:0] pkt_count_t;
+  typedef logic [StageLineWidth-1:0] stg_line_t;
+  typedef logic [CommitTagWidth-1:0] commit_tag_t;
+  typedef logic [ChargeWidth-1:0] charge_t;
+  typedef logic [OpChargeWidth-1:0] op_charge_t;
+  typedef logic [OpPktsWidth-1:0] op_pkts_t;
+  typedef logic [DeficitWidth-1:0] deficit_t;
+  typedef logic [QuantumWidth-1:0] quantum_t;
+  typedef logic [ChanAddrWidth-1:0] chan_addr_t;
+  typedef logic [AxiIdWidth-1:0] axi_id_t;
+  typedef logic [LineBits-1:0] line_t;
 
   // ---------------------------------------------------------------------------
   // Queue identifier fields
   // ---------------------------------------------------------------------------
   function automatic port_t queue_port(queue_t queue);
-    return queue[QueueWidth-1 -: PortWidth];
+    return queue[QueueWidth-1-:PortWidth];
   endfunction
 
   function automatic class_t queue_class(queue_t queue);
-    return queue[QueueIndexWidth +: ClassWidth];
+    return queue[QueueIndexWidth+:ClassWidth];
   endfunction
 
   function automatic pipe_t queue_pipe(queue_t queue);
@@ -139,7 +139,7 @@ package ctm_pkg;
   endfunction
 
   function automatic chan_t node_chan(node_t node);
-    return node[NodeWidth-1 -: ChanWidth];
+    return node[NodeWidth-1-:ChanWidth];
   endfunction
 
   function automatic node_index_t node_index(node_t node);
@@ -160,7 +160,7 @@ package ctm_pkg;
   // Beats of the last buffer, 1 to 8
   function automatic beats_t pkt_last_beats(len_t length);
     logic [LenWidth:0] stored;
-    logic [7:0]        tail;
+    logic [       7:0] tail;
     stored = {1'b0, length} + (LenWidth + 1)'(HeaderBytes);
     tail   = stored[7:0] - 8'd1;
     return beats_t'({1'b0, tail[7:5]} + 4'd1);
@@ -289,15 +289,15 @@ package ctm_pkg;
   // Link memory entry
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    node_t                         next;
-    logic                          owner_valid;
-    queue_t                        owner;
-    logic [SlotsPerNode-1:0]       ami;
-    slot_count_t                   fill;
-    logic [CumBytesWidth-1:0]      cum_bytes;
-    logic [CumCellsWidth-1:0]      cum_cells;
-    logic [SlotsPerNode-1:0][2:0]  last_beats;
-    port_t [SlotsPerNode-1:0]      in_port;
+    node_t                        next;
+    logic                         owner_valid;
+    queue_t                       owner;
+    logic [SlotsPerNode-1:0]      ami;
+    slot_count_t                  fill;
+    logic [CumBytesWidth-1:0]     cum_bytes;
+    logic [CumCellsWidth-1:0]     cum_cells;
+    logic [SlotsPerNode-1:0][2:0] last_beats;
+    port_t [SlotsPerNode-1:0]     in_port;
   } link_entry_t;
 
   localparam int unsigned LinkEntryWidth = $bits(link_entry_t);
@@ -398,7 +398,7 @@ package ctm_pkg;
 
   // ctm_egr to ctm_sch, exact length minus charge
   typedef struct packed {
-    queue_t                 queue;
+    queue_t                      queue;
     logic signed [CorrWidth-1:0] delta;
   } deficit_cor_t;
 
@@ -485,9 +485,9 @@ package ctm_pkg;
   // ---------------------------------------------------------------------------
   // Containment
   // ---------------------------------------------------------------------------
-  localparam int unsigned QuarEntries     = 6;
-  localparam int unsigned AuditMarkPorts  = 4;
-  localparam int unsigned QuarEntryWidth  = 3;
+  localparam int unsigned QuarEntries = 6;
+  localparam int unsigned AuditMarkPorts = 4;
+  localparam int unsigned QuarEntryWidth = 3;
 
   // ctm_egr to ctm_ras: a marker record has left the pipe
   typedef struct packed {
@@ -506,28 +506,28 @@ package ctm_pkg;
   } ras_req_t;
 
   typedef struct packed {
-    logic   valid;
-    logic   flushed;
-    logic   brk;
+    logic      valid;
+    logic      flushed;
+    logic      brk;
     err_code_e code;
-    queue_t queue;
+    queue_t    queue;
   } quar_entry_t;
 
   // ctm_ras to ctm_csr
   typedef struct packed {
-    logic                               audit_requested;
-    logic                               audit_busy;
-    logic                               audit_held;
-    logic [15:0]                        audit_count;
-    logic [19:0]                        audit_returned;
-    logic [NumPorts-1:0]                port_flush_busy;
-    logic [QuarEntryWidth-1:0]          quar_used;
-    logic [15:0]                        quar_refused;
-    logic [15:0]                        lost_log;
-    logic [15:0]                        lost_unit;
-    quar_entry_t [QuarEntries-1:0]      quar_entry;
-    logic [31:0]                        ecc_uncorrected;
-    logic [31:0]                        scrub_passes;
+    logic                          audit_requested;
+    logic                          audit_busy;
+    logic                          audit_held;
+    logic [15:0]                   audit_count;
+    logic [19:0]                   audit_returned;
+    logic [NumPorts-1:0]           port_flush_busy;
+    logic [QuarEntryWidth-1:0]     quar_used;
+    logic [15:0]                   quar_refused;
+    logic [15:0]                   lost_log;
+    logic [15:0]                   lost_unit;
+    quar_entry_t [QuarEntries-1:0] quar_entry;
+    logic [31:0]                   ecc_uncorrected;
+    logic [31:0]                   scrub_passes;
   } ras_status_t;
 
   // ---------------------------------------------------------------------------
@@ -547,18 +547,18 @@ package ctm_pkg;
   } ecn_cfg_t;
 
   typedef struct packed {
-    class_cfg_t [NumGroups-1:0]       cls;
-    logic [NumClasses-1:0]            lossless;
-    logic [NumPorts-1:0][15:0]        port_credit;
-    logic [NodeCountWidth-1:0]        node_reserve;
-    logic [NumGroups-1:0][15:0]       headroom;
-    logic [NumGroups-1:0][15:0]       xoff_thresh;
-    logic [NumGroups-1:0][15:0]       xon_thresh;
-    logic [NodeCountWidth-1:0]        node_watermark;
-    ecn_cfg_t [NumGroups-1:0]         ecn;
-    logic                             scrub_enable;
-    logic [15:0]                      scrub_interval;
-    logic [7:0]                       wire_overhead;
+    class_cfg_t [NumGroups-1:0]                cls;
+    logic [NumClasses-1:0]                     lossless;
+    logic [NumPorts-1:0][15:0]                 port_credit;
+    logic [NodeCountWidth-1:0]                 node_reserve;
+    logic [NumGroups-1:0][15:0]                headroom;
+    logic [NumGroups-1:0][15:0]                xoff_thresh;
+    logic [NumGroups-1:0][15:0]                xon_thresh;
+    logic [NodeCountWidth-1:0]                 node_watermark;
+    ecn_cfg_t [NumGroups-1:0]                  ecn;
+    logic                                      scrub_enable;
+    logic [15:0]                               scrub_interval;
+    logic [7:0]                                wire_overhead;
     logic [NumGroups-1:0][ShapeRateWidth-1:0]  shape_rate;
     logic [NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst;
     logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate;
@@ -576,7 +576,7 @@ package ctm_pkg;
   } tab_id_e;
 
   // Per-queue counter widths; bit 3 of a table identifier selects the counters
-  localparam int unsigned CntPktWidth  = 44;
+  localparam int unsigned CntPktWidth = 44;
   localparam int unsigned CntByteWidth = 52;
 
   typedef struct packed {
@@ -591,54 +591,54 @@ package ctm_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned ApbAddrWidth = 12;
 
-  localparam logic [11:0] RegId           = 12'h000;
-  localparam logic [11:0] RegCtrl         = 12'h004;
-  localparam logic [11:0] RegStatus       = 12'h008;
-  localparam logic [11:0] RegCommit       = 12'h00C;
-  localparam logic [11:0] RegIrqStatus    = 12'h010;
-  localparam logic [11:0] RegIrqEnable    = 12'h014;
-  localparam logic [11:0] RegErrCount     = 12'h018;
-  localparam logic [11:0] RegErrLog0      = 12'h020;
-  localparam logic [11:0] RegErrLog1      = 12'h024;
-  localparam logic [11:0] RegErrPop       = 12'h028;
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegCommit = 12'h00C;
+  localparam logic [11:0] RegIrqStatus = 12'h010;
+  localparam logic [11:0] RegIrqEnable = 12'h014;
+  localparam logic [11:0] RegErrCount = 12'h018;
+  localparam logic [11:0] RegErrLog0 = 12'h020;
+  localparam logic [11:0] RegErrLog1 = 12'h024;
+  localparam logic [11:0] RegErrPop = 12'h028;
   localparam logic [11:0] RegEccCorrected = 12'h030;
-  localparam logic [11:0] RegFreeNodes    = 12'h034;
-  localparam logic [11:0] RegScrub        = 12'h038;
-  localparam logic [11:0] RegLossless     = 12'h03C;
-  localparam logic [11:0] RegNodeReserve  = 12'h040;
-  localparam logic [11:0] RegNodeWater    = 12'h044;
+  localparam logic [11:0] RegFreeNodes = 12'h034;
+  localparam logic [11:0] RegScrub = 12'h038;
+  localparam logic [11:0] RegLossless = 12'h03C;
+  localparam logic [11:0] RegNodeReserve = 12'h040;
+  localparam logic [11:0] RegNodeWater = 12'h044;
   localparam logic [11:0] RegWireOverhead = 12'h048;
-  localparam logic [11:0] RegTabCtrl      = 12'h050;
-  localparam logic [11:0] RegTabWdata     = 12'h054;
-  localparam logic [11:0] RegTabRdata     = 12'h058;
-  localparam logic [11:0] RegTabRdataHi   = 12'h05C;
-  localparam logic [11:0] RegPortCredit   = 12'h060;
-  localparam logic [11:0] RegClassCfg     = 12'h100;
-  localparam logic [11:0] RegClassMin     = 12'h180;
-  localparam logic [11:0] RegHeadroom     = 12'h200;
-  localparam logic [11:0] RegXoff         = 12'h280;
-  localparam logic [11:0] RegXon          = 12'h300;
-  localparam logic [11:0] RegShapeRate    = 12'h480;
-  localparam logic [11:0] RegPortRate     = 12'h580;
-  localparam logic [11:0] RegShapeEnd     = 12'h5A0;
-  localparam logic [11:0] RegStackLost    = 12'h440;
-  localparam logic [11:0] RegRebuilds     = 12'h444;
-  localparam logic [11:0] RegEcnCfg       = 12'h380;
-  localparam logic [11:0] RegLossDrops    = 12'h600;
-  localparam logic [11:0] RegQuarDrops    = 12'h604;
-  localparam logic [11:0] RegEcnMarks     = 12'h608;
-  localparam logic [11:0] RegXoffStatus   = 12'h60C;
-  localparam logic [11:0] RegAuditCtrl    = 12'h400;
-  localparam logic [11:0] RegAuditPeriod  = 12'h404;
-  localparam logic [11:0] RegAuditStatus  = 12'h408;
-  localparam logic [11:0] RegAuditRet     = 12'h40C;
-  localparam logic [11:0] RegPortFlush    = 12'h410;
-  localparam logic [11:0] RegQuarStatus   = 12'h414;
-  localparam logic [11:0] RegQuarRelease  = 12'h418;
-  localparam logic [11:0] RegLostEvents   = 12'h41C;
-  localparam logic [11:0] RegQuarEntry    = 12'h420;
-  localparam logic [11:0] RegEccUncorr    = 12'h438;
-  localparam logic [11:0] RegScrubPasses  = 12'h43C;
+  localparam logic [11:0] RegTabCtrl = 12'h050;
+  localparam logic [11:0] RegTabWdata = 12'h054;
+  localparam logic [11:0] RegTabRdata = 12'h058;
+  localparam logic [11:0] RegTabRdataHi = 12'h05C;
+  localparam logic [11:0] RegPortCredit = 12'h060;
+  localparam logic [11:0] RegClassCfg = 12'h100;
+  localparam logic [11:0] RegClassMin = 12'h180;
+  localparam logic [11:0] RegHeadroom = 12'h200;
+  localparam logic [11:0] RegXoff = 12'h280;
+  localparam logic [11:0] RegXon = 12'h300;
+  localparam logic [11:0] RegShapeRate = 12'h480;
+  localparam logic [11:0] RegPortRate = 12'h580;
+  localparam logic [11:0] RegShapeEnd = 12'h5A0;
+  localparam logic [11:0] RegStackLost = 12'h440;
+  localparam logic [11:0] RegRebuilds = 12'h444;
+  localparam logic [11:0] RegEcnCfg = 12'h380;
+  localparam logic [11:0] RegLossDrops = 12'h600;
+  localparam logic [11:0] RegQuarDrops = 12'h604;
+  localparam logic [11:0] RegEcnMarks = 12'h608;
+  localparam logic [11:0] RegXoffStatus = 12'h60C;
+  localparam logic [11:0] RegAuditCtrl = 12'h400;
+  localparam logic [11:0] RegAuditPeriod = 12'h404;
+  localparam logic [11:0] RegAuditStatus = 12'h408;
+  localparam logic [11:0] RegAuditRet = 12'h40C;
+  localparam logic [11:0] RegPortFlush = 12'h410;
+  localparam logic [11:0] RegQuarStatus = 12'h414;
+  localparam logic [11:0] RegQuarRelease = 12'h418;
+  localparam logic [11:0] RegLostEvents = 12'h41C;
+  localparam logic [11:0] RegQuarEntry = 12'h420;
+  localparam logic [11:0] RegEccUncorr = 12'h438;
+  localparam logic [11:0] RegScrubPasses = 12'h43C;
 
   localparam logic [31:0] BlockId = 32'h4354_4D01;
 

@@ -11,17 +11,17 @@ module ctm_qm_cause_merge
   parameter int unsigned NumSources = 4,
   parameter int unsigned Depth      = 2
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic      [NumSources-1:0]  valid_i,
-  input  qm_cause_t [NumSources-1:0]  cause_i,
-  output logic                        valid_o,
-  output qm_cause_t                   cause_o,
-  input  logic                        ready_i,
-  output logic                        lost_o
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  logic      [NumSources-1:0] valid_i,
+  input  qm_cause_t [NumSources-1:0] cause_i,
+  output logic                       valid_o,
+  output qm_cause_t                  cause_o,
+  input  logic                       ready_i,
+  output logic                       lost_o
 );
 
-  localparam int unsigned IdxWidth   = (NumSources > 1) ? $clog2(NumSources) : 1;
+  localparam int unsigned IdxWidth = (NumSources > 1) ? $clog2(NumSources) : 1;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
 
   logic      [NumSources-1:0] full;
@@ -31,7 +31,7 @@ module ctm_qm_cause_merge
   logic      [NumSources-1:0] lost;
   qm_cause_t [NumSources-1:0] head;
   logic      [NumSources-1:0] grant;
-  logic      [IdxWidth-1:0]   grant_idx;
+  logic      [  IdxWidth-1:0] grant_idx;
   logic                       grant_valid;
 
   // Source queues
@@ -45,32 +45,32 @@ module ctm_qm_cause_merge
     assign lost[source] = valid_i[source] && !push[source];
 
     ctm_fifo #(
-      .Depth (Depth),
-      .Width ($bits(qm_cause_t))
+      .Depth(Depth),
+      .Width($bits(qm_cause_t))
     ) u_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push[source]),
-      .push_data_i (cause_i[source]),
-      .full_o      (full[source]),
-      .pop_i       (pop[source]),
-      .pop_data_o  (head[source]),
-      .empty_o     (empty[source]),
-      .count_o     (count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (push[source]),
+      .push_data_i(cause_i[source]),
+      .full_o     (full[source]),
+      .pop_i      (pop[source]),
+      .pop_data_o (head[source]),
+      .empty_o    (empty[source]),
+      .count_o    (count)
     );
   end
 
   // One cause per clock
   ctm_rr_arb #(
-    .NumReq (NumSources)
+    .NumReq(NumSources)
   ) u_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .req_i         (~empty),
-    .advance_i     (ready_i),
-    .grant_o       (grant),
-    .grant_idx_o   (grant_idx),
-    .grant_valid_o (grant_valid)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (~empty),
+    .advance_i    (ready_i),
+    .grant_o      (grant),
+    .grant_idx_o  (grant_idx),
+    .grant_valid_o(grant_valid)
   );
 
   assign valid_o = grant_valid;

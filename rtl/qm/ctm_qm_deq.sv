@@ -11,64 +11,64 @@ module ctm_qm_deq
 #(
   parameter int unsigned Pipe = 0
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Commits and linked counts from the enqueue side
-  input  logic [NumPipes-1:0]           commit_valid_i,
-  input  commit_t [NumPipes-1:0]        commit_i,
-  input  logic [NumPipes-1:0]           lnk_cnt_valid_i,
-  input  qm_lnk_cnt_t [NumPipes-1:0]    lnk_cnt_i,
+  input  logic         [  NumPipes-1:0] commit_valid_i,
+  input  commit_t      [  NumPipes-1:0] commit_i,
+  input  logic         [  NumPipes-1:0] lnk_cnt_valid_i,
+  input  qm_lnk_cnt_t  [  NumPipes-1:0] lnk_cnt_i,
   input  qm_inflight_t [QmInflight-1:0] enq_inflight_i,
   output logic                          commit_ready_o,
   output logic                          drain_valid_o,
   output qm_drain_t                     drain_o,
 
   // Link memory reads
-  output logic                          lnk_rd_valid_o,
-  output node_t                         lnk_rd_node_o,
-  input  logic                          lnk_rd_ready_i,
-  input  logic                          lnk_rsp_valid_i,
-  input  qm_lnk_rsp_t                   lnk_rsp_i,
+  output logic        lnk_rd_valid_o,
+  output node_t       lnk_rd_node_o,
+  input  logic        lnk_rd_ready_i,
+  input  logic        lnk_rsp_valid_i,
+  input  qm_lnk_rsp_t lnk_rsp_i,
 
   // Scheduler
-  output logic                          bl_valid_o,
-  output queue_t                        bl_queue_o,
-  input  logic                          op_valid_i,
-  input  deq_op_t                       op_i,
-  output logic                          op_ready_o,
-  output logic                          rsp_valid_o,
-  output deq_rsp_t                      rsp_o,
+  output logic     bl_valid_o,
+  output queue_t   bl_queue_o,
+  input  logic     op_valid_i,
+  input  deq_op_t  op_i,
+  output logic     op_ready_o,
+  output logic     rsp_valid_o,
+  output deq_rsp_t rsp_o,
 
   // Containment ops and the faults that call for them
-  input  logic                          ctl_valid_i,
-  input  qm_ctl_t                       ctl_i,
-  output logic                          ctl_ready_o,
-  output logic                          ctl_done_valid_o,
-  output qm_ctl_done_t                  ctl_done_o,
-  output logic [DeqCauses-1:0]          cause_valid_o,
-  output qm_cause_t [DeqCauses-1:0]     cause_o,
+  input  logic                         ctl_valid_i,
+  input  qm_ctl_t                      ctl_i,
+  output logic                         ctl_ready_o,
+  output logic                         ctl_done_valid_o,
+  output qm_ctl_done_t                 ctl_done_o,
+  output logic         [DeqCauses-1:0] cause_valid_o,
+  output qm_cause_t    [DeqCauses-1:0] cause_o,
 
   // Head state scrub
-  input  logic                          scrub_valid_i,
-  input  pipe_queue_t                   scrub_index_i,
-  output logic                          scrub_ready_o,
+  input  logic        scrub_valid_i,
+  input  pipe_queue_t scrub_index_i,
+  output logic        scrub_ready_o,
 
   // Audit marks: nodes reached by a walk, nodes named by a release
-  output logic                          walk_mark_valid_o,
-  output node_t                         walk_mark_node_o,
-  output logic                          rel_mark_valid_o,
-  output node_t                         rel_mark_node_o,
+  output logic  walk_mark_valid_o,
+  output node_t walk_mark_node_o,
+  output logic  rel_mark_valid_o,
+  output node_t rel_mark_node_o,
 
   // Read path
-  output logic                          seg_valid_o,
-  output seg_t                          seg_o,
-  input  logic                          seg_ready_i,
+  output logic seg_valid_o,
+  output seg_t seg_o,
+  input  logic seg_ready_i,
 
-  output logic                          init_done_o,
-  output logic                          err_valid_o,
-  output err_evt_t                      err_o,
-  output evt_lost_t                     err_lost_o
+  output logic      init_done_o,
+  output logic      err_valid_o,
+  output err_evt_t  err_o,
+  output evt_lost_t err_lost_o
 );
 
   // ---------------------------------------------------------------------------
@@ -82,7 +82,7 @@ module ctm_qm_deq
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
       cm_valid[lane] = commit_valid_i[lane] && (queue_pipe(commit_i[lane].queue) == pipe_t'(Pipe));
       lc_valid[lane] = lnk_cnt_valid_i[lane] &&
-                       (queue_pipe(lnk_cnt_i[lane].queue) == pipe_t'(Pipe));
+          (queue_pipe(lnk_cnt_i[lane].queue) == pipe_t'(Pipe));
       fr_valid[lane] = lc_valid[lane] && lnk_cnt_i[lane].fresh;
     end
   end
@@ -91,30 +91,30 @@ module ctm_qm_deq
   // ---------------------------------------------------------------------------
   // Lookup: head state, committed counts, fresh heads
   // ---------------------------------------------------------------------------
-  logic                           init_done;
-  logic                           w_valid_q;
-  deq_done_t                      w_done_q;
-  pkt_count_t [NumPipes-1:0]      linked_rd;
-  logic                           p_pop;
-  pipe_queue_t                    p_index;
-  logic [$clog2(XqDepth+1)-1:0]   xq_count;
-  logic                           f3_valid;
-  deq_xop_t                       f3_xop;
-  logic                           track_valid;
-  deq_tag_t                       track_tag;
-  queue_t                         track_queue;
-  logic                           lookup_busy;
-  logic                           f3_err_valid;
-  err_evt_t                       f3_err;
-  logic                           sc_single;
-  logic                           sc_double;
-  pipe_queue_t                    sc_err_index;
-  err_evt_t                       sc_err;
-  logic                           lk_valid;
-  logic                           lk_fire_ok;
-  deq_in_op_t                     lk_op;
-  logic                           lk_ready;
-  logic                           op_queue_busy;
+  logic                                init_done;
+  logic                                w_valid_q;
+  deq_done_t                           w_done_q;
+  pkt_count_t  [         NumPipes-1:0] linked_rd;
+  logic                                p_pop;
+  pipe_queue_t                         p_index;
+  logic        [$clog2(XqDepth+1)-1:0] xq_count;
+  logic                                f3_valid;
+  deq_xop_t                            f3_xop;
+  logic                                track_valid;
+  deq_tag_t                            track_tag;
+  queue_t                              track_queue;
+  logic                                lookup_busy;
+  logic                                f3_err_valid;
+  err_evt_t                            f3_err;
+  logic                                sc_single;
+  logic                                sc_double;
+  pipe_queue_t                         sc_err_index;
+  err_evt_t                            sc_err;
+  logic                                lk_valid;
+  logic                                lk_fire_ok;
+  deq_in_op_t                          lk_op;
+  logic                                lk_ready;
+  logic                                op_queue_busy;
 
   // Containment ops go first and hold back scheduler ops meanwhile. An op
   // waits while its queue still has an op in flight.
@@ -130,38 +130,38 @@ module ctm_qm_deq
   assign ctl_ready_o = lk_ready && lk_fire_ok;
 
   ctm_qm_deq_lookup u_lookup (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .cm_valid_i        (cm_valid),
-    .commit_i          (commit_i),
-    .lc_valid_i        (lc_valid),
-    .fr_valid_i        (fr_valid),
-    .lnk_cnt_i         (lnk_cnt_i),
-    .op_valid_i        (lk_valid),
-    .op_i              (lk_op),
-    .op_ready_o        (lk_ready),
-    .xq_count_i        (xq_count),
-    .wb_valid_i        (w_valid_q),
-    .wb_queue_i        (w_done_q.rsp.queue),
-    .wb_head_i         (w_done_q.head),
-    .scrub_valid_i     (scrub_valid_i),
-    .scrub_index_i     (scrub_index_i),
-    .scrub_ready_o     (scrub_ready_o),
-    .scrub_single_o    (sc_single),
-    .scrub_double_o    (sc_double),
-    .scrub_err_index_o (sc_err_index),
-    .linked_rd_en_i    (p_pop),
-    .linked_rd_index_i (p_index),
-    .linked_rd_o       (linked_rd),
-    .out_valid_o       (f3_valid),
-    .out_xop_o         (f3_xop),
-    .track_valid_o     (track_valid),
-    .track_tag_o       (track_tag),
-    .track_queue_o     (track_queue),
-    .early_busy_o      (lookup_busy),
-    .err_valid_o       (f3_err_valid),
-    .err_o             (f3_err),
-    .init_done_o       (init_done)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cm_valid_i       (cm_valid),
+    .commit_i         (commit_i),
+    .lc_valid_i       (lc_valid),
+    .fr_valid_i       (fr_valid),
+    .lnk_cnt_i        (lnk_cnt_i),
+    .op_valid_i       (lk_valid),
+    .op_i             (lk_op),
+    .op_ready_o       (lk_ready),
+    .xq_count_i       (xq_count),
+    .wb_valid_i       (w_valid_q),
+    .wb_queue_i       (w_done_q.rsp.queue),
+    .wb_head_i        (w_done_q.head),
+    .scrub_valid_i    (scrub_valid_i),
+    .scrub_index_i    (scrub_index_i),
+    .scrub_ready_o    (scrub_ready_o),
+    .scrub_single_o   (sc_single),
+    .scrub_double_o   (sc_double),
+    .scrub_err_index_o(sc_err_index),
+    .linked_rd_en_i   (p_pop),
+    .linked_rd_index_i(p_index),
+    .linked_rd_o      (linked_rd),
+    .out_valid_o      (f3_valid),
+    .out_xop_o        (f3_xop),
+    .track_valid_o    (track_valid),
+    .track_tag_o      (track_tag),
+    .track_queue_o    (track_queue),
+    .early_busy_o     (lookup_busy),
+    .err_valid_o      (f3_err_valid),
+    .err_o            (f3_err),
+    .init_done_o      (init_done)
   );
 
   assign init_done_o = init_done;
@@ -169,75 +169,75 @@ module ctm_qm_deq
   // ---------------------------------------------------------------------------
   // Op queue, link requests and responses
   // ---------------------------------------------------------------------------
-  logic        xq_full, xq_empty;
-  deq_xop_t    xq_head;
-  logic        freq_full, freq_empty;
-  node_t       freq_head;
-  logic        freq_pop;
-  logic        req_valid_q;
-  node_t       req_node_q;
-  logic        req_exec_q;
-  logic        req_load;
-  logic        x_req_valid;
-  node_t       x_req_node;
-  logic        x_req_taken;
-  logic        ltag_full, ltag_empty;
-  link_tag_t   ltag_head;
-  link_tag_t   ltag_push;
-  logic        frsp_full, frsp_empty;
-  link_hold_t  frsp_head;
-  link_hold_t  frsp_push;
-  logic [$clog2(LinkTags+1)-1:0] ltag_count;
-  logic [$clog2(XqDepth+1)-1:0]  freq_count;
-  logic [$clog2(XqDepth+1)-1:0]  frsp_count;
+  logic xq_full, xq_empty;
+  deq_xop_t xq_head;
+  logic freq_full, freq_empty;
+  node_t freq_head;
+  logic  freq_pop;
+  logic  req_valid_q;
+  node_t req_node_q;
+  logic  req_exec_q;
+  logic  req_load;
+  logic  x_req_valid;
+  node_t x_req_node;
+  logic  x_req_taken;
+  logic ltag_full, ltag_empty;
+  link_tag_t ltag_head;
+  link_tag_t ltag_push;
+  logic frsp_full, frsp_empty;
+  link_hold_t                          frsp_head;
+  link_hold_t                          frsp_push;
+  logic       [$clog2(LinkTags+1)-1:0] ltag_count;
+  logic       [ $clog2(XqDepth+1)-1:0] freq_count;
+  logic       [ $clog2(XqDepth+1)-1:0] frsp_count;
 
   ctm_fifo #(
-    .Depth (XqDepth),
-    .Width ($bits(deq_xop_t))
+    .Depth(XqDepth),
+    .Width($bits(deq_xop_t))
   ) u_xq (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (f3_valid),
-    .push_data_i (f3_xop),
-    .full_o      (xq_full),
-    .pop_i       (p_pop),
-    .pop_data_o  (xq_head),
-    .empty_o     (xq_empty),
-    .count_o     (xq_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (f3_valid),
+    .push_data_i(f3_xop),
+    .full_o     (xq_full),
+    .pop_i      (p_pop),
+    .pop_data_o (xq_head),
+    .empty_o    (xq_empty),
+    .count_o    (xq_count)
   );
 
   ctm_fifo #(
-    .Depth (XqDepth),
-    .Width (NodeWidth)
+    .Depth(XqDepth),
+    .Width(NodeWidth)
   ) u_freq (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (f3_valid && f3_xop.need_read),
-    .push_data_i (f3_xop.head.node),
-    .full_o      (freq_full),
-    .pop_i       (freq_pop),
-    .pop_data_o  (freq_head),
-    .empty_o     (freq_empty),
-    .count_o     (freq_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (f3_valid && f3_xop.need_read),
+    .push_data_i(f3_xop.head.node),
+    .full_o     (freq_full),
+    .pop_i      (freq_pop),
+    .pop_data_o (freq_head),
+    .empty_o    (freq_empty),
+    .count_o    (freq_count)
   );
 
   // Executor reads go first because the executor waits on them, then the
   // successor read of the op about to enter it, then head entry prefetches
-  logic      p_req_valid;
-  node_t     p_req_node;
-  slot_pos_t p_req_base;
-  queue_t    p_req_queue;
-  logic      p_req_taken;
-  read_id_t  req_id_q;
-  slot_pos_t req_base_q;
-  queue_t    req_queue_q;
-  slot_pos_t x_rd_base;
-  queue_t    x_rd_queue;
-  logic      x_rd_wait;
-  read_id_t  x_rd_wait_id;
-  read_id_t  read_id_q;
-  logic [2:0] exec_out_q;
-  logic      spec_ok;
+  logic            p_req_valid;
+  node_t           p_req_node;
+  slot_pos_t       p_req_base;
+  queue_t          p_req_queue;
+  logic            p_req_taken;
+  read_id_t        req_id_q;
+  slot_pos_t       req_base_q;
+  queue_t          req_queue_q;
+  slot_pos_t       x_rd_base;
+  queue_t          x_rd_queue;
+  logic            x_rd_wait;
+  read_id_t        x_rd_wait_id;
+  read_id_t        read_id_q;
+  logic      [2:0] exec_out_q;
+  logic            spec_ok;
 
   assign req_load    = !req_valid_q || lnk_rd_ready_i;
   assign x_req_taken = req_load && x_req_valid;
@@ -274,10 +274,10 @@ module ctm_qm_deq
 
   always_ff @(posedge clk_i) begin
     if (req_load) begin
-      req_node_q      <= x_req_valid ? x_req_node : p_req_valid ? p_req_node : freq_head;
-      req_id_q        <= read_id_q;
-      req_base_q      <= x_req_valid ? x_rd_base : p_req_base;
-      req_queue_q     <= x_req_valid ? x_rd_queue : p_req_queue;
+      req_node_q  <= x_req_valid ? x_req_node : p_req_valid ? p_req_node : freq_head;
+      req_id_q    <= read_id_q;
+      req_base_q  <= x_req_valid ? x_rd_base : p_req_base;
+      req_queue_q <= x_req_valid ? x_rd_queue : p_req_queue;
     end
   end
 
@@ -290,18 +290,18 @@ module ctm_qm_deq
   assign ltag_push.queue = req_queue_q;
 
   ctm_fifo #(
-    .Depth (LinkTags),
-    .Width ($bits(link_tag_t))
+    .Depth(LinkTags),
+    .Width($bits(link_tag_t))
   ) u_ltag (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (lnk_rd_valid_o && lnk_rd_ready_i),
-    .push_data_i (ltag_push),
-    .full_o      (ltag_full),
-    .pop_i       (lnk_rsp_valid_i),
-    .pop_data_o  (ltag_head),
-    .empty_o     (ltag_empty),
-    .count_o     (ltag_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (lnk_rd_valid_o && lnk_rd_ready_i),
+    .push_data_i(ltag_push),
+    .full_o     (ltag_full),
+    .pop_i      (lnk_rsp_valid_i),
+    .pop_data_o (ltag_head),
+    .empty_o    (ltag_empty),
+    .count_o    (ltag_count)
   );
 
   // Responses are registered, then split between prefetches and the executor
@@ -326,18 +326,18 @@ module ctm_qm_deq
   assign frsp_push.err_double = r_rsp_q.err_double;
 
   ctm_fifo #(
-    .Depth (XqDepth),
-    .Width ($bits(link_hold_t))
+    .Depth(XqDepth),
+    .Width($bits(link_hold_t))
   ) u_frsp (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (r_valid_q && !r_tag_q.exec),
-    .push_data_i (frsp_push),
-    .full_o      (frsp_full),
-    .pop_i       (p_pop && xq_head.need_read),
-    .pop_data_o  (frsp_head),
-    .empty_o     (frsp_empty),
-    .count_o     (frsp_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (r_valid_q && !r_tag_q.exec),
+    .push_data_i(frsp_push),
+    .full_o     (frsp_full),
+    .pop_i      (p_pop && xq_head.need_read),
+    .pop_data_o (frsp_head),
+    .empty_o    (frsp_empty),
+    .count_o    (frsp_count)
   );
 
   logic     r_err_valid;
@@ -358,27 +358,27 @@ module ctm_qm_deq
   logic      b_load;
   logic      b_fault;
   err_code_e b_code;
-  logic      b1_valid_q, b2_valid_q;
-  read_id_t  b1_id_q, b2_id_q;
-  logic      b1_fault_q, b2_fault_q;
+  logic b1_valid_q, b2_valid_q;
+  read_id_t b1_id_q, b2_id_q;
+  logic b1_fault_q, b2_fault_q;
   err_code_e b1_code_q, b2_code_q;
   node_ctx_t b_ctx;
 
-  assign b_load  = r_valid_q && r_tag_q.exec;
+  assign b_load = r_valid_q && r_tag_q.exec;
   assign b_fault = r_rsp_q.err_double || !r_rsp_q.entry.owner_valid ||
                    (r_rsp_q.entry.owner != r_tag_q.queue);
-  assign b_code  = r_rsp_q.err_double ? ErrEccDouble : ErrOwner;
+  assign b_code = r_rsp_q.err_double ? ErrEccDouble : ErrOwner;
 
   ctm_qm_deq_expand u_b_expand (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .valid_i   (!b_fault),
-    .load_i    (b_load),
-    .node_i    (r_tag_q.node),
-    .base_i    (r_tag_q.base),
-    .entry_i   (entry_from_link(r_rsp_q.entry)),
-    .advance_i (b1_valid_q),
-    .ctx_o     (b_ctx)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (!b_fault),
+    .load_i   (b_load),
+    .node_i   (r_tag_q.node),
+    .base_i   (r_tag_q.base),
+    .entry_i  (entry_from_link(r_rsp_q.entry)),
+    .advance_i(b1_valid_q),
+    .ctx_o    (b_ctx)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -407,34 +407,34 @@ module ctm_qm_deq
   // ---------------------------------------------------------------------------
   // Prepare stages: head entry layout, linked counts
   // ---------------------------------------------------------------------------
-  logic                      p0_valid_q, p1_valid_q;
-  deq_xop_t                  p0_op_q, p1_op_q;
-  logic                      p0_ctx_ok_q, p1_ctx_ok_q;
-  lane_events_t              lc_now;
-  lane_events_t              lc_prev1_q, lc_prev2_q;
-  pkt_count_t                p0_linked_inc_q, p1_linked_inc_q;
-  pkt_count_t [NumPipes-1:0] p1_linked_q;
-  logic                      p0_advance;
-  logic                      p1_free;
-  logic                      p0_free;
-  logic                      x_take;
-  logic                      p_fault;
-  err_code_e                 p_code;
-  head_entry_t               p_entry;
-  node_ctx_t                 p_ctx;
-  logic                      p_err_valid;
-  err_evt_t                  p_err;
+  logic p0_valid_q, p1_valid_q;
+  deq_xop_t p0_op_q, p1_op_q;
+  logic p0_ctx_ok_q, p1_ctx_ok_q;
+  lane_events_t lc_now;
+  lane_events_t lc_prev1_q, lc_prev2_q;
+  pkt_count_t p0_linked_inc_q, p1_linked_inc_q;
+  pkt_count_t  [NumPipes-1:0] p1_linked_q;
+  logic                       p0_advance;
+  logic                       p1_free;
+  logic                       p0_free;
+  logic                       x_take;
+  logic                       p_fault;
+  err_code_e                  p_code;
+  head_entry_t                p_entry;
+  node_ctx_t                  p_ctx;
+  logic                       p_err_valid;
+  err_evt_t                   p_err;
 
-  assign p1_free    = !p1_valid_q || x_take;
+  assign p1_free = !p1_valid_q || x_take;
   assign p0_advance = p0_valid_q && p1_free;
-  assign p0_free    = !p0_valid_q || p0_advance;
-  assign p_pop      = p0_free && !xq_empty && (!xq_head.need_read || !frsp_empty);
-  assign p_index    = pipe_queue(xq_head.queue);
-  assign p_entry    = xq_head.need_read ? entry_from_link(frsp_head.entry) : xq_head.head.entry;
+  assign p0_free = !p0_valid_q || p0_advance;
+  assign p_pop = p0_free && !xq_empty && (!xq_head.need_read || !frsp_empty);
+  assign p_index = pipe_queue(xq_head.queue);
+  assign p_entry = xq_head.need_read ? entry_from_link(frsp_head.entry) : xq_head.head.entry;
   assign p_fault    = xq_head.need_read &&
                       (frsp_head.err_double || !frsp_head.entry.owner_valid ||
                        (frsp_head.entry.owner != xq_head.queue));
-  assign p_code     = frsp_head.err_double ? ErrEccDouble : ErrOwner;
+  assign p_code = frsp_head.err_double ? ErrEccDouble : ErrOwner;
 
   always_comb begin
     p_err_valid = p_pop && p_fault;
@@ -446,15 +446,15 @@ module ctm_qm_deq
   end
 
   ctm_qm_deq_expand u_p_expand (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .valid_i   (xq_head.need_read ? !p_fault : xq_head.head.cached),
-    .load_i    (p_pop),
-    .node_i    (xq_head.head.node),
-    .base_i    (xq_head.head.base),
-    .entry_i   (p_entry),
-    .advance_i (p0_advance),
-    .ctx_o     (p_ctx)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (xq_head.need_read ? !p_fault : xq_head.head.cached),
+    .load_i   (p_pop),
+    .node_i   (xq_head.head.node),
+    .base_i   (xq_head.head.base),
+    .entry_i  (p_entry),
+    .advance_i(p0_advance),
+    .ctx_o    (p_ctx)
   );
 
   // Broadcasts of the last two clocks are not yet in the count copies
@@ -498,9 +498,8 @@ module ctm_qm_deq
     // Linked count: the copies read at the pop plus every broadcast from
     // two clocks before the read until the executor takes the op
     if (p_pop) begin
-      p0_linked_inc_q <= pkt_count_t'(event_hits(lc_prev2_q, xq_head.queue)) +
-                         pkt_count_t'(event_hits(lc_prev1_q, xq_head.queue)) +
-                         pkt_count_t'(event_hits(lc_now, xq_head.queue));
+      p0_linked_inc_q <= pkt_count_t'(event_hits(lc_prev2_q, xq_head.queue)) + pkt_count_t'(
+          event_hits(lc_prev1_q, xq_head.queue)) + pkt_count_t'(event_hits(lc_now, xq_head.queue));
     end else begin
       p0_linked_inc_q <= p0_linked_inc_q + pkt_count_t'(event_hits(lc_now, p0_op_q.queue));
     end
@@ -524,15 +523,21 @@ module ctm_qm_deq
   successor_t p1_next;
   logic       p_arrive;
 
-  assign p1_next     = successor(p_ctx.layout.start, p_ctx.layout.cont, p_ctx.layout.slots,
-                                 p_ctx.layout.cells, p_ctx.entry.body.fill, p1_op_q.head.slot,
-                                 p1_op_q.committed - p1_op_q.head.consumed);
+  assign p1_next = successor(
+      p_ctx.layout.start,
+      p_ctx.layout.cont,
+      p_ctx.layout.slots,
+      p_ctx.layout.cells,
+      p_ctx.entry.body.fill,
+      p1_op_q.head.slot,
+      p1_op_q.committed - p1_op_q.head.consumed
+  );
   assign p_req_queue = p1_op_q.queue;
   assign p_req_valid = p1_valid_q && p1_ctx_ok_q && !p1_op_q.fault && !p1_op_q.head.broken &&
                        p1_next.known && !p1_pf_q.pending && !p1_pf_q.ready && spec_ok;
-  assign p_req_node  = p_ctx.entry.next;
-  assign p_req_base  = p1_next.base;
-  assign p_arrive    = b2_valid_q && p1_valid_q && p1_pf_q.pending && (b2_id_q == p1_pf_q.id);
+  assign p_req_node = p_ctx.entry.next;
+  assign p_req_base = p1_next.base;
+  assign p_arrive = b2_valid_q && p1_valid_q && p1_pf_q.pending && (b2_id_q == p1_pf_q.id);
 
   always_comb begin
     p1_pf_take     = p1_pf_q;
@@ -570,79 +575,79 @@ module ctm_qm_deq
   // ---------------------------------------------------------------------------
   // Executor
   // ---------------------------------------------------------------------------
-  logic      seg_full, seg_empty;
-  logic      seg_push;
-  seg_t      seg_push_data;
-  logic      x_rd_rsp_valid;
-  logic      x_done_valid;
-  deq_done_t x_done;
-  logic      x_err_valid;
-  err_evt_t  x_err;
-  logic [$clog2(SegDepth+1)-1:0] seg_count;
+  logic seg_full, seg_empty;
+  logic                               seg_push;
+  seg_t                               seg_push_data;
+  logic                               x_rd_rsp_valid;
+  logic                               x_done_valid;
+  deq_done_t                          x_done;
+  logic                               x_err_valid;
+  err_evt_t                           x_err;
+  logic      [$clog2(SegDepth+1)-1:0] seg_count;
 
   assign x_rd_rsp_valid = b2_valid_q && x_rd_wait && (b2_id_q == x_rd_wait_id);
 
   ctm_qm_deq_exec u_exec (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .in_valid_i      (p1_valid_q),
-    .in_op_i         (p1_op_q),
-    .in_ctx_i        (p_ctx),
-    .in_ctx_ok_i     (p1_ctx_ok_q),
-    .in_linked_i     (p1_linked_q),
-    .in_linked_inc_i (p1_linked_inc_q),
-    .in_pf_i         (p1_pf_take),
-    .in_pf_ctx_i     (p1_pf_ctx_take),
-    .in_take_o       (x_take),
-    .lnk_cnt_valid_i (lc_valid),
-    .lnk_cnt_i       (lnk_cnt_i),
-    .enq_inflight_i  (enq_inflight_i),
-    .rd_req_valid_o  (x_req_valid),
-    .rd_req_node_o   (x_req_node),
-    .rd_req_taken_i  (x_req_taken),
-    .rd_base_o       (x_rd_base),
-    .rd_queue_o      (x_rd_queue),
-    .rd_req_id_i     (read_id_q),
-    .rd_spec_ok_i    (spec_ok),
-    .rd_wait_o       (x_rd_wait),
-    .rd_wait_id_o    (x_rd_wait_id),
-    .rd_rsp_valid_i  (x_rd_rsp_valid),
-    .rd_rsp_ctx_i    (b_ctx),
-    .rd_rsp_fault_i  (b2_fault_q),
-    .rd_rsp_code_i   (b2_code_q),
-    .seg_room_i      (!seg_full),
-    .seg_push_o      (seg_push),
-    .seg_o           (seg_push_data),
-    .mark_valid_o    (walk_mark_valid_o),
-    .mark_node_o     (walk_mark_node_o),
-    .drain_valid_o   (drain_valid_o),
-    .drain_o         (drain_o),
-    .done_valid_o    (x_done_valid),
-    .done_o          (x_done),
-    .err_valid_o     (x_err_valid),
-    .err_o           (x_err)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .in_valid_i     (p1_valid_q),
+    .in_op_i        (p1_op_q),
+    .in_ctx_i       (p_ctx),
+    .in_ctx_ok_i    (p1_ctx_ok_q),
+    .in_linked_i    (p1_linked_q),
+    .in_linked_inc_i(p1_linked_inc_q),
+    .in_pf_i        (p1_pf_take),
+    .in_pf_ctx_i    (p1_pf_ctx_take),
+    .in_take_o      (x_take),
+    .lnk_cnt_valid_i(lc_valid),
+    .lnk_cnt_i      (lnk_cnt_i),
+    .enq_inflight_i (enq_inflight_i),
+    .rd_req_valid_o (x_req_valid),
+    .rd_req_node_o  (x_req_node),
+    .rd_req_taken_i (x_req_taken),
+    .rd_base_o      (x_rd_base),
+    .rd_queue_o     (x_rd_queue),
+    .rd_req_id_i    (read_id_q),
+    .rd_spec_ok_i   (spec_ok),
+    .rd_wait_o      (x_rd_wait),
+    .rd_wait_id_o   (x_rd_wait_id),
+    .rd_rsp_valid_i (x_rd_rsp_valid),
+    .rd_rsp_ctx_i   (b_ctx),
+    .rd_rsp_fault_i (b2_fault_q),
+    .rd_rsp_code_i  (b2_code_q),
+    .seg_room_i     (!seg_full),
+    .seg_push_o     (seg_push),
+    .seg_o          (seg_push_data),
+    .mark_valid_o   (walk_mark_valid_o),
+    .mark_node_o    (walk_mark_node_o),
+    .drain_valid_o  (drain_valid_o),
+    .drain_o        (drain_o),
+    .done_valid_o   (x_done_valid),
+    .done_o         (x_done),
+    .err_valid_o    (x_err_valid),
+    .err_o          (x_err)
   );
 
   ctm_fifo #(
-    .Depth (SegDepth),
-    .Width ($bits(seg_t))
+    .Depth(SegDepth),
+    .Width($bits(seg_t))
   ) u_seg (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (seg_push),
-    .push_data_i (seg_push_data),
-    .full_o      (seg_full),
-    .pop_i       (seg_valid_o && seg_ready_i),
-    .pop_data_o  (seg_o),
-    .empty_o     (seg_empty),
-    .count_o     (seg_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (seg_push),
+    .push_data_i(seg_push_data),
+    .full_o     (seg_full),
+    .pop_i      (seg_valid_o && seg_ready_i),
+    .pop_data_o (seg_o),
+    .empty_o    (seg_empty),
+    .count_o    (seg_count)
   );
 
   assign seg_valid_o = !seg_empty;
 
   assign rel_mark_valid_o = seg_push && ((seg_push_data.kind == SegRelease) ||
                                          ((seg_push_data.kind == SegData) && seg_push_data.free_node));
-  assign rel_mark_node_o  = seg_push_data.node;
+  assign rel_mark_node_o = seg_push_data.node;
 
   // ---------------------------------------------------------------------------
   // Write-back and response
@@ -682,41 +687,41 @@ module ctm_qm_deq
   end
 
   ctm_qm_deq_bl u_bl (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .push_valid_i   (cm_valid),
-    .push_queue_i   (bl_push_queue),
-    .track_valid_i  (track_valid),
-    .track_tag_i    (track_tag),
-    .track_queue_i  (track_queue),
-    .retire_valid_i (w_valid_q),
-    .retire_tag_i   (w_done_q.tag),
-    .query_queue_i  (lk_op.queue),
-    .query_busy_o   (op_queue_busy),
-    .bl_valid_o     (bl_valid_o),
-    .bl_queue_o     (bl_queue_o),
-    .room_o         (commit_ready_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .push_valid_i  (cm_valid),
+    .push_queue_i  (bl_push_queue),
+    .track_valid_i (track_valid),
+    .track_tag_i   (track_tag),
+    .track_queue_i (track_queue),
+    .retire_valid_i(w_valid_q),
+    .retire_tag_i  (w_done_q.tag),
+    .query_queue_i (lk_op.queue),
+    .query_busy_o  (op_queue_busy),
+    .bl_valid_o    (bl_valid_o),
+    .bl_queue_o    (bl_queue_o),
+    .room_o        (commit_ready_o)
   );
 
   // ---------------------------------------------------------------------------
   // Error events
   // ---------------------------------------------------------------------------
-  logic [ErrSources-1:0] err_new;
+  logic     [ErrSources-1:0] err_new;
   err_evt_t [ErrSources-1:0] err_new_evt;
 
   // Faults on the queue's own state, passed on for quarantine
-  assign cause_valid_o[0]   = f3_err_valid && f3_valid && (f3_err.code != ErrEccSingle);
-  assign cause_o[0].queue   = f3_err.queue;
-  assign cause_o[0].code    = f3_err.code;
-  assign cause_valid_o[1]   = p_err_valid;
-  assign cause_o[1].queue   = p_err.queue;
-  assign cause_o[1].code    = p_err.code;
-  assign cause_valid_o[2]   = x_err_valid;
-  assign cause_o[2].queue   = x_err.queue;
-  assign cause_o[2].code    = x_err.code;
-  assign cause_valid_o[3]   = sc_double;
-  assign cause_o[3].queue   = sc_err.queue;
-  assign cause_o[3].code    = ErrEccDouble;
+  assign cause_valid_o[0] = f3_err_valid && f3_valid && (f3_err.code != ErrEccSingle);
+  assign cause_o[0].queue = f3_err.queue;
+  assign cause_o[0].code  = f3_err.code;
+  assign cause_valid_o[1] = p_err_valid;
+  assign cause_o[1].queue = p_err.queue;
+  assign cause_o[1].code  = p_err.code;
+  assign cause_valid_o[2] = x_err_valid;
+  assign cause_o[2].queue = x_err.queue;
+  assign cause_o[2].code  = x_err.code;
+  assign cause_valid_o[3] = sc_double;
+  assign cause_o[3].queue = sc_err.queue;
+  assign cause_o[3].code  = ErrEccDouble;
 
   always_comb begin
     sc_err       = '0;
@@ -725,8 +730,7 @@ module ctm_qm_deq
     sc_err.queue = {pipe_t'(Pipe), sc_err_index};
   end
 
-  assign err_new        = {sc_single || sc_double, x_err_valid, p_err_valid, r_err_valid,
-                           f3_err_valid};
+  assign err_new = {sc_single || sc_double, x_err_valid, p_err_valid, r_err_valid, f3_err_valid};
   assign err_new_evt[0] = f3_err;
   assign err_new_evt[1] = r_err;
   assign err_new_evt[2] = p_err;
@@ -734,15 +738,15 @@ module ctm_qm_deq
   assign err_new_evt[4] = sc_err;
 
   ctm_qm_deq_err #(
-    .Sources (ErrSources)
+    .Sources(ErrSources)
   ) u_err (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .new_valid_i (err_new),
-    .new_evt_i   (err_new_evt),
-    .err_valid_o (err_valid_o),
-    .err_o       (err_o),
-    .lost_o      (err_lost_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .new_valid_i(err_new),
+    .new_evt_i  (err_new_evt),
+    .err_valid_o(err_valid_o),
+    .err_o      (err_o),
+    .lost_o     (err_lost_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -759,8 +763,8 @@ module ctm_qm_deq
   `CTM_ASSERT(deq_one_op_per_queue, lk_valid |-> !f_busy)
   `CTM_ASSERT(deq_op_stable, (op_valid_i && !op_ready_o) |=> (op_valid_i && $stable(op_i)))
   `CTM_ASSERT(deq_seg_stable, (seg_valid_o && !seg_ready_i) |=> (seg_valid_o && $stable(seg_o)))
-  `CTM_ASSERT(deq_lnk_rd_stable, (lnk_rd_valid_o && !lnk_rd_ready_i) |=>
-                                 (lnk_rd_valid_o && $stable(lnk_rd_node_o)))
+  `CTM_ASSERT(deq_lnk_rd_stable, (lnk_rd_valid_o && !lnk_rd_ready_i) |=> (lnk_rd_valid_o && $stable
+                                 (lnk_rd_node_o)))
   `CTM_ASSERT(deq_xq_never_full, f3_valid |-> !xq_full)
   `CTM_ASSERT(deq_freq_never_full, (f3_valid && f3_xop.need_read) |-> !freq_full)
   `CTM_ASSERT(deq_frsp_never_full, (r_valid_q && !r_tag_q.exec) |-> !frsp_full)
@@ -774,7 +778,8 @@ module ctm_qm_deq
   `CTM_ASSERT(deq_prefetch_per_op, (freq_count <= xq_count) && (frsp_count <= xq_count))
   `CTM_ASSERT(deq_seg_count, seg_count <= ($bits(seg_count))'(SegDepth))
   `CTM_ASSERT(deq_nothing_before_init, !init_done |-> !(|cm_valid || |lc_valid))
-  `CTM_ASSERT(deq_seg_release_frees, (seg_valid_o && (seg_o.kind == SegRelease)) |-> seg_o.free_node)
+  `CTM_ASSERT(deq_seg_release_frees,
+              (seg_valid_o && (seg_o.kind == SegRelease)) |-> seg_o.free_node)
   `CTM_ASSERT_KNOWN(deq_rsp_valid_known, rsp_valid_o)
   `CTM_ASSERT_KNOWN(deq_seg_valid_known, seg_valid_o)
   `CTM_ASSERT_KNOWN(deq_drain_valid_known, drain_valid_o)

@@ -8,39 +8,39 @@ module ctm_qm_deq_bl
   import ctm_pkg::*;
   import ctm_qm_deq_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Commits of this pipe, in the clock their count is written
-  input  logic [NumPipes-1:0]  push_valid_i,
-  input  queue_t [NumPipes-1:0] push_queue_i,
+  input logic   [NumPipes-1:0] push_valid_i,
+  input queue_t [NumPipes-1:0] push_queue_i,
 
   // Ops past the count sample, until their response
-  input  logic                 track_valid_i,
-  input  deq_tag_t             track_tag_i,
-  input  queue_t               track_queue_i,
-  input  logic                 retire_valid_i,
-  input  deq_tag_t             retire_tag_i,
-  input  queue_t               query_queue_i,
-  output logic                 query_busy_o,
+  input  logic     track_valid_i,
+  input  deq_tag_t track_tag_i,
+  input  queue_t   track_queue_i,
+  input  logic     retire_valid_i,
+  input  deq_tag_t retire_tag_i,
+  input  queue_t   query_queue_i,
+  output logic     query_busy_o,
 
-  output logic                 bl_valid_o,
-  output queue_t               bl_queue_o,
+  output logic   bl_valid_o,
+  output queue_t bl_queue_o,
 
   // Room for the commits the reorder buffer may retire
-  output logic                 room_o
+  output logic room_o
 );
 
   localparam int unsigned EntryWidth = $clog2(BlDepth);
-  localparam int unsigned FreeWidth  = $clog2(BlDepth + 1);
+  localparam int unsigned FreeWidth = $clog2(BlDepth + 1);
 
   typedef logic [EntryWidth-1:0] entry_idx_t;
 
   // ---------------------------------------------------------------------------
   // Ops in flight
   // ---------------------------------------------------------------------------
-  logic [DeqTags-1:0] fly_valid_q;
-  queue_t             fly_queue_q [DeqTags];
+  logic   [DeqTags-1:0] fly_valid_q;
+  queue_t               fly_queue_q [DeqTags];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -64,8 +64,8 @@ module ctm_qm_deq_bl
   // A commit not seen by an op still in flight waits for that op's response.
   // The op answering in this clock is not waited on: its response leaves
   // next clock, and so does the earliest event.
-  logic [NumPipes-1:0] fly_hit;
-  deq_tag_t            fly_tag [NumPipes];
+  logic     [NumPipes-1:0] fly_hit;
+  deq_tag_t                fly_tag [NumPipes];
 
   always_comb begin
     query_busy_o = 1'b0;
@@ -93,15 +93,15 @@ module ctm_qm_deq_bl
   // ---------------------------------------------------------------------------
   logic [BlDepth-1:0] ent_valid_q, ent_valid_d;
   logic [BlDepth-1:0] ent_wait_q, ent_wait_d;
-  queue_t             ent_queue_q [BlDepth];
-  queue_t             ent_queue_d [BlDepth];
-  deq_tag_t           ent_tag_q [BlDepth];
-  deq_tag_t           ent_tag_d [BlDepth];
+  queue_t   ent_queue_q[BlDepth];
+  queue_t   ent_queue_d[BlDepth];
+  deq_tag_t ent_tag_q  [BlDepth];
+  deq_tag_t ent_tag_d  [BlDepth];
 
-  logic               emit;
-  entry_idx_t         emit_idx;
-  logic               bl_valid_d;
-  queue_t             bl_queue_d;
+  logic       emit;
+  entry_idx_t emit_idx;
+  logic       bl_valid_d;
+  queue_t     bl_queue_d;
 
   // Oldest position first is not needed: ctm_sch only counts activations
   always_comb begin
@@ -117,12 +117,12 @@ module ctm_qm_deq_bl
     bl_queue_d = ent_queue_q[emit_idx];
   end
 
-  logic [NumPipes-1:0] push_merge;
-  entry_idx_t          merge_idx [NumPipes];
-  logic [NumPipes-1:0] push_alloc;
-  entry_idx_t          alloc_idx [NumPipes];
-  logic [NumPipes-1:0] alloc_found;
-  logic [BlDepth-1:0]  taken;
+  logic       [NumPipes-1:0] push_merge;
+  entry_idx_t                merge_idx   [NumPipes];
+  logic       [NumPipes-1:0] push_alloc;
+  entry_idx_t                alloc_idx   [NumPipes];
+  logic       [NumPipes-1:0] alloc_found;
+  logic       [ BlDepth-1:0] taken;
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
@@ -234,8 +234,9 @@ module ctm_qm_deq_bl
               !((push_alloc[0] && !alloc_found[0]) || (push_alloc[1] && !alloc_found[1])))
   `CTM_COVER(bl_room_low, !room_o)
   `CTM_ASSERT(bl_held_within_tags, $countones(ent_valid_q & ent_wait_q) <= DeqTags)
-  `CTM_ASSERT(bl_track_free, track_valid_i |-> !fly_valid_q[track_tag_i] ||
-                             (retire_valid_i && (retire_tag_i == track_tag_i)))
+  `CTM_ASSERT(
+      bl_track_free,
+      track_valid_i |-> !fly_valid_q[track_tag_i] || (retire_valid_i && (retire_tag_i == track_tag_i)))
   `CTM_ASSERT(bl_retire_tracked, retire_valid_i |-> fly_valid_q[retire_tag_i])
   `CTM_ASSERT_KNOWN(bl_valid_known, bl_valid_o)
   `CTM_COVER(bl_event_waits, push_valid_i[0] && fly_hit[0])

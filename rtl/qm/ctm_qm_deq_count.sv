@@ -10,13 +10,13 @@ module ctm_qm_deq_count
 #(
   parameter bit Toggle = 1'b0
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Events of this lane
-  input  logic        ev_valid_i,
-  input  pipe_queue_t ev_index_i,
-  input  logic        ev_flip_i,
+  input logic        ev_valid_i,
+  input pipe_queue_t ev_index_i,
+  input logic        ev_flip_i,
 
   // Count written two clocks after its event
   output logic        wr_valid_o,
@@ -30,7 +30,7 @@ module ctm_qm_deq_count
   input  pipe_queue_t rd_index_i,
   output pkt_count_t  rd_count_o,
 
-  output logic        init_done_o
+  output logic init_done_o
 );
 
   localparam int unsigned WordWidth = PktCountWidth + (Toggle ? 1 : 0);
@@ -42,42 +42,42 @@ module ctm_qm_deq_count
   // ---------------------------------------------------------------------------
   // The update copy is read by the event itself, the reader copy by the
   // dequeue pipeline, and both take the same writes.
-  logic [1:0] ram_init_done;
-  logic       c2_valid_q;
-  word_t      c2_word;
-  word_t      upd_rd;
-  word_t      c2_ram_q;
+  logic  [1:0] ram_init_done;
+  logic        c2_valid_q;
+  word_t       c2_word;
+  word_t       upd_rd;
+  word_t       c2_ram_q;
 
   ctm_qm_deq_ram #(
-    .Depth (PipeQueues),
-    .Width (WordWidth)
+    .Depth(PipeQueues),
+    .Width(WordWidth)
   ) u_upd_ram (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .init_data_i ('0),
-    .init_done_o (ram_init_done[0]),
-    .wr_en_i     (c2_valid_q),
-    .wr_addr_i   (wr_index_o),
-    .wr_data_i   (c2_word),
-    .rd_en_i     (ev_valid_i),
-    .rd_addr_i   (ev_index_i),
-    .rd_data_o   (upd_rd)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .init_data_i('0),
+    .init_done_o(ram_init_done[0]),
+    .wr_en_i    (c2_valid_q),
+    .wr_addr_i  (wr_index_o),
+    .wr_data_i  (c2_word),
+    .rd_en_i    (ev_valid_i),
+    .rd_addr_i  (ev_index_i),
+    .rd_data_o  (upd_rd)
   );
 
   ctm_qm_deq_ram #(
-    .Depth (PipeQueues),
-    .Width (PktCountWidth)
+    .Depth(PipeQueues),
+    .Width(PktCountWidth)
   ) u_rd_ram (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .init_data_i ('0),
-    .init_done_o (ram_init_done[1]),
-    .wr_en_i     (c2_valid_q),
-    .wr_addr_i   (wr_index_o),
-    .wr_data_i   (wr_count_o),
-    .rd_en_i     (rd_en_i),
-    .rd_addr_i   (rd_index_i),
-    .rd_data_o   (rd_count_o)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .init_data_i('0),
+    .init_done_o(ram_init_done[1]),
+    .wr_en_i    (c2_valid_q),
+    .wr_addr_i  (wr_index_o),
+    .wr_data_i  (wr_count_o),
+    .rd_en_i    (rd_en_i),
+    .rd_addr_i  (rd_index_i),
+    .rd_data_o  (rd_count_o)
   );
 
   assign init_done_o = &ram_init_done;
@@ -85,13 +85,13 @@ module ctm_qm_deq_count
   // ---------------------------------------------------------------------------
   // Read, register, add
   // ---------------------------------------------------------------------------
-  logic        c1_valid_q;
+  logic c1_valid_q;
   pipe_queue_t c1_index_q, c2_index_q;
-  logic        c1_flip_q, c2_flip_q;
-  logic        w1_valid_q, w2_valid_q;
+  logic c1_flip_q, c2_flip_q;
+  logic w1_valid_q, w2_valid_q;
   pipe_queue_t w1_index_q, w2_index_q;
-  word_t       w1_word_q, w2_word_q;
-  word_t       c2_base;
+  word_t w1_word_q, w2_word_q;
+  word_t c2_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

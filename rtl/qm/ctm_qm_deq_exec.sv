@@ -9,59 +9,59 @@ module ctm_qm_deq_exec
   import ctm_qm_pkg::*;
   import ctm_qm_deq_pkg::*;
 (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Next op with its head node context
-  input  logic                               in_valid_i,
-  input  deq_xop_t                           in_op_i,
-  input  node_ctx_t                          in_ctx_i,
-  input  logic                               in_ctx_ok_i,
-  input  pkt_count_t [NumPipes-1:0]          in_linked_i,
-  input  pkt_count_t                         in_linked_inc_i,
-  input  prefetch_t                          in_pf_i,
-  input  node_ctx_t                          in_pf_ctx_i,
-  output logic                               in_take_o,
+  input  logic                      in_valid_i,
+  input  deq_xop_t                  in_op_i,
+  input  node_ctx_t                 in_ctx_i,
+  input  logic                      in_ctx_ok_i,
+  input  pkt_count_t [NumPipes-1:0] in_linked_i,
+  input  pkt_count_t                in_linked_inc_i,
+  input  prefetch_t                 in_pf_i,
+  input  node_ctx_t                 in_pf_ctx_i,
+  output logic                      in_take_o,
 
   // Linked count broadcasts and enqueues in flight
-  input  logic [NumPipes-1:0]                lnk_cnt_valid_i,
-  input  qm_lnk_cnt_t [NumPipes-1:0]         lnk_cnt_i,
-  input  qm_inflight_t [QmInflight-1:0]      enq_inflight_i,
+  input logic         [  NumPipes-1:0] lnk_cnt_valid_i,
+  input qm_lnk_cnt_t  [  NumPipes-1:0] lnk_cnt_i,
+  input qm_inflight_t [QmInflight-1:0] enq_inflight_i,
 
   // Successor reads
-  output logic                               rd_req_valid_o,
-  output node_t                              rd_req_node_o,
-  input  logic                               rd_req_taken_i,
-  output slot_pos_t                          rd_base_o,
-  output queue_t                             rd_queue_o,
-  input  read_id_t                           rd_req_id_i,
-  input  logic                               rd_spec_ok_i,
-  output logic                               rd_wait_o,
-  output read_id_t                           rd_wait_id_o,
-  input  logic                               rd_rsp_valid_i,
-  input  node_ctx_t                          rd_rsp_ctx_i,
-  input  logic                               rd_rsp_fault_i,
-  input  err_code_e                          rd_rsp_code_i,
+  output logic      rd_req_valid_o,
+  output node_t     rd_req_node_o,
+  input  logic      rd_req_taken_i,
+  output slot_pos_t rd_base_o,
+  output queue_t    rd_queue_o,
+  input  read_id_t  rd_req_id_i,
+  input  logic      rd_spec_ok_i,
+  output logic      rd_wait_o,
+  output read_id_t  rd_wait_id_o,
+  input  logic      rd_rsp_valid_i,
+  input  node_ctx_t rd_rsp_ctx_i,
+  input  logic      rd_rsp_fault_i,
+  input  err_code_e rd_rsp_code_i,
 
   // Segment records
-  input  logic                               seg_room_i,
-  output logic                               seg_push_o,
-  output seg_t                               seg_o,
+  input  logic seg_room_i,
+  output logic seg_push_o,
+  output seg_t seg_o,
 
-  output logic                               mark_valid_o,
-  output node_t                              mark_node_o,
+  output logic  mark_valid_o,
+  output node_t mark_node_o,
 
-  output logic                               drain_valid_o,
-  output qm_drain_t                          drain_o,
-  output logic                               done_valid_o,
-  output deq_done_t                          done_o,
-  output logic                               err_valid_o,
-  output err_evt_t                           err_o
+  output logic      drain_valid_o,
+  output qm_drain_t drain_o,
+  output logic      done_valid_o,
+  output deq_done_t done_o,
+  output logic      err_valid_o,
+  output err_evt_t  err_o
 );
 
-  localparam slot_pos_t   SlotEnd     = slot_pos_t'(SlotsPerNode);
-  localparam op_pkts_t    TakenMax    = op_pkts_t'(MaxPktsPerOp);
-  localparam cells_t      CellsInNode = cells_t'(SlotsPerNode);
+  localparam slot_pos_t SlotEnd = slot_pos_t'(SlotsPerNode);
+  localparam op_pkts_t TakenMax = op_pkts_t'(MaxPktsPerOp);
+  localparam cells_t CellsInNode = cells_t'(SlotsPerNode);
 
   // ---------------------------------------------------------------------------
   // Op state
@@ -105,19 +105,19 @@ module ctm_qm_deq_exec
   } exec_state_t;
 
   exec_state_t state_q, state_d;
-  node_ctx_t   ctx_q, ctx_d;
+  node_ctx_t ctx_q, ctx_d;
 
   // ---------------------------------------------------------------------------
   // Decision inputs
   // ---------------------------------------------------------------------------
-  pkt_count_t   newest_linked;
-  lane_events_t lc_now;
-  pkt_count_t [NumPipes-1:0] lc_seq;
-  logic         enq_busy;
-  logic         avail;
-  logic [2:0]   head;
-  node_layout_t layout;
-  charge_t      head_charge;
+  pkt_count_t                  newest_linked;
+  lane_events_t                lc_now;
+  pkt_count_t   [NumPipes-1:0] lc_seq;
+  logic                        enq_busy;
+  logic                        avail;
+  logic         [         2:0] head;
+  node_layout_t                layout;
+  charge_t                     head_charge;
 
   always_comb begin
     newest_linked = state_q.linked;
@@ -126,7 +126,7 @@ module ctm_qm_deq_exec
       lc_now.queue[lane] = lnk_cnt_i[lane].queue;
       lc_seq[lane]       = lnk_cnt_i[lane].seq;
     end
-    enq_busy      = 1'b0;
+    enq_busy = 1'b0;
     for (int unsigned idx = 0; idx < QmInflight; idx++) begin
       if (enq_inflight_i[idx].valid && (enq_inflight_i[idx].queue == state_q.queue)) begin
         enq_busy = 1'b1;
@@ -141,51 +141,57 @@ module ctm_qm_deq_exec
   // ---------------------------------------------------------------------------
   // Successor of the current node
   // ---------------------------------------------------------------------------
-  prefetch_t  pf_q, pf_d;
-  node_ctx_t  pf_ctx_q, pf_ctx_d;
+  prefetch_t pf_q, pf_d;
+  node_ctx_t pf_ctx_q, pf_ctx_d;
   successor_t next_node;
 
-  assign next_node = successor(ctx_q.layout.start, ctx_q.layout.cont, ctx_q.layout.slots,
-                               ctx_q.layout.cells, ctx_q.entry.body.fill, state_q.slot,
-                               state_q.committed - state_q.consumed);
+  assign next_node = successor(
+      ctx_q.layout.start,
+      ctx_q.layout.cont,
+      ctx_q.layout.slots,
+      ctx_q.layout.cells,
+      ctx_q.entry.body.fill,
+      state_q.slot,
+      state_q.committed - state_q.consumed
+  );
 
   // ---------------------------------------------------------------------------
   // Action of this clock
   // ---------------------------------------------------------------------------
-  logic       finish;
-  logic       empty;
-  logic       fit_stop;
-  charge_t    next_charge;
-  logic       drain;
-  logic       drain_quiet;
-  logic       fault;
-  err_code_e  fault_code;
-  logic       flush;
-  logic       walk;
-  logic       bulk;
-  logic       settled;
-  logic       rec_free;
+  logic      finish;
+  logic      empty;
+  logic      fit_stop;
+  charge_t   next_charge;
+  logic      drain;
+  logic      drain_quiet;
+  logic      fault;
+  err_code_e fault_code;
+  logic      flush;
+  logic      walk;
+  logic      bulk;
+  logic      settled;
+  logic      rec_free;
 
   // Working values for the packet at the head
-  slot_pos_t  end_slot;
-  slot_pos_t  after_slot;
-  pkt_count_t done_count;
-  logic       more;
-  logic       ends_node;
-  logic       pkt_done;
-  logic       room_for_more;
-  cells_t     rem_cells;
-  logic       last_part;
+  slot_pos_t   end_slot;
+  slot_pos_t   after_slot;
+  pkt_count_t  done_count;
+  logic        more;
+  logic        ends_node;
+  logic        pkt_done;
+  logic        room_for_more;
+  cells_t      rem_cells;
+  logic        last_part;
   slot_count_t part_slots;
-  cells_t     left_cells;
+  cells_t      left_cells;
 
   // Move to the successor node: from the prefetched entry, by waiting for the
   // prefetch, or by a new read; go means the op continues in that node
-  logic       advance;
-  logic       advance_go;
-  slot_pos_t  advance_base;
-  logic       pf_use_fault;
-  logic       arrive_fault;
+  logic      advance;
+  logic      advance_go;
+  slot_pos_t advance_base;
+  logic      pf_use_fault;
+  logic      arrive_fault;
 
   always_comb begin
     state_d       = state_q;
@@ -224,10 +230,10 @@ module ctm_qm_deq_exec
     // A flush consumes every committed packet without reading it and sends a
     // release record for each node it leaves; it completes only when nothing
     // of the queue is left to link, else the op ends and is issued again.
-    flush   = (state_q.ctl == CtlFlush);
-    walk    = (state_q.ctl == CtlWalk);
-    bulk    = flush || walk;
-    settled = (state_q.committed == newest_linked) && !enq_busy;
+    flush        = (state_q.ctl == CtlFlush);
+    walk         = (state_q.ctl == CtlWalk);
+    bulk         = flush || walk;
+    settled      = (state_q.committed == newest_linked) && !enq_busy;
     mark_valid_o = 1'b0;
     mark_node_o  = state_q.node;
 
@@ -303,19 +309,19 @@ module ctm_qm_deq_exec
       drain      = last_part && (done_count == newest_linked) && !enq_busy && !walk;
       rec_free   = !last_part || ((rem_cells == CellsInNode) && more) || drain;
       if (seg_room_i) begin
-        seg_push_o       = !walk && (!flush || rec_free);
-        seg_o.kind       = flush ? SegRelease : SegData;
-        seg_o.node       = state_q.node;
+        seg_push_o = !walk && (!flush || rec_free);
+        seg_o.kind = flush ? SegRelease : SegData;
+        seg_o.node = state_q.node;
         seg_o.first_slot = '0;
-        seg_o.slots      = part_slots;
+        seg_o.slots = part_slots;
         seg_o.last_beats = last_part ?
                            beats_t'(ctx_q.entry.body.last_beats[3'(rem_cells - cells_t'(1))]) + beats_t'(1) :
                            beats_t'(BeatsPerBuffer);
-        seg_o.pkt_last   = last_part && !flush;
-        seg_o.free_node  = rec_free;
-        seg_o.in_port    = state_q.pkt_port;
-        seg_o.cells      = state_q.pkt_cells;
-        seg_o.charge     = state_q.pkt_charge;
+        seg_o.pkt_last = last_part && !flush;
+        seg_o.free_node = rec_free;
+        seg_o.in_port = state_q.pkt_port;
+        seg_o.cells = state_q.pkt_cells;
+        seg_o.charge = state_q.pkt_charge;
         if (!last_part) begin
           state_d.rem_cells = left_cells;
           advance           = 1'b1;
@@ -332,8 +338,8 @@ module ctm_qm_deq_exec
           end else begin
             state_d.slot = SlotEnd;
           end
-          finish      = !more || (!bulk && (state_q.taken == TakenMax));
-          empty       = (done_count == state_q.committed);
+          finish = !more || (!bulk && (state_q.taken == TakenMax));
+          empty = (done_count == state_q.committed);
           next_charge = (more && (rem_cells < CellsInNode) &&
                          layout.start[3'(rem_cells)]) ? ctx_q.charge[3'(rem_cells)] : '0;
         end
@@ -361,7 +367,7 @@ module ctm_qm_deq_exec
         drain = 1'b0;
       end
     end else if (!bulk && (state_q.taken == TakenMax)) begin
-      finish      = 1'b1;
+      finish = 1'b1;
       next_charge = (state_q.ctx_ok && (state_q.slot != SlotEnd) && layout.start[head]) ?
                     head_charge : '0;
     end else if (!state_q.ctx_ok) begin
@@ -372,12 +378,12 @@ module ctm_qm_deq_exec
     end else if (state_q.slot == SlotEnd) begin
       // Parked head: the successor is known now, so the old node is released
       if (seg_room_i) begin
-        seg_push_o       = !walk;
-        seg_o.kind       = SegRelease;
-        seg_o.node       = state_q.node;
-        seg_o.free_node  = 1'b1;
-        advance          = 1'b1;
-        advance_go       = 1'b1;
+        seg_push_o      = !walk;
+        seg_o.kind      = SegRelease;
+        seg_o.node      = state_q.node;
+        seg_o.free_node = 1'b1;
+        advance         = 1'b1;
+        advance_go      = 1'b1;
       end
     end else if (!layout.start[head] || (layout.slots[head] == '0)) begin
       fault      = 1'b1;
@@ -420,13 +426,13 @@ module ctm_qm_deq_exec
       end
 
       if (!pkt_done) begin
-        state_d.mid        = 1'b1;
-        state_d.rem_cells  = layout.cells[head] - cells_t'(layout.slots[head]);
-        state_d.pkt_cells  = layout.cells[head];
+        state_d.mid = 1'b1;
+        state_d.rem_cells = layout.cells[head] - cells_t'(layout.slots[head]);
+        state_d.pkt_cells = layout.cells[head];
         state_d.pkt_charge = head_charge;
-        state_d.pkt_port   = ctx_q.entry.body.in_port[head];
-        advance            = 1'b1;
-        advance_go         = 1'b1;
+        state_d.pkt_port = ctx_q.entry.body.in_port[head];
+        advance = 1'b1;
+        advance_go = 1'b1;
         advance_base       = (state_d.rem_cells >= CellsInNode) ? SlotEnd :
                              slot_pos_t'(state_d.rem_cells);
       end else begin
@@ -439,8 +445,8 @@ module ctm_qm_deq_exec
         end else begin
           state_d.slot = SlotEnd;
         end
-        finish      = !more || !room_for_more;
-        empty       = !more;
+        finish = !more || !room_for_more;
+        empty = !more;
         next_charge = (more && !ends_node && layout.start[after_slot[2:0]]) ?
                       ctx_q.charge[after_slot[2:0]] : '0;
       end
@@ -557,34 +563,34 @@ module ctm_qm_deq_exec
   head_state_t walk_head_q;
 
   always_comb begin
-    load_state           = '0;
-    load_state.valid     = 1'b1;
-    load_state.ctl       = in_op_i.ctl;
-    load_state.quar      = in_op_i.head.quar;
-    load_state.queue     = in_op_i.queue;
-    load_state.tag       = in_op_i.tag;
-    load_state.deficit   = in_op_i.deficit;
-    load_state.rem       = in_op_i.deficit;
+    load_state = '0;
+    load_state.valid = 1'b1;
+    load_state.ctl = in_op_i.ctl;
+    load_state.quar = in_op_i.head.quar;
+    load_state.queue = in_op_i.queue;
+    load_state.tag = in_op_i.tag;
+    load_state.deficit = in_op_i.deficit;
+    load_state.rem = in_op_i.deficit;
     load_state.committed = in_op_i.committed;
-    load_state.consumed  = in_op_i.head.consumed;
-    load_state.linked    = in_linked_i[0] + in_linked_i[1] + in_linked_inc_i +
-                           pkt_count_t'(event_hits(lc_now, in_op_i.queue));
-    load_state.epoch     = in_op_i.head.epoch;
-    load_state.drained   = in_op_i.head.drained;
-    load_state.broken    = in_op_i.head.broken || in_op_i.fault;
+    load_state.consumed = in_op_i.head.consumed;
+    load_state.linked = in_linked_i[0] + in_linked_i[1] + in_linked_inc_i +
+        pkt_count_t'(event_hits(lc_now, in_op_i.queue));
+    load_state.epoch = in_op_i.head.epoch;
+    load_state.drained = in_op_i.head.drained;
+    load_state.broken = in_op_i.head.broken || in_op_i.fault;
     load_state.fresh_seen = in_op_i.head.fresh_seen;
-    load_state.node      = in_op_i.head.node;
-    load_state.slot      = in_op_i.head.slot;
-    load_state.base      = in_op_i.head.base;
-    load_state.ctx_ok    = in_ctx_ok_i;
-    load_state.cov       = in_op_i.need_read ? in_op_i.committed : in_op_i.head.cov;
+    load_state.node = in_op_i.head.node;
+    load_state.slot = in_op_i.head.slot;
+    load_state.base = in_op_i.head.base;
+    load_state.ctx_ok = in_ctx_ok_i;
+    load_state.cov = in_op_i.need_read ? in_op_i.committed : in_op_i.head.cov;
 
     // Head state as an op that takes nothing leaves it, restored after a walk
-    load_head            = in_op_i.head;
-    load_head.broken     = load_state.broken;
-    load_head.cached     = in_ctx_ok_i && !in_op_i.head.drained;
-    load_head.cov        = load_state.cov;
-    load_head.entry      = in_ctx_i.entry;
+    load_head        = in_op_i.head;
+    load_head.broken = load_state.broken;
+    load_head.cached = in_ctx_ok_i && !in_op_i.head.drained;
+    load_head.cov    = load_state.cov;
+    load_head.entry  = in_ctx_i.entry;
   end
 
   always_ff @(posedge clk_i) begin
@@ -625,29 +631,29 @@ module ctm_qm_deq_exec
   end
 
   always_comb begin
-    done_valid_o                 = state_q.valid && finish;
-    done_o.ctl                   = state_q.ctl;
-    done_o.complete              = state_d.complete;
-    done_o.brk                   = state_d.brk;
-    done_o.tag                   = state_q.tag;
-    done_o.rsp.queue             = state_q.queue;
-    done_o.rsp.packets           = state_d.taken;
-    done_o.rsp.charge            = state_d.sum;
-    done_o.rsp.empty             = empty;
-    done_o.rsp.fit_stop          = fit_stop;
-    done_o.rsp.head_charge       = next_charge;
-    done_o.head.quar             = state_d.quar;
-    done_o.head.drained          = state_d.drained;
-    done_o.head.broken           = state_d.broken;
-    done_o.head.fresh_seen       = state_d.fresh_seen;
-    done_o.head.epoch            = state_d.epoch;
-    done_o.head.consumed         = state_d.consumed;
-    done_o.head.node             = state_d.node;
-    done_o.head.slot             = state_d.slot;
-    done_o.head.base             = state_d.base;
-    done_o.head.cached           = state_d.ctx_ok && !state_d.drained;
-    done_o.head.cov              = state_d.cov;
-    done_o.head.entry            = ctx_d.entry;
+    done_valid_o           = state_q.valid && finish;
+    done_o.ctl             = state_q.ctl;
+    done_o.complete        = state_d.complete;
+    done_o.brk             = state_d.brk;
+    done_o.tag             = state_q.tag;
+    done_o.rsp.queue       = state_q.queue;
+    done_o.rsp.packets     = state_d.taken;
+    done_o.rsp.charge      = state_d.sum;
+    done_o.rsp.empty       = empty;
+    done_o.rsp.fit_stop    = fit_stop;
+    done_o.rsp.head_charge = next_charge;
+    done_o.head.quar       = state_d.quar;
+    done_o.head.drained    = state_d.drained;
+    done_o.head.broken     = state_d.broken;
+    done_o.head.fresh_seen = state_d.fresh_seen;
+    done_o.head.epoch      = state_d.epoch;
+    done_o.head.consumed   = state_d.consumed;
+    done_o.head.node       = state_d.node;
+    done_o.head.slot       = state_d.slot;
+    done_o.head.base       = state_d.base;
+    done_o.head.cached     = state_d.ctx_ok && !state_d.drained;
+    done_o.head.cov        = state_d.cov;
+    done_o.head.entry      = ctx_d.entry;
     if (state_q.ctl == CtlWalk) begin
       done_o.head = walk_head_q;
     end
@@ -676,22 +682,23 @@ module ctm_qm_deq_exec
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(exec_rsp_expected, rd_rsp_valid_i |-> rd_wait_o)
   `CTM_ASSERT(exec_one_prefetch, !(pf_q.pending && pf_q.ready))
-  `CTM_ASSERT(exec_prefetch_base, (advance && advance_go && (pf_q.ready || pf_q.pending)) |->
-                                  (pf_q.base == advance_base))
+  `CTM_ASSERT(
+      exec_prefetch_base,
+      (advance && advance_go && (pf_q.ready || pf_q.pending)) |-> (pf_q.base == advance_base))
   `CTM_COVER(exec_prefetch_used, advance && advance_go && pf_q.ready)
-  `CTM_ASSERT(exec_never_past_committed,
-              state_q.valid |-> count_newer(state_q.committed, state_q.consumed))
-  `CTM_ASSERT(exec_linked_sum_is_seq,
-              (state_q.valid && (event_hits(lc_now, state_q.queue) != '0)) |->
-              (state_d.linked == event_seq(lnk_cnt_valid_i, lc_now.queue, lc_seq, state_q.queue)))
-  `CTM_ASSERT(exec_load_linked_is_seq,
-              (in_take_o && (event_hits(lc_now, in_op_i.queue) != '0)) |->
-              (load_state.linked == event_seq(lnk_cnt_valid_i, lc_now.queue, lc_seq,
-                                              in_op_i.queue)))
+  `CTM_ASSERT(exec_never_past_committed, state_q.valid |-> count_newer(state_q.committed,
+                                                                       state_q.consumed))
+  `CTM_ASSERT(exec_linked_sum_is_seq, (state_q.valid && (event_hits(lc_now, state_q.queue
+                                      ) != '0)) |-> (state_d.linked == event_seq(
+                                      lnk_cnt_valid_i, lc_now.queue, lc_seq, state_q.queue)))
+  `CTM_ASSERT(exec_load_linked_is_seq, (in_take_o && (event_hits(lc_now, in_op_i.queue
+                                       ) != '0)) |-> (load_state.linked == event_seq(
+                                       lnk_cnt_valid_i, lc_now.queue, lc_seq, in_op_i.queue)))
   `CTM_ASSERT(exec_taken_bound, state_q.valid |-> (state_q.taken <= TakenMax))
   `CTM_ASSERT(exec_seg_has_room, seg_push_o |-> seg_room_i)
-  `CTM_ASSERT(exec_charge_fits,
-              state_q.valid |-> ((op_charge_t'(state_q.rem) + state_q.sum) == op_charge_t'(state_q.deficit)))
+  `CTM_ASSERT(
+      exec_charge_fits,
+      state_q.valid |-> ((op_charge_t'(state_q.rem) + state_q.sum) == op_charge_t'(state_q.deficit)))
   `CTM_ASSERT(exec_no_drain_with_enqueue, drain_valid_o |-> !enq_busy)
   `CTM_COVER(exec_parked_release, seg_push_o && (seg_o.kind == SegRelease) && !drain)
   `CTM_COVER(exec_drain_release, seg_push_o && (seg_o.kind == SegRelease) && drain)

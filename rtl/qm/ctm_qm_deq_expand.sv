@@ -22,35 +22,40 @@ module ctm_qm_deq_expand
   // ---------------------------------------------------------------------------
   // Stage 1: layout and bytes per cell
   // ---------------------------------------------------------------------------
-  logic [RecipWidth-1:0]              recip;
-  logic [RecipWidth+RatioWidth-1:0]   ratio_product;
-  logic [RatioFrac-1:0]               ratio_unused;
-  ratio_t                             ratio;
-  node_t                              node_q;
-  slot_pos_t                          base_q;
-  head_entry_t                        entry_q;
-  node_layout_t                       layout_q;
-  ratio_t                             ratio_q;
+  logic         [           RecipWidth-1:0] recip;
+  logic         [RecipWidth+RatioWidth-1:0] ratio_product;
+  logic         [            RatioFrac-1:0] ratio_unused;
+  ratio_t                                   ratio;
+  node_t                                    node_q;
+  slot_pos_t                                base_q;
+  head_entry_t                              entry_q;
+  node_layout_t                             layout_q;
+  ratio_t                                   ratio_q;
 
   ctm_qm_charge_table u_table (
-    .cells_i (entry_i.body.cum_cells[5:0]),
-    .recip_o (recip)
+    .cells_i(entry_i.body.cum_cells[5:0]),
+    .recip_o(recip)
   );
 
   // Bytes per cell in 8.8 fixed point; fewer than 256 bytes per cell always
   assign ratio_product = RatioWidth'(entry_i.body.cum_bytes) * recip;
-  assign ratio_unused  = ratio_product[RatioFrac-1:0];
+  assign ratio_unused = ratio_product[RatioFrac-1:0];
   assign ratio = (ratio_product[RecipWidth+RatioWidth-1 -: RecipWidth - RatioFrac] != '0) ?
                  '1 : ratio_product[RecipWidth-RatioFrac +: RatioWidth];
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      node_q   <= node_i;
-      base_q   <= base_i;
-      entry_q  <= entry_i;
-      layout_q <= node_layout(entry_i.body.ami, entry_i.body.fill, entry_i.body.cum_cells,
-                             entry_i.body.last_beats, base_i);
-      ratio_q  <= ratio;
+      node_q <= node_i;
+      base_q <= base_i;
+      entry_q <= entry_i;
+      layout_q <= node_layout(
+          entry_i.body.ami,
+          entry_i.body.fill,
+          entry_i.body.cum_cells,
+          entry_i.body.last_beats,
+          base_i
+      );
+      ratio_q <= ratio;
     end
   end
 

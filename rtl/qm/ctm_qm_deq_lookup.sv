@@ -9,56 +9,57 @@ module ctm_qm_deq_lookup
   import ctm_qm_pkg::*;
   import ctm_qm_deq_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Count writes of this pipe
-  input  logic [NumPipes-1:0]          cm_valid_i,
-  input  commit_t [NumPipes-1:0]       commit_i,
-  input  logic [NumPipes-1:0]          lc_valid_i,
-  input  logic [NumPipes-1:0]          fr_valid_i,
-  input  qm_lnk_cnt_t [NumPipes-1:0]   lnk_cnt_i,
+  input logic        [NumPipes-1:0] cm_valid_i,
+  input commit_t     [NumPipes-1:0] commit_i,
+  input logic        [NumPipes-1:0] lc_valid_i,
+  input logic        [NumPipes-1:0] fr_valid_i,
+  input qm_lnk_cnt_t [NumPipes-1:0] lnk_cnt_i,
 
   // Ops from the scheduler
-  input  logic                         op_valid_i,
-  input  deq_in_op_t                   op_i,
-  output logic                         op_ready_o,
-  input  logic [$clog2(XqDepth+1)-1:0] xq_count_i,
+  input  logic                               op_valid_i,
+  input  deq_in_op_t                         op_i,
+  output logic                               op_ready_o,
+  input  logic       [$clog2(XqDepth+1)-1:0] xq_count_i,
 
   // Head state write-back
-  input  logic                         wb_valid_i,
-  input  queue_t                       wb_queue_i,
-  input  head_state_t                  wb_head_i,
+  input logic        wb_valid_i,
+  input queue_t      wb_queue_i,
+  input head_state_t wb_head_i,
 
   // Scrub of the head state
-  input  logic                         scrub_valid_i,
-  input  pipe_queue_t                  scrub_index_i,
-  output logic                         scrub_ready_o,
-  output logic                         scrub_single_o,
-  output logic                         scrub_double_o,
-  output pipe_queue_t                  scrub_err_index_o,
+  input  logic        scrub_valid_i,
+  input  pipe_queue_t scrub_index_i,
+  output logic        scrub_ready_o,
+  output logic        scrub_single_o,
+  output logic        scrub_double_o,
+  output pipe_queue_t scrub_err_index_o,
 
   // Linked count copies for the prepare stage
-  input  logic                         linked_rd_en_i,
-  input  pipe_queue_t                  linked_rd_index_i,
-  output pkt_count_t [NumPipes-1:0]    linked_rd_o,
+  input  logic                       linked_rd_en_i,
+  input  pipe_queue_t                linked_rd_index_i,
+  output pkt_count_t  [NumPipes-1:0] linked_rd_o,
 
   // Looked-up op, its tag and its error event
-  output logic                         out_valid_o,
-  output deq_xop_t                     out_xop_o,
-  output logic                         track_valid_o,
-  output deq_tag_t                     track_tag_o,
-  output queue_t                       track_queue_o,
-  output logic                         early_busy_o,
-  output logic                         err_valid_o,
-  output err_evt_t                     err_o,
-  output logic                         init_done_o
+  output logic     out_valid_o,
+  output deq_xop_t out_xop_o,
+  output logic     track_valid_o,
+  output deq_tag_t track_tag_o,
+  output queue_t   track_queue_o,
+  output logic     early_busy_o,
+  output logic     err_valid_o,
+  output err_evt_t err_o,
+  output logic     init_done_o
 );
 
-  localparam int unsigned HeadCodeWidth = HeadStateWidth + 1 +
-                                          ctm_secded_pkg::parity_width(HeadStateWidth);
-  localparam int unsigned FreshWidth    = 1 + NodeWidth;
-  localparam int unsigned XqCountWidth  = $clog2(XqDepth + 1);
+  localparam int unsigned HeadCodeWidth = HeadStateWidth + 1 + ctm_secded_pkg::parity_width(
+      HeadStateWidth
+  );
+  localparam int unsigned FreshWidth = 1 + NodeWidth;
+  localparam int unsigned XqCountWidth = $clog2(XqDepth + 1);
 
   typedef logic [HeadCodeWidth-1:0] head_code_t;
 
@@ -70,25 +71,25 @@ module ctm_qm_deq_lookup
   // ---------------------------------------------------------------------------
   // Per-queue RAMs
   // ---------------------------------------------------------------------------
-  logic [6:0]   ram_init_done;
-  head_state_t  head_init;
-  head_code_t   head_init_code;
+  logic        [6:0] ram_init_done;
+  head_state_t       head_init;
+  head_code_t        head_init_code;
 
-  logic         f0_fire;
-  pipe_queue_t  f0_index;
-  head_code_t   w_code;
-  head_code_t   head_rd_code;
-  logic         sc_fire;
-  logic         sc_wr;
-  pipe_queue_t  sc_wr_index;
-  head_code_t   sc_wr_code;
-  logic         ram_wr_en;
-  pipe_queue_t  ram_wr_index;
-  head_code_t   ram_wr_code;
+  logic        f0_fire;
+  pipe_queue_t f0_index;
+  head_code_t  w_code;
+  head_code_t  head_rd_code;
+  logic        sc_fire;
+  logic        sc_wr;
+  pipe_queue_t sc_wr_index;
+  head_code_t  sc_wr_code;
+  logic        ram_wr_en;
+  pipe_queue_t ram_wr_index;
+  head_code_t  ram_wr_code;
 
-  pkt_count_t [NumPipes-1:0]  commit_rd;
+  pkt_count_t  [NumPipes-1:0] commit_rd;
   fresh_copy_t [NumPipes-1:0] fresh_rd;
-  logic [NumPipes-1:0]        fw_valid;
+  logic        [NumPipes-1:0] fw_valid;
   pipe_queue_t [NumPipes-1:0] fw_index;
   fresh_copy_t [NumPipes-1:0] fw_data;
 
@@ -98,33 +99,33 @@ module ctm_qm_deq_lookup
   end
 
   ctm_secded_enc #(
-    .DataWidth (HeadStateWidth)
+    .DataWidth(HeadStateWidth)
   ) u_head_init_enc (
-    .data_i (head_init),
-    .code_o (head_init_code)
+    .data_i(head_init),
+    .code_o(head_init_code)
   );
 
   ctm_secded_enc #(
-    .DataWidth (HeadStateWidth)
+    .DataWidth(HeadStateWidth)
   ) u_head_enc (
-    .data_i (wb_head_i),
-    .code_o (w_code)
+    .data_i(wb_head_i),
+    .code_o(w_code)
   );
 
   ctm_qm_deq_ram #(
-    .Depth (PipeQueues),
-    .Width (HeadCodeWidth)
+    .Depth(PipeQueues),
+    .Width(HeadCodeWidth)
   ) u_head_ram (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .init_data_i (head_init_code),
-    .init_done_o (ram_init_done[0]),
-    .wr_en_i     (ram_wr_en),
-    .wr_addr_i   (ram_wr_index),
-    .wr_data_i   (ram_wr_code),
-    .rd_en_i     (f0_fire || sc_fire),
-    .rd_addr_i   (sc_fire ? scrub_index_i : f0_index),
-    .rd_data_o   (head_rd_code)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .init_data_i(head_init_code),
+    .init_done_o(ram_init_done[0]),
+    .wr_en_i    (ram_wr_en),
+    .wr_addr_i  (ram_wr_index),
+    .wr_data_i  (ram_wr_code),
+    .rd_en_i    (f0_fire || sc_fire),
+    .rd_addr_i  (sc_fire ? scrub_index_i : f0_index),
+    .rd_data_o  (head_rd_code)
   );
 
   // The scrub write-back takes the port only when the executor does not
@@ -143,67 +144,67 @@ module ctm_qm_deq_lookup
     // verilator lint_on UNUSEDSIGNAL
 
     ctm_qm_deq_count #(
-      .Toggle (1'b0)
+      .Toggle(1'b0)
     ) u_commit_count (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ev_valid_i  (cm_valid_i[lane]),
-      .ev_index_i  (pipe_queue(commit_i[lane].queue)),
-      .ev_flip_i   (1'b0),
-      .wr_valid_o  (cm_wr_valid),
-      .wr_index_o  (cm_wr_index),
-      .wr_count_o  (cm_wr_count),
-      .wr_toggle_o (cm_wr_toggle),
-      .wr_flip_o   (cm_wr_flip),
-      .rd_en_i     (f0_fire),
-      .rd_index_i  (f0_index),
-      .rd_count_o  (commit_rd[lane]),
-      .init_done_o (ram_init_done[1 + lane])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ev_valid_i (cm_valid_i[lane]),
+      .ev_index_i (pipe_queue(commit_i[lane].queue)),
+      .ev_flip_i  (1'b0),
+      .wr_valid_o (cm_wr_valid),
+      .wr_index_o (cm_wr_index),
+      .wr_count_o (cm_wr_count),
+      .wr_toggle_o(cm_wr_toggle),
+      .wr_flip_o  (cm_wr_flip),
+      .rd_en_i    (f0_fire),
+      .rd_index_i (f0_index),
+      .rd_count_o (commit_rd[lane]),
+      .init_done_o(ram_init_done[1+lane])
     );
 
     ctm_qm_deq_ram #(
-      .Depth (PipeQueues),
-      .Width (FreshWidth)
+      .Depth(PipeQueues),
+      .Width(FreshWidth)
     ) u_fresh_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .init_data_i ('0),
-      .init_done_o (ram_init_done[3 + lane]),
-      .wr_en_i     (fw_valid[lane]),
-      .wr_addr_i   (fw_index[lane]),
-      .wr_data_i   (fw_data[lane]),
-      .rd_en_i     (f0_fire),
-      .rd_addr_i   (f0_index),
-      .rd_data_o   (fresh_rd[lane])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_data_i('0),
+      .init_done_o(ram_init_done[3+lane]),
+      .wr_en_i    (fw_valid[lane]),
+      .wr_addr_i  (fw_index[lane]),
+      .wr_data_i  (fw_data[lane]),
+      .rd_en_i    (f0_fire),
+      .rd_addr_i  (f0_index),
+      .rd_data_o  (fresh_rd[lane])
     );
 
     // verilator lint_off UNUSEDSIGNAL
-    pkt_count_t  lc_wr_count;
+    pkt_count_t lc_wr_count;
     // verilator lint_on UNUSEDSIGNAL
-    logic        lc_wr_valid;
-    logic        lc_wr_flip;
-    logic        lc_wr_toggle;
-    node_t       fr_node1_q, fr_node2_q;
+    logic       lc_wr_valid;
+    logic       lc_wr_flip;
+    logic       lc_wr_toggle;
+    node_t fr_node1_q, fr_node2_q;
 
     // A fresh broadcast flips its lane's toggle; the fresh table takes the
     // node with the new toggle when the count is written
     ctm_qm_deq_count #(
-      .Toggle (1'b1)
+      .Toggle(1'b1)
     ) u_linked_count (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ev_valid_i  (lc_valid_i[lane]),
-      .ev_index_i  (pipe_queue(lnk_cnt_i[lane].queue)),
-      .ev_flip_i   (fr_valid_i[lane]),
-      .wr_valid_o  (lc_wr_valid),
-      .wr_index_o  (fw_index[lane]),
-      .wr_count_o  (lc_wr_count),
-      .wr_toggle_o (lc_wr_toggle),
-      .wr_flip_o   (lc_wr_flip),
-      .rd_en_i     (linked_rd_en_i),
-      .rd_index_i  (linked_rd_index_i),
-      .rd_count_o  (linked_rd_o[lane]),
-      .init_done_o (ram_init_done[5 + lane])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ev_valid_i (lc_valid_i[lane]),
+      .ev_index_i (pipe_queue(lnk_cnt_i[lane].queue)),
+      .ev_flip_i  (fr_valid_i[lane]),
+      .wr_valid_o (lc_wr_valid),
+      .wr_index_o (fw_index[lane]),
+      .wr_count_o (lc_wr_count),
+      .wr_toggle_o(lc_wr_toggle),
+      .wr_flip_o  (lc_wr_flip),
+      .rd_en_i    (linked_rd_en_i),
+      .rd_index_i (linked_rd_index_i),
+      .rd_count_o (linked_rd_o[lane]),
+      .init_done_o(ram_init_done[5+lane])
     );
 
     always_ff @(posedge clk_i) begin
@@ -221,25 +222,25 @@ module ctm_qm_deq_lookup
   // ---------------------------------------------------------------------------
   // Lookup stage 0: accept, read head state and counts
   // ---------------------------------------------------------------------------
-  logic                  f1_valid_q, f2_valid_q, f3_valid_q;
-  deq_in_op_t            f1_op_q, f2_op_q, f3_op_q;
-  logic                  f1_bypass_q, f2_bypass_q;
-  head_state_t           f1_bypass_head_q, f2_bypass_head_q;
-  lane_events_t          cm_now;
-  lane_events_t          cm_prev1_q, cm_prev2_q;
-  event_hits_t           f1_commit_inc_q, f2_commit_inc_q;
-  logic [NumPipes-1:0]   f1_fresh_ov_q;
-  fresh_copy_t [NumPipes-1:0] f1_fresh_val_q;
-  head_code_t            f2_code_q;
-  pkt_count_t [NumPipes-1:0] f2_commit_q;
-  fresh_copy_t [NumPipes-1:0] f2_fresh_q;
-  logic [XqCountWidth+1:0] xq_claim;
+  logic f1_valid_q, f2_valid_q, f3_valid_q;
+  deq_in_op_t f1_op_q, f2_op_q, f3_op_q;
+  logic f1_bypass_q, f2_bypass_q;
+  head_state_t f1_bypass_head_q, f2_bypass_head_q;
+  lane_events_t cm_now;
+  lane_events_t cm_prev1_q, cm_prev2_q;
+  event_hits_t f1_commit_inc_q, f2_commit_inc_q;
+  logic        [    NumPipes-1:0] f1_fresh_ov_q;
+  fresh_copy_t [    NumPipes-1:0] f1_fresh_val_q;
+  head_code_t                     f2_code_q;
+  pkt_count_t  [    NumPipes-1:0] f2_commit_q;
+  fresh_copy_t [    NumPipes-1:0] f2_fresh_q;
+  logic        [XqCountWidth+1:0] xq_claim;
 
   assign xq_claim   = (XqCountWidth + 2)'(xq_count_i) + (XqCountWidth + 2)'(f1_valid_q) +
                       (XqCountWidth + 2)'(f2_valid_q) + (XqCountWidth + 2)'(f3_valid_q);
   assign op_ready_o = init_done_o && (xq_claim < (XqCountWidth + 2)'(XqDepth));
-  assign f0_fire    = op_valid_i && op_ready_o;
-  assign f0_index   = pipe_queue(op_i.queue);
+  assign f0_fire = op_valid_i && op_ready_o;
+  assign f0_index = pipe_queue(op_i.queue);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,14 +275,19 @@ module ctm_qm_deq_lookup
   // Writes in the read clock miss the RAM data, so they are caught here.
   // Commits from two clocks before the read on are added to the copies.
   always_ff @(posedge clk_i) begin
-    f1_op_q          <= op_i;
-    f1_bypass_q      <= wb_valid_i && (wb_queue_i == op_i.queue);
+    f1_op_q <= op_i;
+    f1_bypass_q <= wb_valid_i && (wb_queue_i == op_i.queue);
     f1_bypass_head_q <= wb_head_i;
-    f1_commit_inc_q  <= event_hits(cm_prev2_q, op_i.queue) + event_hits(cm_prev1_q, op_i.queue) +
-                        event_hits(cm_now, op_i.queue);
+    f1_commit_inc_q <= event_hits(
+        cm_prev2_q, op_i.queue
+    ) + event_hits(
+        cm_prev1_q, op_i.queue
+    ) + event_hits(
+        cm_now, op_i.queue
+    );
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      f1_fresh_ov_q[lane]   <= fw_valid[lane] && (fw_index[lane] == f0_index);
-      f1_fresh_val_q[lane]  <= fw_data[lane];
+      f1_fresh_ov_q[lane]  <= fw_valid[lane] && (fw_index[lane] == f0_index);
+      f1_fresh_val_q[lane] <= fw_data[lane];
     end
   end
 
@@ -314,7 +320,7 @@ module ctm_qm_deq_lookup
   logic                       f2_double;
   event_hits_t                f2_commit_inc;
   pkt_count_t                 f2_committed;
-  pkt_count_t [NumPipes-1:0]  cm_seq;
+  pkt_count_t  [NumPipes-1:0] cm_seq;
   fresh_copy_t [NumPipes-1:0] f2_fresh;
   deq_tag_t                   tag_q;
   head_state_t                f3_head_q;
@@ -325,12 +331,12 @@ module ctm_qm_deq_lookup
   deq_tag_t                   f3_tag_q;
 
   ctm_secded_dec #(
-    .DataWidth (HeadStateWidth)
+    .DataWidth(HeadStateWidth)
   ) u_head_dec (
-    .code_i       (f2_code_q),
-    .data_o       (f2_head_raw),
-    .err_single_o (f2_single),
-    .err_double_o (f2_double)
+    .code_i      (f2_code_q),
+    .data_o      (f2_head_raw),
+    .err_single_o(f2_single),
+    .err_double_o(f2_double)
   );
 
   always_comb begin
@@ -358,25 +364,25 @@ module ctm_qm_deq_lookup
   // corrected word back unless the executor wrote that queue in or after the
   // clock of the read. Reads follow each other in consecutive clocks.
   // ---------------------------------------------------------------------------
-  localparam int unsigned ScrubSlots      = 4;
+  localparam int unsigned ScrubSlots = 4;
   localparam int unsigned ScrubCountWidth = $clog2(ScrubSlots + 1);
 
-  logic                                     sc1_q;
-  logic                                     sc2_q;
-  pipe_queue_t                              sc1_index_q;
-  pipe_queue_t                              sc2_index_q;
-  logic                                     sc1_dirty_q;
-  logic                                     sc2_dirty_q;
-  head_code_t                               sc_fixed_code;
-  pipe_queue_t [ScrubSlots-1:0]             fix_index_q;
-  head_code_t  [ScrubSlots-1:0]             fix_code_q;
-  logic        [ScrubSlots-1:0]             fix_live_q;
-  logic        [ScrubSlots-1:0]             fix_live;
-  logic        [ScrubCountWidth-1:0]        fix_count_q;
-  logic        [ScrubCountWidth-1:0]        sc_used;
-  logic        [$clog2(ScrubSlots)-1:0]     fix_slot;
-  logic                                     fix_push;
-  logic                                     fix_pop;
+  logic                                 sc1_q;
+  logic                                 sc2_q;
+  pipe_queue_t                          sc1_index_q;
+  pipe_queue_t                          sc2_index_q;
+  logic                                 sc1_dirty_q;
+  logic                                 sc2_dirty_q;
+  head_code_t                           sc_fixed_code;
+  pipe_queue_t [        ScrubSlots-1:0] fix_index_q;
+  head_code_t  [        ScrubSlots-1:0] fix_code_q;
+  logic        [        ScrubSlots-1:0] fix_live_q;
+  logic        [        ScrubSlots-1:0] fix_live;
+  logic        [   ScrubCountWidth-1:0] fix_count_q;
+  logic        [   ScrubCountWidth-1:0] sc_used;
+  logic        [$clog2(ScrubSlots)-1:0] fix_slot;
+  logic                                 fix_push;
+  logic                                 fix_pop;
 
   function automatic logic head_written(pipe_queue_t index, logic valid, queue_t queue);
     return valid && (pipe_queue(queue) == index);
@@ -387,10 +393,10 @@ module ctm_qm_deq_lookup
   assign sc_fire       = scrub_valid_i && scrub_ready_o;
 
   ctm_secded_enc #(
-    .DataWidth (HeadStateWidth)
+    .DataWidth(HeadStateWidth)
   ) u_scrub_enc (
-    .data_i (f2_head_raw),
-    .code_o (sc_fixed_code)
+    .data_i(f2_head_raw),
+    .code_o(sc_fixed_code)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -411,8 +417,9 @@ module ctm_qm_deq_lookup
   end
 
   // Waiting write-backs drop out once the executor writes their queue
-  assign fix_push = sc2_q && f2_single && !sc2_dirty_q &&
-                    !head_written(sc2_index_q, wb_valid_i, wb_queue_i);
+  assign fix_push = sc2_q && f2_single && !sc2_dirty_q && !head_written(
+      sc2_index_q, wb_valid_i, wb_queue_i
+  );
 
   always_comb begin
     for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
@@ -421,8 +428,8 @@ module ctm_qm_deq_lookup
   end
 
   assign sc_wr       = (fix_count_q != '0) && fix_live[0] && !wb_valid_i;
-  assign sc_wr_index  = fix_index_q[0];
-  assign sc_wr_code   = fix_code_q[0];
+  assign sc_wr_index = fix_index_q[0];
+  assign sc_wr_code  = fix_code_q[0];
   assign fix_pop     = (fix_count_q != '0) && (sc_wr || !fix_live[0]);
   assign fix_slot    = $bits(fix_slot)'(fix_count_q - ScrubCountWidth'(fix_pop));
 
@@ -434,7 +441,7 @@ module ctm_qm_deq_lookup
       fix_count_q <= fix_count_q + ScrubCountWidth'(fix_push) - ScrubCountWidth'(fix_pop);
       for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
         if (fix_pop) begin
-          fix_live_q[slot] <= (slot + 1 < ScrubSlots) ? fix_live[slot + 1] : 1'b0;
+          fix_live_q[slot] <= (slot + 1 < ScrubSlots) ? fix_live[slot+1] : 1'b0;
         end else begin
           fix_live_q[slot] <= fix_live[slot];
         end
@@ -448,8 +455,8 @@ module ctm_qm_deq_lookup
   always_ff @(posedge clk_i) begin
     if (fix_pop) begin
       for (int unsigned slot = 0; slot + 1 < ScrubSlots; slot++) begin
-        fix_index_q[slot] <= fix_index_q[slot + 1];
-        fix_code_q[slot]  <= fix_code_q[slot + 1];
+        fix_index_q[slot] <= fix_index_q[slot+1];
+        fix_code_q[slot]  <= fix_code_q[slot+1];
       end
     end
     if (fix_push) begin
@@ -475,14 +482,14 @@ module ctm_qm_deq_lookup
   // ---------------------------------------------------------------------------
   // Lookup stage 3: head decision and read of the head entry
   // ---------------------------------------------------------------------------
-  deq_xop_t            f3_xop;
-  logic                f3_fresh_found;
-  node_t               f3_fresh_node;
-  logic [NumPipes-1:0] f3_toggles;
-  logic [NumPipes-1:0] f3_pending;
-  logic                f3_avail;
-  logic                f3_err_valid;
-  err_evt_t            f3_err;
+  deq_xop_t                f3_xop;
+  logic                    f3_fresh_found;
+  node_t                   f3_fresh_node;
+  logic     [NumPipes-1:0] f3_toggles;
+  logic     [NumPipes-1:0] f3_pending;
+  logic                    f3_avail;
+  logic                    f3_err_valid;
+  err_evt_t                f3_err;
 
   always_comb begin
     // At most one fresh chain is pending, on the lane whose toggle moved
@@ -545,30 +552,32 @@ module ctm_qm_deq_lookup
     end
   end
 
-  assign out_valid_o   = f3_valid_q;
-  assign out_xop_o     = f3_xop;
+  assign out_valid_o = f3_valid_q;
+  assign out_xop_o = f3_xop;
   assign track_valid_o = f2_valid_q;
-  assign track_tag_o   = tag_q;
+  assign track_tag_o = tag_q;
   assign track_queue_o = f2_op_q.queue;
   assign early_busy_o  = (f1_valid_q && (f1_op_q.queue == op_i.queue)) ||
                          (f2_valid_q && (f2_op_q.queue == op_i.queue));
-  assign err_valid_o   = f3_valid_q && f3_err_valid;
-  assign err_o         = f3_err;
+  assign err_valid_o = f3_valid_q && f3_err_valid;
+  assign err_o = f3_err;
 
   `CTM_ASSERT_KNOWN(lookup_out_valid_known, out_valid_o)
   `CTM_ASSERT(lookup_scrub_apart, !(sc_fire && f0_fire))
-  `CTM_ASSERT(lookup_scrub_slot, (sc1_q || sc2_q) |-> !(f1_valid_q && sc1_q) && !(f2_valid_q && sc2_q))
+  `CTM_ASSERT(lookup_scrub_slot,
+              (sc1_q || sc2_q) |-> !(f1_valid_q && sc1_q) && !(f2_valid_q && sc2_q))
   `CTM_COVER(lookup_scrub_fix, sc_wr)
   `CTM_COVER(lookup_scrub_overtaken, (fix_count_q != '0) && !fix_live[0])
-  `CTM_ASSERT(lookup_scrub_room, fix_push |-> (fix_count_q < ScrubCountWidth'(ScrubSlots)) || fix_pop)
-  `CTM_ASSERT(lookup_commit_sum_is_seq, (f2_valid_q && (event_hits(cm_now, f2_op_q.queue) != '0)) |->
-                                        (f2_committed == event_seq(cm_valid_i, cm_now.queue, cm_seq,
-                                                                   f2_op_q.queue)))
+  `CTM_ASSERT(lookup_scrub_room,
+              fix_push |-> (fix_count_q < ScrubCountWidth'(ScrubSlots)) || fix_pop)
+  `CTM_ASSERT(lookup_commit_sum_is_seq, (f2_valid_q && (event_hits(cm_now, f2_op_q.queue
+                                        ) != '0)) |-> (f2_committed == event_seq(
+                                        cm_valid_i, cm_now.queue, cm_seq, f2_op_q.queue)))
   `CTM_COVER(lookup_head_bypass, f1_valid_q && f1_bypass_q)
   `CTM_COVER(lookup_head_reread, f3_valid_q && f3_xop.need_read && !f3_head_q.drained)
   `CTM_ASSERT(lookup_one_fresh_chain, f3_valid_q |-> $onehot0(f3_pending))
-  `CTM_ASSERT(lookup_fresh_after_drain, (f3_valid_q && !f3_double_q && !f3_head_q.drained) |->
-                                        (f3_pending == '0))
+  `CTM_ASSERT(lookup_fresh_after_drain,
+              (f3_valid_q && !f3_double_q && !f3_head_q.drained) |-> (f3_pending == '0))
   `CTM_COVER(lookup_fresh_lane1, f3_valid_q && f3_head_q.drained && f3_pending[1])
   `CTM_COVER(lookup_fresh_head, f3_valid_q && f3_head_q.drained && f3_xop.need_read)
 

@@ -10,30 +10,30 @@ package ctm_qm_deq_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned PipeQueues   = NumQueues / NumPipes;
-  localparam int unsigned DeqTags      = 32;
-  localparam int unsigned DeqTagWidth  = 5;
-  localparam int unsigned XqDepth      = 16;
-  localparam int unsigned LinkTags     = XqDepth + 4;
-  localparam int unsigned SegDepth     = 8;
-  localparam int unsigned CommitDelay  = 2;
-  localparam int unsigned BlReserve    = 2 * (CommitDelay + 2);
-  localparam int unsigned BlDepth      = DeqTags + BlReserve;
-  localparam int unsigned RecipWidth   = 16;
-  localparam int unsigned RatioWidth   = 16;
-  localparam int unsigned RatioFrac    = 8;
-  localparam int unsigned TableCells   = 64;
+  localparam int unsigned PipeQueues = NumQueues / NumPipes;
+  localparam int unsigned DeqTags = 32;
+  localparam int unsigned DeqTagWidth = 5;
+  localparam int unsigned XqDepth = 16;
+  localparam int unsigned LinkTags = XqDepth + 4;
+  localparam int unsigned SegDepth = 8;
+  localparam int unsigned CommitDelay = 2;
+  localparam int unsigned BlReserve = 2 * (CommitDelay + 2);
+  localparam int unsigned BlDepth = DeqTags + BlReserve;
+  localparam int unsigned RecipWidth = 16;
+  localparam int unsigned RatioWidth = 16;
+  localparam int unsigned RatioFrac = 8;
+  localparam int unsigned TableCells = 64;
   localparam int unsigned SlotPosWidth = 4;
-  localparam int unsigned ErrSources   = 5;
-  localparam int unsigned ReadIdWidth  = 3;
-  localparam int unsigned HitWidth     = 4;
+  localparam int unsigned ErrSources = 5;
+  localparam int unsigned ReadIdWidth = 3;
+  localparam int unsigned HitWidth = 4;
 
   typedef logic [PipeQueueWidth-1:0] pipe_queue_t;
-  typedef logic [DeqTagWidth-1:0]    deq_tag_t;
-  typedef logic [SlotPosWidth-1:0]   slot_pos_t;
-  typedef logic [RatioWidth-1:0]     ratio_t;
-  typedef logic [ReadIdWidth-1:0]    read_id_t;
-  typedef logic [HitWidth-1:0]       event_hits_t;
+  typedef logic [DeqTagWidth-1:0] deq_tag_t;
+  typedef logic [SlotPosWidth-1:0] slot_pos_t;
+  typedef logic [RatioWidth-1:0] ratio_t;
+  typedef logic [ReadIdWidth-1:0] read_id_t;
+  typedef logic [HitWidth-1:0] event_hits_t;
 
   // Commits or linked count broadcasts of one clock, by lane
   typedef struct packed {
@@ -77,18 +77,18 @@ package ctm_qm_deq_pkg;
   // Node layout and context
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [SlotsPerNode-1:0]       start;
-    logic [SlotsPerNode-1:0]       cont;
+    logic [SlotsPerNode-1:0]        start;
+    logic [SlotsPerNode-1:0]        cont;
     slot_count_t [SlotsPerNode-1:0] slots;
-    cells_t [SlotsPerNode-1:0]     cells;
-    beats_t [SlotsPerNode-1:0]     beats;
+    cells_t [SlotsPerNode-1:0]      cells;
+    beats_t [SlotsPerNode-1:0]      beats;
   } node_layout_t;
 
   typedef struct packed {
-    node_t                     node;
-    slot_pos_t                 base;
-    head_entry_t               entry;
-    node_layout_t              layout;
+    node_t                      node;
+    slot_pos_t                  base;
+    head_entry_t                entry;
+    node_layout_t               layout;
     charge_t [SlotsPerNode-1:0] charge;
   } node_ctx_t;
 
@@ -104,23 +104,23 @@ package ctm_qm_deq_pkg;
 
   typedef struct packed {
     qm_ctl_kind_e ctl;
-    queue_t      queue;
-    deq_tag_t    tag;
-    deficit_t    deficit;
-    pkt_count_t  committed;
-    head_state_t head;
-    logic        need_read;
-    logic        fault;
+    queue_t       queue;
+    deq_tag_t     tag;
+    deficit_t     deficit;
+    pkt_count_t   committed;
+    head_state_t  head;
+    logic         need_read;
+    logic         fault;
   } deq_xop_t;
 
   // Executor result: response, new head state and tag
   typedef struct packed {
     qm_ctl_kind_e ctl;
-    logic        complete;
-    logic        brk;
-    deq_tag_t    tag;
-    deq_rsp_t    rsp;
-    head_state_t head;
+    logic         complete;
+    logic         brk;
+    deq_tag_t     tag;
+    deq_rsp_t     rsp;
+    head_state_t  head;
   } deq_done_t;
 
   // Link read bookkeeping, in request order: exec marks a successor read,
@@ -201,10 +201,10 @@ package ctm_qm_deq_pkg;
   endfunction
 
   function automatic head_entry_t entry_from_link(link_entry_t entry);
-    head_entry_t            head;
-    logic [QueueWidth:0]    owner_unused;
-    owner_unused    = {entry.owner_valid, entry.owner};
-    head.next       = entry.next;
+    head_entry_t                head;
+    logic        [QueueWidth:0] owner_unused;
+    owner_unused         = {entry.owner_valid, entry.owner};
+    head.next            = entry.next;
     head.body.ami        = entry.ami;
     head.body.fill       = entry.fill;
     head.body.cum_bytes  = entry.cum_bytes;
@@ -216,16 +216,15 @@ package ctm_qm_deq_pkg;
 
   // Packets starting in a node: boundaries from the AMI mask, the cell count
   // of the last one from the cumulative count, so it may run into the next node.
-  function automatic node_layout_t node_layout(logic [SlotsPerNode-1:0] ami, slot_count_t fill,
-                                               logic [CumCellsWidth-1:0] cum_cells,
-                                               logic [SlotsPerNode-1:0][2:0] last_beats,
-                                               slot_pos_t base);
-    node_layout_t layout;
-    logic [SlotsPerNode-1:0] start;
-    slot_pos_t               next_start;
-    logic [CumCellsWidth:0]  last_cells;
-    logic [2:0]              end_slot;
-    slot_pos_t               span;
+  function automatic node_layout_t node_layout(
+      logic [SlotsPerNode-1:0] ami, slot_count_t fill, logic [CumCellsWidth-1:0] cum_cells,
+      logic [SlotsPerNode-1:0][2:0] last_beats, slot_pos_t base);
+    node_layout_t                    layout;
+    logic         [SlotsPerNode-1:0] start;
+    slot_pos_t                       next_start;
+    logic         [ CumCellsWidth:0] last_cells;
+    logic         [             2:0] end_slot;
+    slot_pos_t                       span;
 
     for (int unsigned slot = 0; slot < SlotsPerNode; slot++) begin
       start[slot] = (slot_pos_t'(slot) >= base) && (slot_pos_t'(slot) < slot_pos_t'(fill)) &&
@@ -233,7 +232,7 @@ package ctm_qm_deq_pkg;
                      ((slot > 0) && (ami[slot] != ami[(slot + 7) % 8])));
     end
 
-    layout = '0;
+    layout       = '0;
     layout.start = start;
     for (int unsigned slot = 0; slot < SlotsPerNode; slot++) begin
       next_start = slot_pos_t'(SlotsPerNode);
@@ -243,7 +242,7 @@ package ctm_qm_deq_pkg;
         end
       end
       last_cells = {1'b0, cum_cells} - (CumCellsWidth + 1)'(slot_pos_t'(slot) - base);
-      span = next_start - slot_pos_t'(slot);
+      span       = next_start - slot_pos_t'(slot);
       if (next_start != slot_pos_t'(SlotsPerNode)) begin
         layout.slots[slot] = slot_count_t'(span);
         layout.cells[slot] = cells_t'(span);
@@ -257,7 +256,7 @@ package ctm_qm_deq_pkg;
         layout.cells[slot] = cells_t'(last_cells);
         layout.cont[slot]  = 1'b0;
       end
-      end_slot = 3'(slot_pos_t'(slot) + slot_pos_t'(layout.slots[slot]) - slot_pos_t'(1));
+      end_slot           = 3'(slot_pos_t'(slot) + slot_pos_t'(layout.slots[slot]) - slot_pos_t'(1));
       layout.beats[slot] = beats_t'(last_beats[end_slot]) + beats_t'(1);
     end
     return layout;
@@ -265,17 +264,16 @@ package ctm_qm_deq_pkg;
 
   // The successor is linked once a committed packet lies beyond the packets
   // that end in this node; the entry was read with every committed packet in it.
-  function automatic successor_t successor(logic [SlotsPerNode-1:0] start,
-                                           logic [SlotsPerNode-1:0] cont,
-                                           slot_count_t [SlotsPerNode-1:0] slots,
-                                           cells_t [SlotsPerNode-1:0] cells, slot_count_t fill,
-                                           slot_pos_t slot, pkt_count_t visible);
-    successor_t result;
-    logic [3:0] starts_left;
-    logic [3:0] ends_left;
-    logic [2:0] last_start;
-    logic       last_cont;
-    cells_t     last_rest;
+  function automatic successor_t successor(
+      logic [SlotsPerNode-1:0] start, logic [SlotsPerNode-1:0] cont,
+      slot_count_t [SlotsPerNode-1:0] slots, cells_t [SlotsPerNode-1:0] cells, slot_count_t fill,
+      slot_pos_t slot, pkt_count_t visible);
+    successor_t       result;
+    logic       [3:0] starts_left;
+    logic       [3:0] ends_left;
+    logic       [2:0] last_start;
+    logic             last_cont;
+    cells_t           last_rest;
     starts_left = '0;
     last_start  = '0;
     for (int unsigned index = 0; index < SlotsPerNode; index++) begin
@@ -286,9 +284,9 @@ package ctm_qm_deq_pkg;
         end
       end
     end
-    last_cont    = (start != '0) && cont[last_start] && (slot_pos_t'(last_start) >= slot);
-    last_rest    = cells[last_start] - cells_t'(slots[last_start]);
-    ends_left    = starts_left - 4'(last_cont);
+    last_cont = (start != '0) && cont[last_start] && (slot_pos_t'(last_start) >= slot);
+    last_rest = cells[last_start] - cells_t'(slots[last_start]);
+    ends_left = starts_left - 4'(last_cont);
     result.known = (fill == slot_count_t'(SlotsPerNode)) && (visible > pkt_count_t'(ends_left));
     result.base  = !last_cont ? '0 :
                    (last_rest >= cells_t'(SlotsPerNode)) ? slot_pos_t'(SlotsPerNode) :

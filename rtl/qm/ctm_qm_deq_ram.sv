@@ -5,26 +5,26 @@
 `include "ctm_assert.svh"
 
 module ctm_qm_deq_ram #(
-  parameter int unsigned Depth = 8192,
-  parameter int unsigned Width = 32,
+  parameter  int unsigned Depth     = 8192,
+  parameter  int unsigned Width     = 32,
   localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
-  input  logic [Width-1:0]     init_data_i,
+  input  logic [    Width-1:0] init_data_i,
   output logic                 init_done_o,
   input  logic                 wr_en_i,
   input  logic [AddrWidth-1:0] wr_addr_i,
-  input  logic [Width-1:0]     wr_data_i,
+  input  logic [    Width-1:0] wr_data_i,
   input  logic                 rd_en_i,
   input  logic [AddrWidth-1:0] rd_addr_i,
-  output logic [Width-1:0]     rd_data_o
+  output logic [    Width-1:0] rd_data_o
 );
 
   // Two banks by the low address bit, so the clear sweep takes Depth / 2 clocks
-  localparam int unsigned Banks     = 2;
+  localparam int unsigned Banks = 2;
   localparam int unsigned BankDepth = Depth / Banks;
-  localparam int unsigned RowWidth  = AddrWidth - 1;
+  localparam int unsigned RowWidth = AddrWidth - 1;
 
   typedef logic [RowWidth-1:0] row_t;
 
@@ -35,13 +35,13 @@ module ctm_qm_deq_ram #(
   logic init_busy_q;
 
   ctm_init_sweep #(
-    .Rows (BankDepth)
+    .Rows(BankDepth)
   ) u_init (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .busy_o (init_busy_q),
-    .done_o (init_done_o),
-    .row_o  (init_row_q)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .busy_o(init_busy_q),
+    .done_o(init_done_o),
+    .row_o (init_row_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -60,16 +60,16 @@ module ctm_qm_deq_ram #(
     assign bank_wr_data = init_busy_q ? init_data_i : wr_data_i;
 
     ctm_ram_1r1w #(
-      .Depth (BankDepth),
-      .Width (Width)
+      .Depth(BankDepth),
+      .Width(Width)
     ) u_ram (
-      .clk_i     (clk_i),
-      .wr_en_i   (bank_wr),
-      .wr_addr_i (bank_wr_row),
-      .wr_data_i (bank_wr_data),
-      .rd_en_i   (rd_en_i && (rd_addr_i[0] == bank[0])),
-      .rd_addr_i (rd_addr_i[AddrWidth-1:1]),
-      .rd_data_o (bank_data[bank])
+      .clk_i    (clk_i),
+      .wr_en_i  (bank_wr),
+      .wr_addr_i(bank_wr_row),
+      .wr_data_i(bank_wr_data),
+      .rd_en_i  (rd_en_i && (rd_addr_i[0] == bank[0])),
+      .rd_addr_i(rd_addr_i[AddrWidth-1:1]),
+      .rd_data_o(bank_data[bank])
     );
   end
 

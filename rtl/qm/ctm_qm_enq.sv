@@ -9,88 +9,88 @@ module ctm_qm_enq
   import ctm_qm_pkg::*;
   import ctm_qm_enq_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              init_done_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic init_done_i,
 
   // Admission results
-  input  logic         [NumPipes-1:0]       enq_valid_i,
-  input  adm_res_t     [NumPipes-1:0]       enq_i,
-  output logic                              enq_ready_o,
-  output logic         [EnqLanes-1:0]       node_ret_valid_o,
-  output node_res_t    [EnqLanes-1:0]       node_ret_o,
+  input  logic      [NumPipes-1:0] enq_valid_i,
+  input  adm_res_t  [NumPipes-1:0] enq_i,
+  output logic                     enq_ready_o,
+  output logic      [EnqLanes-1:0] node_ret_valid_o,
+  output node_res_t [EnqLanes-1:0] node_ret_o,
 
   // Node allocation
-  input  logic         [NumPipes-1:0]       alloc_valid_i,
-  input  node_t        [NumPipes-1:0]       alloc_node_i,
-  output logic         [NumPipes-1:0]       alloc_take_o,
+  input  logic  [NumPipes-1:0] alloc_valid_i,
+  input  node_t [NumPipes-1:0] alloc_node_i,
+  output logic  [NumPipes-1:0] alloc_take_o,
 
   // Write plans and commits
-  output logic         [NumPipes-1:0]       plan_valid_o,
-  output wr_plan_t     [NumPipes-1:0]       plan_o,
-  input  logic         [NumPipes-1:0]       plan_ready_i,
-  input  logic         [NumPipes-1:0]       commit_valid_i,
+  output logic     [NumPipes-1:0] plan_valid_o,
+  output wr_plan_t [NumPipes-1:0] plan_o,
+  input  logic     [NumPipes-1:0] plan_ready_i,
+  input  logic     [NumPipes-1:0] commit_valid_i,
 
   // Tail state
-  output logic         [EnqLanes-1:0]       tail_rd_en_o,
-  output queue_t       [EnqLanes-1:0]       tail_rd_queue_o,
-  input  logic         [EnqLanes-1:0]       tail_rd_valid_i,
-  input  qm_tail_t     [EnqLanes-1:0]       tail_rd_tail_i,
-  input  epoch_t       [EnqLanes-1:0]       tail_rd_epoch_i,
-  input  logic         [EnqLanes-1:0]       tail_rd_bad_i,
-  output logic         [EnqLanes-1:0]       tail_wr_en_o,
-  output queue_t       [EnqLanes-1:0]       tail_wr_queue_o,
-  output qm_tail_t     [EnqLanes-1:0]       tail_wr_tail_o,
+  output logic     [EnqLanes-1:0] tail_rd_en_o,
+  output queue_t   [EnqLanes-1:0] tail_rd_queue_o,
+  input  logic     [EnqLanes-1:0] tail_rd_valid_i,
+  input  qm_tail_t [EnqLanes-1:0] tail_rd_tail_i,
+  input  epoch_t   [EnqLanes-1:0] tail_rd_epoch_i,
+  input  logic     [EnqLanes-1:0] tail_rd_bad_i,
+  output logic     [EnqLanes-1:0] tail_wr_en_o,
+  output queue_t   [EnqLanes-1:0] tail_wr_queue_o,
+  output qm_tail_t [EnqLanes-1:0] tail_wr_tail_o,
 
   // Link memory writes
-  output logic         [EnqLanes-1:0]       link_wr_valid_o,
-  output qm_link_wr_t  [EnqLanes-1:0]       link_wr_o,
-  input  logic                              link_wr_ready_i,
+  output logic        [EnqLanes-1:0] link_wr_valid_o,
+  output qm_link_wr_t [EnqLanes-1:0] link_wr_o,
+  input  logic                       link_wr_ready_i,
 
   // To the dequeue pipes
-  output logic         [EnqLanes-1:0]       lnk_cnt_valid_o,
-  output qm_lnk_cnt_t  [EnqLanes-1:0]       lnk_cnt_o,
-  output qm_inflight_t [QmInflight-1:0]     inflight_o,
+  output logic         [  EnqLanes-1:0] lnk_cnt_valid_o,
+  output qm_lnk_cnt_t  [  EnqLanes-1:0] lnk_cnt_o,
+  output qm_inflight_t [QmInflight-1:0] inflight_o,
 
   // Admitted packets waiting for their tail read, and those leaving the wait
-  output logic [EnqFifoCountWidth-1:0]      waiting_o,
-  output logic [1:0]                        issued_o
+  output logic [EnqFifoCountWidth-1:0] waiting_o,
+  output logic [                  1:0] issued_o
 );
 
-  localparam int unsigned EnqCountWidth  = $clog2(EnqFifoDepth + 1);
+  localparam int unsigned EnqCountWidth = $clog2(EnqFifoDepth + 1);
   localparam int unsigned PlanCountWidth = $clog2(PlanFifoDepth + 1);
   localparam int unsigned SlotCountWidth = $clog2(ReadSlots + 1);
-  localparam int unsigned FwdSources     = (HistoryGroups + 1) * EnqLanes;
+  localparam int unsigned FwdSources = (HistoryGroups + 1) * EnqLanes;
 
   typedef qm_fwd_t [EnqLanes-1:0] fwd_group_t;
 
   // ---------------------------------------------------------------------------
   // Enqueue FIFO of accepted results, pipe 0 first
   // ---------------------------------------------------------------------------
-  logic     [NumPipes-1:0]     fifo_push;
-  logic     [1:0]              fifo_pop_count;
-  logic     [EnqLanes-1:0]     head_valid;
-  adm_res_t [EnqLanes-1:0]     head_pkt;
-  logic [EnqCountWidth-1:0]    fifo_count;
+  logic     [     NumPipes-1:0] fifo_push;
+  logic     [              1:0] fifo_pop_count;
+  logic     [     EnqLanes-1:0] head_valid;
+  adm_res_t [     EnqLanes-1:0] head_pkt;
+  logic     [EnqCountWidth-1:0] fifo_count;
 
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_accept
     assign fifo_push[pipe] = enq_valid_i[pipe] && enq_i[pipe].accept;
   end
 
   ctm_qm_enq_fifo #(
-    .Depth   (EnqFifoDepth),
-    .Width   ($bits(adm_res_t)),
-    .NumPush (NumPipes),
-    .NumPop  (EnqLanes)
+    .Depth  (EnqFifoDepth),
+    .Width  ($bits(adm_res_t)),
+    .NumPush(NumPipes),
+    .NumPop (EnqLanes)
   ) u_enq_fifo (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_i       (fifo_push),
-    .push_data_i  (enq_i),
-    .pop_count_i  (fifo_pop_count),
-    .head_valid_o (head_valid),
-    .head_data_o  (head_pkt),
-    .count_o      (fifo_count)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (fifo_push),
+    .push_data_i (enq_i),
+    .pop_count_i (fifo_pop_count),
+    .head_valid_o(head_valid),
+    .head_data_o (head_pkt),
+    .count_o     (fifo_count)
   );
 
   // Room for every result that admission may still deliver
@@ -101,26 +101,26 @@ module ctm_qm_enq
   // ---------------------------------------------------------------------------
   // Tail read issue into read slots
   // ---------------------------------------------------------------------------
-  logic                                 issue;
-  logic                                 s3_take;
-  logic [SlotCountWidth-1:0]            slot_count_q;
-  read_slot_t                           slot_wr_q;
-  read_slot_t                           slot_rd_q;
-  logic     [ReadSlots-1:0]             slot_used_q;
-  logic     [ReadSlots-1:0]             slot_ready_q;
-  logic     [ReadSlots-1:0][EnqLanes-1:0] slot_lane_q;
-  adm_res_t [ReadSlots-1:0][EnqLanes-1:0] slot_pkt_q;
-  qm_tail_t [ReadSlots-1:0][EnqLanes-1:0] slot_tail_q;
-  epoch_t   [ReadSlots-1:0][EnqLanes-1:0] slot_epoch_q;
-  logic     [ReadSlots-1:0][EnqLanes-1:0] slot_bad_q;
-  logic     [TailReadLatency-1:0]       ret_valid_q;
-  read_slot_t [TailReadLatency-1:0]     ret_slot_q;
+  logic                                           issue;
+  logic                                           s3_take;
+  logic       [ SlotCountWidth-1:0]               slot_count_q;
+  read_slot_t                                     slot_wr_q;
+  read_slot_t                                     slot_rd_q;
+  logic       [      ReadSlots-1:0]               slot_used_q;
+  logic       [      ReadSlots-1:0]               slot_ready_q;
+  logic       [      ReadSlots-1:0][EnqLanes-1:0] slot_lane_q;
+  adm_res_t   [      ReadSlots-1:0][EnqLanes-1:0] slot_pkt_q;
+  qm_tail_t   [      ReadSlots-1:0][EnqLanes-1:0] slot_tail_q;
+  epoch_t     [      ReadSlots-1:0][EnqLanes-1:0] slot_epoch_q;
+  logic       [      ReadSlots-1:0][EnqLanes-1:0] slot_bad_q;
+  logic       [TailReadLatency-1:0]               ret_valid_q;
+  read_slot_t [TailReadLatency-1:0]               ret_slot_q;
 
   assign issue          = init_done_i && head_valid[0] &&
                           ((slot_count_q < SlotCountWidth'(ReadSlots)) || s3_take);
   assign fifo_pop_count = issue ? (head_valid[1] ? 2'd2 : 2'd1) : 2'd0;
-  assign waiting_o      = fifo_count;
-  assign issued_o       = fifo_pop_count;
+  assign waiting_o = fifo_count;
+  assign issued_o = fifo_pop_count;
 
   for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_rd
     assign tail_rd_en_o[lane]    = issue && head_valid[lane];
@@ -172,32 +172,32 @@ module ctm_qm_enq
   // ---------------------------------------------------------------------------
   // Slot stage: head slot, forwarding, start and node count per packet
   // ---------------------------------------------------------------------------
-  logic                          ret_now;
-  logic                          s3_ready;
-  logic     [EnqLanes-1:0]       s3_lane;
-  adm_res_t [EnqLanes-1:0]       s3_pkt;
-  qm_tail_t [EnqLanes-1:0]       s3_tail;
-  epoch_t   [EnqLanes-1:0]       s3_epoch;
-  logic     [EnqLanes-1:0]       s3_bad;
-  qm_fwd_t  [FwdSources-1:0]     fwd_source;
-  qm_tail_t [EnqLanes-1:0]       calc_tail;
-  logic     [EnqLanes-1:0]       calc_bad;
-  qm_ctx_t  [EnqLanes-1:0]       calc_ctx;
-  qm_tail_t                      calc_next;
+  logic                                          ret_now;
+  logic                                          s3_ready;
+  logic        [     EnqLanes-1:0]               s3_lane;
+  adm_res_t    [     EnqLanes-1:0]               s3_pkt;
+  qm_tail_t    [     EnqLanes-1:0]               s3_tail;
+  epoch_t      [     EnqLanes-1:0]               s3_epoch;
+  logic        [     EnqLanes-1:0]               s3_bad;
+  qm_fwd_t     [   FwdSources-1:0]               fwd_source;
+  qm_tail_t    [     EnqLanes-1:0]               calc_tail;
+  logic        [     EnqLanes-1:0]               calc_bad;
+  qm_ctx_t     [     EnqLanes-1:0]               calc_ctx;
+  qm_tail_t                                      calc_next;
   // verilator lint_off UNUSEDSIGNAL
-  qm_tail_t                      calc_next_last;
+  qm_tail_t                                      calc_next_last;
   // verilator lint_on UNUSEDSIGNAL
-  qm_ctx_t  [EnqLanes-1:0]       load_ctx;
-  logic                          chained;
-  commit_tag_t                   tag_q;
-  logic [OutstandWidth-1:0]      outstanding_q;
-  logic                          tag_room;
-  logic                          s4_free;
-  fwd_group_t                    s4_final;
-  fwd_group_t [HistoryGroups-1:0] history;
-  logic [HistoryGroups-1:0][EnqLanes-1:0] history_valid_q;
-  queue_t [HistoryGroups-1:0][EnqLanes-1:0] history_queue_q;
-  qm_tail_t [HistoryGroups-1:0][EnqLanes-1:0] history_tail_q;
+  qm_ctx_t     [     EnqLanes-1:0]               load_ctx;
+  logic                                          chained;
+  commit_tag_t                                   tag_q;
+  logic        [OutstandWidth-1:0]               outstanding_q;
+  logic                                          tag_room;
+  logic                                          s4_free;
+  fwd_group_t                                    s4_final;
+  fwd_group_t  [HistoryGroups-1:0]               history;
+  logic        [HistoryGroups-1:0][EnqLanes-1:0] history_valid_q;
+  queue_t      [HistoryGroups-1:0][EnqLanes-1:0] history_queue_q;
+  qm_tail_t    [HistoryGroups-1:0][EnqLanes-1:0] history_tail_q;
 
   assign ret_now  = ret_valid_q[TailReadLatency-1] && (ret_slot_q[TailReadLatency-1] == slot_rd_q);
   assign s3_ready = slot_used_q[slot_rd_q] && (slot_ready_q[slot_rd_q] || ret_now);
@@ -215,7 +215,7 @@ module ctm_qm_enq
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
       fwd_source[lane] = s4_final[EnqLanes-1-lane];
       for (int unsigned group = 0; group < HistoryGroups; group++) begin
-        fwd_source[(group + 1) * EnqLanes + lane] = history[group][EnqLanes-1-lane];
+        fwd_source[(group+1)*EnqLanes+lane] = history[group][EnqLanes-1-lane];
       end
     end
   end
@@ -244,23 +244,23 @@ module ctm_qm_enq
   assign chained = s3_lane[1] && (s3_pkt[1].queue == s3_pkt[0].queue);
 
   ctm_qm_enq_calc u_calc0 (
-    .tail_i  (calc_tail[0]),
-    .epoch_i (s3_epoch[0]),
-    .bad_i   (calc_bad[0]),
-    .pkt_i   (s3_pkt[0]),
-    .ctx_o   (calc_ctx[0]),
-    .next_o  (calc_next)
+    .tail_i (calc_tail[0]),
+    .epoch_i(s3_epoch[0]),
+    .bad_i  (calc_bad[0]),
+    .pkt_i  (s3_pkt[0]),
+    .ctx_o  (calc_ctx[0]),
+    .next_o (calc_next)
   );
 
   // A chained lane 1 gets its sums from adders beside lane 0's, so that no
   // adder follows another in this stage. The chained tail carries no sums.
-  qm_tail_t                 chain_tail;
-  logic                     lane0_single;
-  logic [CumBytesWidth-1:0] chain_base_bytes;
-  logic [CumCellsWidth-1:0] chain_base_cells;
-  logic [CumBytesWidth-1:0] chain_bytes;
-  logic [CumCellsWidth-1:0] chain_cells;
-  pkt_count_t               chain_seq;
+  qm_tail_t                       chain_tail;
+  logic                           lane0_single;
+  logic       [CumBytesWidth-1:0] chain_base_bytes;
+  logic       [CumCellsWidth-1:0] chain_base_cells;
+  logic       [CumBytesWidth-1:0] chain_bytes;
+  logic       [CumCellsWidth-1:0] chain_cells;
+  pkt_count_t                     chain_seq;
 
   always_comb begin
     chain_tail                = calc_next;
@@ -269,7 +269,7 @@ module ctm_qm_enq
     chain_tail.body.cum_cells = '0;
   end
 
-  assign lane0_single     = (calc_ctx[0].records == record_count_t'(1));
+  assign lane0_single = (calc_ctx[0].records == record_count_t'(1));
   assign chain_base_bytes = (calc_ctx[0].mode == StartContinue) ? calc_tail[0].body.cum_bytes : '0;
   assign chain_base_cells = (calc_ctx[0].mode == StartContinue) ? calc_tail[0].body.cum_cells : '0;
   assign chain_bytes      = lane0_single ?
@@ -280,15 +280,15 @@ module ctm_qm_enq
                             (chain_base_cells + CumCellsWidth'(s3_pkt[0].cells) +
                              CumCellsWidth'(s3_pkt[1].cells)) :
                             CumCellsWidth'(s3_pkt[1].cells);
-  assign chain_seq        = calc_tail[0].count + pkt_count_t'(2);
+  assign chain_seq = calc_tail[0].count + pkt_count_t'(2);
 
   ctm_qm_enq_calc u_calc1 (
-    .tail_i  (chained ? chain_tail : calc_tail[1]),
-    .epoch_i (s3_epoch[1]),
-    .bad_i   (chained ? 1'b0 : calc_bad[1]),
-    .pkt_i   (s3_pkt[1]),
-    .ctx_o   (calc_ctx[1]),
-    .next_o  (calc_next_last)
+    .tail_i (chained ? chain_tail : calc_tail[1]),
+    .epoch_i(s3_epoch[1]),
+    .bad_i  (chained ? 1'b0 : calc_bad[1]),
+    .pkt_i  (s3_pkt[1]),
+    .ctx_o  (calc_ctx[1]),
+    .next_o (calc_next_last)
   );
 
   always_comb begin
@@ -317,51 +317,51 @@ module ctm_qm_enq
   // ---------------------------------------------------------------------------
   // Node stage
   // ---------------------------------------------------------------------------
-  logic        [EnqLanes-1:0]       lane_valid;
-  logic        [EnqLanes-1:0]       lane_active;
-  logic        [EnqLanes-1:0]       lane_last;
-  logic        [EnqLanes-1:0][1:0]  lane_alloc_need;
-  logic        [EnqLanes-1:0][1:0]  lane_write_need;
-  pipe_t       [EnqLanes-1:0]       lane_pipe;
-  queue_t      [EnqLanes-1:0]       lane_queue;
-  logic        [EnqLanes-1:0]       lane_chained;
-  logic        [EnqLanes-1:0]       lane_go;
-  logic        [EnqLanes-1:0]       lane_finish;
-  logic        [EnqLanes-1:0]       lane_clear;
-  node_t       [EnqLanes-1:0][1:0]  lane_alloc_node;
-  logic        [EnqLanes-1:0][1:0]  lane_take;
-  wr_plan_t    [EnqLanes-1:0]       lane_record;
-  qm_link_wr_t [EnqLanes-1:0][1:0]  lane_link_wr;
-  qm_tail_t    [EnqLanes-1:0]       lane_tail;
-  qm_lnk_cnt_t [EnqLanes-1:0]       lane_lnk_cnt;
-  node_res_t   [EnqLanes-1:0]       lane_nodes;
-  logic        [NumPipes-1:0]       plan_room;
-  logic                             s4_depart;
-  logic        [1:0]                avail_after0;
+  logic        [EnqLanes-1:0]      lane_valid;
+  logic        [EnqLanes-1:0]      lane_active;
+  logic        [EnqLanes-1:0]      lane_last;
+  logic        [EnqLanes-1:0][1:0] lane_alloc_need;
+  logic        [EnqLanes-1:0][1:0] lane_write_need;
+  pipe_t       [EnqLanes-1:0]      lane_pipe;
+  queue_t      [EnqLanes-1:0]      lane_queue;
+  logic        [EnqLanes-1:0]      lane_chained;
+  logic        [EnqLanes-1:0]      lane_go;
+  logic        [EnqLanes-1:0]      lane_finish;
+  logic        [EnqLanes-1:0]      lane_clear;
+  node_t       [EnqLanes-1:0][1:0] lane_alloc_node;
+  logic        [EnqLanes-1:0][1:0] lane_take;
+  wr_plan_t    [EnqLanes-1:0]      lane_record;
+  qm_link_wr_t [EnqLanes-1:0][1:0] lane_link_wr;
+  qm_tail_t    [EnqLanes-1:0]      lane_tail;
+  qm_lnk_cnt_t [EnqLanes-1:0]      lane_lnk_cnt;
+  node_res_t   [EnqLanes-1:0]      lane_nodes;
+  logic        [NumPipes-1:0]      plan_room;
+  logic                            s4_depart;
+  logic        [         1:0]      avail_after0;
 
   for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_lane
     ctm_qm_enq_step u_step (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .load_i       (s3_take || s4_depart),
-      .ctx_i        (load_ctx[lane]),
-      .valid_o      (lane_valid[lane]),
-      .active_o     (lane_active[lane]),
-      .last_o       (lane_last[lane]),
-      .alloc_need_o (lane_alloc_need[lane]),
-      .write_need_o (lane_write_need[lane]),
-      .pipe_o       (lane_pipe[lane]),
-      .queue_o      (lane_queue[lane]),
-      .chained_o    (lane_chained[lane]),
-      .go_i         (lane_go[lane]),
-      .alloc_node_i (lane_alloc_node[lane]),
-      .chain_node_i ((lane == 0) ? '0 : s4_final[0].tail.node),
-      .record_o     (lane_record[lane]),
-      .link_wr_o    (lane_link_wr[lane]),
-      .tail_o       (lane_tail[lane]),
-      .lnk_cnt_o    (lane_lnk_cnt[lane]),
-      .nodes_o      (lane_nodes[lane]),
-      .final_o      (s4_final[lane])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (s3_take || s4_depart),
+      .ctx_i       (load_ctx[lane]),
+      .valid_o     (lane_valid[lane]),
+      .active_o    (lane_active[lane]),
+      .last_o      (lane_last[lane]),
+      .alloc_need_o(lane_alloc_need[lane]),
+      .write_need_o(lane_write_need[lane]),
+      .pipe_o      (lane_pipe[lane]),
+      .queue_o     (lane_queue[lane]),
+      .chained_o   (lane_chained[lane]),
+      .go_i        (lane_go[lane]),
+      .alloc_node_i(lane_alloc_node[lane]),
+      .chain_node_i((lane == 0) ? '0 : s4_final[0].tail.node),
+      .record_o    (lane_record[lane]),
+      .link_wr_o   (lane_link_wr[lane]),
+      .tail_o      (lane_tail[lane]),
+      .lnk_cnt_o   (lane_lnk_cnt[lane]),
+      .nodes_o     (lane_nodes[lane]),
+      .final_o     (s4_final[lane])
     );
 
     assign lane_finish[lane] = lane_go[lane] && lane_last[lane];
@@ -420,24 +420,26 @@ module ctm_qm_enq
   end
 
   assign lane_take[0] = take_for(alloc_valid_i, lane_alloc_need[0], alloc_older_q);
-  assign go0          = lane_active[0] && take_ok(alloc_valid_i, lane_alloc_need[0]) &&
-                        link_wr_ready_i && plan_room[lane_pipe[0]];
+  assign go0 = lane_active[0] && take_ok(
+      alloc_valid_i, lane_alloc_need[0]
+  ) && link_wr_ready_i && plan_room[lane_pipe[0]];
   assign avail_after0 = alloc_valid_i & ~(go0 ? lane_take[0] : 2'b00);
 
   // Lane 1 waits for lane 0 on a shared queue or pipe, and shares the two
   // link write ports with it. When a chained lane 1 starts in the clock that
   // lane 0 ends, its first write covers lane 0's last node, so lane 0's last
   // write is dropped.
-  assign chain_merge  = go0 && lane_last[0] && lane_active[1] && lane_chained[1];
-  assign writes0      = go0 ? (3'(lane_write_need[0]) - 3'(chain_merge)) : 3'd0;
+  assign chain_merge = go0 && lane_last[0] && lane_active[1] && lane_chained[1];
+  assign writes0 = go0 ? (3'(lane_write_need[0]) - 3'(chain_merge)) : 3'd0;
   assign lane1_order  = !(lane_chained[1] || (lane_pipe[1] == lane_pipe[0])) ||
                         !lane_active[0] || (go0 && lane_last[0]);
   assign lane_take[1] = take_for(avail_after0, lane_alloc_need[1], alloc_older_q);
-  assign go1          = lane_active[1] && take_ok(avail_after0, lane_alloc_need[1]) &&
-                        link_wr_ready_i && plan_room[lane_pipe[1]] && lane1_order &&
-                        ((writes0 + 3'(lane_write_need[1])) <= 3'd2);
-  assign lane_go      = {go1, go0};
-  assign merge_drop   = chain_merge && go1;
+  assign go1 = lane_active[1] && take_ok(
+      avail_after0, lane_alloc_need[1]
+  ) && link_wr_ready_i && plan_room[lane_pipe[1]] && lane1_order &&
+      ((writes0 + 3'(lane_write_need[1])) <= 3'd2);
+  assign lane_go = {go1, go0};
+  assign merge_drop = chain_merge && go1;
 
   always_comb begin
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
@@ -554,8 +556,11 @@ module ctm_qm_enq
       if (s3_take) begin
         tag_q <= tag_q + commit_tag_t'($countones(s3_lane));
       end
-      outstanding_q <= outstanding_q + (s3_take ? OutstandWidth'($countones(s3_lane)) : '0) -
-                       OutstandWidth'($countones(commit_valid_i));
+      outstanding_q <= outstanding_q + (s3_take ? OutstandWidth'($countones(
+          s3_lane
+      )) : '0) - OutstandWidth'($countones(
+          commit_valid_i
+      ));
     end
   end
 
@@ -563,7 +568,7 @@ module ctm_qm_enq
   // Write plan FIFOs, one per ingress pipe
   // ---------------------------------------------------------------------------
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_plan
-    logic [EnqLanes-1:0]       push;
+    logic [      EnqLanes-1:0] push;
     logic [PlanCountWidth-1:0] count;
 
     for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_lane_push
@@ -571,19 +576,19 @@ module ctm_qm_enq
     end
 
     ctm_qm_enq_fifo #(
-      .Depth   (PlanFifoDepth),
-      .Width   ($bits(wr_plan_t)),
-      .NumPush (EnqLanes),
-      .NumPop  (1)
+      .Depth  (PlanFifoDepth),
+      .Width  ($bits(wr_plan_t)),
+      .NumPush(EnqLanes),
+      .NumPop (1)
     ) u_plan_fifo (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (push),
-      .push_data_i  (lane_record),
-      .pop_count_i  (plan_valid_o[pipe] && plan_ready_i[pipe]),
-      .head_valid_o (plan_valid_o[pipe]),
-      .head_data_o  (plan_o[pipe]),
-      .count_o      (count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push),
+      .push_data_i (lane_record),
+      .pop_count_i (plan_valid_o[pipe] && plan_ready_i[pipe]),
+      .head_valid_o(plan_valid_o[pipe]),
+      .head_data_o (plan_o[pipe]),
+      .count_o     (count)
     );
 
     assign plan_room[pipe] = (PlanCountWidth'(PlanFifoDepth) - count) >= PlanCountWidth'(EnqLanes);
@@ -599,12 +604,11 @@ module ctm_qm_enq
       inflight_o[lane].valid = head_valid[lane];
       inflight_o[lane].queue = head_pkt[lane].queue;
       for (int unsigned slot = 0; slot < ReadSlots; slot++) begin
-        inflight_o[EnqLanes * (slot + 1) + lane].valid = slot_used_q[slot] &&
-                                                         slot_lane_q[slot][lane];
-        inflight_o[EnqLanes * (slot + 1) + lane].queue = slot_pkt_q[slot][lane].queue;
+        inflight_o[EnqLanes*(slot+1)+lane].valid = slot_used_q[slot] && slot_lane_q[slot][lane];
+        inflight_o[EnqLanes*(slot+1)+lane].queue = slot_pkt_q[slot][lane].queue;
       end
-      inflight_o[EnqLanes * (ReadSlots + 1) + lane].valid = lane_active[lane];
-      inflight_o[EnqLanes * (ReadSlots + 1) + lane].queue = lane_queue[lane];
+      inflight_o[EnqLanes*(ReadSlots+1)+lane].valid = lane_active[lane];
+      inflight_o[EnqLanes*(ReadSlots+1)+lane].queue = lane_queue[lane];
     end
   end
 
@@ -613,8 +617,9 @@ module ctm_qm_enq
   // ---------------------------------------------------------------------------
   `CTM_COVER(enq_cover_chained, s3_take && chained)
   `CTM_COVER(enq_cover_chain_merge, merge_drop)
-  `CTM_ASSERT(enq_merge_same_node, merge_drop |->
-              (lane_link_wr[1][0].node == lane_link_wr[0][lane_write_need[0] - 2'd1].node))
+  `CTM_ASSERT(
+      enq_merge_same_node,
+      merge_drop |-> (lane_link_wr[1][0].node == lane_link_wr[0][lane_write_need[0]-2'd1].node))
   `CTM_COVER(enq_cover_fwd_node_stage, s3_take && (fwd_from_stage != '0))
   `CTM_COVER(enq_cover_fwd_oldest, s3_take && (fwd_from_oldest != '0))
   `CTM_COVER(enq_cover_tag_stall, s3_ready && s4_free && !tag_room)
@@ -627,15 +632,17 @@ module ctm_qm_enq
   `CTM_ASSERT(enq_lane0_unchained, lane_valid[0] |-> !lane_chained[0])
   `CTM_ASSERT(enq_outstanding_range, int'(outstanding_q) <= int'(CommitTags))
   `CTM_ASSERT(enq_take_offered, (alloc_take_o & ~alloc_valid_i) == '0)
-  `CTM_ASSERT(enq_take_older, (&alloc_valid_i) && $onehot(alloc_take_o) |->
-                              alloc_take_o[alloc_older_q])
+  `CTM_ASSERT(enq_take_older, (&alloc_valid_i) && $onehot(alloc_take_o)
+                              |-> alloc_take_o[alloc_older_q])
   `CTM_COVER(enq_cover_take_second, (&alloc_valid_i) && (alloc_take_o == 2'b10))
   `CTM_ASSERT(enq_slot_count, int'(slot_count_q) <= int'(ReadSlots))
   `CTM_ASSERT(enq_lane1_after_lane0, lane_go[1] && lane_chained[1] |-> lane_clear[0])
   `CTM_ASSERT(enq_link_ready, (link_wr_valid_o != '0) |-> link_wr_ready_i)
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_chk
-    `CTM_ASSERT(enq_plan_hold, (plan_valid_o[pipe] && !plan_ready_i[pipe]) |=>
-                               (plan_valid_o[pipe] && $stable(plan_o[pipe])))
+    `CTM_ASSERT(enq_plan_hold,
+                (plan_valid_o[pipe] && !plan_ready_i[pipe]) |=> (plan_valid_o[pipe] && $stable(
+                    plan_o[pipe]
+                )))
   end
 
 endmodule

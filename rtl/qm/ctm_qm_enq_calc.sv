@@ -19,19 +19,19 @@ module ctm_qm_enq_calc
   output qm_tail_t next_o
 );
 
-  logic          fresh;
-  start_mode_e   mode;
-  slot_t         start;
-  slot_pos6_t    pos_end;
-  slot_pos6_t    pos_last;
-  record_count_t records;
-  slot_count_t   last_fill;
-  slot_count_t   first_end;
-  logic          pol;
-  logic [2:0]    last_beats;
-  qm_body_t      base;
-  qm_body_t      body_first;
-  qm_body_t      body_last;
+  logic                fresh;
+  start_mode_e         mode;
+  slot_t               start;
+  slot_pos6_t          pos_end;
+  slot_pos6_t          pos_last;
+  record_count_t       records;
+  slot_count_t         last_fill;
+  slot_count_t         first_end;
+  logic                pol;
+  logic          [2:0] last_beats;
+  qm_body_t            base;
+  qm_body_t            body_first;
+  qm_body_t            body_last;
 
   // ---------------------------------------------------------------------------
   // Start position
@@ -53,8 +53,7 @@ module ctm_qm_enq_calc
   assign pos_last   = pos_end - slot_pos6_t'(1);
   assign records    = record_count_t'(pos_last >> SlotWidth) + record_count_t'(1);
   assign last_fill  = slot_count_t'(pos_last[SlotWidth-1:0]) + slot_count_t'(1);
-  assign first_end  = (records == record_count_t'(1)) ? last_fill :
-                                                        slot_count_t'(SlotsPerNode);
+  assign first_end  = (records == record_count_t'(1)) ? last_fill : slot_count_t'(SlotsPerNode);
   assign pol        = !tail_i.pol;
   assign last_beats = 3'(pkt_last_beats(pkt_i.length) - beats_t'(1));
   assign base       = (mode == StartContinue) ? tail_i.body : '0;

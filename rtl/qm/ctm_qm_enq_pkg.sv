@@ -10,27 +10,27 @@ package ctm_qm_enq_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned EnqLanes        = 2;
-  localparam int unsigned EnqFifoDepth    = 32;
+  localparam int unsigned EnqLanes = 2;
+  localparam int unsigned EnqFifoDepth = 32;
   localparam int unsigned EnqFifoCountWidth = $clog2(EnqFifoDepth + 1);
-  localparam int unsigned EnqReadyRoom    = 16;
-  localparam int unsigned PlanFifoDepth   = 8;
-  localparam int unsigned ReadSlots       = 4;
-  localparam int unsigned ReadSlotWidth   = 2;
-  localparam int unsigned HistoryGroups   = ReadSlots + 1;
+  localparam int unsigned EnqReadyRoom = 16;
+  localparam int unsigned PlanFifoDepth = 8;
+  localparam int unsigned ReadSlots = 4;
+  localparam int unsigned ReadSlotWidth = 2;
+  localparam int unsigned HistoryGroups = ReadSlots + 1;
   localparam int unsigned TailReadLatency = 3;
-  localparam int unsigned NodeRetDelay    = 2;
-  localparam int unsigned EpochWidth      = 2;
-  localparam int unsigned RecordWidth     = 3;
-  localparam int unsigned PosWidth        = 6;
-  localparam int unsigned OutstandWidth   = CommitTagWidth + 1;
-  localparam int unsigned TailErrSources  = 6;
-  localparam int unsigned LinkErrSources  = 2;
-  localparam int unsigned InitClocksMax   = 4096;
+  localparam int unsigned NodeRetDelay = 2;
+  localparam int unsigned EpochWidth = 2;
+  localparam int unsigned RecordWidth = 3;
+  localparam int unsigned PosWidth = 6;
+  localparam int unsigned OutstandWidth = CommitTagWidth + 1;
+  localparam int unsigned TailErrSources = 6;
+  localparam int unsigned LinkErrSources = 2;
+  localparam int unsigned InitClocksMax = 4096;
 
-  typedef logic [EpochWidth-1:0]    epoch_t;
-  typedef logic [RecordWidth-1:0]   record_count_t;
-  typedef logic [PosWidth-1:0]      slot_pos6_t;
+  typedef logic [EpochWidth-1:0] epoch_t;
+  typedef logic [RecordWidth-1:0] record_count_t;
+  typedef logic [PosWidth-1:0] slot_pos6_t;
   typedef logic [ReadSlotWidth-1:0] read_slot_t;
 
   // ---------------------------------------------------------------------------

@@ -9,35 +9,35 @@ module ctm_qm_enq_step
   import ctm_qm_pkg::*;
   import ctm_qm_enq_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Context load from the slot stage
-  input  logic                        load_i,
-  input  qm_ctx_t                     ctx_i,
+  input logic    load_i,
+  input qm_ctx_t ctx_i,
 
   // Needs of the current step
-  output logic                        valid_o,
-  output logic                        active_o,
-  output logic                        last_o,
-  output logic [1:0]                  alloc_need_o,
-  output logic [1:0]                  write_need_o,
-  output pipe_t                       pipe_o,
-  output queue_t                      queue_o,
-  output logic                        chained_o,
+  output logic         valid_o,
+  output logic         active_o,
+  output logic         last_o,
+  output logic   [1:0] alloc_need_o,
+  output logic   [1:0] write_need_o,
+  output pipe_t        pipe_o,
+  output queue_t       queue_o,
+  output logic         chained_o,
 
   // Step grant with the nodes taken for it, first then second
-  input  logic                        go_i,
-  input  node_t [1:0]                 alloc_node_i,
-  input  node_t                       chain_node_i,
+  input logic        go_i,
+  input node_t [1:0] alloc_node_i,
+  input node_t       chain_node_i,
 
   // Results of the step
-  output wr_plan_t                    record_o,
-  output qm_link_wr_t [1:0]           link_wr_o,
-  output qm_tail_t                    tail_o,
-  output qm_lnk_cnt_t                 lnk_cnt_o,
-  output node_res_t                   nodes_o,
-  output qm_fwd_t                     final_o
+  output wr_plan_t          record_o,
+  output qm_link_wr_t [1:0] link_wr_o,
+  output qm_tail_t          tail_o,
+  output qm_lnk_cnt_t       lnk_cnt_o,
+  output node_res_t         nodes_o,
+  output qm_fwd_t           final_o
 );
 
   // ---------------------------------------------------------------------------
@@ -52,18 +52,18 @@ module ctm_qm_enq_step
   node_t         final_node_q;
   stg_line_t     stg_q;
 
-  logic          is_first;
-  logic          is_last;
-  logic          need_cur;
-  logic          need_next;
-  node_t         tail_node;
-  node_t         cur_node;
-  node_t         next_node;
-  slot_t         first_slot;
-  slot_count_t   slots;
-  qm_body_t      body;
-  qm_body_t      body_mid;
-  qm_body_t      body_final;
+  logic        is_first;
+  logic        is_last;
+  logic        need_cur;
+  logic        need_next;
+  node_t       tail_node;
+  node_t       cur_node;
+  node_t       next_node;
+  slot_t       first_slot;
+  slot_count_t slots;
+  qm_body_t    body;
+  qm_body_t    body_mid;
+  qm_body_t    body_final;
 
   assign is_first  = (step_q == '0);
   assign is_last   = (step_q == ctx_q.records - record_count_t'(1));
@@ -151,8 +151,7 @@ module ctm_qm_enq_step
   // ---------------------------------------------------------------------------
   // New tail, linked count and forwarding record
   // ---------------------------------------------------------------------------
-  assign body_final = (ctx_q.records == record_count_t'(1)) ? ctx_q.body_first :
-                                                              ctx_q.body_last;
+  assign body_final = (ctx_q.records == record_count_t'(1)) ? ctx_q.body_first : ctx_q.body_last;
 
   always_comb begin
     tail_o       = '0;
@@ -214,14 +213,15 @@ module ctm_qm_enq_step
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(step_go_active, go_i |-> (valid_q && !done_q))
   `CTM_ASSERT(step_no_load_busy, load_i |-> !(valid_q && !done_q && !(go_i && is_last)))
-  `CTM_ASSERT(step_records_range, valid_q |-> ((ctx_q.records != '0) &&
-                                               (ctx_q.records <= record_count_t'(MaxNodesPerPkt))))
-  `CTM_ASSERT(step_slots_range, (valid_q && !done_q) |-> ((slots != '0) &&
-                                                         (slots <= slot_count_t'(SlotsPerNode))))
+  `CTM_ASSERT(
+      step_records_range,
+      valid_q |-> ((ctx_q.records != '0) && (ctx_q.records <= record_count_t'(MaxNodesPerPkt))))
+  `CTM_ASSERT(step_slots_range,
+              (valid_q && !done_q) |-> ((slots != '0) && (slots <= slot_count_t'(SlotsPerNode))))
   `CTM_ASSERT(step_valid_copy, valid_q |-> ctx_q.valid)
   `CTM_ASSERT(step_first_line, (valid_q && !done_q && is_first) |-> (stg_q == ctx_q.stg_line))
-  `CTM_ASSERT(step_cells_fit, valid_q |-> ((ctx_q.cells != '0) &&
-                                           (ctx_q.cells <= cells_t'(MaxCells))))
+  `CTM_ASSERT(step_cells_fit,
+              valid_q |-> ((ctx_q.cells != '0) && (ctx_q.cells <= cells_t'(MaxCells))))
   `CTM_ASSERT(step_alloc_reserved, valid_q |-> (record_count_t'(ctx_q.nodes) >= ctx_q.records))
 
 endmodule

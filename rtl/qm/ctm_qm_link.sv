@@ -9,49 +9,50 @@ module ctm_qm_link
   import ctm_qm_pkg::*;
   import ctm_qm_enq_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Enqueue writes
-  input  logic        [EnqLanes-1:0]        wr_valid_i,
-  input  qm_link_wr_t [EnqLanes-1:0]        wr_i,
-  output logic                              wr_ready_o,
+  input  logic        [EnqLanes-1:0] wr_valid_i,
+  input  qm_link_wr_t [EnqLanes-1:0] wr_i,
+  output logic                       wr_ready_o,
 
   // Dequeue reads
-  input  logic        [NumPipes-1:0]        rd_valid_i,
-  input  node_t       [NumPipes-1:0]        rd_node_i,
-  output logic        [NumPipes-1:0]        rd_ready_o,
-  output logic        [NumPipes-1:0]        rsp_valid_o,
-  output qm_lnk_rsp_t [NumPipes-1:0]        rsp_o,
+  input  logic        [NumPipes-1:0] rd_valid_i,
+  input  node_t       [NumPipes-1:0] rd_node_i,
+  output logic        [NumPipes-1:0] rd_ready_o,
+  output logic        [NumPipes-1:0] rsp_valid_o,
+  output qm_lnk_rsp_t [NumPipes-1:0] rsp_o,
 
   // Free stack access
-  input  logic                              aux_req_valid_i,
-  input  lnk_aux_req_t                      aux_req_i,
-  output logic                              aux_req_ready_o,
-  output logic                              aux_rsp_valid_o,
-  output lnk_aux_rsp_t                      aux_rsp_o,
+  input  logic         aux_req_valid_i,
+  input  lnk_aux_req_t aux_req_i,
+  output logic         aux_req_ready_o,
+  output logic         aux_rsp_valid_o,
+  output lnk_aux_rsp_t aux_rsp_o,
 
   // Scrub
-  input  logic                              scrub_req_valid_i,
-  input  node_t                             scrub_req_node_i,
-  output logic                              scrub_req_ready_o,
+  input  logic  scrub_req_valid_i,
+  input  node_t scrub_req_node_i,
+  output logic  scrub_req_ready_o,
 
   // Errors: scrub, free stack
-  output logic        [LinkErrSources-1:0]  err_valid_o,
-  output err_evt_t    [LinkErrSources-1:0]  err_o
+  output logic     [LinkErrSources-1:0] err_valid_o,
+  output err_evt_t [LinkErrSources-1:0] err_o
 );
 
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
-  localparam int unsigned NumReq     = 4;
-  localparam int unsigned ReqAux     = 2;
-  localparam int unsigned ReqScrub   = 3;
-  localparam int unsigned PushPorts  = EnqLanes + 1;
-  localparam int unsigned PushMaint  = EnqLanes;
+  localparam int unsigned NumReq = 4;
+  localparam int unsigned ReqAux = 2;
+  localparam int unsigned ReqScrub = 3;
+  localparam int unsigned PushPorts = EnqLanes + 1;
+  localparam int unsigned PushMaint = EnqLanes;
   localparam int unsigned QueueDepth = 8;
-  localparam int unsigned CodeWidth  = LinkEntryWidth +
-                                       ctm_secded_pkg::parity_width(LinkEntryWidth) + 1;
+  localparam int unsigned CodeWidth = LinkEntryWidth + ctm_secded_pkg::parity_width(
+      LinkEntryWidth
+  ) + 1;
 
   typedef logic [CodeWidth-1:0] code_t;
 
@@ -59,7 +60,7 @@ module ctm_qm_link
   // Read requests
   // ---------------------------------------------------------------------------
   // Nothing is accepted until the clock after reset ends
-  logic               active_q;
+  logic active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,15 +92,15 @@ module ctm_qm_link
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
-  logic        [NumChannels-1:0]                 bank_rd_en;
-  logic        [NumChannels-1:0][NumReq-1:0]     bank_grant;
-  logic        [NumChannels-1:0]                 bank_fwd_hit;
-  link_entry_t [NumChannels-1:0]                 bank_fwd_entry;
-  code_t       [NumChannels-1:0]                 bank_code;
-  logic        [NumChannels-1:0]                 bank_queue_room;
-  logic        [NumChannels-1:0][PushPorts-1:0]  bank_push;
-  logic        [NumChannels-1:0]                 bank_room;
-  logic        [NumChannels-1:0]                 prio_q;
+  logic        [NumChannels-1:0]                bank_rd_en;
+  logic        [NumChannels-1:0][   NumReq-1:0] bank_grant;
+  logic        [NumChannels-1:0]                bank_fwd_hit;
+  link_entry_t [NumChannels-1:0]                bank_fwd_entry;
+  code_t       [NumChannels-1:0]                bank_code;
+  logic        [NumChannels-1:0]                bank_queue_room;
+  logic        [NumChannels-1:0][PushPorts-1:0] bank_push;
+  logic        [NumChannels-1:0]                bank_room;
+  logic        [NumChannels-1:0]                prio_q;
 
   logic        aux_wr_go;
   logic        scrub_wr_go;
@@ -113,7 +114,7 @@ module ctm_qm_link
   end
 
   for (genvar bank = 0; bank < NumChannels; bank++) begin : g_bank
-    logic        [NumReq-1:0]    want;
+    logic        [   NumReq-1:0] want;
     node_index_t                 rd_index;
     node_index_t [PushPorts-1:0] push_index;
     link_entry_t [PushPorts-1:0] push_entry;
@@ -181,20 +182,20 @@ module ctm_qm_link
     end
 
     ctm_qm_link_bank #(
-      .PushPorts  (PushPorts),
-      .QueueDepth (QueueDepth)
+      .PushPorts (PushPorts),
+      .QueueDepth(QueueDepth)
     ) u_bank (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_valid_i (bank_push[bank]),
-      .push_index_i (push_index),
-      .push_entry_i (push_entry),
-      .room_o       (bank_queue_room[bank]),
-      .rd_en_i      (bank_rd_en[bank]),
-      .rd_index_i   (rd_index),
-      .fwd_hit_o    (bank_fwd_hit[bank]),
-      .fwd_entry_o  (bank_fwd_entry[bank]),
-      .rd_code_o    (bank_code[bank])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(bank_push[bank]),
+      .push_index_i(push_index),
+      .push_entry_i(push_entry),
+      .room_o      (bank_queue_room[bank]),
+      .rd_en_i     (bank_rd_en[bank]),
+      .rd_index_i  (rd_index),
+      .fwd_hit_o   (bank_fwd_hit[bank]),
+      .fwd_entry_o (bank_fwd_entry[bank]),
+      .rd_code_o   (bank_code[bank])
     );
   end
 
@@ -205,12 +206,12 @@ module ctm_qm_link
     end
   end
 
-  assign wr_ready_o        = &bank_room;
-  assign aux_wr_go         = aux_req_valid_i && aux_req_i.write &&
-                             bank_room[node_chan(aux_req_i.node)];
-  assign aux_req_ready_o   = aux_req_i.write ? bank_room[node_chan(aux_req_i.node)] :
-                                               req_grant[ReqAux];
-  assign rd_ready_o        = req_grant[NumPipes-1:0];
+  assign wr_ready_o = &bank_room;
+  assign aux_wr_go = aux_req_valid_i && aux_req_i.write && bank_room[node_chan(aux_req_i.node)];
+  assign aux_req_ready_o = aux_req_i.write ? bank_room[node_chan(
+      aux_req_i.node
+  )] : req_grant[ReqAux];
+  assign rd_ready_o = req_grant[NumPipes-1:0];
   assign scrub_req_ready_o = req_grant[ReqScrub];
 
   // ---------------------------------------------------------------------------
@@ -248,25 +249,25 @@ module ctm_qm_link
     logic        dec_double;
 
     always_ff @(posedge clk_i) begin
-      s1_node_q       <= req_node[req];
-      s1_hit_q        <= bank_fwd_hit[node_chan(req_node[req])];
-      s1_entry_q      <= bank_fwd_entry[node_chan(req_node[req])];
-      s2_node_q       <= s1_node_q;
-      s2_hit_q        <= s1_hit_q;
-      s2_entry_q      <= s1_entry_q;
-      s3_node_q[req]  <= s2_node_q;
-      s3_entry_q[req] <= s2_hit_q ? s2_entry_q : dec_entry;
+      s1_node_q        <= req_node[req];
+      s1_hit_q         <= bank_fwd_hit[node_chan(req_node[req])];
+      s1_entry_q       <= bank_fwd_entry[node_chan(req_node[req])];
+      s2_node_q        <= s1_node_q;
+      s2_hit_q         <= s1_hit_q;
+      s2_entry_q       <= s1_entry_q;
+      s3_node_q[req]   <= s2_node_q;
+      s3_entry_q[req]  <= s2_hit_q ? s2_entry_q : dec_entry;
       s3_single_q[req] <= !s2_hit_q && dec_single;
       s3_double_q[req] <= !s2_hit_q && dec_double;
     end
 
     ctm_secded_dec #(
-      .DataWidth (LinkEntryWidth)
+      .DataWidth(LinkEntryWidth)
     ) u_dec (
-      .code_i       (bank_code[node_chan(s2_node_q)]),
-      .data_o       (dec_entry),
-      .err_single_o (dec_single),
-      .err_double_o (dec_double)
+      .code_i      (bank_code[node_chan(s2_node_q)]),
+      .data_o      (dec_entry),
+      .err_single_o(dec_single),
+      .err_double_o(dec_double)
     );
   end
 
@@ -287,8 +288,8 @@ module ctm_qm_link
   // Several scrub reads are in flight. A corrected word is written back only
   // if no other write to the node was queued in or after the clock of its
   // read, so a newer entry is never overwritten.
-  localparam int unsigned ScrubSlots     = 4;
-  localparam int unsigned ScrubLatency   = 3;
+  localparam int unsigned ScrubSlots = 4;
+  localparam int unsigned ScrubLatency = 3;
   localparam int unsigned ScrubCountWidth = $clog2(ScrubSlots + 1);
 
   typedef struct packed {
@@ -307,18 +308,18 @@ module ctm_qm_link
     return hit;
   endfunction
 
-  logic       [ScrubLatency:1]        sd_dirty_q;
-  node_t      [ScrubLatency:1]        sd_node_q;
-  logic       [ScrubLatency:1]        sd_valid;
-  scrub_fix_t [ScrubSlots-1:0]        fix_q;
-  logic       [ScrubSlots-1:0]        fix_live_q;
-  logic       [ScrubSlots-1:0]        fix_live;
-  logic       [ScrubCountWidth-1:0]   fix_count_q;
-  logic       [ScrubCountWidth-1:0]   scrub_used;
+  logic       [        ScrubLatency:1] sd_dirty_q;
+  node_t      [        ScrubLatency:1] sd_node_q;
+  logic       [        ScrubLatency:1] sd_valid;
+  scrub_fix_t [        ScrubSlots-1:0] fix_q;
+  logic       [        ScrubSlots-1:0] fix_live_q;
+  logic       [        ScrubSlots-1:0] fix_live;
+  logic       [   ScrubCountWidth-1:0] fix_count_q;
+  logic       [   ScrubCountWidth-1:0] scrub_used;
   logic       [$clog2(ScrubSlots)-1:0] fix_slot;
-  logic                               fix_push;
-  logic                               fix_pop;
-  logic                               fix_head_hit;
+  logic                                fix_push;
+  logic                                fix_pop;
+  logic                                fix_head_hit;
 
   assign sd_valid = {s3_valid_q[ReqScrub], s2_valid_q[ReqScrub], s1_valid_q[ReqScrub]};
 
@@ -335,32 +336,38 @@ module ctm_qm_link
     sd_node_q[1]  <= scrub_req_node_i;
     sd_dirty_q[1] <= node_written(scrub_req_node_i, wr_valid_i, wr_i, aux_wr_go, aux_req_i.node);
     for (int unsigned stage = 2; stage <= ScrubLatency; stage++) begin
-      sd_node_q[stage]  <= sd_node_q[stage-1];
-      sd_dirty_q[stage] <= sd_dirty_q[stage-1] ||
-                           node_written(sd_node_q[stage-1], wr_valid_i, wr_i, aux_wr_go,
-                                        aux_req_i.node);
+      sd_node_q[stage] <= sd_node_q[stage-1];
+      sd_dirty_q[stage] <= sd_dirty_q[stage-1] || node_written(
+          sd_node_q[stage-1], wr_valid_i, wr_i, aux_wr_go, aux_req_i.node
+      );
     end
   end
 
   assign fix_push = s3_valid_q[ReqScrub] && s3_single_q[ReqScrub] && !sd_dirty_q[ScrubLatency] &&
-                    !node_written(sd_node_q[ScrubLatency], wr_valid_i, wr_i, aux_wr_go,
-                                  aux_req_i.node);
+                    !node_written(
+      sd_node_q[ScrubLatency], wr_valid_i, wr_i, aux_wr_go, aux_req_i.node
+  );
 
   // Every waiting write-back drops out once its node is written
   always_comb begin
     for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
       fix_live[slot] = fix_live_q[slot] &&
-                       !node_written(fix_q[slot].node, wr_valid_i, wr_i, aux_wr_go, aux_req_i.node);
+          !node_written(fix_q[slot].node, wr_valid_i, wr_i, aux_wr_go, aux_req_i.node);
     end
   end
 
-  assign fix_head_hit   = (fix_count_q != '0) && !fix_live[0];
-  assign scrub_wr_node  = fix_q[0].node;
+  assign fix_head_hit = (fix_count_q != '0) && !fix_live[0];
+  assign scrub_wr_node = fix_q[0].node;
   assign scrub_wr_entry = fix_q[0].entry;
-  assign scrub_wr_go    = (fix_count_q != '0) && fix_live[0] && bank_room[node_chan(fix_q[0].node)] &&
-                          !(aux_wr_go && (node_chan(aux_req_i.node) == node_chan(fix_q[0].node)));
-  assign fix_pop        = scrub_wr_go || fix_head_hit;
-  assign fix_slot       = $bits(fix_slot)'(fix_count_q - ScrubCountWidth'(fix_pop));
+  assign scrub_wr_go = (fix_count_q != '0) && fix_live[0] && bank_room[node_chan(
+      fix_q[0].node
+  )] && !(aux_wr_go && (node_chan(
+      aux_req_i.node
+  ) == node_chan(
+      fix_q[0].node
+  )));
+  assign fix_pop = scrub_wr_go || fix_head_hit;
+  assign fix_slot = $bits(fix_slot)'(fix_count_q - ScrubCountWidth'(fix_pop));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -370,7 +377,7 @@ module ctm_qm_link
       fix_count_q <= fix_count_q + ScrubCountWidth'(fix_push) - ScrubCountWidth'(fix_pop);
       for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
         if (fix_pop) begin
-          fix_live_q[slot] <= (slot + 1 < ScrubSlots) ? fix_live[slot + 1] : 1'b0;
+          fix_live_q[slot] <= (slot + 1 < ScrubSlots) ? fix_live[slot+1] : 1'b0;
         end else begin
           fix_live_q[slot] <= fix_live[slot];
         end
@@ -384,7 +391,7 @@ module ctm_qm_link
   always_ff @(posedge clk_i) begin
     if (fix_pop) begin
       for (int unsigned slot = 0; slot + 1 < ScrubSlots; slot++) begin
-        fix_q[slot] <= fix_q[slot + 1];
+        fix_q[slot] <= fix_q[slot+1];
       end
     end
     if (fix_push) begin
@@ -399,11 +406,11 @@ module ctm_qm_link
     localparam int unsigned Req = (source == 0) ? ReqScrub : ReqAux;
 
     assign err_valid_o[source] = s3_valid_q[Req] && (s3_single_q[Req] || s3_double_q[Req]);
-    assign err_o[source].code  = s3_double_q[Req] ? ErrEccDouble : ErrEccSingle;
-    assign err_o[source].unit  = UnitQm;
+    assign err_o[source].code = s3_double_q[Req] ? ErrEccDouble : ErrEccSingle;
+    assign err_o[source].unit = UnitQm;
     assign err_o[source].queue = (!s3_double_q[Req] && s3_entry_q[Req].owner_valid) ?
                                  s3_entry_q[Req].owner : '0;
-    assign err_o[source].node  = s3_node_q[Req];
+    assign err_o[source].node = s3_node_q[Req];
   end
 
   // ---------------------------------------------------------------------------
@@ -413,7 +420,8 @@ module ctm_qm_link
   `CTM_ASSERT(link_rd_hold, (rd_valid_i[0] && !rd_ready_o[0]) |=> rd_valid_i[0])
   `CTM_ASSERT(link_one_grant_per_bank, $onehot0(bank_grant[node_chan(rd_node_i[0])]))
   `CTM_ASSERT(link_scrub_room, req_grant[ReqScrub] |-> (scrub_used < ScrubCountWidth'(ScrubSlots)))
-  `CTM_ASSERT(link_scrub_node, s3_valid_q[ReqScrub] |-> (s3_node_q[ReqScrub] == sd_node_q[ScrubLatency]))
+  `CTM_ASSERT(link_scrub_node,
+              s3_valid_q[ReqScrub] |-> (s3_node_q[ReqScrub] == sd_node_q[ScrubLatency]))
   `CTM_COVER(link_scrub_fix, scrub_wr_go)
   `CTM_COVER(link_scrub_overtaken, fix_head_hit)
   `CTM_ASSERT_KNOWN(link_wr_valid_known, wr_valid_i)

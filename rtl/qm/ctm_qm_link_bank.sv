@@ -7,28 +7,29 @@
 module ctm_qm_link_bank
   import ctm_pkg::*;
 #(
-  parameter int unsigned PushPorts  = 3,
+  parameter int unsigned PushPorts = 3,
   parameter int unsigned QueueDepth = 8,
-  localparam int unsigned CodeWidth = LinkEntryWidth +
-                                      ctm_secded_pkg::parity_width(LinkEntryWidth) + 1
+  localparam int unsigned CodeWidth = LinkEntryWidth + ctm_secded_pkg::parity_width(
+      LinkEntryWidth
+  ) + 1
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic        [PushPorts-1:0]       push_valid_i,
-  input  node_index_t [PushPorts-1:0]       push_index_i,
-  input  link_entry_t [PushPorts-1:0]       push_entry_i,
-  output logic                              room_o,
+  input  logic        [PushPorts-1:0] push_valid_i,
+  input  node_index_t [PushPorts-1:0] push_index_i,
+  input  link_entry_t [PushPorts-1:0] push_entry_i,
+  output logic                        room_o,
 
-  input  logic                              rd_en_i,
-  input  node_index_t                       rd_index_i,
-  output logic                              fwd_hit_o,
-  output link_entry_t                       fwd_entry_o,
-  output logic        [CodeWidth-1:0]       rd_code_o
+  input  logic                        rd_en_i,
+  input  node_index_t                 rd_index_i,
+  output logic                        fwd_hit_o,
+  output link_entry_t                 fwd_entry_o,
+  output logic        [CodeWidth-1:0] rd_code_o
 );
 
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned PosWidth   = CountWidth + 1;
+  localparam int unsigned PosWidth = CountWidth + 1;
 
   typedef struct packed {
     node_index_t index;
@@ -40,8 +41,8 @@ module ctm_qm_link_bank
   // ---------------------------------------------------------------------------
   bank_wr_t [QueueDepth-1:0] queue_q;
   bank_wr_t [QueueDepth-1:0] queue_d;
-  logic [CountWidth-1:0]     count_q;
-  logic [CountWidth-1:0]     count_d;
+  logic     [CountWidth-1:0] count_q;
+  logic     [CountWidth-1:0] count_d;
   logic                      pop;
 
   assign pop = (count_q != '0);
@@ -52,7 +53,7 @@ module ctm_qm_link_bank
     queue_d = queue_q;
     if (pop) begin
       for (int unsigned entry = 0; entry + 1 < QueueDepth; entry++) begin
-        queue_d[entry] = queue_q[entry + 1];
+        queue_d[entry] = queue_q[entry+1];
       end
     end
 
@@ -60,8 +61,10 @@ module ctm_qm_link_bank
     for (int unsigned port = 0; port < PushPorts; port++) begin
       if (push_valid_i[port]) begin
         if (position < PosWidth'(QueueDepth)) begin
-          queue_d[position[CountWidth-1:0]] = '{index: push_index_i[port],
-                                                entry: push_entry_i[port]};
+          queue_d[position[CountWidth-1:0]] = '{
+              index: push_index_i[port],
+              entry: push_entry_i[port]
+          };
         end
         position = position + PosWidth'(1);
       end
@@ -113,23 +116,23 @@ module ctm_qm_link_bank
   logic                 rd_pending_q;
 
   ctm_secded_enc #(
-    .DataWidth (LinkEntryWidth)
+    .DataWidth(LinkEntryWidth)
   ) u_enc (
-    .data_i (queue_q[0].entry),
-    .code_o (wr_code)
+    .data_i(queue_q[0].entry),
+    .code_o(wr_code)
   );
 
   ctm_ram_1r1w #(
-    .Depth (NodesPerChan),
-    .Width (CodeWidth)
+    .Depth(NodesPerChan),
+    .Width(CodeWidth)
   ) u_ram (
-    .clk_i     (clk_i),
-    .wr_en_i   (pop),
-    .wr_addr_i (queue_q[0].index),
-    .wr_data_i (wr_code),
-    .rd_en_i   (rd_en_i),
-    .rd_addr_i (rd_index_i),
-    .rd_data_o (ram_rd_code)
+    .clk_i    (clk_i),
+    .wr_en_i  (pop),
+    .wr_addr_i(queue_q[0].index),
+    .wr_data_i(wr_code),
+    .rd_en_i  (rd_en_i),
+    .rd_addr_i(rd_index_i),
+    .rd_data_o(ram_rd_code)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,8 +152,8 @@ module ctm_qm_link_bank
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `CTM_ASSERT(link_bank_no_overflow,
-              (int'(count_q) - int'(pop) + $countones(push_valid_i)) <= int'(QueueDepth))
+  `CTM_ASSERT(link_bank_no_overflow, (int'(count_q) - int'(pop) + $countones(push_valid_i)
+              ) <= int'(QueueDepth))
   `CTM_ASSERT(link_bank_room, room_q == ((int'(count_q) + int'(PushPorts)) <= int'(QueueDepth)))
   `CTM_ASSERT_KNOWN(link_bank_push_known, push_valid_i)
   `CTM_ASSERT_KNOWN(link_bank_rd_known, rd_en_i)

@@ -7,7 +7,7 @@ package ctm_qm_pkg;
   import ctm_pkg::*;
 
   localparam int unsigned QmInflight = 12;
-  localparam int unsigned DeqCauses  = 4;
+  localparam int unsigned DeqCauses = 4;
 
   // Link entry without successor and owner: the tail node's copy and the
   // dequeue's cached head entry

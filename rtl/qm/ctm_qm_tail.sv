@@ -9,62 +9,62 @@ module ctm_qm_tail
   import ctm_qm_pkg::*;
   import ctm_qm_enq_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  output logic                              init_done_o,
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic init_done_o,
 
   // Reads, data three clocks later
-  input  logic      [EnqLanes-1:0]          rd_en_i,
-  input  queue_t    [EnqLanes-1:0]          rd_queue_i,
-  output logic      [EnqLanes-1:0]          rd_valid_o,
-  output qm_tail_t  [EnqLanes-1:0]          rd_tail_o,
-  output epoch_t    [EnqLanes-1:0]          rd_epoch_o,
-  output logic      [EnqLanes-1:0]          rd_bad_o,
+  input  logic     [EnqLanes-1:0] rd_en_i,
+  input  queue_t   [EnqLanes-1:0] rd_queue_i,
+  output logic     [EnqLanes-1:0] rd_valid_o,
+  output qm_tail_t [EnqLanes-1:0] rd_tail_o,
+  output epoch_t   [EnqLanes-1:0] rd_epoch_o,
+  output logic     [EnqLanes-1:0] rd_bad_o,
 
   // Writes, lane 1 wins on one queue
-  input  logic      [EnqLanes-1:0]          wr_en_i,
-  input  queue_t    [EnqLanes-1:0]          wr_queue_i,
-  input  qm_tail_t  [EnqLanes-1:0]          wr_tail_i,
+  input logic     [EnqLanes-1:0] wr_en_i,
+  input queue_t   [EnqLanes-1:0] wr_queue_i,
+  input qm_tail_t [EnqLanes-1:0] wr_tail_i,
 
   // Drain events from the dequeue pipes
-  input  logic      [NumPipes-1:0]          drain_valid_i,
-  input  qm_drain_t [NumPipes-1:0]          drain_i,
+  input logic      [NumPipes-1:0] drain_valid_i,
+  input qm_drain_t [NumPipes-1:0] drain_i,
 
   // Scrub of one lane's copies of the tail state and drain epoch
-  input  logic                              scrub_valid_i,
-  input  queue_t                            scrub_queue_i,
-  input  logic                              scrub_lane_i,
-  output logic                              scrub_ready_o,
+  input  logic   scrub_valid_i,
+  input  queue_t scrub_queue_i,
+  input  logic   scrub_lane_i,
+  output logic   scrub_ready_o,
 
   // Errors: tail reads, epoch reads, tag reads
-  output logic      [TailErrSources-1:0]    err_valid_o,
-  output err_evt_t  [TailErrSources-1:0]    err_o
+  output logic     [TailErrSources-1:0] err_valid_o,
+  output err_evt_t [TailErrSources-1:0] err_o
 );
 
-  localparam int unsigned FixDepth      = 4;
-  localparam int unsigned ReadLatency   = 3;
+  localparam int unsigned FixDepth = 4;
+  localparam int unsigned ReadLatency = 3;
   localparam int unsigned FixCountWidth = $clog2(FixDepth + 1);
 
-  logic                               state_init_done;
-  logic                               epoch_init_done;
-  logic   [EnqLanes-1:0]              lane_rd_en;
-  queue_t [EnqLanes-1:0]              lane_rd_queue;
-  logic   [EnqLanes-1:0]              state_valid;
+  logic                                 state_init_done;
+  logic                                 epoch_init_done;
+  logic   [EnqLanes-1:0]                lane_rd_en;
+  queue_t [EnqLanes-1:0]                lane_rd_queue;
+  logic   [EnqLanes-1:0]                state_valid;
   logic   [EnqLanes-1:0][TailWidth-1:0] rd_word;
-  logic   [EnqLanes-1:0]              lvt_wr_en;
-  queue_t [EnqLanes-1:0]              lvt_wr_queue;
+  logic   [EnqLanes-1:0]                lvt_wr_en;
+  queue_t [EnqLanes-1:0]                lvt_wr_queue;
   logic   [EnqLanes-1:0][TailWidth-1:0] lvt_wr_word;
-  logic   [EnqLanes-1:0]              state_single;
-  logic   [EnqLanes-1:0]              state_double;
-  logic   [EnqLanes-1:0]              epoch_valid;
-  logic   [EnqLanes-1:0]              epoch_single;
-  logic   [EnqLanes-1:0]              epoch_double;
-  logic   [EnqLanes-1:0]              tag_single;
-  logic   [EnqLanes-1:0]              tag_double;
-  queue_t [EnqLanes-1:0]              tag_queue;
-  logic                               fix_epoch_valid;
-  queue_t                             fix_epoch_queue;
-  epoch_t                             fix_epoch;
+  logic   [EnqLanes-1:0]                state_single;
+  logic   [EnqLanes-1:0]                state_double;
+  logic   [EnqLanes-1:0]                epoch_valid;
+  logic   [EnqLanes-1:0]                epoch_single;
+  logic   [EnqLanes-1:0]                epoch_double;
+  logic   [EnqLanes-1:0]                tag_single;
+  logic   [EnqLanes-1:0]                tag_double;
+  queue_t [EnqLanes-1:0]                tag_queue;
+  logic                                 fix_epoch_valid;
+  queue_t                               fix_epoch_queue;
+  epoch_t                               fix_epoch;
 
   assign init_done_o = state_init_done && epoch_init_done;
 
@@ -94,14 +94,14 @@ module ctm_qm_tail
   // ---------------------------------------------------------------------------
   // Lane reads, enqueue first and the scrub in an idle slot
   // ---------------------------------------------------------------------------
-  logic                                 sc_fire;
-  logic             [ReadLatency:1]     sc_valid_q;
-  queue_t           [ReadLatency:1]     sc_queue_q;
-  logic             [ReadLatency:1]     sc_lane_q;
-  logic             [ReadLatency:1]     sc_tail_dirty_q;
-  logic             [ReadLatency:1]     sc_epoch_dirty_q;
-  logic             [FixCountWidth-1:0] fix_count_q;
-  logic             [FixCountWidth-1:0] sc_used;
+  logic                       sc_fire;
+  logic   [    ReadLatency:1] sc_valid_q;
+  queue_t [    ReadLatency:1] sc_queue_q;
+  logic   [    ReadLatency:1] sc_lane_q;
+  logic   [    ReadLatency:1] sc_tail_dirty_q;
+  logic   [    ReadLatency:1] sc_epoch_dirty_q;
+  logic   [FixCountWidth-1:0] fix_count_q;
+  logic   [FixCountWidth-1:0] sc_used;
 
   always_comb begin
     sc_used = fix_count_q;
@@ -112,7 +112,7 @@ module ctm_qm_tail
 
   assign scrub_ready_o = init_done_o && !rd_en_i[scrub_lane_i] &&
                          (sc_used < FixCountWidth'(FixDepth));
-  assign sc_fire       = scrub_valid_i && scrub_ready_o;
+  assign sc_fire = scrub_valid_i && scrub_ready_o;
 
   always_comb begin
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
@@ -124,9 +124,9 @@ module ctm_qm_tail
   // ---------------------------------------------------------------------------
   // Tail state
   // ---------------------------------------------------------------------------
-  logic   [EnqLanes-1:0]                fix_tail_wr;
-  queue_t                               fix_tail_queue;
-  logic   [TailWidth-1:0]               fix_tail_word;
+  logic   [ EnqLanes-1:0] fix_tail_wr;
+  queue_t                 fix_tail_queue;
+  logic   [TailWidth-1:0] fix_tail_word;
 
   always_comb begin
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
@@ -138,45 +138,45 @@ module ctm_qm_tail
   end
 
   ctm_ram_2r2w_lvt #(
-    .Depth         (NumQueues),
-    .Width         (TailWidth),
-    .InitClocksMax (InitClocksMax)
+    .Depth        (NumQueues),
+    .Width        (TailWidth),
+    .InitClocksMax(InitClocksMax)
   ) u_state (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .init_done_o     (state_init_done),
-    .wr_en_i         (lvt_wr_en),
-    .wr_addr_i       (lvt_wr_queue),
-    .wr_data_i       (lvt_wr_word),
-    .wr_err_single_o (tag_single),
-    .wr_err_double_o (tag_double),
-    .wr_err_addr_o   (tag_queue),
-    .rd_en_i         (lane_rd_en),
-    .rd_addr_i       (lane_rd_queue),
-    .rd_valid_o      (state_valid),
-    .rd_data_o       (rd_word),
-    .rd_err_single_o (state_single),
-    .rd_err_double_o (state_double)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .init_done_o    (state_init_done),
+    .wr_en_i        (lvt_wr_en),
+    .wr_addr_i      (lvt_wr_queue),
+    .wr_data_i      (lvt_wr_word),
+    .wr_err_single_o(tag_single),
+    .wr_err_double_o(tag_double),
+    .wr_err_addr_o  (tag_queue),
+    .rd_en_i        (lane_rd_en),
+    .rd_addr_i      (lane_rd_queue),
+    .rd_valid_o     (state_valid),
+    .rd_data_o      (rd_word),
+    .rd_err_single_o(state_single),
+    .rd_err_double_o(state_double)
   );
 
   // ---------------------------------------------------------------------------
   // Drain epoch
   // ---------------------------------------------------------------------------
   ctm_qm_tail_epoch u_epoch (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .init_done_o     (epoch_init_done),
-    .drain_valid_i   (drain_valid_i),
-    .drain_i         (drain_i),
-    .rd_en_i         (lane_rd_en),
-    .rd_queue_i      (lane_rd_queue),
-    .rd_valid_o      (epoch_valid),
-    .rd_epoch_o      (rd_epoch_o),
-    .rd_err_single_o (epoch_single),
-    .rd_err_double_o (epoch_double),
-    .fix_valid_i     (fix_epoch_valid),
-    .fix_queue_i     (fix_epoch_queue),
-    .fix_epoch_i     (fix_epoch)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .init_done_o    (epoch_init_done),
+    .drain_valid_i  (drain_valid_i),
+    .drain_i        (drain_i),
+    .rd_en_i        (lane_rd_en),
+    .rd_queue_i     (lane_rd_queue),
+    .rd_valid_o     (epoch_valid),
+    .rd_epoch_o     (rd_epoch_o),
+    .rd_err_single_o(epoch_single),
+    .rd_err_double_o(epoch_double),
+    .fix_valid_i    (fix_epoch_valid),
+    .fix_queue_i    (fix_epoch_queue),
+    .fix_epoch_i    (fix_epoch)
   );
 
   // Scrub returns are not enqueue reads
@@ -213,12 +213,14 @@ module ctm_qm_tail
     sc_tail_dirty_q[1]  <= tail_written(scrub_queue_i, wr_en_i, wr_queue_i);
     sc_epoch_dirty_q[1] <= epoch_written(scrub_queue_i, drain_valid_i, drain_i);
     for (int unsigned stage = 2; stage <= ReadLatency; stage++) begin
-      sc_queue_q[stage]       <= sc_queue_q[stage-1];
-      sc_lane_q[stage]        <= sc_lane_q[stage-1];
-      sc_tail_dirty_q[stage]  <= sc_tail_dirty_q[stage-1] ||
-                                 tail_written(sc_queue_q[stage-1], wr_en_i, wr_queue_i);
-      sc_epoch_dirty_q[stage] <= sc_epoch_dirty_q[stage-1] ||
-                                 epoch_written(sc_queue_q[stage-1], drain_valid_i, drain_i);
+      sc_queue_q[stage] <= sc_queue_q[stage-1];
+      sc_lane_q[stage] <= sc_lane_q[stage-1];
+      sc_tail_dirty_q[stage] <= sc_tail_dirty_q[stage-1] || tail_written(
+          sc_queue_q[stage-1], wr_en_i, wr_queue_i
+      );
+      sc_epoch_dirty_q[stage] <= sc_epoch_dirty_q[stage-1] || epoch_written(
+          sc_queue_q[stage-1], drain_valid_i, drain_i
+      );
     end
   end
 
@@ -229,30 +231,32 @@ module ctm_qm_tail
   // that every copy and both live-value tags are replaced. The epoch word is
   // rewritten through the drain port of its pipe in a clock without a drain.
   typedef struct packed {
-    queue_t                     queue;
-    logic [EnqLanes-1:0]        tail_left;
-    logic [TailWidth-1:0]       tail_word;
-    logic                       epoch_left;
-    epoch_t                     epoch;
+    queue_t               queue;
+    logic [EnqLanes-1:0]  tail_left;
+    logic [TailWidth-1:0] tail_word;
+    logic                 epoch_left;
+    epoch_t               epoch;
   } fix_t;
 
-  fix_t [FixDepth-1:0] fix_q;
-  fix_t [FixDepth-1:0] fix_kept;
-  fix_t                fix_new;
+  fix_t [        FixDepth-1:0] fix_q;
+  fix_t [        FixDepth-1:0] fix_kept;
+  fix_t                        fix_new;
   logic [$clog2(FixDepth)-1:0] fix_slot;
-  logic                fix_push;
-  logic                fix_pop;
-  logic                ret_lane;
-  logic                ret_tail_fix;
-  logic                ret_epoch_fix;
-  logic [EnqLanes-1:0] head_tail_ok;
+  logic                        fix_push;
+  logic                        fix_pop;
+  logic                        ret_lane;
+  logic                        ret_tail_fix;
+  logic                        ret_epoch_fix;
+  logic [        EnqLanes-1:0] head_tail_ok;
 
-  assign ret_lane      = sc_lane_q[ReadLatency];
-  assign ret_tail_fix  = state_single[ret_lane] && !sc_tail_dirty_q[ReadLatency] &&
-                         !tail_written(sc_queue_q[ReadLatency], wr_en_i, wr_queue_i);
-  assign ret_epoch_fix = epoch_single[ret_lane] && !sc_epoch_dirty_q[ReadLatency] &&
-                         !epoch_written(sc_queue_q[ReadLatency], drain_valid_i, drain_i);
-  assign fix_push      = sc_valid_q[ReadLatency] && (ret_tail_fix || ret_epoch_fix);
+  assign ret_lane = sc_lane_q[ReadLatency];
+  assign ret_tail_fix = state_single[ret_lane] && !sc_tail_dirty_q[ReadLatency] && !tail_written(
+      sc_queue_q[ReadLatency], wr_en_i, wr_queue_i
+  );
+  assign ret_epoch_fix = epoch_single[ret_lane] && !sc_epoch_dirty_q[ReadLatency] && !epoch_written(
+      sc_queue_q[ReadLatency], drain_valid_i, drain_i
+  );
+  assign fix_push = sc_valid_q[ReadLatency] && (ret_tail_fix || ret_epoch_fix);
 
   always_comb begin
     fix_new            = '0;
@@ -277,14 +281,15 @@ module ctm_qm_tail
     fix_tail_wr = '0;
     for (int lane = EnqLanes - 1; lane >= 0; lane--) begin
       if (head_tail_ok[lane]) begin
-        fix_tail_wr = '0;
+        fix_tail_wr       = '0;
         fix_tail_wr[lane] = 1'b1;
       end
     end
   end
 
-  assign fix_epoch_valid = (fix_count_q != '0) && fix_q[0].epoch_left &&
-                           !drain_valid_i[queue_pipe(fix_q[0].queue)];
+  assign fix_epoch_valid = (fix_count_q != '0) && fix_q[0].epoch_left && !drain_valid_i[queue_pipe(
+      fix_q[0].queue
+  )];
 
   // Every entry drops the writes an owner overtook
   always_comb begin
@@ -317,7 +322,7 @@ module ctm_qm_tail
   always_ff @(posedge clk_i) begin
     for (int unsigned entry = 0; entry < FixDepth; entry++) begin
       if (fix_pop) begin
-        fix_q[entry] <= (entry + 1 < FixDepth) ? fix_kept[entry + 1] : fix_kept[entry];
+        fix_q[entry] <= (entry + 1 < FixDepth) ? fix_kept[entry+1] : fix_kept[entry];
       end else begin
         fix_q[entry] <= fix_kept[entry];
       end
@@ -341,23 +346,23 @@ module ctm_qm_tail
   end
 
   for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_err
-    assign err_valid_o[lane]            = state_single[lane] || state_double[lane];
-    assign err_o[lane].code             = state_double[lane] ? ErrEccDouble : ErrEccSingle;
-    assign err_o[lane].unit             = UnitQm;
-    assign err_o[lane].queue            = q3_q[lane];
-    assign err_o[lane].node             = '0;
+    assign err_valid_o[lane] = state_single[lane] || state_double[lane];
+    assign err_o[lane].code  = state_double[lane] ? ErrEccDouble : ErrEccSingle;
+    assign err_o[lane].unit  = UnitQm;
+    assign err_o[lane].queue = q3_q[lane];
+    assign err_o[lane].node  = '0;
 
-    assign err_valid_o[EnqLanes + lane] = epoch_single[lane] || epoch_double[lane];
-    assign err_o[EnqLanes + lane].code  = epoch_double[lane] ? ErrEccDouble : ErrEccSingle;
-    assign err_o[EnqLanes + lane].unit  = UnitQm;
-    assign err_o[EnqLanes + lane].queue = q3_q[lane];
-    assign err_o[EnqLanes + lane].node  = '0;
+    assign err_valid_o[EnqLanes+lane] = epoch_single[lane] || epoch_double[lane];
+    assign err_o[EnqLanes+lane].code  = epoch_double[lane] ? ErrEccDouble : ErrEccSingle;
+    assign err_o[EnqLanes+lane].unit  = UnitQm;
+    assign err_o[EnqLanes+lane].queue = q3_q[lane];
+    assign err_o[EnqLanes+lane].node  = '0;
 
-    assign err_valid_o[2 * EnqLanes + lane]  = tag_single[lane] || tag_double[lane];
-    assign err_o[2 * EnqLanes + lane].code   = tag_double[lane] ? ErrEccDouble : ErrEccSingle;
-    assign err_o[2 * EnqLanes + lane].unit   = UnitQm;
-    assign err_o[2 * EnqLanes + lane].queue  = tag_queue[lane];
-    assign err_o[2 * EnqLanes + lane].node   = '0;
+    assign err_valid_o[2*EnqLanes+lane] = tag_single[lane] || tag_double[lane];
+    assign err_o[2*EnqLanes+lane].code  = tag_double[lane] ? ErrEccDouble : ErrEccSingle;
+    assign err_o[2*EnqLanes+lane].unit  = UnitQm;
+    assign err_o[2*EnqLanes+lane].queue = tag_queue[lane];
+    assign err_o[2*EnqLanes+lane].node  = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -370,7 +375,8 @@ module ctm_qm_tail
   `CTM_ASSERT(tail_fix_apart, (fix_tail_wr & wr_en_i) == '0)
   `CTM_ASSERT(tail_fix_one_port, $onehot0(fix_tail_wr))
   `CTM_COVER(tail_scrub_fix, fix_tail_wr != '0)
-  `CTM_COVER(tail_scrub_overtaken, sc_valid_q[ReadLatency] && state_single[ret_lane] && !ret_tail_fix)
+  `CTM_COVER(tail_scrub_overtaken,
+             sc_valid_q[ReadLatency] && state_single[ret_lane] && !ret_tail_fix)
   `CTM_ASSERT(tail_err_sources, TailErrSources == 3 * EnqLanes)
 
 endmodule

@@ -9,42 +9,42 @@ module ctm_qm_tail_epoch
   import ctm_qm_pkg::*;
   import ctm_qm_enq_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  output logic                            init_done_o,
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic init_done_o,
 
-  input  logic      [NumPipes-1:0]        drain_valid_i,
-  input  qm_drain_t [NumPipes-1:0]        drain_i,
+  input logic      [NumPipes-1:0] drain_valid_i,
+  input qm_drain_t [NumPipes-1:0] drain_i,
 
-  input  logic      [EnqLanes-1:0]        rd_en_i,
-  input  queue_t    [EnqLanes-1:0]        rd_queue_i,
-  output logic      [EnqLanes-1:0]        rd_valid_o,
-  output epoch_t    [EnqLanes-1:0]        rd_epoch_o,
-  output logic      [EnqLanes-1:0]        rd_err_single_o,
-  output logic      [EnqLanes-1:0]        rd_err_double_o,
+  input  logic   [EnqLanes-1:0] rd_en_i,
+  input  queue_t [EnqLanes-1:0] rd_queue_i,
+  output logic   [EnqLanes-1:0] rd_valid_o,
+  output epoch_t [EnqLanes-1:0] rd_epoch_o,
+  output logic   [EnqLanes-1:0] rd_err_single_o,
+  output logic   [EnqLanes-1:0] rd_err_double_o,
 
   // Scrub write-back to both lane copies, never in a clock with a drain on
   // the queue's pipe
-  input  logic                            fix_valid_i,
-  input  queue_t                          fix_queue_i,
-  input  epoch_t                          fix_epoch_i
+  input logic   fix_valid_i,
+  input queue_t fix_queue_i,
+  input epoch_t fix_epoch_i
 );
 
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
   localparam int unsigned EpochDepth = NumQueues / NumPipes;
-  localparam int unsigned Banks      = init_banks(EpochDepth);
-  localparam int unsigned BankDepth  = EpochDepth / Banks;
-  localparam int unsigned BankShift  = $clog2(Banks);
-  localparam int unsigned BankWidth  = (Banks > 1) ? BankShift : 1;
+  localparam int unsigned Banks = init_banks(EpochDepth);
+  localparam int unsigned BankDepth = EpochDepth / Banks;
+  localparam int unsigned BankShift = $clog2(Banks);
+  localparam int unsigned BankWidth = (Banks > 1) ? BankShift : 1;
   localparam int unsigned IndexWidth = $clog2(BankDepth);
-  localparam int unsigned CodeWidth  = EpochWidth + ctm_secded_pkg::parity_width(EpochWidth) + 1;
+  localparam int unsigned CodeWidth = EpochWidth + ctm_secded_pkg::parity_width(EpochWidth) + 1;
 
   typedef logic [PipeQueueWidth-1:0] pipe_queue_t;
-  typedef logic [BankWidth-1:0]      bank_t;
-  typedef logic [IndexWidth-1:0]     index_t;
-  typedef logic [CodeWidth-1:0]      code_t;
+  typedef logic [BankWidth-1:0] bank_t;
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [CodeWidth-1:0] code_t;
 
   function automatic bank_t bank_of(pipe_queue_t row);
     return BankWidth'(row & pipe_queue_t'(Banks - 1));
@@ -61,21 +61,21 @@ module ctm_qm_tail_epoch
   index_t init_index_q;
 
   ctm_init_sweep #(
-    .Rows (BankDepth)
+    .Rows(BankDepth)
   ) u_init (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .busy_o (init_busy_q),
-    .done_o (init_done_o),
-    .row_o  (init_index_q)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .busy_o(init_busy_q),
+    .done_o(init_done_o),
+    .row_o (init_index_q)
   );
 
   // ---------------------------------------------------------------------------
   // Storage: per pipe, one copy per lane, banked for the sweep
   // ---------------------------------------------------------------------------
-  code_t       [NumPipes-1:0]                        drain_code;
-  pipe_queue_t [NumPipes-1:0]                        drain_row;
-  pipe_queue_t [EnqLanes-1:0]                        rd_row;
+  code_t       [NumPipes-1:0]                          drain_code;
+  pipe_queue_t [NumPipes-1:0]                          drain_row;
+  pipe_queue_t [EnqLanes-1:0]                          rd_row;
   code_t       [NumPipes-1:0][EnqLanes-1:0][Banks-1:0] rd_code;
 
   code_t       fix_code;
@@ -86,10 +86,10 @@ module ctm_qm_tail_epoch
   assign fix_row  = fix_queue_i[PipeQueueWidth-1:0];
 
   ctm_secded_enc #(
-    .DataWidth (EpochWidth)
+    .DataWidth(EpochWidth)
   ) u_fix_enc (
-    .data_i (fix_epoch_i),
-    .code_o (fix_code)
+    .data_i(fix_epoch_i),
+    .code_o(fix_code)
   );
 
   always_comb begin
@@ -103,10 +103,10 @@ module ctm_qm_tail_epoch
 
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
     ctm_secded_enc #(
-      .DataWidth (EpochWidth)
+      .DataWidth(EpochWidth)
     ) u_enc (
-      .data_i (drain_i[pipe].epoch),
-      .code_o (drain_code[pipe])
+      .data_i(drain_i[pipe].epoch),
+      .code_o(drain_code[pipe])
     );
 
     for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_lane
@@ -114,25 +114,32 @@ module ctm_qm_tail_epoch
         logic wr_en;
         logic rd_en;
 
-        assign wr_en = init_busy_q ||
-                       (drain_valid_i[pipe] && (bank_of(drain_row[pipe]) == bank_t'(bank))) ||
-                       (fix_valid_i && (fix_pipe == pipe_t'(pipe)) &&
-                        (bank_of(fix_row) == bank_t'(bank)));
-        assign rd_en = rd_en_i[lane] && (queue_pipe(rd_queue_i[lane]) == pipe_t'(pipe)) &&
-                       (bank_of(rd_row[lane]) == bank_t'(bank));
+        assign wr_en = init_busy_q || (drain_valid_i[pipe] && (bank_of(
+            drain_row[pipe]
+        ) == bank_t'(bank))) || (fix_valid_i && (fix_pipe == pipe_t'(pipe)) && (bank_of(
+            fix_row
+        ) == bank_t'(bank)));
+        assign rd_en = rd_en_i[lane] && (queue_pipe(
+            rd_queue_i[lane]
+        ) == pipe_t'(pipe)) && (bank_of(
+            rd_row[lane]
+        ) == bank_t'(bank));
 
         ctm_ram_1r1w #(
-          .Depth (BankDepth),
-          .Width (CodeWidth)
+          .Depth(BankDepth),
+          .Width(CodeWidth)
         ) u_ram (
-          .clk_i     (clk_i),
-          .wr_en_i   (wr_en),
-          .wr_addr_i (init_busy_q ? init_index_q :
-                      drain_valid_i[pipe] ? index_of(drain_row[pipe]) : index_of(fix_row)),
-          .wr_data_i (init_busy_q ? '0 : drain_valid_i[pipe] ? drain_code[pipe] : fix_code),
-          .rd_en_i   (rd_en),
-          .rd_addr_i (index_of(rd_row[lane])),
-          .rd_data_o (rd_code[pipe][lane][bank])
+          .clk_i(clk_i),
+          .wr_en_i(wr_en),
+          .wr_addr_i(init_busy_q ? init_index_q : drain_valid_i[pipe] ? index_of(
+              drain_row[pipe]
+          ) : index_of(
+              fix_row
+          )),
+          .wr_data_i(init_busy_q ? '0 : drain_valid_i[pipe] ? drain_code[pipe] : fix_code),
+          .rd_en_i(rd_en),
+          .rd_addr_i(index_of(rd_row[lane])),
+          .rd_data_o(rd_code[pipe][lane][bank])
         );
       end
     end
@@ -168,21 +175,21 @@ module ctm_qm_tail_epoch
     logic   dec_double;
 
     always_ff @(posedge clk_i) begin
-      r1_pipe_q               <= queue_pipe(rd_queue_i[lane]);
-      r1_bank_q               <= bank_of(rd_row[lane]);
-      r2_code_q               <= rd_code[r1_pipe_q][lane][r1_bank_q];
-      rd_epoch_o[lane]        <= dec_epoch;
-      rd_err_single_o[lane]   <= r2_valid_q[lane] && dec_single;
-      rd_err_double_o[lane]   <= r2_valid_q[lane] && dec_double;
+      r1_pipe_q             <= queue_pipe(rd_queue_i[lane]);
+      r1_bank_q             <= bank_of(rd_row[lane]);
+      r2_code_q             <= rd_code[r1_pipe_q][lane][r1_bank_q];
+      rd_epoch_o[lane]      <= dec_epoch;
+      rd_err_single_o[lane] <= r2_valid_q[lane] && dec_single;
+      rd_err_double_o[lane] <= r2_valid_q[lane] && dec_double;
     end
 
     ctm_secded_dec #(
-      .DataWidth (EpochWidth)
+      .DataWidth(EpochWidth)
     ) u_dec (
-      .code_i       (r2_code_q),
-      .data_o       (dec_epoch),
-      .err_single_o (dec_single),
-      .err_double_o (dec_double)
+      .code_i      (r2_code_q),
+      .data_o      (dec_epoch),
+      .err_single_o(dec_single),
+      .err_double_o(dec_double)
     );
   end
 

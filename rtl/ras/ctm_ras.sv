@@ -10,10 +10,10 @@ module ctm_ras
   import ctm_qm_pkg::*;
   import ctm_qm_enq_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  cfg_t                          cfg_i,
-  input  logic                          init_done_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input cfg_t cfg_i,
+  input logic init_done_i,
 
   // Error events, one per unit, and events lost before the log
   input  logic      [NumErrSources-1:0] err_valid_i,
@@ -23,82 +23,82 @@ module ctm_ras
   output err_evt_t                      evt_o,
 
   // Software requests and status
-  input  ras_req_t                      req_i,
-  output ras_status_t                   status_o,
+  input  ras_req_t    req_i,
+  output ras_status_t status_o,
 
   // Queue manager: faults, containment ops, enqueue progress, marks
-  input  logic                          cause_valid_i,
-  input  qm_cause_t                     cause_i,
-  output logic                          cause_ready_o,
-  output logic     [NumPipes-1:0]       ctl_valid_o,
-  output qm_ctl_t  [NumPipes-1:0]       ctl_o,
-  input  logic     [NumPipes-1:0]       ctl_ready_i,
-  input  logic     [NumPipes-1:0]       ctl_done_valid_i,
-  input  qm_ctl_done_t [NumPipes-1:0]   ctl_done_i,
-  input  logic                          enq_ready_i,
-  input  logic [EnqFifoCountWidth-1:0]  enq_waiting_i,
-  input  logic     [1:0]                enq_issued_i,
-  input  logic     [1:0]                enq_linked_i,
-  input  logic     [1:0]                commits_i,
-  input  logic     [NumPipes-1:0]       walk_mark_valid_i,
-  input  node_t    [NumPipes-1:0]       walk_mark_node_i,
-  input  logic     [NumPipes-1:0]       rel_mark_valid_i,
-  input  node_t    [NumPipes-1:0]       rel_mark_node_i,
+  input  logic                                 cause_valid_i,
+  input  qm_cause_t                            cause_i,
+  output logic                                 cause_ready_o,
+  output logic         [         NumPipes-1:0] ctl_valid_o,
+  output qm_ctl_t      [         NumPipes-1:0] ctl_o,
+  input  logic         [         NumPipes-1:0] ctl_ready_i,
+  input  logic         [         NumPipes-1:0] ctl_done_valid_i,
+  input  qm_ctl_done_t [         NumPipes-1:0] ctl_done_i,
+  input  logic                                 enq_ready_i,
+  input  logic         [EnqFifoCountWidth-1:0] enq_waiting_i,
+  input  logic         [                  1:0] enq_issued_i,
+  input  logic         [                  1:0] enq_linked_i,
+  input  logic         [                  1:0] commits_i,
+  input  logic         [         NumPipes-1:0] walk_mark_valid_i,
+  input  node_t        [         NumPipes-1:0] walk_mark_node_i,
+  input  logic         [         NumPipes-1:0] rel_mark_valid_i,
+  input  node_t        [         NumPipes-1:0] rel_mark_node_i,
 
   // Markers leaving the egress pipes
-  input  logic     [NumPipes-1:0]       marker_valid_i,
-  input  marker_t  [NumPipes-1:0]       marker_i,
+  input logic    [NumPipes-1:0] marker_valid_i,
+  input marker_t [NumPipes-1:0] marker_i,
 
   // Admission
-  output quar_t                         quar_o,
-  output flush_ret_t                    flush_ret_o,
-  input  logic                          flush_ret_ready_i,
+  output quar_t      quar_o,
+  output flush_ret_t flush_ret_o,
+  input  logic       flush_ret_ready_i,
 
   // Free-node manager audit
-  output logic                          audit_start_o,
-  output logic     [AuditMarkPorts-1:0] audit_mark_valid_o,
-  output node_t    [AuditMarkPorts-1:0] audit_mark_node_o,
-  output logic                          audit_sweep_o,
-  input  logic                          audit_busy_i,
-  input  logic                          audit_sweep_done_i,
-  input  node_count_t                   audit_returned_i,
-  input  logic                          audit_conflict_valid_i,
-  input  node_t                         audit_conflict_node_i,
+  output logic                             audit_start_o,
+  output logic        [AuditMarkPorts-1:0] audit_mark_valid_o,
+  output node_t       [AuditMarkPorts-1:0] audit_mark_node_o,
+  output logic                             audit_sweep_o,
+  input  logic                             audit_busy_i,
+  input  logic                             audit_sweep_done_i,
+  input  node_count_t                      audit_returned_i,
+  input  logic                             audit_conflict_valid_i,
+  input  node_t                            audit_conflict_node_i,
 
   // Scrub reads of the free bitmap, link memory, head state, tail state and
   // drain epoch
-  output logic                          scrub_peek_valid_o,
-  output node_t                         scrub_peek_node_o,
-  input  logic                          scrub_peek_ready_i,
-  input  logic                          scrub_peek_rsp_valid_i,
-  input  ctm_bufm_pkg::word_t           scrub_peek_used_i,
-  output logic                          scrub_req_valid_o,
-  output node_t                         scrub_req_node_o,
-  input  logic                          scrub_req_ready_i,
-  output logic     [NumPipes-1:0]       scrub_head_valid_o,
-  output logic     [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index_o,
-  input  logic     [NumPipes-1:0]       scrub_head_ready_i,
-  output logic                          scrub_tail_valid_o,
-  output queue_t                        scrub_tail_queue_o,
-  output logic                          scrub_tail_lane_o,
-  input  logic                          scrub_tail_ready_i,
+  output logic                                                   scrub_peek_valid_o,
+  output node_t                                                  scrub_peek_node_o,
+  input  logic                                                   scrub_peek_ready_i,
+  input  logic                                                   scrub_peek_rsp_valid_i,
+  input  ctm_bufm_pkg::word_t                                    scrub_peek_used_i,
+  output logic                                                   scrub_req_valid_o,
+  output node_t                                                  scrub_req_node_o,
+  input  logic                                                   scrub_req_ready_i,
+  output logic                [NumPipes-1:0]                     scrub_head_valid_o,
+  output logic                [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index_o,
+  input  logic                [NumPipes-1:0]                     scrub_head_ready_i,
+  output logic                                                   scrub_tail_valid_o,
+  output queue_t                                                 scrub_tail_queue_o,
+  output logic                                                   scrub_tail_lane_o,
+  input  logic                                                   scrub_tail_ready_i,
 
   // Log and interrupt registers
-  output logic [7:0]                    log_count_o,
-  output err_evt_t                      log_head_o,
-  input  logic                          log_pop_i,
-  output logic [31:0]                   irq_status_o,
-  input  logic [31:0]                   irq_clear_i,
-  input  logic [31:0]                   irq_enable_i,
-  output logic [31:0]                   ecc_corrected_o,
-  output logic                          irq_o
+  output logic     [ 7:0] log_count_o,
+  output err_evt_t        log_head_o,
+  input  logic            log_pop_i,
+  output logic     [31:0] irq_status_o,
+  input  logic     [31:0] irq_clear_i,
+  input  logic     [31:0] irq_enable_i,
+  output logic     [31:0] ecc_corrected_o,
+  output logic            irq_o
 );
 
-  localparam int unsigned LogDepth       = 32;
-  localparam int unsigned LogPtrWidth    = 5;
-  localparam int unsigned LogCountWidth  = 6;
+  localparam int unsigned LogDepth = 32;
+  localparam int unsigned LogPtrWidth = 5;
+  localparam int unsigned LogCountWidth = 6;
   localparam int unsigned DropCountWidth = 16;
-  localparam int unsigned SourceWidth    = $clog2(NumErrSources + 1);
+  localparam int unsigned SourceWidth = $clog2(NumErrSources + 1);
 
   // ---------------------------------------------------------------------------
   // Event capture
@@ -110,8 +110,8 @@ module ctm_ras
   err_evt_t [NumErrSources-1:0]                  evt_q;
   logic     [NumErrSources-1:0][SourceWidth-1:0] evt_rank;
   logic     [NumErrSources-1:0][SourceWidth-1:0] evt_rank_q;
-  logic     [SourceWidth-1:0]                    evt_total;
-  logic     [SourceWidth-1:0]                    evt_total_q;
+  logic     [  SourceWidth-1:0]                  evt_total;
+  logic     [  SourceWidth-1:0]                  evt_total_q;
 
   always_comb begin
     evt_total = '0;
@@ -139,17 +139,17 @@ module ctm_ras
   // ---------------------------------------------------------------------------
   // Error log, every event of a clock in unit order
   // ---------------------------------------------------------------------------
-  err_evt_t [LogDepth-1:0]      log_q;
-  logic [LogPtrWidth-1:0]       log_head_q;
-  logic [LogPtrWidth-1:0]       log_tail_q;
-  logic [LogCountWidth-1:0]     log_count_q;
-  logic [LogCountWidth-1:0]     log_space_q;
-  logic [DropCountWidth-1:0]    log_drop_q;
-  logic                         log_pop;
-  logic [NumErrSources-1:0]     log_take;
-  logic [LogCountWidth-1:0]     log_pushes;
-  logic [SourceWidth-1:0]       log_drops;
-  logic [DropCountWidth-1:0]    log_drop_sum;
+  err_evt_t [      LogDepth-1:0] log_q;
+  logic     [   LogPtrWidth-1:0] log_head_q;
+  logic     [   LogPtrWidth-1:0] log_tail_q;
+  logic     [ LogCountWidth-1:0] log_count_q;
+  logic     [ LogCountWidth-1:0] log_space_q;
+  logic     [DropCountWidth-1:0] log_drop_q;
+  logic                          log_pop;
+  logic     [ NumErrSources-1:0] log_take;
+  logic     [ LogCountWidth-1:0] log_pushes;
+  logic     [   SourceWidth-1:0] log_drops;
+  logic     [DropCountWidth-1:0] log_drop_sum;
 
   assign log_pop = log_pop_i && (log_count_q != '0);
 
@@ -190,7 +190,7 @@ module ctm_ras
   always_ff @(posedge clk_i) begin
     for (int unsigned source = 0; source < NumErrSources; source++) begin
       if (log_take[source]) begin
-        log_q[log_tail_q + LogPtrWidth'(evt_rank_q[source])] <= evt_q[source];
+        log_q[log_tail_q+LogPtrWidth'(evt_rank_q[source])] <= evt_q[source];
       end
     end
   end
@@ -231,7 +231,7 @@ module ctm_ras
   // ---------------------------------------------------------------------------
   // Corrected single-bit errors, saturating
   // ---------------------------------------------------------------------------
-  logic [31:0]            ecc_count_q;
+  logic [           31:0] ecc_count_q;
   logic [SourceWidth-1:0] ecc_new;
 
   always_comb begin
@@ -247,8 +247,7 @@ module ctm_ras
     if (!rst_ni) begin
       ecc_count_q <= '0;
     end else if (ecc_new != '0) begin
-      ecc_count_q <= ((ecc_count_q + 32'(ecc_new)) < ecc_count_q) ? '1 :
-                     ecc_count_q + 32'(ecc_new);
+      ecc_count_q <= ((ecc_count_q + 32'(ecc_new)) < ecc_count_q) ? '1 : ecc_count_q + 32'(ecc_new);
     end
   end
 
@@ -260,27 +259,27 @@ module ctm_ras
   logic [31:0] scrub_passes;
 
   ctm_ras_scrub u_scrub (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .init_done_i  (init_done_i),
-    .enable_i     (cfg_i.scrub_enable),
-    .interval_i   (cfg_i.scrub_interval),
-    .peek_valid_o     (scrub_peek_valid_o),
-    .peek_node_o      (scrub_peek_node_o),
-    .peek_ready_i     (scrub_peek_ready_i),
-    .peek_rsp_valid_i (scrub_peek_rsp_valid_i),
-    .peek_used_i      (scrub_peek_used_i),
-    .link_valid_o (scrub_req_valid_o),
-    .link_node_o  (scrub_req_node_o),
-    .link_ready_i (scrub_req_ready_i),
-    .head_valid_o (scrub_head_valid_o),
-    .head_index_o (scrub_head_index_o),
-    .head_ready_i (scrub_head_ready_i),
-    .tail_valid_o (scrub_tail_valid_o),
-    .tail_queue_o (scrub_tail_queue_o),
-    .tail_lane_o  (scrub_tail_lane_o),
-    .tail_ready_i (scrub_tail_ready_i),
-    .passes_o     (scrub_passes)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .init_done_i     (init_done_i),
+    .enable_i        (cfg_i.scrub_enable),
+    .interval_i      (cfg_i.scrub_interval),
+    .peek_valid_o    (scrub_peek_valid_o),
+    .peek_node_o     (scrub_peek_node_o),
+    .peek_ready_i    (scrub_peek_ready_i),
+    .peek_rsp_valid_i(scrub_peek_rsp_valid_i),
+    .peek_used_i     (scrub_peek_used_i),
+    .link_valid_o    (scrub_req_valid_o),
+    .link_node_o     (scrub_req_node_o),
+    .link_ready_i    (scrub_req_ready_i),
+    .head_valid_o    (scrub_head_valid_o),
+    .head_index_o    (scrub_head_index_o),
+    .head_ready_i    (scrub_head_ready_i),
+    .tail_valid_o    (scrub_tail_valid_o),
+    .tail_queue_o    (scrub_tail_queue_o),
+    .tail_lane_o     (scrub_tail_lane_o),
+    .tail_ready_i    (scrub_tail_ready_i),
+    .passes_o        (scrub_passes)
   );
 
   // ---------------------------------------------------------------------------
@@ -288,12 +287,12 @@ module ctm_ras
   // ---------------------------------------------------------------------------
   localparam int unsigned LostSumWidth = EvtLostWidth + $clog2(NumErrSources + 1);
 
-  logic      [31:0]              uncorr_q;
-  logic      [SourceWidth-1:0]   uncorr_new;
+  logic      [             31:0] uncorr_q;
+  logic      [  SourceWidth-1:0] uncorr_new;
   evt_lost_t [NumErrSources-1:0] unit_lost_in_q;
-  logic      [LostSumWidth-1:0]  unit_lost_sum;
-  logic      [16:0]              unit_lost_next;
-  logic      [15:0]              unit_lost_q;
+  logic      [ LostSumWidth-1:0] unit_lost_sum;
+  logic      [             16:0] unit_lost_next;
+  logic      [             15:0] unit_lost_q;
   logic                          conflict_lost;
 
   always_comb begin
@@ -331,98 +330,98 @@ module ctm_ras
   // ---------------------------------------------------------------------------
   // Quarantine, flush and audit
   // ---------------------------------------------------------------------------
-  logic                  flush_busy;
-  logic                  flush_pending;
-  logic                  audit_busy;
-  logic                  conflict_valid;
-  queue_t                conflict_queue;
-  logic [NumPipes-1:0]   quar_ctl_valid;
+  logic                   flush_busy;
+  logic                   flush_pending;
+  logic                   audit_busy;
+  logic                   conflict_valid;
+  queue_t                 conflict_queue;
+  logic    [NumPipes-1:0] quar_ctl_valid;
   qm_ctl_t [NumPipes-1:0] quar_ctl;
-  logic [NumPipes-1:0]   quar_ctl_ready;
-  logic [NumPipes-1:0]   audit_ctl_valid;
+  logic    [NumPipes-1:0] quar_ctl_ready;
+  logic    [NumPipes-1:0] audit_ctl_valid;
   qm_ctl_t [NumPipes-1:0] audit_ctl;
-  logic [NumPipes-1:0]   audit_ctl_ready;
-  logic [NumPipes-1:0]   audit_sel;
-  logic [NumPipes-1:0]   audit_hold_q;
-  logic [NumPipes-1:0]   quar_hold_q;
+  logic    [NumPipes-1:0] audit_ctl_ready;
+  logic    [NumPipes-1:0] audit_sel;
+  logic    [NumPipes-1:0] audit_hold_q;
+  logic    [NumPipes-1:0] quar_hold_q;
 
   ctm_ras_quar u_quar (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .cause_valid_i     (cause_valid_i),
-    .cause_i           (cause_i),
-    .cause_ready_o     (cause_ready_o),
-    .conflict_valid_i  (conflict_valid),
-    .conflict_queue_i  (conflict_queue),
-    .conflict_lost_o   (conflict_lost),
-    .release_valid_i   (req_i.release_valid),
-    .release_queue_i   (req_i.release_queue),
-    .port_flush_i      (req_i.port_flush),
-    .enq_ready_i       (enq_ready_i),
-    .enq_waiting_i     (enq_waiting_i),
-    .enq_issued_i      (enq_issued_i),
-    .audit_busy_i      (audit_busy),
-    .flush_busy_o      (flush_busy),
-    .flush_pending_o   (flush_pending),
-    .ctl_valid_o       (quar_ctl_valid),
-    .ctl_o             (quar_ctl),
-    .ctl_ready_i       (quar_ctl_ready),
-    .done_valid_i      (ctl_done_valid_i),
-    .done_i            (ctl_done_i),
-    .marker_valid_i    (marker_valid_i),
-    .marker_i          (marker_i),
-    .quar_o            (quar_o),
-    .flush_ret_o       (flush_ret_o),
-    .flush_ret_ready_i (flush_ret_ready_i),
-    .evt_valid_o       (evt_valid_o),
-    .evt_o             (evt_o),
-    .entry_o           (status_o.quar_entry),
-    .used_o            (status_o.quar_used),
-    .refused_o         (status_o.quar_refused),
-    .port_busy_o       (status_o.port_flush_busy)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cause_valid_i    (cause_valid_i),
+    .cause_i          (cause_i),
+    .cause_ready_o    (cause_ready_o),
+    .conflict_valid_i (conflict_valid),
+    .conflict_queue_i (conflict_queue),
+    .conflict_lost_o  (conflict_lost),
+    .release_valid_i  (req_i.release_valid),
+    .release_queue_i  (req_i.release_queue),
+    .port_flush_i     (req_i.port_flush),
+    .enq_ready_i      (enq_ready_i),
+    .enq_waiting_i    (enq_waiting_i),
+    .enq_issued_i     (enq_issued_i),
+    .audit_busy_i     (audit_busy),
+    .flush_busy_o     (flush_busy),
+    .flush_pending_o  (flush_pending),
+    .ctl_valid_o      (quar_ctl_valid),
+    .ctl_o            (quar_ctl),
+    .ctl_ready_i      (quar_ctl_ready),
+    .done_valid_i     (ctl_done_valid_i),
+    .done_i           (ctl_done_i),
+    .marker_valid_i   (marker_valid_i),
+    .marker_i         (marker_i),
+    .quar_o           (quar_o),
+    .flush_ret_o      (flush_ret_o),
+    .flush_ret_ready_i(flush_ret_ready_i),
+    .evt_valid_o      (evt_valid_o),
+    .evt_o            (evt_o),
+    .entry_o          (status_o.quar_entry),
+    .used_o           (status_o.quar_used),
+    .refused_o        (status_o.quar_refused),
+    .port_busy_o      (status_o.port_flush_busy)
   );
 
   ctm_ras_audit #(
-    .Marks (AuditMarkPorts)
+    .Marks(AuditMarkPorts)
   ) u_audit (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .init_done_i           (init_done_i),
-    .start_i               (req_i.audit_start),
-    .periodic_i            (req_i.audit_periodic),
-    .period_i              (req_i.audit_period),
-    .flush_busy_i          (flush_busy),
-    .flush_pending_i       (flush_pending),
-    .busy_o                (audit_busy),
-    .enq_issued_i          (enq_issued_i),
-    .enq_linked_i          (enq_linked_i),
-    .commits_i             (commits_i),
-    .ctl_valid_o           (audit_ctl_valid),
-    .ctl_o                 (audit_ctl),
-    .ctl_ready_i           (audit_ctl_ready),
-    .done_valid_i          (ctl_done_valid_i),
-    .done_i                (ctl_done_i),
-    .marker_valid_i        (marker_valid_i),
-    .marker_i              (marker_i),
-    .walk_mark_valid_i     (walk_mark_valid_i),
-    .walk_mark_node_i      (walk_mark_node_i),
-    .rel_mark_valid_i      (rel_mark_valid_i),
-    .rel_mark_node_i       (rel_mark_node_i),
-    .bufm_start_o          (audit_start_o),
-    .bufm_mark_valid_o     (audit_mark_valid_o),
-    .bufm_mark_node_o      (audit_mark_node_o),
-    .bufm_sweep_o          (audit_sweep_o),
-    .bufm_busy_i           (audit_busy_i),
-    .bufm_sweep_done_i     (audit_sweep_done_i),
-    .bufm_returned_i       (audit_returned_i),
-    .bufm_conflict_valid_i (audit_conflict_valid_i),
-    .bufm_conflict_node_i  (audit_conflict_node_i),
-    .conflict_valid_o      (conflict_valid),
-    .conflict_queue_o      (conflict_queue),
-    .requested_o           (status_o.audit_requested),
-    .held_o                (status_o.audit_held),
-    .count_o               (status_o.audit_count),
-    .returned_o            (status_o.audit_returned)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .init_done_i          (init_done_i),
+    .start_i              (req_i.audit_start),
+    .periodic_i           (req_i.audit_periodic),
+    .period_i             (req_i.audit_period),
+    .flush_busy_i         (flush_busy),
+    .flush_pending_i      (flush_pending),
+    .busy_o               (audit_busy),
+    .enq_issued_i         (enq_issued_i),
+    .enq_linked_i         (enq_linked_i),
+    .commits_i            (commits_i),
+    .ctl_valid_o          (audit_ctl_valid),
+    .ctl_o                (audit_ctl),
+    .ctl_ready_i          (audit_ctl_ready),
+    .done_valid_i         (ctl_done_valid_i),
+    .done_i               (ctl_done_i),
+    .marker_valid_i       (marker_valid_i),
+    .marker_i             (marker_i),
+    .walk_mark_valid_i    (walk_mark_valid_i),
+    .walk_mark_node_i     (walk_mark_node_i),
+    .rel_mark_valid_i     (rel_mark_valid_i),
+    .rel_mark_node_i      (rel_mark_node_i),
+    .bufm_start_o         (audit_start_o),
+    .bufm_mark_valid_o    (audit_mark_valid_o),
+    .bufm_mark_node_o     (audit_mark_node_o),
+    .bufm_sweep_o         (audit_sweep_o),
+    .bufm_busy_i          (audit_busy_i),
+    .bufm_sweep_done_i    (audit_sweep_done_i),
+    .bufm_returned_i      (audit_returned_i),
+    .bufm_conflict_valid_i(audit_conflict_valid_i),
+    .bufm_conflict_node_i (audit_conflict_node_i),
+    .conflict_valid_o     (conflict_valid),
+    .conflict_queue_o     (conflict_queue),
+    .requested_o          (status_o.audit_requested),
+    .held_o               (status_o.audit_held),
+    .count_o              (status_o.audit_count),
+    .returned_o           (status_o.audit_returned)
   );
 
   // Containment ops go first unless an audit op is already shown to the pipe;
@@ -431,10 +430,10 @@ module ctm_ras
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
       audit_sel[pipe]       = audit_ctl_valid[pipe] &&
                               (audit_hold_q[pipe] || (!quar_ctl_valid[pipe] && !quar_hold_q[pipe]));
-      ctl_valid_o[pipe]     = audit_sel[pipe] || quar_ctl_valid[pipe];
-      ctl_o[pipe]           = audit_sel[pipe] ? audit_ctl[pipe] : quar_ctl[pipe];
+      ctl_valid_o[pipe] = audit_sel[pipe] || quar_ctl_valid[pipe];
+      ctl_o[pipe] = audit_sel[pipe] ? audit_ctl[pipe] : quar_ctl[pipe];
       audit_ctl_ready[pipe] = audit_sel[pipe] && ctl_ready_i[pipe];
-      quar_ctl_ready[pipe]  = !audit_sel[pipe] && ctl_ready_i[pipe];
+      quar_ctl_ready[pipe] = !audit_sel[pipe] && ctl_ready_i[pipe];
     end
   end
 
@@ -459,10 +458,10 @@ module ctm_ras
   // folded so that fields added for other units need no change in this file
   assign unused_cfg = ^cfg_i;
 
-  `CTM_ASSERT(ras_audit_ctl_held0, (ctl_valid_o[0] && !ctl_ready_i[0]) |=>
-                                   (ctl_valid_o[0] && $stable(ctl_o[0])))
-  `CTM_ASSERT(ras_audit_ctl_held1, (ctl_valid_o[1] && !ctl_ready_i[1]) |=>
-                                   (ctl_valid_o[1] && $stable(ctl_o[1])))
+  `CTM_ASSERT(ras_audit_ctl_held0,
+              (ctl_valid_o[0] && !ctl_ready_i[0]) |=> (ctl_valid_o[0] && $stable(ctl_o[0])))
+  `CTM_ASSERT(ras_audit_ctl_held1,
+              (ctl_valid_o[1] && !ctl_ready_i[1]) |=> (ctl_valid_o[1] && $stable(ctl_o[1])))
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -11,64 +11,64 @@ module ctm_ras_audit
 #(
   parameter int unsigned Marks = 4
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              init_done_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic init_done_i,
 
   // Requests
-  input  logic                              start_i,
-  input  logic                              periodic_i,
-  input  logic [31:0]                       period_i,
-  input  logic                              flush_busy_i,
-  input  logic                              flush_pending_i,
-  output logic                              busy_o,
+  input  logic        start_i,
+  input  logic        periodic_i,
+  input  logic [31:0] period_i,
+  input  logic        flush_busy_i,
+  input  logic        flush_pending_i,
+  output logic        busy_o,
 
   // Enqueue and commit progress for the fences
-  input  logic [1:0]                        enq_issued_i,
-  input  logic [1:0]                        enq_linked_i,
-  input  logic [1:0]                        commits_i,
+  input logic [1:0] enq_issued_i,
+  input logic [1:0] enq_linked_i,
+  input logic [1:0] commits_i,
 
   // Walks and markers through the dequeue pipes
-  output logic [NumPipes-1:0]               ctl_valid_o,
-  output qm_ctl_t [NumPipes-1:0]            ctl_o,
-  input  logic [NumPipes-1:0]               ctl_ready_i,
-  input  logic [NumPipes-1:0]               done_valid_i,
-  input  qm_ctl_done_t [NumPipes-1:0]       done_i,
-  input  logic [NumPipes-1:0]               marker_valid_i,
-  input  marker_t [NumPipes-1:0]            marker_i,
-  input  logic [NumPipes-1:0]               walk_mark_valid_i,
-  input  node_t [NumPipes-1:0]              walk_mark_node_i,
-  input  logic [NumPipes-1:0]               rel_mark_valid_i,
-  input  node_t [NumPipes-1:0]              rel_mark_node_i,
+  output logic         [NumPipes-1:0] ctl_valid_o,
+  output qm_ctl_t      [NumPipes-1:0] ctl_o,
+  input  logic         [NumPipes-1:0] ctl_ready_i,
+  input  logic         [NumPipes-1:0] done_valid_i,
+  input  qm_ctl_done_t [NumPipes-1:0] done_i,
+  input  logic         [NumPipes-1:0] marker_valid_i,
+  input  marker_t      [NumPipes-1:0] marker_i,
+  input  logic         [NumPipes-1:0] walk_mark_valid_i,
+  input  node_t        [NumPipes-1:0] walk_mark_node_i,
+  input  logic         [NumPipes-1:0] rel_mark_valid_i,
+  input  node_t        [NumPipes-1:0] rel_mark_node_i,
 
   // Free-node manager
-  output logic                              bufm_start_o,
-  output logic [Marks-1:0]                  bufm_mark_valid_o,
-  output node_t [Marks-1:0]                 bufm_mark_node_o,
-  output logic                              bufm_sweep_o,
-  input  logic                              bufm_busy_i,
-  input  logic                              bufm_sweep_done_i,
-  input  node_count_t                       bufm_returned_i,
-  input  logic                              bufm_conflict_valid_i,
-  input  node_t                             bufm_conflict_node_i,
+  output logic                    bufm_start_o,
+  output logic        [Marks-1:0] bufm_mark_valid_o,
+  output node_t       [Marks-1:0] bufm_mark_node_o,
+  output logic                    bufm_sweep_o,
+  input  logic                    bufm_busy_i,
+  input  logic                    bufm_sweep_done_i,
+  input  node_count_t             bufm_returned_i,
+  input  logic                    bufm_conflict_valid_i,
+  input  node_t                   bufm_conflict_node_i,
 
   // A queue whose chain reached a free node
-  output logic                              conflict_valid_o,
-  output queue_t                            conflict_queue_o,
+  output logic   conflict_valid_o,
+  output queue_t conflict_queue_o,
 
   // Status
-  output logic                              requested_o,
-  output logic                              held_o,
-  output logic [15:0]                       count_o,
-  output logic [19:0]                       returned_o
+  output logic        requested_o,
+  output logic        held_o,
+  output logic [15:0] count_o,
+  output logic [19:0] returned_o
 );
 
   localparam int unsigned PipeIndexWidth = QueueWidth - PipeWidth;
-  localparam int unsigned QueuesPerPipe  = 1 << PipeIndexWidth;
-  localparam int unsigned WalkInFlight   = 2;
-  localparam int unsigned WalkPace       = 4;
-  localparam int unsigned HistoryDepth   = 16;
-  localparam int unsigned FlightWidth    = 32;
+  localparam int unsigned QueuesPerPipe = 1 << PipeIndexWidth;
+  localparam int unsigned WalkInFlight = 2;
+  localparam int unsigned WalkPace = 4;
+  localparam int unsigned HistoryDepth = 16;
+  localparam int unsigned FlightWidth = 32;
 
   typedef logic [PipeIndexWidth-1:0] pipe_index_t;
 
@@ -141,15 +141,15 @@ module ctm_ras_audit
   // ---------------------------------------------------------------------------
   // Walk issue, per pipe
   // ---------------------------------------------------------------------------
-  pipe_index_t [NumPipes-1:0] walk_index_q;
-  logic [NumPipes-1:0]        walk_issued_all_q;
-  logic [NumPipes-1:0][1:0]   walk_flight_q;
-  logic [NumPipes-1:0][1:0]   walk_pace_q;
-  logic [NumPipes-1:0]        offer_q;
-  logic [NumPipes-1:0]        marker_sent_q;
-  logic [NumPipes-1:0]        marker_back_q;
-  logic [NumPipes-1:0]        walk_done;
-  logic [NumPipes-1:0]        ctl_take;
+  pipe_index_t [NumPipes-1:0]      walk_index_q;
+  logic        [NumPipes-1:0]      walk_issued_all_q;
+  logic        [NumPipes-1:0][1:0] walk_flight_q;
+  logic        [NumPipes-1:0][1:0] walk_pace_q;
+  logic        [NumPipes-1:0]      offer_q;
+  logic        [NumPipes-1:0]      marker_sent_q;
+  logic        [NumPipes-1:0]      marker_back_q;
+  logic        [NumPipes-1:0]      walk_done;
+  logic        [NumPipes-1:0]      ctl_take;
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
@@ -175,7 +175,7 @@ module ctm_ras_audit
       for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
         walk_flight_q[pipe] <= walk_flight_q[pipe] + 2'(ctl_take[pipe] && (state_q == AuWalk)) -
                                2'(walk_done[pipe]);
-        walk_pace_q[pipe]   <= walk_pace_q[pipe] + 2'd1;
+        walk_pace_q[pipe] <= walk_pace_q[pipe] + 2'd1;
         if (ctl_take[pipe]) begin
           offer_q[pipe] <= 1'b0;
         end
@@ -306,10 +306,10 @@ module ctm_ras_audit
     bufm_mark_valid_o = '0;
     bufm_mark_node_o  = '0;
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      bufm_mark_valid_o[pipe]            = busy_o && walk_mark_valid_i[pipe];
-      bufm_mark_node_o[pipe]             = walk_mark_node_i[pipe];
-      bufm_mark_valid_o[NumPipes + pipe] = busy_o && rel_mark_valid_i[pipe];
-      bufm_mark_node_o[NumPipes + pipe]  = rel_mark_node_i[pipe];
+      bufm_mark_valid_o[pipe]          = busy_o && walk_mark_valid_i[pipe];
+      bufm_mark_node_o[pipe]           = walk_mark_node_i[pipe];
+      bufm_mark_valid_o[NumPipes+pipe] = busy_o && rel_mark_valid_i[pipe];
+      bufm_mark_node_o[NumPipes+pipe]  = rel_mark_node_i[pipe];
     end
   end
 
@@ -337,7 +337,7 @@ module ctm_ras_audit
         end
         if (walk_mark_valid_i[pipe]) begin
           for (int unsigned idx = HistoryDepth - 1; idx > 0; idx--) begin
-            history_q[pipe][idx] <= history_q[pipe][idx - 1];
+            history_q[pipe][idx] <= history_q[pipe][idx-1];
           end
           history_q[pipe][0].valid <= 1'b1;
           history_q[pipe][0].node  <= walk_mark_node_i[pipe];
@@ -395,12 +395,12 @@ module ctm_ras_audit
   // Assertions
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(audit_no_flush_overlap, busy_o |-> !flush_busy_i)
-  `CTM_ASSERT(audit_walks_bounded, (walk_flight_q[0] <= 2'(WalkInFlight)) &&
-                                   (walk_flight_q[1] <= 2'(WalkInFlight)))
-  `CTM_ASSERT(audit_offer_held0, (ctl_valid_o[0] && !ctl_ready_i[0]) |=>
-                                 (ctl_valid_o[0] && $stable(ctl_o[0])))
-  `CTM_ASSERT(audit_offer_held1, (ctl_valid_o[1] && !ctl_ready_i[1]) |=>
-                                 (ctl_valid_o[1] && $stable(ctl_o[1])))
+  `CTM_ASSERT(audit_walks_bounded,
+              (walk_flight_q[0] <= 2'(WalkInFlight)) && (walk_flight_q[1] <= 2'(WalkInFlight)))
+  `CTM_ASSERT(audit_offer_held0, (ctl_valid_o[0] && !ctl_ready_i[0]) |=> (ctl_valid_o[0] && $stable
+                                 (ctl_o[0])))
+  `CTM_ASSERT(audit_offer_held1, (ctl_valid_o[1] && !ctl_ready_i[1]) |=> (ctl_valid_o[1] && $stable
+                                 (ctl_o[1])))
   `CTM_ASSERT(audit_sweep_done_expected, bufm_sweep_done_i |-> (state_q == AuSweepWait))
   `CTM_COVER(audit_held_by_flush, requested_q && (state_q == AuIdle) && flush_busy_i)
   `CTM_COVER(audit_conflict, conflict_valid_q)

@@ -9,65 +9,65 @@ module ctm_ras_quar
   import ctm_qm_pkg::*;
   import ctm_qm_enq_pkg::*;
 (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Faults on queue state, and queues the audit found on free nodes
-  input  logic                                cause_valid_i,
-  input  qm_cause_t                           cause_i,
-  output logic                                cause_ready_o,
-  input  logic                                conflict_valid_i,
-  input  queue_t                              conflict_queue_i,
-  output logic                                conflict_lost_o,
+  input  logic      cause_valid_i,
+  input  qm_cause_t cause_i,
+  output logic      cause_ready_o,
+  input  logic      conflict_valid_i,
+  input  queue_t    conflict_queue_i,
+  output logic      conflict_lost_o,
 
   // Software requests
-  input  logic                                release_valid_i,
-  input  queue_t                              release_queue_i,
-  input  logic [NumPorts-1:0]                 port_flush_i,
+  input logic                  release_valid_i,
+  input queue_t                release_queue_i,
+  input logic   [NumPorts-1:0] port_flush_i,
 
   // Enqueues still ahead of their tail read
-  input  logic                                enq_ready_i,
-  input  logic [EnqFifoCountWidth-1:0]        enq_waiting_i,
-  input  logic [1:0]                          enq_issued_i,
+  input logic                         enq_ready_i,
+  input logic [EnqFifoCountWidth-1:0] enq_waiting_i,
+  input logic [                  1:0] enq_issued_i,
 
   // Exclusion with the audit
-  input  logic                                audit_busy_i,
-  output logic                                flush_busy_o,
-  output logic                                flush_pending_o,
+  input  logic audit_busy_i,
+  output logic flush_busy_o,
+  output logic flush_pending_o,
 
   // Containment ops to the dequeue pipes
-  output logic [NumPipes-1:0]                 ctl_valid_o,
-  output qm_ctl_t [NumPipes-1:0]              ctl_o,
-  input  logic [NumPipes-1:0]                 ctl_ready_i,
-  input  logic [NumPipes-1:0]                 done_valid_i,
-  input  qm_ctl_done_t [NumPipes-1:0]         done_i,
-  input  logic [NumPipes-1:0]                 marker_valid_i,
-  input  marker_t [NumPipes-1:0]              marker_i,
+  output logic         [NumPipes-1:0] ctl_valid_o,
+  output qm_ctl_t      [NumPipes-1:0] ctl_o,
+  input  logic         [NumPipes-1:0] ctl_ready_i,
+  input  logic         [NumPipes-1:0] done_valid_i,
+  input  qm_ctl_done_t [NumPipes-1:0] done_i,
+  input  logic         [NumPipes-1:0] marker_valid_i,
+  input  marker_t      [NumPipes-1:0] marker_i,
 
   // Admission
-  output quar_t                               quar_o,
-  output flush_ret_t                          flush_ret_o,
-  input  logic                                flush_ret_ready_i,
+  output quar_t      quar_o,
+  output flush_ret_t flush_ret_o,
+  input  logic       flush_ret_ready_i,
 
   // Log and status
-  output logic                                evt_valid_o,
-  output err_evt_t                            evt_o,
-  output quar_entry_t [QuarEntries-1:0]       entry_o,
-  output logic [QuarEntryWidth-1:0]           used_o,
-  output logic [15:0]                         refused_o,
-  output logic [NumPorts-1:0]                 port_busy_o
+  output logic                             evt_valid_o,
+  output err_evt_t                         evt_o,
+  output quar_entry_t [   QuarEntries-1:0] entry_o,
+  output logic        [QuarEntryWidth-1:0] used_o,
+  output logic        [              15:0] refused_o,
+  output logic        [      NumPorts-1:0] port_busy_o
 );
 
-  localparam int unsigned ActDepth        = 8;
-  localparam int unsigned RetDepth        = 8;
-  localparam int unsigned PortIndexWidth  = QueueWidth - PortWidth;
-  localparam int unsigned QueuesPerPort   = 1 << PortIndexWidth;
-  localparam int unsigned SettleClocks    = 16;
-  localparam int unsigned SettleWidth     = 5;
-  localparam int unsigned RetryClocks     = 64;
-  localparam int unsigned RetryWidth      = 7;
-  localparam int unsigned PortInFlight    = 8;
-  localparam int unsigned InFlightWidth   = 4;
+  localparam int unsigned ActDepth = 8;
+  localparam int unsigned RetDepth = 8;
+  localparam int unsigned PortIndexWidth = QueueWidth - PortWidth;
+  localparam int unsigned QueuesPerPort = 1 << PortIndexWidth;
+  localparam int unsigned SettleClocks = 16;
+  localparam int unsigned SettleWidth = 5;
+  localparam int unsigned RetryClocks = 64;
+  localparam int unsigned RetryWidth = 7;
+  localparam int unsigned PortInFlight = 8;
+  localparam int unsigned InFlightWidth = 4;
 
   typedef logic [PortIndexWidth-1:0] port_index_t;
   typedef logic [QuarEntryWidth-1:0] entry_idx_t;
@@ -143,38 +143,38 @@ module ctm_ras_quar
   // ---------------------------------------------------------------------------
   // New quarantines and releases, one per clock
   // ---------------------------------------------------------------------------
-  logic       act_full;
-  logic       act_empty;
-  logic       act_push;
-  action_t    act_push_data;
-  logic       act_pop;
-  action_t    act_head;
-  logic       rel_take;
-  logic       in_valid;
-  logic       in_take;
-  logic       in_new;
-  logic [15:0] refused_q;
-  logic       evt_valid_q;
-  err_evt_t   evt_q;
+  logic                              act_full;
+  logic                              act_empty;
+  logic                              act_push;
+  action_t                           act_push_data;
+  logic                              act_pop;
+  action_t                           act_head;
+  logic                              rel_take;
+  logic                              in_valid;
+  logic                              in_take;
+  logic                              in_new;
+  logic     [                  15:0] refused_q;
+  logic                              evt_valid_q;
+  err_evt_t                          evt_q;
   // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(ActDepth+1)-1:0] act_count;
+  logic     [$clog2(ActDepth+1)-1:0] act_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // A release goes first; it only needs room when it takes effect
-  assign rel_take      = rel_pending_q && (!act_full || !(rel_hit && entry_q[rel_idx].flushed));
-  assign in_valid      = conflict_valid_i || cause_valid_i;
-  assign in_take       = in_valid && !rel_pending_q && !act_full;
-  assign in_new        = in_take && !in_hit;
-  assign cause_ready_o = !conflict_valid_i && !rel_pending_q && !act_full;
+  assign rel_take        = rel_pending_q && (!act_full || !(rel_hit && entry_q[rel_idx].flushed));
+  assign in_valid        = conflict_valid_i || cause_valid_i;
+  assign in_take         = in_valid && !rel_pending_q && !act_full;
+  assign in_new          = in_take && !in_hit;
+  assign cause_ready_o   = !conflict_valid_i && !rel_pending_q && !act_full;
   assign conflict_lost_o = conflict_valid_i && !in_take;
 
   always_comb begin
     act_push      = 1'b0;
     act_push_data = '0;
     if (rel_take && rel_hit && entry_q[rel_idx].flushed) begin
-      act_push                = 1'b1;
-      act_push_data.queue     = rel_queue_q;
-      act_push_data.set       = 1'b0;
+      act_push            = 1'b1;
+      act_push_data.queue = rel_queue_q;
+      act_push_data.set   = 1'b0;
     end else if (in_new) begin
       act_push                = 1'b1;
       act_push_data.queue     = in_queue;
@@ -185,18 +185,18 @@ module ctm_ras_quar
   end
 
   ctm_fifo #(
-    .Depth (ActDepth),
-    .Width ($bits(action_t))
+    .Depth(ActDepth),
+    .Width($bits(action_t))
   ) u_actions (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (act_push),
-    .push_data_i (act_push_data),
-    .full_o      (act_full),
-    .pop_i       (act_pop),
-    .pop_data_o  (act_head),
-    .empty_o     (act_empty),
-    .count_o     (act_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (act_push),
+    .push_data_i(act_push_data),
+    .full_o     (act_full),
+    .pop_i      (act_pop),
+    .pop_data_o (act_head),
+    .empty_o    (act_empty),
+    .count_o    (act_count)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -234,19 +234,18 @@ module ctm_ras_quar
   // Admission takes a quarantine every clock, so only the dequeue op waits.
   // An op offered to a pipe stays offered until taken, so the action's op
   // waits while the engine's op is held there.
-  logic                act_adm_done_q;
-  logic                act_deq_done_q;
-  logic                act_adm_go;
-  logic                act_deq_go;
-  pipe_t               act_pipe;
-  logic [NumPipes-1:0] act_ctl_valid;
-  logic [NumPipes-1:0] fl_hold_q;
+  logic                 act_adm_done_q;
+  logic                 act_deq_done_q;
+  logic                 act_adm_go;
+  logic                 act_deq_go;
+  pipe_t                act_pipe;
+  logic  [NumPipes-1:0] act_ctl_valid;
+  logic  [NumPipes-1:0] fl_hold_q;
 
-  assign act_pipe   = queue_pipe(act_head.queue);
+  assign act_pipe = queue_pipe(act_head.queue);
   assign act_adm_go = !act_empty && !act_adm_done_q;
   assign act_deq_go = act_ctl_valid[act_pipe] && ctl_ready_i[act_pipe];
-  assign act_pop    = !act_empty && (act_adm_done_q || act_adm_go) &&
-                      (act_deq_done_q || act_deq_go);
+  assign act_pop = !act_empty && (act_adm_done_q || act_adm_go) && (act_deq_done_q || act_deq_go);
 
   always_comb begin
     act_ctl_valid           = '0;
@@ -269,38 +268,38 @@ module ctm_ras_quar
   // ---------------------------------------------------------------------------
   // Flush order of the table
   // ---------------------------------------------------------------------------
-  logic       order_full;
-  logic       order_empty;
-  logic       order_pop;
-  entry_idx_t order_head;
+  logic                                   order_full;
+  logic                                   order_empty;
+  logic                                   order_pop;
+  entry_idx_t                             order_head;
   // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(QuarEntries+1)-1:0] order_count;
+  logic       [$clog2(QuarEntries+1)-1:0] order_count;
   // verilator lint_on UNUSEDSIGNAL
 
   ctm_fifo #(
-    .Depth (QuarEntries),
-    .Width (QuarEntryWidth)
+    .Depth(QuarEntries),
+    .Width(QuarEntryWidth)
   ) u_order (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (in_new && free_found),
-    .push_data_i (free_idx),
-    .full_o      (order_full),
-    .pop_i       (order_pop),
-    .pop_data_o  (order_head),
-    .empty_o     (order_empty),
-    .count_o     (order_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (in_new && free_found),
+    .push_data_i(free_idx),
+    .full_o     (order_full),
+    .pop_i      (order_pop),
+    .pop_data_o (order_head),
+    .empty_o    (order_empty),
+    .count_o    (order_count)
   );
 
   // ---------------------------------------------------------------------------
   // Flush markers back from egress, charge returns to admission
   // ---------------------------------------------------------------------------
-  logic [NumPipes-1:0] ret_full;
-  logic [NumPipes-1:0] ret_empty;
-  logic [NumPipes-1:0] ret_pop;
+  logic   [NumPipes-1:0] ret_full;
+  logic   [NumPipes-1:0] ret_empty;
+  logic   [NumPipes-1:0] ret_pop;
   queue_t [NumPipes-1:0] ret_head;
-  logic [NumPipes-1:0] flush_marker;
-  logic                ret_sel;
+  logic   [NumPipes-1:0] flush_marker;
+  logic                  ret_sel;
 
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_ret
     // verilator lint_off UNUSEDSIGNAL
@@ -310,18 +309,18 @@ module ctm_ras_quar
     assign flush_marker[pipe] = marker_valid_i[pipe] && !marker_i[pipe].audit;
 
     ctm_fifo #(
-      .Depth (RetDepth),
-      .Width (QueueWidth)
+      .Depth(RetDepth),
+      .Width(QueueWidth)
     ) u_ret (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (flush_marker[pipe]),
-      .push_data_i (marker_i[pipe].queue),
-      .full_o      (ret_full[pipe]),
-      .pop_i       (ret_pop[pipe]),
-      .pop_data_o  (ret_head[pipe]),
-      .empty_o     (ret_empty[pipe]),
-      .count_o     (count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (flush_marker[pipe]),
+      .push_data_i(marker_i[pipe].queue),
+      .full_o     (ret_full[pipe]),
+      .pop_i      (ret_pop[pipe]),
+      .pop_data_o (ret_head[pipe]),
+      .empty_o    (ret_empty[pipe]),
+      .count_o    (count)
     );
   end
 
@@ -337,37 +336,37 @@ module ctm_ras_quar
   // ---------------------------------------------------------------------------
   // Flush engine: one table entry or one port at a time
   // ---------------------------------------------------------------------------
-  flush_state_e                state_q;
-  logic                        port_mode_q;
-  port_t                       port_q;
-  port_index_t                 index_q;
-  logic                        index_last;
-  queue_t                      target_q;
-  entry_idx_t                  target_idx_q;
-  logic                        target_brk_q;
-  logic [NumPorts-1:0]         port_pend_q;
-  logic [SettleWidth-1:0]      settle_q;
-  logic [EnqFifoCountWidth-1:0] fence_q;
-  logic [RetryWidth-1:0]       retry_q;
-  logic [InFlightWidth-1:0]    ops_q;
-  logic [InFlightWidth-1:0]    markers_q;
-  logic                        pass_retry_q;
-  queue_t                      port_queue;
-  logic                        port_queue_held;
-  logic                        entry_ready;
-  port_t                       port_pick;
-  logic                        port_any;
-  logic [NumPipes-1:0]         fl_ctl_valid;
-  qm_ctl_t                     fl_ctl;
-  pipe_t                       fl_pipe;
-  logic                        fl_ctl_take;
-  logic                        flush_done;
-  logic                        flush_complete;
-  logic                        flush_brk;
-  logic                        adm_free;
-  logic                        ret_idle;
-  logic                        rel_op_done_q;
-  logic [NumPorts-1:0]         port_running;
+  flush_state_e                         state_q;
+  logic                                 port_mode_q;
+  port_t                                port_q;
+  port_index_t                          index_q;
+  logic                                 index_last;
+  queue_t                               target_q;
+  entry_idx_t                           target_idx_q;
+  logic                                 target_brk_q;
+  logic         [         NumPorts-1:0] port_pend_q;
+  logic         [      SettleWidth-1:0] settle_q;
+  logic         [EnqFifoCountWidth-1:0] fence_q;
+  logic         [       RetryWidth-1:0] retry_q;
+  logic         [    InFlightWidth-1:0] ops_q;
+  logic         [    InFlightWidth-1:0] markers_q;
+  logic                                 pass_retry_q;
+  queue_t                               port_queue;
+  logic                                 port_queue_held;
+  logic                                 entry_ready;
+  port_t                                port_pick;
+  logic                                 port_any;
+  logic         [         NumPipes-1:0] fl_ctl_valid;
+  qm_ctl_t                              fl_ctl;
+  pipe_t                                fl_pipe;
+  logic                                 fl_ctl_take;
+  logic                                 flush_done;
+  logic                                 flush_complete;
+  logic                                 flush_brk;
+  logic                                 adm_free;
+  logic                                 ret_idle;
+  logic                                 rel_op_done_q;
+  logic         [         NumPorts-1:0] port_running;
 
   assign port_queue      = {port_q, index_q};
   assign port_queue_held = table_hit(entry_q, port_queue);
@@ -440,20 +439,20 @@ module ctm_ras_quar
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= FlIdle;
-      port_mode_q  <= 1'b0;
-      port_q       <= '0;
-      index_q      <= '0;
-      target_q     <= '0;
-      target_idx_q <= '0;
-      target_brk_q <= 1'b0;
-      port_pend_q  <= '0;
-      settle_q     <= '0;
-      fence_q      <= '0;
-      retry_q      <= '0;
-      ops_q        <= '0;
-      markers_q    <= '0;
-      pass_retry_q <= 1'b0;
+      state_q       <= FlIdle;
+      port_mode_q   <= 1'b0;
+      port_q        <= '0;
+      index_q       <= '0;
+      target_q      <= '0;
+      target_idx_q  <= '0;
+      target_brk_q  <= 1'b0;
+      port_pend_q   <= '0;
+      settle_q      <= '0;
+      fence_q       <= '0;
+      retry_q       <= '0;
+      ops_q         <= '0;
+      markers_q     <= '0;
+      pass_retry_q  <= 1'b0;
       rel_op_done_q <= 1'b0;
     end else begin
       port_pend_q <= port_pend_q | (port_flush_i & ~port_running);
@@ -673,8 +672,10 @@ module ctm_ras_quar
                                                done_valid_i[1] && (done_i[1].kind == CtlFlush)}))
   `CTM_ASSERT(quar_markers_expected, (flush_marker != '0) |-> (markers_q != '0))
   `CTM_ASSERT(quar_no_flush_in_audit, (state_q == FlIssue) |-> !audit_busy_i)
-  `CTM_ASSERT(quar_ctl_held0, (ctl_valid_o[0] && !ctl_ready_i[0]) |=> (ctl_valid_o[0] && $stable(ctl_o[0])))
-  `CTM_ASSERT(quar_ctl_held1, (ctl_valid_o[1] && !ctl_ready_i[1]) |=> (ctl_valid_o[1] && $stable(ctl_o[1])))
+  `CTM_ASSERT(quar_ctl_held0, (ctl_valid_o[0] && !ctl_ready_i[0]) |=> (ctl_valid_o[0] && $stable
+                              (ctl_o[0])))
+  `CTM_ASSERT(quar_ctl_held1, (ctl_valid_o[1] && !ctl_ready_i[1]) |=> (ctl_valid_o[1] && $stable
+                              (ctl_o[1])))
   `CTM_ASSERT(quar_ops_bounded, ops_q <= InFlightWidth'(PortInFlight))
   `CTM_COVER(quar_table_full, in_new && !free_found)
   `CTM_COVER(quar_flush_retry, state_q == FlRetry)

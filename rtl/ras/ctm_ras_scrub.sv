@@ -11,48 +11,48 @@ module ctm_ras_scrub
   import ctm_bufm_pkg::WordBitWidth;
   import ctm_bufm_pkg::word_t;
 (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  input  logic                                    init_done_i,
-  input  logic                                    enable_i,
-  input  logic [15:0]                             interval_i,
+  input logic        clk_i,
+  input logic        rst_ni,
+  input logic        init_done_i,
+  input logic        enable_i,
+  input logic [15:0] interval_i,
 
-  output logic                                    peek_valid_o,
-  output node_t                                   peek_node_o,
-  input  logic                                    peek_ready_i,
-  input  logic                                    peek_rsp_valid_i,
-  input  word_t                                   peek_used_i,
+  output logic  peek_valid_o,
+  output node_t peek_node_o,
+  input  logic  peek_ready_i,
+  input  logic  peek_rsp_valid_i,
+  input  word_t peek_used_i,
 
-  output logic                                    link_valid_o,
-  output node_t                                   link_node_o,
-  input  logic                                    link_ready_i,
+  output logic  link_valid_o,
+  output node_t link_node_o,
+  input  logic  link_ready_i,
 
   output logic [NumPipes-1:0]                     head_valid_o,
   output logic [NumPipes-1:0][PipeQueueWidth-1:0] head_index_o,
   input  logic [NumPipes-1:0]                     head_ready_i,
 
-  output logic                                    tail_valid_o,
-  output queue_t                                  tail_queue_o,
-  output logic                                    tail_lane_o,
-  input  logic                                    tail_ready_i,
+  output logic   tail_valid_o,
+  output queue_t tail_queue_o,
+  output logic   tail_lane_o,
+  input  logic   tail_ready_i,
 
-  output logic [31:0]                             passes_o
+  output logic [31:0] passes_o
 );
 
   // Walkers: link memory, head state of each pipe, tail state and epoch
-  localparam int unsigned Walkers  = NumPipes + 2;
+  localparam int unsigned Walkers = NumPipes + 2;
   localparam int unsigned WalkLink = 0;
   localparam int unsigned WalkHead = 1;
   localparam int unsigned WalkTail = NumPipes + 1;
   localparam int unsigned HeadRows = NumQueues / NumPipes;
 
-  localparam int unsigned LinkWords     = NumNodes / WordBits;
+  localparam int unsigned LinkWords = NumNodes / WordBits;
   localparam int unsigned LinkWordWidth = NodeWidth - WordBitWidth;
 
   typedef logic [PipeQueueWidth-1:0] head_row_t;
-  typedef logic [QueueWidth:0]       tail_step_t;
-  typedef logic [LinkWordWidth-1:0]  link_word_t;
-  typedef logic [WordBitWidth-1:0]   word_bit_t;
+  typedef logic [QueueWidth:0] tail_step_t;
+  typedef logic [LinkWordWidth-1:0] link_word_t;
+  typedef logic [WordBitWidth-1:0] word_bit_t;
 
   logic [Walkers-1:0] valid_q;
   logic [Walkers-1:0] done_q;
@@ -64,35 +64,35 @@ module ctm_ras_scrub
   // Free bitmap words of the next nodes are read ahead, up to PeekDepth of
   // them, while the used nodes of the current word are read from link
   // memory, so a run of free words costs about a clock each.
-  localparam int unsigned PeekDepth      = 8;
-  localparam int unsigned PeekPtrWidth   = $clog2(PeekDepth);
+  localparam int unsigned PeekDepth = 8;
+  localparam int unsigned PeekPtrWidth = $clog2(PeekDepth);
   localparam int unsigned PeekCountWidth = $clog2(PeekDepth + 1);
 
-  typedef logic [PeekPtrWidth-1:0]   peek_ptr_t;
+  typedef logic [PeekPtrWidth-1:0] peek_ptr_t;
   typedef logic [PeekCountWidth-1:0] peek_count_t;
 
-  link_word_t                 peek_word_q;
-  logic                       peek_all_q;
-  link_word_t [PeekDepth-1:0] ahead_word_q;
-  word_t      [PeekDepth-1:0] ahead_used_q;
-  logic       [PeekDepth-1:0] ahead_full_q;
-  peek_ptr_t                  ahead_alloc_q;
-  peek_ptr_t                  ahead_fill_q;
-  peek_ptr_t                  ahead_head_q;
-  peek_count_t                ahead_count_q;
-  link_word_t                 cur_word_q;
-  word_t                      cur_used_q;
-  word_bit_t                  cur_bit_q;
-  logic                       cur_any_q;
-  word_t                      cur_rest;
-  word_t                      cur_left;
-  word_t                      next_used;
-  word_bit_t                  rest_bit;
-  word_bit_t                  next_bit;
-  logic                       peek_take;
-  logic                       ahead_pop;
-  logic                       link_take;
-  logic                       link_finished;
+  link_word_t                  peek_word_q;
+  logic                        peek_all_q;
+  link_word_t  [PeekDepth-1:0] ahead_word_q;
+  word_t       [PeekDepth-1:0] ahead_used_q;
+  logic        [PeekDepth-1:0] ahead_full_q;
+  peek_ptr_t                   ahead_alloc_q;
+  peek_ptr_t                   ahead_fill_q;
+  peek_ptr_t                   ahead_head_q;
+  peek_count_t                 ahead_count_q;
+  link_word_t                  cur_word_q;
+  word_t                       cur_used_q;
+  word_bit_t                   cur_bit_q;
+  logic                        cur_any_q;
+  word_t                       cur_rest;
+  word_t                       cur_left;
+  word_t                       next_used;
+  word_bit_t                   rest_bit;
+  word_bit_t                   next_bit;
+  logic                        peek_take;
+  logic                        ahead_pop;
+  logic                        link_take;
+  logic                        link_finished;
 
   function automatic word_bit_t lowest_bit(word_t word);
     word_bit_t index;
@@ -107,20 +107,20 @@ module ctm_ras_scrub
 
   // The next node is found a clock ahead for each outcome, so the request
   // comes from flops and the handshake only selects
-  assign cur_rest      = cur_used_q & ~(word_t'(1) << cur_bit_q);
-  assign next_used     = ahead_used_q[ahead_head_q];
-  assign rest_bit      = lowest_bit(cur_rest);
-  assign next_bit      = lowest_bit(next_used);
+  assign cur_rest  = cur_used_q & ~(word_t'(1) << cur_bit_q);
+  assign next_used = ahead_used_q[ahead_head_q];
+  assign rest_bit  = lowest_bit(cur_rest);
+  assign next_bit  = lowest_bit(next_used);
 
   assign peek_valid_o  = enable_i && init_done_i && !done_q[WalkLink] && !peek_all_q &&
                          (ahead_count_q < peek_count_t'(PeekDepth));
-  assign peek_node_o   = {peek_word_q, word_bit_t'(0)};
-  assign peek_take     = peek_valid_o && peek_ready_i;
-  assign link_valid_o  = valid_q[WalkLink] && cur_any_q;
-  assign link_node_o   = {cur_word_q, cur_bit_q};
-  assign link_take     = link_valid_o && link_ready_i;
-  assign cur_left      = link_take ? cur_rest : cur_used_q;
-  assign ahead_pop     = (cur_left == '0) && ahead_full_q[ahead_head_q];
+  assign peek_node_o = {peek_word_q, word_bit_t'(0)};
+  assign peek_take = peek_valid_o && peek_ready_i;
+  assign link_valid_o = valid_q[WalkLink] && cur_any_q;
+  assign link_node_o = {cur_word_q, cur_bit_q};
+  assign link_take = link_valid_o && link_ready_i;
+  assign cur_left = link_take ? cur_rest : cur_used_q;
+  assign ahead_pop = (cur_left == '0) && ahead_full_q[ahead_head_q];
   assign link_finished = !done_q[WalkLink] && peek_all_q && (ahead_count_q == '0) &&
                          (cur_left == '0);
 
@@ -179,17 +179,17 @@ module ctm_ras_scrub
   // ---------------------------------------------------------------------------
   // Position of the other walkers
   // ---------------------------------------------------------------------------
-  head_row_t [NumPipes-1:0]   head_row_q;
-  tail_step_t                 tail_step_q;
-  logic      [Walkers-1:0]    take;
-  logic      [Walkers-1:0]    last;
+  head_row_t  [NumPipes-1:0] head_row_q;
+  tail_step_t                tail_step_q;
+  logic       [ Walkers-1:0] take;
+  logic       [ Walkers-1:0] last;
 
   always_comb begin
     take[WalkLink] = link_take;
     last[WalkLink] = 1'b0;
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      take[WalkHead + pipe] = head_valid_o[pipe] && head_ready_i[pipe];
-      last[WalkHead + pipe] = (head_row_q[pipe] == head_row_t'(HeadRows - 1));
+      take[WalkHead+pipe] = head_valid_o[pipe] && head_ready_i[pipe];
+      last[WalkHead+pipe] = (head_row_q[pipe] == head_row_t'(HeadRows - 1));
     end
     take[WalkTail] = tail_valid_o && tail_ready_i;
     last[WalkTail] = (tail_step_q == '1);
@@ -201,8 +201,8 @@ module ctm_ras_scrub
       tail_step_q <= '0;
     end else begin
       for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-        if (take[WalkHead + pipe]) begin
-          head_row_q[pipe] <= last[WalkHead + pipe] ? '0 : head_row_q[pipe] + head_row_t'(1);
+        if (take[WalkHead+pipe]) begin
+          head_row_q[pipe] <= last[WalkHead+pipe] ? '0 : head_row_q[pipe] + head_row_t'(1);
         end
       end
       if (take[WalkTail]) begin
@@ -219,7 +219,7 @@ module ctm_ras_scrub
   // finished its RAM waits for the others, and the round ends when all have.
   logic [Walkers-1:0][15:0] wait_q;
   logic                     back_to_back;
-  logic [31:0]              passes_q;
+  logic [       31:0]       passes_q;
 
   assign back_to_back = (interval_i <= 16'd1);
   assign round_end    = &done_q;
@@ -265,7 +265,7 @@ module ctm_ras_scrub
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      head_valid_o[pipe] = valid_q[WalkHead + pipe];
+      head_valid_o[pipe] = valid_q[WalkHead+pipe];
       head_index_o[pipe] = head_row_q[pipe];
     end
   end
@@ -273,17 +273,19 @@ module ctm_ras_scrub
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `CTM_ASSERT(scrub_link_hold, (link_valid_o && !link_ready_i) |=>
-                               (link_valid_o && $stable(link_node_o)))
-  `CTM_ASSERT(scrub_tail_hold, (tail_valid_o && !tail_ready_i) |=>
-                               (tail_valid_o && $stable(tail_queue_o) && $stable(tail_lane_o)))
-  `CTM_ASSERT(scrub_head_hold0, (head_valid_o[0] && !head_ready_i[0]) |=>
-                                (head_valid_o[0] && $stable(head_index_o[0])))
-  `CTM_ASSERT(scrub_head_hold1, (head_valid_o[1] && !head_ready_i[1]) |=>
-                                (head_valid_o[1] && $stable(head_index_o[1])))
+  `CTM_ASSERT(scrub_link_hold, (link_valid_o && !link_ready_i) |=> (link_valid_o && $stable
+                               (link_node_o)))
+  `CTM_ASSERT(scrub_tail_hold, (tail_valid_o && !tail_ready_i) |=> (tail_valid_o && $stable
+                               (tail_queue_o) && $stable(tail_lane_o)))
+  `CTM_ASSERT(scrub_head_hold0,
+              (head_valid_o[0] && !head_ready_i[0]) |=> (head_valid_o[0] && $stable
+              (head_index_o[0])))
+  `CTM_ASSERT(scrub_head_hold1,
+              (head_valid_o[1] && !head_ready_i[1]) |=> (head_valid_o[1] && $stable
+              (head_index_o[1])))
   `CTM_ASSERT(scrub_done_idle, (done_q & valid_q) == '0)
-  `CTM_ASSERT(scrub_peek_hold, (peek_valid_o && !peek_ready_i) |=>
-                               (peek_valid_o && $stable(peek_node_o)))
+  `CTM_ASSERT(scrub_peek_hold, (peek_valid_o && !peek_ready_i) |=> (peek_valid_o && $stable
+                               (peek_node_o)))
   `CTM_ASSERT(scrub_peek_expected, peek_rsp_valid_i |-> !ahead_full_q[ahead_fill_q])
   `CTM_ASSERT(scrub_peek_bound, ahead_count_q <= peek_count_t'(PeekDepth))
   `CTM_ASSERT(scrub_link_used, link_valid_o |-> cur_used_q[cur_bit_q])

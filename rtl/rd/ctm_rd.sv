@@ -10,34 +10,34 @@ module ctm_rd
 #(
   parameter int unsigned Pipe = 0
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Segment records from the dequeue pipeline
-  input  logic                      seg_valid_i,
-  input  seg_t                      seg_i,
-  output logic                      seg_ready_o,
+  input  logic seg_valid_i,
+  input  seg_t seg_i,
+  output logic seg_ready_o,
 
   // AXI4 read channels
-  output logic   [NumChannels-1:0]  ar_valid_o,
-  output axi_a_t [NumChannels-1:0]  ar_o,
-  input  logic   [NumChannels-1:0]  ar_ready_i,
-  input  logic   [NumChannels-1:0]  r_valid_i,
-  input  axi_r_t [NumChannels-1:0]  r_i,
-  output logic   [NumChannels-1:0]  r_ready_o,
+  output logic   [NumChannels-1:0] ar_valid_o,
+  output axi_a_t [NumChannels-1:0] ar_o,
+  input  logic   [NumChannels-1:0] ar_ready_i,
+  input  logic   [NumChannels-1:0] r_valid_i,
+  input  axi_r_t [NumChannels-1:0] r_i,
+  output logic   [NumChannels-1:0] r_ready_o,
 
   // Records and lines to egress
-  output logic                      rec_valid_o,
-  output seg_t                      rec_o,
-  input  logic                      rec_ready_i,
-  output logic                      line_valid_o,
-  output rd_line_t                  line_o,
-  input  logic                      line_ready_i,
+  output logic     rec_valid_o,
+  output seg_t     rec_o,
+  input  logic     rec_ready_i,
+  output logic     line_valid_o,
+  output rd_line_t line_o,
+  input  logic     line_ready_i,
 
   // Errors
-  output logic                      err_valid_o,
-  output err_evt_t                  err_o,
-  output evt_lost_t                 err_lost_o
+  output logic      err_valid_o,
+  output err_evt_t  err_o,
+  output evt_lost_t err_lost_o
 );
 
   typedef logic [$clog2(NumChannels+1)-1:0] done_count_t;
@@ -58,15 +58,15 @@ module ctm_rd
     end
   end
 
-  logic         seg_take;
-  logic         recq_full;
-  logic         data_full;
-  logic         data_empty;
-  rec_seq_t     intake_seq_q;
-  rd_data_rec_t data_in;
-  rd_data_rec_t data_head;
-  logic         data_pop;
-  logic [$clog2(DataRecDepth+1)-1:0] data_count;
+  logic                                      seg_take;
+  logic                                      recq_full;
+  logic                                      data_full;
+  logic                                      data_empty;
+  rec_seq_t                                  intake_seq_q;
+  rd_data_rec_t                              data_in;
+  rd_data_rec_t                              data_head;
+  logic                                      data_pop;
+  logic         [$clog2(DataRecDepth+1)-1:0] data_count;
 
   assign seg_ready_o = active_q && !recq_full && !data_full;
   assign seg_take    = seg_valid_i && seg_ready_o;
@@ -80,18 +80,18 @@ module ctm_rd
   end
 
   ctm_rd_recq #(
-    .Depth    (RecQueueDepth),
-    .Width    ($bits(seg_t)),
-    .OutDepth (3)
+    .Depth   (RecQueueDepth),
+    .Width   ($bits(seg_t)),
+    .OutDepth(3)
   ) u_recq (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (seg_take),
-    .push_data_i (seg_i),
-    .full_o      (recq_full),
-    .valid_o     (rec_valid_o),
-    .data_o      (rec_o),
-    .ready_i     (rec_ready_i)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (seg_take),
+    .push_data_i(seg_i),
+    .full_o     (recq_full),
+    .valid_o    (rec_valid_o),
+    .data_o     (rec_o),
+    .ready_i    (rec_ready_i)
   );
 
   assign data_in.node       = seg_i.node;
@@ -102,18 +102,18 @@ module ctm_rd
   assign data_in.seq        = intake_seq_q;
 
   ctm_fifo #(
-    .Depth (DataRecDepth),
-    .Width ($bits(rd_data_rec_t))
+    .Depth(DataRecDepth),
+    .Width($bits(rd_data_rec_t))
   ) u_data_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (seg_take && (seg_i.kind == SegData)),
-    .push_data_i (data_in),
-    .full_o      (data_full),
-    .pop_i       (data_pop),
-    .pop_data_o  (data_head),
-    .empty_o     (data_empty),
-    .count_o     (data_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (seg_take && (seg_i.kind == SegData)),
+    .push_data_i(data_in),
+    .full_o     (data_full),
+    .pop_i      (data_pop),
+    .pop_data_o (data_head),
+    .empty_o    (data_empty),
+    .count_o    (data_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -135,13 +135,13 @@ module ctm_rd
   rob_slot_t                     rob_alloc_slot;
   rd_desc_t                      alloc_desc;
 
-  assign buffer_chan      = node_chan(data_head.node);
-  assign buffer_final     = (slot_count_t'(buffer_index_q) + slot_count_t'(1) == data_head.slots);
+  assign buffer_chan = node_chan(data_head.node);
+  assign buffer_final = (slot_count_t'(buffer_index_q) + slot_count_t'(1) == data_head.slots);
   assign buffer_last_beat = buffer_final ? beat_index_t'(data_head.last_beats - beats_t'(1)) :
                                      beat_index_t'(BeatsPerBuffer - 1);
-  assign alloc         = !data_empty && rob_alloc_ready && !req_full[buffer_chan];
-  assign data_pop      = alloc && buffer_final;
-  assign req_valid     = alloc && buffer_final;
+  assign alloc = !data_empty && rob_alloc_ready && !req_full[buffer_chan];
+  assign data_pop = alloc && buffer_final;
+  assign req_valid = alloc && buffer_final;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,33 +184,33 @@ module ctm_rd
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
     ctm_rd_chan #(
-      .Pipe (Pipe),
-      .Chan (chan)
+      .Pipe(Pipe),
+      .Chan(chan)
     ) u_chan (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .active_i      (active_q),
-      .req_push_i    (req_push[chan]),
-      .req_i         (req),
-      .req_full_o    (req_full[chan]),
-      .issue_req_o   (issue_req[chan]),
-      .issue_grant_i (issue_grant[chan]),
-      .issue_head_o  (issue_head[chan]),
-      .ar_valid_o    (ar_valid_o[chan]),
-      .ar_o          (ar_o[chan]),
-      .ar_ready_i    (ar_ready_i[chan]),
-      .r_valid_i     (r_valid_i[chan]),
-      .r_i           (r_i[chan]),
-      .r_ready_o     (r_ready_o[chan]),
-      .done_o        (done[chan]),
-      .done_slot_o   (done_slot[chan]),
-      .unknown_o     (unknown[chan]),
-      .beat_valid_o  (beat_valid[chan]),
-      .beat_slot_o   (beat_slot[chan]),
-      .beat_index_o  (beat_index[chan]),
-      .beat_err_o    (beat_err[chan]),
-      .beat_data_o   (beat_data[chan]),
-      .beat_pop_i    (beat_pop[chan])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .active_i     (active_q),
+      .req_push_i   (req_push[chan]),
+      .req_i        (req),
+      .req_full_o   (req_full[chan]),
+      .issue_req_o  (issue_req[chan]),
+      .issue_grant_i(issue_grant[chan]),
+      .issue_head_o (issue_head[chan]),
+      .ar_valid_o   (ar_valid_o[chan]),
+      .ar_o         (ar_o[chan]),
+      .ar_ready_i   (ar_ready_i[chan]),
+      .r_valid_i    (r_valid_i[chan]),
+      .r_i          (r_i[chan]),
+      .r_ready_o    (r_ready_o[chan]),
+      .done_o       (done[chan]),
+      .done_slot_o  (done_slot[chan]),
+      .unknown_o    (unknown[chan]),
+      .beat_valid_o (beat_valid[chan]),
+      .beat_slot_o  (beat_slot[chan]),
+      .beat_index_o (beat_index[chan]),
+      .beat_err_o   (beat_err[chan]),
+      .beat_data_o  (beat_data[chan]),
+      .beat_pop_i   (beat_pop[chan])
     );
   end
 
@@ -222,14 +222,14 @@ module ctm_rd
   // one clock. Far from the limit every waiting channel issues at once, so
   // the oldest burst never waits for the arbiter behind younger bursts of
   // other channels. Near it one channel issues per clock.
-  inflight_t                 inflight_q;
-  inflight_t                 issue_count;
-  done_count_t               done_count_q;
-  logic                      inflight_ok;
-  logic                      bulk_ok;
-  logic [NumChannels-1:0]    single_grant;
-  logic                      single_valid;
-  logic [$clog2(NumChannels)-1:0] single_chan;
+  inflight_t                             inflight_q;
+  inflight_t                             issue_count;
+  done_count_t                           done_count_q;
+  logic                                  inflight_ok;
+  logic                                  bulk_ok;
+  logic        [        NumChannels-1:0] single_grant;
+  logic                                  single_valid;
+  logic        [$clog2(NumChannels)-1:0] single_chan;
 
   assign inflight_ok = (inflight_q <= inflight_t'(OneIssueLimit));
   assign bulk_ok     = (inflight_q <= inflight_t'(BulkIssueLimit));
@@ -237,13 +237,13 @@ module ctm_rd
   ctm_rr_arb #(
     .NumReq(NumChannels)
   ) u_issue_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .req_i         (issue_req),
-    .advance_i     (inflight_ok && !bulk_ok),
-    .grant_o       (single_grant),
-    .grant_idx_o   (single_chan),
-    .grant_valid_o (single_valid)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (issue_req),
+    .advance_i    (inflight_ok && !bulk_ok),
+    .grant_o      (single_grant),
+    .grant_idx_o  (single_chan),
+    .grant_valid_o(single_valid)
   );
 
   always_comb begin
@@ -287,47 +287,47 @@ module ctm_rd
   // ---------------------------------------------------------------------------
   // Reorder buffer
   // ---------------------------------------------------------------------------
-  logic                 rob_line_valid;
-  logic [LineBits-1:0]  rob_line_data;
-  logic                 rob_line_err;
-  logic                 rob_line_buf_last;
-  rec_seq_t             rob_line_seq;
-  logic                 rob_err_valid;
-  err_code_e            rob_err_code;
-  logic [1:0]           rob_err_kind;
-  rd_desc_t             rob_err_desc;
+  logic                     rob_line_valid;
+  logic      [LineBits-1:0] rob_line_data;
+  logic                     rob_line_err;
+  logic                     rob_line_buf_last;
+  rec_seq_t                 rob_line_seq;
+  logic                     rob_err_valid;
+  err_code_e                rob_err_code;
+  logic      [         1:0] rob_err_kind;
+  rd_desc_t                 rob_err_desc;
 
   ctm_rd_rob #(
-    .NumSlots  (ReorderSlots),
-    .NumChans  (NumChannels),
-    .BeatWidth (BeatBits),
-    .TagBits   (RecSeqWidth),
-    .DescBits  ($bits(rd_desc_t)),
-    .LineDepth (LineQueueDepth)
+    .NumSlots (ReorderSlots),
+    .NumChans (NumChannels),
+    .BeatWidth(BeatBits),
+    .TagBits  (RecSeqWidth),
+    .DescBits ($bits(rd_desc_t)),
+    .LineDepth(LineQueueDepth)
   ) u_rob (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .alloc_valid_i     (alloc),
-    .alloc_last_beat_i (buffer_last_beat),
-    .alloc_tag_i       (data_head.seq),
-    .alloc_desc_i      (alloc_desc),
-    .alloc_ready_o     (rob_alloc_ready),
-    .alloc_slot_o      (rob_alloc_slot),
-    .beat_valid_i      (beat_valid),
-    .beat_slot_i       (beat_slot),
-    .beat_index_i      (beat_index),
-    .beat_err_i        (beat_err),
-    .beat_data_i       (beat_data),
-    .beat_pop_o        (beat_pop),
-    .line_valid_o      (rob_line_valid),
-    .line_data_o       (rob_line_data),
-    .line_err_o        (rob_line_err),
-    .line_buf_last_o   (rob_line_buf_last),
-    .line_tag_o        (rob_line_seq),
-    .line_pop_i        (line_valid_o && line_ready_i),
-    .err_valid_o       (rob_err_valid),
-    .err_kind_o        (rob_err_kind),
-    .err_desc_o        (rob_err_desc)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .alloc_valid_i    (alloc),
+    .alloc_last_beat_i(buffer_last_beat),
+    .alloc_tag_i      (data_head.seq),
+    .alloc_desc_i     (alloc_desc),
+    .alloc_ready_o    (rob_alloc_ready),
+    .alloc_slot_o     (rob_alloc_slot),
+    .beat_valid_i     (beat_valid),
+    .beat_slot_i      (beat_slot),
+    .beat_index_i     (beat_index),
+    .beat_err_i       (beat_err),
+    .beat_data_i      (beat_data),
+    .beat_pop_o       (beat_pop),
+    .line_valid_o     (rob_line_valid),
+    .line_data_o      (rob_line_data),
+    .line_err_o       (rob_line_err),
+    .line_buf_last_o  (rob_line_buf_last),
+    .line_tag_o       (rob_line_seq),
+    .line_pop_i       (line_valid_o && line_ready_i),
+    .err_valid_o      (rob_err_valid),
+    .err_kind_o       (rob_err_kind),
+    .err_desc_o       (rob_err_desc)
   );
 
   // ---------------------------------------------------------------------------
@@ -369,21 +369,21 @@ module ctm_rd
   // Reorder buffer events go first. An unknown read ID is held per channel
   // until the port is free, and a second one on a held channel is merged and
   // counted as lost.
-  logic [NumChannels-1:0]         unknown_q;
-  logic [NumChannels-1:0]         unknown_grant;
+  logic [        NumChannels-1:0] unknown_q;
+  logic [        NumChannels-1:0] unknown_grant;
   logic [$clog2(NumChannels)-1:0] unknown_chan;
   logic                           unknown_valid;
 
   ctm_rr_arb #(
     .NumReq(NumChannels)
   ) u_unknown_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .req_i         (unknown_q),
-    .advance_i     (!rob_err_valid),
-    .grant_o       (unknown_grant),
-    .grant_idx_o   (unknown_chan),
-    .grant_valid_o (unknown_valid)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (unknown_q),
+    .advance_i    (!rob_err_valid),
+    .grant_o      (unknown_grant),
+    .grant_idx_o  (unknown_chan),
+    .grant_valid_o(unknown_valid)
   );
 
   logic [NumChannels-1:0] unknown_merged;
@@ -440,7 +440,7 @@ module ctm_rd
 `ifndef SYNTHESIS
   // Reads in flight by slot, from AR to last R beat
   logic      [ReorderSlots-1:0] slot_busy_q;
-  rob_slot_t [NumChannels-1:0]  issue_slot;
+  rob_slot_t [ NumChannels-1:0] issue_slot;
 
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_issue_slot
     assign issue_slot[chan] = issue_head[chan].slot;
@@ -460,7 +460,7 @@ module ctm_rd
           slot_busy_q[issue_slot[chan]] <= 1'b1;
           for (int buffer = 1; buffer < SlotsPerNode; buffer++) begin
             if (slot_count_t'(buffer) < issue_head[chan].buffers) begin
-              slot_busy_q[issue_slot[chan] + rob_slot_t'(buffer)] <= 1'b1;
+              slot_busy_q[issue_slot[chan]+rob_slot_t'(buffer)] <= 1'b1;
             end
           end
         end

@@ -11,71 +11,71 @@ module ctm_rd_chan
   parameter int unsigned Pipe = 0,
   parameter int unsigned Chan = 0
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  logic                active_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic active_i,
 
   // Bursts from the slot allocator
-  input  logic                req_push_i,
-  input  rd_req_t             req_i,
-  output logic                req_full_o,
+  input  logic    req_push_i,
+  input  rd_req_t req_i,
+  output logic    req_full_o,
 
   // Issue arbitration
-  output logic                issue_req_o,
-  input  logic                issue_grant_i,
-  output rd_req_t             issue_head_o,
+  output logic    issue_req_o,
+  input  logic    issue_grant_i,
+  output rd_req_t issue_head_o,
 
   // AXI read address
-  output logic                ar_valid_o,
-  output axi_a_t              ar_o,
-  input  logic                ar_ready_i,
+  output logic   ar_valid_o,
+  output axi_a_t ar_o,
+  input  logic   ar_ready_i,
 
   // AXI read data
-  input  logic                r_valid_i,
-  input  axi_r_t              r_i,
-  output logic                r_ready_o,
-  output logic                done_o,
-  output rob_slot_t           done_slot_o,
-  output logic                unknown_o,
+  input  logic      r_valid_i,
+  input  axi_r_t    r_i,
+  output logic      r_ready_o,
+  output logic      done_o,
+  output rob_slot_t done_slot_o,
+  output logic      unknown_o,
 
   // Skid head to the reorder buffer
-  output logic                beat_valid_o,
-  output rob_slot_t           beat_slot_o,
-  output beat_index_t         beat_index_o,
-  output logic                beat_err_o,
-  output logic [BeatBits-1:0] beat_data_o,
-  input  logic                beat_pop_i
+  output logic                       beat_valid_o,
+  output rob_slot_t                  beat_slot_o,
+  output beat_index_t                beat_index_o,
+  output logic                       beat_err_o,
+  output logic        [BeatBits-1:0] beat_data_o,
+  input  logic                       beat_pop_i
 );
 
   localparam int unsigned SkidDepth = 2;
 
   typedef struct packed {
-    rob_slot_t             slot;
-    beat_index_t           beat;
-    logic                  err;
-    logic [BeatBits-1:0]   data;
+    rob_slot_t           slot;
+    beat_index_t         beat;
+    logic                err;
+    logic [BeatBits-1:0] data;
   } skid_beat_t;
 
   // ---------------------------------------------------------------------------
   // Burst queue
   // ---------------------------------------------------------------------------
-  rd_req_t                           req_head;
-  logic                              req_empty;
-  logic [$clog2(ArQueueDepth+1)-1:0] req_count;
+  rd_req_t                              req_head;
+  logic                                 req_empty;
+  logic    [$clog2(ArQueueDepth+1)-1:0] req_count;
 
   ctm_fifo #(
-    .Depth (ArQueueDepth),
-    .Width ($bits(rd_req_t))
+    .Depth(ArQueueDepth),
+    .Width($bits(rd_req_t))
   ) u_req_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (req_push_i),
-    .push_data_i (req_i),
-    .full_o      (req_full_o),
-    .pop_i       (issue_grant_i),
-    .pop_data_o  (req_head),
-    .empty_o     (req_empty),
-    .count_o     (req_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (req_push_i),
+    .push_data_i(req_i),
+    .full_o     (req_full_o),
+    .pop_i      (issue_grant_i),
+    .pop_data_o (req_head),
+    .empty_o    (req_empty),
+    .count_o    (req_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -86,19 +86,19 @@ module ctm_rd_chan
   burst_beat_t [ChanReadLimit-1:0] entry_count_q;
   burst_beat_t [ChanReadLimit-1:0] entry_last_q;
 
-  logic        table_full;
-  read_tag_t   free_tag;
-  read_tag_t   r_tag;
-  logic        r_tag_ok;
+  logic                            table_full;
+  read_tag_t                       free_tag;
+  read_tag_t                       r_tag;
+  logic                            r_tag_ok;
   logic        [ChanReadLimit-1:0] match;
-  logic        hit;
-  burst_beat_t hit_count;
-  logic        hit_last;
-  logic        hit_buffer_end;
-  rob_slot_t   hit_slot;
-  logic        r_take;
-  logic        beat_push;
-  burst_beat_t head_last;
+  logic                            hit;
+  burst_beat_t                     hit_count;
+  logic                            hit_last;
+  logic                            hit_buffer_end;
+  rob_slot_t                       hit_slot;
+  logic                            r_take;
+  logic                            beat_push;
+  burst_beat_t                     head_last;
 
   assign table_full = &entry_valid_q;
   assign head_last  = burst_beat_t'({req_head.buffers - slot_count_t'(1), 3'b000}) +
@@ -121,16 +121,15 @@ module ctm_rd_chan
 
   // A tag whose entry is idle, or an ID with bits set above the tag, is
   // unknown. Its beat is taken and dropped, so the channel never hangs on it.
-  assign r_tag          = r_i.id[ReadTagWidth-1:0];
-  assign r_tag_ok       = (r_i.id[AxiIdWidth-2:ReadTagWidth] == '0);
-  assign hit            = |match;
-  assign hit_count      = entry_count_q[r_tag];
-  assign hit_last       = (hit_count == entry_last_q[r_tag]);
+  assign r_tag = r_i.id[ReadTagWidth-1:0];
+  assign r_tag_ok = (r_i.id[AxiIdWidth-2:ReadTagWidth] == '0);
+  assign hit = |match;
+  assign hit_count = entry_count_q[r_tag];
+  assign hit_last = (hit_count == entry_last_q[r_tag]);
   assign hit_buffer_end = hit_last || (hit_count[BeatIndexWidth-1:0] == '1);
-  assign hit_slot       = entry_slot_q[r_tag] +
-                          rob_slot_t'(hit_count[BurstBeatWidth-1:BeatIndexWidth]);
-  assign r_take         = r_valid_i && r_ready_o;
-  assign beat_push      = r_take && hit;
+  assign hit_slot = entry_slot_q[r_tag] + rob_slot_t'(hit_count[BurstBeatWidth-1:BeatIndexWidth]);
+  assign r_take = r_valid_i && r_ready_o;
+  assign beat_push = r_take && hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,11 +203,11 @@ module ctm_rd_chan
   // ---------------------------------------------------------------------------
   // Skid buffer
   // ---------------------------------------------------------------------------
-  skid_beat_t                     skid_in;
-  skid_beat_t                     skid_head;
-  logic                           skid_full;
-  logic                           skid_empty;
-  logic [$clog2(SkidDepth+1)-1:0] skid_count;
+  skid_beat_t                           skid_in;
+  skid_beat_t                           skid_head;
+  logic                                 skid_full;
+  logic                                 skid_empty;
+  logic       [$clog2(SkidDepth+1)-1:0] skid_count;
 
   assign skid_in.slot = hit_slot;
   assign skid_in.beat = hit_count[BeatIndexWidth-1:0];
@@ -216,18 +215,18 @@ module ctm_rd_chan
   assign skid_in.data = r_i.data;
 
   ctm_fifo #(
-    .Depth (SkidDepth),
-    .Width ($bits(skid_beat_t))
+    .Depth(SkidDepth),
+    .Width($bits(skid_beat_t))
   ) u_skid_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (beat_push),
-    .push_data_i (skid_in),
-    .full_o      (skid_full),
-    .pop_i       (beat_pop_i),
-    .pop_data_o  (skid_head),
-    .empty_o     (skid_empty),
-    .count_o     (skid_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (beat_push),
+    .push_data_i(skid_in),
+    .full_o     (skid_full),
+    .pop_i      (beat_pop_i),
+    .pop_data_o (skid_head),
+    .empty_o    (skid_empty),
+    .count_o    (skid_count)
   );
 
   assign r_ready_o    = active_i && !skid_full;
@@ -242,9 +241,9 @@ module ctm_rd_chan
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(chan_grant_requested, issue_grant_i |-> issue_req_o)
   `CTM_ASSERT(chan_req_no_overflow, req_push_i |-> (32'(req_count) < ArQueueDepth))
-  `CTM_ASSERT(chan_req_in_node,
-              req_push_i |-> (req_i.buffers != '0) &&
-                             (32'(req_i.buffer) + 32'(req_i.buffers) <= SlotsPerNode))
+  `CTM_ASSERT(
+      chan_req_in_node,
+      req_push_i |-> (req_i.buffers != '0) && (32'(req_i.buffer) + 32'(req_i.buffers) <= SlotsPerNode))
   `CTM_ASSERT(chan_ar_stable, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o))
   `CTM_ASSERT(chan_r_pipe, r_valid_i |-> (r_i.id[AxiIdWidth-1] == pipe_t'(Pipe)))
   `CTM_ASSERT(chan_tag_free, issue_grant_i |-> !entry_valid_q[free_tag])

@@ -9,18 +9,18 @@ package ctm_rd_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned ChanReadLimit  = 16;
-  localparam int unsigned ReadTagWidth   = 4;
-  localparam int unsigned ArQueueDepth   = 16;
-  localparam int unsigned DataRecDepth   = 2;
-  localparam int unsigned RecQueueDepth  = 1024;
-  localparam int unsigned RecSeqWidth    = 12;
+  localparam int unsigned ChanReadLimit = 16;
+  localparam int unsigned ReadTagWidth = 4;
+  localparam int unsigned ArQueueDepth = 16;
+  localparam int unsigned DataRecDepth = 2;
+  localparam int unsigned RecQueueDepth = 1024;
+  localparam int unsigned RecSeqWidth = 12;
   localparam int unsigned LineQueueDepth = 3;
   localparam int unsigned BeatIndexWidth = 3;
   localparam int unsigned BurstBeatWidth = 6;
-  localparam int unsigned InflightWidth  = 10;
+  localparam int unsigned InflightWidth = 10;
   localparam int unsigned BulkIssueLimit = ReadsInFlight - NumChannels * SlotsPerNode;
-  localparam int unsigned OneIssueLimit  = ReadsInFlight - SlotsPerNode;
+  localparam int unsigned OneIssueLimit = ReadsInFlight - SlotsPerNode;
 
   typedef logic [ReorderSlotWidth-1:0] rob_slot_t;
   typedef logic [BeatIndexWidth-1:0] beat_index_t;

@@ -5,9 +5,9 @@
 `include "ctm_assert.svh"
 
 module ctm_rd_recq #(
-  parameter int unsigned Depth    = 256,
-  parameter int unsigned Width    = 64,
-  parameter int unsigned OutDepth = 3,
+  parameter  int unsigned Depth      = 256,
+  parameter  int unsigned Width      = 64,
+  parameter  int unsigned OutDepth   = 3,
   localparam int unsigned AddrWidth  = $clog2(Depth),
   localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
@@ -24,15 +24,15 @@ module ctm_rd_recq #(
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [CountWidth-1:0] count_t;
 
-  addr_t                            wr_ptr_q;
-  addr_t                            rd_ptr_q;
-  count_t                           stored_q;
-  logic                             pending_q;
-  logic                             read;
-  logic [Width-1:0]                 ram_data;
-  logic                             out_full;
-  logic                             out_empty;
-  logic [$clog2(OutDepth+1)-1:0]    out_count;
+  addr_t                           wr_ptr_q;
+  addr_t                           rd_ptr_q;
+  count_t                          stored_q;
+  logic                            pending_q;
+  logic                            read;
+  logic   [             Width-1:0] ram_data;
+  logic                            out_full;
+  logic                            out_empty;
+  logic   [$clog2(OutDepth+1)-1:0] out_count;
 
   if ((1 << AddrWidth) != Depth) begin : g_depth_check
     $error("Depth must be a power of two");
@@ -65,34 +65,34 @@ module ctm_rd_recq #(
   end
 
   ctm_ram_1r1w #(
-    .Depth (Depth),
-    .Width (Width)
+    .Depth(Depth),
+    .Width(Width)
   ) u_ram (
-    .clk_i     (clk_i),
-    .wr_en_i   (push_i),
-    .wr_addr_i (wr_ptr_q),
-    .wr_data_i (push_data_i),
-    .rd_en_i   (read),
-    .rd_addr_i (rd_ptr_q),
-    .rd_data_o (ram_data)
+    .clk_i    (clk_i),
+    .wr_en_i  (push_i),
+    .wr_addr_i(wr_ptr_q),
+    .wr_data_i(push_data_i),
+    .rd_en_i  (read),
+    .rd_addr_i(rd_ptr_q),
+    .rd_data_o(ram_data)
   );
 
   // ---------------------------------------------------------------------------
   // Output buffer
   // ---------------------------------------------------------------------------
   ctm_fifo #(
-    .Depth (OutDepth),
-    .Width (Width)
+    .Depth(OutDepth),
+    .Width(Width)
   ) u_out_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (pending_q),
-    .push_data_i (ram_data),
-    .full_o      (out_full),
-    .pop_i       (valid_o && ready_i),
-    .pop_data_o  (data_o),
-    .empty_o     (out_empty),
-    .count_o     (out_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (pending_q),
+    .push_data_i(ram_data),
+    .full_o     (out_full),
+    .pop_i      (valid_o && ready_i),
+    .pop_data_o (data_o),
+    .empty_o    (out_empty),
+    .count_o    (out_count)
   );
 
   assign valid_o = !out_empty;

@@ -5,54 +5,54 @@
 `include "ctm_assert.svh"
 
 module ctm_rd_rob #(
-  parameter int unsigned NumSlots  = 128,
-  parameter int unsigned NumChans  = 16,
-  parameter int unsigned BeatWidth = 256,
-  parameter int unsigned TagBits   = 10,
-  parameter int unsigned DescBits  = 32,
-  parameter int unsigned LineDepth = 3,
-  localparam int unsigned SlotBits   = $clog2(NumSlots),
-  localparam int unsigned NumBeats   = 8,
-  localparam int unsigned BeatIndexBits   = 3,
-  localparam int unsigned LineBeats  = 4,
-  localparam int unsigned LineWidth  = LineBeats * BeatWidth,
-  localparam int unsigned CodeWidth  = BeatWidth + ctm_secded_pkg::parity_width(BeatWidth) + 1
+  parameter  int unsigned NumSlots      = 128,
+  parameter  int unsigned NumChans      = 16,
+  parameter  int unsigned BeatWidth     = 256,
+  parameter  int unsigned TagBits       = 10,
+  parameter  int unsigned DescBits      = 32,
+  parameter  int unsigned LineDepth     = 3,
+  localparam int unsigned SlotBits      = $clog2(NumSlots),
+  localparam int unsigned NumBeats      = 8,
+  localparam int unsigned BeatIndexBits = 3,
+  localparam int unsigned LineBeats     = 4,
+  localparam int unsigned LineWidth     = LineBeats * BeatWidth,
+  localparam int unsigned CodeWidth     = BeatWidth + ctm_secded_pkg::parity_width(BeatWidth) + 1
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Slot allocation, in read order
-  input  logic                                alloc_valid_i,
-  input  logic [BeatIndexBits-1:0]                 alloc_last_beat_i,
-  input  logic [TagBits-1:0]                  alloc_tag_i,
-  input  logic [DescBits-1:0]                 alloc_desc_i,
-  output logic                                alloc_ready_o,
-  output logic [SlotBits-1:0]                 alloc_slot_o,
+  input  logic                     alloc_valid_i,
+  input  logic [BeatIndexBits-1:0] alloc_last_beat_i,
+  input  logic [      TagBits-1:0] alloc_tag_i,
+  input  logic [     DescBits-1:0] alloc_desc_i,
+  output logic                     alloc_ready_o,
+  output logic [     SlotBits-1:0] alloc_slot_o,
 
   // Skid heads of the channels
-  input  logic [NumChans-1:0]                 beat_valid_i,
-  input  logic [NumChans-1:0][SlotBits-1:0]   beat_slot_i,
-  input  logic [NumChans-1:0][BeatIndexBits-1:0]   beat_index_i,
-  input  logic [NumChans-1:0]                 beat_err_i,
-  input  logic [NumChans-1:0][BeatWidth-1:0]  beat_data_i,
-  output logic [NumChans-1:0]                 beat_pop_o,
+  input  logic [NumChans-1:0]                    beat_valid_i,
+  input  logic [NumChans-1:0][     SlotBits-1:0] beat_slot_i,
+  input  logic [NumChans-1:0][BeatIndexBits-1:0] beat_index_i,
+  input  logic [NumChans-1:0]                    beat_err_i,
+  input  logic [NumChans-1:0][    BeatWidth-1:0] beat_data_i,
+  output logic [NumChans-1:0]                    beat_pop_o,
 
   // Lines in slot order
-  output logic                                line_valid_o,
-  output logic [LineWidth-1:0]                line_data_o,
-  output logic                                line_err_o,
-  output logic                                line_buf_last_o,
-  output logic [TagBits-1:0]                  line_tag_o,
-  input  logic                                line_pop_i,
+  output logic                 line_valid_o,
+  output logic [LineWidth-1:0] line_data_o,
+  output logic                 line_err_o,
+  output logic                 line_buf_last_o,
+  output logic [  TagBits-1:0] line_tag_o,
+  input  logic                 line_pop_i,
 
   // Error reports: a burst with an error response, or a corrected or
   // uncorrectable beat
-  output logic                                err_valid_o,
-  output logic [1:0]                          err_kind_o,
-  output logic [DescBits-1:0]                 err_desc_o
+  output logic                err_valid_o,
+  output logic [         1:0] err_kind_o,
+  output logic [DescBits-1:0] err_desc_o
 );
 
-  localparam logic [1:0] KindResp   = 2'd0;
+  localparam logic [1:0] KindResp = 2'd0;
   localparam logic [1:0] KindSingle = 2'd1;
   localparam logic [1:0] KindDouble = 2'd2;
 
@@ -80,24 +80,24 @@ module ctm_rd_rob #(
   // ---------------------------------------------------------------------------
   // Slot ring
   // ---------------------------------------------------------------------------
-  slot_index_t                          alloc_ptr_q;
-  slot_index_t                          drain_ptr_q;
-  ring_count_t                          used_q;
-  logic                               half_q;
-  logic [NumSlots-1:0][NumBeats-1:0]  arrived_q;
-  logic [NumSlots-1:0]                err_q;
-  beat_index_t [NumSlots-1:0]           last_beat_q;
+  slot_index_t                              alloc_ptr_q;
+  slot_index_t                              drain_ptr_q;
+  ring_count_t                              used_q;
+  logic                                     half_q;
+  logic        [NumSlots-1:0][NumBeats-1:0] arrived_q;
+  logic        [NumSlots-1:0]               err_q;
+  beat_index_t [NumSlots-1:0]               last_beat_q;
 
-  logic                               alloc;
-  logic                               issue;
-  logic                               issue_last;
-  logic                               release_slot;
-  beat_index_t                          drain_last_beat;
-  logic                               drain_complete;
-  logic                               line_space;
+  logic        alloc;
+  logic        issue;
+  logic        issue_last;
+  logic        release_slot;
+  beat_index_t drain_last_beat;
+  logic        drain_complete;
+  logic        line_space;
 
-  logic [$clog2(LineDepth+1)-1:0]     line_count;
-  logic                               s1_valid_q;
+  logic [$clog2(LineDepth+1)-1:0] line_count;
+  logic                           s1_valid_q;
 
   assign alloc         = alloc_valid_i && alloc_ready_o;
   assign alloc_ready_o = (used_q != ring_count_t'(NumSlots));
@@ -135,16 +135,16 @@ module ctm_rd_rob #(
   // ---------------------------------------------------------------------------
   // Each channel head asks for the bank of its beat index, so a clock takes
   // at most one beat per bank and one per channel.
-  logic      [NumBeats-1:0]                wr_valid_q;
+  logic        [NumBeats-1:0]                wr_valid_q;
   slot_index_t [NumBeats-1:0]                wr_slot_q;
-  logic      [NumBeats-1:0]                wr_err_q;
-  logic      [NumBeats-1:0][BeatWidth-1:0] wr_data_q;
-  logic      [NumBeats-1:0][NumChans-1:0]  bank_grant;
+  logic        [NumBeats-1:0]                wr_err_q;
+  logic        [NumBeats-1:0][BeatWidth-1:0] wr_data_q;
+  logic        [NumBeats-1:0][ NumChans-1:0] bank_grant;
 
   for (genvar bank = 0; bank < NumBeats; bank++) begin : g_bank_arb
-    logic [NumChans-1:0] bank_req;
-    chan_index_t           grant_chan;
-    logic                grant_valid;
+    logic        [NumChans-1:0] bank_req;
+    chan_index_t                grant_chan;
+    logic                       grant_valid;
 
     for (genvar chan = 0; chan < NumChans; chan++) begin : g_req
       assign bank_req[chan] = beat_valid_i[chan] && (beat_index_i[chan] == beat_index_t'(bank));
@@ -153,13 +153,13 @@ module ctm_rd_rob #(
     ctm_rr_arb #(
       .NumReq(NumChans)
     ) u_arb (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .req_i         (bank_req),
-      .advance_i     (1'b1),
-      .grant_o       (bank_grant[bank]),
-      .grant_idx_o   (grant_chan),
-      .grant_valid_o (grant_valid)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (bank_req),
+      .advance_i    (1'b1),
+      .grant_o      (bank_grant[bank]),
+      .grant_idx_o  (grant_chan),
+      .grant_valid_o(grant_valid)
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,30 +221,30 @@ module ctm_rd_rob #(
   // ---------------------------------------------------------------------------
   // Data banks and slot descriptors
   // ---------------------------------------------------------------------------
-  logic [NumBeats-1:0][CodeWidth-1:0] bank_rd_data;
-  logic [NumBeats-1:0][CodeWidth-1:0] bank_wr_code;
-  slot_desc_t                         alloc_entry;
-  slot_desc_t                         drain_entry;
+  logic       [NumBeats-1:0][CodeWidth-1:0] bank_rd_data;
+  logic       [NumBeats-1:0][CodeWidth-1:0] bank_wr_code;
+  slot_desc_t                               alloc_entry;
+  slot_desc_t                               drain_entry;
 
   for (genvar bank = 0; bank < NumBeats; bank++) begin : g_bank
     ctm_secded_enc #(
-      .DataWidth (BeatWidth)
+      .DataWidth(BeatWidth)
     ) u_enc (
-      .data_i (wr_data_q[bank]),
-      .code_o (bank_wr_code[bank])
+      .data_i(wr_data_q[bank]),
+      .code_o(bank_wr_code[bank])
     );
 
     ctm_ram_1r1w #(
-      .Depth (NumSlots),
-      .Width (CodeWidth)
+      .Depth(NumSlots),
+      .Width(CodeWidth)
     ) u_ram (
-      .clk_i     (clk_i),
-      .wr_en_i   (wr_valid_q[bank]),
-      .wr_addr_i (wr_slot_q[bank]),
-      .wr_data_i (bank_wr_code[bank]),
-      .rd_en_i   (issue && (half_q == (bank >= LineBeats))),
-      .rd_addr_i (drain_ptr_q),
-      .rd_data_o (bank_rd_data[bank])
+      .clk_i    (clk_i),
+      .wr_en_i  (wr_valid_q[bank]),
+      .wr_addr_i(wr_slot_q[bank]),
+      .wr_data_i(bank_wr_code[bank]),
+      .rd_en_i  (issue && (half_q == (bank >= LineBeats))),
+      .rd_addr_i(drain_ptr_q),
+      .rd_data_o(bank_rd_data[bank])
     );
   end
 
@@ -252,16 +252,16 @@ module ctm_rd_rob #(
   assign alloc_entry.desc = alloc_desc_i;
 
   ctm_ram_1r1w #(
-    .Depth (NumSlots),
-    .Width ($bits(slot_desc_t))
+    .Depth(NumSlots),
+    .Width($bits(slot_desc_t))
   ) u_desc_ram (
-    .clk_i     (clk_i),
-    .wr_en_i   (alloc),
-    .wr_addr_i (alloc_ptr_q),
-    .wr_data_i (alloc_entry),
-    .rd_en_i   (issue),
-    .rd_addr_i (drain_ptr_q),
-    .rd_data_o (drain_entry)
+    .clk_i    (clk_i),
+    .wr_en_i  (alloc),
+    .wr_addr_i(alloc_ptr_q),
+    .wr_data_i(alloc_entry),
+    .rd_en_i  (issue),
+    .rd_addr_i(drain_ptr_q),
+    .rd_data_o(drain_entry)
   );
 
   // ---------------------------------------------------------------------------
@@ -270,20 +270,20 @@ module ctm_rd_rob #(
   // The beats are decoded in the clock their banks return them. The decoder
   // is a short XOR tree behind the RAM output register, and a separate stage
   // would add a line to every drain.
-  logic                                s1_half_q;
-  logic                                s1_buf_last_q;
-  logic                                s1_err_q;
-  beat_index_t                         s1_last_beat_q;
-  logic [LineBeats-1:0][BeatWidth-1:0] s1_data;
-  logic [LineBeats-1:0]                s1_single;
-  logic [LineBeats-1:0]                s1_double;
-  line_entry_t                         line_in;
-  line_entry_t                         line_head;
-  logic                                line_empty;
-  logic                                line_full;
-  logic                                err_valid_q;
-  logic [1:0]                          err_kind_q;
-  logic [DescBits-1:0]                 err_desc_q;
+  logic                                       s1_half_q;
+  logic                                       s1_buf_last_q;
+  logic                                       s1_err_q;
+  beat_index_t                                s1_last_beat_q;
+  logic        [LineBeats-1:0][BeatWidth-1:0] s1_data;
+  logic        [LineBeats-1:0]                s1_single;
+  logic        [LineBeats-1:0]                s1_double;
+  line_entry_t                                line_in;
+  line_entry_t                                line_head;
+  logic                                       line_empty;
+  logic                                       line_full;
+  logic                                       err_valid_q;
+  logic        [          1:0]                err_kind_q;
+  logic        [ DescBits-1:0]                err_desc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -311,12 +311,12 @@ module ctm_rd_rob #(
     logic                 live;
 
     ctm_secded_dec #(
-      .DataWidth (BeatWidth)
+      .DataWidth(BeatWidth)
     ) u_dec (
-      .code_i       (bank_rd_data[{s1_half_q, 2'(beat)}]),
-      .data_o       (data),
-      .err_single_o (single),
-      .err_double_o (double)
+      .code_i      (bank_rd_data[{s1_half_q, 2'(beat)}]),
+      .data_o      (data),
+      .err_single_o(single),
+      .err_double_o(double)
     );
 
     assign live            = ({s1_half_q, 2'(beat)} <= s1_last_beat_q);
@@ -335,18 +335,18 @@ module ctm_rd_rob #(
   end
 
   ctm_fifo #(
-    .Depth (LineDepth),
-    .Width ($bits(line_entry_t))
+    .Depth(LineDepth),
+    .Width($bits(line_entry_t))
   ) u_line_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (s1_valid_q),
-    .push_data_i (line_in),
-    .full_o      (line_full),
-    .pop_i       (line_pop_i),
-    .pop_data_o  (line_head),
-    .empty_o     (line_empty),
-    .count_o     (line_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (s1_valid_q),
+    .push_data_i(line_in),
+    .full_o     (line_full),
+    .pop_i      (line_pop_i),
+    .pop_data_o (line_head),
+    .empty_o    (line_empty),
+    .count_o    (line_count)
   );
 
   assign line_valid_o    = !line_empty;
@@ -360,15 +360,15 @@ module ctm_rd_rob #(
   // the tag is forgotten once another record drains, so a reused tag reports
   // again. A line reports one event, the response error before an
   // uncorrectable beat before a corrected one.
-  logic                err_seen_q;
-  logic [TagBits-1:0]  err_tag_q;
-  logic                resp_report;
-  logic                any_report;
-  logic [1:0]          report_kind;
+  logic               err_seen_q;
+  logic [TagBits-1:0] err_tag_q;
+  logic               resp_report;
+  logic               any_report;
+  logic [        1:0] report_kind;
 
   assign resp_report = s1_valid_q && !s1_half_q && s1_err_q &&
                        !(err_seen_q && (err_tag_q == drain_entry.tag));
-  assign any_report  = resp_report || (s1_valid_q && ((|s1_double) || (|s1_single)));
+  assign any_report = resp_report || (s1_valid_q && ((|s1_double) || (|s1_single)));
 
   always_comb begin
     if (resp_report) begin
@@ -444,9 +444,9 @@ module ctm_rd_rob #(
 
 `ifndef SYNTHESIS
   // In-order drain shadow
-  logic [31:0]                  alloc_order_q;
-  logic [31:0]                  drain_order_q;
-  logic [NumSlots-1:0][31:0]    slot_order_q;
+  logic [        31:0]       alloc_order_q;
+  logic [        31:0]       drain_order_q;
+  logic [NumSlots-1:0][31:0] slot_order_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -454,8 +454,8 @@ module ctm_rd_rob #(
       drain_order_q <= '0;
     end else begin
       if (alloc) begin
-        alloc_order_q              <= alloc_order_q + 32'd1;
-        slot_order_q[alloc_ptr_q]  <= alloc_order_q;
+        alloc_order_q             <= alloc_order_q + 32'd1;
+        slot_order_q[alloc_ptr_q] <= alloc_order_q;
       end
       if (release_slot) begin
         drain_order_q <= drain_order_q + 32'd1;

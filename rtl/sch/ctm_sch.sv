@@ -82,20 +82,20 @@ module ctm_sch
     TabRespond = 2'd3
   } tab_state_e;
 
-  tab_state_e                     tab_state_q;
-  logic                           tab_write_q;
-  logic                           tab_hit_q;
-  pipe_t                          tab_pipe_q;
-  logic                           tab_port_q;
-  sch_port_queue_t                tab_addr_q;
-  quantum_t                       tab_wdata_q;
-  logic            [        31:0] tab_rsp_q;
-  logic                           tab_accept;
-  logic                           tab_hit;
-  queue_t                         tab_queue;
+  tab_state_e             tab_state_q;
+  logic                   tab_write_q;
+  logic                   tab_hit_q;
+  pipe_t                  tab_pipe_q;
+  logic                   tab_port_q;
+  sch_port_queue_t        tab_addr_q;
+  quantum_t               tab_wdata_q;
+  logic            [31:0] tab_rsp_q;
+  logic                   tab_accept;
+  logic                   tab_hit;
+  queue_t                 tab_queue;
 
-  logic            [NumPipes-1:0] pipe_init_done;
-  quantum_t        [NumPipes-1:0] pipe_tab_rdata;
+  logic     [NumPipes-1:0] pipe_init_done;
+  quantum_t [NumPipes-1:0] pipe_tab_rdata;
 
   assign tab_req_ready_o = (&pipe_init_done) && (tab_state_q == TabIdle);
   assign tab_accept      = tab_req_valid_i && tab_req_ready_o;
@@ -148,32 +148,32 @@ module ctm_sch
     ctm_sch_pipe #(
       .Pipe(pipe)
     ) u_pipe (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cls_cfg_i        (cls_cfg_q[pipe*PipeClasses+:PipeClasses]),
-      .port_cfg_i       (port_cfg_q[pipe*PortsPerPipe+:PortsPerPipe]),
-      .overhead_i       (overhead_q),
-      .pause_i          (pfc_pause_i[pipe*PipeClasses+:PipeClasses]),
-      .credit_pulse_i   (port_credit_i[pipe*PortsPerPipe+:PortsPerPipe]),
-      .bl_valid_i       (bl_valid_i[pipe]),
-      .bl_queue_i       (bl_queue_i[pipe]),
-      .op_valid_o       (op_valid_o[pipe]),
-      .op_o             (op_o[pipe]),
-      .op_ready_i       (op_ready_i[pipe]),
-      .rsp_valid_i      (rsp_valid_i[pipe]),
-      .rsp_i            (rsp_i[pipe]),
-      .cor_valid_i      (cor_valid_i[pipe]),
-      .cor_i            (cor_i[pipe]),
-      .tab_write_i      (tab_mine && tab_write_q),
-      .tab_read_i       (tab_mine && !tab_write_q),
-      .tab_port_i       (tab_port_q),
-      .tab_addr_i       (tab_addr_q),
-      .tab_wdata_i      (tab_wdata_q),
-      .tab_rdata_o      (pipe_tab_rdata[pipe]),
-      .init_done_o      (pipe_init_done[pipe]),
-      .err_valid_o      (pipe_err_valid[pipe]),
-      .err_o            (pipe_err[pipe]),
-      .err_lost_o       (pipe_err_lost[pipe])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cls_cfg_i     (cls_cfg_q[pipe*PipeClasses+:PipeClasses]),
+      .port_cfg_i    (port_cfg_q[pipe*PortsPerPipe+:PortsPerPipe]),
+      .overhead_i    (overhead_q),
+      .pause_i       (pfc_pause_i[pipe*PipeClasses+:PipeClasses]),
+      .credit_pulse_i(port_credit_i[pipe*PortsPerPipe+:PortsPerPipe]),
+      .bl_valid_i    (bl_valid_i[pipe]),
+      .bl_queue_i    (bl_queue_i[pipe]),
+      .op_valid_o    (op_valid_o[pipe]),
+      .op_o          (op_o[pipe]),
+      .op_ready_i    (op_ready_i[pipe]),
+      .rsp_valid_i   (rsp_valid_i[pipe]),
+      .rsp_i         (rsp_i[pipe]),
+      .cor_valid_i   (cor_valid_i[pipe]),
+      .cor_i         (cor_i[pipe]),
+      .tab_write_i   (tab_mine && tab_write_q),
+      .tab_read_i    (tab_mine && !tab_write_q),
+      .tab_port_i    (tab_port_q),
+      .tab_addr_i    (tab_addr_q),
+      .tab_wdata_i   (tab_wdata_q),
+      .tab_rdata_o   (pipe_tab_rdata[pipe]),
+      .init_done_o   (pipe_init_done[pipe]),
+      .err_valid_o   (pipe_err_valid[pipe]),
+      .err_o         (pipe_err[pipe]),
+      .err_lost_o    (pipe_err_lost[pipe])
     );
   end
 
@@ -185,17 +185,17 @@ module ctm_sch
   logic [$clog2(NumPipes + 1)-1:0] merge_lost;
 
   ctm_evt_queue #(
-    .Pushes (NumPipes),
-    .Depth  (2)
+    .Pushes(NumPipes),
+    .Depth (2)
   ) u_evt_queue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (pipe_err_valid),
-    .push_evt_i   (pipe_err),
-    .pop_valid_o  (err_valid_o),
-    .pop_evt_o    (err_o),
-    .pop_ready_i  (1'b1),
-    .lost_o       (merge_lost)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(pipe_err_valid),
+    .push_evt_i  (pipe_err),
+    .pop_valid_o (err_valid_o),
+    .pop_evt_o   (err_o),
+    .pop_ready_i (1'b1),
+    .lost_o      (merge_lost)
   );
 
   assign err_lost_o = pipe_err_lost[0] + pipe_err_lost[1] + evt_lost_t'(merge_lost);

@@ -12,16 +12,16 @@ module ctm_sch_arb
   input logic clk_i,
   input logic rst_ni,
 
-  input sch_class_cfg_t [ PipeClasses-1:0]       cls_cfg_i,
-  input logic           [PortsPerPipe-1:0][15:0] port_credit_cfg_i,
-  input logic           [ PipeClasses-1:0]       pause_i,
-  input logic           [PortsPerPipe-1:0]       credit_pulse_i,
-  input logic           [ PipeClasses-1:0]       class_hold_i,
-  input logic           [ PipeClasses-1:0]       room_ok_i,
-  input logic           [PortsPerPipe-1:0]       port_hold_i,
-  input logic           [ PipeClasses-1:0]       class_spent_i,
-  input sch_shape_limit_t [ PipeClasses-1:0]     class_limit_i,
-  input sch_shape_limit_t [PortsPerPipe-1:0]     port_limit_i,
+  input sch_class_cfg_t   [ PipeClasses-1:0]       cls_cfg_i,
+  input logic             [PortsPerPipe-1:0][15:0] port_credit_cfg_i,
+  input logic             [ PipeClasses-1:0]       pause_i,
+  input logic             [PortsPerPipe-1:0]       credit_pulse_i,
+  input logic             [ PipeClasses-1:0]       class_hold_i,
+  input logic             [ PipeClasses-1:0]       room_ok_i,
+  input logic             [PortsPerPipe-1:0]       port_hold_i,
+  input logic             [ PipeClasses-1:0]       class_spent_i,
+  input sch_shape_limit_t [ PipeClasses-1:0]       class_limit_i,
+  input sch_shape_limit_t [PortsPerPipe-1:0]       port_limit_i,
 
   input logic       [PipeClasses-1:0] a_nonempty_i,
   input logic       [PipeClasses-1:0] a_pending_i,
@@ -86,12 +86,12 @@ module ctm_sch_arb
   // clock after it. The selections of the four clocks between are kept as
   // one-hot class masks, the first decoded from the registered selection, and
   // a shaper holds its class or port while its limit of them is reached.
-  logic                                      issued_q;
-  sch_class_t                                issued_class_q;
-  logic [ShapeWindow-1:0][ PipeClasses-1:0] window_mask;
-  logic [ShapeWindow-1:1][ PipeClasses-1:0] window_mask_q;
-  logic [ PipeClasses-1:0]                  class_window;
-  logic [PortsPerPipe-1:0]                  port_window;
+  logic                                           issued_q;
+  sch_class_t                                     issued_class_q;
+  logic       [ ShapeWindow-1:0][PipeClasses-1:0] window_mask;
+  logic       [ ShapeWindow-1:1][PipeClasses-1:0] window_mask_q;
+  logic       [ PipeClasses-1:0]                  class_window;
+  logic       [PortsPerPipe-1:0]                  port_window;
 
   function automatic logic window_full(logic [ShapeWindow-1:0] seen, sch_shape_limit_t limit);
     int unsigned count;
@@ -103,7 +103,7 @@ module ctm_sch_arb
   endfunction
 
   always_comb begin
-    window_mask[0] = '0;
+    window_mask[0]                 = '0;
     window_mask[0][issued_class_q] = issued_q;
     for (int unsigned stage = 1; stage < ShapeWindow; stage++) begin
       window_mask[stage] = window_mask_q[stage];
@@ -208,7 +208,7 @@ module ctm_sch_arb
   always_comb begin
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
       sch_balance_t left;
-      left            = sch_balance_t'(port_credit_cfg_i[port]) - balance_q[port];
+      left = sch_balance_t'(port_credit_cfg_i[port]) - balance_q[port];
       credit_ok[port] = !port_hold_i[port] && !port_window[port] &&
                         ((port_credit_cfg_i[port] == '0) || (!left[BalanceWidth-1] && (left != '0)));
     end
@@ -426,7 +426,8 @@ module ctm_sch_arb
   `CTM_ASSERT(arb_window_one_hot, $onehot0(window_mask[0]))
   `CTM_ASSERT(arb_window_within_limit, issue_o |-> !class_window[issue_class_o])
   `CTM_ASSERT(arb_balance_bounded, balance_far == '0)
-  `CTM_ASSERT(arb_window_port_within_limit, issue_o |-> !port_window[issue_class_o[PipeClassWidth-1]])
+  `CTM_ASSERT(arb_window_port_within_limit,
+              issue_o |-> !port_window[issue_class_o[PipeClassWidth-1]])
   `CTM_ASSERT_KNOWN(arb_issue_known, issue_o)
 
 endmodule

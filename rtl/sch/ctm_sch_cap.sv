@@ -32,7 +32,7 @@ module ctm_sch_cap
   // An operation issued and not yet answered
   input logic open_ops_i,
 
-  output logic [PipeClasses-1:0] room_ok_o,
+  output logic [      PipeClasses-1:0] room_ok_o,
   output logic [ReleaseCountWidth-1:0] release_count_o
 );
 
@@ -47,9 +47,9 @@ module ctm_sch_cap
   logic                        take_negative;
   logic                        take_above;
 
-  assign take_room     = room_q[take_class_i];
+  assign take_room = room_q[take_class_i];
   assign take_negative = take_deficit_i[DeficitWidth-1];
-  assign take_above    = (take_deficit_i > deficit_t'(take_room));
+  assign take_above = (take_deficit_i > deficit_t'(take_room));
   assign take_capped_o = !take_negative && take_above;
   assign take_handed_o = take_negative ? '0 : (take_above ? take_room : sch_room_t'(take_deficit_i));
 
@@ -67,23 +67,23 @@ module ctm_sch_cap
   // and the rest at its last packet.
   typedef logic [RoomWidth:0] release_sum_t;
 
-  logic                 release_pop;
-  logic                 release_valid;
-  sch_release_t         release_head;
-  sch_release_t         release_push;
-  logic [DoneWidth-1:0] done_q;
-  logic                 answer_push;
-  logic                 consume;
-  op_pkts_t             sent_q;
-  op_pkts_t             sent_next;
-  op_pkts_t             left;
-  logic                 last;
-  release_sum_t         held_back;
-  release_sum_t         total;
-  sch_room_t            released_q;
-  logic                 free_valid_q;
-  sch_class_t           free_class_q;
-  sch_room_t            free_amount_q;
+  logic                         release_pop;
+  logic                         release_valid;
+  sch_release_t                 release_head;
+  sch_release_t                 release_push;
+  logic         [DoneWidth-1:0] done_q;
+  logic                         answer_push;
+  logic                         consume;
+  op_pkts_t                     sent_q;
+  op_pkts_t                     sent_next;
+  op_pkts_t                     left;
+  logic                         last;
+  release_sum_t                 held_back;
+  release_sum_t                 total;
+  sch_room_t                    released_q;
+  logic                         free_valid_q;
+  sch_class_t                   free_class_q;
+  sch_room_t                    free_amount_q;
 
   // Multiples of the largest charge, so the release needs no multiplier.
   // Past HoldFull packets the multiple exceeds the cap and so every charge,
@@ -223,8 +223,7 @@ module ctm_sch_cap
   `CTM_ASSERT(cap_release_in_order, consume |-> (sent_q < release_head.packets))
   `CTM_ASSERT(cap_release_monotonic, consume |-> (sch_room_t'(total) >= released_q))
   `CTM_ASSERT(cap_correction_owned, cor_valid_i |-> (open_ops_i || (release_count_o != '0)))
-  `CTM_ASSERT(cap_no_stray_corrections,
-              (!open_ops_i && (release_count_o == '0)) |-> (done_q == '0))
+  `CTM_ASSERT(cap_no_stray_corrections, (!open_ops_i && (release_count_o == '0)) |-> (done_q == '0))
   `CTM_COVER(cap_correction_early, cor_valid_i && (release_count_o == '0))
 
 endmodule

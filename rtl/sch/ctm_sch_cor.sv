@@ -18,10 +18,10 @@ module ctm_sch_cor
   input logic            clear_valid_i,
   input sch_pipe_queue_t clear_queue_i,
 
-  output logic                          rd_valid_o,
-  output sch_pipe_queue_t               rd_queue_o,
-  input  deficit_t [PortsPerPipe-1:0]   rd_data_i,
-  input  sch_ecc_t [PortsPerPipe-1:0]   rd_ecc_i,
+  output logic                               rd_valid_o,
+  output sch_pipe_queue_t                    rd_queue_o,
+  input  deficit_t        [PortsPerPipe-1:0] rd_data_i,
+  input  sch_ecc_t        [PortsPerPipe-1:0] rd_ecc_i,
 
   output logic            wr_valid_o,
   output sch_pipe_queue_t wr_queue_o,
@@ -36,9 +36,9 @@ module ctm_sch_cor
   output sch_pipe_queue_t ecc_queue_o
 );
 
-  logic                        c1_valid_q;
-  sch_pipe_queue_t             c1_queue_q;
-  logic signed [CorrWidth-1:0] c1_delta_q;
+  logic                            c1_valid_q;
+  sch_pipe_queue_t                 c1_queue_q;
+  logic signed     [CorrWidth-1:0] c1_delta_q;
 
   // ---------------------------------------------------------------------------
   // Correction stages
@@ -47,30 +47,30 @@ module ctm_sch_cor
   // stage 2 writes both copies. Values of the two younger writes are
   // forwarded. A clear requested by a deficit reset takes a clock with no
   // correction; a correction word with a double error is taken as zero.
-  sch_pipe_queue_t             cor_queue;
-  logic                        clear_wait_q;
-  sch_pipe_queue_t             clear_queue_q;
-  logic                        clear_inject;
-  logic                        c0_valid;
-  sch_pipe_queue_t             c0_queue;
-  logic                        c1_clear_q;
-  logic                        c2_valid_q;
-  sch_pipe_queue_t             c2_queue_q;
-  deficit_t                    c2_value_q;
-  logic                        c3_valid_q;
-  sch_pipe_queue_t             c3_queue_q;
-  deficit_t                    c3_value_q;
-  logic                        c1_fwd2;
-  logic                        c1_fwd3;
-  sch_ecc_t                    c1_ecc;
-  deficit_t                    c1_old;
-  deficit_t                    c1_new;
-  logic                 [15:0] clear_lost_q;
+  sch_pipe_queue_t        cor_queue;
+  logic                   clear_wait_q;
+  sch_pipe_queue_t        clear_queue_q;
+  logic                   clear_inject;
+  logic                   c0_valid;
+  sch_pipe_queue_t        c0_queue;
+  logic                   c1_clear_q;
+  logic                   c2_valid_q;
+  sch_pipe_queue_t        c2_queue_q;
+  deficit_t               c2_value_q;
+  logic                   c3_valid_q;
+  sch_pipe_queue_t        c3_queue_q;
+  deficit_t               c3_value_q;
+  logic                   c1_fwd2;
+  logic                   c1_fwd3;
+  sch_ecc_t               c1_ecc;
+  deficit_t               c1_old;
+  deficit_t               c1_new;
+  logic            [15:0] clear_lost_q;
 
-  assign cor_queue     = cor_i.queue[PipeQueueWidth-1:0];
-  assign clear_inject  = clear_wait_q && !cor_valid_i;
-  assign c0_valid      = cor_valid_i || clear_inject;
-  assign c0_queue      = cor_valid_i ? cor_queue : clear_queue_q;
+  assign cor_queue    = cor_i.queue[PipeQueueWidth-1:0];
+  assign clear_inject = clear_wait_q && !cor_valid_i;
+  assign c0_valid     = cor_valid_i || clear_inject;
+  assign c0_queue     = cor_valid_i ? cor_queue : clear_queue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

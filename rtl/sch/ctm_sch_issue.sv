@@ -112,16 +112,16 @@ module ctm_sch_issue
 
   always_ff @(posedge clk_i) begin
     if (i1_valid_q) begin
-      ix_port_q    <= i1_port_q;
-      ix_queue_q   <= i1_queue_q;
-      ix_mode_q    <= i1_mode_q;
-      ix_epoch_q   <= i1_epoch_q;
-      ix_tag_q     <= i1_tag_q;
+      ix_port_q <= i1_port_q;
+      ix_queue_q <= i1_queue_q;
+      ix_mode_q <= i1_mode_q;
+      ix_epoch_q <= i1_epoch_q;
+      ix_tag_q <= i1_tag_q;
       ix_quantum_q <= ((i1_quantum == '0) || quantum_ecc_i[i1_port_q].double) ?
                       deficit_t'(DefaultQuantum) : deficit_t'(i1_quantum);
-      ix_dq_q      <= dq_i[i1_port_q];
-      ix_dc_q      <= dc_i[i1_port_q];
-      ix_reset_q   <= dq_ecc_i[i1_port_q].double || dc_ecc_i[i1_port_q].double;
+      ix_dq_q <= dq_i[i1_port_q];
+      ix_dc_q <= dc_i[i1_port_q];
+      ix_reset_q <= dq_ecc_i[i1_port_q].double || dc_ecc_i[i1_port_q].double;
     end
   end
 

@@ -65,18 +65,18 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   // Per-port RAM read data
   // ---------------------------------------------------------------------------
-  quantum_t   [PortsPerPipe-1:0] quantum_rd_data;
-  deficit_t   [PortsPerPipe-1:0] dq_rd_data;
-  deficit_t   [PortsPerPipe-1:0] dc_cor_rd_data;
-  deficit_t   [PortsPerPipe-1:0] dc_iss_rd_data;
-  logic       [PortsPerPipe-1:0] set_rd_data;
-  logic       [PortsPerPipe-1:0] clr_rd_data;
-  sch_ecc_t   [PortsPerPipe-1:0] quantum_ecc;
-  sch_ecc_t   [PortsPerPipe-1:0] dq_ecc;
-  sch_ecc_t   [PortsPerPipe-1:0] dc_cor_ecc;
-  sch_ecc_t   [PortsPerPipe-1:0] dc_iss_ecc;
-  sch_ecc_t   [PortsPerPipe-1:0] set_ecc;
-  sch_ecc_t   [PortsPerPipe-1:0] clr_ecc;
+  quantum_t [PortsPerPipe-1:0] quantum_rd_data;
+  deficit_t [PortsPerPipe-1:0] dq_rd_data;
+  deficit_t [PortsPerPipe-1:0] dc_cor_rd_data;
+  deficit_t [PortsPerPipe-1:0] dc_iss_rd_data;
+  logic     [PortsPerPipe-1:0] set_rd_data;
+  logic     [PortsPerPipe-1:0] clr_rd_data;
+  sch_ecc_t [PortsPerPipe-1:0] quantum_ecc;
+  sch_ecc_t [PortsPerPipe-1:0] dq_ecc;
+  sch_ecc_t [PortsPerPipe-1:0] dc_cor_ecc;
+  sch_ecc_t [PortsPerPipe-1:0] dc_iss_ecc;
+  sch_ecc_t [PortsPerPipe-1:0] set_ecc;
+  sch_ecc_t [PortsPerPipe-1:0] clr_ecc;
 
   // ---------------------------------------------------------------------------
   // Error sources
@@ -104,38 +104,38 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   // Lists and selection
   // ---------------------------------------------------------------------------
-  logic                          iss_pop;
-  sch_class_t                    iss_class;
-  logic                          iss_from_b;
-  logic                          iss_ok;
-  sch_round_t [ PipeClasses-1:0] round;
-  sch_round_t [ PipeClasses-1:0] round_next;
+  logic                         iss_pop;
+  sch_class_t                   iss_class;
+  logic                         iss_from_b;
+  logic                         iss_ok;
+  sch_round_t [PipeClasses-1:0] round;
+  sch_round_t [PipeClasses-1:0] round_next;
 
-  logic                          a_push;
-  sch_class_t                    a_push_class;
-  sch_elem_t                     a_push_elem;
-  logic       [ PipeClasses-1:0] a_nonempty;
-  logic       [ PipeClasses-1:0] a_pending;
-  sch_elem_t  [ PipeClasses-1:0] a_head;
-  sch_round_t [ PipeClasses-1:0] a_tag;
+  logic                         a_push;
+  sch_class_t                   a_push_class;
+  sch_elem_t                    a_push_elem;
+  logic       [PipeClasses-1:0] a_nonempty;
+  logic       [PipeClasses-1:0] a_pending;
+  sch_elem_t  [PipeClasses-1:0] a_head;
+  sch_round_t [PipeClasses-1:0] a_tag;
 
-  logic                          b_push;
-  logic                          b_push_front;
-  sch_class_t                    b_push_class;
-  sch_elem_t                     b_push_elem;
-  logic       [ PipeClasses-1:0] b_nonempty;
-  logic       [ PipeClasses-1:0] b_pending;
-  sch_elem_t  [ PipeClasses-1:0] b_head;
-  sch_round_t [ PipeClasses-1:0] b_tag;
+  logic                         b_push;
+  logic                         b_push_front;
+  sch_class_t                   b_push_class;
+  sch_elem_t                    b_push_elem;
+  logic       [PipeClasses-1:0] b_nonempty;
+  logic       [PipeClasses-1:0] b_pending;
+  sch_elem_t  [PipeClasses-1:0] b_head;
+  sch_round_t [PipeClasses-1:0] b_tag;
 
-  logic                          a_ecc_valid;
-  sch_ecc_t                      a_ecc;
-  sch_class_t                    a_ecc_class;
-  sch_index_t                    a_ecc_index;
-  logic                          b_ecc_valid;
-  sch_ecc_t                      b_ecc;
-  sch_class_t                    b_ecc_class;
-  sch_index_t                    b_ecc_index;
+  logic       a_ecc_valid;
+  sch_ecc_t   a_ecc;
+  sch_class_t a_ecc_class;
+  sch_index_t a_ecc_index;
+  logic       b_ecc_valid;
+  sch_ecc_t   b_ecc;
+  sch_class_t b_ecc_class;
+  sch_index_t b_ecc_index;
 
   ctm_sch_list u_list_a (
     .clk_i       (clk_i),
@@ -186,51 +186,51 @@ module ctm_sch_pipe
   end
 
   // Response stage 1 signals used by selection
-  logic                            r1_valid_q;
-  sch_outcome_e                    r1_outcome_q;
-  sch_pipe_queue_t                 r1_queue_q;
-  deficit_t                        r1_dq_q;
-  logic                            r1_epoch_q;
-  sch_round_t                      r1_tag_q;
-  op_charge_t                      r1_charge_q;
-  op_pkts_t                        r1_packets_q;
-  sch_room_t                       r1_handed_q;
-  sch_reserve_t                    r1_reserve_q;
-  sch_reserve_t                    r1_consumed_q;
-  sch_shape_reserve_t              r1_shape_q;
-  logic                            r1_shape_class_q;
-  logic                            r1_shape_port_q;
-  logic                            r1_round_hit_q;
-  logic            [PipeClasses-1:0] r1_front_q;
+  logic                                 r1_valid_q;
+  sch_outcome_e                         r1_outcome_q;
+  sch_pipe_queue_t                      r1_queue_q;
+  deficit_t                             r1_dq_q;
+  logic                                 r1_epoch_q;
+  sch_round_t                           r1_tag_q;
+  op_charge_t                           r1_charge_q;
+  op_pkts_t                             r1_packets_q;
+  sch_room_t                            r1_handed_q;
+  sch_reserve_t                         r1_reserve_q;
+  sch_reserve_t                         r1_consumed_q;
+  sch_shape_reserve_t                   r1_shape_q;
+  logic                                 r1_shape_class_q;
+  logic                                 r1_shape_port_q;
+  logic                                 r1_round_hit_q;
+  logic               [PipeClasses-1:0] r1_front_q;
 
   // Backlog stage 1 signal used by the response stage
-  logic                            b1_activate;
+  logic b1_activate;
 
   // Issue stage signals used by selection
-  logic                            i2_valid;
-  logic                            i2_port;
-  sch_pipe_queue_t                 i2_queue;
-  deficit_t                        i2_deficit;
-  deficit_t                        i2_base;
-  logic                            i2_epoch;
-  sch_round_t                      i2_tag;
-  deficit_t                        i2_op_deficit;
-  sch_reserve_t                    i2_reserve;
+  logic            i2_valid;
+  logic            i2_port;
+  sch_pipe_queue_t i2_queue;
+  deficit_t        i2_deficit;
+  deficit_t        i2_base;
+  logic            i2_epoch;
+  sch_round_t      i2_tag;
+  deficit_t        i2_op_deficit;
+  sch_reserve_t    i2_reserve;
 
   // Correction stage 1 signals used by selection
-  logic                            c1_valid;
-  sch_class_t                      c1_class;
-  logic signed     [CorrWidth-1:0] c1_delta;
+  logic                        c1_valid;
+  sch_class_t                  c1_class;
+  logic signed [CorrWidth-1:0] c1_delta;
 
   // Shaper and pause cap state seen by selection
-  logic [ PipeClasses-1:0]       class_hold;
-  logic [PortsPerPipe-1:0]       port_hold;
-  logic             [ PipeClasses-1:0] class_spent;
-  sch_shape_limit_t [ PipeClasses-1:0] class_limit;
-  sch_shape_limit_t [PortsPerPipe-1:0] port_limit;
-  logic [ PipeClasses-1:0]       window_issue;
-  logic [ PipeClasses-1:0]       room_ok;
-  logic [PortsPerPipe-1:0][15:0] port_credit_cfg;
+  logic             [ PipeClasses-1:0]       class_hold;
+  logic             [PortsPerPipe-1:0]       port_hold;
+  logic             [ PipeClasses-1:0]       class_spent;
+  sch_shape_limit_t [ PipeClasses-1:0]       class_limit;
+  sch_shape_limit_t [PortsPerPipe-1:0]       port_limit;
+  logic             [ PipeClasses-1:0]       window_issue;
+  logic             [ PipeClasses-1:0]       room_ok;
+  logic             [PortsPerPipe-1:0][15:0] port_credit_cfg;
 
   always_comb begin
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
@@ -290,11 +290,11 @@ module ctm_sch_pipe
   logic                [                      2:0] iss_pending;
 
   // Every operation issued may need a release entry once it is answered
-  logic [ReleaseCountWidth-1:0] release_count;
-  sch_ecc_t                     issue_ecc;
-  sch_pipe_queue_t              issue_ecc_queue;
-  logic                         clear_request;
-  sch_pipe_queue_t              clear_request_queue;
+  logic            [ReleaseCountWidth-1:0] release_count;
+  sch_ecc_t                                issue_ecc;
+  sch_pipe_queue_t                         issue_ecc_queue;
+  logic                                    clear_request;
+  sch_pipe_queue_t                         clear_request_queue;
 
   assign iss_ok      = !init_busy && !tab_read_i &&
                        (32'(inflight_count) + 32'(iss_pending) < InflightDepth) &&
@@ -373,10 +373,9 @@ module ctm_sch_pipe
   logic               i2_shape_class;
   logic               i2_shape_port;
 
-  assign i2_shape       = sch_shape_reserve_t'(i2_handed) +
-                          sch_shape_reserve_t'({overhead_i, 5'b00000});
+  assign i2_shape = sch_shape_reserve_t'(i2_handed) + sch_shape_reserve_t'({overhead_i, 5'b00000});
   assign i2_shape_class = class_limit[{i2_queue.port, i2_queue.cls}] != '0;
-  assign i2_shape_port  = port_limit[i2_queue.port] != '0;
+  assign i2_shape_port = port_limit[i2_queue.port] != '0;
 
   // Credits are reserved on the deficit before the cap, which covers more
   assign i2_op_deficit  = i2_deficit[DeficitWidth-1] ? '0 : i2_deficit;
@@ -407,8 +406,8 @@ module ctm_sch_pipe
     .count_o    (op_count)
   );
 
-  assign op_valid_o            = !op_empty;
-  assign op_o                  = op_pop_data;
+  assign op_valid_o = !op_empty;
+  assign op_o       = op_pop_data;
 
   assign inflight_push.queue       = i2_queue;
   assign inflight_push.deficit     = i2_deficit;
@@ -489,14 +488,14 @@ module ctm_sch_pipe
   // The front push of the next clock is decided here and registered per
   // class, because selection must not pop a class whose head is being
   // replaced. The round of the next clock is this clock's round_next.
-  sch_class_t                 r0_class;
-  logic                       r0_round_hit;
-  logic                       r0_front;
-  logic     [PipeClasses-1:0] r0_front_mask;
+  sch_class_t                   r0_class;
+  logic                         r0_round_hit;
+  logic                         r0_front;
+  logic       [PipeClasses-1:0] r0_front_mask;
 
   always_comb begin
-    r0_class      = {fl_head.queue.port, fl_head.queue.cls};
-    r0_round_hit  = (fl_head.tag + sch_round_t'(1)) == round_next[r0_class];
+    r0_class = {fl_head.queue.port, fl_head.queue.cls};
+    r0_round_hit = (fl_head.tag + sch_round_t'(1)) == round_next[r0_class];
     r0_front      = rsp_valid_i && fl_head_valid &&
                     ((r0_outcome == OutStay) || ((r0_outcome == OutBack) && r0_round_hit));
     r0_front_mask = '0;
@@ -515,17 +514,17 @@ module ctm_sch_pipe
 
   always_ff @(posedge clk_i) begin
     if (rsp_valid_i) begin
-      r1_outcome_q  <= r0_outcome;
-      r1_queue_q    <= fl_head.queue;
-      r1_dq_q       <= r0_dq_store;
-      r1_epoch_q    <= fl_head.epoch;
-      r1_tag_q      <= fl_head.tag;
-      r1_charge_q   <= rsp_i.charge;
-      r1_packets_q  <= rsp_i.packets;
-      r1_handed_q   <= fl_head.handed;
-      r1_reserve_q  <= fl_head.reserve;
-      r1_consumed_q <= r0_consumed;
-      r1_round_hit_q <= r0_round_hit;
+      r1_outcome_q     <= r0_outcome;
+      r1_queue_q       <= fl_head.queue;
+      r1_dq_q          <= r0_dq_store;
+      r1_epoch_q       <= fl_head.epoch;
+      r1_tag_q         <= fl_head.tag;
+      r1_charge_q      <= rsp_i.charge;
+      r1_packets_q     <= rsp_i.packets;
+      r1_handed_q      <= fl_head.handed;
+      r1_reserve_q     <= fl_head.reserve;
+      r1_consumed_q    <= r0_consumed;
+      r1_round_hit_q   <= r0_round_hit;
       r1_shape_q       <= fl_head.shape;
       r1_shape_class_q <= fl_head.shape_class;
       r1_shape_port_q  <= fl_head.shape_port;
@@ -545,11 +544,11 @@ module ctm_sch_pipe
   logic       r1_rejoin_a;
   sch_round_t r1_next_tag;
 
-  assign r1_leave = r1_valid_q && (r1_outcome_q == OutLeave);
-  assign r1_rejoin = r1_valid_q && (r1_outcome_q == OutRejoin);
-  assign r1_rejoin_a = r1_rejoin && !b1_activate;
-  assign r1_next_tag = r1_tag_q + sch_round_t'(1);
-  assign b_push = r1_valid_q && (r1_outcome_q != OutLeave) && !r1_rejoin_a;
+  assign r1_leave     = r1_valid_q && (r1_outcome_q == OutLeave);
+  assign r1_rejoin    = r1_valid_q && (r1_outcome_q == OutRejoin);
+  assign r1_rejoin_a  = r1_rejoin && !b1_activate;
+  assign r1_next_tag  = r1_tag_q + sch_round_t'(1);
+  assign b_push       = r1_valid_q && (r1_outcome_q != OutLeave) && !r1_rejoin_a;
   assign b_push_class = {r1_queue_q.port, r1_queue_q.cls};
   assign b_push_front = (r1_outcome_q == OutStay) || ((r1_outcome_q == OutBack) && r1_round_hit_q);
 
@@ -626,7 +625,7 @@ module ctm_sch_pipe
   // is made for the queue
   sch_ecc_t b1_ecc;
 
-  assign b1_ecc = set_ecc[b1_queue_q.port] | clr_ecc[b1_queue_q.port];
+  assign b1_ecc                   = set_ecc[b1_queue_q.port] | clr_ecc[b1_queue_q.port];
   assign src_err_valid[ErrActive] = b1_valid_q && (b1_ecc.single || b1_ecc.double);
   assign src_err[ErrActive]       = ecc_event(b1_ecc, b1_queue_q);
 
@@ -644,12 +643,12 @@ module ctm_sch_pipe
     b1_activate = b1_valid_q && !b1_hit && !b1_active;
   end
 
-  assign a_push                 = b1_activate || r1_rejoin_a;
+  assign a_push = b1_activate || r1_rejoin_a;
   assign a_push_class           = b1_activate ? {b1_queue_q.port, b1_queue_q.cls} :
                                                 {r1_queue_q.port, r1_queue_q.cls};
-  assign a_push_elem.index      = b1_activate ? b1_queue_q.index : r1_queue_q.index;
-  assign a_push_elem.meta.tag   = round[a_push_class];
-  assign a_push_elem.meta.mode  = ModeNewRound;
+  assign a_push_elem.index = b1_activate ? b1_queue_q.index : r1_queue_q.index;
+  assign a_push_elem.meta.tag = round[a_push_class];
+  assign a_push_elem.meta.mode = ModeNewRound;
   assign a_push_elem.meta.epoch = b1_activate ? !b1_set : r1_epoch_q;
 
   // ---------------------------------------------------------------------------
@@ -741,45 +740,45 @@ module ctm_sch_pipe
     assign mine_tab = tab_port_i == 1'(port);
 
     ctm_sch_bank u_bank (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .init_i(init_busy),
-      .init_addr_i(init_addr),
-      .quantum_wr_i(tab_write_i && mine_tab),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_i           (init_busy),
+      .init_addr_i      (init_addr),
+      .quantum_wr_i     (tab_write_i && mine_tab),
       .quantum_wr_addr_i(tab_addr_i),
-      .quantum_wdata_i(tab_wdata_i),
-      .quantum_rd_i(mine_iss || (tab_read_i && mine_tab)),
+      .quantum_wdata_i  (tab_wdata_i),
+      .quantum_rd_i     (mine_iss || (tab_read_i && mine_tab)),
       .quantum_rd_addr_i((tab_read_i && mine_tab) ? tab_addr_i : iss_addr),
-      .quantum_o(quantum_rd_data[port]),
-      .quantum_ecc_o(quantum_ecc[port]),
-      .iss_rd_i(mine_iss),
-      .iss_addr_i(iss_addr),
-      .dq_o(dq_rd_data[port]),
-      .dq_ecc_o(dq_ecc[port]),
-      .dc_iss_o(dc_iss_rd_data[port]),
-      .dc_iss_ecc_o(dc_iss_ecc[port]),
-      .dq_wr_i(r1_valid_q && (r1_queue_q.port == 1'(port))),
-      .dq_wr_addr_i({r1_queue_q.cls, r1_queue_q.index}),
-      .dq_wdata_i(r1_dq_q),
-      .dc_wr_i(dc_wr_valid && (dc_wr_queue.port == 1'(port))),
-      .dc_wr_addr_i({dc_wr_queue.cls, dc_wr_queue.index}),
-      .dc_wdata_i(dc_wr_value),
-      .dc_rd_i(dc_rd_valid && (dc_rd_queue.port == 1'(port))),
-      .dc_rd_addr_i({dc_rd_queue.cls, dc_rd_queue.index}),
-      .dc_o(dc_cor_rd_data[port]),
-      .dc_ecc_o(dc_cor_ecc[port]),
-      .set_wr_i(b1_activate && (b1_queue_q.port == 1'(port))),
-      .set_wr_addr_i({b1_queue_q.cls, b1_queue_q.index}),
-      .set_wdata_i(!b1_set),
-      .clr_wr_i(r1_leave && (r1_queue_q.port == 1'(port))),
-      .clr_wr_addr_i({r1_queue_q.cls, r1_queue_q.index}),
-      .clr_wdata_i(r1_epoch_q),
-      .act_rd_i(bl_valid_i && (bl_queue.port == 1'(port))),
-      .act_rd_addr_i({bl_queue.cls, bl_queue.index}),
-      .set_o(set_rd_data[port]),
-      .set_ecc_o(set_ecc[port]),
-      .clr_o(clr_rd_data[port]),
-      .clr_ecc_o(clr_ecc[port])
+      .quantum_o        (quantum_rd_data[port]),
+      .quantum_ecc_o    (quantum_ecc[port]),
+      .iss_rd_i         (mine_iss),
+      .iss_addr_i       (iss_addr),
+      .dq_o             (dq_rd_data[port]),
+      .dq_ecc_o         (dq_ecc[port]),
+      .dc_iss_o         (dc_iss_rd_data[port]),
+      .dc_iss_ecc_o     (dc_iss_ecc[port]),
+      .dq_wr_i          (r1_valid_q && (r1_queue_q.port == 1'(port))),
+      .dq_wr_addr_i     ({r1_queue_q.cls, r1_queue_q.index}),
+      .dq_wdata_i       (r1_dq_q),
+      .dc_wr_i          (dc_wr_valid && (dc_wr_queue.port == 1'(port))),
+      .dc_wr_addr_i     ({dc_wr_queue.cls, dc_wr_queue.index}),
+      .dc_wdata_i       (dc_wr_value),
+      .dc_rd_i          (dc_rd_valid && (dc_rd_queue.port == 1'(port))),
+      .dc_rd_addr_i     ({dc_rd_queue.cls, dc_rd_queue.index}),
+      .dc_o             (dc_cor_rd_data[port]),
+      .dc_ecc_o         (dc_cor_ecc[port]),
+      .set_wr_i         (b1_activate && (b1_queue_q.port == 1'(port))),
+      .set_wr_addr_i    ({b1_queue_q.cls, b1_queue_q.index}),
+      .set_wdata_i      (!b1_set),
+      .clr_wr_i         (r1_leave && (r1_queue_q.port == 1'(port))),
+      .clr_wr_addr_i    ({r1_queue_q.cls, r1_queue_q.index}),
+      .clr_wdata_i      (r1_epoch_q),
+      .act_rd_i         (bl_valid_i && (bl_queue.port == 1'(port))),
+      .act_rd_addr_i    ({bl_queue.cls, bl_queue.index}),
+      .set_o            (set_rd_data[port]),
+      .set_ecc_o        (set_ecc[port]),
+      .clr_o            (clr_rd_data[port]),
+      .clr_ecc_o        (clr_ecc[port])
     );
   end
 
@@ -793,10 +792,10 @@ module ctm_sch_pipe
   assign src_err_valid[ErrProtocol] = rsp_valid_i &&
                                       (!fl_head_valid ||
                                        (rsp_i.queue != {pipe_t'(Pipe), fl_head.queue}));
-  assign src_err[ErrProtocol].code  = ErrCountRange;
-  assign src_err[ErrProtocol].unit  = UnitSch;
+  assign src_err[ErrProtocol].code = ErrCountRange;
+  assign src_err[ErrProtocol].unit = UnitSch;
   assign src_err[ErrProtocol].queue = rsp_i.queue;
-  assign src_err[ErrProtocol].node  = '0;
+  assign src_err[ErrProtocol].node = '0;
 
   ctm_sch_err #(
     .Sources(ErrSources)
@@ -823,8 +822,8 @@ module ctm_sch_pipe
   `CTM_ASSERT(sch_rsp_took_or_stopped,
               rsp_valid_i |-> ((rsp_i.packets != '0) || rsp_i.fit_stop || rsp_i.empty))
   `CTM_ASSERT(
-    sch_quiet_during_init,
-    init_busy |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
+      sch_quiet_during_init,
+      init_busy |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
   `CTM_ASSERT(sch_round_hit_registered,
               r1_valid_q |-> (r1_round_hit_q == (r1_next_tag == round[b_push_class])))
   `CTM_ASSERT(sch_front_mask_matches,

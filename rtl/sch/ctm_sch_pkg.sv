@@ -153,9 +153,9 @@ package ctm_sch_pkg;
 
   // An answered operation waiting for the correction of its last packet
   typedef struct packed {
-    sch_class_t  cls;
-    op_pkts_t    packets;
-    sch_room_t   charge;
+    sch_class_t cls;
+    op_pkts_t   packets;
+    sch_room_t  charge;
   } sch_release_t;
 
 endpackage

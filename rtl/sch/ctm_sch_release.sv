@@ -33,16 +33,16 @@ module ctm_sch_release
   // Entries go through the RAM and a two-entry output buffer. A read is
   // started whenever the output buffer will have room for its word, so the
   // head can be popped every clock.
-  ptr_t                         wr_ptr_q;
-  ptr_t                         rd_ptr_q;
-  logic [ReleaseCountWidth-1:0] ram_count_q;
-  logic [ReleaseCountWidth-1:0] count_q;
-  logic                         rd_busy_q;
-  logic                         rd_start;
-  sch_release_t                 rd_data;
+  ptr_t                                 wr_ptr_q;
+  ptr_t                                 rd_ptr_q;
+  logic         [ReleaseCountWidth-1:0] ram_count_q;
+  logic         [ReleaseCountWidth-1:0] count_q;
+  logic                                 rd_busy_q;
+  logic                                 rd_start;
+  sch_release_t                         rd_data;
 
-  logic                         [ 1:0] out_count_q;
-  sch_release_t [OutDepth-1:0]         out_q;
+  logic         [         1:0] out_count_q;
+  sch_release_t [OutDepth-1:0] out_q;
 
   assign rd_start = (ram_count_q != '0) &&
                     ((3'(out_count_q) + 3'(rd_busy_q) - 3'(pop_i)) < 3'(OutDepth));
@@ -110,8 +110,8 @@ module ctm_sch_release
   `CTM_ASSERT(release_no_overflow, push_i |-> (32'(count_q) < ReleaseDepth))
   `CTM_ASSERT(release_no_underflow, pop_i |-> head_valid_o)
   `CTM_ASSERT(release_out_bounded, out_count_q <= 2'(OutDepth))
-  `CTM_ASSERT(release_count_sum,
-              count_q == ram_count_q + ReleaseCountWidth'(out_count_q) +
-                         ReleaseCountWidth'(rd_busy_q))
+  `CTM_ASSERT(
+      release_count_sum,
+      count_q == ram_count_q + ReleaseCountWidth'(out_count_q) + ReleaseCountWidth'(rd_busy_q))
 
 endmodule

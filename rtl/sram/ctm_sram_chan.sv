@@ -10,8 +10,8 @@ module ctm_sram_chan
 #(
   parameter int unsigned Chan = 0
 ) (
-  input  logic   clk_i,
-  input  logic   rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Write channels
   input  logic   aw_valid_i,
@@ -43,7 +43,7 @@ module ctm_sram_chan
   // Geometry
   // ---------------------------------------------------------------------------
   localparam int unsigned BeatOffsetWidth = $clog2(BeatBytes);
-  localparam int unsigned NodeBeatWidth   = $clog2(SlotsPerNode * BeatsPerBuffer);
+  localparam int unsigned NodeBeatWidth = $clog2(SlotsPerNode * BeatsPerBuffer);
   localparam int unsigned BeatAddrWidth = ChanAddrWidth - BeatOffsetWidth;
   localparam int unsigned NumBanks = 4;
   localparam int unsigned BankWidth = $clog2(NumBanks);
@@ -105,7 +105,7 @@ module ctm_sram_chan
   logic   ar_pop;
 
   logic [$clog2(AddrFifoDepth+1)-1:0] aw_count;
-  logic [$clog2(WFifoDepth+1)-1:0]    w_count;
+  logic [   $clog2(WFifoDepth+1)-1:0] w_count;
   logic [$clog2(AddrFifoDepth+1)-1:0] ar_count;
 
   assign aw_ready_o = active_q && !aw_full;
@@ -113,70 +113,70 @@ module ctm_sram_chan
   assign ar_ready_o = active_q && !ar_full;
 
   ctm_fifo #(
-    .Depth (AddrFifoDepth),
-    .Width ($bits(axi_a_t))
+    .Depth(AddrFifoDepth),
+    .Width($bits(axi_a_t))
   ) u_aw_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (aw_valid_i && aw_ready_o),
-    .push_data_i (aw_i),
-    .full_o      (aw_full),
-    .pop_i       (aw_pop),
-    .pop_data_o  (aw_head),
-    .empty_o     (aw_empty),
-    .count_o     (aw_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (aw_valid_i && aw_ready_o),
+    .push_data_i(aw_i),
+    .full_o     (aw_full),
+    .pop_i      (aw_pop),
+    .pop_data_o (aw_head),
+    .empty_o    (aw_empty),
+    .count_o    (aw_count)
   );
 
   ctm_fifo #(
-    .Depth (WFifoDepth),
-    .Width ($bits(axi_w_t))
+    .Depth(WFifoDepth),
+    .Width($bits(axi_w_t))
   ) u_w_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (w_valid_i && w_ready_o),
-    .push_data_i (w_i),
-    .full_o      (w_full),
-    .pop_i       (w_pop),
-    .pop_data_o  (w_head),
-    .empty_o     (w_empty),
-    .count_o     (w_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (w_valid_i && w_ready_o),
+    .push_data_i(w_i),
+    .full_o     (w_full),
+    .pop_i      (w_pop),
+    .pop_data_o (w_head),
+    .empty_o    (w_empty),
+    .count_o    (w_count)
   );
 
   ctm_fifo #(
-    .Depth (AddrFifoDepth),
-    .Width ($bits(axi_a_t))
+    .Depth(AddrFifoDepth),
+    .Width($bits(axi_a_t))
   ) u_ar_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (ar_valid_i && ar_ready_o),
-    .push_data_i (ar_i),
-    .full_o      (ar_full),
-    .pop_i       (ar_pop),
-    .pop_data_o  (ar_head),
-    .empty_o     (ar_empty),
-    .count_o     (ar_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (ar_valid_i && ar_ready_o),
+    .push_data_i(ar_i),
+    .full_o     (ar_full),
+    .pop_i      (ar_pop),
+    .pop_data_o (ar_head),
+    .empty_o    (ar_empty),
+    .count_o    (ar_count)
   );
 
   // ---------------------------------------------------------------------------
   // Write engine
   // ---------------------------------------------------------------------------
-  beat_count_t write_beat_q;
-  beat_loc_t   write_addr;
-  logic        write_final;
-  logic        write_want;
-  logic        write_go;
-  logic        b_full;
-  logic        b_empty;
-  axi_b_t      b_in;
-  axi_b_t      b_head;
-  logic [$clog2(BFifoDepth+1)-1:0] b_count;
+  beat_count_t                            write_beat_q;
+  beat_loc_t                              write_addr;
+  logic                                   write_final;
+  logic                                   write_want;
+  logic                                   write_go;
+  logic                                   b_full;
+  logic                                   b_empty;
+  axi_b_t                                 b_in;
+  axi_b_t                                 b_head;
+  logic        [$clog2(BFifoDepth+1)-1:0] b_count;
 
   assign write_addr  = beat_loc_t'(beat_addr_t'(aw_head.addr >> BeatOffsetWidth) +
                                     beat_addr_t'(write_beat_q));
   assign write_final = (write_beat_q == aw_head.len);
-  assign write_want  = !aw_empty && !w_empty && !(write_final && b_full);
-  assign w_pop       = write_go;
-  assign aw_pop      = write_go && write_final;
+  assign write_want = !aw_empty && !w_empty && !(write_final && b_full);
+  assign w_pop = write_go;
+  assign aw_pop = write_go && write_final;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,18 +190,18 @@ module ctm_sram_chan
   assign b_in.resp = AxiRespOkay;
 
   ctm_fifo #(
-    .Depth (BFifoDepth),
-    .Width ($bits(axi_b_t))
+    .Depth(BFifoDepth),
+    .Width($bits(axi_b_t))
   ) u_b_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (write_go && write_final),
-    .push_data_i (b_in),
-    .full_o      (b_full),
-    .pop_i       (b_valid_o && b_ready_i),
-    .pop_data_o  (b_head),
-    .empty_o     (b_empty),
-    .count_o     (b_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (write_go && write_final),
+    .push_data_i(b_in),
+    .full_o     (b_full),
+    .pop_i      (b_valid_o && b_ready_i),
+    .pop_data_o (b_head),
+    .empty_o    (b_empty),
+    .count_o    (b_count)
   );
 
   assign b_valid_o = !b_empty;
@@ -210,24 +210,24 @@ module ctm_sram_chan
   // ---------------------------------------------------------------------------
   // Read engine
   // ---------------------------------------------------------------------------
-  beat_count_t read_beat_q;
-  beat_loc_t   read_addr;
-  logic        read_final;
-  logic        read_want;
-  logic        read_go;
-  logic        read_tag_valid_q;
-  read_tag_t   read_tag_q;
-  logic        decode_valid_q;
-  read_tag_t   decode_tag_q;
-  code_t       decode_code_q;
-  logic [$clog2(RFifoDepth+1)-1:0] r_count;
+  beat_count_t                            read_beat_q;
+  beat_loc_t                              read_addr;
+  logic                                   read_final;
+  logic                                   read_want;
+  logic                                   read_go;
+  logic                                   read_tag_valid_q;
+  read_tag_t                              read_tag_q;
+  logic                                   decode_valid_q;
+  read_tag_t                              decode_tag_q;
+  code_t                                  decode_code_q;
+  logic        [$clog2(RFifoDepth+1)-1:0] r_count;
 
   assign read_addr  = beat_loc_t'(beat_addr_t'(ar_head.addr >> BeatOffsetWidth) +
                                    beat_addr_t'(read_beat_q));
   assign read_final = (read_beat_q == ar_head.len);
   assign read_want  = !ar_empty &&
                       ((32'(r_count) + 32'(read_tag_valid_q) + 32'(decode_valid_q)) < RFifoDepth);
-  assign ar_pop     = read_go && read_final;
+  assign ar_pop = read_go && read_final;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,15 +261,15 @@ module ctm_sram_chan
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
-  code_t                         write_code;
-  code_t [NumBanks-1:0]          bank_rd_data;
-  bank_t                         read_bank_q;
+  code_t                write_code;
+  code_t [NumBanks-1:0] bank_rd_data;
+  bank_t                read_bank_q;
 
   ctm_secded_enc #(
     .DataWidth(AxiDataWidth)
   ) u_enc (
-    .data_i (w_head.data),
-    .code_o (write_code)
+    .data_i(w_head.data),
+    .code_o(write_code)
   );
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
@@ -280,15 +280,15 @@ module ctm_sram_chan
     assign bank_read  = read_go && (read_addr.bank == bank_t'(bank));
 
     ctm_ram_1rw #(
-      .Depth (BankDepth),
-      .Width (CodeWidth)
+      .Depth(BankDepth),
+      .Width(CodeWidth)
     ) u_ram (
-      .clk_i     (clk_i),
-      .en_i      (bank_write || bank_read),
-      .wr_i      (bank_write),
-      .addr_i    (bank_write ? write_addr.row : read_addr.row),
-      .wr_data_i (write_code),
-      .rd_data_o (bank_rd_data[bank])
+      .clk_i    (clk_i),
+      .en_i     (bank_write || bank_read),
+      .wr_i     (bank_write),
+      .addr_i   (bank_write ? write_addr.row : read_addr.row),
+      .wr_data_i(write_code),
+      .rd_data_o(bank_rd_data[bank])
     );
 
     `CTM_ASSERT(sram_bank_one_access, !(bank_write && bank_read))
@@ -297,13 +297,13 @@ module ctm_sram_chan
   // ---------------------------------------------------------------------------
   // Read pipeline
   // ---------------------------------------------------------------------------
-  logic [AxiDataWidth-1:0] decode_data;
-  logic                    decode_single;
-  logic                    decode_double;
-  axi_r_t                  r_in;
-  axi_r_t                  r_head;
-  logic                    r_empty;
-  logic                    r_full;
+  logic   [AxiDataWidth-1:0] decode_data;
+  logic                      decode_single;
+  logic                      decode_double;
+  axi_r_t                    r_in;
+  axi_r_t                    r_head;
+  logic                      r_empty;
+  logic                      r_full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,10 +331,10 @@ module ctm_sram_chan
   ctm_secded_dec #(
     .DataWidth(AxiDataWidth)
   ) u_dec (
-    .code_i       (decode_code_q),
-    .data_o       (decode_data),
-    .err_single_o (decode_single),
-    .err_double_o (decode_double)
+    .code_i      (decode_code_q),
+    .data_o      (decode_data),
+    .err_single_o(decode_single),
+    .err_double_o(decode_double)
   );
 
   assign r_in.id   = decode_tag_q.id;
@@ -343,18 +343,18 @@ module ctm_sram_chan
   assign r_in.last = decode_tag_q.last;
 
   ctm_fifo #(
-    .Depth (RFifoDepth),
-    .Width ($bits(axi_r_t))
+    .Depth(RFifoDepth),
+    .Width($bits(axi_r_t))
   ) u_r_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (decode_valid_q),
-    .push_data_i (r_in),
-    .full_o      (r_full),
-    .pop_i       (r_valid_o && r_ready_i),
-    .pop_data_o  (r_head),
-    .empty_o     (r_empty),
-    .count_o     (r_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (decode_valid_q),
+    .push_data_i(r_in),
+    .full_o     (r_full),
+    .pop_i      (r_valid_o && r_ready_i),
+    .pop_data_o (r_head),
+    .empty_o    (r_empty),
+    .count_o    (r_count)
   );
 
   assign r_valid_o = !r_empty;

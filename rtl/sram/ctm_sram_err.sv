@@ -7,22 +7,22 @@
 module ctm_sram_err
   import ctm_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic     [NumChannels-1:0]        chan_valid_i,
-  input  err_evt_t [NumChannels-1:0]        chan_evt_i,
-  output logic     [NumChannels-1:0]        chan_take_o,
-  input  logic     [NumChannels-1:0]        chan_lost_i,
-  output logic                              err_valid_o,
-  output err_evt_t                          err_o,
-  output evt_lost_t                         err_lost_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic      [NumChannels-1:0] chan_valid_i,
+  input  err_evt_t  [NumChannels-1:0] chan_evt_i,
+  output logic      [NumChannels-1:0] chan_take_o,
+  input  logic      [NumChannels-1:0] chan_lost_i,
+  output logic                        err_valid_o,
+  output err_evt_t                    err_o,
+  output evt_lost_t                   err_lost_o
 );
 
   // ---------------------------------------------------------------------------
   // Lowest waiting channel first
   // ---------------------------------------------------------------------------
-  logic [NumChannels-1:0] take;
-  chan_t                  pick;
+  logic  [NumChannels-1:0] take;
+  chan_t                   pick;
 
   always_comb begin
     take = '0;

@@ -6,42 +6,42 @@ module ctm_top_s
   import ctm_pkg::*;
   import ctm_cfg_pkg::*;
 (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
-  output logic                                        partner_rst_no,
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic partner_rst_no,
 
   // Ingress pipes
-  input  logic [NumPipes-1:0]                         s_axis_tvalid_i,
-  output logic [NumPipes-1:0]                         s_axis_tready_o,
-  input  logic [NumPipes-1:0][LineBits-1:0]           s_axis_tdata_i,
-  input  logic [NumPipes-1:0][TkeepWidth-1:0]         s_axis_tkeep_i,
-  input  logic [NumPipes-1:0]                         s_axis_tlast_i,
-  input  logic [NumPipes-1:0][TuserInWidth-1:0]       s_axis_tuser_i,
+  input  logic [NumPipes-1:0]                   s_axis_tvalid_i,
+  output logic [NumPipes-1:0]                   s_axis_tready_o,
+  input  logic [NumPipes-1:0][    LineBits-1:0] s_axis_tdata_i,
+  input  logic [NumPipes-1:0][  TkeepWidth-1:0] s_axis_tkeep_i,
+  input  logic [NumPipes-1:0]                   s_axis_tlast_i,
+  input  logic [NumPipes-1:0][TuserInWidth-1:0] s_axis_tuser_i,
 
   // Egress pipes
-  output logic [NumPipes-1:0]                         m_axis_tvalid_o,
-  input  logic [NumPipes-1:0]                         m_axis_tready_i,
-  output logic [NumPipes-1:0][LineBits-1:0]           m_axis_tdata_o,
-  output logic [NumPipes-1:0][TkeepWidth-1:0]         m_axis_tkeep_o,
-  output logic [NumPipes-1:0]                         m_axis_tlast_o,
-  output logic [NumPipes-1:0][PortWidth-1:0]          m_axis_tdest_o,
-  output logic [NumPipes-1:0][TuserOutWidth-1:0]      m_axis_tuser_o,
-  input  logic [NumPorts-1:0]                         port_credit_i,
+  output logic [NumPipes-1:0]                    m_axis_tvalid_o,
+  input  logic [NumPipes-1:0]                    m_axis_tready_i,
+  output logic [NumPipes-1:0][     LineBits-1:0] m_axis_tdata_o,
+  output logic [NumPipes-1:0][   TkeepWidth-1:0] m_axis_tkeep_o,
+  output logic [NumPipes-1:0]                    m_axis_tlast_o,
+  output logic [NumPipes-1:0][    PortWidth-1:0] m_axis_tdest_o,
+  output logic [NumPipes-1:0][TuserOutWidth-1:0] m_axis_tuser_o,
+  input  logic [NumPorts-1:0]                    port_credit_i,
 
   // Priority flow control
-  output logic [NumGroups-1:0]                        pfc_xoff_o,
-  input  logic [NumGroups-1:0]                        pfc_pause_i,
+  output logic [NumGroups-1:0] pfc_xoff_o,
+  input  logic [NumGroups-1:0] pfc_pause_i,
 
   // Control
-  input  logic                                        psel_i,
-  input  logic                                        penable_i,
-  input  logic                                        pwrite_i,
-  input  logic [ApbAddrWidth-1:0]                     paddr_i,
-  input  logic [31:0]                                 pwdata_i,
-  output logic [31:0]                                 prdata_o,
-  output logic                                        pready_o,
-  output logic                                        pslverr_o,
-  output logic                                        irq_o
+  input  logic                    psel_i,
+  input  logic                    penable_i,
+  input  logic                    pwrite_i,
+  input  logic [ApbAddrWidth-1:0] paddr_i,
+  input  logic [            31:0] pwdata_i,
+  output logic [            31:0] prdata_o,
+  output logic                    pready_o,
+  output logic                    pslverr_o,
+  output logic                    irq_o
 );
 
   logic   [NumChannels-1:0] aw_valid;
@@ -108,9 +108,9 @@ module ctm_top_s
     .pready_o        (pready_o),
     .pslverr_o       (pslverr_o),
     .irq_o           (irq_o),
-    .sram_err_valid_i (sram_err_valid),
-    .sram_err_i       (sram_err),
-    .sram_err_lost_i  (sram_err_lost)
+    .sram_err_valid_i(sram_err_valid),
+    .sram_err_i      (sram_err),
+    .sram_err_lost_i (sram_err_lost)
   );
 
   // ---------------------------------------------------------------------------
@@ -122,7 +122,7 @@ module ctm_top_s
   logic     [NumChannels-1:0] chan_err_lost;
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
     ctm_sram_chan #(
-      .Chan (chan)
+      .Chan(chan)
     ) u_sram_chan (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -141,23 +141,23 @@ module ctm_top_s
       .r_valid_o  (r_valid[chan]),
       .r_o        (r[chan]),
       .r_ready_i  (r_ready[chan]),
-      .err_valid_o (chan_err_valid[chan]),
-      .err_o       (chan_err[chan]),
-      .err_ready_i  (chan_err_take[chan]),
-      .err_lost_o   (chan_err_lost[chan])
+      .err_valid_o(chan_err_valid[chan]),
+      .err_o      (chan_err[chan]),
+      .err_ready_i(chan_err_take[chan]),
+      .err_lost_o (chan_err_lost[chan])
     );
   end
 
   ctm_sram_err u_sram_err (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .chan_valid_i (chan_err_valid),
-    .chan_evt_i   (chan_err),
-    .chan_take_o  (chan_err_take),
-    .chan_lost_i  (chan_err_lost),
-    .err_valid_o  (sram_err_valid),
-    .err_o        (sram_err),
-    .err_lost_o   (sram_err_lost)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .chan_valid_i(chan_err_valid),
+    .chan_evt_i  (chan_err),
+    .chan_take_o (chan_err_take),
+    .chan_lost_i (chan_err_lost),
+    .err_valid_o (sram_err_valid),
+    .err_o       (sram_err),
+    .err_lost_o  (sram_err_lost)
   );
 
 endmodule

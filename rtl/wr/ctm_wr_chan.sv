@@ -8,32 +8,32 @@ module ctm_wr_chan
   import ctm_pkg::*;
   import ctm_wr_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  logic       [NumPipes-1:0] req_valid_i,
-  input  wr_burst_t  [NumPipes-1:0] req_i,
-  output logic       [NumPipes-1:0] grant_o,
-  input  logic       [NumPipes-1:0] line_valid_i,
-  input  wr_line_t   [NumPipes-1:0] line_i,
-  output logic                      aw_valid_o,
-  output axi_a_t                    aw_o,
-  input  logic                      aw_ready_i,
-  output logic                      w_valid_o,
-  output axi_w_t                    w_o,
-  input  logic                      w_ready_i,
-  input  logic                      b_valid_i,
-  input  axi_b_t                    b_i,
-  output logic                      b_ready_o,
-  output logic                      rsp_valid_o,
-  output wr_bresp_t                 rsp_o,
-  input  logic                      rsp_pop_i,
-  output logic                      busy_o
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic      [NumPipes-1:0] req_valid_i,
+  input  wr_burst_t [NumPipes-1:0] req_i,
+  output logic      [NumPipes-1:0] grant_o,
+  input  logic      [NumPipes-1:0] line_valid_i,
+  input  wr_line_t  [NumPipes-1:0] line_i,
+  output logic                     aw_valid_o,
+  output axi_a_t                   aw_o,
+  input  logic                     aw_ready_i,
+  output logic                     w_valid_o,
+  output axi_w_t                   w_o,
+  input  logic                     w_ready_i,
+  input  logic                     b_valid_i,
+  input  axi_b_t                   b_i,
+  output logic                     b_ready_o,
+  output logic                     rsp_valid_o,
+  output wr_bresp_t                rsp_o,
+  input  logic                     rsp_pop_i,
+  output logic                     busy_o
 );
 
-  localparam int unsigned NumIds        = 1 << WriteIdWidth;
-  localparam int unsigned IdCountWidth  = WriteIdWidth + 1;
-  localparam int unsigned AwCountWidth  = $clog2(AwFifoDepth + 1);
-  localparam int unsigned BCountWidth   = $clog2(BRespDepth + 1);
+  localparam int unsigned NumIds = 1 << WriteIdWidth;
+  localparam int unsigned IdCountWidth = WriteIdWidth + 1;
+  localparam int unsigned AwCountWidth = $clog2(AwFifoDepth + 1);
+  localparam int unsigned BCountWidth = $clog2(BRespDepth + 1);
 
   typedef logic [WCountWidth-1:0] w_count_t;
 
@@ -80,33 +80,33 @@ module ctm_wr_chan
   // ---------------------------------------------------------------------------
   // AW FIFO and write IDs
   // ---------------------------------------------------------------------------
-  wr_aw_t                  aw_head;
-  logic                    aw_empty;
-  logic                    aw_pop;
-  logic [AwCountWidth-1:0] aw_count;
-  logic                    aw_valid_q;
-  axi_a_t                  aw_q;
-  logic [NumIds-1:0]       id_busy_q;
-  commit_tag_t [NumIds-1:0] id_tag_q;
-  logic [IdCountWidth-1:0] outstanding_q;
-  write_id_t               free_id;
-  logic                    free_any;
-  logic                    b_fire;
-  write_id_t               b_id;
+  wr_aw_t                         aw_head;
+  logic                           aw_empty;
+  logic                           aw_pop;
+  logic        [AwCountWidth-1:0] aw_count;
+  logic                           aw_valid_q;
+  axi_a_t                         aw_q;
+  logic        [      NumIds-1:0] id_busy_q;
+  commit_tag_t [      NumIds-1:0] id_tag_q;
+  logic        [IdCountWidth-1:0] outstanding_q;
+  write_id_t                      free_id;
+  logic                           free_any;
+  logic                           b_fire;
+  write_id_t                      b_id;
 
   ctm_fifo #(
-    .Depth (AwFifoDepth),
-    .Width ($bits(wr_aw_t))
+    .Depth(AwFifoDepth),
+    .Width($bits(wr_aw_t))
   ) u_aw_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (grant_any),
-    .push_data_i (req_i[winner].aw),
-    .full_o      (aw_full),
-    .pop_i       (aw_pop),
-    .pop_data_o  (aw_head),
-    .empty_o     (aw_empty),
-    .count_o     (aw_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (grant_any),
+    .push_data_i(req_i[winner].aw),
+    .full_o     (aw_full),
+    .pop_i      (aw_pop),
+    .pop_data_o (aw_head),
+    .empty_o    (aw_empty),
+    .count_o    (aw_count)
   );
 
   // Lowest free ID
@@ -127,11 +127,11 @@ module ctm_wr_chan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_q       <= '0;
-      id_busy_q  <= '0;
-      id_tag_q   <= '0;
-      outstanding_q  <= '0;
+      aw_valid_q    <= 1'b0;
+      aw_q          <= '0;
+      id_busy_q     <= '0;
+      id_tag_q      <= '0;
+      outstanding_q <= '0;
     end else begin
       if (aw_pop) begin
         aw_valid_q        <= 1'b1;
@@ -159,20 +159,20 @@ module ctm_wr_chan
   // ---------------------------------------------------------------------------
   // W FIFO, a line per clock in, a beat per clock out
   // ---------------------------------------------------------------------------
-  logic                     line_in;
-  wr_line_t                 line_sel;
-  logic [WPtrWidth-1:0]     w_wr_ptr_q;
-  logic [WPtrWidth-1:0]     w_rd_ptr_q;
-  w_count_t                 lines_q;
+  logic                       line_in;
+  wr_line_t                   line_sel;
+  logic      [ WPtrWidth-1:0] w_wr_ptr_q;
+  logic      [ WPtrWidth-1:0] w_rd_ptr_q;
+  w_count_t                   lines_q;
   beat_idx_t [WFifoLines-1:0] meta_last_beat_q;
-  logic [WFifoLines-1:0]    meta_burst_last_q;
-  line_t                    w_rd_data;
-  logic                     out_valid_q;
-  beat_idx_t                out_beat_q;
-  beat_idx_t                out_last_beat_q;
-  logic                     out_burst_last_q;
-  logic                     w_fire;
-  logic                     line_end;
+  logic      [WFifoLines-1:0] meta_burst_last_q;
+  line_t                      w_rd_data;
+  logic                       out_valid_q;
+  beat_idx_t                  out_beat_q;
+  beat_idx_t                  out_last_beat_q;
+  logic                       out_burst_last_q;
+  logic                       w_fire;
+  logic                       line_end;
 
   assign line_in  = |line_valid_i;
   assign line_sel = line_valid_i[1] ? line_i[1] : line_i[0];
@@ -181,16 +181,16 @@ module ctm_wr_chan
   assign w_load   = (!out_valid_q || line_end) && (lines_q != '0);
 
   ctm_ram_1r1w #(
-    .Depth (WFifoLines),
-    .Width (LineBits)
+    .Depth(WFifoLines),
+    .Width(LineBits)
   ) u_w_ram (
-    .clk_i     (clk_i),
-    .wr_en_i   (line_in),
-    .wr_addr_i (w_wr_ptr_q),
-    .wr_data_i (line_sel.data),
-    .rd_en_i   (w_load),
-    .rd_addr_i (w_rd_ptr_q),
-    .rd_data_o (w_rd_data)
+    .clk_i    (clk_i),
+    .wr_en_i  (line_in),
+    .wr_addr_i(w_wr_ptr_q),
+    .wr_data_i(line_sel.data),
+    .rd_en_i  (w_load),
+    .rd_addr_i(w_rd_ptr_q),
+    .rd_data_o(w_rd_data)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,11 +233,11 @@ module ctm_wr_chan
   // ---------------------------------------------------------------------------
   // B capture
   // ---------------------------------------------------------------------------
-  wr_bresp_t              b_push;
-  logic                   b_known;
-  logic                   b_full;
-  logic                   b_empty;
-  logic [BCountWidth-1:0] b_count;
+  wr_bresp_t                   b_push;
+  logic                        b_known;
+  logic                        b_full;
+  logic                        b_empty;
+  logic      [BCountWidth-1:0] b_count;
 
   // No response is taken while the channel is in reset
   logic active_q;
@@ -250,26 +250,26 @@ module ctm_wr_chan
     end
   end
 
-  assign b_ready_o    = active_q && !b_full;
+  assign b_ready_o = active_q && !b_full;
 
   // A response for an ID that is not outstanding is dropped, not counted
-  assign b_known      = id_busy_q[b_id];
-  assign b_push.tag   = id_tag_q[b_id];
-  assign b_push.err   = (b_i.resp != AxiRespOkay);
+  assign b_known    = id_busy_q[b_id];
+  assign b_push.tag = id_tag_q[b_id];
+  assign b_push.err = (b_i.resp != AxiRespOkay);
 
   ctm_fifo #(
-    .Depth (BRespDepth),
-    .Width ($bits(wr_bresp_t))
+    .Depth(BRespDepth),
+    .Width($bits(wr_bresp_t))
   ) u_b_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (b_fire && b_known),
-    .push_data_i (b_push),
-    .full_o      (b_full),
-    .pop_i       (rsp_pop_i),
-    .pop_data_o  (rsp_o),
-    .empty_o     (b_empty),
-    .count_o     (b_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (b_fire && b_known),
+    .push_data_i(b_push),
+    .full_o     (b_full),
+    .pop_i      (rsp_pop_i),
+    .pop_data_o (rsp_o),
+    .empty_o    (b_empty),
+    .count_o    (b_count)
   );
 
   assign rsp_valid_o = !b_empty;
@@ -300,8 +300,8 @@ module ctm_wr_chan
   `CTM_ASSERT(chan_burst_lines_adjacent, line_in && !line_sel.burst_last |=> line_in)
   `CTM_ASSERT(chan_credit_range, credit_q <= w_count_t'(WFifoLines))
   `CTM_ASSERT(chan_lines_range, lines_q <= w_count_t'(WFifoLines))
-  `CTM_ASSERT(chan_space_reserved, ({1'b0, credit_q} + {1'b0, lines_q}) <=
-              (WCountWidth + 1)'(WFifoLines))
+  `CTM_ASSERT(chan_space_reserved,
+              ({1'b0, credit_q} + {1'b0, lines_q}) <= (WCountWidth + 1)'(WFifoLines))
   `CTM_ASSERT(chan_aw_held, aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_o))
   `CTM_ASSERT(chan_w_held, w_valid_o && !w_ready_i |=> w_valid_o && $stable(w_o))
   `CTM_ASSERT(chan_w_no_bubble, w_fire && !w_o.last |=> w_valid_o)

@@ -51,11 +51,11 @@ module ctm_wr_front
   // ---------------------------------------------------------------------------
   // Plan FIFO
   // ---------------------------------------------------------------------------
-  wr_plan_t                  head;
-  logic                      plan_empty;
-  logic                      plan_full;
-  logic                      plan_pop;
-  logic [PlanCountWidth-1:0] plan_count;
+  wr_plan_t                      head;
+  logic                          plan_empty;
+  logic                          plan_full;
+  logic                          plan_pop;
+  logic     [PlanCountWidth-1:0] plan_count;
 
   // No plan is taken while the front end is in reset
   logic active_q;
@@ -71,18 +71,18 @@ module ctm_wr_front
   assign plan_ready_o = active_q && !plan_full;
 
   ctm_fifo #(
-    .Depth (PlanFifoDepth),
-    .Width ($bits(wr_plan_t))
+    .Depth(PlanFifoDepth),
+    .Width($bits(wr_plan_t))
   ) u_plan (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (plan_valid_i && plan_ready_o),
-    .push_data_i (plan_i),
-    .full_o      (plan_full),
-    .pop_i       (plan_pop),
-    .pop_data_o  (head),
-    .empty_o     (plan_empty),
-    .count_o     (plan_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (plan_valid_i && plan_ready_o),
+    .push_data_i(plan_i),
+    .full_o     (plan_full),
+    .pop_i      (plan_pop),
+    .pop_data_o (head),
+    .empty_o    (plan_empty),
+    .count_o    (plan_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -104,12 +104,12 @@ module ctm_wr_front
   assign two_lines = (beats > beats_t'(BeatsPerLine));
   assign slot      = head.first_slot + buf_q;
 
-  assign req_valid_o       = !plan_empty && !half_q;
-  assign req_chan_o        = node_chan(head.node);
-  assign req_o.aw.addr     = buffer_addr(head.node, slot);
-  assign req_o.aw.len      = burst_len_t'(beats - beats_t'(1));
-  assign req_o.aw.tag      = head.tag;
-  assign req_o.two_lines   = two_lines;
+  assign req_valid_o     = !plan_empty && !half_q;
+  assign req_chan_o      = node_chan(head.node);
+  assign req_o.aw.addr   = buffer_addr(head.node, slot);
+  assign req_o.aw.len    = burst_len_t'(beats - beats_t'(1));
+  assign req_o.aw.tag    = head.tag;
+  assign req_o.two_lines = two_lines;
 
   assign step     = half_q || (req_valid_o && grant_i);
   assign buf_end  = step && (half_q || !two_lines);
@@ -180,11 +180,11 @@ module ctm_wr_front
 
   assign header = make_header(stage3_q.length, stage3_q.queue, stage3_q.in_port, stage3_q.ecn);
 
-  assign line_valid_o      = stage3_q.valid;
-  assign line_chan_o       = stage3_q.chan;
+  assign line_valid_o = stage3_q.valid;
+  assign line_chan_o = stage3_q.chan;
   assign line_o.data       = stage3_q.overlay ?
                              {stg_rd_data_i[LineBits-1:HeaderBits], header} : stg_rd_data_i;
-  assign line_o.last_beat  = stage3_q.last_beat;
+  assign line_o.last_beat = stage3_q.last_beat;
   assign line_o.burst_last = stage3_q.burst_last;
 
   // Uncorrectable staging line, the packet is poisoned at commit
@@ -228,12 +228,14 @@ module ctm_wr_front
   assign unused_count = ^plan_count;
 
   `CTM_ASSERT(front_plan_held, plan_valid_i && !plan_ready_o |=> plan_valid_i && $stable(plan_i))
-  `CTM_ASSERT(front_plan_slots, !plan_empty |-> (head.slots != '0) &&
-              ({1'b0, head.first_slot} + head.slots <= slot_count_t'(SlotsPerNode)))
-  `CTM_ASSERT(front_plan_beats, !plan_empty |-> (head.last_beats != '0) &&
-              (head.last_beats <= beats_t'(BeatsPerBuffer)))
-  `CTM_ASSERT(front_plan_full_beats, !plan_empty && !head.pkt_last |->
-              (head.last_beats == beats_t'(BeatsPerBuffer)))
+  `CTM_ASSERT(
+      front_plan_slots,
+      !plan_empty |-> (head.slots != '0) && ({1'b0, head.first_slot} + head.slots <= slot_count_t'(SlotsPerNode)))
+  `CTM_ASSERT(
+      front_plan_beats,
+      !plan_empty |-> (head.last_beats != '0) && (head.last_beats <= beats_t'(BeatsPerBuffer)))
+  `CTM_ASSERT(front_plan_full_beats,
+              !plan_empty && !head.pkt_last |-> (head.last_beats == beats_t'(BeatsPerBuffer)))
   `CTM_ASSERT(front_half_continues, half_q |-> !plan_empty)
   `CTM_ASSERT(front_req_held, req_valid_o && !grant_i |=> req_valid_o && $stable(req_o))
   `CTM_ASSERT(front_no_grant_idle, grant_i |-> req_valid_o)

@@ -9,22 +9,22 @@ package ctm_wr_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned PlanFifoDepth   = 4;
-  localparam int unsigned WFifoLines      = 16;
-  localparam int unsigned WPtrWidth       = 4;
-  localparam int unsigned WCountWidth     = 5;
-  localparam int unsigned AwFifoDepth     = 8;
-  localparam int unsigned BRespDepth      = 2;
-  localparam int unsigned WriteIdWidth    = 4;
-  localparam int unsigned RespLanes       = 2;
-  localparam int unsigned BusyFreeLines   = 8;
+  localparam int unsigned PlanFifoDepth = 4;
+  localparam int unsigned WFifoLines = 16;
+  localparam int unsigned WPtrWidth = 4;
+  localparam int unsigned WCountWidth = 5;
+  localparam int unsigned AwFifoDepth = 8;
+  localparam int unsigned BRespDepth = 2;
+  localparam int unsigned WriteIdWidth = 4;
+  localparam int unsigned RespLanes = 2;
+  localparam int unsigned BusyFreeLines = 8;
   localparam int unsigned BusyOutstanding = 12;
-  localparam int unsigned BusyAwCount     = AwFifoDepth - 2;
-  localparam int unsigned BeatIdxWidth    = 2;
-  localparam int unsigned BurstLenWidth   = 3;
+  localparam int unsigned BusyAwCount = AwFifoDepth - 2;
+  localparam int unsigned BeatIdxWidth = 2;
+  localparam int unsigned BurstLenWidth = 3;
 
-  typedef logic [WriteIdWidth-1:0]  write_id_t;
-  typedef logic [BeatIdxWidth-1:0]  beat_idx_t;
+  typedef logic [WriteIdWidth-1:0] write_id_t;
+  typedef logic [BeatIdxWidth-1:0] beat_idx_t;
   typedef logic [BurstLenWidth-1:0] burst_len_t;
 
   // ---------------------------------------------------------------------------

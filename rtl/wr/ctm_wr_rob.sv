@@ -10,14 +10,14 @@ module ctm_wr_rob
 (
   input  logic                         clk_i,
   input  logic                         rst_ni,
-  input  logic         [NumPipes-1:0]  init_valid_i,
-  input  wr_rob_init_t [NumPipes-1:0]  init_i,
-  input  logic         [NumPipes-1:0]  bad_valid_i,
-  input  commit_tag_t  [NumPipes-1:0]  bad_tag_i,
+  input  logic         [ NumPipes-1:0] init_valid_i,
+  input  wr_rob_init_t [ NumPipes-1:0] init_i,
+  input  logic         [ NumPipes-1:0] bad_valid_i,
+  input  commit_tag_t  [ NumPipes-1:0] bad_tag_i,
   input  logic         [RespLanes-1:0] rsp_valid_i,
   input  wr_bresp_t    [RespLanes-1:0] rsp_i,
-  output logic         [NumPipes-1:0]  commit_valid_o,
-  output commit_t      [NumPipes-1:0]  commit_o,
+  output logic         [ NumPipes-1:0] commit_valid_o,
+  output commit_t      [ NumPipes-1:0] commit_o,
   input  logic                         commit_ready_i,
   output logic                         poison_valid_o,
   output poison_t                      poison_o,
@@ -26,7 +26,7 @@ module ctm_wr_rob
 );
 
   localparam int unsigned CommitLanes = NumPipes;
-  localparam int unsigned BankDepth   = CommitTags / 2;
+  localparam int unsigned BankDepth = CommitTags / 2;
   localparam int unsigned BankAddrWidth = CommitTagWidth - 1;
 
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
@@ -54,11 +54,11 @@ module ctm_wr_rob
   pipe_t  [CommitTags-1:0] owner_q;
   logic   [CommitTags-1:0] done;
 
-  logic   [NumPipes-1:0][CommitTags-1:0]  init_hit;
-  logic   [RespLanes-1:0][CommitTags-1:0] rsp_hit;
-  logic   [NumPipes-1:0][CommitTags-1:0]  bad_hit;
-  logic   [CommitTags-1:0]                rsp_err_hit;
-  logic   [CommitTags-1:0]                retire_hit;
+  logic [  NumPipes-1:0][CommitTags-1:0] init_hit;
+  logic [ RespLanes-1:0][CommitTags-1:0] rsp_hit;
+  logic [  NumPipes-1:0][CommitTags-1:0] bad_hit;
+  logic [CommitTags-1:0]                 rsp_err_hit;
+  logic [CommitTags-1:0]                 retire_hit;
 
   commit_tag_t retire_q;
   commit_tag_t tag0;
@@ -68,10 +68,10 @@ module ctm_wr_rob
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      init_hit[pipe] = '0;
+      init_hit[pipe]                   = '0;
       init_hit[pipe][init_i[pipe].tag] = init_valid_i[pipe];
-      bad_hit[pipe] = '0;
-      bad_hit[pipe][bad_tag_i[pipe]] = bad_valid_i[pipe];
+      bad_hit[pipe]                    = '0;
+      bad_hit[pipe][bad_tag_i[pipe]]   = bad_valid_i[pipe];
     end
     rsp_err_hit = '0;
     for (int unsigned lane = 0; lane < RespLanes; lane++) begin
@@ -103,10 +103,8 @@ module ctm_wr_rob
           if (retire_hit[tag]) begin
             armed_q[tag] <= 1'b0;
           end
-          remain_q[tag] <= remain_q[tag] - cells_t'(rsp_hit[0][tag]) -
-                           cells_t'(rsp_hit[1][tag]);
-          poison_q[tag]   <= poison_q[tag] || rsp_err_hit[tag] || bad_hit[0][tag] ||
-                             bad_hit[1][tag];
+          remain_q[tag] <= remain_q[tag] - cells_t'(rsp_hit[0][tag]) - cells_t'(rsp_hit[1][tag]);
+          poison_q[tag] <= poison_q[tag] || rsp_err_hit[tag] || bad_hit[0][tag] || bad_hit[1][tag];
           resp_err_q[tag] <= resp_err_q[tag] || rsp_err_hit[tag];
         end
       end
@@ -143,9 +141,9 @@ module ctm_wr_rob
   // ---------------------------------------------------------------------------
   // Lane 0 and lane 1 always hold tags of opposite parity, so each bank is
   // read once per clock.
-  bank_addr_t even_addr;
-  bank_addr_t odd_addr;
-  rob_info_t [NumPipes-1:0][1:0] bank_rd;
+  bank_addr_t                     even_addr;
+  bank_addr_t                     odd_addr;
+  rob_info_t  [NumPipes-1:0][1:0] bank_rd;
 
   assign even_addr = tag0[0] ? tag1[CommitTagWidth-1:1] : tag0[CommitTagWidth-1:1];
   assign odd_addr  = tag0[0] ? tag0[CommitTagWidth-1:1] : tag1[CommitTagWidth-1:1];
@@ -164,16 +162,16 @@ module ctm_wr_rob
       assign rd_addr       = (parity == 0) ? even_addr : odd_addr;
 
       ctm_ram_1r1w #(
-        .Depth (BankDepth),
-        .Width ($bits(rob_info_t))
+        .Depth(BankDepth),
+        .Width($bits(rob_info_t))
       ) u_info (
-        .clk_i     (clk_i),
-        .wr_en_i   (wr_en),
-        .wr_addr_i (init_i[pipe].tag[CommitTagWidth-1:1]),
-        .wr_data_i (wr_info),
-        .rd_en_i   (go0),
-        .rd_addr_i (rd_addr),
-        .rd_data_o (bank_rd[pipe][parity])
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(init_i[pipe].tag[CommitTagWidth-1:1]),
+        .wr_data_i(wr_info),
+        .rd_en_i  (go0),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(bank_rd[pipe][parity])
       );
     end
   end
@@ -251,20 +249,21 @@ module ctm_wr_rob
   `CTM_ASSERT(rob_init_distinct, &init_valid_i |-> (init_i[0].tag != init_i[1].tag))
   `CTM_ASSERT(rob_init_cells, init_valid_i[0] |-> (init_i[0].cells != '0))
   `CTM_ASSERT(rob_init_cells1, init_valid_i[1] |-> (init_i[1].cells != '0))
-  `CTM_ASSERT(rob_rsp_armed, rsp_valid_i[0] |-> armed_q[rsp_i[0].tag] &&
-              (remain_q[rsp_i[0].tag] != '0))
-  `CTM_ASSERT(rob_rsp_armed1, rsp_valid_i[1] |-> armed_q[rsp_i[1].tag] &&
-              (remain_q[rsp_i[1].tag] != '0))
-  `CTM_ASSERT(rob_rsp_no_underflow, &rsp_valid_i && (rsp_i[0].tag == rsp_i[1].tag) |->
-              (remain_q[rsp_i[0].tag] >= cells_t'(2)))
-  `CTM_ASSERT(rob_rsp_not_init, rsp_valid_i[0] && init_valid_i[0] |->
-              (rsp_i[0].tag != init_i[0].tag))
+  `CTM_ASSERT(rob_rsp_armed,
+              rsp_valid_i[0] |-> armed_q[rsp_i[0].tag] && (remain_q[rsp_i[0].tag] != '0))
+  `CTM_ASSERT(rob_rsp_armed1,
+              rsp_valid_i[1] |-> armed_q[rsp_i[1].tag] && (remain_q[rsp_i[1].tag] != '0))
+  `CTM_ASSERT(
+      rob_rsp_no_underflow,
+      &rsp_valid_i && (rsp_i[0].tag == rsp_i[1].tag) |-> (remain_q[rsp_i[0].tag] >= cells_t'(2)))
+  `CTM_ASSERT(rob_rsp_not_init,
+              rsp_valid_i[0] && init_valid_i[0] |-> (rsp_i[0].tag != init_i[0].tag))
   `CTM_ASSERT(rob_one_poison, $onehot0(lane_poison_q))
   `CTM_ASSERT(rob_resp_err_poisons, (lane_resp_err_q & ~lane_poison_q) == '0)
-  `CTM_ASSERT(rob_bad_armed, bad_valid_i[0] |-> armed_q[bad_tag_i[0]] &&
-              (remain_q[bad_tag_i[0]] != '0))
-  `CTM_ASSERT(rob_bad_armed1, bad_valid_i[1] |-> armed_q[bad_tag_i[1]] &&
-              (remain_q[bad_tag_i[1]] != '0))
+  `CTM_ASSERT(rob_bad_armed,
+              bad_valid_i[0] |-> armed_q[bad_tag_i[0]] && (remain_q[bad_tag_i[0]] != '0))
+  `CTM_ASSERT(rob_bad_armed1,
+              bad_valid_i[1] |-> armed_q[bad_tag_i[1]] && (remain_q[bad_tag_i[1]] != '0))
   `CTM_ASSERT(rob_lanes_in_order, commit_valid_o[1] |-> commit_valid_o[0])
   `CTM_ASSERT_KNOWN(rob_commit_known, commit_valid_o)
   `CTM_ASSERT_KNOWN(rob_poison_known, poison_valid_o)
