@@ -114,11 +114,13 @@ module ctm_adm
   logic        [NumPipes-1:0][NumPipes-1:0] release_rd_en;
   pipe_queue_t [NumPipes-1:0]               s0_pipe_queue;
   queue_t      [NumPipes-1:0]               s0_queue;
+  pipe_t       [NumPipes-1:0]               s0_pipe;
   logic        [NumPipes-1:0]               s0_valid;
 
   for (genvar lane = 0; lane < NumPipes; lane++) begin : g_read
     assign s0_queue[lane]      = s0_q[lane].req.queue;
     assign s0_pipe_queue[lane] = s0_q[lane].req.queue[PipeQueueWidth-1:0];
+    assign s0_pipe[lane]       = queue_pipe(s0_q[lane].req.queue);
     assign s0_valid[lane]      = s0_q[lane].valid;
   end
 
@@ -140,10 +142,8 @@ module ctm_adm
     );
 
     for (genvar reader = 0; reader < NumPipes; reader++) begin : g_release_rd
-      assign release_rd_en[lane][reader] = s0_valid[reader] && (queue_pipe(
-          s0_queue[reader]
-      ) == pipe_t'(lane));
-      assign release_view[lane][reader] = charge_word[reader][lane];
+      assign release_rd_en[lane][reader] = s0_valid[reader] && (s0_pipe[reader] == pipe_t'(lane));
+      assign release_view[lane][reader]  = charge_word[reader][lane];
     end
 
     ctm_adm_release #(
@@ -249,6 +249,7 @@ module ctm_adm
         queue_t queue;
         group_t egress;
         group_t ingress;
+        logic   quar_last;
         queue   = s0_q[lane].req.queue;
         egress  = group_index(queue_port(queue), queue_class(queue));
         ingress = ingress_group(queue, s0_q[lane].req.in_port);
@@ -259,14 +260,9 @@ module ctm_adm
         s1_q[lane].lossless <= cfg_i.lossless[queue_class(queue)];
         s1_q[lane].reserve  <= cfg_i.node_reserve;
 
+        quar_last = quar_update(quar_bit[lane], s1_q[lane].req.queue, quar_last_q);
         s2_q[lane] <= s1_q[lane];
-        s2_q[lane].quarantined <= quar_update(
-            quar_update(
-                quar_bit[lane], s1_q[lane].req.queue, quar_last_q
-            ),
-            s1_q[lane].req.queue,
-            quar_q
-        );
+        s2_q[lane].quarantined <= quar_update(quar_last, s1_q[lane].req.queue, quar_q);
         s3_q[lane] <= s2_q[lane];
         s3_q[lane].quarantined <= quar_update(s2_q[lane].quarantined, s2_q[lane].req.queue, quar_q);
         s4_q[lane] <= s3_q[lane];
@@ -566,15 +562,17 @@ module ctm_adm
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic flush_stall;
+
+  assign flush_stall = flush_ret_i.valid && !flush_ret_ready_o;
+
   `CTM_ASSERT(adm_no_req_in_init, !init_done_q |-> (req_valid_i == '0))
   `CTM_ASSERT(adm_rel_own_pipe_0, rel_valid_i[0] |-> queue_pipe(rel_i[0].queue) == 1'b0)
   `CTM_ASSERT(adm_rel_own_pipe_1, rel_valid_i[1] |-> queue_pipe(rel_i[1].queue) == 1'b1)
   `CTM_ASSERT(adm_fixed_latency, req_valid_i[0] |-> ##7 res_valid_o[0])
   `CTM_ASSERT(adm_fixed_latency_1, req_valid_i[1] |-> ##7 res_valid_o[1])
   `CTM_ASSERT(adm_nodes_on_accept, res_valid_o[0] && !res_o[0].accept |-> res_o[0].nodes == '0)
-  `CTM_ASSERT(adm_flush_hold,
-              flush_ret_i.valid && !flush_ret_ready_o |=> flush_ret_i.valid && $stable
-              (flush_ret_i.queue))
+  `CTM_ASSERT(adm_flush_hold, flush_stall |=> flush_ret_i.valid && $stable(flush_ret_i.queue))
   `CTM_ASSERT(adm_quar_in_init, !init_done_q |-> !quar_i.valid)
   `CTM_COVER(adm_cover_flush, flush_take)
   `CTM_COVER(adm_cover_quarantine_drop, quar_inc != '0)

@@ -113,6 +113,13 @@ module ctm_adm_decide
   level_t  [NumPipes-1:0][         3:0] room_a_q;
   level_t  [         3:0]               room_after_d;
   level_t  [         3:0]               room_after_a_q;
+  group_t  [NumPipes-1:0]               s4_group;
+
+  always_comb begin
+    for (int unsigned other = 0; other < NumPipes; other++) begin
+      s4_group[other] = ingress_group(s4_i[other].req.queue, s4_i[other].req.in_port);
+    end
+  end
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
@@ -198,9 +205,7 @@ module ctm_adm_decide
         level_t room;
         room = level_t'(s3_i[lane].headroom) - level_t'(s3_i[lane].req.cells);
         for (int unsigned other = 0; other < NumPipes; other++) begin
-          if (variant[other] && ingress_group(
-                  s4_i[other].req.queue, s4_i[other].req.in_port
-              ) == own_group) begin
+          if (variant[other] && s4_group[other] == own_group) begin
             room = room - level_t'(s4_i[other].req.cells);
           end
         end

@@ -107,6 +107,9 @@ module ctm_bufm
   node_t [      NumPipes-1:0]               slot_node_q;
   logic  [FreeCheckDelay-1:0][NumPipes-1:0] taken_valid_q;
   node_t [FreeCheckDelay-1:0][NumPipes-1:0] taken_node_q;
+  chan_t [      NumPipes-1:0]               free_node_chan;
+  chan_t [      NumPipes-1:0]               slot_node_chan;
+  chan_t [FreeCheckDelay-1:0][NumPipes-1:0] taken_node_chan;
 
   logic        [NumChannels-1:0]               chan_init_done;
   bitmap_res_t [NumChannels-1:0][NumPipes-1:0] chan_free_res;
@@ -165,6 +168,16 @@ module ctm_bufm
   logic  [NumChannels-1:0] chan_peek_rsp_valid;
   word_t [NumChannels-1:0] chan_peek_used;
 
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      free_node_chan[lane] = node_chan(free_node_q[lane]);
+      slot_node_chan[lane] = node_chan(slot_node_q[lane]);
+      for (int unsigned age = 0; age < FreeCheckDelay; age++) begin
+        taken_node_chan[age][lane] = node_chan(taken_node_q[age][lane]);
+      end
+    end
+  end
+
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
     logic        [   NumPipes-1:0] free_valid;
     node_index_t [   NumPipes-1:0] free_index;
@@ -185,9 +198,8 @@ module ctm_bufm
       mark_valid[AuditMarks] = 1'b0;
       mark_index[AuditMarks] = node_index(taken_node_q[0][0]);
       for (int unsigned slot = 0; slot < NumPipes; slot++) begin
-        if (audit_active_q && taken_valid_q[0][slot] && (node_chan(
-                taken_node_q[0][slot]
-            ) == chan_t'(chan))) begin
+        if (audit_active_q && taken_valid_q[0][slot] &&
+            (taken_node_chan[0][slot] == chan_t'(chan))) begin
           mark_valid[AuditMarks] = 1'b1;
           mark_index[AuditMarks] = node_index(taken_node_q[0][slot]);
         end
@@ -195,19 +207,14 @@ module ctm_bufm
     end
 
     for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
-      assign free_valid[lane] = free_valid_q[lane] && (node_chan(
-          free_node_q[lane]
-      ) == chan_t'(chan));
+      assign free_valid[lane] = free_valid_q[lane] && (free_node_chan[lane] == chan_t'(chan));
       assign free_index[lane] = node_index(free_node_q[lane]);
-      assign slot_valid[lane] = slot_valid_q[lane] && (node_chan(
-          slot_node_q[lane]
-      ) == chan_t'(chan));
+      assign slot_valid[lane] = slot_valid_q[lane] && (slot_node_chan[lane] == chan_t'(chan));
       assign slot_index[lane] = node_index(slot_node_q[lane]);
 
       for (genvar age = 0; age < FreeCheckDelay; age++) begin : g_age
-        assign taken_valid[age*NumPipes+lane] = taken_valid_q[age][lane] && (node_chan(
-            taken_node_q[age][lane]
-        ) == chan_t'(chan));
+        assign taken_valid[age*NumPipes+lane] = taken_valid_q[age][lane] &&
+            (taken_node_chan[age][lane] == chan_t'(chan));
         assign taken_index[age*NumPipes+lane] = node_index(taken_node_q[age][lane]);
       end
     end
@@ -752,25 +759,34 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic  [NumPipes-1:0] alloc_stall;
+  logic  [NumPipes-1:0] free_stall;
+  logic                 lnk_req_stall;
+  chan_t [NumPipes-1:0] alloc_chan;
+
+  assign alloc_stall   = alloc_valid_o & ~alloc_take_i;
+  assign free_stall    = free_valid_i & ~free_ready_o;
+  assign lnk_req_stall = lnk_req_valid_o && !lnk_req_ready_i;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      alloc_chan[lane] = node_chan(alloc_node_o[lane]);
+    end
+  end
+
   `CTM_ASSERT(bufm_one_peek_rsp, $onehot0(chan_peek_rsp_valid))
   `CTM_ASSERT(bufm_lost_idle, (chan_lost & chan_ready_pop) == '0)
   `CTM_ASSERT(bufm_take_valid, (alloc_take_i & ~alloc_valid_o) == '0)
-  `CTM_ASSERT(bufm_slot_hold, alloc_valid_o[0] && !alloc_take_i[0] |=> alloc_valid_o[0] && $stable
-                              (alloc_node_o[0]))
-  `CTM_ASSERT(bufm_slot_hold_1, alloc_valid_o[1] && !alloc_take_i[1] |=> alloc_valid_o[1] && $stable
-                                (alloc_node_o[1]))
-  `CTM_ASSERT(bufm_slots_distinct, &alloc_valid_o |-> node_chan(alloc_node_o[0]) != node_chan(
-                                   alloc_node_o[1]))
+  `CTM_ASSERT(bufm_slot_hold, alloc_stall[0] |=> alloc_valid_o[0] && $stable(alloc_node_o[0]))
+  `CTM_ASSERT(bufm_slot_hold_1, alloc_stall[1] |=> alloc_valid_o[1] && $stable(alloc_node_o[1]))
+  `CTM_ASSERT(bufm_slots_distinct, &alloc_valid_o |-> alloc_chan[0] != alloc_chan[1])
   `CTM_ASSERT(bufm_no_alloc_in_init, !init_done_q |-> alloc_valid_o == '0)
   `CTM_ASSERT(bufm_no_free_in_init, !init_done_q |-> free_valid_i == '0)
   `CTM_ASSERT(bufm_free_closed_in_init, !init_done_q |-> !free_open_q)
-  `CTM_ASSERT(bufm_free_hold, free_valid_i[0] && !free_ready_o[0] |=> free_valid_i[0] && $stable
-                              (free_node_i[0]))
-  `CTM_ASSERT(bufm_free_hold_1, free_valid_i[1] && !free_ready_o[1] |=> free_valid_i[1] && $stable
-                                (free_node_i[1]))
+  `CTM_ASSERT(bufm_free_hold, free_stall[0] |=> free_valid_i[0] && $stable(free_node_i[0]))
+  `CTM_ASSERT(bufm_free_hold_1, free_stall[1] |=> free_valid_i[1] && $stable(free_node_i[1]))
   `CTM_COVER(bufm_free_stalled, free_valid_i[0] && !free_ready_o[0])
-  `CTM_ASSERT(bufm_lnk_hold, lnk_req_valid_o && !lnk_req_ready_i |=> lnk_req_valid_o && $stable
-                             (lnk_req_o))
+  `CTM_ASSERT(bufm_lnk_hold, lnk_req_stall |=> lnk_req_valid_o && $stable(lnk_req_o))
   `CTM_ASSERT(bufm_rsp_expected, lnk_rsp_valid_i |-> !pend_empty)
   `CTM_ASSERT(bufm_pend_room,
               !pend_full || !lnk_load || !stack_grant_valid || !chan_refill_req[stack_chan])

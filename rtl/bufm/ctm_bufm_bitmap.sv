@@ -75,9 +75,16 @@ module ctm_bufm_bitmap
   word_addr_t    [NumLanes-1:0][FwdStages-1:0] hist_addr_q;
   bitmap_entry_t [NumLanes-1:0][FwdStages-1:0] hist_data_q;
 
-  logic          [NumLanes-1:0] wr_valid;
-  bitmap_entry_t [NumLanes-1:0] wr_data;
-  word_addr_t    [NumLanes-1:0] d_addr;
+  logic          [ NumLanes-1:0] wr_valid;
+  bitmap_entry_t [ NumLanes-1:0] wr_data;
+  word_addr_t    [ NumLanes-1:0] d_addr;
+  word_addr_t    [HoldCount-1:0] hold_addr;
+
+  always_comb begin
+    for (int unsigned hold = 0; hold < HoldCount; hold++) begin
+      hold_addr[hold] = hold_index_i[hold][NodeIndexWidth-1-:WordAddrWidth];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,6 +228,8 @@ module ctm_bufm_bitmap
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     logic          same_as_lane0;
     logic          is_free;
+    bitmap_entry_t forwarded0;
+    logic          forwarded0_hit;
     bitmap_entry_t resolved;
 
     assign d_addr[lane] = d_op_q[lane].index[NodeIndexWidth-1-:WordAddrWidth];
@@ -228,21 +237,20 @@ module ctm_bufm_bitmap
     assign is_free      = !(d_op_q[lane].check || d_op_q[lane].mark || d_op_q[lane].sweep ||
                             d_op_q[lane].peek);
 
+    assign forwarded0_hit = forward_hit(d_addr[lane], hist_valid_q[0], hist_addr_q[0]);
+    assign forwarded0 = forward(
+        d_addr[lane], d_entry_q[lane][0], hist_valid_q[0], hist_addr_q[0], hist_data_q[0]
+    );
+
     // Lane 1 sees the entry lane 0 writes in the same clock
     if (lane == 0) begin : g_first
-      assign same_as_lane0 = 1'b0;
-      assign copy0_hit[lane] = forward_hit(d_addr[lane], hist_valid_q[0], hist_addr_q[0]);
-      assign copy0[lane] = forward(
-          d_addr[lane], d_entry_q[lane][0], hist_valid_q[0], hist_addr_q[0], hist_data_q[0]
-      );
+      assign same_as_lane0   = 1'b0;
+      assign copy0_hit[lane] = forwarded0_hit;
+      assign copy0[lane]     = forwarded0;
     end else begin : g_later
-      assign same_as_lane0 = wr_valid[0] && (d_addr[0] == d_addr[lane]);
-      assign copy0_hit[lane] = same_as_lane0 || forward_hit(
-          d_addr[lane], hist_valid_q[0], hist_addr_q[0]
-      );
-      assign copy0[lane] = same_as_lane0 ? wr_data[0] : forward(
-          d_addr[lane], d_entry_q[lane][0], hist_valid_q[0], hist_addr_q[0], hist_data_q[0]
-      );
+      assign same_as_lane0   = wr_valid[0] && (d_addr[0] == d_addr[lane]);
+      assign copy0_hit[lane] = same_as_lane0 || forwarded0_hit;
+      assign copy0[lane]     = same_as_lane0 ? wr_data[0] : forwarded0;
     end
 
     assign copy1_hit[lane] = forward_hit(d_addr[lane], hist_valid_q[1], hist_addr_q[1]);
@@ -276,7 +284,7 @@ module ctm_bufm_bitmap
         if (hold_valid_i[hold] && hold_index_i[hold] == d_op_q[lane].index) begin
           held[lane] = 1'b1;
         end
-        if (hold_valid_i[hold] && hold_index_i[hold][NodeIndexWidth-1 -: WordAddrWidth] == d_addr[lane]) begin
+        if (hold_valid_i[hold] && hold_addr[hold] == d_addr[lane]) begin
           held_word[lane][hold_index_i[hold][WordBitWidth-1:0]] = 1'b1;
         end
       end

@@ -308,6 +308,7 @@ module ctm_bufm_chan
   logic        refill;
   logic        refill_done;
   logic        refill_bad;
+  chan_t       refill_next_chan;
   logic        loss;
   node_index_t spill_index;
   logic        local_push;
@@ -370,9 +371,9 @@ module ctm_bufm_chan
   assign refill = stack_grant_i && refill_req_o;
 
   // A pop whose successor left the channel is treated as a double error
-  assign refill_bad = refill_rsp_i.err_double || ((depth_q > chan_count_t'(1)) && (node_chan(
-      refill_rsp_i.next
-  ) != chan_t'(Chan)));
+  assign refill_next_chan = node_chan(refill_rsp_i.next);
+  assign refill_bad = refill_rsp_i.err_double ||
+                      ((depth_q > chan_count_t'(1)) && (refill_next_chan != chan_t'(Chan)));
   assign refill_done = refill_rsp_valid_i && !refill_bad;
   assign loss = (refill_rsp_valid_i && refill_bad) || (local_valid && local_double);
   assign stack_push = refill_done || local_done;
@@ -719,9 +720,12 @@ module ctm_bufm_chan
   `CTM_ASSERT(chan_rebuild_lost, rebuild_q |-> lost_q)
   `CTM_COVER(chan_mark_overflow, mark_overflow)
   `CTM_COVER(chan_rebuilt, rebuilt_o)
-  `CTM_ASSERT(
-      chan_outstanding_bound,
-      ({1'b0, cache_count_q} + (CacheCountWidth + 1)'(flight_q) + (CacheCountWidth + 1)'(flight_in) + (CacheCountWidth + 1)'(pending_q)) <= (CacheCountWidth + 1)'(CacheDepth))
+  logic [CacheCountWidth:0] outstanding;
+
+  assign outstanding = {1'b0, cache_count_q} + (CacheCountWidth + 1)'(flight_q) +
+                       (CacheCountWidth + 1)'(flight_in) + (CacheCountWidth + 1)'(pending_q);
+
+  `CTM_ASSERT(chan_outstanding_bound, outstanding <= (CacheCountWidth + 1)'(CacheDepth))
   `CTM_ASSERT(chan_pop_when_ready, ready_pop_i |-> ready_valid_o)
   `CTM_ASSERT(chan_refill_expected, refill_rsp_valid_i |-> pending_q)
   `CTM_ASSERT(chan_no_stack_with_refill, !(spill_req_o && refill_req_o))

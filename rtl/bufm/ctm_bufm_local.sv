@@ -26,9 +26,8 @@ module ctm_bufm_local
   output logic                         full_o
 );
 
-  localparam int unsigned CodeWidth = NodeIndexWidth + ctm_secded_pkg::parity_width(
-      NodeIndexWidth
-  ) + 1;
+  localparam int unsigned IndexParityWidth = ctm_secded_pkg::parity_width(NodeIndexWidth);
+  localparam int unsigned CodeWidth = NodeIndexWidth + IndexParityWidth + 1;
 
   typedef logic [CodeWidth-1:0] code_t;
   typedef logic [CountWidth-1:0] count_t;

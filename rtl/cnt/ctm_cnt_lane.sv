@@ -43,13 +43,13 @@ module ctm_cnt_lane
   cnt_op_t [NumSlots-1:0] issue;
   logic                   same_queue;
   logic                   bank_clash;
+  bank_t                  evt_bank;
+  bank_t                  access_bank;
 
-  assign same_queue = evt_i.valid && (evt_i.queue == access_queue_i);
-  assign bank_clash = evt_i.valid && !same_queue && (queue_bank(
-      evt_i.queue
-  ) == queue_bank(
-      access_queue_i
-  ));
+  assign evt_bank       = queue_bank(evt_i.queue);
+  assign access_bank    = queue_bank(access_queue_i);
+  assign same_queue     = evt_i.valid && (evt_i.queue == access_queue_i);
+  assign bank_clash     = evt_i.valid && !same_queue && (evt_bank == access_bank);
   assign access_issue_o = access_valid_i && !sweep_busy_i && !bank_clash;
 
   always_comb begin
@@ -309,22 +309,32 @@ module ctm_cnt_lane
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic                 issue_both;
+  bank_t [NumSlots-1:0] issue_bank;
+  logic  [NumSlots-1:0] s3_report;
+  logic                 same_update_queue;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      issue_bank[slot] = queue_bank(issue[slot].queue);
+      s3_report[slot]  = s3_q[slot].valid && s3_q[slot].report;
+    end
+  end
+
+  assign issue_both        = issue[SlotAccess].valid && issue[SlotUpdate].valid;
+  assign same_update_queue = issue[SlotUpdate].queue == s1_q[SlotUpdate].queue;
+
   `CTM_ASSERT(cnt_no_update_in_sweep, sweep_busy_i |-> !evt_i.valid)
   `CTM_ASSERT(cnt_update_one_outcome, evt_i.valid |-> !(evt_i.admitted && evt_i.dropped))
   `CTM_ASSERT(cnt_issue_requested, access_issue_o |-> access_valid_i)
-  `CTM_ASSERT(cnt_slots_differ, issue[SlotAccess].valid && issue[SlotUpdate].valid |-> queue_bank(
-                                issue[SlotAccess].queue) != queue_bank(issue[SlotUpdate].queue))
-  `CTM_ASSERT(
-      cnt_one_report, $countones
-      ({s3_q[SlotUpdate].valid && s3_q[SlotUpdate].report, s3_q[SlotAccess].valid && s3_q[SlotAccess].report}
-          ) <= 1)
+  `CTM_ASSERT(cnt_slots_differ, issue_both |-> issue_bank[SlotAccess] != issue_bank[SlotUpdate])
+  `CTM_ASSERT(cnt_one_report, $countones({s3_report[SlotUpdate], s3_report[SlotAccess]}) <= 1)
   `CTM_ASSERT_KNOWN(cnt_result_known, result_valid_o)
 
   `CTM_COVER(cnt_cover_access_rides_update, access_issue_o && same_queue)
   `CTM_COVER(cnt_cover_access_waits, access_valid_i && bank_clash)
   `CTM_COVER(cnt_cover_restart, s2_q[SlotUpdate].valid && s2_double_q[SlotUpdate])
-  `CTM_COVER(
-      cnt_cover_back_to_back,
-      issue[SlotUpdate].valid && s1_q[SlotUpdate].valid && (issue[SlotUpdate].queue == s1_q[SlotUpdate].queue))
+  `CTM_COVER(cnt_cover_back_to_back,
+             issue[SlotUpdate].valid && s1_q[SlotUpdate].valid && same_update_queue)
 
 endmodule

@@ -189,6 +189,15 @@ module ctm_ram_2r2w_lvt #(
   // Storage banks
   // ---------------------------------------------------------------------------
   code_t [Ports-1:0][Ports-1:0][Banks-1:0] data_rd_code;
+  bank_t [Ports-1:0]                       w0_bank;
+  bank_t [Ports-1:0]                       w2_bank;
+
+  always_comb begin
+    for (int unsigned port = 0; port < Ports; port++) begin
+      w0_bank[port] = bank_of(wr_addr_i[port]);
+      w2_bank[port] = bank_of(w2_addr_q[port]);
+    end
+  end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     for (genvar wport = 0; wport < Ports; wport++) begin : g_wport
@@ -197,11 +206,9 @@ module ctm_ram_2r2w_lvt #(
       code_t  wr_code;
       logic   tag_rd_en;
 
-      assign wr_en = init_busy_q || (w2_valid_q[wport] && (bank_of(
-          w2_addr_q[wport]
-      ) == bank_t'(bank)));
+      assign wr_en    = init_busy_q || (w2_valid_q[wport] && (w2_bank[wport] == bank_t'(bank)));
       assign wr_index = init_busy_q ? init_index_q : index_of(w2_addr_q[wport]);
-      assign wr_code = init_busy_q ? '0 : w2_code[wport];
+      assign wr_code  = init_busy_q ? '0 : w2_code[wport];
 
       for (genvar rport = 0; rport < Ports; rport++) begin : g_rport
         logic rd_en;
@@ -223,9 +230,7 @@ module ctm_ram_2r2w_lvt #(
       end
 
       // Tag copy of this port, read by the other write port
-      assign tag_rd_en = w0_fire[Ports-1-wport] && (bank_of(
-          wr_addr_i[Ports-1-wport]
-      ) == bank_t'(bank));
+      assign tag_rd_en = w0_fire[Ports-1-wport] && (w0_bank[Ports-1-wport] == bank_t'(bank));
 
       ctm_ram_1r1w #(
         .Depth(BankDepth),

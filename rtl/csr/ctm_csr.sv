@@ -534,13 +534,18 @@ module ctm_csr
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `CTM_ASSERT(csr_apb_stable, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
-                              (paddr_i) && $stable(pwrite_i))
-  `CTM_ASSERT(csr_tab_hold, tab_req_valid_o && !tab_req_ready_i |=> tab_req_valid_o && $stable
-                            (tab_req_o))
+  logic apb_wait;
+  logic tab_stall;
+  logic cnt_stall;
+
+  assign apb_wait  = psel_i && penable_i && !pready_o;
+  assign tab_stall = tab_req_valid_o && !tab_req_ready_i;
+  assign cnt_stall = cnt_req_valid_o && !cnt_req_ready_i;
+
+  `CTM_ASSERT(csr_apb_stable, apb_wait |=> psel_i && penable_i && $stable({paddr_i, pwrite_i}))
+  `CTM_ASSERT(csr_tab_hold, tab_stall |=> tab_req_valid_o && $stable(tab_req_o))
   `CTM_ASSERT(csr_tab_rsp_expected, tab_rsp_valid_i |-> tab_busy_q && !tab_valid_q && !tab_counter)
-  `CTM_ASSERT(csr_cnt_hold, cnt_req_valid_o && !cnt_req_ready_i |=> cnt_req_valid_o && $stable
-                            (tab_req_o))
+  `CTM_ASSERT(csr_cnt_hold, cnt_stall |=> cnt_req_valid_o && $stable(tab_req_o))
   `CTM_ASSERT(csr_cnt_rsp_expected, cnt_rsp_valid_i |-> tab_busy_q && !tab_valid_q && tab_counter)
   `CTM_ASSERT(csr_active_at_commit, $past(loaded_q) && !$past(commit) |-> $stable(active_q))
   `CTM_ASSERT_KNOWN(csr_pready_known, pready_o)

@@ -241,8 +241,8 @@ module ctm_egr
   logic [   $clog2(FreeDepth+1)-1:0] free_count;
   logic [$clog2(ReleaseDepth+1)-1:0] rel_count;
 
-  assign free_push          = rec_take && ((rec_i.kind == SegRelease) || (rec_i.kind == SegMarker) ||
-                                           rec_i.free_node);
+  assign free_push = rec_take &&
+                     ((rec_i.kind == SegRelease) || (rec_i.kind == SegMarker) || rec_i.free_node);
   assign free_push_evt.marker = (rec_i.kind == SegMarker);
   assign free_push_evt.mark.queue = rec_i.queue;
   assign free_push_evt.mark.audit = rec_i.pkt_first;
@@ -669,6 +669,19 @@ module ctm_egr
   // ---------------------------------------------------------------------------
   logic   in_packet_q;
   queue_t sent_queue_q;
+  logic   tx_stall;
+  logic   free_stall;
+  logic   buffer_ends;
+  logic   rec_opens_packet;
+  logic   cur_packet_closed;
+
+  assign tx_stall          = m_tvalid_o && !m_tready_i;
+  assign free_stall        = free_valid_o && !free_ready_i;
+  assign rec_opens_packet  = rec_take && (rec_i.kind == SegData) && rec_i.pkt_first;
+  assign cur_packet_closed = !cur_valid_q || cur_q.pkt_last || cur_q.kind == SegAbort;
+
+  assign buffer_ends = (cur_left_q == rec_lines_t'(1)) ||
+                       (cur_left_q[0] == (cur_q.last_beats > beats_t'(BeatsPerLine)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -681,8 +694,8 @@ module ctm_egr
   end
 
   `CTM_ASSERT(egr_tvalid_hold, (m_tvalid_o && !m_tready_i) |=> m_tvalid_o)
-  `CTM_ASSERT(egr_tdata_hold, (m_tvalid_o && !m_tready_i) |=> $stable
-                              ({m_tdata_o, m_tkeep_o, m_tlast_o, m_tdest_o, m_tuser_o}))
+  `CTM_ASSERT(egr_tdata_hold, tx_stall |=> $stable({m_tdata_o, m_tkeep_o, m_tlast_o, m_tdest_o,
+                                                    m_tuser_o}))
   `CTM_ASSERT(
       egr_tkeep_contiguous,
       m_tvalid_o |-> ((m_tkeep_o & (m_tkeep_o + TkeepWidth'(1))) == '0) && (m_tkeep_o != '0))
@@ -691,18 +704,13 @@ module ctm_egr
   `CTM_ASSERT(egr_out_room, beat_valid |-> !out_full)
   `CTM_ASSERT(egr_out_count, 32'(out_count) <= 2)
   `CTM_ASSERT(egr_line_for_data, (line_valid_i && line_ready_o) |-> (cur_q.kind == SegData))
-  `CTM_ASSERT(
-      egr_buffer_end,
-      line_take |-> (line_i.buf_last == ((cur_left_q == rec_lines_t'(1)) || (cur_left_q[0] == (cur_q.last_beats > beats_t'(BeatsPerLine))))))
+  `CTM_ASSERT(egr_buffer_end, line_take |-> (line_i.buf_last == buffer_ends))
   `CTM_ASSERT(egr_abort_in_packet, abort_take |-> !cur_first_line_q)
   `CTM_ASSERT(egr_free_room, free_push |-> (!free_full || free_pop))
   `CTM_COVER(egr_err_lost, err_lost_o != '0)
-  `CTM_ASSERT(
-      egr_packet_order,
-      (rec_take && (rec_i.kind == SegData) && rec_i.pkt_first) |-> (!cur_valid_q || cur_q.pkt_last || cur_q.kind == SegAbort))
+  `CTM_ASSERT(egr_packet_order, rec_opens_packet |-> cur_packet_closed)
   `CTM_ASSERT_KNOWN(egr_tvalid_known, m_tvalid_o)
-  `CTM_ASSERT(egr_free_hold, (free_valid_o && !free_ready_i) |=> (free_valid_o && $stable
-                             (free_node_o)))
+  `CTM_ASSERT(egr_free_hold, free_stall |=> (free_valid_o && $stable(free_node_o)))
   `CTM_ASSERT(egr_free_window,
               !free_empty |-> (free_wait < pkt_seq_t'(16)) || (free_wait >= pkt_seq_t'(40)))
   `CTM_ASSERT(egr_release_count, 32'(rel_count) <= ReleaseDepth)

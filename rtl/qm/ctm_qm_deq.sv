@@ -577,6 +577,7 @@ module ctm_qm_deq
   // ---------------------------------------------------------------------------
   logic seg_full, seg_empty;
   logic                               seg_push;
+  logic                               seg_frees_node;
   seg_t                               seg_push_data;
   logic                               x_rd_rsp_valid;
   logic                               x_done_valid;
@@ -645,8 +646,9 @@ module ctm_qm_deq
 
   assign seg_valid_o = !seg_empty;
 
-  assign rel_mark_valid_o = seg_push && ((seg_push_data.kind == SegRelease) ||
-                                         ((seg_push_data.kind == SegData) && seg_push_data.free_node));
+  assign seg_frees_node = (seg_push_data.kind == SegRelease) ||
+                          ((seg_push_data.kind == SegData) && seg_push_data.free_node);
+  assign rel_mark_valid_o = seg_push && seg_frees_node;
   assign rel_mark_node_o = seg_push_data.node;
 
   // ---------------------------------------------------------------------------
@@ -759,12 +761,15 @@ module ctm_qm_deq
   `CTM_ASSERT(deq_op_queue_of_pipe, op_valid_i |-> (queue_pipe(op_i.queue) == pipe_t'(Pipe)))
   `CTM_ASSERT(deq_ctl_queue_of_pipe, ctl_valid_i |-> (queue_pipe(ctl_i.queue) == pipe_t'(Pipe)))
   `CTM_ASSERT(deq_ctl_stable, (ctl_valid_i && !ctl_ready_o) |=> (ctl_valid_i && $stable(ctl_i)))
+  logic lnk_rd_stall;
+
+  assign lnk_rd_stall = lnk_rd_valid_o && !lnk_rd_ready_i;
+
   `CTM_ASSERT(deq_ctl_kind, ctl_valid_i |-> (ctl_i.kind != CtlNone))
   `CTM_ASSERT(deq_one_op_per_queue, lk_valid |-> !f_busy)
   `CTM_ASSERT(deq_op_stable, (op_valid_i && !op_ready_o) |=> (op_valid_i && $stable(op_i)))
   `CTM_ASSERT(deq_seg_stable, (seg_valid_o && !seg_ready_i) |=> (seg_valid_o && $stable(seg_o)))
-  `CTM_ASSERT(deq_lnk_rd_stable, (lnk_rd_valid_o && !lnk_rd_ready_i) |=> (lnk_rd_valid_o && $stable
-                                 (lnk_rd_node_o)))
+  `CTM_ASSERT(deq_lnk_rd_stable, lnk_rd_stall |=> (lnk_rd_valid_o && $stable(lnk_rd_node_o)))
   `CTM_ASSERT(deq_xq_never_full, f3_valid |-> !xq_full)
   `CTM_ASSERT(deq_freq_never_full, (f3_valid && f3_xop.need_read) |-> !freq_full)
   `CTM_ASSERT(deq_frsp_never_full, (r_valid_q && !r_tag_q.exec) |-> !frsp_full)

@@ -234,9 +234,11 @@ module ctm_qm_deq_bl
               !((push_alloc[0] && !alloc_found[0]) || (push_alloc[1] && !alloc_found[1])))
   `CTM_COVER(bl_room_low, !room_o)
   `CTM_ASSERT(bl_held_within_tags, $countones(ent_valid_q & ent_wait_q) <= DeqTags)
-  `CTM_ASSERT(
-      bl_track_free,
-      track_valid_i |-> !fly_valid_q[track_tag_i] || (retire_valid_i && (retire_tag_i == track_tag_i)))
+  logic track_retiring;
+
+  assign track_retiring = retire_valid_i && (retire_tag_i == track_tag_i);
+
+  `CTM_ASSERT(bl_track_free, track_valid_i |-> !fly_valid_q[track_tag_i] || track_retiring)
   `CTM_ASSERT(bl_retire_tracked, retire_valid_i |-> fly_valid_q[retire_tag_i])
   `CTM_ASSERT_KNOWN(bl_valid_known, bl_valid_o)
   `CTM_COVER(bl_event_waits, push_valid_i[0] && fly_hit[0])

@@ -315,8 +315,8 @@ module ctm_qm_deq_exec
         seg_o.first_slot = '0;
         seg_o.slots = part_slots;
         seg_o.last_beats = last_part ?
-                           beats_t'(ctx_q.entry.body.last_beats[3'(rem_cells - cells_t'(1))]) + beats_t'(1) :
-                           beats_t'(BeatsPerBuffer);
+            beats_t'(ctx_q.entry.body.last_beats[3'(rem_cells - cells_t'(1))]) + beats_t'(1) :
+            beats_t'(BeatsPerBuffer);
         seg_o.pkt_last = last_part && !flush;
         seg_o.free_node = rec_free;
         seg_o.in_port = state_q.pkt_port;
@@ -680,25 +680,35 @@ module ctm_qm_deq_exec
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+  logic       consumed_in_commit;
+  logic       charge_fits;
+  logic       state_link_hit;
+  logic       load_link_hit;
+  pkt_count_t state_link_seq;
+  pkt_count_t load_link_seq;
+
+  assign consumed_in_commit = count_newer(state_q.committed, state_q.consumed);
+  assign state_link_hit     = event_hits(lc_now, state_q.queue) != '0;
+  assign load_link_hit      = event_hits(lc_now, in_op_i.queue) != '0;
+  assign state_link_seq     = event_seq(lnk_cnt_valid_i, lc_now.queue, lc_seq, state_q.queue);
+  assign load_link_seq      = event_seq(lnk_cnt_valid_i, lc_now.queue, lc_seq, in_op_i.queue);
+
+  assign charge_fits = (op_charge_t'(state_q.rem) + state_q.sum) == op_charge_t'(state_q.deficit);
+
   `CTM_ASSERT(exec_rsp_expected, rd_rsp_valid_i |-> rd_wait_o)
   `CTM_ASSERT(exec_one_prefetch, !(pf_q.pending && pf_q.ready))
   `CTM_ASSERT(
       exec_prefetch_base,
       (advance && advance_go && (pf_q.ready || pf_q.pending)) |-> (pf_q.base == advance_base))
   `CTM_COVER(exec_prefetch_used, advance && advance_go && pf_q.ready)
-  `CTM_ASSERT(exec_never_past_committed, state_q.valid |-> count_newer(state_q.committed,
-                                                                       state_q.consumed))
-  `CTM_ASSERT(exec_linked_sum_is_seq, (state_q.valid && (event_hits(lc_now, state_q.queue
-                                      ) != '0)) |-> (state_d.linked == event_seq(
-                                      lnk_cnt_valid_i, lc_now.queue, lc_seq, state_q.queue)))
-  `CTM_ASSERT(exec_load_linked_is_seq, (in_take_o && (event_hits(lc_now, in_op_i.queue
-                                       ) != '0)) |-> (load_state.linked == event_seq(
-                                       lnk_cnt_valid_i, lc_now.queue, lc_seq, in_op_i.queue)))
+  `CTM_ASSERT(exec_never_past_committed, state_q.valid |-> consumed_in_commit)
+  `CTM_ASSERT(exec_linked_sum_is_seq,
+              (state_q.valid && state_link_hit) |-> (state_d.linked == state_link_seq))
+  `CTM_ASSERT(exec_load_linked_is_seq,
+              (in_take_o && load_link_hit) |-> (load_state.linked == load_link_seq))
   `CTM_ASSERT(exec_taken_bound, state_q.valid |-> (state_q.taken <= TakenMax))
   `CTM_ASSERT(exec_seg_has_room, seg_push_o |-> seg_room_i)
-  `CTM_ASSERT(
-      exec_charge_fits,
-      state_q.valid |-> ((op_charge_t'(state_q.rem) + state_q.sum) == op_charge_t'(state_q.deficit)))
+  `CTM_ASSERT(exec_charge_fits, state_q.valid |-> charge_fits)
   `CTM_ASSERT(exec_no_drain_with_enqueue, drain_valid_o |-> !enq_busy)
   `CTM_COVER(exec_parked_release, seg_push_o && (seg_o.kind == SegRelease) && !drain)
   `CTM_COVER(exec_drain_release, seg_push_o && (seg_o.kind == SegRelease) && drain)

@@ -67,7 +67,8 @@ module ctm_qm_deq_expand
   always_comb begin
     for (int unsigned slot = 0; slot < SlotsPerNode; slot++) begin
       logic [CellWidth+RatioWidth-1:0] product;
-      product      = CellWidth'(layout_q.cells[slot]) * ratio_q + (CellWidth + RatioWidth)'(1 << (RatioFrac - 1));
+      product      = CellWidth'(layout_q.cells[slot]) * ratio_q +
+                     (CellWidth + RatioWidth)'(1 << (RatioFrac - 1));
       charge[slot] = charge_t'(product >> RatioFrac);
     end
   end

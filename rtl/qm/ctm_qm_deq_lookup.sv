@@ -55,9 +55,8 @@ module ctm_qm_deq_lookup
   output logic     init_done_o
 );
 
-  localparam int unsigned HeadCodeWidth = HeadStateWidth + 1 + ctm_secded_pkg::parity_width(
-      HeadStateWidth
-  );
+  localparam int unsigned HeadParityWidth = ctm_secded_pkg::parity_width(HeadStateWidth);
+  localparam int unsigned HeadCodeWidth = HeadStateWidth + 1 + HeadParityWidth;
   localparam int unsigned FreshWidth = 1 + NodeWidth;
   localparam int unsigned XqCountWidth = $clog2(XqDepth + 1);
 
@@ -229,6 +228,9 @@ module ctm_qm_deq_lookup
   lane_events_t cm_now;
   lane_events_t cm_prev1_q, cm_prev2_q;
   event_hits_t f1_commit_inc_q, f2_commit_inc_q;
+  event_hits_t                    f0_hits_now;
+  event_hits_t                    f0_hits_prev1;
+  event_hits_t                    f0_hits_prev2;
   logic        [    NumPipes-1:0] f1_fresh_ov_q;
   fresh_copy_t [    NumPipes-1:0] f1_fresh_val_q;
   head_code_t                     f2_code_q;
@@ -274,17 +276,15 @@ module ctm_qm_deq_lookup
 
   // Writes in the read clock miss the RAM data, so they are caught here.
   // Commits from two clocks before the read on are added to the copies.
+  assign f0_hits_now   = event_hits(cm_now, op_i.queue);
+  assign f0_hits_prev1 = event_hits(cm_prev1_q, op_i.queue);
+  assign f0_hits_prev2 = event_hits(cm_prev2_q, op_i.queue);
+
   always_ff @(posedge clk_i) begin
-    f1_op_q <= op_i;
-    f1_bypass_q <= wb_valid_i && (wb_queue_i == op_i.queue);
+    f1_op_q          <= op_i;
+    f1_bypass_q      <= wb_valid_i && (wb_queue_i == op_i.queue);
     f1_bypass_head_q <= wb_head_i;
-    f1_commit_inc_q <= event_hits(
-        cm_prev2_q, op_i.queue
-    ) + event_hits(
-        cm_prev1_q, op_i.queue
-    ) + event_hits(
-        cm_now, op_i.queue
-    );
+    f1_commit_inc_q  <= f0_hits_prev2 + f0_hits_prev1 + f0_hits_now;
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
       f1_fresh_ov_q[lane]  <= fw_valid[lane] && (fw_index[lane] == f0_index);
       f1_fresh_val_q[lane] <= fw_data[lane];
@@ -320,6 +320,8 @@ module ctm_qm_deq_lookup
   logic                       f2_double;
   event_hits_t                f2_commit_inc;
   pkt_count_t                 f2_committed;
+  logic                       f2_now_hit;
+  pkt_count_t                 f2_expected_seq;
   pkt_count_t  [NumPipes-1:0] cm_seq;
   fresh_copy_t [NumPipes-1:0] f2_fresh;
   deq_tag_t                   tag_q;
@@ -382,6 +384,7 @@ module ctm_qm_deq_lookup
   logic        [   ScrubCountWidth-1:0] sc_used;
   logic        [$clog2(ScrubSlots)-1:0] fix_slot;
   logic                                 fix_push;
+  logic                                 sc2_written;
   logic                                 fix_pop;
 
   function automatic logic head_written(pipe_queue_t index, logic valid, queue_t queue);
@@ -417,9 +420,8 @@ module ctm_qm_deq_lookup
   end
 
   // Waiting write-backs drop out once the executor writes their queue
-  assign fix_push = sc2_q && f2_single && !sc2_dirty_q && !head_written(
-      sc2_index_q, wb_valid_i, wb_queue_i
-  );
+  assign sc2_written = head_written(sc2_index_q, wb_valid_i, wb_queue_i);
+  assign fix_push    = sc2_q && f2_single && !sc2_dirty_q && !sc2_written;
 
   always_comb begin
     for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
@@ -570,9 +572,10 @@ module ctm_qm_deq_lookup
   `CTM_COVER(lookup_scrub_overtaken, (fix_count_q != '0) && !fix_live[0])
   `CTM_ASSERT(lookup_scrub_room,
               fix_push |-> (fix_count_q < ScrubCountWidth'(ScrubSlots)) || fix_pop)
-  `CTM_ASSERT(lookup_commit_sum_is_seq, (f2_valid_q && (event_hits(cm_now, f2_op_q.queue
-                                        ) != '0)) |-> (f2_committed == event_seq(
-                                        cm_valid_i, cm_now.queue, cm_seq, f2_op_q.queue)))
+  assign f2_now_hit      = event_hits(cm_now, f2_op_q.queue) != '0;
+  assign f2_expected_seq = event_seq(cm_valid_i, cm_now.queue, cm_seq, f2_op_q.queue);
+  `CTM_ASSERT(lookup_commit_sum_is_seq,
+              (f2_valid_q && f2_now_hit) |-> (f2_committed == f2_expected_seq))
   `CTM_COVER(lookup_head_bypass, f1_valid_q && f1_bypass_q)
   `CTM_COVER(lookup_head_reread, f3_valid_q && f3_xop.need_read && !f3_head_q.drained)
   `CTM_ASSERT(lookup_one_fresh_chain, f3_valid_q |-> $onehot0(f3_pending))

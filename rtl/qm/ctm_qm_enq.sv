@@ -191,6 +191,8 @@ module ctm_qm_enq
   logic                                          chained;
   commit_tag_t                                   tag_q;
   logic        [OutstandWidth-1:0]               outstanding_q;
+  logic        [OutstandWidth-1:0]               outstanding_add;
+  logic        [OutstandWidth-1:0]               outstanding_release;
   logic                                          tag_room;
   logic                                          s4_free;
   fwd_group_t                                    s4_final;
@@ -397,6 +399,8 @@ module ctm_qm_enq
   endfunction
 
   logic       go0;
+  logic [1:0] lane_fits;
+  logic       lane1_write_room;
   logic       go1;
   logic       chain_merge;
   logic       merge_drop;
@@ -420,9 +424,8 @@ module ctm_qm_enq
   end
 
   assign lane_take[0] = take_for(alloc_valid_i, lane_alloc_need[0], alloc_older_q);
-  assign go0 = lane_active[0] && take_ok(
-      alloc_valid_i, lane_alloc_need[0]
-  ) && link_wr_ready_i && plan_room[lane_pipe[0]];
+  assign lane_fits[0] = take_ok(alloc_valid_i, lane_alloc_need[0]);
+  assign go0 = lane_active[0] && lane_fits[0] && link_wr_ready_i && plan_room[lane_pipe[0]];
   assign avail_after0 = alloc_valid_i & ~(go0 ? lane_take[0] : 2'b00);
 
   // Lane 1 waits for lane 0 on a shared queue or pipe, and shares the two
@@ -434,10 +437,10 @@ module ctm_qm_enq
   assign lane1_order  = !(lane_chained[1] || (lane_pipe[1] == lane_pipe[0])) ||
                         !lane_active[0] || (go0 && lane_last[0]);
   assign lane_take[1] = take_for(avail_after0, lane_alloc_need[1], alloc_older_q);
-  assign go1 = lane_active[1] && take_ok(
-      avail_after0, lane_alloc_need[1]
-  ) && link_wr_ready_i && plan_room[lane_pipe[1]] && lane1_order &&
-      ((writes0 + 3'(lane_write_need[1])) <= 3'd2);
+  assign lane_fits[1] = take_ok(avail_after0, lane_alloc_need[1]);
+  assign lane1_write_room = (writes0 + 3'(lane_write_need[1])) <= 3'd2;
+  assign go1 = lane_active[1] && lane_fits[1] && link_wr_ready_i && plan_room[lane_pipe[1]] &&
+               lane1_order && lane1_write_room;
   assign lane_go = {go1, go0};
   assign merge_drop = chain_merge && go1;
 
@@ -548,6 +551,9 @@ module ctm_qm_enq
   // ---------------------------------------------------------------------------
   // Commit tags
   // ---------------------------------------------------------------------------
+  assign outstanding_add     = s3_take ? OutstandWidth'($countones(s3_lane)) : '0;
+  assign outstanding_release = OutstandWidth'($countones(commit_valid_i));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_q         <= '0;
@@ -556,11 +562,7 @@ module ctm_qm_enq
       if (s3_take) begin
         tag_q <= tag_q + commit_tag_t'($countones(s3_lane));
       end
-      outstanding_q <= outstanding_q + (s3_take ? OutstandWidth'($countones(
-          s3_lane
-      )) : '0) - OutstandWidth'($countones(
-          commit_valid_i
-      ));
+      outstanding_q <= outstanding_q + outstanding_add - outstanding_release;
     end
   end
 
@@ -639,10 +641,9 @@ module ctm_qm_enq
   `CTM_ASSERT(enq_lane1_after_lane0, lane_go[1] && lane_chained[1] |-> lane_clear[0])
   `CTM_ASSERT(enq_link_ready, (link_wr_valid_o != '0) |-> link_wr_ready_i)
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_chk
-    `CTM_ASSERT(enq_plan_hold,
-                (plan_valid_o[pipe] && !plan_ready_i[pipe]) |=> (plan_valid_o[pipe] && $stable(
-                    plan_o[pipe]
-                )))
+    `CTM_ASSERT(
+        enq_plan_hold,
+        plan_valid_o[pipe] && !plan_ready_i[pipe] |=> plan_valid_o[pipe] && $stable(plan_o[pipe]))
   end
 
 endmodule

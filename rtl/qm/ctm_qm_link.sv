@@ -50,9 +50,8 @@ module ctm_qm_link
   localparam int unsigned PushPorts = EnqLanes + 1;
   localparam int unsigned PushMaint = EnqLanes;
   localparam int unsigned QueueDepth = 8;
-  localparam int unsigned CodeWidth = LinkEntryWidth + ctm_secded_pkg::parity_width(
-      LinkEntryWidth
-  ) + 1;
+  localparam int unsigned LinkParityWidth = ctm_secded_pkg::parity_width(LinkEntryWidth);
+  localparam int unsigned CodeWidth = LinkEntryWidth + LinkParityWidth + 1;
 
   typedef logic [CodeWidth-1:0] code_t;
 
@@ -103,6 +102,7 @@ module ctm_qm_link
   logic        [NumChannels-1:0]                prio_q;
 
   logic        aux_wr_go;
+  logic        aux_bank_room;
   logic        scrub_wr_go;
   node_t       scrub_wr_node;
   link_entry_t scrub_wr_entry;
@@ -206,12 +206,11 @@ module ctm_qm_link
     end
   end
 
-  assign wr_ready_o = &bank_room;
-  assign aux_wr_go = aux_req_valid_i && aux_req_i.write && bank_room[node_chan(aux_req_i.node)];
-  assign aux_req_ready_o = aux_req_i.write ? bank_room[node_chan(
-      aux_req_i.node
-  )] : req_grant[ReqAux];
-  assign rd_ready_o = req_grant[NumPipes-1:0];
+  assign wr_ready_o        = &bank_room;
+  assign aux_bank_room     = bank_room[node_chan(aux_req_i.node)];
+  assign aux_wr_go         = aux_req_valid_i && aux_req_i.write && aux_bank_room;
+  assign aux_req_ready_o   = aux_req_i.write ? aux_bank_room : req_grant[ReqAux];
+  assign rd_ready_o        = req_grant[NumPipes-1:0];
   assign scrub_req_ready_o = req_grant[ReqScrub];
 
   // ---------------------------------------------------------------------------
@@ -310,6 +309,7 @@ module ctm_qm_link
 
   logic       [        ScrubLatency:1] sd_dirty_q;
   node_t      [        ScrubLatency:1] sd_node_q;
+  logic       [        ScrubLatency:1] sd_written;
   logic       [        ScrubLatency:1] sd_valid;
   scrub_fix_t [        ScrubSlots-1:0] fix_q;
   logic       [        ScrubSlots-1:0] fix_live_q;
@@ -320,6 +320,8 @@ module ctm_qm_link
   logic                                fix_push;
   logic                                fix_pop;
   logic                                fix_head_hit;
+  chan_t                               fix_chan;
+  chan_t                               aux_chan;
 
   assign sd_valid = {s3_valid_q[ReqScrub], s2_valid_q[ReqScrub], s1_valid_q[ReqScrub]};
 
@@ -332,21 +334,24 @@ module ctm_qm_link
 
   assign scrub_room = (scrub_used < ScrubCountWidth'(ScrubSlots));
 
+  always_comb begin
+    for (int unsigned stage = 1; stage <= ScrubLatency; stage++) begin
+      sd_written[stage] =
+          node_written(sd_node_q[stage], wr_valid_i, wr_i, aux_wr_go, aux_req_i.node);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     sd_node_q[1]  <= scrub_req_node_i;
     sd_dirty_q[1] <= node_written(scrub_req_node_i, wr_valid_i, wr_i, aux_wr_go, aux_req_i.node);
     for (int unsigned stage = 2; stage <= ScrubLatency; stage++) begin
-      sd_node_q[stage] <= sd_node_q[stage-1];
-      sd_dirty_q[stage] <= sd_dirty_q[stage-1] || node_written(
-          sd_node_q[stage-1], wr_valid_i, wr_i, aux_wr_go, aux_req_i.node
-      );
+      sd_node_q[stage]  <= sd_node_q[stage-1];
+      sd_dirty_q[stage] <= sd_dirty_q[stage-1] || sd_written[stage-1];
     end
   end
 
   assign fix_push = s3_valid_q[ReqScrub] && s3_single_q[ReqScrub] && !sd_dirty_q[ScrubLatency] &&
-                    !node_written(
-      sd_node_q[ScrubLatency], wr_valid_i, wr_i, aux_wr_go, aux_req_i.node
-  );
+                    !sd_written[ScrubLatency];
 
   // Every waiting write-back drops out once its node is written
   always_comb begin
@@ -359,13 +364,10 @@ module ctm_qm_link
   assign fix_head_hit = (fix_count_q != '0) && !fix_live[0];
   assign scrub_wr_node = fix_q[0].node;
   assign scrub_wr_entry = fix_q[0].entry;
-  assign scrub_wr_go = (fix_count_q != '0) && fix_live[0] && bank_room[node_chan(
-      fix_q[0].node
-  )] && !(aux_wr_go && (node_chan(
-      aux_req_i.node
-  ) == node_chan(
-      fix_q[0].node
-  )));
+  assign fix_chan = node_chan(fix_q[0].node);
+  assign aux_chan = node_chan(aux_req_i.node);
+  assign scrub_wr_go = (fix_count_q != '0) && fix_live[0] && bank_room[fix_chan] &&
+                       !(aux_wr_go && (aux_chan == fix_chan));
   assign fix_pop = scrub_wr_go || fix_head_hit;
   assign fix_slot = $bits(fix_slot)'(fix_count_q - ScrubCountWidth'(fix_pop));
 

@@ -7,11 +7,10 @@
 module ctm_qm_link_bank
   import ctm_pkg::*;
 #(
-  parameter int unsigned PushPorts = 3,
-  parameter int unsigned QueueDepth = 8,
-  localparam int unsigned CodeWidth = LinkEntryWidth + ctm_secded_pkg::parity_width(
-      LinkEntryWidth
-  ) + 1
+  parameter  int unsigned PushPorts       = 3,
+  parameter  int unsigned QueueDepth      = 8,
+  localparam int unsigned LinkParityWidth = ctm_secded_pkg::parity_width(LinkEntryWidth),
+  localparam int unsigned CodeWidth       = LinkEntryWidth + LinkParityWidth + 1
 ) (
   input logic clk_i,
   input logic rst_ni,

@@ -100,6 +100,8 @@ module ctm_qm_tail
   logic   [    ReadLatency:1] sc_lane_q;
   logic   [    ReadLatency:1] sc_tail_dirty_q;
   logic   [    ReadLatency:1] sc_epoch_dirty_q;
+  logic   [    ReadLatency:1] sc_tail_written;
+  logic   [    ReadLatency:1] sc_epoch_written;
   logic   [FixCountWidth-1:0] fix_count_q;
   logic   [FixCountWidth-1:0] sc_used;
 
@@ -207,20 +209,23 @@ module ctm_qm_tail
     end
   end
 
+  always_comb begin
+    for (int unsigned stage = 1; stage <= ReadLatency; stage++) begin
+      sc_tail_written[stage]  = tail_written(sc_queue_q[stage], wr_en_i, wr_queue_i);
+      sc_epoch_written[stage] = epoch_written(sc_queue_q[stage], drain_valid_i, drain_i);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     sc_queue_q[1]       <= scrub_queue_i;
     sc_lane_q[1]        <= scrub_lane_i;
     sc_tail_dirty_q[1]  <= tail_written(scrub_queue_i, wr_en_i, wr_queue_i);
     sc_epoch_dirty_q[1] <= epoch_written(scrub_queue_i, drain_valid_i, drain_i);
     for (int unsigned stage = 2; stage <= ReadLatency; stage++) begin
-      sc_queue_q[stage] <= sc_queue_q[stage-1];
-      sc_lane_q[stage] <= sc_lane_q[stage-1];
-      sc_tail_dirty_q[stage] <= sc_tail_dirty_q[stage-1] || tail_written(
-          sc_queue_q[stage-1], wr_en_i, wr_queue_i
-      );
-      sc_epoch_dirty_q[stage] <= sc_epoch_dirty_q[stage-1] || epoch_written(
-          sc_queue_q[stage-1], drain_valid_i, drain_i
-      );
+      sc_queue_q[stage]       <= sc_queue_q[stage-1];
+      sc_lane_q[stage]        <= sc_lane_q[stage-1];
+      sc_tail_dirty_q[stage]  <= sc_tail_dirty_q[stage-1] || sc_tail_written[stage-1];
+      sc_epoch_dirty_q[stage] <= sc_epoch_dirty_q[stage-1] || sc_epoch_written[stage-1];
     end
   end
 
@@ -238,24 +243,23 @@ module ctm_qm_tail
     epoch_t               epoch;
   } fix_t;
 
-  fix_t [        FixDepth-1:0] fix_q;
-  fix_t [        FixDepth-1:0] fix_kept;
-  fix_t                        fix_new;
-  logic [$clog2(FixDepth)-1:0] fix_slot;
-  logic                        fix_push;
-  logic                        fix_pop;
-  logic                        ret_lane;
-  logic                        ret_tail_fix;
-  logic                        ret_epoch_fix;
-  logic [        EnqLanes-1:0] head_tail_ok;
+  fix_t  [        FixDepth-1:0] fix_q;
+  fix_t  [        FixDepth-1:0] fix_kept;
+  fix_t                         fix_new;
+  logic  [$clog2(FixDepth)-1:0] fix_slot;
+  logic                         fix_push;
+  logic                         fix_pop;
+  logic                         ret_lane;
+  logic                         ret_tail_fix;
+  logic                         ret_epoch_fix;
+  logic  [        EnqLanes-1:0] head_tail_ok;
+  pipe_t                        fix_epoch_pipe;
 
   assign ret_lane = sc_lane_q[ReadLatency];
-  assign ret_tail_fix = state_single[ret_lane] && !sc_tail_dirty_q[ReadLatency] && !tail_written(
-      sc_queue_q[ReadLatency], wr_en_i, wr_queue_i
-  );
-  assign ret_epoch_fix = epoch_single[ret_lane] && !sc_epoch_dirty_q[ReadLatency] && !epoch_written(
-      sc_queue_q[ReadLatency], drain_valid_i, drain_i
-  );
+  assign ret_tail_fix = state_single[ret_lane] && !sc_tail_dirty_q[ReadLatency] &&
+                        !sc_tail_written[ReadLatency];
+  assign ret_epoch_fix = epoch_single[ret_lane] && !sc_epoch_dirty_q[ReadLatency] &&
+                         !sc_epoch_written[ReadLatency];
   assign fix_push = sc_valid_q[ReadLatency] && (ret_tail_fix || ret_epoch_fix);
 
   always_comb begin
@@ -287,9 +291,9 @@ module ctm_qm_tail
     end
   end
 
-  assign fix_epoch_valid = (fix_count_q != '0) && fix_q[0].epoch_left && !drain_valid_i[queue_pipe(
-      fix_q[0].queue
-  )];
+  assign fix_epoch_pipe = queue_pipe(fix_q[0].queue);
+  assign fix_epoch_valid = (fix_count_q != '0) && fix_q[0].epoch_left &&
+                           !drain_valid_i[fix_epoch_pipe];
 
   // Every entry drops the writes an owner overtook
   always_comb begin

@@ -76,14 +76,23 @@ module ctm_qm_tail_epoch
   code_t       [NumPipes-1:0]                          drain_code;
   pipe_queue_t [NumPipes-1:0]                          drain_row;
   pipe_queue_t [EnqLanes-1:0]                          rd_row;
+  bank_t       [NumPipes-1:0]                          drain_bank;
+  index_t      [NumPipes-1:0]                          drain_index;
+  pipe_t       [EnqLanes-1:0]                          rd_pipe;
+  bank_t       [EnqLanes-1:0]                          rd_bank;
+  index_t      [EnqLanes-1:0]                          rd_index;
   code_t       [NumPipes-1:0][EnqLanes-1:0][Banks-1:0] rd_code;
 
   code_t       fix_code;
   pipe_t       fix_pipe;
   pipe_queue_t fix_row;
+  bank_t       fix_bank;
+  index_t      fix_index;
 
-  assign fix_pipe = queue_pipe(fix_queue_i);
-  assign fix_row  = fix_queue_i[PipeQueueWidth-1:0];
+  assign fix_pipe  = queue_pipe(fix_queue_i);
+  assign fix_row   = fix_queue_i[PipeQueueWidth-1:0];
+  assign fix_bank  = bank_of(fix_row);
+  assign fix_index = index_of(fix_row);
 
   ctm_secded_enc #(
     .DataWidth(EpochWidth)
@@ -94,10 +103,15 @@ module ctm_qm_tail_epoch
 
   always_comb begin
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      drain_row[pipe] = drain_i[pipe].queue[PipeQueueWidth-1:0];
+      drain_row[pipe]   = drain_i[pipe].queue[PipeQueueWidth-1:0];
+      drain_bank[pipe]  = bank_of(drain_row[pipe]);
+      drain_index[pipe] = index_of(drain_row[pipe]);
     end
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
-      rd_row[lane] = rd_queue_i[lane][PipeQueueWidth-1:0];
+      rd_row[lane]   = rd_queue_i[lane][PipeQueueWidth-1:0];
+      rd_pipe[lane]  = queue_pipe(rd_queue_i[lane]);
+      rd_bank[lane]  = bank_of(rd_row[lane]);
+      rd_index[lane] = index_of(rd_row[lane]);
     end
   end
 
@@ -111,34 +125,30 @@ module ctm_qm_tail_epoch
 
     for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_lane
       for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-        logic wr_en;
-        logic rd_en;
+        logic   drain_hit;
+        logic   fix_hit;
+        logic   wr_en;
+        logic   rd_en;
+        index_t wr_index;
 
-        assign wr_en = init_busy_q || (drain_valid_i[pipe] && (bank_of(
-            drain_row[pipe]
-        ) == bank_t'(bank))) || (fix_valid_i && (fix_pipe == pipe_t'(pipe)) && (bank_of(
-            fix_row
-        ) == bank_t'(bank)));
-        assign rd_en = rd_en_i[lane] && (queue_pipe(
-            rd_queue_i[lane]
-        ) == pipe_t'(pipe)) && (bank_of(
-            rd_row[lane]
-        ) == bank_t'(bank));
+        assign drain_hit = drain_valid_i[pipe] && (drain_bank[pipe] == bank_t'(bank));
+        assign fix_hit = fix_valid_i && (fix_pipe == pipe_t'(pipe)) && (fix_bank == bank_t'(bank));
+        assign wr_en = init_busy_q || drain_hit || fix_hit;
+        assign rd_en = rd_en_i[lane] && (rd_pipe[lane] == pipe_t'(pipe)) &&
+                       (rd_bank[lane] == bank_t'(bank));
+        assign wr_index = init_busy_q ? init_index_q :
+                          drain_valid_i[pipe] ? drain_index[pipe] : fix_index;
 
         ctm_ram_1r1w #(
           .Depth(BankDepth),
           .Width(CodeWidth)
         ) u_ram (
-          .clk_i(clk_i),
-          .wr_en_i(wr_en),
-          .wr_addr_i(init_busy_q ? init_index_q : drain_valid_i[pipe] ? index_of(
-              drain_row[pipe]
-          ) : index_of(
-              fix_row
-          )),
+          .clk_i    (clk_i),
+          .wr_en_i  (wr_en),
+          .wr_addr_i(wr_index),
           .wr_data_i(init_busy_q ? '0 : drain_valid_i[pipe] ? drain_code[pipe] : fix_code),
-          .rd_en_i(rd_en),
-          .rd_addr_i(index_of(rd_row[lane])),
+          .rd_en_i  (rd_en),
+          .rd_addr_i(rd_index[lane]),
           .rd_data_o(rd_code[pipe][lane][bank])
         );
       end

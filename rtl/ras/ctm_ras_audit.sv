@@ -394,13 +394,15 @@ module ctm_ras_audit
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [NumPipes-1:0] ctl_stall;
+
+  assign ctl_stall = ctl_valid_o & ~ctl_ready_i;
+
   `CTM_ASSERT(audit_no_flush_overlap, busy_o |-> !flush_busy_i)
   `CTM_ASSERT(audit_walks_bounded,
               (walk_flight_q[0] <= 2'(WalkInFlight)) && (walk_flight_q[1] <= 2'(WalkInFlight)))
-  `CTM_ASSERT(audit_offer_held0, (ctl_valid_o[0] && !ctl_ready_i[0]) |=> (ctl_valid_o[0] && $stable
-                                 (ctl_o[0])))
-  `CTM_ASSERT(audit_offer_held1, (ctl_valid_o[1] && !ctl_ready_i[1]) |=> (ctl_valid_o[1] && $stable
-                                 (ctl_o[1])))
+  `CTM_ASSERT(audit_offer_held0, ctl_stall[0] |=> (ctl_valid_o[0] && $stable(ctl_o[0])))
+  `CTM_ASSERT(audit_offer_held1, ctl_stall[1] |=> (ctl_valid_o[1] && $stable(ctl_o[1])))
   `CTM_ASSERT(audit_sweep_done_expected, bufm_sweep_done_i |-> (state_q == AuSweepWait))
   `CTM_COVER(audit_held_by_flush, requested_q && (state_q == AuIdle) && flush_busy_i)
   `CTM_COVER(audit_conflict, conflict_valid_q)

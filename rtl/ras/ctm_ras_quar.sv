@@ -353,6 +353,7 @@ module ctm_ras_quar
   logic                                 pass_retry_q;
   queue_t                               port_queue;
   logic                                 port_queue_held;
+  logic                                 port_room;
   logic                                 entry_ready;
   port_t                                port_pick;
   logic                                 port_any;
@@ -400,6 +401,8 @@ module ctm_ras_quar
     end
   end
 
+  assign port_room = (ops_q + markers_q < InFlightWidth'(PortInFlight));
+
   // Op of the engine: a flush, or a release in the last port phase
   always_comb begin
     fl_ctl       = '0;
@@ -407,8 +410,7 @@ module ctm_ras_quar
     fl_ctl.queue = port_mode_q ? port_queue : target_q;
     fl_pipe      = queue_pipe(fl_ctl.queue);
     fl_ctl_valid = '0;
-    if ((state_q == FlIssue) && (!port_mode_q || (!port_queue_held &&
-                                                  (ops_q + markers_q < InFlightWidth'(PortInFlight))))) begin
+    if ((state_q == FlIssue) && (!port_mode_q || (!port_queue_held && port_room))) begin
       fl_ctl_valid[fl_pipe] = 1'b1;
     end
     if ((state_q == FlPortRelease) && !port_queue_held && !rel_op_done_q) begin
@@ -666,16 +668,18 @@ module ctm_ras_quar
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [NumPipes-1:0] ctl_stall;
+
+  assign ctl_stall = ctl_valid_o & ~ctl_ready_i;
+
   `CTM_ASSERT(quar_ret_never_full, |(flush_marker & ret_full) == 1'b0)
   `CTM_ASSERT(quar_order_never_full, !(in_new && free_found && order_full))
   `CTM_ASSERT(quar_one_flush_result, $onehot0({done_valid_i[0] && (done_i[0].kind == CtlFlush),
                                                done_valid_i[1] && (done_i[1].kind == CtlFlush)}))
   `CTM_ASSERT(quar_markers_expected, (flush_marker != '0) |-> (markers_q != '0))
   `CTM_ASSERT(quar_no_flush_in_audit, (state_q == FlIssue) |-> !audit_busy_i)
-  `CTM_ASSERT(quar_ctl_held0, (ctl_valid_o[0] && !ctl_ready_i[0]) |=> (ctl_valid_o[0] && $stable
-                              (ctl_o[0])))
-  `CTM_ASSERT(quar_ctl_held1, (ctl_valid_o[1] && !ctl_ready_i[1]) |=> (ctl_valid_o[1] && $stable
-                              (ctl_o[1])))
+  `CTM_ASSERT(quar_ctl_held0, ctl_stall[0] |=> (ctl_valid_o[0] && $stable(ctl_o[0])))
+  `CTM_ASSERT(quar_ctl_held1, ctl_stall[1] |=> (ctl_valid_o[1] && $stable(ctl_o[1])))
   `CTM_ASSERT(quar_ops_bounded, ops_q <= InFlightWidth'(PortInFlight))
   `CTM_COVER(quar_table_full, in_new && !free_found)
   `CTM_COVER(quar_flush_retry, state_q == FlRetry)

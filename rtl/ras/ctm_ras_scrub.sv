@@ -273,19 +273,22 @@ module ctm_ras_scrub
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `CTM_ASSERT(scrub_link_hold, (link_valid_o && !link_ready_i) |=> (link_valid_o && $stable
-                               (link_node_o)))
-  `CTM_ASSERT(scrub_tail_hold, (tail_valid_o && !tail_ready_i) |=> (tail_valid_o && $stable
-                               (tail_queue_o) && $stable(tail_lane_o)))
-  `CTM_ASSERT(scrub_head_hold0,
-              (head_valid_o[0] && !head_ready_i[0]) |=> (head_valid_o[0] && $stable
-              (head_index_o[0])))
-  `CTM_ASSERT(scrub_head_hold1,
-              (head_valid_o[1] && !head_ready_i[1]) |=> (head_valid_o[1] && $stable
-              (head_index_o[1])))
+  logic                link_stall;
+  logic                tail_stall;
+  logic                peek_stall;
+  logic [NumPipes-1:0] head_stall;
+
+  assign link_stall = link_valid_o && !link_ready_i;
+  assign tail_stall = tail_valid_o && !tail_ready_i;
+  assign peek_stall = peek_valid_o && !peek_ready_i;
+  assign head_stall = head_valid_o & ~head_ready_i;
+
+  `CTM_ASSERT(scrub_link_hold, link_stall |=> (link_valid_o && $stable(link_node_o)))
+  `CTM_ASSERT(scrub_tail_hold, tail_stall |=> tail_valid_o && $stable({tail_queue_o, tail_lane_o}))
+  `CTM_ASSERT(scrub_head_hold0, head_stall[0] |=> (head_valid_o[0] && $stable(head_index_o[0])))
+  `CTM_ASSERT(scrub_head_hold1, head_stall[1] |=> (head_valid_o[1] && $stable(head_index_o[1])))
   `CTM_ASSERT(scrub_done_idle, (done_q & valid_q) == '0)
-  `CTM_ASSERT(scrub_peek_hold, (peek_valid_o && !peek_ready_i) |=> (peek_valid_o && $stable
-                               (peek_node_o)))
+  `CTM_ASSERT(scrub_peek_hold, peek_stall |=> (peek_valid_o && $stable(peek_node_o)))
   `CTM_ASSERT(scrub_peek_expected, peek_rsp_valid_i |-> !ahead_full_q[ahead_fill_q])
   `CTM_ASSERT(scrub_peek_bound, ahead_count_q <= peek_count_t'(PeekDepth))
   `CTM_ASSERT(scrub_link_used, link_valid_o |-> cur_used_q[cur_bit_q])

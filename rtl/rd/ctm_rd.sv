@@ -218,10 +218,11 @@ module ctm_rd
   // Read issue under the in-flight limit
   // ---------------------------------------------------------------------------
   // The limit counts buffers from the grant of their burst, a clock before
-  // its AR, until their own last R beat. Completions are summed a clock late, so the count errs high for
-  // one clock. Far from the limit every waiting channel issues at once, so
-  // the oldest burst never waits for the arbiter behind younger bursts of
-  // other channels. Near it one channel issues per clock.
+  // its AR, until their own last R beat. Completions are summed a clock
+  // late, so the count errs high for one clock. Far from the limit every
+  // waiting channel issues at once, so the oldest burst never waits for the
+  // arbiter behind younger bursts of other channels. Near it one channel
+  // issues per clock.
   inflight_t                             inflight_q;
   inflight_t                             issue_count;
   done_count_t                           done_count_q;
@@ -417,12 +418,18 @@ module ctm_rd
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `CTM_ASSERT(
-      rd_seg_slots,
-      seg_valid_i && (seg_i.kind == SegData) |-> (seg_i.slots != '0) && (32'(seg_i.slots) <= SlotsPerNode) && (32'(seg_i.first_slot) + 32'(seg_i.slots) <= SlotsPerNode))
-  `CTM_ASSERT(
-      rd_seg_beats,
-      seg_valid_i && (seg_i.kind == SegData) |-> (seg_i.last_beats != '0) && (32'(seg_i.last_beats) <= BeatsPerBuffer))
+  logic seg_data;
+  logic seg_slots_ok;
+  logic seg_beats_ok;
+
+  assign seg_data     = seg_valid_i && (seg_i.kind == SegData);
+  assign seg_beats_ok = (seg_i.last_beats != '0) && (32'(seg_i.last_beats) <= BeatsPerBuffer);
+
+  assign seg_slots_ok = (seg_i.slots != '0) && (32'(seg_i.slots) <= SlotsPerNode) &&
+                        (32'(seg_i.first_slot) + 32'(seg_i.slots) <= SlotsPerNode);
+
+  `CTM_ASSERT(rd_seg_slots, seg_data |-> seg_slots_ok)
+  `CTM_ASSERT(rd_seg_beats, seg_data |-> seg_beats_ok)
   `CTM_ASSERT(rd_rec_hold, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
   `CTM_ASSERT(rd_line_hold, line_valid_o && !line_ready_i |=> line_valid_o && $stable(line_o))
   `CTM_ASSERT(rd_data_fifo_bound, 32'(data_count) <= DataRecDepth)

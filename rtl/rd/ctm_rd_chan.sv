@@ -241,9 +241,12 @@ module ctm_rd_chan
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(chan_grant_requested, issue_grant_i |-> issue_req_o)
   `CTM_ASSERT(chan_req_no_overflow, req_push_i |-> (32'(req_count) < ArQueueDepth))
-  `CTM_ASSERT(
-      chan_req_in_node,
-      req_push_i |-> (req_i.buffers != '0) && (32'(req_i.buffer) + 32'(req_i.buffers) <= SlotsPerNode))
+  logic req_in_node;
+
+  assign req_in_node = (req_i.buffers != '0) &&
+                       (32'(req_i.buffer) + 32'(req_i.buffers) <= SlotsPerNode);
+
+  `CTM_ASSERT(chan_req_in_node, req_push_i |-> req_in_node)
   `CTM_ASSERT(chan_ar_stable, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o))
   `CTM_ASSERT(chan_r_pipe, r_valid_i |-> (r_i.id[AxiIdWidth-1] == pipe_t'(Pipe)))
   `CTM_ASSERT(chan_tag_free, issue_grant_i |-> !entry_valid_q[free_tag])

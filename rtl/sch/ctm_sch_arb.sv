@@ -210,7 +210,8 @@ module ctm_sch_arb
       sch_balance_t left;
       left = sch_balance_t'(port_credit_cfg_i[port]) - balance_q[port];
       credit_ok[port] = !port_hold_i[port] && !port_window[port] &&
-                        ((port_credit_cfg_i[port] == '0) || (!left[BalanceWidth-1] && (left != '0)));
+                        ((port_credit_cfg_i[port] == '0) ||
+                         (!left[BalanceWidth-1] && (left != '0)));
     end
   end
 

@@ -51,7 +51,8 @@ module ctm_sch_cap
   assign take_negative = take_deficit_i[DeficitWidth-1];
   assign take_above = (take_deficit_i > deficit_t'(take_room));
   assign take_capped_o = !take_negative && take_above;
-  assign take_handed_o = take_negative ? '0 : (take_above ? take_room : sch_room_t'(take_deficit_i));
+  assign take_handed_o = take_negative ? '0 :
+                         (take_above ? take_room : sch_room_t'(take_deficit_i));
 
   // ---------------------------------------------------------------------------
   // Answered operations and releases

@@ -65,7 +65,8 @@ module ctm_sch_shaper
   debit_t             cor_debit_q;
   sch_wire_t          rsp_wire;
 
-  assign rsp_wire = sch_wire_t'(rsp_charge_i) + sch_wire_t'(rsp_packets_i) * sch_wire_t'(overhead_i);
+  assign rsp_wire = sch_wire_t'(rsp_charge_i) +
+                    sch_wire_t'(rsp_packets_i) * sch_wire_t'(overhead_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -228,9 +228,12 @@ module ctm_wr_front
   assign unused_count = ^plan_count;
 
   `CTM_ASSERT(front_plan_held, plan_valid_i && !plan_ready_o |=> plan_valid_i && $stable(plan_i))
-  `CTM_ASSERT(
-      front_plan_slots,
-      !plan_empty |-> (head.slots != '0) && ({1'b0, head.first_slot} + head.slots <= slot_count_t'(SlotsPerNode)))
+  logic head_in_node;
+
+  assign head_in_node = (head.slots != '0) &&
+                        ({1'b0, head.first_slot} + head.slots <= slot_count_t'(SlotsPerNode));
+
+  `CTM_ASSERT(front_plan_slots, !plan_empty |-> head_in_node)
   `CTM_ASSERT(
       front_plan_beats,
       !plan_empty |-> (head.last_beats != '0) && (head.last_beats <= beats_t'(BeatsPerBuffer)))
