@@ -24,7 +24,8 @@ stranded-buffer bound.
 
 ``make test`` runs the unit and top-level tests, ``make model`` runs the Murphi models,
 ``make formal`` runs the proofs, ``make mutants`` runs the mutant table and
-``make coverage`` measures coverage.
+``make coverage`` measures coverage. The RTL tree is formatted with Verible, and
+``make format`` checks it.
 
 Continuous integration (``.ci/run``) runs ``make lint test elab mutants`` until every
 feature of the first release is built. ``make formal`` and ``make coverage`` stay as make
@@ -866,10 +867,6 @@ clock) is written beside the common event queue,    they are not merged in this 
 and the scrub write-back queue that an owner write
 cancels is written twice (``ctm_qm_link``,
 ``ctm_qm_deq_lookup``)
-``make format`` flags 81 of 93 RTL files            Verible cannot align parameters, typedefs
-                                                    and declarations of several names in a
-                                                    module body, and it pads packed
-                                                    dimensions. The tree is not reformatted
 Build D's incast (``uc2_incast``) reaches neither   The 1 GiB pool puts a queue's limit at
 the lossy shared limit nor lossless headroom        alpha_log2 -8 near 16,384 buffers, past
                                                     what 30,000 clocks of incast queue. Build

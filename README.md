@@ -129,7 +129,8 @@ after checking that its tools are installed (Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys with yices, Python 3). Other targets are `make unit T=name`,
 `make model` (Murphi models, installs Debian's `rumur`), `make perf`, and `make formal`
 and `make coverage`, which return to the test command once every feature of the first
-release is built.
+release is built. The RTL is formatted with `verible-verilog-format` and the flags in
+`lint/verible_format.flags`, and `make format` names every file the formatter would change.
 
 The file lists `rtl/ctm_d.f`, `rtl/ctm_s.f` and `rtl/ctm_pnr.f` select the build by its
 configuration package. The PnR list shrinks the design to 1,024 queues and 16K nodes.
