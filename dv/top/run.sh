@@ -71,12 +71,16 @@
 #   commit_sch_midtraffic  class weights committed during service
 #   shaper_many_queues     a 1 Gb/s class shaper over eight queues of
 #                          64-byte frames
-#   backlog_events_32      32 backlog events of one pipe held behind
-#                          operations in flight
+#   backlog_events_32      backlog events of pipe 0 held behind operations
+#                          in flight, with traffic flowing and with the
+#                          executor held by an audit walk
+#   shaper_port_beside_backlog  port 0 shaped to 45 Gb/s while port 1 of its
+#                               pipe stays backlogged
 #
 # The ecc1 tests take +ecc_stride=N to flip one row in N. scrub_race takes
-# +no_flip to scrub a block without injected errors, and shaper and
-# shaper_many_queues take +short for a window of 10^5 clocks instead of 10^6.
+# +no_flip to scrub a block without injected errors, and shaper,
+# shaper_many_queues and shaper_port_beside_backlog take +short for a window
+# of 10^5 clocks instead of 10^6.
 # The dwrr tests take +op_trace, which prints the operations and responses of
 # both queues and the egress order of their port.
 #

@@ -781,65 +781,178 @@
   // ---------------------------------------------------------------------------
   // Backlog events behind operations in flight
   // ---------------------------------------------------------------------------
-  // The event buffer is seen neither at the ports nor in a register, so the
-  // test counts, from the operation handshake between the queue manager and
-  // the scheduler that the service statistics also use, the queues of pipe 0
-  // that have an operation in flight and a packet that ended after the
-  // operation was accepted. Each such queue holds an event in the buffer once
-  // its packet is committed before the response, which the ports cannot show.
-  localparam int unsigned BacklogQueues   = 96;
-  localparam int unsigned BacklogWaves    = 3;
-  localparam int unsigned BacklogLag      = 24;
-  localparam int unsigned BacklogLagStep  = 8;
-  localparam int unsigned BacklogRequired = 32;
+  // The event buffer shows neither at the ports nor in a register, so the
+  // test watches the dequeue unit of pipe 0 at its own ports: the operation
+  // handshake, the commits and the backlog events it sends. A queue holds an
+  // event behind its operation from a commit that arrives after the operation
+  // was accepted until the response. Such a span counts as confirmed when the
+  // queue's next event leaves after the response and before any later commit
+  // or operation of the queue.
+  localparam int unsigned BacklogQueues    = 96;
+  localparam int unsigned BacklogWaves     = 3;
+  localparam int unsigned BacklogLag       = 24;
+  localparam int unsigned BacklogLagStep   = 8;
+  localparam int unsigned BacklogOpQueue   = 16;
+  localparam int unsigned BacklogTracked   = 32;
+  localparam int unsigned BacklogChainPkts = 4096;
+  localparam int unsigned BacklogTrickle   = 8;
+  localparam int unsigned BacklogQuiet     = 64;
+  localparam int unsigned BacklogSettle    = 400;
+  localparam longint      BacklogTimeout   = 80000;
+
+  typedef struct {
+    int unsigned queue;
+    longint      from;
+    longint      closed;
+    bit          confirmed;
+  } bl_span_t;
 
   bit          bl_watch;
   longint      bl_accepted[int unsigned];
-  longint      bl_arrival[int unsigned];
-  int unsigned bl_waiting_max;
+  longint      bl_committed[int unsigned];
+  int unsigned bl_pending[int unsigned];
+  bl_span_t    bl_spans[$];
+  longint      bl_last_rsp;
+  int unsigned bl_held_max;
+  longint      bl_held_at;
   int unsigned bl_flight_max;
-  longint      bl_waiting_at;
+  int unsigned bl_early;
+  longint      bl_pipe1_pkts;
 
   initial begin
-    bl_watch       = 0;
-    bl_waiting_max = 0;
-    bl_flight_max  = 0;
+    bl_watch      = 0;
+    bl_held_max   = 0;
+    bl_flight_max = 0;
+    bl_early      = 0;
+    bl_last_rsp   = 0;
+    bl_pipe1_pkts = 0;
   end
+
+  function automatic bit pipe0_queue(int unsigned queue);
+    return (queue >> (ClassWidth + QueueIndexWidth + 1)) == 0;
+  endfunction
 
 `ifndef TOP_LOOP
   always @(posedge clk) begin
-    int unsigned waiting;
+    int unsigned queue;
     if (bl_watch) begin
-      if (dut.u_core.rsp_valid[0]) bl_accepted.delete(dut.u_core.rsp[0].queue);
-      if (dut.u_core.op_valid[0] && dut.u_core.op_ready[0])
-        bl_accepted[dut.u_core.op[0].queue] = cycle;
-      waiting = 0;
-      foreach (bl_accepted[queue])
-        if (bl_arrival.exists(queue) && bl_arrival[queue] > bl_accepted[queue]) waiting++;
-      if (waiting > bl_waiting_max) begin
-        bl_waiting_max = waiting;
-        bl_waiting_at  = cycle;
+      // Responses close the spans of their queues
+      if (dut.u_core.rsp_valid[0]) begin
+        queue = dut.u_core.rsp[0].queue;
+        if (bl_committed.exists(queue)) begin
+          bl_pending[queue] = bl_spans.size();
+          bl_spans.push_back('{queue: queue, from: bl_committed[queue], closed: cycle,
+                               confirmed: 1'b0});
+          bl_committed.delete(queue);
+        end
+        bl_accepted.delete(queue);
+        bl_last_rsp = cycle;
+      end
+
+      // Accepted operations
+      if (dut.u_core.op_valid[0] && dut.u_core.op_ready[0]) begin
+        queue = dut.u_core.op[0].queue;
+        bl_accepted[queue] = cycle;
+        bl_pending.delete(queue);
+      end
+
+      // Commits, both lanes
+      for (int lane = 0; lane < NumPipes; lane++) begin
+        if (dut.u_core.u_qm.g_deq[0].u_deq.commit_valid_i[lane]) begin
+          queue = dut.u_core.u_qm.g_deq[0].u_deq.commit_i[lane].queue;
+          if (pipe0_queue(queue)) begin
+            if (bl_accepted.exists(queue) && bl_accepted[queue] < cycle &&
+                !bl_committed.exists(queue))
+              bl_committed[queue] = cycle;
+            bl_pending.delete(queue);
+          end
+        end
+      end
+
+      // Events sent
+      if (dut.u_core.u_qm.g_deq[0].u_deq.bl_valid_o) begin
+        queue = dut.u_core.u_qm.g_deq[0].u_deq.bl_queue_o;
+        if (bl_pending.exists(queue)) begin
+          bl_spans[bl_pending[queue]].confirmed = 1'b1;
+          bl_pending.delete(queue);
+        end
+        if (bl_committed.exists(queue) && bl_committed[queue] < cycle) bl_early++;
+      end
+
+      if (bl_committed.num() > bl_held_max) begin
+        bl_held_max = bl_committed.num();
+        bl_held_at  = cycle;
       end
       if (bl_accepted.num() > bl_flight_max) bl_flight_max = bl_accepted.num();
+
+      if (m_tvalid[1] === 1'b1 && m_tready[1] === 1'b1 && m_tlast[1] === 1'b1) bl_pipe1_pkts++;
     end
   end
 `endif
 
-  // Waves of 64-byte packets to 96 fresh queues of egress pipe 0, from both
-  // ingress pipes, while pipe 1 carries a stream of its own. The time from a
-  // packet's last beat to its operation is not known at the ports, so the
-  // queues space their packets 24 to 80 clocks apart, and some of them land
-  // while the operation for the packet before is in flight.
+  // Most confirmed spans open in one clock
+  function automatic int unsigned bl_confirmed_max();
+    int unsigned best;
+    int unsigned count;
+    best = 0;
+    foreach (bl_spans[i]) begin
+      if (!bl_spans[i].confirmed) continue;
+      count = 0;
+      foreach (bl_spans[k])
+        if (bl_spans[k].confirmed && bl_spans[k].from <= bl_spans[i].from &&
+            bl_spans[k].closed > bl_spans[i].from)
+          count++;
+      if (count > best) best = count;
+    end
+    return best;
+  endfunction
+
+  function automatic void bl_reset();
+    bl_accepted.delete();
+    bl_committed.delete();
+    bl_pending.delete();
+    bl_spans.delete();
+    bl_held_max   = 0;
+    bl_flight_max = 0;
+    bl_early      = 0;
+  endfunction
+
   task automatic run_backlog_events_32();
     int unsigned queues[$];
+    int unsigned fresh[$];
+    int unsigned long_queue;
+    int unsigned next_fresh;
+    int unsigned held_queues[$];
+    int unsigned hold_flight;
+    int unsigned waves_held;
+    int unsigned waves_flight;
+    int unsigned waves_confirmed;
+    int unsigned hold_confirmed;
+    longint      hold_start;
+    longint      hold_end;
+    longint      pipe1_start;
+    longint      wire1_start;
+    longint      limit;
+    real         pipe1_gbps;
     tb_pkt       pkts[$];
+    tb_pkt       seconds[$];
+    tb_pkt       pkt;
     longint      due;
+    logic [31:0] data;
+    logic [NumGroups-1:0] pause;
 
-    for (int i = 0; i < BacklogQueues; i++) queues.push_back(make_queue(i % 2, (i / 2) % NumClasses, 200 + i));
+    // -------------------------------------------------------------------------
+    // Phase 1: waves of fresh queues with traffic flowing
+    // -------------------------------------------------------------------------
+    // The queues space their packets 24 to 80 clocks apart, so that some land
+    // while the operation for the packet before is in flight.
+    for (int i = 0; i < BacklogQueues; i++)
+      queues.push_back(make_queue(i % 2, (i / 2) % NumClasses, 200 + i));
     model.gen[2].sizes  = '{64, 1500};
     model.gen[2].load   = 0.8;
     model.gen[2].enable = 1;
-    for (int i = 0; i < 40; i++) model.gen[2].queues.push_back(make_queue(2 + i % 2, i % NumClasses, 300 + i));
+    for (int i = 0; i < 40; i++)
+      model.gen[2].queues.push_back(make_queue(2 + i % 2, i % NumClasses, 300 + i));
     model.gen[2].stop_cycle = cycle + 2000;
     model.gen[2].next_due   = real'(cycle);
 
@@ -851,21 +964,109 @@
         model.push(pkts[pkts.size()-1],
                    due + (BacklogLag + BacklogLagStep * (i % 8)) * w + i / 2);
       end
-    while (pkts[pkts.size()-1].eop_cycle == 0) begin
-      @(posedge clk);
-      foreach (pkts[i])
-        if (pkts[i].eop_cycle != 0 &&
-            (!bl_arrival.exists(pkts[i].queue) || bl_arrival[pkts[i].queue] < pkts[i].eop_cycle))
-          bl_arrival[pkts[i].queue] = pkts[i].eop_cycle;
+    drain();
+    waves_held      = bl_held_max;
+    waves_flight    = bl_flight_max;
+    waves_confirmed = bl_confirmed_max();
+    $display("[%0d] waves: at most %0d operations in flight on pipe 0, at most %0d queues with a commit during their operation (clock %0d), %0d of them confirmed by a later event, %0d events sent during the operation",
+             cycle, waves_flight, waves_held, bl_held_at, waves_confirmed, bl_early);
+
+    // -------------------------------------------------------------------------
+    // Phase 2: the executor held by an audit walk
+    // -------------------------------------------------------------------------
+    // A long chain on a paused queue holds the pipe's executor while the audit
+    // walks it. Fresh queues of the pipe trickle in until the op queue is full
+    // and no response has come for a while, and then every queue with an
+    // operation in flight takes a second packet, which commits during it.
+    bl_reset();
+    long_queue = make_queue(0, 0, 0);
+    pause      = '0;
+    pause[long_queue >> QueueIndexWidth] = 1'b1;
+    pfc_pause = pause;
+    model.set_pause(pause);
+    for (int i = 0; i < BacklogChainPkts; i++) model.send(1500, long_queue, i % NumPorts);
+    wait_ingress_idle();
+    wait_clocks(500);
+
+    for (int port = 0; port < 2; port++)
+      for (int cls = 0; cls < NumClasses; cls++)
+        if (port != 0 || cls != 0)
+          for (int i = 0; i < 256; i++) fresh.push_back(make_queue(port, cls, 400 + i));
+    model.gen[2].queues.delete();
+    for (int i = 0; i < 40; i++)
+      model.gen[2].queues.push_back(make_queue(2 + i % 2, i % NumClasses, 300 + i));
+    model.gen[2].load       = 0.5;
+    model.gen[2].stop_cycle = cycle + BacklogTimeout + 4000;
+    model.gen[2].next_due   = real'(cycle);
+
+    apb_write(RegAuditCtrl, 32'h1);
+    limit      = cycle + BacklogTimeout;
+    next_fresh = 0;
+    hold_start  = 0;
+    hold_flight = 0;
+    while (cycle < limit && hold_start == 0) begin
+      model.push(model.make(64, fresh[next_fresh % fresh.size()], next_fresh % 2), cycle);
+      next_fresh++;
+      wait_clocks(BacklogTrickle);
+      if (bl_accepted.num() >= BacklogOpQueue && cycle - bl_last_rsp >= BacklogQuiet)
+        hold_start = cycle;
     end
+    if (hold_start == 0) begin
+      model.gen[2].stop_cycle = cycle;
+      model.fail($sformatf("the executor was not seen held within %0d clocks of the audit start",
+                           BacklogTimeout));
+    end else begin
+      pipe1_start = bl_pipe1_pkts;
+      wire1_start = egress_wire[2] + egress_wire[3];
+      hold_flight = bl_accepted.num();
+      foreach (bl_accepted[queue]) held_queues.push_back(queue);
+      foreach (held_queues[i]) begin
+        pkt = model.make(64, held_queues[i], i % NumPorts);
+        seconds.push_back(pkt);
+        model.push(pkt, cycle);
+      end
+      $display("[%0d] executor held: %0d operations in flight, %0d fresh queues sent, second packets to each",
+               cycle, bl_accepted.num(), next_fresh);
+      while (bl_last_rsp < hold_start && cycle < limit) @(posedge clk);
+      hold_end = cycle;
+      model.gen[2].stop_cycle = cycle;
+      pipe1_gbps = real'(egress_wire[2] + egress_wire[3] - wire1_start) * 8.0 /
+                   (real'(hold_end - hold_start + 1) * ClockNs);
+      $display("[%0d] held from clock %0d to %0d, pipe 1 sent %0d packets meanwhile (%6.2f Gb/s, %6.2f offered)",
+               cycle, hold_start, hold_end, bl_pipe1_pkts - pipe1_start, pipe1_gbps,
+               100.0 * model.gen[2].load);
+      if (hold_end - hold_start < BacklogSettle)
+        model.fail($sformatf("the executor was held for only %0d clocks", hold_end - hold_start));
+      if (pipe1_gbps < 0.5 * 100.0 * model.gen[2].load)
+        model.fail($sformatf("pipe 1 sent %5.2f Gb/s while pipe 0 held its events", pipe1_gbps));
+    end
+
+    pfc_pause = '0;
+    model.set_pause('0);
     drain();
     bl_watch = 0;
+    hold_confirmed = bl_confirmed_max();
+    do begin
+      wait_clocks(100);
+      apb_read(RegAuditStatus, data);
+    end while (data[0] && cycle < limit + 200000);
+    $display("[%0d] executor held: at most %0d operations in flight, at most %0d queues with a commit during their operation (clock %0d), %0d confirmed by a later event, %0d events sent during the operation",
+             cycle, bl_flight_max, bl_held_max, bl_held_at, hold_confirmed, bl_early);
 
-    $display("[%0d] pipe 0: at most %0d operations in flight, at most %0d queues with a packet that ended during their operation (clock %0d)",
-             cycle, bl_flight_max, bl_waiting_max, bl_waiting_at);
-    if (bl_waiting_max < BacklogRequired)
-      model.fail($sformatf("at most %0d queues had a packet end during their operation, %0d required",
-                           bl_waiting_max, BacklogRequired));
+    // Checks
+    if (data[0]) model.fail("the audit did not finish");
+    if (hold_flight < BacklogOpQueue)
+      model.fail($sformatf("%0d operations in flight while the executor was held, at least %0d expected",
+                           hold_flight, BacklogOpQueue));
+    if (bl_held_max < hold_flight)
+      model.fail($sformatf("at most %0d queues held an event behind their operation, %0d required",
+                           bl_held_max, hold_flight));
+    if (bl_flight_max > BacklogTracked || waves_flight > BacklogTracked)
+      model.fail($sformatf("%0d operations in flight on one pipe, %0d are tracked",
+                           (bl_flight_max > waves_flight) ? bl_flight_max : waves_flight,
+                           BacklogTracked));
+    foreach (seconds[i])
+      if (!seconds[i].left) model.fail($sformatf("second packet %0d did not leave", seconds[i].id));
   endtask
 
   // Operations and responses of the watched queues (+op_trace)
@@ -892,3 +1093,145 @@
     end
   end
 `endif
+
+  // ---------------------------------------------------------------------------
+  // Rate window of spread_64
+  // ---------------------------------------------------------------------------
+  // The window counts the packets that leave inside it, so a port's figure is
+  // what it was offered in the window plus its backlog at the start less its
+  // backlog at the end. The backlog is every admitted packet that has ended at
+  // ingress and not yet left, taken from the scoreboard after the run.
+  function automatic int unsigned backlog_at(int unsigned port, longint point);
+    int unsigned count;
+    tb_pkt       pkt;
+    count = 0;
+    foreach (model.by_id[id]) begin
+      pkt = model.by_id[id];
+      if ((pkt.queue >> (ClassWidth + QueueIndexWidth)) == port && pkt.eop_cycle > 0 &&
+          pkt.eop_cycle < point && pkt.verdict != VerdictDrop && (!pkt.left || pkt.left_cycle >= point))
+        count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void report_spread_window();
+    int unsigned start_backlog;
+    int unsigned end_backlog;
+    int unsigned peak;
+    int unsigned level;
+    longint      peak_at;
+    longint      step;
+    longint      latency;
+    longint      latency_max;
+    int unsigned latency_pkts;
+    tb_pkt       pkt;
+    step = (model.meas_stop - model.meas_start) / 16;
+    for (int port = 0; port < NumPorts; port++) begin
+      start_backlog = backlog_at(port, model.meas_start);
+      end_backlog   = backlog_at(port, model.meas_stop);
+      peak          = 0;
+      peak_at       = 0;
+      for (longint point = model.meas_start; point <= model.meas_stop; point += step) begin
+        level = backlog_at(port, point);
+        if (level > peak) begin
+          peak    = level;
+          peak_at = point;
+        end
+      end
+      latency      = 0;
+      latency_max  = 0;
+      latency_pkts = 0;
+      foreach (model.by_id[id]) begin
+        pkt = model.by_id[id];
+        if ((pkt.queue >> (ClassWidth + QueueIndexWidth)) == port && pkt.left &&
+            pkt.eop_cycle >= model.meas_start && pkt.eop_cycle < model.meas_stop) begin
+          latency += pkt.left_cycle - pkt.eop_cycle;
+          if (pkt.left_cycle - pkt.eop_cycle > latency_max) latency_max = pkt.left_cycle - pkt.eop_cycle;
+          latency_pkts++;
+        end
+      end
+      $display("port %0d window: %0d offered, %0d left, backlog %0d at the start and %0d at the end, peak %0d at clock %0d, last beat to egress %0.1f clocks on average and %0d at most",
+               port, model.in_pkts[port ^ 2], model.port_pkts[port], start_backlog, end_backlog,
+               peak, peak_at, real'(latency) / real'((latency_pkts > 0) ? latency_pkts : 1),
+               latency_max);
+    end
+  endfunction
+
+  final if (test_name == "spread_64" && model != null && model.meas_stop > 0) report_spread_window();
+
+  // ---------------------------------------------------------------------------
+  // Shaped port beside a backlogged port
+  // ---------------------------------------------------------------------------
+  // Port 0 is shaped to 45 Gb/s and offered 46 Gb/s of 64-byte frames over
+  // its 4,096 queues, so nearly every service carries one packet. Port 1 of
+  // the same pipe is offered 200 Gb/s of 64-byte frames over 64 queues with a
+  // quantum of one frame, so it has a queue ready in every clock and its
+  // services stay one packet long. Port 1 drops what it cannot send, and
+  // alpha_log2 -8 keeps its backlog to a fifth of the nodes.
+  localparam real         BesideRate     = 45.0;
+  localparam real         BesideOffer    = 46.0;
+  localparam real         BesideMinGbps  = 99.0;
+  localparam int unsigned BesideQueues1  = 64;
+  localparam int unsigned BesideQuantum1 = 64;
+
+  task automatic run_shaper_port_beside_backlog();
+    int unsigned field;
+    longint      window;
+    longint      start[2];
+    longint      passed[2];
+    real         expected;
+    real         gbps[2];
+
+    window = ShapeWindow;
+    if ($test$plusargs("short")) window = 100000;
+    watchdog = cycle + ShapeWarmup + window + 600000;
+    field    = shaper_field(BesideRate);
+    apb_write(RegPortRate + 8 * 0, field);
+    for (int cls = 0; cls < NumClasses; cls++)
+      apb_write(RegClassCfg + 4 * (NumClasses + cls), 32'h0000_0108);
+    commit_config(1);
+    for (int i = 0; i < BesideQueues1; i++)
+      tab_write(TabQuantum, make_queue(1, i % NumClasses, 600 + i), BesideQuantum1);
+
+    // Port 0 from ingress port 2, port 1 from ingress ports 0 and 1
+    model.gen[2].sizes = '{64};
+    model.gen[2].load  = BesideOffer / 100.0;
+    for (int cls = 0; cls < NumClasses; cls++)
+      for (int i = 0; i < (1 << QueueIndexWidth); i++)
+        model.gen[2].queues.push_back(make_queue(0, cls, i));
+    for (int p = 0; p < 2; p++) begin
+      model.gen[p].sizes = '{64};
+      model.gen[p].load  = 1.0;
+      for (int i = 0; i < BesideQueues1; i++)
+        model.gen[p].queues.push_back(make_queue(1, i % NumClasses, 600 + i));
+    end
+    for (int p = 0; p < 3; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].stop_cycle = cycle + ShapeWarmup + window;
+      model.gen[p].next_due   = real'(cycle);
+    end
+
+    wait_clocks(ShapeWarmup);
+    start = '{egress_wire[0], egress_wire[1]};
+    wait_clocks(window);
+    passed   = '{egress_wire[0] - start[0], egress_wire[1] - start[1]};
+    expected = shaper_bytes(field, window);
+    for (int p = 0; p < 2; p++) gbps[p] = real'(passed[p]) * 8.0 / (real'(window) * ClockNs);
+    $display("[%0d] port 0 shaped: %0d wire bytes in %0d clocks, %0.0f expected (%6.3f %%), %6.3f Gb/s",
+             cycle, passed[0], window, expected, 100.0 * (real'(passed[0]) / expected - 1.0), gbps[0]);
+    $display("[%0d] port 1 backlogged: %0d wire bytes, %6.3f Gb/s, %0d packets dropped so far", cycle,
+             passed[1], gbps[1], model.dropped);
+    if (real'(passed[0]) > expected * (1.0 + ShapeTol) ||
+        real'(passed[0]) < expected * (1.0 - ShapeTol))
+      model.fail($sformatf("port 0 passed %0d wire bytes, %0.0f expected within 1 %%", passed[0],
+                           expected));
+    if (gbps[1] < BesideMinGbps)
+      model.fail($sformatf("port 1 carried %5.2f Gb/s beside the shaped port, at least %4.1f required",
+                           gbps[1], BesideMinGbps));
+    if (model.dropped == 0) model.fail("port 1 dropped nothing, so it was not kept backlogged");
+
+    // Shaper off to empty the backlog
+    apb_write(RegPortRate + 8 * 0, 0);
+    commit_config(1);
+    drain();
+  endtask

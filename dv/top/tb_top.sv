@@ -1695,6 +1695,7 @@ module tb_top;
       "commit_sch_midtraffic": run_commit_sch_midtraffic();
       "shaper_many_queues": run_shaper_many_queues();
       "backlog_events_32": run_backlog_events_32();
+      "shaper_port_beside_backlog": run_shaper_port_beside_backlog();
       "ecc1_link":     run_ecc_single("link");
       "ecc1_tail":     run_ecc_single("tail");
       "ecc1_epoch":    run_ecc_single("epoch");
