@@ -133,7 +133,8 @@ The top-level tests are scenarios of one testbench (``dv/top``), run as
 ``dv/top/run.sh <S|D> <test> <seed>``, and each compares every egress packet with the
 reference model and ends with the free node count and the error log. ``make test`` runs
 the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 and ``spread_64`` over
-100,000 clocks from ``dv/perf.list``. The scenarios are listed in the following table.
+100,000 clocks and the three shaper tests over 10^6 clocks from ``dv/perf.list``. The
+scenarios are listed in the following table.
 
 ==========================  ==============  ==========================================================
 Test                        Builds          Stimulus and check
@@ -307,12 +308,25 @@ shaper_many_queues          S               One class shaper at 1 Gb/s over eigh
                                             of 64-byte frames on one port, offered 2 Gb/s. Wire bytes
                                             over 10^6 clocks after a 20,000-clock start are within
                                             1 % of the rate field
-backlog_events_32           S               Three waves of 64-byte packets to 96 fresh queues of
-                                            egress pipe 0, each queue's packets 16 clocks apart,
-                                            beside a pipe 1 stream. At least 32 queues must have an
-                                            operation in flight and a packet that ended after it was
-                                            accepted, at one clock. Every packet leaves whole and in
-                                            order, and no queue is left unserved
+backlog_events_32           S               SV-2, seen at the ports of pipe 0's dequeue unit. Three
+                                            waves of 64-byte packets to 96 fresh queues of egress
+                                            pipe 0 beside a pipe 1 stream, then an audit walk of a
+                                            paused 4,096-packet chain, which holds the pipe's
+                                            executor while fresh queues fill the op queue. Once no
+                                            response has come for 64 clocks, each queue with an
+                                            operation in flight takes a second packet. Every one of
+                                            those queues (at least 16) must then hold a commit behind
+                                            its operation at one clock, no more than 32 operations
+                                            may be in flight, pipe 1 must keep half its offered rate
+                                            during the hold, and every packet leaves in order
+shaper_port_beside_backlog  S               SR4-1. Port 0 is shaped to 45 Gb/s and offered 46 Gb/s
+                                            of 64-byte frames over its 4,096 queues, while port 1 of
+                                            the same pipe is offered 200 Gb/s over 64 queues with a
+                                            64-byte quantum, so it is backlogged and its services
+                                            carry one packet. Port 0's wire bytes over 10^6 clocks
+                                            (10^5 with ``+short``) after a 20,000-clock start must be
+                                            within 1 % of the rate field, and port 1 must carry at
+                                            least 99 Gb/s
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
@@ -523,7 +537,10 @@ The figures measured by ``make coverage`` on commit ``f2f120d``, whose RTL is th
 ``main`` at ``08b3e86``, are given by unit in the following table. Every unit and the
 total meet the 90 % target. The 14 corner counters of the ``ingwr`` and ``sch``
 testbenches are all hit, so 89 of the 93 cover points are hit. The four misses are listed
-in section 8.
+in section 8. The scenarios ``dwrr_correction_left``, ``dwrr_correction_idle``,
+``commit_adm_midtraffic``, ``commit_sch_midtraffic`` and ``shaper_many_queues`` were added
+to ``dv/coverage/top.list`` after that run, and ``make coverage`` has not been rerun with
+them.
 
 ==============================  ======================  ======================  ============
 Unit                            Lines                   Branches                Cover points
@@ -685,21 +702,36 @@ A mark that finds its channel's 8-entry queue full  A lost mark stops that chann
 is dropped, and so is a second conflict of a        from returning used nodes until the next
 channel while one waits                             audit (unit test ``bufm``, mark flood and
                                                     conflict burst)
-``backlog_events_32`` (``make test``, listed        The op queue holds 16 operations and the
-xfail) sees at most 19 operations in flight on      executor a few more, so the 32 that the
-egress pipe 0 and at most 5 queues with a packet    dequeue tracks were not seen in flight.
-that ended during their operation, against the 32   The event buffer shows neither at the
-of SV-2, so the 40-entry event buffer is checked    ports nor in a register, so no test shows
-only by its assertion ``bl_held_within_tags``       how many events it held. Every packet of
-                                                    the test leaves whole and in order
-``spread_64`` passes on seeds 1 to 3 (99.06 to      The 8,000-clock window counts the change
-101.00 Gb/s per port), but on 2 of 24 seeds (11     in a port's backlog between its edges,
-and 17) a port ends below 99 Gb/s in the window     and 99 Gb/s leaves a margin of 31
-(``dv/top/run.sh S spread_64 N``). Over 98,000      packets. Each issue keeps an operation
-clocks seed 1 carries 99.88 to 100.06 with the      FIFO entry for five clocks, so the FIFO
-former FIFO (``make perf``)                         was deepened from four to eight entries
-                                                    after four of 24 seeds failed. Seeds 11
-                                                    and 17 are not traced further
+Held backlog events cannot reach the 32 of SV-2.    An event waits only while its queue has an
+At most 17 queues of egress pipe 0 held a commit    operation in flight, and a pipe's
+behind their operation at one clock                 operations in flight are the 16 of its op
+(``backlog_events_32`` of ``make test``, seed 1),   queue, lookup stages included, and those
+so the entries of the 40-entry event buffer above   between the executor and the response. The
+that are checked only by assertion                  executor takes one operation at a time,
+``bl_held_within_tags``                             and at most 19 were seen in flight with
+                                                    traffic flowing and 17 with the executor
+                                                    held by an audit walk. The test therefore
+                                                    holds the executor and requires every
+                                                    operation then in flight, at least 16, to
+                                                    hold an event. With traffic flowing, one
+                                                    queue at most held an event. All 17 held
+                                                    events were sent after their responses
+``spread_64`` fails on 2 of 24 seeds (11 and 17)    The window is too tight for the figure,
+in its 8,000-clock window, where port 0 carries     and the block keeps up. The window counts
+98.77 and 98.74 Gb/s (``dv/top/run.sh S spread_64   the packets that leave in it, so a port's
+N``). Over 98,000 clocks (``+long``) both seeds     figure is its offer plus its backlog at
+carry 99.94 to 100.07 Gb/s on every port, and seed  the start less its backlog at the end, and
+1 carries 99.88 to 100.06 (``make perf``)           99 Gb/s leaves a margin of 31 packets. One
+                                                    service of this test moves a backlog by
+                                                    one packet and a refill of the 16-entry op
+                                                    queue by 16, but a port's backlog ranged
+                                                    from 34 to 98 packets, at 142 to 155
+                                                    clocks from last beat to egress on
+                                                    average. With seed 11, port 0 held 34
+                                                    packets at the start and 72 at the end,
+                                                    its whole shortfall of 38, while port 1 of
+                                                    the same pipe left 22 more than it was
+                                                    offered
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
