@@ -308,7 +308,7 @@ shaper_many_queues          S               One class shaper at 1 Gb/s over eigh
                                             of 64-byte frames on one port, offered 2 Gb/s. Wire bytes
                                             over 10^6 clocks after a 20,000-clock start are within
                                             1 % of the rate field
-backlog_events_32           S               SV-2, seen at the ports of pipe 0's dequeue unit. Three
+backlog_events_32           S, D            SV-2, seen at the ports of pipe 0's dequeue unit. Three
                                             waves of 64-byte packets to 96 fresh queues of egress
                                             pipe 0 beside a pipe 1 stream, then an audit walk of a
                                             paused 4,096-packet chain, which holds the pipe's
@@ -325,8 +325,9 @@ shaper_port_beside_backlog  S               SR4-1. Port 0 is shaped to 45 Gb/s a
                                             64-byte quantum, so it is backlogged and its services
                                             carry one packet. Port 0's wire bytes over 10^6 clocks
                                             (10^5 with ``+short``) after a 20,000-clock start must be
-                                            within 1 % of the rate field, and port 1 must carry at
-                                            least 99 Gb/s
+                                            within 1 % of the rate field. The pipe alternates its
+                                            service starts between its ports, so port 1 must send at
+                                            least as many packets as port 0
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule

@@ -1167,10 +1167,11 @@
   // the same pipe is offered 200 Gb/s of 64-byte frames over 64 queues with a
   // quantum of one frame, so it has a queue ready in every clock and its
   // services stay one packet long. Port 1 drops what it cannot send, and
-  // alpha_log2 -8 keeps its backlog to a fifth of the nodes.
+  // alpha_log2 -8 keeps its backlog to a fifth of the nodes. The pipe
+  // alternates its service starts between the two ports, so port 1 must
+  // take at least as many packets as port 0.
   localparam real         BesideRate     = 45.0;
   localparam real         BesideOffer    = 46.0;
-  localparam real         BesideMinGbps  = 99.0;
   localparam int unsigned BesideQueues1  = 64;
   localparam int unsigned BesideQuantum1 = 64;
 
@@ -1179,6 +1180,8 @@
     longint      window;
     longint      start[2];
     longint      passed[2];
+    longint      start_pkts[2];
+    longint      passed_pkts[2];
     real         expected;
     real         gbps[2];
 
@@ -1212,22 +1215,26 @@
     end
 
     wait_clocks(ShapeWarmup);
-    start = '{egress_wire[0], egress_wire[1]};
+    model.meas_start = cycle;
+    model.meas_stop  = cycle + window;
+    start      = '{egress_wire[0], egress_wire[1]};
+    start_pkts = '{egress_pkts[0], egress_pkts[1]};
     wait_clocks(window);
-    passed   = '{egress_wire[0] - start[0], egress_wire[1] - start[1]};
+    passed      = '{egress_wire[0] - start[0], egress_wire[1] - start[1]};
+    passed_pkts = '{egress_pkts[0] - start_pkts[0], egress_pkts[1] - start_pkts[1]};
     expected = shaper_bytes(field, window);
     for (int p = 0; p < 2; p++) gbps[p] = real'(passed[p]) * 8.0 / (real'(window) * ClockNs);
     $display("[%0d] port 0 shaped: %0d wire bytes in %0d clocks, %0.0f expected (%6.3f %%), %6.3f Gb/s",
              cycle, passed[0], window, expected, 100.0 * (real'(passed[0]) / expected - 1.0), gbps[0]);
-    $display("[%0d] port 1 backlogged: %0d wire bytes, %6.3f Gb/s, %0d packets dropped so far", cycle,
-             passed[1], gbps[1], model.dropped);
+    $display("[%0d] port 1 backlogged: %0d wire bytes, %6.3f Gb/s, %0d packets against %0d of port 0, %0d dropped so far",
+             cycle, passed[1], gbps[1], passed_pkts[1], passed_pkts[0], model.dropped);
     if (real'(passed[0]) > expected * (1.0 + ShapeTol) ||
         real'(passed[0]) < expected * (1.0 - ShapeTol))
       model.fail($sformatf("port 0 passed %0d wire bytes, %0.0f expected within 1 %%", passed[0],
                            expected));
-    if (gbps[1] < BesideMinGbps)
-      model.fail($sformatf("port 1 carried %5.2f Gb/s beside the shaped port, at least %4.1f required",
-                           gbps[1], BesideMinGbps));
+    if (passed_pkts[1] < passed_pkts[0])
+      model.fail($sformatf("port 1 sent %0d packets beside the %0d of the shaped port",
+                           passed_pkts[1], passed_pkts[0]));
     if (model.dropped == 0) model.fail("port 1 dropped nothing, so it was not kept backlogged");
 
     // Shaper off to empty the backlog
