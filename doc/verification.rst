@@ -706,16 +706,17 @@ channel while one waits                             audit (unit test ``bufm``, m
 Held backlog events cannot reach the 32 of SV-2.    An event waits only while its queue has an
 At most 17 queues of egress pipe 0 held a commit    operation in flight, and a pipe's
 behind their operation at one clock                 operations in flight are the 16 of its op
-(``backlog_events_32`` of ``make test``, seed 1),   queue, lookup stages included, and those
-so the entries of the 40-entry event buffer above   between the executor and the response. The
-that are checked only by assertion                  executor takes one operation at a time,
-``bl_held_within_tags``                             and at most 19 were seen in flight with
-                                                    traffic flowing and 17 with the executor
-                                                    held by an audit walk. The test therefore
-                                                    holds the executor and requires every
-                                                    operation then in flight, at least 16, to
-                                                    hold an event. With traffic flowing, one
-                                                    queue at most held an event. All 17 held
+(``backlog_events_32`` of ``make test``, seed 1,    queue, lookup stages included, and those
+builds S and D), so the entries of the 40-entry     between the executor and the response. The
+event buffer above that are checked only by         executor takes one operation at a time,
+assertion ``bl_held_within_tags``                   and at most 19 were seen in flight with
+                                                    traffic flowing and 17 or 18 with the
+                                                    executor held by an audit walk. The test
+                                                    therefore holds the executor and requires
+                                                    every operation then in flight, at least
+                                                    16, to hold an event. With traffic
+                                                    flowing, at most one queue (build S) or
+                                                    five (build D) held an event. All 17 held
                                                     events were sent after their responses
 ``spread_64`` fails on 2 of 24 seeds (11 and 17)    The window is too tight for the figure,
 in its 8,000-clock window, where port 0 carries     and the block keeps up. The window counts
@@ -726,13 +727,13 @@ carry 99.94 to 100.07 Gb/s on every port, and seed  the start less its backlog a
                                                     service of this test moves a backlog by
                                                     one packet and a refill of the 16-entry op
                                                     queue by 16, but a port's backlog ranged
-                                                    from 34 to 98 packets, at 142 to 155
+                                                    from 34 to 98 packets, at 136 to 155
                                                     clocks from last beat to egress on
-                                                    average. With seed 11, port 0 held 34
-                                                    packets at the start and 72 at the end,
-                                                    its whole shortfall of 38, while port 1 of
-                                                    the same pipe left 22 more than it was
-                                                    offered
+                                                    average. Port 0 held 34 and 36 packets at
+                                                    the start and 72 and 75 at the end (seeds
+                                                    11 and 17), its whole shortfall of 38 and
+                                                    39, while port 1 of the same pipe left 22
+                                                    more than it was offered
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
