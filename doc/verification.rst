@@ -734,6 +734,14 @@ carry 99.94 to 100.07 Gb/s on every port, and seed  the start less its backlog a
                                                     11 and 17), its whole shortfall of 38 and
                                                     39, while port 1 of the same pipe left 22
                                                     more than it was offered
+Egress pipe 0 serves 0.48 packets per clock of      Not traced. The same pipe serves 0.78
+64-byte frames when every service carries one       packets per clock in ``spread_64``, where
+packet from a deep queue. In                        each one-packet service finds its queue
+``shaper_port_beside_backlog`` (``make perf``,      empty. The architecture, section 5.1,
+seed 1, 10^6 clocks), port 1 carries 79.71 Gb/s     expects more queues of a class to recover
+beside the 45.04 Gb/s of port 0, although it is     a quantum below 16 charges, and 64 such
+offered 200 Gb/s over 64 queues with a 64-byte      queues over eight classes do not. Port 0
+quantum                                             still holds its rate within 0.08 %
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
