@@ -709,15 +709,15 @@ behind their operation at one clock                 operations in flight are the
 (``backlog_events_32`` of ``make test``, seed 1,    queue, lookup stages included, and those
 builds S and D), so the entries of the 40-entry     between the executor and the response. The
 event buffer above that are checked only by         executor takes one operation at a time,
-assertion ``bl_held_within_tags``                   and at most 19 were seen in flight with
-                                                    traffic flowing and 17 or 18 with the
-                                                    executor held by an audit walk. The test
-                                                    therefore holds the executor and requires
-                                                    every operation then in flight, at least
-                                                    16, to hold an event. With traffic
-                                                    flowing, at most one queue (build S) or
-                                                    five (build D) held an event. All 17 held
-                                                    events were sent after their responses
+assertion ``bl_held_within_tags``                   and at most 19 were seen in flight, and 17
+                                                    while the executor was held by an audit
+                                                    walk. The test therefore holds the
+                                                    executor and requires every operation then
+                                                    in flight, at least 16, to hold an event.
+                                                    With traffic flowing, at most one queue
+                                                    (build S) or five (build D) held an event.
+                                                    All 17 held events were sent after their
+                                                    responses
 ``spread_64`` fails on 2 of 24 seeds (11 and 17)    The window is too tight for the figure,
 in its 8,000-clock window, where port 0 carries     and the block keeps up. The window counts
 98.77 and 98.74 Gb/s (``dv/top/run.sh S spread_64   the packets that leave in it, so a port's
