@@ -743,14 +743,20 @@ gives +0.074 % (``make perf``)                      10^5 clocks at 45 Gb/s and 0
                                                     so the short window can miss 1 % within
                                                     the bound. Seed 3 over 10^6 clocks is not
                                                     yet measured
-Egress pipe 0 serves 0.48 packets per clock of      Not traced. The same pipe serves 0.78
-64-byte frames when every service carries one       packets per clock in ``spread_64``, where
-packet from a deep queue. In                        each one-packet service finds its queue
-``shaper_port_beside_backlog`` (``make perf``,      empty. The architecture, section 5.1,
-seed 1, 10^6 clocks), port 1 carries 79.71 Gb/s     expects more queues of a class to recover
-beside the 45.04 Gb/s of port 0, although it is     a quantum below 16 charges, and 64 such
-offered 200 Gb/s over 64 queues with a 64-byte      queues over eight classes do not. Port 0
-quantum                                             still holds its rate within 0.08 %
+Egress pipe 0 serves 0.48 packets per clock of      The dequeue side sets the rate. With
+64-byte frames when every service carries one       ``+sch_stats`` (seed 3, 10^5 clocks) the
+packet from a deep queue. In                        scheduler offers an operation in every
+``shaper_port_beside_backlog`` (``make perf``,      clock, the dequeue holds it back in 55 %
+seed 1, 10^6 clocks), port 1 carries 79.71 Gb/s     of clocks, and an operation of 1.06
+beside the 45.04 Gb/s of port 0, although it is     packets takes 42 clocks from acceptance to
+offered 200 Gb/s over 64 queues with a 64-byte      response. The same pipe serves 0.78
+quantum                                             packets per clock in ``spread_64``, where
+                                                    each one-packet service finds its queue
+                                                    empty. The architecture, section 5.1,
+                                                    expects more queues of a class to recover
+                                                    a quantum below 16 charges, and 64 such
+                                                    queues over eight classes do not. The
+                                                    cause in the executor is not traced
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
