@@ -737,9 +737,9 @@ carry 99.94 to 100.07 Gb/s on every port, and seed  the start less its backlog a
 ``shaper_port_beside_backlog`` with ``+short``      The interface specification, section 5.4,
 fails on seed 3 (``make test``, listed xfail).      bounds the difference by the overshoot of
 Port 0 passes 1,444,380 wire bytes in 10^5 clocks   the middle band (66,688 bytes) plus the
-against 1,464,844 (-1.40 %), where seeds 1 and 2    unused reservations of the services in
-give +0.15 % and +0.11 %. Over 10^6 clocks seed 1   flight at either end. That is 4.6 % of
-gives +0.074 % (``make perf``)                      10^5 clocks at 45 Gb/s and 0.46 % of 10^6,
+against 1,464,844 (-1.40 %), where seeds 1, 2, 4    unused reservations of the services in
+and 5 give -0.14 % to +0.15 %. Over 10^6 clocks     flight at either end. That is 4.6 % of
+seed 1 gives +0.074 % (``make perf``)               10^5 clocks at 45 Gb/s and 0.46 % of 10^6,
                                                     so the short window can miss 1 % within
                                                     the bound. Seed 3 over 10^6 clocks is not
                                                     yet measured
