@@ -734,15 +734,16 @@ carry 99.94 to 100.07 Gb/s on every port, and seed  the start less its backlog a
                                                     11 and 17), its whole shortfall of 38 and
                                                     39, while port 1 of the same pipe left 22
                                                     more than it was offered
-``shaper_port_beside_backlog`` with ``+short``      The interface specification, section 5.4,
-fails on seed 3 (``make test``, listed xfail).      bounds the difference by the overshoot of
-Port 0 passes 1,444,380 wire bytes in 10^5 clocks   the middle band (66,688 bytes) plus the
-against 1,464,844 (-1.40 %), where seeds 1, 2, 4    unused reservations of the services in
-and 5 give -0.14 % to +0.15 %. Over 10^6 clocks     flight at either end. That is 4.6 % of
-seed 1 gives +0.074 % (``make perf``)               10^5 clocks at 45 Gb/s and 0.46 % of 10^6,
-                                                    so the short window can miss 1 % within
-                                                    the bound. Seed 3 over 10^6 clocks is not
-                                                    yet measured
+``shaper_port_beside_backlog`` with ``+short``      The short window is tighter than the
+fails on seed 3 (``make test``, listed xfail).      interface specification, section 5.4,
+Port 0 passes 1,444,380 wire bytes in 10^5 clocks   which bounds the difference by the
+against 1,464,844 (-1.40 %), where seeds 1, 2, 4    overshoot of the middle band (66,688
+and 5 give -0.14 % to +0.15 %                       bytes) plus the unused reservations of the
+                                                    services in flight at either end. That is
+                                                    4.6 % of 10^5 clocks at 45 Gb/s and 0.46 %
+                                                    of 10^6. Over 10^6 clocks the same seed
+                                                    gives -0.076 % and seed 1 +0.074 % (``make
+                                                    perf``)
 Egress pipe 0 serves 0.48 packets per clock of      The dequeue side sets the rate. With
 64-byte frames when every service carries one       ``+sch_stats`` (seed 3, 10^5 clocks) the
 packet from a deep queue. In                        scheduler offers an operation in every
