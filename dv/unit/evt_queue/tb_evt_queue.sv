@@ -6,7 +6,7 @@
 
 module tb_evt_queue;
 
-  localparam int unsigned Cases    = 5;
+  localparam int unsigned Cases    = 8;
   localparam int unsigned Watchdog = 400_000;
 
   logic clk = 1'b0;
@@ -45,6 +45,17 @@ module tb_evt_queue;
   tb_evt_queue_case #(.Pushes(1),  .Depth(2), .StallShare(50)) u_case_4 (
     .clk_i(clk), .rst_ni(rst_n), .done_o(done[4]), .errors_o(errors[4]), .pushed_o(pushed[4]),
     .popped_o(popped[4]), .lost_o(lost[4]), .lost_clocks_o(lost_clocks[4]), .bursts_o(bursts[4]));
+
+  // Several pops per clock, and every entry shown as in the mark queues
+  tb_evt_queue_case #(.Pushes(5), .Pops(2), .Depth(8), .StallShare(30)) u_case_5 (
+    .clk_i(clk), .rst_ni(rst_n), .done_o(done[5]), .errors_o(errors[5]), .pushed_o(pushed[5]),
+    .popped_o(popped[5]), .lost_o(lost[5]), .lost_clocks_o(lost_clocks[5]), .bursts_o(bursts[5]));
+  tb_evt_queue_case #(.Pushes(5), .Pops(8), .Depth(8), .StallShare(40)) u_case_6 (
+    .clk_i(clk), .rst_ni(rst_n), .done_o(done[6]), .errors_o(errors[6]), .pushed_o(pushed[6]),
+    .popped_o(popped[6]), .lost_o(lost[6]), .lost_clocks_o(lost_clocks[6]), .bursts_o(bursts[6]));
+  tb_evt_queue_case #(.Pushes(3), .Pops(4), .Depth(4), .StallShare(40)) u_case_7 (
+    .clk_i(clk), .rst_ni(rst_n), .done_o(done[7]), .errors_o(errors[7]), .pushed_o(pushed[7]),
+    .popped_o(popped[7]), .lost_o(lost[7]), .lost_clocks_o(lost_clocks[7]), .bursts_o(bursts[7]));
 
   // ---------------------------------------------------------------------------
   // Result

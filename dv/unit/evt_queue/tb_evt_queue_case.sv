@@ -6,6 +6,7 @@
 
 module tb_evt_queue_case #(
   parameter int unsigned Pushes     = 2,
+  parameter int unsigned Pops       = 1,
   parameter int unsigned Depth      = 4,
   parameter int unsigned StallShare = 30,
   parameter int unsigned Clocks     = 20_000
@@ -36,13 +37,14 @@ module tb_evt_queue_case #(
   // ---------------------------------------------------------------------------
   logic     [Pushes-1:0]    push_valid;
   err_evt_t [Pushes-1:0]    push_evt;
-  logic                     pop_valid;
-  err_evt_t                 pop_evt;
-  logic                     pop_ready;
+  logic     [Pops-1:0]      pop_valid;
+  err_evt_t [Pops-1:0]      pop_evt;
+  logic     [Pops-1:0]      pop_ready;
   logic     [LostWidth-1:0] lost;
 
   ctm_evt_queue #(
     .Pushes (Pushes),
+    .Pops   (Pops),
     .Depth  (Depth)
   ) u_dut (
     .clk_i        (clk_i),
@@ -66,7 +68,7 @@ module tb_evt_queue_case #(
   function automatic void fail(string message);
     errors++;
     if (errors <= 5) begin
-      $display("[%0t P%0d D%0d] ERROR %s", $time, Pushes, Depth, message);
+      $display("[%0t P%0d/%0d D%0d] ERROR %s", $time, Pushes, Pops, Depth, message);
     end
   endfunction
 
@@ -83,11 +85,15 @@ module tb_evt_queue_case #(
 
   // Every output is checked at the falling edge, then the next inputs are
   // driven and the model takes the step the DUT will take at the rising edge.
+  // Entry k of the queue is shown on output k
   task automatic check_outputs();
-    if (pop_valid !== (model.size() != 0)) begin
-      fail($sformatf("pop_valid %0b with %0d in the model", pop_valid, model.size()));
-    end else if (pop_valid && (pop_evt !== model[0])) begin
-      fail($sformatf("head %h, model %h", pop_evt, model[0]));
+    for (int unsigned entry = 0; entry < Pops; entry++) begin
+      if (pop_valid[entry] !== (model.size() > entry)) begin
+        fail($sformatf("pop_valid[%0d] %0b with %0d in the model", entry, pop_valid[entry],
+                       model.size()));
+      end else if (pop_valid[entry] && (pop_evt[entry] !== model[entry])) begin
+        fail($sformatf("entry %0d %h, model %h", entry, pop_evt[entry], model[entry]));
+      end
     end
     if (int'(lost) != expect_lost) begin
       fail($sformatf("lost %0d, model %0d", lost, expect_lost));
@@ -96,9 +102,11 @@ module tb_evt_queue_case #(
 
   task automatic model_step();
     int space;
-    if (pop_ready && (model.size() != 0)) begin
-      void'(model.pop_front());
-      popped_o++;
+    for (int unsigned entry = 0; entry < Pops; entry++) begin
+      if (pop_ready[entry] && (model.size() != 0)) begin
+        void'(model.pop_front());
+        popped_o++;
+      end
     end
     space       = int'(Depth) - model.size();
     expect_lost = 0;
@@ -124,7 +132,15 @@ module tb_evt_queue_case #(
       push_valid[source] = ($urandom_range(99) < share);
       push_evt[source]   = push_valid[source] ? new_event(source) : err_evt_t'($urandom);
     end
-    pop_ready = ($urandom_range(99) < ready_share);
+    // Pops are taken from the head, so the ready bits form a prefix
+    pop_ready = '0;
+    if ($urandom_range(99) < ready_share) begin
+      int unsigned count;
+      count = $urandom_range(Pops, 1);
+      for (int unsigned entry = 0; entry < count; entry++) begin
+        pop_ready[entry] = 1'b1;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -147,7 +163,7 @@ module tb_evt_queue_case #(
     bursts_o      = 0;
     push_valid    = '0;
     push_evt      = '0;
-    pop_ready     = 1'b0;
+    pop_ready     = '0;
     phase         = PhaseSparse;
     left          = 0;
     share         = 10;
@@ -191,7 +207,7 @@ module tb_evt_queue_case #(
       @(negedge clk_i);
       check_outputs();
       push_valid = '0;
-      pop_ready  = 1'b1;
+      pop_ready  = '1;
       model_step();
     end
     @(negedge clk_i);
