@@ -798,6 +798,49 @@ module ctm_bufm
   `CTM_COVER(bufm_conflict_dropped, (chan_conflict & conflict_q & ~conflict_pick) != '0)
   `CTM_ASSERT(bufm_sweep_in_audit, sweeping_q |-> audit_busy_o)
 
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Conflicts of nodes marked while free
+  // ---------------------------------------------------------------------------
+  // A node is held at the ports from its take to the acceptance of its free.
+  // A conflict may name only a node that a mark of this audit found not held.
+  logic held_q       [NumNodes];
+  logic marked_free_q[NumNodes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned node = 0; node < NumNodes; node++) begin
+        held_q[node]        <= 1'b0;
+        marked_free_q[node] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+        if (free_valid_i[lane] && free_ready_o[lane]) begin
+          held_q[free_node_i[lane]] <= 1'b0;
+        end
+      end
+      for (int unsigned slot = 0; slot < NumPipes; slot++) begin
+        if (alloc_take_i[slot]) begin
+          held_q[alloc_node_o[slot]] <= 1'b1;
+        end
+      end
+      if (audit_start_q) begin
+        for (int unsigned node = 0; node < NumNodes; node++) begin
+          marked_free_q[node] <= 1'b0;
+        end
+      end
+      for (int unsigned source = 0; source < AuditMarks; source++) begin
+        if (mark_valid_q[source] && !held_q[mark_node_q[source]]) begin
+          marked_free_q[mark_node_q[source]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  `CTM_ASSERT(bufm_conflict_marked_free,
+              audit_conflict_valid_o |-> marked_free_q[audit_conflict_node_o])
+`endif
+
 `ifdef CTM_BUFM_MODEL
   // ---------------------------------------------------------------------------
   // Conservation model

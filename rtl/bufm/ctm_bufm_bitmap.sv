@@ -228,6 +228,7 @@ module ctm_bufm_bitmap
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     logic          same_as_lane0;
     logic          is_free;
+    logic          loud_mark;
     bitmap_entry_t forwarded0;
     logic          forwarded0_hit;
     bitmap_entry_t resolved;
@@ -236,6 +237,7 @@ module ctm_bufm_bitmap
     assign mask[lane] = word_t'(1) << d_op_q[lane].index[WordBitWidth-1:0];
     assign is_free      = !(d_op_q[lane].check || d_op_q[lane].mark || d_op_q[lane].sweep ||
                             d_op_q[lane].peek);
+    assign loud_mark = d_op_q[lane].mark && !d_op_q[lane].quiet;
 
     assign forwarded0_hit = forward_hit(d_addr[lane], hist_valid_q[0], hist_addr_q[0]);
     assign forwarded0 = forward(
@@ -333,7 +335,7 @@ module ctm_bufm_bitmap
       res_o[lane].mark       = d_op_q[lane].mark;
       res_o[lane].sweep      = d_op_q[lane].sweep;
       res_o[lane].ok         = lane_ok[lane];
-      res_o[lane].conflict   = d_op_q[lane].mark && lane_ok[lane] && !used_set[lane];
+      res_o[lane].conflict   = loud_mark && lane_ok[lane] && !used_set[lane];
       res_o[lane].ecc_single = d_op_q[lane].valid && ecc_single[lane] && !ecc_double[lane];
       res_o[lane].ecc_double = ecc_double[lane];
       res_o[lane].index      = d_op_q[lane].index;

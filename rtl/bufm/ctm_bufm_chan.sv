@@ -114,16 +114,24 @@ module ctm_bufm_chan
   // ---------------------------------------------------------------------------
   // Marks wait here for a lane that no free or check uses. A mark that finds
   // the queue full is lost, and the sweep then releases no used node of this
-  // channel, because it can no longer tell which are reachable.
-  node_index_t [     MarkDepth-1:0] mark_q;
-  logic        [  MarkPtrWidth-1:0] mark_head_q;
-  logic        [MarkCountWidth-1:0] mark_count_q;
+  // channel, because it can no longer tell which are reachable. Every queued
+  // mark is shown, so that the sweep can hold the nodes of its word.
+  mark_entry_t [   MarkSources-1:0] mark_push;
+  logic        [     MarkDepth-1:0] mark_shown;
+  mark_entry_t [     MarkDepth-1:0] mark_entry;
+  logic        [     MarkDepth-1:0] mark_ready;
+  logic        [     MarkDepth-1:0] mark_freed;
+  logic        [     MarkDepth-1:0] mark_freed_q;
+  logic        [      NumPipes-1:0] mark_quiet;
+  node_index_t [      NumPipes-1:0] mark_lane_index;
+  logic        [      NumPipes-1:0] mark_lane_quiet;
   logic                             mark_lost_q;
+  logic        [MarkCountWidth-1:0] mark_count;
   logic        [MarkCountWidth-1:0] mark_pops;
   logic        [MarkCountWidth-1:0] mark_space;
-  logic        [MarkCountWidth-1:0] mark_pushes;
-  logic        [   MarkSources-1:0] mark_take;
   logic                             mark_overflow;
+  logic        [ MarkLostWidth-1:0] mark_refused;
+  logic                             mark_refused_any;
 
   // ---------------------------------------------------------------------------
   // Lane use: frees keep their lane, then check, sweep (lane 1) and marks
@@ -171,9 +179,8 @@ module ctm_bufm_chan
     sweep_hold = '0;
     for (int unsigned entry = 0; entry < MarkDepth; entry++) begin
       node_index_t index;
-      index = mark_q[mark_head_q+MarkPtrWidth'(entry)];
-      if ((MarkCountWidth'(entry) < mark_count_q) &&
-          (index[NodeIndexWidth-1 -: WordAddrWidth] == sweep_addr)) begin
+      index = mark_entry[entry].index;
+      if (mark_shown[entry] && (index[NodeIndexWidth-1-:WordAddrWidth] == sweep_addr)) begin
         sweep_hold[index[WordBitWidth-1:0]] = 1'b1;
       end
     end
@@ -182,8 +189,8 @@ module ctm_bufm_chan
   always_comb begin
     lane_idle[0] = !free_valid_i[0] && !(check_issue && !check_lane);
     lane_idle[1] = !free_valid_i[1] && !(check_issue && check_lane) && !sweep_issue;
-    mark_lane[0] = lane_idle[0] && (mark_count_q != '0);
-    mark_lane[1] = lane_idle[1] && (mark_count_q > MarkCountWidth'(mark_lane[0]));
+    mark_lane[0] = lane_idle[0] && mark_shown[0];
+    mark_lane[1] = lane_idle[1] && (mark_lane[0] ? mark_shown[1] : mark_shown[0]);
     mark_pops = MarkCountWidth'(mark_lane[0]) + MarkCountWidth'(mark_lane[1]);
     peek_lane[0] = bitmap_init_done && peek_valid_i && lane_idle[0] && !mark_lane[0];
     peek_lane[1] = bitmap_init_done && peek_valid_i && !peek_lane[0] && lane_idle[1] &&
@@ -201,6 +208,7 @@ module ctm_bufm_chan
       bitmap_op[lane].peek      = 1'b0;
       bitmap_op[lane].rebuild   = 1'b0;
       bitmap_op[lane].keep_used = 1'b0;
+      bitmap_op[lane].quiet     = 1'b0;
       bitmap_op[lane].range_err = ({1'b0, free_index_i[lane]} >= fresh_q);
       bitmap_op[lane].index     = free_index_i[lane];
       if (check_issue && check_lane == lane[0]) begin
@@ -212,7 +220,8 @@ module ctm_bufm_chan
         bitmap_op[lane].valid     = 1'b1;
         bitmap_op[lane].mark      = 1'b1;
         bitmap_op[lane].range_err = 1'b0;
-        bitmap_op[lane].index     = mark_q[mark_head_q+MarkPtrWidth'(lane==1&&mark_lane[0])];
+        bitmap_op[lane].quiet     = mark_lane_quiet[lane];
+        bitmap_op[lane].index     = mark_lane_index[lane];
       end else if (lane == 1 && sweep_issue) begin
         bitmap_op[lane].valid     = 1'b1;
         bitmap_op[lane].sweep     = 1'b1;
@@ -579,51 +588,81 @@ module ctm_bufm_chan
   end
 
   // ---------------------------------------------------------------------------
-  // Mark queue state
+  // Mark queue
   // ---------------------------------------------------------------------------
-  always_comb begin
-    mark_space    = MarkCountWidth'(MarkDepth) - mark_count_q + mark_pops;
-    mark_pushes   = '0;
-    mark_take     = '0;
-    mark_overflow = 1'b0;
-    for (int unsigned source = 0; source < MarkSources; source++) begin
-      if (mark_valid_i[source]) begin
-        if (mark_pushes < mark_space) begin
-          mark_take[source] = 1'b1;
-          mark_pushes       = mark_pushes + MarkCountWidth'(1);
-        end else begin
-          mark_overflow = 1'b1;
-        end
-      end
+  // A mark was sent while its node was allocated, so a free of the node that
+  // arrives with it or later must not turn it into a conflict. Such a mark is
+  // made quiet on entry or while it waits, and the marks of this channel's
+  // own takes are always quiet.
+  function automatic logic freed_now(node_index_t index);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
+      hit |= free_valid_i[lane] && (free_index_i[lane] == index);
     end
+    return hit;
+  endfunction
+
+  always_comb begin
+    for (int unsigned source = 0; source < MarkSources; source++) begin
+      mark_push[source].index = mark_index_i[source];
+      mark_push[source].quiet = (source == AuditMarks) || freed_now(mark_index_i[source]);
+    end
+    for (int unsigned entry = 0; entry < MarkDepth; entry++) begin
+      mark_freed[entry] = mark_shown[entry] && freed_now(mark_entry[entry].index);
+    end
+    for (int unsigned entry = 0; entry < NumPipes; entry++) begin
+      mark_quiet[entry] = mark_entry[entry].quiet || mark_freed_q[entry] || mark_freed[entry];
+    end
+
+    // Lane 1 takes the second entry when lane 0 takes the first
+    mark_lane_index[0] = mark_entry[0].index;
+    mark_lane_quiet[0] = mark_quiet[0];
+    mark_lane_index[1] = mark_lane[0] ? mark_entry[1].index : mark_entry[0].index;
+    mark_lane_quiet[1] = mark_lane[0] ? mark_quiet[1] : mark_quiet[0];
   end
 
+  // The audit start empties the queue by popping every entry
+  always_comb begin
+    mark_ready    = {MarkDepth{mark_clear_i}};
+    mark_ready[0] = mark_clear_i || mark_lane[0] || mark_lane[1];
+    mark_ready[1] = mark_clear_i || (mark_lane[0] && mark_lane[1]);
+  end
+
+  assign mark_count    = MarkCountWidth'($countones(mark_shown));
+  assign mark_space    = MarkCountWidth'(MarkDepth) - mark_count + mark_pops;
+  assign mark_overflow = $countones(mark_valid_i) > int'(mark_space);
+
+  ctm_evt_queue #(
+    .Pushes(MarkSources),
+    .Pops  (MarkDepth),
+    .Depth (MarkDepth),
+    .evt_t (mark_entry_t)
+  ) u_mark_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(mark_valid_i),
+    .push_evt_i  (mark_push),
+    .pop_valid_o (mark_shown),
+    .pop_evt_o   (mark_entry),
+    .pop_ready_i (mark_ready),
+    .lost_o      (mark_refused)
+  );
+
+  assign mark_refused_any = (mark_refused != '0);
+
+  // Freed flags follow their entries as the queue moves up
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_head_q  <= '0;
-      mark_count_q <= '0;
+      mark_freed_q <= '0;
       mark_lost_q  <= 1'b0;
     end else if (mark_clear_i) begin
-      mark_count_q <= '0;
+      mark_freed_q <= '0;
       mark_lost_q  <= 1'b0;
     end else begin
-      mark_head_q  <= mark_head_q + MarkPtrWidth'(mark_pops);
-      mark_count_q <= mark_count_q - mark_pops + mark_pushes;
+      mark_freed_q <= (mark_freed_q | mark_freed) >> mark_pops;
       if (mark_overflow) begin
         mark_lost_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned source = 0; source < MarkSources; source++) begin
-      if (mark_take[source]) begin
-        logic [MarkCountWidth-1:0] offset;
-        offset = mark_count_q;
-        for (int unsigned prior = 0; prior < source; prior++) begin
-          offset = offset + MarkCountWidth'(mark_take[prior]);
-        end
-        mark_q[mark_head_q+MarkPtrWidth'(offset)] <= mark_index_i[source];
       end
     end
   end
@@ -714,7 +753,8 @@ module ctm_bufm_chan
   `CTM_ASSERT(chan_cache_bound, cache_count_q <= CacheCountWidth'(CacheDepth))
   `CTM_ASSERT(chan_cache_room, cache_pushes <= cache_space)
   `CTM_ASSERT(chan_flight_bound, flight_q <= FlightWidth'(NumPipes * (FreeCheckDelay - 1)))
-  `CTM_ASSERT(chan_mark_bound, mark_count_q <= MarkCountWidth'(MarkDepth))
+  `CTM_ASSERT(chan_mark_freed_shown, (mark_freed_q & ~mark_shown) == '0)
+  `CTM_ASSERT(chan_mark_lost, $past(!mark_clear_i) |-> (mark_refused_any == $past(mark_overflow)))
   `CTM_ASSERT(chan_sweep_one, sweep_done |-> sweep_inflight_q)
   `CTM_ASSERT(chan_sweep_room, sweep_done |-> !ret_any)
   `CTM_ASSERT(chan_rebuild_lost, rebuild_q |-> lost_q)

@@ -26,8 +26,8 @@ package ctm_bufm_pkg;
   localparam int unsigned AuditMarks = 4;
   localparam int unsigned MarkSources = AuditMarks + 1;
   localparam int unsigned MarkDepth = 8;
-  localparam int unsigned MarkPtrWidth = 3;
   localparam int unsigned MarkCountWidth = 4;
+  localparam int unsigned MarkLostWidth = $clog2(MarkSources + 1);
   localparam int unsigned RebuildWidth = 16;
   localparam int unsigned LocalStackMax = 2048;
   localparam int unsigned LocalStackDepth = (NodesPerChan < LocalStackMax) ? NodesPerChan :
@@ -57,7 +57,8 @@ package ctm_bufm_pkg;
   // One bitmap operation. With no kind bit set it is a free to check and
   // clear. A check sets the used bit, a mark sets the mark bit, and a sweep
   // releases the unmarked used nodes of the whole word, unless marks were lost.
-  // A peek only reads the word for the scrubber.
+  // A peek only reads the word for the scrubber. A quiet mark reports no
+  // conflict.
   typedef struct packed {
     logic        valid;
     logic        check;
@@ -67,8 +68,16 @@ package ctm_bufm_pkg;
     logic        rebuild;
     logic        keep_used;
     logic        range_err;
+    logic        quiet;
     node_index_t index;
   } bitmap_op_t;
+
+  // A queued audit mark. The marks of the unit's own takes, and marks that a
+  // free of their node has met, are quiet.
+  typedef struct packed {
+    logic        quiet;
+    node_index_t index;
+  } mark_entry_t;
 
   typedef struct packed {
     logic        valid;

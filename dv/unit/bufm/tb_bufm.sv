@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-`ifdef TB_BUFM_RATE
+`ifdef TB_BUFM_RATE_D
+module tb_bufm_rate_d;
+`elsif TB_BUFM_RATE
 module tb_bufm_rate;
 `else
 module tb_bufm;
@@ -13,12 +15,16 @@ module tb_bufm;
   import ctm_cfg_pkg::*;
   import ctm_pkg::*;
 
-`ifdef TB_BUFM_RATE
+`ifdef TB_BUFM_RATE_D
+  localparam string       TestName    = "bufm_rate_d";
+  localparam int unsigned Watchdog    = 2_000_000;
+`elsif TB_BUFM_RATE
   localparam string       TestName    = "bufm_rate";
+  localparam int unsigned Watchdog    = 400_000;
 `else
   localparam string       TestName    = "bufm";
-`endif
   localparam int unsigned Watchdog    = 400_000;
+`endif
   localparam int unsigned ChoiceSlack = 4;
   localparam int unsigned ReserveSpan = 16;
   localparam int unsigned BurstFrees  = 48;
@@ -71,8 +77,10 @@ module tb_bufm;
   ctm_bufm_pkg::word_t    peek_used;
 
   // The main test keeps a short on-chip stack so that the link-memory stack
-  // is used; the rate test keeps the build's depth
+  // is used; the rate tests keep the build's depth
 `ifdef TB_BUFM_RATE
+  ctm_bufm dut (
+`elsif TB_BUFM_RATE_D
   ctm_bufm dut (
 `else
   ctm_bufm #(
@@ -159,6 +167,8 @@ module tb_bufm;
   int          link_latency_max;
   bit          inject_double;
   int          injected_chan;
+  bit          echo_takes;
+  int          free_marked_percent;
 
   // Statistics
   longint      stat_takes;
@@ -450,17 +460,20 @@ module tb_bufm;
             fail($sformatf("busy channel %0d chosen", chan));
           end
           // The chosen channel has about the most free nodes of the channels
-          // that were not busy and not shown in a slot
+          // that were not busy and not shown in a slot. During a sweep the
+          // chosen channel may also count the leaked nodes it has listed.
           for (int other = 0; other < NumChannels; other++) begin
             bit shown;
-            shown = 1'b0;
+            int returned;
+            shown    = 1'b0;
+            returned = audit_busy ? leaked_in_chan[chan] : 0;
             for (int s = 0; s < NumPipes; s++) begin
               shown |= prev_valid[s] && node_chan(prev_node[s]) == other;
               shown |= alloc_valid[s] && node_chan(alloc_node[s]) == other;
             end
             if (check_choice && !shown && !busy_hist[0][other] && !chan_lost[other] &&
                 ready_hist[0][other] &&
-                free_hist[1][other] > free_hist[1][chan] + int'(ChoiceSlack)) begin
+                free_hist[1][other] > free_hist[1][chan] + int'(ChoiceSlack) + returned) begin
               fail($sformatf("chose channel %0d (%0d free) over %0d (%0d free)", chan,
                              free_hist[1][chan], other, free_hist[1][other]));
             end
@@ -503,6 +516,16 @@ module tb_bufm;
           fail($sformatf("race: node %0h left its slot before the take", race_node));
         end
         race_armed = 1'b0;
+      end
+
+      // Each node taken now is freed in the next clock, ahead of other frees
+      if (echo_takes) begin
+        for (int slot = 0; slot < NumPipes; slot++) begin
+          if (take[slot]) begin
+            offered[alloc_node[slot]] = 1'b1;
+            free_script.push_back(alloc_node[slot]);
+          end
+        end
       end
 
       // Frees: an offer is held until the manager's ready accepts it. The
@@ -661,8 +684,15 @@ module tb_bufm;
     valid = '0;
     for (int port = 0; port < 4; port++) begin
       if (mark_script.size() > 0) begin
+        node_t node;
+        node                   = mark_script.pop_front();
         valid[port]            = 1'b1;
-        audit_mark_node[port] <= mark_script.pop_front();
+        audit_mark_node[port] <= node;
+        // A free sent with its mark or later never makes the mark a conflict
+        if (owned[node] && !offered[node] && ($urandom_range(99) < free_marked_percent)) begin
+          offered[node] = 1'b1;
+          free_script.push_back(node);
+        end
       end
     end
     audit_mark_valid <= valid;
@@ -1166,7 +1196,8 @@ module tb_bufm;
     return {chan_t'(chan), node_index_t'(index)};
   endfunction
 
-  task automatic phase_audit(string name, int leaks, bit traffic, int conflict_chan);
+  task automatic phase_audit(string name, int leaks, bit traffic, int conflict_chan,
+                             bit race = 1'b0);
     node_t       snapshot [$];
     int          lost_chans;
     int          rebuild_expect;
@@ -1223,6 +1254,10 @@ module tb_bufm;
     if (traffic) begin
       take_percent = 60;
     end
+    if (race) begin
+      echo_takes          = 1'b1;
+      free_marked_percent = 30;
+    end
     while (mark_script.size() > 0) begin
       @(negedge clk);
     end
@@ -1243,6 +1278,8 @@ module tb_bufm;
       @(negedge clk);
       clocks++;
     end
+    echo_takes          = 1'b0;
+    free_marked_percent = 0;
     if (!audit_sweep_done) begin
       fail($sformatf("%s: sweep not done after %0d clocks", name, clocks));
       return;
@@ -1583,6 +1620,75 @@ module tb_bufm;
     phase_audit("rebuild of channel 3", 0, 1'b0, -1);
   endtask
 
+  // Build D: the drain past the on-chip stacks and the allocation back from
+  // the link-memory stacks, with link memory ready in every clock. Every node
+  // is taken first so that no fresh node is left to allocate.
+  task automatic phase_rate_link();
+    localparam int unsigned Window = 20_000;
+    int     local_nodes;
+    int     start;
+    longint frees_before;
+    longint takes_before;
+    real    rate;
+    link_ready_percent = 100;
+    local_nodes        = int'(NumChannels * ctm_bufm_pkg::LocalStackDepth);
+    phase_exhaust();
+
+    // Drain: the caches and on-chip stacks first, then one spill per clock
+    take_percent = 0;
+    free_percent = 100;
+    frees_before = stat_frees;
+    start        = cycle;
+    while (stat_frees - frees_before < local_nodes) begin
+      @(negedge clk);
+    end
+    rate = real'(stat_frees - frees_before) / (cycle - start);
+    $display("drain into the on-chip stacks: %0d frees in %0d clocks, %0.3f per clock",
+             stat_frees - frees_before, cycle - start, rate);
+    idle(Window / 2);
+    frees_before = stat_frees;
+    idle(Window);
+    rate = real'(stat_frees - frees_before) / Window;
+    $display("drain past the on-chip stacks: %0.3f frees per clock over %0d clocks", rate,
+             Window);
+    if (rate < 0.95) begin
+      fail($sformatf("drain past the on-chip stacks at %0.3f frees per clock, below 0.95",
+                     rate));
+    end
+    while (owned_count > 0 || offer_valid != '0) begin
+      @(negedge clk);
+    end
+    free_percent = 0;
+    quiet_check("after the drain into the link-memory stacks");
+    if (int'(free_nodes) != int'(NumNodes)) begin
+      fail($sformatf("drain: free_nodes_o %0d after freeing every node", free_nodes));
+    end
+
+    // Allocation: the on-chip stacks first, then one refill per clock
+    take_percent = 100;
+    takes_before = stat_takes;
+    start        = cycle;
+    while (stat_takes - takes_before < local_nodes) begin
+      @(negedge clk);
+    end
+    rate = real'(stat_takes - takes_before) / (cycle - start);
+    $display("allocation from the on-chip stacks: %0d takes in %0d clocks, %0.3f per clock",
+             stat_takes - takes_before, cycle - start, rate);
+    idle(Window / 2);
+    takes_before = stat_takes;
+    idle(Window);
+    rate = real'(stat_takes - takes_before) / Window;
+    $display("allocation from the link-memory stacks: %0.3f per clock over %0d clocks", rate,
+             Window);
+    if (rate < 0.95) begin
+      fail($sformatf("allocation from the link-memory stacks at %0.3f per clock, below 0.95",
+                     rate));
+    end
+    take_percent = 0;
+    quiet_check("after the allocation from the link-memory stacks");
+    link_ready_percent = 70;
+  endtask
+
   initial begin
     cycle              = 0;
     errors             = 0;
@@ -1595,6 +1701,8 @@ module tb_bufm;
     link_latency_max   = 6;
     inject_double      = 1'b0;
     injected_chan      = -1;
+    echo_takes         = 1'b0;
+    free_marked_percent = 0;
     bad_pending        = 1'b0;
     check_choice       = 1'b1;
     race_armed         = 1'b0;
@@ -1623,6 +1731,9 @@ module tb_bufm;
 `ifdef TB_BUFM_RATE
     check_choice = 1'b0;
     phase_rate();
+`elsif TB_BUFM_RATE_D
+    check_choice = 1'b0;
+    phase_rate_link();
 `else
 
     // Out-of-range and double frees on an empty manager
@@ -1678,6 +1789,7 @@ module tb_bufm;
     quiet_check("after the bitmap errors and a reset");
     phase_audit("audit with a conflict", 9, 1'b0, 11);
     phase_audit("audit under traffic with a conflict", 17, 1'b1, 5);
+    phase_audit("audit with frees racing the marks", 11, 1'b1, 9, 1'b1);
     phase_conflict_burst();
     phase_mark_flood();
 `endif
