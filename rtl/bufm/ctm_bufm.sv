@@ -438,10 +438,21 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Free stack requests, one per clock over all channels
   // ---------------------------------------------------------------------------
+  // The round-robin grant is registered and used in the next clock, so the
+  // requests of 16 channels never reach a cache count in the clock they are
+  // raised. The granted channel checks its own request again when the grant
+  // is used, and a grant whose request has gone lapses.
   logic         [NumChannels-1:0] stack_req;
-  logic         [NumChannels-1:0] stack_grant;
-  chan_t                          stack_chan;
-  logic                           stack_grant_valid;
+  logic         [NumChannels-1:0] stack_pick;
+  logic                           stack_pick_valid;
+  chan_t                          stack_pick_chan;
+  logic         [NumChannels-1:0] stack_grant_q;
+  chan_t                          stack_chan_q;
+  logic                           stack_grant_valid_q;
+  logic                           stack_load;
+  logic                           stack_spill;
+  logic                           stack_refill;
+  logic                           stack_go;
   logic                           lnk_load;
   logic                           lnk_req_valid_q;
   lnk_aux_req_t                   lnk_req_q;
@@ -449,54 +460,65 @@ module ctm_bufm
   logic         [    ChanWidth:0] pend_count;
   logic                           pend_empty;
   chan_t                          pend_chan;
+  chan_t                          stack_last_q;
 
-  assign stack_req = chan_spill_req | chan_refill_req;
-  assign lnk_load  = !lnk_req_valid_q || lnk_req_ready_i;
+  assign stack_req    = chan_spill_req | chan_refill_req;
+  assign lnk_load     = !lnk_req_valid_q || lnk_req_ready_i;
+  assign stack_spill  = chan_spill_req[stack_chan_q];
+  assign stack_refill = chan_refill_req[stack_chan_q];
+  assign stack_go     = stack_grant_valid_q && lnk_load && (stack_spill || stack_refill);
+  assign stack_load   = !stack_grant_valid_q || lnk_load;
+  assign chan_grant   = (stack_grant_valid_q && lnk_load) ? stack_grant_q : '0;
 
   // Round robin from the channel after the last grant
-  chan_t stack_last_q;
-
   always_comb begin
-    stack_grant       = '0;
-    stack_chan        = '0;
-    stack_grant_valid = 1'b0;
+    stack_pick       = '0;
+    stack_pick_chan  = '0;
+    stack_pick_valid = 1'b0;
     for (int unsigned offset = 1; offset <= NumChannels; offset++) begin
       chan_t candidate;
       candidate = stack_last_q + chan_t'(offset);
-      if (!stack_grant_valid && stack_req[candidate]) begin
-        stack_grant_valid      = 1'b1;
-        stack_chan             = candidate;
-        stack_grant[candidate] = 1'b1;
+      if (!stack_pick_valid && stack_req[candidate]) begin
+        stack_pick_valid      = 1'b1;
+        stack_pick_chan       = candidate;
+        stack_pick[candidate] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stack_last_q <= chan_t'(NumChannels - 1);
-    end else if (lnk_load && stack_grant_valid) begin
-      stack_last_q <= stack_chan;
+      stack_grant_valid_q <= 1'b0;
+      stack_grant_q       <= '0;
+      stack_chan_q        <= '0;
+      stack_last_q        <= chan_t'(NumChannels - 1);
+    end else if (stack_load) begin
+      stack_grant_valid_q <= stack_pick_valid;
+      stack_grant_q       <= stack_pick;
+      stack_chan_q        <= stack_pick_chan;
+      if (stack_pick_valid) begin
+        stack_last_q <= stack_pick_chan;
+      end
     end
   end
 
-  assign chan_grant = lnk_load ? stack_grant : '0;
-
+  // Link request of the grant in use
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lnk_req_valid_q <= 1'b0;
     end else if (lnk_load) begin
-      lnk_req_valid_q <= stack_grant_valid;
+      lnk_req_valid_q <= stack_go;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (lnk_load && stack_grant_valid) begin
-      lnk_req_q.write <= chan_spill_req[stack_chan];
-      if (chan_spill_req[stack_chan]) begin
-        lnk_req_q.node <= {stack_chan, chan_spill_index[stack_chan]};
-        lnk_req_q.next <= {stack_chan, chan_top[stack_chan]};
+    if (stack_go) begin
+      lnk_req_q.write <= stack_spill;
+      if (stack_spill) begin
+        lnk_req_q.node <= {stack_chan_q, chan_spill_index[stack_chan_q]};
+        lnk_req_q.next <= {stack_chan_q, chan_top[stack_chan_q]};
       end else begin
-        lnk_req_q.node <= {stack_chan, chan_top[stack_chan]};
+        lnk_req_q.node <= {stack_chan_q, chan_top[stack_chan_q]};
         lnk_req_q.next <= '0;
       end
     end
@@ -513,8 +535,8 @@ module ctm_bufm
   ) u_pend (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .push_i     (stack_grant_valid && lnk_load && chan_refill_req[stack_chan]),
-    .push_data_i(stack_chan),
+    .push_i     (stack_go && stack_refill),
+    .push_data_i(stack_chan_q),
     .full_o     (pend_full),
     .pop_i      (lnk_rsp_valid_i),
     .pop_data_o (pend_chan),
@@ -788,8 +810,10 @@ module ctm_bufm
   `CTM_COVER(bufm_free_stalled, free_valid_i[0] && !free_ready_o[0])
   `CTM_ASSERT(bufm_lnk_hold, lnk_req_stall |=> lnk_req_valid_o && $stable(lnk_req_o))
   `CTM_ASSERT(bufm_rsp_expected, lnk_rsp_valid_i |-> !pend_empty)
-  `CTM_ASSERT(bufm_pend_room,
-              !pend_full || !lnk_load || !stack_grant_valid || !chan_refill_req[stack_chan])
+  `CTM_ASSERT(bufm_pend_room, !pend_full || !stack_go || !stack_refill)
+  `CTM_ASSERT(bufm_stack_grant_onehot, $onehot0(stack_grant_q))
+  `CTM_ASSERT(bufm_stack_grant_chan, !stack_grant_valid_q || stack_grant_q[stack_chan_q])
+  `CTM_COVER(bufm_stack_grant_lapsed, stack_grant_valid_q && lnk_load && !stack_go)
   `CTM_COVER(bufm_pend_many, pend_count > (ChanWidth + 1)'(1))
   `CTM_ASSERT(bufm_free_bound, free_total_q <= node_count_t'(NumNodes))
   `CTM_ASSERT_KNOWN(bufm_alloc_valid_known, alloc_valid_o)
