@@ -140,12 +140,16 @@ place when the packet retires.
 ``ctm_bufm`` keeps per channel a flop cache of free identifiers, an on-chip stack of up
 to 2,048 identifiers with SECDED (every node of a channel in build S), an overflow stack
 threaded through the ``next`` fields of free link entries, and a fresh-node watermark, so
-reset needs no list walk. The cache spills to and refills from the on-chip stack in
-every channel at once, one node per clock each. A stack write is registered before it
-reaches the RAM, and a pop in the next clock takes the word from that register. Link memory takes one stack request per
-clock for all channels, so it is used only past the on-chip stack. Each clock it offers two nodes in different channels, taken
-from the channels with the most free nodes that are not busy, using the previous clock's
-counts. The free bitmap checks every allocation and free and refuses a double free or an
+reset needs no list walk. The cache spills to and refills from the on-chip stack in every
+channel at once, one node per clock each. A stack write is registered before it reaches
+the RAM, and a pop in the next clock takes the word from that register. Link memory takes
+one stack request per clock for all channels, so it is used only past the on-chip stack.
+The channels' spill and refill requests are granted round robin into a register, and the
+granted channel spills or refills in the next clock if it still requests then, so a
+link-memory stack operation starts one clock after its request and no cache count waits
+on another channel's request. Each clock the unit offers two nodes in different channels, taken from the
+channels with the most free nodes that are not busy, using the previous clock's counts.
+The free bitmap checks every allocation and free and refuses a double free or an
 out-of-range identifier.
 
 The free count is kept as a running total. The takes of a clock and each channel's list
@@ -161,12 +165,16 @@ clock. A lane reads its word, decodes both copies in the next stage, and updates
 in the stage after, forwarding the writes of the four clocks it could not see. Frees keep
 their lane. The allocation check, then a sweep step (lane 1 only), then queued marks, and
 last a scrub peek use the lanes left over. A peek reads a word without writing it and
-returns its used bits, with the nodes held for allocation shown free. The audit marks wait in an eight-entry queue per channel, and a
-sweep step counts the queued marks of its word as held. The sweep runs one word at a time
-per channel, all channels in parallel, and lists the nodes it returns one per clock
-through the cache, so it needs no pause in allocation. A lost channel keeps its ready
-list and is rebuilt by the next sweep, which also lists the nodes that the bitmap shows
-free. The build S bank groups send their SECDED events to the error log through one
+returns its used bits, with the nodes held for allocation shown free. The audit marks
+wait in an eight-entry ``ctm_evt_queue`` per channel that shows every entry and gives up
+to two per clock, and a sweep step counts the queued marks of its word as held. A mark is
+made quiet when a free of its node arrives with it or while it waits, and the marks of
+the unit's own takes are always quiet. A quiet mark still sets its mark bit but reports
+no conflict, because its node was allocated when the mark was sent. The sweep runs one
+word at a time per channel, all channels in parallel, and lists the nodes it returns one
+per clock through the cache, so it needs no pause in allocation. A lost channel keeps its
+ready list and is rebuilt by the next sweep, which also lists the nodes that the bitmap
+shows free. The build S bank groups send their SECDED events to the error log through one
 source, lowest channel first.
 
 The audit ports of ``ctm_bufm`` are listed in the following table. Inputs are registered
@@ -988,14 +996,17 @@ read per node, so dequeues of the other queues of that pipe wait meanwhile.
 -----------------
 
 The ingress pipes, admission, the free-node manager, the queue manager, the scheduler,
-the egress pipes and the counters collect their error events in a ``ctm_evt_queue``. The queue takes up to N pushes per clock and writes the taken ones
-behind its tail in source index order, so the pushes kept in a clock that fills it are
-always the lowest sources. It passes its head on at one per clock to ``ctm_ras``, which
-takes an event from every unit in every clock. A push that finds no room is counted, and
-the count of each clock leaves the queue one clock later on ``lost_o``. Each unit adds
-the losses of its own merges (further channels of ``ctm_bufm``, refused quarantine
-causes of ``ctm_qm``) and reports the sum on ``err_lost_o``. ``ctm_ras`` registers the
-counts of all units, adds them in the next clock and saturates LostEvents bits 31:16.
+the egress pipes and the counters collect their error events in a ``ctm_evt_queue``. The
+queue takes up to N pushes per clock and writes the taken ones behind its tail in source
+index order, so the pushes kept in a clock that fills it are always the lowest sources.
+It shows its oldest entries on its pop ports (one for an event queue) and lets as many
+leave per clock as are taken from the head. It passes its head on at one per clock to
+``ctm_ras``, which takes an event from every unit in every clock. A push that finds no
+room is counted, and the count of each clock leaves the queue one clock later on
+``lost_o``. Each unit adds the losses of its own merges (further channels of
+``ctm_bufm``, refused quarantine causes of ``ctm_qm``) and reports the sum on
+``err_lost_o``. ``ctm_ras`` registers the counts of all units, adds them in the next
+clock and saturates LostEvents bits 31:16.
 
 The units whose events come from two levels keep a queue at each level. Each dequeue
 pipe of ``ctm_qm`` and each scheduler pipe has its own queue, and a second queue of the

@@ -328,7 +328,8 @@ with its counterexample in the model document.
 ========================
 
 The cases below were worked through for the audit side of the free-node manager before
-its RTL was written. They are listed in the following table.
+its RTL was written, and B-4 when a later test found it. They are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -361,6 +362,18 @@ its RTL was written. They are listed in the following table.
      - Fixed. A lost channel lists a free only in a word the sweep has passed. The sweep
        uses lane 1, so it sees a free of the same word on lane 0 in the same clock.
      - Unit test ``bufm`` (rebuild under traffic, exact free count).
+   * - B-4
+     - A node taken during an audit and freed in the next clock reaches the bitmap on
+       lane 0 in the clock in which its own take mark leaves the mark queue on lane 1.
+       Lane 1 sees the free first, so the mark finds the node free and is reported as a
+       conflict. The audit then quarantines any queue whose recent walk marked that
+       node. A walk or release mark that waits in the queue behind frees is overtaken
+       in the same way.
+     - Medium
+     - Fixed. A take mark is quiet, and so is a mark whose node a free meets on entry
+       or while it waits. A quiet mark sets its mark bit and reports no conflict.
+     - Unit test ``bufm``, seeds 1 to 12 (audit with frees racing the marks). Assertion
+       ``bufm_conflict_marked_free``.
 
 5. Read Path Review
 ===================

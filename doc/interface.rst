@@ -1223,6 +1223,8 @@ QuarRelease during the flush of that queue           Ignored, the entry stays
 Scrub write-back to a word the owner rewrote         Dropped, the owner's word stands
 A quarantined queue's node reached by another        The other queue is quarantined as well when
 queue's chain                                        its owner check fails
+Audit mark of a node and a free of the node in the   No conflict is reported (section 11.4)
+same clock or later
 ===================================================  =============================================
 
 10. Reset and initialization
@@ -1309,7 +1311,12 @@ allocates again.
 The audit clears every mark when it starts. While it runs, every node that the queue
 manager takes is marked as well as the nodes that the audit walk reports. A mark of a
 node that the bitmap shows free is reported to the audit as a conflict, so that the
-owning queue is quarantined. The sweep then visits every bitmap word of every channel,
+owning queue is quarantined. A mark of a node that is allocated when the mark arrives,
+that is, taken and not yet freed, never reports a conflict, even when a free of the
+node arriving in the same clock or later is applied to the bitmap first. A mark of a
+node that is free when it arrives reports no conflict when the node is checked for
+allocation, or a free of the node arrives, before the mark is applied. The marks of
+the manager's own takes never report a conflict. The sweep then visits every bitmap word of every channel,
 all channels in parallel, while allocation and frees continue. It returns to the free
 lists every node that is allocated in the bitmap, unmarked and not held for allocation,
 and on a lost channel also every node that the bitmap shows free. Each returned node

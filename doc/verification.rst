@@ -52,11 +52,14 @@ adm           Thresholds, node credits and reserve, two requests per clock, rele
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
-              and conflicts under traffic, conflicts in four channels at once, a mark
-              flood, bitmap SECDED, rates over 20,000 clocks, scrub peeks of bitmap words
-              against the owned nodes under traffic and during an audit
+              and conflicts under traffic, marks and takes followed at once by frees of
+              their nodes, conflicts in four channels at once, a mark flood, bitmap
+              SECDED, rates over 20,000 clocks, scrub peeks of bitmap words against the
+              owned nodes under traffic and during an audit
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
+bufm_rate_d   The same in build D, where every node is taken once and then drained past
+              the on-chip stacks into link memory and allocated back from it
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast, link scrub
               at one read per clock, tail state scrub of an idle queue (every copy and
@@ -97,11 +100,12 @@ cnt           Two lanes on one queue in one clock and in consecutive clocks, for
               4,100 clocks, reset in mid-traffic
 ram_macro     RAM wrappers tiled from the platform macro models against a reference model,
               for seven shapes including a partial last row and an array left in flops
-evt_queue     The common event queue at five sizes (1 to 11 pushes, 2 to 8 entries) against
-              a queue model in every clock, with random pushes and output stalls, bursts of
-              every push into a queue one to N entries short of full, and floods. Head,
-              valid and the lost count per clock must match, and pushed events must equal
-              popped plus lost
+evt_queue     The common event queue at eight sizes (1 to 11 pushes, 1 to 8 pops per clock,
+              2 to 8 entries) against a queue model in every clock, with random pushes,
+              random pop counts and output stalls, bursts of every push into a queue one
+              to N entries short of full, and floods. Every shown entry, its valid bit and
+              the lost count per clock must match, and pushed events must equal popped
+              plus lost
 ras           Quarantine, flush, release, audit and port flush sequencing, error log
               against a model of unit order and overflow with random pops, LostEvents and
               EccCorr counts, scrub walkers (every word of a round exactly once, only
@@ -669,15 +673,18 @@ first entry within six clocks of the take           five clocks and fails above 
 A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
 error shows every node used, so the scrubber can    are logged only (interface
 log double-bit errors for entries never written     specification, section 9.2)
-The ``bufm`` testbench fails with seeds 4 and 6     Not traced. Seed 1 runs in CI, and the
-(a conflict reported on an audit with a conflict)   same seeds fail without the scrub peeks
 ``make synth`` has not run with the restructured    Not rerun. The last build S run, on the
 error log and scrubber of ``ctm_ras``               tree before them, stopped when ABC failed
                                                     (status B) on ``ctm_ras``
-In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
-33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
-allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
-per clock                                           per clock (``make unit T=bufm_rate``)
+In build D a drain past the on-chip stacks (32,768  Link memory serves one channel's stack
+nodes and the caches) frees 1.00 node per clock,    per clock. Link memory was ready in every
+and allocation from the link-memory stacks is 1.00  clock of the measurement. Build S holds
+node per clock, against the 1.55 per clock of       every free node on chip and drains at 2.0
+64-byte line rate (``make unit T=bufm_rate_d``)     per clock (``make unit T=bufm_rate``)
+A refused free of a node whose audit mark waits in  The queue compares marks with frees as
+the mark queue makes the mark quiet, so a double    they arrive, before the bitmap has
+free can hide the conflict of a node that the       decided whether the free is accepted.
+chain of a queue reaches                            The double free itself is logged
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node
@@ -862,10 +869,8 @@ clock while the enqueue takes none                  stage would overflow it. Ass
 Lint, test and elab took about 15 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 108 top-level and unit tests dominate;
 ten (the whole run with mutants, 20 minutes)        they run side by side on every core
-The free-node manager's mark queue (two pops per    One common module should serve each pair;
-clock) is written beside the common event queue,    they are not merged in this release
-and the scrub write-back queue that an owner write
-cancels is written twice (``ctm_qm_link``,
+The scrub write-back queue that an owner write      One common module should serve both;
+cancels is written twice (``ctm_qm_link``,          they are not merged in this release
 ``ctm_qm_deq_lookup``)
 Build D's incast (``uc2_incast``) reaches neither   The 1 GiB pool puts a queue's limit at
 the lossy shared limit nor lossless headroom        alpha_log2 -8 near 16,384 buffers, past
