@@ -1311,19 +1311,22 @@ allocates again.
 The audit clears every mark when it starts. While it runs, every node that the queue
 manager takes is marked as well as the nodes that the audit walk reports. A mark of a
 node that the bitmap shows free is reported to the audit as a conflict, so that the
-owning queue is quarantined. A mark of a node that is allocated when the mark arrives,
-that is, taken and not yet freed, never reports a conflict, even when a free of the
-node arriving in the same clock or later is applied to the bitmap first. A mark of a
-node that is free when it arrives reports no conflict when the node is checked for
-allocation, or a free of the node arrives, before the mark is applied. The marks of
-the manager's own takes never report a conflict. The sweep then visits every bitmap word of every channel,
-all channels in parallel, while allocation and frees continue. It returns to the free
-lists every node that is allocated in the bitmap, unmarked and not held for allocation,
-and on a lost channel also every node that the bitmap shows free. Each returned node
-adds one to FreeNodes once it is listed, so when the sweep reports done, FreeNodes has
-risen by exactly the returned count given to the audit. A sweep therefore leaves
-FreeNodes equal to the nodes of the build minus the nodes that are linked, in flight, or
-held for allocation.
+owning queue is quarantined.
+
+A mark of a node that is allocated when the mark reaches the free-node manager (taken and
+its free not yet accepted) never reports a conflict, even when a free of the node that
+arrives in the same clock or later reaches the bitmap first. A mark of a node that is
+free when it arrives reports no conflict if the node is checked for allocation, or a free
+of the node arrives, before the mark reaches the bitmap. The marks of the manager's own
+takes never report a conflict.
+
+The sweep then visits every bitmap word of every channel, all channels in parallel, while
+allocation and frees continue. It returns to the free lists every node that is allocated
+in the bitmap, unmarked and not held for allocation, and on a lost channel also every
+node that the bitmap shows free. Each returned node adds one to FreeNodes once it is
+listed, so when the sweep reports done, FreeNodes has risen by exactly the returned count
+given to the audit. A sweep therefore leaves FreeNodes equal to the nodes of the build
+minus the nodes that are linked, in flight, or held for allocation.
 
 11.5 On-chip bank groups (build S)
 ----------------------------------
