@@ -168,7 +168,7 @@ module tb_bufm;
   bit          inject_double;
   int          injected_chan;
   bit          echo_takes;
-  int          free_marked_percent;
+  int          mark_free_percent;
 
   // Statistics
   longint      stat_takes;
@@ -689,7 +689,7 @@ module tb_bufm;
         valid[port]            = 1'b1;
         audit_mark_node[port] <= node;
         // A free sent with its mark or later never makes the mark a conflict
-        if (owned[node] && !offered[node] && ($urandom_range(99) < free_marked_percent)) begin
+        if (owned[node] && !offered[node] && ($urandom_range(99) < mark_free_percent)) begin
           offered[node] = 1'b1;
           free_script.push_back(node);
         end
@@ -1255,8 +1255,8 @@ module tb_bufm;
       take_percent = 60;
     end
     if (race) begin
-      echo_takes          = 1'b1;
-      free_marked_percent = 30;
+      echo_takes        = 1'b1;
+      mark_free_percent = 30;
     end
     while (mark_script.size() > 0) begin
       @(negedge clk);
@@ -1278,8 +1278,8 @@ module tb_bufm;
       @(negedge clk);
       clocks++;
     end
-    echo_takes          = 1'b0;
-    free_marked_percent = 0;
+    echo_takes        = 1'b0;
+    mark_free_percent = 0;
     if (!audit_sweep_done) begin
       fail($sformatf("%s: sweep not done after %0d clocks", name, clocks));
       return;
@@ -1702,7 +1702,7 @@ module tb_bufm;
     inject_double      = 1'b0;
     injected_chan      = -1;
     echo_takes         = 1'b0;
-    free_marked_percent = 0;
+    mark_free_percent  = 0;
     bad_pending        = 1'b0;
     check_choice       = 1'b1;
     race_armed         = 1'b0;
