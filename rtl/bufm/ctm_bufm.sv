@@ -606,8 +606,8 @@ module ctm_bufm
   logic      [  EventSources-1:0]                  evt_valid;
   err_evt_t  [  EventSources-1:0]                  evt;
   logic      [  EventSources-1:0][NumChannels-1:0] evt_chan;
+  logic      [  EventSources-1:0][NumChannels-1:0] evt_chan_q;
   evt_lost_t                                       merge_lost;
-  evt_lost_t                                       merge_lost_q;
   logic      [EventLostWidth-1:0]                  evq_lost;
 
   always_comb begin
@@ -652,21 +652,23 @@ module ctm_bufm
   end
 
   // Each source logs one channel per clock, and the events of the other
-  // channels in that clock are counted as lost.
-  always_comb begin
-    merge_lost = '0;
-    for (int unsigned source = 0; source < EventSources; source++) begin
-      if (evt_valid[source]) begin
-        merge_lost = merge_lost + evt_lost_t'($countones(evt_chan[source]) - 1);
-      end
+  // channels in that clock are counted as lost. The channel flags are
+  // registered and counted in the next clock, so the count stays off the
+  // path through the bitmap results.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_chan_q <= '0;
+    end else begin
+      evt_chan_q <= evt_chan;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      merge_lost_q <= '0;
-    end else begin
-      merge_lost_q <= merge_lost;
+  always_comb begin
+    merge_lost = '0;
+    for (int unsigned source = 0; source < EventSources; source++) begin
+      if (evt_chan_q[source] != '0) begin
+        merge_lost = merge_lost + evt_lost_t'($countones(evt_chan_q[source]) - 1);
+      end
     end
   end
 
@@ -684,7 +686,7 @@ module ctm_bufm
     .lost_o      (evq_lost)
   );
 
-  assign err_lost_o = merge_lost_q + evt_lost_t'(evq_lost);
+  assign err_lost_o = merge_lost + evt_lost_t'(evq_lost);
 
   // ---------------------------------------------------------------------------
   // Audit: marking from start to sweep end, returned count
