@@ -1238,7 +1238,7 @@ Class round list push to the list  The front push is decided a clock   ``ctm_sch
 macros (``ctm_sch_pipe``)          early as a per-class mask, and the                        (7,916         from
                                    list write enable is the push                             endpoints)     registers
                                    alone
-Stack count of one channel to      The round-robin stack grant is      ``ctm_bufm``, build   none           18.5 ps
+Stack count of one channel to      The round-robin stack grant is      ``ctm_bufm``, build   none           311 ps
 another channel's cache count      registered, and the granted         S
 (``ctm_bufm``)                     channel spills or refills in the
                                    next clock
@@ -1255,12 +1255,14 @@ allocation pop arrives 1,653 ps into the clock, as in the failing full-design pa
 every other input a fifth of the period in.
 
 The stack path failed by 123 ps in build D with plain ``repair_design`` on ``02fe63e``
-and passed with gain buffering, so no unit run before the change exists. The after
-figures are from ``6b4e6f0``. In the ``ctm_bufm`` run the stack requests reach the grant
-registers with 1,122 ps to spare and the cache counts with 741 ps, and the worst path is
-the error event merge count (``merge_lost_q``), which the change does not touch. The
-whole unit needs more memory in build D than a unit run may take, so its channel side was
-run alone, with 405 ps into the cache counts.
+and passed with gain buffering, so no unit run before the change exists. The ``ctm_bufm``
+figure is from ``e95ff89``. In that run the stack requests reach the grant registers with
+993 ps to spare and the cache counts with 740 ps, and the worst path runs from a
+channel's ready list through the bitmap result to the error event queue. On ``6b4e6f0``
+the worst path was the event merge count, with 18.5 ps, so its channel flags are now
+registered and counted in the next clock, which leaves ``err_lost_o`` in the same clock
+as before. The whole unit needs more memory in build D than a unit run may take, so its
+channel side was run alone on ``6b4e6f0``, with 405 ps into the cache counts.
 
 Plain ``repair_design`` inserted no buffers in these unit runs and left nets of up to
 516 macro pins unbuffered, so ``syn/repair.tcl`` gives it a buffer gain. Timed without

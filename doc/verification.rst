@@ -818,14 +818,9 @@ ps (D). Fixed in the RTL, not re-timed by           one clock, about 60 cells wi
 ``cache_count_q``, -123 ps (D) after                steps, and the granted channel updated its
 ``repair_design`` in ``make synth`` on ``02fe63e``  cache count in the same clock. The grant is
                                                     now registered. A unit run of ``ctm_bufm``
-                                                    in build S has 1,122 ps into the grant and
-                                                    741 ps into the cache counts (architecture
+                                                    in build S has 993 ps into the grant and
+                                                    740 ps into the cache counts (architecture
                                                     section 13.3). Not re-timed in build D
-The error event merge count of ``ctm_bufm``         The path runs from a channel's ready list
-(``merge_lost_q``) has 18.5 ps of slack in a unit   through the bitmap hold check and the free
-run in build S with gain buffering, and 189 ps      result to the count of further channels.
-before buffering in ``make synth`` of build S on    Build D, with wider node indexes, is not
-``ed2c838``                                         timed on this RTL
 ``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
 bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
 (PnR)                                               encoding fit
