@@ -327,6 +327,16 @@ module tb_qm_deq;
   int          flip_index;
   int          flip_mask_bit0;
   int          flip_mask_bit1;
+
+  // Error event overflow: idle head rows flipped and scrubbed once each
+  // while held link responses come back in consecutive clocks
+  bit          idle_flipped [queue_t];
+  int          idle_rows [NumPipes][$];
+  bit          idle_scrub;
+  bit          rsp_hold;
+  int          idle_reads;
+  int          idle_events;
+
   bit          walk_marked [TestQueues][int];
   bit          walking [TestQueues];
   int          walk_committed [TestQueues];
@@ -585,6 +595,10 @@ module tb_qm_deq;
       end
       scrub_valid[pipe] = scrub_pend[pipe];
       scrub_index[pipe] = PipeQueueWidth'(scrub_row[pipe]);
+      if (idle_scrub) begin
+        scrub_valid[pipe] = (idle_rows[pipe].size() != 0);
+        scrub_index[pipe] = scrub_valid[pipe] ? PipeQueueWidth'(idle_rows[pipe][0]) : '0;
+      end
     end
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       ctl_valid[pipe] = (ctl_kind[pipe].size() != 0);
@@ -699,7 +713,7 @@ module tb_qm_deq;
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       lnk_rsp_valid[pipe] = 1'b0;
       lnk_rsp[pipe]       = '0;
-      if ((lrsp_due[pipe].size() > 0) && (lrsp_due[pipe][0] <= cycle)) begin
+      if (!rsp_hold && (lrsp_due[pipe].size() > 0) && (lrsp_due[pipe][0] <= cycle)) begin
         void'(lrsp_due[pipe].pop_front());
         lnk_rsp_valid[pipe] = 1'b1;
         lnk_rsp[pipe].entry = lrsp_entry[pipe].pop_front();
@@ -1202,7 +1216,10 @@ module tb_qm_deq;
         burst_idle += int'(!g_dut_op_valid[pipe]);
         burst_reads += int'(scrub_ready[pipe]);
       end
-      if (scrub_valid[pipe] && scrub_ready[pipe]) begin
+      if (scrub_valid[pipe] && scrub_ready[pipe] && idle_scrub) begin
+        void'(idle_rows[pipe].pop_front());
+        idle_reads++;
+      end else if (scrub_valid[pipe] && scrub_ready[pipe]) begin
         scrub_pend[pipe] = 1'b0;
         scrub_row[pipe]  = (scrub_row[pipe] + 1) % (NumQueues / NumPipes);
         scrub_reads++;
@@ -1332,7 +1349,14 @@ module tb_qm_deq;
         end
       end
 
-      if (err_valid[pipe] && (err[pipe].unit == UnitQm) && (err[pipe].code == ErrEccSingle)) begin
+      if (err_valid[pipe] && idle_flipped.exists(err[pipe].queue)) begin
+        idle_events++;
+        if (err[pipe].code != ErrEccSingle) begin
+          fail($sformatf("pipe %0d error code %0d for idle head row %0h", pipe, err[pipe].code,
+                         err[pipe].queue));
+        end
+      end else if (err_valid[pipe] && (err[pipe].unit == UnitQm) &&
+                   (err[pipe].code == ErrEccSingle)) begin
         int node;
         node = int'(err[pipe].node);
         if (single_expect[pipe].exists(node) && (single_expect[pipe][node] > 0)) begin
@@ -1793,6 +1817,99 @@ module tb_qm_deq;
              rel_marks);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Error event overflow
+  // ---------------------------------------------------------------------------
+  // A head row that no test queue, scrub case or burst queue uses
+  function automatic bit head_row_used(int pipe, int row);
+    for (int qi = pipe * QueuesPerPipe; qi < (pipe + 1) * QueuesPerPipe; qi++) begin
+      if (int'(queue_id[qi][PipeQueueWidth-1:0]) == row) return 1'b1;
+    end
+    if ((pipe == 0) && (row == 777)) return 1'b1;
+    return (pipe == 1) && (row == int'(scrub_double_queue[PipeQueueWidth-1:0]));
+  endfunction
+
+  task automatic flip_idle_rows(int rows);
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      int row;
+      row = 1000;
+      idle_rows[pipe].delete();
+      while (idle_rows[pipe].size() < rows) begin
+        if (!head_row_used(pipe, row)) begin
+          idle_rows[pipe].push_back(row);
+          idle_flipped[{pipe_t'(pipe), PipeQueueWidth'(row)}] = 1'b1;
+          @(negedge clk);
+          flip_pipe      = pipe;
+          flip_index     = row;
+          flip_mask_bit0 = rnd(64);
+          flip_mask_bit1 = -1;
+          flip_go        = 1'b1;
+          @(negedge clk);
+          flip_go = 1'b0;
+        end
+        row += 5;
+      end
+    end
+  endtask
+
+  // Link responses of both pipes are held while operations queue up behind
+  // them, then return in consecutive clocks, each with a single-bit error. The
+  // scrubber reads a flipped idle row in every clock without an operation, so
+  // each pipe raises two events in most clocks against one drained. Every
+  // event must be reported or counted lost.
+  task automatic error_overflow_phase();
+    localparam int IdleRows = 300;
+    localparam int Bursts   = 10;
+    int lost;
+
+    flip_idle_rows(IdleRows);
+    lnk_ready_pct    = 100;
+    lnk_latency_max  = 2;
+    singles_sent     = 0;
+    singles_seen     = 0;
+    idle_reads       = 0;
+    idle_events      = 0;
+    err_lost_count   = 0;
+    single_per_mille = 1000;
+    set_traffic(35, 2, 12'hfff, 100, 100);
+    fork
+      run_phase("error event overflow", 1500);
+      begin
+        repeat (200) @(negedge clk);
+        for (int burst = 0; burst < Bursts; burst++) begin
+          rsp_hold = 1'b1;
+          op_pct   = 100;
+          repeat (40) @(negedge clk);
+          rsp_hold   = 1'b0;
+          op_pct     = 0;
+          idle_scrub = 1'b1;
+          repeat (30) @(negedge clk);
+          idle_scrub = 1'b0;
+        end
+        op_pct = 90;
+      end
+    join
+    single_per_mille = 0;
+
+    // Rows left over are read one a clock, which loses nothing
+    idle_scrub = 1'b1;
+    while ((idle_rows[0].size() != 0) || (idle_rows[1].size() != 0)) begin
+      @(negedge clk);
+    end
+    idle_scrub = 1'b0;
+    repeat (20) @(posedge clk);
+    idle_flipped.delete();
+
+    lost = err_lost_count;
+    $display("error event overflow: %0d link singles and %0d idle row reads raised, %0d and %0d reported, %0d counted lost",
+             singles_sent, idle_reads, singles_seen, idle_events, lost);
+    if ((singles_seen + idle_events + lost != singles_sent + idle_reads) ||
+        (singles_seen > singles_sent) || (idle_events > idle_reads) || (lost == 0)) begin
+      fail($sformatf("error event overflow: %0d events raised, %0d reported, %0d counted lost",
+                     singles_sent + idle_reads, singles_seen + idle_events, lost));
+    end
+  endtask
+
   task automatic set_traffic(int enq, int mode, int mask, int seg0, int seg1);
     enq_pct          = enq;
     len_mode         = mode;
@@ -1808,6 +1925,8 @@ module tb_qm_deq;
     scrub_valid        = '0;
     scrub_index        = '0;
     flip_go            = 1'b0;
+    idle_scrub         = 1'b0;
+    rsp_hold           = 1'b0;
     cycle              = 0;
     failures           = 0;
     records_seen       = 0;
@@ -1998,6 +2117,8 @@ module tb_qm_deq;
       fail($sformatf("error event flood: %0d link singles sent, %0d reported, %0d lost clocks",
                      singles_sent, singles_seen, err_lost_count));
     end
+
+    error_overflow_phase();
 
     // Output rate of pipe 0 with every lane feeding its queues single-buffer packets
     lnk_ready_pct      = 100;
