@@ -64,6 +64,8 @@ module tb_qm_enq_top #(
   queue_t                      scrub_tail_queue;
   logic                        scrub_tail_lane;
   logic                        scrub_tail_ready;
+  logic                        cause_ready;
+  evt_lost_t                   err_lost;
 
   ctm_qm u_qm (
     .clk_i               (clk_i),
@@ -114,7 +116,7 @@ module tb_qm_enq_top #(
     .ctl_done_o          (),
     .cause_valid_o       (cause_valid),
     .cause_o             (cause),
-    .cause_ready_i       (1'b1),
+    .cause_ready_i       (cause_ready),
     .enq_waiting_o       (),
     .enq_issued_o        (),
     .enq_linked_o        (),
@@ -125,7 +127,7 @@ module tb_qm_enq_top #(
     .init_done_o         (init_done),
     .err_valid_o         (err_valid),
     .err_o               (err),
-    .err_lost_o          ()
+    .err_lost_o          (err_lost)
   );
 
 
@@ -240,6 +242,25 @@ module tb_qm_enq_top #(
   endfunction
 
   `undef EPOCH_WORD
+
+  // Single-bit flips in the link banks, and the error event overflow phase
+  logic        link_flip;
+  node_t       link_flip_node;
+  int          link_flip_bit;
+  bit          overflow_phase;
+  int          overflow_events;
+  int          lost_total;
+  node_t       aux_reads[$];
+  node_t       scrub_reads[$];
+
+  for (genvar bank = 0; bank < NumChannels; bank++) begin : g_link_flip
+    always @(posedge clk_i) begin
+      if (link_flip && (node_chan(link_flip_node) == chan_t'(bank))) begin
+        u_qm.u_link.g_bank[bank].u_bank.u_ram.mem_q[node_index(link_flip_node)][link_flip_bit] <=
+          !u_qm.u_link.g_bank[bank].u_bank.u_ram.mem_q[node_index(link_flip_node)][link_flip_bit];
+      end
+    end
+  end
 
   function automatic void fail(string text);
     errors_o++;
@@ -359,13 +380,22 @@ module tb_qm_enq_top #(
       end
     end
 
-    aux_valid   = 1'b0;
+    aux_valid   = (aux_reads.size() != 0);
     aux_req     = '0;
-    scrub_valid = 1'b0;
-    scrub_node  = '0;
+    aux_req.node = aux_valid ? aux_reads[0] : '0;
+    scrub_valid = (scrub_reads.size() != 0);
+    scrub_node  = scrub_valid ? scrub_reads[0] : '0;
   endtask
 
   task automatic sample();
+    lost_total += int'(err_lost);
+    if (aux_valid && aux_ready) begin
+      void'(aux_reads.pop_front());
+    end
+    if (scrub_valid && scrub_ready) begin
+      void'(scrub_reads.pop_front());
+    end
+
     for (int port = 0; port < NumPipes; port++) begin
       if (alloc_take[port]) begin
         in_use[int'(offer_node[port])] = 1'b1;
@@ -483,6 +513,8 @@ module tb_qm_enq_top #(
       epoch_errors++;
     end else if (err_valid && scrub_phase && (err.queue == queue_t'(copy_queue))) begin
       scrub_events++;
+    end else if (err_valid && overflow_phase && (err.code == ErrEccSingle)) begin
+      overflow_events++;
     end else if (err_valid) begin
       fail($sformatf("error event code %0d unit %0d queue %0d node %h", err.code, err.unit,
                      err.queue, err.node));
@@ -490,10 +522,35 @@ module tb_qm_enq_top #(
     if (cause_valid && epoch_phase && (cause.code == ErrEccDouble) && (cause.queue == pool[0])) begin
       causes_seen++;
     end else if (cause_valid && scrub_phase && (cause.queue == queue_t'(copy_queue))) begin
-      scrub_causes++;
+      scrub_causes += int'(cause_ready);
     end else if (cause_valid) begin
       fail($sformatf("quarantine cause code %0d for queue %0h", cause.code, cause.queue));
     end
+  endtask
+
+  // One clock of the models
+  task automatic step();
+    @(negedge clk_i);
+    now++;
+    drive();
+    #1;
+    sample();
+  endtask
+
+  // A free stack write of a clean word, outside the models
+  task automatic link_write_clean(node_t node);
+    @(negedge clk_i);
+    aux_valid     = 1'b1;
+    aux_req       = '0;
+    aux_req.write = 1'b1;
+    aux_req.node  = node;
+    #1;
+    while (!aux_ready) begin
+      @(negedge clk_i);
+      #1;
+    end
+    @(negedge clk_i);
+    aux_valid = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -525,6 +582,13 @@ module tb_qm_enq_top #(
     aux_req       = '0;
     scrub_valid   = 1'b0;
     scrub_node    = '0;
+    cause_ready   = 1'b1;
+    link_flip     = 1'b0;
+    link_flip_node = '0;
+    link_flip_bit  = 0;
+    overflow_phase = 1'b0;
+    overflow_events = 0;
+    lost_total    = 0;
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       stg_next[pipe]    = '0;
       offer_valid[pipe] = 1'b0;
@@ -626,7 +690,111 @@ module tb_qm_enq_top #(
                        word_after, scrub_events, scrub_causes));
       end
     end
+
+    // Quarantine causes of one source while the containment unit takes none:
+    // five scrub reads of a double-bit flip in one epoch copy meet a queue of
+    // two, so three are counted lost
+    begin
+      int fired;
+      copy_queue   = int'(pool[3]);
+      copy_lane    = 1;
+      copy_mask    = 'b101;
+      scrub_events = 0;
+      scrub_causes = 0;
+      cause_ready  = 1'b0;
+      @(negedge clk_i);
+      copy_flip = 1'b1;
+      @(negedge clk_i);
+      copy_flip        = 1'b0;
+      scrub_tail_queue = queue_t'(copy_queue);
+      scrub_tail_lane  = 1'(copy_lane);
+      lost_total       = 0;
+      fired            = 0;
+      repeat (40) begin
+        @(negedge clk_i);
+        now++;
+        drive();
+        scrub_tail_valid = (fired < 5);
+        #1;
+        fired += int'(scrub_tail_valid && scrub_tail_ready);
+        sample();
+      end
+      repeat (20) begin
+        @(negedge clk_i);
+        now++;
+        drive();
+        cause_ready = 1'b1;
+        #1;
+        sample();
+      end
+      $display("%0t: qm top: %0d causes of one source raised, %0d taken, %0d counted lost",
+               $time, fired, scrub_causes, lost_total);
+      if ((fired != 5) || (scrub_events != fired) || (scrub_causes + lost_total != fired) ||
+          (lost_total == 0)) begin
+        fail($sformatf("cause overflow: %0d raised, %0d events, %0d taken, %0d lost", fired,
+                       scrub_events, scrub_causes, lost_total));
+      end
+      @(negedge clk_i);
+      copy_flip = 1'b1;
+      @(negedge clk_i);
+      copy_flip = 1'b0;
+    end
     scrub_phase = 1'b0;
+
+    // Error events from two link banks in one clock: free stack reads in banks
+    // 0 to 7 and scrub reads in banks 8 to 15, each of a word with a
+    // single-bit flip, against one event drained per clock. Every event must
+    // be reported or counted lost.
+    begin
+      int    raised;
+      node_t words[$];
+
+      // The scrubber reads only written words, so every one is written clean
+      // before its flip
+      for (int index = 0; index < 128; index++) begin
+        words.push_back(node_t'(((8 + index % 8) << NodeIndexWidth) | (300 + index)));
+        scrub_reads.push_back(words[$]);
+      end
+      for (int index = 0; index < 8; index++) begin
+        words.push_back(node_t'((index << NodeIndexWidth) | 300));
+        for (int count = 0; count < 24; count++) begin
+          aux_reads.push_back(words[$]);
+        end
+      end
+      foreach (words[index]) begin
+        link_write_clean(words[index]);
+      end
+      foreach (words[index]) begin
+        @(negedge clk_i);
+        link_flip_node = words[index];
+        link_flip_bit  = 1 + index % 20;
+        link_flip      = 1'b1;
+        @(negedge clk_i);
+        link_flip = 1'b0;
+      end
+
+      raised          = aux_reads.size() + scrub_reads.size();
+      overflow_phase  = 1'b1;
+      overflow_events = 0;
+      lost_total      = 0;
+      while ((aux_reads.size() != 0) || (scrub_reads.size() != 0)) begin
+        step();
+      end
+      repeat (40) step();
+      overflow_phase = 1'b0;
+      $display("%0t: qm top: %0d link error events raised, %0d reported, %0d counted lost",
+               $time, raised, overflow_events, lost_total);
+      if ((overflow_events + lost_total != raised) || (lost_total == 0)) begin
+        fail($sformatf("link error overflow: %0d raised, %0d reported, %0d lost", raised,
+                       overflow_events, lost_total));
+      end
+
+      // Free stack words stay flipped until rewritten
+      for (int index = 128; index < words.size(); index++) begin
+        link_write_clean(words[index]);
+      end
+    end
+
     if (packets_out != accepted) begin
       fail($sformatf("%0d of %0d packets left", packets_out, accepted));
     end
