@@ -82,6 +82,7 @@ module ctm_qm_deq_lookup
   logic        sc_wr;
   pipe_queue_t sc_wr_index;
   head_code_t  sc_wr_code;
+  pipe_queue_t wb_index;
   logic        ram_wr_en;
   pipe_queue_t ram_wr_index;
   head_code_t  ram_wr_code;
@@ -128,8 +129,9 @@ module ctm_qm_deq_lookup
   );
 
   // The scrub write-back takes the port only when the executor does not
+  assign wb_index     = pipe_queue(wb_queue_i);
   assign ram_wr_en    = wb_valid_i || sc_wr;
-  assign ram_wr_index = wb_valid_i ? pipe_queue(wb_queue_i) : sc_wr_index;
+  assign ram_wr_index = wb_valid_i ? wb_index : sc_wr_index;
   assign ram_wr_code  = wb_valid_i ? w_code : sc_wr_code;
 
   for (genvar lane = 0; lane < NumPipes; lane++) begin : g_lane
@@ -362,37 +364,23 @@ module ctm_qm_deq_lookup
   end
 
   // ---------------------------------------------------------------------------
-  // Scrub: read in a clock without an op, decode in the op's stage, write the
-  // corrected word back unless the executor wrote that queue in or after the
-  // clock of the read. Reads follow each other in consecutive clocks.
+  // Scrub
   // ---------------------------------------------------------------------------
-  localparam int unsigned ScrubSlots = 4;
-  localparam int unsigned ScrubCountWidth = $clog2(ScrubSlots + 1);
+  // A scrub read takes a clock without an op and is decoded in the op's stage.
+  // The corrected word is written back unless the executor wrote that queue
+  // in or after the clock of the read.
+  head_code_t  sc_fixed_code;
+  logic        sc_room;
+  logic        sc_ret;
+  pipe_queue_t sc_ret_index;
+  logic        sc_fix_valid;
 
-  logic                                 sc1_q;
-  logic                                 sc2_q;
-  pipe_queue_t                          sc1_index_q;
-  pipe_queue_t                          sc2_index_q;
-  logic                                 sc1_dirty_q;
-  logic                                 sc2_dirty_q;
-  head_code_t                           sc_fixed_code;
-  pipe_queue_t [        ScrubSlots-1:0] fix_index_q;
-  head_code_t  [        ScrubSlots-1:0] fix_code_q;
-  logic        [        ScrubSlots-1:0] fix_live_q;
-  logic        [        ScrubSlots-1:0] fix_live;
-  logic        [   ScrubCountWidth-1:0] fix_count_q;
-  logic        [   ScrubCountWidth-1:0] sc_used;
-  logic        [$clog2(ScrubSlots)-1:0] fix_slot;
-  logic                                 fix_push;
-  logic                                 sc2_written;
-  logic                                 fix_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  logic sc_kept;
+  logic sc_fix_parts;
+  // verilator lint_on UNUSEDSIGNAL
 
-  function automatic logic head_written(pipe_queue_t index, logic valid, queue_t queue);
-    return valid && (pipe_queue(queue) == index);
-  endfunction
-
-  assign sc_used       = fix_count_q + ScrubCountWidth'(sc1_q) + ScrubCountWidth'(sc2_q);
-  assign scrub_ready_o = init_done_o && !op_valid_i && (sc_used < ScrubCountWidth'(ScrubSlots));
+  assign scrub_ready_o = init_done_o && !op_valid_i && sc_room;
   assign sc_fire       = scrub_valid_i && scrub_ready_o;
 
   ctm_secded_enc #(
@@ -402,74 +390,38 @@ module ctm_qm_deq_lookup
     .code_o(sc_fixed_code)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sc1_q <= 1'b0;
-      sc2_q <= 1'b0;
-    end else begin
-      sc1_q <= sc_fire;
-      sc2_q <= sc1_q;
-    end
-  end
+  ctm_qm_fix_queue #(
+    .key_t  (pipe_queue_t),
+    .data_t (head_code_t),
+    .Parts  (1),
+    .Writers(1),
+    .Latency(2),
+    .Depth  (4)
+  ) u_fix_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .wr_valid_i  (wb_valid_i),
+    .wr_key_i    (wb_index),
+    .wr_parts_i  (1'b1),
+    .rd_room_o   (sc_room),
+    .rd_fire_i   (sc_fire),
+    .rd_key_i    (scrub_index_i),
+    .ret_valid_o (sc_ret),
+    .ret_key_o   (sc_ret_index),
+    .ret_parts_i (f2_single),
+    .ret_data_i  (sc_fixed_code),
+    .ret_kept_o  (sc_kept),
+    .head_valid_o(sc_fix_valid),
+    .head_key_o  (sc_wr_index),
+    .head_data_o (sc_wr_code),
+    .head_parts_o(sc_fix_parts),
+    .head_done_i (sc_wr)
+  );
 
-  always_ff @(posedge clk_i) begin
-    sc1_index_q <= scrub_index_i;
-    sc1_dirty_q <= head_written(scrub_index_i, wb_valid_i, wb_queue_i);
-    sc2_index_q <= sc1_index_q;
-    sc2_dirty_q <= sc1_dirty_q || head_written(sc1_index_q, wb_valid_i, wb_queue_i);
-  end
-
-  // Waiting write-backs drop out once the executor writes their queue
-  assign sc2_written = head_written(sc2_index_q, wb_valid_i, wb_queue_i);
-  assign fix_push    = sc2_q && f2_single && !sc2_dirty_q && !sc2_written;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
-      fix_live[slot] = fix_live_q[slot] && !head_written(fix_index_q[slot], wb_valid_i, wb_queue_i);
-    end
-  end
-
-  assign sc_wr       = (fix_count_q != '0) && fix_live[0] && !wb_valid_i;
-  assign sc_wr_index = fix_index_q[0];
-  assign sc_wr_code  = fix_code_q[0];
-  assign fix_pop     = (fix_count_q != '0) && (sc_wr || !fix_live[0]);
-  assign fix_slot    = $bits(fix_slot)'(fix_count_q - ScrubCountWidth'(fix_pop));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fix_count_q <= '0;
-      fix_live_q  <= '0;
-    end else begin
-      fix_count_q <= fix_count_q + ScrubCountWidth'(fix_push) - ScrubCountWidth'(fix_pop);
-      for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
-        if (fix_pop) begin
-          fix_live_q[slot] <= (slot + 1 < ScrubSlots) ? fix_live[slot+1] : 1'b0;
-        end else begin
-          fix_live_q[slot] <= fix_live[slot];
-        end
-      end
-      if (fix_push) begin
-        fix_live_q[fix_slot] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fix_pop) begin
-      for (int unsigned slot = 0; slot + 1 < ScrubSlots; slot++) begin
-        fix_index_q[slot] <= fix_index_q[slot+1];
-        fix_code_q[slot]  <= fix_code_q[slot+1];
-      end
-    end
-    if (fix_push) begin
-      fix_index_q[fix_slot] <= sc2_index_q;
-      fix_code_q[fix_slot]  <= sc_fixed_code;
-    end
-  end
-
-  assign scrub_single_o    = sc2_q && f2_single;
-  assign scrub_double_o    = sc2_q && f2_double;
-  assign scrub_err_index_o = sc2_index_q;
+  assign sc_wr             = sc_fix_valid && !wb_valid_i;
+  assign scrub_single_o    = sc_ret && f2_single;
+  assign scrub_double_o    = sc_ret && f2_double;
+  assign scrub_err_index_o = sc_ret_index;
 
   always_ff @(posedge clk_i) begin
     f3_op_q        <= f2_op_q;
@@ -566,12 +518,8 @@ module ctm_qm_deq_lookup
 
   `CTM_ASSERT_KNOWN(lookup_out_valid_known, out_valid_o)
   `CTM_ASSERT(lookup_scrub_apart, !(sc_fire && f0_fire))
-  `CTM_ASSERT(lookup_scrub_slot,
-              (sc1_q || sc2_q) |-> !(f1_valid_q && sc1_q) && !(f2_valid_q && sc2_q))
+  `CTM_ASSERT(lookup_scrub_slot, sc_ret |-> !f2_valid_q)
   `CTM_COVER(lookup_scrub_fix, sc_wr)
-  `CTM_COVER(lookup_scrub_overtaken, (fix_count_q != '0) && !fix_live[0])
-  `CTM_ASSERT(lookup_scrub_room,
-              fix_push |-> (fix_count_q < ScrubCountWidth'(ScrubSlots)) || fix_pop)
   assign f2_now_hit      = event_hits(cm_now, f2_op_q.queue) != '0;
   assign f2_expected_seq = event_seq(cm_valid_i, cm_now.queue, cm_seq, f2_op_q.queue);
   `CTM_ASSERT(lookup_commit_sum_is_seq,

@@ -284,122 +284,64 @@ module ctm_qm_link
   // ---------------------------------------------------------------------------
   // Scrub
   // ---------------------------------------------------------------------------
-  // Several scrub reads are in flight. A corrected word is written back only
-  // if no other write to the node was queued in or after the clock of its
-  // read, so a newer entry is never overwritten.
-  localparam int unsigned ScrubSlots = 4;
-  localparam int unsigned ScrubLatency = 3;
-  localparam int unsigned ScrubCountWidth = $clog2(ScrubSlots + 1);
+  // A corrected word is written back only if no enqueue or free stack write
+  // to the node was queued in or after the clock of its read, so a newer
+  // entry is never overwritten.
+  localparam int unsigned ScrubOwners = EnqLanes + 1;
 
-  typedef struct packed {
-    node_t       node;
-    link_entry_t entry;
-  } scrub_fix_t;
+  logic  [ScrubOwners-1:0] owner_valid;
+  node_t [ScrubOwners-1:0] owner_node;
+  logic                    scrub_ret_valid;
+  node_t                   scrub_ret_node;
+  logic                    fix_valid;
+  chan_t                   fix_chan;
+  chan_t                   aux_chan;
 
-  function automatic logic node_written(node_t node, logic [EnqLanes-1:0] wr_valid,
-                                        qm_link_wr_t [EnqLanes-1:0] wr, logic aux_go,
-                                        node_t aux_node);
-    logic hit;
-    hit = aux_go && (aux_node == node);
+  // verilator lint_off UNUSEDSIGNAL
+  logic scrub_kept;
+  logic fix_parts;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
-      hit |= wr_valid[lane] && (wr[lane].node == node);
+      owner_valid[lane] = wr_valid_i[lane];
+      owner_node[lane]  = wr_i[lane].node;
     end
-    return hit;
-  endfunction
-
-  logic       [        ScrubLatency:1] sd_dirty_q;
-  node_t      [        ScrubLatency:1] sd_node_q;
-  logic       [        ScrubLatency:1] sd_written;
-  logic       [        ScrubLatency:1] sd_valid;
-  scrub_fix_t [        ScrubSlots-1:0] fix_q;
-  logic       [        ScrubSlots-1:0] fix_live_q;
-  logic       [        ScrubSlots-1:0] fix_live;
-  logic       [   ScrubCountWidth-1:0] fix_count_q;
-  logic       [   ScrubCountWidth-1:0] scrub_used;
-  logic       [$clog2(ScrubSlots)-1:0] fix_slot;
-  logic                                fix_push;
-  logic                                fix_pop;
-  logic                                fix_head_hit;
-  chan_t                               fix_chan;
-  chan_t                               aux_chan;
-
-  assign sd_valid = {s3_valid_q[ReqScrub], s2_valid_q[ReqScrub], s1_valid_q[ReqScrub]};
-
-  always_comb begin
-    scrub_used = fix_count_q;
-    for (int unsigned stage = 1; stage <= ScrubLatency; stage++) begin
-      scrub_used = scrub_used + ScrubCountWidth'(sd_valid[stage]);
-    end
+    owner_valid[EnqLanes] = aux_wr_go;
+    owner_node[EnqLanes]  = aux_req_i.node;
   end
 
-  assign scrub_room = (scrub_used < ScrubCountWidth'(ScrubSlots));
+  ctm_qm_fix_queue #(
+    .key_t  (node_t),
+    .data_t (link_entry_t),
+    .Parts  (1),
+    .Writers(ScrubOwners),
+    .Latency(3),
+    .Depth  (4)
+  ) u_fix_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .wr_valid_i  (owner_valid),
+    .wr_key_i    (owner_node),
+    .wr_parts_i  ('1),
+    .rd_room_o   (scrub_room),
+    .rd_fire_i   (req_grant[ReqScrub]),
+    .rd_key_i    (scrub_req_node_i),
+    .ret_valid_o (scrub_ret_valid),
+    .ret_key_o   (scrub_ret_node),
+    .ret_parts_i (s3_single_q[ReqScrub]),
+    .ret_data_i  (s3_entry_q[ReqScrub]),
+    .ret_kept_o  (scrub_kept),
+    .head_valid_o(fix_valid),
+    .head_key_o  (scrub_wr_node),
+    .head_data_o (scrub_wr_entry),
+    .head_parts_o(fix_parts),
+    .head_done_i (scrub_wr_go)
+  );
 
-  always_comb begin
-    for (int unsigned stage = 1; stage <= ScrubLatency; stage++) begin
-      sd_written[stage] =
-          node_written(sd_node_q[stage], wr_valid_i, wr_i, aux_wr_go, aux_req_i.node);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    sd_node_q[1]  <= scrub_req_node_i;
-    sd_dirty_q[1] <= node_written(scrub_req_node_i, wr_valid_i, wr_i, aux_wr_go, aux_req_i.node);
-    for (int unsigned stage = 2; stage <= ScrubLatency; stage++) begin
-      sd_node_q[stage]  <= sd_node_q[stage-1];
-      sd_dirty_q[stage] <= sd_dirty_q[stage-1] || sd_written[stage-1];
-    end
-  end
-
-  assign fix_push = s3_valid_q[ReqScrub] && s3_single_q[ReqScrub] && !sd_dirty_q[ScrubLatency] &&
-                    !sd_written[ScrubLatency];
-
-  // Every waiting write-back drops out once its node is written
-  always_comb begin
-    for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
-      fix_live[slot] = fix_live_q[slot] &&
-          !node_written(fix_q[slot].node, wr_valid_i, wr_i, aux_wr_go, aux_req_i.node);
-    end
-  end
-
-  assign fix_head_hit = (fix_count_q != '0) && !fix_live[0];
-  assign scrub_wr_node = fix_q[0].node;
-  assign scrub_wr_entry = fix_q[0].entry;
-  assign fix_chan = node_chan(fix_q[0].node);
-  assign aux_chan = node_chan(aux_req_i.node);
-  assign scrub_wr_go = (fix_count_q != '0) && fix_live[0] && bank_room[fix_chan] &&
-                       !(aux_wr_go && (aux_chan == fix_chan));
-  assign fix_pop = scrub_wr_go || fix_head_hit;
-  assign fix_slot = $bits(fix_slot)'(fix_count_q - ScrubCountWidth'(fix_pop));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fix_count_q <= '0;
-      fix_live_q  <= '0;
-    end else begin
-      fix_count_q <= fix_count_q + ScrubCountWidth'(fix_push) - ScrubCountWidth'(fix_pop);
-      for (int unsigned slot = 0; slot < ScrubSlots; slot++) begin
-        if (fix_pop) begin
-          fix_live_q[slot] <= (slot + 1 < ScrubSlots) ? fix_live[slot+1] : 1'b0;
-        end else begin
-          fix_live_q[slot] <= fix_live[slot];
-        end
-      end
-      if (fix_push) begin
-        fix_live_q[fix_slot] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fix_pop) begin
-      for (int unsigned slot = 0; slot + 1 < ScrubSlots; slot++) begin
-        fix_q[slot] <= fix_q[slot+1];
-      end
-    end
-    if (fix_push) begin
-      fix_q[fix_slot] <= '{node: sd_node_q[ScrubLatency], entry: s3_entry_q[ReqScrub]};
-    end
-  end
+  assign fix_chan    = node_chan(scrub_wr_node);
+  assign aux_chan    = node_chan(aux_req_i.node);
+  assign scrub_wr_go = fix_valid && bank_room[fix_chan] && !(aux_wr_go && (aux_chan == fix_chan));
 
   // ---------------------------------------------------------------------------
   // Errors
@@ -421,11 +363,9 @@ module ctm_qm_link
   `CTM_ASSERT(link_enq_write_ready, (wr_valid_i != '0) |-> wr_ready_o)
   `CTM_ASSERT(link_rd_hold, (rd_valid_i[0] && !rd_ready_o[0]) |=> rd_valid_i[0])
   `CTM_ASSERT(link_one_grant_per_bank, $onehot0(bank_grant[node_chan(rd_node_i[0])]))
-  `CTM_ASSERT(link_scrub_room, req_grant[ReqScrub] |-> (scrub_used < ScrubCountWidth'(ScrubSlots)))
-  `CTM_ASSERT(link_scrub_node,
-              s3_valid_q[ReqScrub] |-> (s3_node_q[ReqScrub] == sd_node_q[ScrubLatency]))
+  `CTM_ASSERT(link_scrub_return, scrub_ret_valid == s3_valid_q[ReqScrub])
+  `CTM_ASSERT(link_scrub_node, scrub_ret_valid |-> (s3_node_q[ReqScrub] == scrub_ret_node))
   `CTM_COVER(link_scrub_fix, scrub_wr_go)
-  `CTM_COVER(link_scrub_overtaken, fix_head_hit)
   `CTM_ASSERT_KNOWN(link_wr_valid_known, wr_valid_i)
   `CTM_ASSERT_KNOWN(link_rd_valid_known, rd_valid_i)
   `CTM_ASSERT_KNOWN(link_aux_valid_known, aux_req_valid_i)

@@ -41,9 +41,7 @@ module ctm_qm_tail
   output err_evt_t [TailErrSources-1:0] err_o
 );
 
-  localparam int unsigned FixDepth = 4;
   localparam int unsigned ReadLatency = 3;
-  localparam int unsigned FixCountWidth = $clog2(FixDepth + 1);
 
   logic                                 state_init_done;
   logic                                 epoch_init_done;
@@ -69,52 +67,15 @@ module ctm_qm_tail
   assign init_done_o = state_init_done && epoch_init_done;
 
   // ---------------------------------------------------------------------------
-  // Owner writes seen by the scrub
-  // ---------------------------------------------------------------------------
-  function automatic logic tail_written(queue_t queue, logic [EnqLanes-1:0] wr_en,
-                                        queue_t [EnqLanes-1:0] wr_queue);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
-      hit |= wr_en[lane] && (wr_queue[lane] == queue);
-    end
-    return hit;
-  endfunction
-
-  function automatic logic epoch_written(queue_t queue, logic [NumPipes-1:0] valid,
-                                         qm_drain_t [NumPipes-1:0] drain);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      hit |= valid[pipe] && (drain[pipe].queue == queue);
-    end
-    return hit;
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Lane reads, enqueue first and the scrub in an idle slot
   // ---------------------------------------------------------------------------
-  logic                       sc_fire;
-  logic   [    ReadLatency:1] sc_valid_q;
-  queue_t [    ReadLatency:1] sc_queue_q;
-  logic   [    ReadLatency:1] sc_lane_q;
-  logic   [    ReadLatency:1] sc_tail_dirty_q;
-  logic   [    ReadLatency:1] sc_epoch_dirty_q;
-  logic   [    ReadLatency:1] sc_tail_written;
-  logic   [    ReadLatency:1] sc_epoch_written;
-  logic   [FixCountWidth-1:0] fix_count_q;
-  logic   [FixCountWidth-1:0] sc_used;
+  logic                 sc_fire;
+  logic                 sc_room;
+  logic                 sc_ret;
+  logic [ReadLatency:1] sc_lane_q;
 
-  always_comb begin
-    sc_used = fix_count_q;
-    for (int unsigned stage = 1; stage <= ReadLatency; stage++) begin
-      sc_used = sc_used + FixCountWidth'(sc_valid_q[stage]);
-    end
-  end
-
-  assign scrub_ready_o = init_done_o && !rd_en_i[scrub_lane_i] &&
-                         (sc_used < FixCountWidth'(FixDepth));
-  assign sc_fire = scrub_valid_i && scrub_ready_o;
+  assign scrub_ready_o = init_done_o && !rd_en_i[scrub_lane_i] && sc_room;
+  assign sc_fire       = scrub_valid_i && scrub_ready_o;
 
   always_comb begin
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
@@ -186,8 +147,7 @@ module ctm_qm_tail
 
   always_comb begin
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
-      enq_valid[lane] = state_valid[lane] &&
-                        !(sc_valid_q[ReadLatency] && (sc_lane_q[ReadLatency] == 1'(lane)));
+      enq_valid[lane] = state_valid[lane] && !(sc_ret && (sc_lane_q[ReadLatency] == 1'(lane)));
     end
   end
 
@@ -197,144 +157,107 @@ module ctm_qm_tail
   assign rd_bad_o = (state_double | epoch_double) & enq_valid;
 
   // ---------------------------------------------------------------------------
-  // Scrub reads in flight
-  // ---------------------------------------------------------------------------
-  // A read is dirty once an owner has written its queue in or after the clock
-  // of the read, because the read cannot have seen that write.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sc_valid_q <= '0;
-    end else begin
-      sc_valid_q <= {sc_valid_q[ReadLatency-1:1], sc_fire};
-    end
-  end
-
-  always_comb begin
-    for (int unsigned stage = 1; stage <= ReadLatency; stage++) begin
-      sc_tail_written[stage]  = tail_written(sc_queue_q[stage], wr_en_i, wr_queue_i);
-      sc_epoch_written[stage] = epoch_written(sc_queue_q[stage], drain_valid_i, drain_i);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    sc_queue_q[1]       <= scrub_queue_i;
-    sc_lane_q[1]        <= scrub_lane_i;
-    sc_tail_dirty_q[1]  <= tail_written(scrub_queue_i, wr_en_i, wr_queue_i);
-    sc_epoch_dirty_q[1] <= epoch_written(scrub_queue_i, drain_valid_i, drain_i);
-    for (int unsigned stage = 2; stage <= ReadLatency; stage++) begin
-      sc_queue_q[stage]       <= sc_queue_q[stage-1];
-      sc_lane_q[stage]        <= sc_lane_q[stage-1];
-      sc_tail_dirty_q[stage]  <= sc_tail_dirty_q[stage-1] || sc_tail_written[stage-1];
-      sc_epoch_dirty_q[stage] <= sc_epoch_dirty_q[stage-1] || sc_epoch_written[stage-1];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Write-back queue
+  // Scrub write-back
   // ---------------------------------------------------------------------------
   // The tail word is rewritten through both write ports, one per clock, so
   // that every copy and both live-value tags are replaced. The epoch word is
   // rewritten through the drain port of its pipe in a clock without a drain.
+  // An enqueue write replaces both tail parts, a drain the epoch part.
+  localparam int unsigned FixParts = EnqLanes + 1;
+  localparam int unsigned FixEpoch = EnqLanes;
+  localparam int unsigned FixOwners = EnqLanes + NumPipes;
+
+  typedef logic [FixParts-1:0] fix_parts_t;
+
   typedef struct packed {
-    queue_t               queue;
-    logic [EnqLanes-1:0]  tail_left;
     logic [TailWidth-1:0] tail_word;
-    logic                 epoch_left;
     epoch_t               epoch;
-  } fix_t;
+  } fix_word_t;
 
-  fix_t  [        FixDepth-1:0] fix_q;
-  fix_t  [        FixDepth-1:0] fix_kept;
-  fix_t                         fix_new;
-  logic  [$clog2(FixDepth)-1:0] fix_slot;
-  logic                         fix_push;
-  logic                         fix_pop;
-  logic                         ret_lane;
-  logic                         ret_tail_fix;
-  logic                         ret_epoch_fix;
-  logic  [        EnqLanes-1:0] head_tail_ok;
-  pipe_t                        fix_epoch_pipe;
+  logic       [FixOwners-1:0] owner_valid;
+  queue_t     [FixOwners-1:0] owner_queue;
+  fix_parts_t [FixOwners-1:0] owner_parts;
+  logic                       ret_lane;
+  fix_parts_t                 ret_parts;
+  fix_word_t                  ret_word;
+  fix_word_t                  fix_word;
+  fix_parts_t                 fix_parts;
+  logic       [ EnqLanes-1:0] fix_tail_ok;
+  pipe_t                      fix_epoch_pipe;
 
-  assign ret_lane = sc_lane_q[ReadLatency];
-  assign ret_tail_fix = state_single[ret_lane] && !sc_tail_dirty_q[ReadLatency] &&
-                        !sc_tail_written[ReadLatency];
-  assign ret_epoch_fix = epoch_single[ret_lane] && !sc_epoch_dirty_q[ReadLatency] &&
-                         !sc_epoch_written[ReadLatency];
-  assign fix_push = sc_valid_q[ReadLatency] && (ret_tail_fix || ret_epoch_fix);
-
-  always_comb begin
-    fix_new            = '0;
-    fix_new.queue      = sc_queue_q[ReadLatency];
-    fix_new.tail_left  = {EnqLanes{ret_tail_fix}};
-    fix_new.tail_word  = rd_word[ret_lane];
-    fix_new.epoch_left = ret_epoch_fix;
-    fix_new.epoch      = rd_epoch_o[ret_lane];
-  end
-
-  // Head entry: one tail port per clock, lowest idle port first
-  assign fix_tail_queue  = fix_q[0].queue;
-  assign fix_tail_word   = fix_q[0].tail_word;
-  assign fix_epoch_queue = fix_q[0].queue;
-  assign fix_epoch       = fix_q[0].epoch;
+  // verilator lint_off UNUSEDSIGNAL
+  queue_t     ret_queue;
+  fix_parts_t ret_kept;
+  logic       fix_valid;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
-      head_tail_ok[lane] = (fix_count_q != '0) && fix_q[0].tail_left[lane] && !wr_en_i[lane] &&
-                           !tail_written(fix_q[0].queue, wr_en_i, wr_queue_i);
+      owner_valid[lane] = wr_en_i[lane];
+      owner_queue[lane] = wr_queue_i[lane];
+      owner_parts[lane] = fix_parts_t'((1 << EnqLanes) - 1);
     end
+    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+      owner_valid[EnqLanes+pipe] = drain_valid_i[pipe];
+      owner_queue[EnqLanes+pipe] = drain_i[pipe].queue;
+      owner_parts[EnqLanes+pipe] = fix_parts_t'(1 << FixEpoch);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sc_lane_q <= {sc_lane_q[ReadLatency-1:1], scrub_lane_i};
+  end
+
+  assign ret_lane           = sc_lane_q[ReadLatency];
+  assign ret_parts          = {epoch_single[ret_lane], {EnqLanes{state_single[ret_lane]}}};
+  assign ret_word.tail_word = rd_word[ret_lane];
+  assign ret_word.epoch     = rd_epoch_o[ret_lane];
+
+  ctm_qm_fix_queue #(
+    .key_t  (queue_t),
+    .data_t (fix_word_t),
+    .Parts  (FixParts),
+    .Writers(FixOwners),
+    .Latency(ReadLatency),
+    .Depth  (4)
+  ) u_fix_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .wr_valid_i  (owner_valid),
+    .wr_key_i    (owner_queue),
+    .wr_parts_i  (owner_parts),
+    .rd_room_o   (sc_room),
+    .rd_fire_i   (sc_fire),
+    .rd_key_i    (scrub_queue_i),
+    .ret_valid_o (sc_ret),
+    .ret_key_o   (ret_queue),
+    .ret_parts_i (ret_parts),
+    .ret_data_i  (ret_word),
+    .ret_kept_o  (ret_kept),
+    .head_valid_o(fix_valid),
+    .head_key_o  (fix_tail_queue),
+    .head_data_o (fix_word),
+    .head_parts_o(fix_parts),
+    .head_done_i ({fix_epoch_valid, fix_tail_wr})
+  );
+
+  // One tail port per clock, lowest idle port first
+  always_comb begin
+    fix_tail_ok = fix_parts[EnqLanes-1:0] & ~wr_en_i;
     fix_tail_wr = '0;
     for (int lane = EnqLanes - 1; lane >= 0; lane--) begin
-      if (head_tail_ok[lane]) begin
+      if (fix_tail_ok[lane]) begin
         fix_tail_wr       = '0;
         fix_tail_wr[lane] = 1'b1;
       end
     end
   end
 
-  assign fix_epoch_pipe = queue_pipe(fix_q[0].queue);
-  assign fix_epoch_valid = (fix_count_q != '0) && fix_q[0].epoch_left &&
-                           !drain_valid_i[fix_epoch_pipe];
-
-  // Every entry drops the writes an owner overtook
-  always_comb begin
-    for (int unsigned entry = 0; entry < FixDepth; entry++) begin
-      fix_kept[entry] = fix_q[entry];
-      if (tail_written(fix_q[entry].queue, wr_en_i, wr_queue_i)) begin
-        fix_kept[entry].tail_left = '0;
-      end
-      if (epoch_written(fix_q[entry].queue, drain_valid_i, drain_i)) begin
-        fix_kept[entry].epoch_left = 1'b0;
-      end
-    end
-    fix_kept[0].tail_left = fix_kept[0].tail_left & ~fix_tail_wr;
-    if (fix_epoch_valid) begin
-      fix_kept[0].epoch_left = 1'b0;
-    end
-  end
-
-  assign fix_pop  = (fix_count_q != '0) && (fix_kept[0].tail_left == '0) && !fix_kept[0].epoch_left;
-  assign fix_slot = $bits(fix_slot)'(fix_count_q - FixCountWidth'(fix_pop));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fix_count_q <= '0;
-    end else begin
-      fix_count_q <= fix_count_q + FixCountWidth'(fix_push) - FixCountWidth'(fix_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 0; entry < FixDepth; entry++) begin
-      if (fix_pop) begin
-        fix_q[entry] <= (entry + 1 < FixDepth) ? fix_kept[entry+1] : fix_kept[entry];
-      end else begin
-        fix_q[entry] <= fix_kept[entry];
-      end
-    end
-    if (fix_push) begin
-      fix_q[fix_slot] <= fix_new;
-    end
-  end
+  assign fix_tail_word   = fix_word.tail_word;
+  assign fix_epoch_queue = fix_tail_queue;
+  assign fix_epoch       = fix_word.epoch;
+  assign fix_epoch_pipe  = queue_pipe(fix_tail_queue);
+  assign fix_epoch_valid = fix_parts[FixEpoch] && !drain_valid_i[fix_epoch_pipe];
 
   // ---------------------------------------------------------------------------
   // Errors
@@ -374,13 +297,10 @@ module ctm_qm_tail
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(tail_epoch_aligned, epoch_valid == state_valid)
   `CTM_ASSERT(tail_scrub_slot, sc_fire |-> !rd_en_i[scrub_lane_i])
-  `CTM_ASSERT(tail_fix_bound, fix_count_q <= FixCountWidth'(FixDepth))
-  `CTM_ASSERT(tail_fix_room, fix_push |-> (fix_count_q < FixCountWidth'(FixDepth)) || fix_pop)
   `CTM_ASSERT(tail_fix_apart, (fix_tail_wr & wr_en_i) == '0)
   `CTM_ASSERT(tail_fix_one_port, $onehot0(fix_tail_wr))
   `CTM_COVER(tail_scrub_fix, fix_tail_wr != '0)
-  `CTM_COVER(tail_scrub_overtaken,
-             sc_valid_q[ReadLatency] && state_single[ret_lane] && !ret_tail_fix)
+  `CTM_COVER(tail_scrub_overtaken, sc_ret && state_single[ret_lane] && !ret_kept[0])
   `CTM_ASSERT(tail_err_sources, TailErrSources == 3 * EnqLanes)
 
 endmodule

@@ -1,6 +1,7 @@
 ctm_qm_pkg.sv
 ctm_qm_enq_pkg.sv
 ctm_qm_link_bank.sv
+ctm_qm_fix_queue.sv
 ctm_qm_link.sv
 ctm_qm_tail_epoch.sv
 ctm_qm_tail.sv

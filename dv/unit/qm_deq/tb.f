@@ -8,6 +8,7 @@
 ../../../rtl/qm/ctm_qm_deq_count.sv
 ../../../rtl/qm/ctm_qm_deq_expand.sv
 ../../../rtl/qm/ctm_qm_deq_bl.sv
+../../../rtl/qm/ctm_qm_fix_queue.sv
 ../../../rtl/qm/ctm_qm_deq_lookup.sv
 ../../../rtl/qm/ctm_qm_deq_exec.sv
 ../../../rtl/qm/ctm_qm_deq_err.sv

@@ -887,7 +887,7 @@ module tb_qm_enq;
         fail($sformatf("scrub write-back to queue %0h after its owner wrote it", queue));
       end
     end
-    if (u_tail.sc_valid_q[3] && u_tail.state_single[u_tail.ret_lane] && !u_tail.ret_tail_fix) begin
+    if (u_tail.sc_ret && u_tail.state_single[u_tail.ret_lane] && !u_tail.ret_kept[0]) begin
       tail_scrub_dropped++;
     end
     for (int lane = 0; lane < EnqLanes; lane++) begin

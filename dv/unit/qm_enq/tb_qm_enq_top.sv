@@ -672,7 +672,7 @@ module tb_qm_enq_top #(
       // The read is taken at the posedge before its first pipeline stage shows
       do begin
         @(negedge clk_i);
-      end while (!u_qm.u_tail.sc_valid_q[1]);
+      end while (!u_qm.u_tail.u_fix_queue.stage_valid_q[1]);
       scrub_tail_valid = 1'b0;
       repeat (10) begin
         @(negedge clk_i);
