@@ -21,6 +21,9 @@ package ctm_adm_pkg;
   localparam int unsigned GroupWidth = PortWidth + ClassWidth;
   localparam int unsigned SmallWidth = CellWidth + 4;
 
+  // Clocks from a request to its result
+  localparam int unsigned AdmLatency = 7;
+
   localparam logic [LfsrWidth-1:0] LfsrTaps = 32'h8020_0003;
   localparam logic [NumPipes-1:0][LfsrWidth-1:0] LfsrSeeds = {32'h5A6B_7C8D, 32'h1F2E_3D4C};
 

@@ -8,6 +8,7 @@ module ctm_qm_enq
   import ctm_pkg::*;
   import ctm_qm_pkg::*;
   import ctm_qm_enq_pkg::*;
+  import ctm_adm_pkg::AdmLatency;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -62,6 +63,15 @@ module ctm_qm_enq
   localparam int unsigned SlotCountWidth = $clog2(ReadSlots + 1);
   localparam int unsigned FwdSources = (HistoryGroups + 1) * EnqLanes;
 
+  // Ready follows the registered count, which misses the results of the
+  // requests of this clock and of the AdmLatency clocks before it, two per
+  // clock, so that many entries must be free while ready is high.
+  localparam int unsigned EnqReadyRoom = NumPipes * (AdmLatency + 1);
+
+  if (EnqReadyRoom > EnqFifoDepth) begin : g_room_check
+    $error("ctm_qm_enq: the enqueue FIFO cannot hold the admission results in flight");
+  end
+
   typedef qm_fwd_t [EnqLanes-1:0] fwd_group_t;
 
   // ---------------------------------------------------------------------------
@@ -93,7 +103,6 @@ module ctm_qm_enq
     .count_o     (fifo_count)
   );
 
-  // Room for every result that admission may still deliver
   assign enq_ready_o = init_done_i &&
                        ((EnqCountWidth'(EnqFifoDepth) - fifo_count) >=
                         EnqCountWidth'(EnqReadyRoom));

@@ -13,7 +13,6 @@ package ctm_qm_enq_pkg;
   localparam int unsigned EnqLanes = 2;
   localparam int unsigned EnqFifoDepth = 32;
   localparam int unsigned EnqFifoCountWidth = $clog2(EnqFifoDepth + 1);
-  localparam int unsigned EnqReadyRoom = 16;
   localparam int unsigned PlanFifoDepth = 8;
   localparam int unsigned ReadSlots = 4;
   localparam int unsigned ReadSlotWidth = 2;

@@ -2,6 +2,7 @@
 ../../../rtl/pkg/ctm_cfg_pkg_s.sv
 ../../../rtl/pkg/ctm_pkg.sv
 -F ../../../rtl/common/common.f
+../../../rtl/adm/ctm_adm_pkg.sv
 -F ../../../rtl/qm/qm.f
 tb_qm_enq_lvt.sv
 tb_qm_enq_top.sv

@@ -12,7 +12,7 @@ module tb_qm_enq;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int unsigned AdmLatency     = 6;
+  localparam int unsigned AdmLatency     = ctm_adm_pkg::AdmLatency;
   localparam int unsigned WatchdogClocks = 400000;
   localparam int unsigned StallClocks    = 20000;
   localparam int unsigned InitLimit      = 4096 + 8;
@@ -29,6 +29,7 @@ module tb_qm_enq;
   logic         [NumPipes-1:0]     enq_valid;
   adm_res_t     [NumPipes-1:0]     enq;
   logic                            enq_ready;
+  logic [EnqFifoCountWidth-1:0]    enq_waiting;
   logic         [EnqLanes-1:0]     node_ret_valid;
   node_res_t    [EnqLanes-1:0]     node_ret;
   logic         [NumPipes-1:0]     alloc_valid;
@@ -112,7 +113,7 @@ module tb_qm_enq;
     .lnk_cnt_valid_o  (lnk_cnt_valid),
     .lnk_cnt_o        (lnk_cnt),
     .inflight_o       (inflight),
-    .waiting_o        (),
+    .waiting_o        (enq_waiting),
     .issued_o         ()
   );
 
@@ -366,6 +367,7 @@ module tb_qm_enq;
   int            meas_count;
   bit            meas_on;
   int            start_cases[3];
+  int            waiting_max;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -717,6 +719,10 @@ module tb_qm_enq;
   // Sample phase, before the rising edge
   // ---------------------------------------------------------------------------
   task automatic sample();
+    if (int'(enq_waiting) > waiting_max) begin
+      waiting_max = int'(enq_waiting);
+    end
+
     // Allocations. An offer passed over by a single take of the other one
     // must be the next taken, so no channel is held out of the choice.
     for (int port = 0; port < NumPipes; port++) begin
@@ -1140,6 +1146,35 @@ module tb_qm_enq;
     check_links("boundary drain");
   endtask
 
+  // Both pipes end a packet that needs a new node in every clock while no
+  // node is offered, so the enqueue takes none. Ready must hold back exactly
+  // the results still in admission, so the FIFO fills to its depth.
+  task automatic run_enqueue_room();
+    queue_t queue_a;
+    queue_t queue_b;
+    queue_a = queue_t'(16'h0321);
+    queue_b = queue_t'(16'h2321);
+    pool.delete();
+    pool.push_back(queue_a);
+    pool.push_back(queue_b);
+    drains_on   = 1'b0;
+    accept_rate = 100;
+    alloc_rate  = 0;
+    for (int index = 0; index < 64; index++) begin
+      directed.push_back(pair(1, queue_a, 2032, 1, queue_b, 2032));
+    end
+    waiting_max = 0;
+    repeat (200) @(negedge clk);
+    $display("%0t: enqueue room: FIFO filled to %0d of %0d", $time, waiting_max, EnqFifoDepth);
+    if (waiting_max != int'(EnqFifoDepth)) begin
+      fail($sformatf("enqueue FIFO filled to %0d, expected %0d", waiting_max, EnqFifoDepth));
+    end
+    alloc_rate = 85;
+    settle("enqueue room");
+    check_links("enqueue room");
+    accept_rate = 95;
+  endtask
+
   task automatic run_throughput(string name, queue_t queue_a, queue_t queue_b, int packets);
     real rate;
     pool.delete();
@@ -1445,6 +1480,7 @@ module tb_qm_enq;
     meas_count       = 0;
     generated        = 0;
     start_cases    = '{0, 0, 0};
+    waiting_max      = 0;
     len_mode         = 0;
     clear_state();
 
@@ -1462,6 +1498,7 @@ module tb_qm_enq;
     run_random("random", 3000, 6, 0);
     run_random("small frames", 3000, 3, 2);
     run_boundary();
+    run_enqueue_room();
     run_throughput("two queues, shared banks", queue_t'(16'h0045), queue_t'(16'h0145), 4000);
     run_throughput("two queues, two pipes", queue_t'(16'h0045), queue_t'(16'h2145), 2000);
     run_throughput("one queue from both pipes", queue_t'(16'h1c45), queue_t'(16'h1c45), 2000);

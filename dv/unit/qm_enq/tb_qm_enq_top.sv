@@ -15,7 +15,7 @@ module tb_qm_enq_top #(
   import ctm_pkg::*;
   import ctm_qm_pkg::*;
 
-  localparam int unsigned AdmLatency  = 6;
+  localparam int unsigned AdmLatency  = ctm_adm_pkg::AdmLatency;
   localparam int unsigned PoolQueues  = 8;
   localparam int unsigned StallLimit  = 20000;
 
