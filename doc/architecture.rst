@@ -505,6 +505,12 @@ chain is pending per queue, because a new one needs a drain, which needs the pre
 chain consumed. A commit must arrive at least two clocks after the broadcast of its
 packet, which the write path always satisfies.
 
+Admitted packets wait for their tail read in a 32-entry enqueue FIFO. ``enq_ready_o``
+follows the registered count, so it is high only while ``EnqReadyRoom`` entries are free,
+two for each of the ``AdmLatency`` (7) clocks of the admission pipeline and two for the
+clock of the request, or 16 in all. The room follows ``AdmLatency`` of ``ctm_adm_pkg``,
+which ``ctm_adm`` asserts, and a room larger than the FIFO fails to elaborate.
+
 Commits have back-pressure. Every commit can raise a backlog event, and the event
 buffer of each pipe holds 40 coalesced events and sends one per clock. An event of a
 queue with an operation in flight waits for that operation's response, and up to 32
@@ -899,16 +905,19 @@ its take. The enqueue writes the first link entry of a node within that time (at
 five clocks in the queue manager bench, which checks the bound), so the scrubber does not
 decode an entry that was never written. No RTL enforces the bound.
 
-The link, head and tail scrub paths each keep up to four reads in flight or waiting for
-write-back. Each read carries a dirty bit, set when the owner writes the same word in the
-clock of the read or later, because the read cannot have seen that write. A read with a
-single-bit error that is not dirty queues a write-back of the corrected word, and a
-queued write-back is dropped when the owner writes the word before it is issued. A tail
-word is written back through both enqueue write ports, one per clock, so that the data
-copies of both ports and both live-value tags of ``ctm_ram_2r2w_lvt`` are replaced. The
-scrub read of a tail lane passes the same decoders as an enqueue read, so its errors are
-logged, and its double-bit errors quarantine the queue, on the same event sources. The
-head state scrub is part of the dequeue lookup, and its owner is the executor.
+The link, head and tail scrub paths share one write-back queue (``ctm_qm_fix_queue``),
+which keeps up to four reads in flight or waiting for write-back. Each read carries a
+dirty bit per part of the word, set when an owner writes that part in the clock of the
+read or later, because the read cannot have seen that write. A read with a single-bit
+error queues a write-back of its parts that are not dirty, and a queued part is dropped
+when its owner writes the word before it is issued. A link entry is owned by the enqueue
+lanes and the free stack, a head word by the executor, a tail word by the enqueue lanes
+and an epoch word by the drain of its pipe. A tail word is written back through both
+enqueue write ports, one per clock, so that the data copies of both ports and both
+live-value tags of ``ctm_ram_2r2w_lvt`` are replaced. The scrub read of a tail lane
+passes the same decoders as an enqueue read, so its errors are logged, and its
+double-bit errors quarantine the queue, on the same event sources. The head state scrub
+is part of the dequeue lookup.
 
 10.2 Quarantine
 ---------------

@@ -622,9 +622,13 @@ findings are listed in the following table.
        fills to exactly 32. With six clocks of latency it filled to 30. Nothing ties
        ``EnqReadyRoom`` to the admission latency, so one more stage would overflow it.
      - Low
-     - Open. No overflow at seven clocks. The room should be derived from a latency
-       constant shared with ``ctm_adm``.
-     - Assertion ``enq_fifo_no_overflow`` in every top-level test. No directed test.
+     - Fixed. ``AdmLatency`` (7) in ``ctm_adm_pkg`` gives the clocks from a request to
+       its result, and ``ctm_adm`` asserts it for both lanes. ``ctm_qm_enq`` derives
+       the room as ``NumPipes x (AdmLatency + 1)``, still 16, and fails to elaborate
+       when the room exceeds the FIFO depth.
+     - Unit test ``qm_enq``, phase "enqueue room" (the FIFO fills to exactly 32 with
+       no node offered). Assertions ``adm_fixed_latency`` and
+       ``enq_fifo_no_overflow`` in every top-level test.
    * - AP-2
      - The DR-6 coverage gives XOFF 8 clocks after the first headroom charge, a figure
        of the six-clock pipeline. The decision is now one clock later and group usage is

@@ -63,11 +63,16 @@ qm_enq        Tail state forwarding on both lanes, fresh node after a drain, nod
               both tags corrected, a second pass finds nothing), a double-bit tail flip
               reported and kept, scrub under traffic with flips and write-backs raced by
               the owner (no write-back follows an owner write), take to first link write
-              within six clocks
+              within six clocks, the enqueue FIFO filled to exactly its depth behind the
+              admission latency, quarantine causes of one source held back by the
+              containment unit and link error events from two banks in every clock, with
+              each lost count checked against the events raised
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
               release records, head re-read, chain faults, a single-bit error on every link
               response beside flipped head words, head state scrub with flips under
-              traffic and a scrub read in every clock without an op
+              traffic and a scrub read in every clock without an op, held link
+              responses returned back to back beside scrub reads of flipped idle rows,
+              with the lost count checked against the events raised
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
@@ -522,8 +527,10 @@ build.
 The figures measured by ``make coverage`` on commit ``f2f120d``, whose RTL is that of
 ``main`` at ``08b3e86``, are given by unit in the following table. Every unit and the
 total meet the 90 % target. The 14 corner counters of the ``ingwr`` and ``sch``
-testbenches are all hit, so 89 of the 93 cover points are hit. The four misses are listed
-in section 8.
+testbenches are all hit, so 89 of the 93 cover points are hit. Three of the four misses
+(``deq_err_lost``, ``qm_err_lost`` and ``cause_merge_lost``) are hit by the later
+overflow phases of the ``qm_deq`` and ``qm_enq`` testbenches, seen in coverage builds of
+those two testbenches alone, and the fourth is listed in section 8.
 
 ==============================  ======================  ======================  ============
 Unit                            Lines                   Branches                Cover points
@@ -831,18 +838,6 @@ shaper selection window)                            unit test does not keep the 
                                                     port backlogged (the case of SR4-1), so
                                                     a window of one service still meets its
                                                     rate. No test separates the windows
-Cover point ``deq_err_lost`` is never hit           No test raises dequeue error events of one
-(``make coverage``)                                 pipe faster than its four-entry queue
-                                                    drains. The ``qm_deq`` flood, with a
-                                                    single-bit error on every link response,
-                                                    loses none
-Cover point ``qm_err_lost`` is never hit            No test raises more queue manager error
-(``make coverage``)                                 events than its 16-entry queue holds
-                                                    ahead of the one-per-clock drain. It needs
-                                                    errors from many link banks at once
-Cover point ``cause_merge_lost`` is never hit       No test raises more than two quarantine
-(``make coverage``)                                 causes of one source before the
-                                                    containment unit takes them
 Cover point ``err_lost`` of ``ctm_sch_err`` is      No test raises more scheduler error events
 never hit (``make coverage``)                       of one pipe than its four-entry queue holds
                                                     ahead of the one-per-clock drain
@@ -855,18 +850,11 @@ Two files are below 90 % (``make coverage``):       The tests' packet lengths ne
 79.7 % of branches, and ``ctm_qm_deq_exec`` with    table. The missed executor arms include
 85.7 % of branches                                  the count-range faults of a bad layout or
                                                     context, which need a corrupted head state
-The enqueue FIFO fills to exactly its 32 entries    ``EnqReadyRoom`` is not derived from the
-when both pipes end an admitted packet in every     admission latency (AP-1), so one more
-clock while the enqueue takes none                  stage would overflow it. Assertion
-                                                    ``enq_fifo_no_overflow`` only
 Lint, test and elab took about 15 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 108 top-level and unit tests dominate;
 ten (the whole run with mutants, 20 minutes)        they run side by side on every core
-The free-node manager's mark queue (two pops per    One common module should serve each pair;
-clock) is written beside the common event queue,    they are not merged in this release
-and the scrub write-back queue that an owner write
-cancels is written twice (``ctm_qm_link``,
-``ctm_qm_deq_lookup``)
+The free-node manager's mark queue (two pops per    One common module should serve both; they
+clock) is written beside the common event queue     are not merged in this release
 Build D's incast (``uc2_incast``) reaches neither   The 1 GiB pool puts a queue's limit at
 the lossy shared limit nor lossless headroom        alpha_log2 -8 near 16,384 buffers, past
                                                     what 30,000 clocks of incast queue. Build
