@@ -853,7 +853,7 @@ Two files are below 90 % (``make coverage``):       The tests' packet lengths ne
 Lint, test and elab took about 15 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 108 top-level and unit tests dominate;
 ten (the whole run with mutants, 20 minutes)        they run side by side on every core
-The free-node manager's mark queue (two pops per    One common module should serve both; they
+The free-node manager's mark queue (two pops per    One common module should serve both. They
 clock) is written beside the common event queue     are not merged in this release
 Build D's incast (``uc2_incast``) reaches neither   The 1 GiB pool puts a queue's limit at
 the lossy shared limit nor lossless headroom        alpha_log2 -8 near 16,384 buffers, past
