@@ -735,11 +735,11 @@ assertion ``bl_held_within_tags``                   and at most 19 were seen in 
                                                     responses
 ``spread_64`` fails on 2 of 24 seeds (11 and 17)    The window is too tight for the figure,
 in its 8,000-clock window, where port 0 carries     and the block keeps up. The window counts
-98.77 and 98.74 Gb/s (``dv/top/run.sh S spread_64   the packets that leave in it, so a port's
-N``). Over 98,000 clocks (``+long``) both seeds     figure is its offer plus its backlog at
-carry 99.94 to 100.07 Gb/s on every port, and seed  the start less its backlog at the end, and
-1 carries 99.88 to 100.06 (``make perf``)           99 Gb/s leaves a margin of 31 packets. One
-                                                    service of this test moves a backlog by
+98.77 and 98.74 Gb/s                                the packets that leave in it, so a port's
+(``dv/top/run.sh S spread_64 N``). Over 98,000      figure is its offer plus its backlog at
+clocks (``+long``) both seeds carry 99.94 to        the start less its backlog at the end, and
+100.07 Gb/s on every port, and seed 1 carries       99 Gb/s leaves a margin of 31 packets. One
+99.88 to 100.06 (``make perf``)                     service of this test moves a backlog by
                                                     one packet and a refill of the 16-entry op
                                                     queue by 16, but a port's backlog ranged
                                                     from 34 to 98 packets, at 136 to 155
