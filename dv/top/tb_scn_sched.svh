@@ -1000,8 +1000,8 @@
     model.gen[2].next_due   = real'(cycle);
 
     apb_write(RegAuditCtrl, 32'h1);
-    limit      = cycle + BacklogTimeout;
-    next_fresh = 0;
+    limit       = cycle + BacklogTimeout;
+    next_fresh  = 0;
     hold_start  = 0;
     hold_flight = 0;
     while (cycle < limit && hold_start == 0) begin
