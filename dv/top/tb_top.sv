@@ -1428,7 +1428,9 @@ module tb_top;
     longint      eops_mark[NumPipes];
     longint      window_mark[NumPipes];
     int unsigned flood_limit;
+    int unsigned line_pkt;
 
+    if (!$value$plusargs("exh_line_bytes=%d", line_pkt)) line_pkt = ExhFloodPkt;
     reserve = model.node_reserve;
     apb_write(RegLossless, 32'h1 << ExhClass);
     apb_write(RegCommit, 32'd1);
@@ -1459,7 +1461,7 @@ module tb_top;
     for (int p = 2; p < NumPorts; p++) begin
       model.gen[p].enable     = 1;
       model.gen[p].load       = 1.0;
-      model.gen[p].sizes      = '{ExhFloodPkt};
+      model.gen[p].sizes      = '{line_pkt};
       model.gen[p].stop_cycle = start + 2 * pass_clocks;
       model.gen[p].next_due   = real'(start);
       for (int i = 0; i < ExhLineQueues; i++)
@@ -1636,6 +1638,7 @@ module tb_top;
   endtask
 
 `include "tb_scn_sched.svh"
+`include "tb_scn_shaper_step.svh"
 `include "tb_scn_ras.svh"
 `include "tb_scn_lossless.svh"
 `include "tb_scn_commit.svh"
@@ -1694,6 +1697,8 @@ module tb_top;
       "commit_adm_midtraffic": run_commit_adm_midtraffic();
       "commit_sch_midtraffic": run_commit_sch_midtraffic();
       "shaper_many_queues": run_shaper_many_queues();
+      "shaper_step":   run_shaper_step(1);
+      "shaper_step_queues": run_shaper_step(StepQueues);
       "backlog_events_32": run_backlog_events_32();
       "ecc1_link":     run_ecc_single("link");
       "ecc1_tail":     run_ecc_single("tail");
