@@ -168,8 +168,11 @@ pipe_stall                  S               Pipe 0 sink stalled while its queues
                                             rate, no node leaked
 port_isolation              S               Jumbo backlog on port 0 with its credits withheld, 64-byte
                                             stream on port 1 at full rate
-node_exhaustion             S               Two ports paused, one 64-byte packet to each of more queues
-                                            than there are nodes
+node_exhaustion             S, D            Two ports paused, one 64-byte packet to each of more queues
+                                            than there are nodes. In build D, whose nodes the flood
+                                            cannot use up, only the rate and ``tready`` checks apply,
+                                            and the line-rate ports carry 1,500-byte frames
+                                            (``+exh_line_bytes=1500``)
 bank_collide                S               64-byte line rate to queues that share every bank index
 audit                       S, D            Audits by AuditCtrl and by AuditPeriod under half-rate
                                             mixed traffic; two complete, the last sweep returns no
@@ -211,13 +214,14 @@ ecn_rate                    S, D            Four paused queues of one ECN-enable
                                             above the ramp fail, the mark count on the ramp must be
                                             within four standard deviations of the configured line,
                                             and one LFSR offset must explain every ramp decision
-lost_events                 S               Ingress ports 0 and 2 send 600 64-byte frames each, one
+lost_events                 S, D            Ingress ports 0 and 2 send 600 64-byte frames each, one
                                             per pipe and clock, to one paused lossless queue with 8
                                             headroom buffers while the sources ignore XOFF. Every
                                             log entry must be a lossless drop, LostEvents bits
                                             31:16 must be non-zero, and the logged drops plus both
                                             LostEvents counts must equal the model's lossless drops,
-                                            as LossDrops must
+                                            as LossDrops must. In build D the queue is first filled
+                                            to 400 buffers below its shared limit (15,919 frames)
 port_flush                  S               PortFlush of an idle port between two batches; the flush
                                             completes (20,604 clocks in build S) and the port
                                             carries the second batch
@@ -312,6 +316,13 @@ backlog_events_32           S               Three waves of 64-byte packets to 96
                                             operation in flight and a packet that ended after it was
                                             accepted, at one clock. Every packet leaves whole and in
                                             order, and no queue is left unserved
+shaper_step                 S               One class shaper at 1 Gb/s over one queue of 1,500-byte
+                                            frames with a 4,500-byte quantum, offered 2 Gb/s, so
+                                            every service passes 4,560 wire bytes. Every window of
+                                            10^6 clocks that starts in the 30,000 clocks after a
+                                            20,000-clock start must be within one service and within
+                                            1 % of the rate field
+shaper_step_queues          S               The same over four queues of the class
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
@@ -330,8 +341,12 @@ later. A release is split over the parts at the last egress beat, and because th
 may split it up to 16 clocks later after new charges, each group's headroom and shared
 usage is widened by the cells the group released in that window. A decision is called
 only when both bounds give the same outcome row, and a packet called admitted must
-leave. Configuration reaches the model at a Commit write, as it reaches the block. Every
-test checks the following at every clock:
+leave. Configuration reaches the model at a Commit write, as it reaches the block. The
+lower bound of available nodes takes the worst-case nodes of every packet held. The build
+D variant of ``uc2_incast`` fills two queues with 64-byte frames, so there it takes the
+larger of that bound and one that allows each queue the nodes of its depth plus two for
+the stranded buffers of its head and tail nodes, and each packet not yet wholly written
+its reservation. Every test checks the following at every clock:
 
 * ``pfc_xoff_o`` must be set within 18 clocks (the specification's 16 and two for
   sampling) once a set condition is certain, and clear within 18 clocks once a clear
@@ -596,11 +611,16 @@ Build D reaches 98.4 to 98.7 Gb/s per port at       The read path is idle in 93 
 99.0 and 97.2 to 98.2 with one queue per port       dequeue operations. Ingress is held back
 (``make perf``), and the last packets leave up to   in 5 to 15 % of clocks at 9,216 bytes.
 1,962 clocks after the sources stop                 The cause is not yet found
-``node_exhaustion`` in build D (not in the test     Its line-rate ports carry 64-byte frames,
-list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst limit bounds in
-port against 95, and ingress ``tready`` stays low   build D (rows above)
-for 218 clocks against 32
-(``dv/top/run.sh D node_exhaustion``)
+``node_exhaustion`` in build D (``make test``,      The frame length does not explain it. With
+listed xfail) carries 92.8 and 94.5 Gb/s on its     ``+rd_stats`` at 1,500 bytes, channel 3
+line-rate ports against 95 with 1,500-byte frames   holds 16 bursts in 3,374 of the 10,571
+(``+exh_line_bytes=1500``), which ``uc1_1500``      clocks of the window and takes 601 clocks
+carries at line rate. With 9,216-byte frames they   per read burst, against 347 to 446 in the
+carry 91.3 and 88.6, ingress ``tready`` stays low   other channels, and the reorder head of
+for 236 clocks against 32, and 489 flood frames of  egress pipe 1 waits for data in 5,055
+each port are never taken. With the default         clocks. Channel 3 takes 0.43 write beats
+64-byte frames they carry 50.8 to 51.0              per clock, the others 0.21 to 0.34. Not
+                                                    traced further
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit passes one event per clock from a
@@ -616,9 +636,15 @@ services before a new queue, at most 13 and 12      join, and the check counts f
 allowed), on this RTL and on the RTL before the     Whether the rule or the check is wrong is
 shaper change. Seeds 1 to 8 and 10 pass             open
 A shaper steps by whole services, so at 1 Gb/s a    A service is never split, and a slow
-service above 3,255 wire bytes (three 1,500-byte    shaper's count falls below zero by one
-frames under a quantum of 4,500 are 4,560) can      reservation (interface specification,
-move the rate over 10^6 clocks by more than 1%      section 5.4). Not measured
+service above 3,255 wire bytes can move the rate    shaper's count falls below zero by one
+over 10^6 clocks by more than 1 %. Over four        reservation (interface specification,
+queues of 1,500-byte frames with a 4,500-byte       section 5.4). Every window stays within
+quantum, services of 3,040 to 4,560 wire bytes,     the specification's bound of one service.
+the windows that start in a 30,000-clock span pass  With one queue every service holds three
+-0.54 to +1.33 % of the rate                        frames, and a window holds 71 or 72 of
+(``shaper_step_queues``, ``make perf``, listed      them. With four queues some services
+xfail). With one queue they pass -0.54 to +0.86 %   hold two frames, so a window can hold
+(``shaper_step``)                                   more services
 A shaper turned on while services of its class or   Those services reserved nothing, so their
 port are in flight charges them only at the         consumption is charged at the response,
 response                                            and the count may dip once by their bytes

@@ -259,6 +259,7 @@ package ctm_tb_pkg;
 
     // Node use of queues filled from slot 0 with nothing leaving
     bit              quiet_nodes;
+    bit              packed_nodes;
     longint          nodes_q_hi;
     longint          nodes_q_lo;
     longint          unplaced_nodes;
@@ -500,8 +501,23 @@ package ctm_tb_pkg;
         return;
       end
       avail_lo = TotalNodes - nodes_hi - NodeMargin;
+      if (packed_nodes) avail_lo = packed_avail_lo(avail_lo);
       avail_hi = TotalNodes - (used_lo + SlotsPerNode - 1) / SlotsPerNode;
       if (avail_lo < 0) avail_lo = 0;
+    endfunction
+
+    // With packed_nodes set, a queue holds at most the nodes of its depth plus
+    // the 14 stranded buffers of its head and tail nodes, and packets not yet
+    // placed hold their reservation. Deep queues of small packets would
+    // otherwise count nodes(P) = 2 for every buffer.
+    function longint packed_avail_lo(longint avail_lo);
+      longint queues;
+      longint bound;
+      queues = 0;
+      foreach (depth_hi[q]) if (depth_hi[q] > 0) queues++;
+      bound = TotalNodes - nodes_q_hi - queues * ((StrandedPerQueue + SlotsPerNode - 1) / SlotsPerNode) -
+              unplaced_nodes - NodeMargin;
+      return (bound > avail_lo) ? bound : avail_lo;
     endfunction
 
     // Every test of the admission table as certain, impossible or either,

@@ -73,10 +73,16 @@
 #                          64-byte frames
 #   backlog_events_32      32 backlog events of one pipe held behind
 #                          operations in flight
+#   shaper_step            a 1 Gb/s class shaper over one queue of 1,500-byte
+#                          frames with a 4,500-byte quantum, every window of
+#                          10^6 clocks that starts in a 30,000-clock span
+#   shaper_step_queues     the same over four queues
 #
 # The ecc1 tests take +ecc_stride=N to flip one row in N. scrub_race takes
 # +no_flip to scrub a block without injected errors, and shaper and
 # shaper_many_queues take +short for a window of 10^5 clocks instead of 10^6.
+# The shaper_step tests take +short as well, and +step_quantum=N and
+# +step_frame=N to change the quantum and the frame length.
 # The dwrr tests take +op_trace, which prints the operations and responses of
 # both queues and the egress order of their port.
 #
@@ -84,12 +90,15 @@
 # (1 data bit, 2 lost packet, 3 long burst, 4 buffer reuse) and must fail.
 #
 # node_exhaustion takes +exh_queues=N to flood only N queues, which leaves
-# nodes free and skips the node checks, for comparison.
+# nodes free and skips the node checks, for comparison, and +exh_line_bytes=N
+# for the frame length of the line-rate ports (64 by default).
 #
 # Every test takes +layout_trace, which prints the node and slot of each
 # buffer of a packet once it is wholly written.
 #
-# uc2_incast runs 30,000 clocks of traffic, 100,000 with +long.
+# uc2_incast runs 30,000 clocks of traffic, 100,000 with +long. In build D it
+# and lost_events first fill their queues with 64-byte frames to a little
+# below the shared limit, which build D's pool puts near 16,300 buffers.
 #
 # The uc1 tests run 10,000 clocks of traffic over eight queues per port, or
 # +uc1_queues=N queues. +long runs 100,000 clocks. +perf_check fails a port

@@ -153,6 +153,38 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Queues filled close to their shared limit
+  // ---------------------------------------------------------------------------
+  // At alpha_log2 -8 a queue's shared limit is free_shared / 256. With k
+  // queues filled alike it is reached at (TotalBuffers - 256) / (256 + k)
+  // buffers, about 16,300 in build D and 255 in build S, so a build D test
+  // fills its queues with 64-byte frames to a margin below it first.
+  function automatic int unsigned ll_fill_count(int unsigned queues, int unsigned margin);
+    longint limit;
+    limit = (longint'(TotalBuffers) - model.used_hi - 256) / (256 + queues);
+    return (limit > margin) ? int'(limit - margin) : 0;
+  endfunction
+
+  // One 64-byte frame per queue in turn, spread over the ingress ports
+  task automatic ll_fill(int unsigned queues[$], int unsigned in_ports[$], int unsigned frames);
+    longint      due;
+    int unsigned count;
+    due   = cycle + 20;
+    count = 0;
+    for (int i = 0; i < frames; i++) begin
+      foreach (queues[k]) begin
+        model.send(64, queues[k], in_ports[count % in_ports.size()], ErrKindNone,
+                   due + count / in_ports.size());
+        count++;
+      end
+    end
+    wait_ingress_idle();
+    wait_clocks(200);
+    $display("[%0d] %0d queues filled with %0d frames each, %0d..%0d buffers charged, %0d dropped",
+             cycle, queues.size(), frames, model.used_lo, model.used_hi, model.dropped);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Use case 2: two lossless priorities in a 3-to-1 incast beside lossy ones
   // ---------------------------------------------------------------------------
   // Ingress ports 0, 1 and 3 each send 100 Gb/s to egress port 2, a quarter
@@ -162,7 +194,8 @@
   localparam int unsigned Uc2Xoff     = 150;
   localparam int unsigned Uc2Xon      = 75;
   localparam int unsigned Uc2Credits  = 64;
-  localparam int unsigned Uc2ReachBuffers = 1 << 16;
+  localparam int unsigned Uc2FillMargin   = 300;
+  localparam int unsigned Uc2FillClass    = 3;
 
   task automatic run_uc2_incast();
     int unsigned sizes[$] = '{64, 128, 257, 1500, 9216};
@@ -171,10 +204,30 @@
     int unsigned queues[$];
     int unsigned groups[$];
     int unsigned charges;
+    int unsigned fill_queues[$];
+    int unsigned fill;
+    int unsigned q;
+    longint      wire_mark[4];
+    string       text;
     longint      clocks;
     clocks = long_run ? 100000 : 30000;
 
     ll_configure(8'h18, 4'b1011, Uc2Headroom, Uc2Xoff, Uc2Xon);
+
+    // Build D fills queue 10 of classes 0 and 3 near their shared limit.
+    // Class 3 keeps Xoff and Xon at their reset value, because its filled
+    // shared usage would otherwise hold XOFF for the whole run, so only its
+    // headroom use raises XOFF.
+    fill = ll_fill_count(2, Uc2FillMargin);
+    if (fill > 0) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        apb_write(RegXoff + 4 * (p * NumClasses + Uc2FillClass), XoffReset);
+        apb_write(RegXon + 4 * (p * NumClasses + Uc2FillClass), XonReset);
+      end
+      fill_queues = '{make_queue(Uc2Port, 0, 10), make_queue(Uc2Port, Uc2FillClass, 10)};
+      model.packed_nodes = 1;
+      watchdog = cycle + 2 * fill + clocks + 400000;
+    end
 
     // Egress port 2 drains at 100 Gb/s by the credits of its MAC
     model.credit_enable        = 1;
@@ -187,6 +240,15 @@
     ll_class_cfg(Uc2Port, 4, -8);
     ll_commit();
 
+    // The filled queues hold 64-byte frames, of which a byte-fair share drains
+    // more buffers than the mixed frames bring in, so their classes stay
+    // paused at egress for the first half of the incast.
+    if (fill > 0) begin
+      ll_set_pause(Uc2Port * NumClasses + 0, 1'b1);
+      ll_set_pause(Uc2Port * NumClasses + Uc2FillClass, 1'b1);
+      ll_fill(fill_queues, '{0, 3}, fill);
+    end
+
     foreach (in_ports[i]) begin
       foreach (classes[c]) begin
         queues = '{make_queue(Uc2Port, classes[c], 10), make_queue(Uc2Port, classes[c], 11)};
@@ -196,7 +258,29 @@
     end
     ll_stream_stop = cycle + clocks;
     ll_streams_on  = 1;
-    wait_clocks(clocks);
+    foreach (classes[c]) wire_mark[c] = group_wire[Uc2Port * NumClasses + classes[c]];
+    if (fill > 0) begin
+      wait_clocks(clocks / 2);
+      ll_set_pause(Uc2Port * NumClasses + 0, 1'b0);
+      ll_set_pause(Uc2Port * NumClasses + Uc2FillClass, 1'b0);
+      wait_clocks(clocks - clocks / 2);
+    end else begin
+      wait_clocks(clocks);
+    end
+
+    // Class shares of the port and queue depths as the sources stop
+    foreach (classes[c]) begin
+      text = $sformatf("class %0d: %0d wire bytes left,", classes[c],
+                       group_wire[Uc2Port * NumClasses + classes[c]] - wire_mark[c]);
+      for (int i = 10; i < 12; i++) begin
+        q = make_queue(Uc2Port, classes[c], i);
+        text = {text, $sformatf(" queue %0d depth %0d..%0d", i,
+                                model.depth_lo.exists(q) ? model.depth_lo[q] : 0,
+                                model.depth_hi.exists(q) ? model.depth_hi[q] : 0)};
+      end
+      $display("[%0d] uc2 %s, shared limit %0d buffers", cycle, text,
+               (TotalBuffers - model.used_hi) / 256);
+    end
     ll_drain_all();
     ll_streams_on      = 0;
     pace_rate[Uc2Port] = 0.0;
@@ -212,11 +296,9 @@
         model.fail($sformatf("group %0d was never paused by XOFF", groups[i]));
     end
 
-    // Build D's pool puts both shared limits past the reach of this run
-    if (TotalBuffers <= Uc2ReachBuffers) begin
-      if (model.dropped == 0) model.fail("no lossy packet was dropped by its threshold");
-      if (charges == 0) model.fail("no lossless packet was charged to headroom");
-    end
+    if (model.dropped == 0) model.fail("no lossy packet was dropped by its threshold");
+    if (charges == 0) model.fail("no lossless packet was charged to headroom");
+    model.packed_nodes = 0;
     ll_end_counts();
   endtask
 
@@ -625,6 +707,7 @@
   localparam int unsigned LostClass    = 3;
   localparam int unsigned LostHeadroom = 8;
   localparam int unsigned LostFrames   = 600;
+  localparam int unsigned LostMargin   = 400;
 
   task automatic run_lost_events();
     int unsigned q;
@@ -634,6 +717,7 @@
     int unsigned lost_log;
     int unsigned lost_unit;
     int unsigned codes[16];
+    int unsigned fill;
     logic [31:0] data;
     longint      due;
     tb_pkt       pkt;
@@ -644,6 +728,14 @@
     ll_class_cfg(2, LostClass, -8);
     ll_commit();
     ll_set_pause(group, 1'b1);
+
+    // In build D the burst starts a little below the shared limit
+    fill = ll_fill_count(1, LostMargin);
+    if (fill > 0) begin
+      model.quiet_nodes = 1;
+      watchdog = cycle + fill + 400000;
+      ll_fill('{q}, '{0, 2}, fill);
+    end
     model.pfc_react = 0;
 
     due = cycle + 20;
@@ -656,7 +748,8 @@
     end
     wait_ingress_idle();
     wait_clocks(500);
-    model.pfc_react = 1;
+    model.pfc_react   = 1;
+    model.quiet_nodes = 0;
     ll_set_pause(group, 1'b0);
     ll_drain_all();
     ll_end_counts();
