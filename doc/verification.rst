@@ -183,8 +183,13 @@ uc2_incast                  S, D            Use case 2. Ingress ports 0, 1 and 3
                                             quarter each on lossy classes 0 and 1 and lossless classes
                                             3 and 4 (30,000 clocks, 100,000 with ``+long``). No
                                             lossless drop, lossy drops only where the model allows
-                                            them, every group paused, XON after the drain. Build S
-                                            must also drop lossy packets and charge headroom
+                                            them, every group paused, XON after the drain, lossy
+                                            drops and headroom charges. Build D first fills queue 10
+                                            of classes 0 and 3 with 64-byte frames to 300 buffers
+                                            below the shared limit, keeps Xoff and Xon of class 3 at
+                                            their reset value, so that headroom alone raises its
+                                            XOFF, and pauses both classes at egress for the first
+                                            half of the incast
 xoff_mid_packet             S, D            Jumbo frames of a lossless class into a paused queue, so
                                             XOFF arrives within a frame. The source finishes it, and
                                             every frame leaves once the class resumes
@@ -893,10 +898,6 @@ clock) is written beside the common event queue,    they are not merged in this 
 and the scrub write-back queue that an owner write
 cancels is written twice (``ctm_qm_link``,
 ``ctm_qm_deq_lookup``)
-Build D's incast (``uc2_incast``) reaches neither   The 1 GiB pool puts a queue's limit at
-the lossy shared limit nor lossless headroom        alpha_log2 -8 near 16,384 buffers, past
-                                                    what 30,000 clocks of incast queue. Build
-                                                    S covers both
 Under traffic the model bounds available nodes by   Node placement and frees are not seen at
 the worst-case nodes of each packet, so it rarely   the ports. Phases with nothing leaving use
 calls a change of XOFF near NodeWater one without   exact node counts

@@ -98,7 +98,8 @@
 #
 # uc2_incast runs 30,000 clocks of traffic, 100,000 with +long. In build D it
 # and lost_events first fill their queues with 64-byte frames to a little
-# below the shared limit, which build D's pool puts near 16,300 buffers.
+# below the shared limit, which build D's pool puts near 16,300 buffers, and
+# uc2_incast pauses the two filled classes at egress for the first half.
 #
 # The uc1 tests run 10,000 clocks of traffic over eight queues per port, or
 # +uc1_queues=N queues. +long runs 100,000 clocks. +perf_check fails a port
