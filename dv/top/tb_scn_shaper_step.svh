@@ -59,10 +59,9 @@
   // ---------------------------------------------------------------------------
   // Each queue's quantum holds three frames, so every service passes 4,560
   // wire bytes, more than 1 % of the 325,521 bytes the shaper passes in 10^6
-  // clocks. The fixed window after the warm-up is checked, and so is every
-  // window of the same length that starts within the next 30,000 clocks,
-  // which covers two service periods. The interface bound for one service in
-  // flight at a time is one service plus one clock's rate.
+  // clocks. The window starts cover two service periods. With one service in
+  // flight at a time a window may miss the rate by one service plus one
+  // clock's rate.
   task automatic run_shaper_step(int unsigned queue_count);
     int unsigned group;
     int unsigned field;
@@ -173,7 +172,7 @@
              service_max);
     $display("[%0d] window of %0d clocks from %0d: %0d wire bytes, %0.0f expected (%6.3f %%)",
              cycle, window, start, fixed, expected, 100.0 * (real'(fixed) / expected - 1.0));
-    $display("[%0d] windows starting in the next %0d clocks: %0d to %0d wire bytes (%6.3f to %6.3f %%), at %0d and %0d, interface bound %0.0f bytes",
+    $display("[%0d] windows starting in the next %0d clocks: %0d to %0d wire bytes (%6.3f to %6.3f %%), at %0d and %0d, bound %0.0f bytes",
              cycle, StepSpan, worst_lo, worst_hi, 100.0 * (real'(worst_lo) / expected - 1.0),
              100.0 * (real'(worst_hi) / expected - 1.0), worst_lo_at, worst_hi_at, step_bound);
 
