@@ -548,7 +548,9 @@ in the following table.
        kept for commits. Readiness stays common to both pipes. Assertion
        ``bl_held_within_tags`` checks that no more events are held than operations are
        tracked.
-     - Unit test ``qm_deq``. No directed test holds 32 events yet.
+     - Unit test ``qm_deq``. Top-level ``backlog_events_32`` holds 17 events at once
+       while an audit walk holds the executor. A pipe never has more than about 19
+       operations in flight, so 32 held events cannot occur.
    * - SV-3
      - Ten services of one port are issued on consecutive clocks while the credit count
        is 1. If credits were taken only at the responses, the count would fall to -399.
