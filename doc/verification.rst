@@ -953,6 +953,14 @@ Two files are below 90 % (``make coverage``):       The tests' packet lengths ne
 Lint, test and elab took about 15 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 108 top-level and unit tests dominate;
 ten (the whole run with mutants, 20 minutes)        they run side by side on every core
+In an attempt at build D's incast with weights of   Seen once while writing ``uc2_incast`` for
+16 on classes 1 and 4 and 1 on classes 0 and 3,     build D. Not traced, and no test checks
+the filled queues of classes 0 and 3 drained at     the byte shares of that case
+about the same rate as with equal weights
+In the flowing-traffic phase of                     Possibly an event raised before an
+``backlog_events_32`` in build D, two backlog       operation that was still queued. Every
+events left while their queue's operation was in    packet left whole and in order. Not traced
+flight after a commit
 Under traffic the model bounds available nodes by   Node placement and frees are not seen at
 the worst-case nodes of each packet, so it rarely   the ports. Phases with nothing leaving use
 calls a change of XOFF near NodeWater one without   exact node counts
