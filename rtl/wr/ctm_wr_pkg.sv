@@ -10,14 +10,14 @@ package ctm_wr_pkg;
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int unsigned PlanFifoDepth = 4;
-  localparam int unsigned WFifoLines = 16;
-  localparam int unsigned WPtrWidth = 4;
-  localparam int unsigned WCountWidth = 5;
-  localparam int unsigned AwFifoDepth = 8;
+  localparam int unsigned WFifoLines = 32;
+  localparam int unsigned WPtrWidth = $clog2(WFifoLines);
+  localparam int unsigned WCountWidth = $clog2(WFifoLines + 1);
+  localparam int unsigned AwFifoDepth = 16;
   localparam int unsigned BRespDepth = 2;
   localparam int unsigned WriteIdWidth = 4;
   localparam int unsigned RespLanes = 2;
-  localparam int unsigned BusyFreeLines = 8;
+  localparam int unsigned BusyFreeLines = 16;
   localparam int unsigned BusyOutstanding = 12;
   localparam int unsigned BusyAwCount = AwFifoDepth - 2;
   localparam int unsigned BeatIdxWidth = 2;
