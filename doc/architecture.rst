@@ -126,7 +126,11 @@ and packets to one queue in consecutive clocks, are chained by forwarding the ta
 between pipeline stages.
 
 ``ctm_wr`` reads staging in order per pipe and issues one burst per buffer to the
-channel of the buffer's node, with at most 16 bursts outstanding per channel. Its commit
+channel of the buffer's node, with at most 16 bursts outstanding per channel. The W FIFO
+of each channel holds 32 staging lines, two nodes, because the memory drains a node in 85
+to 170 clocks and a node that waits for room stops the staging read of its whole pipe.
+A channel is reported busy to ``ctm_bufm`` while it has room for less than one node (16
+lines), holds 12 bursts outstanding or has 14 addresses queued. Its commit
 reorder buffer retires packets in EOP order once all their write responses have returned
 and ``ctm_qm`` signals room for their backlog events, and each retired packet raises its
 queue's committed count. A response other than OKAY poisons the packet, which is still
@@ -1085,7 +1089,7 @@ bits or fewer.
 RAM                                 Macro        Build D                 Build S               Build PnR
 ==================================  ===========  ======================  ====================  ====================
 Ingress staging                     rf 128x64    2 x 512x1064: 4x17      2 x 512x1064: 4x17    2 x 512x1064: 4x17
-Write data                          rf 32x46     16 x 16x1024: 1x23      16 x 16x1024: 1x23    16 x 16x1024: 1x23
+Write data                          rf 32x46     16 x 32x1024: 1x23      16 x 32x1024: 1x23    16 x 32x1024: 1x23
 Write commit records                rf 128x64    4 x 256x59: 2x1         4 x 256x47: 2x1       4 x 256x45: 2x1
 Link memory                         rf 128x64    16 x 32,768x120: 256x2  16 x 512x114: 4x2     16 x 1,024x111: 8x2
 Tail state                          rf 128x64    16 x 4,096x134: 32x3    16 x 4,096x121: 32x2  4 x 1,024x123: 8x2

@@ -576,27 +576,37 @@ names the make target that measured it.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-Build D reaches 42.3 to 42.4 Gb/s per port at 64    A read burst holds its memory slot 320
-bytes and 43.2 at 65 bytes (``make perf``) against  clocks and a write burst 41.7. Both are
-100, or 88 % and 90 % of the 48 Gb/s bound          the memory model's own times. The write
-                                                    time includes the response jitter of 0
-                                                    to 31 clocks, which the bound
-                                                    (architecture, section 8.2) leaves out
-                                                    for writes. With these times a full
-                                                    channel carries 45.6 Gb/s per port. A
-                                                    channel holds 14.1 to 15.6 bursts on
-                                                    average, the most in channel 0, so the
-                                                    rate is 93 % of that figure
-Build D reaches 96.1 to 96.2 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
-bytes, 93.4 to 93.5 with one queue per port         of clocks, a read burst 356 clocks and a
-(``make perf``)                                     write burst 57. The write path holds
-                                                    ingress back in 8 % of clocks, to 96.4
-                                                    Gb/s offered (93.6 with one queue)
-Build D reaches 98.4 to 98.7 Gb/s per port at       The read path is idle in 93 to 96 % of
-9,216 bytes and 97.8 to 99.1 on the mix, 98.4 to    clocks, and each jumbo frame takes five
-99.0 and 97.2 to 98.2 with one queue per port       dequeue operations. Ingress is held back
-(``make perf``), and the last packets leave up to   in 5 to 15 % of clocks at 9,216 bytes.
-1,962 clocks after the sources stop                 The cause is not yet found
+Build D reaches 43.6 to 43.8 Gb/s per port at 64    A read burst holds its memory slot 320
+bytes and 42.8 to 43.7 at 65 bytes (``make perf``)  clocks and a write burst 41 to 42. Both
+against 100, or 91 % and 89 to 91 % of the 48 Gb/s  are the memory model's own times. The
+bound                                               write time includes the response jitter of
+                                                    0 to 31 clocks, which the bound
+                                                    (architecture, section 8.2) leaves out for
+                                                    writes. With these times a full channel
+                                                    carries 45.6 Gb/s per port. A channel
+                                                    holds 14.5 to 15.8 bursts on average, so
+                                                    the rate is 94 to 96 % of that figure
+Build D carries 98.80 to 99.58 Gb/s per port on     The sources offer only 99.09 to 99.67 Gb/s
+the mix and 98.80 to 99.43 with one queue per port  per port on the mix (99.37 to 99.60 in
+(``make perf``), so one port of each run is below   build S), while ingress is held back in at
+the 98.98 Gb/s threshold of ``+perf_check``         most 12 clocks with eight queues. A port's
+                                                    generator runs at most four packets ahead
+                                                    of its schedule, and when the port waits
+                                                    longer than that behind a frame of the
+                                                    other port of its pipe, the schedule
+                                                    restarts at the present clock
+                                                    (``generate_for`` in ``ctm_tb_pkg``). The
+                                                    last packets leave 741 to 953 clocks after
+                                                    the sources stop, and the window counts up
+                                                    to 0.6 % less than was offered (port 2,
+                                                    98.80 against 99.36)
+At 9,216 bytes the last packets of build D leave    Each jumbo frame takes five dequeue
+787 to 965 clocks after the sources stop            operations at the default quantum of 2,048
+(``make perf``), within 35 clocks of the 1,000      bytes, and each of its nodes is written
+that ``+perf_check`` allows                         and read at the rate of one channel, 0.75
+                                                    beats per clock shared by reads and
+                                                    writes. Another random sequence can move
+                                                    the drain time past the limit
 ``node_exhaustion`` in build D (not in the test     Its line-rate ports carry 64-byte frames,
 list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst limit bounds in
 port against 95, and ingress ``tready`` stays low   build D (rows above)
