@@ -655,38 +655,47 @@ is above the 2.33 beats per clock that one pipe needs at line rate.
 The read path was measured over the 98,000-clock window of ``make perf``, with eight
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
 per port are given in the following table, lowest to highest port. The build S columns
-were measured with operations of up to 32 packets (section 5.1) and the build D columns
-before that change.
+were measured with operations of up to 32 packets (section 5.1), and the build D columns
+with them and with the W FIFO of two nodes (section 4).
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    42.38 - 42.45    not run          48
-65 B        99.86 - 100.06   99.99 - 100.00   42.79 - 42.98    not run          48
-257 B       99.98 - 100.02   100.00 - 100.02  95.56 - 95.68    94.36 - 94.43    100
-1,500 B     99.97 - 100.02   100.02           99.92 - 100.07   99.97 - 100.07   100
-9,216 B     99.89            99.89            98.73 - 99.02    96.71 - 97.86    100
-Mix         99.27 - 99.51    99.44 - 99.56    98.27 - 98.95    98.87 - 99.38    100
+64 B        99.94 - 100.03   99.98 - 99.99    43.57 - 43.76    not run          48
+65 B        99.86 - 100.06   99.99 - 100.00   42.75 - 43.68    not run          48
+257 B       99.98 - 100.02   100.00 - 100.02  99.57 - 99.67    99.34 - 99.39    100
+1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
+9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
+Mix         99.27 - 99.51    99.44 - 99.56    98.80 - 99.58    98.80 - 99.43    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 In build D at 1,500 bytes the reorder buffer was never full, allocation never waited on a
-channel queue, and 96 buffers per pipe were in flight on average. The other sizes fall
-short for the following reasons.
+channel queue, and 96 buffers per pipe were in flight on average. The other sizes are
+explained below.
 
-* At 64 and 65 bytes the memory held 16 bursts on a channel in 59 to 81 % of clocks. A
-  read burst was held 320 clocks and a write burst 42, against about 24 that a 3-beat
-  write needs. With the measured times a channel completes 16 / 362 packets per clock,
-  about 46 Gb/s per port. The measured rate is 88 % of the 48 Gb/s bound of section 8.2
-  and 93 % of the bound from the measured times.
-* At 257 bytes the memory held 16 bursts on a channel in 29 to 50 % of clocks, read
-  bursts 352 to 357 clocks and write bursts 57, so ingress was held back by the write
-  path and offered only 95.8 Gb/s per port. The reorder buffer was never full.
-* At 9,216 bytes and on the mix the read path was idle in 93 to 96 % of clocks, the
-  memory held 16 bursts on a channel in under 1 % of clocks, and the reorder head waited
-  for data in about half of the clocks. Every jumbo frame took five dequeue operations at the default quantum of
-  2,048 bytes, and the last packets left up to 1,919 clocks after the sources stopped.
-  The shortfall is not in the read path, and its cause is not yet found.
+* At 64 and 65 bytes the memory holds 16 bursts on a channel in 69 to 88 % of clocks. A
+  read burst is held 320 clocks and a write burst 41 to 42, against about 24 that a
+  3-beat write needs. With the measured times a channel completes 16 / 362 packets per
+  clock, about 46 Gb/s per port. The measured rate is 89 to 91 % of the 48 Gb/s bound of
+  section 8.2 and 93 to 95 % of the bound from the measured times.
+* With a W FIFO of one node (16 lines) the write path held the rate at 257 and 9,216
+  bytes. The staging read of a pipe stopped whenever the channel of its next node still
+  held lines of an earlier node, which the memory drains in 85 to 170 clocks. At 257
+  bytes ingress was held back in 8 % of clocks and the ports reached 95.43 to 95.50
+  Gb/s, 93.48 to 93.55 with one queue. At 9,216 bytes with one queue ingress was held
+  back in 23 % of clocks (98.15 to 98.44 Gb/s), and with eight queues the last packets
+  left up to 1,660 clocks after the sources stopped. With two nodes of room, and a
+  channel shown busy to ``ctm_bufm`` below one node, both sizes run at line rate, and
+  with eight queues ingress is not held back at 9,216 bytes.
+* The two-node W FIFO lets writes take memory burst slots earlier. At 9,216 bytes a
+  channel holds 16 bursts in 1 to 4 % of clocks against under 0.1 % before, and at 257
+  bytes in 40 to 61 % against 30 to 48 %. Every jumbo frame still takes five dequeue
+  operations at the default quantum of 2,048 bytes, and the last packets leave 787 to
+  965 clocks after the sources stop, close to the drain limit of ``+perf_check``.
+* On the mix the sources offer only 99.09 to 99.67 Gb/s per port, and ingress is held
+  back in at most 12 clocks with eight queues. The miss is in the testbench sources and
+  is listed in the known issues of the verification plan.
 * With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the
   operation round trip of section 8.1 until the services grew to 32 packets. It now runs
   at line rate, and ``port_isolation`` passes (port 1 at 99.97 to 100.01 Gb/s).

@@ -79,9 +79,10 @@ bytes of overhead per frame).
 | Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.27 to 99.85 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 64 / 65 bytes, 100,000 clocks | 99.98 to 99.99 / 99.99 to 100.00 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.44 to 99.56 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 64 / 65 / 257 bytes, 100,000 clocks | 42.3–42.4 / 43.2 / 96.1–96.2 Gb/s | 100 (miss) | `make perf` |
-| Build D, use case 1, 1,500 bytes, 100,000 clocks | 99.88 to 100.07 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 9,216 bytes / mix, 100,000 clocks | 98.4–98.7 / 97.8–99.1 Gb/s | 100 (miss) | `make perf` |
+| Build D, use case 1, 64 / 65 bytes, 100,000 clocks | 43.6–43.8 / 42.8–43.7 Gb/s | 100 (miss) | `make perf` |
+| Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks | 99.57 to 99.67 / 99.92 to 100.02 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes | 99.34 to 99.39 / 99.73 to 99.92 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, mix, eight queues / one queue per port | 98.80 to 99.58 / 98.80 to 99.43 Gb/s per port | 100 (miss) | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
@@ -101,9 +102,10 @@ bytes of overhead per frame).
 | Worst setup slack before layout, slow corner, D / S / PnR | -26,348 / -22,181 / -1,466 ps | ≥ 0 (miss) | `make synth` |
 | Worst setup slack after buffering (`syn/repair.tcl`), D / S | -1,147 / -499 ps | ≥ 0 (miss) | `make synth` (S by hand, same command) |
 
-Build D reaches line rate at 1,500 bytes. At 64 and 65 bytes the memory's 16 bursts per
-channel bound it at about 48 Gb/s per port, and the other misses are listed with their
-causes in the known issues.
+Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 64 and 65 bytes the memory's
+16 bursts per channel bound it at about 48 Gb/s per port. On the mix the testbench
+sources offer less than line rate, and the miss is listed with its cause in the known
+issues.
 
 The synthesis figures are those of the netlist before layout. Before buffering, nets to
 macro pins and nets between units carry no buffer trees and most failing endpoints are
