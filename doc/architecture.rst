@@ -128,9 +128,9 @@ between pipeline stages.
 ``ctm_wr`` reads staging in order per pipe and issues one burst per buffer to the
 channel of the buffer's node, with at most 16 bursts outstanding per channel. The W FIFO
 of each channel holds 32 staging lines, two nodes, because the memory drains a node in 85
-to 170 clocks and a node that waits for room stops the staging read of its whole pipe.
-A channel is reported busy to ``ctm_bufm`` while it has room for less than one node (16
-lines), holds 12 bursts outstanding or has 14 addresses queued. Its commit
+to 170 clocks and a node that waits for room stops the staging read of its whole pipe. A
+channel is reported busy to ``ctm_bufm`` while it has room for less than one node (16
+lines), holds 12 bursts outstanding or has 14 addresses queued. The commit
 reorder buffer retires packets in EOP order once all their write responses have returned
 and ``ctm_qm`` signals room for their backlog events, and each retired packet raises its
 queue's committed count. A response other than OKAY poisons the packet, which is still
