@@ -692,7 +692,9 @@ explained below.
   channel holds 16 bursts in 1 to 4 % of clocks against under 0.1 % before, and at 257
   bytes in 40 to 61 % against 30 to 48 %. Every jumbo frame still takes five dequeue
   operations at the default quantum of 2,048 bytes, and the last packets leave 787 to
-  965 clocks after the sources stop, close to the drain limit of ``+perf_check``.
+  965 clocks after the sources stop, close to the drain limit of ``+perf_check``. With
+  seeds 2 and 3 they leave up to 1,124 clocks after, past the limit (verification plan,
+  known issues).
 * On the mix the sources offer only 99.09 to 99.67 Gb/s per port, and ingress is held
   back in at most 12 clocks with eight queues. The miss is in the testbench sources and
   is listed in the known issues of the verification plan.

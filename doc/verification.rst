@@ -589,9 +589,9 @@ bound                                               write time includes the resp
 Build D carries 98.80 to 99.58 Gb/s per port on     The sources offer only 99.09 to 99.67 Gb/s
 the mix and 98.80 to 99.43 with one queue per port  per port on the mix (99.37 to 99.60 in
 (``make perf``), so one port of each run is below   build S), while ingress is held back in at
-the 98.98 Gb/s threshold of ``+perf_check``         most 12 clocks with eight queues. A port's
-                                                    generator runs at most four packets ahead
-                                                    of its schedule, and when the port waits
+the 98.98 Gb/s threshold of ``+perf_check``. Seed   most 12 clocks with eight queues. A port's
+2 passes at 99.21 to 99.36                          generator runs at most four packets ahead
+(``dv/top/run.sh D uc1_mix 2 +long +perf_check``)   of its schedule, and when the port waits
                                                     longer than that behind a frame of the
                                                     other port of its pipe, the schedule
                                                     restarts at the present clock
@@ -601,12 +601,13 @@ the 98.98 Gb/s threshold of ``+perf_check``         most 12 clocks with eight qu
                                                     to 0.6 % less than was offered (port 2,
                                                     98.80 against 99.36)
 At 9,216 bytes the last packets of build D leave    Each jumbo frame takes five dequeue
-787 to 965 clocks after the sources stop            operations at the default quantum of 2,048
-(``make perf``), within 35 clocks of the 1,000      bytes, and each of its nodes is written
-that ``+perf_check`` allows                         and read at the rate of one channel, 0.75
-                                                    beats per clock shared by reads and
-                                                    writes. Another random sequence can move
-                                                    the drain time past the limit
+787 to 965 clocks after the sources stop with seed  operations at the default quantum of 2,048
+1 (``make perf``), but up to 1,001 and 1,124        bytes, and each of its nodes is written
+clocks with seeds 2 and 3 and up to 1,040 with      and read at the rate of one channel, 0.75
+seed 2 and one queue per port, so those runs fail   beats per clock shared by reads and
+the drain limit of 1,000 while carrying 99.60 to    writes. Not traced further
+99.89 Gb/s
+(``dv/top/run.sh D uc1_9216 N +long +perf_check``)
 ``node_exhaustion`` in build D (not in the test     Its line-rate ports carry 64-byte frames,
 list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst limit bounds in
 port against 95, and ingress ``tready`` stays low   build D (rows above)
