@@ -102,10 +102,11 @@ bytes of overhead per frame).
 | Worst setup slack before layout, slow corner, D / S / PnR | -26,348 / -22,181 / -1,466 ps | ≥ 0 (miss) | `make synth` |
 | Worst setup slack after buffering (`syn/repair.tcl`), D / S | -1,147 / -499 ps | ≥ 0 (miss) | `make synth` (S by hand, same command) |
 
-Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 64 and 65 bytes the memory's
-16 bursts per channel bound it at about 48 Gb/s per port. On the mix the testbench
-sources offer less than line rate, and the miss is listed with its cause in the known
-issues.
+Build D reaches line rate at 257, 1,500 and 9,216 bytes, although at 9,216 bytes the
+last packets leave later than the drain limit with seeds 2 and 3. At 64 and 65 bytes the
+memory's 16 bursts per channel bound it at about 48 Gb/s per port. On the mix the
+testbench sources offer less than line rate. These misses are listed with their causes
+in the known issues.
 
 The synthesis figures are those of the netlist before layout. Before buffering, nets to
 macro pins and nets between units carry no buffer trees and most failing endpoints are
