@@ -144,12 +144,16 @@ place when the packet retires.
 ``ctm_bufm`` keeps per channel a flop cache of free identifiers, an on-chip stack of up
 to 2,048 identifiers with SECDED (every node of a channel in build S), an overflow stack
 threaded through the ``next`` fields of free link entries, and a fresh-node watermark, so
-reset needs no list walk. The cache spills to and refills from the on-chip stack in
-every channel at once, one node per clock each. A stack write is registered before it
-reaches the RAM, and a pop in the next clock takes the word from that register. Link memory takes one stack request per
-clock for all channels, so it is used only past the on-chip stack. Each clock it offers two nodes in different channels, taken
-from the channels with the most free nodes that are not busy, using the previous clock's
-counts. The free bitmap checks every allocation and free and refuses a double free or an
+reset needs no list walk. The cache spills to and refills from the on-chip stack in every
+channel at once, one node per clock each. A stack write is registered before it reaches
+the RAM, and a pop in the next clock takes the word from that register. Link memory takes
+one stack request per clock for all channels, so it is used only past the on-chip stack.
+The channels' spill and refill requests are granted round robin into a register, and the
+granted channel spills or refills in the next clock if it still requests then, so a
+link-memory stack operation starts one clock after its request and no cache count waits
+on another channel's request. Each clock the unit offers two nodes in different channels, taken from the
+channels with the most free nodes that are not busy, using the previous clock's counts.
+The free bitmap checks every allocation and free and refuses a double free or an
 out-of-range identifier.
 
 The free count is kept as a running total. The takes of a clock and each channel's list
@@ -165,12 +169,16 @@ clock. A lane reads its word, decodes both copies in the next stage, and updates
 in the stage after, forwarding the writes of the four clocks it could not see. Frees keep
 their lane. The allocation check, then a sweep step (lane 1 only), then queued marks, and
 last a scrub peek use the lanes left over. A peek reads a word without writing it and
-returns its used bits, with the nodes held for allocation shown free. The audit marks wait in an eight-entry queue per channel, and a
-sweep step counts the queued marks of its word as held. The sweep runs one word at a time
-per channel, all channels in parallel, and lists the nodes it returns one per clock
-through the cache, so it needs no pause in allocation. A lost channel keeps its ready
-list and is rebuilt by the next sweep, which also lists the nodes that the bitmap shows
-free. The build S bank groups send their SECDED events to the error log through one
+returns its used bits, with the nodes held for allocation shown free. The audit marks
+wait in an eight-entry ``ctm_evt_queue`` per channel that shows every entry and gives up
+to two per clock, and a sweep step counts the queued marks of its word as held. A mark is
+made quiet when a free of its node arrives with it or while it waits, and the marks of
+the unit's own takes are always quiet. A quiet mark still sets its mark bit but reports
+no conflict, because its node was allocated when the mark was sent. The sweep runs one
+word at a time per channel, all channels in parallel, and lists the nodes it returns one
+per clock through the cache, so it needs no pause in allocation. A lost channel keeps its
+ready list and is rebuilt by the next sweep, which also lists the nodes that the bitmap
+shows free. The build S bank groups send their SECDED events to the error log through one
 source, lowest channel first.
 
 The audit ports of ``ctm_bufm`` are listed in the following table. Inputs are registered
@@ -508,6 +516,12 @@ committed packet takes the node of the lane whose toggle differs. At most one fr
 chain is pending per queue, because a new one needs a drain, which needs the previous
 chain consumed. A commit must arrive at least two clocks after the broadcast of its
 packet, which the write path always satisfies.
+
+Admitted packets wait for their tail read in a 32-entry enqueue FIFO. ``enq_ready_o``
+follows the registered count, so it is high only while ``EnqReadyRoom`` entries are free,
+two for each of the ``AdmLatency`` (7) clocks of the admission pipeline and two for the
+clock of the request, or 16 in all. The room follows ``AdmLatency`` of ``ctm_adm_pkg``,
+which ``ctm_adm`` asserts, and a room larger than the FIFO fails to elaborate.
 
 Commits have back-pressure. Every commit can raise a backlog event, and the event
 buffer of each pipe holds 40 coalesced events and sends one per clock. An event of a
@@ -914,16 +928,19 @@ its take. The enqueue writes the first link entry of a node within that time (at
 five clocks in the queue manager bench, which checks the bound), so the scrubber does not
 decode an entry that was never written. No RTL enforces the bound.
 
-The link, head and tail scrub paths each keep up to four reads in flight or waiting for
-write-back. Each read carries a dirty bit, set when the owner writes the same word in the
-clock of the read or later, because the read cannot have seen that write. A read with a
-single-bit error that is not dirty queues a write-back of the corrected word, and a
-queued write-back is dropped when the owner writes the word before it is issued. A tail
-word is written back through both enqueue write ports, one per clock, so that the data
-copies of both ports and both live-value tags of ``ctm_ram_2r2w_lvt`` are replaced. The
-scrub read of a tail lane passes the same decoders as an enqueue read, so its errors are
-logged, and its double-bit errors quarantine the queue, on the same event sources. The
-head state scrub is part of the dequeue lookup, and its owner is the executor.
+The link, head and tail scrub paths share one write-back queue (``ctm_qm_fix_queue``),
+which keeps up to four reads in flight or waiting for write-back. Each read carries a
+dirty bit per part of the word, set when an owner writes that part in the clock of the
+read or later, because the read cannot have seen that write. A read with a single-bit
+error queues a write-back of its parts that are not dirty, and a queued part is dropped
+when its owner writes the word before it is issued. A link entry is owned by the enqueue
+lanes and the free stack, a head word by the executor, a tail word by the enqueue lanes
+and an epoch word by the drain of its pipe. A tail word is written back through both
+enqueue write ports, one per clock, so that the data copies of both ports and both
+live-value tags of ``ctm_ram_2r2w_lvt`` are replaced. The scrub read of a tail lane
+passes the same decoders as an enqueue read, so its errors are logged, and its
+double-bit errors quarantine the queue, on the same event sources. The head state scrub
+is part of the dequeue lookup.
 
 10.2 Quarantine
 ---------------
@@ -1003,14 +1020,17 @@ read per node, so dequeues of the other queues of that pipe wait meanwhile.
 -----------------
 
 The ingress pipes, admission, the free-node manager, the queue manager, the scheduler,
-the egress pipes and the counters collect their error events in a ``ctm_evt_queue``. The queue takes up to N pushes per clock and writes the taken ones
-behind its tail in source index order, so the pushes kept in a clock that fills it are
-always the lowest sources. It passes its head on at one per clock to ``ctm_ras``, which
-takes an event from every unit in every clock. A push that finds no room is counted, and
-the count of each clock leaves the queue one clock later on ``lost_o``. Each unit adds
-the losses of its own merges (further channels of ``ctm_bufm``, refused quarantine
-causes of ``ctm_qm``) and reports the sum on ``err_lost_o``. ``ctm_ras`` registers the
-counts of all units, adds them in the next clock and saturates LostEvents bits 31:16.
+the egress pipes and the counters collect their error events in a ``ctm_evt_queue``. The
+queue takes up to N pushes per clock and writes the taken ones behind its tail in source
+index order, so the pushes kept in a clock that fills it are always the lowest sources.
+It shows its oldest entries on its pop ports (one for an event queue) and lets as many
+leave per clock as are taken from the head. It passes its head on at one per clock to
+``ctm_ras``, which takes an event from every unit in every clock. A push that finds no
+room is counted, and the count of each clock leaves the queue one clock later on
+``lost_o``. Each unit adds the losses of its own merges (further channels of
+``ctm_bufm``, refused quarantine causes of ``ctm_qm``) and reports the sum on
+``err_lost_o``. ``ctm_ras`` registers the counts of all units, adds them in the next
+clock and saturates LostEvents bits 31:16.
 
 The units whose events come from two levels keep a queue at each level. Each dequeue
 pipe of ``ctm_qm`` and each scheduler pipe has its own queue, and a second queue of the
@@ -1242,6 +1262,12 @@ Class round list push to the list  The front push is decided a clock   ``ctm_sch
 macros (``ctm_sch_pipe``)          early as a per-class mask, and the                        (7,916         from
                                    list write enable is the push                             endpoints)     registers
                                    alone
+Stack count of one channel to      The round-robin stack grant is      ``ctm_bufm``, build   none           311 ps
+another channel's cache count      registered, and the granted         S
+(``ctm_bufm``)                     channel spills or refills in the
+                                   next clock
+Same, the channel side             Same                                ``ctm_bufm_chan``,    none           172 ps
+                                                                       build D
 =================================  ==================================  ====================  =============  =========
 
 The before figures are from ``02fe63e`` (``2fb3bf5`` for the stack) and the after figures
@@ -1251,6 +1277,16 @@ later free count is matched by the node reservation returns (section 4), and the
 count of a channel no longer depends on the take. In the ``ctm_bufm_chan`` run the
 allocation pop arrives 1,653 ps into the clock, as in the failing full-design path, and
 every other input a fifth of the period in.
+
+The stack path failed by 123 ps in build D with plain ``repair_design`` on ``02fe63e``
+and passed with gain buffering, so no unit run before the change exists. The ``ctm_bufm``
+figure is from ``e95ff89``. In that run the stack requests reach the grant registers with
+993 ps to spare and the cache counts with 740 ps, and the worst path runs from a
+channel's ready list through the bitmap result to the error event queue. On ``6b4e6f0``
+the worst path was the event merge count, with 18.5 ps, so its channel flags are now
+registered and counted in the next clock, which leaves ``err_lost_o`` in the same clock
+as before. The whole unit needs more memory in build D than a unit run may take, so its
+channel side was run alone on ``6b4e6f0``, with 405 ps into the cache counts.
 
 Plain ``repair_design`` inserted no buffers in these unit runs and left nets of up to
 516 macro pins unbuffered, so ``syn/repair.tcl`` gives it a buffer gain. Timed without
