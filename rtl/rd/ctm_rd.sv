@@ -224,7 +224,10 @@ module ctm_rd
   // arbiter behind younger bursts of other channels. Near it one channel
   // issues per clock.
   inflight_t                             inflight_q;
+  inflight_t                             inflight_left;
   inflight_t                             issue_count;
+  inflight_t                             bulk_count;
+  inflight_t                             single_count;
   done_count_t                           done_count_q;
   logic                                  inflight_ok;
   logic                                  bulk_ok;
@@ -257,24 +260,40 @@ module ctm_rd
     end
   end
 
+  // Both candidate counts are summed from the requests, and the limit only
+  // selects between them, so the compare on inflight_q stays off the adders.
+  inflight_t [NumChannels-1:0] request_buffers;
+
   always_comb begin
-    issue_count = '0;
     for (int chan = 0; chan < NumChannels; chan++) begin
-      if (issue_grant[chan]) begin
-        issue_count += inflight_t'(issue_head[chan].buffers);
-      end
+      request_buffers[chan] = issue_req[chan] ? inflight_t'(issue_head[chan].buffers) : '0;
     end
   end
+
+  assign bulk_count    = sum_tree(request_buffers);
+  assign single_count  = single_valid ? inflight_t'(issue_head[single_chan].buffers) : '0;
+  assign issue_count   = bulk_ok ? bulk_count : (inflight_ok ? single_count : '0);
+  assign inflight_left = inflight_q - inflight_t'(done_count_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inflight_q   <= '0;
       done_count_q <= '0;
     end else begin
-      inflight_q   <= inflight_q + issue_count - inflight_t'(done_count_q);
+      inflight_q   <= inflight_left + issue_count;
       done_count_q <= count_done(done);
     end
   end
+
+  // Balanced tree, since a running sum would chain sixteen adders
+  function automatic inflight_t sum_tree(inflight_t [NumChannels-1:0] parts);
+    for (int step = 1; step < NumChannels; step *= 2) begin
+      for (int chan = 0; chan + step < NumChannels; chan += 2 * step) begin
+        parts[chan] = parts[chan] + parts[chan+step];
+      end
+    end
+    return parts[0];
+  endfunction
 
   function automatic done_count_t count_done(logic [NumChannels-1:0] flags);
     done_count_t total;
@@ -445,6 +464,20 @@ module ctm_rd
   `CTM_COVER(rd_unknown_id, |unknown)
 
 `ifndef SYNTHESIS
+  // Issue count against the buffers of the granted heads
+  `CTM_ASSERT(rd_issue_count, issue_count == grant_buffers(issue_grant))
+
+  function automatic inflight_t grant_buffers(logic [NumChannels-1:0] grant);
+    inflight_t total;
+    total = '0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (grant[chan]) begin
+        total += inflight_t'(issue_head[chan].buffers);
+      end
+    end
+    return total;
+  endfunction
+
   // Reads in flight by slot, from AR to last R beat
   logic      [ReorderSlots-1:0] slot_busy_q;
   rob_slot_t [ NumChannels-1:0] issue_slot;

@@ -81,6 +81,8 @@ module ctm_rd_chan
   // ---------------------------------------------------------------------------
   // Outstanding burst table, indexed by read tag
   // ---------------------------------------------------------------------------
+  typedef logic [$clog2(ChanReadLimit+1)-1:0] entry_count_t;
+
   logic        [ChanReadLimit-1:0] entry_valid_q;
   rob_slot_t   [ChanReadLimit-1:0] entry_slot_q;
   burst_beat_t [ChanReadLimit-1:0] entry_count_q;
@@ -100,9 +102,8 @@ module ctm_rd_chan
   logic                            beat_push;
   burst_beat_t                     head_last;
 
-  assign table_full = &entry_valid_q;
-  assign head_last  = burst_beat_t'({req_head.buffers - slot_count_t'(1), 3'b000}) +
-                      burst_beat_t'(req_head.last_beat);
+  assign head_last = burst_beat_t'({req_head.buffers - slot_count_t'(1), 3'b000}) +
+                     burst_beat_t'(req_head.last_beat);
 
   always_comb begin
     for (int entry = 0; entry < ChanReadLimit; entry++) begin
@@ -154,6 +155,28 @@ module ctm_rd_chan
       end
     end
   end
+
+  // The full flag comes from a registered count of entries in use, because
+  // the issue request feeds the in-flight sum of all channels in one clock.
+  entry_count_t used_q;
+  entry_count_t used_d;
+  logic         table_full_q;
+  logic         retire;
+
+  assign retire = beat_push && hit_last;
+  assign used_d = used_q + entry_count_t'(issue_grant_i) - entry_count_t'(retire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q       <= '0;
+      table_full_q <= 1'b0;
+    end else begin
+      used_q       <= used_d;
+      table_full_q <= (used_d == entry_count_t'(ChanReadLimit));
+    end
+  end
+
+  assign table_full = table_full_q;
 
   assign done_o      = beat_push && hit_buffer_end;
   assign done_slot_o = hit_slot;
@@ -251,6 +274,8 @@ module ctm_rd_chan
   `CTM_ASSERT(chan_r_pipe, r_valid_i |-> (r_i.id[AxiIdWidth-1] == pipe_t'(Pipe)))
   `CTM_ASSERT(chan_tag_free, issue_grant_i |-> !entry_valid_q[free_tag])
   `CTM_ASSERT(chan_r_one_entry, $onehot0(match))
+  `CTM_ASSERT(chan_used_count, 32'(used_q) == $countones(entry_valid_q))
+  `CTM_ASSERT(chan_full_flag, table_full_q == (&entry_valid_q))
 
 `ifndef SYNTHESIS
   // R checks on flopped flags, so the sampled inputs and the table agree
