@@ -1140,110 +1140,120 @@ placement.
 Build     Commit     Cells       Area (mm2)  Macros  Worst slack,  Worst slack,  Run time,
                                                      failing       buffered      peak memory
 ========  =========  ==========  ==========  ======  ============  ============  ===========
+S         ed2c838    4,043,174   9.16        11,692  -27,680 ps,   -579 ps,      54 min,
+                                                     271,792       18            11.1 GiB
 D         02fe63e    4,777,950   6.00        20,076  -26,348 ps,   -1,147 ps,    69 min,
                                                      495,605       10,467        14.6 GiB
-S         9eb79c3    2,623,186   7.97        8,002   -22,181 ps,   -499 ps,      25 min,
-                                                     190,313       6,764         7.3 GiB
 PnR       9eb79c3    2,672,072   12.60       4,710   -1,466 ps,    not run       25 min,
                                                      24,644                      7.0 GiB
 ========  =========  ==========  ==========  ======  ============  ============  ===========
 
-Build S was synthesized from ``02fe63e`` as well, but ABC ended with a segmentation
-fault while mapping ``ctm_ras`` after 57 minutes, on a machine short of memory. The same
-unit maps on its own, and a later attempt was stopped for time, so the S figures are
-those of the earlier commit. Its buffered figure was taken by hand with the same
-buffering command, before ``syn/repair.tcl`` existed.
+The build S run started at 23:46 UTC on 20 December 2026. Its content is that of
+``ed2c838`` before the RTL was formatted, which changes no logic. Builds D and PnR were
+last synthesized on earlier content, before the scheduler, free-node, containment and link
+changes that the S run includes.
 
-The cells, area and worst setup slack before buffering of each unit of build D are given
-in the following table. A unit's figures cover all its instances and submodules, the RAM
-wrappers included, and its slack is that of the worst path that ends in it.
+The figures of each unit of build S are given in the following table. A unit's figures
+cover all its instances and submodules, the RAM wrappers included, and its slack is that
+of the worst path that ends in it. In the macro column ``rf`` is ``fakeregfile_128x64``,
+``rf32`` is ``fakeregfile_32x46`` and ``ram`` is ``fakeram7_2048x39``.
 
-=================  =========  ===========  ===========  =========
-Unit               Cells      Area (um2)   Worst slack  Failing
-=================  =========  ===========  ===========  =========
-``ctm_qm``         1,831,479  3,471,182    -26,348 ps   302,720
-``ctm_adm``        697,073    1,235,152    -26,104 ps   158,240
-``ctm_bufm``       745,960    373,828      -640 ps      803
-``ctm_sch``        232,278    309,996      -11,462 ps   14,600
-``ctm_cnt``        187,233    301,732      -23,441 ps   14,350
-``ctm_rd`` (2)     636,886    178,736      -1,840 ps    2,331
-``ctm_wr``         164,159    52,178       -2,519 ps    14
-``ctm_ing`` (2)    112,880    52,154       -770 ps      962
-``ctm_egr`` (2)    59,192     8,423        1,183 ps     0
-``ctm_csr``        60,335     8,402        1,238 ps     0
-``ctm_ras``        47,679     5,961        -12,200 ps   1,585
-Core and top       2,796      260          762 ps       0
-=================  =========  ===========  ===========  =========
+====================  =========  ===========  ==============  ===========  =========  ===========
+Unit                  Cells      Area (um2)   Macros          Worst slack  Failing    Buffered
+====================  =========  ===========  ==============  ===========  =========  ===========
+``ctm_sram_chan`` 16  381,159    6,055,919    1,792 ram       -43 ps       240        met
+``ctm_adm``           538,254    1,042,415    3,584 rf        -21,041 ps   124,013    met
+``ctm_qm``            746,029    1,003,581    3,328 rf        -27,680 ps   119,952    met
+``ctm_sch``           244,456    311,513      1,028 rf        -11,314 ps   9,734      met
+``ctm_cnt``           187,294    301,924      1,024 rf        -18,336 ps   14,349     met
+``ctm_rd`` 2          618,132    176,620      360 rf          -1,748 ps    2,332      -579 ps, 18
+``ctm_bufm``          884,080    140,635      64 rf           189 ps       0          met
+``ctm_ing`` 2         113,226    52,208       136 rf          -876 ps      962        met
+``ctm_wr``            160,696    51,488       8 rf, 368 rf32  -2,511 ps    14         met
+``ctm_csr``           60,926     8,460        none            1,198 ps     0          met
+``ctm_egr`` 2         57,274     8,102        none            1,188 ps     0          met
+``ctm_ras``           48,075     5,992        none            -11,455 ps   196        met
+Core and top          3,573      342          none            742 ps       0          met
+====================  =========  ===========  ==============  ===========  =========  ===========
 
-After buffering, build D fails in five units. The worst path of each is given in the
-following table, with the number of failing endpoints that end in the unit.
+The worst path of each failing unit before buffering is given in the following table.
 
-============  ===========  =========  ====================================================
-Unit          Worst slack  Failing    Worst path
-============  ===========  =========  ====================================================
-``ctm_sch``   -1,147 ps    6,036      Active-clear RAM read row to the write data of the
-                                      class round list's next-pointer macros
-``ctm_bufm``  -914 ps      20         Link bank count of ``ctm_qm`` to ``free_nodes_o``
-``ctm_ras``   -818 ps      1,341      Error log count to the log drop count
-``ctm_rd``    -539 ps      18         Read channel entry valid flags to ``inflight_q``
-``ctm_qm``    -158 ps      3,052      Link bank count to the bank write queue
-============  ===========  =========  ====================================================
+=================  ===========  ==================================================================
+Unit               Worst slack  Worst path
+=================  ===========  ==================================================================
+``ctm_qm``         -27,680 ps   Enqueue step register (``u_enq``) to the tail state read data
+                                register (``u_tail.u_state``)
+``ctm_adm``        -21,041 ps   Decision history register ``hist_q`` to ``u_decide.depth_q``
+``ctm_cnt``        -18,336 ps   ``u_adm`` history register ``hist_q`` to the counter event
+                                register ``evt_q``
+``ctm_ras``        -11,455 ps   Quarantine action queue read pointer to the scrubber's head
+                                index
+``ctm_sch``        -11,314 ps   The same read pointer in ``ctm_ras`` to the operation FIFO count
+``ctm_wr``         -2,511 ps    Commit register ``u_rob.commit_o`` to itself
+``ctm_rd``         -1,748 ps    Reorder drain pointer to the drain stage's error flag
+``ctm_ing``        -876 ps      Staging read line of ``ctm_wr`` to ``rd_hit_q``
+``ctm_sram_chan``  -43 ps       W FIFO read pointer to the bank macros' ``wd_in``
+=================  ===========  ==================================================================
 
-Before buffering, most failing endpoints are macro inputs. Synthesis maps each kept
+Before buffering most failing endpoints are macro inputs. Synthesis maps each kept
 module alone and assumes one standard load on each output, so it buffers neither the
 5 fF macro inputs, which a tiled RAM puts on one net 32 times or more, nor a net that
-fans out inside the next unit. The buffered view removes those, and what remains is
-logic depth. The scheduler, free-node, containment and link paths of the table were
-changed in the RTL since (section 13.3). The read path's entry count is not changed.
+fans out inside the next unit. All of these paths meet timing after buffering, so what
+remains is the logic depth of one path, the in-flight count of ``ctm_rd``. It was
+changed since (section 13.3).
+
+Build D failed after buffering in five units on ``02fe63e``. Their worst paths are given
+in the following table with the state of each in the RTL.
+
+============  ===========  =========  ==================================  ======================
+Unit          Worst slack  Failing    Worst path                          Since
+============  ===========  =========  ==================================  ======================
+``ctm_sch``   -1,147 ps    6,036      Active-clear RAM read row to the    Changed, met in build
+                                      class round list's next-pointer     S
+                                      macros
+``ctm_bufm``  -914 ps      20         Link bank count of ``ctm_qm`` to    Changed, met in build
+                                      ``free_nodes_o``                    S
+``ctm_ras``   -818 ps      1,341      Error log count to the log drop     Changed, met in build
+                                      count                               S
+``ctm_rd``    -539 ps      18         Read channel entry valid flags to   Changed after the S
+                                      ``inflight_q``                      run (section 13.3)
+``ctm_qm``    -158 ps      3,052      Link bank count to the bank write   Changed, met in build
+                                      queue                               S
+============  ===========  =========  ==================================  ======================
 
 13.3 Timing Changes
 -------------------
 
-The paths changed in the RTL since the figures above are given in the following table.
+The paths changed in the RTL since the build S run are given in the following table.
 They have not been re-timed by ``make synth``. Each was checked by a unit run instead,
 which synthesizes the named modules with the flow settings of ``syn/``, buffers the
-netlist with ``repair_design -buffer_gain 4.0`` and times it with the same constraints.
-A figure is the worst setup slack of the whole unit run at the slow corner, with the
-number of failing endpoints where there are any.
+netlist with ``repair_design -buffer_gain 4.0`` and times it with the constraints of
+``syn/constraints.sdc``. A figure is the worst setup slack of the whole unit run at the
+slow corner, with the number of failing endpoints where there are any.
 
-=================================  ==================================  ====================  =============  =========
-Path                               Change                              Unit run              Before         After
-=================================  ==================================  ====================  =============  =========
-Link bank count to the bank write  Room for three pushes is a          ``ctm_qm_enq`` and    -70 ps (1,844  107 ps
-queue (``ctm_qm_link_bank``)       register per bank, so the enqueue   ``ctm_qm_link``,      endpoints)
-                                   ready starts at a flop              build S
-Same, build D                      Same                                The same, build D     not run        162 ps
-Link bank count to the free node   Take count and channel list         Free total stage,     none           1,393 ps
-total (``ctm_bufm``)               changes are registered and added    build D widths
-                                   a clock later
-Free input to the on-chip stack    Stack writes are registered, and a  ``ctm_bufm_chan``,    102 ps         209 ps
-macros (``ctm_bufm_local``)        pop in the next clock takes the     build D
-                                   word from the write register
-Error log count to the log         Each event's rank and the free      ``ctm_ras`` alone,    -5,444 ps      48 ps
-entries (``ctm_ras``)              entry count are registered a clock  registers only
-                                   ahead, so the write enables come
-                                   from flops
-Class round list push to the list  The front push is decided a clock   ``ctm_sch``, build D  -1,084 ps      227 ps
-macros (``ctm_sch_pipe``)          early as a per-class mask, and the                        (7,916         from
-                                   list write enable is the push                             endpoints)     registers
-                                   alone
-=================================  ==================================  ====================  =============  =========
+==============================  ==================================  ==============  ============  =========
+Path                            Change                              Unit run        Before        After
+==============================  ==================================  ==============  ============  =========
+Read channel entry valid flags  Each channel's table full flag is   ``ctm_rd``,     -577 ps (9    632 ps
+to the in-flight count          a register, set from a count of     build D         endpoints)
+(``ctm_rd``, ``ctm_rd_chan``)   entries in use. Both candidate
+                                issue counts are summed from the
+                                requests in a balanced tree, and
+                                the limit compare only selects
+                                between them
+==============================  ==================================  ==============  ============  =========
 
-The before figures are from ``02fe63e`` (``2fb3bf5`` for the stack) and the after figures
-from ``2fb3bf5`` (``035bf37`` for the stack and the build D link). Before the change the
-adding stage of the free count had no registered inputs and no figure of its own. The
-later free count is matched by the node reservation returns (section 4), and the loss
-count of a channel no longer depends on the take. In the ``ctm_bufm_chan`` run the
-allocation pop arrives 1,653 ps into the clock, as in the failing full-design path, and
-every other input a fifth of the period in.
+The before figure is from ``ed2c838`` and the after figure from ``41828eb``. The issue
+decisions, the count and the latencies are unchanged, and the unit run holds 317,697
+cells against 324,061 before. The worst path of the unit is still the one into
+``inflight_q``, now from the read pointer of a channel's burst queue.
 
-Plain ``repair_design`` inserted no buffers in these unit runs and left nets of up to
-516 macro pins unbuffered, so ``syn/repair.tcl`` gives it a buffer gain. Timed without
-it, the build D link run fails by up to 11.8 ns and the channel run by 439 ps, on such
-nets alone, and the full build D figure was -12,097 ps.
+Plain ``repair_design`` inserts no buffers on nets to macro pins, so ``syn/repair.tcl``
+gives it a buffer gain. Without it, the full build D figure on ``02fe63e`` was
+-12,097 ps.
 
-Unit runs of the build D units that were not changed are given in the following table,
-with the same buffering, on ``035bf37``.
+Unit runs of build D units on content after ``02fe63e`` are given in the following
+table, with the same buffering, on ``035bf37``.
 
 =================  ===================  ====================================================
 Unit run           Worst slack          Note

@@ -671,9 +671,6 @@ error shows every node used, so the scrubber can    are logged only (interface
 log double-bit errors for entries never written     specification, section 9.2)
 The ``bufm`` testbench fails with seeds 4 and 6     Not traced. Seed 1 runs in CI, and the
 (a conflict reported on an audit with a conflict)   same seeds fail without the scrub peeks
-``make synth`` has not run with the restructured    Not rerun. The last build S run, on the
-error log and scrubber of ``ctm_ras``               tree before them, stopped when ABC failed
-                                                    (status B) on ``ctm_ras``
 In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
 33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
 allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
@@ -722,98 +719,23 @@ queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No layout run (``make pnr``)                        Not built
-``make synth`` did not complete build S or PnR on    ABC ended with a segmentation fault
-``02fe63e``, so their figures are from ``9eb79c3``  mapping ``ctm_ras`` after 57 minutes with
-                                                    the machine short of memory, although the
-                                                    unit maps alone. A second S run and the
-                                                    PnR run were stopped for time
-Setup fails at the slow corner before layout        After buffering, the build D paths are
-(``make synth``). Build D on ``02fe63e``: -26,348   logic depth in five units (architecture,
-ps before buffering (495,605 failing endpoints),    section 13.2). The scheduler, free-node,
--1,147 ps after ``syn/repair.tcl`` (10,467).        containment and link paths were changed
-Build S on ``9eb79c3``: -22,181 ps, and -499 ps     since and checked by unit runs only
-after the same buffering. PnR on ``9eb79c3``:       (section 13.3). The read path's entry
--1,466 ps before buffering                          count to ``inflight_q`` (-539 ps) is not
-                                                    changed. The rows below give the worst
-                                                    path of each unit before buffering
-``ctm_qm`` tail state: ``u_tail.u_state`` write     Not traced. The write code of
-stage (``wr_err_addr_o`` register) to the data      ``ctm_ram_2r2w_lvt`` feeds four banks of
-macros' ``wdata_in``, -22,181 ps (S)                two 32-row copies each
-``ctm_qm`` tail state:                              The register selects the write index and
-``u_tail.u_state.init_busy_q`` to the data macros'  code of every bank, copy and row of
-``waddr_in``, -26,350 ps (D), and -12,097 ps after  ``ctm_ram_2r2w_lvt``. That repair inserted
-``repair_design`` in ``make synth`` on ``02fe63e``  no buffers. A unit run of ``ctm_qm_tail``
-                                                    in build D with gain buffering meets
-                                                    timing from every register, with 1,007 ps
-                                                    (architecture section 13.3)
-``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    The request selects among reads of the
-link request stage ``s1_entry_q``, -22,340 ps (D).  256-row link RAMs of build D, whose
-After ``repair_design`` in ``make synth`` on        address nets reach 516 macro pins and were
-``02fe63e``, ``u_ras.scrub_req_node_o`` to the      not buffered. A unit run of ``ctm_qm_enq``
-same stage, -11,765 ps, with 154,218 failing        with ``ctm_qm_link`` in build D with gain
-endpoints in the link                               buffering has 162 ps (architecture section
-                                                    13.3)
-``ctm_qm`` dequeue: ``u_sch`` operation FIFO read   Not traced. The path crosses from
-pointer to ``u_lookup.f1_commit_inc_q``, -19,331    ``ctm_sch`` and passes the 32-row count
-ps (S)                                              RAMs
-``ctm_qm`` link: bank count ``count_q`` to the      A net of 113 loads with an 825 ps slew.
-bank write queue ``queue_q``, -113 ps (PnR).        The enqueue ready now starts at a room
-Fixed in the RTL, not re-timed by ``make synth``    flag registered in each bank. A unit run
-                                                    of ``ctm_qm_enq`` with ``ctm_qm_link``
-                                                    (build S, architecture section 13.3)
-                                                    has a worst slack of 107 ps on
-                                                    ``2fb3bf5``, against -70 ps on
-                                                    ``02fe63e``
-``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   The queue number addresses 32-row tiled
-the reader copies' ``raddr_in``, -12,132 ps (S),    RAMs, and that repair inserted no buffers.
--12,132 ps (D). After ``repair_design`` in          A unit run of ``ctm_adm`` in build D with
-``make synth`` on ``02fe63e`` (D), the sweep's      gain buffering has 182 ps (architecture
-busy flag to the owner RAM ``waddr_in``, -7,996 ps  section 13.3)
-``ctm_sch``: ``b_push_class`` to the quantum RAM    Measured before the front-push mask and
-``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  the list write enable were registered.
--5,471 ps (D), -654 ps (PnR)                        ``make synth`` has not been run since. The
-                                                    flow's synthesis of ``ctm_sch`` alone with
-                                                    build S sizes, buffered as in
-                                                    ``syn/repair.tcl`` with a buffer gain of 4,
-                                                    went from -1,084 ps on 7,916 endpoints to
-                                                    +227 ps on every path from a register
-``ctm_sch``: the active-flag RAM read through the   The path through the front-push decision
-front push to the quantum RAM ``raddr_in``,         that the restructure above removes. Build
--5,275 ps (D, buffered, ``make synth`` on the       D was not run on the new RTL
-earlier RTL)
-``ctm_ras`` quarantine actions (``rd_ptr_q``)       Not traced. Inside ``ctm_sch`` the path
-through ``op_ready_i`` to the ``ctm_sch``           is only the FIFO pop on ``op_ready_i``
-operation FIFO pointers, -5,200 ps (D, buffered,
-``make synth``)
-``ctm_sch``: input ``bl_queue_i`` to                The input drives 129 loads and the unit
-``b1_queue_q`` and the active-flag RAM              run cannot buffer an input port. The same
-``raddr_in``, -580 ps in the unit run above         holds for the earlier RTL. In the chip the
-                                                    input is driven by ``ctm_qm``
-``ctm_wr``: ``u_rob.commit_o`` back to itself,      Not traced. It meets timing in PnR
--2,508 ps (S), -2,517 ps (D)
-``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)
-(``stg_rd_line_o``) to ``rd_hit_data_q``, -785 ps   across the unit boundary, and the logic
-(S), -799 ps (D), -758 ps (PnR). In build D on      after it takes 0.43 ns. A unit run of
-``02fe63e`` it meets timing after                   ``ctm_ing`` in build D with gain buffering
-``repair_design``, and the worst path of the unit   has 188 ps
-is -111 ps, into the staging macros' ``waddr_in``
-``ctm_bufm``: ``u_qm.u_link`` bank count to         Logic depth: link acceptance, enqueue, the
-``free_nodes_o``, -225 ps (S), -253 ps (PnR), -326  channel counts and the free total adder in
-ps (D). Fixed in the RTL, not re-timed by           one clock, about 60 cells with no slow net.
-``make synth``                                      The take count and the channel changes
-                                                    are now registered and added a clock
-                                                    later. The adding stage alone has
-                                                    1,393 ps of slack at build D widths
-                                                    (unit run on ``2fb3bf5``, architecture
-                                                    section 13.3)
-``ctm_bufm``: one channel's on-chip stack count     Logic depth: the stack requests of 16
-(``u_local.count_o``) to another channel's          channels pass a round-robin chain of 16
-``cache_count_q``, -123 ps (D) after                steps, and the granted channel updates its
-``repair_design`` in ``make synth`` on ``02fe63e``  cache count in the same clock. Not changed
-                                                    and not re-timed with gain buffering
-``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
-bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
-(PnR)                                               encoding fit
+Setup fails at the slow corner in build S           Before buffering, nets to macro pins and
+(``make synth`` on ``ed2c838``): -27,680 ps before  across unit boundaries carry no buffers
+buffering, with 271,792 failing endpoints in nine   (architecture, section 13.2). The
+units, and -579 ps after ``syn/repair.tcl``, with   in-flight count was changed since and
+18 endpoints, all on the read path's in-flight      checked by a unit run of ``ctm_rd`` only,
+count                                               with 632 ps (section 13.3)
+Build D was last synthesized on ``02fe63e``         The build D run on ``ed2c838`` had not
+(-26,348 ps before buffering, -1,147 ps after it,   finished for this release, and PnR was not
+in five units) and build PnR on ``9eb79c3``         run. Four of the five build D paths were
+(-1,466 ps before buffering, not buffered)          changed before ``ed2c838`` and meet timing
+                                                    in build S
+``ctm_bufm``: one channel's on-chip stack count     The stack requests of 16 channels pass a
+(``u_local.count_o``) to another channel's          round-robin chain of 16 steps, and the
+``cache_count_q``, -123 ps in build D after         granted channel updates its cache count in
+buffering (``make synth`` on ``02fe63e``)           the same clock. Build S meets it before
+                                                    buffering (``ctm_bufm`` worst 189 ps), and
+                                                    build D is not re-timed
 The free-node proof is bounded at 21 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
@@ -886,12 +808,9 @@ value of an ECN decision to a clock                 last beat that explains ever
 9. Synthesis
 ============
 
-``make synth`` last ran on 20 December 2026 from 19:16 UTC, on the content of commit
-``02fe63e``. Build D completed, with its buffered view rerun by hand with the buffer gain
-that ``syn/repair.tcl`` now gives. Build S stopped in ABC and the PnR run was stopped for
-time, so their figures are from commit ``9eb79c3`` (16:09 to 17:37 UTC the same day).
-RTL landed after ``02fe63e``, which includes the shaper charge at issue, the scrub walkers
-and the free-count, link, log and round-list timing changes, has not been synthesized as
-a whole. Its timing changes were checked by the unit runs of the architecture document,
-section 13.3. The figures are given in section 13 of that document, and the failing
-paths in the known issues above.
+``make synth`` last ran on build S from 23:46 UTC on 20 December 2026, on the content of
+commit ``ed2c838`` before the RTL was formatted, which changes no logic. Build D was last
+synthesized on ``02fe63e`` and build PnR on ``9eb79c3``. The figures are given in section
+13 of the architecture document, and the failing paths in the known issues above. The
+read path's in-flight count was changed after the build S run and was checked by a unit
+run of ``ctm_rd`` only (architecture, section 13.3).

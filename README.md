@@ -96,10 +96,11 @@ bytes of overhead per frame).
 | Line and branch coverage, unit tests and build S | 98.5 % and 97.6 % | 90 % | `make coverage` |
 | Cover points hit | 89 of 93 | all | `make coverage` |
 | Mutants killed | 49 of 57, 1 waived, 4 proved equivalent, 3 listed | all | `make mutants` |
-| Synthesis, build D (on `02fe63e`) / S / PnR (on `9eb79c3`): cells | 4,777,950 / 2,623,186 / 2,672,072 | – | `make synth` |
-| Synthesis, build D / S / PnR: area with macros | 6.00 / 7.97 / 12.60 mm² | – | `make synth` |
-| Worst setup slack before layout, slow corner, D / S / PnR | -26,348 / -22,181 / -1,466 ps | ≥ 0 (miss) | `make synth` |
-| Worst setup slack after buffering (`syn/repair.tcl`), D / S | -1,147 / -499 ps | ≥ 0 (miss) | `make synth` (S by hand, same command) |
+| Synthesis, build S (on `ed2c838`) / D (on `02fe63e`) / PnR (on `9eb79c3`): cells | 4,043,174 / 4,777,950 / 2,672,072 | – | `make synth` |
+| Synthesis, build S / D / PnR: area with macros | 9.16 / 6.00 / 12.60 mm² | – | `make synth` |
+| Worst setup slack before layout, slow corner, S / D / PnR | -27,680 / -26,348 / -1,466 ps | ≥ 0 (miss) | `make synth` |
+| Worst setup slack after buffering (`syn/repair.tcl`), S / D | -579 / -1,147 ps | ≥ 0 (miss) | `make synth` |
+| Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
 Build D reaches line rate at 1,500 bytes. At 64 and 65 bytes the memory's 16 bursts per
 channel bound it at about 48 Gb/s per port, and the other misses are listed with their
@@ -107,9 +108,9 @@ causes in the known issues.
 
 The synthesis figures are those of the netlist before layout. Before buffering, nets to
 macro pins and nets between units carry no buffer trees and most failing endpoints are
-macro inputs. After buffering, build D fails on logic depth in five units, four of which
-have been restructured since and checked by unit runs only (architecture document,
-section 13). Synthesis of the whole design has not run on the present RTL.
+macro inputs. After buffering, build S fails only on the read path's in-flight count,
+which was changed since and meets timing in a unit run (architecture document, section
+13). Build D has not been synthesized on the present RTL.
 
 ## Repository
 
