@@ -62,6 +62,12 @@ module ctm_sram_chan
   typedef logic [AxiLenWidth-1:0] beat_count_t;
 
   typedef struct packed {
+    code_t                   code;
+    logic [AxiStrbWidth-1:0] strb;
+    logic                    last;
+  } w_entry_t;
+
+  typedef struct packed {
     axi_id_t     id;
     logic        last;
     node_index_t node;
@@ -91,18 +97,19 @@ module ctm_sram_chan
   // ---------------------------------------------------------------------------
   // Request FIFOs
   // ---------------------------------------------------------------------------
-  axi_a_t aw_head;
-  logic   aw_full;
-  logic   aw_empty;
-  logic   aw_pop;
-  axi_w_t w_head;
-  logic   w_full;
-  logic   w_empty;
-  logic   w_pop;
-  axi_a_t ar_head;
-  logic   ar_full;
-  logic   ar_empty;
-  logic   ar_pop;
+  axi_a_t   aw_head;
+  logic     aw_full;
+  logic     aw_empty;
+  logic     aw_pop;
+  w_entry_t w_in;
+  w_entry_t w_head;
+  logic     w_full;
+  logic     w_empty;
+  logic     w_pop;
+  axi_a_t   ar_head;
+  logic     ar_full;
+  logic     ar_empty;
+  logic     ar_pop;
 
   logic [$clog2(AddrFifoDepth+1)-1:0] aw_count;
   logic [   $clog2(WFifoDepth+1)-1:0] w_count;
@@ -127,14 +134,26 @@ module ctm_sram_chan
     .count_o    (aw_count)
   );
 
+  // Check bits are added before the W FIFO, so the bank write data, which
+  // drives every macro of the group, starts at the FIFO read mux.
+  ctm_secded_enc #(
+    .DataWidth(AxiDataWidth)
+  ) u_enc (
+    .data_i(w_i.data),
+    .code_o(w_in.code)
+  );
+
+  assign w_in.strb = w_i.strb;
+  assign w_in.last = w_i.last;
+
   ctm_fifo #(
     .Depth(WFifoDepth),
-    .Width($bits(axi_w_t))
+    .Width($bits(w_entry_t))
   ) u_w_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .push_i     (w_valid_i && w_ready_o),
-    .push_data_i(w_i),
+    .push_data_i(w_in),
     .full_o     (w_full),
     .pop_i      (w_pop),
     .pop_data_o (w_head),
@@ -261,16 +280,8 @@ module ctm_sram_chan
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
-  code_t                write_code;
   code_t [NumBanks-1:0] bank_rd_data;
   bank_t                read_bank_q;
-
-  ctm_secded_enc #(
-    .DataWidth(AxiDataWidth)
-  ) u_enc (
-    .data_i(w_head.data),
-    .code_o(write_code)
-  );
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic bank_write;
@@ -287,7 +298,7 @@ module ctm_sram_chan
       .en_i     (bank_write || bank_read),
       .wr_i     (bank_write),
       .addr_i   (bank_write ? write_addr.row : read_addr.row),
-      .wr_data_i(write_code),
+      .wr_data_i(w_head.code),
       .rd_data_o(bank_rd_data[bank])
     );
 
