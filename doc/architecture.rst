@@ -1200,7 +1200,7 @@ module alone and assumes one standard load on each output, so it buffers neither
 5 fF macro inputs, which a tiled RAM puts on one net 32 times or more, nor a net that
 fans out inside the next unit. All of these paths meet timing after buffering, so what
 remains is the logic depth of one path, the in-flight count of ``ctm_rd``. It was
-changed since (section 13.3).
+changed since, and so was the write data path of ``ctm_sram_chan`` (section 13.3).
 
 Build D failed after buffering in five units on ``02fe63e``. Their worst paths are given
 in the following table with the state of each in the RTL.
@@ -1231,22 +1231,34 @@ netlist with ``repair_design -buffer_gain 4.0`` and times it with the constraint
 ``syn/constraints.sdc``. A figure is the worst setup slack of the whole unit run at the
 slow corner, with the number of failing endpoints where there are any.
 
-==============================  ==================================  ==============  ============  =========
-Path                            Change                              Unit run        Before        After
-==============================  ==================================  ==============  ============  =========
-Read channel entry valid flags  Each channel's table full flag is   ``ctm_rd``,     -577 ps (9    632 ps
-to the in-flight count          a register, set from a count of     build D         endpoints)
-(``ctm_rd``, ``ctm_rd_chan``)   entries in use. Both candidate
-                                issue counts are summed from the
-                                requests in a balanced tree, and
-                                the limit compare only selects
-                                between them
-==============================  ==================================  ==============  ============  =========
+==============================  ================================  ==================  ============  =========
+Path                            Change                            Unit run            Before        After
+==============================  ================================  ==================  ============  =========
+Read channel entry valid flags  Each channel's table full flag    ``ctm_rd``, build   -577 ps (9    632 ps
+to the in-flight count          is a register, set from a count   D                   endpoints)
+(``ctm_rd``, ``ctm_rd_chan``)   of entries in use. Both
+                                candidate issue counts are
+                                summed from the requests in a
+                                balanced tree, and the limit
+                                compare only selects between
+                                them
+W FIFO read pointer to the      The check bits are added before   ``ctm_sram_chan``,  1,298 ps      1,265 ps
+bank macros' ``wd_in``          the W FIFO, so the write data     build PnR
+(``ctm_sram_chan``)             net of the bank group starts at
+                                the FIFO read mux
+==============================  ================================  ==================  ============  =========
 
-The before figure is from ``ed2c838`` and the after figure from ``41828eb``. The issue
+The read path figures are from ``ed2c838`` (before) and ``41828eb`` (after). The issue
 decisions, the count and the latencies are unchanged, and the unit run holds 317,697
 cells against 324,061 before. The worst path of the unit is still the one into
 ``inflight_q``, now from the read pointer of a channel's burst queue.
+
+The bank group path meets timing after buffering both before and after its change, so
+its figures are also given before buffering, where it was the worst path of build PnR
+(-1,466 ps on ``9eb79c3``).
+The unit run before buffering went from -1,491 ps (736 endpoints, the worst on
+``wd_in``) to -47 ps (1,792 endpoints, all on the AW address to the macros'
+``addr_in``), on ``a19fcda`` and ``3d3d740``.
 
 Plain ``repair_design`` inserts no buffers on nets to macro pins, so ``syn/repair.tcl``
 gives it a buffer gain. Without it, the full build D figure on ``02fe63e`` was

@@ -729,7 +729,9 @@ Build D was last synthesized on ``02fe63e``         The build D run on ``ed2c838
 (-26,348 ps before buffering, -1,147 ps after it,   finished for this release, and PnR was not
 in five units) and build PnR on ``9eb79c3``         run. Four of the five build D paths were
 (-1,466 ps before buffering, not buffered)          changed before ``ed2c838`` and meet timing
-                                                    in build S
+                                                    in build S. The worst PnR path, the bank
+                                                    group write data, was changed since (unit
+                                                    run, architecture section 13.3)
 ``ctm_bufm``: one channel's on-chip stack count     The stack requests of 16 channels pass a
 (``u_local.count_o``) to another channel's          round-robin chain of 16 steps, and the
 ``cache_count_q``, -123 ps in build D after         granted channel updates its cache count in
@@ -812,5 +814,5 @@ value of an ECN decision to a clock                 last beat that explains ever
 commit ``ed2c838`` before the RTL was formatted, which changes no logic. Build D was last
 synthesized on ``02fe63e`` and build PnR on ``9eb79c3``. The figures are given in section
 13 of the architecture document, and the failing paths in the known issues above. The
-read path's in-flight count was changed after the build S run and was checked by a unit
-run of ``ctm_rd`` only (architecture, section 13.3).
+read path's in-flight count and the bank group write data were changed after the build S
+run and were checked by unit runs only (architecture, section 13.3).
