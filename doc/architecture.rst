@@ -1155,7 +1155,9 @@ changes that the S run includes.
 
 The figures of each unit of build S are given in the following table. A unit's figures
 cover all its instances and submodules, the RAM wrappers included, and its slack is that
-of the worst path that ends in it. In the macro column ``rf`` is ``fakeregfile_128x64``,
+of the worst path that ends in it. A number after a unit is its instance count. The
+worst slack and the failing endpoints are those before buffering, and the last column
+gives the buffered netlist. In the macro column ``rf`` is ``fakeregfile_128x64``,
 ``rf32`` is ``fakeregfile_32x46`` and ``ram`` is ``fakeram7_2048x39``.
 
 ====================  =========  ===========  ==============  ===========  =========  ===========
