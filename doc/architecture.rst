@@ -1267,17 +1267,23 @@ gives it a buffer gain. Without it, the full build D figure on ``02fe63e`` was
 -12,097 ps.
 
 Unit runs of build D units on content after ``02fe63e`` are given in the following
-table, with the same buffering, on ``035bf37``.
+table, with the same buffering. The runs on ``a19fcda`` are of the formatted RTL of the
+build S run, and their slack before buffering is given where it differs in sign.
 
-=================  ===================  ====================================================
-Unit run           Worst slack          Note
-=================  ===================  ====================================================
-``ctm_adm``        182 ps               -7,996 ps with plain ``repair_design``
-``ctm_ing``        188 ps               -130 ps with plain ``repair_design``
-``ctm_qm_tail``    1,007 ps             From registers. The paths from the queue number
-                                        inputs fail, because the input nets of up to 771
-                                        macro pins are not buffered in the unit run
-=================  ===================  ====================================================
+=================  ===========  ==============  ============================================
+Unit run           Commit       Worst slack     Note
+=================  ===========  ==============  ============================================
+``ctm_adm``        ``035bf37``  182 ps          -7,996 ps with plain ``repair_design``
+``ctm_qm_tail``    ``035bf37``  1,007 ps        From registers. The paths from the queue
+                                                number inputs fail, because the input nets
+                                                of up to 771 macro pins are not buffered in
+                                                the unit run
+``ctm_ing``        ``a19fcda``  254 ps          -118 ps before buffering (476 endpoints),
+                                                on the staging macros' ``waddr_in``
+``ctm_wr``         ``a19fcda``  754 ps
+``ctm_egr``        ``a19fcda``  1,197 ps
+``ctm_ras``        ``a19fcda``  662 ps          940 ps before buffering
+=================  ===========  ==============  ============================================
 
 14. Registers and Counters
 ==========================
