@@ -1268,22 +1268,22 @@ gives it a buffer gain. Without it, the full build D figure on ``02fe63e`` was
 
 Unit runs of build D units on content after ``02fe63e`` are given in the following
 table, with the same buffering. The runs on ``a19fcda`` are of the formatted RTL of the
-build S run, and their slack before buffering is given where it differs in sign.
+build S run and were also timed before buffering.
 
-=================  ===========  ==============  ============================================
-Unit run           Commit       Worst slack     Note
-=================  ===========  ==============  ============================================
-``ctm_adm``        ``035bf37``  182 ps          -7,996 ps with plain ``repair_design``
-``ctm_qm_tail``    ``035bf37``  1,007 ps        From registers. The paths from the queue
-                                                number inputs fail, because the input nets
-                                                of up to 771 macro pins are not buffered in
-                                                the unit run
-``ctm_ing``        ``a19fcda``  254 ps          -118 ps before buffering (476 endpoints),
-                                                on the staging macros' ``waddr_in``
-``ctm_wr``         ``a19fcda``  754 ps
-``ctm_egr``        ``a19fcda``  1,197 ps
-``ctm_ras``        ``a19fcda``  662 ps          940 ps before buffering
-=================  ===========  ==============  ============================================
+=================  ===========  ==========  ==============  ==================================
+Unit run           Commit       Buffered    Not buffered    Note
+=================  ===========  ==========  ==============  ==================================
+``ctm_adm``        ``035bf37``  182 ps      not timed       -7,996 ps with plain
+                                                            ``repair_design``
+``ctm_qm_tail``    ``035bf37``  1,007 ps    not timed       From registers. The paths from the
+                                                            queue number inputs fail, because
+                                                            their nets of up to 771 macro pins
+                                                            are not buffered in the unit run
+``ctm_ing``        ``a19fcda``  254 ps      -118 ps (476)   Staging macros' ``waddr_in``
+``ctm_wr``         ``a19fcda``  754 ps      823 ps
+``ctm_egr``        ``a19fcda``  1,197 ps    1,222 ps
+``ctm_ras``        ``a19fcda``  662 ps      940 ps
+=================  ===========  ==========  ==============  ==================================
 
 14. Registers and Counters
 ==========================
