@@ -1142,16 +1142,16 @@ Build     Commit     Cells       Area (mm2)  Macros  Worst slack,  Worst slack, 
 ========  =========  ==========  ==========  ======  ============  ============  ===========
 S         ed2c838    4,043,174   9.16        11,692  -27,680 ps,   -579 ps,      54 min,
                                                      271,792       18            11.1 GiB
-D         02fe63e    4,777,950   6.00        20,076  -26,348 ps,   -1,147 ps,    69 min,
-                                                     495,605       10,467        14.6 GiB
+D         ed2c838    4,837,776   6.00        20,076  -39,588 ps,   not           80 min,
+                                                     477,925       finished      13.8 GiB
 PnR       9eb79c3    2,672,072   12.60       4,710   -1,466 ps,    not run       25 min,
                                                      24,644                      7.0 GiB
 ========  =========  ==========  ==========  ======  ============  ============  ===========
 
 The build S run started at 23:46 UTC on 20 December 2026. Its content is that of
-``ed2c838`` before the RTL was formatted, which changes no logic. Builds D and PnR were
-last synthesized on earlier content, before the scheduler, free-node, containment and link
-changes that the S run includes.
+``ed2c838`` before the RTL was formatted, which changes no logic, and build D followed on
+the same content. Build PnR was last synthesized on earlier content, before the
+scheduler, free-node, containment and link changes that the S and D runs include.
 
 The figures of each unit of build S are given in the following table. A unit's figures
 cover all its instances and submodules, the RAM wrappers included, and its slack is that
@@ -1204,24 +1204,26 @@ fans out inside the next unit. All of these paths meet timing after buffering, s
 remains is the logic depth of one path, the in-flight count of ``ctm_rd``. It was
 changed since, and so was the write data path of ``ctm_sram_chan`` (section 13.3).
 
-Build D failed after buffering in five units on ``02fe63e``. Their worst paths are given
-in the following table with the state of each in the RTL.
+The figures of each unit of build D are given in the following table, in the same form.
 
-============  ===========  =========  ==================================  ======================
-Unit          Worst slack  Failing    Worst path                          Since
-============  ===========  =========  ==================================  ======================
-``ctm_sch``   -1,147 ps    6,036      Active-clear RAM read row to the    Changed, met in build
-                                      class round list's next-pointer     S
-                                      macros
-``ctm_bufm``  -914 ps      20         Link bank count of ``ctm_qm`` to    Changed, met in build
-                                      ``free_nodes_o``                    S
-``ctm_ras``   -818 ps      1,341      Error log count to the log drop     Changed, met in build
-                                      count                               S
-``ctm_rd``    -539 ps      18         Read channel entry valid flags to   Changed after the S
-                                      ``inflight_q``                      run (section 13.3)
-``ctm_qm``    -158 ps      3,052      Link bank count to the bank write   Changed, met in build
-                                      queue                               S
-============  ===========  =========  ==================================  ======================
+====================  =========  ===========  ==============  ===========  =========  ===========
+Unit                  Cells      Area (um2)   Macros          Worst slack  Failing    Buffered
+====================  =========  ===========  ==============  ===========  =========  ===========
+``ctm_qm``            1,856,339  3,473,368    11,904 rf       -39,588 ps   291,822    not finished
+``ctm_adm``           695,470    1,235,024    4,224 rf        -25,007 ps   158,496    not finished
+``ctm_bufm``          757,875    375,338      1,024 rf        134 ps       0          not finished
+``ctm_sch``           247,608    311,773      1,028 rf        -11,343 ps   9,734      not finished
+``ctm_cnt``           186,695    301,577      1,024 rf        -23,451 ps   14,350     not finished
+``ctm_rd`` 2          640,321    178,775      360 rf          -1,806 ps    2,351      not finished
+``ctm_wr``            163,919    52,172       8 rf, 368 rf32  -2,504 ps    14         not finished
+``ctm_ing`` 2         112,210    52,138       136 rf          -711 ps      962        not finished
+``ctm_csr``           61,021     8,469        none            1,255 ps     0          not finished
+``ctm_egr`` 2         59,555     8,437        none            1,068 ps     0          not finished
+``ctm_ras``           53,969     6,709        none            -11,524 ps   196        not finished
+Core and top          2,794      243          none            774 ps       0          not finished
+====================  =========  ===========  ==============  ===========  =========  ===========
+
+The buffered view of build D had not finished for this release.
 
 13.3 Timing Changes
 -------------------

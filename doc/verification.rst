@@ -725,19 +725,14 @@ buffering, with 271,792 failing endpoints in nine   (architecture, section 13.2)
 units, and -579 ps after ``syn/repair.tcl``, with   in-flight count was changed since and
 18 endpoints, all on the read path's in-flight      checked by a unit run of ``ctm_rd`` only,
 count                                               with 632 ps (section 13.3)
-Build D was last synthesized on ``02fe63e``         The build D run on ``ed2c838`` had not
-(-26,348 ps before buffering, -1,147 ps after it,   finished for this release, and PnR was not
-in five units) and build PnR on ``9eb79c3``         run. Four of the five build D paths were
-(-1,466 ps before buffering, not buffered)          changed before ``ed2c838`` and meet timing
-                                                    in build S. The worst PnR path, the bank
-                                                    group write data, was changed since (unit
+Setup fails at the slow corner in build D           Before buffering, nets to macro pins and
+(``make synth`` on ``ed2c838``): -39,588 ps before  across unit boundaries carry no buffers,
+buffering, with 477,925 failing endpoints in eight  as in build S (architecture, section 13.2)
+units. Its buffered view had not finished for this
+release
+Build PnR was last synthesized on ``9eb79c3``       Not run since. Its worst path, the bank
+(-1,466 ps before buffering, not buffered)          group write data, was changed since (unit
                                                     run, architecture section 13.3)
-``ctm_bufm``: one channel's on-chip stack count     The stack requests of 16 channels pass a
-(``u_local.count_o``) to another channel's          round-robin chain of 16 steps, and the
-``cache_count_q``, -123 ps in build D after         granted channel updates its cache count in
-buffering (``make synth`` on ``02fe63e``)           the same clock. Build S meets it before
-                                                    buffering (``ctm_bufm`` worst 189 ps), and
-                                                    build D is not re-timed
 The free-node proof is bounded at 21 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
@@ -811,8 +806,8 @@ value of an ECN decision to a clock                 last beat that explains ever
 ============
 
 ``make synth`` last ran on build S from 23:46 UTC on 20 December 2026, on the content of
-commit ``ed2c838`` before the RTL was formatted, which changes no logic. Build D was last
-synthesized on ``02fe63e`` and build PnR on ``9eb79c3``. The figures are given in section
+commit ``ed2c838`` before the RTL was formatted, which changes no logic, and on build D
+from 01:00 UTC on the same content. Build PnR was last synthesized on ``9eb79c3``. The figures are given in section
 13 of the architecture document, and the failing paths in the known issues above. The
 read path's in-flight count and the bank group write data were changed after the build S
 run and were checked by unit runs only (architecture, section 13.3).

@@ -96,10 +96,10 @@ bytes of overhead per frame).
 | Line and branch coverage, unit tests and build S | 98.5 % and 97.6 % | 90 % | `make coverage` |
 | Cover points hit | 89 of 93 | all | `make coverage` |
 | Mutants killed | 49 of 57, 1 waived, 4 proved equivalent, 3 listed | all | `make mutants` |
-| Synthesis, build S (on `ed2c838`) / D (on `02fe63e`) / PnR (on `9eb79c3`): cells | 4,043,174 / 4,777,950 / 2,672,072 | – | `make synth` |
+| Synthesis, build S / D (on `ed2c838`) / PnR (on `9eb79c3`): cells | 4,043,174 / 4,837,776 / 2,672,072 | – | `make synth` |
 | Synthesis, build S / D / PnR: area with macros | 9.16 / 6.00 / 12.60 mm² | – | `make synth` |
-| Worst setup slack before layout, slow corner, S / D / PnR | -27,680 / -26,348 / -1,466 ps | ≥ 0 (miss) | `make synth` |
-| Worst setup slack after buffering (`syn/repair.tcl`), S / D | -579 / -1,147 ps | ≥ 0 (miss) | `make synth` |
+| Worst setup slack before layout, slow corner, S / D / PnR | -27,680 / -39,588 / -1,466 ps | ≥ 0 (miss) | `make synth` |
+| Worst setup slack after buffering (`syn/repair.tcl`), S | -579 ps | ≥ 0 (miss) | `make synth` |
 | Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
 Build D reaches line rate at 1,500 bytes. At 64 and 65 bytes the memory's 16 bursts per
@@ -110,7 +110,7 @@ The synthesis figures are those of the netlist before layout. Before buffering, 
 macro pins and nets between units carry no buffer trees and most failing endpoints are
 macro inputs. After buffering, build S fails only on the read path's in-flight count,
 which was changed since and meets timing in a unit run (architecture document, section
-13). Build D has not been synthesized on the present RTL.
+13). The buffered view of build D had not finished for this release.
 
 ## Repository
 
