@@ -805,9 +805,9 @@ value of an ECN decision to a clock                 last beat that explains ever
 9. Synthesis
 ============
 
-``make synth`` last ran on build S from 23:46 UTC on 20 December 2026, on the content of
-commit ``ed2c838`` before the RTL was formatted, which changes no logic, and on build D
-from 01:00 UTC on the same content. Build PnR was last synthesized on ``9eb79c3``. The figures are given in section
-13 of the architecture document, and the failing paths in the known issues above. The
-read path's in-flight count and the bank group write data were changed after the build S
-run and were checked by unit runs only (architecture, section 13.3).
+``make synth`` last ran on build S from 23:46 UTC on 20 December 2026 and on build D from
+01:00 UTC, both on the content of commit ``ed2c838`` before the RTL was formatted, which
+changes no logic. Build PnR was last synthesized on ``9eb79c3``. The figures are given in
+section 13 of the architecture document, and the failing paths in the known issues above.
+The read path's in-flight count and the bank group write data were changed after these
+runs and were checked by unit runs only (architecture, section 13.3).
