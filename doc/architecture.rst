@@ -1228,10 +1228,10 @@ The buffered view of build D had not finished for this release.
 13.3 Timing Changes
 -------------------
 
-The paths changed in the RTL since the build S run are given in the following table.
-They have not been re-timed by ``make synth``. Each was checked by a unit run instead,
-which synthesizes the named modules with the flow settings of ``syn/``, buffers the
-netlist with ``repair_design -buffer_gain 4.0`` and times it with the constraints of
+The paths changed in the RTL since the build S and D runs are given in the following
+table. They have not been re-timed by ``make synth``. Each was checked by a unit run
+instead, which synthesizes the named modules with the flow settings of ``syn/``, buffers
+the netlist with ``repair_design -buffer_gain 4.0`` and times it with the constraints of
 ``syn/constraints.sdc``. A figure is the worst setup slack of the whole unit run at the
 slow corner, with the number of failing endpoints where there are any.
 
