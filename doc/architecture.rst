@@ -1162,8 +1162,8 @@ Build     Commit     Cells       Area (mm2)  Macros  Worst slack,  Worst slack, 
 ========  =========  ==========  ==========  ======  ============  ============  ===========
 S         ed2c838    4,043,174   9.16        11,692  -27,680 ps,   -579 ps,      54 min,
                                                      271,792       18            11.1 GiB
-D         ed2c838    4,837,776   6.00        20,076  -39,588 ps,   not           80 min,
-                                                     477,925       finished      13.8 GiB
+D         ed2c838    4,837,776   6.00        20,076  -39,588 ps,   -576 ps,      80 min,
+                                                     477,925       350           13.8 GiB
 PnR       9eb79c3    2,672,072   12.60       4,710   -1,466 ps,    not run       25 min,
                                                      24,644                      7.0 GiB
 ========  =========  ==========  ==========  ======  ============  ============  ===========
@@ -1229,21 +1229,34 @@ The figures of each unit of build D are given in the following table, in the sam
 ====================  =========  ===========  ==============  ===========  =========  ===========
 Unit                  Cells      Area (um2)   Macros          Worst slack  Failing    Buffered
 ====================  =========  ===========  ==============  ===========  =========  ===========
-``ctm_qm``            1,856,339  3,473,368    11,904 rf       -39,588 ps   291,822    not finished
-``ctm_adm``           695,470    1,235,024    4,224 rf        -25,007 ps   158,496    not finished
-``ctm_bufm``          757,875    375,338      1,024 rf        134 ps       0          not finished
-``ctm_sch``           247,608    311,773      1,028 rf        -11,343 ps   9,734      not finished
-``ctm_cnt``           186,695    301,577      1,024 rf        -23,451 ps   14,350     not finished
-``ctm_rd`` 2          640,321    178,775      360 rf          -1,806 ps    2,351      not finished
-``ctm_wr``            163,919    52,172       8 rf, 368 rf32  -2,504 ps    14         not finished
-``ctm_ing`` 2         112,210    52,138       136 rf          -711 ps      962        not finished
-``ctm_csr``           61,021     8,469        none            1,255 ps     0          not finished
-``ctm_egr`` 2         59,555     8,437        none            1,068 ps     0          not finished
-``ctm_ras``           53,969     6,709        none            -11,524 ps   196        not finished
-Core and top          2,794      243          none            774 ps       0          not finished
+``ctm_qm``            1,856,339  3,473,368    11,904 rf       -39,588 ps   291,822    met
+``ctm_adm``           695,470    1,235,024    4,224 rf        -25,007 ps   158,496    met
+``ctm_bufm``          757,875    375,338      1,024 rf        134 ps       0          -145 ps, 332
+``ctm_sch``           247,608    311,773      1,028 rf        -11,343 ps   9,734      met
+``ctm_cnt``           186,695    301,577      1,024 rf        -23,451 ps   14,350     met
+``ctm_rd`` 2          640,321    178,775      360 rf          -1,806 ps    2,351      -576 ps, 18
+``ctm_wr``            163,919    52,172       8 rf, 368 rf32  -2,504 ps    14         met
+``ctm_ing`` 2         112,210    52,138       136 rf          -711 ps      962        met
+``ctm_csr``           61,021     8,469        none            1,255 ps     0          met
+``ctm_egr`` 2         59,555     8,437        none            1,068 ps     0          met
+``ctm_ras``           53,969     6,709        none            -11,524 ps   196        met
+Core and top          2,794      243          none            774 ps       0          met
 ====================  =========  ===========  ==============  ===========  =========  ===========
 
-The buffered view of build D had not finished for this release.
+After buffering, build D fails in two units. Their path groups are given in the following
+table, with the number of failing endpoints in each.
+
+============  ===========  =========  ====================================================
+Unit          Worst slack  Failing    Path
+============  ===========  =========  ====================================================
+``ctm_rd``    -576 ps      18         Read channel entry valid flags to ``inflight_q``,
+                                      changed since (section 13.3)
+``ctm_bufm``  -145 ps      325        A channel's bitmap address ``u_bitmap.d_addr`` to
+                                      the error event queue slots
+``ctm_bufm``  -87 ps       4          The same address to the event merge count
+                                      ``merge_lost_q``
+``ctm_bufm``  -67 ps       3          The same address to the event queue count
+============  ===========  =========  ====================================================
 
 13.3 Timing Changes
 -------------------

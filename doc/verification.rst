@@ -739,11 +739,15 @@ buffering, with 271,792 failing endpoints in nine   (architecture, section 13.2)
 units, and -579 ps after ``syn/repair.tcl``, with   in-flight count was changed since and
 18 endpoints, all on the read path's in-flight      checked by a unit run of ``ctm_rd`` only,
 count                                               with 632 ps (section 13.3)
-Setup fails at the slow corner in build D           Before buffering, nets to macro pins and
-(``make synth`` on ``ed2c838``): -39,588 ps before  across unit boundaries carry no buffers,
-buffering, with 477,925 failing endpoints in eight  as in build S (architecture, section 13.2)
-units. Its buffered view had not finished for this
-release
+Setup fails at the slow corner in build D           Before buffering, as in build S. The
+(``make synth`` on ``ed2c838``): -39,588 ps before  in-flight count was changed since
+buffering, with 477,925 failing endpoints in eight  (architecture, section 13.3), and so was
+units, and -576 ps after ``syn/repair.tcl``, with   the merge count's path. The event queue
+350 endpoints: 18 on the read path's in-flight      path of ``ctm_bufm`` is not re-timed
+count and 332 in ``ctm_bufm``, from a channel's
+bitmap address ``u_bitmap.d_addr`` to the error
+event queue (-145 ps) and the event merge count
+(-87 ps)
 Build PnR was last synthesized on ``9eb79c3``       Not run since. Its worst path, the bank
 (-1,466 ps before buffering, not buffered)          group write data, was changed since (unit
                                                     run, architecture section 13.3)

@@ -99,7 +99,7 @@ bytes of overhead per frame).
 | Synthesis, build S / D (on `ed2c838`) / PnR (on `9eb79c3`): cells | 4,043,174 / 4,837,776 / 2,672,072 | – | `make synth` |
 | Synthesis, build S / D / PnR: area with macros | 9.16 / 6.00 / 12.60 mm² | – | `make synth` |
 | Worst setup slack before layout, slow corner, S / D / PnR | -27,680 / -39,588 / -1,466 ps | ≥ 0 (miss) | `make synth` |
-| Worst setup slack after buffering (`syn/repair.tcl`), S | -579 ps | ≥ 0 (miss) | `make synth` |
+| Worst setup slack after buffering (`syn/repair.tcl`), S / D | -579 / -576 ps | ≥ 0 (miss) | `make synth` |
 | Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
 Build D reaches line rate at 1,500 bytes. At 64 and 65 bytes the memory's 16 bursts per
@@ -110,7 +110,8 @@ The synthesis figures are those of the netlist before layout. Before buffering, 
 macro pins and nets between units carry no buffer trees and most failing endpoints are
 macro inputs. After buffering, build S fails only on the read path's in-flight count,
 which was changed since and meets timing in a unit run (architecture document, section
-13). The buffered view of build D had not finished for this release.
+13). Build D fails on the same path and, by up to 145 ps, on the free-node manager's
+event queue.
 
 ## Repository
 
