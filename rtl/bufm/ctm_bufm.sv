@@ -830,8 +830,11 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // A node is held at the ports from its take to the acceptance of its free.
   // A conflict may name only a node that a mark of this audit found not held.
-  logic held_q       [NumNodes];
-  logic marked_free_q[NumNodes];
+  // The held bit is read in the mark's port clock, so a free accepted in that
+  // same clock still counts the node as held.
+  logic                  held_q       [NumNodes];
+  logic                  marked_free_q[NumNodes];
+  logic [AuditMarks-1:0] held_at_mark_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -839,6 +842,7 @@ module ctm_bufm
         held_q[node]        <= 1'b0;
         marked_free_q[node] <= 1'b0;
       end
+      held_at_mark_q <= '0;
     end else begin
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
         if (free_valid_i[lane] && free_ready_o[lane]) begin
@@ -856,7 +860,8 @@ module ctm_bufm
         end
       end
       for (int unsigned source = 0; source < AuditMarks; source++) begin
-        if (mark_valid_q[source] && !held_q[mark_node_q[source]]) begin
+        held_at_mark_q[source] <= held_q[audit_mark_node_i[source]];
+        if (mark_valid_q[source] && !held_at_mark_q[source]) begin
           marked_free_q[mark_node_q[source]] <= 1'b1;
         end
       end

@@ -593,12 +593,14 @@ module ctm_bufm_chan
   // A mark was sent while its node was allocated, so a free of the node that
   // arrives with it or later must not turn it into a conflict. Such a mark is
   // made quiet on entry or while it waits, and the marks of this channel's
-  // own takes are always quiet.
+  // own takes are always quiet. A free past the fresh watermark is refused
+  // and leaves the mark loud, because the node was never handed out.
   function automatic logic freed_now(node_index_t index);
     logic hit;
     hit = 1'b0;
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      hit |= free_valid_i[lane] && (free_index_i[lane] == index);
+      hit |= free_valid_i[lane] && ({1'b0, free_index_i[lane]} < fresh_q) &&
+             (free_index_i[lane] == index);
     end
     return hit;
   endfunction
@@ -754,6 +756,7 @@ module ctm_bufm_chan
   `CTM_ASSERT(chan_cache_room, cache_pushes <= cache_space)
   `CTM_ASSERT(chan_flight_bound, flight_q <= FlightWidth'(NumPipes * (FreeCheckDelay - 1)))
   `CTM_ASSERT(chan_mark_freed_shown, (mark_freed_q & ~mark_shown) == '0)
+  `CTM_COVER(chan_mark_freed_waiting, mark_freed_q != '0)
   `CTM_ASSERT(chan_mark_lost, $past(!mark_clear_i) |-> (mark_refused_any == $past(mark_overflow)))
   `CTM_ASSERT(chan_sweep_one, sweep_done |-> sweep_inflight_q)
   `CTM_ASSERT(chan_sweep_room, sweep_done |-> !ret_any)
