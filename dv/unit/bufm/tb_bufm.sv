@@ -169,6 +169,7 @@ module tb_bufm;
   int          injected_chan;
   bit          echo_takes;
   int          mark_free_percent;
+  bit          mark_refused_free;
 
   // Statistics
   longint      stat_takes;
@@ -179,6 +180,8 @@ module tb_bufm;
   int          stat_spills;
   int          stat_refills;
   int          stat_choice_checks;
+  int          stat_mark_frees_same;
+  int          stat_mark_frees_later;
 
   // A refused free to drive on lane 0 in the next clock
   bit          bad_pending;
@@ -400,6 +403,86 @@ module tb_bufm;
     end
   end
 
+  // Channels with a mark freed while it waited
+  logic [NumChannels-1:0] mark_freed_waiting;
+  bit                     freed_waiting [NumChannels];
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_watch
+    assign mark_freed_waiting[chan] = (dut.g_chan[chan].u_chan.mark_freed_q != '0);
+  end
+
+  always @(posedge clk) begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      freed_waiting[chan] |= mark_freed_waiting[chan];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Audit marks, four per clock
+  // ---------------------------------------------------------------------------
+  // A free sent with its mark or later never makes the mark a conflict. When
+  // a lane is free and ready, the free goes out in the mark's own clock.
+  function automatic int open_lane();
+    for (int lane = 0; lane < free_lanes; lane++) begin
+      if (!offer_valid[lane] && free_ready[lane]) begin
+        return lane;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic send_marks();
+    logic [3:0] valid;
+    valid = '0;
+    for (int port = 0; port < 4; port++) begin
+      node_t node;
+      int    lane;
+      if (mark_script.size() == 0) begin
+        break;
+      end
+
+      // The conflict mark waits for an open lane for its refused free
+      lane = open_lane();
+      if (mark_refused_free && conflict_armed && mark_script[0] == conflict_node && lane < 0) begin
+        break;
+      end
+      node                   = mark_script.pop_front();
+      valid[port]            = 1'b1;
+      audit_mark_node[port] <= node;
+
+      // Range-refused free of the conflict node, which must stay a conflict
+      if (mark_refused_free && conflict_armed && node == conflict_node) begin
+        expect_t entry;
+        entry.node         = node;
+        entry.allow_double = 1'b0;
+        entry.allow_range  = 1'b1;
+        expected.push_back(entry);
+        offer_valid[lane] = 1'b1;
+        offer_node[lane]  = node;
+        offer_good[lane]  = 1'b0;
+        offer_burst[lane] = 1'b0;
+        mark_refused_free = 1'b0;
+        continue;
+      end
+
+      // Free of an owned node, in the mark's clock or queued behind it
+      if (owned[node] && !offered[node] && ($urandom_range(99) < mark_free_percent)) begin
+        offered[node] = 1'b1;
+        if (lane >= 0 && $urandom_range(1) == 0) begin
+          offer_valid[lane] = 1'b1;
+          offer_node[lane]  = node;
+          offer_good[lane]  = 1'b1;
+          offer_burst[lane] = 1'b0;
+          stat_mark_frees_same++;
+        end else begin
+          free_script.push_back(node);
+          stat_mark_frees_later++;
+        end
+      end
+    end
+    audit_mark_valid <= valid;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Cycle process: sample at the falling edge, drive for the next rising edge
   // ---------------------------------------------------------------------------
@@ -423,6 +506,7 @@ module tb_bufm;
       free_valid    <= '0;
       lnk_rsp_valid <= 1'b0;
       lnk_req_ready <= 1'b0;
+      audit_mark_valid <= '0;
       prev_valid    = '0;
       prev_take     = '0;
       link_pending.delete();
@@ -527,6 +611,8 @@ module tb_bufm;
           end
         end
       end
+
+      send_marks();
 
       // Frees: an offer is held until the manager's ready accepts it. The
       // ready output is a register, so the value seen now is the one the
@@ -678,24 +764,8 @@ module tb_bufm;
     end
   end
 
-  // Audit marks, four per clock, and conflict reports
+  // Conflict reports
   always @(negedge clk) begin
-    logic [3:0] valid;
-    valid = '0;
-    for (int port = 0; port < 4; port++) begin
-      if (mark_script.size() > 0) begin
-        node_t node;
-        node                   = mark_script.pop_front();
-        valid[port]            = 1'b1;
-        audit_mark_node[port] <= node;
-        // A free sent with its mark or later never makes the mark a conflict
-        if (owned[node] && !offered[node] && ($urandom_range(99) < mark_free_percent)) begin
-          offered[node] = 1'b1;
-          free_script.push_back(node);
-        end
-      end
-    end
-    audit_mark_valid <= valid;
     if (rst_n && audit_conflict_valid) begin
       if (conflict_armed && audit_conflict_node == conflict_node) begin
         conflict_armed = 1'b0;
@@ -1196,6 +1266,55 @@ module tb_bufm;
     return {chan_t'(chan), node_index_t'(index)};
   endfunction
 
+  // Marks of eight owned nodes of one channel, sent while frees of the same
+  // nodes hold both of its lanes. The first two frees meet their marks on
+  // entry, and the other six overtake marks that wait in the queue.
+  task automatic marks_behind_frees(string name, ref node_t snapshot [$]);
+    node_t nodes [$];
+    int    counts [NumChannels];
+    int    chan;
+    chan = 0;
+    foreach (counts[c]) begin
+      counts[c] = 0;
+    end
+    foreach (snapshot[pos]) begin
+      if (!offered[snapshot[pos]]) begin
+        counts[node_chan(snapshot[pos])]++;
+      end
+    end
+    foreach (counts[c]) begin
+      if (counts[c] > counts[chan]) begin
+        chan = c;
+      end
+    end
+    if (counts[chan] < int'(ctm_bufm_pkg::MarkDepth)) begin
+      fail($sformatf("%s: %0d owned nodes in channel %0d for the waiting marks", name,
+                     counts[chan], chan));
+      return;
+    end
+
+    for (int pos = snapshot.size() - 1; pos >= 0 && nodes.size() < int'(ctm_bufm_pkg::MarkDepth); pos--) begin
+      if (node_chan(snapshot[pos]) == chan && !offered[snapshot[pos]]) begin
+        nodes.push_back(snapshot[pos]);
+        snapshot.delete(pos);
+      end
+    end
+
+    foreach (nodes[pos]) begin
+      mark_script.push_back(nodes[pos]);
+      offered[nodes[pos]] = 1'b1;
+      free_script.push_back(nodes[pos]);
+    end
+    freed_waiting[chan] = 1'b0;
+    while (mark_script.size() > 0 || free_script.size() > 0 || offer_valid != '0) begin
+      @(negedge clk);
+    end
+    idle(8);
+    if (!freed_waiting[chan]) begin
+      fail($sformatf("%s: no mark of channel %0d was freed while it waited", name, chan));
+    end
+  endtask
+
   task automatic phase_audit(string name, int leaks, bit traffic, int conflict_chan,
                              bit race = 1'b0);
     node_t       snapshot [$];
@@ -1204,6 +1323,7 @@ module tb_bufm;
     int          rebuilds_before;
     int          clocks;
     bit          saved_choice;
+    int          same_before;
     node_count_t free_before;
     take_percent = 0;
     free_percent = 0;
@@ -1241,6 +1361,9 @@ module tb_bufm;
       snapshot.push_back(owned_list[pos]);
     end
     snapshot.shuffle();
+    if (race) begin
+      marks_behind_frees(name, snapshot);
+    end
     foreach (snapshot[pos]) begin
       mark_script.push_back(snapshot[pos]);
     end
@@ -1257,6 +1380,8 @@ module tb_bufm;
     if (race) begin
       echo_takes        = 1'b1;
       mark_free_percent = 30;
+      mark_refused_free = (conflict_chan >= 0);
+      same_before       = stat_mark_frees_same;
     end
     while (mark_script.size() > 0) begin
       @(negedge clk);
@@ -1280,6 +1405,13 @@ module tb_bufm;
     end
     echo_takes        = 1'b0;
     mark_free_percent = 0;
+    if (race && mark_refused_free) begin
+      fail($sformatf("%s: no refused free sent with the conflict mark", name));
+    end
+    if (race && stat_mark_frees_same == same_before) begin
+      fail($sformatf("%s: no free sent in its mark's clock", name));
+    end
+    mark_refused_free = 1'b0;
     if (!audit_sweep_done) begin
       fail($sformatf("%s: sweep not done after %0d clocks", name, clocks));
       return;
@@ -1703,6 +1835,7 @@ module tb_bufm;
     injected_chan      = -1;
     echo_takes         = 1'b0;
     mark_free_percent  = 0;
+    mark_refused_free  = 1'b0;
     bad_pending        = 1'b0;
     check_choice       = 1'b1;
     race_armed         = 1'b0;
@@ -1798,6 +1931,8 @@ module tb_bufm;
              stat_takes, stat_frees, stat_spills, stat_refills, stat_free_stalls,
              stat_choice_checks);
     $display("bitmap peeks checked %0d", peeks_checked);
+    $display("frees sent with their marks %0d, later %0d", stat_mark_frees_same,
+             stat_mark_frees_later);
     if (errors == 0) begin
       $display("TEST PASSED %s", TestName);
     end else begin
