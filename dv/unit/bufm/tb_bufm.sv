@@ -142,6 +142,7 @@ module tb_bufm;
   bit          chan_lost [NumChannels];
   bit          leaked [NumNodes];
   int          leaked_in_chan [NumChannels];
+  int          listed_in_chan [NumChannels];
   node_t       mark_script [$];
   bit          conflict_armed;
   node_t       conflict_node;
@@ -246,6 +247,7 @@ module tb_bufm;
       max_index[chan]      = -1;
       chan_lost[chan]      = 1'b0;
       leaked_in_chan[chan] = 0;
+      listed_in_chan[chan] = 0;
     end
     for (int node = 0; node < NumNodes; node++) begin
       leaked[node] = 1'b0;
@@ -311,6 +313,7 @@ module tb_bufm;
     end
     for (int chan = 0; chan < NumChannels; chan++) begin
       leaked_in_chan[chan] = 0;
+      listed_in_chan[chan] = 0;
     end
   endfunction
 
@@ -533,6 +536,9 @@ module tb_bufm;
             leaked[alloc_node[slot]]     = 1'b0;
             freed_once[alloc_node[slot]] = 1'b1;
             leaked_in_chan[chan]--;
+            if (listed_in_chan[chan] > 0) begin
+              listed_in_chan[chan]--;
+            end
           end
           if (owned[alloc_node[slot]] || leaked[alloc_node[slot]]) begin
             fail($sformatf("node %0h presented while allocated", alloc_node[slot]));
@@ -545,12 +551,13 @@ module tb_bufm;
           end
           // The chosen channel has about the most free nodes of the channels
           // that were not busy and not shown in a slot. During a sweep the
-          // chosen channel may also count the leaked nodes it has listed.
+          // chosen channel may also count the leaked nodes it has listed and
+          // not yet shown.
           for (int other = 0; other < NumChannels; other++) begin
             bit shown;
             int returned;
             shown    = 1'b0;
-            returned = audit_busy ? leaked_in_chan[chan] : 0;
+            returned = listed_in_chan[chan];
             for (int s = 0; s < NumPipes; s++) begin
               shown |= prev_valid[s] && node_chan(prev_node[s]) == other;
               shown |= alloc_valid[s] && node_chan(alloc_node[s]) == other;
@@ -746,6 +753,11 @@ module tb_bufm;
     end
     ready_hist[1] = ready_hist[0];
     ready_hist[0] = dut.chan_ready_valid;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      if (dut.chan_sweep_push[chan] && leaked[{chan_t'(chan), dut.chan_sweep_push_index[chan]}]) begin
+        listed_in_chan[chan]++;
+      end
+    end
     busy_hist[2] = busy_hist[1];
     busy_hist[1] = busy_hist[0];
     busy_hist[0] = chan_busy;
