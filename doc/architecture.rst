@@ -169,7 +169,8 @@ returns its used bits, with the nodes held for allocation shown free. The audit 
 wait in an eight-entry ``ctm_evt_queue`` per channel that shows every entry and gives up
 to two per clock, and a sweep step counts the queued marks of its word as held. A mark is
 made quiet when a free of its node arrives with it or while it waits, and the marks of
-the unit's own takes are always quiet. A quiet mark still sets its mark bit but reports
+the unit's own takes are always quiet. A free past the channel's fresh watermark does
+not make a mark quiet, because the bitmap refuses it. A quiet mark still sets its mark bit but reports
 no conflict, because its node was allocated when the mark was sent. The sweep runs one
 word at a time per channel, all channels in parallel, and lists the nodes it returns one
 per clock through the cache, so it needs no pause in allocation. A lost channel keeps its

@@ -328,8 +328,9 @@ with its counterexample in the model document.
 ========================
 
 The cases below were worked through for the audit side of the free-node manager before
-its RTL was written, and B-4 when a later test found it. They are listed in the following
-table.
+its RTL was written, and B-4 when a later test found it. Cases BR-1 to BR-5 come from an
+independent review of the changed plan (quiet marks and the registered stack grant). They
+are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -374,6 +375,57 @@ table.
        or while it waits. A quiet mark sets its mark bit and reports no conflict.
      - Unit test ``bufm``, seeds 1 to 12 (audit with frees racing the marks). Assertion
        ``bufm_conflict_marked_free``.
+   * - BR-1
+     - A free that arrives with the walk mark of its node, or while that mark waits, is
+       compared with the mark before the bitmap has judged it. A free refused as out of
+       range or as a double free makes the mark quiet, and the conflict of a node on a
+       queue's chain is not reported.
+     - Low
+     - Fixed for the range refusal. Only a free below the channel's fresh watermark
+       makes a mark quiet. The double free stays a stated weakness (interface
+       specification, section 11.4), because its verdict comes from the bitmap.
+     - Unit test ``bufm``, seeds 1 to 12 (a range-refused free of the conflict node in
+       its mark's clock). Without the watermark term seeds 1 to 4 fail with no conflict
+       reported. The double free variant is not tested.
+   * - BR-2
+     - A free in its mark's own clock is never sent by the bench, so the rule that covers
+       it is not exercised. Assertion ``bufm_conflict_marked_free`` reads the held bit a
+       clock after the mark's port clock, when a free accepted with the mark has already
+       cleared it.
+     - Medium
+     - Fixed. The bench places the free on a ready lane in its mark's clock, and the
+       assertion registers the held bit in the mark's port clock.
+     - Unit test ``bufm``, seeds 1 to 12 (35 to 54 frees in their mark's clock per seed).
+       With the free check removed from the mark push, seeds 1 to 4 fail on the
+       assertion.
+   * - BR-3
+     - A free that overtakes a waiting mark of its node occurs on a few seeds only,
+       because frees are spread over 16 channels.
+     - Low
+     - Fixed in the bench. The marks of eight owned nodes of one channel are sent while
+       frees of the same nodes hold both of its lanes, so six of them are freed while
+       they wait. The bench requires the channel's freed flags to be set. Cover point
+       ``chan_mark_freed_waiting`` counts the case.
+     - Unit test ``bufm``, seeds 1 to 12. With the freed flags ignored, seeds 1 to 4
+       fail on the assertion.
+   * - BR-4
+     - During an audit the bench's channel-choice check allows every leaked node of the
+       chosen channel, from the start pulse on, whether or not the sweep has listed it.
+     - Low
+     - Fixed in the bench. The allowance counts only leaked nodes that the sweep has
+       listed (``chan_sweep_push``) and that no slot has shown yet, so it is zero before
+       the sweep.
+     - Unit test ``bufm``, seeds 1 to 12. No choice mutant was run against the tighter
+       bound.
+   * - BR-5
+     - With the registered stack grant a channel's refill loop is one clock longer, so
+       allocation from the link-memory stacks of a few channels is slower. A grant whose
+       request lapses idles link memory for one clock.
+     - Low
+     - No fix. The ceiling of one link operation per clock is unchanged, and the
+       few-channel rate is not a stated figure.
+     - Unit test ``bufm_rate_d``, two channels with a six-clock link latency: 0.222
+       allocations per clock, against 0.250 on the RTL before the registered grant.
 
 5. Read Path Review
 ===================

@@ -1320,6 +1320,11 @@ free when it arrives reports no conflict if the node is checked for allocation, 
 of the node arrives, before the mark reaches the bitmap. The marks of the manager's own
 takes never report a conflict.
 
+A free that is refused as out of range (code 4) never changes a mark. A free that is
+refused as a double free (code 3) is compared with the marks before the bitmap refuses
+it, so when it arrives with the mark of its node or while that mark waits, the mark
+reports no conflict and only the double free is logged.
+
 The sweep then visits every bitmap word of every channel, all channels in parallel, while
 allocation and frees continue. It returns to the free lists every node that is allocated
 in the bitmap, unmarked and not held for allocation, and on a lost channel also every

@@ -53,13 +53,16 @@ bufm          Channel choice, two allocations in different channels, cache spill
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
               and conflicts under traffic, marks and takes followed at once by frees of
-              their nodes, conflicts in four channels at once, a mark flood, bitmap
+              their nodes, frees in their mark's own clock, marks held in the queue
+              while frees of their nodes pass, a range-refused free of a conflict node
+              in its mark's clock, conflicts in four channels at once, a mark flood, bitmap
               SECDED, rates over 20,000 clocks, scrub peeks of bitmap words against the
               owned nodes under traffic and during an audit
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 bufm_rate_d   The same in build D, where every node is taken once and then drained past
-              the on-chip stacks into link memory and allocated back from it
+              the on-chip stacks into link memory and allocated back from it, and
+              allocation from the link-memory stacks of two channels only
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast, link scrub
               at one read per clock, tail state scrub of an idle queue (every copy and
@@ -681,10 +684,18 @@ nodes and the caches) frees 1.00 node per clock,    per clock. Link memory was r
 and allocation from the link-memory stacks is 1.00  clock of the measurement. Build S holds
 node per clock, against the 1.55 per clock of       every free node on chip and drains at 2.0
 64-byte line rate (``make unit T=bufm_rate_d``)     per clock (``make unit T=bufm_rate``)
-A refused free of a node whose audit mark waits in  The queue compares marks with frees as
-the mark queue makes the mark quiet, so a double    they arrive, before the bitmap has
-free can hide the conflict of a node that the       decided whether the free is accepted.
-chain of a queue reaches                            The double free itself is logged
+In build D, allocation from the link-memory stacks  Each channel keeps one refill in flight,
+of two channels only is 0.222 per clock with a      and the registered stack grant adds a
+six-clock link latency                              clock to its loop. The rate was 0.250 per
+(``make unit T=bufm_rate_d``)                       clock before the grant was registered. No
+                                                    figure is stated for this case
+A refused free of a node whose audit mark arrives   The queue compares marks with frees as
+with it or waits in the mark queue makes the mark   they arrive, before the bitmap has decided
+quiet when the free is refused as a double free,    whether the free is accepted. A free past
+so the conflict of a node that the chain of a       the fresh watermark is left out on arrival
+queue reaches can be hidden                         (unit test ``bufm``, audit with frees racing
+                                                    the marks). The refused free itself is
+                                                    logged
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node

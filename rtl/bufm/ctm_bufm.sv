@@ -832,8 +832,8 @@ module ctm_bufm
   // A conflict may name only a node that a mark of this audit found not held.
   // The held bit is read in the mark's port clock, so a free accepted in that
   // same clock still counts the node as held.
-  logic                  held_q       [NumNodes];
-  logic                  marked_free_q[NumNodes];
+  logic                  held_q         [NumNodes];
+  logic                  marked_free_q  [NumNodes];
   logic [AuditMarks-1:0] held_at_mark_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -166,6 +166,7 @@ module tb_bufm;
   logic [NumChannels-1:0] busy_pattern;
   int          link_ready_percent;
   int          link_latency_max;
+  bit          link_latency_fixed;
   bit          inject_double;
   int          injected_chan;
   bit          echo_takes;
@@ -705,7 +706,8 @@ module tb_bufm;
           end
         end else begin
           pending_t entry;
-          entry.due  = cycle + 1 + $urandom_range(link_latency_max);
+          entry.due  = cycle + (link_latency_fixed ? link_latency_max :
+                                1 + $urandom_range(link_latency_max));
           if (entry.due <= last_due) begin
             entry.due = last_due + 1;
           end
@@ -1833,6 +1835,52 @@ module tb_bufm;
     link_ready_percent = 70;
   endtask
 
+  // Allocation from the link-memory stacks of two channels only, with every
+  // other channel busy and a fixed link latency of six clocks
+  task automatic phase_rate_two();
+    localparam int unsigned Window   = 10_000;
+    localparam int unsigned FirstChan = 3;
+    localparam int unsigned OtherChan = 7;
+    int     local_nodes;
+    int     first_before;
+    int     other_before;
+    longint takes_before;
+    real    rate;
+    link_ready_percent = 100;
+    link_latency_fixed = 1'b1;
+    link_latency_max   = 6;
+    busy_pattern       = '1;
+    busy_pattern[FirstChan] = 1'b0;
+    busy_pattern[OtherChan] = 1'b0;
+    use_busy_pattern   = 1'b1;
+    idle(64);
+
+    // The caches and on-chip stacks of both channels go first
+    local_nodes  = 2 * int'(ctm_bufm_pkg::LocalStackDepth + ctm_bufm_pkg::CacheDepth);
+    take_percent = 100;
+    takes_before = stat_takes;
+    while (stat_takes - takes_before < local_nodes) begin
+      @(negedge clk);
+    end
+    idle(1000);
+    takes_before = stat_takes;
+    first_before = owned_in_chan[FirstChan];
+    other_before = owned_in_chan[OtherChan];
+    idle(Window);
+    rate = real'(stat_takes - takes_before) / Window;
+    $display("allocation from the link-memory stacks of two channels: %0.3f per clock over %0d clocks (%0d and %0d takes)",
+             rate, Window, owned_in_chan[FirstChan] - first_before,
+             owned_in_chan[OtherChan] - other_before);
+    if (owned_in_chan[FirstChan] == first_before || owned_in_chan[OtherChan] == other_before) begin
+      fail("allocation from two channels: a channel made no allocation");
+    end
+    take_percent = 0;
+    quiet_check("after the allocation from two channels");
+    use_busy_pattern   = 1'b0;
+    link_latency_fixed = 1'b0;
+    link_ready_percent = 70;
+  endtask
+
   initial begin
     cycle              = 0;
     errors             = 0;
@@ -1843,6 +1891,7 @@ module tb_bufm;
     busy_pattern       = '0;
     link_ready_percent = 70;
     link_latency_max   = 6;
+    link_latency_fixed = 1'b0;
     inject_double      = 1'b0;
     injected_chan      = -1;
     echo_takes         = 1'b0;
@@ -1879,6 +1928,7 @@ module tb_bufm;
 `elsif TB_BUFM_RATE_D
     check_choice = 1'b0;
     phase_rate_link();
+    phase_rate_two();
 `else
 
     // Out-of-range and double frees on an empty manager
