@@ -506,13 +506,13 @@ module tb_bufm;
     end
 
     if (!rst_n) begin
-      alloc_take    <= '0;
-      free_valid    <= '0;
-      lnk_rsp_valid <= 1'b0;
-      lnk_req_ready <= 1'b0;
+      alloc_take       <= '0;
+      free_valid       <= '0;
+      lnk_rsp_valid    <= 1'b0;
+      lnk_req_ready    <= 1'b0;
       audit_mark_valid <= '0;
-      prev_valid    = '0;
-      prev_take     = '0;
+      prev_valid       = '0;
+      prev_take        = '0;
       link_pending.delete();
     end else begin
       logic [NumPipes-1:0] take;
