@@ -169,14 +169,14 @@ returns its used bits, with the nodes held for allocation shown free. The audit 
 wait in an eight-entry ``ctm_evt_queue`` per channel that shows every entry and gives up
 to two per clock, and a sweep step counts the queued marks of its word as held. A mark is
 made quiet when a free of its node arrives with it or while it waits, and the marks of
-the unit's own takes are always quiet. A free past the channel's fresh watermark does
-not make a mark quiet, because the bitmap refuses it. A quiet mark still sets its mark bit but reports
-no conflict, because its node was allocated when the mark was sent. The sweep runs one
-word at a time per channel, all channels in parallel, and lists the nodes it returns one
-per clock through the cache, so it needs no pause in allocation. A lost channel keeps its
-ready list and is rebuilt by the next sweep, which also lists the nodes that the bitmap
-shows free. The build S bank groups send their SECDED events to the error log through one
-source, lowest channel first.
+the unit's own takes are always quiet. A free past the channel's fresh watermark does not
+make a mark quiet, because the bitmap refuses it. A quiet mark still sets its mark bit
+but reports no conflict, because its node was allocated when the mark was sent. The sweep
+runs one word at a time per channel, all channels in parallel, and lists the nodes it
+returns one per clock through the cache, so it needs no pause in allocation. A lost
+channel keeps its ready list and is rebuilt by the next sweep, which also lists the nodes
+that the bitmap shows free. The build S bank groups send their SECDED events to the error
+log through one source, lowest channel first.
 
 The audit ports of ``ctm_bufm`` are listed in the following table. Inputs are registered
 on entry, so each takes effect one clock after it is driven.
