@@ -415,8 +415,8 @@ are listed in the following table.
      - Fixed in the bench. The allowance counts only leaked nodes that the sweep has
        listed (``chan_sweep_push``) and that no slot has shown yet, so it is zero before
        the sweep.
-     - Unit test ``bufm``, seeds 1 to 12. No choice mutant was run against the tighter
-       bound.
+     - Unit test ``bufm``, seeds 1 to 12. A ranking used one clock late fails seeds 1 to
+       6 before the first audit. No mutant that differs only during an audit was run.
    * - BR-5
      - With the registered stack grant a channel's refill loop is one clock longer, so
        allocation from the link-memory stacks of a few channels is slower. A grant whose
