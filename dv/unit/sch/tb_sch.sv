@@ -42,6 +42,7 @@ module tb_sch;
   logic                         init_done;
   logic                         err_valid;
   err_evt_t                     err;
+  evt_lost_t                    err_lost;
 
   ctm_sch u_dut (
     .clk_i          (clk),
@@ -65,7 +66,8 @@ module tb_sch;
     .tab_rsp_o      (tab_rsp),
     .init_done_o    (init_done),
     .err_valid_o    (err_valid),
-    .err_o          (err)
+    .err_o          (err),
+    .err_lost_o     (err_lost)
   );
 
   // ---------------------------------------------------------------------------
@@ -131,6 +133,8 @@ module tb_sch;
   int          arrive_pct       [NumQueues];
   int          charge_noise;
   int          trace_queue = -1;
+  int          join_queue = -1;
+  longint      join_event = -1;
   int          active_list      [        $];
 
   int          bl_fifo          [ NumPipes] [$];
@@ -466,6 +470,7 @@ module tb_sch;
           bl_queued[q] = 1'b0;
           bl_valid[p] <= 1'b1;
           bl_queue[p] <= queue_t'(q);
+          if (q == join_queue && join_event < 0) join_event = cycle;
         end
 
         // Correction
@@ -1125,11 +1130,17 @@ module tb_sch;
   // joins the round in progress is served once the other queues have had at
   // most their turn of that round: no queue is served more than twice first
   // (a queue may be finishing the previous round), and at most one service per
-  // other queue plus the two in the issue pipeline come first. A queue that
-  // waited for the next round would follow a whole further round.
+  // other queue comes between the backlog event and the new queue. A queue
+  // that waited for the next round would follow a whole further round.
+  // Services accepted up to JoinIssueClocks after the event were selected
+  // before the scheduler listed the queue (one clock to the event, one to the
+  // list, four issue stages to the acceptance), so they are not counted.
+  localparam int JoinIssueClocks = 6;
+
   task automatic phase_join();
     int     base;
     int     joined;
+    int     ahead;
     int     late;
     int     seen [int];
     bit     found;
@@ -1139,23 +1150,27 @@ module tb_sch;
     commits_on = 1'b1;
     op_logging = 1'b1;
     repeat (1000) @(posedge clk);
-    late = 0;
+    late = -16;
     for (int j = 4; j < 16; j++) begin
       int q;
       q = int'(make_queue(2, 5, j));
       repeat (rand_range(100, 300)) @(negedge clk);
-      base = op_log_queue.size();
+      base       = op_log_queue.size();
+      join_queue = q;
+      join_event = -1;
       add_queue(q, 1000, 1000, 6, 0);
       repeat (200) @(posedge clk);
       seen.delete();
       found  = 1'b0;
       joined = 0;
+      ahead  = 0;
       for (int k = base; k < op_log_queue.size(); k++) begin
         if (op_log_queue[k] == q) begin
           found  = 1'b1;
-          joined = k - base;
+          joined = k - base - ahead;
           break;
         end
+        if (op_log_cycle[k] <= join_event + JoinIssueClocks) ahead++;
         if (!seen.exists(op_log_queue[k])) seen[op_log_queue[k]] = 0;
         seen[op_log_queue[k]]++;
         if (seen[op_log_queue[k]] > 2) begin
@@ -1164,12 +1179,14 @@ module tb_sch;
         end
       end
       if (!found) fail($sformatf("new queue %0h not served", q));
-      if (joined > j + 2) begin
+      if (joined > j) begin
         fail($sformatf("new queue %0h waited %0d services with %0d queues active", q, joined, j));
       end
-      if (joined > late) late = joined;
+      if (joined - j > late) late = joined - j;
     end
-    $display("  12 joins, at most %0d services of other queues before a new queue", late);
+    join_queue = -1;
+    $display("  12 joins, services between a backlog event and its queue at most %0d from the active count",
+             late);
     op_logging = 1'b0;
     for (int j = 0; j < 16; j++) backlog[int'(make_queue(2, 5, j))] = 0;
     drain(20000, "join");
@@ -1325,6 +1342,49 @@ module tb_sch;
       arrive_pct[active_list[i]] = 0;
     end
     drain(50000, "shaper middle");
+  endtask
+
+  // Port 0 shaped to 45 Gb/s, in the middle band with a window of two, beside
+  // port 1 of the same pipe with a service ready in every clock, so port 0 is
+  // chosen at most every other clock. A quantum of 48 bytes with 64-byte frames
+  // makes one service in four take nothing (deficits 48, 96, 80 and 64). A
+  // window of one would give port 0 one selection in five clocks, 12.6 wire
+  // bytes per clock against the 14.6 of its rate.
+  task automatic phase_shaper_window();
+    localparam int RatePort = 960000;  // 45 Gb/s
+    localparam longint Clocks = 1_000_000;
+    longint ops_shaped;
+    longint ops_busy;
+    $display("[%0d] phase: port at 45 Gb/s beside a port ready in every clock", cycle);
+    for (int i = 0; i < 64; i++) begin
+      set_quantum(int'(make_queue(0, i % 8, 320 + i / 8)), 48);
+      add_queue(int'(make_queue(0, i % 8, 320 + i / 8)), 64, 64, 4, 0);
+      set_quantum(int'(make_queue(1, i % 8, 320 + i / 8)), 64);
+      add_queue(int'(make_queue(1, i % 8, 320 + i / 8)), 64, 64, 4, 0);
+    end
+    cfg.port_rate[0] = ShapeRateWidth'(RatePort);
+    commits_on       = 1'b1;
+    repeat (20000) @(posedge clk);
+    clear_wire();
+    ops_shaped = 0;
+    ops_busy   = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      ops_shaped -= op_count[c];
+      ops_busy   -= op_count[NumClasses+c];
+    end
+    measuring = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    measuring = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      ops_shaped += op_count[c];
+      ops_busy   += op_count[NumClasses+c];
+    end
+    check_rate("port at 45 Gb/s beside a busy port", port_wire[0], Clocks, RatePort);
+    $display("  services per clock: shaped port %0.4f, busy port %0.4f",
+             real'(ops_shaped) / real'(Clocks), real'(ops_busy) / real'(Clocks));
+    if (ops_busy < Clocks * 4 / 10) fail("the unshaped port of the pipe was not kept busy");
+    cfg.port_rate = '0;
+    end_backlog(50000, "shaper window");
   endtask
 
   // Port 2 shaped to 100 Gb/s with classes of weight 1: class 0 of 9,216-byte
@@ -1548,6 +1608,60 @@ module tb_sch;
 
 
   // ---------------------------------------------------------------------------
+  // A class held back by its pause room
+  // ---------------------------------------------------------------------------
+  // Queue B of 1,500-byte packets has a 30,000-byte quantum, so it is capped
+  // whenever the room is short of its deficit, and queue A of the same class
+  // is popped two clocks behind it. Egress is paced at 100 Gb/s, so the room
+  // comes back slowly. A service starts only with 9,472 bytes of room or more,
+  // so every service of either queue is handed at least one of its packets.
+  task automatic phase_cap_hold();
+    localparam int Group = 5;
+    localparam int Clocks = 40000;
+    int qa;
+    int qb;
+    int first;
+    int short_ops;
+    int ops_a;
+    int ops_b;
+    $display("[%0d] phase: class held back by its pause room", cycle);
+    qa = int'(make_queue(0, Group, 81));
+    qb = int'(make_queue(0, Group, 80));
+    set_quantum(qb, 30000);
+    set_quantum(qa, 1032);
+    add_queue(qb, 1500, 1500, 40, 0);
+    add_queue(qa, 1000, 1000, 8, 0);
+    egress_paced = 1'b1;
+    cor_lat_min  = 40;
+    op_logging   = 1'b1;
+    first        = op_log_queue.size();
+    commits_on   = 1'b1;
+    repeat (Clocks) @(posedge clk);
+    short_ops = 0;
+    ops_a     = 0;
+    ops_b     = 0;
+    for (int k = first; k < op_log_queue.size(); k++) begin
+      int length;
+      length = (op_log_queue[k] == qb) ? 1500 : 1000;
+      if (op_log_queue[k] == qa) ops_a++;
+      if (op_log_queue[k] == qb) ops_b++;
+      if (op_log_deficit[k] < length) begin
+        if (short_ops == 0) begin
+          fail($sformatf("queue %0h handed %0d bytes at %0d, below one %0d-byte packet",
+                         op_log_queue[k], op_log_deficit[k], op_log_cycle[k], length));
+        end
+        short_ops++;
+      end
+    end
+    $display("  %0d services of A and %0d of B, %0d handed less than one packet", ops_a, ops_b,
+             short_ops);
+    op_logging   = 1'b0;
+    egress_paced = 1'b0;
+    cor_lat_min  = 16;
+    end_backlog(50000, "cap hold");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Corrections ahead of their service's response
   // ---------------------------------------------------------------------------
   // Every correction of a 32-packet service returns before the response, then
@@ -1769,6 +1883,87 @@ module tb_sch;
     cor_delay_force = -1;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // More error events than the pipe's event queue holds
+  // ---------------------------------------------------------------------------
+  // Single-bit errors in the quantum, active flag, correction and successor
+  // words of 32 busy queues of pipe 0 raise several events in most clocks,
+  // against one that leaves per clock and four held. Every event raised must
+  // leave or be counted in the lost count, and some must be lost.
+  longint lost_raised = 0;
+  longint lost_logged = 0;
+  longint lost_counted = 0;
+  bit     lost_counting = 1'b0;
+  bit     lost_in_pipe = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && lost_counting) begin
+      lost_raised += $countones(u_dut.g_pipe[0].u_pipe.src_err_valid);
+      lost_raised += $countones(u_dut.g_pipe[1].u_pipe.src_err_valid);
+      lost_logged += longint'(err_valid);
+      lost_counted += longint'(err_lost);
+      if (u_dut.g_pipe[0].u_pipe.err_lost_o != '0) lost_in_pipe = 1'b1;
+    end
+  end
+
+  task automatic phase_err_lost();
+    localparam int Group = 3;
+    localparam int Queues = 32;
+    localparam int Base = 100;
+    localparam int Rounds = 400;
+    int addr;
+    $display("[%0d] phase: error events beyond the pipe's event queue", cycle);
+    ecc_expected = 1'b1;
+    ecc_log.delete();
+    for (int i = 0; i < Queues; i++) begin
+      set_quantum(int'(make_queue(0, Group, Base + i)), 64);
+      add_queue(int'(make_queue(0, Group, Base + i)), 64, 64, 2, 0);
+    end
+    lost_raised   = 0;
+    lost_logged   = 0;
+    lost_counted  = 0;
+    lost_in_pipe  = 1'b0;
+    lost_counting = 1'b1;
+    commits_on    = 1'b1;
+    repeat (200) @(posedge clk);
+
+    // Quantum and active-clear words stay wrong until rewritten, the
+    // correction and successor words are flipped again every ten clocks
+    @(negedge clk);
+    for (int i = 0; i < Queues; i++) begin
+      addr = (Group << QueueIndexWidth) | (Base + i);
+      u_dut.g_pipe[0].u_pipe.g_bank[0].u_bank.u_quantum.u_ram.mem_q[addr][5] ^= 1'b1;
+      u_dut.g_pipe[0].u_pipe.g_bank[0].u_bank.u_act_clr.u_ram.mem_q[addr][0] ^= 1'b1;
+    end
+    for (int round = 0; round < Rounds; round++) begin
+      repeat (10) @(negedge clk);
+      for (int i = 0; i < Queues; i++) begin
+        addr = (Group << QueueIndexWidth) | (Base + i);
+        u_dut.g_pipe[0].u_pipe.g_bank[0].u_bank.u_dc_cor.u_ram.mem_q[addr][1] ^= 1'b1;
+        u_dut.g_pipe[0].u_pipe.u_list_b.u_next.u_ram.mem_q[addr][2] ^= 1'b1;
+      end
+    end
+    end_backlog(20000, "error events");
+    repeat (50) @(posedge clk);
+    lost_counting = 1'b0;
+
+    $display("  %0d events raised, %0d logged, %0d counted lost", lost_raised, lost_logged,
+             lost_counted);
+    if (lost_raised != lost_logged + lost_counted) begin
+      fail($sformatf("%0d events raised, %0d logged and %0d counted lost", lost_raised,
+                     lost_logged, lost_counted));
+    end
+    if (!lost_in_pipe) fail("the pipe's event queue lost no event");
+    foreach (ecc_log[i]) begin
+      if (ecc_log[i].code != ErrEccSingle || ecc_log[i].unit != UnitSch) begin
+        fail($sformatf("event code %0d unit %0d logged, EccSingle of Sch expected",
+                       ecc_log[i].code, ecc_log[i].unit));
+        break;
+      end
+    end
+    ecc_expected = 1'b0;
+  endtask
+
   task automatic phase_random(int clocks, bit reset_mid);
     $display("[%0d] phase: random traffic%s", cycle, reset_mid ? " with reset" : "");
     for (int i = 0; i < 300; i++) begin
@@ -1869,6 +2064,26 @@ module tb_sch;
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
+    if ($test$plusargs("cap_hold_only")) begin
+      phase_cap_hold();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
+    if ($test$plusargs("window_only")) begin
+      phase_shaper_window();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
+    if ($test$plusargs("lost_only")) begin
+      phase_err_lost();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
+    if ($test$plusargs("join_only")) begin
+      phase_join();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
     if ($test$plusargs("early_only")) begin
       phase_early_corrections();
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
@@ -1932,6 +2147,10 @@ module tb_sch;
     do_reset(2);
     wait_init();
     default_cfg();
+    phase_shaper_window();
+    do_reset(2);
+    wait_init();
+    default_cfg();
     phase_shaper_weights();
     do_reset(2);
     wait_init();
@@ -1953,6 +2172,10 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_ecc();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_err_lost();
     do_reset(2);
     wait_init();
     default_cfg();
