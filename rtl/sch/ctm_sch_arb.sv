@@ -43,6 +43,10 @@ module ctm_sch_arb
   input logic         reserve_port_i,
   input sch_reserve_t reserve_i,
 
+  input logic       cancel_valid_i,
+  input sch_class_t cancel_class_i,
+  input logic       cancel_parity_i,
+
   input logic         done_valid_i,
   input sch_class_t   done_class_i,
   input sch_round_t   done_tag_i,
@@ -137,6 +141,24 @@ module ctm_sch_arb
   assign window_issue_o = window_mask[2];
 
   // ---------------------------------------------------------------------------
+  // Selections not yet in the room
+  // ---------------------------------------------------------------------------
+  // The take of a selection reaches the room flag four clocks after it. A class
+  // with two selections in the three clocks before is not selected again, so a
+  // service that finds its room short at issue is the youngest of its class.
+  logic [PipeClasses-1:0] room_blind;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      logic [2:0] seen;
+      for (int unsigned stage = 0; stage < 3; stage++) begin
+        seen[stage] = window_mask[stage][cls];
+      end
+      room_blind[cls] = $countones(seen) >= 2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Class readiness
   // ---------------------------------------------------------------------------
   // Each class counts rounds modulo four. List elements of the current round
@@ -189,7 +211,7 @@ module ctm_sch_arb
       round_eff[cls] = flip[cls] ? next_round : round_q[cls];
       avail_a[cls] = flip[cls] ? next_a : now_a;
       avail_b[cls] = flip[cls] ? next_b : now_b;
-      blocked[cls] = class_hold_i[cls] || class_window[cls] || !room_ok_i[cls];
+      blocked[cls] = class_hold_i[cls] || class_window[cls] || !room_ok_i[cls] || room_blind[cls];
       ready[cls]      = settled[cls] && (avail_a[cls] || avail_b[cls]) && !pause_q[cls] &&
                         !blocked[cls] && !front_i[cls];
       backlogged[cls] = a_nonempty_i[cls] || b_nonempty_i[cls] || issued_here ||
@@ -251,7 +273,7 @@ module ctm_sch_arb
         end
         if (!found_strict && strict[idx] && !ready[idx] && !pause_q[idx] && !class_hold_i[idx] &&
             !class_window[idx] &&
-            (!settled[idx] || !room_ok_i[idx] || front_i[idx]) &&
+            (!settled[idx] || !room_ok_i[idx] || room_blind[idx] || front_i[idx]) &&
             (a_nonempty_i[idx] || b_nonempty_i[idx])) begin
           wait_strict = 1'b1;
         end
@@ -333,7 +355,9 @@ module ctm_sch_arb
             sch_inflight_count_t'(issued_q && (issued_class_q == sch_class_t'(cls)) &&
                                   (issued_parity_q == parity[0])) -
             sch_inflight_count_t'(done_valid_i && (done_class_i == sch_class_t'(cls)) &&
-                                  (done_tag_i[0] == parity[0]));
+                                  (done_tag_i[0] == parity[0])) -
+            sch_inflight_count_t'(cancel_valid_i && (cancel_class_i == sch_class_t'(cls)) &&
+                                  (cancel_parity_i == parity[0]));
       end
       // Strict classes keep no deficit, so a class made weighted starts at zero.
       // A class whose shaper is spent even without its reservations keeps its
@@ -423,6 +447,9 @@ module ctm_sch_arb
   `CTM_ASSERT(arb_done_has_inflight,
               done_valid_i |-> (inflight_q[done_class_i][done_tag_i[0]] != '0))
   `CTM_ASSERT(arb_done_tag_open, done_valid_i |-> tag_open(done_tag_i, round_q[done_class_i]))
+  `CTM_ASSERT(arb_cancel_has_inflight,
+              cancel_valid_i |-> (inflight_q[cancel_class_i][cancel_parity_i] != '0))
+  `CTM_ASSERT(arb_no_issue_at_cancel, cancel_valid_i |-> !issue_o)
   `CTM_ASSERT(arb_no_flip_with_inflight, (flip & ~settled) == '0)
   `CTM_ASSERT(arb_window_one_hot, $onehot0(window_mask[0]))
   `CTM_ASSERT(arb_window_within_limit, issue_o |-> !class_window[issue_class_o])

@@ -12,12 +12,14 @@ module ctm_sch_cap
   input logic clk_i,
   input logic rst_ni,
 
-  // Issue: the deficit handed to the operation
+  // Issue: the deficit handed to the operation, and whether the class is
+  // short of room for it
   input  logic       take_valid_i,
   input  sch_class_t take_class_i,
   input  deficit_t   take_deficit_i,
   output sch_room_t  take_handed_o,
   output logic       take_capped_o,
+  output logic       take_short_o,
 
   // Response of an operation
   input logic       answer_valid_i,
@@ -189,24 +191,49 @@ module ctm_sch_cap
     end
   end
 
-  logic [PipeClasses-1:0] room_ok_q;
+  // ---------------------------------------------------------------------------
+  // Room short of one packet
+  // ---------------------------------------------------------------------------
+  // The flag is registered from the room after this clock's take, so a
+  // selection sees every take up to the clock before it. The three cases of
+  // the take are compared in parallel instead of after the subtract.
+  typedef logic [RoomWidth+1:0] room_sum_t;
+
+  logic [PipeClasses-1:0] room_short_d;
+  logic [PipeClasses-1:0] room_short_q;
   logic [PipeClasses-1:0] room_over;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      back_q    <= '0;
-      room_q    <= {PipeClasses{sch_room_t'(PauseCap)}};
-      room_ok_q <= '1;
-    end else begin
-      back_q <= back_d;
-      room_q <= room_d;
-      for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
-        room_ok_q[cls] <= (room_q[cls] >= sch_room_t'(MaxCharge));
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      room_sum_t kept;
+      room_sum_t after_deficit;
+      kept              = room_sum_t'(room_q[cls]) + room_sum_t'(back_q[cls]);
+      after_deficit     = kept - room_sum_t'(take_deficit_i[RoomWidth-1:0]);
+      room_short_d[cls] = kept < room_sum_t'(MaxCharge);
+      if (take_valid_i && (take_class_i == sch_class_t'(cls)) && !take_negative) begin
+        if (take_above) begin
+          room_short_d[cls] = back_q[cls] < sch_room_t'(MaxCharge);
+        end else begin
+          room_short_d[cls] = after_deficit < room_sum_t'(MaxCharge);
+        end
       end
     end
   end
 
-  assign room_ok_o = room_ok_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_q       <= '0;
+      room_q       <= {PipeClasses{sch_room_t'(PauseCap)}};
+      room_short_q <= '0;
+    end else begin
+      back_q       <= back_d;
+      room_q       <= room_d;
+      room_short_q <= room_short_d;
+    end
+  end
+
+  assign room_ok_o    = ~room_short_q;
+  assign take_short_o = room_short_q[take_class_i];
 
   always_comb begin
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
@@ -217,6 +244,16 @@ module ctm_sch_cap
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [PipeClasses-1:0] room_short_now;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      room_short_now[cls] = room_q[cls] < sch_room_t'(MaxCharge);
+    end
+  end
+
+  `CTM_ASSERT(cap_short_matches_room, room_short_q == room_short_now)
+  `CTM_ASSERT(cap_issue_has_room, take_valid_i |-> !room_short_now[take_class_i])
   `CTM_ASSERT(cap_charge_within_handed,
               answer_valid_i |-> (answer_charge_i <= op_charge_t'(answer_handed_i)))
   `CTM_ASSERT(cap_room_bounded, room_over == '0)

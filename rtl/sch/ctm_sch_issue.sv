@@ -33,6 +33,7 @@ module ctm_sch_issue
   output deficit_t        i2_base_o,
   output logic            i2_epoch_o,
   output sch_round_t      i2_tag_o,
+  output sch_mode_e       i2_mode_o,
 
   output logic            ecc_valid_o,
   output sch_ecc_t        ecc_o,
@@ -53,6 +54,7 @@ module ctm_sch_issue
   deficit_t        i2_base_q;
   logic            i2_epoch_q;
   sch_round_t      i2_tag_q;
+  sch_mode_e       i2_mode_q;
 
   logic            i1_port_q;
   sch_pipe_queue_t i1_queue_q;
@@ -162,6 +164,7 @@ module ctm_sch_issue
       i2_base_q    <= ix_base;
       i2_epoch_q   <= ix_epoch_q;
       i2_tag_q     <= ix_tag_q;
+      i2_mode_q    <= ix_mode_q;
     end
   end
 
@@ -176,6 +179,7 @@ module ctm_sch_issue
   assign i2_base_o     = i2_base_q;
   assign i2_epoch_o    = i2_epoch_q;
   assign i2_tag_o      = i2_tag_q;
+  assign i2_mode_o     = i2_mode_q;
   assign clear_valid_o = ix_valid_q && ix_reset_q;
   assign clear_queue_o = ix_queue_q;
 

@@ -214,8 +214,16 @@ module ctm_sch_pipe
   deficit_t        i2_base;
   logic            i2_epoch;
   sch_round_t      i2_tag;
+  sch_mode_e       i2_mode;
+  logic            i2_issue;
+  logic            i2_short;
   deficit_t        i2_op_deficit;
   sch_reserve_t    i2_reserve;
+
+  // Services held back at issue, waiting for their list push
+  sch_cancel_t cancel_head;
+  logic        cancel_pop;
+  logic        cancel_empty;
 
   // Correction stage 1 signals used by selection
   logic                        c1_valid;
@@ -265,9 +273,12 @@ module ctm_sch_pipe
     .round_o          (round),
     .round_next_o     (round_next),
     .window_issue_o   (window_issue),
-    .reserve_valid_i  (i2_valid),
+    .reserve_valid_i  (i2_issue),
     .reserve_port_i   (i2_port),
     .reserve_i        (i2_reserve),
+    .cancel_valid_i   (cancel_pop),
+    .cancel_class_i   (cancel_head.cls),
+    .cancel_parity_i  (cancel_head.elem.meta.tag[0]),
     .done_valid_i     (r1_valid_q),
     .done_class_i     ({r1_queue_q.port, r1_queue_q.cls}),
     .done_tag_i       (r1_tag_q),
@@ -296,7 +307,7 @@ module ctm_sch_pipe
   logic                                    clear_request;
   sch_pipe_queue_t                         clear_request_queue;
 
-  assign iss_ok      = !init_busy && !tab_read_i &&
+  assign iss_ok      = !init_busy && !tab_read_i && cancel_empty &&
                        (32'(inflight_count) + 32'(iss_pending) < InflightDepth) &&
                        (32'(op_count) + 32'(iss_pending) < OpFifoDepth) &&
                        (32'(release_count) + 32'(inflight_count) + 32'(iss_pending) +
@@ -326,6 +337,7 @@ module ctm_sch_pipe
     .i2_base_o    (i2_base),
     .i2_epoch_o   (i2_epoch),
     .i2_tag_o     (i2_tag),
+    .i2_mode_o    (i2_mode),
     .ecc_valid_o  (src_err_valid[ErrIssue]),
     .ecc_o        (issue_ecc),
     .ecc_queue_o  (issue_ecc_queue),
@@ -348,15 +360,17 @@ module ctm_sch_pipe
   logic      cap_open_ops;
 
   assign cap_open_ops = (inflight_count != '0) || r1_valid_q;
+  assign i2_issue     = i2_valid && !i2_short;
 
   ctm_sch_cap u_cap (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .take_valid_i    (i2_valid),
+    .take_valid_i    (i2_issue),
     .take_class_i    ({i2_queue.port, i2_queue.cls}),
     .take_deficit_i  (i2_deficit),
     .take_handed_o   (i2_handed),
     .take_capped_o   (i2_capped),
+    .take_short_o    (i2_short),
     .answer_valid_i  (r1_valid_q),
     .answer_class_i  ({r1_queue_q.port, r1_queue_q.cls}),
     .answer_handed_i (r1_handed_q),
@@ -397,7 +411,7 @@ module ctm_sch_pipe
   ) u_op_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .push_i     (i2_valid),
+    .push_i     (i2_issue),
     .push_data_i(op_push_data),
     .full_o     (op_full),
     .pop_i      (op_valid_o && op_ready_i),
@@ -422,6 +436,45 @@ module ctm_sch_pipe
   assign inflight_push.tag         = i2_tag;
 
   // ---------------------------------------------------------------------------
+  // Services held back at issue
+  // ---------------------------------------------------------------------------
+  // A service whose class is short of room at issue was selected before an
+  // older service of its class took the room. It is not issued, and its list
+  // element goes back to the front of list B before the older service's
+  // response can push that queue in front of it. The push waits for a clock
+  // with no response in the list stage, and selection stops meanwhile.
+  logic                                    i2_cancel;
+  sch_cancel_t                             cancel_push;
+  logic                                    cancel_full;
+  logic        [$clog2(CancelDepth+1)-1:0] cancel_count;
+  logic                                    unused_cancel_count;
+
+  assign i2_cancel                   = i2_valid && i2_short;
+  assign cancel_push.cls             = {i2_queue.port, i2_queue.cls};
+  assign cancel_push.elem.index      = i2_queue.index;
+  assign cancel_push.elem.meta.tag   = i2_tag;
+  assign cancel_push.elem.meta.mode  = i2_mode;
+  assign cancel_push.elem.meta.epoch = i2_epoch;
+  assign cancel_pop                  = !cancel_empty && !r1_valid_q;
+
+  ctm_fifo #(
+    .Depth(CancelDepth),
+    .Width($bits(sch_cancel_t))
+  ) u_cancel_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (i2_cancel),
+    .push_data_i(cancel_push),
+    .full_o     (cancel_full),
+    .pop_i      (cancel_pop),
+    .pop_data_o (cancel_head),
+    .empty_o    (cancel_empty),
+    .count_o    (cancel_count)
+  );
+
+  assign unused_cancel_count = ^cancel_count;
+
+  // ---------------------------------------------------------------------------
   // In-flight operations
   // ---------------------------------------------------------------------------
   logic            fl_head_valid;
@@ -434,7 +487,7 @@ module ctm_sch_pipe
   ctm_sch_inflight u_inflight (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .push_i        (i2_valid),
+    .push_i        (i2_issue),
     .push_entry_i  (inflight_push),
     .pop_i         (rsp_valid_i && fl_head_valid),
     .head_valid_o  (fl_head_valid),
@@ -543,32 +596,44 @@ module ctm_sch_pipe
   logic       r1_rejoin;
   logic       r1_rejoin_a;
   sch_round_t r1_next_tag;
+  sch_class_t r1_class;
+  logic       r1_push;
+  logic       r1_push_front;
+  sch_elem_t  r1_push_elem;
+  logic       r1_next_front;
 
-  assign r1_leave     = r1_valid_q && (r1_outcome_q == OutLeave);
-  assign r1_rejoin    = r1_valid_q && (r1_outcome_q == OutRejoin);
-  assign r1_rejoin_a  = r1_rejoin && !b1_activate;
-  assign r1_next_tag  = r1_tag_q + sch_round_t'(1);
-  assign b_push       = r1_valid_q && (r1_outcome_q != OutLeave) && !r1_rejoin_a;
-  assign b_push_class = {r1_queue_q.port, r1_queue_q.cls};
-  assign b_push_front = (r1_outcome_q == OutStay) || ((r1_outcome_q == OutBack) && r1_round_hit_q);
+  assign r1_next_front = (r1_outcome_q == OutBack) && r1_round_hit_q;
+  assign r1_leave      = r1_valid_q && (r1_outcome_q == OutLeave);
+  assign r1_rejoin     = r1_valid_q && (r1_outcome_q == OutRejoin);
+  assign r1_rejoin_a   = r1_rejoin && !b1_activate;
+  assign r1_next_tag   = r1_tag_q + sch_round_t'(1);
+  assign r1_class      = {r1_queue_q.port, r1_queue_q.cls};
+  assign r1_push       = r1_valid_q && (r1_outcome_q != OutLeave) && !r1_rejoin_a;
+  assign r1_push_front = (r1_outcome_q == OutStay) || r1_next_front;
 
   always_comb begin
-    b_push_elem.index      = r1_queue_q.index;
-    b_push_elem.meta.epoch = r1_epoch_q;
-    b_push_elem.meta.tag   = r1_next_tag;
-    b_push_elem.meta.mode  = ModeNewRound;
+    r1_push_elem.index      = r1_queue_q.index;
+    r1_push_elem.meta.epoch = r1_epoch_q;
+    r1_push_elem.meta.tag   = r1_next_tag;
+    r1_push_elem.meta.mode  = ModeNewRound;
     case (r1_outcome_q)
       OutStay: begin
-        b_push_elem.meta.tag  = r1_tag_q;
-        b_push_elem.meta.mode = ModeContinue;
+        r1_push_elem.meta.tag  = r1_tag_q;
+        r1_push_elem.meta.mode = ModeContinue;
       end
       OutRejoin: begin
-        b_push_elem.meta.tag = round[b_push_class] + sch_round_t'(1);
+        r1_push_elem.meta.tag = round[r1_class] + sch_round_t'(1);
       end
       default: begin
       end
     endcase
   end
+
+  // A held-back service takes the push only in a clock without a response
+  assign b_push       = cancel_pop || r1_push;
+  assign b_push_front = cancel_pop || r1_push_front;
+  assign b_push_class = cancel_pop ? cancel_head.cls : r1_class;
+  assign b_push_elem  = cancel_pop ? cancel_head.elem : r1_push_elem;
 
   logic            r2_leave_q;
   sch_pipe_queue_t r2_queue_q;
@@ -707,7 +772,7 @@ module ctm_sch_pipe
     .rst_ni        (rst_ni),
     .cfg_i         (shape_cfg),
     .overhead_i    (overhead_i),
-    .res_valid_i   (i2_valid),
+    .res_valid_i   (i2_issue),
     .res_class_i   ({i2_queue.port, i2_queue.cls}),
     .res_amount_i  (i2_shape),
     .res_class_on_i(i2_shape_class),
@@ -814,7 +879,11 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(sch_op_valid_stable, (op_valid_o && !op_ready_i) |=> op_valid_o)
   `CTM_ASSERT(sch_op_data_stable, (op_valid_o && !op_ready_i) |=> $stable(op_o))
-  `CTM_ASSERT(sch_op_fifo_room, i2_valid |-> !op_full)
+  `CTM_ASSERT(sch_op_fifo_room, i2_issue |-> !op_full)
+  `CTM_ASSERT(sch_cancel_room, i2_cancel |-> !cancel_full)
+  `CTM_ASSERT(sch_cancel_no_issue, !cancel_empty |-> !iss_pop)
+  `CTM_ASSERT(sch_issue_not_short, i2_issue |-> !i2_short)
+  `CTM_COVER(sch_cancel, i2_cancel)
   `CTM_ASSERT(sch_bl_own_pipe, bl_valid_i |-> (queue_pipe(bl_queue_i) == pipe_t'(Pipe)))
   `CTM_ASSERT(sch_cor_own_pipe, cor_valid_i |-> (queue_pipe(cor_i.queue) == pipe_t'(Pipe)))
   `CTM_ASSERT(sch_rsp_matches_op,
@@ -825,9 +894,9 @@ module ctm_sch_pipe
       sch_quiet_during_init,
       init_busy |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
   `CTM_ASSERT(sch_round_hit_registered,
-              r1_valid_q |-> (r1_round_hit_q == (r1_next_tag == round[b_push_class])))
+              r1_valid_q |-> (r1_round_hit_q == (r1_next_tag == round[r1_class])))
   `CTM_ASSERT(sch_front_mask_matches,
-              r1_front_q == ((b_push && b_push_front) ? (PipeClasses'(1) << b_push_class) : '0))
+              r1_front_q == ((r1_push && r1_push_front) ? (PipeClasses'(1) << r1_class) : '0))
   `CTM_ASSERT(sch_window_meets_issue,
               window_issue == (i2_valid ? (PipeClasses'(1) << {i2_queue.port, i2_queue.cls}) : '0))
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)

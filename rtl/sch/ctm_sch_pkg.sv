@@ -20,6 +20,7 @@ package ctm_sch_pkg;
   localparam int unsigned InflightWidth = 5;
   localparam int unsigned InflightCntWidth = InflightWidth + 1;
   localparam int unsigned OpFifoDepth = 8;
+  localparam int unsigned CancelDepth = 4;
   localparam int unsigned ReserveWidth = 15;
   localparam int unsigned BalanceWidth = 24;
   localparam int unsigned ClassDefWidth = 24;
@@ -144,6 +145,12 @@ package ctm_sch_pkg;
     sch_round_t         tag;
     logic               epoch;
   } sch_inflight_t;
+
+  // A service held back at issue, on its way back to the front of list B
+  typedef struct packed {
+    sch_class_t cls;
+    sch_elem_t  elem;
+  } sch_cancel_t;
 
   // SECDED outcome of one read
   typedef struct packed {
