@@ -240,6 +240,26 @@ until that operation's entry reaches the head, and is never taken by another ope
 Each matched packet releases part of the operation's charge, bounded by the largest
 charge of the packets still to go. The FIFO's free entries gate the issue.
 
+A class is selected in clock ``s`` and takes its room at issue in ``s + 3``. Selection
+reads a flag per class that is registered from the room after each take, so the take
+of clock ``s + 3`` is first seen by the selection of ``s + 4``. Two rules keep a class
+whose room another service has just taken from being served:
+
+* A class is not selected while two of its selections fall in the three clocks before,
+  because their takes are not yet in the flag. Pops of one class list are at least two
+  clocks apart, so a single class still reaches one selection every other clock.
+* The issue stage reads the flag again. A service whose class has less than 9,472 bytes
+  of room is not issued. Its list element, with its round tag and mode, waits in a
+  four-entry FIFO and is pushed back to the front of list B in the first clock in which
+  no response is in the list stage. Selection stops while the FIFO holds an element.
+
+A service held back at issue was selected behind an older service of its class that
+took the room, and by the first rule no younger selection of its class is in the issue
+stages. It therefore goes back to its own place, ahead of the queues behind it, and the
+older service's response still puts that queue in front of it when its turn goes on.
+The in-flight count of the element's round is released at the push, so the class never
+moves to the next round with the element outside its lists.
+
 The scheduler registers its configuration once per clock, so a commit of new values by
 ``ctm_csr`` reaches every stage in the same clock.
 

@@ -459,7 +459,7 @@ in the following table.
 
 The service rate changes (architecture, section 5.1) let a dequeue operation take up to
 32 packets and keep several operations in flight per pipe. Cases SR-1 to SR-4 were found
-while the clocks of one service were measured. Cases SV-1 to SV-5 come from an
+while the clocks of one service were measured, and SR-5 by a top-level test. Cases SV-1 to SV-5 come from an
 independent review of the changed plan against the scheduling rules of the interface
 specification, section 5, and were then checked against the RTL. The findings are listed
 in the following table.
@@ -510,6 +510,21 @@ in the following table.
      - Fixed. The op queue has 16 entries and the dequeue tracks 32 operations in
        flight, so the executor is fed while the head reads return.
      - Top-level test ``spread_64`` in build S.
+   * - SR-5
+     - Queue B of a class is selected and handed the whole room at its issue (23,232
+       bytes in ``dwrr_correction_left``). Queue A of the same class is selected two
+       clocks later, before B's take reaches the room that selection reads, and is issued
+       with 0 bytes. A's empty service keeps its turn, and its response puts A in front of
+       B, so A's next packet leaves between two services of B's turn. Runs of B of 17 and
+       14 packets were seen against a turn of at least 19.
+     - Medium
+     - Fixed. The room flag is registered from the room after each take, a class is not
+       selected while two of its selections are not yet in the flag, and a service whose
+       class has less than 9,472 bytes of room at issue is not issued and goes back to the
+       front of its class list (architecture, section 5).
+     - Unit test ``sch`` (cap hold phase, no service handed less than one packet, against
+       42 of 197 services before the fix). Top-level test ``dwrr_turn_order``. Assertion
+       ``cap_issue_has_room``.
    * - SV-1
      - The first packets of a 32-packet service leave egress before its response
        returns. If a correction were matched to the oldest answered operation on
@@ -699,7 +714,10 @@ with the fixes made before the RTL, together with one case found while testing t
        also covers services that find their queue empty.
      - Unit test ``sch``, port at 45 Gb/s with one-packet services from 180 queues
        beside a backlogged port, from the first packet: -0.001 % over 10^6 clocks. The
-       single-selection window gave the same result.
+       single-selection window gave the same result. A second phase keeps the other port
+       ready in every clock and leaves one service in four with nothing to take (48-byte
+       quantum, 64-byte frames): -0.017 % over 10^6 clocks, and -14.0 % with the
+       single-selection window (mutant M56).
    * - SR4-2
      - A class below its shaper rate is held by its count after every selection whose
        ``R`` exceeds the count, and a held class gets no weight at a refill. A at 60 Gb/s

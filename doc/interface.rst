@@ -614,7 +614,10 @@ queue's deficit and the pause room at its issue, where the room counts every ser
 issued before it. The service then ends at the cap, and the queue manager sees only a
 smaller deficit. When the service stops at the cap with a next packet that still fits the
 queue's own deficit, the queue continues its turn. A class whose room is below 9,472
-bytes, the largest charge of one packet, is held back (section 5.3).
+bytes, the largest charge of one packet, is held back (section 5.3). The room is tested
+again at the issue, so no service is issued while the room of its class is below 9,472
+bytes, even when another service of the class took the room after this one was chosen.
+Its queue then keeps its place in the round.
 
 All bytes that can leave after ``pfc_pause_i`` rises are in the used count when the
 scheduler sees the pause, so their charges total at most 32,704 bytes. For packets of one

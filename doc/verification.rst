@@ -72,8 +72,11 @@ sch           DWRR shares, strict and weighted classes, debt of an idle class, p
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
               rates over 10^6 clocks, 8 queues per shaped class at 1 and 10 Gb/s and a
-              99 Gb/s port of one-packet services, a shaped class skipped, pause cap
-              with 9,216-byte packets, single and double bit flips in every scheduler RAM
+              99 Gb/s port of one-packet services, a 45 Gb/s port beside a port ready in
+              every clock, a shaped class skipped, pause cap with 9,216-byte packets, a
+              class held back by its room with a service selected behind one that took
+              it, single and double bit flips in every scheduler RAM, more error events
+              than the pipe's event queue holds
 rd            One burst per record over consecutive buffers, ID use, reorder into packet
               order, beats per clock, error marking by beat, unknown IDs, a busy channel
               and a channel whose memory takes no AR, a late error in a long burst while
@@ -611,11 +614,6 @@ clocks lose error log entries                       queue of four. Each lost ent
 Admission merges the check-bit errors that its      Each lane's RAM group reports one merged
 RAMs find in one clock into one event, and the      check-bit event per clock
 merged ones are not counted in LostEvents
-The ``sch`` unit test with ``SEED=9`` or            With seed 11, three queues still finishing
-``SEED=11`` fails its join check (14 and 13         the previous round were served after the
-services before a new queue, at most 13 and 12      join, and the check counts from the join.
-allowed), on this RTL and on the RTL before the     Whether the rule or the check is wrong is
-shaper change. Seeds 1 to 8 and 10 pass             open
 A shaper steps by whole services, so at 1 Gb/s a    A service is never split, and a slow
 service above 3,255 wire bytes (three 1,500-byte    shaper's count falls below zero by one
 frames under a quantum of 4,500 are 4,560) can      reservation (interface specification,
@@ -627,15 +625,6 @@ The SV-4 worked case of the design review counts    The row keeps the case as it
 a 64-byte frame as a charge of 80 (25 packets per   reviewed. Section 5.2 of the interface
 service)                                            specification gives 64, which the block
                                                     charges and the model follows
-A service of a class can be issued in the clock     Seen in ``dwrr_correction_left`` seed 1
-after another service took the whole pause room,    with ``+op_trace``: B was handed the
-so it is handed 0 bytes although the class should   23,232-byte room at clock 8196 and took
-be held back (sections 5.3 and 5.5). That queue's   15 packets, A was handed 0 at 8198, A's
-turn then runs between the services of the other    next service took its 2,032-byte packet,
-queue's turn, which is no longer consecutive at     and B's turn ended with 5 packets at 8340.
-the port. ``dwrr_turn_order`` (``make test``,       Not traced further, since the tests see
-listed xfail) sees runs of B of 17 and 14 packets   the scheduler only at its operation
-between runs of A against a turn of at least 19     handshake
 A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
 the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
 during the audit's mark phase                       clocks with at most two in flight
@@ -826,11 +815,6 @@ Surviving mutants M09 and M24                       Equivalent by reading. The m
                                                     output for M24, which the loading stage
                                                     overwrites. M23, M36, M42 and M51 are
                                                     proved equivalent by that script
-Surviving mutant M56 (the middle band of the        The 45 Gb/s port phase of the ``sch``
-shaper selection window)                            unit test does not keep the pipe's other
-                                                    port backlogged (the case of SR4-1), so
-                                                    a window of one service still meets its
-                                                    rate. No test separates the windows
 Cover point ``deq_err_lost`` is never hit           No test raises dequeue error events of one
 (``make coverage``)                                 pipe faster than its four-entry queue
                                                     drains. The ``qm_deq`` flood, with a
@@ -843,13 +827,18 @@ Cover point ``qm_err_lost`` is never hit            No test raises more queue ma
 Cover point ``cause_merge_lost`` is never hit       No test raises more than two quarantine
 (``make coverage``)                                 causes of one source before the
                                                     containment unit takes them
-Cover point ``err_lost`` of ``ctm_sch_err`` is      No test raises more scheduler error events
-never hit (``make coverage``)                       of one pipe than its four-entry queue holds
-                                                    ahead of the one-per-clock drain
-``shaper`` with ``+short`` fails: class 1 of port   Not traced. The same class passes over
-0 passes 33,280 wire bytes in 10^5 clocks against   the full 10^6 clocks in ``make coverage``
-32,552 within 1 % (2.2 % over, seed 1, coverage
-build of ``make coverage`` run by hand)
+``shaper`` with ``+short`` fails: class 1 of port   The 10^5 clocks are a tenth of the
+0 passes 33,280 wire bytes in 10^5 clocks against   requirement's window. A service of that
+32,552 within 1 % (2.2 % over, seed 1, coverage     class (512-byte quantum, 240-byte
+build of ``make coverage`` run by hand)             packets) is handed at most about 750
+                                                    bytes and carries up to three packets,
+                                                    or 780 wire bytes, and with one service
+                                                    in flight the count over any window can
+                                                    be off by one service (interface
+                                                    specification, section 5.4). That is
+                                                    2.4 % of 32,552 bytes, against 325 bytes
+                                                    for 1 %. Over 10^6 clocks 1 % is 3,255
+                                                    bytes, and the same class passes there
 Two files are below 90 % (``make coverage``):       The tests' packet lengths never look up 13
 ``ctm_qm_charge_table`` with 80.3 % of lines and    of the 64 cell counts of the reciprocal
 79.7 % of branches, and ``ctm_qm_deq_exec`` with    table. The missed executor arms include
