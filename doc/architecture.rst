@@ -1247,13 +1247,20 @@ Class round list push to the list  The front push is decided a clock   ``ctm_sch
 macros (``ctm_sch_pipe``)          early as a per-class mask, and the                        (7,916         from
                                    list write enable is the push                             endpoints)     registers
                                    alone
+Pause room to the selection and    The room flag is registered from    ``ctm_sch``, build D  251 ps from    206 ps
+the issue (``ctm_sch_cap``,        the room after the take, with the                         registers      from
+``ctm_sch_pipe``)                  three cases of the take compared                                         registers
+                                   in parallel. The issue reads the
+                                   flag of its class to hold a
+                                   service back
 =================================  ==================================  ====================  =============  =========
 
 The before figures are from ``02fe63e`` (``2fb3bf5`` for the stack) and the after figures
-from ``2fb3bf5`` (``035bf37`` for the stack and the build D link). Before the change the
-adding stage of the free count had no registered inputs and no figure of its own. The
-later free count is matched by the node reservation returns (section 4), and the loss
-count of a channel no longer depends on the take. In the ``ctm_bufm_chan`` run the
+from ``2fb3bf5`` (``035bf37`` for the stack and the build D link). The pause room row
+compares ``a19fcda`` with ``a9592d1``, and in both runs the worst path from a register is
+the class list count through the selection back to the count. Before the change the adding stage of the free count had no registered
+inputs and no figure of its own. The later free count is matched by the node reservation
+returns (section 4), and the loss count of a channel no longer depends on the take. In the ``ctm_bufm_chan`` run the
 allocation pop arrives 1,653 ps into the clock, as in the failing full-design path, and
 every other input a fifth of the period in.
 

@@ -758,26 +758,23 @@ the reader copies' ``raddr_in``, -12,132 ps (S),    RAMs, and that repair insert
 -12,132 ps (D). After ``repair_design`` in          A unit run of ``ctm_adm`` in build D with
 ``make synth`` on ``02fe63e`` (D), the sweep's      gain buffering has 182 ps (architecture
 busy flag to the owner RAM ``waddr_in``, -7,996 ps  section 13.3)
-``ctm_sch``: ``b_push_class`` to the quantum RAM    Measured before the front-push mask and
-``raddr_in`` and to ``i1_queue_q``, -5,563 ps (S),  the list write enable were registered.
--5,471 ps (D), -654 ps (PnR)                        ``make synth`` has not been run since. The
-                                                    flow's synthesis of ``ctm_sch`` alone with
-                                                    build S sizes, buffered as in
-                                                    ``syn/repair.tcl`` with a buffer gain of 4,
-                                                    went from -1,084 ps on 7,916 endpoints to
-                                                    +227 ps on every path from a register
-``ctm_sch``: the active-flag RAM read through the   The path through the front-push decision
-front push to the quantum RAM ``raddr_in``,         that the restructure above removes. Build
--5,275 ps (D, buffered, ``make synth`` on the       D was not run on the new RTL
-earlier RTL)
+``ctm_sch`` before buffering: list A count to the   The selection drives the read address of
+quantum RAM ``raddr_in``, -5,184 ps (S,             32 tiled macros, a net that the flow's
+``make synth`` on ``ed2c838``). After               synthesis leaves unbuffered. Build D has
+``syn/repair.tcl`` no scheduler endpoint fails in   not been synthesized on this RTL. A unit
+build S                                             run of ``ctm_sch`` in build D with gain
+                                                    buffering has 206 ps from every register
+                                                    on ``a9592d1`` (architecture, section
+                                                    13.3)
 ``ctm_ras`` quarantine actions (``rd_ptr_q``)       Not traced. Inside ``ctm_sch`` the path
 through ``op_ready_i`` to the ``ctm_sch``           is only the FIFO pop on ``op_ready_i``
 operation FIFO pointers, -5,200 ps (D, buffered,
-``make synth``)
+``make synth``). Build S on ``ed2c838``: -11,314
+ps before buffering, met after it
 ``ctm_sch``: input ``bl_queue_i`` to                The input drives 129 loads and the unit
 ``b1_queue_q`` and the active-flag RAM              run cannot buffer an input port. The same
-``raddr_in``, -580 ps in the unit run above         holds for the earlier RTL. In the chip the
-                                                    input is driven by ``ctm_qm``
+``raddr_in``, -580 ps in the unit runs of           holds for the earlier RTL. In the chip the
+architecture section 13.3                           input is driven by ``ctm_qm``
 ``ctm_wr``: ``u_rob.commit_o`` back to itself,      Not traced. It meets timing in PnR
 -2,508 ps (S), -2,517 ps (D)
 ``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)
@@ -827,12 +824,12 @@ Cover point ``qm_err_lost`` is never hit            No test raises more queue ma
 Cover point ``cause_merge_lost`` is never hit       No test raises more than two quarantine
 (``make coverage``)                                 causes of one source before the
                                                     containment unit takes them
-``shaper`` with ``+short`` fails: class 1 of port   The 10^5 clocks are a tenth of the
-0 passes 33,280 wire bytes in 10^5 clocks against   requirement's window. A service of that
-32,552 within 1 % (2.2 % over, seed 1, coverage     class (512-byte quantum, 240-byte
-build of ``make coverage`` run by hand)             packets) is handed at most about 750
-                                                    bytes and carries up to three packets,
-                                                    or 780 wire bytes, and with one service
+``shaper`` with ``+short`` fails in the coverage    The 10^5 clocks are a tenth of the
+build of ``make coverage`` run by hand: class 1 of  requirement's window. A service of that
+port 0 passes 33,280 wire bytes in 10^5 clocks      class (512-byte quantum, 240-byte
+against 32,552 within 1 % (2.2 % over, seed 1).     packets) is handed at most about 750
+The build of ``dv/top/run.sh`` passes on seed 1     bytes and carries up to three packets,
+with 0.64 % over                                    or 780 wire bytes, and with one service
                                                     in flight the count over any window can
                                                     be off by one service (interface
                                                     specification, section 5.4). That is

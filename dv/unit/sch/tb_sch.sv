@@ -1927,8 +1927,8 @@ module tb_sch;
     commits_on    = 1'b1;
     repeat (200) @(posedge clk);
 
-    // Quantum and active-clear words stay wrong until rewritten, the
-    // correction and successor words are flipped again every ten clocks
+    // The quantum and active-clear words stay wrong until they are rewritten.
+    // The correction and successor words are flipped again every ten clocks.
     @(negedge clk);
     for (int i = 0; i < Queues; i++) begin
       addr = (Group << QueueIndexWidth) | (Base + i);
