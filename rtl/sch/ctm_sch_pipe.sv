@@ -125,6 +125,8 @@ module ctm_sch_pipe
   sch_elem_t                    b_push_elem;
   logic       [PipeClasses-1:0] b_nonempty;
   logic       [PipeClasses-1:0] b_pending;
+  logic       [PipeClasses-1:0] b_nonempty_seen;
+  logic       [PipeClasses-1:0] b_pending_seen;
   sch_elem_t  [PipeClasses-1:0] b_head;
   sch_round_t [PipeClasses-1:0] b_tag;
 
@@ -220,10 +222,17 @@ module ctm_sch_pipe
   deficit_t        i2_op_deficit;
   sch_reserve_t    i2_reserve;
 
-  // Services held back at issue, waiting for their list push
-  sch_cancel_t cancel_head;
-  logic        cancel_pop;
-  logic        cancel_empty;
+  // Services held back at issue, and response pushes behind them
+  sch_cancel_t                   cancel_head;
+  logic                          cancel_pop;
+  logic                          cancel_empty;
+  logic        [PipeClasses-1:0] deferred;
+  logic                          defer_empty;
+
+  // A class with a deferred push looks backlogged and still loading to
+  // selection, so it neither moves to the next round nor loses its balance.
+  assign b_nonempty_seen = b_nonempty | deferred;
+  assign b_pending_seen  = b_pending | deferred;
 
   // Correction stage 1 signals used by selection
   logic                        c1_valid;
@@ -262,8 +271,8 @@ module ctm_sch_pipe
     .a_nonempty_i     (a_nonempty),
     .a_pending_i      (a_pending),
     .a_tag_i          (a_tag),
-    .b_nonempty_i     (b_nonempty),
-    .b_pending_i      (b_pending),
+    .b_nonempty_i     (b_nonempty_seen),
+    .b_pending_i      (b_pending_seen),
     .b_tag_i          (b_tag),
     .front_i          (r1_front_q),
     .issue_ok_i       (iss_ok),
@@ -307,7 +316,7 @@ module ctm_sch_pipe
   logic                                    clear_request;
   sch_pipe_queue_t                         clear_request_queue;
 
-  assign iss_ok      = !init_busy && !tab_read_i && cancel_empty &&
+  assign iss_ok      = !init_busy && !tab_read_i && cancel_empty && defer_empty &&
                        (32'(inflight_count) + 32'(iss_pending) < InflightDepth) &&
                        (32'(op_count) + 32'(iss_pending) < OpFifoDepth) &&
                        (32'(release_count) + 32'(inflight_count) + 32'(iss_pending) +
@@ -440,14 +449,15 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   // A service whose class is short of room at issue was selected before an
   // older service of its class took the room. It is not issued, and its list
-  // element goes back to the front of list B before the older service's
-  // response can push that queue in front of it. The push waits for a clock
-  // with no response in the list stage, and selection stops meanwhile.
+  // element goes back to the front of list B ahead of every later response
+  // push, so the older service's response still lands in front of it.
+  // Selection stops until both FIFOs below are empty.
   logic                                    i2_cancel;
   sch_cancel_t                             cancel_push;
   logic                                    cancel_full;
   logic        [$clog2(CancelDepth+1)-1:0] cancel_count;
   logic                                    unused_cancel_count;
+  logic        [          PipeClasses-1:0] cancel_waiting_q;
 
   assign i2_cancel                   = i2_valid && i2_short;
   assign cancel_push.cls             = {i2_queue.port, i2_queue.cls};
@@ -455,7 +465,7 @@ module ctm_sch_pipe
   assign cancel_push.elem.meta.tag   = i2_tag;
   assign cancel_push.elem.meta.mode  = i2_mode;
   assign cancel_push.elem.meta.epoch = i2_epoch;
-  assign cancel_pop                  = !cancel_empty && !r1_valid_q;
+  assign cancel_pop                  = !cancel_empty;
 
   ctm_fifo #(
     .Depth(CancelDepth),
@@ -473,6 +483,20 @@ module ctm_sch_pipe
   );
 
   assign unused_cancel_count = ^cancel_count;
+
+  // Classes with an element in the cancel FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_waiting_q <= '0;
+    end else begin
+      if (cancel_pop) begin
+        cancel_waiting_q[cancel_head.cls] <= 1'b0;
+      end
+      if (i2_cancel) begin
+        cancel_waiting_q[cancel_push.cls] <= 1'b1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // In-flight operations
@@ -629,11 +653,83 @@ module ctm_sch_pipe
     endcase
   end
 
-  // A held-back service takes the push only in a clock without a response
-  assign b_push       = cancel_pop || r1_push;
-  assign b_push_front = cancel_pop || r1_push_front;
-  assign b_push_class = cancel_pop ? cancel_head.cls : r1_class;
-  assign b_push_elem  = cancel_pop ? cancel_head.elem : r1_push_elem;
+  // ---------------------------------------------------------------------------
+  // List B push port
+  // ---------------------------------------------------------------------------
+  // Held-back services go first, then deferred response pushes in order, then
+  // the response in the list stage. A response push waits in the defer FIFO
+  // while either FIFO holds an entry. A response that arrives while a service
+  // is held back belongs to an older operation, so its front push must land
+  // after the held-back one.
+  sch_defer_t                                  defer_push_data;
+  sch_defer_t                                  defer_head;
+  logic                                        defer_push;
+  logic                                        defer_pop;
+  logic                                        defer_full;
+  logic       [$clog2(CancelDepth+1)-1:0]      defer_count;
+  logic                                        unused_defer_count;
+  logic                                        r1_push_direct;
+  logic       [          PipeClasses-1:0][2:0] deferred_count_q;
+
+  assign defer_push_data.cls   = r1_class;
+  assign defer_push_data.elem  = r1_push_elem;
+  assign defer_push_data.front = r1_push_front;
+
+  assign defer_push     = r1_push && (!cancel_empty || !defer_empty);
+  assign defer_pop      = cancel_empty && !defer_empty;
+  assign r1_push_direct = r1_push && cancel_empty && defer_empty;
+
+  ctm_fifo #(
+    .Depth(CancelDepth),
+    .Width($bits(sch_defer_t))
+  ) u_defer_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (defer_push),
+    .push_data_i(defer_push_data),
+    .full_o     (defer_full),
+    .pop_i      (defer_pop),
+    .pop_data_o (defer_head),
+    .empty_o    (defer_empty),
+    .count_o    (defer_count)
+  );
+
+  assign unused_defer_count = ^defer_count;
+
+  // Deferred pushes per class
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deferred_count_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+        deferred_count_q[cls] <= deferred_count_q[cls] +
+            3'(defer_push && (r1_class == sch_class_t'(cls))) -
+            3'(defer_pop && (defer_head.cls == sch_class_t'(cls)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      deferred[cls] = deferred_count_q[cls] != '0;
+    end
+  end
+
+  always_comb begin
+    b_push       = cancel_pop || defer_pop || r1_push_direct;
+    b_push_front = r1_push_front;
+    b_push_class = r1_class;
+    b_push_elem  = r1_push_elem;
+    if (cancel_pop) begin
+      b_push_front = 1'b1;
+      b_push_class = cancel_head.cls;
+      b_push_elem  = cancel_head.elem;
+    end else if (defer_pop) begin
+      b_push_front = defer_head.front;
+      b_push_class = defer_head.cls;
+      b_push_elem  = defer_head.elem;
+    end
+  end
 
   logic            r2_leave_q;
   sch_pipe_queue_t r2_queue_q;
@@ -882,6 +978,14 @@ module ctm_sch_pipe
   `CTM_ASSERT(sch_op_fifo_room, i2_issue |-> !op_full)
   `CTM_ASSERT(sch_cancel_room, i2_cancel |-> !cancel_full)
   `CTM_ASSERT(sch_cancel_no_issue, !cancel_empty |-> !iss_pop)
+  `CTM_ASSERT(sch_defer_no_issue, !defer_empty |-> !iss_pop)
+  `CTM_ASSERT(sch_defer_room, defer_push |-> (!defer_full || defer_pop))
+  `CTM_ASSERT(
+      sch_cancel_one_per_class,
+      i2_cancel |-> !(cancel_waiting_q[cancel_push.cls] && !(cancel_pop && (cancel_head.cls == cancel_push.cls))))
+  `CTM_ASSERT(sch_no_front_push_over_cancel,
+              (b_push && b_push_front && !cancel_pop) |-> !cancel_waiting_q[b_push_class])
+  `CTM_COVER(sch_defer, defer_push)
   `CTM_ASSERT(sch_issue_not_short, i2_issue |-> !i2_short)
   `CTM_COVER(sch_cancel, i2_cancel)
   `CTM_ASSERT(sch_bl_own_pipe, bl_valid_i |-> (queue_pipe(bl_queue_i) == pipe_t'(Pipe)))

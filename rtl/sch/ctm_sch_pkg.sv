@@ -152,6 +152,13 @@ package ctm_sch_pkg;
     sch_elem_t  elem;
   } sch_cancel_t;
 
+  // A response's list B push that waits behind the held-back services
+  typedef struct packed {
+    sch_class_t cls;
+    sch_elem_t  elem;
+    logic       front;
+  } sch_defer_t;
+
   // SECDED outcome of one read
   typedef struct packed {
     logic single;

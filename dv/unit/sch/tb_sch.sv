@@ -161,6 +161,7 @@ module tb_sch;
   bit          op_logging;
   int          op_log_queue     [        $];
   int          op_log_deficit   [        $];
+  int          op_log_packets   [        $];
   longint      op_log_cycle     [        $];
 
   // Packet starts at the paced egress model, for the pause cap
@@ -185,6 +186,7 @@ module tb_sch;
   int          credit_rate_pct;
   int          credit_min       [ NumPorts];
   longint      consumed         [ NumPorts];
+  longint      returned         [ NumPorts];
 
   function automatic int group_of(int queue);
     return queue >> QueueIndexWidth;
@@ -234,6 +236,7 @@ module tb_sch;
     op_logging      = 1'b0;
     op_log_queue.delete();
     op_log_deficit.delete();
+    op_log_packets.delete();
     op_log_cycle.delete();
     start_log.delete();
     dm_queue     = -1;
@@ -247,6 +250,7 @@ module tb_sch;
       credit_debt[port]  = 0;
       credit_min[port]   = 0;
       consumed[port]     = 0;
+      returned[port]     = 0;
     end
     active_list.delete();
     charge_noise    = 0;
@@ -406,6 +410,7 @@ module tb_sch;
             void'(pkt_charge[q].pop_front());
             r.packets++;
           end
+          if (op_logging) op_log_packets.push_back(r.packets);
           r.empty = (pkt_len[q].size() == 0);
           if (!r.empty && !r.fit_stop && ($urandom % 2 == 0)) begin
             r.head_charge = int'(pkt_charge[q][0]);
@@ -493,6 +498,7 @@ module tb_sch;
         if (credit_debt[port] > 0 && int'($urandom % 100) < credit_rate_pct) begin
           credit_debt[port]--;
           credit_count[port]++;
+          returned[port]++;
           credit_pulse[port] <= 1'b1;
         end
       end
@@ -1029,7 +1035,9 @@ module tb_sch;
   task automatic phase_credits();
     int     limit;
     longint start;
+    longint start_returned;
     real    rate;
+    real    return_rate;
     $display("[%0d] phase: port credits", cycle);
     limit           = 40;
     credit_rate_pct = 30;
@@ -1047,18 +1055,24 @@ module tb_sch;
     credit_count[1]    = limit;
     commits_on         = 1'b1;
     repeat (1000) @(posedge clk);
-    start = consumed[1];
+    start          = consumed[1];
+    start_returned = returned[1];
     repeat (10000) @(posedge clk);
-    rate = real'(consumed[1] - start) / 10000.0;
-    $display("  port 1 credits per clock %0.3f with returns at 0.30, lowest count %0d", rate,
-             credit_min[1]);
+    rate        = real'(consumed[1] - start) / 10000.0;
+    return_rate = real'(returned[1] - start_returned) / 10000.0;
+    $display("  port 1 credits per clock %0.3f with returns at %0.3f, lowest count %0d", rate,
+             return_rate, credit_min[1]);
     // Reservation covers every operation, so the count can fall below zero by at
     // most the two operations still in the issue pipeline. An operation's
     // deficit is below the quantum plus one packet.
     if (credit_min[1] < -2 * ((2048 + 1500 + 160 + 63) / 64)) begin
       fail($sformatf("port credit count fell to %0d", credit_min[1]));
     end
-    if (rate > 0.31 || rate < 0.25) fail($sformatf("credit consumption rate %0.3f", rate));
+    // Consumption differs from the returns of the window only by the change of
+    // the count, which lies between the limit and the lowest count allowed above
+    if (rate > return_rate + 0.016 || rate < 0.25) begin
+      fail($sformatf("credit consumption rate %0.3f with returns at %0.3f", rate, return_rate));
+    end
     cfg.port_credit[1] = '0;
     drain(40000, "credits");
   endtask
@@ -1662,6 +1676,87 @@ module tb_sch;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Turn order of a held-back class beside a busy port
+  // ---------------------------------------------------------------------------
+  // The classes of phase_cap_hold run beside 64 queues of 64-byte frames on
+  // port 1, so a response reaches the list stage in nearly every clock. Queue B
+  // has a 30,000-byte quantum and 1,500-byte packets, so each of its turns is
+  // exactly 20 packets, and a service of A may never fall inside one. B can
+  // take two turns between services of A when it finishes the previous round
+  // late, never more.
+  task automatic phase_cap_hold_busy();
+    localparam int Group = 5;
+    localparam int Clocks = 60000;
+    localparam int TurnPackets = 20;
+    int qa;
+    int qb;
+    int first;
+    int run;
+    int runs;
+    int split_runs;
+    int ops_a;
+    int cancels;
+    $display("[%0d] phase: held-back class beside a busy port", cycle);
+    qa = int'(make_queue(0, Group, 81));
+    qb = int'(make_queue(0, Group, 80));
+    set_quantum(qb, 30000);
+    set_quantum(qa, 1032);
+    add_queue(qb, 1500, 1500, 40, 0);
+    add_queue(qa, 1000, 1000, 8, 0);
+
+    // Busy port 1
+    for (int cls = 0; cls < 2; cls++) begin
+      for (int index = 0; index < 32; index++) begin
+        set_quantum(int'(make_queue(1, cls, index)), 64);
+        add_queue(int'(make_queue(1, cls, index)), 64, 64, 4, 0);
+      end
+    end
+
+    egress_paced = 1'b1;
+    cor_lat_min  = 40;
+    op_logging   = 1'b1;
+    first        = op_log_queue.size();
+    cancels      = 0;
+    commits_on   = 1'b1;
+    repeat (Clocks) begin
+      @(posedge clk);
+      if (u_dut.g_pipe[0].u_pipe.i2_cancel) cancels++;
+    end
+
+    // Runs of B between services of A
+    run        = -1;
+    runs       = 0;
+    split_runs = 0;
+    ops_a      = 0;
+    for (int k = first; k < op_log_queue.size(); k++) begin
+      if (op_log_queue[k] == qb) begin
+        if (run >= 0) run += op_log_packets[k];
+      end else if (op_log_queue[k] == qa) begin
+        ops_a++;
+        if (run > 0) begin
+          runs++;
+          if ((run % TurnPackets) != 0 || run > 2 * TurnPackets) begin
+            if (split_runs == 0) begin
+              fail($sformatf("turn of queue %0h split: %0d packets before a service of %0h at %0d",
+                             qb, run, qa, op_log_cycle[k]));
+            end
+            split_runs++;
+          end
+        end
+        run = 0;
+      end
+    end
+    $display("  %0d hold-backs, %0d services of A, %0d turns of B, %0d split", cancels, ops_a,
+             runs, split_runs);
+    if (cancels == 0) fail("no service was held back beside the busy port");
+    if (runs < 10) fail($sformatf("only %0d turns of B completed", runs));
+    op_logging   = 1'b0;
+    egress_paced = 1'b0;
+    cor_lat_min  = 16;
+    end_backlog(100000, "cap hold busy");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Corrections ahead of their service's response
   // ---------------------------------------------------------------------------
   // Every correction of a 32-packet service returns before the response, then
@@ -2069,6 +2164,11 @@ module tb_sch;
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
+    if ($test$plusargs("cap_busy_only")) begin
+      phase_cap_hold_busy();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
     if ($test$plusargs("window_only")) begin
       phase_shaper_window();
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
@@ -2168,6 +2268,10 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_cap_hold();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_cap_hold_busy();
     do_reset(2);
     wait_init();
     default_cfg();
