@@ -246,19 +246,37 @@ of clock ``s + 3`` is first seen by the selection of ``s + 4``. Two rules keep a
 whose room another service has just taken from being served:
 
 * A class is not selected while two of its selections fall in the three clocks before,
-  because their takes are not yet in the flag. Pops of one class list are at least two
-  clocks apart, so a single class still reaches one selection every other clock.
+  because their takes are not yet in the flag. Pops of one list are at least two clocks
+  apart. A class can pop in consecutive clocks, from list B and then list A, when the
+  first pop takes the last element of its list. The rule applies in that case too, and
+  it never blocks a class selected every other clock.
 * The issue stage reads the flag again. A service whose class has less than 9,472 bytes
-  of room is not issued. Its list element, with its round tag and mode, waits in a
-  four-entry FIFO and is pushed back to the front of list B in the first clock in which
-  no response is in the list stage. Selection stops while the FIFO holds an element.
+  of room is not issued. Its list element, with its round tag and mode, goes into a
+  four-entry cancel FIFO and is pushed back to the front of list B in the next clock.
+
+The list B push port serves the cancel FIFO first. A response that would push to list B
+while the cancel FIFO or the four-entry defer FIFO holds an entry is written to the
+defer FIFO instead, and the defer FIFO is emptied in order in the clocks in which the
+cancel FIFO is empty and no response pushes to list B. Selection stops while either FIFO
+holds an entry. A class with a deferred push is shown to selection as backlogged and
+still loading, so it neither moves to the next round nor gives up its balance at a new
+class round.
 
 A service held back at issue was selected behind an older service of its class that
-took the room, and by the first rule no younger selection of its class is in the issue
-stages. It therefore goes back to its own place, ahead of the queues behind it, and the
-older service's response still puts that queue in front of it when its turn goes on.
-The in-flight count of the element's round is released at the push, so the class never
-moves to the next round with the element outside its lists.
+took the room. A younger selection of its class can only be in the issue stages if the
+older service was selected within its three clocks, which the first rule forbids, or
+three clocks before it, when the room flag already holds the older take. The held-back
+element therefore goes back to its own place, ahead of the queues behind it. The older
+service's response returns after the element has entered the cancel FIFO, so its front
+push is deferred behind the element's push and the older queue's turn goes on first.
+Assertion ``sch_no_front_push_over_cancel`` checks that no response pushes to the front
+of a class with an element in the cancel FIFO. The in-flight count of the element's
+round is released at its push, so the class never moves to the next round with the
+element outside its lists.
+
+A held-back selection is not undone in the class round robin, the port alternation or
+the shaper selection windows, because it was a selection (interface specification,
+section 5.3).
 
 The scheduler registers its configuration once per clock, so a commit of new values by
 ``ctm_csr`` reaches every stage in the same clock.

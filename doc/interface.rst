@@ -498,7 +498,11 @@ nothing eligible. A packet already started always finishes.
 A port can be served only while its port shaper does not hold it back (section 5.4), and,
 when PortCredit is nonzero, while its credit count is positive. Each egress pipe
 starts at most one service per clock and alternates between its two ports when both can
-be served. When PortCredit of a port is nonzero, the port starts with that many 64-byte
+be served. A service held back at its issue by its pause room (section 5.5) still counts
+as a selection. It takes its port's turn in the alternation and its class's place in the
+class round robin, and it counts in the selection windows of its shapers (section 5.4),
+although it reserves nothing and is charged nothing. Byte shares are not changed by it,
+because class balances are charged only at responses. When PortCredit of a port is nonzero, the port starts with that many 64-byte
 credits. A service consumes ``ceil((charge + 20 * packets) / 64)`` credits, and every
 ``port_credit_i`` pulse returns one. At its issue a service reserves
 ``ceil((D + 20 * 32) / 64)`` credits, where ``D`` is the queue's deficit at issue (zero
