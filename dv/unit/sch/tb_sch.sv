@@ -1696,6 +1696,7 @@ module tb_sch;
     int split_runs;
     int ops_a;
     int cancels;
+    int deferred;
     $display("[%0d] phase: held-back class beside a busy port", cycle);
     qa = int'(make_queue(0, Group, 81));
     qb = int'(make_queue(0, Group, 80));
@@ -1717,10 +1718,12 @@ module tb_sch;
     op_logging   = 1'b1;
     first        = op_log_queue.size();
     cancels      = 0;
+    deferred     = 0;
     commits_on   = 1'b1;
     repeat (Clocks) begin
       @(posedge clk);
       if (u_dut.g_pipe[0].u_pipe.i2_cancel) cancels++;
+      if (u_dut.g_pipe[0].u_pipe.defer_push) deferred++;
     end
 
     // Runs of B between services of A
@@ -1746,9 +1749,10 @@ module tb_sch;
         run = 0;
       end
     end
-    $display("  %0d hold-backs, %0d services of A, %0d turns of B, %0d split", cancels, ops_a,
-             runs, split_runs);
+    $display("  %0d hold-backs, %0d response pushes deferred, %0d services of A, %0d turns of B, %0d split",
+             cancels, deferred, ops_a, runs, split_runs);
     if (cancels == 0) fail("no service was held back beside the busy port");
+    if (deferred == 0) fail("no response push met a held-back service");
     if (runs < 10) fail($sformatf("only %0d turns of B completed", runs));
     op_logging   = 1'b0;
     egress_paced = 1'b0;
