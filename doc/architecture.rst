@@ -252,7 +252,8 @@ whose room another service has just taken from being served:
   it never blocks a class selected every other clock.
 * The issue stage reads the flag again. A service whose class has less than 9,472 bytes
   of room is not issued. Its list element, with its round tag and mode, goes into a
-  four-entry cancel FIFO and is pushed back to the front of list B in the next clock.
+  four-entry cancel FIFO and is pushed back to the front of list B, one element per
+  clock from the next clock on.
 
 The list B push port serves the cancel FIFO first. A response that would push to list B
 while the cancel FIFO or the four-entry defer FIFO holds an entry is written to the

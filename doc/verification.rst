@@ -75,8 +75,9 @@ sch           DWRR shares, strict and weighted classes, debt of an idle class, p
               99 Gb/s port of one-packet services, a 45 Gb/s port beside a port ready in
               every clock, a shaped class skipped, pause cap with 9,216-byte packets, a
               class held back by its room with a service selected behind one that took
-              it, single and double bit flips in every scheduler RAM, more error events
-              than the pipe's event queue holds
+              it, the same beside 64 busy queues on the other port with whole turns
+              checked, single and double bit flips in every scheduler RAM, more error
+              events than the pipe's event queue holds
 rd            One burst per record over consecutive buffers, ID use, reorder into packet
               order, beats per clock, error marking by beat, unknown IDs, a busy channel
               and a channel whose memory takes no AR, a late error in a long burst while
@@ -148,7 +149,9 @@ uc1_64 ... uc1_mix          S, D            Every port at 100 Gb/s with 64, 65, 
 spread_64                   S               64-byte frames at 100 Gb/s per port, each to one of
                                             4,096 queues, so nearly every packet takes and frees a
                                             node; fails below 99 Gb/s on the wire per port
-                                            (10,000 clocks, 100,000 with ``+long``)
+                                            (10,000 clocks, 100,000 with ``+long``).
+                                            ``+one_class=N`` sends every frame to the 512
+                                            queues of class N of its port
 audit_traffic               S               Periodic audits from the start of traffic to 256 queues
                                             per port; every packet unchanged, the last sweep returns
                                             nothing, every node free at the end

@@ -89,6 +89,9 @@
 # Every test takes +layout_trace, which prints the node and slot of each
 # buffer of a packet once it is wholly written.
 #
+# spread_64 takes +one_class=N to send every port's frames to the queues of
+# class N only.
+#
 # uc2_incast runs 30,000 clocks of traffic, 100,000 with +long.
 #
 # The uc1 tests run 10,000 clocks of traffic over eight queues per port, or

@@ -189,6 +189,9 @@ module tb_top;
   longint stat_bl[NumPipes];
   longint stat_idle[NumPipes];
   longint stat_held[NumPipes];
+  longint stat_cancel[NumPipes];
+  longint stat_cancel_wait[NumPipes];
+  longint stat_room_short[NumPipes];
   longint stat_accept_at[NumPipes][$];
   longint stat_rsp_at[int unsigned];
 
@@ -202,6 +205,11 @@ module tb_top;
         if (window && dut.u_core.bl_valid[pipe]) stat_bl[pipe]++;
         if (window && !dut.u_core.op_valid[pipe]) stat_idle[pipe]++;
         if (window && dut.u_core.op_valid[pipe] && !dut.u_core.op_ready[pipe]) stat_held[pipe]++;
+        if (window) begin
+          stat_cancel[pipe]      += sch_cancel_now(pipe);
+          stat_cancel_wait[pipe] += sch_cancel_wait_now(pipe);
+          stat_room_short[pipe]  += sch_room_short_now(pipe);
+        end
         if (dut.u_core.op_valid[pipe] && dut.u_core.op_ready[pipe]) begin
           stat_accept_at[pipe].push_back(cycle);
           if (window && stat_rsp_at.exists(dut.u_core.op[pipe].queue)) begin
@@ -224,8 +232,32 @@ module tb_top;
     end
   end
 
+  // Hold-backs at issue, clocks with selection stopped by them (a held-back
+  // service or a response push behind one waiting), and clocks with at least
+  // one class short of pause room
+  function automatic int sch_cancel_now(int pipe);
+    return (pipe == 0) ? int'(dut.u_core.u_sch.g_pipe[0].u_pipe.i2_cancel) :
+                         int'(dut.u_core.u_sch.g_pipe[1].u_pipe.i2_cancel);
+  endfunction
+
+  function automatic int sch_cancel_wait_now(int pipe);
+    if (pipe == 0)
+      return int'(!dut.u_core.u_sch.g_pipe[0].u_pipe.cancel_empty ||
+                   !dut.u_core.u_sch.g_pipe[0].u_pipe.defer_empty);
+    return int'(!dut.u_core.u_sch.g_pipe[1].u_pipe.cancel_empty ||
+                 !dut.u_core.u_sch.g_pipe[1].u_pipe.defer_empty);
+  endfunction
+
+  function automatic int sch_room_short_now(int pipe);
+    return (pipe == 0) ? int'(!(&dut.u_core.u_sch.g_pipe[0].u_pipe.room_ok)) :
+                         int'(!(&dut.u_core.u_sch.g_pipe[1].u_pipe.room_ok));
+  endfunction
+
   function automatic void report_sch_stats();
     if (!sch_stats) return;
+    for (int pipe = 0; pipe < NumPipes; pipe++)
+      $display("pipe %0d: %0d hold-backs, %0d clocks stopped by them, %0d clocks with a class short of pause room",
+               pipe, stat_cancel[pipe], stat_cancel_wait[pipe], stat_room_short[pipe]);
     for (int pipe = 0; pipe < NumPipes; pipe++)
       $display("pipe %0d: %0d ops, %0d packets, %0d empty, %0.2f packets per op, %0.2f clocks accept to response, %0.2f clocks response to next op, %0d backlog events, %0d clocks idle, %0d clocks held",
                pipe, stat_ops[pipe], stat_pkts[pipe], stat_empty[pipe],
@@ -780,10 +812,13 @@ module tb_top;
 
   // 64-byte frames at line rate, each to one of 4,096 queues per port, so
   // nearly every packet takes a node and frees it. The rate is always checked.
+  // With +one_class=N every port's frames go to all queues of class N only.
   task automatic run_spread_64();
     longint      start;
     longint      clocks;
     logic [31:0] data;
+    int          one_class;
+    if (!$value$plusargs("one_class=%d", one_class)) one_class = -1;
     clocks = long_run ? 100000 : 10000;
     start  = cycle;
     model.meas_start = start + 2000;
@@ -795,8 +830,9 @@ module tb_top;
       model.gen[p].stop_cycle = start + clocks;
       model.gen[p].next_due   = real'(start);
       for (int cls = 0; cls < NumClasses; cls++)
-        for (int i = 0; i < (1 << QueueIndexWidth); i++)
-          model.gen[p].queues.push_back(make_queue(p ^ 2, cls, i));
+        if (one_class < 0 || cls == one_class)
+          for (int i = 0; i < (1 << QueueIndexWidth); i++)
+            model.gen[p].queues.push_back(make_queue(p ^ 2, cls, i));
     end
     drain();
     model.report_rates(clocks - 2000);
