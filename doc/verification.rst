@@ -52,22 +52,30 @@ adm           Thresholds, node credits and reserve, two requests per clock, rele
 bufm          Channel choice, two allocations in different channels, cache spill and
               refill, double free and range checks, stack loss and rebuild, free
               back-pressure with no node lost at two frees per clock, audit return count
-              and conflicts under traffic, conflicts in four channels at once, a mark
-              flood, bitmap SECDED, rates over 20,000 clocks, scrub peeks of bitmap words
-              against the owned nodes under traffic and during an audit
+              and conflicts under traffic, marks and takes followed at once by frees of
+              their nodes, conflicts in four channels at once, a mark flood, bitmap
+              SECDED, rates over 20,000 clocks, scrub peeks of bitmap words against the
+              owned nodes under traffic and during an audit
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
+bufm_rate_d   The same in build D, where every node is taken once and then drained past
+              the on-chip stacks into link memory and allocated back from it
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast, link scrub
               at one read per clock, tail state scrub of an idle queue (every copy and
               both tags corrected, a second pass finds nothing), a double-bit tail flip
               reported and kept, scrub under traffic with flips and write-backs raced by
               the owner (no write-back follows an owner write), take to first link write
-              within six clocks
+              within six clocks, the enqueue FIFO filled to exactly its depth behind the
+              admission latency, quarantine causes of one source held back by the
+              containment unit and link error events from two banks in every clock, with
+              each lost count checked against the events raised
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
               release records, head re-read, chain faults, a single-bit error on every link
               response beside flipped head words, head state scrub with flips under
-              traffic and a scrub read in every clock without an op
+              traffic and a scrub read in every clock without an op, held link
+              responses returned back to back beside scrub reads of flipped idle rows,
+              with the lost count checked against the events raised
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
               alternation, port credits, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
@@ -101,11 +109,12 @@ cnt           Two lanes on one queue in one clock and in consecutive clocks, for
               4,100 clocks, reset in mid-traffic
 ram_macro     RAM wrappers tiled from the platform macro models against a reference model,
               for seven shapes including a partial last row and an array left in flops
-evt_queue     The common event queue at five sizes (1 to 11 pushes, 2 to 8 entries) against
-              a queue model in every clock, with random pushes and output stalls, bursts of
-              every push into a queue one to N entries short of full, and floods. Head,
-              valid and the lost count per clock must match, and pushed events must equal
-              popped plus lost
+evt_queue     The common event queue at eight sizes (1 to 11 pushes, 1 to 8 pops per clock,
+              2 to 8 entries) against a queue model in every clock, with random pushes,
+              random pop counts and output stalls, bursts of every push into a queue one
+              to N entries short of full, and floods. Every shown entry, its valid bit and
+              the lost count per clock must match, and pushed events must equal popped
+              plus lost
 ras           Quarantine, flush, release, audit and port flush sequencing, error log
               against a model of unit order and overflow with random pops, LostEvents and
               EccCorr counts, scrub walkers (every word of a round exactly once, only
@@ -528,8 +537,10 @@ build.
 The figures measured by ``make coverage`` on commit ``f2f120d``, whose RTL is that of
 ``main`` at ``08b3e86``, are given by unit in the following table. Every unit and the
 total meet the 90 % target. The 14 corner counters of the ``ingwr`` and ``sch``
-testbenches are all hit, so 89 of the 93 cover points are hit. The four misses are listed
-in section 8.
+testbenches are all hit, so 89 of the 93 cover points are hit. Three of the four misses
+(``deq_err_lost``, ``qm_err_lost`` and ``cause_merge_lost``) are hit by the later
+overflow phases of the ``qm_deq`` and ``qm_enq`` testbenches, seen in coverage builds of
+those two testbenches alone, and the fourth is listed in section 8.
 
 ==============================  ======================  ======================  ============
 Unit                            Lines                   Branches                Cover points
@@ -661,15 +672,18 @@ first entry within six clocks of the take           five clocks and fails above 
 A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
 error shows every node used, so the scrubber can    are logged only (interface
 log double-bit errors for entries never written     specification, section 9.2)
-The ``bufm`` testbench fails with seeds 4 and 6     Not traced. Seed 1 runs in CI, and the
-(a conflict reported on an audit with a conflict)   same seeds fail without the scrub peeks
 ``make synth`` has not run with the restructured    Not rerun. The last build S run, on the
 error log and scrubber of ``ctm_ras``               tree before them, stopped when ABC failed
                                                     (status B) on ``ctm_ras``
-In build D a drain past the on-chip stacks (about   Link memory serves one channel's stack
-33,000 nodes) frees one node per clock, and         per clock. Not measured; build S holds
-allocation from the link-memory stacks is one node  every free node on chip and drains at 2.0
-per clock                                           per clock (``make unit T=bufm_rate``)
+In build D a drain past the on-chip stacks (32,768  Link memory serves one channel's stack
+nodes and the caches) frees 1.00 node per clock,    per clock. Link memory was ready in every
+and allocation from the link-memory stacks is 1.00  clock of the measurement. Build S holds
+node per clock, against the 1.55 per clock of       every free node on chip and drains at 2.0
+64-byte line rate (``make unit T=bufm_rate_d``)     per clock (``make unit T=bufm_rate``)
+A refused free of a node whose audit mark waits in  The queue compares marks with frees as
+the mark queue makes the mark quiet, so a double    they arrive, before the bitmap has
+free can hide the conflict of a node that the       decided whether the free is accepted.
+chain of a queue reaches                            The double free itself is logged
 A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
 every later operation on that word until reset      nodes leak as they are freed, and a
                                                     check that meets it loses its node
@@ -796,10 +810,13 @@ ps (D). Fixed in the RTL, not re-timed by           one clock, about 60 cells wi
                                                     (unit run on ``2fb3bf5``, architecture
                                                     section 13.3)
 ``ctm_bufm``: one channel's on-chip stack count     Logic depth: the stack requests of 16
-(``u_local.count_o``) to another channel's          channels pass a round-robin chain of 16
-``cache_count_q``, -123 ps (D) after                steps, and the granted channel updates its
-``repair_design`` in ``make synth`` on ``02fe63e``  cache count in the same clock. Not changed
-                                                    and not re-timed with gain buffering
+(``u_local.count_o``) to another channel's          channels passed a round-robin chain of 16
+``cache_count_q``, -123 ps (D) after                steps, and the granted channel updated its
+``repair_design`` in ``make synth`` on ``02fe63e``  cache count in the same clock. The grant is
+                                                    now registered. A unit run of ``ctm_bufm``
+                                                    in build S has 993 ps into the grant and
+                                                    740 ps into the cache counts (architecture
+                                                    section 13.3). Not re-timed in build D
 ``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
 bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
 (PnR)                                               encoding fit
@@ -815,18 +832,6 @@ Surviving mutants M09 and M24                       Equivalent by reading. The m
                                                     output for M24, which the loading stage
                                                     overwrites. M23, M36, M42 and M51 are
                                                     proved equivalent by that script
-Cover point ``deq_err_lost`` is never hit           No test raises dequeue error events of one
-(``make coverage``)                                 pipe faster than its four-entry queue
-                                                    drains. The ``qm_deq`` flood, with a
-                                                    single-bit error on every link response,
-                                                    loses none
-Cover point ``qm_err_lost`` is never hit            No test raises more queue manager error
-(``make coverage``)                                 events than its 16-entry queue holds
-                                                    ahead of the one-per-clock drain. It needs
-                                                    errors from many link banks at once
-Cover point ``cause_merge_lost`` is never hit       No test raises more than two quarantine
-(``make coverage``)                                 causes of one source before the
-                                                    containment unit takes them
 ``shaper`` with ``+short`` fails in the coverage    The 10^5 clocks are a tenth of the
 build of ``make coverage`` run by hand: class 1 of  requirement's window. A service of that
 port 0 passes 33,280 wire bytes in 10^5 clocks      class (512-byte quantum, 240-byte
@@ -844,18 +849,9 @@ Two files are below 90 % (``make coverage``):       The tests' packet lengths ne
 79.7 % of branches, and ``ctm_qm_deq_exec`` with    table. The missed executor arms include
 85.7 % of branches                                  the count-range faults of a bad layout or
                                                     context, which need a corrupted head state
-The enqueue FIFO fills to exactly its 32 entries    ``EnqReadyRoom`` is not derived from the
-when both pipes end an admitted packet in every     admission latency (AP-1), so one more
-clock while the enqueue takes none                  stage would overflow it. Assertion
-                                                    ``enq_fifo_no_overflow`` only
 Lint, test and elab took about 15 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 108 top-level and unit tests dominate;
 ten (the whole run with mutants, 20 minutes)        they run side by side on every core
-The free-node manager's mark queue (two pops per    One common module should serve each pair;
-clock) is written beside the common event queue,    they are not merged in this release
-and the scrub write-back queue that an owner write
-cancels is written twice (``ctm_qm_link``,
-``ctm_qm_deq_lookup``)
 Build D's incast (``uc2_incast``) reaches neither   The 1 GiB pool puts a queue's limit at
 the lossy shared limit nor lossless headroom        alpha_log2 -8 near 16,384 buffers, past
                                                     what 30,000 clocks of incast queue. Build
