@@ -474,8 +474,9 @@ The service rate changes (architecture, section 5.1) let a dequeue operation tak
 32 packets and keep several operations in flight per pipe. Cases SR-1 to SR-4 were found
 while the clocks of one service were measured, and SR-5 by a top-level test. Cases SV-1 to SV-5 come from an
 independent review of the changed plan against the scheduling rules of the interface
-specification, section 5, and were then checked against the RTL. The findings are listed
-in the following table.
+specification, section 5, and were then checked against the RTL. Cases SR5-1 to SR5-5
+come from an independent review of the changed plan and RTL for SR-5. The findings are
+listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -601,6 +602,63 @@ in the following table.
      - Text corrected. The architecture, section 5.1, marks ``F`` and ``E`` as estimates
        that the measurement contradicts and drops the executor loads derived from them.
        The fit from two service sizes is not done and is listed as a known issue.
+     - None.
+   * - SR5-1
+     - A held-back service H of queue A waits for a clock with no response in the list
+       stage. When responses fill every clock until the response of the older service T
+       of queue B that took the room, T's front push comes first and H lands ahead of
+       it, so A is served inside B's turn.
+     - Medium
+     - Fixed. The cancel FIFO takes the list B port in the clock after the hold-back,
+       and a response push that meets a non-empty cancel or defer FIFO waits in a
+       four-entry defer FIFO, so T's front push lands after H's. Selection stops while
+       either FIFO holds an entry, and a class with a deferred push is not moved to its
+       next round. Assertions ``sch_no_front_push_over_cancel``,
+       ``sch_cancel_one_per_class``, ``sch_defer_room`` and ``sch_defer_no_issue``.
+     - Unit test ``sch``, phase of the cap hold classes beside 64 queues of 64-byte
+       frames on port 1. On seeds 1 to 4, 9 and 11, 11 to 13 services are held back,
+       84 to 118 response pushes are deferred, and none of the 58 turns of B is split.
+       Before the fix the phase alone (``+cap_busy_only``, seed 1) split 7 of 58.
+   * - SR5-2
+     - 64-byte frames over many queues of one class keep the class's room near 9,472
+       bytes, and every hold-back stops selection, so line rate in the RoCE case was
+       not known.
+     - Medium
+     - Measured, no change. In build S the class never falls short of room, and in
+       build D the ports are held near 45 Gb/s by the memory (known issues), below the
+       rate at which the room would limit the class. In build D about 0.02 services per
+       clock and pipe are held back, each stopping selection for about one clock, and
+       the ports carry 0.4 to 0.7 % less than without the change. The 100 Gb/s case with the
+       build D memory latency cannot be run.
+     - Top-level test ``spread_64`` with ``+one_class=3 +sch_stats +long``. Build S:
+       100.00 to 100.03 Gb/s per port on the wire (10^4 clocks), no hold-back. Build D:
+       44.96 to 45.01 Gb/s against 45.25 offered, 1,987 and 1,807 hold-backs in 98,000
+       clocks, and 1,988 and 1,809 clocks with selection stopped by them. The same run
+       on the tree before the change carries 45.20 to 45.26 Gb/s against 45.33 offered,
+       and 99.90 to 100.00 in build S.
+   * - SR5-3
+     - The held-back service waits for a clock with no response, although only a list
+       B push conflicts with it.
+     - Low
+     - Fixed with SR5-1. The cancel FIFO never waits, and the defer FIFO drains in
+       clocks with no list B push from a response, whatever the other responses do.
+     - As SR5-1, and the stall clocks of SR5-2.
+   * - SR5-4
+     - A held-back selection still moves the class round-robin pointer and the port
+       alternation, and stays in the shaper selection windows.
+     - Low
+     - Specified as it is. The interface specification, section 5.3, now says that a
+       held-back service counts as a selection of its port and class. Byte shares are
+       unchanged because class balances are charged at responses.
+     - None.
+   * - SR5-5
+     - The plan credits the first rule alone with keeping younger selections of the
+       class out of the issue stages, and reads as if a class popped at most every
+       other clock.
+     - Low
+     - Text corrected. The architecture, section 5, names the room flag for an older
+       service selected three clocks earlier, and says that pops of one list, not of
+       one class, are two clocks apart.
      - None.
 
 7. Admission Pipeline Review

@@ -714,6 +714,17 @@ into F and E of the architecture, section 5.1, are  which allows at most 1.39 ex
 estimates, and the executor load of two line-rate   per one-packet operation (SV-5); the fit
 queues on one pipe is not known                     from two service sizes with ``+sch_stats``
                                                     is not run
+Build D with 64-byte frames to the 512 queues of    Build D ingress is bound near 45 Gb/s
+one class per port carries 44.96 to 45.01 Gb/s per  per port at 64 bytes by the memory
+port against 45.25 offered, and 45.20 to 45.26      (rows above), so the class's pause room
+against 45.33 before the pause room hold-back       is never tested at 100 Gb/s with the
+(``dv/top/run.sh D spread_64 1 +one_class=3         build D memory latency. Each of the
++sch_stats +long``)                                 1,987 and 1,807 hold-backs per pipe
+                                                    stopped selection for about one clock
+The turn order of a held-back service under         Only the ``sch`` unit test checks it,
+back-to-back responses is not checked at the top    beside a busy port. ``dwrr_turn_order``
+level                                               with the other port of the pipe loaded
+                                                    in build D is not written
 A queue alone in its class is served below line     A service costs about 20 clocks outside
 rate when its quantum holds fewer than about 16     the executor (architecture, section
 charges of its packets                              5.1); more queues of the class recover it
