@@ -661,15 +661,17 @@ module ctm_sch_pipe
   // while either FIFO holds an entry. A response that arrives while a service
   // is held back belongs to an older operation, so its front push must land
   // after the held-back one.
-  sch_defer_t                                  defer_push_data;
-  sch_defer_t                                  defer_head;
-  logic                                        defer_push;
-  logic                                        defer_pop;
-  logic                                        defer_full;
-  logic       [$clog2(CancelDepth+1)-1:0]      defer_count;
-  logic                                        unused_defer_count;
-  logic                                        r1_push_direct;
-  logic       [          PipeClasses-1:0][2:0] deferred_count_q;
+  localparam int unsigned DeferCountWidth = $clog2(CancelDepth + 1);
+
+  sch_defer_t                                            defer_push_data;
+  sch_defer_t                                            defer_head;
+  logic                                                  defer_push;
+  logic                                                  defer_pop;
+  logic                                                  defer_full;
+  logic       [DeferCountWidth-1:0]                      defer_count;
+  logic                                                  unused_defer_count;
+  logic                                                  r1_push_direct;
+  logic       [    PipeClasses-1:0][DeferCountWidth-1:0] deferred_count_q;
 
   assign defer_push_data.cls   = r1_class;
   assign defer_push_data.elem  = r1_push_elem;
@@ -703,8 +705,8 @@ module ctm_sch_pipe
     end else begin
       for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
         deferred_count_q[cls] <= deferred_count_q[cls] +
-            3'(defer_push && (r1_class == sch_class_t'(cls))) -
-            3'(defer_pop && (defer_head.cls == sch_class_t'(cls)));
+            DeferCountWidth'(defer_push && (r1_class == sch_class_t'(cls))) -
+            DeferCountWidth'(defer_pop && (defer_head.cls == sch_class_t'(cls)));
       end
     end
   end
