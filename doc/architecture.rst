@@ -265,17 +265,19 @@ whose room another service has just taken from being served:
 
 The list B push port serves the cancel FIFO first. A response that would push to list B
 while the cancel FIFO or the four-entry defer FIFO holds an entry is written to the
-defer FIFO instead, and the defer FIFO is emptied in order in the clocks in which the
-cancel FIFO is empty and no response pushes to list B. Selection stops while either FIFO
-holds an entry. A class with a deferred push is shown to selection as backlogged and
+defer FIFO instead. Once the cancel FIFO is empty, the defer FIFO pushes one entry per
+clock in order, and a response push that arrives meanwhile joins its tail, so it
+shrinks only in clocks with no response push to list B. Selection stops while either
+FIFO holds an entry. A class with a deferred push is shown to selection as backlogged and
 still loading, so it neither moves to the next round nor gives up its balance at a new
 class round.
 
 A service held back at issue was selected behind an older service of its class that
-took the room. A younger selection of its class can only be in the issue stages if the
-older service was selected within its three clocks, which the first rule forbids, or
-three clocks before it, when the room flag already holds the older take. The held-back
-element therefore goes back to its own place, ahead of the queues behind it. The older
+took the room. No younger selection of its class is in the issue stages. When the older
+service was selected one or two clocks before the held-back one, the first rule holds
+the class, and when it was selected three clocks before, the room flag already holds its
+take. The held-back element therefore goes back to its own place, ahead of the queues
+behind it. The older
 service's response returns after the element has entered the cancel FIFO, so its front
 push is deferred behind the element's push and the older queue's turn goes on first.
 Assertion ``sch_no_front_push_over_cancel`` checks that no response pushes to the front
