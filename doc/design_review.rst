@@ -631,11 +631,11 @@ listed in the following table.
        the ports carry 0.4 to 0.7 % less than without the change. The 100 Gb/s case with the
        build D memory latency cannot be run.
      - Top-level test ``spread_64`` with ``+one_class=3 +sch_stats +long``. Build S:
-       100.00 to 100.03 Gb/s per port on the wire (10^4 clocks), no hold-back. Build D:
+       100.00 Gb/s per port on the wire over 98,000 clocks, no hold-back. Build D:
        44.96 to 45.01 Gb/s against 45.25 offered, 1,987 and 1,807 hold-backs in 98,000
        clocks, and 1,988 and 1,809 clocks with selection stopped by them. The same run
        on the tree before the change carries 45.20 to 45.26 Gb/s against 45.33 offered,
-       and 99.90 to 100.00 in build S.
+       and 99.90 to 100.00 in build S over 8,000 clocks.
    * - SR5-3
      - The held-back service waits for a clock with no response, although only a list
        B push conflicts with it.
