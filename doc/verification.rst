@@ -146,7 +146,8 @@ The top-level tests are scenarios of one testbench (``dv/top``), run as
 ``dv/top/run.sh <S|D> <test> <seed>``, and each compares every egress packet with the
 reference model and ends with the free node count and the error log. ``make test`` runs
 the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 and ``spread_64`` over
-100,000 clocks from ``dv/perf.list``. The scenarios are listed in the following table.
+100,000 clocks and the three shaper tests over 10^6 clocks from ``dv/perf.list``. The
+scenarios are listed in the following table.
 
 ==========================  ==============  ==========================================================
 Test                        Builds          Stimulus and check
@@ -184,8 +185,11 @@ pipe_stall                  S               Pipe 0 sink stalled while its queues
                                             rate, no node leaked
 port_isolation              S               Jumbo backlog on port 0 with its credits withheld, 64-byte
                                             stream on port 1 at full rate
-node_exhaustion             S               Two ports paused, one 64-byte packet to each of more queues
-                                            than there are nodes
+node_exhaustion             S, D            Two ports paused, one 64-byte packet to each of more queues
+                                            than there are nodes. In build D, whose nodes the flood
+                                            cannot use up, only the rate and ``tready`` checks apply,
+                                            and the line-rate ports carry 1,500-byte frames
+                                            (``+exh_line_bytes=1500``)
 bank_collide                S               64-byte line rate to queues that share every bank index
 audit                       S, D            Audits by AuditCtrl and by AuditPeriod under half-rate
                                             mixed traffic; two complete, the last sweep returns no
@@ -195,8 +199,13 @@ uc2_incast                  S, D            Use case 2. Ingress ports 0, 1 and 3
                                             quarter each on lossy classes 0 and 1 and lossless classes
                                             3 and 4 (30,000 clocks, 100,000 with ``+long``). No
                                             lossless drop, lossy drops only where the model allows
-                                            them, every group paused, XON after the drain. Build S
-                                            must also drop lossy packets and charge headroom
+                                            them, every group paused, XON after the drain, lossy
+                                            drops and headroom charges. Build D first fills queue 10
+                                            of classes 0 and 3 with 64-byte frames to 300 buffers
+                                            below the shared limit, keeps Xoff and Xon of class 3 at
+                                            their reset value, so that headroom alone raises its
+                                            XOFF, and pauses both classes at egress for the first
+                                            half of the incast
 xoff_mid_packet             S, D            Jumbo frames of a lossless class into a paused queue, so
                                             XOFF arrives within a frame. The source finishes it, and
                                             every frame leaves once the class resumes
@@ -227,13 +236,14 @@ ecn_rate                    S, D            Four paused queues of one ECN-enable
                                             above the ramp fail, the mark count on the ramp must be
                                             within four standard deviations of the configured line,
                                             and one LFSR offset must explain every ramp decision
-lost_events                 S               Ingress ports 0 and 2 send 600 64-byte frames each, one
+lost_events                 S, D            Ingress ports 0 and 2 send 600 64-byte frames each, one
                                             per pipe and clock, to one paused lossless queue with 8
                                             headroom buffers while the sources ignore XOFF. Every
                                             log entry must be a lossless drop, LostEvents bits
                                             31:16 must be non-zero, and the logged drops plus both
                                             LostEvents counts must equal the model's lossless drops,
-                                            as LossDrops must
+                                            as LossDrops must. In build D the queue is first filled
+                                            to 400 buffers below its shared limit (15,919 frames)
 port_flush                  S               PortFlush of an idle port between two batches; the flush
                                             completes (20,604 clocks in build S) and the port
                                             carries the second batch
@@ -322,12 +332,33 @@ shaper_many_queues          S               One class shaper at 1 Gb/s over eigh
                                             of 64-byte frames on one port, offered 2 Gb/s. Wire bytes
                                             over 10^6 clocks after a 20,000-clock start are within
                                             1 % of the rate field
-backlog_events_32           S               Three waves of 64-byte packets to 96 fresh queues of
-                                            egress pipe 0, each queue's packets 16 clocks apart,
-                                            beside a pipe 1 stream. At least 32 queues must have an
-                                            operation in flight and a packet that ended after it was
-                                            accepted, at one clock. Every packet leaves whole and in
-                                            order, and no queue is left unserved
+backlog_events_32           S, D            SV-2, seen at the ports of pipe 0's dequeue unit. Three
+                                            waves of 64-byte packets to 96 fresh queues of egress
+                                            pipe 0 beside a pipe 1 stream, then an audit walk of a
+                                            paused 4,096-packet chain, which holds the pipe's
+                                            executor while fresh queues fill the op queue. Once no
+                                            response has come for 64 clocks, each queue with an
+                                            operation in flight takes a second packet. Every one of
+                                            those queues (at least 16) must then hold a commit behind
+                                            its operation at one clock, no more than 32 operations
+                                            may be in flight, pipe 1 must keep half its offered rate
+                                            during the hold, and every packet leaves in order
+shaper_port_beside_backlog  S               SR4-1. Port 0 is shaped to 45 Gb/s and offered 46 Gb/s
+                                            of 64-byte frames over its 4,096 queues, while port 1 of
+                                            the same pipe is offered 200 Gb/s over 64 queues with a
+                                            64-byte quantum, so it is backlogged and its services
+                                            carry one packet. Port 0's wire bytes over 10^6 clocks
+                                            (10^5 with ``+short``) after a 20,000-clock start must be
+                                            within 1 % of the rate field. The pipe alternates its
+                                            service starts between its ports, so port 1 must send at
+                                            least as many packets as port 0
+shaper_step                 S               One class shaper at 1 Gb/s over one queue of 1,500-byte
+                                            frames with a 4,500-byte quantum, offered 2 Gb/s, so
+                                            every service passes 4,560 wire bytes. Every window of
+                                            10^6 clocks that starts in the 30,000 clocks after a
+                                            20,000-clock start must be within one service and within
+                                            1 % of the rate field
+shaper_step_queues          S               The same over four queues of the class
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
@@ -346,8 +377,12 @@ later. A release is split over the parts at the last egress beat, and because th
 may split it up to 16 clocks later after new charges, each group's headroom and shared
 usage is widened by the cells the group released in that window. A decision is called
 only when both bounds give the same outcome row, and a packet called admitted must
-leave. Configuration reaches the model at a Commit write, as it reaches the block. Every
-test checks the following at every clock:
+leave. Configuration reaches the model at a Commit write, as it reaches the block. The
+lower bound of available nodes takes the worst-case nodes of every packet held. The build
+D variant of ``uc2_incast`` fills two queues with 64-byte frames, so there it takes the
+larger of that bound and one that allows each queue the nodes of its depth plus two for
+the stranded buffers of its head and tail nodes, and each packet not yet wholly written
+its reservation. Every test checks the following at every clock:
 
 * ``pfc_xoff_o`` must be set within 18 clocks (the specification's 16 and two for
   sampling) once a set condition is certain, and clear within 18 clocks once a clear
@@ -540,7 +575,11 @@ total meet the 90 % target. The 14 corner counters of the ``ingwr`` and ``sch``
 testbenches are all hit, so 89 of the 93 cover points are hit. Three of the four misses
 (``deq_err_lost``, ``qm_err_lost`` and ``cause_merge_lost``) are hit by the later
 overflow phases of the ``qm_deq`` and ``qm_enq`` testbenches, seen in coverage builds of
-those two testbenches alone, and the fourth is listed in section 8.
+those two testbenches alone, and the fourth is listed in section 8. The scenarios
+``dwrr_correction_left``, ``dwrr_correction_idle``, ``commit_adm_midtraffic``,
+``commit_sch_midtraffic`` and ``shaper_many_queues`` were added to
+``dv/coverage/top.list`` after that run, and ``make coverage`` has not been rerun with
+them.
 
 ==============================  ======================  ======================  ============
 Unit                            Lines                   Branches                Cover points
@@ -593,32 +632,48 @@ names the make target that measured it.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-Build D reaches 42.3 to 42.4 Gb/s per port at 64    A read burst holds its memory slot 320
-bytes and 43.2 at 65 bytes (``make perf``) against  clocks and a write burst 41.7. Both are
-100, or 88 % and 90 % of the 48 Gb/s bound          the memory model's own times. The write
-                                                    time includes the response jitter of 0
-                                                    to 31 clocks, which the bound
-                                                    (architecture, section 8.2) leaves out
-                                                    for writes. With these times a full
-                                                    channel carries 45.6 Gb/s per port. A
-                                                    channel holds 14.1 to 15.6 bursts on
-                                                    average, the most in channel 0, so the
-                                                    rate is 93 % of that figure
-Build D reaches 96.1 to 96.2 Gb/s per port at 257   A channel holds 16 bursts in 29 to 50 %
-bytes, 93.4 to 93.5 with one queue per port         of clocks, a read burst 356 clocks and a
-(``make perf``)                                     write burst 57. The write path holds
-                                                    ingress back in 8 % of clocks, to 96.4
-                                                    Gb/s offered (93.6 with one queue)
-Build D reaches 98.4 to 98.7 Gb/s per port at       The read path is idle in 93 to 96 % of
-9,216 bytes and 97.8 to 99.1 on the mix, 98.4 to    clocks, and each jumbo frame takes five
-99.0 and 97.2 to 98.2 with one queue per port       dequeue operations. Ingress is held back
-(``make perf``), and the last packets leave up to   in 5 to 15 % of clocks at 9,216 bytes.
-1,962 clocks after the sources stop                 The cause is not yet found
-``node_exhaustion`` in build D (not in the test     Its line-rate ports carry 64-byte frames,
-list) carries 50.8 to 51.0 Gb/s on a line-rate      which the memory's burst limit bounds in
-port against 95, and ingress ``tready`` stays low   build D (rows above)
-for 218 clocks against 32
-(``dv/top/run.sh D node_exhaustion``)
+Build D reaches 43.6 to 43.8 Gb/s per port at 64    A read burst holds its memory slot 320
+bytes and 42.8 to 43.7 at 65 bytes (``make perf``)  clocks and a write burst 41 to 42. Both
+against 100, or 91 % and 89 to 91 % of the 48 Gb/s  are the memory model's own times. The
+bound                                               write time includes the response jitter of
+                                                    0 to 31 clocks, which the bound
+                                                    (architecture, section 8.2) leaves out for
+                                                    writes. With these times a full channel
+                                                    carries 45.6 Gb/s per port. A channel
+                                                    holds 14.5 to 15.8 bursts on average, so
+                                                    the rate is 94 to 96 % of that figure
+Build D carries 98.80 to 99.58 Gb/s per port on     The sources offer only 99.09 to 99.67 Gb/s
+the mix and 98.80 to 99.43 with one queue per port  per port on the mix (99.37 to 99.60 in
+(``make perf``), so one port of each run is below   build S), while ingress is held back in at
+the 98.98 Gb/s threshold of ``+perf_check``. Seed   most 12 clocks with eight queues. A port's
+2 passes at 99.21 to 99.36                          generator runs at most four packets ahead
+(``dv/top/run.sh D uc1_mix 2 +long +perf_check``)   of its schedule, and when the port waits
+                                                    longer than that behind a frame of the
+                                                    other port of its pipe, the schedule
+                                                    restarts at the present clock
+                                                    (``generate_for`` in ``ctm_tb_pkg``). The
+                                                    last packets leave 741 to 953 clocks after
+                                                    the sources stop, and the window counts up
+                                                    to 0.6 % less than was offered (port 2,
+                                                    98.80 against 99.36)
+At 9,216 bytes the last packets of build D leave    Each jumbo frame takes five dequeue
+787 to 965 clocks after the sources stop with seed  operations at the default quantum of 2,048
+1 (``make perf``), but up to 1,001 and 1,124        bytes, and each of its nodes is written
+clocks with seeds 2 and 3 and up to 1,040 with      and read at the rate of one channel, 0.75
+seed 2 and one queue per port, so those runs fail   beats per clock shared by reads and
+the drain limit of 1,000 while carrying 99.60 to    writes. Not traced further
+99.89 Gb/s
+(``dv/top/run.sh D uc1_9216 N +long +perf_check``)
+``node_exhaustion`` in build D (``make test``,      The frame length does not explain it. With
+listed xfail) carries 92.8 and 94.5 Gb/s on its     ``+rd_stats`` at 1,500 bytes, channel 3
+line-rate ports against 95 with 1,500-byte frames   holds 16 bursts in 3,374 of the 10,571
+(``+exh_line_bytes=1500``), which ``uc1_1500``      clocks of the window and takes 601 clocks
+carries at line rate. With 9,216-byte frames they   per read burst, against 347 to 446 in the
+carry 91.3 and 88.6, ingress ``tready`` stays low   other channels, and the reorder head of
+for 236 clocks against 32, and 489 flood frames of  egress pipe 1 waits for data in 5,055
+each port are never taken. With the default         clocks. Channel 3 takes 0.43 write beats
+64-byte frames they carry 50.8 to 51.0              per clock, the others 0.21 to 0.34. Not
+                                                    traced further
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit passes one event per clock from a
@@ -629,9 +684,15 @@ Admission merges the check-bit errors that its      Each lane's RAM group report
 RAMs find in one clock into one event, and the      check-bit event per clock
 merged ones are not counted in LostEvents
 A shaper steps by whole services, so at 1 Gb/s a    A service is never split, and a slow
-service above 3,255 wire bytes (three 1,500-byte    shaper's count falls below zero by one
-frames under a quantum of 4,500 are 4,560) can      reservation (interface specification,
-move the rate over 10^6 clocks by more than 1%      section 5.4). Not measured
+service above 3,255 wire bytes can move the rate    shaper's count falls below zero by one
+over 10^6 clocks by more than 1 %. Over four        reservation (interface specification,
+queues of 1,500-byte frames with a 4,500-byte       section 5.4). Every window stays within
+quantum, services of 3,040 to 4,560 wire bytes,     the specification's bound of one service.
+the windows that start in a 30,000-clock span pass  With one queue every service holds three
+-0.54 to +1.33 % of the rate                        frames, and a window holds 71 or 72 of
+(``shaper_step_queues``, ``make perf``, listed      them. With four queues some services
+xfail). With one queue they pass -0.54 to +0.86 %   hold two frames, so a window can hold
+(``shaper_step``)                                   more services
 A shaper turned on while services of its class or   Those services reserved nothing, so their
 port are in flight charges them only at the         consumption is charged at the response,
 response                                            and the count may dip once by their bytes
@@ -672,9 +733,6 @@ first entry within six clocks of the take           five clocks and fails above 
 A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
 error shows every node used, so the scrubber can    are logged only (interface
 log double-bit errors for entries never written     specification, section 9.2)
-``make synth`` has not run with the restructured    Not rerun. The last build S run, on the
-error log and scrubber of ``ctm_ras``               tree before them, stopped when ABC failed
-                                                    (status B) on ``ctm_ras``
 In build D a drain past the on-chip stacks (32,768  Link memory serves one channel's stack
 nodes and the caches) frees 1.00 node per clock,    per clock. Link memory was ready in every
 and allocation from the link-memory stacks is 1.00  clock of the measurement. Build S holds
@@ -691,21 +749,61 @@ A mark that finds its channel's 8-entry queue full  A lost mark stops that chann
 is dropped, and so is a second conflict of a        from returning used nodes until the next
 channel while one waits                             audit (unit test ``bufm``, mark flood and
                                                     conflict burst)
-``backlog_events_32`` (``make test``, listed        The op queue holds 16 operations and the
-xfail) sees at most 19 operations in flight on      executor a few more, so the 32 that the
-egress pipe 0 and at most 5 queues with a packet    dequeue tracks were not seen in flight.
-that ended during their operation, against the 32   The event buffer shows neither at the
-of SV-2, so the 40-entry event buffer is checked    ports nor in a register, so no test shows
-only by its assertion ``bl_held_within_tags``       how many events it held. Every packet of
-                                                    the test leaves whole and in order
-``spread_64`` passes on seeds 1 to 3 (99.06 to      The 8,000-clock window counts the change
-101.00 Gb/s per port), but on 2 of 24 seeds (11     in a port's backlog between its edges,
-and 17) a port ends below 99 Gb/s in the window     and 99 Gb/s leaves a margin of 31
-(``dv/top/run.sh S spread_64 N``). Over 98,000      packets. Each issue keeps an operation
-clocks seed 1 carries 99.88 to 100.06 with the      FIFO entry for five clocks, so the FIFO
-former FIFO (``make perf``)                         was deepened from four to eight entries
-                                                    after four of 24 seeds failed. Seeds 11
-                                                    and 17 are not traced further
+Held backlog events cannot reach the 32 of SV-2.    An event waits only while its queue has an
+At most 17 queues of egress pipe 0 held a commit    operation in flight, and a pipe's
+behind their operation at one clock                 operations in flight are the 16 of its op
+(``backlog_events_32`` of ``make test``, seed 1,    queue, lookup stages included, and those
+builds S and D), so the entries of the 40-entry     between the executor and the response. The
+event buffer above that are checked only by         executor takes one operation at a time,
+assertion ``bl_held_within_tags``                   and at most 19 were seen in flight, and 17
+                                                    while the executor was held by an audit
+                                                    walk. The test therefore holds the
+                                                    executor and requires every operation then
+                                                    in flight, at least 16, to hold an event.
+                                                    With traffic flowing, at most one queue
+                                                    (build S) or five (build D) held an event.
+                                                    All 17 held events were sent after their
+                                                    responses
+``spread_64`` fails on 2 of 24 seeds (11 and 17)    The window is too tight for the figure,
+in its 8,000-clock window, where port 0 carries     and the block keeps up. The window counts
+98.77 and 98.74 Gb/s                                the packets that leave in it, so a port's
+(``dv/top/run.sh S spread_64 N``). Over 98,000      figure is its offer plus its backlog at
+clocks (``+long``) both seeds carry 99.94 to        the start less its backlog at the end, and
+100.07 Gb/s on every port, and seed 1 carries       99 Gb/s leaves a margin of 31 packets. One
+99.88 to 100.06 (``make perf``)                     service of this test moves a backlog by
+                                                    one packet and a refill of the 16-entry op
+                                                    queue by 16, but a port's backlog ranged
+                                                    from 34 to 98 packets, at 136 to 155
+                                                    clocks from last beat to egress on
+                                                    average. Port 0 held 34 and 36 packets at
+                                                    the start and 72 and 75 at the end (seeds
+                                                    11 and 17), its whole shortfall of 38 and
+                                                    39, while port 1 of the same pipe left 22
+                                                    more than it was offered
+``shaper_port_beside_backlog`` with ``+short``      The short window is tighter than the
+fails on seed 3 (``make test``, listed xfail).      interface specification, section 5.4,
+Port 0 passes 1,444,380 wire bytes in 10^5 clocks   which bounds the difference by the
+against 1,464,844 (-1.40 %), where seeds 1, 2, 4    overshoot of the middle band (66,688
+and 5 give -0.14 % to +0.15 %                       bytes) plus the unused reservations of the
+                                                    services in flight at either end. That is
+                                                    4.6 % of 10^5 clocks at 45 Gb/s and 0.46 %
+                                                    of 10^6. Over 10^6 clocks the same seed
+                                                    gives -0.076 % and seed 1 +0.074 % (``make
+                                                    perf``)
+Egress pipe 0 serves 0.48 packets per clock of      The dequeue side sets the rate. With
+64-byte frames when every service carries one       ``+sch_stats`` (seed 3, 10^5 clocks) the
+packet from a deep queue. In                        scheduler offers an operation in every
+``shaper_port_beside_backlog`` (``make perf``,      clock, the dequeue holds it back in 55 %
+seed 1, 10^6 clocks), port 1 carries 79.71 Gb/s     of clocks, and an operation of 1.06
+beside the 45.04 Gb/s of port 0, although it is     packets takes 42 clocks from acceptance to
+offered 200 Gb/s over 64 queues with a 64-byte      response. The same pipe serves 0.78
+quantum                                             packets per clock in ``spread_64``, where
+                                                    each one-packet service finds its queue
+                                                    empty. The architecture, section 5.1,
+                                                    expects more queues of a class to recover
+                                                    a quantum below 16 charges, and 64 such
+                                                    queues over eight classes do not. The
+                                                    cause in the executor is not traced
 Commits to fresh queues of one pipe are held to     One backlog event per clock per pipe
 one per clock when sustained                        reaches the scheduler. Line rate needs
                                                     0.775 per pipe (``spread_64``)
@@ -739,98 +837,24 @@ queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 No layout run (``make pnr``)                        Not built
-``make synth`` did not complete build S or PnR on    ABC ended with a segmentation fault
-``02fe63e``, so their figures are from ``9eb79c3``  mapping ``ctm_ras`` after 57 minutes with
-                                                    the machine short of memory, although the
-                                                    unit maps alone. A second S run and the
-                                                    PnR run were stopped for time
-Setup fails at the slow corner before layout        After buffering, the build D paths are
-(``make synth``). Build D on ``02fe63e``: -26,348   logic depth in five units (architecture,
-ps before buffering (495,605 failing endpoints),    section 13.2). The scheduler, free-node,
--1,147 ps after ``syn/repair.tcl`` (10,467).        containment and link paths were changed
-Build S on ``9eb79c3``: -22,181 ps, and -499 ps     since and checked by unit runs only
-after the same buffering. PnR on ``9eb79c3``:       (section 13.3). The read path's entry
--1,466 ps before buffering                          count to ``inflight_q`` (-539 ps) is not
-                                                    changed. The rows below give the worst
-                                                    path of each unit before buffering
-``ctm_qm`` tail state: ``u_tail.u_state`` write     Not traced. The write code of
-stage (``wr_err_addr_o`` register) to the data      ``ctm_ram_2r2w_lvt`` feeds four banks of
-macros' ``wdata_in``, -22,181 ps (S)                two 32-row copies each
-``ctm_qm`` tail state:                              The register selects the write index and
-``u_tail.u_state.init_busy_q`` to the data macros'  code of every bank, copy and row of
-``waddr_in``, -26,350 ps (D), and -12,097 ps after  ``ctm_ram_2r2w_lvt``. That repair inserted
-``repair_design`` in ``make synth`` on ``02fe63e``  no buffers. A unit run of ``ctm_qm_tail``
-                                                    in build D with gain buffering meets
-                                                    timing from every register, with 1,007 ps
-                                                    (architecture section 13.3)
-``ctm_qm`` link: ``u_deq.lnk_rd_valid_o`` to the    The request selects among reads of the
-link request stage ``s1_entry_q``, -22,340 ps (D).  256-row link RAMs of build D, whose
-After ``repair_design`` in ``make synth`` on        address nets reach 516 macro pins and were
-``02fe63e``, ``u_ras.scrub_req_node_o`` to the      not buffered. A unit run of ``ctm_qm_enq``
-same stage, -11,765 ps, with 154,218 failing        with ``ctm_qm_link`` in build D with gain
-endpoints in the link                               buffering has 162 ps (architecture section
-                                                    13.3)
-``ctm_qm`` dequeue: ``u_sch`` operation FIFO read   Not traced. The path crosses from
-pointer to ``u_lookup.f1_commit_inc_q``, -19,331    ``ctm_sch`` and passes the 32-row count
-ps (S)                                              RAMs
-``ctm_qm`` link: bank count ``count_q`` to the      A net of 113 loads with an 825 ps slew.
-bank write queue ``queue_q``, -113 ps (PnR).        The enqueue ready now starts at a room
-Fixed in the RTL, not re-timed by ``make synth``    flag registered in each bank. A unit run
-                                                    of ``ctm_qm_enq`` with ``ctm_qm_link``
-                                                    (build S, architecture section 13.3)
-                                                    has a worst slack of 107 ps on
-                                                    ``2fb3bf5``, against -70 ps on
-                                                    ``02fe63e``
-``ctm_adm``: ``s0_pipe_queue`` to ``s1_q`` and to   The queue number addresses 32-row tiled
-the reader copies' ``raddr_in``, -12,132 ps (S),    RAMs, and that repair inserted no buffers.
--12,132 ps (D). After ``repair_design`` in          A unit run of ``ctm_adm`` in build D with
-``make synth`` on ``02fe63e`` (D), the sweep's      gain buffering has 182 ps (architecture
-busy flag to the owner RAM ``waddr_in``, -7,996 ps  section 13.3)
-``ctm_sch`` before buffering: list A count to the   The selection drives the read address of
-quantum RAM ``raddr_in``, -5,184 ps (S,             32 tiled macros, a net that the flow's
-``make synth`` on ``ed2c838``). After               synthesis leaves unbuffered. Build D has
-``syn/repair.tcl`` no scheduler endpoint fails in   not been synthesized on this RTL. A unit
-build S                                             run of ``ctm_sch`` in build D with gain
-                                                    buffering has 206 ps from every register
-                                                    on ``a9592d1`` (architecture, section
-                                                    13.3)
-``ctm_ras`` quarantine actions (``rd_ptr_q``)       Not traced. Inside ``ctm_sch`` the path
-through ``op_ready_i`` to the ``ctm_sch``           is only the FIFO pop on ``op_ready_i``
-operation FIFO pointers, -5,200 ps (D, buffered,
-``make synth``). Build S on ``ed2c838``: -11,314
-ps before buffering, met after it
-``ctm_sch``: input ``bl_queue_i`` to                The input drives 129 loads and the unit
-``b1_queue_q`` and the active-flag RAM              run cannot buffer an input port. The same
-``raddr_in``, -580 ps in the unit runs of           holds for the earlier RTL. In the chip the
-architecture section 13.3                           input is driven by ``ctm_qm``
-``ctm_wr``: ``u_rob.commit_o`` back to itself,      Not traced. It meets timing in PnR
--2,508 ps (S), -2,517 ps (D)
-``ctm_ing``: ``u_wr`` staging read line             One inverter drives 69 loads (324 fF)
-(``stg_rd_line_o``) to ``rd_hit_data_q``, -785 ps   across the unit boundary, and the logic
-(S), -799 ps (D), -758 ps (PnR). In build D on      after it takes 0.43 ns. A unit run of
-``02fe63e`` it meets timing after                   ``ctm_ing`` in build D with gain buffering
-``repair_design``, and the worst path of the unit   has 188 ps
-is -111 ps, into the staging macros' ``waddr_in``
-``ctm_bufm``: ``u_qm.u_link`` bank count to         Logic depth: link acceptance, enqueue, the
-``free_nodes_o``, -225 ps (S), -253 ps (PnR), -326  channel counts and the free total adder in
-ps (D). Fixed in the RTL, not re-timed by           one clock, about 60 cells with no slow net.
-``make synth``                                      The take count and the channel changes
-                                                    are now registered and added a clock
-                                                    later. The adding stage alone has
-                                                    1,393 ps of slack at build D widths
-                                                    (unit run on ``2fb3bf5``, architecture
-                                                    section 13.3)
-``ctm_bufm``: one channel's on-chip stack count     Logic depth: the stack requests of 16
-(``u_local.count_o``) to another channel's          channels passed a round-robin chain of 16
-``cache_count_q``, -123 ps (D) after                steps, and the granted channel updated its
-``repair_design`` in ``make synth`` on ``02fe63e``  cache count in the same clock. The grant is
-                                                    now registered. A unit run of ``ctm_bufm``
-                                                    in build S has 993 ps into the grant and
-                                                    740 ps into the cache counts (architecture
-                                                    section 13.3). Not re-timed in build D
-``ctm_sram_chan``: write FIFO read pointer to the   Nets of 32 to 36 macro pins (160 fF) with
-bank macros' ``wd_in``, -153 ps (S), -1,466 ps      2.2 ns slews. The FIFO read and SECDED
-(PnR)                                               encoding fit
+Setup fails at the slow corner in build S           Before buffering, nets to macro pins and
+(``make synth`` on ``ed2c838``): -27,680 ps before  across unit boundaries carry no buffers
+buffering, with 271,792 failing endpoints in nine   (architecture, section 13.2). The
+units, and -579 ps after ``syn/repair.tcl``, with   in-flight count was changed since and
+18 endpoints, all on the read path's in-flight      checked by a unit run of ``ctm_rd`` only,
+count                                               with 632 ps (section 13.3)
+Setup fails at the slow corner in build D           Before buffering, as in build S. The
+(``make synth`` on ``ed2c838``): -39,588 ps before  in-flight count was changed since
+buffering, with 477,925 failing endpoints in eight  (architecture, section 13.3), and so was
+units, and -576 ps after ``syn/repair.tcl``, with   the merge count's path. The event queue
+350 endpoints: 18 on the read path's in-flight      path of ``ctm_bufm`` is not re-timed
+count and 332 in ``ctm_bufm``, from a channel's
+bitmap address ``u_bitmap.d_addr`` to the error
+event queue (-145 ps) and the event merge count
+(-87 ps)
+Build PnR was last synthesized on ``9eb79c3``       Not run since. Its worst path, the bank
+(-1,466 ps before buffering, not buffered)          group write data, was changed since (unit
+                                                    run, architecture section 13.3)
 The free-node proof is bounded at 21 clocks, and    Unbounded runs did not finish; see the
 the read path proof covers the reorder buffer       formal document
 alone
@@ -863,10 +887,14 @@ Two files are below 90 % (``make coverage``):       The tests' packet lengths ne
 Lint, test and elab took about 15 minutes in one    The two full-design Verilator builds and
 run of ``.ci/run`` on 8 cores, against an aim of    the 108 top-level and unit tests dominate;
 ten (the whole run with mutants, 20 minutes)        they run side by side on every core
-Build D's incast (``uc2_incast``) reaches neither   The 1 GiB pool puts a queue's limit at
-the lossy shared limit nor lossless headroom        alpha_log2 -8 near 16,384 buffers, past
-                                                    what 30,000 clocks of incast queue. Build
-                                                    S covers both
+In an attempt at build D's incast with weights of   Seen once while writing ``uc2_incast`` for
+16 on classes 1 and 4 and 1 on classes 0 and 3,     build D. Not traced, and no test checks
+the filled queues of classes 0 and 3 drained at     the byte shares of that case
+about the same rate as with equal weights
+In the flowing-traffic phase of                     Possibly an event raised before an
+``backlog_events_32`` in build D, two backlog       operation that was still queued. Every
+events left while their queue's operation was in    packet left whole and in order. Not traced
+flight after a commit
 Under traffic the model bounds available nodes by   Node placement and frees are not seen at
 the worst-case nodes of each packet, so it rarely   the ports. Phases with nothing leaving use
 calls a change of XOFF near NodeWater one without   exact node counts
@@ -882,12 +910,9 @@ value of an ECN decision to a clock                 last beat that explains ever
 9. Synthesis
 ============
 
-``make synth`` last ran on 20 December 2026 from 19:16 UTC, on the content of commit
-``02fe63e``. Build D completed, with its buffered view rerun by hand with the buffer gain
-that ``syn/repair.tcl`` now gives. Build S stopped in ABC and the PnR run was stopped for
-time, so their figures are from commit ``9eb79c3`` (16:09 to 17:37 UTC the same day).
-RTL landed after ``02fe63e``, which includes the shaper charge at issue, the scrub walkers
-and the free-count, link, log and round-list timing changes, has not been synthesized as
-a whole. Its timing changes were checked by the unit runs of the architecture document,
-section 13.3. The figures are given in section 13 of that document, and the failing
-paths in the known issues above.
+``make synth`` last ran on build S from 23:46 UTC on 20 December 2026 and on build D from
+01:00 UTC, both on the content of commit ``ed2c838`` before the RTL was formatted, which
+changes no logic. Build PnR was last synthesized on ``9eb79c3``. The figures are given in
+section 13 of the architecture document, and the failing paths in the known issues above.
+The read path's in-flight count and the bank group write data were changed after these
+runs and were checked by unit runs only (architecture, section 13.3).

@@ -79,9 +79,10 @@ bytes of overhead per frame).
 | Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.27 to 99.85 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 64 / 65 bytes, 100,000 clocks | 99.98 to 99.99 / 99.99 to 100.00 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.44 to 99.56 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 64 / 65 / 257 bytes, 100,000 clocks | 42.3–42.4 / 43.2 / 96.1–96.2 Gb/s | 100 (miss) | `make perf` |
-| Build D, use case 1, 1,500 bytes, 100,000 clocks | 99.88 to 100.07 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 9,216 bytes / mix, 100,000 clocks | 98.4–98.7 / 97.8–99.1 Gb/s | 100 (miss) | `make perf` |
+| Build D, use case 1, 64 / 65 bytes, 100,000 clocks | 43.6–43.8 / 42.8–43.7 Gb/s | 100 (miss) | `make perf` |
+| Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks | 99.57 to 99.67 / 99.92 to 100.02 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes | 99.34 to 99.39 / 99.73 to 99.92 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, mix, eight queues / one queue per port | 98.80 to 99.58 / 98.80 to 99.43 Gb/s per port | 100 (miss) | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
@@ -96,20 +97,24 @@ bytes of overhead per frame).
 | Line and branch coverage, unit tests and build S | 98.5 % and 97.6 % | 90 % | `make coverage` |
 | Cover points hit | 89 of 93 | all | `make coverage` |
 | Mutants killed | 49 of 57, 1 waived, 4 proved equivalent, 3 listed | all | `make mutants` |
-| Synthesis, build D (on `02fe63e`) / S / PnR (on `9eb79c3`): cells | 4,777,950 / 2,623,186 / 2,672,072 | – | `make synth` |
-| Synthesis, build D / S / PnR: area with macros | 6.00 / 7.97 / 12.60 mm² | – | `make synth` |
-| Worst setup slack before layout, slow corner, D / S / PnR | -26,348 / -22,181 / -1,466 ps | ≥ 0 (miss) | `make synth` |
-| Worst setup slack after buffering (`syn/repair.tcl`), D / S | -1,147 / -499 ps | ≥ 0 (miss) | `make synth` (S by hand, same command) |
+| Synthesis, build S / D (on `ed2c838`) / PnR (on `9eb79c3`): cells | 4,043,174 / 4,837,776 / 2,672,072 | – | `make synth` |
+| Synthesis, build S / D / PnR: area with macros | 9.16 / 6.00 / 12.60 mm² | – | `make synth` |
+| Worst setup slack before layout, slow corner, S / D / PnR | -27,680 / -39,588 / -1,466 ps | ≥ 0 (miss) | `make synth` |
+| Worst setup slack after buffering (`syn/repair.tcl`), S / D | -579 / -576 ps | ≥ 0 (miss) | `make synth` |
+| Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
-Build D reaches line rate at 1,500 bytes. At 64 and 65 bytes the memory's 16 bursts per
-channel bound it at about 48 Gb/s per port, and the other misses are listed with their
-causes in the known issues.
+Build D reaches line rate at 257, 1,500 and 9,216 bytes, although at 9,216 bytes the
+last packets leave later than the drain limit with seeds 2 and 3. At 64 and 65 bytes the
+memory's 16 bursts per channel bound it at about 48 Gb/s per port. On the mix the
+testbench sources offer less than line rate. These misses are listed with their causes
+in the known issues.
 
 The synthesis figures are those of the netlist before layout. Before buffering, nets to
 macro pins and nets between units carry no buffer trees and most failing endpoints are
-macro inputs. After buffering, build D fails on logic depth in five units, four of which
-have been restructured since and checked by unit runs only (architecture document,
-section 13). Synthesis of the whole design has not run on the present RTL.
+macro inputs. After buffering, build S fails only on the read path's in-flight count,
+which was changed since and meets timing in a unit run (architecture document, section
+13). Build D fails on the same path and, by up to 145 ps, on the free-node manager's
+event queue.
 
 ## Repository
 
