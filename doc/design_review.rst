@@ -627,7 +627,7 @@ listed in the following table.
        not known.
      - Medium
      - Measured, no change. In build S the class never falls short of room, and in
-       build D the ports are held near 45 Gb/s by the memory (known issues), below the
+       build D the ports are held near 45 Gb/s by the memory model, below the
        rate at which the room would limit the class. In build D about 0.02 services per
        clock and pipe are held back, each stopping selection for about one clock, and
        the ports carry 0.4 to 0.7 % less than without the change. The 100 Gb/s case with the
