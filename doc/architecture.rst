@@ -253,6 +253,47 @@ until that operation's entry reaches the head, and is never taken by another ope
 Each matched packet releases part of the operation's charge, bounded by the largest
 charge of the packets still to go. The FIFO's free entries gate the issue.
 
+A class is selected in clock ``s`` and takes its room at issue in ``s + 3``. Selection
+reads a flag per class that is registered from the room after each take, so the take
+of clock ``s + 3`` is first seen by the selection of ``s + 4``. Two rules keep a class
+whose room another service has just taken from being served:
+
+* A class is not selected while two of its selections fall in the three clocks before,
+  because their takes are not yet in the flag. Pops of one list are at least two clocks
+  apart. A class can pop in consecutive clocks, from list B and then list A, when the
+  first pop takes the last element of its list. The rule applies in that case too, and
+  it never blocks a class selected every other clock.
+* The issue stage reads the flag again. A service whose class has less than 9,472 bytes
+  of room is not issued. Its list element, with its round tag and mode, goes into a
+  four-entry cancel FIFO and is pushed back to the front of list B, one element per
+  clock from the next clock on.
+
+The list B push port serves the cancel FIFO first. A response that would push to list B
+while the cancel FIFO or the four-entry defer FIFO holds an entry is written to the
+defer FIFO instead. Once the cancel FIFO is empty, the defer FIFO pushes one entry per
+clock in order, and a response push that arrives meanwhile joins its tail, so it
+shrinks only in clocks with no response push to list B. Selection stops while either
+FIFO holds an entry. A class with a deferred push is shown to selection as backlogged and
+still loading, so it neither moves to the next round nor gives up its balance at a new
+class round.
+
+A service held back at issue was selected behind an older service of its class that
+took the room. No younger selection of its class is in the issue stages. When the older
+service was selected one or two clocks before the held-back one, the first rule holds
+the class, and when it was selected three clocks before, the room flag already holds its
+take. The held-back element therefore goes back to its own place, ahead of the queues
+behind it. The older
+service's response returns after the element has entered the cancel FIFO, so its front
+push is deferred behind the element's push and the older queue's turn goes on first.
+Assertion ``sch_no_front_push_over_cancel`` checks that no response pushes to the front
+of a class with an element in the cancel FIFO. The in-flight count of the element's
+round is released at its push, so the class never moves to the next round with the
+element outside its lists.
+
+A held-back selection is not undone in the class round robin, the port alternation or
+the shaper selection windows, because it was a selection (interface specification,
+section 5.3).
+
 The scheduler registers its configuration once per clock, so a commit of new values by
 ``ctm_csr`` reaches every stage in the same clock.
 
@@ -1299,6 +1340,12 @@ W FIFO read pointer to the      The check bits are added before   ``ctm_sram_cha
 bank macros' ``wd_in``          the W FIFO, so the write data     build PnR
 (``ctm_sram_chan``)             net of the bank group starts at
                                 the FIFO read mux
+Pause room to the selection     The room flag is registered from  ``ctm_sch``, build  251 ps from   206 ps
+and the issue (``ctm_sch_cap``, the room after the take, with     D                   registers     from
+``ctm_sch_pipe``)               the three cases of the take                                         registers
+                                compared in parallel. The issue
+                                reads the flag of its class to
+                                hold a service back
 Stack count of one channel to   The round-robin stack grant is    ``ctm_bufm``,       none          311 ps
 another channel's cache count   registered, and the granted       build S
 (``ctm_bufm``)                  channel spills or refills in the
@@ -1311,6 +1358,10 @@ The read path figures are from ``ed2c838`` (before) and ``41828eb`` (after). The
 decisions, the count and the latencies are unchanged, and the unit run holds 317,697
 cells against 324,061 before. The worst path of the unit is still the one into
 ``inflight_q``, now from the read pointer of a channel's burst queue.
+
+The pause room row compares ``a19fcda`` with ``a9592d1``, and in both runs the worst
+path from a register is the class list count through the selection back to the count.
+The defer FIFO of the list B push port, added after that run, has not been timed.
 
 The bank group path meets timing after buffering both before and after its change, so
 its figures are also given before buffering, where it was the worst path of build PnR

@@ -498,7 +498,11 @@ nothing eligible. A packet already started always finishes.
 A port can be served only while its port shaper does not hold it back (section 5.4), and,
 when PortCredit is nonzero, while its credit count is positive. Each egress pipe
 starts at most one service per clock and alternates between its two ports when both can
-be served. When PortCredit of a port is nonzero, the port starts with that many 64-byte
+be served. A service held back at its issue by its pause room (section 5.5) still counts
+as a selection. It takes its port's turn in the alternation and its class's place in the
+class round robin, and it counts in the selection windows of its shapers (section 5.4),
+although it reserves nothing and is charged nothing. Byte shares are not changed by it,
+because class balances are charged only at responses. When PortCredit of a port is nonzero, the port starts with that many 64-byte
 credits. A service consumes ``ceil((charge + 20 * packets) / 64)`` credits, and every
 ``port_credit_i`` pulse returns one. At its issue a service reserves
 ``ceil((D + 20 * 32) / 64)`` credits, where ``D`` is the queue's deficit at issue (zero
@@ -614,7 +618,10 @@ queue's deficit and the pause room at its issue, where the room counts every ser
 issued before it. The service then ends at the cap, and the queue manager sees only a
 smaller deficit. When the service stops at the cap with a next packet that still fits the
 queue's own deficit, the queue continues its turn. A class whose room is below 9,472
-bytes, the largest charge of one packet, is held back (section 5.3).
+bytes, the largest charge of one packet, is held back (section 5.3). The room is tested
+again at the issue, so no service is issued while the room of its class is below 9,472
+bytes, even when another service of the class took the room after this one was chosen.
+Its queue then keeps its place in the round.
 
 All bytes that can leave after ``pfc_pause_i`` rises are in the used count when the
 scheduler sees the pause, so their charges total at most 32,704 bytes. For packets of one

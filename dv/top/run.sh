@@ -101,6 +101,9 @@
 # Every test takes +layout_trace, which prints the node and slot of each
 # buffer of a packet once it is wholly written.
 #
+# spread_64 takes +one_class=N to send every port's frames to the queues of
+# class N only.
+#
 # uc2_incast runs 30,000 clocks of traffic, 100,000 with +long. In build D it
 # and lost_events first fill their queues with 64-byte frames to a little
 # below the shared limit, which build D's pool puts near 16,300 buffers, and

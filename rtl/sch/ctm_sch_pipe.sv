@@ -125,6 +125,8 @@ module ctm_sch_pipe
   sch_elem_t                    b_push_elem;
   logic       [PipeClasses-1:0] b_nonempty;
   logic       [PipeClasses-1:0] b_pending;
+  logic       [PipeClasses-1:0] b_nonempty_seen;
+  logic       [PipeClasses-1:0] b_pending_seen;
   sch_elem_t  [PipeClasses-1:0] b_head;
   sch_round_t [PipeClasses-1:0] b_tag;
 
@@ -214,8 +216,23 @@ module ctm_sch_pipe
   deficit_t        i2_base;
   logic            i2_epoch;
   sch_round_t      i2_tag;
+  sch_mode_e       i2_mode;
+  logic            i2_issue;
+  logic            i2_short;
   deficit_t        i2_op_deficit;
   sch_reserve_t    i2_reserve;
+
+  // Services held back at issue, and response pushes behind them
+  sch_cancel_t                   cancel_head;
+  logic                          cancel_pop;
+  logic                          cancel_empty;
+  logic        [PipeClasses-1:0] deferred;
+  logic                          defer_empty;
+
+  // A class with a deferred push looks backlogged and still loading to
+  // selection, so it neither moves to the next round nor loses its balance.
+  assign b_nonempty_seen = b_nonempty | deferred;
+  assign b_pending_seen  = b_pending | deferred;
 
   // Correction stage 1 signals used by selection
   logic                        c1_valid;
@@ -254,8 +271,8 @@ module ctm_sch_pipe
     .a_nonempty_i     (a_nonempty),
     .a_pending_i      (a_pending),
     .a_tag_i          (a_tag),
-    .b_nonempty_i     (b_nonempty),
-    .b_pending_i      (b_pending),
+    .b_nonempty_i     (b_nonempty_seen),
+    .b_pending_i      (b_pending_seen),
     .b_tag_i          (b_tag),
     .front_i          (r1_front_q),
     .issue_ok_i       (iss_ok),
@@ -265,9 +282,12 @@ module ctm_sch_pipe
     .round_o          (round),
     .round_next_o     (round_next),
     .window_issue_o   (window_issue),
-    .reserve_valid_i  (i2_valid),
+    .reserve_valid_i  (i2_issue),
     .reserve_port_i   (i2_port),
     .reserve_i        (i2_reserve),
+    .cancel_valid_i   (cancel_pop),
+    .cancel_class_i   (cancel_head.cls),
+    .cancel_parity_i  (cancel_head.elem.meta.tag[0]),
     .done_valid_i     (r1_valid_q),
     .done_class_i     ({r1_queue_q.port, r1_queue_q.cls}),
     .done_tag_i       (r1_tag_q),
@@ -296,7 +316,7 @@ module ctm_sch_pipe
   logic                                    clear_request;
   sch_pipe_queue_t                         clear_request_queue;
 
-  assign iss_ok      = !init_busy && !tab_read_i &&
+  assign iss_ok      = !init_busy && !tab_read_i && cancel_empty && defer_empty &&
                        (32'(inflight_count) + 32'(iss_pending) < InflightDepth) &&
                        (32'(op_count) + 32'(iss_pending) < OpFifoDepth) &&
                        (32'(release_count) + 32'(inflight_count) + 32'(iss_pending) +
@@ -326,6 +346,7 @@ module ctm_sch_pipe
     .i2_base_o    (i2_base),
     .i2_epoch_o   (i2_epoch),
     .i2_tag_o     (i2_tag),
+    .i2_mode_o    (i2_mode),
     .ecc_valid_o  (src_err_valid[ErrIssue]),
     .ecc_o        (issue_ecc),
     .ecc_queue_o  (issue_ecc_queue),
@@ -348,15 +369,17 @@ module ctm_sch_pipe
   logic      cap_open_ops;
 
   assign cap_open_ops = (inflight_count != '0) || r1_valid_q;
+  assign i2_issue     = i2_valid && !i2_short;
 
   ctm_sch_cap u_cap (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .take_valid_i    (i2_valid),
+    .take_valid_i    (i2_issue),
     .take_class_i    ({i2_queue.port, i2_queue.cls}),
     .take_deficit_i  (i2_deficit),
     .take_handed_o   (i2_handed),
     .take_capped_o   (i2_capped),
+    .take_short_o    (i2_short),
     .answer_valid_i  (r1_valid_q),
     .answer_class_i  ({r1_queue_q.port, r1_queue_q.cls}),
     .answer_handed_i (r1_handed_q),
@@ -397,7 +420,7 @@ module ctm_sch_pipe
   ) u_op_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .push_i     (i2_valid),
+    .push_i     (i2_issue),
     .push_data_i(op_push_data),
     .full_o     (op_full),
     .pop_i      (op_valid_o && op_ready_i),
@@ -422,6 +445,60 @@ module ctm_sch_pipe
   assign inflight_push.tag         = i2_tag;
 
   // ---------------------------------------------------------------------------
+  // Services held back at issue
+  // ---------------------------------------------------------------------------
+  // A service whose class is short of room at issue was selected before an
+  // older service of its class took the room. It is not issued, and its list
+  // element goes back to the front of list B ahead of every later response
+  // push, so the older service's response still lands in front of it.
+  // Selection stops until both FIFOs below are empty.
+  logic                                    i2_cancel;
+  sch_cancel_t                             cancel_push;
+  logic                                    cancel_full;
+  logic        [$clog2(CancelDepth+1)-1:0] cancel_count;
+  logic                                    unused_cancel_count;
+  logic        [          PipeClasses-1:0] cancel_waiting_q;
+
+  assign i2_cancel                   = i2_valid && i2_short;
+  assign cancel_push.cls             = {i2_queue.port, i2_queue.cls};
+  assign cancel_push.elem.index      = i2_queue.index;
+  assign cancel_push.elem.meta.tag   = i2_tag;
+  assign cancel_push.elem.meta.mode  = i2_mode;
+  assign cancel_push.elem.meta.epoch = i2_epoch;
+  assign cancel_pop                  = !cancel_empty;
+
+  ctm_fifo #(
+    .Depth(CancelDepth),
+    .Width($bits(sch_cancel_t))
+  ) u_cancel_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (i2_cancel),
+    .push_data_i(cancel_push),
+    .full_o     (cancel_full),
+    .pop_i      (cancel_pop),
+    .pop_data_o (cancel_head),
+    .empty_o    (cancel_empty),
+    .count_o    (cancel_count)
+  );
+
+  assign unused_cancel_count = ^cancel_count;
+
+  // Classes with an element in the cancel FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_waiting_q <= '0;
+    end else begin
+      if (cancel_pop) begin
+        cancel_waiting_q[cancel_head.cls] <= 1'b0;
+      end
+      if (i2_cancel) begin
+        cancel_waiting_q[cancel_push.cls] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // In-flight operations
   // ---------------------------------------------------------------------------
   logic            fl_head_valid;
@@ -434,7 +511,7 @@ module ctm_sch_pipe
   ctm_sch_inflight u_inflight (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .push_i        (i2_valid),
+    .push_i        (i2_issue),
     .push_entry_i  (inflight_push),
     .pop_i         (rsp_valid_i && fl_head_valid),
     .head_valid_o  (fl_head_valid),
@@ -543,31 +620,117 @@ module ctm_sch_pipe
   logic       r1_rejoin;
   logic       r1_rejoin_a;
   sch_round_t r1_next_tag;
+  sch_class_t r1_class;
+  logic       r1_push;
+  logic       r1_push_front;
+  sch_elem_t  r1_push_elem;
+  logic       r1_next_front;
 
-  assign r1_leave     = r1_valid_q && (r1_outcome_q == OutLeave);
-  assign r1_rejoin    = r1_valid_q && (r1_outcome_q == OutRejoin);
-  assign r1_rejoin_a  = r1_rejoin && !b1_activate;
-  assign r1_next_tag  = r1_tag_q + sch_round_t'(1);
-  assign b_push       = r1_valid_q && (r1_outcome_q != OutLeave) && !r1_rejoin_a;
-  assign b_push_class = {r1_queue_q.port, r1_queue_q.cls};
-  assign b_push_front = (r1_outcome_q == OutStay) || ((r1_outcome_q == OutBack) && r1_round_hit_q);
+  assign r1_next_front = (r1_outcome_q == OutBack) && r1_round_hit_q;
+  assign r1_leave      = r1_valid_q && (r1_outcome_q == OutLeave);
+  assign r1_rejoin     = r1_valid_q && (r1_outcome_q == OutRejoin);
+  assign r1_rejoin_a   = r1_rejoin && !b1_activate;
+  assign r1_next_tag   = r1_tag_q + sch_round_t'(1);
+  assign r1_class      = {r1_queue_q.port, r1_queue_q.cls};
+  assign r1_push       = r1_valid_q && (r1_outcome_q != OutLeave) && !r1_rejoin_a;
+  assign r1_push_front = (r1_outcome_q == OutStay) || r1_next_front;
 
   always_comb begin
-    b_push_elem.index      = r1_queue_q.index;
-    b_push_elem.meta.epoch = r1_epoch_q;
-    b_push_elem.meta.tag   = r1_next_tag;
-    b_push_elem.meta.mode  = ModeNewRound;
+    r1_push_elem.index      = r1_queue_q.index;
+    r1_push_elem.meta.epoch = r1_epoch_q;
+    r1_push_elem.meta.tag   = r1_next_tag;
+    r1_push_elem.meta.mode  = ModeNewRound;
     case (r1_outcome_q)
       OutStay: begin
-        b_push_elem.meta.tag  = r1_tag_q;
-        b_push_elem.meta.mode = ModeContinue;
+        r1_push_elem.meta.tag  = r1_tag_q;
+        r1_push_elem.meta.mode = ModeContinue;
       end
       OutRejoin: begin
-        b_push_elem.meta.tag = round[b_push_class] + sch_round_t'(1);
+        r1_push_elem.meta.tag = round[r1_class] + sch_round_t'(1);
       end
       default: begin
       end
     endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // List B push port
+  // ---------------------------------------------------------------------------
+  // Held-back services go first, then deferred response pushes in order, then
+  // the response in the list stage. A response push waits in the defer FIFO
+  // while either FIFO holds an entry. A response that arrives while a service
+  // is held back belongs to an older operation, so its front push must land
+  // after the held-back one.
+  localparam int unsigned DeferCountWidth = $clog2(CancelDepth + 1);
+
+  sch_defer_t                                            defer_push_data;
+  sch_defer_t                                            defer_head;
+  logic                                                  defer_push;
+  logic                                                  defer_pop;
+  logic                                                  defer_full;
+  logic       [DeferCountWidth-1:0]                      defer_count;
+  logic                                                  unused_defer_count;
+  logic                                                  r1_push_direct;
+  logic       [    PipeClasses-1:0][DeferCountWidth-1:0] deferred_count_q;
+
+  assign defer_push_data.cls   = r1_class;
+  assign defer_push_data.elem  = r1_push_elem;
+  assign defer_push_data.front = r1_push_front;
+
+  assign defer_push     = r1_push && (!cancel_empty || !defer_empty);
+  assign defer_pop      = cancel_empty && !defer_empty;
+  assign r1_push_direct = r1_push && cancel_empty && defer_empty;
+
+  ctm_fifo #(
+    .Depth(CancelDepth),
+    .Width($bits(sch_defer_t))
+  ) u_defer_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (defer_push),
+    .push_data_i(defer_push_data),
+    .full_o     (defer_full),
+    .pop_i      (defer_pop),
+    .pop_data_o (defer_head),
+    .empty_o    (defer_empty),
+    .count_o    (defer_count)
+  );
+
+  assign unused_defer_count = ^defer_count;
+
+  // Deferred pushes per class
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deferred_count_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+        deferred_count_q[cls] <= deferred_count_q[cls] +
+            DeferCountWidth'(defer_push && (r1_class == sch_class_t'(cls))) -
+            DeferCountWidth'(defer_pop && (defer_head.cls == sch_class_t'(cls)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
+      deferred[cls] = deferred_count_q[cls] != '0;
+    end
+  end
+
+  always_comb begin
+    b_push       = cancel_pop || defer_pop || r1_push_direct;
+    b_push_front = r1_push_front;
+    b_push_class = r1_class;
+    b_push_elem  = r1_push_elem;
+    if (cancel_pop) begin
+      b_push_front = 1'b1;
+      b_push_class = cancel_head.cls;
+      b_push_elem  = cancel_head.elem;
+    end else if (defer_pop) begin
+      b_push_front = defer_head.front;
+      b_push_class = defer_head.cls;
+      b_push_elem  = defer_head.elem;
+    end
   end
 
   logic            r2_leave_q;
@@ -707,7 +870,7 @@ module ctm_sch_pipe
     .rst_ni        (rst_ni),
     .cfg_i         (shape_cfg),
     .overhead_i    (overhead_i),
-    .res_valid_i   (i2_valid),
+    .res_valid_i   (i2_issue),
     .res_class_i   ({i2_queue.port, i2_queue.cls}),
     .res_amount_i  (i2_shape),
     .res_class_on_i(i2_shape_class),
@@ -814,7 +977,19 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   `CTM_ASSERT(sch_op_valid_stable, (op_valid_o && !op_ready_i) |=> op_valid_o)
   `CTM_ASSERT(sch_op_data_stable, (op_valid_o && !op_ready_i) |=> $stable(op_o))
-  `CTM_ASSERT(sch_op_fifo_room, i2_valid |-> !op_full)
+  `CTM_ASSERT(sch_op_fifo_room, i2_issue |-> !op_full)
+  `CTM_ASSERT(sch_cancel_room, i2_cancel |-> !cancel_full)
+  `CTM_ASSERT(sch_cancel_no_issue, !cancel_empty |-> !iss_pop)
+  `CTM_ASSERT(sch_defer_no_issue, !defer_empty |-> !iss_pop)
+  `CTM_ASSERT(sch_defer_room, defer_push |-> (!defer_full || defer_pop))
+  `CTM_ASSERT(
+      sch_cancel_one_per_class,
+      i2_cancel |-> !(cancel_waiting_q[cancel_push.cls] && !(cancel_pop && (cancel_head.cls == cancel_push.cls))))
+  `CTM_ASSERT(sch_no_front_push_over_cancel,
+              (b_push && b_push_front && !cancel_pop) |-> !cancel_waiting_q[b_push_class])
+  `CTM_COVER(sch_defer, defer_push)
+  `CTM_ASSERT(sch_issue_not_short, i2_issue |-> !i2_short)
+  `CTM_COVER(sch_cancel, i2_cancel)
   `CTM_ASSERT(sch_bl_own_pipe, bl_valid_i |-> (queue_pipe(bl_queue_i) == pipe_t'(Pipe)))
   `CTM_ASSERT(sch_cor_own_pipe, cor_valid_i |-> (queue_pipe(cor_i.queue) == pipe_t'(Pipe)))
   `CTM_ASSERT(sch_rsp_matches_op,
@@ -825,9 +1000,9 @@ module ctm_sch_pipe
       sch_quiet_during_init,
       init_busy |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
   `CTM_ASSERT(sch_round_hit_registered,
-              r1_valid_q |-> (r1_round_hit_q == (r1_next_tag == round[b_push_class])))
+              r1_valid_q |-> (r1_round_hit_q == (r1_next_tag == round[r1_class])))
   `CTM_ASSERT(sch_front_mask_matches,
-              r1_front_q == ((b_push && b_push_front) ? (PipeClasses'(1) << b_push_class) : '0))
+              r1_front_q == ((r1_push && r1_push_front) ? (PipeClasses'(1) << r1_class) : '0))
   `CTM_ASSERT(sch_window_meets_issue,
               window_issue == (i2_valid ? (PipeClasses'(1) << {i2_queue.port, i2_queue.cls}) : '0))
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
