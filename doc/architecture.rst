@@ -1402,6 +1402,13 @@ Unit run           Commit       Buffered    Not buffered    Note
 ``ctm_ras``        ``a19fcda``  662 ps      940 ps
 =================  ===========  ==========  ==============  ==================================
 
+The shared scrub write-back queue of the queue manager was checked by build D unit runs
+of the same kind on the queue manager's branch: the enqueue with ``ctm_qm_link`` has
+114 ps, ``ctm_qm_tail`` 1,124 ps and ``ctm_qm_deq`` 314 ps from registers (its paths from
+the ``commit_i`` and ``lnk_cnt_i`` inputs fail by 722 ps, because a unit run cannot
+buffer an input port). The deeper W and AW FIFOs of ``ctm_wr`` (section 4) have not been
+timed by a unit run.
+
 14. Registers and Counters
 ==========================
 

@@ -925,5 +925,7 @@ value of an ECN decision to a clock                 last beat that explains ever
 01:00 UTC, both on the content of commit ``ed2c838`` before the RTL was formatted, which
 changes no logic. Build PnR was last synthesized on ``9eb79c3``. The figures are given in
 section 13 of the architecture document, and the failing paths in the known issues above.
-The read path's in-flight count and the bank group write data were changed after these
-runs and were checked by unit runs only (architecture, section 13.3).
+RTL changed after these runs was checked by unit runs only (architecture, section 13.3):
+the read path's in-flight count, the bank group write data, the scheduler's pause-room
+flag, the free-node stack grant and event flags, and the shared scrub write-back queue.
+The scheduler's defer FIFO and the deeper write FIFOs were not timed.
