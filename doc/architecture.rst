@@ -1341,9 +1341,9 @@ bank macros' ``wd_in``          the W FIFO, so the write data     build PnR
 (``ctm_sram_chan``)             net of the bank group starts at
                                 the FIFO read mux
 Pause room to the selection     The room flag is registered from  ``ctm_sch``, build  251 ps from   206 ps
-and the issue (``ctm_sch_cap``, the room after the take, with     D                   registers     from
-``ctm_sch_pipe``)               the three cases of the take                                         registers
-                                compared in parallel. The issue
+and the issue                   the room after the take, with     D                   registers     from
+(``ctm_sch_cap``,               the three cases of the take                                         registers
+``ctm_sch_pipe``)               compared in parallel. The issue
                                 reads the flag of its class to
                                 hold a service back
 Stack count of one channel to   The round-robin stack grant is    ``ctm_bufm``,       none          311 ps

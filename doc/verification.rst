@@ -827,8 +827,8 @@ Build D with 64-byte frames to the 512 queues of    Build D ingress is bound nea
 one class per port carries 44.96 to 45.01 Gb/s per  per port at 64 bytes by the memory
 port against 45.25 offered, and 45.20 to 45.26      model, so the class's pause room
 against 45.33 before the pause room hold-back       is never tested at 100 Gb/s with the
-(``dv/top/run.sh D spread_64 1 +one_class=3         build D memory latency. Each of the
-+sch_stats +long``)                                 1,987 and 1,807 hold-backs per pipe
+(``dv/top/run.sh D spread_64 1`` with               build D memory latency. Each of the
+``+one_class=3 +sch_stats +long``)                  1,987 and 1,807 hold-backs per pipe
                                                     stopped selection for about one clock
 The turn order of a held-back service under         Only the ``sch`` unit test checks it,
 back-to-back responses is not checked at the top    beside a busy port. ``dwrr_turn_order``
