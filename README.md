@@ -86,7 +86,7 @@ bytes of overhead per frame).
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
-| Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 99.06 to 101.00 Gb/s per port with seeds 1 to 3; below 99 on one port with seeds 11 and 17 (miss) | 100 | `make test` (`spread_64`); other seeds by `dv/top/run.sh S spread_64 N` |
+| Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 99.06 to 101.00 Gb/s per port with seeds 1 to 3; below 99 on one port in the 8,000-clock window with seeds 11 and 17, and 99.94 to 100.07 over 98,000 clocks with the same seeds | 100 | `make test` (`spread_64`); other seeds by `dv/top/run.sh S spread_64 N` (`+long`) |
 | Build S, 64 bytes to 4,096 queues per port, 100,000 clocks | 99.88 to 100.06 Gb/s per port (operation FIFO of four entries, before its change to eight) | 100 | `make perf` |
 | Read return path, beats accepted per clock | 8.0 | 4 | `make unit T=rd` |
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
