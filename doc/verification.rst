@@ -667,16 +667,13 @@ seed 2 and one queue per port, so those runs fail   beats per clock shared by re
 the drain limit of 1,000 while carrying 99.60 to    writes. Not traced further
 99.89 Gb/s
 (``dv/top/run.sh D uc1_9216 N +long +perf_check``)
-``node_exhaustion`` in build D (``make test``,      The frame length does not explain it. With
-listed xfail) carries 92.8 and 94.5 Gb/s on its     ``+rd_stats`` at 1,500 bytes, channel 3
-line-rate ports against 95 with 1,500-byte frames   holds 16 bursts in 3,374 of the 10,571
-(``+exh_line_bytes=1500``), which ``uc1_1500``      clocks of the window and takes 601 clocks
-carries at line rate. With 9,216-byte frames they   per read burst, against 347 to 446 in the
-carry 91.3 and 88.6, ingress ``tready`` stays low   other channels, and the reorder head of
-for 236 clocks against 32, and 489 flood frames of  egress pipe 1 waits for data in 5,055
-each port are never taken. With the default         clocks. Channel 3 takes 0.43 write beats
-64-byte frames they carry 50.8 to 51.0              per clock, the others 0.21 to 0.34. Not
-                                                    traced further
+``node_exhaustion`` in build D with 9,216-byte      Measured before the W FIFO of each channel
+line-rate frames (``+exh_line_bytes=9216``)         was deepened to 32 lines, and not rerun
+carried 91.3 and 88.6 Gb/s, held ingress            since. With 1,500-byte frames the test
+``tready`` low for 236 clocks against 32, and left  carried 92.8 and 94.5 Gb/s before that
+489 flood frames of each port untaken. With the     change and passes after it (``make test``,
+default 64-byte frames it carries 50.8 to 51.0      102.0 and 102.5 Gb/s in its window,
+                                                    ``tready`` never low)
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit passes one event per clock from a
@@ -791,16 +788,6 @@ clocks (``+long``) both seeds carry 99.94 to        the start less its backlog a
                                                     11 and 17), its whole shortfall of 38 and
                                                     39, while port 1 of the same pipe left 22
                                                     more than it was offered
-``shaper_port_beside_backlog`` with ``+short``      The short window is tighter than the
-fails on seed 3 (``make test``, listed xfail).      interface specification, section 5.4,
-Port 0 passes 1,444,380 wire bytes in 10^5 clocks   which bounds the difference by the
-against 1,464,844 (-1.40 %), where seeds 1, 2, 4    overshoot of the middle band (66,688
-and 5 give -0.14 % to +0.15 %                       bytes) plus the unused reservations of the
-                                                    services in flight at either end. That is
-                                                    4.6 % of 10^5 clocks at 45 Gb/s and 0.46 %
-                                                    of 10^6. Over 10^6 clocks the same seed
-                                                    gives -0.076 % and seed 1 +0.074 % (``make
-                                                    perf``)
 Egress pipe 0 serves 0.48 packets per clock of      The dequeue side sets the rate. With
 64-byte frames when every service carries one       ``+sch_stats`` (seed 3, 10^5 clocks) the
 packet from a deep queue. In                        scheduler offers an operation in every
