@@ -882,9 +882,10 @@ Two files are below 90 % (``make coverage``):       The tests' packet lengths ne
 79.7 % of branches, and ``ctm_qm_deq_exec`` with    table. The missed executor arms include
 85.7 % of branches                                  the count-range faults of a bad layout or
                                                     context, which need a corrupted head state
-Lint, test and elab took about 15 minutes in one    The two full-design Verilator builds and
-run of ``.ci/run`` on 8 cores, against an aim of    the 108 top-level and unit tests dominate;
-ten (the whole run with mutants, 20 minutes)        they run side by side on every core
+Lint, test and elab took about 20 minutes in the    The two full-design Verilator builds and
+last run of ``.ci/run`` on 8 cores, beside a        the 114 top-level and unit tests dominate;
+synthesis run, against an aim of ten (the whole     they run side by side on every core
+run with mutants, 30 minutes)
 In an attempt at build D's incast with weights of   Seen once while writing ``uc2_incast`` for
 16 on classes 1 and 4 and 1 on classes 0 and 3,     build D. Not traced, and no test checks
 the filled queues of classes 0 and 3 drained at     the byte shares of that case
