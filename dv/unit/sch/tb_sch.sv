@@ -1624,6 +1624,17 @@ module tb_sch;
   // ---------------------------------------------------------------------------
   // A class held back by its pause room
   // ---------------------------------------------------------------------------
+  // Queue B of 1,500-byte packets with a 30,000-byte quantum and queue A of
+  // 1,000-byte packets, both backlogged in one class of port 0
+  task automatic cap_hold_queues(input int group, output int qa, output int qb);
+    qa = int'(make_queue(0, group, 81));
+    qb = int'(make_queue(0, group, 80));
+    set_quantum(qb, 30000);
+    set_quantum(qa, 1032);
+    add_queue(qb, 1500, 1500, 40, 0);
+    add_queue(qa, 1000, 1000, 8, 0);
+  endtask
+
   // Queue B of 1,500-byte packets has a 30,000-byte quantum, so it is capped
   // whenever the room is short of its deficit, and queue A of the same class
   // is popped two clocks behind it. Egress is paced at 100 Gb/s, so the room
@@ -1639,12 +1650,7 @@ module tb_sch;
     int ops_a;
     int ops_b;
     $display("[%0d] phase: class held back by its pause room", cycle);
-    qa = int'(make_queue(0, Group, 81));
-    qb = int'(make_queue(0, Group, 80));
-    set_quantum(qb, 30000);
-    set_quantum(qa, 1032);
-    add_queue(qb, 1500, 1500, 40, 0);
-    add_queue(qa, 1000, 1000, 8, 0);
+    cap_hold_queues(Group, qa, qb);
     egress_paced = 1'b1;
     cor_lat_min  = 40;
     op_logging   = 1'b1;
@@ -1698,12 +1704,7 @@ module tb_sch;
     int cancels;
     int deferred;
     $display("[%0d] phase: held-back class beside a busy port", cycle);
-    qa = int'(make_queue(0, Group, 81));
-    qb = int'(make_queue(0, Group, 80));
-    set_quantum(qb, 30000);
-    set_quantum(qa, 1032);
-    add_queue(qb, 1500, 1500, 40, 0);
-    add_queue(qa, 1000, 1000, 8, 0);
+    cap_hold_queues(Group, qa, qb);
 
     // Busy port 1
     for (int cls = 0; cls < 2; cls++) begin
