@@ -5,8 +5,10 @@
 # List lines: "unit NAME [xfail]" or "top BUILD TEST SEED [+plusargs] [xfail]".
 # A test passes only on its own final "TEST PASSED" line; no line is a failure.
 # An xfail entry is a listed known issue: its failure is reported, not counted.
-# The top-level builds and the unit benches are built side by side first, then
-# the top-level tests run side by side on every core.
+# Tests start in list order as slots free up, a top-level test once its build
+# is done, so the list names the longest tests first. Each result gives the
+# wall and the CPU seconds (user and system) of the test, build included for
+# a unit test.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 list=${1:?list file}
@@ -15,12 +17,28 @@ limit=${TEST_TIMEOUT:-1200}
 cores=$(nproc)
 slots=${TEST_SLOTS:-$cores}
 half=$(( cores > 1 ? cores / 2 : 1 ))
+build_jobs=${JOBS:-$half}
 results=$build/results
 mkdir -p "$build/logs"
 rm -rf "$results"
 mkdir -p "$results"
 
-# One test: run it, write "verdict id seconds note" to its result file
+# CPU seconds of the children of a shell, user plus system, from the output
+# of the times builtin. The builtin must write to a file in the shell that ran
+# the test, because a pipe or command substitution runs it in a fresh fork.
+cpu_seconds() {
+  awk 'NR == 2 {
+    total = 0
+    for (field = 1; field <= 2; field++) {
+      split($field, part, "m")
+      sub(/s$/, "", part[2])
+      total += part[1] * 60 + part[2]
+    }
+    printf "%d", total + 0.5
+  }' "$1"
+}
+
+# One test: run it, write "verdict id wall cpu note" to its result file
 run_one() {
   local index=$1 id=$2 xfail=$3
   shift 3
@@ -36,13 +54,31 @@ run_one() {
     [[ $rc -eq 124 ]] && echo "TIMEOUT after ${limit}s" >> "$log"
     if [[ $xfail -eq 1 ]]; then note=KNOWN; else note=FAIL; fi
   fi
-  printf '%s %s %s %s\n' "$note" "$id" $(( $(date +%s) - start )) \
+  times > "$results/$index.times"
+  printf '%s %s %s %s %s\n' "$note" "$id" $(( $(date +%s) - start )) \
+    "$(cpu_seconds "$results/$index.times")" \
     "$(grep -E '^TEST FAILED|Error|error|TIMEOUT' "$log" | head -1)" > "$results/$index"
 }
 
-# Parse the list
+# One top-level build: its exit code and CPU seconds go to build-TOP
+build_top() {
+  local top=$1 start rc
+  start=$(date +%s)
+  CTM_BUILD_ONLY=1 JOBS=$build_jobs BUILD_TOP=$build/top dv/top/run.sh "$top" build \
+    > "$build/logs/build-top-$top.log" 2>&1
+  rc=$?
+  times > "$results/build-$top.times"
+  echo "$rc $(( $(date +%s) - start )) $(cpu_seconds "$results/build-$top.times")" \
+    > "$results/build-$top.tmp"
+  mv "$results/build-$top.tmp" "$results/build-$top"
+}
+
+# -----------------------------------------------------------------------------
+# List
+# -----------------------------------------------------------------------------
 ids=()
 kinds=()
+tops=()
 xfails=()
 cmds=()
 declare -A top_builds=()
@@ -52,11 +88,12 @@ index=0
 while read -r kind a b c d rest; do
   [[ -z "${kind:-}" || $kind == \#* ]] && continue
   xfail=0
+  top=""
   case $kind in
     unit)
       id="unit-$a"
       [[ ${b:-} == xfail ]] && xfail=1
-      cmd="make --no-print-directory unit T=$a BUILD=$build JOBS=$half"
+      cmd="make --no-print-directory unit T=$a BUILD=$build JOBS=$build_jobs"
       ;;
     top)
       id="top-$a-$b-$c"
@@ -68,6 +105,7 @@ while read -r kind a b c d rest; do
           plusargs+=" $word"
         fi
       done
+      top=$a
       top_builds[$a]=1
       cmd="env BUILD_TOP=$build/top dv/top/run.sh $a $b $c$plusargs"
       ;;
@@ -82,86 +120,102 @@ while read -r kind a b c d rest; do
   id_seen[$id]=1
   ids[index]=$id
   kinds[index]=$kind
+  tops[index]=$top
   xfails[index]=$xfail
   cmds[index]=$cmd
   index=$((index + 1))
 done < "$list"
 count=$index
 
-# Top-level builds in the background, unit tests beside them
-declare -A build_pid=()
+# -----------------------------------------------------------------------------
+# Builds first, then tests in list order as they become ready
+# -----------------------------------------------------------------------------
+# A top-level build holds one slot, although its compile uses $build_jobs.
+start_all=$(date +%s)
 for top in "${!top_builds[@]}"; do
-  CTM_BUILD_ONLY=1 JOBS=$half BUILD_TOP=$build/top dv/top/run.sh "$top" build \
-    > "$build/logs/build-top-$top.log" 2>&1 &
-  build_pid[$top]=$!
+  build_top "$top" &
 done
 
-unit_pids=()
-for ((i = 0; i < count; i++)); do
-  [[ ${kinds[i]} == unit ]] || continue
-  while [[ $(jobs -rp | wc -l) -ge $(( ${#top_builds[@]} + half )) ]]; do
+started=()
+remaining=$count
+while [[ $remaining -gt 0 ]]; do
+  while [[ $(jobs -rp | wc -l) -ge $slots ]]; do
     wait -n
   done
-  # shellcheck disable=SC2086
-  run_one "$i" "${ids[i]}" "${xfails[i]}" ${cmds[i]} &
-  unit_pids+=($!)
+  picked=-1
+  waiting=0
+  for ((i = 0; i < count; i++)); do
+    [[ -n ${started[i]:-} ]] && continue
+    top=${tops[i]}
+    if [[ -n $top ]]; then
+      if [[ ! -f $results/build-$top ]]; then
+        waiting=1
+        continue
+      fi
+      if [[ $(cut -d' ' -f1 "$results/build-$top") -ne 0 ]]; then
+        note=FAIL
+        [[ ${xfails[i]} -eq 1 ]] && note=KNOWN
+        printf '%s %s 0 0 %s\n' "$note" "${ids[i]}" "build failed" > "$results/$i"
+        started[i]=1
+        remaining=$((remaining - 1))
+        continue
+      fi
+    fi
+    picked=$i
+    break
+  done
+  if [[ $picked -ge 0 ]]; then
+    # shellcheck disable=SC2086
+    run_one "$picked" "${ids[picked]}" "${xfails[picked]}" ${cmds[picked]} &
+    started[picked]=1
+    remaining=$((remaining - 1))
+  elif [[ $waiting -eq 1 ]]; then
+    wait -n
+  fi
 done
+wait
 
-declare -A build_ok=()
-for top in "${!build_pid[@]}"; do
-  if wait "${build_pid[$top]}"; then
-    build_ok[$top]=1
+# -----------------------------------------------------------------------------
+# Results in list order
+# -----------------------------------------------------------------------------
+for top in "${!top_builds[@]}"; do
+  read -r rc seconds cpu < "$results/build-$top"
+  if [[ $rc -eq 0 ]]; then
+    printf 'BUILD %-40s %5ss %6s cpu\n' "top-$top" "$seconds" "$cpu"
   else
-    build_ok[$top]=0
     echo "top-level build $top failed, see $build/logs/build-top-$top.log"
   fi
 done
 
-# Top-level tests on every core
-for ((i = 0; i < count; i++)); do
-  [[ ${kinds[i]} == top ]] || continue
-  top=$(cut -d' ' -f4 <<< "${cmds[i]}")
-  if [[ ${build_ok[$top]} -ne 1 ]]; then
-    note=FAIL
-    [[ ${xfails[i]} -eq 1 ]] && note=KNOWN
-    printf '%s %s 0 %s\n' "$note" "${ids[i]}" "build failed" > "$results/$i"
-    continue
-  fi
-  while [[ $(jobs -rp | wc -l) -ge $slots ]]; do
-    wait -n
-  done
-  # shellcheck disable=SC2086
-  run_one "$i" "${ids[i]}" "${xfails[i]}" ${cmds[i]} &
-done
-wait
-
-# Results in list order
 passed=0
 failed=$parse_errors
 known=0
+cpu_total=0
 for ((i = 0; i < count; i++)); do
   if [[ ! -f $results/$i ]]; then
-    printf 'FAIL  %-40s %4ss  %s\n' "${ids[i]}" 0 "no result"
+    printf 'FAIL  %-40s %5ss %6s cpu  %s\n' "${ids[i]}" 0 0 "no result"
     failed=$((failed + 1))
     continue
   fi
-  read -r note id seconds detail < "$results/$i"
+  read -r note id seconds cpu detail < "$results/$i"
+  cpu_total=$((cpu_total + cpu))
   case $note in
     PASS)
-      printf 'PASS  %-40s %4ss\n' "$id" "$seconds"
+      printf 'PASS  %-40s %5ss %6s cpu\n' "$id" "$seconds" "$cpu"
       passed=$((passed + 1))
       ;;
     KNOWN)
-      printf 'KNOWN %-40s %4ss  (listed in known issues)\n' "$id" "$seconds"
+      printf 'KNOWN %-40s %5ss %6s cpu  (listed in known issues)\n' "$id" "$seconds" "$cpu"
       known=$((known + 1))
       ;;
     *)
-      printf 'FAIL  %-40s %4ss  %s\n' "$id" "$seconds" "$detail"
+      printf 'FAIL  %-40s %5ss %6s cpu  %s\n' "$id" "$seconds" "$cpu" "$detail"
       failed=$((failed + 1))
       ;;
   esac
 done
 
+echo "tests: $count in $(( $(date +%s) - start_all )) s, $cpu_total CPU seconds without the top-level builds"
 [[ $known -gt 0 ]] && echo "$known known-issue tests failed as listed"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 && $passed -gt 0 ]]
