@@ -129,8 +129,12 @@ throttle() {
 }
 
 # -----------------------------------------------------------------------------
-# Launch
+# Launch, longest first
 # -----------------------------------------------------------------------------
+# The abc engines at the largest depth run for minutes and the rest for
+# seconds, so runs start in that order: abc tasks by depth, the harness
+# simulations, then the other tasks by depth. The report keeps this order.
+declare -a queue=()
 while IFS= read -r file; do
   name=$(basename "$file" .sby)
   mapfile -t tasks < <(sby_tasks "$file")
@@ -142,12 +146,9 @@ while IFS= read -r file; do
     depth=$(sby_field "$file" options "$task" depth)
     engine=$(sby_field "$file" engines "$task" "")
     [[ -z $depth ]] && depth=20
-    if [[ $mode == prove ]]; then
-      [[ $engine == abc\ pdr ]] && depth=unbounded || depth="k=$depth"
-    fi
-    order+=("$id")
-    throttle
-    run_proof "$id" "$file" "$task" "$mode" "$depth" "$engine" &
+    rank=2
+    [[ $engine == abc* ]] && rank=0
+    queue+=("$rank $(printf '%04d' $((9999 - depth))) proof $id $file $task|$mode|$depth|$engine")
   done
 done < <(find "$tree/formal" -name '*.sby' | sort)
 
@@ -157,10 +158,22 @@ while IFS= read -r list; do
   [[ -z $tb ]] && continue
   id=sim_$(basename "$dir")
   [[ -n $only && $id != *$only* ]] && continue
+  queue+=("1 0000 sim $id $dir $(basename "$tb" .sv)")
+done < <(find "$tree/formal" -name 'sim.f' | sort)
+
+while read -r _ _ kind id where rest; do
   order+=("$id")
   throttle
-  run_sim "$id" "$dir" "$(basename "$tb" .sv)" &
-done < <(find "$tree/formal" -name 'sim.f' | sort)
+  if [[ $kind == sim ]]; then
+    run_sim "$id" "$where" "$rest" &
+  else
+    IFS='|' read -r task mode depth engine <<< "$rest"
+    if [[ $mode == prove ]]; then
+      [[ $engine == abc\ pdr ]] && depth=unbounded || depth="k=$depth"
+    fi
+    run_proof "$id" "$where" "$task" "$mode" "$depth" "$engine" &
+  fi
+done < <(printf '%s\n' "${queue[@]}" | sort -s -k1,2)
 
 wait
 

@@ -12,6 +12,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
@@ -180,7 +181,7 @@ def run_one(row, build):
             matches = [number for number, text in enumerate(lines)
                        if squeeze(text) == squeeze(row["old"])]
         if len(matches) != 1:
-            return "line gone"
+            return "line gone", 0
         index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
@@ -189,9 +190,15 @@ def run_one(row, build):
     listing = os.path.join(work, "test.list")
     with open(listing, "w") as handle:
         handle.write(row["test"].replace(",", " ") + "\n")
-    env = dict(os.environ, BUILD=os.path.join(work, "build"), JOBS="2")
+    env = dict(os.environ, BUILD=os.path.join(work, "build"), JOBS="2", TEST_SLOTS="1")
     result = subprocess.run([os.path.join(work, "scripts", "run_tests.sh"), listing],
                             cwd=work, env=env, capture_output=True, text=True)
+    cpu = sum(int(match) for match in
+              re.findall(r"^(?:PASS|FAIL|KNOWN|BUILD) .* (\d+) cpu", result.stdout, re.M))
+    return judge(work, result), cpu
+
+
+def judge(work, result):
     logs = os.path.join(work, "build", "logs")
     text = ""
     if os.path.isdir(logs):
@@ -209,19 +216,48 @@ def run_one(row, build):
     return "no build or time-out"
 
 
+def cost_rank(row, order):
+    # Top-level tests build the whole design, and the unit tests follow their
+    # place in the test list, which names the longest first
+    words = row["test"].split(",")
+    name = " ".join(words[:2]) if words[0] == "unit" else " ".join(words[:4])
+    return (0 if words[0] == "top" else 1, order.get(name, len(order)))
+
+
+def list_order():
+    order = {}
+    with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
+        for text in handle:
+            words = text.split()
+            if not words or words[0].startswith("#"):
+                continue
+            name = " ".join(words[:2]) if words[0] == "unit" else " ".join(words[:4])
+            order.setdefault(name, len(order))
+    return order
+
+
 def run(args):
     rows = read_table()
     build = os.environ.get("BUILD", os.path.join(ROOT, "build"))
     chosen = [row for row in rows if not args.only or row["id"] in args.only]
-    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+    jobs = int(os.environ.get("MUTANT_JOBS", str(max(1, (os.cpu_count() or 2) // 2))))
+    order = list_order()
+    started = time.time()
+    queue = sorted(chosen, key=lambda row: cost_rank(row, order))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, build), chosen))
+        finished = dict(zip((row["id"] for row in queue),
+                            pool.map(lambda row: run_one(row, build), queue)))
+    results = [finished[row["id"]][0] for row in chosen]
     counts = {}
+    cpu_total = 0
     for row, outcome in zip(chosen, results):
         row["result"] = outcome
         counts[outcome] = counts.get(outcome, 0) + 1
+        cpu = finished[row["id"]][1]
+        cpu_total += cpu
         note = f" (waived: {row['waiver']})" if outcome == "survived" and row["waiver"] else ""
-        print(f"{row['id']} {row['unit']:5s} {row['file']}:{row['line']} {outcome}{note}")
+        print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {outcome}{note}, "
+              f"{cpu} cpu")
     outcome_by_id = {row["id"]: row["result"] for row in chosen}
     current = read_table()
     for row in current:
@@ -236,6 +272,8 @@ def run(args):
     unlisted = [row for row in survived if row["id"] not in known]
     waived = [row for row in chosen if row["result"] == "survived" and row["waiver"]]
     undecided = counts.get("no build or time-out", 0) + counts.get("line gone", 0)
+    print(f"mutants: {len(chosen)} in {time.time() - started:.0f} s with {jobs} at once, "
+          f"{cpu_total} CPU seconds")
     print(f"mutants: {counts.get('killed', 0)} killed, {len(survived)} survived "
           f"({len(listed)} listed as known issues), {len(waived)} waived, {undecided} not decided")
     return 0 if not unlisted and undecided == 0 and len(waived) <= 2 else 1

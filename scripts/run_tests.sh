@@ -2,7 +2,8 @@
 # =============================================================================
 # run_tests.sh : build and run the tests of a list in parallel, count results
 # =============================================================================
-# List lines: "unit NAME [xfail]" or "top BUILD TEST SEED [+plusargs] [xfail]".
+# List lines: "unit NAME [+plusargs] [xfail]" or
+# "top BUILD TEST SEED [+plusargs] [xfail]".
 # A test passes only on its own final "TEST PASSED" line; no line is a failure.
 # An xfail entry is a listed known issue: its failure is reported, not counted.
 # Tests start in list order as slots free up, a top-level test once its build
@@ -38,10 +39,12 @@ cpu_seconds() {
   }' "$1"
 }
 
-# One test: run it, write "verdict id wall cpu note" to its result file
+# One test: run it, write "verdict id wall cpu note" to its result file. The
+# plusargs of a unit test reach its simulation through ARGS of make unit.
 run_one() {
   local index=$1 id=$2 xfail=$3
-  shift 3
+  export ARGS=$4
+  shift 4
   local log=$build/logs/$id.log
   local start rc verdict note
   start=$(date +%s)
@@ -80,6 +83,7 @@ ids=()
 kinds=()
 tops=()
 xfails=()
+unit_args=()
 cmds=()
 declare -A top_builds=()
 declare -A id_seen=()
@@ -92,7 +96,14 @@ while read -r kind a b c d rest; do
   case $kind in
     unit)
       id="unit-$a"
-      [[ ${b:-} == xfail ]] && xfail=1
+      plusargs=""
+      for word in ${b:-} ${c:-} ${d:-} ${rest:-}; do
+        if [[ $word == xfail ]]; then
+          xfail=1
+        else
+          plusargs+=" $word"
+        fi
+      done
       cmd="make --no-print-directory unit T=$a BUILD=$build JOBS=$build_jobs"
       ;;
     top)
@@ -108,6 +119,7 @@ while read -r kind a b c d rest; do
       top=$a
       top_builds[$a]=1
       cmd="env BUILD_TOP=$build/top dv/top/run.sh $a $b $c$plusargs"
+      plusargs=""
       ;;
     *)
       echo "unparsed list line: $kind $a $b $c"
@@ -122,6 +134,7 @@ while read -r kind a b c d rest; do
   kinds[index]=$kind
   tops[index]=$top
   xfails[index]=$xfail
+  unit_args[index]=${plusargs# }
   cmds[index]=$cmd
   index=$((index + 1))
 done < "$list"
@@ -166,7 +179,7 @@ while [[ $remaining -gt 0 ]]; do
   done
   if [[ $picked -ge 0 ]]; then
     # shellcheck disable=SC2086
-    run_one "$picked" "${ids[picked]}" "${xfails[picked]}" ${cmds[picked]} &
+    run_one "$picked" "${ids[picked]}" "${xfails[picked]}" "${unit_args[picked]}" ${cmds[picked]} &
     started[picked]=1
     remaining=$((remaining - 1))
   elif [[ $waiting -eq 1 ]]; then

@@ -79,12 +79,21 @@ module tb_sch;
   string       first_error = "";
   longint      cycle = 0;
 
+  bit          stop_on_error;
+
+  initial stop_on_error = $test$plusargs("stop_on_error");
+
+  // +stop_on_error ends the test at its first error
   function automatic void fail(string msg);
     if (errors == 0) begin
       first_error = msg;
     end
     errors++;
     $display("[%0d] ERROR: %s", cycle, msg);
+    if (stop_on_error) begin
+      $display("TEST FAILED sch: %s", msg);
+      $finish;
+    end
   endfunction
 
   always @(posedge clk) begin
