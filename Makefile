@@ -8,8 +8,18 @@ BUILD     ?= $(ROOT)/build
 VERILATOR ?= verilator
 JOBS      ?= $(shell nproc)
 VFLAGS    := --binary --assert --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
+             --x-assign unique --x-initial unique -O2 \
              -I$(ROOT)/rtl/common $(ROOT)/lint/verilator.vlt
+
+# CTM_COVERAGE=1 builds unit benches with line and user coverage, cold code at -O0
+ifdef CTM_COVERAGE
+UNIT_OPT  := --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
+             -MAKEFLAGS OPT_SLOW=-O0
+UNIT_DIR  := $(BUILD)/unit-cov
+else
+UNIT_OPT  := -CFLAGS -O1
+UNIT_DIR  := $(BUILD)/unit
+endif
 
 export ROOT BUILD VERILATOR JOBS
 
@@ -58,11 +68,11 @@ format:
 # Unit testbench: dv/unit/NAME/tb.f lists sources, top module is tb_NAME
 unit:
 	@test -n "$(T)" || { echo "usage: make unit T=name"; exit 2; }
-	mkdir -p $(BUILD)/unit/$(T)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/unit/$(T) --top-module tb_$(T) \
-	  -F dv/unit/$(T)/tb.f -o sim > $(BUILD)/unit/$(T)/build.log 2>&1 || \
-	  { tail -40 $(BUILD)/unit/$(T)/build.log; exit 1; }
-	$(BUILD)/unit/$(T)/sim +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) $(ARGS)
+	mkdir -p $(UNIT_DIR)/$(T)
+	$(VERILATOR) $(VFLAGS) $(UNIT_OPT) --Mdir $(UNIT_DIR)/$(T) --top-module tb_$(T) \
+	  -F dv/unit/$(T)/tb.f -o sim > $(UNIT_DIR)/$(T)/build.log 2>&1 || \
+	  { tail -40 $(UNIT_DIR)/$(T)/build.log; exit 1; }
+	$(UNIT_DIR)/$(T)/sim +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) $(ARGS)
 
 clean:
 	rm -rf $(BUILD)

@@ -9,7 +9,8 @@
 # Tests start in list order as slots free up, a top-level test once its build
 # is done, so the list names the longest tests first. Each result gives the
 # wall and the CPU seconds (user and system) of the test, build included for
-# a unit test.
+# a unit test. COVERAGE_DATA names a folder: the tests then run in coverage
+# builds and each passing test leaves its data there as <id>.dat.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 list=${1:?list file}
@@ -20,6 +21,7 @@ slots=${TEST_SLOTS:-$cores}
 half=$(( cores > 1 ? cores / 2 : 1 ))
 build_jobs=${JOBS:-$half}
 results=$build/results
+coverage=${COVERAGE_DATA:-}
 mkdir -p "$build/logs"
 rm -rf "$results"
 mkdir -p "$results"
@@ -48,6 +50,13 @@ run_one() {
   local log=$build/logs/$id.log
   local start rc verdict note
   start=$(date +%s)
+  if [[ -n $coverage ]]; then
+    if [[ $id == unit-* ]]; then
+      ARGS+=" +verilator+coverage+file+$coverage/$id.dat"
+    else
+      set -- "$@" "+verilator+coverage+file+$coverage/$id.dat"
+    fi
+  fi
   timeout "$limit" "$@" > "$log" 2>&1
   rc=$?
   verdict=$(grep -E "^TEST (PASSED|FAILED)" "$log" | tail -1)
@@ -56,7 +65,9 @@ run_one() {
   else
     [[ $rc -eq 124 ]] && echo "TIMEOUT after ${limit}s" >> "$log"
     if [[ $xfail -eq 1 ]]; then note=KNOWN; else note=FAIL; fi
+    [[ -n $coverage ]] && mv -f "$coverage/$id.dat" "$coverage/$id.dat.failed" 2> /dev/null
   fi
+  echo "$note" > "$build/logs/$id.verdict"
   times > "$results/$index.times"
   printf '%s %s %s %s %s\n' "$note" "$id" $(( $(date +%s) - start )) \
     "$(cpu_seconds "$results/$index.times")" \
@@ -75,6 +86,11 @@ build_top() {
     > "$results/build-$top.tmp"
   mv "$results/build-$top.tmp" "$results/build-$top"
 }
+
+if [[ -n $coverage ]]; then
+  export CTM_COVERAGE=1
+  mkdir -p "$coverage"
+fi
 
 # -----------------------------------------------------------------------------
 # List

@@ -84,7 +84,7 @@
 # The ecc1 tests take +ecc_stride=N to flip one row in N. scrub_race takes
 # +no_flip to scrub a block without injected errors, and shaper,
 # shaper_many_queues and shaper_port_beside_backlog take +short for a window
-# of 10^5 clocks instead of 10^6.
+# of 10^5 clocks instead of 10^6 (5 x 10^4 for shaper_port_beside_backlog).
 # The shaper_step tests take +short as well, though one service is 14 % of a
 # 10^5-clock window, and +step_quantum=N and +step_frame=N to change the
 # quantum and the frame length.
@@ -133,6 +133,16 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${BUILD_TOP:-$root/build_top}/$build
 dv=$root/dv/top
 
+# CTM_COVERAGE=1 builds with line and user coverage into <build>-cov. Cold
+# code is compiled at -O0 there, because gcc -O1 takes over twenty minutes on
+# the coverage set-up function of the top level.
+optimize=(-CFLAGS -O1)
+if [[ -n ${CTM_COVERAGE:-} ]]; then
+  out=$out-cov
+  optimize=(--coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+            -MAKEFLAGS OPT_SLOW=-O0)
+fi
+
 case $build in
   S) sources=(-F "$root/rtl/ctm_s.f" "$dv/ctm_tb_nodes.sv") define=TOP_S ;;
   D) sources=(-F "$root/rtl/ctm_d.f" "$dv/ctm_tb_nodes.sv") define=TOP_D ;;
@@ -146,7 +156,7 @@ mkdir -p "$out"
 if [[ ! -x $out/sim ]] || [[ -n $(find "$root/rtl" "$dv" -newer "$out/sim" -name '*.sv*' -print -quit) ]] \
    || [[ -n $(find "$root/rtl" -newer "$out/sim" -name '*.f' -print -quit) ]]; then
   verilator --binary --timing --assert -j "${JOBS:-$(nproc)}" -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --timescale 1ps/1ps -O2 -CFLAGS -O1 \
+    --x-assign unique --x-initial unique --timescale 1ps/1ps -O2 "${optimize[@]}" \
     -I"$root/rtl/common" -I"$dv" "$root/lint/verilator.vlt" -D$define \
     --top-module tb_top --Mdir "$out" -o sim \
     "${sources[@]}" "$dv/ctm_tb_pkg.sv" "$dv/ctm_tb_src.sv" "$dv/ctm_tb_sink.sv" \

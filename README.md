@@ -129,13 +129,16 @@ event queue.
 
 ## Use
 
-The test command is `make lint test elab mutants`, which `.ci/run` calls
-after checking that its tools are installed (Verilator 5.052, slang, Yosys with
-`read_slang`, SymbiYosys with yices, Python 3). Other targets are `make unit T=name`,
-`make model` (Murphi models, installs Debian's `rumur`), `make perf`, and `make formal`
-and `make coverage`, which return to the test command once every feature of the first
-release is built. The RTL is formatted with `verible-verilog-format` and the flags in
-`lint/verible_format.flags`, and `make format` names every file the formatter would change.
+The test command is `make lint test elab coverage formal mutants`, which `.ci/run` calls
+after checking that its tools are installed (Verilator 5.052 with `verilator_coverage`,
+slang, Yosys with `read_slang` and `yosys-abc`, SymbiYosys with yices, Python 3). It runs
+formal, elab and lint beside the tests, and the tests in coverage builds so that
+`make coverage` only merges their data, then the mutants, and prints the wall time of
+each target and of the whole run. Other targets are `make unit T=name`, `make model`
+(Murphi models, installs Debian's `rumur`) and `make perf`, which runs the long versions
+of the use case 1 and shaper tests. The RTL is formatted with `verible-verilog-format`
+and the flags in `lint/verible_format.flags`, and `make format` names every file the
+formatter would change.
 
 The file lists `rtl/ctm_d.f`, `rtl/ctm_s.f` and `rtl/ctm_pnr.f` select the build by its
 configuration package. The PnR list shrinks the design to 1,024 queues and 16K nodes.
