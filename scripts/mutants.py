@@ -190,7 +190,7 @@ def run_one(row, build):
     listing = os.path.join(work, "test.list")
     with open(listing, "w") as handle:
         handle.write(row["test"].replace(",", " ") + "\n")
-    env = dict(os.environ, BUILD=os.path.join(work, "build"), JOBS="2", TEST_SLOTS="1")
+    env = dict(os.environ, BUILD=os.path.join(work, "build"), TEST_BUILD_JOBS="2", TEST_SLOTS="1")
     result = subprocess.run([os.path.join(work, "scripts", "run_tests.sh"), listing],
                             cwd=work, env=env, capture_output=True, text=True)
     cpu = sum(int(match) for match in

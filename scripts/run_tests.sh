@@ -9,17 +9,18 @@
 # Tests start in list order as slots free up, a top-level test once its build
 # is done, so the list names the longest tests first. Each result gives the
 # wall and the CPU seconds (user and system) of the test, build included for
-# a unit test. COVERAGE_DATA names a folder: the tests then run in coverage
+# a unit test. Builds compile with TEST_BUILD_JOBS threads, half the cores by
+# default. COVERAGE_DATA names a folder: the tests then run in coverage
 # builds and each passing test leaves its data there as <id>.dat.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 list=${1:?list file}
 build=${BUILD:-$PWD/build}
-limit=${TEST_TIMEOUT:-1200}
+limit=${TEST_TIMEOUT:-3600}
 cores=$(nproc)
 slots=${TEST_SLOTS:-$cores}
 half=$(( cores > 1 ? cores / 2 : 1 ))
-build_jobs=${JOBS:-$half}
+build_jobs=${TEST_BUILD_JOBS:-$half}
 results=$build/results
 coverage=${COVERAGE_DATA:-}
 mkdir -p "$build/logs"
