@@ -9,8 +9,8 @@
 # Tests start in list order as slots free up, a top-level test once its build
 # is done, so the list names the longest tests first. Each result gives the
 # wall and the CPU seconds (user and system) of the test, build included for
-# a unit test. Builds compile with TEST_BUILD_JOBS threads, half the cores by
-# default. COVERAGE_DATA names a folder: the tests then run in coverage
+# a unit test. Top-level builds compile with TEST_BUILD_JOBS threads, half the
+# cores by default, and unit benches with two. COVERAGE_DATA names a folder: the tests then run in coverage
 # builds and each passing test leaves its data there as <id>.dat.
 set -uo pipefail
 cd "$(dirname "$0")/.."
@@ -21,6 +21,7 @@ cores=$(nproc)
 slots=${TEST_SLOTS:-$cores}
 half=$(( cores > 1 ? cores / 2 : 1 ))
 build_jobs=${TEST_BUILD_JOBS:-$half}
+unit_jobs=$(( build_jobs < 2 ? build_jobs : 2 ))
 results=$build/results
 coverage=${COVERAGE_DATA:-}
 mkdir -p "$build/logs"
@@ -121,7 +122,7 @@ while read -r kind a b c d rest; do
           plusargs+=" $word"
         fi
       done
-      cmd="make --no-print-directory unit T=$a BUILD=$build JOBS=$build_jobs"
+      cmd="make --no-print-directory unit T=$a BUILD=$build JOBS=$unit_jobs"
       ;;
     top)
       id="top-$a-$b-$c"
