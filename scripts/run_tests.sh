@@ -10,8 +10,9 @@
 # is done, so the list names the longest tests first. Each result gives the
 # wall and the CPU seconds (user and system) of the test, build included for
 # a unit test. Top-level builds compile with TEST_BUILD_JOBS threads, half the
-# cores by default, and unit benches with two. COVERAGE_DATA names a folder: the tests then run in coverage
-# builds and each passing test leaves its data there as <id>.dat.
+# cores by default, and unit benches with two. COVERAGE_DATA names a folder:
+# the tests then run in coverage builds and each passing test leaves its data
+# there as <id>.dat.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 list=${1:?list file}
