@@ -27,11 +27,29 @@ stranded-buffer bound.
 ``make coverage`` measures coverage. The RTL tree is formatted with Verible, and
 ``make format`` checks it.
 
-Continuous integration (``.ci/run``) runs ``make lint test elab mutants`` until every
-feature of the first release is built. ``make formal`` and ``make coverage`` stay as make
-targets, are run by hand when the units they cover change, and return to continuous
-integration when the first release is feature complete. The figures of sections 6 and 7
-are from those hand runs.
+Continuous integration (``.ci/run``) runs all six targets, ``make lint test elab
+coverage formal mutants``, within a limit of 120 minutes and an aim of 30 on eight cores.
+Formal, elab and lint are mostly single-threaded, so they start beside the tests. The
+tests run in the coverage builds of the unit benches and of both top levels, and
+``make coverage`` then merges the data they leave instead of running them a second
+time. The mutants follow the tests. The script prints each target's result and wall time
+and the wall time of the whole run, and ends with one line of passed and failed counts.
+
+``make test`` starts the tests of ``dv/tests.list`` in list order as slots free up (a
+top-level test once its build is done), so the list names the longest tests first. Each
+result line gives the wall time and the CPU seconds (user and system) of the test, the
+bench build included for a unit test. The CPU figure is the one to compare, because
+the wall time depends on the other load of the machine.
+
+The last run of ``.ci/run`` on a clean clone started at 08:40 UTC on 21 December 2026 on
+four of the eight cores of a machine shared with seven other engineers' builds and a
+synthesis run (load average near 37). It did not end within the time of that session.
+The following table gives each target's state when the session ended.
+
+.. ci-times
+
+Lint, elab and formal had been measured on their own before, lint at about 3 minutes and
+elab at about 8 minutes when their builds ran one after another.
 
 2. Unit Tests
 =============
@@ -151,6 +169,17 @@ reference model and ends with the free node count and the error log. ``make test
 the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 and ``spread_64`` over
 100,000 clocks and the three shaper tests over 10^6 clocks from ``dv/perf.list``. The
 scenarios are listed in the following table.
+
+``shaper_port_beside_backlog`` runs in ``make test`` with ``+short`` on seeds 1 and 3,
+over a window of 5 x 10^4 clocks, and in ``make perf`` over 10^6 clocks on the same
+seeds. The short window keeps all three checks. At 45 Gb/s, 1 % of the window is 87
+frames of 84 wire bytes, and port 1 must still send at least as many packets as port 0
+and drop some. The other long tests keep their length because their checks need it. In
+build D, ``uc2_incast`` first fills two queues to 300 buffers below their shared limit,
+which the smallest alpha_log2 (-8) places near 16,300 buffers. ``backlog_events_32``
+needs its 4,096-packet chain to hold the executor through the audit walk, and then
+drains it through one port. The ``sch`` unit test measures its shapers over the
+requirement's window of 10^6 clocks.
 
 ==========================  ==============  ==========================================================
 Test                        Builds          Stimulus and check
@@ -351,7 +380,8 @@ shaper_port_beside_backlog  S               SR4-1. Port 0 is shaped to 45 Gb/s a
                                             the same pipe is offered 200 Gb/s over 64 queues with a
                                             64-byte quantum, so it is backlogged and its services
                                             carry one packet. Port 0's wire bytes over 10^6 clocks
-                                            (10^5 with ``+short``) after a 20,000-clock start must be
+                                            (5 x 10^4 with ``+short``, still 87 frames within 1 %)
+                                            after a 20,000-clock start must be
                                             within 1 % of the rate field. The pipe alternates its
                                             service starts between its ports, so port 1 must send at
                                             least as many packets as port 0
@@ -534,6 +564,13 @@ reorder buffer at small sizes (``make formal``). The reorder buffer proof is unb
 the properties, sizes, depths and run times. Each property also runs as concurrent SVA in
 a Verilator simulation of the same harness.
 
+``make formal`` starts its runs in the order of their expected length: the tasks on abc
+engines by depth, then the harness simulations, then the other tasks by depth. In
+continuous integration two run at a time, because the two bounded free-node tasks at
+depth 22 take about 500 s each and the rest take seconds. Each output line states the
+engine, the mode and the depth (``k=`` for induction), and a run past
+``FORMAL_TIMEOUT`` (3,600 s) fails.
+
 Thirty one-line faults are drawn with ``shuf`` across the units by
 ``scripts/mutants.py``, half of them in control logic, and kept in
 ``dv/mutants/mutants.tsv`` with the old text, the new text and the test that must catch
@@ -551,13 +588,25 @@ equivalence proof (``scripts/mutant_equiv.py`` proves the mutated module equal t
 original with Yosys), at most two are waived with a reason in the table, and a survivor
 without either is listed in ``dv/mutants/known.txt`` and in the known issues below.
 
+``make mutants`` runs half as many mutants at once as the machine has cores, each on its
+own copy with its own build, and starts the longest first (a top-level test, then the
+order of ``dv/tests.list``). The scheduler's mutants run the ``sch`` unit test with
+``+stop_on_error``, which ends it with ``TEST FAILED`` at its first error, so a killed
+mutant stops there with the verdict of the whole test. A build takes most of the time of
+the other mutants. Each result line gives the CPU seconds of the build and the test.
+M54 is still run against ``lost_events`` at the top level, because no unit test has been
+shown to kill it.
+
 7. Coverage
 ===========
 
-``make coverage`` builds the unit testbenches and the build S top level with Verilator
-line and user coverage, runs the unit tests of ``dv/tests.list`` and the top-level tests
-of ``dv/coverage/top.list`` on seed 1, merges the data and writes an annotated copy of
-every source. Unit tests listed xfail are left out. Lines are the source lines of
+``make coverage`` builds the unit testbenches and both top levels (builds S and D) with
+Verilator line and user coverage, runs every entry of ``dv/tests.list`` in these builds
+and then the extra entries of ``dv/coverage/top.list`` (none at present), merges the
+data and writes an annotated copy of every source. With ``COVERAGE_REUSE=1`` it takes
+the data that ``make test`` left when it ran with ``COVERAGE_DATA`` set, as continuous
+integration does, and every test that passed there must have left its data. The data of
+a failing test, xfail entries included, is left out. Lines are the source lines of
 procedural code. Branches are the arms of every if, case and conditional operator. A
 cover point is one ``CTM_COVER`` property, hit when any instance of it is hit, or one
 corner counter that a unit testbench prints. The target is 90 % of lines and of
@@ -568,9 +617,14 @@ The run fails when a build or a test fails, when a unit, the build S top-level s
 (``tb_top.dut``) or a corner counter named in ``dv/coverage/required.txt`` has no data,
 when a ``CTM_COVER`` property found in ``rtl/`` is missing from the merged data, and when
 a missed cover point is not listed in ``dv/coverage/known.txt``. The listed misses are
-the cover point rows of section 8. ``TOP_WRAP`` gives a command prefix for the top-level
-build and runs, and ``RESUME=1`` keeps the data of tests that passed on the current
-build.
+the cover point rows of section 8. The coverage builds compile cold code at -O0, because
+gcc -O1 takes over twenty minutes on the coverage set-up function of a top level.
+
+Whether the coverage builds give every figure of ``make test`` exactly as the plain
+builds do has not been compared test by test. The only difference seen so far is the
+``shaper`` test with ``+short`` of section 8, which is not in ``dv/tests.list``.
+``make coverage`` has not completed with build D added, so the figures below are those of
+the earlier run with build S alone.
 
 The figures measured by ``make coverage`` on commit ``f2f120d``, whose RTL is that of
 ``main`` at ``08b3e86``, are given by unit in the following table. Every unit and the
@@ -624,7 +678,7 @@ File                            Lines                   Branches                
 ==============================  ======================  ======================  ============
 
 Continuous assignments are not measured by Verilator's line coverage, so ``rtl/top`` has
-no row, and the build D channel path is not measured.
+no row, and in that run the build D channel path was not measured.
 
 8. Known Issues
 ===============
@@ -882,10 +936,30 @@ Two files are below 90 % (``make coverage``):       The tests' packet lengths ne
 79.7 % of branches, and ``ctm_qm_deq_exec`` with    table. The missed executor arms include
 85.7 % of branches                                  the count-range faults of a bad layout or
                                                     context, which need a corrupted head state
-Lint, test and elab took about 20 minutes in the    The two full-design Verilator builds and
-last run of ``.ci/run`` on 8 cores, beside a        the 114 top-level and unit tests dominate;
-synthesis run, against an aim of ten (the whole     they run side by side on every core
-run with mutants, 30 minutes)
+No run of ``.ci/run`` with all six targets has      The tests add up to about 10,300 CPU
+completed. The last completed run, of lint, test,   seconds, seven of them 540 to 760 s each,
+elab and mutants on eight cores, took about 100     and every mutant builds its own bench. The
+minutes (lint 3, test 50, elab 8, mutants 38)       six-target run on a clean clone did not
+against an aim of 30 for all six                    end within its session, on four cores of
+                                                    a machine that other builds held at a load
+                                                    average near 45 with no memory available
+``make test`` runs in the coverage builds in        The figures of the two kinds of build
+continuous integration, and its figures have not    were not compared test by test. Only the
+been compared with those of the plain builds        ``shaper`` test with ``+short``, which is
+                                                    not in ``dv/tests.list``, has been seen to
+                                                    differ
+``make coverage`` with build D added has not        Its first run is the six-target run above
+completed, so the coverage figures of section 7
+are those of build S and the unit tests
+A mutant's bench build takes most of its CPU time.  Each mutant is built on its own copy. A
+``make unit T=rd`` took 211 CPU seconds, of which   compiler cache for the runtime library and
+6.5 were the test                                   the unchanged files was tried and not
+                                                    measured to the end
+The runner's wall-clock limit per test, the bench   A bench build alone took 1,140 s of wall
+build included, is one hour (``TEST_TIMEOUT``)      time on the shared machine
+                                                    (``make unit T=rd``), above the earlier
+                                                    limit of 1,200 s. The testbench's cycle
+                                                    watchdog still ends a hung test
 In an attempt at build D's incast with weights of   Seen once while writing ``uc2_incast`` for
 16 on classes 1 and 4 and 1 on classes 0 and 3,     build D. Not traced, and no test checks
 the filled queues of classes 0 and 3 drained at     the byte shares of that case
