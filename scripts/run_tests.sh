@@ -203,6 +203,12 @@ while [[ $remaining -gt 0 ]]; do
     remaining=$((remaining - 1))
   elif [[ $waiting -eq 1 ]]; then
     wait -n
+    # A build that ended without its result counts as failed
+    if [[ -z $(jobs -rp) ]]; then
+      for top in "${!top_builds[@]}"; do
+        [[ -f $results/build-$top ]] || echo "1 0 0" > "$results/build-$top"
+      done
+    fi
   fi
 done
 wait
