@@ -594,8 +594,8 @@ order of ``dv/tests.list``). The scheduler's mutants run the ``sch`` unit test w
 ``+stop_on_error``, which ends it with ``TEST FAILED`` at its first error, so a killed
 mutant stops there with the verdict of the whole test. A build takes most of the time of
 the other mutants. Each result line gives the CPU seconds of the build and the test.
-M54 is still run against ``lost_events`` at the top level, because no unit test has been
-shown to kill it.
+M54 is still run against ``lost_events`` at the top level, because it survived the
+``ras`` unit test when ``make mutants`` ran it against that test on a copy of the table.
 
 7. Coverage
 ===========
@@ -951,10 +951,12 @@ been compared with those of the plain builds        ``shaper`` test with ``+shor
 ``make coverage`` with build D added has not        Its first run is the six-target run above
 completed, so the coverage figures of section 7
 are those of build S and the unit tests
-A mutant's bench build takes most of its CPU time.  Each mutant is built on its own copy. A
-``make unit T=rd`` took 211 CPU seconds, of which   compiler cache for the runtime library and
-6.5 were the test                                   the unchanged files was tried and not
-                                                    measured to the end
+A mutant's bench build takes most of its CPU time.  Each mutant is built on its own copy at
+``make unit T=rd`` took 211 CPU seconds, of which   the optimization of the tests. A compiler
+6.5 were the test, and M54 against the ``ras``      cache for the runtime library and the
+bench took 753, of which 0.8 were the test          unchanged files was tried and not measured
+(``make mutants`` on a copy of the table)           to the end, and builds at -O0 for the
+                                                    short benches were not tried
 The runner's wall-clock limit per test, the bench   A bench build alone took 1,140 s of wall
 build included, is one hour (``TEST_TIMEOUT``)      time on the shared machine
                                                     (``make unit T=rd``), above the earlier
