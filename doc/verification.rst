@@ -595,7 +595,8 @@ order of ``dv/tests.list``). The scheduler's mutants run the ``sch`` unit test w
 mutant stops there with the verdict of the whole test. A build takes most of the time of
 the other mutants. Each result line gives the CPU seconds of the build and the test.
 M54 is still run against ``lost_events`` at the top level, because it survived the
-``ras`` unit test when ``make mutants`` ran it against that test on a copy of the table.
+``ras`` and ``csr`` unit tests when ``make mutants`` ran it against each of them on a copy
+of the table.
 
 7. Coverage
 ===========
