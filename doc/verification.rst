@@ -46,10 +46,19 @@ four of the eight cores of a machine shared with seven other engineers' builds a
 synthesis run (load average near 37). It did not end within the time of that session.
 The following table gives each target's state when the session ended.
 
-.. ci-times
+==========  ==========================================================  ==========
+Target      State when the session ended                                Wall time
+==========  ==========================================================  ==========
+lint        Passed. Each Verilator lint took 145 CPU seconds            2,044 s
+elab        Running, the three Yosys builds side by side                –
+formal      Running, the two bounded free-node tasks first              –
+test        Building both top levels with coverage, unit tests running  –
+coverage    Waiting for the tests                                       –
+mutants     Waiting for the tests                                       –
+==========  ==========================================================  ==========
 
-Lint, elab and formal had been measured on their own before, lint at about 3 minutes and
-elab at about 8 minutes when their builds ran one after another.
+The previous completed run, of lint, test, elab and mutants on eight cores of the same
+machine, took about 100 minutes: lint 3, test 50, elab 8 and mutants 38.
 
 2. Unit Tests
 =============
