@@ -42,12 +42,12 @@ bench build included for a unit test. The CPU figure is the one to compare, beca
 the wall time depends on the other load of the machine.
 
 The last run of ``.ci/run`` on a clean clone started at 08:40 UTC on 21 December 2026 on
-four of the eight cores of a machine shared with seven other engineers' builds and a
-synthesis run (load average near 37). It did not end within the time of that session.
-The following table gives each target's state when the session ended.
+four of the eight cores of a machine shared with other builds and a synthesis run (load
+average 37 to 47, little or no memory available). It had not ended when this plan was
+last updated, and the following table gives each target's state at that time.
 
 ==========  ==========================================================  ==========
-Target      State when the session ended                                Wall time
+Target      State at 09:35 UTC                                          Wall time
 ==========  ==========================================================  ==========
 lint        Passed. Each Verilator lint took 145 CPU seconds            2,044 s
 elab        Running, the three Yosys builds side by side                –
@@ -949,9 +949,9 @@ Two files are below 90 % (``make coverage``):       The tests' packet lengths ne
 No run of ``.ci/run`` with all six targets has      The tests add up to about 10,300 CPU
 completed. The last completed run, of lint, test,   seconds, seven of them 540 to 760 s each,
 elab and mutants on eight cores, took about 100     and every mutant builds its own bench. The
-minutes (lint 3, test 50, elab 8, mutants 38)       six-target run on a clean clone did not
-against an aim of 30 for all six                    end within its session, on four cores of
-                                                    a machine that other builds held at a load
+minutes (lint 3, test 50, elab 8, mutants 38)       six-target run on a clean clone had not
+against an aim of 30 for all six                    ended after an hour on four cores of a
+                                                    machine that other builds held at a load
                                                     average near 45 with no memory available
 ``make test`` runs in the coverage builds in        The figures of the two kinds of build
 continuous integration, and its figures have not    were not compared test by test. Only the
