@@ -47,12 +47,14 @@ average 37 to 47, little or no memory available). It had not ended when this pla
 last updated, and the following table gives each target's state at that time.
 
 ==========  ==========================================================  ==========
-Target      State at 09:35 UTC                                          Wall time
+Target      State at 09:45 UTC                                          Wall time
 ==========  ==========================================================  ==========
 lint        Passed. Each Verilator lint took 145 CPU seconds            2,044 s
 elab        Running, the three Yosys builds side by side                –
-formal      Running, the two bounded free-node tasks first              –
-test        Building both top levels with coverage, unit tests running  –
+formal      Both bounded free-node tasks timed out at 3,600 s, at       –
+            depth 18 to 19 of 22. The other runs were going on
+test        Both top levels compiling with coverage. The ``sch`` unit   –
+            test timed out at 3,600 s of wall time and counts as failed
 coverage    Waiting for the tests                                       –
 mutants     Waiting for the tests                                       –
 ==========  ==========================================================  ==========
@@ -972,6 +974,14 @@ build included, is one hour (``TEST_TIMEOUT``)      time on the shared machine
                                                     (``make unit T=rd``), above the earlier
                                                     limit of 1,200 s. The testbench's cycle
                                                     watchdog still ends a hung test
+In the six-target run on the loaded machine, the    A wall-clock limit counts the time other
+``sch`` unit test in its coverage build and the     work takes from the run. Neither run is a
+two bounded free-node proofs passed their limit     failed check, and neither decides anything
+of 3,600 s of wall time, so test and formal fail
+there
+A test ended by its wall-clock limit shows 0 CPU    The limit stops the test's make or
+seconds                                             simulation before its children are
+                                                    reaped, so their time is not counted
 In an attempt at build D's incast with weights of   Seen once while writing ``uc2_incast`` for
 16 on classes 1 and 4 and 1 on classes 0 and 3,     build D. Not traced, and no test checks
 the filled queues of classes 0 and 3 drained at     the byte shares of that case
