@@ -27,7 +27,11 @@ module ctm_rr_arb #(
     grant_valid_o = 1'b0;
     for (int unsigned offset = 1; offset <= NumReq; offset++) begin
       int unsigned candidate;
-      candidate = (int'(last_q) + offset) % NumReq;
+      // One subtraction wraps the sum, because last_q stays below NumReq
+      candidate = int'(last_q) + offset;
+      if (candidate >= NumReq) begin
+        candidate = candidate - NumReq;
+      end
       if (!grant_valid_o && req_i[candidate]) begin
         grant_valid_o      = 1'b1;
         grant_idx_o        = IdxWidth'(candidate);
@@ -46,5 +50,6 @@ module ctm_rr_arb #(
 
   `CTM_ASSERT(rr_onehot, $onehot0(grant_o))
   `CTM_ASSERT(rr_grant_requested, (grant_o & ~req_i) == '0)
+  `CTM_ASSERT(rr_last_in_range, 32'(last_q) < NumReq)
 
 endmodule
