@@ -187,23 +187,17 @@ module ctm_sch_pipe
     end
   end
 
-  // Response stage 1 signals used by selection
-  logic                                 r1_valid_q;
-  sch_outcome_e                         r1_outcome_q;
-  sch_pipe_queue_t                      r1_queue_q;
-  deficit_t                             r1_dq_q;
-  logic                                 r1_epoch_q;
-  sch_round_t                           r1_tag_q;
-  op_charge_t                           r1_charge_q;
-  op_pkts_t                             r1_packets_q;
-  sch_room_t                            r1_handed_q;
-  sch_reserve_t                         r1_reserve_q;
-  sch_reserve_t                         r1_consumed_q;
-  sch_shape_reserve_t                   r1_shape_q;
-  logic                                 r1_shape_class_q;
-  logic                                 r1_shape_port_q;
-  logic                                 r1_round_hit_q;
-  logic               [PipeClasses-1:0] r1_front_q;
+  // Response stage 1 signals
+  logic                           r1_valid_q;
+  sch_outcome_e                   r1_outcome_q;
+  sch_answer_t                    r1_answer;
+  logic         [PipeClasses-1:0] r1_front_q;
+  logic                           r1_leave;
+  logic                           r1_rejoin_a;
+  sch_class_t                     r1_class;
+  logic                           r1_push;
+  logic                           r1_push_front;
+  sch_elem_t                      r1_push_elem;
 
   // Backlog stage 1 signal used by the response stage
   logic b1_activate;
@@ -219,7 +213,6 @@ module ctm_sch_pipe
   sch_mode_e       i2_mode;
   logic            i2_issue;
   logic            i2_short;
-  deficit_t        i2_op_deficit;
   sch_reserve_t    i2_reserve;
 
   // Services held back at issue, and response pushes behind them
@@ -227,6 +220,7 @@ module ctm_sch_pipe
   logic                          cancel_pop;
   logic                          cancel_empty;
   logic        [PipeClasses-1:0] deferred;
+  logic                          defer_push;
   logic                          defer_empty;
 
   // A class with a deferred push looks backlogged and still loading to
@@ -289,11 +283,11 @@ module ctm_sch_pipe
     .cancel_class_i   (cancel_head.cls),
     .cancel_parity_i  (cancel_head.elem.meta.tag[0]),
     .done_valid_i     (r1_valid_q),
-    .done_class_i     ({r1_queue_q.port, r1_queue_q.cls}),
-    .done_tag_i       (r1_tag_q),
-    .done_charge_i    (r1_charge_q),
-    .done_reserve_i   (r1_reserve_q),
-    .done_consumed_i  (r1_consumed_q),
+    .done_class_i     ({r1_answer.queue.port, r1_answer.queue.cls}),
+    .done_tag_i       (r1_answer.tag),
+    .done_charge_i    (r1_answer.charge),
+    .done_reserve_i   (r1_answer.reserve),
+    .done_consumed_i  (r1_answer.consumed),
     .cor_valid_i      (c1_valid),
     .cor_class_i      (c1_class),
     .cor_delta_i      (c1_delta)
@@ -359,14 +353,12 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   // Issue stage 3: operation out, entry in flight
   // ---------------------------------------------------------------------------
-  // The credit reservation bounds what the response can consume: the charge
-  // never exceeds the deficit and an operation takes at most MaxPktsPerOp
-  // packets.
-  logic [DeficitWidth:0] i2_reserve_sum;
-
-  sch_room_t i2_handed;
-  logic      i2_capped;
-  logic      cap_open_ops;
+  sch_room_t          i2_handed;
+  logic               i2_capped;
+  logic               cap_open_ops;
+  sch_shape_reserve_t i2_shape;
+  logic               i2_shape_class;
+  logic               i2_shape_port;
 
   assign cap_open_ops = (inflight_count != '0) || r1_valid_q;
   assign i2_issue     = i2_valid && !i2_short;
@@ -381,126 +373,16 @@ module ctm_sch_pipe
     .take_capped_o   (i2_capped),
     .take_short_o    (i2_short),
     .answer_valid_i  (r1_valid_q),
-    .answer_class_i  ({r1_queue_q.port, r1_queue_q.cls}),
-    .answer_handed_i (r1_handed_q),
-    .answer_charge_i (r1_charge_q),
-    .answer_packets_i(r1_packets_q),
+    .answer_class_i  ({r1_answer.queue.port, r1_answer.queue.cls}),
+    .answer_handed_i (r1_answer.handed),
+    .answer_charge_i (r1_answer.charge),
+    .answer_packets_i(r1_answer.packets),
     .cor_valid_i     (c1_valid),
     .open_ops_i      (cap_open_ops),
     .room_ok_o       (room_ok),
     .release_count_o (release_count)
   );
 
-  // Shapers reserve on the deficit after the cap, and only those that are on
-  sch_shape_reserve_t i2_shape;
-  logic               i2_shape_class;
-  logic               i2_shape_port;
-
-  assign i2_shape = sch_shape_reserve_t'(i2_handed) + sch_shape_reserve_t'({overhead_i, 5'b00000});
-  assign i2_shape_class = class_limit[{i2_queue.port, i2_queue.cls}] != '0;
-  assign i2_shape_port = port_limit[i2_queue.port] != '0;
-
-  // Credits are reserved on the deficit before the cap, which covers more
-  assign i2_op_deficit  = i2_deficit[DeficitWidth-1] ? '0 : i2_deficit;
-  assign i2_reserve_sum = {1'b0, i2_op_deficit} + (DeficitWidth + 1)'(OpWireBytes + 63);
-  assign i2_reserve     = sch_reserve_t'(i2_reserve_sum >> 6);
-
-  deq_op_t       op_push_data;
-  deq_op_t       op_pop_data;
-  logic          op_empty;
-  logic          op_full;
-  sch_inflight_t inflight_push;
-
-  assign op_push_data.queue   = {pipe_t'(Pipe), i2_queue};
-  assign op_push_data.deficit = deficit_t'(i2_handed);
-
-  ctm_fifo #(
-    .Depth(OpFifoDepth),
-    .Width($bits(deq_op_t))
-  ) u_op_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (i2_issue),
-    .push_data_i(op_push_data),
-    .full_o     (op_full),
-    .pop_i      (op_valid_o && op_ready_i),
-    .pop_data_o (op_pop_data),
-    .empty_o    (op_empty),
-    .count_o    (op_count)
-  );
-
-  assign op_valid_o = !op_empty;
-  assign op_o       = op_pop_data;
-
-  assign inflight_push.queue       = i2_queue;
-  assign inflight_push.deficit     = i2_deficit;
-  assign inflight_push.base        = i2_base;
-  assign inflight_push.reserve     = i2_reserve;
-  assign inflight_push.handed      = i2_handed;
-  assign inflight_push.shape       = i2_shape;
-  assign inflight_push.shape_class = i2_shape_class;
-  assign inflight_push.shape_port  = i2_shape_port;
-  assign inflight_push.capped      = i2_capped;
-  assign inflight_push.epoch       = i2_epoch;
-  assign inflight_push.tag         = i2_tag;
-
-  // ---------------------------------------------------------------------------
-  // Services held back at issue
-  // ---------------------------------------------------------------------------
-  // A service whose class is short of room at issue was selected before an
-  // older service of its class took the room. It is not issued, and its list
-  // element goes back to the front of list B ahead of every later response
-  // push, so the older service's response still lands in front of it.
-  // Selection stops until both FIFOs below are empty.
-  logic                                    i2_cancel;
-  sch_cancel_t                             cancel_push;
-  logic                                    cancel_full;
-  logic        [$clog2(CancelDepth+1)-1:0] cancel_count;
-  logic                                    unused_cancel_count;
-  logic        [          PipeClasses-1:0] cancel_waiting_q;
-
-  assign i2_cancel                   = i2_valid && i2_short;
-  assign cancel_push.cls             = {i2_queue.port, i2_queue.cls};
-  assign cancel_push.elem.index      = i2_queue.index;
-  assign cancel_push.elem.meta.tag   = i2_tag;
-  assign cancel_push.elem.meta.mode  = i2_mode;
-  assign cancel_push.elem.meta.epoch = i2_epoch;
-  assign cancel_pop                  = !cancel_empty;
-
-  ctm_fifo #(
-    .Depth(CancelDepth),
-    .Width($bits(sch_cancel_t))
-  ) u_cancel_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (i2_cancel),
-    .push_data_i(cancel_push),
-    .full_o     (cancel_full),
-    .pop_i      (cancel_pop),
-    .pop_data_o (cancel_head),
-    .empty_o    (cancel_empty),
-    .count_o    (cancel_count)
-  );
-
-  assign unused_cancel_count = ^cancel_count;
-
-  // Classes with an element in the cancel FIFO
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cancel_waiting_q <= '0;
-    end else begin
-      if (cancel_pop) begin
-        cancel_waiting_q[cancel_head.cls] <= 1'b0;
-      end
-      if (i2_cancel) begin
-        cancel_waiting_q[cancel_push.cls] <= 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // In-flight operations
-  // ---------------------------------------------------------------------------
   logic            fl_head_valid;
   sch_inflight_t   fl_head;
   logic            fl_head_recheck;
@@ -508,12 +390,31 @@ module ctm_sch_pipe
   sch_pipe_queue_t b1_queue_q;
   logic            b1_hit;
 
-  ctm_sch_inflight u_inflight (
+  ctm_sch_dispatch #(
+    .Pipe(Pipe)
+  ) u_dispatch (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .push_i        (i2_issue),
-    .push_entry_i  (inflight_push),
-    .pop_i         (rsp_valid_i && fl_head_valid),
+    .overhead_i    (overhead_i),
+    .class_limit_i (class_limit),
+    .port_limit_i  (port_limit),
+    .issue_i       (i2_issue),
+    .queue_i       (i2_queue),
+    .deficit_i     (i2_deficit),
+    .base_i        (i2_base),
+    .handed_i      (i2_handed),
+    .capped_i      (i2_capped),
+    .epoch_i       (i2_epoch),
+    .tag_i         (i2_tag),
+    .reserve_o     (i2_reserve),
+    .shape_o       (i2_shape),
+    .shape_class_o (i2_shape_class),
+    .shape_port_o  (i2_shape_port),
+    .op_valid_o    (op_valid_o),
+    .op_o          (op_o),
+    .op_ready_i    (op_ready_i),
+    .op_count_o    (op_count),
+    .rsp_valid_i   (rsp_valid_i),
     .head_valid_o  (fl_head_valid),
     .head_o        (fl_head),
     .head_recheck_o(fl_head_recheck),
@@ -524,295 +425,99 @@ module ctm_sch_pipe
   );
 
   // ---------------------------------------------------------------------------
-  // Response stage 0: outcome
+  // Services held back at issue and list B push port
   // ---------------------------------------------------------------------------
-  deficit_t                         r0_deficit;
-  deficit_t                         r0_dq;
-  deficit_t                         r0_dq_store;
-  logic                             r0_head_stop;
-  sch_outcome_e                     r0_outcome;
-  logic         [OpChargeWidth+1:0] r0_wire;
-  sch_reserve_t                     r0_consumed;
+  logic i2_cancel;
 
-  always_comb begin
-    r0_deficit = fl_head.deficit - deficit_t'(rsp_i.charge);
-    r0_dq = fl_head.base - deficit_t'(rsp_i.charge);
-    r0_head_stop = (rsp_i.head_charge != '0) && ($signed({1'b0, deficit_t'(rsp_i.head_charge)}) >
-                                                 $signed({r0_deficit[DeficitWidth-1], r0_deficit}));
-    // An operation stopped by the pause cap keeps the queue's turn while the
-    // next packet fits the queue's own deficit
-    if (rsp_i.empty) begin
-      r0_outcome = fl_head_recheck ? OutRejoin : OutLeave;
-    end else if (fl_head.capped) begin
-      r0_outcome = r0_head_stop ? OutBack : OutStay;
-    end else if (rsp_i.fit_stop || (rsp_i.packets == '0) || r0_head_stop) begin
-      r0_outcome = OutBack;
-    end else begin
-      r0_outcome = OutStay;
-    end
-    // A queue found empty gives up a positive balance and keeps a negative one
-    r0_dq_store = r0_dq;
-    if (rsp_i.empty && !r0_deficit[DeficitWidth-1]) begin
-      r0_dq_store = fl_head.base - fl_head.deficit;
-    end
-    r0_wire     = (OpChargeWidth + 2)'(rsp_i.charge) +
-                  (OpChargeWidth + 2)'({rsp_i.packets, 4'b0000}) +
-                  (OpChargeWidth + 2)'({rsp_i.packets, 2'b00}) +
-                  (OpChargeWidth + 2)'(63);
-    r0_consumed = sch_reserve_t'(r0_wire >> 6);
-  end
+  assign i2_cancel = i2_valid && i2_short;
 
-  // The front push of the next clock is decided here and registered per
-  // class, because selection must not pop a class whose head is being
-  // replaced. The round of the next clock is this clock's round_next.
-  sch_class_t                   r0_class;
-  logic                         r0_round_hit;
-  logic                         r0_front;
-  logic       [PipeClasses-1:0] r0_front_mask;
-
-  always_comb begin
-    r0_class = {fl_head.queue.port, fl_head.queue.cls};
-    r0_round_hit = (fl_head.tag + sch_round_t'(1)) == round_next[r0_class];
-    r0_front      = rsp_valid_i && fl_head_valid &&
-                    ((r0_outcome == OutStay) || ((r0_outcome == OutBack) && r0_round_hit));
-    r0_front_mask = '0;
-    r0_front_mask[r0_class] = r0_front;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r1_valid_q <= 1'b0;
-      r1_front_q <= '0;
-    end else begin
-      r1_valid_q <= rsp_valid_i && fl_head_valid;
-      r1_front_q <= r0_front_mask;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rsp_valid_i) begin
-      r1_outcome_q     <= r0_outcome;
-      r1_queue_q       <= fl_head.queue;
-      r1_dq_q          <= r0_dq_store;
-      r1_epoch_q       <= fl_head.epoch;
-      r1_tag_q         <= fl_head.tag;
-      r1_charge_q      <= rsp_i.charge;
-      r1_packets_q     <= rsp_i.packets;
-      r1_handed_q      <= fl_head.handed;
-      r1_reserve_q     <= fl_head.reserve;
-      r1_consumed_q    <= r0_consumed;
-      r1_round_hit_q   <= r0_round_hit;
-      r1_shape_q       <= fl_head.shape;
-      r1_shape_class_q <= fl_head.shape_class;
-      r1_shape_port_q  <= fl_head.shape_port;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Response stage 1: list and state update
-  // ---------------------------------------------------------------------------
-  // A queue that stays keeps its round and goes to the front. A queue whose
-  // next packet does not fit moves one round on: to the front when that is the
-  // current round (it was finishing the previous one), else to the back.
-  // A queue that rejoins goes to the end of the round in progress like a new
-  // one, through list A, unless an activation takes list A in the same clock.
-  logic       r1_leave;
-  logic       r1_rejoin;
-  logic       r1_rejoin_a;
-  sch_round_t r1_next_tag;
-  sch_class_t r1_class;
-  logic       r1_push;
-  logic       r1_push_front;
-  sch_elem_t  r1_push_elem;
-  logic       r1_next_front;
-
-  assign r1_next_front = (r1_outcome_q == OutBack) && r1_round_hit_q;
-  assign r1_leave      = r1_valid_q && (r1_outcome_q == OutLeave);
-  assign r1_rejoin     = r1_valid_q && (r1_outcome_q == OutRejoin);
-  assign r1_rejoin_a   = r1_rejoin && !b1_activate;
-  assign r1_next_tag   = r1_tag_q + sch_round_t'(1);
-  assign r1_class      = {r1_queue_q.port, r1_queue_q.cls};
-  assign r1_push       = r1_valid_q && (r1_outcome_q != OutLeave) && !r1_rejoin_a;
-  assign r1_push_front = (r1_outcome_q == OutStay) || r1_next_front;
-
-  always_comb begin
-    r1_push_elem.index      = r1_queue_q.index;
-    r1_push_elem.meta.epoch = r1_epoch_q;
-    r1_push_elem.meta.tag   = r1_next_tag;
-    r1_push_elem.meta.mode  = ModeNewRound;
-    case (r1_outcome_q)
-      OutStay: begin
-        r1_push_elem.meta.tag  = r1_tag_q;
-        r1_push_elem.meta.mode = ModeContinue;
-      end
-      OutRejoin: begin
-        r1_push_elem.meta.tag = round[r1_class] + sch_round_t'(1);
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // ---------------------------------------------------------------------------
-  // List B push port
-  // ---------------------------------------------------------------------------
-  // Held-back services go first, then deferred response pushes in order, then
-  // the response in the list stage. A response push waits in the defer FIFO
-  // while either FIFO holds an entry. A response that arrives while a service
-  // is held back belongs to an older operation, so its front push must land
-  // after the held-back one.
-  localparam int unsigned DeferCountWidth = $clog2(CancelDepth + 1);
-
-  sch_defer_t                                            defer_push_data;
-  sch_defer_t                                            defer_head;
-  logic                                                  defer_push;
-  logic                                                  defer_pop;
-  logic                                                  defer_full;
-  logic       [DeferCountWidth-1:0]                      defer_count;
-  logic                                                  unused_defer_count;
-  logic                                                  r1_push_direct;
-  logic       [    PipeClasses-1:0][DeferCountWidth-1:0] deferred_count_q;
-
-  assign defer_push_data.cls   = r1_class;
-  assign defer_push_data.elem  = r1_push_elem;
-  assign defer_push_data.front = r1_push_front;
-
-  assign defer_push     = r1_push && (!cancel_empty || !defer_empty);
-  assign defer_pop      = cancel_empty && !defer_empty;
-  assign r1_push_direct = r1_push && cancel_empty && defer_empty;
-
-  ctm_fifo #(
-    .Depth(CancelDepth),
-    .Width($bits(sch_defer_t))
-  ) u_defer_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (defer_push),
-    .push_data_i(defer_push_data),
-    .full_o     (defer_full),
-    .pop_i      (defer_pop),
-    .pop_data_o (defer_head),
-    .empty_o    (defer_empty),
-    .count_o    (defer_count)
+  ctm_sch_requeue u_requeue (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cancel_i        (i2_cancel),
+    .cancel_queue_i  (i2_queue),
+    .cancel_tag_i    (i2_tag),
+    .cancel_mode_i   (i2_mode),
+    .cancel_epoch_i  (i2_epoch),
+    .rsp_push_i      (r1_push),
+    .rsp_push_front_i(r1_push_front),
+    .rsp_push_class_i(r1_class),
+    .rsp_push_elem_i (r1_push_elem),
+    .cancel_pop_o    (cancel_pop),
+    .cancel_head_o   (cancel_head),
+    .cancel_empty_o  (cancel_empty),
+    .defer_push_o    (defer_push),
+    .defer_empty_o   (defer_empty),
+    .deferred_o      (deferred),
+    .push_o          (b_push),
+    .push_front_o    (b_push_front),
+    .push_class_o    (b_push_class),
+    .push_elem_o     (b_push_elem)
   );
 
-  assign unused_defer_count = ^defer_count;
+  // ---------------------------------------------------------------------------
+  // Response stages
+  // ---------------------------------------------------------------------------
+  ctm_sch_rsp u_rsp (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .rsp_valid_i   (rsp_valid_i),
+    .rsp_i         (rsp_i),
+    .head_valid_i  (fl_head_valid),
+    .head_i        (fl_head),
+    .head_recheck_i(fl_head_recheck),
+    .round_i       (round),
+    .round_next_i  (round_next),
+    .activate_i    (b1_activate),
+    .valid_o       (r1_valid_q),
+    .front_o       (r1_front_q),
+    .outcome_o     (r1_outcome_q),
+    .answer_o      (r1_answer),
+    .rejoin_a_o    (r1_rejoin_a),
+    .push_o        (r1_push),
+    .push_front_o  (r1_push_front),
+    .push_class_o  (r1_class),
+    .push_elem_o   (r1_push_elem)
+  );
 
-  // Deferred pushes per class
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      deferred_count_q <= '0;
-    end else begin
-      for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
-        deferred_count_q[cls] <= deferred_count_q[cls] +
-            DeferCountWidth'(defer_push && (r1_class == sch_class_t'(cls))) -
-            DeferCountWidth'(defer_pop && (defer_head.cls == sch_class_t'(cls)));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
-      deferred[cls] = deferred_count_q[cls] != '0;
-    end
-  end
-
-  always_comb begin
-    b_push       = cancel_pop || defer_pop || r1_push_direct;
-    b_push_front = r1_push_front;
-    b_push_class = r1_class;
-    b_push_elem  = r1_push_elem;
-    if (cancel_pop) begin
-      b_push_front = 1'b1;
-      b_push_class = cancel_head.cls;
-      b_push_elem  = cancel_head.elem;
-    end else if (defer_pop) begin
-      b_push_front = defer_head.front;
-      b_push_class = defer_head.cls;
-      b_push_elem  = defer_head.elem;
-    end
-  end
-
-  logic            r2_leave_q;
-  sch_pipe_queue_t r2_queue_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r2_leave_q <= 1'b0;
-    end else begin
-      r2_leave_q <= r1_leave;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r1_leave) begin
-      r2_queue_q <= r1_queue_q;
-    end
-  end
+  assign r1_leave = r1_valid_q && (r1_outcome_q == OutLeave);
 
   // ---------------------------------------------------------------------------
-  // Backlog stage 0 and 1: activation
+  // Backlog stages
   // ---------------------------------------------------------------------------
-  // The active flag is act_set xor act_clr, with act_set written by activation
-  // and act_clr by a response that leaves, so each RAM has one writer. Writes
-  // of the last two clocks are forwarded because the read was issued earlier.
   sch_pipe_queue_t bl_queue;
   logic            b1_set;
-  logic            b1_active;
-  logic            b1_fwd_leave;
-  logic            b2_valid_q;
-  sch_pipe_queue_t b2_queue_q;
+  sch_ecc_t        b1_ecc;
 
   assign bl_queue = bl_queue_i[PipeQueueWidth-1:0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b1_valid_q <= 1'b0;
-      b2_valid_q <= 1'b0;
-    end else begin
-      b1_valid_q <= bl_valid_i;
-      b2_valid_q <= b1_activate;
-    end
-  end
+  ctm_sch_backlog u_backlog (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .bl_valid_i    (bl_valid_i),
+    .bl_queue_i    (bl_queue),
+    .hit_i         (b1_hit),
+    .set_i         (set_rd_data),
+    .set_ecc_i     (set_ecc),
+    .clr_i         (clr_rd_data),
+    .clr_ecc_i     (clr_ecc),
+    .leave_i       (r1_leave),
+    .rejoin_i      (r1_rejoin_a),
+    .rsp_queue_i   (r1_answer.queue),
+    .rsp_epoch_i   (r1_answer.epoch),
+    .round_i       (round),
+    .b1_valid_o    (b1_valid_q),
+    .b1_queue_o    (b1_queue_q),
+    .b1_set_o      (b1_set),
+    .activate_o    (b1_activate),
+    .ecc_valid_o   (src_err_valid[ErrActive]),
+    .ecc_o         (b1_ecc),
+    .a_push_o      (a_push),
+    .a_push_class_o(a_push_class),
+    .a_push_elem_o (a_push_elem)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (bl_valid_i) begin
-      b1_queue_q <= bl_queue;
-    end
-    if (b1_activate) begin
-      b2_queue_q <= b1_queue_q;
-    end
-  end
-
-  // A flag with a double error is taken as active, so no second list entry
-  // is made for the queue
-  sch_ecc_t b1_ecc;
-
-  assign b1_ecc                   = set_ecc[b1_queue_q.port] | clr_ecc[b1_queue_q.port];
-  assign src_err_valid[ErrActive] = b1_valid_q && (b1_ecc.single || b1_ecc.double);
-  assign src_err[ErrActive]       = ecc_event(b1_ecc, b1_queue_q);
-
-  always_comb begin
-    b1_set = set_rd_data[b1_queue_q.port];
-    b1_fwd_leave = (r1_leave && (r1_queue_q == b1_queue_q)) ||
-                   (r2_leave_q && (r2_queue_q == b1_queue_q));
-    if (b2_valid_q && (b2_queue_q == b1_queue_q)) begin
-      b1_active = 1'b1;
-    end else if (b1_fwd_leave) begin
-      b1_active = 1'b0;
-    end else begin
-      b1_active = (b1_set ^ clr_rd_data[b1_queue_q.port]) || b1_ecc.double;
-    end
-    b1_activate = b1_valid_q && !b1_hit && !b1_active;
-  end
-
-  assign a_push = b1_activate || r1_rejoin_a;
-  assign a_push_class           = b1_activate ? {b1_queue_q.port, b1_queue_q.cls} :
-                                                {r1_queue_q.port, r1_queue_q.cls};
-  assign a_push_elem.index = b1_activate ? b1_queue_q.index : r1_queue_q.index;
-  assign a_push_elem.meta.tag = round[a_push_class];
-  assign a_push_elem.meta.mode = ModeNewRound;
-  assign a_push_elem.meta.epoch = b1_activate ? !b1_set : r1_epoch_q;
+  assign src_err[ErrActive] = ecc_event(b1_ecc, b1_queue_q);
 
   // ---------------------------------------------------------------------------
   // Correction lane
@@ -876,12 +581,12 @@ module ctm_sch_pipe
     .res_class_on_i(i2_shape_class),
     .res_port_on_i (i2_shape_port),
     .rsp_valid_i   (r1_valid_q),
-    .rsp_class_i   ({r1_queue_q.port, r1_queue_q.cls}),
-    .rsp_charge_i  (r1_charge_q),
-    .rsp_packets_i (r1_packets_q),
-    .rsp_reserve_i (r1_shape_q),
-    .rsp_class_on_i(r1_shape_class_q),
-    .rsp_port_on_i (r1_shape_port_q),
+    .rsp_class_i   ({r1_answer.queue.port, r1_answer.queue.cls}),
+    .rsp_charge_i  (r1_answer.charge),
+    .rsp_packets_i (r1_answer.packets),
+    .rsp_reserve_i (r1_answer.shape),
+    .rsp_class_on_i(r1_answer.shape_class),
+    .rsp_port_on_i (r1_answer.shape_port),
     .cor_valid_i   (c1_valid),
     .cor_class_i   (c1_class),
     .cor_delta_i   (c1_delta),
@@ -920,9 +625,9 @@ module ctm_sch_pipe
       .dq_ecc_o         (dq_ecc[port]),
       .dc_iss_o         (dc_iss_rd_data[port]),
       .dc_iss_ecc_o     (dc_iss_ecc[port]),
-      .dq_wr_i          (r1_valid_q && (r1_queue_q.port == 1'(port))),
-      .dq_wr_addr_i     ({r1_queue_q.cls, r1_queue_q.index}),
-      .dq_wdata_i       (r1_dq_q),
+      .dq_wr_i          (r1_valid_q && (r1_answer.queue.port == 1'(port))),
+      .dq_wr_addr_i     ({r1_answer.queue.cls, r1_answer.queue.index}),
+      .dq_wdata_i       (r1_answer.dq),
       .dc_wr_i          (dc_wr_valid && (dc_wr_queue.port == 1'(port))),
       .dc_wr_addr_i     ({dc_wr_queue.cls, dc_wr_queue.index}),
       .dc_wdata_i       (dc_wr_value),
@@ -933,9 +638,9 @@ module ctm_sch_pipe
       .set_wr_i         (b1_activate && (b1_queue_q.port == 1'(port))),
       .set_wr_addr_i    ({b1_queue_q.cls, b1_queue_q.index}),
       .set_wdata_i      (!b1_set),
-      .clr_wr_i         (r1_leave && (r1_queue_q.port == 1'(port))),
-      .clr_wr_addr_i    ({r1_queue_q.cls, r1_queue_q.index}),
-      .clr_wdata_i      (r1_epoch_q),
+      .clr_wr_i         (r1_leave && (r1_answer.queue.port == 1'(port))),
+      .clr_wr_addr_i    ({r1_answer.queue.cls, r1_answer.queue.index}),
+      .clr_wdata_i      (r1_answer.epoch),
       .act_rd_i         (bl_valid_i && (bl_queue.port == 1'(port))),
       .act_rd_addr_i    ({bl_queue.cls, bl_queue.index}),
       .set_o            (set_rd_data[port]),
@@ -975,18 +680,8 @@ module ctm_sch_pipe
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `CTM_ASSERT(sch_op_valid_stable, (op_valid_o && !op_ready_i) |=> op_valid_o)
-  `CTM_ASSERT(sch_op_data_stable, (op_valid_o && !op_ready_i) |=> $stable(op_o))
-  `CTM_ASSERT(sch_op_fifo_room, i2_issue |-> !op_full)
-  `CTM_ASSERT(sch_cancel_room, i2_cancel |-> !cancel_full)
   `CTM_ASSERT(sch_cancel_no_issue, !cancel_empty |-> !iss_pop)
   `CTM_ASSERT(sch_defer_no_issue, !defer_empty |-> !iss_pop)
-  `CTM_ASSERT(sch_defer_room, defer_push |-> (!defer_full || defer_pop))
-  `CTM_ASSERT(
-      sch_cancel_one_per_class,
-      i2_cancel |-> !(cancel_waiting_q[cancel_push.cls] && !(cancel_pop && (cancel_head.cls == cancel_push.cls))))
-  `CTM_ASSERT(sch_no_front_push_over_cancel,
-              (b_push && b_push_front && !cancel_pop) |-> !cancel_waiting_q[b_push_class])
   `CTM_COVER(sch_defer, defer_push)
   `CTM_ASSERT(sch_issue_not_short, i2_issue |-> !i2_short)
   `CTM_COVER(sch_cancel, i2_cancel)
@@ -999,12 +694,7 @@ module ctm_sch_pipe
   `CTM_ASSERT(
       sch_quiet_during_init,
       init_busy |-> !(bl_valid_i || rsp_valid_i || cor_valid_i || tab_write_i || tab_read_i))
-  `CTM_ASSERT(sch_round_hit_registered,
-              r1_valid_q |-> (r1_round_hit_q == (r1_next_tag == round[r1_class])))
-  `CTM_ASSERT(sch_front_mask_matches,
-              r1_front_q == ((r1_push && r1_push_front) ? (PipeClasses'(1) << r1_class) : '0))
   `CTM_ASSERT(sch_window_meets_issue,
               window_issue == (i2_valid ? (PipeClasses'(1) << {i2_queue.port, i2_queue.cls}) : '0))
-  `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
 
 endmodule

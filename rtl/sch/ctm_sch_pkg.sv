@@ -146,6 +146,22 @@ package ctm_sch_pkg;
     logic               epoch;
   } sch_inflight_t;
 
+  // An answered operation in the response list stage
+  typedef struct packed {
+    sch_pipe_queue_t    queue;
+    deficit_t           dq;
+    logic               epoch;
+    sch_round_t         tag;
+    op_charge_t         charge;
+    op_pkts_t           packets;
+    sch_room_t          handed;
+    sch_reserve_t       reserve;
+    sch_reserve_t       consumed;
+    sch_shape_reserve_t shape;
+    logic               shape_class;
+    logic               shape_port;
+  } sch_answer_t;
+
   // A service held back at issue, on its way back to the front of list B
   typedef struct packed {
     sch_class_t cls;

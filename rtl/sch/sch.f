@@ -10,5 +10,9 @@ ctm_sch_cap.sv
 ctm_sch_issue.sv
 ctm_sch_cor.sv
 ctm_sch_arb.sv
+ctm_sch_dispatch.sv
+ctm_sch_requeue.sv
+ctm_sch_rsp.sv
+ctm_sch_backlog.sv
 ctm_sch_pipe.sv
 ctm_sch.sv

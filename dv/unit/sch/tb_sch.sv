@@ -516,7 +516,7 @@ module tb_sch;
     if (rst_n) begin
       if (u_dut.g_pipe[0].u_pipe.r1_valid_q && u_dut.g_pipe[0].u_pipe.r1_outcome_q == 2'd2)
         cover_rejoin++;
-      if (u_dut.g_pipe[0].u_pipe.b1_valid_q && u_dut.g_pipe[0].u_pipe.b1_fwd_leave)
+      if (u_dut.g_pipe[0].u_pipe.b1_valid_q && u_dut.g_pipe[0].u_pipe.u_backlog.b1_fwd_leave)
         cover_fwd_leave++;
       if (u_dut.g_pipe[0].u_pipe.b1_valid_q && u_dut.g_pipe[0].u_pipe.b1_hit) cover_bl_hit++;
       if (bl_valid[0] && rsp_valid[0] && bl_queue[0] == rsp[0].queue) cover_same_clock++;
