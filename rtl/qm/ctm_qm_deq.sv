@@ -167,29 +167,10 @@ module ctm_qm_deq
   assign init_done_o = init_done;
 
   // ---------------------------------------------------------------------------
-  // Op queue, link requests and responses
+  // Op queue
   // ---------------------------------------------------------------------------
   logic xq_full, xq_empty;
   deq_xop_t xq_head;
-  logic freq_full, freq_empty;
-  node_t freq_head;
-  logic  freq_pop;
-  logic  req_valid_q;
-  node_t req_node_q;
-  logic  req_exec_q;
-  logic  req_load;
-  logic  x_req_valid;
-  node_t x_req_node;
-  logic  x_req_taken;
-  logic ltag_full, ltag_empty;
-  link_tag_t ltag_head;
-  link_tag_t ltag_push;
-  logic frsp_full, frsp_empty;
-  link_hold_t                          frsp_head;
-  link_hold_t                          frsp_push;
-  logic       [$clog2(LinkTags+1)-1:0] ltag_count;
-  logic       [ $clog2(XqDepth+1)-1:0] freq_count;
-  logic       [ $clog2(XqDepth+1)-1:0] frsp_count;
 
   ctm_fifo #(
     .Depth(XqDepth),
@@ -206,203 +187,67 @@ module ctm_qm_deq
     .count_o    (xq_count)
   );
 
-  ctm_fifo #(
-    .Depth(XqDepth),
-    .Width(NodeWidth)
-  ) u_freq (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (f3_valid && f3_xop.need_read),
-    .push_data_i(f3_xop.head.node),
-    .full_o     (freq_full),
-    .pop_i      (freq_pop),
-    .pop_data_o (freq_head),
-    .empty_o    (freq_empty),
-    .count_o    (freq_count)
-  );
-
-  // Executor reads go first because the executor waits on them, then the
-  // successor read of the op about to enter it, then head entry prefetches
-  logic            p_req_valid;
-  node_t           p_req_node;
-  slot_pos_t       p_req_base;
-  queue_t          p_req_queue;
-  logic            p_req_taken;
-  read_id_t        req_id_q;
-  slot_pos_t       req_base_q;
-  queue_t          req_queue_q;
-  slot_pos_t       x_rd_base;
-  queue_t          x_rd_queue;
-  logic            x_rd_wait;
-  read_id_t        x_rd_wait_id;
-  read_id_t        read_id_q;
-  logic      [2:0] exec_out_q;
-  logic            spec_ok;
-
-  assign req_load    = !req_valid_q || lnk_rd_ready_i;
-  assign x_req_taken = req_load && x_req_valid;
-  assign p_req_taken = req_load && !x_req_valid && p_req_valid;
-  assign freq_pop    = req_load && !x_req_valid && !p_req_valid && !freq_empty;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_exec_q  <= 1'b0;
-      read_id_q   <= '0;
-    end else if (req_load) begin
-      req_valid_q <= x_req_valid || p_req_valid || !freq_empty;
-      req_exec_q  <= x_req_valid || p_req_valid;
-      if (x_req_valid || p_req_valid) begin
-        read_id_q <= read_id_q + read_id_t'(1);
-      end
-    end
-  end
-
-  // Successor reads in flight, including those of finished ops. Speculative
-  // ones start only below two, so at most four are out and the tag queue,
-  // sized for them and a full op queue of head reads, cannot fill.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      exec_out_q <= '0;
-    end else begin
-      exec_out_q <= exec_out_q + 3'(req_load && (x_req_valid || p_req_valid)) -
-                    3'(lnk_rsp_valid_i && ltag_head.exec);
-    end
-  end
-
-  assign spec_ok = (exec_out_q < 3'd2);
-
-  always_ff @(posedge clk_i) begin
-    if (req_load) begin
-      req_node_q  <= x_req_valid ? x_req_node : p_req_valid ? p_req_node : freq_head;
-      req_id_q    <= read_id_q;
-      req_base_q  <= x_req_valid ? x_rd_base : p_req_base;
-      req_queue_q <= x_req_valid ? x_rd_queue : p_req_queue;
-    end
-  end
-
-  assign lnk_rd_valid_o  = req_valid_q;
-  assign lnk_rd_node_o   = req_node_q;
-  assign ltag_push.exec  = req_exec_q;
-  assign ltag_push.id    = req_id_q;
-  assign ltag_push.node  = req_node_q;
-  assign ltag_push.base  = req_base_q;
-  assign ltag_push.queue = req_queue_q;
-
-  ctm_fifo #(
-    .Depth(LinkTags),
-    .Width($bits(link_tag_t))
-  ) u_ltag (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (lnk_rd_valid_o && lnk_rd_ready_i),
-    .push_data_i(ltag_push),
-    .full_o     (ltag_full),
-    .pop_i      (lnk_rsp_valid_i),
-    .pop_data_o (ltag_head),
-    .empty_o    (ltag_empty),
-    .count_o    (ltag_count)
-  );
-
-  // Responses are registered, then split between prefetches and the executor
-  logic        r_valid_q;
-  qm_lnk_rsp_t r_rsp_q;
-  link_tag_t   r_tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-    end else begin
-      r_valid_q <= lnk_rsp_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    r_rsp_q <= lnk_rsp_i;
-    r_tag_q <= ltag_head;
-  end
-
-  assign frsp_push.entry      = r_rsp_q.entry;
-  assign frsp_push.err_double = r_rsp_q.err_double;
-
-  ctm_fifo #(
-    .Depth(XqDepth),
-    .Width($bits(link_hold_t))
-  ) u_frsp (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (r_valid_q && !r_tag_q.exec),
-    .push_data_i(frsp_push),
-    .full_o     (frsp_full),
-    .pop_i      (p_pop && xq_head.need_read),
-    .pop_data_o (frsp_head),
-    .empty_o    (frsp_empty),
-    .count_o    (frsp_count)
-  );
-
-  logic     r_err_valid;
-  err_evt_t r_err;
-
-  always_comb begin
-    r_err_valid = r_valid_q && r_rsp_q.err_single;
-    r_err       = '0;
-    r_err.code  = ErrEccSingle;
-    r_err.unit  = UnitQm;
-    r_err.queue = r_rsp_q.entry.owner;
-    r_err.node  = r_tag_q.node;
-  end
-
   // ---------------------------------------------------------------------------
-  // Executor read path: layout and charges of the successor entry
+  // Link memory reads
   // ---------------------------------------------------------------------------
-  logic      b_load;
-  logic      b_fault;
-  err_code_e b_code;
-  logic b1_valid_q, b2_valid_q;
-  read_id_t b1_id_q, b2_id_q;
-  logic b1_fault_q, b2_fault_q;
-  err_code_e b1_code_q, b2_code_q;
-  node_ctx_t b_ctx;
+  logic       x_req_valid;
+  node_t      x_req_node;
+  logic       x_req_taken;
+  logic       p_req_valid;
+  node_t      p_req_node;
+  slot_pos_t  p_req_base;
+  queue_t     p_req_queue;
+  logic       p_req_taken;
+  slot_pos_t  x_rd_base;
+  queue_t     x_rd_queue;
+  logic       x_rd_wait;
+  read_id_t   x_rd_wait_id;
+  read_id_t   read_id;
+  logic       spec_ok;
+  link_hold_t frsp_head;
+  logic       frsp_empty;
+  logic       b2_valid;
+  read_id_t   b2_id;
+  logic       b2_fault;
+  err_code_e  b2_code;
+  node_ctx_t  b_ctx;
+  logic       r_err_valid;
+  err_evt_t   r_err;
 
-  assign b_load = r_valid_q && r_tag_q.exec;
-  assign b_fault = r_rsp_q.err_double || !r_rsp_q.entry.owner_valid ||
-                   (r_rsp_q.entry.owner != r_tag_q.queue);
-  assign b_code = r_rsp_q.err_double ? ErrEccDouble : ErrOwner;
-
-  ctm_qm_deq_expand u_b_expand (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (!b_fault),
-    .load_i   (b_load),
-    .node_i   (r_tag_q.node),
-    .base_i   (r_tag_q.base),
-    .entry_i  (entry_from_link(r_rsp_q.entry)),
-    .advance_i(b1_valid_q),
-    .ctx_o    (b_ctx)
+  ctm_qm_deq_link u_link (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .head_rd_i      (f3_valid && f3_xop.need_read),
+    .head_rd_node_i (f3_xop.head.node),
+    .x_req_valid_i  (x_req_valid),
+    .x_req_node_i   (x_req_node),
+    .x_req_base_i   (x_rd_base),
+    .x_req_queue_i  (x_rd_queue),
+    .x_req_taken_o  (x_req_taken),
+    .p_req_valid_i  (p_req_valid),
+    .p_req_node_i   (p_req_node),
+    .p_req_base_i   (p_req_base),
+    .p_req_queue_i  (p_req_queue),
+    .p_req_taken_o  (p_req_taken),
+    .read_id_o      (read_id),
+    .spec_ok_o      (spec_ok),
+    .lnk_rd_valid_o (lnk_rd_valid_o),
+    .lnk_rd_node_o  (lnk_rd_node_o),
+    .lnk_rd_ready_i (lnk_rd_ready_i),
+    .lnk_rsp_valid_i(lnk_rsp_valid_i),
+    .lnk_rsp_i      (lnk_rsp_i),
+    .head_pop_i     (p_pop && xq_head.need_read),
+    .head_o         (frsp_head),
+    .head_empty_o   (frsp_empty),
+    .xq_count_i     (xq_count),
+    .b2_valid_o     (b2_valid),
+    .b2_id_o        (b2_id),
+    .b2_fault_o     (b2_fault),
+    .b2_code_o      (b2_code),
+    .b_ctx_o        (b_ctx),
+    .err_valid_o    (r_err_valid),
+    .err_o          (r_err)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b1_valid_q <= 1'b0;
-      b2_valid_q <= 1'b0;
-    end else begin
-      b1_valid_q <= b_load;
-      b2_valid_q <= b1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_load) begin
-      b1_fault_q <= b_fault;
-      b1_code_q  <= b_code;
-      b1_id_q    <= r_tag_q.id;
-    end
-    if (b1_valid_q) begin
-      b2_fault_q <= b1_fault_q;
-      b2_code_q  <= b1_code_q;
-      b2_id_q    <= b1_id_q;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Prepare stages: head entry layout, linked counts
@@ -537,7 +382,7 @@ module ctm_qm_deq
                        p1_next.known && !p1_pf_q.pending && !p1_pf_q.ready && spec_ok;
   assign p_req_node = p_ctx.entry.next;
   assign p_req_base = p1_next.base;
-  assign p_arrive = b2_valid_q && p1_valid_q && p1_pf_q.pending && (b2_id_q == p1_pf_q.id);
+  assign p_arrive = b2_valid && p1_valid_q && p1_pf_q.pending && (b2_id == p1_pf_q.id);
 
   always_comb begin
     p1_pf_take     = p1_pf_q;
@@ -545,13 +390,13 @@ module ctm_qm_deq
     if (p_req_taken) begin
       p1_pf_take.pending = 1'b1;
       p1_pf_take.base    = p1_next.base;
-      p1_pf_take.id      = read_id_q;
+      p1_pf_take.id      = read_id;
     end
     if (p_arrive) begin
       p1_pf_take.pending = 1'b0;
       p1_pf_take.ready   = 1'b1;
-      p1_pf_take.fault   = b2_fault_q;
-      p1_pf_take.code    = b2_code_q;
+      p1_pf_take.fault   = b2_fault;
+      p1_pf_take.code    = b2_code;
       p1_pf_ctx_take     = b_ctx;
     end
   end
@@ -586,7 +431,7 @@ module ctm_qm_deq
   err_evt_t                           x_err;
   logic      [$clog2(SegDepth+1)-1:0] seg_count;
 
-  assign x_rd_rsp_valid = b2_valid_q && x_rd_wait && (b2_id_q == x_rd_wait_id);
+  assign x_rd_rsp_valid = b2_valid && x_rd_wait && (b2_id == x_rd_wait_id);
 
   ctm_qm_deq_exec u_exec (
     .clk_i          (clk_i),
@@ -608,14 +453,14 @@ module ctm_qm_deq
     .rd_req_taken_i (x_req_taken),
     .rd_base_o      (x_rd_base),
     .rd_queue_o     (x_rd_queue),
-    .rd_req_id_i    (read_id_q),
+    .rd_req_id_i    (read_id),
     .rd_spec_ok_i   (spec_ok),
     .rd_wait_o      (x_rd_wait),
     .rd_wait_id_o   (x_rd_wait_id),
     .rd_rsp_valid_i (x_rd_rsp_valid),
     .rd_rsp_ctx_i   (b_ctx),
-    .rd_rsp_fault_i (b2_fault_q),
-    .rd_rsp_code_i  (b2_code_q),
+    .rd_rsp_fault_i (b2_fault),
+    .rd_rsp_code_i  (b2_code),
     .seg_room_i     (!seg_full),
     .seg_push_o     (seg_push),
     .seg_o          (seg_push_data),
@@ -761,26 +606,14 @@ module ctm_qm_deq
   `CTM_ASSERT(deq_op_queue_of_pipe, op_valid_i |-> (queue_pipe(op_i.queue) == pipe_t'(Pipe)))
   `CTM_ASSERT(deq_ctl_queue_of_pipe, ctl_valid_i |-> (queue_pipe(ctl_i.queue) == pipe_t'(Pipe)))
   `CTM_ASSERT(deq_ctl_stable, (ctl_valid_i && !ctl_ready_o) |=> (ctl_valid_i && $stable(ctl_i)))
-  logic lnk_rd_stall;
-
-  assign lnk_rd_stall = lnk_rd_valid_o && !lnk_rd_ready_i;
-
   `CTM_ASSERT(deq_ctl_kind, ctl_valid_i |-> (ctl_i.kind != CtlNone))
   `CTM_ASSERT(deq_one_op_per_queue, lk_valid |-> !f_busy)
   `CTM_ASSERT(deq_op_stable, (op_valid_i && !op_ready_o) |=> (op_valid_i && $stable(op_i)))
   `CTM_ASSERT(deq_seg_stable, (seg_valid_o && !seg_ready_i) |=> (seg_valid_o && $stable(seg_o)))
-  `CTM_ASSERT(deq_lnk_rd_stable, lnk_rd_stall |=> (lnk_rd_valid_o && $stable(lnk_rd_node_o)))
   `CTM_ASSERT(deq_xq_never_full, f3_valid |-> !xq_full)
-  `CTM_ASSERT(deq_freq_never_full, (f3_valid && f3_xop.need_read) |-> !freq_full)
-  `CTM_ASSERT(deq_frsp_never_full, (r_valid_q && !r_tag_q.exec) |-> !frsp_full)
-  `CTM_ASSERT(deq_ltag_never_full, (lnk_rd_valid_o && lnk_rd_ready_i) |-> !ltag_full)
-  `CTM_ASSERT(deq_rsp_expected, lnk_rsp_valid_i |-> !ltag_empty)
   `CTM_ASSERT(deq_early_owner, p_arrive |-> (p1_valid_q && p1_pf_q.pending))
-  `CTM_ASSERT(deq_exec_reads_bounded, exec_out_q <= 3'd4)
   `CTM_ASSERT(deq_read_owner_unique, !(x_rd_rsp_valid && p_arrive))
   `CTM_COVER(deq_early_read, p_req_taken)
-  `CTM_ASSERT(deq_reads_bounded, ltag_count <= ($bits(ltag_count))'(LinkTags))
-  `CTM_ASSERT(deq_prefetch_per_op, (freq_count <= xq_count) && (frsp_count <= xq_count))
   `CTM_ASSERT(deq_seg_count, seg_count <= ($bits(seg_count))'(SegDepth))
   `CTM_ASSERT(deq_nothing_before_init, !init_done |-> !(|cm_valid || |lc_valid))
   `CTM_ASSERT(deq_seg_release_frees,
