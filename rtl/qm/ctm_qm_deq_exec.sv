@@ -66,44 +66,6 @@ module ctm_qm_deq_exec
   // ---------------------------------------------------------------------------
   // Op state
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic                valid;
-    qm_ctl_kind_e        ctl;
-    logic                quar;
-    logic                marker_due;
-    logic                complete;
-    logic                brk;
-    logic                walk_marked;
-    queue_t              queue;
-    deq_tag_t            tag;
-    deficit_t            deficit;
-    deficit_t            rem;
-    op_charge_t          sum;
-    op_pkts_t            taken;
-    pkt_count_t          committed;
-    pkt_count_t          consumed;
-    pkt_count_t          linked;
-    logic [1:0]          epoch;
-    logic                drained;
-    logic                broken;
-    logic [NumPipes-1:0] fresh_seen;
-    node_t               node;
-    slot_pos_t           slot;
-    slot_pos_t           base;
-    logic                ctx_ok;
-    pkt_count_t          cov;
-    logic                mid;
-    cells_t              rem_cells;
-    cells_t              pkt_cells;
-    charge_t             pkt_charge;
-    port_t               pkt_port;
-    logic                wait_rsp;
-    logic                req;
-    slot_pos_t           rd_base;
-    node_t               rd_node;
-    logic                abort;
-  } exec_state_t;
-
   exec_state_t state_q, state_d;
   node_ctx_t ctx_q, ctx_d;
 
@@ -559,45 +521,22 @@ module ctm_qm_deq_exec
   assign in_take_o = in_valid_i && (!state_q.valid || finish);
 
   exec_state_t load_state;
-  head_state_t load_head;
-  head_state_t walk_head_q;
+  head_state_t walk_head;
 
-  always_comb begin
-    load_state = '0;
-    load_state.valid = 1'b1;
-    load_state.ctl = in_op_i.ctl;
-    load_state.quar = in_op_i.head.quar;
-    load_state.queue = in_op_i.queue;
-    load_state.tag = in_op_i.tag;
-    load_state.deficit = in_op_i.deficit;
-    load_state.rem = in_op_i.deficit;
-    load_state.committed = in_op_i.committed;
-    load_state.consumed = in_op_i.head.consumed;
-    load_state.linked = in_linked_i[0] + in_linked_i[1] + in_linked_inc_i +
-        pkt_count_t'(event_hits(lc_now, in_op_i.queue));
-    load_state.epoch = in_op_i.head.epoch;
-    load_state.drained = in_op_i.head.drained;
-    load_state.broken = in_op_i.head.broken || in_op_i.fault;
-    load_state.fresh_seen = in_op_i.head.fresh_seen;
-    load_state.node = in_op_i.head.node;
-    load_state.slot = in_op_i.head.slot;
-    load_state.base = in_op_i.head.base;
-    load_state.ctx_ok = in_ctx_ok_i;
-    load_state.cov = in_op_i.need_read ? in_op_i.committed : in_op_i.head.cov;
-
-    // Head state as an op that takes nothing leaves it, restored after a walk
-    load_head        = in_op_i.head;
-    load_head.broken = load_state.broken;
-    load_head.cached = in_ctx_ok_i && !in_op_i.head.drained;
-    load_head.cov    = load_state.cov;
-    load_head.entry  = in_ctx_i.entry;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_take_o) begin
-      walk_head_q <= load_head;
-    end
-  end
+  ctm_qm_deq_load u_load (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .take_i         (in_take_o),
+    .op_i           (in_op_i),
+    .entry_i        (in_ctx_i.entry),
+    .ctx_ok_i       (in_ctx_ok_i),
+    .linked_i       (in_linked_i),
+    .linked_inc_i   (in_linked_inc_i),
+    .lnk_cnt_valid_i(lnk_cnt_valid_i),
+    .lnk_cnt_i      (lnk_cnt_i),
+    .state_o        (load_state),
+    .walk_head_o    (walk_head)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -655,7 +594,7 @@ module ctm_qm_deq_exec
     done_o.head.cov        = state_d.cov;
     done_o.head.entry      = ctx_d.entry;
     if (state_q.ctl == CtlWalk) begin
-      done_o.head = walk_head_q;
+      done_o.head = walk_head;
     end
 
     drain_valid_o = state_q.valid && drain &&
@@ -683,15 +622,11 @@ module ctm_qm_deq_exec
   logic       consumed_in_commit;
   logic       charge_fits;
   logic       state_link_hit;
-  logic       load_link_hit;
   pkt_count_t state_link_seq;
-  pkt_count_t load_link_seq;
 
   assign consumed_in_commit = count_newer(state_q.committed, state_q.consumed);
   assign state_link_hit     = event_hits(lc_now, state_q.queue) != '0;
-  assign load_link_hit      = event_hits(lc_now, in_op_i.queue) != '0;
   assign state_link_seq     = event_seq(lnk_cnt_valid_i, lc_now.queue, lc_seq, state_q.queue);
-  assign load_link_seq      = event_seq(lnk_cnt_valid_i, lc_now.queue, lc_seq, in_op_i.queue);
 
   assign charge_fits = (op_charge_t'(state_q.rem) + state_q.sum) == op_charge_t'(state_q.deficit);
 
@@ -704,8 +639,6 @@ module ctm_qm_deq_exec
   `CTM_ASSERT(exec_never_past_committed, state_q.valid |-> consumed_in_commit)
   `CTM_ASSERT(exec_linked_sum_is_seq,
               (state_q.valid && state_link_hit) |-> (state_d.linked == state_link_seq))
-  `CTM_ASSERT(exec_load_linked_is_seq,
-              (in_take_o && load_link_hit) |-> (load_state.linked == load_link_seq))
   `CTM_ASSERT(exec_taken_bound, state_q.valid |-> (state_q.taken <= TakenMax))
   `CTM_ASSERT(exec_seg_has_room, seg_push_o |-> seg_room_i)
   `CTM_ASSERT(exec_charge_fits, state_q.valid |-> charge_fits)

@@ -155,6 +155,47 @@ package ctm_qm_deq_pkg;
   } link_hold_t;
 
   // ---------------------------------------------------------------------------
+  // Executor op state
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                valid;
+    qm_ctl_kind_e        ctl;
+    logic                quar;
+    logic                marker_due;
+    logic                complete;
+    logic                brk;
+    logic                walk_marked;
+    queue_t              queue;
+    deq_tag_t            tag;
+    deficit_t            deficit;
+    deficit_t            rem;
+    op_charge_t          sum;
+    op_pkts_t            taken;
+    pkt_count_t          committed;
+    pkt_count_t          consumed;
+    pkt_count_t          linked;
+    logic [1:0]          epoch;
+    logic                drained;
+    logic                broken;
+    logic [NumPipes-1:0] fresh_seen;
+    node_t               node;
+    slot_pos_t           slot;
+    slot_pos_t           base;
+    logic                ctx_ok;
+    pkt_count_t          cov;
+    logic                mid;
+    cells_t              rem_cells;
+    cells_t              pkt_cells;
+    charge_t             pkt_charge;
+    port_t               pkt_port;
+    logic                wait_rsp;
+    logic                req;
+    slot_pos_t           rd_base;
+    node_t               rd_node;
+    logic                abort;
+  } exec_state_t;
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
   function automatic pipe_queue_t pipe_queue(queue_t queue);

@@ -19,6 +19,7 @@ ctm_qm_deq_expand.sv
 ctm_qm_deq_bl.sv
 ctm_qm_deq_lookup.sv
 ctm_qm_deq_link.sv
+ctm_qm_deq_load.sv
 ctm_qm_deq_exec.sv
 ctm_qm_deq_err.sv
 ctm_qm_deq.sv

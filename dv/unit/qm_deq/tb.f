@@ -11,6 +11,7 @@
 ../../../rtl/qm/ctm_qm_fix_queue.sv
 ../../../rtl/qm/ctm_qm_deq_lookup.sv
 ../../../rtl/qm/ctm_qm_deq_link.sv
+../../../rtl/qm/ctm_qm_deq_load.sv
 ../../../rtl/qm/ctm_qm_deq_exec.sv
 ../../../rtl/qm/ctm_qm_deq_err.sv
 ../../../rtl/qm/ctm_qm_deq.sv
