@@ -9,4 +9,5 @@
 -F csr/csr.f
 -F ras/ras.f
 -F cnt/cnt.f
+core/ctm_core_rd_mux.sv
 core/ctm_core.sv

@@ -543,56 +543,22 @@ module ctm_core
     );
   end
 
-  // Read address arbitration and read data return by the pipe bit of the ID
-  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_rd_chan
-    logic  [NumPipes-1:0] ar_grant;
-    logic                 ar_grant_idx;
-    logic                 ar_grant_valid;
-    logic                 ar_hold_q;
-    logic                 ar_hold_idx_q;
-    logic                 ar_idx;
-    pipe_t                r_pipe;
-
-    ctm_rr_arb #(
-      .NumReq(NumPipes)
-    ) u_ar_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        ({rd_ar_valid[1][chan], rd_ar_valid[0][chan]}),
-      .advance_i    (ar_ready_i[chan] && (ar_idx == ar_grant_idx)),
-      .grant_o      (ar_grant),
-      .grant_idx_o  (ar_grant_idx),
-      .grant_valid_o(ar_grant_valid)
-    );
-
-    // A presented AR keeps the port until it is taken, so a request of the
-    // other pipe that gains priority meanwhile cannot change the payload
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ar_hold_q     <= 1'b0;
-        ar_hold_idx_q <= 1'b0;
-      end else begin
-        ar_hold_q     <= ar_valid_o[chan] && !ar_ready_i[chan];
-        ar_hold_idx_q <= ar_idx;
-      end
-    end
-
-    assign ar_idx               = ar_hold_q ? ar_hold_idx_q : ar_grant_idx;
-    assign ar_valid_o[chan]     = ar_hold_q || ar_grant_valid;
-    assign ar_o[chan]           = rd_ar[ar_idx][chan];
-    assign rd_ar_ready[0][chan] = ar_valid_o[chan] && (ar_idx == 1'b0) && ar_ready_i[chan];
-    assign rd_ar_ready[1][chan] = ar_valid_o[chan] && (ar_idx == 1'b1) && ar_ready_i[chan];
-
-    `CTM_ASSERT(core_ar_stable,
-                ar_valid_o[chan] && !ar_ready_i[chan] |=> ar_valid_o[chan] && $stable(ar_o[chan]))
-    `CTM_ASSERT(core_ar_held_valid, ar_hold_q |-> rd_ar_valid[ar_hold_idx_q][chan])
-    `CTM_ASSERT(core_ar_grant_index, ar_grant_valid |-> ar_grant[ar_grant_idx])
-
-    assign r_pipe              = r_i[chan].id[AxiIdWidth-1];
-    assign rd_r_valid[0][chan] = r_valid_i[chan] && (r_pipe == 1'b0);
-    assign rd_r_valid[1][chan] = r_valid_i[chan] && (r_pipe == 1'b1);
-    assign r_ready_o[chan]     = rd_r_ready[r_pipe][chan];
-  end
+  // Read channels shared by the pipes
+  ctm_core_rd_mux u_rd_mux (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .pipe_ar_valid_i(rd_ar_valid),
+    .pipe_ar_i      (rd_ar),
+    .pipe_ar_ready_o(rd_ar_ready),
+    .pipe_r_valid_o (rd_r_valid),
+    .pipe_r_ready_i (rd_r_ready),
+    .ar_valid_o     (ar_valid_o),
+    .ar_o           (ar_o),
+    .ar_ready_i     (ar_ready_i),
+    .r_valid_i      (r_valid_i),
+    .r_i            (r_i),
+    .r_ready_o      (r_ready_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Registers and reliability
