@@ -486,7 +486,7 @@ added to the path of a service.
 Item                                            Flops       Where
 ==============================================  ==========  ==========================
 ``R`` and two on bits in 32 in-flight entries   576         ``ctm_sch_inflight``
-The same at the response stage                  18          ``ctm_sch_pipe``
+The same at the response stage                  18          ``ctm_sch_rsp``
 Reservation register (value, class, on bits)    24          ``ctm_sch_shaper``
 Return registers for class and port, net        48          ``ctm_sch_shaper``
 Reservations in flight of 16 class buckets      336         ``ctm_sch_shaper``
