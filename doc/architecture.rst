@@ -965,10 +965,24 @@ The link walker reads free bitmap words through the peek ports of ``ctm_bufm`` u
 eight words ahead and issues a link read for each node whose used bit is set, lowest
 first, so a free word costs about one clock. A node held for allocation reads free. The
 hold lasts until four clocks after the take, and a peek answer reaches the link walker
-three clocks after the bitmap read, so a node is read no sooner than seven clocks after
-its take. The enqueue writes the first link entry of a node within that time (at most
-five clocks in the queue manager bench, which checks the bound), so the scrubber does not
-decode an entry that was never written. No RTL enforces the bound.
+three clocks after the bitmap read, so a node that an answer shows used was taken at
+least seven clocks before the answer.
+
+Link memory is not cleared at reset, so a node must not be read between its take and the
+first write of its entry. The enqueue writes a node taken for a packet's first step in
+the clock of the take. A node taken as the successor of a step is written by the next
+step of its lane, which can wait without bound on node allocation, on the write plan
+FIFO or on link memory room. Each enqueue lane therefore reports that node, registered,
+on ``unwritten_valid_o`` and ``unwritten_node_o`` of ``ctm_qm_enq`` from the second
+clock after its take to the clock after its write, and the link walker clears the used bit
+of every reported node in each peek answer as the answer is stored. A node that is
+written after its answer is therefore never read in that round, and a node that is
+written before its answer holds an entry when it is read. A node that is freed after its
+answer and taken again before its read is read with the entry of its previous use,
+which is a whole code word, so no check-bit event is false. The walker asserts
+(``scrub_link_unwritten``) that a stored answer never shows a reported node used, and the
+enqueue asserts (``enq_unwritten_listed``) that every successor it takes is reported
+until its write.
 
 The link, head and tail scrub paths share one write-back queue (``ctm_qm_fix_queue``),
 which keeps up to four reads in flight or waiting for write-back. Each read carries a
@@ -989,7 +1003,15 @@ is part of the dequeue lookup.
 
 ``ctm_ras`` keeps the quarantine table of six entries and a queue of pending actions. A
 new cause either takes a free entry or, with the table full, is refused, and both cases
-queue an action. An action sends the queue's quarantine to ``ctm_adm`` (which takes one
+queue an action. A refused cause also joins a wait list of 16 queues in flops, searched
+like the table, so that a second cause on a waiting queue is recognized. A cause that
+finds the wait list holding any queue is refused even when an entry is free, to keep the
+flush order. The action of each waiting queue is counted when it completes, and when a
+release frees an entry and the oldest waiting queue's action has completed, that queue
+takes the entry in the next clock and joins the flush order. A waiting queue is never
+released by a port flush, which skips it as it skips the queues of the table. A cause
+that finds the wait list full is quarantined and has no place, so only a port flush of
+its port flushes it. An action sends the queue's quarantine to ``ctm_adm`` (which takes one
 per clock) and a quarantine op to the dequeue of the queue's pipe. The op sets the
 ``quar`` bit of the head state, so every later dequeue of the queue answers empty and
 the scheduler drops the queue from its round. A fault found by the dequeue itself also

@@ -823,7 +823,7 @@ Address   Name          Type  Reset       Fields
 0x410     PortFlush     RW    0           Bit ``p`` starts a flush of port ``p``,
                                           reads 1 until it has completed
 0x414     QuarStatus    RO    0           2:0 quarantine entries in use, 31:16 refused
-                                          because the table was full (saturating)
+                                          an entry (section 9.3, saturating)
 0x418     QuarRelease   WO    -           15:0 queue to release
 0x41C     LostEvents    RO    0           15:0 lost at the log, 31:16 lost at a unit
 0x420+4i  QuarEntry     RO    0           31 valid, 30 flushed, 29 break found,
@@ -1042,8 +1042,8 @@ Code  Name                 Cause
 12    PktFormat            An errored ingress packet was discarded
 13    Lossless             A packet of a lossless class was dropped (section 4.4)
 14    UnknownId            A read response with an ID that has no read in flight
-15    Quarantine           A queue was quarantined (queue field), or a quarantine was
-                           refused because the table was full (node field all ones)
+15    Quarantine           A queue was quarantined (queue field), and the table had
+                           no entry for it when the node field is all ones
 ====  ===================  ==========================================================
 
 The unit field of a log entry is 0 and 1 for the ingress pipes, 2 admission, 3 free-node
@@ -1080,7 +1080,10 @@ RAM's port is idle when the field is 0 or 1. The RAMs are read side by side. A r
 visits every row of the head state of both pipes, both lane copies of the tail state and
 the drain epoch of every queue, and the link entry of every node that the free bitmap
 holds in use. Free nodes, and nodes held for allocation, are skipped because their
-entries carry no queue state. A word read with a single-bit error is written back
+entries carry no queue state. A node that the queue manager has taken and whose link entry
+it has not yet written is skipped as well, for as long as the enqueue waits (on the write
+path, on node allocation or on link memory), so the scrubber never decodes an entry that
+has not been written and logs no check-bit event for it. A word read with a single-bit error is written back
 corrected through the RAM owner's write port, unless the owner wrote the word in or after
 the clock of the scrub read, in which case the write-back is dropped and the owner's word
 stands. The scrubber never changes a word that has no error, and the errors it finds are
@@ -1113,11 +1116,22 @@ leaves the egress pipe, whole or, when its chain broke after its first record, w
 error EOP (section 6). No other queue, port or packet is affected.
 
 Up to six quarantined queues are held in a table (QuarEntry registers). A cause found
-on a queue that already has an entry is logged but changes nothing else. A cause found
-while all six entries are in use is logged with code 15 and a node field of all ones,
-and counts in QuarStatus bits 31:16. That queue still takes no packets and returns
-nothing to the scheduler, but it is not flushed until a port flush of its port
-(section 9.6).
+on a queue that already has an entry, or that waits for one, is logged but changes
+nothing else.
+
+A cause found while all six entries are in use, or while another queue waits, is refused
+an entry. It is logged with code 15 and a node field of all ones and counts in QuarStatus
+bits 31:16. The queue is quarantined at once as above and waits for an entry. Up to 16
+queues wait, in the order their quarantines were refused. When a release (section 9.5)
+removes an entry, the oldest waiting queue takes it in the next clock, or once its own
+quarantine has taken effect if that is later. The entry holds the code of the refused
+cause, with the flushed and break bits clear, and no further event is logged. The queue
+is then flushed in its turn (section 9.4) and is released like any other entry, so
+every waiting queue is flushed without a port flush as entries are released.
+
+A cause found while 16 queues already wait is logged and counted in the same way, and
+the queue is quarantined, but it does not wait. It is flushed only by a port flush of
+its port (section 9.6).
 
 9.4 Queue flush
 ---------------
@@ -1164,7 +1178,8 @@ no audit is running. It then quarantines the port's queues at admission one per 
 queue order, so the last of them is quarantined within 4,096 clocks (256 in the PnR
 config) plus one clock for each table quarantine or release made meanwhile. It then
 flushes each queue as in section 9.4, and finally releases each of them. A queue that
-holds an entry in the quarantine table is skipped and keeps its entry.
+holds an entry in the quarantine table, or waits for one, is skipped and keeps its entry
+or its place among the waiting queues.
 
 A packet to the port whose admission is decided after its queue has been quarantined is
 dropped. The scheduler keeps serving a queue of the port until its flush reaches it, so
@@ -1220,6 +1235,12 @@ Quarantine of a queue with commits outstanding       The flush waits until they 
 Quarantine of a queue while one of its packets is    That packet leaves whole, or with an error
 being read                                           EOP if its chain broke after its first record
 Two causes on one queue                              Both are logged, one entry is held
+A cause on a queue that waits for an entry           Logged, the queue keeps its place
+A release while queues wait for an entry             The oldest waiting queue takes the entry
+                                                     that the release removed
+A cause while queues wait and an entry is free       The queue waits behind them
+PortFlush of a port with a queue that waits for an   That queue is skipped and keeps its place
+entry
 A second cause on a queue during its flush           Logged, the flush goes on
 Audit requested during a flush                       The audit starts after the flush has
                                                      completed (AuditStatus bit 1 meanwhile)
