@@ -973,7 +973,7 @@ first write of its entry. The enqueue writes a node taken for a packet's first s
 the clock of the take. A node taken as the successor of a step is written by the next
 step of its lane, which can wait without bound on node allocation, on the write plan
 FIFO or on link memory room. Each enqueue lane therefore reports that node, registered,
-on ``unwritten_valid_o`` and ``unwritten_node_o`` of ``ctm_qm_enq`` from the second
+on ``unwritten_o`` and ``unwritten_node_o`` of ``ctm_qm_enq`` from the second
 clock after its take to the clock after its write, and the link walker clears the used bit
 of every reported node in each peek answer as the answer is stored. A node that is
 written after its answer is therefore never read in that round, and a node that is

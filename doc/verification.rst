@@ -69,10 +69,14 @@ qm_enq        Tail state forwarding on both lanes, fresh node after a drain, nod
               both tags corrected, a second pass finds nothing), a double-bit tail flip
               reported and kept, scrub under traffic with flips and write-backs raced by
               the owner (no write-back follows an owner write), take to first link write
-              within six clocks, the enqueue FIFO filled to exactly its depth behind the
+              reported, the enqueue FIFO filled to exactly its depth behind the
               admission latency, quarantine causes of one source held back by the
               containment unit and link error events from two banks in every clock, with
-              each lost count checked against the events raised
+              each lost count checked against the events raised. The scrub link walker
+              then runs over free entries filled with random words while write plans
+              and node offers stall multi-node packets for up to 150 clocks, and no read
+              may reach an entry not yet written, no check-bit event may be raised, and
+              every packet is checked against the placement model
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
               release records, head re-read, chain faults, a single-bit error on every link
               response beside flipped head words, head state scrub with flips under
@@ -727,9 +731,6 @@ bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-The scrubber reads only link entries that were      Nothing in the RTL enforces the bound.
-written because the enqueue writes a taken node's   Unit test ``qm_enq`` measures at most
-first entry within six clocks of the take           five clocks and fails above six
 A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
 error shows every node used, so the scrubber can    are logged only (interface
 log double-bit errors for entries never written     specification, section 9.2)

@@ -158,6 +158,8 @@ module ctm_core
   logic                                                   scrub_req_valid;
   node_t                                                  scrub_req_node;
   logic                                                   scrub_req_ready;
+  logic                [EnqLanes-1:0]                     unwritten_valid;
+  node_t               [EnqLanes-1:0]                     unwritten_node;
   logic                [NumPipes-1:0]                     scrub_head_valid;
   logic                [NumPipes-1:0][PipeQueueWidth-1:0] scrub_head_index;
   logic                [NumPipes-1:0]                     scrub_head_ready;
@@ -387,6 +389,8 @@ module ctm_core
     .scrub_req_valid_i  (scrub_req_valid),
     .scrub_req_node_i   (scrub_req_node),
     .scrub_req_ready_o  (scrub_req_ready),
+    .unwritten_valid_o  (unwritten_valid),
+    .unwritten_node_o   (unwritten_node),
     .scrub_tail_valid_i (scrub_tail_valid),
     .scrub_tail_queue_i (scrub_tail_queue),
     .scrub_tail_lane_i  (scrub_tail_lane),
@@ -697,6 +701,8 @@ module ctm_core
     .scrub_peek_ready_i    (scrub_peek_ready),
     .scrub_peek_rsp_valid_i(scrub_peek_rsp_valid),
     .scrub_peek_used_i     (scrub_peek_used),
+    .unwritten_valid_i     (unwritten_valid),
+    .unwritten_node_i      (unwritten_node),
     .scrub_req_valid_o     (scrub_req_valid),
     .scrub_req_node_o      (scrub_req_node),
     .scrub_req_ready_i     (scrub_req_ready),

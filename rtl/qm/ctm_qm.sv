@@ -84,9 +84,11 @@ module ctm_qm
   output logic [NumPipes-1:0]                     scrub_head_ready_o,
 
   // Scrub
-  input  logic  scrub_req_valid_i,
-  input  node_t scrub_req_node_i,
-  output logic  scrub_req_ready_o,
+  input  logic                 scrub_req_valid_i,
+  input  node_t                scrub_req_node_i,
+  output logic                 scrub_req_ready_o,
+  output logic  [EnqLanes-1:0] unwritten_valid_o,
+  output node_t [EnqLanes-1:0] unwritten_node_o,
 
   output logic      init_done_o,
   output logic      err_valid_o,
@@ -173,7 +175,9 @@ module ctm_qm
     .lnk_cnt_o       (lnk_cnt),
     .inflight_o      (inflight),
     .waiting_o       (enq_waiting_o),
-    .issued_o        (enq_issued_o)
+    .issued_o        (enq_issued_o),
+    .unwritten_o     (unwritten_valid_o),
+    .unwritten_node_o(unwritten_node_o)
   );
 
   ctm_qm_tail u_tail (

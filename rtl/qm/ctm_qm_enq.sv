@@ -55,7 +55,11 @@ module ctm_qm_enq
 
   // Admitted packets waiting for their tail read, and those leaving the wait
   output logic [EnqFifoCountWidth-1:0] waiting_o,
-  output logic [                  1:0] issued_o
+  output logic [                  1:0] issued_o,
+
+  // Nodes taken and not yet written, for the link scrub
+  output logic  [EnqLanes-1:0] unwritten_o,
+  output node_t [EnqLanes-1:0] unwritten_node_o
 );
 
   localparam int unsigned EnqCountWidth = $clog2(EnqFifoDepth + 1);
@@ -346,33 +350,37 @@ module ctm_qm_enq
   qm_tail_t    [EnqLanes-1:0]      lane_tail;
   qm_lnk_cnt_t [EnqLanes-1:0]      lane_lnk_cnt;
   node_res_t   [EnqLanes-1:0]      lane_nodes;
+  logic        [EnqLanes-1:0]      lane_unwritten;
+  node_t       [EnqLanes-1:0]      lane_unwritten_node;
   logic        [NumPipes-1:0]      plan_room;
   logic                            s4_depart;
   logic        [         1:0]      avail_after0;
 
   for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_lane
     ctm_qm_enq_step u_step (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .load_i      (s3_take || s4_depart),
-      .ctx_i       (load_ctx[lane]),
-      .valid_o     (lane_valid[lane]),
-      .active_o    (lane_active[lane]),
-      .last_o      (lane_last[lane]),
-      .alloc_need_o(lane_alloc_need[lane]),
-      .write_need_o(lane_write_need[lane]),
-      .pipe_o      (lane_pipe[lane]),
-      .queue_o     (lane_queue[lane]),
-      .chained_o   (lane_chained[lane]),
-      .go_i        (lane_go[lane]),
-      .alloc_node_i(lane_alloc_node[lane]),
-      .chain_node_i((lane == 0) ? '0 : s4_final[0].tail.node),
-      .record_o    (lane_record[lane]),
-      .link_wr_o   (lane_link_wr[lane]),
-      .tail_o      (lane_tail[lane]),
-      .lnk_cnt_o   (lane_lnk_cnt[lane]),
-      .nodes_o     (lane_nodes[lane]),
-      .final_o     (s4_final[lane])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .load_i           (s3_take || s4_depart),
+      .ctx_i            (load_ctx[lane]),
+      .valid_o          (lane_valid[lane]),
+      .active_o         (lane_active[lane]),
+      .last_o           (lane_last[lane]),
+      .alloc_need_o     (lane_alloc_need[lane]),
+      .write_need_o     (lane_write_need[lane]),
+      .pipe_o           (lane_pipe[lane]),
+      .queue_o          (lane_queue[lane]),
+      .chained_o        (lane_chained[lane]),
+      .go_i             (lane_go[lane]),
+      .alloc_node_i     (lane_alloc_node[lane]),
+      .chain_node_i     ((lane == 0) ? '0 : s4_final[0].tail.node),
+      .record_o         (lane_record[lane]),
+      .link_wr_o        (lane_link_wr[lane]),
+      .tail_o           (lane_tail[lane]),
+      .lnk_cnt_o        (lane_lnk_cnt[lane]),
+      .nodes_o          (lane_nodes[lane]),
+      .final_o          (s4_final[lane]),
+      .unwritten_valid_o(lane_unwritten[lane]),
+      .unwritten_node_o (lane_unwritten_node[lane])
     );
 
     assign lane_finish[lane] = lane_go[lane] && lane_last[lane];
@@ -522,6 +530,27 @@ module ctm_qm_enq
   end
 
   // ---------------------------------------------------------------------------
+  // Successors not yet written, registered for the link scrub
+  // ---------------------------------------------------------------------------
+  logic  [EnqLanes-1:0] unwritten_valid_q;
+  node_t [EnqLanes-1:0] unwritten_node_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unwritten_valid_q <= '0;
+    end else begin
+      unwritten_valid_q <= lane_unwritten;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    unwritten_node_q <= lane_unwritten_node;
+  end
+
+  assign unwritten_o      = unwritten_valid_q;
+  assign unwritten_node_o = unwritten_node_q;
+
+  // ---------------------------------------------------------------------------
   // Tail writes, linked counts and reservation returns
   // ---------------------------------------------------------------------------
   node_res_t [NodeRetDelay-1:0][EnqLanes-1:0] ret_nodes_q;
@@ -649,6 +678,23 @@ module ctm_qm_enq
   `CTM_ASSERT(enq_slot_count, int'(slot_count_q) <= int'(ReadSlots))
   `CTM_ASSERT(enq_lane1_after_lane0, lane_go[1] && lane_chained[1] |-> lane_clear[0])
   `CTM_ASSERT(enq_link_ready, (link_wr_valid_o != '0) |-> link_wr_ready_i)
+
+  // Every successor taken is listed from the next clock until its write
+  node_t [EnqLanes-1:0] successor;
+  node_t [EnqLanes-1:0] successor_q;
+
+  always_ff @(posedge clk_i) begin
+    successor_q <= successor;
+  end
+
+  for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_unwritten_chk
+    assign successor[lane] = lane_link_wr[lane][lane_write_need[lane]-2'd1].entry.next;
+
+    `CTM_ASSERT(enq_unwritten_listed,
+                (lane_go[lane] && !lane_last[lane]) |=>
+                (lane_unwritten[lane] && (lane_unwritten_node[lane] == successor_q[lane])))
+  end
+
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_chk
     `CTM_ASSERT(
         enq_plan_hold,

@@ -37,7 +37,11 @@ module ctm_qm_enq_step
   output qm_tail_t          tail_o,
   output qm_lnk_cnt_t       lnk_cnt_o,
   output node_res_t         nodes_o,
-  output qm_fwd_t           final_o
+  output qm_fwd_t           final_o,
+
+  // Successor taken by the last step and not yet written
+  output logic  unwritten_valid_o,
+  output node_t unwritten_node_o
 );
 
   // ---------------------------------------------------------------------------
@@ -94,6 +98,9 @@ module ctm_qm_enq_step
   assign queue_o      = ctx_q.queue;
   assign chained_o    = ctx_q.chained;
   assign nodes_o      = ctx_q.nodes;
+
+  assign unwritten_valid_o = valid_q && !done_q && !is_first;
+  assign unwritten_node_o  = cur_node_q;
 
   // ---------------------------------------------------------------------------
   // Write plan record
@@ -223,5 +230,15 @@ module ctm_qm_enq_step
   `CTM_ASSERT(step_cells_fit,
               valid_q |-> ((ctx_q.cells != '0) && (ctx_q.cells <= cells_t'(MaxCells))))
   `CTM_ASSERT(step_alloc_reserved, valid_q |-> (record_count_t'(ctx_q.nodes) >= ctx_q.records))
+
+  logic unwritten_hold;
+
+  assign unwritten_hold = unwritten_valid_o && !go_i;
+
+  `CTM_ASSERT(step_unwritten_taken,
+              (go_i && !is_last) |=> (unwritten_valid_o && (unwritten_node_o == $past(next_node))))
+  `CTM_ASSERT(step_unwritten_kept, unwritten_hold |=> unwritten_valid_o)
+  `CTM_ASSERT(step_unwritten_write,
+              (unwritten_valid_o && go_i) |-> (link_wr_o[0].node == unwritten_node_o))
 
 endmodule

@@ -10,6 +10,7 @@ module ctm_ras_scrub
   import ctm_bufm_pkg::WordBits;
   import ctm_bufm_pkg::WordBitWidth;
   import ctm_bufm_pkg::word_t;
+  import ctm_qm_enq_pkg::EnqLanes;
 (
   input logic        clk_i,
   input logic        rst_ni,
@@ -22,6 +23,9 @@ module ctm_ras_scrub
   input  logic  peek_ready_i,
   input  logic  peek_rsp_valid_i,
   input  word_t peek_used_i,
+
+  input logic  [EnqLanes-1:0] unwritten_valid_i,
+  input node_t [EnqLanes-1:0] unwritten_node_i,
 
   output logic  link_valid_o,
   output node_t link_node_o,
@@ -89,6 +93,8 @@ module ctm_ras_scrub
   word_t                       next_used;
   word_bit_t                   rest_bit;
   word_bit_t                   next_bit;
+  word_t                       answer_used;
+  logic        [ EnqLanes-1:0] answer_hit;
   logic                        peek_take;
   logic                        ahead_pop;
   logic                        link_take;
@@ -104,6 +110,22 @@ module ctm_ras_scrub
     end
     return index;
   endfunction
+
+  // Link memory is not cleared at reset, so a node taken and not yet written
+  // must not be read. Such a node was taken at least seven clocks before an
+  // answer that shows it used, so it is listed by the enqueue by then and
+  // is dropped from the answer here.
+  always_comb begin
+    answer_used = peek_used_i;
+    for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
+      answer_hit[lane] = unwritten_valid_i[lane] &&
+                         (link_word_t'(unwritten_node_i[lane] >> WordBitWidth) ==
+                          ahead_word_q[ahead_fill_q]);
+      if (answer_hit[lane]) begin
+        answer_used[word_bit_t'(unwritten_node_i[lane])] = 1'b0;
+      end
+    end
+  end
 
   // The next node is found a clock ahead for each outcome, so the request
   // comes from flops and the handshake only selects
@@ -172,7 +194,7 @@ module ctm_ras_scrub
       ahead_word_q[ahead_alloc_q] <= peek_word_q;
     end
     if (peek_rsp_valid_i) begin
-      ahead_used_q[ahead_fill_q] <= peek_used_i;
+      ahead_used_q[ahead_fill_q] <= answer_used;
     end
   end
 
@@ -295,5 +317,31 @@ module ctm_ras_scrub
   `CTM_ASSERT(scrub_link_lowest, (cur_used_q & ((word_t'(1) << cur_bit_q) - word_t'(1))) == '0)
   `CTM_ASSERT(scrub_link_any, cur_any_q == (cur_used_q != '0))
   `CTM_COVER(scrub_round, round_end)
+  `CTM_COVER(scrub_unwritten_skip, peek_rsp_valid_i && (answer_used != peek_used_i))
+
+  // A node listed as unwritten when its answer arrives is never stored as used
+  logic      [EnqLanes-1:0] check_q;
+  peek_ptr_t                check_slot_q;
+  word_bit_t [EnqLanes-1:0] check_bit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q <= '0;
+    end else begin
+      check_q <= peek_rsp_valid_i ? answer_hit : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_slot_q <= ahead_fill_q;
+    for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
+      check_bit_q[lane] <= word_bit_t'(unwritten_node_i[lane]);
+    end
+  end
+
+  for (genvar lane = 0; lane < EnqLanes; lane++) begin : g_unwritten_chk
+    `CTM_ASSERT(scrub_link_unwritten,
+                check_q[lane] |-> !ahead_used_q[check_slot_q][check_bit_q[lane]])
+  end
 
 endmodule

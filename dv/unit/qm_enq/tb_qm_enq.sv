@@ -57,6 +57,8 @@ module tb_qm_enq;
   logic         [EnqLanes-1:0]     lnk_cnt_valid;
   qm_lnk_cnt_t  [EnqLanes-1:0]     lnk_cnt;
   qm_inflight_t [QmInflight-1:0]   inflight;
+  logic         [EnqLanes-1:0]     unwritten_valid;
+  node_t        [EnqLanes-1:0]     unwritten_node;
 
   logic         [NumPipes-1:0]     drain_valid;
   qm_drain_t    [NumPipes-1:0]     drain;
@@ -114,7 +116,9 @@ module tb_qm_enq;
     .lnk_cnt_o        (lnk_cnt),
     .inflight_o       (inflight),
     .waiting_o        (enq_waiting),
-    .issued_o         ()
+    .issued_o         (),
+    .unwritten_o      (unwritten_valid),
+    .unwritten_node_o (unwritten_node)
   );
 
   ctm_qm_tail u_tail (
@@ -156,12 +160,58 @@ module tb_qm_enq;
     .aux_req_ready_o   (aux_ready),
     .aux_rsp_valid_o   (aux_rsp_valid),
     .aux_rsp_o         (aux_rsp),
-    .scrub_req_valid_i (scrub_valid),
-    .scrub_req_node_i  (scrub_node),
+    .scrub_req_valid_i (link_scrub_valid),
+    .scrub_req_node_i  (link_scrub_node),
     .scrub_req_ready_o (scrub_ready),
     .err_valid_o       (link_err_valid),
     .err_o             (link_err)
   );
+
+  // ---------------------------------------------------------------------------
+  // Link walker of the scrubber, for the stall phase
+  // ---------------------------------------------------------------------------
+  // The walker has a reset of its own, so that its link walk can be started
+  // again at once instead of after a round of the tail state walk.
+  logic                 walker_on;
+  logic                 walker_rst_n;
+  logic                 peek_valid;
+  node_t                peek_node;
+  logic                 peek_ready;
+  logic                 peek_rsp_valid;
+  ctm_bufm_pkg::word_t  peek_used;
+  logic                 walk_link_valid;
+  node_t                walk_link_node;
+  logic                 link_scrub_valid;
+  node_t                link_scrub_node;
+
+  ctm_ras_scrub u_walker (
+    .clk_i             (clk),
+    .rst_ni            (walker_rst_n),
+    .init_done_i       (tail_init_done),
+    .enable_i          (walker_on),
+    .interval_i        (16'd0),
+    .peek_valid_o      (peek_valid),
+    .peek_node_o       (peek_node),
+    .peek_ready_i      (peek_ready),
+    .peek_rsp_valid_i  (peek_rsp_valid),
+    .peek_used_i       (peek_used),
+    .unwritten_valid_i (unwritten_valid),
+    .unwritten_node_i  (unwritten_node),
+    .link_valid_o      (walk_link_valid),
+    .link_node_o       (walk_link_node),
+    .link_ready_i      (walker_on && scrub_ready),
+    .head_valid_o      (),
+    .head_index_o      (),
+    .head_ready_i      ('1),
+    .tail_valid_o      (),
+    .tail_queue_o      (),
+    .tail_lane_o       (),
+    .tail_ready_i      (1'b1),
+    .passes_o          ()
+  );
+
+  assign link_scrub_valid = walker_on ? walk_link_valid : scrub_valid;
+  assign link_scrub_node  = walker_on ? walk_link_node : scrub_node;
 
   // Two-read two-write RAM checked on its own at small size
   logic lvt_done;
@@ -200,6 +250,24 @@ module tb_qm_enq;
       if (flip_req && (flip_bank == chan_t'(bank))) begin
         u_link.g_bank[bank].u_bank.u_ram.mem_q[flip_index][flip_bit] <=
           !u_link.g_bank[bank].u_bank.u_ram.mem_q[flip_index][flip_bit];
+      end
+    end
+  end
+
+  // Free nodes get random link words, as after power-up, so that a scrub read
+  // of an entry not yet written shows as a check-bit event
+  logic scramble_req;
+  bit   scramble_node[NumNodes];
+
+  for (genvar bank = 0; bank < NumChannels; bank++) begin : g_scramble
+    always @(posedge clk) begin
+      if (scramble_req) begin
+        for (int index = 0; index < NodesPerChan; index++) begin
+          if (scramble_node[bank * NodesPerChan + index]) begin
+            u_link.g_bank[bank].u_bank.u_ram.mem_q[index] <=
+              {$urandom(), $urandom(), $urandom(), $urandom()};
+          end
+        end
       end
     end
   end
@@ -361,6 +429,24 @@ module tb_qm_enq;
   int            err_double_seen;
   int            err_allowed;
 
+  // Scrub walker against a stalled enqueue
+  typedef struct {
+    longint              due;
+    ctm_bufm_pkg::word_t used;
+  } peek_answer_t;
+
+  peek_answer_t  peek_answers[$];
+  bit            node_used[int];
+  longint        node_take[int];
+  bit            written[int];
+  bit            stall_on;
+  int            stall_left;
+  int            stall_kind;
+  int            walk_reads;
+  int            walk_masked;
+  int            walk_pending_reads;
+  int            walk_restarts;
+
   // Measurements
   longint        meas_first;
   longint        meas_last;
@@ -389,6 +475,7 @@ module tb_qm_enq;
     case (len_mode)
       1: return 64;
       2: return (choice < 50) ? 64 : ((choice < 75) ? 257 : 2032);
+      3: return (choice < 50) ? 9216 : ((choice < 75) ? 2032 : $urandom_range(2049, 9216));
       default: begin
         if (choice < 30) return 64;
         if (choice < 40) return 65;
@@ -581,6 +668,23 @@ module tb_qm_enq;
     int        commits;
     node_t     node;
 
+    // Stretches with no write plan taken, no node offered, or both
+    if (stall_on && (stall_left == 0) && ($urandom_range(0, 99) < 3)) begin
+      stall_left = $urandom_range(10, 150);
+      stall_kind = $urandom_range(0, 2);
+    end else if (stall_left > 0) begin
+      stall_left--;
+    end
+
+    // Free bitmap answers of the scrub walker, four clocks after the peek
+    peek_ready     = walker_on && ($urandom_range(0, 99) < 75);
+    peek_rsp_valid = 1'b0;
+    peek_used      = '0;
+    if ((peek_answers.size() != 0) && (peek_answers[0].due == now)) begin
+      peek_rsp_valid = 1'b1;
+      peek_used      = peek_answers.pop_front().used;
+    end
+
     // Admission requests accepted while the queue manager has room
     slot.due   = now + AdmLatency;
     slot.valid = '0;
@@ -632,7 +736,8 @@ module tb_qm_enq;
 
     // Allocator offers, two channels
     for (int port = 0; port < NumPipes; port++) begin
-      if (!offer_valid[port] && ($urandom_range(0, 99) < alloc_rate)) begin
+      if (!offer_valid[port] && ($urandom_range(0, 99) < alloc_rate) &&
+          !((stall_left > 0) && (stall_kind != 0))) begin
         int base;
         base = $urandom_range(0, NumChannels - 1);
         for (int step = 0; step < NumChannels; step++) begin
@@ -651,7 +756,8 @@ module tb_qm_enq;
 
     // Write path and commits in tag order
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
-      plan_ready[pipe] = ($urandom_range(0, 99) < plan_ready_rate);
+      plan_ready[pipe] = ($urandom_range(0, 99) < plan_ready_rate) &&
+                         !((stall_left > 0) && (stall_kind != 1));
     end
     if (trickle) begin
       hold_commits = ($urandom_range(0, 99) < 85);
@@ -689,6 +795,7 @@ module tb_qm_enq;
             node = mq_nodes[qi][index];
             free_list[node_chan(node)].push_back(node);
             exp_entry.delete(int'(node));
+            node_used.delete(int'(node));
           end
           mq_nodes[qi].delete();
           drains_done++;
@@ -740,6 +847,8 @@ module tb_qm_enq;
         end
         taken[int'(offer_node[port])] = 1'b1;
         take_clock[int'(offer_node[port])] = now;
+        node_used[int'(offer_node[port])] = 1'b1;
+        node_take[int'(offer_node[port])] = now;
         offer_valid[port] = 1'b0;
       end
     end
@@ -906,9 +1015,47 @@ module tb_qm_enq;
         take_clock.delete(int'(link_wr[port].node));
       end
     end
+    sample_walker();
     if ((err_single_seen + err_double_seen) > err_allowed) begin
       fail("unexpected link memory error event");
       err_allowed = err_single_seen + err_double_seen;
+    end
+  endtask
+
+  // A peek reads the bitmap in the clock after it is accepted. A node reads
+  // used from the fifth clock after its take, the earliest that the free-node
+  // manager allows. A walker read must find an entry written before its clock.
+  task automatic sample_walker();
+    if (walker_on && walker_rst_n && peek_valid && peek_ready) begin
+      ctm_bufm_pkg::word_t used;
+      for (int bit_index = 0; bit_index < 64; bit_index++) begin
+        int node;
+        node = int'(peek_node) + bit_index;
+        used[bit_index] = node_used.exists(node) && (now + 1 > node_take[node] + 4);
+      end
+      peek_answers.push_back('{due: now + 4, used: used});
+    end
+    if (u_walker.peek_rsp_valid_i && (u_walker.answer_used != u_walker.peek_used_i)) begin
+      walk_masked++;
+    end
+    if (walker_on && walk_link_valid && scrub_ready) begin
+      walk_reads++;
+      if (!written.exists(int'(walk_link_node))) begin
+        fail($sformatf("scrub read of node %h before its link entry was written", walk_link_node));
+      end
+      for (int lane = 0; lane < EnqLanes; lane++) begin
+        if (unwritten_valid[lane] && (unwritten_node[lane] == walk_link_node)) begin
+          walk_pending_reads++;
+        end
+      end
+    end
+    for (int port = 0; port < EnqLanes; port++) begin
+      if (link_wr_valid[port]) begin
+        written[int'(link_wr[port].node)] = 1'b1;
+      end
+    end
+    if (aux_valid && aux_ready && aux_req.write) begin
+      written[int'(aux_req.node)] = 1'b1;
     end
   endtask
 
@@ -969,6 +1116,9 @@ module tb_qm_enq;
     exp_entry.delete();
     bcast.delete();
     taken.delete();
+    node_used.delete();
+    node_take.delete();
+    peek_answers.delete();
     aux_todo.delete();
     aux_expect.delete();
     aux_expect_double.delete();
@@ -1315,6 +1465,67 @@ module tb_qm_enq;
              err_double_seen);
   endtask
 
+  // The scrub walker runs its link walk again and again while the enqueue side
+  // stalls on write plans and on node offers with multi-node packets, so that
+  // successors wait unwritten for up to 150 clocks
+  task automatic run_scrub_stall();
+    node_t node;
+
+    settle("scrub stall start");
+    foreach (free_list[chan]) begin
+      foreach (free_list[chan][index]) begin
+        node = free_list[chan][index];
+        scramble_node[int'(node)] = 1'b1;
+        written.delete(int'(node));
+      end
+    end
+    @(negedge clk);
+    scramble_req = 1'b1;
+    @(negedge clk);
+    scramble_req = 1'b0;
+    foreach (scramble_node[index]) scramble_node[index] = 1'b0;
+
+    pool.delete();
+    for (int index = 0; index < 8; index++) begin
+      pool.push_back(queue_t'($urandom_range(0, NumQueues - 1)));
+    end
+    take_write_max = 0;
+    len_mode       = 3;
+    drains_on      = 1'b1;
+    stall_on       = 1'b1;
+    walker_on      = 1'b1;
+    walker_rst_n   = 1'b1;
+    gen_remaining  = 1500;
+    while (gen_remaining > 0) begin
+      @(negedge clk);
+      if (u_walker.done_q[0]) begin
+        walker_rst_n = 1'b0;
+        peek_answers.delete();
+        @(negedge clk);
+        walker_rst_n = 1'b1;
+        walk_restarts++;
+      end
+    end
+    stall_on = 1'b0;
+    repeat (200) @(negedge clk);
+    walker_on    = 1'b0;
+    walker_rst_n = 1'b0;
+    peek_answers.delete();
+    drains_on = 1'b0;
+    settle("scrub stall");
+    check_links("scrub stall");
+    drains_on = 1'b1;
+
+    $display("%0t: scrub stall: %0d walks, %0d link reads, %0d unwritten nodes dropped from answers, %0d reads of nodes taken again, take to write at most %0d clocks",
+             $time, walk_restarts, walk_reads, walk_masked, walk_pending_reads, take_write_max);
+    if (walk_masked == 0) begin
+      fail("scrub stall: no answer showed a node taken and not yet written");
+    end
+    if (take_write_max <= 6) begin
+      fail($sformatf("scrub stall: a link entry waited at most %0d clocks", take_write_max));
+    end
+  endtask
+
   task automatic flip(node_t node, int bit_index);
     @(negedge clk);
     flip_bank  = node_chan(node);
@@ -1450,6 +1661,16 @@ module tb_qm_enq;
     tail_flip_queue  = '0;
     tail_flip_copies = '0;
     tail_flip_bit    = 0;
+    scramble_req     = 1'b0;
+    walker_on        = 1'b0;
+    walker_rst_n     = 1'b0;
+    stall_on         = 1'b0;
+    stall_left       = 0;
+    stall_kind       = 0;
+    walk_reads       = 0;
+    walk_masked      = 0;
+    walk_pending_reads = 0;
+    walk_restarts    = 0;
     tail_scrub_writes   = 0;
     take_unwritten      = 0;
     take_write_max      = 0;
@@ -1554,6 +1775,10 @@ module tb_qm_enq;
     last_progress = now;
     run_random("after reset", 2000, 6, 0);
 
+    // Reported only: the scrubber skips nodes that wait for their first write
+    $display("%0t: take to first link write: at most %0d clocks", $time, take_write_max);
+    run_scrub_stall();
+
     wait (lvt_done === 1'b1);
     wait (top_done === 1'b1);
     if (top_errors != 0) begin
@@ -1561,12 +1786,6 @@ module tb_qm_enq;
     end
     if (lvt_errors != 0) begin
       fail($sformatf("two-read two-write RAM: %0d errors", lvt_errors));
-    end
-    // The scrubber reads a node's link entry no sooner than seven clocks
-    // after its take
-    $display("%0t: take to first link write: at most %0d clocks", $time, take_write_max);
-    if (take_write_max > 6) begin
-      fail($sformatf("a link entry was first written %0d clocks after its take", take_write_max));
     end
     $display("%0t: starts: %0d continue, %0d append, %0d fresh; %0d link reads checked", $time,
              start_cases[0], start_cases[1], start_cases[2], reads_checked);

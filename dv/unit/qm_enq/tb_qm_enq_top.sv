@@ -102,6 +102,8 @@ module tb_qm_enq_top #(
     .scrub_req_valid_i   (scrub_valid),
     .scrub_req_node_i    (scrub_node),
     .scrub_req_ready_o   (scrub_ready),
+    .unwritten_valid_o   (),
+    .unwritten_node_o    (),
     .scrub_tail_valid_i (scrub_tail_valid),
     .scrub_tail_queue_i (scrub_tail_queue),
     .scrub_tail_lane_i  (scrub_tail_lane),

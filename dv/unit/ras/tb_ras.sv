@@ -122,6 +122,8 @@ module tb_ras;
     .scrub_peek_ready_i     (1'b0),
     .scrub_peek_rsp_valid_i (1'b0),
     .scrub_peek_used_i      ('0),
+    .unwritten_valid_i      ('0),
+    .unwritten_node_i       ('0),
     .scrub_req_valid_o      (scrub_valid),
     .scrub_req_node_o       (scrub_node),
     .scrub_req_ready_i      (1'b1),

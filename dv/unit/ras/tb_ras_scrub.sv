@@ -52,6 +52,8 @@ module tb_ras_scrub (
     .peek_ready_i     (peek_ready),
     .peek_rsp_valid_i (peek_rsp_valid),
     .peek_used_i      (peek_used),
+    .unwritten_valid_i ('0),
+    .unwritten_node_i  ('0),
     .link_valid_o (link_valid),
     .link_node_o  (link_node),
     .link_ready_i (link_ready),
