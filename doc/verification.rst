@@ -126,7 +126,10 @@ ras           Quarantine, flush, release, audit and port flush sequencing, error
               against a model of unit order and overflow with random pops, LostEvents and
               EccCorr counts, scrub walkers (every word of a round exactly once, only
               nodes in use, no dead clock with Scrub 0, spacing with Scrub 3, a free
-              bitmap word walked in about a clock)
+              bitmap word walked in about a clock), seven faults at once flushed in the
+              order of a table model with the seventh after a release and no port flush,
+              and a full wait list whose next queue only a port flush flushes, while that
+              port flush skips the waiting queues of its port
 ============  ==============================================================================
 
 The ``adm`` testbench decides every request with a model of the interface
@@ -707,8 +710,9 @@ service)                                            specification gives 64, whic
 A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
 the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
 during the audit's mark phase                       clocks with at most two in flight
-A quarantine refused by a full table is only        The table holds six entries; the refused
-flushed by a port flush of its port                 queue stays quarantined until then
+A quarantine refused while 16 queues already wait   The wait list is kept in flops and
+for a table entry is flushed only by a port flush   searched like the table, which bounds its
+of its port                                         length. The queue stays quarantined
 The flush and audit fences count enqueues and       A linked count that is never broadcast or
 commits and rely on both staying in order           a commit out of order would stall them
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier

@@ -1,5 +1,5 @@
 // =============================================================================
-// ctm_ras_quar.sv : quarantine table, queue flush and port flush
+// ctm_ras_quar.sv : quarantine table, wait list and actions
 // =============================================================================
 
 `include "ctm_assert.svh"
@@ -59,58 +59,42 @@ module ctm_ras_quar
 );
 
   localparam int unsigned ActDepth = 8;
-  localparam int unsigned RetDepth = 8;
-  localparam int unsigned PortIndexWidth = QueueWidth - PortWidth;
-  localparam int unsigned QueuesPerPort = 1 << PortIndexWidth;
-  localparam int unsigned SettleClocks = 16;
-  localparam int unsigned SettleWidth = 5;
-  localparam int unsigned RetryClocks = 64;
-  localparam int unsigned RetryWidth = 7;
-  localparam int unsigned PortInFlight = 8;
-  localparam int unsigned InFlightWidth = 4;
+  localparam int unsigned WaitDepth = 16;
+  localparam int unsigned WaitPtrWidth = $clog2(WaitDepth);
+  localparam int unsigned WaitCountWidth = $clog2(WaitDepth + 1);
 
-  typedef logic [PortIndexWidth-1:0] port_index_t;
   typedef logic [QuarEntryWidth-1:0] entry_idx_t;
+  typedef logic [WaitPtrWidth-1:0] wait_ptr_t;
+  typedef logic [WaitCountWidth-1:0] wait_count_t;
 
   typedef struct packed {
     queue_t     queue;
     logic       set;
     logic       has_entry;
+    logic       waits;
     entry_idx_t idx;
   } action_t;
 
-  typedef enum logic [3:0] {
-    FlIdle,
-    FlPortQuar,
-    FlSettle,
-    FlFence,
-    FlIssue,
-    FlWait,
-    FlRetry,
-    FlReturn,
-    FlPortRelease
-  } flush_state_e;
-
   // ---------------------------------------------------------------------------
-  // Table lookups
+  // Table and wait list lookups
   // ---------------------------------------------------------------------------
   quar_entry_t [QuarEntries-1:0] entry_q;
   logic        [QuarEntries-1:0] applied_q;
-
-  function automatic logic table_hit(quar_entry_t [QuarEntries-1:0] table_entries, queue_t queue);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned idx = 0; idx < QuarEntries; idx++) begin
-      hit |= table_entries[idx].valid && (table_entries[idx].queue == queue);
-    end
-    return hit;
-  endfunction
+  logic        [  WaitDepth-1:0] wait_valid_q;
+  queue_t      [  WaitDepth-1:0] wait_queue_q;
+  err_code_e   [  WaitDepth-1:0] wait_code_q;
+  wait_ptr_t                     wait_head_q;
+  wait_ptr_t                     wait_tail_q;
+  wait_count_t                   wait_count_q;
+  wait_count_t                   wait_applied_q;
 
   logic       in_hit;
   logic       free_found;
   entry_idx_t free_idx;
   logic       rel_hit;
   entry_idx_t rel_idx;
+  logic       port_queue_held;
+  queue_t     port_queue;
   queue_t     in_queue;
   err_code_e  in_code;
   logic       rel_pending_q;
@@ -120,11 +104,12 @@ module ctm_ras_quar
   assign in_code  = conflict_valid_i ? ErrDoubleFree : cause_i.code;
 
   always_comb begin
-    in_hit     = 1'b0;
-    free_found = 1'b0;
-    free_idx   = '0;
-    rel_hit    = 1'b0;
-    rel_idx    = '0;
+    in_hit          = 1'b0;
+    free_found      = 1'b0;
+    free_idx        = '0;
+    rel_hit         = 1'b0;
+    rel_idx         = '0;
+    port_queue_held = 1'b0;
     for (int idx = QuarEntries - 1; idx >= 0; idx--) begin
       if (entry_q[idx].valid && (entry_q[idx].queue == in_queue)) begin
         in_hit = 1'b1;
@@ -136,6 +121,17 @@ module ctm_ras_quar
       if (entry_q[idx].valid && (entry_q[idx].queue == rel_queue_q)) begin
         rel_hit = 1'b1;
         rel_idx = entry_idx_t'(idx);
+      end
+      if (entry_q[idx].valid && (entry_q[idx].queue == port_queue)) begin
+        port_queue_held = 1'b1;
+      end
+    end
+    for (int unsigned slot = 0; slot < WaitDepth; slot++) begin
+      if (wait_valid_q[slot] && (wait_queue_q[slot] == in_queue)) begin
+        in_hit = 1'b1;
+      end
+      if (wait_valid_q[slot] && (wait_queue_q[slot] == port_queue)) begin
+        port_queue_held = 1'b1;
       end
     end
   end
@@ -150,9 +146,15 @@ module ctm_ras_quar
   logic                              act_pop;
   action_t                           act_head;
   logic                              rel_take;
+  logic                              rel_free;
   logic                              in_valid;
   logic                              in_take;
   logic                              in_new;
+  logic                              in_entry;
+  logic                              in_wait;
+  logic                              wait_empty;
+  logic                              wait_full;
+  logic                              wait_move;
   logic     [                  15:0] refused_q;
   logic                              evt_valid_q;
   err_evt_t                          evt_q;
@@ -160,18 +162,27 @@ module ctm_ras_quar
   logic     [$clog2(ActDepth+1)-1:0] act_count;
   // verilator lint_on UNUSEDSIGNAL
 
+  assign wait_empty = (wait_count_q == '0);
+  assign wait_full  = (wait_count_q == wait_count_t'(WaitDepth));
+
   // A release goes first; it only needs room when it takes effect
-  assign rel_take        = rel_pending_q && (!act_full || !(rel_hit && entry_q[rel_idx].flushed));
+  assign rel_free        = rel_pending_q && rel_hit && entry_q[rel_idx].flushed;
+  assign rel_take        = rel_pending_q && (!act_full || !rel_free);
   assign in_valid        = conflict_valid_i || cause_valid_i;
   assign in_take         = in_valid && !rel_pending_q && !act_full;
   assign in_new          = in_take && !in_hit;
   assign cause_ready_o   = !conflict_valid_i && !rel_pending_q && !act_full;
   assign conflict_lost_o = conflict_valid_i && !in_take;
 
+  // A new queue takes a free entry only while none waits, so that flushes
+  // keep the order of the quarantines
+  assign in_entry = in_new && free_found && wait_empty;
+  assign in_wait  = in_new && !in_entry && !wait_full;
+
   always_comb begin
     act_push      = 1'b0;
     act_push_data = '0;
-    if (rel_take && rel_hit && entry_q[rel_idx].flushed) begin
+    if (rel_take && rel_free) begin
       act_push            = 1'b1;
       act_push_data.queue = rel_queue_q;
       act_push_data.set   = 1'b0;
@@ -179,7 +190,8 @@ module ctm_ras_quar
       act_push                = 1'b1;
       act_push_data.queue     = in_queue;
       act_push_data.set       = 1'b1;
-      act_push_data.has_entry = free_found;
+      act_push_data.has_entry = in_entry;
+      act_push_data.waits     = in_wait;
       act_push_data.idx       = free_idx;
     end
   end
@@ -213,20 +225,58 @@ module ctm_ras_quar
       end else if (rel_take) begin
         rel_pending_q <= 1'b0;
       end
-      if (in_new && !free_found && (refused_q != '1)) begin
+      if (in_new && !in_entry && (refused_q != '1)) begin
         refused_q <= refused_q + 16'd1;
       end
       evt_valid_q <= in_new;
       evt_q.code  <= ErrQuarantine;
       evt_q.unit  <= UnitRas;
       evt_q.queue <= in_queue;
-      evt_q.node  <= free_found ? '0 : '1;
+      evt_q.node  <= in_entry ? '0 : '1;
     end
   end
 
   assign evt_valid_o = evt_valid_q;
   assign evt_o       = evt_q;
   assign refused_o   = refused_q;
+
+  // ---------------------------------------------------------------------------
+  // Wait list of refused queues
+  // ---------------------------------------------------------------------------
+  // The actions of waiting queues complete in wait order, so a count of the
+  // completed ones tells whether the oldest may take an entry.
+  logic wait_done;
+
+  assign wait_done = act_pop && act_head.set && act_head.waits;
+  assign wait_move = !wait_empty && (wait_applied_q != '0) && free_found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q   <= '0;
+      wait_head_q    <= '0;
+      wait_tail_q    <= '0;
+      wait_count_q   <= '0;
+      wait_applied_q <= '0;
+    end else begin
+      if (in_wait) begin
+        wait_valid_q[wait_tail_q] <= 1'b1;
+        wait_tail_q               <= wait_tail_q + wait_ptr_t'(1);
+      end
+      if (wait_move) begin
+        wait_valid_q[wait_head_q] <= 1'b0;
+        wait_head_q               <= wait_head_q + wait_ptr_t'(1);
+      end
+      wait_count_q   <= wait_count_q + wait_count_t'(in_wait) - wait_count_t'(wait_move);
+      wait_applied_q <= wait_applied_q + wait_count_t'(wait_done) - wait_count_t'(wait_move);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_wait) begin
+      wait_queue_q[wait_tail_q] <= in_queue;
+      wait_code_q[wait_tail_q]  <= in_code;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Action: drop at admission and stop the dequeue
@@ -240,7 +290,7 @@ module ctm_ras_quar
   logic                 act_deq_go;
   pipe_t                act_pipe;
   logic  [NumPipes-1:0] act_ctl_valid;
-  logic  [NumPipes-1:0] fl_hold_q;
+  logic  [NumPipes-1:0] fl_hold;
 
   assign act_pipe = queue_pipe(act_head.queue);
   assign act_adm_go = !act_empty && !act_adm_done_q;
@@ -249,7 +299,7 @@ module ctm_ras_quar
 
   always_comb begin
     act_ctl_valid           = '0;
-    act_ctl_valid[act_pipe] = !act_empty && !act_deq_done_q && !fl_hold_q[act_pipe];
+    act_ctl_valid[act_pipe] = !act_empty && !act_deq_done_q && !fl_hold[act_pipe];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -270,11 +320,16 @@ module ctm_ras_quar
   // ---------------------------------------------------------------------------
   logic                                   order_full;
   logic                                   order_empty;
+  logic                                   order_push;
   logic                                   order_pop;
   entry_idx_t                             order_head;
+  logic                                   entry_ready;
   // verilator lint_off UNUSEDSIGNAL
   logic       [$clog2(QuarEntries+1)-1:0] order_count;
   // verilator lint_on UNUSEDSIGNAL
+
+  assign order_push  = in_entry || wait_move;
+  assign entry_ready = !order_empty && applied_q[order_head];
 
   ctm_fifo #(
     .Depth(QuarEntries),
@@ -282,7 +337,7 @@ module ctm_ras_quar
   ) u_order (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .push_i     (in_new && free_found),
+    .push_i     (order_push),
     .push_data_i(free_idx),
     .full_o     (order_full),
     .pop_i      (order_pop),
@@ -292,307 +347,50 @@ module ctm_ras_quar
   );
 
   // ---------------------------------------------------------------------------
-  // Flush markers back from egress, charge returns to admission
+  // Flush engine
   // ---------------------------------------------------------------------------
-  logic   [NumPipes-1:0] ret_full;
-  logic   [NumPipes-1:0] ret_empty;
-  logic   [NumPipes-1:0] ret_pop;
-  queue_t [NumPipes-1:0] ret_head;
-  logic   [NumPipes-1:0] flush_marker;
-  logic                  ret_sel;
+  logic                      flushed_valid;
+  entry_idx_t                flushed_idx;
+  logic                      flushed_brk;
+  logic                      port_any;
+  logic       [NumPipes-1:0] fl_ctl_valid;
+  qm_ctl_t                   fl_ctl;
+  quar_t                     fl_adm;
 
-  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_ret
-    // verilator lint_off UNUSEDSIGNAL
-    logic [$clog2(RetDepth+1)-1:0] count;
-    // verilator lint_on UNUSEDSIGNAL
-
-    assign flush_marker[pipe] = marker_valid_i[pipe] && !marker_i[pipe].audit;
-
-    ctm_fifo #(
-      .Depth(RetDepth),
-      .Width(QueueWidth)
-    ) u_ret (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (flush_marker[pipe]),
-      .push_data_i(marker_i[pipe].queue),
-      .full_o     (ret_full[pipe]),
-      .pop_i      (ret_pop[pipe]),
-      .pop_data_o (ret_head[pipe]),
-      .empty_o    (ret_empty[pipe]),
-      .count_o    (count)
-    );
-  end
-
-  assign ret_sel           = ret_empty[0];
-  assign flush_ret_o.valid = !(&ret_empty);
-  assign flush_ret_o.queue = ret_head[ret_sel];
-
-  always_comb begin
-    ret_pop          = '0;
-    ret_pop[ret_sel] = flush_ret_o.valid && flush_ret_ready_i;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Flush engine: one table entry or one port at a time
-  // ---------------------------------------------------------------------------
-  flush_state_e                         state_q;
-  logic                                 port_mode_q;
-  port_t                                port_q;
-  port_index_t                          index_q;
-  logic                                 index_last;
-  queue_t                               target_q;
-  entry_idx_t                           target_idx_q;
-  logic                                 target_brk_q;
-  logic         [         NumPorts-1:0] port_pend_q;
-  logic         [      SettleWidth-1:0] settle_q;
-  logic         [EnqFifoCountWidth-1:0] fence_q;
-  logic         [       RetryWidth-1:0] retry_q;
-  logic         [    InFlightWidth-1:0] ops_q;
-  logic         [    InFlightWidth-1:0] markers_q;
-  logic                                 pass_retry_q;
-  queue_t                               port_queue;
-  logic                                 port_queue_held;
-  logic                                 port_room;
-  logic                                 entry_ready;
-  port_t                                port_pick;
-  logic                                 port_any;
-  logic         [         NumPipes-1:0] fl_ctl_valid;
-  qm_ctl_t                              fl_ctl;
-  pipe_t                                fl_pipe;
-  logic                                 fl_ctl_take;
-  logic                                 flush_done;
-  logic                                 flush_complete;
-  logic                                 flush_brk;
-  logic                                 adm_free;
-  logic                                 ret_idle;
-  logic                                 rel_op_done_q;
-  logic         [         NumPorts-1:0] port_running;
-
-  assign port_queue      = {port_q, index_q};
-  assign port_queue_held = table_hit(entry_q, port_queue);
-  assign index_last      = (index_q == port_index_t'(QueuesPerPort - 1));
-  assign entry_ready     = !order_empty && applied_q[order_head];
-  assign adm_free        = !act_adm_go;
-  assign ret_idle        = (&ret_empty) && (markers_q == '0);
-
-  always_comb begin
-    port_any  = 1'b0;
-    port_pick = '0;
-    for (int port = NumPorts - 1; port >= 0; port--) begin
-      if (port_pend_q[port]) begin
-        port_any  = 1'b1;
-        port_pick = port_t'(port);
-      end
-    end
-  end
-
-  // Results of this engine's flush ops; the other op kinds answer too
-  always_comb begin
-    flush_done     = 1'b0;
-    flush_complete = 1'b0;
-    flush_brk      = 1'b0;
-    for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
-      if (done_valid_i[pipe] && (done_i[pipe].kind == CtlFlush)) begin
-        flush_done     = 1'b1;
-        flush_complete = done_i[pipe].complete;
-        flush_brk      = done_i[pipe].brk;
-      end
-    end
-  end
-
-  assign port_room = (ops_q + markers_q < InFlightWidth'(PortInFlight));
-
-  // Op of the engine: a flush, or a release in the last port phase
-  always_comb begin
-    fl_ctl       = '0;
-    fl_ctl.kind  = (state_q == FlPortRelease) ? CtlRelease : CtlFlush;
-    fl_ctl.queue = port_mode_q ? port_queue : target_q;
-    fl_pipe      = queue_pipe(fl_ctl.queue);
-    fl_ctl_valid = '0;
-    if ((state_q == FlIssue) && (!port_mode_q || (!port_queue_held && port_room))) begin
-      fl_ctl_valid[fl_pipe] = 1'b1;
-    end
-    if ((state_q == FlPortRelease) && !port_queue_held && !rel_op_done_q) begin
-      fl_ctl_valid[fl_pipe] = 1'b1;
-    end
-    // The action's op of the same pipe goes first unless this one is held
-    if (act_ctl_valid[fl_pipe]) begin
-      fl_ctl_valid = '0;
-    end
-  end
-
-  assign fl_ctl_take = |(fl_ctl_valid & ctl_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fl_hold_q <= '0;
-    end else begin
-      fl_hold_q <= fl_ctl_valid & ~ctl_ready_i;
-    end
-  end
-
-  always_comb begin
-    port_running = '0;
-    if (port_mode_q && (state_q != FlIdle)) begin
-      port_running[port_q] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q       <= FlIdle;
-      port_mode_q   <= 1'b0;
-      port_q        <= '0;
-      index_q       <= '0;
-      target_q      <= '0;
-      target_idx_q  <= '0;
-      target_brk_q  <= 1'b0;
-      port_pend_q   <= '0;
-      settle_q      <= '0;
-      fence_q       <= '0;
-      retry_q       <= '0;
-      ops_q         <= '0;
-      markers_q     <= '0;
-      pass_retry_q  <= 1'b0;
-      rel_op_done_q <= 1'b0;
-    end else begin
-      port_pend_q <= port_pend_q | (port_flush_i & ~port_running);
-
-      // Flush ops in flight and markers still to come back
-      ops_q     <= ops_q + InFlightWidth'(fl_ctl_take && (fl_ctl.kind == CtlFlush)) -
-                   InFlightWidth'(flush_done);
-      markers_q <= markers_q + InFlightWidth'(flush_done && flush_complete) -
-                   InFlightWidth'(flush_marker[0]) - InFlightWidth'(flush_marker[1]);
-
-      // A port pass with any queue not yet settled is run again
-      if (port_mode_q && flush_done && !flush_complete) begin
-        pass_retry_q <= 1'b1;
-      end
-
-      case (state_q)
-        FlIdle: begin
-          if (!audit_busy_i && entry_ready) begin
-            port_mode_q  <= 1'b0;
-            target_q     <= entry_q[order_head].queue;
-            target_idx_q <= order_head;
-            state_q      <= FlSettle;
-            settle_q     <= '0;
-          end else if (!audit_busy_i && port_any) begin
-            port_mode_q <= 1'b1;
-            port_q      <= port_pick;
-            index_q     <= '0;
-            state_q     <= FlPortQuar;
-          end
-        end
-
-        // Admission drops every queue of the port from here on
-        FlPortQuar: begin
-          if (adm_free) begin
-            index_q <= index_q + port_index_t'(1);
-            if (index_last) begin
-              state_q  <= FlSettle;
-              settle_q <= '0;
-            end
-          end
-        end
-
-        // Packets decided before the quarantine reach the enqueue, then
-        // every one of them reaches its tail read
-        FlSettle: begin
-          if (enq_ready_i) begin
-            settle_q <= settle_q + SettleWidth'(1);
-            if (settle_q == SettleWidth'(SettleClocks - 1)) begin
-              state_q <= FlFence;
-              fence_q <= enq_waiting_i;
-            end
-          end
-        end
-
-        FlFence: begin
-          if (fence_q <= EnqFifoCountWidth'(enq_issued_i)) begin
-            state_q      <= FlIssue;
-            index_q      <= '0;
-            pass_retry_q <= 1'b0;
-          end else begin
-            fence_q <= fence_q - EnqFifoCountWidth'(enq_issued_i);
-          end
-        end
-
-        FlIssue: begin
-          if (!port_mode_q) begin
-            if (fl_ctl_take) begin
-              state_q <= FlWait;
-            end
-          end else if (fl_ctl_take || port_queue_held) begin
-            index_q <= index_q + port_index_t'(1);
-            if (index_last) begin
-              state_q <= FlWait;
-            end
-          end
-        end
-
-        FlWait: begin
-          if (!port_mode_q) begin
-            if (flush_done && flush_complete) begin
-              target_brk_q <= flush_brk;
-              state_q      <= FlReturn;
-            end else if (flush_done) begin
-              state_q <= FlRetry;
-              retry_q <= '0;
-            end
-          end else begin
-            if ((ops_q == '0) && ret_idle && !flush_done) begin
-              if (pass_retry_q) begin
-                state_q <= FlRetry;
-                retry_q <= '0;
-              end else begin
-                state_q <= FlPortRelease;
-                index_q <= '0;
-              end
-            end
-          end
-        end
-
-        // Commits are still outstanding: try again later
-        FlRetry: begin
-          retry_q <= retry_q + RetryWidth'(1);
-          if (retry_q == RetryWidth'(RetryClocks - 1)) begin
-            state_q      <= FlIssue;
-            index_q      <= '0;
-            pass_retry_q <= 1'b0;
-          end
-        end
-
-        FlReturn: begin
-          if (ret_idle) begin
-            state_q <= FlIdle;
-          end
-        end
-
-        // Release at the dequeue first, then at admission
-        FlPortRelease: begin
-          if (fl_ctl_take) begin
-            rel_op_done_q <= 1'b1;
-          end
-          if (port_queue_held || (rel_op_done_q && adm_free)) begin
-            rel_op_done_q <= 1'b0;
-            index_q       <= index_q + port_index_t'(1);
-            if (index_last) begin
-              state_q             <= FlIdle;
-              port_pend_q[port_q] <= 1'b0;
-            end
-          end
-        end
-
-        default: begin
-          state_q <= FlIdle;
-        end
-      endcase
-    end
-  end
-
-  assign order_pop = (state_q == FlIdle) && !audit_busy_i && entry_ready;
+  ctm_ras_flush u_flush (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .entry_ready_i    (entry_ready),
+    .entry_queue_i    (entry_q[order_head].queue),
+    .entry_idx_i      (order_head),
+    .entry_take_o     (order_pop),
+    .flushed_valid_o  (flushed_valid),
+    .flushed_idx_o    (flushed_idx),
+    .flushed_brk_o    (flushed_brk),
+    .port_flush_i     (port_flush_i),
+    .port_queue_o     (port_queue),
+    .port_queue_held_i(port_queue_held),
+    .enq_ready_i      (enq_ready_i),
+    .enq_waiting_i    (enq_waiting_i),
+    .enq_issued_i     (enq_issued_i),
+    .audit_busy_i     (audit_busy_i),
+    .act_ctl_valid_i  (act_ctl_valid),
+    .ctl_valid_o      (fl_ctl_valid),
+    .ctl_o            (fl_ctl),
+    .ctl_hold_o       (fl_hold),
+    .ctl_ready_i      (ctl_ready_i),
+    .done_valid_i     (done_valid_i),
+    .done_i           (done_i),
+    .marker_valid_i   (marker_valid_i),
+    .marker_i         (marker_i),
+    .adm_free_i       (!act_adm_go),
+    .adm_o            (fl_adm),
+    .flush_ret_o      (flush_ret_o),
+    .flush_ret_ready_i(flush_ret_ready_i),
+    .busy_o           (flush_busy_o),
+    .port_any_o       (port_any),
+    .port_busy_o      (port_busy_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Table state
@@ -602,11 +400,11 @@ module ctm_ras_quar
       entry_q   <= '0;
       applied_q <= '0;
     end else begin
-      if (rel_take && rel_hit && entry_q[rel_idx].flushed) begin
+      if (rel_take && rel_free) begin
         entry_q[rel_idx]   <= '0;
         applied_q[rel_idx] <= 1'b0;
       end
-      if (in_new && free_found) begin
+      if (in_entry) begin
         entry_q[free_idx].valid   <= 1'b1;
         entry_q[free_idx].flushed <= 1'b0;
         entry_q[free_idx].brk     <= 1'b0;
@@ -614,12 +412,20 @@ module ctm_ras_quar
         entry_q[free_idx].queue   <= in_queue;
         applied_q[free_idx]       <= 1'b0;
       end
+      if (wait_move) begin
+        entry_q[free_idx].valid   <= 1'b1;
+        entry_q[free_idx].flushed <= 1'b0;
+        entry_q[free_idx].brk     <= 1'b0;
+        entry_q[free_idx].code    <= wait_code_q[wait_head_q];
+        entry_q[free_idx].queue   <= wait_queue_q[wait_head_q];
+        applied_q[free_idx]       <= 1'b1;
+      end
       if (act_pop && act_head.set && act_head.has_entry) begin
         applied_q[act_head.idx] <= 1'b1;
       end
-      if ((state_q == FlReturn) && ret_idle) begin
-        entry_q[target_idx_q].flushed <= 1'b1;
-        entry_q[target_idx_q].brk     <= target_brk_q;
+      if (flushed_valid) begin
+        entry_q[flushed_idx].flushed <= 1'b1;
+        entry_q[flushed_idx].brk     <= flushed_brk;
       end
     end
   end
@@ -632,27 +438,17 @@ module ctm_ras_quar
   end
 
   assign entry_o         = entry_q;
-  assign flush_busy_o    = (state_q != FlIdle);
   assign flush_pending_o = entry_ready || port_any;
-  assign port_busy_o     = port_pend_q;
 
   // ---------------------------------------------------------------------------
   // Outputs to admission and the dequeue
   // ---------------------------------------------------------------------------
   always_comb begin
-    quar_o = '0;
+    quar_o = fl_adm;
     if (act_adm_go) begin
       quar_o.valid = 1'b1;
       quar_o.queue = act_head.queue;
       quar_o.set   = act_head.set;
-    end else if (state_q == FlPortQuar) begin
-      quar_o.valid = 1'b1;
-      quar_o.queue = port_queue;
-      quar_o.set   = 1'b1;
-    end else if ((state_q == FlPortRelease) && rel_op_done_q && !port_queue_held) begin
-      quar_o.valid = 1'b1;
-      quar_o.queue = port_queue;
-      quar_o.set   = 1'b0;
     end
 
     for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
@@ -672,17 +468,16 @@ module ctm_ras_quar
 
   assign ctl_stall = ctl_valid_o & ~ctl_ready_i;
 
-  `CTM_ASSERT(quar_ret_never_full, |(flush_marker & ret_full) == 1'b0)
-  `CTM_ASSERT(quar_order_never_full, !(in_new && free_found && order_full))
-  `CTM_ASSERT(quar_one_flush_result, $onehot0({done_valid_i[0] && (done_i[0].kind == CtlFlush),
-                                               done_valid_i[1] && (done_i[1].kind == CtlFlush)}))
-  `CTM_ASSERT(quar_markers_expected, (flush_marker != '0) |-> (markers_q != '0))
-  `CTM_ASSERT(quar_no_flush_in_audit, (state_q == FlIssue) |-> !audit_busy_i)
+  `CTM_ASSERT(quar_order_never_full, !(order_push && order_full))
   `CTM_ASSERT(quar_ctl_held0, ctl_stall[0] |=> (ctl_valid_o[0] && $stable(ctl_o[0])))
   `CTM_ASSERT(quar_ctl_held1, ctl_stall[1] |=> (ctl_valid_o[1] && $stable(ctl_o[1])))
-  `CTM_ASSERT(quar_ops_bounded, ops_q <= InFlightWidth'(PortInFlight))
+  `CTM_ASSERT(quar_one_entry_source, !(in_entry && wait_move))
+  `CTM_ASSERT(quar_wait_bound, wait_count_q <= wait_count_t'(WaitDepth))
+  `CTM_ASSERT(quar_wait_applied, wait_applied_q <= wait_count_q)
+  `CTM_ASSERT(quar_wait_head, !wait_empty |-> wait_valid_q[wait_head_q])
+  `CTM_ASSERT(quar_wait_count, $countones(wait_valid_q) == int'(wait_count_q))
   `CTM_COVER(quar_table_full, in_new && !free_found)
-  `CTM_COVER(quar_flush_retry, state_q == FlRetry)
-  `CTM_COVER(quar_port_flush, state_q == FlPortRelease)
+  `CTM_COVER(quar_wait_taken, wait_move)
+  `CTM_COVER(quar_wait_full, in_new && !in_entry && wait_full)
 
 endmodule

@@ -16,6 +16,7 @@ module tb_ras;
   localparam int QueuesPerPipe = NumQueues / NumPipes;
   localparam int SettleMin     = 8;
   localparam int LogDepth      = 32;
+  localparam int WaitDepth     = 16;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -345,6 +346,13 @@ module tb_ras;
   qm_cause_t cause_q [$];
   int       held_seen;
   int       retries;
+  queue_t   flush_order [$];
+
+  // Table model: six entries, then a wait list in quarantine order
+  queue_t   model_table [$];
+  queue_t   model_wait [$];
+  queue_t   model_order [$];
+  int       model_refused;
 
   // ---------------------------------------------------------------------------
   // Drive, at the falling edge
@@ -513,8 +521,12 @@ module tb_ras;
         audit_walk_dones++;
       end
       if (done_valid[pipe] && (done[pipe].kind == CtlFlush)) begin
-        if (!done[pipe].complete) retries++;
-        else flush_done_cycle[done[pipe].queue] = cycle;
+        if (!done[pipe].complete) begin
+          retries++;
+        end else begin
+          flush_done_cycle[done[pipe].queue] = cycle;
+          if (status.port_flush_busy == '0) flush_order.push_back(done[pipe].queue);
+        end
       end
       if (marker_valid[pipe] && marker[pipe].audit) begin
         audit_markers_back++;
@@ -658,6 +670,62 @@ module tb_ras;
   function automatic queue_t q_of(int port, int index);
     return {port_t'(port), (QueueWidth - PortWidth)'(index)};
   endfunction
+
+  // A queue enters the flush order when it takes an entry
+  function automatic void model_cause(queue_t queue);
+    if ((model_table.size() < QuarEntries) && (model_wait.size() == 0)) begin
+      model_table.push_back(queue);
+      model_order.push_back(queue);
+    end else begin
+      model_refused++;
+      if (model_wait.size() < WaitDepth) model_wait.push_back(queue);
+    end
+  endfunction
+
+  function automatic void model_release(queue_t queue);
+    foreach (model_table[idx]) begin
+      if (model_table[idx] == queue) begin
+        model_table.delete(idx);
+        break;
+      end
+    end
+    if (model_wait.size() != 0) begin
+      model_table.push_back(model_wait[0]);
+      model_order.push_back(model_wait.pop_front());
+    end
+  endfunction
+
+  // Faults on several queues, sent back to back
+  task automatic send_causes(queue_t queues[$], err_code_e code);
+    foreach (queues[idx]) begin
+      qm_cause_t item;
+      item.queue = queues[idx];
+      item.code  = code;
+      cause_q.push_back(item);
+      model_cause(queues[idx]);
+    end
+    while (cause_q.size() != 0) step();
+  endtask
+
+  // Flush completions in the model's order, one flush and one charge return each
+  task automatic check_flush_order(string name);
+    if (flush_order.size() != model_order.size()) begin
+      fail($sformatf("%s: %0d flushes completed, model %0d", name, flush_order.size(),
+                     model_order.size()));
+    end
+    foreach (model_order[idx]) begin
+      if ((idx < flush_order.size()) && (flush_order[idx] != model_order[idx])) begin
+        fail($sformatf("%s: flush %0d of %0h, model %0h", name, idx, flush_order[idx],
+                       model_order[idx]));
+      end
+      if (!flush_issues.exists(model_order[idx]) || (flush_issues[model_order[idx]] != 1) ||
+          !flush_ret_count.exists(model_order[idx]) || (flush_ret_count[model_order[idx]] != 1)) begin
+        fail($sformatf("%s: %0h flushed by %0d ops with %0d charge returns", name,
+                       model_order[idx], flush_issues[model_order[idx]],
+                       flush_ret_count[model_order[idx]]));
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // APB access; the request pulses of the access clock are returned
@@ -938,24 +1006,149 @@ module tb_ras;
     release_queue(qc);
     if (status.quar_used != 0) fail("entries left after releases");
 
-    // Table full: the seventh queue is refused but still quarantined
-    for (int k = 0; k < QuarEntries; k++) begin
-      settle_at[q_of(0, 40 + k)] = cycle + 100000;
-      send_cause(q_of(0, 40 + k), ErrEccDouble);
+    // Seven faults at once: six take entries, the seventh waits quarantined
+    // and takes the entry that the first release frees
+    begin
+      queue_t    group[$];
+      queue_t    single[$];
+      queue_t    seventh;
+      int        quar_before;
+      int        refused_before;
+      longint    release_at;
+      quar_entry_t entry;
+
+      for (int k = 0; k < QuarEntries; k++) group.push_back(q_of(k % NumPorts, 40 + k));
+      seventh = q_of(0, 60);
+      foreach (group[idx]) settle_at[group[idx]] = 0;
+      settle_at[seventh] = 0;
+      model_table.delete();
+      model_wait.delete();
+      model_order.delete();
+      model_refused = 0;
+      flush_order.delete();
+      flush_issues.delete();
+      flush_ret_count.delete();
+      quar_before    = quar_events;
+      refused_before = refused_events;
+      send_causes(group, ErrEccDouble);
+      single.push_back(seventh);
+      send_causes(single, ErrOwner);
+      steps(30);
+      if ((status.quar_refused != 16'(model_refused)) || (refused_events - refused_before != 1) ||
+          !quar_adm[seventh] || !quar_deq[seventh] || entry_of(seventh).valid) begin
+        fail($sformatf("refused %0d, refused events %0d, model %0d", status.quar_refused,
+                       refused_events - refused_before, model_refused));
+      end
+      foreach (group[idx]) wait_flushed(group[idx], 4000);
+      steps(500);
+      if (entry_of(seventh).valid || flush_done_cycle.exists(seventh)) begin
+        fail("the waiting queue took an entry while the table was full");
+      end
+      if (status.port_flush_busy != '0) fail("port flush during the wait list phase");
+
+      // The third entry is released, and the seventh queue takes it
+      release_at = cycle;
+      release_queue(group[2]);
+      model_release(group[2]);
+      entry = entry_of(seventh);
+      if (!entry.valid || entry.flushed || entry.brk || (entry.code != ErrOwner)) begin
+        fail($sformatf("waiting queue entry %p after the release", entry));
+      end
+      wait_flushed(seventh, 4000);
+      steps(50);
+      if (flush_done_cycle[seventh] < release_at) fail("waiting queue flushed before the release");
+      if ((quar_events - quar_before != QuarEntries) || (refused_events - refused_before != 1)) begin
+        fail($sformatf("%0d quarantine and %0d refused events for seven queues",
+                       quar_events - quar_before, refused_events - refused_before));
+      end
+      if (status.port_flush_busy != '0) fail("port flush during the wait list phase");
+      check_flush_order("seven queues");
+      foreach (group[idx]) if (idx != 2) release_queue(group[idx]);
+      release_queue(seventh);
+      if (status.quar_used != 0) fail("entries left after the wait list phase");
+      $display("wait list: %0d flushes in model order, seventh taken %0d clocks after the release",
+               flush_order.size(), flush_done_cycle[seventh] - release_at);
     end
-    send_cause(q_of(0, 60), ErrOwner);
-    steps(30);
-    if ((status.quar_refused != 1) || (refused_events != 1) || !quar_adm[q_of(0, 60)] ||
-        !quar_deq[q_of(0, 60)] || (entry_of(q_of(0, 60)).valid)) begin
-      fail($sformatf("refused %0d, refused events %0d", status.quar_refused, refused_events));
+
+    // A full wait list: the next refused queue has no place and only a port
+    // flush flushes it. The port flush skips the waiting queues of its port.
+    begin
+      queue_t    table_group[$];
+      queue_t    wait_group[$];
+      queue_t    single[$];
+      queue_t    overflow;
+      int        refused_before;
+      int        port_returns;
+
+      for (int k = 0; k < QuarEntries; k++) table_group.push_back(q_of(k % NumPorts, 100 + k));
+      for (int k = 0; k < WaitDepth; k++) wait_group.push_back(q_of(k % NumPorts, 120 + k));
+      overflow = q_of(3, 200);
+      foreach (table_group[idx]) settle_at[table_group[idx]] = cycle + 100000;
+      foreach (wait_group[idx]) settle_at[wait_group[idx]] = 0;
+      settle_at[overflow] = 0;
+      model_table.delete();
+      model_wait.delete();
+      model_order.delete();
+      model_refused = 0;
+      flush_order.delete();
+      flush_issues.delete();
+      flush_ret_count.delete();
+      refused_before = int'(status.quar_refused);
+      send_causes(table_group, ErrEccDouble);
+      send_causes(wait_group, ErrOwner);
+      single.push_back(overflow);
+      send_causes(single, ErrOwner);
+      steps(40);
+      if ((int'(status.quar_refused) - refused_before != model_refused) || (model_refused != 17) ||
+          !quar_adm[overflow] || !quar_deq[overflow]) begin
+        fail($sformatf("full wait list: refused rose by %0d, model %0d",
+                       int'(status.quar_refused) - refused_before, model_refused));
+      end
+      foreach (table_group[idx]) settle_at[table_group[idx]] = cycle;
+      foreach (table_group[idx]) wait_flushed(table_group[idx], 6000);
+
+      // Port 3 holds the overflow queue and four waiting queues
+      @(negedge clk);
+      req.port_flush = 4'b1000;
+      drive();
+      @(posedge clk);
+      cycle++;
+      sample();
+      steps(2);
+      while ((status.port_flush_busy != '0) && (cycle < Watchdog - 1000)) step();
+      steps(20);
+      if (quar_adm[overflow] || quar_deq[overflow] || !flush_ret_count.exists(overflow)) begin
+        fail("the queue without a place was not flushed by the port flush");
+      end
+      port_returns = 0;
+      foreach (flush_ret_count[queue]) port_returns += flush_ret_count[queue];
+      foreach (wait_group[idx]) begin
+        if (!quar_adm[wait_group[idx]] || !quar_deq[wait_group[idx]] ||
+            flush_ret_count.exists(wait_group[idx])) begin
+          fail($sformatf("waiting queue %0h touched by the port flush", wait_group[idx]));
+        end
+      end
+      flush_ret_count.delete();
+      flush_issues.delete();
+      foreach (table_group[idx]) begin
+        flush_ret_count[table_group[idx]] = 1;
+        flush_issues[table_group[idx]] = 1;
+      end
+
+      // Releases let the waiting queues in one at a time, in their order
+      while (model_table.size() != 0) begin
+        queue_t oldest;
+        oldest = model_table[0];
+        wait_flushed(oldest, 6000);
+        release_queue(oldest);
+        model_release(oldest);
+      end
+      steps(50);
+      if (status.quar_used != 0) fail("entries left after the full wait list phase");
+      check_flush_order("full wait list");
+      $display("full wait list: %0d flushes in model order, port flush returned %0d charges",
+               flush_order.size(), port_returns);
     end
-    for (int k = 0; k < QuarEntries; k++) begin
-      settle_at[q_of(0, 40 + k)] = cycle;
-    end
-    for (int k = 0; k < QuarEntries; k++) begin
-      wait_flushed(q_of(0, 40 + k), 4000);
-    end
-    for (int k = 0; k < QuarEntries; k++) release_queue(q_of(0, 40 + k));
 
     // DR-10, audit asked for during a flush: held until the flush is done
     settle_at[q_of(1, 70)] = cycle + 800;
