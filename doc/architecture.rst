@@ -1027,8 +1027,8 @@ rule.
 10.3 Flush
 ----------
 
-One flush runs at a time, for table entries in quarantine order or for a whole port. It
-starts with a fence that replaces knowledge of the admission pipeline. The engine waits
+One flush runs at a time in the flush engine (``ctm_ras_flush``), for table entries in
+quarantine order or for a whole port. It starts with a fence that replaces knowledge of the admission pipeline. The engine waits
 16 clocks in which the enqueue accepts packets, so every decision made before the
 quarantine has reached the enqueue FIFO, then waits until as many packets have left that
 FIFO as it held. From then on every packet of the queue admitted before the quarantine

@@ -713,6 +713,10 @@ during the audit's mark phase                       clocks with at most two in f
 A quarantine refused while 16 queues already wait   The wait list is kept in flops and
 for a table entry is flushed only by a port flush   searched like the table, which bounds its
 of its port                                         length. The queue stays quarantined
+The coverage figures of section 7 for               ``make coverage`` was not rerun after
+``ctm_ras_quar.sv`` predate the wait list and the   the change
+move of the flush engine to ``ctm_ras_flush.sv``,
+which has no figure of its own
 The flush and audit fences count enqueues and       A linked count that is never broadcast or
 commits and rely on both staying in order           a commit out of order would stall them
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
