@@ -145,6 +145,8 @@ module tb_csr;
     .scrub_peek_ready_i     (1'b1),
     .scrub_peek_rsp_valid_i (peek_rsp_valid),
     .scrub_peek_used_i      ('1),
+    .unwritten_valid_i      ('0),
+    .unwritten_node_i       ('0),
     .scrub_req_valid_o (scrub_valid),
     .scrub_req_node_o  (scrub_node),
     .scrub_req_ready_i (scrub_ready),
