@@ -98,10 +98,14 @@ qm_enq        Tail state forwarding on both lanes, fresh node after a drain, nod
               both tags corrected, a second pass finds nothing), a double-bit tail flip
               reported and kept, scrub under traffic with flips and write-backs raced by
               the owner (no write-back follows an owner write), take to first link write
-              within six clocks, the enqueue FIFO filled to exactly its depth behind the
+              reported, the enqueue FIFO filled to exactly its depth behind the
               admission latency, quarantine causes of one source held back by the
               containment unit and link error events from two banks in every clock, with
-              each lost count checked against the events raised
+              each lost count checked against the events raised. The scrub link walker
+              then runs over free entries filled with random words while write plans
+              and node offers stall multi-node packets for up to 150 clocks, and no read
+              may reach an entry not yet written, no check-bit event may be raised, and
+              every packet is checked against the placement model
 qm_deq        Committed counts, fit and charge, fresh and parked heads, drain decision,
               release records, head re-read, chain faults, a single-bit error on every link
               response beside flipped head words, head state scrub with flips under
@@ -151,7 +155,10 @@ ras           Quarantine, flush, release, audit and port flush sequencing, error
               against a model of unit order and overflow with random pops, LostEvents and
               EccCorr counts, scrub walkers (every word of a round exactly once, only
               nodes in use, no dead clock with Scrub 0, spacing with Scrub 3, a free
-              bitmap word walked in about a clock)
+              bitmap word walked in about a clock), seven faults at once flushed in the
+              order of a table model with the seventh after a release and no port flush,
+              and a full wait list whose next queue only a port flush flushes, while that
+              port flush skips the waiting queues of its port
 ============  ==============================================================================
 
 The ``adm`` testbench decides every request with a model of the interface
@@ -769,8 +776,13 @@ service)                                            specification gives 64, whic
 A walk holds its pipe's executor for the length of  The walk runs in the dequeue executor;
 the queue's chain, so the pipe's other queues wait  walks are paced to one offer every four
 during the audit's mark phase                       clocks with at most two in flight
-A quarantine refused by a full table is only        The table holds six entries; the refused
-flushed by a port flush of its port                 queue stays quarantined until then
+A quarantine refused while 16 queues already wait   The wait list is kept in flops and
+for a table entry is flushed only by a port flush   searched like the table, which bounds its
+of its port                                         length. The queue stays quarantined
+The coverage figures of section 7 for               ``make coverage`` was not rerun after
+``ctm_ras_quar.sv`` predate the wait list and the   the change
+move of the flush engine to ``ctm_ras_flush.sv``,
+which has no figure of its own
 The flush and audit fences count enqueues and       A linked count that is never broadcast or
 commits and rely on both staying in order           a commit out of order would stall them
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
@@ -793,9 +805,6 @@ bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-The scrubber reads only link entries that were      Nothing in the RTL enforces the bound.
-written because the enqueue writes a taken node's   Unit test ``qm_enq`` measures at most
-first entry within six clocks of the take           five clocks and fails above six
 A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
 error shows every node used, so the scrubber can    are logged only (interface
 log double-bit errors for entries never written     specification, section 9.2)
