@@ -25,7 +25,8 @@ module ctm_tb_nodes
     NodeLeaked
   } node_state_e;
 
-  localparam int unsigned NumStates = 7;
+  localparam int unsigned NumStates       = 7;
+  localparam int unsigned BitmapWordNodes = 64;
 
   node_state_e state_q [NumNodes];
   queue_t      owner_q [NumNodes];
@@ -48,6 +49,15 @@ module ctm_tb_nodes
   longint unsigned leaks;
   int unsigned     audits;
   bit              audit_running;
+
+  // Clocks from a take to the first write of the node's own link entry
+  localparam int unsigned LinkWriteBound = 7;
+  longint unsigned take_at_q [NumNodes];
+  bit              unwritten_q [NumNodes];
+  longint unsigned late_links;
+  longint unsigned link_delay_max;
+  longint unsigned exposures;
+  node_t           peeks_q[$];
 
   initial begin
     enabled = !$test$plusargs("no_node_check");
@@ -119,6 +129,19 @@ module ctm_tb_nodes
   assign mark_node        = `NODES_CORE.audit_mark_node;
   assign sweep_done       = `NODES_CORE.audit_sweep_done;
 
+  // Scrub peeks of bitmap words, answered in request order
+  logic        peek_valid;
+  logic        peek_ready;
+  node_t       peek_node;
+  logic        peek_answer;
+  logic [63:0] peek_used;
+
+  assign peek_valid  = `NODES_CORE.u_bufm.peek_valid_i;
+  assign peek_ready  = `NODES_CORE.u_bufm.peek_ready_o;
+  assign peek_node   = `NODES_CORE.u_bufm.peek_node_i;
+  assign peek_answer = `NODES_CORE.u_bufm.peek_rsp_valid_o;
+  assign peek_used   = `NODES_CORE.u_bufm.peek_used_o;
+
   // Ready lists, read when a channel loses its stacks
   node_index_t [NumChannels-1:0][ReadyDepth-1:0] ready_list;
   logic [NumChannels-1:0][ReadyPtrWidth-1:0]     ready_head;
@@ -165,6 +188,11 @@ module ctm_tb_nodes
     foreach (owner_q[node]) owner_q[node] = '0;
     foreach (quarantined_q[queue]) quarantined_q[queue] = 1'b0;
     foreach (state_count[index]) state_count[index] = 0;
+    foreach (unwritten_q[node]) unwritten_q[node] = 1'b0;
+    late_links     = 0;
+    link_delay_max = 0;
+    exposures      = 0;
+    peeks_q.delete();
     state_count[NodeFree] = NumNodes;
     free_before           = NumNodes;
   endfunction
@@ -178,6 +206,17 @@ module ctm_tb_nodes
     if (state_q[node] != NodeFree) fail({"allocated twice, ", node_text(node)});
     move(node, NodeAllocated);
     takes++;
+    take_at_q[node]   = clocks;
+    unwritten_q[node] = 1'b1;
+  endfunction
+
+  function automatic void entry_written(node_t node);
+    longint unsigned delay;
+    if (!unwritten_q[node]) return;
+    unwritten_q[node] = 1'b0;
+    delay = clocks - take_at_q[node];
+    if (delay > link_delay_max) link_delay_max = delay;
+    if (delay > LinkWriteBound) late_links++;
   endfunction
 
   // Link write of a node, and the node its next pointer names
@@ -304,13 +343,24 @@ module ctm_tb_nodes
           if (alloc_take[slot]) marked_q[alloc_node[slot]] = audits;
       end
 
+      // Peek answers that show a taken node used before its entry is written
+      if (peek_answer && peeks_q.size() != 0) begin
+        node_t first;
+        first = peeks_q.pop_front();
+        for (int unsigned bit_index = 0; bit_index < 64; bit_index++)
+          if (peek_used[bit_index] && unwritten_q[first + node_t'(bit_index)]) exposures++;
+      end
+      if (peek_valid && peek_ready) peeks_q.push_back(peek_node);
+
       // Allocation and links
       for (int unsigned slot = 0; slot < NumPipes; slot++)
         if (alloc_take[slot]) take(alloc_node[slot]);
       if (link_ready)
         for (int unsigned lane = 0; lane < EnqLanes; lane++)
-          if (link_valid[lane])
+          if (link_valid[lane]) begin
+            entry_written(link_wr[lane].node);
             link(link_wr[lane].node, link_wr[lane].entry.next, link_wr[lane].entry.owner);
+          end
 
       // Dequeue and flush records
       for (int unsigned pipe = 0; pipe < NumPipes; pipe++)
@@ -361,6 +411,68 @@ module ctm_tb_nodes
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Queries for the scenarios
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned free_count();
+    return state_count[NodeFree];
+  endfunction
+
+  function automatic int unsigned lost_count();
+    return state_count[NodeLeaked] + state_count[NodeStranded];
+  endfunction
+
+  // Takes whose link entry was first written more than LinkWriteBound clocks
+  // later, and the longest such wait
+  function automatic longint unsigned late_link_count();
+    return late_links;
+  endfunction
+
+  function automatic longint unsigned unwritten_peeks();
+    return exposures;
+  endfunction
+
+  function automatic longint unsigned longest_link_wait();
+    return link_delay_max;
+  endfunction
+
+  function automatic int unsigned held_count();
+    return state_count[NodeAllocated] + state_count[NodeLinked];
+  endfunction
+
+  // First node of the bitmap word that holds a node linked to the queue and
+  // the most nodes of other states, free nodes included. Returns -1 when no
+  // word of the queue also holds a free node.
+  function automatic longint mixed_word(queue_t queue, output int unsigned free_nodes,
+                                        output int unsigned other_nodes);
+    longint best;
+    int     best_score;
+    best       = -1;
+    best_score = -1;
+    free_nodes  = 0;
+    other_nodes = 0;
+    for (int unsigned first = 0; first < NumNodes; first += BitmapWordNodes) begin
+      bit          owned;
+      int unsigned frees;
+      int unsigned others;
+      owned  = 1'b0;
+      frees  = 0;
+      others = 0;
+      for (int unsigned node = first; node < first + BitmapWordNodes; node++) begin
+        if (state_q[node] == NodeLinked && owner_q[node] == queue) owned = 1'b1;
+        else if (state_q[node] == NodeFree) frees++;
+        else others++;
+      end
+      if (owned && frees != 0 && frees < BitmapWordNodes - 1 && int'(others) > best_score) begin
+        best        = first;
+        best_score  = others;
+        free_nodes  = frees;
+        other_nodes = others;
+      end
+    end
+    return best;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Final report
   // ---------------------------------------------------------------------------
   final begin
@@ -372,6 +484,8 @@ module ctm_tb_nodes
       $display("node checker: %0d audits, %0d returns, %0d relisted after %0d stack losses",
                audits, returns, relisted, losses);
       $display("node checker: %0d left behind a flush break", leaks);
+      $display("node checker: %0d link entries first written over %0d clocks after the take, longest %0d, %0d shown used by a scrub peek before it",
+               late_links, LinkWriteBound, link_delay_max, exposures);
       $display("node checker: at the end %0d free, %0d checking, %0d stranded, %0d allocated",
                state_count[NodeFree], state_count[NodeChecking], state_count[NodeStranded],
                state_count[NodeAllocated]);
