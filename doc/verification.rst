@@ -302,6 +302,36 @@ scrub_race                  S, D            Back-to-back scrubbing while every l
 scrub_round                 S, D            Length of three scrub rounds with the block idle and
                                             Scrub 0, each within two reads per queue plus one clock
                                             per bitmap word and 4,000 clocks
+bitmap_double               S, D            Two bits flipped in a free-bitmap word that holds a node
+                                            of a paused queue, free nodes and nodes of running
+                                            traffic, which goes on. The channel must be lost
+                                            (StackLost, code 10 with the word's first node). Once
+                                            the running queues are empty, one audit must return
+                                            exactly the nodes the node checker holds out of the
+                                            lists, clear StackLost, count one rebuild and leave
+                                            FreeNodes at every node but the paused queue's. Every
+                                            log entry must be code 2 or 10 of the free-node manager
+                                            for a node of the word. The paused queue then drains
+                                            and traffic reuses the word
+quar_seven                  S, D            Two bits flipped in the middle of the chains of seven
+                                            paused queues of seven groups, resumed beside traffic of
+                                            the other groups. Six must be quarantined and flushed and
+                                            the seventh refused an entry (QuarStatus bits 31:16 read
+                                            1, one code 15 entry with a node field of all ones). The
+                                            first release must hand its entry to the waiting queue,
+                                            which is then flushed with no port flush. After every
+                                            release one audit restores FreeNodes
+scrub_enq_stall             S, D            Scrub 0 from reset beside line-rate 257, 1,500 and
+                                            9,216-byte frames to 64 fresh queues per port. In build D
+                                            every memory channel stops its handshakes for 300 clocks
+                                            in every 700, so the enqueue waits between the take of a
+                                            successor node and its link write. No check-bit event may
+                                            be logged, and a scrub peek must have shown a taken node
+                                            as used before its first link write at least once
+sched_lost_events           S, D            One bit flipped in every row of every scheduler RAM, then
+                                            64-byte line rate to 1,024 fresh queues per port.
+                                            LostEvents bits 31:16 must count, and every log entry
+                                            must be a corrected error of the scheduler
 dwrr_correction_left        S               Queue A holds seven 1-byte packets and a 2,032-byte packet
                                             that starts in their node, with a 1,032-byte quantum,
                                             beside queue B of the same class (1,500 bytes, quantum
@@ -450,7 +480,10 @@ following:
 
 When a channel loses its stacks, its ready list and the nodes shown in the allocation
 slots stay free, and its other free nodes become stranded until the rebuild sweep lists
-them. The plusarg ``+no_node_check`` turns the checker off. It added 0.2 % to the run
+them. The checker also counts the nodes whose own link entry is first written more than
+seven clocks after their take, and the scrub peek answers that show a taken node as used
+before that write, which ``scrub_enq_stall`` requires at least once. The plusarg
+``+no_node_check`` turns the checker off. It added 0.2 % to the run
 time of ``uc1_64`` over 100,000 clocks (``dv/top/run.sh S uc1_64 1 +long``, 25.90 s
 against 25.86 s), so ``make perf`` leaves it on.
 
@@ -502,6 +535,8 @@ Every test run collects the following cover points:
 * a double free refused
 * an allocation with one channel free
 * every error code logged, and every egress error cause
+* a scheduler pipe's error event that finds the pipe's event queue full
+  (``sched_lost_events``)
 * a counter access that rides on an update of its queue, and one that waits for its
   bank
 * back-to-back counter updates of one queue, and a counter word restarted after a

@@ -61,6 +61,14 @@
 #   audit_flush    audit held behind a port flush, and a flush behind an audit
 #   scrub_race     back-to-back scrub with every link word flipped
 #   scrub_round    round length in clocks with the block idle and Scrub 0
+#   bitmap_double  two bits flipped in a free-bitmap word under traffic, then
+#                  one audit repairs it and restores FreeNodes
+#   quar_seven     double-bit link errors in seven queues against a table of
+#                  six, the waiting queue flushed after a release
+#   scrub_enq_stall  Scrub 0 from reset beside line-rate enqueues, held in
+#                    build D by stalled memory channels
+#   sched_lost_events  every scheduler row flipped under 64-byte line rate,
+#                      events lost beyond the pipe queues
 #   dwrr_correction_left   a correction returned after its queue left the
 #                          round, seen in the queue's first turn on rejoining
 #   dwrr_correction_idle   the same for a queue that stays idle before it

@@ -1676,6 +1676,7 @@ module tb_top;
 `include "tb_scn_sched.svh"
 `include "tb_scn_shaper_step.svh"
 `include "tb_scn_ras.svh"
+`include "tb_scn_contain.svh"
 `include "tb_scn_lossless.svh"
 `include "tb_scn_commit.svh"
 
@@ -1753,6 +1754,10 @@ module tb_top;
       "audit_flush":   run_audit_flush();
       "scrub_race":    run_scrub_race();
       "scrub_round":   run_scrub_round();
+      "bitmap_double": run_bitmap_double();
+      "quar_seven":    run_quar_seven();
+      "scrub_enq_stall": run_scrub_enq_stall();
+      "sched_lost_events": run_sched_lost_events();
       "shadow":        run_shadow();
       "counters":      run_counters();
       "audit":         run_audit();
