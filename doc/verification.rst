@@ -313,6 +313,10 @@ bitmap_double               S, D            Two bits flipped in a free-bitmap wo
                                             log entry must be code 2 or 10 of the free-node manager
                                             for a node of the word. The paused queue then drains
                                             and traffic reuses the word
+bitmap_double_late          S, D            The same word flipped with the traffic stopped, just after
+                                            an audit has begun, so that the audit's walk meets it
+                                            first. That audit must leave the channel lost, and the
+                                            next must repair it as above
 quar_seven                  S, D            Two bits flipped in the middle of the chains of seven
                                             paused queues of seven groups, resumed beside traffic of
                                             the other groups. Six must be quarantined and flushed and

@@ -427,6 +427,10 @@ module ctm_tb_nodes
     return late_links;
   endfunction
 
+  function automatic int unsigned losses_seen();
+    return int'(losses);
+  endfunction
+
   function automatic longint unsigned unwritten_peeks();
     return exposures;
   endfunction

@@ -63,6 +63,8 @@
 #   scrub_round    round length in clocks with the block idle and Scrub 0
 #   bitmap_double  two bits flipped in a free-bitmap word under traffic, then
 #                  one audit repairs it and restores FreeNodes
+#   bitmap_double_late  the same word flipped after an audit has started, so
+#                       only the next audit repairs it
 #   quar_seven     double-bit link errors in seven queues against a table of
 #                  six, the waiting queue flushed after a release
 #   scrub_enq_stall  Scrub 0 from reset beside line-rate enqueues, held in

@@ -117,6 +117,67 @@
   // ---------------------------------------------------------------------------
   // Double-bit error in a free-bitmap word
   // ---------------------------------------------------------------------------
+  // Churns the free lists, then fills one paused queue beside the traffic
+  task automatic bitmap_fill(output int unsigned queue, output int unsigned queues[$]);
+    logic [NumGroups-1:0] pause;
+    queue = make_queue(1, 2, 7);
+    pause = '0;
+    pause[queue >> QueueIndexWidth] = 1'b1;
+    pfc_pause = pause;
+    model.set_pause(pause);
+    other_queues(NumPorts, queue >> QueueIndexWidth, 130, queues);
+    traffic_on('{0, 1, 2, 3}, 0.6, '{64, 257, 1500}, 3000, queues);
+    wait_clocks(1500);
+    for (int i = 0; i < FillPackets; i++) model.send(1500, queue, i % NumPorts);
+    wait_ingress_idle();
+    wait_clocks(400);
+  endtask
+
+  // Every log entry is a double-bit error or a channel loss of the free-node
+  // manager for a node of the word, and a loss names the word's first node
+  task automatic bitmap_log_check(longint first, int unsigned losses);
+    logic [31:0] status;
+    logic [31:0] lost;
+    logic [63:0] entries[$];
+    log_take(entries, status, lost);
+    if (log_count(entries, ErrEccDouble, UnitFreeNodes) == 0)
+      model.fail("no double-bit error of the free-node manager was logged");
+    if (log_count(entries, ErrStackLost, UnitFreeNodes) != losses)
+      model.fail($sformatf("%0d channel losses logged, %0d expected",
+                           log_count(entries, ErrStackLost, UnitFreeNodes), losses));
+    foreach (entries[i]) begin
+      if (!(entries[i][31:28] inside {ErrEccDouble, ErrStackLost}) ||
+          entries[i][27:24] != UnitFreeNodes)
+        model.fail($sformatf("unexpected error log entry 0x%016h", entries[i]));
+      else if (entries[i][63:32] < first || entries[i][63:32] >= first + BitmapWordNodes)
+        model.fail($sformatf("log entry 0x%016h names a node outside the flipped word",
+                             entries[i]));
+      else if (entries[i][31:28] == ErrStackLost && entries[i][63:32] != first)
+        model.fail($sformatf("log entry 0x%016h does not name the word's first node",
+                             entries[i]));
+    end
+    if (!status[ErrEccDouble]) model.fail($sformatf("IrqStatus 0x%08h lacks code 2", status));
+  endtask
+
+  // After the repair: no node out of the lists, the channel rebuilt once, and
+  // FreeNodes at every node that is not held
+  task automatic bitmap_repaired(string where);
+    logic [31:0] free_nodes;
+    logic [31:0] data;
+    read_free_settled(free_nodes);
+    $display("[%0d] %s: FreeNodes %0d, %0d nodes held", cycle, where, free_nodes,
+             u_nodes.held_count());
+    if (u_nodes.lost_count() != 0)
+      model.fail($sformatf("%s: %0d nodes still out of the lists", where, u_nodes.lost_count()));
+    if (free_nodes != TotalNodes - u_nodes.held_count())
+      model.fail($sformatf("%s: FreeNodes reads %0d, %0d nodes are not held", where, free_nodes,
+                           TotalNodes - u_nodes.held_count()));
+    apb_read(RegStackLost, data);
+    if (data != 0) model.fail($sformatf("%s: StackLost reads 0x%08h", where, data));
+    apb_read(RegRebuilds, data);
+    if (data != 1) model.fail($sformatf("%s: Rebuilds reads %0d", where, data));
+  endtask
+
   // A paused queue is filled under traffic, and a bitmap word that holds one
   // of its nodes, free nodes and nodes of the running traffic takes two
   // flipped bits. Traffic runs on, so frees and allocation checks meet the
@@ -134,13 +195,9 @@
     int unsigned          held;
     int unsigned          returned;
     longint               first;
-    logic [NumGroups-1:0] pause;
     logic [31:0]          free_before;
     logic [31:0]          free_after;
     logic [31:0]          data;
-    logic [31:0]          status;
-    logic [31:0]          lost;
-    logic [63:0]          entries[$];
 `ifdef TOP_LOOP
     model.fail("bitmap_double needs the design's free-node manager");
 `else
@@ -148,19 +205,7 @@
       model.fail($sformatf("%0d bitmap rows per channel, %0d words expected", bitmap_rows(),
                            NodesPerChan / BitmapWordNodes));
 
-    queue = make_queue(1, 2, 7);
-    pause = '0;
-    pause[queue >> QueueIndexWidth] = 1'b1;
-    pfc_pause = pause;
-    model.set_pause(pause);
-    other_queues(NumPorts, queue >> QueueIndexWidth, 130, queues);
-
-    // Churn the free lists, then fill the paused queue beside the traffic
-    traffic_on('{0, 1, 2, 3}, 0.6, '{64, 257, 1500}, 3000, queues);
-    wait_clocks(1500);
-    for (int i = 0; i < FillPackets; i++) model.send(1500, queue, i % NumPorts);
-    wait_ingress_idle();
-    wait_clocks(400);
+    bitmap_fill(queue, queues);
 
     // Flip a mixed word while traffic runs
     traffic_on('{0, 1, 2, 3}, 0.7, '{64, 257, 1500, 9216}, 6000, queues);
@@ -196,16 +241,7 @@
     if (free_before + returned != free_after)
       model.fail($sformatf("the audit returned %0d nodes, FreeNodes rose by %0d", returned,
                            free_after - free_before));
-    if (u_nodes.lost_count() != 0)
-      model.fail($sformatf("%0d nodes still out of the lists after the audit",
-                           u_nodes.lost_count()));
-    if (free_after != TotalNodes - held)
-      model.fail($sformatf("FreeNodes reads %0d after the audit, %0d nodes are not held",
-                           free_after, TotalNodes - held));
-    apb_read(RegStackLost, data);
-    if (data != 0) model.fail($sformatf("StackLost reads 0x%08h after the audit", data));
-    apb_read(RegRebuilds, data);
-    if (data != 1) model.fail($sformatf("Rebuilds reads %0d after the audit", data));
+    bitmap_repaired("after the audit");
 
     // The repaired word serves frees and allocation again
     pfc_pause = '0;
@@ -213,25 +249,65 @@
     traffic_on('{0, 1, 2, 3}, 0.7, '{64, 257, 1500}, 4000, queues);
     drain();
 
-    log_take(entries, status, lost);
     apb_read(RegQuarStatus, data);
     if (data[2:0] != 0) model.fail($sformatf("QuarStatus reads 0x%08h after a bitmap error", data));
-    if (log_count(entries, ErrEccDouble, UnitFreeNodes) == 0)
-      model.fail("no double-bit error of the free-node manager was logged");
-    if (log_count(entries, ErrStackLost, UnitFreeNodes) != 1)
-      model.fail($sformatf("%0d channel losses logged, one expected",
-                           log_count(entries, ErrStackLost, UnitFreeNodes)));
-    foreach (entries[i]) begin
-      if (!(entries[i][31:28] inside {ErrEccDouble, ErrStackLost}) ||
-          entries[i][27:24] != UnitFreeNodes)
-        model.fail($sformatf("unexpected error log entry 0x%016h", entries[i]));
-      else if (entries[i][63:32] < first || entries[i][63:32] >= first + BitmapWordNodes)
-        model.fail($sformatf("log entry 0x%016h names a node outside the flipped word",
-                             entries[i]));
-      else if (entries[i][31:28] == ErrStackLost && entries[i][63:32] != first)
-        model.fail($sformatf("log entry 0x%016h does not name the word's first node",
-                             entries[i]));
+    bitmap_log_check(first, 1);
+`endif
+  endtask
+
+  // The same word is flipped with the traffic stopped, just after an audit
+  // has started, so the audit's own walk meets it first. The marks made
+  // before the error are lost with the word, so that audit must leave the
+  // channel lost, and the next audit must repair it.
+  task automatic run_bitmap_double_late();
+    int unsigned queue;
+    int unsigned queues[$];
+    int unsigned chan;
+    int unsigned free_nodes;
+    int unsigned other_nodes;
+    int unsigned done;
+    int unsigned returned;
+    longint      first;
+    longint      start;
+    logic [31:0] data;
+`ifdef TOP_LOOP
+    model.fail("bitmap_double_late needs the design's free-node manager");
+`else
+    bitmap_fill(queue, queues);
+    wait_others_left('{queue});
+    first = u_nodes.mixed_word(queue_t'(queue), free_nodes, other_nodes);
+    if (first < 0) begin
+      model.fail("no bitmap word holds both a node of the paused queue and a free node");
+      return;
     end
+    chan = int'(node_chan(node_t'(first)));
+
+    // Flip once the audit has begun, then let it end
+    apb_read(RegAuditStatus, data);
+    done = data[31:16];
+    apb_write(RegAuditCtrl, 32'h1);
+    do apb_read(RegAuditCtrl, data); while (data[0]);
+    flip_bitmap_double(first);
+    start = cycle;
+    do begin
+      wait_clocks(64);
+      apb_read(RegAuditStatus, data);
+    end while ((data[0] || data[31:16] == done) && cycle - start < AuditLimit);
+    apb_read(RegStackLost, data);
+    $display("[%0d] after the audit that met the error: StackLost 0x%08h, %0d nodes out of the lists",
+             cycle, data, u_nodes.lost_count());
+    if (data != (32'h1 << chan))
+      model.fail($sformatf("StackLost reads 0x%08h, channel %0d lost expected", data, chan));
+
+    // The next audit repairs the word
+    audit_once(returned);
+    $display("[%0d] second audit returned %0d", cycle, returned);
+    bitmap_repaired("after the second audit");
+    pfc_pause = '0;
+    model.set_pause('0);
+    traffic_on('{0, 1, 2, 3}, 0.7, '{64, 257, 1500}, 4000, queues);
+    drain();
+    bitmap_log_check(first, u_nodes.losses_seen());
 `endif
   endtask
 

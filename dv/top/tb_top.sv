@@ -1755,6 +1755,7 @@ module tb_top;
       "scrub_race":    run_scrub_race();
       "scrub_round":   run_scrub_round();
       "bitmap_double": run_bitmap_double();
+      "bitmap_double_late": run_bitmap_double_late();
       "quar_seven":    run_quar_seven();
       "scrub_enq_stall": run_scrub_enq_stall();
       "sched_lost_events": run_sched_lost_events();
