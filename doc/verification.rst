@@ -327,11 +327,11 @@ quar_seven                  S, D            Two bits flipped in the middle of th
                                             release one audit restores FreeNodes
 scrub_enq_stall             S, D            Scrub 0 from reset beside line-rate 257, 1,500 and
                                             9,216-byte frames to 64 fresh queues per port. In build D
-                                            every memory channel stops its handshakes for 300 clocks
-                                            in every 700, so the enqueue waits between the take of a
-                                            successor node and its link write. No check-bit event may
-                                            be logged, and a scrub peek must have shown a taken node
-                                            as used before its first link write at least once
+                                            every memory channel stops its handshakes for 400 clocks
+                                            in every 600, so the enqueue waits between the take of a
+                                            successor node and its link write, and a scrub peek must
+                                            show such a node as used at least once. No check-bit
+                                            event may be logged
 sched_lost_events           S, D            One bit flipped in every row of every scheduler RAM, then
                                             64-byte line rate to 1,024 fresh queues per port.
                                             LostEvents bits 31:16 must count, and every log entry
@@ -486,7 +486,7 @@ When a channel loses its stacks, its ready list and the nodes shown in the alloc
 slots stay free, and its other free nodes become stranded until the rebuild sweep lists
 them. The checker also counts the nodes whose own link entry is first written more than
 seven clocks after their take, and the scrub peek answers that show a taken node as used
-before that write, which ``scrub_enq_stall`` requires at least once. The plusarg
+before that write, which ``scrub_enq_stall`` requires at least once in build D. The plusarg
 ``+no_node_check`` turns the checker off. It added 0.2 % to the run
 time of ``uc1_64`` over 100,000 clocks (``dv/top/run.sh S uc1_64 1 +long``, 25.90 s
 against 25.86 s), so ``make perf`` leaves it on.
@@ -541,6 +541,11 @@ Every test run collects the following cover points:
 * every error code logged, and every egress error cause
 * a scheduler pipe's error event that finds the pipe's event queue full
   (``sched_lost_events``)
+* a bitmap word repaired by the audit sweep, and a repair refused for an error found
+  after the audit start (``bitmap_double``, ``bitmap_double_late``)
+* a waiting quarantine that takes a released table entry (``quar_seven``)
+* a scrub peek answer that shows a taken node before its link write
+  (``scrub_enq_stall``, build D)
 * a counter access that rides on an update of its queue, and one that waits for its
   bank
 * back-to-back counter updates of one queue, and a counter word restarted after a
@@ -943,6 +948,35 @@ queue                                               own
 The interface specification does not tie the LFSR   ``ecn_rate`` accepts one offset from the
 value of an ECN decision to a clock                 last beat that explains every decision (7
                                                     clocks in builds S and D)
+The scenarios ``bitmap_double``,                    The full-design builds did not complete on
+``bitmap_double_late``, ``quar_seven``,             the shared machine before hand-over.
+``scrub_enq_stall`` and ``sched_lost_events`` have  Verilator elaborated the build S testbench
+not been run in either build, and are listed xfail  with them against the RTL with the bitmap
+until they are. They are in                         word repair, the quarantine wait list and
+``dv/coverage/top.list`` as well, where a failure   the scrub skip of unwritten link entries,
+fails ``make coverage``                             and the C++ compile did not finish
+The same scenarios were not run on the RTL before   As above
+those three changes, so their failure there is not
+shown
+``scrub_enq_stall`` in build S only checks that     No port of build S holds its write path,
+Scrub 0 from reset beside line-rate enqueues logs   and admission reserves the worst-case
+no check-bit event                                  nodes, so the enqueue never waits between
+                                                    a take and the link write there
+In build D, ``scrub_enq_stall`` meets a held        The walker passes each bitmap word once
+successor node only when the link walker peeks its  per round of about 32,760 clocks. The node
+word during a stall                                 checker counts the peeks that show such a
+                                                    node, and the test fails when there is
+                                                    none
+No top-level test fills the 16-entry quarantine     It needs 23 queues with faults at once.
+wait list                                           ``quar_seven`` has one queue waiting
+The scheduler's lost-event cover point              ``sched_lost_events`` is written to reach
+(``err_lost``) stays in the coverage list of known  it, and ``make coverage`` has not been run
+misses                                              with it
+A bitmap repair refused because a mark was lost in  The mark flood of the ``bufm`` unit test
+a full mark queue has no top-level test             fills the mark queue.
+                                                    ``bitmap_double_late`` is written for the
+                                                    refusal of an error found after the audit
+                                                    start
 ==================================================  ==========================================
 
 9. Synthesis

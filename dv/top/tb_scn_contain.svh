@@ -431,11 +431,12 @@
     if (data < SevenQueues) model.fail($sformatf("EccUncorr reads %0d after seven flips", data));
     audit_restores("after the seven flushes");
 
+    // Counts are exact only while the log had room
     log_take(entries, status, lost);
-    if (log_count(entries, ErrEccDouble, UnitQueueMgr) < SevenQueues)
+    if (lost[15:0] == 0 && log_count(entries, ErrEccDouble, UnitQueueMgr) < SevenQueues)
       model.fail($sformatf("%0d double-bit errors of the queue manager logged, %0d planted",
                            log_count(entries, ErrEccDouble, UnitQueueMgr), SevenQueues));
-    if (log_count(entries, ErrQuarantine, UnitContain) < SevenQueues)
+    if (lost[15:0] == 0 && log_count(entries, ErrQuarantine, UnitContain) < SevenQueues)
       model.fail($sformatf("%0d quarantines logged, %0d planted",
                            log_count(entries, ErrQuarantine, UnitContain), SevenQueues));
     without_entry = 0;
@@ -444,7 +445,7 @@
         model.fail($sformatf("unexpected error log entry 0x%016h", entries[i]));
       if (entries[i][31:28] == ErrQuarantine && entries[i][32 +: NodeWidth] == '1) without_entry++;
     end
-    if (without_entry != 1)
+    if (lost[15:0] == 0 && without_entry != 1)
       model.fail($sformatf("%0d quarantines logged without an entry, one expected", without_entry));
   endtask
 
@@ -454,12 +455,12 @@
   // From reset, so that most nodes taken have never been written and their
   // link entries hold whatever the RAM powered up with. The scrubber runs at
   // Scrub 0 while line-rate traffic to fresh queues takes nodes. In build D
-  // every memory channel stops its write and read handshakes for 300 clocks
-  // in every 700, so write plans back up and the enqueue waits between the
+  // every memory channel stops its write and read handshakes for 400 clocks
+  // in every 600, so write plans back up and the enqueue waits between the
   // take of a successor node and its link write. No check-bit event may be
   // logged and no packet may change. The node checker counts the scrub peeks
-  // that showed such a node used, and one at least is required, so that the
-  // run reaches the case.
+  // that showed such a node used, and build D requires one at least, so that
+  // the run reaches the case. Build S has no port that holds its write path.
   task automatic run_scrub_enq_stall();
     int unsigned queues[$];
     logic [31:0] data;
@@ -472,10 +473,10 @@
       for (int i = 0; i < 64; i++) queues.push_back(make_queue(p, i % NumClasses, 200 + i));
     traffic_on('{0, 1, 2, 3}, 1.0, '{257, 1500, 9216}, clocks, queues);
 `ifndef TOP_S
-    for (int phase = 0; phase < clocks / 700; phase++) begin
-      wait_clocks(400);
+    for (int phase = 0; phase < clocks / 600; phase++) begin
+      wait_clocks(200);
       model.stalled_chans = NumChannels;
-      wait_clocks(300);
+      wait_clocks(400);
       model.stalled_chans = 0;
     end
 `endif
@@ -486,8 +487,10 @@
     $display("[%0d] %0d scrub rounds, %0d link entries first written over seven clocks after their take (longest %0d), %0d shown used by a peek before their write",
              cycle, passes, u_nodes.late_link_count(), u_nodes.longest_link_wait(),
              u_nodes.unwritten_peeks());
+`ifndef TOP_S
     if (u_nodes.unwritten_peeks() == 0)
       model.fail("no scrub peek showed a taken node before its link write");
+`endif
 `endif
     apb_read(RegEccCorrected, data);
     if (data != 0) model.fail($sformatf("EccCorr reads %0d with no bit flipped", data));
