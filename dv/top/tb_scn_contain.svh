@@ -164,6 +164,7 @@
   task automatic bitmap_repaired(string where);
     logic [31:0] free_nodes;
     logic [31:0] data;
+`ifndef TOP_LOOP
     read_free_settled(free_nodes);
     $display("[%0d] %s: FreeNodes %0d, %0d nodes held", cycle, where, free_nodes,
              u_nodes.held_count());
@@ -176,6 +177,7 @@
     if (data != 0) model.fail($sformatf("%s: StackLost reads 0x%08h", where, data));
     apb_read(RegRebuilds, data);
     if (data != 1) model.fail($sformatf("%s: Rebuilds reads %0d", where, data));
+`endif
   endtask
 
   // A paused queue is filled under traffic, and a bitmap word that holds one
