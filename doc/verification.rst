@@ -951,10 +951,11 @@ value of an ECN decision to a clock                 last beat that explains ever
 The scenarios ``bitmap_double``,                    The full-design builds did not complete on
 ``bitmap_double_late``, ``quar_seven``,             the shared machine before hand-over.
 ``scrub_enq_stall`` and ``sched_lost_events`` have  Verilator elaborated the build S testbench
-not been run in either build, and are listed xfail  with them against the RTL with the bitmap
-until they are. They are in                         word repair, the quarantine wait list and
-``dv/coverage/top.list`` as well, where a failure   the scrub skip of unwritten link entries,
-fails ``make coverage``                             and the C++ compile did not finish
+not been run in either build, and are listed xfail  with them on the RTL with the bitmap word
+until they are. They are in                         repair, the quarantine wait list and the
+``dv/coverage/top.list`` as well, where a failure   scrub skip of unwritten link entries, and
+fails ``make coverage``                             builds S and D on the RTL without those
+                                                    changes, but no C++ compile finished
 The same scenarios were not run on the RTL before   As above
 those three changes, so their failure there is not
 shown
