@@ -179,7 +179,9 @@ but reports no conflict, because its node was allocated when the mark was sent. 
 runs one word at a time per channel, all channels in parallel, and lists the nodes it
 returns one per clock through the cache, so it needs no pause in allocation. A lost
 channel keeps its ready list and is rebuilt by the next sweep, which also lists the nodes
-that the bitmap shows free. The build S bank groups send their SECDED events to the error
+that the bitmap shows free. A bitmap word with a double-bit error loses its channel in
+the same way, and the sweep that rebuilds the channel rewrites the word from the audit's
+marks (section 10.4). The build S bank groups send their SECDED events to the error
 log through one source, lowest channel first.
 
 The audit ports of ``ctm_bufm`` are listed in the following table. Inputs are registered
@@ -1057,6 +1059,37 @@ sweep is started, and its returned count is kept for AuditRet.
 
 A walk holds the executor of its pipe for the length of the queue's chain, about one link
 read per node, so dequeues of the other queues of that pipe wait meanwhile.
+
+A bitmap word with a double-bit error is repaired by the sweep from the marks alone. The
+first bitmap result of a channel that reports the error (free, check, mark or sweep step,
+never a peek) loses the channel through the stack-loss path and loads the channel's
+repair register: the word address, a 64-bit mask of remembered marks and a 64-bit mask
+of remembered frees. Every later free or mark result on that word sets its bit, whether
+the lane read the error or a good copy. The audit start clears the mark mask and sets
+the register's ready bit, because only then does the mask hold every mark of the audit.
+A sweep started while the channel is lost rebuilds it only when the register is empty,
+or ready with no mark lost.
+
+The sweep step of the broken word needs both lanes, so it waits for a clock without a
+free on either lane. Lane 0 carries a repair op that writes zero to copy 0, and lane 1
+the sweep op, which sees that write through the same-clock forward and so writes the new
+word whole into copy 1. Both copies therefore get fresh check bits, whichever replica
+held the error. The new word is built from the register, not from the RAM:
+
+=========  ===================================================================
+Field      Value written
+=========  ===================================================================
+``used``   (marks and not frees) or held, where held covers the ready list,
+           the allocation slots, the recent takes and the waiting marks
+``mark``   marks
+=========  ===================================================================
+
+Every node not written as used goes to the rebuild returns of the step and is listed
+like a free node of the rebuilt channel. Results of frees and marks still in the bitmap
+pipeline read the repaired word through the forward path. A rebuild sweep that ends with
+the register still loaded (the error was found after the audit start, or a mark was lost
+before the step) raises a new loss instead of the rebuild, so the channel waits for the
+next audit.
 
 10.5 Error events
 -----------------

@@ -1279,12 +1279,15 @@ Single bit    Corrected. The operation completes normally   1
 Double bit    The operation is refused and the word keeps   2
               its stored value. A free is not counted, a
               node about to be allocated stays out of the
-              free lists, a mark reports no conflict, and
-              the audit sweep returns nothing from the
-              word.
+              free lists, and a mark reports no conflict.
+              The channel is lost (section 11.3) and the
+              word is repaired by an audit sweep
+              (section 11.5).
 ============  ============================================  ====
 
-Events of the free-node manager carry unit 3.
+Events of the free-node manager carry unit 3. A scrub peek that meets a double-bit error
+reads every node of the word as used and is logged by the scrubber only, so it neither
+loses the channel nor starts a repair.
 
 11.3 Free-stack loss and rebuild
 --------------------------------
@@ -1296,8 +1299,10 @@ A single-bit error in an on-chip stack entry is corrected and logged with code 1
 unit 3. When the read of a link-memory stack entry returns a double-bit error or a
 successor in another channel, or an on-chip stack entry has a double-bit error, the
 channel discards all three lists and logs code 10, with the node whose link entry was
-read or with index 0 of the channel for the on-chip stack.From then until
-the next audit sweep has rebuilt it, the following holds for that channel:
+read or with index 0 of the channel for the on-chip stack. A double-bit error found in a
+bitmap word by a free, an allocation check, a mark or a sweep step of a working channel
+has the same effect, and code 10 then carries the first node of that word. From then
+until the next audit sweep has rebuilt it, the following holds for that channel:
 
 * No node of the channel is allocated. Up to four nodes that had already been checked
   for allocation stay counted in FreeNodes and are allocated after the rebuild.
@@ -1340,7 +1345,50 @@ listed, so when the sweep reports done, FreeNodes has risen by exactly the retur
 given to the audit. A sweep therefore leaves FreeNodes equal to the nodes of the build
 minus the nodes that are linked, in flight, or held for allocation.
 
-11.5 On-chip bank groups (build S)
+11.5 Bitmap word repair
+-----------------------
+
+A bitmap word with a double-bit error can no longer tell which of its 64 nodes are used,
+so the channel that holds it is lost (section 11.3) and every free node of the channel
+leaves FreeNodes. The channel remembers the first such word as its broken word. From the
+error until the repair, the operations on the broken word behave as follows:
+
+* A free of one of its nodes that reads the error is refused and logged with code 2. A
+  free that reads a good copy is accepted. In both cases the node is not added to
+  FreeNodes and is remembered as freed.
+* No allocation check is made, because the channel is lost.
+* A mark of one of its nodes is remembered whether or not it reads the error, and
+  reports no conflict when it reads the error. The remembered marks are cleared when an
+  audit starts.
+* A scrub peek reads every node as used.
+
+The first audit that starts after the error repairs the word. Its sweep step of the
+broken word ignores the stored value and writes both copies of the word with good check
+bits. The nodes marked in this audit and not remembered as freed, the nodes held for
+allocation and the nodes of marks still waiting are written as used, and every other
+node of the word is written as free and listed, one per clock, like the free nodes of a
+rebuilt channel. The mark bits written are the remembered marks. No event is logged by
+the repair. The rest of the sweep rebuilds the channel as in section 11.3, so when the
+sweep reports done, FreeNodes has risen by exactly the returned count, and with traffic
+stopped and the pipes empty it equals the nodes of the build minus the nodes held by
+queues.
+
+The repair is not made, and the channel stays lost until the next audit, in the
+following cases:
+
+* The error was found after the audit had started, so the marks made before it were lost
+  with the word.
+* A mark of the channel was lost because its mark queue was full (section 11.4).
+
+When the case is known as the sweep starts, the sweep lists nothing of that channel.
+Otherwise the sweep goes on, and at its end the channel is lost again (code 10 with the
+first node of the word), so the nodes listed by that sweep leave FreeNodes again. A
+second word of the same
+channel with a double-bit error found before the repair of the first is not remembered.
+Its operations are refused as in section 11.2 and its nodes stay out of the free lists
+until reset.
+
+11.6 On-chip bank groups (build S)
 ----------------------------------
 
 Each 1 MiB bank group stores every 32-byte beat with SECDED. A read that finds a
