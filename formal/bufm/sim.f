@@ -13,8 +13,12 @@
 ../../rtl/common/ctm_init_sweep.sv
 ../../rtl/bufm/ctm_bufm_bitmap.sv
 ../../rtl/bufm/ctm_bufm_local.sv
+../../rtl/bufm/ctm_bufm_marks.sv
 ../../rtl/bufm/ctm_bufm_chan.sv
 ../../rtl/bufm/ctm_bufm_pick.sv
+../../rtl/bufm/ctm_bufm_stack.sv
+../../rtl/bufm/ctm_bufm_events.sv
+../../rtl/bufm/ctm_bufm_audit.sv
 ../../rtl/bufm/ctm_bufm.sv
 ctm_bufm_formal.sv
 tb_bufm_formal.sv

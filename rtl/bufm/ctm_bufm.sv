@@ -72,9 +72,6 @@ module ctm_bufm
   output evt_lost_t err_lost_o
 );
 
-  localparam int unsigned EventDepth = 8;
-  localparam int unsigned EventSources = 5;
-  localparam int unsigned EventLostWidth = $clog2(EventSources + 1);
 
   // ---------------------------------------------------------------------------
   // Input registers
@@ -144,7 +141,7 @@ module ctm_bufm
   // Audit inputs, registered
   logic                   audit_start_q;
   logic                   audit_sweep_q;
-  logic                   audit_active_q;
+  logic                   audit_active;
   logic  [AuditMarks-1:0] mark_valid_q;
   node_t [AuditMarks-1:0] mark_node_q;
 
@@ -198,7 +195,7 @@ module ctm_bufm
       mark_valid[AuditMarks] = 1'b0;
       mark_index[AuditMarks] = node_index(taken_node_q[0][0]);
       for (int unsigned slot = 0; slot < NumPipes; slot++) begin
-        if (audit_active_q && taken_valid_q[0][slot] &&
+        if (audit_active && taken_valid_q[0][slot] &&
             (taken_node_chan[0][slot] == chan_t'(chan))) begin
           mark_valid[AuditMarks] = 1'b1;
           mark_index[AuditMarks] = node_index(taken_node_q[0][slot]);
@@ -436,118 +433,23 @@ module ctm_bufm
   end
 
   // ---------------------------------------------------------------------------
-  // Free stack requests, one per clock over all channels
+  // Free stacks in link memory
   // ---------------------------------------------------------------------------
-  // The round-robin grant is registered and used in the next clock, so the
-  // requests of 16 channels never reach a cache count in the clock they are
-  // raised. The granted channel checks its own request again when the grant
-  // is used, and a grant whose request has gone lapses.
-  logic         [NumChannels-1:0] stack_req;
-  logic         [NumChannels-1:0] stack_pick;
-  logic                           stack_pick_valid;
-  chan_t                          stack_pick_chan;
-  logic         [NumChannels-1:0] stack_grant_q;
-  chan_t                          stack_chan_q;
-  logic                           stack_grant_valid_q;
-  logic                           stack_load;
-  logic                           stack_spill;
-  logic                           stack_refill;
-  logic                           stack_go;
-  logic                           lnk_load;
-  logic                           lnk_req_valid_q;
-  lnk_aux_req_t                   lnk_req_q;
-  logic                           pend_full;
-  logic         [    ChanWidth:0] pend_count;
-  logic                           pend_empty;
-  chan_t                          pend_chan;
-  chan_t                          stack_last_q;
-
-  assign stack_req    = chan_spill_req | chan_refill_req;
-  assign lnk_load     = !lnk_req_valid_q || lnk_req_ready_i;
-  assign stack_spill  = chan_spill_req[stack_chan_q];
-  assign stack_refill = chan_refill_req[stack_chan_q];
-  assign stack_go     = stack_grant_valid_q && lnk_load && (stack_spill || stack_refill);
-  assign stack_load   = !stack_grant_valid_q || lnk_load;
-  assign chan_grant   = (stack_grant_valid_q && lnk_load) ? stack_grant_q : '0;
-
-  // Round robin from the channel after the last grant
-  always_comb begin
-    stack_pick       = '0;
-    stack_pick_chan  = '0;
-    stack_pick_valid = 1'b0;
-    for (int unsigned offset = 1; offset <= NumChannels; offset++) begin
-      chan_t candidate;
-      candidate = stack_last_q + chan_t'(offset);
-      if (!stack_pick_valid && stack_req[candidate]) begin
-        stack_pick_valid      = 1'b1;
-        stack_pick_chan       = candidate;
-        stack_pick[candidate] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stack_grant_valid_q <= 1'b0;
-      stack_grant_q       <= '0;
-      stack_chan_q        <= '0;
-      stack_last_q        <= chan_t'(NumChannels - 1);
-    end else if (stack_load) begin
-      stack_grant_valid_q <= stack_pick_valid;
-      stack_grant_q       <= stack_pick;
-      stack_chan_q        <= stack_pick_chan;
-      if (stack_pick_valid) begin
-        stack_last_q <= stack_pick_chan;
-      end
-    end
-  end
-
-  // Link request of the grant in use
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lnk_req_valid_q <= 1'b0;
-    end else if (lnk_load) begin
-      lnk_req_valid_q <= stack_go;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stack_go) begin
-      lnk_req_q.write <= stack_spill;
-      if (stack_spill) begin
-        lnk_req_q.node <= {stack_chan_q, chan_spill_index[stack_chan_q]};
-        lnk_req_q.next <= {stack_chan_q, chan_top[stack_chan_q]};
-      end else begin
-        lnk_req_q.node <= {stack_chan_q, chan_top[stack_chan_q]};
-        lnk_req_q.next <= '0;
-      end
-    end
-  end
-
-  assign lnk_req_valid_o = lnk_req_valid_q;
-  assign lnk_req_o       = lnk_req_q;
-
-  // Pop reads in flight, in request order. A channel has at most one, so the
-  // queue never fills.
-  ctm_fifo #(
-    .Depth(NumChannels),
-    .Width(ChanWidth)
-  ) u_pend (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (stack_go && stack_refill),
-    .push_data_i(stack_chan_q),
-    .full_o     (pend_full),
-    .pop_i      (lnk_rsp_valid_i),
-    .pop_data_o (pend_chan),
-    .empty_o    (pend_empty),
-    .count_o    (pend_count)
+  ctm_bufm_stack u_stack (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .spill_req_i    (chan_spill_req),
+    .refill_req_i   (chan_refill_req),
+    .top_i          (chan_top),
+    .spill_index_i  (chan_spill_index),
+    .grant_o        (chan_grant),
+    .rsp_valid_o    (chan_rsp_valid),
+    .lnk_req_valid_o(lnk_req_valid_o),
+    .lnk_req_o      (lnk_req_o),
+    .lnk_req_ready_i(lnk_req_ready_i),
+    .lnk_rsp_valid_i(lnk_rsp_valid_i)
   );
 
-  always_comb begin
-    chan_rsp_valid            = '0;
-    chan_rsp_valid[pend_chan] = lnk_rsp_valid_i;
-  end
 
   // ---------------------------------------------------------------------------
   // Free count
@@ -601,196 +503,59 @@ module ctm_bufm
   assign free_nodes_o = free_total_q;
 
   // ---------------------------------------------------------------------------
-  // Error events: lane 0, lane 1, failed check, lost stack, bitmap ECC
+  // Error events
   // ---------------------------------------------------------------------------
-  logic      [  EventSources-1:0]                  evt_valid;
-  err_evt_t  [  EventSources-1:0]                  evt;
-  logic      [  EventSources-1:0][NumChannels-1:0] evt_chan;
-  logic      [  EventSources-1:0][NumChannels-1:0] evt_chan_q;
-  evt_lost_t                                       merge_lost;
-  logic      [EventLostWidth-1:0]                  evq_lost;
-
-  always_comb begin
-    evt_valid = '0;
-    evt_chan  = '0;
-    for (int unsigned source = 0; source < EventSources; source++) begin
-      evt[source]      = '0;
-      evt[source].unit = UnitBufm;
-    end
-
-    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
-      for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-        if (chan_free_res[chan][lane].valid && !chan_free_res[chan][lane].ok) begin
-          evt_valid[lane]      = 1'b1;
-          evt_chan[lane][chan] = 1'b1;
-          evt[lane].code       = chan_free_res[chan][lane].code;
-          evt[lane].node       = {chan_t'(chan), chan_free_res[chan][lane].index};
-        end
-      end
-    end
-
-    for (int chan = NumChannels - 1; chan >= 0; chan--) begin
-      if (chan_check_fail[chan]) begin
-        evt_valid[2] = 1'b1;
-        evt[2].code  = chan_check_fail_code[chan];
-        evt[2].node  = {chan_t'(chan), chan_check_fail_index[chan]};
-      end
-      if (chan_loss[chan]) begin
-        evt_valid[3] = 1'b1;
-        evt[3].code  = ErrStackLost;
-        evt[3].node  = {chan_t'(chan), chan_loss_index[chan]};
-      end
-      if (chan_ecc_valid[chan]) begin
-        evt_valid[4] = 1'b1;
-        evt[4].code  = chan_ecc_code[chan];
-        evt[4].node  = {chan_t'(chan), chan_ecc_index[chan]};
-      end
-    end
-    evt_chan[2] = chan_check_fail;
-    evt_chan[3] = chan_loss;
-    evt_chan[4] = chan_ecc_valid;
-  end
-
-  // Each source logs one channel per clock, and the events of the other
-  // channels in that clock are counted as lost. The channel flags are
-  // registered and counted in the next clock, so the count stays off the
-  // path through the bitmap results.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_chan_q <= '0;
-    end else begin
-      evt_chan_q <= evt_chan;
-    end
-  end
-
-  always_comb begin
-    merge_lost = '0;
-    for (int unsigned source = 0; source < EventSources; source++) begin
-      if (evt_chan_q[source] != '0) begin
-        merge_lost = merge_lost + evt_lost_t'($countones(evt_chan_q[source]) - 1);
-      end
-    end
-  end
-
-  ctm_evt_queue #(
-    .Pushes(EventSources),
-    .Depth (EventDepth)
-  ) u_evt_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(evt_valid),
-    .push_evt_i  (evt),
-    .pop_valid_o (err_valid_o),
-    .pop_evt_o   (err_o),
-    .pop_ready_i (1'b1),
-    .lost_o      (evq_lost)
+  ctm_bufm_events u_events (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .free_res_i        (chan_free_res),
+    .check_fail_i      (chan_check_fail),
+    .check_fail_code_i (chan_check_fail_code),
+    .check_fail_index_i(chan_check_fail_index),
+    .loss_i            (chan_loss),
+    .loss_index_i      (chan_loss_index),
+    .ecc_valid_i       (chan_ecc_valid),
+    .ecc_code_i        (chan_ecc_code),
+    .ecc_index_i       (chan_ecc_index),
+    .err_valid_o       (err_valid_o),
+    .err_o             (err_o),
+    .err_lost_o        (err_lost_o)
   );
 
-  assign err_lost_o = merge_lost + evt_lost_t'(evq_lost);
-
   // ---------------------------------------------------------------------------
-  // Audit: marking from start to sweep end, returned count
+  // Audit
   // ---------------------------------------------------------------------------
-  logic                           sweeping_q;
-  logic                           sweep_end;
-  node_count_t                    returned_q;
-  logic        [     ChanWidth:0] pushes;
-  logic        [RebuildWidth-1:0] rebuilds_q;
+  ctm_bufm_audit u_audit (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .start_i         (audit_start_q),
+    .sweep_i         (audit_sweep_q),
+    .sweep_busy_i    (chan_sweep_busy),
+    .sweep_push_i    (chan_sweep_push),
+    .rebuilt_i       (chan_rebuilt),
+    .conflict_i      (chan_conflict),
+    .conflict_index_i(chan_conflict_index),
+    .active_o        (audit_active),
+    .busy_o          (audit_busy_o),
+    .sweep_done_o    (audit_sweep_done_o),
+    .returned_o      (audit_returned_o),
+    .rebuilds_o      (stack_rebuilds_o),
+    .conflict_valid_o(audit_conflict_valid_o),
+    .conflict_node_o (audit_conflict_node_o)
+  );
 
-  assign sweep_end = sweeping_q && (chan_sweep_busy == '0);
+  assign stack_lost_o = chan_lost;
 
-  always_comb begin
-    pushes = '0;
-    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
-      pushes = pushes + (ChanWidth + 1)'(chan_sweep_push[chan]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      audit_active_q <= 1'b0;
-      sweeping_q     <= 1'b0;
-      returned_q     <= '0;
-      rebuilds_q     <= '0;
-    end else begin
-      if (audit_start_q) begin
-        audit_active_q <= 1'b1;
-      end else if (sweep_end) begin
-        audit_active_q <= 1'b0;
-      end
-      if (audit_sweep_q && !sweeping_q) begin
-        sweeping_q <= 1'b1;
-        returned_q <= '0;
-      end else begin
-        if (sweep_end) begin
-          sweeping_q <= 1'b0;
-        end
-        returned_q <= returned_q + node_count_t'(pushes);
-      end
-      if (rebuilds_q != '1) begin
-        rebuilds_q <= rebuilds_q + RebuildWidth'($countones(chan_rebuilt));
-      end
-    end
-  end
-
-  assign audit_busy_o       = audit_active_q || sweeping_q || audit_start_q || audit_sweep_q;
-  assign audit_sweep_done_o = sweep_end;
-  assign audit_returned_o   = returned_q;
-  assign stack_lost_o       = chan_lost;
-  assign stack_rebuilds_o   = rebuilds_q;
-
-  // Conflicts wait one per channel and leave one per clock, lowest channel first
-  logic        [NumChannels-1:0] conflict_q;
-  node_index_t [NumChannels-1:0] conflict_index_q;
-  logic        [NumChannels-1:0] conflict_pick;
-  logic                          conflict_valid_q;
-  node_t                         conflict_node_q;
-
-  always_comb begin
-    conflict_pick = '0;
-    for (int chan = NumChannels - 1; chan >= 0; chan--) begin
-      if (conflict_q[chan]) begin
-        conflict_pick       = '0;
-        conflict_pick[chan] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      conflict_q       <= '0;
-      conflict_valid_q <= 1'b0;
-    end else begin
-      conflict_q       <= (conflict_q & ~conflict_pick) | chan_conflict;
-      conflict_valid_q <= (conflict_pick != '0);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
-      if (chan_conflict[chan] && !(conflict_q[chan] && !conflict_pick[chan])) begin
-        conflict_index_q[chan] <= chan_conflict_index[chan];
-      end
-      if (conflict_pick[chan]) begin
-        conflict_node_q <= {chan_t'(chan), conflict_index_q[chan]};
-      end
-    end
-  end
-
-  assign audit_conflict_valid_o = conflict_valid_q;
-  assign audit_conflict_node_o  = conflict_node_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   logic  [NumPipes-1:0] alloc_stall;
   logic  [NumPipes-1:0] free_stall;
-  logic                 lnk_req_stall;
   chan_t [NumPipes-1:0] alloc_chan;
 
-  assign alloc_stall   = alloc_valid_o & ~alloc_take_i;
-  assign free_stall    = free_valid_i & ~free_ready_o;
-  assign lnk_req_stall = lnk_req_valid_o && !lnk_req_ready_i;
+  assign alloc_stall = alloc_valid_o & ~alloc_take_i;
+  assign free_stall  = free_valid_i & ~free_ready_o;
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
@@ -810,19 +575,8 @@ module ctm_bufm
   `CTM_ASSERT(bufm_free_hold, free_stall[0] |=> free_valid_i[0] && $stable(free_node_i[0]))
   `CTM_ASSERT(bufm_free_hold_1, free_stall[1] |=> free_valid_i[1] && $stable(free_node_i[1]))
   `CTM_COVER(bufm_free_stalled, free_valid_i[0] && !free_ready_o[0])
-  `CTM_ASSERT(bufm_lnk_hold, lnk_req_stall |=> lnk_req_valid_o && $stable(lnk_req_o))
-  `CTM_ASSERT(bufm_rsp_expected, lnk_rsp_valid_i |-> !pend_empty)
-  `CTM_ASSERT(bufm_pend_room, !pend_full || !stack_go || !stack_refill)
-  `CTM_ASSERT(bufm_stack_grant_onehot, $onehot0(stack_grant_q))
-  `CTM_ASSERT(bufm_stack_grant_chan, !stack_grant_valid_q || stack_grant_q[stack_chan_q])
-  `CTM_COVER(bufm_stack_grant_lapsed, stack_grant_valid_q && lnk_load && !stack_go)
-  `CTM_COVER(bufm_pend_many, pend_count > (ChanWidth + 1)'(1))
   `CTM_ASSERT(bufm_free_bound, free_total_q <= node_count_t'(NumNodes))
   `CTM_ASSERT_KNOWN(bufm_alloc_valid_known, alloc_valid_o)
-  `CTM_ASSERT_KNOWN(bufm_err_valid_known, err_valid_o)
-  `CTM_COVER(bufm_event_merged, merge_lost != '0)
-  `CTM_COVER(bufm_conflict_dropped, (chan_conflict & conflict_q & ~conflict_pick) != '0)
-  `CTM_ASSERT(bufm_sweep_in_audit, sweeping_q |-> audit_busy_o)
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------

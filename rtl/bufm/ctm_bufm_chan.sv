@@ -112,27 +112,12 @@ module ctm_bufm_chan
   // ---------------------------------------------------------------------------
   // Audit mark queue
   // ---------------------------------------------------------------------------
-  // Marks wait here for a lane that no free or check uses. A mark that finds
-  // the queue full is lost, and the sweep then releases no used node of this
-  // channel, because it can no longer tell which are reachable. Every queued
-  // mark is shown, so that the sweep can hold the nodes of its word.
-  mark_entry_t [   MarkSources-1:0] mark_push;
-  logic        [     MarkDepth-1:0] mark_shown;
-  mark_entry_t [     MarkDepth-1:0] mark_entry;
-  logic        [     MarkDepth-1:0] mark_ready;
-  logic        [     MarkDepth-1:0] mark_freed;
-  logic        [     MarkDepth-1:0] mark_freed_q;
-  logic        [      NumPipes-1:0] mark_quiet;
-  node_index_t [      NumPipes-1:0] mark_lane_index;
-  logic        [      NumPipes-1:0] mark_lane_quiet;
-  logic                             mark_lost_q;
-  logic        [MarkCountWidth-1:0] mark_count;
-  logic        [MarkCountWidth-1:0] mark_pops;
-  logic        [MarkCountWidth-1:0] mark_space;
-  logic                             mark_overflow;
-  logic        [ MarkLostWidth-1:0] mark_refused;
-  logic                             mark_refused_any;
-
+  logic        [MarkDepth-1:0] mark_shown;
+  mark_entry_t [MarkDepth-1:0] mark_entry;
+  logic        [MarkDepth-1:0] mark_freed_q;
+  node_index_t [ NumPipes-1:0] mark_lane_index;
+  logic        [ NumPipes-1:0] mark_lane_quiet;
+  logic                        mark_lost;
   // ---------------------------------------------------------------------------
   // Lane use: frees keep their lane, then check, sweep (lane 1) and marks
   // ---------------------------------------------------------------------------
@@ -191,7 +176,6 @@ module ctm_bufm_chan
     lane_idle[1] = !free_valid_i[1] && !(check_issue && check_lane) && !sweep_issue;
     mark_lane[0] = lane_idle[0] && mark_shown[0];
     mark_lane[1] = lane_idle[1] && (mark_lane[0] ? mark_shown[1] : mark_shown[0]);
-    mark_pops = MarkCountWidth'(mark_lane[0]) + MarkCountWidth'(mark_lane[1]);
     peek_lane[0] = bitmap_init_done && peek_valid_i && lane_idle[0] && !mark_lane[0];
     peek_lane[1] = bitmap_init_done && peek_valid_i && !peek_lane[0] && lane_idle[1] &&
                    !mark_lane[1];
@@ -226,7 +210,7 @@ module ctm_bufm_chan
         bitmap_op[lane].valid     = 1'b1;
         bitmap_op[lane].sweep     = 1'b1;
         bitmap_op[lane].rebuild   = rebuild_q;
-        bitmap_op[lane].keep_used = mark_lost_q;
+        bitmap_op[lane].keep_used = mark_lost;
         bitmap_op[lane].range_err = 1'b0;
         bitmap_op[lane].index     = {sweep_addr, WordBitWidth'(0)};
       end else if (peek_lane[lane]) begin
@@ -590,84 +574,23 @@ module ctm_bufm_chan
   // ---------------------------------------------------------------------------
   // Mark queue
   // ---------------------------------------------------------------------------
-  // A mark was sent while its node was allocated, so a free of the node that
-  // arrives with it or later must not turn it into a conflict. Such a mark is
-  // made quiet on entry or while it waits, and the marks of this channel's
-  // own takes are always quiet. A free past the fresh watermark is refused
-  // and leaves the mark loud, because the node was never handed out.
-  function automatic logic freed_now(node_index_t index);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned lane = 0; lane < NumPipes; lane++) begin
-      hit |= free_valid_i[lane] && ({1'b0, free_index_i[lane]} < fresh_q) &&
-             (free_index_i[lane] == index);
-    end
-    return hit;
-  endfunction
-
-  always_comb begin
-    for (int unsigned source = 0; source < MarkSources; source++) begin
-      mark_push[source].index = mark_index_i[source];
-      mark_push[source].quiet = (source == AuditMarks) || freed_now(mark_index_i[source]);
-    end
-    for (int unsigned entry = 0; entry < MarkDepth; entry++) begin
-      mark_freed[entry] = mark_shown[entry] && freed_now(mark_entry[entry].index);
-    end
-    for (int unsigned entry = 0; entry < NumPipes; entry++) begin
-      mark_quiet[entry] = mark_entry[entry].quiet || mark_freed_q[entry] || mark_freed[entry];
-    end
-
-    // Lane 1 takes the second entry when lane 0 takes the first
-    mark_lane_index[0] = mark_entry[0].index;
-    mark_lane_quiet[0] = mark_quiet[0];
-    mark_lane_index[1] = mark_lane[0] ? mark_entry[1].index : mark_entry[0].index;
-    mark_lane_quiet[1] = mark_lane[0] ? mark_quiet[1] : mark_quiet[0];
-  end
-
-  // The audit start empties the queue by popping every entry
-  always_comb begin
-    mark_ready    = {MarkDepth{mark_clear_i}};
-    mark_ready[0] = mark_clear_i || mark_lane[0] || mark_lane[1];
-    mark_ready[1] = mark_clear_i || (mark_lane[0] && mark_lane[1]);
-  end
-
-  assign mark_count    = MarkCountWidth'($countones(mark_shown));
-  assign mark_space    = MarkCountWidth'(MarkDepth) - mark_count + mark_pops;
-  assign mark_overflow = $countones(mark_valid_i) > int'(mark_space);
-
-  ctm_evt_queue #(
-    .Pushes(MarkSources),
-    .Pops  (MarkDepth),
-    .Depth (MarkDepth),
-    .evt_t (mark_entry_t)
-  ) u_mark_queue (
+  ctm_bufm_marks u_marks (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(mark_valid_i),
-    .push_evt_i  (mark_push),
-    .pop_valid_o (mark_shown),
-    .pop_evt_o   (mark_entry),
-    .pop_ready_i (mark_ready),
-    .lost_o      (mark_refused)
+    .mark_valid_i(mark_valid_i),
+    .mark_index_i(mark_index_i),
+    .mark_clear_i(mark_clear_i),
+    .free_valid_i(free_valid_i),
+    .free_index_i(free_index_i),
+    .fresh_i     (fresh_q),
+    .shown_o     (mark_shown),
+    .entry_o     (mark_entry),
+    .freed_o     (mark_freed_q),
+    .lane_take_i (mark_lane),
+    .lane_index_o(mark_lane_index),
+    .lane_quiet_o(mark_lane_quiet),
+    .lost_o      (mark_lost)
   );
-
-  assign mark_refused_any = (mark_refused != '0);
-
-  // Freed flags follow their entries as the queue moves up
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mark_freed_q <= '0;
-      mark_lost_q  <= 1'b0;
-    end else if (mark_clear_i) begin
-      mark_freed_q <= '0;
-      mark_lost_q  <= 1'b0;
-    end else begin
-      mark_freed_q <= (mark_freed_q | mark_freed) >> mark_pops;
-      if (mark_overflow) begin
-        mark_lost_q <= 1'b1;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Sweep state
@@ -755,13 +678,10 @@ module ctm_bufm_chan
   `CTM_ASSERT(chan_cache_bound, cache_count_q <= CacheCountWidth'(CacheDepth))
   `CTM_ASSERT(chan_cache_room, cache_pushes <= cache_space)
   `CTM_ASSERT(chan_flight_bound, flight_q <= FlightWidth'(NumPipes * (FreeCheckDelay - 1)))
-  `CTM_ASSERT(chan_mark_freed_shown, (mark_freed_q & ~mark_shown) == '0)
   `CTM_COVER(chan_mark_freed_waiting, mark_freed_q != '0)
-  `CTM_ASSERT(chan_mark_lost, $past(!mark_clear_i) |-> (mark_refused_any == $past(mark_overflow)))
   `CTM_ASSERT(chan_sweep_one, sweep_done |-> sweep_inflight_q)
   `CTM_ASSERT(chan_sweep_room, sweep_done |-> !ret_any)
   `CTM_ASSERT(chan_rebuild_lost, rebuild_q |-> lost_q)
-  `CTM_COVER(chan_mark_overflow, mark_overflow)
   `CTM_COVER(chan_rebuilt, rebuilt_o)
   logic [CacheCountWidth:0] outstanding;
 
