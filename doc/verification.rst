@@ -57,7 +57,10 @@ bufm          Channel choice, two allocations in different channels, cache spill
               while frees of their nodes pass, a range-refused free of a conflict node
               in its mark's clock, conflicts in four channels at once, a mark flood, bitmap
               SECDED, rates over 20,000 clocks, scrub peeks of bitmap words against the
-              owned nodes under traffic and during an audit
+              owned nodes under traffic and during an audit, repair of a bitmap word with
+              a double-bit error by the audit (frees refused, the channel lost, marked
+              and allocated nodes kept, unreachable and freed nodes returned, the free
+              count exact, the word read back by a peek)
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 bufm_rate_d   The same in build D, where every node is taken once and then drained past
@@ -750,9 +753,13 @@ so the conflict of a node that the chain of a       the fresh watermark is left 
 queue reaches can be hidden                         (unit test ``bufm``, audit with frees racing
                                                     the marks). The refused free itself is
                                                     logged
-A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
-every later operation on that word until reset      nodes leak as they are freed, and a
-                                                    check that meets it loses its node
+Only the first free-bitmap word of a channel with   The channel keeps one repair register.
+a double-bit error is repaired by the audit. A      Its operations are refused and its free
+second such word found before that repair stays     nodes stay out of the lists until reset
+unrepaired                                          (interface specification, section 11.5)
+A free-bitmap word with a double-bit error loses    The word cannot tell which nodes are
+its whole channel until the next audit, so every    free. No test measures the effect on
+free node of the channel leaves FreeNodes           admission while the channel is lost
 A mark that finds its channel's 8-entry queue full  A lost mark stops that channel's sweep
 is dropped, and so is a second conflict of a        from returning used nodes until the next
 channel while one waits                             audit (unit test ``bufm``, mark flood and

@@ -29,8 +29,8 @@ cover: smtbmc yices
 local_cover: smtbmc yices
 
 [script]
-stacked: read_slang -G LocalDepth=0 -D SYNTHESIS -I rtl/common rtl/formal/ctm_cfg_pkg_formal.sv rtl/pkg/ctm_pkg.sv rtl/bufm/ctm_bufm_pkg.sv rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_evt_queue.sv rtl/common/ctm_ram_macro_pkg.sv rtl/common/ctm_ram_tiles.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_init_sweep.sv rtl/bufm/ctm_bufm_bitmap.sv rtl/bufm/ctm_bufm_local.sv rtl/bufm/ctm_bufm_marks.sv rtl/bufm/ctm_bufm_chan.sv rtl/bufm/ctm_bufm_pick.sv rtl/bufm/ctm_bufm_stack.sv rtl/bufm/ctm_bufm_events.sv rtl/bufm/ctm_bufm_audit.sv rtl/bufm/ctm_bufm.sv rtl/formal/ctm_bufm_formal.sv --top ctm_bufm_formal
-~stacked: read_slang -D SYNTHESIS -I rtl/common rtl/formal/ctm_cfg_pkg_formal.sv rtl/pkg/ctm_pkg.sv rtl/bufm/ctm_bufm_pkg.sv rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_evt_queue.sv rtl/common/ctm_ram_macro_pkg.sv rtl/common/ctm_ram_tiles.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_init_sweep.sv rtl/bufm/ctm_bufm_bitmap.sv rtl/bufm/ctm_bufm_local.sv rtl/bufm/ctm_bufm_marks.sv rtl/bufm/ctm_bufm_chan.sv rtl/bufm/ctm_bufm_pick.sv rtl/bufm/ctm_bufm_stack.sv rtl/bufm/ctm_bufm_events.sv rtl/bufm/ctm_bufm_audit.sv rtl/bufm/ctm_bufm.sv rtl/formal/ctm_bufm_formal.sv --top ctm_bufm_formal
+stacked: read_slang -G LocalDepth=0 -D SYNTHESIS -I rtl/common rtl/formal/ctm_cfg_pkg_formal.sv rtl/pkg/ctm_pkg.sv rtl/bufm/ctm_bufm_pkg.sv rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_evt_queue.sv rtl/common/ctm_ram_macro_pkg.sv rtl/common/ctm_ram_tiles.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_init_sweep.sv rtl/bufm/ctm_bufm_bitmap.sv rtl/bufm/ctm_bufm_local.sv rtl/bufm/ctm_bufm_marks.sv rtl/bufm/ctm_bufm_repair.sv rtl/bufm/ctm_bufm_chan.sv rtl/bufm/ctm_bufm_pick.sv rtl/bufm/ctm_bufm_stack.sv rtl/bufm/ctm_bufm_events.sv rtl/bufm/ctm_bufm_audit.sv rtl/bufm/ctm_bufm.sv rtl/formal/ctm_bufm_formal.sv --top ctm_bufm_formal
+~stacked: read_slang -D SYNTHESIS -I rtl/common rtl/formal/ctm_cfg_pkg_formal.sv rtl/pkg/ctm_pkg.sv rtl/bufm/ctm_bufm_pkg.sv rtl/common/ctm_secded_pkg.sv rtl/common/ctm_secded_enc.sv rtl/common/ctm_secded_dec.sv rtl/common/ctm_fifo.sv rtl/common/ctm_evt_queue.sv rtl/common/ctm_ram_macro_pkg.sv rtl/common/ctm_ram_tiles.sv rtl/common/ctm_ram_1r1w.sv rtl/common/ctm_init_sweep.sv rtl/bufm/ctm_bufm_bitmap.sv rtl/bufm/ctm_bufm_local.sv rtl/bufm/ctm_bufm_marks.sv rtl/bufm/ctm_bufm_repair.sv rtl/bufm/ctm_bufm_chan.sv rtl/bufm/ctm_bufm_pick.sv rtl/bufm/ctm_bufm_stack.sv rtl/bufm/ctm_bufm_events.sv rtl/bufm/ctm_bufm_audit.sv rtl/bufm/ctm_bufm.sv rtl/formal/ctm_bufm_formal.sv --top ctm_bufm_formal
 prep -top ctm_bufm_formal
 ~stacked: cutpoint ctm_bufm_formal/w:*u_local.pop_double_o
 cover: chformal -remove -assert
@@ -54,6 +54,7 @@ rtl/bufm/ctm_bufm_pkg.sv ../gen/ctm_bufm_pkg_formal.sv
 rtl/bufm/ctm_bufm_bitmap.sv ../../rtl/bufm/ctm_bufm_bitmap.sv
 rtl/bufm/ctm_bufm_local.sv ../../rtl/bufm/ctm_bufm_local.sv
 rtl/bufm/ctm_bufm_marks.sv ../../rtl/bufm/ctm_bufm_marks.sv
+rtl/bufm/ctm_bufm_repair.sv ../../rtl/bufm/ctm_bufm_repair.sv
 rtl/bufm/ctm_bufm_chan.sv ../../rtl/bufm/ctm_bufm_chan.sv
 rtl/bufm/ctm_bufm_pick.sv ../../rtl/bufm/ctm_bufm_pick.sv
 rtl/bufm/ctm_bufm_stack.sv ../../rtl/bufm/ctm_bufm_stack.sv

@@ -14,6 +14,7 @@
 ../../rtl/bufm/ctm_bufm_bitmap.sv
 ../../rtl/bufm/ctm_bufm_local.sv
 ../../rtl/bufm/ctm_bufm_marks.sv
+../../rtl/bufm/ctm_bufm_repair.sv
 ../../rtl/bufm/ctm_bufm_chan.sv
 ../../rtl/bufm/ctm_bufm_pick.sv
 ../../rtl/bufm/ctm_bufm_stack.sv

@@ -17,6 +17,8 @@ module ctm_bufm_bitmap
   input  node_index_t [HoldCount-1:0] hold_index_i,
   input  logic                        block_i,
   input  logic                        mark_clear_i,
+  input  word_t                       repair_mark_i,
+  input  word_t                       repair_free_i,
   output bitmap_res_t [ NumPipes-1:0] res_o,
   output word_t                       sweep_release_o,
   output word_t                       sweep_rebuild_o,
@@ -236,7 +238,7 @@ module ctm_bufm_bitmap
     assign d_addr[lane] = d_op_q[lane].index[NodeIndexWidth-1-:WordAddrWidth];
     assign mask[lane] = word_t'(1) << d_op_q[lane].index[WordBitWidth-1:0];
     assign is_free      = !(d_op_q[lane].check || d_op_q[lane].mark || d_op_q[lane].sweep ||
-                            d_op_q[lane].peek);
+                            d_op_q[lane].peek || d_op_q[lane].repair);
     assign loud_mark = d_op_q[lane].mark && !d_op_q[lane].quiet;
 
     assign forwarded0_hit = forward_hit(d_addr[lane], hist_valid_q[0], hist_addr_q[0]);
@@ -298,10 +300,17 @@ module ctm_bufm_bitmap
       end
     end
 
+    // Repair: the stored word is unknown, so the marked nodes not freed since
+    // and the held nodes stay used and every other node is listed
+    word_t repair_used;
+
+    assign repair_used = (repair_mark_i & ~repair_free_i) | held_word[lane];
+
     // Sweep: unmarked used nodes go back, and a rebuild also lists free ones
-    assign release_word[lane] = d_op_q[lane].keep_used ? '0 :
+    assign release_word[lane] = (d_op_q[lane].keep_used || d_op_q[lane].repair) ? '0 :
                                 (entry_old[lane].used & ~entry_old[lane].mark & ~held_word[lane]);
-    assign rebuild_word[lane] = d_op_q[lane].rebuild ?
+    assign rebuild_word[lane] = d_op_q[lane].repair ? ~repair_used :
+                                d_op_q[lane].rebuild ?
                                 (~entry_old[lane].used & ~held_word[lane]) : '0;
 
     always_comb begin
@@ -313,9 +322,15 @@ module ctm_bufm_bitmap
       end else if (d_op_q[lane].mark) begin
         lane_ok[lane]        = !ecc_double[lane];
         entry_new[lane].mark = entry_old[lane].mark | mask[lane];
+      end else if (d_op_q[lane].sweep && d_op_q[lane].repair) begin
+        lane_ok[lane]        = 1'b1;
+        entry_new[lane].used = repair_used;
+        entry_new[lane].mark = repair_mark_i;
       end else if (d_op_q[lane].sweep) begin
         lane_ok[lane]        = !ecc_double[lane];
         entry_new[lane].used = entry_old[lane].used & ~release_word[lane];
+      end else if (d_op_q[lane].repair) begin
+        lane_ok[lane] = 1'b1;
       end else if (d_op_q[lane].peek) begin
         lane_ok[lane] = 1'b0;
       end else begin
@@ -326,19 +341,25 @@ module ctm_bufm_bitmap
     end
 
     assign wr_valid[lane] = d_op_q[lane].valid && lane_ok[lane];
-    assign wr_data[lane]  = (lane == 0) ? (entry_new[lane] ^ copy1[lane]) :
-                                          (entry_new[lane] ^ copy0[lane]);
+    // Lane 0 repairs by clearing copy 0, which lane 1 sees in the same clock
+    if (lane == 0) begin : g_write_first
+      assign wr_data[lane] = d_op_q[lane].repair ? '0 : (entry_new[lane] ^ copy1[lane]);
+    end else begin : g_write_later
+      assign wr_data[lane] = entry_new[lane] ^ copy0[lane];
+    end
 
     always_comb begin
-      res_o[lane].valid      = d_op_q[lane].valid;
-      res_o[lane].check      = d_op_q[lane].check;
-      res_o[lane].mark       = d_op_q[lane].mark;
-      res_o[lane].sweep      = d_op_q[lane].sweep;
-      res_o[lane].ok         = lane_ok[lane];
-      res_o[lane].conflict   = loud_mark && lane_ok[lane] && !used_set[lane];
-      res_o[lane].ecc_single = d_op_q[lane].valid && ecc_single[lane] && !ecc_double[lane];
-      res_o[lane].ecc_double = ecc_double[lane];
-      res_o[lane].index      = d_op_q[lane].index;
+      res_o[lane].valid = d_op_q[lane].valid;
+      res_o[lane].check = d_op_q[lane].check;
+      res_o[lane].mark = d_op_q[lane].mark;
+      res_o[lane].sweep = d_op_q[lane].sweep;
+      res_o[lane].repair = d_op_q[lane].repair;
+      res_o[lane].ok = lane_ok[lane];
+      res_o[lane].conflict = loud_mark && lane_ok[lane] && !used_set[lane];
+      res_o[lane].ecc_single = d_op_q[lane].valid && ecc_single[lane] && !ecc_double[lane] &&
+                               !d_op_q[lane].repair;
+      res_o[lane].ecc_double = ecc_double[lane] && !d_op_q[lane].repair;
+      res_o[lane].index = d_op_q[lane].index;
       if (lane_ok[lane]) begin
         res_o[lane].code = ErrNone;
       end else if (ecc_double[lane]) begin
@@ -348,8 +369,8 @@ module ctm_bufm_bitmap
       end else begin
         res_o[lane].code = ErrDoubleFree;
       end
-      // A peek leaves no result, and its errors are found by the next update
-      if (d_op_q[lane].peek) begin
+      // A peek or the lane 0 half of a repair leaves no result
+      if (d_op_q[lane].peek || (d_op_q[lane].repair && !d_op_q[lane].sweep)) begin
         res_o[lane] = '0;
       end
     end
@@ -391,6 +412,11 @@ module ctm_bufm_bitmap
                                             }))
   `CTM_ASSERT(bitmap_one_kind_1, $onehot0({op_i[1].check, op_i[1].mark, op_i[1].sweep, op_i[1].peek
                                             }))
+  `CTM_ASSERT(bitmap_repair_pair, op_i[0].repair == (op_i[1].repair && op_i[1].valid))
+  `CTM_ASSERT(bitmap_repair_same_word,
+              op_i[0].repair |-> op_i[0].valid && (op_i[0].index == op_i[1].index) && op_i[1].sweep)
+  `CTM_ASSERT(bitmap_repair_kind,
+              op_i[0].repair |-> !(op_i[0].check || op_i[0].mark || op_i[0].sweep || op_i[0].peek))
   `CTM_ASSERT(bitmap_release_used, (sweep_release_o & ~entry_old[1].used) == '0)
   `CTM_ASSERT(bitmap_release_unmarked, (sweep_release_o & entry_old[1].mark) == '0)
   `CTM_ASSERT_KNOWN(bitmap_res_valid_known, {res_o[0].valid, res_o[1].valid})

@@ -107,6 +107,18 @@ module ctm_bufm_chan
   logic        lost_q;
   chan_count_t free_count_q;
 
+  // Word with a double-bit error, and the marks and frees seen on it since
+  logic       repair_valid;
+  logic       repair_ready;
+  logic       repair_new;
+  word_addr_t repair_addr;
+  word_t      repair_mark;
+  word_t      repair_free;
+  logic       repair_ok;
+  logic       repair_here;
+  logic       repair_step;
+  logic       sweep_end;
+
   logic bitmap_init_done;
 
   // ---------------------------------------------------------------------------
@@ -153,11 +165,17 @@ module ctm_bufm_chan
   assign check_index = check_from_cache ? cache_q[cache_head_q] : fresh_q[NodeIndexWidth-1:0];
   assign check_lane = !free_valid_i[1];
 
+  // The repair step of the broken word takes both lanes
+  assign repair_ok   = repair_ready && !mark_lost;
+  assign repair_here = repair_valid && (sweep_addr == repair_addr);
+  assign repair_step = repair_here && rebuild_q && repair_ok;
+
   assign sweep_addr = sweep_issued_q[WordAddrWidth-1:0];
   assign sweep_issue = sweep_active_q && !sweep_inflight_q &&
                        (sweep_issued_q < (WordAddrWidth + 1)'(BitmapWords)) &&
                        (ret_release_q == '0) && (ret_rebuild_q == '0) &&
-                       !free_valid_i[1] && !(check_issue && check_lane);
+                       !free_valid_i[1] && !(check_issue && check_lane) &&
+                       !(repair_step && free_valid_i[0]);
 
   // Marks still queued when the sweep reads their word count as held
   always_comb begin
@@ -172,7 +190,8 @@ module ctm_bufm_chan
   end
 
   always_comb begin
-    lane_idle[0] = !free_valid_i[0] && !(check_issue && !check_lane);
+    lane_idle[0] = !free_valid_i[0] && !(check_issue && !check_lane) &&
+                   !(sweep_issue && repair_step);
     lane_idle[1] = !free_valid_i[1] && !(check_issue && check_lane) && !sweep_issue;
     mark_lane[0] = lane_idle[0] && mark_shown[0];
     mark_lane[1] = lane_idle[1] && (mark_lane[0] ? mark_shown[1] : mark_shown[0]);
@@ -190,6 +209,7 @@ module ctm_bufm_chan
       bitmap_op[lane].mark      = 1'b0;
       bitmap_op[lane].sweep     = 1'b0;
       bitmap_op[lane].peek      = 1'b0;
+      bitmap_op[lane].repair    = 1'b0;
       bitmap_op[lane].rebuild   = 1'b0;
       bitmap_op[lane].keep_used = 1'b0;
       bitmap_op[lane].quiet     = 1'b0;
@@ -206,11 +226,18 @@ module ctm_bufm_chan
         bitmap_op[lane].range_err = 1'b0;
         bitmap_op[lane].quiet     = mark_lane_quiet[lane];
         bitmap_op[lane].index     = mark_lane_index[lane];
+      end else if (lane == 0 && sweep_issue && repair_step) begin
+        bitmap_op[lane].valid     = 1'b1;
+        bitmap_op[lane].repair    = 1'b1;
+        bitmap_op[lane].range_err = 1'b0;
+        bitmap_op[lane].index     = {sweep_addr, WordBitWidth'(0)};
       end else if (lane == 1 && sweep_issue) begin
+        // The broken word lists nothing unless it is repaired
         bitmap_op[lane].valid     = 1'b1;
         bitmap_op[lane].sweep     = 1'b1;
-        bitmap_op[lane].rebuild   = rebuild_q;
-        bitmap_op[lane].keep_used = mark_lost;
+        bitmap_op[lane].repair    = repair_step;
+        bitmap_op[lane].rebuild   = rebuild_q && !repair_here;
+        bitmap_op[lane].keep_used = mark_lost || repair_here;
         bitmap_op[lane].range_err = 1'b0;
         bitmap_op[lane].index     = {sweep_addr, WordBitWidth'(0)};
       end else if (peek_lane[lane]) begin
@@ -255,6 +282,8 @@ module ctm_bufm_chan
     .hold_index_i   (hold_index),
     .block_i        (lost_q),
     .mark_clear_i   (mark_clear_i),
+    .repair_mark_i  (repair_mark),
+    .repair_free_i  (repair_free),
     .res_o          (bitmap_res),
     .sweep_release_o(sweep_release),
     .sweep_rebuild_o(sweep_rebuild),
@@ -367,8 +396,10 @@ module ctm_bufm_chan
   assign refill_next_chan = node_chan(refill_rsp_i.next);
   assign refill_bad = refill_rsp_i.err_double ||
                       ((depth_q > chan_count_t'(1)) && (refill_next_chan != chan_t'(Chan)));
-  assign refill_done = refill_rsp_valid_i && !refill_bad;
-  assign loss = (refill_rsp_valid_i && refill_bad) || (local_valid && local_double);
+  // A refill that returns after a bitmap loss is dropped with the lists
+  assign refill_done = refill_rsp_valid_i && !refill_bad && !lost_q;
+  assign loss = (refill_rsp_valid_i && refill_bad && !lost_q) || (local_valid && local_double) ||
+                (repair_new && !lost_q) || (sweep_end && rebuild_q && repair_valid);
   assign stack_push = refill_done || local_done;
 
   assign stack_top_o   = top_q;
@@ -400,6 +431,22 @@ module ctm_bufm_chan
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Broken bitmap word
+  // ---------------------------------------------------------------------------
+  ctm_bufm_repair u_repair (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .res_i       (bitmap_res),
+    .mark_clear_i(mark_clear_i),
+    .valid_o     (repair_valid),
+    .ready_o     (repair_ready),
+    .new_o       (repair_new),
+    .addr_o      (repair_addr),
+    .mark_o      (repair_mark),
+    .free_o      (repair_free)
+  );
 
   // ---------------------------------------------------------------------------
   // Free admission
@@ -595,11 +642,10 @@ module ctm_bufm_chan
   // ---------------------------------------------------------------------------
   // Sweep state
   // ---------------------------------------------------------------------------
-  logic sweep_end;
-
+  // A rebuild that could not repair the broken word ends in a new loss
   assign sweep_end = sweep_active_q && !sweep_inflight_q && !ret_any &&
                      (sweep_issued_q == (WordAddrWidth + 1)'(BitmapWords));
-  assign rebuilt_o = sweep_end && rebuild_q;
+  assign rebuilt_o = sweep_end && rebuild_q && !repair_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -616,7 +662,7 @@ module ctm_bufm_chan
         sweep_active_q <= 1'b1;
         sweep_issued_q <= '0;
         sweep_done_q   <= '0;
-        rebuild_q      <= lost_q;
+        rebuild_q      <= lost_q && (!repair_valid || repair_ok);
       end else if (sweep_end) begin
         sweep_active_q <= 1'b0;
         rebuild_q      <= 1'b0;
@@ -648,9 +694,16 @@ module ctm_bufm_chan
   // ---------------------------------------------------------------------------
   assign ready_valid_o = (ready_count_q != '0) && !lost_q;
   assign ready_index_o = ready_q[ready_head_q];
-  assign lost_o = lost_q;
-  assign loss_o = loss;
-  assign loss_index_o = (local_valid && local_double) ? '0 : top_q;
+  assign lost_o        = lost_q;
+  assign loss_o        = loss;
+  always_comb begin
+    loss_index_o = top_q;
+    if (local_valid && local_double) begin
+      loss_index_o = '0;
+    end else if (repair_valid && !(refill_rsp_valid_i && refill_bad && !lost_q)) begin
+      loss_index_o = {repair_addr, WordBitWidth'(0)};
+    end
+  end
   // The pop of this clock cancels out of the loss count, so it is left out to
   // keep the allocation take off this path
   assign loss_count_o  = free_count_q + chan_count_t'(free_keep_o[0]) +
@@ -682,6 +735,10 @@ module ctm_bufm_chan
   `CTM_ASSERT(chan_sweep_one, sweep_done |-> sweep_inflight_q)
   `CTM_ASSERT(chan_sweep_room, sweep_done |-> !ret_any)
   `CTM_ASSERT(chan_rebuild_lost, rebuild_q |-> lost_q)
+  `CTM_ASSERT(chan_repair_lost, repair_valid |-> lost_q || repair_new)
+  `CTM_ASSERT(chan_repair_in_rebuild, bitmap_op[1].repair |-> rebuild_q && !free_valid_i[0])
+  `CTM_COVER(chan_repaired, bitmap_res[1].valid && bitmap_res[1].repair)
+  `CTM_COVER(chan_repair_refused, sweep_end && rebuild_q && repair_valid)
   `CTM_COVER(chan_rebuilt, rebuilt_o)
   logic [CacheCountWidth:0] outstanding;
 

@@ -58,13 +58,16 @@ package ctm_bufm_pkg;
   // clear. A check sets the used bit, a mark sets the mark bit, and a sweep
   // releases the unmarked used nodes of the whole word, unless marks were lost.
   // A peek only reads the word for the scrubber. A quiet mark reports no
-  // conflict.
+  // conflict. A repair rewrites a word with a double-bit error: on lane 0 it
+  // clears copy 0, and with the sweep on lane 1 it writes the word from the
+  // channel's remembered marks and frees.
   typedef struct packed {
     logic        valid;
     logic        check;
     logic        mark;
     logic        sweep;
     logic        peek;
+    logic        repair;
     logic        rebuild;
     logic        keep_used;
     logic        range_err;
@@ -84,6 +87,7 @@ package ctm_bufm_pkg;
     logic        check;
     logic        mark;
     logic        sweep;
+    logic        repair;
     logic        ok;
     logic        conflict;
     logic        ecc_single;

@@ -154,6 +154,13 @@ module tb_bufm;
   node_t       ecc_double_node;
   bit          ecc_double_armed;
   bit          local_single_armed;
+
+  // Word with a double-bit error: its events and its loss are expected
+  bit          repair_armed;
+  int          repair_chan;
+  int          repair_word;
+  int          repair_doubles_seen;
+  int          repair_losses_seen;
   int          errors;
   int          cycle;
   string       first_error;
@@ -260,9 +267,13 @@ module tb_bufm;
     ecc_single_word  = -1;
     ecc_double_armed = 1'b0;
     local_single_armed = 1'b0;
+    repair_armed       = 1'b0;
   endfunction
 
   function automatic void own(node_t node);
+    if (owned[node]) begin
+      fail($sformatf("node %0h taken while allocated", node));
+    end
     owned_changed[node]      = cycle;
     owned[node]              = 1'b1;
     owned_pos[node]          = owned_count;
@@ -813,6 +824,19 @@ module tb_bufm;
     end
     if (event_in.unit != UnitBufm) begin
       fail("event with a wrong unit");
+    end
+    if (repair_armed && chan == repair_chan &&
+        int'(node_index(event_in.node) >> ctm_bufm_pkg::WordBitWidth) == repair_word) begin
+      if (event_in.code == ErrEccDouble) begin
+        repair_doubles_seen++;
+        return;
+      end
+      if (event_in.code == ErrStackLost &&
+          int'(node_index(event_in.node) % ctm_bufm_pkg::WordBits) == 0) begin
+        chan_lost[chan] = 1'b1;
+        repair_losses_seen++;
+        return;
+      end
     end
     if (burst_active && event_in.code != ErrStackLost) begin
       burst_event(event_in);
@@ -1668,6 +1692,10 @@ module tb_bufm;
     ecc_double_node  = node;
     ecc_double_armed = 1'b1;
     free_before      = free_nodes;
+    repair_armed        = 1'b1;
+    repair_chan         = EccChan;
+    repair_word         = int'(node_index(node) >> ctm_bufm_pkg::WordBitWidth);
+    repair_losses_seen  = 0;
     flip(int'(node_index(node) >> ctm_bufm_pkg::WordBitWidth), int'(node_index(node) % ctm_bufm_pkg::WordBits));
     flip(int'(node_index(node) >> ctm_bufm_pkg::WordBitWidth), ctm_bufm_pkg::WordBits + int'(node_index(node) % ctm_bufm_pkg::WordBits));
     offer_valid[0] = 1'b1;
@@ -1682,11 +1710,181 @@ module tb_bufm;
       fail("bitmap double error: no event for the refused free");
       ecc_double_armed = 1'b0;
     end
-    if (free_nodes != free_before) begin
+    // The channel is lost, so its free nodes leave the count
+    if (repair_losses_seen != 1 || !stack_lost[EccChan]) begin
+      fail($sformatf("bitmap double error: %0d losses, stacks %h lost", repair_losses_seen,
+                     stack_lost));
+    end
+    if (free_nodes >= free_before) begin
       fail($sformatf("bitmap double error: free_nodes_o %0d, %0d before", free_nodes,
                      free_before));
     end
+    quiet_check("bitmap double error");
     ecc_single_word = -1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Repair of a bitmap word with a double-bit error by the audit sweep
+  // ---------------------------------------------------------------------------
+  // Word 0 of the channel is taken whole, then some of its nodes are freed
+  // before the error, some are freed after it, some are leaked, some are
+  // marked and freed before the sweep, and the rest stay allocated.
+  task automatic drive_frees(ref node_t nodes [$]);
+    foreach (nodes[pos]) begin
+      offered[nodes[pos]] = 1'b1;
+      free_script.push_back(nodes[pos]);
+    end
+    while (free_script.size() > 0 || offer_valid != '0) begin
+      @(negedge clk);
+    end
+    idle(12);
+  endtask
+
+  task automatic phase_bitmap_repair();
+    localparam int unsigned Chan = EccChan;
+    node_t       word_nodes     [$];
+    node_t       early          [$];
+    node_t       late           [$];
+    node_t       flight         [$];
+    node_t       snapshot       [$];
+    int          leaks;
+    int          rebuilds_before;
+    int          doubles_before;
+    int          clocks;
+    int          returned_min;
+    int          errors_before;
+    node_count_t free_before;
+    bit          saved_choice;
+
+    do_reset();
+    saved_choice = check_choice;
+    check_choice = 1'b0;
+    take_percent = 70;
+    free_percent = 0;
+    while (max_index[Chan] < 2 * int'(ctm_bufm_pkg::WordBits)) begin
+      @(negedge clk);
+    end
+    take_percent = 0;
+    idle(40);
+    for (int bit_index = 0; bit_index < int'(ctm_bufm_pkg::WordBits); bit_index++) begin
+      node_t node;
+      node = {chan_t'(Chan), node_index_t'(bit_index)};
+      if (owned[node]) begin
+        word_nodes.push_back(node);
+      end
+    end
+    if (word_nodes.size() < 40) begin
+      fail($sformatf("repair: %0d nodes of word 0 allocated", word_nodes.size()));
+      return;
+    end
+    word_nodes.shuffle();
+
+    // Eight nodes freed while the word is good go back to the free lists
+    for (int k = 0; k < 8; k++) early.push_back(word_nodes.pop_front());
+    drive_frees(early);
+    quiet_check("repair: before the error");
+
+    // Two flipped bits in copy 0, then frees that meet the error
+    errors_before       = errors;
+    repair_armed        = 1'b1;
+    repair_chan         = Chan;
+    repair_word         = 0;
+    repair_doubles_seen = 0;
+    repair_losses_seen  = 0;
+    flip(0, int'(node_index(word_nodes[0])));
+    flip(0, int'(ctm_bufm_pkg::WordBits) + int'(node_index(word_nodes[0])));
+    for (int k = 0; k < 5; k++) late.push_back(word_nodes.pop_front());
+    drive_frees(late);
+    if (repair_losses_seen != 1 || !stack_lost[Chan]) begin
+      fail($sformatf("repair: %0d losses after the error, stacks %h lost", repair_losses_seen,
+                     stack_lost));
+    end
+    if (repair_doubles_seen < late.size()) begin
+      fail($sformatf("repair: %0d double-bit events for %0d refused frees",
+                     repair_doubles_seen, late.size()));
+    end
+    quiet_check("repair: channel lost");
+
+    // Leaked nodes are neither freed nor marked
+    for (int k = 0; k < 6; k++) leak(word_nodes.pop_front());
+
+    // Audit: every allocated node is marked, then some of the word's are
+    // freed as if their release had passed after the mark
+    rebuilds_before = int'(stack_rebuilds);
+    doubles_before  = repair_doubles_seen;
+    pulse(audit_start);
+    idle(3);
+    for (int pos = 0; pos < owned_count; pos++) begin
+      snapshot.push_back(owned_list[pos]);
+    end
+    snapshot.shuffle();
+    foreach (snapshot[pos]) begin
+      mark_script.push_back(snapshot[pos]);
+    end
+    while (mark_script.size() > 0) begin
+      @(negedge clk);
+    end
+    idle(8);
+    if (repair_doubles_seen == doubles_before) begin
+      fail("repair: no mark met the error");
+    end
+    for (int k = 0; k < 4; k++) flight.push_back(word_nodes.pop_front());
+    drive_frees(flight);
+
+    // Sweep with nothing moving. Everything the model does not own is free
+    // afterwards, and the returned count is the whole rise of the count.
+    leaks        = leaked_in_chan[Chan];
+    returned_min = int'(NodesPerChan) - owned_in_chan[Chan] - int'(ReadySlack) - int'(NumPipes);
+    free_before  = free_nodes;
+    pulse(audit_sweep);
+    clocks = 0;
+    while (!audit_sweep_done && clocks < SweepLimit) begin
+      @(negedge clk);
+      clocks++;
+    end
+    if (!audit_sweep_done) begin
+      fail($sformatf("repair: sweep not done after %0d clocks", clocks));
+      return;
+    end
+    idle(4);
+    $display("repair: sweep of %0d clocks returned %0d nodes, %0d leaked in the word",
+             clocks, audit_returned, leaks);
+    unleak_all();
+    chan_lost[Chan] = 1'b0;
+    if (int'(audit_returned) < returned_min ||
+        int'(audit_returned) > returned_min + int'(ReadySlack + NumPipes)) begin
+      fail($sformatf("repair: sweep returned %0d nodes, %0d to %0d expected", audit_returned,
+                     returned_min, returned_min + int'(ReadySlack + NumPipes)));
+    end
+    if (int'(free_nodes) != int'(free_before) + int'(audit_returned)) begin
+      fail($sformatf("repair: free_nodes_o %0d after the sweep, %0d before and %0d returned",
+                     free_nodes, free_before, audit_returned));
+    end
+    if (int'(free_nodes) != model_free_total()) begin
+      fail($sformatf("repair: free_nodes_o %0d after the sweep, model %0d", free_nodes,
+                     model_free_total()));
+    end
+    if (stack_lost != '0 || int'(stack_rebuilds) != rebuilds_before + 1) begin
+      fail($sformatf("repair: stacks %h lost, %0d rebuilds", stack_lost,
+                     int'(stack_rebuilds) - rebuilds_before));
+    end
+
+    // The rewritten word reads back as the model owns it, and its nodes are
+    // freed and taken again without an event
+    repair_armed = 1'b0;
+    idle(PeekSettle + 4);
+    peeks_checked = 0;
+    @(negedge clk);
+    peek_node  = {chan_t'(Chan), node_index_t'(0)};
+    peek_valid = 1'b1;
+    while (peeks_checked == 0) begin
+      @(negedge clk);
+    end
+    check_choice = saved_choice;
+    phase_random(3000, 70, 60);
+    quiet_check("repair: traffic after the repair");
+    $display("repair: %0d double-bit events, word kept %0d nodes, %0d errors", repair_doubles_seen,
+             word_nodes.size(), errors - errors_before);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1987,6 +2185,7 @@ module tb_bufm;
     phase_audit("audit with frees racing the marks", 11, 1'b1, 9, 1'b1);
     phase_conflict_burst();
     phase_mark_flood();
+    phase_bitmap_repair();
 `endif
 
     $display("takes %0d frees %0d spills %0d pops %0d held free offers %0d choices checked %0d",
