@@ -63,9 +63,10 @@ bufm          Channel choice, two allocations in different channels, cache spill
               count exact, the word read back by a peek)
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
-bufm_rate_d   The same in build D, where every node is taken once and then drained past
-              the on-chip stacks into link memory and allocated back from it, and
-              allocation from the link-memory stacks of two channels only
+bufm_rate_d   The same in build D over twelve channels, the others held busy. Every node
+              of the twelve is taken once, 16,000 nodes are drained past the on-chip stacks
+              into link memory and allocated back from it, with windows of 8,000 clocks,
+              then allocation from the link-memory stacks of two channels only
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast, link scrub
               at one read per clock, tail state scrub of an idle queue (every copy and
@@ -736,13 +737,16 @@ first entry within six clocks of the take           five clocks and fails above 
 A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
 error shows every node used, so the scrubber can    are logged only (interface
 log double-bit errors for entries never written     specification, section 9.2)
-In build D a drain past the on-chip stacks (32,768  Link memory serves one channel's stack
-nodes and the caches) frees 1.00 node per clock,    per clock. Link memory was ready in every
-and allocation from the link-memory stacks is 1.00  clock of the measurement. Build S holds
-node per clock, against the 1.55 per clock of       every free node on chip and drains at 2.0
-64-byte line rate (``make unit T=bufm_rate_d``)     per clock (``make unit T=bufm_rate``)
+In build D a drain past the on-chip stacks frees    Link memory takes one stack request per
+1.01 node per clock, and allocation from the        clock through the single stack port of
+link-memory stacks is 1.00 node per clock, both     ``ctm_qm``. Serving two channels per clock
+over twelve channels, against the 1.55 per clock    needs a second port through ``ctm_qm`` and
+of 64-byte line rate                                ``ctm_core``, which is not built. Build S
+(``make unit T=bufm_rate_d``)                       holds every free node on chip and drains
+                                                    at 2.0 per clock
+                                                    (``make unit T=bufm_rate``)
 In build D, allocation from the link-memory stacks  Each channel keeps one refill in flight,
-of two channels only is 0.222 per clock with a      and the registered stack grant adds a
+of two channels only is 0.223 per clock with a      and the registered stack grant adds a
 six-clock link latency                              clock to its loop. The rate was 0.250 per
 (``make unit T=bufm_rate_d``)                       clock before the grant was registered. No
                                                     figure is stated for this case

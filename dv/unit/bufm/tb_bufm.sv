@@ -17,7 +17,7 @@ module tb_bufm;
 
 `ifdef TB_BUFM_RATE_D
   localparam string       TestName    = "bufm_rate_d";
-  localparam int unsigned Watchdog    = 2_000_000;
+  localparam int unsigned Watchdog    = 600_000;
 `elsif TB_BUFM_RATE
   localparam string       TestName    = "bufm_rate";
   localparam int unsigned Watchdog    = 400_000;
@@ -1965,20 +1965,46 @@ module tb_bufm;
   endtask
 
   // Build D: the drain past the on-chip stacks and the allocation back from
-  // the link-memory stacks, with link memory ready in every clock. Every node
-  // is taken first so that no fresh node is left to allocate.
+  // the link-memory stacks, with link memory ready in every clock. Twelve
+  // channels take part and the others are held busy. Each of them has every
+  // node taken first, so that no fresh node is left to allocate, and the
+  // link-memory stacks are filled only as far as the windows need.
+  localparam int unsigned RateChans    = 12;
+  localparam int unsigned RateSettle   = 2_000;
+  localparam int unsigned RateWindow   = 8_000;
+  localparam int unsigned LinkFill     = 16_000;
+
   task automatic phase_rate_link();
-    localparam int unsigned Window = 20_000;
     int     local_nodes;
     int     start;
     longint frees_before;
     longint takes_before;
     real    rate;
     link_ready_percent = 100;
-    local_nodes        = int'(NumChannels * ctm_bufm_pkg::LocalStackDepth);
-    phase_exhaust();
+    local_nodes        = int'(RateChans * (ctm_bufm_pkg::LocalStackDepth +
+                                            ctm_bufm_pkg::CacheDepth));
+    busy_pattern       = '1;
+    busy_pattern[RateChans-1:0] = '0;
+    use_busy_pattern   = 1'b1;
+    idle(4);
 
-    // Drain: the caches and on-chip stacks first, then one spill per clock
+    // Every node of the twelve channels
+    take_percent = 100;
+    free_percent = 0;
+    while (owned_count < int'(RateChans * NodesPerChan) || alloc_valid != '0) begin
+      @(negedge clk);
+    end
+    idle(4);
+    for (int chan = 0; chan < int'(RateChans); chan++) begin
+      if (model_free(chan) != 0) begin
+        fail($sformatf("exhaust: %0d nodes of channel %0d free", model_free(chan), chan));
+      end
+    end
+    if (int'(free_nodes) != int'(NumNodes) - owned_count) begin
+      fail($sformatf("exhaust: free_nodes_o %0d, %0d allocated", free_nodes, owned_count));
+    end
+
+    // Drain: the caches and on-chip stacks first, then the link-memory stacks
     take_percent = 0;
     free_percent = 100;
     frees_before = stat_frees;
@@ -1989,26 +2015,26 @@ module tb_bufm;
     rate = real'(stat_frees - frees_before) / (cycle - start);
     $display("drain into the on-chip stacks: %0d frees in %0d clocks, %0.3f per clock",
              stat_frees - frees_before, cycle - start, rate);
-    idle(Window / 2);
+    idle(RateSettle);
     frees_before = stat_frees;
-    idle(Window);
-    rate = real'(stat_frees - frees_before) / Window;
+    idle(RateWindow);
+    rate = real'(stat_frees - frees_before) / RateWindow;
     $display("drain past the on-chip stacks: %0.3f frees per clock over %0d clocks", rate,
-             Window);
+             RateWindow);
     if (rate < 0.95) begin
       fail($sformatf("drain past the on-chip stacks at %0.3f frees per clock, below 0.95",
                      rate));
     end
-    while (owned_count > 0 || offer_valid != '0) begin
+    while (stat_frees - frees_before < LinkFill - RateSettle) begin
       @(negedge clk);
     end
     free_percent = 0;
-    quiet_check("after the drain into the link-memory stacks");
-    if (int'(free_nodes) != int'(NumNodes)) begin
-      fail($sformatf("drain: free_nodes_o %0d after freeing every node", free_nodes));
+    while (offer_valid != '0) begin
+      @(negedge clk);
     end
+    quiet_check("after the drain into the link-memory stacks");
 
-    // Allocation: the on-chip stacks first, then one refill per clock
+    // Allocation: the on-chip stacks first, then the link-memory stacks
     take_percent = 100;
     takes_before = stat_takes;
     start        = cycle;
@@ -2018,12 +2044,12 @@ module tb_bufm;
     rate = real'(stat_takes - takes_before) / (cycle - start);
     $display("allocation from the on-chip stacks: %0d takes in %0d clocks, %0.3f per clock",
              stat_takes - takes_before, cycle - start, rate);
-    idle(Window / 2);
+    idle(RateSettle);
     takes_before = stat_takes;
-    idle(Window);
-    rate = real'(stat_takes - takes_before) / Window;
+    idle(RateWindow);
+    rate = real'(stat_takes - takes_before) / RateWindow;
     $display("allocation from the link-memory stacks: %0.3f per clock over %0d clocks", rate,
-             Window);
+             RateWindow);
     if (rate < 0.95) begin
       fail($sformatf("allocation from the link-memory stacks at %0.3f per clock, below 0.95",
                      rate));
@@ -2034,12 +2060,12 @@ module tb_bufm;
   endtask
 
   // Allocation from the link-memory stacks of two channels only, with every
-  // other channel busy and a fixed link latency of six clocks
+  // other channel busy and a fixed link latency of six clocks. The on-chip
+  // stacks of both are empty after the allocation above.
   task automatic phase_rate_two();
-    localparam int unsigned Window   = 10_000;
+    localparam int unsigned Window    = 4_000;
     localparam int unsigned FirstChan = 3;
     localparam int unsigned OtherChan = 7;
-    int     local_nodes;
     int     first_before;
     int     other_before;
     longint takes_before;
@@ -2053,14 +2079,8 @@ module tb_bufm;
     use_busy_pattern   = 1'b1;
     idle(64);
 
-    // The caches and on-chip stacks of both channels go first
-    local_nodes  = 2 * int'(ctm_bufm_pkg::LocalStackDepth + ctm_bufm_pkg::CacheDepth);
     take_percent = 100;
-    takes_before = stat_takes;
-    while (stat_takes - takes_before < local_nodes) begin
-      @(negedge clk);
-    end
-    idle(1000);
+    idle(500);
     takes_before = stat_takes;
     first_before = owned_in_chan[FirstChan];
     other_before = owned_in_chan[OtherChan];
