@@ -86,12 +86,16 @@ bufm          Channel choice, two allocations in different channels, cache spill
               while frees of their nodes pass, a range-refused free of a conflict node
               in its mark's clock, conflicts in four channels at once, a mark flood, bitmap
               SECDED, rates over 20,000 clocks, scrub peeks of bitmap words against the
-              owned nodes under traffic and during an audit
+              owned nodes under traffic and during an audit, repair of a bitmap word with
+              a double-bit error by the audit (frees refused, the channel lost, marked
+              and allocated nodes kept, unreachable and freed nodes returned, the free
+              count exact, the word read back by a peek)
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
-bufm_rate_d   The same in build D, where every node is taken once and then drained past
-              the on-chip stacks into link memory and allocated back from it, and
-              allocation from the link-memory stacks of two channels only
+bufm_rate_d   The same in build D over twelve channels, the others held busy. Every node
+              of the twelve is taken once, 16,000 nodes are drained past the on-chip stacks
+              into link memory and allocated back from it, with windows of 8,000 clocks,
+              then allocation from the link-memory stacks of two channels only
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast, link scrub
               at one read per clock, tail state scrub of an idle queue (every copy and
@@ -852,13 +856,16 @@ pause can exceed 32 KiB by the charge error         are covered by the 64-byte m
 A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
 error shows every node used, so the scrubber can    are logged only (interface
 log double-bit errors for entries never written     specification, section 9.2)
-In build D a drain past the on-chip stacks (32,768  Link memory serves one channel's stack
-nodes and the caches) frees 1.00 node per clock,    per clock. Link memory was ready in every
-and allocation from the link-memory stacks is 1.00  clock of the measurement. Build S holds
-node per clock, against the 1.55 per clock of       every free node on chip and drains at 2.0
-64-byte line rate (``make unit T=bufm_rate_d``)     per clock (``make unit T=bufm_rate``)
+In build D a drain past the on-chip stacks frees    Link memory takes one stack request per
+1.01 node per clock, and allocation from the        clock through the single stack port of
+link-memory stacks is 1.00 node per clock, both     ``ctm_qm``. Serving two channels per clock
+over twelve channels, against the 1.55 per clock    needs a second port through ``ctm_qm`` and
+of 64-byte line rate                                ``ctm_core``, which is not built. Build S
+(``make unit T=bufm_rate_d``)                       holds every free node on chip and drains
+                                                    at 2.0 per clock
+                                                    (``make unit T=bufm_rate``)
 In build D, allocation from the link-memory stacks  Each channel keeps one refill in flight,
-of two channels only is 0.222 per clock with a      and the registered stack grant adds a
+of two channels only is 0.223 per clock with a      and the registered stack grant adds a
 six-clock link latency                              clock to its loop. The rate was 0.250 per
 (``make unit T=bufm_rate_d``)                       clock before the grant was registered. No
                                                     figure is stated for this case
@@ -869,9 +876,13 @@ so the conflict of a node that the chain of a       the fresh watermark is left 
 queue reaches can be hidden                         (unit test ``bufm``, audit with frees racing
                                                     the marks). The refused free itself is
                                                     logged
-A double-bit error in a free-bitmap word refuses    The stored value is unknown, so its
-every later operation on that word until reset      nodes leak as they are freed, and a
-                                                    check that meets it loses its node
+Only the first free-bitmap word of a channel with   The channel keeps one repair register.
+a double-bit error is repaired by the audit. A      Its operations are refused and its free
+second such word found before that repair stays     nodes stay out of the lists until reset
+unrepaired                                          (interface specification, section 11.5)
+A free-bitmap word with a double-bit error loses    The word cannot tell which nodes are
+its whole channel until the next audit, so every    free. No test measures the effect on
+free node of the channel leaves FreeNodes           admission while the channel is lost
 A mark that finds its channel's 8-entry queue full  A lost mark stops that channel's sweep
 is dropped, and so is a second conflict of a        from returning used nodes until the next
 channel while one waits                             audit (unit test ``bufm``, mark flood and

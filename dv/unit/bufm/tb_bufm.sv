@@ -17,7 +17,7 @@ module tb_bufm;
 
 `ifdef TB_BUFM_RATE_D
   localparam string       TestName    = "bufm_rate_d";
-  localparam int unsigned Watchdog    = 2_000_000;
+  localparam int unsigned Watchdog    = 600_000;
 `elsif TB_BUFM_RATE
   localparam string       TestName    = "bufm_rate";
   localparam int unsigned Watchdog    = 400_000;
@@ -154,6 +154,13 @@ module tb_bufm;
   node_t       ecc_double_node;
   bit          ecc_double_armed;
   bit          local_single_armed;
+
+  // Word with a double-bit error: its events and its loss are expected
+  bit          repair_armed;
+  int          repair_chan;
+  int          repair_word;
+  int          repair_doubles_seen;
+  int          repair_losses_seen;
   int          errors;
   int          cycle;
   string       first_error;
@@ -260,9 +267,13 @@ module tb_bufm;
     ecc_single_word  = -1;
     ecc_double_armed = 1'b0;
     local_single_armed = 1'b0;
+    repair_armed       = 1'b0;
   endfunction
 
   function automatic void own(node_t node);
+    if (owned[node]) begin
+      fail($sformatf("node %0h taken while allocated", node));
+    end
     owned_changed[node]      = cycle;
     owned[node]              = 1'b1;
     owned_pos[node]          = owned_count;
@@ -813,6 +824,19 @@ module tb_bufm;
     end
     if (event_in.unit != UnitBufm) begin
       fail("event with a wrong unit");
+    end
+    if (repair_armed && chan == repair_chan &&
+        int'(node_index(event_in.node) >> ctm_bufm_pkg::WordBitWidth) == repair_word) begin
+      if (event_in.code == ErrEccDouble) begin
+        repair_doubles_seen++;
+        return;
+      end
+      if (event_in.code == ErrStackLost &&
+          int'(node_index(event_in.node) % ctm_bufm_pkg::WordBits) == 0) begin
+        chan_lost[chan] = 1'b1;
+        repair_losses_seen++;
+        return;
+      end
     end
     if (burst_active && event_in.code != ErrStackLost) begin
       burst_event(event_in);
@@ -1668,6 +1692,10 @@ module tb_bufm;
     ecc_double_node  = node;
     ecc_double_armed = 1'b1;
     free_before      = free_nodes;
+    repair_armed        = 1'b1;
+    repair_chan         = EccChan;
+    repair_word         = int'(node_index(node) >> ctm_bufm_pkg::WordBitWidth);
+    repair_losses_seen  = 0;
     flip(int'(node_index(node) >> ctm_bufm_pkg::WordBitWidth), int'(node_index(node) % ctm_bufm_pkg::WordBits));
     flip(int'(node_index(node) >> ctm_bufm_pkg::WordBitWidth), ctm_bufm_pkg::WordBits + int'(node_index(node) % ctm_bufm_pkg::WordBits));
     offer_valid[0] = 1'b1;
@@ -1682,11 +1710,181 @@ module tb_bufm;
       fail("bitmap double error: no event for the refused free");
       ecc_double_armed = 1'b0;
     end
-    if (free_nodes != free_before) begin
+    // The channel is lost, so its free nodes leave the count
+    if (repair_losses_seen != 1 || !stack_lost[EccChan]) begin
+      fail($sformatf("bitmap double error: %0d losses, stacks %h lost", repair_losses_seen,
+                     stack_lost));
+    end
+    if (free_nodes >= free_before) begin
       fail($sformatf("bitmap double error: free_nodes_o %0d, %0d before", free_nodes,
                      free_before));
     end
+    quiet_check("bitmap double error");
     ecc_single_word = -1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Repair of a bitmap word with a double-bit error by the audit sweep
+  // ---------------------------------------------------------------------------
+  // Word 0 of the channel is taken whole, then some of its nodes are freed
+  // before the error, some are freed after it, some are leaked, some are
+  // marked and freed before the sweep, and the rest stay allocated.
+  task automatic drive_frees(ref node_t nodes [$]);
+    foreach (nodes[pos]) begin
+      offered[nodes[pos]] = 1'b1;
+      free_script.push_back(nodes[pos]);
+    end
+    while (free_script.size() > 0 || offer_valid != '0) begin
+      @(negedge clk);
+    end
+    idle(12);
+  endtask
+
+  task automatic phase_bitmap_repair();
+    localparam int unsigned Chan = EccChan;
+    node_t       word_nodes     [$];
+    node_t       early          [$];
+    node_t       late           [$];
+    node_t       flight         [$];
+    node_t       snapshot       [$];
+    int          leaks;
+    int          rebuilds_before;
+    int          doubles_before;
+    int          clocks;
+    int          returned_min;
+    int          errors_before;
+    node_count_t free_before;
+    bit          saved_choice;
+
+    do_reset();
+    saved_choice = check_choice;
+    check_choice = 1'b0;
+    take_percent = 70;
+    free_percent = 0;
+    while (max_index[Chan] < 2 * int'(ctm_bufm_pkg::WordBits)) begin
+      @(negedge clk);
+    end
+    take_percent = 0;
+    idle(40);
+    for (int bit_index = 0; bit_index < int'(ctm_bufm_pkg::WordBits); bit_index++) begin
+      node_t node;
+      node = {chan_t'(Chan), node_index_t'(bit_index)};
+      if (owned[node]) begin
+        word_nodes.push_back(node);
+      end
+    end
+    if (word_nodes.size() < 40) begin
+      fail($sformatf("repair: %0d nodes of word 0 allocated", word_nodes.size()));
+      return;
+    end
+    word_nodes.shuffle();
+
+    // Eight nodes freed while the word is good go back to the free lists
+    for (int k = 0; k < 8; k++) early.push_back(word_nodes.pop_front());
+    drive_frees(early);
+    quiet_check("repair: before the error");
+
+    // Two flipped bits in copy 0, then frees that meet the error
+    errors_before       = errors;
+    repair_armed        = 1'b1;
+    repair_chan         = Chan;
+    repair_word         = 0;
+    repair_doubles_seen = 0;
+    repair_losses_seen  = 0;
+    flip(0, int'(node_index(word_nodes[0])));
+    flip(0, int'(ctm_bufm_pkg::WordBits) + int'(node_index(word_nodes[0])));
+    for (int k = 0; k < 5; k++) late.push_back(word_nodes.pop_front());
+    drive_frees(late);
+    if (repair_losses_seen != 1 || !stack_lost[Chan]) begin
+      fail($sformatf("repair: %0d losses after the error, stacks %h lost", repair_losses_seen,
+                     stack_lost));
+    end
+    if (repair_doubles_seen < late.size()) begin
+      fail($sformatf("repair: %0d double-bit events for %0d refused frees",
+                     repair_doubles_seen, late.size()));
+    end
+    quiet_check("repair: channel lost");
+
+    // Leaked nodes are neither freed nor marked
+    for (int k = 0; k < 6; k++) leak(word_nodes.pop_front());
+
+    // Audit: every allocated node is marked, then some of the word's are
+    // freed as if their release had passed after the mark
+    rebuilds_before = int'(stack_rebuilds);
+    doubles_before  = repair_doubles_seen;
+    pulse(audit_start);
+    idle(3);
+    for (int pos = 0; pos < owned_count; pos++) begin
+      snapshot.push_back(owned_list[pos]);
+    end
+    snapshot.shuffle();
+    foreach (snapshot[pos]) begin
+      mark_script.push_back(snapshot[pos]);
+    end
+    while (mark_script.size() > 0) begin
+      @(negedge clk);
+    end
+    idle(8);
+    if (repair_doubles_seen == doubles_before) begin
+      fail("repair: no mark met the error");
+    end
+    for (int k = 0; k < 4; k++) flight.push_back(word_nodes.pop_front());
+    drive_frees(flight);
+
+    // Sweep with nothing moving. Everything the model does not own is free
+    // afterwards, and the returned count is the whole rise of the count.
+    leaks        = leaked_in_chan[Chan];
+    returned_min = int'(NodesPerChan) - owned_in_chan[Chan] - int'(ReadySlack) - int'(NumPipes);
+    free_before  = free_nodes;
+    pulse(audit_sweep);
+    clocks = 0;
+    while (!audit_sweep_done && clocks < SweepLimit) begin
+      @(negedge clk);
+      clocks++;
+    end
+    if (!audit_sweep_done) begin
+      fail($sformatf("repair: sweep not done after %0d clocks", clocks));
+      return;
+    end
+    idle(4);
+    $display("repair: sweep of %0d clocks returned %0d nodes, %0d leaked in the word",
+             clocks, audit_returned, leaks);
+    unleak_all();
+    chan_lost[Chan] = 1'b0;
+    if (int'(audit_returned) < returned_min ||
+        int'(audit_returned) > returned_min + int'(ReadySlack + NumPipes)) begin
+      fail($sformatf("repair: sweep returned %0d nodes, %0d to %0d expected", audit_returned,
+                     returned_min, returned_min + int'(ReadySlack + NumPipes)));
+    end
+    if (int'(free_nodes) != int'(free_before) + int'(audit_returned)) begin
+      fail($sformatf("repair: free_nodes_o %0d after the sweep, %0d before and %0d returned",
+                     free_nodes, free_before, audit_returned));
+    end
+    if (int'(free_nodes) != model_free_total()) begin
+      fail($sformatf("repair: free_nodes_o %0d after the sweep, model %0d", free_nodes,
+                     model_free_total()));
+    end
+    if (stack_lost != '0 || int'(stack_rebuilds) != rebuilds_before + 1) begin
+      fail($sformatf("repair: stacks %h lost, %0d rebuilds", stack_lost,
+                     int'(stack_rebuilds) - rebuilds_before));
+    end
+
+    // The rewritten word reads back as the model owns it, and its nodes are
+    // freed and taken again without an event
+    repair_armed = 1'b0;
+    idle(PeekSettle + 4);
+    peeks_checked = 0;
+    @(negedge clk);
+    peek_node  = {chan_t'(Chan), node_index_t'(0)};
+    peek_valid = 1'b1;
+    while (peeks_checked == 0) begin
+      @(negedge clk);
+    end
+    check_choice = saved_choice;
+    phase_random(3000, 70, 60);
+    quiet_check("repair: traffic after the repair");
+    $display("repair: %0d double-bit events, word kept %0d nodes, %0d errors", repair_doubles_seen,
+             word_nodes.size(), errors - errors_before);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1767,20 +1965,46 @@ module tb_bufm;
   endtask
 
   // Build D: the drain past the on-chip stacks and the allocation back from
-  // the link-memory stacks, with link memory ready in every clock. Every node
-  // is taken first so that no fresh node is left to allocate.
+  // the link-memory stacks, with link memory ready in every clock. Twelve
+  // channels take part and the others are held busy. Each of them has every
+  // node taken first, so that no fresh node is left to allocate, and the
+  // link-memory stacks are filled only as far as the windows need.
+  localparam int unsigned RateChans    = 12;
+  localparam int unsigned RateSettle   = 2_000;
+  localparam int unsigned RateWindow   = 8_000;
+  localparam int unsigned LinkFill     = 16_000;
+
   task automatic phase_rate_link();
-    localparam int unsigned Window = 20_000;
     int     local_nodes;
     int     start;
     longint frees_before;
     longint takes_before;
     real    rate;
     link_ready_percent = 100;
-    local_nodes        = int'(NumChannels * ctm_bufm_pkg::LocalStackDepth);
-    phase_exhaust();
+    local_nodes        = int'(RateChans * (ctm_bufm_pkg::LocalStackDepth +
+                                            ctm_bufm_pkg::CacheDepth));
+    busy_pattern       = '1;
+    busy_pattern[RateChans-1:0] = '0;
+    use_busy_pattern   = 1'b1;
+    idle(4);
 
-    // Drain: the caches and on-chip stacks first, then one spill per clock
+    // Every node of the twelve channels
+    take_percent = 100;
+    free_percent = 0;
+    while (owned_count < int'(RateChans * NodesPerChan) || alloc_valid != '0) begin
+      @(negedge clk);
+    end
+    idle(4);
+    for (int chan = 0; chan < int'(RateChans); chan++) begin
+      if (model_free(chan) != 0) begin
+        fail($sformatf("exhaust: %0d nodes of channel %0d free", model_free(chan), chan));
+      end
+    end
+    if (int'(free_nodes) != int'(NumNodes) - owned_count) begin
+      fail($sformatf("exhaust: free_nodes_o %0d, %0d allocated", free_nodes, owned_count));
+    end
+
+    // Drain: the caches and on-chip stacks first, then the link-memory stacks
     take_percent = 0;
     free_percent = 100;
     frees_before = stat_frees;
@@ -1791,26 +2015,26 @@ module tb_bufm;
     rate = real'(stat_frees - frees_before) / (cycle - start);
     $display("drain into the on-chip stacks: %0d frees in %0d clocks, %0.3f per clock",
              stat_frees - frees_before, cycle - start, rate);
-    idle(Window / 2);
+    idle(RateSettle);
     frees_before = stat_frees;
-    idle(Window);
-    rate = real'(stat_frees - frees_before) / Window;
+    idle(RateWindow);
+    rate = real'(stat_frees - frees_before) / RateWindow;
     $display("drain past the on-chip stacks: %0.3f frees per clock over %0d clocks", rate,
-             Window);
+             RateWindow);
     if (rate < 0.95) begin
       fail($sformatf("drain past the on-chip stacks at %0.3f frees per clock, below 0.95",
                      rate));
     end
-    while (owned_count > 0 || offer_valid != '0) begin
+    while (stat_frees - frees_before < LinkFill - RateSettle) begin
       @(negedge clk);
     end
     free_percent = 0;
-    quiet_check("after the drain into the link-memory stacks");
-    if (int'(free_nodes) != int'(NumNodes)) begin
-      fail($sformatf("drain: free_nodes_o %0d after freeing every node", free_nodes));
+    while (offer_valid != '0) begin
+      @(negedge clk);
     end
+    quiet_check("after the drain into the link-memory stacks");
 
-    // Allocation: the on-chip stacks first, then one refill per clock
+    // Allocation: the on-chip stacks first, then the link-memory stacks
     take_percent = 100;
     takes_before = stat_takes;
     start        = cycle;
@@ -1820,12 +2044,12 @@ module tb_bufm;
     rate = real'(stat_takes - takes_before) / (cycle - start);
     $display("allocation from the on-chip stacks: %0d takes in %0d clocks, %0.3f per clock",
              stat_takes - takes_before, cycle - start, rate);
-    idle(Window / 2);
+    idle(RateSettle);
     takes_before = stat_takes;
-    idle(Window);
-    rate = real'(stat_takes - takes_before) / Window;
+    idle(RateWindow);
+    rate = real'(stat_takes - takes_before) / RateWindow;
     $display("allocation from the link-memory stacks: %0.3f per clock over %0d clocks", rate,
-             Window);
+             RateWindow);
     if (rate < 0.95) begin
       fail($sformatf("allocation from the link-memory stacks at %0.3f per clock, below 0.95",
                      rate));
@@ -1836,12 +2060,12 @@ module tb_bufm;
   endtask
 
   // Allocation from the link-memory stacks of two channels only, with every
-  // other channel busy and a fixed link latency of six clocks
+  // other channel busy and a fixed link latency of six clocks. The on-chip
+  // stacks of both are empty after the allocation above.
   task automatic phase_rate_two();
-    localparam int unsigned Window   = 10_000;
+    localparam int unsigned Window    = 4_000;
     localparam int unsigned FirstChan = 3;
     localparam int unsigned OtherChan = 7;
-    int     local_nodes;
     int     first_before;
     int     other_before;
     longint takes_before;
@@ -1855,14 +2079,8 @@ module tb_bufm;
     use_busy_pattern   = 1'b1;
     idle(64);
 
-    // The caches and on-chip stacks of both channels go first
-    local_nodes  = 2 * int'(ctm_bufm_pkg::LocalStackDepth + ctm_bufm_pkg::CacheDepth);
     take_percent = 100;
-    takes_before = stat_takes;
-    while (stat_takes - takes_before < local_nodes) begin
-      @(negedge clk);
-    end
-    idle(1000);
+    idle(500);
     takes_before = stat_takes;
     first_before = owned_in_chan[FirstChan];
     other_before = owned_in_chan[OtherChan];
@@ -1987,6 +2205,7 @@ module tb_bufm;
     phase_audit("audit with frees racing the marks", 11, 1'b1, 9, 1'b1);
     phase_conflict_burst();
     phase_mark_flood();
+    phase_bitmap_repair();
 `endif
 
     $display("takes %0d frees %0d spills %0d pops %0d held free offers %0d choices checked %0d",
