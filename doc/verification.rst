@@ -530,9 +530,10 @@ No lossless drop while headroom is unspent            Reference model compare
 
 SymbiYosys proves conservation of nodes in ``ctm_bufm`` and ordering in the ``ctm_rd``
 reorder buffer at small sizes (``make formal``). The reorder buffer proof is unbounded
-(k-induction). The free-node proof is bounded at 22 clocks. The formal document gives
-the properties, sizes, depths and run times. Each property also runs as concurrent SVA in
-a Verilator simulation of the same harness.
+(k-induction). The free-node proof is bounded at 22 clocks, and unbounded attempts with
+PDR and k-induction did not close. The formal document gives the properties, sizes,
+depths and run times. Each property also runs as concurrent SVA in a Verilator
+simulation of the same harness.
 
 Thirty one-line faults are drawn with ``shuf`` across the units by
 ``scripts/mutants.py``, half of them in control logic, and kept in
@@ -547,9 +548,30 @@ gone (M04 and M06, and M02 and M31, whose event queue lines were replaced by the
 event queue). ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
 testbench can kill a mutant (a failed check, an assertion or the cycle watchdog). A
 build error or a time-out decides nothing. A surviving mutant gets a new test or an
-equivalence proof (``scripts/mutant_equiv.py`` proves the mutated module equal to the
-original with Yosys), at most two are waived with a reason in the table, and a survivor
+equivalence proof, at most two are waived with a reason in the table, and a survivor
 without either is listed in ``dv/mutants/known.txt`` and in the known issues below.
+
+``scripts/mutant_equiv.py`` proves a mutant equivalent with Yosys (``equiv_make``,
+``equiv_simple`` and ``equiv_induct``) on build S. The top of the proof is the mutated
+module, or with ``--level`` the module that instantiates it, where a change of an
+output is overwritten one level up. Every other module below the top is a black box
+whose inputs must be proven equal in both copies, and only ports and register outputs
+are matched by name. Each proof is listed in ``dv/mutants/known.txt`` and is repeated
+by ``scripts/mutant_equiv.py`` with the mutant's identifier, and for M24 with
+``--level ctm_qm_enq``.
+
+The 57 rows of the table stand as listed below. The results are those of the table,
+and every equivalence proof was run again with the present script.
+
+==========================  =====  ====================================================
+Result                      Rows   Mutants
+==========================  =====  ====================================================
+Killed by their test        50     All others
+Proved equivalent           6      M09, M23, M36, M42 and M51 at module level, M24
+                                   in ``ctm_qm_enq``
+Waived                      1      M16, whose round-robin pointer turns the other way
+Survived, not explained     0
+==========================  =====  ====================================================
 
 7. Coverage
 ===========
@@ -711,9 +733,13 @@ An out-of-range next pointer cannot arise in the    Every shipped build's node i
 shipped builds, so its quarantine is never taken    covers its whole range
 The conservation proof of ``formal/bufm`` is        A rebuild sweep starts after a stack loss
 bounded at 22 clocks and does not reach the         (step 19 at the earliest), and each clock
-rebuild of a lost channel                           of depth takes two to four times longer.
-                                                    The harness simulation, the ``bufm``
-                                                    unit test and the node checker cover it
+rebuild of a lost channel. ``abc pdr`` proved 3 of  of depth takes two to four times longer.
+its 12 assertions unbounded in 30 minutes and left  Induction needs per-node invariants over
+the rest open at frame 21, and k-induction at       the two bitmap copies, their forwarding
+depth 8 fails (formal document, section 2.6)        and their check bits, which are not
+                                                    written. The harness simulation, the
+                                                    ``bufm`` unit test and the node checker
+                                                    cover the rebuild
 The node checker accepts a sweep return of an       It cannot see where the chain broke. A
 unmarked node linked to a quarantined queue         node returned ahead of the break fails
                                                     only when the flush later releases it
@@ -853,18 +879,11 @@ event queue (-145 ps) and the event merge count
 Build PnR was last synthesized on ``9eb79c3``       Not run since. Its worst path, the bank
 (-1,466 ps before buffering, not buffered)          group write data, was changed since (unit
                                                     run, architecture section 13.3)
-The free-node proof is bounded at 21 clocks, and    Unbounded runs did not finish; see the
-the read path proof covers the reorder buffer       formal document
-alone
+The read path proof covers the reorder buffer       AR issue, the in-flight limit and the
+alone                                               record queue of ``ctm_rd`` are checked by
+                                                    the unit testbench only
 The queue manager pipeline model is bounded at 16   The full search did not finish in five
 clocks                                              minutes; see the model document
-Surviving mutants M09 and M24                       Equivalent by reading. The module-level
-                                                    proof of ``scripts/mutant_equiv.py``
-                                                    stops in ``equiv_make`` without a result
-                                                    for M09 and fails on an
-                                                    output for M24, which the loading stage
-                                                    overwrites. M23, M36, M42 and M51 are
-                                                    proved equivalent by that script
 ``shaper`` with ``+short`` fails in the coverage    The 10^5 clocks are a tenth of the
 build of ``make coverage`` run by hand: class 1 of  requirement's window. A service of that
 port 0 passes 33,280 wire bytes in 10^5 clocks      class (512-byte quantum, 240-byte
