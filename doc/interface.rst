@@ -1303,7 +1303,8 @@ Double bit    The operation is refused and the word keeps   2
               free lists, and a mark reports no conflict.
               The channel is lost (section 11.3) and the
               word is repaired by an audit sweep
-              (section 11.5).
+              (section 11.5), one word of a channel at a
+              time.
 ============  ============================================  ====
 
 Events of the free-node manager carry unit 3. A scrub peek that meets a double-bit error
@@ -1403,11 +1404,16 @@ following cases:
 
 When the case is known as the sweep starts, the sweep lists nothing of that channel.
 Otherwise the sweep goes on, and at its end the channel is lost again (code 10 with the
-first node of the word), so the nodes listed by that sweep leave FreeNodes again. A
-second word of the same
-channel with a double-bit error found before the repair of the first is not remembered.
-Its operations are refused as in section 11.2 and its nodes stay out of the free lists
-until reset.
+first node of the word), so the nodes listed by that sweep leave FreeNodes again.
+
+A second word of the same channel with a double-bit error, found while the first waits
+for its repair, is refused as in section 11.2 and is not remembered then. It is
+remembered by the first operation that reads its error after the first word is repaired.
+When it lies above the first word, that is the step of the same rebuild sweep, which
+then ends with the channel lost again (code 10), so the nodes listed by that sweep leave
+FreeNodes again. When it lies below, the rebuild completes without its nodes, and the
+first later free of one of them loses the channel again. In both cases the next audit
+repairs the second word.
 
 11.6 On-chip bank groups (build S)
 ----------------------------------
