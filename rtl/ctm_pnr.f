@@ -3,5 +3,4 @@ pkg/ctm_cfg_pkg_pnr.sv
 pkg/ctm_pkg.sv
 -F common/common.f
 -F units.f
--F sram/sram.f
-top/ctm_top_s.sv
+top/ctm_top_d.sv

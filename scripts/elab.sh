@@ -9,7 +9,7 @@ build_dir=${BUILD:-build}/elab
 mkdir -p "$build_dir"
 status=0
 
-for build in ${ELAB_BUILDS:-d:ctm_top_d s:ctm_top_s pnr:ctm_top_s}; do
+for build in ${ELAB_BUILDS:-d:ctm_top_d s:ctm_top_s pnr:ctm_top_d}; do
   list=${build%%:*}
   top=${build##*:}
   log="$build_dir/${list}.log"

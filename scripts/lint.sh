@@ -6,7 +6,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 status=0
 
-for build in d:ctm_top_d s:ctm_top_s pnr:ctm_top_s; do
+for build in d:ctm_top_d s:ctm_top_s pnr:ctm_top_d; do
   list=${build%%:*}
   top=${build##*:}
   echo "lint: verilator ${list} (${top})"

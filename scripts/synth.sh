@@ -28,7 +28,7 @@ expand_list() {
 status=0
 for build in $builds; do
   top=ctm_top_s
-  [ "$build" = d ] && top=ctm_top_d
+  [ "$build" != s ] && top=ctm_top_d
   work=$run_home/$build
   mkdir -p "$work"
   expanded=$(expand_list "$root/rtl/ctm_${build}.f")

@@ -12,7 +12,7 @@ CTM_BUILD                ?= s
 
 export PLATFORM           = asap7
 export DESIGN_NICKNAME    = ctm_$(CTM_BUILD)
-export DESIGN_NAME        = $(if $(filter d,$(CTM_BUILD)),ctm_top_d,ctm_top_s)
+export DESIGN_NAME        = $(if $(filter s,$(CTM_BUILD)),ctm_top_s,ctm_top_d)
 export VERILOG_FILES      = $(CTM_VERILOG_FILES)
 export VERILOG_INCLUDE_DIRS = $(CTM_INCLUDE_DIRS)
 export VERILOG_DEFINES    = -DCTM_RAM_MACROS

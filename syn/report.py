@@ -10,7 +10,7 @@ from pathlib import Path
 
 PERIOD_PS = 2604.0
 WORST_PER_UNIT = 3
-TOPS = {"d": "ctm_top_d", "s": "ctm_top_s", "pnr": "ctm_top_s"}
+TOPS = {"d": "ctm_top_d", "s": "ctm_top_s", "pnr": "ctm_top_d"}
 
 
 def fail(message):

@@ -3,13 +3,15 @@
 # run.sh : build and run one top-level test
 # =============================================================================
 #
-# Usage: dv/top/run.sh <S|D|L> <test> [seed] [plusargs...]
+# Usage: dv/top/run.sh <S|D|P|L> <test> [seed] [plusargs...]
 #
-# S and D build ctm_top_s and ctm_top_d. L builds the testbench around its
-# own behavioral loopback (ctm_tb_loop) with build D sizes, which checks the
-# models and the scoreboard without the design. The build goes to
-# $BUILD_TOP/<build> (default build_top in the repository root). Every test
-# ends with one line, TEST PASSED <name> or TEST FAILED <name>: reason.
+# S and D build ctm_top_s and ctm_top_d. P builds ctm_top_d with the reduced
+# sizes of the place-and-route configuration (1,024 queues, 16K nodes). L
+# builds the testbench around its own behavioral loopback (ctm_tb_loop) with
+# build D sizes, which checks the models and the scoreboard without the design.
+# The build goes to $BUILD_TOP/<build> (default build_top in the repository
+# root). Every test ends with one line, TEST PASSED <name> or TEST FAILED
+# <name>: reason.
 #
 # Tests:
 #   smoke          fifteen sizes from 1 to 9,216 bytes on every port
@@ -124,8 +126,8 @@
 
 set -euo pipefail
 
-build=${1:?usage: run.sh <S|D|L> <test> [seed] [plusargs...]}
-test=${2:?usage: run.sh <S|D|L> <test> [seed] [plusargs...]}
+build=${1:?usage: run.sh <S|D|P|L> <test> [seed] [plusargs...]}
+test=${2:?usage: run.sh <S|D|P|L> <test> [seed] [plusargs...]}
 seed=${3:-1}
 shift $(( $# < 3 ? $# : 3 ))
 
@@ -136,6 +138,7 @@ dv=$root/dv/top
 case $build in
   S) sources=(-F "$root/rtl/ctm_s.f" "$dv/ctm_tb_nodes.sv") define=TOP_S ;;
   D) sources=(-F "$root/rtl/ctm_d.f" "$dv/ctm_tb_nodes.sv") define=TOP_D ;;
+  P) sources=(-F "$root/rtl/ctm_pnr.f" "$dv/ctm_tb_nodes.sv" -DTOP_PNR) define=TOP_D ;;
   L) sources=("$root/rtl/pkg/ctm_cfg_pkg_d.sv" "$root/rtl/pkg/ctm_pkg.sv" "$dv/ctm_tb_loop.sv")
      define=TOP_LOOP ;;
   *) echo "unknown build $build" >&2; exit 2 ;;

@@ -52,6 +52,9 @@
       end
   end
 
+  // The tail, epoch and admission RAMs of the PnR sizes have other bank counts,
+  // and the PnR test list runs none of their ecc1 tests.
+`ifndef TOP_PNR
   for (genvar b = 0; b < 4; b++) begin : g_flip_tail
     for (genvar w = 0; w < 2; w++) begin : g_wport
       always @(flip_count)
@@ -62,8 +65,10 @@
         end
     end
   end
+`endif
 
   for (genvar p = 0; p < 2; p++) begin : g_flip_pipe
+`ifndef TOP_PNR
     for (genvar l = 0; l < 2; l++) begin : g_lane
       for (genvar b = 0; b < 2; b++) begin : g_bank
         always @(flip_count) begin
@@ -78,6 +83,7 @@
         end
       end
     end
+`endif
 
     for (genvar b = 0; b < 2; b++) begin : g_sch_bank
       always @(flip_count) begin
@@ -308,6 +314,12 @@
 `ifndef TOP_S
     if (kind == "bank") begin
       model.fail("the bank group flips need the on-chip buffer of build S");
+      return;
+    end
+`endif
+`ifdef TOP_PNR
+    if (kind == "tail" || kind == "epoch" || kind == "adm") begin
+      model.fail("the PnR sizes bank these RAMs otherwise, and their flips are not wired");
       return;
     end
 `endif
