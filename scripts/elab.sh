@@ -9,7 +9,7 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 build_dir=${BUILD:-build}/elab
 mkdir -p "$build_dir"
-builds=(${ELAB_BUILDS:-d:ctm_top_d s:ctm_top_s pnr:ctm_top_s})
+builds=(${ELAB_BUILDS:-d:ctm_top_d s:ctm_top_s pnr:ctm_top_d})
 
 # Latches, loops, undriven and multiply driven nets fail the run; memories
 # stay as memory cells because they become macros through the wrappers.

@@ -16,7 +16,7 @@ run() {
   echo $? > "$out/$name.rc"
 }
 
-builds=(d:ctm_top_d s:ctm_top_s pnr:ctm_top_s)
+builds=(d:ctm_top_d s:ctm_top_s pnr:ctm_top_d)
 for build in "${builds[@]}"; do
   list=${build%%:*}
   top=${build##*:}
