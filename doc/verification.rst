@@ -178,7 +178,11 @@ reset                       S, D            Reset under traffic with partners he
                                             the first clock after reset
 node_boundary               S, D            Packets ending exactly on a node boundary
 jumbo                       S, D            9,216-byte frames into empty queues, five nodes each
-slverr                      D               One read SLVERR gives one packet with error EOP
+slverr                      D               One read SLVERR, on the first beat of a burst, gives one
+                                            packet with error EOP
+slverr_burst                D               SLVERR on every beat of one burst over several 64-byte
+                                            packets of one queue gives each of them an error EOP
+                                            and a code 7 event, and no other packet an error EOP
 stall                       D               Fifteen channels stalled under traffic
 pause                       S               Two egress classes paused by ``pfc_pause_i``, then released
 admission                   S, D            Dynamic threshold drops on a paused queue, every decision

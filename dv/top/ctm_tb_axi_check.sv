@@ -41,6 +41,12 @@ module ctm_tb_axi_check
   input  logic                     rlast_i
 );
 
+`ifdef TOP_S
+  localparam int unsigned MaxReadBurstPackets = 1;
+`else
+  localparam int unsigned MaxReadBurstPackets = 3;
+`endif
+
   typedef struct {
     longint unsigned buffer;
     int unsigned     beats;
@@ -193,32 +199,76 @@ module ctm_tb_axi_check
         end
       end
 
-      // A read burst covers consecutive buffers of one node, each full except
-      // the last, which is read to its stored length
+      // A read burst covers consecutive buffers of one node, each read whole
+      // except the last, which is read to its stored length. In build D it may
+      // span up to three one-buffer packets of one queue in consecutive buffers.
       if (arvalid_i && arready_i) begin
+        int unsigned packets;
+        int unsigned first_queue;
+        int unsigned prev_id;
+        int unsigned prev_index;
+        bit          prev_last;
+        bit          long_packet;
         a.buffer = araddr_i >> 8;
         a.beats  = arlen_i + 1;
         if (araddr_i[7:0] != 0 || arsize_i != AxiSize32 || arburst_i != AxiBurstIncr ||
             (a.buffer % SlotsPerNode) * BeatsPerBuffer + a.beats > SlotsPerNode * BeatsPerBuffer)
           model.fail($sformatf("channel %0d: bad AR addr 0x%0h len %0d size %0d burst %0d",
                                Chan, araddr_i, arlen_i, arsize_i, arburst_i));
+        packets     = 0;
+        first_queue = 0;
+        prev_id     = 0;
+        prev_index  = 0;
+        prev_last   = 0;
+        long_packet = 0;
         for (int unsigned part = 0; part * BeatsPerBuffer < a.beats; part++) begin
           longint unsigned buffer;
           int unsigned     beats;
+          int unsigned     id;
+          int unsigned     index;
+          bit              known;
           buffer = a.buffer + part;
           beats  = (a.beats - part * BeatsPerBuffer > BeatsPerBuffer) ? BeatsPerBuffer :
                    a.beats - part * BeatsPerBuffer;
+          known  = model.owner_of(Chan, buffer, id, index) && model.by_id.exists(id);
           if (busy.exists(buffer))
             model.fail($sformatf("channel %0d: read of buffer 0x%0h while a %s is outstanding",
                                  Chan, buffer, kind_name(busy[buffer])));
           else if (!stored_beats.exists(buffer))
             model.fail($sformatf("channel %0d: read of buffer 0x%0h never written", Chan,
                                  buffer));
-          else if (stored_beats[buffer] != beats)
+          else if (beats < BeatsPerBuffer && stored_beats[buffer] != beats)
             model.fail($sformatf("channel %0d: read burst gives buffer 0x%0h %0d beats, it holds %0d",
                                  Chan, buffer, beats, stored_beats[buffer]));
+
+          // Packets of the burst: a new one only where the previous buffer ended one
+          if (part == 0 || prev_last) begin
+            if (part != 0 && !(known && index == 0))
+              model.fail($sformatf("channel %0d: read burst at buffer 0x%0h runs past a packet end into buffer 0x%0h",
+                                   Chan, a.buffer, buffer));
+            packets++;
+            if (known && packets == 1) first_queue = model.by_id[id].queue;
+            if (known && model.by_id[id].queue != first_queue)
+              model.fail($sformatf("channel %0d: read burst at buffer 0x%0h spans queues 0x%0h and 0x%0h",
+                                   Chan, a.buffer, first_queue, model.by_id[id].queue));
+          end else if (known && !(id == prev_id && index == prev_index + 1)) begin
+            model.fail($sformatf("channel %0d: read burst at buffer 0x%0h joins buffer 0x%0h of another packet mid-packet",
+                                 Chan, a.buffer, buffer));
+          end
+
+          // A buffer under eight bytes of packet carries no identity and ends its packet
+          prev_last  = !known || index + 1 == cells_of(model.by_id[id].length);
+          if (known && cells_of(model.by_id[id].length) > 1) long_packet = 1;
+          prev_id    = id;
+          prev_index = index;
+          if (!prev_last && beats < BeatsPerBuffer)
+            model.fail($sformatf("channel %0d: read burst ends inside packet %0d at buffer 0x%0h",
+                                 Chan, id, buffer));
           busy[buffer] = 2;
         end
+        if (packets > MaxReadBurstPackets || packets > 1 && long_packet)
+          model.fail($sformatf("channel %0d: read burst at buffer 0x%0h covers %0d packets%s",
+                               Chan, a.buffer, packets, long_packet ? ", one over several buffers" : ""));
         r_wait[arid_i].push_back(a);
         reads++;
       end

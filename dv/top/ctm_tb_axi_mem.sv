@@ -49,6 +49,7 @@ module ctm_tb_axi_mem
     int unsigned     done;
     longint          ready_at;
     logic [1:0]      resp;
+    bit              whole;
   } burst_t;
 
   logic [AxiDataWidth-1:0] mem [longint unsigned];
@@ -133,6 +134,7 @@ module ctm_tb_axi_mem
         burst.done     = 0;
         burst.ready_at = 0;
         burst.resp     = AxiRespOkay;
+        burst.whole    = 0;
         writes.push_back(burst);
         outstanding++;
       end
@@ -143,11 +145,24 @@ module ctm_tb_axi_mem
         burst.done     = 0;
         burst.ready_at = ready_time(arid_i, model.rd_latency);
         burst.resp     = AxiRespOkay;
-        if (model.slverr_arm && model.owner_of(Chan, araddr_i >> 8, owner, owner_index)) begin
+        // An error armed for one beat goes on the first, which carries bytes of
+        // the burst's first packet whatever else the burst covers. One armed for
+        // the whole burst waits for a burst over several buffers and errors all.
+        burst.whole = 0;
+        if (model.slverr_arm == 1 && model.owner_of(Chan, araddr_i >> 8, owner, owner_index)) begin
           burst.resp = AxiRespSlverr;
           model.slverr_arm = 0;
           model.slverr_count++;
           model.on_read_error(Chan, araddr_i >> 8);
+        end else if (model.slverr_arm == 2 && arlen_i >= BeatsPerBuffer &&
+                     model.owner_of(Chan, araddr_i >> 8, owner, owner_index)) begin
+          burst.resp  = AxiRespSlverr;
+          burst.whole = 1;
+          model.slverr_arm = 0;
+          model.slverr_count++;
+          for (int unsigned part = 0; part * BeatsPerBuffer <= arlen_i; part++)
+            if (model.owner_of(Chan, (araddr_i >> 8) + part, owner, owner_index))
+              model.on_read_error(Chan, (araddr_i >> 8) + part);
         end
         reads.push_back(burst);
         outstanding++;
@@ -202,7 +217,8 @@ module ctm_tb_axi_mem
           rid_o    <= AxiIdWidth'(reads[index].id);
           rdata_o  <= mem.exists((reads[index].addr >> 5) + reads[index].done) ?
                       mem[(reads[index].addr >> 5) + reads[index].done] : '0;
-          rresp_o  <= reads[index].resp;
+          rresp_o  <= (reads[index].done == 0 || reads[index].whole) ? reads[index].resp :
+                      AxiRespOkay;
           rlast_o  <= (reads[index].done + 1 == reads[index].beats);
         end else begin
           rvalid_o <= 1'b0;

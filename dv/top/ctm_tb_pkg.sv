@@ -281,8 +281,9 @@ package ctm_tb_pkg;
     bit              interleave;
     int unsigned     mem_stall_pct;
     int unsigned     stalled_chans;
-    bit              slverr_arm;
+    int unsigned     slverr_arm;
     int unsigned     slverr_count;
+    int unsigned     slverr_packets;
     bit              pfc_react;
     logic [NumGroups-1:0] pause;
     bit              exact;
@@ -1133,6 +1134,7 @@ package ctm_tb_pkg;
         if (!by_id[id].expect_err) begin
           by_id[id].expect_err = 1;
           expected_errors.push_back(ErrReadResp);
+          slverr_packets++;
         end
         $display("[%0d] read error injected on channel %0d buffer 0x%0h, %s buffer %0d", now,
                  chan, buffer, by_id[id].describe(), index);

@@ -27,7 +27,10 @@
 #   reset          reset under traffic, Id read in the first clock after it
 #   node_boundary  packets ending exactly on a node boundary
 #   jumbo          9,216-byte frames into empty queues, five nodes each
-#   slverr         one read SLVERR, one packet with error EOP (build D)
+#   slverr         one read SLVERR on the first beat of a burst, one packet
+#                  with error EOP (build D)
+#   slverr_burst   SLVERR on every beat of a burst over several 64-byte packets,
+#                  each of them with error EOP (build D)
 #   stall          fifteen channels stalled under traffic (build D)
 #   pause          two egress classes paused by pfc_pause_i, then released
 #   admission      dynamic threshold drops on a paused queue

@@ -1118,6 +1118,35 @@ module tb_top;
 `endif
   endtask
 
+  // An error on every beat of a burst over several 64-byte packets errors each
+  // packet the burst carries, and no other
+  task automatic run_slverr_burst();
+`ifdef TOP_S
+    model.fail("slverr_burst needs the memory ports of build D");
+`else
+    for (int p = 0; p < NumPorts; p++) begin
+      model.gen[p].enable     = 1;
+      model.gen[p].load       = 0.9;
+      model.gen[p].sizes      = '{64};
+      model.gen[p].stop_cycle = cycle + 6000;
+      model.gen[p].next_due   = real'(cycle);
+      model.gen[p].queues.push_back(make_queue(p, 1, 60));
+    end
+    wait_clocks(2500);
+    model.slverr_arm = 2;
+    wait_clocks(3000);
+    if (model.slverr_arm != 0) model.fail("no read burst over several buffers in 3,000 clocks");
+    drain();
+    if (model.slverr_count != 1 || model.slverr_packets < 2 ||
+        model.err_eops != model.slverr_packets)
+      model.fail($sformatf("%0d burst errors injected over %0d packets, %0d error EOPs seen",
+                           model.slverr_count, model.slverr_packets, model.err_eops));
+    else
+      $display("slverr_burst: one burst error over %0d packets, %0d error EOPs",
+               model.slverr_packets, model.err_eops);
+`endif
+  endtask
+
   // A paused class is not served, and the others keep flowing
   task automatic run_pause();
     logic [NumGroups-1:0] pause;
@@ -1713,6 +1742,7 @@ module tb_top;
       "node_boundary": run_node_boundary();
       "jumbo":         run_jumbo();
       "slverr":        run_slverr();
+      "slverr_burst":  run_slverr_burst();
       "stall":         run_stall();
       "pause":         run_pause();
       "trickle":       run_trickle();
