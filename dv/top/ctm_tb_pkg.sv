@@ -227,6 +227,9 @@ package ctm_tb_pkg;
     int unsigned made;
     longint      stop_cycle;
     real         next_due;
+    bit          xoff_held;
+    longint      window_bytes;
+    longint      window_pkts;
   endclass
 
   typedef class tb_contain;
@@ -442,22 +445,38 @@ package ctm_tb_pkg;
     endfunction
 
     // Refill a port's transmit queue from its generator
+    // The schedule runs at the port's load whatever the pipe does, so a port
+    // held behind the other port's frames or by tready keeps every packet that
+    // fell due and sends its backlog as the pipe allows. While a class of the
+    // port is held by XOFF the schedule restarts at the present clock instead,
+    // because the link partner sends nothing of a paused class and would not
+    // burst it after XON.
     function void generate_for(int unsigned port);
       tb_gen  g;
       tb_pkt  pkt;
       int unsigned length;
       int unsigned queue;
       g = gen[port];
-      while (g.enable && txq[port].size() < 4 && (g.count == 0 || g.made < g.count) &&
+      if (g.xoff_held && g.next_due < real'(now)) g.next_due = real'(now);
+      while (g.enable && (txq[port].size() < 4 || (!g.xoff_held && longint'(g.next_due) <= now)) &&
+             (g.count == 0 || g.made < g.count) &&
              (g.stop_cycle < 0 || longint'(g.next_due) < g.stop_cycle)) begin
         length = g.sizes[$urandom % g.sizes.size()];
         queue  = g.queues[$urandom % g.queues.size()];
         pkt    = make(length, queue, port);
-        if (g.next_due < real'(now)) g.next_due = real'(now);
         push(pkt, longint'(g.next_due));
+        if (pkt.due >= meas_start && (meas_stop < 0 || pkt.due < meas_stop)) begin
+          g.window_bytes += length + WireOverhead;
+          g.window_pkts++;
+        end
         g.next_due += real'(length + WireOverhead) / (PortBytesPerClock * g.load);
         g.made++;
       end
+    endfunction
+
+    // Wire rate of the packets that fell due in the measurement window
+    function real offered_rate(int unsigned port, longint clocks);
+      return real'(gen[port].window_bytes) * 8.0 / (real'(clocks) * ClockNs);
     endfunction
 
     function bit generators_done();
@@ -1155,8 +1174,11 @@ package ctm_tb_pkg;
                     (real'(clocks) * ClockNs);
         offered   = real'(in_bytes[p] + WireOverhead * in_pkts[p]) * 8.0 /
                     (real'(clocks) * ClockNs);
-        $display("port %0d: %0d packets, %0d bytes in %0d clocks: %6.2f Gb/s data, %6.2f Gb/s wire (offered in %6.2f Gb/s wire)",
+        $display("port %0d: %0d packets, %0d bytes in %0d clocks: %6.2f Gb/s data, %6.2f Gb/s wire (sent in %6.2f Gb/s wire)",
                  p, port_pkts[p], port_bytes[p], clocks, data_gbps, wire_gbps, offered);
+        if (gen[p].enable)
+          $display("port %0d: generator offered %0d packets due in the window, %6.2f Gb/s wire",
+                   p, gen[p].window_pkts, offered_rate(p, clocks));
       end
     endfunction
 

@@ -43,12 +43,20 @@ module ctm_tb_src
     return xoff_left[g] >= longint'(pkt.length);
   endfunction
 
+  // Any class of the port held by XOFF
+  function automatic bit port_paused(int unsigned port);
+    if (!model.pfc_react) return 0;
+    for (int c = 0; c < NumClasses; c++) if (xoff_seen[port * NumClasses + c]) return 1;
+    return 0;
+  endfunction
+
   function automatic tb_pkt pick();
     int unsigned port;
     tb_pkt       pkt;
     bit          blocked[NumGroups];
     for (int k = 0; k < 2; k++) begin
       port = FirstPort + ((turn + k) % 2);
+      model.gen[port].xoff_held = port_paused(port);
       model.generate_for(port);
       for (int i = 0; i < ScanDepth && i < model.txq[port].size(); i++) begin
         pkt = model.txq[port][i];
