@@ -722,7 +722,7 @@ Frame       Build S,         Build S,         Build D,         Build D,         
 65 B        99.86 - 100.06   99.99 - 100.00   42.75 - 43.68    not run          48
 257 B       99.98 - 100.02   100.00 - 100.02  99.57 - 99.67    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
-9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
+9,216 B     99.89            99.89            99.60            99.60 - 99.89    100
 Mix         99.27 - 99.51    99.44 - 99.56    98.80 - 99.58    98.80 - 99.43    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
@@ -747,10 +747,12 @@ explained below.
 * The two-node W FIFO lets writes take memory burst slots earlier. At 9,216 bytes a
   channel holds 16 bursts in 1 to 4 % of clocks against under 0.1 % before, and at 257
   bytes in 40 to 61 % against 30 to 48 %. Every jumbo frame still takes five dequeue
-  operations at the default quantum of 2,048 bytes, and the last packets leave 787 to
-  965 clocks after the sources stop, close to the drain limit of ``+perf_check``. With
-  seeds 2 and 3 they leave up to 1,124 clocks after, past the limit (verification plan,
-  known issues).
+  operations at the default quantum of 2,048 bytes. With seed 1 the last packets leave
+  897 to 1,047 clocks after the sources stop, past the drain limit of ``+perf_check`` on
+  ports 1 and 3, and with seeds 2 and 3 they leave 724 to 901 clocks after
+  (``dv/top/run.sh D uc1_9216 N +long +perf_check +rd_stats``). In the window the
+  reorder buffer is never full and ingress is never held back, so the drain time is
+  mostly the latency of the last frame (verification plan, known issues).
 * On the mix the sources offer only 99.09 to 99.67 Gb/s per port, and ingress is held
   back in at most 12 clocks with eight queues. The miss is in the testbench sources and
   is listed in the known issues of the verification plan.

@@ -659,14 +659,21 @@ the 98.98 Gb/s threshold of ``+perf_check``. Seed   most 12 clocks with eight qu
                                                     the sources stop, and the window counts up
                                                     to 0.6 % less than was offered (port 2,
                                                     98.80 against 99.36)
-At 9,216 bytes the last packets of build D leave    Each jumbo frame takes five dequeue
-787 to 965 clocks after the sources stop with seed  operations at the default quantum of 2,048
-1 (``make perf``), but up to 1,001 and 1,124        bytes, and each of its nodes is written
-clocks with seeds 2 and 3 and up to 1,040 with      and read at the rate of one channel, 0.75
-seed 2 and one queue per port, so those runs fail   beats per clock shared by reads and
-the drain limit of 1,000 while carrying 99.60 to    writes. Not traced further
-99.89 Gb/s
-(``dv/top/run.sh D uc1_9216 N +long +perf_check``)
+At 9,216 bytes the last packets of build D leave    In the window the reorder buffer is never
+1,047 and 1,001 clocks after the sources stop on    full, no channel table is full with reads
+ports 1 and 3 with seed 1, past the drain limit of  waiting, and ingress is never held by
+1,000, while every port carries 99.60 Gb/s. Seeds   ``tready``. Each frame takes five dequeue
+2 and 3 pass, at 724 to 882 and 817 to 901 clocks   operations at the default quantum of
+(``dv/top/run.sh D uc1_9216 N +long +perf_check     2,048 bytes, four of which stop on fit,
++rd_stats``). The perf entry of seed 1 is listed    with 17.5 clocks from operation to
+xfail                                               response. A port carries 344 frames in
+                                                    the window against 345 or 346 offered, so
+                                                    at most two frames are held at its end,
+                                                    and the drain time is mostly the latency
+                                                    of one frame (72 ingress clocks, node
+                                                    writes at 0.75 beats per clock, the
+                                                    operations, 300 clocks of read latency
+                                                    and egress). Not traced per frame
 ``node_exhaustion`` in build D with 9,216-byte      Measured before the W FIFO of each channel
 line-rate frames (``+exh_line_bytes=9216``)         was deepened to 32 lines, and not rerun
 carried 91.3 and 88.6 Gb/s, held ingress            since. With 1,500-byte frames the test
