@@ -723,7 +723,7 @@ Frame       Build S,         Build S,         Build D,         Build D,         
 257 B       99.98 - 100.02   100.00 - 100.02  99.57 - 99.67    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60            99.60 - 99.89    100
-Mix         99.27 - 99.51    99.44 - 99.56    98.80 - 99.58    98.80 - 99.43    100
+Mix         99.27 - 99.51    99.44 - 99.56    99.59 - 100.00   98.80 - 99.43    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 In build D at 1,500 bytes the reorder buffer was never full, allocation never waited on a
@@ -753,9 +753,13 @@ explained below.
   (``dv/top/run.sh D uc1_9216 N +long +perf_check +rd_stats``). In the window the
   reorder buffer is never full and ingress is never held back, so the drain time is
   mostly the latency of the last frame (verification plan, known issues).
-* On the mix the sources offer only 99.09 to 99.67 Gb/s per port, and ingress is held
-  back in at most 12 clocks with eight queues. The miss is in the testbench sources and
-  is listed in the known issues of the verification plan.
+* On the mix the sources keep their schedule and carry the backlog of a port held
+  behind the other port's frames. In build D with eight queues each port is offered
+  100.08 to 100.25 Gb/s due in the window and carries 99.59 to 100.00, with ingress held
+  back in at most 12 clocks (``dv/top/run.sh D uc1_mix 1 +long +perf_check
+  +rd_stats``). The last packets of ports 1 and 2 leave 1,064 and 1,068 clocks after the
+  sources stop, past the drain limit. The build S columns and the build D column with
+  one queue were measured before this change.
 * With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the
   operation round trip of section 8.1 until the services grew to 32 packets. It now runs
   at line rate, and ``port_isolation`` passes (port 1 at 99.97 to 100.01 Gb/s).

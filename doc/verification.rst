@@ -645,28 +645,23 @@ bound                                               write time includes the resp
                                                     carries 45.6 Gb/s per port. A channel
                                                     holds 14.5 to 15.8 bursts on average, so
                                                     the rate is 94 to 96 % of that figure
-Build D carries 98.80 to 99.58 Gb/s per port on     The sources offer only 99.09 to 99.67 Gb/s
-the mix and 98.80 to 99.43 with one queue per port  per port on the mix (99.37 to 99.60 in
-(``make perf``), so one port of each run is below   build S), while ingress is held back in at
-the 98.98 Gb/s threshold of ``+perf_check``. Seed   most 12 clocks with eight queues. A port's
-2 passes at 99.21 to 99.36                          generator runs at most four packets ahead
-(``dv/top/run.sh D uc1_mix 2 +long +perf_check``)   of its schedule, and when the port waits
-                                                    longer than that behind a frame of the
-                                                    other port of its pipe, the schedule
-                                                    restarts at the present clock
-                                                    (``generate_for`` in ``ctm_tb_pkg``). The
-                                                    last packets leave 741 to 953 clocks after
-                                                    the sources stop, and the window counts up
-                                                    to 0.6 % less than was offered (port 2,
-                                                    98.80 against 99.36)
+Build D on the mix fails the drain limit with       The sources now keep their schedule and
+seed 1, as the last packets of ports 1 and 2        carry the backlog of a port held behind
+leave 1,064 and 1,068 clocks after the sources      the other port's frames, so each offers
+stop. The ports carry 99.59 to 100.00 Gb/s,         100.08 to 100.25 Gb/s due in the window
+above the 98.98 Gb/s threshold                      and sends 99.84 to 100.12 into the block.
+(``dv/top/run.sh D uc1_mix 1 +long +perf_check``    Ingress is held back in at most 12 clocks
+with ``+rd_stats``). With one queue per port the    and the reorder buffer is never full. As
+mix was not rerun after the source change           at 9,216 bytes, the drain time is mostly
+                                                    the latency of the last jumbo frames
 At 9,216 bytes the last packets of build D leave    In the window the reorder buffer is never
 1,047 and 1,001 clocks after the sources stop on    full, no channel table is full with reads
 ports 1 and 3 with seed 1, past the drain limit of  waiting, and ingress is never held by
 1,000, while every port carries 99.60 Gb/s. Seeds   ``tready``. Each frame takes five dequeue
 2 and 3 pass, at 724 to 882 and 817 to 901 clocks   operations at the default quantum of
-(``dv/top/run.sh D uc1_9216 N +long +perf_check     2,048 bytes, four of which stop on fit,
-+rd_stats``). The perf entry of seed 1 is listed    with 17.5 clocks from operation to
-xfail                                               response. A port carries 344 frames in
+(``dv/top/run.sh D uc1_9216 N +long``               2,048 bytes, four of which stop on fit,
+with ``+perf_check +rd_stats``). The perf entry of  with 17.5 clocks from operation to
+seed 1 is listed xfail                              response. A port carries 344 frames in
                                                     the window against 345 or 346 offered, so
                                                     at most two frames are held at its end,
                                                     and the drain time is mostly the latency
