@@ -723,7 +723,7 @@ Frame       Build S,         Build S,         Build D,         Build D,         
 257 B       99.98 - 100.02   100.00 - 100.02  99.57 - 99.67    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60            99.60 - 99.89    100
-Mix         99.27 - 99.51    99.44 - 99.56    99.59 - 100.00   98.80 - 99.43    100
+Mix         99.73 - 99.95    99.73 - 100.07   99.59 - 100.00   98.80 - 99.43    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 In build D at 1,500 bytes the reorder buffer was never full, allocation never waited on a
@@ -758,8 +758,10 @@ explained below.
   100.08 to 100.25 Gb/s due in the window and carries 99.59 to 100.00, with ingress held
   back in at most 12 clocks (``dv/top/run.sh D uc1_mix 1 +long +perf_check
   +rd_stats``). The last packets of ports 1 and 2 leave 1,064 and 1,068 clocks after the
-  sources stop, past the drain limit. The build S columns and the build D column with
-  one queue were measured before this change.
+  sources stop, past the drain limit. Build S carries 99.73 to 99.95 Gb/s per port with
+  eight queues and 99.73 to 100.07 with one, against 99.96 to 100.22 offered, and passes
+  (``dv/top/run.sh S uc1_mix 1 +long +perf_check``, with ``+uc1_queues=1``). The build D
+  column with one queue was measured before this change.
 * With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the
   operation round trip of section 8.1 until the services grew to 32 packets. It now runs
   at line rate, and ``port_isolation`` passes (port 1 at 99.97 to 100.01 Gb/s).
