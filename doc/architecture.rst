@@ -722,7 +722,7 @@ Frame       Build S,         Build S,         Build D,         Build D,         
 65 B        99.86 - 100.06   99.99 - 100.00   42.75 - 43.68    not run          48
 257 B       99.98 - 100.02   100.00 - 100.02  99.57 - 99.67    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
-9,216 B     99.89            99.89            99.60            99.60 - 99.89    100
+9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
 Mix         99.73 - 99.95    99.73 - 100.07   99.59 - 100.00   98.80 - 99.43    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
@@ -748,9 +748,9 @@ explained below.
   channel holds 16 bursts in 1 to 4 % of clocks against under 0.1 % before, and at 257
   bytes in 40 to 61 % against 30 to 48 %. Every jumbo frame still takes five dequeue
   operations at the default quantum of 2,048 bytes. With seed 1 the last packets leave
-  897 to 1,047 clocks after the sources stop, past the drain limit of ``+perf_check`` on
-  ports 1 and 3, and with seeds 2 and 3 they leave 724 to 901 clocks after
-  (``dv/top/run.sh D uc1_9216 N +long +perf_check +rd_stats``). In the window the
+  930 to 1,037 clocks after the sources stop, past the drain limit of ``+perf_check`` on
+  ports 1 and 3 (``dv/top/run.sh D uc1_9216 1 +long +perf_check +rd_stats``). Before
+  the source change seeds 2 and 3 left 724 to 901 clocks after. In the window the
   reorder buffer is never full and ingress is never held back, so the drain time is
   mostly the latency of the last frame (verification plan, known issues).
 * On the mix the sources keep their schedule and carry the backlog of a port held

@@ -655,14 +655,14 @@ with ``+rd_stats``). With one queue per port the    and the reorder buffer is ne
 mix was not rerun after the source change           at 9,216 bytes, the drain time is mostly
                                                     the latency of the last jumbo frames
 At 9,216 bytes the last packets of build D leave    In the window the reorder buffer is never
-1,047 and 1,001 clocks after the sources stop on    full, no channel table is full with reads
+1,004 and 1,037 clocks after the sources stop on    full, no channel table is full with reads
 ports 1 and 3 with seed 1, past the drain limit of  waiting, and ingress is never held by
-1,000, while every port carries 99.60 Gb/s. Seeds   ``tready``. Each frame takes five dequeue
-2 and 3 pass, at 724 to 882 and 817 to 901 clocks   operations at the default quantum of
-(``dv/top/run.sh D uc1_9216 N +long``               2,048 bytes, four of which stop on fit,
-with ``+perf_check +rd_stats``). The perf entry of  with 17.5 clocks from operation to
-seed 1 is listed xfail                              response. A port carries 344 frames in
-                                                    the window against 345 or 346 offered, so
+1,000, while the ports carry 99.60 to 99.89 Gb/s.   ``tready``. Each frame takes five dequeue
+Before the source change seeds 2 and 3 passed,      operations at the default quantum of
+at 724 to 882 and 817 to 901 clocks, and seed 1     2,048 bytes, four of which stop on fit,
+failed at up to 1,047 (``dv/top/run.sh D uc1_9216 N``with 17.5 clocks from operation to
+with ``+long +perf_check +rd_stats``). The perf     response. A port carries 344 frames in
+entry of seed 1 is listed xfail                     the window against 345 or 346 offered, so
                                                     at most two frames are held at its end,
                                                     and the drain time is mostly the latency
                                                     of one frame (72 ingress clocks, node
