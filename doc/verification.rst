@@ -660,10 +660,10 @@ ports 1 and 3 with seed 1, past the drain limit of  waiting, and ingress is neve
 1,000, while the ports carry 99.60 to 99.89 Gb/s.   ``tready``. Each frame takes five dequeue
 Before the source change seeds 2 and 3 passed,      operations at the default quantum of
 at 724 to 882 and 817 to 901 clocks, and seed 1     2,048 bytes, four of which stop on fit,
-failed at up to 1,047 (``dv/top/run.sh D uc1_9216 N``with 17.5 clocks from operation to
-with ``+long +perf_check +rd_stats``). The perf     response. A port carries 344 frames in
-entry of seed 1 is listed xfail                     the window against 345 or 346 offered, so
-                                                    at most two frames are held at its end,
+failed at up to 1,047                               with 17.5 clocks from operation to
+(``dv/top/run.sh D uc1_9216 N +long``               response. A port carries 344 frames in
+with ``+perf_check +rd_stats``). The perf           the window against 345 or 346 offered, so
+entry of seed 1 is listed xfail                     at most two frames are held at its end,
                                                     and the drain time is mostly the latency
                                                     of one frame (72 ingress clocks, node
                                                     writes at 0.75 beats per clock, the
