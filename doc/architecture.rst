@@ -602,11 +602,11 @@ Frame       Stored    Buffers  Beats  Frames/clk  Write beats
 9,216 B     9,232 B   37       289    0.014       4.07
 ==========  ========  =======  =====  ==========  =============
 
-Reads equal writes, so the memory carries at most 9.3 of its 12 beats per clock. Beats are
-therefore not what limits reads in build D. The limits are the memory's 16 bursts per
-channel, shared by the reads of both pipes and by the writes, and the 300-clock read
-latency with up to 31 clocks of jitter. Build S, whose read latency is a few clocks, must
-reach line rate at every size.
+When every read burst covers one packet part, reads equal writes and the memory carries
+at most 9.3 of its 12 beats per clock. The limit of build D is then the memory's 16 bursts
+per channel, shared by the reads of both pipes and by the writes, each read held for the
+300-clock latency with up to 31 clocks of jitter. Build S, whose read latency is a few
+clocks, must reach line rate at every size.
 
 8.1 Read Path Measurement
 -------------------------
@@ -659,25 +659,89 @@ removed that limit.
 8.2 Read Path Sizing
 --------------------
 
-The read path is sized per pipe at 200 Gb/s, as the following table shows. A buffer
-lives from the AR of its burst to its own last beat: 300 clocks of latency, 31 of jitter
-at most, and the burst's delivery at 0.75 beats per clock. Channel occupancy counts the
-bursts that one channel must hold at line rate, both pipes' reads for latency, jitter
-and delivery, and the writes for 22 clocks and their delivery.
+A burst holds one of the 16 slots of its channel from its address handshake to its last
+beat or its write response, and each of its beats takes a share of the channel's 0.75
+beats per clock. In the runs of section 8.3 a 3-beat read burst held its slot for 320
+clocks and a 3-beat write burst for 41. The sizing takes these times and adds 1 / 0.75
+clock for each further beat of a longer burst. A channel that carries ``r`` packets per
+clock is then bounded by its slots and by its beats, as the following table gives.
 
-==========  ===========  ==========  ========  ===========  ============  ===========
-Frame       Buffers per  Bursts per  Buffer    Buffers in   Bursts per    Bound per
-            clock        packet      lifetime  flight       channel       port
-==========  ===========  ==========  ========  ===========  ============  ===========
-64 B        0.775        1           335       260          33.5          48 Gb/s
-65 B        0.766        1           335       257          33.1          48 Gb/s
-257 B       0.470        1           343       161          11.3          100 Gb/s
-1,500 B     0.257        1.5         374       96           3.9           100 Gb/s
-9,216 B     0.261        5.5         401       105          2.9           100 Gb/s
-==========  ===========  ==========  ========  ===========  ============  ===========
+=======  =========================  ======================================================
+Bound    Condition                  Terms
+=======  =========================  ======================================================
+Slots    ``r * (Hw + Hr) <= 16``    ``Hw`` and ``Hr`` are the slot clocks of the write and
+                                    the read bursts of one packet
+Beats    ``r * (Bw + Br) <= 0.75``  ``Bw`` and ``Br`` are the beats written and read for
+                                    one packet
+=======  =========================  ======================================================
 
-The in-flight limit is 256 buffers per pipe. It covers 257-byte frames at line rate with
-half again to spare and the large frames more than twice over. The reorder buffer has
+Line rate needs ``r`` to equal the frames per clock of the table above over 16
+channels, 0.0969 at 64 bytes. With one read burst per packet a 64-byte frame holds slots
+for 41 + 320 clocks, so a channel carries 16 / 361 = 0.0443 packets per clock, 45.7 % of
+line rate, while at line rate its beats would be only 78 % used.
+
+A burst over ``n`` packets of 64 bytes in consecutive slots of one node reads ``8n - 5``
+beats, because the unused tails of the first ``n - 1`` buffers, five beats each, lie
+inside it. Sharing a burst frees slots and costs beats. The two bounds meet at 2.27
+packets per burst, where all channels carry 1.36 packets per clock, or 88.0 % of line
+rate. With the hold times kept at 320 and 41 clocks for every length they meet at 2.20
+packets per burst, 1.37 packets per clock and 88.7 %. A burst carries whole packets, and
+the following table gives the bounds of whole limits in percent of the 64-byte line
+rate. The queue is assumed to fill its nodes, so a limit of three splits the eight
+packets of a node into bursts of three, three and two.
+
+=====  ===========  ===========  ==========  ==========  =======
+Limit  Read bursts  Read beats   Slot bound  Beat bound  Bound
+       per packet   per packet
+=====  ===========  ===========  ==========  ==========  =======
+1      1            3            45.7        129.0       45.7
+2      0.5          5.5          80.0        91.1        80.0
+3      0.375        6.125        98.5        84.8        84.8
+4      0.25         6.75         128.0       79.4        79.4
+8      0.125        7.375        182.8       74.6        74.6
+=====  ===========  ===========  ==========  ==========  =======
+
+Build D limits a burst to three packets (section 8.4). With two the slots bind first at
+80.0 %, and with four or more the beats bind first and lower. With three the beats bind
+at 84.8 % while the slots are at 98.5 % of theirs, so three is the whole limit nearest to
+the point where both meet. No limit reaches line rate at 64 or 65 bytes under the memory
+model, and the target of 100 Gb/s stands as a miss.
+
+The costs per packet and the load of one channel at line rate are given in the following
+table for one packet per burst and for the limit of three, written as one / shared. The
+mix is the five sizes in equal packet counts, which each queue takes in random order
+(``uc1_mix``). The figures are computed from the model above and were not measured.
+
+==========  ============  ============  ============  ============  =============
+Frame       Read bursts   Read beats    Slots held    Beats per     Bound per
+            per packet    per packet    per channel   clock per     port, Gb/s
+                                                      channel
+==========  ============  ============  ============  ============  =============
+64 B        1 / 0.375     3 / 6.1       35.0 / 16.2   0.58 / 0.88   45.7 / 84.8
+65 B        1 / 0.375     3 / 6.1       34.6 / 16.1   0.57 / 0.87   46.3 / 85.8
+257 B       1 / 0.5       9 / 12.5      12.2 / 7.7    0.53 / 0.63   100 / 100
+1,500 B     1.5 / 0.75    48 / 48       4.4 / 3.1     0.51 / 0.51   100 / 100
+9,216 B     5.5 / 4.6     289 / 295     3.4 / 3.2     0.51 / 0.51   100 / 100
+Mix         2.05 / 1.29   70.5 / 74.0   4.3 / 3.4     0.51 / 0.52   100 / 100
+==========  ============  ============  ============  ============  =============
+
+At 257 bytes a node holds four packets of two buffers, which the limit splits into bursts
+of three and one. The read bursts halve and the slots held fall from 12.2 to 7.7, where
+the runs of section 8.3 found 16 held in 40 to 61 % of clocks. At 1,500 bytes the last
+buffer of a packet is full, so a shared burst reads no unused beat. At 9,216 bytes only
+the two packet parts that meet in a node share a burst, with seven unused beats between
+them.
+
+The bounds assume queues whose dequeue operations carry whole nodes. Packets of
+different queues never share a node, so traffic that puts one packet into each queue
+(``spread_64``) gains nothing and keeps the one-packet bound. Queues that hold fewer
+packets give shorter bursts, and their backlog then grows until the operations are long
+enough.
+
+The in-flight limit is 256 buffers per pipe. At 257 bytes and line rate a pipe holds
+about 170 buffers in flight, and the large frames need less than half the limit. At the
+64-byte bound of 84.8 % a pipe holds about 220 buffers in flight, since every buffer
+lives about 338 clocks, so the limit may bind near that bound. The reorder buffer has
 512 slots. Its slots are taken at allocation, so besides the buffers in flight it holds
 completed data that waits behind an earlier slot or for egress, and bursts whose AR waits
 for the memory to take it. At 257 bytes the memory holds 16 bursts on a channel in 30 to
@@ -689,21 +753,13 @@ Issue uses the in-flight count of the previous clock. At or below 128 buffers ev
 channel with a queued burst issues in the same clock, because 16 bursts of at most eight
 buffers cannot pass 256. Above 128, one channel per clock issues, by round robin, while
 the count is at most 248. Each channel holds 16 bursts per pipe, the memory's own limit,
-so the table of one pipe never refuses a burst that the memory could take.
-
-At 64 and 65 bytes every packet costs a read burst and a write burst, and each channel
-would have to hold about 33 bursts against the memory's 16. Build D is therefore bounded
-at about 48 Gb/s per port for these sizes, 16 / 33.5 of line rate. The target of 100
-Gb/s stands, the miss is listed in the known issues, and the measured rate should be
-within 10 % of the bound. A burst over several 64-byte packets of one node does not help.
-Each packet uses three beats of its 256-byte slot, so a burst over ``k`` packets reads
-``8k - 5`` beats. With two packets a channel must hold 18.5 bursts, and with three the
-memory must carry 14.5 beats per clock against 12. Records therefore stay per packet. At
-257 bytes and above the bursts per channel stay below 12, and line rate is expected.
+so the table of one pipe never refuses a burst that the memory could take. A shared
+burst still lies in one node, so these rules hold for it unchanged.
 
 The reorder banks are selected by beat index, so a 3-beat buffer writes banks 0 to 2
 only and the reorder buffer takes at most three beats per clock at 64 and 65 bytes. That
-is above the 2.33 beats per clock that one pipe needs at line rate.
+is above the 2.33 beats per clock that one pipe needs at line rate. The unused beats of a
+shared burst are dropped before the reorder buffer and take no bank.
 
 8.3 Read Path Results
 ---------------------
@@ -712,14 +768,15 @@ The read path was measured over the 98,000-clock window of ``make perf``, with e
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
 per port are given in the following table, lowest to highest port. The build S columns
 were measured with operations of up to 32 packets (section 5.1), and the build D columns
-with them and with the W FIFO of two nodes (section 4).
+with them and with the W FIFO of two nodes (section 4). Every read burst covered one
+packet part, and the last column is the bound of section 8.2 for one packet per burst.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    43.57 - 43.76    not run          48
-65 B        99.86 - 100.06   99.99 - 100.00   42.75 - 43.68    not run          48
+64 B        99.94 - 100.03   99.98 - 99.99    43.57 - 43.76    not run          45.7
+65 B        99.86 - 100.06   99.99 - 100.00   42.75 - 43.68    not run          46.3
 257 B       99.98 - 100.02   100.00 - 100.02  99.57 - 99.67    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
@@ -732,9 +789,8 @@ explained below.
 
 * At 64 and 65 bytes the memory holds 16 bursts on a channel in 69 to 88 % of clocks. A
   read burst is held 320 clocks and a write burst 41 to 42, against about 24 that a
-  3-beat write needs. With the measured times a channel completes 16 / 362 packets per
-  clock, about 46 Gb/s per port. The measured rate is 89 to 91 % of the 48 Gb/s bound of
-  section 8.2 and 93 to 95 % of the bound from the measured times.
+  3-beat write needs. These times give the bounds of section 8.2, 45.7 and 46.3 Gb/s per
+  port, and the measured rate is 92 to 96 % of them.
 * With a W FIFO of one node (16 lines) the write path held the rate at 257 and 9,216
   bytes. The staging read of a pipe stopped whenever the channel of its next node still
   held lines of an earlier node, which the memory drains in 85 to 170 clocks. At 257
@@ -786,6 +842,156 @@ Every stage holds at most about two 32-bit adder delays (1.1 ns each at the slow
 or one 16x16 multiply (1.5 ns). SRAM outputs are registered before use, SECDED decode has
 its own stage, and the channel choice, the reciprocal multiply and the class arbitration
 are pipelined.
+
+8.4 Shared Read Bursts
+----------------------
+
+This section is the plan for the shared bursts that section 8.2 sizes for build D. Until
+they are built, every read burst covers one data record (section 5).
+
+The allocator of ``ctm_rd`` keeps one open burst. A data record joins the open burst when
+all of the following hold:
+
+* it is the pipe's next data record after the last record of the burst;
+* it names the node of the burst, and with it the channel and the queue;
+* its first slot follows the last buffer of the burst;
+* the burst holds fewer than ``ReadBurstPackets`` records.
+
+A data record that does not join closes the open burst and opens the next. The burst is
+also closed in the clock its last buffer is allocated when that buffer is slot 7 or the
+burst holds ``ReadBurstPackets`` records, and after ``ReadBurstHold`` clocks in which no
+data record waited at the allocator. A record that continues a packet from another node
+counts as one record. The sizes are given in the following table.
+
+======================  ==========  ==================
+Item                    Build D     Build S and PnR
+======================  ==========  ==================
+``ReadBurstPackets``    3           1
+``ReadBurstHold``       4 clocks    Not used
+Buffers per burst       8 at most   8 at most
+Beats per burst         64 at most  64 at most
+======================  ==========  ==================
+
+The hold only delays a burst whose next record has not yet arrived. The executor emits the
+packets of one operation within a node in consecutive clocks, so they join. The next
+operation of the same queue comes at least one operation round trip later (section 5.1),
+and the packets of other queues lie in other nodes, so in practice a burst holds packets
+of one operation. The block sees no operation boundary and needs none. A node belongs to
+one queue, its packets are read in slot order, and it cannot be freed and reused while a
+burst over it is open, because the first packet of that burst has not yet been read.
+
+A burst reads from the first beat of its first record to the last beat of its last
+record, so every buffer except the last is read whole. Its queue entry and its table
+entry carry, for each record but the last, the buffer index and the last beat of the
+record's final buffer, two pairs of 3-bit fields at a limit of three. Beat ``k`` of the
+burst belongs to buffer ``k[5:3]``, which is reorder slot ``first + k[5:3]``, with beat
+index ``k[2:0]``. The beat is kept when its index is at most the last beat of its buffer,
+which is 7 except for the buffers named in the entry and the burst's last buffer. A
+dropped beat is taken from the R channel and counted toward the burst's last beat, but it
+never enters the skid FIFO, so the reorder buffer receives exactly the beats it receives
+with one packet per burst. The first and the last beat of a burst are always kept.
+
+Reorder slots are still allocated one buffer per clock in record order, and each record
+keeps its own tag, so lines, ``buf_last`` and error reports stay per record. The slots of
+a burst are consecutive, because only data records take slots. A burst takes one entry
+in its channel's queue, one tag with its table entry, one AR and one of the memory's 16
+slots, and the limits of 16 bursts per channel and pipe count bursts as before. The
+first buffer of a burst is allocated only while its channel's queue has room, counting a
+burst pushed to that queue in the same clock. A closed burst therefore never waits for
+its queue, and allocation still stops when that queue is full (design review, case
+RP-1). The in-flight count adds the burst's buffers at its grant, at most eight as
+before, and subtracts each buffer at its last kept beat.
+
+A kept beat returned with SLVERR or DECERR marks its own buffer, so only the packet whose
+bytes it carries ends with an error EOP. One ErrReadResp is logged for each record with
+a marked buffer, with the record's queue and node, which is one per burst when a burst
+holds one record. The response of a dropped beat is ignored. Its data belong to no
+packet, and an external memory whose check bits were never initialized over the unused
+tails would otherwise mark good packets or log an event for most shared bursts.
+
+A flush changes nothing in the read path. Its release records follow every record issued
+before it, including the records of an open burst and of a shared burst in flight, so
+those packets leave whole or with an error EOP before their nodes are freed (section
+10.3). A flush sends no data record, so a flushed packet never joins a burst. Reset
+clears the open burst and its hold count together with the channel queues, the tables
+and the reorder buffer. The memory controllers are held in reset by ``partner_rst_no``,
+and a beat of an earlier burst that still returns finds no table entry and is dropped as
+an unknown ID (code 14).
+
+The rule does not apply in build S or the PnR configuration. Their bank groups decode
+SECDED on every beat they return, and the unused tail of a buffer is never written by
+its packet, so a shared burst would decode stale or random check bits, log false code 1
+and 2 events from unit 13, and answer SLVERR. Build S reaches line rate with one packet
+per burst because its read latency is a few clocks. With ``ReadBurstPackets`` at one
+every record closes its burst in the clock of its last buffer, which is the present
+allocation.
+
+The changes by module are given in the following table.
+
+========================  ======================================================================
+Module                    Change
+========================  ======================================================================
+``ctm_cfg_pkg``           ``ReadBurstPackets`` per build
+``ctm_rd_pkg``            ``ReadBurstHold``, and the record ends in the burst queue entry
+``ctm_rd``                Open burst with its first slot, buffers, records and record ends, the
+                          join and close rules, the hold count, the queue room test for a
+                          burst's first buffer, and assertions on the rules
+``ctm_rd_chan``           Record ends in each table entry, the keep test per beat, a buffer
+                          done at its last kept beat, the response of a dropped beat ignored
+``ctm_rd_rob``            None, because it receives the same beats and keeps one tag per record
+``ctm_egr``, ``ctm_qm``,  None, because records and lines stay per packet and node
+``ctm_core``
+========================  ======================================================================
+
+The testbench changes with it. The channel checker accepts a read burst over the buffers
+of up to three consecutive packets of one queue, each buffer but the last read whole,
+and the last read to its stored beats. The memory model returns SLVERR on the first beat
+of an armed burst only, so ``slverr`` still expects exactly one packet with an error EOP.
+``+rd_stats`` also prints the packets per read burst.
+
+The reorder buffer proof keeps its environment, because dropped beats never reach the
+reorder buffer. The burst shape is proven by a second harness that places two
+``ctm_rd_chan`` instances in front of the reorder buffer at reduced sizes (two tags, two
+queue entries, four slots, ``ReadBurstPackets`` of three). Its environment allocates
+buffers in order and forms bursts over consecutive slots from one to three records, the
+final buffer of each record with any last beat. The memory returns every beat of a burst
+once, in order within the burst and interleaved across bursts, each with free data and
+any response. The tracked buffer's lines must carry its own kept beats in place and zero
+past its last beat, so no dropped beat reaches a line, and its error flag must be the OR
+of the responses of its kept beats only. Each buffer must be done exactly once, a table
+entry must be freed at its burst's last beat, and the five properties of the present
+proof must hold. A proof that does not close by induction is run bounded and its depth
+stated.
+
+The unit bench of ``ctm_rd`` is built with the build D package for these cases and with
+the build S package, where every AR must cover one record. The new cases are given in the
+following table.
+
+=====================  ==================================================================
+Case                   Content and check
+=====================  ==================================================================
+Shared bursts          Records of consecutive packets in one node, back to back, with
+                       every last beat count from 1 to 8, one- and multi-slot records,
+                       continued and spanning packet parts. The bench groups the records
+                       by the rule itself and compares the address and length of every
+                       AR. Its memory returns distinct data on every beat, dropped beats
+                       included, and the lines must carry the kept beats only. Records two
+                       clocks apart must join, and records eight clocks apart must not
+Shared burst errors    SLVERR on a kept beat of the middle packet of three marks that
+                       packet's lines only and logs one code 7 with its queue and node.
+                       SLVERR on a dropped beat marks nothing and logs nothing. DECERR on
+                       every beat marks every packet and logs one event per record
+Flush behind a burst   A shared burst held 300 clocks while release records of its node and
+                       a flush marker follow. Records leave in order, every line arrives,
+                       and the in-flight count returns to zero
+Reset in a burst       Reset after part of a shared burst has returned. The rest returns as
+                       unknown IDs (code 14), and a record in the first clock after reset
+                       is read correctly
+=====================  ==================================================================
+
+At the top level, ``uc1_64`` and ``uc1_65`` with ``+rd_stats`` (``make perf``) measure the
+rate against the bounds of section 8.2, and ``slverr``, ``flush_reads``, ``port_flush`` and
+``reset`` run in build D with 64-byte packets in shared bursts.
 
 9. Admission
 ============

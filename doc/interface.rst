@@ -172,11 +172,17 @@ Bytes    Content
 =======  =========================================================================
 
 Every buffer is written with exactly one AXI4 burst whose length is the buffer's beat
-count. The buffers of one packet that lie in consecutive slots of one node are read with
-one INCR burst, which never crosses the node. Every buffer of that burst except the last
-is read whole, and the last is read to its beat count. A buffer is never read while a
-write to it is outstanding, and no two outstanding transactions of one channel touch the
-same buffer.
+count. A read burst is one INCR burst over consecutive slots of one node, so it never
+crosses the node. It covers the buffers of one packet that lie in the node or, in build
+D, of up to three packets of one queue that lie in consecutive slots of the node, from
+the first beat of the first packet to the last beat of the last. Every buffer of a burst
+except the last is read whole, and the last is read to its beat count, so ``arlen`` is
+``8 * (buffers - 1) + last_beats - 1``, at most 63.
+The beats past a packet's stored beats inside a burst carry no packet byte, and their
+data and response are ignored. Which packets share a burst is free. In build S every
+burst covers one packet, so a bank group returns only beats that were written. A buffer
+is never read while a write to it is outstanding, and no two outstanding transactions of
+one channel touch the same buffer.
 
 4. Ingress and admission
 ========================
@@ -688,8 +694,8 @@ unaffected.
 =========================================  ==========================================
 Cause                                      Error code logged
 =========================================  ==========================================
-A read of one of its buffers returned      7
-SLVERR or DECERR
+A read beat that carries bytes of the      7
+packet returned SLVERR or DECERR
 A write of one of its buffers returned     6
 a response other than OKAY
 The stored header's check, length, queue   8
@@ -701,6 +707,10 @@ error in the reorder buffer
 A staging line of the packet had a double  2, logged by its ingress pipe
 error when the write path read it
 =========================================  ==========================================
+
+Code 7 is logged once for each packet and node with such a beat, with the packet's queue
+and the node. Only the packets whose bytes the errored beats carry end with an error
+EOP, also when a burst covers several packets.
 
 The reorder buffer holds every beat with SECDED. A single-bit error is corrected as the
 beat leaves and logged with code 1, so the packet is unchanged.
@@ -1034,7 +1044,8 @@ Code  Name                 Cause
 4     NodeRange            A node identifier out of range, refused
 5     Owner                A link entry whose owner tag does not match its queue
 6     WriteResp            A write response other than OKAY
-7     ReadResp             A read response other than OKAY
+7     ReadResp             A read response other than OKAY on a beat that carries
+                           packet bytes
 8     Header               A stored header that disagrees with the on-chip record
 9     PoisonFull           The write-error table was full
 10    StackLost            A channel's free stack was discarded after a double error
