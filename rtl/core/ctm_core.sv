@@ -486,26 +486,27 @@ module ctm_core
     ctm_rd #(
       .Pipe(pipe)
     ) u_rd (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .seg_valid_i (seg_valid[pipe]),
-      .seg_i       (seg[pipe]),
-      .seg_ready_o (seg_ready[pipe]),
-      .ar_valid_o  (rd_ar_valid[pipe]),
-      .ar_o        (rd_ar[pipe]),
-      .ar_ready_i  (rd_ar_ready[pipe]),
-      .r_valid_i   (rd_r_valid[pipe]),
-      .r_i         (r_i),
-      .r_ready_o   (rd_r_ready[pipe]),
-      .rec_valid_o (rec_valid[pipe]),
-      .rec_o       (rec[pipe]),
-      .rec_ready_i (rec_ready[pipe]),
-      .line_valid_o(line_valid[pipe]),
-      .line_o      (line[pipe]),
-      .line_ready_i(line_ready[pipe]),
-      .err_valid_o (err_valid[UnitRd0+pipe]),
-      .err_o       (err[UnitRd0+pipe]),
-      .err_lost_o  (err_lost[UnitRd0+pipe])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .seg_valid_i    (seg_valid[pipe]),
+      .seg_i          (seg[pipe]),
+      .seg_ready_o    (seg_ready[pipe]),
+      .burst_packets_i(cfg.rd_burst_packets),
+      .ar_valid_o     (rd_ar_valid[pipe]),
+      .ar_o           (rd_ar[pipe]),
+      .ar_ready_i     (rd_ar_ready[pipe]),
+      .r_valid_i      (rd_r_valid[pipe]),
+      .r_i            (r_i),
+      .r_ready_o      (rd_r_ready[pipe]),
+      .rec_valid_o    (rec_valid[pipe]),
+      .rec_o          (rec[pipe]),
+      .rec_ready_i    (rec_ready[pipe]),
+      .line_valid_o   (line_valid[pipe]),
+      .line_o         (line[pipe]),
+      .line_ready_i   (line_ready[pipe]),
+      .err_valid_o    (err_valid[UnitRd0+pipe]),
+      .err_o          (err[UnitRd0+pipe]),
+      .err_lost_o     (err_lost[UnitRd0+pipe])
     );
 
     ctm_egr #(

@@ -68,6 +68,7 @@ module ctm_csr
   localparam int unsigned PortFieldWidth = 2;
   localparam logic [7:0] WireOverheadReset = 8'(WireOverhead);
   localparam logic [ShapeBurstWidth-1:0] ShapeBurstReset = ShapeBurstWidth'(16384);
+  localparam logic [1:0] ReadBurstReset = 2'(ReadBurstPackets);
 
   // ---------------------------------------------------------------------------
   // Access decode
@@ -103,6 +104,7 @@ module ctm_csr
     SelXoff,
     SelXon,
     SelWireOverhead,
+    SelReadBurst,
     SelShapeRate,
     SelShapeBurst,
     SelPortRate,
@@ -172,6 +174,7 @@ module ctm_csr
       RegTabRdata:     sel = SelTabRdata;
       RegTabRdataHi:   sel = SelTabRdataHi;
       RegWireOverhead: sel = SelWireOverhead;
+      RegReadBurst:    sel = SelReadBurst;
       RegStackLost:    sel = SelStackLost;
       RegRebuilds:     sel = SelRebuilds;
       RegLossDrops:    sel = SelLossDrops;
@@ -237,6 +240,7 @@ module ctm_csr
   logic       [     NumGroups-1:0][               15:0] xoff_q;
   logic       [     NumGroups-1:0][               15:0] xon_q;
   logic       [               7:0]                      wire_overhead_q;
+  logic       [               1:0]                      read_burst_q;
   logic       [     NumGroups-1:0][ ShapeRateWidth-1:0] shape_rate_q;
   logic       [     NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst_q;
   logic       [      NumPorts-1:0][ ShapeRateWidth-1:0] port_rate_q;
@@ -270,6 +274,7 @@ module ctm_csr
       port_credit_q    <= '0;
       headroom_q       <= '0;
       wire_overhead_q  <= WireOverheadReset;
+      read_burst_q     <= ReadBurstReset;
       shape_rate_q     <= '0;
       port_rate_q      <= '0;
       for (int unsigned index = 0; index < NumGroups; index++) begin
@@ -308,6 +313,12 @@ module ctm_csr
         SelXoff:         xoff_q[group] <= pwdata_i[15:0];
         SelXon:          xon_q[group] <= pwdata_i[15:0];
         SelWireOverhead: wire_overhead_q <= pwdata_i[7:0];
+        SelReadBurst: begin
+          // Build S reads one packet per burst, so its field ignores writes
+          if (ReadBurstPackets > 1) begin
+            read_burst_q <= pwdata_i[1:0];
+          end
+        end
         SelShapeRate:    shape_rate_q[shape_group] <= pwdata_i[ShapeRateWidth-1:0];
         SelShapeBurst:   shape_burst_q[shape_group] <= pwdata_i[ShapeBurstWidth-1:0];
         SelPortRate:     port_rate_q[shape_port] <= pwdata_i[ShapeRateWidth-1:0];
@@ -407,6 +418,7 @@ module ctm_csr
         SelXoff: prdata_o = {16'd0, xoff_q[group]};
         SelXon: prdata_o = {16'd0, xon_q[group]};
         SelWireOverhead: prdata_o = 32'(wire_overhead_q);
+        SelReadBurst: prdata_o = 32'(read_burst_q);
         SelShapeRate: prdata_o = 32'(shape_rate_q[shape_group]);
         SelShapeBurst: prdata_o = 32'(shape_burst_q[shape_group]);
         SelPortRate: prdata_o = 32'(port_rate_q[shape_port]);
@@ -467,23 +479,24 @@ module ctm_csr
   cfg_t shadow;
 
   always_comb begin
-    shadow                = '0;
-    shadow.cls            = class_q;
-    shadow.lossless       = lossless_q;
-    shadow.port_credit    = port_credit_q;
-    shadow.node_reserve   = node_reserve_q;
-    shadow.headroom       = headroom_q;
-    shadow.xoff_thresh    = xoff_q;
-    shadow.xon_thresh     = xon_q;
-    shadow.node_watermark = node_water_q;
-    shadow.ecn            = ecn_q;
-    shadow.scrub_enable   = scrub_enable_q;
-    shadow.scrub_interval = scrub_interval_q;
-    shadow.wire_overhead  = wire_overhead_q;
-    shadow.shape_rate     = shape_rate_q;
-    shadow.shape_burst    = shape_burst_q;
-    shadow.port_rate      = port_rate_q;
-    shadow.port_burst     = port_burst_q;
+    shadow                  = '0;
+    shadow.cls              = class_q;
+    shadow.lossless         = lossless_q;
+    shadow.port_credit      = port_credit_q;
+    shadow.node_reserve     = node_reserve_q;
+    shadow.headroom         = headroom_q;
+    shadow.xoff_thresh      = xoff_q;
+    shadow.xon_thresh       = xon_q;
+    shadow.node_watermark   = node_water_q;
+    shadow.ecn              = ecn_q;
+    shadow.scrub_enable     = scrub_enable_q;
+    shadow.scrub_interval   = scrub_interval_q;
+    shadow.wire_overhead    = wire_overhead_q;
+    shadow.shape_rate       = shape_rate_q;
+    shadow.shape_burst      = shape_burst_q;
+    shadow.port_rate        = port_rate_q;
+    shadow.port_burst       = port_burst_q;
+    shadow.rd_burst_packets = read_burst_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -492,20 +505,21 @@ module ctm_csr
   // The units see a field set here only from the commit after its write
   function automatic cfg_t shadow_mask();
     cfg_t mask;
-    mask                = '0;
-    mask.cls            = '1;
-    mask.lossless       = '1;
-    mask.node_reserve   = '1;
-    mask.headroom       = '1;
-    mask.xoff_thresh    = '1;
-    mask.xon_thresh     = '1;
-    mask.node_watermark = '1;
-    mask.ecn            = '1;
-    mask.wire_overhead  = '1;
-    mask.shape_rate     = '1;
-    mask.shape_burst    = '1;
-    mask.port_rate      = '1;
-    mask.port_burst     = '1;
+    mask                  = '0;
+    mask.cls              = '1;
+    mask.lossless         = '1;
+    mask.node_reserve     = '1;
+    mask.headroom         = '1;
+    mask.xoff_thresh      = '1;
+    mask.xon_thresh       = '1;
+    mask.node_watermark   = '1;
+    mask.ecn              = '1;
+    mask.wire_overhead    = '1;
+    mask.shape_rate       = '1;
+    mask.shape_burst      = '1;
+    mask.port_rate        = '1;
+    mask.port_burst       = '1;
+    mask.rd_burst_packets = '1;
     return mask;
   endfunction
 

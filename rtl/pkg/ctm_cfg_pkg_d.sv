@@ -7,6 +7,7 @@ package ctm_cfg_pkg;
   localparam int unsigned QueueIndexWidth = 9;
   localparam int unsigned NodeIndexWidth = 15;
   localparam int unsigned ChanAddrWidth = 26;
+  localparam int unsigned ReadBurstPackets = 3;
   localparam string BuildName = "D";
 
 endpackage

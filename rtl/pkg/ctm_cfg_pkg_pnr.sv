@@ -7,6 +7,7 @@ package ctm_cfg_pkg;
   localparam int unsigned QueueIndexWidth = 5;
   localparam int unsigned NodeIndexWidth = 10;
   localparam int unsigned ChanAddrWidth = 21;
+  localparam int unsigned ReadBurstPackets = 3;
   localparam string BuildName = "P";
 
 endpackage

@@ -7,6 +7,7 @@ package ctm_cfg_pkg;
   localparam int unsigned QueueIndexWidth = 9;
   localparam int unsigned NodeIndexWidth = 9;
   localparam int unsigned ChanAddrWidth = 20;
+  localparam int unsigned ReadBurstPackets = 1;
   localparam string BuildName = "S";
 
 endpackage

@@ -563,6 +563,7 @@ package ctm_pkg;
     logic [NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst;
     logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate;
     logic [NumPorts-1:0][ShapeBurstWidth-1:0]  port_burst;
+    logic [1:0]                                rd_burst_packets;
   } cfg_t;
 
   // Indirect access to per-queue tables
@@ -608,6 +609,7 @@ package ctm_pkg;
   localparam logic [11:0] RegNodeReserve = 12'h040;
   localparam logic [11:0] RegNodeWater = 12'h044;
   localparam logic [11:0] RegWireOverhead = 12'h048;
+  localparam logic [11:0] RegReadBurst = 12'h04C;
   localparam logic [11:0] RegTabCtrl = 12'h050;
   localparam logic [11:0] RegTabWdata = 12'h054;
   localparam logic [11:0] RegTabRdata = 12'h058;

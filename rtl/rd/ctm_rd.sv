@@ -5,6 +5,7 @@
 `include "ctm_assert.svh"
 
 module ctm_rd
+  import ctm_cfg_pkg::*;
   import ctm_pkg::*;
   import ctm_rd_pkg::*;
 #(
@@ -17,6 +18,9 @@ module ctm_rd
   input  logic seg_valid_i,
   input  seg_t seg_i,
   output logic seg_ready_o,
+
+  // Packets per read burst, from the register
+  input burst_count_t burst_packets_i,
 
   // AXI4 read channels
   output logic   [NumChannels-1:0] ar_valid_o,
@@ -117,31 +121,35 @@ module ctm_rd
   );
 
   // ---------------------------------------------------------------------------
-  // Slot allocation, one buffer per clock, one burst per data record
+  // Slot allocation, one buffer per clock
   // ---------------------------------------------------------------------------
-  // The buffers of a record take consecutive reorder slots, so the burst is
-  // queued to its channel when the last of them is allocated, with the slot
-  // of the first.
-  logic                          req_valid;
-  logic        [NumChannels-1:0] req_push;
-  logic        [NumChannels-1:0] req_full;
-  rd_req_t                       req;
+  // The buffers of a burst take consecutive reorder slots. The open burst is
+  // queued to its channel in the clock it closes, with the slot of its first
+  // buffer, so a push never comes from the buffer allocated in that clock.
+  logic                          alloc;
+  logic                          alloc_new;
+  logic                          alloc_join;
+  logic                          alloc_more;
+  logic                          rob_alloc_ready;
+  rob_slot_t                     rob_alloc_slot;
+  rd_desc_t                      alloc_desc;
   slot_t                         buffer_index_q;
   chan_t                         buffer_chan;
   logic                          buffer_final;
   beat_index_t                   buffer_last_beat;
-  logic                          alloc;
-  logic                          rob_alloc_ready;
-  rob_slot_t                     rob_alloc_slot;
-  rd_desc_t                      alloc_desc;
+  logic                          head_new;
+  logic                          head_single;
+  logic                          head_joins;
+  logic                          head_room;
+  logic        [NumChannels-1:0] req_push;
+  logic        [NumChannels-1:0] req_full;
+  logic        [NumChannels-1:0] req_spare;
+  rd_req_t                       req;
 
   assign buffer_chan = node_chan(data_head.node);
   assign buffer_final = (slot_count_t'(buffer_index_q) + slot_count_t'(1) == data_head.slots);
   assign buffer_last_beat = buffer_final ? beat_index_t'(data_head.last_beats - beats_t'(1)) :
                                      beat_index_t'(BeatsPerBuffer - 1);
-  assign alloc = !data_empty && rob_alloc_ready && !req_full[buffer_chan];
-  assign data_pop = alloc && buffer_final;
-  assign req_valid = alloc && buffer_final;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,20 +159,131 @@ module ctm_rd
     end
   end
 
-  assign req.slot      = rob_alloc_slot - rob_slot_t'(buffer_index_q);
-  assign req.index     = node_index(data_head.node);
-  assign req.buffer    = data_head.first_slot;
-  assign req.buffers   = data_head.slots;
-  assign req.last_beat = buffer_last_beat;
+  assign alloc_desc.queue = data_head.queue;
+  assign alloc_desc.node  = data_head.node;
+
+  // ---------------------------------------------------------------------------
+  // Open burst
+  // ---------------------------------------------------------------------------
+  // A record joins the open burst only when it and every record already in
+  // it cover one buffer each, so a packet of two or more buffers keeps its own
+  // burst and the line rate of the larger frames is unchanged.
+  logic                         open_q;
+  logic                         sealed_q;
+  chan_t                        open_chan_q;
+  node_t                        open_node_q;
+  rob_slot_t                    open_slot_q;
+  slot_t                        open_buffer_q;
+  slot_count_t                  open_buffers_q;
+  beat_index_t                  open_last_beat_q;
+  burst_count_t                 open_records_q;
+  burst_count_t                 open_limit_q;
+  rd_end_t      [BurstEnds-1:0] open_ends_q;
+  logic         [HoldWidth-1:0] hold_q;
+  burst_count_t                 record_limit;
+  slot_count_t                  open_next;
+  logic                         hold_done;
+  logic                         close;
+  logic                         seal;
+
+  // The limit is taken when a burst opens, so a new value applies between bursts
+  assign record_limit = (ReadBurstPackets > 1) ? burst_packets_i : burst_count_t'(1);
+
+  assign open_next   = slot_count_t'(open_buffer_q) + open_buffers_q;
+  assign head_new    = !data_empty && (buffer_index_q == '0);
+  assign head_single = (data_head.slots == slot_count_t'(1));
+
+  assign head_joins = head_new && head_single && open_q && !sealed_q &&
+                      (data_head.node == open_node_q) &&
+                      (slot_count_t'(data_head.first_slot) == open_next);
+
+  // The first buffer of a burst reserves its channel queue entry. When the
+  // open burst of the same channel is pushed in this clock, two are needed.
+  assign head_room = (open_q && (open_chan_q == buffer_chan)) ? req_spare[buffer_chan] :
+                                                                !req_full[buffer_chan];
+
+  assign alloc_join = head_joins && rob_alloc_ready;
+  assign alloc_more = !data_empty && (buffer_index_q != '0) && rob_alloc_ready;
+  assign alloc_new  = head_new && !head_joins && rob_alloc_ready && head_room;
+  assign alloc      = alloc_new || alloc_join || alloc_more;
+  assign data_pop   = alloc && buffer_final;
+
+  // Closed by a record that does not join, whether or not that record can be
+  // allocated, and never between the buffers of one record
+  assign hold_done = (hold_q == HoldWidth'(ReadBurstHold - 1));
+  assign close = open_q && (buffer_index_q == '0) &&
+                 (sealed_q || (head_new && !head_joins) || (hold_done && !alloc_join));
 
   always_comb begin
-    for (int chan = 0; chan < NumChannels; chan++) begin
-      req_push[chan] = req_valid && (buffer_chan == chan_t'(chan));
+    if (alloc_new) begin
+      seal = buffer_final && (!head_single || (record_limit <= burst_count_t'(1)) ||
+                              (data_head.first_slot == slot_t'(SlotsPerNode - 1)));
+    end else if (alloc_more) begin
+      seal = buffer_final;
+    end else begin
+      seal = (open_records_q + burst_count_t'(1) >= open_limit_q) ||
+             (data_head.first_slot == slot_t'(SlotsPerNode - 1));
     end
   end
 
-  assign alloc_desc.queue = data_head.queue;
-  assign alloc_desc.node  = data_head.node;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q   <= 1'b0;
+      sealed_q <= 1'b0;
+      hold_q   <= '0;
+    end else if (alloc) begin
+      open_q   <= 1'b1;
+      sealed_q <= seal;
+      hold_q   <= '0;
+    end else if (close) begin
+      open_q   <= 1'b0;
+      sealed_q <= 1'b0;
+      hold_q   <= '0;
+    end else if (open_q && !hold_done) begin
+      hold_q <= hold_q + HoldWidth'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_new) begin
+      open_chan_q      <= buffer_chan;
+      open_node_q      <= data_head.node;
+      open_slot_q      <= rob_alloc_slot;
+      open_buffer_q    <= data_head.first_slot;
+      open_buffers_q   <= slot_count_t'(1);
+      open_last_beat_q <= buffer_last_beat;
+      open_records_q   <= burst_count_t'(1);
+      open_limit_q     <= record_limit;
+      open_ends_q      <= '0;
+    end else if (alloc_more || alloc_join) begin
+      open_buffers_q   <= open_buffers_q + slot_count_t'(1);
+      open_last_beat_q <= buffer_last_beat;
+    end
+
+    if (alloc_join) begin
+      open_records_q <= open_records_q + burst_count_t'(1);
+      for (int index = 0; index < BurstEnds; index++) begin
+        if (open_records_q == burst_count_t'(index + 1)) begin
+          open_ends_q[index].valid     <= 1'b1;
+          open_ends_q[index].buffer    <= slot_t'(open_buffers_q - slot_count_t'(1));
+          open_ends_q[index].last_beat <= open_last_beat_q;
+        end
+      end
+    end
+  end
+
+  assign req.slot      = open_slot_q;
+  assign req.index     = node_index(open_node_q);
+  assign req.buffer    = open_buffer_q;
+  assign req.buffers   = open_buffers_q;
+  assign req.last_beat = open_last_beat_q;
+  assign req.ends      = open_ends_q;
+
+  always_comb begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      req_push[chan] = close && (open_chan_q == chan_t'(chan));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Channels
@@ -193,6 +312,7 @@ module ctm_rd
       .req_push_i   (req_push[chan]),
       .req_i        (req),
       .req_full_o   (req_full[chan]),
+      .req_spare_o  (req_spare[chan]),
       .issue_req_o  (issue_req[chan]),
       .issue_grant_i(issue_grant[chan]),
       .issue_head_o (issue_head[chan]),
@@ -461,6 +581,23 @@ module ctm_rd
   `CTM_ASSERT_KNOWN(rd_line_valid_known, line_valid_o)
   `CTM_ASSERT_KNOWN(rd_err_valid_known, err_valid_o)
   `CTM_COVER(rd_inflight_full, inflight_q > inflight_t'(OneIssueLimit))
+
+  // Burst forming
+  logic open_records_ok;
+
+  assign open_records_ok = (open_records_q != '0) && (32'(open_records_q) <= ReadBurstPackets) &&
+                           ((open_records_q <= open_limit_q) || (open_records_q == 2'd1));
+
+  `CTM_ASSERT(rd_burst_records, open_q |-> open_records_ok)
+  `CTM_ASSERT(rd_burst_in_node, open_q |-> (32'(open_next) <= SlotsPerNode))
+  `CTM_ASSERT(
+      rd_burst_shared_single,
+      open_q && (open_records_q > 2'd1) |-> (open_buffers_q == slot_count_t'(open_records_q)))
+  `CTM_ASSERT(rd_burst_close_whole, close |-> (buffer_index_q == '0))
+  `CTM_ASSERT(rd_burst_join_open, alloc_join |-> open_q && !close)
+  `CTM_ASSERT(rd_burst_new_after_close, alloc_new |-> !open_q || close)
+  `CTM_COVER(rd_burst_shared, close && (open_records_q == 2'd3))
+  `CTM_COVER(rd_burst_hold_close, close && hold_done && !sealed_q && !head_new)
   `CTM_COVER(rd_unknown_id, |unknown)
 
 `ifndef SYNTHESIS

@@ -19,6 +19,7 @@ module ctm_rd_chan
   input  logic    req_push_i,
   input  rd_req_t req_i,
   output logic    req_full_o,
+  output logic    req_spare_o,
 
   // Issue arbitration
   output logic    issue_req_o,
@@ -78,15 +79,18 @@ module ctm_rd_chan
     .count_o    (req_count)
   );
 
+  assign req_spare_o = (32'(req_count) + 2 <= ArQueueDepth);
+
   // ---------------------------------------------------------------------------
   // Outstanding burst table, indexed by read tag
   // ---------------------------------------------------------------------------
   typedef logic [$clog2(ChanReadLimit+1)-1:0] entry_count_t;
 
-  logic        [ChanReadLimit-1:0] entry_valid_q;
-  rob_slot_t   [ChanReadLimit-1:0] entry_slot_q;
-  burst_beat_t [ChanReadLimit-1:0] entry_count_q;
-  burst_beat_t [ChanReadLimit-1:0] entry_last_q;
+  logic        [ChanReadLimit-1:0]                entry_valid_q;
+  rob_slot_t   [ChanReadLimit-1:0]                entry_slot_q;
+  burst_beat_t [ChanReadLimit-1:0]                entry_count_q;
+  burst_beat_t [ChanReadLimit-1:0]                entry_last_q;
+  rd_end_t     [ChanReadLimit-1:0][BurstEnds-1:0] entry_ends_q;
 
   logic                            table_full;
   read_tag_t                       free_tag;
@@ -98,7 +102,12 @@ module ctm_rd_chan
   logic                            hit_last;
   logic                            hit_buffer_end;
   rob_slot_t                       hit_slot;
+  slot_t                           hit_buffer;
+  beat_index_t                     hit_beat;
+  logic                            hit_end;
+  logic                            hit_keep;
   logic                            r_take;
+  logic                            r_hit;
   logic                            beat_push;
   burst_beat_t                     head_last;
 
@@ -122,15 +131,31 @@ module ctm_rd_chan
 
   // A tag whose entry is idle, or an ID with bits set above the tag, is
   // unknown. Its beat is taken and dropped, so the channel never hangs on it.
-  assign r_tag = r_i.id[ReadTagWidth-1:0];
-  assign r_tag_ok = (r_i.id[AxiIdWidth-2:ReadTagWidth] == '0);
-  assign hit = |match;
-  assign hit_count = entry_count_q[r_tag];
-  assign hit_last = (hit_count == entry_last_q[r_tag]);
-  assign hit_buffer_end = hit_last || (hit_count[BeatIndexWidth-1:0] == '1);
-  assign hit_slot = entry_slot_q[r_tag] + rob_slot_t'(hit_count[BurstBeatWidth-1:BeatIndexWidth]);
-  assign r_take = r_valid_i && r_ready_o;
-  assign beat_push = r_take && hit;
+  assign r_tag      = r_i.id[ReadTagWidth-1:0];
+  assign r_tag_ok   = (r_i.id[AxiIdWidth-2:ReadTagWidth] == '0);
+  assign hit        = |match;
+  assign hit_count  = entry_count_q[r_tag];
+  assign hit_last   = (hit_count == entry_last_q[r_tag]);
+  assign hit_buffer = hit_count[BurstBeatWidth-1:BeatIndexWidth];
+  assign hit_beat   = hit_count[BeatIndexWidth-1:0];
+  assign hit_slot   = entry_slot_q[r_tag] + rob_slot_t'(hit_buffer);
+  assign r_take     = r_valid_i && r_ready_o;
+  assign r_hit      = r_take && hit;
+
+  // Beats past the end of a record inside a shared burst are dropped here
+  always_comb begin
+    hit_keep = 1'b1;
+    hit_end  = 1'b0;
+    for (int index = 0; index < BurstEnds; index++) begin
+      if (entry_ends_q[r_tag][index].valid && (entry_ends_q[r_tag][index].buffer == hit_buffer)) begin
+        hit_keep = hit_keep && (hit_beat <= entry_ends_q[r_tag][index].last_beat);
+        hit_end  = hit_end || (hit_beat == entry_ends_q[r_tag][index].last_beat);
+      end
+    end
+  end
+
+  assign hit_buffer_end = hit_last || hit_end || (hit_beat == '1);
+  assign beat_push      = r_hit && hit_keep;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,6 +163,7 @@ module ctm_rd_chan
       entry_slot_q  <= '0;
       entry_count_q <= '0;
       entry_last_q  <= '0;
+      entry_ends_q  <= '0;
     end else begin
       for (int entry = 0; entry < ChanReadLimit; entry++) begin
         if (issue_grant_i && (free_tag == read_tag_t'(entry))) begin
@@ -145,7 +171,8 @@ module ctm_rd_chan
           entry_slot_q[entry]  <= req_head.slot;
           entry_count_q[entry] <= '0;
           entry_last_q[entry]  <= head_last;
-        end else if (beat_push && match[entry]) begin
+          entry_ends_q[entry]  <= req_head.ends;
+        end else if (r_hit && match[entry]) begin
           if (hit_last) begin
             entry_valid_q[entry] <= 1'b0;
           end else begin
@@ -163,7 +190,7 @@ module ctm_rd_chan
   logic         table_full_q;
   logic         retire;
 
-  assign retire = beat_push && hit_last;
+  assign retire = r_hit && hit_last;
   assign used_d = used_q + entry_count_t'(issue_grant_i) - entry_count_t'(retire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,7 +260,7 @@ module ctm_rd_chan
   logic       [$clog2(SkidDepth+1)-1:0] skid_count;
 
   assign skid_in.slot = hit_slot;
-  assign skid_in.beat = hit_count[BeatIndexWidth-1:0];
+  assign skid_in.beat = hit_beat;
   assign skid_in.err  = (r_i.resp != AxiRespOkay);
   assign skid_in.data = r_i.data;
 
@@ -285,13 +312,46 @@ module ctm_rd_chan
     if (!rst_ni) begin
       r_last_bad_q <= 1'b0;
     end else begin
-      r_last_bad_q <= beat_push && (r_i.last != hit_last);
+      r_last_bad_q <= r_hit && (r_i.last != hit_last);
     end
   end
 
   `CTM_ASSERT(chan_r_last, !r_last_bad_q)
 `endif
   `CTM_ASSERT(chan_skid_bound, 32'(skid_count) <= SkidDepth)
+
+  // Record ends of a shared burst
+  logic req_ends_ok;
+  logic head_ends_ok;
+
+  assign req_ends_ok  = ends_ok(req_i);
+  assign head_ends_ok = ends_ok(req_head);
+
+  `CTM_ASSERT(chan_req_ends, req_push_i |-> req_ends_ok)
+  `CTM_ASSERT(chan_head_ends, issue_grant_i |-> head_ends_ok)
+  `CTM_ASSERT(chan_first_last_kept, r_hit && ((hit_count == '0) || hit_last) |-> hit_keep)
+  `CTM_ASSERT(chan_drop_not_pushed, r_hit && !hit_keep |-> !beat_push && !done_o)
+  `CTM_COVER(chan_beat_dropped, r_hit && !hit_keep)
+  `CTM_COVER(chan_shared_burst, issue_grant_i && req_head.ends[BurstEnds-1].valid)
+
+  // Ends lie in increasing buffers before the last one, the first end at the
+  // first buffer, and a later end only behind an earlier one
+  function automatic logic ends_ok(rd_req_t burst);
+    logic ok;
+    ok = 1'b1;
+    for (int index = 0; index < BurstEnds; index++) begin
+      if (burst.ends[index].valid) begin
+        ok = ok && (slot_count_t'(burst.ends[index].buffer) + slot_count_t'(1) < burst.buffers);
+        if (index == 0) begin
+          ok = ok && (burst.ends[index].buffer == '0);
+        end else begin
+          ok = ok && burst.ends[index-1].valid &&
+               (burst.ends[index].buffer > burst.ends[index-1].buffer);
+        end
+      end
+    end
+    return ok;
+  endfunction
   `CTM_ASSERT_KNOWN(chan_ar_valid_known, ar_valid_o)
   `CTM_ASSERT_KNOWN(chan_r_ready_known, r_ready_o)
   `CTM_COVER(chan_table_full, table_full && !req_empty)

@@ -21,12 +21,18 @@ package ctm_rd_pkg;
   localparam int unsigned InflightWidth = 10;
   localparam int unsigned BulkIssueLimit = ReadsInFlight - NumChannels * SlotsPerNode;
   localparam int unsigned OneIssueLimit = ReadsInFlight - SlotsPerNode;
+  localparam int unsigned BurstRecordsMax = 3;
+  localparam int unsigned BurstEnds = BurstRecordsMax - 1;
+  localparam int unsigned BurstCountWidth = 2;
+  localparam int unsigned ReadBurstHold = 4;
+  localparam int unsigned HoldWidth = 3;
 
   typedef logic [ReorderSlotWidth-1:0] rob_slot_t;
   typedef logic [BeatIndexWidth-1:0] beat_index_t;
   typedef logic [BurstBeatWidth-1:0] burst_beat_t;
   typedef logic [ReadTagWidth-1:0] read_tag_t;
   typedef logic [RecSeqWidth-1:0] rec_seq_t;
+  typedef logic [BurstCountWidth-1:0] burst_count_t;
 
   // ---------------------------------------------------------------------------
   // Internal records
@@ -41,13 +47,21 @@ package ctm_rd_pkg;
     rec_seq_t    seq;
   } rd_data_rec_t;
 
+  // End of a record inside a shared burst, other than the last record
+  typedef struct packed {
+    logic        valid;
+    slot_t       buffer;
+    beat_index_t last_beat;
+  } rd_end_t;
+
   // One burst over consecutive buffers of a node, waiting in its channel
   typedef struct packed {
-    rob_slot_t   slot;
-    node_index_t index;
-    slot_t       buffer;
-    slot_count_t buffers;
-    beat_index_t last_beat;
+    rob_slot_t               slot;
+    node_index_t             index;
+    slot_t                   buffer;
+    slot_count_t             buffers;
+    beat_index_t             last_beat;
+    rd_end_t [BurstEnds-1:0] ends;
   } rd_req_t;
 
   // Slot descriptor for error reports

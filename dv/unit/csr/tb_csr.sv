@@ -209,7 +209,7 @@ module tb_csr;
   // Registers that reach the units only through a commit
   function automatic bit is_shadowed(logic [11:0] addr);
     return addr == RegLossless || addr == RegNodeReserve || addr == RegNodeWater ||
-           addr == RegWireOverhead ||
+           addr == RegWireOverhead || addr == RegReadBurst ||
            (addr >= RegClassCfg && addr < RegClassCfg + 12'h280) ||
            (addr >= RegEcnCfg && addr < RegEcnCfg + 12'h080) ||
            (addr >= RegShapeRate && addr < RegShapeEnd);
@@ -260,6 +260,9 @@ module tb_csr;
       rw_regs.push_back('{RegPortRate + 12'(8 * port + 4), 32'h000F_FFFF, 32'h4000, 1'b1});
     end
     rw_regs.push_back('{RegWireOverhead, 32'h0000_00FF, 32'd20, 1'b1});
+    if (ReadBurstPackets > 1) begin
+      rw_regs.push_back('{RegReadBurst, 32'h0000_0003, 32'(ReadBurstPackets), 1'b1});
+    end
   endfunction
 
   function automatic void model_reset();
@@ -302,6 +305,9 @@ module tb_csr;
     end
     if (32'(cfg.wire_overhead) != seen(RegWireOverhead)) begin
       fail($sformatf("%s: wire overhead differs", where));
+    end
+    if (32'(cfg.rd_burst_packets) != ((ReadBurstPackets > 1) ? seen(RegReadBurst) : 32'd1)) begin
+      fail($sformatf("%s: packets per read burst differ", where));
     end
     for (int port = 0; port < NumPorts; port++) begin
       if (cfg.port_credit[port] != 16'(seen(RegPortCredit + 12'(4 * port)))) begin
@@ -652,11 +658,17 @@ module tb_csr;
     check_read(RegIrqStatus, 32'd0, "reset status");
     check_read(RegTabRdata, 32'd0, "reset table data");
     check_all_rw("reset values");
+    // One packet per burst in build S, whatever is written
+    if (ReadBurstPackets == 1) begin
+      check_read(RegReadBurst, 32'd1, "read burst");
+      reg_write(RegReadBurst, 32'd3);
+      check_read(RegReadBurst, 32'd1, "read burst after a write");
+    end
   endtask
 
   task automatic phase_unmapped();
     logic [11:0] holes [$];
-    holes = '{12'h01C, 12'h02C, 12'h04C, 12'h070, 12'h0FC,
+    holes = '{12'h01C, 12'h02C, 12'h070, 12'h0FC,
               12'h610, 12'h800, 12'hFFC, 12'h061, 12'h102, 12'h5A0, 12'h5FC};
     foreach (holes[idx]) begin
       check_unmapped(holes[idx]);

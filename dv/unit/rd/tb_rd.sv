@@ -2,14 +2,20 @@
 // tb_rd.sv : read path testbench with reordering memory models
 // =============================================================================
 
+`ifdef TB_RD_D
+module tb_rd_d;
+`else
 module tb_rd;
+`endif
 
+  import ctm_cfg_pkg::*;
   import ctm_pkg::*;
 
   localparam int unsigned Pipe = 1;
   localparam int unsigned MaxBursts = 16;
   localparam int unsigned WatchdogIdle = 20000;
   localparam int unsigned RateWindow = 64;
+  localparam int unsigned HoldClocks = ctm_rd_pkg::ReadBurstHold;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -25,6 +31,7 @@ module tb_rd;
   logic                     seg_valid;
   seg_t                     seg;
   logic                     seg_ready;
+  logic   [            1:0] burst_packets;
   logic   [NumChannels-1:0] ar_valid;
   axi_a_t [NumChannels-1:0] ar;
   logic   [NumChannels-1:0] ar_ready;
@@ -48,6 +55,7 @@ module tb_rd;
     .seg_valid_i  (seg_valid),
     .seg_i        (seg),
     .seg_ready_o  (seg_ready),
+    .burst_packets_i(burst_packets),
     .ar_valid_o   (ar_valid),
     .ar_o         (ar),
     .ar_ready_i   (ar_ready),
@@ -80,6 +88,8 @@ module tb_rd;
   int unsigned r_pct    [NumChannels];
   int          force_err_chan;
   chan_addr_t  force_err_addr;
+  chan_addr_t  force_err_end;
+  int unsigned seg_gap;
   bit          interleave;
   int unsigned salt;
   longint      cycle;
@@ -124,8 +134,9 @@ module tb_rd;
   function automatic logic [1:0] mem_resp(int unsigned chan, chan_addr_t addr, int unsigned beat);
     logic [31:0] key;
     key = mix((32'(addr) + 32'(beat * 32)) ^ (chan << 27) ^ salt);
-    if (int'(chan) == force_err_chan && chan_addr_t'(addr + beat * 32) == force_err_addr) begin
-      return AxiRespSlverr;
+    if (int'(chan) == force_err_chan && chan_addr_t'(addr + beat * 32) >= force_err_addr &&
+        chan_addr_t'(addr + beat * 32) <= force_err_end) begin
+      return key[21] ? AxiRespSlverr : AxiRespDecerr;
     end
     if ((key % 1000) < err_pct * 10) begin
       return key[20] ? AxiRespSlverr : AxiRespDecerr;
@@ -136,6 +147,115 @@ module tb_rd;
   // ---------------------------------------------------------------------------
   // AXI slaves, one per channel
   // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Burst checker
+  // ---------------------------------------------------------------------------
+  // Every AR must cover the oldest data records of its channel that the
+  // burst rule allows to share a burst, up to the limit of the phase
+  typedef struct {
+    seg_t        record;
+    int unsigned index;
+  } data_rec_t;
+
+  data_rec_t   data_exp      [NumChannels][$];
+  int unsigned data_index;
+  int unsigned burst_limit;
+  logic [63:0] r_end_mask    [NumChannels][1 << AxiIdWidth];
+  int unsigned ar_records;
+  int unsigned ar_shared;
+  int unsigned ar_multi;
+  int unsigned beats_dropped;
+  int unsigned last_records  [NumChannels];
+
+  function automatic bit joinable(data_rec_t first, data_rec_t prev, data_rec_t next);
+    return first.record.slots == 1 && next.record.slots == 1 &&
+           next.record.node == prev.record.node &&
+           32'(next.record.first_slot) == 32'(prev.record.first_slot) + 1 &&
+           next.index == prev.index + 1;
+  endfunction
+
+  task automatic check_ar(int chan, axi_a_t request);
+    data_rec_t   first;
+    int unsigned records;
+    int unsigned buffers;
+    int unsigned kept;
+    bit          found;
+    logic [63:0] ends;
+    if (data_exp[chan].size() == 0) begin
+      fail($sformatf("AR on channel %0d with no data record", chan));
+      return;
+    end
+    first = data_exp[chan][0];
+    if (request.addr != buffer_addr(first.record.node, first.record.first_slot)) begin
+      fail($sformatf("AR on channel %0d does not start at its oldest record", chan));
+    end
+    found   = 1'b0;
+    buffers = 0;
+    records = 0;
+    for (int unsigned count = 1; count <= 3 && count <= data_exp[chan].size(); count++) begin
+      data_rec_t next;
+      next = data_exp[chan][count-1];
+      if (count > 1 && !joinable(first, data_exp[chan][count-2], next)) begin
+        break;
+      end
+      buffers += int'(next.record.slots);
+      if (8 * (buffers - 1) + int'(next.record.last_beats) - 1 == int'(request.len)) begin
+        found   = 1'b1;
+        records = count;
+        break;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("AR on channel %0d of %0d beats matches no records", chan, request.len + 1));
+      return;
+    end
+    if (records > burst_limit) begin
+      fail($sformatf("AR over %0d records, limit %0d", records, burst_limit));
+    end
+    // Last kept beat of every buffer
+    ends = '0;
+    kept = 0;
+    if (records == 1) begin
+      for (int unsigned buffer = 0; buffer < first.record.slots; buffer++) begin
+        ends[8*buffer+((buffer+1 == first.record.slots) ? int'(first.record.last_beats) - 1 : 7)] = 1'b1;
+      end
+      kept = int'(request.len) + 1;
+      if (first.record.slots > 1) begin
+        ar_multi++;
+      end
+    end else begin
+      for (int unsigned index = 0; index < records; index++) begin
+        ends[8*index+int'(data_exp[chan][index].record.last_beats)-1] = 1'b1;
+        kept += int'(data_exp[chan][index].record.last_beats);
+      end
+      ar_shared++;
+    end
+    beats_dropped += int'(request.len) + 1 - kept;
+    r_end_mask[chan][request.id] = ends;
+    last_records[chan] = records;
+    ar_records += records;
+    repeat (records) void'(data_exp[chan].pop_front());
+  endtask
+
+  // Bursts the rule forms from records sent back to back, or one per record
+  function automatic int unsigned expected_bursts(seg_t records[$], int unsigned limit);
+    int unsigned bursts;
+    int unsigned open;
+    bursts = 0;
+    open   = 0;
+    for (int index = 0; index < records.size(); index++) begin
+      if (open != 0 && open < limit && records[index].slots == 1 &&
+          records[index-1].slots == 1 && records[index].node == records[index-1].node &&
+          32'(records[index].first_slot) == 32'(records[index-1].first_slot) + 1) begin
+        open++;
+      end else begin
+        bursts++;
+        open = (records[index].slots == 1) ? 1 : limit;
+      end
+    end
+    return bursts;
+  endfunction
+
   int unsigned ar_count    [NumChannels];
   logic        [NumChannels-1:0] stray_shown;
   int unsigned ar_beats    [NumChannels];
@@ -204,6 +324,7 @@ module tb_rd;
           if ((32'(ar[chan].addr[10:8]) * 8 + burst.len) >= SlotsPerNode * BeatsPerBuffer) begin
             fail("AR crosses its node");
           end
+          check_ar(chan, ar[chan]);
           pend.push_back(burst);
           ar_count[chan]++;
           ar_beats[chan] += burst.len + 1;
@@ -285,6 +406,7 @@ module tb_rd;
   int unsigned recs_made;
   int unsigned data_made;
   int unsigned recs_seen;
+  int unsigned gap_left;
 
   function automatic seg_t make_record(seg_kind_e kind, chan_t chan, int unsigned slots,
                                        int unsigned last_beats);
@@ -312,6 +434,8 @@ module tb_rd;
       bit rec_err;
       rec_err = 1'b0;
       data_made++;
+      data_exp[node_chan(record.node)].push_back('{record, data_index});
+      data_index++;
       for (int unsigned buffer = 0; buffer < record.slots; buffer++) begin
         int unsigned beats;
         chan_addr_t  addr;
@@ -352,6 +476,31 @@ module tb_rd;
     recs_made++;
   endtask
 
+  // Records over consecutive slots of one node, most of one buffer
+  task automatic add_node_run(chan_t chan, int unsigned multi_pct, ref seg_t made[$]);
+    node_t node;
+    int unsigned slot;
+    node = {chan, node_index_t'($urandom())};
+    slot = 0;
+    while (slot < SlotsPerNode) begin
+      seg_t        record;
+      int unsigned slots;
+      slots = 1;
+      if (SlotsPerNode - slot >= 2 && chance(multi_pct)) begin
+        slots = $urandom_range((SlotsPerNode - slot >= 3) ? 3 : 2, 2);
+      end
+      record            = make_record(SegData, chan, slots, $urandom_range(8, 1));
+      record.node       = node;
+      record.first_slot = slot_t'(slot);
+      add_record(record);
+      made.push_back(record);
+      slot += slots;
+      if (chance(10)) begin
+        break;
+      end
+    end
+  endtask
+
   task automatic add_random_records(int unsigned count, int unsigned data_pct);
     for (int unsigned index = 0; index < count; index++) begin
       int unsigned pick;
@@ -372,9 +521,13 @@ module tb_rd;
     end else begin
       if (seg_valid && seg_ready) begin
         void'(seg_q.pop_front());
+        gap_left = seg_gap;
       end
       if (!(seg_valid && !seg_ready)) begin
-        if (seg_q.size() > (seg_valid && seg_ready ? 0 : 0) && chance(seg_valid_pct)) begin
+        if (gap_left != 0) begin
+          gap_left--;
+          seg_valid <= 1'b0;
+        end else if (seg_q.size() > 0 && chance(seg_valid_pct)) begin
           seg       <= seg_q[0];
           seg_valid <= 1'b1;
         end else begin
@@ -425,7 +578,7 @@ module tb_rd;
         end
         if (r_valid[chan] && r_ready[chan] && !stray_shown[chan]) begin
           beats_now++;
-          if (r[chan].last || (r_count[chan][r[chan].id] % BeatsPerBuffer == BeatsPerBuffer - 1)) begin
+          if (r_end_mask[chan][r[chan].id][r_count[chan][r[chan].id]]) begin
             inflight--;
           end
           r_count[chan][r[chan].id]++;
@@ -530,6 +683,7 @@ module tb_rd;
     recs_made = 0;
     recs_seen = 0;
     inflight  = 0;
+    foreach (data_exp[chan]) data_exp[chan].delete();
     @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -584,6 +738,279 @@ module tb_rd;
     inflight_max = 0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Shared burst phases
+  // ---------------------------------------------------------------------------
+  // Records three clocks apart join, and the reorder buffer, which drains one
+  // line per clock, never fills, so the bursts follow from the records alone
+  task automatic stream_defaults();
+    seg_gap        = 2;
+    err_pct        = 0;
+    stray_pct      = 0;
+    ar_ready_pct   = 100;
+    r_valid_pct    = 100;
+    seg_valid_pct  = 100;
+    rec_ready_pct  = 100;
+    line_ready_pct = 100;
+    force_err_chan = -1;
+    foreach (ar_block[chan]) ar_block[chan] = 1'b0;
+    foreach (r_pct[chan]) r_pct[chan] = 0;
+    set_latency(20, 80);
+  endtask
+
+  task automatic check_bursts(string phase, int unsigned ar_start, int unsigned expected);
+    if (total(ar_count) - ar_start != expected) begin
+      fail($sformatf("%s: %0d bursts, the rule gives %0d", phase, total(ar_count) - ar_start,
+                     expected));
+    end
+  endtask
+
+  // Runs of records in one node, with errors on kept and dropped beats
+  task automatic phase_shared();
+    seg_t        made       [$];
+    int unsigned ar_start;
+    int unsigned shared;
+    int unsigned dropped;
+    int unsigned multi;
+    stream_defaults();
+    err_pct = 2;
+    ar_start  = total(ar_count);
+    shared  = ar_shared;
+    dropped = beats_dropped;
+    multi   = ar_multi;
+    for (int unsigned run = 0; run < 300; run++) begin
+      add_node_run(chan_t'($urandom()), 25, made);
+    end
+    wait_drained("shared");
+    check_bursts("shared", ar_start, expected_bursts(made, burst_limit));
+    $display("rd: shared phase done, %0d records in %0d bursts, %0d shared, %0d beats dropped, %0d multi-buffer bursts",
+             made.size(), total(ar_count) - ar_start, ar_shared - shared, beats_dropped - dropped,
+             ar_multi - multi);
+    if (ReadBurstPackets > 1 && (ar_shared == shared || beats_dropped == dropped)) begin
+      fail("no shared burst with dropped beats");
+    end
+    if (ar_multi == multi) begin
+      fail("no record of two or more buffers");
+    end
+  endtask
+
+  // Records two and four clocks apart join, five and eight apart do not
+  task automatic phase_gaps();
+    int unsigned gaps[4] = '{1, 3, 4, 7};
+    stream_defaults();
+    foreach (gaps[index]) begin
+      seg_t        made   [$];
+      int unsigned ar_start;
+      ar_start  = total(ar_count);
+      seg_gap = gaps[index];
+      for (int unsigned run = 0; run < 20; run++) begin
+        add_node_run(chan_t'($urandom()), 0, made);
+      end
+      wait_drained("gaps");
+      check_bursts($sformatf("records %0d clocks apart", seg_gap + 1), ar_start,
+                   expected_bursts(made, (seg_gap < HoldClocks) ? burst_limit : 1));
+    end
+    seg_gap = 0;
+    $display("rd: gap phase done");
+  endtask
+
+  // Three 64-byte packets in one node with an error on a kept beat of the
+  // middle one, on a dropped beat, and on every beat
+  task automatic phase_errors();
+    string cases[3] = '{"kept beat", "dropped beat", "every beat"};
+    stream_defaults();
+    foreach (cases[index]) begin
+      node_t node;
+      node           = {chan_t'(4), node_index_t'($urandom())};
+      force_err_chan = 4;
+      case (index)
+        0: begin
+          force_err_addr = buffer_addr(node, slot_t'(1)) + chan_addr_t'(32);
+          force_err_end  = force_err_addr;
+        end
+        1: begin
+          force_err_addr = buffer_addr(node, slot_t'(1)) + chan_addr_t'(5 * 32);
+          force_err_end  = force_err_addr;
+        end
+        default: begin
+          force_err_addr = buffer_addr(node, slot_t'(0));
+          force_err_end  = buffer_addr(node, slot_t'(2)) + chan_addr_t'(7 * 32);
+        end
+      endcase
+      for (int unsigned slot = 0; slot < 3; slot++) begin
+        seg_t record;
+        record            = make_record(SegData, chan_t'(4), 1, 3);
+        record.node       = node;
+        record.first_slot = slot_t'(slot);
+        add_record(record);
+      end
+      wait_drained(cases[index]);
+      $display("rd: error on a %s done, %0d read errors so far", cases[index], errs_seen);
+    end
+    force_err_chan = -1;
+  endtask
+
+  // A shared burst held 300 clocks with release records of its node and a
+  // flush marker behind it
+  task automatic phase_flush();
+    node_t node;
+    seg_t  marker;
+    stream_defaults();
+    lat_min[6] = 300;
+    lat_max[6] = 300;
+    node       = {chan_t'(6), node_index_t'($urandom())};
+    for (int unsigned slot = 0; slot < 3; slot++) begin
+      seg_t record;
+      record            = make_record(SegData, chan_t'(6), 1, $urandom_range(8, 1));
+      record.node       = node;
+      record.first_slot = slot_t'(slot);
+      add_record(record);
+    end
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      seg_t release_record;
+      release_record      = make_record(SegRelease, chan_t'(6), 1, 8);
+      release_record.node = node;
+      add_record(release_record);
+    end
+    marker = make_record(SegMarker, chan_t'(6), 1, 8);
+    add_record(marker);
+    add_random_records(100, 60);
+    wait_drained("flush");
+    $display("rd: flush phase done");
+  endtask
+
+  // Reset while shared bursts are in flight. The memory models drop their
+  // bursts in reset, so no beat of an earlier burst returns after it.
+  task automatic phase_reset();
+    seg_t made[$];
+    stream_defaults();
+    set_latency(100, 200);
+    for (int unsigned run = 0; run < 40; run++) begin
+      add_node_run(chan_t'($urandom()), 10, made);
+    end
+    repeat (150) @(posedge clk);
+    reset_dut(3);
+    for (int unsigned run = 0; run < 30; run++) begin
+      add_node_run(chan_t'($urandom()), 10, made);
+    end
+    wait_drained("reset in a burst");
+    $display("rd: reset in a burst done");
+  endtask
+
+  // A burst closes when the next record goes elsewhere, even when that
+  // record waits for a full channel queue
+  task automatic phase_blocked_close();
+    node_t       node;
+    int unsigned delay;
+    int unsigned ar_start;
+    stream_defaults();
+    set_latency(20, 40);
+    ar_block[9] = 1'b1;
+    for (int unsigned index = 0; index < ctm_rd_pkg::ArQueueDepth + 1; index++) begin
+      add_record(make_record(SegData, chan_t'(9), 1, 3));
+    end
+    repeat (100) @(posedge clk);
+    if (32'(u_dut.g_chan[9].u_chan.req_count) != ctm_rd_pkg::ArQueueDepth) begin
+      fail("channel 9 queue not full");
+    end
+    ar_start = ar_count[2];
+    node   = {chan_t'(2), node_index_t'($urandom())};
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      seg_t record;
+      record            = make_record(SegData, chan_t'(2), 1, 3);
+      record.node       = node;
+      record.first_slot = slot_t'(slot);
+      add_record(record);
+    end
+    add_record(make_record(SegData, chan_t'(9), 1, 3));
+    wait (seg_q.size() == 0);
+    delay = 0;
+    while (ar_count[2] == ar_start && delay < 40) begin
+      @(posedge clk);
+      delay++;
+    end
+    $display("rd: blocked channel close, AR on channel 2 %0d clocks after the next record", delay);
+    if (delay > 4) begin
+      fail($sformatf("burst waited %0d clocks behind a full channel queue", delay));
+    end
+    ar_block[9] = 1'b0;
+    wait_drained("blocked close");
+  endtask
+
+  // A joinable record held by a full reorder buffer: the open burst leaves
+  // after the hold and the record takes a burst of its own
+  task automatic phase_rob_full_hold();
+    node_t       node;
+    int unsigned free;
+    int unsigned delay;
+    int unsigned ar_start;
+    stream_defaults();
+    set_latency(10, 20);
+    line_ready_pct = 0;
+    for (int unsigned index = 0; index < ReorderSlots / SlotsPerNode - 1; index++) begin
+      add_record(make_record(SegData, chan_t'(index % 12), 8, 8));
+    end
+    for (int unsigned round = 0; round < 6; round++) begin
+      repeat (600) @(posedge clk);
+      free = ReorderSlots - 32'(u_dut.u_rob.used_q);
+      if (free <= 1) begin
+        break;
+      end
+      for (int unsigned index = 0; index < free - 1; index++) begin
+        add_record(make_record(SegData, chan_t'(index % 12), 1, 8));
+      end
+    end
+    if (free != 1) begin
+      fail($sformatf("reorder buffer left with %0d free slots", free));
+    end
+    ar_start = ar_count[12];
+    node   = {chan_t'(12), node_index_t'($urandom())};
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      seg_t record;
+      record            = make_record(SegData, chan_t'(12), 1, 3);
+      record.node       = node;
+      record.first_slot = slot_t'(slot);
+      add_record(record);
+    end
+    wait (seg_q.size() == 0);
+    delay = 0;
+    while (ar_count[12] == ar_start && delay < 40) begin
+      @(posedge clk);
+      delay++;
+    end
+    repeat (50) @(posedge clk);
+    $display("rd: full reorder buffer, burst left %0d clocks after its record", delay);
+    if (ar_count[12] != ar_start + 1 || last_records[12] != 1) begin
+      fail("held burst did not leave alone");
+    end
+    line_ready_pct = 100;
+    wait_drained("reorder buffer full");
+  endtask
+
+  // Sharing turned off by the register
+  task automatic phase_sharing_off();
+    seg_t        made  [$];
+    int unsigned ar_start;
+    int unsigned shared;
+    stream_defaults();
+    burst_packets = 2'd1;
+    burst_limit   = 1;
+    ar_start        = total(ar_count);
+    shared        = ar_shared;
+    for (int unsigned run = 0; run < 100; run++) begin
+      add_node_run(chan_t'($urandom()), 10, made);
+    end
+    wait_drained("sharing off");
+    check_bursts("sharing off", ar_start, made.size());
+    if (ar_shared != shared) begin
+      fail("shared burst with sharing off");
+    end
+    burst_packets = 2'(ReadBurstPackets);
+    burst_limit   = ReadBurstPackets;
+    $display("rd: sharing off phase done, %0d records in %0d bursts", made.size(),
+             total(ar_count) - ar_start);
+  endtask
+
   initial begin
     longint start;
     int unsigned lines_start;
@@ -598,6 +1025,11 @@ module tb_rd;
     salt           = 32'h1234_5678;
     force_err_chan = -1;
     interleave     = 1'b1;
+    burst_packets  = 2'(ReadBurstPackets);
+    burst_limit    = ReadBurstPackets;
+    seg_gap        = 0;
+    gap_left       = 0;
+    data_index     = 0;
     ar_ready_pct   = 80;
     r_valid_pct    = 80;
     seg_valid_pct  = 70;
@@ -613,8 +1045,8 @@ module tb_rd;
     wait_drained("random");
     $display("rd: random phase done, %0d records, %0d lines, %0d read errors, in flight max %0d",
              recs_seen, lines_seen, errs_seen, inflight_max);
-    if (total(ar_count) != data_made) begin
-      fail($sformatf("%0d bursts for %0d data records", total(ar_count), data_made));
+    if (ar_records != data_made) begin
+      fail($sformatf("bursts over %0d records for %0d data records", ar_records, data_made));
     end
 
     // Responses with unknown IDs between good ones
@@ -753,6 +1185,7 @@ module tb_rd;
       long_record.first_slot = '0;
       force_err_chan         = 4;
       force_err_addr         = buffer_addr(long_record.node, slot_t'(5)) + chan_addr_t'(0);
+      force_err_end          = force_err_addr;
       add_record(long_record);
       for (int unsigned index = 0; index < 4; index++) begin
         add_record(make_record(SegData, chan_t'(4), 1, 8));
@@ -813,6 +1246,15 @@ module tb_rd;
       fail("records behind a busy channel did not issue");
     end
     wait_drained("busy channel");
+
+    phase_shared();
+    phase_gaps();
+    phase_errors();
+    phase_flush();
+    phase_reset();
+    phase_blocked_close();
+    phase_rob_full_hold();
+    phase_sharing_off();
 
     if (failures == 0) begin
       $display("TEST PASSED rd");
