@@ -38,6 +38,7 @@
 #define CTM_REG_NODE_RESERVE      0x040u
 #define CTM_REG_NODE_WATER        0x044u
 #define CTM_REG_WIRE_OVERHEAD     0x048u
+#define CTM_REG_READ_BURST        0x04Cu
 #define CTM_REG_TAB_CTRL          0x050u
 #define CTM_REG_TAB_WDATA         0x054u
 #define CTM_REG_TAB_RDATA         0x058u
@@ -285,6 +286,10 @@
  * ---------------------------------------------------------------------------- */
 #define CTM_WIRE_OVERHEAD_SHIFT        0u
 #define CTM_WIRE_OVERHEAD_MASK         0x000000FFu
+
+/* ReadBurst: packets per read burst, 1 to 3 in build D, reads 1 in build S */
+#define CTM_READ_BURST_SHIFT           0u
+#define CTM_READ_BURST_MASK            0x00000003u
 
 #define CTM_SHAPE_RATE_SHIFT           0u
 #define CTM_SHAPE_RATE_MASK            0x003FFFFFu
