@@ -32,8 +32,9 @@ A node is 2 KiB in one channel and holds eight buffers, called slots. The node
 identifier is ``{channel, index}``, and slot ``s`` of a node starts at byte address
 ``{index, s, 8'h00}`` of its channel. Each buffer is written as one AXI4 INCR burst of
 one to eight 32-byte beats. The buffers of a packet that lie in consecutive slots of one
-node are read as one INCR burst of up to 64 beats. Only the last buffer of a packet can be
-short.
+node are read as one INCR burst of up to 64 beats, and in build D up to three packets of
+one buffer each in consecutive slots can share one burst (section 8.4). Only the last
+buffer of a packet can be short.
 
 A packet is stored as a 16-byte header followed by its bytes, so byte ``k`` of the
 packet is at offset ``k + 16`` of its buffer chain. The header carries the length, the
@@ -306,11 +307,13 @@ into the pipe's segment FIFO, and the FIFO's credits gate the scheduler. The hea
 entry is read again whenever the committed count runs past what the cached copy
 describes.
 
-``ctm_rd`` reads each data record with one AXI4 INCR burst. A data record covers
-consecutive slots of one node for one packet, so its burst never crosses a node and is
-at most 64 beats long, and a 1,500-byte packet costs one or two bursts instead of six.
-Reorder slots are allocated one buffer per clock in record order, and a record's burst is
-queued to its channel once its last slot is allocated. The slots of one burst are
+``ctm_rd`` reads each data record with one AXI4 INCR burst, or in build D up to three
+one-buffer records of consecutive slots of one node with one burst (section 8.4). A data
+record covers consecutive slots of one node for one packet, so a burst never crosses a
+node and is at most 64 beats long, and a 1,500-byte packet costs one or two bursts
+instead of six. Reorder slots are allocated one buffer per clock in record order, and a
+burst is queued to its channel in the clock after its last slot is allocated, or later
+while a record may still join it. The slots of one burst are
 therefore consecutive, and each returning beat finds its slot and beat index from its
 position in the burst.
 
@@ -341,7 +344,8 @@ taken, and the pipes alternate at each handshake.
 The reorder buffer is banked by beat index and writes one beat per bank per clock from
 the channels' skid FIFOs. A beat is written only into its own slot. A beat returned with
 SLVERR or DECERR marks its own buffer, so its packet ends with an error EOP, and one
-ErrReadResp is logged per burst. A slot that has drained and been reused is never marked
+ErrReadResp is logged per record with a marked buffer. Beats between the packets of a
+shared burst are dropped before the skid FIFO. A slot that has drained and been reused is never marked
 by a later beat of its former burst.
 
 The reorder buffer data carries SECDED per beat. A single-bit error is corrected as the
@@ -701,36 +705,46 @@ Limit  Read bursts  Read beats   Slot bound  Beat bound  Bound
 8      0.125        7.375        182.8       74.6        74.6
 =====  ===========  ===========  ==========  ==========  =======
 
-Build D limits a burst to three packets (section 8.4). With two the slots bind first at
-80.0 %, and with four or more the beats bind first and lower. With three the beats bind
-at 84.8 % while the slots are at 98.5 % of theirs, so three is the whole limit nearest to
-the point where both meet. No limit reaches line rate at 64 or 65 bytes under the memory
-model, and the target of 100 Gb/s stands as a miss.
+These two bounds leave out the time a burst waits for its beats. Under the memory
+model's beat interleave, where the beats of up to 16 bursts share a channel, a 19-beat
+read (three 64-byte packets) is held 398 to 414 clocks, an 11-beat read about 375 and a
+3-beat write 46 to 50. A buffer then lives about 366 clocks from its grant to its last
+beat, and at the slot and beat bound a pipe would hold about 238 buffers in flight and
+about 40 more in granted ARs that the memory has not yet taken. The in-flight limit of
+256 and the 512 reorder slots therefore bind first, and the reorder buffer is full in
+about 43 % of clocks. The bound is about 73 Gb/s per port at 64 and 65 bytes. With 1,024
+reorder slots it would be about 79 Gb/s, near the 79.4 % that the memory allows alone,
+at about 1.1 Mbit more per pipe, which was not taken. Limits of two and four packets give
+69.9 and 67.4 %, so build D limits a burst to three packets (section 8.4). No limit
+reaches line rate at 64 or 65 bytes under the memory model, and the target of 100 Gb/s
+stands as a miss.
 
-The costs per packet and the load of one channel at line rate are given in the following
-table for one packet per burst and for the limit of three, written as one / shared. The
-mix is the five sizes in equal packet counts, which each queue takes in random order
-(``uc1_mix``). The figures are computed from the model above and were not measured.
+A record shares a burst only when it and every record already in the burst cover one
+buffer, which holds for frames of up to 240 bytes. A burst over packets of two or more
+buffers would hold its slot for many more beats. A 41-beat burst over the buffers of
+three 257-byte packets is held about 524 clocks, and a pipe would need about 340 buffers
+in flight. Frames of 257 bytes and more are therefore read one packet part per burst, and
+their figures are those of one packet per burst. The costs per packet and the load of one
+channel at line rate are given in the following table, for one packet per burst and, at
+64 and 65 bytes, for the limit of three, written as one / shared. The figures are
+computed from the model above and were not measured.
 
 ==========  ============  ============  ============  ============  =============
 Frame       Read bursts   Read beats    Slots held    Beats per     Bound per
             per packet    per packet    per channel   clock per     port, Gb/s
                                                       channel
 ==========  ============  ============  ============  ============  =============
-64 B        1 / 0.375     3 / 6.1       35.0 / 16.2   0.58 / 0.88   45.7 / 84.8
-65 B        1 / 0.375     3 / 6.1       34.6 / 16.1   0.57 / 0.87   46.3 / 85.8
-257 B       1 / 0.5       9 / 12.5      12.2 / 7.7    0.53 / 0.63   100 / 100
-1,500 B     1.5 / 0.75    48 / 48       4.4 / 3.1     0.51 / 0.51   100 / 100
-9,216 B     5.5 / 4.6     289 / 295     3.4 / 3.2     0.51 / 0.51   100 / 100
-Mix         2.05 / 1.29   70.5 / 74.0   4.3 / 3.4     0.51 / 0.52   100 / 100
+64 B        1 / 0.375     3 / 6.1       35.0 / 16.2   0.58 / 0.88   45.7 / 73
+65 B        1 / 0.375     3 / 6.1       34.6 / 16.1   0.57 / 0.87   46.3 / 73
+257 B       1             9             12.2          0.53          100
+1,500 B     1.5           48            4.4           0.51          100
+9,216 B     5.5           289           3.4           0.51          100
+Mix         2.05          70.5          4.3           0.51          100
 ==========  ============  ============  ============  ============  =============
 
-At 257 bytes a node holds four packets of two buffers, which the limit splits into bursts
-of three and one. The read bursts halve and the slots held fall from 12.2 to 7.7, where
-the runs of section 8.3 found 16 held in 40 to 61 % of clocks. At 1,500 bytes the last
-buffer of a packet is full, so a shared burst reads no unused beat. At 9,216 bytes only
-the two packet parts that meet in a node share a burst, with seven unused beats between
-them.
+The mix is the five sizes in equal packet counts, which each queue takes in random order
+(``uc1_mix``). Its 64 and 65-byte packets can share bursts when they lie next to each
+other in a node, which changes its load by little.
 
 The bounds assume queues whose dequeue operations carry whole nodes. Packets of
 different queues never share a node, so traffic that puts one packet into each queue
@@ -739,9 +753,8 @@ packets give shorter bursts, and their backlog then grows until the operations a
 enough.
 
 The in-flight limit is 256 buffers per pipe. At 257 bytes and line rate a pipe holds
-about 170 buffers in flight, and the large frames need less than half the limit. At the
-64-byte bound of 84.8 % a pipe holds about 220 buffers in flight, since every buffer
-lives about 338 clocks, so the limit may bind near that bound. The reorder buffer has
+about 170 buffers in flight, and the large frames need less than half the limit. At 64
+and 65 bytes with shared bursts the limit binds, as given above. The reorder buffer has
 512 slots. Its slots are taken at allocation, so besides the buffers in flight it holds
 completed data that waits behind an earlier slot or for egress, and bursts whose AR waits
 for the memory to take it. At 257 bytes the memory holds 16 bursts on a channel in 30 to
@@ -846,31 +859,34 @@ are pipelined.
 8.4 Shared Read Bursts
 ----------------------
 
-This section is the plan for the shared bursts that section 8.2 sizes for build D. Until
-they are built, every read burst covers one data record (section 5).
-
+Build D reads up to three packets of one node with one burst, as section 8.2 sizes it.
 The allocator of ``ctm_rd`` keeps one open burst. A data record joins the open burst when
 all of the following hold:
 
 * it is the pipe's next data record after the last record of the burst;
 * it names the node of the burst, and with it the channel and the queue;
 * its first slot follows the last buffer of the burst;
-* the burst holds fewer than ``ReadBurstPackets`` records.
+* it covers one buffer, and so does every record already in the burst;
+* the burst holds fewer records than the limit, which is the ReadBurst register taken
+  when the burst opened, at most ``ReadBurstPackets``.
 
-A data record that does not join closes the open burst and opens the next. The burst is
-also closed in the clock its last buffer is allocated when that buffer is slot 7 or the
-burst holds ``ReadBurstPackets`` records, and after ``ReadBurstHold`` clocks in which no
-data record waited at the allocator. A record that continues a packet from another node
-counts as one record. The sizes are given in the following table.
+The open burst is queued to its channel in the clock it closes. It closes in the first
+clock in which the head of the data FIFO is a record that does not join, whether or not
+that record can be allocated. It also closes in the clock after its last buffer is
+allocated when no record can join it any more (its last buffer is slot 7, it holds the
+limit, or it holds a record of two or more buffers), and in the fourth consecutive clock
+in which no buffer joins it, with a record waiting or not. A burst never closes between
+the buffers of one record. A record that continues a packet from another node counts as
+one record. The sizes are given in the following table.
 
-======================  ==========  ==================
-Item                    Build D     Build S and PnR
-======================  ==========  ==================
-``ReadBurstPackets``    3           1
-``ReadBurstHold``       4 clocks    Not used
-Buffers per burst       8 at most   8 at most
-Beats per burst         64 at most  64 at most
-======================  ==========  ==================
+======================  ==========  ==========  ==========
+Item                    Build D     PnR         Build S
+======================  ==========  ==========  ==========
+``ReadBurstPackets``    3           3           1
+``ReadBurstHold``       4 clocks    4 clocks    Not used
+Buffers per burst       8 at most   8 at most   8 at most
+Beats per burst         64 at most  64 at most  64 at most
+======================  ==========  ==========  ==========
 
 The hold only delays a burst whose next record has not yet arrived. The executor emits the
 packets of one operation within a node in consecutive clocks, so they join. The next
@@ -896,10 +912,11 @@ keeps its own tag, so lines, ``buf_last`` and error reports stay per record. The
 a burst are consecutive, because only data records take slots. A burst takes one entry
 in its channel's queue, one tag with its table entry, one AR and one of the memory's 16
 slots, and the limits of 16 bursts per channel and pipe count bursts as before. The
-first buffer of a burst is allocated only while its channel's queue has room, counting a
-burst pushed to that queue in the same clock. A closed burst therefore never waits for
-its queue, and allocation still stops when that queue is full (design review, case
-RP-1). The in-flight count adds the burst's buffers at its grant, at most eight as
+first buffer of a burst is allocated only while its channel's queue has room, counting
+the open burst when it is pushed to that queue in the same clock. A closed burst
+therefore never waits for its queue, and allocation still stops when that queue is full
+(design review, case RP-1). Every burst now reaches its queue one clock after its last
+buffer is allocated, one clock later than before, which costs latency but no rate. The in-flight count adds the burst's buffers at its grant, at most eight as
 before, and subtracts each buffer at its last kept beat.
 
 A kept beat returned with SLVERR or DECERR marks its own buffer, so only the packet whose
@@ -915,10 +932,11 @@ those packets leave whole or with an error EOP before their nodes are freed (sec
 10.3). A flush sends no data record, so a flushed packet never joins a burst. Reset
 clears the open burst and its hold count together with the channel queues, the tables
 and the reorder buffer. The memory controllers are held in reset by ``partner_rst_no``,
-and a beat of an earlier burst that still returns finds no table entry and is dropped as
-an unknown ID (code 14).
+so no beat of an earlier burst returns after reset. Such a beat would be taken as data
+of the new burst on its tag, because tags start again from 0, and the interface
+specification forbids it (section 10).
 
-The rule does not apply in build S or the PnR configuration. Their bank groups decode
+The rule does not apply in build S. Its bank groups decode
 SECDED on every beat they return, and the unused tail of a buffer is never written by
 its packet, so a shared burst would decode stale or random check bits, log false code 1
 and 2 events from unit 13, and answer SLVERR. Build S reaches line rate with one packet
@@ -932,6 +950,7 @@ The changes by module are given in the following table.
 Module                    Change
 ========================  ======================================================================
 ``ctm_cfg_pkg``           ``ReadBurstPackets`` per build
+``ctm_csr``               ReadBurst register, shadowed, reset to ``ReadBurstPackets``
 ``ctm_rd_pkg``            ``ReadBurstHold``, and the record ends in the burst queue entry
 ``ctm_rd``                Open burst with its first slot, buffers, records and record ends, the
                           join and close rules, the hold count, the queue room test for a
@@ -943,55 +962,18 @@ Module                    Change
 ``ctm_core``
 ========================  ======================================================================
 
-The testbench changes with it. The channel checker accepts a read burst over the buffers
-of up to three consecutive packets of one queue, each buffer but the last read whole,
-and the last read to its stored beats. The memory model returns SLVERR on the first beat
-of an armed burst only, so ``slverr`` still expects exactly one packet with an error EOP.
-``+rd_stats`` also prints the packets per read burst.
+The top-level channel checker accepts a read burst over the buffers of up to three
+consecutive one-buffer packets of one queue, and the memory model returns SLVERR on the
+first beat of an armed burst, so ``slverr`` still expects exactly one packet with an error
+EOP. ``slverr_burst`` puts SLVERR on every beat of one shared burst and expects an error
+EOP on each of its packets.
 
-The reorder buffer proof keeps its environment, because dropped beats never reach the
-reorder buffer. The burst shape is proven by a second harness that places two
-``ctm_rd_chan`` instances in front of the reorder buffer at reduced sizes (two tags, two
-queue entries, four slots, ``ReadBurstPackets`` of three). Its environment allocates
-buffers in order and forms bursts over consecutive slots from one to three records, the
-final buffer of each record with any last beat. The memory returns every beat of a burst
-once, in order within the burst and interleaved across bursts, each with free data and
-any response. The tracked buffer's lines must carry its own kept beats in place and zero
-past its last beat, so no dropped beat reaches a line, and its error flag must be the OR
-of the responses of its kept beats only. Each buffer must be done exactly once, a table
-entry must be freed at its burst's last beat, and the five properties of the present
-proof must hold. A proof that does not close by induction is run bounded and its depth
-stated.
-
-The unit bench of ``ctm_rd`` is built with the build D package for these cases and with
-the build S package, where every AR must cover one record. The new cases are given in the
-following table.
-
-=====================  ==================================================================
-Case                   Content and check
-=====================  ==================================================================
-Shared bursts          Records of consecutive packets in one node, back to back, with
-                       every last beat count from 1 to 8, one- and multi-slot records,
-                       continued and spanning packet parts. The bench groups the records
-                       by the rule itself and compares the address and length of every
-                       AR. Its memory returns distinct data on every beat, dropped beats
-                       included, and the lines must carry the kept beats only. Records two
-                       clocks apart must join, and records eight clocks apart must not
-Shared burst errors    SLVERR on a kept beat of the middle packet of three marks that
-                       packet's lines only and logs one code 7 with its queue and node.
-                       SLVERR on a dropped beat marks nothing and logs nothing. DECERR on
-                       every beat marks every packet and logs one event per record
-Flush behind a burst   A shared burst held 300 clocks while release records of its node and
-                       a flush marker follow. Records leave in order, every line arrives,
-                       and the in-flight count returns to zero
-Reset in a burst       Reset after part of a shared burst has returned. The rest returns as
-                       unknown IDs (code 14), and a record in the first clock after reset
-                       is read correctly
-=====================  ==================================================================
-
-At the top level, ``uc1_64`` and ``uc1_65`` with ``+rd_stats`` (``make perf``) measure the
-rate against the bounds of section 8.2, and ``slverr``, ``flush_reads``, ``port_flush`` and
-``reset`` run in build D with 64-byte packets in shared bursts.
+The unit bench of ``ctm_rd`` is built with the build S package (``rd``) and with the build
+D package (``rd_d``). Its checker matches every AR against the oldest data records of its
+channel and fails an AR that covers records the rule does not allow together, more
+records than the limit, or a record of two or more buffers with another. The cases are
+listed in the verification plan, section 2. A second formal harness, with the read
+channel in front of the reorder buffer, was not written (verification plan, section 8).
 
 9. Admission
 ============

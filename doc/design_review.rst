@@ -912,3 +912,96 @@ with the fixes made before the RTL, together with one case found while testing t
        of its range.
      - Unit test ``sch``, the SR4-3 phase: the shaped class carries its rate within
        0.006 %, and the SR4-2 shares stay at 0.497 and 0.503.
+
+9. Read Burst Review
+====================
+
+The plan for read bursts over several packets of one node in build D (architecture,
+section 8.4, and interface specification, sections 3 and 9.1) was reviewed before its
+RTL was written. The cases were worked under the memory model's beat interleave, in
+which a read burst holds its slot until its last beat while the beats of up to 16 bursts
+share the channel. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Coverage
+   * - RB-1
+     - Sharing bursts over packets of several buffers removes the headroom at 257 bytes.
+       A 41-beat burst is held about 524 clocks under the interleave, and the pipe would
+       need about 340 buffers in flight against 256. At 1,500 bytes the rate drops too.
+     - High
+     - Fixed. A record joins a burst only when it and every record already in the burst
+       cover one buffer each, which holds for packets of up to 240 bytes. Packets of 257
+       bytes and more are read exactly as before, and the one-packet figures of section
+       8.2 of the architecture stand.
+     - Unit tests ``rd`` and ``rd_d`` (every AR is matched against its records, and a
+       record of two or more buffers never shares one). ``make perf`` in build D at 257,
+       1,500 and 9,216 bytes and the mix was not run again.
+   * - RB-2
+     - The 64-byte bound of 84.8 % counts slots and beats only. Under the interleave a
+       19-beat read is held 398 to 414 clocks, an 11-beat read about 375 and a 3-beat
+       write 46 to 50. A buffer then lives about 366 clocks, a pipe holds about 238
+       buffers in flight and about 40 in granted ARs, so the in-flight limit of 256 and
+       the 512 reorder slots bind, and the reorder buffer is full in about 43 % of clocks.
+     - Medium
+     - Fixed in the text. The bound is about 73 Gb/s per port with 256 in flight and 512
+       slots. With 1,024 slots it would be about 79 Gb/s, at about 1.1 Mbit more per
+       pipe, which was not taken. A limit of two or four packets gives 69.9 or 67.4 %,
+       so the limit stays at three.
+     - ``uc1_64`` and ``uc1_65`` in build D with ``+long +perf_check +rd_stats``, not
+       run for this change (verification plan, section 8).
+   * - RB-3
+     - The open burst was closed only when the next record was allocated. A complete
+       burst then waits behind a record whose channel queue is full or behind a full
+       reorder buffer, and the hold did not run while a record waited.
+     - Medium
+     - Fixed. The open burst closes in the first clock in which the head of the data
+       FIFO is a record that does not join, whether or not that record can be
+       allocated, because the burst's queue entry was reserved at its first buffer. The
+       hold counts clocks in which no buffer joins.
+     - Unit tests ``rd`` and ``rd_d``, blocked close phase (the AR leaves within four
+       clocks of the next record while the other channel's queue is full) and full
+       reorder buffer phase (the burst leaves after the hold, without the record that
+       waits).
+   * - RB-4
+     - Memories usually report an error for the whole transaction, on every beat. An
+       error on a shared burst then marks up to three packets, against use case 4.
+     - Medium
+     - Accepted and specified. An error on a beat errors the packet whose bytes it
+       carries, so an error on every beat of a shared burst errors each of its packets.
+       Use case 4 is met for an error on the beats of one packet, and the whole-burst
+       case is listed in the known issues.
+     - Unit tests ``rd`` and ``rd_d``, error phases. Top-level tests ``slverr`` (first
+       beat) and ``slverr_burst`` (every beat) in build D.
+   * - RB-5
+     - A shared burst reads beats that were never written. An external memory with
+       uninitialized check bits can answer them with errors of its own.
+     - Medium
+     - Fixed. The interface specification requires buffer memory that is initialized or
+       that reports read errors per beat without other effect, and the ReadBurst
+       register sets the packets per burst (1 to 3 in build D, reset 3, read-only 1 in
+       build S). The register is shadowed and taken when a burst opens.
+     - Unit tests ``rd`` and ``rd_d``, sharing off phase (every AR covers one record),
+       and ``csr`` (register map).
+   * - RB-6
+     - Tag 0 is reused after reset, so a beat of a burst from before the reset would be
+       taken as data of a new burst.
+     - Low
+     - Specified. No beat of a burst issued before a reset may return after ``rst_ni``
+       rises, which ``partner_rst_no`` provides by holding the memory in reset.
+     - Unit tests ``rd`` and ``rd_d``, reset in a burst phase (the memory model drops its
+       bursts in reset).
+   * - RB-7
+     - RLAST was checked on kept beats only, so an early RLAST on a dropped beat would
+       go unnoticed.
+     - Low
+     - Fixed. Every taken beat that matches a table entry advances the entry's count and
+       is checked for RLAST (assertion ``chan_r_last``).
+     - Not covered by a test. The assertion stops the simulation, and no bench runs a
+       phase that expects it to fire.

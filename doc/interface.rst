@@ -107,6 +107,11 @@ may return reads of different IDs in any order and may interleave their beats. A
 response whose ID is not outstanding is taken, dropped and logged as error code 14
 (section 9) with the channel in the upper bits of the node field.
 
+A read burst can cover beats that were never written (section 3). The buffer memory must
+therefore be initialized before use, or report a read error on such a beat per beat and
+with no other effect, such as an event or a halt of its own. Where neither holds, the
+ReadBurst register must be set to 1 (section 8.1).
+
 ====================================================  ===  ==============================
 Ports                                                 Dir  Notes
 ====================================================  ===  ==============================
@@ -174,8 +179,10 @@ Bytes    Content
 Every buffer is written with exactly one AXI4 burst whose length is the buffer's beat
 count. A read burst is one INCR burst over consecutive slots of one node, so it never
 crosses the node. It covers the buffers of one packet that lie in the node or, in build
-D, of up to three packets of one queue that lie in consecutive slots of the node, from
-the first beat of the first packet to the last beat of the last. Every buffer of a burst
+D, up to three packets of one queue that each take one buffer and lie in consecutive
+slots of the node, from the first beat of the first packet to the last beat of the last.
+The number of packets is at most the value of the ReadBurst register, and a packet of two
+or more buffers never shares a burst. Every buffer of a burst
 except the last is read whole, and the last is read to its beat count, so ``arlen`` is
 ``8 * (buffers - 1) + last_beats - 1``, at most 63.
 The beats past a packet's stored beats inside a burst carry no packet byte, and their
@@ -709,8 +716,10 @@ error when the write path read it
 =========================================  ==========================================
 
 Code 7 is logged once for each packet and node with such a beat, with the packet's queue
-and the node. Only the packets whose bytes the errored beats carry end with an error
-EOP, also when a burst covers several packets.
+and the node. An error on a beat errors the packet whose bytes it carries and no other.
+An error on every beat of a burst over several packets, as a memory that reports errors
+per transaction returns it, therefore ends each of its packets, up to three, with an
+error EOP and logs code 7 for each.
 
 The reorder buffer holds every beat with SECDED. A single-bit error is corrected as the
 beat leaves and logged with code 1, so the packet is unchanged.
@@ -811,6 +820,9 @@ Address   Name          Type  Reset       Fields
 0x040     NodeReserve   RW    64          Node reserve for lossy admission (4.4)
 0x044     NodeWater     RW    0           Free-node watermark for XOFF (section 4.5)
 0x048     WireOverhead  RW    20          7:0 wire bytes added per packet by the shapers
+0x04C     ReadBurst     RW    3 (D)       1:0 packets per read burst (section 3), 0 and 1
+                              1 (S)       give one packet. Build S reads 1 and ignores
+                                          writes
 0x050     TabCtrl       RW    0           31 go (reads 1 while busy), 30 write,
                                           27:24 table, 15:0 index
 0x054     TabWdata      RW    0           Table write data
@@ -878,6 +890,7 @@ Headroom, EcnCfg
 Lossless, Xoff, Xon, NodeWater                 XOFF state
 ClassCfg weight and strict bit, ShapeRate,     Scheduler
 ShapeBurst, PortRate, PortBurst, WireOverhead
+ReadBurst                                      Read path, taken when a burst opens
 =============================================  ===============================
 
 The active copy changes in the clock after the access phase of the Commit write, in one
@@ -1260,7 +1273,8 @@ registers answer at once, including an access in the first clock after reset.
 
 A reset in mid-traffic loses every packet held in the block. The stream partners and
 memory controllers must be reset by ``partner_rst_no``, so that no transfer begun before
-the reset completes after it.
+the reset completes after it. In particular no read beat of a burst issued before the
+reset may return after ``rst_ni`` rises, because read tags start again from 0.
 
 11. Free nodes
 ==============

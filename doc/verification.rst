@@ -92,7 +92,15 @@ sch           DWRR shares, strict and weighted classes, debt of an idle class, p
 rd            One burst per record over consecutive buffers, ID use, reorder into packet
               order, beats per clock, error marking by beat, unknown IDs, a busy channel
               and a channel whose memory takes no AR, a late error in a long burst while
-              the reorder buffer wraps, SECDED on the reorder data
+              the reorder buffer wraps, SECDED on the reorder data. Every AR is matched
+              against the records of its channel. Runs of records in one node (bursts
+              counted against the rule), records 2, 4, 5 and 8 clocks apart, an error on
+              a kept beat, on a dropped beat and on every beat of three 64-byte packets,
+              a flush behind a burst held 300 clocks, reset with bursts in flight, a burst
+              closed while the next record waits for a full channel queue, a burst held
+              by a full reorder buffer, and sharing turned off by the register
+rd_d          The ``rd`` bench with the build D package, in which the runs share bursts
+              of up to three one-buffer packets and drop the beats between them
 egr           Framing, header strip and check, error EOP causes, poison table, two poisons
               against the full table in consecutive clocks, releases, free back-pressure
 egr_events    Header errors beside a poison that meets the full table in every clock, with
@@ -639,6 +647,27 @@ names the make target that measured it.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
+An error on every beat of a read burst over         Packets of one buffer share a burst in
+several packets ends each of them, up to three,     build D, and a memory that reports errors
+with an error EOP, where use case 4 names one       per transaction marks every beat. The
+packet (``slverr_burst``)                           interface specification, section 6, states
+                                                    it, and ReadBurst at 1 avoids it
+Build D at 64 and 65 bytes stays below 100 Gb/s     The bound with shared bursts is about 73
+per port with shared read bursts. The rate with     Gb/s per port (architecture, section 8.2),
+them was not measured (``dv/top/run.sh D uc1_64 1   set by the 256 buffers in flight and the
++long +perf_check +rd_stats``, not run)             512 reorder slots under the memory model's
+                                                    interleave
+Build D at 257, 1,500 and 9,216 bytes and the mix   A record of two or more buffers never
+was not measured again after the shared bursts      shares a burst, so these reads are
+(``make perf`` not run)                             unchanged, which the unit benches check
+No formal harness covers the burst shape            The harness with ``ctm_rd_chan`` in front
+                                                    of the reorder buffer was not written. The
+                                                    reorder buffer proof is unchanged
+No test makes ``chan_r_last`` fire on an early      The assertion stops the simulation, and no
+RLAST of a dropped beat                             bench runs a phase that expects it
+``+rd_stats`` does not count the clocks limited     The counters were not added to the
+by the in-flight count or with the reorder buffer   top-level testbench
+full
 Build D reaches 43.6 to 43.8 Gb/s per port at 64    A read burst holds its memory slot 320
 bytes and 42.8 to 43.7 at 65 bytes (``make perf``)  clocks and a write burst 41 to 42. Both
 against 100, or 91 % and 89 to 91 % of the 48 Gb/s  are the memory model's own times. The
