@@ -72,13 +72,14 @@ module ctm_core
   // ---------------------------------------------------------------------------
   // Interconnect
   // ---------------------------------------------------------------------------
-  cfg_t cfg;
-  logic init_done;
-  logic adm_init_done;
-  logic bufm_init_done;
-  logic qm_init_done;
-  logic sch_init_done;
-  logic cnt_init_done;
+  cfg_t       cfg;
+  logic [1:0] read_burst;
+  logic       init_done;
+  logic       adm_init_done;
+  logic       bufm_init_done;
+  logic       qm_init_done;
+  logic       sch_init_done;
+  logic       cnt_init_done;
 
   logic     [NumPipes-1:0] adm_req_valid;
   adm_req_t [NumPipes-1:0] adm_req;
@@ -491,7 +492,7 @@ module ctm_core
       .seg_valid_i    (seg_valid[pipe]),
       .seg_i          (seg[pipe]),
       .seg_ready_o    (seg_ready[pipe]),
-      .burst_packets_i(cfg.rd_burst_packets),
+      .burst_packets_i(read_burst),
       .ar_valid_o     (rd_ar_valid[pipe]),
       .ar_o           (rd_ar[pipe]),
       .ar_ready_i     (rd_ar_ready[pipe]),
@@ -610,6 +611,7 @@ module ctm_core
     .pready_o        (pready_o),
     .pslverr_o       (pslverr_o),
     .cfg_o           (cfg),
+    .read_burst_o    (read_burst),
     .init_done_i     (init_done),
     .free_nodes_i    (free_nodes),
     .tab_req_valid_o (tab_req_valid),

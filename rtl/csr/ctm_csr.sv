@@ -22,9 +22,10 @@ module ctm_csr
   output logic                    pslverr_o,
 
   // Configuration and status
-  output cfg_t        cfg_o,
-  input  logic        init_done_i,
-  input  node_count_t free_nodes_i,
+  output cfg_t              cfg_o,
+  output logic        [1:0] read_burst_o,
+  input  logic              init_done_i,
+  input  node_count_t       free_nodes_i,
 
   // Indirect table access
   output logic            tab_req_valid_o,
@@ -479,24 +480,23 @@ module ctm_csr
   cfg_t shadow;
 
   always_comb begin
-    shadow                  = '0;
-    shadow.cls              = class_q;
-    shadow.lossless         = lossless_q;
-    shadow.port_credit      = port_credit_q;
-    shadow.node_reserve     = node_reserve_q;
-    shadow.headroom         = headroom_q;
-    shadow.xoff_thresh      = xoff_q;
-    shadow.xon_thresh       = xon_q;
-    shadow.node_watermark   = node_water_q;
-    shadow.ecn              = ecn_q;
-    shadow.scrub_enable     = scrub_enable_q;
-    shadow.scrub_interval   = scrub_interval_q;
-    shadow.wire_overhead    = wire_overhead_q;
-    shadow.shape_rate       = shape_rate_q;
-    shadow.shape_burst      = shape_burst_q;
-    shadow.port_rate        = port_rate_q;
-    shadow.port_burst       = port_burst_q;
-    shadow.rd_burst_packets = read_burst_q;
+    shadow                = '0;
+    shadow.cls            = class_q;
+    shadow.lossless       = lossless_q;
+    shadow.port_credit    = port_credit_q;
+    shadow.node_reserve   = node_reserve_q;
+    shadow.headroom       = headroom_q;
+    shadow.xoff_thresh    = xoff_q;
+    shadow.xon_thresh     = xon_q;
+    shadow.node_watermark = node_water_q;
+    shadow.ecn            = ecn_q;
+    shadow.scrub_enable   = scrub_enable_q;
+    shadow.scrub_interval = scrub_interval_q;
+    shadow.wire_overhead  = wire_overhead_q;
+    shadow.shape_rate     = shape_rate_q;
+    shadow.shape_burst    = shape_burst_q;
+    shadow.port_rate      = port_rate_q;
+    shadow.port_burst     = port_burst_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -505,21 +505,20 @@ module ctm_csr
   // The units see a field set here only from the commit after its write
   function automatic cfg_t shadow_mask();
     cfg_t mask;
-    mask                  = '0;
-    mask.cls              = '1;
-    mask.lossless         = '1;
-    mask.node_reserve     = '1;
-    mask.headroom         = '1;
-    mask.xoff_thresh      = '1;
-    mask.xon_thresh       = '1;
-    mask.node_watermark   = '1;
-    mask.ecn              = '1;
-    mask.wire_overhead    = '1;
-    mask.shape_rate       = '1;
-    mask.shape_burst      = '1;
-    mask.port_rate        = '1;
-    mask.port_burst       = '1;
-    mask.rd_burst_packets = '1;
+    mask                = '0;
+    mask.cls            = '1;
+    mask.lossless       = '1;
+    mask.node_reserve   = '1;
+    mask.headroom       = '1;
+    mask.xoff_thresh    = '1;
+    mask.xon_thresh     = '1;
+    mask.node_watermark = '1;
+    mask.ecn            = '1;
+    mask.wire_overhead  = '1;
+    mask.shape_rate     = '1;
+    mask.shape_burst    = '1;
+    mask.port_rate      = '1;
+    mask.port_burst     = '1;
     return mask;
   endfunction
 
@@ -529,6 +528,19 @@ module ctm_csr
 
   // The active copy loads in the first clock after reset, so it starts from
   // the same reset values as the shadow copy without a second list of them
+  // The read burst limit is kept apart from cfg_t, which only the read path needs
+  logic [1:0] read_burst_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_burst_active_q <= ReadBurstReset;
+    end else if (commit) begin
+      read_burst_active_q <= read_burst_q;
+    end
+  end
+
+  assign read_burst_o = read_burst_active_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q  <= '0;
@@ -538,8 +550,9 @@ module ctm_csr
       if (commit || !loaded_q) begin
         active_q <= shadow;
       end
-      loaded_q  <= 1'b1;
-      pending_q <= (((shadow ^ active_q) & ShadowMask) != '0);
+      loaded_q <= 1'b1;
+      pending_q <= (((shadow ^ active_q) & ShadowMask) != '0) ||
+                   (read_burst_q != read_burst_active_q);
     end
   end
 

@@ -563,7 +563,6 @@ package ctm_pkg;
     logic [NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst;
     logic [NumPorts-1:0][ShapeRateWidth-1:0]   port_rate;
     logic [NumPorts-1:0][ShapeBurstWidth-1:0]  port_burst;
-    logic [1:0]                                rd_burst_packets;
   } cfg_t;
 
   // Indirect access to per-queue tables

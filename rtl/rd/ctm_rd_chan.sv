@@ -324,8 +324,8 @@ module ctm_rd_chan
   logic req_ends_ok;
   logic head_ends_ok;
 
-  assign req_ends_ok  = ends_ok(req_i);
-  assign head_ends_ok = ends_ok(req_head);
+  assign req_ends_ok  = ends_ok(req_i.ends, req_i.buffers);
+  assign head_ends_ok = ends_ok(req_head.ends, req_head.buffers);
 
   `CTM_ASSERT(chan_req_ends, req_push_i |-> req_ends_ok)
   `CTM_ASSERT(chan_head_ends, issue_grant_i |-> head_ends_ok)
@@ -336,17 +336,16 @@ module ctm_rd_chan
 
   // Ends lie in increasing buffers before the last one, the first end at the
   // first buffer, and a later end only behind an earlier one
-  function automatic logic ends_ok(rd_req_t burst);
+  function automatic logic ends_ok(rd_end_t [BurstEnds-1:0] ends, slot_count_t buffers);
     logic ok;
     ok = 1'b1;
     for (int index = 0; index < BurstEnds; index++) begin
-      if (burst.ends[index].valid) begin
-        ok = ok && (slot_count_t'(burst.ends[index].buffer) + slot_count_t'(1) < burst.buffers);
+      if (ends[index].valid) begin
+        ok = ok && (slot_count_t'(ends[index].buffer) + slot_count_t'(1) < buffers);
         if (index == 0) begin
-          ok = ok && (burst.ends[index].buffer == '0);
+          ok = ok && (ends[index].buffer == '0);
         end else begin
-          ok = ok && burst.ends[index-1].valid &&
-               (burst.ends[index].buffer > burst.ends[index-1].buffer);
+          ok = ok && ends[index-1].valid && (ends[index].buffer > ends[index-1].buffer);
         end
       end
     end

@@ -30,6 +30,7 @@ module tb_csr;
   logic                          pready;
   logic                          pslverr;
   cfg_t                          cfg;
+  logic [1:0] read_burst;
   logic                          init_done;
   node_count_t                   free_nodes;
   logic                          tab_req_valid;
@@ -72,6 +73,7 @@ module tb_csr;
     .pready_o        (pready),
     .pslverr_o       (pslverr),
     .cfg_o           (cfg),
+    .read_burst_o    (read_burst),
     .init_done_i     (init_done),
     .free_nodes_i    (free_nodes),
     .tab_req_valid_o (tab_req_valid),
@@ -306,7 +308,7 @@ module tb_csr;
     if (32'(cfg.wire_overhead) != seen(RegWireOverhead)) begin
       fail($sformatf("%s: wire overhead differs", where));
     end
-    if (32'(cfg.rd_burst_packets) != ((ReadBurstPackets > 1) ? seen(RegReadBurst) : 32'd1)) begin
+    if (32'(read_burst) != ((ReadBurstPackets > 1) ? seen(RegReadBurst) : 32'd1)) begin
       fail($sformatf("%s: packets per read burst differ", where));
     end
     for (int port = 0; port < NumPorts; port++) begin
