@@ -654,8 +654,8 @@ packet (``slverr_burst``)                           interface specification, sec
                                                     it, and ReadBurst at 1 avoids it
 Build D at 64 and 65 bytes stays below 100 Gb/s     The bound with shared bursts is about 73
 per port with shared read bursts. The rate with     Gb/s per port (architecture, section 8.2),
-them was not measured (``dv/top/run.sh D uc1_64 1   set by the 256 buffers in flight and the
-+long +perf_check +rd_stats``, not run)             512 reorder slots under the memory model's
+them was not measured (``uc1_64`` and ``uc1_65``    set by the 256 buffers in flight and the
+with ``+long +perf_check +rd_stats``, not run)      512 reorder slots under the memory model's
                                                     interleave
 Build D at 257, 1,500 and 9,216 bytes and the mix   A record of two or more buffers never
 was not measured again after the shared bursts      shares a burst, so these reads are
@@ -668,6 +668,12 @@ RLAST of a dropped beat                             bench runs a phase that expe
 ``+rd_stats`` does not count the clocks limited     The counters were not added to the
 by the in-flight count or with the reorder buffer   top-level testbench
 full
+The top-level tests were not run with the shared    The full-design builds did not finish in
+read bursts (``smoke``, ``uc1_64``, ``uc1_65``,     the time given to the change. The unit
+``slverr``, ``slverr_burst``, ``stall``,            benches ``rd`` and ``rd_d`` cover the read
+``jumbo``, ``node_boundary``, ``flush_reads``,      path alone
+``port_flush`` and ``reset`` in build D,
+``smoke`` and ``uc1_64`` in build S)
 Build D reaches 43.6 to 43.8 Gb/s per port at 64    A read burst holds its memory slot 320
 bytes and 42.8 to 43.7 at 65 bytes (``make perf``)  clocks and a write burst 41 to 42. Both
 against 100, or 91 % and 89 to 91 % of the 48 Gb/s  are the memory model's own times. The
