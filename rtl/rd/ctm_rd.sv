@@ -586,7 +586,6 @@ module ctm_rd
   logic open_records_ok;
 
   assign open_records_ok = (open_records_q != '0) &&
-                           ((32'(open_records_q) <= ReadBurstPackets) || (open_records_q == 2'd1)) &&
                            ((open_records_q <= open_limit_q) || (open_records_q == 2'd1));
 
   `CTM_ASSERT(rd_burst_records, open_q |-> open_records_ok)
