@@ -975,6 +975,23 @@ records than the limit, or a record of two or more buffers with another. The cas
 listed in the verification plan, section 2. A second formal harness, with the read
 channel in front of the reorder buffer, was not written (verification plan, section 8).
 
+The unit bench results of the shared bursts are given in the following table, from
+``make unit T=rd_d`` and ``make unit T=rd`` with seed 1. The top-level rates with shared
+bursts were not measured.
+
+===================================================  ==============  ==============
+Measure                                              ``rd_d``        ``rd``
+===================================================  ==============  ==============
+Records in runs over one node                        1,388           1,355
+Bursts, equal to the count the rule gives            874             1,355
+Shared bursts                                        324             0
+Beats dropped between packets                        1,661           0
+Clocks from the next record to the AR of a burst     4               0
+whose successor waits for a full channel queue
+Clocks from its record to the AR of a burst held by  5               2
+a full reorder buffer
+===================================================  ==============  ==============
+
 9. Admission
 ============
 
