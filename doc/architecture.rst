@@ -32,8 +32,9 @@ A node is 2 KiB in one channel and holds eight buffers, called slots. The node
 identifier is ``{channel, index}``, and slot ``s`` of a node starts at byte address
 ``{index, s, 8'h00}`` of its channel. Each buffer is written as one AXI4 INCR burst of
 one to eight 32-byte beats. The buffers of a packet that lie in consecutive slots of one
-node are read as one INCR burst of up to 64 beats. Only the last buffer of a packet can be
-short.
+node are read as one INCR burst of up to 64 beats, and in build D up to three packets of
+one buffer each in consecutive slots can share one burst (section 8.4). Only the last
+buffer of a packet can be short.
 
 A packet is stored as a 16-byte header followed by its bytes, so byte ``k`` of the
 packet is at offset ``k + 16`` of its buffer chain. The header carries the length, the
@@ -308,11 +309,13 @@ into the pipe's segment FIFO, and the FIFO's credits gate the scheduler. The hea
 entry is read again whenever the committed count runs past what the cached copy
 describes.
 
-``ctm_rd`` reads each data record with one AXI4 INCR burst. A data record covers
-consecutive slots of one node for one packet, so its burst never crosses a node and is
-at most 64 beats long, and a 1,500-byte packet costs one or two bursts instead of six.
-Reorder slots are allocated one buffer per clock in record order, and a record's burst is
-queued to its channel once its last slot is allocated. The slots of one burst are
+``ctm_rd`` reads each data record with one AXI4 INCR burst, or in build D up to three
+one-buffer records of consecutive slots of one node with one burst (section 8.4). A data
+record covers consecutive slots of one node for one packet, so a burst never crosses a
+node and is at most 64 beats long, and a 1,500-byte packet costs one or two bursts
+instead of six. Reorder slots are allocated one buffer per clock in record order, and a
+burst is queued to its channel in the clock after its last slot is allocated, or later
+while a record may still join it. The slots of one burst are
 therefore consecutive, and each returning beat finds its slot and beat index from its
 position in the burst.
 
@@ -343,7 +346,8 @@ taken, and the pipes alternate at each handshake.
 The reorder buffer is banked by beat index and writes one beat per bank per clock from
 the channels' skid FIFOs. A beat is written only into its own slot. A beat returned with
 SLVERR or DECERR marks its own buffer, so its packet ends with an error EOP, and one
-ErrReadResp is logged per burst. A slot that has drained and been reused is never marked
+ErrReadResp is logged per record with a marked buffer. Beats between the packets of a
+shared burst are dropped before the skid FIFO. A slot that has drained and been reused is never marked
 by a later beat of its former burst.
 
 The reorder buffer data carries SECDED per beat. A single-bit error is corrected as the
@@ -604,11 +608,11 @@ Frame       Stored    Buffers  Beats  Frames/clk  Write beats
 9,216 B     9,232 B   37       289    0.014       4.07
 ==========  ========  =======  =====  ==========  =============
 
-Reads equal writes, so the memory carries at most 9.3 of its 12 beats per clock. Beats are
-therefore not what limits reads in build D. The limits are the memory's 16 bursts per
-channel, shared by the reads of both pipes and by the writes, and the 300-clock read
-latency with up to 31 clocks of jitter. Build S, whose read latency is a few clocks, must
-reach line rate at every size.
+When every read burst covers one packet part, reads equal writes and the memory carries
+at most 9.3 of its 12 beats per clock. The limit of build D is then the memory's 16 bursts
+per channel, shared by the reads of both pipes and by the writes, each read held for the
+300-clock latency with up to 31 clocks of jitter. Build S, whose read latency is a few
+clocks, must reach line rate at every size.
 
 8.1 Read Path Measurement
 -------------------------
@@ -661,25 +665,98 @@ removed that limit.
 8.2 Read Path Sizing
 --------------------
 
-The read path is sized per pipe at 200 Gb/s, as the following table shows. A buffer
-lives from the AR of its burst to its own last beat: 300 clocks of latency, 31 of jitter
-at most, and the burst's delivery at 0.75 beats per clock. Channel occupancy counts the
-bursts that one channel must hold at line rate, both pipes' reads for latency, jitter
-and delivery, and the writes for 22 clocks and their delivery.
+A burst holds one of the 16 slots of its channel from its address handshake to its last
+beat or its write response, and each of its beats takes a share of the channel's 0.75
+beats per clock. In the runs of section 8.3 a 3-beat read burst held its slot for 320
+clocks and a 3-beat write burst for 41. The sizing takes these times and adds 1 / 0.75
+clock for each further beat of a longer burst. A channel that carries ``r`` packets per
+clock is then bounded by its slots and by its beats, as the following table gives.
 
-==========  ===========  ==========  ========  ===========  ============  ===========
-Frame       Buffers per  Bursts per  Buffer    Buffers in   Bursts per    Bound per
-            clock        packet      lifetime  flight       channel       port
-==========  ===========  ==========  ========  ===========  ============  ===========
-64 B        0.775        1           335       260          33.5          48 Gb/s
-65 B        0.766        1           335       257          33.1          48 Gb/s
-257 B       0.470        1           343       161          11.3          100 Gb/s
-1,500 B     0.257        1.5         374       96           3.9           100 Gb/s
-9,216 B     0.261        5.5         401       105          2.9           100 Gb/s
-==========  ===========  ==========  ========  ===========  ============  ===========
+=======  =========================  ======================================================
+Bound    Condition                  Terms
+=======  =========================  ======================================================
+Slots    ``r * (Hw + Hr) <= 16``    ``Hw`` and ``Hr`` are the slot clocks of the write and
+                                    the read bursts of one packet
+Beats    ``r * (Bw + Br) <= 0.75``  ``Bw`` and ``Br`` are the beats written and read for
+                                    one packet
+=======  =========================  ======================================================
 
-The in-flight limit is 256 buffers per pipe. It covers 257-byte frames at line rate with
-half again to spare and the large frames more than twice over. The reorder buffer has
+Line rate needs ``r`` to equal the frames per clock of the table above over 16
+channels, 0.0969 at 64 bytes. With one read burst per packet a 64-byte frame holds slots
+for 41 + 320 clocks, so a channel carries 16 / 361 = 0.0443 packets per clock, 45.7 % of
+line rate, while at line rate its beats would be only 78 % used.
+
+A burst over ``n`` packets of 64 bytes in consecutive slots of one node reads ``8n - 5``
+beats, because the unused tails of the first ``n - 1`` buffers, five beats each, lie
+inside it. Sharing a burst frees slots and costs beats. The two bounds meet at 2.27
+packets per burst, where all channels carry 1.36 packets per clock, or 88.0 % of line
+rate. With the hold times kept at 320 and 41 clocks for every length they meet at 2.20
+packets per burst, 1.37 packets per clock and 88.7 %. A burst carries whole packets, and
+the following table gives the bounds of whole limits in percent of the 64-byte line
+rate. The queue is assumed to fill its nodes, so a limit of three splits the eight
+packets of a node into bursts of three, three and two.
+
+=====  ===========  ===========  ==========  ==========  =======
+Limit  Read bursts  Read beats   Slot bound  Beat bound  Bound
+       per packet   per packet
+=====  ===========  ===========  ==========  ==========  =======
+1      1            3            45.7        129.0       45.7
+2      0.5          5.5          80.0        91.1        80.0
+3      0.375        6.125        98.5        84.8        84.8
+4      0.25         6.75         128.0       79.4        79.4
+8      0.125        7.375        182.8       74.6        74.6
+=====  ===========  ===========  ==========  ==========  =======
+
+These two bounds leave out the time a burst waits for its beats. Under the memory
+model's beat interleave, where the beats of up to 16 bursts share a channel, a 19-beat
+read (three 64-byte packets) is held 398 to 414 clocks, an 11-beat read about 375 and a
+3-beat write 46 to 50. A buffer then lives about 366 clocks from its grant to its last
+beat, and at the slot and beat bound a pipe would hold about 238 buffers in flight and
+about 40 more in granted ARs that the memory has not yet taken. The in-flight limit of
+256 and the 512 reorder slots therefore bind first, and the reorder buffer is full in
+about 43 % of clocks. The bound is about 73 Gb/s per port at 64 and 65 bytes. With 1,024
+reorder slots it would be about 79 Gb/s, near the 79.4 % that the memory allows alone,
+at about 1.1 Mbit more per pipe, which was not taken. Limits of two and four packets give
+69.9 and 67.4 %, so build D limits a burst to three packets (section 8.4). No limit
+reaches line rate at 64 or 65 bytes under the memory model, and the target of 100 Gb/s
+stands as a miss.
+
+A record shares a burst only when it and every record already in the burst cover one
+buffer, which holds for frames of up to 240 bytes. A burst over packets of two or more
+buffers would hold its slot for many more beats. A 41-beat burst over the buffers of
+three 257-byte packets is held about 524 clocks, and a pipe would need about 340 buffers
+in flight. Frames of 257 bytes and more are therefore read one packet part per burst, and
+their figures are those of one packet per burst. The costs per packet and the load of one
+channel at line rate are given in the following table, for one packet per burst and, at
+64 and 65 bytes, for the limit of three, written as one / shared. The figures are
+computed from the model above and were not measured.
+
+==========  ============  ============  ============  ============  =============
+Frame       Read bursts   Read beats    Slots held    Beats per     Bound per
+            per packet    per packet    per channel   clock per     port, Gb/s
+                                                      channel
+==========  ============  ============  ============  ============  =============
+64 B        1 / 0.375     3 / 6.1       35.0 / 16.2   0.58 / 0.88   45.7 / 73
+65 B        1 / 0.375     3 / 6.1       34.6 / 16.1   0.57 / 0.87   46.3 / 73
+257 B       1             9             12.2          0.53          100
+1,500 B     1.5           48            4.4           0.51          100
+9,216 B     5.5           289           3.4           0.51          100
+Mix         2.05          70.5          4.3           0.51          100
+==========  ============  ============  ============  ============  =============
+
+The mix is the five sizes in equal packet counts, which each queue takes in random order
+(``uc1_mix``). Its 64 and 65-byte packets can share bursts when they lie next to each
+other in a node, which changes its load by little.
+
+The bounds assume queues whose dequeue operations carry whole nodes. Packets of
+different queues never share a node, so traffic that puts one packet into each queue
+(``spread_64``) gains nothing and keeps the one-packet bound. Queues that hold fewer
+packets give shorter bursts, and their backlog then grows until the operations are long
+enough.
+
+The in-flight limit is 256 buffers per pipe. At 257 bytes and line rate a pipe holds
+about 170 buffers in flight, and the large frames need less than half the limit. At 64
+and 65 bytes with shared bursts the limit binds, as given above. The reorder buffer has
 512 slots. Its slots are taken at allocation, so besides the buffers in flight it holds
 completed data that waits behind an earlier slot or for egress, and bursts whose AR waits
 for the memory to take it. At 257 bytes the memory holds 16 bursts on a channel in 30 to
@@ -691,21 +768,13 @@ Issue uses the in-flight count of the previous clock. At or below 128 buffers ev
 channel with a queued burst issues in the same clock, because 16 bursts of at most eight
 buffers cannot pass 256. Above 128, one channel per clock issues, by round robin, while
 the count is at most 248. Each channel holds 16 bursts per pipe, the memory's own limit,
-so the table of one pipe never refuses a burst that the memory could take.
-
-At 64 and 65 bytes every packet costs a read burst and a write burst, and each channel
-would have to hold about 33 bursts against the memory's 16. Build D is therefore bounded
-at about 48 Gb/s per port for these sizes, 16 / 33.5 of line rate. The target of 100
-Gb/s stands, the miss is listed in the known issues, and the measured rate should be
-within 10 % of the bound. A burst over several 64-byte packets of one node does not help.
-Each packet uses three beats of its 256-byte slot, so a burst over ``k`` packets reads
-``8k - 5`` beats. With two packets a channel must hold 18.5 bursts, and with three the
-memory must carry 14.5 beats per clock against 12. Records therefore stay per packet. At
-257 bytes and above the bursts per channel stay below 12, and line rate is expected.
+so the table of one pipe never refuses a burst that the memory could take. A shared
+burst still lies in one node, so these rules hold for it unchanged.
 
 The reorder banks are selected by beat index, so a 3-beat buffer writes banks 0 to 2
 only and the reorder buffer takes at most three beats per clock at 64 and 65 bytes. That
-is above the 2.33 beats per clock that one pipe needs at line rate.
+is above the 2.33 beats per clock that one pipe needs at line rate. The unused beats of a
+shared burst are dropped before the reorder buffer and take no bank.
 
 8.3 Read Path Results
 ---------------------
@@ -714,14 +783,15 @@ The read path was measured over the 98,000-clock window of ``make perf``, with e
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
 per port are given in the following table, lowest to highest port. The build S columns
 were measured with operations of up to 32 packets (section 5.1), and the build D columns
-with them and with the W FIFO of two nodes (section 4).
+with them and with the W FIFO of two nodes (section 4). Every read burst covered one
+packet part, and the last column is the bound of section 8.2 for one packet per burst.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    43.57 - 43.76    not run          48
-65 B        99.86 - 100.06   99.99 - 100.00   42.75 - 43.68    not run          48
+64 B        99.94 - 100.03   99.98 - 99.99    43.57 - 43.76    not run          45.7
+65 B        99.86 - 100.06   99.99 - 100.00   42.75 - 43.68    not run          46.3
 257 B       99.98 - 100.02   100.00 - 100.02  99.57 - 99.67    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
@@ -734,9 +804,8 @@ explained below.
 
 * At 64 and 65 bytes the memory holds 16 bursts on a channel in 69 to 88 % of clocks. A
   read burst is held 320 clocks and a write burst 41 to 42, against about 24 that a
-  3-beat write needs. With the measured times a channel completes 16 / 362 packets per
-  clock, about 46 Gb/s per port. The measured rate is 89 to 91 % of the 48 Gb/s bound of
-  section 8.2 and 93 to 95 % of the bound from the measured times.
+  3-beat write needs. These times give the bounds of section 8.2, 45.7 and 46.3 Gb/s per
+  port, and the measured rate is 92 to 96 % of them.
 * With a W FIFO of one node (16 lines) the write path held the rate at 257 and 9,216
   bytes. The staging read of a pipe stopped whenever the channel of its next node still
   held lines of an earlier node, which the memory drains in 85 to 170 clocks. At 257
@@ -796,6 +865,142 @@ Every stage holds at most about two 32-bit adder delays (1.1 ns each at the slow
 or one 16x16 multiply (1.5 ns). SRAM outputs are registered before use, SECDED decode has
 its own stage, and the channel choice, the reciprocal multiply and the class arbitration
 are pipelined.
+
+8.4 Shared Read Bursts
+----------------------
+
+Build D reads up to three packets of one node with one burst, as section 8.2 sizes it.
+The allocator of ``ctm_rd`` keeps one open burst. A data record joins the open burst when
+all of the following hold:
+
+* it is the pipe's next data record after the last record of the burst;
+* it names the node of the burst, and with it the channel and the queue;
+* its first slot follows the last buffer of the burst;
+* it covers one buffer, and so does every record already in the burst;
+* the burst holds fewer records than the limit, which is the ReadBurst register taken
+  when the burst opened, at most ``ReadBurstPackets``.
+
+The open burst is queued to its channel in the clock it closes. It closes in the first
+clock in which the head of the data FIFO is a record that does not join, whether or not
+that record can be allocated. It also closes in the clock after its last buffer is
+allocated when no record can join it any more (its last buffer is slot 7, it holds the
+limit, or it holds a record of two or more buffers), and in the fourth consecutive clock
+in which no buffer joins it, with a record waiting or not. A burst never closes between
+the buffers of one record. A record that continues a packet from another node counts as
+one record. The sizes are given in the following table.
+
+======================  ==========  ==========  ==========
+Item                    Build D     PnR         Build S
+======================  ==========  ==========  ==========
+``ReadBurstPackets``    3           3           1
+``ReadBurstHold``       4 clocks    4 clocks    Not used
+Buffers per burst       8 at most   8 at most   8 at most
+Beats per burst         64 at most  64 at most  64 at most
+======================  ==========  ==========  ==========
+
+The hold only delays a burst whose next record has not yet arrived. The executor emits the
+packets of one operation within a node in consecutive clocks, so they join. The next
+operation of the same queue comes at least one operation round trip later (section 5.1),
+and the packets of other queues lie in other nodes, so in practice a burst holds packets
+of one operation. The block sees no operation boundary and needs none. A node belongs to
+one queue, its packets are read in slot order, and it cannot be freed and reused while a
+burst over it is open, because the first packet of that burst has not yet been read.
+
+A burst reads from the first beat of its first record to the last beat of its last
+record, so every buffer except the last is read whole. Its queue entry and its table
+entry carry, for each record but the last, the buffer index and the last beat of the
+record's final buffer, two pairs of 3-bit fields at a limit of three. Beat ``k`` of the
+burst belongs to buffer ``k[5:3]``, which is reorder slot ``first + k[5:3]``, with beat
+index ``k[2:0]``. The beat is kept when its index is at most the last beat of its buffer,
+which is 7 except for the buffers named in the entry and the burst's last buffer. A
+dropped beat is taken from the R channel and counted toward the burst's last beat, but it
+never enters the skid FIFO, so the reorder buffer receives exactly the beats it receives
+with one packet per burst. The first and the last beat of a burst are always kept.
+
+Reorder slots are still allocated one buffer per clock in record order, and each record
+keeps its own tag, so lines, ``buf_last`` and error reports stay per record. The slots of
+a burst are consecutive, because only data records take slots. A burst takes one entry
+in its channel's queue, one tag with its table entry, one AR and one of the memory's 16
+slots, and the limits of 16 bursts per channel and pipe count bursts as before. The
+first buffer of a burst is allocated only while its channel's queue has room, counting
+the open burst when it is pushed to that queue in the same clock. A closed burst
+therefore never waits for its queue, and allocation still stops when that queue is full
+(design review, case RP-1). Every burst now reaches its queue one clock after its last
+buffer is allocated, one clock later than before, which costs latency but no rate. The in-flight count adds the burst's buffers at its grant, at most eight as
+before, and subtracts each buffer at its last kept beat.
+
+A kept beat returned with SLVERR or DECERR marks its own buffer, so only the packet whose
+bytes it carries ends with an error EOP. One ErrReadResp is logged for each record with
+a marked buffer, with the record's queue and node, which is one per burst when a burst
+holds one record. The response of a dropped beat is ignored. Its data belong to no
+packet, and an external memory whose check bits were never initialized over the unused
+tails would otherwise mark good packets or log an event for most shared bursts.
+
+A flush changes nothing in the read path. Its release records follow every record issued
+before it, including the records of an open burst and of a shared burst in flight, so
+those packets leave whole or with an error EOP before their nodes are freed (section
+10.3). A flush sends no data record, so a flushed packet never joins a burst. Reset
+clears the open burst and its hold count together with the channel queues, the tables
+and the reorder buffer. The memory controllers are held in reset by ``partner_rst_no``,
+so no beat of an earlier burst returns after reset. Such a beat would be taken as data
+of the new burst on its tag, because tags start again from 0, and the interface
+specification forbids it (section 10).
+
+The rule does not apply in build S. Its bank groups decode
+SECDED on every beat they return, and the unused tail of a buffer is never written by
+its packet, so a shared burst would decode stale or random check bits, log false code 1
+and 2 events from unit 13, and answer SLVERR. Build S reaches line rate with one packet
+per burst because its read latency is a few clocks. With ``ReadBurstPackets`` at one
+every record closes its burst in the clock of its last buffer, which is the present
+allocation.
+
+The changes by module are given in the following table.
+
+========================  ======================================================================
+Module                    Change
+========================  ======================================================================
+``ctm_cfg_pkg``           ``ReadBurstPackets`` per build
+``ctm_csr``               ReadBurst register, shadowed, reset to ``ReadBurstPackets``
+``ctm_rd_pkg``            ``ReadBurstHold``, and the record ends in the burst queue entry
+``ctm_rd``                Open burst with its first slot, buffers, records and record ends, the
+                          join and close rules, the hold count, the queue room test for a
+                          burst's first buffer, and assertions on the rules
+``ctm_rd_chan``           Record ends in each table entry, the keep test per beat, a buffer
+                          done at its last kept beat, the response of a dropped beat ignored
+``ctm_rd_rob``            None, because it receives the same beats and keeps one tag per record
+``ctm_egr``, ``ctm_qm``,  None, because records and lines stay per packet and node
+``ctm_core``
+========================  ======================================================================
+
+The top-level channel checker accepts a read burst over the buffers of up to three
+consecutive one-buffer packets of one queue, and the memory model returns SLVERR on the
+first beat of an armed burst, so ``slverr`` still expects exactly one packet with an error
+EOP. ``slverr_burst`` puts SLVERR on every beat of one shared burst and expects an error
+EOP on each of its packets.
+
+The unit bench of ``ctm_rd`` is built with the build S package (``rd``) and with the build
+D package (``rd_d``). Its checker matches every AR against the oldest data records of its
+channel and fails an AR that covers records the rule does not allow together, more
+records than the limit, or a record of two or more buffers with another. The cases are
+listed in the verification plan, section 2. A second formal harness, with the read
+channel in front of the reorder buffer, was not written (verification plan, section 8).
+
+The unit bench results of the shared bursts are given in the following table, from
+``make unit T=rd_d`` and ``make unit T=rd`` with seed 1. The top-level rates with shared
+bursts were not measured.
+
+===================================================  ==============  ==============
+Measure                                              ``rd_d``        ``rd``
+===================================================  ==============  ==============
+Records in runs over one node                        1,388           1,355
+Bursts, equal to the count the rule gives            874             1,355
+Shared bursts                                        324             0
+Beats dropped between packets                        1,661           0
+Clocks from the next record to the AR of a burst     4               0
+whose successor waits for a full channel queue
+Clocks from its record to the AR of a burst held by  5               2
+a full reorder buffer
+===================================================  ==============  ==============
 
 9. Admission
 ============

@@ -107,6 +107,11 @@ may return reads of different IDs in any order and may interleave their beats. A
 response whose ID is not outstanding is taken, dropped and logged as error code 14
 (section 9) with the channel in the upper bits of the node field.
 
+A read burst can cover beats that were never written (section 3). The buffer memory must
+therefore be initialized before use, or report a read error on such a beat per beat and
+with no other effect, such as an event or a halt of its own. Where neither holds, the
+ReadBurst register must be set to 1 (section 8.1).
+
 ====================================================  ===  ==============================
 Ports                                                 Dir  Notes
 ====================================================  ===  ==============================
@@ -172,11 +177,19 @@ Bytes    Content
 =======  =========================================================================
 
 Every buffer is written with exactly one AXI4 burst whose length is the buffer's beat
-count. The buffers of one packet that lie in consecutive slots of one node are read with
-one INCR burst, which never crosses the node. Every buffer of that burst except the last
-is read whole, and the last is read to its beat count. A buffer is never read while a
-write to it is outstanding, and no two outstanding transactions of one channel touch the
-same buffer.
+count. A read burst is one INCR burst over consecutive slots of one node, so it never
+crosses the node. It covers the buffers of one packet that lie in the node or, in build
+D, up to three packets of one queue that each take one buffer and lie in consecutive
+slots of the node, from the first beat of the first packet to the last beat of the last.
+The number of packets is at most the value of the ReadBurst register, and a packet of two
+or more buffers never shares a burst. Every buffer of a burst
+except the last is read whole, and the last is read to its beat count, so ``arlen`` is
+``8 * (buffers - 1) + last_beats - 1``, at most 63.
+The beats past a packet's stored beats inside a burst carry no packet byte, and their
+data and response are ignored. Which packets share a burst is free. In build S every
+burst covers one packet, so a bank group returns only beats that were written. A buffer
+is never read while a write to it is outstanding, and no two outstanding transactions of
+one channel touch the same buffer.
 
 4. Ingress and admission
 ========================
@@ -688,8 +701,8 @@ unaffected.
 =========================================  ==========================================
 Cause                                      Error code logged
 =========================================  ==========================================
-A read of one of its buffers returned      7
-SLVERR or DECERR
+A read beat that carries bytes of the      7
+packet returned SLVERR or DECERR
 A write of one of its buffers returned     6
 a response other than OKAY
 The stored header's check, length, queue   8
@@ -701,6 +714,12 @@ error in the reorder buffer
 A staging line of the packet had a double  2, logged by its ingress pipe
 error when the write path read it
 =========================================  ==========================================
+
+Code 7 is logged once for each packet and node with such a beat, with the packet's queue
+and the node. An error on a beat errors the packet whose bytes it carries and no other.
+An error on every beat of a burst over several packets, as a memory that reports errors
+per transaction returns it, therefore ends each of its packets, up to three, with an
+error EOP and logs code 7 for each.
 
 The reorder buffer holds every beat with SECDED. A single-bit error is corrected as the
 beat leaves and logged with code 1, so the packet is unchanged.
@@ -801,6 +820,9 @@ Address   Name          Type  Reset       Fields
 0x040     NodeReserve   RW    64          Node reserve for lossy admission (4.4)
 0x044     NodeWater     RW    0           Free-node watermark for XOFF (section 4.5)
 0x048     WireOverhead  RW    20          7:0 wire bytes added per packet by the shapers
+0x04C     ReadBurst     RW    3 (D)       1:0 packets per read burst (section 3), 0 and 1
+                              1 (S)       give one packet. Build S reads 1 and ignores
+                                          writes
 0x050     TabCtrl       RW    0           31 go (reads 1 while busy), 30 write,
                                           27:24 table, 15:0 index
 0x054     TabWdata      RW    0           Table write data
@@ -868,6 +890,7 @@ Headroom, EcnCfg
 Lossless, Xoff, Xon, NodeWater                 XOFF state
 ClassCfg weight and strict bit, ShapeRate,     Scheduler
 ShapeBurst, PortRate, PortBurst, WireOverhead
+ReadBurst                                      Read path, taken when a burst opens
 =============================================  ===============================
 
 The active copy changes in the clock after the access phase of the Commit write, in one
@@ -1034,7 +1057,8 @@ Code  Name                 Cause
 4     NodeRange            A node identifier out of range, refused
 5     Owner                A link entry whose owner tag does not match its queue
 6     WriteResp            A write response other than OKAY
-7     ReadResp             A read response other than OKAY
+7     ReadResp             A read response other than OKAY on a beat that carries
+                           packet bytes
 8     Header               A stored header that disagrees with the on-chip record
 9     PoisonFull           The write-error table was full
 10    StackLost            A channel's free stack was discarded after a double error
@@ -1270,7 +1294,8 @@ registers answer at once, including an access in the first clock after reset.
 
 A reset in mid-traffic loses every packet held in the block. The stream partners and
 memory controllers must be reset by ``partner_rst_no``, so that no transfer begun before
-the reset completes after it.
+the reset completes after it. In particular no read beat of a burst issued before the
+reset may return after ``rst_ni`` rises, because read tags start again from 0.
 
 11. Free nodes
 ==============

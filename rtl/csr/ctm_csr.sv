@@ -22,9 +22,10 @@ module ctm_csr
   output logic                    pslverr_o,
 
   // Configuration and status
-  output cfg_t        cfg_o,
-  input  logic        init_done_i,
-  input  node_count_t free_nodes_i,
+  output cfg_t              cfg_o,
+  output logic        [1:0] read_burst_o,
+  input  logic              init_done_i,
+  input  node_count_t       free_nodes_i,
 
   // Indirect table access
   output logic            tab_req_valid_o,
@@ -68,6 +69,7 @@ module ctm_csr
   localparam int unsigned PortFieldWidth = 2;
   localparam logic [7:0] WireOverheadReset = 8'(WireOverhead);
   localparam logic [ShapeBurstWidth-1:0] ShapeBurstReset = ShapeBurstWidth'(16384);
+  localparam logic [1:0] ReadBurstReset = 2'(ReadBurstPackets);
 
   // ---------------------------------------------------------------------------
   // Access decode
@@ -103,6 +105,7 @@ module ctm_csr
     SelXoff,
     SelXon,
     SelWireOverhead,
+    SelReadBurst,
     SelShapeRate,
     SelShapeBurst,
     SelPortRate,
@@ -172,6 +175,7 @@ module ctm_csr
       RegTabRdata:     sel = SelTabRdata;
       RegTabRdataHi:   sel = SelTabRdataHi;
       RegWireOverhead: sel = SelWireOverhead;
+      RegReadBurst:    sel = SelReadBurst;
       RegStackLost:    sel = SelStackLost;
       RegRebuilds:     sel = SelRebuilds;
       RegLossDrops:    sel = SelLossDrops;
@@ -237,6 +241,7 @@ module ctm_csr
   logic       [     NumGroups-1:0][               15:0] xoff_q;
   logic       [     NumGroups-1:0][               15:0] xon_q;
   logic       [               7:0]                      wire_overhead_q;
+  logic       [               1:0]                      read_burst_q;
   logic       [     NumGroups-1:0][ ShapeRateWidth-1:0] shape_rate_q;
   logic       [     NumGroups-1:0][ShapeBurstWidth-1:0] shape_burst_q;
   logic       [      NumPorts-1:0][ ShapeRateWidth-1:0] port_rate_q;
@@ -270,6 +275,7 @@ module ctm_csr
       port_credit_q    <= '0;
       headroom_q       <= '0;
       wire_overhead_q  <= WireOverheadReset;
+      read_burst_q     <= ReadBurstReset;
       shape_rate_q     <= '0;
       port_rate_q      <= '0;
       for (int unsigned index = 0; index < NumGroups; index++) begin
@@ -308,6 +314,12 @@ module ctm_csr
         SelXoff:         xoff_q[group] <= pwdata_i[15:0];
         SelXon:          xon_q[group] <= pwdata_i[15:0];
         SelWireOverhead: wire_overhead_q <= pwdata_i[7:0];
+        SelReadBurst: begin
+          // Build S reads one packet per burst, so its field ignores writes
+          if (ReadBurstPackets > 1) begin
+            read_burst_q <= pwdata_i[1:0];
+          end
+        end
         SelShapeRate:    shape_rate_q[shape_group] <= pwdata_i[ShapeRateWidth-1:0];
         SelShapeBurst:   shape_burst_q[shape_group] <= pwdata_i[ShapeBurstWidth-1:0];
         SelPortRate:     port_rate_q[shape_port] <= pwdata_i[ShapeRateWidth-1:0];
@@ -407,6 +419,7 @@ module ctm_csr
         SelXoff: prdata_o = {16'd0, xoff_q[group]};
         SelXon: prdata_o = {16'd0, xon_q[group]};
         SelWireOverhead: prdata_o = 32'(wire_overhead_q);
+        SelReadBurst: prdata_o = 32'(read_burst_q);
         SelShapeRate: prdata_o = 32'(shape_rate_q[shape_group]);
         SelShapeBurst: prdata_o = 32'(shape_burst_q[shape_group]);
         SelPortRate: prdata_o = 32'(port_rate_q[shape_port]);
@@ -515,6 +528,19 @@ module ctm_csr
 
   // The active copy loads in the first clock after reset, so it starts from
   // the same reset values as the shadow copy without a second list of them
+  // The read burst limit is kept apart from cfg_t, which only the read path needs
+  logic [1:0] read_burst_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_burst_active_q <= ReadBurstReset;
+    end else if (commit) begin
+      read_burst_active_q <= read_burst_q;
+    end
+  end
+
+  assign read_burst_o = read_burst_active_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q  <= '0;
@@ -524,8 +550,9 @@ module ctm_csr
       if (commit || !loaded_q) begin
         active_q <= shadow;
       end
-      loaded_q  <= 1'b1;
-      pending_q <= (((shadow ^ active_q) & ShadowMask) != '0);
+      loaded_q <= 1'b1;
+      pending_q <= (((shadow ^ active_q) & ShadowMask) != '0) ||
+                   (read_burst_q != read_burst_active_q);
     end
   end
 

@@ -608,6 +608,7 @@ package ctm_pkg;
   localparam logic [11:0] RegNodeReserve = 12'h040;
   localparam logic [11:0] RegNodeWater = 12'h044;
   localparam logic [11:0] RegWireOverhead = 12'h048;
+  localparam logic [11:0] RegReadBurst = 12'h04C;
   localparam logic [11:0] RegTabCtrl = 12'h050;
   localparam logic [11:0] RegTabWdata = 12'h054;
   localparam logic [11:0] RegTabRdata = 12'h058;
