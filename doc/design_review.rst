@@ -1005,3 +1005,77 @@ share the channel. The findings are listed in the following table.
        is checked for RLAST (assertion ``chan_r_last``).
      - Not covered by a test. The assertion stops the simulation, and no bench runs a
        phase that expects it to fire.
+
+10. Containment Changes Review
+==============================
+
+Three containment changes were reviewed against the ownership and ordering rules
+(architecture, section 6) by reading the RTL and the specification: the repair of a
+free-bitmap word with a double-bit error by the audit (interface specification, sections
+11.2 and 11.5), the wait list behind a full quarantine table (section 9.3), and the scrub
+skip of link entries that are taken and not yet written (section 9.2). Cases that meet on
+one state were worked through them: a release that frees a table entry in the clock of a
+new cause, a waiting queue whose quarantine has not yet taken effect, port flushes and
+audits while queues wait, a full wait list, a bitmap error with frees, checks and marks
+in flight or during an audit's mark or sweep phase, errors in two channels, and reset.
+Those showed no fault. The findings are listed in the following table. None of them was
+fixed in the RTL before this release, and each is listed in the known issues of the
+verification plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Status
+     - Coverage
+   * - CR-1
+     - Two words W1 and W2 of one channel have double-bit errors, and both are found
+       before an audit. W1 is held in the channel's repair register and W2 is refused.
+       The rebuild sweep repairs W1 and empties the register, then reads W2's error at
+       W2's step, loads it, and ends the rebuild in a new loss (code 10), so every node
+       that sweep listed leaves FreeNodes. With W2 below W1 the rebuild completes and the
+       first later free of a W2 node loses the channel again. Sections 11.2 and 11.5 of
+       the interface specification disagree on this case.
+     - Medium
+     - The specification (section 11.5) now gives the RTL's outcome, as read from the
+       RTL: the second word is repaired by the next audit, after one more loss of the
+       channel. The RTL is unchanged.
+     - Planned: a ``bufm`` unit phase with two broken words in one channel, above and
+       below.
+   * - CR-2
+     - A port flush offers a flush operation for queue Q while Q's pipe holds it back,
+       and a cause for Q arrives and waits in the wait list. In the next clock the
+       offer is withdrawn without a take, which breaks the handshake rule that the
+       assertions ``quar_ctl_held0/1`` and ``deq_ctl_stable`` check. No state is
+       corrupted. The same pattern existed for a new table entry.
+     - Low
+     - Open. The offer and the index advance would use the hold of the queue only where
+       the offer has not yet been made.
+     - Planned: a ``ras`` unit case with a cause injected while a port flush offer is held.
+   * - CR-3
+     - A bitmap word with a double-bit error answers every scrub peek with all nodes
+       used, so until the audit repairs it the link walker decodes entries of fresh and
+       free nodes that were never written, logs false check-bit events and writes back
+       corrected garbage into free entries.
+     - Low
+     - Open. The peek answer would carry an error flag and the walker would skip the
+       word for the round.
+     - Planned: a top-level scrub test with a broken bitmap word of fresh nodes.
+   * - CR-4
+     - With word W broken, a stray duplicate free of node N, which is linked to queue Y,
+       is refused with code 2 but remembered as freed. The audit walk marks N, and the
+       repair writes N free because a remembered free outranks a mark, so N is both
+       linked and free. This needs a second fault (the stray free) first.
+     - Low
+     - Open. A mark after a remembered free would clear it and report a conflict.
+     - Planned: a ``bufm`` unit phase with a duplicate free of a marked node.
+   * - CR-5
+     - An audit conflict for queue X that arrives in the clock after a QuarRelease write,
+       or while the action queue is full, is dropped and counted as lost, so X is not
+       quarantined until the next audit. This predates the wait list.
+     - Low
+     - Open. A one-entry hold register in front of the action queue would keep it.
+     - Planned: a ``ras`` unit case with a conflict in the clock after a release.
