@@ -40,7 +40,8 @@ Built and tested in this release:
 - Free-node manager with per-channel caches, on-chip stacks and overflow stacks
   threaded through link memory, a fresh-node watermark, least-occupancy channel choice
   for two allocations per clock in different channels, and a free bitmap with SECDED
-  that refuses double and out-of-range frees
+  that refuses double and out-of-range frees, whose words with a double-bit error the
+  next audit rewrites
 - Linked-list queue manager: 16 link-memory banks with SECDED, 2R2W tail state with a
   live-value table, two enqueues and one dequeue operation of up to 32 packets per pipe
   per clock, AMI boundary mask, cumulative length and cells per node, owner tags, drain
@@ -49,17 +50,20 @@ Built and tested in this release:
   per channel, a commit reorder buffer that makes packets visible in EOP order after
   their write responses, and poisoning of packets with a write error or a staging
   double-bit error
-- Read path with one INCR burst per packet and node, a queue and a table of 16 bursts per
-  channel, 256 buffers in flight per pipe, and a 512-slot reorder buffer banked by beat
-  with SECDED
+- Read path with one INCR burst per packet and node, or in build D one burst over up to
+  three packets of one buffer each in consecutive buffers of a node (ReadBurst register),
+  the beats between them dropped before the reorder buffer, a queue and a table of 16
+  bursts per channel, 256 buffers in flight per pipe, and a 512-slot reorder buffer
+  banked by beat with SECDED
 - DWRR per port and class over the active queues, strict or weighted classes, token
   bucket shapers per class and per port counting wire bytes, PFC pause input with a cap
   on the bytes dequeued and not yet sent, per-port credits
 - Egress framing from the on-chip record, header check and strip, error EOP on read or
   write errors, aborts and header mismatch
-- Containment: queue quarantine on link, owner and audit faults, queue and port flush
-  through the egress pipe, mark-and-sweep audit with rebuild of a lost free stack,
-  scrubbing of link memory and queue state, error log and interrupt
+- Containment: queue quarantine on link, owner and audit faults with a wait list behind
+  the full table, queue and port flush through the egress pipe, mark-and-sweep audit
+  with rebuild of a lost free stack, scrubbing of link memory and queue state, error log
+  and interrupt
 - APB registers with shadowed configuration applied by one commit, and per-queue
   enqueue, drop and mark counters in SECDED RAM
 - Build S bank groups with SECDED and error events to the log
