@@ -151,6 +151,8 @@ module ctm_ras_flush
   logic         [         NumPipes-1:0] fl_ctl_valid;
   qm_ctl_t                              fl_ctl;
   pipe_t                                fl_pipe;
+  logic                                 fl_offered;
+  logic                                 fl_skip;
   logic                                 fl_ctl_take;
   logic                                 flush_done;
   logic                                 flush_complete;
@@ -192,16 +194,21 @@ module ctm_ras_flush
   // ---------------------------------------------------------------------------
   // Op of the engine: a flush, or a release in the last port phase
   // ---------------------------------------------------------------------------
+  // A queue that takes an entry or waits for one after its op was offered
+  // keeps the offer until the pipe takes it, so only a new offer checks the
+  // hold of the queue
   always_comb begin
     fl_ctl       = '0;
     fl_ctl.kind  = (state_q == FlPortRelease) ? CtlRelease : CtlFlush;
     fl_ctl.queue = port_mode_q ? port_queue : target_q;
     fl_pipe      = queue_pipe(fl_ctl.queue);
+    fl_offered   = hold_q[fl_pipe];
     fl_ctl_valid = '0;
-    if ((state_q == FlIssue) && (!port_mode_q || (!port_queue_held_i && port_room))) begin
+    if ((state_q == FlIssue) &&
+        (!port_mode_q || fl_offered || (!port_queue_held_i && port_room))) begin
       fl_ctl_valid[fl_pipe] = 1'b1;
     end
-    if ((state_q == FlPortRelease) && !port_queue_held_i && !rel_op_done_q) begin
+    if ((state_q == FlPortRelease) && (fl_offered || (!port_queue_held_i && !rel_op_done_q))) begin
       fl_ctl_valid[fl_pipe] = 1'b1;
     end
     // The action's op of the same pipe goes first unless this one is held
@@ -211,6 +218,7 @@ module ctm_ras_flush
   end
 
   assign fl_ctl_take = |(fl_ctl_valid & ctl_ready_i);
+  assign fl_skip     = port_queue_held_i && !fl_offered;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,7 +323,7 @@ module ctm_ras_flush
             if (fl_ctl_take) begin
               state_q <= FlWait;
             end
-          end else if (fl_ctl_take || port_queue_held_i) begin
+          end else if (fl_ctl_take || fl_skip) begin
             index_q <= index_q + port_index_t'(1);
             if (index_last) begin
               state_q <= FlWait;
@@ -366,7 +374,7 @@ module ctm_ras_flush
           if (fl_ctl_take) begin
             rel_op_done_q <= 1'b1;
           end
-          if (port_queue_held_i || (rel_op_done_q && adm_free_i)) begin
+          if (fl_skip || (port_queue_held_i && fl_ctl_take) || (rel_op_done_q && adm_free_i)) begin
             rel_op_done_q <= 1'b0;
             index_q       <= index_q + port_index_t'(1);
             if (index_last) begin
@@ -428,6 +436,9 @@ module ctm_ras_flush
   `CTM_ASSERT(flush_not_in_audit, (state_q == FlIssue) |-> !audit_busy_i)
   `CTM_ASSERT(flush_ops_bounded, ops_q <= InFlightWidth'(PortInFlight))
   `CTM_ASSERT(flush_one_op, $onehot0(fl_ctl_valid))
+  `CTM_ASSERT(flush_offer_held0, hold_q[0] |-> (fl_ctl_valid[0] && $stable(fl_ctl)))
+  `CTM_ASSERT(flush_offer_held1, hold_q[1] |-> (fl_ctl_valid[1] && $stable(fl_ctl)))
+  `CTM_COVER(flush_offer_held_queue, port_queue_held_i && fl_offered)
   `CTM_COVER(flush_retry, state_q == FlRetry)
   `CTM_COVER(flush_port, state_q == FlPortRelease)
 
