@@ -59,6 +59,7 @@ module ctm_ras_quar
 );
 
   localparam int unsigned ActDepth = 8;
+  localparam int unsigned ConflictDepth = 4;
   localparam int unsigned WaitDepth = 16;
   localparam int unsigned WaitPtrWidth = $clog2(WaitDepth);
   localparam int unsigned WaitCountWidth = $clog2(WaitDepth + 1);
@@ -100,8 +101,23 @@ module ctm_ras_quar
   logic       rel_pending_q;
   queue_t     rel_queue_q;
 
-  assign in_queue = conflict_valid_i ? conflict_queue_i : cause_i.queue;
-  assign in_code  = conflict_valid_i ? ErrDoubleFree : cause_i.code;
+  // Audit conflicts have no ready, so they wait here while a release or a
+  // full action queue holds the input, and leave in arrival order
+  logic                                 conf_full;
+  logic                                 conf_empty;
+  logic                                 conf_push;
+  logic                                 conf_pop;
+  queue_t                               conf_head;
+  logic                                 conf_valid;
+  queue_t                               conf_queue;
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [$clog2(ConflictDepth+1)-1:0] conf_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign conf_valid = !conf_empty || conflict_valid_i;
+  assign conf_queue = conf_empty ? conflict_queue_i : conf_head;
+  assign in_queue   = conf_valid ? conf_queue : cause_i.queue;
+  assign in_code    = conf_valid ? ErrDoubleFree : cause_i.code;
 
   always_comb begin
     in_hit          = 1'b0;
@@ -168,11 +184,28 @@ module ctm_ras_quar
   // A release goes first; it only needs room when it takes effect
   assign rel_free        = rel_pending_q && rel_hit && entry_q[rel_idx].flushed;
   assign rel_take        = rel_pending_q && (!act_full || !rel_free);
-  assign in_valid        = conflict_valid_i || cause_valid_i;
+  assign in_valid        = conf_valid || cause_valid_i;
   assign in_take         = in_valid && !rel_pending_q && !act_full;
   assign in_new          = in_take && !in_hit;
-  assign cause_ready_o   = !conflict_valid_i && !rel_pending_q && !act_full;
-  assign conflict_lost_o = conflict_valid_i && !in_take;
+  assign cause_ready_o   = !conf_valid && !rel_pending_q && !act_full;
+  assign conf_pop        = !conf_empty && in_take;
+  assign conf_push       = conflict_valid_i && !(conf_empty && in_take) && (!conf_full || conf_pop);
+  assign conflict_lost_o = conflict_valid_i && !(conf_empty && in_take) && conf_full && !conf_pop;
+
+  ctm_fifo #(
+    .Depth(ConflictDepth),
+    .Width(QueueWidth)
+  ) u_conflicts (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (conf_push),
+    .push_data_i(conflict_queue_i),
+    .full_o     (conf_full),
+    .pop_i      (conf_pop),
+    .pop_data_o (conf_head),
+    .empty_o    (conf_empty),
+    .count_o    (conf_count)
+  );
 
   // A new queue takes a free entry only while none waits, so that flushes
   // keep the order of the quarantines
@@ -476,6 +509,8 @@ module ctm_ras_quar
   `CTM_ASSERT(quar_wait_applied, wait_applied_q <= wait_count_q)
   `CTM_ASSERT(quar_wait_head, !wait_empty |-> wait_valid_q[wait_head_q])
   `CTM_ASSERT(quar_wait_count, $countones(wait_valid_q) == int'(wait_count_q))
+  `CTM_ASSERT(quar_conflict_kept, conflict_lost_o |-> conf_full)
+  `CTM_COVER(quar_conflict_held, conf_push)
   `CTM_COVER(quar_table_full, in_new && !free_found)
   `CTM_COVER(quar_wait_taken, wait_move)
   `CTM_COVER(quar_wait_full, in_new && !in_entry && wait_full)
