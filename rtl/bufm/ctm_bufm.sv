@@ -65,6 +65,7 @@ module ctm_bufm
   output logic  peek_ready_o,
   output logic  peek_rsp_valid_o,
   output word_t peek_used_o,
+  output logic  peek_error_o,
 
   output logic      init_done_o,
   output logic      err_valid_o,
@@ -164,6 +165,7 @@ module ctm_bufm
   logic  [NumChannels-1:0] chan_peek_ready;
   logic  [NumChannels-1:0] chan_peek_rsp_valid;
   word_t [NumChannels-1:0] chan_peek_used;
+  logic  [NumChannels-1:0] chan_peek_error;
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
@@ -268,7 +270,8 @@ module ctm_bufm
       .peek_addr_i       (node_index(peek_node_i) [NodeIndexWidth-1-:WordAddrWidth]),
       .peek_ready_o      (chan_peek_ready[chan]),
       .peek_rsp_valid_o  (chan_peek_rsp_valid[chan]),
-      .peek_used_o       (chan_peek_used[chan])
+      .peek_used_o       (chan_peek_used[chan]),
+      .peek_error_o      (chan_peek_error[chan])
     );
   end
 
@@ -278,6 +281,7 @@ module ctm_bufm
   logic  peek_rsp_valid_q;
   word_t peek_used_q;
   word_t peek_used;
+  logic  peek_error_q;
 
   always_comb begin
     peek_used = '0;
@@ -297,12 +301,14 @@ module ctm_bufm
   end
 
   always_ff @(posedge clk_i) begin
-    peek_used_q <= peek_used;
+    peek_used_q  <= peek_used;
+    peek_error_q <= |(chan_peek_error & chan_peek_rsp_valid);
   end
 
   assign peek_ready_o     = chan_peek_ready[node_chan(peek_node_i)];
   assign peek_rsp_valid_o = peek_rsp_valid_q;
   assign peek_used_o      = peek_used_q;
+  assign peek_error_o     = peek_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

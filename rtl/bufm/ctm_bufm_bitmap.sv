@@ -17,6 +17,8 @@ module ctm_bufm_bitmap
   input  node_index_t [HoldCount-1:0] hold_index_i,
   input  logic                        block_i,
   input  logic                        mark_clear_i,
+  input  logic                        repair_valid_i,
+  input  word_addr_t                  repair_addr_i,
   input  word_t                       repair_mark_i,
   input  word_t                       repair_free_i,
   output bitmap_res_t [ NumPipes-1:0] res_o,
@@ -24,6 +26,7 @@ module ctm_bufm_bitmap
   output word_t                       sweep_rebuild_o,
   output logic                        peek_valid_o,
   output word_t                       peek_used_o,
+  output logic                        peek_error_o,
   output logic                        init_done_o
 );
 
@@ -231,6 +234,7 @@ module ctm_bufm_bitmap
     logic          same_as_lane0;
     logic          is_free;
     logic          loud_mark;
+    logic          repair_freed;
     bitmap_entry_t forwarded0;
     logic          forwarded0_hit;
     bitmap_entry_t resolved;
@@ -240,6 +244,11 @@ module ctm_bufm_bitmap
     assign is_free      = !(d_op_q[lane].check || d_op_q[lane].mark || d_op_q[lane].sweep ||
                             d_op_q[lane].peek || d_op_q[lane].repair);
     assign loud_mark = d_op_q[lane].mark && !d_op_q[lane].quiet;
+
+    // A node of the broken word remembered as freed is free, whatever the
+    // copy read here holds, so a loud mark of it is a conflict
+    assign repair_freed = repair_valid_i && (d_addr[lane] == repair_addr_i) &&
+                          |(repair_free_i & mask[lane]);
 
     assign forwarded0_hit = forward_hit(d_addr[lane], hist_valid_q[0], hist_addr_q[0]);
     assign forwarded0 = forward(
@@ -355,7 +364,7 @@ module ctm_bufm_bitmap
       res_o[lane].sweep = d_op_q[lane].sweep;
       res_o[lane].repair = d_op_q[lane].repair;
       res_o[lane].ok = lane_ok[lane];
-      res_o[lane].conflict = loud_mark && lane_ok[lane] && !used_set[lane];
+      res_o[lane].conflict = loud_mark && ((lane_ok[lane] && !used_set[lane]) || repair_freed);
       res_o[lane].ecc_single = d_op_q[lane].valid && ecc_single[lane] && !ecc_double[lane] &&
                                !d_op_q[lane].repair;
       res_o[lane].ecc_double = ecc_double[lane] && !d_op_q[lane].repair;
@@ -387,15 +396,18 @@ module ctm_bufm_bitmap
     end
   end
 
-  // Peek: nodes held for allocation count as free, and a word that cannot be
-  // decoded shows every node used
+  // Peek: nodes held for allocation count as free. A word that cannot be
+  // decoded answers with the error flag and no node used, so the link walker
+  // never reads an entry on the word's behalf.
   always_comb begin
     peek_valid_o = 1'b0;
     peek_used_o  = '0;
+    peek_error_o = 1'b0;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       if (d_op_q[lane].valid && d_op_q[lane].peek) begin
         peek_valid_o = 1'b1;
-        peek_used_o  = ecc_double[lane] ? '1 : (entry_old[lane].used & ~held_word[lane]);
+        peek_used_o  = ecc_double[lane] ? '0 : (entry_old[lane].used & ~held_word[lane]);
+        peek_error_o = ecc_double[lane];
       end
     end
   end

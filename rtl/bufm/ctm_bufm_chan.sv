@@ -85,7 +85,8 @@ module ctm_bufm_chan
   input  word_addr_t peek_addr_i,
   output logic       peek_ready_o,
   output logic       peek_rsp_valid_o,
-  output word_t      peek_used_o
+  output word_t      peek_used_o,
+  output logic       peek_error_o
 );
 
   // ---------------------------------------------------------------------------
@@ -282,6 +283,8 @@ module ctm_bufm_chan
     .hold_index_i   (hold_index),
     .block_i        (lost_q),
     .mark_clear_i   (mark_clear_i),
+    .repair_valid_i (repair_valid),
+    .repair_addr_i  (repair_addr),
     .repair_mark_i  (repair_mark),
     .repair_free_i  (repair_free),
     .res_o          (bitmap_res),
@@ -289,6 +292,7 @@ module ctm_bufm_chan
     .sweep_rebuild_o(sweep_rebuild),
     .peek_valid_o   (peek_rsp_valid_o),
     .peek_used_o    (peek_used_o),
+    .peek_error_o   (peek_error_o),
     .init_done_o    (bitmap_init_done)
   );
 

@@ -62,15 +62,23 @@ module ctm_bufm_repair
   assign repair_done       = res_i[1].valid && res_i[1].repair;
   assign repair_track_addr = repair_valid_q ? repair_addr_q : repair_found_addr;
 
-  // A free counts whether the error refused it or a good copy accepted it
+  // A free counts whether the error refused it or a good copy accepted it.
+  // A conflict mark after the free undoes it, so that the node stays used
+  // while the queue that reached it is quarantined and flushed.
+  word_t repair_free_clear;
+
   always_comb begin
-    repair_mark_set = '0;
-    repair_free_set = '0;
+    repair_mark_set   = '0;
+    repair_free_set   = '0;
+    repair_free_clear = '0;
     for (int unsigned lane = 0; lane < NumPipes; lane++) begin
       if (res_i[lane].valid &&
           (res_i[lane].index[NodeIndexWidth-1-:WordAddrWidth] == repair_track_addr)) begin
         if (res_i[lane].mark) begin
           repair_mark_set[res_i[lane].index[WordBitWidth-1:0]] = 1'b1;
+        end
+        if (res_i[lane].mark && res_i[lane].conflict) begin
+          repair_free_clear[res_i[lane].index[WordBitWidth-1:0]] = 1'b1;
         end
         if (is_free[lane] && (res_i[lane].ok || res_i[lane].code == ErrEccDouble)) begin
           repair_free_set[res_i[lane].index[WordBitWidth-1:0]] = 1'b1;
@@ -94,13 +102,13 @@ module ctm_bufm_repair
         repair_ready_q <= 1'b0;
         repair_addr_q  <= repair_found_addr;
         repair_mark_q  <= repair_mark_set;
-        repair_free_q  <= repair_free_set;
+        repair_free_q  <= repair_free_set & ~repair_free_clear;
       end else if (repair_done) begin
         repair_valid_q <= 1'b0;
         repair_ready_q <= 1'b0;
       end else if (repair_valid_q) begin
         repair_mark_q <= repair_mark_q | repair_mark_set;
-        repair_free_q <= repair_free_q | repair_free_set;
+        repair_free_q <= (repair_free_q | repair_free_set) & ~repair_free_clear;
         if (mark_clear_i) begin
           repair_ready_q <= 1'b1;
           repair_mark_q  <= '0;
@@ -117,6 +125,9 @@ module ctm_bufm_repair
   assign free_o  = repair_free_q;
 
   `CTM_ASSERT(repair_done_tracked, repair_done |-> repair_valid_q)
+  `CTM_ASSERT(repair_conflict_used, $past(repair_valid_q && !repair_done)
+                                    |-> ((repair_free_q & $past(repair_free_clear)) == '0))
+  `CTM_COVER(repair_conflict_after_free, repair_valid_q && |(repair_free_q & repair_free_clear))
   `CTM_COVER(repair_loaded, repair_load)
 
 endmodule

@@ -156,6 +156,7 @@ module ctm_core
   logic                                                   scrub_peek_ready;
   logic                                                   scrub_peek_rsp_valid;
   ctm_bufm_pkg::word_t                                    scrub_peek_used;
+  logic                                                   scrub_peek_error;
   logic                                                   scrub_req_valid;
   node_t                                                  scrub_req_node;
   logic                                                   scrub_req_ready;
@@ -346,6 +347,7 @@ module ctm_core
     .peek_ready_o          (scrub_peek_ready),
     .peek_rsp_valid_o      (scrub_peek_rsp_valid),
     .peek_used_o           (scrub_peek_used),
+    .peek_error_o          (scrub_peek_error),
     .init_done_o           (bufm_init_done),
     .err_valid_o           (err_valid[UnitBufm]),
     .err_o                 (err[UnitBufm]),
@@ -670,6 +672,7 @@ module ctm_core
     .scrub_peek_ready_i    (scrub_peek_ready),
     .scrub_peek_rsp_valid_i(scrub_peek_rsp_valid),
     .scrub_peek_used_i     (scrub_peek_used),
+    .scrub_peek_error_i    (scrub_peek_error),
     .unwritten_valid_i     (unwritten_valid),
     .unwritten_node_i      (unwritten_node),
     .scrub_req_valid_o     (scrub_req_valid),

@@ -23,6 +23,7 @@ module ctm_ras_scrub
   input  logic  peek_ready_i,
   input  logic  peek_rsp_valid_i,
   input  word_t peek_used_i,
+  input  logic  peek_error_i,
 
   input logic  [EnqLanes-1:0] unwritten_valid_i,
   input node_t [EnqLanes-1:0] unwritten_node_i,
@@ -114,9 +115,10 @@ module ctm_ras_scrub
   // Link memory is not cleared at reset, so a node taken and not yet written
   // must not be read. Such a node was taken at least seven clocks before an
   // answer that shows it used, so it is listed by the enqueue by then and
-  // is dropped from the answer here.
+  // is dropped from the answer here. A bitmap word with a double-bit error
+  // cannot tell which nodes are used, so it is skipped for the round.
   always_comb begin
-    answer_used = peek_used_i;
+    answer_used = peek_error_i ? '0 : peek_used_i;
     for (int unsigned lane = 0; lane < EnqLanes; lane++) begin
       answer_hit[lane] = unwritten_valid_i[lane] &&
                          (link_word_t'(unwritten_node_i[lane] >> WordBitWidth) ==
@@ -317,7 +319,9 @@ module ctm_ras_scrub
   `CTM_ASSERT(scrub_link_lowest, (cur_used_q & ((word_t'(1) << cur_bit_q) - word_t'(1))) == '0)
   `CTM_ASSERT(scrub_link_any, cur_any_q == (cur_used_q != '0))
   `CTM_COVER(scrub_round, round_end)
-  `CTM_COVER(scrub_unwritten_skip, peek_rsp_valid_i && (answer_used != peek_used_i))
+  `CTM_COVER(scrub_unwritten_skip,
+             peek_rsp_valid_i && !peek_error_i && (answer_used != peek_used_i))
+  `CTM_COVER(scrub_bitmap_error_skip, peek_rsp_valid_i && peek_error_i)
 
   // A node listed as unwritten when its answer arrives is never stored as used
   logic      [EnqLanes-1:0] check_q;

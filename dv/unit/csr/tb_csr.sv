@@ -147,6 +147,7 @@ module tb_csr;
     .scrub_peek_ready_i     (1'b1),
     .scrub_peek_rsp_valid_i (peek_rsp_valid),
     .scrub_peek_used_i      ('1),
+    .scrub_peek_error_i     (1'b0),
     .unwritten_valid_i      ('0),
     .unwritten_node_i       ('0),
     .scrub_req_valid_o (scrub_valid),

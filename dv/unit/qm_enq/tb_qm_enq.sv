@@ -195,6 +195,7 @@ module tb_qm_enq;
     .peek_ready_i      (peek_ready),
     .peek_rsp_valid_i  (peek_rsp_valid),
     .peek_used_i       (peek_used),
+    .peek_error_i      (1'b0),
     .unwritten_valid_i (unwritten_valid),
     .unwritten_node_i  (unwritten_node),
     .link_valid_o      (walk_link_valid),
