@@ -123,6 +123,7 @@ module tb_ras;
     .scrub_peek_ready_i     (1'b0),
     .scrub_peek_rsp_valid_i (1'b0),
     .scrub_peek_used_i      ('0),
+    .scrub_peek_error_i     (1'b0),
     .unwritten_valid_i      ('0),
     .unwritten_node_i       ('0),
     .scrub_req_valid_o      (scrub_valid),
@@ -348,6 +349,17 @@ module tb_ras;
   int       retries;
   queue_t   flush_order [$];
 
+  // Ops held back by the pipes: all of them until a clock, or the first op
+  // of one kind, which then gets a cause for its own queue
+  int       ctl_hold_until;
+  bit       offer_cause_armed;
+  qm_ctl_kind_e offer_cause_kind;
+  queue_t   offer_cause_queue;
+  bit       offer_cause_sent;
+  logic [NumPipes-1:0] offer_held_q;
+  qm_ctl_t [NumPipes-1:0] offer_prev_q;
+  int       offers_kept;
+
   // Table model: six entries, then a wait list in quarantine order
   queue_t   model_table [$];
   queue_t   model_wait [$];
@@ -359,10 +371,28 @@ module tb_ras;
   // ---------------------------------------------------------------------------
   task automatic drive();
     drive_enqueue();
+    if (offer_cause_armed) begin
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        if (ctl_valid[pipe] && (ctl[pipe].kind == offer_cause_kind) && offer_cause_armed) begin
+          qm_cause_t item;
+          item.queue         = ctl[pipe].queue;
+          item.code          = ErrEccDouble;
+          offer_cause_queue  = ctl[pipe].queue;
+          offer_cause_armed  = 1'b0;
+          offer_cause_sent   = 1'b1;
+          ctl_hold_until     = cycle + 8;
+          settle_at[item.queue] = 0;
+          cause_q.push_front(item);
+          model_cause(item.queue);
+        end
+      end
+    end
     cause_valid = (cause_q.size() != 0);
     cause       = cause_valid ? cause_q[0] : '0;
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
-      ctl_ready[pipe]      = (rnd(100) < ctl_ready_pct);
+      ctl_ready[pipe]      = (rnd(100) < ctl_ready_pct) && (cycle >= ctl_hold_until) &&
+                             !(offer_cause_armed && ctl_valid[pipe] &&
+                               (ctl[pipe].kind == offer_cause_kind));
       done_valid[pipe]     = 1'b0;
       done[pipe]           = '0;
       marker_valid[pipe]   = 1'b0;
@@ -449,11 +479,27 @@ module tb_ras;
       else quar_events++;
     end
 
-    // Admission messages
+    // An op shown to a pipe and not taken stays, unchanged, until taken
+    for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (offer_held_q[pipe]) begin
+        if (!ctl_valid[pipe] || (ctl[pipe] != offer_prev_q[pipe])) begin
+          fail($sformatf("op %0d for %0h withdrawn from pipe %0d before it was taken",
+                         offer_prev_q[pipe].kind, offer_prev_q[pipe].queue, pipe));
+        end else begin
+          offers_kept++;
+        end
+      end
+      offer_held_q[pipe] = ctl_valid[pipe] && !ctl_ready[pipe];
+      offer_prev_q[pipe] = ctl[pipe];
+    end
+
+    // Admission messages; a queue already dropped keeps the clock of its first quarantine
     if (quar.valid) begin
       if (quar.set) begin
-        quar_adm[quar.queue]       = 1'b1;
-        quar_adm_cycle[quar.queue] = cycle;
+        if (!quar_adm.exists(quar.queue) || !quar_adm[quar.queue]) begin
+          quar_adm_cycle[quar.queue] = cycle;
+        end
+        quar_adm[quar.queue] = 1'b1;
       end else begin
         if (!quar_adm.exists(quar.queue) || !quar_adm[quar.queue]) begin
           fail($sformatf("quarantine of %0h cleared at admission but not set", quar.queue));
@@ -695,6 +741,13 @@ module tb_ras;
     end
   endfunction
 
+  function automatic bit in_group(queue_t queue, queue_t group[$]);
+    foreach (group[idx]) begin
+      if (group[idx] == queue) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Faults on several queues, sent back to back
   task automatic send_causes(queue_t queues[$], err_code_e code);
     foreach (queues[idx]) begin
@@ -916,6 +969,11 @@ module tb_ras;
     flush_ret_ready_pct = 60;
     commit_latency      = 200;
     conflict_node_pick  = -1;
+    ctl_hold_until      = 0;
+    offer_cause_armed   = 1'b0;
+    offer_cause_sent    = 1'b0;
+    offer_held_q        = '0;
+    offers_kept         = 0;
     next_id             = 0;
     walk_node_next      = 0;
     sweep_pending       = 1'b0;
@@ -1233,6 +1291,180 @@ module tb_ras;
       end
     end
     $display("port flush: %0d queues returned, %0d retried flush results", returns, retries);
+    release_queue(q_of(2, 3));
+    if (status.quar_used != 0) fail("entries left before the held offers");
+
+    // A cause for the queue whose port flush op the pipe holds back: the op
+    // stays offered. First a flush op and a release op of port 1 while
+    // entries are free, then a flush op of port 3 with the table full.
+    begin
+      queue_t flush_queue;
+      queue_t release_queue_held;
+      queue_t table_group[$];
+      int     refused_before;
+      int     kept_before;
+
+      model_table.delete();
+      model_wait.delete();
+      model_order.delete();
+      kept_before = offers_kept;
+      for (int k = 0; k < QueuesPerPort; k++) begin
+        settle_at[q_of(1, k)] = 0;
+        brk_of[q_of(1, k)]    = 1'b0;
+        settle_at[q_of(3, k)] = 0;
+        brk_of[q_of(3, k)]    = 1'b0;
+      end
+      offer_cause_kind  = CtlFlush;
+      offer_cause_armed = 1'b1;
+      offer_cause_sent  = 1'b0;
+      @(negedge clk);
+      req.port_flush = 4'b0010;
+      drive();
+      @(posedge clk);
+      cycle++;
+      sample();
+      while (!offer_cause_sent && (cycle < Watchdog - 1000)) step();
+      flush_queue = offer_cause_queue;
+      offer_cause_kind  = CtlRelease;
+      offer_cause_armed = 1'b1;
+      offer_cause_sent  = 1'b0;
+      while (!offer_cause_sent && (cycle < Watchdog - 1000)) step();
+      release_queue_held = offer_cause_queue;
+      while ((status.port_flush_busy != '0) && (cycle < Watchdog - 1000)) step();
+      steps(20);
+      if (!entry_of(flush_queue).valid || !entry_of(release_queue_held).valid ||
+          !quar_adm[flush_queue] || !quar_deq[flush_queue] || !quar_adm[release_queue_held] ||
+          !quar_deq[release_queue_held]) begin
+        fail($sformatf("queues %0h and %0h lost their quarantine to the port flush", flush_queue,
+                       release_queue_held));
+      end
+      for (int k = 0; k < QueuesPerPort; k++) begin
+        if ((q_of(1, k) != flush_queue) && (q_of(1, k) != release_queue_held) &&
+            (quar_adm[q_of(1, k)] || quar_deq[q_of(1, k)])) begin
+          fail($sformatf("%0h still quarantined after the port flush", q_of(1, k)));
+        end
+      end
+      wait_flushed(flush_queue, 4000);
+      wait_flushed(release_queue_held, 4000);
+      release_queue(flush_queue);
+      release_queue(release_queue_held);
+      model_table.delete();
+      if (status.quar_used != 0) fail("entries left after the held port 1 offers");
+
+      // The table full, so the cause waits for an entry
+      for (int k = 0; k < QuarEntries; k++) table_group.push_back(q_of(0, 90 + k));
+      foreach (table_group[idx]) settle_at[table_group[idx]] = 0;
+      send_causes(table_group, ErrEccDouble);
+      foreach (table_group[idx]) wait_flushed(table_group[idx], 4000);
+      refused_before    = refused_events;
+      offer_cause_kind  = CtlFlush;
+      offer_cause_armed = 1'b1;
+      offer_cause_sent  = 1'b0;
+      @(negedge clk);
+      req.port_flush = 4'b1000;
+      drive();
+      @(posedge clk);
+      cycle++;
+      sample();
+      steps(2);
+      while ((status.port_flush_busy != '0) && (cycle < Watchdog - 1000)) step();
+      steps(20);
+      flush_queue = offer_cause_queue;
+      if (!offer_cause_sent || (refused_events != refused_before + 1) ||
+          entry_of(flush_queue).valid || !quar_adm[flush_queue] || !quar_deq[flush_queue]) begin
+        fail($sformatf("port 3 flush: waiting queue %0h, %0d refused events", flush_queue,
+                       refused_events - refused_before));
+      end
+      while (model_table.size() != 0) begin
+        queue_t oldest;
+        oldest = model_table[0];
+        wait_flushed(oldest, 6000);
+        release_queue(oldest);
+        model_release(oldest);
+      end
+      if ((status.quar_used != 0) || quar_adm[flush_queue]) begin
+        fail("the waiting queue was not flushed and released in turn");
+      end
+      $display("held offers: %0d clocks of ops kept, causes on %0h, %0h and %0h",
+               offers_kept - kept_before, release_queue_held, flush_queue, table_group[0]);
+    end
+
+    // Audit conflicts in the clock after a QuarRelease write and while the
+    // action queue is full are kept until quarantine takes them
+    begin
+      int     node;
+      queue_t owner;
+      queue_t group[$];
+      int     lost_before;
+
+      model_table.delete();
+      model_wait.delete();
+      model_order.delete();
+      lost_before = int'(status.lost_unit);
+      request_audit();
+      while (walk_marks_sent < 8 || !audit_walk_started) step();
+      node  = (walk_node_next + NumNodes - 1) % NumNodes;
+      owner = queue_t'(walk_node_queue[node]);
+      settle_at[owner] = 0;
+      @(negedge clk);
+      req.release_valid  = 1'b1;
+      req.release_queue  = q_of(3, 250);
+      conflict_node_pick = node;
+      drive();
+      @(posedge clk);
+      cycle++;
+      sample();
+      model_cause(owner);
+      steps(20);
+      if (!entry_of(owner).valid || (entry_of(owner).code != ErrDoubleFree)) begin
+        fail($sformatf("conflict of %0h after a release write was not kept", owner));
+      end
+
+      // Eight new queues fill the action queue while the pipes take no op
+      ctl_hold_until = Watchdog;
+      for (int k = 0; k < 8; k++) begin
+        group.push_back(q_of(3, 160 + k));
+        settle_at[q_of(3, 160 + k)] = 0;
+      end
+      send_causes(group, ErrOwner);
+      steps(4);
+      if (!u_ras.u_quar.act_full) fail("action queue not full");
+      for (int back = 2; back < 16; back++) begin
+        int     pick;
+        queue_t queue;
+        pick  = (walk_node_next + NumNodes - back) % NumNodes;
+        queue = queue_t'(walk_node_queue[pick]);
+        if ((queue != owner) && !entry_of(queue).valid && !in_group(queue, group)) begin
+          node  = pick;
+          owner = queue;
+          break;
+        end
+      end
+      if (entry_of(owner).valid) fail("no walked queue left for the second conflict");
+      settle_at[owner]   = 0;
+      conflict_node_pick = node;
+      steps(30);
+      model_cause(owner);
+      ctl_hold_until = 0;
+      steps(40);
+      if (!quar_adm[owner] || !quar_deq[owner]) begin
+        fail($sformatf("conflict of %0h with the action queue full was not kept", owner));
+      end
+      if (int'(status.lost_unit) != lost_before) begin
+        fail($sformatf("LostEvents rose by %0d", int'(status.lost_unit) - lost_before));
+      end
+      wait_audit(40000);
+      while (model_table.size() != 0) begin
+        queue_t oldest;
+        oldest = model_table[0];
+        wait_flushed(oldest, 6000);
+        release_queue(oldest);
+        model_release(oldest);
+      end
+      steps(50);
+      if (status.quar_used != 0) fail("entries left after the conflict phase");
+      $display("held conflicts: second on %0h, %0d quarantines refused", owner, model_refused);
+    end
 
     // Periodic audits
     audits_before = audits_done;

@@ -29,6 +29,7 @@ module tb_ras_scrub (
   logic                                    peek_ready;
   logic                                    peek_rsp_valid;
   word_t                                   peek_used;
+  logic                                    peek_error;
   logic                                    link_valid;
   node_t                                   link_node;
   logic                                    link_ready;
@@ -52,6 +53,7 @@ module tb_ras_scrub (
     .peek_ready_i     (peek_ready),
     .peek_rsp_valid_i (peek_rsp_valid),
     .peek_used_i      (peek_used),
+    .peek_error_i     (peek_error),
     .unwritten_valid_i ('0),
     .unwritten_node_i  ('0),
     .link_valid_o (link_valid),
@@ -81,10 +83,12 @@ module tb_ras_scrub (
   int    min_gap [Walkers];
   int    idle_valid [Walkers];
   bit    used_map [NumNodes];
+  bit    broken_map [NumNodes / WordBits];
   int    used_count;
 
   // ---------------------------------------------------------------------------
-  // Free bitmap: one word per peek, in order, a fixed time later
+  // Free bitmap: one word per peek, in order, a fixed time later. A word with
+  // a double-bit error answers every node used with the error flag.
   // ---------------------------------------------------------------------------
   logic  [PeekDelay-1:0] peek_pipe_valid;
   node_t [PeekDelay-1:0] peek_pipe_node;
@@ -100,11 +104,18 @@ module tb_ras_scrub (
 
   always_comb begin
     peek_rsp_valid = peek_pipe_valid[PeekDelay-1];
+    peek_error     = broken_map[int'(peek_pipe_node[PeekDelay-1]) / WordBits];
     peek_used      = '0;
     for (int bit_index = 0; bit_index < WordBits; bit_index++) begin
-      peek_used[bit_index] = used_map[int'(peek_pipe_node[PeekDelay-1]) + bit_index];
+      peek_used[bit_index] = used_map[int'(peek_pipe_node[PeekDelay-1]) + bit_index] ||
+                             peek_error;
     end
   end
+
+  // A node counts for the link walk when it is used in a good word
+  function automatic bit walked(int node);
+    return used_map[node] && !broken_map[node / WordBits];
+  endfunction
 
   function automatic void fill_map(int percent);
     used_count = 0;
@@ -179,10 +190,11 @@ module tb_ras_scrub (
     missed  = 0;
     doubled = 0;
     foreach (link_seen[node]) begin
-      missed  += (link_seen[node] == 0) && used_map[node];
+      missed  += (link_seen[node] == 0) && walked(node);
       doubled += (link_seen[node] > 1);
-      if (link_seen[node] != 0 && !used_map[node]) begin
-        fail($sformatf("%s: free node %0h read", name, node));
+      if (link_seen[node] != 0 && !walked(node)) begin
+        fail($sformatf("%s: %s node %0h read", name,
+                       broken_map[node / WordBits] ? "broken word's" : "free", node));
       end
     end
     foreach (tail_seen[step]) begin
@@ -278,6 +290,18 @@ module tb_ras_scrub (
       end
       $display("scrub: link walk of %0d clocks with every node free", cycle - start);
     end
+
+    // Three bitmap words with a double-bit error among used nodes: their
+    // words are skipped for the round, every other used node is read
+    fill_map(50);
+    broken_map[1] = 1'b1;
+    broken_map[NumNodes / WordBits / 2] = 1'b1;
+    broken_map[NumNodes / WordBits - 1] = 1'b1;
+    wait_pass(4 * Longest, clocks);
+    clear_round();
+    wait_pass(4 * Longest, clocks);
+    check_round("broken bitmap words");
+    foreach (broken_map[word]) broken_map[word] = 1'b0;
 
     // Disabled: requests stop once the one shown is taken
     @(negedge clk_i);
