@@ -216,7 +216,8 @@ Port                         Dir  Use
 ``peek_ready_o``             out  Accepted in this clock
 ``peek_rsp_valid_o``         out  Answer of the oldest accepted peek
 ``peek_used_o[63:0]``        out  Used bits of the word, one per node. Held nodes read 0,
-                                  and a word with a double-bit error reads all ones
+                                  and a word with a double-bit error reads all zeros
+``peek_error_o``             out  The word of this answer has a double-bit error
 ===========================  ===  ==========================================================
 
 5. Dequeue and Egress
@@ -1178,10 +1179,11 @@ and epoch    queue, with the epoch copy of    read on that lane)                
 
 The link walker reads free bitmap words through the peek ports of ``ctm_bufm`` up to
 eight words ahead and issues a link read for each node whose used bit is set, lowest
-first, so a free word costs about one clock. A node held for allocation reads free. The
-hold lasts until four clocks after the take, and a peek answer reaches the link walker
-three clocks after the bitmap read, so a node that an answer shows used was taken at
-least seven clocks before the answer.
+first, so a free word costs about one clock. An answer with the error flag is stored
+with no node used, so a word with a double-bit error is skipped for the round. A node
+held for allocation reads free. The hold lasts until four clocks after the take, and a
+peek answer reaches the link walker three clocks after the bitmap read, so a node that an
+answer shows used was taken at least seven clocks before the answer.
 
 Link memory is not cleared at reset, so a node must not be read between its take and the
 first write of its entry. The enqueue writes a node taken for a packet's first step in
@@ -1216,8 +1218,10 @@ is part of the dequeue lookup.
 10.2 Quarantine
 ---------------
 
-``ctm_ras`` keeps the quarantine table of six entries and a queue of pending actions. A
-new cause either takes a free entry or, with the table full, is refused, and both cases
+``ctm_ras`` keeps the quarantine table of six entries and a queue of pending actions.
+Audit conflicts, which have no ready, wait in a four-entry queue in front of it while a
+release or a full action queue holds the input, and go before the causes of ``ctm_qm``.
+A new cause either takes a free entry or, with the table full, is refused, and both cases
 queue an action. A refused cause also joins a wait list of 16 queues in flops, searched
 like the table, so that a second cause on a waiting queue is recognized. A cause that
 finds the wait list holding any queue is refused even when an entry is free, to keep the
@@ -1300,10 +1304,11 @@ first bitmap result of a channel that reports the error (free, check, mark or sw
 never a peek) loses the channel through the stack-loss path and loads the channel's
 repair register: the word address, a 64-bit mask of remembered marks and a 64-bit mask
 of remembered frees. Every later free or mark result on that word sets its bit, whether
-the lane read the error or a good copy. The audit start clears the mark mask and sets
-the register's ready bit, because only then does the mask hold every mark of the audit.
-A sweep started while the channel is lost rebuilds it only when the register is empty,
-or ready with no mark lost.
+the lane read the error or a good copy. A loud mark of a node whose free bit is set
+reports a conflict and clears that bit, so the node is written used. The audit start
+clears the mark mask and sets the register's ready bit, because only then does the mask
+hold every mark of the audit. A sweep started while the channel is lost rebuilds it only
+when the register is empty, or ready with no mark lost.
 
 The sweep step of the broken word needs both lanes, so it waits for a clock without a
 free on either lane. Lane 0 carries a repair op that writes zero to copy 0, and lane 1

@@ -1018,9 +1018,11 @@ one state were worked through them: a release that frees a table entry in the cl
 new cause, a waiting queue whose quarantine has not yet taken effect, port flushes and
 audits while queues wait, a full wait list, a bitmap error with frees, checks and marks
 in flight or during an audit's mark or sweep phase, errors in two channels, and reset.
-Those showed no fault. The findings are listed in the following table. None of them was
-fixed in the RTL before this release, and each is listed in the known issues of the
-verification plan.
+Those showed no fault. The findings are listed in the following table. CR-2 to CR-5 were
+fixed in the RTL after the review, and CR-1 is given by the specification as the RTL
+behaves. Each case has a unit test phase. The phases for CR-2 to CR-5 were also run on
+the RTL before the fixes, with assertion failures not stopping the simulation, and each
+of them failed there.
 
 .. list-table::
    :header-rows: 1
@@ -1043,8 +1045,10 @@ verification plan.
      - The specification (section 11.5) now gives the RTL's outcome, as read from the
        RTL: the second word is repaired by the next audit, after one more loss of the
        channel. The RTL is unchanged.
-     - Planned: a ``bufm`` unit phase with two broken words in one channel, above and
-       below.
+     - Unit test ``bufm_repair``, two phases with the second word above and below the
+       first. Each checks the losses (code 10 with the word's first node), the rebuild
+       count, FreeNodes against the model after each audit, and the peeks of both words
+       after the second audit.
    * - CR-2
      - A port flush offers a flush operation for queue Q while Q's pipe holds it back,
        and a cause for Q arrives and waits in the wait list. In the next clock the
@@ -1052,30 +1056,52 @@ verification plan.
        assertions ``quar_ctl_held0/1`` and ``deq_ctl_stable`` check. No state is
        corrupted. The same pattern existed for a new table entry.
      - Low
-     - Open. The offer and the index advance would use the hold of the queue only where
-       the offer has not yet been made.
-     - Planned: a ``ras`` unit case with a cause injected while a port flush offer is held.
+     - Fixed. An offer of the flush engine stays until the pipe takes it, and only an
+       offer not yet made, or the skip of a queue, uses the hold of the queue
+       (assertions ``flush_offer_held0/1``).
+     - Unit test ``ras``, held offers phase: a cause for the queue of a held flush op
+       and of a held release op of a port flush, each taking an entry, and of a held
+       flush op with the table full, which waits. The bench checks in every clock that
+       an op shown and not taken stays unchanged. On the RTL before the fix all three
+       ops were withdrawn.
    * - CR-3
      - A bitmap word with a double-bit error answers every scrub peek with all nodes
        used, so until the audit repairs it the link walker decodes entries of fresh and
        free nodes that were never written, logs false check-bit events and writes back
        corrected garbage into free entries.
      - Low
-     - Open. The peek answer would carry an error flag and the walker would skip the
-       word for the round.
-     - Planned: a top-level scrub test with a broken bitmap word of fresh nodes.
+     - Fixed. The peek answer carries an error flag and shows no node used, and the
+       link walker skips the word for the round (cover point
+       ``scrub_bitmap_error_skip``, no assertion).
+     - Unit tests ``ras`` (a scrub round over three words that answer with the error
+       flag and every node used, none of whose nodes may be read) and ``bufm_repair``
+       (peeks of each broken word). Both failed on the RTL before the fix, where the
+       benches tied the missing flag low. The planned top-level test was not written.
    * - CR-4
      - With word W broken, a stray duplicate free of node N, which is linked to queue Y,
        is refused with code 2 but remembered as freed. The audit walk marks N, and the
        repair writes N free because a remembered free outranks a mark, so N is both
        linked and free. This needs a second fault (the stray free) first.
      - Low
-     - Open. A mark after a remembered free would clear it and report a conflict.
-     - Planned: a ``bufm`` unit phase with a duplicate free of a marked node.
+     - Fixed. A loud mark of a node remembered as freed reports a conflict and clears
+       the remembered free, so the repair keeps the node used and the audit quarantines
+       the queue that reached it, as for a double free of a linked node in a good word
+       (assertion ``repair_conflict_used``).
+     - Unit test ``bufm_repair``, stray free phase: stray frees of two held nodes of the
+       broken word, one before the audit and one after its start, then their marks.
+       Both conflicts must be reported, FreeNodes must equal the nodes not held after
+       the sweep, and no held node may be handed out when every free node is taken. On
+       the RTL before the fix no conflict was reported, FreeNodes was two high and a
+       held node was allocated.
    * - CR-5
      - An audit conflict for queue X that arrives in the clock after a QuarRelease write,
        or while the action queue is full, is dropped and counted as lost, so X is not
        quarantined until the next audit. This predates the wait list.
      - Low
-     - Open. A one-entry hold register in front of the action queue would keep it.
-     - Planned: a ``ras`` unit case with a conflict in the clock after a release.
+     - Fixed. Conflicts wait in a four-entry queue in front of the action queue, and
+       only a conflict that finds it full is counted as lost (assertion
+       ``quar_conflict_kept``).
+     - Unit test ``ras``, held conflicts phase: a conflict in the clock after a
+       QuarRelease write, and one while the pipes take no op and eight quarantines fill
+       the action queue. Both queues must be quarantined and LostEvents must not rise.
+       On the RTL before the fix both conflicts were lost.

@@ -1037,8 +1037,9 @@ Read pipe      6, 7  None                                        A second unknow
                                                                  whose first event still waits
 Egress pipe    8, 9  2                                           None
 Scheduler      10    4 per pipe, then 2 for the unit             None
-Containment    11    None                                        An audit conflict that quarantine
-                                                                 could not take in its clock
+Containment    11    None                                        An audit conflict that found four
+                                                                 others waiting for quarantine
+                                                                 (section 9.7)
 Counters       12    4                                           None
 Bank groups    13    1 per bank group                            None
 =============  ====  ==========================================  =====================================
@@ -1104,10 +1105,12 @@ RAM's port is idle when the field is 0 or 1. The RAMs are read side by side. A r
 visits every row of the head state of both pipes, both lane copies of the tail state and
 the drain epoch of every queue, and the link entry of every node that the free bitmap
 holds in use. Free nodes, and nodes held for allocation, are skipped because their
-entries carry no queue state. A node that the queue manager has taken and whose link entry
-it has not yet written is skipped as well, for as long as the enqueue waits (on the write
-path, on node allocation or on link memory), so the scrubber never decodes an entry that
-has not been written and logs no check-bit event for it. A word read with a single-bit error is written back
+entries carry no queue state. A free-bitmap word with a double-bit error cannot tell
+which of its nodes are in use, so its 64 nodes are skipped for that round (section 11.2).
+A node that the queue manager has taken and whose link entry it has not yet written is
+skipped as well, for as long as the enqueue waits (on the write path, on node allocation
+or on link memory), so the scrubber never decodes an entry that has not been written and
+logs no check-bit event for it. A word read with a single-bit error is written back
 corrected through the RAM owner's write port, unless the owner wrote the word in or after
 the clock of the scrub read, in which case the write-back is dropped and the owner's word
 stands. The scrubber never changes a word that has no error, and the errors it finds are
@@ -1237,8 +1240,12 @@ allocation and release continue at full rate throughout, and no packet changes.
 With traffic stopped and the pipes empty, one sweep restores FreeNodes exactly to the
 number of nodes minus the nodes held by queues. A walk that reaches a node free in the
 bitmap quarantines that queue (section 9.3), and the audit then continues with the next
-queue. Nodes of a quarantined queue that has not yet been flushed are walked up to its
-break like any other queue, so the later flush and the sweep never return the same node.
+queue. Such a finding waits while quarantine is busy with a QuarRelease write or with
+earlier quarantines and releases, up to four findings at a time. A finding that arrives
+while four others wait, none of which is taken in that clock, is counted in LostEvents
+bits 31:16 and quarantines nothing. Nodes of a quarantined queue that has not yet been
+flushed are walked up to its break like any other queue, so the later flush and the
+sweep never return the same node.
 
 An audit never overlaps a flush. A start requested while a flush or port flush is
 running is held (AuditStatus bit 1) and begins when no flush is running. A flush that
@@ -1265,6 +1272,10 @@ A release while queues wait for an entry             The oldest waiting queue ta
 A cause while queues wait and an entry is free       The queue waits behind them
 PortFlush of a port with a queue that waits for an   That queue is skipped and keeps its place
 entry
+A cause on a queue of a port whose flush is running  The queue is quarantined and takes an entry
+                                                     or waits for one, whether or not the port
+                                                     flush has reached it, and the port flush
+                                                     does not release it
 A second cause on a queue during its flush           Logged, the flush goes on
 Audit requested during a flush                       The audit starts after the flush has
                                                      completed (AuditStatus bit 1 meanwhile)
@@ -1333,8 +1344,9 @@ Double bit    The operation is refused and the word keeps   2
 ============  ============================================  ====
 
 Events of the free-node manager carry unit 3. A scrub peek that meets a double-bit error
-reads every node of the word as used and is logged by the scrubber only, so it neither
-loses the channel nor starts a repair.
+answers with an error flag and no node in use, and the scrubber skips the word for that
+round (section 9.2). The peek logs no event, does not lose the channel and starts no
+repair.
 
 11.3 Free-stack loss and rebuild
 --------------------------------
@@ -1404,10 +1416,15 @@ error until the repair, the operations on the broken word behave as follows:
   free that reads a good copy is accepted. In both cases the node is not added to
   FreeNodes and is remembered as freed.
 * No allocation check is made, because the channel is lost.
-* A mark of one of its nodes is remembered whether or not it reads the error, and
-  reports no conflict when it reads the error. The remembered marks are cleared when an
-  audit starts.
-* A scrub peek reads every node as used.
+* A mark of one of its nodes is remembered whether or not it reads the error. When it
+  reads the error it reports no conflict, unless its node is remembered as freed. The
+  remembered marks are cleared when an audit starts.
+* A mark of a node remembered as freed reports a conflict, as the mark of a free node
+  does, unless a free of the node arrived with the mark or while it waited (section
+  11.4). The node is then no longer remembered as freed, so the queue whose walk marked
+  it is quarantined and the repair keeps the node used until that queue's flush
+  releases it.
+* A scrub peek answers with the error flag (section 11.2).
 
 The first audit that starts after the error repairs the word. Its sweep step of the
 broken word ignores the stored value and writes both copies of the word with good check

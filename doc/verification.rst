@@ -96,6 +96,13 @@ bufm_rate_d   The same in build D over twelve channels, the others held busy. Ev
               of the twelve is taken once, 16,000 nodes are drained past the on-chip stacks
               into link memory and allocated back from it, with windows of 8,000 clocks,
               then allocation from the link-memory stacks of two channels only
+bufm_repair   Two bitmap words of one channel with double-bit errors, the second above and
+              below the first: losses, rebuilds and FreeNodes after each of two audits,
+              peeks of the broken words answered with the error flag and of the repaired
+              words against the held nodes. Stray frees of held nodes in a broken word
+              before and after the audit start, then their marks, which must report
+              conflicts and keep the nodes used through the repair, with every free node
+              taken afterwards
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast, link scrub
               at one read per clock, tail state scrub of an idle queue (every copy and
@@ -170,7 +177,11 @@ ras           Quarantine, flush, release, audit and port flush sequencing, error
               bitmap word walked in about a clock), seven faults at once flushed in the
               order of a table model with the seventh after a release and no port flush,
               and a full wait list whose next queue only a port flush flushes, while that
-              port flush skips the waiting queues of its port
+              port flush skips the waiting queues of its port. Causes for the queues of
+              port flush ops held back by the pipe, with the table free and full, and
+              every op shown checked to stay until taken. Audit conflicts in the clock
+              after a QuarRelease write and with the action queue full. A scrub round
+              over bitmap words that answer with the error flag
 ============  ==============================================================================
 
 The ``adm`` testbench decides every request with a model of the interface
@@ -920,9 +931,6 @@ bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
-error shows every node used, so the scrubber can    are logged only (interface
-log double-bit errors for entries never written     specification, section 9.2)
 In build D a drain past the on-chip stacks frees    Link memory takes one stack request per
 1.01 node per clock, and allocation from the        clock through the single stack port of
 link-memory stacks is 1.00 node per clock, both     ``ctm_qm``. Serving two channels per clock
@@ -943,10 +951,10 @@ so the conflict of a node that the chain of a       the fresh watermark is left 
 queue reaches can be hidden                         (unit test ``bufm``, audit with frees racing
                                                     the marks). The refused free itself is
                                                     logged
-Only the first free-bitmap word of a channel with   The channel keeps one repair register.
-a double-bit error is repaired by the audit. A      Its operations are refused and its free
-second such word found before that repair stays     nodes stay out of the lists until reset
-unrepaired                                          (interface specification, section 11.5)
+A second free-bitmap word of a channel with a       The channel keeps one repair register
+double-bit error, found while the first waits for   (interface specification, section 11.5).
+its repair, is repaired only by the next audit,     Unit test ``bufm_repair`` checks both
+and the channel is lost once more in between        orders of the two words
 A free-bitmap word with a double-bit error loses    The word cannot tell which nodes are
 its whole channel until the next audit, so every    free. No test measures the effect on
 free node of the channel leaves FreeNodes           admission while the channel is lost
