@@ -1132,16 +1132,15 @@ queue                                               own
 The interface specification does not tie the LFSR   ``ecn_rate`` accepts one offset from the
 value of an ECN decision to a clock                 last beat that explains every decision (7
                                                     clocks in builds S and D)
-The scenarios ``bitmap_double``,                    The full-design builds did not complete on
-``bitmap_double_late``, ``quar_seven``,             the shared machine before hand-over.
-``scrub_enq_stall`` and ``sched_lost_events`` have  Verilator elaborated the build S testbench
-not been run in either build, and are listed xfail  with them on the RTL with the bitmap word
-until they are. They are in                         repair, the quarantine wait list and the
-``dv/coverage/top.list`` as well, where a failure   scrub skip of unwritten link entries, and
-fails ``make coverage``                             builds S and D on the RTL without those
-                                                    changes, but no C++ compile finished
-The same scenarios were not run on the RTL before   As above
-those three changes, so their failure there is not
+``sched_lost_events`` has not been run in either    Only the build S testbench was built
+build, and ``bitmap_double``,                       after the containment fixes, and
+``bitmap_double_late``, ``quar_seven`` and          ``sched_lost_events`` was not among the
+``scrub_enq_stall`` not in build D. Those entries   tests run with it. The four scenarios
+are listed xfail until they are. With seed 1 the    passed there with seed 1
+four passed in build S, where they are no longer    (``dv/top/run.sh S NAME 1``)
+listed xfail
+The same scenarios were not run on the RTL before   No full-design build of that RTL was
+those three changes, so their failure there is not  completed
 shown
 ``scrub_enq_stall`` in build S only checks that     No port of build S holds its write path,
 Scrub 0 from reset beside line-rate enqueues logs   and admission reserves the worst-case
