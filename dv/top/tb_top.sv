@@ -1729,69 +1729,174 @@ module tb_top;
     rst_n <= 1'b1;
     wait_init();
 
+    scenario_go = 1'b1;
+    wait (scenario_done || scenario_unknown == ScenarioGroups);
+    if (!scenario_done) model.fail($sformatf("unknown test %s", test_name));
+    end_checks();
+    finish_test();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenario dispatch
+  // ---------------------------------------------------------------------------
+  // Each group of scenarios runs in an initial process of its own, and a task
+  // called with several arguments is called once. One process holding every
+  // scenario became a single C++ coroutine of about 100,000 lines, which gcc
+  // took most of an hour to compile.
+  localparam int unsigned ScenarioGroups = 7;
+
+  bit          scenario_go;
+  bit          scenario_done;
+  int unsigned scenario_unknown;
+
+  function automatic void scenario_end(bit known);
+    if (known) scenario_done = 1'b1;
+    else scenario_unknown++;
+  endfunction
+
+  initial begin : scn_line_rate
+    int unsigned sizes[$];
+    bit          known;
+
+    wait (scenario_go);
+    known = 1'b1;
     case (test_name)
-      "smoke":         run_smoke();
-      "uc1_64":        run_line_rate('{64});
-      "uc1_65":        run_line_rate('{65});
-      "uc1_257":       run_line_rate('{257});
-      "uc1_1500":      run_line_rate('{1500});
-      "uc1_9216":      run_line_rate('{9216});
-      "uc1_mix":       run_line_rate('{64, 65, 257, 1500, 9216});
-      "backpressure":  run_backpressure();
-      "err_eop":       run_err_eop();
-      "reset":         run_reset();
-      "node_boundary": run_node_boundary();
-      "jumbo":         run_jumbo();
-      "slverr":        run_slverr();
-      "slverr_burst":  run_slverr_burst();
-      "stall":         run_stall();
-      "pause":         run_pause();
-      "trickle":       run_trickle();
-      "pipe_stall":    run_pipe_stall();
-      "admission":     run_admission();
+      "uc1_64":   sizes = '{64};
+      "uc1_65":   sizes = '{65};
+      "uc1_257":  sizes = '{257};
+      "uc1_1500": sizes = '{1500};
+      "uc1_9216": sizes = '{9216};
+      "uc1_mix":  sizes = '{64, 65, 257, 1500, 9216};
+      default:    known = 1'b0;
+    endcase
+    if (known) run_line_rate(sizes);
+    scenario_end(known);
+  end
+
+  initial begin : scn_traffic
+    bit known;
+
+    wait (scenario_go);
+    known = 1'b1;
+    case (test_name)
+      "smoke":           run_smoke();
+      "backpressure":    run_backpressure();
+      "err_eop":         run_err_eop();
+      "reset":           run_reset();
+      "node_boundary":   run_node_boundary();
+      "jumbo":           run_jumbo();
+      "slverr":          run_slverr();
+      "slverr_burst":    run_slverr_burst();
+      "stall":           run_stall();
+      "pause":           run_pause();
+      "trickle":         run_trickle();
+      "pipe_stall":      run_pipe_stall();
+      "admission":       run_admission();
       "node_exhaustion": run_node_exhaustion();
-      "bank_collide":  run_bank_collide();
-      "port_isolation": run_port_isolation();
-      "spread_64":     run_spread_64();
+      "bank_collide":    run_bank_collide();
+      "port_isolation":  run_port_isolation();
+      "spread_64":       run_spread_64();
+      default:           known = 1'b0;
+    endcase
+    scenario_end(known);
+  end
+
+  initial begin : scn_audit
+    bit known;
+
+    wait (scenario_go);
+    known = 1'b1;
+    case (test_name)
       "audit_traffic": run_audit_traffic();
       "stack_rebuild": run_stack_rebuild();
-      "fair_share":    run_fair_share();
-      "weights":       run_weights();
-      "shaper":        run_shaper();
-      "dwrr_correction_left": run_dwrr_correction(0);
-      "dwrr_correction_idle": run_dwrr_correction(1);
-      "dwrr_turn_order": run_dwrr_correction(0, 1);
+      "audit":         run_audit();
+      "port_flush":    run_port_flush();
+      default:         known = 1'b0;
+    endcase
+    scenario_end(known);
+  end
+
+  initial begin : scn_sched
+    bit known;
+    bit idle;
+    bit check_turns;
+    int unsigned step_queues;
+
+    wait (scenario_go);
+    known       = 1'b1;
+    idle        = 1'b0;
+    check_turns = 1'b0;
+    step_queues = 1;
+    case (test_name)
+      "fair_share":                 run_fair_share();
+      "weights":                    run_weights();
+      "shaper":                     run_shaper();
+      "dwrr_correction_left",
+      "dwrr_correction_idle",
+      "dwrr_turn_order": begin
+        idle        = (test_name == "dwrr_correction_idle");
+        check_turns = (test_name == "dwrr_turn_order");
+        run_dwrr_correction(idle, check_turns);
+      end
+      "shaper_many_queues":         run_shaper_many_queues();
+      "shaper_step",
+      "shaper_step_queues": begin
+        if (test_name == "shaper_step_queues") step_queues = StepQueues;
+        run_shaper_step(step_queues);
+      end
+      "backlog_events_32":          run_backlog_events_32();
+      "shaper_port_beside_backlog": run_shaper_port_beside_backlog();
+      "shadow":                     run_shadow();
+      "counters":                   run_counters();
+      default:                      known = 1'b0;
+    endcase
+    scenario_end(known);
+  end
+
+  initial begin : scn_commit
+    bit known;
+
+    wait (scenario_go);
+    known = 1'b1;
+    case (test_name)
       "commit_adm_midtraffic": run_commit_adm_midtraffic();
       "commit_sch_midtraffic": run_commit_sch_midtraffic();
-      "shaper_many_queues": run_shaper_many_queues();
-      "shaper_step":   run_shaper_step(1);
-      "shaper_step_queues": run_shaper_step(StepQueues);
-      "backlog_events_32": run_backlog_events_32();
-      "shaper_port_beside_backlog": run_shaper_port_beside_backlog();
-      "ecc1_link":     run_ecc_single("link");
-      "ecc1_tail":     run_ecc_single("tail");
-      "ecc1_epoch":    run_ecc_single("epoch");
-      "ecc1_head":     run_ecc_single("head");
-      "ecc1_bitmap":   run_ecc_single("bitmap");
-      "ecc1_stack":    run_ecc_single("stack");
-      "ecc1_sched":    run_ecc_single("sched");
-      "ecc1_adm":      run_ecc_single("adm");
-      "ecc1_stage":    run_ecc_single("stage");
-      "ecc1_bank":     run_ecc_single("bank");
-      "link_double":   run_link_double();
-      "quar_commits":  run_quar_commits();
-      "flush_reads":   run_flush_reads();
-      "audit_flush":   run_audit_flush();
-      "scrub_race":    run_scrub_race();
-      "scrub_round":   run_scrub_round();
-      "bitmap_double": run_bitmap_double();
+      default:                 known = 1'b0;
+    endcase
+    scenario_end(known);
+  end
+
+  initial begin : scn_contain
+    bit known;
+
+    wait (scenario_go);
+    known = 1'b1;
+    case (test_name)
+      "ecc1_link", "ecc1_tail", "ecc1_epoch", "ecc1_head", "ecc1_bitmap", "ecc1_stack",
+      "ecc1_sched", "ecc1_adm", "ecc1_stage", "ecc1_bank":
+                            run_ecc_single(test_name.substr(5, test_name.len() - 1));
+      "link_double":        run_link_double();
+      "quar_commits":       run_quar_commits();
+      "flush_reads":        run_flush_reads();
+      "audit_flush":        run_audit_flush();
+      "scrub_race":         run_scrub_race();
+      "scrub_round":        run_scrub_round();
+      "bitmap_double":      run_bitmap_double();
       "bitmap_double_late": run_bitmap_double_late();
-      "quar_seven":    run_quar_seven();
-      "scrub_enq_stall": run_scrub_enq_stall();
-      "sched_lost_events": run_sched_lost_events();
-      "shadow":        run_shadow();
-      "counters":      run_counters();
-      "audit":         run_audit();
+      "quar_seven":         run_quar_seven();
+      "scrub_enq_stall":    run_scrub_enq_stall();
+      "sched_lost_events":  run_sched_lost_events();
+      default:              known = 1'b0;
+    endcase
+    scenario_end(known);
+  end
+
+  initial begin : scn_lossless
+    bit known;
+
+    wait (scenario_go);
+    known = 1'b1;
+    case (test_name)
       "uc2_incast",
       "xoff_mid_packet",
       "top_headroom_xoff",
@@ -1799,12 +1904,10 @@ module tb_top;
       "top_pause_late_bytes",
       "top_lossless_many_queues",
       "ecn_rate",
-      "lost_events":   run_lossless_scenario(test_name);
-      "port_flush":    run_port_flush();
-      default:         model.fail($sformatf("unknown test %s", test_name));
+      "lost_events": run_lossless_scenario(test_name);
+      default:       known = 1'b0;
     endcase
-    end_checks();
-    finish_test();
+    scenario_end(known);
   end
 
   // ---------------------------------------------------------------------------
