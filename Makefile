@@ -12,12 +12,13 @@ VFLAGS    := --binary --assert --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
              -I$(ROOT)/rtl/common $(ROOT)/lint/verilator.vlt
 
 # CTM_COVERAGE=1 builds unit benches with line and user coverage, cold code at -O0
+UNIT_CFLAGS ?= -O1
 ifdef CTM_COVERAGE
 UNIT_OPT  := --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
              -MAKEFLAGS OPT_SLOW=-O0
 UNIT_DIR  := $(BUILD)/unit-cov
 else
-UNIT_OPT  := -CFLAGS -O1
+UNIT_OPT  := -CFLAGS $(UNIT_CFLAGS)
 UNIT_DIR  := $(BUILD)/unit
 endif
 

@@ -18,6 +18,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 KNOWN = os.path.join(ROOT, "dv", "mutants", "known.txt")
+LONG_RUN_BENCHES = {"sch"}
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver", "result"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -190,7 +191,12 @@ def run_one(row, build):
     listing = os.path.join(work, "test.list")
     with open(listing, "w") as handle:
         handle.write(row["test"].replace(",", " ") + "\n")
-    env = dict(os.environ, BUILD=os.path.join(work, "build"), TEST_BUILD_JOBS="2", TEST_SLOTS="1")
+    # A unit bench's build takes most of its CPU time, so mutant benches
+    # compile at -O0, except those whose run is longer than their build
+    parts = row["test"].split(",")
+    cflags = "-O1" if parts[0] == "unit" and parts[1] in LONG_RUN_BENCHES else "-O0"
+    env = dict(os.environ, BUILD=os.path.join(work, "build"), TEST_BUILD_JOBS="2", TEST_SLOTS="1",
+               UNIT_CFLAGS=cflags)
     result = subprocess.run([os.path.join(work, "scripts", "run_tests.sh"), listing],
                             cwd=work, env=env, capture_output=True, text=True)
     cpu = sum(int(match) for match in
