@@ -311,7 +311,8 @@ entry is read again whenever the committed count runs past what the cached copy
 describes.
 
 ``ctm_rd`` reads each data record with one AXI4 INCR burst, or in build D up to three
-one-buffer records of consecutive slots of one node with one burst (section 8.4). A data
+records of consecutive slots of one node, each a whole packet of one buffer, with one
+burst (section 8.4). A data
 record covers consecutive slots of one node for one packet, so a burst never crosses a
 node and is at most 64 beats long, and a 1,500-byte packet costs one or two bursts
 instead of six. Reorder slots are allocated one buffer per clock in record order, and a
@@ -877,7 +878,8 @@ all of the following hold:
 * it is the pipe's next data record after the last record of the burst;
 * it names the node of the burst, and with it the channel and the queue;
 * its first slot follows the last buffer of the burst;
-* it covers one buffer, and so does every record already in the burst;
+* it is a whole packet of one buffer, and so is every record already in the burst. The
+  part of a longer packet that fills one buffer of a new node does not qualify;
 * the burst holds fewer records than the limit, which is the ReadBurst register taken
   when the burst opened, at most ``ReadBurstPackets``.
 

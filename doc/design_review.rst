@@ -1005,6 +1005,17 @@ share the channel. The findings are listed in the following table.
        is checked for RLAST (assertion ``chan_r_last``).
      - Not covered by a test. The assertion stops the simulation, and no bench runs a
        phase that expects it to fire.
+   * - RB-8
+     - Found after the change by the top-level channel checker in build D (``uc1_mix``,
+       ``stall``, ``node_boundary`` and 17 other tests). The part of a longer packet
+       that fills one buffer of a new node is a record of one buffer, so it opened or
+       joined a shared burst with the next packet, against the interface specification,
+       section 3.
+     - Medium
+     - Fixed. A record carries whether it is a whole packet, and only whole packets of one
+       buffer open a burst that others may join or join one.
+     - Unit test ``rd_d``, shared phase, whose node runs hold such parts in one record of
+       ten; the bench failed on the RTL before the fix. Top-level tests in build D.
 
 10. Containment Changes Review
 ==============================

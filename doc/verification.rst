@@ -212,8 +212,8 @@ the entries of ``dv/tests.list``, and ``make perf`` runs use case 1 and ``spread
 scenarios are listed in the following table.
 
 ``shaper_port_beside_backlog`` runs in ``make test`` with ``+short`` on seeds 1 and 3,
-over a window of 5 x 10^4 clocks, and in ``make perf`` over 10^6 clocks on the same
-seeds. The short window keeps all three checks. At 45 Gb/s, 1 % of the window is 87
+over a window of 10^5 clocks, and in ``make perf`` over 10^6 clocks on the same
+seeds. The short window keeps all three checks. At 45 Gb/s, 1 % of the window is 174
 frames of 84 wire bytes, and port 1 must still send at least as many packets as port 0
 and drop some. The other long tests keep their length because their checks need it. In
 build D, ``uc2_incast`` first fills two queues to 300 buffers below their shared limit,
@@ -459,7 +459,7 @@ shaper_port_beside_backlog  S               SR4-1. Port 0 is shaped to 45 Gb/s a
                                             the same pipe is offered 200 Gb/s over 64 queues with a
                                             64-byte quantum, so it is backlogged and its services
                                             carry one packet. Port 0's wire bytes over 10^6 clocks
-                                            (5 x 10^4 with ``+short``, still 87 frames within 1 %)
+                                            (10^5 with ``+short``, 174 frames within 1 %)
                                             after a 20,000-clock start must be
                                             within 1 % of the rate field. The pipe alternates its
                                             service starts between its ports, so port 1 must send at

@@ -99,7 +99,7 @@
 # The ecc1 tests take +ecc_stride=N to flip one row in N. scrub_race takes
 # +no_flip to scrub a block without injected errors, and shaper,
 # shaper_many_queues and shaper_port_beside_backlog take +short for a window
-# of 10^5 clocks instead of 10^6 (5 x 10^4 for shaper_port_beside_backlog).
+# of 10^5 clocks instead of 10^6.
 # The shaper_step tests take +short as well, though one service is 14 % of a
 # 10^5-clock window, and +step_quantum=N and +step_frame=N to change the
 # quantum and the frame length.

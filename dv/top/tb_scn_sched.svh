@@ -1185,9 +1185,9 @@
     real         expected;
     real         gbps[2];
 
-    // The short window still holds 87 frames within 1 % of the rate
+    // A window of 5 x 10^4 clocks fell 2.8 % short with seed 3
     window = ShapeWindow;
-    if ($test$plusargs("short")) window = 50000;
+    if ($test$plusargs("short")) window = 100000;
     watchdog = cycle + ShapeWarmup + window + 600000;
     field    = shaper_field(BesideRate);
     apb_write(RegPortRate + 8 * 0, field);

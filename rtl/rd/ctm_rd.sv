@@ -102,6 +102,7 @@ module ctm_rd
   assign data_in.first_slot = seg_i.first_slot;
   assign data_in.slots      = seg_i.slots;
   assign data_in.last_beats = seg_i.last_beats;
+  assign data_in.whole      = seg_i.pkt_first && seg_i.pkt_last;
   assign data_in.queue      = seg_i.queue;
   assign data_in.seq        = intake_seq_q;
 
@@ -166,8 +167,9 @@ module ctm_rd
   // Open burst
   // ---------------------------------------------------------------------------
   // A record joins the open burst only when it and every record already in
-  // it cover one buffer each, so a packet of two or more buffers keeps its own
-  // burst and the line rate of the larger frames is unchanged.
+  // it are whole packets of one buffer each. A packet of two or more buffers
+  // keeps its own burst, also for its part in a new node that fills one
+  // buffer, and the line rate of the larger frames is unchanged.
   logic                         open_q;
   logic                         sealed_q;
   chan_t                        open_chan_q;
@@ -191,7 +193,7 @@ module ctm_rd
 
   assign open_next   = slot_count_t'(open_buffer_q) + open_buffers_q;
   assign head_new    = !data_empty && (buffer_index_q == '0);
-  assign head_single = (data_head.slots == slot_count_t'(1));
+  assign head_single = (data_head.slots == slot_count_t'(1)) && data_head.whole;
 
   assign head_joins = head_new && head_single && open_q && !sealed_q &&
                       (data_head.node == open_node_q) &&

@@ -43,6 +43,7 @@ package ctm_rd_pkg;
     slot_t       first_slot;
     slot_count_t slots;
     beats_t      last_beats;
+    logic        whole;
     queue_t      queue;
     rec_seq_t    seq;
   } rd_data_rec_t;

@@ -167,8 +167,13 @@ module tb_rd;
   int unsigned beats_dropped;
   int unsigned last_records  [NumChannels];
 
+  // A whole packet of one buffer, the only record that shares a burst
+  function automatic bit one_buffer_packet(seg_t record);
+    return record.slots == 1 && record.pkt_first && record.pkt_last;
+  endfunction
+
   function automatic bit joinable(data_rec_t first, data_rec_t prev, data_rec_t next);
-    return first.record.slots == 1 && next.record.slots == 1 &&
+    return one_buffer_packet(first.record) && one_buffer_packet(next.record) &&
            next.record.node == prev.record.node &&
            32'(next.record.first_slot) == 32'(prev.record.first_slot) + 1 &&
            next.index == prev.index + 1;
@@ -244,13 +249,13 @@ module tb_rd;
     bursts = 0;
     open   = 0;
     for (int index = 0; index < records.size(); index++) begin
-      if (open != 0 && open < limit && records[index].slots == 1 &&
-          records[index-1].slots == 1 && records[index].node == records[index-1].node &&
+      if (open != 0 && open < limit && one_buffer_packet(records[index]) &&
+          one_buffer_packet(records[index-1]) && records[index].node == records[index-1].node &&
           32'(records[index].first_slot) == 32'(records[index-1].first_slot) + 1) begin
         open++;
       end else begin
         bursts++;
-        open = (records[index].slots == 1) ? 1 : limit;
+        open = one_buffer_packet(records[index]) ? 1 : limit;
       end
     end
     return bursts;
@@ -417,8 +422,8 @@ module tb_rd;
     record.first_slot = slot_t'($urandom_range(SlotsPerNode - slots));
     record.slots      = slot_count_t'(slots);
     record.last_beats = beats_t'(last_beats);
-    record.pkt_first  = 1'($urandom());
-    record.pkt_last   = 1'($urandom());
+    record.pkt_first  = (slots == 1) ? 1'b1 : 1'($urandom());
+    record.pkt_last   = (slots == 1) ? 1'b1 : 1'($urandom());
     record.free_node  = 1'($urandom());
     record.queue      = queue_t'($urandom());
     record.in_port    = port_t'($urandom());
@@ -492,6 +497,11 @@ module tb_rd;
       record            = make_record(SegData, chan, slots, $urandom_range(8, 1));
       record.node       = node;
       record.first_slot = slot_t'(slot);
+      // The part of a longer packet in one buffer of this node
+      if (slots == 1 && chance(10)) begin
+        record.pkt_first = 1'b0;
+        record.pkt_last  = 1'(chance(50));
+      end
       add_record(record);
       made.push_back(record);
       slot += slots;
