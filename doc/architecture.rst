@@ -781,31 +781,70 @@ shared burst are dropped before the reorder buffer and take no bank.
 
 The read path was measured over the 98,000-clock window of ``make perf``, with eight
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
-per port are given in the following table, lowest to highest port. The build S columns
-were measured with operations of up to 32 packets (section 5.1), and the build D columns
-with them and with the W FIFO of two nodes (section 4). Every read burst covered one
-packet part, and the last column is the bound of section 8.2 for one packet per burst.
+per port are given in the following table, lowest to highest port, for seed 1. The build
+D columns were measured with shared read bursts at the reset value of ReadBurst (three
+packets). The build S columns except the mix, and the build D column with one queue at
+257, 1,500 and 9,216 bytes, were measured before the shared bursts, when every read burst
+covered one packet part, and were not run again. The last column is the bound of section
+8.2.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    43.57 - 43.76    not run          45.7
-65 B        99.86 - 100.06   99.99 - 100.00   42.75 - 43.68    not run          46.3
-257 B       99.98 - 100.02   100.00 - 100.02  99.57 - 99.67    99.34 - 99.39    100
+64 B        99.94 - 100.03   99.98 - 99.99    64.34 - 64.46    not run          73
+65 B        99.86 - 100.06   99.99 - 100.00   65.73 - 65.90    not run          73
+257 B       99.98 - 100.02   100.00 - 100.02  99.70 - 99.81    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
-Mix         99.73 - 99.95    99.73 - 100.07   99.59 - 100.00   98.80 - 99.43    100
+Mix         99.73 - 100.07   99.73 - 100.07   99.75 - 99.76    99.72 - 99.90    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
-In build D at 1,500 bytes the reorder buffer was never full, allocation never waited on a
-channel queue, and 96 buffers per pipe were in flight on average. The other sizes are
-explained below.
+With ``+perf_check`` a port fails below 98.98 Gb/s or when its last packet leaves more
+than 1,000 clocks after the sources stop. The build D runs with their drain times, in
+clocks after the sources stop, are given in the following table. Seed 1 of each is an
+entry of ``make perf``, and the other seeds were run as ``dv/top/run.sh D <test> <seed>
++long +perf_check +rd_stats``.
 
-* At 64 and 65 bytes the memory holds 16 bursts on a channel in 69 to 88 % of clocks. A
-  read burst is held 320 clocks and a write burst 41 to 42, against about 24 that a
-  3-beat write needs. These times give the bounds of section 8.2, 45.7 and 46.3 Gb/s per
-  port, and the measured rate is 92 to 96 % of them.
+=========================  =====  ===============  ==========================
+Test                       Seed   Drain, clocks    Result
+=========================  =====  ===============  ==========================
+``uc1_64``                 1      55,264 - 55,355  Fails rate and drain
+``uc1_64``                 2      54,796 - 54,877  Fails rate and drain
+``uc1_65``                 1      53,078 - 53,162  Fails rate and drain
+``uc1_65``                 2      53,452 - 53,494  Fails rate and drain
+``uc1_257``                1      893 - 974        Passes
+``uc1_1500``               1      633 - 657        Passes
+``uc1_9216``               1      813 - 910        Passes
+``uc1_9216``               2      835 - 946        Passes
+``uc1_9216``               3      854 - 944        Passes
+``uc1_mix``                1      794 - 891        Fails the channel checker
+``uc1_mix``, one queue     1      715 - 878        Fails the channel checker
+=========================  =====  ===============  ==========================
+
+The figures are explained below.
+
+* At 64 and 65 bytes build D carries 64.34 to 64.80 and 65.22 to 65.90 Gb/s per port
+  over seeds 1 and 2, 88 to 90 % of the bound of 73 Gb/s. With one packet per burst it
+  carried 43.57 to 43.76 and 42.75 to 43.68. The in-flight limit and the reorder buffer,
+  which section 8.2 expects to bind, do not. A pipe holds 184 to 186 buffers in flight
+  on average and 251 at most, and the reorder buffer is full in at most 286 clocks of the
+  window. The memory's burst slots bind instead. A channel holds 14.0 to 15.3 bursts on
+  average and all 16 in 50 to 75 % of clocks, a read burst for 353 to 360 clocks and a
+  write burst for 45 to 47. Writes wait for slots, so ingress ``tready`` is low in half
+  of the clocks and each port is offered only 64.5 to 65.9 Gb/s, while the sources hold
+  the backlog. The queues therefore stay short. Every dequeue response empties its
+  queue, at 2.8 packets per operation, and the channels read 5.4 beats per packet
+  against 3.0 written, which bursts of about 1.9 packets give. Section 8.2 assumes full
+  nodes, 2.67 packets per burst. With 1.9 packets per burst the slot bound gives about
+  71 % of line rate, and the channels at 91 % of their slots carry the measured 64 %.
+  The last packets leave about 54,000 clocks after the sources stop, because the sources
+  still hold their backlog.
+* At 257 bytes the last packets leave 893 to 974 clocks after the sources stop, 26
+  clocks inside the limit. A channel holds 16 bursts in 41 to 60 % of clocks, and
+  ingress is held back in 677 clocks.
+* At 1,500 bytes the reorder buffer is never full, allocation never waits on a channel
+  queue, and 96 buffers per pipe are in flight on average.
 * With a W FIFO of one node (16 lines) the write path held the rate at 257 and 9,216
   bytes. The staging read of a pipe stopped whenever the channel of its next node still
   held lines of an earlier node, which the memory drains in 85 to 170 clocks. At 257
@@ -816,26 +855,35 @@ explained below.
   channel shown busy to ``ctm_bufm`` below one node, both sizes run at line rate, and
   with eight queues ingress is not held back at 9,216 bytes.
 * The two-node W FIFO lets writes take memory burst slots earlier. At 9,216 bytes a
-  channel holds 16 bursts in 1 to 4 % of clocks against under 0.1 % before, and at 257
-  bytes in 40 to 61 % against 30 to 48 %. Every jumbo frame still takes five dequeue
-  operations at the default quantum of 2,048 bytes. With seed 1 the last packets leave
-  930 to 1,037 clocks after the sources stop, past the drain limit of ``+perf_check`` on
-  ports 1 and 3 (``dv/top/run.sh D uc1_9216 1 +long +perf_check +rd_stats``). Before
-  the source change seeds 2 and 3 left 724 to 901 clocks after. In the window the
-  reorder buffer is never full and ingress is never held back, so the drain time is
-  mostly the latency of the last frame (verification plan, known issues).
-* On the mix the sources keep their schedule and carry the backlog of a port held
-  behind the other port's frames. In build D with eight queues each port is offered
-  100.08 to 100.25 Gb/s due in the window and carries 99.59 to 100.00, with ingress held
-  back in at most 12 clocks (``dv/top/run.sh D uc1_mix 1 +long +perf_check
-  +rd_stats``). The last packets of ports 1 and 2 leave 1,064 and 1,068 clocks after the
-  sources stop, past the drain limit. Build S carries 99.73 to 99.95 Gb/s per port with
-  eight queues and 99.73 to 100.07 with one, against 99.96 to 100.22 offered, and passes
-  (``dv/top/run.sh S uc1_mix 1 +long +perf_check``, with ``+uc1_queues=1``). The build D
-  column with one queue was measured before this change.
+  channel holds 16 bursts in 1 to 4 % of clocks against under 0.1 % before. Every jumbo
+  frame takes five dequeue operations at the default quantum of 2,048 bytes, four of
+  which stop on fit. Seeds 1 to 3 pass, and ports 1 and 3 drain last in every seed.
+  Their last frames come from ingress ports 3 and 1, which follow ports 2 and 0 on the
+  same ingress pipe, so they end at ingress 22 clocks after the sources stop, 72 clocks
+  after the others. Each of these frames is wholly written 192 to 276 clocks after its
+  last ingress beat and has left 636 to 730 clocks after that (``+layout_trace``). The
+  smallest margin is 54 clocks (seed 2, port 1). In the window the reorder buffer is
+  never full and ingress is never held back, so the drain time is the latency of the
+  last frame.
+* On the mix build D carries 99.75 to 99.76 Gb/s per port with eight queues and 99.72
+  to 99.90 with one, within the drain limit, and ingress is held back in at most 16
+  clocks. Both runs fail the top-level channel checker, because a read burst starts
+  with the last buffer of a 257 or 1,500-byte packet that continues into slot 0 of a
+  node and takes in the one-buffer packets of the queue behind it. The interface
+  specification, section 3, lets only packets of one buffer share a burst, while the
+  join rule of section 8.4 counts records, and the continued part is a record of one
+  buffer. Every packet leaves whole and in order (verification plan, known issues).
+  Build S carries 99.73 to 100.07 Gb/s per port with eight queues and with one, and its
+  last packets leave 211 to 408 clocks after the sources stop (``make perf``).
 * With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the
   operation round trip of section 8.1 until the services grew to 32 packets. It now runs
   at line rate, and ``port_isolation`` passes (port 1 at 99.97 to 100.01 Gb/s).
+* In ``spread_64`` nearly every packet takes a node of its own. Build D carries 47.82
+  to 48.23 Gb/s per port over seeds 1 to 3 (``make perf``), a little above the
+  one-packet bound of 45.7 Gb/s, because the channels read 1.10 to 1.13 beats for each
+  beat written and some bursts therefore carry two packets of one queue. A channel
+  holds 16 bursts in 80 to 88 % of clocks, a read burst for 320 to 322 clocks and a
+  write burst for 40 to 41, and ingress ``tready`` is low in 62 % of clocks.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.
@@ -987,7 +1035,7 @@ channel in front of the reorder buffer, was not written (verification plan, sect
 
 The unit bench results of the shared bursts are given in the following table, from
 ``make unit T=rd_d`` and ``make unit T=rd`` with seed 1. The top-level rates with shared
-bursts were not measured.
+bursts are given in section 8.3.
 
 ===================================================  ==============  ==============
 Measure                                              ``rd_d``        ``rd``

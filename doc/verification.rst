@@ -795,14 +795,14 @@ several packets ends each of them, up to three,     build D, and a memory that r
 with an error EOP, where use case 4 names one       per transaction marks every beat. The
 packet (``slverr_burst``)                           interface specification, section 6, states
                                                     it, and ReadBurst at 1 avoids it
-Build D at 64 and 65 bytes stays below 100 Gb/s     The bound with shared bursts is about 73
-per port with shared read bursts. The rate with     Gb/s per port (architecture, section 8.2),
-them was not measured (``uc1_64`` and ``uc1_65``    set by the 256 buffers in flight and the
-with ``+long +perf_check +rd_stats``, not run)      512 reorder slots under the memory model's
-                                                    interleave
-Build D at 257, 1,500 and 9,216 bytes and the mix   A record of two or more buffers never
-was not measured again after the shared bursts      shares a burst, so these reads are
-(``make perf`` not run)                             unchanged, which the unit benches check
+Build D carries 64.34 to 64.80 Gb/s per port at 64  The memory's 16 bursts per channel bind
+bytes and 65.22 to 65.90 at 65 bytes with shared    before the in-flight limit and the reorder
+read bursts, against 100 and a bound of 73, and     buffer. Writes wait for burst slots, so
+its last packets leave about 54,000 clocks after    ingress ``tready`` is low in half of the
+the sources stop (``uc1_64`` and ``uc1_65`` of      clocks, the queues stay short, and a read
+``make perf``, listed xfail, and seed 2 of each by  burst carries about 1.9 packets against
+``dv/top/run.sh`` with                              the 2.67 of full nodes that the bound
+``+long +perf_check +rd_stats``)                    assumes (architecture, section 8.3)
 No formal harness covers the burst shape            The harness with ``ctm_rd_chan`` in front
                                                     of the reorder buffer was not written. The
                                                     reorder buffer proof is unchanged
@@ -812,52 +812,46 @@ RLAST of a dropped beat                             bench runs a phase that expe
 by the in-flight count or with the reorder buffer   top-level testbench
 full
 The top-level tests were not run with the shared    The full-design builds did not finish in
-read bursts (``smoke``, ``uc1_64``, ``uc1_65``,     the time given to the change. The unit
-``slverr``, ``slverr_burst``, ``stall``,            benches ``rd`` and ``rd_d`` cover the read
-``jumbo``, ``node_boundary``, ``flush_reads``,      path alone
-``port_flush`` and ``reset`` in build D,
-``smoke`` and ``uc1_64`` in build S)
-Build D reaches 43.6 to 43.8 Gb/s per port at 64    A read burst holds its memory slot 320
-bytes and 42.8 to 43.7 at 65 bytes (``make perf``)  clocks and a write burst 41 to 42. Both
-against 100, or 91 % and 89 to 91 % of the 48 Gb/s  are the memory model's own times. The
-bound                                               write time includes the response jitter of
-                                                    0 to 31 clocks, which the bound
-                                                    (architecture, section 8.2) leaves out for
-                                                    writes. With these times a full channel
-                                                    carries 45.6 Gb/s per port. A channel
-                                                    holds 14.5 to 15.8 bursts on average, so
-                                                    the rate is 94 to 96 % of that figure
-Build D on the mix fails the drain limit with       The sources now keep their schedule and
-seed 1, as the last packets of ports 1 and 2        carry the backlog of a port held behind
-leave 1,064 and 1,068 clocks after the sources      the other port's frames, so each offers
-stop. The ports carry 99.59 to 100.00 Gb/s,         100.08 to 100.25 Gb/s due in the window
-above the 98.98 Gb/s threshold                      and sends 99.84 to 100.12 into the block.
-(``dv/top/run.sh D uc1_mix 1 +long +perf_check``    Ingress is held back in at most 12 clocks
-with ``+rd_stats``). With one queue per port the    and the reorder buffer is never full. As
-mix was not rerun after the source change           at 9,216 bytes, the drain time is mostly
-                                                    the latency of the last jumbo frames
-At 9,216 bytes the last packets of build D leave    In the window the reorder buffer is never
-1,004 and 1,037 clocks after the sources stop on    full, no channel table is full with reads
-ports 1 and 3 with seed 1, past the drain limit of  waiting, and ingress is never held by
-1,000, while the ports carry 99.60 to 99.89 Gb/s.   ``tready``. Each frame takes five dequeue
-Before the source change seeds 2 and 3 passed,      operations at the default quantum of
-at 724 to 882 and 817 to 901 clocks, and seed 1     2,048 bytes, four of which stop on fit,
-failed at up to 1,047                               with 17.5 clocks from operation to
-(``dv/top/run.sh D uc1_9216 N +long``               response. A port carries 344 frames in
-with ``+perf_check +rd_stats``). The perf           the window against 345 or 346 offered, so
-entry of seed 1 is listed xfail                     at most two frames are held at its end,
-                                                    and the drain time is mostly the latency
-                                                    of one frame (72 ingress clocks, node
-                                                    writes at 0.75 beats per clock, the
-                                                    operations, 300 clocks of read latency
-                                                    and egress). Not traced per frame
-``node_exhaustion`` in build D with 9,216-byte      Measured before the W FIFO of each channel
-line-rate frames (``+exh_line_bytes=9216``)         was deepened to 32 lines, and not rerun
-carried 91.3 and 88.6 Gb/s, held ingress            since. With 1,500-byte frames the test
-``tready`` low for 236 clocks against 32, and left  carried 92.8 and 94.5 Gb/s before that
-489 flood frames of each port untaken. With the     change and passes after it (``make test``,
-default 64-byte frames it carries 50.8 to 51.0      102.0 and 102.5 Gb/s in its window,
-                                                    ``tready`` never low)
+read bursts (``smoke``, ``slverr``,                 the time given to the change. The unit
+``slverr_burst``, ``stall``, ``jumbo``,             benches ``rd`` and ``rd_d`` cover the read
+``node_boundary``, ``flush_reads``, ``port_flush``  path alone
+and ``reset`` in build D, ``smoke`` and ``uc1_64``
+in build S)
+Build D fails the top-level channel checker on the  The join rule of the architecture, section
+mix with eight queues and with one (``uc1_mix`` of  8.4, takes a record that covers one
+``make perf``, seed 1, listed xfail). A read burst  buffer, and the part of a packet continued
+starts with the last buffer of a 257 or 1,500-byte  in a new node is such a record. The
+packet that continues into slot 0 of a node and     interface specification, section 3, lets
+covers the one-buffer packets of the queue behind   only packets of one buffer share a burst.
+it. The rates, 99.72 to 99.90 Gb/s per port, and    The checker reports 20 errors with eight
+the drain times, at most 891 clocks, pass           queues and 173 with one, and the twelve it
+                                                    prints of each are of this kind. In the
+                                                    first, at clock 5,593, channel 8 reads the
+                                                    sixth buffer of a 1,500-byte packet of
+                                                    queue 0x0a57 and the 65-byte packet after
+                                                    it with one burst. Every packet leaves
+                                                    whole and in order
+``node_exhaustion`` in build D with the default     Build D is bound below 100 Gb/s per port
+64-byte line-rate frames carried 50.8 to 51.0 Gb/s  at 64 bytes (architecture, section 8.2).
+on the line-rate ports against 95 required, so      The figure predates the deeper W FIFO and
+``make test`` runs it with 1,500 and 9,216-byte     the shared read bursts and was not
+frames (``+exh_line_bytes``)                        measured again. With 9,216-byte frames the
+                                                    line-rate ports carry 99.32 and 102.00
+                                                    Gb/s in the 10,571-clock window and
+                                                    ``tready`` is never low (``make test``,
+                                                    seed 1)
+``spread_64`` in build D carries 47.82 to 48.23     Nearly every packet takes a node and a
+Gb/s per port over seeds 1 to 3 against 99          read burst of its own, so the one-packet
+required (``make perf``, listed xfail)              bound of 45.7 Gb/s per port holds
+                                                    (architecture, section 8.2). Writes wait
+                                                    for burst slots, and ingress ``tready`` is
+                                                    low in 62 % of clocks
+In ``spread_64`` in build D some packets wait       Not traced. Ingress is held back, and each
+101,176 to 203,109 clocks from their last ingress   port holds a backlog of 237 to 867 packets
+beat to egress, on 10 of the 12 ports of seeds 1    over its 4,096 queues. Build S, which
+to 3, against 3,068 to 3,565 clocks on average      keeps no backlog, waits at most 537 clocks
+(``make perf``)                                     (seed 1). Every packet leaves before the
+                                                    test ends
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit passes one event per clock from a
