@@ -15,9 +15,9 @@ module ctm_bufm_formal
   input logic         [NumPipes-1:0]   free_valid_i,
   input node_t        [NumPipes-1:0]   free_node_i,
   input logic      [NumChannels-1:0]   busy_i,
-  input logic                          lnk_ready_i,
-  input logic                          lnk_rsp_go_i,
-  input logic                          lnk_err_i,
+  input logic         [StackPorts-1:0] lnk_ready_i,
+  input logic         [StackPorts-1:0] lnk_rsp_go_i,
+  input logic         [StackPorts-1:0] lnk_err_i,
   input logic                          audit_start_i,
   input logic         [AuditMarks-1:0] audit_mark_valid_i,
   input node_t        [AuditMarks-1:0] audit_mark_node_i,
@@ -55,11 +55,11 @@ module ctm_bufm_formal
   logic        [NumPipes-1:0] free_valid;
   logic        [NumPipes-1:0] free_ready;
   node_count_t                free_nodes;
-  logic                       lnk_req_valid;
-  lnk_aux_req_t               lnk_req;
-  logic                       lnk_req_ready;
-  logic                       lnk_rsp_valid;
-  lnk_aux_rsp_t               lnk_rsp;
+  logic         [StackPorts-1:0] lnk_req_valid;
+  lnk_aux_req_t [StackPorts-1:0] lnk_req;
+  logic         [StackPorts-1:0] lnk_req_ready;
+  logic         [StackPorts-1:0] lnk_rsp_valid;
+  lnk_aux_rsp_t [StackPorts-1:0] lnk_rsp;
   logic                       init_done;
   logic                       err_valid;
   err_evt_t                   err;
@@ -124,39 +124,45 @@ module ctm_bufm_formal
   // ---------------------------------------------------------------------------
   // Abstract link memory, next field only
   // ---------------------------------------------------------------------------
-  // Writes land and reads sample at acceptance. Read responses return in
-  // order after any delay, and any of them may carry a double-bit error.
-  node_t [NumNodes-1:0]        lnk_mem_q;
-  lnk_aux_rsp_t [RspDepth-1:0] rsp_q;
-  logic [RspCountBits-1:0]     rsp_count_q;
-  logic                        lnk_accept;
-  logic                        rsp_push;
-  lnk_aux_rsp_t                rsp_new;
+  // Writes land and reads sample at acceptance. Read responses of each stack
+  // port return in order after any delay, and any of them may carry a
+  // double-bit error.
+  node_t [NumNodes-1:0] lnk_mem_q;
 
-  assign lnk_req_ready    = lnk_ready_i && (rsp_count_q < RspCountBits'(RspDepth));
-  assign lnk_accept       = lnk_req_valid && lnk_req_ready;
-  assign rsp_push         = lnk_accept && !lnk_req.write;
-  assign rsp_new.next     = lnk_mem_q[lnk_req.node];
-  assign rsp_new.err_double = lnk_err_i;
-  assign lnk_rsp_valid    = (rsp_count_q != '0) && lnk_rsp_go_i;
-  assign lnk_rsp          = rsp_q[0];
+  for (genvar port = 0; port < StackPorts; port++) begin : g_lnk
+    lnk_aux_rsp_t [RspDepth-1:0] rsp_q;
+    logic [RspCountBits-1:0]     rsp_count_q;
+    logic                        rsp_push;
+    lnk_aux_rsp_t                rsp_new;
 
-  always_ff @(posedge clk_i) begin
-    if (lnk_accept && lnk_req.write) begin
-      lnk_mem_q[lnk_req.node] <= lnk_req.next;
+    assign lnk_req_ready[port] = lnk_ready_i[port] && (rsp_count_q < RspCountBits'(RspDepth));
+    assign rsp_push            = lnk_req_valid[port] && lnk_req_ready[port] &&
+                                 !lnk_req[port].write;
+    assign rsp_new.next        = lnk_mem_q[lnk_req[port].node];
+    assign rsp_new.err_double  = lnk_err_i[port];
+    assign lnk_rsp_valid[port] = (rsp_count_q != '0) && lnk_rsp_go_i[port];
+    assign lnk_rsp[port]       = rsp_q[0];
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        rsp_count_q <= '0;
+      end else begin
+        rsp_count_q <= rsp_count_q + RspCountBits'(rsp_push) -
+                       RspCountBits'(lnk_rsp_valid[port]);
+        if (lnk_rsp_valid[port]) begin
+          rsp_q[0] <= rsp_q[1];
+        end
+        if (rsp_push) begin
+          rsp_q[rsp_count_q - RspCountBits'(lnk_rsp_valid[port])] <= rsp_new;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rsp_count_q <= '0;
-    end else begin
-      rsp_count_q <= rsp_count_q + RspCountBits'(rsp_push) - RspCountBits'(lnk_rsp_valid);
-      if (lnk_rsp_valid) begin
-        rsp_q[0] <= rsp_q[1];
-      end
-      if (rsp_push) begin
-        rsp_q[rsp_count_q - RspCountBits'(lnk_rsp_valid)] <= rsp_new;
+    for (int unsigned port = 0; port < StackPorts; port++) begin
+      if (lnk_req_valid[port] && lnk_req_ready[port] && lnk_req[port].write) begin
+        lnk_mem_q[lnk_req[port].node] <= lnk_req[port].next;
       end
     end
   end
@@ -467,8 +473,14 @@ module ctm_bufm_formal
 
   // Next pointer of a stack entry, with the spill write not yet accepted
   function automatic node_t stack_next(node_t node);
-    return (lnk_req_valid && lnk_req.write && (lnk_req.node == node)) ? lnk_req.next :
-                                                                         lnk_mem_q[node];
+    node_t next;
+    next = lnk_mem_q[node];
+    for (int unsigned port = 0; port < StackPorts; port++) begin
+      if (lnk_req_valid[port] && lnk_req[port].write && (lnk_req[port].node == node)) begin
+        next = lnk_req[port].next;
+      end
+    end
+    return next;
   endfunction
 
   always_comb begin

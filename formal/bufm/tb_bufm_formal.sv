@@ -17,9 +17,9 @@ module tb_bufm_formal;
   logic [NumPipes-1:0]          free_valid;
   node_t [NumPipes-1:0]         free_node;
   logic [NumChannels-1:0]       busy;
-  logic                         lnk_ready;
-  logic                         lnk_rsp_go;
-  logic                         lnk_err;
+  logic [StackPorts-1:0]        lnk_ready;
+  logic [StackPorts-1:0]        lnk_rsp_go;
+  logic [StackPorts-1:0]        lnk_err;
   logic                         audit_start;
   logic [AuditMarks-1:0]        mark_valid;
   node_t [AuditMarks-1:0]       mark_node;
@@ -98,10 +98,12 @@ module tb_bufm_formal;
     repeat (Clocks) begin
       take       = NumPipes'($urandom());
       busy       = ($urandom_range(7) == 0) ? NumChannels'($urandom()) : '0;
-      lnk_ready  = ($urandom_range(3) != 0);
-      lnk_rsp_go = ($urandom_range(3) != 0);
-      // Stack losses, each rebuilt by the next audit
-      lnk_err    = (cycles > Clocks / 4) && ($urandom_range(400) == 0);
+      for (int port = 0; port < StackPorts; port++) begin
+        lnk_ready[port]  = ($urandom_range(3) != 0);
+        lnk_rsp_go[port] = ($urandom_range(3) != 0);
+        // Stack losses, each rebuilt by the next audit
+        lnk_err[port]    = (cycles > Clocks / 4) && ($urandom_range(400) == 0);
+      end
 
       // Audit: start, mark every held node, then sweep
       audit_start = 1'b0;

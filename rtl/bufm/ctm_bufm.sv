@@ -37,12 +37,12 @@ module ctm_bufm
   input  logic        [NumChannels-1:0] chan_busy_i,
   output node_count_t                   free_nodes_o,
 
-  // Free stacks in link memory
-  output logic         lnk_req_valid_o,
-  output lnk_aux_req_t lnk_req_o,
-  input  logic         lnk_req_ready_i,
-  input  logic         lnk_rsp_valid_i,
-  input  lnk_aux_rsp_t lnk_rsp_i,
+  // Free stacks in link memory, one port per channel group
+  output logic         [StackPorts-1:0] lnk_req_valid_o,
+  output lnk_aux_req_t [StackPorts-1:0] lnk_req_o,
+  input  logic         [StackPorts-1:0] lnk_req_ready_i,
+  input  logic         [StackPorts-1:0] lnk_rsp_valid_i,
+  input  lnk_aux_rsp_t [StackPorts-1:0] lnk_rsp_i,
 
   // Audit
   input  logic                         audit_start_i,
@@ -245,7 +245,7 @@ module ctm_bufm
       .spill_index_o     (chan_spill_index[chan]),
       .stack_grant_i     (chan_grant[chan]),
       .refill_rsp_valid_i(chan_rsp_valid[chan]),
-      .refill_rsp_i      (lnk_rsp_i),
+      .refill_rsp_i      (lnk_rsp_i[chan%StackPorts]),
       .lost_o            (chan_lost[chan]),
       .loss_o            (chan_loss[chan]),
       .loss_index_o      (chan_loss_index[chan]),

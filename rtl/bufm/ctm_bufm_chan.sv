@@ -324,8 +324,8 @@ module ctm_bufm_chan
   // On-chip stack, then the overflow stack in link memory
   // ---------------------------------------------------------------------------
   // The on-chip stack takes a spill or gives a refill every clock in every
-  // channel. Link memory serves one channel per clock, so it is used only
-  // past the on-chip stack.
+  // channel. Link memory serves one channel of each stack port per clock, so
+  // it is used only past the on-chip stack.
   logic        spill;
   logic        refill;
   logic        refill_done;

@@ -106,11 +106,11 @@ module ctm_core
   logic  [   NumPipes-1:0] free_ready;
   logic  [NumChannels-1:0] chan_busy;
 
-  logic         lnk_aux_req_valid;
-  lnk_aux_req_t lnk_aux_req;
-  logic         lnk_aux_req_ready;
-  logic         lnk_aux_rsp_valid;
-  lnk_aux_rsp_t lnk_aux_rsp;
+  logic         [StackPorts-1:0] lnk_aux_req_valid;
+  lnk_aux_req_t [StackPorts-1:0] lnk_aux_req;
+  logic         [StackPorts-1:0] lnk_aux_req_ready;
+  logic         [StackPorts-1:0] lnk_aux_rsp_valid;
+  lnk_aux_rsp_t [StackPorts-1:0] lnk_aux_rsp;
 
   logic      [NumPipes-1:0] plan_valid;
   wr_plan_t  [NumPipes-1:0] plan;

@@ -302,7 +302,10 @@ package ctm_pkg;
 
   localparam int unsigned LinkEntryWidth = $bits(link_entry_t);
 
-  // ctm_bufm free-stack access to link memory (next field only)
+  // ctm_bufm free-stack access to link memory (next field only). Stack port
+  // p serves the channels whose number modulo StackPorts is p.
+  localparam int unsigned StackPorts = 2;
+
   typedef struct packed {
     logic  write;
     node_t node;

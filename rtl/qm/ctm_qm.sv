@@ -46,12 +46,12 @@ module ctm_qm
   output seg_t [NumPipes-1:0] seg_o,
   input  logic [NumPipes-1:0] seg_ready_i,
 
-  // Free stack access to the link memory
-  input  logic         lnk_aux_req_valid_i,
-  input  lnk_aux_req_t lnk_aux_req_i,
-  output logic         lnk_aux_req_ready_o,
-  output logic         lnk_aux_rsp_valid_o,
-  output lnk_aux_rsp_t lnk_aux_rsp_o,
+  // Free stack access to the link memory, one port per channel group
+  input  logic         [StackPorts-1:0] lnk_aux_req_valid_i,
+  input  lnk_aux_req_t [StackPorts-1:0] lnk_aux_req_i,
+  output logic         [StackPorts-1:0] lnk_aux_req_ready_o,
+  output logic         [StackPorts-1:0] lnk_aux_rsp_valid_o,
+  output lnk_aux_rsp_t [StackPorts-1:0] lnk_aux_rsp_o,
 
   // Containment ops per egress pipe, faults found on queue state
   input  logic         [         NumPipes-1:0] ctl_valid_i,

@@ -24,7 +24,7 @@ package ctm_qm_enq_pkg;
   localparam int unsigned PosWidth = 6;
   localparam int unsigned OutstandWidth = CommitTagWidth + 1;
   localparam int unsigned TailErrSources = 6;
-  localparam int unsigned LinkErrSources = 2;
+  localparam int unsigned LinkErrSources = 1 + StackPorts;
   localparam int unsigned InitClocksMax = 4096;
 
   typedef logic [EpochWidth-1:0] epoch_t;

@@ -24,19 +24,19 @@ module ctm_qm_link
   output logic        [NumPipes-1:0] rsp_valid_o,
   output qm_lnk_rsp_t [NumPipes-1:0] rsp_o,
 
-  // Free stack access
-  input  logic         aux_req_valid_i,
-  input  lnk_aux_req_t aux_req_i,
-  output logic         aux_req_ready_o,
-  output logic         aux_rsp_valid_o,
-  output lnk_aux_rsp_t aux_rsp_o,
+  // Free stack access, one port per channel group
+  input  logic         [StackPorts-1:0] aux_req_valid_i,
+  input  lnk_aux_req_t [StackPorts-1:0] aux_req_i,
+  output logic         [StackPorts-1:0] aux_req_ready_o,
+  output logic         [StackPorts-1:0] aux_rsp_valid_o,
+  output lnk_aux_rsp_t [StackPorts-1:0] aux_rsp_o,
 
   // Scrub
   input  logic  scrub_req_valid_i,
   input  node_t scrub_req_node_i,
   output logic  scrub_req_ready_o,
 
-  // Errors: scrub, free stack
+  // Errors: scrub, then each free stack port
   output logic     [LinkErrSources-1:0] err_valid_o,
   output err_evt_t [LinkErrSources-1:0] err_o
 );
@@ -44,9 +44,9 @@ module ctm_qm_link
   // ---------------------------------------------------------------------------
   // Geometry
   // ---------------------------------------------------------------------------
-  localparam int unsigned NumReq = 4;
-  localparam int unsigned ReqAux = 2;
-  localparam int unsigned ReqScrub = 3;
+  localparam int unsigned ReqAux = NumPipes;
+  localparam int unsigned ReqScrub = NumPipes + StackPorts;
+  localparam int unsigned NumReq = ReqScrub + 1;
   localparam int unsigned PushPorts = EnqLanes + 1;
   localparam int unsigned PushMaint = EnqLanes;
   localparam int unsigned QueueDepth = 8;
@@ -79,8 +79,10 @@ module ctm_qm_link
       req_valid[pipe] = rd_valid_i[pipe];
       req_node[pipe]  = rd_node_i[pipe];
     end
-    req_valid[ReqAux]   = aux_req_valid_i && !aux_req_i.write;
-    req_node[ReqAux]    = aux_req_i.node;
+    for (int unsigned port = 0; port < StackPorts; port++) begin
+      req_valid[ReqAux+port] = aux_req_valid_i[port] && !aux_req_i[port].write;
+      req_node[ReqAux+port]  = aux_req_i[port].node;
+    end
     req_valid[ReqScrub] = scrub_req_valid_i && scrub_room;
     req_node[ReqScrub]  = scrub_req_node_i;
     if (!active_q) begin
@@ -101,16 +103,19 @@ module ctm_qm_link
   logic        [NumChannels-1:0]                bank_room;
   logic        [NumChannels-1:0]                prio_q;
 
-  logic        aux_wr_go;
-  logic        aux_bank_room;
-  logic        scrub_wr_go;
-  node_t       scrub_wr_node;
-  link_entry_t scrub_wr_entry;
-  link_entry_t aux_wr_entry;
+  logic        [ StackPorts-1:0] aux_wr_go;
+  logic        [ StackPorts-1:0] aux_bank_room;
+  link_entry_t [ StackPorts-1:0] aux_wr_entry;
+  logic        [NumChannels-1:0] stack_wr;
+  logic                          scrub_wr_go;
+  node_t                         scrub_wr_node;
+  link_entry_t                   scrub_wr_entry;
 
   always_comb begin
-    aux_wr_entry      = '0;
-    aux_wr_entry.next = aux_req_i.next;
+    for (int unsigned port = 0; port < StackPorts; port++) begin
+      aux_wr_entry[port]      = '0;
+      aux_wr_entry[port].next = aux_req_i[port].next;
+    end
   end
 
   for (genvar bank = 0; bank < NumChannels; bank++) begin : g_bank
@@ -125,7 +130,8 @@ module ctm_qm_link
       end
     end
 
-    // Dequeue pipes alternate on a shared bank, then free stack, then scrub
+    // Dequeue pipes alternate on a shared bank, then free stack, then scrub.
+    // A bank belongs to one stack port, so at most one stack read wants it.
     always_comb begin
       bank_grant[bank] = '0;
       if (want[0] && want[1]) begin
@@ -135,8 +141,8 @@ module ctm_qm_link
         bank_grant[bank][0] = 1'b1;
       end else if (want[1]) begin
         bank_grant[bank][1] = 1'b1;
-      end else if (want[ReqAux]) begin
-        bank_grant[bank][ReqAux] = 1'b1;
+      end else if (want[ReqAux+:StackPorts] != '0) begin
+        bank_grant[bank][ReqAux+:StackPorts] = want[ReqAux+:StackPorts];
       end else if (want[ReqScrub]) begin
         bank_grant[bank][ReqScrub] = 1'b1;
       end
@@ -170,9 +176,15 @@ module ctm_qm_link
         push_entry[lane]      = wr_i[lane].entry;
       end
       bank_push[bank][PushMaint] = 1'b0;
-      push_index[PushMaint]      = node_index(aux_req_i.node);
-      push_entry[PushMaint]      = aux_wr_entry;
-      if (aux_wr_go && (node_chan(aux_req_i.node) == chan_t'(bank))) begin
+      push_index[PushMaint]      = node_index(scrub_wr_node);
+      push_entry[PushMaint]      = scrub_wr_entry;
+      for (int unsigned port = 0; port < StackPorts; port++) begin
+        if (aux_wr_go[port] && (node_chan(aux_req_i[port].node) == chan_t'(bank))) begin
+          push_index[PushMaint] = node_index(aux_req_i[port].node);
+          push_entry[PushMaint] = aux_wr_entry[port];
+        end
+      end
+      if (stack_wr[bank]) begin
         bank_push[bank][PushMaint] = 1'b1;
       end else if (scrub_wr_go && (node_chan(scrub_wr_node) == chan_t'(bank))) begin
         bank_push[bank][PushMaint] = 1'b1;
@@ -197,6 +209,8 @@ module ctm_qm_link
       .fwd_entry_o (bank_fwd_entry[bank]),
       .rd_code_o   (bank_code[bank])
     );
+
+    `CTM_ASSERT(link_bank_one_read, $onehot0(bank_grant[bank]))
   end
 
   always_comb begin
@@ -206,10 +220,19 @@ module ctm_qm_link
     end
   end
 
+  always_comb begin
+    stack_wr = '0;
+    for (int unsigned port = 0; port < StackPorts; port++) begin
+      aux_bank_room[port]   = bank_room[node_chan(aux_req_i[port].node)];
+      aux_wr_go[port]       = aux_req_valid_i[port] && aux_req_i[port].write && aux_bank_room[port];
+      aux_req_ready_o[port] = aux_req_i[port].write ? aux_bank_room[port] : req_grant[ReqAux+port];
+      if (aux_wr_go[port]) begin
+        stack_wr[node_chan(aux_req_i[port].node)] = 1'b1;
+      end
+    end
+  end
+
   assign wr_ready_o        = &bank_room;
-  assign aux_bank_room     = bank_room[node_chan(aux_req_i.node)];
-  assign aux_wr_go         = aux_req_valid_i && aux_req_i.write && aux_bank_room;
-  assign aux_req_ready_o   = aux_req_i.write ? aux_bank_room : req_grant[ReqAux];
   assign rd_ready_o        = req_grant[NumPipes-1:0];
   assign scrub_req_ready_o = req_grant[ReqScrub];
 
@@ -277,9 +300,11 @@ module ctm_qm_link
     assign rsp_o[pipe].err_double = s3_double_q[pipe];
   end
 
-  assign aux_rsp_valid_o      = s3_valid_q[ReqAux];
-  assign aux_rsp_o.next       = s3_entry_q[ReqAux].next;
-  assign aux_rsp_o.err_double = s3_double_q[ReqAux];
+  for (genvar port = 0; port < StackPorts; port++) begin : g_aux_rsp
+    assign aux_rsp_valid_o[port]      = s3_valid_q[ReqAux+port];
+    assign aux_rsp_o[port].next       = s3_entry_q[ReqAux+port].next;
+    assign aux_rsp_o[port].err_double = s3_double_q[ReqAux+port];
+  end
 
   // ---------------------------------------------------------------------------
   // Scrub
@@ -287,7 +312,7 @@ module ctm_qm_link
   // A corrected word is written back only if no enqueue or free stack write
   // to the node was queued in or after the clock of its read, so a newer
   // entry is never overwritten.
-  localparam int unsigned ScrubOwners = EnqLanes + 1;
+  localparam int unsigned ScrubOwners = EnqLanes + StackPorts;
 
   logic  [ScrubOwners-1:0] owner_valid;
   node_t [ScrubOwners-1:0] owner_node;
@@ -295,7 +320,6 @@ module ctm_qm_link
   node_t                   scrub_ret_node;
   logic                    fix_valid;
   chan_t                   fix_chan;
-  chan_t                   aux_chan;
 
   // verilator lint_off UNUSEDSIGNAL
   logic scrub_kept;
@@ -307,8 +331,10 @@ module ctm_qm_link
       owner_valid[lane] = wr_valid_i[lane];
       owner_node[lane]  = wr_i[lane].node;
     end
-    owner_valid[EnqLanes] = aux_wr_go;
-    owner_node[EnqLanes]  = aux_req_i.node;
+    for (int unsigned port = 0; port < StackPorts; port++) begin
+      owner_valid[EnqLanes+port] = aux_wr_go[port];
+      owner_node[EnqLanes+port]  = aux_req_i[port].node;
+    end
   end
 
   ctm_qm_fix_queue #(
@@ -340,14 +366,13 @@ module ctm_qm_link
   );
 
   assign fix_chan    = node_chan(scrub_wr_node);
-  assign aux_chan    = node_chan(aux_req_i.node);
-  assign scrub_wr_go = fix_valid && bank_room[fix_chan] && !(aux_wr_go && (aux_chan == fix_chan));
+  assign scrub_wr_go = fix_valid && bank_room[fix_chan] && !stack_wr[fix_chan];
 
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
   for (genvar source = 0; source < LinkErrSources; source++) begin : g_err
-    localparam int unsigned Req = (source == 0) ? ReqScrub : ReqAux;
+    localparam int unsigned Req = (source == 0) ? ReqScrub : ReqAux + source - 1;
 
     assign err_valid_o[source] = s3_valid_q[Req] && (s3_single_q[Req] || s3_double_q[Req]);
     assign err_o[source].code = s3_double_q[Req] ? ErrEccDouble : ErrEccSingle;
@@ -360,9 +385,32 @@ module ctm_qm_link
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // No two stack ports address one bank in a clock, and a stack read never
+  // takes a bank that a dequeue read wants
+  logic stack_bank_shared;
+  logic stack_rd_over_dequeue;
+
+  always_comb begin
+    stack_bank_shared     = 1'b0;
+    stack_rd_over_dequeue = 1'b0;
+    for (int unsigned port = 0; port < StackPorts; port++) begin
+      for (int unsigned other = port + 1; other < StackPorts; other++) begin
+        stack_bank_shared |= aux_req_valid_i[port] && aux_req_valid_i[other] &&
+            (node_chan(aux_req_i[port].node) == node_chan(aux_req_i[other].node));
+      end
+      for (int unsigned pipe = 0; pipe < NumPipes; pipe++) begin
+        stack_rd_over_dequeue |= req_grant[ReqAux+port] && req_valid[pipe] &&
+            (node_chan(req_node[pipe]) == node_chan(aux_req_i[port].node));
+      end
+    end
+  end
+
   `CTM_ASSERT(link_enq_write_ready, (wr_valid_i != '0) |-> wr_ready_o)
   `CTM_ASSERT(link_rd_hold, (rd_valid_i[0] && !rd_ready_o[0]) |=> rd_valid_i[0])
   `CTM_ASSERT(link_one_grant_per_bank, $onehot0(bank_grant[node_chan(rd_node_i[0])]))
+  `CTM_ASSERT(link_stack_one_per_bank, !stack_bank_shared)
+  `CTM_ASSERT(link_stack_after_dequeue, !stack_rd_over_dequeue)
+  `CTM_COVER(link_stack_ports_same_clock, $countones(aux_req_valid_i & aux_req_ready_o) > 1)
   `CTM_ASSERT(link_scrub_return, scrub_ret_valid == s3_valid_q[ReqScrub])
   `CTM_ASSERT(link_scrub_node, scrub_ret_valid |-> (s3_node_q[ReqScrub] == scrub_ret_node))
   `CTM_COVER(link_scrub_fix, scrub_wr_go)

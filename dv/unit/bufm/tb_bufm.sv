@@ -49,11 +49,11 @@ module tb_bufm;
   logic [NumPipes-1:0]    free_ready;
   logic [NumChannels-1:0] chan_busy;
   node_count_t            free_nodes;
-  logic                   lnk_req_valid;
-  lnk_aux_req_t           lnk_req;
-  logic                   lnk_req_ready;
-  logic                   lnk_rsp_valid;
-  lnk_aux_rsp_t           lnk_rsp;
+  logic [StackPorts-1:0]         lnk_req_valid;
+  lnk_aux_req_t [StackPorts-1:0] lnk_req;
+  logic [StackPorts-1:0]         lnk_req_ready;
+  logic [StackPorts-1:0]         lnk_rsp_valid;
+  lnk_aux_rsp_t [StackPorts-1:0] lnk_rsp;
   logic                   init_done;
   logic                   err_valid;
   err_evt_t               err;
@@ -188,6 +188,7 @@ module tb_bufm;
   int          stat_losses;
   int          stat_spills;
   int          stat_refills;
+  int          stat_stack_together;
   int          stat_choice_checks;
   int          stat_mark_frees_same;
   int          stat_mark_frees_later;
@@ -353,7 +354,8 @@ module tb_bufm;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Link memory model: next fields, in-order responses with latency
+  // Link memory model: next fields, in-order responses with latency on each
+  // stack port
   // ---------------------------------------------------------------------------
   node_t next_mem [NumNodes];
   typedef struct {
@@ -361,8 +363,10 @@ module tb_bufm;
     node_t next;
     node_t node;
   } pending_t;
-  pending_t link_pending [$];
-  int       last_due;
+  pending_t link_pending [StackPorts][$];
+  int       last_due [StackPorts];
+  logic [StackPorts-1:0]         lnk_stalled = '0;
+  lnk_aux_req_t [StackPorts-1:0] lnk_held;
 
   // ---------------------------------------------------------------------------
   // Scrub peeks of bitmap words
@@ -519,17 +523,20 @@ module tb_bufm;
     if (!rst_n) begin
       alloc_take       <= '0;
       free_valid       <= '0;
-      lnk_rsp_valid    <= 1'b0;
-      lnk_req_ready    <= 1'b0;
+      lnk_rsp_valid    <= '0;
+      lnk_req_ready    <= '0;
       audit_mark_valid <= '0;
       prev_valid       = '0;
       prev_take        = '0;
-      link_pending.delete();
+      for (int port = 0; port < StackPorts; port++) begin
+        link_pending[port].delete();
+      end
+      lnk_stalled = '0;
     end else begin
       logic [NumPipes-1:0] take;
       logic [NumPipes-1:0] fvalid;
       node_t [NumPipes-1:0] fnode;
-      logic                 ready;
+      logic [StackPorts-1:0] ready;
 
       // Slot checks
       if (&alloc_valid && node_chan(alloc_node[0]) == node_chan(alloc_node[1])) begin
@@ -706,40 +713,69 @@ module tb_bufm;
       free_valid <= fvalid;
       free_node  <= fnode;
 
-      // Link memory
-      ready = ($urandom_range(99) < link_ready_percent);
-      if (lnk_req_valid && ready) begin
-        if (lnk_req.write) begin
-          next_mem[lnk_req.node] = lnk_req.next;
-          stat_spills++;
-          if (owned[lnk_req.node]) begin
-            fail($sformatf("spill of allocated node %0h", lnk_req.node));
+      // Link memory. A port carries only the channels of its group, and no
+      // two ports address one bank in a clock.
+      for (int port = 0; port < StackPorts; port++) begin
+        if (lnk_req_valid[port] && (int'(node_chan(lnk_req[port].node)) % StackPorts != port)) begin
+          fail($sformatf("stack port %0d carries channel %0d", port, node_chan(lnk_req[port].node)));
+        end
+        for (int other = port + 1; other < StackPorts; other++) begin
+          if (lnk_req_valid[port] && lnk_req_valid[other] &&
+              node_chan(lnk_req[port].node) == node_chan(lnk_req[other].node)) begin
+            fail($sformatf("stack ports %0d and %0d on one bank", port, other));
           end
-        end else begin
-          pending_t entry;
-          entry.due  = cycle + (link_latency_fixed ? link_latency_max :
-                                1 + $urandom_range(link_latency_max));
-          if (entry.due <= last_due) begin
-            entry.due = last_due + 1;
+        end
+      end
+      for (int port = 0; port < StackPorts; port++) begin
+        if (lnk_stalled[port] && (!lnk_req_valid[port] || lnk_req[port] != lnk_held[port])) begin
+          fail($sformatf("stack port %0d dropped or changed a request it was refused", port));
+        end
+      end
+      ready = '0;
+      for (int port = 0; port < StackPorts; port++) begin
+        ready[port] = ($urandom_range(99) < link_ready_percent);
+      end
+      lnk_stalled = lnk_req_valid & ~ready;
+      lnk_held    = lnk_req;
+      if ($countones(lnk_req_valid & ready) > 1) begin
+        stat_stack_together++;
+      end
+      for (int port = 0; port < StackPorts; port++) begin
+        if (lnk_req_valid[port] && ready[port]) begin
+          if (lnk_req[port].write) begin
+            next_mem[lnk_req[port].node] = lnk_req[port].next;
+            stat_spills++;
+            if (owned[lnk_req[port].node]) begin
+              fail($sformatf("spill of allocated node %0h", lnk_req[port].node));
+            end
+          end else begin
+            pending_t entry;
+            entry.due  = cycle + (link_latency_fixed ? link_latency_max :
+                                  1 + $urandom_range(link_latency_max));
+            if (entry.due <= last_due[port]) begin
+              entry.due = last_due[port] + 1;
+            end
+            last_due[port] = entry.due;
+            entry.next     = next_mem[lnk_req[port].node];
+            entry.node     = lnk_req[port].node;
+            link_pending[port].push_back(entry);
+            stat_refills++;
           end
-          last_due   = entry.due;
-          entry.next = next_mem[lnk_req.node];
-          entry.node = lnk_req.node;
-          link_pending.push_back(entry);
-          stat_refills++;
         end
       end
       lnk_req_ready <= ready;
-      lnk_rsp_valid <= 1'b0;
-      if (link_pending.size() > 0 && link_pending[0].due <= cycle) begin
-        pending_t entry;
-        entry = link_pending.pop_front();
-        lnk_rsp_valid         <= 1'b1;
-        lnk_rsp.next          <= entry.next;
-        lnk_rsp.err_double    <= inject_double;
-        if (inject_double) begin
-          injected_chan = node_chan(entry.node);
-          inject_double = 1'b0;
+      lnk_rsp_valid <= '0;
+      for (int port = 0; port < StackPorts; port++) begin
+        if (link_pending[port].size() > 0 && link_pending[port][0].due <= cycle) begin
+          pending_t entry;
+          entry = link_pending[port].pop_front();
+          lnk_rsp_valid[port]      <= 1'b1;
+          lnk_rsp[port].next       <= entry.next;
+          lnk_rsp[port].err_double <= inject_double;
+          if (inject_double) begin
+            injected_chan = node_chan(entry.node);
+            inject_double = 1'b0;
+          end
         end
       end
 
@@ -1057,8 +1093,8 @@ module tb_bufm;
   endtask
 
   // Free every allocated node with no allocation. The caches take two frees
-  // per clock until the single spill port limits the rate, and then ready
-  // holds the frees back. No node may be lost and the count must be exact.
+  // per clock until the stack ports limit the rate, and then ready holds the
+  // frees back. No node may be lost and the count must be exact.
   task automatic drain(string name, int early_clocks);
     longint frees_before;
     longint stalls_before;
@@ -1126,6 +1162,76 @@ module tb_bufm;
                      NodesPerChan));
     end
     drain("full drain", 8);
+    link_ready_percent = 70;
+  endtask
+
+  // Drain past the on-chip stacks and allocation back from the link-memory
+  // stacks, with link memory ready in every clock. The link-memory stacks of
+  // different channels share the stack ports, so a single port would hold
+  // both directions to one node per clock.
+  localparam int unsigned PortSettle = 500;
+  localparam int unsigned PortWindow = 1_000;
+  localparam real         PortRate   = 1.55;
+
+  task automatic phase_stack_ports();
+    int     local_nodes;
+    int     spills_before;
+    int     refills_before;
+    int     together_before;
+    longint frees_before;
+    longint takes_before;
+    real    rate;
+    link_ready_percent = 100;
+    local_nodes        = int'(NumChannels * (64 + ctm_bufm_pkg::CacheDepth));
+    phase_exhaust();
+
+    // Drain: the caches and on-chip stacks fill first
+    take_percent = 0;
+    free_percent = 100;
+    frees_before = stat_frees;
+    while (stat_frees - frees_before < local_nodes) begin
+      @(negedge clk);
+    end
+    idle(PortSettle);
+    frees_before    = stat_frees;
+    spills_before   = stat_spills;
+    together_before = stat_stack_together;
+    idle(PortWindow);
+    rate = real'(stat_frees - frees_before) / PortWindow;
+    $display("stack ports, drain: %0.3f frees and %0.3f spills per clock over %0d clocks, both ports in %0d clocks",
+             rate, real'(stat_spills - spills_before) / PortWindow, PortWindow,
+             stat_stack_together - together_before);
+    if (rate < PortRate) begin
+      fail($sformatf("drain past the on-chip stacks at %0.3f frees per clock, below %0.2f", rate,
+                     PortRate));
+    end
+    while (owned_count > 0 || offer_valid != '0) begin
+      @(negedge clk);
+    end
+    free_percent = 0;
+    quiet_check("stack ports, after the drain");
+
+    // Allocation: the on-chip stacks empty first
+    take_percent = 100;
+    takes_before = stat_takes;
+    while (stat_takes - takes_before < local_nodes) begin
+      @(negedge clk);
+    end
+    idle(PortSettle);
+    takes_before    = stat_takes;
+    refills_before  = stat_refills;
+    together_before = stat_stack_together;
+    idle(PortWindow);
+    rate = real'(stat_takes - takes_before) / PortWindow;
+    $display("stack ports, allocation: %0.3f takes and %0.3f pops per clock over %0d clocks, both ports in %0d clocks",
+             rate, real'(stat_refills - refills_before) / PortWindow, PortWindow,
+             stat_stack_together - together_before);
+    if (rate < PortRate) begin
+      fail($sformatf("allocation from the link-memory stacks at %0.3f per clock, below %0.2f",
+                     rate, PortRate));
+    end
+    phase_exhaust();
+    drain("stack ports, drain at the end", 8);
     link_ready_percent = 70;
   endtask
 
@@ -1965,22 +2071,27 @@ module tb_bufm;
   endtask
 
   // Build D: the drain past the on-chip stacks and the allocation back from
-  // the link-memory stacks, with link memory ready in every clock. Twelve
-  // channels take part and the others are held busy. Each of them has every
-  // node taken first, so that no fresh node is left to allocate, and the
-  // link-memory stacks are filled only as far as the windows need.
+  // the link-memory stacks, with link memory ready in every clock and
+  // answering a read three clocks after it is taken, as ctm_qm_link does.
+  // Twelve channels take part and the others are held busy. Each of them has
+  // every node taken first, so that no fresh node is left to allocate, and
+  // the link-memory stacks are filled only as far as the windows need.
   localparam int unsigned RateChans    = 12;
   localparam int unsigned RateSettle   = 2_000;
   localparam int unsigned RateWindow   = 8_000;
-  localparam int unsigned LinkFill     = 16_000;
+  localparam int unsigned LinkFill     = 30_000;
+  localparam int unsigned LinkLatency  = 3;
 
   task automatic phase_rate_link();
     int     local_nodes;
     int     start;
     longint frees_before;
     longint takes_before;
+    longint link_start;
     real    rate;
     link_ready_percent = 100;
+    link_latency_fixed = 1'b1;
+    link_latency_max   = LinkLatency;
     local_nodes        = int'(RateChans * (ctm_bufm_pkg::LocalStackDepth +
                                             ctm_bufm_pkg::CacheDepth));
     busy_pattern       = '1;
@@ -2015,17 +2126,18 @@ module tb_bufm;
     rate = real'(stat_frees - frees_before) / (cycle - start);
     $display("drain into the on-chip stacks: %0d frees in %0d clocks, %0.3f per clock",
              stat_frees - frees_before, cycle - start, rate);
+    link_start = stat_frees;
     idle(RateSettle);
     frees_before = stat_frees;
     idle(RateWindow);
     rate = real'(stat_frees - frees_before) / RateWindow;
     $display("drain past the on-chip stacks: %0.3f frees per clock over %0d clocks", rate,
              RateWindow);
-    if (rate < 0.95) begin
-      fail($sformatf("drain past the on-chip stacks at %0.3f frees per clock, below 0.95",
+    if (rate < 1.55) begin
+      fail($sformatf("drain past the on-chip stacks at %0.3f frees per clock, below 1.55",
                      rate));
     end
-    while (stat_frees - frees_before < LinkFill - RateSettle) begin
+    while (stat_frees - link_start < LinkFill) begin
       @(negedge clk);
     end
     free_percent = 0;
@@ -2050,13 +2162,15 @@ module tb_bufm;
     rate = real'(stat_takes - takes_before) / RateWindow;
     $display("allocation from the link-memory stacks: %0.3f per clock over %0d clocks", rate,
              RateWindow);
-    if (rate < 0.95) begin
-      fail($sformatf("allocation from the link-memory stacks at %0.3f per clock, below 0.95",
+    if (rate < 1.55) begin
+      fail($sformatf("allocation from the link-memory stacks at %0.3f per clock, below 1.55",
                      rate));
     end
     take_percent = 0;
     quiet_check("after the allocation from the link-memory stacks");
     link_ready_percent = 70;
+    link_latency_fixed = 1'b0;
+    link_latency_max   = 6;
   endtask
 
   // Allocation from the link-memory stacks of two channels only, with every
@@ -2119,7 +2233,8 @@ module tb_bufm;
     check_choice       = 1'b1;
     race_armed         = 1'b0;
     race_free_cycle    = -1;
-    last_due           = 0;
+    last_due           = '{default: 0};
+    stat_stack_together = 0;
     chan_busy          = '0;
     alloc_take         = '0;
     free_valid         = '0;
@@ -2131,8 +2246,8 @@ module tb_bufm;
     burst_active       = 1'b0;
     stat_free_stalls   = 0;
     stat_unexpected_loss = 0;
-    lnk_req_ready      = 1'b0;
-    lnk_rsp_valid      = 1'b0;
+    lnk_req_ready      = '0;
+    lnk_rsp_valid      = '0;
     lnk_rsp            = '0;
     model_reset();
     idle(2);
@@ -2178,6 +2293,7 @@ module tb_bufm;
     phase_busy();
     phase_throughput();
     phase_drain_burst();
+    phase_stack_ports();
 
     // Reset in the middle of traffic
     phase_random(500, 70, 50);
@@ -2211,6 +2327,7 @@ module tb_bufm;
     $display("takes %0d frees %0d spills %0d pops %0d held free offers %0d choices checked %0d",
              stat_takes, stat_frees, stat_spills, stat_refills, stat_free_stalls,
              stat_choice_checks);
+    $display("clocks with a stack operation on more than one port %0d", stat_stack_together);
     $display("bitmap peeks checked %0d", peeks_checked);
     $display("frees sent with their marks %0d, later %0d", stat_mark_frees_same,
              stat_mark_frees_later);

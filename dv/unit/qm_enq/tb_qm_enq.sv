@@ -67,11 +67,11 @@ module tb_qm_enq;
   logic         [NumPipes-1:0]     rd_ready;
   logic         [NumPipes-1:0]     rsp_valid;
   qm_lnk_rsp_t  [NumPipes-1:0]     rsp;
-  logic                            aux_valid;
-  lnk_aux_req_t                    aux_req;
-  logic                            aux_ready;
-  logic                            aux_rsp_valid;
-  lnk_aux_rsp_t                    aux_rsp;
+  logic         [StackPorts-1:0]   aux_valid;
+  lnk_aux_req_t [StackPorts-1:0]   aux_req;
+  logic         [StackPorts-1:0]   aux_ready;
+  logic         [StackPorts-1:0]   aux_rsp_valid;
+  lnk_aux_rsp_t [StackPorts-1:0]   aux_rsp;
   logic                            scrub_valid;
   node_t                           scrub_node;
   logic                            scrub_ready;
@@ -407,10 +407,10 @@ module tb_qm_enq;
   node_t         rd_todo[NumPipes][$];
   node_t         rd_expect[NumPipes][$];
   int            reads_checked;
-  aux_op_t       aux_todo[$];
-  node_t         aux_expect[$];
+  aux_op_t       aux_todo[StackPorts][$];
+  node_t         aux_expect[StackPorts][$];
   node_t         aux_model[int];
-  bit            aux_expect_double[$];
+  bit            aux_expect_double[StackPorts][$];
   pkt_count_t    commit_seq[int];
   node_t         scrub_todo[$];
   tail_scrub_t   tail_scrub_todo[$];
@@ -428,6 +428,22 @@ module tb_qm_enq;
   int            err_single_seen;
   int            err_double_seen;
   int            err_allowed;
+
+  // Free stack operations go to the port of their node's channel
+  int            aux_together = 0;
+
+  function automatic void aux_push(aux_op_t op);
+    aux_todo[int'(node_chan(op.node)) % StackPorts].push_back(op);
+  endfunction
+
+  function automatic bit aux_busy();
+    for (int port = 0; port < StackPorts; port++) begin
+      if ((aux_todo[port].size() != 0) || (aux_expect[port].size() != 0)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // Scrub walker against a stalled enqueue
   typedef struct {
@@ -808,12 +824,14 @@ module tb_qm_enq;
       rd_valid[pipe] = (rd_todo[pipe].size() != 0);
       rd_node[pipe]  = rd_valid[pipe] ? rd_todo[pipe][0] : '0;
     end
-    aux_valid = (aux_todo.size() != 0);
-    aux_req   = '0;
-    if (aux_valid) begin
-      aux_req.write = aux_todo[0].write;
-      aux_req.node  = aux_todo[0].node;
-      aux_req.next  = aux_todo[0].next;
+    for (int port = 0; port < StackPorts; port++) begin
+      aux_valid[port] = (aux_todo[port].size() != 0);
+      aux_req[port]   = '0;
+      if (aux_valid[port]) begin
+        aux_req[port].write = aux_todo[port][0].write;
+        aux_req[port].node  = aux_todo[port][0].node;
+        aux_req[port].next  = aux_todo[port][0].next;
+      end
     end
     scrub_valid = (scrub_todo.size() != 0);
     scrub_node  = scrub_valid ? scrub_todo[0] : '0;
@@ -940,27 +958,32 @@ module tb_qm_enq;
       end
     end
 
-    if (aux_valid && aux_ready) begin
-      aux_op_t op;
-      op = aux_todo.pop_front();
-      if (op.write) begin
-        aux_model[int'(op.node)] = op.next;
-      end else begin
-        aux_expect.push_back(aux_model[int'(op.node)]);
-        aux_expect_double.push_back(op.double);
-      end
+    if (($countones(aux_valid & aux_ready) > 1)) begin
+      aux_together++;
     end
-    if (aux_rsp_valid) begin
-      if (aux_expect.size() == 0) begin
-        fail("free stack response without a read");
-      end else begin
-        node_t next;
-        bit    double;
-        next   = aux_expect.pop_front();
-        double = aux_expect_double.pop_front();
-        if ((aux_rsp.err_double != double) || (!double && (aux_rsp.next != next))) begin
-          fail($sformatf("free stack read %h double %0d, expected %h double %0d", aux_rsp.next,
-                         aux_rsp.err_double, next, double));
+    for (int port = 0; port < StackPorts; port++) begin
+      if (aux_valid[port] && aux_ready[port]) begin
+        aux_op_t op;
+        op = aux_todo[port].pop_front();
+        if (op.write) begin
+          aux_model[int'(op.node)] = op.next;
+        end else begin
+          aux_expect[port].push_back(aux_model[int'(op.node)]);
+          aux_expect_double[port].push_back(op.double);
+        end
+      end
+      if (aux_rsp_valid[port]) begin
+        if (aux_expect[port].size() == 0) begin
+          fail($sformatf("free stack response without a read on port %0d", port));
+        end else begin
+          node_t next;
+          bit    double;
+          next   = aux_expect[port].pop_front();
+          double = aux_expect_double[port].pop_front();
+          if ((aux_rsp[port].err_double != double) || (!double && (aux_rsp[port].next != next))) begin
+            fail($sformatf("free stack read %h double %0d, expected %h double %0d on port %0d",
+                           aux_rsp[port].next, aux_rsp[port].err_double, next, double, port));
+          end
         end
       end
     end
@@ -1054,8 +1077,10 @@ module tb_qm_enq;
         written[int'(link_wr[port].node)] = 1'b1;
       end
     end
-    if (aux_valid && aux_ready && aux_req.write) begin
-      written[int'(aux_req.node)] = 1'b1;
+    for (int port = 0; port < StackPorts; port++) begin
+      if (aux_valid[port] && aux_ready[port] && aux_req[port].write) begin
+        written[int'(aux_req[port].node)] = 1'b1;
+      end
     end
   endtask
 
@@ -1119,9 +1144,11 @@ module tb_qm_enq;
     node_used.delete();
     node_take.delete();
     peek_answers.delete();
-    aux_todo.delete();
-    aux_expect.delete();
-    aux_expect_double.delete();
+    for (int port = 0; port < StackPorts; port++) begin
+      aux_todo[port].delete();
+      aux_expect[port].delete();
+      aux_expect_double[port].delete();
+    end
     aux_model.delete();
     scrub_todo.delete();
     tail_scrub_todo.delete();
@@ -1150,7 +1177,7 @@ module tb_qm_enq;
     drain           = '0;
     rd_valid        = '0;
     rd_node         = '0;
-    aux_valid       = 1'b0;
+    aux_valid       = '0;
     aux_req         = '0;
     scrub_valid     = 1'b0;
     scrub_node      = '0;
@@ -1186,7 +1213,7 @@ module tb_qm_enq;
     while ((gen_remaining != 0) || (directed.size() != 0) || adm_busy() ||
            (pipe_pend[0].size() != 0) || (pipe_pend[1].size() != 0) || (commit_q.size() != 0) ||
            (rd_todo[0].size() != 0) || (rd_todo[1].size() != 0) || (rd_expect[0].size() != 0) ||
-           (rd_expect[1].size() != 0) || (aux_todo.size() != 0) || (aux_expect.size() != 0) ||
+           (rd_expect[1].size() != 0) || aux_busy() ||
            (scrub_todo.size() != 0) || (tail_scrub_todo.size() != 0)) begin
       @(negedge clk);
       if ((now - start) > 200000) begin
@@ -1398,10 +1425,13 @@ module tb_qm_enq;
       nodes.push_back(free_list[index % NumChannels].pop_back());
     end
     foreach (nodes[index]) begin
-      aux_todo.push_back('{write: 1'b1, node: nodes[index], next: node_t'($urandom), double: 1'b0});
-      aux_todo.push_back('{write: 1'b0, node: nodes[index], next: '0, double: 1'b0});
+      aux_push('{write: 1'b1, node: nodes[index], next: node_t'($urandom), double: 1'b0});
+      aux_push('{write: 1'b0, node: nodes[index], next: '0, double: 1'b0});
     end
     settle("free stack");
+    if (aux_together == 0) begin
+      fail("free stack ports never accepted operations in the same clock");
+    end
 
     // Single flip corrected and rewritten
     victim = nodes[0];
@@ -1413,7 +1443,7 @@ module tb_qm_enq;
     err_allowed++;
     scrub_todo.push_back(victim);
     settle("scrub second");
-    aux_todo.push_back('{write: 1'b0, node: victim, next: '0, double: 1'b0});
+    aux_push('{write: 1'b0, node: victim, next: '0, double: 1'b0});
     settle("scrub read back");
 
     // Double flip reported
@@ -1424,9 +1454,9 @@ module tb_qm_enq;
     scrub_todo.push_back(victim);
     settle("scrub double");
     err_allowed++;
-    aux_todo.push_back('{write: 1'b0, node: victim, next: '0, double: 1'b1});
+    aux_push('{write: 1'b0, node: victim, next: '0, double: 1'b1});
     settle("double read back");
-    aux_todo.push_back('{write: 1'b1, node: victim, next: node_t'(7), double: 1'b0});
+    aux_push('{write: 1'b1, node: victim, next: node_t'(7), double: 1'b0});
     settle("double repair");
 
     // Newer write between the scrub read and its rewrite wins
@@ -1434,9 +1464,9 @@ module tb_qm_enq;
     flip(victim, 2);
     err_allowed++;
     scrub_todo.push_back(victim);
-    aux_todo.push_back('{write: 1'b1, node: victim, next: node_t'(16'h1234), double: 1'b0});
+    aux_push('{write: 1'b1, node: victim, next: node_t'(16'h1234), double: 1'b0});
     settle("scrub race");
-    aux_todo.push_back('{write: 1'b0, node: victim, next: '0, double: 1'b0});
+    aux_push('{write: 1'b0, node: victim, next: '0, double: 1'b0});
     settle("scrub race read back");
 
     if (err_single_seen != 3 || err_double_seen != 2) begin
@@ -1742,22 +1772,24 @@ module tb_qm_enq;
     repeat (1500 + $urandom_range(0, 200)) @(negedge clk);
     rst_n   = 1'b0;
     running = 1'b0;
-    aux_valid   = 1'b1;
-    aux_req     = '{write: 1'b1, node: node_t'(5), next: node_t'(9)};
+    aux_valid   = '1;
+    for (int port = 0; port < StackPorts; port++) begin
+      aux_req[port] = '{write: 1'b1, node: node_t'(5 + port), next: node_t'(9)};
+    end
     scrub_valid = 1'b1;
     rd_valid    = '1;
     repeat (3) begin
       @(negedge clk);
       #1;
-      if (enq_ready || link_wr_ready || aux_ready || scrub_ready || (rd_ready != '0) ||
+      if (enq_ready || link_wr_ready || (aux_ready != '0) || scrub_ready || (rd_ready != '0) ||
           (plan_valid != '0) || (alloc_take != '0) || (lnk_cnt_valid != '0)) begin
         fail("a port is ready or valid in reset");
       end
     end
     clear_state();
     // A free stack access in the first clock after reset
-    aux_todo.push_back('{write: 1'b1, node: node_t'(5), next: node_t'(9), double: 1'b0});
-    aux_todo.push_back('{write: 1'b0, node: node_t'(5), next: '0, double: 1'b0});
+    aux_push('{write: 1'b1, node: node_t'(5), next: node_t'(9), double: 1'b0});
+    aux_push('{write: 1'b0, node: node_t'(5), next: '0, double: 1'b0});
     rst_n   = 1'b1;
     running = 1'b1;
     @(negedge clk);
@@ -1765,7 +1797,7 @@ module tb_qm_enq;
       fail("ready in the first clock after reset");
     end
     wait_init(init_clocks);
-    if ((aux_todo.size() != 0) || (aux_expect.size() != 0)) begin
+    if (aux_busy()) begin
       fail("free stack access after reset did not complete");
     end
     $display("%0t: initialization after reset took %0d clocks", $time, init_clocks);
