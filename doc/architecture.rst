@@ -147,15 +147,22 @@ to 2,048 identifiers with SECDED (every node of a channel in build S), an overfl
 threaded through the ``next`` fields of free link entries, and a fresh-node watermark, so
 reset needs no list walk. The cache spills to and refills from the on-chip stack in every
 channel at once, one node per clock each. A stack write is registered before it reaches
-the RAM, and a pop in the next clock takes the word from that register. Link memory takes
-one stack request per clock for all channels, so it is used only past the on-chip stack.
-The channels' spill and refill requests are granted round robin into a register, and the
-granted channel spills or refills in the next clock if it still requests then, so a
-link-memory stack operation starts one clock after its request and no cache count waits
-on another channel's request. Each clock the unit offers two nodes in different channels, taken from the
-channels with the most free nodes that are not busy, using the previous clock's counts.
-The free bitmap checks every allocation and free and refuses a double free or an
-out-of-range identifier.
+the RAM, and a pop in the next clock takes the word from that register. Link memory is
+used only past the on-chip stack. The overflow stack of channel ``c`` is threaded through
+link bank ``c`` and reached through stack port ``c mod 2`` of ``ctm_qm``. Each of the two
+ports takes one spill or pop per clock for its eight channels, and the ports never address
+one bank in the same clock. Each port grants its channels' spill and refill requests round
+robin into a register, and the granted channel spills or refills in the next clock if it
+still requests then. A link-memory stack operation therefore starts one clock after its
+request, and no cache count waits on another channel's request. A channel keeps one pop in
+flight, so past the on-chip stack it refills at most one node every six clocks (the grant,
+the request register, the three-clock link read and the update of its top). Over twelve
+channels a drain past the on-chip stacks frees 1.95 nodes per clock and allocation from
+the link-memory stacks takes 2.00 per clock, against the 1.55 per clock of 64-byte line
+rate (``make unit T=bufm_rate_d``). Each clock the unit offers two nodes in different
+channels, taken from the channels with the most free nodes that are not busy, using the
+previous clock's counts. The free bitmap checks every allocation and free and refuses a
+double free or an out-of-range identifier.
 
 The free count is kept as a running total. The takes of a clock and each channel's list
 changes are registered first and added to the total in the next clock, so a take shows
@@ -855,7 +862,19 @@ Counters                           1 copy per ingress pipe                     A
 With shallow queues every 64-byte packet allocates and frees a node, so ``ctm_bufm``
 handles two allocations and two frees per clock. Link memory is banked by channel, one
 1R1W bank per channel with a request queue per bank, and carries about two writes and two
-reads per clock. Scrub, audit, flush and free-stack traffic use idle bank slots.
+reads per clock. Scrub, audit, flush and free-stack traffic use idle bank slots. The
+ports of each bank and their users are listed in the following table, first user first.
+Bank ``c`` takes stack operations only from stack port ``c mod 2``, so it sees at most one
+spill or pop per clock.
+
+======================  ===============================================================
+Bank port               Users
+======================  ===============================================================
+Read                    Dequeue pipes 0 and 1, alternating when both want the bank, then
+                        a pop of the bank's stack port, then a scrub read
+Push 0 and 1            Enqueue lanes 0 and 1
+Maintenance push        A spill of the bank's stack port, then a scrub write-back
+======================  ===============================================================
 
 Back-pressure runs from the memory channels through ``ctm_wr`` to staging and ingress
 ``tready``, and from egress ``tready`` through the reorder buffer and the segment credits

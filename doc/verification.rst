@@ -85,17 +85,21 @@ bufm          Channel choice, two allocations in different channels, cache spill
               their nodes, frees in their mark's own clock, marks held in the queue
               while frees of their nodes pass, a range-refused free of a conflict node
               in its mark's clock, conflicts in four channels at once, a mark flood, bitmap
-              SECDED, rates over 20,000 clocks, scrub peeks of bitmap words against the
+              SECDED, rates over 20,000 clocks, a drain past the on-chip stacks and
+              allocation back from link memory at 1.55 per clock or more each, which a
+              single stack port cannot reach, scrub peeks of bitmap words against the
               owned nodes under traffic and during an audit, repair of a bitmap word with
               a double-bit error by the audit (frees refused, the channel lost, marked
               and allocated nodes kept, unreachable and freed nodes returned, the free
               count exact, the word read back by a peek)
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
-bufm_rate_d   The same in build D over twelve channels, the others held busy. Every node
-              of the twelve is taken once, 16,000 nodes are drained past the on-chip stacks
-              into link memory and allocated back from it, with windows of 8,000 clocks,
-              then allocation from the link-memory stacks of two channels only
+bufm_rate_d   The same in build D over twelve channels, the others held busy, with link
+              memory answering a pop three clocks after taking it. Every node of the
+              twelve is taken once, 30,000 nodes are drained past the on-chip stacks into
+              link memory and allocated back from it, each direction at 1.55 per clock or
+              more over a window of 8,000 clocks, then allocation from the link-memory
+              stacks of two channels only
 qm_enq        Tail state forwarding on both lanes, fresh node after a drain, node boundary,
               write plans against a placement model, linked-count broadcast, link scrub
               at one read per clock, tail state scrub of an idle queue (every copy and
@@ -855,9 +859,15 @@ entry of seed 1 is listed xfail                     at most two frames are held 
 line-rate frames (``+exh_line_bytes=9216``)         was deepened to 32 lines, and not rerun
 carried 91.3 and 88.6 Gb/s, held ingress            since. With 1,500-byte frames the test
 ``tready`` low for 236 clocks against 32, and left  carried 92.8 and 94.5 Gb/s before that
-489 flood frames of each port untaken. With the     change and passes after it (``make test``,
-default 64-byte frames it carries 50.8 to 51.0      102.0 and 102.5 Gb/s in its window,
+489 flood frames of each port untaken               change and passes after it (``make test``,
+                                                    102.0 and 102.5 Gb/s in its window,
                                                     ``tready`` never low)
+``node_exhaustion`` in build D with 64-byte         Not traced. The run is identical with one
+line-rate frames carries 70.4 and 92.3 Gb/s on      link-memory stack port and with two, so
+ports 2 and 3, holds ingress ``tready`` low for     the free-stack rate is not its limit
+109 clocks against 32 and leaves 96 and 97 flood
+frames untaken
+(``dv/top/run.sh D node_exhaustion 1``)
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit passes one event per clock from a
@@ -923,14 +933,6 @@ pause can exceed 32 KiB by the charge error         are covered by the 64-byte m
 A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
 error shows every node used, so the scrubber can    are logged only (interface
 log double-bit errors for entries never written     specification, section 9.2)
-In build D a drain past the on-chip stacks frees    Link memory takes one stack request per
-1.01 node per clock, and allocation from the        clock through the single stack port of
-link-memory stacks is 1.00 node per clock, both     ``ctm_qm``. Serving two channels per clock
-over twelve channels, against the 1.55 per clock    needs a second port through ``ctm_qm`` and
-of 64-byte line rate                                ``ctm_core``, which is not built. Build S
-(``make unit T=bufm_rate_d``)                       holds every free node on chip and drains
-                                                    at 2.0 per clock
-                                                    (``make unit T=bufm_rate``)
 In build D, allocation from the link-memory stacks  Each channel keeps one refill in flight,
 of two channels only is 0.223 per clock with a      and the registered stack grant adds a
 six-clock link latency                              clock to its loop. The rate was 0.250 per
