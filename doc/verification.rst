@@ -85,17 +85,21 @@ bufm          Channel choice, two allocations in different channels, cache spill
               their nodes, frees in their mark's own clock, marks held in the queue
               while frees of their nodes pass, a range-refused free of a conflict node
               in its mark's clock, conflicts in four channels at once, a mark flood, bitmap
-              SECDED, rates over 20,000 clocks, scrub peeks of bitmap words against the
+              SECDED, rates over 20,000 clocks, a drain past the on-chip stacks and
+              allocation back from link memory at 1.55 per clock or more each, which a
+              single stack port cannot reach, scrub peeks of bitmap words against the
               owned nodes under traffic and during an audit, repair of a bitmap word with
               a double-bit error by the audit (frees refused, the channel lost, marked
               and allocated nodes kept, unreachable and freed nodes returned, the free
               count exact, the word read back by a peek)
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
-bufm_rate_d   The same in build D over twelve channels, the others held busy. Every node
-              of the twelve is taken once, 16,000 nodes are drained past the on-chip stacks
-              into link memory and allocated back from it, with windows of 8,000 clocks,
-              then allocation from the link-memory stacks of two channels only
+bufm_rate_d   The same in build D over twelve channels, the others held busy, with link
+              memory answering a pop three clocks after taking it. Every node of the
+              twelve is taken once, 30,000 nodes are drained past the on-chip stacks into
+              link memory and allocated back from it, each direction at 1.55 per clock or
+              more over a window of 8,000 clocks, then allocation from the link-memory
+              stacks of two channels only
 bufm_repair   Two bitmap words of one channel with double-bit errors, the second above and
               below the first: losses, rebuilds and FreeNodes after each of two audits,
               peeks of the broken words answered with the error flag and of the repaired
@@ -823,6 +827,7 @@ RLAST of a dropped beat                             bench runs a phase that expe
 by the in-flight count or with the reorder buffer   top-level testbench
 full
 The top-level tests were not run with the shared    The full-design builds did not finish in
+<<<<<<< HEAD
 read bursts (``smoke``, ``slverr``,                 the time given to the change. The unit
 ``slverr_burst``, ``stall``, ``jumbo``,             benches ``rd`` and ``rd_d`` cover the read
 ``node_boundary``, ``flush_reads``, ``port_flush``  path alone
@@ -863,6 +868,60 @@ beat to egress, on 10 of the 12 ports of seeds 1    over its 4,096 queues. Build
 to 3, against 3,068 to 3,565 clocks on average      keeps no backlog, waits at most 537 clocks
 (``make perf``)                                     (seed 1). Every packet leaves before the
                                                     test ends
+=======
+read bursts (``smoke``, ``uc1_64``, ``uc1_65``,     the time given to the change. The unit
+``slverr``, ``slverr_burst``, ``stall``,            benches ``rd`` and ``rd_d`` cover the read
+``jumbo``, ``node_boundary``, ``flush_reads``,      path alone
+``port_flush`` and ``reset`` in build D,
+``smoke`` and ``uc1_64`` in build S)
+Build D reaches 43.6 to 43.8 Gb/s per port at 64    A read burst holds its memory slot 320
+bytes and 42.8 to 43.7 at 65 bytes (``make perf``)  clocks and a write burst 41 to 42. Both
+against 100, or 91 % and 89 to 91 % of the 48 Gb/s  are the memory model's own times. The
+bound                                               write time includes the response jitter of
+                                                    0 to 31 clocks, which the bound
+                                                    (architecture, section 8.2) leaves out for
+                                                    writes. With these times a full channel
+                                                    carries 45.6 Gb/s per port. A channel
+                                                    holds 14.5 to 15.8 bursts on average, so
+                                                    the rate is 94 to 96 % of that figure
+Build D on the mix fails the drain limit with       The sources now keep their schedule and
+seed 1, as the last packets of ports 1 and 2        carry the backlog of a port held behind
+leave 1,064 and 1,068 clocks after the sources      the other port's frames, so each offers
+stop. The ports carry 99.59 to 100.00 Gb/s,         100.08 to 100.25 Gb/s due in the window
+above the 98.98 Gb/s threshold                      and sends 99.84 to 100.12 into the block.
+(``dv/top/run.sh D uc1_mix 1 +long +perf_check``    Ingress is held back in at most 12 clocks
+with ``+rd_stats``). With one queue per port the    and the reorder buffer is never full. As
+mix was not rerun after the source change           at 9,216 bytes, the drain time is mostly
+                                                    the latency of the last jumbo frames
+At 9,216 bytes the last packets of build D leave    In the window the reorder buffer is never
+1,004 and 1,037 clocks after the sources stop on    full, no channel table is full with reads
+ports 1 and 3 with seed 1, past the drain limit of  waiting, and ingress is never held by
+1,000, while the ports carry 99.60 to 99.89 Gb/s.   ``tready``. Each frame takes five dequeue
+Before the source change seeds 2 and 3 passed,      operations at the default quantum of
+at 724 to 882 and 817 to 901 clocks, and seed 1     2,048 bytes, four of which stop on fit,
+failed at up to 1,047                               with 17.5 clocks from operation to
+(``dv/top/run.sh D uc1_9216 N +long``               response. A port carries 344 frames in
+with ``+perf_check +rd_stats``). The perf           the window against 345 or 346 offered, so
+entry of seed 1 is listed xfail                     at most two frames are held at its end,
+                                                    and the drain time is mostly the latency
+                                                    of one frame (72 ingress clocks, node
+                                                    writes at 0.75 beats per clock, the
+                                                    operations, 300 clocks of read latency
+                                                    and egress). Not traced per frame
+``node_exhaustion`` in build D with 9,216-byte      Measured before the W FIFO of each channel
+line-rate frames (``+exh_line_bytes=9216``)         was deepened to 32 lines, and not rerun
+carried 91.3 and 88.6 Gb/s, held ingress            since. With 1,500-byte frames the test
+``tready`` low for 236 clocks against 32, and left  carried 92.8 and 94.5 Gb/s before that
+489 flood frames of each port untaken               change and passes after it (``make test``,
+                                                    102.0 and 102.5 Gb/s in its window,
+                                                    ``tready`` never low)
+``node_exhaustion`` in build D with 64-byte         Not traced. The run is identical with one
+line-rate frames carries 70.4 and 92.3 Gb/s on      link-memory stack port and with two, so
+ports 2 and 3, holds ingress ``tready`` low for     the free-stack rate is not its limit
+109 clocks against 32 and leaves 96 and 97 flood
+frames untaken
+(``dv/top/run.sh D node_exhaustion 1``)
+>>>>>>> stk
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit passes one event per clock from a
@@ -925,6 +984,7 @@ bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
+<<<<<<< HEAD
 In build D a drain past the on-chip stacks frees    Link memory takes one stack request per
 1.01 node per clock, and allocation from the        clock through the single stack port of
 link-memory stacks is 1.00 node per clock, both     ``ctm_qm``. Serving two channels per clock
@@ -933,6 +993,11 @@ of 64-byte line rate                                ``ctm_core``, which is not b
 (``make unit T=bufm_rate_d``)                       holds every free node on chip and drains
                                                     at 2.0 per clock
                                                     (``make unit T=bufm_rate``)
+=======
+A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
+error shows every node used, so the scrubber can    are logged only (interface
+log double-bit errors for entries never written     specification, section 9.2)
+>>>>>>> stk
 In build D, allocation from the link-memory stacks  Each channel keeps one refill in flight,
 of two channels only is 0.223 per clock with a      and the registered stack grant adds a
 six-clock link latency                              clock to its loop. The rate was 0.250 per
