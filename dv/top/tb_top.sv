@@ -1708,6 +1708,7 @@ module tb_top;
 `include "tb_scn_contain.svh"
 `include "tb_scn_lossless.svh"
 `include "tb_scn_commit.svh"
+`include "tb_scn_verif.svh"
 
   initial begin
     model      = new();
@@ -1789,6 +1790,8 @@ module tb_top;
       "quar_seven":    run_quar_seven();
       "scrub_enq_stall": run_scrub_enq_stall();
       "sched_lost_events": run_sched_lost_events();
+      "scrub_fresh_bitmap": run_scrub_fresh_bitmap();
+      "stack_rate_64": run_stack_rate_64();
       "shadow":        run_shadow();
       "counters":      run_counters();
       "audit":         run_audit();
