@@ -76,6 +76,12 @@
 #                    build D by stalled memory channels
 #   sched_lost_events  every scheduler row flipped under 64-byte line rate,
 #                      events lost beyond the pipe queues
+#   scrub_fresh_bitmap  two bits flipped in a free-bitmap word of nodes never
+#                       taken, scrub rounds at Scrub 0 under traffic, then the
+#                       audit that repairs the word
+#   stack_rate_64  one-frame queues of six channels drained at 64-byte line
+#                  rate past their on-chip free stacks, against the rate on
+#                  chip (build D)
 #   dwrr_correction_left   a correction returned after its queue left the
 #                          round, seen in the queue's first turn on rejoining
 #   dwrr_correction_idle   the same for a queue that stays idle before it

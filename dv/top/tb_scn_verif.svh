@@ -85,8 +85,9 @@
   // scrubber's double-bit error of its peek, which names the word's first
   // node. A check-bit event of any other node of the word is a link entry the
   // walker should have skipped.
-  task automatic fresh_log_check(longint first, string where);
-    logic [31:0] status;
+  logic [31:0] fresh_lost_seen = '0;
+
+  task automatic fresh_log_check(longint first, string where, output logic [31:0] status);
     logic [31:0] lost;
     logic [31:0] node;
     logic [63:0] entries[$];
@@ -111,17 +112,21 @@
     if (false_events != 0)
       model.fail($sformatf("%s: %0d check-bit events logged for link entries of the broken word",
                            where, false_events));
-    if (lost != 0)
-      model.fail($sformatf("%s: LostEvents reads 0x%08h, so the log is incomplete", where, lost));
+    if (lost != fresh_lost_seen)
+      model.fail($sformatf("%s: LostEvents went from 0x%08h to 0x%08h, so the log is incomplete",
+                           where, fresh_lost_seen, lost));
+    fresh_lost_seen = lost;
   endtask
 
   // A word of nodes never taken since reset takes a double-bit error while
   // traffic runs, and the scrubber then walks at Scrub 0 for two whole rounds.
   // The link entries of such nodes hold whatever the RAM powered up with, so
   // the link walker must skip the word and log no check-bit event for its
-  // nodes, and no corrected word may be written back (EccCorr stays 0). Once
-  // the traffic has left, the audit that follows the channel's loss must
-  // repair the word and bring FreeNodes back to every node.
+  // nodes, and no corrected word may be written back (EccCorr stays 0). The
+  // peek's own double-bit error is logged, which shows as code 2 when the
+  // traffic never met the word. Once the traffic has left, the audit that
+  // follows the channel's loss must repair the word and bring FreeNodes back
+  // to every node.
   task automatic run_scrub_fresh_bitmap();
     int unsigned queues[$];
     int unsigned chan;
@@ -133,6 +138,8 @@
     logic [31:0] data;
     logic [31:0] free_before;
     logic [31:0] free_after;
+    logic [31:0] uncorrected;
+    logic [31:0] status;
 `ifdef TOP_LOOP
     model.fail("scrub_fresh_bitmap needs the design's free-node manager");
 `else
@@ -172,17 +179,20 @@
     $display("[%0d] after the scrub: EccCorr %0d", cycle, data);
     if (data != 0)
       model.fail($sformatf("EccCorr reads %0d, so corrected words were written back", data));
-    apb_read(RegEccUncorr, data);
-    $display("[%0d] after the scrub: EccUncorr %0d", cycle, data);
-    fresh_log_check(first, "after the scrub");
+    apb_read(RegEccUncorr, uncorrected);
+    $display("[%0d] after the scrub: EccUncorr %0d", cycle, uncorrected);
+    fresh_log_check(first, "after the scrub", status);
 
     // The audit after the channel's loss repairs the word. When the traffic
-    // never met the word, the first sweep meets it after its audit began and
-    // leaves the channel lost.
+    // never met the word, only the peek found its error, and the first sweep
+    // meets it after its audit began and leaves the channel lost.
     apb_read(RegStackLost, data);
     $display("[%0d] StackLost 0x%08h before the audits", cycle, data);
     if (data != 0 && data != (32'h1 << chan))
       model.fail($sformatf("StackLost reads 0x%08h, only channel %0d may be lost", data, chan));
+    if (!data[chan] && (!status[ErrEccDouble] || uncorrected == 0))
+      model.fail($sformatf("the peek's double-bit error was not logged: IrqStatus 0x%08h, EccUncorr %0d",
+                           status, uncorrected));
     if (!data[chan]) begin
       audit_once(returned);
       apb_read(RegStackLost, data);
@@ -203,7 +213,7 @@
       model.fail($sformatf("FreeNodes reads %0d after the repair, %0d nodes exist", free_after,
                            TotalNodes));
     bitmap_repaired("after the repair");
-    fresh_log_check(first, "after the audits");
+    fresh_log_check(first, "after the audits", status);
 
     // The repaired channel carries traffic again
     traffic_on('{0, 1, 2, 3}, 0.7, '{64, 257, 1500}, 4000, queues);
