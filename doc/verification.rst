@@ -399,6 +399,21 @@ sched_lost_events           S, D            One bit flipped in every row of ever
                                             64-byte line rate to 1,024 fresh queues per port.
                                             LostEvents bits 31:16 must count, and every log entry
                                             must be a corrected error of the scheduler
+scrub_fresh_bitmap          S, D            Two bits flipped in a free-bitmap word of nodes never
+                                            taken, under traffic to 64 queues per port, then two
+                                            scrub rounds at Scrub 0. The link walker must skip the
+                                            word, so no check-bit event names another node of it
+                                            and EccCorr stays 0, and the peek's own double-bit error
+                                            is logged. The audit after the channel's loss must
+                                            repair the word and bring FreeNodes to every node
+stack_rate_64               D               Every class paused, one 64-byte frame at line rate to
+                                            each queue, with the memory of ten channels stalled so
+                                            that the nodes outnumber the on-chip stacks of the other
+                                            six. The queues then drain at line rate with a read
+                                            latency of 40 clocks. Once every on-chip stack of the
+                                            six is full and frees go to the link-memory stacks,
+                                            each port must carry at least 99 % of its Gb/s in the
+                                            earlier window with every free on chip
 dwrr_correction_left        S               Queue A holds seven 1-byte packets and a 2,032-byte packet
                                             that starts in their node, with a 1,032-byte quantum,
                                             beside queue B of the same class (1,500 bytes, quantum

@@ -144,9 +144,12 @@
     model.fail("scrub_fresh_bitmap needs the design's free-node manager");
 `else
     watchdog = cycle + 1000000;
+
+    // Frames of two buffers or more keep the read bursts of build D unshared,
+    // so that the scrubber alone is under test
     for (int p = 0; p < NumPorts; p++)
       for (int i = 0; i < 64; i++) queues.push_back(make_queue(p, i % NumClasses, 150 + i));
-    traffic_on('{0, 1, 2, 3}, 0.5, '{64, 257, 1500}, FreshRounds * FreshRoundLimit, queues);
+    traffic_on('{0, 1, 2, 3}, 0.5, '{257, 1500}, FreshRounds * FreshRoundLimit, queues);
     wait_clocks(FreshWarmup);
 
     first = fresh_word(beside_used);
@@ -216,7 +219,7 @@
     fresh_log_check(first, "after the audits", status);
 
     // The repaired channel carries traffic again
-    traffic_on('{0, 1, 2, 3}, 0.7, '{64, 257, 1500}, 4000, queues);
+    traffic_on('{0, 1, 2, 3}, 0.7, '{257, 1500}, 4000, queues);
     drain();
 `endif
   endtask
