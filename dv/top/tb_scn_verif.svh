@@ -229,10 +229,10 @@
   // ---------------------------------------------------------------------------
   // With every class paused, each ingress port sends one 64-byte frame at line
   // rate to each of the 4,096 queues of the opposite pipe's port, so every
-  // frame takes a node of its own. The memory of all but six channels stalls
-  // meanwhile, so the allocations go to those six, and their nodes outnumber
-  // what their caches and on-chip stacks hold. Sixteen thousand frames could
-  // not fill the on-chip stacks of all sixteen channels. The classes then
+  // frame takes a node of its own. Sixteen thousand frames would fill only
+  // half of the on-chip stacks of sixteen channels, so ten channels are kept
+  // out of allocation first, as lost channels, and the nodes of the other six
+  // outnumber what their caches and on-chip stacks hold. The classes then
   // resume and the queues drain at line rate with no new traffic. Window A
   // runs while every free still lands on chip, window B once every stack of
   // the six is full, so its frees are pushed to the link-memory stacks. Each
@@ -240,6 +240,24 @@
   // reads in 40 clocks, because at 300 the read bursts of six channels bound
   // the drain below one node per clock and the stacks would never be the
   // limit.
+  //
+  // A channel is lost by two flipped bits in a bitmap word of fresh nodes,
+  // which the sweep of an audit meets after the audit has begun, so the
+  // channel stays lost until the next audit repairs the word (interface
+  // specification, sections 11.3 and 11.5). Memory stalls cannot do the same,
+  // because the channel choice evens out the takes once the stall ends.
+  task automatic stack_log_clear(string where);
+    logic [31:0] status;
+    logic [31:0] lost;
+    logic [63:0] entries[$];
+    log_take(entries, status, lost);
+    foreach (entries[i])
+      if (!(entries[i][31:28] inside {ErrEccDouble, ErrStackLost}) ||
+          entries[i][27:24] != UnitFreeNodes ||
+          node_chan(node_t'(entries[i][32 +: NodeWidth])) >= NumChannels - RateOpenChans)
+        model.fail($sformatf("%s: unexpected error log entry 0x%016h", where, entries[i]));
+  endtask
+
   function automatic bit drain_low(longint base[NumPorts], int unsigned per_port);
     for (int p = 0; p < NumPorts; p++)
       if (longint'(per_port) - (egress_pkts[p] - base[p]) < RateTail) return 1;
@@ -289,19 +307,34 @@
     real         due;
     real         rate_a;
     real         rate_b;
+    int unsigned returned;
     logic [31:0] data;
+    logic [31:0] free_nodes;
 
+    watchdog = cycle + 1000000;
     depth    = ctm_bufm_pkg::LocalStackDepth;
     capacity = depth + ctm_bufm_pkg::CacheDepth;
     per_port = NumClasses << QueueIndexWidth;
-    $display("on-chip stack %0d nodes, cache %0d, %0d of %0d channels open during the fill",
+    $display("on-chip stack %0d nodes, cache %0d, %0d of %0d channels allocate during the fill",
              depth, ctm_bufm_pkg::CacheDepth, RateOpenChans, NumChannels);
     model.rd_latency = RateReadLatency;
 
-    // Fill with every class paused and the low channels stalled
+    // Ten channels lost
+    for (int c = 0; c < NumChannels - RateOpenChans; c++)
+      flip_bitmap_double(longint'(c) * NodesPerChan + NodesPerChan - BitmapWordNodes);
+    audit_once(returned);
+    apb_read(RegStackLost, data);
+    $display("[%0d] audit over the flipped words: StackLost 0x%08h", cycle, data);
+    if (data != (32'h1 << (NumChannels - RateOpenChans)) - 1) begin
+      model.fail($sformatf("StackLost reads 0x%08h, channels 0 to %0d lost expected", data,
+                           NumChannels - RateOpenChans - 1));
+      return;
+    end
+    stack_log_clear("channel losses");
+
+    // Fill with every class paused
     pfc_pause = '1;
     model.set_pause('1);
-    model.stalled_chans = NumChannels - RateOpenChans;
     foreach (chan_takes[c]) chan_takes[c] = 0;
     start = cycle + 20;
     for (int p = 0; p < NumPorts; p++) begin
@@ -316,10 +349,6 @@
       end
     end
 
-    // The stall ends on time whatever ingress has taken, so a pipe held
-    // behind a stalled channel cannot hold the fill for ever
-    wait_clocks(longint'(due) - cycle + 2000);
-    model.stalled_chans = 0;
     wait_ingress_idle();
     wait_clocks(2000);
     overflow = 0;
@@ -329,10 +358,10 @@
       if (c >= NumChannels - RateOpenChans && chan_takes[c] > capacity)
         overflow += chan_takes[c] - capacity;
     end
-    $display("[%0d] fill done: %0d nodes held, %0d beyond the caches and on-chip stacks of the open channels",
+    $display("[%0d] fill done: %0d nodes held, %0d beyond the caches and on-chip stacks of the six",
              cycle, u_nodes.held_count(), overflow);
     if (overflow < RateMinPast) begin
-      model.fail($sformatf("only %0d nodes of the open channels lie beyond their on-chip stacks, %0d needed",
+      model.fail($sformatf("only %0d nodes of the six channels lie beyond their on-chip stacks, %0d needed",
                            overflow, RateMinPast));
       pfc_pause = '0;
       model.set_pause('0);
@@ -397,7 +426,20 @@
       end
     end
     drain();
+
+    // The next audit repairs the ten words and rebuilds their channels
+    audit_once(returned);
+    read_free_settled(free_nodes);
     apb_read(RegStackLost, data);
-    if (data != '0) model.fail($sformatf("StackLost reads 0x%08h", data));
+    $display("[%0d] repair: audit returned %0d, FreeNodes %0d, StackLost 0x%08h", cycle, returned,
+             free_nodes, data);
+    if (data != '0) model.fail($sformatf("StackLost reads 0x%08h after the repair", data));
+    if (free_nodes != TotalNodes)
+      model.fail($sformatf("FreeNodes reads %0d after the repair, %0d nodes exist", free_nodes,
+                           TotalNodes));
+    apb_read(RegRebuilds, data);
+    if (data != NumChannels - RateOpenChans)
+      model.fail($sformatf("Rebuilds reads %0d, %0d expected", data, NumChannels - RateOpenChans));
+    stack_log_clear("after the repair");
 `endif
   endtask
