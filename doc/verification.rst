@@ -406,14 +406,15 @@ scrub_fresh_bitmap          S, D            Two bits flipped in a free-bitmap wo
                                             and EccCorr stays 0, and the peek's own double-bit error
                                             is logged. The audit after the channel's loss must
                                             repair the word and bring FreeNodes to every node
-stack_rate_64               D               Every class paused, one 64-byte frame at line rate to
-                                            each queue, with the memory of ten channels stalled so
-                                            that the nodes outnumber the on-chip stacks of the other
-                                            six. The queues then drain at line rate with a read
-                                            latency of 40 clocks. Once every on-chip stack of the
-                                            six is full and frees go to the link-memory stacks,
-                                            each port must carry at least 99 % of its Gb/s in the
-                                            earlier window with every free on chip
+stack_rate_64               D               Ten channels lost through a broken bitmap word of fresh
+                                            nodes, then every class paused and one 64-byte frame at
+                                            line rate to each queue, so that the nodes of the other
+                                            six outnumber their on-chip stacks. The queues then
+                                            drain at line rate with a read latency of 40 clocks.
+                                            Once every on-chip stack of the six is full and frees go
+                                            to the link-memory stacks, each port must carry at least
+                                            99 % of its Gb/s in the earlier window with every free
+                                            on chip. An audit then repairs the ten words
 dwrr_correction_left        S               Queue A holds seven 1-byte packets and a 2,032-byte packet
                                             that starts in their node, with a 1,032-byte quantum,
                                             beside queue B of the same class (1,500 bytes, quantum
