@@ -414,6 +414,22 @@ sched_lost_events           S, D            One bit flipped in every row of ever
                                             64-byte line rate to 1,024 fresh queues per port.
                                             LostEvents bits 31:16 must count, and every log entry
                                             must be a corrected error of the scheduler
+scrub_fresh_bitmap          S, D            Two bits flipped in a free-bitmap word of nodes never
+                                            taken, under traffic to 64 queues per port, then two
+                                            scrub rounds at Scrub 0. The link walker must skip the
+                                            word, so no check-bit event names another node of it
+                                            and EccCorr stays 0, and the peek's own double-bit error
+                                            is logged. The audit after the channel's loss must
+                                            repair the word and bring FreeNodes to every node
+stack_rate_64               D               Ten channels lost through a broken bitmap word of fresh
+                                            nodes, then every class paused and one 64-byte frame at
+                                            line rate to each queue, so that the nodes of the other
+                                            six outnumber their on-chip stacks. The queues then
+                                            drain at line rate with a read latency of 40 clocks.
+                                            Once every on-chip stack of the six is full and frees go
+                                            to the link-memory stacks, each port must carry at least
+                                            99 % of its Gb/s in the earlier window with every free
+                                            on chip. An audit then repairs the ten words
 dwrr_correction_left        S               Queue A holds seven 1-byte packets and a 2,032-byte packet
                                             that starts in their node, with a 1,032-byte quantum,
                                             beside queue B of the same class (1,500 bytes, quantum
@@ -823,37 +839,14 @@ No formal harness covers the burst shape            The harness with ``ctm_rd_ch
                                                     reorder buffer proof is unchanged
 No test makes ``chan_r_last`` fire on an early      The assertion stops the simulation, and no
 RLAST of a dropped beat                             bench runs a phase that expects it
-``+rd_stats`` does not count the clocks limited     The counters were not added to the
-by the in-flight count or with the reorder buffer   top-level testbench
-full
-The top-level tests were not run with the shared    The full-design builds did not finish in
-<<<<<<< HEAD
-read bursts (``smoke``, ``slverr``,                 the time given to the change. The unit
-``slverr_burst``, ``stall``, ``jumbo``,             benches ``rd`` and ``rd_d`` cover the read
-``node_boundary``, ``flush_reads``, ``port_flush``  path alone
-and ``reset`` in build D, ``smoke`` and ``uc1_64``
-in build S)
-Build D fails the top-level channel checker on the  The join rule of the architecture, section
-mix with eight queues and with one (``uc1_mix`` of  8.4, takes a record that covers one
-``make perf``, seed 1, listed xfail). A read burst  buffer, and the part of a packet continued
-starts with the last buffer of a 257 or 1,500-byte  in a new node is such a record. The
-packet that continues into slot 0 of a node and     interface specification, section 3, lets
-covers the one-buffer packets of the queue behind   only packets of one buffer share a burst.
-it. The rates, 99.72 to 99.90 Gb/s per port, and    The checker reports 20 errors with eight
-the drain times, at most 891 clocks, pass           queues and 173 with one, and the twelve it
-                                                    prints of each are of this kind. In the
-                                                    first, at clock 5,593, channel 8 reads the
-                                                    sixth buffer of a 1,500-byte packet of
-                                                    queue 0x0a57 and the 65-byte packet after
-                                                    it with one burst. Every packet leaves
-                                                    whole and in order
 ``node_exhaustion`` in build D with the default     Build D is bound below 100 Gb/s per port
-64-byte line-rate frames carried 50.8 to 51.0 Gb/s  at 64 bytes (architecture, section 8.2).
-on the line-rate ports against 95 required, so      The figure predates the deeper W FIFO and
-``make test`` runs it with 1,500 and 9,216-byte     the shared read bursts and was not
-frames (``+exh_line_bytes``)                        measured again. With 9,216-byte frames the
-                                                    line-rate ports carry 99.32 and 102.00
-                                                    Gb/s in the 10,571-clock window and
+64-byte line-rate frames carries 70.4 and 92.3      at 64 bytes (architecture, section 8.2).
+Gb/s on ports 2 and 3 against 95 required, holds    Not traced further. The run is identical
+ingress ``tready`` low for 109 clocks against 32    with one link-memory stack port and with
+and leaves 96 and 97 flood frames untaken           two, so the free-stack rate is not its
+(``dv/top/run.sh D node_exhaustion 1``), so         limit. With 9,216-byte frames the
+``make test`` runs it with 1,500 and 9,216-byte     line-rate ports carry 99.32 and 102.00
+frames (``+exh_line_bytes``)                        Gb/s in the 10,571-clock window and
                                                     ``tready`` is never low (``make test``,
                                                     seed 1)
 ``spread_64`` in build D carries 47.82 to 48.23     Nearly every packet takes a node and a
@@ -868,60 +861,6 @@ beat to egress, on 10 of the 12 ports of seeds 1    over its 4,096 queues. Build
 to 3, against 3,068 to 3,565 clocks on average      keeps no backlog, waits at most 537 clocks
 (``make perf``)                                     (seed 1). Every packet leaves before the
                                                     test ends
-=======
-read bursts (``smoke``, ``uc1_64``, ``uc1_65``,     the time given to the change. The unit
-``slverr``, ``slverr_burst``, ``stall``,            benches ``rd`` and ``rd_d`` cover the read
-``jumbo``, ``node_boundary``, ``flush_reads``,      path alone
-``port_flush`` and ``reset`` in build D,
-``smoke`` and ``uc1_64`` in build S)
-Build D reaches 43.6 to 43.8 Gb/s per port at 64    A read burst holds its memory slot 320
-bytes and 42.8 to 43.7 at 65 bytes (``make perf``)  clocks and a write burst 41 to 42. Both
-against 100, or 91 % and 89 to 91 % of the 48 Gb/s  are the memory model's own times. The
-bound                                               write time includes the response jitter of
-                                                    0 to 31 clocks, which the bound
-                                                    (architecture, section 8.2) leaves out for
-                                                    writes. With these times a full channel
-                                                    carries 45.6 Gb/s per port. A channel
-                                                    holds 14.5 to 15.8 bursts on average, so
-                                                    the rate is 94 to 96 % of that figure
-Build D on the mix fails the drain limit with       The sources now keep their schedule and
-seed 1, as the last packets of ports 1 and 2        carry the backlog of a port held behind
-leave 1,064 and 1,068 clocks after the sources      the other port's frames, so each offers
-stop. The ports carry 99.59 to 100.00 Gb/s,         100.08 to 100.25 Gb/s due in the window
-above the 98.98 Gb/s threshold                      and sends 99.84 to 100.12 into the block.
-(``dv/top/run.sh D uc1_mix 1 +long +perf_check``    Ingress is held back in at most 12 clocks
-with ``+rd_stats``). With one queue per port the    and the reorder buffer is never full. As
-mix was not rerun after the source change           at 9,216 bytes, the drain time is mostly
-                                                    the latency of the last jumbo frames
-At 9,216 bytes the last packets of build D leave    In the window the reorder buffer is never
-1,004 and 1,037 clocks after the sources stop on    full, no channel table is full with reads
-ports 1 and 3 with seed 1, past the drain limit of  waiting, and ingress is never held by
-1,000, while the ports carry 99.60 to 99.89 Gb/s.   ``tready``. Each frame takes five dequeue
-Before the source change seeds 2 and 3 passed,      operations at the default quantum of
-at 724 to 882 and 817 to 901 clocks, and seed 1     2,048 bytes, four of which stop on fit,
-failed at up to 1,047                               with 17.5 clocks from operation to
-(``dv/top/run.sh D uc1_9216 N +long``               response. A port carries 344 frames in
-with ``+perf_check +rd_stats``). The perf           the window against 345 or 346 offered, so
-entry of seed 1 is listed xfail                     at most two frames are held at its end,
-                                                    and the drain time is mostly the latency
-                                                    of one frame (72 ingress clocks, node
-                                                    writes at 0.75 beats per clock, the
-                                                    operations, 300 clocks of read latency
-                                                    and egress). Not traced per frame
-``node_exhaustion`` in build D with 9,216-byte      Measured before the W FIFO of each channel
-line-rate frames (``+exh_line_bytes=9216``)         was deepened to 32 lines, and not rerun
-carried 91.3 and 88.6 Gb/s, held ingress            since. With 1,500-byte frames the test
-``tready`` low for 236 clocks against 32, and left  carried 92.8 and 94.5 Gb/s before that
-489 flood frames of each port untaken               change and passes after it (``make test``,
-                                                    102.0 and 102.5 Gb/s in its window,
-                                                    ``tready`` never low)
-``node_exhaustion`` in build D with 64-byte         Not traced. The run is identical with one
-line-rate frames carries 70.4 and 92.3 Gb/s on      link-memory stack port and with two, so
-ports 2 and 3, holds ingress ``tready`` low for     the free-stack rate is not its limit
-109 clocks against 32 and leaves 96 and 97 flood
-frames untaken
-(``dv/top/run.sh D node_exhaustion 1``)
->>>>>>> stk
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit passes one event per clock from a
@@ -984,20 +923,6 @@ bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-<<<<<<< HEAD
-In build D a drain past the on-chip stacks frees    Link memory takes one stack request per
-1.01 node per clock, and allocation from the        clock through the single stack port of
-link-memory stacks is 1.00 node per clock, both     ``ctm_qm``. Serving two channels per clock
-over twelve channels, against the 1.55 per clock    needs a second port through ``ctm_qm`` and
-of 64-byte line rate                                ``ctm_core``, which is not built. Build S
-(``make unit T=bufm_rate_d``)                       holds every free node on chip and drains
-                                                    at 2.0 per clock
-                                                    (``make unit T=bufm_rate``)
-=======
-A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
-error shows every node used, so the scrubber can    are logged only (interface
-log double-bit errors for entries never written     specification, section 9.2)
->>>>>>> stk
 In build D, allocation from the link-memory stacks  Each channel keeps one refill in flight,
 of two channels only is 0.223 per clock with a      and the registered stack grant adds a
 six-clock link latency                              clock to its loop. The rate was 0.250 per

@@ -1708,6 +1708,7 @@ module tb_top;
 `include "tb_scn_contain.svh"
 `include "tb_scn_lossless.svh"
 `include "tb_scn_commit.svh"
+`include "tb_scn_verif.svh"
 
   initial begin
     model      = new();
@@ -1743,7 +1744,7 @@ module tb_top;
   // called with several arguments is called once. One process holding every
   // scenario became a single C++ coroutine of about 100,000 lines, which gcc
   // took most of an hour to compile.
-  localparam int unsigned ScenarioGroups = 7;
+  localparam int unsigned ScenarioGroups = 8;
 
   bit          scenario_go;
   bit          scenario_done;
@@ -1886,6 +1887,19 @@ module tb_top;
       "quar_seven":         run_quar_seven();
       "scrub_enq_stall":    run_scrub_enq_stall();
       "sched_lost_events":  run_sched_lost_events();
+      default:              known = 1'b0;
+    endcase
+    scenario_end(known);
+  end
+
+  initial begin : scn_verif
+    bit known;
+
+    wait (scenario_go);
+    known = 1'b1;
+    case (test_name)
+      "scrub_fresh_bitmap": run_scrub_fresh_bitmap();
+      "stack_rate_64":      run_stack_rate_64();
       default:              known = 1'b0;
     endcase
     scenario_end(known);
