@@ -23,7 +23,7 @@ endif
 
 export ROOT BUILD VERILATOR JOBS
 
-.PHONY: all lint test elab unit model formal mutants coverage perf synth format pnr clean
+.PHONY: all lint test elab unit model formal mutants coverage perf synth format pnr gatesim clean
 
 all: lint test elab
 
@@ -54,6 +54,14 @@ mutants:
 # Builds D, S and PnR through the OpenROAD flow's synthesis, then OpenSTA
 synth:
 	scripts/synth.sh
+
+# PnR build laid out unit by unit through the OpenROAD flow, one at a time
+pnr:
+	scripts/pnr.sh
+
+# PnR build netlist of make synth in Icarus Verilog, from unknown state
+gatesim:
+	scripts/gatesim.sh
 
 # Fails on any RTL file that verible-verilog-format would change
 format:

@@ -43,3 +43,27 @@ export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
+
+# -----------------------------------------------------------------------------
+# Unit layout
+# -----------------------------------------------------------------------------
+# CTM_UNIT names a module of the PnR build to lay out alone, with
+# CTM_UNIT_PARAMS as its parameters (name value pairs). The unit is
+# synthesized flat and timed against syn/unit.sdc.
+CTM_UNIT                 ?=
+CTM_UNIT_PARAMS          ?=
+
+# Core utilization (percent) and placement density of units that differ
+# from the default
+CTM_UTIL_DEFAULT         := 40
+CTM_DENSITY_DEFAULT      := 0.55
+
+ifneq ($(CTM_UNIT),)
+export DESIGN_NAME        = $(CTM_UNIT)
+export DESIGN_NICKNAME    = ctm_pnr_$(CTM_UNIT)
+export SDC_FILE           = $(CTM_SYN_DIR)unit.sdc
+export SYNTH_CANONICALIZE_TCL =
+export VERILOG_TOP_PARAMS = $(CTM_UNIT_PARAMS)
+export CORE_UTILIZATION   = $(or $(CTM_UTIL_$(CTM_UNIT)),$(CTM_UTIL_DEFAULT))
+export PLACE_DENSITY      = $(or $(CTM_DENSITY_$(CTM_UNIT)),$(CTM_DENSITY_DEFAULT))
+endif
