@@ -14,21 +14,21 @@ set_clock_uncertainty 50 [get_clocks clk]
 # -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------
-# Every port of a unit faces a flop of another unit on the same clock, so one
-# budget holds at every boundary. The launching unit has half the period up
-# to its output and the capturing unit the other half from its input. The
-# earliest change is 2% of the period after the edge on both sides, so an
-# output must not change sooner and an input may change that soon. The
-# reset is timed as well, because its deassertion is synchronous to clk_i.
+# Every port of a unit faces a flop of another unit on the same clock, so
+# every boundary gets one budget. A fifth of the period is left beyond each
+# port for that flop and the wire to it, as at the ports of the block. The
+# earliest change is 1% of the period after the edge, so an input may change
+# that soon and an output must not change sooner. The reset is timed as
+# well, because its deassertion is synchronous to clk_i.
 set inputs       [delete_from_list [all_inputs] $clock_port]
-set port_share   0.5
-set hold_share   0.02
+set port_share   0.2
+set hold_share   0.01
 set port_max     [expr {$clock_period * $port_share}]
 set port_min     [expr {$clock_period * $hold_share}]
 
-set_input_delay  -max $port_max          -clock clk $inputs
-set_input_delay  -min $port_min          -clock clk $inputs
-set_output_delay -max $port_max          -clock clk [all_outputs]
+set_input_delay  -max $port_max           -clock clk $inputs
+set_input_delay  -min $port_min           -clock clk $inputs
+set_output_delay -max $port_max           -clock clk [all_outputs]
 set_output_delay -min [expr {-$port_min}] -clock clk [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
