@@ -74,13 +74,27 @@ sby_tasks() {
   awk '/^\[/ { inside = ($0 == "[tasks]"); next } inside && NF > 0 && !/^#/ { print $1 }' "$1"
 }
 
+# Expected seconds of one task, from a line "# expect TASK SECONDS" ("-" for a
+# file without tasks), 0 when not given
+sby_expect() {
+  awk -v task="${2:--}" '$1 == "#" && $2 == "expect" && $3 == task { print $4 + 0; exit }' "$1"
+}
+
 # -----------------------------------------------------------------------------
 # One proof task: sby status PASS only
 # -----------------------------------------------------------------------------
 run_proof() {
   local id=$1 file=$2 task=$3 mode=$4 depth=$5 engine=$6
-  local dir=$build/$id start rc status seconds
+  local dir=$build/$id start rc status seconds solver
   start=$(date +%s)
+
+  # An engine's solver that is not installed fails the run by name
+  solver=${engine#smtbmc }
+  [[ $solver == yices ]] && solver=yices-smt2
+  if [[ $engine == smtbmc* ]] && ! command -v "$solver" > /dev/null; then
+    printf '%-26s %-8s solver %s not found\n' "$id" "ERROR" "$solver" > "$results/$id"
+    return
+  fi
   (cd "$(dirname "$file")" && timeout "$limit" sby -f -d "$dir" "$(basename "$file")" $task) \
     > "$build/logs/$id.log" 2>&1
   rc=$?
@@ -131,9 +145,9 @@ throttle() {
 # -----------------------------------------------------------------------------
 # Launch, longest first
 # -----------------------------------------------------------------------------
-# The abc engines at the largest depth run for minutes and the rest for
-# seconds, so runs start in that order: abc tasks by depth, the harness
-# simulations, then the other tasks by depth. The report keeps this order.
+# Runs start in the order of their expected seconds, longest first, so that a
+# long proof never starts last. Each .sby file gives them per task, and a
+# harness simulation counts 60 s. The report keeps this order.
 declare -a queue=()
 while IFS= read -r file; do
   name=$(basename "$file" .sby)
@@ -146,9 +160,8 @@ while IFS= read -r file; do
     depth=$(sby_field "$file" options "$task" depth)
     engine=$(sby_field "$file" engines "$task" "")
     [[ -z $depth ]] && depth=20
-    rank=2
-    [[ $engine == abc* ]] && rank=0
-    queue+=("$rank $(printf '%04d' $((9999 - depth))) proof $id $file $task|$mode|$depth|$engine")
+    expect=$(sby_expect "$file" "$task")
+    queue+=("$(printf '%06d' $((999999 - ${expect:-0}))) proof $id $file $task|$mode|$depth|$engine")
   done
 done < <(find "$tree/formal" -name '*.sby' | sort)
 
@@ -158,10 +171,11 @@ while IFS= read -r list; do
   [[ -z $tb ]] && continue
   id=sim_$(basename "$dir")
   [[ -n $only && $id != *$only* ]] && continue
-  queue+=("1 0000 sim $id $dir $(basename "$tb" .sv)")
+  queue+=("$(printf '%06d' $((999999 - 60))) sim $id $dir $(basename "$tb" .sv)")
 done < <(find "$tree/formal" -name 'sim.f' | sort)
 
-while read -r _ _ kind id where rest; do
+while read -r _ kind id where rest; do
+  [[ -z ${id:-} ]] && continue
   order+=("$id")
   throttle
   if [[ $kind == sim ]]; then
@@ -173,7 +187,7 @@ while read -r _ _ kind id where rest; do
     fi
     run_proof "$id" "$where" "$task" "$mode" "$depth" "$engine" &
   fi
-done < <(printf '%s\n' "${queue[@]}" | sort -s -k1,2)
+done < <(printf '%s\n' "${queue[@]}" | sort -s -k1,1)
 
 wait
 

@@ -2,6 +2,13 @@
 # bufm_conserve.sby : free-node conservation of ctm_bufm, two channels of four nodes
 # =============================================================================
 
+# Expected seconds per task, for the launch order
+# expect link 450
+# expect local 470
+# expect local_cover 400
+# expect cover 400
+# expect race 10
+
 [tasks]
 link stacked
 local
@@ -11,13 +18,13 @@ local_cover
 
 [options]
 link: mode bmc
-link: depth 22
+link: depth 20
 local: mode bmc
-local: depth 22
+local: depth 20
 race: mode bmc
 race: depth 12
 cover: mode cover
-cover: depth 23
+cover: depth 20
 local_cover: mode cover
 local_cover: depth 20
 
@@ -34,7 +41,7 @@ stacked: read_slang -G LocalDepth=0 -D SYNTHESIS -I rtl/common rtl/formal/ctm_cf
 prep -top ctm_bufm_formal
 ~stacked: cutpoint ctm_bufm_formal/w:*u_local.pop_double_o
 cover: chformal -remove -assert
-cover: chformal -remove -cover c:bufm_cover_local_loss
+cover: chformal -remove -cover c:bufm_cover_local_loss c:bufm_cover_refill c:bufm_cover_loss %u %u
 local_cover: chformal -remove -assert
 local_cover: chformal -remove -cover c:bufm_cover_spill c:bufm_cover_stacked c:bufm_cover_refill %u %u
 

@@ -2,6 +2,10 @@
 # rd_rob_order.sby : reorder buffer ordering, four slots and two channels
 # =============================================================================
 
+# Expected seconds per task, for the launch order
+# expect prove 90
+# expect cover 10
+
 [tasks]
 prove
 cover
