@@ -209,5 +209,11 @@ for id in "${order[@]}"; do
   fi
 done
 
+# A selection that runs nothing is a failure, never a pass
+if [[ ${#order[@]} -eq 0 ]]; then
+  echo "formal: no run matches '${only}'"
+  failed=1
+fi
+
 echo "${passed} passed, ${failed} failed"
 [[ $failed -eq 0 ]]
