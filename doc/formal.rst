@@ -5,45 +5,66 @@ Cradock-TM Formal Verification
 1. Proofs
 =========
 
-Two units carry formal proofs run by SymbiYosys: the free-node manager (``ctm_bufm``),
-which must conserve nodes, and the reorder buffer of the read path (``ctm_rd_rob``),
-which must return every buffer's data in allocation order. Each proof runs on a small
-configuration of the unchanged RTL, read through ``read_slang`` with ``SYNTHESIS``
-defined. A harness module instantiates the unit, drives every input from free
-variables that obey the unit's input contract, and states the properties as clocked
+Three harnesses carry formal proofs run by SymbiYosys. The free-node manager
+(``ctm_bufm``) must conserve nodes. The reorder buffer of the read path (``ctm_rd_rob``)
+must return every buffer's data in allocation order. The read channels
+(``ctm_rd_chan``) in front of the reorder buffer must keep exactly the beats of the
+packets that a shared read burst carries, each in its own slot. Each proof runs on a
+small configuration of the unchanged RTL, read through ``read_slang`` with
+``SYNTHESIS`` defined. A harness module instantiates the units, drives every input from
+free variables that obey the input contract, and states the properties as clocked
 assertions of one expression each. The same harness runs in Verilator under random
 stimulus, where the properties with temporal structure are also written as concurrent
 SVA.
 
-The proofs and their results are listed in the following table. The ``ctm_rd_rob``
-times were measured in one run of ``scripts/formal.sh`` on an eight-core machine, four
-runs at a time. The ``ctm_bufm`` tasks were run with the two stack ports, one task at a
-time through ``scripts/formal.sh`` with ``FORMAL_ONLY``, on a machine shared with other
-jobs. The last two rows are the unbounded attempts of section 2.6, which are not tasks of
-``make formal``, and were run with one stack port.
+The proofs and their results are listed in the following table. The times were
+measured in one run of ``make formal`` (``scripts/formal.sh``) on an eight-core machine
+shared with other jobs, four runs at a time, on the RTL of commit ``10bbcae``, which has
+one link-memory stack port. With the two stack ports of the present RTL, the
+``ctm_bufm`` tasks at depth 22 took 1,673 s (``link``) and 1,141 s (``local``), one task
+at a time on a shared machine, and the depth-20 tasks were not timed alone. The
+last three rows are the unbounded attempts of section 2.6, which are not tasks of
+``make formal``. The whole run took 360 s of wall time, within the aim of ten minutes
+on eight cores.
 
 ===============================  ==========  ==============  ===========  =========  =======  =======
 Proof (task)                     Unit        Engine          Mode         Depth      Time     Result
 ===============================  ==========  ==============  ===========  =========  =======  =======
-``bufm_conserve_link``           ctm_bufm    abc bmc3        bounded      22         1,673 s  PASS
-``bufm_conserve_local``          ctm_bufm    abc bmc3        bounded      22         1,141 s  PASS
-``bufm_conserve_race``           ctm_bufm    smtbmc yices    bounded      12         10 s     PASS
-``bufm_conserve_cover``          ctm_bufm    smtbmc yices    cover        23         499 s    PASS
-``bufm_conserve_local_cover``    ctm_bufm    smtbmc yices    cover        20         123 s    PASS
-``rd_rob_order_prove``           ctm_rd_rob  smtbmc yices    k-induction  k = 3      61 s     PASS
-``rd_rob_order_cover``           ctm_rd_rob  smtbmc yices    cover        24         9 s      PASS
+``bufm_conserve_link``           ctm_bufm    abc bmc3        bounded      20         244 s    PASS
+``bufm_conserve_local``          ctm_bufm    abc bmc3        bounded      20         255 s    PASS
+``bufm_conserve_race``           ctm_bufm    smtbmc yices    bounded      12         9 s      PASS
+``bufm_conserve_cover``          ctm_bufm    smtbmc yices    cover        20         212 s    PASS
+``bufm_conserve_local_cover``    ctm_bufm    smtbmc yices    cover        20         219 s    PASS
+``rd_rob_order_prove``           ctm_rd_rob  smtbmc yices    k-induction  k = 3      45 s     PASS
+``rd_rob_order_cover``           ctm_rd_rob  smtbmc yices    cover        24         6 s      PASS
+``rd_rob_burst_prove``           rd_chan,    smtbmc          k-induction  k = 2      147 s    PASS
+                                 rd_rob      bitwuzla
+``rd_rob_burst_cover``           rd_chan,    smtbmc yices    cover        20         57 s     PASS
+                                 rd_rob
 ``bufm_conserve_local``, pdr     ctm_bufm    abc pdr         prove        unbounded  1,807 s  TIMEOUT
 ``bufm_conserve_local``, k-ind.  ctm_bufm    smtbmc yices    k-induction  k = 8      32 s     FAIL
+``bufm_conserve_local``, k-ind.  ctm_bufm    smtbmc yices    k-induction  k = 6      228 s    FAIL
 ===============================  ==========  ==============  ===========  =========  =======  =======
 
-The reorder buffer proof is unbounded. The free-node proof is bounded: it holds for
-every input sequence of 22 clocks from reset, in both builds of the free stacks, and
+The two read path proofs are unbounded. The free-node proof is bounded: it holds for
+every input sequence of 20 clocks from reset, in both builds of the free stacks, and
 says nothing past that depth. Within that depth the audit marks, sweeps and returns a
-leaked node, and the on-chip stack fills, pops and is lost, but the rebuild of a lost
-channel lies beyond it (section 5) and is checked only in simulation (section 2.5).
+leaked node, and the on-chip stack fills, pops and is lost, but a link-memory refill,
+the loss of a stack in link memory and the rebuild of a lost channel lie beyond it
+(section 6) and are checked only in simulation (section 2.5). Past that depth
+``bufm_node_once`` fails after a stray audit mark during a rebuild (section 2.7).
 ``bufm_conserve_race`` checks every assertion at a shorter depth with the other engine.
-Neither unbounded attempt closed, and an undecided or failed proof counts as a failure,
-so the free-node proof stays bounded at 22 clocks.
+No unbounded attempt closed, and an undecided or failed proof counts as a failure, so
+the free-node proof stays bounded.
+
+The bounded depth was 22 clocks on an earlier RTL of ``ctm_bufm``. On the present RTL
+each further clock of depth takes two to three times as long as the one before. In one
+run at depth 22 on the same shared machine, ``bufm_conserve_link`` passed after
+2,014 s, ``bufm_conserve_local`` had finished step 19 after 467 s and step 20 after
+1,209 s when it was stopped at 2,350 s, and ``bufm_conserve_cover`` at depth 23 passed
+after 1,237 s. ``make formal`` must finish within ten minutes on eight
+cores, so both tasks run to depth 20, and ``bufm_conserve_cover`` runs to depth 20
+without the refill and loss covers, which are first reached at step 21.
 
 2. Free-node conservation
 =========================
@@ -165,9 +186,10 @@ of free nodes in every clock, including the clocks of a sweep.
 
 The cover tasks reach the following, within the bounded depth: a stray free checked
 after its node was taken at step 10, a double free in one clock at step 14, a leaked node
-returned by the sweep at step 16, a spill to link memory at step 17, the tracked node on
-the link-memory stack at step 18, a link-memory refill and a loss at step 20, and the
-loss of the on-chip stack at step 19.
+returned by the sweep at step 16, a spill to link memory at step 18, the tracked node on
+the link-memory stack at step 19, and the loss of the on-chip stack at step 19. A
+link-memory refill and the loss of a stack in link memory are first reached at step 21,
+past the bounded depth, so the cover task leaves them out.
 
 2.4 Take during a free's check
 ------------------------------
@@ -247,6 +269,87 @@ The harness follows one tracked node and states no such invariant. The helper
 assertions were not kept in the harness, because they were checked only to depth 8,
 not to the depth of the bounded proof.
 
+A second k-induction attempt wrote those per-node invariants. It ran
+``bufm_conserve_local`` with ``smtbmc yices`` at depth 6 (five clocks of induction,
+because a clocked assertion samples the clock before) on the RTL of commit
+``10bbcae``, in which ``rtl/bufm`` last changed in ``3c38d52``. Helper assertions of
+one expression each were added in turn over eighteen runs and about an hour of work,
+each removing the counterexample of the run before. They are listed in the following
+table. Every one held in the harness simulation of both builds (200,000 clocks, seed 1,
+with one rebuild in the build without the on-chip stack), and the base case passed in
+every run.
+
+========================  ==============================================================
+Helper assertion          Statement
+========================  ==============================================================
+``bufm_help_ram``         The two replicas of each bitmap copy are equal and hold good
+                          SECDED codes. The true word is the XOR of both copies, each
+                          taken from the write of this clock when it has one.
+``bufm_help_chan``        List bounds of every channel (cache, fresh mark, ready list
+                          and checks, on-chip stack), one check per pipeline stage, a
+                          lost channel with its fresh mark at the top and, outside a
+                          rebuild, empty lists, the frees in flight equal to the free
+                          operations in the bitmap pipeline, the cache bound of
+                          ``chan_outstanding_bound``, every read in the bitmap pipeline
+                          equal to the stored word unless a write of the history
+                          overtakes it, the newest history write of a word stored, and
+                          the on-chip stack RAM with its write register and bypass
+                          equal to the harness copy
+``bufm_help_nodes``       Every node of every channel is listed free (fresh region,
+                          cache, on-chip stack and its pop, link-memory stack, sweep
+                          return word, check in the pipeline) or held checked (ready
+                          list, slot, taken in the last four clocks), never twice and
+                          never both. A listed node's used bit is clear and a held
+                          node's set. A node with a clear used bit is listed, unless its
+                          channel is lost and the rebuild has not passed its word. The
+                          tracked node has its used bit set exactly while it is held,
+                          leaked or checked and no good free of it is in flight.
+``bufm_help_sweep``       The sweep counters agree with the one sweep operation in the
+                          pipeline, a rebuild runs only in a sweep of a lost channel,
+                          and no return word is left outside a sweep
+``bufm_help_reset``       While the bitmap is cleared after reset, every channel is
+                          empty, both clears are at one row, the rows below it are
+                          zero, and no node is shown, held or leaked
+``bufm_help_frees``       The frees of the tracked node in the input register and the
+                          bitmap pipeline are exactly the good and bad frees the
+                          harness follows
+``bufm_help_audit``       The harness's audit phase agrees with the unit's audit and
+                          with the channels' sweeps
+``bufm_help_no_link``     With an on-chip stack that holds a whole channel, no link
+                          request, response or refill is pending
+========================  ==============================================================
+
+The induction step still failed, and the last counterexample (228 s) fails
+``bufm_help_nodes``. Channel 1 is lost and its rebuild sweep has passed word 0, in
+which node 1 is free and in no list. The sweep counts a node with an audit mark still
+queued as held, and node 1 had a stray mark queued when its word was read, so the
+rebuild did not list it. That state is reachable, as section 2.7 shows, so no further
+invariant can remove it. Apart from it, the audit's mark path of the tracked node is
+not yet stated (its mark in the bitmap word, which reads as zero while the word is
+stale, in the mark queue, in a mark operation in the pipeline or in the registered mark
+input), nor are the repair of a broken word and the mark queue's lost flag. The helper
+assertions were not kept in the harness, because the induction does not close and they
+slow the bounded proof, which checks every assertion at every step.
+
+2.7 Stray mark during a rebuild
+-------------------------------
+
+The counterexample of section 2.6 was run in simulation. On a copy of
+``tb_bufm_formal`` (not in the repository), marks of nodes that are no longer held,
+half of them of the tracked node, were added in the marking phase on each mark port
+with a chance of one in 16 per clock, as the harness's environment allows (section
+2.2). Stack losses were made four times and audits ten times as frequent. In 200,000
+clocks ``bufm_node_once`` failed with seeds 3 and 4, at clocks 176,464 and 93,892,
+and with seed 2 the run passed. In one failing run traced with a monitor, channel 0 lost its
+lists at clock 73,341, a stray mark of the free tracked node came at clock 73,749, and
+the rebuild ended at clock 73,764 without listing the node, which was then in no list
+of a working channel. The rebuild lists the nodes of a word whose used bit is clear and
+which are not held, and it takes a queued mark as held, so a free node with a stray
+mark queued when its word is read stays out of the lists until the next loss. The
+conservation property therefore fails past the bounded depth. Seeds 1 and 5 of the
+copy stopped in the first clock after reset on the RTL assertion ``chan_mark_lost``,
+which was not traced further. Neither is fixed in the RTL.
+
 3. Reorder buffer ordering
 ==========================
 
@@ -311,16 +414,172 @@ first four beats have arrived, and zeroing the last beat of a line.
 as the previous one has left. With seed 1 it popped 32,082 lines and checked 1,108
 tracked buffers, with no assertion failing.
 
-4. Running
+4. Shared read bursts
+=====================
+
+4.1 Configuration
+-----------------
+
+In build D a read burst may carry up to three one-buffer packets of one node, and
+``ctm_rd_chan`` drops the beats between them before the skid buffer (architecture,
+section 8.4). The harness ``ctm_rd_rob_burst`` proves the read channels and the
+reorder buffer together, connected as ``ctm_rd`` connects them. Both units take their
+sizes from the packages, so the generated copies of ``ctm_pkg`` and ``ctm_rd_pkg``
+carry the values of ``formal/sizes.txt``, which are compared with build D in the
+following table.
+
+========================  ===========  =========
+Constant                  Build D      Proof
+========================  ===========  =========
+Channels                  16           2
+Reorder slots             512          4
+Beat width                256 bits     1 bit
+Bursts per channel table  16           2
+Channel burst queue       16           2
+Records per burst         3            3
+Skid buffer               2 beats      2 beats
+========================  ===========  =========
+
+With four slots a burst of one record holds at most four buffers. A shared burst holds
+up to three packets, as in build D. A one-bit beat is enough for the reason given in
+section 3.1.
+
+4.2 Environment
+---------------
+
+The harness takes the place of the slot allocator of ``ctm_rd`` and of the memory, as
+listed in the following table.
+
+========================  ========================================================
+Input                     Driven by the harness
+========================  ========================================================
+Slot allocation           One buffer per clock while the reorder buffer is ready,
+                          in record order. The inner buffers of a record are read
+                          whole, and the last beat of its final buffer is free.
+Burst forming             A record joins the open burst by free choice when the
+                          rules of the architecture, section 8.4, allow it: the
+                          next slot of the same node, one buffer in it and in every
+                          record already in the burst, and at most three records.
+                          The queue entry carries the record ends as ``ctm_rd``
+                          builds them.
+Burst queue push          Any clock after the burst's last record is whole, while
+                          the channel's queue has room
+``issue_grant_i``         Free choice while the channel requests
+``ar_ready_i``            Free choice
+``r_valid_i``, ``r_i``    A beat of any outstanding burst of the channel, in the
+                          burst's own order, so bursts interleave beat by beat. The
+                          response code is free on every beat. A beat may instead
+                          carry an ID that names no outstanding burst.
+Line pop                  Free choice while a line is shown
+========================  ========================================================
+
+The ReadBurst register and the hold count of ``ctm_rd`` are not modelled. The choice
+of when to close a burst is free, which covers every close those rules make. The
+harness keeps its own record of every burst from the queue push to its last beat: the
+first slot, the number of buffers, the last beat of each buffer, and a map of the kept
+beats still owed. Beat ``k`` of a burst belongs to buffer ``k[5:3]`` and is kept when
+its index is at most that buffer's last beat. The record does not read the record ends
+of the queue entry, so the channel's keep test is checked against an independent one.
+
+4.3 Properties
+--------------
+
+A buffer is followed from its allocation as in section 3.3, and the memory returns
+free data words for its kept beats. The properties are listed in the following table.
+
+============================  ==========================================================
+Assertion                     Statement
+============================  ==========================================================
+``burst_keep``                A channel pushes a taken beat into its skid buffer exactly
+                              when the harness's record calls it kept, with the
+                              record's slot and beat index. Beats after the end of a
+                              packet inside a shared burst and beats of unknown IDs
+                              are never pushed.
+``burst_done``                A channel signals a buffer done exactly at the buffer's
+                              last kept beat, with its slot
+``burst_ar``                  An AR covers the burst from the first beat of its first
+                              record to the last beat of its last record, at the
+                              address of its first buffer, with a tag that has no burst
+                              outstanding
+``burst_beat_place``          Every kept beat of an allocated buffer is in exactly one
+                              place: owed by the memory, in a skid buffer, in the bank
+                              write stage, or arrived. A beat past a buffer's last
+                              beat, and every beat of a slot outside the ring, is in
+                              no place but arrived.
+``burst_write_kept``          Every bank write goes to a slot in the ring, at a beat not
+                              past its buffer's last beat and not yet arrived
+``burst_slot_free``           A slot is allocated only while none of its beats is owed,
+                              waiting in a skid buffer or being written
+``burst_tracked_data``,       As ``rob_tracked_data`` and ``rob_tracked_framing``, so
+``burst_tracked_framing``     the followed buffer's lines leave in record order, with
+                              its tag and the OR of its kept beats' error responses
+``burst_live_bound``,         As ``rob_live_bound`` and ``rob_no_line_when_empty``
+``burst_no_line_when_empty``
+============================  ==========================================================
+
+Together they state the following for shared bursts. Data leaves in
+record order (``burst_tracked_data``). No slot is used twice (``burst_slot_free`` and
+``burst_beat_place``). Every kept beat reaches its slot, because it is pushed with that
+slot and is never lost or doubled on its way (``burst_keep`` and
+``burst_beat_place``). A dropped beat never writes a slot (``burst_keep`` and
+``burst_write_kept``). That includes a beat between packets whose slot has drained and
+been allocated again, which the cover task reaches. An error response on a dropped beat
+marks no buffer, and one on a kept beat marks only its own buffer.
+
+Seven helper assertions (``burst_inv_*``) make the proof inductive. Four repeat the
+reorder buffer invariants of section 3.3, with the skid buffer entries in place of the
+channel heads. ``burst_inv_shapes`` keeps every owed burst well formed and its map of
+owed beats equal to the one its buffers, last beats and next beat position give.
+``burst_inv_bursts`` places every buffer with kept beats still owed in the ring, with
+its own last beat, and ends the open burst at the next slot to allocate.
+``burst_inv_chan`` ties each channel's burst queue, address register, table of
+outstanding bursts and skid pointers to the harness's record.
+
+4.4 Proof and simulation
+------------------------
+
+``rd_rob_burst_prove`` is a k-induction at depth 2 with ``smtbmc bitwuzla``. A clocked
+assertion samples its expression in the clock before, so depth 2 is one clock of
+induction over the sampled values. With ``smtbmc yices`` the induction step of the same
+harness did not finish in 12 minutes, and the run was stopped. ``rd_rob_burst_cover``
+reaches the following within 20 clocks: a beat of an unknown ID taken at step 2, the AR
+of a three-packet burst at step 7, a dropped beat with an error response at step 8, an
+errored line of the followed buffer at step 11, a slot allocated again while its former
+burst still owes dropped beats of it at step 11, the last line of a followed buffer read
+by a shared burst at step 12, an error response on a kept beat of a later packet of a
+shared burst at step 15, and a dropped beat between the second and third packets of a
+three-packet burst at step 17.
+
+A fault was planted by hand on a copy of the RTL, outside the repository, and the proof
+was run on it with ``FORMAL_RTL`` pointing at the copy. In ``ctm_rd_chan`` the keep test
+was left out of the skid buffer push (``beat_push = r_hit``), so every beat of a shared
+burst enters the skid buffer. ``rd_rob_burst_prove`` ended UNKNOWN, a failure of
+``make formal``: its base case of two clocks passed and the induction step failed
+``burst_keep`` and ``burst_done``. A bounded check of the same harness on the copy
+(``smtbmc yices``, depth 12) failed ``burst_keep`` at step 8 from reset, on a dropped
+beat of a shared burst.
+
+``tb_rd_rob_burst`` runs the harness for 200,000 clocks with random allocation, joins,
+closes, grants, interleaved returns, error responses on one beat in 16 and an unknown
+ID on one beat in 64. With seed 1 it popped 41,026 lines, checked 1,295 followed
+buffers, and issued 2,576 shared bursts (468 of three packets). It dropped 10,584 beats,
+allocated 1,250 slots again while their former burst still owed dropped beats of them,
+and took 2,705 beats of unknown IDs, with no assertion failing.
+
+5. Running
 ==========
 
 ``make formal`` runs ``scripts/formal.sh``. The script copies ``formal/`` into
 ``build_formal/tree``, generates the small packages, runs every task of every
 ``.sby`` file below ``formal/`` and every harness simulation, at most half as many at
 once as the machine has cores, and prints one line per run followed by the totals.
+Runs start longest first, by the expected seconds that each ``.sby`` file gives per
+task in a comment line (``# expect prove 300``). A harness simulation counts 60 s.
 A run passes only on the sby status PASS (or ``TEST PASSED`` with no assertion
 failure for a simulation). FAIL, UNKNOWN, ERROR and a timeout are failures, so an
-undecided proof fails ``make formal``. The following variables change a run.
+undecided proof fails ``make formal``, and so does a task whose solver is not
+installed. ``rd_rob_burst_prove`` needs ``bitwuzla`` beside ``yices-smt2``. The
+following variables change a run.
 
 ====================  =============================  ================================
 Variable              Default                        Effect
@@ -334,21 +593,28 @@ Variable              Default                        Effect
 
 An output line reads as follows::
 
-  bufm_conserve_local        PASS     engine=abc_bmc3         mode=bmc    depth=22     486s
+  bufm_conserve_local        PASS     engine=abc_bmc3         mode=bmc    depth=20            255s
 
-5. Not covered
+6. Not covered
 ==============
 
-The free-node proof stops at 22 clocks. The rebuild sweep of a lost channel, the states
-after it, most states after a stack loss or a link-memory refill (both first reached at
-step 19 or 20), the states after a node's second allocation, and every state that needs
-a longer history lie beyond that depth. Only simulation reaches them (section 2.5, and
-the top-level tests with the node checker). A rebuild sweep can only start after a loss
-and must pass both bitmap words of the channel, and each further clock of depth takes
-two to four times as long as the one before (``bufm_conserve_local`` had checked step 19 after
-36 s, step 20 after 125 s and step 21 after 484 s), so the rebuild is out of reach of
-bounded checking. The unbounded attempts of section 2.6 proved three of the twelve
-assertions and left the others open. The error event queue of ``ctm_bufm`` and the
-error report of ``ctm_rd_rob`` are not checked. Of the read path, only the reorder
-buffer is proven: AR issue, the in-flight limit, the record queue and the release of
-lines behind their records in ``ctm_rd`` are covered by the unit testbench only.
+The free-node proof stops at 20 clocks. A link-memory refill and the loss of a stack in
+link memory (first reached at step 21), the rebuild sweep of a lost channel, the states
+after them, most states after the loss of the on-chip stack (step 19), the states after
+a node's second allocation, and every state that needs a longer history lie beyond
+that depth. Only simulation reaches them (section 2.5, and the top-level tests with the
+node checker). A rebuild sweep can only start after a loss and must pass both bitmap
+words of the channel, and each further clock of depth takes two to three times as long
+as the one before (section 1), so the rebuild is out of reach of bounded checking. The
+unbounded attempts of section 2.6 proved three of the twelve assertions and left the
+others open. The error event queue of ``ctm_bufm`` and the error reports of
+``ctm_rd_rob`` and ``ctm_rd_chan`` (unknown IDs) are not checked.
+
+Of the read path, the reorder buffer and the read channels are proven. The slot
+allocator and burst forming of ``ctm_rd`` are replaced by the harness, which follows
+their rules but not the ReadBurst limit or the hold count, so the closing of bursts,
+AR issue, the in-flight limit, the record queue and the release of lines behind their
+records are covered by the unit testbench only. A burst of one record is proven up to
+four buffers, the ring of the proof. The read path proofs are safety properties: a kept
+beat is never lost, doubled or misplaced, but that the memory's last beat of a buffer
+arrives, and so that its lines leave, is not proven.
