@@ -1052,8 +1052,9 @@ The unit bench of ``ctm_rd`` is built with the build S package (``rd``) and with
 D package (``rd_d``). Its checker matches every AR against the oldest data records of its
 channel and fails an AR that covers records the rule does not allow together, more
 records than the limit, or a record of two or more buffers with another. The cases are
-listed in the verification plan, section 2. A second formal harness, with the read
-channel in front of the reorder buffer, was not written (verification plan, section 8).
+listed in the verification plan, section 2. A second formal harness puts two read
+channels in front of the reorder buffer and proves the kept and dropped beats of shared
+bursts (formal document, section 4.4).
 
 The unit bench results of the shared bursts are given in the following table, from
 ``make unit T=rd_d`` and ``make unit T=rd`` with seed 1. The top-level rates with shared

@@ -667,9 +667,10 @@ No lossless drop while headroom is unspent            Reference model compare
 6. Formal and Mutants
 =====================
 
-SymbiYosys proves conservation of nodes in ``ctm_bufm`` and ordering in the ``ctm_rd``
-reorder buffer at small sizes (``make formal``). The reorder buffer proof is unbounded
-(k-induction). The free-node proof is bounded at 22 clocks, and unbounded attempts with
+SymbiYosys proves conservation of nodes in ``ctm_bufm``, ordering in the ``ctm_rd``
+reorder buffer, and the shared read bursts of two read channels in front of the reorder
+buffer, at small sizes (``make formal``). Both read path proofs are unbounded
+(k-induction). The free-node proof is bounded at 20 clocks, and unbounded attempts with
 PDR and k-induction did not close. The formal document gives the properties, sizes,
 depths and run times. Each property also runs as concurrent SVA in a Verilator
 simulation of the same harness.
@@ -677,7 +678,7 @@ simulation of the same harness.
 ``make formal`` starts its runs in the order of their expected length: the tasks on abc
 engines by depth, then the harness simulations, then the other tasks by depth. In
 continuous integration two run at a time, because the two bounded free-node tasks at
-depth 22 take about 500 s each and the rest take seconds. Each output line states the
+depth 20 take about 250 s each and the rest take seconds or a few minutes. Each output line states the
 engine, the mode and the depth (``k=`` for induction), and a run past
 ``FORMAL_TIMEOUT`` (3,600 s) fails.
 
@@ -834,9 +835,10 @@ the sources stop (``uc1_64`` and ``uc1_65`` of      clocks, the queues stay shor
 ``make perf``, listed xfail, and seed 2 of each by  burst carries about 1.9 packets against
 ``dv/top/run.sh`` with                              the 2.67 of full nodes that the bound
 ``+long +perf_check +rd_stats``)                    assumes (architecture, section 8.3)
-No formal harness covers the burst shape            The harness with ``ctm_rd_chan`` in front
-                                                    of the reorder buffer was not written. The
-                                                    reorder buffer proof is unchanged
+The shared burst proof (``rd_rob_burst``) plays    The harness replaces the allocator of
+the allocator of ``ctm_rd`` itself, so the          ``ctm_rd``, which the unit benches ``rd``
+ReadBurst limit and the hold count are not proven,  and ``rd_d`` check. Liveness is not
+nor that a kept beat arrives                        stated in the harness
 No test makes ``chan_r_last`` fire on an early      The assertion stops the simulation, and no
 RLAST of a dropped beat                             bench runs a phase that expects it
 ``node_exhaustion`` in build D with the default     Build D is bound below 100 Gb/s per port
@@ -901,15 +903,26 @@ The flush and audit fences count enqueues and       A linked count that is never
 commits and rely on both staying in order           a commit out of order would stall them
 An out-of-range next pointer cannot arise in the    Every shipped build's node identifier
 shipped builds, so its quarantine is never taken    covers its whole range
-The conservation proof of ``formal/bufm`` is        A rebuild sweep starts after a stack loss
-bounded at 22 clocks and does not reach the         (step 19 at the earliest), and each clock
-rebuild of a lost channel. ``abc pdr`` proved 3 of  of depth takes two to four times longer.
-its 12 assertions unbounded in 30 minutes and left  Induction needs per-node invariants over
-the rest open at frame 21, and k-induction at       the two bitmap copies, their forwarding
-depth 8 fails (formal document, section 2.6)        and their check bits, which are not
-                                                    written. The harness simulation, the
-                                                    ``bufm`` unit test and the node checker
+The conservation proof of ``formal/bufm`` is        The link-memory refill, its stack loss
+bounded at 20 clocks and does not reach the         and the rebuild lie beyond depth 20, and
+rebuild of a lost channel. ``abc pdr`` proved 3 of  depth 22 took up to 2,014 s per task. The
+its 12 assertions unbounded in 30 minutes, and      second k-induction attempt stopped on the
+k-induction with eight per-node helper invariants   fault of the next row, which no invariant
+still fails its step (formal document, section      can exclude. The harness simulation, the
+2.6)                                                ``bufm`` unit test and the node checker
                                                     cover the rebuild
+A free node with an audit mark queued while the     Found by the induction step and confirmed
+rebuild sweep reads its word is counted as held,    on a copy of the harness simulation that
+so the rebuild never lists it, and it stays out of  adds marks of nodes no longer held, as the
+every list until the channel is lost again.         harness's environment allows
+FreeNodes stays one low per such node               (``bufm_node_once`` fails with seeds 3
+                                                    and 4). Whether the walks of the audit
+                                                    can send such a mark is not shown. The
+                                                    RTL is not changed in this release
+                                                    (formal document, section 2.7)
+The same copy of the harness simulation stopped on  Not traced. The harness in the
+``chan_mark_lost`` in the first clock after reset   repository does not show it, nor does any
+with seeds 1 and 5                                  unit or top-level test
 The node checker accepts a sweep return of an       It cannot see where the chain broke. A
 unmarked node linked to a quarantined queue         node returned ahead of the break fails
                                                     only when the flush later releases it

@@ -80,18 +80,20 @@ bytes of overhead per frame).
 | Measure | Result | Target | Make target |
 |---|---|---|---|
 | Build S, use case 1, 64 / 1,500 bytes, 100,000 clocks | 99.94 to 100.03 / 99.97 to 100.02 Gb/s per port | 100 | `make perf` |
-| Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.27 to 99.85 Gb/s per port | 100 | `make perf` |
+| Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 64 / 65 bytes, 100,000 clocks | 99.98 to 99.99 / 99.99 to 100.00 Gb/s per port | 100 | `make perf` |
-| Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.44 to 99.56 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 64 / 65 bytes, 100,000 clocks | 43.6–43.8 / 42.8–43.7 Gb/s | 100 (miss) | `make perf` |
-| Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks | 99.57 to 99.67 / 99.92 to 100.02 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes | 99.34 to 99.39 / 99.73 to 99.92 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, mix, eight queues / one queue per port | 98.80 to 99.58 / 98.80 to 99.43 Gb/s per port | 100 (miss) | `make perf` |
+| Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, 64 / 65 bytes, 100,000 clocks, shared read bursts, seeds 1 and 2 | 64.34 to 64.80 / 65.22 to 65.90 Gb/s per port, against a bound of about 73 | 100 (miss) | `make perf` |
+| Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks | 99.70 to 99.81 / 99.92 to 100.02 / 99.60 to 99.89 Gb/s per port, the last packets at most 946 clocks after the sources stop (9,216 bytes, seeds 1 to 3) | 100 | `make perf` |
+| Build D, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes, before the shared read bursts | 99.34 to 99.39 / 99.73 to 99.92 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, mix, eight queues / one queue per port, before the join rule was corrected | 99.75 to 99.76 / 99.72 to 99.90 Gb/s per port, failed by the channel checker | 100 (miss) | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
+| Free nodes, drain past the on-chip stacks and allocation from the link-memory stacks, build D | 1.95 and 2.00 per clock | 1.55 | `make unit T=bufm_rate_d` |
 | Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 99.06 to 101.00 Gb/s per port with seeds 1 to 3; below 99 on one port in the 8,000-clock window with seeds 11 and 17, and 99.94 to 100.07 over 98,000 clocks with the same seeds | 100 | `make test` (`spread_64`); other seeds by `dv/top/run.sh S spread_64 N` (`+long`) |
 | Build S, 64 bytes to 4,096 queues per port, 100,000 clocks | 99.88 to 100.06 Gb/s per port (operation FIFO of four entries, before its change to eight) | 100 | `make perf` |
+| Build D, 64 bytes to 4,096 queues per port, 100,000 clocks, seeds 1 to 3 | 47.82 to 48.23 Gb/s per port | 100 (miss) | `make perf` |
 | Read return path, beats accepted per clock | 8.0 | 4 | `make unit T=rd` |
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
 | Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
@@ -107,11 +109,11 @@ bytes of overhead per frame).
 | Worst setup slack after buffering (`syn/repair.tcl`), S / D | -579 / -576 ps | ≥ 0 (miss) | `make synth` |
 | Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
-Build D reaches line rate at 257, 1,500 and 9,216 bytes, although at 9,216 bytes the
-last packets leave later than the drain limit with seeds 2 and 3. At 64 and 65 bytes the
-memory's 16 bursts per channel bound it at about 48 Gb/s per port. On the mix the
-testbench sources offer less than line rate. These misses are listed with their causes
-in the known issues.
+Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 64 and 65 bytes up to three
+packets of one buffer share a read burst, and the 16 bursts per channel of the memory
+model still bind, at 88 to 90 % of the bound of section 8.2 of the architecture. The
+mix was measured only before the join rule of the shared bursts was corrected. These
+misses are listed with their causes in the known issues.
 
 The synthesis figures are those of the netlist before layout. Before buffering, nets to
 macro pins and nets between units carry no buffer trees and most failing endpoints are
