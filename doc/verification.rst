@@ -1129,13 +1129,6 @@ queue                                               own
 The interface specification does not tie the LFSR   ``ecn_rate`` accepts one offset from the
 value of an ECN decision to a clock                 last beat that explains every decision (7
                                                     clocks in builds S and D)
-``sched_lost_events`` has not been run in either    Only the build S testbench was built
-build, and ``bitmap_double``,                       after the containment fixes, and
-``bitmap_double_late``, ``quar_seven`` and          ``sched_lost_events`` was not among the
-``scrub_enq_stall`` not in build D. Those entries   tests run with it. The four scenarios
-are listed xfail until they are. With seed 1 the    passed there with seed 1
-four passed in build S, where they are no longer    (``dv/top/run.sh S NAME 1``)
-listed xfail
 The same scenarios were not run on the RTL before   No full-design build of that RTL was
 those three changes, so their failure there is not  completed
 shown
