@@ -936,9 +936,15 @@ bound
 The pause cap counts normalized charges, so with    Charges are known at dequeue and exact
 mixed packet lengths the exact bytes after a        lengths only at egress; equal lengths
 pause can exceed 32 KiB by the charge error         are covered by the 64-byte margin
-A scrub peek of a bitmap word with a double-bit     The used bits are unknown. Such events
-error shows every node used, so the scrubber can    are logged only (interface
-log double-bit errors for entries never written     specification, section 9.2)
+A scrub peek of a bitmap word with a double-bit     The peek answer carries no error flag, so
+error shows every node used, so the link walker     the walker cannot skip the word (design
+decodes the entries of its fresh nodes, which were  review, CR-3). In build S no event of the
+never written. With seed 1, build S wrote back 64   peek's own double-bit error was raised
+corrected words (EccCorr 64) and logged 32 false    (IrqStatus bit 2 clear, EccUncorr 0,
+events with 32 more lost at the log, and build D    LostEvents bits 31:16 zero), against the
+logged 31 with 160 lost (EccUncorr 192). The        interface specification, section 11.2
+repair that follows is exact in both builds
+(``scrub_fresh_bitmap``, listed xfail)
 In build D a drain past the on-chip stacks frees    Link memory takes one stack request per
 1.01 node per clock, and allocation from the        clock through the single stack port of
 link-memory stacks is 1.00 node per clock, both     ``ctm_qm``. Serving two channels per clock
@@ -947,6 +953,11 @@ of 64-byte line rate                                ``ctm_core``, which is not b
 (``make unit T=bufm_rate_d``)                       holds every free node on chip and drains
                                                     at 2.0 per clock
                                                     (``make unit T=bufm_rate``)
+At the top level of build D a drain of one-frame    As above. Past the on-chip stacks the
+queues past the on-chip stacks of six channels      drain left 1.00 packet per clock, one free
+carries 64.5 to 64.8 Gb/s per port, against 87.2    per clock through the link-memory stack
+to 89.0 with every free on chip (``stack_rate_64``  port, against 1.37 on chip, where the
+of ``make test``, seed 1, listed xfail)             reads of six channels set the rate
 In build D, allocation from the link-memory stacks  Each channel keeps one refill in flight,
 of two channels only is 0.223 per clock with a      and the registered stack grant adds a
 six-clock link latency                              clock to its loop. The rate was 0.250 per
