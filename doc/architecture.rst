@@ -806,7 +806,7 @@ Frame       Build S,         Build S,         Build D,         Build D,         
 257 B       99.98 - 100.02   100.00 - 100.02  99.70 - 99.81    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
-Mix         99.73 - 100.07   99.73 - 100.07   99.75 - 99.76    99.72 - 99.90    100
+Mix         99.73 - 100.07   99.73 - 100.07   99.56 - 99.98    99.54 - 99.95    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 With ``+perf_check`` a port fails below 98.98 Gb/s or when its last packet leaves more
@@ -827,8 +827,8 @@ Test                       Seed   Drain, clocks    Result
 ``uc1_9216``               1      813 - 910        Passes
 ``uc1_9216``               2      835 - 946        Passes
 ``uc1_9216``               3      854 - 944        Passes
-``uc1_mix``                1      794 - 891        Fails the channel checker
-``uc1_mix``, one queue     1      715 - 878        Fails the channel checker
+``uc1_mix``                1      700 - 782        Passes
+``uc1_mix``, one queue     1      718 - 913        Passes
 =========================  =====  ===============  ==========================
 
 The figures are explained below.
@@ -874,14 +874,12 @@ The figures are explained below.
   smallest margin is 54 clocks (seed 2, port 1). In the window the reorder buffer is
   never full and ingress is never held back, so the drain time is the latency of the
   last frame.
-* On the mix build D carries 99.75 to 99.76 Gb/s per port with eight queues and 99.72
-  to 99.90 with one, within the drain limit, and ingress is held back in at most 16
-  clocks. Both runs fail the top-level channel checker, because a read burst starts
-  with the last buffer of a 257 or 1,500-byte packet that continues into slot 0 of a
-  node and takes in the one-buffer packets of the queue behind it. The interface
-  specification, section 3, lets only packets of one buffer share a burst, while the
-  join rule of section 8.4 counts records, and the continued part is a record of one
-  buffer. Every packet leaves whole and in order (verification plan, known issues).
+* On the mix build D carries 99.56 to 99.98 Gb/s per port with eight queues and 99.54
+  to 99.95 with one, within the drain limit. Before the join rule of section 8.4 took
+  only whole packets, both runs failed the top-level channel checker, because the last
+  buffer of a 257 or 1,500-byte packet that continues into slot 0 of a node shared a
+  burst with the one-buffer packets behind it (design review, RB-8). The two runs after
+  the correction used the coverage build of the top level, not the plain one.
   Build S carries 99.73 to 100.07 Gb/s per port with eight queues and with one, and its
   last packets leave 211 to 408 clocks after the sources stop (``make perf``).
 * With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the

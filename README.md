@@ -86,7 +86,7 @@ bytes of overhead per frame).
 | Build D, use case 1, 64 / 65 bytes, 100,000 clocks, shared read bursts, seeds 1 and 2 | 64.34 to 64.80 / 65.22 to 65.90 Gb/s per port, against a bound of about 73 | 100 (miss) | `make perf` |
 | Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks | 99.70 to 99.81 / 99.92 to 100.02 / 99.60 to 99.89 Gb/s per port, the last packets at most 946 clocks after the sources stop (9,216 bytes, seeds 1 to 3) | 100 | `make perf` |
 | Build D, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes, before the shared read bursts | 99.34 to 99.39 / 99.73 to 99.92 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, mix, eight queues / one queue per port, before the join rule was corrected | 99.75 to 99.76 / 99.72 to 99.90 Gb/s per port, failed by the channel checker | 100 (miss) | `make perf` |
+| Build D, use case 1, mix, eight queues / one queue per port, 100,000 clocks | 99.56 to 99.98 / 99.54 to 99.95 Gb/s per port, the last packets at most 913 clocks after the sources stop | 100 | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
@@ -111,8 +111,7 @@ bytes of overhead per frame).
 
 Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 64 and 65 bytes up to three
 packets of one buffer share a read burst, and the 16 bursts per channel of the memory
-model still bind, at 88 to 90 % of the bound of section 8.2 of the architecture. The
-mix was measured only before the join rule of the shared bursts was corrected. These
+model still bind, at 88 to 90 % of the bound of section 8.2 of the architecture. These
 misses are listed with their causes in the known issues.
 
 The synthesis figures are those of the netlist before layout. Before buffering, nets to
