@@ -829,12 +829,13 @@ packet (``slverr_burst``)                           interface specification, sec
                                                     it, and ReadBurst at 1 avoids it
 Build D carries 64.34 to 64.80 Gb/s per port at 64  The memory's 16 bursts per channel bind
 bytes and 65.22 to 65.90 at 65 bytes with shared    before the in-flight limit and the reorder
-read bursts, against 100 and a bound of 73, and     buffer. Writes wait for burst slots, so
-its last packets leave about 54,000 clocks after    ingress ``tready`` is low in half of the
-the sources stop (``uc1_64`` and ``uc1_65`` of      clocks, the queues stay short, and a read
-``make perf``, listed xfail, and seed 2 of each by  burst carries about 1.9 packets against
-``dv/top/run.sh`` with                              the 2.67 of full nodes that the bound
-``+long +perf_check +rd_stats``)                    assumes (architecture, section 8.3)
+read bursts, against 100 and a bound of 73, so 88   buffer. Writes wait for burst slots, so
+to 90 % of the bound where 90 % is the aim, and     ingress ``tready`` is low in half of the
+its last packets leave about 54,000 clocks after    clocks, the queues stay short, and a read
+the sources stop (``uc1_64`` and ``uc1_65`` of      burst carries about 1.9 packets against
+``make perf``, listed xfail, and seed 2 of each by  the 2.67 of full nodes that the bound
+``dv/top/run.sh`` with                              assumes (architecture, section 8.3)
+``+long +perf_check +rd_stats``)
 The shared burst proof (``rd_rob_burst``) plays    The harness replaces the allocator of
 the allocator of ``ctm_rd`` itself, so the          ``ctm_rd``, which the unit benches ``rd``
 ReadBurst limit and the hold count are not proven,  and ``rd_d`` check. Liveness is not
