@@ -756,8 +756,12 @@ gcc -O1 takes over twenty minutes on the coverage set-up function of a top level
 Whether the coverage builds give every figure of ``make test`` exactly as the plain
 builds do has not been compared test by test. The only difference seen so far is the
 ``shaper`` test with ``+short`` of section 8, which is not in ``dv/tests.list``.
-``make coverage`` has not completed with build D added, so the figures below are those of
-the earlier run with build S alone.
+In the run of ``.ci/run`` on commit ``2da28d5``, over the unit tests and the top-level
+tests of builds S, D and PnR, ``make coverage`` measured 98.4 % of lines and 98.4 % of
+branches, and 119 of the 120 cover points were hit. The miss, ``local_pop_after_push``,
+is listed in section 8, and ``err_lost`` is now hit by ``sched_lost_events``. The
+per-unit figures of that run were not copied into the table below, which is from the
+earlier run with build S alone.
 
 The figures measured by ``make coverage`` on commit ``f2f120d``, whose RTL is that of
 ``main`` at ``08b3e86``, are given by unit in the following table. Every unit and the
@@ -1144,9 +1148,10 @@ word during a stall                                 checker counts the peeks tha
                                                     none
 No top-level test fills the 16-entry quarantine     It needs 23 queues with faults at once.
 wait list                                           ``quar_seven`` has one queue waiting
-The scheduler's lost-event cover point              ``sched_lost_events`` is written to reach
-(``err_lost``) stays in the coverage list of known  it, and ``make coverage`` has not been run
-misses                                              with it
+The on-chip free stack's cover point                Not traced. It was hit before the second
+``local_pop_after_push`` (a pop in the clock after  link-memory stack port, which changed when
+a push) is not hit by any test (``make coverage``   channels spill and refill past the on-chip
+in ``.ci/run`` on ``2da28d5``)                      stacks
 A bitmap repair refused because a mark was lost in  The mark flood of the ``bufm`` unit test
 a full mark queue has no top-level test             fills the mark queue.
                                                     ``bitmap_double_late`` is written for the
