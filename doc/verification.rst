@@ -1148,10 +1148,10 @@ word during a stall                                 checker counts the peeks tha
                                                     none
 No top-level test fills the 16-entry quarantine     It needs 23 queues with faults at once.
 wait list                                           ``quar_seven`` has one queue waiting
-The on-chip free stack's cover point                Not traced. It was hit before the second
-``local_pop_after_push`` (a pop in the clock after  link-memory stack port, which changed when
-a push) is not hit by any test (``make coverage``   channels spill and refill past the on-chip
-in ``.ci/run`` on ``2da28d5``)                      stacks
+The on-chip free stack's cover point                Not traced. The second link-memory stack
+``local_pop_after_push`` (a pop in the clock after  port changed when channels spill and
+a push) is not hit by any test (``make coverage``   refill, and whether the point was hit
+in ``.ci/run`` on ``2da28d5``)                      before that change was not checked
 A bitmap repair refused because a mark was lost in  The mark flood of the ``bufm`` unit test
 a full mark queue has no top-level test             fills the mark queue.
                                                     ``bitmap_double_late`` is written for the
