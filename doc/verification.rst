@@ -1170,3 +1170,9 @@ RTL changed after these runs was checked by unit runs only (architecture, sectio
 the read path's in-flight count, the bank group write data, the scheduler's pause-room
 flag, the free-node stack grant and event flags, and the shared scrub write-back queue.
 The scheduler's defer FIFO and the deeper write FIFOs were not timed.
+
+A synthesis of build PnR (``ctm_top_d`` with 1,024 queues and 16K nodes) on commit
+``10bbcae`` was stopped by signal 9 after 2 hours 26 minutes in Yosys's optimization
+passes, at a peak of 8.9 GB, under a virtual memory limit of 10 GiB set so that the
+tests could run beside it. It gave no figure, and builds S and D were not synthesized
+on the present RTL.
