@@ -1148,6 +1148,13 @@ word during a stall                                 checker counts the peeks tha
                                                     none
 No top-level test fills the 16-entry quarantine     It needs 23 queues with faults at once.
 wait list                                           ``quar_seven`` has one queue waiting
+A scrub peek that meets a double-bit error in a     The interface specification, section
+free-bitmap word logs no event, so such an error    11.2, was changed with the fix of CR-3 to
+in a word of free or fresh nodes is reported only   say so. ``scrub_fresh_bitmap`` was written
+when an allocation, free or audit reaches the word  to the earlier text and fails on this
+(``scrub_fresh_bitmap``, builds S and D, seed 1,    check alone. Its other checks pass: no
+listed xfail)                                       false link event, no corrected write-back,
+                                                    and an exact repair by the audit
 The on-chip free stack's cover point                Not traced. The second link-memory stack
 ``local_pop_after_push`` (a pop in the clock after  port changed when channels spill and
 a push) is not hit by any test (``make coverage``   refill, and whether the point was hit
