@@ -100,8 +100,8 @@ bytes of overhead per frame).
 | Class shaper at 1 Gb/s, 8 queues of 64-byte frames, 10^6 clocks | 0.20 % over | 1 % | `make perf` (`shaper_many_queues`) |
 | Scrub round of every RAM it walks, Scrub 0, idle block, S / D | 32,778 / 32,760 clocks | – | `make test` (`scrub_round`) |
 | Initialization after reset | 4,098 clocks | 4,100 | `make test` |
-| Line and branch coverage, unit tests and build S | 98.5 % and 97.6 % | 90 % | `make coverage` |
-| Cover points hit | 89 of 93 | all | `make coverage` |
+| Line and branch coverage, unit tests and builds S, D and PnR | 98.4 % and 98.4 % | 90 % | `make coverage` |
+| Cover points hit | 119 of 120 | all (miss) | `make coverage` |
 | Mutants killed | 50 of 57, 1 waived, 4 proved equivalent, 2 listed | all | `make mutants` |
 | Synthesis, build S / D (on `ed2c838`) / PnR (on `9eb79c3`): cells | 4,043,174 / 4,837,776 / 2,672,072 | – | `make synth` |
 | Synthesis, build S / D / PnR: area with macros | 9.16 / 6.00 / 12.60 mm² | – | `make synth` |
