@@ -1148,11 +1148,11 @@ word during a stall                                 checker counts the peeks tha
                                                     none
 No top-level test fills the 16-entry quarantine     It needs 23 queues with faults at once.
 wait list                                           ``quar_seven`` has one queue waiting
-In build D a drain of one-frame queues past the     Window B is 2,317 clocks long, so one
-on-chip stacks of six channels leaves 1.363         clock of a port is 0.04 % of it. Not
-packets per clock against 1.374 with the frees on   traced further. With one link-memory
-chip, and ports 0 and 1 lose 1.49 and 1.32 % of     stack port the same test lost 27 % (64.5
-their rate against the 1 % allowed, ports 2 and 3   to 64.8 against 87.2 to 89.0 Gb/s)
+In build D a drain of one-frame queues past the     Not traced. Window B, past the on-chip
+on-chip stacks of six channels leaves 1.363         stacks, is 2,317 clocks long. With one
+packets per clock against 1.374 with the frees on   link-memory stack port the same test lost
+chip, and ports 0 and 1 lose 1.49 and 1.32 % of     27 % (64.5 to 64.8 against 87.2 to 89.0
+their rate against the 1 % allowed, ports 2 and 3   Gb/s)
 0.36 and 0.08 % (``stack_rate_64``, seed 1, run
 with the coverage build, listed xfail)
 A scrub peek that meets a double-bit error in a     The interface specification, section
