@@ -1088,21 +1088,17 @@ Two files are below 90 % (``make coverage``):       The tests' packet lengths ne
 79.7 % of branches, and ``ctm_qm_deq_exec`` with    table. The missed executor arms include
 85.7 % of branches                                  the count-range faults of a bad layout or
                                                     context, which need a corrupted head state
-No run of ``.ci/run`` with all six targets has      The tests add up to about 10,300 CPU
-completed. The last completed run, of lint, test,   seconds, seven of them 540 to 760 s each,
-elab and mutants on eight cores, took about 100     and every mutant builds its own bench. The
-minutes (lint 3, test 50, elab 8, mutants 38)       six-target run on a clean clone had not
-against an aim of 30 for all six                    ended after an hour on four cores of a
-                                                    machine that other builds held at a load
-                                                    average near 45 with no memory available
+``.ci/run`` took 6,227 s on a clean clone, against  The machine ran other builds and layout
+an aim of 30 minutes on eight cores (section 1)     runs beside it. The tests took 4,378 s,
+                                                    of which the top-level coverage builds
+                                                    about 30 minutes, and the mutants 1,841 s
+                                                    after them. No run on an idle machine was
+                                                    made
 ``make test`` runs in the coverage builds in        The figures of the two kinds of build
 continuous integration, and its figures have not    were not compared test by test. Only the
 been compared with those of the plain builds        ``shaper`` test with ``+short``, which is
                                                     not in ``dv/tests.list``, has been seen to
                                                     differ
-``make coverage`` with build D added has not        Its first run is the six-target run above
-completed, so the coverage figures of section 7
-are those of build S and the unit tests
 A mutant's bench build takes most of its CPU time.  Each mutant is built on its own copy at
 ``make unit T=rd`` took 211 CPU seconds, of which   the optimization of the tests. A compiler
 6.5 were the test, and M54 against the ``ras``      cache for the runtime library and the
