@@ -846,10 +846,10 @@ the sources stop (``uc1_64`` and ``uc1_65`` of      burst carries about 1.9 pack
 ``make perf``, listed xfail, and seed 2 of each by  the 2.67 of full nodes that the bound
 ``dv/top/run.sh`` with                              assumes (architecture, section 8.3)
 ``+long +perf_check +rd_stats``)
-The shared burst proof (``rd_rob_burst``) plays    The harness replaces the allocator of
+The shared burst proof (``rd_rob_burst``) plays     The harness replaces the allocator of
 the allocator of ``ctm_rd`` itself, so the          ``ctm_rd``, which the unit benches ``rd``
-ReadBurst limit and the hold count are not proven,  and ``rd_d`` check. Liveness is not
-nor that a kept beat arrives                        stated in the harness
+ReadBurst limit and the hold count are not          and ``rd_d`` check. Liveness is not
+proven, nor that a kept beat arrives                stated in the harness
 No test makes ``chan_r_last`` fire on an early      The assertion stops the simulation, and no
 RLAST of a dropped beat                             bench runs a phase that expects it
 ``node_exhaustion`` in build D with the default     Build D is bound below 100 Gb/s per port
