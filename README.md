@@ -68,8 +68,12 @@ Built and tested in this release:
   enqueue, drop and mark counters in SECDED RAM
 - Build S bank groups with SECDED and error events to the log
 
-Not provided in this release: the layout target (`make pnr`). Setup timing is not met
-after synthesis (below). The known-issues list in `doc/verification.rst` carries every
+Not completed in this release: a layout. `make pnr` runs the OpenROAD flow on the units
+of the PnR build one at a time with one SDC (`syn/unit.sdc`), and the two units tried
+stopped in the flow (`ctm_egr` in clock tree synthesis, `ctm_core_rd_mux` in detailed
+routing). `make gatesim` runs the PnR build's netlist from `make synth` in Icarus
+Verilog, and it has not run, because the synthesis of that build did not complete.
+Setup timing is not met after synthesis (below). The known-issues list in `doc/verification.rst` carries every
 open weakness and missed figure.
 
 ## Measured results
@@ -136,7 +140,8 @@ event queue.
 
 The test command is `make lint test elab coverage formal mutants`, which `.ci/run` calls
 after checking that its tools are installed (Verilator 5.052 with `verilator_coverage`,
-slang, Yosys with `read_slang` and `yosys-abc`, SymbiYosys with yices and bitwuzla, Python 3). It runs
+slang, Yosys with `read_slang` and `yosys-abc`, SymbiYosys with yices and bitwuzla,
+Python 3). It runs
 formal, elab and lint beside the tests, and the tests in coverage builds so that
 `make coverage` only merges their data, then the mutants, and prints the wall time of
 each target and of the whole run. Other targets are `make unit T=name`, `make model`
@@ -148,5 +153,5 @@ formatter would change.
 The file lists `rtl/ctm_d.f`, `rtl/ctm_s.f` and `rtl/ctm_pnr.f` select the build by its
 configuration package. The PnR list shrinks the design to 1,024 queues and 16K nodes.
 `make synth` synthesizes the three builds for ASAP7 with the OpenROAD flow's synthesis
-step and times them with OpenSTA (architecture document, section 13). A layout target is
-not provided in this release.
+step and times them with OpenSTA (architecture document, section 13). `make pnr` and
+`make gatesim` are described above, with their state.
