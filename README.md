@@ -151,7 +151,7 @@ and the flags in `lint/verible_format.flags`, and `make format` names every file
 formatter would change.
 
 The file lists `rtl/ctm_d.f`, `rtl/ctm_s.f` and `rtl/ctm_pnr.f` select the build by its
-configuration package. The PnR list shrinks the design to 1,024 queues and 16K nodes.
+configuration package. The PnR list builds `ctm_top_d` with 1,024 queues and 16K nodes.
 `make synth` synthesizes the three builds for ASAP7 with the OpenROAD flow's synthesis
 step and times them with OpenSTA (architecture document, section 13). `make pnr` and
 `make gatesim` are described above, with their state.
