@@ -1157,6 +1157,17 @@ chip, and ports 0 and 1 lose 1.49 and 1.32 % of     27 % (64.5 to 64.8 against 8
 their rate against the 1 % allowed, ports 2 and 3   Gb/s)
 0.36 and 0.08 % (``stack_rate_64``, seed 1, run
 with the coverage build, listed xfail)
+``shaper_port_beside_backlog`` with ``+short``      Not traced. The shortfall is about the
+and seed 3 passes 1,444,464 wire bytes on port 0    same over 10^5 and 5 x 10^4 clocks
+in 10^5 clocks against 1,464,844 within 1 %         (20,522 bytes short over 5 x 10^4), so
+(-1.39 %), in the coverage build of ``.ci/run``.    it is not a rate error that grows with
+Seed 1 passes. The entry is listed xfail, and the   the window. Over 10^6 clocks it would be
+run over 10^6 clocks with seed 3 was not finished   0.14 %
+In build D a node of a lost channel was seen        The node checker accepts it as a node of
+taken during the fill of ``stack_rate_64``, one     the allocation slots. The interface
+node from each of channels 0 and 1                  specification, section 11.3, allocates
+                                                    no node of a lost channel before the
+                                                    rebuild. Not traced
 A scrub peek that meets a double-bit error in a     The interface specification, section
 free-bitmap word logs no event, so such an error    11.2, was changed with the fix of CR-3 to
 in a word of free or fresh nodes is reported only   say so. ``scrub_fresh_bitmap`` was written
