@@ -424,9 +424,13 @@ scrub_fresh_bitmap          S, D            Two bits flipped in a free-bitmap wo
                                             taken, under traffic to 64 queues per port, then two
                                             scrub rounds at Scrub 0. The link walker must skip the
                                             word, so no check-bit event names another node of it
-                                            and EccCorr stays 0, and the peek's own double-bit error
-                                            is logged. The audit after the channel's loss must
-                                            repair the word and bring FreeNodes to every node
+                                            and EccCorr stays 0. A peek of the word logs no event
+                                            and does not lose the channel, so with the channel not
+                                            lost IrqStatus must show no code 2. This follows the
+                                            change of the interface specification, section 11.2,
+                                            with the fix of CR-3, where a logged peek error was
+                                            expected before. The audit after the channel's loss
+                                            must repair the word and bring FreeNodes to every node
 stack_rate_64               D               Ten channels lost through a broken bitmap word of fresh
                                             nodes, then every class paused and one 64-byte frame at
                                             line rate to each queue, so that the nodes of the other
@@ -436,6 +440,20 @@ stack_rate_64               D               Ten channels lost through a broken b
                                             to the link-memory stacks, each port must carry at least
                                             99 % of its Gb/s in the earlier window with every free
                                             on chip. An audit then repairs the ten words
+rebuild_stray_mark          S, D            Six rounds (``+stray_rounds=N``). Each flips two bits in
+                                            the top four entries of the on-chip free stacks of four
+                                            channels while paused classes fill with 64-byte frames
+                                            beside short queues that keep flowing, so the four
+                                            channels lose their lists while they hold part of the
+                                            backlog. An audit walks every queue, and the backlog is
+                                            released as its sweep starts, so nodes marked by their
+                                            release records are freed into the lost channels while
+                                            the sweep rebuilds them. After each sweep StackLost
+                                            must be clear, Rebuilds must count the four channels,
+                                            the log must hold exactly their code 10 entries, and the
+                                            node checker must hold no free node out of the lists.
+                                            With the traffic stopped, one more audit must bring
+                                            FreeNodes to every node
 dwrr_correction_left        S               Queue A holds seven 1-byte packets and a 2,032-byte packet
                                             that starts in their node, with a 1,032-byte quantum,
                                             beside queue B of the same class (1,500 bytes, quantum

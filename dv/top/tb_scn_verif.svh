@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_scn_verif.svh : scrub of a broken fresh bitmap word, stack drain rate
+// tb_scn_verif.svh : fresh bitmap scrub, stack drain rate, rebuild sweeps
 // =============================================================================
 
   localparam int unsigned FreshWarmup     = 3000;
@@ -81,10 +81,10 @@
   endfunction
 
   // Entries allowed around a broken bitmap word: the free-node manager's
-  // double-bit errors on nodes of the word and its channel loss, and the
-  // scrubber's double-bit error of its peek, which names the word's first
-  // node. A check-bit event of any other node of the word is a link entry the
-  // walker should have skipped.
+  // double-bit errors on nodes of the word and its channel loss. A peek of
+  // the word logs nothing, so a double-bit error of another unit that names
+  // the word's first node comes from the peek. A check-bit event of any
+  // other node of the word is a link entry the walker should have skipped.
   logic [31:0] fresh_lost_seen = '0;
 
   task automatic fresh_log_check(longint first, string where, output logic [31:0] status);
@@ -92,13 +92,18 @@
     logic [31:0] node;
     logic [63:0] entries[$];
     int unsigned false_events;
+    int unsigned peek_events;
     log_take(entries, status, lost);
     false_events = 0;
+    peek_events  = 0;
     foreach (entries[i]) begin
       node = entries[i][63:32];
-      if (entries[i][31:28] inside {ErrEccSingle, ErrEccDouble} &&
-          entries[i][27:24] != UnitFreeNodes && node >= first &&
-          node < first + BitmapWordNodes && !(entries[i][31:28] == ErrEccDouble && node == first))
+      if (entries[i][31:28] == ErrEccDouble && entries[i][27:24] != UnitFreeNodes &&
+          node == first)
+        peek_events++;
+      else if (entries[i][31:28] inside {ErrEccSingle, ErrEccDouble} &&
+               entries[i][27:24] != UnitFreeNodes && node >= first &&
+               node < first + BitmapWordNodes)
         false_events++;
       else if (entries[i][31:28] == ErrEccDouble && node >= first &&
                node < first + BitmapWordNodes)
@@ -109,6 +114,9 @@
       else
         model.fail($sformatf("%s: unexpected error log entry 0x%016h", where, entries[i]));
     end
+    if (peek_events != 0)
+      model.fail($sformatf("%s: %0d double-bit errors of the scrubber logged for the broken word",
+                           where, peek_events));
     if (false_events != 0)
       model.fail($sformatf("%s: %0d check-bit events logged for link entries of the broken word",
                            where, false_events));
@@ -123,10 +131,10 @@
   // The link entries of such nodes hold whatever the RAM powered up with, so
   // the link walker must skip the word and log no check-bit event for its
   // nodes, and no corrected word may be written back (EccCorr stays 0). The
-  // peek's own double-bit error is logged, which shows as code 2 when the
-  // traffic never met the word. Once the traffic has left, the audit that
-  // follows the channel's loss must repair the word and bring FreeNodes back
-  // to every node.
+  // peek of the word logs no event and does not lose the channel, so when the
+  // traffic never met the word, IrqStatus shows no code 2. Once the traffic
+  // has left, the audit that follows the channel's loss must repair the word
+  // and bring FreeNodes back to every node.
   task automatic run_scrub_fresh_bitmap();
     int unsigned queues[$];
     int unsigned chan;
@@ -187,14 +195,15 @@
     fresh_log_check(first, "after the scrub", status);
 
     // The audit after the channel's loss repairs the word. When the traffic
-    // never met the word, only the peek found its error, and the first sweep
-    // meets it after its audit began and leaves the channel lost.
+    // never met the word, only the peek found its error and the channel is
+    // not lost, so the first sweep meets it after its audit began and leaves
+    // the channel lost.
     apb_read(RegStackLost, data);
     $display("[%0d] StackLost 0x%08h before the audits", cycle, data);
     if (data != 0 && data != (32'h1 << chan))
       model.fail($sformatf("StackLost reads 0x%08h, only channel %0d may be lost", data, chan));
-    if (!data[chan] && (!status[ErrEccDouble] || uncorrected == 0))
-      model.fail($sformatf("the peek's double-bit error was not logged: IrqStatus 0x%08h, EccUncorr %0d",
+    if (!data[chan] && status[ErrEccDouble])
+      model.fail($sformatf("a peek of the broken word logged code 2: IrqStatus 0x%08h, EccUncorr %0d",
                            status, uncorrected));
     if (!data[chan]) begin
       audit_once(returned);
@@ -441,5 +450,270 @@
     if (data != NumChannels - RateOpenChans)
       model.fail($sformatf("Rebuilds reads %0d, %0d expected", data, NumChannels - RateOpenChans));
     stack_log_clear("after the repair");
+`endif
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rebuild sweeps beside release marks and frees
+  // ---------------------------------------------------------------------------
+  localparam int unsigned StrayRounds      = 6;
+  localparam int unsigned StrayLostChans   = 4;
+  localparam int unsigned StrayFlipEntries = 4;
+  localparam int unsigned StrayFillClocks  = 3000;
+  localparam int unsigned StrayDrainClocks = 3000;
+  localparam int unsigned StrayLossLimit   = 20000;
+  localparam int unsigned StrayNearClocks  = 8;
+  localparam real         StrayFlowLoad    = 0.7;
+  localparam real         StrayFillLoad    = 0.9;
+
+  int unsigned            stack_hit_count = 0;
+  logic [NumChannels-1:0] stack_hit_mask  = '0;
+  int unsigned            stack_hit_top [NumChannels];
+
+`ifndef TOP_LOOP
+  // Two bits flipped in each of the top entries of the on-chip stacks of the
+  // masked channels. The newest push may still sit in the stack's write
+  // register, so several entries are flipped to be sure one is in the RAM.
+  for (genvar c = 0; c < NumChannels; c++) begin : g_stack_flip
+    always @(stack_hit_count)
+      if (stack_hit_mask[c]) begin
+        stack_hit_top[c] = int'(dut.u_core.u_bufm.g_chan[c].u_chan.g_local.u_local.count_q);
+        for (int entry = int'(stack_hit_top[c]) - int'(StrayFlipEntries);
+             entry < int'(stack_hit_top[c]); entry++)
+          if (entry >= 0) begin
+            dut.u_core.u_bufm.g_chan[c].u_chan.g_local.u_local.u_ram.mem_q[entry][0] ^= 1'b1;
+            dut.u_core.u_bufm.g_chan[c].u_chan.g_local.u_local.u_ram.mem_q[entry][4] ^= 1'b1;
+          end
+      end
+  end
+
+  // Clocks from the last audit mark of a node to its free, for the frees that
+  // reach a lost channel while the sweep runs
+  longint      stray_mark_at [TotalNodes];
+  int unsigned stray_mark_audit [TotalNodes];
+  bit          stray_sweeping = 1'b0;
+  longint      stray_lost_frees = 0;
+  longint      stray_gap_count [5];
+
+  always @(posedge clk) begin
+    if (rst_n && u_nodes.audit_running) begin
+      for (int port = 0; port < AuditMarkPorts; port++)
+        if (u_nodes.mark_valid[port] === 1'b1) begin
+          stray_mark_at[u_nodes.mark_node[port]]    = cycle;
+          stray_mark_audit[u_nodes.mark_node[port]] = u_nodes.audits;
+        end
+      for (int lane = 0; lane < NumPipes; lane++)
+        if (stray_sweeping && u_nodes.free_valid[lane] === 1'b1 &&
+            u_nodes.free_ready[lane] === 1'b1 && u_nodes.lost[node_chan(u_nodes.free_node[lane])]) begin
+          node_t  node;
+          longint gap;
+          node = u_nodes.free_node[lane];
+          stray_lost_frees++;
+          if (stray_mark_audit[node] == u_nodes.audits && stray_mark_at[node] > 0) begin
+            gap = cycle - stray_mark_at[node];
+            if (gap == 0) stray_gap_count[0]++;
+            else if (gap <= 2) stray_gap_count[1]++;
+            else if (gap <= StrayNearClocks) stray_gap_count[2]++;
+            else if (gap <= 64) stray_gap_count[3]++;
+            else stray_gap_count[4]++;
+          end
+        end
+    end
+    if (rst_n && dut.u_core.u_bufm.audit_sweep_i === 1'b1) stray_sweeping = 1'b1;
+    if (rst_n && u_nodes.sweep_done === 1'b1) stray_sweeping = 1'b0;
+  end
+
+  // Nodes that the checker holds free in the bitmap and out of the lists, on
+  // channels that are not lost
+  function automatic int unsigned stray_unlisted(output longint first);
+    int unsigned count;
+    count = 0;
+    first = -1;
+    for (int unsigned node = 0; node < TotalNodes; node++)
+      if (u_nodes.state_q[node].name() == "NodeStranded" && !u_nodes.lost[node_chan(node_t'(node))]) begin
+        if (first < 0) first = node;
+        count++;
+      end
+    return count;
+  endfunction
+`endif
+
+  task automatic stray_log_check(int unsigned round, logic [NumChannels-1:0] lost_mask);
+    logic [31:0] status;
+    logic [31:0] lost;
+    logic [63:0] entries[$];
+    int unsigned losses;
+    log_take(entries, status, lost);
+    losses = 0;
+    foreach (entries[i])
+      if (entries[i][31:28] == ErrStackLost && entries[i][27:24] == UnitFreeNodes &&
+          node_index(node_t'(entries[i][32 +: NodeWidth])) == 0 &&
+          lost_mask[node_chan(node_t'(entries[i][32 +: NodeWidth]))])
+        losses++;
+      else
+        model.fail($sformatf("round %0d: unexpected error log entry 0x%016h", round, entries[i]));
+    if (losses != $countones(lost_mask))
+      model.fail($sformatf("round %0d: %0d stack losses logged, %0d channels lost", round, losses,
+                           $countones(lost_mask)));
+  endtask
+
+  // Audits whose sweeps rebuild lost channels while released backlogs free
+  // their nodes. Each round flips the top entries of four channels' on-chip
+  // stacks and fills paused classes with one-node packets beside short
+  // queues that keep flowing, so allocation pops the flipped entries and the
+  // four channels lose their lists holding many nodes of the backlog. An
+  // audit then walks every queue, and the backlog is released when the sweep
+  // starts, so the frees of those nodes, each marked by its release record,
+  // reach the lost channels while the sweep rebuilds them. After the sweep
+  // every free node of a rebuilt channel must be listed. With the traffic
+  // stopped, one more audit must leave FreeNodes at every node.
+  task automatic run_rebuild_stray_mark();
+`ifdef TOP_LOOP
+    model.fail("rebuild_stray_mark needs the design's free-node manager");
+`else
+    int unsigned            rounds;
+    int unsigned            flowing[$];
+    int unsigned            backlog[$];
+    int unsigned            both[$];
+    int unsigned            returned;
+    int unsigned            rebuilds;
+    int unsigned            unlisted;
+    logic [NumGroups-1:0]   paused;
+    logic [NumChannels-1:0] targets;
+    logic [NumChannels-1:0] lost_mask;
+    logic [31:0]            data;
+    logic [31:0]            done;
+    logic [31:0]            free_before;
+    logic [31:0]            free_after;
+    longint                 first;
+    longint                 start;
+    longint                 sweep_at;
+    longint                 frees_before;
+
+    if (!$value$plusargs("stray_rounds=%d", rounds)) rounds = StrayRounds;
+    watchdog = cycle + 150000 * rounds + 300000;
+
+    // Short queues on classes 0 to 3 and a backlog on classes 4 to 7
+    for (int p = 0; p < NumPorts; p++)
+      for (int cls = 0; cls < NumClasses / 2; cls++)
+        for (int i = 0; i < 32; i++) flowing.push_back(make_queue(p, cls, 3 * i + cls));
+    for (int p = 0; p < NumPorts; p++)
+      for (int cls = NumClasses / 2; cls < NumClasses; cls++)
+        for (int i = 0; i < 128; i++) backlog.push_back(make_queue(p, cls, 200 + i));
+    both = {flowing, backlog};
+    paused = '0;
+    for (int p = 0; p < NumPorts; p++)
+      for (int cls = NumClasses / 2; cls < NumClasses; cls++) paused[p * NumClasses + cls] = 1'b1;
+
+    // Nodes on every on-chip stack, pushed by the drain of a paused backlog
+    pfc_pause = paused;
+    model.set_pause(paused);
+    traffic_on('{0, 1, 2, 3}, StrayFillLoad, '{64}, StrayFillClocks, both);
+    wait_clocks(StrayFillClocks);
+    traffic_on('{0, 1, 2, 3}, StrayFlowLoad, '{64}, rounds * 150000, flowing);
+    pfc_pause = '0;
+    model.set_pause('0);
+    wait_clocks(StrayDrainClocks);
+    apb_read(RegRebuilds, data);
+    rebuilds = data[15:0];
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      // Flipped stack entries, popped by the fill of the paused backlog
+      targets = '0;
+      for (int j = 0; j < StrayLostChans; j++) begin
+        int unsigned chan;
+        chan = (round * StrayLostChans + j * 5) % NumChannels;
+        if (onchip_count[chan] > StrayFlipEntries) targets[chan] = 1'b1;
+        else $display("[%0d] round %0d: channel %0d skipped, %0d nodes on its on-chip stack", cycle,
+                      round, chan, onchip_count[chan]);
+      end
+      stack_hit_mask = targets;
+      @(negedge clk);
+      stack_hit_count++;
+      @(posedge clk);
+      pfc_pause = paused;
+      model.set_pause(paused);
+      for (int p = 0; p < NumPorts; p++) begin
+        model.gen[p].queues = both;
+        model.gen[p].load   = StrayFillLoad;
+      end
+      wait_clocks(StrayFillClocks);
+      for (int p = 0; p < NumPorts; p++) begin
+        model.gen[p].queues = flowing;
+        model.gen[p].load   = StrayFlowLoad;
+      end
+      start = cycle;
+      do begin
+        wait_clocks(50);
+        apb_read(RegStackLost, data);
+      end while ((data & targets) != targets && cycle - start < StrayLossLimit);
+      lost_mask = data[NumChannels-1:0];
+      $display("[%0d] round %0d: stack entries flipped in channels 0x%04h, StackLost 0x%04h, %0d nodes held",
+               cycle, round, targets, lost_mask, u_nodes.held_count());
+      if (lost_mask != targets)
+        model.fail($sformatf("round %0d: StackLost reads 0x%04h, channels 0x%04h flipped", round,
+                             lost_mask, targets));
+
+      // The backlog drains while the sweep rebuilds the lost channels
+      apb_read(RegAuditStatus, done);
+      start        = cycle;
+      frees_before = stray_lost_frees;
+      apb_write(RegAuditCtrl, 32'h1);
+      while (!stray_sweeping && cycle - start < AuditLimit) @(posedge clk);
+      sweep_at  = cycle;
+      pfc_pause = '0;
+      model.set_pause('0);
+      do begin
+        wait_clocks(64);
+        apb_read(RegAuditStatus, data);
+      end while ((data[0] || data[31:16] == done[31:16]) && cycle - start < AuditLimit);
+      if (data[0] || data[31:16] == done[31:16])
+        model.fail($sformatf("round %0d: audit did not complete in %0d clocks", round, AuditLimit));
+      wait_clocks(32);
+      unlisted = stray_unlisted(first);
+      $display("[%0d] round %0d: walk %0d clocks, sweep done after %0d, %0d frees into lost channels during it, %0d unlisted",
+               cycle, round, sweep_at - start, cycle - sweep_at, stray_lost_frees - frees_before,
+               unlisted);
+      if (unlisted != 0)
+        model.fail($sformatf("round %0d: %0d free nodes of rebuilt channels left out of the lists, first node 0x%0h (channel %0d)",
+                             round, unlisted, first, node_chan(node_t'(first))));
+      apb_read(RegStackLost, data);
+      if (data != 0)
+        model.fail($sformatf("round %0d: StackLost reads 0x%08h after the sweep", round, data));
+      apb_read(RegRebuilds, data);
+      rebuilds += $countones(lost_mask);
+      if (data[15:0] != rebuilds)
+        model.fail($sformatf("round %0d: Rebuilds reads %0d, %0d expected", round, data[15:0],
+                             rebuilds));
+      stray_log_check(round, lost_mask);
+      wait_clocks(StrayDrainClocks);
+    end
+
+    $display("frees into lost channels during their sweeps: %0d; after a mark of the node in 0 clocks %0d, 1 to 2 %0d, 3 to %0d %0d, up to 64 %0d, more %0d",
+             stray_lost_frees, stray_gap_count[0], stray_gap_count[1], StrayNearClocks,
+             stray_gap_count[2], stray_gap_count[3], stray_gap_count[4]);
+
+    // With the traffic stopped, one sweep restores FreeNodes
+    for (int p = 0; p < NumPorts; p++) model.gen[p].stop_cycle = cycle;
+    pfc_pause = '0;
+    model.set_pause('0);
+    drain();
+    read_free_settled(free_before);
+    audit_once(returned);
+    read_free_settled(free_after);
+    unlisted = stray_unlisted(first);
+    $display("[%0d] final audit: FreeNodes %0d before, %0d returned, %0d after, %0d nodes out of the lists",
+             cycle, free_before, returned, free_after, unlisted);
+    if (free_after != TotalNodes)
+      model.fail($sformatf("FreeNodes reads %0d after the final audit, %0d nodes exist", free_after,
+                           TotalNodes));
+    if (free_before + returned != free_after)
+      model.fail($sformatf("the final audit returned %0d nodes, FreeNodes rose by %0d", returned,
+                           free_after - free_before));
+    if (unlisted != 0)
+      model.fail($sformatf("%0d free nodes out of the lists after the final audit, first node 0x%0h",
+                           unlisted, first));
+    apb_read(RegStackLost, data);
+    if (data != 0) model.fail($sformatf("StackLost reads 0x%08h at the end", data));
 `endif
   endtask

@@ -1900,6 +1900,7 @@ module tb_top;
     case (test_name)
       "scrub_fresh_bitmap": run_scrub_fresh_bitmap();
       "stack_rate_64":      run_stack_rate_64();
+      "rebuild_stray_mark": run_rebuild_stray_mark();
       default:              known = 1'b0;
     endcase
     scenario_end(known);
