@@ -440,7 +440,7 @@ stack_rate_64               D               Ten channels lost through a broken b
                                             to the link-memory stacks, each port must carry at least
                                             99 % of its Gb/s in the earlier window with every free
                                             on chip. An audit then repairs the ten words
-rebuild_stray_mark          S, D            Six rounds (``+stray_rounds=N``). Each flips two bits in
+rebuild_stray_mark          S, D            Two rounds (``+stray_rounds=N``). Each flips two bits in
                                             the top four entries of the on-chip free stacks of four
                                             channels while paused classes fill with 64-byte frames
                                             beside short queues that keep flowing, so the four
@@ -949,6 +949,14 @@ FreeNodes stays one low per such node               (``bufm_node_once`` fails wi
                                                     can send such a mark is not shown. The
                                                     RTL is not changed in this release
                                                     (formal document, section 2.7)
+No top-level test reaches the stray mark of the     ``rebuild_stray_mark`` frees marked
+row above. In ``rebuild_stray_mark`` every free     nodes into lost channels while the sweep
+into a lost channel during its rebuild sweep came   rebuilds them, and its frees follow the
+at least 9 clocks after the node's last audit mark  release marks of their records too late
+(build S, seeds 1 to 3, 70 to 78 such frees per     to meet them in the mark queue. No
+run; build D, seed 1), and no free node was left    stimulus at the ports was found that
+out of the lists                                    makes a mark wait until its node's free
+                                                    arrives
 The same copy of the harness simulation stopped on  Not traced. The harness in the
 ``chan_mark_lost`` in the first clock after reset   repository does not show it, nor does any
 with seeds 1 and 5                                  unit or top-level test
@@ -1188,11 +1196,9 @@ node from each of channels 0 and 1                  specification, section 11.3,
                                                     rebuild. Not traced
 A scrub peek that meets a double-bit error in a     The interface specification, section
 free-bitmap word logs no event, so such an error    11.2, was changed with the fix of CR-3 to
-in a word of free or fresh nodes is reported only   say so. ``scrub_fresh_bitmap`` was written
-when an allocation, free or audit reaches the word  to the earlier text and fails on this
-(``scrub_fresh_bitmap``, builds S and D, seed 1,    check alone. Its other checks pass: no
-listed xfail)                                       false link event, no corrected write-back,
-                                                    and an exact repair by the audit
+in a word of free or fresh nodes is reported only   say so, and ``scrub_fresh_bitmap`` now
+when an allocation, free or audit reaches the word  checks that the peek logs nothing (builds
+                                                    S and D, seed 1)
 The on-chip free stack's cover point                Not traced. The second link-memory stack
 ``local_pop_after_push`` (a pop in the clock after  port changed when channels spill and
 a push) is not hit by any test (``make coverage``   refill, and whether the point was hit

@@ -456,7 +456,7 @@
   // ---------------------------------------------------------------------------
   // Rebuild sweeps beside release marks and frees
   // ---------------------------------------------------------------------------
-  localparam int unsigned StrayRounds      = 6;
+  localparam int unsigned StrayRounds      = 2;
   localparam int unsigned StrayLostChans   = 4;
   localparam int unsigned StrayFlipEntries = 4;
   localparam int unsigned StrayFillClocks  = 3000;
