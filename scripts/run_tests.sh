@@ -12,7 +12,8 @@
 # a unit test. Top-level builds compile with TEST_BUILD_JOBS threads, half the
 # cores by default, and unit benches with two. COVERAGE_DATA names a folder:
 # the tests then run in coverage builds and each passing test leaves its data
-# there as <id>.dat.
+# there as <id>.dat. CTM_SLOTS names a folder of slot files shared with other
+# runs (see "Shared slots" below).
 set -uo pipefail
 cd "$(dirname "$0")/.."
 list=${1:?list file}
@@ -42,6 +43,57 @@ cpu_seconds() {
     }
     printf "%d", total + 0.5
   }' "$1"
+}
+
+# -----------------------------------------------------------------------------
+# Shared slots
+# -----------------------------------------------------------------------------
+# With CTM_SLOTS set, a test holds a lock on one slot file of that folder while
+# it runs, so that several lists running at once (the tests and every mutant of
+# .ci/run) share the cores. The lock belongs to the open file, so the test
+# keeps it after the scheduler closes its own copy. A list of CTM_SLOT_RANK low
+# leaves a free slot to a waiting list of rank high, whose wait is marked by a
+# want file. Top-level builds take no slot, so they start at once.
+pool=${CTM_SLOTS:-}
+rank=${CTM_SLOT_RANK:-high}
+slot_fd=""
+
+# A live process other than this one waits for a slot with rank high
+high_waiting() {
+  local want pid
+  for want in "$pool"/want.*; do
+    [[ -e $want ]] || continue
+    pid=${want##*.}
+    [[ $pid != "$$" ]] && kill -0 "$pid" 2> /dev/null && return 0
+  done
+  return 1
+}
+
+# Waits for a free slot and leaves its lock open as slot_fd
+take_slot() {
+  local file
+  [[ -z $pool ]] && return 0
+  [[ $rank == high ]] && : > "$pool/want.$$"
+  while true; do
+    if [[ $rank == high ]] || ! high_waiting; then
+      for file in "$pool"/slot.*; do
+        exec {slot_fd}> "$file"
+        if flock -n "$slot_fd"; then
+          rm -f "$pool/want.$$"
+          return 0
+        fi
+        exec {slot_fd}>&-
+      done
+    fi
+    sleep 1
+  done
+}
+
+give_slot() {
+  if [[ -n $slot_fd ]]; then
+    exec {slot_fd}>&-
+    slot_fd=""
+  fi
 }
 
 # One test: run it, write "verdict id wall cpu note" to its result file. The
@@ -170,10 +222,11 @@ done
 
 started=()
 remaining=$count
-while [[ $remaining -gt 0 ]]; do
-  while [[ $(jobs -rp | wc -l) -ge $slots ]]; do
-    wait -n
-  done
+
+# First test in list order that can start now, or -1, and whether one waits
+# for its build
+pick() {
+  local i note top
   picked=-1
   waiting=0
   for ((i = 0; i < count; i++)); do
@@ -194,20 +247,38 @@ while [[ $remaining -gt 0 ]]; do
       fi
     fi
     picked=$i
-    break
+    return
   done
+}
+
+while [[ $remaining -gt 0 ]]; do
+  while [[ $(jobs -rp | wc -l) -ge $slots ]]; do
+    wait -n
+  done
+  pick
+  if [[ $picked -ge 0 ]]; then
+    # A build may end during the wait for a shared slot
+    if [[ -n $pool ]]; then
+      take_slot
+      pick
+    fi
+  fi
   if [[ $picked -ge 0 ]]; then
     # shellcheck disable=SC2086
     run_one "$picked" "${ids[picked]}" "${xfails[picked]}" "${unit_args[picked]}" ${cmds[picked]} &
+    give_slot
     started[picked]=1
     remaining=$((remaining - 1))
-  elif [[ $waiting -eq 1 ]]; then
-    wait -n
-    # A build that ended without its result counts as failed
-    if [[ -z $(jobs -rp) ]]; then
-      for top in "${!top_builds[@]}"; do
-        [[ -f $results/build-$top ]] || echo "1 0 0" > "$results/build-$top"
-      done
+  else
+    give_slot
+    if [[ $waiting -eq 1 ]]; then
+      wait -n
+      # A build that ended without its result counts as failed
+      if [[ -z $(jobs -rp) ]]; then
+        for top in "${!top_builds[@]}"; do
+          [[ -f $results/build-$top ]] || echo "1 0 0" > "$results/build-$top"
+        done
+      fi
     fi
   fi
 done
