@@ -74,14 +74,19 @@ format:
 	echo "format: $$count files need formatting"; \
 	test $$count -eq 0
 
-# Unit testbench: dv/unit/NAME/tb.f lists sources, top module is tb_NAME
+# Unit testbench: dv/unit/NAME/tb.f lists sources, top module is tb_NAME.
+# UNIT_STEP=build stops after the build and UNIT_STEP=run runs the last build.
 unit:
 	@test -n "$(T)" || { echo "usage: make unit T=name"; exit 2; }
+ifneq ($(UNIT_STEP),run)
 	mkdir -p $(UNIT_DIR)/$(T)
 	$(VERILATOR) $(VFLAGS) $(UNIT_OPT) --Mdir $(UNIT_DIR)/$(T) --top-module tb_$(T) \
 	  -F dv/unit/$(T)/tb.f -o sim > $(UNIT_DIR)/$(T)/build.log 2>&1 || \
 	  { tail -40 $(UNIT_DIR)/$(T)/build.log; exit 1; }
+endif
+ifneq ($(UNIT_STEP),build)
 	$(UNIT_DIR)/$(T)/sim +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1) $(ARGS)
+endif
 
 clean:
 	rm -rf $(BUILD)

@@ -54,9 +54,15 @@ cpu_seconds() {
 # keeps it after the scheduler closes its own copy. A list of CTM_SLOT_RANK low
 # leaves a free slot to a waiting list of rank high, whose wait is marked by a
 # want file. Top-level builds take no slot, so they start at once.
+#
+# A list of rank low also builds a unit bench under a lock named after the
+# bench, taken before its slot. Benches of one kind (the mutants of one unit)
+# then compile one after another, and all but the first find most of their
+# objects in ccache instead of compiling them side by side.
 pool=${CTM_SLOTS:-}
 rank=${CTM_SLOT_RANK:-high}
 slot_fd=""
+bench_fd=""
 
 # A live process other than this one waits for a slot with rank high
 high_waiting() {
@@ -89,6 +95,18 @@ take_slot() {
   done
 }
 
+take_bench() {
+  exec {bench_fd}> "$pool/bench.$1"
+  flock "$bench_fd"
+}
+
+give_bench() {
+  if [[ -n $bench_fd ]]; then
+    exec {bench_fd}>&-
+    bench_fd=""
+  fi
+}
+
 give_slot() {
   if [[ -n $slot_fd ]]; then
     exec {slot_fd}>&-
@@ -103,7 +121,7 @@ run_one() {
   export ARGS=$4
   shift 4
   local log=$build/logs/$id.log
-  local start rc verdict note
+  local start rc verdict note left
   start=$(date +%s)
   if [[ -n $coverage ]]; then
     if [[ $id == unit-* ]]; then
@@ -112,8 +130,20 @@ run_one() {
       set -- "$@" "+verilator+coverage+file+$coverage/$id.dat"
     fi
   fi
-  timeout "$limit" "$@" > "$log" 2>&1
-  rc=$?
+  if [[ -n $bench_fd ]]; then
+    # Build under the bench lock, then run in the time left
+    timeout "$limit" "$@" UNIT_STEP=build > "$log" 2>&1
+    rc=$?
+    give_bench
+    if [[ $rc -eq 0 ]]; then
+      left=$(( limit - ($(date +%s) - start) ))
+      timeout $(( left > 1 ? left : 1 )) "$@" UNIT_STEP=run >> "$log" 2>&1
+      rc=$?
+    fi
+  else
+    timeout "$limit" "$@" > "$log" 2>&1
+    rc=$?
+  fi
   verdict=$(grep -E "^TEST (PASSED|FAILED)" "$log" | tail -1)
   if [[ $rc -eq 0 && $verdict == "TEST PASSED"* ]]; then
     note=PASS
@@ -152,6 +182,7 @@ fi
 # -----------------------------------------------------------------------------
 ids=()
 kinds=()
+benches=()
 tops=()
 xfails=()
 unit_args=()
@@ -176,6 +207,7 @@ while read -r kind a b c d rest; do
         fi
       done
       cmd="make --no-print-directory unit T=$a BUILD=$build JOBS=$unit_jobs"
+      bench=$a
       ;;
     top)
       id="top-$a-$b-$c"
@@ -188,6 +220,7 @@ while read -r kind a b c d rest; do
         fi
       done
       top=$a
+      bench=""
       top_builds[$a]=1
       cmd="env BUILD_TOP=$build/top dv/top/run.sh $a $b $c$plusargs"
       plusargs=""
@@ -203,6 +236,7 @@ while read -r kind a b c d rest; do
   id_seen[$id]=1
   ids[index]=$id
   kinds[index]=$kind
+  benches[index]=$bench
   tops[index]=$top
   xfails[index]=$xfail
   unit_args[index]=${plusargs# }
@@ -258,7 +292,10 @@ while [[ $remaining -gt 0 ]]; do
   pick
   if [[ $picked -ge 0 ]]; then
     # A build may end during the wait for a shared slot
-    if [[ -n $pool ]]; then
+    if [[ -n $pool && $rank == low ]]; then
+      [[ -n ${benches[picked]} ]] && take_bench "${benches[picked]}"
+      take_slot
+    elif [[ -n $pool ]]; then
       take_slot
       pick
     fi
@@ -267,10 +304,12 @@ while [[ $remaining -gt 0 ]]; do
     # shellcheck disable=SC2086
     run_one "$picked" "${ids[picked]}" "${xfails[picked]}" "${unit_args[picked]}" ${cmds[picked]} &
     give_slot
+    give_bench
     started[picked]=1
     remaining=$((remaining - 1))
   else
     give_slot
+    give_bench
     if [[ $waiting -eq 1 ]]; then
       wait -n
       # A build that ended without its result counts as failed
