@@ -29,11 +29,23 @@ stranded-buffer bound.
 
 Continuous integration (``.ci/run``) runs all six targets, ``make lint test elab
 coverage formal mutants``, within a limit of 120 minutes and an aim of 30 on eight cores.
-Formal, elab and lint are mostly single-threaded, so they start beside the tests. The
-tests run in the coverage builds of the unit benches and of both top levels, and
-``make coverage`` then merges the data they leave instead of running them a second
-time. The mutants follow the tests. The script prints each target's result and wall time
-and the wall time of the whole run, and ends with one line of passed and failed counts.
+Every target starts at once. The tests and the mutants share one slot per core, which a
+test or a mutant run holds while it builds and runs its bench. A waiting test goes ahead
+of a waiting mutant, so the mutants fill the cores that the tests leave free, mostly
+while the top-level builds run and at the end. The three top-level builds take no slot,
+because every long test waits for them, and compile with half the cores each, because a
+single compile of a coverage build takes up to 1.7 GB. Formal, elab and lint are mostly
+single-threaded and run beside the slots. The tests run in the coverage builds of the
+unit benches and of both top levels, and ``make coverage`` then merges the data they
+leave instead of running them a second time.
+
+Every Verilator C++ compile of the run goes through ccache, with the cache in the build
+folder. A mutant bench differs from the first bench of its kind by one line, so most of
+its objects come from the cache. The mutant benches of one unit are built one after
+another under a lock named after the bench, which they take before their slot, so that
+only the first of them compiles in full. The script prints each target's result and
+wall time, the ccache hits and the wall time of the whole run, and ends with one line of
+passed and failed counts.
 
 ``make test`` starts the tests of ``dv/tests.list`` in list order as slots free up (a
 top-level test once its build is done), so the list names the longest tests first. Each
@@ -67,6 +79,54 @@ single process holding all of them compiled to one C++ coroutine that took gcc m
 an hour at -O1. Mutant benches compile at -O0, except the ``sch`` bench whose run
 outweighs its build. A run of the whole of ``.ci/run`` after the listing changes was
 not made.
+
+The shared slots, the bench locks and ccache came after that run, and the whole of
+``.ci/run`` has not been run with them. Its time is estimated from the CPU seconds of
+that run, with the mutant figures scaled by the ccache savings measured on a subset.
+The subset was run through ``make mutants`` one row at a time, with and without ccache,
+on the same eight-core machine under a load average of 15 to 31. The first row of each
+bench gained nothing within the scatter of the measurement, so it is counted at its
+full cost. The rows after it are given in the following table.
+
+==================  ==================  ===============  ============  ==================
+Bench               Rows                Without ccache   With ccache   Factor in estimate
+==================  ==================  ===============  ============  ==================
+``adm``, ``egr``    M18, M19, M34, M35  222 CPU s        141 CPU s     0.64
+``sch``             M08                 159 CPU s        58 CPU s      0.36
+``bufm``            M42                 234 CPU s        181 CPU s     0.77
+==================  ==================  ===============  ============  ==================
+
+The factor of ``adm`` and ``egr`` stands for every bench other than ``sch`` and
+``bufm``. The estimate adds the work of every target and divides it by eight cores,
+because the slots keep every core busy while work is left and the longest chain (the
+build D coverage build and ``uc2_incast``, about 2,100 CPU seconds) is far shorter.
+Formal and elab are counted at the sum of the wall times of their tasks, which bounds
+their CPU time because each task is single-threaded. Lint is counted at the CPU time that its three
+Verilator runs reported, and its slang runs are left out. The work is given in the
+following table.
+
+==============================  ===============  ==================
+Work                            Run of 2da28d5   Estimate
+==============================  ===============  ==================
+Top-level coverage builds       3,369 CPU s      3,369 CPU s
+Tests, 134                      15,870 CPU s     15,870 CPU s
+Mutants, 64                     9,273 CPU s      6,462 CPU s
+Formal                          3,343 s wall     3,343 CPU s
+Elab                            1,472 s wall     1,472 CPU s
+Lint                            151 CPU s        151 CPU s
+Coverage merge                  37 s wall        37 CPU s
+Total                                            30,704 CPU s
+Whole run on eight cores        6,227 s wall     3,838 s (estimate)
+==============================  ===============  ==================
+
+The estimate is about 64 minutes, which is within the limit of 120 and more than twice
+the aim of 30. It leaves out ``stack_rate_64`` of build D, which was added to the list
+after that run. In the plain build D it was stopped unfinished after 332 CPU seconds,
+and it was not timed in the coverage build. The estimate also leaves out the ccache hits
+of the unit and top-level coverage builds on the Verilator run-time library, and the
+mutant rows and equivalence proofs added since. The tests and their builds alone take
+19,239 CPU seconds, 40 minutes on eight cores, so the aim cannot be met by scheduling
+and caching.
 
 2. Unit Tests
 =============
