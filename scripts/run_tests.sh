@@ -12,8 +12,8 @@
 # a unit test. Top-level builds compile with TEST_BUILD_JOBS threads, half the
 # cores by default, and unit benches with two. COVERAGE_DATA names a folder:
 # the tests then run in coverage builds and each passing test leaves its data
-# there as <id>.dat. CTM_SLOTS names a folder of slot files shared with other
-# runs (see "Shared slots" below).
+# there as <id>.dat. CTM_SLOTS names a folder of slot files that several lists
+# share.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 list=${1:?list file}
@@ -291,7 +291,7 @@ while [[ $remaining -gt 0 ]]; do
   done
   pick
   if [[ $picked -ge 0 ]]; then
-    # A build may end during the wait for a shared slot
+    # Rank high picks again after the wait, because a build may end during it
     if [[ -n $pool && $rank == low ]]; then
       [[ -n ${benches[picked]} ]] && take_bench "${benches[picked]}"
       take_slot
