@@ -33,8 +33,9 @@ Every target starts at once. The tests and the mutants share one slot per core, 
 test or a mutant run holds while it builds and runs its bench. A waiting test goes ahead
 of a waiting mutant, so the mutants fill the cores that the tests leave free, mostly
 while the top-level builds run and at the end. The three top-level builds take no slot,
-because every long test waits for them, and compile with half the cores each, because a
-single compile of a coverage build takes up to 1.7 GB. Formal, elab and lint are mostly
+because every long test waits for them, and compile with three jobs each on six or more
+cores, because a single compile of a coverage build takes up to 1.7 GB and nine such
+compiles beside the eight slots must fit in 24 GiB. Formal, elab and lint are mostly
 single-threaded and run beside the slots. The tests run in the coverage builds of the
 unit benches and of both top levels, and ``make coverage`` then merges the data they
 leave instead of running them a second time.
