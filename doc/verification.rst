@@ -1010,17 +1010,18 @@ FreeNodes stays one low per such node               (``bufm_node_once`` fails wi
                                                     can send such a mark is not shown. The
                                                     RTL is not changed in this release
                                                     (formal document, section 2.7)
-No top-level test reaches the stray mark of the     ``rebuild_stray_mark`` frees marked
-row above. In ``rebuild_stray_mark`` every free     nodes into lost channels while the sweep
-into a lost channel during its rebuild sweep came   rebuilds them, and its frees follow the
-at least 9 clocks after the node's last audit mark  release marks of their records too late
-(build S, seeds 1 to 3, 70 to 78 such frees per     to meet them in the mark queue. No
-run; build D, seed 1), and no free node was left    stimulus at the ports was found that
-out of the lists                                    makes a mark wait until its node's free
-                                                    arrives
 The same copy of the harness simulation stopped on  Not traced. The harness in the
 ``chan_mark_lost`` in the first clock after reset   repository does not show it, nor does any
 with seeds 1 and 5                                  unit or top-level test
+No top-level test reaches the stray mark of a       The test frees marked nodes into lost
+rebuild sweep (formal document, section 2.7). In    channels while the sweep rebuilds them,
+``rebuild_stray_mark`` every free that reached a    and each free comes after the release mark
+lost channel during its rebuild sweep came at       of its node by the gaps given. No stimulus
+least 9 clocks after the node's last audit mark in  at the ports was found that makes a mark
+build S (69 to 78 such frees per run, seeds 1 to    wait in the mark queue until its node's
+3) and more than 64 clocks after it in build D      free arrives. Seeds 2 to 5 of build D were
+(383 frees, seed 1), and no free node was left out  not run
+of the lists (``dv/top/run.sh`` with each seed)
 The node checker accepts a sweep return of an       It cannot see where the chain broke. A
 unmarked node linked to a quarantined queue         node returned ahead of the break fails
                                                     only when the flush later releases it
