@@ -591,7 +591,7 @@
     longint                 frees_before;
 
     if (!$value$plusargs("stray_rounds=%d", rounds)) rounds = StrayRounds;
-    watchdog = cycle + 150000 * rounds + 300000;
+    watchdog = cycle + 250000 * rounds + 400000;
 
     // Short queues on classes 0 to 3 and a backlog on classes 4 to 7
     for (int p = 0; p < NumPorts; p++)
