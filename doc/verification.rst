@@ -1018,8 +1018,8 @@ rebuild sweep (formal document, section 2.7). In    channels while the sweep reb
 ``rebuild_stray_mark`` every free that reached a    and each free comes after the release mark
 lost channel during its rebuild sweep came at       of its node by the gaps given. No stimulus
 least 9 clocks after the node's last audit mark in  at the ports was found that makes a mark
-build S (69 to 78 such frees per run, seeds 1 to    wait in the mark queue until its node's
-3) and more than 64 clocks after it in build D      free arrives. Seeds 2 to 5 of build D were
+build S (66 to 78 such frees per run, seeds 1 to    wait in the mark queue until its node's
+5) and more than 64 clocks after it in build D      free arrives. Seeds 2 to 5 of build D were
 (383 frees, seed 1), and no free node was left out  not run
 of the lists (``dv/top/run.sh`` with each seed)
 The node checker accepts a sweep return of an       It cannot see where the chain broke. A
