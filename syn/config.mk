@@ -60,7 +60,13 @@ CTM_UTIL_DEFAULT         := 40
 CTM_DENSITY_DEFAULT      := 0.55
 CTM_UTIL_ctm_core_rd_mux := 0.9
 
+# The platform keeps every cell with "xp" in its name out of use, which
+# includes its hold buffers (HB1xp67 to HB4xp67). Unit ports carry hold
+# requirements on wide buses, so the hold buffers are allowed in unit runs.
+CTM_XP_PREFIXES          := A B C D E F G I J K L M N O P Q R S T U V W X Y Z HA
+
 ifneq ($(CTM_UNIT),)
+override export DONT_USE_CELLS = *x1p*_ASAP7* $(foreach p,$(CTM_XP_PREFIXES),$(p)*xp*_ASAP7*) SDF* ICG*
 export DESIGN_NAME        = $(CTM_UNIT)
 export DESIGN_NICKNAME    = ctm_pnr_$(CTM_UNIT)
 export SDC_FILE           = $(CTM_SYN_DIR)unit.sdc
