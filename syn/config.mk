@@ -54,11 +54,11 @@ CTM_UNIT                 ?=
 CTM_UNIT_PARAMS          ?=
 
 # Core utilization (percent) and placement density of units that differ
-# from the default. The read channel mux has 6,242 pins on 213 um2 of cells,
+# from the default. The read channel mux has 1,986 pins on 213 um2 of cells,
 # so its die is sized by the pin slots of the IO placer.
 CTM_UTIL_DEFAULT         := 40
 CTM_DENSITY_DEFAULT      := 0.55
-CTM_UTIL_ctm_core_rd_mux := 0.9
+CTM_UTIL_ctm_core_rd_mux := 8
 
 # The platform keeps every cell with "xp" in its name out of use, which
 # includes its hold buffers (HB1xp67 to HB4xp67). Unit ports carry hold

@@ -552,6 +552,12 @@ module ctm_core
   end
 
   // Read channels shared by the pipes
+  pipe_t [NumChannels-1:0] r_pipe;
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_r_pipe
+    assign r_pipe[chan] = r_i[chan].id[AxiIdWidth-1];
+  end
+
   ctm_core_rd_mux u_rd_mux (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -564,7 +570,7 @@ module ctm_core
     .ar_o           (ar_o),
     .ar_ready_i     (ar_ready_i),
     .r_valid_i      (r_valid_i),
-    .r_i            (r_i),
+    .r_pipe_i       (r_pipe),
     .r_ready_o      (r_ready_o)
   );
 

@@ -22,14 +22,9 @@ module ctm_core_rd_mux
   output axi_a_t [NumChannels-1:0] ar_o,
   input  logic   [NumChannels-1:0] ar_ready_i,
   input  logic   [NumChannels-1:0] r_valid_i,
-  input  axi_r_t [NumChannels-1:0] r_i,
+  input  pipe_t  [NumChannels-1:0] r_pipe_i,
   output logic   [NumChannels-1:0] r_ready_o
 );
-
-  // Only the pipe bit of the read ID is used here
-  logic unused_r;
-
-  assign unused_r = ^r_i;
 
   // Read address arbitration and read data return by the pipe bit of the ID
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_rd_chan
@@ -76,7 +71,7 @@ module ctm_core_rd_mux
     `CTM_ASSERT(core_ar_held_valid, ar_hold_q |-> pipe_ar_valid_i[ar_hold_idx_q][chan])
     `CTM_ASSERT(core_ar_grant_index, ar_grant_valid |-> ar_grant[ar_grant_idx])
 
-    assign r_pipe                  = r_i[chan].id[AxiIdWidth-1];
+    assign r_pipe                  = r_pipe_i[chan];
     assign pipe_r_valid_o[0][chan] = r_valid_i[chan] && (r_pipe == 1'b0);
     assign pipe_r_valid_o[1][chan] = r_valid_i[chan] && (r_pipe == 1'b1);
     assign r_ready_o[chan]         = pipe_r_ready_i[r_pipe][chan];
