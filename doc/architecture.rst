@@ -1750,6 +1750,49 @@ the ``commit_i`` and ``lnk_cnt_i`` inputs fail by 722 ps, because a unit run can
 buffer an input port). The deeper W and AW FIFOs of ``ctm_wr`` (section 4) have not been
 timed by a unit run.
 
+13.4 Unit Layout
+----------------
+
+``make pnr`` lays out units of build PnR one at a time with the stock OpenROAD flow for
+ASAP7: synthesis with the unit as top, floorplan, placement, clock tree synthesis,
+routing and the final reports. ``scripts/pnr.sh`` runs each unit of ``PNR_UNITS`` into a
+folder of its own under ``build/pnr``, unless ``PNR_RUN`` names another folder. A unit
+is a module name, with parameters after a colon where it needs them
+(``ctm_rd:Pipe=1``). The flow settings of build PnR in ``syn/config.mk`` apply, with
+the unit synthesized flat, a core utilization of 40 % and a placement density of 0.55.
+``scripts/pnr_report.py`` then reads each unit's reports into the layout table of the
+README, and it fails on a missing report or a line it cannot parse.
+
+Every unit is timed against ``syn/unit.sdc``. It holds one clock of 2,604 ps on
+``clk_i`` with 50 ps of uncertainty. Each other input and output faces a flop of a
+neighbouring unit, so every boundary gets the same budget: a maximum delay of 521 ps (a
+fifth of the period, for that flop and the wire to it) and a minimum delay of 26 ps (1 %
+of the period, the earliest change of the neighbouring flop). The reset input is timed
+as data, because its deassertion is synchronous to ``clk_i``. Inputs are driven by
+``BUFx2_ASAP7_75t_R`` and every output carries 3.898 fF.
+
+The platform keeps every cell with ``xp`` in its name out of use, and with them its
+hold buffers ``HB1xp67`` to ``HB4xp67``. Unit runs allow the hold buffers, because the
+minimum input delay leaves hold to be repaired on whole buses after the clock tree is
+built. After the final report ``syn/unit_report.tcl`` writes the worst setup slack at
+the slow corner (WC), the worst hold slack at the fast corner (BC) and whether every
+net is routed, which the flow's own metrics give only as the worst over both corners.
+
+A unit passes with every net routed, no violation left by the detailed router, no
+negative setup slack at the slow corner and no negative hold slack at the fast corner.
+The units whose settings differ from the defaults are given in the following table.
+
+===================  =====================  ===============================================
+Unit                 Setting                Reason
+===================  =====================  ===============================================
+``ctm_core_rd_mux``  Core utilization 8 %   The mux has 1,986 pins on 213 um2 of cells, so
+                                            its die is sized by the pin slots of the IO
+                                            placer. It takes only the pipe bit of each R
+                                            channel ID, because a die sized for the whole R
+                                            payload (6,242 pins) needed 10 GB in detailed
+                                            routing
+===================  =====================  ===============================================
+
 14. Registers and Counters
 ==========================
 
