@@ -1785,7 +1785,7 @@ The units whose settings differ from the defaults are given in the following tab
 ===================  =====================  ===============================================
 Unit                 Setting                Reason
 ===================  =====================  ===============================================
-``ctm_core_rd_mux``  Core utilization 8 %   The mux has 1,986 pins on 213 um2 of cells, so
+``ctm_core_rd_mux``  Core utilization 8 %   The mux has 1,988 pins on 213 um2 of cells, so
                                             its die is sized by the pin slots of the IO
                                             placer. It takes only the pipe bit of each R
                                             channel ID, because a die sized for the whole R

@@ -54,7 +54,7 @@ CTM_UNIT                 ?=
 CTM_UNIT_PARAMS          ?=
 
 # Core utilization (percent) and placement density of units that differ
-# from the default. The read channel mux has 1,986 pins on 213 um2 of cells,
+# from the default. The read channel mux has 1,988 pins on 213 um2 of cells,
 # so its die is sized by the pin slots of the IO placer.
 CTM_UTIL_DEFAULT         := 40
 CTM_DENSITY_DEFAULT      := 0.55

@@ -68,13 +68,11 @@ Built and tested in this release:
   enqueue, drop and mark counters in SECDED RAM
 - Build S bank groups with SECDED and error events to the log
 
-Not completed in this release: a layout. `make pnr` runs the OpenROAD flow on the units
-of the PnR build one at a time with one SDC (`syn/unit.sdc`), and the two units tried
-stopped in the flow (`ctm_egr` in clock tree synthesis, `ctm_core_rd_mux` in detailed
-routing). `make gatesim` runs the PnR build's netlist from `make synth` in Icarus
-Verilog, and it has not run, because the synthesis of that build did not complete.
-Setup timing is not met after synthesis (below). The known-issues list in `doc/verification.rst` carries every
-open weakness and missed figure.
+Not completed in this release: a layout of the whole PnR build and its gate-level test.
+`make pnr` lays out the units of the PnR build one at a time, and the units laid out so
+far are listed under Layout below. `make gatesim` has not run, because no netlist of the
+PnR build exists (Layout below). Setup timing is not met after synthesis (below). The
+known-issues list in `doc/verification.rst` carries every open weakness and missed figure.
 
 ## Measured results
 
@@ -124,6 +122,28 @@ macro inputs. After buffering, build S fails only on the read path's in-flight c
 which was changed since and meets timing in a unit run (architecture document, section
 13). Build D fails on the same path and, by up to 145 ps, on the free-node manager's
 event queue.
+
+## Layout
+
+`make pnr` runs the OpenROAD flow for ASAP7 on units of the PnR build, each with the unit
+as top and one SDC for all (`syn/unit.sdc`), as described in section 13.4 of the
+architecture document. A unit passes with every net routed, no DRC violation left by the
+detailed router, no negative setup slack at the slow corner and no negative hold slack at
+the fast corner. The following table was written by `scripts/pnr_report.py` from the
+`make pnr` runs, with `PNR_UNITS` naming the unit. The cell count includes the tap cells,
+clock buffers and hold buffers of the layout.
+
+| Unit | Cells | Macros | Area (um2) | Utilization | Worst setup slack, slow | Worst hold slack, fast | DRC | Routed | Result | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `ctm_core_rd_mux` | 4,943 | 0 | 402 | 15.4 % | 730 ps | 9 ps | 0 | yes | pass | ce62e1d |
+
+The read channel mux took 23 minutes on two threads at a peak of 2.4 GB. No size of the
+PnR configuration has been reduced for layout. The other units of the PnR build have not
+been laid out.
+
+`make gatesim` has not run. The synthesis of the PnR build on `f15cfdb` was stopped by
+signal 9 after 48 minutes in Yosys's technology mapping, at a peak of 7.3 GB, and left no
+netlist.
 
 ## Repository
 
