@@ -1047,7 +1047,20 @@ A queue that rejoins in the clock in which another  List A takes one push per cl
 queue of its pipe becomes active joins the next
 round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
-No layout run (``make pnr``)                        Not built
+Build PnR is laid out in part. Of its units only    A unit run was held to 6 GiB beside the
+``ctm_core_rd_mux`` has passed ``make pnr``, and    other builds of the machine, and
+``ctm_egr`` had not finished by the time of this    ``ctm_ing``, ``ctm_ras`` and ``ctm_csr``
+release. The other units were not run               have 47,000 to 61,000 cells after
+                                                    synthesis. No size of the PnR
+                                                    configuration was reduced
+``make gatesim`` has not run on a netlist of        The synthesis of build PnR on ``f15cfdb``
+build PnR                                           was stopped by signal 9 after 48 minutes at
+                                                    7.3 GB and left no netlist. Compiling the
+                                                    unit netlists of ``ctm_egr``, ``ctm_ras``
+                                                    and ``ctm_csr`` in Icarus took 10.5 to
+                                                    14.7 KB per cell (``GATE_DUT=unit``), so
+                                                    the 2,672,072 cells of the last PnR netlist
+                                                    would need about 28 to 39 GB
 Setup fails at the slow corner in build S           Before buffering, nets to macro pins and
 (``make synth`` on ``ed2c838``): -27,680 ps before  across unit boundaries carry no buffers
 buffering, with 271,792 failing endpoints in nine   (architecture, section 13.2). The
