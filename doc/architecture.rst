@@ -1757,11 +1757,12 @@ timed by a unit run.
 ASAP7: synthesis with the unit as top, floorplan, placement, clock tree synthesis,
 routing and the final reports. ``scripts/pnr.sh`` runs each unit of ``PNR_UNITS`` into a
 folder of its own under ``build/pnr``, unless ``PNR_RUN`` names another folder. A unit
-is a module name, with parameters after a colon where it needs them
-(``ctm_rd:Pipe=1``). The flow settings of build PnR in ``syn/config.mk`` apply, with
-the unit synthesized flat, a core utilization of 40 % and a placement density of 0.55.
-``scripts/pnr_report.py`` then reads each unit's reports into the layout table of the
-README, and it fails on a missing report or a line it cannot parse.
+is a module name, with parameters after a colon where it needs them (``ctm_rd:Pipe=1``),
+and by default every unit of the build is run, the smallest first. The flow settings of
+build PnR in ``syn/config.mk`` apply, with the unit synthesized flat, a core utilization
+of 40 % and a placement density of 0.55. ``scripts/pnr_report.py`` then reads each
+unit's reports into the layout table of the README, and it fails on a missing report or
+a line it cannot parse.
 
 Every unit is timed against ``syn/unit.sdc``. It holds one clock of 2,604 ps on
 ``clk_i`` with 50 ps of uncertainty. Each other input and output faces a flop of a

@@ -6,7 +6,8 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
 run_home=${PNR_RUN:-${BUILD:-$root/build}/pnr}
-units=${PNR_UNITS:-ctm_egr ctm_core_rd_mux ctm_ras ctm_csr ctm_ing}
+units=${PNR_UNITS:-ctm_core_rd_mux ctm_egr ctm_egr:Pipe=1 ctm_ras ctm_csr ctm_ing ctm_ing:Pipe=1 \
+  ctm_wr ctm_cnt ctm_sch ctm_rd ctm_rd:Pipe=1 ctm_adm ctm_qm ctm_bufm}
 cores=${JOBS:-2}
 steps=${PNR_STEPS:-synth floorplan place cts route finish}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
