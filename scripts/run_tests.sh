@@ -12,7 +12,8 @@
 # a unit test. Top-level builds compile with TEST_BUILD_JOBS threads, half the
 # cores by default, and unit benches with two. COVERAGE_DATA names a folder:
 # the tests then run in coverage builds and each passing test leaves its data
-# there as <id>.dat.
+# there as <id>.dat. CTM_SLOTS names a folder of slot files that several lists
+# share.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 list=${1:?list file}
@@ -44,6 +45,75 @@ cpu_seconds() {
   }' "$1"
 }
 
+# -----------------------------------------------------------------------------
+# Shared slots
+# -----------------------------------------------------------------------------
+# With CTM_SLOTS set, a test holds a lock on one slot file of that folder while
+# it runs, so that several lists running at once (the tests and every mutant of
+# .ci/run) share the cores. The lock belongs to the open file, so the test
+# keeps it after the scheduler closes its own copy. A list of CTM_SLOT_RANK low
+# leaves a free slot to a waiting list of rank high, whose wait is marked by a
+# want file. Top-level builds take no slot, so they start at once.
+#
+# A list of rank low also builds a unit bench under a lock named after the
+# bench, taken before its slot. Benches of one kind (the mutants of one unit)
+# then compile one after another, and all but the first find most of their
+# objects in ccache instead of compiling them side by side.
+pool=${CTM_SLOTS:-}
+rank=${CTM_SLOT_RANK:-high}
+slot_fd=""
+bench_fd=""
+
+# A live process other than this one waits for a slot with rank high
+high_waiting() {
+  local want pid
+  for want in "$pool"/want.*; do
+    [[ -e $want ]] || continue
+    pid=${want##*.}
+    [[ $pid != "$$" ]] && kill -0 "$pid" 2> /dev/null && return 0
+  done
+  return 1
+}
+
+# Waits for a free slot and leaves its lock open as slot_fd
+take_slot() {
+  local file
+  [[ -z $pool ]] && return 0
+  [[ $rank == high ]] && : > "$pool/want.$$"
+  while true; do
+    if [[ $rank == high ]] || ! high_waiting; then
+      for file in "$pool"/slot.*; do
+        exec {slot_fd}> "$file"
+        if flock -n "$slot_fd"; then
+          rm -f "$pool/want.$$"
+          return 0
+        fi
+        exec {slot_fd}>&-
+      done
+    fi
+    sleep 1
+  done
+}
+
+take_bench() {
+  exec {bench_fd}> "$pool/bench.$1"
+  flock "$bench_fd"
+}
+
+give_bench() {
+  if [[ -n $bench_fd ]]; then
+    exec {bench_fd}>&-
+    bench_fd=""
+  fi
+}
+
+give_slot() {
+  if [[ -n $slot_fd ]]; then
+    exec {slot_fd}>&-
+    slot_fd=""
+  fi
+}
+
 # One test: run it, write "verdict id wall cpu note" to its result file. The
 # plusargs of a unit test reach its simulation through ARGS of make unit.
 run_one() {
@@ -51,7 +121,7 @@ run_one() {
   export ARGS=$4
   shift 4
   local log=$build/logs/$id.log
-  local start rc verdict note
+  local start rc verdict note left
   start=$(date +%s)
   if [[ -n $coverage ]]; then
     if [[ $id == unit-* ]]; then
@@ -60,8 +130,20 @@ run_one() {
       set -- "$@" "+verilator+coverage+file+$coverage/$id.dat"
     fi
   fi
-  timeout "$limit" "$@" > "$log" 2>&1
-  rc=$?
+  if [[ -n $bench_fd ]]; then
+    # Build under the bench lock, then run in the time left
+    timeout "$limit" "$@" UNIT_STEP=build > "$log" 2>&1
+    rc=$?
+    give_bench
+    if [[ $rc -eq 0 ]]; then
+      left=$(( limit - ($(date +%s) - start) ))
+      timeout $(( left > 1 ? left : 1 )) "$@" UNIT_STEP=run >> "$log" 2>&1
+      rc=$?
+    fi
+  else
+    timeout "$limit" "$@" > "$log" 2>&1
+    rc=$?
+  fi
   verdict=$(grep -E "^TEST (PASSED|FAILED)" "$log" | tail -1)
   if [[ $rc -eq 0 && $verdict == "TEST PASSED"* ]]; then
     note=PASS
@@ -100,6 +182,7 @@ fi
 # -----------------------------------------------------------------------------
 ids=()
 kinds=()
+benches=()
 tops=()
 xfails=()
 unit_args=()
@@ -124,6 +207,7 @@ while read -r kind a b c d rest; do
         fi
       done
       cmd="make --no-print-directory unit T=$a BUILD=$build JOBS=$unit_jobs"
+      bench=$a
       ;;
     top)
       id="top-$a-$b-$c"
@@ -136,6 +220,7 @@ while read -r kind a b c d rest; do
         fi
       done
       top=$a
+      bench=""
       top_builds[$a]=1
       cmd="env BUILD_TOP=$build/top dv/top/run.sh $a $b $c$plusargs"
       plusargs=""
@@ -151,6 +236,7 @@ while read -r kind a b c d rest; do
   id_seen[$id]=1
   ids[index]=$id
   kinds[index]=$kind
+  benches[index]=$bench
   tops[index]=$top
   xfails[index]=$xfail
   unit_args[index]=${plusargs# }
@@ -170,10 +256,11 @@ done
 
 started=()
 remaining=$count
-while [[ $remaining -gt 0 ]]; do
-  while [[ $(jobs -rp | wc -l) -ge $slots ]]; do
-    wait -n
-  done
+
+# First test in list order that can start now, or -1, and whether one waits
+# for its build
+pick() {
+  local i note top
   picked=-1
   waiting=0
   for ((i = 0; i < count; i++)); do
@@ -194,20 +281,43 @@ while [[ $remaining -gt 0 ]]; do
       fi
     fi
     picked=$i
-    break
+    return
   done
+}
+
+while [[ $remaining -gt 0 ]]; do
+  while [[ $(jobs -rp | wc -l) -ge $slots ]]; do
+    wait -n
+  done
+  pick
+  if [[ $picked -ge 0 ]]; then
+    # Rank high picks again after the wait, because a build may end during it
+    if [[ -n $pool && $rank == low ]]; then
+      [[ -n ${benches[picked]} ]] && take_bench "${benches[picked]}"
+      take_slot
+    elif [[ -n $pool ]]; then
+      take_slot
+      pick
+    fi
+  fi
   if [[ $picked -ge 0 ]]; then
     # shellcheck disable=SC2086
     run_one "$picked" "${ids[picked]}" "${xfails[picked]}" "${unit_args[picked]}" ${cmds[picked]} &
+    give_slot
+    give_bench
     started[picked]=1
     remaining=$((remaining - 1))
-  elif [[ $waiting -eq 1 ]]; then
-    wait -n
-    # A build that ended without its result counts as failed
-    if [[ -z $(jobs -rp) ]]; then
-      for top in "${!top_builds[@]}"; do
-        [[ -f $results/build-$top ]] || echo "1 0 0" > "$results/build-$top"
-      done
+  else
+    give_slot
+    give_bench
+    if [[ $waiting -eq 1 ]]; then
+      wait -n
+      # A build that ended without its result counts as failed
+      if [[ -z $(jobs -rp) ]]; then
+        for top in "${!top_builds[@]}"; do
+          [[ -f $results/build-$top ]] || echo "1 0 0" > "$results/build-$top"
+        done
+      fi
     fi
   fi
 done
