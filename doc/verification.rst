@@ -1110,8 +1110,8 @@ round instead of the round in progress
 Egress frees a node when the whole packet has left  Safe, holds nodes of jumbo packets longer
 Build PnR is laid out in part. Of its units only    A unit run was held to 6 GiB beside the
 ``ctm_core_rd_mux`` has passed ``make pnr``, and    other builds of the machine, and
-``ctm_egr`` had not finished by the time of this    ``ctm_ing``, ``ctm_ras`` and ``ctm_csr``
-release. The other units were not run               have 47,000 to 61,000 cells after
+``ctm_egr`` was still in detailed routing. The      ``ctm_ing``, ``ctm_ras`` and ``ctm_csr``
+other units were not run                            have 47,000 to 61,000 cells after
                                                     synthesis. No size of the PnR
                                                     configuration was reduced
 ``make gatesim`` has not run on a netlist of        The synthesis of build PnR on ``f15cfdb``
