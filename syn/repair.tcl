@@ -13,7 +13,12 @@ set report  $::env(CTM_REPORT)
 source $syn_dir/libs.tcl
 
 read_db $::env(CTM_ODB)
-read_sdc $syn_dir/constraints.sdc
+# CTM_SDC names other constraints, such as those of a unit timed alone
+set sdc $syn_dir/constraints.sdc
+if {[info exists ::env(CTM_SDC)]} {
+  set sdc $::env(CTM_SDC)
+}
+read_sdc $sdc
 set sta_recovery_removal_checks_enabled 0
 
 repair_design -buffer_gain 4.0

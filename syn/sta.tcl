@@ -12,7 +12,12 @@ source $syn_dir/libs.tcl
 
 read_verilog $::env(CTM_NETLIST)
 link_design $::env(CTM_TOP)
-read_sdc $syn_dir/constraints.sdc
+# CTM_SDC names other constraints, such as those of a unit timed alone
+set sdc $syn_dir/constraints.sdc
+if {[info exists ::env(CTM_SDC)]} {
+  set sdc $::env(CTM_SDC)
+}
+read_sdc $sdc
 
 # Reset trees are not built before layout, so recovery and removal checks
 # on the asynchronous reset pins are left out and only data pins are timed.
