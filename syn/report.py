@@ -3,14 +3,19 @@
 # report.py : per-unit area, macros and worst paths from make synth
 # =============================================================================
 
+import os
 import re
 import sys
 from collections import defaultdict
+from functools import lru_cache
 from pathlib import Path
 
 PERIOD_PS = 2604.0
 WORST_PER_UNIT = 3
 TOPS = {"d": "ctm_top_d", "s": "ctm_top_s", "pnr": "ctm_top_d"}
+
+# Flops, latches and clock gates of the ASAP7 sequential library
+SEQUENTIAL = ("DFF", "SDF", "DHL", "DLL", "ICG", "ASYNC_DFF")
 
 
 def fail(message):
@@ -44,6 +49,20 @@ def unit_of_pin(path):
 # -----------------------------------------------------------------------------
 # Yosys statistics
 # -----------------------------------------------------------------------------
+@lru_cache(maxsize=None)
+def macro_area(macro):
+    # The statistics print large areas with three digits, so macro areas are
+    # taken from the platform's library
+    lib = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / \
+        f"platforms/asap7/lib/NLDM/{macro}.lib"
+    if not lib.is_file():
+        fail(f"missing {lib}")
+    area = re.search(r"^\s*area\s*:\s*([0-9.]+)", lib.read_text(), re.MULTILINE)
+    if not area:
+        fail(f"no area in {lib}")
+    return float(area.group(1))
+
+
 def read_stat(path):
     modules = {}
     name = None
@@ -53,7 +72,8 @@ def read_stat(path):
             name = header.group(1)
             if name == "design hierarchy":
                 break
-            modules[name] = {"cells": 0, "area": 0.0, "macros": defaultdict(int)}
+            modules[name] = {"cells": 0, "area": 0.0, "macros": defaultdict(int),
+                             "macro_area": 0.0, "flops": 0, "flop_area": 0.0}
             continue
         if name is None:
             continue
@@ -62,6 +82,10 @@ def read_stat(path):
             modules[name]["cells"] = int(fields[0])
         elif len(fields) == 3 and fields[2].startswith("fake"):
             modules[name]["macros"][fields[2]] += int(fields[0])
+            modules[name]["macro_area"] += int(fields[0]) * macro_area(fields[2])
+        elif len(fields) == 3 and fields[2].startswith(SEQUENTIAL):
+            modules[name]["flops"] += int(fields[0])
+            modules[name]["flop_area"] += float(fields[1])
         area = re.match(r"\s*Chip area for module '\\?(.+)': ([0-9.eE+]+)", line)
         if area:
             modules[name]["area"] = float(area.group(2))
@@ -116,7 +140,7 @@ def report_build(work, build):
     synth_seconds, synth_gib = read_time(work / "synth.time")
     sta_seconds, sta_gib = read_time(work / "sta.time")
 
-    units = defaultdict(lambda: {"instances": 0, "cells": 0, "area": 0.0,
+    units = defaultdict(lambda: {"instances": 0, "cells": 0, "area": 0.0, "flops": 0,
                                  "macros": defaultdict(int)})
     for name, module in modules.items():
         unit_name = unit_of_module(name)
@@ -126,6 +150,7 @@ def report_build(work, build):
             unit["instances"] += 1
         unit["cells"] += module["cells"]
         unit["area"] += module["area"]
+        unit["flops"] += module["flops"]
         for macro, count in module["macros"].items():
             unit["macros"][macro] += count
 
@@ -144,8 +169,8 @@ def report_build(work, build):
     print(f"synthesis {synth_seconds / 60:.1f} min, {synth_gib:.1f} GiB; "
           f"timing {sta_seconds / 60:.1f} min, {sta_gib:.1f} GiB")
 
-    print(f"{'unit':<10} {'inst':>4} {'cells':>9} {'area um2':>11} {'worst ps':>9} "
-          f"{'failing':>8}  macros")
+    print(f"{'unit':<10} {'inst':>4} {'cells':>9} {'flops':>8} {'area um2':>11} "
+          f"{'worst ps':>9} {'failing':>8}  macros")
     all_macros = defaultdict(int)
     for name in sorted(units, key=lambda unit: -units[unit]["area"]):
         unit = units[name]
@@ -155,8 +180,8 @@ def report_build(work, build):
         macros = ", ".join(f"{count} {macro}" for macro, count in sorted(unit["macros"].items()))
         for macro, count in unit["macros"].items():
             all_macros[macro] += count
-        print(f"{name:<10} {unit['instances']:>4} {unit['cells']:>9} {unit['area']:>11.0f} "
-              f"{unit_worst:>9.0f} {unit_failing:>8}  {macros}")
+        print(f"{name:<10} {unit['instances']:>4} {unit['cells']:>9} {unit['flops']:>8} "
+              f"{unit['area']:>11.0f} {unit_worst:>9.0f} {unit_failing:>8}  {macros}")
     print("macros: " + (", ".join(f"{count} {macro}" for macro, count in
                                   sorted(all_macros.items())) or "none"))
 
@@ -198,9 +223,48 @@ def report_buffered(work):
         print(f"  {name:<10} {slack:>8.0f} {len(unit_paths):>7}  {start}  ->  {end}")
 
 
+# -----------------------------------------------------------------------------
+# Units run alone
+# -----------------------------------------------------------------------------
+def report_units(run_home, labels):
+    print("== Units of build PnR alone (syn/unit.sdc, clock "
+          f"{PERIOD_PS:.0f} ps, slow corner)")
+    print(f"{'unit':<24} {'cells':>8} {'area um2':>9} {'flops':>7} {'flop um2':>8} "
+          f"{'macros':>6} {'macro um2':>9} {'logic':>8} {'logic um2':>9} "
+          f"{'worst ps':>8} {'failing':>7} {'buffered':>9} {'failing':>7}")
+    for label in labels:
+        work = run_home / label
+        stats = list(work.glob("reports/asap7/*/base/synth_stat.txt"))
+        for path in [work / name for name in ("timing.rpt", "timing_buffered.rpt",
+                                              "timing_buffered.rpt.summary")]:
+            if not path.is_file():
+                fail(f"missing {path}")
+        if len(stats) != 1:
+            fail(f"no single synth_stat.txt in {work}")
+        module = list(read_stat(stats[0]).values())[0]
+        paths = read_timing(work / "timing.rpt")
+        buffered = read_timing(work / "timing_buffered.rpt", allow_empty=True)
+        summary = read_summary(work / "timing_buffered.rpt.summary")
+        macros = sum(module["macros"].values())
+        logic = module["cells"] - module["flops"] - macros
+        logic_area = module["area"] - module["flop_area"] - module["macro_area"]
+        worst = min(slack for slack, _, _ in paths)
+        failing = sum(1 for slack, _, _ in paths if slack < 0)
+        after = f"{summary['wns']:.0f}" if buffered else "met"
+        print(f"{label[5:]:<24} {module['cells']:>8} {module['area']:>9.0f} "
+              f"{module['flops']:>7} {module['flop_area']:>8.0f} {macros:>6} "
+              f"{module['macro_area']:>9.0f} {logic:>8} {logic_area:>9.0f} "
+              f"{worst:>8.0f} {failing:>7} {after:>9} {len(buffered):>7}")
+        for slack, start, end in sorted(paths)[:1] + sorted(buffered)[:1]:
+            print(f"  {slack:>8.0f}  {start}  ->  {end}")
+
+
 def main():
+    if len(sys.argv) >= 3 and sys.argv[1] == "--units":
+        report_units(Path(sys.argv[2]), sys.argv[3:])
+        return
     if len(sys.argv) < 3:
-        fail("usage: report.py RUN_FOLDER BUILD...")
+        fail("usage: report.py RUN_FOLDER BUILD... or report.py --units RUN_FOLDER LABEL...")
     run_home = Path(sys.argv[1])
     for build in sys.argv[2:]:
         report_build(run_home / build, build)
