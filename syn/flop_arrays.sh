@@ -36,11 +36,11 @@ for build in $builds; do
   top=ctm_top_d
   [ "$build" = s ] && top=ctm_top_s
   files=$(expand_list "rtl/ctm_${build}.f" | xargs realpath | tr '\n' ' ')
-  yosys -m slang -q -l "$work/$build.log" -p "$macros
-    read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top $top
-      -I rtl/common -D CTM_RAM_MACROS $blackboxes $files;
-    hierarchy -top $top; proc; opt_clean;
-    select -set arrays t:\$*dff* t:\$mem*; write_rtlil -selected $work/$build.il" > /dev/null
+  slang="read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions"
+  slang="$slang --top $top -I rtl/common -D CTM_RAM_MACROS $blackboxes $files"
+  passes="hierarchy -top $top; proc; opt_clean; select -set arrays t:\$*dff* t:\$mem*"
+  yosys -m slang -q -l "$work/$build.log" \
+    -p "$macros $slang; $passes; write_rtlil -selected $work/$build.il" > /dev/null
   echo "== Build ${build^^} ($top), arrays and registers of ${min_bits} bits or more"
   python3 syn/flop_arrays.py "$work/$build.il" "$min_bits"
 done
