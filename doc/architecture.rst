@@ -1539,9 +1539,100 @@ Read record queue                   rf 128x64    2 x 1,024x73: 8x2       2 x 1,0
 Build S bank groups                 ram 2048x39  none                    64 x 8,192x266: 4x7   64 x 16,384x266: 8x7
 ==================================  ===========  ======================  ====================  ====================
 
-FIFOs and the charge tables stay in flops in every build. In build D the link memory
-needs a 256-to-1 read multiplexer per bit after the macros, because the deepest 1R1W
-macro of the platform has 128 words. A two-port SRAM of 32K words would remove it.
+FIFOs and the charge tables stay in flops in every build. No array of more than 4,096
+bits is left in flops in any build. This was checked on ``f15cfdb`` with
+``syn/flop_arrays.sh``, which elaborates each build as the flow does (``read_slang`` and
+``proc`` with ``CTM_RAM_MACROS``) and lists every inferred array and every group of flops
+driven by one signal. The largest of them are given in the following table, with the
+bits of one instance and the number of instances in build PnR. Arrays of exactly 4,096
+bits are at the limit and stay in flops.
+
+==============================  ========  =============  ==========  ==========  ==========
+Array                           Unit      Shape, PnR     Bits, PnR   Bits, S     Bits, D
+==============================  ========  =============  ==========  ==========  ==========
+Active configuration            ctm_csr   register       4,775       4,773       4,785
+(``active_q``)
+Reorder beat arrival flags      ctm_rd    2 x 512x8      4,096       4,096       4,096
+(``arrived_q``)
+Tail state tags                 ctm_qm    2 x 1,024x4    4,096       RAM         RAM
+Quarantine flags                ctm_adm   2 x 1,024x4    4,096       RAM         RAM
+Dequeue expansion queue         ctm_qm    2 x 16x216     3,456       3,440       3,920
+(``u_xq``)
+Fresh-head flags                ctm_qm    8 x 256x15     3,840       RAM         RAM
+Ingress pending packets         ctm_ing   2 x 256x15     3,840       3,840       3,840
+(``u_pend``)
+Scheduler in-flight table       ctm_sch   2 x 32x102     3,264       3,392       3,392
+Read line FIFO                  ctm_rd    2 x 3x1038     3,114       3,114       3,114
+Write commit cell counts        ctm_wr    512x6          3,072       3,072       3,072
+(``remain_q``)
+Drain epochs                    ctm_qm    4 x 512x6      3,072       RAM         RAM
+==============================  ========  =============  ==========  ==========  ==========
+
+The active configuration is one ``cfg_t`` register rather than an array, and synthesis
+keeps flops only for its shadowed fields (section 14.1). The arrival flags are set per
+beat by the read returns and cleared per slot by the drain, so they need more write
+ports than a macro gives.
+
+Several RAMs are held in more than one copy because a 1R1W macro has one read port. The
+copies are given in the following table. Every copy of a RAM takes the same writes.
+
+==============================  =========================================  ==========================================
+RAM                             Copies                                     Reason
+==============================  =========================================  ==========================================
+Tail state                      One per read port and write port, and a    Two enqueue lanes read and write the
+                                tag copy per write port                    state of any queue in one clock. The live
+                                                                           word is chosen by the XOR of the tags
+Linked and committed counts     A read copy and an update copy             The count event reads the update copy
+                                                                           while the dequeue pipeline reads the read
+                                                                           copy in the same clock
+Admission charge words and      The owner copy of each ingress lane, a     The owner copy is read for the lane's own
+totals                          totals copy per decision lane and a word   read-modify-write while every decision and
+                                copy per release lane                      release lane reads in the same clock
+Scheduler deficit               An issue copy and a correction copy        The issue and the correction read the
+                                                                           deficit of different queues in one clock
+Free bitmaps                    Each lane's copy replicated per reading    Both lanes read-modify-write one channel's
+                                lane                                       bitmap in one clock, and the entry is the
+                                                                           XOR of the lane copies
+==============================  =========================================  ==========================================
+
+Build D's link memory is the largest tiled RAM. Each of its 16 banks is a
+``ctm_ram_1r1w`` of 32,768 words of 120 bits, because the deepest 1R1W macro of the
+platform has 128 words. The bank is 256 rows by 2 columns of ``fakeregfile_128x64``, and
+the read data passes a 256-to-1 multiplexer per bit after the macros. The figures of one
+bank are from a unit run of ``ctm_ram_1r1w`` with ``Depth`` 32,768 and ``Width`` 120 on
+``f15cfdb``, which synthesizes the wrapper alone with the flow settings of ``syn/``,
+buffers it with ``syn/repair.tcl`` and times it with ``syn/unit.sdc``. The 16 banks are
+16 times one bank. They are given in the following table.
+
+===============================  =====================  =====================
+Item                             One bank               Build D, 16 banks
+===============================  =====================  =====================
+Macros                           512                    8,192
+Macro area                       140,897 um2            2.254 mm2
+Standard cells                   65,252                 1,044,032
+Standard cell area               6,418 um2              0.103 mm2
+Flops (row of the last read)     8                      128
+Multiplexer, decode and ties     53,230                 851,680
+Buffers and inverters            12,014                 192,224
+Read stages                      2                      2
+Macro output to the read data    454 ps                 --
+===============================  =====================  =====================
+
+The read takes two clocks. The address reaches every macro of the bank in the first, and
+in the second the macro output passes the multiplexer into ``rd_code_o`` of
+``ctm_qm_link_bank``. Of the 454 ps of that path, 218 ps are the macro's read delay and
+236 ps are the multiplexer. The row register reaches the same output in 566 ps. The unit
+run has no wires, and the 512 macros of a bank spread over at least 0.14 mm2, so layout
+will add wire delay to this path. The read address fans out to 512 macro pins per bit,
+which the unit run cannot buffer because it starts at an input port.
+
+A two-port SRAM of 32,768 words of 120 bits per bank would hold the bank in one macro. The
+macro output would go straight to ``rd_code_o``, so the multiplexer, the row register and
+the address and data trees to 512 macros would go, which is 65,252 cells per bank and
+about 1.04 million cells in build D. The read would still take two clocks. The platform
+gives no SRAM of that size, so its area is not given here. The register file tiles hold
+0.034 um2 per bit, which puts the 3.93 Mbit of one bank at 132,000 um2 without the 8
+unused bits of each word.
 
 13.2 Results
 ------------
@@ -1570,6 +1661,12 @@ The build S run started at 23:46 UTC on 20 December 2026. Its content is that of
 ``ed2c838`` before the RTL was formatted, which changes no logic, and build D followed on
 the same content. Build PnR was last synthesized on earlier content, before the
 scheduler, free-node, containment and link changes that the S and D runs include.
+
+A ``make synth`` run of build PnR on ``f15cfdb`` gave no figures. Its Yosys process was
+ended by the kernel's out-of-memory killer after 48 minutes (1,490 CPU s), at a peak of
+7.3 GB, in the technology mapping that follows the generic optimization. The machine's
+memory was shared with other builds at the time. Builds S and D were not run on
+``f15cfdb``, because they need 14 to 19 GB.
 
 The figures of each unit of build S are given in the following table. A unit's figures
 cover all its instances and submodules, the RAM wrappers included, and its slack is that
@@ -1749,6 +1846,58 @@ of the same kind on the queue manager's branch: the enqueue with ``ctm_qm_link``
 the ``commit_i`` and ``lnk_cnt_i`` inputs fail by 722 ps, because a unit run cannot
 buffer an input port). The deeper W and AW FIFOs of ``ctm_wr`` (section 4) have not been
 timed by a unit run.
+
+13.4 Unit Runs of Build PnR
+---------------------------
+
+The whole build PnR gave no figures on ``f15cfdb`` (section 13.2), so its units were
+synthesized and timed one at a time on that commit with
+``make synth SYNTH_UNITS="ctm_sch ctm_adm ..."``. A unit run synthesizes the module flat
+with the flow settings of ``syn/``, as the synthesis step of ``make pnr`` does, times the
+netlist with OpenSTA against ``syn/unit.sdc`` and buffers it with ``syn/repair.tcl``
+against the same constraints. ``syn/unit.sdc`` has the clock of 2,604 ps with 50 ps of
+uncertainty and leaves a fifth of the period beyond every port. Flow memory was limited to
+6 GB per run.
+
+The figures of each unit are given in the following table. Flops, macros and logic split
+the cells and area of the unit. The logic holds the read multiplexers of the tiled RAMs,
+whose size is given as 2-to-1 multiplexer bits computed from the tile geometry of section
+13.1 (rows less one, times the width, summed over the instances). They are not counted in
+the netlist. In build D's link memory, 30,600 such bits map to 53,230 gates (section 13.1).
+
+========================  ========  =========  ======  ======  ========  =========  ==============  ========
+Unit run                  Cells     Area       Flops   Macros  Logic     Read mux   Worst slack     Buffered
+                                    (um2)                                bits       (failing)
+========================  ========  =========  ======  ======  ========  =========  ==============  ========
+``ctm_sch``               160,646   35,018     19,005  52      141,589   640        272 ps          met
+``ctm_adm``               138,772   74,628     12,140  208     126,424   8,736      -319 ps (235)   met
+``ctm_qm_deq``, pipe 0    164,775   35,268     28,783  44      135,948   626        422 ps          met
+``ctm_qm_enq``            38,623    5,412      6,253   0       32,370    0          647 ps          met
+``ctm_qm_tail``           62,657    25,770     8,568   64      54,025    3,444      694 ps          met
+@@LINK_ROW@@
+``ctm_ras``               47,582    5,806      4,504   0       43,078    0          807 ps          met
+``ctm_egr``, one of two   28,123    4,001      5,581   0       22,542    0          1,156 ps        met
+========================  ========  =========  ======  ======  ========  =========  ==============  ========
+
+The queue manager as a whole did not fit in the 6 GB limit (the mapper stopped at
+5.98 GB after 34 minutes), so its parts were run one at a time: one of the two dequeue
+pipes, the enqueue, the tail state and the link memory. Its event merge and error queue
+were not run alone. The units ``ctm_ing``, ``ctm_wr``, ``ctm_cnt``, ``ctm_csr`` and the
+core's read multiplexer were not run on ``f15cfdb``, nor were ``ctm_bufm`` and
+``ctm_rd``.
+
+The worst slack before buffering includes the paths from input ports. The only failing
+paths are those of ``ctm_adm``, from the decision history register ``hist_q`` to the
+shared and head use counts of ``u_group``. The history bit drives 40 loads through one
+inverter, which takes 1,077 ps unbuffered and slows the next gate to 494 ps, and the
+logic after them takes 1,150 ps. These paths meet timing after buffering, so no RTL change was made. After
+buffering no endpoint of any of these runs has negative slack, so no path needed a
+pipelining or restructuring change.
+
+The flops take 26 to 51 % of the standard cell area of a unit, the rest being logic. The
+macros take 77 % of the area of ``ctm_adm``, 68 % of ``ctm_qm_tail``, 41 % of
+``ctm_sch`` and 34 % of ``ctm_qm_deq``.
+
 
 14. Registers and Counters
 ==========================

@@ -1063,9 +1063,10 @@ count and 332 in ``ctm_bufm``, from a channel's
 bitmap address ``u_bitmap.d_addr`` to the error
 event queue (-145 ps) and the event merge count
 (-87 ps)
-Build PnR was last synthesized on ``9eb79c3``       Not run since. Its worst path, the bank
-(-1,466 ps before buffering, not buffered)          group write data, was changed since (unit
-                                                    run, architecture section 13.3)
+Build PnR was last synthesized on ``9eb79c3``       A run on ``f15cfdb`` ran out of memory.
+(-1,466 ps before buffering, not buffered)          Its worst path, the bank group write data,
+                                                    was changed since (unit run, architecture
+                                                    section 13.3)
 The read path proof covers the reorder buffer       AR issue, the in-flight limit and the
 alone                                               record queue of ``ctm_rd`` are checked by
                                                     the unit testbench only
@@ -1202,4 +1203,11 @@ A synthesis of build PnR (``ctm_top_d`` with 1,024 queues and 16K nodes) on comm
 ``10bbcae`` was stopped by signal 9 after 2 hours 26 minutes in Yosys's optimization
 passes, at a peak of 8.9 GB, under a virtual memory limit of 10 GiB set so that the
 tests could run beside it. It gave no figure, and builds S and D were not synthesized
-on the present RTL.
+on the present RTL. A second run of build PnR on ``f15cfdb`` was ended by the kernel's
+out-of-memory killer after 48 minutes, at a peak of 7.3 GB in Yosys's technology
+mapping, and gave no figure either. Units of build PnR were then run alone on
+``f15cfdb`` with ``make synth SYNTH_UNITS=...`` (architecture, section 13.4):
+``ctm_sch``, ``ctm_adm``, ``ctm_ras``, ``ctm_egr`` and the dequeue, enqueue, tail state
+and link memory parts of ``ctm_qm``. None of them has a failing endpoint after buffering.
+Before buffering only ``ctm_adm`` fails, by 319 ps on 235 endpoints. The other units were
+not run.

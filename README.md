@@ -111,6 +111,9 @@ bytes of overhead per frame).
 | Synthesis, build S / D / PnR: area with macros | 9.16 / 6.00 / 12.60 mm² | – | `make synth` |
 | Worst setup slack before layout, slow corner, S / D / PnR | -27,680 / -39,588 / -1,466 ps | ≥ 0 (miss) | `make synth` |
 | Worst setup slack after buffering (`syn/repair.tcl`), S / D | -579 / -576 ps | ≥ 0 (miss) | `make synth` |
+| Synthesis of build PnR on `f15cfdb` | no figure, out of memory after 48 min | – | `make synth` |
+| Build PnR units alone on `f15cfdb` (`ctm_sch`, `ctm_adm`, queue manager parts, `ctm_ras`, `ctm_egr`): worst setup slack after buffering | no failing endpoint (`ctm_adm` -319 ps before) | ≥ 0 | `make synth SYNTH_UNITS=...` |
+| Build D link memory, one of 16 banks (256 x 2 tiles): cells, area | 65,764 cells with 512 macros, 147,315 µm² | – | `make synth SYNTH_UNITS=ctm_ram_1r1w:Depth=32768,Width=120` |
 | Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
 Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 64 and 65 bytes up to three
@@ -153,5 +156,7 @@ formatter would change.
 The file lists `rtl/ctm_d.f`, `rtl/ctm_s.f` and `rtl/ctm_pnr.f` select the build by its
 configuration package. The PnR list builds `ctm_top_d` with 1,024 queues and 16K nodes.
 `make synth` synthesizes the three builds for ASAP7 with the OpenROAD flow's synthesis
-step and times them with OpenSTA (architecture document, section 13). `make pnr` and
+step and times them with OpenSTA (architecture document, section 13). With
+`SYNTH_UNITS` it runs the named modules of the PnR build alone instead, against
+`syn/unit.sdc`. `make pnr` and
 `make gatesim` are described above, with their state.
