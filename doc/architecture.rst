@@ -1615,7 +1615,7 @@ Flops (row of the last read)     8                      128
 Multiplexer, decode and ties     53,230                 851,680
 Buffers and inverters            12,014                 192,224
 Read stages                      2                      2
-Macro output to the read data    454 ps                 --
+Macro output to the read data    454 ps                 454 ps
 ===============================  =====================  =====================
 
 The read takes two clocks. The address reaches every macro of the bank in the first, and
@@ -1857,7 +1857,9 @@ with the flow settings of ``syn/``, as the synthesis step of ``make pnr`` does, 
 netlist with OpenSTA against ``syn/unit.sdc`` and buffers it with ``syn/repair.tcl``
 against the same constraints. ``syn/unit.sdc`` has the clock of 2,604 ps with 50 ps of
 uncertainty and leaves a fifth of the period beyond every port. Flow memory was limited to
-6 GB per run.
+6 GB per run. The runs of ``ctm_sch`` and ``ctm_adm`` were made with the same flow steps
+and scripts before ``SYNTH_UNITS`` was added to ``scripts/synth.sh``. No RTL changed
+between them and the later runs.
 
 The figures of each unit are given in the following table. Flops, macros and logic split
 the cells and area of the unit. The logic holds the read multiplexers of the tiled RAMs,
@@ -1890,14 +1892,13 @@ The worst slack before buffering includes the paths from input ports. The only f
 paths are those of ``ctm_adm``, from the decision history register ``hist_q`` to the
 shared and head use counts of ``u_group``. The history bit drives 40 loads through one
 inverter, which takes 1,077 ps unbuffered and slows the next gate to 494 ps, and the
-logic after them takes 1,150 ps. These paths meet timing after buffering, so no RTL change was made. After
-buffering no endpoint of any of these runs has negative slack, so no path needed a
-pipelining or restructuring change.
+logic after them takes 1,150 ps. These paths meet timing after buffering. After
+buffering no endpoint of any of these runs has negative slack, so no RTL path was
+pipelined or restructured.
 
 The flops take 26 to 51 % of the standard cell area of a unit, the rest being logic. The
 macros take 77 % of the area of ``ctm_adm``, 68 % of ``ctm_qm_tail``, 41 % of
 ``ctm_sch`` and 34 % of ``ctm_qm_deq``.
-
 
 14. Registers and Counters
 ==========================
