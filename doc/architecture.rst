@@ -1540,7 +1540,8 @@ Build S bank groups                 ram 2048x39  none                    64 x 8,
 ==================================  ===========  ======================  ====================  ====================
 
 FIFOs and the charge tables stay in flops in every build. No array of more than 4,096
-bits is left in flops in any build. This was checked on ``f15cfdb`` with
+bits is left in flops in any build, and the one larger group of flops is a register.
+This was checked on ``f15cfdb`` with
 ``syn/flop_arrays.sh``, which elaborates each build as the flow does (``read_slang`` and
 ``proc`` with ``CTM_RAM_MACROS``) and lists every inferred array and every group of flops
 driven by one signal. The largest of them are given in the following table, with the
@@ -1574,7 +1575,7 @@ beat by the read returns and cleared per slot by the drain, so they need more wr
 ports than a macro gives.
 
 Several RAMs are held in more than one copy because a 1R1W macro has one read port. The
-copies are given in the following table. Every copy of a RAM takes the same writes.
+copies are given in the following table.
 
 ==============================  =========================================  ==========================================
 RAM                             Copies                                     Reason
@@ -1600,9 +1601,10 @@ Build D's link memory is the largest tiled RAM. Each of its 16 banks is a
 platform has 128 words. The bank is 256 rows by 2 columns of ``fakeregfile_128x64``, and
 the read data passes a 256-to-1 multiplexer per bit after the macros. The figures of one
 bank are from a unit run of ``ctm_ram_1r1w`` with ``Depth`` 32,768 and ``Width`` 120 on
-``f15cfdb``, which synthesizes the wrapper alone with the flow settings of ``syn/``,
-buffers it with ``syn/repair.tcl`` and times it with ``syn/unit.sdc``. The 16 banks are
-16 times one bank. They are given in the following table.
+``f15cfdb`` (``make synth SYNTH_UNITS=ctm_ram_1r1w:Depth=32768,Width=120``), which
+synthesizes the wrapper alone with the flow settings of ``syn/``, buffers it with
+``syn/repair.tcl`` and times it with ``syn/unit.sdc`` (section 13.4). The 16 banks are 16
+times one bank. They are given in the following table.
 
 ===============================  =====================  =====================
 Item                             One bank               Build D, 16 banks
@@ -1624,7 +1626,9 @@ in the second the macro output passes the multiplexer into ``rd_code_o`` of
 236 ps are the multiplexer. The row register reaches the same output in 566 ps. The unit
 run has no wires, and the 512 macros of a bank spread over at least 0.14 mm2, so layout
 will add wire delay to this path. The read address fans out to 512 macro pins per bit,
-which the unit run cannot buffer because it starts at an input port.
+which the unit run cannot buffer because it starts at an input port, so the run fails by
+6,208 ps on 37,888 endpoints, all of them from input ports. No path from a register or
+a macro fails.
 
 A two-port SRAM of 32,768 words of 120 bits per bank would hold the bank in one macro. The
 macro output would go straight to ``rd_code_o``, so the multiplexer, the row register and

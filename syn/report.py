@@ -229,7 +229,8 @@ def report_buffered(work):
 def report_units(run_home, labels):
     print("== Units of build PnR alone (syn/unit.sdc, clock "
           f"{PERIOD_PS:.0f} ps, slow corner)")
-    print(f"{'unit':<24} {'cells':>8} {'area um2':>9} {'flops':>7} {'flop um2':>8} "
+    width = max([len(label) - 5 for label in labels] + [4])
+    print(f"{'unit':<{width}} {'cells':>8} {'area um2':>9} {'flops':>7} {'flop um2':>8} "
           f"{'macros':>6} {'macro um2':>9} {'logic':>8} {'logic um2':>9} "
           f"{'worst ps':>8} {'failing':>7} {'buffered':>9} {'failing':>7}")
     for label in labels:
@@ -251,7 +252,7 @@ def report_units(run_home, labels):
         worst = min(slack for slack, _, _ in paths)
         failing = sum(1 for slack, _, _ in paths if slack < 0)
         after = f"{summary['wns']:.0f}" if buffered else "met"
-        print(f"{label[5:]:<24} {module['cells']:>8} {module['area']:>9.0f} "
+        print(f"{label[5:]:<{width}} {module['cells']:>8} {module['area']:>9.0f} "
               f"{module['flops']:>7} {module['flop_area']:>8.0f} {macros:>6} "
               f"{module['macro_area']:>9.0f} {logic:>8} {logic_area:>9.0f} "
               f"{worst:>8.0f} {failing:>7} {after:>9} {len(buffered):>7}")
