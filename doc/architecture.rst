@@ -1880,15 +1880,17 @@ Unit run                  Cells     Area       Flops   Macros  Logic     Read mu
 ``ctm_qm_deq``, pipe 0    164,775   35,268     28,783  44      135,948   626        422 ps          met
 ``ctm_qm_enq``            38,623    5,412      6,253   0       32,370    0          647 ps          met
 ``ctm_qm_tail``           62,657    25,770     8,568   64      54,025    3,444      694 ps          met
-@@LINK_ROW@@
+``ctm_qm_link_bank``,      12,100    5,809      1,024   16      11,060    777        640 ps          met
+one of 16
 ``ctm_ras``               47,582    5,806      4,504   0       43,078    0          807 ps          met
 ``ctm_egr``, one of two   28,123    4,001      5,581   0       22,542    0          1,156 ps        met
 ========================  ========  =========  ======  ======  ========  =========  ==============  ========
 
 The queue manager as a whole did not fit in the 6 GB limit (the mapper stopped at
-5.98 GB after 34 minutes), so its parts were run one at a time: one of the two dequeue
-pipes, the enqueue, the tail state and the link memory. Its event merge and error queue
-were not run alone. The units ``ctm_ing``, ``ctm_wr``, ``ctm_cnt``, ``ctm_csr`` and the
+5.98 GB after 34 minutes), and nor did ``ctm_qm_link`` with its 16 banks (after 11
+minutes). Its parts were therefore run one at a time: one of the two dequeue pipes, the
+enqueue, the tail state and one link memory bank. The bank arbitration of
+``ctm_qm_link``, the event merge and the error queue were not run alone. The units ``ctm_ing``, ``ctm_wr``, ``ctm_cnt``, ``ctm_csr`` and the
 core's read multiplexer were not run on ``f15cfdb``, nor were ``ctm_bufm`` and
 ``ctm_rd``.
 

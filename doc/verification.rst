@@ -1269,6 +1269,6 @@ out-of-memory killer after 48 minutes, at a peak of 7.3 GB in Yosys's technology
 mapping, and gave no figure either. Units of build PnR were then run alone on
 ``f15cfdb`` with ``make synth SYNTH_UNITS=...`` (architecture, section 13.4):
 ``ctm_sch``, ``ctm_adm``, ``ctm_ras``, ``ctm_egr`` and the dequeue, enqueue, tail state
-and link memory parts of ``ctm_qm``. None of them has a failing endpoint after buffering.
+and one link memory bank of ``ctm_qm``. None of them has a failing endpoint after buffering.
 Before buffering only ``ctm_adm`` fails, by 319 ps on 235 endpoints. The other units were
 not run.
