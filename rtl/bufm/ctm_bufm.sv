@@ -588,10 +588,11 @@ module ctm_bufm
   // ---------------------------------------------------------------------------
   // Conflicts of nodes marked while free
   // ---------------------------------------------------------------------------
-  // A node is held at the ports from its take to the acceptance of its free.
-  // A conflict may name only a node that a mark of this audit found not held.
-  // The held bit is read in the mark's port clock, so a free accepted in that
-  // same clock still counts the node as held.
+  // A node is held at the ports from its take to the acceptance of its free,
+  // or to its return by a sweep when its holder dropped it. A conflict may
+  // name only a node that a mark of this audit found not held. The held bit
+  // is read in the mark's port clock, so a free accepted in that same clock
+  // still counts the node as held.
   logic                  held_q         [NumNodes];
   logic                  marked_free_q  [NumNodes];
   logic [AuditMarks-1:0] held_at_mark_q;
@@ -607,6 +608,11 @@ module ctm_bufm
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
         if (free_valid_i[lane] && free_ready_o[lane]) begin
           held_q[free_node_i[lane]] <= 1'b0;
+        end
+      end
+      for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+        if (chan_sweep_push[chan]) begin
+          held_q[{chan_t'(chan), chan_sweep_push_index[chan]}] <= 1'b0;
         end
       end
       for (int unsigned slot = 0; slot < NumPipes; slot++) begin

@@ -222,6 +222,7 @@ module ctm_bufm_bitmap
   bitmap_entry_t [NumLanes-1:0] entry_new;
   word_t         [NumLanes-1:0] mask;
   word_t         [NumLanes-1:0] held_word;
+  word_t         [NumLanes-1:0] marked_word;
   word_t         [NumLanes-1:0] release_word;
   word_t         [NumLanes-1:0] rebuild_word;
   logic          [NumLanes-1:0] used_set;
@@ -291,8 +292,9 @@ module ctm_bufm_bitmap
     // A node held for allocation is set in the bitmap but is still free, and
     // one taken since the free arrived was not allocated at its arrival
     always_comb begin
-      held[lane]      = 1'b0;
-      held_word[lane] = (lane == 1 && d_op_q[lane].sweep) ? d_hold_q : '0;
+      held[lane]        = 1'b0;
+      held_word[lane]   = '0;
+      marked_word[lane] = (lane == 1 && d_op_q[lane].sweep) ? d_hold_q : '0;
       for (int unsigned hold = 0; hold < HoldCount; hold++) begin
         if (hold_valid_i[hold] && hold_index_i[hold] == d_op_q[lane].index) begin
           held[lane] = 1'b1;
@@ -309,15 +311,20 @@ module ctm_bufm_bitmap
       end
     end
 
-    // Repair: the stored word is unknown, so the marked nodes not freed since
-    // and the held nodes stay used and every other node is listed
+    // Repair: the stored word is unknown, so the marked nodes not freed since,
+    // the nodes with a mark still queued and the held nodes stay used, and
+    // every other node is listed
     word_t repair_used;
 
-    assign repair_used = (repair_mark_i & ~repair_free_i) | held_word[lane];
+    assign repair_used = (repair_mark_i & ~repair_free_i) | marked_word[lane] | held_word[lane];
 
-    // Sweep: unmarked used nodes go back, and a rebuild also lists free ones
+    // Sweep: unmarked used nodes go back, and a rebuild also lists free ones.
+    // A queued mark keeps its node from release but never from the rebuild,
+    // because a stray mark of a node freed after the walk read it is allowed
+    // and the node would otherwise stay out of every list.
     assign release_word[lane] = (d_op_q[lane].keep_used || d_op_q[lane].repair) ? '0 :
-                                (entry_old[lane].used & ~entry_old[lane].mark & ~held_word[lane]);
+                                (entry_old[lane].used & ~entry_old[lane].mark &
+                                 ~marked_word[lane] & ~held_word[lane]);
     assign rebuild_word[lane] = d_op_q[lane].repair ? ~repair_used :
                                 d_op_q[lane].rebuild ?
                                 (~entry_old[lane].used & ~held_word[lane]) : '0;

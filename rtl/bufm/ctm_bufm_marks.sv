@@ -34,7 +34,6 @@ module ctm_bufm_marks
   // the queue full is lost, and the sweep then releases no used node of this
   // channel, because it can no longer tell which are reachable. Every queued
   // mark is shown, so that the sweep can hold the nodes of its word.
-  // mark is shown, so that the sweep can hold the nodes of its word.
   mark_entry_t [   MarkSources-1:0] mark_push;
   logic        [     MarkDepth-1:0] mark_shown;
   mark_entry_t [     MarkDepth-1:0] mark_entry;
@@ -56,10 +55,11 @@ module ctm_bufm_marks
   assign mark_lane = lane_take_i;
   assign mark_pops = MarkCountWidth'(mark_lane[0]) + MarkCountWidth'(mark_lane[1]);
 
-  // arrives with it or later must not turn it into a conflict. Such a mark is
-  // made quiet on entry or while it waits, and the marks of this channel's
-  // own takes are always quiet. A free past the fresh watermark is refused
-  // and leaves the mark loud, because the node was never handed out.
+  // A mark of a node freed by its holder after the walk read it is stray. A
+  // free that arrives with it or later must not turn it into a conflict, so
+  // such a mark is made quiet on entry or while it waits. The marks of this
+  // channel's own takes are always quiet. A free past the fresh watermark is
+  // refused and leaves the mark loud, because the node was never handed out.
   function automatic logic freed_now(node_index_t index);
     logic hit;
     hit = 1'b0;
@@ -143,7 +143,9 @@ module ctm_bufm_marks
   assign lost_o       = mark_lost_q;
 
   `CTM_ASSERT(chan_mark_freed_shown, (mark_freed_q & ~mark_shown) == '0)
-  `CTM_ASSERT(chan_mark_lost, $past(!mark_clear_i) |-> (mark_refused_any == $past(mark_overflow)))
+  // The queue takes no mark in reset, so the clock after it expects no loss
+  `CTM_ASSERT(chan_mark_lost,
+              $past(rst_ni && !mark_clear_i) |-> (mark_refused_any == $past(mark_overflow)))
   `CTM_COVER(chan_mark_overflow, mark_overflow)
 
 endmodule
