@@ -179,15 +179,18 @@ their lane. The allocation check, then a sweep step (lane 1 only), then queued m
 last a scrub peek use the lanes left over. A peek reads a word without writing it and
 returns its used bits, with the nodes held for allocation shown free. The audit marks
 wait in an eight-entry ``ctm_evt_queue`` per channel that shows every entry and gives up
-to two per clock, and a sweep step counts the queued marks of its word as held. A mark is
-made quiet when a free of its node arrives with it or while it waits, and the marks of
-the unit's own takes are always quiet. A free past the channel's fresh watermark does not
+to two per clock. A sweep step keeps the nodes of its word with a queued mark from
+release, but a rebuild still lists such a node when its used bit is clear, because the
+mark may be stray (its node freed after the walk read it). A mark is made quiet when a
+free of its node arrives with it or while it waits, and the marks of the unit's own
+takes are always quiet. A free past the channel's fresh watermark does not
 make a mark quiet, because the bitmap refuses it. A quiet mark still sets its mark bit
 but reports no conflict, because its node was allocated when the mark was sent. The sweep
 runs one word at a time per channel, all channels in parallel, and lists the nodes it
 returns one per clock through the cache, so it needs no pause in allocation. A lost
 channel keeps its ready list and is rebuilt by the next sweep, which also lists the nodes
-that the bitmap shows free. A bitmap word with a double-bit error loses its channel in
+that the bitmap shows free. A node of the channel already shown in an allocation slot
+stays shown until it is taken. A bitmap word with a double-bit error loses its channel in
 the same way, and the sweep that rebuilds the channel rewrites the word from the audit's
 marks (section 10.4). The build S bank groups send their SECDED events to the error
 log through one source, lowest channel first.

@@ -51,8 +51,9 @@ every input sequence of 20 clocks from reset, in both builds of the free stacks,
 says nothing past that depth. Within that depth the audit marks, sweeps and returns a
 leaked node, and the on-chip stack fills, pops and is lost, but a link-memory refill,
 the loss of a stack in link memory and the rebuild of a lost channel lie beyond it
-(section 6) and are checked only in simulation (section 2.5). Past that depth
-``bufm_node_once`` fails after a stray audit mark during a rebuild (section 2.7).
+(section 6) and are checked only in simulation (section 2.5). The simulation found a
+free node kept out of a rebuild by a stray audit mark past that depth, which is fixed
+(section 2.7).
 ``bufm_conserve_race`` checks every assertion at a shorter depth with the other engine.
 No unbounded attempt closed, and an undecided or failed proof counts as a failure, so
 the free-node proof stays bounded.
@@ -203,26 +204,28 @@ unrestricted.
 2.5 Simulation
 --------------
 
-``tb_bufm_formal`` runs the harness without the on-chip stack for 200,000 clocks with
-random takes, frees of held nodes in random order, bad frees aimed mostly at the
-tracked node, link-memory errors after the first quarter, and an audit every 2,000
-clocks on average that marks every held node before its sweep. Now and then the tracked
-node is dropped by its holder. The results of five seeds are given in the following
-table, with no assertion failing in any of them. The table was measured with one stack
-port. With two, seed 1 passes with 94,517 allocations, 96 audits, 38 nodes returned, 2
-losses, 1 rebuild and 35 returns of the tracked node, and seeds 2 to 5 were not run.
+``tb_bufm_formal`` runs six instances of the harness without the on-chip stack side by
+side, each for 200,000 clocks from a random sequence of its own. Every run makes random
+takes, frees of held nodes in random order, bad frees aimed mostly at the tracked node,
+and link-memory errors after the first quarter. An audit marks every held node before
+its sweep, and now and then the tracked node is dropped by its holder. The plain run
+(seed 1) loses a stack with a chance of one in 400 per port and clock and starts an
+audit every 2,000 clocks on average. The five stray runs (seeds 1 to 5) lose stacks four
+times and audit ten times as often. They also send marks of nodes that are no longer
+held, half of them of the tracked node, on each mark port with a chance of one in 16
+per clock of the marking phase, and a mark on every port in the reset clock, as the
+environment of section 2.2 allows. A stray run passes only when at least one rebuild
+step reads a free node whose mark is still queued. The results are given in the
+following table, measured with two stack ports, with no assertion failing in any run.
 
-======  ===========  ======  =========  ========  ===========  ===============
-Seed    Allocations  Audits  Returned   Losses    Rebuilds     Tracked node
-                                                               leaked and
-                                                               returned
-======  ===========  ======  =========  ========  ===========  ===============
-1       88,416       106     82         17        16           28
-2       90,198       88      72         11        11           36
-3       88,853       86      57         9         7            33
-4       90,951       79      48         5         4            36
-5       87,824       108     82         11        11           45
-======  ===========  ======  =========  ========  ===========  ===============
+======  ======  ===========  ======  ======  ========  ======  ========  ===========  ==========
+Run     Seed    Allocations  Audits  Stray   Returned  Losses  Rebuilds  Tracked      Rebuild
+                                     marks                               node leaked  steps over
+                                                                         and          a marked
+                                                                         returned     free node
+======  ======  ===========  ======  ======  ========  ======  ========  ===========  ==========
+@ROWS@
+======  ======  ===========  ======  ======  ========  ======  ========  ===========  ==========
 
 States after a rebuild, a refill, a loss or a second allocation lie past the proof depth
 and are checked only in simulation.
@@ -321,10 +324,11 @@ Helper assertion          Statement
 
 The induction step still failed, and the last counterexample (228 s) fails
 ``bufm_help_nodes``. Channel 1 is lost and its rebuild sweep has passed word 0, in
-which node 1 is free and in no list. The sweep counts a node with an audit mark still
+which node 1 is free and in no list. The sweep counted a node with an audit mark still
 queued as held, and node 1 had a stray mark queued when its word was read, so the
-rebuild did not list it. That state is reachable, as section 2.7 shows, so no further
-invariant can remove it. Apart from it, the audit's mark path of the tracked node is
+rebuild did not list it. That state was reachable, and the RTL is now changed so that a
+rebuild lists such a node (section 2.7). The attempt was not repeated on the changed
+RTL. Apart from that state, the audit's mark path of the tracked node is
 not yet stated (its mark in the bitmap word, which reads as zero while the word is
 stale, in the mark queue, in a mark operation in the pipeline or in the registered mark
 input), nor are the repair of a broken word and the mark queue's lost flag. The helper
@@ -334,21 +338,37 @@ slow the bounded proof, which checks every assertion at every step.
 2.7 Stray mark during a rebuild
 -------------------------------
 
-The counterexample of section 2.6 was run in simulation. On a copy of
-``tb_bufm_formal`` (not in the repository), marks of nodes that are no longer held,
-half of them of the tracked node, were added in the marking phase on each mark port
-with a chance of one in 16 per clock, as the harness's environment allows (section
-2.2). Stack losses were made four times and audits ten times as frequent. In 200,000
-clocks ``bufm_node_once`` failed with seeds 3 and 4, at clocks 176,464 and 93,892,
-and with seed 2 the run passed. In one failing run traced with a monitor, channel 0 lost its
-lists at clock 73,341, a stray mark of the free tracked node came at clock 73,749, and
-the rebuild ended at clock 73,764 without listing the node, which was then in no list
-of a working channel. The rebuild lists the nodes of a word whose used bit is clear and
-which are not held, and it takes a queued mark as held, so a free node with a stray
-mark queued when its word is read stays out of the lists until the next loss. The
-conservation property therefore fails past the bounded depth. Seeds 1 and 5 of the
-copy stopped in the first clock after reset on the RTL assertion ``chan_mark_lost``,
-which was not traced further. Neither is fixed in the RTL.
+A sweep step keeps every node of its word with an audit mark still queued from release,
+because the mark bit of a held node may not yet be written. The rebuild of a lost
+channel used the same mask, so a free node with a stray mark queued when its word was
+read was taken as held and was not listed. A stray mark is a mark of a node that is no
+longer held, because its holder freed it after the walk read it. The node then stayed
+out of every list of the working channel, and FreeNodes one low, until the channel was
+lost again. On the RTL before the fix, ``bufm_node_once`` failed in the stray run with
+seed 2 of section 2.5 at clock 186,196. An earlier copy of the bench, outside the
+repository, had failed the same way with seeds 3 and 4.
+
+The rebuild now lists every node of the word whose used bit is clear and that is not
+held for allocation, whatever marks are queued. The queued marks still keep their nodes
+from release, so a node held by a queue is never returned and a leaked node without a
+mark still is. A rebuild cannot list a node held by a queue, because the allocation
+check sets the used bit before the node is shown. The repair of a broken word still
+writes the nodes with a queued mark as used, because the stored word is unknown there.
+
+Two other assertions failed in the same runs on the RTL before the change. Neither
+concerns the free lists. ``chan_mark_lost`` of the mark queue failed in the first clock
+after reset in the plain run and in the stray runs with seeds 2 and 4. The assertion
+compared the loss flag with the overflow of the clock before, which was the reset clock.
+The queue takes and refuses nothing in reset, and the marks of that clock, sent by the
+harness or by the unit's own take marks from registers not yet reset, could exceed the
+room that the queue's unreset count showed. The assertion now starts one clock after
+reset. The earlier copy of the bench stopped on it with seeds 1 and 5 for the same
+reason, because its stray marks followed the harness's audit phase, which is random
+before reset. ``bufm_conflict_marked_free`` of ``ctm_bufm`` failed with seed 3 at clock
+47,077. The tracked node had been dropped by its holder and returned by a sweep, and it
+was then marked while free, so the conflict was correct. The assertion's model of held
+nodes cleared a node only when its free was accepted, and so still took the returned
+node as held. The model now also clears a node that a sweep returns.
 
 3. Reorder buffer ordering
 ==========================

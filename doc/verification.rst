@@ -917,23 +917,13 @@ shipped builds, so its quarantine is never taken    covers its whole range
 The conservation proof of ``formal/bufm`` is        The link-memory refill, its stack loss
 bounded at 20 clocks and does not reach the         and the rebuild lie beyond depth 20, and
 rebuild of a lost channel. ``abc pdr`` proved 3 of  depth 22 took up to 2,014 s per task. The
-its 12 assertions unbounded in 30 minutes, and      second k-induction attempt stopped on the
-k-induction with eight per-node helper invariants   fault of the next row, which no invariant
-still fails its step (formal document, section      can exclude. The harness simulation, the
-2.6)                                                ``bufm`` unit test and the node checker
-                                                    cover the rebuild
-A free node with an audit mark queued while the     Found by the induction step and confirmed
-rebuild sweep reads its word is counted as held,    on a copy of the harness simulation that
-so the rebuild never lists it, and it stays out of  adds marks of nodes no longer held, as the
-every list until the channel is lost again.         harness's environment allows
-FreeNodes stays one low per such node               (``bufm_node_once`` fails with seeds 3
-                                                    and 4). Whether the walks of the audit
-                                                    can send such a mark is not shown. The
-                                                    RTL is not changed in this release
-                                                    (formal document, section 2.7)
-The same copy of the harness simulation stopped on  Not traced. The harness in the
-``chan_mark_lost`` in the first clock after reset   repository does not show it, nor does any
-with seeds 1 and 5                                  unit or top-level test
+its 12 assertions unbounded in 30 minutes, and      second k-induction attempt stopped on a
+k-induction with eight per-node helper invariants   rebuild that a stray audit mark kept from
+still fails its step (formal document, section      listing a free node, which is fixed, and
+2.6)                                                it was not repeated after the fix. The
+                                                    harness simulation, the ``bufm`` unit
+                                                    test and the node checker cover the
+                                                    rebuild
 The node checker accepts a sweep return of an       It cannot see where the chain broke. A
 unmarked node linked to a quarantined queue         node returned ahead of the break fails
                                                     only when the flush later releases it
@@ -1163,11 +1153,15 @@ in 10^5 clocks against 1,464,844 within 1 %         (20,522 bytes short over 5 x
 (-1.39 %), in the coverage build of ``.ci/run``.    it is not a rate error that grows with
 Seed 1 passes. The entry is listed xfail, and the   the window. Over 10^6 clocks it would be
 run over 10^6 clocks with seed 3 was not finished   0.14 %
-In build D a node of a lost channel was seen        The node checker accepts it as a node of
-taken during the fill of ``stack_rate_64``, one     the allocation slots. The interface
-node from each of channels 0 and 1                  specification, section 11.3, allocates
-                                                    no node of a lost channel before the
-                                                    rebuild. Not traced
+The interface specification, section 11.3, says    A node shown in a slot stays shown until
+that no node of a lost channel is allocated before  it is taken (assertion
+the rebuild, but a node already shown in an         ``bufm_slot_hold``), and a lost channel
+allocation slot at the loss can still be taken. In  shows no new node (unit test ``bufm``).
+build D the fill of ``stack_rate_64`` took one      Such a node stays in FreeNodes until it
+node each of channels 0 and 1, which the node       is taken and is counted once. The run
+checker accepts as nodes of the slots               was not repeated with the slots logged,
+                                                    and the specification text is not yet
+                                                    changed
 A scrub peek that meets a double-bit error in a     The interface specification, section
 free-bitmap word logs no event, so such an error    11.2, was changed with the fix of CR-3 to
 in a word of free or fresh nodes is reported only   say so. ``scrub_fresh_bitmap`` was written

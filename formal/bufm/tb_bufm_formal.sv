@@ -92,7 +92,20 @@ module tb_bufm_formal_run
   int unsigned rebuilds = 0;
   int unsigned leak_returns = 0;
 
+  // Rebuild steps that read a free node with a mark still queued
+  logic [NumChannels-1:0] stray_step;
+  int unsigned            stray_steps = 0;
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_stray
+    assign stray_step[chan] =
+        u_check.u_dut.g_chan[chan].u_chan.u_bitmap.d_op_q[1].valid &&
+        u_check.u_dut.g_chan[chan].u_chan.u_bitmap.d_op_q[1].rebuild &&
+        ((u_check.u_dut.g_chan[chan].u_chan.u_bitmap.d_hold_q &
+          ~u_check.u_dut.g_chan[chan].u_chan.u_bitmap.entry_old[1].used) != '0);
+  end
+
   always @(posedge clk) begin
+    stray_steps  <= stray_steps + $countones(stray_step);
     spills       <= spills + $countones(u_check.chan_spill);
     refills      <= refills + $countones(u_check.chan_refill_done);
     losses       <= losses + $countones(u_check.chan_loss);
@@ -150,8 +163,10 @@ module tb_bufm_formal_run
 
       // Stray marks of nodes no longer held, half of them of the tracked node,
       // as a walk sends them when a dequeue frees the node after the walk
-      // read it. Every port marks in the reset clock, which the unit ignores.
-      if (Stray && (int'(u_check.phase_q) == 1 || cycle == 0)) begin
+      // read it. They also come during the sweep, so that a rebuild step can
+      // meet one queued. Every port marks in the reset clock, which the unit
+      // ignores.
+      if (Stray && (int'(u_check.phase_q) != 0 || cycle == 0)) begin
         for (int source = 0; source < AuditMarks; source++) begin
           node_t node;
           if (mark_valid[source] || (cycle != 0 && random_below(StrayOdds) != 0)) begin
@@ -221,9 +236,11 @@ module tb_bufm_formal_run
              Stray ? "stray" : "plain", Seed, returned, leak_returns);
     $display("bufm_formal %s seed %0d: %0d refused frees of the tracked node, %0d reuses",
              Stray ? "stray" : "plain", Seed, refused, reuses);
+    $display("bufm_formal %s seed %0d: %0d rebuild steps over a free node with a queued mark",
+             Stray ? "stray" : "plain", Seed, stray_steps);
     passed = (takes >= Clocks / 4) && (spills != 0) && (refills != 0) && (losses != 0) &&
              (refused != 0) && (reuses != 0) && (audits != 0) && (rebuilds != 0) &&
-             (leak_returns != 0) && (!Stray || strays != 0);
+             (leak_returns != 0) && (!Stray || (strays != 0 && stray_steps != 0));
     done = 1'b1;
   end
 

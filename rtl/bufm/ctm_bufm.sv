@@ -589,20 +589,41 @@ module ctm_bufm
   // Conflicts of nodes marked while free
   // ---------------------------------------------------------------------------
   // A node is held at the ports from its take to the acceptance of its free,
-  // or to its return by a sweep when its holder dropped it. A conflict may
-  // name only a node that a mark of this audit found not held. The held bit
-  // is read in the mark's port clock, so a free accepted in that same clock
-  // still counts the node as held.
-  logic                  held_q         [NumNodes];
-  logic                  marked_free_q  [NumNodes];
-  logic [AuditMarks-1:0] held_at_mark_q;
+  // or to its release by a sweep when its holder dropped it. A conflict may
+  // name only a node that a mark of this audit found not held, or one that a
+  // sweep of this audit released, because a mark that reached the bitmap
+  // before the release would have kept it. The held bit is read in the mark's
+  // port clock, so a free accepted in that same clock still counts the node
+  // as held. A mark of the audit before can still report a conflict for a
+  // few clocks after the start, so that audit's nodes are accepted as long.
+  localparam int unsigned ConflictDelay = FreeCheckDelay + NumChannels + 4;
+
+  logic                          held_q            [NumNodes];
+  logic                          marked_free_q     [NumNodes];
+  logic                          released_q        [NumNodes];
+  logic                          earlier_q         [NumNodes];
+  int unsigned                   since_start_q;
+  logic        [ AuditMarks-1:0] held_at_mark_q;
+  logic        [NumChannels-1:0] chan_released;
+  word_t       [NumChannels-1:0] chan_release_word;
+  word_addr_t  [NumChannels-1:0] chan_release_addr;
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_release
+    assign chan_released[chan] = g_chan[chan].u_chan.sweep_done;
+    assign chan_release_word[chan] = g_chan[chan].u_chan.sweep_release;
+    assign chan_release_addr[chan] =
+        g_chan[chan].u_chan.bitmap_res[1].index[NodeIndexWidth-1-:WordAddrWidth];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned node = 0; node < NumNodes; node++) begin
         held_q[node]        <= 1'b0;
         marked_free_q[node] <= 1'b0;
+        released_q[node]    <= 1'b0;
+        earlier_q[node]     <= 1'b0;
       end
+      since_start_q  <= ConflictDelay;
       held_at_mark_q <= '0;
     end else begin
       for (int unsigned lane = 0; lane < NumPipes; lane++) begin
@@ -610,9 +631,21 @@ module ctm_bufm
           held_q[free_node_i[lane]] <= 1'b0;
         end
       end
+      if (audit_start_q) begin
+        for (int unsigned node = 0; node < NumNodes; node++) begin
+          released_q[node] <= 1'b0;
+          earlier_q[node]  <= marked_free_q[node] || released_q[node];
+        end
+        since_start_q <= 0;
+      end else if (since_start_q < ConflictDelay) begin
+        since_start_q <= since_start_q + 1;
+      end
       for (int unsigned chan = 0; chan < NumChannels; chan++) begin
-        if (chan_sweep_push[chan]) begin
-          held_q[{chan_t'(chan), chan_sweep_push_index[chan]}] <= 1'b0;
+        for (int unsigned bit_index = 0; bit_index < WordBits; bit_index++) begin
+          if (chan_released[chan] && chan_release_word[chan][bit_index]) begin
+            held_q[{chan_t'(chan), chan_release_addr[chan], WordBitWidth'(bit_index)}]     <= 1'b0;
+            released_q[{chan_t'(chan), chan_release_addr[chan], WordBitWidth'(bit_index)}] <= 1'b1;
+          end
         end
       end
       for (int unsigned slot = 0; slot < NumPipes; slot++) begin
@@ -634,8 +667,13 @@ module ctm_bufm
     end
   end
 
-  `CTM_ASSERT(bufm_conflict_marked_free,
-              audit_conflict_valid_o |-> marked_free_q[audit_conflict_node_o])
+  logic conflict_allowed;
+
+  assign conflict_allowed = marked_free_q[audit_conflict_node_o] ||
+                            released_q[audit_conflict_node_o] ||
+                            (earlier_q[audit_conflict_node_o] && (since_start_q < ConflictDelay));
+
+  `CTM_ASSERT(bufm_conflict_marked_free, audit_conflict_valid_o |-> conflict_allowed)
 `endif
 
 `ifdef CTM_BUFM_MODEL

@@ -143,9 +143,14 @@ module ctm_bufm_marks
   assign lost_o       = mark_lost_q;
 
   `CTM_ASSERT(chan_mark_freed_shown, (mark_freed_q & ~mark_shown) == '0)
+`ifndef SYNTHESIS
   // The queue takes no mark in reset, so the clock after it expects no loss
-  `CTM_ASSERT(chan_mark_lost,
-              $past(rst_ni && !mark_clear_i) |-> (mark_refused_any == $past(mark_overflow)))
+  logic mark_counted;
+
+  assign mark_counted = rst_ni && !mark_clear_i;
+
+  `CTM_ASSERT(chan_mark_lost, $past(mark_counted) |-> (mark_refused_any == $past(mark_overflow)))
+`endif
   `CTM_COVER(chan_mark_overflow, mark_overflow)
 
 endmodule

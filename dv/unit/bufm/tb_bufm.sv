@@ -128,6 +128,36 @@ module tb_bufm;
     lost_events <= lost_events + int'(err_lost);
   end
 
+  // An on-chip stack of its own. In a channel a pop never follows a push by
+  // one clock, because the cache must fall from the spill mark to the refill
+  // mark in between, so only this instance reaches the write-register bypass.
+  logic                   stack_push = 1'b0;
+  logic                   stack_pop = 1'b0;
+  node_index_t            stack_push_index = '0;
+  logic                   stack_valid;
+  node_index_t            stack_index;
+  logic                   stack_single;
+  logic                   stack_double;
+  logic [3:0]             stack_count;
+  logic                   stack_full;
+
+  ctm_bufm_local #(
+    .Depth(8)
+  ) u_stack (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .clear_i     (1'b0),
+    .push_i      (stack_push),
+    .push_index_i(stack_push_index),
+    .pop_i       (stack_pop),
+    .pop_valid_o (stack_valid),
+    .pop_index_o (stack_index),
+    .pop_single_o(stack_single),
+    .pop_double_o(stack_double),
+    .count_o     (stack_count),
+    .full_o      (stack_full)
+  );
+
   // ---------------------------------------------------------------------------
   // Model state, from the specification
   // ---------------------------------------------------------------------------
@@ -1996,6 +2026,55 @@ module tb_bufm;
   // ---------------------------------------------------------------------------
   // Rates with the free lists holding their nodes in the stacks
   // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // On-chip stack: pops in the clock after a push
+  // ---------------------------------------------------------------------------
+  task automatic phase_stack_bypass();
+    node_index_t pushed[$];
+    node_index_t expected;
+    logic        popped;
+    int          bypassed;
+
+    popped   = 1'b0;
+    bypassed = 0;
+    for (int step = 0; step < 40; step++) begin
+      @(negedge clk);
+      if (popped) begin
+        if (!stack_valid || stack_single || stack_double || stack_index != expected) begin
+          fail($sformatf("stack bypass: pop %0d gave %0h (valid %0b), %0h expected", step,
+                         stack_index, stack_valid, expected));
+        end
+      end else if (stack_valid) begin
+        fail($sformatf("stack bypass: pop result %0d without a pop", step));
+      end
+
+      // Two pushes, then a pop right after each push that follows
+      stack_push = 1'b0;
+      stack_pop  = 1'b0;
+      popped     = 1'b0;
+      if (pushed.size() < 2 || (step % 2 == 0 && !stack_full)) begin
+        stack_push       = 1'b1;
+        stack_push_index = node_index_t'($urandom());
+        pushed.push_back(stack_push_index);
+      end else begin
+        bypassed += int'(u_stack.push_q);
+        stack_pop = 1'b1;
+        popped    = 1'b1;
+        expected  = pushed.pop_back();
+      end
+    end
+    @(negedge clk);
+    stack_push = 1'b0;
+    stack_pop  = 1'b0;
+    if (popped && (!stack_valid || stack_index != expected)) begin
+      fail("stack bypass: last pop");
+    end
+    if (bypassed < 10) begin
+      fail($sformatf("stack bypass: %0d pops after a push", bypassed));
+    end
+    $display("stack bypass: %0d pops in the clock after a push", bypassed);
+  endtask
+
   task automatic phase_rate();
     longint takes_before;
     longint frees_before;
@@ -2282,6 +2361,7 @@ module tb_bufm;
     quiet_check("free of a shown node");
 
     phase_take_race();
+    phase_stack_bypass();
 
     peek_on = 1'b1;
     phase_random(3000, 70, 60);
