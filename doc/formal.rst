@@ -213,10 +213,11 @@ its sweep, and now and then the tracked node is dropped by its holder. The plain
 audit every 2,000 clocks on average. The five stray runs (seeds 1 to 5) lose stacks four
 times and audit ten times as often. They also send marks of nodes that are no longer
 held, half of them of the tracked node, on each mark port with a chance of one in 16
-per clock of the marking phase, and a mark on every port in the reset clock, as the
-environment of section 2.2 allows. A stray run passes only when at least one rebuild
-step reads a free node whose mark is still queued. The results are given in the
-following table, measured with two stack ports, with no assertion failing in any run.
+per clock of the marking and sweeping phases, and a mark on every port in the reset
+clock, as the environment of section 2.2 allows. A stray run passes only when at least
+one rebuild step reads a free node whose mark is still queued. The results are given in
+the following table, measured with two stack ports (``make formal``, ``sim_bufm``), with
+no assertion failing in any run.
 
 ======  ======  ===========  ======  ======  ========  ======  ========  ===========  ==========
 Run     Seed    Allocations  Audits  Stray   Returned  Losses  Rebuilds  Tracked      Rebuild
@@ -224,7 +225,12 @@ Run     Seed    Allocations  Audits  Stray   Returned  Losses  Rebuilds  Tracked
                                                                          and          a marked
                                                                          returned     free node
 ======  ======  ===========  ======  ======  ========  ======  ========  ===========  ==========
-@ROWS@
+Plain   1       92,158       108     0       62        3       3         50           0
+Stray   1       96,779       877     4,531   108       11      11        73           3
+Stray   2       96,582       817     4,354   93        15      14        50           2
+Stray   3       96,951       881     4,864   77        6       5         60           2
+Stray   4       96,097       875     4,645   98        12      11        62           2
+Stray   5       96,267       895     4,690   115       14      14        69           2
 ======  ======  ===========  ======  ======  ========  ======  ========  ===========  ==========
 
 States after a rebuild, a refill, a loss or a second allocation lie past the proof depth
@@ -344,9 +350,11 @@ channel used the same mask, so a free node with a stray mark queued when its wor
 read was taken as held and was not listed. A stray mark is a mark of a node that is no
 longer held, because its holder freed it after the walk read it. The node then stayed
 out of every list of the working channel, and FreeNodes one low, until the channel was
-lost again. On the RTL before the fix, ``bufm_node_once`` failed in the stray run with
-seed 2 of section 2.5 at clock 186,196. An earlier copy of the bench, outside the
-repository, had failed the same way with seeds 3 and 4.
+lost again. On the RTL before the fix, ``bufm_node_once`` failed in the stray runs of
+section 2.5 with seeds 1, 3, 4 and 5, at clocks 111,119, 166,349, 94,853 and 116,699.
+With seed 2 the only such rebuild step met a node other than the tracked one, which no
+assertion follows. These figures were taken with the error limit raised so that every
+run went on after its first failure.
 
 The rebuild now lists every node of the word whose used bit is clear and that is not
 held for allocation, whatever marks are queued. The queued marks still keep their nodes
@@ -364,11 +372,20 @@ harness or by the unit's own take marks from registers not yet reset, could exce
 room that the queue's unreset count showed. The assertion now starts one clock after
 reset. The earlier copy of the bench stopped on it with seeds 1 and 5 for the same
 reason, because its stray marks followed the harness's audit phase, which is random
-before reset. ``bufm_conflict_marked_free`` of ``ctm_bufm`` failed with seed 3 at clock
-47,077. The tracked node had been dropped by its holder and returned by a sweep, and it
-was then marked while free, so the conflict was correct. The assertion's model of held
-nodes cleared a node only when its free was accepted, and so still took the returned
-node as held. The model now also clears a node that a sweep returns.
+before reset.
+
+``bufm_conflict_marked_free`` of ``ctm_bufm`` failed in all five stray runs, first at
+clocks 7,375, 173,559, 16,357, 447 and 4,838 (seeds 1 to 5). The three failures traced
+(seed 1 at clock 7,375 and two of seed 3 in earlier versions of the bench) were correct
+conflicts. The assertion's model of held nodes cleared a node only when its free was
+accepted. A node dropped by its holder therefore stayed held in the model after a sweep
+released it, and a later mark of it, which the unit rightly reports, was taken as a mark
+of a held node. A mark that reaches the bitmap after the sweep has released its node
+reports the same conflict, even when it was sent while the model still counted the
+node held. The model now clears a node when a sweep releases it, and accepts a conflict
+of a node that a sweep of the same audit released. A mark sent during a sweep can also
+report its conflict in the first clocks of the next audit, so the nodes accepted in the
+audit before stay accepted for ``FreeCheckDelay + NumChannels + 4`` clocks after a start.
 
 3. Reorder buffer ordering
 ==========================

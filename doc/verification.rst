@@ -97,7 +97,8 @@ bufm          Channel choice, two allocations in different channels, cache spill
               owned nodes under traffic and during an audit, repair of a bitmap word with
               a double-bit error by the audit (frees refused, the channel lost, marked
               and allocated nodes kept, unreachable and freed nodes returned, the free
-              count exact, the word read back by a peek)
+              count exact, the word read back by a peek), and pops of a separate
+              on-chip stack in the clock after a push, which a channel never makes
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 bufm_rate_d   The same in build D over twelve channels, the others held busy, with link
@@ -764,8 +765,13 @@ builds do has not been compared test by test. The only difference seen so far is
 ``shaper`` test with ``+short`` of section 8, which is not in ``dv/tests.list``.
 In the run of ``.ci/run`` on commit ``2da28d5``, over the unit tests and the top-level
 tests of builds S, D and PnR, ``make coverage`` measured 98.4 % of lines and 98.4 % of
-branches, and 119 of the 120 cover points were hit. The miss, ``local_pop_after_push``,
-is listed in section 8, and ``err_lost`` is now hit by ``sched_lost_events``. The
+branches, and 119 of the 120 cover points were hit. The miss, ``local_pop_after_push``
+(a pop of an on-chip free stack in the clock after a push), cannot be reached in a
+channel, whose cache must fall from the spill mark of 16 to the refill mark of 4 in
+between. A phase of the ``bufm`` unit test on a separate on-chip stack now hits it 19
+times, measured in a coverage build of that test alone (``make unit T=bufm
+CTM_COVERAGE=1``), and ``make coverage`` was not rerun. ``err_lost`` is now hit by
+``sched_lost_events``. The
 per-unit figures of that run were not copied into the table below, which is from the
 earlier run with build S alone.
 
@@ -1153,7 +1159,7 @@ in 10^5 clocks against 1,464,844 within 1 %         (20,522 bytes short over 5 x
 (-1.39 %), in the coverage build of ``.ci/run``.    it is not a rate error that grows with
 Seed 1 passes. The entry is listed xfail, and the   the window. Over 10^6 clocks it would be
 run over 10^6 clocks with seed 3 was not finished   0.14 %
-The interface specification, section 11.3, says    A node shown in a slot stays shown until
+The interface specification, section 11.3, says     A node shown in a slot stays shown until
 that no node of a lost channel is allocated before  it is taken (assertion
 the rebuild, but a node already shown in an         ``bufm_slot_hold``), and a lost channel
 allocation slot at the loss can still be taken. In  shows no new node (unit test ``bufm``).
@@ -1169,10 +1175,6 @@ when an allocation, free or audit reaches the word  to the earlier text and fail
 (``scrub_fresh_bitmap``, builds S and D, seed 1,    check alone. Its other checks pass: no
 listed xfail)                                       false link event, no corrected write-back,
                                                     and an exact repair by the audit
-The on-chip free stack's cover point                Not traced. The second link-memory stack
-``local_pop_after_push`` (a pop in the clock after  port changed when channels spill and
-a push) is not hit by any test (``make coverage``   refill, and whether the point was hit
-in ``.ci/run`` on ``2da28d5``)                      before that change was not checked
 A bitmap repair refused because a mark was lost in  The mark flood of the ``bufm`` unit test
 a full mark queue has no top-level test             fills the mark queue.
                                                     ``bitmap_double_late`` is written for the
