@@ -641,10 +641,14 @@ module ctm_bufm
         since_start_q <= since_start_q + 1;
       end
       for (int unsigned chan = 0; chan < NumChannels; chan++) begin
-        for (int unsigned bit_index = 0; bit_index < WordBits; bit_index++) begin
-          if (chan_released[chan] && chan_release_word[chan][bit_index]) begin
-            held_q[{chan_t'(chan), chan_release_addr[chan], WordBitWidth'(bit_index)}]     <= 1'b0;
-            released_q[{chan_t'(chan), chan_release_addr[chan], WordBitWidth'(bit_index)}] <= 1'b1;
+        if (chan_released[chan] && (chan_release_word[chan] != '0)) begin
+          for (int unsigned bit_index = 0; bit_index < WordBits; bit_index++) begin
+            node_t node;
+            node = {chan_t'(chan), chan_release_addr[chan], WordBitWidth'(bit_index)};
+            if (chan_release_word[chan][bit_index]) begin
+              held_q[node]     <= 1'b0;
+              released_q[node] <= 1'b1;
+            end
           end
         end
       end
