@@ -46,6 +46,13 @@ Proof (task)                     Unit        Engine          Mode         Depth 
 ``bufm_conserve_local``, k-ind.  ctm_bufm    smtbmc yices    k-induction  k = 6      228 s    FAIL
 ===============================  ==========  ==============  ===========  =========  =======  =======
 
+On the RTL with the changes of section 2.7, ``make formal`` with ``FORMAL_ONLY=bufm``
+ran the five ``ctm_bufm`` tasks and the harness simulation two at a time on the shared
+machine, and all six passed: ``bufm_conserve_link`` in 621 s, ``bufm_conserve_local``
+in 695 s, ``bufm_conserve_race`` in 30 s, ``bufm_conserve_cover`` in 462 s,
+``bufm_conserve_local_cover`` in 511 s and ``sim_bufm`` in 221 s. The machine carried
+other jobs, so these times are not comparable with those of the table.
+
 The two read path proofs are unbounded. The free-node proof is bounded: it holds for
 every input sequence of 20 clocks from reset, in both builds of the free stacks, and
 says nothing past that depth. Within that depth the audit marks, sweeps and returns a
