@@ -46,13 +46,21 @@ Proof (task)                     Unit        Engine          Mode         Depth 
 ``bufm_conserve_local``, k-ind.  ctm_bufm    smtbmc yices    k-induction  k = 6      228 s    FAIL
 ===============================  ==========  ==============  ===========  =========  =======  =======
 
+On the RTL with the changes of section 2.7, ``make formal`` with ``FORMAL_ONLY=bufm``
+ran the five ``ctm_bufm`` tasks and the harness simulation two at a time on the shared
+machine, and all six passed: ``bufm_conserve_link`` in 621 s, ``bufm_conserve_local``
+in 695 s, ``bufm_conserve_race`` in 30 s, ``bufm_conserve_cover`` in 462 s,
+``bufm_conserve_local_cover`` in 511 s and ``sim_bufm`` in 221 s. The machine carried
+other jobs, so these times are not comparable with those of the table.
+
 The two read path proofs are unbounded. The free-node proof is bounded: it holds for
 every input sequence of 20 clocks from reset, in both builds of the free stacks, and
 says nothing past that depth. Within that depth the audit marks, sweeps and returns a
 leaked node, and the on-chip stack fills, pops and is lost, but a link-memory refill,
 the loss of a stack in link memory and the rebuild of a lost channel lie beyond it
-(section 6) and are checked only in simulation (section 2.5). Past that depth
-``bufm_node_once`` fails after a stray audit mark during a rebuild (section 2.7).
+(section 6) and are checked only in simulation (section 2.5). The simulation found a
+free node kept out of a rebuild by a stray audit mark past that depth, which is fixed
+(section 2.7).
 ``bufm_conserve_race`` checks every assertion at a shorter depth with the other engine.
 No unbounded attempt closed, and an undecided or failed proof counts as a failure, so
 the free-node proof stays bounded.
@@ -203,26 +211,34 @@ unrestricted.
 2.5 Simulation
 --------------
 
-``tb_bufm_formal`` runs the harness without the on-chip stack for 200,000 clocks with
-random takes, frees of held nodes in random order, bad frees aimed mostly at the
-tracked node, link-memory errors after the first quarter, and an audit every 2,000
-clocks on average that marks every held node before its sweep. Now and then the tracked
-node is dropped by its holder. The results of five seeds are given in the following
-table, with no assertion failing in any of them. The table was measured with one stack
-port. With two, seed 1 passes with 94,517 allocations, 96 audits, 38 nodes returned, 2
-losses, 1 rebuild and 35 returns of the tracked node, and seeds 2 to 5 were not run.
+``tb_bufm_formal`` runs six instances of the harness without the on-chip stack side by
+side, each for 200,000 clocks from a random sequence of its own. Every run makes random
+takes, frees of held nodes in random order, bad frees aimed mostly at the tracked node,
+and link-memory errors after the first quarter. An audit marks every held node before
+its sweep, and now and then the tracked node is dropped by its holder. The plain run
+(seed 1) loses a stack with a chance of one in 400 per port and clock and starts an
+audit every 2,000 clocks on average. The five stray runs (seeds 1 to 5) lose stacks four
+times and audit ten times as often. They also send marks of nodes that are no longer
+held, half of them of the tracked node, on each mark port with a chance of one in 16
+per clock of the marking and sweeping phases, and a mark on every port in the reset
+clock, as the environment of section 2.2 allows. A stray run passes only when at least
+one rebuild step reads a free node whose mark is still queued. The results are given in
+the following table, measured with two stack ports (``make formal``, ``sim_bufm``), with
+no assertion failing in any run.
 
-======  ===========  ======  =========  ========  ===========  ===============
-Seed    Allocations  Audits  Returned   Losses    Rebuilds     Tracked node
-                                                               leaked and
-                                                               returned
-======  ===========  ======  =========  ========  ===========  ===============
-1       88,416       106     82         17        16           28
-2       90,198       88      72         11        11           36
-3       88,853       86      57         9         7            33
-4       90,951       79      48         5         4            36
-5       87,824       108     82         11        11           45
-======  ===========  ======  =========  ========  ===========  ===============
+======  ======  ===========  ======  ======  ========  ======  ========  ===========  ==========
+Run     Seed    Allocations  Audits  Stray   Returned  Losses  Rebuilds  Tracked      Rebuild
+                                     marks                               node leaked  steps over
+                                                                         and          a marked
+                                                                         returned     free node
+======  ======  ===========  ======  ======  ========  ======  ========  ===========  ==========
+Plain   1       92,158       108     0       62        3       3         50           0
+Stray   1       96,779       877     4,531   108       11      11        73           3
+Stray   2       96,582       817     4,354   93        15      14        50           2
+Stray   3       96,951       881     4,864   77        6       5         60           2
+Stray   4       96,097       875     4,645   98        12      11        62           2
+Stray   5       96,267       895     4,690   115       14      14        69           2
+======  ======  ===========  ======  ======  ========  ======  ========  ===========  ==========
 
 States after a rebuild, a refill, a loss or a second allocation lie past the proof depth
 and are checked only in simulation.
@@ -321,10 +337,11 @@ Helper assertion          Statement
 
 The induction step still failed, and the last counterexample (228 s) fails
 ``bufm_help_nodes``. Channel 1 is lost and its rebuild sweep has passed word 0, in
-which node 1 is free and in no list. The sweep counts a node with an audit mark still
+which node 1 is free and in no list. The sweep counted a node with an audit mark still
 queued as held, and node 1 had a stray mark queued when its word was read, so the
-rebuild did not list it. That state is reachable, as section 2.7 shows, so no further
-invariant can remove it. Apart from it, the audit's mark path of the tracked node is
+rebuild did not list it. That state was reachable, and the RTL is now changed so that a
+rebuild lists such a node (section 2.7). The attempt was not repeated on the changed
+RTL. Apart from that state, the audit's mark path of the tracked node is
 not yet stated (its mark in the bitmap word, which reads as zero while the word is
 stale, in the mark queue, in a mark operation in the pipeline or in the registered mark
 input), nor are the repair of a broken word and the mark queue's lost flag. The helper
@@ -334,21 +351,48 @@ slow the bounded proof, which checks every assertion at every step.
 2.7 Stray mark during a rebuild
 -------------------------------
 
-The counterexample of section 2.6 was run in simulation. On a copy of
-``tb_bufm_formal`` (not in the repository), marks of nodes that are no longer held,
-half of them of the tracked node, were added in the marking phase on each mark port
-with a chance of one in 16 per clock, as the harness's environment allows (section
-2.2). Stack losses were made four times and audits ten times as frequent. In 200,000
-clocks ``bufm_node_once`` failed with seeds 3 and 4, at clocks 176,464 and 93,892,
-and with seed 2 the run passed. In one failing run traced with a monitor, channel 0 lost its
-lists at clock 73,341, a stray mark of the free tracked node came at clock 73,749, and
-the rebuild ended at clock 73,764 without listing the node, which was then in no list
-of a working channel. The rebuild lists the nodes of a word whose used bit is clear and
-which are not held, and it takes a queued mark as held, so a free node with a stray
-mark queued when its word is read stays out of the lists until the next loss. The
-conservation property therefore fails past the bounded depth. Seeds 1 and 5 of the
-copy stopped in the first clock after reset on the RTL assertion ``chan_mark_lost``,
-which was not traced further. Neither is fixed in the RTL.
+A sweep step keeps every node of its word with an audit mark still queued from release,
+because the mark bit of a held node may not yet be written. The rebuild of a lost
+channel used the same mask, so a free node with a stray mark queued when its word was
+read was taken as held and was not listed. A stray mark is a mark of a node that is no
+longer held, because its holder freed it after the walk read it. The node then stayed
+out of every list of the working channel, and FreeNodes one low, until the channel was
+lost again. On the RTL before the fix, ``bufm_node_once`` failed in the stray runs of
+section 2.5 with seeds 1, 3, 4 and 5, at clocks 111,119, 166,349, 94,853 and 116,699.
+With seed 2 the only such rebuild step met a node other than the tracked one, which no
+assertion follows. These figures were taken with the error limit raised so that every
+run went on after its first failure.
+
+The rebuild now lists every node of the word whose used bit is clear and that is not
+held for allocation, whatever marks are queued. The queued marks still keep their nodes
+from release, so a node held by a queue is never returned and a leaked node without a
+mark still is. A rebuild cannot list a node held by a queue, because the allocation
+check sets the used bit before the node is shown. The repair of a broken word still
+writes the nodes with a queued mark as used, because the stored word is unknown there.
+
+Two other assertions failed in the same runs on the RTL before the change. Neither
+concerns the free lists. ``chan_mark_lost`` of the mark queue failed in the first clock
+after reset in the plain run and in the stray runs with seeds 2 and 4. The assertion
+compared the loss flag with the overflow of the clock before, which was the reset clock.
+The queue takes and refuses nothing in reset, and the marks of that clock, sent by the
+harness or by the unit's own take marks from registers not yet reset, could exceed the
+room that the queue's unreset count showed. The assertion now starts one clock after
+reset. The earlier copy of the bench stopped on it with seeds 1 and 5 for the same
+reason, because its stray marks followed the harness's audit phase, which is random
+before reset.
+
+``bufm_conflict_marked_free`` of ``ctm_bufm`` failed in all five stray runs, first at
+clocks 7,375, 173,559, 16,357, 447 and 4,838 (seeds 1 to 5). The three failures traced
+(seed 1 at clock 7,375 and two of seed 3 in earlier versions of the bench) were correct
+conflicts. The assertion's model of held nodes cleared a node only when its free was
+accepted. A node dropped by its holder therefore stayed held in the model after a sweep
+released it, and a later mark of it, which the unit rightly reports, was taken as a mark
+of a held node. A mark that reaches the bitmap after the sweep has released its node
+reports the same conflict, even when it was sent while the model still counted the
+node held. The model now clears a node when a sweep releases it, and accepts a conflict
+of a node that a sweep of the same audit released. A mark sent during a sweep can also
+report its conflict in the first clocks of the next audit, so the nodes accepted in the
+audit before stay accepted for ``FreeCheckDelay + NumChannels + 4`` clocks after a start.
 
 3. Reorder buffer ordering
 ==========================

@@ -158,7 +158,8 @@ bufm          Channel choice, two allocations in different channels, cache spill
               owned nodes under traffic and during an audit, repair of a bitmap word with
               a double-bit error by the audit (frees refused, the channel lost, marked
               and allocated nodes kept, unreachable and freed nodes returned, the free
-              count exact, the word read back by a peek)
+              count exact, the word read back by a peek), and pops of a separate
+              on-chip stack in the clock after a push, which a channel never makes
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 bufm_rate_d   The same in build D over twelve channels, the others held busy, with link
@@ -825,8 +826,13 @@ builds do has not been compared test by test. The only difference seen so far is
 ``shaper`` test with ``+short`` of section 8, which is not in ``dv/tests.list``.
 In the run of ``.ci/run`` on commit ``2da28d5``, over the unit tests and the top-level
 tests of builds S, D and PnR, ``make coverage`` measured 98.4 % of lines and 98.4 % of
-branches, and 119 of the 120 cover points were hit. The miss, ``local_pop_after_push``,
-is listed in section 8, and ``err_lost`` is now hit by ``sched_lost_events``. The
+branches, and 119 of the 120 cover points were hit. The miss, ``local_pop_after_push``
+(a pop of an on-chip free stack in the clock after a push), cannot be reached in a
+channel, whose cache must fall from the spill mark of 16 to the refill mark of 4 in
+between. A phase of the ``bufm`` unit test on a separate on-chip stack now hits it 19
+times, measured in a coverage build of that test alone (``make unit T=bufm
+CTM_COVERAGE=1``), and ``make coverage`` was not rerun. ``err_lost`` is now hit by
+``sched_lost_events``. The
 per-unit figures of that run were not copied into the table below, which is from the
 earlier run with build S alone.
 
@@ -978,23 +984,13 @@ shipped builds, so its quarantine is never taken    covers its whole range
 The conservation proof of ``formal/bufm`` is        The link-memory refill, its stack loss
 bounded at 20 clocks and does not reach the         and the rebuild lie beyond depth 20, and
 rebuild of a lost channel. ``abc pdr`` proved 3 of  depth 22 took up to 2,014 s per task. The
-its 12 assertions unbounded in 30 minutes, and      second k-induction attempt stopped on the
-k-induction with eight per-node helper invariants   fault of the next row, which no invariant
-still fails its step (formal document, section      can exclude. The harness simulation, the
-2.6)                                                ``bufm`` unit test and the node checker
-                                                    cover the rebuild
-A free node with an audit mark queued while the     Found by the induction step and confirmed
-rebuild sweep reads its word is counted as held,    on a copy of the harness simulation that
-so the rebuild never lists it, and it stays out of  adds marks of nodes no longer held, as the
-every list until the channel is lost again.         harness's environment allows
-FreeNodes stays one low per such node               (``bufm_node_once`` fails with seeds 3
-                                                    and 4). Whether the walks of the audit
-                                                    can send such a mark is not shown. The
-                                                    RTL is not changed in this release
-                                                    (formal document, section 2.7)
-The same copy of the harness simulation stopped on  Not traced. The harness in the
-``chan_mark_lost`` in the first clock after reset   repository does not show it, nor does any
-with seeds 1 and 5                                  unit or top-level test
+its 12 assertions unbounded in 30 minutes, and      second k-induction attempt stopped on a
+k-induction with eight per-node helper invariants   rebuild that a stray audit mark kept from
+still fails its step (formal document, section      listing a free node, which is fixed, and
+2.6)                                                it was not repeated after the fix. The
+                                                    harness simulation, the ``bufm`` unit
+                                                    test and the node checker cover the
+                                                    rebuild
 The node checker accepts a sweep return of an       It cannot see where the chain broke. A
 unmarked node linked to a quarantined queue         node returned ahead of the break fails
                                                     only when the flush later releases it
@@ -1137,9 +1133,10 @@ count and 332 in ``ctm_bufm``, from a channel's
 bitmap address ``u_bitmap.d_addr`` to the error
 event queue (-145 ps) and the event merge count
 (-87 ps)
-Build PnR was last synthesized on ``9eb79c3``       Not run since. Its worst path, the bank
-(-1,466 ps before buffering, not buffered)          group write data, was changed since (unit
-                                                    run, architecture section 13.3)
+Build PnR was last synthesized on ``9eb79c3``       A run on ``f15cfdb`` ran out of memory.
+(-1,466 ps before buffering, not buffered)          Its worst path, the bank group write data,
+                                                    was changed since (unit run, architecture
+                                                    section 13.3)
 The read path proof covers the reorder buffer       AR issue, the in-flight limit and the
 alone                                               record queue of ``ctm_rd`` are checked by
                                                     the unit testbench only
@@ -1237,11 +1234,15 @@ in 10^5 clocks against 1,464,844 within 1 %         (20,522 bytes short over 5 x
 (-1.39 %), in the coverage build of ``.ci/run``.    it is not a rate error that grows with
 Seed 1 passes. The entry is listed xfail, and the   the window. Over 10^6 clocks it would be
 run over 10^6 clocks with seed 3 was not finished   0.14 %
-In build D a node of a lost channel was seen        The node checker accepts it as a node of
-taken during the fill of ``stack_rate_64``, one     the allocation slots. The interface
-node from each of channels 0 and 1                  specification, section 11.3, allocates
-                                                    no node of a lost channel before the
-                                                    rebuild. Not traced
+The interface specification, section 11.3, says     A node shown in a slot stays shown until
+that no node of a lost channel is allocated before  it is taken (assertion
+the rebuild, but a node already shown in an         ``bufm_slot_hold``), and a lost channel
+allocation slot at the loss can still be taken. In  shows no new node (unit test ``bufm``).
+build D the fill of ``stack_rate_64`` took one      Such a node stays in FreeNodes until it
+node each of channels 0 and 1, which the node       is taken and is counted once. The run
+checker accepts as nodes of the slots               was not repeated with the slots logged,
+                                                    and the specification text is not yet
+                                                    changed
 A scrub peek that meets a double-bit error in a     The interface specification, section
 free-bitmap word logs no event, so such an error    11.2, was changed with the fix of CR-3 to
 in a word of free or fresh nodes is reported only   say so. ``scrub_fresh_bitmap`` was written
@@ -1249,10 +1250,6 @@ when an allocation, free or audit reaches the word  to the earlier text and fail
 (``scrub_fresh_bitmap``, builds S and D, seed 1,    check alone. Its other checks pass: no
 listed xfail)                                       false link event, no corrected write-back,
                                                     and an exact repair by the audit
-The on-chip free stack's cover point                Not traced. The second link-memory stack
-``local_pop_after_push`` (a pop in the clock after  port changed when channels spill and
-a push) is not hit by any test (``make coverage``   refill, and whether the point was hit
-in ``.ci/run`` on ``2da28d5``)                      before that change was not checked
 A bitmap repair refused because a mark was lost in  The mark flood of the ``bufm`` unit test
 a full mark queue has no top-level test             fills the mark queue.
                                                     ``bitmap_double_late`` is written for the
@@ -1276,4 +1273,11 @@ A synthesis of build PnR (``ctm_top_d`` with 1,024 queues and 16K nodes) on comm
 ``10bbcae`` was stopped by signal 9 after 2 hours 26 minutes in Yosys's optimization
 passes, at a peak of 8.9 GB, under a virtual memory limit of 10 GiB set so that the
 tests could run beside it. It gave no figure, and builds S and D were not synthesized
-on the present RTL.
+on the present RTL. A second run of build PnR on ``f15cfdb`` was ended by the kernel's
+out-of-memory killer after 48 minutes, at a peak of 7.3 GB in Yosys's technology
+mapping, and gave no figure either. Units of build PnR were then run alone on
+``f15cfdb`` with ``make synth SYNTH_UNITS=...`` (architecture, section 13.4):
+``ctm_sch``, ``ctm_adm``, ``ctm_ras``, ``ctm_egr`` and the dequeue, enqueue, tail state
+and one link memory bank of ``ctm_qm``. None of them has a failing endpoint after buffering.
+Before buffering only ``ctm_adm`` fails, by 319 ps on 235 endpoints. The other units were
+not run.
