@@ -1111,12 +1111,12 @@ other units were not run                            have 47,000 to 61,000 cells 
                                                     synthesis. No size of the PnR
                                                     configuration was reduced
 ``make gatesim`` has not run on a netlist of        The synthesis of build PnR on ``f15cfdb``
-build PnR                                           was stopped by signal 9 after 48 minutes at
-                                                    7.3 GB and left no netlist. Compiling the
-                                                    unit netlists of ``ctm_egr``, ``ctm_ras``
-                                                    and ``ctm_csr`` in Icarus took 10.5 to
-                                                    14.7 KB per cell (``GATE_DUT=unit``), so
-                                                    the 2,672,072 cells of the last PnR netlist
+build PnR                                           ran out of memory and left no netlist
+                                                    (section 9). Compiling the unit netlists
+                                                    of ``ctm_egr``, ``ctm_ras`` and
+                                                    ``ctm_csr`` in Icarus took 10.5 to 14.7 KB
+                                                    per cell (``GATE_DUT=unit``), so the
+                                                    2,672,072 cells of the last PnR netlist
                                                     would need about 28 to 39 GB
 Setup fails at the slow corner in build S           Before buffering, nets to macro pins and
 (``make synth`` on ``ed2c838``): -27,680 ps before  across unit boundaries carry no buffers

@@ -148,9 +148,8 @@ of 263 ps and a worst hold slack of 0.45 ps over both corners (the flow's metric
 size of the PnR configuration has been reduced for layout. The other units of the PnR
 build have not been laid out.
 
-`make gatesim` has not run. The synthesis of the PnR build on `f15cfdb` was stopped by
-signal 9 after 48 minutes in Yosys's technology mapping, at a peak of 7.3 GB, and left no
-netlist.
+`make gatesim` has not run. The synthesis of the PnR build on `f15cfdb` ran out of
+memory in Yosys's technology mapping and left no netlist (known issues).
 
 ## Repository
 
