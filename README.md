@@ -68,13 +68,11 @@ Built and tested in this release:
   enqueue, drop and mark counters in SECDED RAM
 - Build S bank groups with SECDED and error events to the log
 
-Not completed in this release: a layout. `make pnr` runs the OpenROAD flow on the units
-of the PnR build one at a time with one SDC (`syn/unit.sdc`), and the two units tried
-stopped in the flow (`ctm_egr` in clock tree synthesis, `ctm_core_rd_mux` in detailed
-routing). `make gatesim` runs the PnR build's netlist from `make synth` in Icarus
-Verilog, and it has not run, because the synthesis of that build did not complete.
-Setup timing is not met after synthesis (below). The known-issues list in `doc/verification.rst` carries every
-open weakness and missed figure.
+Not completed in this release: a layout of the whole PnR build and its gate-level test.
+`make pnr` lays out the units of the PnR build one at a time, and the units laid out so
+far are listed under Layout below. `make gatesim` has not run, because no netlist of the
+PnR build exists (Layout below). Setup timing is not met after synthesis (below). The
+known-issues list in `doc/verification.rst` carries every open weakness and missed figure.
 
 ## Measured results
 
@@ -111,6 +109,9 @@ bytes of overhead per frame).
 | Synthesis, build S / D / PnR: area with macros | 9.16 / 6.00 / 12.60 mm² | – | `make synth` |
 | Worst setup slack before layout, slow corner, S / D / PnR | -27,680 / -39,588 / -1,466 ps | ≥ 0 (miss) | `make synth` |
 | Worst setup slack after buffering (`syn/repair.tcl`), S / D | -579 / -576 ps | ≥ 0 (miss) | `make synth` |
+| Synthesis of build PnR on `f15cfdb` | no figure, out of memory after 48 min | – | `make synth` |
+| Build PnR units alone on `f15cfdb` (`ctm_sch`, `ctm_adm`, queue manager parts, `ctm_ras`, `ctm_egr`): worst setup slack after buffering | no failing endpoint (`ctm_adm` -319 ps before) | ≥ 0 | `make synth SYNTH_UNITS=...` |
+| Build D link memory, one of 16 banks (256 x 2 tiles): cells, area | 65,764 cells with 512 macros, 147,315 µm² | – | `make synth SYNTH_UNITS=ctm_ram_1r1w:Depth=32768,Width=120` |
 | Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
 Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 64 and 65 bytes up to three
@@ -124,6 +125,31 @@ macro inputs. After buffering, build S fails only on the read path's in-flight c
 which was changed since and meets timing in a unit run (architecture document, section
 13). Build D fails on the same path and, by up to 145 ps, on the free-node manager's
 event queue.
+
+## Layout
+
+`make pnr` runs the OpenROAD flow for ASAP7 on units of the PnR build, each with the unit
+as top and one SDC for all (`syn/unit.sdc`), as described in section 13.5 of the
+architecture document. A unit passes with every net routed, no DRC violation left by the
+detailed router, no negative setup slack at the slow corner and no negative hold slack at
+the fast corner. The following table was written by `scripts/pnr_report.py` from the
+`make pnr` runs, with `PNR_UNITS` naming the unit. The cell count includes the tap cells,
+clock buffers and hold buffers of the layout.
+
+| Unit | Cells | Macros | Area (um2) | Utilization | Worst setup slack, slow | Worst hold slack, fast | DRC | Routed | Result | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `ctm_core_rd_mux` | 4,943 | 0 | 402 | 15.4 % | 730 ps | 9 ps | 0 | yes | pass | ce62e1d |
+
+The read channel mux took 23 minutes on two threads at a peak of 2.4 GB. `ctm_egr`
+(28,123 cells after synthesis) had passed clock tree synthesis and global routing and was
+still in detailed routing when the table was written. After global routing it held
+35,321 cells, 5,686 of them hold buffers, at 48.7 % utilization, with a worst setup slack
+of 263 ps and a worst hold slack of 0.45 ps over both corners (the flow's metrics). No
+size of the PnR configuration has been reduced for layout. The other units of the PnR
+build have not been laid out.
+
+`make gatesim` has not run. The synthesis of the PnR build on `f15cfdb` ran out of
+memory in Yosys's technology mapping and left no netlist (known issues).
 
 ## Repository
 
@@ -153,5 +179,7 @@ formatter would change.
 The file lists `rtl/ctm_d.f`, `rtl/ctm_s.f` and `rtl/ctm_pnr.f` select the build by its
 configuration package. The PnR list builds `ctm_top_d` with 1,024 queues and 16K nodes.
 `make synth` synthesizes the three builds for ASAP7 with the OpenROAD flow's synthesis
-step and times them with OpenSTA (architecture document, section 13). `make pnr` and
+step and times them with OpenSTA (architecture document, section 13). With
+`SYNTH_UNITS` it runs the named modules of the PnR build alone instead, against
+`syn/unit.sdc`. `make pnr` and
 `make gatesim` are described above, with their state.
