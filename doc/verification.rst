@@ -1012,10 +1012,10 @@ still fails its step (formal document, section      listing a free node, which i
 ``rebuild_stray_mark`` does not reach a free whose  No stimulus at the ports was found that
 audit mark is still queued when the rebuild sweep   makes a mark wait in the mark queue until
 reads its word (formal document, section 2.7). On   its node's free arrives, so the top level
-the RTL before the fix of that fault, every free    does not exercise the fix. The test was
-that reached a lost channel during its rebuild      not rerun on the fixed RTL, and seeds 2 to
-sweep came at least 9 clocks after the node's last  5 of build D were not run
-audit mark in build S (66 to 78 such frees per
+the RTL before the fix of that fault, every free    does not exercise the fix. On the fixed
+that reached a lost channel during its rebuild      RTL only seed 1 of build S was run, with
+sweep came at least 9 clocks after the node's last  the same figures, and seeds 2 to 5 of
+audit mark in build S (66 to 78 such frees per      build D were not run
 run, seeds 1 to 5) and more than 64 clocks after
 it in build D (383 frees, seed 1), and no free
 node was left out of the lists (``dv/top/run.sh``
