@@ -159,9 +159,16 @@ flight, so past the on-chip stack it refills at most one node every six clocks (
 the request register, the three-clock link read and the update of its top). Over twelve
 channels a drain past the on-chip stacks frees 1.95 nodes per clock and allocation from
 the link-memory stacks takes 2.00 per clock, against the 1.55 per clock of 64-byte line
-rate (``make unit T=bufm_rate_d``). Each clock the unit offers two nodes in different
-channels, taken from the channels with the most free nodes that are not busy, using the
-previous clock's counts. The free bitmap checks every allocation and free and refuses a
+rate (``make unit T=bufm_rate_d``). A drain of 64-byte one-frame queues past the on-chip
+stacks of six channels runs at about 1.37 packets per clock, bound by the read path. Its
+frees kept each stack port busy in 68 % of clocks, no cache count rose above 23, and
+``free_ready_o`` stayed high in every clock, so the stacks held back no free
+(``dv/top/run.sh D stack_rate_64 1``, counted by probes added to a copy of the
+testbench). A copy of the design with on-chip stacks four times deeper sends nothing to
+link memory in that run and carries the same packets in the same clocks, so the 1.49 and
+1.32 % that ports 0 and 1 lose there between the two windows does not come from the
+stacks. Each clock the unit offers two nodes in different channels, taken from the
+channels with the most free nodes that are not busy, using the previous clock's counts. The free bitmap checks every allocation and free and refuses a
 double free or an out-of-range identifier.
 
 The free count is kept as a running total. The takes of a clock and each channel's list
