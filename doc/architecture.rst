@@ -165,7 +165,7 @@ frees kept each stack port busy in 68 % of clocks, no cache count rose above 23,
 ``free_ready_o`` stayed high in every clock, so the stacks held back no free
 (``dv/top/run.sh D stack_rate_64 1``, counted by probes added to a copy of the
 testbench). A copy of the design with on-chip stacks four times deeper sends nothing to
-link memory in that run and carries the same packets in the same clocks, so the 1.49 and
+link memory in that run and gives the same windows, packet counts and rates, so the 1.49 and
 1.32 % that ports 0 and 1 lose there between the two windows does not come from the
 stacks. Each clock the unit offers two nodes in different channels, taken from the
 channels with the most free nodes that are not busy, using the previous clock's counts. The free bitmap checks every allocation and free and refuses a
