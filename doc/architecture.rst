@@ -163,13 +163,13 @@ rate (``make unit T=bufm_rate_d``). A drain of 64-byte one-frame queues past the
 stacks of six channels runs at about 1.37 packets per clock, bound by the read path. Its
 frees kept each stack port busy in 68 % of clocks, no cache count rose above 23, and
 ``free_ready_o`` stayed high in every clock, so the stacks held back no free
-(``dv/top/run.sh D stack_rate_64 1``, counted by probes added to a copy of the
-testbench). A copy of the design with on-chip stacks four times deeper sends nothing to
-link memory in that run and gives the same windows, packet counts and rates, so the 1.49 and
-1.32 % that ports 0 and 1 lose there between the two windows does not come from the
-stacks. Each clock the unit offers two nodes in different channels, taken from the
-channels with the most free nodes that are not busy, using the previous clock's counts. The free bitmap checks every allocation and free and refuses a
-double free or an out-of-range identifier.
+(``dv/top/run.sh D stack_rate_64 1``, counted by probes added to a copy of the testbench).
+A copy of the design with on-chip stacks four times deeper sends nothing to link memory in
+that run and gives the same windows, packet counts and rates, so the 1.49 and 1.32 % that
+ports 0 and 1 lose there between the two windows do not come from the stacks. Each clock
+the unit offers two nodes in different channels, taken from the channels with the most
+free nodes that are not busy, using the previous clock's counts. The free bitmap checks
+every allocation and free and refuses a double free or an out-of-range identifier.
 
 The free count is kept as a running total. The takes of a clock and each channel's list
 changes are registered first and added to the total in the next clock, so a take shows
