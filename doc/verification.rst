@@ -29,11 +29,24 @@ stranded-buffer bound.
 
 Continuous integration (``.ci/run``) runs all six targets, ``make lint test elab
 coverage formal mutants``, within a limit of 120 minutes and an aim of 30 on eight cores.
-Formal, elab and lint are mostly single-threaded, so they start beside the tests. The
-tests run in the coverage builds of the unit benches and of both top levels, and
-``make coverage`` then merges the data they leave instead of running them a second
-time. The mutants follow the tests. The script prints each target's result and wall time
-and the wall time of the whole run, and ends with one line of passed and failed counts.
+Every target starts at once. The tests and the mutants share one slot per core, which a
+test or a mutant run holds while it builds and runs its bench. A waiting test goes ahead
+of a waiting mutant, so the mutants fill the cores that the tests leave free, mostly
+while the top-level builds run and at the end. The three top-level builds take no slot,
+because every long test waits for them, and compile with three jobs each on six or more
+cores, because a single compile of a coverage build takes up to 1.7 GB and nine such
+compiles beside the eight slots must fit in 24 GiB. Formal, elab and lint are mostly
+single-threaded and run beside the slots. The tests run in the coverage builds of the
+unit benches and of both top levels, and ``make coverage`` then merges the data they
+leave instead of running them a second time.
+
+Every Verilator C++ compile of the run goes through ccache, with the cache in the build
+folder. A mutant bench differs from the first bench of its kind by one line, so most of
+its objects come from the cache. The mutant benches of one unit are built one after
+another under a lock named after the bench, which they take before their slot, so that
+only the first of them compiles in full. The script prints each target's result and
+wall time, the ccache hits and the wall time of the whole run, and ends with one line of
+passed and failed counts.
 
 ``make test`` starts the tests of ``dv/tests.list`` in list order as slots free up (a
 top-level test once its build is done), so the list names the longest tests first. Each
@@ -68,6 +81,54 @@ an hour at -O1. Mutant benches compile at -O0, except the ``sch`` bench whose ru
 outweighs its build. A run of the whole of ``.ci/run`` after the listing changes was
 not made.
 
+The shared slots, the bench locks and ccache came after that run, and the whole of
+``.ci/run`` has not been run with them. Its time is estimated from the CPU seconds of
+that run, with the mutant figures scaled by the ccache savings measured on a subset.
+The subset was run through ``make mutants`` one row at a time, with and without ccache,
+on the same eight-core machine under a load average of 15 to 31. The first row of each
+bench gained nothing within the scatter of the measurement, so it is counted at its
+full cost. The rows after it are given in the following table.
+
+==================  ==================  ===============  ============  ==================
+Bench               Rows                Without ccache   With ccache   Factor in estimate
+==================  ==================  ===============  ============  ==================
+``adm``, ``egr``    M18, M19, M34, M35  222 CPU s        141 CPU s     0.64
+``sch``             M08                 159 CPU s        58 CPU s      0.36
+``bufm``            M42                 234 CPU s        181 CPU s     0.77
+==================  ==================  ===============  ============  ==================
+
+The factor of ``adm`` and ``egr`` stands for every bench other than ``sch`` and
+``bufm``. The estimate adds the work of every target and divides it by eight cores,
+because the slots keep every core busy while work is left and the longest chain (the
+build D coverage build and ``uc2_incast``, about 2,100 CPU seconds) is far shorter.
+Formal and elab are counted at the sum of the wall times of their tasks, which bounds
+their CPU time because each task is single-threaded. Lint is counted at the CPU time that its three
+Verilator runs reported, and its slang runs are left out. The work is given in the
+following table.
+
+==============================  ===============  ==================
+Work                            Run of 2da28d5   Estimate
+==============================  ===============  ==================
+Top-level coverage builds       3,369 CPU s      3,369 CPU s
+Tests, 134                      15,870 CPU s     15,870 CPU s
+``stack_rate_64``, build D                       348 CPU s
+Mutants, 64                     9,273 CPU s      6,462 CPU s
+Formal                          3,343 s wall     3,343 CPU s
+Elab                            1,472 s wall     1,472 CPU s
+Lint                            151 CPU s        151 CPU s
+Coverage merge                  37 s wall        37 CPU s
+Total                                            31,052 CPU s
+Whole run on eight cores        6,227 s wall     3,882 s (estimate)
+==============================  ===============  ==================
+
+``stack_rate_64`` of build D was added to the list after that run. It is counted at the
+348 CPU seconds it took in the plain build D, because it was not timed in the coverage
+build. The estimate is about 65 minutes, which is within the limit of 120 and more than
+twice the aim of 30. It leaves out the ccache hits of the unit and top-level coverage
+builds on the Verilator run-time library, and the mutant rows and equivalence proofs
+added since that run. The tests and their builds alone take 19,587 CPU seconds, 41
+minutes on eight cores, so the aim cannot be met by scheduling and caching.
+
 2. Unit Tests
 =============
 
@@ -97,7 +158,8 @@ bufm          Channel choice, two allocations in different channels, cache spill
               owned nodes under traffic and during an audit, repair of a bitmap word with
               a double-bit error by the audit (frees refused, the channel lost, marked
               and allocated nodes kept, unreachable and freed nodes returned, the free
-              count exact, the word read back by a peek)
+              count exact, the word read back by a peek), and pops of a separate
+              on-chip stack in the clock after a push, which a channel never makes
 bufm_rate     Drain rate and allocation rate with the free nodes in the stacks, on-chip stack
               SECDED, rebuild of the channel that lost its stack
 bufm_rate_d   The same in build D over twelve channels, the others held busy, with link
@@ -764,8 +826,13 @@ builds do has not been compared test by test. The only difference seen so far is
 ``shaper`` test with ``+short`` of section 8, which is not in ``dv/tests.list``.
 In the run of ``.ci/run`` on commit ``2da28d5``, over the unit tests and the top-level
 tests of builds S, D and PnR, ``make coverage`` measured 98.4 % of lines and 98.4 % of
-branches, and 119 of the 120 cover points were hit. The miss, ``local_pop_after_push``,
-is listed in section 8, and ``err_lost`` is now hit by ``sched_lost_events``. The
+branches, and 119 of the 120 cover points were hit. The miss, ``local_pop_after_push``
+(a pop of an on-chip free stack in the clock after a push), cannot be reached in a
+channel, whose cache must fall from the spill mark of 16 to the refill mark of 4 in
+between. A phase of the ``bufm`` unit test on a separate on-chip stack now hits it 19
+times, measured in a coverage build of that test alone (``make unit T=bufm
+CTM_COVERAGE=1``), and ``make coverage`` was not rerun. ``err_lost`` is now hit by
+``sched_lost_events``. The
 per-unit figures of that run were not copied into the table below, which is from the
 earlier run with build S alone.
 
@@ -917,23 +984,13 @@ shipped builds, so its quarantine is never taken    covers its whole range
 The conservation proof of ``formal/bufm`` is        The link-memory refill, its stack loss
 bounded at 20 clocks and does not reach the         and the rebuild lie beyond depth 20, and
 rebuild of a lost channel. ``abc pdr`` proved 3 of  depth 22 took up to 2,014 s per task. The
-its 12 assertions unbounded in 30 minutes, and      second k-induction attempt stopped on the
-k-induction with eight per-node helper invariants   fault of the next row, which no invariant
-still fails its step (formal document, section      can exclude. The harness simulation, the
-2.6)                                                ``bufm`` unit test and the node checker
-                                                    cover the rebuild
-A free node with an audit mark queued while the     Found by the induction step and confirmed
-rebuild sweep reads its word is counted as held,    on a copy of the harness simulation that
-so the rebuild never lists it, and it stays out of  adds marks of nodes no longer held, as the
-every list until the channel is lost again.         harness's environment allows
-FreeNodes stays one low per such node               (``bufm_node_once`` fails with seeds 3
-                                                    and 4). Whether the walks of the audit
-                                                    can send such a mark is not shown. The
-                                                    RTL is not changed in this release
-                                                    (formal document, section 2.7)
-The same copy of the harness simulation stopped on  Not traced. The harness in the
-``chan_mark_lost`` in the first clock after reset   repository does not show it, nor does any
-with seeds 1 and 5                                  unit or top-level test
+its 12 assertions unbounded in 30 minutes, and      second k-induction attempt stopped on a
+k-induction with eight per-node helper invariants   rebuild that a stray audit mark kept from
+still fails its step (formal document, section      listing a free node, which is fixed, and
+2.6)                                                it was not repeated after the fix. The
+                                                    harness simulation, the ``bufm`` unit
+                                                    test and the node checker cover the
+                                                    rebuild
 The node checker accepts a sweep return of an       It cannot see where the chain broke. A
 unmarked node linked to a quarantined queue         node returned ahead of the break fails
                                                     only when the flush later releases it
@@ -1063,9 +1120,10 @@ count and 332 in ``ctm_bufm``, from a channel's
 bitmap address ``u_bitmap.d_addr`` to the error
 event queue (-145 ps) and the event merge count
 (-87 ps)
-Build PnR was last synthesized on ``9eb79c3``       Not run since. Its worst path, the bank
-(-1,466 ps before buffering, not buffered)          group write data, was changed since (unit
-                                                    run, architecture section 13.3)
+Build PnR was last synthesized on ``9eb79c3``       A run on ``f15cfdb`` ran out of memory.
+(-1,466 ps before buffering, not buffered)          Its worst path, the bank group write data,
+                                                    was changed since (unit run, architecture
+                                                    section 13.3)
 The read path proof covers the reorder buffer       AR issue, the in-flight limit and the
 alone                                               record queue of ``ctm_rd`` are checked by
                                                     the unit testbench only
@@ -1163,11 +1221,15 @@ in 10^5 clocks against 1,464,844 within 1 %         (20,522 bytes short over 5 x
 (-1.39 %), in the coverage build of ``.ci/run``.    it is not a rate error that grows with
 Seed 1 passes. The entry is listed xfail, and the   the window. Over 10^6 clocks it would be
 run over 10^6 clocks with seed 3 was not finished   0.14 %
-In build D a node of a lost channel was seen        The node checker accepts it as a node of
-taken during the fill of ``stack_rate_64``, one     the allocation slots. The interface
-node from each of channels 0 and 1                  specification, section 11.3, allocates
-                                                    no node of a lost channel before the
-                                                    rebuild. Not traced
+The interface specification, section 11.3, says     A node shown in a slot stays shown until
+that no node of a lost channel is allocated before  it is taken (assertion
+the rebuild, but a node already shown in an         ``bufm_slot_hold``), and a lost channel
+allocation slot at the loss can still be taken. In  shows no new node (unit test ``bufm``).
+build D the fill of ``stack_rate_64`` took one      Such a node stays in FreeNodes until it
+node each of channels 0 and 1, which the node       is taken and is counted once. The run
+checker accepts as nodes of the slots               was not repeated with the slots logged,
+                                                    and the specification text is not yet
+                                                    changed
 A scrub peek that meets a double-bit error in a     The interface specification, section
 free-bitmap word logs no event, so such an error    11.2, was changed with the fix of CR-3 to
 in a word of free or fresh nodes is reported only   say so. ``scrub_fresh_bitmap`` was written
@@ -1175,10 +1237,6 @@ when an allocation, free or audit reaches the word  to the earlier text and fail
 (``scrub_fresh_bitmap``, builds S and D, seed 1,    check alone. Its other checks pass: no
 listed xfail)                                       false link event, no corrected write-back,
                                                     and an exact repair by the audit
-The on-chip free stack's cover point                Not traced. The second link-memory stack
-``local_pop_after_push`` (a pop in the clock after  port changed when channels spill and
-a push) is not hit by any test (``make coverage``   refill, and whether the point was hit
-in ``.ci/run`` on ``2da28d5``)                      before that change was not checked
 A bitmap repair refused because a mark was lost in  The mark flood of the ``bufm`` unit test
 a full mark queue has no top-level test             fills the mark queue.
                                                     ``bitmap_double_late`` is written for the
@@ -1202,4 +1260,11 @@ A synthesis of build PnR (``ctm_top_d`` with 1,024 queues and 16K nodes) on comm
 ``10bbcae`` was stopped by signal 9 after 2 hours 26 minutes in Yosys's optimization
 passes, at a peak of 8.9 GB, under a virtual memory limit of 10 GiB set so that the
 tests could run beside it. It gave no figure, and builds S and D were not synthesized
-on the present RTL.
+on the present RTL. A second run of build PnR on ``f15cfdb`` was ended by the kernel's
+out-of-memory killer after 48 minutes, at a peak of 7.3 GB in Yosys's technology
+mapping, and gave no figure either. Units of build PnR were then run alone on
+``f15cfdb`` with ``make synth SYNTH_UNITS=...`` (architecture, section 13.4):
+``ctm_sch``, ``ctm_adm``, ``ctm_ras``, ``ctm_egr`` and the dequeue, enqueue, tail state
+and one link memory bank of ``ctm_qm``. None of them has a failing endpoint after buffering.
+Before buffering only ``ctm_adm`` fails, by 319 ps on 235 endpoints. The other units were
+not run.
