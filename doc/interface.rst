@@ -1363,8 +1363,10 @@ bitmap word by a free, an allocation check, a mark or a sweep step of a working 
 has the same effect, and code 10 then carries the first node of that word. From then
 until the next audit sweep has rebuilt it, the following holds for that channel:
 
-* No node of the channel is allocated. Up to four nodes that had already been checked
-  for allocation stay counted in FreeNodes and are allocated after the rebuild.
+* No new node of the channel is shown for allocation. Up to four nodes that had already
+  been checked for allocation stay counted in FreeNodes. A node already shown in an
+  allocation slot at the loss can still be taken by its pipe, and the others are
+  allocated after the rebuild.
 * Every other free node of the channel leaves FreeNodes, which falls by that number in
   the second clock after the loss.
 * A free of one of its nodes is checked against the bitmap as usual. An accepted free

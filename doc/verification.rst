@@ -935,12 +935,22 @@ required (``make perf``, listed xfail)              bound of 45.7 Gb/s per port 
                                                     (architecture, section 8.2). Writes wait
                                                     for burst slots, and ingress ``tready`` is
                                                     low in 62 % of clocks
-In ``spread_64`` in build D some packets wait       Not traced. Ingress is held back, and each
-101,176 to 203,109 clocks from their last ingress   port holds a backlog of 237 to 867 packets
-beat to egress, on 10 of the 12 ports of seeds 1    over its 4,096 queues. Build S, which
-to 3, against 3,068 to 3,565 clocks on average      keeps no backlog, waits at most 537 clocks
-(``make perf``)                                     (seed 1). Every packet leaves before the
-                                                    test ends
+In ``spread_64`` in build D some packets wait       A queue whose rejoin meets another
+101,176 to 203,109 clocks from their last ingress   queue's activation in the same clock
+beat to egress, on 10 of the 12 ports of seeds 1    joins the next round of its class
+to 3, against 3,068 to 3,565 clocks on average      (interface specification, section 5.2),
+(``make perf``). Under plain DWRR with the          while queues that become active join
+measured backlog of 270 to 1,157 packets per port   the round in progress. With activations
+a queue waits at most about 12,400 clocks           in every few clocks that round never
+                                                    ends, and the class changed rounds once
+                                                    or twice in 210,000 clocks. All 30
+                                                    packets traced (seeds 1 and 2) belong
+                                                    to such queues. The rule itself allows
+                                                    the wait, so both the specification
+                                                    and ``ctm_sch_rsp`` must change (for
+                                                    example a rejoin held one clock and
+                                                    then added to the round in progress).
+                                                    Not changed, and seed 3 not traced
 The admission RAMs hold 28.3 Mbit in build D and    Three running sums per queue and port,
 21.2 Mbit in build S, with check bits               copied per rule 6 for every reader
 Lossless drops on both pipes in many consecutive    The unit passes one event per clock from a
@@ -1221,28 +1231,22 @@ word during a stall                                 checker counts the peeks tha
                                                     none
 No top-level test fills the 16-entry quarantine     It needs 23 queues with faults at once.
 wait list                                           ``quar_seven`` has one queue waiting
-In build D a drain of one-frame queues past the     Not traced. Window B, past the on-chip
-on-chip stacks of six channels leaves 1.363         stacks, is 2,317 clocks long. With one
-packets per clock against 1.374 with the frees on   link-memory stack port the same test lost
-chip, and ports 0 and 1 lose 1.49 and 1.32 % of     27 % (64.5 to 64.8 against 87.2 to 89.0
-their rate against the 1 % allowed, ports 2 and 3   Gb/s)
-0.36 and 0.08 % (``stack_rate_64``, seed 1, run
-with the coverage build, listed xfail)
+In build D a drain of one-frame queues past the     Not the stacks. A copy of the design
+on-chip stacks of six channels leaves 1.363         with on-chip stacks four times deeper,
+packets per clock against 1.374 with the frees on   which sends nothing to link memory,
+chip, and ports 0 and 1 lose 1.49 and 1.32 % of     gives the same windows, packet counts
+their rate against the 1 % allowed, ports 2 and 3   and losses with seed 1. The drain is
+0.36 and 0.08 % (``stack_rate_64``, seed 1, run     held by the read path (full channel
+with the coverage build, listed xfail). Seeds 2     queues), and the frees were never held
+and 3 give -0.38 to +0.03 % and +1.66 to +2.47 %    back. The two windows differ by up to
+                                                    2.5 % without the stacks, so the 1 %
+                                                    test needs a control run instead
 ``shaper_port_beside_backlog`` with ``+short``      Not traced. The shortfall is about the
 and seed 3 passes 1,444,464 wire bytes on port 0    same over 10^5 and 5 x 10^4 clocks
 in 10^5 clocks against 1,464,844 within 1 %         (20,522 bytes short over 5 x 10^4), so
 (-1.39 %), in the coverage build of ``.ci/run``.    it is not a rate error that grows with
 Seed 1 passes. The entry is listed xfail, and the   the window. Over 10^6 clocks it would be
 run over 10^6 clocks with seed 3 was not finished   0.14 %
-The interface specification, section 11.3, says     A node shown in a slot stays shown until
-that no node of a lost channel is allocated before  it is taken (assertion
-the rebuild, but a node already shown in an         ``bufm_slot_hold``), and a lost channel
-allocation slot at the loss can still be taken. In  shows no new node (unit test ``bufm``).
-build D the fill of ``stack_rate_64`` took one      Such a node stays in FreeNodes until it
-node each of channels 0 and 1, which the node       is taken and is counted once. The run
-checker accepts as nodes of the slots               was not repeated with the slots logged,
-                                                    and the specification text is not yet
-                                                    changed
 A scrub peek that meets a double-bit error in a     The interface specification, section
 free-bitmap word logs no event, so such an error    11.2, was changed with the fix of CR-3 to
 in a word of free or fresh nodes is reported only   say so. ``scrub_fresh_bitmap`` was written
