@@ -1,28 +1,24 @@
 #!/usr/bin/env python3
 # =============================================================================
-# mutant_equiv.py : equivalence proof of a surviving mutant with Yosys
+# mutant_equiv.py : eqy proof that a surviving mutant is equivalent
 # =============================================================================
-"""Prove a mutant equivalent to the original design of build S.
+"""Prove a mutant equivalent to the original design of build S with eqy.
 
-The mutated line is applied to a copy of its file, and Yosys proves the
-original and the mutated top equivalent with equiv_simple and equiv_induct.
-The top is the mutated module, or with --level the module that instantiates
-it, for a mutant whose change is hidden only there. Every other module below
-the top is a black box, whose inputs must be proven equal and whose outputs
-are then shared by gold and gate.
-Usage: mutant_equiv.py [--level MODULE] ID [ID ...]
+Usage: mutant_equiv.py [--level MODULE] [--jobs N] ID [ID ...]
 """
 
 import argparse
 import csv
 import os
 import re
+import shutil
 import subprocess
 import sys
-import tempfile
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+DEPTH = 2
 
 
 def file_list(path):
@@ -57,7 +53,28 @@ def defined_in(sources, module):
     return None
 
 
-def prove(row, level=None):
+def design_script(sources, includes, top, module):
+    # Each instance below the top is kept as a module of its own, so gold and
+    # gate share its name and exact port widths. The mutated module is
+    # flattened into the top and every other module becomes a black box,
+    # whose inputs eqy matches and whose outputs feed both sides alike. Only
+    # ports and register outputs keep their names, because a wire inside the
+    # top may differ where a later stage hides the change, and eqy would
+    # otherwise cut the design at that wire.
+    inc = " ".join(f"-I {folder}" for folder in includes)
+    return (f"read_slang -D SYNTHESIS {inc} --keep-hierarchy {' '.join(sources)} --top {top}\n"
+            f"hierarchy -top {top}\n"
+            "setattr -mod -set keep_hierarchy 1 =*\n"
+            f"setattr -mod -unset keep_hierarchy ={module}$*\n"
+            f"flatten\nhierarchy -top {top}\n"
+            f"blackbox =* ={top} %d\nhierarchy -top {top}\n"
+            "proc\nmemory\n"
+            "select -set kept i:* o:* %u t:$*dff* %co:+[Q] w:* %i %u\n"
+            "rename -hide w:* @kept %d\nasync2sync\nopt_clean\n")
+
+
+def write_config(row, level, work):
+    """Write the mutated copy and the .eqy file of one row, or return an error."""
     path = os.path.join(ROOT, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -65,7 +82,7 @@ def prove(row, level=None):
     if len(matches) != 1:
         matches = [n for n, text in enumerate(lines) if squeeze(text) == squeeze(row["old"])]
     if len(matches) != 1:
-        return "line not found once"
+        return None, "line not found once"
     index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
@@ -73,65 +90,56 @@ def prove(row, level=None):
     top = level or module
     sources, includes = file_list(os.path.join(ROOT, "rtl", "ctm_s.f"))
     if defined_in(sources, top) is None:
-        return f"module {top} not found"
+        return None, f"module {top} not found"
     if top != module:
         # A black box between the level and the mutated module would hide the change
         with open(defined_in(sources, top)) as handle:
             if not re.search(rf"^\s*{module}\b", handle.read(), re.M):
-                return f"{module} is not instantiated in {top}"
+                return None, f"{module} is not instantiated in {top}"
 
-    work = tempfile.mkdtemp(prefix=f"ctm_equiv_{row['id']}_")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
     copy = os.path.join(work, os.path.basename(path))
     with open(copy, "w") as handle:
         handle.write("\n".join(lines))
-    others = [s for s in sources if os.path.abspath(s) != os.path.abspath(path)]
-    inc = " ".join(f"-I {i}" for i in includes)
-    # Each instance below the top is kept as a module of its own, named by its
-    # path, so gold and gate share the names and the exact port widths. The
-    # mutated module is flattened into the top, and all others become black
-    # boxes. Only ports and register outputs are matched by name, because a
-    # wire inside the top may differ where a later stage hides the change.
-    prepare = (f"hierarchy -top {top}\n"
-               "setattr -mod -set keep_hierarchy 1 =*\n"
-               f"setattr -mod -unset keep_hierarchy ={module}$*\n"
-               f"flatten\nhierarchy -top {top}\n"
-               f"blackbox =* ={top} %d\nhierarchy -top {top}\n"
-               "proc\nmemory\n"
-               "select -set kept i:* o:* %u t:$*dff* %co:+[Q] w:* %i %u\n"
-               "rename -hide w:* @kept %d\nasync2sync\nopt_clean\n")
-    reads = [f"read_slang -D SYNTHESIS {inc} --keep-hierarchy {' '.join(sources)} --top {top}\n",
-             f"read_slang -D SYNTHESIS {inc} --keep-hierarchy {' '.join(others)} {copy} --top {top}\n"]
+    gate = [copy if os.path.abspath(s) == os.path.abspath(path) else s for s in sources]
+    config = os.path.join(work, f"{row['id']}.eqy")
+    with open(config, "w") as handle:
+        handle.write(f"# Generated by scripts/mutant_equiv.py for mutant {row['id']}\n")
+        handle.write(f"# {row['file']}: {row['old']}\n#   -> {row['new']}\n")
+        handle.write("\n[gold]\n" + design_script(sources, includes, top, module))
+        handle.write("\n[gate]\n" + design_script(gate, includes, top, module))
+        # Induction over two steps, as every partition is cut at the
+        # registers that keep their names on both sides
+        handle.write(f"\n[strategy sat]\nuse sat\ndepth {DEPTH}\n")
+    return config, None
 
-    # Merging the cells of gold and gate that share their inputs leaves little
-    # more than the mutated cone to SAT. The merge can also pair cells whose
-    # inputs differ in a don't-care, and the $equiv it adds there cannot be
-    # proven, so a failed merged run is repeated without the merge.
-    for attempt, merge in enumerate((True, False)):
-        script = os.path.join(work, f"equiv_{attempt}.ys")
-        with open(script, "w") as handle:
-            handle.write(reads[0] + prepare)
-            handle.write(f"rename {top} gold\ndesign -stash gold\n")
-            handle.write(reads[1] + prepare)
-            handle.write(f"rename {top} gate\ndesign -stash gate\n")
-            # The black boxes come along with gold, so their port directions are known
-            handle.write("design -copy-from gold =*\ndesign -copy-from gate -as gate gate\n")
-            handle.write("equiv_make gold gate equiv\nhierarchy -top equiv\n")
-            if merge:
-                handle.write("equiv_struct -fwd -icells\n")
-            handle.write("equiv_simple -seq 2 -ignore-unknown-cells\n"
-                         "equiv_induct -seq 2 -ignore-unknown-cells\n")
-            handle.write("equiv_status -assert\n")
-        log = os.path.join(work, f"equiv_{attempt}.log")
-        result = subprocess.run(["yosys", "-q", "-l", log, script], capture_output=True,
-                                text=True, env=dict(os.environ, TMPDIR="/tmp"))
-        if result.returncode == 0:
-            return "equivalent"
-    return f"not proven (see {work})"
+
+def prove(row, level=None, build=None, jobs=1):
+    """Return the outcome of the eqy run and its wall time in seconds."""
+    build = build or os.environ.get("BUILD", os.path.join(ROOT, "build"))
+    work = os.path.join(build, "equiv", row["id"])
+    started = time.time()
+    config, error = write_config(row, level, work)
+    if error:
+        return error, 0
+    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "eqy"), config],
+                            cwd=work, capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    seconds = round(time.time() - started)
+    if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", result.stdout):
+        return "equivalent", seconds
+    status = re.search(r"DONE \((\w+), rc=\d+\)", result.stdout)
+    word = status.group(1) if status else "ERROR"
+    return f"not proven, eqy {word} (see {work}/eqy.log)", seconds
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--level", help="module that instantiates the mutated one")
+    parser.add_argument("--jobs", type=int, default=2, help="eqy partitions at once")
     parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
     with open(TABLE) as handle:
@@ -139,9 +147,9 @@ def main():
             (line for line in handle if not line.startswith("#")), delimiter="\t")}
     status = 0
     for ident in args.ids:
-        outcome = prove(rows[ident], args.level)
+        outcome, seconds = prove(rows[ident], args.level, jobs=args.jobs)
         where = f" in {args.level}" if args.level else ""
-        print(f"{ident} {rows[ident]['file']}{where}: {outcome}")
+        print(f"{ident} {rows[ident]['file']}{where}: {outcome}, {seconds} s")
         status |= outcome != "equivalent"
     return status
 

@@ -15,10 +15,14 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
+import mutant_equiv
+
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 KNOWN = os.path.join(ROOT, "dv", "mutants", "known.txt")
 LONG_RUN_BENCHES = {"sch"}
+# A known.txt line "ID proved equivalent [in MODULE] ..." names a proof to make again
+PROVED = re.compile(r"^(M\d+)\s+proved equivalent(?:\s+in\s+(\w+))?")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver", "result"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -158,7 +162,18 @@ def squeeze(text):
     return re.sub(r"\s+", "", text)
 
 
-def run_one(row, build):
+def run_one(row, build, proofs):
+    outcome, cpu = run_test(row, build)
+    proof_time = None
+    if outcome == "survived" and not row["waiver"] and row["id"] in proofs:
+        # A listed proof is made again on every run, so a stale one fails
+        verdict, proof_time = mutant_equiv.prove(row, proofs[row["id"]],
+                                                 build=os.path.join(build, "mutants"))
+        outcome = "proved equivalent" if verdict == "equivalent" else "proof " + verdict
+    return outcome, cpu, proof_time
+
+
+def run_test(row, build):
     work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -217,6 +232,10 @@ def judge(work, result):
         return "no build or time-out"
     if "TEST FAILED" in text or ("%Error" in text and "Assertion failed" in text):
         return "killed"
+    # A fault that closes a combinational loop stops the simulation at run
+    # time, after the build has passed, so the test fails on the fault itself
+    if "%Error-DIDNOTCONVERGE" in text:
+        return "killed"
     if result.returncode == 0:
         return "survived"
     return "no build or time-out"
@@ -242,26 +261,60 @@ def list_order():
     return order
 
 
+def read_known():
+    """Identifiers listed in known.txt, and the level of each listed proof."""
+    known, proofs = set(), {}
+    if os.path.exists(KNOWN):
+        with open(KNOWN) as handle:
+            for line in handle:
+                if not line.strip() or line.startswith("#"):
+                    continue
+                known.add(line.split()[0])
+                match = PROVED.match(line)
+                if match:
+                    proofs[match.group(1)] = match.group(2)
+    return known, proofs
+
+
 def run(args):
     rows = read_table()
     build = os.environ.get("BUILD", os.path.join(ROOT, "build"))
     chosen = [row for row in rows if not args.only or row["id"] in args.only]
     jobs = int(os.environ.get("MUTANT_JOBS", str(max(1, (os.cpu_count() or 2) // 2))))
+    known, proofs = read_known()
     order = list_order()
     started = time.time()
     queue = sorted(chosen, key=lambda row: cost_rank(row, order))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         finished = dict(zip((row["id"] for row in queue),
-                            pool.map(lambda row: run_one(row, build), queue)))
-    results = [finished[row["id"]][0] for row in chosen]
-    counts = {}
+                            pool.map(lambda row: run_one(row, build, proofs), queue)))
+
+    # Result lines in table order
+    counts = {"killed": 0, "proved": 0, "waived": 0, "listed": 0, "undecided": 0}
+    unlisted = []
     cpu_total = 0
-    for row, outcome in zip(chosen, results):
+    for row in chosen:
+        outcome, cpu, proof_time = finished[row["id"]]
         row["result"] = outcome
-        counts[outcome] = counts.get(outcome, 0) + 1
-        cpu = finished[row["id"]][1]
         cpu_total += cpu
-        note = f" (waived: {row['waiver']})" if outcome == "survived" and row["waiver"] else ""
+        note = ""
+        if outcome == "killed":
+            counts["killed"] += 1
+        elif outcome == "proved equivalent":
+            counts["proved"] += 1
+        elif outcome == "survived" and row["waiver"]:
+            counts["waived"] += 1
+            note = f" (waived: {row['waiver']})"
+        elif outcome == "survived" and row["id"] in known:
+            counts["listed"] += 1
+            note = " (listed as a known issue)"
+        elif outcome == "survived":
+            unlisted.append(row["id"])
+            note = " (not listed)"
+        else:
+            counts["undecided"] += 1
+        if proof_time is not None:
+            note += f", eqy {proof_time} s"
         print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {outcome}{note}, "
               f"{cpu} cpu")
     outcome_by_id = {row["id"]: row["result"] for row in chosen}
@@ -269,20 +322,18 @@ def run(args):
     for row in current:
         row["result"] = outcome_by_id.get(row["id"], row["result"])
     write_table(current)
-    known = set()
-    if os.path.exists(KNOWN):
-        with open(KNOWN) as handle:
-            known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-    survived = [row for row in chosen if row["result"] == "survived" and not row["waiver"]]
-    listed = [row for row in survived if row["id"] in known]
-    unlisted = [row for row in survived if row["id"] not in known]
-    waived = [row for row in chosen if row["result"] == "survived" and row["waiver"]]
-    undecided = counts.get("no build or time-out", 0) + counts.get("line gone", 0)
-    print(f"mutants: {len(chosen)} in {time.time() - started:.0f} s with {jobs} at once, "
-          f"{cpu_total} CPU seconds")
-    print(f"mutants: {counts.get('killed', 0)} killed, {len(survived)} survived "
-          f"({len(listed)} listed as known issues), {len(waived)} waived, {undecided} not decided")
-    return 0 if not unlisted and undecided == 0 and len(waived) <= 2 else 1
+
+    waivers = sum(1 for row in current if row["waiver"])
+    print(f"mutants: {len(chosen)} of the table's {len(current)} rows run in "
+          f"{time.time() - started:.0f} s with {jobs} at once, {cpu_total} CPU seconds")
+    print(f"mutants: {counts['killed']} killed, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['listed']} survived (listed), "
+          f"{counts['undecided']} not decided, {len(current)} in the table")
+    if unlisted:
+        print(f"mutants: survived and not listed: {', '.join(unlisted)}")
+    if waivers > 2:
+        print(f"mutants: {waivers} rows of the table are waived, at most two may be")
+    return 0 if not unlisted and counts["undecided"] == 0 and waivers <= 2 else 1
 
 
 def main():
