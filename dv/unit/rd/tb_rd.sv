@@ -889,6 +889,57 @@ module tb_rd;
     $display("rd: flush phase done");
   endtask
 
+  // End lists of a burst, legal and not, given to the end check of a read
+  // channel (ends_ok, the condition of the chan_req_ends and chan_head_ends
+  // assertions). A push of an illegal list would fire the assertion and end
+  // the test, so the check is called directly. It must agree with the rule:
+  // every end before the last buffer, the first at buffer 0, and each later
+  // end behind a valid earlier one in a higher buffer.
+  task automatic phase_end_list();
+    ctm_rd_pkg::rd_req_t probe_req;
+    int unsigned         rejected;
+    int unsigned         accepted;
+    logic                checked;
+    rejected = 0;
+    accepted = 0;
+    for (int unsigned trial = 0; trial < 4000; trial++) begin
+      logic expected;
+      probe_req         = '0;
+      probe_req.buffers = slot_count_t'($urandom_range(1, SlotsPerNode));
+      for (int unsigned index = 0; index < ctm_rd_pkg::BurstEnds; index++) begin
+        probe_req.ends[index].valid  = ($urandom_range(0, 2) != 0);
+        probe_req.ends[index].buffer = ($urandom_range(0, 1) == 0) ? slot_t'(index) :
+                                                                     slot_t'($urandom());
+        probe_req.ends[index].last_beat = ctm_rd_pkg::beat_index_t'($urandom());
+      end
+      expected = 1'b1;
+      for (int unsigned index = 0; index < ctm_rd_pkg::BurstEnds; index++) begin
+        if (probe_req.ends[index].valid) begin
+          if (int'(probe_req.ends[index].buffer) + 1 >= int'(probe_req.buffers)) begin
+            expected = 1'b0;
+          end
+          if (index == 0 && probe_req.ends[0].buffer != '0) begin
+            expected = 1'b0;
+          end
+          if (index > 0 && (!probe_req.ends[index-1].valid ||
+                            probe_req.ends[index].buffer <= probe_req.ends[index-1].buffer)) begin
+            expected = 1'b0;
+          end
+        end
+      end
+      checked = u_dut.g_chan[0].u_chan.ends_ok(probe_req.ends, probe_req.buffers);
+      if (checked !== expected) begin
+        fail($sformatf("end list check gave %0b, the rule %0b", checked, expected));
+      end
+      if (expected) begin
+        accepted++;
+      end else begin
+        rejected++;
+      end
+    end
+    $display("rd: end list phase done, %0d lists accepted, %0d rejected", accepted, rejected);
+  endtask
+
   // Reset while shared bursts are in flight. The memory models drop their
   // bursts in reset, so no beat of an earlier burst returns after it.
   task automatic phase_reset();
@@ -1265,6 +1316,7 @@ module tb_rd;
     phase_blocked_close();
     phase_rob_full_hold();
     phase_sharing_off();
+    phase_end_list();
 
     if (failures == 0) begin
       $display("TEST PASSED rd");
