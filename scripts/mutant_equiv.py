@@ -109,8 +109,6 @@ def write_config(row, level, work):
         handle.write(f"# {row['file']}: {row['old']}\n#   -> {row['new']}\n")
         handle.write("\n[gold]\n" + design_script(sources, includes, top, module))
         handle.write("\n[gate]\n" + design_script(gate, includes, top, module))
-        # Induction over two steps, as every partition is cut at the
-        # registers that keep their names on both sides
         handle.write(f"\n[strategy sat]\nuse sat\ndepth {DEPTH}\n")
     return config, None
 

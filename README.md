@@ -140,7 +140,7 @@ event queue.
 
 The test command is `make lint test elab coverage formal mutants`, which `.ci/run` calls
 after checking that its tools are installed (Verilator 5.052 with `verilator_coverage`,
-slang, Yosys with `read_slang` and `yosys-abc`, SymbiYosys with yices and bitwuzla,
+slang, Yosys with `read_slang` and `yosys-abc`, SymbiYosys with yices and bitwuzla, eqy,
 Python 3). It runs
 formal, elab and lint beside the tests, and the tests in coverage builds so that
 `make coverage` only merges their data, then the mutants, and prints the wall time of
