@@ -109,6 +109,9 @@ def write_config(row, level, work):
         handle.write(f"# {row['file']}: {row['old']}\n#   -> {row['new']}\n")
         handle.write("\n[gold]\n" + design_script(sources, includes, top, module))
         handle.write("\n[gate]\n" + design_script(gate, includes, top, module))
+        # One partition per matched signal rather than per bit, because every
+        # partition costs a Yosys run and a large module has over a thousand bits
+        handle.write("\n[collect *]\ngroup * \\1\n")
         handle.write(f"\n[strategy sat]\nuse sat\ndepth {DEPTH}\n")
     return config, None
 
