@@ -19,6 +19,8 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 DEPTH = 2
+SAT_LIMIT = 60
+SBY_LIMIT = 900
 
 
 def file_list(path):
@@ -112,7 +114,11 @@ def write_config(row, level, work):
         # One partition per matched signal rather than per bit, because every
         # partition costs a Yosys run and a large module has over a thousand bits
         handle.write("\n[collect *]\ngroup * \\1\n")
-        handle.write(f"\n[strategy sat]\nuse sat\ndepth {DEPTH}\n")
+        # Yosys's SAT solver proves most partitions in a second and stalls on a
+        # few, which SymbiYosys with yices then proves
+        handle.write(f"\n[strategy sat]\nuse sat\ndepth {DEPTH}\ntimeout {SAT_LIMIT}\n")
+        handle.write(f"\n[strategy sby]\nuse sby\nengine smtbmc yices\ndepth {DEPTH}\n"
+                     f"timeout {SBY_LIMIT}\n")
     return config, None
 
 
