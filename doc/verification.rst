@@ -71,7 +71,7 @@ coverage    98.4 % of lines and of branches, 119 of 120 cover points.  37 s
             the same data once it was
 mutants     55 of 64 killed, 1 waived, 6 proved equivalent and M63     1,841 s
             and M70 survived. It failed because the two were not
-            listed, and they are listed since
+            listed. Both are killed since (section 6)
 ==========  =========================================================  ==========
 
 The three top-level coverage builds took about 30 minutes of that run. The top-level
@@ -213,7 +213,8 @@ rd            One burst per record over consecutive buffers, ID use, reorder int
               a kept beat, on a dropped beat and on every beat of three 64-byte packets,
               a flush behind a burst held 300 clocks, reset with bursts in flight, a burst
               closed while the next record waits for a full channel queue, a burst held
-              by a full reorder buffer, and sharing turned off by the register
+              by a full reorder buffer, sharing turned off by the register, and the
+              end-list check of a channel against the rule on 4,000 random lists
 rd_d          The ``rd`` bench with the build D package, in which the runs share bursts
               of up to three one-buffer packets and drop the beats between them
 egr           Framing, header strip and check, error EOP causes, poison table, two poisons
@@ -755,15 +756,44 @@ Thirty one-line faults are drawn with ``shuf`` across the units by
 the fault. Later draws add rows for units that join afterwards, such as the two of
 ``ctm_cnt``, and for the lines of later features (admission, containment, read path,
 scheduler, free-node manager, write path, queue manager and registers, M34 to M50). The
-draw of M51 to M62 takes only lines changed since ``02fe63e`` (``--since``), in the
-scrub walkers, the lost-event count, the shapers, the round list, the common event
-queue, the macro tiles and the bitmap peek. A row leaves the table only when its line is
-gone (M04 and M06, and M02 and M31, whose event queue lines were replaced by the common
-event queue). ``make mutants`` applies each to a copy of the RTL and runs its test. Only the
-testbench can kill a mutant (a failed check, an assertion or the cycle watchdog). A
-build error or a time-out decides nothing. A surviving mutant gets a new test or an
-equivalence proof, at most two are waived with a reason in the table, and a survivor
-without either is listed in ``dv/mutants/known.txt`` and in the known issues below.
+draws of M51 to M62 and of M63 to M70 take only lines changed since an earlier commit
+(``--since``). ``make mutants`` applies each fault to a copy of the RTL and runs its
+test. Only the testbench can kill a mutant (a failed check, an assertion or the cycle
+watchdog). A run that Verilator stops with ``DIDNOTCONVERGE`` also counts as killed,
+because the build has passed and the fault has closed a combinational loop. A build
+error or a time-out decides nothing. A surviving mutant gets a new test or an eqy
+proof, at most two rows of the whole table are waived with a reason in the table, and a
+survivor without either is listed in ``dv/mutants/known.txt`` and in the known issues
+below.
+
+A row follows its line when the line moves or is reformatted, and keeps its fault.
+M03, M23 and M46 followed formatted lines, and M67 and M68 followed lines that the
+containment fixes split or renamed, each with the same operator on the same operand.
+M33 is the one rewritten fault. Its line was merged with the enqueue byte count, where
+the operator would change both counts, so its new text splits the case item and gives
+the drop byte count alone the original fault. An extra row for it would repeat M33.
+M70 named the ``qm_deq`` bench, which does not compile ``ctm_qm_enq``, and now names the
+``qm_enq`` bench, as M24 and M46 did before it. No row was redrawn, and a row leaves the
+table only when it does not build or no line of the design does its job any more.
+
+Six rows left the table earlier while a line of the design still did their job. M02 and
+M31 left when their event queues were replaced by the common event queue, M04 and M06
+when the admission decision was restructured, M11 when the entry update of the read
+channel changed, and M14 because it did not build at the time. Each came back as an
+extra row with its original fault on the line that now does the job, as given in the
+following table. The faults of M72 and M73 reach further than the originals, because
+their lines now serve every charge of an earlier packet and both lanes.
+
+=====  ========  ==========================================================  ============
+Row    Restores  Line that now does the job                                  Result
+=====  ========  ==========================================================  ============
+M71    M02       ``ctm_ing``, format error event into the event queue        Killed
+M72    M04       ``ctm_adm_decide``, queue compare of the charge function    Killed
+M73    M06       ``ctm_adm_decide``, node test of the lane verdict           Killed
+M74    M11       ``ctm_rd_chan``, entry update on a returned beat            Killed
+M75    M31       ``ctm_evt_queue``, space compare of a push                  Killed
+M76    M14       ``ctm_bufm_bitmap``, lane 0 arm of the same-clock forward   Killed, loop
+=====  ========  ==========================================================  ============
 
 ``make mutants`` runs half as many mutants at once as the machine has cores, each on its
 own copy with its own build, and starts the longest first (a top-level test, then the
@@ -775,26 +805,86 @@ M54 is still run against ``lost_events`` at the top level, because it survived t
 ``ras`` and ``csr`` unit tests when ``make mutants`` ran it against each of them on a copy
 of the table.
 
-``scripts/mutant_equiv.py`` proves a mutant equivalent with Yosys (``equiv_make``,
-``equiv_simple`` and ``equiv_induct``) on build S. The top of the proof is the mutated
-module, or with ``--level`` the module that instantiates it, where a change of an
-output is overwritten one level up. Every other module below the top is a black box
-whose inputs must be proven equal in both copies, and only ports and register outputs
-are matched by name. Each proof is listed in ``dv/mutants/known.txt`` and is repeated
-by ``scripts/mutant_equiv.py`` with the mutant's identifier, and for M24 with
-``--level ctm_qm_enq``.
+``scripts/mutant_equiv.py`` proves a surviving mutant equivalent with eqy on build S. It
+writes one eqy configuration per row in the build folder, with the original RTL as gold
+and the same sources with the mutated copy of the file as gate. The top of the proof is
+the mutated module, or with ``--level`` the module that instantiates it. Every other
+module below the top is a black box, whose inputs eqy matches and whose outputs feed
+both sides alike. Only ports and register outputs keep their names, so eqy cuts the
+design at them, with one partition per matched signal. Each partition is proved by
+induction of depth 2, first with eqy's ``sat`` strategy under a limit of 60 s, and then,
+where that does not close, with SymbiYosys and yices under a limit of 900 s. The whole
+eqy run of a row is stopped after 3,600 s, because SymbiYosys has been seen to run past
+its own limit. Every line of ``dv/mutants/known.txt`` that reads "proved equivalent" names a
+proof that ``make mutants`` makes again after the mutant's test, and a failed or
+undecided proof fails the target. The earlier script called the ``equiv_make``,
+``equiv_simple`` and ``equiv_induct`` passes of Yosys directly. Its results are not
+counted, and every proof below was made with eqy.
 
-The 57 rows of the table stand as listed below. The results are those of the table,
-and every equivalence proof was run again with the present script.
+The proofs are given in the following table, with the wall time of each when run alone
+by ``scripts/mutant_equiv.py --jobs 1`` on the shared machine (load average about 20).
+The result names the partitions that needed SymbiYosys.
+
+=====  ======================  ==========  ========  ===================================
+Row    Top                     Partitions  Time      Result
+=====  ======================  ==========  ========  ===================================
+M09    ``ctm_sch_rsp``         25          21 s      Equivalent, sat only
+M23    ``ctm_ras``             30          –         Not decided, ``log_q`` open
+M24    ``ctm_qm_enq``          577         –         Not finished, see below
+M36    ``ctm_adm_decide``      20          252 s     Equivalent, 2 by SymbiYosys
+M42    ``ctm_bufm_chan``       217         78 s      Equivalent, sat only
+M51    ``ctm_ras_scrub``       29          33 s      Equivalent, sat only
+=====  ======================  ==========  ========  ===================================
+
+M23 changes the saturation test of the error count from ``<`` to ``<=``. Its line runs
+only when ``ecc_new`` is nonzero, so the sum never equals the count. eqy proves every
+partition of ``ctm_ras`` but the error log (``log_q``), which the fault does not touch.
+The ``sat`` strategy gave up on it after its 60 s, and SymbiYosys was still open after
+20 minutes, past its own limit of 900 s, when the run was stopped. M23 therefore takes the
+second waiver. The earlier script's proof of M23 is not counted.
+
+M24 sets the valid bit of the context that ``ctm_qm_enq_calc`` hands on. That output
+differs, so the proof at the module fails (eqy finds its ``ctx_o`` partition not
+equivalent). The module's only two instances are in ``ctm_qm_enq``, whose loading stage
+sets the valid bit of the record again. The proof at ``ctm_qm_enq`` compares every port
+of the module where the output is observed, so M24 is proved at that level and not at
+its own module. Its eqy run had proved 335 of the 577 partitions after 11 minutes,
+with none failed, when it was stopped, so the proof of M24 is not finished. ``make
+mutants`` makes it again on every run, and the target fails if it does not close.
+
+M42 changes a generate condition on ``LocalDepth``, and the RTL has no check of that
+parameter. The proof covers the depth of build S. Builds D and PnR also have a nonzero
+depth, because ``LocalStackDepth`` is at least one. The ``stacked`` task of the
+free-node proof sets ``LocalDepth`` to 0, where the mutant would build a local stack of
+no entries, and the proof does not cover that configuration.
+
+As a check of the method, M05, which its test kills, was given to the same script, and
+eqy found its ``need_a_q`` partition not equivalent in 266 s.
+
+M63 weakens the end-list check of ``ctm_rd_chan`` (``ends_ok``), which feeds the
+``chan_req_ends`` and ``chan_head_ends`` assertions and no logic. The ``rd`` and ``rd_d``
+benches end with a phase that gives 4,000 random end lists to that check of a channel
+of the design and compares each answer with the rule, which kills M63. M70 drops the
+enqueues of the lane stage from the in-flight list that drain decisions wait for. The
+``qm_enq`` bench kills it without a new phase, because it checks that every linked count
+is listed in flight and compares the records of every packet with its model.
+
+The 70 rows of the table stand as listed below, each from its latest run of ``make
+mutants`` and the proofs above. A run of the whole table with ``MUTANT_JOBS=3`` was
+started and stopped after 31 minutes, when it had finished 10 rows (M01, M07, M08, M09
+and the scheduler rows M47 to M49 and M55 to M57) with their earlier results and the
+eqy proof of M09. The whole table has not been run in one go since the rows M71 to M76
+were added.
 
 ==========================  =====  ====================================================
 Result                      Rows   Mutants
 ==========================  =====  ====================================================
-Killed by their test        50     All others
-Proved equivalent           6      M09, M23, M36, M42 and M51 at module level, M24
-                                   in ``ctm_qm_enq``
-Waived                      1      M16, whose round-robin pointer turns the other way
-Survived, not explained     0
+Killed by their test        63     All others
+Proved equivalent by eqy    4      M09, M36, M42 and M51 at their modules
+Proof not finished          1      M24 in ``ctm_qm_enq``
+Waived                      2      M16, whose round-robin pointer turns the other way,
+                                   and M23, whose line runs only for a nonzero count
+Survived, listed            0
 ==========================  =====  ====================================================
 
 7. Coverage
@@ -1166,6 +1256,15 @@ A mutant's bench build takes most of its CPU time.  Each mutant is built on its 
 bench took 753, of which 0.8 were the test          unchanged files was tried and not measured
 (``make mutants`` on a copy of the table)           to the end, and builds at -O0 for the
                                                     short benches were not tried
+The eqy proof of mutant M24 at ``ctm_qm_enq``      Its 577 partitions take longer than the
+was stopped with 335 of 577 partitions proved and   other proofs together on the shared
+none failed, and mutant M23 is waived because eqy   machine. The error log of ``ctm_ras``,
+left the error log partition of ``ctm_ras`` open    which M23 does not touch, is the only
+(section 6)                                         partition of M23 left open, after 60 s
+                                                    of sat and 20 minutes of SymbiYosys
+The whole mutant table has not been run in one go   The run with ``MUTANT_JOBS=3`` was
+since M71 to M76 were added                         stopped after 10 rows. Every row has its
+                                                    own latest run
 The runner's wall-clock limit per test, the bench   A bench build alone took 1,140 s of wall
 build included, is one hour (``TEST_TIMEOUT``)      time on the shared machine
                                                     (``make unit T=rd``), above the earlier

@@ -12,6 +12,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -21,6 +22,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 DEPTH = 2
 SAT_LIMIT = 60
 SBY_LIMIT = 900
+EQY_LIMIT = 3600
 
 
 def file_list(path):
@@ -130,9 +132,19 @@ def prove(row, level=None, build=None, jobs=1):
     config, error = write_config(row, level, work)
     if error:
         return error, 0
-    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "eqy"), config],
-                            cwd=work, capture_output=True, text=True,
-                            env=dict(os.environ, TMPDIR="/tmp"))
+    # SymbiYosys has been seen to run past its own limit, so the whole run has
+    # one too, and its process group goes with it
+    process = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "eqy"),
+                                config], cwd=work, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True,
+                               env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=EQY_LIMIT)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return f"not proven, eqy past {EQY_LIMIT} s (see {work})", round(time.time() - started)
+    result = subprocess.CompletedProcess(process.args, process.returncode, output, "")
     with open(os.path.join(work, "eqy.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
     seconds = round(time.time() - started)
