@@ -796,7 +796,8 @@ M75    M31       ``ctm_evt_queue``, space compare of a push                  Kil
 M76    M14       ``ctm_bufm_bitmap``, lane 0 arm of the same-clock forward   Killed, loop
 =====  ========  ==========================================================  ============
 
-``make mutants`` runs half as many mutants at once as the machine has cores, each on its
+``make mutants`` runs half as many mutants at once as the machine has cores (in
+continuous integration, as many as the shared slots allow, section 1), each on its
 own copy with its own build, and starts the longest first (a top-level test, then the
 order of ``dv/tests.list``). The scheduler's mutants run the ``sch`` unit test with
 ``+stop_on_error``, which ends it with ``TEST FAILED`` at its first error, so a killed

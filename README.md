@@ -167,10 +167,11 @@ memory in Yosys's technology mapping and left no netlist (known issues).
 The test command is `make lint test elab coverage formal mutants`, which `.ci/run` calls
 after checking that its tools are installed (Verilator 5.052 with `verilator_coverage`,
 slang, Yosys with `read_slang` and `yosys-abc`, SymbiYosys with yices and bitwuzla, eqy,
-Python 3). It runs
-formal, elab and lint beside the tests, and the tests in coverage builds so that
-`make coverage` only merges their data, then the mutants, and prints the wall time of
-each target and of the whole run. Other targets are `make unit T=name`, `make model`
+Python 3, ccache). It starts
+every target at once. The tests and the mutants share one slot per core, the tests
+first, and formal, elab and lint run beside them. The tests run in coverage builds so that
+`make coverage` only merges their data, and every Verilator compile goes through ccache.
+It prints the wall time of each target and of the whole run. Other targets are `make unit T=name`, `make model`
 (Murphi models, installs Debian's `rumur`) and `make perf`, which runs the long versions
 of the use case 1 and shaper tests. The RTL is formatted with `verible-verilog-format`
 and the flags in `lint/verible_format.flags`, and `make format` names every file the
