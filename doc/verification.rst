@@ -842,15 +842,17 @@ undecided proof fails the target. The earlier script called the ``equiv_make``,
 counted, and every proof below was made with eqy.
 
 The proofs are given in the following table, with the wall time of each when run alone
-by ``scripts/mutant_equiv.py --jobs 1`` on the shared machine (load average about 20).
-The result names the partitions that needed SymbiYosys.
+by ``scripts/mutant_equiv.py --jobs 1`` on the shared machine (load average about 20),
+except M24, which ran with ``--jobs 4`` at a load average of about 10. ``make mutants``
+runs every proof with four eqy jobs (``MUTANT_EQY_JOBS``). The result names the
+partitions that needed SymbiYosys.
 
 =====  ======================  ==========  ========  ===================================
 Row    Top                     Partitions  Time      Result
 =====  ======================  ==========  ========  ===================================
 M09    ``ctm_sch_rsp``         25          21 s      Equivalent, sat only
 M23    ``ctm_ras``             30          –         Not decided, ``log_q`` open
-M24    ``ctm_qm_enq``          577         –         Not finished, see below
+M24    ``ctm_qm_enq``          577         476 s     Equivalent, sat only      
 M36    ``ctm_adm_decide``      20          252 s     Equivalent, 2 by SymbiYosys
 M42    ``ctm_bufm_chan``       217         78 s      Equivalent, sat only
 M51    ``ctm_ras_scrub``       29          33 s      Equivalent, sat only
@@ -868,9 +870,10 @@ differs, so the proof at the module fails (eqy finds its ``ctx_o`` partition not
 equivalent). The module's only two instances are in ``ctm_qm_enq``, whose loading stage
 sets the valid bit of the record again. The proof at ``ctm_qm_enq`` compares every port
 of the module where the output is observed, so M24 is proved at that level and not at
-its own module. Its eqy run had proved 335 of the 577 partitions after 11 minutes,
-with none failed, when it was stopped, so the proof of M24 is not finished. ``make
-mutants`` makes it again on every run, and the target fails if it does not close.
+its own module. All 577 partitions were proved by the ``sat`` strategy in 476 s with
+four eqy jobs. A first run with one job was stopped after 11 minutes with 335 proved.
+``make mutants`` makes the proof again on every run, and the target fails if it does not
+close.
 
 M42 changes a generate condition on ``LocalDepth``, and the RTL has no check of that
 parameter. The proof covers the depth of build S. Builds D and PnR also have a nonzero
@@ -900,8 +903,8 @@ were added.
 Result                      Rows   Mutants
 ==========================  =====  ====================================================
 Killed by their test        63     All others
-Proved equivalent by eqy    4      M09, M36, M42 and M51 at their modules
-Proof not finished          1      M24 in ``ctm_qm_enq``
+Proved equivalent by eqy    5      M09, M36, M42 and M51 at their modules, M24 in
+                                   ``ctm_qm_enq``
 Waived                      2      M16, whose round-robin pointer turns the other way,
                                    and M23, whose line runs only for a nonzero count
 Survived, listed            0
@@ -1306,12 +1309,10 @@ A mutant's bench build takes most of its CPU time.  Each mutant is built on its 
 bench took 753, of which 0.8 were the test          unchanged files was tried and not measured
 (``make mutants`` on a copy of the table)           to the end, and builds at -O0 for the
                                                     short benches were not tried
-The eqy proof of mutant M24 at ``ctm_qm_enq``      Its 577 partitions take longer than the
-was stopped with 335 of 577 partitions proved and   other proofs together on the shared
-none failed, and mutant M23 is waived because eqy   machine. The error log of ``ctm_ras``,
-left the error log partition of ``ctm_ras`` open    which M23 does not touch, is the only
-(section 6)                                         partition of M23 left open, after 60 s
-                                                    of sat and 20 minutes of SymbiYosys
+Mutant M23 is waived because eqy left the error     The error log of ``ctm_ras``, which M23
+log partition of ``ctm_ras`` open (section 6)       does not touch, is the only partition
+                                                    of M23 left open, after 60 s of sat and
+                                                    20 minutes of SymbiYosys
 The whole mutant table has not been run in one go   The run with ``MUTANT_JOBS=3`` was
 since M71 to M76 were added                         stopped after 10 rows. Every row has its
                                                     own latest run

@@ -167,8 +167,11 @@ def run_one(row, build, proofs):
     proof_time = None
     if outcome == "survived" and not row["waiver"] and row["id"] in proofs:
         # A listed proof is made again on every run, so a stale one fails
+        # Proofs take no test slot, so four eqy partitions at once keep the
+        # largest (M24, 577 partitions) well inside the eqy limit under load
         verdict, proof_time = mutant_equiv.prove(row, proofs[row["id"]],
-                                                 build=os.path.join(build, "mutants"))
+                                                 build=os.path.join(build, "mutants"),
+                                                 jobs=int(os.environ.get("MUTANT_EQY_JOBS", "4")))
         outcome = "proved equivalent" if verdict == "equivalent" else "proof " + verdict
     return outcome, cpu, proof_time
 
