@@ -699,8 +699,8 @@ beat and, with no enqueue back-pressure, within 16 clocks of it (interface speci
 section 4.5), so a packet that ended 19 or more clocks before the Commit access phase was
 requested more than two clocks before it and must see the old set.
 
-The following cases of the plan have no top-level test yet: the loss and rebuild of a
-free stack in build D.
+The loss and rebuild of a free stack in build D, the last case of the plan without a
+top-level test, is now run by ``stack_rebuild`` in build D.
 
 4. Cover Points
 ===============
@@ -1347,9 +1347,12 @@ queue                                               own
 The interface specification does not tie the LFSR   ``ecn_rate`` accepts one offset from the
 value of an ECN decision to a clock                 last beat that explains every decision (7
                                                     clocks in builds S and D)
-The same scenarios were not run on the RTL before   No full-design build of that RTL was
-those three changes, so their failure there is not  completed
-shown
+The top-level tests of the bitmap word repair, the  No full-design build of that RTL was
+quarantine wait list and the scrub skip             completed
+(``bitmap_double``, ``quar_seven``,
+``scrub_enq_stall``) were not run on the RTL
+before those changes, so their failure there is
+not shown
 ``scrub_enq_stall`` in build S only checks that     No port of build S holds its write path,
 Scrub 0 from reset beside line-rate enqueues logs   and admission reserves the worst-case
 no check-bit event                                  nodes, so the enqueue never waits between

@@ -82,6 +82,9 @@
 #   stack_rate_64  one-frame queues of six channels drained at 64-byte line
 #                  rate past their on-chip free stacks, against the rate on
 #                  chip (build D)
+#   rebuild_stray_mark  free stacks of four channels lost in each round while
+#                       an audit walks short queues, whose marked nodes are
+#                       then freed into the lost channels during the rebuild
 #   dwrr_correction_left   a correction returned after its queue left the
 #                          round, seen in the queue's first turn on rejoining
 #   dwrr_correction_idle   the same for a queue that stays idle before it
