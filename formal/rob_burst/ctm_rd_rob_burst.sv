@@ -105,6 +105,7 @@ module ctm_rd_rob_burst
         req.ends[index].valid     = 1'b1;
         req.ends[index].buffer    = slot_t'(index);
         req.ends[index].last_beat = burst.last[index];
+        req.ends[index].next_slot = burst.slot + slot_index_t'(index + 1);
       end
     end
     return req;
@@ -440,7 +441,7 @@ module ctm_rd_rob_burst
   logic [NumChans-1:0]                     done;
   rob_slot_t [NumChans-1:0]                done_slot;
   logic [NumChans-1:0]                     unknown;
-  logic [NumChans-1:0]                     req_spare;
+  logic [NumChans-1:0][QueueBits-1:0]      req_count;
 
   // Beat in flight on each channel, as the memory sees it
   logic [NumChans-1:0]                     legit;
@@ -468,7 +469,7 @@ module ctm_rd_rob_burst
       .req_push_i   (req_push[chan]),
       .req_i        (req),
       .req_full_o   (req_full[chan]),
-      .req_spare_o  (req_spare[chan]),
+      .req_count_o  (req_count[chan]),
       .issue_req_o  (issue_req[chan]),
       .issue_grant_i(issue_grant[chan]),
       .issue_head_o (),
@@ -1211,8 +1212,8 @@ module ctm_rd_rob_burst
   cover property (@(posedge clk_i)
     rst_ni && tracked_turn && line_pop && line_buf_last && tracked_shared_q);
 
-  // Error reports and spare flags are not checked here
+  // Error reports and queue counts are not checked here
   logic unused;
-  assign unused = err_valid ^ err_desc ^ (|err_kind) ^ (|unknown) ^ (|req_spare);
+  assign unused = err_valid ^ err_desc ^ (|err_kind) ^ (|unknown) ^ (|req_count);
 
 endmodule

@@ -44,6 +44,9 @@ module ctm_rd
   output evt_lost_t err_lost_o
 );
 
+  localparam int unsigned OpenBursts = (ReadBurstPackets > 1) ? OpenBurstsShared : 1;
+  localparam int unsigned OpenIndexWidth = (OpenBursts > 1) ? $clog2(OpenBursts) : 1;
+
   typedef logic [$clog2(NumChannels+1)-1:0] done_count_t;
   typedef logic [InflightWidth-1:0] inflight_t;
 
@@ -124,9 +127,14 @@ module ctm_rd
   // ---------------------------------------------------------------------------
   // Slot allocation, one buffer per clock
   // ---------------------------------------------------------------------------
-  // The buffers of a burst take consecutive reorder slots. The open burst is
-  // queued to its channel in the clock it closes, with the slot of its first
-  // buffer, so a push never comes from the buffer allocated in that clock.
+  // Every buffer takes the next reorder slot in record order. A burst names
+  // the slot of its first buffer and, for each record that joined it, the
+  // slot of that record, so the records of one burst need not be neighbours
+  // in the record stream.
+  typedef logic [OpenIndexWidth-1:0] open_index_t;
+  typedef logic [$clog2(ArQueueDepth+1)-1:0] req_count_t;
+  typedef logic [$clog2(ArQueueDepth+OpenBursts+1)-1:0] room_count_t;
+
   logic                          alloc;
   logic                          alloc_new;
   logic                          alloc_join;
@@ -143,8 +151,7 @@ module ctm_rd
   logic                          head_joins;
   logic                          head_room;
   logic        [NumChannels-1:0] req_push;
-  logic        [NumChannels-1:0] req_full;
-  logic        [NumChannels-1:0] req_spare;
+  req_count_t  [NumChannels-1:0] req_count;
   rd_req_t                       req;
 
   assign buffer_chan = node_chan(data_head.node);
@@ -164,126 +171,237 @@ module ctm_rd
   assign alloc_desc.node  = data_head.node;
 
   // ---------------------------------------------------------------------------
-  // Open burst
+  // Open bursts
   // ---------------------------------------------------------------------------
-  // A record joins the open burst only when it and every record already in
+  // A record joins an open burst only when it and every record already in
   // it are whole packets of one buffer each. A packet of two or more buffers
   // keeps its own burst, also for its part in a new node that fills one
   // buffer, and the line rate of the larger frames is unchanged.
-  logic                         open_q;
-  logic                         sealed_q;
-  chan_t                        open_chan_q;
-  node_t                        open_node_q;
-  rob_slot_t                    open_slot_q;
-  slot_t                        open_buffer_q;
-  slot_count_t                  open_buffers_q;
-  beat_index_t                  open_last_beat_q;
-  burst_count_t                 open_records_q;
-  burst_count_t                 open_limit_q;
-  rd_end_t      [BurstEnds-1:0] open_ends_q;
-  logic         [HoldWidth-1:0] hold_q;
-  burst_count_t                 record_limit;
-  slot_count_t                  open_next;
-  logic                         hold_done;
-  logic                         close;
-  logic                         seal;
+  typedef struct packed {
+    chan_t                   chan;
+    node_t                   node;
+    rob_slot_t               slot;
+    slot_t                   buffer;
+    slot_count_t             buffers;
+    beat_index_t             last_beat;
+    burst_count_t            records;
+    burst_count_t            limit;
+    rd_end_t [BurstEnds-1:0] ends;
+  } open_burst_t;
+
+  logic        [OpenBursts-1:0]                open_valid_q;
+  logic        [OpenBursts-1:0]                open_sealed_q;
+  logic        [OpenBursts-1:0][HoldWidth-1:0] open_hold_q;
+  open_burst_t [OpenBursts-1:0]                open_q;
+  open_index_t                                 current_q;
+
+  logic         [OpenBursts-1:0] open_match;
+  logic         [OpenBursts-1:0] open_busy;
+  logic         [OpenBursts-1:0] open_held;
+  logic         [OpenBursts-1:0] open_due;
+  logic         [OpenBursts-1:0] open_push;
+  logic         [OpenBursts-1:0] open_avail;
+  logic                          join_found;
+  open_index_t                   join_index;
+  logic                          due_found;
+  open_index_t                   due_index;
+  logic                          evict;
+  open_index_t                   evict_index;
+  logic                          push;
+  open_index_t                   push_index;
+  logic                          free_found;
+  open_index_t                   free_index;
+  logic                          need_entry;
+  room_count_t                   chan_open;
+  burst_count_t                  record_limit;
+  logic                          seal_new;
+  logic                          seal_join;
 
   // The limit is taken when a burst opens, so a new value applies between bursts
   assign record_limit = (ReadBurstPackets > 1) ? burst_packets_i : burst_count_t'(1);
 
-  assign open_next   = slot_count_t'(open_buffer_q) + open_buffers_q;
   assign head_new    = !data_empty && (buffer_index_q == '0);
   assign head_single = (data_head.slots == slot_count_t'(1)) && data_head.whole;
 
-  assign head_joins = head_new && head_single && open_q && !sealed_q &&
-                      (data_head.node == open_node_q) &&
-                      (slot_count_t'(data_head.first_slot) == open_next);
-
-  // The first buffer of a burst reserves its channel queue entry. When the
-  // open burst of the same channel is pushed in this clock, two are needed.
-  assign head_room = (open_q && (open_chan_q == buffer_chan)) ? req_spare[buffer_chan] :
-                                                                !req_full[buffer_chan];
-
-  assign alloc_join = head_joins && rob_alloc_ready;
-  assign alloc_more = !data_empty && (buffer_index_q != '0) && rob_alloc_ready;
-  assign alloc_new  = head_new && !head_joins && rob_alloc_ready && head_room;
-  assign alloc      = alloc_new || alloc_join || alloc_more;
-  assign data_pop   = alloc && buffer_final;
-
-  // Closed by a record that does not join, whether or not that record can be
-  // allocated, and never between the buffers of one record
-  assign hold_done = (hold_q == HoldWidth'(ReadBurstHold - 1));
-  assign close = open_q && (buffer_index_q == '0) &&
-                 (sealed_q || (head_new && !head_joins) || (hold_done && !alloc_join));
-
+  // Joining burst
   always_comb begin
-    if (alloc_new) begin
-      seal = buffer_final && (!head_single || (record_limit <= burst_count_t'(1)) ||
-                              (data_head.first_slot == slot_t'(SlotsPerNode - 1)));
-    end else if (alloc_more) begin
-      seal = buffer_final;
-    end else begin
-      seal = (open_records_q + burst_count_t'(1) >= open_limit_q) ||
-             (data_head.first_slot == slot_t'(SlotsPerNode - 1));
+    for (int entry = 0; entry < OpenBursts; entry++) begin
+      open_match[entry] = open_valid_q[entry] && !open_sealed_q[entry] &&
+                          (open_q[entry].node == data_head.node) &&
+                          (slot_count_t'(data_head.first_slot) ==
+                           slot_count_t'(open_q[entry].buffer) + open_q[entry].buffers);
     end
   end
 
+  always_comb begin
+    join_found = 1'b0;
+    join_index = '0;
+    for (int entry = OpenBursts - 1; entry >= 0; entry--) begin
+      if (open_match[entry]) begin
+        join_found = 1'b1;
+        join_index = open_index_t'(entry);
+      end
+    end
+  end
+
+  assign head_joins = head_new && head_single && join_found;
+  assign need_entry = head_new && !head_joins;
+
+  // Pushed bursts. One burst per clock goes to its channel queue: a sealed
+  // burst or one whose hold ran out, lowest entry first, and otherwise, when
+  // a record needs an entry and every entry is open, the one held longest.
+  always_comb begin
+    for (int entry = 0; entry < OpenBursts; entry++) begin
+      open_busy[entry] = (buffer_index_q != '0) && (current_q == open_index_t'(entry));
+      open_held[entry] = (open_hold_q[entry] == HoldWidth'(ReadBurstHold - 1)) &&
+                         !(alloc_join && (join_index == open_index_t'(entry)));
+      open_due[entry]  = open_valid_q[entry] && !open_busy[entry] &&
+                         (open_sealed_q[entry] || open_held[entry]);
+    end
+  end
+
+  always_comb begin
+    due_found = 1'b0;
+    due_index = '0;
+    for (int entry = OpenBursts - 1; entry >= 0; entry--) begin
+      if (open_due[entry]) begin
+        due_found = 1'b1;
+        due_index = open_index_t'(entry);
+      end
+    end
+  end
+
+  always_comb begin
+    evict_index = '0;
+    for (int entry = 1; entry < OpenBursts; entry++) begin
+      if (open_hold_q[entry] > open_hold_q[evict_index]) begin
+        evict_index = open_index_t'(entry);
+      end
+    end
+  end
+
+  assign evict      = need_entry && (&open_valid_q);
+  assign push       = due_found || evict;
+  assign push_index = due_found ? due_index : evict_index;
+
+  always_comb begin
+    for (int entry = 0; entry < OpenBursts; entry++) begin
+      open_push[entry]  = push && (push_index == open_index_t'(entry));
+      open_avail[entry] = !open_valid_q[entry] || open_push[entry];
+    end
+  end
+
+  always_comb begin
+    free_found = 1'b0;
+    free_index = '0;
+    for (int entry = OpenBursts - 1; entry >= 0; entry--) begin
+      if (open_avail[entry]) begin
+        free_found = 1'b1;
+        free_index = open_index_t'(entry);
+      end
+    end
+  end
+
+  // The first buffer of a burst reserves an entry of its channel queue, so
+  // an open burst always finds room when it is pushed
+  always_comb begin
+    chan_open = '0;
+    for (int entry = 0; entry < OpenBursts; entry++) begin
+      chan_open += room_count_t'(open_valid_q[entry] && (open_q[entry].chan == buffer_chan));
+    end
+  end
+
+  assign head_room = (room_count_t'(req_count[buffer_chan]) + chan_open <
+                      room_count_t'(ArQueueDepth));
+
+  assign alloc_join = head_joins && rob_alloc_ready;
+  assign alloc_more = !data_empty && (buffer_index_q != '0) && rob_alloc_ready;
+  assign alloc_new  = need_entry && free_found && head_room && rob_alloc_ready;
+  assign alloc      = alloc_new || alloc_join || alloc_more;
+  assign data_pop   = alloc && buffer_final;
+
+  // No record joins a burst whose last buffer is slot 7, that holds the
+  // limit, or that holds a record of two or more buffers
+  assign seal_new = buffer_final && (!head_single || (record_limit <= burst_count_t'(1)) ||
+                                     (data_head.first_slot == slot_t'(SlotsPerNode - 1)));
+  assign seal_join = (open_q[join_index].records + burst_count_t'(1) >=
+                      open_q[join_index].limit) ||
+                     (data_head.first_slot == slot_t'(SlotsPerNode - 1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q   <= 1'b0;
-      sealed_q <= 1'b0;
-      hold_q   <= '0;
-    end else if (alloc) begin
-      open_q   <= 1'b1;
-      sealed_q <= seal;
-      hold_q   <= '0;
-    end else if (close) begin
-      open_q   <= 1'b0;
-      sealed_q <= 1'b0;
-      hold_q   <= '0;
-    end else if (open_q && !hold_done) begin
-      hold_q <= hold_q + HoldWidth'(1);
+      open_valid_q  <= '0;
+      open_sealed_q <= '0;
+      open_hold_q   <= '0;
+      current_q     <= '0;
+    end else begin
+      for (int entry = 0; entry < OpenBursts; entry++) begin
+        if (alloc_new && (free_index == open_index_t'(entry))) begin
+          open_valid_q[entry]  <= 1'b1;
+          open_sealed_q[entry] <= seal_new;
+          open_hold_q[entry]   <= '0;
+        end else if (alloc_more && (current_q == open_index_t'(entry))) begin
+          open_sealed_q[entry] <= buffer_final;
+          open_hold_q[entry]   <= '0;
+        end else if (alloc_join && (join_index == open_index_t'(entry))) begin
+          open_sealed_q[entry] <= seal_join;
+          open_hold_q[entry]   <= '0;
+        end else if (open_push[entry]) begin
+          open_valid_q[entry]  <= 1'b0;
+          open_sealed_q[entry] <= 1'b0;
+          open_hold_q[entry]   <= '0;
+        end else if (open_valid_q[entry] &&
+                     (open_hold_q[entry] != HoldWidth'(ReadBurstHold - 1))) begin
+          open_hold_q[entry] <= open_hold_q[entry] + HoldWidth'(1);
+        end
+      end
+      if (alloc_new) begin
+        current_q <= free_index;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (alloc_new) begin
-      open_chan_q      <= buffer_chan;
-      open_node_q      <= data_head.node;
-      open_slot_q      <= rob_alloc_slot;
-      open_buffer_q    <= data_head.first_slot;
-      open_buffers_q   <= slot_count_t'(1);
-      open_last_beat_q <= buffer_last_beat;
-      open_records_q   <= burst_count_t'(1);
-      open_limit_q     <= record_limit;
-      open_ends_q      <= '0;
-    end else if (alloc_more || alloc_join) begin
-      open_buffers_q   <= open_buffers_q + slot_count_t'(1);
-      open_last_beat_q <= buffer_last_beat;
-    end
-
-    if (alloc_join) begin
-      open_records_q <= open_records_q + burst_count_t'(1);
-      for (int index = 0; index < BurstEnds; index++) begin
-        if (open_records_q == burst_count_t'(index + 1)) begin
-          open_ends_q[index].valid     <= 1'b1;
-          open_ends_q[index].buffer    <= slot_t'(open_buffers_q - slot_count_t'(1));
-          open_ends_q[index].last_beat <= open_last_beat_q;
+    for (int entry = 0; entry < OpenBursts; entry++) begin
+      if (alloc_new && (free_index == open_index_t'(entry))) begin
+        open_q[entry].chan      <= buffer_chan;
+        open_q[entry].node      <= data_head.node;
+        open_q[entry].slot      <= rob_alloc_slot;
+        open_q[entry].buffer    <= data_head.first_slot;
+        open_q[entry].buffers   <= slot_count_t'(1);
+        open_q[entry].last_beat <= buffer_last_beat;
+        open_q[entry].records   <= burst_count_t'(1);
+        open_q[entry].limit     <= record_limit;
+        open_q[entry].ends      <= '0;
+      end else if (alloc_more && (current_q == open_index_t'(entry))) begin
+        open_q[entry].buffers   <= open_q[entry].buffers + slot_count_t'(1);
+        open_q[entry].last_beat <= buffer_last_beat;
+      end else if (alloc_join && (join_index == open_index_t'(entry))) begin
+        open_q[entry].buffers   <= open_q[entry].buffers + slot_count_t'(1);
+        open_q[entry].last_beat <= buffer_last_beat;
+        open_q[entry].records   <= open_q[entry].records + burst_count_t'(1);
+        for (int index = 0; index < BurstEnds; index++) begin
+          if (open_q[entry].records == burst_count_t'(index + 1)) begin
+            open_q[entry].ends[index].valid     <= 1'b1;
+            open_q[entry].ends[index].buffer    <= slot_t'(open_q[entry].buffers - slot_count_t'(1));
+            open_q[entry].ends[index].last_beat <= open_q[entry].last_beat;
+            open_q[entry].ends[index].next_slot <= rob_alloc_slot;
+          end
         end
       end
     end
   end
 
-  assign req.slot      = open_slot_q;
-  assign req.index     = node_index(open_node_q);
-  assign req.buffer    = open_buffer_q;
-  assign req.buffers   = open_buffers_q;
-  assign req.last_beat = open_last_beat_q;
-  assign req.ends      = open_ends_q;
+  assign req.slot      = open_q[push_index].slot;
+  assign req.index     = node_index(open_q[push_index].node);
+  assign req.buffer    = open_q[push_index].buffer;
+  assign req.buffers   = open_q[push_index].buffers;
+  assign req.last_beat = open_q[push_index].last_beat;
+  assign req.ends      = open_q[push_index].ends;
 
   always_comb begin
     for (int chan = 0; chan < NumChannels; chan++) begin
-      req_push[chan] = close && (open_chan_q == chan_t'(chan));
+      req_push[chan] = push && (open_q[push_index].chan == chan_t'(chan));
     end
   end
 
@@ -313,8 +431,7 @@ module ctm_rd
       .active_i     (active_q),
       .req_push_i   (req_push[chan]),
       .req_i        (req),
-      .req_full_o   (req_full[chan]),
-      .req_spare_o  (req_spare[chan]),
+      .req_count_o  (req_count[chan]),
       .issue_req_o  (issue_req[chan]),
       .issue_grant_i(issue_grant[chan]),
       .issue_head_o (issue_head[chan]),
@@ -585,21 +702,31 @@ module ctm_rd
   `CTM_COVER(rd_inflight_full, inflight_q > inflight_t'(OneIssueLimit))
 
   // Burst forming
-  logic open_records_ok;
+  for (genvar entry = 0; entry < OpenBursts; entry++) begin : g_open_check
+    logic records_ok;
 
-  assign open_records_ok = (open_records_q != '0) &&
-                           ((open_records_q <= open_limit_q) || (open_records_q == 2'd1));
+    assign records_ok = (open_q[entry].records != '0) &&
+                        ((open_q[entry].records <= open_q[entry].limit) ||
+                         (open_q[entry].records == 2'd1));
 
-  `CTM_ASSERT(rd_burst_records, open_q |-> open_records_ok)
-  `CTM_ASSERT(rd_burst_in_node, open_q |-> (32'(open_next) <= SlotsPerNode))
-  `CTM_ASSERT(
-      rd_burst_shared_single,
-      open_q && (open_records_q > 2'd1) |-> (open_buffers_q == slot_count_t'(open_records_q)))
-  `CTM_ASSERT(rd_burst_close_whole, close |-> (buffer_index_q == '0))
-  `CTM_ASSERT(rd_burst_join_open, alloc_join |-> open_q && !close)
-  `CTM_ASSERT(rd_burst_new_after_close, alloc_new |-> !open_q || close)
-  `CTM_COVER(rd_burst_shared, close && (open_records_q == 2'd3))
-  `CTM_COVER(rd_burst_hold_close, close && hold_done && !sealed_q && !head_new)
+    `CTM_ASSERT(rd_burst_records, open_valid_q[entry] |-> records_ok)
+    `CTM_ASSERT(rd_burst_in_node,
+                open_valid_q[entry] |->
+                (32'(open_q[entry].buffer) + 32'(open_q[entry].buffers) <= SlotsPerNode))
+    `CTM_ASSERT(rd_burst_shared_single,
+                open_valid_q[entry] && (open_q[entry].records > 2'd1) |->
+                (open_q[entry].buffers == slot_count_t'(open_q[entry].records)))
+  end
+
+  `CTM_ASSERT(rd_burst_one_match, $onehot0(open_match))
+  `CTM_ASSERT(rd_burst_push_whole, push |-> !open_busy[push_index] && open_valid_q[push_index])
+  `CTM_ASSERT(rd_burst_join_open, alloc_join |-> open_valid_q[join_index] && !open_push[join_index])
+  `CTM_ASSERT(rd_burst_new_free, alloc_new |-> open_avail[free_index])
+  `CTM_COVER(rd_burst_shared, push && (open_q[push_index].records == 2'd3))
+  `CTM_COVER(rd_burst_hold_close, push && !open_sealed_q[push_index] && due_found)
+  `CTM_COVER(rd_burst_evict, push && !due_found)
+  `CTM_COVER(rd_burst_apart, alloc_join && (open_q[join_index].slot + rob_slot_t'(
+             open_q[join_index].buffers) != rob_alloc_slot))
   `CTM_COVER(rd_unknown_id, |unknown)
 
 `ifndef SYNTHESIS
@@ -618,12 +745,7 @@ module ctm_rd
   endfunction
 
   // Reads in flight by slot, from AR to last R beat
-  logic      [ReorderSlots-1:0] slot_busy_q;
-  rob_slot_t [ NumChannels-1:0] issue_slot;
-
-  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_issue_slot
-    assign issue_slot[chan] = issue_head[chan].slot;
-  end
+  logic [ReorderSlots-1:0] slot_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -636,10 +758,9 @@ module ctm_rd
       end
       for (int chan = 0; chan < NumChannels; chan++) begin
         if (issue_grant[chan]) begin
-          slot_busy_q[issue_slot[chan]] <= 1'b1;
-          for (int buffer = 1; buffer < SlotsPerNode; buffer++) begin
+          for (int buffer = 0; buffer < SlotsPerNode; buffer++) begin
             if (slot_count_t'(buffer) < issue_head[chan].buffers) begin
-              slot_busy_q[issue_slot[chan]+rob_slot_t'(buffer)] <= 1'b1;
+              slot_busy_q[req_buffer_slot(issue_head[chan], slot_t'(buffer))] <= 1'b1;
             end
           end
         end

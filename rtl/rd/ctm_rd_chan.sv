@@ -18,8 +18,8 @@ module ctm_rd_chan
   // Bursts from the slot allocator
   input  logic    req_push_i,
   input  rd_req_t req_i,
-  output logic    req_full_o,
-  output logic    req_spare_o,
+  output logic                                 req_full_o,
+  output logic [$clog2(ArQueueDepth+1)-1:0] req_count_o,
 
   // Issue arbitration
   output logic    issue_req_o,
@@ -79,7 +79,7 @@ module ctm_rd_chan
     .count_o    (req_count)
   );
 
-  assign req_spare_o = (32'(req_count) + 2 <= ArQueueDepth);
+  assign req_count_o = req_count;
 
   // ---------------------------------------------------------------------------
   // Outstanding burst table, indexed by read tag
@@ -138,9 +138,19 @@ module ctm_rd_chan
   assign hit_last   = (hit_count == entry_last_q[r_tag]);
   assign hit_buffer = hit_count[BurstBeatWidth-1:BeatIndexWidth];
   assign hit_beat   = hit_count[BeatIndexWidth-1:0];
-  assign hit_slot   = entry_slot_q[r_tag] + rob_slot_t'(hit_buffer);
   assign r_take     = r_valid_i && r_ready_o;
   assign r_hit      = r_take && hit;
+
+  // A buffer after a record end takes its slot from the record that follows
+  always_comb begin
+    hit_slot = entry_slot_q[r_tag] + rob_slot_t'(hit_buffer);
+    for (int index = 0; index < BurstEnds; index++) begin
+      if (entry_ends_q[r_tag][index].valid && (entry_ends_q[r_tag][index].buffer < hit_buffer)) begin
+        hit_slot = entry_ends_q[r_tag][index].next_slot +
+                   rob_slot_t'(hit_buffer - entry_ends_q[r_tag][index].buffer - slot_t'(1));
+      end
+    end
+  end
 
   // Beats past the end of a record inside a shared burst are dropped here
   always_comb begin

@@ -24,8 +24,9 @@ package ctm_rd_pkg;
   localparam int unsigned BurstRecordsMax = 3;
   localparam int unsigned BurstEnds = BurstRecordsMax - 1;
   localparam int unsigned BurstCountWidth = 2;
-  localparam int unsigned ReadBurstHold = 4;
-  localparam int unsigned HoldWidth = 3;
+  localparam int unsigned ReadBurstHold = 48;
+  localparam int unsigned HoldWidth = 6;
+  localparam int unsigned OpenBurstsShared = 16;
 
   typedef logic [ReorderSlotWidth-1:0] rob_slot_t;
   typedef logic [BeatIndexWidth-1:0] beat_index_t;
@@ -53,6 +54,7 @@ package ctm_rd_pkg;
     logic        valid;
     slot_t       buffer;
     beat_index_t last_beat;
+    rob_slot_t   next_slot;
   } rd_end_t;
 
   // One burst over consecutive buffers of a node, waiting in its channel
@@ -64,6 +66,19 @@ package ctm_rd_pkg;
     beat_index_t             last_beat;
     rd_end_t [BurstEnds-1:0] ends;
   } rd_req_t;
+
+  // Reorder slot of one buffer of a burst. A record that joined a burst keeps
+  // the slot it was given, which need not follow the slot of the record before.
+  function automatic rob_slot_t req_buffer_slot(rd_req_t req, slot_t buffer);
+    rob_slot_t slot;
+    slot = req.slot + rob_slot_t'(buffer);
+    for (int index = 0; index < BurstEnds; index++) begin
+      if (req.ends[index].valid && (req.ends[index].buffer < buffer)) begin
+        slot = req.ends[index].next_slot + rob_slot_t'(buffer - req.ends[index].buffer - slot_t'(1));
+      end
+    end
+    return slot;
+  endfunction
 
   // Slot descriptor for error reports
   typedef struct packed {

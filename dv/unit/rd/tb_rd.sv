@@ -150,8 +150,9 @@ module tb_rd;
   // ---------------------------------------------------------------------------
   // Burst checker
   // ---------------------------------------------------------------------------
-  // Every AR must cover the oldest data records of its channel that the
-  // burst rule allows to share a burst, up to the limit of the phase
+  // Every AR must start at a waiting data record of its channel and cover
+  // records of that node that the burst rule allows to share a burst, in
+  // slot order and up to the limit of the phase
   typedef struct {
     seg_t        record;
     int unsigned index;
@@ -164,6 +165,7 @@ module tb_rd;
   int unsigned ar_records;
   int unsigned ar_shared;
   int unsigned ar_multi;
+  int unsigned ar_apart;
   int unsigned beats_dropped;
   int unsigned last_records  [NumChannels];
 
@@ -176,38 +178,47 @@ module tb_rd;
     return one_buffer_packet(first.record) && one_buffer_packet(next.record) &&
            next.record.node == prev.record.node &&
            32'(next.record.first_slot) == 32'(prev.record.first_slot) + 1 &&
-           next.index == prev.index + 1;
+           next.index > prev.index;
   endfunction
 
   task automatic check_ar(int chan, axi_a_t request);
     data_rec_t   first;
+    int          start;
     int unsigned records;
     int unsigned buffers;
     int unsigned kept;
     bit          found;
     logic [63:0] ends;
-    if (data_exp[chan].size() == 0) begin
-      fail($sformatf("AR on channel %0d with no data record", chan));
+    int          picked[$];
+    start = -1;
+    foreach (data_exp[chan][index]) begin
+      if (start < 0 &&
+          request.addr == buffer_addr(data_exp[chan][index].record.node,
+                                      data_exp[chan][index].record.first_slot)) begin
+        start = index;
+      end
+    end
+    if (start < 0) begin
+      fail($sformatf("AR on channel %0d starts at no waiting record", chan));
       return;
     end
-    first = data_exp[chan][0];
-    if (request.addr != buffer_addr(first.record.node, first.record.first_slot)) begin
-      fail($sformatf("AR on channel %0d does not start at its oldest record", chan));
-    end
+    first = data_exp[chan][start];
+    picked.push_back(start);
     found   = 1'b0;
-    buffers = 0;
-    records = 0;
-    for (int unsigned count = 1; count <= 3 && count <= data_exp[chan].size(); count++) begin
-      data_rec_t next;
-      next = data_exp[chan][count-1];
-      if (count > 1 && !joinable(first, data_exp[chan][count-2], next)) begin
-        break;
-      end
-      buffers += int'(next.record.slots);
-      if (8 * (buffers - 1) + int'(next.record.last_beats) - 1 == int'(request.len)) begin
-        found   = 1'b1;
-        records = count;
-        break;
+    buffers = int'(first.record.slots);
+    records = 1;
+    if (8 * (buffers - 1) + int'(first.record.last_beats) - 1 == int'(request.len)) begin
+      found = 1'b1;
+    end
+    for (int index = start + 1; !found && records < 3 && index < data_exp[chan].size(); index++) begin
+      if (joinable(first, data_exp[chan][picked[$]], data_exp[chan][index])) begin
+        picked.push_back(index);
+        records++;
+        buffers++;
+        if (8 * (buffers - 1) + int'(data_exp[chan][index].record.last_beats) - 1 ==
+            int'(request.len)) begin
+          found = 1'b1;
+        end
       end
     end
     if (!found) begin
@@ -229,17 +240,22 @@ module tb_rd;
         ar_multi++;
       end
     end else begin
-      for (int unsigned index = 0; index < records; index++) begin
-        ends[8*index+int'(data_exp[chan][index].record.last_beats)-1] = 1'b1;
-        kept += int'(data_exp[chan][index].record.last_beats);
+      foreach (picked[index]) begin
+        ends[8*index+int'(data_exp[chan][picked[index]].record.last_beats)-1] = 1'b1;
+        kept += int'(data_exp[chan][picked[index]].record.last_beats);
       end
       ar_shared++;
+      if (data_exp[chan][picked[$]].index - first.index != records - 1) begin
+        ar_apart++;
+      end
     end
     beats_dropped += int'(request.len) + 1 - kept;
     r_end_mask[chan][request.id] = ends;
     last_records[chan] = records;
     ar_records += records;
-    repeat (records) void'(data_exp[chan].pop_front());
+    for (int index = picked.size() - 1; index >= 0; index--) begin
+      data_exp[chan].delete(picked[index]);
+    end
   endtask
 
   // Bursts the rule forms from records sent back to back, or one per record
@@ -804,9 +820,10 @@ module tb_rd;
     end
   endtask
 
-  // Records two and four clocks apart join, five and eight apart do not
+  // Records two and HoldClocks clocks apart join, one and four clocks more
+  // do not
   task automatic phase_gaps();
-    int unsigned gaps[4] = '{1, 3, 4, 7};
+    int unsigned gaps[4] = '{1, HoldClocks - 1, HoldClocks, HoldClocks + 3};
     stream_defaults();
     foreach (gaps[index]) begin
       seg_t        made   [$];
@@ -822,6 +839,54 @@ module tb_rd;
     end
     seg_gap = 0;
     $display("rd: gap phase done");
+  endtask
+
+  // Runs of four nodes interleaved record by record, as the operations of
+  // several queues arrive, join within each node
+  task automatic phase_interleaved();
+    seg_t        made  [$];
+    seg_t        runs  [4][$];
+    int unsigned ar_start;
+    int unsigned apart;
+    int unsigned expected;
+    stream_defaults();
+    ar_start = total(ar_count);
+    apart    = ar_apart;
+    expected = 0;
+    for (int unsigned round = 0; round < 40; round++) begin
+      int unsigned left;
+      for (int unsigned run = 0; run < 4; run++) begin
+        node_t node;
+        runs[run].delete();
+        node = {chan_t'($urandom()), node_index_t'($urandom())};
+        for (int unsigned slot = 0; slot < SlotsPerNode; slot++) begin
+          seg_t record;
+          record            = make_record(SegData, node_chan(node), 1, $urandom_range(3, 1));
+          record.node       = node;
+          record.first_slot = slot_t'(slot);
+          runs[run].push_back(record);
+        end
+        expected += expected_bursts(runs[run], burst_limit);
+      end
+      do begin
+        left = 0;
+        for (int unsigned run = 0; run < 4; run++) begin
+          for (int unsigned count = $urandom_range(3, 1); count > 0 && runs[run].size() != 0;
+               count--) begin
+            add_record(runs[run][0]);
+            made.push_back(runs[run].pop_front());
+          end
+          left += runs[run].size();
+        end
+      end while (left != 0);
+    end
+    wait_drained("interleaved");
+    check_bursts("interleaved", ar_start, expected);
+    $display("rd: interleaved phase done, %0d records in %0d bursts, %0d over records apart",
+             made.size(), total(ar_count) - ar_start, ar_apart - apart);
+    if (ReadBurstPackets > 1 && ar_apart == apart) begin
+      fail("no burst over records apart");
+    end
   endtask
 
   // Three 64-byte packets in one node with an error on a kept beat of the
@@ -907,8 +972,8 @@ module tb_rd;
     $display("rd: reset in a burst done");
   endtask
 
-  // A burst closes when the next record goes elsewhere, even when that
-  // record waits for a full channel queue
+  // An open burst leaves after its hold while the next record waits for a
+  // full channel queue
   task automatic phase_blocked_close();
     node_t       node;
     int unsigned delay;
@@ -935,12 +1000,12 @@ module tb_rd;
     add_record(make_record(SegData, chan_t'(9), 1, 3));
     wait (seg_q.size() == 0);
     delay = 0;
-    while (ar_count[2] == ar_start && delay < 40) begin
+    while (ar_count[2] == ar_start && delay < HoldClocks + 40) begin
       @(posedge clk);
       delay++;
     end
     $display("rd: blocked channel close, AR on channel 2 %0d clocks after the next record", delay);
-    if (delay > 4) begin
+    if (delay > HoldClocks + 4) begin
       fail($sformatf("burst waited %0d clocks behind a full channel queue", delay));
     end
     ar_block[9] = 1'b0;
@@ -984,7 +1049,7 @@ module tb_rd;
     end
     wait (seg_q.size() == 0);
     delay = 0;
-    while (ar_count[12] == ar_start && delay < 40) begin
+    while (ar_count[12] == ar_start && delay < HoldClocks + 40) begin
       @(posedge clk);
       delay++;
     end
@@ -1258,6 +1323,7 @@ module tb_rd;
     wait_drained("busy channel");
 
     phase_shared();
+    phase_interleaved();
     phase_gaps();
     phase_errors();
     phase_flush();
