@@ -937,10 +937,9 @@ are pipelined.
 ----------------------
 
 Build D reads up to three packets of one node with one burst, as section 8.2 sizes it.
-The allocator of ``ctm_rd`` keeps one open burst. A data record joins the open burst when
-all of the following hold:
+The allocator of ``ctm_rd`` keeps up to ``OpenBursts`` open bursts per pipe. A data
+record joins an open burst when all of the following hold:
 
-* it is the pipe's next data record after the last record of the burst;
 * it names the node of the burst, and with it the channel and the queue;
 * its first slot follows the last buffer of the burst;
 * it is a whole packet of one buffer, and so is every record already in the burst. The
@@ -948,54 +947,72 @@ all of the following hold:
 * the burst holds fewer records than the limit, which is the ReadBurst register taken
   when the burst opened, at most ``ReadBurstPackets``.
 
-The open burst is queued to its channel in the clock it closes. It closes in the first
-clock in which the head of the data FIFO is a record that does not join, whether or not
-that record can be allocated. It also closes in the clock after its last buffer is
-allocated when no record can join it any more (its last buffer is slot 7, it holds the
-limit, or it holds a record of two or more buffers), and in the fourth consecutive clock
-in which no buffer joins it, with a record waiting or not. A burst never closes between
-the buffers of one record. A record that continues a packet from another node counts as
-one record. The sizes are given in the following table.
+Records of other nodes may come between the records of one burst. A record that joins no
+burst opens one in a free entry. A burst leaves its entry for its channel queue when no
+record can join it any more (its last buffer is slot 7, it holds the limit, or it holds
+a record of two or more buffers), when ``ReadBurstHold`` consecutive clocks pass in which
+no buffer joins it, or when a record needs an entry while every entry is open. In the
+last case the burst that has waited longest since its last buffer leaves. One burst
+leaves per clock, first a burst that can no longer grow or whose hold ran out, lowest
+entry first. A record may open a burst in the entry that is emptied in the same clock. A
+burst never leaves between the buffers of one record. A record that continues a packet
+from another node counts as one record. The sizes are given in the following table.
 
 ======================  ==========  ==========  ==========
 Item                    Build D     PnR         Build S
 ======================  ==========  ==========  ==========
 ``ReadBurstPackets``    3           3           1
-``ReadBurstHold``       4 clocks    4 clocks    Not used
+``OpenBursts``          16          16          1
+``ReadBurstHold``       48 clocks   48 clocks   Not used
 Buffers per burst       8 at most   8 at most   8 at most
 Beats per burst         64 at most  64 at most  64 at most
 ======================  ==========  ==========  ==========
 
-The hold only delays a burst whose next record has not yet arrived. The executor emits the
-packets of one operation within a node in consecutive clocks, so they join. The next
-operation of the same queue comes at least one operation round trip later (section 5.1),
-and the packets of other queues lie in other nodes, so in practice a burst holds packets
-of one operation. The block sees no operation boundary and needs none. A node belongs to
-one queue, its packets are read in slot order, and it cannot be freed and reused while a
-burst over it is open, because the first packet of that burst has not yet been read.
+A queue's packets of one node come in several dequeue operations when the queue is
+short. At 64 bytes in ``uc1_64`` an operation carries 2.8 packets on average and over
+a third carry one, while every node is filled with eight packets, so a rule that joins
+only neighbouring records formed bursts of 1.90 packets. The next operation of the same
+queue starts one operation round trip (section 5.1) after the response of the last, and
+the hold of 48 clocks lets its first record join the burst that the last one left open.
+Sixteen entries cover the sixteen queues of a pipe in ``uc1_64``. With more active
+queues the entries are taken by age, and traffic that puts one packet into each queue
+(``spread_64``) forms one-packet bursts that each wait in an entry until a new record
+needs it. A node cannot be freed and reused while a burst over it is open, because the
+burst's records have not been read and the node's release record follows them.
 
 A burst reads from the first beat of its first record to the last beat of its last
 record, so every buffer except the last is read whole. Its queue entry and its table
 entry carry, for each record but the last, the buffer index and the last beat of the
-record's final buffer, two pairs of 3-bit fields at a limit of three. Beat ``k`` of the
-burst belongs to buffer ``k[5:3]``, which is reorder slot ``first + k[5:3]``, with beat
-index ``k[2:0]``. The beat is kept when its index is at most the last beat of its buffer,
-which is 7 except for the buffers named in the entry and the burst's last buffer. A
-dropped beat is taken from the R channel and counted toward the burst's last beat, but it
-never enters the skid FIFO, so the reorder buffer receives exactly the beats it receives
-with one packet per burst. The first and the last beat of a burst are always kept.
+record's final buffer and the reorder slot of the record after it, two sets of 3, 3 and
+9 bits at a limit of three. Beat ``k`` of the burst belongs to buffer ``k[5:3]`` with
+beat index ``k[2:0]``. Its reorder slot is the slot of the first buffer plus ``k[5:3]``,
+or, behind a record end, the slot of the next record plus the buffers past that record's
+first. The beat is kept when its index is at most the last beat of its buffer, which is
+7 except for the buffers named in the entry and the burst's last buffer. A dropped beat
+is taken from the R channel and counted toward the burst's last beat, but it never
+enters the skid FIFO, so the reorder buffer receives exactly the beats it receives with
+one packet per burst. The first and the last beat of a burst are always kept.
 
 Reorder slots are still allocated one buffer per clock in record order, and each record
 keeps its own tag, so lines, ``buf_last`` and error reports stay per record. The slots of
-a burst are consecutive, because only data records take slots. A burst takes one entry
-in its channel's queue, one tag with its table entry, one AR and one of the memory's 16
-slots, and the limits of 16 bursts per channel and pipe count bursts as before. The
-first buffer of a burst is allocated only while its channel's queue has room, counting
-the open burst when it is pushed to that queue in the same clock. A closed burst
-therefore never waits for its queue, and allocation still stops when that queue is full
-(design review, case RP-1). Every burst now reaches its queue one clock after its last
-buffer is allocated, one clock later than before, which costs latency but no rate. The in-flight count adds the burst's buffers at its grant, at most eight as
-before, and subtracts each buffer at its last kept beat.
+one record are consecutive, but the records of a burst need not be, because records of
+other nodes take slots between them. A burst takes one entry in its channel's queue, one
+tag with its table entry, one AR and one of the memory's 16 slots, and the limits of 16
+bursts per channel and pipe count bursts as before. The first buffer of a burst is
+allocated only while the bursts queued to its channel and the open bursts of that
+channel together leave room in the queue. A burst that leaves its entry therefore never
+waits for its queue, and allocation still stops when that queue is full (design review,
+case RP-1). A burst reaches its queue at the earliest one clock after its last buffer is
+allocated. The in-flight count adds the burst's buffers at its grant, at most eight as
+before, and subtracts each buffer at its last kept beat. An open burst holds reorder
+slots whose reads have not been issued, so the reorder buffer holds more slots than
+before for the same rate (section 8.3).
+
+The open bursts cost about 1,400 flip-flops per pipe (16 entries of 86 bits), and the
+slot of each record end adds 18 bits to each of the 256 queue entries and 256 table
+entries of a pipe, 9,216 bits per pipe. Each record is compared with the node and next
+slot of all 16 entries in the clock of its allocation. The allocation path was not timed,
+because synthesis was not run after this change.
 
 A kept beat returned with SLVERR or DECERR marks its own buffer, so only the packet whose
 bytes it carries ends with an error EOP. One ErrReadResp is logged for each record with
@@ -1008,7 +1025,7 @@ A flush changes nothing in the read path. Its release records follow every recor
 before it, including the records of an open burst and of a shared burst in flight, so
 those packets leave whole or with an error EOP before their nodes are freed (section
 10.3). A flush sends no data record, so a flushed packet never joins a burst. Reset
-clears the open burst and its hold count together with the channel queues, the tables
+clears the open bursts and their hold counts together with the channel queues, the tables
 and the reorder buffer. The memory controllers are held in reset by ``partner_rst_no``,
 so no beat of an earlier burst returns after reset. Such a beat would be taken as data
 of the new burst on its tag, because tags start again from 0, and the interface
@@ -1019,8 +1036,8 @@ SECDED on every beat they return, and the unused tail of a buffer is never writt
 its packet, so a shared burst would decode stale or random check bits, log false code 1
 and 2 events from unit 13, and answer SLVERR. Build S reaches line rate with one packet
 per burst because its read latency is a few clocks. With ``ReadBurstPackets`` at one
-every record closes its burst in the clock of its last buffer, which is the present
-allocation.
+the allocator has one entry. Every burst leaves it in the clock after its last buffer,
+and the next record may open its burst in the same clock, as before shared bursts.
 
 The changes by module are given in the following table.
 
@@ -1029,12 +1046,16 @@ Module                    Change
 ========================  ======================================================================
 ``ctm_cfg_pkg``           ``ReadBurstPackets`` per build
 ``ctm_csr``               ReadBurst register, shadowed, reset to ``ReadBurstPackets``
-``ctm_rd_pkg``            ``ReadBurstHold``, and the record ends in the burst queue entry
-``ctm_rd``                Open burst with its first slot, buffers, records and record ends, the
-                          join and close rules, the hold count, the queue room test for a
-                          burst's first buffer, and assertions on the rules
-``ctm_rd_chan``           Record ends in each table entry, the keep test per beat, a buffer
-                          done at its last kept beat, the response of a dropped beat ignored
+``ctm_rd_pkg``            ``ReadBurstHold``, and the record ends with the slot of the next
+                          record in the burst queue entry
+``ctm_rd``                Table of open bursts with their first slot, buffers, records and
+                          record ends, the join and leave rules, a hold count per entry, the
+                          queue room test for a burst's first buffer, and assertions on the
+                          rules
+``ctm_rd_chan``           Record ends in each table entry, the slot of each buffer from them,
+                          the keep test per beat, a buffer done at its last kept beat, the
+                          response of a dropped beat ignored, and the queue count for the
+                          room test
 ``ctm_rd_rob``            None, because it receives the same beats and keeps one tag per record
 ``ctm_egr``, ``ctm_qm``,  None, because records and lines stay per packet and node
 ``ctm_core``
@@ -1047,12 +1068,16 @@ EOP. ``slverr_burst`` puts SLVERR on every beat of one shared burst and expects 
 EOP on each of its packets.
 
 The unit bench of ``ctm_rd`` is built with the build S package (``rd``) and with the build
-D package (``rd_d``). Its checker matches every AR against the oldest data records of its
-channel and fails an AR that covers records the rule does not allow together, more
-records than the limit, or a record of two or more buffers with another. The cases are
+D package (``rd_d``). Its checker finds the first record of every AR among the waiting
+data records of its channel, takes the later records of that node that the burst covers,
+and fails an AR that covers records the rule does not allow together, more records than
+the limit, or a record of two or more buffers with another. One phase sends the records
+of four nodes interleaved, as the operations of several queues arrive. The cases are
 listed in the verification plan, section 2. A second formal harness puts two read
 channels in front of the reorder buffer and proves the kept and dropped beats of shared
-bursts (formal document, section 4.4).
+bursts (formal document, section 4.4). It gives the records of a burst consecutive
+reorder slots, so the slots of records that lie apart are checked by the unit bench
+only.
 
 The unit bench results of the shared bursts are given in the following table, from
 ``make unit T=rd_d`` and ``make unit T=rd`` with seed 1. The top-level rates with shared
@@ -1061,13 +1086,16 @@ bursts are given in section 8.3.
 ===================================================  ==============  ==============
 Measure                                              ``rd_d``        ``rd``
 ===================================================  ==============  ==============
-Records in runs over one node                        1,388           1,355
-Bursts, equal to the count the rule gives            874             1,355
-Shared bursts                                        324             0
-Beats dropped between packets                        1,661           0
-Clocks from the next record to the AR of a burst     4               0
+Records in runs over one node                        1,426           1,380
+Bursts, equal to the count the rule gives            954             1,380
+Shared bursts                                        306             0
+Beats dropped between packets                        1,719           0
+Records of four interleaved runs                     1,280           1,280
+Bursts of the interleaved runs, equal to the rule    480             1,280
+Bursts over records that lie apart                   301             0
+Clocks from the next record to the AR of a burst     49              0
 whose successor waits for a full channel queue
-Clocks from its record to the AR of a burst held by  5               2
+Clocks from its record to the AR of a burst held by  49              2
 a full reorder buffer
 ===================================================  ==============  ==============
 
