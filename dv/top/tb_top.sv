@@ -1975,6 +1975,13 @@ module tb_top;
     longint op_cycles[$];
     longint op_latency;
     longint ingress_held;
+    longint burst_records[4];
+    longint push_sealed;
+    longint push_evict;
+    longint push_hold;
+    longint burst_joins;
+    longint open_sum;
+    longint op_sizes[9];
 
     for (genvar chan = 0; chan < NumChannels; chan++) begin : g_table
       assign table_busy[chan] = !dut.u_core.g_egress[pipe].u_rd.g_chan[chan].u_chan.req_empty &&
@@ -2019,6 +2026,16 @@ module tb_top;
           empties   += dut.u_core.rsp[pipe].empty;
           fit_stops += dut.u_core.rsp[pipe].fit_stop;
         end
+        if (dut.u_core.g_egress[pipe].u_rd.push) begin
+          burst_records[dut.u_core.g_egress[pipe].u_rd.open_q[dut.u_core.g_egress[pipe].u_rd.push_index].records]++;
+          if (dut.u_core.g_egress[pipe].u_rd.open_sealed_q[dut.u_core.g_egress[pipe].u_rd.push_index]) push_sealed++;
+          else if (dut.u_core.g_egress[pipe].u_rd.due_found) push_hold++;
+          else push_evict++;
+        end
+        if (dut.u_core.g_egress[pipe].u_rd.alloc_join) burst_joins++;
+        open_sum += $countones(dut.u_core.g_egress[pipe].u_rd.open_valid_q);
+        if (dut.u_core.rsp_valid[pipe])
+          op_sizes[dut.u_core.rsp[pipe].packets > 8 ? 8 : dut.u_core.rsp[pipe].packets]++;
         data_recs += dut.u_core.g_egress[pipe].u_rd.seg_valid_i &&
                      dut.u_core.g_egress[pipe].u_rd.seg_ready_o &&
                      dut.u_core.g_egress[pipe].u_rd.seg_i.kind == SegData;
@@ -2034,6 +2051,12 @@ module tb_top;
                  pipe, ops, op_wait, responses, packets, empties, fit_stops, data_recs);
         $display("rd_stats pipe %0d: operation to response %0.1f clocks mean, ingress pipe %0d held by tready %0d clocks",
                  pipe, responses != 0 ? real'(op_latency) / responses : 0.0, pipe, ingress_held);
+        $display("rd_stats pipe %0d: bursts of 1, 2 and 3 records %0d %0d %0d, pushed sealed %0d, by hold %0d, evicted %0d, joins %0d, open mean %0.2f",
+                 pipe, burst_records[1], burst_records[2], burst_records[3], push_sealed,
+                 push_hold, push_evict, burst_joins, real'(open_sum) / clocks);
+        $display("rd_stats pipe %0d: responses of 0, 1, 2, 3, 4 to 7 and 8 or more packets %0d %0d %0d %0d %0d %0d",
+                 pipe, op_sizes[0], op_sizes[1], op_sizes[2], op_sizes[3],
+                 op_sizes[4] + op_sizes[5] + op_sizes[6] + op_sizes[7], op_sizes[8]);
         clocks = 0;
       end
     end
