@@ -151,6 +151,7 @@ module ctm_rd
   logic                          head_joins;
   logic                          head_room;
   logic        [NumChannels-1:0] req_push;
+  logic        [NumChannels-1:0] req_full;
   req_count_t  [NumChannels-1:0] req_count;
   rd_req_t                       req;
 
@@ -382,8 +383,8 @@ module ctm_rd
         open_q[entry].records   <= open_q[entry].records + burst_count_t'(1);
         for (int index = 0; index < BurstEnds; index++) begin
           if (open_q[entry].records == burst_count_t'(index + 1)) begin
-            open_q[entry].ends[index].valid     <= 1'b1;
-            open_q[entry].ends[index].buffer    <= slot_t'(open_q[entry].buffers - slot_count_t'(1));
+            open_q[entry].ends[index].valid <= 1'b1;
+            open_q[entry].ends[index].buffer <= slot_t'(open_q[entry].buffers - slot_count_t'(1));
             open_q[entry].ends[index].last_beat <= open_q[entry].last_beat;
             open_q[entry].ends[index].next_slot <= rob_alloc_slot;
           end
@@ -431,6 +432,7 @@ module ctm_rd
       .active_i     (active_q),
       .req_push_i   (req_push[chan]),
       .req_i        (req),
+      .req_full_o   (req_full[chan]),
       .req_count_o  (req_count[chan]),
       .issue_req_o  (issue_req[chan]),
       .issue_grant_i(issue_grant[chan]),
@@ -719,14 +721,16 @@ module ctm_rd
   end
 
   `CTM_ASSERT(rd_burst_one_match, $onehot0(open_match))
+  `CTM_ASSERT(rd_burst_room, (req_push & req_full) == '0)
   `CTM_ASSERT(rd_burst_push_whole, push |-> !open_busy[push_index] && open_valid_q[push_index])
   `CTM_ASSERT(rd_burst_join_open, alloc_join |-> open_valid_q[join_index] && !open_push[join_index])
   `CTM_ASSERT(rd_burst_new_free, alloc_new |-> open_avail[free_index])
   `CTM_COVER(rd_burst_shared, push && (open_q[push_index].records == 2'd3))
   `CTM_COVER(rd_burst_hold_close, push && !open_sealed_q[push_index] && due_found)
   `CTM_COVER(rd_burst_evict, push && !due_found)
-  `CTM_COVER(rd_burst_apart, alloc_join && (open_q[join_index].slot + rob_slot_t'(
-             open_q[join_index].buffers) != rob_alloc_slot))
+  `CTM_COVER(
+      rd_burst_apart,
+      alloc_join && (open_q[join_index].slot + rob_slot_t'(open_q[join_index].buffers) != rob_alloc_slot))
   `CTM_COVER(rd_unknown_id, |unknown)
 
 `ifndef SYNTHESIS
@@ -760,7 +764,8 @@ module ctm_rd
         if (issue_grant[chan]) begin
           for (int buffer = 0; buffer < SlotsPerNode; buffer++) begin
             if (slot_count_t'(buffer) < issue_head[chan].buffers) begin
-              slot_busy_q[req_buffer_slot(issue_head[chan], slot_t'(buffer))] <= 1'b1;
+              slot_busy_q[buffer_slot(issue_head[chan].slot, issue_head[chan].ends,
+                                      slot_t'(buffer))] <= 1'b1;
             end
           end
         end

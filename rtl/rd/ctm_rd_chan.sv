@@ -16,10 +16,10 @@ module ctm_rd_chan
   input logic active_i,
 
   // Bursts from the slot allocator
-  input  logic    req_push_i,
-  input  rd_req_t req_i,
+  input  logic                                 req_push_i,
+  input  rd_req_t                              req_i,
   output logic                                 req_full_o,
-  output logic [$clog2(ArQueueDepth+1)-1:0] req_count_o,
+  output logic    [$clog2(ArQueueDepth+1)-1:0] req_count_o,
 
   // Issue arbitration
   output logic    issue_req_o,
@@ -142,15 +142,7 @@ module ctm_rd_chan
   assign r_hit      = r_take && hit;
 
   // A buffer after a record end takes its slot from the record that follows
-  always_comb begin
-    hit_slot = entry_slot_q[r_tag] + rob_slot_t'(hit_buffer);
-    for (int index = 0; index < BurstEnds; index++) begin
-      if (entry_ends_q[r_tag][index].valid && (entry_ends_q[r_tag][index].buffer < hit_buffer)) begin
-        hit_slot = entry_ends_q[r_tag][index].next_slot +
-                   rob_slot_t'(hit_buffer - entry_ends_q[r_tag][index].buffer - slot_t'(1));
-      end
-    end
-  end
+  assign hit_slot = buffer_slot(entry_slot_q[r_tag], entry_ends_q[r_tag], hit_buffer);
 
   // Beats past the end of a record inside a shared burst are dropped here
   always_comb begin

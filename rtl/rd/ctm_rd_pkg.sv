@@ -69,12 +69,14 @@ package ctm_rd_pkg;
 
   // Reorder slot of one buffer of a burst. A record that joined a burst keeps
   // the slot it was given, which need not follow the slot of the record before.
-  function automatic rob_slot_t req_buffer_slot(rd_req_t req, slot_t buffer);
+  function automatic rob_slot_t buffer_slot(rob_slot_t first, rd_end_t [BurstEnds-1:0] ends,
+                                            slot_t buffer);
     rob_slot_t slot;
-    slot = req.slot + rob_slot_t'(buffer);
+    slot = first + rob_slot_t'(buffer);
     for (int index = 0; index < BurstEnds; index++) begin
-      if (req.ends[index].valid && (req.ends[index].buffer < buffer)) begin
-        slot = req.ends[index].next_slot + rob_slot_t'(buffer - req.ends[index].buffer - slot_t'(1));
+      if (ends[index].valid && (ends[index].buffer < buffer)) begin
+        slot = ends[index].next_slot + rob_slot_t'(buffer) - rob_slot_t'(ends[index].buffer) -
+               rob_slot_t'(1);
       end
     end
     return slot;
