@@ -723,7 +723,9 @@ read (three 64-byte packets) is held 398 to 414 clocks, an 11-beat read about 37
 beat, and at the slot and beat bound a pipe would hold about 238 buffers in flight and
 about 40 more in granted ARs that the memory has not yet taken. The in-flight limit of
 256 and the 512 reorder slots therefore bind first, and the reorder buffer is full in
-about 43 % of clocks. The bound is about 73 Gb/s per port at 64 and 65 bytes. With 1,024
+about 43 % of clocks. The bound is about 73 Gb/s per port at 64 and 65 bytes. Build D
+carries 69.96 to 71.32 Gb/s per port there over seeds 1 and 2 (``make perf``, section
+8.3), where the in-flight limit binds but the reorder buffer is seldom full. With 1,024
 reorder slots it would be about 79 Gb/s, near the 79.4 % that the memory allows alone,
 at about 1.1 Mbit more per pipe, which was not taken. Limits of two and four packets give
 69.9 and 67.4 %, so build D limits a burst to three packets (section 8.4). No limit
@@ -792,21 +794,23 @@ The read path was measured over the 98,000-clock window of ``make perf``, with e
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
 per port are given in the following table, lowest to highest port, for seed 1. The build
 D columns were measured with shared read bursts at the reset value of ReadBurst (three
-packets). The build S columns except the mix, and the build D column with one queue at
-257, 1,500 and 9,216 bytes, were measured before the shared bursts, when every read burst
-covered one packet part, and were not run again. The last column is the bound of section
-8.2.
+packets). With eight queues the rows for 64, 65 and 257 bytes and the mix were measured
+with the open bursts of section 8.4, and the rows for 1,500 and 9,216 bytes before them,
+when one open burst was kept. The build S columns except the mix, and the build D column
+with one queue at 257, 1,500 and 9,216 bytes, were measured before the shared bursts,
+when every read burst covered one packet part, and were not run again. The last column
+is the bound of section 8.2.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    64.34 - 64.46    not run          73
-65 B        99.86 - 100.06   99.99 - 100.00   65.73 - 65.90    not run          73
+64 B        99.94 - 100.03   99.98 - 99.99    70.40 - 70.58    not run          73
+65 B        99.86 - 100.06   99.99 - 100.00   71.23 - 71.32    not run          73
 257 B       99.98 - 100.02   100.00 - 100.02  99.70 - 99.81    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
-Mix         99.73 - 100.07   99.73 - 100.07   99.56 - 99.98    99.54 - 99.95    100
+Mix         99.73 - 100.07   99.73 - 100.07   99.69 - 100.05   99.54 - 99.95    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 With ``+perf_check`` a port fails below 98.98 Gb/s or when its last packet leaves more
@@ -818,37 +822,39 @@ entry of ``make perf``, and the other seeds were run as ``dv/top/run.sh D <test>
 =========================  =====  ===============  ==========================
 Test                       Seed   Drain, clocks    Result
 =========================  =====  ===============  ==========================
-``uc1_64``                 1      55,264 - 55,355  Fails rate and drain
-``uc1_64``                 2      54,796 - 54,877  Fails rate and drain
-``uc1_65``                 1      53,078 - 53,162  Fails rate and drain
-``uc1_65``                 2      53,452 - 53,494  Fails rate and drain
+``uc1_64``                 1      43,153 - 43,320  Fails rate and drain
+``uc1_64``                 2      43,695 - 43,784  Fails rate and drain
+``uc1_65``                 1      41,027 - 41,072  Fails rate and drain
+``uc1_65``                 2      40,962 - 41,029  Fails rate and drain
 ``uc1_257``                1      893 - 974        Passes
 ``uc1_1500``               1      633 - 657        Passes
 ``uc1_9216``               1      813 - 910        Passes
 ``uc1_9216``               2      835 - 946        Passes
 ``uc1_9216``               3      854 - 944        Passes
-``uc1_mix``                1      700 - 782        Passes
+``uc1_mix``                1      649 - 809        Passes
 ``uc1_mix``, one queue     1      718 - 913        Passes
 =========================  =====  ===============  ==========================
 
 The figures are explained below.
 
-* At 64 and 65 bytes build D carries 64.34 to 64.80 and 65.22 to 65.90 Gb/s per port
-  over seeds 1 and 2, 88 to 90 % of the bound of 73 Gb/s. With one packet per burst it
-  carried 43.57 to 43.76 and 42.75 to 43.68. The in-flight limit and the reorder buffer,
-  which section 8.2 expects to bind, do not. A pipe holds 184 to 186 buffers in flight
-  on average and 251 at most, and the reorder buffer is full in at most 286 clocks of the
-  window. The memory's burst slots bind instead. A channel holds 14.0 to 15.3 bursts on
-  average and all 16 in 50 to 75 % of clocks, a read burst for 353 to 360 clocks and a
-  write burst for 45 to 47. Writes wait for slots, so ingress ``tready`` is low in half
-  of the clocks and each port is offered only 64.5 to 65.9 Gb/s, while the sources hold
-  the backlog. The queues therefore stay short. Every dequeue response empties its
-  queue, at 2.8 packets per operation, and the channels read 5.4 beats per packet
-  against 3.0 written, which bursts of about 1.9 packets give. Section 8.2 assumes full
-  nodes, 2.67 packets per burst. With 1.9 packets per burst the slot bound gives about
-  71 % of line rate, and the channels at 91 % of their slots carry the measured 64 %.
-  The last packets leave about 54,000 clocks after the sources stop, because the sources
-  still hold their backlog.
+* At 64 and 65 bytes build D carries 70.40 to 70.58 and 71.23 to 71.32 Gb/s per port
+  with seed 1, and 69.96 to 70.03 and 71.03 to 71.22 with seed 2, 96 to 98 % of the
+  bound of 73 Gb/s. Before the open bursts of
+  section 8.4 it carried 64.34 to 64.80 and 65.22 to 65.90 over seeds 1 and 2, and with
+  one packet per burst 43.57 to 43.76 and 42.75 to 43.68. The queues stay short. An
+  operation carries 3.0 packets on average, a third of them carry one, and nearly every
+  response empties its queue, but each node still fills with eight packets over several
+  operations. When one open burst was kept, a record of another queue closed it, and a
+  burst carried 1.90 packets. With 16 open bursts a burst carries 2.31 packets at 64
+  bytes, 53 % of the bursts carry three, 23 % leave because their hold ran out, none is
+  evicted, and 4.8 entries are open on average. A pipe holds 207 buffers in flight on
+  average and 251 at most, and the in-flight limit refuses an issue in 61,000 to 64,000
+  channel-clocks of the window, so it binds as section 8.2 expects. The reorder buffer
+  holds 336 slots on average and is full in 107 to 335 clocks. A channel holds 14.7
+  bursts on average, a read burst for 383 clocks and a write burst for 49, and it reads
+  0.40 beats per clock against 0.21 written. Ingress ``tready`` is low in 45 % of the
+  clocks, so the sources still hold a backlog, and the last packets leave about 43,000
+  clocks after the sources stop.
 * At 257 bytes the last packets leave 893 to 974 clocks after the sources stop, 26
   clocks inside the limit. A channel holds 16 bursts in 41 to 60 % of clocks, and
   ingress is held back in 677 clocks.
@@ -874,8 +880,11 @@ The figures are explained below.
   smallest margin is 54 clocks (seed 2, port 1). In the window the reorder buffer is
   never full and ingress is never held back, so the drain time is the latency of the
   last frame.
-* On the mix build D carries 99.56 to 99.98 Gb/s per port with eight queues and 99.54
-  to 99.95 with one, within the drain limit. Before the join rule of section 8.4 took
+* On the mix build D carries 99.69 to 100.05 Gb/s per port with eight queues and
+  open bursts, and its last packets leave 649 to 809 clocks after the sources stop. With
+  one open burst it carried 99.56 to 99.98 with eight queues and 99.54 to 99.95 with
+  one, within the drain limit, and the run with one queue was not repeated. Before the
+  join rule of section 8.4 took
   only whole packets, both runs failed the top-level channel checker, because the last
   buffer of a 257 or 1,500-byte packet that continues into slot 0 of a node shared a
   burst with the one-buffer packets behind it (design review, RB-8). The two runs after
