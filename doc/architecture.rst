@@ -902,7 +902,9 @@ The figures are explained below.
   one-packet bound of 45.7 Gb/s, because the channels read 1.10 to 1.13 beats for each
   beat written and some bursts therefore carry two packets of one queue. A channel
   holds 16 bursts in 80 to 88 % of clocks, a read burst for 320 to 322 clocks and a
-  write burst for 40 to 41, and ingress ``tready`` is low in 62 % of clocks.
+  write burst for 40 to 41, and ingress ``tready`` is low in 62 % of clocks. These
+  figures were measured with one open burst and were not run again with the open bursts
+  of section 8.4.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.
