@@ -797,12 +797,10 @@ The read path was measured over the 98,000-clock window of ``make perf``, with e
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
 per port are given in the following table, lowest to highest port, for seed 1. The build
 D columns were measured with shared read bursts at the reset value of ReadBurst (three
-packets). With eight queues the rows for 64, 65 and 257 bytes and the mix were measured
-with the open bursts of section 8.4, and the rows for 1,500 and 9,216 bytes before them,
-when one open burst was kept. The build S columns except the mix, and the build D column
-with one queue at 257, 1,500 and 9,216 bytes, were measured before the shared bursts,
-when every read burst covered one packet part, and were not run again. The last column
-is the bound of section 8.2.
+packets) and, with eight queues, with the open bursts of section 8.4. The build S
+columns except the mix, and the build D column with one queue at 257, 1,500 and 9,216
+bytes, were measured before the shared bursts, when every read burst covered one packet
+part, and were not run again. The last column is the bound of section 8.2.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
@@ -820,7 +818,8 @@ With ``+perf_check`` a port fails below 98.98 Gb/s or when its last packet leave
 than 1,000 clocks after the sources stop. The build D runs with their drain times, in
 clocks after the sources stop, are given in the following table. Seed 1 of each is an
 entry of ``make perf``, and the other seeds were run as ``dv/top/run.sh D <test> <seed>
-+long +perf_check +rd_stats``.
++long +perf_check +rd_stats``. Seeds 2 and 3 of ``uc1_9216`` and the mix with one queue
+were run with one open burst and not repeated.
 
 =========================  =====  ===============  ==========================
 Test                       Seed   Drain, clocks    Result
@@ -842,22 +841,21 @@ The figures are explained below.
 
 * At 64 and 65 bytes build D carries 70.40 to 70.58 and 71.23 to 71.32 Gb/s per port
   with seed 1, and 69.96 to 70.03 and 71.03 to 71.22 with seed 2, 96 to 98 % of the
-  bound of 73 Gb/s. Before the open bursts of
-  section 8.4 it carried 64.34 to 64.80 and 65.22 to 65.90 over seeds 1 and 2, and with
-  one packet per burst 43.57 to 43.76 and 42.75 to 43.68. The queues stay short. An
-  operation carries 3.0 packets on average, a third of them carry one, and nearly every
-  response empties its queue, but each node still fills with eight packets over several
-  operations. When one open burst was kept, a record of another queue closed it, and a
-  burst carried 1.90 packets. With 16 open bursts a burst carries 2.31 packets at 64
-  bytes, 53 % of the bursts carry three, 23 % leave because their hold ran out, none is
-  evicted, and 4.8 entries are open on average. A pipe holds 207 buffers in flight on
-  average and 251 at most, and the in-flight limit refuses an issue in 61,000 to 64,000
-  channel-clocks of the window, so it binds as section 8.2 expects. The reorder buffer
-  holds 336 slots on average and is full in 107 to 335 clocks. A channel holds 14.7
-  bursts on average, a read burst for 383 clocks and a write burst for 49, and it reads
-  0.40 beats per clock against 0.21 written. Ingress ``tready`` is low in 45 % of the
-  clocks, so the sources still hold a backlog, and the last packets leave about 43,000
-  clocks after the sources stop.
+  bound of 73 Gb/s. Before the open bursts of section 8.4 it carried 64.34 to 64.80 and
+  65.22 to 65.90 over seeds 1 and 2, and with one packet per burst 43.57 to 43.76 and
+  42.75 to 43.68. The queues stay short. An operation carries 3.0 packets on average, a
+  third of them carry one, and nearly every response empties its queue, but each node
+  still fills with eight packets over several operations. When one open burst was kept,
+  a record of another queue closed it, and a burst carried 1.90 packets. With 16 open
+  bursts a burst carries 2.31 packets at 64 bytes, 53 % of the bursts carry three, 23 %
+  leave because their hold ran out, none is evicted, and 4.8 entries are open on
+  average. A pipe holds 207 buffers in flight on average and 251 at most, and the
+  in-flight limit refuses an issue in 61,000 to 64,000 channel-clocks of the window, so
+  it binds as section 8.2 expects. The reorder buffer holds 336 slots on average and is
+  full in 107 to 335 clocks. A channel holds 14.7 bursts on average, a read burst for
+  383 clocks and a write burst for 49, and it reads 0.40 beats per clock against 0.21
+  written. Ingress ``tready`` is low in 45 % of the clocks, so the sources still hold a
+  backlog, and the last packets leave about 43,000 clocks after the sources stop.
 * At 257 bytes the last packets leave 893 to 974 clocks after the sources stop, 26
   clocks inside the limit. A channel holds 16 bursts in 41 to 60 % of clocks, and
   ingress is held back in 677 clocks.
@@ -883,17 +881,17 @@ The figures are explained below.
   smallest margin is 54 clocks (seed 2, port 1). In the window the reorder buffer is
   never full and ingress is never held back, so the drain time is the latency of the
   last frame.
-* On the mix build D carries 99.69 to 100.05 Gb/s per port with eight queues and
-  open bursts, and its last packets leave 649 to 809 clocks after the sources stop. With
-  one open burst it carried 99.56 to 99.98 with eight queues and 99.54 to 99.95 with
-  one, within the drain limit, and the run with one queue was not repeated. Before the
-  join rule of section 8.4 took
-  only whole packets, both runs failed the top-level channel checker, because the last
-  buffer of a 257 or 1,500-byte packet that continues into slot 0 of a node shared a
-  burst with the one-buffer packets behind it (design review, RB-8). The two runs after
-  the correction used the coverage build of the top level, not the plain one.
-  Build S carries 99.73 to 100.07 Gb/s per port with eight queues and with one, and its
-  last packets leave 211 to 408 clocks after the sources stop (``make perf``).
+* On the mix build D carries 99.69 to 100.05 Gb/s per port with eight queues and open
+  bursts, and its last packets leave 649 to 809 clocks after the sources stop. With one
+  open burst it carried 99.56 to 99.98 with eight queues and 99.54 to 99.95 with one,
+  within the drain limit, and the run with one queue was not repeated. Before the join
+  rule of section 8.4 took only whole packets, both runs failed the top-level channel
+  checker, because the last buffer of a 257 or 1,500-byte packet that continues into
+  slot 0 of a node shared a burst with the one-buffer packets behind it (design review,
+  RB-8). The two runs after the correction used the coverage build of the top level, not
+  the plain one. Build S carries 99.73 to 100.07 Gb/s per port with eight queues and
+  with one, and its last packets leave 211 to 408 clocks after the sources stop
+  (``make perf``).
 * With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the
   operation round trip of section 8.1 until the services grew to 32 packets. It now runs
   at line rate, and ``port_isolation`` passes (port 1 at 99.97 to 100.01 Gb/s).
