@@ -901,8 +901,10 @@ The figures are explained below.
   beat written and some bursts therefore carry two packets of one queue. A channel
   holds 16 bursts in 80 to 88 % of clocks, a read burst for 320 to 322 clocks and a
   write burst for 40 to 41, and ingress ``tready`` is low in 62 % of clocks. These
-  figures were measured with one open burst and were not run again with the open bursts
-  of section 8.4.
+  figures were measured with one open burst. With the open bursts of section 8.4 it
+  carries 48.28 to 48.48 Gb/s per port with seed 1 and 48.40 to 48.58 with seed 2, and
+  seed 3 was not run. About 90 % of its bursts carry one packet, an average of 10.8
+  entries are open, and 63 % of the bursts leave because a record needed their entry.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.
