@@ -106,6 +106,7 @@ module ctm_rd
   assign data_in.slots      = seg_i.slots;
   assign data_in.last_beats = seg_i.last_beats;
   assign data_in.whole      = seg_i.pkt_first && seg_i.pkt_last;
+  assign data_in.free_node  = seg_i.free_node;
   assign data_in.queue      = seg_i.queue;
   assign data_in.seq        = intake_seq_q;
 
@@ -196,7 +197,9 @@ module ctm_rd
   open_burst_t [OpenBursts-1:0]                open_q;
   open_index_t                                 current_q;
 
+  logic         [OpenBursts-1:0] open_node;
   logic         [OpenBursts-1:0] open_match;
+  logic         [OpenBursts-1:0] open_passed;
   logic         [OpenBursts-1:0] open_busy;
   logic         [OpenBursts-1:0] open_held;
   logic         [OpenBursts-1:0] open_due;
@@ -227,8 +230,8 @@ module ctm_rd
   // Joining burst
   always_comb begin
     for (int entry = 0; entry < OpenBursts; entry++) begin
-      open_match[entry] = open_valid_q[entry] && !open_sealed_q[entry] &&
-                          (open_q[entry].node == data_head.node) &&
+      open_node[entry]  = open_valid_q[entry] && (open_q[entry].node == data_head.node);
+      open_match[entry] = open_node[entry] && !open_sealed_q[entry] &&
                           (slot_count_t'(data_head.first_slot) ==
                            slot_count_t'(open_q[entry].buffer) + open_q[entry].buffers);
     end
@@ -247,6 +250,15 @@ module ctm_rd
 
   assign head_joins = head_new && head_single && join_found;
   assign need_entry = head_new && !head_joins;
+
+  // A record of the node that does not join a burst ends its growth, since
+  // records of one node arrive in slot order
+  always_comb begin
+    for (int entry = 0; entry < OpenBursts; entry++) begin
+      open_passed[entry] = head_new && open_node[entry] &&
+                           !(head_joins && (join_index == open_index_t'(entry)));
+    end
+  end
 
   // Pushed bursts. One burst per clock goes to its channel queue: a sealed
   // burst or one whose hold ran out, lowest entry first, and otherwise, when
@@ -322,12 +334,14 @@ module ctm_rd
   assign data_pop   = alloc && buffer_final;
 
   // No record joins a burst whose last buffer is slot 7, that holds the
-  // limit, or that holds a record of two or more buffers
+  // limit, that holds a record of two or more buffers, or whose node is
+  // freed behind its last record
   assign seal_new = buffer_final && (!head_single || (record_limit <= burst_count_t'(1)) ||
-                                     (data_head.first_slot == slot_t'(SlotsPerNode - 1)));
+                                     (data_head.first_slot == slot_t'(SlotsPerNode - 1)) ||
+                                     data_head.free_node);
   assign seal_join = (open_q[join_index].records + burst_count_t'(1) >=
                       open_q[join_index].limit) ||
-                     (data_head.first_slot == slot_t'(SlotsPerNode - 1));
+                     (data_head.first_slot == slot_t'(SlotsPerNode - 1)) || data_head.free_node;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,9 +365,13 @@ module ctm_rd
           open_valid_q[entry]  <= 1'b0;
           open_sealed_q[entry] <= 1'b0;
           open_hold_q[entry]   <= '0;
-        end else if (open_valid_q[entry] &&
-                     (open_hold_q[entry] != HoldWidth'(ReadBurstHold - 1))) begin
-          open_hold_q[entry] <= open_hold_q[entry] + HoldWidth'(1);
+        end else begin
+          if (open_passed[entry]) begin
+            open_sealed_q[entry] <= 1'b1;
+          end
+          if (open_valid_q[entry] && (open_hold_q[entry] != HoldWidth'(ReadBurstHold - 1))) begin
+            open_hold_q[entry] <= open_hold_q[entry] + HoldWidth'(1);
+          end
         end
       end
       if (alloc_new) begin

@@ -45,6 +45,7 @@ package ctm_rd_pkg;
     slot_count_t slots;
     beats_t      last_beats;
     logic        whole;
+    logic        free_node;
     queue_t      queue;
     rec_seq_t    seq;
   } rd_data_rec_t;

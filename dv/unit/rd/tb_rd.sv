@@ -176,7 +176,7 @@ module tb_rd;
 
   function automatic bit joinable(data_rec_t first, data_rec_t prev, data_rec_t next);
     return one_buffer_packet(first.record) && one_buffer_packet(next.record) &&
-           next.record.node == prev.record.node &&
+           !prev.record.free_node && next.record.node == prev.record.node &&
            32'(next.record.first_slot) == 32'(prev.record.first_slot) + 1 &&
            next.index > prev.index;
   endfunction
@@ -266,7 +266,8 @@ module tb_rd;
     open   = 0;
     for (int index = 0; index < records.size(); index++) begin
       if (open != 0 && open < limit && one_buffer_packet(records[index]) &&
-          one_buffer_packet(records[index-1]) && records[index].node == records[index-1].node &&
+          one_buffer_packet(records[index-1]) && !records[index-1].free_node &&
+          records[index].node == records[index-1].node &&
           32'(records[index].first_slot) == 32'(records[index-1].first_slot) + 1) begin
         open++;
       end else begin
@@ -506,6 +507,7 @@ module tb_rd;
     while (slot < SlotsPerNode) begin
       seg_t        record;
       int unsigned slots;
+      bit          last;
       slots = 1;
       if (SlotsPerNode - slot >= 2 && chance(multi_pct)) begin
         slots = $urandom_range((SlotsPerNode - slot >= 3) ? 3 : 2, 2);
@@ -518,10 +520,13 @@ module tb_rd;
         record.pkt_first = 1'b0;
         record.pkt_last  = 1'(chance(50));
       end
+      // Half of the runs free their node with the last record
+      last             = (slot + slots == SlotsPerNode) || chance(10);
+      record.free_node = last && chance(50);
       add_record(record);
       made.push_back(record);
       slot += slots;
-      if (chance(10)) begin
+      if (last) begin
         break;
       end
     end
@@ -864,6 +869,7 @@ module tb_rd;
           record            = make_record(SegData, node_chan(node), 1, $urandom_range(3, 1));
           record.node       = node;
           record.first_slot = slot_t'(slot);
+          record.free_node  = (slot == SlotsPerNode - 1) && chance(50);
           runs[run].push_back(record);
         end
         expected += expected_bursts(runs[run], burst_limit);
@@ -917,12 +923,78 @@ module tb_rd;
         record            = make_record(SegData, chan_t'(4), 1, 3);
         record.node       = node;
         record.first_slot = slot_t'(slot);
+        record.free_node  = 1'b0;
         add_record(record);
       end
       wait_drained(cases[index]);
       $display("rd: error on a %s done, %0d read errors so far", cases[index], errs_seen);
     end
     force_err_chan = -1;
+  endtask
+
+  // A one-buffer packet of a node record at a given slot
+  function automatic seg_t node_record(node_t node, int unsigned slot, int unsigned slots,
+                                       bit free_node);
+    seg_t record;
+    record            = make_record(SegData, node_chan(node), slots, 3);
+    record.node       = node;
+    record.first_slot = slot_t'(slot);
+    record.pkt_first  = 1'b1;
+    record.pkt_last   = 1'b1;
+    record.free_node  = free_node;
+    return record;
+  endfunction
+
+  // Waits for the bursts of a channel once the last record is taken
+  task automatic expect_bursts_by(string name, int unsigned chan, int unsigned ar_start,
+                                  int unsigned bursts, int unsigned bound);
+    int unsigned delay;
+    wait (seg_q.size() == 0);
+    delay = 0;
+    while (ar_count[chan] < ar_start + bursts && delay < HoldClocks + 40) begin
+      @(posedge clk);
+      delay++;
+    end
+    $display("rd: %s, %0d bursts %0d clocks after the last record", name, bursts, delay);
+    if (delay > bound) begin
+      fail($sformatf("%s: bursts %0d clocks after the last record", name, delay));
+    end
+  endtask
+
+  // A burst that can no longer grow leaves at once: a one-buffer packet
+  // followed in its node by a packet of three buffers or by a packet that
+  // skips a slot, and a packet whose node is freed behind it
+  task automatic phase_passed();
+    node_t       node;
+    int unsigned ar_start;
+    stream_defaults();
+    set_latency(20, 40);
+    for (int unsigned round = 0; round < 4; round++) begin
+      node     = {chan_t'(7), node_index_t'($urandom())};
+      ar_start = ar_count[7];
+      add_record(node_record(node, 2, 1, 1'b0));
+      add_record(node_record(node, 3, 3, 1'b0));
+      expect_bursts_by("three-buffer packet behind a one-buffer packet", 7, ar_start, 2, 10);
+      wait_drained("three-buffer packet behind");
+
+      node     = {chan_t'(7), node_index_t'($urandom())};
+      ar_start = ar_count[7];
+      add_record(node_record(node, 0, 1, 1'b0));
+      add_record(node_record(node, 2, 1, 1'b0));
+      expect_bursts_by("packet behind a skipped slot", 7, ar_start, 1, 10);
+      wait_drained("skipped slot");
+
+      node     = {chan_t'(7), node_index_t'($urandom())};
+      ar_start = ar_count[7];
+      add_record(node_record(node, 0, 1, 1'b0));
+      add_record(node_record(node, 1, 1, 1'b1));
+      expect_bursts_by("node freed behind its second packet", 7, ar_start, 1, 10);
+      wait_drained("node freed");
+      if (ReadBurstPackets > 1 && last_records[7] != 2) begin
+        fail("freed node did not share its burst");
+      end
+    end
+    $display("rd: passed burst phase done");
   endtask
 
   // A shared burst held 300 clocks with release records of its node and a
@@ -939,6 +1011,7 @@ module tb_rd;
       record            = make_record(SegData, chan_t'(6), 1, $urandom_range(8, 1));
       record.node       = node;
       record.first_slot = slot_t'(slot);
+      record.free_node  = 1'b0;
       add_record(record);
     end
     for (int unsigned slot = 0; slot < 2; slot++) begin
@@ -995,6 +1068,7 @@ module tb_rd;
       record            = make_record(SegData, chan_t'(2), 1, 3);
       record.node       = node;
       record.first_slot = slot_t'(slot);
+      record.free_node  = 1'b0;
       add_record(record);
     end
     add_record(make_record(SegData, chan_t'(9), 1, 3));
@@ -1045,6 +1119,7 @@ module tb_rd;
       record            = make_record(SegData, chan_t'(12), 1, 3);
       record.node       = node;
       record.first_slot = slot_t'(slot);
+      record.free_node  = 1'b0;
       add_record(record);
     end
     wait (seg_q.size() == 0);
@@ -1326,6 +1401,7 @@ module tb_rd;
     phase_interleaved();
     phase_gaps();
     phase_errors();
+    phase_passed();
     phase_flush();
     phase_reset();
     phase_blocked_close();
