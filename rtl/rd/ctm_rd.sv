@@ -262,7 +262,8 @@ module ctm_rd
 
   // Pushed bursts. One burst per clock goes to its channel queue: a sealed
   // burst or one whose hold ran out, lowest entry first, and otherwise, when
-  // a record needs an entry and every entry is open, the one held longest.
+  // a record that can be allocated needs an entry and every entry is open,
+  // the one held longest.
   always_comb begin
     for (int entry = 0; entry < OpenBursts; entry++) begin
       open_busy[entry] = (buffer_index_q != '0) && (current_q == open_index_t'(entry));
@@ -293,7 +294,7 @@ module ctm_rd
     end
   end
 
-  assign evict      = need_entry && (&open_valid_q);
+  assign evict      = need_entry && (&open_valid_q) && head_room && rob_alloc_ready;
   assign push       = due_found || evict;
   assign push_index = due_found ? due_index : evict_index;
 

@@ -997,6 +997,43 @@ module tb_rd;
     $display("rd: passed burst phase done");
   endtask
 
+  // Every entry open and a record for a full channel queue: no entry is
+  // pushed early, since the record could not take it
+  task automatic phase_evict_blocked();
+    int unsigned ar_start;
+    stream_defaults();
+    set_latency(20, 40);
+    ar_block[9] = 1'b1;
+    for (int unsigned index = 0; index < ctm_rd_pkg::ArQueueDepth + 1; index++) begin
+      add_record(make_record(SegData, chan_t'(9), 1, 3));
+    end
+    repeat (100) @(posedge clk);
+    if (32'(u_dut.g_chan[9].u_chan.req_count) != ctm_rd_pkg::ArQueueDepth) begin
+      fail("channel 9 queue not full");
+    end
+    ar_start = total(ar_count) - ar_count[9];
+    seg_gap  = 0;
+    for (int unsigned index = 0; index < ctm_rd_pkg::OpenBurstsShared; index++) begin
+      node_t node;
+      node = {chan_t'((index < 9) ? index : index + 1), node_index_t'(index + 100)};
+      if (index >= NumChannels - 1) begin
+        node = {chan_t'(index - NumChannels + 1), node_index_t'(index + 100)};
+      end
+      add_record(node_record(node, 0, 1, 1'b0));
+    end
+    add_record(make_record(SegData, chan_t'(9), 1, 3));
+    wait (seg_q.size() == 0);
+    repeat (2) @(posedge clk);
+    repeat (20) @(posedge clk);
+    $display("rd: blocked record with every entry open, %0d bursts in the next 20 clocks",
+             total(ar_count) - ar_count[9] - ar_start);
+    if (ReadBurstPackets > 1 && total(ar_count) - ar_count[9] != ar_start) begin
+      fail("open burst pushed for a record that could not be allocated");
+    end
+    ar_block[9] = 1'b0;
+    wait_drained("blocked record with every entry open");
+  endtask
+
   // A shared burst held 300 clocks with release records of its node and a
   // flush marker behind it
   task automatic phase_flush();
@@ -1405,6 +1442,7 @@ module tb_rd;
     phase_flush();
     phase_reset();
     phase_blocked_close();
+    phase_evict_blocked();
     phase_rob_full_hold();
     phase_sharing_off();
 
