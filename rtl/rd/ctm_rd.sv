@@ -261,9 +261,10 @@ module ctm_rd
   end
 
   // Pushed bursts. One burst per clock goes to its channel queue: a sealed
-  // burst or one whose hold ran out, lowest entry first, and otherwise, when
-  // a record that can be allocated needs an entry and every entry is open,
-  // the one held longest.
+  // burst or one whose hold ran out, in turn, and otherwise, when a record
+  // that can be allocated needs an entry and every entry is open, the one
+  // held longest. Taking the due bursts in turn keeps a burst that reopens
+  // every clock in a low entry from holding back the others.
   always_comb begin
     for (int entry = 0; entry < OpenBursts; entry++) begin
       open_busy[entry] = (buffer_index_q != '0) && (current_q == open_index_t'(entry));
@@ -274,16 +275,17 @@ module ctm_rd
     end
   end
 
-  always_comb begin
-    due_found = 1'b0;
-    due_index = '0;
-    for (int entry = OpenBursts - 1; entry >= 0; entry--) begin
-      if (open_due[entry]) begin
-        due_found = 1'b1;
-        due_index = open_index_t'(entry);
-      end
-    end
-  end
+  ctm_rr_arb #(
+    .NumReq(OpenBursts)
+  ) u_due_arb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (open_due),
+    .advance_i    (1'b1),
+    .grant_o      (),
+    .grant_idx_o  (due_index),
+    .grant_valid_o(due_found)
+  );
 
   always_comb begin
     evict_index = '0;
@@ -753,6 +755,31 @@ module ctm_rd
   `CTM_COVER(rd_unknown_id, |unknown)
 
 `ifndef SYNTHESIS
+  // Open burst progress. A burst is due at most ReadBurstHold - 1 clocks
+  // after its last buffer and then waits for at most every other entry.
+  logic [OpenBursts-1:0][7:0] open_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_age_q <= '0;
+    end else begin
+      for (int entry = 0; entry < OpenBursts; entry++) begin
+        if (!open_valid_q[entry] || open_busy[entry] ||
+            (alloc_new && (free_index == open_index_t'(entry))) ||
+            (alloc_join && (join_index == open_index_t'(entry)))) begin
+          open_age_q[entry] <= '0;
+        end else if (open_age_q[entry] != 8'hff) begin
+          open_age_q[entry] <= open_age_q[entry] + 8'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < OpenBursts; entry++) begin : g_open_age
+    `CTM_ASSERT(rd_burst_leaves,
+                open_valid_q[entry] |-> (32'(open_age_q[entry]) < ReadBurstHold + OpenBursts))
+  end
+
   // Issue count against the buffers of the granted heads
   `CTM_ASSERT(rd_issue_count, issue_count == grant_buffers(issue_grant))
 

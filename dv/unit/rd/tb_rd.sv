@@ -1034,6 +1034,57 @@ module tb_rd;
     wait_drained("blocked record with every entry open");
   endtask
 
+  // Two nodes interleaved record by record with an error on a record reached
+  // through the slot of a record end: a kept beat of the second and of the
+  // third record, and every beat of the second. Only the buffer of that
+  // packet ends with error.
+  task automatic phase_joined_error();
+    string cases[3] = '{"kept beat, second record", "kept beat, third record",
+                        "every beat, second record"};
+    stream_defaults();
+    set_latency(20, 40);
+    foreach (cases[index]) begin
+      node_t       node;
+      node_t       other;
+      int unsigned apart;
+      int unsigned errors;
+      node           = {chan_t'(4), node_index_t'($urandom())};
+      other          = {chan_t'(5), node_index_t'($urandom())};
+      force_err_chan = 4;
+      case (index)
+        0: begin
+          force_err_addr = buffer_addr(node, slot_t'(1)) + chan_addr_t'(32);
+          force_err_end  = force_err_addr;
+        end
+        1: begin
+          force_err_addr = buffer_addr(node, slot_t'(2)) + chan_addr_t'(2 * 32);
+          force_err_end  = force_err_addr;
+        end
+        default: begin
+          force_err_addr = buffer_addr(node, slot_t'(1));
+          force_err_end  = buffer_addr(node, slot_t'(1)) + chan_addr_t'(7 * 32);
+        end
+      endcase
+      apart  = ar_apart;
+      errors = errs_seen;
+      for (int unsigned slot = 0; slot < 3; slot++) begin
+        add_record(node_record(node, slot, 1, 1'b0));
+        if (slot < 2) begin
+          add_record(node_record(other, slot, 1, 1'b0));
+        end
+      end
+      wait_drained(cases[index]);
+      $display("rd: error on a joined record, %s done", cases[index]);
+      if (ReadBurstPackets > 1 && ar_apart == apart) begin
+        fail($sformatf("%s: no burst over records apart", cases[index]));
+      end
+      if (errs_seen != errors + 1) begin
+        fail($sformatf("%s: %0d read errors", cases[index], errs_seen - errors));
+      end
+    end
+    force_err_chan = -1;
+  endtask
+
   // A shared burst held 300 clocks with release records of its node and a
   // flush marker behind it
   task automatic phase_flush();
@@ -1438,6 +1489,7 @@ module tb_rd;
     phase_interleaved();
     phase_gaps();
     phase_errors();
+    phase_joined_error();
     phase_passed();
     phase_flush();
     phase_reset();
