@@ -327,9 +327,11 @@ record covers consecutive slots of one node for one packet, so a burst never cro
 node and is at most 64 beats long, and a 1,500-byte packet costs one or two bursts
 instead of six. Reorder slots are allocated one buffer per clock in record order, and a
 burst is queued to its channel in the clock after its last slot is allocated, or later
-while a record may still join it. The slots of one burst are
-therefore consecutive, and each returning beat finds its slot and beat index from its
-position in the burst.
+while a record may still join it. The slots of one record are consecutive, but in build D
+the records of one burst need not be, because records of other nodes may take slots
+between them. Each returning beat finds its buffer and beat index from its position in
+the burst, and its slot from the slot of its record, which the burst's queue and table
+entries carry.
 
 Every channel issues from its own queue of 16 bursts, independently of the other
 channels, so a channel that waits on the memory holds back only its own bursts. Later
@@ -800,7 +802,11 @@ D columns were measured with shared read bursts at the reset value of ReadBurst 
 packets) and, with eight queues, with the open bursts of section 8.4. The build S
 columns except the mix, and the build D column with one queue at 257, 1,500 and 9,216
 bytes, were measured before the shared bursts, when every read burst covered one packet
-part, and were not run again. The last column is the bound of section 8.2.
+part, and were not run again. The build D runs with open bursts were made before a burst
+was ended by a passing record of its node or by ``free_node``, before the eviction waited
+on the record's room, and before due bursts left in turn (design review, cases RB-9,
+RB-13 and RB-16), and were not repeated after those changes. The last column is the
+bound of section 8.2.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
@@ -962,15 +968,28 @@ record joins an open burst when all of the following hold:
   when the burst opened, at most ``ReadBurstPackets``.
 
 Records of other nodes may come between the records of one burst. A record that joins no
-burst opens one in a free entry. A burst leaves its entry for its channel queue when no
-record can join it any more (its last buffer is slot 7, it holds the limit, or it holds
-a record of two or more buffers), when ``ReadBurstHold`` consecutive clocks pass in which
-no buffer joins it, or when a record needs an entry while every entry is open. In the
-last case the burst that has waited longest since its last buffer leaves. One burst
-leaves per clock, first a burst that can no longer grow or whose hold ran out, lowest
-entry first. A record may open a burst in the entry that is emptied in the same clock. A
-burst never leaves between the buffers of one record. A record that continues a packet
-from another node counts as one record. The sizes are given in the following table.
+burst opens one in a free entry. A burst leaves its entry for its channel queue in the
+following cases:
+
+* no record can join it any more, because its last buffer is slot 7, it holds the
+  limit, it holds a record of two or more buffers, or a record in it frees its node
+  (``free_node``);
+* a record of its node reaches the allocator and does not join it, such as a packet of
+  two or more buffers or a packet that does not start in the next slot. The records of
+  one node arrive in slot order, so no later record could join;
+* ``ReadBurstHold`` consecutive clocks pass in which no buffer joins it;
+* a record needs an entry while every entry is open, and that record has room in its
+  channel queue and in the reorder buffer. The burst that has waited longest since its
+  last buffer leaves.
+
+One burst leaves per clock. Bursts that can no longer grow or whose hold ran out are
+taken in turn by a round-robin pointer over the entries, so a due burst waits at most
+``OpenBursts`` - 1 clocks, and an eviction takes a clock in which none is due. A record
+may open a burst in the entry that is emptied in the same clock. A burst never leaves
+between the buffers of one record. A record that continues a packet from another node
+counts as one record. A release record does not end a burst, because release records
+do not enter the allocator, so the burst over the tail node of a queue that drains
+leaves after its hold. The sizes are given in the following table.
 
 ======================  ==========  ==========  ==========
 Item                    Build D     PnR         Build S
@@ -988,7 +1007,8 @@ a third carry one, while every node is filled with eight packets, so a rule that
 only neighbouring records formed bursts of 1.90 packets. The next operation of the same
 queue starts one operation round trip (section 5.1) after the response of the last, and
 the hold of 48 clocks lets its first record join the burst that the last one left open.
-Sixteen entries cover the sixteen queues of a pipe in ``uc1_64``. With more active
+Sixteen entries cover the sixteen queues of a pipe in ``uc1_64``. Neither the hold nor
+the entry count was swept over other values (design review, case RB-15). With more active
 queues the entries are taken by age, and traffic that puts one packet into each queue
 (``spread_64``) forms one-packet bursts that each wait in an entry until a new record
 needs it. A node cannot be freed and reused while a burst over it is open, because the
@@ -1025,8 +1045,16 @@ before for the same rate (section 8.3).
 The open bursts cost about 1,400 flip-flops per pipe (16 entries of 86 bits), and the
 slot of each record end adds 18 bits to each of the 256 queue entries and 256 table
 entries of a pipe, 9,216 bits per pipe. Each record is compared with the node and next
-slot of all 16 entries in the clock of its allocation. The allocation path was not timed,
-because synthesis was not run after this change.
+slot of all 16 entries in the clock of its allocation, and the eviction waits on the
+record's channel room and on the reorder buffer in the same clock. The allocation path was
+not timed, because synthesis was not run after this change.
+
+The hold costs latency at low load. A lone one-buffer packet whose node sees no further
+record waits ``ReadBurstHold`` clocks before its AR, about 125 ns at 384 MHz, and while
+its slot is the oldest in the reorder buffer the lines of both ports of its pipe wait
+behind it. The assertion ``rd_burst_leaves`` checks that an open burst leaves within
+``ReadBurstHold`` + ``OpenBursts`` clocks of its last buffer, counting no clock in which
+a record is still being allocated into it.
 
 A kept beat returned with SLVERR or DECERR marks its own buffer, so only the packet whose
 bytes it carries ends with an error EOP. One ErrReadResp is logged for each record with
@@ -1094,23 +1122,36 @@ reorder slots, so the slots of records that lie apart are checked by the unit be
 only.
 
 The unit bench results of the shared bursts are given in the following table, from
-``make unit T=rd_d`` and ``make unit T=rd`` with seed 1. The top-level rates with shared
+``make unit T=rd_d`` and ``make unit T=rd`` with seed 1. In ``rd`` every burst leaves
+in the clock after its last buffer, so the 16 bursts of the last row were issued before
+the record for the full queue arrived. A further phase of both benches puts SLVERR or
+DECERR on a kept beat of the second and of the third record of a burst whose records
+lie apart, and on every beat of the second, and each case marks only the lines of that
+packet's buffer. The top-level rates with shared
 bursts are given in section 8.3.
 
 ===================================================  ==============  ==============
 Measure                                              ``rd_d``        ``rd``
 ===================================================  ==============  ==============
-Records in runs over one node                        1,426           1,380
-Bursts, equal to the count the rule gives            954             1,380
-Shared bursts                                        306             0
-Beats dropped between packets                        1,719           0
+Records in runs over one node                        1,398           1,424
+Bursts, equal to the count the rule gives            979             1,424
+Shared bursts                                        275             0
+Beats dropped between packets                        1,503           0
 Records of four interleaved runs                     1,280           1,280
 Bursts of the interleaved runs, equal to the rule    480             1,280
-Bursts over records that lie apart                   301             0
+Bursts over records that lie apart                   296             0
 Clocks from the next record to the AR of a burst     49              0
 whose successor waits for a full channel queue
 Clocks from its record to the AR of a burst held by  49              2
 a full reorder buffer
+Clocks from the last record to both ARs of a         7               7
+one-buffer packet and a three-buffer packet behind
+it in its node
+Clocks from the last record to the AR of a burst     5               2
+before a skipped slot, and of a burst whose last
+record frees its node
+Bursts in the 20 clocks after a record for a full    0               16
+channel queue arrives while every entry is open
 ===================================================  ==============  ==============
 
 9. Admission

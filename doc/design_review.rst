@@ -920,7 +920,9 @@ The plan for read bursts over several packets of one node in build D (architectu
 section 8.4, and interface specification, sections 3 and 9.1) was reviewed before its
 RTL was written. The cases were worked under the memory model's beat interleave, in
 which a read burst holds its slot until its last beat while the beats of up to 16 bursts
-share the channel. The findings are listed in the following table.
+share the channel. Cases RB-9 to RB-17 were found afterwards by reading the RTL of the
+open bursts of section 8.4, and only the unit benches named below were run for them. The
+findings are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -966,14 +968,17 @@ share the channel. The findings are listed in the following table.
        burst then waits behind a record whose channel queue is full or behind a full
        reorder buffer, and the hold did not run while a record waited.
      - Medium
-     - Fixed. The open burst closes in the first clock in which the head of the data
-       FIFO is a record that does not join, whether or not that record can be
-       allocated, because the burst's queue entry was reserved at its first buffer. The
-       hold counts clocks in which no buffer joins.
-     - Unit tests ``rd`` and ``rd_d``, blocked close phase (the AR leaves within four
-       clocks of the next record while the other channel's queue is full) and full
-       reorder buffer phase (the burst leaves after the hold, without the record that
-       waits).
+     - Fixed, then replaced. The open burst closed in the first clock in which the head
+       of the data FIFO was a record that did not join, whether or not that record could
+       be allocated, because the burst's queue entry was reserved at its first buffer.
+       The open bursts of section 8.4 of the architecture replaced that rule (case
+       RB-11). A burst whose next record belongs to another node now leaves after its
+       hold of ``ReadBurstHold`` clocks, and a record of its own node that does not join
+       ends it at once (case RB-9). The hold counts clocks in which no buffer joins.
+     - Unit tests ``rd`` and ``rd_d``, blocked close phase (the AR leaves within
+       ``ReadBurstHold`` + 4 clocks of the next record while the other channel's queue
+       is full, a bound of four clocks before the open bursts) and full reorder buffer
+       phase (the burst leaves after the hold, without the record that waits).
    * - RB-4
      - Memories usually report an error for the whole transaction, on every beat. An
        error on a shared burst then marks up to three packets, against use case 4.
@@ -1021,6 +1026,124 @@ share the channel. The findings are listed in the following table.
        buffer open a burst that others may join or join one.
      - Unit test ``rd_d``, shared phase, whose node runs hold such parts in one record of
        ten; the bench failed on the RTL before the fix. Top-level tests in build D.
+   * - RB-9
+     - A burst that could no longer grow waited its full hold of ``ReadBurstHold`` clocks:
+       a one-buffer packet followed in its node by a packet of two or more buffers or by a
+       packet that skips a slot, a record that frees its node, and the tail node of a
+       queue that drains, which gets a release record. Such an AR left 48 clocks late, and
+       because the reorder buffer drains in slot order, the later lines of both ports of
+       the pipe waited with it. In ``uc1_mix`` about three in five small packets are
+       followed in their node by a larger one.
+     - Medium
+     - Fixed for data records. A record of the node that does not join an open burst
+       ends it, and a record that carries ``free_node`` ends the burst it opens or joins
+       (the allocator's record now carries the flag). Open for release records, which
+       do not enter the allocator, so the burst over the tail node of a queue that
+       drains still leaves after its hold. Ending it there would cost a second 16-way
+       node compare at the intake.
+     - Unit test ``rd_d``, passed burst phase, four rounds: both bursts of a one-buffer
+       packet and a three-buffer packet behind it leave within 7 clocks of the last
+       record, the burst before a skipped slot within 5, and a shared burst whose
+       second packet frees its node within 5 (bound 10 clocks each). The bench
+       expects no join behind a record that frees its node. Top-level ``uc1_mix`` was not
+       run after the change.
+   * - RB-10
+     - The hold adds latency at low load. A lone one-buffer packet waits 48 clocks
+       before its AR (4 under the earlier rule), about 125 ns at 384 MHz, and while its
+       slot is the oldest in the reorder buffer the lines of both ports of its pipe wait
+       behind it. ``uc1_mix`` with one queue drained in 718 to 913 clocks against the
+       limit of 1,000.
+     - Medium
+     - Open. The cost is stated in section 8.4 of the architecture. Ending the hold when
+       the burst's slot is the oldest in the reorder buffer was not done, and RB-9
+       removes the wait only for bursts whose node sees a later record.
+     - Not measured. No low-load latency test exists, and the top-level runs were not
+       repeated after the change.
+   * - RB-11
+     - The open bursts undid the fix of RB-3. The blocked close phase measures 49 clocks
+       from the next record to the AR, and its bound, with that of the gap phase, was
+       moved from 4 clocks to ``ReadBurstHold`` + 4 while the RB-3 row still gave the
+       old fix.
+     - Low
+     - Accepted and recorded. A burst whose successor is a record of another node now
+       leaves after its hold, because a later record of its node may still join it, and
+       its queue room stays reserved meanwhile. The RB-3 row is amended.
+     - Unit tests ``rd`` and ``rd_d``, blocked close phase, bound ``ReadBurstHold`` + 4
+       clocks (49 clocks in ``rd_d``, 0 in ``rd``).
+   * - RB-12
+     - The allocation clock has long paths. The choice of the burst to evict is a
+       serial search over 16 hold counts, and it feeds the pushed entry, the free entry,
+       the allocation and the pops of the reorder buffer and the data FIFO. The node
+       compare against 16 entries, the due choice, the channel room count and the 16:1
+       multiplexer of the 86-bit entry to 16 channel queues sit in the same clock. The
+       open bursts add about 10,600 bits of state per pipe.
+     - Medium
+     - Open. The path was not timed, because synthesis was not run after the change.
+       The fixes of RB-9, RB-13 and RB-16 lengthen it further (the passing-record
+       compare, the room test in the eviction and the round-robin due choice). Choosing
+       the evicted and due entries one clock ahead from registered state is the
+       intended remedy and was not made.
+     - None. ``make synth`` was not run.
+   * - RB-13
+     - An eviction fired while the waiting record could not be allocated, because its
+       channel queue or the reorder buffer had no room. With every entry open it pushed
+       one joinable burst early in every clock the record waited, for no gain.
+     - Low
+     - Fixed. The eviction waits on the record's channel room and on the reorder
+       buffer's allocation ready.
+     - Unit test ``rd_d``, blocked record phase: 16 open bursts and a record for a full
+       channel queue, and no AR in the 20 clocks that follow (none seen).
+   * - RB-14
+     - With many active queues every record waits in an entry. In ``spread_64`` nearly
+       every record opens a burst that no record joins, which holds a reorder slot and
+       its queue room until a new record needs the entry.
+     - Low
+     - Open. ``spread_64`` was measured with the open bursts before the changes of
+       RB-9, RB-13 and RB-16 (48.28 to 48.58 Gb/s per port, seeds 1 and 2, 63 % of the
+       bursts evicted, 10.8 entries open on average, architecture section 8.3). Its
+       latency and reorder occupancy were not compared with one open burst, and seed 3
+       was not run.
+     - ``spread_64`` in build D (``make perf``), seeds 1 and 2 only.
+   * - RB-15
+     - The sizing of the hold and of the entry count is not supported. Section 8.4
+       sizes the hold by the operation round trip, but in ``uc1_64`` a queue takes one
+       operation about every 89 clocks, longer than the hold, and 4.8 of the 16 entries
+       are open on average there.
+     - Medium
+     - Open. ``ReadBurstHold`` and ``OpenBursts`` were not swept, so 48 clocks and 16
+       entries are not shown to be the best choice. The sweep over holds of 16, 32, 48
+       and 64 clocks and 8 or 16 entries on ``uc1_64``, ``uc1_65``, ``uc1_mix`` and
+       ``spread_64`` was not run.
+     - None.
+   * - RB-16
+     - The slot of a buffer behind a record end whose next record lies apart was
+       proven nowhere: the formal harness gives the records of a burst consecutive
+       slots, and the error phases use records back to back. No check bounded the life
+       of an open burst. A due burst could also wait without limit, since due bursts
+       left lowest entry first and a burst that reopens every clock in a low entry
+       would always win.
+     - Medium
+     - Fixed in part. Due bursts leave in turn by a round-robin pointer, and the
+       assertion ``rd_burst_leaves`` checks that an open burst leaves within
+       ``ReadBurstHold`` + ``OpenBursts`` clocks of its last buffer. Open: the formal
+       harness still uses consecutive slots, and neither a cover of a record end's slot
+       wrapping past 511 nor a reset phase with interleaved nodes open was added.
+     - Unit test ``rd_d``, joined error phase: two nodes interleaved record by record,
+       with SLVERR or DECERR on a kept beat of the second and of the third record of a
+       burst over records apart, and on every beat of the second. Each case logs one
+       read error, and only the lines of that packet's buffer carry the error flag.
+       ``rd_burst_leaves`` held in both unit benches.
+   * - RB-17
+     - The documents no longer matched the RTL: section 8.3 of the architecture and the
+       results gave the figures of one open burst, the formal document (section 4.2)
+       said a record joins the open burst, section 5 of the architecture said the slots
+       of a burst are consecutive, and this table had no row for the change.
+     - Low
+     - Fixed in the architecture (sections 5, 8.3 and 8.4), the formal document
+       (section 4.2) and this table. Open: the README results and the known issue of
+       the verification plan that gives about 1.9 packets per burst still give the
+       figures of one open burst.
+     - Not applicable.
 
 10. Containment Changes Review
 ==============================

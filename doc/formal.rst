@@ -500,12 +500,13 @@ Input                     Driven by the harness
 Slot allocation           One buffer per clock while the reorder buffer is ready,
                           in record order. The inner buffers of a record are read
                           whole, and the last beat of its final buffer is free.
-Burst forming             A record joins the open burst by free choice when the
-                          rules of the architecture, section 8.4, allow it: the
-                          next slot of the same node, one buffer in it and in every
-                          record already in the burst, and at most three records.
-                          The queue entry carries the record ends as ``ctm_rd``
-                          builds them.
+Burst forming             One burst is open at a time. A record joins it by free
+                          choice when it takes the next buffer of the same node,
+                          it and every record already in the burst hold one
+                          buffer, and the burst holds fewer than three records.
+                          The queue entry carries the record ends, and each end
+                          names the reorder slot right after the record's own,
+                          so the records of a burst have consecutive slots.
 Burst queue push          Any clock after the burst's last record is whole, while
                           the channel's queue has room
 ``issue_grant_i``         Free choice while the channel requests
@@ -517,8 +518,12 @@ Burst queue push          Any clock after the burst's last record is whole, whil
 Line pop                  Free choice while a line is shown
 ========================  ========================================================
 
-The ReadBurst register and the hold count of ``ctm_rd`` are not modelled. The choice
-of when to close a burst is free, which covers every close those rules make. The
+The ReadBurst register, the hold count and the several open bursts of ``ctm_rd`` are
+not modelled. The choice of when to close a burst is free, which covers every close
+those rules make. ``ctm_rd`` also joins records whose reorder slots lie apart, because
+records of other nodes take slots between them (architecture, section 8.4). The slot of
+a buffer behind a record end that does not follow the record's last slot is checked by
+the unit bench only, not by this harness. The
 harness keeps its own record of every burst from the queue push to its last beat: the
 first slot, the number of buffers, the last beat of each buffer, and a map of the kept
 beats still owed. Beat ``k`` of a burst belongs to buffer ``k[5:3]`` and is kept when
