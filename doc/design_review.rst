@@ -1044,9 +1044,10 @@ findings are listed in the following table.
      - Unit test ``rd_d``, passed burst phase, four rounds: both bursts of a one-buffer
        packet and a three-buffer packet behind it leave within 7 clocks of the last
        record, the burst before a skipped slot within 5, and a shared burst whose
-       second packet frees its node within 5 (bound 10 clocks each). The bench
-       expects no join behind a record that frees its node. Top-level ``uc1_mix`` was not
-       run after the change.
+       second packet frees its node within 5 (bound 10 clocks each). On a copy of the
+       RTL without the change the phase failed, with both bursts 49 clocks after the
+       last record. The bench expects no join behind a record that frees its node.
+       Top-level ``uc1_mix`` was not run after the change.
    * - RB-10
      - The hold adds latency at low load. A lone one-buffer packet waits 48 clocks
        before its AR (4 under the earlier rule), about 125 ns at 384 MHz, and while its
@@ -1092,7 +1093,8 @@ findings are listed in the following table.
      - Fixed. The eviction waits on the record's channel room and on the reorder
        buffer's allocation ready.
      - Unit test ``rd_d``, blocked record phase: 16 open bursts and a record for a full
-       channel queue, and no AR in the 20 clocks that follow (none seen).
+       channel queue, and no AR in the 20 clocks that follow (none seen). On a copy of
+       the RTL without the fix one burst left in that window and the phase failed.
    * - RB-14
      - With many active queues every record waits in an entry. In ``spread_64`` nearly
        every record opens a burst that no record joins, which holds a reorder slot and
