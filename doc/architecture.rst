@@ -334,9 +334,11 @@ record covers consecutive slots of one node for one packet, so a burst never cro
 node and is at most 64 beats long, and a 1,500-byte packet costs one or two bursts
 instead of six. Reorder slots are allocated one buffer per clock in record order, and a
 burst is queued to its channel in the clock after its last slot is allocated, or later
-while a record may still join it. The slots of one burst are
-therefore consecutive, and each returning beat finds its slot and beat index from its
-position in the burst.
+while a record may still join it. The slots of one record are consecutive, but in build D
+the records of one burst need not be, because records of other nodes may take slots
+between them. Each returning beat finds its buffer and beat index from its position in
+the burst, and its slot from the slot of its record, which the burst's queue and table
+entries carry.
 
 Every channel issues from its own queue of 16 bursts, independently of the other
 channels, so a channel that waits on the memory holds back only its own bursts. Later
@@ -733,7 +735,9 @@ read (three 64-byte packets) is held 398 to 414 clocks, an 11-beat read about 37
 beat, and at the slot and beat bound a pipe would hold about 238 buffers in flight and
 about 40 more in granted ARs that the memory has not yet taken. The in-flight limit of
 256 and the 512 reorder slots therefore bind first, and the reorder buffer is full in
-about 43 % of clocks. The bound is about 73 Gb/s per port at 64 and 65 bytes. With 1,024
+about 43 % of clocks. The bound is about 73 Gb/s per port at 64 and 65 bytes. Build D
+carries 69.96 to 71.32 Gb/s per port there over seeds 1 and 2 (``make perf``, section
+8.3), where the in-flight limit binds but the reorder buffer is seldom full. With 1,024
 reorder slots it would be about 79 Gb/s, near the 79.4 % that the memory allows alone,
 at about 1.1 Mbit more per pipe, which was not taken. Limits of two and four packets give
 69.9 and 67.4 %, so build D limits a burst to three packets (section 8.4). No limit
@@ -802,63 +806,69 @@ The read path was measured over the 98,000-clock window of ``make perf``, with e
 queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
 per port are given in the following table, lowest to highest port, for seed 1. The build
 D columns were measured with shared read bursts at the reset value of ReadBurst (three
-packets). The build S columns except the mix, and the build D column with one queue at
-257, 1,500 and 9,216 bytes, were measured before the shared bursts, when every read burst
-covered one packet part, and were not run again. The last column is the bound of section
-8.2.
+packets) and, with eight queues, with the open bursts of section 8.4. The build S
+columns except the mix, and the build D column with one queue at 257, 1,500 and 9,216
+bytes, were measured before the shared bursts, when every read burst covered one packet
+part, and were not run again. The build D runs with open bursts were made before a burst
+was ended by a passing record of its node or by ``free_node``, before the eviction waited
+on the record's room, and before due bursts left in turn (design review, cases RB-9,
+RB-13 and RB-16), and were not repeated after those changes. The last column is the
+bound of section 8.2.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    64.34 - 64.46    not run          73
-65 B        99.86 - 100.06   99.99 - 100.00   65.73 - 65.90    not run          73
+64 B        99.94 - 100.03   99.98 - 99.99    70.40 - 70.58    not run          73
+65 B        99.86 - 100.06   99.99 - 100.00   71.23 - 71.32    not run          73
 257 B       99.98 - 100.02   100.00 - 100.02  99.70 - 99.81    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
-Mix         99.73 - 100.07   99.73 - 100.07   99.56 - 99.98    99.54 - 99.95    100
+Mix         99.73 - 100.07   99.73 - 100.07   99.69 - 100.05   99.54 - 99.95    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 With ``+perf_check`` a port fails below 98.98 Gb/s or when its last packet leaves more
 than 1,000 clocks after the sources stop. The build D runs with their drain times, in
 clocks after the sources stop, are given in the following table. Seed 1 of each is an
 entry of ``make perf``, and the other seeds were run as ``dv/top/run.sh D <test> <seed>
-+long +perf_check +rd_stats``.
++long +perf_check +rd_stats``. Seeds 2 and 3 of ``uc1_9216`` and the mix with one queue
+were run with one open burst and not repeated.
 
 =========================  =====  ===============  ==========================
 Test                       Seed   Drain, clocks    Result
 =========================  =====  ===============  ==========================
-``uc1_64``                 1      55,264 - 55,355  Fails rate and drain
-``uc1_64``                 2      54,796 - 54,877  Fails rate and drain
-``uc1_65``                 1      53,078 - 53,162  Fails rate and drain
-``uc1_65``                 2      53,452 - 53,494  Fails rate and drain
+``uc1_64``                 1      43,153 - 43,320  Fails rate and drain
+``uc1_64``                 2      43,695 - 43,784  Fails rate and drain
+``uc1_65``                 1      41,027 - 41,072  Fails rate and drain
+``uc1_65``                 2      40,962 - 41,029  Fails rate and drain
 ``uc1_257``                1      893 - 974        Passes
 ``uc1_1500``               1      633 - 657        Passes
 ``uc1_9216``               1      813 - 910        Passes
 ``uc1_9216``               2      835 - 946        Passes
 ``uc1_9216``               3      854 - 944        Passes
-``uc1_mix``                1      700 - 782        Passes
+``uc1_mix``                1      649 - 809        Passes
 ``uc1_mix``, one queue     1      718 - 913        Passes
 =========================  =====  ===============  ==========================
 
 The figures are explained below.
 
-* At 64 and 65 bytes build D carries 64.34 to 64.80 and 65.22 to 65.90 Gb/s per port
-  over seeds 1 and 2, 88 to 90 % of the bound of 73 Gb/s. With one packet per burst it
-  carried 43.57 to 43.76 and 42.75 to 43.68. The in-flight limit and the reorder buffer,
-  which section 8.2 expects to bind, do not. A pipe holds 184 to 186 buffers in flight
-  on average and 251 at most, and the reorder buffer is full in at most 286 clocks of the
-  window. The memory's burst slots bind instead. A channel holds 14.0 to 15.3 bursts on
-  average and all 16 in 50 to 75 % of clocks, a read burst for 353 to 360 clocks and a
-  write burst for 45 to 47. Writes wait for slots, so ingress ``tready`` is low in half
-  of the clocks and each port is offered only 64.5 to 65.9 Gb/s, while the sources hold
-  the backlog. The queues therefore stay short. Every dequeue response empties its
-  queue, at 2.8 packets per operation, and the channels read 5.4 beats per packet
-  against 3.0 written, which bursts of about 1.9 packets give. Section 8.2 assumes full
-  nodes, 2.67 packets per burst. With 1.9 packets per burst the slot bound gives about
-  71 % of line rate, and the channels at 91 % of their slots carry the measured 64 %.
-  The last packets leave about 54,000 clocks after the sources stop, because the sources
-  still hold their backlog.
+* At 64 and 65 bytes build D carries 70.40 to 70.58 and 71.23 to 71.32 Gb/s per port
+  with seed 1, and 69.96 to 70.03 and 71.03 to 71.22 with seed 2, 96 to 98 % of the
+  bound of 73 Gb/s. Before the open bursts of section 8.4 it carried 64.34 to 64.80 and
+  65.22 to 65.90 over seeds 1 and 2, and with one packet per burst 43.57 to 43.76 and
+  42.75 to 43.68. The queues stay short. An operation carries 3.0 packets on average, a
+  third of them carry one, and nearly every response empties its queue, but each node
+  still fills with eight packets over several operations. When one open burst was kept,
+  a record of another queue closed it, and a burst carried 1.90 packets. With 16 open
+  bursts a burst carries 2.31 packets at 64 bytes, 53 % of the bursts carry three, 23 %
+  leave because their hold ran out, none is evicted, and 4.8 entries are open on
+  average. A pipe holds 207 buffers in flight on average and 251 at most, and the
+  in-flight limit refuses an issue in 61,000 to 64,000 channel-clocks of the window, so
+  it binds as section 8.2 expects. The reorder buffer holds 336 slots on average and is
+  full in 107 to 335 clocks. A channel holds 14.7 bursts on average, a read burst for
+  383 clocks and a write burst for 49, and it reads 0.40 beats per clock against 0.21
+  written. Ingress ``tready`` is low in 45 % of the clocks, so the sources still hold a
+  backlog, and the last packets leave about 43,000 clocks after the sources stop.
 * At 257 bytes the last packets leave 893 to 974 clocks after the sources stop, 26
   clocks inside the limit. A channel holds 16 bursts in 41 to 60 % of clocks, and
   ingress is held back in 677 clocks.
@@ -884,14 +894,17 @@ The figures are explained below.
   smallest margin is 54 clocks (seed 2, port 1). In the window the reorder buffer is
   never full and ingress is never held back, so the drain time is the latency of the
   last frame.
-* On the mix build D carries 99.56 to 99.98 Gb/s per port with eight queues and 99.54
-  to 99.95 with one, within the drain limit. Before the join rule of section 8.4 took
-  only whole packets, both runs failed the top-level channel checker, because the last
-  buffer of a 257 or 1,500-byte packet that continues into slot 0 of a node shared a
-  burst with the one-buffer packets behind it (design review, RB-8). The two runs after
-  the correction used the coverage build of the top level, not the plain one.
-  Build S carries 99.73 to 100.07 Gb/s per port with eight queues and with one, and its
-  last packets leave 211 to 408 clocks after the sources stop (``make perf``).
+* On the mix build D carries 99.69 to 100.05 Gb/s per port with eight queues and open
+  bursts, and its last packets leave 649 to 809 clocks after the sources stop. With one
+  open burst it carried 99.56 to 99.98 with eight queues and 99.54 to 99.95 with one,
+  within the drain limit, and the run with one queue was not repeated. Before the join
+  rule of section 8.4 took only whole packets, both runs failed the top-level channel
+  checker, because the last buffer of a 257 or 1,500-byte packet that continues into
+  slot 0 of a node shared a burst with the one-buffer packets behind it (design review,
+  RB-8). The two runs after the correction used the coverage build of the top level, not
+  the plain one. Build S carries 99.73 to 100.07 Gb/s per port with eight queues and
+  with one, and its last packets leave 211 to 408 clocks after the sources stop
+  (``make perf``).
 * With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the
   operation round trip of section 8.1 until the services grew to 32 packets. It now runs
   at line rate, and ``port_isolation`` passes (port 1 at 99.97 to 100.01 Gb/s).
@@ -900,7 +913,11 @@ The figures are explained below.
   one-packet bound of 45.7 Gb/s, because the channels read 1.10 to 1.13 beats for each
   beat written and some bursts therefore carry two packets of one queue. A channel
   holds 16 bursts in 80 to 88 % of clocks, a read burst for 320 to 322 clocks and a
-  write burst for 40 to 41, and ingress ``tready`` is low in 62 % of clocks.
+  write burst for 40 to 41, and ingress ``tready`` is low in 62 % of clocks. These
+  figures were measured with one open burst. With the open bursts of section 8.4 it
+  carries 48.28 to 48.48 Gb/s per port with seed 1 and 48.40 to 48.58 with seed 2, and
+  seed 3 was not run. About 90 % of its bursts carry one packet, an average of 10.8
+  entries are open, and 63 % of the bursts leave because a record needed their entry.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.
@@ -947,10 +964,9 @@ are pipelined.
 ----------------------
 
 Build D reads up to three packets of one node with one burst, as section 8.2 sizes it.
-The allocator of ``ctm_rd`` keeps one open burst. A data record joins the open burst when
-all of the following hold:
+The allocator of ``ctm_rd`` keeps up to ``OpenBursts`` open bursts per pipe. A data
+record joins an open burst when all of the following hold:
 
-* it is the pipe's next data record after the last record of the burst;
 * it names the node of the burst, and with it the channel and the queue;
 * its first slot follows the last buffer of the burst;
 * it is a whole packet of one buffer, and so is every record already in the burst. The
@@ -958,54 +974,94 @@ all of the following hold:
 * the burst holds fewer records than the limit, which is the ReadBurst register taken
   when the burst opened, at most ``ReadBurstPackets``.
 
-The open burst is queued to its channel in the clock it closes. It closes in the first
-clock in which the head of the data FIFO is a record that does not join, whether or not
-that record can be allocated. It also closes in the clock after its last buffer is
-allocated when no record can join it any more (its last buffer is slot 7, it holds the
-limit, or it holds a record of two or more buffers), and in the fourth consecutive clock
-in which no buffer joins it, with a record waiting or not. A burst never closes between
-the buffers of one record. A record that continues a packet from another node counts as
-one record. The sizes are given in the following table.
+Records of other nodes may come between the records of one burst. A record that joins no
+burst opens one in a free entry. A burst leaves its entry for its channel queue in the
+following cases:
+
+* no record can join it any more, because its last buffer is slot 7, it holds the
+  limit, it holds a record of two or more buffers, or a record in it frees its node
+  (``free_node``);
+* a record of its node reaches the allocator and does not join it, such as a packet of
+  two or more buffers or a packet that does not start in the next slot. The records of
+  one node arrive in slot order, so no later record could join;
+* ``ReadBurstHold`` consecutive clocks pass in which no buffer joins it;
+* a record needs an entry while every entry is open, and that record has room in its
+  channel queue and in the reorder buffer. The burst that has waited longest since its
+  last buffer leaves.
+
+One burst leaves per clock. Bursts that can no longer grow or whose hold ran out are
+taken in turn by a round-robin pointer over the entries, so a due burst waits at most
+``OpenBursts`` - 1 clocks, and an eviction takes a clock in which none is due. A record
+may open a burst in the entry that is emptied in the same clock. A burst never leaves
+between the buffers of one record. A record that continues a packet from another node
+counts as one record. A release record does not end a burst, because release records
+do not enter the allocator, so the burst over the tail node of a queue that drains
+leaves after its hold. The sizes are given in the following table.
 
 ======================  ==========  ==========  ==========
 Item                    Build D     PnR         Build S
 ======================  ==========  ==========  ==========
 ``ReadBurstPackets``    3           3           1
-``ReadBurstHold``       4 clocks    4 clocks    Not used
+``OpenBursts``          16          16          1
+``ReadBurstHold``       48 clocks   48 clocks   Not used
 Buffers per burst       8 at most   8 at most   8 at most
 Beats per burst         64 at most  64 at most  64 at most
 ======================  ==========  ==========  ==========
 
-The hold only delays a burst whose next record has not yet arrived. The executor emits the
-packets of one operation within a node in consecutive clocks, so they join. The next
-operation of the same queue comes at least one operation round trip later (section 5.1),
-and the packets of other queues lie in other nodes, so in practice a burst holds packets
-of one operation. The block sees no operation boundary and needs none. A node belongs to
-one queue, its packets are read in slot order, and it cannot be freed and reused while a
-burst over it is open, because the first packet of that burst has not yet been read.
+A queue's packets of one node come in several dequeue operations when the queue is
+short. At 64 bytes in ``uc1_64`` an operation carries 2.8 packets on average and over
+a third carry one, while every node is filled with eight packets, so a rule that joins
+only neighbouring records formed bursts of 1.90 packets. The next operation of the same
+queue starts one operation round trip (section 5.1) after the response of the last, and
+the hold of 48 clocks lets its first record join the burst that the last one left open.
+Sixteen entries cover the sixteen queues of a pipe in ``uc1_64``. Neither the hold nor
+the entry count was swept over other values (design review, case RB-15). With more active
+queues the entries are taken by age, and traffic that puts one packet into each queue
+(``spread_64``) forms one-packet bursts that each wait in an entry until a new record
+needs it. A node cannot be freed and reused while a burst over it is open, because the
+burst's records have not been read and the node's release record follows them.
 
 A burst reads from the first beat of its first record to the last beat of its last
 record, so every buffer except the last is read whole. Its queue entry and its table
 entry carry, for each record but the last, the buffer index and the last beat of the
-record's final buffer, two pairs of 3-bit fields at a limit of three. Beat ``k`` of the
-burst belongs to buffer ``k[5:3]``, which is reorder slot ``first + k[5:3]``, with beat
-index ``k[2:0]``. The beat is kept when its index is at most the last beat of its buffer,
-which is 7 except for the buffers named in the entry and the burst's last buffer. A
-dropped beat is taken from the R channel and counted toward the burst's last beat, but it
-never enters the skid FIFO, so the reorder buffer receives exactly the beats it receives
-with one packet per burst. The first and the last beat of a burst are always kept.
+record's final buffer and the reorder slot of the record after it, two sets of 3, 3 and
+9 bits at a limit of three. Beat ``k`` of the burst belongs to buffer ``k[5:3]`` with
+beat index ``k[2:0]``. Its reorder slot is the slot of the first buffer plus ``k[5:3]``,
+or, behind a record end, the slot of the next record plus the buffers past that record's
+first. The beat is kept when its index is at most the last beat of its buffer, which is
+7 except for the buffers named in the entry and the burst's last buffer. A dropped beat
+is taken from the R channel and counted toward the burst's last beat, but it never
+enters the skid FIFO, so the reorder buffer receives exactly the beats it receives with
+one packet per burst. The first and the last beat of a burst are always kept.
 
 Reorder slots are still allocated one buffer per clock in record order, and each record
 keeps its own tag, so lines, ``buf_last`` and error reports stay per record. The slots of
-a burst are consecutive, because only data records take slots. A burst takes one entry
-in its channel's queue, one tag with its table entry, one AR and one of the memory's 16
-slots, and the limits of 16 bursts per channel and pipe count bursts as before. The
-first buffer of a burst is allocated only while its channel's queue has room, counting
-the open burst when it is pushed to that queue in the same clock. A closed burst
-therefore never waits for its queue, and allocation still stops when that queue is full
-(design review, case RP-1). Every burst now reaches its queue one clock after its last
-buffer is allocated, one clock later than before, which costs latency but no rate. The in-flight count adds the burst's buffers at its grant, at most eight as
-before, and subtracts each buffer at its last kept beat.
+one record are consecutive, but the records of a burst need not be, because records of
+other nodes take slots between them. A burst takes one entry in its channel's queue, one
+tag with its table entry, one AR and one of the memory's 16 slots, and the limits of 16
+bursts per channel and pipe count bursts as before. The first buffer of a burst is
+allocated only while the bursts queued to its channel and the open bursts of that
+channel together leave room in the queue. A burst that leaves its entry therefore never
+waits for its queue, and allocation still stops when that queue is full (design review,
+case RP-1). A burst reaches its queue at the earliest one clock after its last buffer is
+allocated. The in-flight count adds the burst's buffers at its grant, at most eight as
+before, and subtracts each buffer at its last kept beat. An open burst holds reorder
+slots whose reads have not been issued, so the reorder buffer holds more slots than
+before for the same rate (section 8.3).
+
+The open bursts cost about 1,400 flip-flops per pipe (16 entries of 86 bits), and the
+slot of each record end adds 18 bits to each of the 256 queue entries and 256 table
+entries of a pipe, 9,216 bits per pipe. Each record is compared with the node and next
+slot of all 16 entries in the clock of its allocation, and the eviction waits on the
+record's channel room and on the reorder buffer in the same clock. The allocation path was
+not timed, because synthesis was not run after this change.
+
+The hold costs latency at low load. A lone one-buffer packet whose node sees no further
+record waits ``ReadBurstHold`` clocks before its AR, about 125 ns at 384 MHz, and while
+its slot is the oldest in the reorder buffer the lines of both ports of its pipe wait
+behind it. The assertion ``rd_burst_leaves`` checks that an open burst leaves within
+``ReadBurstHold`` + ``OpenBursts`` clocks of its last buffer, counting no clock in which
+a record is still being allocated into it.
 
 A kept beat returned with SLVERR or DECERR marks its own buffer, so only the packet whose
 bytes it carries ends with an error EOP. One ErrReadResp is logged for each record with
@@ -1018,7 +1074,7 @@ A flush changes nothing in the read path. Its release records follow every recor
 before it, including the records of an open burst and of a shared burst in flight, so
 those packets leave whole or with an error EOP before their nodes are freed (section
 10.3). A flush sends no data record, so a flushed packet never joins a burst. Reset
-clears the open burst and its hold count together with the channel queues, the tables
+clears the open bursts and their hold counts together with the channel queues, the tables
 and the reorder buffer. The memory controllers are held in reset by ``partner_rst_no``,
 so no beat of an earlier burst returns after reset. Such a beat would be taken as data
 of the new burst on its tag, because tags start again from 0, and the interface
@@ -1029,8 +1085,8 @@ SECDED on every beat they return, and the unused tail of a buffer is never writt
 its packet, so a shared burst would decode stale or random check bits, log false code 1
 and 2 events from unit 13, and answer SLVERR. Build S reaches line rate with one packet
 per burst because its read latency is a few clocks. With ``ReadBurstPackets`` at one
-every record closes its burst in the clock of its last buffer, which is the present
-allocation.
+the allocator has one entry. Every burst leaves it in the clock after its last buffer,
+and the next record may open its burst in the same clock, as before shared bursts.
 
 The changes by module are given in the following table.
 
@@ -1039,12 +1095,16 @@ Module                    Change
 ========================  ======================================================================
 ``ctm_cfg_pkg``           ``ReadBurstPackets`` per build
 ``ctm_csr``               ReadBurst register, shadowed, reset to ``ReadBurstPackets``
-``ctm_rd_pkg``            ``ReadBurstHold``, and the record ends in the burst queue entry
-``ctm_rd``                Open burst with its first slot, buffers, records and record ends, the
-                          join and close rules, the hold count, the queue room test for a
-                          burst's first buffer, and assertions on the rules
-``ctm_rd_chan``           Record ends in each table entry, the keep test per beat, a buffer
-                          done at its last kept beat, the response of a dropped beat ignored
+``ctm_rd_pkg``            ``ReadBurstHold``, and the record ends with the slot of the next
+                          record in the burst queue entry
+``ctm_rd``                Table of open bursts with their first slot, buffers, records and
+                          record ends, the join and leave rules, a hold count per entry, the
+                          queue room test for a burst's first buffer, and assertions on the
+                          rules
+``ctm_rd_chan``           Record ends in each table entry, the slot of each buffer from them,
+                          the keep test per beat, a buffer done at its last kept beat, the
+                          response of a dropped beat ignored, and the queue count for the
+                          room test
 ``ctm_rd_rob``            None, because it receives the same beats and keeps one tag per record
 ``ctm_egr``, ``ctm_qm``,  None, because records and lines stay per packet and node
 ``ctm_core``
@@ -1057,28 +1117,48 @@ EOP. ``slverr_burst`` puts SLVERR on every beat of one shared burst and expects 
 EOP on each of its packets.
 
 The unit bench of ``ctm_rd`` is built with the build S package (``rd``) and with the build
-D package (``rd_d``). Its checker matches every AR against the oldest data records of its
-channel and fails an AR that covers records the rule does not allow together, more
-records than the limit, or a record of two or more buffers with another. The cases are
+D package (``rd_d``). Its checker finds the first record of every AR among the waiting
+data records of its channel, takes the later records of that node that the burst covers,
+and fails an AR that covers records the rule does not allow together, more records than
+the limit, or a record of two or more buffers with another. One phase sends the records
+of four nodes interleaved, as the operations of several queues arrive. The cases are
 listed in the verification plan, section 2. A second formal harness puts two read
 channels in front of the reorder buffer and proves the kept and dropped beats of shared
-bursts (formal document, section 4.4).
+bursts (formal document, section 4.4). It gives the records of a burst consecutive
+reorder slots, so the slots of records that lie apart are checked by the unit bench
+only.
 
 The unit bench results of the shared bursts are given in the following table, from
-``make unit T=rd_d`` and ``make unit T=rd`` with seed 1. The top-level rates with shared
+``make unit T=rd_d`` and ``make unit T=rd`` with seed 1. In ``rd`` every burst leaves
+in the clock after its last buffer, so the 16 bursts of the last row were issued before
+the record for the full queue arrived. A further phase of both benches puts SLVERR or
+DECERR on a kept beat of the second and of the third record of a burst whose records
+lie apart, and on every beat of the second, and each case marks only the lines of that
+packet's buffer. The top-level rates with shared
 bursts are given in section 8.3.
 
 ===================================================  ==============  ==============
 Measure                                              ``rd_d``        ``rd``
 ===================================================  ==============  ==============
-Records in runs over one node                        1,388           1,355
-Bursts, equal to the count the rule gives            874             1,355
-Shared bursts                                        324             0
-Beats dropped between packets                        1,661           0
-Clocks from the next record to the AR of a burst     4               0
+Records in runs over one node                        1,398           1,424
+Bursts, equal to the count the rule gives            979             1,424
+Shared bursts                                        275             0
+Beats dropped between packets                        1,503           0
+Records of four interleaved runs                     1,280           1,280
+Bursts of the interleaved runs, equal to the rule    480             1,280
+Bursts over records that lie apart                   296             0
+Clocks from the next record to the AR of a burst     49              0
 whose successor waits for a full channel queue
-Clocks from its record to the AR of a burst held by  5               2
+Clocks from its record to the AR of a burst held by  49              2
 a full reorder buffer
+Clocks from the last record to both ARs of a         7               7
+one-buffer packet and a three-buffer packet behind
+it in its node
+Clocks from the last record to the AR of a burst     5               2
+before a skipped slot, and of a burst whose last
+record frees its node
+Bursts in the 20 clocks after a record for a full    0               16
+channel queue arrives while every entry is open
 ===================================================  ==============  ==============
 
 9. Admission

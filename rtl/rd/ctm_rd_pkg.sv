@@ -24,8 +24,9 @@ package ctm_rd_pkg;
   localparam int unsigned BurstRecordsMax = 3;
   localparam int unsigned BurstEnds = BurstRecordsMax - 1;
   localparam int unsigned BurstCountWidth = 2;
-  localparam int unsigned ReadBurstHold = 4;
-  localparam int unsigned HoldWidth = 3;
+  localparam int unsigned ReadBurstHold = 48;
+  localparam int unsigned HoldWidth = 6;
+  localparam int unsigned OpenBurstsShared = 16;
 
   typedef logic [ReorderSlotWidth-1:0] rob_slot_t;
   typedef logic [BeatIndexWidth-1:0] beat_index_t;
@@ -44,6 +45,7 @@ package ctm_rd_pkg;
     slot_count_t slots;
     beats_t      last_beats;
     logic        whole;
+    logic        free_node;
     queue_t      queue;
     rec_seq_t    seq;
   } rd_data_rec_t;
@@ -53,6 +55,7 @@ package ctm_rd_pkg;
     logic        valid;
     slot_t       buffer;
     beat_index_t last_beat;
+    rob_slot_t   next_slot;
   } rd_end_t;
 
   // One burst over consecutive buffers of a node, waiting in its channel
@@ -64,6 +67,21 @@ package ctm_rd_pkg;
     beat_index_t             last_beat;
     rd_end_t [BurstEnds-1:0] ends;
   } rd_req_t;
+
+  // Reorder slot of one buffer of a burst. A record that joined a burst keeps
+  // the slot it was given, which need not follow the slot of the record before.
+  function automatic rob_slot_t buffer_slot(rob_slot_t first, rd_end_t [BurstEnds-1:0] ends,
+                                            slot_t buffer);
+    rob_slot_t slot;
+    slot = first + rob_slot_t'(buffer);
+    for (int index = 0; index < BurstEnds; index++) begin
+      if (ends[index].valid && (ends[index].buffer < buffer)) begin
+        slot = ends[index].next_slot + rob_slot_t'(buffer) - rob_slot_t'(ends[index].buffer) -
+               rob_slot_t'(1);
+      end
+    end
+    return slot;
+  endfunction
 
   // Slot descriptor for error reports
   typedef struct packed {

@@ -150,8 +150,9 @@ module tb_rd;
   // ---------------------------------------------------------------------------
   // Burst checker
   // ---------------------------------------------------------------------------
-  // Every AR must cover the oldest data records of its channel that the
-  // burst rule allows to share a burst, up to the limit of the phase
+  // Every AR must start at a waiting data record of its channel and cover
+  // records of that node that the burst rule allows to share a burst, in
+  // slot order and up to the limit of the phase
   typedef struct {
     seg_t        record;
     int unsigned index;
@@ -164,6 +165,7 @@ module tb_rd;
   int unsigned ar_records;
   int unsigned ar_shared;
   int unsigned ar_multi;
+  int unsigned ar_apart;
   int unsigned beats_dropped;
   int unsigned last_records  [NumChannels];
 
@@ -174,40 +176,49 @@ module tb_rd;
 
   function automatic bit joinable(data_rec_t first, data_rec_t prev, data_rec_t next);
     return one_buffer_packet(first.record) && one_buffer_packet(next.record) &&
-           next.record.node == prev.record.node &&
+           !prev.record.free_node && next.record.node == prev.record.node &&
            32'(next.record.first_slot) == 32'(prev.record.first_slot) + 1 &&
-           next.index == prev.index + 1;
+           next.index > prev.index;
   endfunction
 
   task automatic check_ar(int chan, axi_a_t request);
     data_rec_t   first;
+    int          start;
     int unsigned records;
     int unsigned buffers;
     int unsigned kept;
     bit          found;
     logic [63:0] ends;
-    if (data_exp[chan].size() == 0) begin
-      fail($sformatf("AR on channel %0d with no data record", chan));
+    int          picked[$];
+    start = -1;
+    foreach (data_exp[chan][index]) begin
+      if (start < 0 &&
+          request.addr == buffer_addr(data_exp[chan][index].record.node,
+                                      data_exp[chan][index].record.first_slot)) begin
+        start = index;
+      end
+    end
+    if (start < 0) begin
+      fail($sformatf("AR on channel %0d starts at no waiting record", chan));
       return;
     end
-    first = data_exp[chan][0];
-    if (request.addr != buffer_addr(first.record.node, first.record.first_slot)) begin
-      fail($sformatf("AR on channel %0d does not start at its oldest record", chan));
-    end
+    first = data_exp[chan][start];
+    picked.push_back(start);
     found   = 1'b0;
-    buffers = 0;
-    records = 0;
-    for (int unsigned count = 1; count <= 3 && count <= data_exp[chan].size(); count++) begin
-      data_rec_t next;
-      next = data_exp[chan][count-1];
-      if (count > 1 && !joinable(first, data_exp[chan][count-2], next)) begin
-        break;
-      end
-      buffers += int'(next.record.slots);
-      if (8 * (buffers - 1) + int'(next.record.last_beats) - 1 == int'(request.len)) begin
-        found   = 1'b1;
-        records = count;
-        break;
+    buffers = int'(first.record.slots);
+    records = 1;
+    if (8 * (buffers - 1) + int'(first.record.last_beats) - 1 == int'(request.len)) begin
+      found = 1'b1;
+    end
+    for (int index = start + 1; !found && records < 3 && index < data_exp[chan].size(); index++) begin
+      if (joinable(first, data_exp[chan][picked[$]], data_exp[chan][index])) begin
+        picked.push_back(index);
+        records++;
+        buffers++;
+        if (8 * (buffers - 1) + int'(data_exp[chan][index].record.last_beats) - 1 ==
+            int'(request.len)) begin
+          found = 1'b1;
+        end
       end
     end
     if (!found) begin
@@ -229,17 +240,22 @@ module tb_rd;
         ar_multi++;
       end
     end else begin
-      for (int unsigned index = 0; index < records; index++) begin
-        ends[8*index+int'(data_exp[chan][index].record.last_beats)-1] = 1'b1;
-        kept += int'(data_exp[chan][index].record.last_beats);
+      foreach (picked[index]) begin
+        ends[8*index+int'(data_exp[chan][picked[index]].record.last_beats)-1] = 1'b1;
+        kept += int'(data_exp[chan][picked[index]].record.last_beats);
       end
       ar_shared++;
+      if (data_exp[chan][picked[$]].index - first.index != records - 1) begin
+        ar_apart++;
+      end
     end
     beats_dropped += int'(request.len) + 1 - kept;
     r_end_mask[chan][request.id] = ends;
     last_records[chan] = records;
     ar_records += records;
-    repeat (records) void'(data_exp[chan].pop_front());
+    for (int index = picked.size() - 1; index >= 0; index--) begin
+      data_exp[chan].delete(picked[index]);
+    end
   endtask
 
   // Bursts the rule forms from records sent back to back, or one per record
@@ -250,7 +266,8 @@ module tb_rd;
     open   = 0;
     for (int index = 0; index < records.size(); index++) begin
       if (open != 0 && open < limit && one_buffer_packet(records[index]) &&
-          one_buffer_packet(records[index-1]) && records[index].node == records[index-1].node &&
+          one_buffer_packet(records[index-1]) && !records[index-1].free_node &&
+          records[index].node == records[index-1].node &&
           32'(records[index].first_slot) == 32'(records[index-1].first_slot) + 1) begin
         open++;
       end else begin
@@ -490,6 +507,7 @@ module tb_rd;
     while (slot < SlotsPerNode) begin
       seg_t        record;
       int unsigned slots;
+      bit          last;
       slots = 1;
       if (SlotsPerNode - slot >= 2 && chance(multi_pct)) begin
         slots = $urandom_range((SlotsPerNode - slot >= 3) ? 3 : 2, 2);
@@ -502,10 +520,13 @@ module tb_rd;
         record.pkt_first = 1'b0;
         record.pkt_last  = 1'(chance(50));
       end
+      // Half of the runs free their node with the last record
+      last             = (slot + slots == SlotsPerNode) || chance(10);
+      record.free_node = last && chance(50);
       add_record(record);
       made.push_back(record);
       slot += slots;
-      if (chance(10)) begin
+      if (last) begin
         break;
       end
     end
@@ -804,9 +825,10 @@ module tb_rd;
     end
   endtask
 
-  // Records two and four clocks apart join, five and eight apart do not
+  // Records two and HoldClocks clocks apart join, one and four clocks more
+  // do not
   task automatic phase_gaps();
-    int unsigned gaps[4] = '{1, 3, 4, 7};
+    int unsigned gaps[4] = '{1, HoldClocks - 1, HoldClocks, HoldClocks + 3};
     stream_defaults();
     foreach (gaps[index]) begin
       seg_t        made   [$];
@@ -822,6 +844,55 @@ module tb_rd;
     end
     seg_gap = 0;
     $display("rd: gap phase done");
+  endtask
+
+  // Runs of four nodes interleaved record by record, as the operations of
+  // several queues arrive, join within each node
+  task automatic phase_interleaved();
+    seg_t        made  [$];
+    seg_t        runs  [4][$];
+    int unsigned ar_start;
+    int unsigned apart;
+    int unsigned expected;
+    stream_defaults();
+    ar_start = total(ar_count);
+    apart    = ar_apart;
+    expected = 0;
+    for (int unsigned round = 0; round < 40; round++) begin
+      int unsigned left;
+      for (int unsigned run = 0; run < 4; run++) begin
+        node_t node;
+        runs[run].delete();
+        node = {chan_t'($urandom()), node_index_t'($urandom())};
+        for (int unsigned slot = 0; slot < SlotsPerNode; slot++) begin
+          seg_t record;
+          record            = make_record(SegData, node_chan(node), 1, $urandom_range(3, 1));
+          record.node       = node;
+          record.first_slot = slot_t'(slot);
+          record.free_node  = (slot == SlotsPerNode - 1) && chance(50);
+          runs[run].push_back(record);
+        end
+        expected += expected_bursts(runs[run], burst_limit);
+      end
+      do begin
+        left = 0;
+        for (int unsigned run = 0; run < 4; run++) begin
+          for (int unsigned count = $urandom_range(3, 1); count > 0 && runs[run].size() != 0;
+               count--) begin
+            add_record(runs[run][0]);
+            made.push_back(runs[run].pop_front());
+          end
+          left += runs[run].size();
+        end
+      end while (left != 0);
+    end
+    wait_drained("interleaved");
+    check_bursts("interleaved", ar_start, expected);
+    $display("rd: interleaved phase done, %0d records in %0d bursts, %0d over records apart",
+             made.size(), total(ar_count) - ar_start, ar_apart - apart);
+    if (ReadBurstPackets > 1 && ar_apart == apart) begin
+      fail("no burst over records apart");
+    end
   endtask
 
   // Three 64-byte packets in one node with an error on a kept beat of the
@@ -852,10 +923,164 @@ module tb_rd;
         record            = make_record(SegData, chan_t'(4), 1, 3);
         record.node       = node;
         record.first_slot = slot_t'(slot);
+        record.free_node  = 1'b0;
         add_record(record);
       end
       wait_drained(cases[index]);
       $display("rd: error on a %s done, %0d read errors so far", cases[index], errs_seen);
+    end
+    force_err_chan = -1;
+  endtask
+
+  // A one-buffer packet of a node record at a given slot
+  function automatic seg_t node_record(node_t node, int unsigned slot, int unsigned slots,
+                                       bit free_node);
+    seg_t record;
+    record            = make_record(SegData, node_chan(node), slots, 3);
+    record.node       = node;
+    record.first_slot = slot_t'(slot);
+    record.pkt_first  = 1'b1;
+    record.pkt_last   = 1'b1;
+    record.free_node  = free_node;
+    return record;
+  endfunction
+
+  // Waits for the bursts of a channel once the last record is taken
+  task automatic expect_bursts_by(string name, int unsigned chan, int unsigned ar_start,
+                                  int unsigned bursts, int unsigned bound);
+    int unsigned delay;
+    wait (seg_q.size() == 0);
+    delay = 0;
+    while (ar_count[chan] < ar_start + bursts && delay < HoldClocks + 40) begin
+      @(posedge clk);
+      delay++;
+    end
+    $display("rd: %s, %0d bursts %0d clocks after the last record", name, bursts, delay);
+    if (delay > bound) begin
+      fail($sformatf("%s: bursts %0d clocks after the last record", name, delay));
+    end
+  endtask
+
+  // A burst that can no longer grow leaves at once: a one-buffer packet
+  // followed in its node by a packet of three buffers or by a packet that
+  // skips a slot, and a packet whose node is freed behind it
+  task automatic phase_passed();
+    node_t       node;
+    int unsigned ar_start;
+    stream_defaults();
+    set_latency(20, 40);
+    for (int unsigned round = 0; round < 4; round++) begin
+      node     = {chan_t'(7), node_index_t'($urandom())};
+      ar_start = ar_count[7];
+      add_record(node_record(node, 2, 1, 1'b0));
+      add_record(node_record(node, 3, 3, 1'b0));
+      expect_bursts_by("three-buffer packet behind a one-buffer packet", 7, ar_start, 2, 10);
+      wait_drained("three-buffer packet behind");
+
+      node     = {chan_t'(7), node_index_t'($urandom())};
+      ar_start = ar_count[7];
+      add_record(node_record(node, 0, 1, 1'b0));
+      add_record(node_record(node, 2, 1, 1'b0));
+      expect_bursts_by("packet behind a skipped slot", 7, ar_start, 1, 10);
+      wait_drained("skipped slot");
+
+      node     = {chan_t'(7), node_index_t'($urandom())};
+      ar_start = ar_count[7];
+      add_record(node_record(node, 0, 1, 1'b0));
+      add_record(node_record(node, 1, 1, 1'b1));
+      expect_bursts_by("node freed behind its second packet", 7, ar_start, 1, 10);
+      wait_drained("node freed");
+      if (ReadBurstPackets > 1 && last_records[7] != 2) begin
+        fail("freed node did not share its burst");
+      end
+    end
+    $display("rd: passed burst phase done");
+  endtask
+
+  // Every entry open and a record for a full channel queue: no entry is
+  // pushed early, since the record could not take it
+  task automatic phase_evict_blocked();
+    int unsigned ar_start;
+    stream_defaults();
+    set_latency(20, 40);
+    ar_block[9] = 1'b1;
+    for (int unsigned index = 0; index < ctm_rd_pkg::ArQueueDepth + 1; index++) begin
+      add_record(make_record(SegData, chan_t'(9), 1, 3));
+    end
+    repeat (100) @(posedge clk);
+    if (32'(u_dut.g_chan[9].u_chan.req_count) != ctm_rd_pkg::ArQueueDepth) begin
+      fail("channel 9 queue not full");
+    end
+    ar_start = total(ar_count) - ar_count[9];
+    seg_gap  = 0;
+    for (int unsigned index = 0; index < ctm_rd_pkg::OpenBurstsShared; index++) begin
+      node_t node;
+      node = {chan_t'((index < 9) ? index : index + 1), node_index_t'(index + 100)};
+      if (index >= NumChannels - 1) begin
+        node = {chan_t'(index - NumChannels + 1), node_index_t'(index + 100)};
+      end
+      add_record(node_record(node, 0, 1, 1'b0));
+    end
+    add_record(make_record(SegData, chan_t'(9), 1, 3));
+    wait (seg_q.size() == 0);
+    repeat (2) @(posedge clk);
+    repeat (20) @(posedge clk);
+    $display("rd: blocked record with every entry open, %0d bursts in the next 20 clocks",
+             total(ar_count) - ar_count[9] - ar_start);
+    if (ReadBurstPackets > 1 && total(ar_count) - ar_count[9] != ar_start) begin
+      fail("open burst pushed for a record that could not be allocated");
+    end
+    ar_block[9] = 1'b0;
+    wait_drained("blocked record with every entry open");
+  endtask
+
+  // Two nodes interleaved record by record with an error on a record reached
+  // through the slot of a record end: a kept beat of the second and of the
+  // third record, and every beat of the second. Only the buffer of that
+  // packet ends with error.
+  task automatic phase_joined_error();
+    string cases[3] = '{"kept beat, second record", "kept beat, third record",
+                        "every beat, second record"};
+    stream_defaults();
+    set_latency(20, 40);
+    foreach (cases[index]) begin
+      node_t       node;
+      node_t       other;
+      int unsigned apart;
+      int unsigned errors;
+      node           = {chan_t'(4), node_index_t'($urandom())};
+      other          = {chan_t'(5), node_index_t'($urandom())};
+      force_err_chan = 4;
+      case (index)
+        0: begin
+          force_err_addr = buffer_addr(node, slot_t'(1)) + chan_addr_t'(32);
+          force_err_end  = force_err_addr;
+        end
+        1: begin
+          force_err_addr = buffer_addr(node, slot_t'(2)) + chan_addr_t'(2 * 32);
+          force_err_end  = force_err_addr;
+        end
+        default: begin
+          force_err_addr = buffer_addr(node, slot_t'(1));
+          force_err_end  = buffer_addr(node, slot_t'(1)) + chan_addr_t'(7 * 32);
+        end
+      endcase
+      apart  = ar_apart;
+      errors = errs_seen;
+      for (int unsigned slot = 0; slot < 3; slot++) begin
+        add_record(node_record(node, slot, 1, 1'b0));
+        if (slot < 2) begin
+          add_record(node_record(other, slot, 1, 1'b0));
+        end
+      end
+      wait_drained(cases[index]);
+      $display("rd: error on a joined record, %s done", cases[index]);
+      if (ReadBurstPackets > 1 && ar_apart == apart) begin
+        fail($sformatf("%s: no burst over records apart", cases[index]));
+      end
+      if (errs_seen != errors + 1) begin
+        fail($sformatf("%s: %0d read errors", cases[index], errs_seen - errors));
+      end
     end
     force_err_chan = -1;
   endtask
@@ -874,6 +1099,7 @@ module tb_rd;
       record            = make_record(SegData, chan_t'(6), 1, $urandom_range(8, 1));
       record.node       = node;
       record.first_slot = slot_t'(slot);
+      record.free_node  = 1'b0;
       add_record(record);
     end
     for (int unsigned slot = 0; slot < 2; slot++) begin
@@ -958,8 +1184,8 @@ module tb_rd;
     $display("rd: reset in a burst done");
   endtask
 
-  // A burst closes when the next record goes elsewhere, even when that
-  // record waits for a full channel queue
+  // An open burst leaves after its hold while the next record waits for a
+  // full channel queue
   task automatic phase_blocked_close();
     node_t       node;
     int unsigned delay;
@@ -981,17 +1207,18 @@ module tb_rd;
       record            = make_record(SegData, chan_t'(2), 1, 3);
       record.node       = node;
       record.first_slot = slot_t'(slot);
+      record.free_node  = 1'b0;
       add_record(record);
     end
     add_record(make_record(SegData, chan_t'(9), 1, 3));
     wait (seg_q.size() == 0);
     delay = 0;
-    while (ar_count[2] == ar_start && delay < 40) begin
+    while (ar_count[2] == ar_start && delay < HoldClocks + 40) begin
       @(posedge clk);
       delay++;
     end
     $display("rd: blocked channel close, AR on channel 2 %0d clocks after the next record", delay);
-    if (delay > 4) begin
+    if (delay > HoldClocks + 4) begin
       fail($sformatf("burst waited %0d clocks behind a full channel queue", delay));
     end
     ar_block[9] = 1'b0;
@@ -1031,11 +1258,12 @@ module tb_rd;
       record            = make_record(SegData, chan_t'(12), 1, 3);
       record.node       = node;
       record.first_slot = slot_t'(slot);
+      record.free_node  = 1'b0;
       add_record(record);
     end
     wait (seg_q.size() == 0);
     delay = 0;
-    while (ar_count[12] == ar_start && delay < 40) begin
+    while (ar_count[12] == ar_start && delay < HoldClocks + 40) begin
       @(posedge clk);
       delay++;
     end
@@ -1309,11 +1537,15 @@ module tb_rd;
     wait_drained("busy channel");
 
     phase_shared();
+    phase_interleaved();
     phase_gaps();
     phase_errors();
+    phase_joined_error();
+    phase_passed();
     phase_flush();
     phase_reset();
     phase_blocked_close();
+    phase_evict_blocked();
     phase_rob_full_hold();
     phase_sharing_off();
     phase_end_list();
