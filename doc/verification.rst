@@ -788,6 +788,9 @@ below.
 A row follows its line when the line moves or is reformatted, and keeps its fault.
 M03, M23 and M46 followed formatted lines, and M67 and M68 followed lines that the
 containment fixes split or renamed, each with the same operator on the same operand.
+M12 followed the busy mark of a reorder slot into the issue loop that the open read
+bursts rewrote, where the mark of every buffer of a burst is now one line, and is
+killed there by the ``rd`` bench.
 M33 is the one rewritten fault. Its line was merged with the enqueue byte count, where
 the operator would change both counts, so its new text splits the case item and gives
 the drop byte count alone the original fault. An extra row for it would repeat M33.
