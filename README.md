@@ -141,8 +141,8 @@ clock buffers and hold buffers of the layout.
 | `ctm_core_rd_mux` | 4,943 | 0 | 402 | 15.4 % | 730 ps | 9 ps | 0 | yes | pass | ce62e1d |
 
 The read channel mux took 23 minutes on two threads at a peak of 2.4 GB. `ctm_egr`
-(28,123 cells after synthesis) had passed clock tree synthesis and global routing and was
-still in detailed routing when the table was written. After global routing it held
+(28,123 cells after synthesis) had passed clock tree synthesis and global routing when
+its run was stopped in the pin access step of detailed routing, with no result. After global routing it held
 35,321 cells, 5,686 of them hold buffers, at 48.7 % utilization, with a worst setup slack
 of 263 ps and a worst hold slack of 0.45 ps over both corners (the flow's metrics). No
 size of the PnR configuration has been reduced for layout. The other units of the PnR
