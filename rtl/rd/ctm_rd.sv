@@ -275,6 +275,11 @@ module ctm_rd
     end
   end
 
+  logic [OpenBursts-1:0] due_grant;
+  logic                  unused_due_grant;
+
+  assign unused_due_grant = ^due_grant;
+
   ctm_rr_arb #(
     .NumReq(OpenBursts)
   ) u_due_arb (
@@ -282,7 +287,7 @@ module ctm_rd
     .rst_ni       (rst_ni),
     .req_i        (open_due),
     .advance_i    (1'b1),
-    .grant_o      (),
+    .grant_o      (due_grant),
     .grant_idx_o  (due_index),
     .grant_valid_o(due_found)
   );
