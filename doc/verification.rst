@@ -1019,15 +1019,16 @@ several packets ends each of them, up to three,     build D, and a memory that r
 with an error EOP, where use case 4 names one       per transaction marks every beat. The
 packet (``slverr_burst``)                           interface specification, section 6, states
                                                     it, and ReadBurst at 1 avoids it
-Build D carries 64.34 to 64.80 Gb/s per port at 64  The memory's 16 bursts per channel bind
-bytes and 65.22 to 65.90 at 65 bytes with shared    before the in-flight limit and the reorder
-read bursts, against 100 and a bound of 73, so 88   buffer. Writes wait for burst slots, so
-to 90 % of the bound where 90 % is the aim, and     ingress ``tready`` is low in half of the
-its last packets leave about 54,000 clocks after    clocks, the queues stay short, and a read
-the sources stop (``uc1_64`` and ``uc1_65`` of      burst carries about 1.9 packets against
-``make perf``, listed xfail, and seed 2 of each by  the 2.67 of full nodes that the bound
-``dv/top/run.sh`` with                              assumes (architecture, section 8.3)
-``+long +perf_check +rd_stats``)
+Build D carries 69.67 to 71.16 Gb/s per port at 64  Up to 16 open bursts per pipe gather a
+bytes (seeds 1 and 2) and 70.99 to 71.16 at 65      node's packets across dequeue operations
+bytes (seed 1) with open read bursts, against 100   (architecture, section 8.4). The
+and a bound of about 73, which is 95 to 97 % of     in-flight limit of 256 buffers per pipe
+the bound, and its last packets leave about         and the 512 reorder slots now bind, as
+41,000 to 43,000 clocks after the sources stop      section 8.2 of the architecture computes.
+(``uc1_64`` and ``uc1_65`` of ``make perf`` on      The drain is the backlog that the sources
+``019c6bc``, listed xfail)                          keep while the block carries less than
+                                                    line rate. The hold and the entry count
+                                                    were not swept (design review, RB-15)
 The shared burst proof (``rd_rob_burst``) plays     The harness replaces the allocator of
 the allocator of ``ctm_rd`` itself, so the          ``ctm_rd``, which the unit benches ``rd``
 ReadBurst limit and the hold count are not          and ``rd_d`` check. Liveness is not

@@ -85,10 +85,10 @@ bytes of overhead per frame).
 | Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 64 / 65 bytes, 100,000 clocks | 99.98 to 99.99 / 99.99 to 100.00 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 64 / 65 bytes, 100,000 clocks, shared read bursts, seeds 1 and 2 | 64.34 to 64.80 / 65.22 to 65.90 Gb/s per port, against a bound of about 73 | 100 (miss) | `make perf` |
-| Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks | 99.70 to 99.81 / 99.92 to 100.02 / 99.60 to 99.89 Gb/s per port, the last packets at most 946 clocks after the sources stop (9,216 bytes, seeds 1 to 3) | 100 | `make perf` |
+| Build D, use case 1, 64 / 65 bytes, 100,000 clocks, open read bursts (on `019c6bc`), seeds 1 and 2 / seed 1 | 69.67 to 71.16 / 70.99 to 71.16 Gb/s per port, against a bound of about 73 | 100 (miss) | `make perf` |
+| Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks | 99.70 to 99.81 (on `019c6bc`, last packets at most 974 clocks after the sources stop) / 99.92 to 100.02 / 99.60 to 99.89 Gb/s per port (9,216 bytes with seeds 1 to 3, last packets at most 946 clocks after the sources stop, before the open bursts) | 100 | `make perf` |
 | Build D, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes, before the shared read bursts | 99.34 to 99.39 / 99.73 to 99.92 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, mix, eight queues / one queue per port, 100,000 clocks | 99.56 to 99.98 / 99.54 to 99.95 Gb/s per port, the last packets at most 913 clocks after the sources stop | 100 | `make perf` |
+| Build D, use case 1, mix, eight queues / one queue per port, 100,000 clocks | 99.50 to 99.96 (on `019c6bc`) / 99.54 to 99.95 (before the open bursts) Gb/s per port, the last packets at most 876 / 913 clocks after the sources stop | 100 | `make perf` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
@@ -115,9 +115,9 @@ bytes of overhead per frame).
 | Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
 Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 64 and 65 bytes up to three
-packets of one buffer share a read burst, and the 16 bursts per channel of the memory
-model still bind, at 88 to 90 % of the bound of section 8.2 of the architecture. These
-misses are listed with their causes in the known issues.
+packets of one buffer share a read burst, gathered by up to 16 open bursts per pipe, and
+the in-flight limit and the reorder slots bind at 95 to 97 % of the bound of section 8.2
+of the architecture. These misses are listed with their causes in the known issues.
 
 The synthesis figures are those of the netlist before layout. Before buffering, nets to
 macro pins and nets between units carry no buffer trees and most failing endpoints are
