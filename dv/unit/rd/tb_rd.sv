@@ -371,6 +371,12 @@ module tb_rd;
             stray = axi_id_t'({pipe_t'(Pipe), 3'($urandom_range(1)) * 3'($urandom_range(7, 1)),
                                4'($urandom())});
             clash = ar_valid[chan] && (ar[chan].id == stray);
+            // A stray on an idle tag is sent only while an AR waits, because the
+            // block may grant its next AR on that tag in this very clock and
+            // would then take the stray as a beat of that burst
+            if ((stray[AxiIdWidth-2:ctm_rd_pkg::ReadTagWidth] == '0) && !ar_valid[chan]) begin
+              clash = 1'b1;
+            end
             for (int index = 0; index < pend.size(); index++) begin
               if (pend[index].id == stray) clash = 1'b1;
             end
