@@ -1035,6 +1035,12 @@ ReadBurst limit and the hold count are not          and ``rd_d`` check. Liveness
 proven, nor that a kept beat arrives                stated in the harness
 No test makes ``chan_r_last`` fire on an early      The assertion stops the simulation, and no
 RLAST of a dropped beat                             bench runs a phase that expects it
+A read beat on the tag of an AR that the block      A memory can send it only against the
+presents and the memory has not yet taken is        AXI rule that R follows its AR. The
+taken as a beat of that burst, not dropped as an    ``rd`` and ``rd_d`` benches sent such a
+unknown ID, and ``chan_r_last`` then fires          stray with seeds 1 (coverage build) and 5,
+                                                    and now send strays on idle tags only
+                                                    while an AR waits
 ``node_exhaustion`` in build D with the default     Build D is bound below 100 Gb/s per port
 64-byte line-rate frames carries 70.4 and 92.3      at 64 bytes (architecture, section 8.2).
 Gb/s on ports 2 and 3 against 95 required, holds    Not traced further. The run is identical
