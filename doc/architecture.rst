@@ -809,22 +809,23 @@ D columns were measured with shared read bursts at the reset value of ReadBurst 
 packets) and, with eight queues, with the open bursts of section 8.4. The build S
 columns except the mix, and the build D column with one queue at 257, 1,500 and 9,216
 bytes, were measured before the shared bursts, when every read burst covered one packet
-part, and were not run again. The build D runs with open bursts were made before a burst
-was ended by a passing record of its node or by ``free_node``, before the eviction waited
-on the record's room, and before due bursts left in turn (design review, cases RB-9,
-RB-13 and RB-16), and were not repeated after those changes. The last column is the
-bound of section 8.2.
+part, and were not run again. The build D runs at 64, 65 and 257 bytes and the mix with
+eight queues were repeated on ``019c6bc``, after a burst was ended by a passing record of
+its node or by ``free_node``, the eviction waited on the record's room and due bursts
+left in turn (design review, cases RB-9, RB-13 and RB-16). The runs at 1,500 and 9,216
+bytes were made before those changes and not repeated. The last column is the bound of
+section 8.2.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    70.40 - 70.58    not run          73
-65 B        99.86 - 100.06   99.99 - 100.00   71.23 - 71.32    not run          73
+64 B        99.94 - 100.03   99.98 - 99.99    69.67 - 69.87    not run          73
+65 B        99.86 - 100.06   99.99 - 100.00   70.99 - 71.16    not run          73
 257 B       99.98 - 100.02   100.00 - 100.02  99.70 - 99.81    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
-Mix         99.73 - 100.07   99.73 - 100.07   99.69 - 100.05   99.54 - 99.95    100
+Mix         99.73 - 100.07   99.73 - 100.07   99.50 - 99.96    99.54 - 99.95    100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 With ``+perf_check`` a port fails below 98.98 Gb/s or when its last packet leaves more
@@ -837,24 +838,25 @@ were run with one open burst and not repeated.
 =========================  =====  ===============  ==========================
 Test                       Seed   Drain, clocks    Result
 =========================  =====  ===============  ==========================
-``uc1_64``                 1      43,153 - 43,320  Fails rate and drain
-``uc1_64``                 2      43,695 - 43,784  Fails rate and drain
-``uc1_65``                 1      41,027 - 41,072  Fails rate and drain
-``uc1_65``                 2      40,962 - 41,029  Fails rate and drain
+``uc1_64``                 1      43,305 - 43,335  Fails rate and drain
+``uc1_64``                 2      41,536 - 41,619  Fails rate and drain
+``uc1_65``                 1      40,729 - 40,880  Fails rate and drain
 ``uc1_257``                1      893 - 974        Passes
 ``uc1_1500``               1      633 - 657        Passes
 ``uc1_9216``               1      813 - 910        Passes
 ``uc1_9216``               2      835 - 946        Passes
 ``uc1_9216``               3      854 - 944        Passes
-``uc1_mix``                1      649 - 809        Passes
+``uc1_mix``                1      687 - 876        Passes
 ``uc1_mix``, one queue     1      718 - 913        Passes
 =========================  =====  ===============  ==========================
 
 The figures are explained below.
 
-* At 64 and 65 bytes build D carries 70.40 to 70.58 and 71.23 to 71.32 Gb/s per port
-  with seed 1, and 69.96 to 70.03 and 71.03 to 71.22 with seed 2, 96 to 98 % of the
-  bound of 73 Gb/s. Before the open bursts of section 8.4 it carried 64.34 to 64.80 and
+* At 64 bytes build D carries 69.67 to 69.87 Gb/s per port with seed 1 and 71.05 to
+  71.16 with seed 2, and at 65 bytes 70.99 to 71.16 with seed 1, 95 to 97 % of the
+  bound of 73 Gb/s. Before RB-9, RB-13 and RB-16 the same runs gave 70.40 to 70.58 and
+  69.96 to 70.03 at 64 bytes and 71.23 to 71.32 and 71.03 to 71.22 at 65, and the
+  statistics below are from those runs. Before the open bursts of section 8.4 it carried 64.34 to 64.80 and
   65.22 to 65.90 over seeds 1 and 2, and with one packet per burst 43.57 to 43.76 and
   42.75 to 43.68. The queues stay short. An operation carries 3.0 packets on average, a
   third of them carry one, and nearly every response empties its queue, but each node
