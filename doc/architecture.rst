@@ -813,7 +813,8 @@ part, and were not run again. The build D runs at 64, 65 and 257 bytes and the m
 eight queues were repeated on ``019c6bc``, after a burst was ended by a passing record of
 its node or by ``free_node``, the eviction waited on the record's room and due bursts
 left in turn (design review, cases RB-9, RB-13 and RB-16). The runs at 1,500 and 9,216
-bytes were made before those changes and not repeated. The last column is the bound of
+bytes were made before those changes and not repeated. The mix with one queue was run
+again on ``019c6bc`` as well. The last column is the bound of
 section 8.2.
 
 ==========  ===============  ===============  ===============  ===============  ==========
@@ -825,15 +826,17 @@ Frame       Build S,         Build S,         Build D,         Build D,         
 257 B       99.98 - 100.02   100.00 - 100.02  99.70 - 99.81    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
-Mix         99.73 - 100.07   99.73 - 100.07   99.50 - 99.96    99.54 - 99.95    100
+Mix         99.73 - 100.07   99.73 - 100.07   99.50 - 99.96    99.82 - 100.01   100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 With ``+perf_check`` a port fails below 98.98 Gb/s or when its last packet leaves more
 than 1,000 clocks after the sources stop. The build D runs with their drain times, in
 clocks after the sources stop, are given in the following table. Seed 1 of each is an
 entry of ``make perf``, and the other seeds were run as ``dv/top/run.sh D <test> <seed>
-+long +perf_check +rd_stats``. Seeds 2 and 3 of ``uc1_9216`` and the mix with one queue
-were run with one open burst and not repeated.
++long +perf_check +rd_stats``. Seeds 2 and 3 of ``uc1_9216`` were run with one open
+burst and not repeated. With one open burst the mix with one queue left its last packets
+718 to 913 clocks after the sources stop, and the longer wait now is the hold of a lone
+small packet (design review, RB-10).
 
 =========================  =====  ===============  ==========================
 Test                       Seed   Drain, clocks    Result
@@ -847,7 +850,7 @@ Test                       Seed   Drain, clocks    Result
 ``uc1_9216``               2      835 - 946        Passes
 ``uc1_9216``               3      854 - 944        Passes
 ``uc1_mix``                1      687 - 876        Passes
-``uc1_mix``, one queue     1      718 - 913        Passes
+``uc1_mix``, one queue     1      785 - 1,121      Fails drain on three ports
 =========================  =====  ===============  ==========================
 
 The figures are explained below.

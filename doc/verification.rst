@@ -1029,6 +1029,14 @@ the bound, and its last packets leave about         and the 512 reorder slots no
 ``019c6bc``, listed xfail)                          keep while the block carries less than
                                                     line rate. The hold and the entry count
                                                     were not swept (design review, RB-15)
+The mix in build D with one queue per port carries  Each lone small packet now waits up to
+99.82 to 100.01 Gb/s, but its last packets leave    the 48-clock hold of an open burst
+1,003 to 1,121 clocks after the sources stop on     before its read issues, and the lines
+three ports against 1,000 (``make perf`` on         behind it in the reorder buffer wait
+``019c6bc``, seed 1, listed xfail). It left 718 to  with it (design review, RB-10). Ending
+913 clocks with one open burst                      the hold when the burst's first slot is
+                                                    the reorder head was proposed and not
+                                                    built
 The shared burst proof (``rd_rob_burst``) plays     The harness replaces the allocator of
 the allocator of ``ctm_rd`` itself, so the          ``ctm_rd``, which the unit benches ``rd``
 ReadBurst limit and the hold count are not          and ``rd_d`` check. Liveness is not
