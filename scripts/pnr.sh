@@ -14,19 +14,7 @@ steps=${PNR_STEPS:-synth floorplan place cts route finish}
 mkdir -p "$run_home"
 run_home=$(cd "$run_home" && pwd)
 
-# File list to plain paths, nested lists relative to their own folder
-expand_list() {
-  local list=$1 dir line
-  dir=$(dirname "$list")
-  while read -r line; do
-    case "$line" in
-      ""|//*) ;;
-      +incdir+*) echo "incdir $dir/${line#+incdir+}" ;;
-      "-F "*) expand_list "$dir/${line#-F }" ;;
-      *) echo "file $dir/$line" ;;
-    esac
-  done < "$list"
-}
+source "$root/scripts/file_list.sh"
 
 expanded=$(expand_list "$root/rtl/ctm_pnr.f")
 files=$(awk '$1 == "file" { print $2 }' <<< "$expanded" | xargs realpath | tr '\n' ' ')

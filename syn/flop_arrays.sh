@@ -11,18 +11,7 @@ work=${BUILD:-$root/build}/flop_arrays
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 mkdir -p "$work"
 
-# File list to plain paths, nested lists relative to their own folder
-expand_list() {
-  local list=$1 dir line
-  dir=$(dirname "$list")
-  while read -r line; do
-    case "$line" in
-      ""|//*|+incdir+*) ;;
-      "-F "*) expand_list "$dir/${line#-F }" ;;
-      *) echo "$dir/$line" ;;
-    esac
-  done < "$list"
-}
+source "$root/scripts/file_list.sh"
 
 # Macros are read as library cells, as in the flow
 macros=""
@@ -35,7 +24,7 @@ done
 for build in $builds; do
   top=ctm_top_d
   [ "$build" = s ] && top=ctm_top_s
-  files=$(expand_list "rtl/ctm_${build}.f" | xargs realpath | tr '\n' ' ')
+  files=$(expand_list "rtl/ctm_${build}.f" | awk '$1 == "file" { print $2 }' | xargs realpath | tr '\n' ' ')
   slang="read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions"
   slang="$slang --top $top -I rtl/common -D CTM_RAM_MACROS $blackboxes $files"
   passes="hierarchy -top $top; proc; opt_clean; select -set arrays t:\$*dff* t:\$mem*"
