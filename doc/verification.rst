@@ -54,36 +54,45 @@ result line gives the wall time and the CPU seconds (user and system) of the tes
 bench build included for a unit test. The CPU figure is the one to compare, because
 the wall time depends on the other load of the machine.
 
-The last run of ``.ci/run`` on a clean clone of commit ``2da28d5``, with an empty HOME,
-took 6,227 s on eight cores of a machine shared with other builds and layout runs
-(load average 11 to 21). Its targets are given in the following table.
+The last run of ``.ci/run`` on a clean clone of commit ``8f6f366``, with an empty HOME,
+took 5,080 s on eight cores, with the shared slots, the bench locks and ccache. The
+machine also ran a synthesis at low priority and ``make perf`` runs of build D (load
+average 10 to 30). Its targets are given in the following table. The run before it, on
+``2da28d5``, took 6,227 s with the mutants after the tests.
 
 ==========  =========================================================  ==========
 Target      Result                                                     Wall time
 ==========  =========================================================  ==========
-lint        Passed                                                     123 s
-elab        Passed                                                     524 s
-formal      Passed, 12 tasks, two at a time                            1,681 s
-test        133 passed, 1 failed: ``shaper_port_beside_backlog``       4,378 s
-            seed 3 with ``+short``, since listed xfail (section 8)
-coverage    98.4 % of lines and of branches, 119 of 120 cover points.  37 s
-            It failed because the miss was not listed, and passed on
-            the same data once it was
-mutants     55 of 64 killed, 1 waived, 6 proved equivalent and M63     1,841 s
-            and M70 survived. It failed because the two were not
-            listed. Both are killed since (section 6)
+lint        Failed on a Verilator ``PINCONNECTEMPTY`` warning of       190 s
+            the due-burst arbiter in ``ctm_rd``. Fixed in
+            ``4cda31d``, and lint alone then passed on ``2fac30f``
+            (81 s)
+elab        Passed                                                     512 s
+formal      Passed, 12 tasks, two at a time                            2,048 s
+test        137 passed, 1 failed: the ``rd_d`` bench sent a stray      4,994 s
+            beat on a tag that the block granted in the same clock
+            (section 8). The bench was fixed in ``81c7168``, and
+            ``rd_d`` then passed with seeds 1 to 8 and in the
+            coverage build with seeds 1, 2, 5 and 6
+coverage    98.4 % of lines and of branches, 121 of 121 cover          23 s
+            points
+mutants     70 rows: 63 killed, 5 proved equivalent by eqy, 2          5,074 s
+            waived, none survived or undecided
 ==========  =========================================================  ==========
 
-The three top-level coverage builds took about 30 minutes of that run. The top-level
+The ccache hits were 647 of 1,219 compiles, and the run used 32,880 CPU seconds of user
+time. The mutants ran beside the tests and ended with them, so the whole run is set by
+the total work on eight cores, as the estimate below assumes.
+
+The three top-level coverage builds took about 30 minutes of the run on ``2da28d5``. The top-level
 testbench dispatches its scenarios from one initial process per group, because a
 single process holding all of them compiled to one C++ coroutine that took gcc most of
 an hour at -O1. Mutant benches compile at -O0, except the ``sch`` bench whose run
 outweighs its build. A run of the whole of ``.ci/run`` after the listing changes was
 not made.
 
-The shared slots, the bench locks and ccache came after that run, and the whole of
-``.ci/run`` has not been run with them. Its time is estimated from the CPU seconds of
-that run, with the mutant figures scaled by the ccache savings measured on a subset.
+Before the run on ``8f6f366`` the time was estimated from the CPU seconds of the run on
+``2da28d5``, with the mutant figures scaled by the ccache savings measured on a subset.
 The subset was run through ``make mutants`` one row at a time, with and without ccache,
 on the same eight-core machine under a load average of 15 to 31. The first row of each
 bench gained nothing within the scatter of the measurement, so it is counted at its
@@ -127,7 +136,9 @@ build. The estimate is about 65 minutes, which is within the limit of 120 and mo
 twice the aim of 30. It leaves out the ccache hits of the unit and top-level coverage
 builds on the Verilator run-time library, and the mutant rows and equivalence proofs
 added since that run. The tests and their builds alone take 19,587 CPU seconds, 41
-minutes on eight cores, so the aim cannot be met by scheduling and caching.
+minutes on eight cores, so the aim cannot be met by scheduling and caching. The
+measured run took 5,080 s against the estimate of 3,882 s, because it also carried six
+mutant rows, the eqy proofs, ``rebuild_stray_mark`` and the other load of the machine.
 
 2. Unit Tests
 =============
@@ -939,14 +950,13 @@ gcc -O1 takes over twenty minutes on the coverage set-up function of a top level
 Whether the coverage builds give every figure of ``make test`` exactly as the plain
 builds do has not been compared test by test. The only difference seen so far is the
 ``shaper`` test with ``+short`` of section 8, which is not in ``dv/tests.list``.
-In the run of ``.ci/run`` on commit ``2da28d5``, over the unit tests and the top-level
+In the run of ``.ci/run`` on commit ``8f6f366``, over the unit tests and the top-level
 tests of builds S, D and PnR, ``make coverage`` measured 98.4 % of lines and 98.4 % of
-branches, and 119 of the 120 cover points were hit. The miss, ``local_pop_after_push``
-(a pop of an on-chip free stack in the clock after a push), cannot be reached in a
-channel, whose cache must fall from the spill mark of 16 to the refill mark of 4 in
-between. A phase of the ``bufm`` unit test on a separate on-chip stack now hits it 19
-times, measured in a coverage build of that test alone (``make unit T=bufm
-CTM_COVERAGE=1``), and ``make coverage`` was not rerun. ``err_lost`` is now hit by
+branches, and all 121 cover points were hit. That run had no data from the ``rd_d``
+bench, which failed there (section 1). ``local_pop_after_push`` (a pop of an on-chip free
+stack in the clock after a push) cannot be reached in a channel, whose cache must fall
+from the spill mark of 16 to the refill mark of 4 in between, and is hit by a phase of
+the ``bufm`` unit test on a separate on-chip stack. ``err_lost`` is hit by
 ``sched_lost_events``. The
 per-unit figures of that run were not copied into the table below, which is from the
 earlier run with build S alone.
