@@ -1320,23 +1320,23 @@ Two files are below 90 % (``make coverage``):       The tests' packet lengths ne
 79.7 % of branches, and ``ctm_qm_deq_exec`` with    table. The missed executor arms include
 85.7 % of branches                                  the count-range faults of a bad layout or
                                                     context, which need a corrupted head state
-``.ci/run`` took 6,227 s on a clean clone, against  The machine ran other builds and layout
-an aim of 30 minutes on eight cores (section 1)     runs beside it. The tests took 4,378 s,
-                                                    of which the top-level coverage builds
-                                                    about 30 minutes, and the mutants 1,841 s
-                                                    after them. No run on an idle machine was
+``.ci/run`` took 5,080 s on a clean clone of         The tests and their builds alone take
+``8f6f366``, against an aim of 30 minutes on        about 19,600 CPU seconds, 41 minutes on
+eight cores (section 1)                             eight cores, and the mutants with their
+                                                    proofs about 6,900 more. The machine ran
+                                                    a synthesis and ``make perf`` runs
+                                                    beside it. No run on an idle machine was
                                                     made
 ``make test`` runs in the coverage builds in        The figures of the two kinds of build
 continuous integration, and its figures have not    were not compared test by test. Only the
 been compared with those of the plain builds        ``shaper`` test with ``+short``, which is
                                                     not in ``dv/tests.list``, has been seen to
                                                     differ
-A mutant's bench build takes most of its CPU time.  Each mutant is built on its own copy at
-``make unit T=rd`` took 211 CPU seconds, of which   the optimization of the tests. A compiler
-6.5 were the test, and M54 against the ``ras``      cache for the runtime library and the
-bench took 753, of which 0.8 were the test          unchanged files was tried and not measured
-(``make mutants`` on a copy of the table)           to the end, and builds at -O0 for the
-                                                    short benches were not tried
+A mutant's bench build takes most of its CPU time.  Each mutant is built on its own copy. In
+``make unit T=rd`` took 211 CPU seconds, of which   continuous integration ccache serves the
+6.5 were the test                                   files that the mutant leaves unchanged
+                                                    (647 hits of 1,219 compiles on
+                                                    ``8f6f366``)
 Mutant M23 is waived because eqy left the error     The error log of ``ctm_ras``, which M23
 log partition of ``ctm_ras`` open (section 6)       does not touch, is the only partition
                                                     of M23 left open, after 60 s of sat and
