@@ -909,28 +909,13 @@ module tb_rd;
     foreach (cases[index]) begin
       node_t node;
       node           = {chan_t'(4), node_index_t'($urandom())};
-      force_err_chan = 4;
       case (index)
-        0: begin
-          force_err_addr = buffer_addr(node, slot_t'(1)) + chan_addr_t'(32);
-          force_err_end  = force_err_addr;
-        end
-        1: begin
-          force_err_addr = buffer_addr(node, slot_t'(1)) + chan_addr_t'(5 * 32);
-          force_err_end  = force_err_addr;
-        end
-        default: begin
-          force_err_addr = buffer_addr(node, slot_t'(0));
-          force_err_end  = buffer_addr(node, slot_t'(2)) + chan_addr_t'(7 * 32);
-        end
+        0:       error_window(node, 1, 1, 1, 1);
+        1:       error_window(node, 1, 5, 1, 5);
+        default: error_window(node, 0, 0, 2, 7);
       endcase
       for (int unsigned slot = 0; slot < 3; slot++) begin
-        seg_t record;
-        record            = make_record(SegData, chan_t'(4), 1, 3);
-        record.node       = node;
-        record.first_slot = slot_t'(slot);
-        record.free_node  = 1'b0;
-        add_record(record);
+        add_record(node_record(node, slot, 1, 1'b0));
       end
       wait_drained(cases[index]);
       $display("rd: error on a %s done, %0d read errors so far", cases[index], errs_seen);
@@ -939,6 +924,14 @@ module tb_rd;
   endtask
 
   // A one-buffer packet of a node record at a given slot
+  // Errors on the beats of one node from one slot and beat to another
+  task automatic error_window(node_t node, int unsigned first_slot, int unsigned first_beat,
+                              int unsigned last_slot, int unsigned last_beat);
+    force_err_chan = node_chan(node);
+    force_err_addr = buffer_addr(node, slot_t'(first_slot)) + chan_addr_t'(first_beat * 32);
+    force_err_end  = buffer_addr(node, slot_t'(last_slot)) + chan_addr_t'(last_beat * 32);
+  endtask
+
   function automatic seg_t node_record(node_t node, int unsigned slot, int unsigned slots,
                                        bit free_node);
     seg_t record;
@@ -1056,20 +1049,10 @@ module tb_rd;
       int unsigned errors;
       node           = {chan_t'(4), node_index_t'($urandom())};
       other          = {chan_t'(5), node_index_t'($urandom())};
-      force_err_chan = 4;
       case (index)
-        0: begin
-          force_err_addr = buffer_addr(node, slot_t'(1)) + chan_addr_t'(32);
-          force_err_end  = force_err_addr;
-        end
-        1: begin
-          force_err_addr = buffer_addr(node, slot_t'(2)) + chan_addr_t'(2 * 32);
-          force_err_end  = force_err_addr;
-        end
-        default: begin
-          force_err_addr = buffer_addr(node, slot_t'(1));
-          force_err_end  = buffer_addr(node, slot_t'(1)) + chan_addr_t'(7 * 32);
-        end
+        0:       error_window(node, 1, 1, 1, 1);
+        1:       error_window(node, 2, 2, 2, 2);
+        default: error_window(node, 1, 0, 1, 7);
       endcase
       apart  = ar_apart;
       errors = errs_seen;
