@@ -808,11 +808,12 @@ Address   Name          Type  Reset       Fields
 0x00C     Commit        RW    0           0: write 1 to commit the shadowed registers
                                           (reads 0), 1: uncommitted values (RO)
 0x010     IrqStatus     W1C   0           Bit ``n`` set by an error of code ``n``
-0x014     IrqEnable     RW    0           Bit ``n`` enables status bit ``n`` onto irq_o
+0x014     IrqEnable     RW    0           31:0, bit ``n`` enables status bit ``n`` onto
+                                          irq_o (every bit is writable)
 0x018     ErrCount      RO    0           7:0 entries in the error log
 0x020     ErrLog0       RO    0           31:28 code, 27:24 unit, 15:0 queue (oldest entry)
 0x024     ErrLog1       RO    0           Node of the oldest entry
-0x028     ErrPop        WO    -           A write removes the oldest entry
+0x028     ErrPop        WO    -           A write removes the oldest entry, reads 0
 0x030     EccCorr       RO    0           Single-bit errors corrected (saturating)
 0x034     FreeNodes     RO    -           Free nodes (all nodes after initialization)
 0x038     Scrub         RW    0           15:0 clocks between scrub reads of each RAM
@@ -846,7 +847,7 @@ Address   Name          Type  Reset       Fields
                                           reads 1 until it has completed
 0x414     QuarStatus    RO    0           2:0 quarantine entries in use, 31:16 refused
                                           an entry (section 9.3, saturating)
-0x418     QuarRelease   WO    -           15:0 queue to release
+0x418     QuarRelease   WO    -           15:0 queue to release, reads 0
 0x41C     LostEvents    RO    0           15:0 lost at the log, 31:16 lost at a unit
 0x420+4i  QuarEntry     RO    0           31 valid, 30 flushed, 29 break found,
                                           27:24 cause code, 15:0 queue (``i`` 0 to 5)
@@ -870,8 +871,9 @@ Address   Name          Type  Reset       Fields
 
 Here ``g`` is ``port * 8 + class``, the egress group for ClassCfg, ClassMin and EcnCfg
 and the ingress group for Headroom, Xoff and Xon. NodeReserve and NodeWater are 20
-bits wide in build D and 14 bits in build S. The drop and mark counters
-are 32 bits wide and wrap. Counters marked saturating stop at their largest value.
+bits wide in build D, 14 bits in build S and 15 bits in the PnR configuration. The drop
+and mark counters are 32 bits wide and wrap. Counters marked saturating stop at their
+largest value.
 
 8.2 Shadowed configuration
 --------------------------
@@ -926,8 +928,9 @@ Per-queue tables are read and written through TabCtrl. An access starts when Tab
 written with bit 31 set while bit 31 reads zero, and its result is in TabRdata and
 TabRdataHi once bit 31 reads zero again. The index is the queue. A counter table
 ignores index bits above the queue width. A go write while an access is in progress is
-ignored. The
-tables are listed in the following table.
+ignored, and a write with bit 31 clear changes nothing. Bits 30, 27:24 and 15:0 read the
+write bit, table and index of the last access started, zero after reset. The tables are
+listed in the following table.
 
 =====  =============  ============  =====  ====================================
 Table  Name           Access        Width  Content per queue

@@ -207,6 +207,12 @@
 #define CTM_LOSSLESS_MASK              0x000000FFu
 #define CTM_LOSSLESS_CLASS(c)          (1u << (uint32_t)(c))
 
+/* NodeReserve and NodeWater hold a node count, 20 bits wide in build D, 14 in
+ * build S and 15 in the PnR configuration */
+#define CTM_NODE_COUNT_BITS_D          20u
+#define CTM_NODE_COUNT_BITS_S          14u
+#define CTM_NODE_COUNT_BITS_PNR        15u
+
 /* ----------------------------------------------------------------------------
  * Indirect table access
  * ---------------------------------------------------------------------------- */
