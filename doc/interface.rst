@@ -206,6 +206,16 @@ more than it has beats. That write waits for a clock without a beat, so
 of them holds up the release of staging space. Neither happens below line rate. Each
 pipe accepts one beat, and so one packet start, per clock.
 
+Each pipe writes its buffers to memory in admission order, one burst at a time. A burst
+that its channel does not take, while the channel holds ``awready`` or ``wready`` low or
+all 16 of its write IDs wait for responses, therefore holds back every later write of its
+pipe, whatever the channel of that write. The pipe's staging memory and write plans then
+fill. Packets of both pipes are enqueued in
+admission order, so admission stops on both pipes, and each pipe lowers
+``s_axis_tready_o`` at its next completed packet or when its staging memory is full.
+Both pipes resume when the channel takes the burst, and no packet is lost or dropped
+because of the stall.
+
 A packet is errored when its last beat has the error bit set, when a beat other than the
 last has a ``tkeep`` bit clear, when the last beat's ``tkeep`` is not contiguous from
 bit 0, or when its length is 0 or more than 9,216 bytes. An errored packet is discarded
@@ -420,8 +430,10 @@ leaves with an error EOP.
 --------------
 
 A packet becomes eligible for scheduling only after every write burst of the packet has
-received its write response. Packets of one queue become eligible in admission order,
-and a packet is never sent before an earlier packet of its queue.
+received its write response. Packets become eligible in admission order over all queues
+and both pipes (section 4.2), at most two per clock, so a packet also waits for the
+write responses of every earlier packet of other queues. A packet is never sent before
+an earlier packet of its queue.
 
 5.2 Queue service
 -----------------
