@@ -1221,7 +1221,9 @@ queue order, so the last of them is quarantined within 4,096 clocks (256 in the 
 config) plus one clock for each table quarantine or release made meanwhile. It then
 flushes each queue as in section 9.4, and finally releases each of them. A queue that
 holds an entry in the quarantine table, or waits for one, is skipped and keeps its entry
-or its place among the waiting queues.
+or its place among the waiting queues. The quarantines and releases that a port flush
+makes log no event, take no entry in the quarantine table and are not counted in
+QuarStatus.
 
 A packet to the port whose admission is decided after its queue has been quarantined is
 dropped. The scheduler keeps serving a queue of the port until its flush reaches it, so
