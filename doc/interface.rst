@@ -1336,6 +1336,28 @@ the build after initialization, falls by one for every node the queue manager ta
 rises by one for every accepted free. A refused free (code 3 or 4) leaves it unchanged.
 The free-node manager takes up to two allocations and two frees per clock.
 
+A node is freed by the egress pipe of its queue. Its free travels with the record that
+last uses the node and is passed on once every packet begun up to that record has sent
+its last beat. When the last beat of the last packet stored in a node is taken in clock
+``t``, FreeNodes counts the free from clock ``t + 8``, and admission decisions count it
+in ``avail_nodes`` (section 4.3) from clock ``t + 11``. Each egress pipe passes one free
+per clock to the free-node manager, in record order. Every free of the same pipe that is
+due in the same clock or earlier and still waits therefore adds one clock, as does every
+clock in which the manager takes no frees because a channel's free cache lacks room. A
+9,216-byte packet frees up to six nodes, so the last of them is counted from clock
+``t + 13`` when no other free waits and the manager takes frees.
+
+The tail node of a queue that empties is freed in the same way, as the last node freed
+by the queue's last packet. The dequeue that takes that packet finds every linked packet
+taken and no enqueue of the queue in flight, and marks the queue drained. Otherwise a
+later packet is linked or being enqueued, and the queue does not empty. A node that is
+not freed with a packet, such as a full node whose last packet was taken before the next
+packet of its queue had committed, is freed by a release record of a later service of
+its queue. The figures above then count from the later of the clock in which the egress
+pipe takes that record and the clock of the last beat of the packets begun before it.
+
+The clock figures of this section were derived from the RTL and have not been measured.
+
 11.2 Free-bitmap protection
 ---------------------------
 
