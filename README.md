@@ -114,6 +114,15 @@ bytes of overhead per frame).
 | Build D link memory, one of 16 banks (256 x 2 tiles): cells, area | 65,764 cells with 512 macros, 147,315 µm² | – | `make synth SYNTH_UNITS=ctm_ram_1r1w:Depth=32768,Width=120` |
 | Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
+The drain figures of build D are the clocks from the stop of the sources to the last
+packet of each port, and `make perf` checks them against 1,000 clocks. They were measured
+with the testbench memory model `dv/top/ctm_tb_axi_mem.sv` on every channel. The model
+makes a read burst ready 300 clocks plus a random 0 to 31 after its address, and takes
+each read beat from a burst chosen at random among the ready ones, the oldest of each ID,
+so the beats of different IDs interleave. It carries three beats every four clocks, shared between reads
+and writes. A memory that returns its read beats in another order is not covered by these
+figures.
+
 Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 64 and 65 bytes up to three
 packets of one buffer share a read burst, gathered by up to 16 open bursts per pipe, and
 the in-flight limit and the reorder slots bind at 95 to 97 % of the bound of section 8.2
