@@ -1021,8 +1021,9 @@ be logged more than once.
 ---------------------------
 
 Every error is written to a 32-entry log with its code, the unit that found it, and its
-queue and node where known, and sets its IrqStatus bit. ``irq_o`` is high while any
-enabled status bit is set. Events of one clock are logged in unit order. An event that
+queue and node where known, and sets its IrqStatus bit. ``irq_o`` is registered. It is
+high in the clock after any enabled status bit is set, and low in the clock after the
+last enabled bit is cleared or disabled. Events of one clock are logged in unit order. An event that
 finds the log full is not logged but still sets its IrqStatus bit and is counted in
 LostEvents bits 15:0.
 
