@@ -110,13 +110,23 @@ module ctm_rd_chan
   logic                            r_hit;
   logic                            beat_push;
   burst_beat_t                     head_last;
+  logic                            ar_valid_q;
+  axi_a_t                          ar_q;
+  read_tag_t                       ar_tag;
+  logic        [ChanReadLimit-1:0] accepted;
 
   assign head_last = burst_beat_t'({req_head.buffers - slot_count_t'(1), 3'b000}) +
                      burst_beat_t'(req_head.last_beat);
 
+  // An entry takes beats only once its AR has been accepted. A grant waits
+  // for the AR before it, so the entry of the waiting AR is the only one held
+  // and not yet accepted.
+  assign ar_tag = ar_q.id[ReadTagWidth-1:0];
+
   always_comb begin
     for (int entry = 0; entry < ChanReadLimit; entry++) begin
-      match[entry] = r_tag_ok && entry_valid_q[entry] && (r_tag == read_tag_t'(entry));
+      accepted[entry] = entry_valid_q[entry] && !(ar_valid_q && (ar_tag == read_tag_t'(entry)));
+      match[entry]    = r_tag_ok && accepted[entry] && (r_tag == read_tag_t'(entry));
     end
   end
 
@@ -129,8 +139,8 @@ module ctm_rd_chan
     end
   end
 
-  // A tag whose entry is idle, or an ID with bits set above the tag, is
-  // unknown. Its beat is taken and dropped, so the channel never hangs on it.
+  // A tag whose entry is idle or still waits for its AR, or an ID with bits
+  // set above the tag, is unknown. Its beat is taken and dropped, so the channel never hangs on it.
   assign r_tag      = r_i.id[ReadTagWidth-1:0];
   assign r_tag_ok   = (r_i.id[AxiIdWidth-2:ReadTagWidth] == '0);
   assign hit        = |match;
@@ -225,9 +235,6 @@ module ctm_rd_chan
   // ---------------------------------------------------------------------------
   // Address register
   // ---------------------------------------------------------------------------
-  logic   ar_valid_q;
-  axi_a_t ar_q;
-
   assign issue_req_o  = !req_empty && !ar_valid_q && !table_full;
   assign issue_head_o = req_head;
 
@@ -305,6 +312,8 @@ module ctm_rd_chan
   `CTM_ASSERT(chan_r_one_entry, $onehot0(match))
   `CTM_ASSERT(chan_used_count, 32'(used_q) == $countones(entry_valid_q))
   `CTM_ASSERT(chan_full_flag, table_full_q == (&entry_valid_q))
+  `CTM_ASSERT(chan_ar_entry, ar_valid_o |-> entry_valid_q[ar_tag])
+  `CTM_ASSERT(chan_r_after_ar, r_take && ar_valid_o && (r_i.id == ar_o.id) |-> !hit)
 
 `ifndef SYNTHESIS
   // R checks on flopped flags, so the sampled inputs and the table agree

@@ -282,6 +282,11 @@ module tb_rd;
   logic        [NumChannels-1:0] stray_shown;
   int unsigned ar_beats    [NumChannels];
   int unsigned strays_sent;
+  int unsigned early_chan;
+  int unsigned early_wanted;
+  int unsigned early_sent;
+  int unsigned early_hits;
+  int unsigned early_misses;
   int unsigned beats_taken [NumChannels];
   int unsigned done_count  [NumChannels];
 
@@ -297,6 +302,7 @@ module tb_rd;
     burst_t pend[$];
     int     active;
     int     shown;
+    bit     early_shown;
     logic   slave_ar_ready;
     logic   slave_r_valid;
     logic   slave_stray;
@@ -312,10 +318,19 @@ module tb_rd;
         pend.delete();
         active = -1;
         shown = -1;
+        early_shown = 1'b0;
         slave_ar_ready <= 1'b0;
         slave_r_valid <= 1'b0;
       end else begin
         if (r_valid[chan] && r_ready[chan] && shown == -2) begin
+          if (early_shown) begin
+            if (ar_valid[chan] && !ar_ready[chan] && ar[chan].id == slave_r.id) begin
+              early_hits++;
+            end else begin
+              early_misses++;
+            end
+            early_shown = 1'b0;
+          end
           shown = -1;
         end else if (r_valid[chan] && r_ready[chan]) begin
           beats_taken[chan]++;
@@ -364,16 +379,28 @@ module tb_rd;
             eligible.delete();
             eligible.push_back(active);
           end
-          if (stray_pct != 0 && chance(stray_pct)) begin
+          if (int'(early_chan) == chan && early_sent < early_wanted && ar_valid[chan] &&
+              !ar_ready[chan]) begin
+            // Stray on the ID of the AR that waits
+            slave_r.id <= ar[chan].id;
+            slave_r.resp <= AxiRespOkay;
+            slave_r.last <= 1'b1;
+            slave_r.data <= {8{$urandom()}};
+            slave_r_valid <= 1'b1;
+            slave_stray <= 1'b1;
+            shown = -2;
+            early_shown = 1'b1;
+            early_sent++;
+          end else if (stray_pct != 0 && chance(stray_pct)) begin
             axi_id_t stray;
             bit      clash;
             // Half of the strays use an idle tag, half set bits above the tag
             stray = axi_id_t'({pipe_t'(Pipe), 3'($urandom_range(1)) * 3'($urandom_range(7, 1)),
                                4'($urandom())});
             clash = ar_valid[chan] && (ar[chan].id == stray);
-            // A stray on an idle tag is sent only while an AR waits, because the
-            // block may grant its next AR on that tag in this very clock and
-            // would then take the stray as a beat of that burst
+            // A stray on an idle tag is sent only while an AR waits. Otherwise
+            // the block may grant an AR on that tag in this very clock, and the
+            // stray would be a beat of that read if the memory took the AR first.
             if ((stray[AxiIdWidth-2:ctm_rd_pkg::ReadTagWidth] == '0) && !ar_valid[chan]) begin
               clash = 1'b1;
             end
@@ -588,6 +615,7 @@ module tb_rd;
   int unsigned window_best;
   int unsigned r_count [NumChannels][1 << AxiIdWidth];
   int unsigned unknown_seen;
+  int unsigned unknown_chan [NumChannels];
   int unsigned queue_peak;
   int unsigned used_peak;
 
@@ -680,7 +708,11 @@ module tb_rd;
         if (err.unit != err_unit_e'(32'(UnitRd0) + Pipe)) begin
           fail("unknown ID event from the wrong unit");
         end
+        if (err.queue != '0 || node_index_t'(err.node) != '0) begin
+          fail("unknown ID event with a queue or node index");
+        end
         unknown_seen++;
+        unknown_chan[node_chan(err.node)]++;
       end else if (err_valid) begin
         if (exp_errs.size() == 0) begin
           fail("error event with none expected");
@@ -1265,6 +1297,51 @@ module tb_rd;
     wait_drained("reorder buffer full");
   endtask
 
+  // A stray beat with RLAST on the ID of an AR that the block presents and the
+  // memory holds back. The beat must be dropped and logged as an unknown ID of
+  // its channel, and the lines must carry the burst's own beats that follow.
+  task automatic phase_early_stray();
+    int unsigned slots [4] = '{1, 1, 1, 3};
+    int unsigned beats [4] = '{1, 3, 8, 8};
+    int unsigned chan;
+    int unsigned rounds;
+    int unsigned hits;
+    int unsigned events;
+    int unsigned events_all;
+    stream_defaults();
+    set_latency(4, 20);
+    chan       = 10;
+    rounds     = 0;
+    hits       = early_hits;
+    events     = unknown_chan[chan];
+    events_all = unknown_seen;
+    early_chan = chan;
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      foreach (slots[index]) begin
+        ar_block[chan] = 1'b1;
+        repeat (2) @(posedge clk);
+        add_record(make_record(SegData, chan_t'(chan), slots[index], beats[index]));
+        wait (ar_valid[chan]);
+        early_wanted++;
+        wait (early_hits + early_misses == early_wanted);
+        repeat (8) @(posedge clk);
+        ar_block[chan] = 1'b0;
+        wait_drained("stray before its AR is taken");
+        rounds++;
+      end
+    end
+    early_chan = NumChannels;
+    $display("rd: stray before its AR is taken, %0d strays, %0d while the AR waited, %0d unknown ID events on channel %0d",
+             early_sent, early_hits - hits, unknown_chan[chan] - events, chan);
+    if (early_hits - hits != rounds || early_misses != 0) begin
+      fail($sformatf("%0d of %0d strays taken while their AR waited", early_hits - hits, rounds));
+    end
+    if (unknown_chan[chan] - events != rounds || unknown_seen - events_all != rounds) begin
+      fail($sformatf("%0d unknown ID events on channel %0d and %0d in all for %0d strays",
+                     unknown_chan[chan] - events, chan, unknown_seen - events_all, rounds));
+    end
+  endtask
+
   // Sharing turned off by the register
   task automatic phase_sharing_off();
     seg_t        made  [$];
@@ -1299,6 +1376,7 @@ module tb_rd;
 
     rst_n          = 1'b0;
     failures       = 0;
+    early_chan     = NumChannels;
     cycle          = 0;
     salt           = 32'h1234_5678;
     force_err_chan = -1;
@@ -1537,6 +1615,7 @@ module tb_rd;
     phase_evict_blocked();
     phase_rob_full_hold();
     phase_sharing_off();
+    phase_early_stray();
     phase_end_list();
 
     if (failures == 0) begin
