@@ -104,6 +104,7 @@ before its write address while all 16 IDs are in use, and the slave may hold
 ``wready`` low until the address arrives. Read IDs are ``{pipe, 3'b000, tag[3:0]}``, and
 each egress pipe has at most 16 reads outstanding per channel, one per tag. The slave
 may return reads of different IDs in any order and may interleave their beats. A read
+is outstanding from the clock after its AR handshake until its last beat is taken. A read
 response whose ID is not outstanding is taken, dropped and logged as error code 14
 (section 9) with the channel in the upper bits of the node field.
 
@@ -1066,7 +1067,7 @@ Code  Name                 Cause
 11    CountRange           An accounting counter would have left its range
 12    PktFormat            An errored ingress packet was discarded
 13    Lossless             A packet of a lossless class was dropped (section 4.4)
-14    UnknownId            A read response with an ID that has no read in flight
+14    UnknownId            A read response with an ID that has no read outstanding
 15    Quarantine           A queue was quarantined (queue field), and the table had
                            no entry for it when the node field is all ones
 ====  ===================  ==========================================================

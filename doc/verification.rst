@@ -70,8 +70,8 @@ lint        Failed on a Verilator ``PINCONNECTEMPTY`` warning of       190 s
 elab        Passed                                                     512 s
 formal      Passed, 12 tasks, two at a time                            2,048 s
 test        137 passed, 1 failed: the ``rd_d`` bench sent a stray      4,994 s
-            beat on a tag that the block granted in the same clock
-            (section 8). The bench was fixed in ``81c7168``, and
+            beat on a tag that the block granted in the same clock.
+            The bench was fixed in ``81c7168``, and
             ``rd_d`` then passed with seeds 1 to 8 and in the
             coverage build with seeds 1, 2, 5 and 6
 coverage    98.4 % of lines and of branches, 121 of 121 cover          23 s
@@ -225,7 +225,10 @@ rd            One burst per record over consecutive buffers, ID use, reorder int
               a kept beat, on a dropped beat and on every beat of three 64-byte packets,
               a flush behind a burst held 300 clocks, reset with bursts in flight, a burst
               closed while the next record waits for a full channel queue, a burst held
-              by a full reorder buffer, sharing turned off by the register, and the
+              by a full reorder buffer, sharing turned off by the register, a stray beat
+              with RLAST on the ID of an AR that the memory holds back (dropped and
+              logged as an unknown ID of its channel while the burst's own beats fill
+              the lines, every stray counted as taken while its AR waited), and the
               end-list check of a channel against the rule on 4,000 random lists
 rd_d          The ``rd`` bench with the build D package, in which the runs share bursts
               of up to three one-buffer packets and drop the beats between them
@@ -1053,12 +1056,6 @@ ReadBurst limit and the hold count are not          and ``rd_d`` check. Liveness
 proven, nor that a kept beat arrives                stated in the harness
 No test makes ``chan_r_last`` fire on an early      The assertion stops the simulation, and no
 RLAST of a dropped beat                             bench runs a phase that expects it
-A read beat on the tag of an AR that the block      A memory can send it only against the
-presents and the memory has not yet taken is        AXI rule that R follows its AR. The
-taken as a beat of that burst, not dropped as an    ``rd`` and ``rd_d`` benches sent such a
-unknown ID, and ``chan_r_last`` then fires          stray with seeds 1 (coverage build) and 5,
-                                                    and now send strays on idle tags only
-                                                    while an AR waits
 ``node_exhaustion`` in build D with the default     Build D is bound below 100 Gb/s per port
 64-byte line-rate frames carries 70.4 and 92.3      at 64 bytes (architecture, section 8.2).
 Gb/s on ports 2 and 3 against 95 required, holds    Not traced further. The run is identical
