@@ -176,6 +176,7 @@ module ctm_tb_axi_mem
         if (writes[0].done == writes[0].beats) begin
           burst          = writes.pop_front();
           burst.ready_at = ready_time(burst.id | 32'h1000, model.wr_latency);
+          burst.resp     = model.write_resp(Chan, mem[burst.addr >> 5]);
           responses.push_back(burst);
         end
       end

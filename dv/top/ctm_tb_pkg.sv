@@ -117,6 +117,7 @@ package ctm_tb_pkg;
     longint      left_cycle;
     verdict_e    verdict;
     bit          expect_err;
+    bit          write_fail;
     bit          ect;
     bit          left;
     bit          in_block;
@@ -287,6 +288,10 @@ package ctm_tb_pkg;
     int unsigned     slverr_arm;
     int unsigned     slverr_count;
     int unsigned     slverr_packets;
+    int unsigned     write_err_bursts;
+    int unsigned     write_err_packets;
+    int unsigned     order_breaks;
+    string           first_order_break;
     bit              pfc_react;
     logic [NumGroups-1:0] pause;
     bit              exact;
@@ -949,6 +954,28 @@ package ctm_tb_pkg;
                        where, list.items[0].describe(), list.items[0].head_left,
                        list.items[0].ingress_group()));
 
+      // A later packet of the queue overtook the one whose last beat came first
+      if (known && seen_id != list.items[0].id) begin
+        int found;
+        found = -1;
+        foreach (list.items[i]) if (found < 0 && list.items[i].id == seen_id) found = i;
+        if (found > 0) begin
+          string message;
+          message = $sformatf("%s at clock %0d: %s left before %s, whose last beat was taken first",
+                              where, rx.last_cycle, list.items[found].describe(),
+                              list.items[0].describe());
+          if (order_breaks == 0) first_order_break = message;
+          order_breaks++;
+          fail(message);
+          pkt = list.items[found];
+          list.items.delete(found);
+          received++;
+          if (rx.err) err_eops++;
+          retire(pkt);
+          return;
+        end
+      end
+
       pkt = list.items.pop_front();
       received++;
       check_ecn(rx, pkt, where);
@@ -1161,6 +1188,33 @@ package ctm_tb_pkg;
         fail($sformatf("read error injected on channel %0d buffer 0x%0h with no known owner",
                        chan, buffer));
       end
+    endfunction
+
+    // Response to a write burst, from the packet its first beat belongs to. A
+    // burst of a packet marked write_fail gets SLVERR or DECERR, and the packet
+    // is then expected with error EOP and one code 6 entry.
+    function logic [1:0] write_resp(int unsigned chan, logic [AxiDataWidth-1:0] first);
+      logic [15:0] check;
+      int unsigned id;
+      int unsigned index;
+      bit          known;
+      tb_pkt       pkt;
+
+      check = 16'hC7A5 ^ first[15:0] ^ first[31:16] ^ {8'h00, first[39:32]};
+      if (first[127:64] == '0 && first[47:40] == '0 && first[63:48] == check)
+        known = first[15:0] >= 8 && word_decode(first[191:128], id, index) && index == 0;
+      else
+        known = word_decode(first[63:0], id, index);
+      if (!known || !by_id.exists(id) || !by_id[id].write_fail) return AxiRespOkay;
+
+      pkt = by_id[id];
+      write_err_bursts++;
+      if (!pkt.expect_err) begin
+        pkt.expect_err = 1;
+        expected_errors.push_back(ErrWriteResp);
+        write_err_packets++;
+      end
+      return (write_err_bursts % 2 == 0) ? AxiRespSlverr : AxiRespDecerr;
     endfunction
 
     // -------------------------------------------------------------------------
