@@ -1709,6 +1709,8 @@ module tb_top;
 `include "tb_scn_lossless.svh"
 `include "tb_scn_commit.svh"
 `include "tb_scn_verif.svh"
+`include "tb_scn_order.svh"
+`include "tb_scn_write_err.svh"
 
   initial begin
     model      = new();
@@ -1744,7 +1746,7 @@ module tb_top;
   // called with several arguments is called once. One process holding every
   // scenario became a single C++ coroutine of about 100,000 lines, which gcc
   // took most of an hour to compile.
-  localparam int unsigned ScenarioGroups = 8;
+  localparam int unsigned ScenarioGroups = 10;
 
   bit          scenario_go;
   bit          scenario_done;
@@ -1921,6 +1923,32 @@ module tb_top;
       "ecn_rate",
       "lost_events": run_lossless_scenario(test_name);
       default:       known = 1'b0;
+    endcase
+    scenario_end(known);
+  end
+
+  initial begin : scn_order
+    bit known;
+
+    wait (scenario_go);
+    known = 1'b1;
+    case (test_name)
+      "pipe_order":        run_pipe_order(1);
+      "pipe_order_queues": run_pipe_order(OrderQueues);
+      default:             known = 1'b0;
+    endcase
+    scenario_end(known);
+  end
+
+  initial begin : scn_write_err
+    bit known;
+
+    wait (scenario_go);
+    known = 1'b1;
+    case (test_name)
+      "write_err_many":   run_write_err_many(1'b0);
+      "write_err_paused": run_write_err_many(1'b1);
+      default:            known = 1'b0;
     endcase
     scenario_end(known);
   end
