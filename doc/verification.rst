@@ -589,6 +589,27 @@ shaper_step                 S               One class shaper at 1 Gb/s over one 
                                             20,000-clock start must be within one service and within
                                             1 % of the rate field
 shaper_step_queues          S               The same over four queues of the class
+pipe_order                  S, D, PnR       Both ingress pipes send pairs of packets to one queue,
+                                            whose last beats hold 113 to 128 bytes, so each packet
+                                            needs an extra staging write. Forty pairs of four beats
+                                            end with pipe 1 one clock ahead, and 100 pairs of one
+                                            to five beats are planned -3 to +3 clocks apart. The
+                                            model orders the queue by the clock in which each last
+                                            beat was taken, pipe 0 first in one clock, and every
+                                            packet must leave in that order. At least eight pairs
+                                            must end one to three clocks apart each way
+pipe_order_queues           S, D            The same, each pair to one of four queues on four ports
+write_err_many              D, PnR          Thirty-six packets of 2,000 bytes to four queues among
+                                            clean traffic on four classes per port. The memory
+                                            answers every write burst of them with SLVERR or DECERR
+                                            in turn. Each must leave with an error EOP and every
+                                            other packet good, and the error log, read every 400
+                                            clocks, must hold exactly one code 6 entry per such
+                                            packet with its queue and no code 9
+write_err_paused            D, PnR          The same with the class of the failing packets paused
+                                            by ``pfc_pause_i`` until 3,000 clocks after the last
+                                            of them arrived. No packet of another class may wait
+                                            more than 2,000 clocks while the pause holds
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
@@ -1413,6 +1434,16 @@ free-bitmap word logs no event, so such an error    11.2, was changed with the f
 in a word of free or fresh nodes is reported only   say so, and ``scrub_fresh_bitmap`` now
 when an allocation, free or audit reaches the word  checks that the peek logs nothing (builds
                                                     S and D, seed 1)
+Packets of one queue from the two ingress pipes     A packet whose last beat came one to
+leave out of order when their last beats are one    three clocks later on the other pipe is
+to three clocks apart (``pipe_order`` and           linked first, against the interface
+``pipe_order_queues`` fail until the admission      specification, section 4.2. The entries
+order follows the last-beat clock in every build)   are listed xfail
+A packet whose write failed leaves with a good EOP  The block keeps the mark of such a
+and code 9 once the write-error table is full       packet in a table, and a packet that
+(``write_err_many`` and ``write_err_paused`` fail   finds it full loses the mark, against
+until the mark is kept for every such packet)       the interface specification, section 6.
+                                                    The entries are listed xfail
 A bitmap repair refused because a mark was lost in  The mark flood of the ``bufm`` unit test
 a full mark queue has no top-level test             fills the mark queue.
                                                     ``bitmap_double_late`` is written for the

@@ -104,6 +104,14 @@
 #                          frames with a 4,500-byte quantum, every window of
 #                          10^6 clocks that starts in a 30,000-clock span
 #   shaper_step_queues     the same over four queues
+#   pipe_order             both ingress pipes to one queue, last beats of over
+#                          112 bytes -3 to +3 clocks apart, queue order by the
+#                          clock of each last beat
+#   pipe_order_queues      the same over four queues
+#   write_err_many         every write burst of 36 packets of 2,000 bytes fails,
+#                          each with error EOP and one code 6 (build D)
+#   write_err_paused       the same with their class paused at egress while the
+#                          other classes flow (build D)
 #
 # The ecc1 tests take +ecc_stride=N to flip one row in N. scrub_race takes
 # +no_flip to scrub a block without injected errors, and shaper,
