@@ -1437,15 +1437,15 @@ when an allocation, free or audit reaches the word  checks that the peek logs no
 Packets of one queue from the two ingress pipes     A packet whose last beat came one to
 leave out of order when their last beats are one    three clocks later on the other pipe is
 to three clocks apart (``pipe_order`` and           linked first, against the interface
-``pipe_order_queues`` fail in build S, seed 1,      specification, section 4.2. The entries
-until the admission order follows the last-beat     are listed xfail. Builds D and PnR were
-clock in every build)                               not yet run
+``pipe_order_queues`` fail in build S and           specification, section 4.2. The entries
+``pipe_order`` in build D, seed 1, until the        are listed xfail. ``pipe_order_queues``
+admission order follows the last-beat clock in      in build D and both in PnR were not run
+every build)
 A packet whose write failed leaves with a good EOP  A packet that finds the block's
 and code 9 once the write-error table is full       write-error table full loses its mark,
-(``write_err_many`` and ``write_err_paused`` are    against the interface specification,
-expected to fail until the mark is kept for every   section 6. The entries are listed xfail.
-such packet)                                        Neither test has yet been run in build D
-                                                    or PnR, so their failure is not shown
+(``write_err_many`` and ``write_err_paused`` fail   against the interface specification,
+in build D, seed 1, with 18 and 16 error EOPs of    section 6. The entries are listed xfail.
+36, until the mark is kept for every such packet)   PnR was not run
 A bitmap repair refused because a mark was lost in  The mark flood of the ``bufm`` unit test
 a full mark queue has no top-level test             fills the mark queue.
                                                     ``bitmap_double_late`` is written for the
