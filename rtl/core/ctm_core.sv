@@ -84,6 +84,7 @@ module ctm_core
   logic     [NumPipes-1:0] adm_req_valid;
   adm_req_t [NumPipes-1:0] adm_req;
   logic                    adm_ready;
+  logic     [NumPipes-1:0] eop_pending;
   logic     [NumPipes-1:0] adm_res_valid;
   adm_res_t [NumPipes-1:0] adm_res;
   logic     [NumPipes-1:0] adm_rel_valid;
@@ -277,6 +278,8 @@ module ctm_core
       .adm_req_valid_o(adm_req_valid[pipe]),
       .adm_req_o      (adm_req[pipe]),
       .adm_ready_i    (adm_ready),
+      .eop_pending_o  (eop_pending[pipe]),
+      .peer_pending_i (eop_pending[NumPipes-1-pipe]),
       .adm_res_valid_i(adm_res_valid[pipe]),
       .adm_res_i      (adm_res[pipe]),
       .stg_rd_en_i    (stg_rd_en[pipe]),

@@ -21,6 +21,8 @@ module ctm_ing
   output logic                         adm_req_valid_o,
   output adm_req_t                     adm_req_o,
   input  logic                         adm_ready_i,
+  output logic                         eop_pending_o,
+  input  logic                         peer_pending_i,
   input  logic                         adm_res_valid_i,
   input  adm_res_t                     adm_res_i,
   input  logic                         stg_rd_en_i,
@@ -98,6 +100,7 @@ module ctm_ing
 
   logic      eop_valid_q;
   logic      eop_sent;
+  logic      eop_hold;
   queue_t    eop_queue_q;
   port_t     eop_port_q;
   logic      eop_ect_q;
@@ -197,8 +200,13 @@ module ctm_ing
   assign room       = (used_lines <= stg_ptr_t'(StageLines - LinesPerBeat));
   assign eop_sent   = eop_valid_q && adm_ready_i;
 
+  // Both pipes stop while either pipe's request waits, so no packet can end
+  // behind a waiting one and reach admission in the same clock. The peer's
+  // term comes straight from its request register.
+  assign eop_hold = (eop_valid_q || peer_pending_i) && !adm_ready_i;
+
   assign s_tready_o = init_done_i && room && (tail_count_q != TailCountWidth'(TailEntries)) &&
-                      !(eop_valid_q && !adm_ready_i) && !release_wait;
+                      !eop_hold && !release_wait;
 
   // ---------------------------------------------------------------------------
   // Line write stage
@@ -406,6 +414,7 @@ module ctm_ing
   assign eop_cells  = pkt_cells(eop_length);
 
   assign adm_req_valid_o    = eop_sent;
+  assign eop_pending_o      = eop_valid_q;
   assign adm_req_o.queue    = eop_queue_q;
   assign adm_req_o.in_port  = eop_port_q;
   assign adm_req_o.ect      = eop_ect_q;
@@ -551,6 +560,9 @@ module ctm_ing
   `CTM_ASSERT(ing_start_even, pkt_start_q[0] == 1'b0)
   `CTM_ASSERT(ing_start_at_write, first_beat |-> (wr_ptr_q == pkt_start_q))
   `CTM_ASSERT(ing_eop_not_lost, good_eop |-> !(eop_valid_q && !adm_ready_i))
+  `CTM_ASSERT(ing_eop_not_behind_peer, good_eop |-> !(peer_pending_i && !adm_ready_i))
+  `CTM_ASSERT(ing_eop_held, eop_valid_q && !adm_ready_i |=> eop_valid_q)
+  `CTM_ASSERT(ing_req_next_clock, $past(good_eop) && adm_ready_i |-> adm_req_valid_o)
   `CTM_ASSERT(ing_eop_lines, eop_sent |-> (eop_lines_q == stg_ptr_t'({eop_cells, 1'b0})))
   `CTM_ASSERT(ing_req_good_length,
               eop_sent |-> (eop_length != '0) && (eop_length <= len_t'(MaxPacketBytes)))
@@ -572,6 +584,7 @@ module ctm_ing
   `CTM_COVER(ing_cover_release_wait, release_wait)
   `CTM_COVER(ing_cover_stage_full, !room)
   `CTM_COVER(ing_cover_eop_held, eop_valid_q && !adm_ready_i)
+  `CTM_COVER(ing_cover_peer_hold, s_tvalid_i && !eop_valid_q && peer_pending_i && !adm_ready_i)
   `CTM_COVER(ing_cover_over_length, beat_go && over_len)
   `CTM_COVER(ing_cover_max_packet, good_eop && (beat_idx == beat_idx_t'(MaxBeats - 1)) && keep_full)
 

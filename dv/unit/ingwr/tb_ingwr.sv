@@ -19,6 +19,8 @@ module tb_ingwr;
   localparam int     LargeLength     = 1500;
   localparam real    SmallRateTarget = 0.8;
   localparam real    LargeRateTarget = 2.1;
+  localparam int     OrderPackets    = 600;
+  localparam int     RequestDelay    = 1;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT nets
@@ -38,6 +40,7 @@ module tb_ingwr;
   logic      [NumPipes-1:0]                   adm_req_valid;
   adm_req_t  [NumPipes-1:0]                   adm_req;
   logic                                       adm_ready;
+  logic      [NumPipes-1:0]                   eop_pending;
   logic      [NumPipes-1:0]                   adm_res_valid;
   adm_res_t  [NumPipes-1:0]                   adm_res;
   logic      [NumPipes-1:0]                   stg_rd_en;
@@ -86,6 +89,8 @@ module tb_ingwr;
       .adm_req_valid_o (adm_req_valid[pipe]),
       .adm_req_o       (adm_req[pipe]),
       .adm_ready_i     (adm_ready),
+      .eop_pending_o   (eop_pending[pipe]),
+      .peer_pending_i  (eop_pending[NumPipes-1-pipe]),
       .adm_res_valid_i (adm_res_valid[pipe]),
       .adm_res_i       (adm_res[pipe]),
       .stg_rd_en_i     (stg_rd_en[pipe]),
@@ -303,6 +308,21 @@ module tb_ingwr;
     for (int idx = 0; idx < count; idx++) begin
       for (int pipe = 0; pipe < NumPipes; pipe++) begin
         queue_packet(make_packet(pipe, PktGood, length, (pipe << (QueueWidth - 1)) | (idx % 16),
+                                 pipe * 2));
+      end
+    end
+  endfunction
+
+  // Both pipes to one queue, one to five beats, most last beats over 112 bytes
+  function automatic void gen_order(int count, int queue);
+    for (int idx = 0; idx < count; idx++) begin
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        int beats;
+        int tail;
+        beats = (idx < count / 4) ? 4 : $urandom_range(5, 1);
+        tail  = ($urandom_range(99) < 80) ? $urandom_range(LineBytes, 113) :
+                $urandom_range(112, 1);
+        queue_packet(make_packet(pipe, PktGood, LineBytes * (beats - 1) + tail, queue,
                                  pipe * 2));
       end
     end
@@ -777,6 +797,73 @@ module tb_ingwr;
   end
 
   // ---------------------------------------------------------------------------
+  // Admission request order across the pipes
+  // ---------------------------------------------------------------------------
+  // Requests must follow the clock of their last beat, pipe 0 first within a
+  // clock, and leave RequestDelay clocks after it plus every clock spent
+  // waiting for adm_ready. Only good packets may run while this is enabled.
+  localparam int ReadyHistory = 1024;
+
+  bit     order_check = 1'b0;
+  longint order_clock = 0;
+  longint order_key = -1;
+  longint eop_clock [NumPipes][$];
+  bit     ready_hist [ReadyHistory];
+  int     order_requests = 0;
+  int     order_waits = 0;
+  int     order_cross = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !order_check) begin
+      order_key = -1;
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        eop_clock[pipe].delete();
+      end
+    end else begin
+      order_clock++;
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        if (s_tvalid[pipe] && s_tready[pipe] && s_tlast[pipe]) begin
+          eop_clock[pipe].push_back(order_clock);
+        end
+      end
+      for (int pipe = 0; pipe < NumPipes; pipe++) begin
+        if (adm_req_valid[pipe] && (eop_clock[pipe].size() == 0)) begin
+          fail($sformatf("pipe %0d: request with no last beat taken", pipe));
+        end else if (adm_req_valid[pipe]) begin
+          longint ended;
+          longint key;
+          int     waits;
+          ended = eop_clock[pipe].pop_front();
+          key   = 2 * ended + pipe;
+          waits = 0;
+          for (longint clock = ended + 1; clock < order_clock; clock++) begin
+            if (ready_hist[clock % ReadyHistory]) begin
+              fail($sformatf("pipe %0d: request of the last beat at %0d passed adm_ready at %0d",
+                             pipe, ended, clock));
+            end
+            waits++;
+          end
+          if (order_clock - ended - waits != RequestDelay) begin
+            fail($sformatf("pipe %0d: request %0d clocks after its last beat with %0d waiting",
+                           pipe, order_clock - ended, waits));
+          end
+          if (key <= order_key) begin
+            fail($sformatf("pipe %0d: request of the last beat at %0d after one of %0d on pipe %0d",
+                           pipe, ended, order_key / 2, order_key % 2));
+          end
+          if ((order_key >= 0) && (order_key % 2 != pipe)) begin
+            order_cross++;
+          end
+          order_key = key;
+          order_requests++;
+          order_waits += waits;
+        end
+      end
+      ready_hist[order_clock % ReadyHistory] = adm_ready;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Idle outputs in reset
   // ---------------------------------------------------------------------------
   // Outputs are sampled at the falling edge. The first reset is checked only
@@ -1160,6 +1247,29 @@ module tb_ingwr;
     gen_tail(1500);
     wait_idle();
     check_staging_empty();
+
+    // Both pipes into one queue with admission back-pressure, so requests
+    // wait while the other pipe ends packets
+    start_phase("pipe-order");
+    src_pct             = 90;
+    accept_pct          = 100;
+    adm_ready_pct       = 60;
+    plan_pct            = 100;
+    u_mem.ready_pct     = 100;
+    u_mem.lat_min       = 3;
+    u_mem.lat_max       = 6;
+    u_mem.err_per_mille = 0;
+    order_check         = 1'b1;
+    gen_order(OrderPackets, 9);
+    wait_idle();
+    order_check         = 1'b0;
+    check_staging_empty();
+    $display("pipe-order: %0d requests, %0d clocks waiting, %0d pipe changes", order_requests,
+             order_waits, order_cross);
+    if ((order_requests != 2 * OrderPackets) || (order_waits == 0)) begin
+      fail($sformatf("pipe-order: %0d requests and %0d waiting clocks", order_requests,
+                     order_waits));
+    end
 
     // 64-byte packets back to back
     start_phase("small-rate");
