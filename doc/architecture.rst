@@ -107,13 +107,16 @@ Shared types live in ``ctm_pkg`` and sizes in ``ctm_cfg_pkg``. RAMs sit behind t
 
 Each ``ctm_ing`` writes its beats into a 512-line staging SRAM of 1,024-bit lines, shifted
 by 16 bytes so that two lines hold one buffer. Staging is a circular FIFO per pipe and
-every packet starts at an even line. Ingress ``tready`` falls only when staging lacks a
-line or initialization has not finished. An errored packet is discarded from staging and
-never reaches admission.
+every packet starts at an even line. Ingress ``tready`` falls when staging lacks a line,
+before initialization has finished, for a tail-line write (interface specification,
+section 4.1), and on both pipes while either pipe's admission request waits for
+``enq_ready_o``. An errored packet is discarded from staging and never reaches admission.
 
-Admission is decided once per packet at EOP, when its buffer count is known. ``ctm_adm``
-takes up to two EOPs per clock, and pipe 0 is first when both pipes end a packet in the
-same clock. This EOP order is kept by every later stage. An admitted packet also reserves
+Admission is decided once per packet at EOP, when its buffer count is known. The request
+leaves ``ctm_ing`` in the clock after the last beat, or later by the clocks it waits for
+``enq_ready_o``. Because that wait stops both pipes, requests reach ``ctm_adm`` in
+last-beat order, up to two per clock, and pipe 0 is first when both pipes end a packet
+in the same clock. This EOP order is kept by every later stage. An admitted packet also reserves
 its worst-case node count (its buffers over eight, rounded up, plus one) from node credits
 fed by the free count of ``ctm_bufm``, so node allocation never waits for an empty free
 list. ``ctm_qm`` returns the whole reservation once the packet's allocations show in the
@@ -1211,11 +1214,12 @@ release there, so ``flush_ret_ready_o`` is low in such a clock.
 9.2 Decision pipeline
 ---------------------
 
-A request is decided seven clocks after it arrives. The depth reads are issued in the
-first clock. In the second clock every setting the decision uses is taken from the
-configuration, so a register change never mixes within one decision, and the charges
-decided since the read are summed from the history of decisions. The clocks that follow
-are listed in the following table. Each holds at most one add or compare of counter
+A request is decided in the sixth clock after it arrives, and its result leaves in the
+seventh (``AdmLatency``). The depth reads are issued in the first clock. In the second
+clock every setting the decision uses is taken from the configuration, so a register
+change never mixes within one decision, and the charges decided since the read are
+summed from the history of decisions. The clocks that follow are listed in the following
+table. Each holds at most one add or compare of counter
 width, behind a select or a shift and a few adds of cell counts, which is about two
 32-bit adder delays by estimate.
 

@@ -199,12 +199,13 @@ one channel touch the same buffer.
 
 A beat is accepted when ``s_axis_tvalid_i`` and ``s_axis_tready_o`` are both high.
 ``s_axis_tready_o`` is low during reset and initialization, while the pipe's 64 KiB
-staging memory lacks room for another beat, and while a completed packet waits for
-admission. A packet whose last beat holds more than 112 bytes needs one staging write
-more than it has beats. That write waits for a clock without a beat, so
-``s_axis_tready_o`` also falls for a clock when four such writes are waiting or when one
-of them holds up the release of staging space. Neither happens below line rate. Each
-pipe accepts one beat, and so one packet start, per clock.
+staging memory lacks room for another beat, and on both pipes while a completed packet
+of either pipe waits for admission. A packet whose last beat holds more than 112 bytes
+needs one staging write more than it has beats. That write waits for a clock without a
+beat, so ``s_axis_tready_o`` also falls for a clock when four such writes are waiting or
+when one of them holds up the release of staging space. Neither happens below line rate.
+These staging stalls hold a beat before it is taken and never delay a packet whose last
+beat was taken. Each pipe accepts one beat, and so one packet start, per clock.
 
 A packet is errored when its last beat has the error bit set, when a beat other than the
 last has a ``tkeep`` bit clear, when the last beat's ``tkeep`` is not contiguous from
@@ -218,6 +219,11 @@ Each good packet is admitted or dropped once, at its last beat. Packets are orde
 the clock of their last beat. When both pipes end a packet in the same clock, pipe 0's
 packet is first. This order decides every later ordering: packets of one queue leave in
 this order, and an admission decision sees the charges of all earlier packets.
+
+A packet waits for admission while the queue manager's enqueue FIFO lacks room. Neither
+pipe takes a beat while a packet waits (section 4.1), so no packet can end behind a
+waiting one. A packet whose last beat is taken in clock ``t`` and that waits ``w`` clocks
+is decided in clock ``t + 7 + w``.
 
 4.3 Buffer accounting
 ---------------------
@@ -369,7 +375,8 @@ Depth                           Mark
 ``d >= m + 2^k``                Always
 ==============================  ====================================================
 
-Here ``r`` is bits 15:0 of a 32-bit LFSR of the packet's ingress pipe. In every clock
+Here ``r`` is bits 15:0 of a 32-bit LFSR of the packet's ingress pipe, as held in the
+clock in which the packet is decided, ``t + 7 + w`` (section 4.2). In every clock
 after reset each LFSR takes 16 steps of ``x = (x >> 1) ^ (x[0] ? 0x80200003 : 0)``,
 the polynomial ``x^32 + x^22 + x^2 + x + 1``, from the seed 0x1F2E3D4C on pipe 0 and
 0x5A6B7C8D on pipe 1. Over many packets at one depth the mark rate is

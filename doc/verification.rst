@@ -151,7 +151,9 @@ Test          Scope
 ============  ==============================================================================
 ingwr         Staging alignment, errored packets, admission handshake, write bursts, commit
               order, write error poisoning, staging release order, staging bit flips,
-              double-bit staging errors that poison exactly their own packets
+              double-bit staging errors that poison exactly their own packets, admission
+              requests of both pipes in last-beat order, each one clock after its last
+              beat plus its clocks waiting for ``adm_ready``
 adm           Thresholds, node credits and reserve, two requests per clock, releases split
               by parts, headroom and its release order, XOFF against a model in every
               clock, node watermark, ECN mark rate on the ramp, quarantine and flush,
@@ -1372,9 +1374,6 @@ cause
 The stranded-buffer check counts the nodes of       Node frees are not seen at the ports, so
 wholly written packets in the newest chain of each  the figure is a lower bound of the block's
 queue                                               own
-The interface specification does not tie the LFSR   ``ecn_rate`` accepts one offset from the
-value of an ECN decision to a clock                 last beat that explains every decision (7
-                                                    clocks in builds S and D)
 The top-level tests of the bitmap word repair, the  No full-design build of that RTL was
 quarantine wait list and the scrub skip             completed
 (``bitmap_double``, ``quar_seven``,
