@@ -589,6 +589,26 @@ shaper_step                 S               One class shaper at 1 Gb/s over one 
                                             20,000-clock start must be within one service and within
                                             1 % of the rate field
 shaper_step_queues          S               The same over four queues of the class
+mac_credit                  S, D            Four queues of port 0 with a 64-byte quantum are offered
+                                            300 frames of 64 bytes (64 to 300 bytes with ``+mac_mix``)
+                                            with PortCredit 50 (``+mac_credits=N``). A MAC model takes
+                                            the port's bytes into a buffer, drains 40 bytes per clock
+                                            (``+mac_drain=N``) and pulses ``port_credit_i`` once per
+                                            64 wire bytes drained, carrying the remainder across
+                                            frames. Every frame must leave unchanged within the drain
+                                            time at the lower of the drain and line rates, plus
+                                            1,000 clocks for every 64 x PortCredit wire bytes and
+                                            1,000 more. Once every frame has entered, the MAC may
+                                            stay empty for at most 1,000 clocks while frames are
+                                            owed. Its buffer may never hold more than PortCredit +
+                                            1,042 credits of 64 bytes
+rd_stray_ar                 D               Traffic at 30 % load on every port. On channels 2, 7, 11
+                                            and 14 in turn, the memory holds ``arready`` low while an
+                                            AR waits, returns one R beat with that AR's ID and RLAST,
+                                            and then takes the AR and returns its burst. Every packet
+                                            must leave good and unchanged, and the error log must hold
+                                            exactly one code 14 entry of a read pipe per stray beat,
+                                            with its channel in the node field
 ==========================  ==============  ==========================================================
 
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
@@ -1057,7 +1077,7 @@ A read beat on the tag of an AR that the block      A memory can send it only ag
 presents and the memory has not yet taken is        AXI rule that R follows its AR. The
 taken as a beat of that burst, not dropped as an    ``rd`` and ``rd_d`` benches sent such a
 unknown ID, and ``chan_r_last`` then fires          stray with seeds 1 (coverage build) and 5,
-                                                    and now send strays on idle tags only
+(``rd_stray_ar``, build D, listed xfail)            and now send strays on idle tags only
                                                     while an AR waits
 ``node_exhaustion`` in build D with the default     Build D is bound below 100 Gb/s per port
 64-byte line-rate frames carries 70.4 and 92.3      at 64 bytes (architecture, section 8.2).
@@ -1418,6 +1438,13 @@ a full mark queue has no top-level test             fills the mark queue.
                                                     ``bitmap_double_late`` is written for the
                                                     refusal of an error found after the audit
                                                     start
+With PortCredit set and a MAC that returns one      The interface specification, section 5.3,
+credit per 64 wire bytes it has sent, a port stops  consumes ``ceil((charge + 20 * packets) /
+for good. With PortCredit 50 and 64-byte frames it  64)`` credits per service, so the rounding
+sent 72 of 300 frames and got 94 credits back, and  of each service is never returned by a MAC
+with PortCredit 9 and 64 to 300-byte frames 24 of   that counts the bytes it sends
+300 (``mac_credit``, build S, seeds 1 and 2,
+listed xfail)
 ==================================================  ==========================================
 
 9. Synthesis

@@ -69,6 +69,7 @@ module ctm_tb_axi_check
   logic [AxiDataWidth-1:0] w_first;
   longint unsigned writes;
   longint unsigned reads;
+  int unsigned     strays_seen = 0;
 
   function automatic string kind_name(int unsigned kind);
     if (kind == 1) return "write";
@@ -275,7 +276,9 @@ module ctm_tb_axi_check
 
       if (rvalid_i && rready_i) begin
         if (!r_wait.exists(rid_i) || r_wait[rid_i].size() == 0) begin
-          model.fail($sformatf("channel %0d: R for id %0d with no read", Chan, rid_i));
+          // The memory model sends a stray beat only when told to
+          if (model.stray_sent[Chan] > strays_seen && rlast_i) strays_seen++;
+          else model.fail($sformatf("channel %0d: R for id %0d with no read", Chan, rid_i));
         end else begin
           if (!r_beats.exists(rid_i)) r_beats[rid_i] = 0;
           r_beats[rid_i]++;

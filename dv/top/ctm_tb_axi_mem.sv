@@ -41,6 +41,7 @@ module ctm_tb_axi_mem
   localparam int unsigned TokenGain = 3;
   localparam int unsigned TokenCost = 4;
   localparam int unsigned TokenCap  = 4 * TokenCost;
+  localparam int          StrayRead = -2;
 
   typedef struct {
     int unsigned     id;
@@ -126,6 +127,12 @@ module ctm_tb_axi_mem
       tokens += TokenGain;
       if (tokens > TokenCap) tokens = TokenCap;
 
+      // Stray beat on the ID of the AR that is held back
+      if (model.stray_state[Chan] == StrayHold && arvalid_i && !arready_o) begin
+        model.stray_id[Chan]    = arid_i;
+        model.stray_state[Chan] = StrayBeat;
+      end
+
       // Address channels
       if (awvalid_i && awready_o) begin
         burst.id       = awid_i;
@@ -199,15 +206,28 @@ module ctm_tb_axi_mem
 
       // Read data
       if (rvalid_o && rready_i) begin
-        reads[current_read].done++;
-        if (reads[current_read].done == reads[current_read].beats) begin
-          reads.delete(current_read);
-          outstanding--;
+        if (current_read == StrayRead) begin
+          model.stray_state[Chan] = StrayDone;
+        end else begin
+          reads[current_read].done++;
+          if (reads[current_read].done == reads[current_read].beats) begin
+            reads.delete(current_read);
+            outstanding--;
+          end
         end
         current_read = -1;
       end
       want_write = writes.size() != 0 && writes[0].done < writes[0].beats && !stalled();
-      if (current_read < 0) begin
+      if (current_read == -1 && model.stray_state[Chan] == StrayBeat) begin
+        current_read = StrayRead;
+        model.stray_state[Chan] = StrayOnBus;
+        model.stray_sent[Chan]++;
+        rvalid_o <= 1'b1;
+        rid_o    <= AxiIdWidth'(model.stray_id[Chan]);
+        rdata_o  <= {8{$urandom}};
+        rresp_o  <= AxiRespOkay;
+        rlast_o  <= 1'b1;
+      end else if (current_read == -1) begin
         index = pick_read();
         if (index >= 0 && tokens >= TokenCost && (read_first || !want_write ||
                                                    tokens >= 2 * TokenCost)) begin
@@ -243,6 +263,7 @@ module ctm_tb_axi_mem
         awready_o <= outstanding < model.max_outstanding && read_first && !stalled();
         arready_o <= outstanding < model.max_outstanding && !read_first && !stalled();
       end
+      if (model.stray_state[Chan] inside {StrayHold, StrayBeat, StrayOnBus}) arready_o <= 1'b0;
     end
   end
 

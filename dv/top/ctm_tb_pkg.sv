@@ -41,6 +41,15 @@ package ctm_tb_pkg;
     VerdictDrop
   } verdict_e;
 
+  // Stray read beat of a memory channel, on the ID of an AR held back
+  typedef enum int {
+    StrayIdle,
+    StrayHold,
+    StrayBeat,
+    StrayOnBus,
+    StrayDone
+  } stray_e;
+
   // ---------------------------------------------------------------------------
   // Packet content and storage arithmetic
   // ---------------------------------------------------------------------------
@@ -287,6 +296,11 @@ package ctm_tb_pkg;
     int unsigned     slverr_arm;
     int unsigned     slverr_count;
     int unsigned     slverr_packets;
+    int unsigned     mac_drain[NumPorts];
+    longint          mac_limit[NumPorts];
+    stray_e          stray_state[NumChannels];
+    int unsigned     stray_id[NumChannels];
+    int unsigned     stray_sent[NumChannels];
     bit              pfc_react;
     logic [NumGroups-1:0] pause;
     bit              exact;

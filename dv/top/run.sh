@@ -104,6 +104,13 @@
 #                          frames with a 4,500-byte quantum, every window of
 #                          10^6 clocks that starts in a 30,000-clock span
 #   shaper_step_queues     the same over four queues
+#   mac_credit     300 64-byte frames over four queues of port 0 with a 64-byte
+#                  quantum and PortCredit 50, credits returned by a MAC model
+#                  as its buffer drains, every frame within a time bound and
+#                  the buffer never over PortCredit + 1,042 credits
+#   rd_stray_ar    an R beat on the ID of an AR the memory holds back, on four
+#                  channels under traffic, each dropped and logged as code 14
+#                  with its channel (build D)
 #
 # The ecc1 tests take +ecc_stride=N to flip one row in N. scrub_race takes
 # +no_flip to scrub a block without injected errors, and shaper,
@@ -141,6 +148,9 @@
 #
 # +rd_stats prints read path and memory channel statistics over the rate
 # window of the uc1 tests and over both phases of port_isolation.
+#
+# mac_credit takes +mac_credits=N for PortCredit, +mac_drain=N for the MAC's
+# bytes per clock (40 by default) and +mac_mix for lengths of 64 to 300 bytes.
 #
 # port_isolation takes +iso_queues1=N (port 1 spread over N queues, default 1),
 # +iso_credits1=N (port 1 PortCredit, default 256) and +iso_credits0=0 (port 0
@@ -185,7 +195,7 @@ if [[ ! -x $out/sim ]] || [[ -n $(find "$root/rtl" "$dv" -newer "$out/sim" -name
     -I"$root/rtl/common" -I"$dv" "$root/lint/verilator.vlt" -D$define \
     --top-module tb_top --Mdir "$out" -o sim \
     "${sources[@]}" "$dv/ctm_tb_pkg.sv" "$dv/ctm_tb_src.sv" "$dv/ctm_tb_sink.sv" \
-    "$dv/ctm_tb_axi_mem.sv" "$dv/ctm_tb_axi_check.sv" "$dv/tb_top.sv" \
+    "$dv/ctm_tb_mac.sv" "$dv/ctm_tb_axi_mem.sv" "$dv/ctm_tb_axi_check.sv" "$dv/tb_top.sv" \
     > "$out/build.log" 2>&1 || { tail -40 "$out/build.log"; exit 1; }
 fi
 [[ -n ${CTM_BUILD_ONLY:-} ]] && exit 0

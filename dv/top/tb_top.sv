@@ -312,6 +312,7 @@ module tb_top;
   // instead of from its sink, as a MAC draining at that rate would return them.
   logic [NumPorts-1:0] sink_credit;
   logic [NumPorts-1:0] paced_credit;
+  logic [NumPorts-1:0] mac_credit;
   real                 pace_rate[NumPorts];
   real                 pace_level[NumPorts];
   longint              credits_seen[NumPorts];
@@ -319,7 +320,22 @@ module tb_top;
   longint              egress_pkts[NumPorts];
   longint              egress_last[NumPorts];
 
-  assign port_credit = sink_credit | paced_credit;
+  assign port_credit = sink_credit | paced_credit | mac_credit;
+
+  // MAC buffers, idle unless a scenario sets a drain rate
+  for (genvar port = 0; port < NumPorts; port++) begin : g_mac
+    ctm_tb_mac #(
+      .Port (port)
+    ) u_mac (
+      .clk_i    (clk),
+      .rst_ni   (partner_live),
+      .beat_i   (m_tvalid[port/2] === 1'b1 && m_tready[port/2] === 1'b1 &&
+                 m_tdest[port/2] == PortWidth'(port)),
+      .tkeep_i  (m_tkeep[port/2]),
+      .tlast_i  (m_tlast[port/2]),
+      .credit_o (mac_credit[port])
+    );
+  end
 
   initial begin
     paced_credit = '0;
@@ -1709,6 +1725,8 @@ module tb_top;
 `include "tb_scn_lossless.svh"
 `include "tb_scn_commit.svh"
 `include "tb_scn_verif.svh"
+`include "tb_scn_credit.svh"
+`include "tb_scn_stray.svh"
 
   initial begin
     model      = new();
@@ -1744,7 +1762,7 @@ module tb_top;
   // called with several arguments is called once. One process holding every
   // scenario became a single C++ coroutine of about 100,000 lines, which gcc
   // took most of an hour to compile.
-  localparam int unsigned ScenarioGroups = 8;
+  localparam int unsigned ScenarioGroups = 10;
 
   bit          scenario_go;
   bit          scenario_done;
@@ -1902,6 +1920,30 @@ module tb_top;
       "stack_rate_64":      run_stack_rate_64();
       "rebuild_stray_mark": run_rebuild_stray_mark();
       default:              known = 1'b0;
+    endcase
+    scenario_end(known);
+  end
+
+  initial begin : scn_credit
+    bit known;
+
+    wait (scenario_go);
+    known = 1'b1;
+    case (test_name)
+      "mac_credit": run_mac_credit();
+      default:      known = 1'b0;
+    endcase
+    scenario_end(known);
+  end
+
+  initial begin : scn_stray
+    bit known;
+
+    wait (scenario_go);
+    known = 1'b1;
+    case (test_name)
+      "rd_stray_ar": run_rd_stray_ar();
+      default:       known = 1'b0;
     endcase
     scenario_end(known);
   end
