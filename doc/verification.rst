@@ -1443,8 +1443,8 @@ credit per 64 wire bytes it has sent, a port stops  consumes ``ceil((charge + 20
 for good. With PortCredit 50 and 64-byte frames it  64)`` credits per service, so the rounding
 sent 72 of 300 frames and got 94 credits back, and  of each service is never returned by a MAC
 with PortCredit 9 and 64 to 300-byte frames 24 of   that counts the bytes it sends
-300 (``mac_credit``, build S, seeds 1 and 2,
-listed xfail)
+300 (``mac_credit``, build S seeds 1 and 2, build
+D seed 1 with 72 frames, listed xfail)
 ==================================================  ==========================================
 
 9. Synthesis
