@@ -15,13 +15,15 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Ports
 # -----------------------------------------------------------------------------
 # Every port of a unit faces a flop of another unit on the same clock, so
-# every boundary gets one budget. A fifth of the period is left beyond each
-# port for that flop and the wire to it, as at the ports of the block. The
-# earliest change is 1% of the period after the edge, so an input may change
-# that soon and an output must not change sooner. The reset is timed as
-# well, because its deassertion is synchronous to clk_i.
+# every boundary gets one budget. Each side of a boundary takes half the
+# period, so a path between two units that pass their own runs fits in one
+# clock. The earliest change is 1% of the period after the edge (above the
+# hold time of every flop of the library), so an input may change that soon
+# and an output must not change sooner. The reset is timed as an input too,
+# with recovery and removal checks at the flops it clears, because its
+# release is synchronous to clk_i.
 set inputs       [delete_from_list [all_inputs] $clock_port]
-set port_share   0.2
+set port_share   0.5
 set hold_share   0.01
 set port_max     [expr {$clock_period * $port_share}]
 set port_min     [expr {$clock_period * $hold_share}]
