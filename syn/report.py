@@ -121,6 +121,25 @@ def read_summary(path):
     return values
 
 
+def read_checks(path):
+    # One line per check: name, worst slack or "none", failing endpoints
+    checks = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 3 or fields[0] not in ("setup", "hold", "recovery", "removal"):
+            fail(f"unparsed line in {path}: {line}")
+        worst = None if fields[1] == "none" else float(fields[1])
+        checks.append((fields[0], worst, int(fields[2])))
+    if len(checks) != 4:
+        fail(f"unparsed {path}")
+    return checks
+
+
+def checks_line(checks):
+    return ", ".join(f"{name} {'none' if worst is None else f'{worst:.0f} ps'} ({failing} failing)"
+                     for name, worst, failing in checks)
+
+
 def read_time(path):
     fields = path.read_text().split()
     if len(fields) < 2:
@@ -131,7 +150,8 @@ def read_time(path):
 def report_build(work, build):
     stat_path = work / f"reports/asap7/ctm_{build}/base/synth_stat.txt"
     timing_path = work / "timing.rpt"
-    for path in (stat_path, timing_path, work / "synth.time", work / "sta.time"):
+    checks_path = work / "timing.rpt.checks"
+    for path in (stat_path, timing_path, checks_path, work / "synth.time", work / "sta.time"):
         if not path.is_file():
             fail(f"missing {path}")
 
@@ -166,6 +186,7 @@ def report_build(work, build):
     print(f"cells {total_cells}, area {total_area:.0f} um2, endpoints {len(paths)}, "
           f"worst slack {worst:.0f} ps, failing endpoints {failing} "
           f"(clock {PERIOD_PS:.0f} ps, slow corner)")
+    print("checks: " + checks_line(read_checks(checks_path)))
     print(f"synthesis {synth_seconds / 60:.1f} min, {synth_gib:.1f} GiB; "
           f"timing {sta_seconds / 60:.1f} min, {sta_gib:.1f} GiB")
 
@@ -204,7 +225,8 @@ def report_build(work, build):
 def report_buffered(work):
     timing_path = work / "timing_buffered.rpt"
     summary_path = work / "timing_buffered.rpt.summary"
-    for path in (timing_path, summary_path, work / "repair.time"):
+    checks_path = work / "timing_buffered.rpt.checks"
+    for path in (timing_path, summary_path, checks_path, work / "repair.time"):
         if not path.is_file():
             fail(f"missing {path}")
     paths = read_timing(timing_path, allow_empty=True)
@@ -214,6 +236,7 @@ def report_buffered(work):
           f"{min(summary['wns'], 0.0):.0f} ps, failing endpoints {len(paths)}, "
           f"total negative slack {summary['tns'] / 1000:.0f} ns "
           f"({seconds / 60:.1f} min, {gib:.1f} GiB)")
+    print("checks after buffering: " + checks_line(read_checks(checks_path)))
     by_unit = defaultdict(list)
     for slack, start, end in paths:
         by_unit[unit_of_pin(end)].append((slack, start, end))

@@ -1,5 +1,5 @@
 # =============================================================================
-# sta.tcl : slow-corner setup timing of a synthesized netlist
+# sta.tcl : slow-corner timing of a synthesized netlist
 # =============================================================================
 
 set syn_dir $::env(CTM_SYN_DIR)
@@ -19,22 +19,27 @@ if {[info exists ::env(CTM_SDC)]} {
 }
 read_sdc $sdc
 
-# Reset trees are not built before layout, so recovery and removal checks
-# on the asynchronous reset pins are left out and only data pins are timed.
-set sta_recovery_removal_checks_enabled 0
+# The release of rst_ni is timed at the clear pin of every flop
+set sta_recovery_removal_checks_enabled 1
 
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+source $syn_dir/checks.tcl
+
+report_checks -path_delay min_max -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $report.full
 report_tns > $report.summary
 report_wns >> $report.summary
+report_tns -min >> $report.summary
+report_wns -min >> $report.summary
+write_checks $report.checks
 
-# Worst path into every endpoint, one line each
+# Worst setup path into every endpoint, one line each
 set out [open $report w]
-foreach path [find_timing_paths -path_delay max -group_path_count 10000000 \
-                -endpoint_path_count 1 -unique_paths_to_endpoint] {
+foreach path [find_timing_paths -path_delay max -path_group [clock_groups] \
+                -group_path_count 10000000 -endpoint_path_count 1 \
+                -unique_paths_to_endpoint] {
   puts $out [format "%.1f %s %s" [get_property $path slack] \
     [get_full_name [get_property $path startpoint]] \
     [get_full_name [get_property $path endpoint]]]

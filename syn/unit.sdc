@@ -18,10 +18,10 @@ set_clock_uncertainty 50 [get_clocks clk]
 # every boundary gets one budget. Each side of a boundary takes half the
 # period, so a path between two units that pass their own runs fits in one
 # clock. The earliest change is 1% of the period after the edge (above the
-# hold time of every flop of the library), so an input may change that soon
-# and an output must not change sooner. The reset is timed as an input too,
-# with recovery and removal checks at the flops it clears, because its
-# release is synchronous to clk_i.
+# 20 ps hold time of the library's flops without scan), so an input may
+# change that soon and an output must not change sooner. The reset is timed
+# as an input too, with recovery and removal checks at the flops it clears,
+# because its release is synchronous to clk_i.
 set inputs       [delete_from_list [all_inputs] $clock_port]
 set port_share   0.5
 set hold_share   0.01
