@@ -1557,12 +1557,28 @@ configuration, constraints, macro list and timing script are kept in ``syn/``, a
 ``scripts/synth.sh`` runs them into ``build/synth`` unless ``SYNTH_RUN`` names another
 folder.
 
-The constraints hold one clock of 2,604 ps on ``clk_i`` with 50 ps of uncertainty. Every
-data input and output carries a maximum delay of 521 ps (a fifth of the period) and a
-minimum delay of 20 ps, and no path starts at ``rst_ni``. The reset trees are built
-during layout, so recovery and removal checks on asynchronous reset pins are left out
-and only data pins are timed. The netlist is not placed, so wires add no load beyond pin
-capacitance and high-fanout nets carry only the buffers that the mapper inserts.
+The constraints hold one clock of 2,604 ps on ``clk_i`` with 50 ps of uncertainty. The
+partners of the block are taken to be flops of the same clock with a fifth of the period
+on their side of every port. Their delays are given in the following table.
+
+==============  ================  ================  ==========================================
+Ports           Maximum delay     Minimum delay     Reason for the minimum
+==============  ================  ================  ==========================================
+Data inputs     521 ps            20 ps             Earliest change after the partner's edge
+``rst_ni``      521 ps            20 ps             Released from a flop of ``clk_i``
+Outputs         521 ps            -26 ps            Held 26 ps after the edge, 1 % of the
+                                                    period and above the 20 ps hold time of
+                                                    the library's flops without scan
+==============  ================  ================  ==========================================
+
+The integrator synchronizes the release of ``rst_ni`` to ``clk_i`` (interface
+specification, section 2.1), and no build holds a reset synchronizer, so the release must
+reach the clear pin of every flop within one clock. It is timed by the recovery and
+removal checks of OpenSTA, which ``syn/sta.tcl`` and ``syn/repair.tcl`` turn on. Both
+report the worst slack and the failing endpoints of setup, hold, recovery and removal.
+The netlist is not placed, so wires add no load beyond pin capacitance and high-fanout
+nets carry only the buffers that the mapper inserts. The clock is ideal, so hold and
+removal are checked against the 50 ps of uncertainty without clock skew.
 
 13.1 RAM Mapping
 ----------------
@@ -1756,6 +1772,16 @@ PnR       9eb79c3    2,672,072   12.60       4,710   -1,466 ps,    not run      
                                                      24,644                      7.0 GiB
 ========  =========  ==========  ==========  ======  ============  ============  ===========
 
+These runs were timed with the constraints of their commit, which did not time
+``rst_ni``, left recovery and removal unchecked and gave outputs a minimum delay of
++20 ps. Their figures are setup slack only. Build S has not been timed with the present
+constraints. Its synthesis on ``e613591`` was ended by signal 9 after 90 minutes, at a
+peak of 9.3 GiB in Yosys's generic optimization, and left no netlist. Until it is timed,
+the recovery and removal slack of the reset release and the hold slack of the outputs
+are not known. Before layout the reset is one net from ``rst_ni`` to the clear pin of
+every flop, which synthesis does not buffer, so recovery is expected to fail there
+until the reset tree is built during layout.
+
 The build S run started at 23:46 UTC on 20 December 2026. Its content is that of
 ``ed2c838`` before the RTL was formatted, which changes no logic, and build D followed on
 the same content. Build PnR was last synthesized on earlier content, before the
@@ -1859,8 +1885,9 @@ The paths changed in the RTL since the build S and D runs are given in the follo
 table. They have not been re-timed by ``make synth``. Each was checked by a unit run
 instead, which synthesizes the named modules with the flow settings of ``syn/``, buffers
 the netlist with ``repair_design -buffer_gain 4.0`` and times it with the constraints of
-``syn/constraints.sdc``. A figure is the worst setup slack of the whole unit run at the
-slow corner, with the number of failing endpoints where there are any.
+``syn/constraints.sdc`` of its commit, which did not yet time ``rst_ni``. A figure is the
+worst setup slack of the whole unit run at the slow corner, with the number of failing
+endpoints where there are any.
 
 ==============================  ================================  ==================  ============  =========
 Path                            Change                            Unit run            Before        After
@@ -1954,9 +1981,11 @@ synthesized and timed one at a time on that commit with
 ``make synth SYNTH_UNITS="ctm_sch ctm_adm ..."``. A unit run synthesizes the module flat
 with the flow settings of ``syn/``, as the synthesis step of ``make pnr`` does, times the
 netlist with OpenSTA against ``syn/unit.sdc`` and buffers it with ``syn/repair.tcl``
-against the same constraints. ``syn/unit.sdc`` has the clock of 2,604 ps with 50 ps of
-uncertainty and leaves a fifth of the period beyond every port. Flow memory was limited to
-6 GB per run. The runs of ``ctm_sch`` and ``ctm_adm`` were made with the same flow steps
+against the same constraints. These runs used the unit budget of that commit, which left
+a fifth of the period beyond every port, so a path between two units could take four
+fifths of the period on each side. They have not been repeated with the present budget
+of half the period on each side (section 13.5), which affects only the paths from and to
+the ports of a unit. Flow memory was limited to 6 GB per run. The runs of ``ctm_sch`` and ``ctm_adm`` were made with the same flow steps
 and scripts before ``SYNTH_UNITS`` was added to ``scripts/synth.sh``. No RTL changed
 between them and the later runs.
 
@@ -2017,11 +2046,14 @@ a line it cannot parse.
 
 Every unit is timed against ``syn/unit.sdc``. It holds one clock of 2,604 ps on
 ``clk_i`` with 50 ps of uncertainty. Each other input and output faces a flop of a
-neighbouring unit, so every boundary gets the same budget: a maximum delay of 521 ps (a
-fifth of the period, for that flop and the wire to it) and a minimum delay of 26 ps (1 %
-of the period, the earliest change of the neighbouring flop). The reset input is timed
-as data, because its deassertion is synchronous to ``clk_i``. Inputs are driven by
-``BUFx2_ASAP7_75t_R`` and every output carries 3.898 fF.
+neighbouring unit, so every boundary gets the same budget. The maximum delay is 1,302 ps
+(half the period), so the two sides of a boundary sum to one period and a path between
+two units that pass their own runs fits in one clock. The minimum delay is 26 ps (1 % of
+the period, above the 20 ps hold time of the library's flops without scan): an input may
+change that soon after the edge, and an output must not change sooner. The reset input
+carries the same delays, and its release is timed by the recovery and removal checks at
+the flops it clears, because its deassertion is synchronous to ``clk_i``. Inputs are
+driven by ``BUFx2_ASAP7_75t_R`` and every output carries 3.898 fF.
 
 The platform keeps every cell with ``xp`` in its name out of use, and with them its
 hold buffers ``HB1xp67`` to ``HB4xp67``. Unit runs allow the hold buffers, because the

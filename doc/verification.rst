@@ -1294,6 +1294,12 @@ count and 332 in ``ctm_bufm``, from a channel's
 bitmap address ``u_bitmap.d_addr`` to the error
 event queue (-145 ps) and the event merge count
 (-87 ps)
+Build S has not been timed with the present         The synthesis of build S on ``e613591``
+constraints, which time the release of ``rst_ni``   (``make synth``) was ended by signal 9
+by recovery and removal checks and hold every       after 90 minutes, at a peak of 9.3 GiB,
+output for 26 ps after the edge. The setup          and left no netlist. The reset net to
+figures above are from the earlier constraints      every clear pin is not buffered before
+                                                    layout, so recovery is expected to fail
 Build PnR was last synthesized on ``9eb79c3``       A run on ``f15cfdb`` ran out of memory.
 (-1,466 ps before buffering, not buffered)          Its worst path, the bank group write data,
                                                     was changed since (unit run, architecture

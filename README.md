@@ -107,10 +107,11 @@ bytes of overhead per frame).
 | Mutants killed | 63 of 70, 5 proved equivalent by eqy (M24 at `ctm_qm_enq`), 2 waived (M16, M23), none listed | all | `make mutants` (each row's latest run) |
 | Synthesis, build S / D (on `ed2c838`) / PnR (on `9eb79c3`): cells | 4,043,174 / 4,837,776 / 2,672,072 | – | `make synth` |
 | Synthesis, build S / D / PnR: area with macros | 9.16 / 6.00 / 12.60 mm² | – | `make synth` |
-| Worst setup slack before layout, slow corner, S / D / PnR | -27,680 / -39,588 / -1,466 ps | ≥ 0 (miss) | `make synth` |
-| Worst setup slack after buffering (`syn/repair.tcl`), S / D | -579 / -576 ps | ≥ 0 (miss) | `make synth` |
+| Worst setup slack before layout, slow corner, S / D / PnR, earlier constraints without reset timing | -27,680 / -39,588 / -1,466 ps | ≥ 0 (miss) | `make synth` |
+| Worst setup slack after buffering (`syn/repair.tcl`), S / D, earlier constraints without reset timing | -579 / -576 ps | ≥ 0 (miss) | `make synth` |
+| Build S with the present constraints (reset recovery and removal, output hold), on `e613591` | no figure, synthesis ended by signal 9 after 90 min at 9.3 GiB, no netlist | ≥ 0 (miss) | `make synth` |
 | Synthesis of build PnR on `f15cfdb` | no figure, out of memory after 48 min | – | `make synth` |
-| Build PnR units alone on `f15cfdb` (`ctm_sch`, `ctm_adm`, queue manager parts, `ctm_ras`, `ctm_egr`): worst setup slack after buffering | no failing endpoint (`ctm_adm` -319 ps before) | ≥ 0 | `make synth SYNTH_UNITS=...` |
+| Build PnR units alone on `f15cfdb` (`ctm_sch`, `ctm_adm`, queue manager parts, `ctm_ras`, `ctm_egr`), a fifth of the period beyond every unit port: worst setup slack after buffering | no failing endpoint (`ctm_adm` -319 ps before) | ≥ 0 | `make synth SYNTH_UNITS=...` |
 | Build D link memory, one of 16 banks (256 x 2 tiles): cells, area | 65,764 cells with 512 macros, 147,315 µm² | – | `make synth SYNTH_UNITS=ctm_ram_1r1w:Depth=32768,Width=120` |
 | Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
@@ -119,7 +120,10 @@ packets of one buffer share a read burst, gathered by up to 16 open bursts per p
 the in-flight limit and the reorder slots bind at 95 to 97 % of the bound of section 8.2
 of the architecture. These misses are listed with their causes in the known issues.
 
-The synthesis figures are those of the netlist before layout. Before buffering, nets to
+The synthesis figures are those of the netlist before layout, timed for setup with the
+earlier constraints, which did not time the release of `rst_ni`. With the present
+constraints the reset net to every clear pin is unbuffered before layout, so recovery is
+expected to fail there (known issues). Before buffering, nets to
 macro pins and nets between units carry no buffer trees and most failing endpoints are
 macro inputs. After buffering, build S fails only on the read path's in-flight count,
 which was changed since and meets timing in a unit run (architecture document, section
@@ -144,7 +148,10 @@ The read channel mux took 23 minutes on two threads at a peak of 2.4 GB. `ctm_eg
 (28,123 cells after synthesis) had passed clock tree synthesis and global routing when
 its run was stopped in the pin access step of detailed routing, with no result. After global routing it held
 35,321 cells, 5,686 of them hold buffers, at 48.7 % utilization, with a worst setup slack
-of 263 ps and a worst hold slack of 0.45 ps over both corners (the flow's metrics). No
+of 263 ps and a worst hold slack of 0.45 ps over both corners (the flow's metrics). That
+run and the unit synthesis runs of section 13.4 of the architecture document used the
+earlier unit budget, a fifth of the period beyond every port, and have not been repeated
+with half the period on each side of a boundary. No
 size of the PnR configuration has been reduced for layout. The other units of the PnR
 build have not been laid out.
 
