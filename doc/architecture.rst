@@ -2053,7 +2053,9 @@ the period, above the 20 ps hold time of the library's flops without scan): an i
 change that soon after the edge, and an output must not change sooner. The reset input
 carries the same delays, and its release is timed by the recovery and removal checks at
 the flops it clears, because its deassertion is synchronous to ``clk_i``. Inputs are
-driven by ``BUFx2_ASAP7_75t_R`` and every output carries 3.898 fF.
+driven by ``BUFx2_ASAP7_75t_R`` and every output carries 3.898 fF. A combinational path
+from an input to an output port of a unit is left no time by this budget, so such a unit
+fails (``ctm_core_rd_mux``, listed in the known issues of the verification plan).
 
 The platform keeps every cell with ``xp`` in its name out of use, and with them its
 hold buffers ``HB1xp67`` to ``HB4xp67``. Unit runs allow the hold buffers, because the

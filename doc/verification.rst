@@ -1300,6 +1300,12 @@ by recovery and removal checks and hold every       after 90 minutes, at a peak 
 output for 26 ps after the edge. The setup          and left no netlist. The reset net to
 figures above are from the earlier constraints      every clear pin is not buffered before
                                                     layout, so recovery is expected to fail
+``ctm_core_rd_mux`` fails ``make pnr`` with half    Half the period is left beyond each of
+the period on each side of a unit boundary: -374    its ports, so a path from an input to an
+ps of setup slack at the slow corner                output port has no time for the mux. Its
+(``pipe_ar_valid_i`` to ``ar_o``) and -7 ps of      feed-through ports need a budget per
+hold slack at the fast corner (``pipe_r_ready_i``   interface or a register, and neither is
+to ``r_ready_o``) on ``0bd8e85``                    in place
 Build PnR was last synthesized on ``9eb79c3``       A run on ``f15cfdb`` ran out of memory.
 (-1,466 ps before buffering, not buffered)          Its worst path, the bank group write data,
                                                     was changed since (unit run, architecture

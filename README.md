@@ -142,17 +142,26 @@ clock buffers and hold buffers of the layout.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Worst setup slack, slow | Worst hold slack, fast | DRC | Routed | Result | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `ctm_core_rd_mux` | 4,943 | 0 | 402 | 15.4 % | 730 ps | 9 ps | 0 | yes | pass | ce62e1d |
+| `ctm_core_rd_mux` | 5,380 | 0 | 518 | 19.8 % | -374 ps | -7 ps | 0 | yes | fail | 0bd8e85 |
 
-The read channel mux took 23 minutes on two threads at a peak of 2.4 GB. `ctm_egr`
-(28,123 cells after synthesis) had passed clock tree synthesis and global routing when
-its run was stopped in the pin access step of detailed routing, with no result. After global routing it held
-35,321 cells, 5,686 of them hold buffers, at 48.7 % utilization, with a worst setup slack
-of 263 ps and a worst hold slack of 0.45 ps over both corners (the flow's metrics). That
-run and the unit synthesis runs of section 13.4 of the architecture document used the
-earlier unit budget, a fifth of the period beyond every port, and have not been repeated
-with half the period on each side of a boundary. No
-size of the PnR configuration has been reduced for layout. The other units of the PnR
+The read channel mux was run with half the period on each side of every unit boundary.
+It fails on its combinational paths from input to output ports (`pipe_ar_valid_i` to
+`ar_o` at the slow corner, `pipe_r_ready_i` to `r_ready_o` at the fast corner). Such a
+path is given half the period at each end, which leaves nothing for the mux itself, so it
+is listed as a miss (known issues). The reset release passes with 975 ps of recovery
+slack. The run took 31 minutes on two threads at a peak of 2.4 GB, in two parts, because
+its first process was ended in detailed routing and the flow was resumed from global
+routing. With a fifth of the period beyond every port, on `ce62e1d`, the same unit had
+passed with 730 ps of setup and 9 ps of hold slack.
+
+`ctm_egr` (28,123 cells after synthesis) had passed clock tree synthesis and global
+routing when its run was stopped in the pin access step of detailed routing, with no
+result. After global routing it held 35,321 cells, 5,686 of them hold buffers, at 48.7 %
+utilization, with a worst setup slack of 263 ps and a worst hold slack of 0.45 ps over
+both corners (the flow's metrics). That run and the unit synthesis runs of section 13.4
+of the architecture document used the earlier unit budget, a fifth of the period beyond
+every port, and have not been repeated with half the period on each side of a boundary.
+No size of the PnR configuration has been reduced for layout. The other units of the PnR
 build have not been laid out.
 
 `make gatesim` has not run. The synthesis of the PnR build on `f15cfdb` ran out of
