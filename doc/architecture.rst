@@ -1985,7 +1985,8 @@ against the same constraints. These runs used the unit budget of that commit, wh
 a fifth of the period beyond every port, so a path between two units could take four
 fifths of the period on each side. They have not been repeated with the present budget
 of half the period on each side (section 13.5), which affects only the paths from and to
-the ports of a unit. Flow memory was limited to 6 GB per run. The runs of ``ctm_sch`` and ``ctm_adm`` were made with the same flow steps
+the ports of a unit. Flow memory was limited to 6 GB per run. The runs of ``ctm_sch``
+and ``ctm_adm`` were made with the same flow steps
 and scripts before ``SYNTH_UNITS`` was added to ``scripts/synth.sh``. No RTL changed
 between them and the later runs.
 
