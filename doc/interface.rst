@@ -87,11 +87,18 @@ Port                   Dir  Width per pipe      Description
 ``m_axis_tlast_o``     out  1                   Last beat of the packet
 ``m_axis_tdest_o``     out  2                   Egress port of the packet
 ``m_axis_tuser_o``     out  queue width + 2     ``{err, ecn, queue}``
-``port_credit_i``      in   4 (one per port)    One 64-byte credit returned per pulse
+``port_credit_i``      in   4 (one per port)    One credit of 64 wire bytes per pulse
 =====================  ===  ==================  =====================================
 
 The queue and ECN bit are valid on every beat of a packet. The error bit is valid on
 the last beat and is zero on the other beats.
+
+A MAC pulses ``port_credit_i`` of its port once for every 64 wire bytes it has drained
+from its buffer. A frame of length ``L`` counts ``L + 20`` wire bytes whatever
+WireOverhead holds, and the bytes short of 64 at the end of a frame are carried into
+the next one. Only one pulse per clock is taken, so a MAC that drains more than 64
+bytes in a clock sends the extra pulses in later clocks. Section 5.3 gives the use of
+the credits and the buffer a MAC needs.
 
 2.4 Memory channels (build D)
 -----------------------------
@@ -487,6 +494,9 @@ eligible when its port starts a new class round gives up any positive balance, s
 idle class builds up no credit, while a negative balance is carried into the next round.
 A class receives its weight at a new class round only while its balance is below 32,768
 bytes, so a class that its shaper holds back banks at most that much plus one weight.
+Over many packets each backlogged weighted class of a port receives bytes in proportion
+to its weight. Fairness is specified as byte shares within 2% of the weight ratio over
+20,000 packets of the port, which ``make unit T=sch`` checks with weights 1, 4 and 16.
 
 A class can be served only while all of the following hold:
 
@@ -504,30 +514,57 @@ same way, but a positive balance of it delays the new class round, so the class 
 hold while the cap limits a class. A class held back only by the selection window of its
 shaper (section 5.4) keeps its balance and receives its weight at a new class round, and
 does not delay the new class round. A strict class held back by its pause room holds back
-the classes below it, and a strict class held back by its shaper does not. The order of
+the classes below it, and a strict class held back by its shaper does not. A strict
+class whose backlogged queues all have a service in flight has no queue to select. It is
+passed over, and the classes below it are served until a response returns one of its
+queues to its round. The order of
 the queues of a held class is unchanged. A paused class is treated as a class with
 nothing eligible. A packet already started always finishes.
 
 A port can be served only while its port shaper does not hold it back (section 5.4), and,
-when PortCredit is nonzero, while its credit count is positive. Each egress pipe
-starts at most one service per clock and alternates between its two ports when both can
+when PortCredit is nonzero, while its credit balance is below its limit (below). Each
+egress pipe starts at most one service per clock and alternates between its two ports when both can
 be served. A service held back at its issue by its pause room (section 5.5) still counts
 as a selection. It takes its port's turn in the alternation and its class's place in the
 class round robin, and it counts in the selection windows of its shapers (section 5.4),
 although it reserves nothing and is charged nothing. Byte shares are not changed by it,
-because class balances are charged only at responses. When PortCredit of a port is nonzero, the port starts with that many 64-byte
-credits. A service consumes ``ceil((charge + 20 * packets) / 64)`` credits, and every
-``port_credit_i`` pulse returns one. At its issue a service reserves
-``ceil((D + 20 * 32) / 64)`` credits, where ``D`` is the queue's deficit at issue (zero
-when negative), and its response replaces the reservation with the credits it consumed.
-No service starts for a port whose credit count, less the reservations of its services
-in flight, is zero or less. Only the services already in the issue pipeline when the
-count reaches zero can still start, so the count falls below zero by the consumption of
-at most two services. Because a service is handed at most the 32,704-byte pause room
-(section 5.5), one service consumes at most ``ceil((32,704 + 640) / 64)`` = 521 credits,
-and a MAC buffer of PortCredit + 1,042 credits of 64 bytes is never overrun. With
-PortCredit zero (the reset value) credits are not used, and the order of a PortCredit
-write with services in flight is free.
+because class balances are charged only at responses.
+
+A port whose PortCredit is nonzero keeps a signed balance of wire bytes in use, which
+starts at zero. The balance changes by the events of the following table.
+
+=====================================  ================================================
+Event                                  Change of the balance
+=====================================  ================================================
+A service of the port is issued        ``R = h + 640`` is added, where ``h`` is the
+                                       deficit handed to the service (section 5.5)
+The service's response returns         ``R`` is replaced by ``C = charge + 20 * packets``
+A correction of a packet of the port   The correction (section 5.2) is added
+returns
+A ``port_credit_i`` pulse              64 is subtracted
+=====================================  ================================================
+
+When every packet of a service has left egress, the service has added exactly
+``L + 20`` for each of its packets, the bytes for which its MAC returns credits
+(section 2.3). The balance therefore holds the wire bytes not yet returned, with no
+error that builds up, and a port that has fallen idle holds less than 64 bytes, the
+remainder its MAC carries. A service is started for the port only while the balance is
+below ``64 * PortCredit`` bytes.
+
+Selection in clock ``s`` sees the reservations of the services selected up to clock
+``s - 4``. After the last selection that found the balance below the limit, at most
+four services of the port can therefore start, that one and the three selected in the
+clocks before it, and each of them adds at most 32,704 + 640 = 33,344 wire bytes. The
+wire bytes that a MAC has received and not yet returned as credits are therefore at most
+``64 * PortCredit + 133,376`` plus ``E``, the corrections still to come of packets
+dispatched to the port whose charge is below their length. ``E`` is zero when every
+charge equals its packet's length, as for 64-byte frames that fill their nodes. For
+packets of one length it is at most 21 bytes for each 32,704 bytes of their charges
+(section 5.5), and for mixed lengths it follows the normalization of section 5.2. A MAC
+buffer of that size is never overrun.
+
+With PortCredit zero (the reset value) credits are not used and pulses are ignored.
+The order of a PortCredit write with services in flight is free.
 
 5.4 Shapers
 -----------
@@ -587,11 +624,15 @@ come of packets already charged. For a class the reservations in the window tota
 most 34,624 bytes, because the pause cap bounds the deficits handed to its services in
 flight.
 
-Over an interval of ``N`` clocks in which a class or port is backlogged throughout, its
-wire bytes differ from ``N`` times the rate by at most that overshoot plus the unused
-reservations (``R - C``) of its services in flight at either end, and the burst when the
-interval starts from a full bucket. With one service in flight at a time, as at 1 Gb/s,
-the difference is at most the wire bytes of one service plus one clock's rate. The 1%
+The wire bytes of a class or port over an interval are counted as its packets leave
+egress, where a MAC sees them. Over an interval of ``N`` clocks in which the class or
+port is backlogged throughout, they differ from ``N`` times the rate by at most that
+overshoot, plus the burst when the interval starts from a full bucket, plus what ``T``
+holds at either end for its services that straddle that end, issued but with packets
+still to leave egress. A straddling service holds its reservation ``R`` until its
+response returns and then ``C`` plus the corrections still to come. With one service in
+flight at a time, as at 1 Gb/s, the difference is at most the wire bytes of one service
+plus one clock's rate. The 1%
 target over 10^6 clocks (3,255 bytes at 1 Gb/s) therefore holds at 1 Gb/s for services of
 at most 3,255 wire bytes, which includes 8 queues of 64-byte frames with the default
 quantum (32 packets, 2,688 wire bytes per service). A larger quantum at a low rate gives

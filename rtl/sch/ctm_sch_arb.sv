@@ -225,15 +225,16 @@ module ctm_sch_arb
   // ---------------------------------------------------------------------------
   // Port credits
   // ---------------------------------------------------------------------------
+  // The balance is in wire bytes and a port is served while it is below its
+  // PortCredit of 64-byte credits
   logic [PortsPerPipe-1:0] credit_ok;
 
   always_comb begin
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
-      sch_balance_t left;
-      left = sch_balance_t'(port_credit_cfg_i[port]) - balance_q[port];
+      sch_balance_t limit;
+      limit = sch_balance_t'({port_credit_cfg_i[port], 6'b000000});
       credit_ok[port] = !port_hold_i[port] && !port_window[port] &&
-                        ((port_credit_cfg_i[port] == '0) ||
-                         (!left[BalanceWidth-1] && (left != '0)));
+                        ((port_credit_cfg_i[port] == '0) || (balance_q[port] < limit));
     end
   end
 
@@ -383,23 +384,44 @@ module ctm_sch_arb
   // ---------------------------------------------------------------------------
   // Port state update
   // ---------------------------------------------------------------------------
-  // The balance is credits in use: reservations of operations in flight plus
-  // consumption not yet returned. With credits disabled only the reservations
-  // are kept, so enabling credits starts the port from its full count.
+  // The balance holds the reservations of services in flight, plus the wire
+  // bytes consumed by responses and corrections, less 64 bytes per credit
+  // returned. With credits disabled only the reservations are kept, so
+  // enabling credits starts the port from its full count. Responses,
+  // corrections and credit returns are summed into one register per port a
+  // clock ahead, so the balance takes a four-input add.
   sch_balance_t [PortsPerPipe-1:0] balance_d;
+  sch_balance_t [PortsPerPipe-1:0] settle_d;
+  sch_balance_t [PortsPerPipe-1:0] settle_q;
 
   always_comb begin
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
       logic enabled;
-      enabled         = (port_credit_cfg_i[port] != '0);
-      balance_d[port] = balance_q[port] - sch_balance_t'(enabled && credit_pulse_q[port]);
-      if (reserve_valid_i && (reserve_port_i == port[0])) begin
-        balance_d[port] = balance_d[port] + sch_balance_t'(reserve_i);
+      enabled        = (port_credit_cfg_i[port] != '0);
+      settle_d[port] = '0;
+      if (enabled && credit_pulse_q[port]) begin
+        settle_d[port] = -sch_balance_t'(CreditBytes);
+      end
+      if (enabled && cor_valid_i && (cor_class_i[PipeClassWidth-1] == port[0])) begin
+        settle_d[port] = settle_d[port] + sch_balance_t'(cor_delta_i);
       end
       if (done_valid_i && (done_class_i[PipeClassWidth-1] == port[0])) begin
-        balance_d[port] = balance_d[port] - sch_balance_t'(done_reserve_i) +
-                          (enabled ? sch_balance_t'(done_consumed_i) : '0);
+        settle_d[port] = settle_d[port] - sch_balance_t'({1'b0, done_reserve_i}) +
+                         (enabled ? sch_balance_t'({1'b0, done_consumed_i}) : '0);
       end
+
+      balance_d[port] = balance_q[port] + settle_q[port];
+      if (reserve_valid_i && (reserve_port_i == port[0])) begin
+        balance_d[port] = balance_d[port] + sch_balance_t'({1'b0, reserve_i});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else begin
+      settle_q <= settle_d;
     end
   end
 
@@ -437,6 +459,15 @@ module ctm_sch_arb
   // No class balance comes near the end of its range
   logic [PipeClasses-1:0] balance_far;
 
+  // Nor does a port balance
+  logic [PortsPerPipe-1:0] port_far;
+
+  always_comb begin
+    for (int unsigned port = 0; port < PortsPerPipe; port++) begin
+      port_far[port] = balance_q[port][BalanceWidth-1] != balance_q[port][BalanceWidth-2];
+    end
+  end
+
   always_comb begin
     for (int unsigned cls = 0; cls < PipeClasses; cls++) begin
       balance_far[cls] = class_def_q[cls][ClassDefWidth-1] != class_def_q[cls][ClassDefWidth-2];
@@ -454,6 +485,10 @@ module ctm_sch_arb
   `CTM_ASSERT(arb_window_one_hot, $onehot0(window_mask[0]))
   `CTM_ASSERT(arb_window_within_limit, issue_o |-> !class_window[issue_class_o])
   `CTM_ASSERT(arb_balance_bounded, balance_far == '0)
+  `CTM_ASSERT(arb_port_balance_bounded, port_far == '0)
+  `CTM_ASSERT(arb_credit_issue_below_limit,
+              (issue_o && (port_credit_cfg_i[issue_port] != '0)) |->
+              (balance_q[issue_port] < sch_balance_t'({port_credit_cfg_i[issue_port], 6'b000000})))
   `CTM_ASSERT(arb_window_port_within_limit,
               issue_o |-> !port_window[issue_class_o[PipeClassWidth-1]])
   `CTM_ASSERT_KNOWN(arb_issue_known, issue_o)

@@ -51,21 +51,15 @@ module ctm_sch_dispatch
   // ---------------------------------------------------------------------------
   // Reservations
   // ---------------------------------------------------------------------------
-  // The credit reservation bounds what the response can consume: the charge
-  // never exceeds the deficit and an operation takes at most MaxPktsPerOp
-  // packets.
-  deficit_t                  op_deficit;
-  logic     [DeficitWidth:0] reserve_sum;
+  // Port credits and shapers both reserve on the deficit handed after the
+  // cap. The charge never exceeds it and an operation takes at most
+  // MaxPktsPerOp packets, so the reservation covers what the response consumes.
+  assign reserve_o = sch_reserve_t'(handed_i) + sch_reserve_t'(OpWireBytes);
 
-  // Shapers reserve on the deficit after the cap, and only those that are on
+  // Shapers reserve only where they are on
   assign shape_o = sch_shape_reserve_t'(handed_i) + sch_shape_reserve_t'({overhead_i, 5'b00000});
   assign shape_class_o = class_limit_i[{queue_i.port, queue_i.cls}] != '0;
   assign shape_port_o = port_limit_i[queue_i.port] != '0;
-
-  // Credits are reserved on the deficit before the cap, which covers more
-  assign op_deficit  = deficit_i[DeficitWidth-1] ? '0 : deficit_i;
-  assign reserve_sum = {1'b0, op_deficit} + (DeficitWidth + 1)'(OpWireBytes + 63);
-  assign reserve_o   = sch_reserve_t'(reserve_sum >> 6);
 
   // ---------------------------------------------------------------------------
   // Operation FIFO
@@ -134,6 +128,7 @@ module ctm_sch_dispatch
   `CTM_ASSERT(sch_op_valid_stable, (op_valid_o && !op_ready_i) |=> op_valid_o)
   `CTM_ASSERT(sch_op_data_stable, (op_valid_o && !op_ready_i) |=> $stable(op_o))
   `CTM_ASSERT(sch_op_fifo_room, issue_i |-> !op_full)
+  `CTM_ASSERT(sch_reserve_within_cap, issue_i |-> (handed_i <= sch_room_t'(PauseCap)))
   `CTM_ASSERT_KNOWN(sch_op_valid_known, op_valid_o)
 
 endmodule

@@ -91,9 +91,8 @@ module ctm_sch_rsp
     end
     r0_wire     = (OpChargeWidth + 2)'(rsp_i.charge) +
                   (OpChargeWidth + 2)'({rsp_i.packets, 4'b0000}) +
-                  (OpChargeWidth + 2)'({rsp_i.packets, 2'b00}) +
-                  (OpChargeWidth + 2)'(63);
-    r0_consumed = sch_reserve_t'(r0_wire >> 6);
+                  (OpChargeWidth + 2)'({rsp_i.packets, 2'b00});
+    r0_consumed = sch_reserve_t'(r0_wire);
   end
 
   // The front push of the next clock is decided here and registered per
@@ -210,6 +209,8 @@ module ctm_sch_rsp
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  `CTM_ASSERT(sch_reserve_covers_wire,
+              (rsp_valid_i && head_valid_i) |-> (r0_wire <= (OpChargeWidth + 2)'(head_i.reserve)))
   `CTM_ASSERT(sch_round_hit_registered,
               r1_valid_q |-> (r1_round_hit_q == (r1_next_tag == round_i[r1_class])))
   `CTM_ASSERT(sch_front_mask_matches,

@@ -126,6 +126,7 @@ module tb_sch;
   typedef struct {
     int     queue;
     int     delta;
+    int     wire_bytes;
     longint due;
   } model_cor_t;
 
@@ -190,10 +191,14 @@ module tb_sch;
   int          dm_quantum;
   int          dm_checked;
 
-  int          credit_count     [ NumPorts];
-  int          credit_debt      [ NumPorts];
-  int          credit_rate_pct;
-  int          credit_min       [ NumPorts];
+  // MAC of each port: frames enter when their last beat leaves egress, drain
+  // at mac_rate bytes per clock, and a credit goes back for every 64 wire
+  // bytes drained
+  longint      mac_held         [ NumPorts];
+  int          mac_carry        [ NumPorts];
+  int          mac_rate         [ NumPorts];
+  longint      mac_peak         [ NumPorts];
+  longint      mac_received     [ NumPorts];
   longint      consumed         [ NumPorts];
   longint      returned         [ NumPorts];
 
@@ -255,15 +260,16 @@ module tb_sch;
     dm_quantum   = 2048;
     dm_checked   = 0;
     for (int port = 0; port < NumPorts; port++) begin
-      credit_count[port] = 0;
-      credit_debt[port]  = 0;
-      credit_min[port]   = 0;
+      mac_held[port]     = 0;
+      mac_carry[port]    = 0;
+      mac_rate[port]     = 128;
+      mac_peak[port]     = 0;
+      mac_received[port] = 0;
       consumed[port]     = 0;
       returned[port]     = 0;
     end
     active_list.delete();
     charge_noise    = 0;
-    credit_rate_pct = 100;
     lat_min         = 8;
     lat_max         = 12;
     cor_lat_min     = 16;
@@ -395,6 +401,7 @@ module tb_sch;
               model_cor_t c;
               c.queue = q;
               c.delta = int'(pkt_len[q][0]) - int'(pkt_charge[q][0]);
+              c.wire_bytes = int'(pkt_len[q][0]) + WireOverhead;
               c.due   = cycle + ((charge_noise != 0) ? rand_range(20, 200) :
                                                        rand_range(cor_lat_min, cor_lat_max));
               if (cor_delay_force >= 0) c.due = cycle + cor_delay_force;
@@ -437,7 +444,6 @@ module tb_sch;
           model_rsp_t r;
           deq_rsp_t   d;
           int         port;
-          int         credits_used;
           r             = rsp_fifo[p].pop_front();
           d.queue       = queue_t'(r.queue);
           d.packets     = op_pkts_t'(r.packets);
@@ -458,14 +464,8 @@ module tb_sch;
               dm_new_round = 1'b1;
             end
           end
-          port                 = port_of(r.queue);
-          credits_used         = (r.charge + 20 * r.packets + 63) / 64;
-          consumed[port] += credits_used;
-          if (cfg.port_credit[port] != 0) begin
-            credit_count[port] -= credits_used;
-            credit_debt[port] += credits_used;
-            if (credit_count[port] < credit_min[port]) credit_min[port] = credit_count[port];
-          end
+          port = port_of(r.queue);
+          consumed[port] += r.charge + WireOverhead * r.packets;
           if (bl_hold[r.queue]) begin
             bl_hold[r.queue] = 1'b0;
             if (!bl_queued[r.queue]) begin
@@ -493,6 +493,8 @@ module tb_sch;
           model_cor_t c;
           c = cor_fifo[p].pop_front();
           if (c.queue == dm_queue) dm_deficit -= c.delta;
+          mac_held[port_of(c.queue)] += c.wire_bytes;
+          mac_received[port_of(c.queue)] += c.wire_bytes;
           cor_valid[p] <= 1'b1;
           cor[p].queue <= queue_t'(c.queue);
           cor[p].delta <= CorrWidth'(c.delta);
@@ -501,15 +503,20 @@ module tb_sch;
         op_ready[p] <= (int'($urandom % 100) < ready_pct[p]);
       end
 
-      // Credit returns from the port model
+      // MAC drain and credit returns, one pulse per clock at most
       for (int port = 0; port < NumPorts; port++) begin
+        longint drained;
+        drained = (mac_held[port] < mac_rate[port]) ? mac_held[port] : mac_rate[port];
+        mac_held[port] -= drained;
+        mac_carry[port] += int'(drained);
         credit_pulse[port] <= 1'b0;
-        if (credit_debt[port] > 0 && int'($urandom % 100) < credit_rate_pct) begin
-          credit_debt[port]--;
-          credit_count[port]++;
+        if (mac_carry[port] >= 64) begin
+          mac_carry[port] -= 64;
           returned[port]++;
           credit_pulse[port] <= 1'b1;
         end
+        if (cfg.port_credit[port] != 0 && mac_held[port] + mac_carry[port] > mac_peak[port])
+          mac_peak[port] = mac_held[port] + mac_carry[port];
       end
     end
   end
@@ -1016,6 +1023,25 @@ module tb_sch;
     end
     ready_pct[1] = 100;
     drain(20000, "strict");
+
+    // One queue of strict class 5 is in flight for most clocks, and class 1
+    // below it is served while it is
+    for (int i = 0; i < active_list.size(); i++) backlog[active_list[i]] = 0;
+    cfg.cls[3*NumClasses+5].strict = 1'b1;
+    add_queue(int'(make_queue(3, 5, 40)), 64, 512, 16, 0);
+    add_queue(int'(make_queue(3, 1, 40)), 64, 512, 16, 0);
+    commits_on = 1'b1;
+    repeat (300) @(posedge clk);
+    for (int g = 0; g < NumGroups; g++) group_bytes[g] = 0;
+    measuring = 1'b1;
+    repeat (10000) @(posedge clk);
+    measuring = 1'b0;
+    $display("  class 5 bytes %0d with one queue, class 1 bytes %0d", group_bytes[29],
+             group_bytes[25]);
+    if (group_bytes[29] == 0 || group_bytes[25] == 0) begin
+      fail("class below a strict class in flight not served");
+    end
+    end_backlog(20000, "strict in flight");
   endtask
 
   task automatic phase_pause();
@@ -1041,6 +1067,26 @@ module tb_sch;
     drain(20000, "pause");
   endtask
 
+  // Wire bytes a port's MAC may hold for the credits of the port, four
+  // services of at most 32,704 + 32 * 20 bytes beyond its count
+  function automatic longint mac_bound(int credits);
+    return 64 * longint'(credits) + 4 * (32704 + 32 * WireOverhead);
+  endfunction
+
+  // Counts restart, and the MAC keeps the bytes drained but not yet returned
+  function automatic void mac_start(int port);
+    mac_peak[port]     = 0;
+    mac_received[port] = 0;
+    returned[port]     = 0;
+  endfunction
+
+  function automatic void check_mac_peak(int port, int credits, string name);
+    $display("  %s: MAC peak %0d bytes, bound %0d", name, mac_peak[port], mac_bound(credits));
+    if (mac_peak[port] > mac_bound(credits))
+      fail($sformatf("%s: MAC of port %0d held %0d bytes, bound %0d", name, port,
+                     mac_peak[port], mac_bound(credits)));
+  endfunction
+
   task automatic phase_credits();
     int     limit;
     longint start;
@@ -1048,8 +1094,7 @@ module tb_sch;
     real    rate;
     real    return_rate;
     $display("[%0d] phase: port credits", cycle);
-    limit           = 40;
-    credit_rate_pct = 30;
+    limit = 40;
     for (int i = 0; i < 4; i++) add_queue(int'(make_queue(1, 0, 60 + i)), 64, 1500, 16, 0);
     for (int i = 0; i < 4; i++) add_queue(int'(make_queue(0, 0, 60 + i)), 64, 1500, 16, 0);
     // Traffic first runs without credits, then port 1 starts with its full
@@ -1058,34 +1103,86 @@ module tb_sch;
     commits_on = 1'b1;
     repeat (2000) @(posedge clk);
     drain(20000, "credits off");
+    while (cor_fifo[0].size() != 0 || mac_held[1] != 0) @(posedge clk);
     repeat (8) @(posedge clk);
     @(negedge clk);
+    mac_start(1);
+    mac_rate[1]        = 20;
     cfg.port_credit[1] = 16'(limit);
-    credit_count[1]    = limit;
     commits_on         = 1'b1;
     repeat (1000) @(posedge clk);
     start          = consumed[1];
     start_returned = returned[1];
     repeat (10000) @(posedge clk);
     rate        = real'(consumed[1] - start) / 10000.0;
-    return_rate = real'(returned[1] - start_returned) / 10000.0;
-    $display("  port 1 credits per clock %0.3f with returns at %0.3f, lowest count %0d", rate,
-             return_rate, credit_min[1]);
-    // Reservation covers every operation, so the count can fall below zero by at
-    // most the two operations still in the issue pipeline. An operation's
-    // deficit is below the quantum plus one packet.
-    if (credit_min[1] < -2 * ((2048 + 1500 + 160 + 63) / 64)) begin
-      fail($sformatf("port credit count fell to %0d", credit_min[1]));
-    end
-    // Consumption differs from the returns of the window only by the change of
-    // the count, which lies between the limit and the lowest count allowed above
-    if (rate > return_rate + 0.016 || rate < 0.25) begin
-      fail($sformatf("credit consumption rate %0.3f with returns at %0.3f", rate, return_rate));
+    return_rate = 64.0 * real'(returned[1] - start_returned) / 10000.0;
+    $display("  port 1 wire bytes per clock %0.2f with returns at %0.2f", rate, return_rate);
+    check_mac_peak(1, limit, "credits");
+    // The port keeps its MAC busy, and consumption differs from the returns
+    // only by the change of the balance and of the MAC's holding
+    if (return_rate < 0.9 * real'(mac_rate[1]) ||
+        rate > return_rate + real'(mac_bound(limit)) / 10000.0) begin
+      fail($sformatf("wire bytes per clock %0.2f with returns at %0.2f", rate, return_rate));
     end
     cfg.port_credit[1] = '0;
     drain(40000, "credits");
   endtask
 
+  // A MAC returns a credit for every 64 wire bytes it drains. Services of one
+  // 64-byte frame each, and then of mixed lengths, must all pass a small
+  // PortCredit, and the balance must come back to the bytes not yet returned.
+  task automatic credit_run(int base, int credits, int low, int high, int quantum, int frames,
+                            string name);
+    int     queues[4];
+    int     sent;
+    int     clocks;
+    longint balance;
+    longint balance_start;
+    mac_start(1);
+    balance_start = longint'(u_dut.g_pipe[0].u_pipe.u_arb.balance_q[1]);
+    consumed[1] = 0;
+    for (int i = 0; i < 4; i++) begin
+      queues[i] = int'(make_queue(1, 0, base + i));
+      set_quantum(queues[i], quantum);
+      add_queue(queues[i], low, high, 0, 0);
+    end
+    @(negedge clk);
+    cfg.port_credit[1] = 16'(credits);
+    force_delta_on     = 1'b1;
+    force_delta        = 0;
+    for (int i = 0; i < frames; i++) commit_packet(queues[i%4]);
+    clocks = 0;
+    do begin
+      @(posedge clk);
+      clocks++;
+      sent = 0;
+      for (int i = 0; i < 4; i++) sent += pkt_len[queues[i]].size() + int'(outstanding[queues[i]]);
+    end while (sent != 0 && clocks < 2000 + 2 * frames * (high + 84) / mac_rate[1]);
+    while (sent == 0 && (cor_fifo[0].size() != 0 || mac_held[1] != 0)) @(posedge clk);
+    repeat (100) @(posedge clk);
+    $display("  %s: %0d of %0d frames left, %0d wire bytes, %0d credits returned", name,
+             sent, frames, mac_received[1], returned[1]);
+    if (sent != 0) fail($sformatf("%s: port stopped with %0d frames waiting", name, sent));
+    check_mac_peak(1, credits, name);
+    if (returned[1] != mac_received[1] / 64)
+      fail($sformatf("%s: MAC returned %0d credits for %0d wire bytes", name, returned[1],
+                     mac_received[1]));
+    balance = longint'(u_dut.g_pipe[0].u_pipe.u_arb.balance_q[1]);
+    if (balance - balance_start != mac_received[1] - 64 * returned[1])
+      fail($sformatf("%s: port balance went from %0d to %0d bytes for %0d bytes not returned",
+                     name, balance_start, balance, mac_received[1] - 64 * returned[1]));
+    force_delta_on     = 1'b0;
+    cfg.port_credit[1] = '0;
+    active_list.delete();
+  endtask
+
+  task automatic phase_credit_return();
+    $display("[%0d] phase: credits returned per 64 bytes drained", cycle);
+    mac_rate[1] = 40;
+    credit_run(70, 50, 64, 64, 64, 300, "64-byte frames, 50 credits");
+    credit_run(74, 9, 64, 1500, 2048, 200, "mixed lengths, 9 credits");
+    credit_run(78, 2, 64, 9216, 2048, 60, "mixed lengths, 2 credits");
+  endtask
 
   // ---------------------------------------------------------------------------
   // Deficit corrections in and out of the round
@@ -2203,6 +2300,15 @@ module tb_sch;
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
+    if ($test$plusargs("credit_only")) begin
+      phase_credits();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_credit_return();
+      $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
+      $finish;
+    end
     if ($test$plusargs("random_only")) begin
       phase_random(30000, 1'b0);
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
@@ -2238,6 +2344,10 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_credits();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_credit_return();
     do_reset(2);
     wait_init();
     default_cfg();
