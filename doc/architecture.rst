@@ -244,7 +244,13 @@ Port                         Dir  Use
 quantum and deficit. Classes of a port are served by strict priority or by weight. A
 class paused by ``pfc_pause_i`` is not eligible. Each pipe alternates between its two
 ports and issues at most one dequeue operation per clock, carrying the queue and its
-deficit. A port with credits enabled is served only while its credit count is positive.
+deficit. A port with credits enabled keeps a signed balance of wire bytes in use and is
+served only while the balance is below 64 bytes per credit of PortCredit. A service
+reserves its handed deficit plus 640 bytes at issue, its response replaces that with its
+charge plus 20 bytes per packet, each packet's correction from egress is added, and
+each credit pulse takes off 64 bytes. Responses, corrections and pulses are summed into
+one register per port a clock ahead, so the balance update is a four-input add
+(interface specification, section 5.3).
 
 Each class round is kept as two linked lists per class, with a two-bit round tag on
 every element. List A takes newly active queues, tagged with the round in progress, so

@@ -623,11 +623,12 @@ listed in the following table.
      - Ten services of one port are issued on consecutive clocks while the credit count
        is 1. If credits were taken only at the responses, the count would fall to -399.
      - Medium
-     - Not present in the RTL. Each service reserves ``ceil((D + 20 * 32) / 64)``
-       credits at its issue, and only the two services in the issue pipeline can start
-       past a count of zero. The interface specification, section 5.3, now describes the
-       reservation and gives the MAC buffer bound of PortCredit + 1,042 credits.
-     - Unit test ``sch`` (port credit phase, lowest count checked).
+     - Not present in the RTL. Each service reserves its handed deficit plus 640 wire
+       bytes at its issue, and at most four services can start past the limit. The
+       interface specification, section 5.3, describes the reservation and gives the
+       MAC buffer bound of ``64 * PortCredit + 133,376`` bytes plus the corrections
+       still to come.
+     - Unit test ``sch`` (port credit phases, MAC holding checked against the bound).
    * - SV-4
      - A class shaper at 1 Gb/s with 8 backlogged queues of 64-byte frames issues 8
        services of 25 packets before any response charges it. ``T`` falls to about

@@ -1138,7 +1138,9 @@ module tb_sch;
     int     clocks;
     longint balance;
     longint balance_start;
+    int     carry_start;
     mac_start(1);
+    carry_start   = mac_carry[1];
     balance_start = longint'(u_dut.g_pipe[0].u_pipe.u_arb.balance_q[1]);
     consumed[1] = 0;
     for (int i = 0; i < 4; i++) begin
@@ -1164,7 +1166,7 @@ module tb_sch;
              sent, frames, mac_received[1], returned[1]);
     if (sent != 0) fail($sformatf("%s: port stopped with %0d frames waiting", name, sent));
     check_mac_peak(1, credits, name);
-    if (returned[1] != mac_received[1] / 64)
+    if (returned[1] != (mac_received[1] + carry_start) / 64)
       fail($sformatf("%s: MAC returned %0d credits for %0d wire bytes", name, returned[1],
                      mac_received[1]));
     balance = longint'(u_dut.g_pipe[0].u_pipe.u_arb.balance_q[1]);
