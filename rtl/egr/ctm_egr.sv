@@ -357,8 +357,9 @@ module ctm_egr
       s1_next.length[SignedLenWidth-1:7] - (SignedLenWidth - 7)'(line_index), s1_next.length[6:0]
     };
     if (abort_take) begin
-      // The held line closes the packet with its 112 bytes
-      s1_next.length = (signed_len_t'(cur_q.cells) <<< 8) - signed_len_t'(HeaderBytes);
+      // The held line closes the packet with its 112 bytes. The length is what
+      // the lines taken framed, because the correction must match the wire.
+      s1_next.length = signed_len_t'({line_index, 7'b0000000}) - signed_len_t'(HeaderBytes);
       s1_next.own    = signed_len_t'(LineBytes - HeaderBytes);
     end
   end

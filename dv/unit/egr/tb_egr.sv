@@ -436,7 +436,7 @@ module tb_egr;
       e.data = new[lines_sent * LineBytes - HeaderBytes];
       for (int i = 0; i < e.data.size(); i++) e.data[i] = stored[i+HeaderBytes];
       e.err   = 1'b1;
-      e.delta = cells * BufferBytes - HeaderBytes - charge;
+      e.delta = e.data.size() - charge;
     end else begin
       e.data = new[eff_len];
       for (int i = 0; i < eff_len; i++) e.data[i] = stored[i+HeaderBytes];
