@@ -1248,3 +1248,62 @@ of them failed there.
        QuarRelease write, and one while the pipes take no op and eight quarantines fill
        the action queue. Both queues must be quarantined and LostEvents must not rise.
        On the RTL before the fix both conflicts were lost.
+
+11. Port Credit and Write Error Review
+======================================
+
+The byte-based port credit rule (interface specification, sections 2.3 and 5.3) was
+reviewed against the RTL of the scheduler and of egress. The port credit findings are
+listed in the following table. Both were fixed in the RTL after the review, and the unit
+phase of each was also run on the RTL before its fix, where it failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Status
+     - Coverage
+   * - CR-P1
+     - A packet cut short at egress, because its chain broke after its first record
+       (a double-bit error in a link entry, for example), returned its correction from
+       its nominal length ``cells * 256 - 16``, while the frame sent was shorter. The
+       port balance kept the difference for good, 2,048 bytes for a 4,000-byte packet
+       broken after its first node, so two such packets were enough to stop a port with
+       PortCredit 50 (3,200 bytes) for good.
+     - High
+     - Fixed. Egress gives a cut-short packet the length it framed, 128 bytes for each
+       line sent less the 16 of the header, on its last beat. The correction uses that
+       length for both the port balance and the deficit of the queue, so a queue is
+       charged the bytes it sent. A MAC counts the bytes it received for a frame that
+       ends with the error bit set (interface specification, section 2.3).
+     - Unit test ``egr``: the correction of every cut-short packet of the random phases
+       is checked against the bytes the bench received for it. On the RTL before the fix
+       the run failed with 94 mismatches. No top-level test breaks a chain with
+       PortCredit nonzero and a sink that pulses from the bytes it receives.
+   * - CR-P2
+     - PortCredit written from nonzero to zero and back with traffic left a lasting
+       offset, because consumption, corrections and pulses were counted only while
+       PortCredit was nonzero. The consumption in the balance at the write of zero
+       stayed there, and after the MAC had drained, a write of the old value found the
+       balance at its limit with no pulse to come, so the port was never served again.
+       Written nonzero while the MAC still held frames sent with PortCredit zero, the
+       pulses of those frames took the balance below the bytes in use, and the MAC could
+       be sent that much beyond its bound.
+     - High
+     - Fixed. The balance counts reservations, consumption, corrections and pulses
+       whatever PortCredit holds, and PortCredit is used only by the gate. The balance
+       saturates at the ends of its 24-bit range for a MAC that never pulses, and
+       assertion ``arb_port_balance_bounded`` checks that it does not saturate while
+       PortCredit is nonzero. Interface specification, section 5.3 gives the effect of a
+       PortCredit write.
+     - Unit test ``sch``, PortCredit write phase with PortCredit 20 and a MAC draining 16
+       bytes per clock: a write of 0 with a backlog waiting, a write of 20 once the MAC
+       has drained, then a write of 20 while the MAC holds about 300,000 bytes sent with
+       PortCredit 0. Every frame must be served, the idle balance must equal the bytes
+       the MAC has not returned, and no frame may reach the MAC while it holds more
+       than the bound. On the RTL before the fix the port stopped with 200 frames
+       waiting, and a frame reached the MAC while it held 458,570 bytes against a bound
+       of 134,656.

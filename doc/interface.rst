@@ -94,11 +94,12 @@ The queue and ECN bit are valid on every beat of a packet. The error bit is vali
 the last beat and is zero on the other beats.
 
 A MAC pulses ``port_credit_i`` of its port once for every 64 wire bytes it has drained
-from its buffer. A frame of length ``L`` counts ``L + 20`` wire bytes whatever
-WireOverhead holds, and the bytes short of 64 at the end of a frame are carried into
-the next one. Only one pulse per clock is taken, so a MAC that drains more than 64
-bytes in a clock sends the extra pulses in later clocks. Section 5.3 gives the use of
-the credits and the buffer a MAC needs.
+from its buffer, whatever PortCredit holds. A frame of length ``L`` counts ``L + 20``
+wire bytes whatever WireOverhead holds, where ``L`` is the bytes it received, also for a
+frame that ends with the error bit set. The bytes short of 64 at the end of a frame are
+carried into the next one. Only one pulse per clock is taken, so a MAC that drains more
+than 64 bytes in a clock sends the extra pulses in later clocks. Section 5.3 gives the
+use of the credits and the buffer a MAC needs.
 
 2.4 Memory channels (build D)
 -----------------------------
@@ -440,7 +441,8 @@ issued with a deficit and removes up to 32 whole packets from the queue while th
 charges fit in it. The charge of a packet is its normalized length: the packet's buffers
 times the average bytes per buffer of the packets that start in the same node. When the
 packet's last beat has left, egress returns the difference between its exact length and
-its charge, called its correction.
+its charge, called its correction. The length of a packet cut short because its chain
+broke (section 6) is the bytes sent up to and including its error EOP.
 
 The deficit of a queue changes only by the events of the following table, and each event
 is applied exactly once.
@@ -530,8 +532,8 @@ class round robin, and it counts in the selection windows of its shapers (sectio
 although it reserves nothing and is charged nothing. Byte shares are not changed by it,
 because class balances are charged only at responses.
 
-A port whose PortCredit is nonzero keeps a signed balance of wire bytes in use, which
-starts at zero. The balance changes by the events of the following table.
+Each port keeps a signed balance of wire bytes in use, which starts at zero. The balance
+changes by the events of the following table, whatever PortCredit holds.
 
 =====================================  ================================================
 Event                                  Change of the balance
@@ -563,8 +565,14 @@ packets of one length it is at most 21 bytes for each 32,704 bytes of their char
 (section 5.5), and for mixed lengths it follows the normalization of section 5.2. A MAC
 buffer of that size is never overrun.
 
-With PortCredit zero (the reset value) credits are not used and pulses are ignored.
-The order of a PortCredit write with services in flight is free.
+With PortCredit zero (the reset value) the port is served whatever its balance. A
+PortCredit write leaves the balance as it is, and the gate uses the new value from the
+second clock after the write. A port whose PortCredit is set from zero with services in
+flight, or while its MAC still holds frames, is therefore served once the balance has
+come below the new limit, and the bound above holds for the frames sent after that. A
+port whose MAC never pulses must keep PortCredit at zero, because its balance only
+grows. The balance saturates at the ends of its 24-bit range, which a MAC that pulses
+as section 2.3 requires never reaches.
 
 5.4 Shapers
 -----------

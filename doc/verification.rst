@@ -207,7 +207,8 @@ qm_deq        Committed counts, fit and charge, fresh and parked heads, drain de
               responses returned back to back beside scrub reads of flipped idle rows,
               with the lost count checked against the events raised
 sch           DWRR shares, strict and weighted classes, debt of an idle class, port
-              alternation, port credits, pause, deficit correction against a deficit
+              alternation, port credits, PortCredit writes with traffic in flight and
+              with a MAC still full, pause, deficit correction against a deficit
               model in and out of the round, joins into the round in progress, shaper
               rates over 10^6 clocks, 8 queues per shaped class at 1 and 10 Gb/s and a
               99 Gb/s port of one-packet services, a 45 Gb/s port beside a port ready in
@@ -229,8 +230,9 @@ rd            One burst per record over consecutive buffers, ID use, reorder int
               end-list check of a channel against the rule on 4,000 random lists
 rd_d          The ``rd`` bench with the build D package, in which the runs share bursts
               of up to three one-buffer packets and drop the beats between them
-egr           Framing, header strip and check, error EOP causes, poison table, two poisons
-              against the full table in consecutive clocks, releases, free back-pressure
+egr           Framing, header strip and check, error EOP causes, the correction of a
+              packet cut short, poison table, two poisons against the full table in
+              consecutive clocks, releases, free back-pressure
 egr_events    Header errors beside a poison that meets the full table in every clock, with
               the event stream checked to end when both stop
 sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a

@@ -386,33 +386,49 @@ module ctm_sch_arb
   // ---------------------------------------------------------------------------
   // The balance holds the reservations of services in flight, plus the wire
   // bytes consumed by responses and corrections, less 64 bytes per credit
-  // returned. With credits disabled only the reservations are kept, so
-  // enabling credits starts the port from its full count. Responses,
+  // returned. It is kept whatever PortCredit holds, which only opens or shuts
+  // the gate, so a PortCredit write never leaves an offset behind. Responses,
   // corrections and credit returns are summed into one register per port a
   // clock ahead, so the balance takes a four-input add.
+  typedef logic signed [BalanceWidth+1:0] balance_sum_t;
+
+  localparam sch_balance_t BalanceMax = sch_balance_t'({1'b0, {(BalanceWidth - 1) {1'b1}}});
+  localparam sch_balance_t BalanceMin = sch_balance_t'({1'b1, {(BalanceWidth - 1) {1'b0}}});
+
   sch_balance_t [PortsPerPipe-1:0] balance_d;
+  balance_sum_t [PortsPerPipe-1:0] balance_sum;
+  logic         [PortsPerPipe-1:0] balance_clamp;
   sch_balance_t [PortsPerPipe-1:0] settle_d;
   sch_balance_t [PortsPerPipe-1:0] settle_q;
 
   always_comb begin
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
-      logic enabled;
-      enabled        = (port_credit_cfg_i[port] != '0);
       settle_d[port] = '0;
-      if (enabled && credit_pulse_q[port]) begin
+      if (credit_pulse_q[port]) begin
         settle_d[port] = -sch_balance_t'(CreditBytes);
       end
-      if (enabled && cor_valid_i && (cor_class_i[PipeClassWidth-1] == port[0])) begin
+      if (cor_valid_i && (cor_class_i[PipeClassWidth-1] == port[0])) begin
         settle_d[port] = settle_d[port] + sch_balance_t'(cor_delta_i);
       end
       if (done_valid_i && (done_class_i[PipeClassWidth-1] == port[0])) begin
         settle_d[port] = settle_d[port] - sch_balance_t'({1'b0, done_reserve_i}) +
-                         (enabled ? sch_balance_t'({1'b0, done_consumed_i}) : '0);
+                         sch_balance_t'({1'b0, done_consumed_i});
       end
 
-      balance_d[port] = balance_q[port] + settle_q[port];
+      balance_sum[port] = balance_sum_t'(balance_q[port]) + balance_sum_t'(settle_q[port]);
       if (reserve_valid_i && (reserve_port_i == port[0])) begin
-        balance_d[port] = balance_d[port] + sch_balance_t'({1'b0, reserve_i});
+        balance_sum[port] = balance_sum[port] + balance_sum_t'({1'b0, reserve_i});
+      end
+
+      // Saturate so that a MAC that stops pulsing cannot wrap the balance
+      balance_clamp[port] = (balance_sum[port][BalanceWidth+1:BalanceWidth-1] != 3'b000) &&
+                            (balance_sum[port][BalanceWidth+1:BalanceWidth-1] != 3'b111);
+      if (!balance_clamp[port]) begin
+        balance_d[port] = sch_balance_t'(balance_sum[port]);
+      end else if (balance_sum[port][BalanceWidth+1]) begin
+        balance_d[port] = BalanceMin;
+      end else begin
+        balance_d[port] = BalanceMax;
       end
     end
   end
@@ -459,12 +475,12 @@ module ctm_sch_arb
   // No class balance comes near the end of its range
   logic [PipeClasses-1:0] balance_far;
 
-  // Nor does a port balance
-  logic [PortsPerPipe-1:0] port_far;
+  // A port balance saturates only while its credits are off
+  logic [PortsPerPipe-1:0] port_clamp_on;
 
   always_comb begin
     for (int unsigned port = 0; port < PortsPerPipe; port++) begin
-      port_far[port] = balance_q[port][BalanceWidth-1] != balance_q[port][BalanceWidth-2];
+      port_clamp_on[port] = balance_clamp[port] && (port_credit_cfg_i[port] != '0);
     end
   end
 
@@ -485,7 +501,7 @@ module ctm_sch_arb
   `CTM_ASSERT(arb_window_one_hot, $onehot0(window_mask[0]))
   `CTM_ASSERT(arb_window_within_limit, issue_o |-> !class_window[issue_class_o])
   `CTM_ASSERT(arb_balance_bounded, balance_far == '0)
-  `CTM_ASSERT(arb_port_balance_bounded, port_far == '0)
+  `CTM_ASSERT(arb_port_balance_bounded, port_clamp_on == '0)
   `CTM_ASSERT(arb_credit_issue_below_limit,
               (issue_o && (port_credit_cfg_i[issue_port] != '0)) |->
               (balance_q[issue_port] < sch_balance_t'({port_credit_cfg_i[issue_port], 6'b000000})))

@@ -198,6 +198,7 @@ module tb_sch;
   int          mac_carry        [ NumPorts];
   int          mac_rate         [ NumPorts];
   longint      mac_peak         [ NumPorts];
+  longint      mac_entry_peak   [ NumPorts];
   longint      mac_received     [ NumPorts];
   longint      consumed         [ NumPorts];
   longint      returned         [ NumPorts];
@@ -260,13 +261,14 @@ module tb_sch;
     dm_quantum   = 2048;
     dm_checked   = 0;
     for (int port = 0; port < NumPorts; port++) begin
-      mac_held[port]     = 0;
-      mac_carry[port]    = 0;
-      mac_rate[port]     = 128;
-      mac_peak[port]     = 0;
-      mac_received[port] = 0;
-      consumed[port]     = 0;
-      returned[port]     = 0;
+      mac_held[port]       = 0;
+      mac_carry[port]      = 0;
+      mac_rate[port]       = 128;
+      mac_peak[port]       = 0;
+      mac_entry_peak[port] = 0;
+      mac_received[port]   = 0;
+      consumed[port]       = 0;
+      returned[port]       = 0;
     end
     active_list.delete();
     charge_noise    = 0;
@@ -491,10 +493,14 @@ module tb_sch;
         cor_valid[p] <= 1'b0;
         if (cor_fifo[p].size() > 0 && cor_fifo[p][0].due <= cycle) begin
           model_cor_t c;
-          c = cor_fifo[p].pop_front();
+          int         mac;
+          c   = cor_fifo[p].pop_front();
+          mac = port_of(c.queue);
           if (c.queue == dm_queue) dm_deficit -= c.delta;
-          mac_held[port_of(c.queue)] += c.wire_bytes;
-          mac_received[port_of(c.queue)] += c.wire_bytes;
+          mac_held[mac] += c.wire_bytes;
+          mac_received[mac] += c.wire_bytes;
+          if (cfg.port_credit[mac] != 0 && mac_held[mac] > mac_entry_peak[mac])
+            mac_entry_peak[mac] = mac_held[mac];
           cor_valid[p] <= 1'b1;
           cor[p].queue <= queue_t'(c.queue);
           cor[p].delta <= CorrWidth'(c.delta);
@@ -1075,9 +1081,10 @@ module tb_sch;
 
   // Counts restart, and the MAC keeps the bytes drained but not yet returned
   function automatic void mac_start(int port);
-    mac_peak[port]     = 0;
-    mac_received[port] = 0;
-    returned[port]     = 0;
+    mac_peak[port]       = 0;
+    mac_entry_peak[port] = 0;
+    mac_received[port]   = 0;
+    returned[port]       = 0;
   endfunction
 
   function automatic void check_mac_peak(int port, int credits, string name);
@@ -1098,12 +1105,12 @@ module tb_sch;
     for (int i = 0; i < 4; i++) add_queue(int'(make_queue(1, 0, 60 + i)), 64, 1500, 16, 0);
     for (int i = 0; i < 4; i++) add_queue(int'(make_queue(0, 0, 60 + i)), 64, 1500, 16, 0);
     // Traffic first runs without credits, then port 1 starts with its full
-    // count. Credits are enabled with nothing in flight, because the order of
-    // the enable with operations in flight is free.
+    // count. Credits are enabled once the MAC has returned the credits of that
+    // traffic, so that the peak counts only traffic sent with credits on.
     commits_on = 1'b1;
     repeat (2000) @(posedge clk);
     drain(20000, "credits off");
-    while (cor_fifo[0].size() != 0 || mac_held[1] != 0) @(posedge clk);
+    while (cor_fifo[0].size() != 0 || mac_held[1] != 0 || mac_carry[1] >= 64) @(posedge clk);
     repeat (8) @(posedge clk);
     @(negedge clk);
     mac_start(1);
@@ -1138,8 +1145,10 @@ module tb_sch;
     int     clocks;
     longint balance;
     longint balance_start;
+    int     carry_start;
     mac_start(1);
     balance_start = longint'(u_dut.g_pipe[0].u_pipe.u_arb.balance_q[1]);
+    carry_start   = mac_carry[1];
     consumed[1] = 0;
     for (int i = 0; i < 4; i++) begin
       queues[i] = int'(make_queue(1, 0, base + i));
@@ -1164,7 +1173,7 @@ module tb_sch;
              sent, frames, mac_received[1], returned[1]);
     if (sent != 0) fail($sformatf("%s: port stopped with %0d frames waiting", name, sent));
     check_mac_peak(1, credits, name);
-    if (returned[1] != mac_received[1] / 64)
+    if (returned[1] != (mac_received[1] + carry_start) / 64)
       fail($sformatf("%s: MAC returned %0d credits for %0d wire bytes", name, returned[1],
                      mac_received[1]));
     balance = longint'(u_dut.g_pipe[0].u_pipe.u_arb.balance_q[1]);
@@ -1182,6 +1191,97 @@ module tb_sch;
     credit_run(70, 50, 64, 64, 64, 300, "64-byte frames, 50 credits");
     credit_run(74, 9, 64, 1500, 2048, 200, "mixed lengths, 9 credits");
     credit_run(78, 2, 64, 9216, 2048, 60, "mixed lengths, 2 credits");
+  endtask
+
+  // Frames committed to the queues of a credit write phase are all served
+  task automatic credit_write_serve(int queues[4], int frames, int limit, string name);
+    int sent;
+    int clocks;
+    for (int i = 0; i < frames; i++) commit_packet(queues[i%4]);
+    clocks = 0;
+    do begin
+      @(posedge clk);
+      clocks++;
+      sent = 0;
+      for (int i = 0; i < 4; i++) sent += pkt_len[queues[i]].size() + int'(outstanding[queues[i]]);
+    end while (sent != 0 && clocks < limit);
+    if (sent != 0) fail($sformatf("%s: port stopped with %0d frames waiting", name, sent));
+    while (cor_fifo[0].size() != 0) @(posedge clk);
+  endtask
+
+  // The balance of an idle port is what its drained MAC has not returned
+  task automatic credit_write_idle(longint balance_start, int carry_start, string name);
+    longint balance;
+    while (mac_held[1] != 0 || mac_carry[1] >= 64) @(posedge clk);
+    repeat (20) @(posedge clk);
+    balance = longint'(u_dut.g_pipe[0].u_pipe.u_arb.balance_q[1]);
+    if (balance - balance_start != longint'(mac_carry[1] - carry_start))
+      fail($sformatf("%s: idle port balance moved by %0d bytes, MAC remainder by %0d", name,
+                     balance - balance_start, mac_carry[1] - carry_start));
+  endtask
+
+  // PortCredit is switched off with the port at its limit and on again once
+  // the MAC has drained, and the port must be served again. It is then
+  // switched on while the MAC still holds more than the bound in frames sent
+  // with credits off, and no frame may reach the MAC until it is back within
+  // the bound.
+  task automatic phase_credit_write();
+    int     queues[4];
+    int     credits;
+    longint balance_start;
+    int     carry_start;
+    $display("[%0d] phase: PortCredit written with traffic in flight", cycle);
+    credits       = 20;
+    mac_rate[1]   = 16;
+    balance_start = longint'(u_dut.g_pipe[0].u_pipe.u_arb.balance_q[1]);
+    carry_start   = mac_carry[1];
+    for (int i = 0; i < 4; i++) begin
+      queues[i] = int'(make_queue(1, 0, 80 + i));
+      set_quantum(queues[i], 2048);
+      add_queue(queues[i], 64, 1500, 0, 0);
+    end
+    force_delta_on = 1'b1;
+    force_delta    = 0;
+
+    // On, then off with a backlog waiting
+    @(negedge clk);
+    mac_start(1);
+    cfg.port_credit[1] = 16'(credits);
+    for (int i = 0; i < 400; i++) commit_packet(queues[i%4]);
+    repeat (3000) @(posedge clk);
+    check_mac_peak(1, credits, "before the write of 0");
+    @(negedge clk);
+    cfg.port_credit[1] = '0;
+    credit_write_serve(queues, 0, 100000, "after the write of 0");
+    credit_write_idle(balance_start, carry_start, "after the write of 0");
+
+    // On again with the MAC drained
+    @(negedge clk);
+    mac_start(1);
+    cfg.port_credit[1] = 16'(credits);
+    credit_write_serve(queues, 200, 100000, "on again");
+    check_mac_peak(1, credits, "on again");
+    credit_write_idle(balance_start, carry_start, "on again");
+
+    // Off with a backlog that fills the MAC, then on while it drains
+    @(negedge clk);
+    cfg.port_credit[1] = '0;
+    credit_write_serve(queues, 400, 100000, "MAC filled with credits off");
+    $display("  MAC holds %0d bytes at the write, bound %0d", mac_held[1], mac_bound(credits));
+    if (mac_held[1] <= mac_bound(credits)) fail("MAC not filled past the bound with credits off");
+    @(negedge clk);
+    mac_start(1);
+    cfg.port_credit[1] = 16'(credits);
+    credit_write_serve(queues, 300, 200000, "on with the MAC full");
+    $display("  MAC held at most %0d bytes when a frame reached it", mac_entry_peak[1]);
+    if (mac_entry_peak[1] > mac_bound(credits))
+      fail($sformatf("on with the MAC full: a frame reached the MAC holding %0d bytes, bound %0d",
+                     mac_entry_peak[1], mac_bound(credits)));
+    credit_write_idle(balance_start, carry_start, "on with the MAC full");
+
+    force_delta_on     = 1'b0;
+    cfg.port_credit[1] = '0;
+    active_list.delete();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2306,6 +2406,10 @@ module tb_sch;
       wait_init();
       default_cfg();
       phase_credit_return();
+      do_reset(2);
+      wait_init();
+      default_cfg();
+      phase_credit_write();
       $display("TEST %s sch", errors == 0 ? "PASSED" : "FAILED");
       $finish;
     end
@@ -2348,6 +2452,10 @@ module tb_sch;
     wait_init();
     default_cfg();
     phase_credit_return();
+    do_reset(2);
+    wait_init();
+    default_cfg();
+    phase_credit_write();
     do_reset(2);
     wait_init();
     default_cfg();
