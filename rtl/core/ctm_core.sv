@@ -112,18 +112,17 @@ module ctm_core
   logic         [StackPorts-1:0] lnk_aux_rsp_valid;
   lnk_aux_rsp_t [StackPorts-1:0] lnk_aux_rsp;
 
-  logic      [NumPipes-1:0] plan_valid;
-  wr_plan_t  [NumPipes-1:0] plan;
-  logic      [NumPipes-1:0] plan_ready;
-  logic      [NumPipes-1:0] stg_rd_en;
-  stg_line_t [NumPipes-1:0] stg_rd_line;
-  line_t     [NumPipes-1:0] stg_rd_data;
-  logic      [NumPipes-1:0] stg_done;
-  logic      [NumPipes-1:0] commit_valid;
-  commit_t   [NumPipes-1:0] commit;
-  logic                     commit_ready;
-  logic                     poison_valid;
-  poison_t                  poison;
+  logic       [     NumPipes-1:0] plan_valid;
+  wr_plan_t   [     NumPipes-1:0] plan;
+  logic       [     NumPipes-1:0] plan_ready;
+  logic       [     NumPipes-1:0] stg_rd_en;
+  stg_line_t  [     NumPipes-1:0] stg_rd_line;
+  line_t      [     NumPipes-1:0] stg_rd_data;
+  logic       [     NumPipes-1:0] stg_done;
+  logic       [     NumPipes-1:0] commit_valid;
+  commit_t    [     NumPipes-1:0] commit;
+  logic                           commit_ready;
+  poison_wr_t [PoisonWrLanes-1:0] poison_wr;
 
   logic         [NumPipes-1:0] bl_valid;
   queue_t       [NumPipes-1:0] bl_queue;
@@ -192,7 +191,6 @@ module ctm_core
   assign err_lost[UnitSram]  = sram_err_lost_i;
 
   // Sources with no lost count of their own
-  assign err_lost[UnitWr]  = '0;
   assign err_lost[UnitRas] = '0;
 
   logic            log_pop;
@@ -441,8 +439,9 @@ module ctm_core
     .commit_valid_o(commit_valid),
     .commit_o      (commit),
     .commit_ready_i(commit_ready),
-    .poison_valid_o(poison_valid),
-    .poison_o      (poison),
+    .clear_valid_i (alloc_take),
+    .clear_node_i  (alloc_node),
+    .poison_wr_o   (poison_wr),
     .chan_busy_o   (chan_busy),
     .aw_valid_o    (aw_valid_o),
     .aw_o          (aw_o),
@@ -454,7 +453,8 @@ module ctm_core
     .b_i           (b_i),
     .b_ready_o     (b_ready_o),
     .err_valid_o   (err_valid[UnitWr]),
-    .err_o         (err[UnitWr])
+    .err_o         (err[UnitWr]),
+    .err_lost_o    (err_lost[UnitWr])
   );
 
   // ---------------------------------------------------------------------------
@@ -534,8 +534,7 @@ module ctm_core
       .m_tlast_o     (m_axis_tlast_o[pipe]),
       .m_tdest_o     (m_axis_tdest_o[pipe]),
       .m_tuser_o     (m_axis_tuser_o[pipe]),
-      .poison_valid_i(poison_valid && (queue_pipe(poison.queue) == pipe_t'(pipe))),
-      .poison_i      (poison),
+      .poison_wr_i   (poison_wr),
       .cor_valid_o   (cor_valid[pipe]),
       .cor_o         (cor[pipe]),
       .rel_valid_o   (adm_rel_valid[pipe]),

@@ -28,8 +28,7 @@ module ctm_egr
   output logic [    PortWidth-1:0] m_tdest_o,
   output logic [TuserOutWidth-1:0] m_tuser_o,
 
-  input logic    poison_valid_i,
-  input poison_t poison_i,
+  input poison_wr_t [PoisonWrLanes-1:0] poison_wr_i,
 
   output logic         cor_valid_o,
   output deficit_cor_t cor_o,
@@ -143,6 +142,70 @@ module ctm_egr
   end
 
   // ---------------------------------------------------------------------------
+  // Record stage and poison lookup
+  // ---------------------------------------------------------------------------
+  // A record waits one clock or more in this stage while its packet's slot
+  // bit is read, so the current record below takes it with the bit known.
+  logic                            pre_valid_q;
+  seg_t                            pre_q;
+  logic                            pre_ready;
+  logic                            pre_load;
+  logic                            lookup;
+  poison_code_t                    lookup_code;
+  logic         [SlotsPerNode-1:0] lookup_bits;
+  logic                            lookup_single;
+  logic                            lookup_double;
+  logic                            lookup_q;
+  logic                            poison_hit;
+  logic                            rec_take;
+
+  assign rec_ready_o = running_q && pre_ready;
+  assign pre_load    = rec_valid_i && rec_ready_o;
+  assign lookup      = pre_load && (rec_i.kind == SegData) && rec_i.pkt_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_valid_q <= 1'b0;
+      lookup_q    <= 1'b0;
+    end else begin
+      if (pre_load) begin
+        pre_valid_q <= 1'b1;
+        lookup_q    <= lookup;
+      end else if (rec_take) begin
+        pre_valid_q <= 1'b0;
+        lookup_q    <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pre_load) begin
+      pre_q <= rec_i;
+    end
+  end
+
+  ctm_egr_poison u_poison (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .wr_i     (poison_wr_i),
+    .rd_en_i  (lookup),
+    .rd_node_i(rec_i.node),
+    .rd_code_o(lookup_code)
+  );
+
+  ctm_secded_dec #(
+    .DataWidth(SlotsPerNode)
+  ) u_lookup_dec (
+    .code_i      (lookup_code),
+    .data_o      (lookup_bits),
+    .err_single_o(lookup_single),
+    .err_double_o(lookup_double)
+  );
+
+  // A double error leaves the bit unknown, so the packet is taken as poisoned
+  assign poison_hit = lookup_bits[pre_q.first_slot] || lookup_double;
+
+  // ---------------------------------------------------------------------------
   // Current record
   // ---------------------------------------------------------------------------
   logic       cur_valid_q;
@@ -154,21 +217,18 @@ module ctm_egr
   logic       line_take;
   logic       abort_take;
   logic       cur_done;
-  logic       rec_take;
   logic       free_full;
   logic       free_room;
   logic       free_push;
   free_evt_t  free_push_evt;
   pkt_seq_t   started_q;
   pkt_seq_t   done_q;
-  logic       poison_hit;
-  logic       poison_full;
 
   assign line_take    = cur_valid_q && (cur_q.kind == SegData) && line_valid_i && s1_free;
   assign abort_take   = cur_valid_q && (cur_q.kind == SegAbort) && s1_free;
   assign cur_done     = abort_take || (line_take && (cur_left_q == rec_lines_t'(1)));
-  assign rec_ready_o  = running_q && (!cur_valid_q || cur_done) && free_room;
-  assign rec_take     = rec_valid_i && rec_ready_o;
+  assign rec_take     = pre_valid_q && (!cur_valid_q || cur_done) && free_room;
+  assign pre_ready    = !pre_valid_q || rec_take;
   assign line_ready_o = running_q && cur_valid_q && (cur_q.kind == SegData) && s1_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,11 +237,11 @@ module ctm_egr
       started_q   <= '0;
     end else begin
       if (rec_take) begin
-        cur_valid_q <= (rec_i.kind == SegData) || (rec_i.kind == SegAbort);
+        cur_valid_q <= (pre_q.kind == SegData) || (pre_q.kind == SegAbort);
       end else if (cur_done) begin
         cur_valid_q <= 1'b0;
       end
-      if (rec_take && (rec_i.kind == SegData) && rec_i.pkt_first) begin
+      if (rec_take && (pre_q.kind == SegData) && pre_q.pkt_first) begin
         started_q <= started_q + pkt_seq_t'(1);
       end
     end
@@ -189,38 +249,22 @@ module ctm_egr
 
   always_ff @(posedge clk_i) begin
     if (rec_take) begin
-      cur_q.kind       <= rec_i.kind;
-      cur_q.pkt_last   <= rec_i.pkt_last;
-      cur_q.queue      <= rec_i.queue;
-      cur_q.in_port    <= rec_i.in_port;
-      cur_q.cells      <= rec_i.cells;
-      cur_q.charge     <= rec_i.charge;
-      cur_q.node       <= rec_i.node;
-      cur_q.last_beats <= rec_i.last_beats;
-      cur_left_q       <= record_lines(rec_i.slots, rec_i.last_beats);
-      cur_first_line_q <= rec_i.pkt_first;
-      cur_poisoned_q   <= poison_hit;
+      cur_q.kind       <= pre_q.kind;
+      cur_q.pkt_last   <= pre_q.pkt_last;
+      cur_q.queue      <= pre_q.queue;
+      cur_q.in_port    <= pre_q.in_port;
+      cur_q.cells      <= pre_q.cells;
+      cur_q.charge     <= pre_q.charge;
+      cur_q.node       <= pre_q.node;
+      cur_q.last_beats <= pre_q.last_beats;
+      cur_left_q       <= record_lines(pre_q.slots, pre_q.last_beats);
+      cur_first_line_q <= pre_q.pkt_first;
+      cur_poisoned_q   <= lookup_q && poison_hit;
     end else if (line_take) begin
       cur_left_q       <= cur_left_q - rec_lines_t'(1);
       cur_first_line_q <= 1'b0;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Poisoned packets
-  // ---------------------------------------------------------------------------
-  ctm_egr_poison u_poison (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .insert_i     (poison_valid_i),
-    .insert_node_i(poison_i.node),
-    .insert_slot_i(poison_i.slot),
-    .insert_full_o(poison_full),
-    .lookup_i     (rec_take && (rec_i.kind == SegData) && rec_i.pkt_first),
-    .lookup_node_i(rec_i.node),
-    .lookup_slot_i(rec_i.first_slot),
-    .lookup_hit_o (poison_hit)
-  );
 
   // ---------------------------------------------------------------------------
   // Node releases, in record order behind the packets before them
@@ -242,12 +286,12 @@ module ctm_egr
   logic [$clog2(ReleaseDepth+1)-1:0] rel_count;
 
   assign free_push = rec_take &&
-                     ((rec_i.kind == SegRelease) || (rec_i.kind == SegMarker) || rec_i.free_node);
-  assign free_push_evt.marker = (rec_i.kind == SegMarker);
-  assign free_push_evt.mark.queue = rec_i.queue;
-  assign free_push_evt.mark.audit = rec_i.pkt_first;
-  assign free_push_evt.node = rec_i.node;
-  assign free_push_evt.seq = started_q + pkt_seq_t'((rec_i.kind == SegData) && rec_i.pkt_first);
+                     ((pre_q.kind == SegRelease) || (pre_q.kind == SegMarker) || pre_q.free_node);
+  assign free_push_evt.marker = (pre_q.kind == SegMarker);
+  assign free_push_evt.mark.queue = pre_q.queue;
+  assign free_push_evt.mark.audit = pre_q.pkt_first;
+  assign free_push_evt.node = pre_q.node;
+  assign free_push_evt.seq = started_q + pkt_seq_t'((pre_q.kind == SegData) && pre_q.pkt_first);
   assign free_wait = free_head.seq - done_q;
   assign free_pop = !free_empty && !rel_full && ((free_wait == '0) || free_wait[PktSeqWidth-1]);
   assign free_room = (32'(free_count) < FreeDepth);
@@ -636,16 +680,20 @@ module ctm_egr
 
   assign hdr_err = s2_take && !s1_q.abort && s1_q.last && !s1_q.hdr_ok;
 
+  logic ecc_err;
+
+  assign ecc_err = rec_take && lookup_q && (lookup_single || lookup_double);
+
   always_comb begin
-    evt_valid    = {poison_full, hdr_err};
+    evt_valid    = {ecc_err, hdr_err};
     evt[0].code  = ErrHeader;
     evt[0].unit  = err_unit_e'(32'(UnitEgr0) + Pipe);
     evt[0].queue = view_queue;
     evt[0].node  = view_node;
-    evt[1].code  = ErrPoisonFull;
+    evt[1].code  = lookup_double ? ErrEccDouble : ErrEccSingle;
     evt[1].unit  = err_unit_e'(32'(UnitEgr0) + Pipe);
-    evt[1].queue = poison_i.queue;
-    evt[1].node  = poison_i.node;
+    evt[1].queue = pre_q.queue;
+    evt[1].node  = pre_q.node;
   end
 
   ctm_evt_queue #(
@@ -677,7 +725,7 @@ module ctm_egr
 
   assign tx_stall          = m_tvalid_o && !m_tready_i;
   assign free_stall        = free_valid_o && !free_ready_i;
-  assign rec_opens_packet  = rec_take && (rec_i.kind == SegData) && rec_i.pkt_first;
+  assign rec_opens_packet  = rec_take && (pre_q.kind == SegData) && pre_q.pkt_first;
   assign cur_packet_closed = !cur_valid_q || cur_q.pkt_last || cur_q.kind == SegAbort;
 
   assign buffer_ends = (cur_left_q == rec_lines_t'(1)) ||

@@ -1,5 +1,5 @@
 // =============================================================================
-// ctm_egr_poison.sv : table of packets with a failed write
+// ctm_egr_poison.sv : one copy of the slot poison bits
 // =============================================================================
 
 `include "ctm_assert.svh"
@@ -11,72 +11,68 @@ module ctm_egr_poison
   input logic clk_i,
   input logic rst_ni,
 
-  input  logic  insert_i,
-  input  node_t insert_node_i,
-  input  slot_t insert_slot_i,
-  output logic  insert_full_o,
+  input poison_wr_t [PoisonWrLanes-1:0] wr_i,
 
-  input  logic  lookup_i,
-  input  node_t lookup_node_i,
-  input  slot_t lookup_slot_i,
-  output logic  lookup_hit_o
+  input  logic         rd_en_i,
+  input  node_t        rd_node_i,
+  output poison_code_t rd_code_o
 );
 
-  typedef logic [$clog2(PoisonEntries)-1:0] entry_idx_t;
-
-  logic       [PoisonEntries-1:0] valid_q;
-  node_t      [PoisonEntries-1:0] node_q;
-  slot_t      [PoisonEntries-1:0] slot_q;
-  logic       [PoisonEntries-1:0] match;
-  logic                           free_found;
-  entry_idx_t                     free_idx;
-
   // ---------------------------------------------------------------------------
-  // Lookup and free entry
+  // Banks, one per channel
   // ---------------------------------------------------------------------------
-  always_comb begin
-    free_found = 1'b0;
-    free_idx   = '0;
-    for (int unsigned entry = 0; entry < PoisonEntries; entry++) begin
-      match[entry] = lookup_i && valid_q[entry] && (node_q[entry] == lookup_node_i) &&
-                     (slot_q[entry] == lookup_slot_i);
-      if (!free_found && !valid_q[entry]) begin
-        free_found = 1'b1;
-        free_idx   = entry_idx_t'(entry);
-      end
-    end
-  end
+  poison_code_t [NumChannels-1:0] bank_rd;
+  chan_t                          rd_chan_q;
 
-  assign lookup_hit_o  = |match;
-  assign insert_full_o = insert_i && !free_found;
+  logic [NumChannels-1:0][PoisonWrLanes-1:0] lane_hit;
 
-  // ---------------------------------------------------------------------------
-  // Entry update
-  // ---------------------------------------------------------------------------
-  // A hit clears its entry, so a node reused later is not taken for poisoned.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      for (int unsigned entry = 0; entry < PoisonEntries; entry++) begin
-        if (match[entry]) begin
-          valid_q[entry] <= 1'b0;
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_bank
+    logic         wr_en;
+    node_index_t  wr_index;
+    poison_code_t wr_code;
+
+    always_comb begin
+      wr_en    = 1'b0;
+      wr_index = '0;
+      wr_code  = '0;
+      for (int unsigned lane = 0; lane < PoisonWrLanes; lane++) begin
+        lane_hit[chan][lane] = wr_i[lane].valid && (node_chan(wr_i[lane].node) == chan_t'(chan));
+        if (lane_hit[chan][lane]) begin
+          wr_en    = 1'b1;
+          wr_index = node_index(wr_i[lane].node);
+          wr_code  = wr_i[lane].code;
         end
       end
-      if (insert_i && free_found) begin
-        valid_q[free_idx] <= 1'b1;
-      end
+    end
+
+    ctm_ram_1r1w #(
+      .Depth(NodesPerChan),
+      .Width(PoisonCodeWidth)
+    ) u_bits (
+      .clk_i    (clk_i),
+      .wr_en_i  (wr_en),
+      .wr_addr_i(wr_index),
+      .wr_data_i(wr_code),
+      .rd_en_i  (rd_en_i && (node_chan(rd_node_i) == chan_t'(chan))),
+      .rd_addr_i(node_index(rd_node_i)),
+      .rd_data_o(bank_rd[chan])
+    );
+
+    `CTM_ASSERT(poison_one_write_per_bank, $onehot0(lane_hit[chan]))
+  end
+
+  // The bank's read data holds until its next read, so the channel is kept
+  // with it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_chan_q <= '0;
+    end else if (rd_en_i) begin
+      rd_chan_q <= node_chan(rd_node_i);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (insert_i && free_found) begin
-      node_q[free_idx] <= insert_node_i;
-      slot_q[free_idx] <= insert_slot_i;
-    end
-  end
+  assign rd_code_o = bank_rd[rd_chan_q];
 
-  `CTM_ASSERT(poison_single_hit, $onehot0(match))
-  `CTM_ASSERT_KNOWN(poison_insert_known, insert_i)
+  `CTM_ASSERT_KNOWN(poison_rd_en_known, rd_en_i)
 
 endmodule

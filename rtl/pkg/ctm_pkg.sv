@@ -80,7 +80,8 @@ package ctm_pkg;
   localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
-  localparam int unsigned PoisonEntries = 8;
+  localparam int unsigned PoisonCodeWidth = 13;
+  localparam int unsigned PoisonWrLanes = 3;
 
   // ---------------------------------------------------------------------------
   // Stream sideband
@@ -343,12 +344,15 @@ package ctm_pkg;
     pkt_count_t seq;
   } commit_t;
 
-  // ctm_wr to ctm_egr of the queue's pipe
+  // ctm_wr to every copy of the poison bits: one node's eight slot bits,
+  // SECDED coded. Lanes 0 and 1 clear newly taken nodes, lane 2 sets a bit.
+  typedef logic [PoisonCodeWidth-1:0] poison_code_t;
+
   typedef struct packed {
-    queue_t queue;
-    node_t  node;
-    slot_t  slot;
-  } poison_t;
+    logic         valid;
+    node_t        node;
+    poison_code_t code;
+  } poison_wr_t;
 
   // ---------------------------------------------------------------------------
   // Dequeue path
@@ -445,7 +449,6 @@ package ctm_pkg;
     ErrWriteResp  = 4'd6,
     ErrReadResp   = 4'd7,
     ErrHeader     = 4'd8,
-    ErrPoisonFull = 4'd9,
     ErrStackLost  = 4'd10,
     ErrCountRange = 4'd11,
     ErrPktFormat  = 4'd12,

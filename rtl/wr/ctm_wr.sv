@@ -8,33 +8,35 @@ module ctm_wr
   import ctm_pkg::*;
   import ctm_wr_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic      [   NumPipes-1:0] plan_valid_i,
-  input  wr_plan_t  [   NumPipes-1:0] plan_i,
-  output logic      [   NumPipes-1:0] plan_ready_o,
-  output logic      [   NumPipes-1:0] stg_rd_en_o,
-  output stg_line_t [   NumPipes-1:0] stg_rd_line_o,
-  input  line_t     [   NumPipes-1:0] stg_rd_data_i,
-  input  logic      [   NumPipes-1:0] stg_rd_err_i,
-  output logic      [   NumPipes-1:0] stg_done_o,
-  output logic      [   NumPipes-1:0] commit_valid_o,
-  output commit_t   [   NumPipes-1:0] commit_o,
-  input  logic                        commit_ready_i,
-  output logic                        poison_valid_o,
-  output poison_t                     poison_o,
-  output logic      [NumChannels-1:0] chan_busy_o,
-  output logic      [NumChannels-1:0] aw_valid_o,
-  output axi_a_t    [NumChannels-1:0] aw_o,
-  input  logic      [NumChannels-1:0] aw_ready_i,
-  output logic      [NumChannels-1:0] w_valid_o,
-  output axi_w_t    [NumChannels-1:0] w_o,
-  input  logic      [NumChannels-1:0] w_ready_i,
-  input  logic      [NumChannels-1:0] b_valid_i,
-  input  axi_b_t    [NumChannels-1:0] b_i,
-  output logic      [NumChannels-1:0] b_ready_o,
-  output logic                        err_valid_o,
-  output err_evt_t                    err_o
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  logic       [     NumPipes-1:0] plan_valid_i,
+  input  wr_plan_t   [     NumPipes-1:0] plan_i,
+  output logic       [     NumPipes-1:0] plan_ready_o,
+  output logic       [     NumPipes-1:0] stg_rd_en_o,
+  output stg_line_t  [     NumPipes-1:0] stg_rd_line_o,
+  input  line_t      [     NumPipes-1:0] stg_rd_data_i,
+  input  logic       [     NumPipes-1:0] stg_rd_err_i,
+  output logic       [     NumPipes-1:0] stg_done_o,
+  output logic       [     NumPipes-1:0] commit_valid_o,
+  output commit_t    [     NumPipes-1:0] commit_o,
+  input  logic                           commit_ready_i,
+  input  logic       [     NumPipes-1:0] clear_valid_i,
+  input  node_t      [     NumPipes-1:0] clear_node_i,
+  output poison_wr_t [PoisonWrLanes-1:0] poison_wr_o,
+  output logic       [  NumChannels-1:0] chan_busy_o,
+  output logic       [  NumChannels-1:0] aw_valid_o,
+  output axi_a_t     [  NumChannels-1:0] aw_o,
+  input  logic       [  NumChannels-1:0] aw_ready_i,
+  output logic       [  NumChannels-1:0] w_valid_o,
+  output axi_w_t     [  NumChannels-1:0] w_o,
+  input  logic       [  NumChannels-1:0] w_ready_i,
+  input  logic       [  NumChannels-1:0] b_valid_i,
+  input  axi_b_t     [  NumChannels-1:0] b_i,
+  output logic       [  NumChannels-1:0] b_ready_o,
+  output logic                           err_valid_o,
+  output err_evt_t                       err_o,
+  output evt_lost_t                      err_lost_o
 );
 
   // ---------------------------------------------------------------------------
@@ -172,6 +174,13 @@ module ctm_wr
   // ---------------------------------------------------------------------------
   // Commit ROB
   // ---------------------------------------------------------------------------
+  logic     set_valid;
+  node_t    set_node;
+  slot_t    set_slot;
+  logic     set_done;
+  logic     rob_err_valid;
+  err_evt_t rob_err;
+
   ctm_wr_rob u_rob (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -184,11 +193,54 @@ module ctm_wr
     .commit_valid_o(commit_valid_o),
     .commit_o      (commit_o),
     .commit_ready_i(commit_ready_i),
-    .poison_valid_o(poison_valid_o),
-    .poison_o      (poison_o),
-    .err_valid_o   (err_valid_o),
-    .err_o         (err_o)
+    .set_valid_o   (set_valid),
+    .set_node_o    (set_node),
+    .set_slot_o    (set_slot),
+    .set_done_i    (set_done),
+    .err_valid_o   (rob_err_valid),
+    .err_o         (rob_err)
   );
+
+  // ---------------------------------------------------------------------------
+  // Slot poison bits
+  // ---------------------------------------------------------------------------
+  logic     poison_err_valid;
+  err_evt_t poison_err;
+
+  ctm_wr_poison u_poison (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clear_valid_i(clear_valid_i),
+    .clear_node_i (clear_node_i),
+    .set_valid_i  (set_valid),
+    .set_node_i   (set_node),
+    .set_slot_i   (set_slot),
+    .set_done_o   (set_done),
+    .wr_o         (poison_wr_o),
+    .err_valid_o  (poison_err_valid),
+    .err_o        (poison_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error events
+  // ---------------------------------------------------------------------------
+  logic [1:0] evt_lost;
+
+  ctm_evt_queue #(
+    .Pushes(2),
+    .Depth (2)
+  ) u_evt_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i({poison_err_valid, rob_err_valid}),
+    .push_evt_i  ({poison_err, rob_err}),
+    .pop_valid_o (err_valid_o),
+    .pop_evt_o   (err_o),
+    .pop_ready_i (1'b1),
+    .lost_o      (evt_lost)
+  );
+
+  assign err_lost_o = evt_lost_t'(evt_lost);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -19,8 +19,10 @@ module ctm_wr_rob
   output logic         [ NumPipes-1:0] commit_valid_o,
   output commit_t      [ NumPipes-1:0] commit_o,
   input  logic                         commit_ready_i,
-  output logic                         poison_valid_o,
-  output poison_t                      poison_o,
+  output logic                         set_valid_o,
+  output node_t                        set_node_o,
+  output slot_t                        set_slot_o,
+  input  logic                         set_done_i,
   output logic                         err_valid_o,
   output err_evt_t                     err_o
 );
@@ -120,13 +122,19 @@ module ctm_wr_rob
   // ---------------------------------------------------------------------------
   // Retire, two tags per clock
   // ---------------------------------------------------------------------------
-  // Only one poisoned packet leaves per clock, because poison_o is single.
+  // A poisoned packet retires only as tag0 and only once its slot bit is
+  // written, so the bit is in place before the packet can be dequeued.
   // Nothing retires without commit room; the room covers the two clocks from
   // here to commit_o.
+  logic set_read;
+  logic set_read_q;
+  logic set_valid_q;
+  logic marked_q;
+
   assign tag0 = retire_q;
   assign tag1 = retire_q + commit_tag_t'(1);
-  assign go0  = done[tag0] && commit_ready_i;
-  assign go1  = go0 && done[tag1] && !(poison_q[tag0] && poison_q[tag1]);
+  assign go0  = done[tag0] && commit_ready_i && (!poison_q[tag0] || marked_q);
+  assign go1  = go0 && done[tag1] && !poison_q[tag1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,7 +177,7 @@ module ctm_wr_rob
         .wr_en_i  (wr_en),
         .wr_addr_i(init_i[pipe].tag[CommitTagWidth-1:1]),
         .wr_data_i(wr_info),
-        .rd_en_i  (go0),
+        .rd_en_i  (go0 || set_read),
         .rd_addr_i(rd_addr),
         .rd_data_o(bank_rd[pipe][parity])
       );
@@ -177,7 +185,48 @@ module ctm_wr_rob
   end
 
   // ---------------------------------------------------------------------------
-  // Commit, poison and error outputs
+  // Slot bit of a poisoned tag0
+  // ---------------------------------------------------------------------------
+  // The packet's first buffer is read from the information banks while tag0
+  // waits, which leaves their read port free because go0 is low.
+  node_t set_node;
+  slot_t set_slot;
+
+  assign set_read = done[tag0] && poison_q[tag0] && !set_read_q && !set_valid_q && !marked_q;
+  assign set_node = bank_rd[owner_q[tag0]][tag0[0]].node;
+  assign set_slot = bank_rd[owner_q[tag0]][tag0[0]].slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_read_q  <= 1'b0;
+      set_valid_q <= 1'b0;
+      marked_q    <= 1'b0;
+    end else begin
+      set_read_q <= set_read;
+      if (set_read_q) begin
+        set_valid_q <= 1'b1;
+      end else if (set_done_i) begin
+        set_valid_q <= 1'b0;
+      end
+      if (set_done_i) begin
+        marked_q <= 1'b1;
+      end else if (go0) begin
+        marked_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (set_read_q) begin
+      set_node_o <= set_node;
+      set_slot_o <= set_slot;
+    end
+  end
+
+  assign set_valid_o = set_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Commit and error outputs
   // ---------------------------------------------------------------------------
   logic      [CommitLanes-1:0] lane_valid_q;
   pipe_t     [CommitLanes-1:0] lane_owner_q;
@@ -185,7 +234,6 @@ module ctm_wr_rob
   logic      [CommitLanes-1:0] lane_poison_q;
   logic      [CommitLanes-1:0] lane_resp_err_q;
   rob_info_t [CommitLanes-1:0] lane_info;
-  logic                        poison_lane;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,14 +257,10 @@ module ctm_wr_rob
     end
   end
 
-  assign poison_lane = lane_poison_q[1];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_valid_o <= '0;
       commit_o       <= '0;
-      poison_valid_o <= 1'b0;
-      poison_o       <= '0;
       err_valid_o    <= 1'b0;
       err_o          <= '0;
     end else begin
@@ -227,16 +271,12 @@ module ctm_wr_rob
           commit_o[lane].seq   <= lane_info[lane].seq;
         end
       end
-      poison_valid_o <= |lane_poison_q;
-      err_valid_o    <= |lane_resp_err_q;
-      if (|lane_poison_q) begin
-        poison_o.queue <= lane_info[poison_lane].queue;
-        poison_o.node  <= lane_info[poison_lane].node;
-        poison_o.slot  <= lane_info[poison_lane].slot;
-        err_o.code     <= ErrWriteResp;
-        err_o.unit     <= UnitWr;
-        err_o.queue    <= lane_info[poison_lane].queue;
-        err_o.node     <= lane_info[poison_lane].node;
+      err_valid_o <= lane_resp_err_q[0];
+      if (lane_poison_q[0]) begin
+        err_o.code  <= ErrWriteResp;
+        err_o.unit  <= UnitWr;
+        err_o.queue <= lane_info[0].queue;
+        err_o.node  <= lane_info[0].node;
       end
     end
   end
@@ -258,7 +298,12 @@ module ctm_wr_rob
       &rsp_valid_i && (rsp_i[0].tag == rsp_i[1].tag) |-> (remain_q[rsp_i[0].tag] >= cells_t'(2)))
   `CTM_ASSERT(rob_rsp_not_init,
               rsp_valid_i[0] && init_valid_i[0] |-> (rsp_i[0].tag != init_i[0].tag))
-  `CTM_ASSERT(rob_one_poison, $onehot0(lane_poison_q))
+  `CTM_ASSERT(rob_poison_lane0, !lane_poison_q[1])
+  `CTM_ASSERT(rob_poison_marked, go0 && poison_q[tag0] |-> marked_q)
+  `CTM_ASSERT(rob_set_one_tag, set_read |-> !go0)
+  `CTM_ASSERT(rob_set_done_valid, set_done_i |-> set_valid_q)
+  `CTM_ASSERT(rob_set_stable, set_valid_q && !set_done_i |=> set_valid_q && $stable
+                              ({set_node_o, set_slot_o}))
   `CTM_ASSERT(rob_resp_err_poisons, (lane_resp_err_q & ~lane_poison_q) == '0)
   `CTM_ASSERT(rob_bad_armed,
               bad_valid_i[0] |-> armed_q[bad_tag_i[0]] && (remain_q[bad_tag_i[0]] != '0))
@@ -266,11 +311,12 @@ module ctm_wr_rob
               bad_valid_i[1] |-> armed_q[bad_tag_i[1]] && (remain_q[bad_tag_i[1]] != '0))
   `CTM_ASSERT(rob_lanes_in_order, commit_valid_o[1] |-> commit_valid_o[0])
   `CTM_ASSERT_KNOWN(rob_commit_known, commit_valid_o)
-  `CTM_ASSERT_KNOWN(rob_poison_known, poison_valid_o)
+  `CTM_ASSERT_KNOWN(rob_set_known, set_valid_o)
 
   `CTM_COVER(rob_cover_two_commits, go1)
   `CTM_COVER(rob_cover_commit_held, done[tag0] && !commit_ready_i)
-  `CTM_COVER(rob_cover_poison_pair_split, go0 && done[tag1] && poison_q[tag0] && poison_q[tag1])
+  `CTM_COVER(rob_cover_poison_split, go0 && done[tag1] && poison_q[tag1])
+  `CTM_COVER(rob_cover_poison_held, done[tag0] && poison_q[tag0] && !marked_q && commit_ready_i)
   `CTM_COVER(rob_cover_same_tag_rsp, &rsp_valid_i && (rsp_i[0].tag == rsp_i[1].tag))
 
 endmodule

@@ -42,8 +42,7 @@ module tb_egr;
   logic                             m_tlast;
   logic         [    PortWidth-1:0] m_tdest;
   logic         [TuserOutWidth-1:0] m_tuser;
-  logic                             poison_valid;
-  poison_t                          poison;
+  poison_wr_t   [PoisonWrLanes-1:0] poison_wr;
   logic                             cor_valid;
   deficit_cor_t                     cor;
   logic                             rel_valid;
@@ -72,8 +71,7 @@ module tb_egr;
     .m_tlast_o     (m_tlast),
     .m_tdest_o     (m_tdest),
     .m_tuser_o     (m_tuser),
-    .poison_valid_i(poison_valid),
-    .poison_i      (poison),
+    .poison_wr_i   (poison_wr),
     .cor_valid_o   (cor_valid),
     .cor_o         (cor),
     .rel_valid_o   (rel_valid),
@@ -130,9 +128,11 @@ module tb_egr;
   exp_pkt_t  exp_pkts          [$];
   exp_free_t exp_frees         [$];
   int        exp_hdr_errs = 0;
-  int        exp_full_errs = 0;
+  int        exp_ecc_single = 0;
+  int        exp_ecc_double = 0;
   int        got_hdr_errs = 0;
-  int        got_full_errs = 0;
+  int        got_ecc_single = 0;
+  int        got_ecc_double = 0;
   int        pkts_done = 0;
   int        pkts_sent = 0;
 
@@ -146,13 +146,8 @@ module tb_egr;
     int    rec_index;
   } src_line_t;
 
-  typedef struct {
-    int node;
-    int slot;
-  } poison_key_t;
-
-  poison_key_t poison_table     [$];
   seg_t        src_recs         [$];
+  seg_t        pend_recs        [$];
   src_line_t   src_lines        [$];
   int          recs_pushed = 0;
   int          recs_popped = 0;
@@ -180,15 +175,6 @@ module tb_egr;
       if (rec_valid && rec_ready) begin
         void'(src_recs.pop_front());
         recs_popped++;
-        // A packet's first record takes its poison entry out of the table
-        if (rec.kind == SegData && rec.pkt_first) begin
-          foreach (poison_table[i]) begin
-            if (poison_table[i].node == int'(rec.node) && poison_table[i].slot == int'(rec.first_slot)) begin
-              poison_table.delete(i);
-              break;
-            end
-          end
-        end
       end
       if (line_valid && line_ready) begin
         void'(src_lines.pop_front());
@@ -230,6 +216,88 @@ module tb_egr;
   end
 
   // ---------------------------------------------------------------------------
+  // Slot poison bits as the write path keeps them
+  // ---------------------------------------------------------------------------
+  // Words are written on lane 2, one per clock. A packet's records are offered
+  // only after the words of its nodes are written, as a commit follows the
+  // write of its bit.
+  typedef struct {
+    int           node;
+    poison_code_t code;
+  } bit_write_t;
+
+  logic       [SlotsPerNode-1:0] node_bits [int];
+  bit                            node_flipped[int];
+  bit_write_t                    bit_writes[$];
+  int                            ecc_flips = 0;
+  bit                            clearing = 1'b0;
+
+  function automatic poison_code_t poison_encode(logic [SlotsPerNode-1:0] bits);
+    logic [PoisonCodeWidth-SlotsPerNode-2:0] parity;
+    parity = '0;
+    for (int i = 0; i < SlotsPerNode; i++) begin
+      if (bits[i]) parity ^= ($bits(parity))'(ctm_secded_pkg::data_position(i));
+    end
+    return {^{bits, parity}, parity, bits};
+  endfunction
+
+  function automatic void write_bits(int node, int flips);
+    poison_code_t code;
+    int           first;
+    code  = poison_encode(node_bits[node]);
+    first = rand_range(0, PoisonCodeWidth - 1);
+    for (int i = 0; i < flips; i++) code[(first+i)%PoisonCodeWidth] ^= 1'b1;
+    node_flipped[node] = (flips != 0);
+    bit_writes.push_back('{node: node, code: code});
+  endfunction
+
+  always @(negedge clk) begin
+    if (clearing) begin
+      // clear_all_bits drives the lanes
+    end else begin
+    poison_wr[0].valid <= 1'b0;
+    poison_wr[1].valid <= 1'b0;
+    poison_wr[2].valid <= 1'b0;
+    if (bit_writes.size() != 0) begin
+      bit_write_t w;
+      w = bit_writes.pop_front();
+      poison_wr[2].valid <= 1'b1;
+      poison_wr[2].node  <= node_t'(w.node);
+      poison_wr[2].code  <= w.code;
+    end
+    end
+  end
+
+  // Every node is cleared once, three banks per clock, as after allocation
+  task automatic clear_all_bits();
+    clearing = 1'b1;
+    for (int index = 0; index < NodesPerChan; index++) begin
+      for (int chan = 0; chan < NumChannels; chan += PoisonWrLanes) begin
+        @(negedge clk);
+        for (int lane = 0; lane < PoisonWrLanes; lane++) begin
+          int node;
+          node                     = (((chan + lane) % NumChannels) << NodeIndexWidth) + index;
+          node_bits[node]          = '0;
+          poison_wr[lane].valid <= 1'b1;
+          poison_wr[lane].node  <= node_t'(node);
+          poison_wr[lane].code  <= poison_encode('0);
+        end
+      end
+    end
+    @(negedge clk);
+    for (int lane = 0; lane < PoisonWrLanes; lane++) poison_wr[lane].valid <= 1'b0;
+    clearing = 1'b0;
+  endtask
+
+  task automatic flush_records();
+    if (bit_writes.size() != 0) begin
+      while (bit_writes.size() != 0) @(negedge clk);
+      @(negedge clk);
+    end
+    while (pend_recs.size() != 0) src_recs.push_back(pend_recs.pop_front());
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Packet builder
   // ---------------------------------------------------------------------------
   typedef enum int {
@@ -249,6 +317,10 @@ module tb_egr;
     node      = next_node;
     next_node = (next_node + 37) % NumNodes;
     if (next_node == 0) next_node = 1;
+    if (node_bits[node] != '0 || node_flipped[node]) begin
+      node_bits[node] = '0;
+      write_bits(node, 0);
+    end
     return node;
   endfunction
 
@@ -357,9 +429,17 @@ module tb_egr;
     end
     err_line = (fault == FaultLineErr) ? rand_range(0, (stored.size() + 127) / 128 - 1) : -1;
 
-    poisoned = 1'b0;
-    if (fault == FaultPoison) begin
-      poison_now(queue, first_node, first_slot, poisoned);
+    poisoned = (fault == FaultPoison);
+    if (poisoned) begin
+      node_bits[first_node][first_slot] = 1'b1;
+    end
+    if (poisoned || ecc_flips != 0) begin
+      write_bits(first_node, ecc_flips);
+    end
+    if (ecc_flips == 1) exp_ecc_single++;
+    if (ecc_flips == 2) begin
+      exp_ecc_double++;
+      poisoned = 1'b1;
     end
 
     while (buffer < cells) begin
@@ -446,10 +526,11 @@ module tb_egr;
     end
     exp_pkts.push_back(e);
     pkts_started++;
+    flush_records();
   endtask
 
   task automatic push_record(seg_t r);
-    src_recs.push_back(r);
+    pend_recs.push_back(r);
     recs_pushed++;
   endtask
 
@@ -463,23 +544,7 @@ module tb_egr;
     r.free_node = 1'b1;
     push_record(r);
     exp_frees.push_back('{node: node, after_pkts: pkts_started});
-  endtask
-
-  // The table holds PoisonEntries packets; one more is reported and not kept
-  task automatic poison_now(int queue, int node, int slot, output bit kept);
-    kept = (poison_table.size() < PoisonEntries);
-    if (kept) begin
-      poison_table.push_back('{node: node, slot: slot});
-    end else begin
-      exp_full_errs++;
-    end
-    @(negedge clk);
-    poison_valid = 1'b1;
-    poison.queue = queue_t'(queue);
-    poison.node  = node_t'(node);
-    poison.slot  = slot_t'(slot);
-    @(negedge clk);
-    poison_valid = 1'b0;
+    flush_records();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -600,7 +665,8 @@ module tb_egr;
     end
     if (rst_n && err_valid) begin
       if (err.code == ErrHeader && err.unit == UnitEgr0) got_hdr_errs++;
-      else if (err.code == ErrPoisonFull && err.unit == UnitEgr0) got_full_errs++;
+      else if (err.code == ErrEccSingle && err.unit == UnitEgr0) got_ecc_single++;
+      else if (err.code == ErrEccDouble && err.unit == UnitEgr0) got_ecc_double++;
       else fail($sformatf("unexpected error event %0d", err.code));
     end
   end
@@ -701,65 +767,62 @@ module tb_egr;
     wait_drained(40000, "free stall");
   endtask
 
-  task automatic phase_poison_full();
-    $display("[%0d] phase: poison table full", cycle);
-    // Records are held back so that nine poisons meet an eight-entry table
+  // Thirty poisoned packets wait behind held records, far more than any
+  // table of packets would hold, and every one must leave with an error EOP
+  task automatic phase_poison_many();
+    $display("[%0d] phase: thirty poisoned packets outstanding", cycle);
     valid_pct = 0;
     ready_pct = 100;
-    for (int i = 0; i < PoisonEntries + 1; i++) add_packet(rand_range(1, 600), FaultPoison, 1'b0);
-    repeat (5) @(posedge clk);
-    if (got_full_errs != exp_full_errs) fail("full poison table not reported");
+    for (int i = 0; i < 30; i++) add_packet(rand_range(1, 600), FaultPoison, 1'b0);
+    repeat (20) @(posedge clk);
     valid_pct = 100;
-    wait_drained(20000, "poison");
-  endtask
-
-  // Two poisons in consecutive clocks against a full table are both logged.
-  // Node 0 never holds a packet, so neither poison touches the traffic.
-  task automatic phase_poison_burst();
-    $display("[%0d] phase: poison burst", cycle);
-    valid_pct = 0;
-    ready_pct = 100;
-    for (int i = 0; i < PoisonEntries; i++) add_packet(rand_range(1, 600), FaultPoison, 1'b0);
-    repeat (5) @(posedge clk);
-    for (int slot = 0; slot < 2; slot++) begin
-      @(negedge clk);
-      poison_valid = 1'b1;
-      poison.queue = '0;
-      poison.node  = '0;
-      poison.slot  = slot_t'(slot);
+    wait_drained(20000, "poison many");
+    valid_pct = 60;
+    ready_pct = 70;
+    for (int i = 0; i < 200; i++) begin
+      while (src_recs.size() > 64) @(posedge clk);
+      add_packet(random_length(), ($urandom % 2) ? FaultPoison : FaultNone, 1'b0);
     end
-    @(negedge clk);
-    poison_valid = 1'b0;
-    exp_full_errs += 2;
-    repeat (5) @(posedge clk);
-    if (got_full_errs != exp_full_errs) fail("poison burst: both poisons not reported");
-    valid_pct = 100;
-    wait_drained(20000, "poison burst");
+    wait_drained(40000, "poison mix");
   endtask
 
-  // Header errors while a poison meets the full table in every clock. The
-  // event stream must end once both sources stop.
+  // Check-bit errors in the poison word of a packet's first node: a single
+  // error is corrected and leaves the packet as it was, a double error sends
+  // it with an error EOP
+  task automatic phase_poison_ecc();
+    $display("[%0d] phase: check-bit errors in poison words", cycle);
+    valid_pct = 100;
+    ready_pct = 100;
+    for (int i = 0; i < 100; i++) begin
+      fault_e fault;
+      fault     = ($urandom % 3 == 0) ? FaultPoison : FaultNone;
+      ecc_flips = rand_range(0, 2);
+      while (src_recs.size() > 16) @(posedge clk);
+      add_packet(random_length(), fault, 1'b0);
+      repeat (4) @(posedge clk);
+    end
+    ecc_flips = 0;
+    wait_drained(40000, "poison ecc");
+    if (got_ecc_single != exp_ecc_single || got_ecc_double != exp_ecc_double) begin
+      fail($sformatf("check-bit events single %0d double %0d, expected %0d %0d", got_ecc_single,
+                     got_ecc_double, exp_ecc_single, exp_ecc_double));
+    end
+  endtask
+
+  // Header errors and corrected check-bit errors in the same clocks. The event
+  // stream must end once both sources stop.
   task automatic phase_event_collision();
     int busy;
-    $display("[%0d] phase: header errors beside a full poison table", cycle);
+    $display("[%0d] phase: header errors beside check-bit errors", cycle);
     valid_pct      = 100;
     ready_pct      = 100;
     free_ready_pct = 100;
-    fork
-      for (int i = 0; i < 200; i++) begin
-        while (src_recs.size() > 64) @(posedge clk);
-        add_packet(random_length(), (i % 2) ? FaultHeaderBit : FaultNone, 1'b0);
-      end
-      for (int clock = 0; clock < 6000; clock++) begin
-        @(negedge clk);
-        poison_valid = 1'b1;
-        poison.queue = '0;
-        poison.node  = '0;
-        poison.slot  = slot_t'(clock);
-      end
-    join
-    @(negedge clk);
-    poison_valid = 1'b0;
+    ecc_flips      = 1;
+    for (int i = 0; i < 200; i++) begin
+      while (src_recs.size() > 64) @(posedge clk);
+      add_packet(rand_range(1, 100), (i % 2) ? FaultHeaderBit : FaultNone, 1'b0);
+    end
+    ecc_flips = 0;
     wait_drained(20000, "event collision");
     repeat (20) @(posedge clk);
     busy = 0;
@@ -770,15 +833,16 @@ module tb_egr;
     if (busy != 0) begin
       fail($sformatf("error events logged in %0d of 100 clocks after both sources stopped", busy));
     end
+    if (got_ecc_single == 0) fail("no corrected check-bit error logged");
   endtask
 
   initial begin
-    poison_valid = 1'b0;
-    poison       = '0;
-    rst_n        = 1'b0;
+    poison_wr = '0;
+    rst_n     = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    clear_all_bits();
     repeat (5) @(posedge clk);
 
 `ifdef TB_EGR_EVENTS
@@ -790,8 +854,8 @@ module tb_egr;
     phase_random(1500, 60, 50, 70);
     phase_random(800, 90, 20, 30);
     phase_free_stall();
-    phase_poison_full();
-    phase_poison_burst();
+    phase_poison_many();
+    phase_poison_ecc();
 
     // Reset in mid-traffic, then traffic again
     $display("[%0d] phase: reset with packets in flight", cycle);
@@ -803,6 +867,7 @@ module tb_egr;
     rst_n    = 1'b0;
     repeat (3) @(posedge clk);
     src_recs.delete();
+    pend_recs.delete();
     src_lines.delete();
     exp_pkts.delete();
     exp_frees.delete();
@@ -820,12 +885,9 @@ module tb_egr;
     if (got_hdr_errs != exp_hdr_errs) begin
       fail($sformatf("header errors logged %0d, expected %0d", got_hdr_errs, exp_hdr_errs));
     end
-    if (got_full_errs != exp_full_errs) begin
-      fail($sformatf("poison full logged %0d, expected %0d", got_full_errs, exp_full_errs));
-    end
 `endif
-    $display("header errors %0d, poison full %0d, frees %0d, clocks a free was held %0d",
-             got_hdr_errs, got_full_errs, frees_seen, free_held_clocks);
+    $display("header errors %0d, check-bit errors %0d and %0d, frees %0d, clocks a free was held %0d",
+             got_hdr_errs, got_ecc_single, got_ecc_double, frees_seen, free_held_clocks);
     if (errors == 0) begin
       $display("TEST PASSED %s", TestName);
     end else begin

@@ -3,6 +3,7 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/ing/ing.f
 -F ../../../rtl/wr/wr.f
+../../../rtl/egr/ctm_egr_poison.sv
 tb_ingwr_pkg.sv
 tb_ingwr_mem.sv
 tb_ingwr.sv

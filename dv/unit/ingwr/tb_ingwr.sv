@@ -55,8 +55,10 @@ module tb_ingwr;
   commit_t   [NumPipes-1:0]                   commit;
   logic                                       commit_ready;
   logic      [1:0]                            commit_ready_seen;
-  logic                                       poison_valid;
-  poison_t                                    poison;
+  logic      [NumPipes-1:0]                   clear_valid;
+  node_t     [NumPipes-1:0]                   clear_node;
+  poison_wr_t [PoisonWrLanes-1:0]             poison_wr;
+  evt_lost_t                                  wr_err_lost;
   logic      [NumChannels-1:0]                chan_busy;
   logic      [NumChannels-1:0]                aw_valid;
   axi_a_t    [NumChannels-1:0]                aw;
@@ -112,8 +114,9 @@ module tb_ingwr;
     .commit_valid_o (commit_valid),
     .commit_o       (commit),
     .commit_ready_i (commit_ready),
-    .poison_valid_o (poison_valid),
-    .poison_o       (poison),
+    .clear_valid_i  (clear_valid),
+    .clear_node_i   (clear_node),
+    .poison_wr_o    (poison_wr),
     .chan_busy_o    (chan_busy),
     .aw_valid_o     (aw_valid),
     .aw_o           (aw),
@@ -125,7 +128,8 @@ module tb_ingwr;
     .b_i            (b),
     .b_ready_o      (b_ready),
     .err_valid_o    (wr_err_valid),
-    .err_o          (wr_err)
+    .err_o          (wr_err),
+    .err_lost_o     (wr_err_lost)
   );
 
   tb_ingwr_mem u_mem (
@@ -170,7 +174,10 @@ module tb_ingwr;
   wr_plan_t plan_q [NumPipes][$];
   int       plan_order [NumPipes][$];
   string    poison_expect [$];
-  string    poison_seen [$];
+  int       sets_seen = 0;
+  int       clears_due [$];
+  int       max_pending = 0;
+  logic [SlotsPerNode-1:0] slot_bits [int];
 
   int       next_id = 0;
   int       next_order = 0;
@@ -424,6 +431,7 @@ module tb_ingwr;
       alloc_ptr = $urandom_range(NumChannels - 1);
     end
     index = free_nodes[chan].pop_front();
+    clears_due.push_back((chan << NodeIndexWidth) | index);
     return (chan << NodeIndexWidth) | index;
   endfunction
 
@@ -658,6 +666,13 @@ module tb_ingwr;
       end
     end
     wr_err_expect += int'(burst_err);
+    if (!slot_bits.exists(pkt.first_node) ||
+        (slot_bits[pkt.first_node][pkt.first_slot] != (poisoned || burst_err))) begin
+      fail($sformatf("packet %0d committed with poison bit %0b at node %0h slot %0d, expected %0b",
+                     pkt.id, slot_bits.exists(pkt.first_node) ?
+                     slot_bits[pkt.first_node][pkt.first_slot] : 1'bx, pkt.first_node,
+                     pkt.first_slot, poisoned || burst_err));
+    end
     if (poisoned || burst_err) begin
       poison_expect.push_back($sformatf("%0h/%0h/%0d", pkt.queue, pkt.first_node,
                                         pkt.first_slot));
@@ -713,9 +728,28 @@ module tb_ingwr;
         end
       end
 
-      if (poison_valid) begin
-        poison_seen.push_back($sformatf("%0h/%0h/%0d", poison.queue, poison.node, poison.slot));
+      // Slot bits as every copy holds them
+      for (int lane = 0; lane < PoisonWrLanes; lane++) begin
+        if (poison_wr[lane].valid) begin
+          logic [SlotsPerNode-1:0] bits;
+          bits = poison_wr[lane].code[SlotsPerNode-1:0];
+          if (lane < NumPipes && bits != '0) begin
+            fail($sformatf("clear of node %0h writes %02h", poison_wr[lane].node, bits));
+          end
+          if (lane == NumPipes) begin
+            sets_seen++;
+            if (slot_bits.exists(int'(poison_wr[lane].node)) &&
+                ((slot_bits[int'(poison_wr[lane].node)] & ~bits) != '0)) begin
+              fail($sformatf("set of node %0h drops a bit", poison_wr[lane].node));
+            end
+          end
+          slot_bits[int'(poison_wr[lane].node)] = bits;
+        end
       end
+      if (wr_err_lost != '0) begin
+        fail("write path error event lost");
+      end
+      if (commit_q.size() > max_pending) max_pending = commit_q.size();
 
       // Error events
       if (wr_err_valid) begin
@@ -777,6 +811,23 @@ module tb_ingwr;
   end
 
   // ---------------------------------------------------------------------------
+  // Clears of taken nodes, as the buffer manager's allocator would order them
+  // ---------------------------------------------------------------------------
+  // One clear per clock, and a channel never in two clocks running
+  always @(negedge clk) begin
+    clear_valid <= '0;
+    if (!rst_n) begin
+      clear_node <= '0;
+      clears_due.delete();
+    end else if (clears_due.size() != 0 &&
+                 !(clear_valid[0] && (clear_node[0] >> NodeIndexWidth) ==
+                   (clears_due[0] >> NodeIndexWidth))) begin
+      clear_valid[0] <= 1'b1;
+      clear_node[0]  <= node_t'(clears_due.pop_front());
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Idle outputs in reset
   // ---------------------------------------------------------------------------
   // Outputs are sampled at the falling edge. The first reset is checked only
@@ -807,8 +858,9 @@ module tb_ingwr;
         fail($sformatf("in reset: aw_valid %04h, w_valid %04h, b_ready %04h", aw_valid, w_valid,
                        b_ready));
       end
-      if (poison_valid || wr_err_valid) begin
-        fail($sformatf("in reset: poison_valid %0d, err_valid %0d", poison_valid, wr_err_valid));
+      if (poison_wr[NumPipes].valid || wr_err_valid) begin
+        fail($sformatf("in reset: poison set %0d, err_valid %0d", poison_wr[NumPipes].valid,
+                       wr_err_valid));
       end
     end
   end
@@ -866,7 +918,7 @@ module tb_ingwr;
   always @(posedge clk) begin
     if (rst_n) begin
       cov[CovTwoCommits] += longint'(commit_valid[1]);
-      cov[CovPoison]     += longint'(poison_valid);
+      cov[CovPoison]     += longint'(poison_wr[NumPipes].valid);
     end
   end
 
@@ -994,7 +1046,7 @@ module tb_ingwr;
     adm_due.delete();
     commit_q.delete();
     poison_expect.delete();
-    poison_seen.delete();
+    sets_seen = 0;
     linked.delete();
     tail_node.delete();
     tail_slot.delete();
@@ -1015,18 +1067,9 @@ module tb_ingwr;
   endtask
 
   task automatic finish_test();
-    if (poison_expect.size() != poison_seen.size()) begin
-      fail($sformatf("%0d poisoned packets expected, %0d poison events seen",
-                     poison_expect.size(), poison_seen.size()));
-    end else begin
-      poison_expect.sort();
-      poison_seen.sort();
-      foreach (poison_expect[idx]) begin
-        if (poison_expect[idx] != poison_seen[idx]) begin
-          fail($sformatf("poison %s expected, %s seen", poison_expect[idx], poison_seen[idx]));
-          break;
-        end
-      end
+    if (poison_expect.size() != sets_seen) begin
+      fail($sformatf("%0d poisoned packets expected, %0d poison bits set", poison_expect.size(),
+                     sets_seen));
     end
     if (wr_errors != wr_err_expect) begin
       fail($sformatf("%0d write response errors logged, %0d expected", wr_errors,
@@ -1253,12 +1296,29 @@ module tb_ingwr;
       end
     end
 
+    // Every write response fails while commit room is scarce, so far more
+    // than eight poisoned packets wait in the ROB; each must commit with its
+    // bit set and be logged once
+    start_phase("all-responses-fail");
+    room_pct            = 5;
+    u_mem.err_per_mille = 1000;
+    max_pending         = 0;
+    gen_mixed(300, 0);
+    wait_idle();
+    room_pct            = 80;
+    u_mem.err_per_mille = 0;
+    check_staging_empty();
+    $display("all-responses-fail: up to %0d packets waited for commit", max_pending);
+    if (max_pending <= 8) begin
+      fail($sformatf("only %0d packets waited for commit at once", max_pending));
+    end
+
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
       $display("packets: pipe %0d sent %0d, accepted %0d, dropped %0d, errored %0d", pipe,
                sent_pkts[pipe], accepted_total[pipe], dropped_pkts[pipe], fmt_errors[pipe]);
     end
     $display("packets: %0d poisoned, %0d by write responses, since the last reset",
-             poison_seen.size(), wr_errors);
+             sets_seen, wr_errors);
     $display("clocks: %0d", cycle);
     report_coverage();
     finish_test();
