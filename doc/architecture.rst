@@ -142,6 +142,29 @@ case is logged by ``ctm_wr`` (code 6) because ``ctm_ing`` logs the check-bit err
 earliest and before any response of the burst that carries the line, so it is always in
 place when the packet retires.
 
+The poison reaches egress through one bit per buffer slot, eight per node, coded with
+SECDED to 13 bits. The bits are held in three copies of 16 banks, one bank per channel.
+``ctm_wr_poison`` holds the master copy, whose read port serves only the read-modify-write
+of a set, and each egress pipe holds a copy whose read port serves only its own lookups.
+Every copy takes the same writes from one bus with three lanes. Lanes 0 and 1 clear a
+node two clocks after ``ctm_qm`` takes it from ``ctm_bufm``, so a node freed by a flush, a
+quarantine or an audit sweep carries no stale bit into its next use, and no copy needs
+clearing at reset. Lane 2 carries a set. A poisoned packet retires only as the first of
+the two tags of a clock. While it waits, the ROB reads its first buffer from the
+information banks, whose read port is idle because nothing retires, and hands it to the
+set engine. The set is read, merged, encoded and put on the bus in a clock in which no
+clear writes its bank, and the packet retires in the clock after. The allocator never
+offers one channel in two clocks running, so a set waits at most one clock for its bank
+and a poisoned packet is held about eight clocks. Other packets are never held, and
+packets held by a paused class hold nothing. A double error in the master word marks all
+eight slots of the node.
+
+``ctm_egr`` takes each record into a one-record stage, in which a packet's first record
+reads the bit of its first buffer from the pipe's own copy. The read data holds until the
+next read, which is only issued when the record moves on, so the stage keeps one record
+per clock. A single-bit error is corrected and logged with code 1. A double error sends
+the packet with an error EOP and logs code 2.
+
 ``ctm_bufm`` keeps per channel a flop cache of free identifiers, an on-chip stack of up
 to 2,048 identifiers with SECDED (every node of a channel in build S), an overflow stack
 threaded through the ``next`` fields of free link entries, and a fresh-node watermark, so
@@ -1543,6 +1566,7 @@ Ingress staging          2 x 512 x 1,024 bits                     1R1W
 Reorder buffer           2 x 512 slots x 8 beats x 266 bits       8 banks by beat, SECDED
 Scheduler, admission     16K entries each                         Split and replicated per rule 6
 Per-queue counters       2 lanes x 4 banks of 4K x 246 bits       1R1W per bank, SECDED
+Write-error bits         3 copies x 16 banks of 32K x 13 bits     1R1W per bank, SECDED
 =======================  =======================================  =================================
 
 13. Synthesis
@@ -1601,6 +1625,7 @@ Ingress staging                     rf 128x64    2 x 512x1064: 4x17      2 x 512
 Write data                          rf 32x46     16 x 32x1024: 1x23      16 x 32x1024: 1x23    16 x 32x1024: 1x23
 Write commit records                rf 128x64    4 x 256x59: 2x1         4 x 256x47: 2x1       4 x 256x45: 2x1
 Link memory                         rf 128x64    16 x 32,768x120: 256x2  16 x 512x114: 4x2     16 x 1,024x111: 8x2
+Write-error bits                    rf 128x64    48 x 32,768x13: 256x1   48 x 512x13: 4x1      48 x 1,024x13: 8x1
 Tail state                          rf 128x64    16 x 4,096x134: 32x3    16 x 4,096x121: 32x2  4 x 1,024x123: 8x2
 Tail state tags                     rf 128x64    8 x 4,096x4: 32x1       8 x 4,096x4: 32x1     flops
 Drain epochs                        rf 128x64    8 x 4,096x6: 32x1       8 x 4,096x6: 32x1     flops

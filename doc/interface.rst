@@ -713,7 +713,15 @@ A beat of one of its buffers had a double  2
 error in the reorder buffer
 A staging line of the packet had a double  2, logged by its ingress pipe
 error when the write path read it
+The write-error bit of the packet's first  2
+buffer had a double error
 =========================================  ==========================================
+
+The write-error mark of a packet is held per buffer, so every packet with a failed write
+leaves with the error bit, however many such packets the block holds. Code 6 is logged
+once for each such packet, when it is committed. The marks are held with SECDED. A
+single-bit error is corrected and logged with code 1 by the write path or the egress
+pipe that read it, so no packet is changed.
 
 Code 7 is logged once for each packet and node with such a beat, with the packet's queue
 and the node. An error on a beat errors the packet whose bytes it carries and no other.
@@ -1061,7 +1069,7 @@ Code  Name                 Cause
 7     ReadResp             A read response other than OKAY on a beat that carries
                            packet bytes
 8     Header               A stored header that disagrees with the on-chip record
-9     PoisonFull           The write-error table was full
+9     None                 Not used
 10    StackLost            A channel's free stack was discarded after a double error
 11    CountRange           An accounting counter would have left its range
 12    PktFormat            An errored ingress packet was discarded

@@ -151,7 +151,9 @@ Test          Scope
 ============  ==============================================================================
 ingwr         Staging alignment, errored packets, admission handshake, write bursts, commit
               order, write error poisoning, staging release order, staging bit flips,
-              double-bit staging errors that poison exactly their own packets
+              double-bit staging errors that poison exactly their own packets, the
+              write-error bit of every packet checked at its commit, every write
+              response failing while hundreds of packets wait for commit room
 adm           Thresholds, node credits and reserve, two requests per clock, releases split
               by parts, headroom and its release order, XOFF against a model in every
               clock, node watermark, ECN mark rate on the ramp, quarantine and flush,
@@ -229,9 +231,10 @@ rd            One burst per record over consecutive buffers, ID use, reorder int
               end-list check of a channel against the rule on 4,000 random lists
 rd_d          The ``rd`` bench with the build D package, in which the runs share bursts
               of up to three one-buffer packets and drop the beats between them
-egr           Framing, header strip and check, error EOP causes, poison table, two poisons
-              against the full table in consecutive clocks, releases, free back-pressure
-egr_events    Header errors beside a poison that meets the full table in every clock, with
+egr           Framing, header strip and check, error EOP causes, thirty poisoned packets
+              held back and each sent with an error EOP, single and double check-bit
+              errors in the write-error bits, releases, free back-pressure
+egr_events    Header errors beside corrected check-bit errors of the write-error bits, with
               the event stream checked to end when both stop
 sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a
               waiting event

@@ -127,7 +127,6 @@
 #define CTM_ERR_WRITE_RESP             6u
 #define CTM_ERR_READ_RESP              7u
 #define CTM_ERR_HEADER                 8u
-#define CTM_ERR_POISON_FULL            9u
 #define CTM_ERR_STACK_LOST             10u
 #define CTM_ERR_COUNT_RANGE            11u
 #define CTM_ERR_PKT_FORMAT             12u
