@@ -155,7 +155,8 @@ information banks, whose read port is idle because nothing retires, and hands it
 set engine. The set is read, merged, encoded and put on the bus in a clock in which no
 clear writes its bank, and the packet retires in the clock after. The allocator never
 offers one channel in two clocks running, so a set waits at most one clock for its bank
-and a poisoned packet is held about eight clocks. Other packets are never held, and
+and a poisoned packet retires six clocks later than an unpoisoned one would, or seven
+when a clear holds its bank. Other packets are never held, and
 packets held by a paused class hold nothing. A double error in the master word marks all
 eight slots of the node.
 
