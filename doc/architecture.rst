@@ -854,8 +854,8 @@ section 8.2.
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    69.67 - 69.87    not run          73
-65 B        99.86 - 100.06   99.99 - 100.00   70.99 - 71.16    not run          73
+64 B        99.94 - 100.03   99.98 - 99.99    69.67 - 71.16    not run          73
+65 B        99.86 - 100.06   99.99 - 100.00   70.99 - 71.45    not run          73
 257 B       99.98 - 100.02   100.00 - 100.02  99.70 - 99.81    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
@@ -888,9 +888,13 @@ Test                       Seed   Drain, clocks    Result
 
 The figures are explained below.
 
-* At 64 bytes build D carries 69.67 to 69.87 Gb/s per port with seed 1 and 71.05 to
-  71.16 with seed 2, and at 65 bytes 70.99 to 71.16 with seed 1, 95 to 97 % of the
-  bound of 73 Gb/s. Before RB-9, RB-13 and RB-16 the same runs gave 70.40 to 70.58 and
+* At 64 bytes build D carries 69.67 to 71.16 Gb/s per port over seeds 1 to 4, and at
+  65 bytes 70.99 to 71.45, 95 to 98 % of the bound of 73 Gb/s (``a399e8d``, the shared
+  admission stall of the ingress pipes included). The lowest port of each seed carries
+  69.67, 71.05, 70.18 and 69.74 Gb/s at 64 bytes and 70.99, 71.06, 71.35 and 71.24 at
+  65 bytes. These runs use the testbench memory model, whose read beats are described
+  with the measured results of the README, and a memory that orders its read beats
+  otherwise was not run. Before RB-9, RB-13 and RB-16 the same runs gave 70.40 to 70.58 and
   69.96 to 70.03 at 64 bytes and 71.23 to 71.32 and 71.03 to 71.22 at 65, and the
   statistics below are from those runs. Before the open bursts of section 8.4 it carried 64.34 to 64.80 and
   65.22 to 65.90 over seeds 1 and 2, and with one packet per burst 43.57 to 43.76 and

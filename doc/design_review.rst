@@ -1253,10 +1253,13 @@ of them failed there.
 11. Port Credit and Write Error Review
 ======================================
 
-The byte-based port credit rule (interface specification, sections 2.3 and 5.3) was
-reviewed against the RTL of the scheduler and of egress. The port credit findings are
-listed in the following table. Both were fixed in the RTL after the review, and the unit
-phase of each was also run on the RTL before its fix, where it failed.
+The byte-based port credit rule (interface specification, sections 2.3 and 5.3) and the
+write-error bits that replace the write-error table (section 6) were reviewed from their
+plans and against the RTL of the scheduler, egress and the write path. The findings are
+listed in the following table. CR-P1 and CR-P2 were fixed in the RTL after the review,
+and the unit phase of each was also run on the RTL before its fix, where it failed. The
+write-error findings are open and are carried in the known issues of the verification
+plan.
 
 .. list-table::
    :header-rows: 1
@@ -1308,3 +1311,36 @@ phase of each was also run on the RTL before its fix, where it failed.
        than the bound. On the RTL before the fix the port stopped with 200 frames
        waiting, and a frame reached the MAC while it held 458,570 bytes against a bound
        of 134,656.
+   * - CR-P3
+     - The MAC model of the ``sch`` unit bench returns pulses from the lengths the bench
+       itself sent, so it cannot show a difference between what egress reports and what
+       a MAC receives.
+     - Low
+     - Fixed in the testbench. The top-level MAC model returns one pulse per 64 wire
+       bytes it has drained, carrying the rest, and so does the egress sink of the other
+       top-level tests.
+     - Top-level test ``mac_credit`` in builds S and D.
+   * - WE-P1
+     - Each copy of the write-error bits holds one 13-bit word per node in register-file
+       tiles 64 bits wide, so build D places 256 tiles in each of 48 banks (12,288
+       tiles, about 3.4 mm2) for 20.4 Mbit of data.
+     - Medium
+     - Open. Four nodes per 64-bit row, written with the tile's write mask, would need
+       3,072 tiles. The RAM wrappers have no mask port yet.
+     - None. The tile count is worked out from the tile picker and has not been
+       synthesized.
+   * - WE-P2
+     - A packet with a failed write holds every commit for about seven clocks while its
+       bit is set. If one of sixteen channels fails every write, about 6 % of 64-byte
+       packets hold commits, and commits fall to about 1.0 packets per clock against the
+       1.55 of line rate, so every pipe is held back by one failed channel.
+     - Medium
+     - Open. The set could start when the packet's last response returns, with a commit
+       held only while its own set is unfinished.
+     - None. No test runs a failed channel at line rate.
+   * - WE-P3
+     - The master copy of the write-error bits serves only the read of a set, which is
+       rare, so a third of the storage could be saved by reading an egress copy.
+     - Low
+     - Open. The egress lookup would then wait one clock for each set of its pipe.
+     - None.

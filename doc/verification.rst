@@ -1086,13 +1086,13 @@ with an error EOP, where use case 4 names one       per transaction marks every 
 packet (``slverr_burst``)                           interface specification, section 6, states
                                                     it, and ReadBurst at 1 avoids it
 Build D carries 69.67 to 71.16 Gb/s per port at 64  Up to 16 open bursts per pipe gather a
-bytes (seeds 1 and 2) and 70.99 to 71.16 at 65      node's packets across dequeue operations
-bytes (seed 1) with open read bursts, against 100   (architecture, section 8.4). The
-and a bound of about 73, which is 95 to 97 % of     in-flight limit of 256 buffers per pipe
-the bound, and its last packets leave about         and the 512 reorder slots now bind, as
-41,000 to 43,000 clocks after the sources stop      section 8.2 of the architecture computes.
-(``uc1_64`` and ``uc1_65`` of ``make perf`` on      The drain is the backlog that the sources
-``019c6bc``, listed xfail)                          keep while the block carries less than
+bytes and 70.99 to 71.45 at 65 bytes over seeds 1   node's packets across dequeue operations
+to 4, lowest 69.67 and 70.99, with open read        (architecture, section 8.4). The
+bursts and the testbench memory model, against 100  in-flight limit of 256 buffers per pipe
+and a bound of about 73, and its last packets       and the 512 reorder slots now bind, as
+leave about 41,000 to 43,000 clocks after the       section 8.2 of the architecture computes.
+sources stop (``uc1_64`` and ``uc1_65`` of         The drain is the backlog that the sources
+``make perf`` on ``a399e8d``, listed xfail)         keep while the block carries less than
                                                     line rate. The hold and the entry count
                                                     were not swept (design review, RB-15)
 The mix in build D with one queue per port carries  Each lone small packet now waits up to

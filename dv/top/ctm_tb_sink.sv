@@ -23,6 +23,7 @@ module ctm_tb_sink
 
   tb_rx        rx;
   longint      credit_due[2][$];
+  int unsigned credit_rest[2];
   int unsigned stall_left;
   logic        held_valid;
   line_t       held_data;
@@ -64,6 +65,7 @@ module ctm_tb_sink
       credit_o  <= '0;
       credit_due[0].delete();
       credit_due[1].delete();
+      credit_rest = '{0, 0};
     end else begin
       queue = tuser_i[QueueWidth-1:0];
       ecn   = tuser_i[QueueWidth];
@@ -107,9 +109,14 @@ module ctm_tb_sink
           rx.last_cycle = model.now;
           model.on_packet(rx);
           port = rx.tdest;
-          if (model.credit_enable && port / 2 == Pipe && !model.credit_paced[port])
-            for (int c = 0; c < (rx.length + WireOverhead + 63) / 64; c++)
+          // One pulse per 64 wire bytes, the rest carried to the next frame
+          if (model.credit_enable && port / 2 == Pipe && !model.credit_paced[port]) begin
+            credit_rest[port%2] += rx.length + WireOverhead;
+            while (credit_rest[port%2] >= 64) begin
               credit_due[port%2].push_back(model.now + model.credit_delay);
+              credit_rest[port%2] -= 64;
+            end
+          end
           rx = null;
         end
       end

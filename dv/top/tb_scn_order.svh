@@ -17,9 +17,9 @@
   // repeat four beats with pipe 1 one clock ahead, and each pipe leaves one
   // clock free after a packet for its extra staging write, so both run close
   // to line rate. The others draw lengths, spacings and a gap of one to three
-  // clocks at random. A source
-  // sends no earlier than planned and tready can delay it, so the spacings
-  // reported are those of the clocks in which the last beats were taken.
+  // clocks at random. A source sends no earlier than planned and tready can
+  // delay it, so the spacings reported are those of the clocks in which the
+  // last beats were taken.
   task automatic run_pipe_order(int unsigned num_queues);
     tb_pkt       first[$];
     tb_pkt       second[$];
@@ -41,6 +41,15 @@
     // Plan
     free_at = '{cycle + 20, cycle + 20};
     for (int pair = 0; pair < OrderRepeatPairs + OrderRandomPairs; pair++) begin
+      // Sources held by tready fall behind the plan and then send back to
+      // back, which spreads the pairs apart. Each pair is therefore planned
+      // once the pair two before it has ended, from the later of the plan and
+      // the present clock.
+      if (pair >= 2) begin
+        while (first[pair-2].eop_cycle == 0 || second[pair-2].eop_cycle == 0) wait_clocks(1);
+        for (int pipe = 0; pipe < NumPipes; pipe++)
+          if (free_at[pipe] < cycle + 2) free_at[pipe] = cycle + 2;
+      end
       if (pair < OrderRepeatPairs) begin
         beats   = '{4, 4};
         spacing = -1;

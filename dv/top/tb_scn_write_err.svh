@@ -2,6 +2,9 @@
 // tb_scn_write_err.svh : failed write responses over many packets
 // =============================================================================
 
+  // Code 9 is not used by the block, so any entry of it is an error
+  localparam logic [3:0] UnusedErrCode = 4'd9;
+
   localparam int unsigned WriteErrPackets = 36;
   localparam int unsigned WriteErrLength  = 2000;
   localparam int unsigned WriteErrClass   = 5;
@@ -28,7 +31,7 @@
       if (entry[31:28] == ErrWriteResp) begin
         if (!write_err_logged.exists(entry[15:0])) write_err_logged[entry[15:0]] = 0;
         write_err_logged[entry[15:0]]++;
-      end else if (entry[31:28] == ErrPoisonFull) begin
+      end else if (entry[31:28] == UnusedErrCode) begin
         if (write_err_full == 0)
           $display("[%0d] code 9 logged by unit %0d for queue 0x%04h", cycle, entry[27:24],
                    entry[15:0]);

@@ -490,6 +490,11 @@ module ctm_sch_arb
     end
   end
 
+  logic issue_below_credit;
+
+  assign issue_below_credit = balance_q[issue_port] <
+                              sch_balance_t'({port_credit_cfg_i[issue_port], 6'b000000});
+
   `CTM_ASSERT(arb_issue_ready, issue_o |-> ready[issue_class_o])
   `CTM_ASSERT(arb_done_has_inflight,
               done_valid_i |-> (inflight_q[done_class_i][done_tag_i[0]] != '0))
@@ -503,8 +508,7 @@ module ctm_sch_arb
   `CTM_ASSERT(arb_balance_bounded, balance_far == '0)
   `CTM_ASSERT(arb_port_balance_bounded, port_clamp_on == '0)
   `CTM_ASSERT(arb_credit_issue_below_limit,
-              (issue_o && (port_credit_cfg_i[issue_port] != '0)) |->
-              (balance_q[issue_port] < sch_balance_t'({port_credit_cfg_i[issue_port], 6'b000000})))
+              issue_o && (port_credit_cfg_i[issue_port] != '0) |-> issue_below_credit)
   `CTM_ASSERT(arb_window_port_within_limit,
               issue_o |-> !port_window[issue_class_o[PipeClassWidth-1]])
   `CTM_ASSERT_KNOWN(arb_issue_known, issue_o)

@@ -85,7 +85,7 @@ bytes of overhead per frame).
 | Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 64 / 65 bytes, 100,000 clocks | 99.98 to 99.99 / 99.99 to 100.00 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 64 / 65 bytes, 100,000 clocks, open read bursts (on `019c6bc`), seeds 1 and 2 / seed 1 | 69.67 to 71.16 / 70.99 to 71.16 Gb/s per port, against a bound of about 73 | 100 (miss) | `make perf` |
+| Build D, use case 1, 64 / 65 bytes, 100,000 clocks, open read bursts (on `a399e8d`), seeds 1 to 4, testbench memory model | 69.67 to 71.16 / 70.99 to 71.45 Gb/s per port, lowest 69.67 / 70.99, against a bound of about 73 | 100 (miss) | `make perf`, other seeds by `dv/top/run.sh D uc1_64 N +long +perf_check +rd_stats` |
 | Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks | 99.70 to 99.81 (on `019c6bc`, last packets at most 974 clocks after the sources stop) / 99.92 to 100.02 / 99.60 to 99.89 Gb/s per port (9,216 bytes with seeds 1 to 3, last packets at most 946 clocks after the sources stop, before the open bursts) | 100 | `make perf` |
 | Build D, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes, before the shared read bursts | 99.34 to 99.39 / 99.73 to 99.92 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
 | Build D, use case 1, mix, eight queues / one queue per port, 100,000 clocks, on `019c6bc` | 99.50 to 99.96 / 99.82 to 100.01 Gb/s per port, the last packets at most 876 / 1,121 clocks after the sources stop, where 1,000 is the check (one queue fails it, listed) | 100 | `make perf` |
