@@ -1075,11 +1075,6 @@ names the make target that measured it.
 ==================================================  ==========================================
 Issue                                               Reason
 ==================================================  ==========================================
-The port credit phase of ``make unit T=sch``        Not yet found. The returns read 53 bytes
-fails: its MAC model, set to drain 20 bytes per     per clock, above the set drain rate, so
-clock, held 382,409 bytes against a bound of        the bench's MAC model is suspected first.
-135,936. The phase of 64-byte frames with 50        The other phases pass
-credits and the mixed-length runs pass
 An error on every beat of a read burst over         Packets of one buffer share a burst in
 several packets ends each of them, up to three,     build D, and a memory that reports errors
 with an error EOP, where use case 4 names one       per transaction marks every beat. The
