@@ -900,9 +900,15 @@ module tb_ingwr;
   // ---------------------------------------------------------------------------
   // Clears of taken nodes, as the buffer manager's allocator would order them
   // ---------------------------------------------------------------------------
-  // One clear per clock, and a channel never in two clocks running
+  // One clear per clock, and a channel never in two clocks running. With
+  // spare_clears set, clocks without a take clear a free node of a random
+  // channel, so that sets meet clears on their bank.
+  bit spare_clears = 1'b0;
+
   always @(negedge clk) begin
+    int chan;
     clear_valid <= '0;
+    chan = $urandom_range(NumChannels - 1);
     if (!rst_n) begin
       clear_node <= '0;
       clears_due.delete();
@@ -911,6 +917,10 @@ module tb_ingwr;
                    (clears_due[0] >> NodeIndexWidth))) begin
       clear_valid[0] <= 1'b1;
       clear_node[0]  <= node_t'(clears_due.pop_front());
+    end else if (spare_clears && clears_due.size() == 0 && free_nodes[chan].size() != 0 &&
+                 !(clear_valid[0] && (clear_node[0] >> NodeIndexWidth) == chan)) begin
+      clear_valid[0] <= 1'b1;
+      clear_node[0]  <= node_t'((chan << NodeIndexWidth) | free_nodes[chan][0]);
     end
   end
 
@@ -1413,8 +1423,10 @@ module tb_ingwr;
     room_pct            = 5;
     u_mem.err_per_mille = 1000;
     max_pending         = 0;
+    spare_clears        = 1'b1;
     gen_mixed(300, 0);
     wait_idle();
+    spare_clears        = 1'b0;
     room_pct            = 80;
     u_mem.err_per_mille = 0;
     check_staging_empty();
