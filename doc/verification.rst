@@ -631,8 +631,9 @@ mac_credit                  S, D            Four queues of port 0 with a 64-byte
                                             1,000 clocks for every 64 x PortCredit wire bytes and
                                             1,000 more. Once every frame has entered, the MAC may
                                             stay empty for at most 1,000 clocks while frames are
-                                            owed. Its buffer may never hold more than PortCredit +
-                                            1,042 credits of 64 bytes
+                                            owed. Its buffer may never hold more than
+                                            ``64 * PortCredit + 133,376`` bytes (interface
+                                            specification, section 5.3, with ``E`` taken as zero)
 rd_stray_ar                 D               Traffic at 30 % load on every port. On channels 2, 7, 11
                                             and 14 in turn, the memory holds ``arready`` low while an
                                             AR waits, returns one R beat with that AR's ID and RLAST,
@@ -1086,7 +1087,7 @@ to 4, lowest 69.67 and 70.99, with open read        (architecture, section 8.4).
 bursts and the testbench memory model, against 100  in-flight limit of 256 buffers per pipe
 and a bound of about 73, and its last packets       and the 512 reorder slots now bind, as
 leave about 41,000 to 43,000 clocks after the       section 8.2 of the architecture computes.
-sources stop (``uc1_64`` and ``uc1_65`` of         The drain is the backlog that the sources
+sources stop (``uc1_64`` and ``uc1_65`` of          The drain is the backlog that the sources
 ``make perf`` on ``a399e8d``, listed xfail)         keep while the block carries less than
                                                     line rate. The hold and the entry count
                                                     were not swept (design review, RB-15)
@@ -1467,30 +1468,22 @@ free-bitmap word logs no event, so such an error    11.2, was changed with the f
 in a word of free or fresh nodes is reported only   say so, and ``scrub_fresh_bitmap`` now
 when an allocation, free or audit reaches the word  checks that the peek logs nothing (builds
                                                     S and D, seed 1)
-Packets of one queue from the two ingress pipes     A packet whose last beat came one to
-leave out of order when their last beats are one    three clocks later on the other pipe is
-to three clocks apart (``pipe_order`` and           linked first, against the interface
-``pipe_order_queues`` fail in build S and           specification, section 4.2. The entries
-``pipe_order`` in build D, seed 1, until the        are listed xfail. ``pipe_order_queues``
-admission order follows the last-beat clock in      in build D and both in PnR were not run
-every build)
-A packet whose write failed leaves with a good EOP  A packet that finds the block's
-and code 9 once the write-error table is full       write-error table full loses its mark,
-(``write_err_many`` and ``write_err_paused`` fail   against the interface specification,
-in build D, seed 1, with 18 and 16 error EOPs of    section 6. The entries are listed xfail.
-36, until the mark is kept for every such packet)   PnR was not run
 A bitmap repair refused because a mark was lost in  The mark flood of the ``bufm`` unit test
 a full mark queue has no top-level test             fills the mark queue.
                                                     ``bitmap_double_late`` is written for the
                                                     refusal of an error found after the audit
                                                     start
-With PortCredit set and a MAC that returns one      The interface specification, section 5.3,
-credit per 64 wire bytes it has sent, a port stops  consumes ``ceil((charge + 20 * packets) /
-for good. With PortCredit 50 and 64-byte frames it  64)`` credits per service, so the rounding
-sent 72 of 300 frames and got 94 credits back, and  of each service is never returned by a MAC
-with PortCredit 9 and 64 to 300-byte frames 24 of   that counts the bytes it sends
-300 (``mac_credit``, build S seeds 1 and 2, build
-D seed 1 with 72 frames, listed xfail)
+A packet with a failed write holds every commit     Its write-error bit is set after the
+for about seven clocks, so a channel that fails     packet reaches the head of the commit
+every write cuts commits to about 1.0 packets per   reorder buffer (design review, WE-P2).
+clock at 64 bytes, below the 1.55 of line rate.     Starting the set at the last response was
+No test runs a failed channel at line rate          not built
+The write-error bits take 12,288 register-file      One 13-bit word per node in tiles 64 bits
+tiles in build D, about 3.4 mm2 for 20.4 Mbit       wide, in three copies (design review,
+(worked out from the tile picker, not               WE-P1 and WE-P3). Packing four nodes per
+synthesized)                                        row needs a write mask on the RAM wrapper
+No top-level test cuts a packet short or writes     The unit benches ``egr`` and ``sch`` cover
+PortCredit in mid-traffic with port credits in use  both (design review, CR-P1 and CR-P2)
 ==================================================  ==========================================
 
 9. Synthesis

@@ -115,7 +115,7 @@
 #   mac_credit     300 64-byte frames over four queues of port 0 with a 64-byte
 #                  quantum and PortCredit 50, credits returned by a MAC model
 #                  as its buffer drains, every frame within a time bound and
-#                  the buffer never over PortCredit + 1,042 credits
+#                  the buffer never over 64 x PortCredit + 133,376 bytes
 #   rd_stray_ar    an R beat on the ID of an AR the memory holds back, on four
 #                  channels under traffic, each dropped and logged as code 14
 #                  with its channel (build D)

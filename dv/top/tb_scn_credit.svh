@@ -8,7 +8,7 @@
   localparam int unsigned MacFrames          = 300;
   localparam int unsigned MacMixLongest      = 300;
   localparam int unsigned MacIdleLimit       = 1000;
-  localparam int unsigned MacOverdrawCredits = 1042;
+  localparam int unsigned MacOverdrawCredits = 2084;
 
   bit          mac_watch = 1'b0;
   longint      mac_idle;

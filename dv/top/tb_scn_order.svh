@@ -6,6 +6,7 @@
   localparam int unsigned OrderRandomPairs = 100;
   localparam int unsigned OrderNearPairs   = 8;
   localparam int unsigned OrderQueues      = 4;
+  localparam int unsigned OrderWindow      = 3;
 
   // 1 to 5 beats, the last one holding 113 to 128 bytes
   function automatic int unsigned order_length(int unsigned beats);
@@ -35,7 +36,9 @@
     int unsigned far;
     int unsigned seen[int];
     string       line;
+    int unsigned window;
 
+    if (!$value$plusargs("order_window=%d", window)) window = OrderWindow;
     for (int i = 0; i < num_queues; i++) queues.push_back(make_queue(i % NumPorts, 3, 70 + i));
 
     // Plan
@@ -43,10 +46,11 @@
     for (int pair = 0; pair < OrderRepeatPairs + OrderRandomPairs; pair++) begin
       // Sources held by tready fall behind the plan and then send back to
       // back, which spreads the pairs apart. Each pair is therefore planned
-      // once the pair two before it has ended, from the later of the plan and
-      // the present clock.
-      if (pair >= 2) begin
-        while (first[pair-2].eop_cycle == 0 || second[pair-2].eop_cycle == 0) wait_clocks(1);
+      // once the pair three before it (+order_window) has ended, from the
+      // later of the plan and the present clock.
+      if (pair >= window) begin
+        while (first[pair-window].eop_cycle == 0 || second[pair-window].eop_cycle == 0)
+          wait_clocks(1);
         for (int pipe = 0; pipe < NumPipes; pipe++)
           if (free_at[pipe] < cycle + 2) free_at[pipe] = cycle + 2;
       end
