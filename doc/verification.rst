@@ -858,7 +858,11 @@ M33 is the one rewritten fault. Its line was merged with the enqueue byte count,
 the operator would change both counts, so its new text splits the case item and gives
 the drop byte count alone the original fault. An extra row for it would repeat M33.
 M70 named the ``qm_deq`` bench, which does not compile ``ctm_qm_enq``, and now names the
-``qm_enq`` bench, as M24 and M46 did before it. No row was redrawn, and a row leaves the
+``qm_enq`` bench, as M24 and M46 did before it. M09 followed its line when the port
+credit consumption lost its rounding term, with the same operator on the same cast.
+M28 faulted the single poison output of the commit reorder buffer, which the write-error
+bits replaced. Its fault now sits on the line that starts the set of a poisoned packet's
+bit, the first operator of the list on that line, and is the second rewritten fault. No row was redrawn, and a row leaves the
 table only when it does not build or no line of the design does its job any more.
 
 Six rows left the table earlier while a line of the design still did their job. M02 and
