@@ -1125,7 +1125,9 @@ Counters       12    4                                           None
 Bank groups    13    1 per bank group                            None
 =============  ====  ==========================================  =====================================
 
-The write path (unit 5) reports at most one event per clock and loses none.
+The write path (unit 5) passes its events through a queue of two entries and loses none,
+because it reports at most one write error and one check-bit error of a write-error bit
+for each poisoned packet, and poisoned packets commit at most one in six clocks.
 
 The error codes are listed in the following table.
 
