@@ -49,7 +49,8 @@ Built and tested in this release:
 - Write path with one INCR burst of one to eight beats per buffer, 16 outstanding bursts
   per channel, a commit reorder buffer that makes packets visible in EOP order after
   their write responses, and poisoning of packets with a write error or a staging
-  double-bit error
+  double-bit error, kept as one SECDED-coded bit per buffer slot for every packet the
+  block holds
 - Read path with one INCR burst per packet and node, or in build D one burst over up to
   three packets of one buffer each in consecutive buffers of a node (ReadBurst register),
   the beats between them dropped before the reorder buffer, a queue and a table of 16
@@ -57,7 +58,7 @@ Built and tested in this release:
   banked by beat with SECDED
 - DWRR per port and class over the active queues, strict or weighted classes, token
   bucket shapers per class and per port counting wire bytes, PFC pause input with a cap
-  on the bytes dequeued and not yet sent, per-port credits
+  on the bytes dequeued and not yet sent, per-port credits counted in wire bytes
 - Egress framing from the on-chip record, header check and strip, error EOP on read or
   write errors, aborts and header mismatch
 - Containment: queue quarantine on link, owner and audit faults with a wait list behind
