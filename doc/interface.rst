@@ -1140,7 +1140,8 @@ Code  Name                 Cause
                            reached by a queue's chain that the free bitmap holds free
 4     NodeRange            A node identifier out of range, refused
 5     Owner                A link entry whose owner tag does not match its queue
-6     WriteResp            A write response other than OKAY
+6     WriteResp            A packet with a write response other than OKAY, logged once
+                           per packet when it commits, with its first node
 7     ReadResp             A read response other than OKAY on a beat that carries
                            packet bytes
 8     Header               A stored header that disagrees with the on-chip record
