@@ -1446,9 +1446,11 @@ no check-bit event                                  nodes, so the enqueue never 
                                                     a take and the link write there
 In build D, ``scrub_enq_stall`` meets a held        The walker passes each bitmap word once
 successor node only when the link walker peeks its  per round of about 32,760 clocks. The node
-word during a stall                                 checker counts the peeks that show such a
-                                                    node, and the test fails when there is
-                                                    none
+word during a stall. With this release's RTL        checker counts the peeks that show such a
+seeds 1 and 7 see no such peek and seeds 2 to 6     node, and the test fails when there is
+one, so seed 1 fails on that count alone and is     none. A run of 16,800 clocks gave the same
+listed xfail. No other check of it fails            counts, because the peeks that can meet a
+                                                    held node fall early in the round
 No top-level test fills the 16-entry quarantine     It needs 23 queues with faults at once.
 wait list                                           ``quar_seven`` has one queue waiting
 In build D a drain of one-frame queues past the     Not the stacks. A copy of the design
@@ -1486,6 +1488,12 @@ The write-error bits take 12,288 register-file      One 13-bit word per node in 
 tiles in build D, about 3.4 mm2 for 20.4 Mbit       wide, in three copies (design review,
 (worked out from the tile picker, not               WE-P1 and WE-P3). Packing four nodes per
 synthesized)                                        row needs a write mask on the RAM wrapper
+Cover point ``egr_err_lost`` is not reached         The write-error table that filled the
+(``make coverage``, listed in                       egress event queue is gone. Header errors
+``dv/coverage/known.txt``)                          and corrected lookups of the write-error
+                                                    bits reach it only at two events a clock,
+                                                    and the ``egr_events`` bench does not
+                                                    sustain that
 No top-level test cuts a packet short or writes     The unit benches ``egr`` and ``sch`` cover
 PortCredit in mid-traffic with port credits in use  both (design review, CR-P1 and CR-P2)
 ==================================================  ==========================================

@@ -104,7 +104,7 @@ bytes of overhead per frame).
 | Scrub round of every RAM it walks, Scrub 0, idle block, S / D | 32,778 / 32,760 clocks | – | `make test` (`scrub_round`) |
 | Initialization after reset | 4,098 clocks | 4,100 | `make test` |
 | Line and branch coverage, unit tests and builds S, D and PnR | 98.4 % and 98.4 % | 90 % | `make coverage` |
-| Cover points hit | 121 of 121 | all | `make coverage` |
+| Cover points hit | 123 of 124, the miss listed (`egr_err_lost`) | all | `make coverage` |
 | Mutants killed | 63 of 70, 5 proved equivalent by eqy (M24 at `ctm_qm_enq`), 2 waived (M16, M23), none listed | all | `make mutants` (each row's latest run) |
 | Synthesis, build S / D (on `ed2c838`) / PnR (on `9eb79c3`): cells | 4,043,174 / 4,837,776 / 2,672,072 | – | `make synth` |
 | Synthesis, build S / D / PnR: area with macros | 9.16 / 6.00 / 12.60 mm² | – | `make synth` |
