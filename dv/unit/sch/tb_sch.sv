@@ -1149,14 +1149,12 @@ module tb_sch;
                             string name);
     int     queues[4];
     int     sent;
-    int     clocks;
     longint balance;
     longint balance_start;
     int     carry_start;
     mac_start(1);
     carry_start   = mac_carry[1];
     balance_start = longint'(u_dut.g_pipe[0].u_pipe.u_arb.balance_q[1]);
-    carry_start   = mac_carry[1];
     consumed[1] = 0;
     for (int i = 0; i < 4; i++) begin
       queues[i] = int'(make_queue(1, 0, base + i));
@@ -1167,14 +1165,7 @@ module tb_sch;
     cfg.port_credit[1] = 16'(credits);
     force_delta_on     = 1'b1;
     force_delta        = 0;
-    for (int i = 0; i < frames; i++) commit_packet(queues[i%4]);
-    clocks = 0;
-    do begin
-      @(posedge clk);
-      clocks++;
-      sent = 0;
-      for (int i = 0; i < 4; i++) sent += pkt_len[queues[i]].size() + int'(outstanding[queues[i]]);
-    end while (sent != 0 && clocks < 2000 + 2 * frames * (high + 84) / mac_rate[1]);
+    serve_frames(queues, frames, 2000 + 2 * frames * (high + 84) / mac_rate[1], sent);
     while (sent == 0 && (cor_fifo[0].size() != 0 || mac_held[1] != 0)) @(posedge clk);
     repeat (100) @(posedge clk);
     $display("  %s: %0d of %0d frames left, %0d wire bytes, %0d credits returned", name,
@@ -1201,9 +1192,9 @@ module tb_sch;
     credit_run(78, 2, 64, 9216, 2048, 60, "mixed lengths, 2 credits");
   endtask
 
-  // Frames committed to the queues of a credit write phase are all served
-  task automatic credit_write_serve(int queues[4], int frames, int limit, string name);
-    int sent;
+  // Frames committed to four queues, then waited for up to a limit in clocks.
+  // Sent returns the frames still waiting.
+  task automatic serve_frames(int queues[4], int frames, int limit, output int sent);
     int clocks;
     for (int i = 0; i < frames; i++) commit_packet(queues[i%4]);
     clocks = 0;
@@ -1213,6 +1204,12 @@ module tb_sch;
       sent = 0;
       for (int i = 0; i < 4; i++) sent += pkt_len[queues[i]].size() + int'(outstanding[queues[i]]);
     end while (sent != 0 && clocks < limit);
+  endtask
+
+  // Frames committed to the queues of a credit write phase are all served
+  task automatic credit_write_serve(int queues[4], int frames, int limit, string name);
+    int sent;
+    serve_frames(queues, frames, limit, sent);
     if (sent != 0) fail($sformatf("%s: port stopped with %0d frames waiting", name, sent));
     while (cor_fifo[0].size() != 0) @(posedge clk);
   endtask
