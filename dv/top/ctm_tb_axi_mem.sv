@@ -40,7 +40,6 @@ module ctm_tb_axi_mem
   // Bandwidth in quarter beats: 3 per clock against 4 per beat gives 75%
   localparam int unsigned TokenGain = 3;
   localparam int unsigned TokenCost = 4;
-  localparam int unsigned TokenCap  = 4 * TokenCost;
   localparam int          StrayRead = -2;
 
   typedef struct {
@@ -63,9 +62,10 @@ module ctm_tb_axi_mem
   int          current_read;
   longint      last_ready[int unsigned];
 
-  function automatic longint ready_time(int unsigned id, int unsigned latency);
+  function automatic longint ready_time(int unsigned id, int unsigned latency,
+                                        int unsigned jitter);
     longint at;
-    at = model.now + latency + (model.ooo_jitter != 0 ? $urandom % model.ooo_jitter : 0);
+    at = model.now + latency + (jitter != 0 ? $urandom % jitter : 0);
     if (last_ready.exists(id) && last_ready[id] >= at) at = last_ready[id] + 1;
     last_ready[id] = at;
     return at;
@@ -125,7 +125,7 @@ module ctm_tb_axi_mem
       rlast_o     <= 1'b0;
     end else begin
       tokens += TokenGain;
-      if (tokens > TokenCap) tokens = TokenCap;
+      if (tokens > model.mem_bucket * TokenCost) tokens = model.mem_bucket * TokenCost;
 
       // Stray beat on the ID of the AR that is held back
       if (model.stray_state[Chan] == StrayHold && arvalid_i && !arready_o) begin
@@ -150,7 +150,7 @@ module ctm_tb_axi_mem
         burst.addr     = araddr_i;
         burst.beats    = arlen_i + 1;
         burst.done     = 0;
-        burst.ready_at = ready_time(arid_i, model.rd_latency);
+        burst.ready_at = ready_time(arid_i, model.rd_latency, model.ooo_jitter);
         burst.resp     = AxiRespOkay;
         // An error armed for one beat goes on the first, which carries bytes of
         // the burst's first packet whatever else the burst covers. One armed for
@@ -182,7 +182,7 @@ module ctm_tb_axi_mem
         writes[0].done++;
         if (writes[0].done == writes[0].beats) begin
           burst          = writes.pop_front();
-          burst.ready_at = ready_time(burst.id | 32'h1000, model.wr_latency);
+          burst.ready_at = ready_time(burst.id | 32'h1000, model.wr_latency, model.wr_jitter);
           burst.resp     = model.write_resp(Chan, mem[burst.addr >> 5]);
           responses.push_back(burst);
         end
@@ -230,8 +230,9 @@ module ctm_tb_axi_mem
         rlast_o  <= 1'b1;
       end else if (current_read == -1) begin
         index = pick_read();
-        if (index >= 0 && tokens >= TokenCost && (read_first || !want_write ||
-                                                   tokens >= 2 * TokenCost)) begin
+        if (index >= 0 && tokens >= TokenCost &&
+            (model.mem_share == ShareReadFirst || !want_write || tokens >= 2 * TokenCost ||
+             (model.mem_share == ShareAlternate && read_first))) begin
           tokens -= TokenCost;
           current_read = index;
           rvalid_o <= 1'b1;

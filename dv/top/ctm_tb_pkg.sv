@@ -41,6 +41,13 @@ package ctm_tb_pkg;
     VerdictDrop
   } verdict_e;
 
+  // Order in which R and W beats of a memory channel take its bandwidth
+  typedef enum int {
+    ShareAlternate,
+    ShareReadFirst,
+    ShareWriteFirst
+  } mem_share_e;
+
   // Stray read beat of a memory channel, on the ID of an AR held back
   typedef enum int {
     StrayIdle,
@@ -291,6 +298,9 @@ package ctm_tb_pkg;
     int unsigned     wr_latency;
     int unsigned     max_outstanding;
     int unsigned     ooo_jitter;
+    int unsigned     wr_jitter;
+    int unsigned     mem_bucket;
+    mem_share_e      mem_share;
     bit              interleave;
     int unsigned     mem_stall_pct;
     int unsigned     stalled_chans;
@@ -363,6 +373,9 @@ package ctm_tb_pkg;
       wr_latency      = 20;
       max_outstanding = 16;
       ooo_jitter      = 32;
+      wr_jitter       = 32;
+      mem_bucket      = 4;
+      mem_share       = ShareAlternate;
       interleave      = 1;
       meas_stop       = -1;
       credit_delay    = 8;

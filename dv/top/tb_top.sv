@@ -319,6 +319,7 @@ module tb_top;
   longint              egress_wire[NumPorts];
   longint              egress_pkts[NumPorts];
   longint              egress_last[NumPorts];
+  longint              ingress_last;
 
   assign port_credit = sink_credit | paced_credit | mac_credit;
 
@@ -364,6 +365,8 @@ module tb_top;
       end
     end
     for (int pipe = 0; pipe < NumPipes; pipe++) begin
+      if (s_tvalid[pipe] === 1'b1 && s_tready[pipe] === 1'b1 && s_tlast[pipe] === 1'b1)
+        ingress_last = cycle;
       if (partner_live && m_tvalid[pipe] === 1'b1 && m_tready[pipe] === 1'b1) begin
         egress_wire[m_tdest[pipe]] += $countones(m_tkeep[pipe]);
         if (m_tlast[pipe]) begin
@@ -722,8 +725,32 @@ module tb_top;
     longint      clocks;
     int unsigned queues;
     real         threshold;
+    real         rate_floor;
+    int          drain_ceiling;
+    longint      drain_clocks;
+    string       map;
+    int unsigned dest[NumPorts];
+    int unsigned pick;
+    int unsigned held;
     if (!$value$plusargs("uc1_queues=%d", queues)) queues = 8;
+    if (!$value$plusargs("rate_floor=%f", rate_floor)) rate_floor = 0.0;
+    if (!$value$plusargs("drain_ceiling=%d", drain_ceiling)) drain_ceiling = -1;
     clocks = long_run ? 100000 : 10000;
+
+    // Ingress to egress ports, each port to the other pipe or a random permutation
+    if (!$value$plusargs("uc1_map=%s", map)) map = "xor2";
+    for (int p = 0; p < NumPorts; p++) dest[p] = p ^ 2;
+    if (map == "perm") begin
+      for (int p = 0; p < NumPorts; p++) dest[p] = p;
+      for (int p = NumPorts - 1; p > 0; p--) begin
+        pick       = $urandom % (p + 1);
+        held       = dest[p];
+        dest[p]    = dest[pick];
+        dest[pick] = held;
+      end
+    end else if (map != "xor2") begin
+      model.fail($sformatf("unknown port map %s", map));
+    end
     start  = cycle;
     model.meas_start = start + 2000;
     model.meas_stop  = start + clocks;
@@ -734,7 +761,8 @@ module tb_top;
       model.gen[p].stop_cycle = start + clocks;
       model.gen[p].next_due   = real'(start);
       for (int i = 0; i < queues; i++)
-        model.gen[p].queues.push_back(make_queue(p ^ 2, i % NumClasses, 17 * i + p));
+        model.gen[p].queues.push_back(make_queue(dest[p], i % NumClasses, 17 * i + p));
+      $display("ingress port %0d feeds egress port %0d", p, dest[p]);
     end
     drain();
     model.report_rates(clocks - 2000);
@@ -746,8 +774,19 @@ module tb_top;
     // which sets the rate threshold. A port that passes both keeps up.
     threshold = 100.0 * (1.0 - real'(DrainClocks) / real'(clocks - 2000));
     for (int p = 0; p < NumPorts; p++)
-      $display("port %0d: last packet left %0d clocks after the sources stopped", p,
-               egress_last[p] - (start + clocks));
+      $display("port %0d: last packet left %0d clocks after the sources stopped, %0d after the last ingress packet",
+               p, egress_last[p] - (start + clocks), egress_last[p] - ingress_last);
+
+    // Figures stated for a memory variant
+    for (int p = 0; p < NumPorts; p++) begin
+      drain_clocks = egress_last[p] - (start + clocks);
+      if (model.wire_rate(p, clocks - 2000) < rate_floor)
+        model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, stated lowest %5.2f",
+                             p, model.wire_rate(p, clocks - 2000), rate_floor));
+      if (drain_ceiling >= 0 && drain_clocks > drain_ceiling)
+        model.fail($sformatf("port %0d still sent %0d clocks after the sources stopped, stated at most %0d",
+                             p, drain_clocks, drain_ceiling));
+    end
     if (perf_check) begin
       for (int p = 0; p < NumPorts; p++) begin
         if (model.wire_rate(p, clocks - 2000) < threshold)
@@ -1730,8 +1769,33 @@ module tb_top;
 `include "tb_scn_credit.svh"
 `include "tb_scn_stray.svh"
 
+  // Memory variants: bucket depth in beats, write response time and the order in
+  // which R and W beats share the bandwidth
+  task automatic mem_variant();
+    int unsigned value;
+    string       share;
+    if ($value$plusargs("mem_bucket=%d", value)) model.mem_bucket = value;
+    if ($value$plusargs("wr_latency=%d", value)) model.wr_latency = value;
+    if ($value$plusargs("wr_jitter=%d", value)) model.wr_jitter = value;
+    if ($value$plusargs("mem_share=%s", share)) begin
+      case (share)
+        "alternate": model.mem_share = ShareAlternate;
+        "read":      model.mem_share = ShareReadFirst;
+        "write":     model.mem_share = ShareWriteFirst;
+        default:     model.fail($sformatf("unknown memory share %s", share));
+      endcase
+    end
+    if (model.mem_bucket == 0) model.fail("a memory bucket of zero beats carries nothing");
+    $display("memory: bucket %0d beats, write response %0d to %0d clocks, beat share %s",
+             model.mem_bucket, model.wr_latency,
+             model.wr_latency + (model.wr_jitter > 0 ? model.wr_jitter - 1 : 0),
+             model.mem_share == ShareReadFirst  ? "read first" :
+             model.mem_share == ShareWriteFirst ? "write first" : "alternate");
+  endtask
+
   initial begin
     model      = new();
+    mem_variant();
     rst_n      = 1'b0;
     psel       = 1'b0;
     penable    = 1'b0;
