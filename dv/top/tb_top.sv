@@ -1777,20 +1777,17 @@ module tb_top;
     if ($value$plusargs("mem_bucket=%d", value)) model.mem_bucket = value;
     if ($value$plusargs("wr_latency=%d", value)) model.wr_latency = value;
     if ($value$plusargs("wr_jitter=%d", value)) model.wr_jitter = value;
-    if ($value$plusargs("mem_share=%s", share)) begin
-      case (share)
-        "alternate": model.mem_share = ShareAlternate;
-        "read":      model.mem_share = ShareReadFirst;
-        "write":     model.mem_share = ShareWriteFirst;
-        default:     model.fail($sformatf("unknown memory share %s", share));
-      endcase
-    end
+    if (!$value$plusargs("mem_share=%s", share)) share = "alternate";
+    case (share)
+      "alternate": model.mem_share = ShareAlternate;
+      "read":      model.mem_share = ShareReadFirst;
+      "write":     model.mem_share = ShareWriteFirst;
+      default:     model.fail($sformatf("unknown memory share %s", share));
+    endcase
     if (model.mem_bucket == 0) model.fail("a memory bucket of zero beats carries nothing");
     $display("memory: bucket %0d beats, write response %0d to %0d clocks, beat share %s",
              model.mem_bucket, model.wr_latency,
-             model.wr_latency + (model.wr_jitter > 0 ? model.wr_jitter - 1 : 0),
-             model.mem_share == ShareReadFirst  ? "read first" :
-             model.mem_share == ShareWriteFirst ? "write first" : "alternate");
+             model.wr_latency + (model.wr_jitter > 0 ? model.wr_jitter - 1 : 0), share);
   endtask
 
   initial begin
