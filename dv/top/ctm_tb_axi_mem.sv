@@ -124,7 +124,10 @@ module ctm_tb_axi_mem
       rvalid_o    <= 1'b0;
       rlast_o     <= 1'b0;
     end else begin
+      // A W slot is paid for when wready rises. One that carried no beat is
+      // refunded ahead of the cap, so the bucket never holds more than its depth.
       tokens += TokenGain;
+      if (wready_o && !wvalid_i) tokens += TokenCost;
       if (tokens > model.mem_bucket * TokenCost) tokens = model.mem_bucket * TokenCost;
 
       // Stray beat on the ID of the AR that is held back
@@ -175,8 +178,7 @@ module ctm_tb_axi_mem
         outstanding++;
       end
 
-      // Write data; the slot was paid for when wready rose
-      if (wready_o && !wvalid_i) tokens += TokenCost;
+      // Write data
       if (wvalid_i && wready_o) begin
         mem[(writes[0].addr >> 5) + writes[0].done] = wdata_i;
         writes[0].done++;
