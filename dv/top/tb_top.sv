@@ -1785,7 +1785,9 @@ module tb_top;
         default:     model.fail($sformatf("unknown memory share %s", share));
       endcase
     end
-    if (model.mem_bucket == 0) model.fail("a memory bucket of zero beats carries nothing");
+    // The cap applies before the clock's beats are paid, so a bucket of one beat
+    // throws away part of the gain and carries 0.5 beats per clock.
+    if (model.mem_bucket < 2) model.fail("a memory bucket holds at least two beats");
     $display("memory: bucket %0d beats, write response %0d to %0d clocks, beat share %s",
              model.mem_bucket, model.wr_latency,
              model.wr_latency + (model.wr_jitter > 0 ? model.wr_jitter - 1 : 0),
