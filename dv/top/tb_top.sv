@@ -1774,6 +1774,7 @@ module tb_top;
   task automatic mem_variant();
     int unsigned value;
     string       share;
+    string       order;
     if ($value$plusargs("mem_bucket=%d", value)) model.mem_bucket = value;
     if ($value$plusargs("wr_latency=%d", value)) model.wr_latency = value;
     if ($value$plusargs("wr_jitter=%d", value)) model.wr_jitter = value;
@@ -1788,11 +1789,14 @@ module tb_top;
     // The cap applies before the clock's beats are paid, so a bucket of one beat
     // throws away part of the gain and carries 0.5 beats per clock.
     if (model.mem_bucket < 2) model.fail("a memory bucket holds at least two beats");
+    case (model.mem_share)
+      ShareReadFirst:  order = "read first";
+      ShareWriteFirst: order = "write first";
+      default:         order = "alternate";
+    endcase
     $display("memory: bucket %0d beats, write response %0d to %0d clocks, beat share %s",
              model.mem_bucket, model.wr_latency,
-             model.wr_latency + (model.wr_jitter > 0 ? model.wr_jitter - 1 : 0),
-             model.mem_share == ShareReadFirst  ? "read first" :
-             model.mem_share == ShareWriteFirst ? "write first" : "alternate");
+             model.wr_latency + (model.wr_jitter > 0 ? model.wr_jitter - 1 : 0), order);
   endtask
 
   initial begin
