@@ -643,6 +643,51 @@ rd_stray_ar                 D               Traffic at 30 % load on every port. 
                                             with its channel in the node field
 ==========================  ==============  ==========================================================
 
+In build D the testbench serves every memory channel with its memory model
+(``dv/top/ctm_tb_axi_mem.sv``), whose default is the memory described with the
+measured results of the README. A read burst is ready 300 clocks plus a random 0 to 31 after its AR, and
+each R beat is taken from a ready burst chosen at random, the oldest of each ID, so the
+beats of different IDs interleave. A channel holds at most 16 bursts, reads and writes
+together, and both ``awready`` and ``arready`` are low while it holds 16. At 15 only one
+of them is offered, in turn, because both could otherwise be taken in one clock. R and
+W beats share a token bucket that gains three quarters of a beat per clock and pays one
+for each beat. A W slot is paid when ``wready`` rises, and a slot that carries no beat
+is refunded before the cap, so the bucket never holds more than its depth. A write
+response is given 20 clocks plus a random 0 to 31 after the last W beat, in order within
+each ID.
+
+The plusargs of the following table set a variant of the memory, and the last two
+check a figure stated for a variant in the use case 1 tests. Every test takes the
+memory plusargs, and ``make perf`` runs the default memory.
+
+============================  ============  ==================================================
+Plusarg                       Default       Effect
+============================  ============  ==================================================
+``+mem_bucket=N``             4             Token bucket depth in beats, at least 2
+``+wr_latency=N``             20            Least clocks from the last W beat to the write
+                                            response
+``+wr_jitter=N``              32            Random 0 to N-1 clocks added to the write response
+``+mem_share=S``              alternate     Order when R and W both want a beat and the bucket
+                                            holds one: ``alternate``, ``read`` or ``write``
+``+uc1_map=M``                xor2          Ingress port p feeds egress port p XOR 2 (``xor2``)
+                                            or a random permutation of the ports drawn from the
+                                            seed (``perm``)
+``+rate_floor=X``             none          Fails a port that carries less than X Gb/s on the
+                                            wire in the rate window
+``+drain_ceiling=N``          none          Fails a port whose last packet leaves more than N
+                                            clocks after the sources stop
+============================  ============  ==================================================
+
+The share order ``alternate`` gives the R beat priority on every other clock, not every
+other contended beat. Under steady contention the bucket grants three beats in every
+four clocks, so the side that holds priority on two of those clocks can take two in
+three of the contended beats. A bucket of one beat is refused, because the cap applies
+before the clock's beats are paid and would hold the channel to 0.5 beats per clock.
+The rate window starts 2,000 clocks after the sources start and ends when they stop,
+and counts the packets whose first and last beats leave within it. Each port's drain is
+printed from the stop of the sources and from the last ingress packet of any port, and
+``+drain_ceiling`` checks the first.
+
 The lossless tests configure Headroom, NodeReserve and NodeWater by the node reserve rule
 of the interface specification (section 4.5) before they set a Lossless bit, and commit
 them with the class settings of the scenario. Their MAC sources send at most 32 KiB of a
