@@ -761,21 +761,54 @@ Limit  Read bursts  Read beats   Slot bound  Beat bound  Bound
 8      0.125        7.375        182.8       74.6        74.6
 =====  ===========  ===========  ==========  ==========  =======
 
-These two bounds leave out the time a burst waits for its beats. Under the memory
-model's beat interleave, where the beats of up to 16 bursts share a channel, a 19-beat
-read (three 64-byte packets) is held 398 to 414 clocks, an 11-beat read about 375 and a
-3-beat write 46 to 50. A buffer then lives about 366 clocks from its grant to its last
-beat, and at the slot and beat bound a pipe would hold about 238 buffers in flight and
-about 40 more in granted ARs that the memory has not yet taken. The in-flight limit of
-256 and the 512 reorder slots therefore bind first, and the reorder buffer is full in
-about 43 % of clocks. The bound is about 73 Gb/s per port at 64 and 65 bytes. Build D
-carries 69.96 to 71.32 Gb/s per port there over seeds 1 and 2 (``make perf``, section
-8.3), where the in-flight limit binds but the reorder buffer is seldom full. With 1,024
-reorder slots it would be about 79 Gb/s, near the 79.4 % that the memory allows alone,
-at about 1.1 Mbit more per pipe, which was not taken. Limits of two and four packets give
-69.9 and 67.4 %, so build D limits a burst to three packets (section 8.4). No limit
-reaches line rate at 64 or 65 bytes under the memory model, and the target of 100 Gb/s
-stands as a miss.
+These two bounds leave out the time a burst waits for its beats, and they are computed for
+the reference memory, which is the testbench memory model at its default settings. Its
+conditions, and the variants under which section 8.3 measures build D at 64 and 65 bytes,
+are given in the following table. The variants are set by the testbench plusargs
+``+mem_bucket``, ``+mem_share``, ``+wr_latency`` with ``+wr_jitter``, and ``+uc1_map``.
+
+=====================  ====================================  ====================================
+Condition              Reference memory                      Variants
+=====================  ====================================  ====================================
+Read data ready        300 clocks plus 0 to 31 after the     Not varied
+                       AR handshake
+Bursts per channel     16, reads and writes together         Not varied
+AWREADY and ARREADY    Both low while 16 bursts are held,    Not varied
+                       and offered one at a time, in turn,
+                       while 15 are held
+Beats per clock        0.75 per channel, R and W together    Not varied
+Token bucket           4 beats                               2 beats
+R beat beside a due    Taken in every second clock, and in   Taken whenever the bucket holds one
+W beat                 the others only with two beats in     beat (read first), or only with two
+                       the bucket (alternate)                beats in it (write first)
+R beat order           One beat per clock from a ready       Not varied
+                       burst chosen at random, the oldest
+                       of each ID
+Write response         20 clocks plus 0 to 31 after the      30 clocks plus 0 to 15
+                       last W beat
+Port map               Ingress port ``p`` to egress port     A random permutation
+                       ``p`` XOR 2
+=====================  ====================================  ====================================
+
+Under the beat interleave of the reference memory a 19-beat read (three 64-byte packets)
+is held 398 to 414 clocks, an 11-beat read about 375 and a 3-beat write 46 to 50. A
+buffer then lives about 366 clocks from its grant to its last beat, and at the slot and
+beat bound a pipe would hold about 238 buffers in flight and about 40 more in granted ARs
+that the memory has not yet taken. The in-flight limit of 256 and the 512 reorder slots
+therefore bind first, and the bound is about 73 Gb/s per port at 64 and 65 bytes. With
+1,024 reorder slots it would be about 79 Gb/s, near the 79.4 % that the memory allows
+alone, at about 1.1 Mbit more per pipe, which was not taken. Limits of two and four
+packets give 69.9 and 67.4 %, so build D limits a burst to three packets (section 8.4).
+No limit reaches line rate at 64 or 65 bytes, and the target of 100 Gb/s stands as a
+miss.
+
+The bound holds for the reference memory only. The bucket depth, the share order, the
+write response time and the port map have no term of their own in the slot and beat
+bounds. The beat bound takes the long-run rate of 0.75 beats per clock, which every
+variant keeps, and the other conditions act through the hold times, which were measured
+with the reference memory. The step from the slot and beat bound to about 73 Gb/s
+through the in-flight limit and the reorder slots is an estimate and not a formula, so
+the bound is not restated for the variants. Their measured cost is given in section 8.3.
 
 A record shares a burst only when it and every record already in the burst cover one
 buffer, which holds for frames of up to 240 bytes. A burst over packets of two or more
@@ -847,15 +880,16 @@ eight queues were repeated on ``019c6bc``, after a burst was ended by a passing 
 its node or by ``free_node``, the eviction waited on the record's room and due bursts
 left in turn (design review, cases RB-9, RB-13 and RB-16). The runs at 1,500 and 9,216
 bytes were made before those changes and not repeated. The mix with one queue was run
-again on ``019c6bc`` as well. The last column is the bound of
-section 8.2.
+again on ``019c6bc`` as well. At 64 and 65 bytes the build D column with eight queues
+covers seeds 1 to 4 with the reference memory of section 8.2. The last column is the
+bound of section 8.2.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    69.67 - 71.16    not run          73
-65 B        99.86 - 100.06   99.99 - 100.00   70.99 - 71.45    not run          73
+64 B        99.94 - 100.03   99.98 - 99.99    {REF64}          not run          73
+65 B        99.86 - 100.06   99.99 - 100.00   {REF65}          not run          73
 257 B       99.98 - 100.02   100.00 - 100.02  99.70 - 99.81    99.34 - 99.39    100
 1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
@@ -888,29 +922,78 @@ Test                       Seed   Drain, clocks    Result
 
 The figures are explained below.
 
-* At 64 bytes build D carries 69.67 to 71.16 Gb/s per port over seeds 1 to 4, and at
-  65 bytes 70.99 to 71.45, 95 to 98 % of the bound of 73 Gb/s (``a399e8d``, the shared
-  admission stall of the ingress pipes included). The lowest port of each seed carries
-  69.67, 71.05, 70.18 and 69.74 Gb/s at 64 bytes and 70.99, 71.06, 71.35 and 71.24 at
-  65 bytes. These runs use the testbench memory model, whose read beats are described
-  with the measured results of the README, and a memory that orders its read beats
-  otherwise was not run. Before RB-9, RB-13 and RB-16 the same runs gave 70.40 to 70.58 and
-  69.96 to 70.03 at 64 bytes and 71.23 to 71.32 and 71.03 to 71.22 at 65, and the
-  statistics below are from those runs. Before the open bursts of section 8.4 it carried 64.34 to 64.80 and
-  65.22 to 65.90 over seeds 1 and 2, and with one packet per burst 43.57 to 43.76 and
-  42.75 to 43.68. The queues stay short. An operation carries 3.0 packets on average, a
-  third of them carry one, and nearly every response empties its queue, but each node
-  still fills with eight packets over several operations. When one open burst was kept,
-  a record of another queue closed it, and a burst carried 1.90 packets. With 16 open
-  bursts a burst carries 2.31 packets at 64 bytes, 53 % of the bursts carry three, 23 %
-  leave because their hold ran out, none is evicted, and 4.8 entries are open on
-  average. A pipe holds 207 buffers in flight on average and 251 at most, and the
-  in-flight limit refuses an issue in 61,000 to 64,000 channel-clocks of the window, so
-  it binds as section 8.2 expects. The reorder buffer holds 336 slots on average and is
-  full in 107 to 335 clocks. A channel holds 14.7 bursts on average, a read burst for
-  383 clocks and a write burst for 49, and it reads 0.40 beats per clock against 0.21
-  written. Ingress ``tready`` is low in 45 % of the clocks, so the sources still hold a
-  backlog, and the last packets leave about 43,000 clocks after the sources stop.
+* At 64 and 65 bytes build D carries {REF64} and {REF65} Gb/s per port with the
+  reference memory over seeds 1 to 4, against the bound of about 73 Gb/s. Under the
+  memory variants of section 8.2 the lowest port carries {LOW64} at 64 bytes and
+  {LOW65} at 65 bytes. The ports of one run lie within 0.3 Gb/s of each other, while
+  the lowest ports of seeds 1 to 4 differ by up to 1.4 Gb/s. The queues stay short. An
+  operation carries 3.0 packets on average, a third of them carry one, and nearly every
+  response empties its queue, but each node still fills with eight packets over several
+  operations. A burst carries 2.3 packets, 53 % of the bursts carry three, 23 % leave
+  because their hold ran out, none is evicted, and 4.8 entries are open on average. A
+  pipe holds 205 to 210 buffers in flight on average and 251 at most, and the in-flight
+  limit refuses an issue in 57,000 to 69,000 channel-clocks of the window. The reorder
+  buffer holds 330 to 341 slots on average and is full in at most 498 clocks, so unlike
+  the estimate of section 8.2 it does not bind. Ingress ``tready`` is low in 45 to 46 % of
+  the clocks, so the sources still hold a backlog, and the last packets leave 40,700 to
+  43,400 clocks after the sources stop.
+* At 64 and 65 bytes the rate is set by the memory's burst slots. A channel carries its
+  mean number of held bursts divided by the slot clocks of one packet, ``Hw + Hr / n``,
+  where ``Hw`` and ``Hr`` are the mean hold times of a write and a read burst from the
+  address to the response or the last beat and ``n`` is the packets per read burst. The
+  rate per port computed in this way from the figures of ``+rd_stats`` lies within 0.15
+  Gb/s of the mean rate of the four ports in every run. With the reference memory a
+  channel holds 14.5 to 14.8 bursts on average and 16 in 60 to 64 % of clocks, a read
+  burst for 382 clocks and a write burst for 49, so a packet costs 215 slot clocks.
+  About four channels per pipe have an AR waiting for the memory to take it. The
+  in-flight limit keeps the held bursts below 16, and the seeds differ in their mean
+  held bursts, not in their hold times.
+* The cost of each memory condition at 64 bytes is given in the following table. Each
+  row changes the conditions named against the reference memory and was run with
+  ``dv/top/run.sh D uc1_64 <seed> +long +rd_stats`` and the plusargs of section 8.2. The
+  change from slots is that of the slot clocks per packet alone, taken at the mean
+  lowest port of the reference memory (70.16 Gb/s). The measured change is that of the
+  lowest port against the reference memory with the same seed, averaged over the seeds.
+  Hold times and slot clocks are in clocks, held bursts are per channel, and changes
+  are in Gb/s per port.
+
+  ==============================  ======  =====  =====  ======  ======  ======  ======  =======
+  Memory                          Seeds   Read   Write  Slot    Held    From    64 B    65 B,
+                                          hold   hold   clocks  bursts  slots           seed 1
+  ==============================  ======  =====  =====  ======  ======  ======  ======  =======
+  Reference                       1 to 4  382.4  48.7   215.0   14.61   0       0       0
+  Bucket of two beats             1 to 4  385.8  49.3   217.3   14.65   -0.75   -0.57   +0.07
+  Write response 30 to 45         1, 2    381.8  50.4   216.5   14.69   -0.49   -0.34   +0.48
+  Random port permutation         1, 3    382.7  48.6   215.0   14.77   0.00    +0.97   +0.39
+  Reads first                     1       358.7  67.6   224.1   14.46   -2.87   -3.06   -3.64
+  Writes first                    1       390.5  41.4   211.2   14.42   +1.24   +0.68   +0.04
+  Response and permutation        1 to 4  381.8  50.4   216.9   14.68   -0.62   -0.37   not run
+  Bucket, response, permutation   1 to 4  384.4  51.0   218.7   14.72   -1.19   -0.72   not run
+  The same, reads first           1 to 4  359.4  71.7   229.3   14.53   -4.40   -4.85   not run
+  The same, writes first          1 to 4  392.7  43.3   214.5   14.54   +0.17   -0.22   not run
+  ==============================  ======  =====  =====  ======  ======  ======  ======  =======
+
+* A bucket of two beats does not lower the beats a channel delivers at 64 bytes. The
+  channels read 0.39 and write 0.20 beats per clock with either depth, 0.60 of the 0.75
+  they can carry. A two-beat bucket is full after three clocks in which no beat is
+  taken, where a four-beat bucket takes six, and the tokens beyond it are lost. When R
+  and W beats then fall due together, or several reads become ready at once, the
+  channel can run above 0.75 beats per clock only while the bucket lasts, so those beats
+  wait longer. A read burst is held 3.4 clocks longer and a write burst 0.6, the slot
+  clocks per packet rise by 1.1 %, and the rate falls by about as much because the
+  slots bind.
+* A write response of 30 to 45 clocks holds a write burst 1.7 clocks longer, which adds
+  0.7 % to the slot clocks per packet. The random permutation changes no hold time,
+  and its measured change lies within the spread of the seeds.
+* With reads first a due R beat takes the bucket whenever it holds one beat. The ready
+  reads of up to 16 bursts keep it below two beats, so the W beats wait. A write burst is
+  then held 68 to 72 clocks and a read burst 359, the slot clocks per packet rise by 4
+  to 7 %, and the rate falls by 3 to 5 Gb/s. The in-flight limit then seldom refuses an
+  issue, and a pipe holds 184 to 187 buffers in flight.
+* With writes first a write burst is held 41 to 43 clocks and a read burst 390 to 393,
+  which lowers the slot clocks per packet by about 2 %. Reads live longer, so the
+  in-flight limit refuses more issues and the channels hold fewer bursts, and the rate
+  changes by less than the spread of the seeds.
 * At 257 bytes the last packets leave 893 to 974 clocks after the sources stop, 26
   clocks inside the limit. A channel holds 16 bursts in 41 to 60 % of clocks, and
   ingress is held back in 677 clocks.
