@@ -868,181 +868,178 @@ shared burst are dropped before the reorder buffer and take no bank.
 8.3 Read Path Results
 ---------------------
 
-The read path was measured over the 98,000-clock window of ``make perf``, with eight
-queues per port and, with ``+uc1_queues=1``, one queue per port. The rates on the wire
-per port are given in the following table, lowest to highest port, for seed 1. The build
-D columns were measured with shared read bursts at the reset value of ReadBurst (three
-packets) and, with eight queues, with the open bursts of section 8.4. The build S
-columns except the mix, and the build D column with one queue at 257, 1,500 and 9,216
-bytes, were measured before the shared bursts, when every read burst covered one packet
-part, and were not run again. The build D runs at 64, 65 and 257 bytes and the mix with
-eight queues were repeated on ``019c6bc``, after a burst was ended by a passing record of
-its node or by ``free_node``, the eviction waited on the record's room and due bursts
-left in turn (design review, cases RB-9, RB-13 and RB-16). The runs at 1,500 and 9,216
-bytes were made before those changes and not repeated. The mix with one queue was run
-again on ``019c6bc`` as well. At 64 and 65 bytes the build D column with eight queues
-covers seeds 1 to 4 with the reference memory of section 8.2. The last column is the
-bound of section 8.2.
+The read path is measured by the use case 1 tests of ``make perf`` over the window of
+98,000 clocks, with eight queues per port and, with ``+uc1_queues=1``, one queue per
+port. Build D runs with the reference memory of section 8.2 unless a variant is named,
+and with ReadBurst at its reset value (three packets) and the open bursts of section 8.4.
+The rates on the wire per port are given in the following table, lowest to highest port.
+The build D column with eight queues covers seeds 1 to 4 at 64 and 9,216 bytes, seeds 1
+and 2 at 65 bytes and seed 1 otherwise, and the column with one queue seed 1. The build
+S columns except the mix were measured before the shared read bursts of section 8.4 and
+were not run again. The last column is the bound of section 8.2.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    {REF64}          not run          73
-65 B        99.86 - 100.06   99.99 - 100.00   {REF65}          not run          73
-257 B       99.98 - 100.02   100.00 - 100.02  99.70 - 99.81    99.34 - 99.39    100
-1,500 B     99.97 - 100.02   100.02           99.92 - 100.02   99.73 - 99.92    100
+64 B        99.94 - 100.03   99.98 - 99.99    70.13 - 71.26    not run          73
+65 B        99.86 - 100.06   99.99 - 100.00   71.16 - 71.67    not run          73
+257 B       99.98 - 100.02   100.00 - 100.02  99.67 - 99.74    99.60 - 99.65    100
+1,500 B     99.97 - 100.02   100.02           99.92 - 99.97    99.83 - 99.92    100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
-Mix         99.73 - 100.07   99.73 - 100.07   99.50 - 99.96    99.82 - 100.01   100
+Mix         99.73 - 100.07   99.73 - 100.07   99.66 - 100.04   99.80 - 100.07   100
 ==========  ===============  ===============  ===============  ===============  ==========
 
 With ``+perf_check`` a port fails below 98.98 Gb/s or when its last packet leaves more
-than 1,000 clocks after the sources stop. The build D runs with their drain times, in
-clocks after the sources stop, are given in the following table. Seed 1 of each is an
-entry of ``make perf``, and the other seeds were run as ``dv/top/run.sh D <test> <seed>
-+long +perf_check +rd_stats``. Seeds 2 and 3 of ``uc1_9216`` were run with one open
-burst and not repeated. With one open burst the mix with one queue left its last packets
-718 to 913 clocks after the sources stop, and the longer wait now is the hold of a lone
-small packet (design review, RB-10).
+than 1,000 clocks after the sources stop. The build D runs with the reference memory and
+their drain times, in clocks after the sources stop, lowest to highest port, are given
+in the following table. Seed 1 of each is an entry of ``make perf``, as is seed 2 at
+9,216 bytes, and the other seeds were run as ``dv/top/run.sh D <test> <seed> +long
++perf_check +rd_stats``.
 
 =========================  =====  ===============  ==========================
 Test                       Seed   Drain, clocks    Result
 =========================  =====  ===============  ==========================
-``uc1_64``                 1      43,305 - 43,335  Fails rate and drain
-``uc1_64``                 2      41,536 - 41,619  Fails rate and drain
-``uc1_65``                 1      40,729 - 40,880  Fails rate and drain
-``uc1_257``                1      893 - 974        Passes
-``uc1_1500``               1      633 - 657        Passes
-``uc1_9216``               1      813 - 910        Passes
-``uc1_9216``               2      835 - 946        Passes
-``uc1_9216``               3      854 - 944        Passes
-``uc1_mix``                1      687 - 876        Passes
-``uc1_mix``, one queue     1      785 - 1,121      Fails drain on three ports
+``uc1_64``                 1      42,042 - 42,068  Fails rate and drain
+``uc1_64``                 2      41,858 - 41,898  Fails rate and drain
+``uc1_64``                 3      42,596 - 42,683  Fails rate and drain
+``uc1_64``                 4      42,917 - 43,006  Fails rate and drain
+``uc1_65``                 1      40,906 - 41,016  Fails rate and drain
+``uc1_65``                 2      40,713 - 40,817  Fails rate and drain
+``uc1_257``                1      838 - 858        Passes
+``uc1_257``, one queue     1      900 - 932        Passes
+``uc1_1500``               1      586 - 619        Passes
+``uc1_1500``, one queue    1      607 - 628        Passes
+``uc1_9216``               1      848 - 966        Passes
+``uc1_9216``               2      999 - 1,082      Fails drain on two ports
+``uc1_9216``               3      722 - 916        Passes
+``uc1_9216``               4      780 - 933        Passes
+``uc1_9216``, one queue    1      960 - 1,037      Fails drain on one port
+``uc1_mix``                1      664 - 901        Passes
+``uc1_mix``, one queue     1      667 - 889        Passes
 =========================  =====  ===============  ==========================
+
+The longest drain at 9,216 bytes under each memory of section 8.2 is given in the
+following table, in clocks after the sources stop, for seeds 1 to 4.
+
+=================================  ======  ======  ======  ======
+Memory                             Seed 1  Seed 2  Seed 3  Seed 4
+=================================  ======  ======  ======  ======
+Reference                          966     1,082   916     933
+Bucket of two beats                961     1,024   927     961
+Write response 30 to 45, random    926     996     1,128   1,012
+port map
+Bucket, response and port map      903     1,020   1,035   948
+The same, reads first              1,000   1,130   1,054   1,017
+The same, writes first             933     878     932     984
+=================================  ======  ======  ======  ======
 
 The figures are explained below.
 
-* At 64 and 65 bytes build D carries {REF64} and {REF65} Gb/s per port with the
-  reference memory over seeds 1 to 4, against the bound of about 73 Gb/s. Under the
-  memory variants of section 8.2 the lowest port carries {LOW64} at 64 bytes and
-  {LOW65} at 65 bytes. The ports of one run lie within 0.3 Gb/s of each other, while
-  the lowest ports of seeds 1 to 4 differ by up to 1.4 Gb/s. The queues stay short. An
-  operation carries 3.0 packets on average, a third of them carry one, and nearly every
-  response empties its queue, but each node still fills with eight packets over several
-  operations. A burst carries 2.3 packets, 53 % of the bursts carry three, 23 % leave
-  because their hold ran out, none is evicted, and 4.8 entries are open on average. A
-  pipe holds 205 to 210 buffers in flight on average and 251 at most, and the in-flight
-  limit refuses an issue in 57,000 to 69,000 channel-clocks of the window. The reorder
-  buffer holds 330 to 341 slots on average and is full in at most 498 clocks, so unlike
-  the estimate of section 8.2 it does not bind. Ingress ``tready`` is low in 45 to 46 % of
-  the clocks, so the sources still hold a backlog, and the last packets leave 40,700 to
-  43,400 clocks after the sources stop.
+* At 64 and 65 bytes build D carries 70.13 to 71.26 and 71.16 to 71.67 Gb/s per port
+  with the reference memory, against the bound of about 73 Gb/s. Under the memory
+  variants of section 8.2 the lowest port carries 65.10 Gb/s at 64 bytes and 66.32 at
+  65 bytes, both with reads first, and 68.98 and 69.37 with the other variants. The
+  ports of one run lie within 0.4 Gb/s of each other, while the lowest ports of
+  different seeds differ by up to 1.4 Gb/s. The queues stay short. An operation carries 3.0
+  packets on average, a third of them carry one, and nearly every response empties its
+  queue, but each node still fills with eight packets over several operations. A burst
+  carries 2.3 packets, 53 % of the bursts carry three, 23 % leave because their hold
+  ran out, none is evicted, and 4.8 entries are open on average. A pipe holds 206 to
+  209 buffers in flight on average and 251 at most. The reorder buffer holds 330 to 335
+  slots on average and is full in at most 345 clocks, so unlike the estimate of section
+  8.2 it does not bind. Ingress ``tready`` is low in 45 to 46 % of the clocks, so the
+  sources still hold a backlog, and the last packets leave 40,700 to 43,000 clocks
+  after the sources stop.
 * At 64 and 65 bytes the rate is set by the memory's burst slots. A channel carries its
   mean number of held bursts divided by the slot clocks of one packet, ``Hw + Hr / n``,
   where ``Hw`` and ``Hr`` are the mean hold times of a write and a read burst from the
   address to the response or the last beat and ``n`` is the packets per read burst. The
-  rate per port computed in this way from the figures of ``+rd_stats`` lies within 0.15
-  Gb/s of the mean rate of the four ports in every run. With the reference memory a
-  channel holds 14.5 to 14.8 bursts on average and 16 in 60 to 64 % of clocks, a read
-  burst for 382 clocks and a write burst for 49, so a packet costs 215 slot clocks.
-  About four channels per pipe have an AR waiting for the memory to take it. The
-  in-flight limit keeps the held bursts below 16, and the seeds differ in their mean
-  held bursts, not in their hold times.
-* The cost of each memory condition at 64 bytes is given in the following table. Each
-  row changes the conditions named against the reference memory and was run with
-  ``dv/top/run.sh D uc1_64 <seed> +long +rd_stats`` and the plusargs of section 8.2. The
-  change from slots is that of the slot clocks per packet alone, taken at the mean
-  lowest port of the reference memory (70.16 Gb/s). The measured change is that of the
-  lowest port against the reference memory with the same seed, averaged over the seeds.
-  Hold times and slot clocks are in clocks, held bursts are per channel, and changes
-  are in Gb/s per port.
+  rate per port computed in this way from the figures of ``+rd_stats`` lies within 0.25
+  Gb/s of the mean rate of the four ports in every run at 64 and 65 bytes. With the reference memory a channel
+  holds 14.7 bursts on average and 16 in 61 to 63 % of clocks, a read burst for 382
+  clocks and a write burst for 49, so a packet costs 215 slot clocks. About four
+  channels per pipe have an AR waiting for the memory to take it. The in-flight limit
+  keeps the held bursts below 16, and the seeds differ in their mean held bursts, not
+  in their hold times.
+* The cost of each memory at 64 bytes is given in the following table, over seeds 1 to
+  4 of ``dv/top/run.sh D uc1_64 <seed> +long +rd_stats`` with the plusargs of section
+  8.2. The change from slots is that of the slot clocks per packet alone, taken at the
+  mean lowest port of the reference memory (70.50 Gb/s). The measured change is that of
+  the lowest port against the reference memory with the same seed, averaged over the
+  seeds. Hold times and slot clocks are in clocks, held bursts are per channel, and
+  changes are in Gb/s per port.
 
-  ==============================  ======  =====  =====  ======  ======  ======  ======  =======
-  Memory                          Seeds   Read   Write  Slot    Held    From    64 B    65 B,
-                                          hold   hold   clocks  bursts  slots           seed 1
-  ==============================  ======  =====  =====  ======  ======  ======  ======  =======
-  Reference                       1 to 4  382.4  48.7   215.0   14.61   0       0       0
-  Bucket of two beats             1 to 4  385.8  49.3   217.3   14.65   -0.75   -0.57   +0.07
-  Write response 30 to 45         1, 2    381.8  50.4   216.5   14.69   -0.49   -0.34   +0.48
-  Random port permutation         1, 3    382.7  48.6   215.0   14.77   0.00    +0.97   +0.39
-  Reads first                     1       358.7  67.6   224.1   14.46   -2.87   -3.06   -3.64
-  Writes first                    1       390.5  41.4   211.2   14.42   +1.24   +0.68   +0.04
-  Response and permutation        1 to 4  381.8  50.4   216.9   14.68   -0.62   -0.37   not run
-  Bucket, response, permutation   1 to 4  384.4  51.0   218.7   14.72   -1.19   -0.72   not run
-  The same, reads first           1 to 4  359.4  71.7   229.3   14.53   -4.40   -4.85   not run
-  The same, writes first          1 to 4  392.7  43.3   214.5   14.54   +0.17   -0.22   not run
-  ==============================  ======  =====  =====  ======  ======  ======  ======  =======
+  ==============================  =====  =====  ======  ======  ======  ========
+  Memory                          Read   Write  Slot    Held    From    Measured
+                                  hold   hold   clocks  bursts  slots
+  ==============================  =====  =====  ======  ======  ======  ========
+  Reference                       382.4  48.7   215.0   14.68   0       0
+  Bucket of two beats             385.5  50.0   217.8   14.73   -0.89   -0.71
+  Write response 30 to 45,        382.2  50.3   216.4   14.71   -0.44   -0.46
+  random port map
+  Bucket, response, port map      384.3  51.6   219.1   14.76   -1.33   -1.01
+  The same, reads first           359.4  71.7   229.2   14.55   -4.37   -5.09
+  The same, writes first          393.0  43.3   214.5   14.46   +0.16   -1.11
+  ==============================  =====  =====  ======  ======  ======  ========
 
 * A bucket of two beats does not lower the beats a channel delivers at 64 bytes. The
-  channels read 0.39 and write 0.20 beats per clock with either depth, 0.60 of the 0.75
-  they can carry. A two-beat bucket is full after three clocks in which no beat is
-  taken, where a four-beat bucket takes six, and the tokens beyond it are lost. When R
-  and W beats then fall due together, or several reads become ready at once, the
-  channel can run above 0.75 beats per clock only while the bucket lasts, so those beats
-  wait longer. A read burst is held 3.4 clocks longer and a write burst 0.6, the slot
-  clocks per packet rise by 1.1 %, and the rate falls by about as much because the
-  slots bind.
-* A write response of 30 to 45 clocks holds a write burst 1.7 clocks longer, which adds
-  0.7 % to the slot clocks per packet. The random permutation changes no hold time,
-  and its measured change lies within the spread of the seeds.
+  channels read about 0.40 and write 0.20 beats per clock with either depth, 0.60 of
+  the 0.75 they can carry. A two-beat bucket is full after three clocks in which no
+  beat is taken, where a four-beat bucket takes six, and the tokens beyond it are lost.
+  When R and W beats then fall due together, or several reads become ready at once,
+  the channel can run above 0.75 beats per clock only while the bucket lasts, so those
+  beats wait longer. A read burst is held about 3 clocks longer and a write burst 1.3,
+  the slot clocks per packet rise by 1.3 %, and the rate falls by about as much because
+  the slots bind.
+* A write response of 30 to 45 clocks holds a write burst 1.6 clocks longer, which adds
+  0.7 % to the slot clocks per packet. The random port map changes no hold time.
 * With reads first a due R beat takes the bucket whenever it holds one beat. The ready
-  reads of up to 16 bursts keep it below two beats, so the W beats wait. A write burst is
-  then held 68 to 72 clocks and a read burst 359, the slot clocks per packet rise by 4
-  to 7 %, and the rate falls by 3 to 5 Gb/s. The in-flight limit then seldom refuses an
-  issue, and a pipe holds 184 to 187 buffers in flight.
-* With writes first a write burst is held 41 to 43 clocks and a read burst 390 to 393,
-  which lowers the slot clocks per packet by about 2 %. Reads live longer, so the
-  in-flight limit refuses more issues and the channels hold fewer bursts, and the rate
-  changes by less than the spread of the seeds.
-* At 257 bytes the last packets leave 893 to 974 clocks after the sources stop, 26
-  clocks inside the limit. A channel holds 16 bursts in 41 to 60 % of clocks, and
-  ingress is held back in 677 clocks.
+  reads of up to 16 bursts keep it below two beats, so the W beats wait. A write burst
+  is then held 72 clocks and a read burst 359, the slot clocks per packet rise by 7 %,
+  and the rate falls by about 5 Gb/s. The in-flight limit then seldom refuses an issue,
+  and a pipe holds 184 to 185 buffers in flight.
+* With writes first a write burst is held 43 clocks and a read burst 393, and the slot
+  clocks per packet stay near those of the reference memory. Reads live longer, so the
+  in-flight limit refuses more issues and the channels hold fewer bursts (14.46), and
+  the lowest port falls by about 1 Gb/s.
+* At 257 bytes a channel holds 16 bursts in 43 to 61 % of clocks, and ingress is held
+  back in 758 clocks.
 * At 1,500 bytes the reorder buffer is never full, allocation never waits on a channel
   queue, and 96 buffers per pipe are in flight on average.
-* With a W FIFO of one node (16 lines) the write path held the rate at 257 and 9,216
-  bytes. The staging read of a pipe stopped whenever the channel of its next node still
-  held lines of an earlier node, which the memory drains in 85 to 170 clocks. At 257
-  bytes ingress was held back in 8 % of clocks and the ports reached 95.43 to 95.50
-  Gb/s, 93.48 to 93.55 with one queue. At 9,216 bytes with one queue ingress was held
-  back in 23 % of clocks (98.15 to 98.44 Gb/s), and with eight queues the last packets
-  left up to 1,660 clocks after the sources stopped. With two nodes of room, and a
-  channel shown busy to ``ctm_bufm`` below one node, both sizes run at line rate, and
-  with eight queues ingress is not held back at 9,216 bytes.
-* The two-node W FIFO lets writes take memory burst slots earlier. At 9,216 bytes a
-  channel holds 16 bursts in 1 to 4 % of clocks against under 0.1 % before. Every jumbo
-  frame takes five dequeue operations at the default quantum of 2,048 bytes, four of
-  which stop on fit. Seeds 1 to 3 pass, and ports 1 and 3 drain last in every seed.
-  Their last frames come from ingress ports 3 and 1, which follow ports 2 and 0 on the
-  same ingress pipe, so they end at ingress 22 clocks after the sources stop, 72 clocks
-  after the others. Each of these frames is wholly written 192 to 276 clocks after its
-  last ingress beat and has left 636 to 730 clocks after that (``+layout_trace``). The
-  smallest margin is 54 clocks (seed 2, port 1). In the window the reorder buffer is
-  never full and ingress is never held back, so the drain time is the latency of the
-  last frame.
-* On the mix build D carries 99.69 to 100.05 Gb/s per port with eight queues and open
-  bursts, and its last packets leave 649 to 809 clocks after the sources stop. With one
-  open burst it carried 99.56 to 99.98 with eight queues and 99.54 to 99.95 with one,
-  within the drain limit, and the run with one queue was not repeated. Before the join
-  rule of section 8.4 took only whole packets, both runs failed the top-level channel
-  checker, because the last buffer of a 257 or 1,500-byte packet that continues into
-  slot 0 of a node shared a burst with the one-buffer packets behind it (design review,
-  RB-8). The two runs after the correction used the coverage build of the top level, not
-  the plain one. Build S carries 99.73 to 100.07 Gb/s per port with eight queues and
-  with one, and its last packets leave 211 to 408 clocks after the sources stop
+* The W FIFO holds two nodes per channel. With one node the staging read of a pipe
+  stops whenever the channel of its next node still holds lines of an earlier node,
+  which the memory drains in 85 to 170 clocks, and the write path then holds the rate
+  below line rate at 257 and 9,216 bytes.
+* At 9,216 bytes a channel holds 16 bursts in 1 to 4 % of clocks, the reorder buffer
+  is never full and ingress is never held back, so the drain is the latency of the last
+  frame of each port, not a backlog. That frame enters an empty queue and takes five
+  dequeue operations at the default quantum of 2,048 bytes, four of which stop on fit.
+  Traced with a probe outside the repository in 10,000-clock runs, its last packet
+  took about 300 clocks from the last ingress beat to its last write response, about 95
+  from its commit to its first read record and about 540 in the read path, where a
+  64-beat node takes 80 to 265 clocks on its channel and the two ports of a pipe share
+  one egress stream in record order. The last ingress packet of a port falls between
+  139 clocks before and 145 clocks after the stop, by the phase of the 283.75-clock frame
+  period, so the figure also moves with the length of the run. A read path with no
+  delay of its own would have left 1,000 to 1,047 clocks in some of those runs, and a
+  scheduler share of 25 clocks up to 1,067.
+* On the mix build D carries 99.66 to 100.04 Gb/s per port with eight queues and
+  99.80 to 100.07 with one, and its last packets leave at most 901 and 889 clocks after
+  the sources stop. A burst carries 1.02 packets, because most records of the mix cover
+  more than one buffer. Build S carries 99.73 to 100.07 Gb/s per port with eight queues
+  and with one, and its last packets leave 211 to 408 clocks after the sources stop
   (``make perf``).
 * With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the
   operation round trip of section 8.1 until the services grew to 32 packets. It now runs
   at line rate, and ``port_isolation`` passes (port 1 at 99.97 to 100.01 Gb/s).
-* In ``spread_64`` nearly every packet takes a node of its own. Build D carries 47.82
-  to 48.23 Gb/s per port over seeds 1 to 3 (``make perf``), a little above the
-  one-packet bound of 45.7 Gb/s, because the channels read 1.10 to 1.13 beats for each
-  beat written and some bursts therefore carry two packets of one queue. A channel
-  holds 16 bursts in 80 to 88 % of clocks, a read burst for 320 to 322 clocks and a
-  write burst for 40 to 41, and ingress ``tready`` is low in 62 % of clocks. These
-  figures were measured with one open burst. With the open bursts of section 8.4 it
-  carries 48.28 to 48.48 Gb/s per port with seed 1 and 48.40 to 48.58 with seed 2, and
-  seed 3 was not run. About 90 % of its bursts carry one packet, an average of 10.8
-  entries are open, and 63 % of the bursts leave because a record needed their entry.
+* In ``spread_64`` nearly every packet takes a node of its own. Build D carries 47.76
+  to 48.92 Gb/s per port over seeds 1 to 3 (``make perf``), a little above the
+  one-packet bound of 45.7 Gb/s, because the channels read about 1.1 beats for each beat
+  written and some bursts therefore carry two or three packets of one queue. About 90 %
+  of the bursts carry one packet, and 0.8 entries are open on average. A channel holds
+  16 bursts in 78 to 86 % of clocks, a read burst for 321 to 322 clocks and a write
+  burst for 41, and ingress ``tready`` is low in 61 to 62 % of clocks.
 
 The per-queue state and its operations per clock at line rate are listed in the following
 table.

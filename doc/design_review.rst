@@ -1059,10 +1059,9 @@ findings are listed in the following table.
      - Open. The cost is stated in section 8.4 of the architecture. Ending the hold when
        the burst's slot is the oldest in the reorder buffer was not done, and RB-9
        removes the wait only for bursts whose node sees a later record.
-     - ``uc1_mix`` in build D with one queue (``make perf`` on ``019c6bc``, listed xfail)
-       now leaves its last packets 1,003 to 1,121 clocks after the sources stop on three
-       ports against the check's 1,000, so the finding stands as a failing test. No
-       low-load latency test exists.
+     - ``uc1_mix`` in build D with one queue (``make perf``, seed 1) leaves its last
+       packets at most 889 clocks after the sources stop, within the check's 1,000. No
+       low-load latency test exists, so the wait itself is not checked (known issues).
    * - RB-11
      - The open bursts undid the fix of RB-3. The blocked close phase measures 49 clocks
        from the next record to the AR, and its bound, with that of the gap phase, was

@@ -658,7 +658,8 @@ each ID.
 
 The plusargs of the following table set a variant of the memory, and the last two
 check a figure stated for a variant in the use case 1 tests. Every test takes the
-memory plusargs, and ``make perf`` runs the default memory.
+memory plusargs. ``make perf`` runs the default memory and, in four entries, two
+variants checked against the figures that the README states for them.
 
 ============================  ============  ==================================================
 Plusarg                       Default       Effect
@@ -1130,24 +1131,36 @@ several packets ends each of them, up to three,     build D, and a memory that r
 with an error EOP, where use case 4 names one       per transaction marks every beat. The
 packet (``slverr_burst``)                           interface specification, section 6, states
                                                     it, and ReadBurst at 1 avoids it
-Build D carries 69.67 to 71.16 Gb/s per port at 64  Up to 16 open bursts per pipe gather a
-bytes and 70.99 to 71.45 at 65 bytes over seeds 1   node's packets across dequeue operations
-to 4, lowest 69.67 and 70.99, with open read        (architecture, section 8.4). The
-bursts and the testbench memory model, against 100  in-flight limit of 256 buffers per pipe
-and a bound of about 73, and its last packets       and the 512 reorder slots now bind, as
-leave about 41,000 to 43,000 clocks after the       section 8.2 of the architecture computes.
-sources stop (``uc1_64`` and ``uc1_65`` of          The drain is the backlog that the sources
-``make perf`` on ``a399e8d``, listed xfail)         keep while the block carries less than
-                                                    line rate. The hold and the entry count
-                                                    were not swept (design review, RB-15)
-The mix in build D with one queue per port carries  Each lone small packet now waits up to
-99.82 to 100.01 Gb/s, but its last packets leave    the 48-clock hold of an open burst
-1,003 to 1,121 clocks after the sources stop on     before its read issues, and the lines
-three ports against 1,000 (``make perf`` on         behind it in the reorder buffer wait
-``019c6bc``, seed 1, listed xfail). It left 718 to  with it (design review, RB-10). Ending
-913 clocks with one open burst                      the hold when the burst's first slot is
-                                                    the reorder head was proposed and not
-                                                    built
+Build D carries 70.13 to 71.26 Gb/s per port at 64  The 16 burst slots of a channel set the
+bytes over seeds 1 to 4 and 71.16 to 71.67 at 65    rate. A packet costs 215 slot clocks with
+bytes over seeds 1 and 2 with the reference         the reference memory, and reads first
+memory, against 100 and a bound of about 73, and    holds a write burst 72 clocks instead of
+its last packets leave 40,700 to 43,000 clocks      49, so it costs 229 (architecture, section
+after the sources stop (``uc1_64`` and ``uc1_65``   8.3). The bound of about 73 Gb/s holds for
+of ``make perf``, listed xfail). Under the memory   the reference memory only. The drain is
+variants of the README the lowest port carries      the backlog that the sources keep while
+65.10 and 66.32 Gb/s with reads first and 68.98     the block carries less than line rate. The
+and 69.37 with the others                           hold and the entry count of the open
+                                                    bursts were not swept (design review,
+                                                    RB-15)
+In build D at 9,216 bytes the last packets of a     The drain is the latency of the last frame
+port leave up to 1,082 clocks after the sources     of a port, not a backlog (architecture,
+stop with the reference memory (seed 2, and 1,037   section 8.3). That frame takes about 300
+with one queue and seed 1) and up to 1,130 under    clocks to its last write response, about
+the memory variants of the README, against the      95 to its first read record, since it
+check of 1,000 (``uc1_9216`` of ``make perf``, the  enters an empty queue and needs five
+two reference entries listed xfail). The rate       services at the quantum of 2,048 bytes,
+stays at 99.60 Gb/s or more                         and about 540 in the read path. In traced
+                                                    runs a read path with no delay of its own
+                                                    would still have left up to 1,047 clocks,
+                                                    and a scheduler share of 25 clocks up to
+                                                    1,067, so no change of one unit meets the
+                                                    check
+In build D a lone one-buffer packet waits up to     Ending the hold when the burst's first
+the 48-clock hold of an open burst before its read  slot is the reorder head was proposed and
+issues, and the lines of both ports of its pipe     not built (design review, RB-10). The mix
+wait behind it in the reorder buffer. No test       with one queue per port passes the drain
+checks the latency at low load                      check (``make perf``, seed 1, 889 clocks)
 The shared burst proof (``rd_rob_burst``) plays     The harness replaces the allocator of
 the allocator of ``ctm_rd`` itself, so the          ``ctm_rd``, which the unit benches ``rd``
 ReadBurst limit and the hold count are not          and ``rd_d`` check. Liveness is not
@@ -1164,12 +1177,12 @@ and leaves 96 and 97 flood frames untaken           two, so the free-stack rate 
 frames (``+exh_line_bytes``)                        Gb/s in the 10,571-clock window and
                                                     ``tready`` is never low (``make test``,
                                                     seed 1)
-``spread_64`` in build D carries 47.82 to 48.23     Nearly every packet takes a node and a
+``spread_64`` in build D carries 47.76 to 48.92     Nearly every packet takes a node and a
 Gb/s per port over seeds 1 to 3 against 99          read burst of its own, so the one-packet
 required (``make perf``, listed xfail)              bound of 45.7 Gb/s per port holds
                                                     (architecture, section 8.2). Writes wait
                                                     for burst slots, and ingress ``tready`` is
-                                                    low in 62 % of clocks
+                                                    low in 61 to 62 % of clocks
 In ``spread_64`` in build D some packets wait       A queue whose rejoin meets another
 101,176 to 203,109 clocks from their last ingress   queue's activation in the same clock
 beat to egress, on 10 of the 12 ports of seeds 1    joins the next round of its class

@@ -86,17 +86,20 @@ bytes of overhead per frame).
 | Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 64 / 65 bytes, 100,000 clocks | 99.98 to 99.99 / 99.99 to 100.00 Gb/s per port | 100 | `make perf` |
 | Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, 64 / 65 bytes, 100,000 clocks, open read bursts (on `a399e8d`), seeds 1 to 4, testbench memory model | 69.67 to 71.16 / 70.99 to 71.45 Gb/s per port, lowest 69.67 / 70.99, against a bound of about 73 | 100 (miss) | `make perf`, other seeds by `dv/top/run.sh D uc1_64 N +long +perf_check +rd_stats` |
-| Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks | 99.70 to 99.81 (on `019c6bc`, last packets at most 974 clocks after the sources stop) / 99.92 to 100.02 / 99.60 to 99.89 Gb/s per port (9,216 bytes with seeds 1 to 3, last packets at most 946 clocks after the sources stop, before the open bursts) | 100 | `make perf` |
-| Build D, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes, before the shared read bursts | 99.34 to 99.39 / 99.73 to 99.92 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, mix, eight queues / one queue per port, 100,000 clocks, on `019c6bc` | 99.50 to 99.96 / 99.82 to 100.01 Gb/s per port, the last packets at most 876 / 1,121 clocks after the sources stop, where 1,000 is the check (one queue fails it, listed) | 100 | `make perf` |
+| Build D, use case 1, 64 / 65 bytes, 100,000 clocks, seeds 1 to 4 / 1 and 2, reference memory (below) | 70.13 to 71.26 / 71.16 to 71.67 Gb/s per port, lowest 70.13 / 71.16, against a bound of about 73 | 100 (miss) | `make perf`, other seeds by `dv/top/run.sh D uc1_64 N +long +perf_check +rd_stats` |
+| Build D, use case 1, 64 / 65 bytes, lowest port under the memory variants below | 65.10 / 66.32 Gb/s with reads first, 68.98 / 69.37 with the other variants | 100 (miss) | `make perf` (two variants), the others by the plusargs below |
+| Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks, reference memory | 99.67 to 99.74 / 99.92 to 99.97 / 99.60 to 99.89 Gb/s per port (9,216 bytes with seeds 1 to 4) | 100 | `make perf` |
+| Build D, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes, reference memory | 99.60 to 99.65 / 99.83 to 99.92 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, mix, eight queues / one queue per port, 100,000 clocks, reference memory | 99.66 to 100.04 / 99.80 to 100.07 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, last packet after the sources stop, 257 bytes / mix / mix with one queue, reference memory | at most 858 / 901 / 889 clocks, within the check of 1,000 that `+perf_check` makes | – | `make perf` |
+| Build D, use case 1, last packet after the sources stop, 9,216 bytes, seeds 1 to 4 | at most 1,082 clocks with the reference memory (1,037 with one queue, seed 1) and 1,130 under the variants below, above the check of 1,000 (listed) | – | `make perf` (the failing entries listed xfail, one variant checked against 1,130) |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
 | Free nodes, drain past the on-chip stacks and allocation from the link-memory stacks, build D | 1.95 and 2.00 per clock | 1.55 | `make unit T=bufm_rate_d` |
 | Build S, 64 bytes to 4,096 queues per port, 10,000 clocks | 99.06 to 101.00 Gb/s per port with seeds 1 to 3; below 99 on one port in the 8,000-clock window with seeds 11 and 17, and 99.94 to 100.07 over 98,000 clocks with the same seeds | 100 | `make test` (`spread_64`); other seeds by `dv/top/run.sh S spread_64 N` (`+long`) |
 | Build S, 64 bytes to 4,096 queues per port, 100,000 clocks | 99.88 to 100.06 Gb/s per port (operation FIFO of four entries, before its change to eight) | 100 | `make perf` |
-| Build D, 64 bytes to 4,096 queues per port, 100,000 clocks, seeds 1 to 3 | 47.82 to 48.23 Gb/s per port | 100 (miss) | `make perf` |
+| Build D, 64 bytes to 4,096 queues per port, 100,000 clocks, seeds 1 to 3 | 47.76 to 48.92 Gb/s per port | 100 (miss) | `make perf` |
 | Read return path, beats accepted per clock | 8.0 | 4 | `make unit T=rd` |
 | Fairness, 65 vs 128-byte packets, equal quanta | 0.02 % off | 2 % | `make unit T=sch` |
 | Class weights 1:4:16 | 0.03 % off | 2 % | `make unit T=sch` |
@@ -117,18 +120,43 @@ bytes of overhead per frame).
 | Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
 The drain figures of build D are the clocks from the stop of the sources to the last
-packet of each port, and `make perf` checks them against 1,000 clocks. They were measured
-with the testbench memory model `dv/top/ctm_tb_axi_mem.sv` on every channel. The model
-makes a read burst ready 300 clocks plus a random 0 to 31 after its address, and takes
-each read beat from a burst chosen at random among the ready ones, the oldest of each ID,
-so the beats of different IDs interleave. It carries three beats every four clocks, shared between reads
-and writes. A memory that returns its read beats in another order is not covered by these
-figures.
+packet of each port. The build D figures were measured with the testbench memory model
+(`dv/top/ctm_tb_axi_mem.sv`) on every channel. Its reference settings carry the memory
+of use case 1. A read burst is ready 300 clocks plus a random 0 to 31 after its address,
+and each read beat is taken from a ready burst chosen at random, the oldest of each ID,
+so the beats of different IDs interleave. A channel holds at most 16 bursts, reads and
+writes together, and carries 0.75 beats per clock from a token bucket of four beats,
+shared between R and W beats, which take turns clock by clock when both are due. A write
+response comes 20 to 51 clocks after the last W beat, and ingress port p feeds egress
+port p XOR 2.
 
-Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 64 and 65 bytes up to three
+Use case 1 leaves other details of the memory open, and the figures move with them. The
+following table gives the lowest port at 64 and 65 bytes and the longest drain at 9,216
+bytes for each memory that was run, over seeds 1 to 4 (65 bytes, seeds 1 and 2), each
+100,000 clocks on the present design. A variant is set with the plusargs in its row, and
+the verification plan, section 3, describes them.
+
+| Memory | Plusargs | 64 B, Gb/s | 65 B, Gb/s | 9,216 B drain, clocks |
+|---|---|---|---|---|
+| Reference | none | 70.13 | 71.16 | 1,082 |
+| Two-beat bucket | `+mem_bucket=2` | 69.23 | 70.42 | 1,024 |
+| Write response 30 to 45 clocks, random port map | `+wr_latency=30 +wr_jitter=16 +uc1_map=perm` | 69.68 | 70.91 | 1,128 |
+| Both of the above | `+mem_bucket=2 +wr_latency=30 +wr_jitter=16 +uc1_map=perm` | 69.42 | 70.14 | 1,035 |
+| Both, reads first | the same and `+mem_share=read` | 65.10 | 66.32 | 1,130 |
+| Both, writes first | the same and `+mem_share=write` | 68.98 | 69.37 | 984 |
+
+The random port map draws the identity (ingress port p to egress port p) with seeds 1 and
+2 and other permutations with seeds 3 and 4. The rates are those of the 98,000-clock
+window, and a shorter window spreads them further. A memory that orders its read beats
+otherwise, or shares its bandwidth between R and W by another rule, is not covered by
+these figures.
+
+Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 9,216 bytes the last packets
+leave up to 1,130 clocks after the sources stop, above the check of 1,000, because the
+drain is the latency of the last jumbo frame of each port. At 64 and 65 bytes up to three
 packets of one buffer share a read burst, gathered by up to 16 open bursts per pipe, and
-the in-flight limit and the reorder slots bind at 95 to 97 % of the bound of section 8.2
-of the architecture. These misses are listed with their causes in the known issues.
+the 16 burst slots of each memory channel set the rate (architecture, section 8.3). These
+misses are listed with their causes in the known issues.
 
 The synthesis figures are those of the netlist before layout, timed for setup with the
 earlier constraints, which did not time the release of `rst_ni`. With the present
