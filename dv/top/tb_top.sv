@@ -725,6 +725,7 @@ module tb_top;
     longint      clocks;
     int unsigned queues;
     real         threshold;
+    real         rate;
     real         rate_floor;
     int          drain_ceiling;
     longint      drain_clocks;
@@ -773,29 +774,25 @@ module tb_top;
     // window ends. The drain check bounds that at DrainClocks of line rate,
     // which sets the rate threshold. A port that passes both keeps up.
     threshold = 100.0 * (1.0 - real'(DrainClocks) / real'(clocks - 2000));
-    for (int p = 0; p < NumPorts; p++)
-      $display("port %0d: last packet left %0d clocks after the sources stopped, %0d after the last ingress packet",
-               p, egress_last[p] - (start + clocks), egress_last[p] - ingress_last);
 
-    // Figures stated for a memory variant
+    // Target checks and the figures stated for a memory variant
     for (int p = 0; p < NumPorts; p++) begin
+      rate         = model.wire_rate(p, clocks - 2000);
       drain_clocks = egress_last[p] - (start + clocks);
-      if (model.wire_rate(p, clocks - 2000) < rate_floor)
+      $display("port %0d: last packet left %0d clocks after the sources stopped, %0d after the last ingress packet",
+               p, drain_clocks, egress_last[p] - ingress_last);
+      if (perf_check && rate < threshold)
+        model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, target 100, threshold %5.2f",
+                             p, rate, threshold));
+      if (perf_check && drain_clocks > DrainClocks)
+        model.fail($sformatf("port %0d still sent %0d clocks after the sources stopped, drain limit %0d",
+                             p, drain_clocks, DrainClocks));
+      if (rate < rate_floor)
         model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, stated lowest %5.2f",
-                             p, model.wire_rate(p, clocks - 2000), rate_floor));
+                             p, rate, rate_floor));
       if (drain_ceiling >= 0 && drain_clocks > drain_ceiling)
         model.fail($sformatf("port %0d still sent %0d clocks after the sources stopped, stated at most %0d",
                              p, drain_clocks, drain_ceiling));
-    end
-    if (perf_check) begin
-      for (int p = 0; p < NumPorts; p++) begin
-        if (model.wire_rate(p, clocks - 2000) < threshold)
-          model.fail($sformatf("port %0d carried %5.2f Gb/s on the wire, target 100, threshold %5.2f",
-                               p, model.wire_rate(p, clocks - 2000), threshold));
-        if (egress_last[p] - (start + clocks) > DrainClocks)
-          model.fail($sformatf("port %0d still sent %0d clocks after the sources stopped, drain limit %0d",
-                               p, egress_last[p] - (start + clocks), DrainClocks));
-      end
     end
   endtask
 
