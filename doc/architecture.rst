@@ -762,33 +762,12 @@ Limit  Read bursts  Read beats   Slot bound  Beat bound  Bound
 =====  ===========  ===========  ==========  ==========  =======
 
 These two bounds leave out the time a burst waits for its beats, and they are computed for
-the reference memory, which is the testbench memory model at its default settings. Its
-conditions, and the variants under which section 8.3 measures build D at 64 and 65 bytes,
-are given in the following table. The variants are set by the testbench plusargs
-``+mem_bucket``, ``+mem_share``, ``+wr_latency`` with ``+wr_jitter``, and ``+uc1_map``.
-
-=====================  ====================================  ====================================
-Condition              Reference memory                      Variants
-=====================  ====================================  ====================================
-Read data ready        300 clocks plus 0 to 31 after the     Not varied
-                       AR handshake
-Bursts per channel     16, reads and writes together         Not varied
-AWREADY and ARREADY    Both low while 16 bursts are held,    Not varied
-                       and offered one at a time, in turn,
-                       while 15 are held
-Beats per clock        0.75 per channel, R and W together    Not varied
-Token bucket           4 beats                               2 beats
-R beat beside a due    Taken in every second clock, and in   Taken whenever the bucket holds one
-W beat                 the others only with two beats in     beat (read first), or only with two
-                       the bucket (alternate)                beats in it (write first)
-R beat order           One beat per clock from a ready       Not varied
-                       burst chosen at random, the oldest
-                       of each ID
-Write response         20 clocks plus 0 to 31 after the      30 clocks plus 0 to 15
-                       last W beat
-Port map               Ingress port ``p`` to egress port     A random permutation
-                       ``p`` XOR 2
-=====================  ====================================  ====================================
+the reference memory, which is the testbench memory model at its default settings
+(verification plan, section 3). Section 8.3 also measures build D at 64 and 65 bytes
+under variants of that memory: a token bucket of two beats instead of four, write
+responses 30 to 45 clocks after the last W beat instead of 20 to 51, a random port map
+instead of ``p`` XOR 2, and R beats taken first or W beats taken first instead of in
+turn.
 
 Under the beat interleave of the reference memory a 19-beat read (three 64-byte packets)
 is held 398 to 414 clocks, an 11-beat read about 375 and a 3-beat write 46 to 50. A
@@ -962,13 +941,13 @@ The figures are explained below.
   channels per pipe have an AR waiting for the memory to take it. The in-flight limit
   keeps the held bursts below 16, and the seeds differ in their mean held bursts, not
   in their hold times.
-* The cost of each memory at 64 bytes is given in the following table, over seeds 1 to
-  4 of ``dv/top/run.sh D uc1_64 <seed> +long +rd_stats`` with the plusargs of section
-  8.2. The change from slots is that of the slot clocks per packet alone, taken at the
-  mean lowest port of the reference memory (70.50 Gb/s). The measured change is that of
-  the lowest port against the reference memory with the same seed, averaged over the
-  seeds. Hold times and slot clocks are in clocks, held bursts are per channel, and
-  changes are in Gb/s per port.
+* The cost of each memory at 64 bytes is given in the following table, over seeds 1 to 4
+  of ``dv/top/run.sh D uc1_64 <seed> +long +rd_stats`` with the plusargs of the
+  verification plan, section 3. The change from slots is that of the slot clocks per
+  packet alone, taken at the mean lowest port of the reference memory (70.50 Gb/s). The
+  measured change is that of the lowest port against the reference memory with the same
+  seed, averaged over the seeds. Hold times and slot clocks are in clocks, held bursts
+  are per channel, and changes are in Gb/s per port.
 
   ==============================  =====  =====  ======  ======  ======  ========
   Memory                          Read   Write  Slot    Held    From    Measured
