@@ -414,6 +414,45 @@ After a packet's last beat it returns the exact length minus the charge to ``ctm
 and the buffer count, queue and ingress port to ``ctm_adm``, and it frees every node whose
 release record has left.
 
+The egress takes one 1,024-bit line per clock and sends one beat per clock. Output beat
+``j`` holds stored bytes ``16 + 128j`` to ``143 + 128j``, so it leaves when line ``j + 1``
+arrives, and the last line of a packet sends a beat of its own in the next clock (the
+flush) when it still holds packet bytes past its first sixteen. A one-line packet sends
+its beat in the clock its line is taken. The first line of the next packet is taken in
+the flush clock, in which the flush beat must itself enter the output buffer, so both
+wait when that buffer or the release queue is full. The line loads the held bytes and the
+packet's queue, ingress port, buffer count, charge, length, ECN and error state, while
+the flush beat carries the values of its own packet, from which the length correction
+and the admission release are made once it leaves. A first line of more than one line
+makes no beat in the flush clock, and a one-line packet taken there sends its beat as a
+flush of its own in the next clock. The line that closes a packet cut short by a read
+error is never taken in a flush clock.
+
+A packet of ``n`` bytes therefore takes ``ceil((n + 16) / 128)`` clocks, one per stored
+line. A release or marker record that reaches the record stage between two packets takes
+one more clock, in which no line is taken. Both ports of a pipe at line
+rate send 65.1 bytes on the wire per clock, and the following table gives the load of the
+egress in that case, computed from the clocks per packet. ``make unit T=egr`` measures
+the clocks per packet at 64, 113, 129, 257 and 1,500 bytes and for 129 and 64 bytes, and
+257, 64 and 64 bytes, in turn.
+
+=============  ==========  ==========  ============  ===========
+Frame, bytes   Lines       Beats       Clocks        Load
+=============  ==========  ==========  ============  ===========
+64             1           1           1             77.5 %
+113            2           1           2             97.9 %
+150            2           2           2             76.6 %
+257            3           3           3             70.5 %
+1,500          12          12          12            51.4 %
+9,216          73          72          73            51.5 %
+=============  ==========  ==========  ============  ===========
+
+The load is highest just past a line boundary of the stored packet (113 bytes), and no
+mix of sizes exceeds it while no release or marker record comes between packets. Behind a backlog the egress sends at its own rate, so a backlog
+left by a stall of the read path clears at the rate by which the egress outruns line rate,
+and the time that the last packet of a pipe leaves after its sources stop grows with the
+load.
+
 5.1 Service Rate
 ----------------
 

@@ -1343,3 +1343,74 @@ plan.
      - Low
      - Open. The egress lookup would then wait one clock for each set of its pipe.
      - None.
+
+12. Egress Flush Review
+=======================
+
+The rule by which the egress takes the first line of a packet in the flush clock of the
+packet before (architecture, section 5) was reviewed from its plan and the requirements
+alone, with the cases worked step by step. The first plan took only the first line of a
+packet of more than one line there. The findings are listed in the following table.
+EF-2 changed the RTL, and EF-1 and EF-3 were checked against the RTL, which already met
+them. The unit phases named below were also run on the RTL before the change, where the
+rate phases failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Status
+     - Coverage
+   * - EF-1
+     - Packet A sends its flush beat in the clock in which the first line of packet B,
+       of another queue and port, loads the packet fields. If A's length correction and
+       admission release were made from those fields after its last beat leaves, they
+       would carry B's queue, port and counts.
+     - High
+     - Not a fault of the RTL. Every beat in the output buffer carries its own packet's
+       queue, port, buffer count, charge and length, and the returns are made from the
+       beat that leaves. The plan now says so.
+     - ``make unit T=egr``, whose random phases check every correction and release
+       against the bench's model with mixed lengths and ``tready`` low at random.
+   * - EF-2
+     - A one-line packet after a packet with a flush was not taken in the flush clock,
+       so 129 and 64-byte frames in turn took 4 clocks for 233 wire bytes, 112 % of
+       the egress with both ports at line rate.
+     - Medium
+     - Fixed. A one-line packet is taken in the flush clock and sends its beat as a
+       flush of its own in the next clock, so every packet takes one clock per line.
+     - ``make unit T=egr``, 129 and 64 bytes and 257, 64 and 64 bytes in turn.
+   * - EF-3
+     - B's poison bit might not be known when its first line is taken in A's flush
+       clock, so B could leave without its error EOP.
+     - Medium
+     - Not a fault of the RTL. The bit is read when B's first record enters the record
+       stage and is held with the record before any line of B is taken, as for packets
+       that follow one without a flush.
+     - ``make unit T=egr``, poisoned packets among mixed lengths.
+   * - EF-4
+     - The flush rule as written covered the only line of a one-line packet, which would
+       give 64-byte frames two clocks.
+     - Low
+     - Text fixed. A one-line packet sends its beat in the clock its line is taken.
+     - ``make unit T=egr``, 64 bytes.
+   * - EF-5
+     - The clock count ``max(lines, beats)`` equals the line count, and it missed the
+       clock that a release or marker record between packets takes.
+     - Low
+     - Text fixed. The clocks are one per line, and such a record adds one.
+     - None for the record clock. It is read from the RTL and not measured.
+   * - EF-6
+     - The worst load of the table (113 bytes) was not measured.
+     - Low
+     - Fixed. The unit bench measures 113 and 129 bytes.
+     - ``make unit T=egr``.
+   * - EF-7
+     - The plan did not say which lines the flush clock takes, what they load, or that
+       the take waits for room in the output buffer and the release queue.
+     - Low
+     - Text fixed.
+     - ``make unit T=egr``, random phases with ``tready`` and free ready low at random.

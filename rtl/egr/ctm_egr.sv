@@ -441,7 +441,10 @@ module ctm_egr
   // ---------------------------------------------------------------------------
   // Output beat j holds stored bytes 16 + 128j up to 143 + 128j, so it is sent
   // when line j + 1 arrives. The last line sends its own beat one clock later
-  // (flush) when it still holds packet bytes past its first sixteen.
+  // (flush) when it still holds packet bytes past its first sixteen. The first
+  // line of the next packet is taken in the flush clock, so every packet costs
+  // one clock per line. A first line makes no beat there, and a one-line
+  // packet sends its beat as a flush of its own in the clock after.
   logic                       out_room;
   logic                       flush_q;
   byte_count_t                flush_bytes_q;
@@ -457,7 +460,7 @@ module ctm_egr
   logic        pkt_ecn_q;
   signed_len_t pkt_len_q;
 
-  assign s2_take = s1_valid_q && out_room && !flush_q;
+  assign s2_take = s1_valid_q && out_room && (!flush_q || (s1_q.first && !s1_q.abort));
 
   // Packet view: the first line brings the packet's fields, later lines use
   // the packet state
@@ -529,6 +532,10 @@ module ctm_egr
       if (out_room) begin
         flush_d = 1'b0;
       end
+      if (s2_take && s1_q.last) begin
+        flush_d       = 1'b1;
+        flush_bytes_d = last_bytes;
+      end
     end else if (s2_take && s1_q.abort) begin
       beat_valid = held_valid_q;
       beat.data  = {{(8 * HeaderBytes) {1'b0}}, held_q};
@@ -583,7 +590,7 @@ module ctm_egr
       pkt_ecn_q     <= view_ecn;
       pkt_len_q     <= s1_q.length;
     end
-    if (flush_d && !flush_q) begin
+    if (flush_d) begin
       flush_bytes_q <= flush_bytes_d;
     end
   end

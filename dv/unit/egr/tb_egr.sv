@@ -716,27 +716,38 @@ module tb_egr;
     wait_drained(200000, "random");
   endtask
 
-  task automatic phase_small_rate();
+  // Back-to-back packets, the lengths taken in turn. A packet needs one clock
+  // per stored line, because the first line of each packet is taken in the
+  // flush clock of the one before.
+  task automatic phase_rate(int lengths[$], int clocks_per_round);
     longint start;
     longint start_cycle;
     real    rate;
+    real    need;
+    string  name;
+    name = "";
+    foreach (lengths[i]) name = {name, (i == 0) ? "" : "/", $sformatf("%0d", lengths[i])};
     // Free ready is random, so the rate also shows that short free stalls stay
     // inside the release queue
-    $display("[%0d] phase: 64-byte packets back to back, free ready 60%%", cycle);
+    $display("[%0d] phase: %s-byte packets back to back, free ready 60%%", cycle, name);
     valid_pct        = 100;
     ready_pct        = 100;
     free_ready_pct   = 60;
     free_long_stalls = 1'b0;
-    for (int i = 0; i < 2000; i++) add_packet(64, FaultNone, 1'b0);
+    for (int i = 0; i < 2000 / clocks_per_round; i++)
+      foreach (lengths[j]) add_packet(lengths[j], FaultNone, 1'b0);
     repeat (50) @(posedge clk);
     start       = pkts_done;
     start_cycle = cycle;
     repeat (1000) @(posedge clk);
     rate = real'(pkts_done - start) / real'(cycle - start_cycle);
+    need = 0.99 * real'(lengths.size()) / real'(clocks_per_round);
     $display("  packets per clock %0.3f", rate);
-    if (rate < 0.99) fail($sformatf("64-byte packet rate %0.3f below one per clock", rate));
+    if (rate < need)
+      fail($sformatf("%s-byte packet rate %0.3f below %0d per %0d clocks", name, rate,
+                     lengths.size(), clocks_per_round));
     free_long_stalls = 1'b1;
-    wait_drained(20000, "small");
+    wait_drained(20000, "rate");
   endtask
 
   // Free ready held low: packets flow until the release and wait queues fill,
@@ -848,7 +859,13 @@ module tb_egr;
 `ifdef TB_EGR_EVENTS
     phase_event_collision();
 `else
-    phase_small_rate();
+    phase_rate('{64}, 1);
+    phase_rate('{113}, 2);
+    phase_rate('{129}, 2);
+    phase_rate('{257}, 3);
+    phase_rate('{1500}, 12);
+    phase_rate('{129, 64}, 3);
+    phase_rate('{257, 64, 64}, 5);
     phase_random(1500, 100, 100, 100);
     phase_random(1500, 100, 100, 40);
     phase_random(1500, 60, 50, 70);
