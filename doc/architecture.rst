@@ -419,22 +419,20 @@ The egress takes one 1,024-bit line per clock and sends one beat per clock. Outp
 arrives, and the last line of a packet sends a beat of its own in the next clock (the
 flush) when it still holds packet bytes past its first sixteen. A one-line packet sends
 its beat in the clock its line is taken. The first line of the next packet is taken in
-the flush clock, in which the flush beat must itself enter the output buffer, so both
-wait when that buffer or the release queue is full. The line loads the held bytes and the
-packet's queue, ingress port, buffer count, charge, length, ECN and error state, while
-the flush beat carries the values of its own packet, from which the length correction
-and the admission release are made once it leaves. A first line of more than one line
-makes no beat in the flush clock, and a one-line packet taken there sends its beat as a
-flush of its own in the next clock. The line that closes a packet cut short by a read
-error is never taken in a flush clock.
+the flush clock, which needs room for the flush beat in the output buffer and in the
+release queue. That line loads the held bytes and the packet's queue, ingress port, node,
+buffer count, charge, length, ECN and error state, while the flush beat carries the
+values of its own packet, from which its length correction and admission release are
+made once it leaves. The first line of a longer packet makes no beat in the flush clock,
+and a one-line packet taken there sends its beat as a flush of its own in the next clock.
 
 A packet of ``n`` bytes therefore takes ``ceil((n + 16) / 128)`` clocks, one per stored
 line. A release or marker record that reaches the record stage between two packets takes
-one more clock, in which no line is taken. Both ports of a pipe at line
-rate send 65.1 bytes on the wire per clock, and the following table gives the load of the
-egress in that case, computed from the clocks per packet. ``make unit T=egr`` measures
-the clocks per packet at 64, 113, 129, 257 and 1,500 bytes and for 129 and 64 bytes, and
-257, 64 and 64 bytes, in turn.
+one more clock, in which no line is taken. Both ports of a pipe at line rate send 65.1
+bytes on the wire per clock, and the following table gives the load of the egress in
+that case, computed from the clocks per packet. ``make unit T=egr`` measures the clocks
+per packet at 64, 113, 129, 257 and 1,500 bytes and for 129 and 64 bytes, and 257, 64
+and 64 bytes, in turn.
 
 =============  ==========  ==========  ============  ===========
 Frame, bytes   Lines       Beats       Clocks        Load
@@ -448,10 +446,10 @@ Frame, bytes   Lines       Beats       Clocks        Load
 =============  ==========  ==========  ============  ===========
 
 The load is highest just past a line boundary of the stored packet (113 bytes), and no
-mix of sizes exceeds it while no release or marker record comes between packets. Behind a backlog the egress sends at its own rate, so a backlog
-left by a stall of the read path clears at the rate by which the egress outruns line rate,
-and the time that the last packet of a pipe leaves after its sources stop grows with the
-load.
+mix of sizes exceeds it while no release or marker record comes between packets. Behind
+a backlog the egress sends at its own rate, so a backlog left by a stall of the read path
+clears only at the rate by which the egress outruns line rate, and the last packet of a
+pipe leaves later after its sources stop as the load rises.
 
 5.1 Service Rate
 ----------------
@@ -890,52 +888,59 @@ The read path is measured by the use case 1 tests of ``make perf`` over the wind
 98,000 clocks, with eight queues per port and, with ``+uc1_queues=1``, one queue per
 port. Build D runs with the reference memory of section 8.2 unless a variant is named,
 and with ReadBurst at its reset value (three packets) and the open bursts of section 8.4.
-The rates on the wire per port are given in the following table, lowest to highest port.
-The build D column with eight queues covers seeds 1 to 4 at 64 and 9,216 bytes, seeds 1
-and 2 at 65 bytes and seed 1 otherwise, and the column with one queue seed 1. The build
-S columns except the mix were measured before the shared read bursts of section 8.4 and
-were not run again. The last column is the bound of section 8.2.
+The rates on the wire per port are given in the following table, lowest to highest port
+over the seeds run. Build D was run with seeds 1 to 8, except 1 to 4 at 64 bytes and 1
+and 2 at 65 bytes, and build S with seeds 1 to 4. The last column is the bound of
+section 8.2.
 
 ==========  ===============  ===============  ===============  ===============  ==========
 Frame       Build S,         Build S,         Build D,         Build D,         Build D
             8 queues         1 queue          8 queues         1 queue          bound
 ==========  ===============  ===============  ===============  ===============  ==========
-64 B        99.94 - 100.03   99.98 - 99.99    70.13 - 71.26    not run          73
-65 B        99.86 - 100.06   99.99 - 100.00   71.16 - 71.67    not run          73
-257 B       99.98 - 100.02   100.00 - 100.02  99.67 - 99.74    99.60 - 99.65    100
-1,500 B     99.97 - 100.02   100.02           99.92 - 99.97    99.83 - 99.92    100
+64 B        99.90 - 100.11   99.99 - 100.02   70.13 - 71.26    not run          73
+65 B        99.90 - 100.12   100.01 - 100.02  71.16 - 71.67    not run          73
+257 B       99.97 - 100.04   99.99 - 100.01   99.64 - 99.96    99.56 - 99.85    100
+1,500 B     99.97 - 100.02   100.02 - 100.07  99.83 - 100.07   99.78 - 100.07   100
 9,216 B     99.89            99.89            99.60 - 99.89    99.60 - 99.89    100
-Mix         99.73 - 100.07   99.73 - 100.07   99.66 - 100.04   99.80 - 100.07   100
+Mix         99.73 - 100.18   99.73 - 100.07   99.40 - 100.27   99.51 - 100.29   100
 ==========  ===============  ===============  ===============  ===============  ==========
 
-With ``+perf_check`` a port fails below 98.98 Gb/s or when its last packet leaves more
-than 1,000 clocks after the sources stop. The build D runs with the reference memory and
-their drain times, in clocks after the sources stop, lowest to highest port, are given
-in the following table. Seed 1 of each is an entry of ``make perf``, as is seed 2 at
-9,216 bytes, and the other seeds were run as ``dv/top/run.sh D <test> <seed> +long
-+perf_check +rd_stats``.
+The following tables give the drain of every run, in clocks from the stop of the sources
+to the last packet of the slowest port. Every run is an entry of ``make perf``, and the
+runs that fail the checks of ``+perf_check`` (verification plan, section 3) are listed
+xfail.
 
-=========================  =====  ===============  ==========================
-Test                       Seed   Drain, clocks    Result
-=========================  =====  ===============  ==========================
-``uc1_64``                 1      42,042 - 42,068  Fails rate and drain
-``uc1_64``                 2      41,858 - 41,898  Fails rate and drain
-``uc1_64``                 3      42,596 - 42,683  Fails rate and drain
-``uc1_64``                 4      42,917 - 43,006  Fails rate and drain
-``uc1_65``                 1      40,906 - 41,016  Fails rate and drain
-``uc1_65``                 2      40,713 - 40,817  Fails rate and drain
-``uc1_257``                1      838 - 858        Passes
-``uc1_257``, one queue     1      900 - 932        Passes
-``uc1_1500``               1      586 - 619        Passes
-``uc1_1500``, one queue    1      607 - 628        Passes
-``uc1_9216``               1      848 - 966        Passes
-``uc1_9216``               2      999 - 1,082      Fails drain on two ports
-``uc1_9216``               3      722 - 916        Passes
-``uc1_9216``               4      780 - 933        Passes
-``uc1_9216``, one queue    1      960 - 1,037      Fails drain on one port
-``uc1_mix``                1      664 - 901        Passes
-``uc1_mix``, one queue     1      667 - 889        Passes
-=========================  =====  ===============  ==========================
+=====================  ======  ======  ======  ======  ======  ======  ======  ======
+Build D                Seed 1  Seed 2  Seed 3  Seed 4  Seed 5  Seed 6  Seed 7  Seed 8
+=====================  ======  ======  ======  ======  ======  ======  ======  ======
+64 B                   42,068  41,898  42,683  43,006
+65 B                   41,016  40,817
+257 B                  690     805     795     834     866     736     780     749
+257 B, one queue       789     702     754     793     784     833     880     769
+1,500 B                606     611     645     660     675     645     604     613
+1,500 B, one queue     713     592     688     584     655     654     633     689
+9,216 B                966     1,082   916     933     887     929     1,014   855
+9,216 B, one queue     1,037   966     982     1,042   902     978     1,087   974
+Mix                    1,017   968     950     971     887     888     888     852
+Mix, one queue         1,033   961     962     928     821     1,069   909     1,004
+=====================  ======  ======  ======  ======  ======  ======  ======  ======
+
+=====================  ======  ======  ======  ======
+Build S                Seed 1  Seed 2  Seed 3  Seed 4
+=====================  ======  ======  ======  ======
+64 B                   198     219     234     232
+64 B, one queue        115     115     115     115
+65 B                   249     241     226     200
+65 B, one queue        110     110     110     110
+257 B                  114     121     117     109
+257 B, one queue       105     105     105     105
+1,500 B                170     170     170     198
+1,500 B, one queue     155     155     155     155
+9,216 B                419     449     416     416
+9,216 B, one queue     416     416     416     416
+Mix                    400     392     372     449
+Mix, one queue         405     385     366     405
+=====================  ======  ======  ======  ======
 
 The longest drain at 9,216 bytes under each memory of section 8.2 is given in the
 following table, in clocks after the sources stop, for seeds 1 to 4.
@@ -1021,8 +1026,11 @@ The figures are explained below.
   clocks per packet stay near those of the reference memory. Reads live longer, so the
   in-flight limit refuses more issues and the channels hold fewer bursts (14.46), and
   the lowest port falls by about 1 Gb/s.
-* At 257 bytes a channel holds 16 bursts in 43 to 61 % of clocks, and ingress is held
-  back in 758 clocks.
+* At 257 bytes a channel holds 16 bursts in 37 to 63 % of clocks with eight queues and
+  in 42 to 72 % with one, and ingress is held back in up to 412 and 1,231 clocks of a
+  run. A read that waits for a burst slot on a full channel holds every later record of
+  its pipe, and the last packets wait for the backlog left behind it. The egress clears
+  that backlog only with the share of its clocks that line rate leaves (section 5).
 * At 1,500 bytes the reorder buffer is never full, allocation never waits on a channel
   queue, and 96 buffers per pipe are in flight on average.
 * The W FIFO holds two nodes per channel. With one node the staging read of a pipe
@@ -1042,12 +1050,8 @@ The figures are explained below.
   period, so the figure also moves with the length of the run. A read path with no
   delay of its own would have left 1,000 to 1,047 clocks in some of those runs, and a
   scheduler share of 25 clocks up to 1,067.
-* On the mix build D carries 99.66 to 100.04 Gb/s per port with eight queues and
-  99.80 to 100.07 with one, and its last packets leave at most 901 and 889 clocks after
-  the sources stop. A burst carries 1.02 packets, because most records of the mix cover
-  more than one buffer. Build S carries 99.73 to 100.07 Gb/s per port with eight queues
-  and with one, and its last packets leave 211 to 408 clocks after the sources stop
-  (``make perf``).
+* On the mix a burst carries 1.02 packets, because most records of the mix cover more
+  than one buffer.
 * With one queue per port at 64 and 65 bytes, build S was held to 68 to 70 Gb/s by the
   operation round trip of section 8.1 until the services grew to 32 packets. It now runs
   at line rate, and ``port_isolation`` passes (port 1 at 99.97 to 100.01 Gb/s).

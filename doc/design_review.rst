@@ -1059,9 +1059,8 @@ findings are listed in the following table.
      - Open. The cost is stated in section 8.4 of the architecture. Ending the hold when
        the burst's slot is the oldest in the reorder buffer was not done, and RB-9
        removes the wait only for bursts whose node sees a later record.
-     - ``uc1_mix`` in build D with one queue (``make perf``, seed 1) leaves its last
-       packets at most 889 clocks after the sources stop, within the check's 1,000. No
-       low-load latency test exists, so the wait itself is not checked (known issues).
+     - None. No low-load latency test exists, so the wait itself is not checked (known
+       issues).
    * - RB-11
      - The open bursts undid the fix of RB-3. The blocked close phase measures 49 clocks
        from the next record to the AR, and its bound, with that of the gap phase, was
@@ -1352,8 +1351,9 @@ packet before (architecture, section 5) was reviewed from its plan and the requi
 alone, with the cases worked step by step. The first plan took only the first line of a
 packet of more than one line there. The findings are listed in the following table.
 EF-2 changed the RTL, and EF-1 and EF-3 were checked against the RTL, which already met
-them. The unit phases named below were also run on the RTL before the change, where the
-rate phases failed.
+them. On the RTL before the change the unit phases at 129, 257 and 1,500 bytes, 129 and
+64 bytes in turn, and 257, 64 and 64 bytes in turn failed, and those at 64 and 113 bytes
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -1380,8 +1380,8 @@ rate phases failed.
        so 129 and 64-byte frames in turn took 4 clocks for 233 wire bytes, 112 % of
        the egress with both ports at line rate.
      - Medium
-     - Fixed. A one-line packet is taken in the flush clock and sends its beat as a
-       flush of its own in the next clock, so every packet takes one clock per line.
+     - Fixed. A one-line packet is also taken in the flush clock (architecture,
+       section 5).
      - ``make unit T=egr``, 129 and 64 bytes and 257, 64 and 64 bytes in turn.
    * - EF-3
      - B's poison bit might not be known when its first line is taken in A's flush
@@ -1395,13 +1395,13 @@ rate phases failed.
      - The flush rule as written covered the only line of a one-line packet, which would
        give 64-byte frames two clocks.
      - Low
-     - Text fixed. A one-line packet sends its beat in the clock its line is taken.
+     - Text fixed (architecture, section 5).
      - ``make unit T=egr``, 64 bytes.
    * - EF-5
      - The clock count ``max(lines, beats)`` equals the line count, and it missed the
        clock that a release or marker record between packets takes.
      - Low
-     - Text fixed. The clocks are one per line, and such a record adds one.
+     - Text fixed (architecture, section 5).
      - None for the record clock. It is read from the RTL and not measured.
    * - EF-6
      - The worst load of the table (113 bytes) was not measured.

@@ -240,7 +240,8 @@ rd_d          The ``rd`` bench with the build D package, in which the runs share
 egr           Framing, header strip and check, error EOP causes, the correction of a packet
               cut short, thirty poisoned packets held back and each sent with an error
               EOP, single and double check-bit errors in the write-error bits, releases,
-              free back-pressure
+              free back-pressure, back-to-back rates at 64, 113, 129, 257 and 1,500 bytes
+              and for 129 and 64, and 257, 64 and 64 bytes in turn
 egr_events    Header errors beside corrected check-bit errors of the write-error bits, with
               the event stream checked to end when both stop
 sram          Build S bank group, AXI4 slave behaviour, SECDED, error events, reset of a
@@ -656,10 +657,11 @@ is refunded before the cap, so the bucket never holds more than its depth. A wri
 response is given 20 clocks plus a random 0 to 31 after the last W beat, in order within
 each ID.
 
-The plusargs of the following table set a variant of the memory, and the last two
-check a figure stated for a variant in the use case 1 tests. Every test takes the
-memory plusargs. ``make perf`` runs the default memory and, in four entries, two
-variants checked against the figures that the README states for them.
+The plusargs of the following table set a variant of the memory, and the last three
+check the use case 1 tests against their targets and against a figure stated for a
+variant. Every test takes the memory plusargs. ``make perf`` runs the default memory
+and, in four entries, two variants checked against the figures that the README states
+for them.
 
 ============================  ============  ==================================================
 Plusarg                       Default       Effect
@@ -673,6 +675,11 @@ Plusarg                       Default       Effect
 ``+uc1_map=M``                xor2          Ingress port p feeds egress port p XOR 2 (``xor2``)
                                             or a random permutation of the ports drawn from the
                                             seed (``perm``)
+``+perf_check``               off           Fails a port that carries less than 100 x (1 -
+                                            1,000 / (T - 2,000)) Gb/s in a run of T clocks
+                                            (98.98 with ``+long``), or whose last packet
+                                            leaves more than 1,000 clocks after the sources
+                                            stop
 ``+rate_floor=X``             none          Fails a port that carries less than X Gb/s on the
                                             wire in the rate window
 ``+drain_ceiling=N``          none          Fails a port whose last packet leaves more than N
@@ -1145,22 +1152,41 @@ and 69.37 with the others                           hold and the entry count of 
                                                     RB-15)
 In build D at 9,216 bytes the last packets of a     The drain is the latency of the last frame
 port leave up to 1,082 clocks after the sources     of a port, not a backlog (architecture,
-stop with the reference memory (seed 2, and 1,037   section 8.3). That frame takes about 300
-with one queue and seed 1) and up to 1,130 under    clocks to its last write response, about
-the memory variants of the README, against the      95 to its first read record, since it
-check of 1,000 (``uc1_9216`` of ``make perf``, the  enters an empty queue and needs five
-two reference entries listed xfail). The rate       services at the quantum of 2,048 bytes,
-stays at 99.60 Gb/s or more                         and about 540 in the read path. In traced
-                                                    runs a read path with no delay of its own
+stop with eight queues and 1,087 with one over      section 8.3). That frame takes about 300
+seeds 1 to 8 (above 1,000 with seeds 2 and 7, and   clocks to its last write response, about
+1, 4 and 7), and up to 1,130 under the memory       95 to its first read record, since it
+variants of the README, against the check of 1,000  enters an empty queue and needs five
+(``uc1_9216`` of ``make perf``, the failing         services at the quantum of 2,048 bytes,
+entries listed xfail). The rate stays at 99.60      and about 540 in the read path. In traced
+Gb/s or more                                        runs a read path with no delay of its own
                                                     would still have left up to 1,047 clocks,
                                                     and a scheduler share of 25 clocks up to
                                                     1,067, so no change of one unit meets the
                                                     check
+In build D on the mix the last packets of a port    Traced with a probe outside the repository
+leave up to 1,017 clocks after the sources stop     over seeds 1 to 32 with one queue, the
+with eight queues and 1,069 with one over seeds 1   last packet of the slowest port is nearly
+to 8 (above 1,000 with seed 1, and 1, 6 and 8),     always a 9,216-byte frame, whose latency
+against the check of 1,000 (``uc1_mix`` of          is that of the row above, and it may end
+``make perf``, the failing entries listed xfail)    its ingress up to about 130 clocks after
+                                                    the stop while its source still holds
+                                                    frames. The same runs gave a mean drain of
+                                                    946 clocks with 8 of 32 seeds above 1,000,
+                                                    and 921 with 5 of 32 under the egress rule
+                                                    before the flush-clock take (architecture,
+                                                    section 5), a difference within the spread
+                                                    between seeds. The drain with eight queues
+                                                    was not traced
 In build D a lone one-buffer packet waits up to     Ending the hold when the burst's first
 the 48-clock hold of an open burst before its read  slot is the reorder head was proposed and
-issues, and the lines of both ports of its pipe     not built (design review, RB-10). The mix
-wait behind it in the reorder buffer. No test       with one queue per port passes the drain
-checks the latency at low load                      check (``make perf``, seed 1, 889 clocks)
+issues, and the lines of both ports of its pipe     not built (design review, RB-10)
+wait behind it in the reorder buffer. No test
+checks the latency at low load
+In build D a lone one-buffer packet waits up to     Ending the hold when the burst's first
+the 48-clock hold of an open burst before its read  slot is the reorder head was proposed and
+issues, and the lines of both ports of its pipe     not built (design review, RB-10). The
+wait behind it in the reorder buffer. No test       drain of the mix is set by its 9,216-byte
+checks the latency at low load                      frames, not by this wait
 The shared burst proof (``rd_rob_burst``) plays     The harness replaces the allocator of
 the allocator of ``ctm_rd`` itself, so the          ``ctm_rd``, which the unit benches ``rd``
 ReadBurst limit and the hold count are not          and ``rd_d`` check. Liveness is not

@@ -441,10 +441,10 @@ module ctm_egr
   // ---------------------------------------------------------------------------
   // Output beat j holds stored bytes 16 + 128j up to 143 + 128j, so it is sent
   // when line j + 1 arrives. The last line sends its own beat one clock later
-  // (flush) when it still holds packet bytes past its first sixteen. The first
-  // line of the next packet is taken in the flush clock, so every packet costs
-  // one clock per line. A first line makes no beat there, and a one-line
-  // packet sends its beat as a flush of its own in the clock after.
+  // (flush) when it still holds packet bytes past its first sixteen. The next
+  // packet's first line is taken in the flush clock, which reloads the packet
+  // fields that the flush beat reads, so the beat is formed from the old
+  // registers. A one-line packet taken there flushes its own beat a clock later.
   logic                       out_room;
   logic                       flush_q;
   byte_count_t                flush_bytes_q;
@@ -460,7 +460,7 @@ module ctm_egr
   logic        pkt_ecn_q;
   signed_len_t pkt_len_q;
 
-  assign s2_take = s1_valid_q && out_room && (!flush_q || (s1_q.first && !s1_q.abort));
+  assign s2_take = s1_valid_q && out_room && (!flush_q || s1_q.first);
 
   // Packet view: the first line brings the packet's fields, later lines use
   // the packet state

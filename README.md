@@ -82,17 +82,17 @@ bytes of overhead per frame).
 
 | Measure | Result | Target | Make target |
 |---|---|---|---|
-| Build S, use case 1, 64 / 1,500 bytes, 100,000 clocks | 99.94 to 100.03 / 99.97 to 100.02 Gb/s per port | 100 | `make perf` |
-| Build S, use case 1, 9,216 bytes and mix, 100,000 clocks | 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
-| Build S, use case 1, one queue per port, 64 / 65 bytes, 100,000 clocks | 99.98 to 99.99 / 99.99 to 100.00 Gb/s per port | 100 | `make perf` |
-| Build S, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes / mix | 100.00 to 100.02 / 100.02 / 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
+| Build S, use case 1, eight queues per port, 64 / 65 / 257 / 1,500 / 9,216 bytes / mix, 100,000 clocks, seeds 1 to 4 | 99.90 to 100.11 / 99.90 to 100.12 / 99.97 to 100.04 / 99.97 to 100.02 / 99.89 / 99.73 to 100.18 Gb/s per port | 100 | `make perf` |
+| Build S, use case 1, one queue per port, the same sizes and seeds | 99.99 to 100.02 / 100.01 to 100.02 / 99.99 to 100.01 / 100.02 to 100.07 / 99.89 / 99.73 to 100.07 Gb/s per port | 100 | `make perf` |
+| Build S, use case 1, last packet after the sources stop, the same runs | at most 449 clocks (9,216 bytes and mix), within the check of 1,000 that `+perf_check` makes | – | `make perf` |
 | Build D, use case 1, 64 / 65 bytes, 100,000 clocks, seeds 1 to 4 / 1 and 2, reference memory (below) | 70.13 to 71.26 / 71.16 to 71.67 Gb/s per port, lowest 70.13 / 71.16, against a bound of about 73 | 100 (miss) | `make perf`, other seeds by `dv/top/run.sh D uc1_64 N +long +perf_check +rd_stats` |
 | Build D, use case 1, 64 / 65 bytes, lowest port under the memory variants below | 65.10 / 66.32 Gb/s with reads first, 68.98 / 69.37 with the other variants | 100 (miss) | `make perf` (two variants), the others by the plusargs below |
-| Build D, use case 1, 257 / 1,500 / 9,216 bytes, 100,000 clocks, reference memory | 99.67 to 99.74 / 99.92 to 99.97 / 99.60 to 99.89 Gb/s per port (9,216 bytes with seeds 1 to 4) | 100 | `make perf` |
-| Build D, use case 1, one queue per port, 257 / 1,500 / 9,216 bytes, reference memory | 99.60 to 99.65 / 99.83 to 99.92 / 99.60 to 99.89 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, mix, eight queues / one queue per port, 100,000 clocks, reference memory | 99.66 to 100.04 / 99.80 to 100.07 Gb/s per port | 100 | `make perf` |
-| Build D, use case 1, last packet after the sources stop, 257 bytes / mix / mix with one queue, reference memory | at most 858 / 901 / 889 clocks, within the check of 1,000 that `+perf_check` makes | – | `make perf` |
-| Build D, use case 1, last packet after the sources stop, 9,216 bytes, seeds 1 to 4 | at most 1,082 clocks with the reference memory (1,037 with one queue, seed 1) and 1,130 under the variants below, above the check of 1,000 (listed) | – | `make perf` (the failing entries listed xfail, one variant checked against 1,130) |
+| Build D, use case 1, eight queues per port, 257 / 1,500 / 9,216 bytes / mix, 100,000 clocks, seeds 1 to 8, reference memory | 99.64 to 99.96 / 99.83 to 100.07 / 99.60 to 99.89 / 99.40 to 100.27 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, one queue per port, the same sizes, seeds and memory | 99.56 to 99.85 / 99.78 to 100.07 / 99.60 to 99.89 / 99.51 to 100.29 Gb/s per port | 100 | `make perf` |
+| Build D, use case 1, last packet after the sources stop, 257 / 1,500 bytes, eight queues and one, the same runs | at most 866 and 880 / 675 and 713 clocks, within the check of 1,000 | – | `make perf` |
+| Build D, use case 1, last packet after the sources stop, 9,216 bytes, eight queues and one, the same runs | at most 1,082 and 1,087 clocks, above the check of 1,000 on five of the 16 runs (listed), and up to 1,130 under the variants below | – | `make perf` (the failing entries listed xfail, one variant checked against 1,130) |
+| Build D, use case 1, last packet after the sources stop, mix, eight queues and one, the same runs | at most 1,017 and 1,069 clocks, above the check of 1,000 on four of the 16 runs (listed) | – | `make perf` (the failing entries listed xfail) |
+| Egress, clocks per packet back to back, 64 / 113 / 129 / 257 / 1,500 bytes | 1 / 2 / 2 / 3 / 12 | – | `make unit T=egr` |
 | Enqueue, two queues on one bank index, 64 bytes | 1.74 packets per clock | 1.55 | `make unit T=qm_enq` |
 | Free nodes, takes and frees at once, 20,000 clocks | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm` |
 | Free nodes, drain and allocation from the stacks, build S | 2.00 and 2.00 per clock | 1.55 | `make unit T=bufm_rate` |
@@ -119,8 +119,9 @@ bytes of overhead per frame).
 | Build D link memory, one of 16 banks (256 x 2 tiles): cells, area | 65,764 cells with 512 macros, 147,315 µm² | – | `make synth SYNTH_UNITS=ctm_ram_1r1w:Depth=32768,Width=120` |
 | Read path in-flight count after its change, `ctm_rd` alone, build D, buffered | 632 ps worst slack (-577 ps before) | ≥ 0 | unit run (architecture, section 13.3) |
 
-The drain figures of build D are the clocks from the stop of the sources to the last
-packet of each port. The build D figures were measured with the testbench memory model
+A drain figure is the clocks from the stop of the sources to the last packet of the
+slowest port, the highest over the seeds of its row, and architecture section 8.3 gives
+it per seed. The build D figures were measured with the testbench memory model
 (`dv/top/ctm_tb_axi_mem.sv`) on every channel. Its reference settings carry the memory
 of use case 1. A read burst is ready 300 clocks plus a random 0 to 31 after its address,
 and each read beat is taken from a ready burst chosen at random, the oldest of each ID,
@@ -151,12 +152,12 @@ window, and a shorter window spreads them further. A memory that orders its read
 otherwise, or shares its bandwidth between R and W by another rule, is not covered by
 these figures.
 
-Build D reaches line rate at 257, 1,500 and 9,216 bytes. At 9,216 bytes the last packets
-leave up to 1,130 clocks after the sources stop, above the check of 1,000, because the
-drain is the latency of the last jumbo frame of each port. At 64 and 65 bytes up to three
-packets of one buffer share a read burst, gathered by up to 16 open bursts per pipe, and
-the 16 burst slots of each memory channel set the rate (architecture, section 8.3). These
-misses are listed with their causes in the known issues.
+Build D reaches line rate at 257, 1,500 and 9,216 bytes and on the mix. At 9,216 bytes
+and on the mix the drain is the latency of the last jumbo frame of a port. At 64 and 65
+bytes up to three packets of one buffer share a read burst, gathered by up to 16 open
+bursts per pipe, and the 16 burst slots of each memory channel set the rate
+(architecture, section 8.3). These misses are listed with their causes in the known
+issues.
 
 The synthesis figures are those of the netlist before layout, timed for setup with the
 earlier constraints, which did not time the release of `rst_ni`. With the present
