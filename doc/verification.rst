@@ -1177,6 +1177,12 @@ against the check of 1,000 (``uc1_mix`` of          is that of the row above, an
                                                     section 5), a difference within the spread
                                                     between seeds. The drain with eight queues
                                                     was not traced
+A release or marker record that reaches the egress  Read from the RTL. The stage in front of
+record stage between two packets costs the egress   the record stage holds one record, and the
+one clock in which no line is taken, so a stream    next packet's record enters it only when
+in which such records follow many short packets     the release moves on. The use case 1
+can load the egress above the table of the          figures of ``make perf`` include whatever
+architecture, section 5. No test measures it        such records occur there
 In build D a lone one-buffer packet waits up to     Ending the hold when the burst's first
 the 48-clock hold of an open burst before its read  slot is the reorder head was proposed and
 issues, and the lines of both ports of its pipe     not built (design review, RB-10)
