@@ -719,14 +719,19 @@ module tb_egr;
   // Back-to-back packets, the lengths taken in turn. A packet needs one clock
   // per stored line, because the first line of each packet is taken in the
   // flush clock of the one before.
-  task automatic phase_rate(int lengths[$], int clocks_per_round);
+  task automatic phase_rate(int lengths[$]);
     longint start;
     longint start_cycle;
     real    rate;
     real    need;
     string  name;
+    int     clocks_per_round;
     name = "";
-    foreach (lengths[i]) name = {name, (i == 0) ? "" : "/", $sformatf("%0d", lengths[i])};
+    clocks_per_round = 0;
+    foreach (lengths[i]) begin
+      name = {name, (i == 0) ? "" : "/", $sformatf("%0d", lengths[i])};
+      clocks_per_round += (lengths[i] + HeaderBytes + LineBytes - 1) / LineBytes;
+    end
     // Free ready is random, so the rate also shows that short free stalls stay
     // inside the release queue
     $display("[%0d] phase: %s-byte packets back to back, free ready 60%%", cycle, name);
@@ -859,13 +864,13 @@ module tb_egr;
 `ifdef TB_EGR_EVENTS
     phase_event_collision();
 `else
-    phase_rate('{64}, 1);
-    phase_rate('{113}, 2);
-    phase_rate('{129}, 2);
-    phase_rate('{257}, 3);
-    phase_rate('{1500}, 12);
-    phase_rate('{129, 64}, 3);
-    phase_rate('{257, 64, 64}, 5);
+    phase_rate('{64});
+    phase_rate('{113});
+    phase_rate('{129});
+    phase_rate('{257});
+    phase_rate('{1500});
+    phase_rate('{129, 64});
+    phase_rate('{257, 64, 64});
     phase_random(1500, 100, 100, 100);
     phase_random(1500, 100, 100, 40);
     phase_random(1500, 60, 50, 70);
